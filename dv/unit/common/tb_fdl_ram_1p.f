@@ -1,0 +1,3 @@
++incdir+rtl/common
+rtl/common/fdl_ram_1p.sv
+dv/unit/common/tb_fdl_ram_1p.sv

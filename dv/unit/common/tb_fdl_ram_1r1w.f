@@ -1,0 +1,3 @@
++incdir+rtl/common
+rtl/common/fdl_ram_1r1w.sv
+dv/unit/common/tb_fdl_ram_1r1w.sv
