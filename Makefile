@@ -1,0 +1,150 @@
+# Lint, test and elaboration of the Fundao-TL RTL
+
+SHELL := /bin/bash
+.DEFAULT_GOAL := help
+.DELETE_ON_ERROR:
+
+BUILD_DIR := build
+TEST_DIR := $(BUILD_DIR)/test
+SIM_DIR := $(BUILD_DIR)/sim
+LINT_DIR := $(BUILD_DIR)/lint
+ELAB_DIR := $(BUILD_DIR)/elab
+
+# Every folder below dv may keep its own tests.list and known_fail.list
+TEST_LISTS := dv/tests.list $(sort $(shell find dv -mindepth 2 -name tests.list))
+KNOWN_FAIL_LISTS := dv/known_fail.list $(sort $(shell find dv -mindepth 2 -name known_fail.list))
+TEST_TIMEOUT ?= 900
+REGRESS := scripts/regress
+
+VERILATOR ?= verilator
+SLANG ?= slang
+VERILATOR_BUILD_JOBS ?= 2
+
+# Shipped builds, one file list per top, and the common pieces on their own
+RTL_TOPS := $(basename $(notdir $(wildcard rtl/*.f)))
+COMMON_MODULES := $(basename $(notdir $(wildcard rtl/common/fdl_*.sv)))
+MACRO_MODELS_1P := $(addprefix dv/models/,fakeram7_256x256.sv fakeram7_128x64.sv fakeram7_2048x39.sv)
+MACRO_MODELS_1R1W := dv/models/fakeregfile_128x64.sv
+
+# A check unit has sources, a top and any macro models that synthesis sees as black boxes
+CHECK_UNITS := $(addprefix top-,$(RTL_TOPS)) $(addprefix common-,$(COMMON_MODULES)) \
+  macros-fdl_ram_1p macros-fdl_ram_1r1w
+$(foreach top,$(RTL_TOPS),$(eval UNIT_SOURCES_top-$(top) := -f rtl/$(top).f))
+$(foreach top,$(RTL_TOPS),$(eval UNIT_TOP_top-$(top) := $(top)))
+$(foreach module,$(COMMON_MODULES),\
+  $(eval UNIT_SOURCES_common-$(module) := +incdir+rtl/common rtl/common/$(module).sv))
+$(foreach module,$(COMMON_MODULES),$(eval UNIT_TOP_common-$(module) := $(module)))
+UNIT_SOURCES_macros-fdl_ram_1p := -DFDL_MACROS -GWIDTH=600 -GDEPTH=600 +incdir+rtl/common \
+  rtl/common/fdl_ram_1p.sv
+UNIT_TOP_macros-fdl_ram_1p := fdl_ram_1p
+UNIT_MODELS_macros-fdl_ram_1p := $(MACRO_MODELS_1P)
+UNIT_SOURCES_macros-fdl_ram_1r1w := -DFDL_MACROS -GWIDTH=300 -GDEPTH=600 +incdir+rtl/common \
+  rtl/common/fdl_ram_1r1w.sv
+UNIT_TOP_macros-fdl_ram_1r1w := fdl_ram_1r1w
+UNIT_MODELS_macros-fdl_ram_1r1w := $(MACRO_MODELS_1R1W)
+
+# Simulators register themselves in SIMULATORS with sim_build_<name>, sim_run_<name> and
+# sim_fail_pattern_<name>. Build arguments are the build folder, file list and top; run
+# arguments add the seed, the test name and the plusargs.
+SIMULATORS := verilator
+
+# Lint waivers live in rtl/lint/*.vlt, and a testbench file list X.f may have its own X.vlt
+VERILATOR_WAIVERS := $(wildcard rtl/lint/*.vlt)
+VERILATOR_LINT_FLAGS := --lint-only --quiet -Wall $(VERILATOR_WAIVERS)
+VERILATOR_SIM_FLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
+  -j $(VERILATOR_BUILD_JOBS)
+SLANG_FLAGS := -q -Wextra -Werror
+
+sim_build_verilator = $(VERILATOR) $(VERILATOR_SIM_FLAGS) $(wildcard $(basename $(2)).vlt) \
+  -f $(2) --top-module $(3) -Mdir $(1)/obj -o ../sim
+sim_run_verilator = $(1)/sim +verilator+rand+reset+2 +verilator+seed+$(4) +test_name=$(5) $(6)
+sim_fail_pattern_verilator := ^(\[[0-9]+\] )?%(Error|Fatal)|Assertion failed
+
+include tools/tools.mk
+
+.PHONY: help lint test elab model clean
+
+help:
+	@echo "make lint   Verilator and slang on every shipped build and common piece"
+	@echo "make test   every test of the tests.list files under dv, in each simulator"
+	@echo "make elab   elaboration checks of synthesis on every shipped build and common piece"
+	@echo "make model  protocol model checks"
+	@echo "make clean  remove $(BUILD_DIR)"
+
+# Lint
+LINT_STAMPS := $(foreach unit,$(CHECK_UNITS),$(LINT_DIR)/$(unit).verilator $(LINT_DIR)/$(unit).slang)
+
+lint: $(LINT_STAMPS)
+
+$(LINT_DIR)/%.verilator: FORCE
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VERILATOR_LINT_FLAGS) $(UNIT_SOURCES_$*) $(UNIT_MODELS_$*) --top-module $(UNIT_TOP_$*)
+	@touch $@
+
+$(LINT_DIR)/%.slang: FORCE
+	@mkdir -p $(@D)
+	$(SLANG) $(SLANG_FLAGS) $(UNIT_SOURCES_$*) $(UNIT_MODELS_$*) --top $(UNIT_TOP_$*)
+	@touch $@
+
+# Elaboration for synthesis
+ELAB_STAMPS := $(foreach unit,$(CHECK_UNITS),$(ELAB_DIR)/$(unit).ok)
+
+elab: $(ELAB_STAMPS)
+
+$(ELAB_DIR)/%.ok: FORCE
+	@mkdir -p $(@D)
+	@echo "elab $*"
+	@$(call elab_command,$(UNIT_SOURCES_$*),$(UNIT_TOP_$*),$(UNIT_MODELS_$*)) \
+	  > $(ELAB_DIR)/$*.log 2>&1 || { cat $(ELAB_DIR)/$*.log; exit 1; }
+	@touch $@
+
+# Tests. The test list becomes make variables. Every simulator builds each file list and
+# top once, and each test leaves a log and a one-line result on every run.
+$(TEST_DIR)/tests.mk: FORCE
+	@mkdir -p $(@D)
+	@$(REGRESS) makefile $(TEST_LISTS) > $@.new
+	@if cmp -s $@.new $@; then rm $@.new; else mv $@.new $@; fi
+
+ifneq ($(filter test $(TEST_DIR)/%,$(MAKECMDGOALS)),)
+include $(TEST_DIR)/tests.mk
+endif
+
+# A failed build is dated back so that the next run tries it again
+define build_rules
+$(SIM_DIR)/$(1)/$(2)/build.status: $$(BUILD_DEPS_$(2))
+	@mkdir -p $$(@D)
+	@echo "build $(2) ($(1))"
+	@if $$(call sim_build_$(1),$(SIM_DIR)/$(1)/$(2),$$(BUILD_FLIST_$(2)),$$(BUILD_TOP_$(2))) \
+	  > $$(@D)/build.log 2>&1; then echo ok > $$@; else echo failed > $$@; touch -d @0 $$@; fi
+endef
+
+define test_rules
+$(TEST_DIR)/$(2).$(1).result: $(SIM_DIR)/$(1)/$$(TEST_KEY_$(2))/build.status $(REGRESS) FORCE
+	@$(REGRESS) run --name $(2) --log $(TEST_DIR)/$(2).$(1).log --result $$@ \
+	  --build $$< --pattern '$$(sim_fail_pattern_$(1))' --timeout $(TEST_TIMEOUT) -- \
+	  $$(call sim_run_$(1),$(SIM_DIR)/$(1)/$$(TEST_KEY_$(2)),$$(BUILD_FLIST_$$(TEST_KEY_$(2))),$$(BUILD_TOP_$$(TEST_KEY_$(2))),$$(TEST_SEED_$(2)),$(2),$$(TEST_ARGS_$(2)))
+endef
+
+$(foreach sim,$(SIMULATORS),$(foreach build,$(BUILDS),$(eval $(call build_rules,$(sim),$(build)))))
+$(foreach sim,$(SIMULATORS),$(foreach test,$(TESTS),$(eval $(call test_rules,$(sim),$(test)))))
+
+TEST_RESULTS := $(foreach test,$(TESTS),$(foreach sim,$(SIMULATORS),$(TEST_DIR)/$(test).$(sim).result))
+
+test: $(TEST_RESULTS)
+	@$(REGRESS) summary --dir $(TEST_DIR) $(addprefix --known ,$(KNOWN_FAIL_LISTS)) \
+	  --sims "$(SIMULATORS)" $(TESTS)
+
+# Protocol models
+ifneq ($(wildcard model/model.mk),)
+include model/model.mk
+else
+model:
+	@echo "model/model.mk is missing, so no protocol model can run" >&2
+	@exit 1
+endif
+
+clean:
+	rm -rf $(BUILD_DIR)
+
+.PHONY: FORCE
+FORCE:
