@@ -1,0 +1,162 @@
+Design review
+=============
+
+The plan was reviewed before any RTL was written by reviewers who had no part
+in it and saw only the requirements and the plan. Each row below is a case
+they worked through that broke the plan, with the fix that the design now
+carries. A second reading of the plan later added the rows marked R2. The last
+column names the test or run that shows the case, or says that none runs yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - With one TLP picked a cycle, the random 64 to 512 byte mix (about 100
+       bytes a TLP, read requests being 16 bytes) fills at most about 84% of
+       the TLP space, and filler goes in while TLPs wait.
+     - high
+     - Two arbiters side by side (posted and completion heads, non-posted
+       heads) and a packer that takes two chunks and one non-posted TLP a
+       cycle.
+     - Top-level efficiency test; packer unit test checks that filler is
+       never placed while a TLP is offered.
+   * - 2
+     - An invalidation at the head of the receive posted queue waits for an
+       earlier epoch whose stale read needs non-posted credits, while the
+       peer's completions wait behind its posted writes. Both directions hang.
+     - high
+     - Invalidations leave the posted queue at once for the translation
+       cache's own queue of 32.
+     - Not run yet: the translation cache is not built.
+   * - 3
+     - The epoch closes when the invalidation arrives, but the walk reaches
+       the stale entry's set 40 cycles later, and a DMA hitting it meanwhile
+       is counted in the new epoch.
+     - high
+     - The epoch closes only after the walk has cleared its last set and
+       every lookup that read the array before that has been counted.
+     - Not run yet: the translation cache is not built.
+   * - 4
+     - A repartition moves 32 lines from the shared pool to posted VC0 while
+       every line is held, and the peer is allowed 288 lines in a 256-line
+       buffer.
+     - high
+     - Two-phase change: shrinks hold back returns, growth comes only from
+       freed space. An assertion bounds advertised and not returned credits
+       by the buffer.
+     - Credit manager unit test of partition changes under a full buffer.
+   * - 5
+     - Link down while the receive buffer holds 154 lines behind a stalled
+       WREADY. The new session advertises the full partition and the buffer
+       overflows.
+     - high
+     - The first advertisement of a session is each allotment minus what the
+       old session still holds.
+     - Credit manager unit test of the session hold-back.
+   * - 6
+     - Two uncorrectable flits cause a go-back-N nak repeated in about 73
+       headers, each rewinding the transmitter, until the retrain rule takes
+       the link down.
+     - high
+     - A nak identifier that toggles with each new nak. The transmitter acts
+       once per identifier, and a replay timer recovers a lost replacement.
+     - Replay protocol models (``make model``).
+   * - 7
+     - A VF reset frees its pending translation slot, another VF reuses slot
+       and tag, and the late answer is installed as the other VF's
+       translation.
+     - high
+     - A reset function's translation slots stay allocated and orphaned until
+       their completion arrives or times out.
+     - Not run yet: the translation cache is not built.
+   * - 8
+     - A sweep of one tag a cycle finds the reset VF's last timed-out tag up
+       to 511 cycles late, and a read still being split issues tags after the
+       reset starts.
+     - medium
+     - The DMA bridge stops splitting a reset function's reads. The tracker
+       reports the function clean from its count of held tags or once its
+       completion timeout has passed since the reset began.
+     - Completion tracker unit test.
+   * - 9
+     - Pick, credit compare, round robin and debit form a loop of about 3.3 ns
+       against 2.083 ns.
+     - high
+     - Registered eligible bits per class and VC with headroom for the largest
+       TLP over the picks in flight, and the debit a cycle after the pick.
+     - Not run yet: synthesis of the scheduler.
+   * - 10
+     - After one uncorrectable flit at saturation about 83 flits are held. One
+       port cannot take arrivals and release in the same cycle, so the
+       backlog ends in go-back-N.
+     - high
+     - Hold buffer in two one-port banks by sequence parity, also serving as
+       the elastic buffer in front of the unpacker.
+     - Checker unit test; top-level replay gap test.
+   * - 11
+     - Each TLP start is the previous start plus its length, so eight starts
+       chain across 4.5 cycles and into the next flit.
+     - medium
+     - The flit header carries the first TLP start, and lengths are decoded at
+       every DW position in parallel.
+     - Unpacker unit test of flits with eight TLP starts.
+   * - 12
+     - At about 1.3 TLPs a cycle over the 180-cycle credit loop, 232 receive
+       headers are in flight, so 256 leaves no margin.
+     - medium
+     - The receive buffer holds 384 headers.
+     - Top-level efficiency test.
+   * - R2-1
+     - A translation completion crosses an invalidation of its function. The
+       plan still uses it for the request that asked for it, so a DMA lands
+       in a page the host has already given away.
+     - high
+     - A translation whose request was issued before an invalidation of its
+       function is discarded, the requests waiting on it send a new
+       translation request, and no later miss merges into the old one.
+     - Not run yet: the translation cache is not built. The rule is in the
+       specification.
+   * - R2-2
+     - A late completion arrives after its orphaned tag was timed out and
+       reused by a new read of the same length, and is returned as the new
+       read's data.
+     - high
+     - A 4-bit tag generation in the request header, changed at each reuse
+       and echoed in the completion. A mismatch is dropped as unexpected.
+     - Completion tracker unit test.
+   * - R2-3
+     - A read held without a tag and later reads with the same ARID but other
+       functions take all 512 tags, whose data cannot be returned before the
+       held read. All DMA reads stop.
+     - high
+     - Tags are allocated in AXI acceptance order within each ARID.
+     - Completion tracker unit test.
+   * - R2-4
+     - DMA read data overtakes an earlier host write that waits in the
+       receive buffer behind a stalled AXI manager, so the accelerator sees a
+       flag before its data.
+     - high
+     - Completions carry a per-VC posted ticket from the unpacker, and the
+       tracker returns data only when the posted TLPs before it have
+       finished.
+     - Completion tracker unit test of the ticket hold.
+   * - R2-5
+     - A function reset started by a configuration write purges that write's
+       completion and the UR completions made during the reset.
+     - high
+     - A function reset purges posted and non-posted TLPs but never
+       completions.
+     - Transmit queue unit test.
+   * - R2-6
+     - A partition change that shrinks an idle class never takes effect,
+       because there are no returns to hold back.
+     - medium
+     - A reclaim exchange in the credit update field: the peer gives up
+       unused credits and confirms before the space is advertised elsewhere.
+     - Credit manager unit test.

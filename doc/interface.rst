@@ -1,0 +1,777 @@
+Fundao-TL interface specification
+=================================
+
+Fundao-TL is one port of the accelerator's I/O die. On one side it has an AXI4
+subordinate that takes DMA from the accelerator and an AXI4 manager that
+carries host requests into the accelerator. On the other side it exchanges
+256-byte flits with a x8 PHY at 250 million flits a second each way. Between
+the two it runs a transaction layer borrowed from the PCIe model (posted,
+non-posted and completion classes, header and data credits, requester IDs,
+virtual functions, translation requests and invalidations) over a link layer
+of our own with per-flit CRC and replay. This link is not PCI Express and
+claims no conformance to it.
+
+This document says what is seen at the ports and in the registers. It is
+written so that a testbench can be built from it alone. The replay protocol
+has its own document (``replay_protocol.rst``) and so does the register map
+(``registers.rst``).
+
+Clocks and resets
+-----------------
+
+Everything runs on ``clk_i`` (480 MHz) except the APB slave, which runs on
+``pclk_i``. The two clocks are asynchronous.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reset
+     - Effect
+   * - ``rst_ni`` low
+     - The whole core is reset: link down, queues empty, tags free, every
+       function's configuration at its reset value. No port accepts a transfer
+       (every ready output is low) and ``phy_tx_valid_o`` is low. An APB
+       access made while ``rst_ni`` is low completes with ``pslverr_o``.
+   * - ``preset_ni`` low
+     - Only the APB half of the register bridge is reset. An APB access in
+       flight is abandoned. The core keeps running and keeps every register
+       value.
+   * - Link down
+     - See "Link down" below. No chip reset is involved.
+   * - Function reset
+     - See "Function reset" below. Only the function being reset is
+       affected.
+
+Both resets are asserted asynchronously and released synchronously to their
+own clock by the integrator. The first cycle after a reset ends is an ordinary
+cycle: a transfer offered then is handled normally.
+
+Ports
+-----
+
+Parameters
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``NUM_FUNCTIONS``
+     - 64
+     - Function 0 is the PF, functions 1 to 63 its VFs
+   * - ``REPLAY_DEPTH``
+     - 256
+     - Flits held for replay
+   * - ``NUM_TAGS``
+     - 512
+     - Outstanding DMA read requests
+
+PHY
+~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - ``phy_tx_ready_i``
+     - in
+     - 1
+     - Transmit slot. High for one cycle, 25 times in every 48 cycles
+   * - ``phy_tx_valid_o``
+     - out
+     - 1
+     - A flit is handed to the PHY in this slot. Only high together with
+       ``phy_tx_ready_i``
+   * - ``phy_tx_flit_o``
+     - out
+     - 2048
+     - The flit in FEC group order (see "Flit format")
+   * - ``phy_retrain_o``
+     - out
+     - 1
+     - Request to retrain the link. Held until ``phy_link_up_i`` falls
+   * - ``phy_link_up_i``
+     - in
+     - 1
+     - The PHY link is up
+   * - ``phy_rx_valid_i``
+     - in
+     - 1
+     - A received flit. There is no backpressure
+   * - ``phy_rx_flit_i``
+     - in
+     - 2048
+     - The received flit in FEC group order
+   * - ``phy_rx_fec_corrected_i``
+     - in
+     - 3
+     - Per group, the FEC decoder corrected errors
+   * - ``phy_rx_fec_uncorrectable_i``
+     - in
+     - 3
+     - Per group, the FEC decoder found errors it could not correct
+
+AXI subordinate (``s_axi_*``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+This is a full AXI4 subordinate with 64-bit addresses, 1,024-bit data and
+8-bit IDs. The signal names follow the AXI4 specification with an ``_i`` or
+``_o`` suffix (``s_axi_awaddr_i``, ``s_axi_rdata_o`` and so on). The user
+fields carry our own information.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``AxUSER[5:0]``
+     - 6
+     - Function that issues the request
+   * - ``AxUSER[8:6]``
+     - 3
+     - Traffic class. The TC to VC map register gives the VC
+   * - ``AWUSER[9]``
+     - 1
+     - Relaxed ordering for this write. ``ARUSER[9]`` is ignored
+
+``AxLOCK``, ``AxCACHE`` (except as noted), ``AxPROT`` and ``AxQOS`` are
+accepted and ignored.
+
+AXI manager (``m_axi_*``)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The same signal set as a manager. ``AxUSER[5:0]`` is the target function and
+``AxUSER[8:6]`` the BAR number, which is always 0 because each function has one
+BAR. ``AxUSER[9]`` is 0. Bursts are INCR with ``AxSIZE`` 7 (128 bytes).
+
+Message port
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - ``msg_tx_valid_i``, ``msg_tx_ready_o``
+     - in, out
+     - 1
+     - A TLP to send
+   * - ``msg_tx_hdr_i``
+     - in
+     - 128
+     - Its 16-byte header (layout under "TLP format")
+   * - ``msg_tx_data_i``
+     - in
+     - 512
+     - Up to 64 bytes of payload, DW 0 in bits 31:0
+   * - ``msg_rx_valid_o``, ``msg_rx_ready_i``
+     - out, in
+     - 1
+     - A received TLP that the block does not terminate
+   * - ``msg_rx_hdr_o``
+     - out
+     - 128
+     - Its header
+   * - ``msg_rx_data_o``
+     - out
+     - 512
+     - Its payload, DW 0 in bits 31:0
+
+APB and interrupt
+~~~~~~~~~~~~~~~~~
+
+``psel_i``, ``penable_i``, ``pwrite_i``, ``paddr_i[15:0]``, ``pwdata_i[31:0]``,
+``pstrb_i[3:0]``, ``pprot_i[2:0]``, ``prdata_o[31:0]``, ``pready_o`` and
+``pslverr_o`` form an APB4 slave on ``pclk_i``. ``irq_o`` is a level
+interrupt in the core clock domain.
+
+Flit format
+-----------
+
+A flit is 256 bytes. We number the bytes of the logical flit 0 to 255, byte
+``b`` sitting at bits ``8b+7:8b``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Content
+   * - 0 to 5
+     - Flit header (48 bits)
+   * - 6 to 241
+     - TLP space (59 DWs, DW ``k`` in bytes ``6+4k`` to ``9+4k``, little
+       endian)
+   * - 242 to 249
+     - CRC
+   * - 250 to 255
+     - FEC parity, filled by the PHY. The block sends zeros here
+
+Header bit ``i`` is bit ``i mod 8`` of byte ``i/8``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 9:0
+     - ``seq``
+     - Sequence number of a payload flit. A NOP flit carries the next
+       sequence number the transmitter will use
+   * - 19:10
+     - ``ack_seq``
+     - Acknowledged or nak'd sequence number (see the replay protocol)
+   * - 21:20
+     - ``ack_type``
+     - 0 ack, 1 selective nak, 2 go-back-N nak
+   * - 22
+     - ``nak_id``
+     - Toggles with each new nak
+   * - 24:23
+     - ``flit_type``
+     - 0 NOP flit, 1 payload flit
+   * - 30:25
+     - ``first_start``
+     - DW index (0 to 58) of the first TLP that starts in this flit, or 63
+       when none starts
+   * - 31
+     - ``cu_valid``
+     - The credit update field is valid
+   * - 35:32
+     - ``cu_sel``
+     - Which counter the update is for (table below)
+   * - 47:36
+     - ``cu_value``
+     - Cumulative value of that counter, modulo 4096
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``cu_sel``
+     - Counter
+   * - 0, 1
+     - Posted header and data, VC0
+   * - 2, 3
+     - Non-posted header and data, VC0
+   * - 4, 5
+     - Posted header and data, VC1
+   * - 6, 7
+     - Non-posted header and data, VC1
+   * - 8, 9
+     - Shared pool header and data
+   * - 10 to 15
+     - Credit reclaim exchange (see "Credits")
+
+CRC
+~~~
+
+The CRC is CRC-64 with the ECMA-182 polynomial ``0x42F0E1EBA9EA3693``, not
+reflected, initial value all ones and final XOR all ones. It covers bytes 0 to
+241 in increasing order, each byte most significant bit first. The 64-bit
+result is stored most significant byte first, bits 63:56 in byte 242 and bits
+7:0 in byte 249.
+
+FEC interleave
+~~~~~~~~~~~~~~
+
+Byte ``b`` (0 to 249) of the logical flit belongs to FEC group ``b mod 3`` at
+position ``b/3`` within the group. On the PHY bus group 0 takes bytes 0 to 85
+(84 data bytes then 2 parity bytes), group 1 bytes 86 to 170 (83 data bytes
+then 2 parity bytes) and group 2 bytes 171 to 255 (83 data bytes then 2 parity
+bytes).
+
+A flit is bad if any group is flagged uncorrectable or the CRC fails. A bad
+flit's header is ignored whole. Corrected groups are only counted.
+
+Packing
+~~~~~~~
+
+TLPs are placed back to back in the TLP space at DW granularity. A TLP may
+straddle up to three flits and at most eight TLPs start in one flit. DWs
+before ``first_start`` continue the TLP of the previous flits. Where a TLP
+header would start, a DW whose low byte is 0 (``TLP_NOP``) is NOP filler and
+the filler runs to the end of the flit. A NOP flit carries only filler and is
+never stored for replay.
+
+The transmitter fills a flit as long as any TLP is eligible to send. It closes
+a partly filled flit with filler only when a transmit slot comes, no finished
+flit is waiting, and no TLP is offered. When nothing at all is waiting, the
+slot carries a NOP flit. Every flit, NOP flits included, carries the current
+ack or nak and one credit update.
+
+TLP format
+----------
+
+Every TLP starts with a 16-byte header (four DWs, header bits 31:0 in DW 0).
+A TLP whose type has bit 6 set carries ``len_dw`` payload DWs after the
+header.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 7:0
+     - ``tlp_type``
+     - Table below
+   * - 17:8
+     - ``len_dw``
+     - Payload length in DWs (1 to 128), or the requested length of a read
+   * - 18
+     - ``vc``
+     - Virtual channel
+   * - 19
+     - ``ro``
+     - Relaxed ordering
+   * - 20
+     - ``sh``
+     - The TLP used shared-pool credits
+   * - 21
+     - ``ep``
+     - Poisoned
+   * - 25:22
+     - ``gen``
+     - Tag generation, echoed in the completion
+   * - 29:26
+     - ``last_be``
+     - Byte enables of the last DW (0 when ``len_dw`` is 1)
+   * - 31:30
+     - reserved
+     - 0
+   * - 47:32
+     - ``req_id``
+     - Requester ID. Bits 5:0 are the requesting function, the rest 0
+   * - 57:48
+     - ``tag``
+     - Tag
+   * - 61:58
+     - ``first_be``
+     - Byte enables of the first DW
+   * - 63:62
+     - reserved
+     - 0
+   * - 127:64
+     - ``info``
+     - Depends on the type (table after next)
+
+.. list-table::
+   :header-rows: 1
+
+   * - Type
+     - Code
+     - Class
+     - Payload
+   * - NOP filler
+     - 0x00
+     - none
+     - no
+   * - Memory read (MRd)
+     - 0x01
+     - non-posted
+     - no
+   * - Configuration read (CfgRd)
+     - 0x04
+     - non-posted
+     - no
+   * - Completion without data (Cpl)
+     - 0x0A
+     - completion
+     - no
+   * - Translation request
+     - 0x10
+     - non-posted
+     - no
+   * - Message (Msg)
+     - 0x30
+     - posted
+     - no
+   * - Invalidation request
+     - 0x31
+     - posted
+     - no
+   * - Invalidation completion
+     - 0x32
+     - posted
+     - no
+   * - Memory write (MWr)
+     - 0x41
+     - posted
+     - yes
+   * - Configuration write (CfgWr)
+     - 0x44
+     - non-posted
+     - yes, 1 DW
+   * - Completion with data (CplD)
+     - 0x4A
+     - completion
+     - yes
+   * - Message with data (MsgD)
+     - 0x70
+     - posted
+     - yes, up to 16 DWs
+
+.. list-table::
+   :header-rows: 1
+
+   * - Types
+     - ``info`` bits
+     - Fields
+   * - MRd, MWr, translation request
+     - 1:0, 63:2
+     - address type (0 untranslated, 2 translated), address bits 63:2
+   * - Cpl, CplD
+     - 2:0, 8:3, 15:9, 28:16
+     - status (0 successful, 1 unsupported request, 2 completer abort),
+       completer function, lower address (byte address bits 6:0 of the first
+       returned byte), byte count
+   * - CfgRd, CfgWr
+     - 5:0, 15:6
+     - target function, register number (DW index)
+   * - Invalidation request
+     - 5:0, 11:6, 63:12
+     - target function, log2 of the range size in bytes (12 or more), range
+       address bits 63:12
+   * - Invalidation completion
+     - 5:0
+     - function. The tag field carries the invalidation's tag
+   * - Msg, MsgD
+     - 7:0, 13:8, 63:14
+     - message code, target function, message-specific
+
+Payload DW ``k`` of a memory write is the DW at address ``(addr & ~3) + 4k``.
+A completion with data carries exactly the DWs the read asked for, in address
+order. A memory write never crosses a 512-byte address boundary and a memory
+read never asks for more than 256 bytes or crosses a 256-byte boundary. A
+translation completion is a CplD to a tag in the translation range with two
+payload DWs: bits 0 read allowed, 1 write allowed, 2 fault, 11:6 log2 of the
+page size, 63:12 translated page address.
+
+Tags
+~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tags
+     - Owner
+   * - 0 to 511
+     - DMA reads of the AXI subordinate
+   * - 512 to 543
+     - Translation requests
+   * - 544 to 575
+     - Non-posted requests sent through the message port
+
+A tag's generation changes every time the tag is reused. A completion whose
+tag is not outstanding, or whose generation, requester or function does not
+match the outstanding request, is dropped and logged as unexpected.
+
+Malformed TLPs
+~~~~~~~~~~~~~~
+
+The receiver drops a malformed TLP, returns its credits and logs it on its
+function when the requester ID names one. A TLP is malformed when its type is
+not in the table, a type with payload has ``len_dw`` 0, a memory write is
+longer than 512 bytes or crosses a 512-byte boundary, a read asks for more
+than 256 bytes or crosses a 256-byte boundary, a CfgWr is not exactly one DW,
+a completion's tag is above 575, or the TLP is cut off by a link down.
+
+Credits
+-------
+
+The receiver advertises header credits (one per TLP) and data credits (one per
+128-byte address-aligned line that the payload touches) for posted and
+non-posted traffic on each VC, and one shared pool of header and data credits.
+Completions are never credit-checked, because the requester reserved their
+space when it sent the request. The receive buffer holds 384 headers and 256
+lines, and the advertised total never exceeds that.
+
+Credit updates carry cumulative limits modulo 4096, so a lost or repeated
+update does no harm. A transmitter may send a TLP needing ``n`` credits of a
+counter when ``(limit - consumed - n) mod 4096 < 2048``. A TLP takes its
+header and data credits either both from its class's dedicated counters or
+both from the shared pool, and in the second case it is sent with ``sh`` set.
+The receiver returns the credits of an ``sh`` TLP to the shared counters when
+it frees the TLP. The transmitter borrows from the shared pool only up to the
+borrow cap of the class and VC.
+
+The partition (dedicated sizes per class and VC, the shared pool and the
+borrow caps) is written into shadow registers and applied at the next flit
+boundary after software commits it. Credits already advertised are never
+withdrawn without the peer's consent. A shrinking allotment takes effect by
+holding back returns, and a growing one is raised only by space that a
+shrinking one has freed. When the shrinking class is idle, the receiver asks
+the peer through the reclaim exchange to give up its unused credits above the
+new limit, and advertises that space elsewhere only after the peer confirms.
+
+A new link session starts with each allotment minus what the old session's
+TLPs still hold in the receive buffer. The rest is advertised as those TLPs
+leave.
+
+Link states
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Entered when
+     - Behaviour
+   * - Down
+     - reset, ``phy_link_up_i`` low, or the software link-down bit
+     - Nothing is sent. Every unit flushes (see "Link down")
+   * - Init
+     - ``phy_link_up_i`` rises while the software bit is clear
+     - NOP flits carry credit updates. No TLP is sent
+   * - Up
+     - every peer credit limit has been received in Init
+     - Normal operation
+   * - Retrain
+     - four replay timer expiries without ack progress, or the software
+       retrain bit
+     - ``phy_retrain_o`` is high until ``phy_link_up_i`` falls
+
+Transaction rules
+-----------------
+
+Transmit ordering
+~~~~~~~~~~~~~~~~~
+
+The transmitter keeps, for each function and VC, a strict posted, a relaxed
+posted, a non-posted and a completion queue.
+
+* A strict posted TLP never passes an earlier posted TLP of its function and
+  VC. A relaxed one may pass earlier posted TLPs.
+* Non-posted and completion TLPs never pass an earlier posted TLP of their
+  function and VC.
+* Posted TLPs may pass non-posted and completion TLPs.
+* Any other order is free, including the order between functions, between VCs
+  and between a non-posted request and a completion.
+
+A completion's function for these rules is the completer function on this
+side.
+
+DMA from the accelerator
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The subordinate accepts one AW, one AR and one W beat a cycle. A write is cut
+into memory writes of at most 512 bytes at 512-byte address boundaries. Byte
+enables come from the strobes. A write receives its B response, per ID in AW
+order, once all its TLPs are queued for the link. A read is split into requests
+at 256-byte address boundaries, each with one tag. The read data returns in
+AXI ID order, one R beat for each beat of the burst, with RLAST on the last.
+
+A function's requests reach the link in acceptance order per channel, subject
+to the ordering rules above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request
+     - Response
+   * - FIXED or WRAP burst, a burst crossing 4 KB, a multi-beat burst with
+       ``AxSIZE`` below 7, or write strobes that are not contiguous
+     - SLVERR, logged. The write's data is accepted and dropped
+   * - Function in reset or contained, bus master enable clear, or link not up
+     - SLVERR
+   * - Completion with UR or CA status, poisoned completion, completion
+       timeout
+     - SLVERR on every R beat of the affected request, logged
+
+Host requests into the accelerator
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A memory request that hits an enabled BAR of an existing function with memory
+enable set goes out of the AXI manager. The PF's BAR0 decodes ``2^pf_bar_log2``
+bytes at its base. The VF aperture starts at the PF's VF BAR0 and holds one BAR
+of ``2^vf_bar_log2`` bytes per enabled VF, VF ``n`` at ``base + (n-1) *
+2^vf_bar_log2``.
+
+Posted writes of one function and VC use one AWID, so the interconnect keeps
+them in order. A read is issued only after every posted TLP of its VC that
+arrived before it has finished (a memory write finishes with its B response).
+Each read gets exactly one completion. An AXI SLVERR becomes a CA completion
+and a DECERR an UR completion.
+
+A request that hits no BAR or targets a function that is in reset, contained
+or absent is answered with an UR completion when it is non-posted and dropped
+when it is posted. Both are logged.
+
+A completion with data for a DMA read never passes a posted TLP of the same VC
+that arrived on the link before it. Its data stays in the completion buffer
+until every such posted TLP has finished.
+
+Configuration space
+~~~~~~~~~~~~~~~~~~~
+
+Configuration requests name the target function and a DW register number. Write
+data and read data are payload DW 0, and the write's ``first_be`` selects the
+bytes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Name
+     - Access
+     - Content
+   * - 0x000
+     - ID
+     - RO
+     - bits 15:0 vendor 0x1DF0, bits 31:16 device 0x0001 (PF) or 0x0002 (VF)
+   * - 0x001
+     - COMMAND
+     - RW
+     - bit 1 memory enable, bit 2 bus master enable
+   * - 0x004
+     - BAR0_LO
+     - RW, PF only
+     - bits 3:0 read 0xC (64-bit prefetchable memory). Address bits below the
+       BAR size read 0
+   * - 0x005
+     - BAR0_HI
+     - RW, PF only
+     - upper address bits
+   * - 0x010
+     - DEVCTL
+     - RW
+     - bits 3:0 completion timeout code, ``2^(10+code)`` cycles, reset value
+       6. Writing 1 to bit 15 starts a function reset. Bit 15 reads 0
+   * - 0x011
+     - DEVSTS
+     - RO
+     - bit 0 transactions pending, bit 1 function in reset
+   * - 0x020
+     - SRIOV_CTL
+     - RW, PF only
+     - bit 0 VF enable. Clearing it resets every VF
+   * - 0x021
+     - SRIOV_NUMVF
+     - RW, PF only
+     - bits 5:0 number of VFs, applied at the next flit boundary. VFs above a
+       reduced count are reset
+   * - 0x022
+     - SRIOV_TOTAL
+     - RO, PF only
+     - 63
+   * - 0x024
+     - VF_BAR0_LO
+     - RW, PF only
+     - base of the VF aperture. Bits 3:0 read 0xC, bits below
+       ``6 + vf_bar_log2`` read 0
+   * - 0x025
+     - VF_BAR0_HI
+     - RW, PF only
+     - upper address bits
+
+Other registers read 0 and ignore writes. A configuration request to a
+function that does not exist or is in reset is answered UR. A function's
+registers return to their reset values when its reset ends. A PF reset also
+resets every VF and the SR-IOV registers. The BAR sizes come from APB
+registers, with reset values of 20 (1 MB) and 16 (64 KB).
+
+Function reset
+~~~~~~~~~~~~~~
+
+A function reset starts when the host writes DEVCTL bit 15, when VF enable is
+cleared (every VF) or when the VF count is reduced (the VFs above the new
+count). From that cycle the function is in reset:
+
+* New AXI requests of the function are answered SLVERR.
+* Inbound posted requests to it are dropped and non-posted ones answered UR.
+* Its queued posted and non-posted TLPs are dropped from the transmit queues.
+  Its completions, including the one for the configuration write that
+  started the reset and UR completions made during the reset, are still
+  sent.
+* Its outstanding DMA reads are answered SLVERR at once. Their tags stay
+  allocated until the completion arrives (and is dropped) or the completion
+  timeout expires.
+* Its TLPs in the receive buffer are dropped and their credits returned,
+  shared credits to the shared pool.
+* Its in-flight inbound reads are completed with UR, and its in-flight inbound
+  writes finish without effect on the completion stream.
+
+The reset ends when every unit holds nothing of the function, and at the latest
+its completion timeout plus 512 cycles after it began. Every other function
+runs on throughout.
+
+Link down
+~~~~~~~~~
+
+When the link goes down the replay buffer is flushed and sequence numbers
+restart at 0 in the next session. Every outstanding and queued non-posted
+request of the port fails (DMA reads with SLVERR). Queued posted TLPs and
+completions are dropped and counted. Completions that arrive for requests made
+before the link went down are dropped. While the link is not up, new DMA
+requests are answered SLVERR. Credits are initialized again as described under
+"Credits". Register contents and configuration space are kept.
+
+Errors
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Action
+   * - Bad flit (uncorrectable group, CRC failure)
+     - Replayed and counted. Corrected groups are only counted
+   * - Malformed TLP
+     - Dropped, credits returned, logged on the function if known
+   * - Request that hits no enabled BAR, or to a function in reset, contained
+       or absent
+     - UR for non-posted, dropped for posted, logged
+   * - Unexpected completion
+     - Dropped, logged
+   * - Completion with UR or CA status, poisoned completion, completion
+       timeout
+     - SLVERR for the DMA read, logged on the function
+   * - AXI manager SLVERR or DECERR
+     - CA or UR completion for reads, logged for writes
+   * - Unsupported AXI subordinate burst
+     - SLVERR, logged
+
+An uncorrectable error of a function contains it when its containment mask
+bit is set. A contained function's new requests fail and the others go on,
+until software clears the containment or resets the function.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - Two DMA writes of one function and VC to the same address, strict
+       ordering
+     - Reach the AXI manager of the peer in acceptance order
+   * - The same with relaxed ordering on the later write
+     - Order is free
+   * - DMA writes of different functions or VCs to one address
+     - Order is free
+   * - A DMA read and an earlier DMA write of the same function and VC to one
+       address
+     - The read is sent after the write, so it returns the written data
+   * - A DMA read and an earlier write of another function or VC
+     - Order is free
+   * - Host writes to a BAR and then returns a completion for a DMA read
+       through the same VC
+     - The read data is returned on R only after the host's write has its B
+       response
+   * - A completion and a function reset of its function
+     - A completion that arrives after the reset began is dropped
+   * - A configuration write that starts a function reset
+     - Its completion is sent
+   * - A partition commit and a flit boundary
+     - The new partition applies from the next flit boundary after the commit
+   * - Link down and a DMA read in flight
+     - The read gets SLVERR. A completion for it in a later session is dropped
