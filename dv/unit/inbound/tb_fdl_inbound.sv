@@ -1,0 +1,997 @@
+// Smoke test of the receive buffer and the AXI manager together
+
+
+module tb_fdl_inbound;
+
+  import fdl_pkg::*;
+  import fdl_rx_pkg::*;
+
+  localparam int unsigned MaxCycles = 200000;
+  localparam longint unsigned PfBase = 64'h0000_0001_0000_0000;
+  localparam int unsigned PfLog2 = 20;
+  localparam longint unsigned VfBase = 64'h0000_0002_0000_0000;
+  localparam int unsigned VfLog2 = 16;
+  localparam int unsigned NumVfs = 3;
+  localparam longint unsigned SlverrBase = PfBase + 64'h8_0000;
+  localparam longint unsigned DecerrBase = PfBase + 64'h9_0000;
+  localparam longint unsigned NoBarAddr = 64'h0000_0003_0000_0000;
+
+  logic clk;
+  logic rst_n;
+  int unsigned seed;
+  int unsigned num_tlps;
+  int unsigned errors;
+  longint unsigned cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  // ---------------------------------------------------------------------------
+  // DUT
+
+  logic req0_valid, req0_ready, req1_valid, req1_ready;
+  rx_beat_t req0, req1;
+  bar_cfg_t bar_cfg;
+  func_vec_t func_in_reset, func_contained;
+  logic link_down;
+  credit_free_t credit_take[2];
+  credit_free_t credit_free[2];
+  logic cfg_valid, cfg_ready, msg_valid, msg_ready, inv_valid, inv_ready;
+  rx_beat_t cfg_beat, msg_beat;
+  tlp_hdr_t inv_hdr;
+  logic misc_valid, misc_ready;
+  txq_desc_t misc_desc;
+  logic [LINE_W-1:0] misc_line;
+  logic mgr_wr_valid, mgr_wr_ready, mgr_rd_valid, mgr_rd_ready;
+  mgr_wr_beat_t mgr_wr;
+  mgr_rd_req_t mgr_rd;
+  mgr_retire_t mgr_retire;
+  logic [NUM_VCS-1:0][TICKET_W-1:0] p_retired;
+  err_event_t buf_err, mgr_err;
+  func_vec_t buf_busy, mgr_busy;
+
+  logic [AXI_ID_W-1:0] awid, bid, arid, rid;
+  logic [AXI_ADDR_W-1:0] awaddr, araddr;
+  logic [7:0] awlen, arlen;
+  logic [2:0] awsize, arsize, awprot, arprot;
+  logic [1:0] awburst, arburst, bresp, rresp;
+  logic awlock, arlock;
+  logic [3:0] awcache, arcache, awqos, arqos;
+  logic [AXI_USER_W-1:0] awuser, aruser;
+  logic awvalid, awready, wvalid, wready, wlast, bvalid, bready;
+  logic arvalid, arready, rvalid, rready, rlast;
+  logic [AXI_DATA_W-1:0] wdata, rdata;
+  logic [AXI_STRB_W-1:0] wstrb;
+  logic cpl_line_valid, cpl_line_ready, cpl_hdr_valid, cpl_hdr_ready;
+  logic [LINE_W-1:0] cpl_line;
+  txq_desc_t cpl_hdr;
+
+  fdl_rx_buffer u_buffer (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .req0_valid_i    (req0_valid),
+      .req0_i          (req0),
+      .req0_ready_o    (req0_ready),
+      .req1_valid_i    (req1_valid),
+      .req1_i          (req1),
+      .req1_ready_o    (req1_ready),
+      .bar_cfg_i       (bar_cfg),
+      .func_in_reset_i (func_in_reset),
+      .func_contained_i(func_contained),
+      .link_down_i     (link_down),
+      .credit_take_o   (credit_take),
+      .credit_free_o   (credit_free),
+      .cfg_valid_o     (cfg_valid),
+      .cfg_o           (cfg_beat),
+      .cfg_ready_i     (cfg_ready),
+      .msg_valid_o     (msg_valid),
+      .msg_o           (msg_beat),
+      .msg_ready_i     (msg_ready),
+      .inv_valid_o     (inv_valid),
+      .inv_o           (inv_hdr),
+      .inv_ready_i     (inv_ready),
+      .misc_valid_o    (misc_valid),
+      .misc_desc_o     (misc_desc),
+      .misc_line_o     (misc_line),
+      .misc_ready_i    (misc_ready),
+      .mgr_wr_valid_o  (mgr_wr_valid),
+      .mgr_wr_o        (mgr_wr),
+      .mgr_wr_ready_i  (mgr_wr_ready),
+      .mgr_rd_valid_o  (mgr_rd_valid),
+      .mgr_rd_o        (mgr_rd),
+      .mgr_rd_ready_i  (mgr_rd_ready),
+      .mgr_retire_i    (mgr_retire),
+      .p_retired_o     (p_retired),
+      .err_o           (buf_err),
+      .func_busy_o     (buf_busy)
+  );
+
+  fdl_axi_mgr u_mgr (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .wr_valid_i      (mgr_wr_valid),
+      .wr_i            (mgr_wr),
+      .wr_ready_o      (mgr_wr_ready),
+      .rd_valid_i      (mgr_rd_valid),
+      .rd_i            (mgr_rd),
+      .rd_ready_o      (mgr_rd_ready),
+      .retire_o        (mgr_retire),
+      .p_retired_i     (p_retired),
+      .func_in_reset_i (func_in_reset),
+      .link_down_i     (link_down),
+      .m_axi_awid_o    (awid),
+      .m_axi_awaddr_o  (awaddr),
+      .m_axi_awlen_o   (awlen),
+      .m_axi_awsize_o  (awsize),
+      .m_axi_awburst_o (awburst),
+      .m_axi_awlock_o  (awlock),
+      .m_axi_awcache_o (awcache),
+      .m_axi_awprot_o  (awprot),
+      .m_axi_awqos_o   (awqos),
+      .m_axi_awuser_o  (awuser),
+      .m_axi_awvalid_o (awvalid),
+      .m_axi_awready_i (awready),
+      .m_axi_wdata_o   (wdata),
+      .m_axi_wstrb_o   (wstrb),
+      .m_axi_wlast_o   (wlast),
+      .m_axi_wvalid_o  (wvalid),
+      .m_axi_wready_i  (wready),
+      .m_axi_bid_i     (bid),
+      .m_axi_bresp_i   (bresp),
+      .m_axi_bvalid_i  (bvalid),
+      .m_axi_bready_o  (bready),
+      .m_axi_arid_o    (arid),
+      .m_axi_araddr_o  (araddr),
+      .m_axi_arlen_o   (arlen),
+      .m_axi_arsize_o  (arsize),
+      .m_axi_arburst_o (arburst),
+      .m_axi_arlock_o  (arlock),
+      .m_axi_arcache_o (arcache),
+      .m_axi_arprot_o  (arprot),
+      .m_axi_arqos_o   (arqos),
+      .m_axi_aruser_o  (aruser),
+      .m_axi_arvalid_o (arvalid),
+      .m_axi_arready_i (arready),
+      .m_axi_rid_i     (rid),
+      .m_axi_rdata_i   (rdata),
+      .m_axi_rresp_i   (rresp),
+      .m_axi_rlast_i   (rlast),
+      .m_axi_rvalid_i  (rvalid),
+      .m_axi_rready_o  (rready),
+      .cpl_line_valid_o(cpl_line_valid),
+      .cpl_line_o      (cpl_line),
+      .cpl_line_ready_i(cpl_line_ready),
+      .cpl_hdr_valid_o (cpl_hdr_valid),
+      .cpl_hdr_o       (cpl_hdr),
+      .cpl_hdr_ready_i (cpl_hdr_ready),
+      .err_o           (mgr_err),
+      .func_busy_o     (mgr_busy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Reference: memory, expected completions and routed requests
+
+  typedef struct {
+    tlp_hdr_t hdr;
+    logic [LINE_W-1:0] lines[4];
+  } tlp_t;
+
+  typedef struct {
+    tlp_hdr_t req;
+    logic [FUNC_W-1:0] completer;
+    cpl_status_e status;
+    longint unsigned addr;
+    int unsigned position;
+    logic flexible;
+  } expect_cpl_t;
+
+  // Every value a byte has held, by link position of the write
+  typedef struct {
+    int unsigned position;
+    logic [7:0]  value;
+  } version_t;
+
+  logic ar_stall;
+  logic [7:0] ref_mem[longint unsigned];
+  version_t history[longint unsigned][$];
+  logic [7:0] axi_mem[longint unsigned];
+  expect_cpl_t expect_cpl[int unsigned];
+  expect_cpl_t expect_ur[int unsigned];
+  tlp_hdr_t expect_cfg[NUM_VCS][$];
+  tlp_hdr_t expect_msg[NUM_VCS][$];
+  tlp_hdr_t expect_inv[$];
+  tlp_t stream[$];
+  int unsigned posted_sent[NUM_VCS];
+  int unsigned expect_write_errors;
+  int unsigned expect_ur_errors;
+
+  function automatic logic [7:0] mem_byte(ref logic [7:0] mem[longint unsigned],
+                                          input longint unsigned addr);
+    if (mem.exists(addr)) return mem[addr];
+    return addr[7:0] ^ addr[15:8] ^ 8'h5A;
+  endfunction
+
+  function automatic logic [63:0] make_info(longint unsigned addr);
+    info_mem_t mem;
+    mem.addr_dw = addr[63:2];
+    mem.at = AT_UNTRANSLATED;
+    return mem;
+  endfunction
+
+  function automatic logic [3:0] random_be();
+    logic [3:0] be;
+    be = 4'($urandom_range(1, 15));
+    return be;
+  endfunction
+
+  // Reference byte count, written from the completion rules rather than shared
+  function automatic int unsigned ref_byte_count(tlp_hdr_t req);
+    int unsigned first;
+    int unsigned last;
+    first = 0;
+    while (first < 4 && !req.first_be[first]) first++;
+    if (req.len_dw == 1) begin
+      if (req.first_be == 0) return 1;
+      last = 3;
+      while (!req.first_be[last]) last--;
+      return last - first + 1;
+    end
+    last = 3;
+    while (last > 0 && !req.last_be[last]) last--;
+    return req.len_dw * 4 - first - (3 - last);
+  endfunction
+
+  function automatic int unsigned ref_lower_addr(tlp_hdr_t req);
+    int unsigned first;
+    info_mem_t   mem;
+    mem   = info_mem_t'(req.info);
+    first = 0;
+    while (first < 4 && !req.first_be[first]) first++;
+    if (first == 4) first = 0;
+    return (int'(mem.addr_dw[4:0]) * 4) + first;
+  endfunction
+
+  int unsigned next_tag;
+
+  // Reset and link-down windows, in cycles
+  string mode;
+  localparam int unsigned ResetFunc = 2;
+  longint unsigned event_start;
+  longint unsigned event_end;
+  logic event_done;
+  longint unsigned accept_cycle[int unsigned];
+
+  function automatic logic flexible_func(int unsigned func);
+    return mode == "reset" && func == ResetFunc;
+  endfunction
+
+  // A request accepted before the link came back may be dropped unanswered
+  function automatic logic may_be_dropped(int unsigned key);
+    return mode == "linkdown" && accept_cycle.exists(key) && accept_cycle[key] <= event_end &&
+        event_done;
+  endfunction
+
+  function automatic int unsigned request_key(tlp_hdr_t hdr);
+    return int'(hdr.gen) * 1024 + int'(hdr.tag);
+  endfunction
+
+  function automatic tlp_hdr_t base_hdr(tlp_type_e tlp_type, logic vc);
+    tlp_hdr_t hdr;
+    hdr = '0;
+    hdr.tlp_type = tlp_type;
+    hdr.vc = vc;
+    hdr.sh = 1'($urandom_range(0, 1));
+    // Tag and generation together name a request uniquely for 16K requests
+    hdr.tag = TAG_W'(next_tag % 1024);
+    hdr.gen = GEN_W'(next_tag / 1024);
+    hdr.req_id = 16'($urandom_range(0, 63));
+    next_tag++;
+    return hdr;
+  endfunction
+
+  function automatic longint unsigned bar_addr(int unsigned func, int unsigned offset);
+    if (func == 0) return PfBase + offset;
+    return VfBase + (longint'(func - 1) << VfLog2) + offset;
+  endfunction
+
+  function automatic logic flexible_addr(longint unsigned addr);
+    return mode == "reset" && addr >= bar_addr(ResetFunc, 0) && addr < bar_addr(ResetFunc + 1, 0);
+  endfunction
+
+  // Memory write of len DWs at a random DW inside a function's BAR
+  function automatic void add_write(longint unsigned addr, int unsigned len, logic vc,
+                                    logic expect_applied);
+    tlp_t tlp;
+    longint unsigned line_base;
+    int unsigned start_dw;
+    tlp.hdr = base_hdr(TLP_MWR, vc);
+    tlp.hdr.len_dw = LEN_W'(len);
+    tlp.hdr.first_be = random_be();
+    tlp.hdr.last_be = (len == 1) ? 4'h0 : random_be();
+    tlp.hdr.info = make_info(addr);
+    line_base = addr & ~64'h7F;
+    start_dw = int'(addr[6:2]);
+    for (int unsigned l = 0; l < 4; l++) begin
+      for (int unsigned i = 0; i < LINE_DW; i++) begin
+        tlp.lines[l][32*i+:32] = $urandom();
+      end
+    end
+    for (int unsigned k = 0; k < len; k++) begin
+      int unsigned dw;
+      logic [3:0] be;
+      dw = start_dw + k;
+      be = (k == 0) ? tlp.hdr.first_be : (k == len - 1) ? tlp.hdr.last_be : 4'hF;
+      for (int unsigned b = 0; b < 4; b++) begin
+        if (be[b] && expect_applied && !flexible_addr(addr)) begin
+          ref_mem[line_base+dw*4+b] = tlp.lines[dw/32][32*(dw%32)+8*b+:8];
+          history[line_base+dw*4+b].push_back('{stream.size(), ref_mem[line_base+dw*4+b]});
+        end
+      end
+    end
+    posted_sent[vc]++;
+    stream.push_back(tlp);
+  endfunction
+
+  // Memory read; the completion carries the memory after every earlier write
+  function automatic void add_read(longint unsigned addr, int unsigned len, logic vc,
+                                   int unsigned completer, logic ur);
+    tlp_t tlp;
+    expect_cpl_t exp;
+    tlp.hdr = base_hdr(TLP_MRD, vc);
+    for (int unsigned l = 0; l < 4; l++) tlp.lines[l] = '0;
+    tlp.hdr.len_dw = LEN_W'(len);
+    tlp.hdr.first_be = random_be();
+    tlp.hdr.last_be = (len == 1) ? 4'h0 : random_be();
+    tlp.hdr.info = make_info(addr);
+    exp.req = tlp.hdr;
+    exp.completer = FUNC_W'(completer);
+    exp.status = CPL_SC;
+    exp.addr = addr & ~64'h3;
+    exp.position = stream.size();
+    exp.flexible = !ur && flexible_func(completer) && (addr & ~64'hFFFF) != SlverrBase &&
+        (addr & ~64'hFFFF) != DecerrBase;
+    if ((addr & ~64'hFFFF) == SlverrBase) exp.status = CPL_CA;
+    if ((addr & ~64'hFFFF) == DecerrBase) exp.status = CPL_UR;
+    if (ur) begin
+      exp.status = CPL_UR;
+      expect_ur[request_key(tlp.hdr)] = exp;
+      expect_ur_errors++;
+    end else begin
+      expect_cpl[request_key(tlp.hdr)] = exp;
+    end
+    stream.push_back(tlp);
+  endfunction
+
+  function automatic void add_header_only(tlp_type_e tlp_type, logic vc, int unsigned target);
+    tlp_t tlp;
+    tlp.hdr = base_hdr(tlp_type, vc);
+    tlp.hdr.info = 64'($urandom_range(0, 1023)) << 16 | 64'(target);
+    if (tlp_type == TLP_MSG) begin
+      info_msg_t msg;
+      msg = '0;
+      msg.target = FUNC_W'(target);
+      msg.code = 8'($urandom_range(0, 255));
+      tlp.hdr.info = msg;
+      expect_msg[vc].push_back(tlp.hdr);
+      posted_sent[vc]++;
+    end else if (tlp_type == TLP_INV_REQ) begin
+      expect_inv.push_back(tlp.hdr);
+      posted_sent[vc]++;
+    end else begin
+      info_cfg_t cfg;
+      cfg = '0;
+      cfg.target = FUNC_W'(target);
+      cfg.reg_num = 10'($urandom_range(0, 63));
+      tlp.hdr.info = cfg;
+      expect_cfg[vc].push_back(tlp.hdr);
+    end
+    for (int unsigned l = 0; l < 4; l++) tlp.lines[l] = '0;
+    stream.push_back(tlp);
+  endfunction
+
+  // Random traffic over the PF and the VFs, with a few unsupported requests
+  task automatic build_stream();
+    for (int unsigned n = 0; n < num_tlps; n++) begin
+      int unsigned kind;
+      int unsigned func;
+      int unsigned offset;
+      int unsigned len;
+      logic vc;
+      kind = $urandom_range(0, 99);
+      func = $urandom_range(0, NumVfs);
+      vc = 1'($urandom_range(0, 1));
+      // Each VC has its own 4 KB of every BAR, so reads only follow writes of their VC
+      offset = int'(vc) * 4096 + $urandom_range(0, 1023) * 4;
+      if (kind < 45) begin
+        len = $urandom_range(1, 128 - (offset / 4) % 128);
+        add_write(bar_addr(func, offset), len, vc, 1'b1);
+      end else if (kind < 85) begin
+        len = $urandom_range(1, 64 - (offset / 4) % 64);
+        add_read(bar_addr(func, offset), len, vc, func, 1'b0);
+      end else if (kind < 88) begin
+        add_read(SlverrBase + offset, 4, vc, 0, 1'b0);
+      end else if (kind < 90) begin
+        add_read(DecerrBase + offset, 2, vc, 0, 1'b0);
+      end else if (kind < 92) begin
+        add_read(NoBarAddr + offset, 1, vc, 0, 1'b1);
+      end else if (kind < 93) begin
+        add_write(NoBarAddr + offset, 8, vc, 1'b0);
+        expect_ur_errors++;
+      end else if (kind < 96) begin
+        add_header_only(TLP_MSG, vc, func);
+      end else if (kind < 98) begin
+        add_header_only(TLP_CFGRD, vc, func);
+      end else begin
+        add_header_only(TLP_INV_REQ, vc, func);
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Request driver, in link order, within the credits that the buffer returns
+
+  int signed hdr_used;
+  int signed lines_used;
+
+  function automatic logic credits_left(tlp_hdr_t hdr);
+    return (hdr_used < RX_HDR_CREDITS) && (lines_used + tlp_num_lines(hdr) <= RX_DATA_CREDITS);
+  endfunction
+
+  function automatic void take_credits(tlp_hdr_t hdr);
+    hdr_used += 1;
+    lines_used += tlp_num_lines(hdr);
+  endfunction
+
+  task automatic drive_requests();
+    int unsigned beat;
+    tlp_t cur;
+    logic lane0_busy;
+    lane0_busy = 1'b0;
+    beat = 0;
+    while (stream.size() != 0 || lane0_busy) begin
+      rx_beat_t beat0;
+      rx_beat_t beat1;
+      logic use0;
+      logic use1;
+      int unsigned lines;
+      beat0 = '0;
+      beat1 = '0;
+      use0  = 1'b0;
+      use1  = 1'b0;
+      if (!lane0_busy && stream.size() != 0 && $urandom_range(
+              0, 3
+          ) != 0 && credits_left(
+              stream[0].hdr
+          )) begin
+        cur = stream.pop_front();
+        take_credits(cur.hdr);
+        lane0_busy = 1'b1;
+        beat = 0;
+      end
+      if (lane0_busy) begin
+        lines = tlp_num_lines(cur.hdr);
+        use0 = 1'b1;
+        beat0.hdr = cur.hdr;
+        beat0.sop = (beat == 0);
+        beat0.data_valid = (lines != 0);
+        beat0.data = cur.lines[beat];
+        beat0.eop = (lines == 0) || (beat == lines - 1);
+      end
+      if (stream.size() != 0 && !tlp_has_data(
+              stream[0].hdr.tlp_type
+          ) && $urandom_range(
+              0, 1
+          ) == 1 && credits_left(
+              stream[0].hdr
+          )) begin
+        tlp_t second;
+        second = stream.pop_front();
+        take_credits(second.hdr);
+        use1 = 1'b1;
+        beat1.hdr = second.hdr;
+        beat1.sop = 1'b1;
+        beat1.eop = 1'b1;
+      end
+      req0_valid <= use0;
+      req0 <= beat0;
+      req1_valid <= use1;
+      req1 <= beat1;
+      @(posedge clk);
+      while ((use0 || use1) && !req0_ready) @(posedge clk);
+      if (use0 && beat0.sop) accept_cycle[request_key(beat0.hdr)] = cycle;
+      if (use1) accept_cycle[request_key(beat1.hdr)] = cycle;
+      while (link_down) begin
+        req0_valid <= 1'b0;
+        req1_valid <= 1'b0;
+        @(posedge clk);
+      end
+      if (use0) begin
+        if (beat0.eop) begin
+          lane0_busy = 1'b0;
+        end else begin
+          beat++;
+        end
+      end
+    end
+    req0_valid <= 1'b0;
+    req1_valid <= 1'b0;
+  endtask
+
+  int unsigned taken_count;
+  int unsigned freed_count;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int s = 0; s < 2; s++) begin
+        if (credit_free[s].valid) begin
+          hdr_used -= 1;
+          lines_used -= credit_free[s].lines;
+          freed_count++;
+        end
+        if (credit_take[s].valid) taken_count++;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // AXI subordinate with random backpressure and reordered responses
+
+  typedef struct {
+    logic [AXI_ID_W-1:0] id;
+    longint unsigned addr;
+    int unsigned len;
+  } burst_t;
+
+  burst_t aw_queue[$];
+  burst_t ar_queue[$];
+  logic [AXI_ID_W-1:0] b_pending[$];
+  logic [1:0] b_pending_resp[$];
+  int unsigned w_beat;
+
+  function automatic logic [1:0] region_resp(longint unsigned addr);
+    if ((addr & ~64'hFFFF) == SlverrBase) return AXI_RESP_SLVERR;
+    if ((addr & ~64'hFFFF) == DecerrBase) return AXI_RESP_DECERR;
+    return AXI_RESP_OKAY;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      awready <= 1'b0;
+      wready  <= 1'b0;
+      arready <= 1'b0;
+      w_beat = 0;
+    end else begin
+      if (awvalid && awready) begin
+        aw_queue.push_back('{id: awid, addr: awaddr, len: int'(awlen) + 1});
+        if (awsize != AXI_SIZE_FULL || awburst != AXI_BURST_INCR || awuser != AXI_USER_W'(awid[5:0])) begin
+          $error("bad AW attributes");
+          errors++;
+        end
+      end
+      if (wvalid && wready) begin
+        if (aw_queue.size() == 0) begin
+          $error("W beat without an address");
+          errors++;
+        end else begin
+          for (int unsigned b = 0; b < AXI_STRB_W; b++) begin
+            if (wstrb[b]) axi_mem[aw_queue[0].addr+w_beat*128+b] = wdata[8*b+:8];
+          end
+          w_beat++;
+          if (wlast != (w_beat == aw_queue[0].len)) begin
+            $error("WLAST mismatch");
+            errors++;
+          end
+          if (wlast) begin
+            b_pending.push_back(aw_queue[0].id);
+            b_pending_resp.push_back(region_resp(aw_queue[0].addr));
+            void'(aw_queue.pop_front());
+            w_beat = 0;
+          end
+        end
+      end
+      if (arvalid && arready) begin
+        ar_queue.push_back('{id: arid, addr: araddr, len: int'(arlen) + 1});
+      end
+      awready <= ($urandom_range(0, 3) != 0);
+      wready  <= ($urandom_range(0, 3) != 0);
+      arready <= ($urandom_range(0, 3) != 0) && !ar_stall;
+    end
+  end
+
+  // Write responses: a random pending write that is the oldest of its ID
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bvalid <= 1'b0;
+      bid    <= '0;
+      bresp  <= '0;
+    end else begin
+      if (bvalid && bready) bvalid <= 1'b0;
+      if ((!bvalid || bready) && b_pending.size() != 0 && $urandom_range(0, 2) == 0) begin
+        int unsigned pick;
+        logic older_same_id;
+        pick = $urandom_range(0, b_pending.size() - 1);
+        older_same_id = 1'b0;
+        for (int unsigned k = 0; k < pick; k++) begin
+          if (b_pending[k] == b_pending[pick]) older_same_id = 1'b1;
+        end
+        if (older_same_id) pick = 0;
+        bvalid <= 1'b1;
+        bid    <= b_pending[pick];
+        bresp  <= b_pending_resp[pick];
+        b_pending.delete(pick);
+        b_pending_resp.delete(pick);
+      end
+    end
+  end
+
+  // Read data: a random pending read, its beats back to back unless stalled
+  burst_t r_cur;
+  logic r_active;
+  int unsigned r_beat;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rvalid <= 1'b0;
+      r_active = 1'b0;
+      r_beat   = 0;
+    end else begin
+      if (rvalid && rready) begin
+        rvalid <= 1'b0;
+        r_beat++;
+        if (r_beat == r_cur.len) r_active = 1'b0;
+      end
+      if (!r_active && ar_queue.size() != 0) begin
+        int unsigned pick;
+        pick  = $urandom_range(0, ar_queue.size() - 1);
+        r_cur = ar_queue[pick];
+        ar_queue.delete(pick);
+        r_active = 1'b1;
+        r_beat   = 0;
+      end
+      if (r_active && (!rvalid || rready) && $urandom_range(0, 2) != 0) begin
+        logic [AXI_DATA_W-1:0] line;
+        for (int unsigned b = 0; b < LINE_BYTES; b++) begin
+          line[8*b+:8] = mem_byte(axi_mem, r_cur.addr + r_beat * 128 + b);
+        end
+        rvalid <= 1'b1;
+        rid    <= r_cur.id;
+        rdata  <= line;
+        rresp  <= region_resp(r_cur.addr);
+        rlast  <= (r_beat == r_cur.len - 1);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Completion, configuration, message and UR checkers
+
+  logic [LINE_W-1:0] cpl_lines[$];
+  int unsigned cpl_seen;
+  int unsigned ur_seen;
+  int unsigned write_errors;
+  int unsigned ur_errors;
+
+  // A read returns the last value written ahead of it in link order, or a
+  // value of a later write, because posted writes may pass reads.
+  function automatic logic byte_allowed(longint unsigned addr, int unsigned position,
+                                        logic [7:0] got);
+    logic [7:0] required;
+    required = addr[7:0] ^ addr[15:8] ^ 8'h5A;
+    if (!history.exists(addr)) return got == required;
+    foreach (history[addr][i]) begin
+      if (history[addr][i].position < position) begin
+        required = history[addr][i].value;
+      end else if (history[addr][i].value == got) begin
+        return 1'b1;
+      end
+    end
+    return got == required;
+  endfunction
+
+  task automatic check_cpl(tlp_hdr_t hdr, logic [FUNC_W-1:0] queue_func, expect_cpl_t exp,
+                           ref logic [LINE_W-1:0] lines[$]);
+    info_cpl_t info;
+    logic with_data;
+    info = info_cpl_t'(hdr.info);
+    if (exp.flexible && info.status == CPL_UR) begin
+      exp.status = CPL_UR;
+    end
+    with_data = (exp.status == CPL_SC);
+    if (hdr.tlp_type != (with_data ? TLP_CPLD : TLP_CPL) || info.status != exp.status
+        || info.completer != exp.completer || queue_func != exp.completer
+        || hdr.req_id != exp.req.req_id || hdr.gen != exp.req.gen || hdr.vc != exp.req.vc
+        || int'(info.byte_count) != ref_byte_count(
+            exp.req
+        ) || int'(info.lower_addr) != ref_lower_addr(
+            exp.req
+        ) || (with_data && hdr.len_dw != exp.req.len_dw)) begin
+      $error(
+          "completion tag %0d: type %h status %0d completer %0d/%0d count %0d/%0d lower %0d/%0d len %0d, expected status %0d completer %0d",
+          hdr.tag, hdr.tlp_type, info.status, info.completer, queue_func, info.byte_count,
+          ref_byte_count(exp.req), info.lower_addr, ref_lower_addr(exp.req), hdr.len_dw,
+          exp.status, exp.completer);
+      errors++;
+    end
+    if (with_data) begin
+      int unsigned start;
+      start = int'(info.lower_addr[6:2]);
+      if (lines.size() != int'(tlp_num_lines(hdr))) begin
+        $error("completion tag %0d has %0d lines", hdr.tag, lines.size());
+        errors++;
+      end else begin
+        for (int unsigned k = 0; k < exp.req.len_dw; k++) begin
+          int unsigned dw;
+          dw = start + k;
+          for (int unsigned b = 0; b < 4; b++) begin
+            logic [7:0] got;
+            got = lines[dw/32][32*(dw%32)+8*b+:8];
+            if (!exp.flexible && !byte_allowed(exp.addr + 4 * k + b, exp.position, got)) begin
+              $error("completion tag %0d byte %0d: got %h", hdr.tag, 4 * k + b, got);
+              errors++;
+            end
+          end
+        end
+      end
+    end else if (lines.size() != 0) begin
+      $error("completion tag %0d without data has lines", hdr.tag);
+      errors++;
+    end
+    lines.delete();
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (cpl_line_valid && cpl_line_ready) cpl_lines.push_back(cpl_line);
+      if (cpl_hdr_valid && cpl_hdr_ready) begin
+        int unsigned tag;
+        tag = request_key(cpl_hdr.hdr);
+        if (!expect_cpl.exists(tag)) begin
+          $error("unexpected completion tag %0d", tag);
+          errors++;
+        end else if (may_be_dropped(tag) && cycle > event_end) begin
+          $error("completion tag %0d answered a request from before the link down", tag);
+          errors++;
+        end else begin
+          check_cpl(cpl_hdr.hdr, cpl_hdr.func, expect_cpl[tag], cpl_lines);
+          expect_cpl.delete(tag);
+        end
+        cpl_seen++;
+      end
+      if (misc_valid && misc_ready) begin
+        int unsigned tag;
+        logic [LINE_W-1:0] no_lines[$];
+        tag = request_key(misc_desc.hdr);
+        if (!expect_ur.exists(tag) && expect_cpl.exists(tag) && expect_cpl[tag].flexible) begin
+          check_cpl(misc_desc.hdr, misc_desc.func, expect_cpl[tag], no_lines);
+          expect_cpl.delete(tag);
+        end else if (!expect_ur.exists(tag)) begin
+          $error("unexpected UR completion tag %0d", tag);
+          errors++;
+        end else if (may_be_dropped(tag) && cycle > event_end) begin
+          $error("UR tag %0d answered a request from before the link down", tag);
+          errors++;
+        end else begin
+          check_cpl(misc_desc.hdr, misc_desc.func, expect_ur[tag], no_lines);
+          expect_ur.delete(tag);
+        end
+        ur_seen++;
+      end
+      if (cfg_valid && cfg_ready) begin
+        while (expect_cfg[cfg_beat.hdr.vc].size() != 0
+               && cfg_beat.hdr != expect_cfg[cfg_beat.hdr.vc][0]
+               && may_be_dropped(
+            request_key(expect_cfg[cfg_beat.hdr.vc][0])
+        )) begin
+          void'(expect_cfg[cfg_beat.hdr.vc].pop_front());
+        end
+        if (may_be_dropped(request_key(cfg_beat.hdr)) && cycle > event_end) begin
+          $error("configuration request from before the link down delivered after it");
+          errors++;
+        end
+        if (expect_cfg[cfg_beat.hdr.vc].size() == 0
+            || cfg_beat.hdr != expect_cfg[cfg_beat.hdr.vc][0]) begin
+          $error("configuration request out of order");
+          errors++;
+        end else begin
+          void'(expect_cfg[cfg_beat.hdr.vc].pop_front());
+        end
+      end
+      if (msg_valid && msg_ready) begin
+        if (expect_msg[msg_beat.hdr.vc].size() == 0
+            || msg_beat.hdr != expect_msg[msg_beat.hdr.vc][0]) begin
+          $error("message out of order");
+          errors++;
+        end else begin
+          void'(expect_msg[msg_beat.hdr.vc].pop_front());
+        end
+      end
+      if (inv_valid && inv_ready) begin
+        int idx[$];
+        idx = expect_inv.find_first_index(h) with (h == inv_hdr);
+        if (idx.size() == 0) begin
+          $error("unexpected invalidation");
+          errors++;
+        end else begin
+          expect_inv.delete(idx[0]);
+        end
+      end
+      if (mgr_err.valid) begin
+        if (mgr_err.code != ERR_AXI_MGR_RESP) begin
+          $error("AXI manager error code %0d", mgr_err.code);
+          errors++;
+        end
+        write_errors++;
+      end
+      if (buf_err.valid) begin
+        if (buf_err.code != ERR_UNSUPPORTED) begin
+          $error("buffer error code %0d", buf_err.code);
+          errors++;
+        end
+        ur_errors++;
+      end
+      cpl_line_ready <= ($urandom_range(0, 3) != 0);
+      cpl_hdr_ready  <= ($urandom_range(0, 3) != 0);
+      misc_ready     <= ($urandom_range(0, 2) != 0);
+      cfg_ready      <= ($urandom_range(0, 2) != 0);
+      msg_ready      <= ($urandom_range(0, 2) != 0);
+      inv_ready      <= ($urandom_range(0, 2) != 0);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > MaxCycles) begin
+      $fatal(1, "watchdog: test did not finish in %0d cycles", MaxCycles);
+    end
+  end
+
+  // Function reset or link down in mid-traffic
+  initial begin
+    event_done = 1'b0;
+    event_start = 0;
+    event_end = 0;
+    ar_stall = 1'b0;
+    wait (rst_n);
+    repeat (250) @(posedge clk);
+
+    // Reads pile up in the buffer ahead of the event
+    ar_stall = 1'b1;
+    repeat (150) @(posedge clk);
+    if (mode == "reset") begin
+      func_in_reset[ResetFunc] <= 1'b1;
+      event_start = cycle;
+      ar_stall = 1'b0;
+      repeat (300) @(posedge clk);
+      while ((buf_busy[ResetFunc] || mgr_busy[ResetFunc]) && cycle < event_start + 20000) begin
+        @(posedge clk);
+      end
+      if (buf_busy[ResetFunc] || mgr_busy[ResetFunc]) begin
+        $error("function %0d still busy after its reset", ResetFunc);
+        errors++;
+      end
+      func_in_reset[ResetFunc] <= 1'b0;
+      event_end  = cycle;
+      event_done = 1'b1;
+    end else if (mode == "linkdown") begin
+      int unsigned down_cycles;
+      if (!$value$plusargs("down=%d", down_cycles)) down_cycles = 4;
+      link_down <= 1'b1;
+      event_start = cycle;
+      repeat (down_cycles) @(posedge clk);
+      ar_stall = 1'b0;
+      link_down <= 1'b0;
+      event_end  = cycle;
+      event_done = 1'b1;
+    end else begin
+      ar_stall   = 1'b0;
+      event_done = 1'b1;
+    end
+  end
+
+  initial begin
+    if (!$value$plusargs("mode=%s", mode)) mode = "normal";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("tlps=%d", num_tlps)) num_tlps = 2000;
+    void'($urandom(seed));
+    cycle = 0;
+    errors = 0;
+    next_tag = 0;
+    hdr_used = 0;
+    lines_used = 0;
+    rst_n = 1'b0;
+    req0_valid = 1'b0;
+    req1_valid = 1'b0;
+    req0 = '0;
+    req1 = '0;
+    link_down = 1'b0;
+    func_in_reset = '0;
+    func_contained = '0;
+    bar_cfg = '0;
+    bar_cfg.pf_bar_base = PfBase;
+    bar_cfg.pf_bar_log2 = 6'(PfLog2);
+    bar_cfg.vf_bar_base = VfBase;
+    bar_cfg.vf_bar_log2 = 6'(VfLog2);
+    bar_cfg.num_vfs = FUNC_W'(NumVfs);
+    bar_cfg.vf_enable = 1'b1;
+    bar_cfg.mem_enable = '1;
+    bar_cfg.bus_master = '1;
+    build_stream();
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+    drive_requests();
+
+    // Drain; requests lost to the link down stay expected
+    while ((mode != "linkdown" && (expect_cpl.size() != 0 || expect_ur.size() != 0
+            || expect_cfg[0].size() != 0 || expect_cfg[1].size() != 0))
+           || expect_msg[0].size() != 0 || expect_msg[1].size() != 0
+           || expect_inv.size() != 0 || hdr_used != 0 || !event_done
+           || (buf_busy | mgr_busy) != '0) begin
+      @(posedge clk);
+    end
+    repeat (200) @(posedge clk);
+    foreach (expect_cpl[key]) begin
+      if (!may_be_dropped(key)) begin
+        $error("request %0d never completed", key);
+        errors++;
+      end
+    end
+    foreach (expect_ur[key]) begin
+      if (!may_be_dropped(key)) begin
+        $error("request %0d never answered UR", key);
+        errors++;
+      end
+    end
+    for (int v = 0; v < NUM_VCS; v++) begin
+      foreach (expect_cfg[v][i]) begin
+        if (!may_be_dropped(request_key(expect_cfg[v][i]))) begin
+          $error("configuration request never delivered");
+          errors++;
+        end
+      end
+    end
+
+    // Final state
+    foreach (ref_mem[addr]) begin
+      if (mem_byte(axi_mem, addr) != ref_mem[addr]) begin
+        $error("memory byte %h: got %h expected %h", addr, mem_byte(axi_mem, addr), ref_mem[addr]);
+        errors++;
+        break;
+      end
+    end
+    foreach (axi_mem[addr]) begin
+      if (!ref_mem.exists(addr) && !flexible_addr(addr)) begin
+        $error("unexpected write at %h", addr);
+        errors++;
+        break;
+      end
+    end
+    for (int v = 0; v < NUM_VCS; v++) begin
+      if (p_retired[v] != TICKET_W'(posted_sent[v])) begin
+        $error("VC %0d retired %0d posted TLPs, sent %0d", v, p_retired[v], posted_sent[v]);
+        errors++;
+      end
+    end
+    if (taken_count != num_tlps || freed_count != num_tlps) begin
+      $error("credits taken %0d freed %0d for %0d TLPs", taken_count, freed_count, num_tlps);
+      errors++;
+    end
+    if (mode == "normal" && ur_errors != expect_ur_errors) begin
+      $error("logged %0d unsupported requests, expected %0d", ur_errors, expect_ur_errors);
+      errors++;
+    end
+    if (errors != 0) begin
+      $fatal(1, "%0d errors", errors);
+    end
+    $display("completions %0d, UR %0d, write errors %0d, cycles %0d", cpl_seen, ur_seen,
+             write_errors, cycle);
+    $display("TEST PASSED: inbound_%s", mode);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,533 @@
+// AXI manager read channels for inbound memory reads.
+// Each accepted read takes a slot with room for two lines of completion data,
+// waits until every earlier posted TLP of its VC has retired, and goes out on
+// AR with the slot as its ARID. Read data is stored by slot and beat; once the
+// last beat is in, the slot's completion is pushed to the transmit queues, its
+// lines first and then its header.
+
+`include "fdl_assert.svh"
+
+module fdl_axi_mgr_rd #(
+    parameter int unsigned NUM_FUNCTIONS = fdl_pkg::NUM_FUNCTIONS,
+    parameter int unsigned READ_SLOTS    = 32
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic                    rd_valid_i,
+    input  fdl_rx_pkg::mgr_rd_req_t rd_i,
+    output logic                    rd_ready_o,
+
+    input logic [fdl_pkg::NUM_VCS-1:0][fdl_pkg::TICKET_W-1:0] p_retired_i,
+    input logic [   NUM_FUNCTIONS-1:0]                        func_in_reset_i,
+    input logic                                               link_down_i,
+
+    output logic [  fdl_pkg::AXI_ID_W-1:0] m_axi_arid_o,
+    output logic [fdl_pkg::AXI_ADDR_W-1:0] m_axi_araddr_o,
+    output logic [                    7:0] m_axi_arlen_o,
+    output logic [                    2:0] m_axi_arsize_o,
+    output logic [                    1:0] m_axi_arburst_o,
+    output logic                           m_axi_arlock_o,
+    output logic [                    3:0] m_axi_arcache_o,
+    output logic [                    2:0] m_axi_arprot_o,
+    output logic [                    3:0] m_axi_arqos_o,
+    output logic [fdl_pkg::AXI_USER_W-1:0] m_axi_aruser_o,
+    output logic                           m_axi_arvalid_o,
+    input  logic                           m_axi_arready_i,
+    input  logic [  fdl_pkg::AXI_ID_W-1:0] m_axi_rid_i,
+    input  logic [fdl_pkg::AXI_DATA_W-1:0] m_axi_rdata_i,
+    input  logic [                    1:0] m_axi_rresp_i,
+    input  logic                           m_axi_rlast_i,
+    input  logic                           m_axi_rvalid_i,
+    output logic                           m_axi_rready_o,
+
+    // Completions to the transmit queues
+    output logic                                     cpl_line_valid_o,
+    output logic               [fdl_pkg::LINE_W-1:0] cpl_line_o,
+    input  logic                                     cpl_line_ready_i,
+    output logic                                     cpl_hdr_valid_o,
+    output fdl_pkg::txq_desc_t                       cpl_hdr_o,
+    input  logic                                     cpl_hdr_ready_i,
+
+    output logic [NUM_FUNCTIONS-1:0] func_busy_o
+);
+
+  import fdl_pkg::*;
+  import fdl_rx_pkg::*;
+
+  localparam int unsigned SlotW = $clog2(READ_SLOTS);
+  localparam int unsigned SlotCountW = $clog2(READ_SLOTS + 1);
+  localparam int unsigned DataBanks = 4;
+  localparam int unsigned BankDepth = READ_SLOTS / 2;
+  localparam int unsigned OutDepth = 3;
+  localparam int unsigned OutCountW = $clog2(OutDepth + 1);
+  localparam int unsigned BusyW = SlotW + 1;
+
+  typedef enum logic [1:0] {
+    READ_OK    = 2'd0,
+    READ_ABORT = 2'd1,
+    READ_UNSUP = 2'd2
+  } read_status_e;
+
+  // Request fields kept for the completion
+  typedef struct packed {
+    logic [TAG_W-1:0]    tag;
+    logic [15:0]         req_id;
+    logic [GEN_W-1:0]    gen;
+    logic                vc;
+    logic                ro;
+    logic [LEN_W-1:0]    len_dw;
+    logic [3:0]          first_be;
+    logic [3:0]          last_be;
+    logic [DW_IDX_W-1:0] start_dw;
+    logic [FUNC_W-1:0]   func;
+  } slot_req_t;
+
+  typedef struct packed {
+    logic [SlotW-1:0]      slot;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [7:0]            len;
+    logic                  vc;
+    logic [TICKET_W-1:0]   ticket;
+    logic [FUNC_W-1:0]     func;
+  } issue_t;
+
+  typedef struct packed {
+    logic              is_hdr;
+    logic [LINE_W-1:0] payload;
+  } out_item_t;
+
+  // The function is not part of the rebuilt request
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic tlp_hdr_t request_of(slot_req_t req);
+    tlp_hdr_t  hdr;
+    info_mem_t mem;
+    mem = '0;
+    mem.addr_dw[DW_IDX_W-1:0] = req.start_dw;
+    hdr = '0;
+    hdr.tlp_type = TLP_MRD;
+    hdr.len_dw = req.len_dw;
+    hdr.vc = req.vc;
+    hdr.ro = req.ro;
+    hdr.gen = req.gen;
+    hdr.req_id = req.req_id;
+    hdr.tag = req.tag;
+    hdr.first_be = req.first_be;
+    hdr.last_be = req.last_be;
+    hdr.info = mem;
+    return hdr;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ---------------------------------------------------------------------------
+  // Slot allocation
+
+  logic free_empty;
+  logic [SlotW-1:0] free_slot;
+  logic [SlotCountW-1:0] unused_free_count;
+  logic free_push;
+  logic [SlotW-1:0] free_push_slot;
+  logic accept;
+  slot_req_t req_in;
+  issue_t issue_in;
+  info_mem_t rd_mem;
+
+  assign rd_ready_o = !free_empty;
+  assign accept = rd_valid_i && rd_ready_o;
+  assign rd_mem = info_mem_t'(rd_i.hdr.info);
+
+  // The address type has no meaning on the AXI side
+  logic unused_addr_type;
+  assign unused_addr_type = ^rd_mem.at;
+
+  fdl_rx_free_list #(
+      .DEPTH(READ_SLOTS)
+  ) u_free (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (free_push),
+      .push_index_i(free_push_slot),
+      .pop_i       (accept),
+      .pop_index_o (free_slot),
+      .empty_o     (free_empty),
+      .count_o     (unused_free_count)
+  );
+
+  assign req_in.tag = rd_i.hdr.tag;
+  assign req_in.req_id = rd_i.hdr.req_id;
+  assign req_in.gen = rd_i.hdr.gen;
+  assign req_in.vc = rd_i.hdr.vc;
+  assign req_in.ro = rd_i.hdr.ro;
+  assign req_in.len_dw = rd_i.hdr.len_dw;
+  assign req_in.first_be = rd_i.hdr.first_be;
+  assign req_in.last_be = rd_i.hdr.last_be;
+  assign req_in.start_dw = rd_mem.addr_dw[DW_IDX_W-1:0];
+  assign req_in.func = rd_i.func;
+
+  assign issue_in.slot = free_slot;
+  assign issue_in.addr = {rd_mem.addr_dw[61:DW_IDX_W], (DW_IDX_W + 2)'(0)};
+  assign issue_in.len = 8'(read_lines(rd_i.hdr)) - 8'd1;
+  assign issue_in.vc = rd_i.hdr.vc;
+  assign issue_in.ticket = rd_i.ticket;
+  assign issue_in.func = rd_i.func;
+
+  slot_req_t slot_req_q[READ_SLOTS];
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      slot_req_q[free_slot] <= req_in;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Issue in order, after the posted TLPs ahead have retired
+
+  issue_t issue_head;
+  logic issue_valid;
+  logic issue_pop;
+  logic issue_room;
+  logic [SlotCountW-1:0] unused_issue_count;
+  logic [TICKET_W-1:0] ticket_gap;
+  logic ticket_ok;
+  logic issue_skip;
+  logic ar_free;
+  logic ar_load;
+  logic skip_done;
+  logic r_done;
+
+  logic [READ_SLOTS-1:0] slot_valid_q, slot_stale_q, slot_reset_q;
+
+  fdl_fifo #(
+      .WIDTH($bits(issue_t)),
+      .DEPTH(READ_SLOTS)
+  ) u_issue_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (accept),
+      .in_ready_o (issue_room),
+      .in_data_i  (issue_in),
+      .out_valid_o(issue_valid),
+      .out_ready_i(issue_pop),
+      .out_data_o (issue_head),
+      .count_o    (unused_issue_count)
+  );
+
+  // Retired count at or past the ticket, modulo the ticket width
+  assign ticket_gap = p_retired_i[issue_head.vc] - issue_head.ticket;
+  assign ticket_ok = !ticket_gap[TICKET_W-1];
+
+  // Stale or reset reads skip AR and go straight to the completion stage
+  assign issue_skip = slot_stale_q[issue_head.slot] || slot_reset_q[issue_head.slot] || link_down_i
+      || func_in_reset_i[issue_head.func];
+  assign ar_free = !m_axi_arvalid_o || m_axi_arready_i;
+  assign ar_load = issue_valid && !issue_skip && ticket_ok && ar_free;
+  assign skip_done = issue_valid && issue_skip && !r_done;
+  assign issue_pop = ar_load || skip_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      m_axi_arvalid_o <= 1'b0;
+    end else if (ar_free) begin
+      m_axi_arvalid_o <= ar_load;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ar_load) begin
+      m_axi_arid_o   <= AXI_ID_W'(issue_head.slot);
+      m_axi_araddr_o <= issue_head.addr;
+      m_axi_arlen_o  <= issue_head.len;
+      m_axi_aruser_o <= AXI_USER_W'(issue_head.func);
+    end
+  end
+
+  assign m_axi_arsize_o  = AXI_SIZE_FULL;
+  assign m_axi_arburst_o = AXI_BURST_INCR;
+  assign m_axi_arlock_o  = 1'b0;
+  assign m_axi_arcache_o = 4'b0000;
+  assign m_axi_arprot_o  = 3'b000;
+  assign m_axi_arqos_o   = 4'b0000;
+
+  // ---------------------------------------------------------------------------
+  // Read data, registered and then written by slot and beat
+
+  logic r_valid_q;
+  logic [SlotW-1:0] r_slot_q;
+  logic [AXI_DATA_W-1:0] r_data_q;
+  logic [1:0] r_resp_q;
+  logic r_last_q;
+  logic [READ_SLOTS-1:0] slot_beat_q;
+  read_status_e slot_status_q[READ_SLOTS];
+  logic [1:0] r_bank;
+
+  assign m_axi_rready_o = 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_valid_q <= 1'b0;
+    end else begin
+      r_valid_q <= m_axi_rvalid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (m_axi_rvalid_i) begin
+      r_slot_q <= m_axi_rid_i[SlotW-1:0];
+      r_data_q <= m_axi_rdata_i;
+      r_resp_q <= m_axi_rresp_i;
+      r_last_q <= m_axi_rlast_i;
+    end
+  end
+
+  assign r_bank = {r_slot_q[0], slot_beat_q[r_slot_q]};
+  assign r_done = r_valid_q && r_last_q;
+
+  // ---------------------------------------------------------------------------
+  // Completion stage
+
+  logic [SlotW-1:0] done_slot;
+  logic done_valid;
+  logic done_pop;
+  logic done_room;
+  logic [SlotCountW-1:0] unused_done_count;
+
+  fdl_fifo #(
+      .WIDTH(SlotW),
+      .DEPTH(READ_SLOTS)
+  ) u_done_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (r_done || skip_done),
+      .in_ready_o (done_room),
+      .in_data_i  (r_done ? r_slot_q : issue_head.slot),
+      .out_valid_o(done_valid),
+      .out_ready_i(done_pop),
+      .out_data_o (done_slot),
+      .count_o    (unused_done_count)
+  );
+
+  logic [1:0] line_q;
+  logic out_valid;
+  logic out_pop;
+  out_item_t out_head;
+  out_item_t push_item;
+  logic [OutCountW-1:0] out_count;
+  logic out_room;
+  logic out_space;
+  slot_req_t cur_req;
+  tlp_hdr_t cur_request;
+  logic [2:0] cur_lines;
+  logic cur_stale;
+  logic cur_with_data;
+  cpl_status_e cur_status;
+  logic cur_on_hdr;
+  logic [1:0] read_bank;
+  logic read_blocked;
+  logic emit;
+  logic emit_q;
+  logic emit_hdr_q;
+  logic [1:0] emit_bank_q;
+  txq_desc_t emit_desc_q;
+  logic [DataBanks-1:0][LINE_W-1:0] bank_rdata;
+
+  assign cur_req = slot_req_q[done_slot];
+  assign cur_request = request_of(cur_req);
+  assign cur_lines = read_lines(cur_request);
+  // A completion whose lines have started goes out whole
+  assign cur_stale = slot_stale_q[done_slot] && (line_q == 2'd0);
+  logic with_data_now;
+  cpl_status_e status_now;
+  logic with_data_q;
+  cpl_status_e status_q;
+
+  assign with_data_now = !slot_reset_q[done_slot] && slot_status_q[done_slot] == READ_OK;
+
+  always_comb begin
+    status_now = CPL_SC;
+    if (slot_reset_q[done_slot] || slot_status_q[done_slot] == READ_UNSUP) begin
+      status_now = CPL_UR;
+    end else if (slot_status_q[done_slot] == READ_ABORT) begin
+      status_now = CPL_CA;
+    end
+  end
+
+  // Status is taken at the first line so that a reset arriving mid-way cannot
+  // strand lines already pushed
+  assign cur_with_data = (line_q == 2'd0) ? with_data_now : with_data_q;
+  assign cur_status = (line_q == 2'd0) ? status_now : status_q;
+
+  always_ff @(posedge clk_i) begin
+    if (emit && line_q == 2'd0) begin
+      with_data_q <= with_data_now;
+      status_q    <= status_now;
+    end
+  end
+
+  // Lines go out before the header; the header item frees the slot
+  assign cur_on_hdr = !cur_with_data || (3'(line_q) == cur_lines);
+  assign read_bank = {done_slot[0], line_q[0]};
+  assign read_blocked = r_valid_q && r_bank == read_bank;
+  assign out_space = (32'(out_count) + 32'(emit_q)) < OutDepth;
+  assign emit = done_valid && !cur_stale && out_space && (cur_on_hdr || !read_blocked);
+  assign done_pop = done_valid && (cur_stale || (emit && cur_on_hdr));
+  assign free_push = done_pop;
+  assign free_push_slot = done_slot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_q <= '0;
+      emit_q <= 1'b0;
+    end else begin
+      emit_q <= emit;
+      if (done_pop) begin
+        line_q <= '0;
+      end else if (emit) begin
+        line_q <= line_q + 2'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (emit) begin
+      emit_hdr_q <= cur_on_hdr;
+      emit_bank_q <= read_bank;
+      emit_desc_q <= '{
+          func: cur_req.func,
+          hdr: cpl_header(cur_request, cur_req.func, cur_status, cur_with_data)
+      };
+    end
+  end
+
+  for (genvar b = 0; b < DataBanks; b++) begin : gen_data_bank
+    logic write_sel;
+    logic read_sel;
+    assign write_sel = r_valid_q && r_bank == 2'(b);
+    assign read_sel  = emit && !cur_on_hdr && read_bank == 2'(b);
+
+    fdl_ram_1p #(
+        .WIDTH(LINE_W),
+        .DEPTH(BankDepth)
+    ) u_data_ram (
+        .clk_i  (clk_i),
+        .req_i  (write_sel || read_sel),
+        .we_i   (write_sel),
+        .addr_i (write_sel ? r_slot_q[SlotW-1:1] : done_slot[SlotW-1:1]),
+        .wdata_i(r_data_q),
+        .rdata_o(bank_rdata[b])
+    );
+  end
+
+  always_comb begin
+    push_item.is_hdr  = emit_hdr_q;
+    push_item.payload = emit_hdr_q ? LINE_W'(emit_desc_q) : bank_rdata[emit_bank_q];
+  end
+
+  fdl_fifo #(
+      .WIDTH($bits(out_item_t)),
+      .DEPTH(OutDepth)
+  ) u_out_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (emit_q),
+      .in_ready_o (out_room),
+      .in_data_i  (push_item),
+      .out_valid_o(out_valid),
+      .out_ready_i(out_pop),
+      .out_data_o (out_head),
+      .count_o    (out_count)
+  );
+
+  assign cpl_line_valid_o = out_valid && !out_head.is_hdr;
+  assign cpl_line_o = out_head.payload;
+  assign cpl_hdr_valid_o = out_valid && out_head.is_hdr;
+  assign cpl_hdr_o = txq_desc_t'(out_head.payload[$bits(txq_desc_t)-1:0]);
+  assign out_pop = out_head.is_hdr ? (cpl_hdr_valid_o && cpl_hdr_ready_i)
+      : (cpl_line_valid_o && cpl_line_ready_i);
+
+  // ---------------------------------------------------------------------------
+  // Slot state
+
+  for (genvar s = 0; s < READ_SLOTS; s++) begin : gen_slot
+    logic alloc_here;
+    logic free_here;
+    logic beat_here;
+    assign alloc_here = accept && free_slot == SlotW'(s);
+    assign free_here  = free_push && free_push_slot == SlotW'(s);
+    assign beat_here  = r_valid_q && r_slot_q == SlotW'(s);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        slot_valid_q[s]  <= 1'b0;
+        slot_stale_q[s]  <= 1'b0;
+        slot_reset_q[s]  <= 1'b0;
+        slot_beat_q[s]   <= 1'b0;
+        slot_status_q[s] <= READ_OK;
+      end else if (alloc_here) begin
+        slot_valid_q[s]  <= 1'b1;
+        slot_stale_q[s]  <= link_down_i;
+        slot_reset_q[s]  <= func_in_reset_i[rd_i.func];
+        slot_beat_q[s]   <= 1'b0;
+        slot_status_q[s] <= READ_OK;
+      end else if (free_here) begin
+        slot_valid_q[s] <= 1'b0;
+      end else if (slot_valid_q[s]) begin
+        if (link_down_i) begin
+          slot_stale_q[s] <= 1'b1;
+        end
+        if (func_in_reset_i[slot_req_q[s].func]) begin
+          slot_reset_q[s] <= 1'b1;
+        end
+        if (beat_here) begin
+          slot_beat_q[s] <= r_last_q ? 1'b0 : 1'b1;
+          if (slot_status_q[s] == READ_OK && r_resp_q == AXI_RESP_SLVERR) begin
+            slot_status_q[s] <= READ_ABORT;
+          end else if (slot_status_q[s] == READ_OK && r_resp_q == AXI_RESP_DECERR) begin
+            slot_status_q[s] <= READ_UNSUP;
+          end
+        end
+      end
+    end
+
+    `FDL_ASSERT(BeatForLiveSlot, beat_here |-> slot_valid_q[s])
+  end
+
+  // Reads held per function, from acceptance until the slot is free
+  for (genvar f = 0; f < NUM_FUNCTIONS; f++) begin : gen_busy
+    logic [BusyW-1:0] count_q;
+    logic add;
+    logic sub;
+    assign add = accept && rd_i.func == FUNC_W'(f);
+    assign sub = free_push && slot_req_q[free_push_slot].func == FUNC_W'(f);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        count_q <= '0;
+      end else begin
+        count_q <= count_q + BusyW'(add) - BusyW'(sub);
+      end
+    end
+
+    assign func_busy_o[f] = (count_q != '0);
+  end
+
+  `FDL_ASSERT(IssueNeverFull, accept |-> issue_room)
+  `FDL_ASSERT(DoneNeverFull, (r_done || skip_done) |-> done_room)
+  `FDL_ASSERT(OutHasRoom, emit_q |-> out_room)
+  `FDL_ASSERT(ArHeld, m_axi_arvalid_o && !m_axi_arready_i |=> m_axi_arvalid_o && $stable
+                      ({m_axi_arid_o, m_axi_araddr_o, m_axi_arlen_o, m_axi_aruser_o}))
+  `FDL_ASSERT(LineHeld, cpl_line_valid_o && !cpl_line_ready_i |=> cpl_line_valid_o && $stable
+                        (cpl_line_o))
+  `FDL_ASSERT(HdrHeld, cpl_hdr_valid_o && !cpl_hdr_ready_i |=> cpl_hdr_valid_o && $stable(cpl_hdr_o
+                                                                                             ))
+  `FDL_ASSERT(RidInRange, m_axi_rvalid_i |-> 32'(m_axi_rid_i) < READ_SLOTS)
+  `FDL_ASSERT(BeatWithinRead, r_valid_q |-> !slot_beat_q[r_slot_q] || r_last_q)
+  `FDL_ASSERT_KNOWN(ArValidKnown, m_axi_arvalid_o)
+  `FDL_ASSERT_KNOWN(CplValidKnown, {cpl_line_valid_o, cpl_hdr_valid_o})
+  `FDL_COVER(ReadWaitsForPosted, issue_valid && !issue_skip && !ticket_ok)
+  `FDL_COVER(ReadSkipped, skip_done)
+  `FDL_COVER(ReadBlockedByWrite, done_valid && !cur_on_hdr && read_blocked)
+
+endmodule

@@ -1,0 +1,322 @@
+// AXI manager write channels for inbound memory writes.
+// A write's header becomes one AW burst of whole lines and its lines become W
+// beats with strobes from the byte enables. Every function and VC has its own
+// AWID, and a list per AWID maps each write response back to the retirement
+// slot that the receive buffer gave the write.
+
+`include "fdl_assert.svh"
+
+module fdl_axi_mgr_wr #(
+    parameter int unsigned NUM_FUNCTIONS = fdl_pkg::NUM_FUNCTIONS
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic                     wr_valid_i,
+    input  fdl_rx_pkg::mgr_wr_beat_t wr_i,
+    output logic                     wr_ready_o,
+
+    output logic [  fdl_pkg::AXI_ID_W-1:0] m_axi_awid_o,
+    output logic [fdl_pkg::AXI_ADDR_W-1:0] m_axi_awaddr_o,
+    output logic [                    7:0] m_axi_awlen_o,
+    output logic [                    2:0] m_axi_awsize_o,
+    output logic [                    1:0] m_axi_awburst_o,
+    output logic                           m_axi_awlock_o,
+    output logic [                    3:0] m_axi_awcache_o,
+    output logic [                    2:0] m_axi_awprot_o,
+    output logic [                    3:0] m_axi_awqos_o,
+    output logic [fdl_pkg::AXI_USER_W-1:0] m_axi_awuser_o,
+    output logic                           m_axi_awvalid_o,
+    input  logic                           m_axi_awready_i,
+    output logic [fdl_pkg::AXI_DATA_W-1:0] m_axi_wdata_o,
+    output logic [fdl_pkg::AXI_STRB_W-1:0] m_axi_wstrb_o,
+    output logic                           m_axi_wlast_o,
+    output logic                           m_axi_wvalid_o,
+    input  logic                           m_axi_wready_i,
+    input  logic [  fdl_pkg::AXI_ID_W-1:0] m_axi_bid_i,
+    input  logic [                    1:0] m_axi_bresp_i,
+    input  logic                           m_axi_bvalid_i,
+    output logic                           m_axi_bready_o,
+
+    output fdl_rx_pkg::mgr_retire_t                     retire_o,
+    output fdl_pkg::err_event_t                         err_o,
+    output logic                    [NUM_FUNCTIONS-1:0] func_busy_o
+);
+
+  import fdl_pkg::*;
+  import fdl_rx_pkg::*;
+
+  localparam int unsigned WriteIdW = 1 + FUNC_W;
+  localparam int unsigned NumWriteIds = 1 << WriteIdW;
+  localparam int unsigned IdCountW = RETIRE_W + 1;
+  localparam int unsigned AheadW = RETIRE_W + 2;
+  localparam int unsigned BusyW = RETIRE_W + 2;
+
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [7:0]            len;
+    logic                  vc;
+    logic [FUNC_W-1:0]     func;
+    logic [RETIRE_W-1:0]   slot;
+  } aw_entry_t;
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+    logic                  last;
+  } w_entry_t;
+
+  // Byte strobes of one line of a write. Only the length, byte enables and
+  // start DW are read, so unused header bits are waived.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [AXI_STRB_W-1:0] beat_strobe(tlp_hdr_t hdr, logic [1:0] beat);
+    info_mem_t mem;
+    logic [LEN_W:0] first_dw;
+    logic [LEN_W:0] last_dw;
+    logic [LEN_W:0] dw;
+    logic [3:0] enables;
+    logic [AXI_STRB_W-1:0] strobe;
+    mem = info_mem_t'(hdr.info);
+    first_dw = (LEN_W + 1)'(mem.addr_dw[DW_IDX_W-1:0]);
+    last_dw = first_dw + (LEN_W + 1)'(hdr.len_dw) - 1'b1;
+    strobe = '0;
+    for (int unsigned i = 0; i < LINE_DW; i++) begin
+      dw = {(LEN_W + 1 - DW_IDX_W - 2)'(0), beat, DW_IDX_W'(i)};
+      enables = 4'h0;
+      if (dw >= first_dw && dw <= last_dw) begin
+        if (dw == first_dw) begin
+          enables = hdr.first_be;
+        end else if (dw == last_dw) begin
+          enables = hdr.last_be;
+        end else begin
+          enables = 4'hF;
+        end
+      end
+      strobe[4*i+:4] = enables;
+    end
+    return strobe;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ---------------------------------------------------------------------------
+  // Accept beats
+
+  aw_entry_t aw_in, aw_head;
+  w_entry_t w_in, w_head;
+  logic aw_room, w_room;
+  logic aw_valid;
+  logic w_valid;
+  logic accept;
+  logic [1:0] beat_q;
+  logic [1:0] beat;
+  logic [2:0] unused_aunused_w_count;
+  logic [1:0] unused_w_count;
+  info_mem_t wr_mem;
+
+  assign wr_ready_o = aw_room && w_room;
+  assign accept = wr_valid_i && wr_ready_o;
+  assign beat = wr_i.sop ? 2'd0 : beat_q;
+  assign wr_mem = info_mem_t'(wr_i.hdr.info);
+
+  // The address type has no meaning on the AXI side
+  logic unused_addr_type;
+  assign unused_addr_type = ^wr_mem.at;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_q <= '0;
+    end else if (accept) begin
+      beat_q <= wr_i.eop ? 2'd0 : beat + 2'd1;
+    end
+  end
+
+  assign aw_in.addr = {wr_mem.addr_dw[61:DW_IDX_W], (DW_IDX_W + 2)'(0)};
+  assign aw_in.len  = 8'(tlp_num_lines(wr_i.hdr)) - 8'd1;
+  assign aw_in.vc   = wr_i.hdr.vc;
+  assign aw_in.func = wr_i.func;
+  assign aw_in.slot = wr_i.retire_slot;
+  assign w_in.data  = wr_i.data;
+  assign w_in.strb  = beat_strobe(wr_i.hdr, beat);
+  assign w_in.last  = wr_i.eop;
+
+  fdl_fifo #(
+      .WIDTH($bits(aw_entry_t)),
+      .DEPTH(4)
+  ) u_aw_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (accept && wr_i.sop),
+      .in_ready_o (aw_room),
+      .in_data_i  (aw_in),
+      .out_valid_o(aw_valid),
+      .out_ready_i(m_axi_awready_i),
+      .out_data_o (aw_head),
+      .count_o    (unused_aunused_w_count)
+  );
+
+  fdl_fifo #(
+      .WIDTH($bits(w_entry_t)),
+      .DEPTH(3)
+  ) u_w_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (accept),
+      .in_ready_o (w_room),
+      .in_data_i  (w_in),
+      .out_valid_o(w_valid),
+      .out_ready_i(m_axi_wready_i && m_axi_wvalid_o),
+      .out_data_o (w_head),
+      .count_o    (unused_w_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // AW and W channels; a write's data follows its address by at least a cycle
+
+  logic aw_fire;
+  logic w_last_fire;
+  logic [AheadW-1:0] aw_ahead_q;
+
+  assign m_axi_awvalid_o = aw_valid;
+  assign m_axi_awid_o = AXI_ID_W'({aw_head.vc, aw_head.func});
+  assign m_axi_awaddr_o = aw_head.addr;
+  assign m_axi_awlen_o = aw_head.len;
+  assign m_axi_awsize_o = AXI_SIZE_FULL;
+  assign m_axi_awburst_o = AXI_BURST_INCR;
+  assign m_axi_awlock_o = 1'b0;
+  assign m_axi_awcache_o = 4'b0000;
+  assign m_axi_awprot_o = 3'b000;
+  assign m_axi_awqos_o = 4'b0000;
+  assign m_axi_awuser_o = AXI_USER_W'(aw_head.func);
+  assign aw_fire = m_axi_awvalid_o && m_axi_awready_i;
+
+  assign m_axi_wvalid_o = w_valid && (aw_ahead_q != '0);
+  assign m_axi_wdata_o = w_head.data;
+  assign m_axi_wstrb_o = w_head.strb;
+  assign m_axi_wlast_o = w_head.last;
+  assign w_last_fire = m_axi_wvalid_o && m_axi_wready_i && m_axi_wlast_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_ahead_q <= '0;
+    end else begin
+      aw_ahead_q <= aw_ahead_q + AheadW'(aw_fire) - AheadW'(w_last_fire);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outstanding writes per AWID, oldest first
+
+  logic [WriteIdW-1:0] aw_wid;
+  logic [WriteIdW-1:0] b_wid;
+  logic b_fire;
+  logic [RETIRE_W-1:0] head_slot_q[NumWriteIds];
+  logic [RETIRE_W-1:0] tail_slot_q[NumWriteIds];
+  logic [RETIRE_W-1:0] next_slot_q[NumWriteIds];
+  logic [IdCountW-1:0] id_count_q[NumWriteIds];
+  logic [RETIRE_W-1:0] b_slot;
+  logic [RETIRE_W-1:0] b_next_slot;
+  logic aw_joins_empty;
+
+  assign aw_wid = {aw_head.vc, aw_head.func};
+  assign b_wid = m_axi_bid_i[WriteIdW-1:0];
+  assign m_axi_bready_o = 1'b1;
+  assign b_fire = m_axi_bvalid_i;
+  assign b_slot = head_slot_q[b_wid];
+
+  // The list's only entry leaves as the new one joins, so the new one is next.
+  assign b_next_slot = (aw_fire && aw_wid == b_wid && id_count_q[b_wid] == IdCountW'(1)) ?
+      aw_head.slot : next_slot_q[{b_wid[WriteIdW-1], b_slot}];
+  assign aw_joins_empty = (id_count_q[aw_wid] == IdCountW'(b_fire && b_wid == aw_wid));
+
+  for (genvar i = 0; i < NumWriteIds; i++) begin : gen_write_id
+    logic aw_here;
+    logic b_here;
+    assign aw_here = aw_fire && aw_wid == WriteIdW'(i);
+    assign b_here  = b_fire && b_wid == WriteIdW'(i);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        id_count_q[i] <= '0;
+      end else begin
+        id_count_q[i] <= id_count_q[i] + IdCountW'(aw_here) - IdCountW'(b_here);
+      end
+    end
+
+    // List pointers are read only while the count says they are valid.
+    always_ff @(posedge clk_i) begin
+      if (aw_here && aw_joins_empty) begin
+        head_slot_q[i] <= aw_head.slot;
+      end else if (b_here) begin
+        head_slot_q[i] <= b_next_slot;
+      end
+      if (aw_here) begin
+        tail_slot_q[i] <= aw_head.slot;
+      end
+    end
+
+    `FDL_ASSERT(ResponseExpected, b_here |-> id_count_q[i] != '0)
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (aw_fire && !aw_joins_empty) begin
+      next_slot_q[{aw_head.vc, tail_slot_q[aw_wid]}] <= aw_head.slot;
+    end
+  end
+
+  // Retirement and error reports
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_o <= '0;
+      err_o    <= '0;
+    end else begin
+      retire_o.valid <= b_fire;
+      retire_o.vc    <= b_wid[WriteIdW-1];
+      retire_o.slot  <= b_slot;
+      err_o          <= '0;
+      if (b_fire && m_axi_bresp_i != AXI_RESP_OKAY) begin
+        err_o.valid         <= 1'b1;
+        err_o.func_known    <= 1'b1;
+        err_o.func          <= b_wid[FUNC_W-1:0];
+        err_o.code          <= ERR_AXI_MGR_RESP;
+        err_o.uncorrectable <= 1'b1;
+        err_o.hdr.tlp_type  <= TLP_MWR;
+        err_o.hdr.vc        <= b_wid[WriteIdW-1];
+      end
+    end
+  end
+
+  // Writes held per function, from acceptance to response
+  for (genvar f = 0; f < NUM_FUNCTIONS; f++) begin : gen_busy
+    logic [BusyW-1:0] count_q;
+    logic add;
+    logic sub;
+    assign add = accept && wr_i.sop && wr_i.func == FUNC_W'(f);
+    assign sub = b_fire && b_wid[FUNC_W-1:0] == FUNC_W'(f);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        count_q <= '0;
+      end else begin
+        count_q <= count_q + BusyW'(add) - BusyW'(sub);
+      end
+    end
+
+    assign func_busy_o[f] = (count_q != '0);
+  end
+
+  `FDL_ASSERT(AwHeld, m_axi_awvalid_o && !m_axi_awready_i |=> m_axi_awvalid_o && $stable
+                      ({m_axi_awid_o, m_axi_awaddr_o, m_axi_awlen_o, m_axi_awuser_o}))
+  `FDL_ASSERT(WHeld, m_axi_wvalid_o && !m_axi_wready_i |=> m_axi_wvalid_o && $stable
+                     ({m_axi_wdata_o, m_axi_wstrb_o, m_axi_wlast_o}))
+  `FDL_ASSERT(BidInRange, m_axi_bvalid_i |-> m_axi_bid_i[AXI_ID_W-1:WriteIdW] == '0)
+  `FDL_ASSERT(FirstBeatStartsWrite, accept && beat_q == 2'd0 |-> wr_i.sop)
+  `FDL_ASSERT(LastBeatMatchesLength, accept && wr_i.eop |-> beat == 2'(tlp_num_lines(wr_i.hdr
+                                     ) - 3'd1))
+  `FDL_ASSERT_KNOWN(AwValidKnown, m_axi_awvalid_o)
+  `FDL_ASSERT_KNOWN(WValidKnown, m_axi_wvalid_o)
+  `FDL_COVER(WriteResponseError, b_fire && m_axi_bresp_i != AXI_RESP_OKAY)
+  `FDL_COVER(SameIdResponseAndAddress, b_fire && aw_fire && b_wid == aw_wid)
+
+endmodule

@@ -1,0 +1,406 @@
+// Receive dispatch: hands the beats of the posted and non-posted engines to
+// their consumers. It assigns retirement slots to posted TLPs, drops
+// non-posted requests that were held across a link down, shares the message
+// port between both sides, and reports credits, function counts and errors as
+// each TLP leaves.
+
+`include "fdl_assert.svh"
+
+module fdl_rx_dispatch #(
+    parameter int unsigned NUM_FUNCTIONS = fdl_pkg::NUM_FUNCTIONS
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Engine beats, posted side first
+    input  logic                 [1:0] item_valid_i,
+    input  fdl_rx_pkg::rx_item_t [1:0] item_i,
+    output logic                 [1:0] item_pop_o,
+
+    // Arrivals, one per lane
+    input logic [1:0]                      np_arrive_i,
+    input logic [1:0]                      np_arrive_vc_i,
+    input logic [1:0]                      arrive_known_i,
+    input logic [1:0][fdl_pkg::FUNC_W-1:0] arrive_func_i,
+
+    input logic link_down_i,
+
+    output fdl_pkg::credit_free_t credit_free_o[2],
+
+    output logic              cfg_valid_o,
+    output fdl_pkg::rx_beat_t cfg_o,
+    input  logic              cfg_ready_i,
+
+    output logic              msg_valid_o,
+    output fdl_pkg::rx_beat_t msg_o,
+    input  logic              msg_ready_i,
+
+    output logic              inv_valid_o,
+    output fdl_pkg::tlp_hdr_t inv_o,
+    input  logic              inv_ready_i,
+
+    output logic                                     misc_valid_o,
+    output fdl_pkg::txq_desc_t                       misc_desc_o,
+    output logic               [fdl_pkg::LINE_W-1:0] misc_line_o,
+    input  logic                                     misc_ready_i,
+
+    output logic                     mgr_wr_valid_o,
+    output fdl_rx_pkg::mgr_wr_beat_t mgr_wr_o,
+    input  logic                     mgr_wr_ready_i,
+    output logic                     mgr_rd_valid_o,
+    output fdl_rx_pkg::mgr_rd_req_t  mgr_rd_o,
+    input  logic                     mgr_rd_ready_i,
+    input  fdl_rx_pkg::mgr_retire_t  mgr_retire_i,
+
+    output logic [fdl_pkg::NUM_VCS-1:0][fdl_pkg::TICKET_W-1:0] p_retired_o,
+
+    output fdl_pkg::err_event_t                     err_o,
+    output logic                [NUM_FUNCTIONS-1:0] func_busy_o
+);
+
+  import fdl_pkg::*;
+  import fdl_rx_pkg::*;
+
+  localparam int unsigned BusyCountW = $clog2(RX_HDR_CREDITS + 1);
+  localparam int unsigned LiveCountW = $clog2(RX_HDR_CREDITS + 8);
+  localparam int unsigned SidePosted = 0;
+  localparam int unsigned SideNonPosted = 1;
+
+  logic [1:0] item_valid;
+  rx_item_t [1:0] item;
+  logic [1:0] item_pop;
+
+  assign item_valid = item_valid_i;
+  assign item = item_i;
+  assign item_pop_o = item_pop;
+
+  // ---------------------------------------------------------------------------
+  // Posted side: AXI writes, messages, invalidations and drops
+
+  rx_item_t p_item;
+  logic p_valid;
+  logic p_vc;
+  logic [NUM_VCS-1:0] retire_full;
+  logic [NUM_VCS-1:0][RETIRE_W-1:0] retire_tail;
+  logic p_msg_req;
+  logic p_consumed;
+
+  assign p_item = item[SidePosted];
+  assign p_vc = p_item.rec.hdr.vc;
+  assign p_valid = item_valid[SidePosted] && (!p_item.sop || !retire_full[p_vc]);
+
+  assign mgr_wr_valid_o = p_valid && p_item.route == ROUTE_AXI_WR;
+  assign mgr_wr_o.hdr = p_item.rec.hdr;
+  assign mgr_wr_o.func = p_item.rec.func;
+  assign mgr_wr_o.retire_slot = retire_tail[p_vc];
+  assign mgr_wr_o.data = p_item.data;
+  assign mgr_wr_o.sop = p_item.sop;
+  assign mgr_wr_o.eop = p_item.eop;
+
+  assign inv_valid_o = p_valid && p_item.sop && p_item.route == ROUTE_INV;
+  assign inv_o = p_item.rec.hdr;
+  assign p_msg_req = p_valid && p_item.sop && p_item.route == ROUTE_MSG;
+
+  logic msg_from_np;
+  logic np_msg_req;
+
+  always_comb begin
+    p_consumed = 1'b0;
+    unique case (p_item.route)
+      ROUTE_AXI_WR: p_consumed = mgr_wr_ready_i;
+      ROUTE_INV: p_consumed = !p_item.sop || inv_ready_i;
+      ROUTE_MSG: p_consumed = !p_item.sop || (msg_ready_i && !msg_from_np);
+      default: p_consumed = 1'b1;
+    endcase
+  end
+
+  assign item_pop[SidePosted] = p_valid && p_consumed;
+
+  fdl_rx_retire u_retire (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .append_i     (item_pop[SidePosted] && p_item.sop),
+      .append_vc_i  (p_vc),
+      .append_done_i(p_item.route != ROUTE_AXI_WR),
+      .tail_slot_o  (retire_tail),
+      .full_o       (retire_full),
+      .finish_i     (mgr_retire_i),
+      .p_retired_o  (p_retired_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Non-posted side: AXI reads, configuration, messages, UR and stale drops
+
+  rx_item_t np_item;
+  logic np_vc;
+  logic np_stale;
+  logic np_presented_q;
+  rx_route_e np_route;
+  logic np_valid;
+  logic np_consumed;
+  logic np_err_room;
+  logic [NUM_VCS-1:0][LiveCountW-1:0] np_live_q, np_live_d;
+  logic [NUM_VCS-1:0][LiveCountW-1:0] np_stale_q, np_stale_d;
+
+  assign np_item = item[SideNonPosted];
+  assign np_vc = np_item.rec.hdr.vc;
+
+  // A request that was in the buffer at link down is never answered. Once an
+  // item is offered to a consumer it stays offered, so the check is skipped.
+  assign np_stale = !np_presented_q && (link_down_i || np_stale_q[np_vc] != '0);
+  assign np_route = (np_stale && np_item.sop) ? ROUTE_DROP : np_item.route;
+  assign np_valid = item_valid[SideNonPosted] && (!np_item.log_err || np_err_room);
+
+  assign mgr_rd_valid_o = np_valid && np_item.sop && np_route == ROUTE_AXI_RD;
+  assign mgr_rd_o.hdr = np_item.rec.hdr;
+  assign mgr_rd_o.func = np_item.rec.func;
+  assign mgr_rd_o.ticket = np_item.rec.ticket;
+
+  assign cfg_valid_o = np_valid && np_item.sop && np_route == ROUTE_CFG;
+  assign cfg_o.hdr = np_item.rec.hdr;
+  assign cfg_o.data = np_item.data;
+  assign cfg_o.data_valid = np_item.data_valid;
+  assign cfg_o.sop = 1'b1;
+  assign cfg_o.eop = 1'b1;
+
+  assign misc_valid_o = np_valid && np_item.sop && np_route == ROUTE_UR;
+  assign misc_desc_o.func = np_item.rec.func_known ? np_item.rec.func : '0;
+  assign misc_desc_o.hdr = cpl_header(
+      np_item.rec.hdr, np_item.rec.func_known ? np_item.rec.func : '0, CPL_UR, 1'b0
+  );
+  assign misc_line_o = '0;
+
+  assign np_msg_req = np_valid && np_item.sop && np_route == ROUTE_MSG;
+
+  always_comb begin
+    np_consumed = 1'b1;
+    if (np_item.sop) begin
+      unique case (np_route)
+        ROUTE_AXI_RD: np_consumed = mgr_rd_ready_i;
+        ROUTE_CFG: np_consumed = cfg_ready_i;
+        ROUTE_UR: np_consumed = misc_ready_i;
+        ROUTE_MSG: np_consumed = msg_ready_i && msg_from_np;
+        default: np_consumed = 1'b1;
+      endcase
+    end
+  end
+
+  assign item_pop[SideNonPosted] = np_valid && np_consumed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      np_presented_q <= 1'b0;
+    end else begin
+      np_presented_q <= np_valid && np_item.sop && np_route != ROUTE_DROP
+          && !item_pop[SideNonPosted];
+    end
+  end
+
+  // Non-posted requests held in the unit, and the oldest of them that are stale
+  always_comb begin
+    np_live_d  = np_live_q;
+    np_stale_d = np_stale_q;
+    for (int unsigned lane = 0; lane < 2; lane++) begin
+      if (np_arrive_i[lane]) begin
+        np_live_d[np_arrive_vc_i[lane]] = np_live_d[np_arrive_vc_i[lane]] + 1'b1;
+      end
+    end
+    if (item_pop[SideNonPosted] && np_item.sop) begin
+      np_live_d[np_vc] = np_live_d[np_vc] - 1'b1;
+      if (np_stale_q[np_vc] != '0) begin
+        np_stale_d[np_vc] = np_stale_q[np_vc] - 1'b1;
+      end
+    end
+    if (link_down_i) begin
+      np_stale_d = np_live_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      np_live_q  <= '0;
+      np_stale_q <= '0;
+    end else begin
+      np_live_q  <= np_live_d;
+      np_stale_q <= np_stale_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Message port, shared by both sides
+
+  logic msg_hold_q;
+  logic msg_hold_np_q;
+  logic msg_rr_q;
+
+  always_comb begin
+    if (msg_hold_q) begin
+      msg_from_np = msg_hold_np_q;
+    end else if (p_msg_req && np_msg_req) begin
+      msg_from_np = msg_rr_q;
+    end else begin
+      msg_from_np = np_msg_req;
+    end
+  end
+
+  assign msg_valid_o = msg_from_np ? np_msg_req : p_msg_req;
+  assign msg_o.hdr = msg_from_np ? np_item.rec.hdr : p_item.rec.hdr;
+  assign msg_o.data = msg_from_np ? np_item.data : p_item.data;
+  assign msg_o.data_valid = msg_from_np ? np_item.data_valid : p_item.data_valid;
+  assign msg_o.sop = 1'b1;
+  assign msg_o.eop = 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      msg_hold_q    <= 1'b0;
+      msg_hold_np_q <= 1'b0;
+      msg_rr_q      <= 1'b0;
+    end else begin
+      msg_hold_q    <= msg_valid_o && !msg_ready_i;
+      msg_hold_np_q <= msg_from_np;
+      if (msg_valid_o && msg_ready_i) begin
+        msg_rr_q <= !msg_from_np;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Departures: credits, function counts and errors
+
+  logic [1:0] leave;
+  logic [1:0] leave_known;
+  logic [1:0][FUNC_W-1:0] leave_func;
+  logic [1:0] leave_known_q;
+  logic [1:0][FUNC_W-1:0] leave_func_q;
+  logic [1:0] arrive_known_q;
+  logic [1:0][FUNC_W-1:0] arrive_func_q;
+  err_event_t p_err, np_err, np_err_head;
+  logic np_err_valid;
+  logic np_err_push;
+  logic np_err_pop;
+  logic [1:0] unused_np_err_count;
+  logic p_logs;
+
+  assign leave[SidePosted] = item_pop[SidePosted] && p_item.eop;
+  assign leave[SideNonPosted] = item_pop[SideNonPosted] && np_item.eop;
+  assign leave_known[SidePosted] = p_item.rec.func_known;
+  assign leave_known[SideNonPosted] = np_item.rec.func_known;
+  assign leave_func[SidePosted] = p_item.rec.func;
+  assign leave_func[SideNonPosted] = np_item.rec.func;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_free_o[0] <= '0;
+      credit_free_o[1] <= '0;
+      leave_known_q <= '0;
+      leave_func_q <= '0;
+      arrive_known_q <= '0;
+      arrive_func_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < 2; s++) begin
+        credit_free_o[s].valid  <= leave[s];
+        credit_free_o[s].is_np  <= (s == SideNonPosted);
+        credit_free_o[s].vc     <= item[s].rec.hdr.vc;
+        credit_free_o[s].shared <= item[s].rec.hdr.sh;
+        credit_free_o[s].lines  <= tlp_num_lines(item[s].rec.hdr);
+        leave_known_q[s]        <= leave[s] && leave_known[s];
+        leave_func_q[s]         <= leave_func[s];
+      end
+      arrive_known_q <= arrive_known_i;
+      arrive_func_q  <= arrive_func_i;
+    end
+  end
+
+  // TLPs held per function
+  logic [BusyCountW-1:0] func_count_q[NUM_FUNCTIONS];
+
+  for (genvar f = 0; f < NUM_FUNCTIONS; f++) begin : gen_func_count
+    logic [1:0] adds;
+    logic [1:0] subs;
+    assign adds = {
+      arrive_known_q[1] && arrive_func_q[1] == FUNC_W'(f),
+      arrive_known_q[0] && arrive_func_q[0] == FUNC_W'(f)
+    };
+    assign subs = {
+      leave_known_q[1] && leave_func_q[1] == FUNC_W'(f),
+      leave_known_q[0] && leave_func_q[0] == FUNC_W'(f)
+    };
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        func_count_q[f] <= '0;
+      end else begin
+        func_count_q[f] <= func_count_q[f] + BusyCountW'(adds[0]) + BusyCountW'(adds[1])
+            - BusyCountW'(subs[0]) - BusyCountW'(subs[1]);
+      end
+    end
+
+    assign func_busy_o[f] = (func_count_q[f] != '0);
+
+    `FDL_ASSERT(FuncCountNoUnderflow,
+                func_count_q[f] + BusyCountW'(adds[0]) + BusyCountW'(adds[1])
+                >= BusyCountW'(subs[0]) + BusyCountW'(subs[1]))
+  end
+
+  // Unsupported requests are logged; the posted side has the port first and the
+  // non-posted side queues its events.
+  always_comb begin
+    p_err = '0;
+    p_err.valid = 1'b1;
+    p_err.func_known = p_item.rec.func_known;
+    p_err.func = p_item.rec.func;
+    p_err.code = ERR_UNSUPPORTED;
+    p_err.uncorrectable = 1'b1;
+    p_err.hdr = p_item.rec.hdr;
+    np_err = p_err;
+    np_err.func_known = np_item.rec.func_known;
+    np_err.func = np_item.rec.func;
+    np_err.hdr = np_item.rec.hdr;
+  end
+
+  assign p_logs = leave[SidePosted] && p_item.log_err;
+  assign np_err_push = leave[SideNonPosted] && np_item.log_err && np_route != ROUTE_DROP;
+  assign np_err_pop = np_err_valid && !p_logs;
+
+  fdl_fifo #(
+      .WIDTH($bits(err_event_t)),
+      .DEPTH(2)
+  ) u_np_err_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (np_err_push),
+      .in_ready_o (np_err_room),
+      .in_data_i  (np_err),
+      .out_valid_o(np_err_valid),
+      .out_ready_i(np_err_pop),
+      .out_data_o (np_err_head),
+      .count_o    (unused_np_err_count)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_o <= '0;
+    end else if (p_logs) begin
+      err_o <= p_err;
+    end else if (np_err_valid) begin
+      err_o <= np_err_head;
+    end else begin
+      err_o.valid <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Checks
+
+  `FDL_ASSERT(WriteHeld, mgr_wr_valid_o && !mgr_wr_ready_i |=> mgr_wr_valid_o && $stable(mgr_wr_o))
+  `FDL_ASSERT(ReadHeld, mgr_rd_valid_o && !mgr_rd_ready_i |=> mgr_rd_valid_o && $stable(mgr_rd_o))
+  `FDL_ASSERT(CfgHeld, cfg_valid_o && !cfg_ready_i |=> cfg_valid_o && $stable(cfg_o))
+  `FDL_ASSERT(MsgHeld, msg_valid_o && !msg_ready_i |=> msg_valid_o && $stable(msg_o))
+  `FDL_ASSERT(InvHeld, inv_valid_o && !inv_ready_i |=> inv_valid_o && $stable(inv_o))
+  `FDL_ASSERT(UrHeld, misc_valid_o && !misc_ready_i |=> misc_valid_o && $stable(misc_desc_o))
+  `FDL_ASSERT_KNOWN(FreeKnown, {credit_free_o[0].valid, credit_free_o[1].valid})
+  `FDL_COVER(StaleDrop, item_pop[SideNonPosted] && np_stale && np_item.sop)
+  `FDL_COVER(MessageContention, p_msg_req && np_msg_req)
+
+endmodule

@@ -1,0 +1,147 @@
+// Receive buffer and AXI manager types
+package fdl_rx_pkg;
+
+  import fdl_pkg::*;
+
+  // Header store, banked by the low slot bits
+  parameter int unsigned RX_HDR_BANKS = 4;
+  parameter int unsigned RX_HDR_BANK_W = $clog2(RX_HDR_BANKS);
+  parameter int unsigned RX_HDR_BANK_DEPTH = RX_HDR_CREDITS / RX_HDR_BANKS;
+  parameter int unsigned RX_HDR_ADDR_W = $clog2(RX_HDR_BANK_DEPTH);
+  parameter int unsigned RX_SLOT_W = RX_HDR_ADDR_W + RX_HDR_BANK_W;
+
+  // Line store, banked by the low line bit
+  parameter int unsigned RX_LINE_BANKS = 2;
+  parameter int unsigned RX_LINE_BANK_DEPTH = RX_DATA_CREDITS / RX_LINE_BANKS;
+  parameter int unsigned RX_LINE_ADDR_W = $clog2(RX_LINE_BANK_DEPTH);
+  parameter int unsigned RX_LINE_IDX_W = RX_LINE_ADDR_W + 1;
+
+  // Queues: index {vc, non-posted}
+  parameter int unsigned RX_NUM_QUEUES = 2 * NUM_VCS;
+  parameter int unsigned RX_QUEUE_W = $clog2(RX_NUM_QUEUES);
+
+  // Posted retirement window per VC
+  parameter int unsigned RETIRE_DEPTH = 64;
+  parameter int unsigned RETIRE_W = $clog2(RETIRE_DEPTH);
+
+  // Stored with every header
+  typedef struct packed {
+    tlp_hdr_t                 hdr;
+    logic [FUNC_W-1:0]        func;
+    logic                     func_known;
+    logic [RX_LINE_IDX_W-1:0] first_line;
+    logic [TICKET_W-1:0]      ticket;
+  } rx_rec_t;
+
+  typedef enum logic [2:0] {
+    ROUTE_DROP   = 3'd0,
+    ROUTE_AXI_WR = 3'd1,
+    ROUTE_AXI_RD = 3'd2,
+    ROUTE_CFG    = 3'd3,
+    ROUTE_MSG    = 3'd4,
+    ROUTE_INV    = 3'd5,
+    ROUTE_UR     = 3'd6
+  } rx_route_e;
+
+  // One beat leaving a dispatch engine
+  typedef struct packed {
+    rx_route_e         route;
+    logic              log_err;
+    rx_rec_t           rec;
+    logic [LINE_W-1:0] data;
+    logic              data_valid;
+    logic              sop;
+    logic              eop;
+  } rx_item_t;
+
+  // Receive buffer to AXI manager
+  typedef struct packed {
+    tlp_hdr_t            hdr;
+    logic [FUNC_W-1:0]   func;
+    logic [RETIRE_W-1:0] retire_slot;
+    logic [LINE_W-1:0]   data;
+    logic                sop;
+    logic                eop;
+  } mgr_wr_beat_t;
+
+  typedef struct packed {
+    tlp_hdr_t            hdr;
+    logic [FUNC_W-1:0]   func;
+    logic [TICKET_W-1:0] ticket;
+  } mgr_rd_req_t;
+
+  // Write response seen, by VC and retirement slot
+  typedef struct packed {
+    logic                valid;
+    logic                vc;
+    logic [RETIRE_W-1:0] slot;
+  } mgr_retire_t;
+
+  // Completion fields, PCIe rules for lower address and byte count. The
+  // request header is read in part, so unused bits are waived.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [1:0] first_byte_offset(logic [3:0] be);
+    if (be[0]) return 2'd0;
+    if (be[1]) return 2'd1;
+    if (be[2]) return 2'd2;
+    if (be[3]) return 2'd3;
+    return 2'd0;
+  endfunction
+
+  function automatic logic [1:0] last_byte_offset(logic [3:0] be);
+    if (be[3]) return 2'd3;
+    if (be[2]) return 2'd2;
+    if (be[1]) return 2'd1;
+    return 2'd0;
+  endfunction
+
+  function automatic logic [12:0] cpl_byte_count(tlp_hdr_t req);
+    if (req.len_dw == LEN_W'(1)) begin
+      if (req.first_be == 4'b0000) return 13'd1;
+      return 13'(last_byte_offset(req.first_be)) - 13'(first_byte_offset(req.first_be)) + 13'd1;
+    end
+    return {1'b0, req.len_dw, 2'b00} - 13'(first_byte_offset(
+        req.first_be
+    )) - 13'(2'd3 - last_byte_offset(
+        req.last_be
+    ));
+  endfunction
+
+  // Lines touched by the data that a memory read asks for
+  function automatic logic [2:0] read_lines(tlp_hdr_t req);
+    info_mem_t mem;
+    logic [LEN_W:0] last_dw;
+    mem = info_mem_t'(req.info);
+    last_dw = (LEN_W + 1)'(mem.addr_dw[DW_IDX_W-1:0]) + (LEN_W + 1)'(req.len_dw) - 1'b1;
+    return 3'(last_dw[LEN_W:DW_IDX_W]) + 3'd1;
+  endfunction
+
+  function automatic logic [6:0] cpl_lower_addr(tlp_hdr_t req);
+    info_mem_t mem;
+    mem = info_mem_t'(req.info);
+    return {mem.addr_dw[4:0], first_byte_offset(req.first_be)};
+  endfunction
+
+  function automatic tlp_hdr_t cpl_header(tlp_hdr_t req, logic [FUNC_W-1:0] completer,
+                                          cpl_status_e status, logic with_data);
+    tlp_hdr_t  cpl;
+    info_cpl_t info;
+    info            = '0;
+    info.status     = status;
+    info.completer  = completer;
+    info.lower_addr = cpl_lower_addr(req);
+    info.byte_count = cpl_byte_count(req);
+    cpl             = '0;
+    cpl.tlp_type    = with_data ? TLP_CPLD : TLP_CPL;
+    cpl.len_dw      = with_data ? req.len_dw : '0;
+    cpl.vc          = req.vc;
+    cpl.ro          = req.ro;
+    cpl.gen         = req.gen;
+    cpl.req_id      = req.req_id;
+    cpl.tag         = req.tag;
+    cpl.info        = info;
+    return cpl;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endpackage
