@@ -231,7 +231,7 @@ package fdl_pkg;
   endfunction
 
   function automatic tlp_class_e tlp_class(tlp_type_e t);
-    unique case (t)
+    case (t)
       TLP_MWR, TLP_MSG, TLP_MSGD, TLP_INV_REQ, TLP_INV_CPL: return CLASS_P;
       TLP_MRD, TLP_CFGRD, TLP_CFGWR, TLP_TRANS_REQ: return CLASS_NP;
       TLP_CPL, TLP_CPLD: return CLASS_CPL;
@@ -250,7 +250,7 @@ package fdl_pkg;
     info_cpl_t cpl;
     mem = info_mem_t'(h.info);
     cpl = info_cpl_t'(h.info);
-    unique case (h.tlp_type)
+    case (h.tlp_type)
       TLP_MWR, TLP_MRD: return mem.addr_dw[DW_IDX_W-1:0];
       TLP_CPLD: return cpl.lower_addr[6:2];
       default: return '0;

@@ -1,0 +1,297 @@
+// Tag sweep of the completion tracker: timeout, reset and link down, and function busy
+//
+// One tag is visited a cycle. Stage 0 reads its function and allocation stamp,
+// stage 1 compares, and stage 2 tells the tracker to time the tag out or to
+// answer it with SLVERR. The functions seen holding tags over the last full
+// round drive func_busy_o.
+
+`include "fdl_assert.svh"
+
+module fdl_cpl_sweep #(
+    parameter int unsigned NUM_FUNCTIONS = fdl_pkg::NUM_FUNCTIONS,
+    parameter int unsigned NUM_TAGS = fdl_pkg::NUM_TAGS,
+    parameter int unsigned TagIdxW = $clog2(NUM_TAGS)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                       alloc_i,
+    input logic [        TagIdxW-1:0] alloc_tag_i,
+    input logic [fdl_pkg::FUNC_W-1:0] alloc_func_i,
+
+    input logic [NUM_TAGS-1:0] held_i,
+    input logic [NUM_TAGS-1:0] outstanding_i,
+    input logic [NUM_TAGS-1:0] listed_i,
+    input logic [NUM_TAGS-1:0] ready_i,
+    input logic [NUM_TAGS-1:0] picked_i,
+
+    // Tags with a completion in progress, and a completion error this cycle
+    input logic [        2:0] cpl_busy_valid_i,
+    input logic [TagIdxW-1:0] cpl_busy_tag_i  [3],
+    input logic               err_busy_i,
+
+    input fdl_pkg::cto_code_t [NUM_FUNCTIONS-1:0] cto_code_i,
+    input fdl_pkg::func_vec_t                     func_in_reset_i,
+    input logic                                   link_down_i,
+
+    output logic               [        TagIdxW-1:0] visit_tag_o,
+    output logic               [fdl_pkg::FUNC_W-1:0] visit_func_o,
+    output logic                                     timeout_o,
+    output logic                                     timeout_logged_o,
+    output logic                                     answer_o,
+    output fdl_pkg::func_vec_t                       func_busy_o
+);
+
+  import fdl_pkg::*;
+
+  localparam int unsigned FuncIdxW = (NUM_FUNCTIONS > 1) ? $clog2(NUM_FUNCTIONS) : 1;
+  localparam int unsigned HistDepth = 3;
+
+  // Time base. Tag stamps count units of 512 cycles, and a tag times out once it
+  // is more than 2^(1+code) units old. That is never early and at most two
+  // units and one sweep late.
+  localparam int unsigned TimeW = 26;
+  localparam int unsigned StampShift = 9;
+  localparam int unsigned StampW = TimeW - StampShift;
+  localparam int unsigned CtoBase = 10;
+
+  typedef struct packed {
+    logic [FUNC_W-1:0] func;
+    logic [StampW-1:0] stamp;
+  } info_t;
+
+  logic [TimeW-1:0] now_q;
+
+  // Allocations of the last cycles, whose stamps a visit may have missed
+  logic alloc1_valid_q;
+  logic [TagIdxW-1:0] alloc1_tag_q;
+  logic [FUNC_W-1:0] alloc1_func_q;
+  logic [HistDepth-1:0] hist_valid_q;
+  logic [TagIdxW-1:0] hist_tag_q[HistDepth];
+  logic [FUNC_W-1:0] hist_func_q[HistDepth];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc1_valid_q <= 1'b0;
+      alloc1_tag_q   <= '0;
+      alloc1_func_q  <= '0;
+      hist_valid_q   <= '0;
+      hist_tag_q     <= '{default: '0};
+      hist_func_q    <= '{default: '0};
+    end else begin
+      alloc1_valid_q <= alloc_i;
+      hist_valid_q   <= {hist_valid_q[HistDepth-2:0], alloc_i};
+      for (int i = HistDepth - 1; i > 0; i--) begin
+        hist_tag_q[i]  <= hist_tag_q[i-1];
+        hist_func_q[i] <= hist_func_q[i-1];
+      end
+      if (alloc_i) begin
+        alloc1_tag_q   <= alloc_tag_i;
+        alloc1_func_q  <= alloc_func_i;
+        hist_tag_q[0]  <= alloc_tag_i;
+        hist_func_q[0] <= alloc_func_i;
+      end
+    end
+  end
+
+  //--------------------------------------------------------------------------
+  // Visit pipeline
+
+  info_t info;
+  info_t info_wdata;
+  logic [TagIdxW-1:0] idx_q;
+  logic stage1_valid_q;
+  logic [TagIdxW-1:0] stage1_idx_q;
+  logic stage2_valid_q;
+  logic [TagIdxW-1:0] stage2_idx_q;
+  logic [FUNC_W-1:0] stage2_func_q;
+  logic stage2_expired_q;
+  logic stage2_abort_q;
+  logic [StampW-1:0] age;
+  logic [StampW:0] limit;
+  logic [FuncIdxW-1:0] info_func_idx;
+  logic expired;
+  logic abort;
+  logic stale;
+  logic [FUNC_W-1:0] owner;
+  logic cpl_busy;
+
+  assign info_wdata = '{func: alloc1_func_q, stamp: now_q[TimeW-1:StampShift]};
+
+  fdl_ram_1r1w #(
+      .WIDTH($bits(info_t)),
+      .DEPTH(NUM_TAGS)
+  ) u_info (
+      .clk_i  (clk_i),
+      .we_i   (alloc1_valid_q),
+      .waddr_i(alloc1_tag_q),
+      .wdata_i(info_wdata),
+      .re_i   (1'b1),
+      .raddr_i(idx_q),
+      .rdata_o(info)
+  );
+
+  assign age = now_q[TimeW-1:StampShift] - info.stamp;
+  assign info_func_idx = info.func[FuncIdxW-1:0];
+  assign limit = (StampW + 1)'(1) << (1 + cto_code_i[info_func_idx]);
+  assign expired = (StampW + 1)'(age) > limit;
+  assign abort = link_down_i || func_in_reset_i[info.func];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idx_q            <= '0;
+      stage1_valid_q   <= 1'b0;
+      stage1_idx_q     <= '0;
+      stage2_valid_q   <= 1'b0;
+      stage2_idx_q     <= '0;
+      stage2_func_q    <= '0;
+      stage2_expired_q <= 1'b0;
+      stage2_abort_q   <= 1'b0;
+    end else begin
+      idx_q          <= (idx_q == TagIdxW'(NUM_TAGS - 1)) ? '0 : idx_q + 1'b1;
+      stage1_valid_q <= 1'b1;
+      stage1_idx_q   <= idx_q;
+      stage2_valid_q <= stage1_valid_q && held_i[stage1_idx_q];
+      if (stage1_valid_q) begin
+        stage2_idx_q     <= stage1_idx_q;
+        stage2_func_q    <= info.func;
+        stage2_expired_q <= expired;
+        stage2_abort_q   <= abort;
+      end
+    end
+  end
+
+  // A tag allocated just before or during its visit may have been read stale
+  // and is skipped, but the visit still counts for the function of its new
+  // owner.
+  always_comb begin
+    stale = alloc_i && alloc_tag_i == stage2_idx_q;
+    owner = stage2_func_q;
+    for (int i = 0; i < HistDepth; i++) begin
+      if (hist_valid_q[i] && hist_tag_q[i] == stage2_idx_q) begin
+        stale = 1'b1;
+        owner = hist_func_q[i];
+      end
+    end
+  end
+
+  // A completion in progress wins over the timeout, and a timeout that would
+  // meet a completion error on err_o waits for the next round.
+  always_comb begin
+    cpl_busy = err_busy_i;
+    for (int i = 0; i < 3; i++) begin
+      if (cpl_busy_valid_i[i] && cpl_busy_tag_i[i] == stage2_idx_q) begin
+        cpl_busy = 1'b1;
+      end
+    end
+  end
+
+  assign visit_tag_o = stage2_idx_q;
+  assign visit_func_o = stage2_func_q;
+  assign timeout_o = stage2_valid_q && !stale && !cpl_busy && stage2_expired_q &&
+      held_i[stage2_idx_q] && outstanding_i[stage2_idx_q];
+  assign timeout_logged_o = timeout_o && listed_i[stage2_idx_q] && !ready_i[stage2_idx_q];
+  assign answer_o = stage2_valid_q && !stale && stage2_abort_q && held_i[stage2_idx_q] &&
+      listed_i[stage2_idx_q] && !picked_i[stage2_idx_q];
+
+  //--------------------------------------------------------------------------
+  // Function busy
+  //
+  // seen_q collects the functions of tags allocated or visited this round, and
+  // tags_held_q keeps the last full round, so a held tag is always covered. A
+  // function in reset goes quiet once its completion timeout has passed since
+  // the reset began, because every tag it still holds was issued before that.
+
+  func_vec_t seen_q, seen_d;
+  func_vec_t recent_allocs;
+  func_vec_t tags_held_q;
+  logic [NUM_FUNCTIONS-1:0] in_reset_q;
+  logic [NUM_FUNCTIONS-1:0] in_reset;
+  logic round_end;
+  logic [TimeW-1:0] reset_start_q[NUM_FUNCTIONS];
+  logic [NUM_FUNCTIONS-1:0] reset_expired_q;
+  logic [FuncIdxW-1:0] func_idx_q;
+  logic [TimeW-1:0] reset_elapsed;
+  logic [TimeW:0] reset_limit;
+
+  assign round_end = stage1_valid_q && stage2_idx_q == TagIdxW'(NUM_TAGS - 1);
+
+  // A tag allocated in the last cycles of a round may miss its visit in the
+  // next, so its function starts the next round already seen.
+  always_comb begin
+    recent_allocs = '0;
+    if (alloc_i) begin
+      recent_allocs[alloc_func_i] = 1'b1;
+    end
+    for (int i = 0; i < HistDepth; i++) begin
+      if (hist_valid_q[i]) begin
+        recent_allocs[hist_func_q[i]] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    seen_d = seen_q;
+    if (alloc_i) begin
+      seen_d[alloc_func_i] = 1'b1;
+    end
+    if (stage2_valid_q) begin
+      seen_d[owner] = 1'b1;
+    end
+  end
+
+  assign in_reset = func_in_reset_i[NUM_FUNCTIONS-1:0];
+  assign reset_elapsed = now_q - reset_start_q[func_idx_q];
+  assign reset_limit = (TimeW + 1)'(1) << (CtoBase + 32'(cto_code_i[func_idx_q]));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_q           <= '0;
+      seen_q          <= '0;
+      tags_held_q     <= '0;
+      in_reset_q      <= '0;
+      reset_start_q   <= '{default: '0};
+      reset_expired_q <= '0;
+      func_idx_q      <= '0;
+    end else begin
+      now_q <= now_q + 1'b1;
+      if (round_end) begin
+        tags_held_q <= seen_d;
+        seen_q      <= recent_allocs;
+      end else begin
+        seen_q <= seen_d;
+      end
+
+      in_reset_q <= in_reset;
+      for (int f = 0; f < NUM_FUNCTIONS; f++) begin
+        if (in_reset[f] && !in_reset_q[f]) begin
+          reset_start_q[f] <= now_q;
+        end
+        if (!in_reset[f]) begin
+          reset_expired_q[f] <= 1'b0;
+        end
+      end
+      if (in_reset_q[func_idx_q] && in_reset[func_idx_q] &&
+          (TimeW + 1)'(reset_elapsed) >= reset_limit) begin
+        reset_expired_q[func_idx_q] <= 1'b1;
+      end
+      func_idx_q <= (func_idx_q == FuncIdxW'(NUM_FUNCTIONS - 1)) ? '0 : func_idx_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    func_busy_o = seen_q | tags_held_q;
+    for (int f = 0; f < NUM_FUNCTIONS; f++) begin
+      if (in_reset_q[f] && reset_expired_q[f]) begin
+        func_busy_o[f] = 1'b0;
+      end
+    end
+  end
+
+  `FDL_ASSERT(TimeoutIsHeld, timeout_o |-> held_i[visit_tag_o] && outstanding_i[visit_tag_o])
+  `FDL_ASSERT(AnswerIsOpen, answer_o |-> listed_i[visit_tag_o] && !picked_i[visit_tag_o])
+  `FDL_ASSERT_KNOWN(TimeoutKnown, timeout_o)
+  `FDL_COVER(ResetAnswered, answer_o && !link_down_i)
+  `FDL_COVER(LinkDownAnswered, answer_o && link_down_i)
+
+endmodule
