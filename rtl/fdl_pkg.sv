@@ -94,16 +94,22 @@ package fdl_pkg;
   } flit_type_e;
 
   typedef enum logic [3:0] {
-    CU_P_HDR_VC0   = 4'd0,
-    CU_P_DATA_VC0  = 4'd1,
-    CU_NP_HDR_VC0  = 4'd2,
-    CU_NP_DATA_VC0 = 4'd3,
-    CU_P_HDR_VC1   = 4'd4,
-    CU_P_DATA_VC1  = 4'd5,
-    CU_NP_HDR_VC1  = 4'd6,
-    CU_NP_DATA_VC1 = 4'd7,
-    CU_SH_HDR      = 4'd8,
-    CU_SH_DATA     = 4'd9
+    CU_P_HDR_VC0     = 4'd0,
+    CU_P_DATA_VC0    = 4'd1,
+    CU_NP_HDR_VC0    = 4'd2,
+    CU_NP_DATA_VC0   = 4'd3,
+    CU_P_HDR_VC1     = 4'd4,
+    CU_P_DATA_VC1    = 4'd5,
+    CU_NP_HDR_VC1    = 4'd6,
+    CU_NP_DATA_VC1   = 4'd7,
+    CU_SH_HDR        = 4'd8,
+    CU_SH_DATA       = 4'd9,
+    CU_RECLAIM_HDR   = 4'd10,
+    CU_RECLAIM_DATA  = 4'd11,
+    CU_CONFIRM0_HDR  = 4'd12,
+    CU_CONFIRM0_DATA = 4'd13,
+    CU_CONFIRM1_HDR  = 4'd14,
+    CU_CONFIRM1_DATA = 4'd15
   } cu_sel_e;
 
   parameter int unsigned NUM_CU_SEL = 10;
@@ -161,8 +167,8 @@ package fdl_pkg;
   } addr_type_e;
 
   typedef enum logic [1:0] {
-    CLASS_P   = 2'd0,
-    CLASS_NP  = 2'd1,
+    CLASS_P = 2'd0,
+    CLASS_NP = 2'd1,
     CLASS_CPL = 2'd2,
     CLASS_NONE = 2'd3
   } tlp_class_e;
@@ -333,14 +339,14 @@ package fdl_pkg;
   typedef logic [NUM_FUNCTIONS-1:0] func_vec_t;
 
   typedef struct packed {
-    logic [63:0] pf_bar_base;
-    logic [5:0]  pf_bar_log2;
-    logic [63:0] vf_bar_base;
-    logic [5:0]  vf_bar_log2;
+    logic [63:0]       pf_bar_base;
+    logic [5:0]        pf_bar_log2;
+    logic [63:0]       vf_bar_base;
+    logic [5:0]        vf_bar_log2;
     logic [FUNC_W-1:0] num_vfs;
-    logic        vf_enable;
-    func_vec_t   mem_enable;
-    func_vec_t   bus_master;
+    logic              vf_enable;
+    func_vec_t         mem_enable;
+    func_vec_t         bus_master;
   } bar_cfg_t;
 
   // Completion timeout, 2^(10+code) cycles
@@ -348,26 +354,26 @@ package fdl_pkg;
 
   // Link
   typedef enum logic [1:0] {
-    LINK_DOWN   = 2'd0,
-    LINK_INIT   = 2'd1,
-    LINK_UP     = 2'd2,
+    LINK_DOWN    = 2'd0,
+    LINK_INIT    = 2'd1,
+    LINK_UP      = 2'd2,
     LINK_RETRAIN = 2'd3
   } link_state_e;
 
   // Errors logged per function
   typedef enum logic [3:0] {
-    ERR_NONE          = 4'd0,
-    ERR_MALFORMED     = 4'd1,
-    ERR_UNSUPPORTED   = 4'd2,
+    ERR_NONE           = 4'd0,
+    ERR_MALFORMED      = 4'd1,
+    ERR_UNSUPPORTED    = 4'd2,
     ERR_UNEXPECTED_CPL = 4'd3,
-    ERR_CPL_STATUS    = 4'd4,
-    ERR_POISONED      = 4'd5,
-    ERR_CPL_TIMEOUT   = 4'd6,
-    ERR_TRANS_FAULT   = 4'd7,
-    ERR_AXI_MGR_RESP  = 4'd8,
-    ERR_AXI_SUB_BURST = 4'd9,
-    ERR_LINK_DOWN     = 4'd10,
-    ERR_FUNC_RESET    = 4'd11
+    ERR_CPL_STATUS     = 4'd4,
+    ERR_POISONED       = 4'd5,
+    ERR_CPL_TIMEOUT    = 4'd6,
+    ERR_TRANS_FAULT    = 4'd7,
+    ERR_AXI_MGR_RESP   = 4'd8,
+    ERR_AXI_SUB_BURST  = 4'd9,
+    ERR_LINK_DOWN      = 4'd10,
+    ERR_FUNC_RESET     = 4'd11
   } err_code_e;
 
   typedef struct packed {

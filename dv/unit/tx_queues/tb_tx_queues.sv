@@ -1,0 +1,808 @@
+// Ordering, integrity and credit checks of the transmit queues under random traffic
+
+module tb_tx_queues #(
+    parameter int NumFunc = 4
+);
+  import fdl_pkg::*;
+  import fdl_credit_pkg::*;
+
+  localparam int NumMisc = 4;
+  localparam int MaxCycles = 200000;
+
+  // Sources
+  localparam int SrcDmaWr = 0;
+  localparam int SrcDmaRd = 1;
+  localparam int SrcCpl = 2;
+  localparam int SrcMisc = 3;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = !clk;
+
+  // DUT ports
+  logic dma_wr_line_valid, dma_wr_line_ready, dma_wr_hdr_valid, dma_wr_hdr_ready;
+  logic [LINE_W-1:0] dma_wr_line;
+  txq_desc_t dma_wr_hdr;
+  logic dma_rd_valid, dma_rd_ready;
+  txq_desc_t dma_rd;
+  logic cpl_line_valid, cpl_line_ready, cpl_hdr_valid, cpl_hdr_ready;
+  logic [LINE_W-1:0] cpl_line;
+  txq_desc_t cpl_hdr;
+  logic [NumMisc-1:0] misc_valid, misc_ready;
+  txq_desc_t misc_desc[NumMisc];
+  logic [LINE_W-1:0] misc_line[NumMisc];
+  logic [1:0] p_valid;
+  tx_chunk_t p_chunk[2];
+  logic p_ready;
+  logic np_valid, np_ready;
+  tx_np_tlp_t np_tlp;
+  func_vec_t func_in_reset;
+  logic link_down;
+  logic np_purge_valid;
+  logic [TAG_W-1:0] np_purge_tag;
+  tx_credit_ok_t tx_ok;
+  tx_debit_t debit;
+  tx_debit_pool_t debit_pool;
+  func_vec_t func_busy;
+  stat_vec_t stat;
+
+  fdl_tx_queues #(
+      .NUM_FUNCTIONS(NumFunc)
+  ) dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .dma_wr_line_valid_i(dma_wr_line_valid),
+      .dma_wr_line_i      (dma_wr_line),
+      .dma_wr_line_ready_o(dma_wr_line_ready),
+      .dma_wr_hdr_valid_i (dma_wr_hdr_valid),
+      .dma_wr_hdr_i       (dma_wr_hdr),
+      .dma_wr_hdr_ready_o (dma_wr_hdr_ready),
+      .dma_rd_valid_i     (dma_rd_valid),
+      .dma_rd_i           (dma_rd),
+      .dma_rd_ready_o     (dma_rd_ready),
+      .cpl_line_valid_i   (cpl_line_valid),
+      .cpl_line_i         (cpl_line),
+      .cpl_line_ready_o   (cpl_line_ready),
+      .cpl_hdr_valid_i    (cpl_hdr_valid),
+      .cpl_hdr_i          (cpl_hdr),
+      .cpl_hdr_ready_o    (cpl_hdr_ready),
+      .misc_valid_i       (misc_valid),
+      .misc_desc_i        (misc_desc),
+      .misc_line_i        (misc_line),
+      .misc_ready_o       (misc_ready),
+      .p_valid_o          (p_valid),
+      .p_chunk_o          (p_chunk),
+      .p_ready_i          (p_ready),
+      .np_valid_o         (np_valid),
+      .np_tlp_o           (np_tlp),
+      .np_ready_i         (np_ready),
+      .func_in_reset_i    (func_in_reset),
+      .link_down_i        (link_down),
+      .np_purge_valid_o   (np_purge_valid),
+      .np_purge_tag_o     (np_purge_tag),
+      .tx_ok_i            (tx_ok),
+      .debit_o            (debit),
+      .debit_pool_i       (debit_pool),
+      .func_busy_o        (func_busy),
+      .stat_o             (stat)
+  );
+
+  // Reference records of every TLP, by id
+  typedef enum int {
+    Q_STRICT,
+    Q_RELAXED,
+    Q_NP,
+    Q_CPL
+  } queue_e;
+
+  typedef struct {
+    tlp_hdr_t hdr;
+    int func;
+    int vc;
+    queue_e queue;
+    int lines;
+    longint enq_cycle;
+    bit enqueued;
+    bit started;
+    longint start_cycle;
+    bit finished;
+    bit droppable;
+    bit purge_reported;
+  } tlp_rec_t;
+
+  tlp_rec_t recs[int];
+  int next_id = 1;
+  longint cycle = 0;
+  int errors = 0;
+  string test_name;
+  int checks = 0;
+  int outputs = 0;
+  int purges = 0;
+  int cpl_while_blocked = 0;
+  int two_lane_cycles = 0;
+  int link_down_drops = 0;
+
+  // Phase controls
+  int load_pct = 60;
+  int p_ok_pct = 70;
+  int np_ok_pct = 70;
+  int ready_pct = 80;
+  bit generating = 1'b1;
+  bit one_queue = 1'b0;
+
+  function automatic void fail(string msg);
+    errors++;
+    $error("%0d: %s", cycle, msg);
+  endfunction
+
+  function automatic logic [31:0] line_dw(int id, int line, int dw);
+    return 32'(id) * 32'h9E37_79B1 ^ (32'(line) << 24) ^ (32'(dw) * 32'h0101_0101);
+  endfunction
+
+  function automatic logic [LINE_W-1:0] line_data(int id, int line);
+    logic [LINE_W-1:0] data;
+    for (int dw = 0; dw < LINE_DW; dw++) data[32*dw+:32] = line_dw(id, line, dw);
+    return data;
+  endfunction
+
+  // Start DW and payload DWs, from the header fields alone
+  function automatic int start_of(tlp_hdr_t hdr);
+    info_mem_t mem;
+    info_cpl_t cpl;
+    mem = info_mem_t'(hdr.info);
+    cpl = info_cpl_t'(hdr.info);
+    if (hdr.tlp_type == TLP_MWR || hdr.tlp_type == TLP_MRD) return int'(mem.addr_dw) % 32;
+    if (hdr.tlp_type == TLP_CPLD) return int'(cpl.lower_addr) / 4;
+    return 0;
+  endfunction
+
+  function automatic bit has_data(tlp_hdr_t hdr);
+    return hdr.tlp_type inside {TLP_MWR, TLP_CPLD, TLP_MSGD, TLP_CFGWR};
+  endfunction
+
+  function automatic int lines_of(tlp_hdr_t hdr);
+    if (!has_data(hdr)) return 0;
+    return (start_of(hdr) + int'(hdr.len_dw) + 31) / 32;
+  endfunction
+
+  function automatic tlp_hdr_t with_id(tlp_hdr_t hdr, int id);
+    hdr.tag   = TAG_W'(id);
+    hdr.gen   = GEN_W'(id >> 10);
+    hdr.rsvd0 = 2'(id >> 14);
+    hdr.rsvd1 = 2'(id >> 16);
+    return hdr;
+  endfunction
+
+  function automatic int id_of(tlp_hdr_t hdr);
+    return int'({hdr.rsvd1, hdr.rsvd0, hdr.gen, hdr.tag});
+  endfunction
+
+  // TLPs not yet started, per function and VC, in enqueue order
+  int waiting[NumFunc * 2][$];
+
+  function automatic void note_enqueue(int id);
+    recs[id].enqueued  = 1'b1;
+    recs[id].enq_cycle = cycle;
+    waiting[2*recs[id].func+recs[id].vc].push_back(id);
+  endfunction
+
+  // Waiting non-posted TLPs by tag
+  int np_tag_owner[int];
+
+  function automatic bit np_tag_busy(int id);
+    return np_tag_owner.exists(id % 1024);
+  endfunction
+
+  // Random headers per source
+  function automatic tlp_hdr_t make_hdr(int source, inout int func, inout int vc, output int id);
+    tlp_hdr_t  hdr;
+    info_mem_t mem;
+    info_cpl_t cpl;
+    info_cfg_t cfg;
+    int offset, kind;
+    hdr = '0;
+    id  = next_id++;
+    if (one_queue) begin
+      func = 0;
+      vc   = 0;
+    end
+    hdr.vc = 1'(vc);
+    hdr.req_id = 16'(func);
+    unique case (source)
+      SrcDmaWr: begin
+        offset = $urandom_range(0, 127);
+        hdr.tlp_type = TLP_MWR;
+        hdr.len_dw = LEN_W'($urandom_range(1, 128 - offset));
+        if ($urandom_range(0, 3) == 0) hdr.len_dw = LEN_W'(128 - offset);
+        mem = '0;
+        mem.addr_dw = 62'($urandom_range(0, 1000) * 128 + offset);
+        hdr.info = 64'(mem);
+        hdr.ro = 1'($urandom_range(0, 2) == 0);
+      end
+      SrcDmaRd: begin
+        offset = $urandom_range(0, 63);
+        hdr.tlp_type = TLP_MRD;
+        hdr.len_dw = LEN_W'($urandom_range(1, 64 - offset));
+        mem = '0;
+        mem.addr_dw = 62'($urandom_range(0, 1000) * 64 + offset);
+        hdr.info = 64'(mem);
+      end
+      SrcCpl: begin
+        cpl = '0;
+        if ($urandom_range(0, 4) == 0) begin
+          hdr.tlp_type = TLP_CPL;
+          cpl.status   = CPL_UR;
+        end else begin
+          offset = $urandom_range(0, 31);
+          hdr.tlp_type = TLP_CPLD;
+          hdr.len_dw = LEN_W'($urandom_range(1, 64 - offset));
+          cpl.lower_addr = 7'(offset * 4);
+        end
+        hdr.info = 64'(cpl);
+      end
+      default: begin
+        kind = $urandom_range(0, 5);
+        cpl  = '0;
+        cfg  = '0;
+        unique case (kind)
+          0: hdr.tlp_type = TLP_MSG;
+          1: begin
+            hdr.tlp_type = TLP_MSGD;
+            hdr.len_dw   = LEN_W'($urandom_range(1, 16));
+          end
+          2: begin
+            hdr.tlp_type = TLP_CFGRD;
+            hdr.len_dw   = 1;
+          end
+          3: begin
+            hdr.tlp_type = TLP_CFGWR;
+            hdr.len_dw   = 1;
+          end
+          4: hdr.tlp_type = TLP_CPL;
+          default: begin
+            offset = $urandom_range(0, 31);
+            hdr.tlp_type = TLP_CPLD;
+            hdr.len_dw = 1;
+            cpl.lower_addr = 7'(offset * 4);
+          end
+        endcase
+        if (hdr.tlp_type inside {TLP_CPL, TLP_CPLD}) hdr.info = 64'(cpl);
+        else if (hdr.tlp_type inside {TLP_CFGRD, TLP_CFGWR}) hdr.info = 64'(cfg);
+        hdr.ro = 1'($urandom_range(0, 3) == 0);
+      end
+    endcase
+    // Non-posted tags come back in purge reports, so no two waiting ones share a tag
+    if (hdr.tlp_type inside {TLP_MRD, TLP_CFGRD, TLP_CFGWR}) begin
+      while (np_tag_busy(id)) id = next_id++;
+    end
+    // Like the DMA bridge, send no new requests for a function in reset
+    if (func_in_reset[func] && !(hdr.tlp_type inside {TLP_CPL, TLP_CPLD})) begin
+      func = (func + 1) % NumFunc;
+      hdr.req_id = 16'(func);
+    end
+    hdr = with_id(hdr, id);
+    return hdr;
+  endfunction
+
+  function automatic queue_e queue_of(tlp_hdr_t hdr);
+    unique case (hdr.tlp_type)
+      TLP_MRD, TLP_CFGRD, TLP_CFGWR, TLP_TRANS_REQ: return Q_NP;
+      TLP_CPL, TLP_CPLD: return Q_CPL;
+      default: return hdr.ro ? Q_RELAXED : Q_STRICT;
+    endcase
+  endfunction
+
+  function automatic void record(int id, tlp_hdr_t hdr, int func);
+    tlp_rec_t rec;
+    rec.enq_cycle = 0;
+    rec.start_cycle = 0;
+    rec.enqueued = 0;
+    rec.started = 0;
+    rec.finished = 0;
+    rec.droppable = 0;
+    rec.purge_reported = 0;
+    rec.hdr = hdr;
+    rec.func = func;
+    rec.vc = int'(hdr.vc);
+    rec.queue = queue_of(hdr);
+    rec.lines = lines_of(hdr);
+    recs[id] = rec;
+    if (rec.queue == Q_NP) np_tag_owner[id%1024] = id;
+  endfunction
+
+  // Source state
+  typedef struct {
+    bit busy;
+    int id;
+    int lines_sent;
+  } line_src_t;
+
+  line_src_t wr_src, cpl_src;
+  int misc_id[NumMisc];
+
+  // Drive a line source: lines first, header with or after the last line
+  typedef struct {
+    logic line_valid;
+    logic [LINE_W-1:0] line;
+    logic hdr_valid;
+    txq_desc_t hdr;
+  } line_drive_t;
+
+  function automatic line_drive_t line_source_step(int source, inout line_src_t src,
+                                                   input line_drive_t now, input logic line_ready,
+                                                   input logic hdr_ready);
+    line_drive_t next;
+    int id, func, vc;
+    tlp_hdr_t hdr;
+    next = now;
+    if (now.hdr_valid && hdr_ready) begin
+      note_enqueue(src.id);
+      next.hdr_valid = 1'b0;
+      src.busy = 1'b0;
+    end
+    if (now.line_valid && line_ready) begin
+      src.lines_sent++;
+      next.line_valid = 1'b0;
+    end
+    if (!src.busy && generating && $urandom_range(0, 99) < load_pct) begin
+      func = $urandom_range(0, NumFunc - 1);
+      vc   = $urandom_range(0, 1);
+      hdr  = make_hdr(source, func, vc, id);
+      record(id, hdr, func);
+      src.busy = 1'b1;
+      src.id = id;
+      src.lines_sent = 0;
+      next.hdr = '{func: FUNC_W'(func), hdr: hdr};
+    end
+    if (src.busy && !next.hdr_valid) begin
+      if (src.lines_sent < recs[src.id].lines) begin
+        if (!next.line_valid && $urandom_range(0, 99) < 85) begin
+          next.line_valid = 1'b1;
+          next.line = line_data(src.id, src.lines_sent);
+        end
+        if (src.lines_sent == recs[src.id].lines - 1 && next.line_valid && $urandom_range(
+                0, 1
+            ) == 0) begin
+          next.hdr_valid = 1'b1;
+        end
+      end else if (!now.hdr_valid) begin
+        next.hdr_valid = 1'b1;
+      end
+    end
+    return next;
+  endfunction
+
+  // Stimulus
+  always @(posedge clk) begin
+    if (rst_n) begin
+      int id, func, vc;
+      tlp_hdr_t hdr;
+      line_drive_t wr_next, cpl_next;
+      wr_next = line_source_step(
+        SrcDmaWr,
+        wr_src,
+        '{dma_wr_line_valid, dma_wr_line, dma_wr_hdr_valid, dma_wr_hdr},
+        dma_wr_line_ready,
+        dma_wr_hdr_ready
+      );
+      dma_wr_line_valid <= wr_next.line_valid;
+      dma_wr_line <= wr_next.line;
+      dma_wr_hdr_valid <= wr_next.hdr_valid;
+      dma_wr_hdr <= wr_next.hdr;
+      cpl_next = line_source_step(
+        SrcCpl,
+        cpl_src,
+        '{cpl_line_valid, cpl_line, cpl_hdr_valid, cpl_hdr},
+        cpl_line_ready,
+        cpl_hdr_ready
+      );
+      cpl_line_valid <= cpl_next.line_valid;
+      cpl_line <= cpl_next.line;
+      cpl_hdr_valid <= cpl_next.hdr_valid;
+      cpl_hdr <= cpl_next.hdr;
+
+      // Reads
+      if (dma_rd_valid && dma_rd_ready) begin
+        note_enqueue(id_of(dma_rd.hdr));
+      end
+      if ((!dma_rd_valid || dma_rd_ready) && generating && $urandom_range(0, 99) < load_pct) begin
+        func = $urandom_range(0, NumFunc - 1);
+        vc   = $urandom_range(0, 1);
+        hdr  = make_hdr(SrcDmaRd, func, vc, id);
+        record(id, hdr, func);
+        dma_rd_valid <= 1'b1;
+        dma_rd <= '{func: FUNC_W'(func), hdr: hdr};
+      end else if (dma_rd_valid && dma_rd_ready) begin
+        dma_rd_valid <= 1'b0;
+      end
+
+      // Misc ports
+      for (int port = 0; port < NumMisc; port++) begin
+        if (misc_valid[port] && misc_ready[port]) begin
+          note_enqueue(misc_id[port]);
+        end
+        if ((!misc_valid[port] || misc_ready[port]) && generating && $urandom_range(
+                0, 99
+            ) < load_pct / 4) begin
+          func = $urandom_range(0, NumFunc - 1);
+          vc   = $urandom_range(0, 1);
+          hdr  = make_hdr(SrcMisc, func, vc, id);
+          record(id, hdr, func);
+          misc_id[port] = id;
+          misc_valid[port] <= 1'b1;
+          misc_desc[port]  <= '{func: FUNC_W'(func), hdr: hdr};
+          misc_line[port]  <= line_data(id, 0);
+        end else if (misc_valid[port] && misc_ready[port]) begin
+          misc_valid[port] <= 1'b0;
+        end
+      end
+
+      // Credits, packer readiness and the credit pool answer
+      tx_ok.p_ok <= {1'($urandom_range(0, 99) < p_ok_pct), 1'($urandom_range(0, 99) < p_ok_pct)};
+      tx_ok.np_ok <= {1'($urandom_range(0, 99) < np_ok_pct), 1'($urandom_range(0, 99) < np_ok_pct)};
+      tx_ok.cpl_ok <= !link_down;
+      debit_pool <= '{p_shared: 1'($urandom_range(0, 1)), np_shared: 1'($urandom_range(0, 1))};
+      p_ready <= $urandom_range(0, 99) < ready_pct;
+      np_ready <= $urandom_range(0, 99) < ready_pct;
+    end
+  end
+
+  // Function resets and link down make queued TLPs droppable
+  int reset_hold[NumFunc];
+  int link_hold = 0;
+  always @(posedge clk) begin
+    for (int func = 0; func < NumFunc; func++) begin
+      if (func_in_reset[func] || reset_hold[func] > 0) begin
+        foreach (recs[id]) begin
+          if (recs[id].func == func && recs[id].queue != Q_CPL && !recs[id].started) begin
+            recs[id].droppable = 1'b1;
+          end
+        end
+      end
+      if (func_in_reset[func]) reset_hold[func] = 4;
+      else if (reset_hold[func] > 0) reset_hold[func]--;
+    end
+    if (link_down || link_hold > 0) begin
+      foreach (recs[id]) begin
+        if (!recs[id].started || !recs[id].finished) recs[id].droppable = 1'b1;
+      end
+    end
+    if (link_down) link_hold = 4;
+    else if (link_hold > 0) link_hold--;
+  end
+
+  // Credits: a pick needs its eligible bit, and the pool two cycles after the debit
+  // becomes the sh bit of the TLP
+  tx_credit_ok_t tx_ok_prev;
+  typedef struct {
+    int lines;
+    bit shared;
+  } debit_rec_t;
+  debit_rec_t p_debits[$], np_debits[$];
+  tx_debit_t debit_pipe[2];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (debit.p_valid && !tx_ok_prev.p_ok[debit.p_vc]) fail("posted pick without credit");
+      if (debit.np_valid && !tx_ok_prev.np_ok[debit.np_vc]) fail("non-posted pick without credit");
+      if (debit_pipe[1].p_valid) begin
+        p_debits.push_back('{lines: int'(debit_pipe[1].p_lines), shared: debit_pool.p_shared});
+      end
+      if (debit_pipe[1].np_valid) begin
+        np_debits.push_back('{lines: int'(debit_pipe[1].np_lines), shared: debit_pool.np_shared});
+      end
+      if (link_down) begin
+        p_debits.delete();
+        np_debits.delete();
+      end
+      debit_pipe[1] <= debit_pipe[0];
+      debit_pipe[0] <= debit;
+      tx_ok_prev <= tx_ok;
+    end
+  end
+
+  // Order: nothing earlier that this TLP may not pass is still waiting
+  function automatic void check_order(int id);
+    tlp_rec_t rec;
+    int list[$];
+    int kept[$];
+    rec  = recs[id];
+    list = waiting[2*rec.func+rec.vc];
+    foreach (list[n]) begin
+      tlp_rec_t earlier;
+      bit blocks;
+      int other;
+      other   = list[n];
+      earlier = recs[other];
+      if (earlier.droppable || earlier.purge_reported ||
+          (earlier.started && earlier.start_cycle < cycle)) begin
+        continue;
+      end
+      kept.push_back(other);
+      if (other == id || earlier.enq_cycle >= rec.enq_cycle) continue;
+      unique case (rec.queue)
+        Q_STRICT: blocks = earlier.queue inside {Q_STRICT, Q_RELAXED};
+        Q_RELAXED: blocks = earlier.queue == Q_RELAXED;
+        Q_NP: blocks = earlier.queue inside {Q_STRICT, Q_RELAXED, Q_NP};
+        default: blocks = earlier.queue inside {Q_STRICT, Q_RELAXED, Q_CPL};
+      endcase
+      if (blocks && !(earlier.started && rec.queue != Q_NP)) begin
+        fail($sformatf(
+             "id %0d (queue %0d) passed earlier id %0d (queue %0d)",
+             id,
+             rec.queue,
+             other,
+             earlier.queue
+             ));
+      end
+    end
+    waiting[2*rec.func+rec.vc] = kept;
+    checks++;
+  endfunction
+
+  function automatic void check_start(int id, tlp_hdr_t seen, bit lane_np);
+    tlp_hdr_t   expected;
+    debit_rec_t debit_seen;
+    if (!recs.exists(id) || !recs[id].enqueued) begin
+      fail($sformatf("unknown TLP id %0d", id));
+      return;
+    end
+    if (recs[id].started) fail($sformatf("TLP id %0d sent twice", id));
+    if (recs[id].purge_reported) fail($sformatf("TLP id %0d sent after its purge", id));
+    if (lane_np != (recs[id].queue == Q_NP)) fail($sformatf("TLP id %0d on the wrong lane", id));
+    expected = recs[id].hdr;
+    expected.sh = seen.sh;
+    if (seen != expected) fail($sformatf("TLP id %0d header changed", id));
+    if (recs[id].queue != Q_CPL) begin
+      if (lane_np ? np_debits.size() == 0 : p_debits.size() == 0) begin
+        fail($sformatf("TLP id %0d sent without a debit", id));
+      end else begin
+        debit_seen = lane_np ? np_debits.pop_front() : p_debits.pop_front();
+        if (debit_seen.lines != recs[id].lines) begin
+          fail($sformatf(
+               "TLP id %0d debit lines %0d expected %0d", id, debit_seen.lines, recs[id].lines));
+        end
+        if (debit_seen.shared != seen.sh) fail($sformatf("TLP id %0d sh bit", id));
+      end
+    end else if (seen.sh) begin
+      fail($sformatf("completion id %0d marked shared", id));
+    end
+    check_order(id);
+    if (lane_np) np_tag_owner.delete(id % 1024);
+    recs[id].started = 1'b1;
+    recs[id].start_cycle = cycle;
+    outputs++;
+  endfunction
+
+  // Chunk stream
+  int cur_id = 0;
+  int cur_chunk = 0;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (p_valid == 2'b10) fail("chunk 1 valid without chunk 0");
+      if (stat[STAT_DROP_LINKDOWN]) begin
+        if (!link_down) fail("link-down drop counted while the link is up");
+        link_down_drops++;
+      end
+      if (p_ready && !link_down) begin
+        for (int slot = 0; slot < 2; slot++) begin
+          if (p_valid[slot]) begin
+            tx_chunk_t chunk;
+            chunk = p_chunk[slot];
+            if (cur_id == 0) begin
+              tlp_hdr_t hdr;
+              hdr = tlp_hdr_t'(chunk.data[TLP_HDR_W-1:0]);
+              if (!chunk.sop || chunk.start_dw != 0 || chunk.dw_count != 4) begin
+                fail("TLP does not start with a header chunk");
+              end
+              if (chunk.data[LINE_W-1:TLP_HDR_W] != '0) fail("header chunk carries data");
+              check_start(id_of(hdr), hdr, 1'b0);
+              if (recs.exists(
+                      id_of(hdr)
+                  ) && recs[id_of(
+                      hdr
+                  )].queue == Q_CPL && (tx_ok_prev.p_ok == '0 && tx_ok_prev.np_ok == '0)) begin
+                cpl_while_blocked++;
+              end
+              if (chunk.eop != (lines_of(hdr) == 0)) fail("header eop");
+              if (lines_of(hdr) != 0 && !chunk.eop) begin
+                cur_id = id_of(hdr);
+                cur_chunk = 1;
+              end else if (recs.exists(id_of(hdr))) begin
+                recs[id_of(hdr)].finished = 1'b1;
+              end
+            end else begin
+              tlp_rec_t rec;
+              int first, count, total;
+              rec   = recs[cur_id];
+              first = start_of(rec.hdr);
+              total = int'(rec.hdr.len_dw);
+              if (cur_chunk == 1) count = (first + total > 32) ? 32 - first : total;
+              else if (cur_chunk == rec.lines) count = (first + total - 1) % 32 + 1;
+              else count = 32;
+              if (chunk.sop) fail($sformatf("TLP id %0d cut short", cur_id));
+              if (int'(chunk.start_dw) != ((cur_chunk == 1) ? first : 0)) begin
+                fail($sformatf("TLP id %0d line %0d start", cur_id, cur_chunk));
+              end
+              if (int'(chunk.dw_count) != count) begin
+                fail($sformatf(
+                     "TLP id %0d line %0d count %0d expected %0d",
+                     cur_id,
+                     cur_chunk,
+                     chunk.dw_count,
+                     count
+                     ));
+              end
+              if (chunk.data != line_data(cur_id, cur_chunk - 1)) begin
+                fail($sformatf("TLP id %0d line %0d data", cur_id, cur_chunk));
+              end
+              if (chunk.eop != (cur_chunk == rec.lines)) fail("line eop");
+              if (chunk.eop) begin
+                recs[cur_id].finished = 1'b1;
+                cur_id = 0;
+              end else begin
+                cur_chunk++;
+              end
+            end
+          end
+        end
+      end
+      if (link_down) cur_id = 0;
+    end
+  end
+
+  // Non-posted lane and purge reports
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (np_valid && np_ready && !link_down) begin
+        check_start(id_of(np_tlp.hdr), np_tlp.hdr, 1'b1);
+        if (np_tlp.hdr.tlp_type == TLP_CFGWR && np_tlp.data != line_dw(
+                id_of(np_tlp.hdr), 0, 0
+            )) begin
+          fail("configuration write data");
+        end
+        recs[id_of(np_tlp.hdr)].finished = 1'b1;
+        if (p_valid != '0 && p_ready) two_lane_cycles++;
+      end
+      if (np_purge_valid) begin
+        int found;
+        if (!np_tag_owner.exists(int'(np_purge_tag))) begin
+          fail($sformatf("purge of unknown tag %0d", np_purge_tag));
+        end else begin
+          found = np_tag_owner[int'(np_purge_tag)];
+          if (!recs[found].enqueued) fail($sformatf("TLP id %0d purged before enqueue", found));
+          if (!recs[found].droppable) fail($sformatf("TLP id %0d purged while live", found));
+          recs[found].purge_reported = 1'b1;
+          np_tag_owner.delete(int'(np_purge_tag));
+          purges++;
+        end
+      end
+    end
+  end
+
+  // Sequence of the test
+  task automatic run_phase(int cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  initial begin
+    int target;
+    dma_wr_line_valid = 0;
+    dma_wr_hdr_valid = 0;
+    dma_rd_valid = 0;
+    cpl_line_valid = 0;
+    cpl_hdr_valid = 0;
+    misc_valid = '0;
+    dma_wr_line = '0;
+    dma_wr_hdr = '0;
+    dma_rd = '0;
+    cpl_line = '0;
+    cpl_hdr = '0;
+    for (int port = 0; port < NumMisc; port++) begin
+      misc_desc[port] = '0;
+      misc_line[port] = '0;
+    end
+    p_ready = 0;
+    np_ready = 0;
+    func_in_reset = '0;
+    link_down = 0;
+    tx_ok = '0;
+    debit_pool = '0;
+    debit_pipe[0] = '0;
+    debit_pipe[1] = '0;
+    tx_ok_prev = '0;
+    wr_src = '{default: 0};
+    cpl_src = '{default: 0};
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // Saturating traffic, random credits and backpressure
+    run_phase(3000);
+
+    // No posted or non-posted credits: completions must keep flowing
+    p_ok_pct  = 0;
+    np_ok_pct = 0;
+    run_phase(800);
+    p_ok_pct  = 70;
+    np_ok_pct = 70;
+    run_phase(1000);
+
+    // Function reset of one function under traffic, credits scarce
+    p_ok_pct = 20;
+    func_in_reset[1] <= 1'b1;
+    run_phase(600);
+    for (int qclass = 0; qclass < 3; qclass++) begin
+      if (dut.u_sched.nonempty_q[qclass][2] || dut.u_sched.nonempty_q[qclass][3]) begin
+        fail($sformatf("queue %0d of the function in reset not purged", qclass));
+      end
+    end
+    func_in_reset[1] <= 1'b0;
+    p_ok_pct = 70;
+    run_phase(1500);
+
+    // Link down in mid traffic
+    link_down <= 1'b1;
+    run_phase(300);
+    link_down <= 1'b0;
+    run_phase(2000);
+
+    // Everything into one function and VC, so its queues are picked back to back
+    one_queue = 1'b1;
+    ready_pct = 95;
+    run_phase(2000);
+    one_queue = 1'b0;
+    ready_pct = 80;
+
+    // Light load, full credits
+    load_pct  = 15;
+    p_ok_pct  = 100;
+    np_ok_pct = 100;
+    ready_pct = 100;
+    run_phase(1500);
+
+    // Drain
+    generating = 0;
+    target = 0;
+    while (func_busy != '0 || dma_wr_hdr_valid || cpl_hdr_valid || dma_rd_valid ||
+           misc_valid != '0) begin
+      @(posedge clk);
+      target++;
+      if (target > 20000) begin
+        fail("queues did not drain");
+        break;
+      end
+    end
+    run_phase(20);
+
+    // Every TLP accounted for exactly once
+    foreach (recs[id]) begin
+      if (!recs[id].enqueued) continue;
+      if (!recs[id].started && !recs[id].droppable) begin
+        fail($sformatf(
+             "TLP id %0d (queue %0d, function %0d) lost", id, recs[id].queue, recs[id].func));
+      end
+      if (recs[id].queue == Q_NP && !recs[id].started && !recs[id].purge_reported) begin
+        fail($sformatf("non-posted id %0d dropped without a purge report", id));
+      end
+    end
+    if (cpl_while_blocked == 0) fail("no completion passed while credits were blocked");
+    if (outputs < 1000) fail($sformatf("only %0d TLPs went out", outputs));
+    if (purges == 0) fail("no non-posted purge was seen");
+    if (two_lane_cycles == 0) fail("the two lanes never moved in one cycle");
+    if (link_down_drops == 0) fail("no TLP drop was counted at link down");
+
+    $display("tx_queues: %0d TLPs out, %0d purged non-posted, %0d order checks, %0d errors",
+             outputs, purges, checks, errors);
+    if (!$value$plusargs("test_name=%s", test_name)) test_name = "tx_queues_order";
+    if (errors == 0) $display("TEST PASSED: %s", test_name);
+    else $fatal(1, "TEST FAILED: %s", test_name);
+    $finish;
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > longint'(MaxCycles)) $fatal(1, "TEST FAILED: watchdog expired");
+  end
+
+endmodule

@@ -1,0 +1,13 @@
++incdir+rtl/common
+rtl/fdl_pkg.sv
+rtl/fdl_credit_pkg.sv
+rtl/fdl_txq_pkg.sv
+rtl/common/fdl_fifo.sv
+rtl/common/fdl_rr_arb.sv
+rtl/common/fdl_ram_1p.sv
+rtl/fdl_tx_bank_alloc.sv
+rtl/fdl_tx_store.sv
+rtl/fdl_tx_sched.sv
+rtl/fdl_tx_stream.sv
+rtl/fdl_tx_queues.sv
+dv/unit/tx_queues/tb_tx_queues.sv

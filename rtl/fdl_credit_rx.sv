@@ -1,0 +1,361 @@
+// Receive side of the credit manager: advertised limits, returns, partition and reclaim
+//
+// For every counter we track what the receive buffer holds and what the peer may still
+// send, and their sum is what we have committed. Freed credits go straight back while a
+// counter is within its allotment, and a counter below its allotment grows only from space
+// that no counter has committed, so a partition change or a new session never promises
+// more than the buffer. A counter that stays above its allotment with credits the peer has
+// not used is reclaimed through the exchange described in fdl_credit_pkg.
+
+`include "fdl_assert.svh"
+
+module fdl_credit_rx
+  import fdl_pkg::*;
+  import fdl_credit_pkg::*;
+#(
+    parameter credit_partition_t DEFAULT_PARTITION = CREDIT_PARTITION_DEFAULT
+) (
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic                    session_i,
+    input  logic                    up_i,
+    input  logic                    flit_boundary_i,
+    input  credit_free_t            credit_take_i     [2],
+    input  credit_free_t            credit_free_i     [2],
+    input  credit_partition_t       partition_i,
+    input  logic                    partition_commit_i,
+    input  logic                    rx_cu_valid_i,
+    input  credit_update_t          rx_cu_i,
+    output credit_update_t          cu_o,
+    input  logic                    cu_taken_i,
+    output logic              [8:0] cap_hdr_o,
+    output logic              [8:0] cap_data_o
+);
+
+  localparam int unsigned AmountW = 10;
+  localparam int unsigned SlotW = 4;
+  localparam int unsigned BufferSize[NUM_CREDIT_TYPES] = '{RX_HDR_CREDITS, RX_DATA_CREDITS};
+
+  // Arrays cover every counter index code, so no read can land outside them
+  localparam int unsigned CreditSlots = 2 ** CREDIT_IDX_W;
+
+  typedef logic [AmountW-1:0] amount_t;
+  typedef logic [CREDIT_W-1:0] credit_t;
+
+  typedef struct packed {
+    logic                    valid;
+    logic [CREDIT_IDX_W-1:0] idx;
+    amount_t                 amount;
+  } grow_t;
+
+  credit_partition_t shadow_q, applied_q;
+  logic apply_pending_q;
+
+  amount_t commit_d[NUM_CREDIT_TYPES][CreditSlots], commit_q[NUM_CREDIT_TYPES][CreditSlots];
+  amount_t held_d[NUM_CREDIT_TYPES][CreditSlots], held_q[NUM_CREDIT_TYPES][CreditSlots];
+  amount_t unused_d[NUM_CREDIT_TYPES][CreditSlots], unused_q[NUM_CREDIT_TYPES][CreditSlots];
+  credit_t adv_d[NUM_CREDIT_TYPES][CreditSlots], adv_q[NUM_CREDIT_TYPES][CreditSlots];
+  amount_t alloc[NUM_CREDIT_TYPES][CreditSlots];
+  amount_t taken[NUM_CREDIT_TYPES][CreditSlots];
+  amount_t freed[NUM_CREDIT_TYPES][CreditSlots];
+  logic [NUM_CU_SEL-1:0] changed_d, changed_q;
+
+  // Growth from uncommitted space, chosen and applied on alternate cycles
+  logic grow_phase_q;
+  logic [CREDIT_IDX_W-1:0] grow_ptr_q;
+  grow_t grow_d[NUM_CREDIT_TYPES], grow_q[NUM_CREDIT_TYPES];
+  amount_t uncommitted[NUM_CREDIT_TYPES];
+
+  // Reclaim of unused credits
+  logic rc_active_d, rc_active_q;
+  logic rc_type_d, rc_type_q;
+  logic [CREDIT_IDX_W-1:0] rc_idx_d, rc_idx_q;
+  logic rc_id_d, rc_id_q;
+  logic [RECLAIM_KEEP_W-1:0] rc_keep_d, rc_keep_q;
+  logic [SlotW-1:0] rc_scan_q;
+  logic conf_match;
+  logic [RECLAIM_LIMIT_W-1:0] released_low;
+  amount_t released;
+
+  // Update choice
+  logic [SlotW-1:0] ptr_q, sel_q, sel_d;
+
+  function automatic logic [SlotW-1:0] next_slot(logic [SlotW-1:0] slot);
+    return (slot == SlotW'(NUM_CU_SEL - 1)) ? '0 : slot + 1'b1;
+  endfunction
+
+  function automatic logic [CREDIT_IDX_W-1:0] credit_idx(logic shared, logic vc, logic is_np);
+    return shared ? CREDIT_IDX_SHARED : {1'b0, vc, is_np};
+  endfunction
+
+  for (genvar ctype = 0; ctype < NUM_CREDIT_TYPES; ctype++) begin : gen_alloc_type
+    for (genvar idx = 0; idx < CreditSlots; idx++) begin : gen_alloc_idx
+      if (idx < NUM_CREDIT_IDX) begin : gen_used
+        assign alloc[ctype][idx] = amount_t'(partition_allot(
+            applied_q, ctype[0], CREDIT_IDX_W'(idx)
+        ));
+      end else begin : gen_spare
+        assign alloc[ctype][idx] = '0;
+      end
+    end
+  end
+
+  assign cap_hdr_o  = applied_q.cap_hdr;
+  assign cap_data_o = applied_q.cap_data;
+
+  // Takes and frees per counter
+  always_comb begin
+    for (int unsigned ctype = 0; ctype < NUM_CREDIT_TYPES; ctype++) begin
+      for (int unsigned idx = 0; idx < CreditSlots; idx++) begin
+        taken[ctype][idx] = '0;
+        freed[ctype][idx] = '0;
+      end
+    end
+    for (int unsigned port = 0; port < 2; port++) begin
+      if (credit_take_i[port].valid) begin
+        taken[CREDIT_TYPE_HDR][credit_idx(
+            credit_take_i[port].shared, credit_take_i[port].vc, credit_take_i[port].is_np
+        )] += 1'b1;
+        taken[CREDIT_TYPE_DATA][credit_idx(
+            credit_take_i[port].shared, credit_take_i[port].vc, credit_take_i[port].is_np
+        )] += amount_t'(credit_take_i[port].lines);
+      end
+      if (credit_free_i[port].valid) begin
+        freed[CREDIT_TYPE_HDR][credit_idx(
+            credit_free_i[port].shared, credit_free_i[port].vc, credit_free_i[port].is_np
+        )] += 1'b1;
+        freed[CREDIT_TYPE_DATA][credit_idx(
+            credit_free_i[port].shared, credit_free_i[port].vc, credit_free_i[port].is_np
+        )] += amount_t'(credit_free_i[port].lines);
+      end
+    end
+  end
+
+  // Space nobody has committed
+  always_comb begin
+    for (int unsigned ctype = 0; ctype < NUM_CREDIT_TYPES; ctype++) begin
+      int unsigned total;
+      total = 0;
+      for (int unsigned idx = 0; idx < NUM_CREDIT_IDX; idx++) begin
+        total += int'(commit_q[ctype][idx]);
+      end
+      uncommitted[ctype] = (total >= BufferSize[ctype]) ? '0 : amount_t'(BufferSize[ctype] - total);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned ctype = 0; ctype < NUM_CREDIT_TYPES; ctype++) begin
+      amount_t room;
+      logic frozen;
+      frozen = rc_active_q && rc_type_q == ctype[0] && rc_idx_q == grow_ptr_q;
+      room = (alloc[ctype][grow_ptr_q] > commit_q[ctype][grow_ptr_q]) ?
+          alloc[ctype][grow_ptr_q] - commit_q[ctype][grow_ptr_q] : '0;
+      grow_d[ctype].idx = grow_ptr_q;
+      grow_d[ctype].amount = (room < uncommitted[ctype]) ? room : uncommitted[ctype];
+      grow_d[ctype].valid = !grow_phase_q && session_i && !frozen && grow_d[ctype].amount != '0;
+    end
+  end
+
+  // Confirmation of our reclaim request
+  assign conf_match = rx_cu_valid_i && rx_cu_i.cu_valid && rx_cu_i.cu_sel[3:2] == 2'b11 &&
+      rc_active_q && rx_cu_i.cu_sel[1] == rc_id_q && rx_cu_i.cu_sel[0] == rc_type_q &&
+      rx_cu_i.cu_value[11:9] == rc_idx_q;
+  assign released_low = adv_q[rc_type_q][rc_idx_q][RECLAIM_LIMIT_W-1:0] -
+      rx_cu_i.cu_value[RECLAIM_LIMIT_W-1:0];
+  assign released = amount_t'(released_low);
+
+  // Counters
+  always_comb begin
+    changed_d = changed_q;
+    commit_d = commit_q;
+    held_d = held_q;
+    unused_d = unused_q;
+    adv_d = adv_q;
+    for (int unsigned ctype = 0; ctype < NUM_CREDIT_TYPES; ctype++) begin
+      for (int unsigned idx = 0; idx < NUM_CREDIT_IDX; idx++) begin
+        amount_t after_free, room, give_back, grow, reclaimed;
+        logic frozen;
+        logic [SlotW-1:0] slot;
+        slot = SlotW'(2 * idx + ctype);
+        frozen = rc_active_q && rc_type_q == ctype[0] && rc_idx_q == CREDIT_IDX_W'(idx);
+        after_free = commit_q[ctype][idx] - freed[ctype][idx];
+        room = (alloc[ctype][idx] > after_free) ? alloc[ctype][idx] - after_free : '0;
+        give_back = (!session_i || frozen) ? '0 :
+            (freed[ctype][idx] < room) ? freed[ctype][idx] : room;
+        grow = (grow_q[ctype].valid && grow_q[ctype].idx == CREDIT_IDX_W'(idx)) ?
+            grow_q[ctype].amount : '0;
+        reclaimed = (conf_match && frozen) ? released : '0;
+
+        held_d[ctype][idx] = held_q[ctype][idx] + taken[ctype][idx] - freed[ctype][idx];
+        commit_d[ctype][idx] = after_free + give_back + grow - reclaimed;
+        unused_d[ctype][idx] = unused_q[ctype][idx] - taken[ctype][idx] + give_back + grow -
+            reclaimed;
+        adv_d[ctype][idx] = adv_q[ctype][idx] + credit_t'(give_back) + credit_t'(grow) -
+            credit_t'(reclaimed);
+        if (give_back != '0 || grow != '0 || reclaimed != '0) begin
+          changed_d[slot] = 1'b1;
+        end else if (cu_taken_i && sel_q == slot) begin
+          changed_d[slot] = 1'b0;
+        end
+
+        // Between sessions only the old TLPs remain committed
+        if (!session_i) begin
+          commit_d[ctype][idx] = held_d[ctype][idx];
+          unused_d[ctype][idx] = '0;
+          adv_d[ctype][idx] = '0;
+        end
+      end
+    end
+    if (!session_i) begin
+      changed_d = '0;
+    end
+  end
+
+  // Reclaim: one counter at a time, only while the link is up
+  always_comb begin
+    logic scan_type;
+    logic [CREDIT_IDX_W-1:0] scan_idx;
+    amount_t room;
+    scan_type = rc_scan_q[0];
+    scan_idx = rc_scan_q[3:1];
+    room = (alloc[scan_type][scan_idx] > held_q[scan_type][scan_idx]) ?
+        alloc[scan_type][scan_idx] - held_q[scan_type][scan_idx] : '0;
+
+    rc_active_d = rc_active_q;
+    rc_type_d = rc_type_q;
+    rc_idx_d = rc_idx_q;
+    rc_id_d = rc_id_q;
+    rc_keep_d = rc_keep_q;
+    if (!rc_active_q && up_i && commit_q[scan_type][scan_idx] > alloc[scan_type][scan_idx] &&
+        unused_q[scan_type][scan_idx] != '0) begin
+      rc_active_d = 1'b1;
+      rc_type_d = scan_type;
+      rc_idx_d = scan_idx;
+      rc_keep_d = (room > amount_t'(2 ** RECLAIM_KEEP_W - 1)) ? '1 : RECLAIM_KEEP_W'(room);
+    end
+    if (conf_match) begin
+      rc_active_d = 1'b0;
+      rc_id_d = !rc_id_q;
+    end
+    if (!session_i) begin
+      rc_active_d = 1'b0;
+    end
+  end
+
+  // One update per flit header: changed counters first, then round robin
+  always_comb begin
+    logic [2**SlotW-1:0] wanted;
+    logic [SlotW-1:0] start, slot;
+    logic found;
+    wanted = (2 ** SlotW)'(changed_q);
+    if (rc_active_q) begin
+      wanted[{rc_idx_q, rc_type_q}] = 1'b1;
+    end
+    start = cu_taken_i ? next_slot(sel_q) : ptr_q;
+    sel_d = start;
+    found = 1'b0;
+    slot  = start;
+    for (int unsigned step = 0; step < NUM_CU_SEL; step++) begin
+      if (!found && wanted[slot]) begin
+        sel_d = slot;
+        found = 1'b1;
+      end
+      slot = next_slot(slot);
+    end
+  end
+
+  always_comb begin
+    cu_o.cu_valid = session_i;
+    if (rc_active_q && sel_q == {rc_idx_q, rc_type_q}) begin
+      cu_o.cu_sel   = cu_sel_e'(CU_RECLAIM_REQ | {3'b000, rc_type_q});
+      cu_o.cu_value = {rc_idx_q, rc_id_q, rc_keep_q};
+    end else begin
+      cu_o.cu_sel   = cu_sel_e'(sel_q);
+      cu_o.cu_value = adv_q[sel_q[0]][sel_q[3:1]];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_q <= DEFAULT_PARTITION;
+      applied_q <= DEFAULT_PARTITION;
+      apply_pending_q <= 1'b0;
+      for (int unsigned ctype = 0; ctype < NUM_CREDIT_TYPES; ctype++) begin
+        for (int unsigned idx = 0; idx < CreditSlots; idx++) begin
+          commit_q[ctype][idx] <= '0;
+          held_q[ctype][idx]   <= '0;
+          unused_q[ctype][idx] <= '0;
+          adv_q[ctype][idx]    <= '0;
+        end
+        grow_q[ctype] <= '0;
+      end
+      changed_q <= '0;
+      grow_phase_q <= 1'b0;
+      grow_ptr_q <= '0;
+      rc_active_q <= 1'b0;
+      rc_type_q <= 1'b0;
+      rc_idx_q <= '0;
+      rc_id_q <= 1'b0;
+      rc_keep_q <= '0;
+      rc_scan_q <= '0;
+      ptr_q <= '0;
+      sel_q <= '0;
+    end else begin
+      // Partition: taken at the commit, applied at the next flit boundary
+      if (partition_commit_i) begin
+        shadow_q <= partition_i;
+        apply_pending_q <= 1'b1;
+      end else if (apply_pending_q && (flit_boundary_i || !session_i)) begin
+        applied_q <= shadow_q;
+        apply_pending_q <= 1'b0;
+      end
+      commit_q <= commit_d;
+      held_q <= held_d;
+      unused_q <= unused_d;
+      adv_q <= adv_d;
+      changed_q <= changed_d;
+      grow_q <= grow_d;
+      grow_phase_q <= !grow_phase_q;
+      if (grow_phase_q) begin
+        grow_ptr_q <= (grow_ptr_q == CREDIT_IDX_SHARED) ? '0 : grow_ptr_q + 1'b1;
+      end
+      rc_active_q <= rc_active_d;
+      rc_type_q <= rc_type_d;
+      rc_idx_q <= rc_idx_d;
+      rc_id_q <= rc_id_d;
+      rc_keep_q <= rc_keep_d;
+      if (!rc_active_q) begin
+        rc_scan_q <= next_slot(rc_scan_q);
+      end
+      if (cu_taken_i) begin
+        ptr_q <= next_slot(sel_q);
+      end
+      sel_q <= sel_d;
+    end
+  end
+
+  // Buffer never overcommitted, and every counter consistent
+  for (genvar ctype = 0; ctype < NUM_CREDIT_TYPES; ctype++) begin : gen_check_type
+    int unsigned committed_total;
+    always_comb begin
+      committed_total = 0;
+      for (int unsigned idx = 0; idx < NUM_CREDIT_IDX; idx++) begin
+        committed_total += int'(commit_q[ctype][idx]);
+      end
+    end
+    `FDL_ASSERT(WithinBuffer, committed_total <= BufferSize[ctype])
+    for (genvar idx = 0; idx < NUM_CREDIT_IDX; idx++) begin : gen_check_idx
+      `FDL_ASSERT(CommitSplits, commit_q[ctype][idx] == held_q[ctype][idx] + unused_q[ctype][idx])
+      `FDL_ASSERT(TakeCovered, taken[ctype][idx] <= unused_q[ctype][idx])
+      `FDL_ASSERT(FreeHeld, freed[ctype][idx] <= held_q[ctype][idx] + taken[ctype][idx])
+    end
+  end
+
+  `FDL_ASSERT(ReleaseUnused, conf_match |-> released <= unused_q[rc_type_q][rc_idx_q])
+  `FDL_ASSERT(NoTakeBetweenSessions,
+              !session_i |-> !credit_take_i[0].valid && !credit_take_i[1].valid)
+  `FDL_ASSERT_KNOWN(CuKnown, cu_o)
+  `FDL_COVER(ReclaimDone, conf_match)
+  `FDL_COVER(PartitionApplied, apply_pending_q && flit_boundary_i && session_i)
+
+endmodule

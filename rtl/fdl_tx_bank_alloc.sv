@@ -1,0 +1,139 @@
+// Free-entry allocator over banks of one-port memories
+//
+// Every writer gets an entry in its own bank, avoiding the banks that are read this cycle
+// and any bank the writer must not use, so the writes and reads of one cycle never meet
+// on one macro. Each bank keeps a free bitmap and hands out its lowest free entry.
+
+`include "fdl_assert.svh"
+
+module fdl_tx_bank_alloc #(
+    parameter  int unsigned BANKS   = 8,
+    parameter  int unsigned DEPTH   = 64,
+    parameter  int unsigned WRITERS = 3,
+    parameter  int unsigned FREES   = 2,
+    localparam int unsigned BankW   = $clog2(BANKS),
+    localparam int unsigned IndexW  = $clog2(DEPTH),
+    localparam int unsigned CountW  = $clog2(BANKS * DEPTH + 1)
+) (
+    input  logic              clk_i,
+    input  logic              rst_ni,
+    input  logic [ BANKS-1:0] blocked_i,
+    input  logic [ BANKS-1:0] avoid_i     [WRITERS],
+    input  logic              want_i      [WRITERS],
+    output logic              spare_o,
+    output logic              grant_o     [WRITERS],
+    output logic [ BankW-1:0] bank_o      [WRITERS],
+    output logic [IndexW-1:0] index_o     [WRITERS],
+    input  logic              free_valid_i[  FREES],
+    input  logic [ BankW-1:0] free_bank_i [  FREES],
+    input  logic [IndexW-1:0] free_index_i[  FREES],
+    output logic [CountW-1:0] free_count_o
+);
+
+  logic [DEPTH-1:0] free_d[BANKS], free_q[BANKS];
+  logic [ BANKS-1:0] has_free;
+  logic [IndexW-1:0] first_free[BANKS];
+  logic [CountW-1:0] count_d, count_q;
+
+  // Lowest free entry of every bank
+  for (genvar bank = 0; bank < BANKS; bank++) begin : gen_first
+    assign has_free[bank] = |free_q[bank];
+    always_comb begin
+      first_free[bank] = '0;
+      for (int entry = DEPTH - 1; entry >= 0; entry--) begin
+        if (free_q[bank][entry]) begin
+          first_free[bank] = IndexW'(entry);
+        end
+      end
+    end
+  end
+
+  // Enough open banks that even the last writer finds one, whatever the others want
+  assign spare_o = $countones(has_free & ~blocked_i) >= WRITERS;
+
+  // Bank choice, writer 0 first, each writer starting from its own bank
+  always_comb begin
+    logic [BANKS-1:0] used;
+    used = '0;
+    for (int unsigned writer = 0; writer < WRITERS; writer++) begin
+      logic [BANKS-1:0] candidates;
+      logic found;
+      int unsigned start;
+      candidates = has_free & ~blocked_i & ~avoid_i[writer] & ~used;
+      start = (writer * BANKS) / WRITERS;
+      found = 1'b0;
+      bank_o[writer] = '0;
+      for (int unsigned step = 0; step < BANKS; step++) begin
+        logic [BankW-1:0] bank;
+        bank = BankW'((start + step) % BANKS);
+        if (!found && candidates[bank]) begin
+          found = 1'b1;
+          bank_o[writer] = bank;
+        end
+      end
+      grant_o[writer] = want_i[writer] && found;
+      index_o[writer] = first_free[bank_o[writer]];
+      if (grant_o[writer]) begin
+        used[bank_o[writer]] = 1'b1;
+      end
+    end
+  end
+
+  // Bitmaps and occupancy
+  always_comb begin
+    int unsigned taken, returned;
+    free_d = free_q;
+    taken = 0;
+    returned = 0;
+    for (int unsigned writer = 0; writer < WRITERS; writer++) begin
+      if (grant_o[writer]) begin
+        free_d[bank_o[writer]][index_o[writer]] = 1'b0;
+        taken++;
+      end
+    end
+    for (int unsigned port = 0; port < FREES; port++) begin
+      if (free_valid_i[port]) begin
+        free_d[free_bank_i[port]][free_index_i[port]] = 1'b1;
+        returned++;
+      end
+    end
+    count_d = count_q + CountW'(returned) - CountW'(taken);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned bank = 0; bank < BANKS; bank++) begin
+        free_q[bank] <= '1;
+      end
+      count_q <= CountW'(BANKS * DEPTH);
+    end else begin
+      free_q  <= free_d;
+      count_q <= count_d;
+    end
+  end
+
+  assign free_count_o = count_q;
+
+  // Allocation and release stay consistent
+`ifndef SYNTHESIS
+  int unsigned bitmap_count;
+  always_comb begin
+    bitmap_count = 0;
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      bitmap_count += $countones(free_q[bank]);
+    end
+  end
+`endif
+
+  for (genvar port = 0; port < FREES; port++) begin : gen_free_check
+    `FDL_ASSERT(FreeOnlyTaken,
+                free_valid_i[port] |-> !free_q[free_bank_i[port]][free_index_i[port]])
+  end
+  for (genvar writer = 0; writer < WRITERS; writer++) begin : gen_grant_check
+    `FDL_ASSERT(GrantFree,
+                grant_o[writer] |-> free_q[bank_o[writer]][index_o[writer]] &&
+                !blocked_i[bank_o[writer]] && !avoid_i[writer][bank_o[writer]])
+  end
+  `FDL_ASSERT(CountMatches, bitmap_count == int'(count_q))
+
+endmodule

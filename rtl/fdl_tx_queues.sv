@@ -1,0 +1,562 @@
+// Transmit ordering queues with their header and payload storage
+//
+// Payload lines are written into banked one-port memories as they arrive and the header
+// that follows commits them as one TLP into its function and VC queue. The scheduler picks
+// up to one posted or completion TLP and one non-posted TLP a cycle, the headers are read
+// back two cycles later together with the credit pool the credit manager charged, and the
+// streamer hands them to the packer. Completions of a function in reset still go out.
+
+`include "fdl_assert.svh"
+
+module fdl_tx_queues
+  import fdl_pkg::txq_desc_t, fdl_pkg::tx_chunk_t, fdl_pkg::tx_np_tlp_t, fdl_pkg::func_vec_t;
+  import fdl_pkg::stat_vec_t, fdl_pkg::tlp_hdr_t, fdl_pkg::txq_class_e, fdl_pkg::tlp_class_e;
+  import fdl_pkg::LINE_W, fdl_pkg::TAG_W, fdl_pkg::MAX_TLP_LINES, fdl_pkg::STAT_DROP_LINKDOWN;
+  import fdl_pkg::CLASS_P, fdl_pkg::CLASS_NP, fdl_pkg::CLASS_CPL;
+  import fdl_pkg::TXQ_P_STRICT, fdl_pkg::TXQ_P_RELAXED, fdl_pkg::TXQ_NP, fdl_pkg::TXQ_CPL;
+  import fdl_pkg::tlp_num_lines, fdl_pkg::tlp_has_data, fdl_pkg::tlp_class;
+  import fdl_credit_pkg::*;
+  import fdl_txq_pkg::*;
+#(
+    parameter int unsigned NUM_FUNCTIONS = fdl_pkg::NUM_FUNCTIONS,
+    localparam int unsigned NumMisc = 4
+) (
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    // DMA writes: lines first, then the header that commits them
+    input  logic                         dma_wr_line_valid_i,
+    input  logic           [ LINE_W-1:0] dma_wr_line_i,
+    output logic                         dma_wr_line_ready_o,
+    input  logic                         dma_wr_hdr_valid_i,
+    input  txq_desc_t                    dma_wr_hdr_i,
+    output logic                         dma_wr_hdr_ready_o,
+    // DMA read requests
+    input  logic                         dma_rd_valid_i,
+    input  txq_desc_t                    dma_rd_i,
+    output logic                         dma_rd_ready_o,
+    // Completions from the AXI manager
+    input  logic                         cpl_line_valid_i,
+    input  logic           [ LINE_W-1:0] cpl_line_i,
+    output logic                         cpl_line_ready_o,
+    input  logic                         cpl_hdr_valid_i,
+    input  txq_desc_t                    cpl_hdr_i,
+    output logic                         cpl_hdr_ready_o,
+    // Single-line TLPs from the other units
+    input  logic           [NumMisc-1:0] misc_valid_i,
+    input  txq_desc_t                    misc_desc_i        [NumMisc],
+    input  logic           [ LINE_W-1:0] misc_line_i        [NumMisc],
+    output logic           [NumMisc-1:0] misc_ready_o,
+    // Packer
+    output logic           [        1:0] p_valid_o,
+    output tx_chunk_t                    p_chunk_o          [      2],
+    input  logic                         p_ready_i,
+    output logic                         np_valid_o,
+    output tx_np_tlp_t                   np_tlp_o,
+    input  logic                         np_ready_i,
+    // Function reset and link down
+    input  func_vec_t                    func_in_reset_i,
+    input  logic                         link_down_i,
+    output logic                         np_purge_valid_o,
+    output logic           [  TAG_W-1:0] np_purge_tag_o,
+    // Credit manager
+    input  tx_credit_ok_t                tx_ok_i,
+    output tx_debit_t                    debit_o,
+    input  tx_debit_pool_t               debit_pool_i,
+    output func_vec_t                    func_busy_o,
+    output stat_vec_t                    stat_o
+);
+
+  localparam int unsigned PayWriters = 3;
+  localparam int unsigned PcWriters = 3;
+  localparam int unsigned NpWriters = 2;
+  localparam int unsigned WrDma = 0;
+  localparam int unsigned WrCpl = 1;
+  localparam int unsigned WrMisc = 2;
+  localparam int unsigned DescDepth = DESC_DEPTH;
+  localparam int unsigned DescCountW = $clog2(DescDepth + 1);
+  localparam int unsigned PayBankW = $clog2(PAY_BANKS);
+  localparam int unsigned MiscIdxW = $clog2(NumMisc);
+
+  // Payload store ports
+  logic pay_wr_valid[PayWriters], pay_wr_grant[PayWriters];
+  logic pay_spare;
+  logic [PAY_BANKS-1:0] pay_wr_avoid[PayWriters];
+  logic [LINE_W-1:0] pay_wr_data[PayWriters];
+  pay_ptr_t pay_wr_ptr[PayWriters];
+  logic pay_rd_valid[2];
+  pay_ptr_t pay_rd_ptr[2];
+  logic [LINE_W-1:0] pay_rd_data[2];
+  logic pay_free_valid[MAX_TLP_LINES];
+  pay_ptr_t pay_free_ptr[MAX_TLP_LINES];
+  logic [PAY_BANKS-1:0] pay_read_banks;
+
+  // Header store ports
+  logic pc_wr_valid[PcWriters], pc_wr_grant[PcWriters];
+  logic pc_spare;
+  logic [PC_BANKS-1:0] pc_wr_avoid[PcWriters];
+  logic [$bits(pc_entry_t)-1:0] pc_wr_data[PcWriters];
+  logic [PC_PTR_W-1:0] pc_wr_ptr[PcWriters];
+  logic [$bits(pc_entry_t)-1:0] pc_rd_data[1];
+  logic np_wr_valid[NpWriters], np_wr_grant[NpWriters];
+  logic np_spare;
+  logic [NP_BANKS-1:0] np_wr_avoid[NpWriters];
+  logic [$bits(tx_np_tlp_t)-1:0] np_wr_data[NpWriters];
+  logic [NP_PTR_W-1:0] np_wr_ptr[NpWriters];
+  logic [$bits(tx_np_tlp_t)-1:0] np_rd_data[1];
+
+  // Lines gathered for the next header of each line writer
+  logic [2:0] gathered_q[2];
+  pay_ptr_t [MAX_TLP_LINES-1:0] gathered_ptr_q[2];
+  logic [PayBankW-1:0] last_bank_q[2];
+  logic line_valid[2];
+  txq_desc_t line_hdr[2];
+  logic line_hdr_valid[2];
+  logic [2:0] line_needed[2];
+  logic hdr_fire[2];
+  pay_ptr_t [MAX_TLP_LINES-1:0] entry_ptr[2];
+
+  // Misc port choice
+  logic [NumMisc-1:0] misc_gnt;
+  logic [MiscIdxW-1:0] misc_idx;
+  logic misc_sel_valid;
+  txq_desc_t misc_desc;
+  tlp_class_e misc_class;
+  logic misc_needs_line, misc_pc_ok, misc_np_ok, misc_accept;
+
+  // Enqueue into the queues
+  logic pc_enq_valid[PcWriters];
+  logic [FV_W-1:0] pc_enq_fv[PcWriters];
+  txq_class_e pc_enq_class[PcWriters];
+  logic [2:0] pc_enq_lines[PcWriters];
+  logic np_enq_valid[NpWriters];
+  logic [FV_W-1:0] np_enq_fv[NpWriters];
+  logic [NP_PTR_W-1:0] np_enq_ptr[NpWriters];
+  logic [2:0] np_enq_lines[NpWriters];
+
+  // Header read pipeline
+  typedef struct packed {
+    logic            valid;
+    logic [FV_W-1:0] fv;
+    txq_class_e      qclass;
+    logic            purge;
+  } read_done_t;
+
+  pc_pop_t pc_pop, pc_read_q;
+  np_pop_t np_pop, np_read_q;
+  read_done_t pc_data_q, np_data_q;
+  logic [ $clog2(PAY_LINES+1)-1:0] pay_free_count;
+  logic [$clog2(PC_ENTRIES+1)-1:0] pc_free_count;
+  logic [$clog2(NP_ENTRIES+1)-1:0] np_free_count;
+  logic [DescCountW-1:0] pc_count, np_count;
+  logic pc_room, np_room;
+  pc_desc_t pc_desc;
+  np_desc_t np_desc;
+  logic pc_free_valid[1], np_free_valid[1];
+  logic [PC_PTR_W-1:0] pc_free_ptr[1];
+  logic [NP_PTR_W-1:0] np_free_ptr[1];
+  logic pc_rd_valid[1], np_rd_valid[1];
+  logic [PC_PTR_W-1:0] pc_rd_ptr[1];
+  logic [NP_PTR_W-1:0] np_rd_ptr[1];
+  tx_chunk_t [1:0] chunks;
+
+  // Done events
+  logic p_done_valid[3];
+  logic [FV_W-1:0] p_done_fv[3];
+  logic func_done_valid[4];
+  logic [fdl_pkg::FUNC_W-1:0] func_done[4];
+  logic drop_link_down;
+
+  function automatic logic [FV_W-1:0] fv_of(txq_desc_t desc);
+    return {desc.func, desc.hdr.vc};
+  endfunction
+
+  function automatic txq_class_e queue_of(fdl_pkg::tlp_type_e tlp_type, logic relaxed);
+    case (tlp_class(
+        tlp_type
+    ))
+      CLASS_NP:  return TXQ_NP;
+      CLASS_CPL: return TXQ_CPL;
+      default:   return relaxed ? TXQ_P_RELAXED : TXQ_P_STRICT;
+    endcase
+  endfunction
+
+  // Line writers: DMA writes and completions
+  assign line_valid = '{dma_wr_line_valid_i, cpl_line_valid_i};
+  assign line_hdr_valid = '{dma_wr_hdr_valid_i, cpl_hdr_valid_i};
+  assign line_hdr = '{dma_wr_hdr_i, cpl_hdr_i};
+  assign pay_wr_data[WrDma] = dma_wr_line_i;
+  assign pay_wr_data[WrCpl] = cpl_line_i;
+
+  for (genvar writer = 0; writer < 2; writer++) begin : gen_line_writer
+    logic [2:0] gathered_now;
+
+    // A line joins the pending header only while that header still lacks lines
+    assign line_needed[writer] = line_hdr_valid[writer] ? tlp_num_lines(
+        line_hdr[writer].hdr
+    ) : 3'(MAX_TLP_LINES);
+    assign pay_wr_valid[writer] = line_valid[writer] && (gathered_q[writer] < line_needed[writer]);
+    assign pay_wr_avoid[writer] = (gathered_q[writer] != '0) ?
+        PAY_BANKS'(1) << last_bank_q[writer] : '0;
+    assign gathered_now = gathered_q[writer] + 3'(pay_wr_grant[writer]);
+
+    always_comb begin
+      entry_ptr[writer] = gathered_ptr_q[writer];
+      if (pay_wr_grant[writer]) begin
+        entry_ptr[writer][gathered_q[writer][1:0]] = pay_wr_ptr[writer];
+      end
+    end
+
+    assign pc_wr_data[writer] = {entry_ptr[writer], line_hdr[writer].hdr};
+    assign pc_wr_avoid[writer] = '0;
+    assign pc_wr_valid[writer] = line_hdr_valid[writer] && (gathered_now == line_needed[writer]);
+    assign hdr_fire[writer] = pc_wr_grant[writer];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        gathered_q[writer]  <= '0;
+        last_bank_q[writer] <= '0;
+      end else begin
+        if (hdr_fire[writer]) begin
+          gathered_q[writer] <= '0;
+        end else if (pay_wr_grant[writer]) begin
+          gathered_q[writer] <= gathered_now;
+        end
+        if (pay_wr_grant[writer]) begin
+          last_bank_q[writer] <= pay_wr_ptr[writer][PAY_PTR_W-1-:PayBankW];
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      gathered_ptr_q[writer] <= entry_ptr[writer];
+    end
+
+    `FDL_ASSERT(
+        NoLineOverflow,
+        line_valid[writer] && !line_hdr_valid[writer] |-> gathered_q[writer] <= 3'(MAX_TLP_LINES))
+  end
+
+  assign dma_wr_line_ready_o = pay_wr_grant[WrDma];
+  assign dma_wr_hdr_ready_o = hdr_fire[WrDma];
+  assign cpl_line_ready_o = pay_wr_grant[WrCpl];
+  assign cpl_hdr_ready_o = hdr_fire[WrCpl];
+
+  // Misc ports: one TLP a cycle, never into a queue that another port fills this cycle
+  fdl_rr_arb #(
+      .N(NumMisc)
+  ) u_misc_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (misc_valid_i),
+      .advance_i  (misc_accept),
+      .gnt_o      (misc_gnt),
+      .gnt_idx_o  (misc_idx),
+      .gnt_valid_o(misc_sel_valid)
+  );
+
+  assign misc_desc = misc_desc_i[misc_idx];
+  assign misc_class = tlp_class(misc_desc.hdr.tlp_type);
+  assign misc_needs_line = tlp_has_data(misc_desc.hdr.tlp_type) && misc_class != CLASS_NP;
+  assign misc_pc_ok = misc_sel_valid && misc_class != CLASS_NP && pc_spare &&
+      (!misc_needs_line || pay_spare) &&
+      !(misc_class == CLASS_P && dma_wr_hdr_valid_i && fv_of(
+      dma_wr_hdr_i
+  ) == fv_of(
+      misc_desc
+  )) && !(misc_class == CLASS_CPL && cpl_hdr_valid_i && fv_of(
+      cpl_hdr_i
+  ) == fv_of(
+      misc_desc
+  ));
+  assign misc_np_ok = misc_sel_valid && misc_class == CLASS_NP && np_spare &&
+      !(dma_rd_valid_i && fv_of(
+      dma_rd_i
+  ) == fv_of(
+      misc_desc
+  ));
+  assign misc_accept = misc_pc_ok || misc_np_ok;
+  assign misc_ready_o = misc_gnt & {NumMisc{misc_accept}};
+
+  assign pay_wr_valid[WrMisc] = misc_pc_ok && misc_needs_line;
+  assign pay_wr_avoid[WrMisc] = '0;
+  assign pay_wr_data[WrMisc] = misc_line_i[misc_idx];
+  assign pc_wr_valid[WrMisc] = misc_pc_ok;
+  assign pc_wr_avoid[WrMisc] = '0;
+  assign pc_wr_data[WrMisc] = {
+    {(MAX_TLP_LINES - 1) {PAY_PTR_W'(0)}},
+    misc_needs_line ? pay_wr_ptr[WrMisc] : PAY_PTR_W'(0),
+    misc_desc.hdr
+  };
+
+  // Non-posted headers: DMA reads and misc requests
+  assign np_wr_valid = '{dma_rd_valid_i, misc_np_ok};
+  assign np_wr_avoid = '{default: '0};
+  assign np_wr_data[0] = {32'h0, dma_rd_i.hdr};
+  assign np_wr_data[1] = {misc_line_i[misc_idx][31:0], misc_desc.hdr};
+  assign dma_rd_ready_o = np_wr_grant[0];
+
+  // Enqueue requests
+  assign pc_enq_valid = pc_wr_grant;
+  assign pc_enq_fv = '{fv_of(dma_wr_hdr_i), fv_of(cpl_hdr_i), fv_of(misc_desc)};
+  assign pc_enq_class = '{
+          queue_of(dma_wr_hdr_i.hdr.tlp_type, dma_wr_hdr_i.hdr.ro),
+          TXQ_CPL,
+          queue_of(misc_desc.hdr.tlp_type, misc_desc.hdr.ro)
+      };
+  assign pc_enq_lines = '{
+          tlp_num_lines(dma_wr_hdr_i.hdr),
+          tlp_num_lines(cpl_hdr_i.hdr),
+          tlp_num_lines(misc_desc.hdr)
+      };
+  assign np_enq_valid = np_wr_grant;
+  assign np_enq_fv = '{fv_of(dma_rd_i), fv_of(misc_desc)};
+  assign np_enq_ptr = np_wr_ptr;
+  assign np_enq_lines = '{tlp_num_lines(dma_rd_i.hdr), tlp_num_lines(misc_desc.hdr)};
+
+  // Stores
+  fdl_tx_store #(
+      .WIDTH  (LINE_W),
+      .ENTRIES(PAY_LINES),
+      .BANKS  (PAY_BANKS),
+      .WRITERS(PayWriters),
+      .READS  (2),
+      .FREES  (MAX_TLP_LINES)
+  ) u_payload (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .blocked_i   (pay_read_banks),
+      .wr_valid_i  (pay_wr_valid),
+      .wr_avoid_i  (pay_wr_avoid),
+      .wr_data_i   (pay_wr_data),
+      .wr_spare_o  (pay_spare),
+      .wr_grant_o  (pay_wr_grant),
+      .wr_ptr_o    (pay_wr_ptr),
+      .rd_valid_i  (pay_rd_valid),
+      .rd_ptr_i    (pay_rd_ptr),
+      .rd_data_o   (pay_rd_data),
+      .free_valid_i(pay_free_valid),
+      .free_ptr_i  (pay_free_ptr),
+      .free_count_o(pay_free_count)
+  );
+
+  assign pc_rd_valid[0] = pc_read_q.valid;
+  assign pc_rd_ptr[0] = pc_read_q.ptr;
+  assign pc_free_valid[0] = pc_read_q.valid;
+  assign pc_free_ptr[0] = pc_read_q.ptr;
+
+  fdl_tx_store #(
+      .WIDTH  ($bits(pc_entry_t)),
+      .ENTRIES(PC_ENTRIES),
+      .BANKS  (PC_BANKS),
+      .WRITERS(PcWriters),
+      .READS  (1),
+      .FREES  (1)
+  ) u_pc_headers (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .blocked_i   ('0),
+      .wr_valid_i  (pc_wr_valid),
+      .wr_avoid_i  (pc_wr_avoid),
+      .wr_data_i   (pc_wr_data),
+      .wr_spare_o  (pc_spare),
+      .wr_grant_o  (pc_wr_grant),
+      .wr_ptr_o    (pc_wr_ptr),
+      .rd_valid_i  (pc_rd_valid),
+      .rd_ptr_i    (pc_rd_ptr),
+      .rd_data_o   (pc_rd_data),
+      .free_valid_i(pc_free_valid),
+      .free_ptr_i  (pc_free_ptr),
+      .free_count_o(pc_free_count)
+  );
+
+  assign np_rd_valid[0] = np_read_q.valid;
+  assign np_rd_ptr[0] = np_read_q.ptr;
+  assign np_free_valid[0] = np_read_q.valid;
+  assign np_free_ptr[0] = np_read_q.ptr;
+
+  fdl_tx_store #(
+      .WIDTH  ($bits(tx_np_tlp_t)),
+      .ENTRIES(NP_ENTRIES),
+      .BANKS  (NP_BANKS),
+      .WRITERS(NpWriters),
+      .READS  (1),
+      .FREES  (1)
+  ) u_np_headers (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .blocked_i   ('0),
+      .wr_valid_i  (np_wr_valid),
+      .wr_avoid_i  (np_wr_avoid),
+      .wr_data_i   (np_wr_data),
+      .wr_spare_o  (np_spare),
+      .wr_grant_o  (np_wr_grant),
+      .wr_ptr_o    (np_wr_ptr),
+      .rd_valid_i  (np_rd_valid),
+      .rd_ptr_i    (np_rd_ptr),
+      .rd_data_o   (np_rd_data),
+      .free_valid_i(np_free_valid),
+      .free_ptr_i  (np_free_ptr),
+      .free_count_o(np_free_count)
+  );
+
+  // Queues and arbiters
+  assign pc_room = int'(pc_count) + int'(pc_pop.valid) + int'(pc_read_q.valid) +
+      int'(pc_data_q.valid) < DescDepth;
+  assign np_room = int'(np_count) + int'(np_pop.valid) + int'(np_read_q.valid) +
+      int'(np_data_q.valid) < DescDepth;
+
+  fdl_tx_sched #(
+      .NUM_FUNCTIONS(NUM_FUNCTIONS)
+  ) u_sched (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .func_in_reset_i  (func_in_reset_i),
+      .link_down_i      (link_down_i),
+      .tx_ok_i          (tx_ok_i),
+      .debit_o          (debit_o),
+      .pc_enq_valid_i   (pc_enq_valid),
+      .pc_enq_fv_i      (pc_enq_fv),
+      .pc_enq_class_i   (pc_enq_class),
+      .pc_enq_ptr_i     (pc_wr_ptr),
+      .pc_enq_lines_i   (pc_enq_lines),
+      .np_enq_valid_i   (np_enq_valid),
+      .np_enq_fv_i      (np_enq_fv),
+      .np_enq_ptr_i     (np_enq_ptr),
+      .np_enq_lines_i   (np_enq_lines),
+      .pc_room_i        (pc_room),
+      .np_room_i        (np_room),
+      .pc_pop_o         (pc_pop),
+      .np_pop_o         (np_pop),
+      .p_done_valid_i   (p_done_valid),
+      .p_done_fv_i      (p_done_fv),
+      .func_done_valid_i(func_done_valid),
+      .func_done_i      (func_done),
+      .func_busy_o      (func_busy_o)
+  );
+
+  // Header read: address one cycle after the pop, data and credit pool the cycle after
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pc_read_q <= '0;
+      pc_data_q <= '0;
+      np_read_q <= '0;
+      np_data_q <= '0;
+    end else begin
+      pc_read_q <= pc_pop;
+      pc_data_q <= '{
+          valid: pc_read_q.valid,
+          fv: pc_read_q.fv,
+          qclass: pc_read_q.qclass,
+          purge: pc_read_q.purge
+      };
+      np_read_q <= np_pop;
+      np_data_q <= '{
+          valid: np_read_q.valid,
+          fv: np_read_q.fv,
+          qclass: TXQ_NP,
+          purge: np_read_q.purge
+      };
+    end
+  end
+
+  always_comb begin
+    pc_desc.entry = pc_entry_t'(pc_rd_data[0]);
+    pc_desc.entry.hdr.sh = !pc_data_q.purge && pc_data_q.qclass != TXQ_CPL && debit_pool_i.p_shared;
+    pc_desc.fv = pc_data_q.fv;
+    pc_desc.purge = pc_data_q.purge;
+    np_desc.tlp = tx_np_tlp_t'(np_rd_data[0]);
+    np_desc.tlp.hdr.sh = !np_data_q.purge && debit_pool_i.np_shared;
+    np_desc.fv = np_data_q.fv;
+    np_desc.purge = np_data_q.purge;
+  end
+
+  fdl_tx_stream u_stream (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .link_down_i      (link_down_i),
+      .pc_in_valid_i    (pc_data_q.valid),
+      .pc_in_i          (pc_desc),
+      .pc_count_o       (pc_count),
+      .np_in_valid_i    (np_data_q.valid),
+      .np_in_i          (np_desc),
+      .np_count_o       (np_count),
+      .read_banks_o     (pay_read_banks),
+      .rd_valid_o       (pay_rd_valid),
+      .rd_ptr_o         (pay_rd_ptr),
+      .rd_data_i        (pay_rd_data),
+      .free_valid_o     (pay_free_valid),
+      .free_ptr_o       (pay_free_ptr),
+      .p_valid_o        (p_valid_o),
+      .p_chunk_o        (chunks),
+      .p_ready_i        (p_ready_i),
+      .np_valid_o       (np_valid_o),
+      .np_tlp_o         (np_tlp_o),
+      .np_ready_i       (np_ready_i),
+      .np_purge_valid_o (np_purge_valid_o),
+      .np_purge_tag_o   (np_purge_tag_o),
+      .p_done_valid_o   (p_done_valid),
+      .p_done_fv_o      (p_done_fv),
+      .func_done_valid_o(func_done_valid),
+      .func_done_o      (func_done),
+      .drop_link_down_o (drop_link_down)
+  );
+
+  assign p_chunk_o = '{chunks[0], chunks[1]};
+
+  always_comb begin
+    stat_o = '0;
+    stat_o[STAT_DROP_LINKDOWN] = drop_link_down;
+  end
+
+  // Store occupancy: header entries are in a queue or being read, and an idle block holds
+  // no payload line
+  logic [PC_PTR_W:0] pc_queued_q;
+  logic [NP_PTR_W:0] np_queued_q;
+  logic idle;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pc_queued_q <= '0;
+      np_queued_q <= '0;
+    end else begin
+      pc_queued_q <= pc_queued_q + (PC_PTR_W + 1)'(pc_wr_grant[0]) +
+          (PC_PTR_W + 1)'(pc_wr_grant[1]) + (PC_PTR_W + 1)'(pc_wr_grant[2]) -
+          (PC_PTR_W + 1)'(pc_pop.valid);
+      np_queued_q <= np_queued_q + (NP_PTR_W + 1)'(np_wr_grant[0]) +
+          (NP_PTR_W + 1)'(np_wr_grant[1]) - (NP_PTR_W + 1)'(np_pop.valid);
+    end
+  end
+
+  assign idle = func_busy_o == '0 && gathered_q[0] == '0 && gathered_q[1] == '0 &&
+      !pc_read_q.valid && !pc_data_q.valid && pc_count == '0 && !p_valid_o[0] &&
+      !np_read_q.valid && !np_data_q.valid && np_count == '0;
+
+  `FDL_ASSERT(PcOccupancy,
+              int'(pc_free_count) + int'(pc_queued_q) + int'(pc_read_q.valid) == PC_ENTRIES)
+  `FDL_ASSERT(NpOccupancy,
+              int'(np_free_count) + int'(np_queued_q) + int'(np_read_q.valid) == NP_ENTRIES)
+  `FDL_ASSERT(NoLineLeak, idle |-> int'(pay_free_count) == PAY_LINES)
+  `FDL_ASSERT(NpReadIsNp, np_data_q.valid |-> np_data_q.qclass == TXQ_NP)
+
+  // Input classes and header sizes
+  `FDL_ASSERT(DmaWriteIsPosted, dma_wr_hdr_valid_i |-> tlp_class(dma_wr_hdr_i.hdr.tlp_type
+                                ) == CLASS_P)
+  `FDL_ASSERT(DmaReadIsNonPosted, dma_rd_valid_i |-> tlp_class(dma_rd_i.hdr.tlp_type) == CLASS_NP)
+  `FDL_ASSERT(CplIsCompletion, cpl_hdr_valid_i |-> tlp_class(cpl_hdr_i.hdr.tlp_type) == CLASS_CPL)
+  `FDL_ASSERT(MiscHasClass, misc_sel_valid |-> misc_class != fdl_pkg::CLASS_NONE)
+  `FDL_ASSERT(MiscOneLine, misc_sel_valid |-> tlp_num_lines(misc_desc.hdr) <= 3'd1)
+  `FDL_ASSERT(DmaReadNoData, dma_rd_valid_i |-> !tlp_has_data(dma_rd_i.hdr.tlp_type))
+  `FDL_ASSERT(LinesOfHeader, dma_wr_hdr_valid_i |-> tlp_num_lines(dma_wr_hdr_i.hdr) != '0)
+
+  // Handshakes: inputs held while waiting
+  `FDL_ASSERT(DmaWrHdrHeld,
+              dma_wr_hdr_valid_i && !dma_wr_hdr_ready_o |=> dma_wr_hdr_valid_i && $stable
+              (dma_wr_hdr_i))
+  `FDL_ASSERT(DmaRdHeld, dma_rd_valid_i && !dma_rd_ready_o |=> dma_rd_valid_i && $stable(dma_rd_i))
+  `FDL_ASSERT(CplHdrHeld, cpl_hdr_valid_i && !cpl_hdr_ready_o |=> cpl_hdr_valid_i && $stable
+                          (cpl_hdr_i))
+  `FDL_ASSERT(MiscOneReady, $onehot0(misc_ready_o))
+  `FDL_COVER(AllWritersAtOnce, pay_wr_grant[WrDma] && pay_wr_grant[WrCpl] && pay_wr_grant[WrMisc])
+  `FDL_COVER(TwoLinesRead, pay_rd_valid[0] && pay_rd_valid[1])
+
+endmodule

@@ -1,0 +1,556 @@
+// Ordering queues and the two pick arbiters of the transmit path
+//
+// The four queues of every function and VC are linked lists whose heads, tails and head
+// order tags sit in flops. A posted TLP takes the next posted sequence number of its
+// function and VC, and a non-posted or completion TLP keeps that number as a ticket, so it
+// leaves only once both posted heads have passed it. Two arbiters pick from registered
+// eligible bits, and a queue picked last cycle sits out one cycle while its head moves.
+
+`include "fdl_assert.svh"
+
+module fdl_tx_sched
+  import fdl_pkg::func_vec_t, fdl_pkg::FUNC_W, fdl_pkg::txq_class_e;
+  import fdl_pkg::TXQ_P_STRICT, fdl_pkg::TXQ_P_RELAXED, fdl_pkg::TXQ_NP, fdl_pkg::TXQ_CPL;
+  import fdl_credit_pkg::*;
+  import fdl_txq_pkg::*;
+#(
+    parameter int unsigned NUM_FUNCTIONS = fdl_pkg::NUM_FUNCTIONS,
+    localparam int unsigned NumFv = 2 * NUM_FUNCTIONS,
+    localparam int unsigned NumPcEnq = 3,
+    localparam int unsigned NumNpEnq = 2,
+    localparam int unsigned NumPDone = 3,
+    localparam int unsigned NumFuncDone = 4
+) (
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  func_vec_t                    func_in_reset_i,
+    input  logic                         link_down_i,
+    input  tx_credit_ok_t                tx_ok_i,
+    output tx_debit_t                    debit_o,
+    // Enqueue into the posted and completion queues
+    input  logic                         pc_enq_valid_i   [   NumPcEnq],
+    input  logic          [    FV_W-1:0] pc_enq_fv_i      [   NumPcEnq],
+    input  txq_class_e                   pc_enq_class_i   [   NumPcEnq],
+    input  logic          [PC_PTR_W-1:0] pc_enq_ptr_i     [   NumPcEnq],
+    input  logic          [         2:0] pc_enq_lines_i   [   NumPcEnq],
+    // Enqueue into the non-posted queues
+    input  logic                         np_enq_valid_i   [   NumNpEnq],
+    input  logic          [    FV_W-1:0] np_enq_fv_i      [   NumNpEnq],
+    input  logic          [NP_PTR_W-1:0] np_enq_ptr_i     [   NumNpEnq],
+    input  logic          [         2:0] np_enq_lines_i   [   NumNpEnq],
+    // Room downstream for one more pick
+    input  logic                         pc_room_i,
+    input  logic                         np_room_i,
+    // Heads leaving, one cycle after the pick
+    output pc_pop_t                      pc_pop_o,
+    output np_pop_t                      np_pop_o,
+    // Posted TLPs whose start reached the packer or that were dropped
+    input  logic                         p_done_valid_i   [   NumPDone],
+    input  logic          [    FV_W-1:0] p_done_fv_i      [   NumPDone],
+    // TLPs finished downstream, by function
+    input  logic                         func_done_valid_i[NumFuncDone],
+    input  logic          [  FUNC_W-1:0] func_done_i      [NumFuncDone],
+    output func_vec_t                    func_busy_o
+);
+
+  localparam int unsigned NumClasses = 4;
+  localparam int unsigned FvIdxW = $clog2(NumFv);
+  localparam int unsigned InflightW = 4;
+  localparam int unsigned BusyW = 5;
+  localparam int unsigned PcBankDepth = PC_ENTRIES / PC_BANKS;
+  localparam int unsigned NpBankDepth = NP_ENTRIES / NP_BANKS;
+  localparam int unsigned PcBankW = $clog2(PC_BANKS);
+  localparam int unsigned NpBankW = $clog2(NP_BANKS);
+
+  typedef logic [ORDER_W-1:0] order_t;
+  typedef logic [PC_PTR_W-1:0] ptr_t;
+
+  typedef struct packed {
+    ptr_t       ptr;
+    order_t     seq;
+    logic [2:0] lines;
+  } link_t;
+
+  typedef struct packed {
+    logic            valid;
+    logic [FV_W-1:0] fv;
+    txq_class_e      qclass;
+    logic            purge;
+  } pick_t;
+
+  // Queue heads and tails
+  logic [NumClasses-1:0][NumFv-1:0] nonempty_d, nonempty_q;
+  ptr_t [NumClasses-1:0][NumFv-1:0] head_d, head_q;
+  ptr_t [NumClasses-1:0][NumFv-1:0] tail_d, tail_q;
+  order_t [NumClasses-1:0][NumFv-1:0] head_seq_d, head_seq_q;
+  logic [NumClasses-1:0][NumFv-1:0][2:0] head_lines_d, head_lines_q;
+  order_t p_seq_d[NumFv], p_seq_q[NumFv];
+
+  // Links, one array per memory bank; entry i holds the successor of entry i
+  link_t pc_link_rd[PC_BANKS];
+  link_t np_link_rd[NP_BANKS];
+  ptr_t pc_head;
+  logic [NP_PTR_W-1:0] np_head;
+  logic pc_link_we[NumPcEnq];
+  ptr_t pc_link_addr[NumPcEnq];
+  link_t pc_link_data[NumPcEnq];
+  logic np_link_we[NumNpEnq];
+  ptr_t np_link_addr[NumNpEnq];
+  link_t np_link_data[NumNpEnq];
+
+  // Eligibility
+  logic [NumClasses-1:0][NumFv-1:0] elig_d, elig_q;
+  logic [NumFv-1:0] purge_d, purge_q;
+  logic [NumClasses-1:0][NumFv-1:0] cand;
+  logic [NumFv-1:0] pc_req, np_req;
+  logic [NumFv-1:0] pc_purge_req, np_purge_req;
+  logic pc_purging;
+  logic [NumFv-1:0] pc_gnt, np_gnt;
+  logic [FvIdxW-1:0] pc_gnt_idx, np_gnt_idx;
+  logic pc_gnt_valid, np_gnt_valid;
+  logic [1:0] rotate_q;
+  txq_class_e pc_class;
+  logic [3:0] pc_class_cand;
+
+  pick_t pc_pick_d, pc_pick_q, np_pick_d, np_pick_q;
+
+  // Work in flight below the queues
+  logic [InflightW-1:0] inflight_q[NumFv];
+  logic [BusyW-1:0] busy_q[NUM_FUNCTIONS];
+
+  function automatic logic precedes(order_t first, order_t second);
+    order_t diff;
+    diff = first - second;
+    return diff[ORDER_W-1];
+  endfunction
+
+  // Built with fewer functions, the upper function bits stay unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [FvIdxW-1:0] fv_index(logic [FV_W-1:0] fv);
+    return fv[FvIdxW-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Heads of the queues picked last cycle
+  assign pc_head = head_q[pc_pick_q.qclass][fv_index(pc_pick_q.fv)];
+  assign np_head = NP_PTR_W'(head_q[TXQ_NP][fv_index(np_pick_q.fv)]);
+
+  // Queue updates: pops first, then enqueues
+  always_comb begin
+    logic [FvIdxW-1:0] pc_fv, np_fv, fv;
+    link_t pc_next, np_next;
+    txq_class_e qclass;
+    order_t seq;
+    logic popped_last;
+
+    nonempty_d = nonempty_q;
+    head_d = head_q;
+    tail_d = tail_q;
+    head_seq_d = head_seq_q;
+    head_lines_d = head_lines_q;
+    p_seq_d = p_seq_q;
+    pc_link_we = '{default: 1'b0};
+    pc_link_addr = '{default: '0};
+    pc_link_data = '{default: '0};
+    np_link_we = '{default: 1'b0};
+    np_link_addr = '{default: '0};
+    np_link_data = '{default: '0};
+
+    pc_fv = fv_index(pc_pick_q.fv);
+    pc_next = pc_link_rd[pc_head[PC_PTR_W-1-:PcBankW]];
+    pc_pop_o = '{
+        valid: pc_pick_q.valid,
+        ptr: pc_head,
+        fv: pc_pick_q.fv,
+        qclass: pc_pick_q.qclass,
+        purge: pc_pick_q.purge
+    };
+    if (pc_pick_q.valid) begin
+      if (pc_head == tail_q[pc_pick_q.qclass][pc_fv]) begin
+        nonempty_d[pc_pick_q.qclass][pc_fv] = 1'b0;
+      end else begin
+        head_d[pc_pick_q.qclass][pc_fv] = pc_next.ptr;
+        head_seq_d[pc_pick_q.qclass][pc_fv] = pc_next.seq;
+        head_lines_d[pc_pick_q.qclass][pc_fv] = pc_next.lines;
+      end
+    end
+
+    np_fv = fv_index(np_pick_q.fv);
+    np_next = np_link_rd[np_head[NP_PTR_W-1-:NpBankW]];
+    np_pop_o = '{
+        valid: np_pick_q.valid,
+        ptr: np_head,
+        fv: np_pick_q.fv,
+        purge: np_pick_q.purge
+    };
+    if (np_pick_q.valid) begin
+      if (head_q[TXQ_NP][np_fv] == tail_q[TXQ_NP][np_fv]) begin
+        nonempty_d[TXQ_NP][np_fv] = 1'b0;
+      end else begin
+        head_d[TXQ_NP][np_fv] = np_next.ptr;
+        head_seq_d[TXQ_NP][np_fv] = np_next.seq;
+        head_lines_d[TXQ_NP][np_fv] = np_next.lines;
+      end
+    end
+
+    for (int unsigned port = 0; port < NumPcEnq; port++) begin
+      fv = fv_index(pc_enq_fv_i[port]);
+      qclass = pc_enq_class_i[port];
+      seq = p_seq_q[fv];
+      popped_last = pc_pick_q.valid && pc_fv == fv && pc_pick_q.qclass == qclass &&
+          head_q[qclass][fv] == tail_q[qclass][fv];
+      pc_link_addr[port] = tail_q[qclass][fv];
+      pc_link_data[port] = '{ptr: pc_enq_ptr_i[port], seq: seq, lines: pc_enq_lines_i[port]};
+      if (pc_enq_valid_i[port]) begin
+        if (qclass == TXQ_P_STRICT || qclass == TXQ_P_RELAXED) begin
+          p_seq_d[fv] = p_seq_q[fv] + 1'b1;
+        end
+        if (!nonempty_q[qclass][fv] || popped_last) begin
+          nonempty_d[qclass][fv] = 1'b1;
+          head_d[qclass][fv] = pc_enq_ptr_i[port];
+          head_seq_d[qclass][fv] = seq;
+          head_lines_d[qclass][fv] = pc_enq_lines_i[port];
+        end else begin
+          pc_link_we[port] = 1'b1;
+        end
+        tail_d[qclass][fv] = pc_enq_ptr_i[port];
+      end
+    end
+
+    for (int unsigned port = 0; port < NumNpEnq; port++) begin
+      fv = fv_index(np_enq_fv_i[port]);
+      popped_last = np_pick_q.valid && np_fv == fv && head_q[TXQ_NP][fv] == tail_q[TXQ_NP][fv];
+      np_link_addr[port] = tail_q[TXQ_NP][fv];
+      np_link_data[port] = '{
+          ptr: ptr_t'(np_enq_ptr_i[port]),
+          seq: p_seq_q[fv],
+          lines: np_enq_lines_i[port]
+      };
+      if (np_enq_valid_i[port]) begin
+        if (!nonempty_q[TXQ_NP][fv] || popped_last) begin
+          nonempty_d[TXQ_NP][fv] = 1'b1;
+          head_d[TXQ_NP][fv] = ptr_t'(np_enq_ptr_i[port]);
+          head_seq_d[TXQ_NP][fv] = p_seq_q[fv];
+          head_lines_d[TXQ_NP][fv] = np_enq_lines_i[port];
+        end else begin
+          np_link_we[port] = 1'b1;
+        end
+        tail_d[TXQ_NP][fv] = ptr_t'(np_enq_ptr_i[port]);
+      end
+    end
+  end
+
+  // Order and purge eligibility, registered. A queue popped this cycle uses only the
+  // emptiness of the queues that can block it, since its new head tag is not known yet.
+  always_comb begin
+    for (int unsigned fv = 0; fv < NumFv; fv++) begin
+      logic strict_ne, relaxed_ne;
+      logic strict_before_relaxed, strict_before_np, relaxed_before_np;
+      logic strict_before_cpl, relaxed_before_cpl;
+      logic no_inflight, purge;
+      logic [NumClasses-1:0] ordered, quick, left, popped;
+      strict_ne = nonempty_q[TXQ_P_STRICT][fv];
+      relaxed_ne = nonempty_q[TXQ_P_RELAXED][fv];
+      strict_before_relaxed = precedes(head_seq_q[TXQ_P_STRICT][fv], head_seq_q[TXQ_P_RELAXED][fv]);
+      strict_before_np = precedes(head_seq_q[TXQ_P_STRICT][fv], head_seq_q[TXQ_NP][fv]);
+      relaxed_before_np = precedes(head_seq_q[TXQ_P_RELAXED][fv], head_seq_q[TXQ_NP][fv]);
+      strict_before_cpl = precedes(head_seq_q[TXQ_P_STRICT][fv], head_seq_q[TXQ_CPL][fv]);
+      relaxed_before_cpl = precedes(head_seq_q[TXQ_P_RELAXED][fv], head_seq_q[TXQ_CPL][fv]);
+      no_inflight = (inflight_q[fv] == '0);
+      purge = func_in_reset_i[fv/2] || link_down_i;
+
+      ordered[TXQ_P_STRICT] = !relaxed_ne || strict_before_relaxed;
+      ordered[TXQ_P_RELAXED] = 1'b1;
+      ordered[TXQ_NP] = (!strict_ne || !strict_before_np) && (!relaxed_ne || !relaxed_before_np) &&
+          no_inflight;
+      ordered[TXQ_CPL] = (!strict_ne || !strict_before_cpl) && (!relaxed_ne || !relaxed_before_cpl);
+      quick[TXQ_P_STRICT] = !relaxed_ne;
+      quick[TXQ_P_RELAXED] = 1'b1;
+      quick[TXQ_NP] = !strict_ne && !relaxed_ne && no_inflight;
+      quick[TXQ_CPL] = !strict_ne && !relaxed_ne;
+
+      for (int unsigned qclass = 0; qclass < NumClasses; qclass++) begin
+        popped[qclass] = (qclass == 32'(TXQ_NP)) ?
+            (np_pick_q.valid && fv_index(np_pick_q.fv) == FvIdxW'(fv)) :
+            (pc_pick_q.valid && fv_index(pc_pick_q.fv) == FvIdxW'(fv) &&
+             pc_pick_q.qclass == txq_class_e'(qclass));
+        left[qclass] = nonempty_d[qclass][fv];
+        if (qclass == 32'(TXQ_CPL) ? link_down_i : purge) begin
+          elig_d[qclass][fv] = left[qclass];
+        end else if (popped[qclass]) begin
+          elig_d[qclass][fv] = left[qclass] && quick[qclass];
+        end else begin
+          elig_d[qclass][fv] = nonempty_q[qclass][fv] && ordered[qclass];
+        end
+      end
+      purge_d[fv] = purge;
+    end
+  end
+
+  // Candidates: eligible, not picked last cycle, and allowed by credits
+  always_comb begin
+    for (int unsigned fv = 0; fv < NumFv; fv++) begin
+      logic vc;
+      vc = fv[0];
+      for (int unsigned qclass = 0; qclass < NumClasses; qclass++) begin
+        logic credit, recent;
+        case (txq_class_e'(qclass))
+          TXQ_NP:  credit = purge_q[fv] || tx_ok_i.np_ok[vc];
+          TXQ_CPL: credit = link_down_i || tx_ok_i.cpl_ok;
+          default: credit = purge_q[fv] || tx_ok_i.p_ok[vc];
+        endcase
+        recent = (qclass == 32'(TXQ_NP)) ? (np_pick_q.valid && fv_index(np_pick_q.fv) == FvIdxW'(fv)
+            ) : (pc_pick_q.valid && fv_index(pc_pick_q.fv) == FvIdxW'(fv) &&
+                 pc_pick_q.qclass == txq_class_e'(qclass));
+        cand[qclass][fv] = elig_q[qclass][fv] && credit && !recent;
+      end
+    end
+  end
+
+  // Purges go first, so a function reset ends in about one pick per queued TLP however busy
+  // the other functions are
+  assign pc_purge_req = (cand[TXQ_P_STRICT] | cand[TXQ_P_RELAXED]) & purge_q;
+  assign np_purge_req = cand[TXQ_NP] & purge_q;
+  assign pc_purging = |pc_purge_req;
+  assign pc_req = (pc_purging ? pc_purge_req :
+                   (cand[TXQ_P_STRICT] | cand[TXQ_P_RELAXED] | cand[TXQ_CPL])) &
+      {NumFv{pc_room_i}};
+  assign np_req = ((|np_purge_req) ? np_purge_req : cand[TXQ_NP]) & {NumFv{np_room_i}};
+
+  fdl_rr_arb #(
+      .N(NumFv)
+  ) u_pc_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (pc_req),
+      .advance_i  (1'b1),
+      .gnt_o      (pc_gnt),
+      .gnt_idx_o  (pc_gnt_idx),
+      .gnt_valid_o(pc_gnt_valid)
+  );
+
+  fdl_rr_arb #(
+      .N(NumFv)
+  ) u_np_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (np_req),
+      .advance_i  (1'b1),
+      .gnt_o      (np_gnt),
+      .gnt_idx_o  (np_gnt_idx),
+      .gnt_valid_o(np_gnt_valid)
+  );
+
+  // Queue of the granted function and VC, rotating over strict, relaxed and completion
+  assign pc_class_cand = {
+    1'b0,
+    !pc_purging && |(cand[TXQ_CPL] & pc_gnt),
+    |(cand[TXQ_P_RELAXED] & pc_gnt),
+    |(cand[TXQ_P_STRICT] & pc_gnt)
+  };
+
+  always_comb begin
+    logic found;
+    logic [1:0] slot;
+    found = 1'b0;
+    pc_class = TXQ_P_STRICT;
+    slot = rotate_q;
+    for (int unsigned step = 0; step < 3; step++) begin
+      if (!found && pc_class_cand[slot]) begin
+        found = 1'b1;
+        pc_class = (slot == 2'd2) ? TXQ_CPL : txq_class_e'(slot);
+      end
+      slot = (slot == 2'd2) ? 2'd0 : slot + 1'b1;
+    end
+  end
+
+  always_comb begin
+    pc_pick_d = '0;
+    np_pick_d = '0;
+    if (pc_gnt_valid) begin
+      pc_pick_d.valid = 1'b1;
+      pc_pick_d.fv[FvIdxW-1:0] = pc_gnt_idx;
+      pc_pick_d.qclass = pc_class;
+      pc_pick_d.purge = (pc_class == TXQ_CPL) ? link_down_i : purge_q[pc_gnt_idx];
+    end
+    if (np_gnt_valid) begin
+      np_pick_d.valid = 1'b1;
+      np_pick_d.fv[FvIdxW-1:0] = np_gnt_idx;
+      np_pick_d.qclass = TXQ_NP;
+      np_pick_d.purge = purge_q[np_gnt_idx];
+    end
+  end
+
+  // Debits of the picks made last cycle
+  always_comb begin
+    debit_o = '0;
+    debit_o.p_valid = pc_pick_q.valid && !pc_pick_q.purge && pc_pick_q.qclass != TXQ_CPL;
+    debit_o.p_vc = pc_pick_q.fv[0];
+    debit_o.p_lines = head_lines_q[pc_pick_q.qclass][fv_index(pc_pick_q.fv)];
+    debit_o.np_valid = np_pick_q.valid && !np_pick_q.purge;
+    debit_o.np_vc = np_pick_q.fv[0];
+    debit_o.np_lines = head_lines_q[TXQ_NP][fv_index(np_pick_q.fv)];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      nonempty_q <= '0;
+      elig_q <= '0;
+      head_q <= '0;
+      tail_q <= '0;
+      head_seq_q <= '0;
+      head_lines_q <= '0;
+      for (int unsigned fv = 0; fv < NumFv; fv++) begin
+        p_seq_q[fv] <= '0;
+      end
+      purge_q   <= '0;
+      pc_pick_q <= '0;
+      np_pick_q <= '0;
+      rotate_q  <= '0;
+    end else begin
+      nonempty_q <= nonempty_d;
+      head_q <= head_d;
+      tail_q <= tail_d;
+      head_seq_q <= head_seq_d;
+      head_lines_q <= head_lines_d;
+      p_seq_q <= p_seq_d;
+      elig_q <= elig_d;
+      purge_q <= purge_d;
+      pc_pick_q <= pc_pick_d;
+      np_pick_q <= np_pick_d;
+      if (pc_gnt_valid) begin
+        rotate_q <= (pc_class == TXQ_CPL) ? 2'd0 : 2'(pc_class) + 1'b1;
+      end
+    end
+  end
+
+  // Link memories, one per header bank, data only
+  for (genvar bank = 0; bank < PC_BANKS; bank++) begin : gen_pc_link
+    link_t link_q[PcBankDepth];
+
+    always_ff @(posedge clk_i) begin
+      for (int unsigned port = 0; port < NumPcEnq; port++) begin
+        if (pc_link_we[port] && pc_link_addr[port][PC_PTR_W-1-:PcBankW] == PcBankW'(bank)) begin
+          link_q[pc_link_addr[port][PC_PTR_W-PcBankW-1:0]] <= pc_link_data[port];
+        end
+      end
+    end
+
+    assign pc_link_rd[bank] = link_q[pc_head[PC_PTR_W-PcBankW-1:0]];
+  end
+
+  for (genvar bank = 0; bank < NP_BANKS; bank++) begin : gen_np_link
+    link_t link_q[NpBankDepth];
+
+    always_ff @(posedge clk_i) begin
+      for (int unsigned port = 0; port < NumNpEnq; port++) begin
+        if (np_link_we[port] && np_link_addr[port][NP_PTR_W-1-:NpBankW] == NpBankW'(bank)) begin
+          link_q[np_link_addr[port][NP_PTR_W-NpBankW-1:0]] <= np_link_data[port];
+        end
+      end
+    end
+
+    assign np_link_rd[bank] = link_q[np_head[NP_PTR_W-NpBankW-1:0]];
+  end
+
+  // Posted TLPs picked but not yet started at the packer, per function and VC
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned fv = 0; fv < NumFv; fv++) begin
+        inflight_q[fv] <= '0;
+      end
+    end else begin
+      for (int unsigned fv = 0; fv < NumFv; fv++) begin
+        logic [InflightW-1:0] count;
+        count = inflight_q[fv];
+        if (pc_pick_q.valid && pc_pick_q.qclass != TXQ_CPL && fv_index(
+                pc_pick_q.fv
+            ) == FvIdxW'(fv)) begin
+          count = count + 1'b1;
+        end
+        for (int unsigned port = 0; port < NumPDone; port++) begin
+          if (p_done_valid_i[port] && fv_index(p_done_fv_i[port]) == FvIdxW'(fv)) begin
+            count = count - 1'b1;
+          end
+        end
+        inflight_q[fv] <= count;
+      end
+    end
+  end
+
+  // Picked TLPs not yet finished, per function
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned func = 0; func < NUM_FUNCTIONS; func++) begin
+        busy_q[func] <= '0;
+      end
+    end else begin
+      for (int unsigned func = 0; func < NUM_FUNCTIONS; func++) begin
+        logic [BusyW-1:0] count;
+        count = busy_q[func];
+        if (pc_pick_q.valid && pc_pick_q.fv[FV_W-1:1] == FUNC_W'(func)) begin
+          count = count + 1'b1;
+        end
+        if (np_pick_q.valid && np_pick_q.fv[FV_W-1:1] == FUNC_W'(func)) begin
+          count = count + 1'b1;
+        end
+        for (int unsigned port = 0; port < NumFuncDone; port++) begin
+          if (func_done_valid_i[port] && func_done_i[port] == FUNC_W'(func)) begin
+            count = count - 1'b1;
+          end
+        end
+        busy_q[func] <= count;
+      end
+    end
+  end
+
+  always_comb begin
+    func_busy_o = '0;
+    for (int unsigned func = 0; func < NUM_FUNCTIONS; func++) begin
+      logic queued;
+      queued = 1'b0;
+      for (int unsigned qclass = 0; qclass < NumClasses; qclass++) begin
+        queued |= nonempty_q[qclass][2*func] | nonempty_q[qclass][2*func+1];
+      end
+      func_busy_o[func] = queued || (busy_q[func] != '0);
+    end
+  end
+
+  // Ordering at the pick: no posted TLP of the function and VC earlier than the picked one
+  // is still queued, unless the pick drops the TLP
+  for (genvar fv = 0; fv < NumFv; fv++) begin : gen_order_check
+    logic pc_here, np_here;
+    assign pc_here = pc_pick_q.valid && !pc_pick_q.purge && fv_index(pc_pick_q.fv) == fv;
+    assign np_here = np_pick_q.valid && !np_pick_q.purge && fv_index(np_pick_q.fv) == fv;
+    `FDL_ASSERT(StrictInOrder,
+                pc_here && pc_pick_q.qclass == TXQ_P_STRICT &&
+                nonempty_q[TXQ_P_RELAXED][fv] |->
+                precedes(
+                    head_seq_q[TXQ_P_STRICT][fv], head_seq_q[TXQ_P_RELAXED][fv]
+                ))
+    `FDL_ASSERT(CplAfterPosted,
+                pc_here && pc_pick_q.qclass == TXQ_CPL |->
+                (!nonempty_q[TXQ_P_STRICT][fv] ||
+                 !precedes(
+                    head_seq_q[TXQ_P_STRICT][fv], head_seq_q[TXQ_CPL][fv]
+                )) && (!nonempty_q[TXQ_P_RELAXED][fv] || !precedes(
+                    head_seq_q[TXQ_P_RELAXED][fv], head_seq_q[TXQ_CPL][fv]
+                )))
+    `FDL_ASSERT(NpAfterPosted,
+                np_here |-> (!nonempty_q[TXQ_P_STRICT][fv] || !precedes(
+                    head_seq_q[TXQ_P_STRICT][fv], head_seq_q[TXQ_NP][fv]
+                )) && (!nonempty_q[TXQ_P_RELAXED][fv] || !precedes(
+                    head_seq_q[TXQ_P_RELAXED][fv], head_seq_q[TXQ_NP][fv]
+                )))
+    `FDL_ASSERT(InflightBounded, inflight_q[fv] != '1)
+  end
+
+  `FDL_ASSERT(PickedNotEmpty, pc_pick_q.valid |-> nonempty_q[pc_pick_q.qclass][fv_index(
+                              pc_pick_q.fv)])
+  `FDL_ASSERT(NpPickedNotEmpty, np_pick_q.valid |-> nonempty_q[TXQ_NP][fv_index(np_pick_q.fv)])
+  `FDL_ASSERT(NpPickIsNp, !np_pick_q.valid || np_pick_q.qclass == TXQ_NP)
+  `FDL_ASSERT(PcPickNotNp, !pc_pick_q.valid || pc_pick_q.qclass != TXQ_NP)
+  `FDL_ASSERT(NpGrantMatches, !np_gnt_valid || np_gnt[np_gnt_idx])
+  `FDL_COVER(TwoPicks, pc_pick_q.valid && np_pick_q.valid)
+
+endmodule

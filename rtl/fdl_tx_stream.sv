@@ -1,0 +1,351 @@
+// Chunk streamer toward the packer
+//
+// Picked posted and completion TLPs are cut into a header chunk and one chunk per payload
+// line and leave two chunks a cycle, so a pair may end one TLP and start the next. Both
+// lines of a pair are read in one cycle, which works because consecutive lines of a TLP
+// never share a bank. Purged TLPs, and all TLPs during link down, are dropped here with
+// their lines freed, and a dropped non-posted TLP is reported by its tag.
+
+`include "fdl_assert.svh"
+
+module fdl_tx_stream
+  import fdl_pkg::*;
+  import fdl_txq_pkg::*;
+#(
+    localparam int unsigned DescDepth = DESC_DEPTH,
+    localparam int unsigned CountW = $clog2(DescDepth + 1),
+    localparam int unsigned NumPDone = 3,
+    localparam int unsigned NumFuncDone = 4,
+    localparam int unsigned NumFrees = MAX_TLP_LINES
+) (
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       link_down_i,
+    // Headers read from the stores
+    input  logic                       pc_in_valid_i,
+    input  pc_desc_t                   pc_in_i,
+    output logic       [   CountW-1:0] pc_count_o,
+    input  logic                       np_in_valid_i,
+    input  np_desc_t                   np_in_i,
+    output logic       [   CountW-1:0] np_count_o,
+    // Payload reads and frees
+    output logic       [PAY_BANKS-1:0] read_banks_o,
+    output logic                       rd_valid_o       [          2],
+    output pay_ptr_t                   rd_ptr_o         [          2],
+    input  logic       [   LINE_W-1:0] rd_data_i        [          2],
+    output logic                       free_valid_o     [   NumFrees],
+    output pay_ptr_t                   free_ptr_o       [   NumFrees],
+    // Packer
+    output logic       [          1:0] p_valid_o,
+    output tx_chunk_t  [          1:0] p_chunk_o,
+    input  logic                       p_ready_i,
+    output logic                       np_valid_o,
+    output tx_np_tlp_t                 np_tlp_o,
+    input  logic                       np_ready_i,
+    output logic                       np_purge_valid_o,
+    output logic       [    TAG_W-1:0] np_purge_tag_o,
+    // Bookkeeping for the queues
+    output logic                       p_done_valid_o   [   NumPDone],
+    output logic       [     FV_W-1:0] p_done_fv_o      [   NumPDone],
+    output logic                       func_done_valid_o[NumFuncDone],
+    output logic       [   FUNC_W-1:0] func_done_o      [NumFuncDone],
+    output logic                       drop_link_down_o
+);
+
+  localparam int unsigned PosW = 3;
+  localparam int unsigned PayBankW = $clog2(PAY_BANKS);
+  localparam int unsigned LineIdxW = $clog2(MAX_TLP_LINES);
+
+  typedef struct packed {
+    logic                valid;
+    logic                is_hdr;
+    logic [DW_IDX_W-1:0] start_dw;
+    logic [DW_IDX_W:0]   dw_count;
+    logic                sop;
+    logic                eop;
+    logic                posted;
+    logic [FV_W-1:0]     fv;
+  } chunk_meta_t;
+
+  typedef struct packed {
+    chunk_meta_t [1:0] meta;
+    tlp_hdr_t    [1:0] hdr;
+  } pend_t;
+
+  // Descriptor queues
+  logic pc_in_ready, pc_out_valid, pc_pop;
+  pc_desc_t pc_head;
+  logic np_in_ready, np_out_valid, np_pop;
+  np_desc_t np_head;
+
+  // Current TLP, when part of it has gone out
+  logic cur_valid_d, cur_valid_q;
+  pc_desc_t cur_d, cur_q;
+  logic [PosW-1:0] pos_d, pos_q;
+
+  // Read stage and output stage
+  pend_t pend_d, pend_q;
+  logic out_valid_d, out_valid_q;
+  logic [1:0] out_chunk_valid_d, out_chunk_valid_q;
+  tx_chunk_t [1:0] out_chunk_d, out_chunk_q;
+  chunk_meta_t [1:0] out_meta_q;
+
+  logic capture, accept, issue;
+  pc_desc_t first;
+  logic first_valid, first_drop;
+  logic [PosW-1:0] first_pos, first_total;
+  logic second_ok;
+
+  fdl_fifo #(
+      .WIDTH($bits(pc_desc_t)),
+      .DEPTH(DescDepth)
+  ) u_pc_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (pc_in_valid_i),
+      .in_ready_o (pc_in_ready),
+      .in_data_i  (pc_in_i),
+      .out_valid_o(pc_out_valid),
+      .out_ready_i(pc_pop),
+      .out_data_o (pc_head),
+      .count_o    (pc_count_o)
+  );
+
+  fdl_fifo #(
+      .WIDTH($bits(np_desc_t)),
+      .DEPTH(DescDepth)
+  ) u_np_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (np_in_valid_i),
+      .in_ready_o (np_in_ready),
+      .in_data_i  (np_in_i),
+      .out_valid_o(np_out_valid),
+      .out_ready_i(np_pop),
+      .out_data_o (np_head),
+      .count_o    (np_count_o)
+  );
+
+  // Chunk k of a TLP: the header, then payload line k-1
+  function automatic chunk_meta_t chunk_of(tlp_hdr_t hdr, logic [FV_W-1:0] fv,
+                                           logic [PosW-1:0] pos);
+    chunk_meta_t meta;
+    logic [2:0] lines;
+    logic [DW_IDX_W-1:0] start;
+    logic [DW_IDX_W-1:0] last_dw;
+    lines = tlp_num_lines(hdr);
+    start = tlp_start_dw(hdr);
+    last_dw = start + hdr.len_dw[DW_IDX_W-1:0] - 1'b1;
+    meta = '0;
+    meta.valid = 1'b1;
+    meta.posted = tlp_class(hdr.tlp_type) == CLASS_P;
+    meta.fv = fv;
+    if (pos == '0) begin
+      meta.is_hdr = 1'b1;
+      meta.dw_count = (DW_IDX_W + 1)'(TLP_HDR_DW);
+      meta.sop = 1'b1;
+      meta.eop = (lines == '0);
+    end else begin
+      meta.start_dw = (pos == 3'd1) ? start : '0;
+      meta.eop = (pos == lines);
+      if (pos == 3'd1 && lines == 3'd1) begin
+        meta.dw_count = (DW_IDX_W + 1)'(hdr.len_dw);
+      end else if (pos == 3'd1) begin
+        meta.dw_count = (DW_IDX_W + 1)'(LINE_DW) - (DW_IDX_W + 1)'(start);
+      end else if (pos == lines) begin
+        meta.dw_count = (DW_IDX_W + 1)'(last_dw) + 1'b1;
+      end else begin
+        meta.dw_count = (DW_IDX_W + 1)'(LINE_DW);
+      end
+    end
+    return meta;
+  endfunction
+
+  // Output stage: taken by the packer, or drained unseen during link down
+  assign accept = out_valid_q && (p_ready_i || link_down_i);
+  assign capture = !out_valid_q || accept;
+  assign issue = !pend_q.meta[0].valid || capture;
+
+  // The TLP being cut comes from a register, so the banks it reads are known early. The
+  // next TLP may only add its header to a pair.
+  assign first = cur_q;
+  assign first_valid = cur_valid_q;
+  assign first_pos = pos_q;
+  assign first_total = tlp_num_lines(first.entry.hdr) + 1'b1;
+  assign first_drop = first.purge || link_down_i;
+  assign second_ok = pc_out_valid && !pc_head.purge && !link_down_i;
+
+  // Banks the next pair would read, kept free of writes
+  always_comb begin
+    logic [PosW-1:0] pos;
+    read_banks_o = '0;
+    pos = '0;
+    if (first_valid && !first_drop) begin
+      for (int unsigned slot = 0; slot < 2; slot++) begin
+        pos = first_pos + PosW'(slot);
+        if (pos != '0 && pos < first_total) begin
+          read_banks_o[first.entry.line[LineIdxW'(pos-1'b1)][PAY_PTR_W-1-:PayBankW]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Chunk engine
+  always_comb begin
+    logic [PosW-1:0] pos;
+    logic load_next;
+    pos = '0;
+    load_next = 1'b0;
+    cur_valid_d = cur_valid_q;
+    cur_d = cur_q;
+    pos_d = pos_q;
+    pend_d = pend_q;
+    pc_pop = 1'b0;
+    rd_valid_o = '{default: 1'b0};
+    rd_ptr_o = '{default: '0};
+    free_valid_o = '{default: 1'b0};
+    free_ptr_o = '{default: '0};
+    p_done_valid_o[2] = 1'b0;
+    p_done_fv_o[2] = first.fv;
+    func_done_valid_o[2] = 1'b0;
+    func_done_o[2] = first.fv[FV_W-1:1];
+    drop_link_down_o = 1'b0;
+
+    if (capture) begin
+      pend_d = '0;
+    end
+
+    if (!first_valid) begin
+      load_next = 1'b1;
+    end else if (first_drop) begin
+      // Drop the rest of the TLP at once
+      for (int unsigned line = 0; line < MAX_TLP_LINES; line++) begin
+        if (PosW'(line + 1) >= first_pos && PosW'(line + 1) < first_total) begin
+          free_valid_o[line] = 1'b1;
+          free_ptr_o[line]   = first.entry.line[line];
+        end
+      end
+      p_done_valid_o[2] = (first_pos == '0) && tlp_class(first.entry.hdr.tlp_type) == CLASS_P;
+      func_done_valid_o[2] = 1'b1;
+      drop_link_down_o = link_down_i;
+      load_next = 1'b1;
+    end else if (issue) begin
+      for (int unsigned slot = 0; slot < 2; slot++) begin
+        pos = first_pos + PosW'(slot);
+        if (pos < first_total) begin
+          pend_d.meta[slot] = chunk_of(first.entry.hdr, first.fv, pos);
+          pend_d.hdr[slot]  = first.entry.hdr;
+          if (pos != '0) begin
+            rd_valid_o[slot] = 1'b1;
+            rd_ptr_o[slot] = first.entry.line[LineIdxW'(pos-1'b1)];
+            free_valid_o[slot] = 1'b1;
+            free_ptr_o[slot] = first.entry.line[LineIdxW'(pos-1'b1)];
+          end
+        end
+      end
+      if (first_total - first_pos > 3'd2) begin
+        pos_d = first_pos + 3'd2;
+      end else if (first_total - first_pos == 3'd1 && second_ok) begin
+        pend_d.meta[1] = chunk_of(pc_head.entry.hdr, pc_head.fv, '0);
+        pend_d.hdr[1] = pc_head.entry.hdr;
+        cur_valid_d = (tlp_num_lines(pc_head.entry.hdr) != '0);
+        cur_d = pc_head;
+        pos_d = 3'd1;
+        pc_pop = 1'b1;
+      end else begin
+        load_next = 1'b1;
+      end
+    end
+
+    if (load_next) begin
+      cur_valid_d = pc_out_valid;
+      cur_d = pc_head;
+      pos_d = '0;
+      pc_pop = pc_out_valid;
+    end
+  end
+
+  // Output stage fill
+  always_comb begin
+    out_valid_d = out_valid_q;
+    out_chunk_valid_d = out_chunk_valid_q;
+    out_chunk_d = out_chunk_q;
+    if (capture) begin
+      out_valid_d = pend_q.meta[0].valid;
+      for (int unsigned slot = 0; slot < 2; slot++) begin
+        out_chunk_valid_d[slot] = pend_q.meta[slot].valid;
+        out_chunk_d[slot].data = pend_q.meta[slot].is_hdr ? LINE_W'(pend_q.hdr[slot]) :
+            rd_data_i[slot];
+        out_chunk_d[slot].start_dw = pend_q.meta[slot].start_dw;
+        out_chunk_d[slot].dw_count = pend_q.meta[slot].dw_count;
+        out_chunk_d[slot].sop = pend_q.meta[slot].sop;
+        out_chunk_d[slot].eop = pend_q.meta[slot].eop;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_valid_q <= 1'b0;
+      pos_q <= '0;
+      pend_q <= '0;
+      out_valid_q <= 1'b0;
+      out_chunk_valid_q <= '0;
+      out_meta_q <= '0;
+    end else begin
+      cur_valid_q <= cur_valid_d;
+      pos_q <= pos_d;
+      pend_q <= pend_d;
+      out_valid_q <= out_valid_d;
+      out_chunk_valid_q <= out_chunk_valid_d;
+      if (capture) begin
+        out_meta_q <= pend_q.meta;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    cur_q <= cur_d;
+    out_chunk_q <= out_chunk_d;
+  end
+
+  assign p_valid_o = out_chunk_valid_q & {2{!link_down_i}};
+  assign p_chunk_o = out_chunk_q;
+
+  // Starts and ends leaving the output stage
+  for (genvar slot = 0; slot < 2; slot++) begin : gen_done
+    assign p_done_valid_o[slot] = accept && out_meta_q[slot].valid && out_meta_q[slot].sop &&
+        out_meta_q[slot].posted;
+    assign p_done_fv_o[slot] = out_meta_q[slot].fv;
+    assign func_done_valid_o[slot] = accept && out_meta_q[slot].valid && out_meta_q[slot].eop;
+    assign func_done_o[slot] = out_meta_q[slot].fv[FV_W-1:1];
+  end
+
+  // Non-posted lane
+  assign np_valid_o = np_out_valid && !np_head.purge && !link_down_i;
+  assign np_tlp_o = np_head.tlp;
+  assign np_purge_valid_o = np_out_valid && (np_head.purge || link_down_i);
+  assign np_purge_tag_o = np_head.tlp.hdr.tag;
+  assign np_pop = np_purge_valid_o || (np_valid_o && np_ready_i);
+  assign func_done_valid_o[3] = np_pop;
+  assign func_done_o[3] = np_head.fv[FV_W-1:1];
+
+  // Handshakes and stream shape
+  `FDL_ASSERT(ChunksInOrder, p_valid_o[1] |-> p_valid_o[0])
+  `FDL_ASSERT(ChunksHeld,
+              p_valid_o[0] && !p_ready_i && !link_down_i |=> link_down_i || (p_valid_o == $past
+              (p_valid_o) && p_chunk_o == $past(p_chunk_o)))
+  `FDL_ASSERT(
+      NpHeld,
+      np_valid_o && !np_ready_i && !link_down_i |=> link_down_i || (np_valid_o && np_tlp_o == $past
+      (np_tlp_o)))
+  `FDL_ASSERT(DescNoOverflow, pc_in_valid_i |-> pc_in_ready)
+  `FDL_ASSERT(NpDescNoOverflow, np_in_valid_i |-> np_in_ready)
+  `FDL_ASSERT(NpLaneIsNp, np_valid_o |-> tlp_class(np_tlp_o.hdr.tlp_type) == CLASS_NP)
+  `FDL_ASSERT_KNOWN(ValidKnown, {p_valid_o, np_valid_o, np_purge_valid_o})
+  `FDL_COVER(TwoStarts, p_valid_o == 2'b11 && p_chunk_o[0].sop && p_chunk_o[1].sop)
+  `FDL_COVER(Straddle, p_valid_o == 2'b11 && p_chunk_o[0].eop && p_chunk_o[1].sop)
+
+endmodule

@@ -1,0 +1,67 @@
+// Sizes and internal types of the transmit queues
+package fdl_txq_pkg;
+
+  import fdl_pkg::*;
+
+  // Posted and completion headers
+  parameter int unsigned PC_ENTRIES = 512;
+  parameter int unsigned PC_BANKS = 4;
+  parameter int unsigned PC_PTR_W = $clog2(PC_ENTRIES);
+
+  // Non-posted headers
+  parameter int unsigned NP_ENTRIES = 256;
+  parameter int unsigned NP_BANKS = 4;
+  parameter int unsigned NP_PTR_W = $clog2(NP_ENTRIES);
+
+  // Payload lines
+  parameter int unsigned PAY_LINES = 512;
+  parameter int unsigned PAY_BANKS = 8;
+  parameter int unsigned PAY_PTR_W = $clog2(PAY_LINES);
+
+  // Headers read back and waiting for the streamer
+  parameter int unsigned DESC_DEPTH = 8;
+
+  // Function and VC of a queue set, {function, vc}
+  parameter int unsigned FV_W = FUNC_W + 1;
+
+  // Posted sequence numbers, wide enough that every queued TLP of a function and VC
+  // lies within half their range
+  parameter int unsigned ORDER_W = PC_PTR_W + 2;
+
+  typedef logic [PAY_PTR_W-1:0] pay_ptr_t;
+
+  typedef struct packed {
+    pay_ptr_t [MAX_TLP_LINES-1:0] line;
+    tlp_hdr_t                     hdr;
+  } pc_entry_t;
+
+  // Queue popped by a pick, one cycle after the pick
+  typedef struct packed {
+    logic                valid;
+    logic [PC_PTR_W-1:0] ptr;
+    logic [FV_W-1:0]     fv;
+    txq_class_e          qclass;
+    logic                purge;
+  } pc_pop_t;
+
+  typedef struct packed {
+    logic                valid;
+    logic [NP_PTR_W-1:0] ptr;
+    logic [FV_W-1:0]     fv;
+    logic                purge;
+  } np_pop_t;
+
+  // Header read from the store, on its way to the packer
+  typedef struct packed {
+    pc_entry_t       entry;
+    logic [FV_W-1:0] fv;
+    logic            purge;
+  } pc_desc_t;
+
+  typedef struct packed {
+    tx_np_tlp_t      tlp;
+    logic [FV_W-1:0] fv;
+    logic            purge;
+  } np_desc_t;
+
+endpackage
