@@ -53,7 +53,9 @@ VERILATOR_WAIVERS := $(wildcard rtl/lint/*.vlt)
 VERILATOR_LINT_FLAGS := --lint-only --quiet -Wall $(VERILATOR_WAIVERS)
 VERILATOR_SIM_FLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
   -j $(VERILATOR_BUILD_JOBS)
-SLANG_FLAGS := -q -Wextra -Werror
+# A unique case keeps its default arm so that values outside the enumeration still have
+# a defined result in synthesis, which slang's extra warnings call redundant.
+SLANG_FLAGS := -q -Wextra -Werror -Wno-case-redundant-default
 
 sim_build_verilator = $(VERILATOR) $(VERILATOR_SIM_FLAGS) $(wildcard $(basename $(2)).vlt) \
   -f $(2) --top-module $(3) -Mdir $(1)/obj -o ../sim

@@ -69,7 +69,7 @@ module fdl_axi_mgr_wr #(
   // Byte strobes of one line of a write. Only the length, byte enables and
   // start DW are read, so unused header bits are waived.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [AXI_STRB_W-1:0] beat_strobe(tlp_hdr_t hdr, logic [1:0] beat);
+  function automatic logic [AXI_STRB_W-1:0] beat_strobe(tlp_hdr_t hdr, logic [1:0] beat_index);
     info_mem_t mem;
     logic [LEN_W:0] first_dw;
     logic [LEN_W:0] last_dw;
@@ -81,7 +81,7 @@ module fdl_axi_mgr_wr #(
     last_dw = first_dw + (LEN_W + 1)'(hdr.len_dw) - 1'b1;
     strobe = '0;
     for (int unsigned i = 0; i < LINE_DW; i++) begin
-      dw = {(LEN_W + 1 - DW_IDX_W - 2)'(0), beat, DW_IDX_W'(i)};
+      dw = {(LEN_W + 1 - DW_IDX_W - 2)'(0), beat_index, DW_IDX_W'(i)};
       enables = 4'h0;
       if (dw >= first_dw && dw <= last_dw) begin
         if (dw == first_dw) begin
