@@ -1,0 +1,298 @@
+// TLP stream generator and unpacking model shared by the transmit testbenches
+
+localparam int unsigned MaxFlitStarts = 8;
+
+typedef logic [31:0] dw_t;
+
+typedef struct {
+  tlp_hdr_t hdr;
+  dw_t      dws[$];
+} tlp_t;
+
+// Expected TLPs per lane, in lane order
+tlp_t expected_p[$];
+tlp_t expected_np[$];
+tx_chunk_t chunk_q[$];
+tx_np_tlp_t np_q[$];
+
+int unsigned errors = 0;
+int unsigned cycles = 0;
+int unsigned flits = 0;
+int unsigned partial_flits = 0;
+int unsigned pad_flits = 0;
+int unsigned three_flit_tlps = 0;
+int unsigned got_p = 0;
+int unsigned got_np = 0;
+int unsigned max_starts_seen = 0;
+
+// Stimulus
+
+function automatic dw_t random_dw();
+  return $urandom();
+endfunction
+
+function automatic logic [LINE_W-1:0] random_line();
+  logic [LINE_W-1:0] line;
+  for (int d = 0; d < LINE_DW; d++) line[32*d+:32] = random_dw();
+  return line;
+endfunction
+
+function automatic tlp_hdr_t random_header(tlp_type_e kind, int unsigned len_dw);
+  tlp_hdr_t  hdr;
+  info_mem_t mem;
+  info_cpl_t cpl;
+  hdr = {$urandom(), $urandom(), $urandom(), $urandom()};
+  hdr.tlp_type = kind;
+  hdr.len_dw = LEN_W'(len_dw);
+  unique case (kind)
+    TLP_MWR: begin
+      // Stay inside one 512-byte block
+      mem = info_mem_t'(hdr.info);
+      mem.addr_dw[6:0] = 7'($urandom_range(128 - len_dw));
+      hdr.info = mem;
+    end
+    TLP_CPLD: begin
+      cpl = info_cpl_t'(hdr.info);
+      cpl.lower_addr = 7'($urandom_range((len_dw > 32) ? 64 - len_dw : 31) * 4);
+      hdr.info = cpl;
+    end
+    default: ;
+  endcase
+  return hdr;
+endfunction
+
+task automatic make_posted();
+  tlp_t tlp;
+  tlp_type_e kind;
+  int unsigned len_dw;
+  int unsigned pick;
+  int unsigned dw_pos;
+  int unsigned remaining;
+  logic [LINE_W-1:0] line;
+  tx_chunk_t chunk;
+
+  pick = $urandom_range(99);
+  if (pick < 60) begin
+    kind   = TLP_MWR;
+    len_dw = ($urandom_range(9) == 0) ? 128 : $urandom_range(128);
+  end else if (pick < 75) begin
+    kind   = TLP_CPLD;
+    len_dw = $urandom_range(1, 64);
+  end else if (pick < 85) begin
+    kind   = TLP_MSGD;
+    len_dw = $urandom_range(1, 16);
+  end else if (pick < 93) begin
+    kind   = TLP_CPL;
+    len_dw = 0;
+  end else begin
+    kind   = TLP_MSG;
+    len_dw = 0;
+  end
+
+  tlp.hdr = random_header(kind, len_dw);
+  for (int d = 0; d < TLP_HDR_DW; d++) tlp.dws.push_back(tlp.hdr[32*d+:32]);
+
+  chunk = '0;
+  chunk.data[TLP_HDR_W-1:0] = tlp.hdr;
+  chunk.data[LINE_W-1:TLP_HDR_W] = (LINE_W - TLP_HDR_W)'(random_line());
+  chunk.start_dw = '0;
+  chunk.dw_count = (DW_IDX_W + 1)'(TLP_HDR_DW);
+  chunk.sop = 1'b1;
+  chunk.eop = (tlp_wire_dw(tlp.hdr) == 8'(TLP_HDR_DW));
+  chunk_q.push_back(chunk);
+
+  dw_pos = int'(tlp_start_dw(tlp.hdr));
+  remaining = int'(tlp_wire_dw(tlp.hdr)) - TLP_HDR_DW;
+  while (remaining > 0) begin
+    int unsigned count;
+    count = LINE_DW - dw_pos;
+    if (count > remaining) count = remaining;
+    line = random_line();
+    chunk = '0;
+    chunk.data = line;
+    chunk.start_dw = DW_IDX_W'(dw_pos);
+    chunk.dw_count = (DW_IDX_W + 1)'(count);
+    chunk.sop = 1'b0;
+    chunk.eop = (count == remaining);
+    chunk_q.push_back(chunk);
+    for (int d = 0; d < count; d++) tlp.dws.push_back(line[32*(dw_pos+d)+:32]);
+    remaining -= count;
+    dw_pos = 0;
+  end
+  expected_p.push_back(tlp);
+endtask
+
+task automatic make_non_posted();
+  tlp_t tlp;
+  tx_np_tlp_t np;
+  tlp_type_e kind;
+  int unsigned pick;
+  pick = $urandom_range(99);
+  if (pick < 70) kind = TLP_MRD;
+  else if (pick < 80) kind = TLP_CFGRD;
+  else if (pick < 92) kind = TLP_CFGWR;
+  else kind = TLP_TRANS_REQ;
+  np.hdr  = random_header(kind, (kind == TLP_CFGWR) ? 1 : $urandom_range(1, 64));
+  np.data = random_dw();
+  for (int d = 0; d < TLP_HDR_DW; d++) tlp.dws.push_back(np.hdr[32*d+:32]);
+  if (tlp_has_data(kind)) tlp.dws.push_back(np.data);
+  tlp.hdr = np.hdr;
+  np_q.push_back(np);
+  expected_np.push_back(tlp);
+endtask
+
+// Unpacking model
+tlp_t current;
+int unsigned current_need = 0;
+int unsigned current_flits = 0;
+
+task automatic finish_tlp();
+  tlp_t expected;
+  tlp_class_e kind;
+  kind = tlp_class(current.hdr.tlp_type);
+  if (kind == CLASS_NP) begin
+    if (expected_np.size() == 0) begin
+      $error("unexpected NP TLP %h", current.hdr);
+      errors++;
+      return;
+    end
+    expected = expected_np.pop_front();
+    got_np++;
+  end else begin
+    if (expected_p.size() == 0) begin
+      $error("unexpected posted TLP %h", current.hdr);
+      errors++;
+      return;
+    end
+    expected = expected_p.pop_front();
+    got_p++;
+  end
+  if (expected.dws.size() != current.dws.size()) begin
+    $error("TLP length %0d DWs, expected %0d (%h)", current.dws.size(), expected.dws.size(),
+           expected.hdr);
+    errors++;
+  end else begin
+    foreach (expected.dws[i]) begin
+      if (expected.dws[i] !== current.dws[i]) begin
+        $error("TLP %h DW %0d is %h, expected %h", expected.hdr, i, current.dws[i],
+               expected.dws[i]);
+        errors++;
+        break;
+      end
+    end
+  end
+  if (current_flits >= 3) three_flit_tlps++;
+endtask
+
+// A partial flit was closed by the framer's take; lanes_busy says a TLP was
+// offered at that take. check_closing is off where the caller cannot tell.
+task automatic unpack_flit(input flit_body_t body, input logic partial, input logic lanes_busy,
+                           input logic check_closing);
+  int unsigned position;
+  int unsigned starts;
+  logic filler;
+  dw_t dw;
+  flits++;
+  if (partial) partial_flits++;
+  if (current_need != 0) current_flits++;
+
+  // Continuation of the previous TLP
+  position = 0;
+  while (current_need != 0 && position < TLP_SPACE_DW) begin
+    current.dws.push_back(body.tlp_space[32*position+:32]);
+    position++;
+    current_need--;
+  end
+  if (current_need == 0 && current.dws.size() != 0) begin
+    finish_tlp();
+    current.dws.delete();
+  end
+  if (position == TLP_SPACE_DW) begin
+    if (body.first_start != FIRST_START_NONE) begin
+      $error("first_start %0d in a flit the previous TLP fills", body.first_start);
+      errors++;
+    end
+    return;
+  end
+  if (body.first_start == FIRST_START_NONE) begin
+    if (check_closing && !partial) begin
+      $error("complete flit ends in filler with no TLP start");
+      errors++;
+    end
+    for (int d = position; d < TLP_SPACE_DW; d++) begin
+      if (body.tlp_space[32*d+:32] != '0) begin
+        $error("nonzero DW %0d after the last TLP", d);
+        errors++;
+      end
+    end
+    if (lanes_busy) begin
+      $error("flit closed with filler while a TLP was offered");
+      errors++;
+    end
+    return;
+  end
+  if (body.first_start != 6'(position)) begin
+    $error("first_start %0d, previous TLP ends at DW %0d", body.first_start, position);
+    errors++;
+    return;
+  end
+
+  // TLPs starting here
+  starts = 0;
+  filler = 1'b0;
+  while (position < TLP_SPACE_DW) begin
+    dw = body.tlp_space[32*position+:32];
+    if (filler) begin
+      if (dw != '0) begin
+        $error("nonzero filler DW %0d", position);
+        errors++;
+      end
+      position++;
+    end else if (tlp_type_e'(dw[7:0]) == TLP_NOP) begin
+      filler = 1'b1;
+    end else begin
+      tlp_hdr_t first;
+      first = tlp_hdr_t'({96'b0, dw});
+      starts++;
+      current.hdr = first;
+      current.dws.delete();
+      current_need  = int'(tlp_wire_dw(first));
+      current_flits = 1;
+      while (current_need != 0 && position < TLP_SPACE_DW) begin
+        current.dws.push_back(body.tlp_space[32*position+:32]);
+        position++;
+        current_need--;
+      end
+      if (current.dws.size() >= TLP_HDR_DW) current.hdr = tlp_hdr_t'(pack_header(current.dws));
+      if (current_need == 0) begin
+        finish_tlp();
+        current.dws.delete();
+      end
+    end
+  end
+  if (starts > MaxFlitStarts) begin
+    $error("%0d TLP starts in one flit", starts);
+    errors++;
+  end
+  if (starts > max_starts_seen) max_starts_seen = starts;
+
+  // Filler in a flit taken complete only follows an eighth start
+  if (check_closing && filler && !partial) begin
+    if (starts != MaxFlitStarts) begin
+      $error("filler in a complete flit with %0d starts", starts);
+      errors++;
+    end
+    pad_flits++;
+  end
+  if (partial && lanes_busy) begin
+    $error("flit closed with filler while a TLP was offered");
+    errors++;
+  end
+endtask
+
+function automatic logic [TLP_HDR_W-1:0] pack_header(input dw_t dws[$]);
+  logic [TLP_HDR_W-1:0] hdr;
+  for (int d = 0; d < TLP_HDR_DW; d++) hdr[32*d+:32] = dws[d];
+  return hdr;
+endfunction
+
