@@ -63,6 +63,7 @@ sim_run_verilator = $(1)/sim +verilator+rand+reset+2 +verilator+seed+$(4) +test_
 sim_fail_pattern_verilator := ^(\[[0-9]+\] )?%(Error|Fatal)|Assertion failed
 
 include tools/tools.mk
+include tools/synth.mk
 
 .PHONY: help lint test elab model clean
 
