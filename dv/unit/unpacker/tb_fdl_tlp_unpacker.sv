@@ -1,0 +1,707 @@
+// Unit testbench of the TLP unpacker against its own packing model
+
+`timescale 1ns / 1ps
+
+module tb_fdl_tlp_unpacker;
+  import fdl_pkg::*;
+
+  localparam int FlitDw = 59;
+  localparam int NoStart = 63;
+  localparam int MaxStarts = 8;
+  localparam int MaxFlitsPerTlp = 3;
+
+  typedef enum int {
+    KIND_REQ,
+    KIND_CPL,
+    KIND_ATS,
+    KIND_MSG,
+    KIND_BAD
+  } kind_e;
+
+  class tlp_item;
+    tlp_hdr_t hdr;
+    logic [31:0] payload[];
+    kind_e kind;
+    bit has_data;
+    int wire_dw;
+    int ticket;
+    int num_beats;
+    logic [LINE_W-1:0] lines[];
+  endclass
+
+  // ------------------------------------------------------------------
+  // Reference rules, written from the wire format
+
+  function automatic bit type_known(logic [7:0] t);
+    return t inside {8'h01, 8'h04, 8'h0A, 8'h10, 8'h30, 8'h31, 8'h32, 8'h41, 8'h44, 8'h4A, 8'h70};
+  endfunction
+
+  function automatic bit type_posted(logic [7:0] t);
+    return t inside {8'h41, 8'h30, 8'h70, 8'h31, 8'h32};
+  endfunction
+
+  function automatic bit type_cpl(logic [7:0] t);
+    return t inside {8'h0A, 8'h4A};
+  endfunction
+
+  function automatic int first_dw_in_line(tlp_hdr_t h);
+    if (h.tlp_type == TLP_MWR || h.tlp_type == TLP_MRD) return int'(h.info[6:2]);
+    if (h.tlp_type == TLP_CPLD) return int'(h.info[15:11]);
+    return 0;
+  endfunction
+
+  function automatic bit is_malformed(tlp_hdr_t h);
+    int len = int'(h.len_dw);
+    int low7 = int'(h.info[8:2]);
+    int low6 = int'(h.info[7:2]);
+    logic [7:0] t = h.tlp_type;
+    if (!type_known(t)) return 1;
+    if (t[6] && len == 0) return 1;
+    if (t == 8'h41 && (len > 128 || low7 + len > 128)) return 1;
+    if (t == 8'h01 && (len > 64 || low6 + len > 64)) return 1;
+    if (t == 8'h44 && len != 1) return 1;
+    if (type_cpl(t) && int'(h.tag) >= 576) return 1;
+    if (t == 8'h4A && len > 64) return 1;
+    if (t == 8'h70 && len > 16) return 1;
+    return 0;
+  endfunction
+
+  function automatic kind_e kind_of(tlp_hdr_t h);
+    if (is_malformed(h)) return KIND_BAD;
+    if (type_cpl(h.tlp_type)) begin
+      if (int'(h.tag) < 512) return KIND_CPL;
+      if (int'(h.tag) < 544) return KIND_ATS;
+      return KIND_MSG;
+    end
+    return KIND_REQ;
+  endfunction
+
+  // Payload placed on address-aligned lines
+  function automatic void build_lines(tlp_item item);
+    int first, count;
+    if (!item.has_data) begin
+      item.num_beats = 1;
+      item.lines = new[1];
+      item.lines[0] = '0;
+      return;
+    end
+    first = first_dw_in_line(item.hdr);
+    count = (first + item.payload.size() - 1) / 32 + 1;
+    item.num_beats = count;
+    item.lines = new[count];
+    foreach (item.lines[i]) item.lines[i] = '0;
+    foreach (item.payload[j]) begin
+      item.lines[(first+j)/32][32*((first+j)%32)+:32] = item.payload[j];
+    end
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Random TLP mix
+
+  int unsigned seed;
+  int num_tlps;
+  int tiny_bias;
+  bit aligned;
+  bit bulk;
+  int min_rate_pct;
+  tlp_item all_tlps[$];
+
+  function automatic logic [31:0] rnd32();
+    return $urandom();
+  endfunction
+
+  function automatic tlp_item make_tlp(bit burst_tiny);
+    tlp_item item = new();
+    int pick;
+    int len;
+    int off;
+    bit make_bad;
+    logic [7:0] t;
+
+    item.hdr = tlp_hdr_t'({rnd32(), rnd32(), rnd32(), rnd32()});
+    item.hdr.req_id[15:6] = '0;
+    make_bad = ($urandom_range(99) < 6);
+    pick = burst_tiny ? $urandom_range(2) : $urandom_range(99);
+
+    if (bulk && !burst_tiny) begin
+      t = (pick < 40) ? 8'h41 : (pick < 70) ? 8'h01 : 8'h4A;
+    end else if (burst_tiny) begin
+      t = (pick == 0) ? 8'h01 : (pick == 1) ? 8'h04 : 8'h0A;
+    end else if (pick < 30) t = 8'h41;
+    else if (pick < 48) t = 8'h01;
+    else if (pick < 60) t = 8'h4A;
+    else if (pick < 64) t = 8'h0A;
+    else if (pick < 68) t = 8'h04;
+    else if (pick < 72) t = 8'h44;
+    else if (pick < 76) t = 8'h10;
+    else if (pick < 80) t = 8'h30;
+    else if (pick < 86) t = 8'h70;
+    else if (pick < 90) t = 8'h31;
+    else if (pick < 93) t = 8'h32;
+    else t = 8'h4A;
+    item.hdr.tlp_type = tlp_type_e'(t);
+
+    unique case (t)
+      8'h41: begin
+        len = aligned ? 32 * $urandom_range(1, 4) : $urandom_range(1, 128);
+        off = aligned ? 0 : $urandom_range(0, 128 - len);
+        item.hdr.info[8:2] = 7'(off);
+      end
+      8'h01: begin
+        len = $urandom_range(1, 64);
+        off = $urandom_range(0, 64 - len);
+        item.hdr.info[7:2] = 6'(off);
+      end
+      8'h4A: begin
+        len = aligned ? 32 * $urandom_range(1, 2) : $urandom_range(1, 64);
+        off = aligned ? 0 : $urandom_range(0, 31);
+        if (off + len > 64) off = 64 - len;
+        item.hdr.info[15:11] = 5'(off);
+      end
+      8'h44:   len = 1;
+      8'h70:   len = $urandom_range(1, 16);
+      default: len = $urandom_range(0, 1023);
+    endcase
+    item.hdr.len_dw = LEN_W'(len);
+
+    if (type_cpl(t)) begin
+      item.hdr.tag = TAG_W'($urandom_range(0, 575));
+    end
+
+    if (make_bad && !burst_tiny) begin
+      unique case ($urandom_range(
+          6
+      ))
+        0: item.hdr.tlp_type = tlp_type_e'(($urandom_range(1) ? 8'h62 : 8'h22));
+        1: if (t[6]) item.hdr.len_dw = '0;
+ else item.hdr.tlp_type = tlp_type_e'(8'h03);
+        2: begin
+          item.hdr.tlp_type = TLP_MWR;
+          item.hdr.len_dw   = LEN_W'($urandom_range(100, 300));
+        end
+        3: begin
+          item.hdr.tlp_type = TLP_MRD;
+          item.hdr.len_dw = LEN_W'($urandom_range(2, 64));
+          item.hdr.info[7:2] = 6'(64 - int'(item.hdr.len_dw) + 1 + $urandom_range(0, 5));
+        end
+        4: begin
+          item.hdr.tlp_type = TLP_CFGWR;
+          item.hdr.len_dw   = LEN_W'($urandom_range(2, 4));
+        end
+        default: begin
+          item.hdr.tlp_type = ($urandom_range(1) ? TLP_CPL : TLP_CPLD);
+          item.hdr.len_dw = LEN_W'($urandom_range(1, 8));
+          item.hdr.tag = TAG_W'($urandom_range(576, 1023));
+        end
+      endcase
+    end
+
+    item.has_data = item.hdr.tlp_type[6];
+    item.wire_dw  = 4 + (item.has_data ? int'(item.hdr.len_dw) : 0);
+    item.payload  = new[item.has_data ? int'(item.hdr.len_dw) : 0];
+    foreach (item.payload[j]) item.payload[j] = rnd32();
+    item.kind = kind_of(item.hdr);
+    build_lines(item);
+    return item;
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Packing model
+
+  typedef struct packed {
+    logic [5:0] first_start;
+    logic [FlitDw-1:0][31:0] dws;
+  } tb_flit_t;
+
+  tb_flit_t flits[$];
+  tb_flit_t building;
+  int fill;
+  int starts;
+
+  int eight_start_flits, three_flit_tlps, straddled_headers;
+
+  function automatic void close_flit();
+    if (starts == MaxStarts) eight_start_flits++;
+    for (int k = fill; k < FlitDw; k++) building.dws[k] = '0;
+    flits.push_back(building);
+    building.first_start = 6'(NoStart);
+    building.dws = '0;
+    fill = 0;
+    starts = 0;
+  endfunction
+
+  function automatic void put_dw(logic [31:0] dw);
+    building.dws[fill] = dw;
+    fill++;
+    if (fill == FlitDw) close_flit();
+  endfunction
+
+  function automatic void pack(tlp_item item);
+    logic [3:0][31:0] hdr_dws;
+    if (fill > 0 && (starts == MaxStarts || $urandom_range(99) < 3)) close_flit();
+    if (fill > 0 && item.kind != KIND_BAD && fill + item.wire_dw > MaxFlitsPerTlp * FlitDw) begin
+      close_flit();
+    end
+    if (starts == 0) building.first_start = 6'(fill);
+    starts++;
+    if (fill > FlitDw - 4) straddled_headers++;
+    if (item.kind != KIND_BAD && fill + item.wire_dw > 2 * FlitDw) three_flit_tlps++;
+    hdr_dws = item.hdr;
+    for (int d = 0; d < 4; d++) put_dw(hdr_dws[d]);
+    foreach (item.payload[j]) put_dw(item.payload[j]);
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Expected outputs
+
+  tlp_item expect_req[$], expect_cpl[$], expect_ats[$], expect_msg[$], expect_bad[$];
+
+  function automatic void build_expectations(int posted_base[2]);
+    int posted_count[2];
+    posted_count = posted_base;
+    foreach (all_tlps[i]) begin
+      tlp_item item = all_tlps[i];
+      unique case (item.kind)
+        KIND_REQ: begin
+          expect_req.push_back(item);
+          if (type_posted(item.hdr.tlp_type)) posted_count[item.hdr.vc]++;
+        end
+        KIND_CPL: begin
+          item.ticket = posted_count[item.hdr.vc] % 4096;
+          expect_cpl.push_back(item);
+        end
+        KIND_ATS: expect_ats.push_back(item);
+        KIND_MSG: expect_msg.push_back(item);
+        default:  expect_bad.push_back(item);
+      endcase
+    end
+  endfunction
+
+  int num_tlps_total;
+
+  function automatic void make_stream(int posted_base[2]);
+    int burst_left = 0;
+    all_tlps.delete();
+    flits.delete();
+    expect_req.delete();
+    expect_cpl.delete();
+    expect_ats.delete();
+    expect_msg.delete();
+    expect_bad.delete();
+    building.first_start = 6'(NoStart);
+    building.dws = '0;
+    fill = 0;
+    starts = 0;
+    for (int i = 0; i < num_tlps; i++) begin
+      tlp_item item;
+      if (burst_left == 0 && $urandom_range(99) < tiny_bias) burst_left = $urandom_range(8, 40);
+      item = make_tlp(burst_left > 0);
+      if (burst_left > 0) burst_left--;
+      all_tlps.push_back(item);
+      pack(item);
+    end
+    if (fill > 0) close_flit();
+    build_expectations(posted_base);
+    num_tlps_total += num_tlps;
+    $display("unpacker: %0d TLPs in %0d flits, %0d requests, %0d completions, %0d malformed",
+             all_tlps.size(), flits.size(), expect_req.size(), expect_cpl.size(),
+             expect_bad.size());
+  endfunction
+
+  // ------------------------------------------------------------------
+  // DUT
+
+  logic clk, rst_n;
+  logic flit_valid, flit_ready, link_down;
+  flit_body_t flit;
+  logic req0_valid, req0_ready, req1_valid, req1_ready;
+  rx_beat_t req0, req1, ats_cpl, msg_cpl;
+  logic cpl_valid, ats_cpl_valid, msg_cpl_valid;
+  rx_cpl_beat_t cpl;
+  err_event_t err;
+  credit_free_t credit_free;
+  stat_vec_t stat;
+
+  fdl_tlp_unpacker dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .flit_valid_i   (flit_valid),
+      .flit_i         (flit),
+      .flit_ready_o   (flit_ready),
+      .link_down_i    (link_down),
+      .req0_valid_o   (req0_valid),
+      .req0_o         (req0),
+      .req0_ready_i   (req0_ready),
+      .req1_valid_o   (req1_valid),
+      .req1_o         (req1),
+      .req1_ready_i   (req1_ready),
+      .cpl_valid_o    (cpl_valid),
+      .cpl_o          (cpl),
+      .ats_cpl_valid_o(ats_cpl_valid),
+      .ats_cpl_o      (ats_cpl),
+      .msg_cpl_valid_o(msg_cpl_valid),
+      .msg_cpl_o      (msg_cpl),
+      .credit_free_o  (credit_free),
+      .err_o          (err),
+      .stat_o         (stat)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  // ------------------------------------------------------------------
+  // Flit driver and lane readiness
+
+  int ready_pct;
+  int send_pct;
+  int flit_index;
+  bit req0_ready_raw, req1_ready_raw;
+
+  // Lane 1 is taken only together with lane 0, or when lane 0 has nothing
+  assign req0_ready = req0_ready_raw;
+  assign req1_ready = req1_ready_raw && (!req0_valid || req0_ready_raw);
+
+  task automatic drive_cycle();
+    begin
+      if (flit_valid && flit_ready) begin
+        flit_index++;
+        flit_valid <= 1'b0;
+      end
+      if ((!flit_valid || flit_ready) && flit_index < flits.size() && $urandom_range(
+              99
+          ) < send_pct) begin
+        flit_valid <= 1'b1;
+        flit.first_start <= flits[flit_index].first_start;
+        flit.tlp_space <= flits[flit_index].dws;
+      end
+      req0_ready_raw <= ($urandom_range(99) < ready_pct);
+      req1_ready_raw <= ($urandom_range(99) < ready_pct);
+    end
+  endtask
+
+  // ------------------------------------------------------------------
+  // Checkers
+
+  int errors;
+  int cycles;
+  int checked_req, checked_cpl, checked_ats, checked_msg, checked_bad;
+  int pairs_seen, two_starts_seen, beats_seen, first_flit_cycle, last_flit_cycle;
+  tlp_item open_item[5];
+  int open_beat[5];
+
+  task automatic fail(string what);
+    errors++;
+    $error("%s", what);
+  endtask
+
+  // A dropped request returns the credits its sender paid: a header, and a
+  // line for each 128-byte line the payload touches, counted in three bits
+  task automatic check_credit_return(tlp_hdr_t hdr);
+    bit is_request = type_known(hdr.tlp_type) && !type_cpl(hdr.tlp_type);
+    int lines = 0;
+    // An 11-bit count of the last DW, so a zero length wraps as in the sender
+    if (hdr.tlp_type[6]) begin
+      lines = (((first_dw_in_line(hdr) + int'(hdr.len_dw) + 2047) % 2048) / 32 + 1) % 8;
+    end
+    if (credit_free.valid != is_request) begin
+      fail($sformatf("credit return %0d for dropped type %h", credit_free.valid, hdr.tlp_type));
+    end else if (is_request) begin
+      if (credit_free.is_np == type_posted(hdr.tlp_type)) fail("credit return class wrong");
+      if (credit_free.vc != hdr.vc || credit_free.shared != hdr.sh)
+        fail("credit return pool wrong");
+      if (int'(credit_free.lines) != lines) begin
+        fail($sformatf("credit return of %0d lines, expected %0d", credit_free.lines, lines));
+      end
+    end
+  endtask
+
+  task automatic check_beat(int lane, ref tlp_item queue[$], input rx_beat_t beat, input int ticket,
+                            input bit has_ticket);
+    tlp_item item;
+    if (beat.sop) begin
+      if (open_item[lane] != null) fail($sformatf("lane %0d: sop inside an open TLP", lane));
+      if (queue.size() == 0) begin
+        fail($sformatf("lane %0d: unexpected TLP type %h", lane, beat.hdr.tlp_type));
+        return;
+      end
+      item = queue.pop_front();
+      open_item[lane] = item;
+      open_beat[lane] = 0;
+      if (beat.hdr != item.hdr) begin
+        fail($sformatf("lane %0d: header %h, expected %h", lane, beat.hdr, item.hdr));
+      end
+      if (has_ticket && ticket != item.ticket) begin
+        fail($sformatf("lane %0d: ticket %0d, expected %0d", lane, ticket, item.ticket));
+      end
+    end
+    item = open_item[lane];
+    if (item == null) begin
+      fail($sformatf("lane %0d: beat without sop", lane));
+      return;
+    end
+    if (open_beat[lane] >= item.num_beats) begin
+      fail($sformatf("lane %0d: too many beats", lane));
+      return;
+    end
+    if (beat.data_valid != item.has_data) fail($sformatf("lane %0d: data_valid wrong", lane));
+    if (item.has_data && beat.data != item.lines[open_beat[lane]]) begin
+      fail($sformatf(
+           "lane %0d: line %0d of type %h len %0d differs",
+           lane,
+           open_beat[lane],
+           item.hdr.tlp_type,
+           item.hdr.len_dw
+           ));
+    end
+    if (beat.eop != (open_beat[lane] == item.num_beats - 1)) begin
+      fail($sformatf("lane %0d: eop wrong at beat %0d of %0d", lane, open_beat[lane], item.num_beats
+           ));
+    end
+    open_beat[lane]++;
+    if (beat.eop) open_item[lane] = null;
+  endtask
+
+  task automatic monitor_cycle();
+    begin
+      cycles++;
+      // Lane 0 before lane 1 in one cycle
+      if (req0_valid && req0_ready) check_beat(0, expect_req, req0, 0, 0);
+      if (req1_valid && req1_ready) begin
+        if (req1.data_valid) fail("lane 1 carries data");
+        check_beat(1, expect_req, req1, 0, 0);
+      end
+      if (req0_valid && req0_ready && req1_valid && req1_ready && req0.sop) pairs_seen++;
+      if (cpl_valid) begin
+        check_beat(2, expect_cpl, cpl.beat, int'(cpl.p_ticket), 1);
+        checked_cpl += cpl.beat.eop;
+      end
+      if (ats_cpl_valid) begin
+        check_beat(3, expect_ats, ats_cpl, 0, 0);
+        checked_ats += ats_cpl.eop;
+      end
+      if (msg_cpl_valid) begin
+        check_beat(4, expect_msg, msg_cpl, 0, 0);
+        checked_msg += msg_cpl.eop;
+      end
+      beats_seen += int'(req0_valid && req0_ready) + int'(req1_valid && req1_ready) +
+          int'(cpl_valid) + int'(ats_cpl_valid) + int'(msg_cpl_valid);
+      if (flit_valid && flit_ready) begin
+        if (first_flit_cycle == 0) first_flit_cycle = cycles;
+        last_flit_cycle = cycles;
+      end
+      if (req0_valid && req0_ready && req0.eop) checked_req++;
+      if (req1_valid && req1_ready) checked_req++;
+      if (err.valid && err.code == ERR_LINK_DOWN) begin
+        bit known = 0;
+        cut_events++;
+        if (cut_window == 0) fail("link down event outside a link down");
+        if (cut_required) begin
+          if (err.hdr != cut_hdr) fail("cut-off event names the wrong TLP");
+          cut_required = 0;
+        end else begin
+          foreach (undelivered[i]) if (undelivered[i] == err.hdr) known = 1;
+          if (!known) fail("cut-off event names a TLP that was delivered");
+        end
+      end else if (credit_free.valid && !err.valid) begin
+        fail("credit return without a dropped TLP");
+      end else if (err.valid) begin
+        tlp_item item;
+        if (expect_bad.size() == 0) begin
+          fail("unexpected error event");
+        end else begin
+          item = expect_bad.pop_front();
+          if (err.hdr != item.hdr)
+            fail($sformatf("error header %h, expected %h", err.hdr, item.hdr));
+          if (err.code != ERR_MALFORMED) fail("error code is not malformed");
+          if (!err.func_known || err.func != item.hdr.req_id[5:0]) fail("error function wrong");
+          check_credit_return(item.hdr);
+          checked_bad++;
+        end
+      end
+      if ((int'(cpl_valid) + int'(ats_cpl_valid) + int'(msg_cpl_valid) +
+           int'(req0_valid && req0_ready && req0.sop) + int'(req1_valid && req1_ready)) >= 2) begin
+        two_starts_seen++;
+      end
+    end
+  endtask
+
+  // Link down in mid-traffic: what was not delivered is gone, at most one TLP
+  // that had started is logged as cut off, and a new flit stream follows
+  int taken_posted[2];
+  int linkdown_at, cut_window, cut_events, reset_at;
+  bit reset_seen;
+  bit link_down_seen, cut_required;
+  tlp_hdr_t cut_hdr;
+  tlp_hdr_t undelivered[$];
+
+  task automatic count_taken();
+    if (req0_valid && req0_ready && req0.sop && type_posted(req0.hdr.tlp_type)) begin
+      taken_posted[req0.hdr.vc]++;
+    end
+    if (req1_valid && req1_ready && type_posted(req1.hdr.tlp_type)) taken_posted[req1.hdr.vc]++;
+  endtask
+
+  task automatic switch_stream();
+    int base[2];
+    cut_required = 0;
+    undelivered.delete();
+    if (open_item[0] != null) begin
+      cut_required = 1;
+      cut_hdr = open_item[0].hdr;
+    end else begin
+      for (int l = 2; l < 5; l++) begin
+        if (open_item[l] != null) begin
+          cut_required = 1;
+          cut_hdr = open_item[l].hdr;
+        end
+      end
+    end
+    foreach (expect_req[i]) undelivered.push_back(expect_req[i].hdr);
+    foreach (expect_cpl[i]) undelivered.push_back(expect_cpl[i].hdr);
+    foreach (expect_ats[i]) undelivered.push_back(expect_ats[i].hdr);
+    foreach (expect_msg[i]) undelivered.push_back(expect_msg[i].hdr);
+    foreach (open_item[l]) open_item[l] = null;
+    cut_window = 4;
+    base[0] = taken_posted[0];
+    base[1] = taken_posted[1];
+    make_stream(base);
+    flit_index = 0;
+    flit_valid <= 1'b0;
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n && reset_at > 0 && !reset_seen && cycles > 0) begin
+      // A reset drops everything and restarts the ticket counts
+      reset_seen   = 1;
+      taken_posted = '{0, 0};
+      switch_stream();
+      cut_required = 0;
+      cut_window   = 0;
+    end
+    if (rst_n) begin
+      monitor_cycle();
+      count_taken();
+      if (link_down && !link_down_seen) begin
+        link_down_seen = 1;
+        switch_stream();
+      end
+      if (cut_window > 0) begin
+        cut_window--;
+        if (cut_window == 0 && cut_required) fail("TLP cut off by link down not logged");
+      end
+      if (!link_down) drive_cycle();
+    end
+  end
+
+
+  // ------------------------------------------------------------------
+  // Sequence
+
+  int max_cycles;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("tlps=%d", num_tlps)) num_tlps = 3000;
+    if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 70;
+    if (!$value$plusargs("send=%d", send_pct)) send_pct = 80;
+    if (!$value$plusargs("tiny=%d", tiny_bias)) tiny_bias = 10;
+    aligned = $test$plusargs("aligned");
+    bulk = $test$plusargs("bulk");
+    void'($urandom(seed));
+
+    num_tlps_total = 0;
+    eight_start_flits = 0;
+    three_flit_tlps = 0;
+    straddled_headers = 0;
+    make_stream('{0, 0});
+    if (!$value$plusargs("linkdown=%d", linkdown_at)) linkdown_at = 0;
+    if (!$value$plusargs("reset=%d", reset_at)) reset_at = 0;
+    reset_seen = 0;
+
+    errors = 0;
+    cycles = 0;
+    flit_index = 0;
+    flit_valid = 1'b0;
+    flit = '0;
+    link_down = 1'b0;
+    req0_ready_raw = 1'b0;
+    req1_ready_raw = 1'b0;
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    link_down_seen = 0;
+    cut_window = 0;
+    cut_events = 0;
+    taken_posted = '{0, 0};
+
+    // Link down or reset partway through the first stream
+    if (reset_at > 0) begin
+      while (flit_index < flits.size() * reset_at / 100) @(posedge clk);
+      rst_n <= 1'b0;
+      repeat (3) @(posedge clk);
+      rst_n <= 1'b1;
+    end else if (linkdown_at > 0) begin
+      while (flit_index < flits.size() * linkdown_at / 100) @(posedge clk);
+      link_down <= 1'b1;
+      repeat (4) @(posedge clk);
+      link_down <= 1'b0;
+    end
+
+    max_cycles = 40 * flits.size() + 2000;
+    while (cycles < max_cycles && !(flit_index == flits.size() && expect_req.size() == 0 &&
+           expect_cpl.size() == 0 && expect_ats.size() == 0 && expect_msg.size() == 0 &&
+           expect_bad.size() == 0 && open_item[0] == null && open_item[1] == null &&
+           open_item[2] == null && open_item[3] == null && open_item[4] == null)) begin
+      @(posedge clk);
+    end
+    repeat (20) @(posedge clk);
+
+    if (cycles >= max_cycles) fail($sformatf("watchdog: stopped after %0d cycles", cycles));
+    if (flit_index != flits.size())
+      fail($sformatf("only %0d of %0d flits taken", flit_index, flits.size()));
+    if (expect_req.size() + expect_cpl.size() + expect_ats.size() + expect_msg.size() != 0) begin
+      fail($sformatf(
+           "TLPs missing: %0d req %0d cpl %0d ats %0d msg",
+           expect_req.size(),
+           expect_cpl.size(),
+           expect_ats.size(),
+           expect_msg.size()
+           ));
+    end
+    if (expect_bad.size() != 0) fail($sformatf("%0d malformed TLPs not logged", expect_bad.size()));
+    foreach (open_item[i]) if (open_item[i] != null) fail($sformatf("lane %0d left open", i));
+
+    $display("unpacker: %0d cycles, %0d requests, %0d completions, %0d ats, %0d msg, %0d malformed",
+             cycles, checked_req, checked_cpl, checked_ats, checked_msg, checked_bad);
+    $display("unpacker: %0d cycles with two or more starts, %0d lane pairs", two_starts_seen,
+             pairs_seen);
+    if (linkdown_at > 0 && reset_at == 0 && !link_down_seen) fail("link down never happened");
+    if (reset_at > 0 && !reset_seen) fail("reset never happened");
+    if (!bulk && (eight_start_flits == 0 || three_flit_tlps == 0 || straddled_headers == 0)) begin
+      fail($sformatf(
+           "stimulus missed a case: %0d eight-start flits, %0d three-flit TLPs, %0d straddled headers",
+           eight_start_flits,
+           three_flit_tlps,
+           straddled_headers
+           ));
+    end
+    $display("unpacker: %0d eight-start flits, %0d three-flit TLPs, %0d straddled headers",
+             eight_start_flits, three_flit_tlps, straddled_headers);
+    if (linkdown_at > 0) $display("unpacker: %0d cut-off events", cut_events);
+    // The link delivers 25 flits every 48 cycles
+    if ($value$plusargs(
+            "min_rate=%d", min_rate_pct
+        ) && 100.0 * real'(flits.size()) / real'(last_flit_cycle - first_flit_cycle + 1) <
+            real'(min_rate_pct)) begin
+      fail($sformatf("drained below %0d flits per 100 cycles", min_rate_pct));
+    end
+    $display(
+        "unpacker: %0d beats, %0.2f beats a cycle, %0.2f flits a cycle while flits were offered",
+        beats_seen, real'(beats_seen) / real'(cycles),
+        real'(flits.size()) / real'(last_flit_cycle - first_flit_cycle + 1));
+    if (errors != 0) $fatal(1, "TEST FAILED: unpacker, %0d errors", errors);
+    $display("TEST PASSED: unpacker");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,60 @@
+// Types shared by the TLP unpacker and its header decoder
+package fdl_unpacker_pkg;
+
+  import fdl_pkg::*;
+
+  parameter int unsigned POS_W = 11;
+  parameter int unsigned BEATS_W = 3;
+
+  // Where a TLP goes once its header is decoded
+  typedef enum logic [2:0] {
+    DEST_DROP     = 3'd0,
+    DEST_REQ_DATA = 3'd1,
+    DEST_REQ      = 3'd2,
+    DEST_CPL      = 3'd3,
+    DEST_ATS      = 3'd4,
+    DEST_MSG      = 3'd5
+  } unpack_dest_e;
+
+  typedef enum logic [2:0] {
+    LANE_NONE = 3'd0,
+    LANE_REQ0 = 3'd1,
+    LANE_REQ1 = 3'd2,
+    LANE_CPL  = 3'd3,
+    LANE_ATS  = 3'd4,
+    LANE_MSG  = 3'd5
+  } unpack_lane_e;
+
+  // Header decode at one DW position; first_last is the last DW, counted from
+  // the header, that the first beat needs
+  typedef struct packed {
+    unpack_dest_e        dest;
+    logic                has_data;
+    logic [BEATS_W-1:0]  beats;
+    logic [DW_IDX_W-1:0] start_dw;
+    logic [5:0]          first_last;
+    logic                posted;
+    logic                vc;
+  } tlp_meta_t;
+
+  parameter int unsigned FLIT_DW = TLP_SPACE_DW;
+  parameter int unsigned STRADDLE_DW = TLP_HDR_DW - 1;
+  parameter int unsigned FULL_DECODE_DW = FLIT_DW - STRADDLE_DW;
+
+  typedef logic [FLIT_DW-1:0][31:0] flit_dws_t;
+
+  // Decode of one flit at every DW position; the last STRADDLE_DW positions
+  // hold only the fields of their first DW, and skip marks a TLP followed by
+  // NOP filler in the same flit
+  typedef struct packed {
+    logic [5:0]                    first_start;
+    logic [FLIT_DW-1:0]            nop;
+    logic [FLIT_DW-1:0]            skip;
+    logic [FLIT_DW-1:0][POS_W-1:0] next;
+    tlp_meta_t [FLIT_DW-1:0]       meta;
+  } flit_meta_t;
+
+  // Full decode of the headers that start in the last DWs of the flit before
+  typedef tlp_meta_t [STRADDLE_DW-1:0] straddle_meta_t;
+
+endpackage
