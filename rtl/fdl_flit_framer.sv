@@ -40,6 +40,7 @@ module fdl_flit_framer
 
     // Header fields
     input  ack_info_t      ack_info_i,
+    output logic           ack_taken_o,
     input  credit_update_t cu_i,
     output logic           cu_taken_o,
 
@@ -143,7 +144,8 @@ module fdl_flit_framer
     build_bytes = {build_body.tlp_space, build_hdr};
   end
 
-  assign cu_taken_o = build_q && cu_i.cu_valid;
+  assign cu_taken_o  = build_q && cu_i.cu_valid;
+  assign ack_taken_o = build_q;
 
   fdl_crc64 u_crc (
       .clk_i  (clk_i),
