@@ -28,12 +28,15 @@ module fdl_fifo #(
   logic [PtrWidth-1:0] read_ptr_d, read_ptr_q;
   logic [CountWidth-1:0] count_d, count_q;
   logic push, pop;
+  logic out_of_reset_q;
 
   if (DEPTH == 0) begin : gen_depth_check
     $error("fdl_fifo: DEPTH must be at least 1");
   end
 
-  assign in_ready_o = (count_q != FullCount);
+  // Ready stays low while in reset, because an empty FIFO would otherwise offer
+  // to accept a transfer that the reset then loses.
+  assign in_ready_o = out_of_reset_q && (count_q != FullCount);
   assign out_valid_o = (count_q != '0);
   assign out_data_o = storage_q[read_ptr_q];
   assign count_o = count_q;
@@ -69,13 +72,15 @@ module fdl_fifo #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      write_ptr_q <= '0;
-      read_ptr_q  <= '0;
-      count_q     <= '0;
+      out_of_reset_q <= 1'b0;
+      write_ptr_q    <= '0;
+      read_ptr_q     <= '0;
+      count_q        <= '0;
     end else begin
-      write_ptr_q <= write_ptr_d;
-      read_ptr_q  <= read_ptr_d;
-      count_q     <= count_d;
+      out_of_reset_q <= 1'b1;
+      write_ptr_q    <= write_ptr_d;
+      read_ptr_q     <= read_ptr_d;
+      count_q        <= count_d;
     end
   end
 
