@@ -175,7 +175,8 @@ Message port
    * - ``msg_rx_valid_o``, ``msg_rx_ready_i``
      - out, in
      - 1
-     - A received TLP that the block does not terminate
+     - A received TLP that the block does not terminate, or a completion for
+       a request sent through the port
    * - ``msg_rx_hdr_o``
      - out
      - 128
@@ -228,13 +229,15 @@ Header bit ``i`` is bit ``i mod 8`` of byte ``i/8``.
        sequence number the transmitter will use
    * - 19:10
      - ``ack_seq``
-     - Acknowledged or nak'd sequence number (see the replay protocol)
+     - The receiver's next expected sequence number. It acknowledges every
+       flit before it, and a nak asks for it again
    * - 21:20
      - ``ack_type``
      - 0 ack, 1 selective nak, 2 go-back-N nak
    * - 22
      - ``nak_id``
-     - Toggles with each new nak
+     - Toggles with a new nak once a header has carried the current value
+       (see the replay protocol)
    * - 24:23
      - ``flit_type``
      - 0 NOP flit, 1 payload flit
@@ -482,7 +485,8 @@ function when the requester ID names one. A TLP is malformed when its type is
 not in the table, a type with payload has ``len_dw`` 0, a memory write is
 longer than 512 bytes or crosses a 512-byte boundary, a read asks for more
 than 256 bytes or crosses a 256-byte boundary, a CfgWr is not exactly one DW,
-a completion's tag is above 575, or the TLP is cut off by a link down.
+a completion's tag is above 575, a CplD is longer than 64 DWs, a MsgD is
+longer than 16 DWs, or the TLP is cut off by a link down.
 
 Credits
 -------
@@ -501,7 +505,11 @@ header and data credits either both from its class's dedicated counters or
 both from the shared pool, and in the second case it is sent with ``sh`` set.
 The receiver returns the credits of an ``sh`` TLP to the shared counters when
 it frees the TLP. The transmitter borrows from the shared pool only up to the
-borrow cap of the class and VC.
+borrow cap of the class and VC. A class is eligible to send only while its
+credits cover two of its largest TLPs plus the picks in flight, so a partition
+must give posted traffic at least 2 headers and 8 lines and non-posted traffic
+2 headers and 2 lines, or leave a shared pool of at least 4 headers and 10
+lines, or that class stalls.
 
 The partition (dedicated sizes per class and VC, the shared pool and the
 borrow caps) is written into shadow registers and applied at the next flit
@@ -511,6 +519,31 @@ holding back returns, and a growing one is raised only by space that a
 shrinking one has freed. When the shrinking class is idle, the receiver asks
 the peer through the reclaim exchange to give up its unused credits above the
 new limit, and advertises that space elsewhere only after the peer confirms.
+
+.. list-table:: Reclaim exchange in the credit update field
+   :header-rows: 1
+
+   * - ``cu_sel``
+     - Meaning
+     - ``cu_value``
+   * - 10, 11
+     - Reclaim request for a header (10) or data (11) counter
+     - bits 11:9 the counter (0 posted VC0, 1 non-posted VC0, 2 posted VC1,
+       3 non-posted VC1, 4 shared), bit 8 the exchange identifier, bits 7:0
+       how many unused credits the transmitter may keep
+   * - 12, 13
+     - Confirmation of exchange 0 for a header (12) or data (13) counter
+     - bits 11:9 the counter, bits 8:0 the low nine bits of the transmitter's
+       new limit
+   * - 14, 15
+     - The same for exchange 1
+     - as above
+
+The receiver repeats the request, and sends no limit for that counter, until
+a confirmation with the same identifier arrives. The transmitter stops picking
+that class, lowers its limit at the next flit boundary to what it has consumed
+plus at most the amount it may keep, and confirms. A repeated request gives up
+nothing more.
 
 A new link session starts with each allotment minus what the old session's
 TLPs still hold in the receive buffer. The rest is advertised as those TLPs
@@ -595,8 +628,11 @@ bytes at its base. The VF aperture starts at the PF's VF BAR0 and holds one BAR
 of ``2^vf_bar_log2`` bytes per enabled VF, VF ``n`` at ``base + (n-1) *
 2^vf_bar_log2``.
 
-Posted writes of one function and VC use one AWID, so the interconnect keeps
-them in order. A read is issued only after every posted TLP of its VC that
+Posted writes of one function and VC use one AWID, ``{0, vc, function}``, so
+the interconnect keeps them in order. Reads use ARIDs 0 to 31, one for each
+read in flight. ``AxADDR`` is the TLP address rounded down to 128 bytes, and
+the strobes select the bytes. At most 64 posted TLPs of each VC and 32 reads
+are in flight on the manager. A read is issued only after every posted TLP of its VC that
 arrived before it has finished (a memory write finishes with its B response).
 Each read gets exactly one completion. An AXI SLVERR becomes a CA completion
 and a DECERR an UR completion.
@@ -775,3 +811,21 @@ Requests that meet
      - The new partition applies from the next flit boundary after the commit
    * - Link down and a DMA read in flight
      - The read gets SLVERR. A completion for it in a later session is dropped
+
+Message port
+~~~~~~~~~~~~
+
+A TLP offered on ``msg_tx`` is sent as it is. A non-posted request must carry
+a tag from 544 to 575 that is not outstanding. A request with another tag, an
+MRd of more than 16 DWs, a payload of 0 or more than 16 DWs or one that
+crosses a 128-byte line, or an unknown type is accepted, dropped and logged as
+unsupported on the requester function. The port keeps room for the completion
+of every outstanding request, so completions are always accepted. A completion
+leaves on ``msg_rx`` with its received header and with its first returned DW
+in bits 31:0. A tag is free again once its completion has left ``msg_rx``.
+
+On a link down, or a reset of the requester function, every open request is
+answered on ``msg_rx`` with a Cpl carrying UR status, the request's requester
+ID, tag, generation and VC, and byte count 0. A completion already buffered is
+delivered instead, and a completion that arrives later is dropped and logged
+as unexpected. A received request leaves in one beat with payload DWs 0 to 15.

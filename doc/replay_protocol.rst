@@ -186,14 +186,14 @@ tells the receiver nothing new. The NOP rule is what finds a lost payload flit
 that only NOP flits follow.
 
 Raising a nak toggles ``nak_id`` only if a header has already carried the
-current value. Otherwise the new nak takes the place of the old one under the
-same identifier. For example, two bad flits in consecutive cycles raise a
-selective nak and then a go-back-N nak before the next header is stamped. The
-far end sees only the go-back-N nak, so it must look new there. Toggling
-twice would have brought back the identifier it saw last. The flag is set by
-every header stamp and cleared by a new nak. When both happen in one cycle,
-the stamp carries the old state and the new nak wins, so the next nak toggles
-again.
+current value, and a header stamped in the same cycle counts. Otherwise the
+new nak takes the place of the old one under the same identifier. For
+example, two bad flits in consecutive cycles raise a selective nak and then a
+go-back-N nak before the next header is stamped. The far end sees only the
+go-back-N nak, so it must look new there. Toggling twice would have brought
+back the identifier it saw last. The sent flag is set by every header stamp
+and cleared by a new nak. When both happen in one cycle, the stamp carries
+the old nak, the new nak toggles the identifier, and the flag ends clear.
 
 Every header the receiver's end sends carries ``ack_seq = E``, the mode as
 ``ack_type`` (acking as ACK) and the current ``nak_id``.
@@ -231,8 +231,7 @@ Link down, from the PHY, a retrain or software, flushes both ends. The replay
 buffer and the hold buffer are emptied, including flits that were already
 acknowledged but not yet taken by the unpacker, and the unpacker drops a TLP
 that was only partly received. Both ends start again from the link-up values
-above. Flits that are lost this way are the reason why non-posted requests
-fail on link down.
+above.
 
 Pipeline
 --------
@@ -258,7 +257,8 @@ data. These are the timing rules that the pipeline model checks.
        register the next cycle
    * - Header stamp
      - Takes ``E``, the mode and ``nak_id`` as registered at the start of the
-       cycle, and sets the sent flag unless a nak is raised in the same cycle
+       cycle. The decision of the same cycle sees the stamp as sent. The sent
+       flag ends set unless a nak was raised in that cycle.
    * - Replay read
      - One cycle ahead of the framer into a read register tagged with its
        sequence number. The framer sends from the register only when the tag
@@ -301,9 +301,10 @@ We had to settle these points, which the plan left open.
   Without it the replay timer still recovers the lost replacement, but 1,024
   cycles later.
 * A NOP carries the next payload sequence number the framer will send,
-  replays included. A NOP stamped while the selective replacement is still
-  being read would otherwise tell the receiver that flits it holds were lost,
-  and it would give up every selective nak.
+  replays included. With the next new number instead, a NOP stamped while
+  the selective replacement is still being read would carry a number beyond
+  the receiver's held flits, and the receiver would give up every selective
+  nak.
 * In go-back-N mode the receiver raises a new nak only when the replayed flit
   ``E`` itself finds no room. Any other loss waits for the timer, because the
   receiver cannot tell a flit sent before the rewind from one sent after it.
@@ -342,8 +343,8 @@ Both models check these properties.
   liveness).
 * The transmitter never acts twice on one nak.
 * Every counted timer expiry is paid for by a channel fault since the last
-  ack progress, so with three faults or fewer between steps of ack progress
-  the link never retrains. An expiry counts only once nothing in flight can
+  ack progress, so with up to three faults (two in the pipeline model)
+  between steps of ack progress the link never retrains. An expiry counts only once nothing in flight can
   move the ack, the hold buffer has drained and a NOP has told the receiver
   the next sequence number. A real timer expires only then, because it is
   longer than all of that. Earlier expiries are allowed too and must be safe,
@@ -354,7 +355,7 @@ that a replay never reads an overwritten replay buffer entry, the nak and
 replay budgets above, and that a selective nak is given up only for a bad
 flit, a full hold buffer or a flit that was really lost.
 
-.. list-table:: Sizes and results of ``make model`` (2 threads each, both models at once)
+.. list-table:: Sizes and results of ``make model`` (2 threads, one model at a time)
    :header-rows: 1
 
    * - Model
@@ -371,18 +372,20 @@ flit, a full hold buffer or a flit that was really lost.
      - 4
      - 1 flit, 1 header
      - 3
-     - MODEL_LINK_STATES
-     - MODEL_LINK_TIME
+     - 8,803,136
+     - 167 s
    * - Pipeline
      - 8
      - 2
      - 2 (2 banks)
      - 2 stages, 1 stage
      - 2
-     - MODEL_PIPE_STATES
-     - MODEL_PIPE_TIME
+     - 4,921,249
+     - 228 s
 
-The times were measured on a machine shared with other jobs.
+``make model`` measured these with 2 threads on an 8-core machine that other
+jobs kept busy (a load average of about 25). About half of each time is
+rumur's liveness pass, which runs on one thread.
 
 What the models leave out:
 
@@ -403,7 +406,7 @@ What the models leave out:
   link-up values.
 
 We checked that the properties can fail. Each fault below was put into a copy
-of a model by hand, and the check named beside it failed.
+of a model, and the check named beside it failed. The copies are not kept.
 
 .. list-table::
    :header-rows: 1
@@ -448,6 +451,8 @@ of a model by hand, and the check named beside it failed.
    * - Release up to the new ``E`` of the same cycle
      - Released an empty hold entry
    * - Header stamp sets the sent flag after a new nak
+     - Acted twice on one nak
+   * - Decision ignores a header stamped in the same cycle
      - Acted twice on one nak
 
 Two faults were not caught, and both are rules for latency. A bad flit that is

@@ -1,5 +1,6 @@
 # Replay protocol models, checked by rumur
 
+BUILD_DIR ?= build
 RUMUR ?= rumur
 MODEL_CC ?= cc
 MODEL_DIR := model
