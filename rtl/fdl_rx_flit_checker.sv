@@ -265,10 +265,11 @@ module fdl_rx_flit_checker
     end
 
     // A nak that no header has carried yet is replaced under the same
-    // identifier, so the far end never sees the identifier come back. The
-    // stamp of this cycle carries the old state, so a new nak wins over it.
+    // identifier, so the far end never sees the identifier come back. A header
+    // stamped in this cycle counts as carrying the current identifier, or a
+    // repeated go-back-N nak could share it and be ignored.
     if (new_snak || new_gbn) begin
-      nak_id_d   = nak_sent_q ? !nak_id_q : nak_id_q;
+      nak_id_d   = (nak_sent_q || ack_taken_i) ? !nak_id_q : nak_id_q;
       nak_sent_d = 1'b0;
     end else begin
       nak_sent_d = nak_sent_q || ack_taken_i;
@@ -419,8 +420,8 @@ module fdl_rx_flit_checker
   `FDL_ASSERT(StoreNeedsRoom, store |-> room && check_good && check_payload)
   `FDL_ASSERT(OneNakAtATime, !(new_snak && new_gbn))
   `FDL_ASSERT(NakIdTogglesOncePerSentNak,
-              (nak_id_d != nak_id_q) == ((new_snak || new_gbn) && nak_sent_q))
-  `FDL_COVER(NakReplacedUnsent, (new_snak || new_gbn) && !nak_sent_q)
+              (nak_id_d != nak_id_q) == ((new_snak || new_gbn) && (nak_sent_q || ack_taken_i)))
+  `FDL_COVER(NakReplacedUnsent, (new_snak || new_gbn) && !nak_sent_q && !ack_taken_i)
   `FDL_ASSERT(FlitHeldWhileStalled,
               flit_valid_o && !flit_ready_i && !link_down_i |=> flit_valid_o && $stable(flit_o))
   `FDL_ASSERT_KNOWN(AckInfoKnown, ack_info_o)

@@ -169,9 +169,10 @@ module tb_fdl_rx_flit_checker #(
     return 0;
   endfunction
 
-  // A nak that no header has carried yet keeps its identifier
+  // A nak that no header has carried yet keeps its identifier. A header stamped
+  // in the same cycle counts as having carried it.
   task automatic model_nak(model_mode_e mode, bit stored);
-    if (m_sent) m_nak_id = !m_nak_id;
+    if (m_sent || ack_taken) m_nak_id = !m_nak_id;
     m_raised = 1;
     m_mode   = mode;
     if (mode == M_SELECTIVE) begin
