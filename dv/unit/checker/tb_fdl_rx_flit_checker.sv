@@ -655,7 +655,11 @@ module tb_fdl_rx_flit_checker #(
         "checker: %0d selective naks, %0d go-back naks, %0d hold full, %0d naks checked at 5 cycles",
         stat_snak, stat_gbn, stat_full, naks_checked);
     if (errors != 0) $fatal(1, "TEST FAILED: checker, %0d errors", errors);
-    $display("TEST PASSED: checker");
+    begin
+      string test_name;
+      if (!$value$plusargs("test_name=%s", test_name)) test_name = "checker";
+      $display("TEST PASSED: %s", test_name);
+    end
     $finish;
   end
 

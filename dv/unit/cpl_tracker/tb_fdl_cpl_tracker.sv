@@ -601,6 +601,8 @@ module tb_fdl_cpl_tracker #(
     block_function = '{default: 1'b0};
   endtask
 
+  string run_name;
+
   initial begin
     int unsigned seed;
     int unsigned cycles;
@@ -667,8 +669,9 @@ module tb_fdl_cpl_tracker #(
       errors++;
     end
     if (errors != 0) $fatal(1, "%0d errors, %0d R beats checked", errors, beats_checked);
+    if (!$value$plusargs("test_name=%s", run_name)) run_name = TEST_NAME;
     $display("TEST PASSED: %s (%0d R beats, %0d chunks, %0d late completions, %0d to reused tags)",
-             TEST_NAME, beats_checked, chunks.size(), gen_drops, reuse_drops);
+             run_name, beats_checked, chunks.size(), gen_drops, reuse_drops);
     $finish;
   end
 

@@ -990,7 +990,11 @@ module tb_fdl_inbound;
     end
     $display("completions %0d, UR %0d, write errors %0d, cycles %0d", cpl_seen, ur_seen,
              write_errors, cycle);
-    $display("TEST PASSED: inbound_%s", mode);
+    begin
+      string test_name;
+      if (!$value$plusargs("test_name=%s", test_name)) test_name = {"inbound_", mode};
+      $display("TEST PASSED: %s", test_name);
+    end
     $finish;
   end
 

@@ -700,7 +700,11 @@ module tb_fdl_tlp_unpacker;
         beats_seen, real'(beats_seen) / real'(cycles),
         real'(flits.size()) / real'(last_flit_cycle - first_flit_cycle + 1));
     if (errors != 0) $fatal(1, "TEST FAILED: unpacker, %0d errors", errors);
-    $display("TEST PASSED: unpacker");
+    begin
+      string test_name;
+      if (!$value$plusargs("test_name=%s", test_name)) test_name = "unpacker";
+      $display("TEST PASSED: %s", test_name);
+    end
     $finish;
   end
 
