@@ -64,6 +64,7 @@ sim_fail_pattern_verilator := ^(\[[0-9]+\] )?%(Error|Fatal)|Assertion failed
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/mutants.mk
 
 .PHONY: help lint test elab model clean
 
