@@ -24,8 +24,8 @@ column names the test or run that shows the case, or says that none runs yet.
      - Two arbiters side by side (posted and completion heads, non-posted
        heads) and a packer that takes two chunks and one non-posted TLP a
        cycle.
-     - Top-level efficiency test; packer unit test checks that filler is
-       never placed while a TLP is offered.
+     - ``flit_packer`` (filler never placed while a TLP is offered).
+       ``top_efficiency`` fails: see the known issues.
    * - 2
      - An invalidation at the head of the receive posted queue waits for an
        earlier epoch whose stale read needs non-posted credits, while the
@@ -50,7 +50,7 @@ column names the test or run that shows the case, or says that none runs yet.
      - Two-phase change: shrinks hold back returns, growth comes only from
        freed space. An assertion bounds advertised and not returned credits
        by the buffer.
-     - Credit manager unit test of partition changes under a full buffer.
+     - ``credit_partition``.
    * - 5
      - Link down while the receive buffer holds 154 lines behind a stalled
        WREADY. The new session advertises the full partition and the buffer
@@ -58,7 +58,7 @@ column names the test or run that shows the case, or says that none runs yet.
      - high
      - The first advertisement of a session is each allotment minus what the
        old session still holds.
-     - Credit manager unit test of the session hold-back.
+     - ``credit_partition`` (session starts with TLPs still held).
    * - 6
      - Two uncorrectable flits cause a go-back-N nak repeated in about 73
        headers, each rewinding the transmitter, until the retrain rule takes
@@ -66,7 +66,7 @@ column names the test or run that shows the case, or says that none runs yet.
      - high
      - A nak identifier that toggles with each new nak. The transmitter acts
        once per identifier, and a replay timer recovers a lost replacement.
-     - Replay protocol models (``make model``).
+     - ``make model`` (both replay models).
    * - 7
      - A VF reset frees its pending translation slot, another VF reuses slot
        and tag, and the late answer is installed as the other VF's
@@ -83,14 +83,15 @@ column names the test or run that shows the case, or says that none runs yet.
      - The DMA bridge stops splitting a reset function's reads. The tracker
        reports the function clean from its count of held tags or once its
        completion timeout has passed since the reset began.
-     - Completion tracker unit test.
+     - ``cpl_tracker``, ``cpl_tracker_small``.
    * - 9
      - Pick, credit compare, round robin and debit form a loop of about 3.3 ns
        against 2.083 ns.
      - high
      - Registered eligible bits per class and VC with headroom for the largest
        TLP over the picks in flight, and the debit a cycle after the pick.
-     - Not run yet: synthesis of the scheduler.
+     - ``make synth-fdl_tx_sched`` and ``make synth-fdl_credit_manager``.
+       The scheduler still misses the clock: see the known issues.
    * - 10
      - After one uncorrectable flit at saturation about 83 flits are held. One
        port cannot take arrivals and release in the same cycle, so the
@@ -98,20 +99,21 @@ column names the test or run that shows the case, or says that none runs yet.
      - high
      - Hold buffer in two one-port banks by sequence parity, also serving as
        the elastic buffer in front of the unpacker.
-     - Checker unit test; top-level replay gap test.
+     - ``checker_error_burst``, ``checker_overload``, ``top_replay_gap``.
    * - 11
      - Each TLP start is the previous start plus its length, so eight starts
        chain across 4.5 cycles and into the next flit.
      - medium
      - The flit header carries the first TLP start, and lengths are decoded at
        every DW position in parallel.
-     - Unpacker unit test of flits with eight TLP starts.
+     - ``unpacker_mix``, ``unpacker_tiny_tlps``.
    * - 12
      - At about 1.3 TLPs a cycle over the 180-cycle credit loop, 232 receive
        headers are in flight, so 256 leaves no margin.
      - medium
      - The receive buffer holds 384 headers.
-     - Top-level efficiency test.
+     - ``top_efficiency`` fails on filler before header credits limit: see
+       the known issues.
    * - R2-1
      - A translation completion crosses an invalidation of its function. The
        plan still uses it for the request that asked for it, so a DMA lands
@@ -129,14 +131,14 @@ column names the test or run that shows the case, or says that none runs yet.
      - high
      - A 4-bit tag generation in the request header, changed at each reuse
        and echoed in the completion. A mismatch is dropped as unexpected.
-     - Completion tracker unit test.
+     - ``cpl_tracker`` (late completions to reused tags).
    * - R2-3
      - A read held without a tag and later reads with the same ARID but other
        functions take all 512 tags, whose data cannot be returned before the
        held read. All DMA reads stop.
      - high
      - Tags are allocated in AXI acceptance order within each ARID.
-     - Completion tracker unit test.
+     - ``cpl_tracker`` (per-ID order with shared ARIDs across functions).
    * - R2-4
      - DMA read data overtakes an earlier host write that waits in the
        receive buffer behind a stalled AXI manager, so the accelerator sees a
@@ -145,18 +147,18 @@ column names the test or run that shows the case, or says that none runs yet.
      - Completions carry a per-VC posted ticket from the unpacker, and the
        tracker returns data only when the posted TLPs before it have
        finished.
-     - Completion tracker unit test of the ticket hold.
+     - ``cpl_tracker`` (ticket hold), ``inbound_normal``.
    * - R2-5
      - A function reset started by a configuration write purges that write's
        completion and the UR completions made during the reset.
      - high
      - A function reset purges posted and non-posted TLPs but never
        completions.
-     - Transmit queue unit test.
+     - ``tx_queues_order``, ``tx_queues_order_64``.
    * - R2-6
      - A partition change that shrinks an idle class never takes effect,
        because there are no returns to hold back.
      - medium
      - A reclaim exchange in the credit update field: the peer gives up
        unused credits and confirms before the space is advertised elsewhere.
-     - Credit manager unit test.
+     - ``credit_partition`` (reclaim of an idle class).
