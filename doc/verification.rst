@@ -1,0 +1,325 @@
+Verification plan
+=================
+
+The top-level testbench joins two instances of ``fdl_top`` back to back
+through a PHY model. The instance called ``dev`` plays the accelerator's port
+and the one called ``host`` stands in for the host. Both run on one 480 MHz
+core clock, with an asynchronous APB clock and a separate reset for each core
+and each APB side. Every expected value comes from a transaction-level
+reference model written from the interface specification, never from the
+RTL. The tests run in the simulator and in Verilator from the same sources
+with ``make test``.
+
+Environment
+-----------
+
+::
+
+     DMA manager ---s_axi--+                          +--s_axi--- MMIO manager
+      dev memory <--m_axi--+  dev  <-- PHY model -->  host +--m_axi--> host memory
+       msg agent ---msg----+                          +--msg----- msg agent
+      APB driver ---apb----+                          +--apb----- APB driver
+
+All pieces sit in ``dv/tb`` and the top and its tests in ``dv/top``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Piece
+     - Role
+   * - ``fdl_tb_phy``
+     - Pulses ``phy_tx_ready_i`` 25 times in every 48 cycles on both sides,
+       delays each flit by a one-way latency (64 cycles by default), fills the
+       six parity bytes with an XOR and a sum of each group's data bytes, and
+       injects corrected, uncorrectable and silently miscorrected groups. It
+       raises ``phy_link_up_i`` on both sides once both cores are out of reset
+       and drops it for a retrain request, a core reset or a test request
+   * - ``fdl_tb_axi_manager``
+     - Drives ``s_axi`` of one side from a queue of requests with random
+       valid gaps and random ``bready`` and ``rready``, and hands every
+       handshake to the reference model
+   * - ``fdl_tb_axi_memory``
+     - Memory behind ``m_axi`` with random ready, random response delays,
+       responses of one ID in order and of different IDs reordered, and
+       address regions that answer SLVERR or DECERR
+   * - ``fdl_tb_msg_agent``
+     - Sends configuration requests through the message port, with tags 544
+       to 575, and checks each completion
+   * - ``fdl_tb_apb_driver``
+     - Single APB accesses with a time-out
+   * - ``fdl_tb_dut``
+     - Wraps one instance and carries the port assertions listed below
+   * - ``fdl_tb_link_mon``
+     - Decodes every flit a side hands to its PHY (one monitor a direction)
+
+The host instance is configured through the dev instance's message port and
+the dev instance through the host's, so both sides have their BARs, memory
+enable and bus master set before traffic starts. Dev DMA targets the host's
+PF BAR at ``0x80_0000_0000``. Host MMIO targets the dev PF BAR at
+``0xA0_0000_0000`` and the VF aperture at ``0xB0_0000_0000``.
+
+Every random choice comes from a xorshift generator seeded by ``+seed``, so
+both simulators draw the same traffic. The simulators start the design from
+random register values (the Makefile passes the options), and every variable
+of the testbench has a declared start value.
+
+Reference model
+---------------
+
+The model (``fdl_tb_ref``) holds an image of the memory behind each
+``m_axi`` port and the configuration space of each instance as the tests
+wrote it. Each request gets a 4 KB page of its own from the target BAR, so a
+request never shares bytes with another unless a test chains them on purpose.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Observed at
+     - Expected
+   * - ``s_axi`` B
+     - OKAY, or SLVERR for an illegal burst, a function without bus master
+       enable, or a link that is not up. B per ID in AW order
+   * - ``s_axi`` R
+     - Per ID in AR order, one beat per burst beat, RLAST on the last. Data
+       is the memory image when AR was accepted, for every byte from the
+       start address to the end of the last beat. SLVERR when the completer
+       has no BAR for the address or its memory answers an error
+   * - far ``m_axi`` W
+     - Every strobed byte belongs to exactly one pending write and equals its
+       data. A byte written twice or by no request is an error
+   * - far ``m_axi`` AW and AR
+     - INCR bursts of 128-byte beats, AxUSER naming the target function
+   * - message port
+     - Completion status SC or UR from the configuration model, read data
+       from it, CplD for a successful read and Cpl otherwise
+
+Ordering is checked at the far manager port against the rules of the
+interface specification:
+
+* A strict write's first burst must not appear before every burst of each
+  earlier write (AW order) of its function and TC has appeared.
+* A read's AR must not appear before every earlier write (B before its AR)
+  of its function and TC has its last far B.
+* A read's first R beat must not appear before the far B of every write that
+  its completer function sent on the same VC before the completer started to
+  read its memory.
+
+The VC of a request comes from the TC to VC map at its reset value (TCs 4 to
+7 on VC 1), and the monitor checks that every TLP travels on the VC that the
+map gives its TC.
+
+Around a core reset or a link down, requests in flight may fail. The model
+then accepts OKAY or SLVERR for them, still checks the data of OKAY
+responses, and no longer requires their writes to arrive. Pages they touched
+are not used again.
+
+Wire checks
+-----------
+
+The link monitor deinterleaves every transmitted flit and checks it against
+the flit format:
+
+* parity bytes are sent as zeros and the CRC is correct;
+* a new payload flit takes the next sequence number, a replayed one repeats
+  the TLP space of its first transmission exactly and lies in the replay
+  window, and a NOP flit carries the next new sequence number or one of the
+  replay window;
+* ``first_start`` points at the first TLP that starts in the flit, at most
+  eight start in one flit, and filler runs to the end;
+* each TLP has a known type, zero reserved bits, the requester's function in
+  ``req_id``, the relaxed bit of its AXI write, and lengths and boundaries
+  within the rules;
+* each posted or non-posted TLP fits the credit limit most recently delivered
+  to its sender in a good flit (cumulative modulo 4096), and takes both its
+  header and data credits from the shared counters when ``sh`` is set;
+* in the efficiency tests, no filler is placed while the oldest waiting write
+  of some function has had its B response for 24 cycles and fits the
+  dedicated posted credits of its VC with 18 headers and 24 lines to spare.
+  The spare covers the two largest TLPs that the transmitter keeps in hand
+  and the TLPs it has picked but not yet sent, whose credits the monitor
+  cannot see.
+
+The monitor also counts naks by type and ``nak_id``, replayed flits, NOP
+flits and the TLP DWs of every flit for the efficiency figures.
+
+At the end of some tests both links are held down through the ``CTRL``
+register, so that the event counters stand still, and the counters of flits
+sent, NOP flits, replayed flits, bad flits, corrected flits and TLPs sent are
+compared with what the PHY model counted.
+
+Port assertions
+---------------
+
+``fdl_tb_dut`` asserts that while ``rst_ni`` is low no ready or valid output
+is high and no flit is sent, that ``phy_tx_valid_o`` is high only in a slot,
+that handshake outputs are known out of reset, that B, R, AW, W, AR and
+message port outputs hold while stalled, and that every APB access completes
+within 200 APB cycles.
+
+Tests
+-----
+
+Every test starts from reset, waits until both sides have received every
+credit limit, configures both instances, runs its traffic, waits until every
+request has its response and every write has landed, and then runs the final
+checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+   * - ``top_link_config``
+     - Reads of ID, DEVCTL, SR-IOV and unused registers, BAR size probes, UR
+       for a VF above the count, byte enables, then all 64 functions
+       configured on both sides and a write and a read from each
+   * - ``top_dma``
+     - 400 dev DMA writes and reads of 4 bytes to 4 KB, unaligned, 8
+       functions, TCs 0 to 7, 20% relaxed writes
+   * - ``top_mmio``
+     - 300 host writes and reads into the dev PF and VF BARs, with
+       configuration reads in between
+   * - ``top_ordering``
+     - Two strict writes over the same bytes, then a read of them, from one
+       function and TC, with a host write racing the read's completion and
+       slow write responses at the dev memory
+   * - ``top_credit_stall``
+     - Host memory stops taking writes for 4,000 cycles under 256 to 512 byte
+       dev writes, then resumes
+   * - ``top_shared_pool``
+     - As above with reads in the mix, until a TLP borrows shared credits
+   * - ``top_backpressure``
+     - Traffic both ways with 50% stalls on every valid and ready and
+       response delays up to 60 cycles
+   * - ``top_fec_correctable``
+     - Corrected groups on 5% of flits and on planned ones
+   * - ``top_fec_uncorrectable``
+     - Five uncorrectable flits each way, spread out, then two in one window
+   * - ``top_fec_miscorrect``
+     - As above with silent corruption that only the CRC catches
+   * - ``top_replay_gap``
+     - One uncorrectable flit under sustained 512-byte writes
+   * - ``top_efficiency``
+     - Saturating random writes and reads of 64 to 512 bytes both ways
+   * - ``top_sustained_write``
+     - 512-byte dev writes for 20,000 cycles
+   * - ``top_dma_errors``
+     - FIXED and WRAP bursts, a narrow multi-beat burst, sparse strobes, a
+       burst across 4 KB, a function without bus master, and SLVERR and
+       DECERR from host memory on reads and writes
+   * - ``top_reset_dev_core``, ``top_reset_host_core``
+     - Core reset of one side in mid-traffic, an APB access during it, a
+       write offered in the first cycle after it, then link up,
+       reconfiguration and checked traffic
+   * - ``top_reset_apb``
+     - APB reset of each side in mid-traffic, an APB access in the first
+       cycle after it, and all traffic checked in full
+   * - ``top_link_down``
+     - Link down for 200 cycles in mid-traffic, a write offered as soon as
+       the link comes back, and the configuration read back afterwards
+   * - ``top_func_reset``
+     - Function reset of VF 2 (completion timeout code 0) under traffic from
+       the other functions, polled with configuration reads, then its
+       registers read back at their reset values, its requests refused and
+       traffic after it is enabled again
+   * - ``top_apb_regs``
+     - Reset values of the identification, link, map, BAR size and partition
+       registers, errors for an unmapped and an unaligned offset, a write to
+       a read-only register, a read-write register, and the event counters
+       after traffic
+
+Targets
+-------
+
+The targets are measured at the PHY from the flits themselves and printed on
+``MEASURED`` lines. TLP space efficiency is the number of DWs that carry TLP
+headers or payload divided by 59 DWs for every transmit slot of the window,
+so an empty slot counts against it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Bound
+     - Test
+   * - TLP space under saturating random writes and reads of 64 to 512
+       bytes, each direction, over 8,000 cycles
+     - at least 97%
+     - ``top_efficiency``
+   * - TLP space under sustained 512-byte writes over 20,000 cycles
+     - at least 95%
+     - ``top_sustained_write``
+   * - Receive gap from an uncorrectable flit to its good replacement,
+       measured at the receiving PHY input
+     - at most twice the one-way latency plus 40 cycles (168)
+     - ``top_replay_gap``, ``top_fec_uncorrectable``, ``top_fec_miscorrect``
+   * - Function reset of one VF, from the configuration write to the first
+       successful configuration read, which adds up to one poll and a round
+       trip
+     - completion timeout (1,024 cycles at code 0) plus 512, plus 600 for
+       the poll
+     - ``top_func_reset``
+
+Cover points
+------------
+
+A test fails when its cover point is not reached, so none of these can pass
+unobserved.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Test
+   * - Dedicated posted credits left below one largest TLP
+     - ``top_credit_stall``
+   * - A TLP sent with ``sh`` set
+     - ``top_shared_pool``
+   * - Corrected group with no replay and no nak
+     - ``top_fec_correctable``
+   * - Selective nak with exactly one replayed flit and no go-back-N
+     - ``top_replay_gap``, ``top_fec_uncorrectable``
+   * - Two bad flits in one window without a retrain
+     - ``top_fec_uncorrectable``, ``top_fec_miscorrect``
+   * - Miscorrected flit caught by the CRC and replaced
+     - ``top_fec_miscorrect``
+   * - UR completion for a configuration request
+     - ``top_link_config``
+   * - SLVERR for each illegal burst and for an error completion
+     - ``top_dma_errors``
+   * - A strict write landing after an earlier write to the same bytes
+     - ``top_ordering``
+   * - Completion held until a host write of its completer has landed
+     - ``top_ordering``
+   * - PSLVERR for an APB access during core reset
+     - ``top_reset_dev_core``, ``top_reset_host_core``
+   * - Access in the first cycle after core reset, APB reset and link up
+     - ``top_reset_dev_core``, ``top_reset_host_core``, ``top_reset_apb``,
+       ``top_link_down``
+
+Assumptions
+-----------
+
+Where the interface specification is silent the testbench assumes the
+following. A disagreement is settled against the specification.
+
+* The AXI manager port carries the full TLP address (rounded down to 128
+  bytes), with no BAR offset subtracted.
+* Credit counters restart from zero in each link session, and the first
+  advertisement of a session is a fresh cumulative limit.
+* A NOP flit has ``first_start`` 63 and filler in DW 0.
+* A core reset of either side takes the PHY link down on both sides until
+  both cores are out of reset, as a PHY reset with its controller would.
+* One uncorrectable or miscorrected flit is replaced by a selective replay of
+  that flit alone.
+* For a read whose completion fails, every beat of the failed 256-byte
+  request must be SLVERR, and the other beats may be OKAY with correct data
+  or SLVERR.
+
+Not covered yet
+---------------
+
+The TC to VC map and the credit partition keep their reset values, so a
+repartition under traffic is not tested yet. Translation and invalidations
+wait for the ATC. The error status registers are checked only in
+``top_dma_errors``, and containment is not tested.

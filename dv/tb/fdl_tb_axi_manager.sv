@@ -1,0 +1,214 @@
+// AXI manager on an s_axi port: drives queued requests and checks responses
+module fdl_tb_axi_manager
+  import fdl_pkg::*;
+  import fdl_tb_pkg::*;
+#(
+  parameter int SIDE = 0
+) (
+  input logic clk_i,
+  input logic rst_ni,
+  input logic rst_release_i,
+  fdl_tb_axi_if bus
+);
+
+  fdl_tb_txn aw_queue[$];
+  fdl_tb_txn w_queue[$];
+  fdl_tb_txn ar_queue[$];
+  fdl_tb_txn b_wait[int][$];
+  fdl_tb_txn r_wait[int][$];
+  fdl_tb_txn aw_current;
+  fdl_tb_txn ar_current;
+  fdl_tb_txn w_current;
+  int w_beat = 0;
+  int inflight = 0;
+
+  // W channel use while measuring
+  bit measuring = 0;
+  int unsigned w_offered = 0;
+  int unsigned w_taken = 0;
+
+  // Random idle cycles, in percent
+  int aw_gap = 10;
+  int w_gap = 10;
+  int ar_gap = 10;
+  int b_stall = 10;
+  int r_stall = 10;
+
+  fdl_tb_rng rng;
+
+  initial rng = new(64'd1000 + 64'(SIDE));
+
+  function automatic void seed(longint unsigned value);
+    rng = new(value * 16 + 64'(SIDE) + 1000);
+  endfunction
+
+  function automatic void push(fdl_tb_txn txn);
+    inflight++;
+    if (txn.is_write) begin
+      aw_queue.push_back(txn);
+      w_queue.push_back(txn);
+    end else begin
+      ar_queue.push_back(txn);
+    end
+  endfunction
+
+  // Drops everything in flight when the port's block is reset
+  function automatic void flush();
+    aw_queue.delete();
+    w_queue.delete();
+    ar_queue.delete();
+    b_wait.delete();
+    r_wait.delete();
+    aw_current = null;
+    ar_current = null;
+    w_current = null;
+    w_beat = 0;
+    inflight = 0;
+  endfunction
+
+  function automatic logic [AXI_USER_W-1:0] user_bits(fdl_tb_txn txn);
+    return {txn.is_write ? txn.relaxed : 1'b0, 3'(txn.tc), 6'(txn.func)};
+  endfunction
+
+  function automatic void w_beat_data(fdl_tb_txn txn, int beat, output logic [AXI_DATA_W-1:0] data,
+                                      output logic [AXI_STRB_W-1:0] strb);
+    longint unsigned base;
+    longint unsigned byte_addr;
+    base = txn.line_base() + longint'(beat) * 128;
+    for (int b = 0; b < AXI_STRB_W; b++) begin
+      byte_addr = base + longint'(b);
+      if (byte_addr >= txn.addr && byte_addr < txn.end_addr()) begin
+        data[8*b+:8] = txn.wdata[byte_addr-txn.addr];
+        strb[b] = 1'b1;
+      end else begin
+        data[8*b+:8] = 8'(rng.next32());
+        strb[b] = 1'b0;
+      end
+    end
+    if (txn.strb_override.size() > beat) strb = txn.strb_override[beat];
+  endfunction
+
+  task automatic drive_aw();
+    if (aw_current == null && aw_queue.size() > 0 && !rng.chance(aw_gap)) begin
+      aw_current = aw_queue.pop_front();
+      bus.awid <= aw_current.axi_id;
+      bus.awaddr <= aw_current.addr;
+      bus.awlen <= 8'(aw_current.beats - 1);
+      bus.awsize <= aw_current.size;
+      bus.awburst <= aw_current.burst;
+      bus.awlock <= 1'b0;
+      bus.awcache <= 4'(rng.next32());
+      bus.awprot <= 3'(rng.next32());
+      bus.awqos <= 4'(rng.next32());
+      bus.awuser <= user_bits(aw_current);
+      bus.awvalid <= 1'b1;
+    end
+  endtask
+
+  task automatic drive_ar();
+    if (ar_current == null && ar_queue.size() > 0 && !rng.chance(ar_gap)) begin
+      ar_current = ar_queue.pop_front();
+      bus.arid <= ar_current.axi_id;
+      bus.araddr <= ar_current.addr;
+      bus.arlen <= 8'(ar_current.beats - 1);
+      bus.arsize <= ar_current.size;
+      bus.arburst <= ar_current.burst;
+      bus.arlock <= 1'b0;
+      bus.arcache <= 4'(rng.next32());
+      bus.arprot <= 3'(rng.next32());
+      bus.arqos <= 4'(rng.next32());
+      bus.aruser <= user_bits(ar_current);
+      bus.arvalid <= 1'b1;
+    end
+  endtask
+
+  task automatic drive_w();
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+    if (w_current == null && w_queue.size() > 0) begin
+      w_current = w_queue.pop_front();
+      w_beat = 0;
+    end
+    if (w_current != null && !rng.chance(w_gap)) begin
+      w_beat_data(w_current, w_beat, data, strb);
+      bus.wdata  <= data;
+      bus.wstrb  <= strb;
+      bus.wlast  <= (w_beat == w_current.beats - 1);
+      bus.wvalid <= 1'b1;
+    end
+  endtask
+
+  // Address and data channels
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bus.awvalid <= 1'b0;
+      bus.wvalid  <= 1'b0;
+      bus.arvalid <= 1'b0;
+      // A request offered in the first cycle after reset is driven here
+      if (rst_release_i) begin
+        drive_aw();
+        drive_w();
+        drive_ar();
+      end
+    end else begin
+      if (bus.awvalid && bus.awready) begin
+        ref_model.on_aw(aw_current);
+        b_wait[int'(aw_current.axi_id)].push_back(aw_current);
+        aw_current = null;
+        bus.awvalid <= 1'b0;
+      end
+      if (!bus.awvalid || bus.awready) drive_aw();
+
+      if (measuring && bus.wvalid) w_offered++;
+      if (measuring && bus.wvalid && bus.wready) w_taken++;
+      if (bus.wvalid && bus.wready) begin
+        bus.wvalid <= 1'b0;
+        w_beat++;
+        if (w_beat == w_current.beats) w_current = null;
+      end
+      if (!bus.wvalid || bus.wready) drive_w();
+
+      if (bus.arvalid && bus.arready) begin
+        ref_model.on_ar(ar_current);
+        r_wait[int'(ar_current.axi_id)].push_back(ar_current);
+        ar_current = null;
+        bus.arvalid <= 1'b0;
+      end
+      if (!bus.arvalid || bus.arready) drive_ar();
+    end
+  end
+
+  // Response channels
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bus.bready <= 1'b0;
+      bus.rready <= 1'b0;
+    end else begin
+      if (bus.bvalid && bus.bready) begin
+        if (!b_wait.exists(int'(bus.bid)) || b_wait[int'(bus.bid)].size() == 0) begin
+          tb_error($sformatf("%s s_axi B with ID %0h and no write waiting", side_name(SIDE), bus.bid
+                   ));
+        end else begin
+          ref_model.on_b(b_wait[int'(bus.bid)].pop_front(), bus.bresp);
+          inflight--;
+        end
+      end
+      if (bus.rvalid && bus.rready) begin
+        if (!r_wait.exists(int'(bus.rid)) || r_wait[int'(bus.rid)].size() == 0) begin
+          tb_error($sformatf("%s s_axi R with ID %0h and no read waiting", side_name(SIDE), bus.rid
+                   ));
+        end else begin
+          fdl_tb_txn read;
+          read = r_wait[int'(bus.rid)][0];
+          ref_model.on_r(read, bus.rdata, bus.rresp, bus.rlast);
+          if (read.beats_seen >= read.beats) begin
+            void'(r_wait[int'(bus.rid)].pop_front());
+            inflight--;
+          end
+        end
+      end
+      bus.bready <= !rng.chance(b_stall);
+      bus.rready <= !rng.chance(r_stall);
+    end
+  end
+endmodule

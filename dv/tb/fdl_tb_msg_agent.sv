@@ -1,0 +1,128 @@
+// Message port agent: sends configuration requests and checks their completions
+module fdl_tb_msg_agent
+  import fdl_pkg::*;
+  import fdl_tb_pkg::*;
+#(
+  parameter int SIDE = 0
+) (
+  input logic clk_i,
+  input logic rst_ni,
+  fdl_tb_msg_if msg
+);
+
+  fdl_tb_cfg_req send_queue[$];
+  fdl_tb_cfg_req waiting[int];
+  fdl_tb_cfg_req current;
+  int free_tags[$];
+  int rx_stall = 10;
+  int unsigned completions = 0;
+  int unsigned unexpected = 0;
+  fdl_tb_rng rng;
+
+  initial begin
+    rng = new(64'd3000 + 64'(SIDE));
+    for (int t = 0; t < NUM_MSG_TAGS; t++) free_tags.push_back(int'(MSG_TAG_BASE) + t);
+  end
+
+  function automatic void seed(longint unsigned value);
+    rng = new(value * 16 + 64'(SIDE) + 3000);
+  endfunction
+
+  function automatic void push(fdl_tb_cfg_req req);
+    send_queue.push_back(req);
+  endfunction
+
+  function automatic int pending();
+    return send_queue.size() + waiting.num() + ((current != null) ? 1 : 0);
+  endfunction
+
+  function automatic void flush();
+    send_queue.delete();
+    waiting.delete();
+    current = null;
+    free_tags.delete();
+    for (int t = 0; t < NUM_MSG_TAGS; t++) free_tags.push_back(int'(MSG_TAG_BASE) + t);
+  endfunction
+
+  function automatic tlp_hdr_t request_header(fdl_tb_cfg_req req);
+    tlp_hdr_t  hdr;
+    info_cfg_t info;
+    hdr = '0;
+    hdr.tlp_type = req.is_write ? TLP_CFGWR : TLP_CFGRD;
+    hdr.len_dw = LEN_W'(1);
+    hdr.req_id = 16'd0;
+    hdr.tag = req.tag;
+    hdr.first_be = req.is_write ? req.be : 4'hF;
+    info = '0;
+    info.target = FUNC_W'(req.target);
+    info.reg_num = 10'(req.reg_num);
+    hdr.info = info;
+    return hdr;
+  endfunction
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      msg.tx_valid <= 1'b0;
+      msg.rx_ready <= 1'b0;
+    end else begin
+      if (msg.tx_valid && msg.tx_ready) begin
+        current.t_issue = longint'(cycle);
+        waiting[int'(current.tag)] = current;
+        current = null;
+        msg.tx_valid <= 1'b0;
+      end
+      if (current == null && send_queue.size() > 0 && free_tags.size() > 0) begin
+        current = send_queue.pop_front();
+        current.tag = TAG_W'(free_tags.pop_front());
+        msg.tx_hdr   <= request_header(current);
+        msg.tx_data  <= {{(MSG_DATA_W - 32) {1'b0}}, current.wdata};
+        msg.tx_valid <= 1'b1;
+      end
+
+      if (msg.rx_valid && msg.rx_ready) receive(tlp_hdr_t'(msg.rx_hdr), msg.rx_data);
+      msg.rx_ready <= !rng.chance(rx_stall);
+    end
+  end
+
+  function automatic void receive(tlp_hdr_t hdr, logic [MSG_DATA_W-1:0] data);
+    info_cpl_t info;
+    fdl_tb_cfg_req req;
+    info = info_cpl_t'(hdr.info);
+    if ((hdr.tlp_type != TLP_CPL && hdr.tlp_type != TLP_CPLD) || !waiting.exists(
+            int'(hdr.tag)
+        )) begin
+      unexpected++;
+      tb_error($sformatf(
+               "%s message port delivered TLP type %02h tag %0d that nobody waits for",
+               side_name(
+                   SIDE
+               ),
+               hdr.tlp_type,
+               hdr.tag
+               ));
+      return;
+    end
+    req = waiting[int'(hdr.tag)];
+    waiting.delete(int'(hdr.tag));
+    free_tags.push_back(int'(hdr.tag));
+    completions++;
+    req.done   = 1;
+    req.t_done = longint'(cycle);
+    req.status = info.status;
+    req.rdata  = data[31:0];
+    if (!req.status_any) begin
+      tb_check(
+          info.status == req.exp_status, $sformatf(
+          "%s completed with status %0d, expected %0d", req.describe(), info.status, req.exp_status
+          ));
+    end
+    tb_check(int'(info.completer) == req.target || info.status != CPL_SC, $sformatf(
+             "%s completed by function %0d", req.describe(), info.completer));
+    tb_check(hdr.tlp_type == ((!req.is_write && info.status == CPL_SC) ? TLP_CPLD : TLP_CPL),
+             $sformatf("%s completed with type %02h", req.describe(), hdr.tlp_type));
+    if (req.check_data && info.status == CPL_SC) begin
+      tb_check(req.rdata == req.exp_data, $sformatf(
+               "%s returned %08h, expected %08h", req.describe(), req.rdata, req.exp_data));
+    end
+  endfunction
+endmodule

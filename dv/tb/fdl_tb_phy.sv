@@ -1,0 +1,246 @@
+// PHY model between the two instances: slots, latency, FEC flags and link control
+module fdl_tb_phy
+  import fdl_pkg::*;
+  import fdl_tb_pkg::*;
+(
+  input  logic              clk_i,
+  input  logic              core_rst_ni       [2],
+  output logic              tx_ready_o        [2],
+  input  logic              tx_valid_i        [2],
+  input  logic [FLIT_W-1:0] tx_flit_i         [2],
+  input  logic              retrain_i         [2],
+  output logic              link_up_o         [2],
+  output logic              rx_valid_o        [2],
+  output logic [FLIT_W-1:0] rx_flit_o         [2],
+  output logic [       2:0] rx_corrected_o    [2],
+  output logic [       2:0] rx_uncorrectable_o[2]
+);
+
+  localparam int INJ_CORRECTED = 0;
+  localparam int INJ_UNCORRECTABLE = 1;
+  localparam int INJ_MISCORRECT = 2;
+
+  typedef struct {
+    int kind;
+    int group;
+    int skip;
+  } injection_t;
+
+  typedef struct {
+    logic [FLIT_W-1:0] flit;
+    logic [2:0] corrected;
+    logic [2:0] uncorrectable;
+    longint unsigned deliver_at;
+    bit payload;
+    int seq;
+    bit bad;
+  } item_t;
+
+  // Test controls
+  int latency = 64;
+  int link_delay = 32;
+  int retrain_down = 64;
+  bit side_up[2] = '{1'b1, 1'b1};
+  bit link_request = 1'b1;
+  int rate[2][3] = '{'{0, 0, 0}, '{0, 0, 0}};
+
+  // Results
+  int unsigned injected[2][3] = '{'{0, 0, 0}, '{0, 0, 0}};
+  int unsigned delivered[2] = '{0, 0};
+  int unsigned delivered_bad[2] = '{0, 0};
+  int unsigned delivered_corrected[2] = '{0, 0};
+  int unsigned retrains = 0;
+  int unsigned link_drops = 0;
+  int gaps[2][$];
+
+  item_t in_flight[2][$];
+  injection_t planned[2][$];
+  longint unsigned bad_at[2][int];
+  bit link_up = 0;
+  int up_count = 0;
+  int retrain_hold = 0;
+  int slot_phase = 0;
+  bit slot = 0;
+  fdl_tb_rng rng;
+
+  initial rng = new(64'd4000);
+
+  function automatic void seed(longint unsigned value);
+    rng = new(value * 16 + 4000);
+  endfunction
+
+  // Corrupts or flags the payload flit of side from_side after skip more new ones
+  function automatic void inject(int from_side, int kind, int group, int skip);
+    injection_t injection;
+    injection.kind  = kind;
+    injection.group = group;
+    injection.skip  = skip;
+    planned[from_side].push_back(injection);
+  endfunction
+
+  function automatic bit is_up();
+    return link_up && link_mon[0].limits_complete() && link_mon[1].limits_complete();
+  endfunction
+
+  function automatic int max_gap(int from_side);
+    int worst;
+    worst = 0;
+    for (int i = 0; i < gaps[from_side].size(); i++)
+    if (gaps[from_side][i] > worst) worst = gaps[from_side][i];
+    return worst;
+  endfunction
+
+  function automatic void drop_all();
+    for (int d = 0; d < 2; d++) begin
+      in_flight[d].delete();
+      bad_at[d].delete();
+      link_mon[d].new_session();
+    end
+  endfunction
+
+  // Flips 1 to 3 distinct bits in the data bytes of one group, which the CRC always detects
+  function automatic logic [FLIT_W-1:0] corrupt(logic [FLIT_W-1:0] wire_flit, int group);
+    int flips;
+    int bit_index;
+    int done_bits [$];
+    flips = rng.range(1, 3);
+    while (done_bits.size() < flips) begin
+      bit_index = 8 * GROUP_BASE[group] + rng.range(0, 8 * GROUP_DATA[group] - 1);
+      if (bit_index inside {done_bits}) continue;
+      done_bits.push_back(bit_index);
+      wire_flit[bit_index] = ~wire_flit[bit_index];
+    end
+    return wire_flit;
+  endfunction
+
+  function automatic void apply(ref item_t item, input int kind, input int group);
+    unique case (kind)
+      INJ_CORRECTED: item.corrected[group] = 1'b1;
+      INJ_UNCORRECTABLE: begin
+        item.uncorrectable[group] = 1'b1;
+        item.flit = corrupt(item.flit, group);
+        item.bad = 1;
+      end
+      default: begin
+        item.flit = corrupt(item.flit, group);
+        item.bad  = 1;
+      end
+    endcase
+  endfunction
+
+  task automatic take(int from_side);
+    item_t item;
+    logic [FLIT_W-1:0] logical;
+    flit_hdr_t hdr;
+    bit is_new;
+    logical = deinterleave(tx_flit_i[from_side]);
+    hdr = flit_header(logical);
+    item.payload = hdr.flit_type == FLIT_PAYLOAD;
+    item.seq = int'(hdr.seq);
+    is_new = item.payload && int'(hdr.seq) == link_mon[from_side].next_seq;
+    link_mon[from_side].on_tx(tx_flit_i[from_side], is_up());
+    item.flit = fill_parity(tx_flit_i[from_side]);
+    item.corrected = '0;
+    item.uncorrectable = '0;
+    item.bad = 0;
+    item.deliver_at = cycle + longint'(latency);
+    if (is_new && planned[from_side].size() > 0) begin
+      if (planned[from_side][0].skip > 0) begin
+        planned[from_side][0].skip--;
+      end else begin
+        apply(item, planned[from_side][0].kind, planned[from_side][0].group);
+        injected[from_side][planned[from_side][0].kind]++;
+        void'(planned[from_side].pop_front());
+      end
+    end
+    for (int kind = 0; kind < 3; kind++) begin
+      if (rate[from_side][kind] > 0 && rng.range(0, 9999) < rate[from_side][kind]) begin
+        apply(item, kind, rng.range(0, 2));
+        injected[from_side][kind]++;
+      end
+    end
+    in_flight[from_side].push_back(item);
+  endtask
+
+  task automatic deliver(int from_side);
+    item_t item;
+    int to_side;
+    logic [FLIT_W-1:0] logical;
+    bit good;
+    to_side = 1 - from_side;
+    rx_valid_o[to_side] <= 1'b0;
+    if (in_flight[from_side].size() == 0 || in_flight[from_side][0].deliver_at > cycle) return;
+    item = in_flight[from_side].pop_front();
+    if (!link_up || !link_up_o[to_side]) return;
+    rx_valid_o[to_side] <= 1'b1;
+    rx_flit_o[to_side] <= item.flit;
+    rx_corrected_o[to_side] <= item.corrected;
+    rx_uncorrectable_o[to_side] <= item.uncorrectable;
+    delivered[from_side]++;
+    logical = deinterleave(item.flit);
+    good = item.uncorrectable == 0 && flit_crc_ok(logical);
+    if (!good) delivered_bad[from_side]++;
+    if (item.corrected != 0) delivered_corrected[from_side]++;
+    if (good) link_mon[to_side].on_limit(flit_header(logical));
+    if (!item.payload) return;
+    if (!good && !bad_at[from_side].exists(item.seq)) bad_at[from_side][item.seq] = cycle;
+    if (good && bad_at[from_side].exists(item.seq)) begin
+      gaps[from_side].push_back(int'(cycle - bad_at[from_side][item.seq]));
+      bad_at[from_side].delete(item.seq);
+    end
+  endtask
+
+  always @(posedge clk_i) begin
+    bit want_up;
+
+    // Link state shared by both ends
+    want_up = link_request && core_rst_ni[0] && core_rst_ni[1] && retrain_hold == 0;
+    if (retrain_hold > 0) retrain_hold--;
+    if (link_up && (retrain_i[0] === 1'b1 || retrain_i[1] === 1'b1)) begin
+      retrains++;
+      retrain_hold = retrain_down;
+      want_up = 0;
+    end
+    if (!want_up) begin
+      if (link_up) begin
+        link_drops++;
+        drop_all();
+      end
+      link_up  = 0;
+      up_count = 0;
+    end else if (!link_up) begin
+      up_count++;
+      if (up_count >= link_delay) begin
+        link_up = 1;
+        drop_all();
+      end
+    end
+    for (int s = 0; s < 2; s++) link_up_o[s] <= link_up && side_up[s];
+
+    // Slots and transmit
+    for (int s = 0; s < 2; s++) begin
+      if (tx_ready_o[s] && link_mon[s] != null) link_mon[s].on_slot();
+      if (tx_ready_o[s] && tx_valid_i[s] === 1'b1) begin
+        if (link_up && link_up_o[s]) take(s);
+      end
+    end
+    slot_phase += 25;
+    slot = slot_phase >= 48;
+    if (slot) slot_phase -= 48;
+    for (int s = 0; s < 2; s++) tx_ready_o[s] <= slot;
+
+    // Receive
+    for (int s = 0; s < 2; s++) deliver(s);
+  end
+
+  initial begin
+    for (int s = 0; s < 2; s++) begin
+      tx_ready_o[s] = 1'b0;
+      link_up_o[s] = 1'b0;
+      rx_valid_o[s] = 1'b0;
+      rx_flit_o[s] = '0;
+      rx_corrected_o[s] = '0;
+      rx_uncorrectable_o[s] = '0;
+    end
+  end
+endmodule

@@ -1,0 +1,166 @@
+// One AXI request issued at an s_axi port and what became of it
+
+class fdl_tb_txn;
+  static int unsigned next_uid;
+  int unsigned uid;
+
+  // Request
+  int side;
+  bit is_write;
+  logic [AXI_ID_W-1:0] axi_id;
+  longint unsigned addr;
+  int nbytes;
+  int beats;
+  int func;
+  int tc;
+  bit relaxed;
+  logic [1:0] burst;
+  logic [2:0] size;
+  byte unsigned wdata[];
+  logic [AXI_STRB_W-1:0] strb_override[$];
+  int target_side;
+  int target_func;
+
+  // Expected response
+  bit expect_slverr;
+  bit slverr_ok;
+  bit landing_optional;
+  bit must_err_beat[];
+
+  // Read data expected at AR time
+  byte unsigned exp_data[];
+  bit exp_known[];
+
+  // Requester port
+  longint t_addr;
+  longint t_resp;
+  longint t_first_r;
+  bit addr_done;
+  bit resp_done;
+  bit aborted;
+  int beats_seen;
+  logic [1:0] resp;
+  int slverr_beats;
+
+  // Far port
+  bit far_seen[];
+  int far_bytes;
+  int blocks;
+  int block_aw[];
+  int block_b[];
+  bit landed;
+  longint t_landed;
+  longint t_far_ar;
+  bit far_ar_seen;
+  int tlps_on_wire;
+  bit released;
+
+  function new(int side, bit is_write);
+    uid = next_uid++;
+    this.side = side;
+    this.is_write = is_write;
+    burst = AXI_BURST_INCR;
+    size = AXI_SIZE_FULL;
+    t_first_r = -1;
+  endfunction
+
+  function longint unsigned line_base();
+    return addr & ~64'd127;
+  endfunction
+
+  function longint unsigned end_addr();
+    return addr + longint'(nbytes);
+  endfunction
+
+  // Reads cover every byte of their beats from addr on
+  function void set_read_range(longint unsigned start, int requested);
+    addr   = start;
+    beats  = int'((((start & 127) + longint'(requested) + 127) >> 7));
+    nbytes = int'(line_base() + longint'(beats) * 128 - start);
+  endfunction
+
+  function void set_write_range(longint unsigned start, int count);
+    addr   = start;
+    nbytes = count;
+    beats  = int'((((start & 127) + longint'(count) + 127) >> 7));
+  endfunction
+
+  // Memory writes are cut at 512-byte boundaries
+  function int block_count();
+    return int'(((end_addr() - 1) >> 9) - (addr >> 9)) + 1;
+  endfunction
+
+  function int block_of(longint unsigned a);
+    return int'((a >> 9) - (addr >> 9));
+  endfunction
+
+  function int block_lines(int block);
+    longint unsigned first;
+    longint unsigned last;
+    first = ((addr >> 9) + longint'(block)) << 9;
+    if (first < addr) first = addr;
+    last = (((addr >> 9) + longint'(block) + 1) << 9) - 1;
+    if (last > end_addr() - 1) last = end_addr() - 1;
+    return lines_touched(first & ~64'd3, last | 64'd3);
+  endfunction
+
+  function void far_init();
+    blocks   = block_count();
+    far_seen = new[nbytes];
+    block_aw = new[blocks];
+    block_b  = new[blocks];
+  endfunction
+
+  function bit all_blocks_issued();
+    foreach (block_aw[b]) if (block_aw[b] == 0) return 0;
+    return 1;
+  endfunction
+
+  function string describe();
+    return $sformatf(
+        "%s %s #%0d id=%0h addr=%0h bytes=%0d func=%0d tc=%0d%s",
+        side_name(
+            side
+        ),
+        is_write ? "write" : "read",
+        uid,
+        axi_id,
+        addr,
+        nbytes,
+        func,
+        tc,
+        relaxed ? " relaxed" : ""
+    );
+  endfunction
+endclass
+
+// Requests made through the message port
+class fdl_tb_cfg_req;
+  bit is_write;
+  int target;
+  int reg_num;
+  logic [31:0] wdata;
+  logic [3:0] be;
+  cpl_status_e exp_status;
+  bit check_data;
+  logic [31:0] exp_data;
+  bit status_any;
+  logic [TAG_W-1:0] tag;
+  bit done;
+  cpl_status_e status;
+  logic [31:0] rdata;
+  longint t_issue;
+  longint t_done;
+
+  function new(bit is_write, int target, int reg_num, logic [31:0] wdata, logic [3:0] be);
+    this.is_write = is_write;
+    this.target = target;
+    this.reg_num = reg_num;
+    this.wdata = wdata;
+    this.be = be;
+  endfunction
+
+  function string describe();
+    return $sformatf("cfg %s func=%0d reg=%03h", is_write ? "write" : "read", target, reg_num);
+  endfunction
+endclass

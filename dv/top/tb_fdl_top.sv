@@ -1,0 +1,234 @@
+// Top-level testbench: two instances back to back through the PHY model
+module tb_fdl_top;
+  import fdl_pkg::*;
+  import fdl_tb_pkg::*;
+
+  localparam longint unsigned DEV_PF_BASE = 64'h0000_00A0_0000_0000;
+  localparam longint unsigned DEV_VF_BASE = 64'h0000_00B0_0000_0000;
+  localparam longint unsigned HOST_PF_BASE = 64'h0000_0080_0000_0000;
+  localparam longint unsigned HOST_VF_BASE = 64'h0000_0090_0000_0000;
+
+  // Clocks and resets
+  logic clk;
+  logic pclk;
+  logic rst_n[2];
+  logic preset_n[2];
+  logic rst_release[2];
+
+  initial begin
+    clk = 1'b0;
+    forever begin
+      #1042 clk = 1'b1;
+      #1041 clk = 1'b0;
+    end
+  end
+
+  initial begin
+    pclk = 1'b0;
+    forever begin
+      #4987 pclk = ~pclk;
+    end
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Both cores and both APB sides start in reset
+  initial begin
+    for (int s = 0; s < 2; s++) begin
+      rst_n[s] = 1'b0;
+      preset_n[s] = 1'b0;
+      rst_release[s] = 1'b0;
+    end
+  end
+
+  // PHY nets
+  logic phy_tx_ready[2];
+  logic phy_tx_valid[2];
+  logic [FLIT_W-1:0] phy_tx_flit[2];
+  logic phy_retrain[2];
+  logic phy_link_up[2];
+  logic phy_rx_valid[2];
+  logic [FLIT_W-1:0] phy_rx_flit[2];
+  logic [2:0] phy_rx_corrected[2];
+  logic [2:0] phy_rx_uncorrectable[2];
+  logic irq[2];
+
+  fdl_tb_axi_if s_axi_dev ();
+  fdl_tb_axi_if m_axi_dev ();
+  fdl_tb_axi_if s_axi_host ();
+  fdl_tb_axi_if m_axi_host ();
+  fdl_tb_msg_if msg_dev ();
+  fdl_tb_msg_if msg_host ();
+  fdl_tb_apb_if apb_dev ();
+  fdl_tb_apb_if apb_host ();
+
+  // Instances
+  fdl_tb_dut dev (
+      .clk_i(clk),
+      .rst_ni(rst_n[DEV]),
+      .pclk_i(pclk),
+      .preset_ni(preset_n[DEV]),
+      .phy_tx_ready_i(phy_tx_ready[DEV]),
+      .phy_tx_valid_o(phy_tx_valid[DEV]),
+      .phy_tx_flit_o(phy_tx_flit[DEV]),
+      .phy_retrain_o(phy_retrain[DEV]),
+      .phy_link_up_i(phy_link_up[DEV]),
+      .phy_rx_valid_i(phy_rx_valid[DEV]),
+      .phy_rx_flit_i(phy_rx_flit[DEV]),
+      .phy_rx_fec_corrected_i(phy_rx_corrected[DEV]),
+      .phy_rx_fec_uncorrectable_i(phy_rx_uncorrectable[DEV]),
+      .irq_o(irq[DEV]),
+      .s_axi(s_axi_dev),
+      .m_axi(m_axi_dev),
+      .msg(msg_dev),
+      .apb(apb_dev)
+  );
+
+  fdl_tb_dut host (
+      .clk_i(clk),
+      .rst_ni(rst_n[HOST]),
+      .pclk_i(pclk),
+      .preset_ni(preset_n[HOST]),
+      .phy_tx_ready_i(phy_tx_ready[HOST]),
+      .phy_tx_valid_o(phy_tx_valid[HOST]),
+      .phy_tx_flit_o(phy_tx_flit[HOST]),
+      .phy_retrain_o(phy_retrain[HOST]),
+      .phy_link_up_i(phy_link_up[HOST]),
+      .phy_rx_valid_i(phy_rx_valid[HOST]),
+      .phy_rx_flit_i(phy_rx_flit[HOST]),
+      .phy_rx_fec_corrected_i(phy_rx_corrected[HOST]),
+      .phy_rx_fec_uncorrectable_i(phy_rx_uncorrectable[HOST]),
+      .irq_o(irq[HOST]),
+      .s_axi(s_axi_host),
+      .m_axi(m_axi_host),
+      .msg(msg_host),
+      .apb(apb_host)
+  );
+
+  fdl_tb_phy u_phy (
+      .clk_i(clk),
+      .core_rst_ni(rst_n),
+      .tx_ready_o(phy_tx_ready),
+      .tx_valid_i(phy_tx_valid),
+      .tx_flit_i(phy_tx_flit),
+      .retrain_i(phy_retrain),
+      .link_up_o(phy_link_up),
+      .rx_valid_o(phy_rx_valid),
+      .rx_flit_o(phy_rx_flit),
+      .rx_corrected_o(phy_rx_corrected),
+      .rx_uncorrectable_o(phy_rx_uncorrectable)
+  );
+
+  // Agents
+  fdl_tb_axi_manager #(
+    .SIDE(DEV)
+  ) u_dev_dma (
+      .clk_i(clk),
+      .rst_ni(rst_n[DEV]),
+      .rst_release_i(rst_release[DEV]),
+      .bus(s_axi_dev)
+  );
+
+  fdl_tb_axi_manager #(
+    .SIDE(HOST)
+  ) u_host_mmio (
+      .clk_i(clk),
+      .rst_ni(rst_n[HOST]),
+      .rst_release_i(rst_release[HOST]),
+      .bus(s_axi_host)
+  );
+
+  fdl_tb_axi_memory #(
+    .SIDE(DEV)
+  ) u_dev_mem (
+      .clk_i(clk),
+      .rst_ni(rst_n[DEV]),
+      .bus(m_axi_dev)
+  );
+
+  fdl_tb_axi_memory #(
+    .SIDE(HOST)
+  ) u_host_mem (
+      .clk_i(clk),
+      .rst_ni(rst_n[HOST]),
+      .bus(m_axi_host)
+  );
+
+  fdl_tb_msg_agent #(
+    .SIDE(DEV)
+  ) u_dev_msg (
+      .clk_i(clk),
+      .rst_ni(rst_n[DEV]),
+      .msg(msg_dev)
+  );
+
+  fdl_tb_msg_agent #(
+    .SIDE(HOST)
+  ) u_host_msg (
+      .clk_i(clk),
+      .rst_ni(rst_n[HOST]),
+      .msg(msg_host)
+  );
+
+  fdl_tb_apb_driver u_dev_apb (
+      .pclk_i(pclk),
+      .preset_ni(preset_n[DEV]),
+      .apb(apb_dev)
+  );
+
+  fdl_tb_apb_driver u_host_apb (
+      .pclk_i(pclk),
+      .preset_ni(preset_n[HOST]),
+      .apb(apb_host)
+  );
+
+  // Test state
+  string test_name;
+  string test_case;
+  longint unsigned seed = 1;
+  longint unsigned max_cycles = 200000;
+  int active_funcs = 8;
+  int max_outstanding[2] = '{32, 32};
+  int write_percent = 50;
+  int tc_max = 7;
+  int relaxed_percent = 20;
+  bit gen_stop[2] = '{0, 0};
+  fdl_tb_rng rng;
+
+  `include "tb_fdl_top_env.svh"
+  `include "tb_fdl_top_tests.svh"
+
+  // Cycle watchdog
+  initial begin
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 200000;
+    forever begin
+      @(posedge clk);
+      if (cycle > max_cycles) begin
+        tb_error($sformatf("watchdog: %s still running after %0d cycles", test_name, max_cycles));
+        $fatal(1, "TEST FAILED: %s (watchdog)", test_name);
+      end
+    end
+  end
+
+  initial begin
+    if (!$value$plusargs("test_name=%s", test_name)) test_name = "top_link_config";
+    if (!$value$plusargs("test=%s", test_case)) begin
+      test_case = (test_name.substr(0, 3) == "top_") ? test_name.substr(4, test_name.len() - 1) :
+          test_name;
+    end
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    rng = new(seed);
+    env_build();
+    u_dev_dma.seed(seed);
+    u_host_mmio.seed(seed);
+    u_dev_mem.seed(seed);
+    u_host_mem.seed(seed);
+    u_dev_msg.seed(seed);
+    u_host_msg.seed(seed);
+    u_phy.seed(seed);
+    $display("test %s (%s) seed %0d", test_name, test_case, seed);
+    @(posedge clk);
+    run_test(test_case);
+    finish_test();
+  end
+endmodule
