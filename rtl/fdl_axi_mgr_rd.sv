@@ -494,13 +494,28 @@ module fdl_axi_mgr_rd #(
     `FDL_ASSERT(BeatForLiveSlot, beat_here |-> slot_valid_q[s])
   end
 
-  // Reads held per function, from acceptance until the slot is free
+  // Reads held per function, from acceptance until the slot is free. The
+  // release is counted a cycle after the slot is freed to keep the slot read
+  // off the counters, so a function reads busy one cycle longer.
+  logic release_valid_q;
+  logic [FUNC_W-1:0] release_func_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_valid_q <= 1'b0;
+      release_func_q  <= '0;
+    end else begin
+      release_valid_q <= free_push;
+      release_func_q  <= cur_req.func;
+    end
+  end
+
   for (genvar f = 0; f < NUM_FUNCTIONS; f++) begin : gen_busy
     logic [BusyW-1:0] count_q;
     logic add;
     logic sub;
     assign add = accept && rd_i.func == FUNC_W'(f);
-    assign sub = free_push && slot_req_q[free_push_slot].func == FUNC_W'(f);
+    assign sub = release_valid_q && release_func_q == FUNC_W'(f);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin

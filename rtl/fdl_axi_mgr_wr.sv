@@ -220,9 +220,29 @@ module fdl_axi_mgr_wr #(
   logic aw_joins_empty;
 
   assign aw_wid = {aw_head.vc, aw_head.func};
-  assign b_wid = m_axi_bid_i[WriteIdW-1:0];
+  // B is registered on entry and handled a cycle later, to keep the list
+  // update off the input ports
+  logic b_valid_q;
+  logic [WriteIdW-1:0] b_wid_q;
+  logic [1:0] b_resp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_valid_q <= 1'b0;
+      b_wid_q   <= '0;
+      b_resp_q  <= AXI_RESP_OKAY;
+    end else begin
+      b_valid_q <= m_axi_bvalid_i;
+      if (m_axi_bvalid_i) begin
+        b_wid_q  <= m_axi_bid_i[WriteIdW-1:0];
+        b_resp_q <= m_axi_bresp_i;
+      end
+    end
+  end
+
+  assign b_wid = b_wid_q;
   assign m_axi_bready_o = 1'b1;
-  assign b_fire = m_axi_bvalid_i;
+  assign b_fire = b_valid_q;
   assign b_slot = head_slot_q[b_wid];
 
   // The list's only entry leaves as the new one joins, so the new one is next.
@@ -275,7 +295,7 @@ module fdl_axi_mgr_wr #(
       retire_o.vc    <= b_wid[WriteIdW-1];
       retire_o.slot  <= b_slot;
       err_o          <= '0;
-      if (b_fire && m_axi_bresp_i != AXI_RESP_OKAY) begin
+      if (b_fire && b_resp_q != AXI_RESP_OKAY) begin
         err_o.valid         <= 1'b1;
         err_o.func_known    <= 1'b1;
         err_o.func          <= b_wid[FUNC_W-1:0];
@@ -316,7 +336,7 @@ module fdl_axi_mgr_wr #(
                                      ) - 3'd1))
   `FDL_ASSERT_KNOWN(AwValidKnown, m_axi_awvalid_o)
   `FDL_ASSERT_KNOWN(WValidKnown, m_axi_wvalid_o)
-  `FDL_COVER(WriteResponseError, b_fire && m_axi_bresp_i != AXI_RESP_OKAY)
+  `FDL_COVER(WriteResponseError, b_fire && b_resp_q != AXI_RESP_OKAY)
   `FDL_COVER(SameIdResponseAndAddress, b_fire && aw_fire && b_wid == aw_wid)
 
 endmodule

@@ -60,7 +60,30 @@ module fdl_cpl_sweep #(
     logic [StampW-1:0] stamp;
   } info_t;
 
-  logic [TimeW-1:0] now_q;
+  localparam int unsigned TimeLowW = TimeW / 2;
+
+  // The time counter is two halves, and the carry into the upper half is
+  // registered a cycle ahead of the wrap, so the value stays exact
+  logic [TimeW-1:0] time_now;
+  logic [TimeLowW-1:0] now_low_q;
+  logic [TimeW-TimeLowW-1:0] now_high_q;
+  logic now_carry_q;
+
+  assign time_now = {now_high_q, now_low_q};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_low_q   <= '0;
+      now_high_q  <= '0;
+      now_carry_q <= 1'b0;
+    end else begin
+      now_low_q   <= now_low_q + 1'b1;
+      now_carry_q <= now_low_q == {{(TimeLowW - 1) {1'b1}}, 1'b0};
+      if (now_carry_q) begin
+        now_high_q <= now_high_q + 1'b1;
+      end
+    end
+  end
 
   // Allocations of the last cycles, whose stamps a visit may have missed
   logic alloc1_valid_q;
@@ -108,7 +131,9 @@ module fdl_cpl_sweep #(
   logic stage2_expired_q;
   logic stage2_abort_q;
   logic [StampW-1:0] age;
-  logic [StampW:0] limit;
+  logic [StampW-1:0] limit_above;
+  logic [StampW-1:0] limit_at;
+  logic [StampW-1:0] limit_below;
   logic [FuncIdxW-1:0] info_func_idx;
   logic expired;
   logic abort;
@@ -116,7 +141,7 @@ module fdl_cpl_sweep #(
   logic [FUNC_W-1:0] owner;
   logic cpl_busy;
 
-  assign info_wdata = '{func: alloc1_func_q, stamp: now_q[TimeW-1:StampShift]};
+  assign info_wdata = '{func: alloc1_func_q, stamp: time_now[TimeW-1:StampShift]};
 
   fdl_ram_1r1w #(
       .WIDTH($bits(info_t)),
@@ -131,10 +156,21 @@ module fdl_cpl_sweep #(
       .rdata_o(info)
   );
 
-  assign age = now_q[TimeW-1:StampShift] - info.stamp;
+  assign age = time_now[TimeW-1:StampShift] - info.stamp;
   assign info_func_idx = info.func[FuncIdxW-1:0];
-  assign limit = (StampW + 1)'(1) << (1 + cto_code_i[info_func_idx]);
-  assign expired = (StampW + 1)'(age) > limit;
+
+  // The age must pass 2^k units, with k one more than the code. The bit
+  // masks for k are decoded beside the subtract instead of comparing after it.
+  always_comb begin
+    for (int b = 0; b < StampW; b++) begin
+      limit_above[b] = b > 1 + int'(cto_code_i[info_func_idx]);
+      limit_at[b]    = b == 1 + int'(cto_code_i[info_func_idx]);
+      limit_below[b] = b < 1 + int'(cto_code_i[info_func_idx]);
+    end
+  end
+
+  assign expired = ((age & limit_above) != '0) ||
+      (((age & limit_at) != '0) && ((age & limit_below) != '0));
   assign abort = link_down_i || func_in_reset_i[info.func];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -211,8 +247,19 @@ module fdl_cpl_sweep #(
   logic [TimeW-1:0] reset_start_q[NUM_FUNCTIONS];
   logic [NUM_FUNCTIONS-1:0] reset_expired_q;
   logic [FuncIdxW-1:0] func_idx_q;
-  logic [TimeW-1:0] reset_elapsed;
-  logic [TimeW:0] reset_limit;
+  logic [TimeW-1:0] limit_mask;
+  logic check_valid_q;
+  logic [FuncIdxW-1:0] check_idx_q;
+  logic [TimeW-1:0] check_start_q;
+  logic [TimeW-1:0] check_mask_q;
+  logic elapsed_valid_q;
+  logic [FuncIdxW-1:0] elapsed_idx_q;
+  logic [TimeLowW:0] elapsed_low_q;
+  logic [TimeW-TimeLowW-1:0] elapsed_now_high_q;
+  logic [TimeW-TimeLowW-1:0] elapsed_start_high_q;
+  logic [TimeW-1:0] elapsed;
+  logic [TimeW-1:0] elapsed_mask_q;
+  logic reset_over;
 
   assign round_end = stage1_valid_q && stage2_idx_q == TagIdxW'(NUM_TAGS - 1);
 
@@ -241,20 +288,50 @@ module fdl_cpl_sweep #(
   end
 
   assign in_reset = func_in_reset_i[NUM_FUNCTIONS-1:0];
-  assign reset_elapsed = now_q - reset_start_q[func_idx_q];
-  assign reset_limit = (TimeW + 1)'(1) << (CtoBase + 32'(cto_code_i[func_idx_q]));
+
+  // Reset expiry check over three cycles: pick the function's start and
+  // limit, subtract the lower half, then subtract the upper half and compare.
+  // The limit is a power of two, so the compare is a mask of the elapsed bits
+  // at and above it.
+  if (CtoBase + (1 << $bits(cto_code_t)) > TimeW) begin : gen_limit_check
+    $error("fdl_cpl_sweep: the largest reset limit does not fit the time base");
+  end
+
+  if ((1 << $bits(cto_code_t)) >= StampW) begin : gen_age_check
+    $error("fdl_cpl_sweep: the largest tag timeout does not fit the stamp");
+  end
+
+  always_comb begin
+    for (int b = 0; b < TimeW; b++) begin
+      limit_mask[b] = b >= CtoBase + int'(cto_code_i[func_idx_q]);
+    end
+  end
+
+  assign elapsed = {
+    elapsed_now_high_q - elapsed_start_high_q - (TimeW - TimeLowW)'(elapsed_low_q[TimeLowW]),
+    elapsed_low_q[TimeLowW-1:0]
+  };
+  assign reset_over = (elapsed & elapsed_mask_q) != '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      now_q           <= '0;
-      seen_q          <= '0;
-      tags_held_q     <= '0;
-      in_reset_q      <= '0;
-      reset_start_q   <= '{default: '0};
-      reset_expired_q <= '0;
-      func_idx_q      <= '0;
+      seen_q               <= '0;
+      tags_held_q          <= '0;
+      in_reset_q           <= '0;
+      reset_start_q        <= '{default: '0};
+      reset_expired_q      <= '0;
+      func_idx_q           <= '0;
+      check_valid_q        <= 1'b0;
+      check_idx_q          <= '0;
+      check_start_q        <= '0;
+      check_mask_q         <= '0;
+      elapsed_valid_q      <= 1'b0;
+      elapsed_idx_q        <= '0;
+      elapsed_low_q        <= '0;
+      elapsed_now_high_q   <= '0;
+      elapsed_start_high_q <= '0;
+      elapsed_mask_q       <= '0;
     end else begin
-      now_q <= now_q + 1'b1;
       if (round_end) begin
         tags_held_q <= seen_d;
         seen_q      <= recent_allocs;
@@ -265,15 +342,28 @@ module fdl_cpl_sweep #(
       in_reset_q <= in_reset;
       for (int f = 0; f < NUM_FUNCTIONS; f++) begin
         if (in_reset[f] && !in_reset_q[f]) begin
-          reset_start_q[f] <= now_q;
+          reset_start_q[f] <= time_now;
         end
         if (!in_reset[f]) begin
           reset_expired_q[f] <= 1'b0;
         end
       end
-      if (in_reset_q[func_idx_q] && in_reset[func_idx_q] &&
-          (TimeW + 1)'(reset_elapsed) >= reset_limit) begin
-        reset_expired_q[func_idx_q] <= 1'b1;
+
+      // The start cannot move during the check, because the function must
+      // stay in reset from its first cycle to its last
+      check_valid_q        <= in_reset_q[func_idx_q] && in_reset[func_idx_q];
+      check_idx_q          <= func_idx_q;
+      check_start_q        <= reset_start_q[func_idx_q];
+      check_mask_q         <= limit_mask;
+      elapsed_valid_q      <= check_valid_q && in_reset_q[check_idx_q] && in_reset[check_idx_q];
+      elapsed_idx_q        <= check_idx_q;
+      elapsed_low_q        <= {1'b0, now_low_q} - {1'b0, check_start_q[TimeLowW-1:0]};
+      elapsed_now_high_q   <= now_high_q;
+      elapsed_start_high_q <= check_start_q[TimeW-1:TimeLowW];
+      elapsed_mask_q       <= check_mask_q;
+      if (elapsed_valid_q && in_reset_q[elapsed_idx_q] && in_reset[elapsed_idx_q] && reset_over)
+      begin
+        reset_expired_q[elapsed_idx_q] <= 1'b1;
       end
       func_idx_q <= (func_idx_q == FuncIdxW'(NUM_FUNCTIONS - 1)) ? '0 : func_idx_q + 1'b1;
     end

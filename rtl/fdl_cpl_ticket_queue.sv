@@ -40,14 +40,31 @@ module fdl_cpl_ticket_queue #(
   logic [TICKET_W-1:0] ticket_gap;
   logic direct;
 
-  assign push_entry = '{tag: push_tag_i, ticket: push_ticket_i};
+  // The push is registered on entry, because it is decided late in the
+  // completion stage. A waiting completion is released a cycle later.
+  logic push_q;
+  entry_t push_entry_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      push_q       <= 1'b0;
+      push_entry_q <= '0;
+    end else begin
+      push_q <= push_i;
+      if (push_i) begin
+        push_entry_q <= '{tag: push_tag_i, ticket: push_ticket_i};
+      end
+    end
+  end
+
+  assign push_entry = push_entry_q;
 
   // The head buffer is fed straight from a push while nothing older sits in the
   // RAM, so entries stay in order.
-  assign direct = push_i && ram_count_q == '0 && !read_pending_q && head_count < ($clog2(
+  assign direct = push_q && ram_count_q == '0 && !read_pending_q && head_count < ($clog2(
       HeadDepth + 1
   ))'(HeadDepth);
-  assign ram_write = push_i && !direct;
+  assign ram_write = push_q && !direct;
   assign ram_read = ram_count_q != '0 && (head_count + ($clog2(
       HeadDepth + 1
   ))'(read_pending_q)) < ($clog2(

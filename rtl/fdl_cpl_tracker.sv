@@ -457,10 +457,16 @@ module fdl_cpl_tracker #(
   // bypass. One in the following cycle still finds the picked tag at the tail
   // and makes the new tag head itself.
 
-  logic [NUM_TAGS-1:0] pick_req;
   logic [NUM_TAGS-1:0] pick_mask;
-  logic pick_room;
-  logic s1_bypass_valid_q;
+  // Pick requests are registered from the next state of the tag vectors
+  logic [NUM_TAGS-1:0] pick_req_q;
+  logic pick_room_d;
+  logic pick_room_q;
+  logic [NUM_TAGS-1:0] pick_grant;
+  logic pick_grant_valid;
+  logic s1_bypass_valid;
+  logic next_write_q;
+  logic [TagIdxW-1:0] next_waddr_q;
   logic [TagIdxW-1:0] s1_bypass_tag_q;
   logic [TagIdxW-1:0] s1_next;
   logic s1_is_tail;
@@ -469,42 +475,57 @@ module fdl_cpl_tracker #(
   logic append_open;
   logic [AXI_ID_W-1:0] append_id;
 
-  assign pick_room = (work_count + WorkCountW'(s1_valid_q)) < WorkCountW'(WorkDepth);
-  assign pick_req  = pick_room ? (listed_q & ready_q & head_q & ~picked_q) : '0;
+  // Room for the work queue is registered and counts every pick still on its
+  // way in, so it is never optimistic. A read taken off the queue frees room a
+  // cycle later than it could, which the eight entries absorb.
+  assign pick_room_d = (work_count + WorkCountW'(s1_valid_q) + WorkCountW'(pick_valid)) <
+      WorkCountW'(WorkDepth);
 
+  // The room gates the grant, not the requests, to keep it off the arbiter path
   fdl_rr_arb #(
       .N(NUM_TAGS)
   ) u_pick_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (pick_req),
-      .advance_i  (1'b1),
-      .gnt_o      (pick_mask),
+      .req_i      (pick_req_q),
+      .advance_i  (pick_room_q),
+      .gnt_o      (pick_grant),
       .gnt_idx_o  (pick_tag),
-      .gnt_valid_o(pick_valid)
+      .gnt_valid_o(pick_grant_valid)
   );
+
+  assign pick_valid = pick_grant_valid && pick_room_q;
+  assign pick_mask  = pick_room_q ? pick_grant : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s1_valid_q        <= 1'b0;
-      s1_tag_q          <= '0;
-      s1_bypass_valid_q <= 1'b0;
-      s1_bypass_tag_q   <= '0;
+      pick_room_q     <= 1'b0;
+      s1_valid_q      <= 1'b0;
+      s1_tag_q        <= '0;
+      s1_bypass_tag_q <= '0;
+      next_write_q    <= 1'b0;
+      next_waddr_q    <= '0;
     end else begin
-      s1_valid_q <= pick_valid;
+      pick_room_q  <= pick_room_d;
+      s1_valid_q   <= pick_valid;
+      next_write_q <= next_write;
+      next_waddr_q <= next_waddr;
       if (pick_valid) begin
-        s1_tag_q          <= pick_tag;
-        s1_bypass_valid_q <= next_write && next_waddr == pick_tag;
-        s1_bypass_tag_q   <= alloc1_tag_q;
+        s1_tag_q        <= pick_tag;
+        s1_bypass_tag_q <= alloc1_tag_q;
       end
     end
   end
+
+  // The successor write of the pick cycle is compared here, a cycle late, to
+  // keep the compare off the arbiter path
+  assign s1_bypass_valid = next_write_q && next_waddr_q == s1_tag_q;
 
   // Answers given in the pick cycle are already in failed_q here
   assign s1_failed = failed_q[s1_tag_q];
 
   assign s1_id = route_info.arid;
-  assign s1_next = s1_bypass_valid_q ? s1_bypass_tag_q : next_rdata;
+  assign s1_next = s1_bypass_valid ? s1_bypass_tag_q : next_rdata;
   assign s1_is_tail = tail_q[s1_id] == s1_tag_q;
 
   // Append the tag allocated last cycle to its ARID list
@@ -607,6 +628,8 @@ module fdl_cpl_tracker #(
 
   logic [NUM_TAGS-1:0] cpl_end_mask, cpl_bad_mask, cpl_release_mask, cpl_wait_mask;
   logic [NUM_TAGS-1:0] done_mask, free_mask;
+  logic [NUM_TAGS-1:0] listed_d, head_d, picked_d, ready_d;
+  logic [NUM_TAGS-1:0] pick_req_early;
 
   assign cpl_end_mask = cpl1_end ? tag_bit(cpl1_tag) : '0;
   assign cpl_bad_mask = cpl1_end_bad ? tag_bit(cpl1_tag) : '0;
@@ -614,6 +637,18 @@ module fdl_cpl_tracker #(
   assign cpl_wait_mask = cpl1_waiting ? tag_bit(cpl1_tag) : '0;
   assign done_mask = done_valid ? tag_bit(done_tag) : '0;
   assign free_mask = held_q & ~listed_q & ~outstanding_q & ~ticket_wait_q;
+
+  assign listed_d = (listed_q & ~done_mask) | alloc_mask;
+  assign head_d = ((head_q & ~pick_mask) | head_set_mask) & ~alloc_mask;
+  assign picked_d = (picked_q | pick_mask) & ~alloc_mask;
+
+  // Next pick requests, which are listed_d & ready_d & head_d & ~picked_d
+  // arranged so that the list handoff and the grant come in last
+  assign pick_req_early = listed_d & ready_d & ~picked_q & ~alloc_mask;
+
+  // Purged and bad tags are answered if nobody answered them yet
+  assign ready_d = ((ready_q | ((cpl_bad_mask | cpl_release_mask | purge_mask | ticket_pop_mask |
+      answer_mask) & listed_q)) & ~alloc_mask) | (tag_req_i.failed ? alloc_mask : '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -625,18 +660,17 @@ module fdl_cpl_tracker #(
       head_q        <= '0;
       picked_q      <= '0;
       ticket_wait_q <= '0;
+      pick_req_q    <= '0;
     end else begin
       held_q <= (held_q & ~free_mask) | alloc_mask;
       outstanding_q <= (outstanding_q & ~cpl_end_mask & ~purge_mask & ~timeout_mask) |
           (tag_req_i.failed ? '0 : alloc_mask);
-      listed_q <= (listed_q & ~done_mask) | alloc_mask;
-      head_q <= ((head_q & ~pick_mask) | head_set_mask) & ~alloc_mask;
-      picked_q <= (picked_q | pick_mask) & ~alloc_mask;
+      listed_q <= listed_d;
+      head_q <= head_d;
+      picked_q <= picked_d;
+      pick_req_q <= pick_req_early & ~pick_mask & (head_q | head_set_mask);
       ticket_wait_q <= (ticket_wait_q & ~ticket_pop_mask) | cpl_wait_mask;
-
-      // Purged and bad tags are answered if nobody answered them yet
-      ready_q <= ((ready_q | ((cpl_bad_mask | cpl_release_mask | purge_mask | ticket_pop_mask |
-          answer_mask) & listed_q)) & ~alloc_mask) | (tag_req_i.failed ? alloc_mask : '0);
+      ready_q <= ready_d;
       failed_q <= ((failed_q | ((cpl_bad_mask | purge_mask) & listed_q & ~ready_q) | answer_mask) &
           ~alloc_mask) | (tag_req_i.failed ? alloc_mask : '0);
     end
@@ -692,6 +726,7 @@ module fdl_cpl_tracker #(
   `FDL_ASSERT(TicketPopWaits, (ticket_pop_mask & ~ticket_wait_q) == '0)
   `FDL_ASSERT(StateWithinHeld, ((listed_q | outstanding_q | ticket_wait_q) & ~held_q) == '0)
   `FDL_ASSERT(HeadIsListed, (head_q & ~listed_q) == '0)
+  `FDL_ASSERT(PickReqMatches, pick_req_q == (listed_q & ready_q & head_q & ~picked_q))
   `FDL_ASSERT_KNOWN(RValidKnown, s_axi_rvalid_o)
   `FDL_ASSERT_KNOWN(TagValidKnown, tag_valid_o)
   `FDL_ASSERT_KNOWN(ErrValidKnown, err_o.valid)
