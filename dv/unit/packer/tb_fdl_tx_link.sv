@@ -105,6 +105,7 @@ module tb_fdl_tx_link #(
       .replay_take_o  (replay_take),
       .nop_seq_i      (nop_seq),
       .ack_info_i     (ack_info),
+      .ack_taken_o    (),
       .cu_i           (cu),
       .cu_taken_o     (cu_taken),
       .flit_boundary_o(flit_boundary),
