@@ -141,6 +141,7 @@ test: $(TEST_RESULTS)
 # Protocol models
 ifneq ($(wildcard model/model.mk),)
 include model/model.mk
+include formal/formal.mk
 else
 model:
 	@echo "model/model.mk is missing, so no protocol model can run" >&2
