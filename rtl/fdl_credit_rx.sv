@@ -56,8 +56,9 @@ module fdl_credit_rx
   amount_t unused_d[NUM_CREDIT_TYPES][CreditSlots], unused_q[NUM_CREDIT_TYPES][CreditSlots];
   credit_t adv_d[NUM_CREDIT_TYPES][CreditSlots], adv_q[NUM_CREDIT_TYPES][CreditSlots];
   amount_t alloc[NUM_CREDIT_TYPES][CreditSlots];
-  amount_t taken[NUM_CREDIT_TYPES][CreditSlots];
-  amount_t freed[NUM_CREDIT_TYPES][CreditSlots];
+  amount_t taken_d[NUM_CREDIT_TYPES][CreditSlots], taken[NUM_CREDIT_TYPES][CreditSlots];
+  amount_t freed_d[NUM_CREDIT_TYPES][CreditSlots], freed[NUM_CREDIT_TYPES][CreditSlots];
+  amount_t give_back[NUM_CREDIT_TYPES][CreditSlots];
   logic [NUM_CU_SEL-1:0] changed_d, changed_q;
 
   // Growth from uncommitted space, chosen and applied on alternate cycles
@@ -103,31 +104,45 @@ module fdl_credit_rx
   assign cap_hdr_o  = applied_q.cap_hdr;
   assign cap_data_o = applied_q.cap_data;
 
-  // Takes and frees per counter
+  // Takes and frees per counter, registered so that the counters see them one cycle later
   always_comb begin
     for (int unsigned ctype = 0; ctype < NUM_CREDIT_TYPES; ctype++) begin
       for (int unsigned idx = 0; idx < CreditSlots; idx++) begin
-        taken[ctype][idx] = '0;
-        freed[ctype][idx] = '0;
+        taken_d[ctype][idx] = '0;
+        freed_d[ctype][idx] = '0;
       end
     end
     for (int unsigned port = 0; port < 2; port++) begin
       if (credit_take_i[port].valid) begin
-        taken[CREDIT_TYPE_HDR][credit_idx(
+        taken_d[CREDIT_TYPE_HDR][credit_idx(
             credit_take_i[port].shared, credit_take_i[port].vc, credit_take_i[port].is_np
         )] += 1'b1;
-        taken[CREDIT_TYPE_DATA][credit_idx(
+        taken_d[CREDIT_TYPE_DATA][credit_idx(
             credit_take_i[port].shared, credit_take_i[port].vc, credit_take_i[port].is_np
         )] += amount_t'(credit_take_i[port].lines);
       end
       if (credit_free_i[port].valid) begin
-        freed[CREDIT_TYPE_HDR][credit_idx(
+        freed_d[CREDIT_TYPE_HDR][credit_idx(
             credit_free_i[port].shared, credit_free_i[port].vc, credit_free_i[port].is_np
         )] += 1'b1;
-        freed[CREDIT_TYPE_DATA][credit_idx(
+        freed_d[CREDIT_TYPE_DATA][credit_idx(
             credit_free_i[port].shared, credit_free_i[port].vc, credit_free_i[port].is_np
         )] += amount_t'(credit_free_i[port].lines);
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned ctype = 0; ctype < NUM_CREDIT_TYPES; ctype++) begin
+        for (int unsigned idx = 0; idx < CreditSlots; idx++) begin
+          taken[ctype][idx] <= '0;
+          freed[ctype][idx] <= '0;
+        end
+      end
+    end else begin
+      taken <= taken_d;
+      freed <= freed_d;
     end
   end
 
@@ -164,6 +179,29 @@ module fdl_credit_rx
       rx_cu_i.cu_value[RECLAIM_LIMIT_W-1:0];
   assign released = amount_t'(released_low);
 
+  // Returns that go straight back. Below its allotment a counter returns every freed credit,
+  // and above it only what the free takes it below. This is the smaller of the free and
+  // the room left after it, written so that no subtraction waits for another.
+  always_comb begin
+    for (int unsigned ctype = 0; ctype < NUM_CREDIT_TYPES; ctype++) begin
+      for (int unsigned idx = 0; idx < CreditSlots; idx++) begin
+        amount_t excess;
+        logic frozen;
+        frozen = rc_active_q && rc_type_q == ctype[0] && rc_idx_q == CREDIT_IDX_W'(idx);
+        excess = commit_q[ctype][idx] - alloc[ctype][idx];
+        if (!session_i || frozen) begin
+          give_back[ctype][idx] = '0;
+        end else if (alloc[ctype][idx] >= commit_q[ctype][idx]) begin
+          give_back[ctype][idx] = freed[ctype][idx];
+        end else if (freed[ctype][idx] > excess) begin
+          give_back[ctype][idx] = freed[ctype][idx] - excess;
+        end else begin
+          give_back[ctype][idx] = '0;
+        end
+      end
+    end
+  end
+
   // Counters
   always_comb begin
     changed_d = changed_q;
@@ -173,26 +211,23 @@ module fdl_credit_rx
     adv_d = adv_q;
     for (int unsigned ctype = 0; ctype < NUM_CREDIT_TYPES; ctype++) begin
       for (int unsigned idx = 0; idx < NUM_CREDIT_IDX; idx++) begin
-        amount_t after_free, room, give_back, grow, reclaimed;
+        amount_t after_free, back, grow, reclaimed;
         logic frozen;
         logic [SlotW-1:0] slot;
         slot = SlotW'(2 * idx + ctype);
         frozen = rc_active_q && rc_type_q == ctype[0] && rc_idx_q == CREDIT_IDX_W'(idx);
         after_free = commit_q[ctype][idx] - freed[ctype][idx];
-        room = (alloc[ctype][idx] > after_free) ? alloc[ctype][idx] - after_free : '0;
-        give_back = (!session_i || frozen) ? '0 :
-            (freed[ctype][idx] < room) ? freed[ctype][idx] : room;
+        back = give_back[ctype][idx];
         grow = (grow_q[ctype].valid && grow_q[ctype].idx == CREDIT_IDX_W'(idx)) ?
             grow_q[ctype].amount : '0;
         reclaimed = (conf_match && frozen) ? released : '0;
 
         held_d[ctype][idx] = held_q[ctype][idx] + taken[ctype][idx] - freed[ctype][idx];
-        commit_d[ctype][idx] = after_free + give_back + grow - reclaimed;
-        unused_d[ctype][idx] = unused_q[ctype][idx] - taken[ctype][idx] + give_back + grow -
-            reclaimed;
-        adv_d[ctype][idx] = adv_q[ctype][idx] + credit_t'(give_back) + credit_t'(grow) -
+        commit_d[ctype][idx] = after_free + back + grow - reclaimed;
+        unused_d[ctype][idx] = unused_q[ctype][idx] - taken[ctype][idx] + back + grow - reclaimed;
+        adv_d[ctype][idx] = adv_q[ctype][idx] + credit_t'(back) + credit_t'(grow) -
             credit_t'(reclaimed);
-        if (give_back != '0 || grow != '0 || reclaimed != '0) begin
+        if (back != '0 || grow != '0 || reclaimed != '0) begin
           changed_d[slot] = 1'b1;
         end else if (cu_taken_i && sel_q == slot) begin
           changed_d[slot] = 1'b0;
@@ -348,6 +383,14 @@ module fdl_credit_rx
       `FDL_ASSERT(CommitSplits, commit_q[ctype][idx] == held_q[ctype][idx] + unused_q[ctype][idx])
       `FDL_ASSERT(TakeCovered, taken[ctype][idx] <= unused_q[ctype][idx])
       `FDL_ASSERT(FreeHeld, freed[ctype][idx] <= held_q[ctype][idx] + taken[ctype][idx])
+
+      // The return is the smaller of the free and the room under the allotment after it
+      amount_t after_free, room;
+      assign after_free = commit_q[ctype][idx] - freed[ctype][idx];
+      assign room = (alloc[ctype][idx] > after_free) ? alloc[ctype][idx] - after_free : '0;
+      `FDL_ASSERT(GiveBackRule,
+                  !session_i || (rc_active_q && rc_type_q == ctype[0] && rc_idx_q == idx) ||
+                  give_back[ctype][idx] == ((freed[ctype][idx] < room) ? freed[ctype][idx] : room))
     end
   end
 

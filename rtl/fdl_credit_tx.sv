@@ -51,6 +51,7 @@ module fdl_credit_tx
   credit_t consumed_d[NUM_CREDIT_TYPES][CreditSlots];
   credit_t consumed_q[NUM_CREDIT_TYPES][CreditSlots];
   credit_t avail[NUM_CREDIT_TYPES][CreditSlots];
+  credit_t kept_limit;
   logic [NUM_CU_SEL-1:0] seen_d, seen_q;
 
   tx_debit_t debit_q;
@@ -92,6 +93,8 @@ module fdl_credit_tx
       assign avail[ctype][idx] = available(limit_q[ctype][idx], consumed_q[ctype][idx]);
     end
   end
+
+  assign kept_limit = consumed_q[rq_type_q][rq_idx_q] + credit_t'(rq_keep_q);
 
   // Incoming update decode
   assign cu_idx = rx_cu_i.cu_sel[3:1];
@@ -179,11 +182,9 @@ module fdl_credit_tx
     logic pop;
     credit_t delta;
     credit_t available_now;
-    credit_t give;
 
     delta = '0;
     available_now = '0;
-    give = '0;
     limit_d = limit_q;
     consumed_d = consumed_q;
     seen_d = seen_q;
@@ -263,8 +264,10 @@ module fdl_credit_tx
     end
     if (rq_active_q && drain_q == '0 && flit_boundary_i) begin
       available_now = avail[rq_type_q][rq_idx_q];
-      give = (available_now > credit_t'(rq_keep_q)) ? available_now - credit_t'(rq_keep_q) : '0;
-      limit_d[rq_type_q][rq_idx_q] = limit_q[rq_type_q][rq_idx_q] - give;
+      // Giving up all but the kept amount leaves the consumption plus the kept amount as
+      // the limit, which keeps the subtractions off the path into the limit registers
+      limit_d[rq_type_q][rq_idx_q] = (available_now > credit_t'(rq_keep_q)) ?
+          kept_limit : limit_q[rq_type_q][rq_idx_q];
       rq_active_d = 1'b0;
       conf_pending_d = 1'b1;
       conf_d.cu_valid = 1'b1;
@@ -386,6 +389,9 @@ module fdl_credit_tx
       SharedCovers,
       (p_shared || np_shared) |-> (int'(avail[CREDIT_TYPE_HDR][CREDIT_IDX_SHARED]) >= int'(p_shared) + int'(np_shared)) && (int'(avail[CREDIT_TYPE_DATA][CREDIT_IDX_SHARED]) >= (p_shared ? int'(debit_q.p_lines) : 0) + (np_shared ? int'(debit_q.np_lines) : 0)))
   `FDL_ASSERT(BorrowRoom, int'(borrow_count_q) <= BORROW_DEPTH)
+  `FDL_ASSERT(
+      ReclaimLimit,
+      rq_active_q && drain_q == '0 && flit_boundary_i && session_i |-> limit_d[rq_type_q][rq_idx_q] == limit_q[rq_type_q][rq_idx_q] - ((avail[rq_type_q][rq_idx_q] > credit_t'(rq_keep_q)) ? avail[rq_type_q][rq_idx_q] - credit_t'(rq_keep_q) : '0))
 `ifndef SYNTHESIS
   logic [NUM_VCS-1:0] p_ok_prev_q, np_ok_prev_q;
   always_ff @(posedge clk_i) begin

@@ -35,17 +35,33 @@ module fdl_tx_bank_alloc #(
   logic [IndexW-1:0] first_free[BANKS];
   logic [CountW-1:0] count_d, count_q;
 
-  // Lowest free entry of every bank
+  // Bit i of the result is the OR of bits 0 to i
+  function automatic logic [DEPTH-1:0] prefix_or(logic [DEPTH-1:0] bits);
+    logic [DEPTH-1:0] result;
+    result = bits;
+    for (int unsigned level = 0; level < IndexW; level++) begin
+      result = result | (result << (1 << level));
+    end
+    return result;
+  endfunction
+
+  // Lowest free entry of every bank, isolated by a parallel prefix and then encoded, so the
+  // search is a tree rather than a chain through every entry
   for (genvar bank = 0; bank < BANKS; bank++) begin : gen_first
+    logic [DEPTH-1:0] lowest;
+
     assign has_free[bank] = |free_q[bank];
+    assign lowest = free_q[bank] & ~(prefix_or(free_q[bank]) << 1);
+
     always_comb begin
       first_free[bank] = '0;
-      for (int entry = DEPTH - 1; entry >= 0; entry--) begin
-        if (free_q[bank][entry]) begin
-          first_free[bank] = IndexW'(entry);
-        end
+      for (int unsigned entry = 0; entry < DEPTH; entry++) begin
+        first_free[bank] |= {IndexW{lowest[entry]}} & IndexW'(entry);
       end
     end
+
+    `FDL_ASSERT(LowestOneHot, $onehot0(lowest) && (lowest != '0) == has_free[bank])
+    `FDL_ASSERT(FirstIsLowest, (free_q[bank] & ~({DEPTH{1'b1}} << first_free[bank])) == '0)
   end
 
   // Enough open banks that even the last writer finds one, whatever the others want

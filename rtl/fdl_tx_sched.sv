@@ -5,6 +5,8 @@
 // function and VC, and a non-posted or completion TLP keeps that number as a ticket, so it
 // leaves only once both posted heads have passed it. Two arbiters pick from registered
 // eligible bits, and a queue picked last cycle sits out one cycle while its head moves.
+// Enqueues are registered on entry, and a pop reads the head pointer in its first cycle
+// and the link memory in its second, so neither lookup shares a cycle with the state write.
 
 `include "fdl_assert.svh"
 
@@ -78,6 +80,36 @@ module fdl_tx_sched
     logic            purge;
   } pick_t;
 
+  typedef struct packed {
+    logic  we;
+    ptr_t  addr;
+    link_t data;
+  } link_wr_t;
+
+  typedef struct packed {
+    logic              valid;
+    logic [FvIdxW-1:0] fv;
+    txq_class_e        qclass;
+    ptr_t              ptr;
+    logic [2:0]        lines;
+  } enq_t;
+
+  // Second cycle of a pop: the old head and whether it was the last entry
+  typedef struct packed {
+    logic              valid;
+    logic [FvIdxW-1:0] fv;
+    txq_class_e        qclass;
+    ptr_t              head;
+    logic              last;
+  } unlink_t;
+
+  typedef struct packed {
+    logic              valid;
+    logic [FvIdxW-1:0] fv;
+    ptr_t              head;
+    logic              last;
+  } np_unlink_t;
+
   // Queue heads and tails
   logic [NumClasses-1:0][NumFv-1:0] nonempty_d, nonempty_q;
   ptr_t [NumClasses-1:0][NumFv-1:0] head_d, head_q;
@@ -98,21 +130,37 @@ module fdl_tx_sched
   ptr_t np_link_addr[NumNpEnq];
   link_t np_link_data[NumNpEnq];
 
+  // Link writes land a cycle late, and the unlink reads them through a bypass meanwhile
+  link_wr_t pc_link_wr_q[NumPcEnq];
+  link_wr_t np_link_wr_q[NumNpEnq];
+  link_t pc_link_next, np_link_next;
+
   // Eligibility
   logic [NumClasses-1:0][NumFv-1:0] elig_d, elig_q;
   logic [NumFv-1:0] purge_d, purge_q;
   logic [NumClasses-1:0][NumFv-1:0] cand;
   logic [NumFv-1:0] pc_req, np_req;
   logic [NumFv-1:0] pc_purge_req, np_purge_req;
-  logic pc_purging;
+  logic pc_purging, np_purging;
   logic [NumFv-1:0] pc_gnt, np_gnt;
   logic [FvIdxW-1:0] pc_gnt_idx, np_gnt_idx;
   logic pc_gnt_valid, np_gnt_valid;
   logic [1:0] rotate_q;
   txq_class_e pc_class;
-  logic [3:0] pc_class_cand;
+  txq_class_e fv_class[NumFv];
+  logic [1:0] pc_rotate;
+  logic pc_purge;
+  logic [NumClasses-1:0][NumFv-1:0] recent_d, recent_q;
 
   pick_t pc_pick_d, pc_pick_q, np_pick_d, np_pick_q;
+
+  // Registered enqueues and the pop pipeline
+  enq_t pc_enq_q[NumPcEnq];
+  enq_t np_enq_q[NumNpEnq];
+  logic pc_enq_hit, np_enq_hit;
+  logic pc_last, np_last;
+  unlink_t pc_unlink_d, pc_unlink_q;
+  np_unlink_t np_unlink_d, np_unlink_q;
 
   // Work in flight below the queues
   logic [InflightW-1:0] inflight_q[NumFv];
@@ -131,13 +179,95 @@ module fdl_tx_sched
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Heads of the queues picked last cycle
+  // Enqueue registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pc_enq_q <= '{default: enq_t'('0)};
+      np_enq_q <= '{default: enq_t'('0)};
+    end else begin
+      for (int unsigned port = 0; port < NumPcEnq; port++) begin
+        pc_enq_q[port] <= '{
+            valid: pc_enq_valid_i[port],
+            fv: fv_index(pc_enq_fv_i[port]),
+            qclass: pc_enq_class_i[port],
+            ptr: pc_enq_ptr_i[port],
+            lines: pc_enq_lines_i[port]
+        };
+      end
+      for (int unsigned port = 0; port < NumNpEnq; port++) begin
+        np_enq_q[port] <= '{
+            valid: np_enq_valid_i[port],
+            fv: fv_index(np_enq_fv_i[port]),
+            qclass: TXQ_NP,
+            ptr: ptr_t'(np_enq_ptr_i[port]),
+            lines: np_enq_lines_i[port]
+        };
+      end
+    end
+  end
+
+  // Heads of the queues picked last cycle. A head that equals the tail is the last entry
+  // unless an enqueue links behind it in this same cycle.
   assign pc_head = head_q[pc_pick_q.qclass][fv_index(pc_pick_q.fv)];
   assign np_head = NP_PTR_W'(head_q[TXQ_NP][fv_index(np_pick_q.fv)]);
 
-  // Queue updates: pops first, then enqueues
   always_comb begin
-    logic [FvIdxW-1:0] pc_fv, np_fv, fv;
+    pc_enq_hit = 1'b0;
+    for (int unsigned port = 0; port < NumPcEnq; port++) begin
+      pc_enq_hit |= pc_enq_q[port].valid && pc_enq_q[port].fv == fv_index(pc_pick_q.fv) &&
+          pc_enq_q[port].qclass == pc_pick_q.qclass;
+    end
+    np_enq_hit = 1'b0;
+    for (int unsigned port = 0; port < NumNpEnq; port++) begin
+      np_enq_hit |= np_enq_q[port].valid && np_enq_q[port].fv == fv_index(np_pick_q.fv);
+    end
+  end
+
+  assign pc_last = pc_head == tail_q[pc_pick_q.qclass][fv_index(pc_pick_q.fv)] && !pc_enq_hit;
+  assign np_last = ptr_t'(np_head) == tail_q[TXQ_NP][fv_index(np_pick_q.fv)] && !np_enq_hit;
+
+  assign pc_unlink_d = '{
+          valid: pc_pick_q.valid,
+          fv: fv_index(pc_pick_q.fv),
+          qclass: pc_pick_q.qclass,
+          head: pc_head,
+          last: pc_last
+      };
+  assign np_unlink_d = '{
+          valid: np_pick_q.valid,
+          fv: fv_index(np_pick_q.fv),
+          head: ptr_t'(np_head),
+          last: np_last
+      };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pc_unlink_q <= '0;
+      np_unlink_q <= '0;
+    end else begin
+      pc_unlink_q <= pc_unlink_d;
+      np_unlink_q <= np_unlink_d;
+    end
+  end
+
+  assign pc_pop_o = '{
+          valid: pc_pick_q.valid,
+          ptr: pc_head,
+          fv: pc_pick_q.fv,
+          qclass: pc_pick_q.qclass,
+          purge: pc_pick_q.purge
+      };
+  assign np_pop_o = '{
+          valid: np_pick_q.valid,
+          ptr: np_head,
+          fv: np_pick_q.fv,
+          purge: np_pick_q.purge
+      };
+
+  // Queue updates: unlinks first, then enqueues. An unlink that moves a head and an
+  // enqueue that sets one never meet on the same queue.
+  always_comb begin
+    logic [FvIdxW-1:0] fv;
     link_t pc_next, np_next;
     txq_class_e qclass;
     order_t seq;
@@ -156,99 +286,105 @@ module fdl_tx_sched
     np_link_addr = '{default: '0};
     np_link_data = '{default: '0};
 
-    pc_fv = fv_index(pc_pick_q.fv);
-    pc_next = pc_link_rd[pc_head[PC_PTR_W-1-:PcBankW]];
-    pc_pop_o = '{
-        valid: pc_pick_q.valid,
-        ptr: pc_head,
-        fv: pc_pick_q.fv,
-        qclass: pc_pick_q.qclass,
-        purge: pc_pick_q.purge
-    };
-    if (pc_pick_q.valid) begin
-      if (pc_head == tail_q[pc_pick_q.qclass][pc_fv]) begin
-        nonempty_d[pc_pick_q.qclass][pc_fv] = 1'b0;
+    pc_next = pc_link_next;
+    if (pc_unlink_q.valid) begin
+      if (pc_unlink_q.last) begin
+        nonempty_d[pc_unlink_q.qclass][pc_unlink_q.fv] = 1'b0;
       end else begin
-        head_d[pc_pick_q.qclass][pc_fv] = pc_next.ptr;
-        head_seq_d[pc_pick_q.qclass][pc_fv] = pc_next.seq;
-        head_lines_d[pc_pick_q.qclass][pc_fv] = pc_next.lines;
+        head_d[pc_unlink_q.qclass][pc_unlink_q.fv] = pc_next.ptr;
+        head_seq_d[pc_unlink_q.qclass][pc_unlink_q.fv] = pc_next.seq;
+        head_lines_d[pc_unlink_q.qclass][pc_unlink_q.fv] = pc_next.lines;
       end
     end
 
-    np_fv = fv_index(np_pick_q.fv);
-    np_next = np_link_rd[np_head[NP_PTR_W-1-:NpBankW]];
-    np_pop_o = '{
-        valid: np_pick_q.valid,
-        ptr: np_head,
-        fv: np_pick_q.fv,
-        purge: np_pick_q.purge
-    };
-    if (np_pick_q.valid) begin
-      if (head_q[TXQ_NP][np_fv] == tail_q[TXQ_NP][np_fv]) begin
-        nonempty_d[TXQ_NP][np_fv] = 1'b0;
+    np_next = np_link_next;
+    if (np_unlink_q.valid) begin
+      if (np_unlink_q.last) begin
+        nonempty_d[TXQ_NP][np_unlink_q.fv] = 1'b0;
       end else begin
-        head_d[TXQ_NP][np_fv] = np_next.ptr;
-        head_seq_d[TXQ_NP][np_fv] = np_next.seq;
-        head_lines_d[TXQ_NP][np_fv] = np_next.lines;
+        head_d[TXQ_NP][np_unlink_q.fv] = np_next.ptr;
+        head_seq_d[TXQ_NP][np_unlink_q.fv] = np_next.seq;
+        head_lines_d[TXQ_NP][np_unlink_q.fv] = np_next.lines;
       end
     end
 
     for (int unsigned port = 0; port < NumPcEnq; port++) begin
-      fv = fv_index(pc_enq_fv_i[port]);
-      qclass = pc_enq_class_i[port];
+      fv = pc_enq_q[port].fv;
+      qclass = pc_enq_q[port].qclass;
       seq = p_seq_q[fv];
-      popped_last = pc_pick_q.valid && pc_fv == fv && pc_pick_q.qclass == qclass &&
-          head_q[qclass][fv] == tail_q[qclass][fv];
+      popped_last = pc_unlink_q.valid && pc_unlink_q.last && pc_unlink_q.fv == fv &&
+          pc_unlink_q.qclass == qclass;
       pc_link_addr[port] = tail_q[qclass][fv];
-      pc_link_data[port] = '{ptr: pc_enq_ptr_i[port], seq: seq, lines: pc_enq_lines_i[port]};
-      if (pc_enq_valid_i[port]) begin
+      pc_link_data[port] = '{ptr: pc_enq_q[port].ptr, seq: seq, lines: pc_enq_q[port].lines};
+      if (pc_enq_q[port].valid) begin
         if (qclass == TXQ_P_STRICT || qclass == TXQ_P_RELAXED) begin
           p_seq_d[fv] = p_seq_q[fv] + 1'b1;
         end
-        if (!nonempty_q[qclass][fv] || popped_last) begin
-          nonempty_d[qclass][fv] = 1'b1;
-          head_d[qclass][fv] = pc_enq_ptr_i[port];
-          head_seq_d[qclass][fv] = seq;
-          head_lines_d[qclass][fv] = pc_enq_lines_i[port];
-        end else begin
-          pc_link_we[port] = 1'b1;
-        end
-        tail_d[qclass][fv] = pc_enq_ptr_i[port];
+        pc_link_we[port] = nonempty_q[qclass][fv] && !popped_last;
       end
     end
 
     for (int unsigned port = 0; port < NumNpEnq; port++) begin
-      fv = fv_index(np_enq_fv_i[port]);
-      popped_last = np_pick_q.valid && np_fv == fv && head_q[TXQ_NP][fv] == tail_q[TXQ_NP][fv];
+      fv = np_enq_q[port].fv;
+      popped_last = np_unlink_q.valid && np_unlink_q.last && np_unlink_q.fv == fv;
       np_link_addr[port] = tail_q[TXQ_NP][fv];
       np_link_data[port] = '{
-          ptr: ptr_t'(np_enq_ptr_i[port]),
+          ptr: np_enq_q[port].ptr,
           seq: p_seq_q[fv],
-          lines: np_enq_lines_i[port]
+          lines: np_enq_q[port].lines
       };
-      if (np_enq_valid_i[port]) begin
-        if (!nonempty_q[TXQ_NP][fv] || popped_last) begin
-          nonempty_d[TXQ_NP][fv] = 1'b1;
-          head_d[TXQ_NP][fv] = ptr_t'(np_enq_ptr_i[port]);
-          head_seq_d[TXQ_NP][fv] = p_seq_q[fv];
-          head_lines_d[TXQ_NP][fv] = np_enq_lines_i[port];
-        end else begin
-          np_link_we[port] = 1'b1;
+      if (np_enq_q[port].valid) begin
+        np_link_we[port] = nonempty_q[TXQ_NP][fv] && !popped_last;
+      end
+    end
+
+    // Heads and tails set by enqueues, decided per queue from its own state so that no
+    // emptiness is read through the wide index mux first
+    for (int unsigned entry_class = 0; entry_class < NumClasses; entry_class++) begin
+      for (int unsigned queue = 0; queue < NumFv; queue++) begin
+        logic pc_last_here, np_last_here;
+        pc_last_here = pc_unlink_q.valid && pc_unlink_q.last &&
+            pc_unlink_q.fv == FvIdxW'(queue) && pc_unlink_q.qclass == txq_class_e'(entry_class);
+        np_last_here = np_unlink_q.valid && np_unlink_q.last &&
+            np_unlink_q.fv == FvIdxW'(queue) && entry_class == 32'(TXQ_NP);
+        for (int unsigned port = 0; port < NumPcEnq; port++) begin
+          if (pc_enq_q[port].valid && pc_enq_q[port].fv == FvIdxW'(queue) &&
+              pc_enq_q[port].qclass == txq_class_e'(entry_class)) begin
+            if (!nonempty_q[entry_class][queue] || pc_last_here) begin
+              nonempty_d[entry_class][queue] = 1'b1;
+              head_d[entry_class][queue] = pc_enq_q[port].ptr;
+              head_seq_d[entry_class][queue] = p_seq_q[queue];
+              head_lines_d[entry_class][queue] = pc_enq_q[port].lines;
+            end
+            tail_d[entry_class][queue] = pc_enq_q[port].ptr;
+          end
         end
-        tail_d[TXQ_NP][fv] = ptr_t'(np_enq_ptr_i[port]);
+        for (int unsigned port = 0; port < NumNpEnq; port++) begin
+          if (np_enq_q[port].valid && np_enq_q[port].fv == FvIdxW'(queue) &&
+              entry_class == 32'(TXQ_NP)) begin
+            if (!nonempty_q[entry_class][queue] || np_last_here) begin
+              nonempty_d[entry_class][queue] = 1'b1;
+              head_d[entry_class][queue] = np_enq_q[port].ptr;
+              head_seq_d[entry_class][queue] = p_seq_q[queue];
+              head_lines_d[entry_class][queue] = np_enq_q[port].lines;
+            end
+            tail_d[entry_class][queue] = np_enq_q[port].ptr;
+          end
+        end
       end
     end
   end
 
-  // Order and purge eligibility, registered. A queue popped this cycle uses only the
-  // emptiness of the queues that can block it, since its new head tag is not known yet.
+  // Order and purge eligibility, registered. A queue in either cycle of a pop uses only
+  // the emptiness of the queues that can block it, since its new head tag is not known
+  // yet. In the first cycle it stays marked nonempty, so its own last-entry check decides.
   always_comb begin
     for (int unsigned fv = 0; fv < NumFv; fv++) begin
       logic strict_ne, relaxed_ne;
       logic strict_before_relaxed, strict_before_np, relaxed_before_np;
       logic strict_before_cpl, relaxed_before_cpl;
       logic no_inflight, purge;
-      logic [NumClasses-1:0] ordered, quick, left, popped;
+      logic [NumClasses-1:0] ordered, quick, left, popped, unlinked;
       strict_ne = nonempty_q[TXQ_P_STRICT][fv];
       relaxed_ne = nonempty_q[TXQ_P_RELAXED][fv];
       strict_before_relaxed = precedes(head_seq_q[TXQ_P_STRICT][fv], head_seq_q[TXQ_P_RELAXED][fv]);
@@ -274,10 +410,18 @@ module fdl_tx_sched
             (np_pick_q.valid && fv_index(np_pick_q.fv) == FvIdxW'(fv)) :
             (pc_pick_q.valid && fv_index(pc_pick_q.fv) == FvIdxW'(fv) &&
              pc_pick_q.qclass == txq_class_e'(qclass));
-        left[qclass] = nonempty_d[qclass][fv];
+        unlinked[qclass] = (qclass == 32'(TXQ_NP)) ?
+            (np_unlink_q.valid && np_unlink_q.fv == FvIdxW'(fv)) :
+            (pc_unlink_q.valid && pc_unlink_q.fv == FvIdxW'(fv) &&
+             pc_unlink_q.qclass == txq_class_e'(qclass));
+        if (popped[qclass]) begin
+          left[qclass] = (qclass == 32'(TXQ_NP)) ? !np_last : !pc_last;
+        end else begin
+          left[qclass] = nonempty_d[qclass][fv];
+        end
         if (qclass == 32'(TXQ_CPL) ? link_down_i : purge) begin
           elig_d[qclass][fv] = left[qclass];
-        end else if (popped[qclass]) begin
+        end else if (popped[qclass] || unlinked[qclass]) begin
           elig_d[qclass][fv] = left[qclass] && quick[qclass];
         end else begin
           elig_d[qclass][fv] = nonempty_q[qclass][fv] && ordered[qclass];
@@ -293,16 +437,13 @@ module fdl_tx_sched
       logic vc;
       vc = fv[0];
       for (int unsigned qclass = 0; qclass < NumClasses; qclass++) begin
-        logic credit, recent;
+        logic credit;
         case (txq_class_e'(qclass))
           TXQ_NP:  credit = purge_q[fv] || tx_ok_i.np_ok[vc];
           TXQ_CPL: credit = link_down_i || tx_ok_i.cpl_ok;
           default: credit = purge_q[fv] || tx_ok_i.p_ok[vc];
         endcase
-        recent = (qclass == 32'(TXQ_NP)) ? (np_pick_q.valid && fv_index(np_pick_q.fv) == FvIdxW'(fv)
-            ) : (pc_pick_q.valid && fv_index(pc_pick_q.fv) == FvIdxW'(fv) &&
-                 pc_pick_q.qclass == txq_class_e'(qclass));
-        cand[qclass][fv] = elig_q[qclass][fv] && credit && !recent;
+        cand[qclass][fv] = elig_q[qclass][fv] && credit && !recent_q[qclass][fv];
       end
     end
   end
@@ -315,7 +456,8 @@ module fdl_tx_sched
   assign pc_req = (pc_purging ? pc_purge_req :
                    (cand[TXQ_P_STRICT] | cand[TXQ_P_RELAXED] | cand[TXQ_CPL])) &
       {NumFv{pc_room_i}};
-  assign np_req = ((|np_purge_req) ? np_purge_req : cand[TXQ_NP]) & {NumFv{np_room_i}};
+  assign np_purging = |np_purge_req;
+  assign np_req = (np_purging ? np_purge_req : cand[TXQ_NP]) & {NumFv{np_room_i}};
 
   fdl_rr_arb #(
       .N(NumFv)
@@ -341,26 +483,48 @@ module fdl_tx_sched
       .gnt_valid_o(np_gnt_valid)
   );
 
-  // Queue of the granted function and VC, rotating over strict, relaxed and completion
-  assign pc_class_cand = {
-    1'b0,
-    !pc_purging && |(cand[TXQ_CPL] & pc_gnt),
-    |(cand[TXQ_P_RELAXED] & pc_gnt),
-    |(cand[TXQ_P_STRICT] & pc_gnt)
-  };
-
+  // Queue of each function and VC, rotating over strict, relaxed and completion. The choice
+  // is made for every function and VC ahead of the grant, which then only selects it.
   always_comb begin
-    logic found;
-    logic [1:0] slot;
-    found = 1'b0;
-    pc_class = TXQ_P_STRICT;
-    slot = rotate_q;
-    for (int unsigned step = 0; step < 3; step++) begin
-      if (!found && pc_class_cand[slot]) begin
-        found = 1'b1;
-        pc_class = (slot == 2'd2) ? TXQ_CPL : txq_class_e'(slot);
+    logic [1:0] picked, rotate;
+    logic purge;
+    picked = '0;
+    rotate = '0;
+    purge  = 1'b0;
+    for (int unsigned fv = 0; fv < NumFv; fv++) begin
+      logic [3:0] class_cand;
+      logic found;
+      logic [1:0] slot;
+      class_cand = {
+        1'b0, !pc_purging && cand[TXQ_CPL][fv], cand[TXQ_P_RELAXED][fv], cand[TXQ_P_STRICT][fv]
+      };
+      found = 1'b0;
+      fv_class[fv] = TXQ_P_STRICT;
+      slot = rotate_q;
+      for (int unsigned step = 0; step < 3; step++) begin
+        if (!found && class_cand[slot]) begin
+          found = 1'b1;
+          fv_class[fv] = (slot == 2'd2) ? TXQ_CPL : txq_class_e'(slot);
+        end
+        slot = (slot == 2'd2) ? 2'd0 : slot + 1'b1;
       end
-      slot = (slot == 2'd2) ? 2'd0 : slot + 1'b1;
+      picked |= {2{pc_gnt[fv]}} & 2'(fv_class[fv]);
+      rotate |= {2{pc_gnt[fv]}} & ((fv_class[fv] == TXQ_CPL) ? 2'd0 : 2'(fv_class[fv]) + 2'd1);
+      purge |= pc_gnt[fv] && ((fv_class[fv] == TXQ_CPL) ? link_down_i : pc_purging);
+    end
+    pc_class  = txq_class_e'(picked);
+    pc_rotate = rotate;
+    pc_purge  = purge;
+  end
+
+  // Queues picked this cycle, from the one-hot grants so that no index is decoded
+  always_comb begin
+    recent_d = '0;
+    for (int unsigned fv = 0; fv < NumFv; fv++) begin
+      recent_d[TXQ_NP][fv] = np_gnt_valid && np_gnt[fv];
+      recent_d[TXQ_P_STRICT][fv] = pc_gnt_valid && pc_gnt[fv] && fv_class[fv] == TXQ_P_STRICT;
+      recent_d[TXQ_P_RELAXED][fv] = pc_gnt_valid && pc_gnt[fv] && fv_class[fv] == TXQ_P_RELAXED;
+      recent_d[TXQ_CPL][fv] = pc_gnt_valid && pc_gnt[fv] && fv_class[fv] == TXQ_CPL;
     end
   end
 
@@ -371,13 +535,13 @@ module fdl_tx_sched
       pc_pick_d.valid = 1'b1;
       pc_pick_d.fv[FvIdxW-1:0] = pc_gnt_idx;
       pc_pick_d.qclass = pc_class;
-      pc_pick_d.purge = (pc_class == TXQ_CPL) ? link_down_i : purge_q[pc_gnt_idx];
+      pc_pick_d.purge = pc_purge;
     end
     if (np_gnt_valid) begin
       np_pick_d.valid = 1'b1;
       np_pick_d.fv[FvIdxW-1:0] = np_gnt_idx;
       np_pick_d.qclass = TXQ_NP;
-      np_pick_d.purge = purge_q[np_gnt_idx];
+      np_pick_d.purge = np_purging;
     end
   end
 
@@ -407,6 +571,7 @@ module fdl_tx_sched
       pc_pick_q <= '0;
       np_pick_q <= '0;
       rotate_q  <= '0;
+      recent_q  <= '0;
     end else begin
       nonempty_q <= nonempty_d;
       head_q <= head_d;
@@ -417,9 +582,48 @@ module fdl_tx_sched
       elig_q <= elig_d;
       purge_q <= purge_d;
       pc_pick_q <= pc_pick_d;
+      recent_q <= recent_d;
       np_pick_q <= np_pick_d;
       if (pc_gnt_valid) begin
-        rotate_q <= (pc_class == TXQ_CPL) ? 2'd0 : 2'(pc_class) + 1'b1;
+        rotate_q <= pc_rotate;
+      end
+    end
+  end
+
+  // Delayed link writes and the bypass to the unlink
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pc_link_wr_q <= '{default: '0};
+      np_link_wr_q <= '{default: '0};
+    end else begin
+      for (int unsigned port = 0; port < NumPcEnq; port++) begin
+        pc_link_wr_q[port] <= '{
+            we: pc_link_we[port],
+            addr: pc_link_addr[port],
+            data: pc_link_data[port]
+        };
+      end
+      for (int unsigned port = 0; port < NumNpEnq; port++) begin
+        np_link_wr_q[port] <= '{
+            we: np_link_we[port],
+            addr: np_link_addr[port],
+            data: np_link_data[port]
+        };
+      end
+    end
+  end
+
+  always_comb begin
+    pc_link_next = pc_link_rd[pc_unlink_q.head[PC_PTR_W-1-:PcBankW]];
+    for (int unsigned port = 0; port < NumPcEnq; port++) begin
+      if (pc_link_wr_q[port].we && pc_link_wr_q[port].addr == pc_unlink_q.head) begin
+        pc_link_next = pc_link_wr_q[port].data;
+      end
+    end
+    np_link_next = np_link_rd[np_unlink_q.head[NP_PTR_W-1-:NpBankW]];
+    for (int unsigned port = 0; port < NumNpEnq; port++) begin
+      if (np_link_wr_q[port].we && np_link_wr_q[port].addr == np_unlink_q.head) begin
+        np_link_next = np_link_wr_q[port].data;
       end
     end
   end
@@ -430,13 +634,14 @@ module fdl_tx_sched
 
     always_ff @(posedge clk_i) begin
       for (int unsigned port = 0; port < NumPcEnq; port++) begin
-        if (pc_link_we[port] && pc_link_addr[port][PC_PTR_W-1-:PcBankW] == PcBankW'(bank)) begin
-          link_q[pc_link_addr[port][PC_PTR_W-PcBankW-1:0]] <= pc_link_data[port];
+        if (pc_link_wr_q[port].we &&
+            pc_link_wr_q[port].addr[PC_PTR_W-1-:PcBankW] == PcBankW'(bank)) begin
+          link_q[pc_link_wr_q[port].addr[PC_PTR_W-PcBankW-1:0]] <= pc_link_wr_q[port].data;
         end
       end
     end
 
-    assign pc_link_rd[bank] = link_q[pc_head[PC_PTR_W-PcBankW-1:0]];
+    assign pc_link_rd[bank] = link_q[pc_unlink_q.head[PC_PTR_W-PcBankW-1:0]];
   end
 
   for (genvar bank = 0; bank < NP_BANKS; bank++) begin : gen_np_link
@@ -444,13 +649,14 @@ module fdl_tx_sched
 
     always_ff @(posedge clk_i) begin
       for (int unsigned port = 0; port < NumNpEnq; port++) begin
-        if (np_link_we[port] && np_link_addr[port][NP_PTR_W-1-:NpBankW] == NpBankW'(bank)) begin
-          link_q[np_link_addr[port][NP_PTR_W-NpBankW-1:0]] <= np_link_data[port];
+        if (np_link_wr_q[port].we &&
+            np_link_wr_q[port].addr[NP_PTR_W-1-:NpBankW] == NpBankW'(bank)) begin
+          link_q[np_link_wr_q[port].addr[NP_PTR_W-NpBankW-1:0]] <= np_link_wr_q[port].data;
         end
       end
     end
 
-    assign np_link_rd[bank] = link_q[np_head[NP_PTR_W-NpBankW-1:0]];
+    assign np_link_rd[bank] = link_q[np_unlink_q.head[NP_PTR_W-NpBankW-1:0]];
   end
 
   // Posted TLPs picked but not yet started at the packer, per function and VC
@@ -512,6 +718,12 @@ module fdl_tx_sched
       for (int unsigned qclass = 0; qclass < NumClasses; qclass++) begin
         queued |= nonempty_q[qclass][2*func] | nonempty_q[qclass][2*func+1];
       end
+      for (int unsigned port = 0; port < NumPcEnq; port++) begin
+        queued |= pc_enq_q[port].valid && pc_enq_q[port].fv[FvIdxW-1:1] == (FvIdxW - 1)'(func);
+      end
+      for (int unsigned port = 0; port < NumNpEnq; port++) begin
+        queued |= np_enq_q[port].valid && np_enq_q[port].fv[FvIdxW-1:1] == (FvIdxW - 1)'(func);
+      end
       func_busy_o[func] = queued || (busy_q[func] != '0);
     end
   end
@@ -549,8 +761,38 @@ module fdl_tx_sched
                               pc_pick_q.fv)])
   `FDL_ASSERT(NpPickedNotEmpty, np_pick_q.valid |-> nonempty_q[TXQ_NP][fv_index(np_pick_q.fv)])
   `FDL_ASSERT(NpPickIsNp, !np_pick_q.valid || np_pick_q.qclass == TXQ_NP)
+  `FDL_ASSERT(UnlinkNotPicked, pc_unlink_q.valid && pc_pick_q.valid |-> pc_unlink_q.fv != fv_index(
+                               pc_pick_q.fv) || pc_unlink_q.qclass != pc_pick_q.qclass)
+  `FDL_ASSERT(NpUnlinkNotPicked,
+              np_unlink_q.valid && np_pick_q.valid |-> np_unlink_q.fv != fv_index(np_pick_q.fv))
+  `FDL_ASSERT(UnlinkNotEmpty, pc_unlink_q.valid |-> nonempty_q[pc_unlink_q.qclass][pc_unlink_q.fv])
+  `FDL_ASSERT(NpUnlinkNotEmpty, np_unlink_q.valid |-> nonempty_q[TXQ_NP][np_unlink_q.fv])
+  `FDL_ASSERT(UnlinkHeadKept,
+              pc_unlink_q.valid |-> head_q[pc_unlink_q.qclass][pc_unlink_q.fv] == pc_unlink_q.head)
+  `FDL_ASSERT(NpUnlinkHeadKept,
+              np_unlink_q.valid |-> head_q[TXQ_NP][np_unlink_q.fv] == np_unlink_q.head)
   `FDL_ASSERT(PcPickNotNp, !pc_pick_q.valid || pc_pick_q.qclass != TXQ_NP)
   `FDL_ASSERT(NpGrantMatches, !np_gnt_valid || np_gnt[np_gnt_idx])
+  `FDL_ASSERT(
+      RecentIsPick,
+      recent_q == ({NumClasses * NumFv{1'b0}} | ((NumClasses * NumFv)'(pc_pick_q.valid) << (32'(pc_pick_q.qclass) * NumFv + 32'(fv_index(
+      pc_pick_q.fv
+      )))) | ((NumClasses * NumFv)'(np_pick_q.valid) << (32'(TXQ_NP) * NumFv + 32'(fv_index(
+      np_pick_q.fv))))))
+  `FDL_ASSERT(
+      LinkWritesApart,
+      !(pc_link_wr_q[0].we && pc_link_wr_q[1].we && pc_link_wr_q[0].addr == pc_link_wr_q[1].addr) && !(pc_link_wr_q[0].we && pc_link_wr_q[2].we && pc_link_wr_q[0].addr == pc_link_wr_q[2].addr) && !(pc_link_wr_q[1].we && pc_link_wr_q[2].we && pc_link_wr_q[1].addr == pc_link_wr_q[2].addr) && !(np_link_wr_q[0].we && np_link_wr_q[1].we && np_link_wr_q[0].addr == np_link_wr_q[1].addr))
+  `FDL_ASSERT(
+      PcEnqNotNp,
+      (!pc_enq_q[0].valid || pc_enq_q[0].qclass != TXQ_NP) && (!pc_enq_q[1].valid || pc_enq_q[1].qclass != TXQ_NP) && (!pc_enq_q[2].valid || pc_enq_q[2].qclass != TXQ_NP))
+  `FDL_ASSERT(PcClassCandidate, pc_gnt_valid |-> cand[pc_class][pc_gnt_idx])
+
+  // A purge request wins the arbiter whenever one exists, so the purge bit of a pick
+  // follows from the request set alone
+  `FDL_ASSERT(
+      PcPurgeOfGrant,
+      pc_gnt_valid |-> pc_pick_d.purge == ((pc_class == TXQ_CPL) ? link_down_i : purge_q[pc_gnt_idx]))
+  `FDL_ASSERT(NpPurgeOfGrant, np_gnt_valid |-> np_pick_d.purge == purge_q[np_gnt_idx])
   `FDL_COVER(TwoPicks, pc_pick_q.valid && np_pick_q.valid)
 
 endmodule
