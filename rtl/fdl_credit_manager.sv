@@ -6,7 +6,8 @@ module fdl_credit_manager
   import fdl_pkg::*;
   import fdl_credit_pkg::*;
 #(
-    parameter credit_partition_t DEFAULT_PARTITION = CREDIT_PARTITION_DEFAULT
+    parameter credit_partition_t DEFAULT_PARTITION = CREDIT_PARTITION_DEFAULT,
+    parameter int unsigned NUM_CREDIT_PORTS = 2
 ) (
     input  logic              clk_i,
     input  logic              rst_ni,
@@ -16,8 +17,8 @@ module fdl_credit_manager
     input  credit_update_t    rx_cu_i,
     output credit_update_t    cu_o,
     input  logic              cu_taken_i,
-    input  credit_free_t      credit_take_i     [2],
-    input  credit_free_t      credit_free_i     [2],
+    input  credit_free_t      credit_take_i     [NUM_CREDIT_PORTS],
+    input  credit_free_t      credit_free_i     [NUM_CREDIT_PORTS],
     input  credit_partition_t partition_i,
     input  logic              partition_commit_i,
     output logic              credits_ready_o,
@@ -54,7 +55,8 @@ module fdl_credit_manager
   );
 
   fdl_credit_rx #(
-      .DEFAULT_PARTITION(DEFAULT_PARTITION)
+      .DEFAULT_PARTITION(DEFAULT_PARTITION),
+      .NUM_CREDIT_PORTS (NUM_CREDIT_PORTS)
   ) u_rx (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),

@@ -13,15 +13,16 @@ module fdl_credit_rx
   import fdl_pkg::*;
   import fdl_credit_pkg::*;
 #(
-    parameter credit_partition_t DEFAULT_PARTITION = CREDIT_PARTITION_DEFAULT
+    parameter credit_partition_t DEFAULT_PARTITION = CREDIT_PARTITION_DEFAULT,
+    parameter int unsigned NUM_CREDIT_PORTS = 2
 ) (
     input  logic                    clk_i,
     input  logic                    rst_ni,
     input  logic                    session_i,
     input  logic                    up_i,
     input  logic                    flit_boundary_i,
-    input  credit_free_t            credit_take_i     [2],
-    input  credit_free_t            credit_free_i     [2],
+    input  credit_free_t            credit_take_i     [NUM_CREDIT_PORTS],
+    input  credit_free_t            credit_free_i     [NUM_CREDIT_PORTS],
     input  credit_partition_t       partition_i,
     input  logic                    partition_commit_i,
     input  logic                    rx_cu_valid_i,
@@ -112,7 +113,7 @@ module fdl_credit_rx
         freed_d[ctype][idx] = '0;
       end
     end
-    for (int unsigned port = 0; port < 2; port++) begin
+    for (int unsigned port = 0; port < NUM_CREDIT_PORTS; port++) begin
       if (credit_take_i[port].valid) begin
         taken_d[CREDIT_TYPE_HDR][credit_idx(
             credit_take_i[port].shared, credit_take_i[port].vc, credit_take_i[port].is_np
@@ -395,8 +396,9 @@ module fdl_credit_rx
   end
 
   `FDL_ASSERT(ReleaseUnused, conf_match |-> released <= unused_q[rc_type_q][rc_idx_q])
-  `FDL_ASSERT(NoTakeBetweenSessions,
-              !session_i |-> !credit_take_i[0].valid && !credit_take_i[1].valid)
+  for (genvar port = 0; port < NUM_CREDIT_PORTS; port++) begin : gen_take_check
+    `FDL_ASSERT(NoTakeBetweenSessions, !session_i |-> !credit_take_i[port].valid)
+  end
   `FDL_ASSERT_KNOWN(CuKnown, cu_o)
   `FDL_COVER(ReclaimDone, conf_match)
   `FDL_COVER(PartitionApplied, apply_pending_q && flit_boundary_i && session_i)

@@ -445,7 +445,27 @@ module fdl_top #(
       .stat_o             (stat_txq)
   );
 
-  fdl_credit_manager u_credit_manager (
+  // Credits of a malformed TLP the unpacker dropped are taken and freed at once,
+  // while the session that sent it is still up.
+  credit_free_t credit_take_all  [3];
+  credit_free_t credit_free_all  [3];
+  credit_free_t malformed_return;
+
+  always_comb begin
+    malformed_return = malformed_free;
+    malformed_return.valid = malformed_free.valid && link_up;
+  end
+
+  assign credit_take_all[0] = credit_take[0];
+  assign credit_take_all[1] = credit_take[1];
+  assign credit_take_all[2] = malformed_return;
+  assign credit_free_all[0] = credit_free[0];
+  assign credit_free_all[1] = credit_free[1];
+  assign credit_free_all[2] = malformed_return;
+
+  fdl_credit_manager #(
+      .NUM_CREDIT_PORTS(3)
+  ) u_credit_manager (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .link_state_i      (link_state),
@@ -454,8 +474,8 @@ module fdl_top #(
       .rx_cu_i           (rx_cu),
       .cu_o              (cu),
       .cu_taken_i        (cu_taken),
-      .credit_take_i     (credit_take),
-      .credit_free_i     (credit_free),
+      .credit_take_i     (credit_take_all),
+      .credit_free_i     (credit_free_all),
       .partition_i       (partition),
       .partition_commit_i(partition_commit),
       .credits_ready_o   (credits_ready),
