@@ -1,7 +1,5 @@
 // Unit testbench of the receive flit checker with a peer transmitter and a lossy channel
 
-`timescale 1ns / 1ps
-
 module tb_fdl_rx_flit_checker #(
     parameter int HOLD = 128
 );

@@ -1,7 +1,5 @@
 // Unit testbench of the TLP unpacker against its own packing model
 
-`timescale 1ns / 1ps
-
 module tb_fdl_tlp_unpacker;
   import fdl_pkg::*;
 
