@@ -50,6 +50,8 @@ module tb_fdl_fifo;
     logic out_valid;
     logic out_ready;
     logic [Width-1:0] out_data;
+    bit just_reset = 1'b1;
+    bit first_edge = 1'b1;
     logic [$clog2(Depth+1)-1:0] count;
     logic [Width-1:0] model[$];
     int unsigned push_percent = 50;
@@ -87,13 +89,22 @@ module tb_fdl_fifo;
     always @(posedge clk) begin
       if (!rst_n) begin
         model.delete();
+        just_reset = 1'b1;
+        // Reset is low from time zero, so the flops only see it at the first edge
+        if (in_ready && !first_edge) begin
+          $error("depth %0d: in_ready high in reset", Depth);
+          errors[config_index]++;
+        end
+        first_edge = 1'b0;
       end else begin
+        first_edge = 1'b0;
         if (out_valid != (model.size() != 0)) begin
           $error("depth %0d: out_valid %0b with %0d words in the model", Depth, out_valid,
                  model.size());
           errors[config_index]++;
         end
-        if (in_ready != (model.size() < Depth)) begin
+        // Ready rises in the second cycle after reset
+        if (in_ready != (!just_reset && model.size() < Depth)) begin
           $error("depth %0d: in_ready %0b with %0d words in the model", Depth, in_ready,
                  model.size());
           errors[config_index]++;
@@ -121,6 +132,7 @@ module tb_fdl_fifo;
           model.delete();
           flushes[config_index]++;
         end
+        just_reset = 1'b0;
       end
     end
   end
