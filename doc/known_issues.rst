@@ -37,8 +37,8 @@ Missed targets
      - Measured by
    * - Clock at the slow ASAP7 corner
      - 480 MHz
-     - whole block -1,119 ps before the unit fixes below, not yet measured
-       after them
+     - whole block -946 ps after the second attempt (-1,119 ps at the first),
+       worst in the unpacker's start planner
      - ``make synth``
    * - Unit timing after the fixes
      - 0 ps slack
