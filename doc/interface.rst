@@ -779,6 +779,17 @@ An uncorrectable error of a function contains it when its containment mask
 bit is set. A contained function's new requests fail and the others go on,
 until software clears the containment or resets the function.
 
+Translation
+-----------
+
+The translation cache is not part of this build, and every DMA address goes
+out untranslated. The following rules are fixed for it. A translation
+completion whose request was issued before an invalidation of the same
+function is never installed and never used: the requests waiting on it send a
+new translation request. A miss arriving after such an invalidation never
+merges into the older request. An invalidation completes only after every
+request that used a stale translation has placed its last byte in a flit.
+
 Requests that meet
 ------------------
 

@@ -321,5 +321,30 @@ Not covered yet
 
 The TC to VC map and the credit partition keep their reset values, so a
 repartition under traffic is not tested yet. Translation and invalidations
-wait for the ATC. The error status registers are checked only in
+wait for the ATC. These cases are planned for it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Planned case
+     - Expected
+   * - VF 5 misses on page P, the host queues the old translation, remaps P
+       and sends an invalidation that passes the translation completion
+     - The invalidation completes, the old translation is discarded when it
+       arrives, and the waiting DMA sends a new translation request and uses
+       the new mapping
+   * - A DMA hits a stale entry while the invalidation walk has not yet
+       reached its set
+     - The invalidation completion leaves only after that DMA's last byte is
+       in a flit
+   * - An invalidation burst while a stale read is blocked by credits and the
+       host keeps posting writes
+     - No hang, completions in order
+   * - A VF with a translation outstanding is reset, another VF misses, and
+       the late completion arrives
+     - The late completion is dropped and never installed for the other VF
+   * - Repartition under a full receive buffer with the AXI manager stalled,
+       and link down with a full receive buffer then traffic at once
+     - No credit overrun (today covered only by the credit manager's unit
+       test) The error status registers are checked only in
 ``top_dma_errors``, and containment is not tested.
