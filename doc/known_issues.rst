@@ -69,6 +69,9 @@ traffic finished in 637 cycles against 2,136 (``top_func_reset``).
 Weaknesses found by reasoning, by the unit owners or by mutants
 ---------------------------------------------------------------
 
+* The test command takes about 15 minutes on eight cores, against an aim of
+  ten, most of it in Verilator's C++ build of the two-instance testbench.
+
 * Unpacker drain rate: about 0.36 flits a cycle on a dense mix of unaligned
   TLPs against the link's 0.52, so sustained traffic of that shape fills the
   hold buffer and falls back to go-back-N.
