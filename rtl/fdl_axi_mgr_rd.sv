@@ -394,6 +394,7 @@ module fdl_axi_mgr_rd #(
       emit_hdr_q <= cur_on_hdr;
       emit_bank_q <= read_bank;
       emit_desc_q <= '{
+          xlat: '0,
           func: cur_req.func,
           hdr: cpl_header(cur_request, cur_req.func, cur_status, cur_with_data)
       };

@@ -171,7 +171,7 @@ module fdl_dma_read #(
       mrd_hdr.first_be = first_be;
       mrd_hdr.last_be  = last_be;
     end
-    mrd = '{func: func, hdr: mrd_hdr};
+    mrd = '{xlat: '0, func: func, hdr: mrd_hdr};
   end
 
   assign go = head_valid && tag_valid_i && (fail || out_ready) && !(fail && err_blocked);

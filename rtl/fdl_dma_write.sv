@@ -417,7 +417,7 @@ module fdl_dma_write #(
       end
       hdr_out_valid_q <= close_normal || close_broken;
       if (close_normal || close_broken) begin
-        hdr_out_q <= '{func: tlp_hdr.req_id[FUNC_W-1:0], hdr: tlp_hdr};
+        hdr_out_q <= '{xlat: '0, func: tlp_hdr.req_id[FUNC_W-1:0], hdr: tlp_hdr};
       end
       b_out_valid_q <= stage2_valid_q && stage2_q.last;
       if (stage2_valid_q && stage2_q.last) begin

@@ -271,6 +271,7 @@ module fdl_func_manager #(
       req_data_q <= cfg_i.data[31:0];
     end
     if (state_q == CFG_EXEC) begin
+      cpl_desc_q.xlat <= '0;
       cpl_desc_q.func <= target;
       cpl_desc_q.hdr <= cpl_hdr;
       cpl_data_q <= target_ok ? read_data : '0;

@@ -243,6 +243,7 @@ module fdl_msg_port #(
       tx_data_q <= msg_tx_data_i;
     end
     if (tx_send) begin
+      misc_desc_q.xlat <= '0;
       misc_desc_q.func <= tx_func;
       misc_desc_q.hdr <= tx_hdr_q;
       misc_line_q <= tx_line;

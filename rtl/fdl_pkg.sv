@@ -15,6 +15,17 @@ package fdl_pkg;
   parameter int unsigned SEQ_W = 10;
   parameter int unsigned SEQ_MOD = 1 << SEQ_W;
 
+  // Translation cache
+  parameter int unsigned ATC_ENTRIES = 512;
+  parameter int unsigned ATC_WAYS = 8;
+  parameter int unsigned ATC_SETS = ATC_ENTRIES / ATC_WAYS;
+  parameter int unsigned INV_QUEUE_DEPTH = 32;
+  parameter int unsigned EPOCH_W = 2;
+  parameter int unsigned ATC_ID_W = 5;
+  parameter int unsigned PAGE_SHIFT = 12;
+  parameter int unsigned PAGE_W = 64 - PAGE_SHIFT;
+  parameter int unsigned NUM_XLAT_RELEASE = 6;
+
   // Tag ranges
   parameter logic [TAG_W-1:0] ATS_TAG_BASE = TAG_W'(512);
   parameter logic [TAG_W-1:0] MSG_TAG_BASE = TAG_W'(544);
@@ -283,14 +294,23 @@ package fdl_pkg;
     TXQ_CPL       = 2'd3
   } txq_class_e;
 
+  // Invalidation epoch of a translated TLP, carried beside it until its last
+  // byte is placed in a flit or it is dropped
+  typedef struct packed {
+    logic               valid;
+    logic [EPOCH_W-1:0] epoch;
+  } xlat_tag_t;
+
   // Enqueue descriptor: the header and the function whose queue it joins
   typedef struct packed {
+    xlat_tag_t         xlat;
     logic [FUNC_W-1:0] func;
     tlp_hdr_t          hdr;
   } txq_desc_t;
 
   // Queue to packer: a header or part of one payload line
   typedef struct packed {
+    xlat_tag_t           xlat;
     logic [LINE_W-1:0]   data;
     logic [DW_IDX_W-1:0] start_dw;
     logic [DW_IDX_W:0]   dw_count;
@@ -300,6 +320,7 @@ package fdl_pkg;
 
   // Non-posted lane: header and at most one payload DW
   typedef struct packed {
+    xlat_tag_t   xlat;
     logic [31:0] data;
     tlp_hdr_t    hdr;
   } tx_np_tlp_t;
@@ -334,6 +355,25 @@ package fdl_pkg;
     logic       shared;
     logic [2:0] lines;
   } credit_free_t;
+
+  // Translation lookup from the DMA bridge. The id is the client's own slot and
+  // comes back with the result, which may return out of order.
+  typedef struct packed {
+    logic [ATC_ID_W-1:0] id;
+    logic [FUNC_W-1:0]   func;
+    logic [PAGE_W-1:0]   page;
+    logic                write;
+  } atc_req_t;
+
+  // Translation result. ok: the page is translated and the access is allowed,
+  // and the request counts under epoch until released. Otherwise the DMA ends
+  // with SLVERR.
+  typedef struct packed {
+    logic [ATC_ID_W-1:0] id;
+    logic                ok;
+    logic [PAGE_W-1:0]   page;
+    logic [EPOCH_W-1:0]  epoch;
+  } atc_rsp_t;
 
   // Function configuration seen by the units
   typedef logic [NUM_FUNCTIONS-1:0] func_vec_t;

@@ -164,6 +164,7 @@ module fdl_rx_dispatch #(
   assign cfg_o.eop = 1'b1;
 
   assign misc_valid_o = np_valid && np_item.sop && np_route == ROUTE_UR;
+  assign misc_desc_o.xlat = '0;
   assign misc_desc_o.func = np_item.rec.func_known ? np_item.rec.func : '0;
   assign misc_desc_o.hdr = cpl_header(
       np_item.rec.hdr, np_item.rec.func_known ? np_item.rec.func : '0, CPL_UR, 1'b0

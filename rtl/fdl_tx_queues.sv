@@ -166,9 +166,12 @@ module fdl_tx_queues
   logic [fdl_pkg::FUNC_W-1:0] func_done[4];
   logic drop_link_down;
 
+  // The translation tag is carried by the queues but plays no part in the key
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [FV_W-1:0] fv_of(txq_desc_t desc);
     return {desc.func, desc.hdr.vc};
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic txq_class_e queue_of(fdl_pkg::tlp_type_e tlp_type, logic relaxed);
     case (tlp_class(
@@ -291,8 +294,8 @@ module fdl_tx_queues
   // Non-posted headers: DMA reads and misc requests
   assign np_wr_valid = '{dma_rd_valid_i, misc_np_ok};
   assign np_wr_avoid = '{default: '0};
-  assign np_wr_data[0] = {32'h0, dma_rd_i.hdr};
-  assign np_wr_data[1] = {misc_line_i[misc_idx][31:0], misc_desc.hdr};
+  assign np_wr_data[0] = {dma_rd_i.xlat, 32'h0, dma_rd_i.hdr};
+  assign np_wr_data[1] = {misc_desc.xlat, misc_line_i[misc_idx][31:0], misc_desc.hdr};
   assign dma_rd_ready_o = np_wr_grant[0];
 
   // Enqueue requests
