@@ -18,7 +18,7 @@ REGRESS := scripts/regress
 
 VERILATOR ?= verilator
 SLANG ?= slang
-VERILATOR_BUILD_JOBS ?= 2
+VERILATOR_BUILD_JOBS ?= 8
 
 # Shipped builds, one file list per top, and the common pieces on their own
 RTL_TOPS := $(basename $(notdir $(wildcard rtl/*.f)))
@@ -51,8 +51,10 @@ SIMULATORS := verilator
 # Lint waivers live in rtl/lint/*.vlt, and a testbench file list X.f may have its own X.vlt
 VERILATOR_WAIVERS := $(wildcard rtl/lint/*.vlt)
 VERILATOR_LINT_FLAGS := --lint-only --quiet -Wall $(VERILATOR_WAIVERS)
+# The two-instance testbench is one large model, so its C++ is split into many files
+# that compile in parallel.
 VERILATOR_SIM_FLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
-  -j $(VERILATOR_BUILD_JOBS)
+  --output-split 20000 --output-split-cfuncs 2000 -j $(VERILATOR_BUILD_JOBS)
 # A unique case keeps its default arm so that values outside the enumeration still have
 # a defined result in synthesis, which slang's extra warnings call redundant.
 SLANG_FLAGS := -q -Wextra -Werror -Wno-case-redundant-default
