@@ -5,6 +5,7 @@ rtl/fdl_dma_pkg.sv
 rtl/fdl_rx_pkg.sv
 rtl/fdl_txq_pkg.sv
 rtl/fdl_unpacker_pkg.sv
+rtl/common/fdl_busy_count.sv
 rtl/common/fdl_fifo.sv
 rtl/common/fdl_ram_1p.sv
 rtl/common/fdl_ram_1r1w.sv
