@@ -707,6 +707,14 @@ bytes.
      - VF_BAR0_HI
      - RW, PF only
      - upper address bits
+   * - 0x030
+     - ATS_CTL
+     - RW
+     - bit 0 translation enable, reset value 0. Bits 31:1 read 0
+   * - 0x031
+     - ATS_CAP
+     - RO
+     - bits 5:0 invalidation queue depth, 32
 
 Other registers read 0 and ignore writes. A configuration request to a
 function that does not exist or is in reset is answered UR. A function's
@@ -782,13 +790,91 @@ until software clears the containment or resets the function.
 Translation
 -----------
 
-The translation cache is not part of this build, and every DMA address goes
-out untranslated. The following rules are fixed for it. A translation
-completion whose request was issued before an invalidation of the same
-function is never installed and never used: the requests waiting on it send a
-new translation request. A miss arriving after such an invalidation never
-merges into the older request. An invalidation completes only after every
-request that used a stale translation has placed its last byte in a flit.
+A function whose ATS_CTL enable bit is set has every DMA request translated
+before it is split. The block keeps a translation cache of 512 entries (64
+sets of 8 ways) tagged by function and page, and asks the host for a
+translation on a miss. With the enable bit clear, DMA addresses go out as they
+are, with address type 0. An AXI burst never crosses 4 KB, so each AXI request
+is looked up once, by its 4 KB page.
+
+A translated memory write or read carries address type 2 and the translated
+address: the page address of the translation, and the bits of the DMA address
+below the page size. Pages are 4 KB to 1 GB (``size_log2`` 12 to 30). The
+cache may evict an entry at any time, so a page can be requested again at any
+time, and the host answers every request.
+
+.. list-table::
+   :header-rows: 1
+
+   * - TLP
+     - Fields
+   * - Translation request (0x10, non-posted)
+     - ``len_dw`` 2, ``first_be`` and ``last_be`` 0xF, tag 512 plus the
+       request slot (0 to 31), a new generation at each use of the slot,
+       requester function, VC 0, address type 0 and the untranslated 4 KB
+       page address in ``info`` (address bits 11:2 zero)
+   * - Translation completion (CplD)
+     - To the request's tag, generation and requester, two payload DWs as
+       given under "TLP format", byte count 8
+   * - Invalidation request (0x31, posted)
+     - Target function, ``size_log2`` of 12 or more and the range address
+       bits 63:12 (aligned to the size) in ``info``, and a tag of the host's
+       choosing
+   * - Invalidation completion (0x32, posted)
+     - The invalidation's tag, requester and ``info`` function equal to the
+       target function, VC 0
+
+A translation completion is a failure when its status is not successful, it
+is poisoned, its fault bit is set, its ``size_log2`` is outside 12 to 30, or
+it has other than two payload DWs. A failure installs nothing and ends every
+DMA request waiting on it with SLVERR. A DMA write whose page lacks write
+permission, or a read whose page lacks read permission, ends with SLVERR too.
+Both are logged on the function as a translation fault. A translation request
+that gets no completion within the function's completion timeout ends its
+waiting requests with SLVERR and is logged as a completion timeout.
+
+Misses to the same function and 4 KB page share one outstanding request, and
+up to 32 requests are outstanding. Further misses wait for a free slot. A read
+waiting for its translation holds every later read with the same ARID,
+whatever its function, because tags are taken in acceptance order within an
+ARID. Reads with other ARIDs go on. The W channel carries no ID, so a write
+waiting for its translation holds the W channel, and later writes of every
+function wait behind it.
+
+Invalidations
+~~~~~~~~~~~~~
+
+Each function advertises an invalidation queue depth of 32 in ATS_CAP. The
+host keeps at most that many invalidations outstanding across all functions
+of the port. An invalidation request is taken from the receive buffer at
+once, so posted traffic never waits on it. It removes every entry of its
+function whose page overlaps the range. A request beyond the 32 queued is
+dropped and logged as unsupported.
+
+An invalidation completion is sent only after every DMA request that used a
+translation the invalidation removes has placed the last byte of its last TLP
+in a flit, or has been dropped. Completions leave in the order the
+invalidations arrived. A translation completion whose request was sent before
+an invalidation of the same function arrived is never installed and never
+used: the requests waiting on it send a new translation request. A miss
+arriving after such an invalidation never merges into the older request.
+
+Resets and link down
+~~~~~~~~~~~~~~~~~~~~
+
+A function reset removes the function's entries and ends its waiting DMA
+requests with SLVERR. Its outstanding translation requests keep their slots
+until their completion arrives, which is then dropped, or until the
+translation timeout, so a late completion can never be taken for another
+function's request. Invalidations of the function that are queued when its
+reset begins, or that arrive during it, are discarded without a completion,
+because the reset removes every translation of the function. The reset does
+not wait for orphaned slots.
+
+At link down every outstanding translation request fails (its waiting DMA
+requests end with SLVERR), the cache is emptied, and queued invalidations are
+discarded without a completion, because no invalidation can reach the block
+while the link is down and the peer sees the same link down.
 
 Requests that meet
 ------------------
