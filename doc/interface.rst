@@ -815,7 +815,7 @@ time, and the host answers every request.
        page address in ``info`` (address bits 11:2 zero)
    * - Translation completion (CplD)
      - To the request's tag, generation and requester, two payload DWs as
-       given under "TLP format", byte count 8
+       given under "TLP format", byte count 8 and lower address 0
    * - Invalidation request (0x31, posted)
      - Target function, ``size_log2`` of 12 or more and the range address
        bits 63:12 (aligned to the size) in ``info``, and a tag of the host's
