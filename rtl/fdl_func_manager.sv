@@ -33,6 +33,7 @@ module fdl_func_manager #(
     output fdl_pkg::bar_cfg_t   bar_cfg_o,
     output fdl_pkg::cto_code_t  cto_code_o     [NUM_FUNCTIONS],
     output fdl_pkg::func_vec_t  func_in_reset_o,
+    output fdl_pkg::func_vec_t  ats_enable_o,
     output fdl_pkg::err_event_t err_o
 );
 
@@ -50,12 +51,15 @@ module fdl_func_manager #(
   localparam logic [9:0] RegSriovTotal = 10'h022;
   localparam logic [9:0] RegVfBar0Lo = 10'h024;
   localparam logic [9:0] RegVfBar0Hi = 10'h025;
+  localparam logic [9:0] RegAtsCtl = 10'h030;
+  localparam logic [9:0] RegAtsCap = 10'h031;
 
   localparam logic [15:0] VendorId = 16'h1DF0;
   localparam logic [15:0] PfDeviceId = 16'h0001;
   localparam logic [15:0] VfDeviceId = 16'h0002;
   localparam logic [3:0] BarType = 4'hC;
   localparam logic [31:0] SriovTotal = 32'd63;
+  localparam logic [31:0] AtsCap = INV_QUEUE_DEPTH;
   localparam cto_code_t CtoReset = 4'd6;
   localparam int unsigned CommandMem = 1;
   localparam int unsigned CommandMaster = 2;
@@ -79,6 +83,7 @@ module fdl_func_manager #(
   // Function state
   logic [NUM_FUNCTIONS-1:0] mem_enable_q;
   logic [NUM_FUNCTIONS-1:0] bus_master_q;
+  logic [NUM_FUNCTIONS-1:0] ats_enable_q;
   cto_code_t cto_q[NUM_FUNCTIONS];
   logic [NUM_FUNCTIONS-1:0] in_reset_q;
   logic [ElapsedWidth-1:0] elapsed_q[NUM_FUNCTIONS];
@@ -144,6 +149,7 @@ module fdl_func_manager #(
   cto_code_t target_cto;
   logic target_mem;
   logic target_master;
+  logic target_ats;
   logic target_busy;
   logic target_in_reset;
 
@@ -163,6 +169,7 @@ module fdl_func_manager #(
     target_cto = CtoReset;
     target_mem = 1'b0;
     target_master = 1'b0;
+    target_ats = 1'b0;
     target_busy = 1'b0;
     target_in_reset = 1'b0;
     target_ok = 1'b0;
@@ -170,6 +177,7 @@ module fdl_func_manager #(
       target_cto = cto_q[target];
       target_mem = mem_enable_q[target];
       target_master = bus_master_q[target];
+      target_ats = ats_enable_q[target];
       target_busy = func_busy_i[target];
       target_in_reset = in_reset_q[target];
       target_ok = exists[target] && !in_reset_q[target];
@@ -198,6 +206,8 @@ module fdl_func_manager #(
       RegSriovTotal: if (is_pf) read_data = SriovTotal;
       RegVfBar0Lo: if (is_pf) read_data = {vf_bar_lo_q, BarType} & {vf_mask_q[31:4], 4'hF};
       RegVfBar0Hi: if (is_pf) read_data = vf_bar_hi_q & vf_mask_q[63:32];
+      RegAtsCtl: read_data = {31'd0, target_ats};
+      RegAtsCap: read_data = AtsCap;
       default: read_data = '0;
     endcase
   end
@@ -355,6 +365,7 @@ module fdl_func_manager #(
     if (!rst_ni) begin
       mem_enable_q <= '0;
       bus_master_q <= '0;
+      ats_enable_q <= '0;
       for (int unsigned func = 0; func < NUM_FUNCTIONS; func++) begin
         cto_q[func] <= CtoReset;
       end
@@ -363,6 +374,7 @@ module fdl_func_manager #(
         if (finish[func]) begin
           mem_enable_q[func] <= 1'b0;
           bus_master_q[func] <= 1'b0;
+          ats_enable_q[func] <= 1'b0;
           cto_q[func] <= CtoReset;
         end else if (config_write && (int'(target) == int'(func))) begin
           if ((req_info.reg_num == RegCommand) && req_hdr_q.first_be[0]) begin
@@ -371,6 +383,9 @@ module fdl_func_manager #(
           end
           if (req_info.reg_num == RegDevCtl) begin
             cto_q[func] <= devctl_written[3:0];
+          end
+          if ((req_info.reg_num == RegAtsCtl) && req_hdr_q.first_be[0]) begin
+            ats_enable_q[func] <= req_data_q[0];
           end
         end
       end
@@ -459,6 +474,7 @@ module fdl_func_manager #(
   end
 
   assign func_in_reset_o = func_vec_t'(in_reset_q);
+  assign ats_enable_o = func_vec_t'(ats_enable_q);
 
   // ---------------------------------------------------------------------------
   // Assertions

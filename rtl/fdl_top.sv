@@ -145,6 +145,10 @@ module fdl_top #(
   func_vec_t                     func_in_reset;
   func_vec_t                     func_contained;
   func_vec_t                     func_busy;
+  // Translation enable has no reader until the translation cache is wired
+  /* verilator lint_off UNUSEDSIGNAL */
+  func_vec_t                     ats_enable;
+  /* verilator lint_on UNUSEDSIGNAL */
   bar_cfg_t                      bar_cfg;
   cto_code_t                     cto_code_list  [NUM_FUNCTIONS];
   cto_code_t [NUM_FUNCTIONS-1:0] cto_code;
@@ -767,6 +771,7 @@ module fdl_top #(
       .bar_cfg_o      (bar_cfg),
       .cto_code_o     (cto_code_list),
       .func_in_reset_o(func_in_reset),
+      .ats_enable_o   (ats_enable),
       .err_o          (err_event[5])
   );
 

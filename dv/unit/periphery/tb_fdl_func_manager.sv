@@ -5,6 +5,35 @@ module tb_fdl_func_manager;
 
   `include "fdl_tb_cfg_model.svh"
 
+  // Translation registers on top of the shared configuration model
+  class cfg_model_ats extends fdl_tb_cfg_model;
+    localparam int REG_ATS_CTL = 'h030;
+    localparam int REG_ATS_CAP = 'h031;
+    localparam int INV_DEPTH = 32;
+
+    bit ats_enable[NUM_FUNCTIONS];
+
+    function void reset_function(int func);
+      ats_enable[func] = 0;
+      if (func == 0) foreach (ats_enable[vf]) ats_enable[vf] = 0;
+      super.reset_function(func);
+    endfunction
+
+    function bit read_value(int func, int reg_num, output logic [31:0] value);
+      if (!super.read_value(func, reg_num, value)) return 0;
+      if (reg_num == REG_ATS_CTL) value = {31'd0, ats_enable[func]};
+      if (reg_num == REG_ATS_CAP) value = INV_DEPTH;
+      return 1;
+    endfunction
+
+    function bit write_value(int func, int reg_num, logic [31:0] data, logic [3:0] be,
+                             output bit reset_started);
+      if (!super.write_value(func, reg_num, data, be, reset_started)) return 0;
+      if (reg_num == REG_ATS_CTL && be[0]) ats_enable[func] = data[0];
+      return 1;
+    endfunction
+  endclass
+
   localparam int unsigned Requests = 3000;
   localparam int unsigned Watchdog = 400_000;
   localparam int unsigned MinReset = 16;
@@ -28,6 +57,7 @@ module tb_fdl_func_manager;
   bar_cfg_t bar_cfg;
   cto_code_t cto_code[NUM_FUNCTIONS];
   func_vec_t func_in_reset;
+  func_vec_t ats_enable;
   err_event_t err;
 
   fdl_func_manager u_dut (
@@ -47,6 +77,7 @@ module tb_fdl_func_manager;
       .bar_cfg_o      (bar_cfg),
       .cto_code_o     (cto_code),
       .func_in_reset_o(func_in_reset),
+      .ats_enable_o   (ats_enable),
       .err_o          (err)
   );
 
@@ -57,7 +88,8 @@ module tb_fdl_func_manager;
   int unsigned resets_seen = 0;
   int unsigned ur_seen = 0;
   int unsigned err_events = 0;
-  fdl_tb_cfg_model model;
+  cfg_model_ats model;
+  int unsigned ats_enabled_seen = 0;
 
   task automatic fail(input string message);
     errors++;
@@ -257,6 +289,8 @@ module tb_fdl_func_manager;
       'h024,
       'h025,
       'h030,
+      'h030,
+      'h031,
       'h3FF
   };
 
@@ -326,6 +360,8 @@ module tb_fdl_func_manager;
           if (cto_code[func] !== model.cto_code[func]) fail("cto_code_o differs from the model");
           if (bar_cfg.mem_enable[func] !== model.command[func][1]) fail("mem_enable differs");
           if (bar_cfg.bus_master[func] !== model.command[func][2]) fail("bus_master differs");
+          if (ats_enable[func] !== model.ats_enable[func]) fail("ats_enable_o differs");
+          if (ats_enable[func]) ats_enabled_seen++;
         end
       end
     end
@@ -334,6 +370,7 @@ module tb_fdl_func_manager;
     $display("%0d checks, %0d resets, %0d UR, %0d error events", checks, resets_seen, ur_seen,
              err_events);
     if (err_events != ur_seen) fail("every UR must be logged once");
+    if (ats_enabled_seen == 0) fail("translation was never enabled on any function");
     if (errors == 0 && resets_seen > 10 && ur_seen > 20) begin
       $display("TEST PASSED: %s", test_name);
     end else begin
