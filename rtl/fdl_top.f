@@ -1,5 +1,6 @@
 +incdir+rtl/common
 rtl/fdl_pkg.sv
+rtl/fdl_atc_pkg.sv
 rtl/fdl_credit_pkg.sv
 rtl/fdl_dma_pkg.sv
 rtl/fdl_rx_pkg.sv
@@ -12,6 +13,11 @@ rtl/common/fdl_ram_1r1w.sv
 rtl/common/fdl_rr_arb.sv
 rtl/common/fdl_sync.sv
 rtl/fdl_apb_bridge.sv
+rtl/fdl_atc_tags.sv
+rtl/fdl_atc_slots.sv
+rtl/fdl_atc_waiters.sv
+rtl/fdl_atc_inval.sv
+rtl/fdl_atc.sv
 rtl/fdl_axi_mgr.sv
 rtl/fdl_axi_mgr_rd.sv
 rtl/fdl_axi_mgr_wr.sv

@@ -32,11 +32,13 @@ SYN_UNIT_SOURCES_fdl_err_unit := rtl/fdl_apb_bridge.sv rtl/fdl_err_log.sv rtl/fd
   rtl/fdl_err_unit.sv
 SYN_UNIT_SOURCES_fdl_msg_port := rtl/fdl_msg_port.sv
 SYN_UNIT_SOURCES_fdl_link_ctrl := rtl/fdl_link_ctrl.sv
+SYN_UNIT_SOURCES_fdl_atc := rtl/fdl_atc_pkg.sv rtl/fdl_atc_tags.sv rtl/fdl_atc_slots.sv \
+  rtl/fdl_atc_waiters.sv rtl/fdl_atc_inval.sv rtl/fdl_atc.sv
 
 SYN_UNITS := fdl_crc64 fdl_flit_packer fdl_flit_framer fdl_replay_buffer fdl_tx_bank_alloc \
   fdl_tx_store fdl_tx_stream fdl_tx_sched fdl_tx_queues fdl_credit_manager fdl_rx_flit_checker \
   fdl_tlp_unpacker fdl_rx_buffer fdl_axi_mgr fdl_cpl_tracker fdl_dma_bridge fdl_func_manager \
-  fdl_err_unit fdl_msg_port fdl_link_ctrl
+  fdl_err_unit fdl_msg_port fdl_link_ctrl fdl_atc
 
 # The whole block comes from its own file list
 SYN_TOP := fdl_top

@@ -1,0 +1,762 @@
+// Address translation cache
+//
+// One operation a cycle enters a four-stage pipeline: a lookup from either port, a waiting
+// lookup sent back in, or an answered request slot. Stage 1 reads the set's tags (and a fill
+// writes its way), stage 2 compares the eight ways, stage 3 reads or writes the data RAM
+// and matches a miss against the request slots, and stage 4 gives the result or parks the
+// lookup on a slot. Invalidations walk the tags beside the pipeline, and epochs hold each
+// invalidation completion back until every lookup that could have used a removed entry
+// has been released.
+
+`include "fdl_assert.svh"
+
+module fdl_atc #(
+    parameter int unsigned NUM_FUNCTIONS = fdl_pkg::NUM_FUNCTIONS
+) (
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    // Lookups from the DMA bridge: index 0 writes, 1 reads
+    input  logic                                      lookup_valid_i [                        2],
+    input  fdl_pkg::atc_req_t                         lookup_i       [                        2],
+    output logic                                      lookup_ready_o [                        2],
+    output logic                                      result_valid_o [                        2],
+    output fdl_pkg::atc_rsp_t                         result_o       [                        2],
+    // Epoch releases
+    input  fdl_pkg::xlat_tag_t                        release_i      [fdl_pkg::NUM_XLAT_RELEASE],
+    // Translation requests and invalidation completions to the transmit queues
+    output logic                                      misc_valid_o,
+    output fdl_pkg::txq_desc_t                        misc_desc_o,
+    output logic                [fdl_pkg::LINE_W-1:0] misc_line_o,
+    input  logic                                      misc_ready_i,
+    // Translation completions from the unpacker, tags 512 to 543, no backpressure
+    input  logic                                      ats_cpl_valid_i,
+    input  fdl_pkg::rx_beat_t                         ats_cpl_i,
+    // Invalidation requests from the receive buffer
+    input  logic                                      inv_valid_i,
+    input  fdl_pkg::tlp_hdr_t                         inv_i,
+    output logic                                      inv_ready_o,
+    // Function state
+    input  fdl_pkg::func_vec_t                        ats_enable_i,
+    input  fdl_pkg::func_vec_t                        func_in_reset_i,
+    input  fdl_pkg::cto_code_t  [  NUM_FUNCTIONS-1:0] cto_code_i,
+    input  logic                                      link_down_i,
+    output fdl_pkg::err_event_t                       err_o,
+    output fdl_pkg::func_vec_t                        func_busy_o
+);
+
+  import fdl_pkg::*;
+  import fdl_atc_pkg::*;
+
+  localparam int unsigned ErrorSources = 3;
+
+  // ---------------------------------------------------------------------------
+  // Submodule wiring
+  // ---------------------------------------------------------------------------
+
+  // Request slots
+  logic [NUM_SLOTS-1:0] slot_free;
+  logic [NUM_SLOTS-1:0] slot_mergeable;
+  logic [NUM_SLOTS-1:0] slot_crossed;
+  logic [FUNC_W-1:0] slot_func[NUM_SLOTS];
+  logic [PAGE_W-1:0] slot_page[NUM_SLOTS];
+  atc_data_t slot_data[NUM_SLOTS];
+  logic alloc;
+  logic [SLOT_W-1:0] alloc_slot;
+  logic slot_release;
+  logic answer_valid;
+  logic [SLOT_W-1:0] answer_slot;
+  atc_outcome_e answer_outcome;
+  logic [SIZE_W-1:0] answer_size;
+  logic answer_take;
+  logic request_valid;
+  txq_desc_t request_desc;
+  logic request_take;
+  logic arrive;
+  logic [FUNC_W-1:0] arrive_func;
+
+  // Waiters
+  logic waiter_update;
+  logic [WAITER_W-1:0] waiter_index;
+  atc_waiter_state_e waiter_state;
+  logic [SLOT_W-1:0] waiter_slot;
+  logic waiter_create;
+  logic resolve;
+  logic resolve_fail;
+  logic candidate_valid;
+  logic candidate_fail;
+  logic [WAITER_W-1:0] candidate_index;
+  logic [FUNC_W-1:0] candidate_func;
+  logic [PAGE_W-1:0] candidate_page;
+  logic candidate_write;
+  logic candidate_take;
+
+  // Invalidations and epochs
+  logic inv_head_valid;
+  atc_inv_t inv_head;
+  logic epoch_room;
+  logic inv_take;
+  logic inv_done;
+  logic [EPOCH_W-1:0] epoch;
+  logic count;
+  logic [EPOCH_W-1:0] count_epoch;
+  logic [NUM_EPOCHS-1:0] epoch_in_flight;
+  logic inv_cpl_valid;
+  txq_desc_t inv_cpl_desc;
+  logic inv_cpl_take;
+  func_vec_t inv_busy;
+  func_vec_t reset_busy;
+
+  // Errors: the pipeline, completions and invalidation overflow
+  err_event_t error_event[ErrorSources];
+
+  // ---------------------------------------------------------------------------
+  // Lookup ports
+  // ---------------------------------------------------------------------------
+
+  // Two-entry queues cut the ready path from the arbiter
+  logic [NUM_PORTS-1:0] port_valid;
+  logic [NUM_PORTS-1:0] port_take;
+  atc_req_t port_request[NUM_PORTS];
+  logic [1:0] unused_port_count[NUM_PORTS];
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : gen_port
+    fdl_fifo #(
+        .WIDTH($bits(atc_req_t)),
+        .DEPTH(2)
+    ) u_queue (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (1'b0),
+        .in_valid_i (lookup_valid_i[port]),
+        .in_ready_o (lookup_ready_o[port]),
+        .in_data_i  (lookup_i[port]),
+        .out_valid_o(port_valid[port]),
+        .out_ready_i(port_take[port]),
+        .out_data_o (port_request[port]),
+        .count_o    (unused_port_count[port])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 0: pick one operation
+  // ---------------------------------------------------------------------------
+
+  // Answered slots go first. Waiters and new lookups take turns, and the two ports take
+  // turns between themselves.
+  logic port_turn_q;
+  logic port_last_q;
+  logic take_any_port;
+  logic [NUM_PORTS-1:0] port_pick;
+  atc_item_t issue;
+  logic issue_valid;
+
+  assign answer_take = answer_valid && !link_down_i;
+  assign candidate_take = !answer_take && candidate_valid && !(port_valid != '0 && port_turn_q);
+  assign take_any_port = !answer_take && !candidate_take;
+
+  always_comb begin
+    port_pick = '0;
+    if (port_valid[0] && port_valid[1]) begin
+      port_pick[!port_last_q] = 1'b1;
+    end else begin
+      port_pick = port_valid;
+    end
+  end
+
+  assign port_take   = take_any_port ? port_pick : '0;
+  assign issue_valid = answer_take || candidate_take || (port_take != '0);
+
+  always_comb begin
+    issue = '0;
+    if (answer_take) begin
+      issue.kind = (answer_outcome == OUTCOME_OK) ? ITEM_FILL : ITEM_RESOLVE;
+      issue.slot = answer_slot;
+      issue.outcome = answer_outcome;
+      issue.size = answer_size;
+      issue.func = slot_func[answer_slot];
+      issue.page = slot_page[answer_slot];
+    end else if (candidate_take) begin
+      issue.kind = candidate_fail ? ITEM_FAIL : ITEM_LOOKUP;
+      issue.from_waiter = 1'b1;
+      issue.port = candidate_index[WAITER_W-1];
+      issue.id = candidate_index[ATC_ID_W-1:0];
+      issue.func = candidate_func;
+      issue.page = candidate_page;
+      issue.write = candidate_write;
+    end else begin
+      issue.kind = ITEM_LOOKUP;
+      issue.port = port_take[1];
+      issue.id = port_request[port_take[1]].id;
+      issue.func = port_request[port_take[1]].func;
+      issue.page = port_request[port_take[1]].page;
+      issue.write = port_request[port_take[1]].write;
+    end
+    issue.set = atc_set(issue.func, issue.page[2*SET_W-1:0]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_turn_q <= 1'b0;
+      port_last_q <= 1'b0;
+    end else begin
+      if (candidate_take) port_turn_q <= 1'b1;
+      if (port_take != '0) begin
+        port_turn_q <= 1'b0;
+        port_last_q <= port_take[1];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pipeline registers
+  // ---------------------------------------------------------------------------
+
+  // Answered slots in flight are dropped at link down, because their slots are freed
+  logic s1_valid_q;
+  logic s2_valid_q;
+  logic s3_valid_q;
+  logic s4_valid_q;
+  atc_item_t s1_q;
+  atc_item_t s2_q;
+  atc_item_t s3_q;
+  atc_item_t s4_q;
+
+  function automatic logic is_slot_item(atc_item_e kind);
+    return kind == ITEM_FILL || kind == ITEM_RESOLVE;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+      s3_valid_q <= 1'b0;
+      s4_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= issue_valid;
+      s2_valid_q <= s1_valid_q && !(link_down_i && is_slot_item(s1_q.kind));
+      s3_valid_q <= s2_valid_q && !(link_down_i && is_slot_item(s2_q.kind));
+      s4_valid_q <= s3_valid_q && !(link_down_i && is_slot_item(s3_q.kind));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: read the set, install a fill
+  // ---------------------------------------------------------------------------
+
+  atc_tag_t set_tags[ATC_WAYS];
+  logic fill;
+  atc_tag_t fill_tag;
+  logic [WAY_W-1:0] fill_way;
+
+  assign fill = s1_valid_q && (s1_q.kind == ITEM_FILL) && !slot_crossed[s1_q.slot] &&
+      !func_in_reset_i[s1_q.func] && !link_down_i;
+
+  always_comb begin
+    fill_tag.valid = 1'b1;
+    fill_tag.func  = s1_q.func;
+    fill_tag.page  = s1_q.page;
+    fill_tag.size  = s1_q.size;
+  end
+
+  fdl_atc_tags u_tags (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .read_valid_i   (s1_valid_q),
+      .read_set_i     (s1_q.set),
+      .read_tags_o    (set_tags),
+      .fill_i         (fill),
+      .fill_tag_i     (fill_tag),
+      .fill_way_o     (fill_way),
+      .inv_valid_i    (inv_head_valid),
+      .inv_i          (inv_head),
+      .epoch_room_i   (epoch_room),
+      .inv_take_o     (inv_take),
+      .inv_done_o     (inv_done),
+      .func_in_reset_i(func_in_reset_i),
+      .link_down_i    (link_down_i),
+      .reset_busy_o   (reset_busy)
+  );
+
+  atc_tag_t s2_tags_q[ATC_WAYS];
+  logic s2_install_q;
+  logic [WAY_W-1:0] s2_way_q;
+
+  always_ff @(posedge clk_i) begin
+    s1_q <= issue;
+    s2_q <= s1_q;
+    s2_q.epoch <= epoch;
+    s2_tags_q <= set_tags;
+    s2_install_q <= fill;
+    s2_way_q <= fill_way;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: compare the ways
+  // ---------------------------------------------------------------------------
+
+  logic [ATC_WAYS-1:0] way_hit;
+  logic [WAY_W-1:0] hit_way;
+
+  always_comb begin
+    hit_way = '0;
+    for (int way = 0; way < ATC_WAYS; way++) begin
+      way_hit[way] = s2_tags_q[way].valid && (s2_tags_q[way].func == s2_q.func) &&
+          (((s2_tags_q[way].page ^ s2_q.page) & atc_keep_mask(s2_tags_q[way].size)) == '0);
+    end
+    for (int way = ATC_WAYS - 1; way >= 0; way--) begin
+      if (way_hit[way]) hit_way = WAY_W'(way);
+    end
+  end
+
+  logic s3_hit_q;
+  logic s3_install_q;
+  logic [WAY_W-1:0] s3_way_q;
+  logic [SIZE_W-1:0] s3_size_q;
+
+  always_ff @(posedge clk_i) begin
+    s3_q <= s2_q;
+    s3_hit_q <= (way_hit != '0);
+    s3_install_q <= s2_install_q;
+    s3_way_q <= (s2_q.kind == ITEM_FILL) ? s2_way_q : hit_way;
+    s3_size_q <= s2_tags_q[hit_way].size;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 3: data RAM and the slot compare of a miss
+  // ---------------------------------------------------------------------------
+
+  logic ram_request;
+  logic ram_write;
+  atc_data_t ram_read_data;
+
+  assign ram_write   = s3_valid_q && (s3_q.kind == ITEM_FILL) && s3_install_q;
+  assign ram_request = ram_write || (s3_valid_q && (s3_q.kind == ITEM_LOOKUP) && s3_hit_q);
+
+  fdl_ram_1p #(
+      .WIDTH($bits(atc_data_t)),
+      .DEPTH(ATC_ENTRIES)
+  ) u_data (
+      .clk_i  (clk_i),
+      .req_i  (ram_request),
+      .we_i   (ram_write),
+      .addr_i ({s3_q.set, s3_way_q}),
+      .wdata_i(slot_data[s3_q.slot]),
+      .rdata_o(ram_read_data)
+  );
+
+  // A slot that is free now cannot be merged into, and an allocation in the cycle before
+  // is matched against the operation ahead instead
+  logic [NUM_SLOTS-1:0] slot_match;
+  logic same_as_ahead;
+
+  always_comb begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      slot_match[slot] = !slot_free[slot] && (slot_func[slot] == s3_q.func) &&
+          (slot_page[slot] == s3_q.page);
+    end
+  end
+
+  assign same_as_ahead = s4_valid_q && (s4_q.kind == ITEM_LOOKUP) && (s4_q.func == s3_q.func) &&
+      (s4_q.page == s3_q.page);
+
+  logic s4_hit_q;
+  logic [SIZE_W-1:0] s4_size_q;
+  logic [NUM_SLOTS-1:0] s4_match_q;
+  logic s4_same_as_ahead_q;
+
+  always_ff @(posedge clk_i) begin
+    s4_q <= s3_q;
+    s4_hit_q <= s3_hit_q;
+    s4_size_q <= s3_size_q;
+    s4_match_q <= slot_match;
+    s4_same_as_ahead_q <= same_as_ahead;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 4: result, or park the lookup on a slot
+  // ---------------------------------------------------------------------------
+
+  logic blocked;
+  logic lookup;
+  logic allowed;
+  logic ok;
+  logic fault;
+  logic miss;
+  logic [NUM_SLOTS-1:0] merge_with;
+  logic [SLOT_W-1:0] merge_slot;
+  logic [SLOT_W-1:0] free_slot;
+  logic alloc_q;
+  logic [SLOT_W-1:0] alloc_slot_q;
+  logic [PAGE_W-1:0] keep;
+  logic result;
+
+  assign blocked = link_down_i || func_in_reset_i[s4_q.func] || !ats_enable_i[s4_q.func];
+  assign lookup = s4_valid_q && (s4_q.kind == ITEM_LOOKUP);
+  assign allowed = s4_q.write ? ram_read_data.write_ok : ram_read_data.read_ok;
+  assign ok = lookup && !blocked && s4_hit_q && allowed;
+  assign fault = lookup && !blocked && s4_hit_q && !allowed;
+  assign miss = lookup && !blocked && !s4_hit_q;
+  assign result = (lookup && !miss) || (s4_valid_q && s4_q.kind == ITEM_FAIL);
+  assign keep = atc_keep_mask(s4_size_q);
+
+  logic unused_item;
+  assign unused_item = ^{s4_q.set, s4_q.size};
+
+  always_comb begin
+    merge_with = s4_match_q;
+    if (s4_same_as_ahead_q && alloc_q) merge_with[alloc_slot_q] = 1'b1;
+    merge_with = merge_with & slot_mergeable;
+    merge_slot = '0;
+    free_slot  = '0;
+    for (int slot = NUM_SLOTS - 1; slot >= 0; slot--) begin
+      if (merge_with[slot]) merge_slot = SLOT_W'(slot);
+      if (slot_free[slot]) free_slot = SLOT_W'(slot);
+    end
+  end
+
+  assign alloc = miss && (merge_with == '0) && (slot_free != '0);
+  assign alloc_slot = free_slot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_q <= 1'b0;
+      alloc_slot_q <= '0;
+    end else begin
+      alloc_q <= alloc;
+      alloc_slot_q <= alloc_slot;
+    end
+  end
+
+  // Waiter updates
+  assign waiter_index = {s4_q.port, s4_q.id};
+  assign waiter_create = miss && !s4_q.from_waiter;
+  assign waiter_update = miss || (result && s4_q.from_waiter);
+  assign waiter_state = !miss ? WAITER_IDLE :
+      ((merge_with != '0) || (slot_free != '0)) ? WAITER_WAIT : WAITER_NOSLOT;
+  assign waiter_slot = (merge_with != '0) ? merge_slot : free_slot;
+
+  // Answered slots wake or fail their waiters and free the slot
+  assign resolve = s4_valid_q && is_slot_item(s4_q.kind);
+  assign resolve_fail = (s4_q.kind == ITEM_RESOLVE) &&
+      (s4_q.outcome == OUTCOME_FAIL || s4_q.outcome == OUTCOME_TIMEOUT);
+  assign slot_release = resolve;
+
+  // Epoch count of ok results
+  assign count = ok;
+  assign count_epoch = s4_q.epoch;
+
+  always_comb begin
+    epoch_in_flight = '0;
+    if (s2_valid_q && s2_q.kind == ITEM_LOOKUP) epoch_in_flight[s2_q.epoch] = 1'b1;
+    if (s3_valid_q && s3_q.kind == ITEM_LOOKUP) epoch_in_flight[s3_q.epoch] = 1'b1;
+    if (s4_valid_q && s4_q.kind == ITEM_LOOKUP) epoch_in_flight[s4_q.epoch] = 1'b1;
+  end
+
+  // Results
+  logic result_valid_q[NUM_PORTS];
+  atc_rsp_t result_q[NUM_PORTS];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        result_valid_q[port] <= 1'b0;
+      end
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        result_valid_q[port] <= result && (s4_q.port == 1'(port));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (result && (s4_q.port == 1'(port))) begin
+        result_q[port].id <= s4_q.id;
+        result_q[port].ok <= ok;
+        result_q[port].page <= (ram_read_data.page & keep) | (s4_q.page & ~keep);
+        result_q[port].epoch <= s4_q.epoch;
+      end
+    end
+  end
+
+  assign result_valid_o = result_valid_q;
+  assign result_o = result_q;
+
+  // Permission faults and timeouts, with the translation request as the logged header
+  tlp_hdr_t  fault_hdr;
+  info_mem_t fault_info;
+
+  always_comb begin
+    fault_info = '0;
+    fault_info.addr_dw = {s4_q.page, 10'd0};
+    fault_hdr = '0;
+    fault_hdr.tlp_type = TLP_TRANS_REQ;
+    fault_hdr.len_dw = LEN_W'(2);
+    fault_hdr.req_id = 16'(s4_q.func);
+    fault_hdr.tag = resolve ? (ATS_TAG_BASE | TAG_W'(s4_q.slot)) : '0;
+    fault_hdr.info = 64'(fault_info);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_event[0] <= '0;
+    end else begin
+      error_event[0].valid <= fault || (resolve && s4_q.kind == ITEM_RESOLVE &&
+                                        s4_q.outcome == OUTCOME_TIMEOUT);
+      error_event[0].func_known <= 1'b1;
+      error_event[0].func <= s4_q.func;
+      error_event[0].code <= fault ? ERR_TRANS_FAULT : ERR_CPL_TIMEOUT;
+      error_event[0].uncorrectable <= 1'b0;
+      error_event[0].hdr <= fault_hdr;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Submodules
+  // ---------------------------------------------------------------------------
+
+  fdl_atc_slots #(
+      .NUM_FUNCTIONS(NUM_FUNCTIONS)
+  ) u_slots (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .free_o          (slot_free),
+      .mergeable_o     (slot_mergeable),
+      .crossed_o       (slot_crossed),
+      .slot_func_o     (slot_func),
+      .slot_page_o     (slot_page),
+      .slot_data_o     (slot_data),
+      .alloc_i         (alloc),
+      .alloc_slot_i    (alloc_slot),
+      .alloc_func_i    (s4_q.func),
+      .alloc_page_i    (s4_q.page),
+      .release_i       (slot_release),
+      .release_slot_i  (s4_q.slot),
+      .answer_valid_o  (answer_valid),
+      .answer_slot_o   (answer_slot),
+      .answer_outcome_o(answer_outcome),
+      .answer_size_o   (answer_size),
+      .answer_take_i   (answer_take),
+      .req_valid_o     (request_valid),
+      .req_desc_o      (request_desc),
+      .req_take_i      (request_take),
+      .cpl_valid_i     (ats_cpl_valid_i),
+      .cpl_i           (ats_cpl_i),
+      .cross_i         (arrive),
+      .cross_func_i    (arrive_func),
+      .func_in_reset_i (func_in_reset_i),
+      .cto_code_i      (cto_code_i),
+      .link_down_i     (link_down_i),
+      .err_o           (error_event[1])
+  );
+
+  fdl_atc_waiters u_waiters (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .update_i         (waiter_update),
+      .update_index_i   (waiter_index),
+      .update_state_i   (waiter_state),
+      .update_slot_i    (waiter_slot),
+      .create_i         (waiter_create),
+      .create_func_i    (s4_q.func),
+      .create_page_i    (s4_q.page),
+      .create_write_i   (s4_q.write),
+      .resolve_i        (resolve),
+      .resolve_slot_i   (s4_q.slot),
+      .resolve_fail_i   (resolve_fail),
+      .free_slot_i      (slot_free != '0),
+      .candidate_valid_o(candidate_valid),
+      .candidate_fail_o (candidate_fail),
+      .candidate_index_o(candidate_index),
+      .candidate_func_o (candidate_func),
+      .candidate_page_o (candidate_page),
+      .candidate_write_o(candidate_write),
+      .candidate_take_i (candidate_take),
+      .func_in_reset_i  (func_in_reset_i),
+      .link_down_i      (link_down_i)
+  );
+
+  fdl_atc_inval u_inval (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .inv_valid_i      (inv_valid_i),
+      .inv_i            (inv_i),
+      .inv_ready_o      (inv_ready_o),
+      .cross_o          (arrive),
+      .cross_func_o     (arrive_func),
+      .head_valid_o     (inv_head_valid),
+      .head_o           (inv_head),
+      .epoch_room_o     (epoch_room),
+      .head_take_i      (inv_take),
+      .walk_done_i      (inv_done),
+      .epoch_o          (epoch),
+      .count_i          (count),
+      .count_epoch_i    (count_epoch),
+      .release_i        (release_i),
+      .epoch_in_flight_i(epoch_in_flight),
+      .cpl_valid_o      (inv_cpl_valid),
+      .cpl_desc_o       (inv_cpl_desc),
+      .cpl_take_i       (inv_cpl_take),
+      .func_in_reset_i  (func_in_reset_i),
+      .link_down_i      (link_down_i),
+      .busy_o           (inv_busy),
+      .err_o            (error_event[2])
+  );
+
+  // ---------------------------------------------------------------------------
+  // Transmit queue port
+  // ---------------------------------------------------------------------------
+
+  // Invalidation completions and translation requests take turns when both wait
+  logic misc_valid_q;
+  txq_desc_t misc_desc_q;
+  logic misc_turn_q;
+  logic misc_load;
+
+  assign misc_load = !misc_valid_q || misc_ready_i;
+  assign inv_cpl_take = misc_load && inv_cpl_valid && (!request_valid || !misc_turn_q);
+  assign request_take = misc_load && request_valid && !inv_cpl_take;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      misc_valid_q <= 1'b0;
+      misc_turn_q  <= 1'b0;
+    end else if (misc_load) begin
+      misc_valid_q <= inv_cpl_take || request_take;
+      if (inv_cpl_take) misc_turn_q <= 1'b1;
+      if (request_take) misc_turn_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (inv_cpl_take) begin
+      misc_desc_q <= inv_cpl_desc;
+    end else if (request_take) begin
+      misc_desc_q <= request_desc;
+    end
+  end
+
+  assign misc_valid_o = misc_valid_q;
+  assign misc_desc_o  = misc_desc_q;
+  assign misc_line_o  = '0;
+
+  // ---------------------------------------------------------------------------
+  // Errors
+  // ---------------------------------------------------------------------------
+
+  // Each source keeps two events. A source that finds its queue full loses the event, so
+  // only a burst of over two unexpected completions or overflowing invalidations a cycle
+  // for several cycles in a row can drop a log entry.
+  logic [ErrorSources-1:0] error_waiting;
+  logic [ErrorSources-1:0] error_pop;
+  err_event_t error_head[ErrorSources];
+  logic [ErrorSources-1:0] unused_error_ready;
+  logic [1:0] unused_error_count[ErrorSources];
+  err_event_t err_q;
+
+  for (genvar source = 0; source < ErrorSources; source++) begin : gen_error
+    fdl_fifo #(
+        .WIDTH($bits(err_event_t)),
+        .DEPTH(2)
+    ) u_queue (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (1'b0),
+        .in_valid_i (error_event[source].valid),
+        .in_ready_o (unused_error_ready[source]),
+        .in_data_i  (error_event[source]),
+        .out_valid_o(error_waiting[source]),
+        .out_ready_i(error_pop[source]),
+        .out_data_o (error_head[source]),
+        .count_o    (unused_error_count[source])
+    );
+  end
+
+  always_comb begin
+    error_pop = '0;
+    for (int source = ErrorSources - 1; source >= 0; source--) begin
+      if (error_waiting[source]) error_pop = ErrorSources'(1) << source;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_q <= '0;
+    end else begin
+      err_q <= '0;
+      for (int source = 0; source < ErrorSources; source++) begin
+        if (error_pop[source]) err_q <= error_head[source];
+      end
+    end
+  end
+
+  assign err_o = err_q;
+
+  // ---------------------------------------------------------------------------
+  // Busy functions
+  // ---------------------------------------------------------------------------
+
+  // Every accepted lookup counts from its acceptance to its result
+  logic [NUM_PORTS-1:0] accept;
+  logic [FUNC_W-1:0] accept_func[NUM_PORTS];
+  logic [FUNC_W-1:0] result_func[1];
+  func_vec_t lookup_busy;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : gen_accept
+    assign accept[port] = lookup_valid_i[port] && lookup_ready_o[port];
+    assign accept_func[port] = lookup_i[port].func;
+  end
+
+  assign result_func[0] = s4_q.func;
+
+  fdl_busy_count #(
+      .NUM_FUNCTIONS(NUM_FUNCTIONS),
+      .NUM_INC      (NUM_PORTS),
+      .NUM_DEC      (1),
+      .COUNT_W      (WAITER_W + 2)
+  ) u_busy (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .inc_valid_i(accept),
+      .inc_func_i (accept_func),
+      .dec_valid_i(result),
+      .dec_func_i (result_func),
+      .busy_o     (lookup_busy)
+  );
+
+  assign func_busy_o = lookup_busy | reset_busy | inv_busy;
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+
+  `FDL_ASSERT(MiscHeld, misc_valid_o && !misc_ready_i |=> misc_valid_o && $stable(misc_desc_o))
+  `FDL_ASSERT(MiscNoPayload, misc_valid_o |-> !tlp_has_data(misc_desc_o.hdr.tlp_type))
+  `FDL_ASSERT(OneResultPerCycle, !(result_valid_o[0] && result_valid_o[1]))
+  `FDL_ASSERT(OneRamAccess, !(ram_write && s3_hit_q && s3_q.kind == ITEM_LOOKUP))
+  `FDL_ASSERT(FillNotCrossed, fill |-> !slot_crossed[s1_q.slot])
+  `FDL_ASSERT(ResultEpochOpen, ok |-> s4_q.epoch == epoch || s4_q.epoch == epoch - 1'b1)
+  `FDL_ASSERT_KNOWN(ResultValidKnown, {result_valid_q[0], result_valid_q[1], misc_valid_o})
+
+`ifndef SYNTHESIS
+  // Exactly one result for every accepted lookup, with the id of the lookup
+  logic [NUM_WAITERS-1:0] open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= '0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (accept[port]) open_q[{1'(port), lookup_i[port].id}] <= 1'b1;
+        if (result_valid_o[port]) open_q[{1'(port), result_o[port].id}] <= 1'b0;
+      end
+    end
+  end
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : gen_result_check
+    `FDL_ASSERT(AcceptClosedId, accept[port] |-> !open_q[{1'(port), lookup_i[port].id}])
+    `FDL_ASSERT(ResultOpenId, result_valid_o[port] |-> open_q[{1'(port), result_o[port].id}])
+  end
+`endif
+
+endmodule

@@ -1,0 +1,325 @@
+// Translation request slots of the translation cache
+//
+// Each of the 32 slots owns one translation tag. A miss allocates a slot, the slot's request
+// is offered to the transmit queues, and the completion or the timeout puts the slot in the
+// answered state until the lookup pipeline has installed or dropped the answer and woken
+// its waiters. A slot of a function in reset is orphaned and keeps its tag until its late
+// completion or its timeout, so that no other request can be matched to that answer.
+
+`include "fdl_assert.svh"
+
+module fdl_atc_slots
+  import fdl_atc_pkg::*;
+#(
+    parameter int unsigned NUM_FUNCTIONS = fdl_pkg::NUM_FUNCTIONS
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Slot contents for the miss compare and the fill
+    output logic      [      NUM_SLOTS-1:0] free_o,
+    output logic      [      NUM_SLOTS-1:0] mergeable_o,
+    output logic      [      NUM_SLOTS-1:0] crossed_o,
+    output logic      [fdl_pkg::FUNC_W-1:0] slot_func_o[NUM_SLOTS],
+    output logic      [fdl_pkg::PAGE_W-1:0] slot_page_o[NUM_SLOTS],
+    output atc_data_t                       slot_data_o[NUM_SLOTS],
+
+    // Allocation and release from the last pipeline stage
+    input logic                       alloc_i,
+    input logic [         SLOT_W-1:0] alloc_slot_i,
+    input logic [fdl_pkg::FUNC_W-1:0] alloc_func_i,
+    input logic [fdl_pkg::PAGE_W-1:0] alloc_page_i,
+    input logic                       release_i,
+    input logic [         SLOT_W-1:0] release_slot_i,
+
+    // Answered slot offered to the pipeline
+    output logic                      answer_valid_o,
+    output logic         [SLOT_W-1:0] answer_slot_o,
+    output atc_outcome_e              answer_outcome_o,
+    output logic         [SIZE_W-1:0] answer_size_o,
+    input  logic                      answer_take_i,
+
+    // Translation request offered to the transmit queues
+    output logic               req_valid_o,
+    output fdl_pkg::txq_desc_t req_desc_o,
+    input  logic               req_take_i,
+
+    // Translation completions
+    input logic              cpl_valid_i,
+    input fdl_pkg::rx_beat_t cpl_i,
+
+    // An invalidation of this function arrived
+    input logic                       cross_i,
+    input logic [fdl_pkg::FUNC_W-1:0] cross_func_i,
+
+    input  fdl_pkg::func_vec_t                      func_in_reset_i,
+    input  fdl_pkg::cto_code_t  [NUM_FUNCTIONS-1:0] cto_code_i,
+    input  logic                                    link_down_i,
+    output fdl_pkg::err_event_t                     err_o
+);
+
+  import fdl_pkg::*;
+
+  atc_slot_state_e state_q[NUM_SLOTS];
+  atc_outcome_e outcome_q[NUM_SLOTS];
+  logic [NUM_SLOTS-1:0] sent_q;
+  logic [NUM_SLOTS-1:0] crossed_q;
+  logic [NUM_SLOTS-1:0] issued_q;
+  logic [GEN_W-1:0] gen_q[NUM_SLOTS];
+  logic [FUNC_W-1:0] func_q[NUM_SLOTS];
+  logic [PAGE_W-1:0] page_q[NUM_SLOTS];
+  logic [SIZE_W-1:0] size_q[NUM_SLOTS];
+  atc_data_t data_q[NUM_SLOTS];
+  logic [TIMER_W-1:0] timer_q[NUM_SLOTS];
+
+  // Completion, registered on arrival
+  logic cpl_valid_q;
+  tlp_hdr_t cpl_hdr_q;
+  trans_result_t cpl_result_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cpl_valid_q <= 1'b0;
+    end else begin
+      cpl_valid_q <= cpl_valid_i && cpl_i.sop && !link_down_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cpl_valid_i && cpl_i.sop) begin
+      cpl_hdr_q <= cpl_i.hdr;
+      cpl_result_q <= trans_result_t'(cpl_i.data[63:0]);
+    end
+  end
+
+  // Completion match
+  info_cpl_t cpl_info;
+  logic [SLOT_W-1:0] cpl_slot;
+  logic cpl_in_range;
+  logic cpl_match;
+  logic cpl_failed;
+  logic [NUM_SLOTS-1:0] cpl_hit;
+
+  assign cpl_info = info_cpl_t'(cpl_hdr_q.info);
+
+  logic unused_completion;
+  assign unused_completion = ^{cpl_i.data_valid, cpl_i.eop, cpl_result_q.rsvd, cpl_info.rsvd,
+                               cpl_info.byte_count, cpl_info.lower_addr, cpl_info.completer};
+  assign cpl_slot = cpl_hdr_q.tag[SLOT_W-1:0];
+  assign cpl_in_range = (cpl_hdr_q.tag[TAG_W-1:SLOT_W] == ATS_TAG_BASE[TAG_W-1:SLOT_W]);
+  assign cpl_match = cpl_valid_q && cpl_in_range && sent_q[cpl_slot] &&
+      (state_q[cpl_slot] == SLOT_PENDING || state_q[cpl_slot] == SLOT_ORPHAN) &&
+      (cpl_hdr_q.gen == gen_q[cpl_slot]) && (cpl_hdr_q.req_id == 16'(func_q[cpl_slot]));
+  assign cpl_failed = (cpl_hdr_q.tlp_type != TLP_CPLD) || (cpl_info.status != CPL_SC) ||
+      cpl_hdr_q.ep || (cpl_hdr_q.len_dw != LEN_W'(2)) || cpl_result_q.fault ||
+      (cpl_result_q.size_log2 < 6'(MIN_PAGE_LOG2)) || (cpl_result_q.size_log2 > 6'(MAX_PAGE_LOG2));
+
+  always_comb begin
+    cpl_hit = '0;
+    cpl_hit[cpl_slot] = cpl_match;
+  end
+
+  // Timeouts: bit 10+code of the timer is set once 2^(10+code) cycles have passed
+  logic [NUM_SLOTS-1:0] expired;
+
+  always_comb begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      logic [4:0] limit_bit;
+      limit_bit = 5'd10 + 5'(cto_code_i[func_q[slot]]);
+      expired[slot] = sent_q[slot] && timer_q[slot][limit_bit] &&
+          (state_q[slot] == SLOT_PENDING || state_q[slot] == SLOT_ORPHAN);
+    end
+  end
+
+  // Request pick: the lowest pending slot not yet sent
+  logic [NUM_SLOTS-1:0] to_send;
+  logic [SLOT_W-1:0] send_slot;
+
+  always_comb begin
+    send_slot = '0;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      to_send[slot] = (state_q[slot] == SLOT_PENDING) && !sent_q[slot];
+    end
+    for (int slot = NUM_SLOTS - 1; slot >= 0; slot--) begin
+      if (to_send[slot]) send_slot = SLOT_W'(slot);
+    end
+  end
+
+  tlp_hdr_t  req_hdr;
+  info_mem_t req_info;
+
+  always_comb begin
+    req_info = '0;
+    req_info.at = AT_UNTRANSLATED;
+    req_info.addr_dw = {page_q[send_slot], 10'd0};
+    req_hdr = '0;
+    req_hdr.tlp_type = TLP_TRANS_REQ;
+    req_hdr.len_dw = LEN_W'(2);
+    req_hdr.first_be = 4'hF;
+    req_hdr.last_be = 4'hF;
+    req_hdr.tag = ATS_TAG_BASE | TAG_W'(send_slot);
+    req_hdr.gen = gen_q[send_slot];
+    req_hdr.req_id = 16'(func_q[send_slot]);
+    req_hdr.info = 64'(req_info);
+  end
+
+  assign req_valid_o = to_send != '0;
+  always_comb begin
+    req_desc_o = '0;
+    req_desc_o.func = func_q[send_slot];
+    req_desc_o.hdr = req_hdr;
+  end
+
+  // Answer pick: the lowest answered slot not yet in the pipeline
+  logic [NUM_SLOTS-1:0] to_answer;
+
+  always_comb begin
+    answer_slot_o = '0;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      to_answer[slot] = (state_q[slot] == SLOT_ANSWERED) && !issued_q[slot];
+    end
+    for (int slot = NUM_SLOTS - 1; slot >= 0; slot--) begin
+      if (to_answer[slot]) answer_slot_o = SLOT_W'(slot);
+    end
+  end
+
+  assign answer_valid_o = to_answer != '0;
+  assign answer_outcome_o = crossed_q[answer_slot_o] ? OUTCOME_DISCARD : outcome_q[answer_slot_o];
+  assign answer_size_o = size_q[answer_slot_o];
+
+  // Slot state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        state_q[slot] <= SLOT_FREE;
+        outcome_q[slot] <= OUTCOME_OK;
+        gen_q[slot] <= '0;
+        timer_q[slot] <= '0;
+      end
+      sent_q <= '0;
+      crossed_q <= '0;
+      issued_q <= '0;
+    end else begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        logic in_reset;
+        in_reset = func_in_reset_i[func_q[slot]];
+
+        timer_q[slot] <= sent_q[slot] ? timer_q[slot] + 1'b1 : '0;
+
+        if (link_down_i) begin
+          state_q[slot]  <= SLOT_FREE;
+          sent_q[slot]   <= 1'b0;
+          issued_q[slot] <= 1'b0;
+        end else begin
+          unique case (state_q[slot])
+            SLOT_FREE: begin
+              if (alloc_i && alloc_slot_i == SLOT_W'(slot)) begin
+                state_q[slot] <= SLOT_PENDING;
+                gen_q[slot] <= gen_q[slot] + 1'b1;
+                sent_q[slot] <= 1'b0;
+                crossed_q[slot] <= 1'b0;
+                issued_q[slot] <= 1'b0;
+                outcome_q[slot] <= OUTCOME_OK;
+              end
+            end
+            SLOT_PENDING: begin
+              if (req_take_i && send_slot == SLOT_W'(slot)) begin
+                sent_q[slot] <= 1'b1;
+              end
+              if (cpl_hit[slot]) begin
+                state_q[slot]   <= SLOT_ANSWERED;
+                outcome_q[slot] <= cpl_failed ? OUTCOME_FAIL : OUTCOME_OK;
+              end else if (in_reset) begin
+                // An unsent request is dropped, a sent one waits for its answer
+                state_q[slot] <= sent_q[slot] ? SLOT_ORPHAN : SLOT_FREE;
+              end else if (expired[slot]) begin
+                state_q[slot]   <= SLOT_ANSWERED;
+                outcome_q[slot] <= OUTCOME_TIMEOUT;
+              end
+            end
+            SLOT_ANSWERED: begin
+              if (answer_take_i && answer_slot_o == SLOT_W'(slot)) begin
+                issued_q[slot] <= 1'b1;
+              end
+              if (release_i && release_slot_i == SLOT_W'(slot)) begin
+                state_q[slot]  <= SLOT_FREE;
+                sent_q[slot]   <= 1'b0;
+                issued_q[slot] <= 1'b0;
+              end
+            end
+            SLOT_ORPHAN: begin
+              if (cpl_hit[slot] || expired[slot]) begin
+                state_q[slot] <= SLOT_FREE;
+                sent_q[slot]  <= 1'b0;
+              end
+            end
+            default: state_q[slot] <= SLOT_FREE;
+          endcase
+
+          // An answer not yet installed is dropped when an invalidation of its function
+          // arrives or the function is reset
+          if ((state_q[slot] == SLOT_PENDING || state_q[slot] == SLOT_ANSWERED) &&
+              ((sent_q[slot] && cross_i && cross_func_i == func_q[slot]) || in_reset)) begin
+            crossed_q[slot] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (alloc_i && alloc_slot_i == SLOT_W'(slot) && state_q[slot] == SLOT_FREE) begin
+        func_q[slot] <= alloc_func_i;
+        page_q[slot] <= alloc_page_i;
+      end
+      if (cpl_hit[slot] && state_q[slot] == SLOT_PENDING) begin
+        size_q[slot] <= SIZE_W'(cpl_result_q.size_log2 - 6'(MIN_PAGE_LOG2));
+        data_q[slot].page <= cpl_result_q.page;
+        data_q[slot].read_ok <= cpl_result_q.read_ok;
+        data_q[slot].write_ok <= cpl_result_q.write_ok;
+      end
+    end
+  end
+
+  // Outputs for the pipeline
+  always_comb begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      free_o[slot] = (state_q[slot] == SLOT_FREE);
+      mergeable_o[slot] = (state_q[slot] == SLOT_PENDING || state_q[slot] == SLOT_ANSWERED) &&
+          !crossed_q[slot];
+      slot_func_o[slot] = func_q[slot];
+      slot_page_o[slot] = page_q[slot];
+      slot_data_o[slot] = data_q[slot];
+    end
+  end
+
+  assign crossed_o = crossed_q;
+
+  // Unexpected and failed completions are logged here, timeouts by the pipeline
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_o <= '0;
+    end else begin
+      err_o.valid <= cpl_valid_q && (!cpl_match ||
+          (cpl_failed && state_q[cpl_slot] == SLOT_PENDING && !crossed_q[cpl_slot]));
+      err_o.func_known <= 1'b1;
+      err_o.func <= req_function(cpl_hdr_q.req_id);
+      err_o.code <= cpl_match ? ERR_TRANS_FAULT : ERR_UNEXPECTED_CPL;
+      err_o.uncorrectable <= 1'b0;
+      err_o.hdr <= cpl_hdr_q;
+    end
+  end
+
+  // Checks
+  `FDL_ASSERT(AllocFree, alloc_i |-> state_q[alloc_slot_i] == SLOT_FREE)
+  `FDL_ASSERT(ReleaseAnswered, release_i |-> state_q[release_slot_i] == SLOT_ANSWERED)
+  `FDL_ASSERT(TakeAnswered, answer_take_i |-> answer_valid_o)
+  `FDL_ASSERT(TakeRequest, req_take_i |-> req_valid_o)
+  `FDL_ASSERT(SentOnlyWhenHeld, sent_q[0] |-> state_q[0] != SLOT_FREE)
+  for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : gen_slot_check
+    `FDL_ASSERT(TimerStopsAtLimit, timer_q[slot] != '1)
+  end
+  `FDL_ASSERT_KNOWN(CompletionKnown, cpl_valid_q)
+
+endmodule

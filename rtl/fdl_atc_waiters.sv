@@ -1,0 +1,153 @@
+// Lookups of the translation cache waiting for a translation
+//
+// A lookup that misses waits here, indexed by its port and id, on the slot that will answer
+// it or, when every slot is taken, on a free slot. An answer turns the slot's waiters into
+// retries or failures, and a candidate register feeds them back into the lookup pipeline one
+// at a time in round-robin order.
+
+`include "fdl_assert.svh"
+
+module fdl_atc_waiters
+  import fdl_pkg::*;
+  import fdl_atc_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Update from the last pipeline stage
+    input logic                             update_i,
+    input logic              [WAITER_W-1:0] update_index_i,
+    input atc_waiter_state_e                update_state_i,
+    input logic              [  SLOT_W-1:0] update_slot_i,
+    input logic                             create_i,
+    input logic              [  FUNC_W-1:0] create_func_i,
+    input logic              [  PAGE_W-1:0] create_page_i,
+    input logic                             create_write_i,
+
+    // A slot was answered
+    input logic              resolve_i,
+    input logic [SLOT_W-1:0] resolve_slot_i,
+    input logic              resolve_fail_i,
+
+    input logic free_slot_i,
+
+    // Next waiter for the pipeline
+    output logic                candidate_valid_o,
+    output logic                candidate_fail_o,
+    output logic [WAITER_W-1:0] candidate_index_o,
+    output logic [  FUNC_W-1:0] candidate_func_o,
+    output logic [  PAGE_W-1:0] candidate_page_o,
+    output logic                candidate_write_o,
+    input  logic                candidate_take_i,
+
+    input func_vec_t func_in_reset_i,
+    input logic      link_down_i
+);
+
+  atc_waiter_state_e state_q[NUM_WAITERS];
+  logic [SLOT_W-1:0] slot_q[NUM_WAITERS];
+  logic [FUNC_W-1:0] func_q[NUM_WAITERS];
+  logic [PAGE_W-1:0] page_q[NUM_WAITERS];
+  logic [NUM_WAITERS-1:0] write_q;
+
+  // Candidate pick, round robin from the entry after the last pick
+  logic candidate_valid_q;
+  logic candidate_fail_q;
+  logic [WAITER_W-1:0] candidate_index_q;
+  logic [NUM_WAITERS-1:0] ready;
+  logic [NUM_WAITERS-1:0] noslot;
+  logic [NUM_WAITERS-1:0] request;
+  logic [NUM_WAITERS-1:0] above;
+  logic [WAITER_W-1:0] pick_index;
+  logic pick_valid;
+  logic pick;
+
+  always_comb begin
+    for (int index = 0; index < NUM_WAITERS; index++) begin
+      ready[index]  = (state_q[index] == WAITER_RETRY) || (state_q[index] == WAITER_FAIL);
+      noslot[index] = (state_q[index] == WAITER_NOSLOT);
+      above[index]  = (WAITER_W'(index) > candidate_index_q);
+    end
+    request = (ready != '0) ? ready : (free_slot_i ? noslot : '0);
+  end
+
+  always_comb begin
+    pick_index = '0;
+    for (int index = NUM_WAITERS - 1; index >= 0; index--) begin
+      if (request[index]) pick_index = WAITER_W'(index);
+    end
+    for (int index = NUM_WAITERS - 1; index >= 0; index--) begin
+      if (request[index] && above[index]) pick_index = WAITER_W'(index);
+    end
+  end
+
+  assign pick_valid = request != '0;
+  assign pick = pick_valid && (!candidate_valid_q || candidate_take_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      candidate_valid_q <= 1'b0;
+      candidate_fail_q  <= 1'b0;
+      candidate_index_q <= '0;
+    end else if (!candidate_valid_q || candidate_take_i) begin
+      candidate_valid_q <= pick_valid;
+      if (pick_valid) begin
+        candidate_fail_q  <= (state_q[pick_index] == WAITER_FAIL);
+        candidate_index_q <= pick_index;
+      end
+    end
+  end
+
+  assign candidate_valid_o = candidate_valid_q;
+  assign candidate_fail_o  = candidate_fail_q;
+  assign candidate_index_o = candidate_index_q;
+  assign candidate_func_o  = func_q[candidate_index_q];
+  assign candidate_page_o  = page_q[candidate_index_q];
+  assign candidate_write_o = write_q[candidate_index_q];
+
+  // Entry state. The pipeline update comes first, then the pick, then the failure of a
+  // function in reset or of link down, then the answer of a slot.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int index = 0; index < NUM_WAITERS; index++) begin
+        state_q[index] <= WAITER_IDLE;
+        slot_q[index]  <= '0;
+      end
+    end else begin
+      for (int index = 0; index < NUM_WAITERS; index++) begin
+        logic waiting;
+        waiting = (state_q[index] == WAITER_WAIT) || (state_q[index] == WAITER_NOSLOT) ||
+            (state_q[index] == WAITER_RETRY);
+        if (update_i && update_index_i == WAITER_W'(index)) begin
+          state_q[index] <= update_state_i;
+          slot_q[index]  <= update_slot_i;
+        end else if (pick && pick_index == WAITER_W'(index)) begin
+          state_q[index] <= WAITER_FLIGHT;
+        end else if (waiting && (link_down_i || func_in_reset_i[func_q[index]])) begin
+          state_q[index] <= WAITER_FAIL;
+        end else if (resolve_i && state_q[index] == WAITER_WAIT && slot_q[index] == resolve_slot_i) begin
+          state_q[index] <= resolve_fail_i ? WAITER_FAIL : WAITER_RETRY;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int index = 0; index < NUM_WAITERS; index++) begin
+      if (create_i && update_index_i == WAITER_W'(index)) begin
+        func_q[index]  <= create_func_i;
+        page_q[index]  <= create_page_i;
+        write_q[index] <= create_write_i;
+      end
+    end
+  end
+
+  // Checks
+  `FDL_ASSERT(CreateIdle, create_i |-> update_i && state_q[update_index_i] == WAITER_IDLE)
+  `FDL_ASSERT(UpdateInFlight, update_i && !create_i |-> state_q[update_index_i] == WAITER_FLIGHT)
+  `FDL_ASSERT(NoCreateRelease, create_i |-> update_state_i != WAITER_IDLE)
+  `FDL_ASSERT(CandidateInFlight, candidate_valid_q |-> state_q[candidate_index_q] == WAITER_FLIGHT)
+  `FDL_ASSERT(UpdateNotPicked, update_i |-> !(pick && pick_index == update_index_i))
+  `FDL_ASSERT_KNOWN(CandidateKnown, {candidate_valid_q, candidate_index_q})
+
+endmodule
