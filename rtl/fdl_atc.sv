@@ -71,6 +71,7 @@ module fdl_atc #(
   logic request_valid;
   txq_desc_t request_desc;
   logic request_take;
+  logic [SLOT_W-1:0] request_slot;
   logic arrive;
   logic [FUNC_W-1:0] arrive_func;
 
@@ -105,6 +106,14 @@ module fdl_atc #(
   logic inv_cpl_take;
   func_vec_t inv_busy;
   func_vec_t reset_busy;
+
+  // Transmit queue register, and the slot whose request it holds
+  logic misc_valid_q;
+  logic misc_request_q;
+  txq_desc_t misc_desc_q;
+  logic [SLOT_W-1:0] misc_slot_q;
+  logic misc_turn_q;
+  logic request_sent;
 
   // Errors: the pipeline, completions and invalidation overflow
   err_event_t error_event[ErrorSources];
@@ -539,7 +548,10 @@ module fdl_atc #(
       .answer_take_i   (answer_take),
       .req_valid_o     (request_valid),
       .req_desc_o      (request_desc),
+      .req_slot_o      (request_slot),
       .req_take_i      (request_take),
+      .req_sent_i      (request_sent),
+      .req_sent_slot_i (misc_slot_q),
       .cpl_valid_i     (ats_cpl_valid_i),
       .cpl_i           (ats_cpl_i),
       .cross_i         (arrive),
@@ -608,10 +620,9 @@ module fdl_atc #(
   // ---------------------------------------------------------------------------
 
   // Invalidation completions and translation requests take turns when both wait
-  logic misc_valid_q;
-  txq_desc_t misc_desc_q;
-  logic misc_turn_q;
   logic misc_load;
+
+  assign request_sent = misc_valid_q && misc_ready_i && misc_request_q;
 
   assign misc_load = !misc_valid_q || misc_ready_i;
   assign inv_cpl_take = misc_load && inv_cpl_valid && (!request_valid || !misc_turn_q);
@@ -620,9 +631,11 @@ module fdl_atc #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       misc_valid_q <= 1'b0;
-      misc_turn_q  <= 1'b0;
+      misc_turn_q <= 1'b0;
+      misc_request_q <= 1'b0;
     end else if (misc_load) begin
-      misc_valid_q <= inv_cpl_take || request_take;
+      misc_valid_q   <= inv_cpl_take || request_take;
+      misc_request_q <= request_take;
       if (inv_cpl_take) misc_turn_q <= 1'b1;
       if (request_take) misc_turn_q <= 1'b0;
     end
@@ -633,6 +646,7 @@ module fdl_atc #(
       misc_desc_q <= inv_cpl_desc;
     end else if (request_take) begin
       misc_desc_q <= request_desc;
+      misc_slot_q <= request_slot;
     end
   end
 

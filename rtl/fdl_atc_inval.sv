@@ -75,13 +75,21 @@ module fdl_atc_inval
     arriving.page = arriving_info.page;
   end
 
+  logic walk_valid_q;
+  logic [EPOCH_W:0] closed_fill_q;
+
   // Every invalidation is taken at once. One that arrives during link down is dropped.
   logic ready_q;
   logic arrive;
 
   assign inv_ready_o = ready_q;
   assign arrive = inv_valid_i && inv_ready_o && !link_down_i;
-  assign full = (fill_q == (INV_PTR_W + 1)'(INV_QUEUE_DEPTH));
+  // The queue depth bounds every invalidation not yet completed, walked and closed ones too
+  logic [INV_PTR_W+1:0] outstanding;
+
+  assign outstanding = (INV_PTR_W + 2)'(fill_q) + (INV_PTR_W + 2)'(walk_valid_q) +
+      (INV_PTR_W + 2)'(closed_fill_q);
+  assign full = (outstanding >= (INV_PTR_W + 2)'(INV_QUEUE_DEPTH));
   assign push = arrive && !func_in_reset_i[arriving.func] && !full;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -157,7 +165,6 @@ module fdl_atc_inval
   end
 
   // Walk in progress
-  logic walk_valid_q;
   logic walk_discard_q;
   logic [TAG_W-1:0] walk_tag_q;
   logic [FUNC_W-1:0] walk_func_q;
@@ -234,7 +241,6 @@ module fdl_atc_inval
   logic [ClosedEntries-1:0] closed_discard_q;
   logic [ClosedPtrW-1:0] closed_head_q;
   logic [ClosedPtrW-1:0] closed_tail_q;
-  logic [ClosedPtrW:0] closed_fill_q;
   logic closed_push;
   logic closed_pop;
   logic head_drained;
@@ -322,7 +328,7 @@ module fdl_atc_inval
   `FDL_ASSERT(TakeHead, head_take_i |-> head_valid_o)
   `FDL_ASSERT(OneWalk, head_take_i |-> !walk_valid_q)
   `FDL_ASSERT(DoneAfterTake, walk_done_i |-> walk_valid_q)
-  `FDL_ASSERT(InvFifoNoOverflow, push |-> !full)
+  `FDL_ASSERT(InvFifoNoOverflow, push |-> fill_q != (INV_PTR_W + 1)'(INV_QUEUE_DEPTH))
   `FDL_ASSERT_KNOWN(QueueKnown, {fill_q, closed_fill_q, epoch_q})
 
 endmodule

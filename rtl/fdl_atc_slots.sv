@@ -40,9 +40,12 @@ module fdl_atc_slots
     input  logic                      answer_take_i,
 
     // Translation request offered to the transmit queues
-    output logic               req_valid_o,
-    output fdl_pkg::txq_desc_t req_desc_o,
-    input  logic               req_take_i,
+    output logic                            req_valid_o,
+    output fdl_pkg::txq_desc_t              req_desc_o,
+    output logic               [SLOT_W-1:0] req_slot_o,
+    input  logic                            req_take_i,
+    input  logic                            req_sent_i,
+    input  logic               [SLOT_W-1:0] req_sent_slot_i,
 
     // Translation completions
     input logic              cpl_valid_i,
@@ -62,7 +65,9 @@ module fdl_atc_slots
 
   atc_slot_state_e state_q[NUM_SLOTS];
   atc_outcome_e outcome_q[NUM_SLOTS];
+  logic [NUM_SLOTS-1:0] loaded_q;
   logic [NUM_SLOTS-1:0] sent_q;
+  logic [NUM_SLOTS-1:0] sent_now;
   logic [NUM_SLOTS-1:0] crossed_q;
   logic [NUM_SLOTS-1:0] issued_q;
   logic [GEN_W-1:0] gen_q[NUM_SLOTS];
@@ -138,7 +143,7 @@ module fdl_atc_slots
   always_comb begin
     send_slot = '0;
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      to_send[slot] = (state_q[slot] == SLOT_PENDING) && !sent_q[slot];
+      to_send[slot] = (state_q[slot] == SLOT_PENDING) && !loaded_q[slot];
     end
     for (int slot = NUM_SLOTS - 1; slot >= 0; slot--) begin
       if (to_send[slot]) send_slot = SLOT_W'(slot);
@@ -164,6 +169,12 @@ module fdl_atc_slots
   end
 
   assign req_valid_o = to_send != '0;
+  assign req_slot_o  = send_slot;
+
+  always_comb begin
+    sent_now = '0;
+    sent_now[req_sent_slot_i] = req_sent_i;
+  end
   always_comb begin
     req_desc_o = '0;
     req_desc_o.func = func_q[send_slot];
@@ -196,6 +207,7 @@ module fdl_atc_slots
         gen_q[slot] <= '0;
         timer_q[slot] <= '0;
       end
+      loaded_q <= '0;
       sent_q <= '0;
       crossed_q <= '0;
       issued_q <= '0;
@@ -216,6 +228,7 @@ module fdl_atc_slots
               if (alloc_i && alloc_slot_i == SLOT_W'(slot)) begin
                 state_q[slot] <= SLOT_PENDING;
                 gen_q[slot] <= gen_q[slot] + 1'b1;
+                loaded_q[slot] <= 1'b0;
                 sent_q[slot] <= 1'b0;
                 crossed_q[slot] <= 1'b0;
                 issued_q[slot] <= 1'b0;
@@ -224,14 +237,18 @@ module fdl_atc_slots
             end
             SLOT_PENDING: begin
               if (req_take_i && send_slot == SLOT_W'(slot)) begin
+                loaded_q[slot] <= 1'b1;
+              end
+              if (sent_now[slot]) begin
                 sent_q[slot] <= 1'b1;
               end
               if (cpl_hit[slot]) begin
                 state_q[slot]   <= SLOT_ANSWERED;
                 outcome_q[slot] <= cpl_failed ? OUTCOME_FAIL : OUTCOME_OK;
               end else if (in_reset) begin
-                // An unsent request is dropped, a sent one waits for its answer
-                state_q[slot] <= sent_q[slot] ? SLOT_ORPHAN : SLOT_FREE;
+                // A request still to be offered is dropped, one already offered waits
+                // for its answer
+                state_q[slot] <= loaded_q[slot] ? SLOT_ORPHAN : SLOT_FREE;
               end else if (expired[slot]) begin
                 state_q[slot]   <= SLOT_ANSWERED;
                 outcome_q[slot] <= OUTCOME_TIMEOUT;
@@ -259,7 +276,8 @@ module fdl_atc_slots
           // An answer not yet installed is dropped when an invalidation of its function
           // arrives or the function is reset
           if ((state_q[slot] == SLOT_PENDING || state_q[slot] == SLOT_ANSWERED) &&
-              ((sent_q[slot] && cross_i && cross_func_i == func_q[slot]) || in_reset)) begin
+              (((sent_q[slot] || sent_now[slot]) && cross_i && cross_func_i == func_q[slot]) ||
+               in_reset)) begin
             crossed_q[slot] <= 1'b1;
           end
         end
@@ -317,6 +335,7 @@ module fdl_atc_slots
   `FDL_ASSERT(TakeAnswered, answer_take_i |-> answer_valid_o)
   `FDL_ASSERT(TakeRequest, req_take_i |-> req_valid_o)
   `FDL_ASSERT(SentOnlyWhenHeld, sent_q[0] |-> state_q[0] != SLOT_FREE)
+  `FDL_ASSERT(SentAfterLoad, req_sent_i |-> loaded_q[req_sent_slot_i] || link_down_i)
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : gen_slot_check
     `FDL_ASSERT(TimerStopsAtLimit, timer_q[slot] != '1)
   end

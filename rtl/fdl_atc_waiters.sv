@@ -50,14 +50,21 @@ module fdl_atc_waiters
   logic [PAGE_W-1:0] page_q[NUM_WAITERS];
   logic [NUM_WAITERS-1:0] write_q;
 
-  // Candidate pick, round robin from the entry after the last pick
+  // Candidate pick, round robin from the entry after the last pick. The request vector is
+  // registered to keep the pick off the state compare, so the entry picked in the cycle
+  // before is masked out of it.
   logic candidate_valid_q;
   logic candidate_fail_q;
   logic [WAITER_W-1:0] candidate_index_q;
   logic [NUM_WAITERS-1:0] ready;
   logic [NUM_WAITERS-1:0] noslot;
+  logic [NUM_WAITERS-1:0] request_q;
+  logic [NUM_WAITERS-1:0] above_q;
+  logic [NUM_WAITERS-1:0] picked_q;
   logic [NUM_WAITERS-1:0] request;
-  logic [NUM_WAITERS-1:0] above;
+  logic [NUM_WAITERS-1:0] masked;
+  logic [NUM_WAITERS-1:0] choice;
+  logic [NUM_WAITERS-1:0] pick_onehot;
   logic [WAITER_W-1:0] pick_index;
   logic pick_valid;
   logic pick;
@@ -66,34 +73,41 @@ module fdl_atc_waiters
     for (int index = 0; index < NUM_WAITERS; index++) begin
       ready[index]  = (state_q[index] == WAITER_RETRY) || (state_q[index] == WAITER_FAIL);
       noslot[index] = (state_q[index] == WAITER_NOSLOT);
-      above[index]  = (WAITER_W'(index) > candidate_index_q);
-    end
-    request = (ready != '0) ? ready : (free_slot_i ? noslot : '0);
-  end
-
-  always_comb begin
-    pick_index = '0;
-    for (int index = NUM_WAITERS - 1; index >= 0; index--) begin
-      if (request[index]) pick_index = WAITER_W'(index);
-    end
-    for (int index = NUM_WAITERS - 1; index >= 0; index--) begin
-      if (request[index] && above[index]) pick_index = WAITER_W'(index);
     end
   end
 
+  assign request = request_q & ~picked_q;
+  assign masked = request & above_q;
+  assign choice = (masked != '0) ? masked : request;
+  assign pick_onehot = choice & (~choice + 1'b1);
   assign pick_valid = request != '0;
   assign pick = pick_valid && (!candidate_valid_q || candidate_take_i);
 
+  always_comb begin
+    pick_index = '0;
+    for (int index = 0; index < NUM_WAITERS; index++) begin
+      if (pick_onehot[index]) pick_index = pick_index | WAITER_W'(index);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      request_q <= '0;
+      above_q <= '0;
+      picked_q <= '0;
       candidate_valid_q <= 1'b0;
-      candidate_fail_q  <= 1'b0;
+      candidate_fail_q <= 1'b0;
       candidate_index_q <= '0;
-    end else if (!candidate_valid_q || candidate_take_i) begin
-      candidate_valid_q <= pick_valid;
-      if (pick_valid) begin
-        candidate_fail_q  <= (state_q[pick_index] == WAITER_FAIL);
-        candidate_index_q <= pick_index;
+    end else begin
+      request_q <= (ready != '0) ? ready : (free_slot_i ? noslot : '0);
+      picked_q  <= pick ? pick_onehot : '0;
+      if (!candidate_valid_q || candidate_take_i) begin
+        candidate_valid_q <= pick_valid;
+        if (pick_valid) begin
+          candidate_fail_q <= (state_q[pick_index] == WAITER_FAIL);
+          candidate_index_q <= pick_index;
+          above_q <= ~((pick_onehot << 1) - 1'b1);
+        end
       end
     end
   end
@@ -121,7 +135,7 @@ module fdl_atc_waiters
         if (update_i && update_index_i == WAITER_W'(index)) begin
           state_q[index] <= update_state_i;
           slot_q[index]  <= update_slot_i;
-        end else if (pick && pick_index == WAITER_W'(index)) begin
+        end else if (pick && pick_onehot[index]) begin
           state_q[index] <= WAITER_FLIGHT;
         end else if (waiting && (link_down_i || func_in_reset_i[func_q[index]])) begin
           state_q[index] <= WAITER_FAIL;
@@ -147,7 +161,8 @@ module fdl_atc_waiters
   `FDL_ASSERT(UpdateInFlight, update_i && !create_i |-> state_q[update_index_i] == WAITER_FLIGHT)
   `FDL_ASSERT(NoCreateRelease, create_i |-> update_state_i != WAITER_IDLE)
   `FDL_ASSERT(CandidateInFlight, candidate_valid_q |-> state_q[candidate_index_q] == WAITER_FLIGHT)
-  `FDL_ASSERT(UpdateNotPicked, update_i |-> !(pick && pick_index == update_index_i))
+  `FDL_ASSERT(UpdateNotPicked, update_i |-> !(pick && pick_onehot[update_index_i]))
+  `FDL_ASSERT(PickPickable, pick |-> ((ready | noslot) & pick_onehot) != '0)
   `FDL_ASSERT_KNOWN(CandidateKnown, {candidate_valid_q, candidate_index_q})
 
 endmodule

@@ -1,0 +1,12 @@
++incdir+rtl/common
+rtl/fdl_pkg.sv
+rtl/fdl_atc_pkg.sv
+rtl/common/fdl_fifo.sv
+rtl/common/fdl_busy_count.sv
+rtl/common/fdl_ram_1p.sv
+rtl/fdl_atc_tags.sv
+rtl/fdl_atc_slots.sv
+rtl/fdl_atc_waiters.sv
+rtl/fdl_atc_inval.sv
+rtl/fdl_atc.sv
+dv/unit/atc/tb_fdl_atc.sv

@@ -1,0 +1,1292 @@
+// Translation cache against a host page table model with versions and an epoch scoreboard
+
+module tb_fdl_atc;
+  import fdl_pkg::*;
+
+  localparam int unsigned Watchdog = 400_000;
+  localparam int unsigned NumIds = 32;
+  localparam int unsigned NumSlots = 32;
+  localparam int unsigned InvDepth = 32;
+  localparam int unsigned ResetExtra = 512;
+  localparam int unsigned MinReset = 16;
+  localparam longint Never = 64'h7FFF_FFFF_FFFF_FFFF;
+
+  // Completion kinds the host can answer with
+  typedef enum int {
+    ANSWER_GOOD,
+    ANSWER_UR,
+    ANSWER_POISONED,
+    ANSWER_BAD_SIZE,
+    ANSWER_BAD_LENGTH,
+    ANSWER_LOST
+  } answer_e;
+
+  // One version of a host mapping: a page of 2^size_log2 bytes of one function
+  typedef struct {
+    int func;
+    longint base;
+    int size_log2;
+    longint xbase;
+    bit read_ok;
+    bit write_ok;
+    bit fault;
+    longint created;
+    longint removed;
+    int removed_by;
+  } region_t;
+
+  typedef struct {
+    int func;
+    longint page;
+    bit write;
+    longint accept;
+  } lookup_t;
+
+  typedef struct {
+    int tag;
+    int func;
+    longint page;
+    int size_log2;
+    longint arrival;
+    bit optional;
+    bit completed;
+    longint completed_at;
+    bit overflow;
+  } inv_t;
+
+  typedef struct {
+    int tag;
+    int gen;
+    int func;
+    longint page;
+    longint sent;
+    longint due;
+    answer_e kind;
+    logic [63:0] payload;
+    bit crossed;
+  } answer_t;
+
+  typedef struct {
+    int region;
+    int epoch;
+    longint due;
+    longint released;
+  } use_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // DUT ports
+  logic lookup_valid[2];
+  atc_req_t lookup[2];
+  logic lookup_ready[2];
+  logic result_valid[2];
+  atc_rsp_t result[2];
+  xlat_tag_t release_tag[NUM_XLAT_RELEASE];
+  logic misc_valid;
+  txq_desc_t misc_desc;
+  logic [LINE_W-1:0] misc_line;
+  logic misc_ready = 1'b0;
+  logic ats_cpl_valid = 1'b0;
+  rx_beat_t ats_cpl = '0;
+  logic inv_valid = 1'b0;
+  tlp_hdr_t inv = '0;
+  logic inv_ready;
+  func_vec_t ats_enable = '0;
+  func_vec_t func_in_reset = '0;
+  cto_code_t [NUM_FUNCTIONS-1:0] cto_code;
+  logic link_down = 1'b0;
+  err_event_t err;
+  func_vec_t func_busy;
+
+  fdl_atc u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .lookup_valid_i (lookup_valid),
+      .lookup_i       (lookup),
+      .lookup_ready_o (lookup_ready),
+      .result_valid_o (result_valid),
+      .result_o       (result),
+      .release_i      (release_tag),
+      .misc_valid_o   (misc_valid),
+      .misc_desc_o    (misc_desc),
+      .misc_line_o    (misc_line),
+      .misc_ready_i   (misc_ready),
+      .ats_cpl_valid_i(ats_cpl_valid),
+      .ats_cpl_i      (ats_cpl),
+      .inv_valid_i    (inv_valid),
+      .inv_i          (inv),
+      .inv_ready_o    (inv_ready),
+      .ats_enable_i   (ats_enable),
+      .func_in_reset_i(func_in_reset),
+      .cto_code_i     (cto_code),
+      .link_down_i    (link_down),
+      .err_o          (err),
+      .func_busy_o    (func_busy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Scoreboard state
+  // ---------------------------------------------------------------------------
+
+  string test_name;
+  int unsigned errors = 0;
+  longint cycle = 0;
+
+  region_t regions[$];
+  inv_t invs[$];
+  answer_t answers[$];
+  use_t uses[$];
+  lookup_t open_lookup[2][NumIds];
+  bit is_open[2][NumIds];
+  int last_gen[NumSlots];
+  bit request_open[NumSlots];
+  int request_func[NumSlots];
+  longint request_page[NumSlots];
+  longint request_sent[NumSlots];
+  bit request_crossed[NumSlots];
+  longint blocked_last[NUM_FUNCTIONS];
+  longint failed_answer_last[NUM_FUNCTIONS];
+  longint lost_sent_last[NUM_FUNCTIONS];
+  longint inv_arrival_last[NUM_FUNCTIONS];
+
+  // Knobs
+  int lookup_percent = 0;
+  int misc_ready_percent = 100;
+  int answer_delay_min = 4;
+  int answer_delay_max = 40;
+  int release_delay_max = 30;
+  int bad_answer_percent = 0;
+  int lost_percent = 0;
+  bit hold_answers = 0;
+  int active_funcs[$];
+  longint page_pool[NUM_FUNCTIONS][$];
+  int fixed_func = -1;
+  longint fixed_page = -1;
+
+  // Counters
+  int unsigned results_ok = 0;
+  int unsigned results_fail = 0;
+  int unsigned requests_seen = 0;
+  int unsigned merges_possible = 0;
+  int unsigned inv_completions = 0;
+  int unsigned err_count[16];
+  int unsigned unexpected_injected = 0;
+  int unsigned stale_mid_walk = 0;
+  int max_slots_open = 0;
+
+  task automatic fail(input string message);
+    errors++;
+    $error("[%0d] %s", cycle, message);
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > Watchdog) $fatal(1, "watchdog expired at cycle %0d", cycle);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Host page table
+  // ---------------------------------------------------------------------------
+
+  function automatic longint page_mask(int size_log2);
+    return ~((longint'(1) << (size_log2 - 12)) - 1);
+  endfunction
+
+  function automatic bit covers(region_t region, int func, longint page);
+    return region.func == func && ((page & page_mask(region.size_log2)) == region.base);
+  endfunction
+
+  // Current region of a page, or -1
+  function automatic int current_region(int func, longint page);
+    for (int index = regions.size() - 1; index >= 0; index--) begin
+      if (regions[index].removed == Never && covers(regions[index], func, page)) return index;
+    end
+    return -1;
+  endfunction
+
+  function automatic longint translate(region_t region, longint page);
+    return (region.xbase & page_mask(region.size_log2)) | (page & ~page_mask(region.size_log2));
+  endfunction
+
+  function automatic longint fresh_xbase(int size_log2);
+    longint value;
+    value = {$urandom(), $urandom()};
+    value = value & 64'h000F_FFFF_FFFF_FFFF;
+    return value & page_mask(size_log2);
+  endfunction
+
+  function automatic int add_region(int func, longint page, int size_log2, bit read_ok,
+                                    bit write_ok, bit fault);
+    region_t region;
+    region.func = func;
+    region.base = page & page_mask(size_log2);
+    region.size_log2 = size_log2;
+    region.xbase = fresh_xbase(size_log2);
+    region.read_ok = read_ok;
+    region.write_ok = write_ok;
+    region.fault = fault;
+    region.created = cycle;
+    region.removed = Never;
+    region.removed_by = -1;
+    regions.push_back(region);
+    return regions.size() - 1;
+  endfunction
+
+  // Translation completion payload for the host's current view of a page
+  function automatic logic [63:0] host_payload(int func, longint page);
+    trans_result_t answer;
+    int index;
+    answer = '0;
+    index = current_region(func, page);
+    if (index < 0) begin
+      answer.fault = 1'b1;
+      answer.size_log2 = 6'd12;
+      return 64'(answer);
+    end
+    answer.page = regions[index].xbase[51:0];
+    answer.size_log2 = 6'(regions[index].size_log2);
+    answer.read_ok = regions[index].read_ok;
+    answer.write_ok = regions[index].write_ok;
+    answer.fault = regions[index].fault;
+    return 64'(answer);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // DMA bridge: lookups on both ports
+  // ---------------------------------------------------------------------------
+
+  function automatic bit pick_lookup(int port, output atc_req_t request);
+    int free_ids[$];
+    int func;
+    longint page;
+    for (int id = 0; id < NumIds; id++) if (!is_open[port][id]) free_ids.push_back(id);
+    if (free_ids.size() == 0 || active_funcs.size() == 0) return 0;
+    func = (fixed_func >= 0) ? fixed_func : active_funcs[$urandom_range(active_funcs.size() - 1)];
+    if (fixed_page >= 0) begin
+      page = fixed_page;
+    end else begin
+      if (page_pool[func].size() == 0) return 0;
+      page = page_pool[func][$urandom_range(page_pool[func].size() - 1)];
+    end
+    request.id = ATC_ID_W'(free_ids[$urandom_range(free_ids.size() - 1)]);
+    request.func = FUNC_W'(func);
+    request.page = PAGE_W'(page);
+    request.write = (port == 0);
+    return 1;
+  endfunction
+
+  // Directed lookups wait in these queues and go requests_before random ones
+  atc_req_t directed[2][$];
+  logic lookup_ready_seen[2];
+  bit port_enable[2] = '{1, 1};
+
+  always @(negedge clk) begin
+    for (int port = 0; port < 2; port++) begin
+      if (!lookup_valid[port] || lookup_ready_seen[port]) begin
+        atc_req_t request;
+        lookup_valid[port] <= 1'b0;
+        if (rst_n && directed[port].size() != 0 && !is_open[port][directed[port][0].id]) begin
+          lookup_valid[port] <= 1'b1;
+          lookup[port] <= directed[port].pop_front();
+        end else if (rst_n && directed[port].size() == 0 && port_enable[port] &&
+                     $urandom_range(99) < lookup_percent && pick_lookup(port, request)) begin
+          lookup_valid[port] <= 1'b1;
+          lookup[port] <= request;
+        end
+      end
+    end
+  end
+
+  initial begin
+    for (int port = 0; port < 2; port++) begin
+      lookup_valid[port] = 1'b0;
+      lookup[port] = '0;
+      lookup_ready_seen[port] = 1'b0;
+    end
+    for (int index = 0; index < NUM_XLAT_RELEASE; index++) release_tag[index] = '0;
+    for (int func = 0; func < NUM_FUNCTIONS; func++) begin
+      cto_code[func] = 4'd0;
+      blocked_last[func] = -1;
+      failed_answer_last[func] = -Never;
+      lost_sent_last[func] = -Never;
+      inv_arrival_last[func] = -Never;
+    end
+    for (int slot = 0; slot < NumSlots; slot++) last_gen[slot] = -1;
+  end
+
+  // Lookups accepted, with their id marked open
+  always @(posedge clk) begin
+    for (int port = 0; port < 2; port++) begin
+      lookup_ready_seen[port] <= lookup_valid[port] && lookup_ready[port];
+      if (rst_n && lookup_valid[port] && lookup_ready[port]) begin
+        int id;
+        id = int'(lookup[port].id);
+        if (is_open[port][id]) fail($sformatf("port %0d id %0d reused while open", port, id));
+        is_open[port][id] = 1;
+        open_lookup[port][id].func = int'(lookup[port].func);
+        open_lookup[port][id].page = longint'(lookup[port].page);
+        open_lookup[port][id].write = lookup[port].write;
+        open_lookup[port][id].accept = cycle;
+      end
+    end
+  end
+
+  // A function counts as blocked while it is in reset, disabled or the link is down
+  always @(posedge clk) begin
+    for (int func = 0; func < NUM_FUNCTIONS; func++) begin
+      if (func_in_reset[func] || !ats_enable[func] || link_down) blocked_last[func] = cycle;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Results against the page table
+  // ---------------------------------------------------------------------------
+
+  // A version may be used while its invalidation has not completed
+  function automatic bit usable(int index, longint since);
+    int inv_index;
+    if (regions[index].created > cycle) return 0;
+    if (regions[index].removed_by < 0) return 1;
+    inv_index = regions[index].removed_by;
+    if (inv_index >= invs.size()) return 1;
+    return invs[inv_index].completed_at >= since;
+  endfunction
+
+  function automatic bit version_denies(int index, bit write);
+    return regions[index].fault || (write ? !regions[index].write_ok : !regions[index].read_ok);
+  endfunction
+
+  always @(posedge clk) begin
+    for (int port = 0; port < 2; port++) begin
+      if (rst_n && result_valid[port]) begin
+        int id;
+        lookup_t request;
+        id = int'(result[port].id);
+        if (!is_open[port][id]) begin
+          fail($sformatf("result on port %0d for id %0d that is not open", port, id));
+        end else begin
+          request = open_lookup[port][id];
+          if ($test$plusargs("verbose")) begin
+            $display("[%0d] result port %0d id %0d function %0d page %h ok %0d page %h epoch %0d",
+                     cycle, port, id, request.func, request.page, result[port].ok,
+                     result[port].page, result[port].epoch);
+          end
+          is_open[port][id] = 0;
+          if (result[port].ok) check_ok(port, request, result[port]);
+          else check_fail(port, request);
+        end
+      end
+    end
+  end
+
+  task automatic check_ok(int port, lookup_t request, atc_rsp_t response);
+    int found;
+    use_t use_entry;
+    found = -1;
+    results_ok++;
+    for (int index = 0; index < regions.size(); index++) begin
+      if (covers(regions[index], request.func, request.page) &&
+          translate(regions[index], request.page) == longint'(response.page)) begin
+        found = index;
+      end
+    end
+    if (found < 0) begin
+      fail($sformatf("ok result page %h for function %0d page %h matches no mapping", response.page,
+                     request.func, request.page));
+      return;
+    end
+    if (regions[found].removed_by >= 0 && regions[found].removed_by < invs.size() &&
+        invs[regions[found].removed_by].completed) begin
+      fail($sformatf("function %0d page %h used a mapping whose invalidation tag %0d completed",
+                     request.func, request.page, invs[regions[found].removed_by].tag));
+    end
+    if (version_denies(found, request.write)) begin
+      fail($sformatf("ok result for function %0d page %h that its mapping forbids", request.func,
+                     request.page));
+    end
+    if (regions[found].removed_by >= 0 && regions[found].removed_by < invs.size() &&
+        invs[regions[found].removed_by].arrival < cycle) begin
+      stale_mid_walk++;
+    end
+    use_entry.region = found;
+    use_entry.epoch = int'(response.epoch);
+    use_entry.due = cycle + $urandom_range(release_delay_max);
+    use_entry.released = Never;
+    uses.push_back(use_entry);
+  endtask
+
+  task automatic check_fail(int port, lookup_t request);
+    bit cause;
+    results_fail++;
+    cause = (blocked_last[request.func] >= request.accept);
+    cause |= (failed_answer_last[request.func] >= request.accept - 8);
+    cause |= (lost_sent_last[request.func] >= request.accept - (longint'(1) << 10) - 64);
+    for (int index = 0; index < regions.size(); index++) begin
+      if (covers(regions[index], request.func, request.page) &&
+          regions[index].created <= cycle && usable(index, request.accept) &&
+          version_denies(index, request.write)) begin
+        cause = 1;
+      end
+    end
+    if (current_region(request.func, request.page) < 0) cause = 1;
+    if (!cause) begin
+      fail($sformatf("ok=0 on port %0d for function %0d page %h without a cause", port,
+                     request.func, request.page));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Packer and queues: releases after random delays, up to six a cycle
+  // ---------------------------------------------------------------------------
+
+  always @(negedge clk) begin
+    int used;
+    used = 0;
+    for (int index = 0; index < NUM_XLAT_RELEASE; index++) release_tag[index] <= '0;
+    foreach (uses[index]) begin
+      if (uses[index].released == Never && uses[index].due <= cycle && used < NUM_XLAT_RELEASE) begin
+        release_tag[used] <= '{valid: 1'b1, epoch: EPOCH_W'(uses[index].epoch)};
+        uses[index].released = cycle;
+        used++;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Host: translation requests, completions, invalidations
+  // ---------------------------------------------------------------------------
+
+  always @(negedge clk) begin
+    misc_ready <= ($urandom_range(99) < misc_ready_percent);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && misc_valid && misc_ready) begin
+      if (misc_desc.hdr.tlp_type == TLP_TRANS_REQ) take_request(misc_desc);
+      else if (misc_desc.hdr.tlp_type == TLP_INV_CPL) take_inv_cpl(misc_desc);
+      else fail($sformatf("misc TLP of type %h", misc_desc.hdr.tlp_type));
+      if (misc_line !== '0) fail("misc line carries data");
+    end
+  end
+
+  task automatic take_request(txq_desc_t desc);
+    tlp_hdr_t hdr;
+    info_mem_t info;
+    int slot;
+    int func;
+    longint page;
+    answer_t answer;
+    int open_count;
+    hdr = desc.hdr;
+    info = info_mem_t'(hdr.info);
+    func = int'(hdr.req_id);
+    page = longint'(info.addr_dw[61:10]);
+    requests_seen++;
+    if (hdr.len_dw != 2 || hdr.first_be != 4'hF || hdr.last_be != 4'hF || hdr.vc != 1'b0 ||
+        hdr.ep || hdr.ro || info.at != AT_UNTRANSLATED || info.addr_dw[9:0] != '0) begin
+      fail($sformatf("translation request fields: %p", hdr));
+    end
+    if (hdr.tag < ATS_TAG_BASE || hdr.tag >= ATS_TAG_BASE + NumSlots) begin
+      fail($sformatf("translation request tag %0d outside the range", hdr.tag));
+      return;
+    end
+    if (int'(desc.func) != func || hdr.req_id[15:FUNC_W] != '0 || desc.xlat.valid) begin
+      fail("translation request function or epoch tag");
+    end
+    slot = int'(hdr.tag - ATS_TAG_BASE);
+    if (request_open[slot]) fail($sformatf("tag %0d reused while its answer is due", hdr.tag));
+    if (last_gen[slot] == int'(hdr.gen)) fail($sformatf("tag %0d reused with its generation", hdr.tag));
+    last_gen[slot] = int'(hdr.gen);
+
+    // Misses to one page share a request unless an invalidation or reset crossed it
+    foreach (request_open[other]) begin
+      if (request_open[other] && request_func[other] == func && request_page[other] == page &&
+          !request_crossed[other] && blocked_last[func] < request_sent[other]) begin
+        fail($sformatf("second request for function %0d page %h while tag %0d is open", func,
+                       page, 512 + other));
+      end
+    end
+    request_open[slot] = 1;
+    request_func[slot] = func;
+    request_page[slot] = page;
+    request_sent[slot] = cycle;
+    request_crossed[slot] = (inv_arrival_last[func] == cycle);
+    open_count = 0;
+    foreach (request_open[other]) if (request_open[other]) open_count++;
+    if (open_count > max_slots_open) max_slots_open = open_count;
+
+    // The answer is taken from the page table now and delivered later
+    answer.tag = int'(hdr.tag);
+    answer.gen = int'(hdr.gen);
+    answer.func = func;
+    answer.page = page;
+    answer.sent = cycle;
+    answer.due = cycle + $urandom_range(answer_delay_max, answer_delay_min);
+    answer.payload = host_payload(func, page);
+    answer.crossed = 0;
+    answer.kind = ANSWER_GOOD;
+    if ($urandom_range(99) < lost_percent) begin
+      answer.kind = ANSWER_LOST;
+    end else if ($urandom_range(99) < bad_answer_percent) begin
+      answer.kind = answer_e'($urandom_range(ANSWER_BAD_LENGTH, ANSWER_UR));
+    end
+    answers.push_back(answer);
+  endtask
+
+  // Completion beat of one answer
+  function automatic rx_beat_t answer_beat(answer_t answer);
+    rx_beat_t beat;
+    info_cpl_t info;
+    trans_result_t payload;
+    beat = '0;
+    info = '0;
+    info.status = CPL_SC;
+    info.byte_count = 13'd8;
+    payload = trans_result_t'(answer.payload);
+    beat.hdr.tlp_type = TLP_CPLD;
+    beat.hdr.len_dw = LEN_W'(2);
+    beat.hdr.tag = TAG_W'(answer.tag);
+    beat.hdr.gen = GEN_W'(answer.gen);
+    beat.hdr.req_id = 16'(answer.func);
+    unique case (answer.kind)
+      ANSWER_UR: begin
+        beat.hdr.tlp_type = TLP_CPL;
+        beat.hdr.len_dw = '0;
+        info.status = CPL_UR;
+        info.byte_count = '0;
+      end
+      ANSWER_POISONED: beat.hdr.ep = 1'b1;
+      ANSWER_BAD_SIZE: payload.size_log2 = ($urandom_range(1) == 1) ? 6'd11 : 6'd31;
+      ANSWER_BAD_LENGTH: beat.hdr.len_dw = LEN_W'(1);
+      default: ;
+    endcase
+    beat.hdr.info = 64'(info);
+    beat.data = LINE_W'(payload);
+    beat.data_valid = (beat.hdr.tlp_type == TLP_CPLD);
+    beat.sop = 1'b1;
+    beat.eop = 1'b1;
+    return beat;
+  endfunction
+
+  function automatic bit answer_fails(answer_t answer);
+    trans_result_t payload;
+    payload = trans_result_t'(answer.payload);
+    return answer.kind != ANSWER_GOOD || payload.fault;
+  endfunction
+
+  // Extra completions that the block must drop as unexpected
+  rx_beat_t injected[$];
+
+  always @(negedge clk) begin
+    ats_cpl_valid <= 1'b0;
+    if (rst_n && !link_down && injected.size() != 0) begin
+      ats_cpl_valid <= 1'b1;
+      ats_cpl <= injected.pop_front();
+      unexpected_injected++;
+    end else if (rst_n && !hold_answers) begin
+      int due_index;
+      due_index = -1;
+      foreach (answers[index]) if (due_index < 0 && answers[index].due <= cycle) due_index = index;
+      if (due_index >= 0) begin
+        begin
+          answer_t answer;
+          int slot;
+          answer = answers[due_index];
+          answers.delete(due_index);
+          slot = answer.tag - 512;
+          request_open[slot] = 0;
+          if (answer.kind == ANSWER_LOST) begin
+            lost_sent_last[answer.func] = answer.sent;
+          end else if (!link_down) begin
+            ats_cpl_valid <= 1'b1;
+            ats_cpl <= answer_beat(answer);
+            if (answer_fails(answer)) failed_answer_last[answer.func] = cycle;
+          end
+        end
+      end
+    end
+  end
+
+  // Invalidations from the host, one a cycle at most
+  inv_t inv_queue[$];
+  logic inv_ready_seen = 1'b0;
+
+  task automatic send_inv(int func, longint page, int size_log2);
+    inv_t entry;
+    entry.tag = $urandom_range(1023);
+    entry.func = func;
+    entry.page = page & page_mask(size_log2 > 63 ? 63 : size_log2);
+    entry.size_log2 = size_log2;
+    entry.optional = 0;
+    entry.completed = 0;
+    entry.completed_at = Never;
+    entry.overflow = 0;
+    inv_queue.push_back(entry);
+  endtask
+
+  // Remap the region of a page and invalidate the old one
+  task automatic remap(int func, longint page, bit grow);
+    int index;
+    int size_log2;
+    int inv_size;
+    index = current_region(func, page);
+    if (index < 0) return;
+    size_log2 = regions[index].size_log2;
+    inv_size = grow ? size_log2 + $urandom_range(3) : size_log2;
+    void'(add_region(func, page, size_log2, 1'($urandom_range(7) != 0),
+                     1'($urandom_range(7) != 0), 1'($urandom_range(15) == 0)));
+    regions[index].removed = cycle;
+    regions[index].removed_by = invs.size() + inv_queue.size();
+    send_inv(func, page, inv_size);
+  endtask
+
+  always @(negedge clk) begin
+    if (!inv_valid || inv_ready_seen) begin
+      inv_valid <= 1'b0;
+      if (rst_n && inv_queue.size() != 0) begin
+        inv_t entry;
+        info_inv_t info;
+        tlp_hdr_t hdr;
+        entry = inv_queue.pop_front();
+        info = '0;
+        info.target = FUNC_W'(entry.func);
+        info.size_log2 = 6'(entry.size_log2);
+        info.page = 52'(entry.page);
+        hdr = '0;
+        hdr.tlp_type = TLP_INV_REQ;
+        hdr.req_id = 16'h0;
+        hdr.tag = TAG_W'(entry.tag);
+        hdr.info = 64'(info);
+        inv_valid <= 1'b1;
+        inv <= hdr;
+        invs.push_back(entry);
+      end
+    end
+  end
+
+
+  // Arrival: crosses open requests of the function, and fills the queue of 32
+  always @(posedge clk) begin
+    inv_ready_seen <= inv_valid && inv_ready;
+    if (rst_n && inv_valid && inv_ready) begin
+      int index;
+      info_inv_t info;
+      info = info_inv_t'(inv.info);
+      index = invs.size() - 1;
+      invs[index].arrival = cycle;
+      inv_arrival_last[info.target] = cycle;
+      if (link_down || func_in_reset[info.target]) begin
+        invs[index].optional = 1;
+      end else begin
+        foreach (request_open[slot]) begin
+          if (request_open[slot] && request_func[slot] == int'(info.target)) begin
+            request_crossed[slot] = 1;
+          end
+        end
+        foreach (answers[other]) begin
+          if (answers[other].func == int'(info.target)) answers[other].crossed = 1;
+        end
+        if (pending_invs() > InvDepth) begin
+          invs[index].overflow = 1;
+          invs[index].optional = 1;
+        end
+      end
+    end
+  end
+
+  // Invalidations accepted into the block and not yet completed or discarded and not yet completed or discarded
+  function automatic int pending_invs();
+    int count;
+    count = 0;
+    foreach (invs[index]) begin
+      if (!invs[index].completed && !invs[index].optional) count++;
+    end
+    return count;
+  endfunction
+
+  // Completions in arrival order, each after every use of a version it removes
+  task automatic take_inv_cpl(txq_desc_t desc);
+    int match;
+    info_inv_t info;
+    match = -1;
+    inv_completions++;
+    info = info_inv_t'(desc.hdr.info);
+    if (desc.hdr.req_id != 16'(info.target) || int'(desc.func) != int'(info.target) ||
+        desc.hdr.vc != 1'b0 || desc.hdr.len_dw != '0 || desc.xlat.valid) begin
+      fail($sformatf("invalidation completion fields: %p", desc.hdr));
+    end
+    foreach (invs[index]) begin
+      if (match < 0 && !invs[index].completed && !invs[index].overflow &&
+          invs[index].tag == int'(desc.hdr.tag) && invs[index].func == int'(info.target)) begin
+        match = index;
+      end
+    end
+    if (match < 0) begin
+      fail($sformatf("invalidation completion for tag %0d that is not pending", desc.hdr.tag));
+      return;
+    end
+    for (int index = 0; index < match; index++) begin
+      if (!invs[index].completed && !invs[index].optional) begin
+        fail($sformatf("invalidation tag %0d completed requests_before the earlier tag %0d",
+                       invs[match].tag, invs[index].tag));
+      end
+      invs[index].optional = 1;
+    end
+    foreach (uses[index]) begin
+      if (regions[uses[index].region].removed_by == match && uses[index].released >= cycle - 1) begin
+        fail($sformatf("invalidation tag %0d completed while a use of its mapping is not released",
+                       invs[match].tag));
+      end
+    end
+    invs[match].completed = 1;
+    invs[match].completed_at = cycle;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Errors
+  // ---------------------------------------------------------------------------
+
+  err_event_t err_log[$];
+
+  always @(posedge clk) begin
+    if (rst_n && err.valid) begin
+      err_count[err.code]++;
+      err_log.push_back(err);
+      if (!err.func_known) fail("error event without its function");
+      if (!(err.code inside {ERR_TRANS_FAULT, ERR_CPL_TIMEOUT, ERR_UNEXPECTED_CPL,
+                             ERR_UNSUPPORTED})) begin
+        fail($sformatf("error event with code %0d", err.code));
+      end
+      if (err.code == ERR_CPL_TIMEOUT && lost_sent_last[err.func] == -Never) begin
+        fail($sformatf("timeout logged on function %0d that lost no answer", err.func));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Helpers for the tests
+  // ---------------------------------------------------------------------------
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  function automatic int open_lookups();
+    int count;
+    count = 0;
+    foreach (is_open[port, id]) if (is_open[port][id]) count++;
+    return count;
+  endfunction
+
+  task automatic drain(int limit);
+    int waited;
+    waited = 0;
+    while ((open_lookups() != 0 || directed[0].size() != 0 || directed[1].size() != 0 ||
+            lookup_valid[0] || lookup_valid[1]) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= limit) fail($sformatf("%0d lookups still open after %0d cycles", open_lookups(), limit));
+  endtask
+
+  task automatic release_all(int limit);
+    int waited;
+    bit pending;
+    waited = 0;
+    do begin
+      pending = 0;
+      foreach (uses[index]) if (uses[index].released == Never) pending = 1;
+      if (pending) @(posedge clk);
+      waited++;
+    end while (pending && waited < limit);
+  endtask
+
+  task automatic wait_invs(int limit);
+    int waited;
+    waited = 0;
+    while ((pending_invs() != 0 || inv_queue.size() != 0) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= limit) fail($sformatf("%0d invalidations not completed after %0d cycles",
+                                        pending_invs(), limit));
+  endtask
+
+  task automatic push_lookup(int port, int func, longint page);
+    atc_req_t request;
+    int id;
+    id = 0;
+    for (int index = 0; index < directed[port].size(); index++) begin
+      if (int'(directed[port][index].id) >= id) id = int'(directed[port][index].id) + 1;
+    end
+    while (id < NumIds && is_open[port][id]) id++;
+    request.id = ATC_ID_W'(id % NumIds);
+    request.func = FUNC_W'(func);
+    request.page = PAGE_W'(page);
+    request.write = (port == 0);
+    directed[port].push_back(request);
+  endtask
+
+  task automatic enable(int func);
+    ats_enable[func] = 1'b1;
+    if (!(func inside {active_funcs})) active_funcs.push_back(func);
+  endtask
+
+  // Function reset as the function manager runs it, checking the busy bound
+  task automatic function_reset(int func);
+    longint start;
+    longint bound;
+    int quiet;
+    bound = (longint'(1) << (10 + int'(cto_code[func]))) + ResetExtra;
+    start = cycle;
+    @(negedge clk);
+    func_in_reset[func] = 1'b1;
+    foreach (invs[index]) if (invs[index].func == func) invs[index].optional = 1;
+    foreach (inv_queue[index]) if (inv_queue[index].func == func) inv_queue[index].optional = 1;
+    quiet = 0;
+    while (quiet < 4 || cycle - start < MinReset) begin
+      @(posedge clk);
+      quiet = func_busy[func] ? 0 : quiet + 1;
+      if (cycle - start > bound) begin
+        fail($sformatf("function %0d busy %0d cycles into its reset", func, cycle - start));
+        break;
+      end
+    end
+    $display("[%0d] function %0d reset took %0d cycles, bound %0d", cycle, func, cycle - start,
+             bound);
+    @(negedge clk);
+    func_in_reset[func] = 1'b0;
+    ats_enable[func] = 1'b0;
+    @(negedge clk);
+    ats_enable[func] = 1'b1;
+  endtask
+
+  // Regions of every size for each active function, with a pool of pages inside them
+  task automatic build_page_table(int pages_per_size);
+    foreach (active_funcs[index]) begin
+      int func;
+      func = active_funcs[index];
+      for (int size_log2 = 12; size_log2 <= 30; size_log2 += (size_log2 < 22) ? 1 : 4) begin
+        longint base;
+        base = {$urandom(), $urandom()} & 64'h0000_00FF_FFFF_FFFF;
+        base = base & page_mask(size_log2);
+        void'(add_region(func, base, size_log2, 1'($urandom_range(9) != 0),
+                         1'($urandom_range(5) != 0), 1'($urandom_range(19) == 0)));
+        for (int page = 0; page < pages_per_size; page++) begin
+          page_pool[func].push_back(base | ($urandom() & ~page_mask(size_log2)));
+        end
+      end
+      page_pool[func].push_back(64'h000A_BCDE_0000 + func);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+
+  // Random traffic with every host behaviour
+  task automatic test_random();
+    enable(3);
+    enable(17);
+    enable(42);
+    enable(63);
+    build_page_table(3);
+    lookup_percent = 70;
+    misc_ready_percent = 80;
+    bad_answer_percent = 4;
+    lost_percent = 2;
+    release_delay_max = 60;
+    for (int round = 0; round < 40; round++) begin
+      wait_cycles(600);
+      if ($urandom_range(1) == 1) begin
+        int func;
+        func = active_funcs[$urandom_range(active_funcs.size() - 1)];
+        remap(func, page_pool[func][$urandom_range(page_pool[func].size() - 1)],
+              1'($urandom_range(3) == 0));
+      end
+      if (round % 13 == 12) begin
+        answer_t late;
+        late.tag = 512 + $urandom_range(31);
+        late.gen = $urandom_range(15);
+        late.func = 5;
+        late.payload = '0;
+        late.kind = ANSWER_GOOD;
+        injected.push_back(answer_beat(late));
+      end
+      if (round == 20) function_reset(17);
+    end
+    lookup_percent = 0;
+    drain(4000);
+    release_all(200);
+    wait_invs(3000);
+  endtask
+
+  // Back-to-back hits on both ports and on one port alone
+  task automatic test_hit_rate();
+    longint start;
+    int unsigned count;
+    real rate;
+    enable(9);
+    fixed_func = 9;
+    void'(add_region(9, 64'h100, 12, 1, 1, 0));
+    void'(add_region(9, 64'h200, 21, 1, 1, 0));
+    page_pool[9].push_back(64'h100);
+    page_pool[9].push_back(64'h201);
+    page_pool[9].push_back(64'h3FF);
+    release_delay_max = 4;
+    lookup_percent = 100;
+    wait_cycles(200);
+    for (int phase = 0; phase < 2; phase++) begin
+      wait_cycles(50);
+      count = 0;
+      start = cycle;
+      while (cycle - start < 2000) begin
+        @(posedge clk);
+        if (result_valid[0]) count++;
+        if (result_valid[1]) count++;
+      end
+      rate = real'(count) / 2000.0;
+      $display("lookup rate on hits, %s: %0.3f a cycle", phase == 0 ? "both ports" : "one port",
+               rate);
+      if (rate < 1.0) fail($sformatf("lookup rate %0.3f below one a cycle", rate));
+      if (phase == 0) begin
+        lookup_percent = 0;
+        drain(200);
+        lookup_percent = 100;
+        port_enable[0] = 0;
+      end
+    end
+    lookup_percent = 0;
+    drain(200);
+    if (results_fail != 0) fail("hits failed");
+  endtask
+
+  // Hits, misses and merges over every page size
+  task automatic test_page_sizes();
+    enable(5);
+    for (int size_log2 = 12; size_log2 <= 30; size_log2++) begin
+      longint base;
+      longint other;
+      int unsigned requests_before;
+      base = (64'h3_0000 + longint'(size_log2) * 64'h4_0000) & page_mask(size_log2);
+      other = base | (~page_mask(size_log2) & 64'h2_AAAA);
+      void'(add_region(5, base, size_log2, 1, 1, 0));
+
+      // A miss on both ports merges into one request, a second page of a large one
+      // takes its own
+      requests_before = requests_seen;
+      for (int repeat_index = 0; repeat_index < 3; repeat_index++) begin
+        push_lookup(0, 5, base);
+        push_lookup(1, 5, base);
+      end
+      push_lookup(1, 5, other);
+      drain(400);
+      if (requests_seen - requests_before != ((other == base) ? 1 : 2)) begin
+        fail($sformatf("size %0d: %0d requests", size_log2, requests_seen - requests_before));
+      end
+
+      // Both pages hit now
+      requests_before = requests_seen;
+      push_lookup(0, 5, base);
+      push_lookup(1, 5, other);
+      push_lookup(1, 5, base);
+      drain(400);
+      if (requests_seen != requests_before) fail($sformatf("size %0d: a hit sent a request", size_log2));
+    end
+    release_all(100);
+    if (results_fail != 0) fail("a lookup of a mapped page failed");
+  endtask
+
+  // 32 translations outstanding with more misses waiting for a slot
+  task automatic test_slots_full();
+    enable(6);
+    enable(7);
+    hold_answers = 1;
+    for (int index = 0; index < 40; index++) begin
+      void'(add_region(6 + index % 2, 64'h5000 + index, 12, 1, 1, 0));
+      push_lookup(index % 2, 6 + index % 2, 64'h5000 + index);
+    end
+    wait_cycles(300);
+    if (requests_seen != NumSlots) fail($sformatf("%0d requests outstanding, expected 32",
+                                                  requests_seen));
+    hold_answers = 0;
+    drain(2000);
+    if (requests_seen != 40) fail($sformatf("%0d requests for 40 pages", requests_seen));
+    if (results_fail != 0) fail("a waiting miss failed");
+  endtask
+
+  // Failures of every kind and permission faults
+  task automatic test_faults();
+    enable(11);
+    void'(add_region(11, 64'h7000, 12, 1, 0, 0));
+    void'(add_region(11, 64'h7001, 12, 0, 1, 0));
+    void'(add_region(11, 64'h7002, 12, 1, 1, 1));
+    push_lookup(0, 11, 64'h7000);
+    push_lookup(1, 11, 64'h7000);
+    push_lookup(1, 11, 64'h7001);
+    push_lookup(0, 11, 64'h7001);
+    push_lookup(0, 11, 64'h7002);
+    push_lookup(1, 11, 64'h7003);
+    drain(500);
+    if (results_ok != 2 || results_fail != 4) begin
+      fail($sformatf("%0d ok and %0d failed, expected 2 and 4", results_ok, results_fail));
+    end
+    if (err_count[ERR_TRANS_FAULT] != 4) begin
+      fail($sformatf("%0d translation faults logged, expected 4", err_count[ERR_TRANS_FAULT]));
+    end
+    bad_answer_percent = 100;
+    for (int index = 0; index < 12; index++) begin
+      void'(add_region(11, 64'h7100 + index, 12, 1, 1, 0));
+      push_lookup(1, 11, 64'h7100 + index);
+    end
+    drain(1000);
+    if (results_fail != 16) fail($sformatf("%0d failed, expected 16", results_fail));
+    if (err_count[ERR_TRANS_FAULT] != 16) fail("every bad completion must be logged");
+  endtask
+
+  // A lost answer times out, and its late answer is dropped as unexpected
+  task automatic test_timeout();
+    answer_t late;
+    longint start;
+    enable(12);
+    void'(add_region(12, 64'h9000, 12, 1, 1, 0));
+    lost_percent = 100;
+    push_lookup(1, 12, 64'h9000);
+    start = cycle;
+    while (results_fail == 0 && cycle - start < 4000) @(posedge clk);
+    if (cycle - start < 1024) fail($sformatf("timed out after %0d cycles", cycle - start));
+    if (cycle - start > 1024 + 64) fail($sformatf("timeout took %0d cycles", cycle - start));
+    if (results_fail != 1) fail("the lost translation did not fail");
+    wait_cycles(8);
+    if (err_count[ERR_CPL_TIMEOUT] != 1) fail("timeout not logged");
+    late.tag = 512 + 0;
+    late.gen = last_gen[0];
+    late.func = 12;
+    late.payload = host_payload(12, 64'h9000);
+    late.kind = ANSWER_GOOD;
+    injected.push_back(answer_beat(late));
+    late.gen = last_gen[0] + 1;
+    injected.push_back(answer_beat(late));
+    late.tag = 512 + 20;
+    injected.push_back(answer_beat(late));
+    wait_cycles(10);
+    if (err_count[ERR_UNEXPECTED_CPL] != 3) fail("late completions not logged as unexpected");
+    lost_percent = 0;
+    push_lookup(1, 12, 64'h9000);
+    drain(300);
+    if (results_ok != 1) fail("the page is not translated after the timeout");
+  endtask
+
+  // Invalidations under lookups, and a lookup hitting the stale entry mid-walk
+  task automatic test_inval_walk();
+    int index;
+    enable(20);
+    enable(21);
+    active_funcs.delete();
+    active_funcs.push_back(20);
+    active_funcs.push_back(21);
+    build_page_table(4);
+    lookup_percent = 60;
+    release_delay_max = 200;
+    wait_cycles(400);
+    for (int round = 0; round < 30; round++) begin
+      remap(20 + round % 2, page_pool[20 + round % 2][$urandom_range(page_pool[20].size() - 1)],
+            1'(round % 3 == 0));
+      wait_cycles($urandom_range(10, 120));
+    end
+    lookup_percent = 0;
+    drain(2000);
+    release_all(400);
+    wait_invs(4000);
+
+    // The stale page is looked up again and again while its walk runs
+    active_funcs.delete();
+    index = add_region(22, 64'hC000, 12, 1, 1, 0);
+    enable(22);
+    push_lookup(1, 22, 64'hC000);
+    drain(300);
+    stale_mid_walk = 0;
+    fixed_func = 22;
+    fixed_page = 64'hC000;
+    lookup_percent = 100;
+    wait_cycles(5);
+    remap(22, 64'hC000, 0);
+    wait_cycles(100);
+    lookup_percent = 0;
+    drain(300);
+    release_all(400);
+    wait_invs(1000);
+    $display("%0d uses of the stale page after its invalidation arrived", stale_mid_walk);
+    if (stale_mid_walk == 0) fail("no lookup used the stale entry during the walk");
+    fixed_func = -1;
+    fixed_page = -1;
+  endtask
+
+  // An invalidation overtakes the completion of a translation taken from the old mapping
+  task automatic test_inval_overtake();
+    enable(30);
+    void'(add_region(30, 64'hD000, 12, 1, 1, 0));
+    hold_answers = 1;
+    push_lookup(0, 30, 64'hD000);
+    push_lookup(1, 30, 64'hD000);
+    wait_cycles(40);
+    if (requests_seen != 1) fail("no translation request");
+    remap(30, 64'hD000, 0);
+    wait_cycles(4);
+    push_lookup(1, 30, 64'hD000);
+    wait_cycles(20);
+    if (requests_seen != 2) fail("a miss after the invalidation merged into the crossed request");
+    hold_answers = 0;
+    drain(500);
+    if (requests_seen < 2) fail("the crossed translation was used");
+    wait_invs(500);
+    push_lookup(1, 30, 64'hD000);
+    drain(200);
+    if (results_fail != 0) fail("a lookup failed after the crossed completion");
+  endtask
+
+  // A burst of 33 invalidations: 32 queue, the last is dropped and logged
+  task automatic test_inval_burst();
+    enable(40);
+    enable(41);
+    for (int index = 0; index < 8; index++) begin
+      void'(add_region(40, 64'hE000 + index, 12, 1, 1, 0));
+      push_lookup(0, 40, 64'hE000 + index);
+    end
+    drain(500);
+    release_delay_max = 500;
+    for (int index = 0; index < 8; index++) push_lookup(1, 40, 64'hE000 + index);
+    drain(500);
+    for (int index = 0; index < 33; index++) begin
+      if (index < 8) remap(40, 64'hE000 + index, 0);
+      else send_inv(41, 64'hF000 + index, 12);
+    end
+    wait_cycles(60);
+    if (err_count[ERR_UNSUPPORTED] != 1) begin
+      fail($sformatf("%0d overflow errors, expected 1", err_count[ERR_UNSUPPORTED]));
+    end
+    wait_invs(6000);
+    if (inv_completions != 32) fail($sformatf("%0d completions, expected 32", inv_completions));
+  endtask
+
+  // Reset a function with a translation outstanding while another misses on the same page
+  task automatic test_func_reset();
+    int late_slot;
+    enable(50);
+    enable(51);
+    cto_code[50] = 4'd1;
+    void'(add_region(50, 64'h6000, 12, 1, 1, 0));
+    void'(add_region(51, 64'h6000, 12, 1, 1, 0));
+    void'(add_region(50, 64'h6100, 12, 1, 1, 0));
+    push_lookup(0, 50, 64'h6100);
+    drain(200);
+    hold_answers = 1;
+    push_lookup(1, 50, 64'h6000);
+    push_lookup(0, 50, 64'h6000);
+    wait_cycles(30);
+    late_slot = -1;
+    foreach (request_open[slot]) if (request_open[slot]) late_slot = slot;
+    if (late_slot < 0) fail("no request outstanding requests_before the reset");
+    send_inv(50, 64'h7777, 12);
+    fork
+      function_reset(50);
+      begin
+        wait_cycles(20);
+        push_lookup(1, 51, 64'h6000);
+      end
+    join
+    hold_answers = 0;
+    drain(500);
+    wait_cycles(100);
+    if (err_count[ERR_UNEXPECTED_CPL] != 0) fail("the orphaned answer was logged");
+    push_lookup(1, 50, 64'h6100);
+    push_lookup(1, 51, 64'h6000);
+    drain(300);
+    if (results_fail != 2) fail($sformatf("%0d failed, expected the two reset lookups",
+                                          results_fail));
+  endtask
+
+  // Link down with requests pending
+  task automatic test_link_down();
+    enable(60);
+    enable(61);
+    active_funcs.delete();
+    active_funcs.push_back(60);
+    active_funcs.push_back(61);
+    build_page_table(2);
+    lookup_percent = 50;
+    answer_delay_min = 100;
+    answer_delay_max = 300;
+    wait_cycles(400);
+    remap(60, page_pool[60][0], 0);
+    wait_cycles(2);
+    @(negedge clk);
+    link_down = 1'b1;
+    lookup_percent = 0;
+    answers.delete();
+    foreach (request_open[slot]) request_open[slot] = 0;
+    foreach (invs[index]) if (!invs[index].completed) invs[index].optional = 1;
+    wait_cycles(40);
+    if (open_lookups() != 0) fail("lookups still open during link down");
+    lookup_percent = 50;
+    wait_cycles(20);
+    @(negedge clk);
+    link_down = 1'b0;
+    answer_delay_min = 4;
+    answer_delay_max = 40;
+    wait_cycles(1000);
+    lookup_percent = 0;
+    drain(2000);
+    release_all(200);
+    wait_invs(2000);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    if (!$value$plusargs("test_name=%s", test_name)) test_name = "atc_random";
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+
+    case (test_name)
+      "atc_random": test_random();
+      "atc_hit_rate": test_hit_rate();
+      "atc_page_sizes": test_page_sizes();
+      "atc_slots_full": test_slots_full();
+      "atc_faults": test_faults();
+      "atc_timeout": test_timeout();
+      "atc_inval_walk": test_inval_walk();
+      "atc_inval_overtake": test_inval_overtake();
+      "atc_inval_burst": test_inval_burst();
+      "atc_func_reset": test_func_reset();
+      "atc_link_down": test_link_down();
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+
+    wait_cycles(20);
+    if (open_lookups() != 0) fail($sformatf("%0d lookups never got a result", open_lookups()));
+    $display("%0d ok, %0d failed, %0d requests, %0d invalidation completions, errors logged:",
+             results_ok, results_fail, requests_seen, inv_completions);
+    $display("  fault %0d, timeout %0d, unexpected %0d, unsupported %0d",
+             err_count[ERR_TRANS_FAULT], err_count[ERR_CPL_TIMEOUT],
+             err_count[ERR_UNEXPECTED_CPL], err_count[ERR_UNSUPPORTED]);
+    if (results_ok + results_fail == 0) fail("no lookup was checked");
+    if (err_count[ERR_UNEXPECTED_CPL] != unexpected_injected) begin
+      fail($sformatf("%0d unexpected completions logged, %0d injected",
+                     err_count[ERR_UNEXPECTED_CPL], unexpected_injected));
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED: %s", test_name);
+    end else begin
+      $fatal(1, "TEST FAILED: %s with %0d errors", test_name, errors);
+    end
+    $finish;
+  end
+
+endmodule
