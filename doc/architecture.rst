@@ -57,6 +57,74 @@ reports that progress as a per-VC count. Completions for DMA reads carry the
 same count as a ticket, so ``fdl_cpl_tracker`` returns read data only after
 the host writes that preceded it on the link.
 
+Translation
+-----------
+
+``fdl_atc`` translates the DMA bridge's lookups, one a cycle from its two ports
+(writes and reads) taken in turn. The cache holds 512 entries in 64 sets of 8
+ways. The set index is the XOR of the two lowest 6-bit fields of the 4 KB page
+number and the function, so a function's pages spread over the sets and two
+functions using the same addresses do not collide. An entry holds the
+function, the 4 KB page that missed, the page size (4 KB to 1 GB) and, in the
+data RAM, the translated page and the read and write permissions. A 2 MB page
+is stored in the set of the 4 KB page that missed, and the tag compare ignores
+the nine page bits below its size, so another 4 KB page of the same 2 MB page
+hits only if it maps to the same set. Otherwise it misses and gets its own
+copy. Replacement takes the first empty way, else a round-robin pointer per
+set.
+
+A lookup runs through a four-stage pipeline. Stage 1 reads the set's tags,
+which sit in flops (``fdl_atc_tags``), stage 2 compares the eight ways, stage
+3 reads the hit way from the one-port data RAM (``fdl_ram_1p``, 512 words of
+54 bits), and stage 4 checks the permission and returns the result. A fill
+uses the same pipeline: it writes the tag in stage 1 and the data RAM in
+stage 3, so the RAM never sees a read and a write in one cycle, and every
+lookup behind the fill sees the new entry.
+
+A miss is matched in stage 3 against the 32 request slots
+(``fdl_atc_slots``). A lookup of the same function and 4 KB page joins the
+slot that is already waiting for that page, otherwise it takes a free slot,
+and if all 32 are busy it waits for one. The waiting lookups sit in
+``fdl_atc_waiters``, indexed by port and id. A slot sends one translation
+request, tag 512 plus the slot number, with a generation that changes each
+time the slot is reused. When the completion arrives the slot is answered, and
+the answer goes down the pipeline like a lookup: a good translation is
+installed and its waiters are sent back in as retries, which then hit. A
+failure or a timeout sends the waiters back as failures, which give ``ok=0``.
+The slot is free once its answer has left stage 4.
+
+Invalidations go into a queue of 32 as soon as they arrive
+(``fdl_atc_inval``). A walker takes the head and visits one set a cycle,
+reading a set in one cycle and clearing the matching ways in the next, while
+lookups go on. Every ok result is counted under the current epoch until the
+packer or the queues release it. When the walk has cleared its last set the
+current epoch is closed and the next one starts. The invalidation completion
+leaves once no lookup stamped with the closed epoch is left in the pipeline
+and the epoch's count has drained to zero. Epochs close in order, so the
+completions leave in arrival order, and with two epoch bits at most three
+closed epochs can wait for their releases. A fourth walk waits until the
+oldest has drained. The queue depth of 32 counts every invalidation not yet
+completed, including the one being walked and those waiting on their epoch.
+
+For example, a DMA write hits a page of function 5 just before an
+invalidation of that page arrives, and another hits it 20 cycles later while
+the walk is still on earlier sets. Both results carry epoch 1. The walk clears
+the entry in its 40th cycle and closes epoch 1 in its 64th. The completion
+leaves only after both writes have been released, which happens when the
+packer has placed their last bytes in a flit.
+
+A translation whose request was sent before an invalidation of its function
+arrived is marked crossed. It is never installed, its waiters retry and send a
+new request, and no later miss joins it. A function reset fails the
+function's waiting lookups, discards its queued invalidations and starts a
+walk that clears its entries. Its slots with a request already on its way are
+orphaned and keep their tag until the late completion arrives or the timeout
+expires, so that answer can never be taken for another request. The function
+counts as busy until its lookups have their results, its queued invalidations
+are discarded and the walk is done. Link down fails every slot and every
+waiting lookup, empties the cache at once and discards the queued
+invalidations.
+
 Control
 -------
 
@@ -93,6 +161,9 @@ simulation.
    * - Transmit payload store
      - 512 lines
      - eight one-port banks
+   * - Translation data
+     - 512 entries of 54 bits
+     - one-port, the tags beside it in flops
 
 Verification
 ------------

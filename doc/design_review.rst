@@ -33,7 +33,10 @@ column names the test or run that shows the case, or says that none runs yet.
      - high
      - Invalidations leave the posted queue at once for the translation
        cache's own queue of 32.
-     - Not run yet: the translation cache is not built.
+     - ``atc_inval_burst`` (33 invalidations taken at once while their
+       completions wait for unreleased uses, the last logged as
+       unsupported). The top-level test does not run yet, because the cache
+       is not wired into ``fdl_top``.
    * - 3
      - The epoch closes when the invalidation arrives, but the walk reaches
        the stale entry's set 40 cycles later, and a DMA hitting it meanwhile
@@ -41,7 +44,9 @@ column names the test or run that shows the case, or says that none runs yet.
      - high
      - The epoch closes only after the walk has cleared its last set and
        every lookup that read the array before that has been counted.
-     - Not run yet: the translation cache is not built.
+     - ``atc_inval_walk`` (lookups hit the stale entry during the walk and
+       the completion waits for their release) and the assertions of
+       ``fdl_atc_inval``. No formal proof yet.
    * - 4
      - A repartition moves 32 lines from the shared pool to posted VC0 while
        every line is held, and the peer is allowed 288 lines in a 256-line
@@ -74,7 +79,7 @@ column names the test or run that shows the case, or says that none runs yet.
      - high
      - A reset function's translation slots stay allocated and orphaned until
        their completion arrives or times out.
-     - Not run yet: the translation cache is not built.
+     - ``atc_func_reset`` (unit level). The top-level test does not run yet.
    * - 8
      - A sweep of one tag a cycle finds the reset VF's last timed-out tag up
        to 511 cycles late, and a read still being split issues tags after the
@@ -122,8 +127,8 @@ column names the test or run that shows the case, or says that none runs yet.
      - A translation whose request was issued before an invalidation of its
        function is discarded, the requests waiting on it send a new
        translation request, and no later miss merges into the old one.
-     - Not run yet: the translation cache is not built. The rule is in the
-       specification.
+     - ``atc_inval_overtake`` (unit level). The top-level test does not run
+       yet.
    * - R2-2
      - A late completion arrives after its orphaned tag was timed out and
        reused by a new read of the same length, and is returned as the new

@@ -8,10 +8,19 @@ built, with its reason. Tests named here stay in the suite and are listed in
 Features not built
 ------------------
 
-* Address translation cache (``fdl_atc``): not built. DMA addresses go out
-  untranslated, translation requests are never issued, and an invalidation
-  request is logged as unsupported and never completed, so a host that sends
-  one waits for ever. Design review rows 2, 3, 7 and R2-1 have no test yet.
+* Address translation cache (``fdl_atc``): built and tested as a unit
+  (``dv/unit/atc``), but not yet wired into ``fdl_top``. Until it is, DMA
+  addresses go out untranslated, translation requests are never issued, and an
+  invalidation request is logged as unsupported and never completed, so a host
+  that sends one waits for ever. Design review rows 2, 3, 7 and R2-1 have unit
+  tests but no top-level test.
+* ``make lint`` and ``make elab`` check the hierarchy of ``fdl_top``, which
+  does not contain ``fdl_atc`` yet, so they do not check the cache. Verilator,
+  slang and the elaboration check were run on ``fdl_atc`` as its own top by
+  hand, and ``make synth-fdl_atc`` reads it.
+* No proof yet that no invalidation completes while a stale use is in flight.
+  The property is checked by the assertions of ``fdl_atc_inval`` and by the
+  unit testbench's scoreboard only.
 * ``STAT_TLP_TX`` is never pulsed, because a counter input takes one pulse a
   cycle and up to eight TLPs can start in one flit. The TLPs-sent counter
   reads 0, so ``top_apb_regs`` and ``top_fec_correctable`` fail on it.
@@ -93,6 +102,22 @@ Weaknesses found by reasoning, by the unit owners or by mutants
 * The corrected-group counter was once seen one above the PHY model's count
   of corrected groups delivered (``top_fec_correctable``, one seed); not yet
   explained.
+* The translation cache's 512 tags (32,768 bits) sit in flops, not behind a
+  RAM wrapper, so that a lookup and the invalidation walker can read different
+  sets in the same cycle. Only the data RAM is a macro.
+* A translation miss that finds every request slot busy waits and is sent back
+  into the lookup pipeline whenever a slot is free. These retries and the
+  retries after each answer take turns with new lookups, so during a burst of
+  misses the lookup rate drops below one a cycle. At link down every waiting
+  lookup fails through the pipeline, one a cycle, which takes up to 64
+  cycles.
+* The translation cache keeps two error events per source (pipeline,
+  completions, invalidations). A third event from a source whose two are
+  still waiting is lost, which takes unexpected completions or overflowing
+  invalidations at the full rate for several cycles.
+* A translation completion is read from its first beat. The specification
+  fixes its lower address at 0, so its two DWs are always in that beat, and a
+  completion that breaks this rule is not detected.
 * Mutants that survive their named test (``mutants/results.tsv``): m01 (an
   undriven read-valid that this seed starts at 1), m03 (link up with credits and the first
   good flit far apart), m11 (message-port read over 16 DWs), m14 (AWLOCK on

@@ -103,10 +103,11 @@ module fdl_atc_inval
   assign cross_o = arrive;
   assign cross_func_o = arriving.func;
 
-  // Head, skipping entries whose function was reset
+  // Head, skipping entries whose function was reset. The mark is a cycle late, so a head
+  // taken in the cycle its function enters reset is walked and its completion discarded.
   logic head_discard;
 
-  assign head_discard = queue_q[head_q].discard || func_in_reset_i[queue_q[head_q].func];
+  assign head_discard = queue_q[head_q].discard;
   assign head_valid_o = (fill_q != '0) && !head_discard;
   assign head_o = queue_q[head_q];
   assign pop = (fill_q != '0) && (head_discard || head_take_i);

@@ -50,50 +50,50 @@ module fdl_atc_waiters
   logic [PAGE_W-1:0] page_q[NUM_WAITERS];
   logic [NUM_WAITERS-1:0] write_q;
 
-  // Candidate pick, round robin from the entry after the last pick. The request vector is
-  // registered to keep the pick off the state compare, so the entry picked in the cycle
-  // before is masked out of it.
+  // Candidate pick, round robin. The request vector is registered to keep the pick off the
+  // state compare, so the entry picked in the cycle before is masked out of it.
   logic candidate_valid_q;
   logic candidate_fail_q;
   logic [WAITER_W-1:0] candidate_index_q;
   logic [NUM_WAITERS-1:0] ready;
   logic [NUM_WAITERS-1:0] noslot;
+  logic [NUM_WAITERS-1:0] failed;
   logic [NUM_WAITERS-1:0] request_q;
-  logic [NUM_WAITERS-1:0] above_q;
   logic [NUM_WAITERS-1:0] picked_q;
   logic [NUM_WAITERS-1:0] request;
-  logic [NUM_WAITERS-1:0] masked;
-  logic [NUM_WAITERS-1:0] choice;
   logic [NUM_WAITERS-1:0] pick_onehot;
   logic [WAITER_W-1:0] pick_index;
   logic pick_valid;
+  logic pick_slot_free;
   logic pick;
 
   always_comb begin
     for (int index = 0; index < NUM_WAITERS; index++) begin
       ready[index]  = (state_q[index] == WAITER_RETRY) || (state_q[index] == WAITER_FAIL);
       noslot[index] = (state_q[index] == WAITER_NOSLOT);
+      failed[index] = (state_q[index] == WAITER_FAIL);
     end
   end
 
   assign request = request_q & ~picked_q;
-  assign masked = request & above_q;
-  assign choice = (masked != '0) ? masked : request;
-  assign pick_onehot = choice & (~choice + 1'b1);
-  assign pick_valid = request != '0;
-  assign pick = pick_valid && (!candidate_valid_q || candidate_take_i);
+  assign pick_slot_free = !candidate_valid_q || candidate_take_i;
+  assign pick = pick_valid && pick_slot_free;
 
-  always_comb begin
-    pick_index = '0;
-    for (int index = 0; index < NUM_WAITERS; index++) begin
-      if (pick_onehot[index]) pick_index = pick_index | WAITER_W'(index);
-    end
-  end
+  fdl_rr_arb #(
+      .N(NUM_WAITERS)
+  ) u_pick (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (request),
+      .advance_i  (pick_slot_free),
+      .gnt_o      (pick_onehot),
+      .gnt_idx_o  (pick_index),
+      .gnt_valid_o(pick_valid)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       request_q <= '0;
-      above_q <= '0;
       picked_q <= '0;
       candidate_valid_q <= 1'b0;
       candidate_fail_q <= 1'b0;
@@ -101,12 +101,11 @@ module fdl_atc_waiters
     end else begin
       request_q <= (ready != '0) ? ready : (free_slot_i ? noslot : '0);
       picked_q  <= pick ? pick_onehot : '0;
-      if (!candidate_valid_q || candidate_take_i) begin
+      if (pick_slot_free) begin
         candidate_valid_q <= pick_valid;
         if (pick_valid) begin
-          candidate_fail_q <= (state_q[pick_index] == WAITER_FAIL);
+          candidate_fail_q  <= (pick_onehot & failed) != '0;
           candidate_index_q <= pick_index;
-          above_q <= ~((pick_onehot << 1) - 1'b1);
         end
       end
     end

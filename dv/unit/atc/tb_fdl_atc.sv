@@ -1030,6 +1030,7 @@ module tb_fdl_atc;
     push_lookup(0, 11, 64'h7002);
     push_lookup(1, 11, 64'h7003);
     drain(500);
+    wait_cycles(10);
     if (results_ok != 2 || results_fail != 4) begin
       fail($sformatf("%0d ok and %0d failed, expected 2 and 4", results_ok, results_fail));
     end
@@ -1042,6 +1043,7 @@ module tb_fdl_atc;
       push_lookup(1, 11, 64'h7100 + index);
     end
     drain(1000);
+    wait_cycles(10);
     if (results_fail != 16) fail($sformatf("%0d failed, expected 16", results_fail));
     if (err_count[ERR_TRANS_FAULT] != 16) fail("every bad completion must be logged");
   endtask
@@ -1228,8 +1230,18 @@ module tb_fdl_atc;
     answers.delete();
     foreach (request_open[slot]) request_open[slot] = 0;
     foreach (invs[index]) if (!invs[index].completed) invs[index].optional = 1;
-    wait_cycles(40);
-    if (open_lookups() != 0) fail("lookups still open during link down");
+    // Every waiting lookup fails, one a cycle
+    wait_cycles(100);
+    if (open_lookups() != 0) begin
+      fail("lookups still open during link down");
+      foreach (is_open[port, id]) begin
+        if (is_open[port][id]) begin
+          $display("open: port %0d id %0d function %0d page %h accepted at %0d, waiter %0d", port,
+                   id, open_lookup[port][id].func, open_lookup[port][id].page,
+                   open_lookup[port][id].accept, u_dut.u_waiters.state_q[port*32+id]);
+        end
+      end
+    end
     lookup_percent = 50;
     wait_cycles(20);
     @(negedge clk);
