@@ -609,6 +609,7 @@ module fdl_atc #(
       .cpl_valid_o      (inv_cpl_valid),
       .cpl_desc_o       (inv_cpl_desc),
       .cpl_take_i       (inv_cpl_take),
+      .cpl_held_i       (misc_valid_q && !misc_request_q),
       .func_in_reset_i  (func_in_reset_i),
       .link_down_i      (link_down_i),
       .busy_o           (inv_busy),

@@ -42,6 +42,7 @@ module fdl_atc_inval
     output logic      cpl_valid_o,
     output txq_desc_t cpl_desc_o,
     input  logic      cpl_take_i,
+    input  logic      cpl_held_i,
 
     input  func_vec_t  func_in_reset_i,
     input  logic       link_down_i,
@@ -84,11 +85,12 @@ module fdl_atc_inval
 
   assign inv_ready_o = ready_q;
   assign arrive = inv_valid_i && inv_ready_o && !link_down_i;
-  // The queue depth bounds every invalidation not yet completed, walked and closed ones too
+  // The queue depth bounds every invalidation not yet completed: queued, walked, closed, and
+  // the completion held in the transmit queue register
   logic [INV_PTR_W+1:0] outstanding;
 
   assign outstanding = (INV_PTR_W + 2)'(fill_q) + (INV_PTR_W + 2)'(walk_valid_q) +
-      (INV_PTR_W + 2)'(closed_fill_q);
+      (INV_PTR_W + 2)'(closed_fill_q) + (INV_PTR_W + 2)'(cpl_held_i);
   assign full = (outstanding >= (INV_PTR_W + 2)'(INV_QUEUE_DEPTH));
   assign push = arrive && !func_in_reset_i[arriving.func] && !full;
 

@@ -3,6 +3,9 @@ package fdl_atc_pkg;
 
   import fdl_pkg::*;
 
+  // Only the cache's own modules read these, so a build without the cache sees them unused
+  /* verilator lint_off UNUSEDPARAM */
+
   // Sizes
   parameter int unsigned SET_W = $clog2(ATC_SETS);
   parameter int unsigned WAY_W = $clog2(ATC_WAYS);
@@ -22,6 +25,8 @@ package fdl_atc_pkg;
 
   // 2^(10+15) cycles is the longest timeout
   parameter int unsigned TIMER_W = 26;
+
+  /* verilator lint_on UNUSEDPARAM */
 
   // One entry of the tag store
   typedef struct packed {

@@ -688,7 +688,7 @@ module tb_fdl_atc;
         foreach (answers[other]) begin
           if (answers[other].func == int'(info.target)) answers[other].crossed = 1;
         end
-        if (pending_invs() > InvDepth) begin
+        if (pending_at_arrival() > InvDepth) begin
           invs[index].overflow = 1;
           invs[index].optional = 1;
         end
@@ -703,6 +703,25 @@ module tb_fdl_atc;
     foreach (invs[index]) begin
       if (!invs[index].completed && !invs[index].optional) count++;
     end
+    return count;
+  endfunction
+
+  // The block still counts a completion that leaves in the cycle of an arrival
+  function automatic int pending_at_arrival();
+    int count;
+    count = 0;
+    foreach (invs[index]) begin
+      if (!invs[index].optional && (!invs[index].completed || invs[index].completed_at == cycle)) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic int overflow_count();
+    int count;
+    count = 0;
+    foreach (invs[index]) if (invs[index].overflow) count++;
     return count;
   endfunction
 
@@ -900,11 +919,18 @@ module tb_fdl_atc;
     release_delay_max = 60;
     for (int round = 0; round < 40; round++) begin
       wait_cycles(600);
+
+      // Requests held back by the transmit queues while an invalidation arrives are sent
+      // after it, so their answers must still be used
       if ($urandom_range(1) == 1) begin
         int func;
         func = active_funcs[$urandom_range(active_funcs.size() - 1)];
+        misc_ready_percent = 0;
+        wait_cycles(30);
         remap(func, page_pool[func][$urandom_range(page_pool[func].size() - 1)],
               1'($urandom_range(3) == 0));
+        wait_cycles(10);
+        misc_ready_percent = 80;
       end
       if (round % 13 == 12) begin
         answer_t late;
@@ -916,11 +942,49 @@ module tb_fdl_atc;
         injected.push_back(answer_beat(late));
       end
       if (round == 20) function_reset(17);
+
+      // A burst beyond the queue depth, with no lookups so that the overflow errors are
+      // the only ones logged
+      if (round == 30) begin
+        lookup_percent = 0;
+        misc_ready_percent = 100;
+        drain(4000);
+        wait_cycles(20);
+        for (int index = 0; index < 40; index++) send_inv(63, 64'h4_0000 + index, 12);
+        wait_cycles(60);
+        lookup_percent = 70;
+        misc_ready_percent = 80;
+      end
     end
     lookup_percent = 0;
     drain(4000);
     release_all(200);
-    wait_invs(3000);
+    wait_invs(6000);
+    if (err_count[ERR_UNSUPPORTED] != overflow_count()) begin
+      fail($sformatf("%0d overflow errors logged, %0d invalidations overflowed",
+                     err_count[ERR_UNSUPPORTED], overflow_count()));
+    end
+    if (overflow_count() == 0) fail("the burst did not overflow the queue");
+  endtask
+
+  // A request held back until after an invalidation of its function arrived is still used
+  task automatic test_inval_before_send();
+    enable(33);
+    void'(add_region(33, 64'hB000, 12, 1, 1, 0));
+    misc_ready_percent = 0;
+    push_lookup(1, 33, 64'hB000);
+    wait_cycles(20);
+    if (!misc_valid) fail("no translation request is offered");
+    send_inv(33, 64'hB100, 12);
+    wait_cycles(5);
+    misc_ready_percent = 100;
+    drain(300);
+    wait_invs(300);
+    if (requests_seen != 1) begin
+      fail($sformatf("%0d requests: the answer to a request sent after the invalidation was dropped",
+                     requests_seen));
+    end
+    if (results_ok != 1) fail("the lookup did not get its translation");
   endtask
 
   // Back-to-back hits on both ports and on one port alone
@@ -1275,6 +1339,7 @@ module tb_fdl_atc;
       "atc_timeout": test_timeout();
       "atc_inval_walk": test_inval_walk();
       "atc_inval_overtake": test_inval_overtake();
+      "atc_inval_before_send": test_inval_before_send();
       "atc_inval_burst": test_inval_burst();
       "atc_func_reset": test_func_reset();
       "atc_link_down": test_link_down();
