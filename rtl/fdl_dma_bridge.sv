@@ -2,9 +2,10 @@
 //
 // Writes become posted TLPs of at most 512 bytes and reads become 256-byte
 // read requests, one completion tracker tag each. R is returned by the
-// completion tracker. Every request is checked once, when it is taken: an
-// unsupported burst, or a function in reset, contained or without bus master
-// enable, or a link that is not up, is answered with SLVERR.
+// completion tracker. Requests of functions with translation enabled are
+// looked up once before they are split, writes on lookup port 0 and reads on
+// port 1, and a translated request that ends without queueing its last TLP
+// gives its epoch back on xlat_release_o.
 
 `include "fdl_assert.svh"
 
@@ -57,6 +58,15 @@ module fdl_dma_bridge #(
     input fdl_pkg::func_vec_t       func_contained_i,
     input fdl_pkg::bar_cfg_t        bar_cfg_i,
 
+    // Translation, port 0 for writes and 1 for reads
+    input  fdl_pkg::func_vec_t ats_enable_i,
+    output logic               lookup_valid_o[2],
+    output fdl_pkg::atc_req_t  lookup_o      [2],
+    input  logic               lookup_ready_i[2],
+    input  logic               result_valid_i[2],
+    input  fdl_pkg::atc_rsp_t  result_i      [2],
+    output fdl_pkg::xlat_tag_t xlat_release_o,
+
     // Transmit queues
     output logic                                     dma_wr_line_valid_o,
     output logic               [fdl_pkg::LINE_W-1:0] dma_wr_line_o,
@@ -84,6 +94,10 @@ module fdl_dma_bridge #(
   err_event_t write_err, read_err;
   logic write_err_ready, read_err_ready;
   func_vec_t write_busy, read_busy;
+  logic write_release_valid, read_release_valid;
+  logic write_release_ready, read_release_ready;
+  xlat_tag_t write_release, read_release;
+  logic read_last_q;
 
   // Lock, cache, protection and QoS attributes do not change a TLP. WLAST is
   // not needed because AWLEN counts the beats.
@@ -121,6 +135,15 @@ module fdl_dma_bridge #(
       .func_in_reset_i    (func_in_reset_i),
       .func_contained_i   (func_contained_i),
       .bus_master_i       (bar_cfg_i.bus_master),
+      .ats_enable_i       (ats_enable_i),
+      .lookup_valid_o     (lookup_valid_o[0]),
+      .lookup_o           (lookup_o[0]),
+      .lookup_ready_i     (lookup_ready_i[0]),
+      .result_valid_i     (result_valid_i[0]),
+      .result_i           (result_i[0]),
+      .release_valid_o    (write_release_valid),
+      .release_o          (write_release),
+      .release_ready_i    (write_release_ready),
       .dma_wr_line_valid_o(dma_wr_line_valid_o),
       .dma_wr_line_o      (dma_wr_line_o),
       .dma_wr_line_ready_i(dma_wr_line_ready_i),
@@ -150,6 +173,15 @@ module fdl_dma_bridge #(
       .func_in_reset_i (func_in_reset_i),
       .func_contained_i(func_contained_i),
       .bus_master_i    (bar_cfg_i.bus_master),
+      .ats_enable_i    (ats_enable_i),
+      .lookup_valid_o  (lookup_valid_o[1]),
+      .lookup_o        (lookup_o[1]),
+      .lookup_ready_i  (lookup_ready_i[1]),
+      .result_valid_i  (result_valid_i[1]),
+      .result_i        (result_i[1]),
+      .release_valid_o (read_release_valid),
+      .release_o       (read_release),
+      .release_ready_i (read_release_ready),
       .dma_rd_valid_o  (dma_rd_valid_o),
       .dma_rd_o        (dma_rd_o),
       .dma_rd_ready_i  (dma_rd_ready_i),
@@ -179,7 +211,33 @@ module fdl_dma_bridge #(
 
   assign func_busy_o = write_busy | read_busy;
 
+  // One release a cycle, alternating when both sides have one
+  assign write_release_ready = write_release_valid && (!read_release_valid || read_last_q);
+  assign read_release_ready = read_release_valid && !write_release_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_last_q    <= 1'b0;
+      xlat_release_o <= '0;
+    end else begin
+      if (write_release_ready) begin
+        read_last_q <= 1'b0;
+      end else if (read_release_ready) begin
+        read_last_q <= 1'b1;
+      end
+      if (write_release_ready) begin
+        xlat_release_o <= write_release;
+      end else if (read_release_ready) begin
+        xlat_release_o <= read_release;
+      end else begin
+        xlat_release_o <= '0;
+      end
+    end
+  end
+
   `FDL_ASSERT(TagTakenWhenOffered, tag_alloc_o |-> tag_valid_i)
   `FDL_ASSERT_KNOWN(ErrValidKnown, err_o.valid)
+  `FDL_ASSERT_KNOWN(ReleaseKnown, xlat_release_o.valid)
+  `FDL_ASSERT(ReleaseValid, write_release_valid |-> write_release.valid)
 
 endmodule

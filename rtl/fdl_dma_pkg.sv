@@ -6,6 +6,10 @@ package fdl_dma_pkg;
   parameter int unsigned READ_LEN_W = 7;
   parameter int unsigned BEAT_CNT_W = 8;
 
+  // Writes queued from AW to their last beat, and reads held from AR until split
+  parameter int unsigned DMA_WRITE_SLOTS = 8;
+  parameter int unsigned DMA_READ_SLOTS = 16;
+
   // One tag request from the read splitter. A failed entry issues no MRd and
   // stands for the rest of its burst, so it may cover up to 256 beats.
   typedef struct packed {
@@ -16,5 +20,44 @@ package fdl_dma_pkg;
     logic                  last;
     logic                  failed;
   } dma_tag_req_t;
+
+  // An AW or AR as accepted
+  typedef struct packed {
+    logic [AXI_ID_W-1:0]   id;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [7:0]            len;
+    logic [2:0]            size;
+    logic [1:0]            burst;
+    logic [AXI_USER_W-1:0] user;
+  } dma_axi_req_t;
+
+  // Translation state of an accepted request. done is set by its result, and
+  // page and epoch are valid when ok.
+  typedef struct packed {
+    logic               needed;
+    logic               done;
+    logic               ok;
+    logic [PAGE_W-1:0]  page;
+    logic [EPOCH_W-1:0] epoch;
+  } dma_xlat_t;
+
+  // A read slot waits for its turn, sits in the splitter, waits for a result
+  // after a failed split, or waits to give its epoch back
+  typedef enum logic [2:0] {
+    SLOT_FREE    = 3'd0,
+    SLOT_WAIT    = 3'd1,
+    SLOT_PICKED  = 3'd2,
+    SLOT_ORPHAN  = 3'd3,
+    SLOT_RELEASE = 3'd4
+  } dma_slot_state_e;
+
+  // Bursts we answer with SLVERR: FIXED or WRAP, narrow multi-beat, or crossing 4 KB
+  function automatic logic dma_bad_shape(logic [4:0] line, logic [7:0] len, logic [2:0] size,
+                                         logic [1:0] burst);
+    logic [8:0] end_line;
+    end_line = 9'(line) + 9'(len);
+    return burst != AXI_BURST_INCR || (size != AXI_SIZE_FULL && len != '0) ||
+        (size == AXI_SIZE_FULL && end_line > 9'd31);
+  endfunction
 
 endpackage

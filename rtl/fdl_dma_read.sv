@@ -1,11 +1,11 @@
 // DMA read path: AXI AR split into 256-byte read requests, one tag each
 //
-// The splitter works on the head of the AR FIFO and cuts one chunk a cycle,
-// each taking the tag that the completion tracker offers. Reads leave in AXI
-// acceptance order, so tags are handed out in that order within every ARID
-// and a read that waits for a tag holds the reads behind it. A burst that
-// fails, at the start or when its function enters reset or the link drops in
-// the middle, takes one failed tag for all its remaining beats and issues no
+// Accepted reads wait in the read table for their translation and for earlier
+// reads of their ARID and function. The splitter takes them one at a time from
+// the table and cuts one chunk a cycle, each taking the tag that the completion
+// tracker offers, so tags follow acceptance order within every ARID. A burst
+// that fails, at the start or when its function enters reset or the link drops
+// in the middle, takes one failed tag for all its remaining beats and issues no
 // request, so the tracker still answers it in ID order.
 
 `include "fdl_assert.svh"
@@ -30,6 +30,16 @@ module fdl_dma_read #(
     input fdl_pkg::func_vec_t       func_in_reset_i,
     input fdl_pkg::func_vec_t       func_contained_i,
     input fdl_pkg::func_vec_t       bus_master_i,
+    input fdl_pkg::func_vec_t       ats_enable_i,
+
+    output logic               lookup_valid_o,
+    output fdl_pkg::atc_req_t  lookup_o,
+    input  logic               lookup_ready_i,
+    input  logic               result_valid_i,
+    input  fdl_pkg::atc_rsp_t  result_i,
+    output logic               release_valid_o,
+    output fdl_pkg::xlat_tag_t release_o,
+    input  logic               release_ready_i,
 
     output logic               dma_rd_valid_o,
     output fdl_pkg::txq_desc_t dma_rd_o,
@@ -49,23 +59,24 @@ module fdl_dma_read #(
   import fdl_pkg::*;
   import fdl_dma_pkg::*;
 
-  localparam int unsigned InDepth = 2;
   localparam int unsigned OutDepth = 2;
   localparam int unsigned PageW = 12;
-  localparam int unsigned BusyW = 3;
+  localparam int unsigned Slots = DMA_READ_SLOTS;
+  localparam int unsigned SlotW = $clog2(Slots);
+  localparam int unsigned FuncIdxW = (NUM_FUNCTIONS > 1) ? $clog2(NUM_FUNCTIONS) : 1;
+  localparam int unsigned BusyW = $clog2(Slots + 2);
 
-  typedef struct packed {
-    logic [AXI_ID_W-1:0]   id;
-    logic [AXI_ADDR_W-1:0] addr;
-    logic [7:0]            len;
-    logic [2:0]            size;
-    logic [1:0]            burst;
-    logic [AXI_USER_W-1:0] user;
-  } ar_t;
-
-  ar_t ar_in, head;
-  logic head_valid, head_pop;
-  logic [$clog2(InDepth+1)-1:0] ar_count_unused;
+  dma_axi_req_t ar_in;
+  func_vec_t blocked_funcs;
+  logic next_valid, next_take;
+  logic [SlotW-1:0] next_slot;
+  dma_axi_req_t next_req;
+  dma_xlat_t next_xlat;
+  logic head_valid_q, head_pop;
+  dma_axi_req_t head_q;
+  dma_xlat_t head_xlat_q;
+  logic [SlotW-1:0] head_slot_q;
+  logic end_failed;
 
   assign ar_in = '{
           id: s_axi_arid_i,
@@ -76,21 +87,60 @@ module fdl_dma_read #(
           user: s_axi_aruser_i
       };
 
-  fdl_fifo #(
-      .WIDTH($bits(ar_t)),
-      .DEPTH(InDepth)
-  ) u_ar_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (s_axi_arvalid_i),
-      .in_ready_o (s_axi_arready_o),
-      .in_data_i  (ar_in),
-      .out_valid_o(head_valid),
-      .out_ready_i(head_pop),
-      .out_data_o (head),
-      .count_o    (ar_count_unused)
+  assign blocked_funcs = func_in_reset_i | func_contained_i | ~bus_master_i | {$bits(
+      func_vec_t
+  ) {!link_up_i}};
+
+  fdl_dma_read_table #(
+      .NUM_FUNCTIONS(NUM_FUNCTIONS)
+  ) u_table (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .ar_valid_i     (s_axi_arvalid_i),
+      .ar_ready_o     (s_axi_arready_o),
+      .ar_i           (ar_in),
+      .ats_enable_i   (ats_enable_i),
+      .blocked_i      (blocked_funcs),
+      .lookup_valid_o (lookup_valid_o),
+      .lookup_o       (lookup_o),
+      .lookup_ready_i (lookup_ready_i),
+      .result_valid_i (result_valid_i),
+      .result_i       (result_i),
+      .next_valid_o   (next_valid),
+      .next_slot_o    (next_slot),
+      .next_req_o     (next_req),
+      .next_xlat_o    (next_xlat),
+      .next_take_i    (next_take),
+      .end_valid_i    (head_pop),
+      .end_slot_i     (head_slot_q),
+      .end_failed_i   (end_failed),
+      .release_valid_o(release_valid_o),
+      .release_o      (release_o),
+      .release_ready_i(release_ready_i)
   );
+
+  // The splitter's own copy of the read, loaded as the previous one ends
+  assign next_take = next_valid && (!head_valid_q || head_pop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= 1'b0;
+      head_slot_q  <= '0;
+      head_xlat_q  <= '0;
+    end else if (next_take) begin
+      head_valid_q <= 1'b1;
+      head_slot_q  <= next_slot;
+      head_xlat_q  <= next_xlat;
+    end else if (head_pop) begin
+      head_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (next_take) begin
+      head_q <= next_req;
+    end
+  end
 
   //--------------------------------------------------------------------------
   // Burst at the head
@@ -98,22 +148,27 @@ module fdl_dma_read #(
   logic [FUNC_W-1:0] func;
   logic bad_shape;
   logic blocked;
+  logic translated;
+  logic [PAGE_W-1:0] page;
   logic [5:0] end_line;
   logic [PageW-1:0] burst_end;
   logic [6:0] narrow_mask;
 
-  assign func = head.user[FUNC_W-1:0];
-  assign end_line = {1'b0, head.addr[11:7]} + {1'b0, head.len[4:0]};
-  assign bad_shape = head.burst != AXI_BURST_INCR ||
-      (head.size != AXI_SIZE_FULL && head.len != '0) ||
-      (head.size == AXI_SIZE_FULL && (head.len[7:5] != '0 || end_line[5]));
+  assign func = head_q.user[FUNC_W-1:0];
+  assign end_line = {1'b0, head_q.addr[11:7]} + {1'b0, head_q.len[4:0]};
+  assign bad_shape = head_q.burst != AXI_BURST_INCR ||
+      (head_q.size != AXI_SIZE_FULL && head_q.len != '0) ||
+      (head_q.size == AXI_SIZE_FULL && (head_q.len[7:5] != '0 || end_line[5]));
   assign blocked = int'(func) >= NUM_FUNCTIONS || func_in_reset_i[func] ||
-      func_contained_i[func] || !bus_master_i[func] || !link_up_i;
+      func_contained_i[func] || !bus_master_i[func] || !link_up_i ||
+      (head_xlat_q.needed && !(head_xlat_q.done && head_xlat_q.ok));
+  assign translated = head_xlat_q.needed && head_xlat_q.done && head_xlat_q.ok;
+  assign page = translated ? head_xlat_q.page : head_q.addr[AXI_ADDR_W-1:PAGE_SHIFT];
 
   // A narrow read ends at its size boundary, a full one at the end of its last line
-  assign narrow_mask = 7'((8'd1 << head.size) - 1'b1);
-  assign burst_end = (head.size == AXI_SIZE_FULL) ? {end_line[4:0], 7'h7F} :
-      {head.addr[11:7], head.addr[6:0] | narrow_mask};
+  assign narrow_mask = 7'((8'd1 << head_q.size) - 1'b1);
+  assign burst_end = (head_q.size == AXI_SIZE_FULL) ? {end_line[4:0], 7'h7F} :
+      {head_q.addr[11:7], head_q.addr[6:0] | narrow_mask};
 
   //--------------------------------------------------------------------------
   // Splitter
@@ -138,8 +193,8 @@ module fdl_dma_read #(
   logic err_pending_q;
   logic err_blocked;
 
-  assign cur = active_q ? cur_q : head.addr[PageW-1:0];
-  assign beats_left = active_q ? beats_left_q : 9'(head.len) + 9'd1;
+  assign cur = active_q ? cur_q : head_q.addr[PageW-1:0];
+  assign beats_left = active_q ? beats_left_q : 9'(head_q.len) + 9'd1;
 
   // A failing burst gives up at once, whichever chunk it has reached
   assign fail = bad_shape || blocked;
@@ -154,12 +209,12 @@ module fdl_dma_read #(
 
   always_comb begin
     mrd_info = '0;
-    mrd_info.addr_dw = {head.addr[AXI_ADDR_W-1:PageW], cur[PageW-1:2]};
-    mrd_info.at = AT_UNTRANSLATED;
+    mrd_info.addr_dw = {page, cur[PageW-1:2]};
+    mrd_info.at = translated ? AT_TRANSLATED : AT_UNTRANSLATED;
     mrd_hdr = '0;
     mrd_hdr.tlp_type = TLP_MRD;
     mrd_hdr.len_dw = LEN_W'(chunk_dw);
-    mrd_hdr.vc = tc_vc_map_i[head.user[8:6]];
+    mrd_hdr.vc = tc_vc_map_i[head_q.user[8:6]];
     mrd_hdr.gen = tag_gen_i;
     mrd_hdr.req_id = 16'(func);
     mrd_hdr.tag = tag_i;
@@ -172,13 +227,17 @@ module fdl_dma_read #(
       mrd_hdr.last_be  = last_be;
     end
     mrd = '{xlat: '0, func: func, hdr: mrd_hdr};
+    if (translated && chunk_last) begin
+      mrd.xlat = '{valid: 1'b1, epoch: head_xlat_q.epoch};
+    end
   end
 
-  assign go = head_valid && tag_valid_i && (fail || out_ready) && !(fail && err_blocked);
+  assign go = head_valid_q && tag_valid_i && (fail || out_ready) && !(fail && err_blocked);
   assign head_pop = go && chunk_last;
+  assign end_failed = fail;
 
   always_comb begin
-    tag_req_o.arid = head.id;
+    tag_req_o.arid = head_q.id;
     tag_req_o.func = func;
     tag_req_o.len_dw = chunk_dw;
     tag_req_o.beats_m1 = fail ? BEAT_CNT_W'(beats_left - 9'd1) : BEAT_CNT_W'(two_lines);
@@ -240,7 +299,7 @@ module fdl_dma_read #(
         err_q.uncorrectable <= 1'b0;
         err_q.hdr.tlp_type  <= TLP_MRD;
         err_q.hdr.req_id    <= 16'(func);
-        err_q.hdr.info      <= head.addr;
+        err_q.hdr.info      <= head_q.addr;
       end
     end
   end
@@ -253,32 +312,32 @@ module fdl_dma_read #(
   //--------------------------------------------------------------------------
   // Reads held per function, from AR until split
 
-  logic [BusyW-1:0] busy_count_q[NUM_FUNCTIONS];
-  logic ar_accept;
   logic [FUNC_W-1:0] ar_accept_func;
+  logic [0:0] busy_inc_valid, busy_dec_valid;
+  logic [FuncIdxW-1:0] busy_inc_func[1], busy_dec_func[1];
 
-  assign ar_accept = s_axi_arvalid_i && s_axi_arready_o;
   assign ar_accept_func = s_axi_aruser_i[FUNC_W-1:0];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      busy_count_q <= '{default: '0};
-    end else begin
-      for (int f = 0; f < NUM_FUNCTIONS; f++) begin
-        busy_count_q[f] <= busy_count_q[f] +
-            BusyW'(ar_accept && ar_accept_func == FUNC_W'(f)) -
-            BusyW'(head_pop && func == FUNC_W'(f));
-      end
-    end
-  end
+  assign busy_inc_valid[0] = s_axi_arvalid_i && s_axi_arready_o &&
+      int'(ar_accept_func) < NUM_FUNCTIONS;
+  assign busy_inc_func[0] = ar_accept_func[FuncIdxW-1:0];
+  assign busy_dec_valid[0] = head_pop && int'(func) < NUM_FUNCTIONS;
+  assign busy_dec_func[0] = func[FuncIdxW-1:0];
 
   // A request already split holds a tag, which the tracker reports
-  always_comb begin
-    func_busy_o = '0;
-    for (int f = 0; f < NUM_FUNCTIONS; f++) begin
-      func_busy_o[f] = busy_count_q[f] != '0;
-    end
-  end
+  fdl_busy_count #(
+      .NUM_FUNCTIONS(NUM_FUNCTIONS),
+      .NUM_INC      (1),
+      .NUM_DEC      (1),
+      .COUNT_W      (BusyW)
+  ) u_busy (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .inc_valid_i(busy_inc_valid),
+      .inc_func_i (busy_inc_func),
+      .dec_valid_i(busy_dec_valid),
+      .dec_func_i (busy_dec_func),
+      .busy_o     (func_busy_o)
+  );
 
   //--------------------------------------------------------------------------
   // Checks
@@ -288,6 +347,9 @@ module fdl_dma_read #(
   `FDL_ASSERT(BeatsCovered, go && !fail && chunk_last |-> beats_left == (two_lines ? 9'd2 : 9'd1))
   `FDL_ASSERT_KNOWN(ArReadyKnown, s_axi_arready_o)
   `FDL_ASSERT_KNOWN(TagAllocKnown, tag_alloc_o)
+  `FDL_ASSERT(MarkOnLastOnly,
+              dma_rd_valid_o && dma_rd_o.xlat.valid |-> dma_rd_o.hdr.info[1:0] == AT_TRANSLATED)
   `FDL_COVER(FailMidBurst, go && fail && active_q)
+  `FDL_COVER(TranslatedRead, go && !fail && translated)
 
 endmodule

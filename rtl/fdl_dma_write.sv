@@ -1,11 +1,13 @@
 // DMA write path: AXI AW and W into posted TLPs, B in AW order
 //
-// W beats pass three stages: the first gives each beat its line address and
-// burst, the second measures its strobe run, and the third cuts TLPs at
-// 512-byte boundaries and loads the line and, with a TLP's last line, its
-// header. Bursts of unsupported shape or of a blocked function are consumed
-// and dropped, and a strobe run that breaks mid-burst closes the open TLP and
-// drops the rest. B leaves once the burst's last header has been taken.
+// AWs wait in a queue of slots, and those of functions with translation enabled
+// are looked up as they arrive, so the lookup runs ahead of the data. W beats
+// then pass three stages: the first gives each beat its line address and burst
+// once the head AW has its translation, the second measures its strobe run, and
+// the third cuts TLPs at 512-byte boundaries and loads the line and, with a
+// TLP's last line, its header. Bursts of unsupported shape, of a blocked
+// function or with a failed translation are consumed and dropped, and a strobe
+// run that breaks mid-burst closes the open TLP and drops the rest.
 
 `include "fdl_assert.svh"
 
@@ -37,6 +39,16 @@ module fdl_dma_write #(
     input fdl_pkg::func_vec_t       func_in_reset_i,
     input fdl_pkg::func_vec_t       func_contained_i,
     input fdl_pkg::func_vec_t       bus_master_i,
+    input fdl_pkg::func_vec_t       ats_enable_i,
+
+    output logic               lookup_valid_o,
+    output fdl_pkg::atc_req_t  lookup_o,
+    input  logic               lookup_ready_i,
+    input  logic               result_valid_i,
+    input  fdl_pkg::atc_rsp_t  result_i,
+    output logic               release_valid_o,
+    output fdl_pkg::xlat_tag_t release_o,
+    input  logic               release_ready_i,
 
     output logic                                     dma_wr_line_valid_o,
     output logic               [fdl_pkg::LINE_W-1:0] dma_wr_line_o,
@@ -51,21 +63,17 @@ module fdl_dma_write #(
 );
 
   import fdl_pkg::*;
+  import fdl_dma_pkg::*;
 
   localparam int unsigned LineAddrW = AXI_ADDR_W - $clog2(LINE_BYTES);
   localparam int unsigned DwIdxW = DW_IDX_W;
   localparam int unsigned InDepth = 2;
   localparam int unsigned BDepth = 4;
-  localparam int unsigned BusyW = 4;
-
-  typedef struct packed {
-    logic [AXI_ID_W-1:0]   id;
-    logic [AXI_ADDR_W-1:0] addr;
-    logic [7:0]            len;
-    logic [2:0]            size;
-    logic [1:0]            burst;
-    logic [AXI_USER_W-1:0] user;
-  } aw_t;
+  localparam int unsigned Slots = DMA_WRITE_SLOTS;
+  localparam int unsigned SlotW = $clog2(Slots);
+  localparam int unsigned FuncIdxW = (NUM_FUNCTIONS > 1) ? $clog2(NUM_FUNCTIONS) : 1;
+  // Slots, three pipeline stages, the B register and the B FIFO
+  localparam int unsigned BusyW = $clog2(Slots + BDepth + 5);
 
   typedef struct packed {
     logic [AXI_DATA_W-1:0] data;
@@ -83,6 +91,7 @@ module fdl_dma_write #(
     logic                  last;
     logic                  blocked;
     logic                  bad_shape;
+    xlat_tag_t             xlat;
     logic [AXI_DATA_W-1:0] data;
     logic [AXI_STRB_W-1:0] strb;
   } beat_t;
@@ -113,13 +122,26 @@ module fdl_dma_write #(
   endfunction
 
   //--------------------------------------------------------------------------
-  // Input FIFOs
+  // AW slots and their lookups
 
-  aw_t aw_in, aw_head;
-  w_t w_in, w_head;
+  dma_axi_req_t aw_in, aw_head;
+  dma_xlat_t head_xlat;
+  dma_axi_req_t slot_req_q[Slots];
+  dma_xlat_t slot_xlat_q[Slots];
+  logic [SlotW-1:0] slot_head_q, slot_tail_q;
+  logic [SlotW:0] slot_count_q;
+  logic slots_open_q;
+  logic aw_accept;
   logic aw_head_valid, aw_pop;
+  logic [FUNC_W-1:0] aw_in_func;
+  logic aw_in_lookup;
+  atc_req_t lookup_in;
+  logic lookup_in_ready;
+  logic [SlotW:0] lookup_count_unused;
+
+  w_t w_in, w_head;
   logic w_head_valid, w_pop;
-  logic [$clog2(InDepth+1)-1:0] aw_count_unused, w_count_unused;
+  logic [$clog2(InDepth+1)-1:0] w_count_unused;
 
   assign aw_in = '{
           id: s_axi_awid_i,
@@ -129,22 +151,82 @@ module fdl_dma_write #(
           burst: s_axi_awburst_i,
           user: s_axi_awuser_i
       };
-  assign w_in = '{data: s_axi_wdata_i, strb: s_axi_wstrb_i};
+  assign aw_in_func = s_axi_awuser_i[FUNC_W-1:0];
+  assign aw_in_lookup = int'(aw_in_func) < NUM_FUNCTIONS && ats_enable_i[aw_in_func] &&
+      !dma_bad_shape(
+      aw_in.addr[11:7], aw_in.len, aw_in.size, aw_in.burst
+  );
+
+  // Ready stays low in reset, as in the FIFOs
+  assign s_axi_awready_o = slots_open_q && slot_count_q != (SlotW + 1)'(Slots);
+  assign aw_accept = s_axi_awvalid_i && s_axi_awready_o;
+
+  assign aw_head = slot_req_q[slot_head_q];
+  assign head_xlat = slot_xlat_q[slot_head_q];
+  assign aw_head_valid = slot_count_q != '0 && (!head_xlat.needed || head_xlat.done);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slots_open_q <= 1'b0;
+      slot_head_q  <= '0;
+      slot_tail_q  <= '0;
+      slot_count_q <= '0;
+      slot_xlat_q  <= '{default: '0};
+    end else begin
+      slots_open_q <= 1'b1;
+      if (aw_accept) begin
+        slot_tail_q <= slot_tail_q + 1'b1;
+        slot_xlat_q[slot_tail_q] <= '{
+            needed: aw_in_lookup,
+            done: 1'b0,
+            ok: 1'b0,
+            page: '0,
+            epoch: '0
+        };
+      end
+      if (aw_pop) begin
+        slot_head_q <= slot_head_q + 1'b1;
+      end
+      slot_count_q <= slot_count_q + (SlotW + 1)'(aw_accept) - (SlotW + 1)'(aw_pop);
+
+      // A result may arrive while its slot is the head, never after the pop
+      if (result_valid_i) begin
+        slot_xlat_q[result_i.id[SlotW-1:0]].done  <= 1'b1;
+        slot_xlat_q[result_i.id[SlotW-1:0]].ok    <= result_i.ok;
+        slot_xlat_q[result_i.id[SlotW-1:0]].page  <= result_i.page;
+        slot_xlat_q[result_i.id[SlotW-1:0]].epoch <= result_i.epoch;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (aw_accept) begin
+      slot_req_q[slot_tail_q] <= aw_in;
+    end
+  end
+
+  // Every slot has room in the lookup FIFO
+  assign lookup_in = '{
+          id: ATC_ID_W'(slot_tail_q),
+          func: aw_in_func,
+          page: s_axi_awaddr_i[AXI_ADDR_W-1:PAGE_SHIFT],
+          write: 1'b1
+      };
 
   fdl_fifo #(
-      .WIDTH($bits(aw_t)),
-      .DEPTH(InDepth)
-  ) u_aw_fifo (
+      .WIDTH($bits(atc_req_t)),
+      .DEPTH(Slots)
+  ) u_lookup_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (s_axi_awvalid_i),
-      .in_ready_o (s_axi_awready_o),
-      .in_data_i  (aw_in),
-      .out_valid_o(aw_head_valid),
-      .out_ready_i(aw_pop),
-      .out_data_o (aw_head),
-      .count_o    (aw_count_unused)
+      .in_valid_i (aw_accept && aw_in_lookup),
+      .in_ready_o (lookup_in_ready),
+      .in_data_i  (lookup_in),
+      .out_valid_o(lookup_valid_o),
+      .out_ready_i(lookup_ready_i),
+      .out_data_o (lookup_o),
+      .count_o    (lookup_count_unused)
   );
 
   fdl_fifo #(
@@ -163,21 +245,25 @@ module fdl_dma_write #(
       .count_o    (w_count_unused)
   );
 
+  assign w_in = '{data: s_axi_wdata_i, strb: s_axi_wstrb_i};
+
   //--------------------------------------------------------------------------
-  // Burst checks at the head of the AW FIFO
+  // Burst checks at the head AW
 
   logic [FUNC_W-1:0] head_func;
   logic head_bad_shape;
   logic head_blocked;
-  logic head_crosses;
+  logic [PAGE_W-1:0] head_page;
 
   assign head_func = aw_head.user[FUNC_W-1:0];
-  assign head_crosses = 9'(aw_head.addr[11:7]) + 9'(aw_head.len) > 9'd31;
-  assign head_bad_shape = aw_head.burst != AXI_BURST_INCR ||
-      (aw_head.size != AXI_SIZE_FULL && aw_head.len != '0) ||
-      (aw_head.size == AXI_SIZE_FULL && head_crosses);
+  assign head_bad_shape = dma_bad_shape(
+      aw_head.addr[11:7], aw_head.len, aw_head.size, aw_head.burst
+  );
   assign head_blocked = int'(head_func) >= NUM_FUNCTIONS || func_in_reset_i[head_func] ||
-      func_contained_i[head_func] || !bus_master_i[head_func] || !link_up_i;
+      func_contained_i[head_func] || !bus_master_i[head_func] || !link_up_i ||
+      (head_xlat.needed && !head_xlat.ok);
+  assign head_page = (head_xlat.needed && head_xlat.ok) ? head_xlat.page :
+      aw_head.addr[AXI_ADDR_W-1:PAGE_SHIFT];
 
   //--------------------------------------------------------------------------
   // Stage 1: beat with its burst context
@@ -201,11 +287,12 @@ module fdl_dma_write #(
     stage1_d.func = head_func;
     stage1_d.vc = tc_vc_map_i[aw_head.user[8:6]];
     stage1_d.ro = aw_head.user[9];
-    stage1_d.line = {aw_head.addr[AXI_ADDR_W-1:12], aw_head.addr[11:7] + beat_q[4:0]};
+    stage1_d.line = {head_page, aw_head.addr[11:7] + beat_q[4:0]};
     stage1_d.first = beat_q == '0;
     stage1_d.last = beat_last;
     stage1_d.blocked = (beat_q == '0) ? head_blocked : burst_blocked_q;
     stage1_d.bad_shape = head_bad_shape;
+    stage1_d.xlat = '{valid: head_xlat.needed && head_xlat.ok, epoch: head_xlat.epoch};
     stage1_d.data = w_head.data;
     stage1_d.strb = w_head.strb;
   end
@@ -307,6 +394,12 @@ module fdl_dma_write #(
   err_event_t err_q;
   logic err_event;
 
+  logic burst_marked_q;
+  logic marked_now;
+  logic release_event;
+  logic release_pending_q;
+  xlat_tag_t release_q;
+
   assign low_be = stage2_q.strb[{low_q, 2'b00}+:4];
   assign high_be = stage2_q.strb[{high_q, 2'b00}+:4];
 
@@ -347,7 +440,7 @@ module fdl_dma_write #(
   always_comb begin
     tlp_info = '0;
     tlp_info.addr_dw = {start_line, start_dw};
-    tlp_info.at = AT_UNTRANSLATED;
+    tlp_info.at = stage2_q.xlat.valid ? AT_TRANSLATED : AT_UNTRANSLATED;
     tlp_hdr = '0;
     tlp_hdr.tlp_type = TLP_MWR;
     tlp_hdr.len_dw = LEN_W'(span_dw) + 1'b1;
@@ -366,13 +459,20 @@ module fdl_dma_write #(
 
   // The pipeline moves as one. Every output register must be empty or leaving.
   assign b_push = b_out_valid_q && b_in_ready && (!hdr_out_valid_q || dma_wr_hdr_ready_i);
+  // The last TLP of a translated burst carries its epoch. A burst that queues
+  // no such TLP gives the epoch back instead.
+  assign marked_now = stage2_q.xlat.valid && (close_broken || (close_normal && stage2_q.last));
+  assign release_event = stage2_valid_q && stage2_q.last && stage2_q.xlat.valid &&
+      !marked_now && !burst_marked_q;
+
   assign advance = (!line_out_valid_q || dma_wr_line_ready_i) &&
       (!hdr_out_valid_q || dma_wr_hdr_ready_i) && (!b_out_valid_q || b_push) &&
-      !(err_event && err_pending_q);
+      !(err_event && err_pending_q) && !(release_event && release_pending_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       burst_failed_q   <= 1'b0;
+      burst_marked_q   <= 1'b0;
       tlp_open_q       <= 1'b0;
       tlp_start_line_q <= '0;
       tlp_start_dw_q   <= '0;
@@ -385,6 +485,11 @@ module fdl_dma_write #(
         burst_failed_q <= 1'b0;
       end else if (beat_dropped) begin
         burst_failed_q <= 1'b1;
+      end
+      if (stage2_q.last) begin
+        burst_marked_q <= 1'b0;
+      end else if (marked_now) begin
+        burst_marked_q <= 1'b1;
       end
       if (beat_dropped) begin
         tlp_open_q <= 1'b0;
@@ -417,7 +522,11 @@ module fdl_dma_write #(
       end
       hdr_out_valid_q <= close_normal || close_broken;
       if (close_normal || close_broken) begin
-        hdr_out_q <= '{xlat: '0, func: tlp_hdr.req_id[FUNC_W-1:0], hdr: tlp_hdr};
+        hdr_out_q <= '{
+            xlat: marked_now ? stage2_q.xlat : '0,
+            func: tlp_hdr.req_id[FUNC_W-1:0],
+            hdr: tlp_hdr
+        };
       end
       b_out_valid_q <= stage2_valid_q && stage2_q.last;
       if (stage2_valid_q && stage2_q.last) begin
@@ -468,6 +577,27 @@ module fdl_dma_write #(
   assign s_axi_bresp_o = b_head.resp;
 
   //--------------------------------------------------------------------------
+  // Epoch given back, one held at a time
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_pending_q <= 1'b0;
+      release_q         <= '0;
+    end else begin
+      if (release_pending_q && release_ready_i) begin
+        release_pending_q <= 1'b0;
+      end
+      if (advance && release_event) begin
+        release_pending_q <= 1'b1;
+        release_q         <= '{valid: 1'b1, epoch: stage2_q.xlat.epoch};
+      end
+    end
+  end
+
+  assign release_valid_o = release_pending_q;
+  assign release_o = release_q;
+
+  //--------------------------------------------------------------------------
   // Errors, one held at a time
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -501,34 +631,38 @@ module fdl_dma_write #(
   //--------------------------------------------------------------------------
   // Writes held per function, from AW until B
 
-  logic [BusyW-1:0] busy_count_q[NUM_FUNCTIONS];
-  logic aw_accept;
-  logic [FUNC_W-1:0] aw_accept_func;
+  logic [FUNC_W-1:0] b_push_func;
+  logic [0:0] busy_inc_valid, busy_dec_valid;
+  logic [FuncIdxW-1:0] busy_inc_func[1], busy_dec_func[1];
 
-  assign aw_accept = s_axi_awvalid_i && s_axi_awready_o;
-  assign aw_accept_func = s_axi_awuser_i[FUNC_W-1:0];
+  assign b_push_func = b_out_q.func;
+  assign busy_inc_valid[0] = aw_accept && int'(aw_in_func) < NUM_FUNCTIONS;
+  assign busy_inc_func[0] = aw_in_func[FuncIdxW-1:0];
+  assign busy_dec_valid[0] = b_push && int'(b_push_func) < NUM_FUNCTIONS;
+  assign busy_dec_func[0] = b_push_func[FuncIdxW-1:0];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      busy_count_q <= '{default: '0};
-    end else begin
-      for (int f = 0; f < NUM_FUNCTIONS; f++) begin
-        busy_count_q[f] <= busy_count_q[f] +
-            BusyW'(aw_accept && aw_accept_func == FUNC_W'(f)) -
-            BusyW'(b_push && b_out_q.func == FUNC_W'(f));
-      end
-    end
-  end
-
-  always_comb begin
-    func_busy_o = '0;
-    for (int f = 0; f < NUM_FUNCTIONS; f++) begin
-      func_busy_o[f] = busy_count_q[f] != '0;
-    end
-  end
+  fdl_busy_count #(
+      .NUM_FUNCTIONS(NUM_FUNCTIONS),
+      .NUM_INC      (1),
+      .NUM_DEC      (1),
+      .COUNT_W      (BusyW)
+  ) u_busy (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .inc_valid_i(busy_inc_valid),
+      .inc_func_i (busy_inc_func),
+      .dec_valid_i(busy_dec_valid),
+      .dec_func_i (busy_dec_func),
+      .busy_o     (func_busy_o)
+  );
 
   //--------------------------------------------------------------------------
   // Checks
+
+`ifndef SYNTHESIS
+  logic [SlotW-1:0] result_offset;
+  assign result_offset = result_i.id[SlotW-1:0] - slot_head_q;
+`endif
 
   `FDL_ASSERT(LineHeld,
               dma_wr_line_valid_o && !dma_wr_line_ready_i |=> dma_wr_line_valid_o && $stable
@@ -542,14 +676,20 @@ module fdl_dma_write #(
       dma_wr_hdr_valid_o && dma_wr_hdr_ready_i |-> !dma_wr_line_valid_o || dma_wr_line_ready_i)
   `FDL_ASSERT(TlpWithin512, dma_wr_hdr_valid_o |-> dma_wr_hdr_o.hdr.len_dw <= LEN_W'(128))
   `FDL_ASSERT(BNeverDropped, b_out_valid_q && !b_in_ready |-> !advance)
+  `FDL_ASSERT(LookupRoom, aw_accept && aw_in_lookup |-> lookup_in_ready)
   `FDL_ASSERT(
-      BusyNoWrap,
-      aw_accept |-> int'(aw_accept_func) >= NUM_FUNCTIONS || busy_count_q[aw_accept_func[$clog2
-      (NUM_FUNCTIONS)-1:0]] != '1)
+      ResultForWaitingSlot,
+      result_valid_i |-> int'(result_i.id) < Slots && slot_xlat_q[result_i.id[SlotW-1:0]].needed && !slot_xlat_q[result_i.id[SlotW-1:0]].done && slot_count_q > (SlotW + 1)'(result_offset))
+  `FDL_ASSERT(LookupHeld, lookup_valid_o && !lookup_ready_i |=> lookup_valid_o && $stable(lookup_o))
+  `FDL_ASSERT(
+      MarkOnTranslated,
+      dma_wr_hdr_valid_o && dma_wr_hdr_o.xlat.valid |-> dma_wr_hdr_o.hdr.info[1:0] == AT_TRANSLATED)
   `FDL_ASSERT_KNOWN(AwReadyKnown, s_axi_awready_o)
   `FDL_ASSERT_KNOWN(WReadyKnown, s_axi_wready_o)
   `FDL_ASSERT_KNOWN(BValidKnown, s_axi_bvalid_o)
   `FDL_COVER(StrobeBreak, err_event && strobe_break && tlp_open_q)
   `FDL_COVER(LineAndHeader, dma_wr_line_valid_o && dma_wr_hdr_valid_o)
+  `FDL_COVER(WaitForTranslation, slot_count_q != '0 && !aw_head_valid)
+  `FDL_COVER(ReleaseStall, release_event && release_pending_q)
 
 endmodule

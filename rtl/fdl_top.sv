@@ -343,6 +343,24 @@ module fdl_top #(
   // Transmit path
   //--------------------------------------------------------------------------
 
+  // Translation client of the DMA bridge. Tied off until the ATC is placed, so
+  // no function translates and no lookup is answered.
+  func_vec_t dma_ats_enable;
+  logic dma_lookup_ready[2];
+  logic dma_result_valid[2];
+  atc_rsp_t dma_result[2];
+  // Read by the ATC once it is placed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic dma_lookup_valid[2];
+  atc_req_t dma_lookup[2];
+  xlat_tag_t dma_xlat_release;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign dma_ats_enable = '0;
+  assign dma_lookup_ready = '{default: 1'b0};
+  assign dma_result_valid = '{default: 1'b0};
+  assign dma_result = '{default: '0};
+
   fdl_dma_bridge #(
       .NUM_FUNCTIONS(NUM_FUNCTIONS)
   ) u_dma_bridge (
@@ -386,6 +404,13 @@ module fdl_top #(
       .func_in_reset_i    (func_in_reset),
       .func_contained_i   (func_contained),
       .bar_cfg_i          (bar_cfg),
+      .ats_enable_i       (dma_ats_enable),
+      .lookup_valid_o     (dma_lookup_valid),
+      .lookup_o           (dma_lookup),
+      .lookup_ready_i     (dma_lookup_ready),
+      .result_valid_i     (dma_result_valid),
+      .result_i           (dma_result),
+      .xlat_release_o     (dma_xlat_release),
       .dma_wr_line_valid_o(dma_wr_line_valid),
       .dma_wr_line_o      (dma_wr_line),
       .dma_wr_line_ready_i(dma_wr_line_ready),

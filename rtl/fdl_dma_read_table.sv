@@ -1,0 +1,276 @@
+// Accepted reads waiting for their translation and their turn in the splitter
+//
+// Every AR takes a slot, and a read of a function with translation enabled sends
+// its lookup with the slot as id. A slot may be picked once its translation is
+// back (or its function is blocked, so it will fail anyway) and no earlier
+// unpicked read has its ARID or its function. Picks leave in order through the
+// splitter, so tags stay in acceptance order within an ARID and a function,
+// while reads of other IDs and functions pass a miss. A slot whose split failed
+// before its result came stays allocated until the result, so the id is never
+// reused early, and a translated read that queued no marked request gives its
+// epoch back before its slot is freed.
+
+`include "fdl_assert.svh"
+
+module fdl_dma_read_table #(
+    parameter int unsigned NUM_FUNCTIONS = fdl_pkg::NUM_FUNCTIONS,
+    localparam int unsigned Slots = fdl_dma_pkg::DMA_READ_SLOTS,
+    localparam int unsigned SlotW = $clog2(Slots)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic                      ar_valid_i,
+    output logic                      ar_ready_o,
+    input  fdl_dma_pkg::dma_axi_req_t ar_i,
+    input  fdl_pkg::func_vec_t        ats_enable_i,
+    input  fdl_pkg::func_vec_t        blocked_i,
+
+    output logic              lookup_valid_o,
+    output fdl_pkg::atc_req_t lookup_o,
+    input  logic              lookup_ready_i,
+    input  logic              result_valid_i,
+    input  fdl_pkg::atc_rsp_t result_i,
+
+    // Next read for the splitter, and the end of its split
+    output logic                                  next_valid_o,
+    output logic                      [SlotW-1:0] next_slot_o,
+    output fdl_dma_pkg::dma_axi_req_t             next_req_o,
+    output fdl_dma_pkg::dma_xlat_t                next_xlat_o,
+    input  logic                                  next_take_i,
+    input  logic                                  end_valid_i,
+    input  logic                      [SlotW-1:0] end_slot_i,
+    input  logic                                  end_failed_i,
+
+    output logic               release_valid_o,
+    output fdl_pkg::xlat_tag_t release_o,
+    input  logic               release_ready_i
+);
+
+  import fdl_pkg::*;
+  import fdl_dma_pkg::*;
+
+  dma_slot_state_e state_q[Slots];
+  dma_axi_req_t req_q[Slots];
+  dma_xlat_t xlat_q[Slots];
+  logic [Slots-1:0] depend_q[Slots];
+  logic open_q;
+
+  logic [Slots-1:0] free, waiting, missing, eligible, releasing;
+  logic [SlotW-1:0] alloc_slot;
+  logic alloc;
+  logic [FUNC_W-1:0] ar_func;
+  logic ar_lookup;
+  logic [Slots-1:0] alloc_depend;
+
+  logic pick_enable, pick;
+  logic [Slots-1:0] pick_gnt_unused;
+  logic [SlotW-1:0] pick_slot;
+  logic pick_valid;
+  logic next_valid_q;
+  logic [SlotW-1:0] next_slot_q;
+
+  logic [Slots-1:0] release_gnt_unused;
+  logic [SlotW-1:0] release_slot;
+  logic release_take;
+
+  atc_req_t lookup_in;
+  logic lookup_in_ready;
+  logic [SlotW:0] lookup_count_unused;
+
+  // Slot states
+  always_comb begin
+    for (int s = 0; s < Slots; s++) begin
+      logic [FUNC_W-1:0] func;
+      func = req_q[s].user[FUNC_W-1:0];
+      free[s] = state_q[s] == SLOT_FREE;
+      releasing[s] = state_q[s] == SLOT_RELEASE;
+      waiting[s] = state_q[s] == SLOT_WAIT;
+      missing[s] = waiting[s] && xlat_q[s].needed && !xlat_q[s].done;
+      eligible[s] = state_q[s] == SLOT_WAIT && depend_q[s] == '0 &&
+          (!xlat_q[s].needed || xlat_q[s].done || blocked_i[func]);
+    end
+  end
+
+  // Lowest free slot
+  always_comb begin
+    alloc_slot = '0;
+    for (int s = Slots - 1; s >= 0; s--) begin
+      if (free[s]) alloc_slot = SlotW'(s);
+    end
+  end
+
+  assign ar_ready_o = open_q && free != '0;
+  assign alloc = ar_valid_i && ar_ready_o;
+  assign ar_func = ar_i.user[FUNC_W-1:0];
+  assign ar_lookup = int'(ar_func) < NUM_FUNCTIONS && ats_enable_i[ar_func] && !dma_bad_shape(
+      ar_i.addr[11:7], ar_i.len, ar_i.size, ar_i.burst
+  );
+
+  // A new read waits for every unpicked read of its ARID or its function
+  always_comb begin
+    for (int s = 0; s < Slots; s++) begin
+      alloc_depend[s] = state_q[s] == SLOT_WAIT && !(pick && pick_slot == SlotW'(s)) &&
+          (req_q[s].id == ar_i.id || req_q[s].user[FUNC_W-1:0] == ar_func);
+    end
+  end
+
+  //--------------------------------------------------------------------------
+  // Pick
+
+  assign pick_enable = !next_valid_q || next_take_i;
+  assign pick = pick_enable && pick_valid;
+
+  fdl_rr_arb #(
+      .N(Slots)
+  ) u_pick_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (eligible),
+      .advance_i  (pick),
+      .gnt_o      (pick_gnt_unused),
+      .gnt_idx_o  (pick_slot),
+      .gnt_valid_o(pick_valid)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_valid_q <= 1'b0;
+      next_slot_q  <= '0;
+    end else if (pick_enable) begin
+      next_valid_q <= pick_valid;
+      next_slot_q  <= pick_slot;
+    end
+  end
+
+  assign next_valid_o = next_valid_q;
+  assign next_slot_o  = next_slot_q;
+  assign next_req_o   = req_q[next_slot_q];
+  assign next_xlat_o  = xlat_q[next_slot_q];
+
+  //--------------------------------------------------------------------------
+  // Releases, one a cycle
+
+  fdl_rr_arb #(
+      .N(Slots)
+  ) u_release_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (releasing),
+      .advance_i  (release_take),
+      .gnt_o      (release_gnt_unused),
+      .gnt_idx_o  (release_slot),
+      .gnt_valid_o(release_valid_o)
+  );
+
+  assign release_take = release_valid_o && release_ready_i;
+  assign release_o = '{valid: 1'b1, epoch: xlat_q[release_slot].epoch};
+
+  //--------------------------------------------------------------------------
+  // Slot updates
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q   <= 1'b0;
+      state_q  <= '{default: SLOT_FREE};
+      xlat_q   <= '{default: '0};
+      depend_q <= '{default: '0};
+    end else begin
+      open_q <= 1'b1;
+
+      // Picked reads no longer hold later ones
+      if (pick) begin
+        state_q[pick_slot] <= SLOT_PICKED;
+        for (int s = 0; s < Slots; s++) begin
+          depend_q[s][pick_slot] <= 1'b0;
+        end
+      end
+
+      if (alloc) begin
+        state_q[alloc_slot]  <= SLOT_WAIT;
+        xlat_q[alloc_slot]   <= '{needed: ar_lookup, done: 1'b0, ok: 1'b0, page: '0, epoch: '0};
+        depend_q[alloc_slot] <= alloc_depend;
+      end
+
+      if (result_valid_i) begin
+        xlat_q[result_i.id[SlotW-1:0]].done  <= 1'b1;
+        xlat_q[result_i.id[SlotW-1:0]].ok    <= result_i.ok;
+        xlat_q[result_i.id[SlotW-1:0]].page  <= result_i.page;
+        xlat_q[result_i.id[SlotW-1:0]].epoch <= result_i.epoch;
+      end
+
+      // A result that arrives with the end of a failed split is seen next cycle
+      if (end_valid_i) begin
+        if (xlat_q[end_slot_i].needed && !xlat_q[end_slot_i].done) begin
+          state_q[end_slot_i] <= SLOT_ORPHAN;
+        end else if (xlat_q[end_slot_i].needed && xlat_q[end_slot_i].ok && end_failed_i) begin
+          state_q[end_slot_i] <= SLOT_RELEASE;
+        end else begin
+          state_q[end_slot_i] <= SLOT_FREE;
+        end
+      end
+
+      for (int s = 0; s < Slots; s++) begin
+        if (state_q[s] == SLOT_ORPHAN && xlat_q[s].done) begin
+          state_q[s] <= xlat_q[s].ok ? SLOT_RELEASE : SLOT_FREE;
+        end
+      end
+
+      if (release_take) begin
+        state_q[release_slot] <= SLOT_FREE;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (alloc) begin
+      req_q[alloc_slot] <= ar_i;
+    end
+  end
+
+  //--------------------------------------------------------------------------
+  // Lookups in acceptance order. Every slot has room in the FIFO.
+
+  assign lookup_in = '{
+          id: ATC_ID_W'(alloc_slot),
+          func: ar_func,
+          page: ar_i.addr[AXI_ADDR_W-1:PAGE_SHIFT],
+          write: 1'b0
+      };
+
+  fdl_fifo #(
+      .WIDTH($bits(atc_req_t)),
+      .DEPTH(Slots)
+  ) u_lookup_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (alloc && ar_lookup),
+      .in_ready_o (lookup_in_ready),
+      .in_data_i  (lookup_in),
+      .out_valid_o(lookup_valid_o),
+      .out_ready_i(lookup_ready_i),
+      .out_data_o (lookup_o),
+      .count_o    (lookup_count_unused)
+  );
+
+  //--------------------------------------------------------------------------
+  // Checks
+
+  for (genvar s = 0; s < Slots; s++) begin : gen_check
+    `FDL_ASSERT(NoSelfDepend, !depend_q[s][s])
+    `FDL_ASSERT(DependOnWaiting, waiting[s] |-> (depend_q[s] & ~waiting) == '0)
+  end
+
+  `FDL_ASSERT(LookupRoom, alloc && ar_lookup |-> lookup_in_ready)
+  `FDL_ASSERT(
+      ResultForWaitingSlot,
+      result_valid_i |-> int'(result_i.id) < Slots && xlat_q[result_i.id[SlotW-1:0]].needed && !xlat_q[result_i.id[SlotW-1:0]].done && state_q[result_i.id[SlotW-1:0]] != SLOT_FREE)
+  `FDL_ASSERT(EndOfPicked, end_valid_i |-> state_q[end_slot_i] == SLOT_PICKED)
+  `FDL_ASSERT(NextIsPicked, next_valid_q |-> state_q[next_slot_q] == SLOT_PICKED)
+  `FDL_ASSERT(LookupHeld, lookup_valid_o && !lookup_ready_i |=> lookup_valid_o && $stable(lookup_o))
+  `FDL_ASSERT_KNOWN(ArReadyKnown, ar_ready_o)
+  `FDL_COVER(PassedAMiss, pick && missing != '0)
+  `FDL_COVER(Orphaned, end_valid_i && xlat_q[end_slot_i].needed && !xlat_q[end_slot_i].done)
+
+endmodule
