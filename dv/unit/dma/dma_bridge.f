@@ -1,0 +1,11 @@
++incdir+rtl/common
+rtl/fdl_pkg.sv
+rtl/fdl_dma_pkg.sv
+rtl/common/fdl_fifo.sv
+rtl/common/fdl_rr_arb.sv
+rtl/common/fdl_busy_count.sv
+rtl/fdl_dma_read_table.sv
+rtl/fdl_dma_read.sv
+rtl/fdl_dma_write.sv
+rtl/fdl_dma_bridge.sv
+dv/unit/dma/tb_fdl_dma_bridge.sv

@@ -1,0 +1,1131 @@
+// DMA bridge alone, against a reference model of AXI splitting and translation
+
+module tb_fdl_dma_bridge;
+  import fdl_pkg::*;
+  import fdl_dma_pkg::*;
+
+  localparam int unsigned UsedFunctions = 8;
+  localparam int unsigned WatchdogCycles = 400000;
+  localparam logic [7:0] TcVcMap = 8'hF0;
+
+  // One expected memory write or read request
+  typedef struct {
+    logic [61:0] addr_dw;
+    addr_type_e  at;
+    int unsigned len_dw;
+    logic [3:0]  first_be;
+    logic [3:0]  last_be;
+    int unsigned first_line;
+    int unsigned lines;
+    xlat_tag_t   xlat;
+  } tlp_exp_t;
+
+  // One AXI request and what the model knows about it
+  class dma_req;
+    bit is_write;
+    int unsigned seq;
+    logic [AXI_ID_W-1:0] id;
+    int unsigned func;
+    int unsigned tc;
+    bit relaxed;
+    longint unsigned page;
+    int unsigned start_off;
+    int unsigned end_off;
+    int unsigned beats;
+    logic [2:0] size = AXI_SIZE_FULL;
+    logic [1:0] burst = AXI_BURST_INCR;
+    logic [AXI_DATA_W-1:0] data[$];
+    logic [AXI_STRB_W-1:0] strb[$];
+    int break_beat = -1;
+    bit ats;
+    bit bad_shape;
+    bit looked;
+    int lookup_id;
+    bit built;
+    bit result_done;
+    int unsigned result_cycle;
+    bit ok;
+    longint unsigned xl_page;
+    logic [EPOCH_W-1:0] epoch;
+    bit may_fail;
+    bit blocked_at_accept;
+    bit ended;
+    bit failed;
+    bit marked;
+    bit dropped;
+    tlp_exp_t tlps[$];
+    int unsigned tlps_seen;
+    int unsigned accept_cycle;
+    int unsigned end_cycle;
+    // Read split state
+    int unsigned cur;
+    int unsigned burst_end;
+    int unsigned beats_left;
+    bit started;
+  endclass
+
+  typedef struct {
+    dma_req req;
+    int unsigned due;
+  } answer_t;
+
+  typedef struct {
+    bit fault;
+    bit read_ok;
+    bit write_ok;
+    longint unsigned xl_page;
+  } pte_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int unsigned cycle = 0;
+  int unsigned errors = 0;
+  int unsigned checks = 0;
+  string test_name;
+  string test;
+
+  // DUT ports
+  logic [AXI_ID_W-1:0] awid = '0, arid = '0;
+  logic [AXI_ADDR_W-1:0] awaddr = '0, araddr = '0;
+  logic [7:0] awlen = '0, arlen = '0;
+  logic [2:0] awsize = '0, arsize = '0;
+  logic [1:0] awburst = '0, arburst = '0;
+  logic [AXI_USER_W-1:0] awuser = '0, aruser = '0;
+  logic awvalid = 1'b0, arvalid = 1'b0, wvalid = 1'b0, wlast = 1'b0;
+  logic awready, arready, wready;
+  logic [AXI_DATA_W-1:0] wdata = '0;
+  logic [AXI_STRB_W-1:0] wstrb = '0;
+  logic [AXI_ID_W-1:0] bid;
+  logic [1:0] bresp;
+  logic bvalid;
+  logic bready = 1'b0;
+
+  logic link_up = 1'b1;
+  func_vec_t in_reset = '0, contained = '0, ats_enable = '0;
+  bar_cfg_t bar_cfg;
+
+  logic line_valid, hdr_valid, rd_valid;
+  logic [LINE_W-1:0] wr_line;
+  txq_desc_t hdr, rd;
+  logic line_ready, hdr_ready, rd_ready;
+  logic tag_valid = 1'b0;
+  logic [TAG_W-1:0] tag = '0;
+  logic [GEN_W-1:0] tag_gen = '0;
+  logic tag_alloc;
+  dma_tag_req_t tag_req;
+  err_event_t err;
+  func_vec_t busy;
+
+  logic lookup_valid[2];
+  atc_req_t lookup[2];
+  logic lookup_ready[2] = '{1'b0, 1'b0};
+  logic result_valid[2] = '{1'b0, 1'b0};
+  atc_rsp_t result[2] = '{default: '0};
+  xlat_tag_t xlat_release;
+
+  fdl_dma_bridge u_dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .s_axi_awid_i       (awid),
+      .s_axi_awaddr_i     (awaddr),
+      .s_axi_awlen_i      (awlen),
+      .s_axi_awsize_i     (awsize),
+      .s_axi_awburst_i    (awburst),
+      .s_axi_awlock_i     (1'b0),
+      .s_axi_awcache_i    (4'h3),
+      .s_axi_awprot_i     (3'h0),
+      .s_axi_awqos_i      (4'h0),
+      .s_axi_awuser_i     (awuser),
+      .s_axi_awvalid_i    (awvalid),
+      .s_axi_awready_o    (awready),
+      .s_axi_wdata_i      (wdata),
+      .s_axi_wstrb_i      (wstrb),
+      .s_axi_wlast_i      (wlast),
+      .s_axi_wvalid_i     (wvalid),
+      .s_axi_wready_o     (wready),
+      .s_axi_bid_o        (bid),
+      .s_axi_bresp_o      (bresp),
+      .s_axi_bvalid_o     (bvalid),
+      .s_axi_bready_i     (bready),
+      .s_axi_arid_i       (arid),
+      .s_axi_araddr_i     (araddr),
+      .s_axi_arlen_i      (arlen),
+      .s_axi_arsize_i     (arsize),
+      .s_axi_arburst_i    (arburst),
+      .s_axi_arlock_i     (1'b0),
+      .s_axi_arcache_i    (4'h3),
+      .s_axi_arprot_i     (3'h0),
+      .s_axi_arqos_i      (4'h0),
+      .s_axi_aruser_i     (aruser),
+      .s_axi_arvalid_i    (arvalid),
+      .s_axi_arready_o    (arready),
+      .tc_vc_map_i        (TcVcMap),
+      .link_up_i          (link_up),
+      .func_in_reset_i    (in_reset),
+      .func_contained_i   (contained),
+      .bar_cfg_i          (bar_cfg),
+      .ats_enable_i       (ats_enable),
+      .lookup_valid_o     (lookup_valid),
+      .lookup_o           (lookup),
+      .lookup_ready_i     (lookup_ready),
+      .result_valid_i     (result_valid),
+      .result_i           (result),
+      .xlat_release_o     (xlat_release),
+      .dma_wr_line_valid_o(line_valid),
+      .dma_wr_line_o      (wr_line),
+      .dma_wr_line_ready_i(line_ready),
+      .dma_wr_hdr_valid_o (hdr_valid),
+      .dma_wr_hdr_o       (hdr),
+      .dma_wr_hdr_ready_i (hdr_ready),
+      .dma_rd_valid_o     (rd_valid),
+      .dma_rd_o           (rd),
+      .dma_rd_ready_i     (rd_ready),
+      .tag_valid_i        (tag_valid),
+      .tag_i              (tag),
+      .tag_gen_i          (tag_gen),
+      .tag_alloc_o        (tag_alloc),
+      .tag_req_o          (tag_req),
+      .err_o              (err),
+      .func_busy_o        (busy)
+  );
+
+  always #1 clk = !clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $error("watchdog: test still running after %0d cycles", cycle);
+      $fatal(1, "TEST FAILED: %s", test_name);
+    end
+  end
+
+  //--------------------------------------------------------------------------
+  // Checks and helpers
+
+  function automatic void check(bit condition, string message);
+    checks++;
+    if (!condition) begin
+      errors++;
+      $error("cycle %0d: %s", cycle, message);
+    end
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  function automatic bit func_blocked(int unsigned func);
+    return !link_up || in_reset[func] || contained[func] || !bar_cfg.bus_master[func];
+  endfunction
+
+  function automatic longint unsigned key_of(int unsigned func, longint unsigned page);
+    return (longint'(func) << 56) | page;
+  endfunction
+
+  // Byte enables of one DW for the byte range [first, last]
+  function automatic logic [3:0] dw_be(int unsigned dw, int unsigned first, int unsigned last);
+    logic [3:0] be;
+    for (int b = 0; b < 4; b++) be[b] = (dw * 4 + b >= first) && (dw * 4 + b <= last);
+    return be;
+  endfunction
+
+  function automatic tlp_exp_t make_tlp(longint unsigned page, int unsigned first,
+                                        int unsigned last, bit translated,
+                                        logic [EPOCH_W-1:0] epoch, bit mark);
+    tlp_exp_t t;
+    int unsigned first_dw = first / 4;
+    int unsigned last_dw = last / 4;
+    t.addr_dw = 62'((page << 10) | longint'(first_dw));
+    t.at = translated ? AT_TRANSLATED : AT_UNTRANSLATED;
+    t.len_dw = last_dw - first_dw + 1;
+    t.first_be = dw_be(first_dw, first, last);
+    t.last_be = (t.len_dw == 1) ? 4'h0 : dw_be(last_dw, first, last);
+    t.first_line = first / LINE_BYTES;
+    t.lines = last / LINE_BYTES - first / LINE_BYTES + 1;
+    t.xlat = mark ? '{valid: 1'b1, epoch: epoch} : '0;
+    return t;
+  endfunction
+
+  //--------------------------------------------------------------------------
+  // Model state
+
+  dma_req aw_queue[$], w_queue[$], ar_queue[$];
+  dma_req writes[$];
+  dma_req reads[$];
+  dma_req b_expect[int][$];
+  dma_req lookup_expect[2][$];
+  dma_req lookup_owner[2][int];
+  answer_t answers[2][$];
+  pte_t page_table[longint unsigned];
+  bit cached[longint unsigned];
+  bit held[longint unsigned];
+  logic [EPOCH_W-1:0] atc_epoch = '0;
+  int unsigned hit_min = 2, hit_max = 5, miss_min = 40, miss_max = 300;
+  int unsigned fault_percent = 0;
+  bit reset_answers_fail = 1'b1;
+  int unsigned lookup_ready_percent = 80;
+
+  tlp_exp_t mrd_expect[$];
+  int unsigned mrd_tag[$], mrd_gen[$], mrd_func[$], mrd_vc[$];
+  logic [LINE_W-1:0] lines_seen[$];
+  dma_req read_current;
+  int unsigned releases_seen[1<<EPOCH_W];
+  int unsigned errors_expected = 0, errors_seen = 0;
+  int unsigned next_seq = 0;
+  int unsigned next_tag = 0;
+
+  // Random handshakes
+  int unsigned aw_gap = 10, w_gap = 10, ar_gap = 10, b_stall = 10;
+  int unsigned line_ready_percent = 80, hdr_ready_percent = 80, rd_ready_percent = 80;
+  int unsigned tag_percent = 80;
+  logic line_lucky = 1'b0, hdr_lucky = 1'b0, rd_lucky = 1'b0;
+  int unsigned gathered = 0;
+
+  // Line rate
+  bit measuring = 1'b0;
+  int unsigned w_taken[$];
+
+  //--------------------------------------------------------------------------
+  // Request makers
+
+  function automatic dma_req new_write(int unsigned func, logic [AXI_ID_W-1:0] id,
+                                       longint unsigned page, int unsigned offset,
+                                       int unsigned bytes);
+    dma_req w = new();
+    w.is_write = 1'b1;
+    w.func = func;
+    w.id = id;
+    w.tc = $urandom % 8;
+    w.relaxed = chance(20);
+    w.page = page;
+    w.start_off = offset;
+    w.end_off = offset + bytes;
+    w.beats = (w.end_off - 1) / LINE_BYTES - offset / LINE_BYTES + 1;
+    for (int beat = 0; beat < w.beats; beat++) begin
+      logic [AXI_DATA_W-1:0] data;
+      logic [AXI_STRB_W-1:0] strb;
+      int unsigned line_base = (offset / LINE_BYTES + beat) * LINE_BYTES;
+      for (int b = 0; b < AXI_DATA_W / 32; b++) data[32*b+:32] = $urandom;
+      for (int b = 0; b < AXI_STRB_W; b++) begin
+        strb[b] = line_base + b >= offset && line_base + b < w.end_off;
+      end
+      w.data.push_back(data);
+      w.strb.push_back(strb);
+    end
+    return w;
+  endfunction
+
+  function automatic dma_req new_read(int unsigned func, logic [AXI_ID_W-1:0] id,
+                                      longint unsigned page, int unsigned offset,
+                                      int unsigned beats);
+    dma_req r = new();
+    r.is_write = 1'b0;
+    r.func = func;
+    r.id = id;
+    r.tc = $urandom % 8;
+    r.page = page;
+    r.start_off = offset;
+    r.beats = beats;
+    return r;
+  endfunction
+
+  // A random request of either kind inside one 4 KB page
+  function automatic dma_req random_request(bit is_write, int unsigned func, longint unsigned page);
+    int unsigned offset, bytes, beats;
+    logic [AXI_ID_W-1:0] id = AXI_ID_W'($urandom % 6);
+    if (is_write) begin
+      bytes  = 1 + $urandom % 1024;
+      offset = $urandom % (4096 - bytes + 1);
+      if (chance(30)) begin
+        offset = offset & ~32'h7F;
+        bytes  = (bytes + 127) & ~32'h7F;
+        if (offset + bytes > 4096) bytes = 4096 - offset;
+      end
+      return new_write(func, id, page, offset, bytes);
+    end
+    if (chance(10)) begin
+      dma_req narrow = new_read(func, id, page, $urandom % 4096, 1);
+      narrow.size = 3'($urandom % 7);
+      narrow.start_off = narrow.start_off & ~((1 << narrow.size) - 1);
+      return narrow;
+    end
+    beats  = 1 + $urandom % 8;
+    offset = ($urandom % (32 - beats + 1)) * LINE_BYTES + (chance(50) ? $urandom % LINE_BYTES : 0);
+    return new_read(func, id, page, offset, beats);
+  endfunction
+
+  task automatic issue(dma_req req);
+    if (req.is_write) begin
+      aw_queue.push_back(req);
+      w_queue.push_back(req);
+    end else begin
+      ar_queue.push_back(req);
+    end
+  endtask
+
+  //--------------------------------------------------------------------------
+  // AXI driver
+
+  int unsigned w_beat = 0;
+  dma_req aw_current, w_current, ar_current;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (awvalid && awready) begin
+        on_aw(aw_current);
+        aw_current = null;
+        awvalid <= 1'b0;
+      end
+      if (!awvalid || awready) begin
+        if (aw_queue.size() > 0 && !chance(aw_gap)) begin
+          aw_current = aw_queue.pop_front();
+          awid <= aw_current.id;
+          awaddr <= (aw_current.page << PAGE_SHIFT) | longint'(aw_current.start_off);
+          awlen <= 8'(aw_current.beats - 1);
+          awsize <= aw_current.size;
+          awburst <= aw_current.burst;
+          awuser <= {aw_current.relaxed, 3'(aw_current.tc), 6'(aw_current.func)};
+          awvalid <= 1'b1;
+        end
+      end
+
+      if (wvalid && wready) begin
+        wvalid <= 1'b0;
+        if (measuring) w_taken.push_back(cycle);
+        w_beat++;
+        if (w_beat == w_current.beats) begin
+          w_current = null;
+          w_beat = 0;
+        end
+      end
+      if (!wvalid || wready) begin
+        if (w_current == null && w_queue.size() > 0) w_current = w_queue.pop_front();
+        if (w_current != null && !chance(w_gap)) begin
+          wdata  <= w_current.data[w_beat];
+          wstrb  <= w_current.strb[w_beat];
+          wlast  <= w_beat == w_current.beats - 1;
+          wvalid <= 1'b1;
+        end
+      end
+
+      if (arvalid && arready) begin
+        on_ar(ar_current);
+        ar_current = null;
+        arvalid <= 1'b0;
+      end
+      if (!arvalid || arready) begin
+        if (ar_queue.size() > 0 && !chance(ar_gap)) begin
+          ar_current = ar_queue.pop_front();
+          arid <= ar_current.id;
+          araddr <= (ar_current.page << PAGE_SHIFT) | longint'(ar_current.start_off);
+          arlen <= 8'(ar_current.beats - 1);
+          arsize <= ar_current.size;
+          arburst <= ar_current.burst;
+          aruser <= {1'b0, 3'(ar_current.tc), 6'(ar_current.func)};
+          arvalid <= 1'b1;
+        end
+      end
+
+      bready <= !chance(b_stall);
+    end
+  end
+
+  function automatic void on_accept(dma_req req);
+    logic [4:0] first_line = 5'(req.start_off / LINE_BYTES);
+    req.seq = next_seq++;
+    req.accept_cycle = cycle;
+    req.bad_shape = dma_bad_shape(first_line, 8'(req.beats - 1), req.size, req.burst);
+    req.ats = ats_enable[req.func] && !req.bad_shape;
+    req.blocked_at_accept = func_blocked(req.func);
+    if (req.ats) lookup_expect[req.is_write ? 0 : 1].push_back(req);
+    if (req.bad_shape) errors_expected++;
+  endfunction
+
+  function automatic void on_aw(dma_req w);
+    on_accept(w);
+    writes.push_back(w);
+    b_expect[int'(w.id)].push_back(w);
+  endfunction
+
+  function automatic void on_ar(dma_req r);
+    int unsigned mask;
+    on_accept(r);
+    r.cur = r.start_off;
+    mask = (1 << r.size) - 1;
+    r.burst_end = (r.size == AXI_SIZE_FULL) ?
+        (r.start_off / LINE_BYTES + r.beats) * LINE_BYTES - 1 : r.start_off | mask;
+    r.beats_left = r.beats;
+    reads.push_back(r);
+  endfunction
+
+  //--------------------------------------------------------------------------
+  // Translation cache model
+
+  function automatic pte_t pte_of(int unsigned func, longint unsigned page);
+    longint unsigned key = key_of(func, page);
+    if (!page_table.exists(key)) begin
+      pte_t entry;
+      entry.fault = chance(fault_percent);
+      entry.read_ok = !chance(fault_percent / 2);
+      entry.write_ok = !chance(fault_percent / 2);
+      entry.xl_page = ({$urandom, $urandom} & 64'h000F_FFFF_FFFF_FFFF) | 64'h0008_0000_0000_0000;
+      page_table[key] = entry;
+    end
+    return page_table[key];
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lookup_ready  <= '{1'b0, 1'b0};
+      result_valid  <= '{1'b0, 1'b0};
+    end else begin
+      for (int port = 0; port < 2; port++) begin
+        if (lookup_valid[port] && lookup_ready[port]) on_lookup(port, lookup[port]);
+        lookup_ready[port] <= chance(lookup_ready_percent);
+        result_valid[port] <= 1'b0;
+        for (int i = 0; i < answers[port].size(); i++) begin
+          automatic answer_t answer = answers[port][i];
+          if (answer.due <= cycle && !held.exists(key_of(answer.req.func, answer.req.page))) begin
+            result_valid[port] <= 1'b1;
+            result[port] <= deliver(port, answer.req);
+            answers[port].delete(i);
+            break;
+          end
+        end
+      end
+    end
+  end
+
+  function automatic void on_lookup(int port, atc_req_t request);
+    dma_req req;
+    answer_t answer;
+    longint unsigned key;
+    if (lookup_expect[port].size() == 0) begin
+      check(0, $sformatf("port %0d: lookup of function %0d page %h with none expected", port,
+                         request.func, request.page));
+      return;
+    end
+    req = lookup_expect[port].pop_front();
+    check(request.func == FUNC_W'(req.func) && request.page == PAGE_W'(req.page) &&
+              request.write == req.is_write,
+          $sformatf("port %0d: lookup %0d/%h/%0d, expected %0d/%h/%0d", port, request.func,
+                    request.page, request.write, req.func, req.page, req.is_write));
+    check(!lookup_owner[port].exists(int'(request.id)), $sformatf(
+          "port %0d: lookup id %0d reused while outstanding", port, request.id));
+    lookup_owner[port][int'(request.id)] = req;
+    req.lookup_id = int'(request.id);
+    req.looked = 1'b1;
+    key = key_of(req.func, req.page);
+    answer.req = req;
+    if (cached.exists(key)) begin
+      answer.due = cycle + hit_min + $urandom % (hit_max - hit_min + 1);
+    end else begin
+      answer.due = cycle + miss_min + $urandom % (miss_max - miss_min + 1);
+      cached[key] = 1'b1;
+    end
+    answers[port].push_back(answer);
+  endfunction
+
+  function automatic atc_rsp_t deliver(int port, dma_req req);
+    pte_t entry = pte_of(req.func, req.page);
+    lookup_owner[port].delete(req.lookup_id);
+    req.result_done = 1'b1;
+    req.result_cycle = cycle;
+    req.ok = !entry.fault && (req.is_write ? entry.write_ok : entry.read_ok) &&
+        !(reset_answers_fail && func_blocked(req.func));
+    req.xl_page = entry.xl_page;
+    req.epoch = atc_epoch;
+    return '{id: ATC_ID_W'(req.lookup_id), ok: req.ok, page: PAGE_W'(req.xl_page), epoch: atc_epoch};
+  endfunction
+
+  //--------------------------------------------------------------------------
+  // Write sinks, shaped like the transmit queues: lines first, the header with
+  // or after its last line
+
+  int unsigned hdr_lines;
+
+  always_comb begin
+    hdr_lines = hdr_valid ? int'(tlp_num_lines(hdr.hdr)) : MAX_TLP_LINES;
+    line_ready = line_lucky && gathered < hdr_lines;
+    hdr_ready = hdr_valid && hdr_lucky && gathered + int'(line_valid && line_ready) == hdr_lines;
+    rd_ready = rd_lucky;
+  end
+
+  always @(posedge clk) begin
+    line_lucky <= chance(line_ready_percent);
+    hdr_lucky <= chance(hdr_ready_percent);
+    rd_lucky <= chance(rd_ready_percent);
+    if (rst_n) begin
+      if (line_valid && line_ready) begin
+        lines_seen.push_back(wr_line);
+        gathered++;
+      end
+      if (hdr_valid && hdr_ready) begin
+        on_header(hdr);
+        gathered = 0;
+      end
+      if (rd_valid && rd_ready) on_read_request(rd);
+      if (bvalid && bready) on_b(bid, bresp);
+      if (xlat_release.valid) releases_seen[xlat_release.epoch]++;
+      if (err.valid) errors_seen++;
+    end
+  end
+
+  // Expected TLPs of a write, once its translation and outcome are known
+  function automatic void build_write(dma_req w, bit blocked);
+    int unsigned last_byte = w.end_off;
+    longint unsigned page = (w.ats && w.ok) ? w.xl_page : w.page;
+    bit translated = w.ats && w.ok;
+    bit open_at_break;
+    if (w.built) return;
+    w.built = 1'b1;
+    w.tlps.delete();
+    w.failed = w.bad_shape || (w.ats && !w.ok) || blocked || w.break_beat >= 0;
+    if (w.bad_shape || (w.ats && !w.ok) || blocked) return;
+    if (w.break_beat >= 0) begin
+      last_byte = (w.start_off / LINE_BYTES + w.break_beat) * LINE_BYTES;
+      open_at_break = w.break_beat > 0 && (last_byte % MAX_PAYLOAD_BYTES) != 0;
+      errors_expected++;
+    end
+    for (int unsigned block = w.start_off / MAX_PAYLOAD_BYTES;
+         last_byte > w.start_off && block <= (last_byte - 1) / MAX_PAYLOAD_BYTES; block++) begin
+      int unsigned first = (block * MAX_PAYLOAD_BYTES > w.start_off) ?
+          block * MAX_PAYLOAD_BYTES : w.start_off;
+      int unsigned last = ((block + 1) * MAX_PAYLOAD_BYTES < last_byte) ?
+          (block + 1) * MAX_PAYLOAD_BYTES - 1 : last_byte - 1;
+      w.tlps.push_back(make_tlp(page, first, last, translated, w.epoch, 1'b0));
+    end
+    if (translated && w.tlps.size() > 0 && (w.break_beat < 0 || open_at_break)) begin
+      w.tlps[w.tlps.size()-1].xlat = '{valid: 1'b1, epoch: w.epoch};
+      w.marked = 1'b1;
+    end
+  endfunction
+
+  function automatic dma_req next_write_with_tlps();
+    foreach (writes[i]) begin
+      dma_req w = writes[i];
+      if (w.ended || w.dropped) continue;
+      if (w.tlps_seen == 0 && w.tlps.size() == 0) begin
+        if (!w.result_done && w.ats) return w;
+        build_write(w, w.blocked_at_accept);
+      end
+      if (w.tlps_seen < w.tlps.size()) return w;
+    end
+    return null;
+  endfunction
+
+  function automatic bit header_matches(txq_desc_t desc, dma_req w, tlp_exp_t t);
+    info_mem_t info = info_mem_t'(desc.hdr.info);
+    return desc.hdr.tlp_type == TLP_MWR && desc.func == FUNC_W'(w.func) &&
+        desc.hdr.req_id == 16'(w.func) && info.addr_dw == t.addr_dw && info.at == t.at &&
+        desc.hdr.len_dw == LEN_W'(t.len_dw) && desc.hdr.first_be == t.first_be &&
+        desc.hdr.last_be == t.last_be && desc.hdr.vc == TcVcMap[w.tc] &&
+        desc.hdr.ro == w.relaxed && desc.xlat == t.xlat;
+  endfunction
+
+  function automatic void on_header(txq_desc_t desc);
+    dma_req w = next_write_with_tlps();
+    tlp_exp_t t;
+    int unsigned lines = tlp_num_lines(desc.hdr);
+    // A write whose function was blocked for part of its life may have been dropped
+    while (w != null && w.tlps.size() > 0 && w.may_fail && w.tlps_seen == 0 && !header_matches(desc, w, w.tlps[0])) begin
+      w.dropped = 1'b1;
+      w.tlps.delete();
+      w = next_write_with_tlps();
+    end
+    if (w == null || w.tlps.size() == 0) begin
+      check(0, $sformatf("unexpected write header %p", desc));
+      return;
+    end
+    t = w.tlps[w.tlps_seen];
+    check(header_matches(desc, w, t), $sformatf(
+          "write %0d TLP %0d: header %p, expected %p", w.seq, w.tlps_seen, desc, t));
+    check(lines == t.lines && lines_seen.size() == lines, $sformatf(
+          "write %0d TLP %0d: %0d lines gathered for a header of %0d", w.seq, w.tlps_seen,
+          lines_seen.size(), t.lines));
+    for (int l = 0; l < lines && lines_seen.size() > 0; l++) begin
+      check(lines_seen.pop_front() == w.data[t.first_line-w.start_off/LINE_BYTES+l], $sformatf(
+            "write %0d TLP %0d: line %0d data differs", w.seq, w.tlps_seen, l));
+    end
+    w.tlps_seen++;
+  endfunction
+
+  function automatic void on_b(logic [AXI_ID_W-1:0] id, logic [1:0] resp);
+    dma_req w;
+    if (b_expect[int'(id)].size() == 0) begin
+      check(0, $sformatf("B for ID %0d with no write outstanding", id));
+      return;
+    end
+    w = b_expect[int'(id)].pop_front();
+    if (w.tlps_seen == 0 && w.tlps.size() == 0 && !w.dropped) begin
+      build_write(w, w.blocked_at_accept);
+    end
+    if (w.may_fail && w.tlps_seen == 0 && resp == AXI_RESP_SLVERR && !w.failed) begin
+      w.dropped = 1'b1;
+    end
+    if (w.dropped) begin
+      w.failed = 1'b1;
+      w.marked = 1'b0;
+      w.tlps.delete();
+    end
+    check(w.tlps_seen == w.tlps.size(), $sformatf(
+          "write %0d: B with %0d of %0d TLPs queued", w.seq, w.tlps_seen, w.tlps.size()));
+    check(resp == (w.failed ? AXI_RESP_SLVERR : AXI_RESP_OKAY), $sformatf(
+          "write %0d (ID %0d): BRESP %0d", w.seq, id, resp));
+    w.ended = 1'b1;
+    w.end_cycle = cycle;
+  endfunction
+
+  //--------------------------------------------------------------------------
+  // Tag source and read split
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tag_valid <= 1'b0;
+    end else begin
+      if (tag_alloc) begin
+        check(tag_valid, "tag taken while none offered");
+        on_tag(tag_req, tag, tag_gen);
+      end
+      if (tag_alloc || !tag_valid) begin
+        tag_valid <= chance(tag_percent);
+        tag <= TAG_W'(next_tag % NUM_TAGS);
+        tag_gen <= GEN_W'($urandom);
+        next_tag++;
+      end
+    end
+  end
+
+  function automatic void on_tag(dma_tag_req_t request, logic [TAG_W-1:0] tag_value,
+                                 logic [GEN_W-1:0] gen_value);
+    dma_req r = read_current;
+    int unsigned chunk_end, len_dw, lines;
+    bit last, translated, allowed_fail;
+    if (r == null) begin
+      // The oldest unfinished read of this ARID, which must also be the oldest of its function
+      foreach (reads[i]) begin
+        if (!reads[i].ended && reads[i].id == request.arid) begin
+          r = reads[i];
+          break;
+        end
+      end
+      if (r == null) begin
+        check(0, $sformatf("tag request %p matches no read", request));
+        return;
+      end
+      foreach (reads[i]) begin
+        if (reads[i] != r && !reads[i].ended && reads[i].seq < r.seq &&
+            reads[i].func == r.func) begin
+          check(0, $sformatf("read %0d of function %0d split before earlier read %0d", r.seq,
+                             r.func, reads[i].seq));
+        end
+      end
+      if (r.ats && !(r.result_done && r.ok)) begin
+        check(request.failed && (r.result_done || r.may_fail || func_blocked(r.func)),
+              $sformatf("read %0d split before its translation", r.seq));
+      end
+      r.started = 1'b1;
+      read_current = r;
+    end
+    check(request.arid == r.id && request.func == FUNC_W'(r.func), $sformatf(
+          "read %0d: tag request for ID %0d function %0d", r.seq, request.arid, request.func));
+    translated = r.ats && r.result_done && r.ok;
+    chunk_end = ((r.cur | 'hFF) < r.burst_end) ? (r.cur | 'hFF) : r.burst_end;
+    last = chunk_end == r.burst_end;
+    len_dw = chunk_end / 4 - r.cur / 4 + 1;
+    lines = (r.size == AXI_SIZE_FULL) ? chunk_end / LINE_BYTES - r.cur / LINE_BYTES + 1 : 1;
+    if (request.failed) begin
+      allowed_fail = r.bad_shape || (r.ats && r.result_done && !r.ok) || r.may_fail ||
+          func_blocked(r.func) || (r.ats && !r.result_done);
+      check(allowed_fail, $sformatf("read %0d failed at offset %h without cause", r.seq, r.cur));
+      check(request.last && int'(request.beats_m1) == r.beats_left - 1, $sformatf(
+            "read %0d: failed entry covers %0d beats, %0d left", r.seq, request.beats_m1 + 1,
+            r.beats_left));
+      r.failed = 1'b1;
+      r.beats_left = 0;
+      last = 1'b1;
+    end else begin
+      check(!func_blocked(r.func) && !r.bad_shape && (!r.ats || translated), $sformatf(
+            "read %0d: chunk at %h issued while it must fail", r.seq, r.cur));
+      check(int'(request.len_dw) == len_dw && int'(request.beats_m1) == lines - 1 &&
+                request.last == last, $sformatf(
+            "read %0d: tag request %p, expected %0d DWs, %0d lines, last %0d", r.seq, request,
+            len_dw, lines, last));
+      mrd_expect.push_back(make_tlp(translated ? r.xl_page : r.page, r.cur, chunk_end, translated,
+                                    r.epoch, translated && last));
+      mrd_tag.push_back(tag_value);
+      mrd_gen.push_back(gen_value);
+      mrd_func.push_back(r.func);
+      mrd_vc.push_back(TcVcMap[r.tc]);
+      r.cur = chunk_end + 1;
+      r.beats_left -= lines;
+      if (translated && last) r.marked = 1'b1;
+    end
+    if (last) begin
+      r.ended = 1'b1;
+      r.end_cycle = cycle;
+      read_current = null;
+    end
+  endfunction
+
+  function automatic void on_read_request(txq_desc_t desc);
+    tlp_exp_t t;
+    info_mem_t info = info_mem_t'(desc.hdr.info);
+    if (mrd_expect.size() == 0) begin
+      check(0, $sformatf("unexpected read request %p", desc));
+      return;
+    end
+    t = mrd_expect.pop_front();
+    check(desc.hdr.tlp_type == TLP_MRD && info.addr_dw == t.addr_dw && info.at == t.at &&
+              desc.hdr.len_dw == LEN_W'(t.len_dw) && desc.hdr.first_be == t.first_be &&
+              desc.hdr.last_be == t.last_be && desc.xlat == t.xlat &&
+              desc.hdr.tag == TAG_W'(mrd_tag.pop_front()) &&
+              desc.hdr.gen == GEN_W'(mrd_gen.pop_front()) &&
+              desc.func == FUNC_W'(mrd_func[0]) && desc.hdr.req_id == 16'(mrd_func.pop_front()) &&
+              desc.hdr.vc == mrd_vc.pop_front(),
+          $sformatf("read request %p, expected %p", desc, t));
+  endfunction
+
+  //--------------------------------------------------------------------------
+  // Function and link state. A request alive while its function is blocked
+  // may fail, and a write may then be dropped whole.
+
+  function automatic void mark_may_fail(int func);
+    foreach (writes[i]) if (!writes[i].ended && (func < 0 || writes[i].func == func)) writes[i].may_fail = 1;
+    foreach (reads[i]) if (!reads[i].ended && (func < 0 || reads[i].func == func)) reads[i].may_fail = 1;
+    foreach (aw_queue[i]) if (func < 0 || aw_queue[i].func == func) aw_queue[i].may_fail = 1;
+    foreach (ar_queue[i]) if (func < 0 || ar_queue[i].func == func) ar_queue[i].may_fail = 1;
+  endfunction
+
+  task automatic set_reset(int unsigned func, bit value);
+    @(posedge clk);
+    in_reset[func] <= value;
+    mark_may_fail(func);
+    @(posedge clk);
+    mark_may_fail(func);
+  endtask
+
+  task automatic set_link(bit up);
+    @(posedge clk);
+    link_up <= up;
+    mark_may_fail(-1);
+    @(posedge clk);
+    mark_may_fail(-1);
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Sequencing
+
+  task automatic wait_cycles(int unsigned count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  function automatic bit all_done();
+    foreach (writes[i]) if (!writes[i].ended) return 0;
+    foreach (reads[i]) if (!reads[i].ended) return 0;
+    return aw_queue.size() == 0 && w_queue.size() == 0 && ar_queue.size() == 0 &&
+        answers[0].size() == 0 && answers[1].size() == 0 && mrd_expect.size() == 0 &&
+        !awvalid && !arvalid && w_current == null;
+  endfunction
+
+  task automatic drain(int unsigned limit);
+    int unsigned start = cycle;
+    while (!all_done() && cycle - start < limit) @(posedge clk);
+    check(all_done(), $sformatf("traffic not finished after %0d cycles", limit));
+    // Results and releases still in flight
+    wait_cycles(40);
+  endtask
+
+  task automatic final_checks();
+    int unsigned releases_expected[1<<EPOCH_W];
+    int unsigned marked = 0, translated = 0, failed_reads = 0, failed_writes = 0;
+    foreach (releases_expected[e]) releases_expected[e] = 0;
+    foreach (writes[i]) begin
+      if (writes[i].ats && writes[i].ok && !writes[i].marked) releases_expected[writes[i].epoch]++;
+      if (writes[i].failed) failed_writes++;
+      if (writes[i].ats && writes[i].ok) translated++;
+    end
+    foreach (reads[i]) begin
+      if (reads[i].ats && reads[i].ok && !reads[i].marked) releases_expected[reads[i].epoch]++;
+      if (reads[i].failed) failed_reads++;
+      if (reads[i].ats && reads[i].ok) translated++;
+    end
+    foreach (releases_expected[e]) begin
+      check(releases_seen[e] == releases_expected[e], $sformatf(
+            "epoch %0d: %0d releases, expected %0d", e, releases_seen[e], releases_expected[e]));
+    end
+    check(errors_seen == errors_expected, $sformatf("%0d error events, expected %0d", errors_seen,
+                                                    errors_expected));
+    check(lookup_expect[0].size() == 0 && lookup_expect[1].size() == 0,
+          "lookups expected but never sent");
+    check(lines_seen.size() == 0, $sformatf("%0d lines left without a header", lines_seen.size()));
+    check(busy == '0, $sformatf("functions still busy: %h", busy));
+    $display("%s: %0d writes (%0d failed), %0d reads (%0d failed), %0d translated, %0d checks",
+             test_name, writes.size(), failed_writes, reads.size(), failed_reads, translated,
+             checks);
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Tests
+
+  function automatic longint unsigned page_of(int unsigned func, int unsigned index);
+    return 64'h0000_0123_4000_0000 >> PAGE_SHIFT | longint'(func << 8) | longint'(index);
+  endfunction
+
+  task automatic random_traffic(int unsigned count, int unsigned write_percent);
+    for (int n = 0; n < count; n++) begin
+      int unsigned func = $urandom % UsedFunctions;
+      issue(random_request(chance(write_percent), func, page_of(func, $urandom % 12)));
+      if (chance(3)) atc_epoch = atc_epoch + 1'b1;
+      if (aw_queue.size() + ar_queue.size() > 24) wait_cycles(10);
+    end
+  endtask
+
+  // Translated and untranslated functions mixed, faults, random delays and readiness
+  task automatic test_mixed();
+    ats_enable = 64'hAA;
+    fault_percent = 8;
+    random_traffic(1500, 50);
+    drain(100000);
+  endtask
+
+  // A read held by a miss holds later reads of its ARID and of its function only
+  task automatic test_held_arid();
+    dma_req held_read, same_id, same_func, other_id[$];
+    longint unsigned held_key;
+    ats_enable = 64'h02;
+    held_read = new_read(1, 8'd3, page_of(1, 0), 0, 2);
+    held_key = key_of(1, page_of(1, 0));
+    held[held_key] = 1'b1;
+    issue(held_read);
+    wait_cycles(20);
+    same_id = new_read(2, 8'd3, page_of(2, 0), 256, 2);
+    issue(same_id);
+    same_func = new_read(1, 8'd7, page_of(1, 1), 512, 1);
+    issue(same_func);
+    for (int n = 0; n < 12; n++) begin
+      dma_req r = new_read(3 + n % 3, 8'(4 + n % 3), page_of(3 + n % 3, 1), 128 * n, 1 + n % 4);
+      other_id.push_back(r);
+      issue(r);
+    end
+    wait_cycles(1500);
+    foreach (other_id[i]) begin
+      check(other_id[i].ended, $sformatf("read %0d of ARID %0d waited behind a miss of ARID 3",
+                                         other_id[i].seq, other_id[i].id));
+    end
+    check(!held_read.started && !same_id.started && !same_func.started,
+          "a read went ahead of the held miss of its ARID or function");
+    check(busy[1], "function 1 not busy with a read held");
+    held.delete(held_key);
+    drain(20000);
+    check(held_read.end_cycle <= same_id.end_cycle && held_read.end_cycle <= same_func.end_cycle,
+          "held reads split out of acceptance order");
+  endtask
+
+  // A write waiting for its translation holds W and every later write
+  task automatic test_write_miss();
+    dma_req held_write, later[$];
+    longint unsigned held_key;
+    int unsigned taken_before;
+    ats_enable = 64'h02;
+    held_write = new_write(1, 8'd1, page_of(1, 0), 0, 1024);
+    held_key = key_of(1, page_of(1, 0));
+    held[held_key] = 1'b1;
+    issue(held_write);
+    for (int n = 0; n < 6; n++) begin
+      dma_req w = new_write(2 + n % 2, 8'(2 + n), page_of(2 + n % 2, n), 128 * n, 256);
+      later.push_back(w);
+      issue(w);
+    end
+    wait_cycles(300);
+    taken_before = w_beat;
+    check(!held_write.ended && lines_seen.size() == 0, "write data moved before its translation");
+    foreach (later[i]) check(!later[i].ended, "a write finished ahead of a held write");
+    wait_cycles(200);
+    check(w_beat == taken_before && w_current == held_write, "W moved while the head write waits");
+    held.delete(held_key);
+    drain(20000);
+  endtask
+
+  // Faults, unsupported bursts and broken strobes
+  task automatic test_faults();
+    dma_req req;
+    ats_enable = 64'h06;
+    for (int n = 0; n < 6; n++) begin
+      longint unsigned page = page_of(1 + n % 2, 40 + n);
+      page_table[key_of(1 + n % 2, page)] = '{fault: n < 2, read_ok: n != 2, write_ok: n != 3,
+                                            xl_page: 64'h0009_0000_0000_0000 | page};
+      issue(new_write(1 + n % 2, 8'(n), page, 64 * n, 700));
+      issue(new_read(1 + n % 2, 8'(n), page, 128 * n, 3));
+    end
+    req = new_write(3, 8'd9, page_of(3, 0), 0, 256);
+    req.burst = 2'b00;
+    issue(req);
+    req = new_read(3, 8'd9, page_of(3, 0), 0, 2);
+    req.burst = 2'b10;
+    issue(req);
+    req = new_read(3, 8'd9, page_of(3, 0), 0, 2);
+    req.size = 3'd5;
+    issue(req);
+    req = new_read(1, 8'd9, page_of(1, 60), 3968, 2);
+    issue(req);
+    // Broken strobes: inside an open TLP, at a 512-byte cut, and on a translated write
+    for (int n = 0; n < 3; n++) begin
+      int unsigned beat = (n == 0) ? 2 : (n == 1) ? 4 : 1;
+      req = new_write(n == 2 ? 1 : 3, 8'(10 + n), page_of(n == 2 ? 1 : 3, 1 + n), 0, 1024);
+      req.break_beat = beat;
+      req.strb[beat] = {{64{1'b1}}, {32{1'b0}}, {32{1'b1}}};
+      issue(req);
+    end
+    req = new_write(1, 8'd13, page_of(1, 7), 0, 1024);
+    req.break_beat = 4;
+    req.strb[4] = {{64{1'b1}}, {32{1'b0}}, {32{1'b1}}};
+    issue(req);
+    drain(40000);
+  endtask
+
+  // Function reset during a held read, during a split and during a held write
+  task automatic test_func_reset();
+    dma_req held_read, long_read, held_write, other[$];
+    longint unsigned read_key, write_key;
+    ats_enable = 64'h06;
+    reset_answers_fail = 1'b0;
+    tag_percent = 10;
+    read_key = key_of(1, page_of(1, 0));
+    write_key = key_of(1, page_of(1, 2));
+    held[read_key] = 1'b1;
+    held[write_key] = 1'b1;
+    // A 4 KB read of function 2, split slowly, is cut by the reset
+    long_read = new_read(2, 8'd6, page_of(2, 0), 0, 32);
+    issue(long_read);
+    issue(new_read(2, 8'd6, page_of(2, 1), 0, 32));
+    held_read = new_read(1, 8'd3, page_of(1, 0), 0, 2);
+    issue(held_read);
+    held_write = new_write(1, 8'd1, page_of(1, 2), 0, 512);
+    issue(held_write);
+    for (int n = 0; n < 8; n++) begin
+      dma_req r = new_read(3, 8'(4 + n % 2), page_of(3, n), 0, 4);
+      other.push_back(r);
+      issue(r);
+    end
+    while (!(long_read.started && long_read.beats_left < 24)) @(posedge clk);
+    check(!long_read.ended, "read ended before the reset could cut it");
+    set_reset(2, 1'b1);
+    set_reset(1, 1'b1);
+    tag_percent = 80;
+    wait_cycles(200);
+    check(held_read.ended && held_read.failed, "held read of a reset function not failed at once");
+    check(long_read.ended && long_read.failed, "read split during the reset did not fail");
+    // The late answers are ok, so both translations must be given back
+    held.delete(read_key);
+    held.delete(write_key);
+    wait_cycles(600);
+    check(held_write.ended && held_write.failed, "held write of a reset function not failed");
+    set_reset(1, 1'b0);
+    set_reset(2, 1'b0);
+    foreach (other[i]) check(!other[i].failed, "a read of another function failed");
+    // Traffic right after the reset ends
+    random_traffic(100, 50);
+    drain(40000);
+  endtask
+
+  // Link down: held and new requests fail, held translations are given back
+  task automatic test_link_down();
+    dma_req held_read;
+    longint unsigned read_key;
+    ats_enable = 64'h0F;
+    reset_answers_fail = 1'b0;
+    random_traffic(200, 50);
+    drain(40000);
+    read_key = key_of(2, page_of(2, 5));
+    held[read_key] = 1'b1;
+    held_read = new_read(2, 8'd1, page_of(2, 5), 0, 4);
+    issue(held_read);
+    wait_cycles(100);
+    set_link(1'b0);
+    random_traffic(40, 50);
+    wait_cycles(400);
+    check(held_read.ended && held_read.failed, "held read not failed at link down");
+    held.delete(read_key);
+    drain(40000);
+    foreach (writes[i]) begin
+      if (writes[i].blocked_at_accept) check(writes[i].failed, "write accepted while down did not fail");
+    end
+    set_link(1'b1);
+    random_traffic(200, 50);
+    drain(40000);
+  endtask
+
+  // W acceptance with sinks always ready, untranslated and translated with hits.
+  // The window opens with the first beat taken after the first write has its
+  // translation, because the W FIFO takes its first beats before that.
+  task automatic measure_writes(int unsigned func, int unsigned bytes, int unsigned count);
+    dma_req first;
+    int unsigned start, beats, window;
+    w_taken.delete();
+    measuring = 1'b1;
+    for (int n = 0; n < count; n++) begin
+      dma_req w = new_write(func, 8'(n % 4), page_of(func, n % 4),
+                            bytes == 4096 ? 0 : (n * 512) % 4096, bytes);
+      if (n == 0) first = w;
+      issue(w);
+    end
+    drain(20000);
+    measuring = 1'b0;
+    start = first.ats ? first.result_cycle : 0;
+    while (w_taken.size() > 0 && w_taken[0] <= start) void'(w_taken.pop_front());
+    beats = w_taken.size();
+    window = (beats == 0) ? 0 : w_taken[beats-1] - w_taken[0] + 1;
+    $display("MEASURED W acceptance, %0d-byte writes of function %0d%s: %0d beats in %0d cycles",
+             bytes, func, first.ats ? " (translated)" : "", beats, window);
+    check(beats + 4 >= count * bytes / LINE_BYTES && window == beats, $sformatf(
+          "W took %0d beats in %0d cycles, below one a cycle", beats, window));
+  endtask
+
+  task automatic test_line_rate();
+    ats_enable = 64'h02;
+    aw_gap = 0;
+    w_gap = 0;
+    b_stall = 0;
+    line_ready_percent = 100;
+    hdr_ready_percent = 100;
+    lookup_ready_percent = 100;
+    hit_min = 3;
+    hit_max = 3;
+    miss_min = 3;
+    miss_max = 3;
+    measure_writes(0, 512, 64);
+    measure_writes(0, 4096, 16);
+    measure_writes(1, 512, 64);
+    measure_writes(1, 4096, 16);
+  endtask
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("test_name=%s", test_name)) test_name = "dma_bridge";
+    if (!$value$plusargs("test=%s", test)) test = "mixed";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    bar_cfg = '0;
+    bar_cfg.bus_master = '1;
+    foreach (releases_seen[e]) releases_seen[e] = 0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    case (test)
+      "mixed": test_mixed();
+      "held_arid": test_held_arid();
+      "write_miss": test_write_miss();
+      "faults": test_faults();
+      "func_reset": test_func_reset();
+      "link_down": test_link_down();
+      "line_rate": test_line_rate();
+      default: check(0, $sformatf("unknown test %s", test));
+    endcase
+    final_checks();
+    if (errors != 0) $fatal(1, "TEST FAILED: %s, %0d errors", test_name, errors);
+    $display("TEST PASSED: %s", test_name);
+    $finish;
+  end
+
+endmodule
