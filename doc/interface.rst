@@ -595,26 +595,47 @@ side.
 DMA from the accelerator
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The subordinate accepts one AW, one AR and one W beat a cycle. A write is cut
-into memory writes of at most 512 bytes at 512-byte address boundaries. Byte
-enables come from the strobes. A write receives its B response, per ID in AW
-order, once all its TLPs are queued for the link. A read is split into requests
-at 256-byte address boundaries, each with one tag. The read data returns in
-AXI ID order, one R beat for each beat of the burst, with RLAST on the last.
+The subordinate accepts one AW, one AR and one W beat a cycle. W beats are
+taken every cycle while the transmit queues have room, across AW changes and
+512-byte cuts. A write is cut into memory writes of at most 512 bytes at
+512-byte address boundaries. Byte enables come from the strobes. A write
+receives its B response, per ID in AW order, once all its TLPs are queued for
+the link. A read is split into requests at 256-byte address boundaries, each
+with one tag. The read data returns in AXI ID order, one R beat for each beat of
+the burst, with RLAST on the last.
 
-A function's requests reach the link in acceptance order per channel, subject
-to the ordering rules above.
+Up to 8 writes wait for their data and translation, and up to 16 reads wait for
+their translation and their turn to be split. AWREADY or ARREADY is low while
+those are full. Writes are handled strictly in AW order. A read is split only
+after every earlier read with the same ARID or of the same function has been
+split, so tags are taken in acceptance order within an ARID. Any other read may
+pass a read that waits for its translation. For example, a read of function 5
+with ARID 3 that misses in the translation cache holds a later read of function
+6 with ARID 3 and a later read of function 5 with ARID 4, but a read of function
+6 with ARID 4 goes ahead. A function's requests therefore reach the link in
+acceptance order per channel, subject to the ordering rules above.
+
+A write is checked when its first beat is taken, and a read before each of its
+requests. A function reset, containment or link down in the middle of a read
+fails the rest of the read, and the requests already sent keep their tags. A
+read that waits for its translation fails at once when its function is blocked.
+A write that has started is finished.
 
 .. list-table::
    :header-rows: 1
 
    * - Request
      - Response
-   * - FIXED or WRAP burst, a burst crossing 4 KB, a multi-beat burst with
-       ``AxSIZE`` below 7, or write strobes that are not contiguous
+   * - FIXED or WRAP burst, a burst crossing 4 KB, or a multi-beat burst with
+       ``AxSIZE`` below 7
      - SLVERR, logged. The write's data is accepted and dropped
+   * - Write strobes that are not one contiguous run over the burst
+     - SLVERR, logged. The lines before the broken beat are still sent, as one
+       memory write per 512-byte block, and the rest of the data is dropped
    * - Function in reset or contained, bus master enable clear, or link not up
      - SLVERR
+   * - Translation failure or missing permission (see "Translation")
+     - SLVERR, logged once as a translation fault
    * - Completion with UR or CA status, poisoned completion, completion
        timeout
      - SLVERR on every R beat of the affected request, logged

@@ -59,8 +59,20 @@ Missed targets
 
 The efficiency test also fails its filler check: the transmitter closes flits
 with NOP filler while a posted TLP with credits waits in the transmit queues.
-The sustained write test shows the DMA write path accepting about 71% of the
-offered W beats, so the limit is the bridge and queue handshake, not credits.
+
+In the sustained write test the DMA bridge takes about 71% of the offered W
+beats, but it is not the limit. Every cycle that W is refused is a cycle in
+which the transmit queues refuse a line, because their payload store is full
+(fewer than 16 free lines in 19,908 of the 20,000 measured cycles). The store
+stays full because the scheduler's posted eligible bits are clear for both VCs
+in 82% of those cycles. The transmitter then holds on average 2.8 lines of
+dedicated posted data credit per VC and has borrowed close to its cap of 32
+shared lines, so the limit is the posted credit loop and the eligibility
+headroom of two largest TLPs, not the bridge. These figures came from a
+temporary monitor of the bridge, queue and credit manager signals during
+``top_sustained_write`` in the simulator, which is not part of the project. The
+bridge alone takes one W beat a cycle whenever the queues have room
+(``dma_line_rate``).
 
 Targets that were met: the receive gap after one uncorrectable flit was 150
 cycles against a bound of 168 (``top_replay_gap``), and a VF reset under
@@ -90,6 +102,10 @@ Weaknesses found by reasoning, by the unit owners or by mutants
   safety limit.
 * Simulation runs in two states from random values in both simulators, so the
   X checks in the assertions never fire.
+* A translated DMA write whose strobes break exactly at a 512-byte cut queues
+  its earlier memory writes unmarked and gives its epoch back at the end of the
+  burst, so an invalidation may complete while those writes still wait in the
+  transmit queues. The write itself ends with SLVERR.
 * The corrected-group counter was once seen one above the PHY model's count
   of corrected groups delivered (``top_fec_correctable``, one seed); not yet
   explained.
