@@ -218,6 +218,10 @@ module fdl_top #(
   logic                                                       np_ready;
   logic                                                       np_purge_valid;
   logic                           [  TAG_W-1:0]               np_purge_tag;
+  // Translation tags of dropped TLPs, for the translation cache once it is built
+  /* verilator lint_off UNUSEDSIGNAL */
+  xlat_tag_t                                                  xlat_release   [2];
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Scheduler and credits
   fdl_credit_pkg::tx_credit_ok_t                              tx_ok;
@@ -438,6 +442,7 @@ module fdl_top #(
       .link_down_i        (link_down),
       .np_purge_valid_o   (np_purge_valid),
       .np_purge_tag_o     (np_purge_tag),
+      .xlat_release_o     (xlat_release),
       .tx_ok_i            (tx_ok),
       .debit_o            (debit),
       .debit_pool_i       (debit_pool),

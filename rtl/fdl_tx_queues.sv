@@ -10,6 +10,7 @@
 
 module fdl_tx_queues
   import fdl_pkg::txq_desc_t, fdl_pkg::tx_chunk_t, fdl_pkg::tx_np_tlp_t, fdl_pkg::func_vec_t;
+  import fdl_pkg::xlat_tag_t;
   import fdl_pkg::stat_vec_t, fdl_pkg::tlp_hdr_t, fdl_pkg::txq_class_e, fdl_pkg::tlp_class_e;
   import fdl_pkg::LINE_W, fdl_pkg::TAG_W, fdl_pkg::MAX_TLP_LINES, fdl_pkg::STAT_DROP_LINKDOWN;
   import fdl_pkg::CLASS_P, fdl_pkg::CLASS_NP, fdl_pkg::CLASS_CPL;
@@ -58,6 +59,7 @@ module fdl_tx_queues
     input  logic                         link_down_i,
     output logic                         np_purge_valid_o,
     output logic           [  TAG_W-1:0] np_purge_tag_o,
+    output xlat_tag_t                    xlat_release_o     [      2],
     // Credit manager
     input  tx_credit_ok_t                tx_ok_i,
     output tx_debit_t                    debit_o,
@@ -166,7 +168,7 @@ module fdl_tx_queues
   logic [fdl_pkg::FUNC_W-1:0] func_done[4];
   logic drop_link_down;
 
-  // The translation tag is carried by the queues but plays no part in the key
+  // The translation tag plays no part in the key
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [FV_W-1:0] fv_of(txq_desc_t desc);
     return {desc.func, desc.hdr.vc};
@@ -209,7 +211,11 @@ module fdl_tx_queues
       end
     end
 
-    assign pc_wr_data[writer] = {entry_ptr[writer], line_hdr[writer].hdr};
+    assign pc_wr_data[writer] = pc_entry_t'{
+            xlat: line_hdr[writer].xlat,
+            line: entry_ptr[writer],
+            hdr: line_hdr[writer].hdr
+        };
     assign pc_wr_avoid[writer] = '0;
     assign pc_wr_valid[writer] = line_hdr_valid[writer] && (gathered_now == line_needed[writer]);
     assign hdr_fire[writer] = pc_wr_grant[writer];
@@ -286,6 +292,7 @@ module fdl_tx_queues
   assign pc_wr_valid[WrMisc] = misc_pc_ok;
   assign pc_wr_avoid[WrMisc] = '0;
   assign pc_wr_data[WrMisc] = {
+    misc_desc.xlat,
     {(MAX_TLP_LINES - 1) {PAY_PTR_W'(0)}},
     misc_needs_line ? pay_wr_ptr[WrMisc] : PAY_PTR_W'(0),
     misc_desc.hdr
@@ -497,6 +504,7 @@ module fdl_tx_queues
       .np_ready_i       (np_ready_i),
       .np_purge_valid_o (np_purge_valid_o),
       .np_purge_tag_o   (np_purge_tag_o),
+      .xlat_release_o   (xlat_release_o),
       .p_done_valid_o   (p_done_valid),
       .p_done_fv_o      (p_done_fv),
       .func_done_valid_o(func_done_valid),

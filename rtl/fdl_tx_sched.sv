@@ -4,9 +4,9 @@
 // order tags sit in flops. A posted TLP takes the next posted sequence number of its
 // function and VC, and a non-posted or completion TLP keeps that number as a ticket, so it
 // leaves only once both posted heads have passed it. Two arbiters pick from registered
-// eligible bits, and a queue picked last cycle sits out one cycle while its head moves.
-// Enqueues are registered on entry, and a pop reads the head pointer in its first cycle
-// and the link memory in its second, so neither lookup shares a cycle with the state write.
+// eligible bits. Enqueues are registered on entry, and a pop reads the head pointer in its
+// first cycle and the link memory in its second. A queue picked again in the next cycle
+// takes its pointer from that link read, so one queue can be picked on every cycle.
 
 `include "fdl_assert.svh"
 
@@ -59,6 +59,8 @@ module fdl_tx_sched
   localparam int unsigned FvIdxW = $clog2(NumFv);
   localparam int unsigned InflightW = 4;
   localparam int unsigned BusyW = 5;
+  localparam int unsigned CountW = PC_PTR_W + 1;
+  localparam int unsigned BusyFuncW = (NUM_FUNCTIONS > 1) ? $clog2(NUM_FUNCTIONS) : 1;
   localparam int unsigned PcBankDepth = PC_ENTRIES / PC_BANKS;
   localparam int unsigned NpBankDepth = NP_ENTRIES / NP_BANKS;
   localparam int unsigned PcBankW = $clog2(PC_BANKS);
@@ -118,6 +120,10 @@ module fdl_tx_sched
   logic [NumClasses-1:0][NumFv-1:0][2:0] head_lines_d, head_lines_q;
   order_t p_seq_d[NumFv], p_seq_q[NumFv];
 
+  // Entries not yet picked, per queue
+  logic [NumClasses-1:0][NumFv-1:0][CountW-1:0] count_d, count_q;
+  logic [NumClasses-1:0][NumFv-1:0] count_zero;
+
   // Links, one array per memory bank; entry i holds the successor of entry i
   link_t pc_link_rd[PC_BANKS];
   link_t np_link_rd[NP_BANKS];
@@ -151,6 +157,7 @@ module fdl_tx_sched
   logic [1:0] pc_rotate;
   logic pc_purge;
   logic [NumClasses-1:0][NumFv-1:0] recent_d, recent_q;
+  logic [NumClasses-1:0][NumFv-1:0] again_d, again_q;
 
   pick_t pc_pick_d, pc_pick_q, np_pick_d, np_pick_q;
 
@@ -159,12 +166,14 @@ module fdl_tx_sched
   enq_t np_enq_q[NumNpEnq];
   logic pc_enq_hit, np_enq_hit;
   logic pc_last, np_last;
+  logic pc_again, np_again;
+  link_t pc_pick_entry, np_pick_entry;
   unlink_t pc_unlink_d, pc_unlink_q;
   np_unlink_t np_unlink_d, np_unlink_q;
 
   // Work in flight below the queues
   logic [InflightW-1:0] inflight_q[NumFv];
-  logic [BusyW-1:0] busy_q[NUM_FUNCTIONS];
+  logic [NUM_FUNCTIONS-1:0] busy_count;
 
   function automatic logic precedes(order_t first, order_t second);
     order_t diff;
@@ -206,10 +215,37 @@ module fdl_tx_sched
     end
   end
 
-  // Heads of the queues picked last cycle. A head that equals the tail is the last entry
-  // unless an enqueue links behind it in this same cycle.
-  assign pc_head = head_q[pc_pick_q.qclass][fv_index(pc_pick_q.fv)];
-  assign np_head = NP_PTR_W'(head_q[TXQ_NP][fv_index(np_pick_q.fv)]);
+  // Heads of the queues picked last cycle. A queue picked twice in a row has its old head
+  // in the unlink stage, so the new head is the link read there. The popped entry is the
+  // last one when no unpicked entry is counted and no enqueue links behind it this cycle.
+  assign pc_again = pc_pick_q.valid && pc_unlink_q.valid && pc_unlink_q.fv == fv_index(
+      pc_pick_q.fv
+  ) && pc_unlink_q.qclass == pc_pick_q.qclass;
+  assign np_again = np_pick_q.valid && np_unlink_q.valid && np_unlink_q.fv == fv_index(
+      np_pick_q.fv
+  );
+
+  always_comb begin
+    pc_pick_entry = '{
+        ptr: head_q[pc_pick_q.qclass][fv_index(pc_pick_q.fv)],
+        seq: head_seq_q[pc_pick_q.qclass][fv_index(pc_pick_q.fv)],
+        lines: head_lines_q[pc_pick_q.qclass][fv_index(pc_pick_q.fv)]
+    };
+    if (pc_again) begin
+      pc_pick_entry = pc_link_next;
+    end
+    np_pick_entry = '{
+        ptr: head_q[TXQ_NP][fv_index(np_pick_q.fv)],
+        seq: head_seq_q[TXQ_NP][fv_index(np_pick_q.fv)],
+        lines: head_lines_q[TXQ_NP][fv_index(np_pick_q.fv)]
+    };
+    if (np_again) begin
+      np_pick_entry = np_link_next;
+    end
+  end
+
+  assign pc_head = pc_pick_entry.ptr;
+  assign np_head = NP_PTR_W'(np_pick_entry.ptr);
 
   always_comb begin
     pc_enq_hit = 1'b0;
@@ -223,8 +259,8 @@ module fdl_tx_sched
     end
   end
 
-  assign pc_last = pc_head == tail_q[pc_pick_q.qclass][fv_index(pc_pick_q.fv)] && !pc_enq_hit;
-  assign np_last = ptr_t'(np_head) == tail_q[TXQ_NP][fv_index(np_pick_q.fv)] && !np_enq_hit;
+  assign pc_last = count_zero[pc_pick_q.qclass][fv_index(pc_pick_q.fv)] && !pc_enq_hit;
+  assign np_last = count_zero[TXQ_NP][fv_index(np_pick_q.fv)] && !np_enq_hit;
 
   assign pc_unlink_d = '{
           valid: pc_pick_q.valid,
@@ -426,12 +462,38 @@ module fdl_tx_sched
         end else begin
           elig_d[qclass][fv] = nonempty_q[qclass][fv] && ordered[qclass];
         end
+
+        // Picked this cycle, the queue may go again next cycle if an entry stays behind
+        again_d[qclass][fv] = (count_q[qclass][fv] > CountW'(1)) &&
+            ((qclass == 32'(TXQ_CPL) ? link_down_i : purge) || quick[qclass]);
       end
       purge_d[fv] = purge;
     end
   end
 
-  // Candidates: eligible, not picked last cycle, and allowed by credits
+  // Entries not yet picked: enqueues add and picks take away
+  always_comb begin
+    count_d = count_q;
+    for (int unsigned qclass = 0; qclass < NumClasses; qclass++) begin
+      for (int unsigned fv = 0; fv < NumFv; fv++) begin
+        logic added;
+        added = 1'b0;
+        for (int unsigned port = 0; port < NumPcEnq; port++) begin
+          added |= pc_enq_q[port].valid && pc_enq_q[port].fv == FvIdxW'(fv) &&
+              pc_enq_q[port].qclass == txq_class_e'(qclass);
+        end
+        for (int unsigned port = 0; port < NumNpEnq; port++) begin
+          added |= np_enq_q[port].valid && np_enq_q[port].fv == FvIdxW'(fv) &&
+              qclass == 32'(TXQ_NP);
+        end
+        count_d[qclass][fv] = count_q[qclass][fv] + CountW'(added) - CountW'(recent_d[qclass][fv]);
+        count_zero[qclass][fv] = (count_q[qclass][fv] == '0);
+      end
+    end
+  end
+
+  // Candidates: eligible, allowed by credits, and not picked last cycle unless an entry
+  // stays behind that pick
   always_comb begin
     for (int unsigned fv = 0; fv < NumFv; fv++) begin
       logic vc;
@@ -443,7 +505,8 @@ module fdl_tx_sched
           TXQ_CPL: credit = link_down_i || tx_ok_i.cpl_ok;
           default: credit = purge_q[fv] || tx_ok_i.p_ok[vc];
         endcase
-        cand[qclass][fv] = elig_q[qclass][fv] && credit && !recent_q[qclass][fv];
+        cand[qclass][fv] = elig_q[qclass][fv] && credit &&
+            (!recent_q[qclass][fv] || again_q[qclass][fv]);
       end
     end
   end
@@ -550,10 +613,10 @@ module fdl_tx_sched
     debit_o = '0;
     debit_o.p_valid = pc_pick_q.valid && !pc_pick_q.purge && pc_pick_q.qclass != TXQ_CPL;
     debit_o.p_vc = pc_pick_q.fv[0];
-    debit_o.p_lines = head_lines_q[pc_pick_q.qclass][fv_index(pc_pick_q.fv)];
+    debit_o.p_lines = pc_pick_entry.lines;
     debit_o.np_valid = np_pick_q.valid && !np_pick_q.purge;
     debit_o.np_vc = np_pick_q.fv[0];
-    debit_o.np_lines = head_lines_q[TXQ_NP][fv_index(np_pick_q.fv)];
+    debit_o.np_lines = np_pick_entry.lines;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -564,6 +627,8 @@ module fdl_tx_sched
       tail_q <= '0;
       head_seq_q <= '0;
       head_lines_q <= '0;
+      count_q <= '0;
+      again_q <= '0;
       for (int unsigned fv = 0; fv < NumFv; fv++) begin
         p_seq_q[fv] <= '0;
       end
@@ -578,6 +643,8 @@ module fdl_tx_sched
       tail_q <= tail_d;
       head_seq_q <= head_seq_d;
       head_lines_q <= head_lines_d;
+      count_q <= count_d;
+      again_q <= again_d;
       p_seq_q <= p_seq_d;
       elig_q <= elig_d;
       purge_q <= purge_d;
@@ -685,30 +752,33 @@ module fdl_tx_sched
   end
 
   // Picked TLPs not yet finished, per function
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned func = 0; func < NUM_FUNCTIONS; func++) begin
-        busy_q[func] <= '0;
-      end
-    end else begin
-      for (int unsigned func = 0; func < NUM_FUNCTIONS; func++) begin
-        logic [BusyW-1:0] count;
-        count = busy_q[func];
-        if (pc_pick_q.valid && pc_pick_q.fv[FV_W-1:1] == FUNC_W'(func)) begin
-          count = count + 1'b1;
-        end
-        if (np_pick_q.valid && np_pick_q.fv[FV_W-1:1] == FUNC_W'(func)) begin
-          count = count + 1'b1;
-        end
-        for (int unsigned port = 0; port < NumFuncDone; port++) begin
-          if (func_done_valid_i[port] && func_done_i[port] == FUNC_W'(func)) begin
-            count = count - 1'b1;
-          end
-        end
-        busy_q[func] <= count;
-      end
-    end
+  logic [1:0] busy_inc_valid;
+  logic [BusyFuncW-1:0] busy_inc_func[2];
+  logic [NumFuncDone-1:0] busy_dec_valid;
+  logic [BusyFuncW-1:0] busy_dec_func[NumFuncDone];
+
+  assign busy_inc_valid = {np_pick_q.valid, pc_pick_q.valid};
+  assign busy_inc_func  = '{pc_pick_q.fv[BusyFuncW:1], np_pick_q.fv[BusyFuncW:1]};
+
+  for (genvar port = 0; port < NumFuncDone; port++) begin : gen_busy_dec
+    assign busy_dec_valid[port] = func_done_valid_i[port];
+    assign busy_dec_func[port]  = func_done_i[port][BusyFuncW-1:0];
   end
+
+  fdl_busy_count #(
+      .NUM_FUNCTIONS(NUM_FUNCTIONS),
+      .NUM_INC      (2),
+      .NUM_DEC      (NumFuncDone),
+      .COUNT_W      (BusyW)
+  ) u_busy (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .inc_valid_i(busy_inc_valid),
+      .inc_func_i (busy_inc_func),
+      .dec_valid_i(busy_dec_valid),
+      .dec_func_i (busy_dec_func),
+      .busy_o     (busy_count)
+  );
 
   always_comb begin
     func_busy_o = '0;
@@ -724,7 +794,7 @@ module fdl_tx_sched
       for (int unsigned port = 0; port < NumNpEnq; port++) begin
         queued |= np_enq_q[port].valid && np_enq_q[port].fv[FvIdxW-1:1] == (FvIdxW - 1)'(func);
       end
-      func_busy_o[func] = queued || (busy_q[func] != '0);
+      func_busy_o[func] = queued || busy_count[func];
     end
   end
 
@@ -738,21 +808,21 @@ module fdl_tx_sched
                 pc_here && pc_pick_q.qclass == TXQ_P_STRICT &&
                 nonempty_q[TXQ_P_RELAXED][fv] |->
                 precedes(
-                    head_seq_q[TXQ_P_STRICT][fv], head_seq_q[TXQ_P_RELAXED][fv]
+                    pc_pick_entry.seq, head_seq_q[TXQ_P_RELAXED][fv]
                 ))
     `FDL_ASSERT(CplAfterPosted,
                 pc_here && pc_pick_q.qclass == TXQ_CPL |->
                 (!nonempty_q[TXQ_P_STRICT][fv] ||
                  !precedes(
-                    head_seq_q[TXQ_P_STRICT][fv], head_seq_q[TXQ_CPL][fv]
+                    head_seq_q[TXQ_P_STRICT][fv], pc_pick_entry.seq
                 )) && (!nonempty_q[TXQ_P_RELAXED][fv] || !precedes(
-                    head_seq_q[TXQ_P_RELAXED][fv], head_seq_q[TXQ_CPL][fv]
+                    head_seq_q[TXQ_P_RELAXED][fv], pc_pick_entry.seq
                 )))
     `FDL_ASSERT(NpAfterPosted,
                 np_here |-> (!nonempty_q[TXQ_P_STRICT][fv] || !precedes(
-                    head_seq_q[TXQ_P_STRICT][fv], head_seq_q[TXQ_NP][fv]
+                    head_seq_q[TXQ_P_STRICT][fv], np_pick_entry.seq
                 )) && (!nonempty_q[TXQ_P_RELAXED][fv] || !precedes(
-                    head_seq_q[TXQ_P_RELAXED][fv], head_seq_q[TXQ_NP][fv]
+                    head_seq_q[TXQ_P_RELAXED][fv], np_pick_entry.seq
                 )))
     `FDL_ASSERT(InflightBounded, inflight_q[fv] != '1)
   end
@@ -761,10 +831,8 @@ module fdl_tx_sched
                               pc_pick_q.fv)])
   `FDL_ASSERT(NpPickedNotEmpty, np_pick_q.valid |-> nonempty_q[TXQ_NP][fv_index(np_pick_q.fv)])
   `FDL_ASSERT(NpPickIsNp, !np_pick_q.valid || np_pick_q.qclass == TXQ_NP)
-  `FDL_ASSERT(UnlinkNotPicked, pc_unlink_q.valid && pc_pick_q.valid |-> pc_unlink_q.fv != fv_index(
-                               pc_pick_q.fv) || pc_unlink_q.qclass != pc_pick_q.qclass)
-  `FDL_ASSERT(NpUnlinkNotPicked,
-              np_unlink_q.valid && np_pick_q.valid |-> np_unlink_q.fv != fv_index(np_pick_q.fv))
+  `FDL_ASSERT(AgainNotLast, pc_again |-> !pc_unlink_q.last)
+  `FDL_ASSERT(NpAgainNotLast, np_again |-> !np_unlink_q.last)
   `FDL_ASSERT(UnlinkNotEmpty, pc_unlink_q.valid |-> nonempty_q[pc_unlink_q.qclass][pc_unlink_q.fv])
   `FDL_ASSERT(NpUnlinkNotEmpty, np_unlink_q.valid |-> nonempty_q[TXQ_NP][np_unlink_q.fv])
   `FDL_ASSERT(UnlinkHeadKept,
@@ -794,5 +862,7 @@ module fdl_tx_sched
       pc_gnt_valid |-> pc_pick_d.purge == ((pc_class == TXQ_CPL) ? link_down_i : purge_q[pc_gnt_idx]))
   `FDL_ASSERT(NpPurgeOfGrant, np_gnt_valid |-> np_pick_d.purge == purge_q[np_gnt_idx])
   `FDL_COVER(TwoPicks, pc_pick_q.valid && np_pick_q.valid)
+  `FDL_COVER(PickedAgain, pc_again)
+  `FDL_COVER(NpPickedAgain, np_again)
 
 endmodule

@@ -4,7 +4,9 @@
 // line and leave two chunks a cycle, so a pair may end one TLP and start the next. Both
 // lines of a pair are read in one cycle, which works because consecutive lines of a TLP
 // never share a bank. Purged TLPs, and all TLPs during link down, are dropped here with
-// their lines freed, and a dropped non-posted TLP is reported by its tag.
+// their lines freed, and a dropped non-posted TLP is reported by its tag. The translation
+// tag of a TLP rides on its last chunk, and a dropped TLP gives its tag back here, at most
+// two a cycle, so a drop that finds both release slots taken waits a cycle.
 
 `include "fdl_assert.svh"
 
@@ -44,6 +46,7 @@ module fdl_tx_stream
     input  logic                       np_ready_i,
     output logic                       np_purge_valid_o,
     output logic       [    TAG_W-1:0] np_purge_tag_o,
+    output xlat_tag_t                  xlat_release_o   [          2],
     // Bookkeeping for the queues
     output logic                       p_done_valid_o   [   NumPDone],
     output logic       [     FV_W-1:0] p_done_fv_o      [   NumPDone],
@@ -70,6 +73,7 @@ module fdl_tx_stream
   typedef struct packed {
     chunk_meta_t [1:0] meta;
     tlp_hdr_t    [1:0] hdr;
+    xlat_tag_t   [1:0] xlat;
   } pend_t;
 
   // Descriptor queues
@@ -95,6 +99,12 @@ module fdl_tx_stream
   logic first_valid, first_drop;
   logic [PosW-1:0] first_pos, first_total;
   logic second_ok;
+
+  // Translation tags given back by drops
+  logic out_drop, first_release_ok, np_release_ok;
+  xlat_tag_t [1:0] out_release;
+  xlat_tag_t first_release, np_release;
+  logic [1:0] out_release_count;
 
   fdl_fifo #(
       .WIDTH($bits(pc_desc_t)),
@@ -220,23 +230,26 @@ module fdl_tx_stream
     if (!first_valid) begin
       load_next = 1'b1;
     end else if (first_drop) begin
-      // Drop the rest of the TLP at once
-      for (int unsigned line = 0; line < MAX_TLP_LINES; line++) begin
-        if (PosW'(line + 1) >= first_pos && PosW'(line + 1) < first_total) begin
-          free_valid_o[line] = 1'b1;
-          free_ptr_o[line]   = first.entry.line[line];
+      // Drop the rest of the TLP at once, once its tag has a release slot
+      if (first_release_ok) begin
+        for (int unsigned line = 0; line < MAX_TLP_LINES; line++) begin
+          if (PosW'(line + 1) >= first_pos && PosW'(line + 1) < first_total) begin
+            free_valid_o[line] = 1'b1;
+            free_ptr_o[line]   = first.entry.line[line];
+          end
         end
+        p_done_valid_o[2] = (first_pos == '0) && tlp_class(first.entry.hdr.tlp_type) == CLASS_P;
+        func_done_valid_o[2] = 1'b1;
+        drop_link_down_o = link_down_i;
+        load_next = 1'b1;
       end
-      p_done_valid_o[2] = (first_pos == '0) && tlp_class(first.entry.hdr.tlp_type) == CLASS_P;
-      func_done_valid_o[2] = 1'b1;
-      drop_link_down_o = link_down_i;
-      load_next = 1'b1;
     end else if (issue) begin
       for (int unsigned slot = 0; slot < 2; slot++) begin
         pos = first_pos + PosW'(slot);
         if (pos < first_total) begin
           pend_d.meta[slot] = chunk_of(first.entry.hdr, first.fv, pos);
           pend_d.hdr[slot]  = first.entry.hdr;
+          pend_d.xlat[slot] = (pos == first_total - 1'b1) ? first.entry.xlat : '0;
           if (pos != '0) begin
             rd_valid_o[slot] = 1'b1;
             rd_ptr_o[slot] = first.entry.line[LineIdxW'(pos-1'b1)];
@@ -250,6 +263,7 @@ module fdl_tx_stream
       end else if (first_total - first_pos == 3'd1 && second_ok) begin
         pend_d.meta[1] = chunk_of(pc_head.entry.hdr, pc_head.fv, '0);
         pend_d.hdr[1] = pc_head.entry.hdr;
+        pend_d.xlat[1] = (tlp_num_lines(pc_head.entry.hdr) == '0) ? pc_head.entry.xlat : '0;
         cur_valid_d = (tlp_num_lines(pc_head.entry.hdr) != '0);
         cur_d = pc_head;
         pos_d = 3'd1;
@@ -282,6 +296,7 @@ module fdl_tx_stream
         out_chunk_d[slot].dw_count = pend_q.meta[slot].dw_count;
         out_chunk_d[slot].sop = pend_q.meta[slot].sop;
         out_chunk_d[slot].eop = pend_q.meta[slot].eop;
+        out_chunk_d[slot].xlat = pend_q.xlat[slot];
       end
     end
   end
@@ -323,10 +338,44 @@ module fdl_tx_stream
     assign func_done_o[slot] = out_meta_q[slot].fv[FV_W-1:1];
   end
 
+  // Tag releases. Chunks drained at link down go first, since the output stage never
+  // waits, then the TLP dropped by the chunk engine, then the non-posted lane.
+  assign out_drop = accept && link_down_i;
+
+  always_comb begin
+    out_release = '0;
+    for (int unsigned slot = 0; slot < 2; slot++) begin
+      if (out_drop && out_chunk_valid_q[slot]) begin
+        out_release[slot] = out_chunk_q[slot].xlat;
+      end
+    end
+  end
+
+  assign out_release_count = 2'(out_release[0].valid) + 2'(out_release[1].valid);
+  assign first_release_ok = !first.entry.xlat.valid || out_release_count < 2'd2;
+  assign first_release = (first_valid && first_drop && first_release_ok) ? first.entry.xlat : '0;
+  assign np_release_ok = !np_head.tlp.xlat.valid ||
+      (out_release_count + 2'(first_release.valid)) < 2'd2;
+  assign np_release = np_purge_valid_o ? np_head.tlp.xlat : '0;
+
+  always_comb begin
+    xlat_tag_t [3:0] candidates;
+    int unsigned filled;
+    candidates = {np_release, first_release, out_release[1], out_release[0]};
+    xlat_release_o = '{default: '0};
+    filled = 0;
+    for (int unsigned source = 0; source < 4; source++) begin
+      if (candidates[source].valid && filled < 2) begin
+        xlat_release_o[filled] = candidates[source];
+        filled++;
+      end
+    end
+  end
+
   // Non-posted lane
   assign np_valid_o = np_out_valid && !np_head.purge && !link_down_i;
   assign np_tlp_o = np_head.tlp;
-  assign np_purge_valid_o = np_out_valid && (np_head.purge || link_down_i);
+  assign np_purge_valid_o = np_out_valid && (np_head.purge || link_down_i) && np_release_ok;
   assign np_purge_tag_o = np_head.tlp.hdr.tag;
   assign np_pop = np_purge_valid_o || (np_valid_o && np_ready_i);
   assign func_done_valid_o[3] = np_pop;
@@ -345,6 +394,11 @@ module fdl_tx_stream
   `FDL_ASSERT(NpDescNoOverflow, np_in_valid_i |-> np_in_ready)
   `FDL_ASSERT(NpLaneIsNp, np_valid_o |-> tlp_class(np_tlp_o.hdr.tlp_type) == CLASS_NP)
   `FDL_ASSERT_KNOWN(ValidKnown, {p_valid_o, np_valid_o, np_purge_valid_o})
+  `FDL_ASSERT(TagOnLastChunk, p_valid_o[0] && p_chunk_o[0].xlat.valid |-> p_chunk_o[0].eop)
+  `FDL_ASSERT(TagOnLastChunk1, p_valid_o[1] && p_chunk_o[1].xlat.valid |-> p_chunk_o[1].eop)
+  `FDL_ASSERT(ReleasesFit,
+              int'(out_release_count) + int'(first_release.valid) + int'(np_release.valid) <= 2)
+  `FDL_COVER(TwoReleases, xlat_release_o[0].valid && xlat_release_o[1].valid)
   `FDL_COVER(TwoStarts, p_valid_o == 2'b11 && p_chunk_o[0].sop && p_chunk_o[1].sop)
   `FDL_COVER(Straddle, p_valid_o == 2'b11 && p_chunk_o[0].eop && p_chunk_o[1].sop)
 

@@ -31,6 +31,7 @@ package fdl_txq_pkg;
   typedef logic [PAY_PTR_W-1:0] pay_ptr_t;
 
   typedef struct packed {
+    xlat_tag_t                    xlat;
     pay_ptr_t [MAX_TLP_LINES-1:0] line;
     tlp_hdr_t                     hdr;
   } pc_entry_t;

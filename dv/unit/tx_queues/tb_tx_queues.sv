@@ -40,6 +40,7 @@ module tb_tx_queues #(
   logic link_down;
   logic np_purge_valid;
   logic [TAG_W-1:0] np_purge_tag;
+  xlat_tag_t xlat_release[2];
   tx_credit_ok_t tx_ok;
   tx_debit_t debit;
   tx_debit_pool_t debit_pool;
@@ -80,6 +81,7 @@ module tb_tx_queues #(
       .link_down_i        (link_down),
       .np_purge_valid_o   (np_purge_valid),
       .np_purge_tag_o     (np_purge_tag),
+      .xlat_release_o     (xlat_release),
       .tx_ok_i            (tx_ok),
       .debit_o            (debit),
       .debit_pool_i       (debit_pool),
@@ -97,6 +99,7 @@ module tb_tx_queues #(
 
   typedef struct {
     tlp_hdr_t hdr;
+    xlat_tag_t xlat;
     int func;
     int vc;
     queue_e queue;
@@ -129,6 +132,18 @@ module tb_tx_queues #(
   int ready_pct = 80;
   bit generating = 1'b1;
   bit one_queue = 1'b0;
+  bit short_dma_only = 1'b0;
+
+  // Translation tags: given with DMA TLPs, seen on the last chunk, released on drops
+  int tags_given = 0;
+  int tags_delivered = 0;
+  int tags_released[4];
+  int releases_in_reset = 0;
+  int releases_in_link_down = 0;
+
+  // Picks of one queue on consecutive cycles
+  int pc_again_picks = 0;
+  int np_again_picks = 0;
 
   function automatic void fail(string msg);
     errors++;
@@ -180,7 +195,13 @@ module tb_tx_queues #(
   // TLPs not yet started, per function and VC, in enqueue order
   int waiting[NumFunc * 2][$];
 
+  int filled_writes = 0;
+  int filled_reads = 0;
+
   function automatic void note_enqueue(int id);
+    if (recs[id].xlat.valid) tags_given++;
+    if (short_dma_only && recs[id].queue == Q_STRICT) filled_writes++;
+    if (short_dma_only && recs[id].queue == Q_NP) filled_reads++;
     recs[id].enqueued  = 1'b1;
     recs[id].enq_cycle = cycle;
     waiting[2*recs[id].func+recs[id].vc].push_back(id);
@@ -214,10 +235,14 @@ module tb_tx_queues #(
         hdr.tlp_type = TLP_MWR;
         hdr.len_dw = LEN_W'($urandom_range(1, 128 - offset));
         if ($urandom_range(0, 3) == 0) hdr.len_dw = LEN_W'(128 - offset);
+        if (short_dma_only) begin
+          offset = $urandom_range(0, 31);
+          hdr.len_dw = LEN_W'($urandom_range(1, 32 - offset));
+        end
         mem = '0;
         mem.addr_dw = 62'($urandom_range(0, 1000) * 128 + offset);
         hdr.info = 64'(mem);
-        hdr.ro = 1'($urandom_range(0, 2) == 0);
+        hdr.ro = short_dma_only ? 1'b0 : 1'($urandom_range(0, 2) == 0);
       end
       SrcDmaRd: begin
         offset = $urandom_range(0, 63);
@@ -292,6 +317,17 @@ module tb_tx_queues #(
     endcase
   endfunction
 
+  // DMA TLPs carry a random translation tag half of the time
+  function automatic xlat_tag_t random_tag(int source);
+    xlat_tag_t tag;
+    tag = '0;
+    if ((source == SrcDmaWr || source == SrcDmaRd) && $urandom_range(0, 1) == 1) begin
+      tag.valid = 1'b1;
+      tag.epoch = EPOCH_W'($urandom_range(0, 3));
+    end
+    return tag;
+  endfunction
+
   function automatic void record(int id, tlp_hdr_t hdr, int func);
     tlp_rec_t rec;
     rec.enq_cycle = 0;
@@ -302,6 +338,7 @@ module tb_tx_queues #(
     rec.droppable = 0;
     rec.purge_reported = 0;
     rec.hdr = hdr;
+    rec.xlat = '0;
     rec.func = func;
     rec.vc = int'(hdr.vc);
     rec.queue = queue_of(hdr);
@@ -344,15 +381,18 @@ module tb_tx_queues #(
       src.lines_sent++;
       next.line_valid = 1'b0;
     end
-    if (!src.busy && generating && $urandom_range(0, 99) < load_pct) begin
+    if (!src.busy && generating && (!short_dma_only || source == SrcDmaWr) && $urandom_range(
+            0, 99
+        ) < load_pct) begin
       func = $urandom_range(0, NumFunc - 1);
       vc   = $urandom_range(0, 1);
       hdr  = make_hdr(source, func, vc, id);
       record(id, hdr, func);
+      recs[id].xlat = random_tag(source);
       src.busy = 1'b1;
       src.id = id;
       src.lines_sent = 0;
-      next.hdr = '{func: FUNC_W'(func), hdr: hdr};
+      next.hdr = '{xlat: recs[id].xlat, func: FUNC_W'(func), hdr: hdr};
     end
     if (src.busy && !next.hdr_valid) begin
       if (src.lines_sent < recs[src.id].lines) begin
@@ -410,8 +450,9 @@ module tb_tx_queues #(
         vc   = $urandom_range(0, 1);
         hdr  = make_hdr(SrcDmaRd, func, vc, id);
         record(id, hdr, func);
+        recs[id].xlat = random_tag(SrcDmaRd);
         dma_rd_valid <= 1'b1;
-        dma_rd <= '{func: FUNC_W'(func), hdr: hdr};
+        dma_rd <= '{xlat: recs[id].xlat, func: FUNC_W'(func), hdr: hdr};
       end else if (dma_rd_valid && dma_rd_ready) begin
         dma_rd_valid <= 1'b0;
       end
@@ -421,7 +462,7 @@ module tb_tx_queues #(
         if (misc_valid[port] && misc_ready[port]) begin
           note_enqueue(misc_id[port]);
         end
-        if ((!misc_valid[port] || misc_ready[port]) && generating && $urandom_range(
+        if ((!misc_valid[port] || misc_ready[port]) && generating && !short_dma_only && $urandom_range(
                 0, 99
             ) < load_pct / 4) begin
           func = $urandom_range(0, NumFunc - 1);
@@ -430,7 +471,7 @@ module tb_tx_queues #(
           record(id, hdr, func);
           misc_id[port] = id;
           misc_valid[port] <= 1'b1;
-          misc_desc[port]  <= '{func: FUNC_W'(func), hdr: hdr};
+          misc_desc[port]  <= '{xlat: '0, func: FUNC_W'(func), hdr: hdr};
           misc_line[port]  <= line_data(id, 0);
         end else if (misc_valid[port] && misc_ready[port]) begin
           misc_valid[port] <= 1'b0;
@@ -574,6 +615,70 @@ module tb_tx_queues #(
     outputs++;
   endfunction
 
+  // The tag rides on the last chunk of its TLP only
+  function automatic void check_tag(int id, xlat_tag_t seen, bit last);
+    xlat_tag_t expected;
+    if (!recs.exists(id)) return;
+    expected = last ? recs[id].xlat : '0;
+    if (seen != expected) begin
+      fail($sformatf("TLP id %0d carries tag %0h, expected %0h", id, seen, expected));
+    end
+    if (last && seen.valid) tags_delivered++;
+  endfunction
+
+  // A released tag belongs to a dropped TLP, so per epoch the releases never outnumber the
+  // droppable TLPs with that tag that did not finish
+  function automatic int unfinished_tags(int epoch, bit droppable_only);
+    int count;
+    count = 0;
+    foreach (recs[id]) begin
+      if (recs[id].enqueued && recs[id].xlat.valid && int'(recs[id].xlat.epoch) == epoch &&
+          !recs[id].finished && (recs[id].droppable || !droppable_only)) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (xlat_release[1].valid && !xlat_release[0].valid) fail("tag release 1 without 0");
+      for (int slot = 0; slot < 2; slot++) begin
+        if (xlat_release[slot].valid) begin
+          int epoch;
+          epoch = int'(xlat_release[slot].epoch);
+          tags_released[epoch]++;
+          if (link_down || link_hold > 0) releases_in_link_down++;
+          else releases_in_reset++;
+          if (tags_released[epoch] > unfinished_tags(epoch, 1'b1)) begin
+            fail($sformatf("tag of epoch %0d released with no dropped TLP behind it", epoch));
+          end
+        end
+      end
+    end
+  end
+
+  // Picks of the queue picked in the cycle before
+  logic prev_pc_valid, prev_np_valid;
+  logic [fdl_txq_pkg::FV_W-1:0] prev_pc_fv, prev_np_fv;
+  txq_class_e prev_pc_class;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.u_sched.pc_pick_q.valid && prev_pc_valid && dut.u_sched.pc_pick_q.fv == prev_pc_fv &&
+          dut.u_sched.pc_pick_q.qclass == prev_pc_class) begin
+        pc_again_picks++;
+      end
+      if (dut.u_sched.np_pick_q.valid && prev_np_valid && dut.u_sched.np_pick_q.fv == prev_np_fv) begin
+        np_again_picks++;
+      end
+    end
+    prev_pc_valid <= rst_n && dut.u_sched.pc_pick_q.valid;
+    prev_pc_fv <= dut.u_sched.pc_pick_q.fv;
+    prev_pc_class <= dut.u_sched.pc_pick_q.qclass;
+    prev_np_valid <= rst_n && dut.u_sched.np_pick_q.valid;
+    prev_np_fv <= dut.u_sched.np_pick_q.fv;
+  end
+
   // Chunk stream
   int cur_id = 0;
   int cur_chunk = 0;
@@ -605,6 +710,7 @@ module tb_tx_queues #(
                 cpl_while_blocked++;
               end
               if (chunk.eop != (lines_of(hdr) == 0)) fail("header eop");
+              check_tag(id_of(hdr), chunk.xlat, chunk.eop);
               if (lines_of(hdr) != 0 && !chunk.eop) begin
                 cur_id = id_of(hdr);
                 cur_chunk = 1;
@@ -637,6 +743,7 @@ module tb_tx_queues #(
                 fail($sformatf("TLP id %0d line %0d data", cur_id, cur_chunk));
               end
               if (chunk.eop != (cur_chunk == rec.lines)) fail("line eop");
+              check_tag(cur_id, chunk.xlat, chunk.eop);
               if (chunk.eop) begin
                 recs[cur_id].finished = 1'b1;
                 cur_id = 0;
@@ -656,6 +763,7 @@ module tb_tx_queues #(
     if (rst_n) begin
       if (np_valid && np_ready && !link_down) begin
         check_start(id_of(np_tlp.hdr), np_tlp.hdr, 1'b1);
+        check_tag(id_of(np_tlp.hdr), np_tlp.xlat, 1'b1);
         if (np_tlp.hdr.tlp_type == TLP_CFGWR && np_tlp.data != line_dw(
                 id_of(np_tlp.hdr), 0, 0
             )) begin
@@ -685,6 +793,20 @@ module tb_tx_queues #(
     repeat (cycles) @(posedge clk);
   endtask
 
+  task automatic wait_drained(int limit);
+    int waited;
+    waited = 0;
+    while (func_busy != '0 || dma_wr_hdr_valid || cpl_hdr_valid || dma_rd_valid ||
+           misc_valid != '0) begin
+      @(posedge clk);
+      waited++;
+      if (waited > limit) begin
+        fail("queues did not drain");
+        break;
+      end
+    end
+  endtask
+
   initial begin
     int target;
     dma_wr_line_valid = 0;
@@ -712,6 +834,7 @@ module tb_tx_queues #(
     debit_pipe[1] = '0;
     tx_ok_prev = '0;
     wr_src = '{default: 0};
+    tags_released = '{default: 0};
     cpl_src = '{default: 0};
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -750,28 +873,56 @@ module tb_tx_queues #(
     one_queue = 1'b1;
     ready_pct = 95;
     run_phase(2000);
+    one_queue  = 1'b0;
+    ready_pct  = 80;
+
+    // One function and VC backlogged behind closed credits, then drained with full
+    // credits: the posted queue and then the non-posted queue are picked on every cycle
+    generating = 0;
+    wait_drained(20000);
+    one_queue = 1'b1;
+    short_dma_only = 1'b1;
+    p_ok_pct = 0;
+    np_ok_pct = 0;
+    load_pct = 100;
+    generating = 1;
+    run_phase(120);
+    generating = 0;
+    run_phase(20);
+    pc_again_picks = 0;
+    np_again_picks = 0;
+    p_ok_pct = 100;
+    np_ok_pct = 100;
+    ready_pct = 100;
+    run_phase(400);
+    $display("tx_queues: one queue, %0d writes and %0d reads queued, %0d and %0d picked again",
+             filled_writes, filled_reads, pc_again_picks, np_again_picks);
+    if (filled_writes < 20 || filled_reads < 20) fail("one-queue phase queued too little");
+    if (pc_again_picks < filled_writes - 4) begin
+      fail($sformatf(
+           "posted queue picked again only %0d times for %0d writes", pc_again_picks, filled_writes
+           ));
+    end
+    if (np_again_picks < filled_reads - 4) begin
+      fail(
+          $sformatf(
+          "non-posted queue picked again only %0d times for %0d reads", np_again_picks, filled_reads
+          ));
+    end
     one_queue = 1'b0;
-    ready_pct = 80;
+    short_dma_only = 1'b0;
+    generating = 1;
 
     // Light load, full credits
-    load_pct  = 15;
-    p_ok_pct  = 100;
+    load_pct = 15;
+    p_ok_pct = 100;
     np_ok_pct = 100;
     ready_pct = 100;
     run_phase(1500);
 
     // Drain
     generating = 0;
-    target = 0;
-    while (func_busy != '0 || dma_wr_hdr_valid || cpl_hdr_valid || dma_rd_valid ||
-           misc_valid != '0) begin
-      @(posedge clk);
-      target++;
-      if (target > 20000) begin
-        fail("queues did not drain");
-        break;
-      end
-    end
+    wait_drained(20000);
     run_phase(20);
 
     // Every TLP accounted for exactly once
@@ -785,6 +936,28 @@ module tb_tx_queues #(
         fail($sformatf("non-posted id %0d dropped without a purge report", id));
       end
     end
+    // Every tag either reached the packer or came back exactly once
+    for (int epoch = 0; epoch < 4; epoch++) begin
+      target = unfinished_tags(epoch, 1'b0);
+      if (tags_released[epoch] != target) begin
+        fail($sformatf(
+             "epoch %0d: %0d tags released, %0d TLPs with that tag dropped",
+             epoch,
+             tags_released[epoch],
+             target
+             ));
+      end
+    end
+    if (tags_delivered + tags_released.sum() != tags_given) begin
+      fail($sformatf(
+           "%0d tags given, %0d delivered and %0d released",
+           tags_given,
+           tags_delivered,
+           tags_released.sum()
+           ));
+    end
+    if (releases_in_reset == 0) fail("no tag was released by a function reset");
+    if (releases_in_link_down == 0) fail("no tag was released at link down");
     if (cpl_while_blocked == 0) fail("no completion passed while credits were blocked");
     if (outputs < 1000) fail($sformatf("only %0d TLPs went out", outputs));
     if (purges == 0) fail("no non-posted purge was seen");
@@ -793,6 +966,9 @@ module tb_tx_queues #(
 
     $display("tx_queues: %0d TLPs out, %0d purged non-posted, %0d order checks, %0d errors",
              outputs, purges, checks, errors);
+    $display(
+        "tx_queues: %0d tags given, %0d delivered, %0d released (%0d in resets, %0d at link down)",
+        tags_given, tags_delivered, tags_released.sum(), releases_in_reset, releases_in_link_down);
     if (!$value$plusargs("test_name=%s", test_name)) test_name = "tx_queues_order";
     if (errors == 0) $display("TEST PASSED: %s", test_name);
     else $fatal(1, "TEST FAILED: %s", test_name);

@@ -4,6 +4,7 @@ rtl/fdl_credit_pkg.sv
 rtl/fdl_txq_pkg.sv
 rtl/common/fdl_fifo.sv
 rtl/common/fdl_rr_arb.sv
+rtl/common/fdl_busy_count.sv
 rtl/common/fdl_ram_1p.sv
 rtl/fdl_tx_bank_alloc.sv
 rtl/fdl_tx_store.sv
