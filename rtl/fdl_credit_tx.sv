@@ -1,9 +1,10 @@
 // Transmit side of the credit manager: peer limits, consumption and pick eligibility
 //
 // We keep the peer's cumulative limits and our own consumption for the ten counters and
-// register one eligible bit per class and VC. A bit is set only when the credits left after
-// every pick still in flight cover two more of the largest TLP of that class, because the
-// debit lands two cycles after the pick. Each debit takes dedicated credits when they fit
+// register one eligible bit per class and VC. The scheduler registers the bit once more
+// with its order checks, so a bit computed in one cycle allows picks up to two cycles later.
+// A bit is set only when the credits left after every pick still in flight cover three more
+// of the largest TLP of that class: those of this cycle, the next and the one after. Each debit takes dedicated credits when they fit
 // and otherwise the shared pool, and shared borrows are charged to their class until the
 // peer returns them (returns are matched to borrows oldest first).
 
@@ -35,6 +36,10 @@ module fdl_credit_tx
 
   localparam int unsigned BorrowPtrW = $clog2(BORROW_DEPTH);
   localparam int unsigned DrainCycles = 3;
+  // Picks that no debit has reached when an eligible bit is computed, and the shared
+  // borrows they and the two debits in flight may push
+  localparam int unsigned UncountedPicks = 3;
+  localparam int unsigned BorrowsInFlight = 2 * (UncountedPicks + 2);
   localparam int unsigned ClassCount = NUM_CREDIT_IDX - 1;
   // Arrays cover every counter index code, so no read can land outside them
   localparam int unsigned CreditSlots = 2 ** CREDIT_IDX_W;
@@ -107,8 +112,8 @@ module fdl_credit_tx
     int unsigned sh_need_hdr, sh_need_data;
     logic sh_ok;
 
-    sh_need_hdr  = 2 * 2;
-    sh_need_data = 2 * (P_MAX_LINES + NP_MAX_LINES);
+    sh_need_hdr  = UncountedPicks * 2;
+    sh_need_data = UncountedPicks * (P_MAX_LINES + NP_MAX_LINES);
     if (debit_q.p_valid) begin
       sh_need_hdr += 1;
       sh_need_data += int'(debit_q.p_lines);
@@ -127,7 +132,7 @@ module fdl_credit_tx
     end
     sh_ok = (int'(avail[CREDIT_TYPE_HDR][CREDIT_IDX_SHARED]) >= sh_need_hdr) &&
         (int'(avail[CREDIT_TYPE_DATA][CREDIT_IDX_SHARED]) >= sh_need_data) &&
-        (int'(borrow_count_q) + 6 <= BORROW_DEPTH) &&
+        (int'(borrow_count_q) + BorrowsInFlight <= BORROW_DEPTH) &&
         !(rq_active_q && rq_idx_q == CREDIT_IDX_SHARED);
 
     ok_d = '0;
@@ -138,8 +143,8 @@ module fdl_credit_tx
       is_np = idx[0];
       vc = idx[1];
       max_lines = is_np ? NP_MAX_LINES : P_MAX_LINES;
-      need_hdr = 2;
-      need_data = 2 * max_lines;
+      need_hdr = UncountedPicks;
+      need_data = UncountedPicks * max_lines;
       if (!is_np && debit_q.p_valid && debit_q.p_vc == vc) begin
         need_hdr += 1;
         need_data += int'(debit_q.p_lines);
@@ -393,16 +398,18 @@ module fdl_credit_tx
       ReclaimLimit,
       rq_active_q && drain_q == '0 && flit_boundary_i && session_i |-> limit_d[rq_type_q][rq_idx_q] == limit_q[rq_type_q][rq_idx_q] - ((avail[rq_type_q][rq_idx_q] > credit_t'(rq_keep_q)) ? avail[rq_type_q][rq_idx_q] - credit_t'(rq_keep_q) : '0))
 `ifndef SYNTHESIS
-  logic [NUM_VCS-1:0] p_ok_prev_q, np_ok_prev_q;
+  logic [NUM_VCS-1:0] p_ok_before_q, np_ok_before_q, p_ok_last_q, np_ok_last_q;
   always_ff @(posedge clk_i) begin
-    p_ok_prev_q  <= ok_q.p_ok;
-    np_ok_prev_q <= ok_q.np_ok;
+    p_ok_last_q <= ok_q.p_ok;
+    np_ok_last_q <= ok_q.np_ok;
+    p_ok_before_q <= p_ok_last_q;
+    np_ok_before_q <= np_ok_last_q;
   end
 `endif
 
-  // A pick made at cycle t arrives here at t+1 and was allowed by the bit of cycle t
-  `FDL_ASSERT(PickNeedsCredit, debit_i.p_valid |-> p_ok_prev_q[debit_i.p_vc])
-  `FDL_ASSERT(NpPickNeedsCredit, debit_i.np_valid |-> np_ok_prev_q[debit_i.np_vc])
+  // A pick made at cycle t arrives here at t+1 and was allowed by the bit of cycle t-1
+  `FDL_ASSERT(PickNeedsCredit, debit_i.p_valid |-> p_ok_before_q[debit_i.p_vc])
+  `FDL_ASSERT(NpPickNeedsCredit, debit_i.np_valid |-> np_ok_before_q[debit_i.np_vc])
   `FDL_ASSERT(LinesInRange,
               debit_i.p_lines <= 3'(P_MAX_LINES) && debit_i.np_lines <= 3'(NP_MAX_LINES))
   `FDL_ASSERT_KNOWN(OkKnown, ok_q)

@@ -2,7 +2,9 @@
 //
 // Every writer gets an entry in its own bank, avoiding the banks that are read this cycle
 // and any bank the writer must not use, so the writes and reads of one cycle never meet
-// on one macro. Each bank keeps a free bitmap and hands out its lowest free entry.
+// on one macro. Each bank keeps a free bitmap and hands out its lowest free entry. Banks
+// are set aside for every writer whether it writes or not, so the choice never waits for
+// the write requests, which arrive late in the cycle.
 
 `include "fdl_assert.svh"
 
@@ -24,6 +26,7 @@ module fdl_tx_bank_alloc #(
     output logic              grant_o     [WRITERS],
     output logic [ BankW-1:0] bank_o      [WRITERS],
     output logic [IndexW-1:0] index_o     [WRITERS],
+    output logic [IndexW-1:0] first_free_o[  BANKS],
     input  logic              free_valid_i[  FREES],
     input  logic [ BankW-1:0] free_bank_i [  FREES],
     input  logic [IndexW-1:0] free_index_i[  FREES],
@@ -67,7 +70,9 @@ module fdl_tx_bank_alloc #(
   // Enough open banks that even the last writer finds one, whatever the others want
   assign spare_o = $countones(has_free & ~blocked_i) >= WRITERS;
 
-  // Bank choice, writer 0 first, each writer starting from its own bank
+  // Bank choice, writer 0 first, each writer starting from its own bank. A writer that does
+  // not write still keeps its bank from the writers after it, which costs a write only when
+  // fewer open banks than writers are left.
   always_comb begin
     logic [BANKS-1:0] used;
     used = '0;
@@ -89,7 +94,7 @@ module fdl_tx_bank_alloc #(
       end
       grant_o[writer] = want_i[writer] && found;
       index_o[writer] = first_free[bank_o[writer]];
-      if (grant_o[writer]) begin
+      if (found) begin
         used[bank_o[writer]] = 1'b1;
       end
     end
@@ -129,6 +134,7 @@ module fdl_tx_bank_alloc #(
   end
 
   assign free_count_o = count_q;
+  assign first_free_o = first_free;
 
   // Allocation and release stay consistent
 `ifndef SYNTHESIS

@@ -117,10 +117,14 @@ module fdl_tx_queues
   logic hdr_fire[2];
   pay_ptr_t [MAX_TLP_LINES-1:0] entry_ptr[2];
 
-  // Misc port choice
+  // Misc port choice and its register
   logic [NumMisc-1:0] misc_gnt;
   logic [MiscIdxW-1:0] misc_idx;
-  logic misc_sel_valid;
+  logic misc_sel_valid, misc_load;
+  logic misc_q_valid;
+  txq_desc_t misc_q_desc;
+  func_vec_t sched_busy;
+  logic [LINE_W-1:0] misc_q_line;
   txq_desc_t misc_desc;
   tlp_class_e misc_class;
   logic misc_needs_line, misc_pc_ok, misc_np_ok, misc_accept;
@@ -175,6 +179,12 @@ module fdl_tx_queues
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The registered misc TLP was handed over first, so a header of its function and VC on
+  // another port waits for it
+  function automatic logic misc_first(txq_desc_t desc);
+    return misc_q_valid && fv_of(desc) == fv_of(misc_q_desc);
+  endfunction
+
   function automatic txq_class_e queue_of(fdl_pkg::tlp_type_e tlp_type, logic relaxed);
     case (tlp_class(
         tlp_type
@@ -217,7 +227,10 @@ module fdl_tx_queues
             hdr: line_hdr[writer].hdr
         };
     assign pc_wr_avoid[writer] = '0;
-    assign pc_wr_valid[writer] = line_hdr_valid[writer] && (gathered_now == line_needed[writer]);
+    assign pc_wr_valid[writer] = line_hdr_valid[writer] &&
+        (gathered_now == line_needed[writer]) && !misc_first(
+        line_hdr[writer]
+    );
     assign hdr_fire[writer] = pc_wr_grant[writer];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -250,45 +263,51 @@ module fdl_tx_queues
   assign cpl_line_ready_o = pay_wr_grant[WrCpl];
   assign cpl_hdr_ready_o = hdr_fire[WrCpl];
 
-  // Misc ports: one TLP a cycle, never into a queue that another port fills this cycle
+  // Misc ports: one TLP a cycle. The chosen TLP is registered first, which keeps the port
+  // inputs off the store allocation.
   fdl_rr_arb #(
       .N(NumMisc)
   ) u_misc_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_i      (misc_valid_i),
-      .advance_i  (misc_accept),
+      .advance_i  (misc_load),
       .gnt_o      (misc_gnt),
       .gnt_idx_o  (misc_idx),
       .gnt_valid_o(misc_sel_valid)
   );
 
-  assign misc_desc = misc_desc_i[misc_idx];
+  assign misc_load = misc_sel_valid && (!misc_q_valid || misc_accept);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      misc_q_valid <= 1'b0;
+    end else if (misc_load) begin
+      misc_q_valid <= 1'b1;
+    end else if (misc_accept) begin
+      misc_q_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (misc_load) begin
+      misc_q_desc <= misc_desc_i[misc_idx];
+      misc_q_line <= misc_line_i[misc_idx];
+    end
+  end
+
+  assign misc_desc = misc_q_desc;
   assign misc_class = tlp_class(misc_desc.hdr.tlp_type);
   assign misc_needs_line = tlp_has_data(misc_desc.hdr.tlp_type) && misc_class != CLASS_NP;
-  assign misc_pc_ok = misc_sel_valid && misc_class != CLASS_NP && pc_spare &&
-      (!misc_needs_line || pay_spare) &&
-      !(misc_class == CLASS_P && dma_wr_hdr_valid_i && fv_of(
-      dma_wr_hdr_i
-  ) == fv_of(
-      misc_desc
-  )) && !(misc_class == CLASS_CPL && cpl_hdr_valid_i && fv_of(
-      cpl_hdr_i
-  ) == fv_of(
-      misc_desc
-  ));
-  assign misc_np_ok = misc_sel_valid && misc_class == CLASS_NP && np_spare &&
-      !(dma_rd_valid_i && fv_of(
-      dma_rd_i
-  ) == fv_of(
-      misc_desc
-  ));
+  assign misc_pc_ok = misc_q_valid && misc_class != CLASS_NP && pc_spare &&
+      (!misc_needs_line || pay_spare);
+  assign misc_np_ok = misc_q_valid && misc_class == CLASS_NP && np_spare;
   assign misc_accept = misc_pc_ok || misc_np_ok;
-  assign misc_ready_o = misc_gnt & {NumMisc{misc_accept}};
+  assign misc_ready_o = misc_gnt & {NumMisc{misc_load}};
 
   assign pay_wr_valid[WrMisc] = misc_pc_ok && misc_needs_line;
   assign pay_wr_avoid[WrMisc] = '0;
-  assign pay_wr_data[WrMisc] = misc_line_i[misc_idx];
+  assign pay_wr_data[WrMisc] = misc_q_line;
   assign pc_wr_valid[WrMisc] = misc_pc_ok;
   assign pc_wr_avoid[WrMisc] = '0;
   assign pc_wr_data[WrMisc] = {
@@ -299,10 +318,10 @@ module fdl_tx_queues
   };
 
   // Non-posted headers: DMA reads and misc requests
-  assign np_wr_valid = '{dma_rd_valid_i, misc_np_ok};
+  assign np_wr_valid = '{dma_rd_valid_i && !misc_first(dma_rd_i), misc_np_ok};
   assign np_wr_avoid = '{default: '0};
   assign np_wr_data[0] = {dma_rd_i.xlat, 32'h0, dma_rd_i.hdr};
-  assign np_wr_data[1] = {misc_desc.xlat, misc_line_i[misc_idx][31:0], misc_desc.hdr};
+  assign np_wr_data[1] = {misc_desc.xlat, misc_q_line[31:0], misc_desc.hdr};
   assign dma_rd_ready_o = np_wr_grant[0];
 
   // Enqueue requests
@@ -325,12 +344,13 @@ module fdl_tx_queues
 
   // Stores
   fdl_tx_store #(
-      .WIDTH  (LINE_W),
+      .WIDTH(LINE_W),
       .ENTRIES(PAY_LINES),
-      .BANKS  (PAY_BANKS),
+      .BANKS(PAY_BANKS),
       .WRITERS(PayWriters),
-      .READS  (2),
-      .FREES  (MAX_TLP_LINES)
+      .READS(2),
+      .FREES(MAX_TLP_LINES),
+      .READS_BLOCKED(1'b1)
   ) u_payload (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -409,11 +429,19 @@ module fdl_tx_queues
       .free_count_o(np_free_count)
   );
 
-  // Queues and arbiters
-  assign pc_room = int'(pc_count) + int'(pc_pop.valid) + int'(pc_read_q.valid) +
-      int'(pc_data_q.valid) < DescDepth;
-  assign np_room = int'(np_count) + int'(np_pop.valid) + int'(np_read_q.valid) +
-      int'(np_data_q.valid) < DescDepth;
+  // Queues and arbiters. Room for a pick is registered, and one place is kept for the pick
+  // of the cycle in which it is worked out.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pc_room <= 1'b0;
+      np_room <= 1'b0;
+    end else begin
+      pc_room <= int'(pc_count) + int'(pc_pop.valid) + int'(pc_read_q.valid) +
+          int'(pc_data_q.valid) < DescDepth - 1;
+      np_room <= int'(np_count) + int'(np_pop.valid) + int'(np_read_q.valid) +
+          int'(np_data_q.valid) < DescDepth - 1;
+    end
+  end
 
   fdl_tx_sched #(
       .NUM_FUNCTIONS(NUM_FUNCTIONS)
@@ -441,8 +469,16 @@ module fdl_tx_queues
       .p_done_fv_i      (p_done_fv),
       .func_done_valid_i(func_done_valid),
       .func_done_i      (func_done),
-      .func_busy_o      (func_busy_o)
+      .func_busy_o      (sched_busy)
   );
+
+  // A TLP waiting in the misc register belongs to its function too
+  always_comb begin
+    func_busy_o = sched_busy;
+    if (misc_q_valid) begin
+      func_busy_o[misc_q_desc.func] = 1'b1;
+    end
+  end
 
   // Header read: address one cycle after the pop, data and credit pool the cycle after
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -554,8 +590,8 @@ module fdl_tx_queues
                                 ) == CLASS_P)
   `FDL_ASSERT(DmaReadIsNonPosted, dma_rd_valid_i |-> tlp_class(dma_rd_i.hdr.tlp_type) == CLASS_NP)
   `FDL_ASSERT(CplIsCompletion, cpl_hdr_valid_i |-> tlp_class(cpl_hdr_i.hdr.tlp_type) == CLASS_CPL)
-  `FDL_ASSERT(MiscHasClass, misc_sel_valid |-> misc_class != fdl_pkg::CLASS_NONE)
-  `FDL_ASSERT(MiscOneLine, misc_sel_valid |-> tlp_num_lines(misc_desc.hdr) <= 3'd1)
+  `FDL_ASSERT(MiscHasClass, misc_q_valid |-> misc_class != fdl_pkg::CLASS_NONE)
+  `FDL_ASSERT(MiscOneLine, misc_q_valid |-> tlp_num_lines(misc_desc.hdr) <= 3'd1)
   `FDL_ASSERT(DmaReadNoData, dma_rd_valid_i |-> !tlp_has_data(dma_rd_i.hdr.tlp_type))
   `FDL_ASSERT(LinesOfHeader, dma_wr_hdr_valid_i |-> tlp_num_lines(dma_wr_hdr_i.hdr) != '0)
 

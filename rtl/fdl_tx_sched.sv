@@ -4,9 +4,10 @@
 // order tags sit in flops. A posted TLP takes the next posted sequence number of its
 // function and VC, and a non-posted or completion TLP keeps that number as a ticket, so it
 // leaves only once both posted heads have passed it. Two arbiters pick from registered
-// eligible bits. Enqueues are registered on entry, and a pop reads the head pointer in its
-// first cycle and the link memory in its second. A queue picked again in the next cycle
-// takes its pointer from that link read, so one queue can be picked on every cycle.
+// eligible bits that already hold the credit check. Enqueues are registered on entry, and a
+// pop reads the head pointer in its first cycle and the link memory in its second. A queue
+// picked again in the next cycle takes its pointer from that link read, so one queue can be
+// picked on every cycle.
 
 `include "fdl_assert.svh"
 
@@ -120,9 +121,10 @@ module fdl_tx_sched
   logic [NumClasses-1:0][NumFv-1:0][2:0] head_lines_d, head_lines_q;
   order_t p_seq_d[NumFv], p_seq_q[NumFv];
 
-  // Entries not yet picked, per queue
+  // Entries not picked before last cycle, per queue. The pick of last cycle is taken off a
+  // cycle late, from its register, to keep the counter adders out of the pick path.
   logic [NumClasses-1:0][NumFv-1:0][CountW-1:0] count_d, count_q;
-  logic [NumClasses-1:0][NumFv-1:0] count_zero;
+  logic [NumClasses-1:0][NumFv-1:0] count_one;
 
   // Links, one array per memory bank; entry i holds the successor of entry i
   link_t pc_link_rd[PC_BANKS];
@@ -259,8 +261,8 @@ module fdl_tx_sched
     end
   end
 
-  assign pc_last = count_zero[pc_pick_q.qclass][fv_index(pc_pick_q.fv)] && !pc_enq_hit;
-  assign np_last = count_zero[TXQ_NP][fv_index(np_pick_q.fv)] && !np_enq_hit;
+  assign pc_last = count_one[pc_pick_q.qclass][fv_index(pc_pick_q.fv)] && !pc_enq_hit;
+  assign np_last = count_one[TXQ_NP][fv_index(np_pick_q.fv)] && !np_enq_hit;
 
   assign pc_unlink_d = '{
           valid: pc_pick_q.valid,
@@ -419,7 +421,7 @@ module fdl_tx_sched
       logic strict_ne, relaxed_ne;
       logic strict_before_relaxed, strict_before_np, relaxed_before_np;
       logic strict_before_cpl, relaxed_before_cpl;
-      logic no_inflight, purge;
+      logic no_inflight, purge, credit;
       logic [NumClasses-1:0] ordered, quick, left, popped, unlinked;
       strict_ne = nonempty_q[TXQ_P_STRICT][fv];
       relaxed_ne = nonempty_q[TXQ_P_RELAXED][fv];
@@ -463,8 +465,17 @@ module fdl_tx_sched
           elig_d[qclass][fv] = nonempty_q[qclass][fv] && ordered[qclass];
         end
 
+        // Credits are registered with the order, so the pick never waits for the credit
+        // manager's bits. Its headroom covers the extra cycle.
+        case (txq_class_e'(qclass))
+          TXQ_NP:  credit = purge || tx_ok_i.np_ok[fv[0]];
+          TXQ_CPL: credit = link_down_i || tx_ok_i.cpl_ok;
+          default: credit = purge || tx_ok_i.p_ok[fv[0]];
+        endcase
+        elig_d[qclass][fv] = elig_d[qclass][fv] && credit;
+
         // Picked this cycle, the queue may go again next cycle if an entry stays behind
-        again_d[qclass][fv] = (count_q[qclass][fv] > CountW'(1)) &&
+        again_d[qclass][fv] = (count_q[qclass][fv] > CountW'(1) + CountW'(recent_q[qclass][fv])) &&
             ((qclass == 32'(TXQ_CPL) ? link_down_i : purge) || quick[qclass]);
       end
       purge_d[fv] = purge;
@@ -486,27 +497,18 @@ module fdl_tx_sched
           added |= np_enq_q[port].valid && np_enq_q[port].fv == FvIdxW'(fv) &&
               qclass == 32'(TXQ_NP);
         end
-        count_d[qclass][fv] = count_q[qclass][fv] + CountW'(added) - CountW'(recent_d[qclass][fv]);
-        count_zero[qclass][fv] = (count_q[qclass][fv] == '0);
+        count_d[qclass][fv] = count_q[qclass][fv] + CountW'(added) - CountW'(recent_q[qclass][fv]);
+        count_one[qclass][fv] = (count_q[qclass][fv] == CountW'(1));
       end
     end
   end
 
-  // Candidates: eligible, allowed by credits, and not picked last cycle unless an entry
-  // stays behind that pick
+  // Candidates: eligible with credits, and not picked last cycle unless an entry stays
+  // behind that pick
   always_comb begin
     for (int unsigned fv = 0; fv < NumFv; fv++) begin
-      logic vc;
-      vc = fv[0];
       for (int unsigned qclass = 0; qclass < NumClasses; qclass++) begin
-        logic credit;
-        case (txq_class_e'(qclass))
-          TXQ_NP:  credit = purge_q[fv] || tx_ok_i.np_ok[vc];
-          TXQ_CPL: credit = link_down_i || tx_ok_i.cpl_ok;
-          default: credit = purge_q[fv] || tx_ok_i.p_ok[vc];
-        endcase
-        cand[qclass][fv] = elig_q[qclass][fv] && credit &&
-            (!recent_q[qclass][fv] || again_q[qclass][fv]);
+        cand[qclass][fv] = elig_q[qclass][fv] && (!recent_q[qclass][fv] || again_q[qclass][fv]);
       end
     end
   end
@@ -832,6 +834,9 @@ module fdl_tx_sched
   `FDL_ASSERT(NpPickedNotEmpty, np_pick_q.valid |-> nonempty_q[TXQ_NP][fv_index(np_pick_q.fv)])
   `FDL_ASSERT(NpPickIsNp, !np_pick_q.valid || np_pick_q.qclass == TXQ_NP)
   `FDL_ASSERT(AgainNotLast, pc_again |-> !pc_unlink_q.last)
+  `FDL_ASSERT(PopCounted, pc_pick_q.valid |-> count_q[pc_pick_q.qclass][fv_index(pc_pick_q.fv
+                          )] != '0)
+  `FDL_ASSERT(NpPopCounted, np_pick_q.valid |-> count_q[TXQ_NP][fv_index(np_pick_q.fv)] != '0)
   `FDL_ASSERT(NpAgainNotLast, np_again |-> !np_unlink_q.last)
   `FDL_ASSERT(UnlinkNotEmpty, pc_unlink_q.valid |-> nonempty_q[pc_unlink_q.qclass][pc_unlink_q.fv])
   `FDL_ASSERT(NpUnlinkNotEmpty, np_unlink_q.valid |-> nonempty_q[TXQ_NP][np_unlink_q.fv])

@@ -3,7 +3,8 @@
 // Each writer gets a free entry in a bank that no other writer and no read of this cycle
 // uses, and wr_spare_o promises one to every writer whatever the others request. The
 // caller keeps the reads of one cycle in different banks, and read data stays on a port
-// until its next read.
+// until its next read. With READS_BLOCKED set, the caller names every bank it may read in
+// blocked_i ahead of the read itself, so the late read requests stay off the allocation.
 
 `include "fdl_assert.svh"
 
@@ -14,6 +15,7 @@ module fdl_tx_store #(
     parameter int unsigned WRITERS = 3,
     parameter int unsigned READS = 1,
     parameter int unsigned FREES = 1,
+    parameter bit READS_BLOCKED = 1'b0,
     localparam int unsigned PtrW = $clog2(ENTRIES),
     localparam int unsigned CountW = $clog2(ENTRIES + 1)
 ) (
@@ -41,13 +43,15 @@ module fdl_tx_store #(
   localparam int unsigned Depth = ENTRIES / BANKS;
   localparam int unsigned IndexW = $clog2(Depth);
 
-  logic [ BANKS-1:0] read_banks;
-  logic [ BankW-1:0] grant_bank [WRITERS];
+  logic [BANKS-1:0] read_banks;
+  logic [BankW-1:0] grant_bank[WRITERS];
   logic [IndexW-1:0] grant_index[WRITERS];
-  logic [ BankW-1:0] free_bank  [  FREES];
-  logic [IndexW-1:0] free_index [  FREES];
-  logic [ BankW-1:0] read_bank_q[  READS];
-  logic [ WIDTH-1:0] bank_rdata [  BANKS];
+  logic [BankW-1:0] free_bank[FREES];
+  logic [IndexW-1:0] free_index[FREES];
+  logic [BankW-1:0] read_bank_q[READS];
+  logic [WIDTH-1:0] bank_rdata[BANKS];
+  logic [IndexW-1:0] first_free[BANKS];
+  logic [BANKS-1:0] alloc_blocked;
 
   always_comb begin
     read_banks = '0;
@@ -57,6 +61,10 @@ module fdl_tx_store #(
       end
     end
   end
+
+  assign alloc_blocked = READS_BLOCKED ? blocked_i : (blocked_i | read_banks);
+
+  `FDL_ASSERT(ReadsAnnounced, !READS_BLOCKED || (read_banks & ~blocked_i) == '0)
 
   for (genvar port = 0; port < FREES; port++) begin : gen_free
     assign free_bank[port]  = free_ptr_i[port][PtrW-1-:BankW];
@@ -71,13 +79,14 @@ module fdl_tx_store #(
   ) u_alloc (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .blocked_i   (blocked_i | read_banks),
+      .blocked_i   (alloc_blocked),
       .avoid_i     (wr_avoid_i),
       .want_i      (wr_valid_i),
       .spare_o     (wr_spare_o),
       .grant_o     (wr_grant_o),
       .bank_o      (grant_bank),
       .index_o     (grant_index),
+      .first_free_o(first_free),
       .free_valid_i(free_valid_i),
       .free_bank_i (free_bank),
       .free_index_i(free_index),
@@ -88,32 +97,35 @@ module fdl_tx_store #(
     assign wr_ptr_o[writer] = {grant_bank[writer], grant_index[writer]};
   end
 
-  // One macro per bank
+  // One macro per bank. A write always goes to the lowest free entry of its bank, so the
+  // address is chosen by the late write enable alone.
   for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank
-    logic request, write;
-    logic [IndexW-1:0] address;
-    logic [ WIDTH-1:0] wdata;
+    logic read, write;
+    logic request;
+    logic [IndexW-1:0] read_address, address;
+    logic [WIDTH-1:0] wdata;
 
     always_comb begin
-      request = 1'b0;
-      write   = 1'b0;
-      address = '0;
-      wdata   = '0;
+      read = 1'b0;
+      write = 1'b0;
+      read_address = '0;
+      wdata = '0;
       for (int unsigned port = 0; port < READS; port++) begin
         if (rd_valid_i[port] && rd_ptr_i[port][PtrW-1-:BankW] == BankW'(bank)) begin
-          request = 1'b1;
-          address = rd_ptr_i[port][IndexW-1:0];
+          read = 1'b1;
+          read_address = rd_ptr_i[port][IndexW-1:0];
         end
       end
       for (int unsigned writer = 0; writer < WRITERS; writer++) begin
         if (wr_grant_o[writer] && grant_bank[writer] == BankW'(bank)) begin
-          request = 1'b1;
-          write   = 1'b1;
-          address = grant_index[writer];
-          wdata   = wr_data_i[writer];
+          write = 1'b1;
+          wdata = wr_data_i[writer];
         end
       end
     end
+
+    assign request = read || write;
+    assign address = write ? first_free[bank] : read_address;
 
     fdl_ram_1p #(
         .WIDTH(WIDTH),

@@ -98,6 +98,12 @@ module fdl_tx_stream
   pc_desc_t first;
   logic first_valid, first_drop;
   logic [PosW-1:0] first_pos, first_total;
+
+  // Chunk count and the payload reads of the next pair, worked out as the TLP is loaded
+  logic [PosW-1:0] total_d, total_q, head_total;
+  logic cur_from_head;
+  logic [1:0] read_en_d, read_en_q;
+  pay_ptr_t [1:0] read_ptr_d, read_ptr_q;
   logic second_ok;
 
   // Translation tags given back by drops
@@ -178,27 +184,34 @@ module fdl_tx_stream
   assign capture = !out_valid_q || accept;
   assign issue = !pend_q.meta[0].valid || capture;
 
-  // The TLP being cut comes from a register, so the banks it reads are known early. The
-  // next TLP may only add its header to a pair.
+  // The TLP being cut comes from a register, so the banks it reads are known a cycle early.
+  // The next TLP may only add its header to a pair.
   assign first = cur_q;
   assign first_valid = cur_valid_q;
   assign first_pos = pos_q;
-  assign first_total = tlp_num_lines(first.entry.hdr) + 1'b1;
+  assign first_total = total_q;
   assign first_drop = first.purge || link_down_i;
   assign second_ok = pc_out_valid && !pc_head.purge && !link_down_i;
 
   // Banks the next pair would read, kept free of writes
   always_comb begin
-    logic [PosW-1:0] pos;
     read_banks_o = '0;
-    pos = '0;
-    if (first_valid && !first_drop) begin
-      for (int unsigned slot = 0; slot < 2; slot++) begin
-        pos = first_pos + PosW'(slot);
-        if (pos != '0 && pos < first_total) begin
-          read_banks_o[first.entry.line[LineIdxW'(pos-1'b1)][PAY_PTR_W-1-:PayBankW]] = 1'b1;
-        end
+    for (int unsigned slot = 0; slot < 2; slot++) begin
+      if (read_en_q[slot]) begin
+        read_banks_o[read_ptr_q[slot][PAY_PTR_W-1-:PayBankW]] = 1'b1;
       end
+    end
+  end
+
+  assign head_total = tlp_num_lines(pc_head.entry.hdr) + 1'b1;
+
+  always_comb begin
+    logic [PosW-1:0] pos;
+    total_d = cur_from_head ? head_total : total_q;
+    for (int unsigned slot = 0; slot < 2; slot++) begin
+      pos = pos_d + PosW'(slot);
+      read_en_d[slot] = cur_valid_d && !cur_d.purge && pos != '0 && pos < total_d;
+      read_ptr_d[slot] = cur_d.entry.line[LineIdxW'(pos-1'b1)];
     end
   end
 
@@ -210,6 +223,7 @@ module fdl_tx_stream
     load_next = 1'b0;
     cur_valid_d = cur_valid_q;
     cur_d = cur_q;
+    cur_from_head = 1'b0;
     pos_d = pos_q;
     pend_d = pend_q;
     pc_pop = 1'b0;
@@ -250,11 +264,11 @@ module fdl_tx_stream
           pend_d.meta[slot] = chunk_of(first.entry.hdr, first.fv, pos);
           pend_d.hdr[slot]  = first.entry.hdr;
           pend_d.xlat[slot] = (pos == first_total - 1'b1) ? first.entry.xlat : '0;
-          if (pos != '0) begin
+          if (read_en_q[slot]) begin
             rd_valid_o[slot] = 1'b1;
-            rd_ptr_o[slot] = first.entry.line[LineIdxW'(pos-1'b1)];
+            rd_ptr_o[slot] = read_ptr_q[slot];
             free_valid_o[slot] = 1'b1;
-            free_ptr_o[slot] = first.entry.line[LineIdxW'(pos-1'b1)];
+            free_ptr_o[slot] = read_ptr_q[slot];
           end
         end
       end
@@ -264,8 +278,9 @@ module fdl_tx_stream
         pend_d.meta[1] = chunk_of(pc_head.entry.hdr, pc_head.fv, '0);
         pend_d.hdr[1] = pc_head.entry.hdr;
         pend_d.xlat[1] = (tlp_num_lines(pc_head.entry.hdr) == '0) ? pc_head.entry.xlat : '0;
-        cur_valid_d = (tlp_num_lines(pc_head.entry.hdr) != '0);
+        cur_valid_d = (head_total != 3'd1);
         cur_d = pc_head;
+        cur_from_head = 1'b1;
         pos_d = 3'd1;
         pc_pop = 1'b1;
       end else begin
@@ -276,6 +291,7 @@ module fdl_tx_stream
     if (load_next) begin
       cur_valid_d = pc_out_valid;
       cur_d = pc_head;
+      cur_from_head = 1'b1;
       pos_d = '0;
       pc_pop = pc_out_valid;
     end
@@ -305,6 +321,8 @@ module fdl_tx_stream
     if (!rst_ni) begin
       cur_valid_q <= 1'b0;
       pos_q <= '0;
+      total_q <= '0;
+      read_en_q <= '0;
       pend_q <= '0;
       out_valid_q <= 1'b0;
       out_chunk_valid_q <= '0;
@@ -312,6 +330,8 @@ module fdl_tx_stream
     end else begin
       cur_valid_q <= cur_valid_d;
       pos_q <= pos_d;
+      total_q <= total_d;
+      read_en_q <= read_en_d;
       pend_q <= pend_d;
       out_valid_q <= out_valid_d;
       out_chunk_valid_q <= out_chunk_valid_d;
@@ -323,6 +343,7 @@ module fdl_tx_stream
 
   always_ff @(posedge clk_i) begin
     cur_q <= cur_d;
+    read_ptr_q <= read_ptr_d;
     out_chunk_q <= out_chunk_d;
   end
 
@@ -394,6 +415,9 @@ module fdl_tx_stream
   `FDL_ASSERT(NpDescNoOverflow, np_in_valid_i |-> np_in_ready)
   `FDL_ASSERT(NpLaneIsNp, np_valid_o |-> tlp_class(np_tlp_o.hdr.tlp_type) == CLASS_NP)
   `FDL_ASSERT_KNOWN(ValidKnown, {p_valid_o, np_valid_o, np_purge_valid_o})
+  `FDL_ASSERT(
+      ReadsOfPair,
+      first_valid && !first_drop |-> read_en_q[0] == (first_pos != '0) && read_en_q[1] == (first_pos + 1'b1 < first_total))
   `FDL_ASSERT(TagOnLastChunk, p_valid_o[0] && p_chunk_o[0].xlat.valid |-> p_chunk_o[0].eop)
   `FDL_ASSERT(TagOnLastChunk1, p_valid_o[1] && p_chunk_o[1].xlat.valid |-> p_chunk_o[1].eop)
   `FDL_ASSERT(ReleasesFit,

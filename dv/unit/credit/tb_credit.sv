@@ -182,7 +182,10 @@ module tb_credit;
     end
   endfunction
 
-  // Traffic: pick when the eligible bit allows, debit a cycle later, pool two cycles after
+  // Traffic: pick when the eligible bit of the cycle before allows, as the scheduler
+  // registers it, debit a cycle later, pool two cycles after
+  tx_credit_ok_t tx_ok_last[NumSides];
+
   always @(posedge clk) begin
     if (rst_n) begin
       for (int side = 0; side < NumSides; side++) begin
@@ -191,12 +194,12 @@ module tb_credit;
         if (link_state == LINK_UP && $urandom_range(0, 99) < traffic_pct) begin
           next.p_vc = 1'($urandom_range(0, 1));
           if (idle_p1) next.p_vc = 1'b0;
-          next.p_valid = tx_ok[side].p_ok[next.p_vc];
+          next.p_valid = tx_ok_last[side].p_ok[next.p_vc];
           next.p_lines = 3'($urandom_range(0, 4));
         end
         if (link_state == LINK_UP && $urandom_range(0, 99) < traffic_pct) begin
           next.np_vc = 1'($urandom_range(0, 1));
-          next.np_valid = tx_ok[side].np_ok[next.np_vc];
+          next.np_valid = tx_ok_last[side].np_ok[next.np_vc];
           next.np_lines = 3'($urandom_range(0, 1));
         end
         if (traffic_pct == 0) next = '0;
@@ -219,6 +222,7 @@ module tb_credit;
         end
         debit_hist[side][1] = debit_hist[side][0];
         debit_hist[side][0] = debit[side];
+        tx_ok_last[side] <= tx_ok[side];
       end
     end
   end
@@ -454,6 +458,7 @@ module tb_credit;
     link_state = LINK_DOWN;
     flit_boundary = 1'b0;
     for (int side = 0; side < NumSides; side++) begin
+      tx_ok_last[side] = '0;
       rx_cu_valid[side] = 1'b0;
       rx_cu[side] = '0;
       take[side] = '{default: '0};

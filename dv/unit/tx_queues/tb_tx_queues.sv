@@ -514,7 +514,7 @@ module tb_tx_queues #(
 
   // Credits: a pick needs its eligible bit, and the pool two cycles after the debit
   // becomes the sh bit of the TLP
-  tx_credit_ok_t tx_ok_prev;
+  tx_credit_ok_t tx_ok_prev, tx_ok_before;
   typedef struct {
     int lines;
     bit shared;
@@ -524,8 +524,12 @@ module tb_tx_queues #(
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (debit.p_valid && !tx_ok_prev.p_ok[debit.p_vc]) fail("posted pick without credit");
-      if (debit.np_valid && !tx_ok_prev.np_ok[debit.np_vc]) fail("non-posted pick without credit");
+      // The scheduler registers the eligible bits with its order checks, so a pick follows
+      // the bits of the cycle before it
+      if (debit.p_valid && !tx_ok_before.p_ok[debit.p_vc]) fail("posted pick without credit");
+      if (debit.np_valid && !tx_ok_before.np_ok[debit.np_vc]) begin
+        fail("non-posted pick without credit");
+      end
       if (debit_pipe[1].p_valid) begin
         p_debits.push_back('{lines: int'(debit_pipe[1].p_lines), shared: debit_pool.p_shared});
       end
@@ -539,6 +543,7 @@ module tb_tx_queues #(
       debit_pipe[1] <= debit_pipe[0];
       debit_pipe[0] <= debit;
       tx_ok_prev <= tx_ok;
+      tx_ok_before <= tx_ok_prev;
     end
   end
 
@@ -833,6 +838,7 @@ module tb_tx_queues #(
     debit_pipe[0] = '0;
     debit_pipe[1] = '0;
     tx_ok_prev = '0;
+    tx_ok_before = '0;
     wr_src = '{default: 0};
     tags_released = '{default: 0};
     cpl_src = '{default: 0};
