@@ -19,13 +19,48 @@ acceptance order.
 
 ``fdl_tx_queues`` keeps four queues (strict posted, relaxed posted,
 non-posted, completion) for each function and VC as linked lists in banked
-one-port RAM, with only the heads in flops. Two round-robin arbiters pick up to
-one posted or completion TLP and one non-posted TLP a cycle. A non-posted head
-is eligible only when no earlier posted TLP of its function and VC is queued.
-The credit check is off the pick loop: ``fdl_credit_manager`` registers one
-eligible bit per class and VC with room for two of the largest TLPs, and the
-debit lands a cycle after the pick. The picked posted TLP streams as chunks
-(the header, then one chunk per payload line), two a cycle.
+one-port RAM. Only the heads, the tails and a count of unpicked entries per
+queue are in flops. Two round-robin arbiters pick up to one posted or
+completion TLP and one non-posted TLP a cycle. A non-posted head is eligible
+only when no earlier posted TLP of its function and VC is queued. A pop reads
+the head pointer in the cycle after the pick and the link RAM in the cycle
+after that. A queue picked in one cycle can be picked again in the next when
+its count shows an entry behind the first, and that pick takes its pointer
+from the link read of the first. One function and VC streaming one-line TLPs
+therefore gets one TLP a cycle.
+
+The credit check is off the pick loop. ``fdl_credit_manager`` registers one
+eligible bit per class and VC, and the scheduler registers it again together
+with its order checks, so a bit computed in cycle t governs the picks of
+cycles t, t+1 and t+2 before any of their debits reach the credit manager. The
+bit is therefore set only when the credits left cover three of the largest TLPs
+of the class (three headers and 12 data lines for posted TLPs, three headers
+and three lines for non-posted ones). The shared pool must cover three picks
+of each lane. The second register adds one cycle to the credit loop of about
+180 cycles, which at 1.3 TLPs a cycle needs about 233 headers in flight, still
+well below the receive buffer's 384 headers.
+
+The picked posted or completion TLP streams as chunks (the header, then one
+chunk per payload line), two a cycle, and the header of the next TLP may share
+a pair with the last line of the one before. A TLP of a header and one line
+therefore takes a cycle, so a stream of 64-byte writes carries at most 20 DWs
+a cycle against the link's 30.7 DWs of TLP space. The payload reads of the next
+pair are worked out a cycle ahead, and their banks are kept free of writes.
+A write always takes the lowest free entry of a bank set aside for its writer,
+so the late write requests of the input ports only choose between the write
+and the read address of each bank. The four single-line ports (UR and
+configuration completions, messages, translation requests) share one register
+behind their arbiter. While it holds a TLP, a header of the same function and
+VC on another port waits, which keeps the order in which the ports handed
+them over.
+
+Every queued TLP keeps its translation epoch tag. The tag rides on the last
+chunk of a posted or completion TLP and on the non-posted lane beside the
+TLP, and every other chunk carries zero. A TLP that the queues drop (function
+reset purge or link down) returns its tag on ``xlat_release_o``, two a cycle
+at most. Chunks drained at link down go first, then the TLP dropped by the
+chunk engine, then the non-posted lane, and a drop that finds both slots taken
+waits a cycle.
 
 ``fdl_flit_packer`` places chunks into the 59-DW TLP space at DW granularity
 and keeps up to two finished flits ahead. ``fdl_flit_framer`` chooses a

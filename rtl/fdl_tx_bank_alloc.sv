@@ -24,6 +24,7 @@ module fdl_tx_bank_alloc #(
     input  logic              want_i      [WRITERS],
     output logic              spare_o,
     output logic              grant_o     [WRITERS],
+    output logic              found_o     [WRITERS],
     output logic [ BankW-1:0] bank_o      [WRITERS],
     output logic [IndexW-1:0] index_o     [WRITERS],
     output logic [IndexW-1:0] first_free_o[  BANKS],
@@ -92,6 +93,7 @@ module fdl_tx_bank_alloc #(
           bank_o[writer] = bank;
         end
       end
+      found_o[writer] = found;
       grant_o[writer] = want_i[writer] && found;
       index_o[writer] = first_free[bank_o[writer]];
       if (found) begin

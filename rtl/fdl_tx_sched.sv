@@ -149,7 +149,8 @@ module fdl_tx_sched
   logic [NumClasses-1:0][NumFv-1:0] cand;
   logic [NumFv-1:0] pc_req, np_req;
   logic [NumFv-1:0] pc_purge_req, np_purge_req;
-  logic pc_purging, np_purging;
+  logic pc_purging_d, pc_purging_q, np_purging_d, np_purging_q;
+  logic pc_take, np_take;
   logic [NumFv-1:0] pc_gnt, np_gnt;
   logic [FvIdxW-1:0] pc_gnt_idx, np_gnt_idx;
   logic pc_gnt_valid, np_gnt_valid;
@@ -514,15 +515,19 @@ module fdl_tx_sched
   end
 
   // Purges go first, so a function reset ends in about one pick per queued TLP however busy
-  // the other functions are
+  // the other functions are. Whether any purge waits is registered with the eligible bits, so
+  // a cycle in which every purge candidate was just picked goes by without a pick.
+  assign pc_purging_d = |((elig_d[TXQ_P_STRICT] | elig_d[TXQ_P_RELAXED]) & purge_d);
+  assign np_purging_d = |(elig_d[TXQ_NP] & purge_d);
   assign pc_purge_req = (cand[TXQ_P_STRICT] | cand[TXQ_P_RELAXED]) & purge_q;
   assign np_purge_req = cand[TXQ_NP] & purge_q;
-  assign pc_purging = |pc_purge_req;
-  assign pc_req = (pc_purging ? pc_purge_req :
-                   (cand[TXQ_P_STRICT] | cand[TXQ_P_RELAXED] | cand[TXQ_CPL])) &
-      {NumFv{pc_room_i}};
-  assign np_purging = |np_purge_req;
-  assign np_req = (np_purging ? np_purge_req : cand[TXQ_NP]) & {NumFv{np_room_i}};
+  assign pc_req = pc_purging_q ? pc_purge_req :
+      (cand[TXQ_P_STRICT] | cand[TXQ_P_RELAXED] | cand[TXQ_CPL]);
+  assign np_req = np_purging_q ? np_purge_req : cand[TXQ_NP];
+
+  // Room downstream only holds back the grant, so it stays out of the arbiters
+  assign pc_take = pc_gnt_valid && pc_room_i;
+  assign np_take = np_gnt_valid && np_room_i;
 
   fdl_rr_arb #(
       .N(NumFv)
@@ -530,7 +535,7 @@ module fdl_tx_sched
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_i      (pc_req),
-      .advance_i  (1'b1),
+      .advance_i  (pc_room_i),
       .gnt_o      (pc_gnt),
       .gnt_idx_o  (pc_gnt_idx),
       .gnt_valid_o(pc_gnt_valid)
@@ -542,7 +547,7 @@ module fdl_tx_sched
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_i      (np_req),
-      .advance_i  (1'b1),
+      .advance_i  (np_room_i),
       .gnt_o      (np_gnt),
       .gnt_idx_o  (np_gnt_idx),
       .gnt_valid_o(np_gnt_valid)
@@ -561,7 +566,7 @@ module fdl_tx_sched
       logic found;
       logic [1:0] slot;
       class_cand = {
-        1'b0, !pc_purging && cand[TXQ_CPL][fv], cand[TXQ_P_RELAXED][fv], cand[TXQ_P_STRICT][fv]
+        1'b0, !pc_purging_q && cand[TXQ_CPL][fv], cand[TXQ_P_RELAXED][fv], cand[TXQ_P_STRICT][fv]
       };
       found = 1'b0;
       fv_class[fv] = TXQ_P_STRICT;
@@ -575,7 +580,7 @@ module fdl_tx_sched
       end
       picked |= {2{pc_gnt[fv]}} & 2'(fv_class[fv]);
       rotate |= {2{pc_gnt[fv]}} & ((fv_class[fv] == TXQ_CPL) ? 2'd0 : 2'(fv_class[fv]) + 2'd1);
-      purge |= pc_gnt[fv] && ((fv_class[fv] == TXQ_CPL) ? link_down_i : pc_purging);
+      purge |= pc_gnt[fv] && ((fv_class[fv] == TXQ_CPL) ? link_down_i : pc_purging_q);
     end
     pc_class  = txq_class_e'(picked);
     pc_rotate = rotate;
@@ -586,27 +591,27 @@ module fdl_tx_sched
   always_comb begin
     recent_d = '0;
     for (int unsigned fv = 0; fv < NumFv; fv++) begin
-      recent_d[TXQ_NP][fv] = np_gnt_valid && np_gnt[fv];
-      recent_d[TXQ_P_STRICT][fv] = pc_gnt_valid && pc_gnt[fv] && fv_class[fv] == TXQ_P_STRICT;
-      recent_d[TXQ_P_RELAXED][fv] = pc_gnt_valid && pc_gnt[fv] && fv_class[fv] == TXQ_P_RELAXED;
-      recent_d[TXQ_CPL][fv] = pc_gnt_valid && pc_gnt[fv] && fv_class[fv] == TXQ_CPL;
+      recent_d[TXQ_NP][fv] = np_take && np_gnt[fv];
+      recent_d[TXQ_P_STRICT][fv] = pc_take && pc_gnt[fv] && fv_class[fv] == TXQ_P_STRICT;
+      recent_d[TXQ_P_RELAXED][fv] = pc_take && pc_gnt[fv] && fv_class[fv] == TXQ_P_RELAXED;
+      recent_d[TXQ_CPL][fv] = pc_take && pc_gnt[fv] && fv_class[fv] == TXQ_CPL;
     end
   end
 
   always_comb begin
     pc_pick_d = '0;
     np_pick_d = '0;
-    if (pc_gnt_valid) begin
+    if (pc_take) begin
       pc_pick_d.valid = 1'b1;
       pc_pick_d.fv[FvIdxW-1:0] = pc_gnt_idx;
       pc_pick_d.qclass = pc_class;
       pc_pick_d.purge = pc_purge;
     end
-    if (np_gnt_valid) begin
+    if (np_take) begin
       np_pick_d.valid = 1'b1;
       np_pick_d.fv[FvIdxW-1:0] = np_gnt_idx;
       np_pick_d.qclass = TXQ_NP;
-      np_pick_d.purge = np_purging;
+      np_pick_d.purge = np_purging_q;
     end
   end
 
@@ -634,11 +639,13 @@ module fdl_tx_sched
       for (int unsigned fv = 0; fv < NumFv; fv++) begin
         p_seq_q[fv] <= '0;
       end
-      purge_q   <= '0;
+      purge_q <= '0;
+      pc_purging_q <= 1'b0;
+      np_purging_q <= 1'b0;
       pc_pick_q <= '0;
       np_pick_q <= '0;
-      rotate_q  <= '0;
-      recent_q  <= '0;
+      rotate_q <= '0;
+      recent_q <= '0;
     end else begin
       nonempty_q <= nonempty_d;
       head_q <= head_d;
@@ -650,10 +657,12 @@ module fdl_tx_sched
       p_seq_q <= p_seq_d;
       elig_q <= elig_d;
       purge_q <= purge_d;
+      pc_purging_q <= pc_purging_d;
+      np_purging_q <= np_purging_d;
       pc_pick_q <= pc_pick_d;
       recent_q <= recent_d;
       np_pick_q <= np_pick_d;
-      if (pc_gnt_valid) begin
+      if (pc_take) begin
         rotate_q <= pc_rotate;
       end
     end
@@ -864,8 +873,8 @@ module fdl_tx_sched
   // follows from the request set alone
   `FDL_ASSERT(
       PcPurgeOfGrant,
-      pc_gnt_valid |-> pc_pick_d.purge == ((pc_class == TXQ_CPL) ? link_down_i : purge_q[pc_gnt_idx]))
-  `FDL_ASSERT(NpPurgeOfGrant, np_gnt_valid |-> np_pick_d.purge == purge_q[np_gnt_idx])
+      pc_take |-> pc_pick_d.purge == ((pc_class == TXQ_CPL) ? link_down_i : purge_q[pc_gnt_idx]))
+  `FDL_ASSERT(NpPurgeOfGrant, np_take |-> np_pick_d.purge == purge_q[np_gnt_idx])
   `FDL_COVER(TwoPicks, pc_pick_q.valid && np_pick_q.valid)
   `FDL_COVER(PickedAgain, pc_again)
   `FDL_COVER(NpPickedAgain, np_again)

@@ -45,6 +45,7 @@ module fdl_tx_store #(
 
   logic [BANKS-1:0] read_banks;
   logic [BankW-1:0] grant_bank[WRITERS];
+  logic bank_found[WRITERS];
   logic [IndexW-1:0] grant_index[WRITERS];
   logic [BankW-1:0] free_bank[FREES];
   logic [IndexW-1:0] free_index[FREES];
@@ -84,6 +85,7 @@ module fdl_tx_store #(
       .want_i      (wr_valid_i),
       .spare_o     (wr_spare_o),
       .grant_o     (wr_grant_o),
+      .found_o     (bank_found),
       .bank_o      (grant_bank),
       .index_o     (grant_index),
       .first_free_o(first_free),
@@ -97,10 +99,11 @@ module fdl_tx_store #(
     assign wr_ptr_o[writer] = {grant_bank[writer], grant_index[writer]};
   end
 
-  // One macro per bank. A write always goes to the lowest free entry of its bank, so the
-  // address is chosen by the late write enable alone.
+  // One macro per bank. A bank set aside for a writer is never read in that cycle, and a
+  // write always goes to the lowest free entry, so address and data are chosen before the
+  // late write requests, which only drive the enables.
   for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank
-    logic read, write;
+    logic read, write, reserved;
     logic request;
     logic [IndexW-1:0] read_address, address;
     logic [WIDTH-1:0] wdata;
@@ -108,6 +111,7 @@ module fdl_tx_store #(
     always_comb begin
       read = 1'b0;
       write = 1'b0;
+      reserved = 1'b0;
       read_address = '0;
       wdata = '0;
       for (int unsigned port = 0; port < READS; port++) begin
@@ -117,15 +121,18 @@ module fdl_tx_store #(
         end
       end
       for (int unsigned writer = 0; writer < WRITERS; writer++) begin
-        if (wr_grant_o[writer] && grant_bank[writer] == BankW'(bank)) begin
-          write = 1'b1;
+        if (bank_found[writer] && grant_bank[writer] == BankW'(bank)) begin
+          reserved = 1'b1;
           wdata = wr_data_i[writer];
+          write = wr_grant_o[writer];
         end
       end
     end
 
     assign request = read || write;
-    assign address = write ? first_free[bank] : read_address;
+    assign address = reserved ? first_free[bank] : read_address;
+
+    `FDL_ASSERT(ReadNotReserved, !(read && reserved))
 
     fdl_ram_1p #(
         .WIDTH(WIDTH),
