@@ -2,7 +2,9 @@
 //
 // We keep two flits ahead of the PHY, counting those in the pipeline. In the
 // cycle a slot takes one, the next flit is chosen (a due replay, else a new
-// payload flit, else a NOP flit) and its sequence number fixed. The cycle
+// payload flit, else a NOP flit) and its sequence number fixed. A replay that
+// is due but still behind the replay buffer's store waits a cycle rather than
+// letting a NOP in between replayed flits. The cycle
 // after, its header is built with the latest ack and credit update and the
 // logical flit enters the CRC. Two cycles later the framed flit is sent at
 // once if a slot is waiting with nothing queued, or joins a two-entry queue.
@@ -64,6 +66,7 @@ module fdl_flit_framer
 
   logic link_down, link_up;
   logic sent;
+  logic replay_wait;
   logic issue;
   kind_e issue_kind;
   logic [SEQ_W-1:0] issue_seq;
@@ -97,7 +100,8 @@ module fdl_flit_framer
 
   // Choice of the next flit, in the slot cycle
   assign sent = phy_tx_valid_o;
-  assign issue = !link_down && (ahead_q < 2'(Ahead) || sent);
+  assign replay_wait = link_up && replay_due_i && !replay_ready_i && ahead_q != '0;
+  assign issue = !link_down && (ahead_q < 2'(Ahead) || sent) && !replay_wait;
 
   always_comb begin
     issue_kind = KIND_NOP;
@@ -117,9 +121,14 @@ module fdl_flit_framer
   assign new_take_o = flit_take_o;
   assign replay_take_o = issue && (issue_kind == KIND_REPLAY);
 
-  // A flit sent always frees room for the next choice, so only an issue
-  // without a send changes the count
-  assign ahead_d = (issue && !sent) ? ahead_q + 1'b1 : ahead_q;
+  always_comb begin
+    ahead_d = ahead_q;
+    if (issue && !sent) begin
+      ahead_d = ahead_q + 1'b1;
+    end else if (!issue && sent) begin
+      ahead_d = ahead_q - 1'b1;
+    end
+  end
 
   // Header and body, built the cycle after the choice
   always_comb begin
@@ -275,7 +284,7 @@ module fdl_flit_framer
 
   `FDL_ASSERT(a_slot_served, phy_tx_ready_i && primed_q && !link_down |-> head_valid)
   `FDL_ASSERT(a_ahead_bound, ahead_q <= 2'(Ahead))
-  `FDL_ASSERT(a_send_frees_room, sent |-> issue)
+  `FDL_ASSERT(a_send_frees_room, sent |-> issue || replay_wait)
   `FDL_ASSERT(a_queue_room, queue_push |-> queue_in_ready)
   `FDL_ASSERT(
       a_queue_matches_ahead,

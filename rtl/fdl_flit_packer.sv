@@ -1,12 +1,13 @@
 // Flit packer: TLP chunks into the TLP space of 59-DW flits
 //
 // We pack the two posted lanes and the non-posted lane back to back at DW
-// granularity into a ring of three flit slots. The first stage orders the
+// granularity into a ring of four flit slots. The first stage orders the
 // pieces of the cycle, applies the eight-start rule and gives every piece its
 // ring position, and the second stage shifts the pieces into the ring. A
 // slot is complete when the stream has moved past it, and the framer takes
 // complete slots in order, or closes the slot being built when the lanes are
-// idle.
+// idle. Up to three complete slots wait, so that a pair of slots one cycle
+// apart still finds complete flits while the lanes bring short TLPs.
 
 `include "fdl_assert.svh"
 
@@ -29,10 +30,15 @@ module fdl_flit_packer
     output logic       flit_full_o,
     output logic       flit_partial_o,
     input  logic       flit_take_i,
-    output flit_body_t flit_body_o
+    output flit_body_t flit_body_o,
+
+    // Translated TLPs whose last DW was placed, one entry per lane
+    output xlat_tag_t xlat_release_o[3],
+    // TLP starts placed this cycle
+    output logic [1:0] tlp_count_o
 );
 
-  localparam int unsigned RingFlits = 3;
+  localparam int unsigned RingFlits = 4;
   localparam int unsigned FlitDw = TLP_SPACE_DW;
   localparam int unsigned RingDw = RingFlits * FlitDw;
   localparam int unsigned MaxStarts = 8;
@@ -40,8 +46,8 @@ module fdl_flit_packer
   localparam int unsigned PieceDw = LINE_DW;
   localparam int unsigned ShiftDw = RingDw + PieceDw - 1;
 
-  // Largest offset of the partial slot, with one complete slot waiting, at
-  // which a cycle of input cannot complete a third slot. Posted chunks bring
+  // Largest offset of the partial slot, with two complete slots waiting, at
+  // which a cycle of input cannot complete a fourth slot. Posted chunks bring
   // at most 64 DWs, 69 with the NP TLP, and at most 41 follow a start-limit
   // pad.
   localparam int unsigned PostedMaxOffset = 2 * FlitDw - 2 * LINE_DW - 1;
@@ -52,6 +58,7 @@ module fdl_flit_packer
   typedef logic [$clog2(MaxStarts+1)-1:0] starts_t;
   typedef logic [$clog2(RingDw)-1:0] ring_index_t;
   typedef logic [$clog2(PieceDw+1)-1:0] count_t;
+  typedef logic [7:0] position_t;
 
   typedef enum logic [1:0] {
     PIECE_NP = 2'd0,
@@ -88,6 +95,9 @@ module fdl_flit_packer
   logic [PieceDw*32-1:0] piece_data_q[NumPieces];
   logic [PieceDw-1:0] piece_mask_d[NumPieces];
   logic [PieceDw-1:0] piece_mask_q[NumPieces];
+  logic [NumPieces-1:0] piece_start_d, piece_start_q;
+  xlat_tag_t piece_xlat_d[NumPieces];
+  xlat_tag_t piece_xlat_q[NumPieces];
 
   logic link_up, link_down;
   logic space_ok, space_np;
@@ -96,15 +106,15 @@ module fdl_flit_packer
   logic [1:0] chunk_ends;
   logic np_first, np_middle, np_last, np_boundary;
   logic take_full, take_partial;
+  logic [1:0] walk_end_rel;
 
   assign link_up = (link_state_i == LINK_UP);
   assign link_down = (link_state_i == LINK_DOWN);
 
   // Lane acceptance
-  assign space_ok = (delta_q == 2'd0) ||
-      (delta_q == 2'd1 && offset_q <= offset_t'(PostedMaxOffset));
-  assign space_np = (delta_q == 2'd0) ||
-      (delta_q == 2'd1 && (!p_valid_i[0] || offset_q <= offset_t'(AllMaxOffset)));
+  assign space_ok = (delta_q < 2'd2) || (delta_q == 2'd2 && offset_q <= offset_t'(PostedMaxOffset));
+  assign space_np = (delta_q < 2'd2) ||
+      (delta_q == 2'd2 && (!p_valid_i[0] || offset_q <= offset_t'(AllMaxOffset)));
 
   for (genvar c = 0; c < 2; c++) begin : gen_chunk_end
     assign chunk_ends[c] = p_chunk_i[c].eop;
@@ -122,9 +132,9 @@ module fdl_flit_packer
   assign p_ready_o = link_up && space_ok;
 
   // Starting a ninth TLP with the NP in front would push 69 DWs past a pad,
-  // more than the slot bound allows with a complete slot already waiting.
+  // more than the last free slot holds with two complete slots waiting.
   assign np_ready_o = link_up && space_np && np_boundary &&
-      !(np_first && starts_q == starts_t'(MaxStarts) && delta_q != 2'd0);
+      !(np_first && starts_q == starts_t'(MaxStarts) && delta_q == 2'd2);
 
   assign accept_p = p_valid_i[0] && p_ready_o;
   assign accept_np = np_valid_i && np_ready_o;
@@ -143,12 +153,19 @@ module fdl_flit_packer
     logic [NumPieces-1:0] order_valid;
     logic [NumPieces-1:0] order_start;
     count_t order_count[NumPieces];
-    logic [1:0] rel_flit;
-    offset_t offset;
-    starts_t starts;
-    logic [6:0] next_offset;
-    logic [1:0] piece_rel_flit[NumPieces];
-    offset_t piece_offset[NumPieces];
+    count_t size[NumPieces];
+    logic [NumPieces-1:0] is_start;
+    position_t sum_01, sum_012, sum_12;
+    position_t line_pos[NumPieces];
+    position_t line_end;
+    starts_t starts_before[NumPieces+1];
+    logic [NumPieces-1:0] pad;
+    position_t pos[NumPieces];
+    position_t end_pos;
+    logic [1:0] piece_rel[NumPieces];
+    logic [1:0] end_rel;
+    logic [NumPieces-1:0] first_found;
+    position_t write_base;
 
     // Order of the pieces in the stream
     if (np_first) begin
@@ -184,62 +201,106 @@ module fdl_flit_packer
           order_count[k] = p_chunk_i[1].dw_count;
         end
       endcase
+      size[k] = order_valid[k] ? order_count[k] : '0;
+      is_start[k] = order_valid[k] && order_start[k];
     end
 
-    // Walk the pieces through the flit slots
-    rel_flit = '0;
-    next_offset = '0;
-    offset = offset_q;
-    starts = starts_q;
-    first_start_d = first_start_q;
+    // Positions from DW 0 of the partial slot, as if no pad were needed
+    sum_01 = position_t'(size[0]) + position_t'(size[1]);
+    sum_12 = position_t'(size[1]) + position_t'(size[2]);
+    sum_012 = sum_01 + position_t'(size[2]);
+    line_pos[0] = position_t'(offset_q);
+    line_pos[1] = position_t'(offset_q) + position_t'(size[0]);
+    line_pos[2] = position_t'(offset_q) + sum_01;
+    line_end = position_t'(offset_q) + sum_012;
+
+    // A start that would be the ninth in the partial slot moves to the next
+    // slot. Later slots begin with no starts, so at most one pad a cycle.
+    starts_before[0] = starts_q;
     for (int k = 0; k < NumPieces; k++) begin
-      piece_rel_flit[k] = rel_flit;
-      piece_offset[k]   = offset;
-      if (order_valid[k]) begin
-        if (order_start[k] && starts == starts_t'(MaxStarts)) begin
-          rel_flit = rel_flit + 1'b1;
-          offset   = '0;
-          starts   = '0;
-        end
-        piece_rel_flit[k] = rel_flit;
-        piece_offset[k]   = offset;
-        if (order_start[k]) begin
-          if (starts == '0) begin
-            for (int slot = 0; slot < RingFlits; slot++) begin
-              if (slot_add(read_slot_q, delta_q + rel_flit) == slot_t'(slot)) begin
-                first_start_d[slot] = 6'(offset);
-              end
-            end
+      starts_before[k+1] = starts_before[k] + starts_t'(is_start[k]);
+    end
+    for (int k = 0; k < NumPieces; k++) begin
+      pad[k] = is_start[k] && line_pos[k] < position_t'(FlitDw) &&
+          starts_before[k] == starts_t'(MaxStarts);
+    end
+
+    if (pad[0]) begin
+      pos[0]  = position_t'(FlitDw);
+      pos[1]  = position_t'(FlitDw) + position_t'(size[0]);
+      pos[2]  = position_t'(FlitDw) + sum_01;
+      end_pos = position_t'(FlitDw) + sum_012;
+    end else if (pad[1]) begin
+      pos[0]  = line_pos[0];
+      pos[1]  = position_t'(FlitDw);
+      pos[2]  = position_t'(FlitDw) + position_t'(size[1]);
+      end_pos = position_t'(FlitDw) + sum_12;
+    end else if (pad[2]) begin
+      pos[0]  = line_pos[0];
+      pos[1]  = line_pos[1];
+      pos[2]  = position_t'(FlitDw);
+      end_pos = position_t'(FlitDw) + position_t'(size[2]);
+    end else begin
+      pos = line_pos;
+      end_pos = line_end;
+    end
+
+    for (int k = 0; k < NumPieces; k++) begin
+      piece_rel[k] = slots_passed(pos[k]);
+    end
+    end_rel = slots_passed(end_pos);
+    walk_end_rel = end_rel;
+
+    // First start of every slot that gets one
+    first_start_d = first_start_q;
+    first_found = '0;
+    for (int k = 0; k < NumPieces; k++) begin
+      if (is_start[k] && !(piece_rel[k] == 2'd0 && starts_q != '0)) begin
+        first_found[k] = 1'b1;
+        for (int j = 0; j < k; j++) begin
+          if (is_start[j] && piece_rel[j] == piece_rel[k]) begin
+            first_found[k] = 1'b0;
           end
-          starts = starts + 1'b1;
         end
-        next_offset = 7'(offset) + 7'(order_count[k]);
-        if (next_offset >= 7'(FlitDw)) begin
-          offset   = offset_t'(next_offset - 7'(FlitDw));
-          rel_flit = rel_flit + 1'b1;
-          starts   = '0;
-        end else begin
-          offset = offset_t'(next_offset);
+      end
+    end
+    for (int k = 0; k < NumPieces; k++) begin
+      if (first_found[k]) begin
+        for (int slot = 0; slot < RingFlits; slot++) begin
+          if (slot_add(read_slot_q, delta_q + piece_rel[k]) == slot_t'(slot)) begin
+            first_start_d[slot] = 6'(in_slot(pos[k], piece_rel[k]));
+          end
         end
       end
     end
 
     // Ring base of every piece
-    piece_valid_d = '0;
+    write_base = position_t'(ring_base(slot_add(read_slot_q, delta_q), '0));
     for (int k = 0; k < NumPieces; k++) begin
       piece_base_d[k] = '0;
     end
+    piece_valid_d = '0;
+    piece_start_d = '0;
     for (int k = 0; k < NumPieces; k++) begin
       piece_valid_d[order[k]] = order_valid[k];
-      piece_base_d[order[k]] =
-          ring_base(slot_add(read_slot_q, delta_q + piece_rel_flit[k]), piece_offset[k]);
+      piece_start_d[order[k]] = is_start[k];
+      piece_base_d[order[k]]  = ring_wrap(write_base, pos[k]);
     end
 
     // Slot state after input and take
     read_slot_d = read_slot_q;
-    delta_d = delta_q + rel_flit;
-    offset_d = offset;
-    starts_d = starts;
+    delta_d = delta_q + end_rel;
+    offset_d = offset_t'(in_slot(end_pos, end_rel));
+    if (end_rel == 2'd0) begin
+      starts_d = starts_before[NumPieces];
+    end else begin
+      starts_d = '0;
+      for (int k = 0; k < NumPieces; k++) begin
+        if (is_start[k] && piece_rel[k] == end_rel) begin
+          starts_d = starts_d + 1'b1;
+        end
+      end
+    end
     if (take_full) begin
       read_slot_d = slot_add(read_slot_q, 2'd1);
       delta_d = delta_d - 1'b1;
@@ -271,6 +332,10 @@ module fdl_flit_packer
             piece_mask_d[int'(PIECE_C0)+c][d] ? line[32*d+:32] : '0;
       end
     end
+    for (int c = 0; c < 2; c++) begin
+      piece_xlat_d[int'(PIECE_C0)+c] = p_chunk_i[c].eop ? p_chunk_i[c].xlat : '0;
+    end
+    piece_xlat_d[PIECE_NP] = np_tlp_i.xlat;
     piece_data_d[PIECE_NP] = '0;
     piece_mask_d[PIECE_NP] = '0;
     piece_data_d[PIECE_NP][TLP_HDR_W-1:0] = np_tlp_i.hdr;
@@ -326,6 +391,7 @@ module fdl_flit_packer
       take_slot_q <= '0;
       take_first_start_q <= FIRST_START_NONE;
       piece_valid_q <= '0;
+      piece_start_q <= '0;
     end else if (link_down) begin
       read_slot_q <= '0;
       delta_q <= '0;
@@ -336,6 +402,7 @@ module fdl_flit_packer
       ring_valid_q <= '0;
       take_q <= 1'b0;
       piece_valid_q <= '0;
+      piece_start_q <= '0;
     end else begin
       read_slot_q <= read_slot_d;
       delta_q <= delta_d;
@@ -350,6 +417,7 @@ module fdl_flit_packer
         take_first_start_q <= slot_first_start(first_start_q, read_slot_q);
       end
       piece_valid_q <= piece_valid_d;
+      piece_start_q <= piece_start_d;
     end
   end
 
@@ -360,6 +428,7 @@ module fdl_flit_packer
         piece_data_q[k] <= piece_data_d[k];
         piece_mask_q[k] <= piece_mask_d[k];
         piece_base_q[k] <= piece_base_d[k];
+        piece_xlat_q[k] <= piece_xlat_d[k];
       end
     end
     for (int j = 0; j < RingDw; j++) begin
@@ -381,6 +450,16 @@ module fdl_flit_packer
       end
     end
   end
+
+  // Placed pieces release their translation tags and count their TLP starts
+  for (genvar k = 0; k < NumPieces; k++) begin : gen_release
+    always_comb begin
+      xlat_release_o[k] = piece_xlat_q[k];
+      xlat_release_o[k].valid = piece_valid_q[k] && piece_xlat_q[k].valid;
+    end
+  end
+
+  assign tlp_count_o = 2'(piece_start_q[0]) + 2'(piece_start_q[1]) + 2'(piece_start_q[2]);
 
   function automatic slot_t slot_add(slot_t slot, logic [1:0] step);
     logic [2:0] sum;
@@ -414,9 +493,29 @@ module fdl_flit_packer
     return ring_index_t'(slot) * ring_index_t'(FlitDw) + ring_index_t'(offset);
   endfunction
 
+  // Slot boundaries crossed by a position counted from the partial slot
+  function automatic logic [1:0] slots_passed(position_t position);
+    if (position >= position_t'(2 * FlitDw)) begin
+      return 2'd2;
+    end else if (position >= position_t'(FlitDw)) begin
+      return 2'd1;
+    end
+    return 2'd0;
+  endfunction
+
+  function automatic position_t in_slot(position_t position, logic [1:0] passed);
+    return position - position_t'(passed) * position_t'(FlitDw);
+  endfunction
+
+  function automatic ring_index_t ring_wrap(position_t base, position_t position);
+    logic [8:0] sum;
+    sum = 9'(base) + 9'(position);
+    return (sum >= 9'(RingDw)) ? ring_index_t'(sum - 9'(RingDw)) : ring_index_t'(sum);
+  endfunction
+
   // Handshakes and invariants
   `FDL_ASSERT(a_take_has_flit, flit_take_i |-> flit_full_o || flit_partial_o)
-  `FDL_ASSERT(a_slots_in_ring, delta_q <= 2'd2 && read_slot_q < slot_t'(RingFlits))
+  `FDL_ASSERT(a_ring_room, int'(delta_q) + int'(walk_end_rel) < RingFlits)
   `FDL_ASSERT(a_offset_in_flit, offset_q < offset_t'(FlitDw))
   `FDL_ASSERT(a_start_limit, starts_q <= starts_t'(MaxStarts))
   `FDL_ASSERT(a_no_overwrite, (ring_write & ring_valid_q) == '0)
@@ -444,5 +543,8 @@ module fdl_flit_packer
   `FDL_COVER(c_np_middle, accept_np && np_middle)
   `FDL_COVER(c_start_pad, accept_p && p_chunk_i[0].sop && starts_q == starts_t'(MaxStarts))
   `FDL_COVER(c_partial_take, take_partial)
+  `FDL_COVER(c_three_waiting, delta_q == 2'd3)
+  `FDL_COVER(c_two_releases, $countones
+             ({xlat_release_o[0].valid, xlat_release_o[1].valid, xlat_release_o[2].valid}) >= 2)
 
 endmodule

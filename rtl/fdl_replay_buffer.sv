@@ -3,8 +3,10 @@
 // Every new payload flit is written into a one-port RAM at its sequence number
 // as the framer builds it, and stays there until a cumulative ack passes it.
 // Acks and naks from the peer drive a selective replay of one flit or a
-// go-back-N from a given sequence. The flit due next is read ahead into the
-// RAM output so that the framer can take it in any cycle. A replay timer
+// go-back-N from a given sequence. While a replay is due, the RAM reads the
+// flit due next in every cycle without a store, so the framer can take
+// replayed flits in consecutive cycles and finds the taken one at the RAM
+// output in the cycle after. A replay timer
 // without ack progress starts a go-back-N from the oldest flit, and four
 // expiries in a row request a retrain.
 
@@ -62,10 +64,6 @@ module fdl_replay_buffer
   logic [2:0] expiries_q, expiries_d;
   logic [TimerW-1:0] timer_q, timer_d;
 
-  // Read-ahead of the due flit; its data is the RAM output
-  logic prefetch_valid_q, prefetch_valid_d;
-  seq_t prefetch_seq_q, prefetch_seq_d;
-
   // Write of a new flit, the cycle after its take
   logic store_q;
   logic [AddrW-1:0] store_addr_q;
@@ -76,7 +74,7 @@ module fdl_replay_buffer
   logic [EntryW-1:0] ram_rdata;
   seq_t due_seq;
   logic due;
-  logic prefetch_read;
+  logic replay_read;
   logic ack_progress;
   logic ack_in_window;
   logic timer_expired;
@@ -100,14 +98,13 @@ module fdl_replay_buffer
   assign new_seq_o = next_q;
   assign replay_due_o = due;
   assign replay_seq_o = due_seq;
-  assign replay_ready_o = due && prefetch_valid_q && (prefetch_seq_q == due_seq);
+  assign replay_ready_o = due && !store_q;
   assign replay_body_o = flit_body_t'(ram_rdata);
   assign nop_seq_o = sel_pending_q ? sel_seq_q : (go_back_q ? replay_ptr_q : next_q);
 
-  // The RAM port goes to the store first. No read-ahead starts in a take
-  // cycle, so the output stays held for the framer in the cycle after.
-  assign prefetch_read = due && !replay_ready_o && !store_q && !replay_take_i && !link_down;
-  assign ram_req = store_q || prefetch_read;
+  // The RAM port goes to the store first, and a replay waits for it
+  assign replay_read = due && !store_q && !link_down;
+  assign ram_req = store_q || replay_read;
   assign ram_we = store_q;
   assign ram_addr = store_q ? store_addr_q : due_seq[AddrW-1:0];
 
@@ -210,18 +207,6 @@ module fdl_replay_buffer
     end
   end
 
-  // Read-ahead bookkeeping
-  always_comb begin
-    prefetch_valid_d = prefetch_valid_q;
-    prefetch_seq_d   = prefetch_seq_q;
-    if (prefetch_read) begin
-      prefetch_valid_d = 1'b1;
-      prefetch_seq_d   = due_seq;
-    end else if (!due) begin
-      prefetch_valid_d = 1'b0;
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       next_q <= '0;
@@ -234,8 +219,6 @@ module fdl_replay_buffer
       last_nak_q <= '0;
       expiries_q <= '0;
       timer_q <= '0;
-      prefetch_valid_q <= 1'b0;
-      prefetch_seq_q <= '0;
       store_q <= 1'b0;
       store_addr_q <= '0;
     end else if (link_down) begin
@@ -249,8 +232,6 @@ module fdl_replay_buffer
       last_nak_q <= '0;
       expiries_q <= '0;
       timer_q <= '0;
-      prefetch_valid_q <= 1'b0;
-      prefetch_seq_q <= '0;
       store_q <= 1'b0;
       store_addr_q <= '0;
     end else begin
@@ -264,8 +245,6 @@ module fdl_replay_buffer
       last_nak_q <= last_nak_d;
       expiries_q <= expiries_d;
       timer_q <= timer_d;
-      prefetch_valid_q <= prefetch_valid_d;
-      prefetch_seq_q <= prefetch_seq_d;
       store_q <= new_take_i;
       if (new_take_i) begin
         store_addr_q <= next_q[AddrW-1:0];
@@ -296,5 +275,6 @@ module fdl_replay_buffer
   `FDL_COVER(c_go_back, replay_take_i && !sel_pending_q)
   `FDL_COVER(c_window_full, !new_allowed_o)
   `FDL_COVER(c_timer_expired, timer_expired)
+  `FDL_COVER(c_back_to_back, replay_take_i && $past(replay_take_i) && !sel_pending_q)
 
 endmodule

@@ -17,6 +17,8 @@ module tb_fdl_flit_packer;
   logic np_valid = 1'b0;
   tx_np_tlp_t np_tlp;
   logic np_ready;
+  xlat_tag_t xlat_release[3];
+  logic [1:0] tlp_count;
   logic flit_full, flit_partial;
   logic flit_take;
   flit_body_t flit_body;
@@ -34,7 +36,9 @@ module tb_fdl_flit_packer;
       .flit_full_o   (flit_full),
       .flit_partial_o(flit_partial),
       .flit_take_i   (flit_take),
-      .flit_body_o   (flit_body)
+      .flit_body_o   (flit_body),
+      .xlat_release_o(xlat_release),
+      .tlp_count_o   (tlp_count)
   );
 
   always #1 clk = ~clk;
@@ -61,8 +65,8 @@ module tb_fdl_flit_packer;
     end else begin
       logic [1:0] p_next;
       if (p_valid[0] && p_ready) begin
-        void'(chunk_q.pop_front());
-        if (p_valid[1]) void'(chunk_q.pop_front());
+        note_chunk_accepted(chunk_q.pop_front());
+        if (p_valid[1]) note_chunk_accepted(chunk_q.pop_front());
         p_next = '0;
       end else begin
         p_next = p_valid;
@@ -75,7 +79,7 @@ module tb_fdl_flit_packer;
       p_chunk[0] <= (chunk_q.size() > 0) ? chunk_q[0] : 'x;
       p_chunk[1] <= (chunk_q.size() > 1) ? chunk_q[1] : 'x;
 
-      if (np_valid && np_ready) void'(np_q.pop_front());
+      if (np_valid && np_ready) note_np_accepted(np_q.pop_front());
       if (!(np_valid && !np_ready)) begin
         np_valid <= (np_q.size() > 0) && ($urandom_range(99) < offer_percent);
         np_tlp   <= (np_q.size() > 0) ? np_q[0] : 'x;
@@ -124,6 +128,15 @@ module tb_fdl_flit_packer;
 
   assign flit_take = take_now;
 
+  // Translation tags and TLP starts from the packer
+  int unsigned tlp_count_sum = 0;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      check_releases(xlat_release);
+      tlp_count_sum += int'(tlp_count);
+    end
+  end
+
   // Watchdog
   always @(posedge clk) begin
     cycles <= cycles + 1;
@@ -167,6 +180,11 @@ module tb_fdl_flit_packer;
       $error("no partial flit was closed");
       errors++;
     end
+    check_all_released();
+    if (tlp_count_sum != tlps_placed) begin
+      $error("TLP start count %0d, %0d TLPs placed", tlp_count_sum, tlps_placed);
+      errors++;
+    end
     $display("flits %0d (partial %0d, start-limit %0d), TLPs %0d posted %0d NP, three-flit %0d",
              flits, partial_flits, pad_flits, got_p, got_np, three_flit_tlps);
     $display("slots without a complete flit %0d, of them with TLPs offered %0d", empty_slots,
@@ -175,6 +193,7 @@ module tb_fdl_flit_packer;
              saturated_slots);
     $display("posted lane held back in %0d of %0d cycles, %0d slots starved after a hold",
              held_cycles, saturated_cycles, held_starved);
+    $display("translation tags released: %0d NP, %0d posted", tags_released[0], tags_released[1]);
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED: %s", test_name);
     $finish;

@@ -35,6 +35,8 @@ module tb_fdl_tx_link #(
   logic np_valid = 1'b0;
   tx_np_tlp_t np_tlp;
   logic np_ready;
+  xlat_tag_t xlat_release[3];
+  logic [1:0] tlp_count;
 
   logic slot;
   logic phy_tx_valid;
@@ -81,7 +83,9 @@ module tb_fdl_tx_link #(
       .flit_full_o   (flit_full),
       .flit_partial_o(flit_partial),
       .flit_take_i   (flit_take),
-      .flit_body_o   (flit_body)
+      .flit_body_o   (flit_body),
+      .xlat_release_o(xlat_release),
+      .tlp_count_o   (tlp_count)
   );
 
   fdl_flit_framer u_framer (
@@ -157,8 +161,8 @@ module tb_fdl_tx_link #(
     end else begin
       logic [1:0] p_next;
       if (p_valid[0] && p_ready) begin
-        void'(chunk_q.pop_front());
-        if (p_valid[1]) void'(chunk_q.pop_front());
+        note_chunk_accepted(chunk_q.pop_front());
+        if (p_valid[1]) note_chunk_accepted(chunk_q.pop_front());
         p_next = '0;
       end else begin
         p_next = p_valid;
@@ -171,7 +175,7 @@ module tb_fdl_tx_link #(
       p_chunk[0] <= (chunk_q.size() > 0) ? chunk_q[0] : 'x;
       p_chunk[1] <= (chunk_q.size() > 1) ? chunk_q[1] : 'x;
 
-      if (np_valid && np_ready) void'(np_q.pop_front());
+      if (np_valid && np_ready) note_np_accepted(np_q.pop_front());
       if (!(np_valid && !np_ready)) begin
         np_valid <= (np_q.size() > 0) && ($urandom_range(99) < offer_percent);
         np_tlp   <= (np_q.size() > 0) ? np_q[0] : 'x;
@@ -353,6 +357,40 @@ module tb_fdl_tx_link #(
   ack_info_t last_header;
   logic header_now;
 
+  // Replayed flits of one run go out in consecutive slots: a NOP between the
+  // replays of sequence s and s + 1 is an error
+  typedef enum {
+    WIRE_NOP,
+    WIRE_NEW,
+    WIRE_REPLAY
+  } wire_kind_e;
+  wire_kind_e wire_last = WIRE_NOP;
+  wire_kind_e wire_before_last = WIRE_NOP;
+  logic [SEQ_W-1:0] replay_last_seq = '0;
+  int unsigned replay_last_cycle = 0;
+  int unsigned replay_runs = 0;
+  int unsigned replay_pairs = 0;
+  int unsigned replay_gaps = 0;
+
+  task automatic note_wire(input wire_kind_e kind, input logic [SEQ_W-1:0] seq);
+    if (kind == WIRE_REPLAY) begin
+      if (wire_last == WIRE_REPLAY && seq == replay_last_seq + 1'b1) begin
+        replay_runs++;
+        if (cycles == replay_last_cycle + 1) replay_pairs++;
+      end
+      if (wire_last == WIRE_NOP && wire_before_last == WIRE_REPLAY &&
+          seq == replay_last_seq + 1'b1) begin
+        $error("NOP flit between replayed flits %0d and %0d", replay_last_seq, seq);
+        replay_gaps++;
+        errors++;
+      end
+      replay_last_seq = seq;
+      replay_last_cycle = cycles;
+    end
+    wire_before_last = wire_last;
+    wire_last = kind;
+  endtask
+
   // Flits on the wire
   int unsigned burst_count = 0;
   always @(posedge clk) begin
@@ -410,9 +448,11 @@ module tb_fdl_tx_link #(
       if (framer_stat[STAT_REPLAY_TX]) sent_replays++;
 
       // A nak or a timer expiry rewinds the transmitter once
+      if (hdr.flit_type == FLIT_NOP) note_wire(WIRE_NOP, hdr.seq);
       if (hdr.flit_type == FLIT_PAYLOAD) begin
         logic [SEQ_W-1:0] lead;
         lead = seq_span(hdr.seq, newest_sent);
+        note_wire((lead == 1) ? WIRE_NEW : WIRE_REPLAY, hdr.seq);
         if (lead == 0 || lead >= SEQ_W'(SEQ_MOD / 2)) begin
           if (seq_span(last_payload, hdr.seq) < SEQ_W'(SEQ_MOD / 2)) rewinds++;
           else if (hdr.seq != last_payload + 1'b1) ack_overtook++;
@@ -507,6 +547,15 @@ module tb_fdl_tx_link #(
     if ((!rst_n || link_state == LINK_DOWN) && phy_tx_valid) begin
       $error("flit sent while the link is down");
       errors++;
+    end
+  end
+
+  // Translation tags and TLP starts from the packer
+  int unsigned tlp_count_sum = 0;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      check_releases(xlat_release);
+      tlp_count_sum += int'(tlp_count);
     end
   end
 
@@ -630,6 +679,17 @@ module tb_fdl_tx_link #(
     end
     repeat (50) @(posedge clk);
 
+    // Tags of everything the packer accepted are out, link down included
+    check_all_released();
+    if (tlp_count_sum != tlps_placed) begin
+      $error("TLP start count %0d, %0d TLPs placed", tlp_count_sum, tlps_placed);
+      errors++;
+    end
+    if (replay_pairs == 0) begin
+      $error("no two replayed flits went out in slots one cycle apart");
+      errors++;
+    end
+
     $display("flits %0d (NOP %0d, replayed %0d), bad %0d, naks %0d selective %0d go-back",
              sent_flits, sent_nops, sent_replays, bad_flits, selective_naks, go_back_naks);
     $display("TLPs %0d posted %0d NP delivered, three-flit %0d, duplicates dropped %0d", got_p,
@@ -640,6 +700,9 @@ module tb_fdl_tx_link #(
              window_full_cycles, rewinds, nak_events);
     $display("acks that overtook a go-back replay %0d", ack_overtook);
     $display("naks replaced under their identifier %0d", replaced_naks);
+    $display("replayed flits in consecutive slots %0d, one cycle apart %0d; NOPs between them %0d",
+             replay_runs, replay_pairs, replay_gaps);
+    $display("translation tags released: %0d NP, %0d posted", tags_released[0], tags_released[1]);
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED: %s", test_name);
     $finish;

@@ -5,8 +5,10 @@ localparam int unsigned MaxFlitStarts = 8;
 typedef logic [31:0] dw_t;
 
 typedef struct {
-  tlp_hdr_t hdr;
-  dw_t      dws[$];
+  tlp_hdr_t  hdr;
+  dw_t       dws[$];
+  xlat_tag_t xlat;
+  int        tag_index;
 } tlp_t;
 
 // Expected TLPs per lane, in lane order
@@ -24,6 +26,76 @@ int unsigned three_flit_tlps = 0;
 int unsigned got_p = 0;
 int unsigned got_np = 0;
 int unsigned max_starts_seen = 0;
+
+// Translation tags: generated on about half the TLPs, expected back from the
+// packer once the lane's last chunk of the TLP has been accepted. Index 0 is
+// the non-posted lane and 1 the posted lane.
+int unsigned tags_made[2] = '{0, 0};
+int unsigned tags_released[2] = '{0, 0};
+xlat_tag_t release_due[2][$];
+int unsigned tlps_placed = 0;
+
+function automatic xlat_tag_t random_tag(output int tag_index, input int lane);
+  xlat_tag_t tag;
+  tag = '0;
+  tag_index = -1;
+  if ($urandom_range(1) == 0) begin
+    tag.valid = 1'b1;
+    tag.epoch = EPOCH_W'($urandom());
+    tag_index = int'(tags_made[lane]);
+    tags_made[lane]++;
+  end
+  return tag;
+endfunction
+
+// Lane drivers report what the packer accepted
+task automatic note_chunk_accepted(input tx_chunk_t chunk);
+  if (chunk.eop && chunk.xlat.valid) release_due[1].push_back(chunk.xlat);
+  if (chunk.sop) tlps_placed++;
+endtask
+
+task automatic note_np_accepted(input tx_np_tlp_t tlp);
+  if (tlp.xlat.valid) release_due[0].push_back(tlp.xlat);
+  tlps_placed++;
+endtask
+
+// Releases come in lane order, one a TLP, the cycle after the last chunk is
+// accepted. Entry 0 is the non-posted lane, 1 and 2 the posted lane's chunks.
+task automatic check_releases(input xlat_tag_t released[3]);
+  for (int k = 0; k < 3; k++) begin
+    int lane;
+    lane = (k == 0) ? 0 : 1;
+    if (!released[k].valid) continue;
+    if (release_due[lane].size() == 0) begin
+      $error("translation tag released on lane entry %0d with no tagged TLP placed", k);
+      errors++;
+    end else begin
+      xlat_tag_t expected;
+      expected = release_due[lane].pop_front();
+      if (released[k] != expected) begin
+        $error("lane entry %0d released epoch %0d, expected %0d", k, released[k].epoch,
+               expected.epoch);
+        errors++;
+      end
+      tags_released[lane]++;
+    end
+  end
+endtask
+
+// Every accepted tag is out and nothing is pending
+task automatic check_all_released();
+  for (int lane = 0; lane < 2; lane++) begin
+    if (release_due[lane].size() != 0) begin
+      $error("%0d translation tags of lane %0d never released", release_due[lane].size(), lane);
+      errors++;
+    end
+  end
+  if (tags_released[0] == 0 || tags_released[1] == 0) begin
+    $error("no translation tag released on a lane (%0d NP, %0d posted)", tags_released[0],
+           tags_released[1]);
+    errors++;
+  end
+endtask
 
 // Stimulus
 
@@ -89,7 +161,8 @@ task automatic make_posted();
     len_dw = 0;
   end
 
-  tlp.hdr = random_header(kind, len_dw);
+  tlp.hdr  = random_header(kind, len_dw);
+  tlp.xlat = random_tag(tlp.tag_index, 1);
   for (int d = 0; d < TLP_HDR_DW; d++) tlp.dws.push_back(tlp.hdr[32*d+:32]);
 
   chunk = '0;
@@ -99,6 +172,7 @@ task automatic make_posted();
   chunk.dw_count = (DW_IDX_W + 1)'(TLP_HDR_DW);
   chunk.sop = 1'b1;
   chunk.eop = (tlp_wire_dw(tlp.hdr) == 8'(TLP_HDR_DW));
+  chunk.xlat = chunk.eop ? tlp.xlat : '0;
   chunk_q.push_back(chunk);
 
   dw_pos = int'(tlp_start_dw(tlp.hdr));
@@ -114,6 +188,7 @@ task automatic make_posted();
     chunk.dw_count = (DW_IDX_W + 1)'(count);
     chunk.sop = 1'b0;
     chunk.eop = (count == remaining);
+    chunk.xlat = chunk.eop ? tlp.xlat : '0;
     chunk_q.push_back(chunk);
     for (int d = 0; d < count; d++) tlp.dws.push_back(line[32*(dw_pos+d)+:32]);
     remaining -= count;
@@ -134,6 +209,8 @@ task automatic make_non_posted();
   else kind = TLP_TRANS_REQ;
   np.hdr  = random_header(kind, (kind == TLP_CFGWR) ? 1 : $urandom_range(1, 64));
   np.data = random_dw();
+  np.xlat = random_tag(tlp.tag_index, 0);
+  tlp.xlat = np.xlat;
   for (int d = 0; d < TLP_HDR_DW; d++) tlp.dws.push_back(np.hdr[32*d+:32]);
   if (tlp_has_data(kind)) tlp.dws.push_back(np.data);
   tlp.hdr = np.hdr;
@@ -182,6 +259,14 @@ task automatic finish_tlp();
     end
   end
   if (current_flits >= 3) three_flit_tlps++;
+  if (expected.xlat.valid) begin
+    int lane;
+    lane = (kind == CLASS_NP) ? 0 : 1;
+    if (expected.tag_index >= int'(tags_released[lane])) begin
+      $error("TLP %h left in a flit before its translation tag was released", expected.hdr);
+      errors++;
+    end
+  end
 endtask
 
 // A partial flit was closed by the framer's take; lanes_busy says a TLP was
