@@ -80,6 +80,25 @@ module fdl_axi_mgr #(
 
   logic [NUM_FUNCTIONS-1:0] write_busy;
   logic [NUM_FUNCTIONS-1:0] read_busy;
+  logic out_of_reset_q;
+  logic b_valid;
+  logic r_valid;
+
+  // The units take every B and R beat, so both readies only wait for the end
+  // of reset, as the FIFOs' input readies do, to avoid a response that the
+  // reset would lose.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
+
+  assign m_axi_bready_o = out_of_reset_q;
+  assign m_axi_rready_o = out_of_reset_q;
+  assign b_valid = m_axi_bvalid_i && out_of_reset_q;
+  assign r_valid = m_axi_rvalid_i && out_of_reset_q;
 
   fdl_axi_mgr_wr #(
       .NUM_FUNCTIONS(NUM_FUNCTIONS)
@@ -108,8 +127,7 @@ module fdl_axi_mgr #(
       .m_axi_wready_i(m_axi_wready_i),
       .m_axi_bid_i(m_axi_bid_i),
       .m_axi_bresp_i(m_axi_bresp_i),
-      .m_axi_bvalid_i(m_axi_bvalid_i),
-      .m_axi_bready_o(m_axi_bready_o),
+      .m_axi_bvalid_i(b_valid),
       .retire_o(retire_o),
       .err_o(err_o),
       .func_busy_o(write_busy)
@@ -143,8 +161,7 @@ module fdl_axi_mgr #(
       .m_axi_rdata_i(m_axi_rdata_i),
       .m_axi_rresp_i(m_axi_rresp_i),
       .m_axi_rlast_i(m_axi_rlast_i),
-      .m_axi_rvalid_i(m_axi_rvalid_i),
-      .m_axi_rready_o(m_axi_rready_o),
+      .m_axi_rvalid_i(r_valid),
       .cpl_line_valid_o(cpl_line_valid_o),
       .cpl_line_o(cpl_line_o),
       .cpl_line_ready_i(cpl_line_ready_i),
@@ -157,5 +174,6 @@ module fdl_axi_mgr #(
   assign func_busy_o = write_busy | read_busy;
 
   `FDL_ASSERT_KNOWN(BusyKnown, func_busy_o)
+  `FDL_ASSERT(NoResponseInReset, !out_of_reset_q |-> !m_axi_bready_o && !m_axi_rready_o)
 
 endmodule

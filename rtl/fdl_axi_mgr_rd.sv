@@ -39,7 +39,6 @@ module fdl_axi_mgr_rd #(
     input  logic [                    1:0] m_axi_rresp_i,
     input  logic                           m_axi_rlast_i,
     input  logic                           m_axi_rvalid_i,
-    output logic                           m_axi_rready_o,
 
     // Completions to the transmit queues
     output logic                                     cpl_line_valid_o,
@@ -261,7 +260,6 @@ module fdl_axi_mgr_rd #(
   read_status_e slot_status_q[READ_SLOTS];
   logic [1:0] r_bank;
 
-  assign m_axi_rready_o = 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -511,23 +509,24 @@ module fdl_axi_mgr_rd #(
     end
   end
 
-  for (genvar f = 0; f < NUM_FUNCTIONS; f++) begin : gen_busy
-    logic [BusyW-1:0] count_q;
-    logic add;
-    logic sub;
-    assign add = accept && rd_i.func == FUNC_W'(f);
-    assign sub = release_valid_q && release_func_q == FUNC_W'(f);
+  logic [FUNC_W-1:0] busy_inc_func[1];
+  logic [FUNC_W-1:0] busy_dec_func[1];
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        count_q <= '0;
-      end else begin
-        count_q <= count_q + BusyW'(add) - BusyW'(sub);
-      end
-    end
+  assign busy_inc_func[0] = rd_i.func;
+  assign busy_dec_func[0] = release_func_q;
 
-    assign func_busy_o[f] = (count_q != '0);
-  end
+  fdl_busy_count #(
+      .NUM_FUNCTIONS(NUM_FUNCTIONS),
+      .COUNT_W      (BusyW)
+  ) u_busy (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .inc_valid_i(accept),
+      .inc_func_i (busy_inc_func),
+      .dec_valid_i(release_valid_q),
+      .dec_func_i (busy_dec_func),
+      .busy_o     (func_busy_o)
+  );
 
   `FDL_ASSERT(IssueNeverFull, accept |-> issue_room)
   `FDL_ASSERT(DoneNeverFull, (r_done || skip_done) |-> done_room)

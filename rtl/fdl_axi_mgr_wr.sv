@@ -36,7 +36,6 @@ module fdl_axi_mgr_wr #(
     input  logic [  fdl_pkg::AXI_ID_W-1:0] m_axi_bid_i,
     input  logic [                    1:0] m_axi_bresp_i,
     input  logic                           m_axi_bvalid_i,
-    output logic                           m_axi_bready_o,
 
     output fdl_rx_pkg::mgr_retire_t                     retire_o,
     output fdl_pkg::err_event_t                         err_o,
@@ -241,7 +240,6 @@ module fdl_axi_mgr_wr #(
   end
 
   assign b_wid = b_wid_q;
-  assign m_axi_bready_o = 1'b1;
   assign b_fire = b_valid_q;
   assign b_slot = head_slot_q[b_wid];
 
@@ -308,23 +306,24 @@ module fdl_axi_mgr_wr #(
   end
 
   // Writes held per function, from acceptance to response
-  for (genvar f = 0; f < NUM_FUNCTIONS; f++) begin : gen_busy
-    logic [BusyW-1:0] count_q;
-    logic add;
-    logic sub;
-    assign add = accept && wr_i.sop && wr_i.func == FUNC_W'(f);
-    assign sub = b_fire && b_wid[FUNC_W-1:0] == FUNC_W'(f);
+  logic [FUNC_W-1:0] busy_inc_func[1];
+  logic [FUNC_W-1:0] busy_dec_func[1];
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        count_q <= '0;
-      end else begin
-        count_q <= count_q + BusyW'(add) - BusyW'(sub);
-      end
-    end
+  assign busy_inc_func[0] = wr_i.func;
+  assign busy_dec_func[0] = b_wid[FUNC_W-1:0];
 
-    assign func_busy_o[f] = (count_q != '0);
-  end
+  fdl_busy_count #(
+      .NUM_FUNCTIONS(NUM_FUNCTIONS),
+      .COUNT_W      (BusyW)
+  ) u_busy (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .inc_valid_i(accept && wr_i.sop),
+      .inc_func_i (busy_inc_func),
+      .dec_valid_i(b_fire),
+      .dec_func_i (busy_dec_func),
+      .busy_o     (func_busy_o)
+  );
 
   `FDL_ASSERT(AwHeld, m_axi_awvalid_o && !m_axi_awready_i |=> m_axi_awvalid_o && $stable
                       ({m_axi_awid_o, m_axi_awaddr_o, m_axi_awlen_o, m_axi_awuser_o}))

@@ -4,7 +4,8 @@
 
 module fdl_err_unit #(
     parameter int unsigned NUM_FUNCTIONS   = fdl_pkg::NUM_FUNCTIONS,
-    parameter int unsigned NUM_ERR_SOURCES = 8
+    parameter int unsigned NUM_ERR_SOURCES = 8,
+    parameter int unsigned STAT_INC_W      = 4
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -24,10 +25,10 @@ module fdl_err_unit #(
     output logic                           pslverr_o,
 
     // Events and status
-    input fdl_pkg::err_event_t  err_i          [NUM_ERR_SOURCES],
-    input fdl_pkg::stat_vec_t   stat_i,
-    input fdl_pkg::link_state_e link_state_i,
-    input fdl_pkg::func_vec_t   func_in_reset_i,
+    input fdl_pkg::err_event_t                   err_i          [   NUM_ERR_SOURCES],
+    input logic                 [STAT_INC_W-1:0] stat_inc_i     [fdl_pkg::NUM_STATS],
+    input fdl_pkg::link_state_e                  link_state_i,
+    input fdl_pkg::func_vec_t                    func_in_reset_i,
 
     // Register outputs
     output logic                             sw_link_down_o,
@@ -95,7 +96,8 @@ module fdl_err_unit #(
   );
 
   fdl_reg_file #(
-      .NUM_FUNCTIONS(NUM_FUNCTIONS)
+      .NUM_FUNCTIONS(NUM_FUNCTIONS),
+      .STAT_INC_W   (STAT_INC_W)
   ) u_reg_file (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
@@ -108,7 +110,7 @@ module fdl_err_unit #(
       .reg_rdata_o         (reg_rdata),
       .reg_error_o         (reg_error),
       .link_state_i        (link_state_i),
-      .stat_i              (stat_i),
+      .stat_inc_i          (stat_inc_i),
       .func_in_reset_i     (func_in_reset_i),
       .func_status_i       (func_status),
       .global_status_i     (global_status),

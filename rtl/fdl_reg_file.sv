@@ -4,6 +4,7 @@
 
 module fdl_reg_file #(
     parameter int unsigned NUM_FUNCTIONS = fdl_pkg::NUM_FUNCTIONS,
+    parameter int unsigned STAT_INC_W = 4,
     parameter fdl_pkg::credit_partition_t PARTITION_RESET = '{
         sh_hdr: 9'd96,
         sh_data: 9'd64,
@@ -33,9 +34,9 @@ module fdl_reg_file #(
     output logic                           reg_error_o,
 
     // Status from the block
-    input fdl_pkg::link_state_e link_state_i,
-    input fdl_pkg::stat_vec_t   stat_i,
-    input fdl_pkg::func_vec_t   func_in_reset_i,
+    input fdl_pkg::link_state_e                  link_state_i,
+    input logic                 [STAT_INC_W-1:0] stat_inc_i     [fdl_pkg::NUM_STATS],
+    input fdl_pkg::func_vec_t                    func_in_reset_i,
 
     // Error log
     input  logic                [               15:0] func_status_i       [NUM_FUNCTIONS],
@@ -132,7 +133,7 @@ module fdl_reg_file #(
   logic [NumIrq-1:0] irq_enable_q;
   logic irq_q;
   func_vec_t contain_en_q;
-  stat_vec_t stat_q;
+  logic [STAT_INC_W-1:0] stat_inc_q[NUM_STATS];
   logic [31:0] stat_count_q[NUM_STATS];
 
   logic [31:0] read_data;
@@ -253,20 +254,25 @@ module fdl_reg_file #(
     end
   end
 
-  // Event counters saturate. A write clears the counter but keeps an event of that cycle.
+  // Event counters take several events a cycle and saturate. A write clears the counter
+  // but keeps the events of that cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stat_q <= '0;
       for (int unsigned index = 0; index < NUM_STATS; index++) begin
+        stat_inc_q[index]   <= '0;
         stat_count_q[index] <= '0;
       end
     end else begin
-      stat_q <= stat_i;
       for (int unsigned index = 0; index < NUM_STATS; index++) begin
+        logic [32:0] sum;
+        sum = 33'(stat_count_q[index]) + 33'(stat_inc_q[index]);
+        stat_inc_q[index] <= stat_inc_i[index];
         if (write && is_stat && (stat_index == 4'(index))) begin
-          stat_count_q[index] <= 32'(stat_q[index]);
-        end else if (stat_q[index] && (stat_count_q[index] != '1)) begin
-          stat_count_q[index] <= stat_count_q[index] + 1'b1;
+          stat_count_q[index] <= 32'(stat_inc_q[index]);
+        end else if (sum[32]) begin
+          stat_count_q[index] <= '1;
+        end else begin
+          stat_count_q[index] <= sum[31:0];
         end
       end
     end

@@ -132,6 +132,7 @@ module fdl_top #(
   import fdl_pkg::*;
 
   localparam int unsigned NUM_ERR_SOURCES = 8;
+  localparam int unsigned STAT_INC_W = 4;
 
   // Link state
   link_state_e link_state;
@@ -154,24 +155,34 @@ module fdl_top #(
   end
 
   // Registers
-  logic                    sw_link_down;
-  logic                    sw_retrain;
-  logic              [7:0] tc_vc_map;
-  logic              [5:0] pf_bar_log2;
-  logic              [5:0] vf_bar_log2;
-  credit_partition_t       partition;
-  logic                    partition_commit;
+  logic                               sw_link_down;
+  logic                               sw_retrain;
+  logic              [           7:0] tc_vc_map;
+  logic              [           5:0] pf_bar_log2;
+  logic              [           5:0] vf_bar_log2;
+  credit_partition_t                  partition;
+  logic                               partition_commit;
 
   // Errors and counters
-  err_event_t              err_event        [NUM_ERR_SOURCES];
-  stat_vec_t               stat_framer;
-  stat_vec_t               stat_replay;
-  stat_vec_t               stat_checker;
-  stat_vec_t               stat_unpacker;
-  stat_vec_t               stat_txq;
-  stat_vec_t               stat_all;
+  err_event_t                         err_event        [NUM_ERR_SOURCES];
+  stat_vec_t                          stat_framer;
+  stat_vec_t                          stat_replay;
+  stat_vec_t                          stat_checker;
+  stat_vec_t                          stat_unpacker;
+  stat_vec_t                          stat_txq;
+  stat_vec_t                          stat_all;
+  logic              [STAT_INC_W-1:0] stat_inc         [      NUM_STATS];
+  logic              [           1:0] tlp_tx_count;
 
   assign stat_all = stat_framer | stat_replay | stat_checker | stat_unpacker | stat_txq;
+
+  // Counter increments: one-bit events, and the packer's TLP starts
+  always_comb begin
+    for (int id = 0; id < NUM_STATS; id++) begin
+      stat_inc[id] = STAT_INC_W'(stat_all[id]);
+    end
+    stat_inc[STAT_TLP_TX] = STAT_INC_W'(tlp_tx_count);
+  end
 
   // DMA bridge to transmit queues
   logic                                   dma_wr_line_valid;
@@ -247,6 +258,11 @@ module fdl_top #(
   logic                                                       flit_boundary;
   logic                                                       retrain_req;
 
+  // Translation tags of placed TLPs, for the translation cache
+  /* verilator lint_off UNUSEDSIGNAL */
+  xlat_tag_t                                                  xlat_release   [3];
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Checker
   ack_info_t                                                  ack_info;
   logic                                                       ack_taken;
@@ -317,27 +333,6 @@ module fdl_top #(
     err_event[7].code = ERR_UNSUPPORTED;
     err_event[7].hdr = inv;
   end
-
-  // The AXI manager takes B and R whenever it can, so both channels are held off
-  // here until the first cycle after reset to avoid accepting a response in reset.
-  logic out_of_reset_q;
-  logic mgr_bvalid;
-  logic mgr_bready;
-  logic mgr_rvalid;
-  logic mgr_rready;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_of_reset_q <= 1'b0;
-    end else begin
-      out_of_reset_q <= 1'b1;
-    end
-  end
-
-  assign mgr_bvalid     = m_axi_bvalid_i && out_of_reset_q;
-  assign mgr_rvalid     = m_axi_rvalid_i && out_of_reset_q;
-  assign m_axi_bready_o = mgr_bready && out_of_reset_q;
-  assign m_axi_rready_o = mgr_rready && out_of_reset_q;
 
   //--------------------------------------------------------------------------
   // Transmit path
@@ -497,7 +492,9 @@ module fdl_top #(
       .flit_full_o   (flit_full),
       .flit_partial_o(flit_partial),
       .flit_take_i   (flit_take),
-      .flit_body_o   (flit_body)
+      .flit_body_o   (flit_body),
+      .xlat_release_o(xlat_release),
+      .tlp_count_o   (tlp_tx_count)
   );
 
   fdl_flit_framer u_flit_framer (
@@ -714,8 +711,8 @@ module fdl_top #(
       .m_axi_wready_i  (m_axi_wready_i),
       .m_axi_bid_i     (m_axi_bid_i),
       .m_axi_bresp_i   (m_axi_bresp_i),
-      .m_axi_bvalid_i  (mgr_bvalid),
-      .m_axi_bready_o  (mgr_bready),
+      .m_axi_bvalid_i  (m_axi_bvalid_i),
+      .m_axi_bready_o  (m_axi_bready_o),
       .m_axi_arid_o    (m_axi_arid_o),
       .m_axi_araddr_o  (m_axi_araddr_o),
       .m_axi_arlen_o   (m_axi_arlen_o),
@@ -732,8 +729,8 @@ module fdl_top #(
       .m_axi_rdata_i   (m_axi_rdata_i),
       .m_axi_rresp_i   (m_axi_rresp_i),
       .m_axi_rlast_i   (m_axi_rlast_i),
-      .m_axi_rvalid_i  (mgr_rvalid),
-      .m_axi_rready_o  (mgr_rready),
+      .m_axi_rvalid_i  (m_axi_rvalid_i),
+      .m_axi_rready_o  (m_axi_rready_o),
       .cpl_line_valid_o(cpl_line_valid),
       .cpl_line_o      (cpl_line),
       .cpl_line_ready_i(cpl_line_ready),
@@ -800,7 +797,8 @@ module fdl_top #(
 
   fdl_err_unit #(
       .NUM_FUNCTIONS  (NUM_FUNCTIONS),
-      .NUM_ERR_SOURCES(NUM_ERR_SOURCES)
+      .NUM_ERR_SOURCES(NUM_ERR_SOURCES),
+      .STAT_INC_W     (STAT_INC_W)
   ) u_err_unit (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -817,7 +815,7 @@ module fdl_top #(
       .pready_o          (pready_o),
       .pslverr_o         (pslverr_o),
       .err_i             (err_event),
-      .stat_i            (stat_all),
+      .stat_inc_i        (stat_inc),
       .link_state_i      (link_state),
       .func_in_reset_i   (func_in_reset),
       .sw_link_down_o    (sw_link_down),

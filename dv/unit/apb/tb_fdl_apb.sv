@@ -49,7 +49,8 @@ module tb_fdl_apb;
   logic pslverr;
 
   err_event_t err[NumSources];
-  stat_vec_t stat = '0;
+  localparam int unsigned StatIncW = 4;
+  logic [StatIncW-1:0] stat_inc[NUM_STATS] = '{default: '0};
   link_state_e link_state = LINK_INIT;
   func_vec_t func_in_reset = '0;
 
@@ -92,7 +93,7 @@ module tb_fdl_apb;
       .pready_o          (pready),
       .pslverr_o         (pslverr),
       .err_i             (err),
-      .stat_i            (stat),
+      .stat_inc_i        (stat_inc),
       .link_state_i      (link_state),
       .func_in_reset_i   (func_in_reset),
       .sw_link_down_o    (sw_link_down),
@@ -516,21 +517,21 @@ module tb_fdl_apb;
     bit completed;
     tlp_hdr_t header;
 
-    // Clear, then pulse
+    // Clear, then count: single events, and up to 15 a cycle on some counters
     for (int index = 0; index < int'(NUM_STATS); index++) begin
       checked_access(1, RegStatBase + 16'(4 * index), '0, 4'hF);
       expected[index] = 0;
     end
     repeat (3) @(posedge clk);
     for (int pulse = 0; pulse < 300; pulse++) begin
-      stat_vec_t pulses;
-      pulses = stat_vec_t'($urandom());
       @(negedge clk);
-      stat = pulses;
-      for (int index = 0; index < int'(NUM_STATS); index++) expected[index] += pulses[index];
+      for (int index = 0; index < int'(NUM_STATS); index++) begin
+        stat_inc[index] = (index % 3 == 0) ? StatIncW'($urandom()) : StatIncW'($urandom_range(1));
+        expected[index] += int'(stat_inc[index]);
+      end
     end
     @(negedge clk);
-    stat = '0;
+    stat_inc = '{default: '0};
     repeat (4) @(posedge clk);
     for (int index = 0; index < int'(NUM_STATS); index++) begin
       apb_access(0, RegStatBase + 16'(4 * index), '0, 4'h0, rdata, slverr, completed);
