@@ -146,10 +146,7 @@ module fdl_top #(
   func_vec_t                     func_in_reset;
   func_vec_t                     func_contained;
   func_vec_t                     func_busy;
-  // Translation enable has no reader until the translation cache is wired
-  /* verilator lint_off UNUSEDSIGNAL */
   func_vec_t                     ats_enable;
-  /* verilator lint_on UNUSEDSIGNAL */
   bar_cfg_t                      bar_cfg;
   cto_code_t                     cto_code_list  [NUM_FUNCTIONS];
   cto_code_t [NUM_FUNCTIONS-1:0] cto_code;
@@ -220,23 +217,20 @@ module fdl_top #(
   localparam int unsigned MISC_MSG = 2;
   localparam int unsigned MISC_ATC = 3;
   logic                           [        3:0]               misc_valid;
-  txq_desc_t                                                  misc_desc      [4];
-  logic                           [ LINE_W-1:0]               misc_line      [4];
+  txq_desc_t                                                  misc_desc          [4];
+  logic                           [ LINE_W-1:0]               misc_line          [4];
   logic                           [        3:0]               misc_ready;
 
   // Queues to packer
   logic                           [        1:0]               p_valid;
-  tx_chunk_t                                                  p_chunk        [2];
+  tx_chunk_t                                                  p_chunk            [2];
   logic                                                       p_ready;
   logic                                                       np_valid;
   tx_np_tlp_t                                                 np_tlp;
   logic                                                       np_ready;
   logic                                                       np_purge_valid;
   logic                           [  TAG_W-1:0]               np_purge_tag;
-  // Translation tags of dropped TLPs, for the translation cache once it is built
-  /* verilator lint_off UNUSEDSIGNAL */
-  xlat_tag_t                                                  xlat_release   [2];
-  /* verilator lint_on UNUSEDSIGNAL */
+  xlat_tag_t                                                  txq_xlat_release   [2];
 
   // Scheduler and credits
   fdl_credit_pkg::tx_credit_ok_t                              tx_ok;
@@ -245,8 +239,8 @@ module fdl_top #(
   credit_update_t                                             cu;
   logic                                                       cu_taken;
   logic                                                       credits_ready;
-  credit_free_t                                               credit_take    [2];
-  credit_free_t                                               credit_free    [2];
+  credit_free_t                                               credit_take        [2];
+  credit_free_t                                               credit_free        [2];
   credit_free_t                                               malformed_free;
 
   // Packer, framer and replay buffer
@@ -266,10 +260,7 @@ module fdl_top #(
   logic                                                       flit_boundary;
   logic                                                       retrain_req;
 
-  // Translation tags of placed TLPs, for the translation cache
-  /* verilator lint_off UNUSEDSIGNAL */
-  xlat_tag_t                                                  xlat_release   [3];
-  /* verilator lint_on UNUSEDSIGNAL */
+  xlat_tag_t                                                  packer_xlat_release[3];
 
   // Checker
   ack_info_t                                                  ack_info;
@@ -292,11 +283,8 @@ module fdl_top #(
   logic                                                       req1_ready;
   logic                                                       cpl_valid;
   rx_cpl_beat_t                                               cpl;
-  // Translation completions have no consumer until the translation cache is built
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                                                       ats_cpl_valid;
   rx_beat_t                                                   ats_cpl;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                                                       msg_cpl_valid;
   rx_beat_t                                                   msg_cpl;
 
@@ -326,43 +314,30 @@ module fdl_top #(
   func_vec_t                                                  busy_mgr;
   func_vec_t                                                  busy_msg;
 
-  assign func_busy = busy_dma | busy_tracker | busy_txq | busy_rxb | busy_mgr | busy_msg;
+  func_vec_t                                                  busy_atc;
 
-  // Translation cache not present: no translation TLPs, invalidations logged
-  assign misc_valid[MISC_ATC] = 1'b0;
-  assign misc_desc[MISC_ATC] = '0;
-  assign misc_line[MISC_ATC] = '0;
+  assign func_busy = busy_dma | busy_tracker | busy_txq | busy_rxb | busy_mgr | busy_msg | busy_atc;
 
-  always_comb begin
-    err_event[7] = '0;
-    err_event[7].valid = inv_valid;
-    err_event[7].func_known = 1'b1;
-    err_event[7].func = inv.info[FUNC_W-1:0];
-    err_event[7].code = ERR_UNSUPPORTED;
-    err_event[7].hdr = inv;
-  end
+  // Translation lookups and epoch releases
+  logic      atc_lookup_valid [               2];
+  atc_req_t  atc_lookup       [               2];
+  logic      atc_lookup_ready [               2];
+  logic      atc_result_valid [               2];
+  atc_rsp_t  atc_result       [               2];
+  xlat_tag_t dma_xlat_release;
+  xlat_tag_t xlat_release     [NUM_XLAT_RELEASE];
+  logic      inv_ready;
+
+  assign xlat_release[0] = packer_xlat_release[0];
+  assign xlat_release[1] = packer_xlat_release[1];
+  assign xlat_release[2] = packer_xlat_release[2];
+  assign xlat_release[3] = txq_xlat_release[0];
+  assign xlat_release[4] = txq_xlat_release[1];
+  assign xlat_release[5] = dma_xlat_release;
 
   //--------------------------------------------------------------------------
   // Transmit path
   //--------------------------------------------------------------------------
-
-  // Translation client of the DMA bridge. Tied off until the ATC is placed, so
-  // no function translates and no lookup is answered.
-  func_vec_t dma_ats_enable;
-  logic dma_lookup_ready[2];
-  logic dma_result_valid[2];
-  atc_rsp_t dma_result[2];
-  // Read by the ATC once it is placed
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic dma_lookup_valid[2];
-  atc_req_t dma_lookup[2];
-  xlat_tag_t dma_xlat_release;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign dma_ats_enable = '0;
-  assign dma_lookup_ready = '{default: 1'b0};
-  assign dma_result_valid = '{default: 1'b0};
-  assign dma_result = '{default: '0};
 
   fdl_dma_bridge #(
       .NUM_FUNCTIONS(NUM_FUNCTIONS)
@@ -407,12 +382,12 @@ module fdl_top #(
       .func_in_reset_i    (func_in_reset),
       .func_contained_i   (func_contained),
       .bar_cfg_i          (bar_cfg),
-      .ats_enable_i       (dma_ats_enable),
-      .lookup_valid_o     (dma_lookup_valid),
-      .lookup_o           (dma_lookup),
-      .lookup_ready_i     (dma_lookup_ready),
-      .result_valid_i     (dma_result_valid),
-      .result_i           (dma_result),
+      .ats_enable_i       (ats_enable),
+      .lookup_valid_o     (atc_lookup_valid),
+      .lookup_o           (atc_lookup),
+      .lookup_ready_i     (atc_lookup_ready),
+      .result_valid_i     (atc_result_valid),
+      .result_i           (atc_result),
       .xlat_release_o     (dma_xlat_release),
       .dma_wr_line_valid_o(dma_wr_line_valid),
       .dma_wr_line_o      (dma_wr_line),
@@ -430,6 +405,34 @@ module fdl_top #(
       .tag_req_o          (tag_req),
       .err_o              (err_event[0]),
       .func_busy_o        (busy_dma)
+  );
+
+  fdl_atc #(
+      .NUM_FUNCTIONS(NUM_FUNCTIONS)
+  ) u_atc (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .lookup_valid_i (atc_lookup_valid),
+      .lookup_i       (atc_lookup),
+      .lookup_ready_o (atc_lookup_ready),
+      .result_valid_o (atc_result_valid),
+      .result_o       (atc_result),
+      .release_i      (xlat_release),
+      .misc_valid_o   (misc_valid[MISC_ATC]),
+      .misc_desc_o    (misc_desc[MISC_ATC]),
+      .misc_line_o    (misc_line[MISC_ATC]),
+      .misc_ready_i   (misc_ready[MISC_ATC]),
+      .ats_cpl_valid_i(ats_cpl_valid),
+      .ats_cpl_i      (ats_cpl),
+      .inv_valid_i    (inv_valid),
+      .inv_i          (inv),
+      .inv_ready_o    (inv_ready),
+      .ats_enable_i   (ats_enable),
+      .func_in_reset_i(func_in_reset),
+      .cto_code_i     (cto_code),
+      .link_down_i    (link_down),
+      .err_o          (err_event[7]),
+      .func_busy_o    (busy_atc)
   );
 
   fdl_tx_queues #(
@@ -466,7 +469,7 @@ module fdl_top #(
       .link_down_i        (link_down),
       .np_purge_valid_o   (np_purge_valid),
       .np_purge_tag_o     (np_purge_tag),
-      .xlat_release_o     (xlat_release),
+      .xlat_release_o     (txq_xlat_release),
       .tx_ok_i            (tx_ok),
       .debit_o            (debit),
       .debit_pool_i       (debit_pool),
@@ -527,7 +530,7 @@ module fdl_top #(
       .flit_partial_o(flit_partial),
       .flit_take_i   (flit_take),
       .flit_body_o   (flit_body),
-      .xlat_release_o(xlat_release),
+      .xlat_release_o(packer_xlat_release),
       .tlp_count_o   (tlp_tx_count)
   );
 
@@ -694,7 +697,7 @@ module fdl_top #(
       .msg_ready_i     (rx_msg_ready),
       .inv_valid_o     (inv_valid),
       .inv_o           (inv),
-      .inv_ready_i     (1'b1),
+      .inv_ready_i     (inv_ready),
       .misc_valid_o    (misc_valid[MISC_UR]),
       .misc_desc_o     (misc_desc[MISC_UR]),
       .misc_line_o     (misc_line[MISC_UR]),
