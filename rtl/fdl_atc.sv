@@ -659,53 +659,14 @@ module fdl_atc #(
   // Errors
   // ---------------------------------------------------------------------------
 
-  // Each source keeps two events. A source that finds its queue full loses the event, so
-  // only a burst of over two unexpected completions or overflowing invalidations a cycle
-  // for several cycles in a row can drop a log entry.
-  logic [ErrorSources-1:0] error_waiting;
-  logic [ErrorSources-1:0] error_pop;
-  err_event_t error_head[ErrorSources];
-  logic [ErrorSources-1:0] unused_error_ready;
-  logic [1:0] unused_error_count[ErrorSources];
-  err_event_t err_q;
-
-  for (genvar source = 0; source < ErrorSources; source++) begin : gen_error
-    fdl_fifo #(
-        .WIDTH($bits(err_event_t)),
-        .DEPTH(2)
-    ) u_queue (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .flush_i    (1'b0),
-        .in_valid_i (error_event[source].valid),
-        .in_ready_o (unused_error_ready[source]),
-        .in_data_i  (error_event[source]),
-        .out_valid_o(error_waiting[source]),
-        .out_ready_i(error_pop[source]),
-        .out_data_o (error_head[source]),
-        .count_o    (unused_error_count[source])
-    );
-  end
-
-  always_comb begin
-    error_pop = '0;
-    for (int source = ErrorSources - 1; source >= 0; source--) begin
-      if (error_waiting[source]) error_pop = ErrorSources'(1) << source;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_q <= '0;
-    end else begin
-      err_q <= '0;
-      for (int source = 0; source < ErrorSources; source++) begin
-        if (error_pop[source]) err_q <= error_head[source];
-      end
-    end
-  end
-
-  assign err_o = err_q;
+  fdl_atc_errors #(
+      .SOURCES(ErrorSources)
+  ) u_errors (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .event_i(error_event),
+      .err_o  (err_o)
+  );
 
   // ---------------------------------------------------------------------------
   // Busy functions

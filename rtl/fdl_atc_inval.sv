@@ -321,6 +321,17 @@ module fdl_atc_inval
                 epoch_q != EPOCH_W'(epoch) && !closed_epoch_q[epoch] |-> count_q[epoch] == '0)
   end
 
+  // An invalidation completion leaves only when neither its epoch nor any earlier one holds
+  // a request. The age of an epoch counts back from the current one, and the closed epoch
+  // at the head is as old as the number of closed epochs.
+  for (genvar epoch = 0; epoch < NUM_EPOCHS; epoch++) begin : gen_completion_check
+    logic [EPOCH_W-1:0] age;
+    assign age = epoch_q - EPOCH_W'(epoch);
+    `FDL_ASSERT(CompletionAfterEarlierEpochs,
+                cpl_valid_o && cpl_take_i && ((EPOCH_W + 1)'(age) >= closed_fill_q) |->
+                count_q[epoch] == '0)
+  end
+
   // An invalidation completion leaves only when no earlier epoch holds a request
   `FDL_ASSERT(CompletionAfterDrain, cpl_valid_o && cpl_take_i |-> count_q[closed_head_epoch] == '0)
   // Closed epochs are the ones just before the current epoch, oldest at the head
