@@ -257,8 +257,9 @@ module fdl_atc #(
   atc_tag_t fill_tag;
   logic [WAY_W-1:0] fill_way;
 
-  assign fill = s1_valid_q && (s1_q.kind == ITEM_FILL) && !slot_crossed[s1_q.slot] &&
-      !func_in_reset_i[s1_q.func] && !link_down_i;
+  // A function entering reset or link down in this cycle is not checked here: the reset
+  // walk starts after the write lands, and link down clears every tag.
+  assign fill = s1_valid_q && (s1_q.kind == ITEM_FILL) && !slot_crossed[s1_q.slot];
 
   always_comb begin
     fill_tag.valid = 1'b1;

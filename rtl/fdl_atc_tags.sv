@@ -3,8 +3,9 @@
 // The 512 tags sit in flops so that a lookup can read a whole set while the walker reads
 // and clears another. The walker visits one set a cycle, reading the set in one cycle and
 // clearing in the next, and each pass serves the head invalidation, the functions whose
-// reset began before the pass, or both. A fill writes its way in the cycle it reads the set,
-// and wins over a clear of the same way because its translation is newer than the walk.
+// reset began before the pass, or both. A fill chooses its way in the cycle it reads the set,
+// writes it in the next, and wins over a clear of the same way because its translation is
+// newer than the walk.
 
 `include "fdl_assert.svh"
 
@@ -70,16 +71,53 @@ module fdl_atc_tags
   logic unused_inv;
   assign unused_inv = ^{inv_i.discard, inv_i.tag};
 
-  // Lookup read
-  for (genvar way = 0; way < ATC_WAYS; way++) begin : gen_read
-    assign read_tags_o[way] = stored[read_set_i][way];
+  // The fill taken in the cycle before is written one cycle late to keep the victim choice
+  // off the write enables. A lookup read of its set sees it through this bypass.
+  logic write_q;
+  logic write_pointer_q;
+  logic [SET_W-1:0] write_set_q;
+  logic [WAY_W-1:0] write_way_q;
+  atc_tag_t write_tag_q;
+  logic bypass;
+  logic [ATC_WAYS-1:0] read_valid;
+  logic [WAY_W-1:0] pointer;
+  logic use_pointer;
+
+  assign bypass = write_q && (write_set_q == read_set_i);
+
+  always_comb begin
+    for (int way = 0; way < ATC_WAYS; way++) begin
+      read_tags_o[way] = stored[read_set_i][way];
+      if (bypass && write_way_q == WAY_W'(way)) read_tags_o[way] = write_tag_q;
+      read_valid[way] = read_tags_o[way].valid;
+    end
   end
 
   // Victim: the first empty way, else the set's round-robin pointer
   always_comb begin
-    fill_way_o = victim_q[read_set_i];
+    pointer = victim_q[read_set_i] + WAY_W'(bypass && write_pointer_q);
+    use_pointer = (read_valid == '1);
+    fill_way_o = pointer;
     for (int way = ATC_WAYS - 1; way >= 0; way--) begin
-      if (!valid_q[read_set_i][way]) fill_way_o = WAY_W'(way);
+      if (!read_valid[way]) fill_way_o = WAY_W'(way);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_q <= 1'b0;
+      write_pointer_q <= 1'b0;
+    end else begin
+      write_q <= fill_i && !link_down_i;
+      write_pointer_q <= use_pointer;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fill_i) begin
+      write_set_q <= read_set_i;
+      write_way_q <= fill_way_o;
+      write_tag_q <= fill_tag_i;
     end
   end
 
@@ -160,8 +198,8 @@ module fdl_atc_tags
   always_comb begin
     for (int set = 0; set < ATC_SETS; set++) begin
       for (int way = 0; way < ATC_WAYS; way++) begin
-        fill_enable[set][way] = fill_i && (read_set_i == SET_W'(set)) &&
-            (fill_way_o == WAY_W'(way));
+        fill_enable[set][way] = write_q && (write_set_q == SET_W'(set)) &&
+            (write_way_q == WAY_W'(way));
       end
     end
   end
@@ -174,7 +212,7 @@ module fdl_atc_tags
       end
     end else begin
       for (int set = 0; set < ATC_SETS; set++) begin
-        if (fill_i && (read_set_i == SET_W'(set)) && (fill_way_o == victim_q[set])) begin
+        if (write_q && write_pointer_q && (write_set_q == SET_W'(set))) begin
           victim_q[set] <= victim_q[set] + 1'b1;
         end
         for (int way = 0; way < ATC_WAYS; way++) begin
@@ -195,7 +233,7 @@ module fdl_atc_tags
     for (int set = 0; set < ATC_SETS; set++) begin
       for (int way = 0; way < ATC_WAYS; way++) begin
         if (fill_enable[set][way]) begin
-          tags_q[set][way] <= fill_tag_i;
+          tags_q[set][way] <= write_tag_q;
         end
       end
     end
