@@ -49,6 +49,26 @@ module fdl_atc #(
 
   localparam int unsigned ErrorSources = 3;
 
+  // Function state and link down are registered on the way in, so they act a cycle late
+  func_vec_t ats_enable_q;
+  func_vec_t in_reset_q;
+  cto_code_t [NUM_FUNCTIONS-1:0] cto_code_q;
+  logic link_down_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ats_enable_q <= '0;
+      in_reset_q   <= '0;
+      cto_code_q   <= '0;
+      link_down_q  <= 1'b0;
+    end else begin
+      ats_enable_q <= ats_enable_i;
+      in_reset_q   <= func_in_reset_i;
+      cto_code_q   <= cto_code_i;
+      link_down_q  <= link_down_i;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Submodule wiring
   // ---------------------------------------------------------------------------
@@ -159,7 +179,7 @@ module fdl_atc #(
   atc_item_t issue;
   logic issue_valid;
 
-  assign answer_take = answer_valid && !link_down_i;
+  assign answer_take = answer_valid && !link_down_q;
   assign candidate_take = !answer_take && candidate_valid && !(port_valid != '0 && port_turn_q);
   assign take_any_port = !answer_take && !candidate_take;
 
@@ -242,9 +262,9 @@ module fdl_atc #(
       s4_valid_q <= 1'b0;
     end else begin
       s1_valid_q <= issue_valid;
-      s2_valid_q <= s1_valid_q && !(link_down_i && is_slot_item(s1_q.kind));
-      s3_valid_q <= s2_valid_q && !(link_down_i && is_slot_item(s2_q.kind));
-      s4_valid_q <= s3_valid_q && !(link_down_i && is_slot_item(s3_q.kind));
+      s2_valid_q <= s1_valid_q && !(link_down_q && is_slot_item(s1_q.kind));
+      s3_valid_q <= s2_valid_q && !(link_down_q && is_slot_item(s2_q.kind));
+      s4_valid_q <= s3_valid_q && !(link_down_q && is_slot_item(s3_q.kind));
     end
   end
 
@@ -282,8 +302,8 @@ module fdl_atc #(
       .epoch_room_i   (epoch_room),
       .inv_take_o     (inv_take),
       .inv_done_o     (inv_done),
-      .func_in_reset_i(func_in_reset_i),
-      .link_down_i    (link_down_i),
+      .func_in_reset_i(in_reset_q),
+      .link_down_i    (link_down_q),
       .reset_busy_o   (reset_busy)
   );
 
@@ -400,7 +420,7 @@ module fdl_atc #(
   logic [PAGE_W-1:0] keep;
   logic result;
 
-  assign blocked = link_down_i || func_in_reset_i[s4_q.func] || !ats_enable_i[s4_q.func];
+  assign blocked = link_down_q || in_reset_q[s4_q.func] || !ats_enable_q[s4_q.func];
   assign lookup = s4_valid_q && (s4_q.kind == ITEM_LOOKUP);
   assign allowed = s4_q.write ? ram_read_data.write_ok : ram_read_data.read_ok;
   assign ok = lookup && !blocked && s4_hit_q && allowed;
@@ -557,9 +577,9 @@ module fdl_atc #(
       .cpl_i           (ats_cpl_i),
       .cross_i         (arrive),
       .cross_func_i    (arrive_func),
-      .func_in_reset_i (func_in_reset_i),
-      .cto_code_i      (cto_code_i),
-      .link_down_i     (link_down_i),
+      .func_in_reset_i (in_reset_q),
+      .cto_code_i      (cto_code_q),
+      .link_down_i     (link_down_q),
       .err_o           (error_event[1])
   );
 
@@ -585,8 +605,8 @@ module fdl_atc #(
       .candidate_page_o (candidate_page),
       .candidate_write_o(candidate_write),
       .candidate_take_i (candidate_take),
-      .func_in_reset_i  (func_in_reset_i),
-      .link_down_i      (link_down_i)
+      .func_in_reset_i  (in_reset_q),
+      .link_down_i      (link_down_q)
   );
 
   fdl_atc_inval u_inval (
@@ -611,8 +631,8 @@ module fdl_atc #(
       .cpl_desc_o       (inv_cpl_desc),
       .cpl_take_i       (inv_cpl_take),
       .cpl_held_i       (misc_valid_q && !misc_request_q),
-      .func_in_reset_i  (func_in_reset_i),
-      .link_down_i      (link_down_i),
+      .func_in_reset_i  (in_reset_q),
+      .link_down_i      (link_down_q),
       .busy_o           (inv_busy),
       .err_o            (error_event[2])
   );

@@ -1319,6 +1319,55 @@ module tb_fdl_atc;
     wait_invs(2000);
   endtask
 
+  // Core reset in mid-traffic, and a lookup in the first cycle after it ends
+  task automatic test_core_reset();
+    longint start;
+    enable(44);
+    enable(45);
+    active_funcs.delete();
+    active_funcs.push_back(44);
+    active_funcs.push_back(45);
+    build_page_table(3);
+    lookup_percent = 70;
+    misc_ready_percent = 80;
+    wait_cycles(800);
+    remap(44, page_pool[44][0], 0);
+    wait_cycles(30);
+
+    // Everything in flight is lost with the reset, in the block and in the models
+    @(negedge clk);
+    rst_n = 1'b0;
+    lookup_percent = 0;
+    answers.delete();
+    injected.delete();
+    inv_queue.delete();
+    foreach (is_open[port, id]) is_open[port][id] = 0;
+    foreach (request_open[slot]) request_open[slot] = 0;
+    foreach (uses[index]) if (uses[index].released == Never) uses[index].released = cycle;
+    foreach (invs[index]) if (!invs[index].completed) invs[index].optional = 1;
+    for (int slot = 0; slot < NumSlots; slot++) last_gen[slot] = -1;
+    repeat (6) begin
+      @(posedge clk);
+      if (lookup_ready[0] || lookup_ready[1] || inv_ready || misc_valid || result_valid[0] ||
+          result_valid[1] || err.valid || func_busy != '0) begin
+        fail("a port is active while the block is in reset");
+      end
+    end
+    @(negedge clk);
+    rst_n = 1'b1;
+    push_lookup(1, 44, page_pool[44][1]);
+    start = cycle;
+    while (!(lookup_valid[1] && lookup_ready[1]) && cycle - start < 10) @(posedge clk);
+    if (cycle - start > 3) fail($sformatf("first lookup after reset waited %0d cycles",
+                                          cycle - start));
+    lookup_percent = 70;
+    wait_cycles(1500);
+    lookup_percent = 0;
+    drain(3000);
+    release_all(200);
+    wait_invs(3000);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -1340,6 +1389,7 @@ module tb_fdl_atc;
       "atc_inval_walk": test_inval_walk();
       "atc_inval_overtake": test_inval_overtake();
       "atc_inval_before_send": test_inval_before_send();
+      "atc_core_reset": test_core_reset();
       "atc_inval_burst": test_inval_burst();
       "atc_func_reset": test_func_reset();
       "atc_link_down": test_link_down();
