@@ -77,9 +77,12 @@ A lookup runs through a four-stage pipeline. Stage 1 reads the set's tags,
 which sit in flops (``fdl_atc_tags``), stage 2 compares the eight ways, stage
 3 reads the hit way from the one-port data RAM (``fdl_ram_1p``, 512 words of
 54 bits), and stage 4 checks the permission and returns the result. A fill
-uses the same pipeline: it writes the tag in stage 1 and the data RAM in
-stage 3, so the RAM never sees a read and a write in one cycle, and every
-lookup behind the fill sees the new entry.
+uses the same pipeline: it picks its way in stage 1, writes the tag a cycle
+later and the data RAM in stage 3, so the RAM never sees a read and a write in
+one cycle. The lookup right behind a fill reads the new tag through a bypass,
+so every lookup behind the fill sees the new entry. Function state and link
+down are registered where they enter the cache, so they take effect a cycle
+late.
 
 A miss is matched in stage 3 against the 32 request slots
 (``fdl_atc_slots``). A lookup of the same function and 4 KB page joins the
