@@ -2,7 +2,7 @@
 //
 // One operation a cycle enters a four-stage pipeline: a lookup from either port, a waiting
 // lookup sent back in, or an answered request slot. Stage 1 reads the set's tags (and a fill
-// writes its way), stage 2 compares the eight ways, stage 3 reads or writes the data RAM
+// picks its way), stage 2 compares the eight ways, stage 3 reads or writes the data RAM
 // and matches a miss against the request slots, and stage 4 gives the result or parks the
 // lookup on a slot. Invalidations walk the tags beside the pipeline, and epochs hold each
 // invalidation completion back until every lookup that could have used a removed entry
