@@ -1373,13 +1373,15 @@ module tb_fdl_atc;
   // ---------------------------------------------------------------------------
 
   initial begin
+    string test_kind;
     if (!$value$plusargs("test_name=%s", test_name)) test_name = "atc_random";
+    if (!$value$plusargs("test=%s", test_kind)) test_kind = test_name;
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
 
-    case (test_name)
+    case (test_kind)
       "atc_random": test_random();
       "atc_hit_rate": test_hit_rate();
       "atc_page_sizes": test_page_sizes();
@@ -1393,7 +1395,7 @@ module tb_fdl_atc;
       "atc_inval_burst": test_inval_burst();
       "atc_func_reset": test_func_reset();
       "atc_link_down": test_link_down();
-      default: $fatal(1, "unknown test %s", test_name);
+      default: $fatal(1, "unknown test %s", test_kind);
     endcase
 
     wait_cycles(20);
