@@ -644,7 +644,11 @@ module fdl_atc #(
   // Invalidation completions and translation requests take turns when both wait
   logic misc_load;
 
-  assign request_sent = misc_valid_q && misc_ready_i && misc_request_q;
+  // A request held across link down still leaves, but its slot was freed and may be taken
+  // again, so its send no longer marks the slot
+  logic misc_live_q;
+
+  assign request_sent = misc_valid_q && misc_ready_i && misc_request_q && misc_live_q;
 
   assign misc_load = !misc_valid_q || misc_ready_i;
   assign inv_cpl_take = misc_load && inv_cpl_valid && (!request_valid || !misc_turn_q);
@@ -655,11 +659,15 @@ module fdl_atc #(
       misc_valid_q <= 1'b0;
       misc_turn_q <= 1'b0;
       misc_request_q <= 1'b0;
+      misc_live_q <= 1'b0;
     end else if (misc_load) begin
       misc_valid_q   <= inv_cpl_take || request_take;
       misc_request_q <= request_take;
+      misc_live_q    <= !link_down_q;
       if (inv_cpl_take) misc_turn_q <= 1'b1;
       if (request_take) misc_turn_q <= 1'b0;
+    end else if (link_down_q) begin
+      misc_live_q <= 1'b0;
     end
   end
 

@@ -64,6 +64,7 @@ module tb_fdl_atc;
     answer_e kind;
     logic [63:0] payload;
     bit crossed;
+    bit stale;
   } answer_t;
 
   typedef struct {
@@ -150,6 +151,10 @@ module tb_fdl_atc;
   longint failed_answer_last[NUM_FUNCTIONS];
   longint lost_sent_last[NUM_FUNCTIONS];
   longint inv_arrival_last[NUM_FUNCTIONS];
+  bit stale_pending = 0;
+  int stale_count = 0;
+  int stale_tag;
+  int stale_gen;
 
   // Knobs
   int lookup_percent = 0;
@@ -496,6 +501,16 @@ module tb_fdl_atc;
       fail("translation request function or epoch tag");
     end
     slot = int'(hdr.tag - ATS_TAG_BASE);
+
+    // A request held across link down leaves afterwards, and its answer must be dropped
+    if (stale_pending && int'(hdr.tag) == stale_tag && int'(hdr.gen) == stale_gen) begin
+      stale_pending = 0;
+      answer = '{tag: int'(hdr.tag), gen: int'(hdr.gen), func: func, page: page, sent: cycle,
+                 due: cycle + answer_delay_min, kind: ANSWER_GOOD,
+                 payload: host_payload(func, page), crossed: 0, stale: 1};
+      answers.push_back(answer);
+      return;
+    end
     if (request_open[slot]) fail($sformatf("tag %0d reused while its answer is due", hdr.tag));
     if (last_gen[slot] == int'(hdr.gen)) fail($sformatf("tag %0d reused with its generation", hdr.tag));
     last_gen[slot] = int'(hdr.gen);
@@ -526,6 +541,7 @@ module tb_fdl_atc;
     answer.due = cycle + $urandom_range(answer_delay_max, answer_delay_min);
     answer.payload = host_payload(func, page);
     answer.crossed = 0;
+    answer.stale = 0;
     answer.kind = ANSWER_GOOD;
     if ($urandom_range(99) < lost_percent) begin
       answer.kind = ANSWER_LOST;
@@ -596,7 +612,8 @@ module tb_fdl_atc;
           answer = answers[due_index];
           answers.delete(due_index);
           slot = answer.tag - 512;
-          request_open[slot] = 0;
+          if (answer.stale) unexpected_injected++;
+          else request_open[slot] = 0;
           if (answer.kind == ANSWER_LOST) begin
             lost_sent_last[answer.func] = answer.sent;
           end else if (!link_down) begin
@@ -1287,9 +1304,16 @@ module tb_fdl_atc;
     answer_delay_max = 300;
     wait_cycles(400);
     remap(60, page_pool[60][0], 0);
-    wait_cycles(2);
+    misc_ready_percent = 0;
+    wait_cycles(20);
     @(negedge clk);
     link_down = 1'b1;
+    if (misc_valid && misc_desc.hdr.tlp_type == TLP_TRANS_REQ) begin
+      stale_pending = 1;
+      stale_count++;
+      stale_tag = int'(misc_desc.hdr.tag);
+      stale_gen = int'(misc_desc.hdr.gen);
+    end
     lookup_percent = 0;
     answers.delete();
     foreach (request_open[slot]) request_open[slot] = 0;
@@ -1310,6 +1334,8 @@ module tb_fdl_atc;
     wait_cycles(20);
     @(negedge clk);
     link_down = 1'b0;
+    wait_cycles(30);
+    misc_ready_percent = 100;
     answer_delay_min = 4;
     answer_delay_max = 40;
     wait_cycles(1000);
@@ -1317,6 +1343,8 @@ module tb_fdl_atc;
     drain(2000);
     release_all(200);
     wait_invs(2000);
+    if (stale_pending) fail("the request held across link down never left");
+    if (stale_count == 0) fail("no translation request was held across link down");
   endtask
 
   // Core reset in mid-traffic, and a lookup in the first cycle after it ends
