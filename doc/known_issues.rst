@@ -115,6 +115,11 @@ Weaknesses found by reasoning, by the unit owners or by mutants
   completions, invalidations). A third event from a source whose two are
   still waiting is lost, which takes unexpected completions or overflowing
   invalidations at the full rate for several cycles.
+* A translation request or invalidation completion that the transmit queues
+  have not taken when the link goes down still leaves afterwards, because the
+  offer on the transmit queue port is never withdrawn. The request's slot was
+  freed at link down, so an answer to it is dropped and logged as an
+  unexpected completion (``atc_link_down``).
 * A translation completion is read from its first beat. The specification
   fixes its lower address at 0, so its two DWs are always in that beat, and a
   completion that breaks this rule is not detected.
