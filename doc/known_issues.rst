@@ -113,8 +113,10 @@ Weaknesses found by reasoning, by the unit owners or by mutants
   cycles.
 * The translation cache keeps two error events per source (pipeline,
   completions, invalidations). A third event from a source whose two are
-  still waiting is lost, which takes unexpected completions or overflowing
-  invalidations at the full rate for several cycles.
+  still waiting is lost. The pipeline's events go first, so a run of
+  permission faults one a cycle can crowd out completion and invalidation
+  events, and unexpected completions or overflowing invalidations at the full
+  rate for several cycles lose some of their own.
 * A translation request or invalidation completion that the transmit queues
   have not taken when the link goes down still leaves afterwards, because the
   offer on the transmit queue port is never withdrawn. The request's slot was
