@@ -2,7 +2,7 @@
 //
 // One operation a cycle enters a four-stage pipeline: a lookup from either port, a waiting
 // lookup sent back in, or an answered request slot. Stage 1 reads the set's tags (and a fill
-// writes its way), stage 2 compares the eight ways, stage 3 reads or writes the data RAM
+// picks its way), stage 2 compares the eight ways, stage 3 reads or writes the data RAM
 // and matches a miss against the request slots, and stage 4 gives the result or parks the
 // lookup on a slot. Invalidations walk the tags beside the pipeline, and epochs hold each
 // invalidation completion back until every lookup that could have used a removed entry
@@ -48,6 +48,26 @@ module fdl_atc #(
   import fdl_atc_pkg::*;
 
   localparam int unsigned ErrorSources = 3;
+
+  // Function state and link down are registered on the way in, so they act a cycle late
+  func_vec_t ats_enable_q;
+  func_vec_t in_reset_q;
+  cto_code_t [NUM_FUNCTIONS-1:0] cto_code_q;
+  logic link_down_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ats_enable_q <= '0;
+      in_reset_q   <= '0;
+      cto_code_q   <= '0;
+      link_down_q  <= 1'b0;
+    end else begin
+      ats_enable_q <= ats_enable_i;
+      in_reset_q   <= func_in_reset_i;
+      cto_code_q   <= cto_code_i;
+      link_down_q  <= link_down_i;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Submodule wiring
@@ -159,7 +179,7 @@ module fdl_atc #(
   atc_item_t issue;
   logic issue_valid;
 
-  assign answer_take = answer_valid && !link_down_i;
+  assign answer_take = answer_valid && !link_down_q;
   assign candidate_take = !answer_take && candidate_valid && !(port_valid != '0 && port_turn_q);
   assign take_any_port = !answer_take && !candidate_take;
 
@@ -242,9 +262,9 @@ module fdl_atc #(
       s4_valid_q <= 1'b0;
     end else begin
       s1_valid_q <= issue_valid;
-      s2_valid_q <= s1_valid_q && !(link_down_i && is_slot_item(s1_q.kind));
-      s3_valid_q <= s2_valid_q && !(link_down_i && is_slot_item(s2_q.kind));
-      s4_valid_q <= s3_valid_q && !(link_down_i && is_slot_item(s3_q.kind));
+      s2_valid_q <= s1_valid_q && !(link_down_q && is_slot_item(s1_q.kind));
+      s3_valid_q <= s2_valid_q && !(link_down_q && is_slot_item(s2_q.kind));
+      s4_valid_q <= s3_valid_q && !(link_down_q && is_slot_item(s3_q.kind));
     end
   end
 
@@ -257,8 +277,9 @@ module fdl_atc #(
   atc_tag_t fill_tag;
   logic [WAY_W-1:0] fill_way;
 
-  assign fill = s1_valid_q && (s1_q.kind == ITEM_FILL) && !slot_crossed[s1_q.slot] &&
-      !func_in_reset_i[s1_q.func] && !link_down_i;
+  // A function entering reset or link down in this cycle is not checked here: the reset
+  // walk starts after the write lands, and link down clears every tag.
+  assign fill = s1_valid_q && (s1_q.kind == ITEM_FILL) && !slot_crossed[s1_q.slot];
 
   always_comb begin
     fill_tag.valid = 1'b1;
@@ -281,8 +302,8 @@ module fdl_atc #(
       .epoch_room_i   (epoch_room),
       .inv_take_o     (inv_take),
       .inv_done_o     (inv_done),
-      .func_in_reset_i(func_in_reset_i),
-      .link_down_i    (link_down_i),
+      .func_in_reset_i(in_reset_q),
+      .link_down_i    (link_down_q),
       .reset_busy_o   (reset_busy)
   );
 
@@ -399,7 +420,7 @@ module fdl_atc #(
   logic [PAGE_W-1:0] keep;
   logic result;
 
-  assign blocked = link_down_i || func_in_reset_i[s4_q.func] || !ats_enable_i[s4_q.func];
+  assign blocked = link_down_q || in_reset_q[s4_q.func] || !ats_enable_q[s4_q.func];
   assign lookup = s4_valid_q && (s4_q.kind == ITEM_LOOKUP);
   assign allowed = s4_q.write ? ram_read_data.write_ok : ram_read_data.read_ok;
   assign ok = lookup && !blocked && s4_hit_q && allowed;
@@ -556,9 +577,9 @@ module fdl_atc #(
       .cpl_i           (ats_cpl_i),
       .cross_i         (arrive),
       .cross_func_i    (arrive_func),
-      .func_in_reset_i (func_in_reset_i),
-      .cto_code_i      (cto_code_i),
-      .link_down_i     (link_down_i),
+      .func_in_reset_i (in_reset_q),
+      .cto_code_i      (cto_code_q),
+      .link_down_i     (link_down_q),
       .err_o           (error_event[1])
   );
 
@@ -584,8 +605,8 @@ module fdl_atc #(
       .candidate_page_o (candidate_page),
       .candidate_write_o(candidate_write),
       .candidate_take_i (candidate_take),
-      .func_in_reset_i  (func_in_reset_i),
-      .link_down_i      (link_down_i)
+      .func_in_reset_i  (in_reset_q),
+      .link_down_i      (link_down_q)
   );
 
   fdl_atc_inval u_inval (
@@ -610,8 +631,8 @@ module fdl_atc #(
       .cpl_desc_o       (inv_cpl_desc),
       .cpl_take_i       (inv_cpl_take),
       .cpl_held_i       (misc_valid_q && !misc_request_q),
-      .func_in_reset_i  (func_in_reset_i),
-      .link_down_i      (link_down_i),
+      .func_in_reset_i  (in_reset_q),
+      .link_down_i      (link_down_q),
       .busy_o           (inv_busy),
       .err_o            (error_event[2])
   );
@@ -623,7 +644,11 @@ module fdl_atc #(
   // Invalidation completions and translation requests take turns when both wait
   logic misc_load;
 
-  assign request_sent = misc_valid_q && misc_ready_i && misc_request_q;
+  // A request held across link down still leaves, but its slot was freed and may be taken
+  // again, so its send no longer marks the slot
+  logic misc_live_q;
+
+  assign request_sent = misc_valid_q && misc_ready_i && misc_request_q && misc_live_q;
 
   assign misc_load = !misc_valid_q || misc_ready_i;
   assign inv_cpl_take = misc_load && inv_cpl_valid && (!request_valid || !misc_turn_q);
@@ -634,11 +659,15 @@ module fdl_atc #(
       misc_valid_q <= 1'b0;
       misc_turn_q <= 1'b0;
       misc_request_q <= 1'b0;
+      misc_live_q <= 1'b0;
     end else if (misc_load) begin
       misc_valid_q   <= inv_cpl_take || request_take;
       misc_request_q <= request_take;
+      misc_live_q    <= !link_down_q;
       if (inv_cpl_take) misc_turn_q <= 1'b1;
       if (request_take) misc_turn_q <= 1'b0;
+    end else if (link_down_q) begin
+      misc_live_q <= 1'b0;
     end
   end
 
@@ -659,53 +688,14 @@ module fdl_atc #(
   // Errors
   // ---------------------------------------------------------------------------
 
-  // Each source keeps two events. A source that finds its queue full loses the event, so
-  // only a burst of over two unexpected completions or overflowing invalidations a cycle
-  // for several cycles in a row can drop a log entry.
-  logic [ErrorSources-1:0] error_waiting;
-  logic [ErrorSources-1:0] error_pop;
-  err_event_t error_head[ErrorSources];
-  logic [ErrorSources-1:0] unused_error_ready;
-  logic [1:0] unused_error_count[ErrorSources];
-  err_event_t err_q;
-
-  for (genvar source = 0; source < ErrorSources; source++) begin : gen_error
-    fdl_fifo #(
-        .WIDTH($bits(err_event_t)),
-        .DEPTH(2)
-    ) u_queue (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .flush_i    (1'b0),
-        .in_valid_i (error_event[source].valid),
-        .in_ready_o (unused_error_ready[source]),
-        .in_data_i  (error_event[source]),
-        .out_valid_o(error_waiting[source]),
-        .out_ready_i(error_pop[source]),
-        .out_data_o (error_head[source]),
-        .count_o    (unused_error_count[source])
-    );
-  end
-
-  always_comb begin
-    error_pop = '0;
-    for (int source = ErrorSources - 1; source >= 0; source--) begin
-      if (error_waiting[source]) error_pop = ErrorSources'(1) << source;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_q <= '0;
-    end else begin
-      err_q <= '0;
-      for (int source = 0; source < ErrorSources; source++) begin
-        if (error_pop[source]) err_q <= error_head[source];
-      end
-    end
-  end
-
-  assign err_o = err_q;
+  fdl_atc_errors #(
+      .SOURCES(ErrorSources)
+  ) u_errors (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .event_i(error_event),
+      .err_o  (err_o)
+  );
 
   // ---------------------------------------------------------------------------
   // Busy functions

@@ -64,6 +64,7 @@ module tb_fdl_atc;
     answer_e kind;
     logic [63:0] payload;
     bit crossed;
+    bit stale;
   } answer_t;
 
   typedef struct {
@@ -150,6 +151,10 @@ module tb_fdl_atc;
   longint failed_answer_last[NUM_FUNCTIONS];
   longint lost_sent_last[NUM_FUNCTIONS];
   longint inv_arrival_last[NUM_FUNCTIONS];
+  bit stale_pending = 0;
+  int stale_count = 0;
+  int stale_tag;
+  int stale_gen;
 
   // Knobs
   int lookup_percent = 0;
@@ -496,6 +501,16 @@ module tb_fdl_atc;
       fail("translation request function or epoch tag");
     end
     slot = int'(hdr.tag - ATS_TAG_BASE);
+
+    // A request held across link down leaves afterwards, and its answer must be dropped
+    if (stale_pending && int'(hdr.tag) == stale_tag && int'(hdr.gen) == stale_gen) begin
+      stale_pending = 0;
+      answer = '{tag: int'(hdr.tag), gen: int'(hdr.gen), func: func, page: page, sent: cycle,
+                 due: cycle + answer_delay_min, kind: ANSWER_GOOD,
+                 payload: host_payload(func, page), crossed: 0, stale: 1};
+      answers.push_back(answer);
+      return;
+    end
     if (request_open[slot]) fail($sformatf("tag %0d reused while its answer is due", hdr.tag));
     if (last_gen[slot] == int'(hdr.gen)) fail($sformatf("tag %0d reused with its generation", hdr.tag));
     last_gen[slot] = int'(hdr.gen);
@@ -526,6 +541,7 @@ module tb_fdl_atc;
     answer.due = cycle + $urandom_range(answer_delay_max, answer_delay_min);
     answer.payload = host_payload(func, page);
     answer.crossed = 0;
+    answer.stale = 0;
     answer.kind = ANSWER_GOOD;
     if ($urandom_range(99) < lost_percent) begin
       answer.kind = ANSWER_LOST;
@@ -596,7 +612,8 @@ module tb_fdl_atc;
           answer = answers[due_index];
           answers.delete(due_index);
           slot = answer.tag - 512;
-          request_open[slot] = 0;
+          if (answer.stale) unexpected_injected++;
+          else request_open[slot] = 0;
           if (answer.kind == ANSWER_LOST) begin
             lost_sent_last[answer.func] = answer.sent;
           end else if (!link_down) begin
@@ -1287,9 +1304,16 @@ module tb_fdl_atc;
     answer_delay_max = 300;
     wait_cycles(400);
     remap(60, page_pool[60][0], 0);
-    wait_cycles(2);
+    misc_ready_percent = 0;
+    wait_cycles(20);
     @(negedge clk);
     link_down = 1'b1;
+    if (misc_valid && misc_desc.hdr.tlp_type == TLP_TRANS_REQ) begin
+      stale_pending = 1;
+      stale_count++;
+      stale_tag = int'(misc_desc.hdr.tag);
+      stale_gen = int'(misc_desc.hdr.gen);
+    end
     lookup_percent = 0;
     answers.delete();
     foreach (request_open[slot]) request_open[slot] = 0;
@@ -1310,6 +1334,8 @@ module tb_fdl_atc;
     wait_cycles(20);
     @(negedge clk);
     link_down = 1'b0;
+    wait_cycles(30);
+    misc_ready_percent = 100;
     answer_delay_min = 4;
     answer_delay_max = 40;
     wait_cycles(1000);
@@ -1317,6 +1343,57 @@ module tb_fdl_atc;
     drain(2000);
     release_all(200);
     wait_invs(2000);
+    if (stale_pending) fail("the request held across link down never left");
+    if (stale_count == 0) fail("no translation request was held across link down");
+  endtask
+
+  // Core reset in mid-traffic, and a lookup in the first cycle after it ends
+  task automatic test_core_reset();
+    longint start;
+    enable(44);
+    enable(45);
+    active_funcs.delete();
+    active_funcs.push_back(44);
+    active_funcs.push_back(45);
+    build_page_table(3);
+    lookup_percent = 70;
+    misc_ready_percent = 80;
+    wait_cycles(800);
+    remap(44, page_pool[44][0], 0);
+    wait_cycles(30);
+
+    // Everything in flight is lost with the reset, in the block and in the models
+    @(negedge clk);
+    rst_n = 1'b0;
+    lookup_percent = 0;
+    answers.delete();
+    injected.delete();
+    inv_queue.delete();
+    foreach (is_open[port, id]) is_open[port][id] = 0;
+    foreach (request_open[slot]) request_open[slot] = 0;
+    foreach (uses[index]) if (uses[index].released == Never) uses[index].released = cycle;
+    foreach (invs[index]) if (!invs[index].completed) invs[index].optional = 1;
+    for (int slot = 0; slot < NumSlots; slot++) last_gen[slot] = -1;
+    repeat (6) begin
+      @(posedge clk);
+      if (lookup_ready[0] || lookup_ready[1] || inv_ready || misc_valid || result_valid[0] ||
+          result_valid[1] || err.valid || func_busy != '0) begin
+        fail("a port is active while the block is in reset");
+      end
+    end
+    @(negedge clk);
+    rst_n = 1'b1;
+    push_lookup(1, 44, page_pool[44][1]);
+    start = cycle;
+    while (!(lookup_valid[1] && lookup_ready[1]) && cycle - start < 10) @(posedge clk);
+    if (cycle - start > 3) fail($sformatf("first lookup after reset waited %0d cycles",
+                                          cycle - start));
+    lookup_percent = 70;
+    wait_cycles(1500);
+    lookup_percent = 0;
+    drain(3000);
+    release_all(200);
+    wait_invs(3000);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1324,13 +1401,15 @@ module tb_fdl_atc;
   // ---------------------------------------------------------------------------
 
   initial begin
+    string test_kind;
     if (!$value$plusargs("test_name=%s", test_name)) test_name = "atc_random";
+    if (!$value$plusargs("test=%s", test_kind)) test_kind = test_name;
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
 
-    case (test_name)
+    case (test_kind)
       "atc_random": test_random();
       "atc_hit_rate": test_hit_rate();
       "atc_page_sizes": test_page_sizes();
@@ -1340,10 +1419,11 @@ module tb_fdl_atc;
       "atc_inval_walk": test_inval_walk();
       "atc_inval_overtake": test_inval_overtake();
       "atc_inval_before_send": test_inval_before_send();
+      "atc_core_reset": test_core_reset();
       "atc_inval_burst": test_inval_burst();
       "atc_func_reset": test_func_reset();
       "atc_link_down": test_link_down();
-      default: $fatal(1, "unknown test %s", test_name);
+      default: $fatal(1, "unknown test %s", test_kind);
     endcase
 
     wait_cycles(20);
