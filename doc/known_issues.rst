@@ -54,7 +54,7 @@ Missed targets
      - ``make test`` (``top_efficiency``)
    * - Sustained 512-byte DMA writes over 20,000 cycles
      - 95%
-     - 76.1%
+     - 76.1% in Poppy, 76.4% in Verilator
      - ``make test`` (``top_sustained_write``)
 
 The efficiency test also fails its filler check: the transmitter closes flits

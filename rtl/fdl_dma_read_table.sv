@@ -1,14 +1,11 @@
 // Accepted reads waiting for their translation and their turn in the splitter
 //
-// Every AR takes a slot, and a read of a function with translation enabled sends
-// its lookup with the slot as id. A slot may be picked once its translation is
-// back (or its function is blocked, so it will fail anyway) and no earlier
-// unpicked read has its ARID or its function. Picks leave in order through the
-// splitter, so tags stay in acceptance order within an ARID and a function,
-// while reads of other IDs and functions pass a miss. A slot whose split failed
-// before its result came stays allocated until the result, so the id is never
-// reused early, and a translated read that queued no marked request gives its
-// epoch back before its slot is freed.
+// Every AR takes a slot, whose index is also the id of its lookup. A slot is
+// picked once its translation is back, or its function is blocked so that it
+// will fail anyway, and no earlier unpicked read shares its ARID or function.
+// A slot whose split failed before its result came is kept until that result,
+// so the id is never reused early, and a translated read that queued no marked
+// request gives its epoch back before the slot is freed.
 
 `include "fdl_assert.svh"
 

@@ -1,13 +1,10 @@
 // DMA write path: AXI AW and W into posted TLPs, B in AW order
 //
-// AWs wait in a queue of slots, and those of functions with translation enabled
-// are looked up as they arrive, so the lookup runs ahead of the data. W beats
-// then pass three stages: the first gives each beat its line address and burst
-// once the head AW has its translation, the second measures its strobe run, and
-// the third cuts TLPs at 512-byte boundaries and loads the line and, with a
-// TLP's last line, its header. Bursts of unsupported shape, of a blocked
-// function or with a failed translation are consumed and dropped, and a strobe
-// run that breaks mid-burst closes the open TLP and drops the rest.
+// AWs wait in a queue of slots and are looked up as they arrive, so the lookup
+// runs ahead of the data. W beats then pass three stages once the head AW has
+// its translation: line address and burst, strobe run, and the TLP cut that
+// loads the line and, with a TLP's last line, its header. Bursts of bad shape,
+// of a blocked function or with a failed translation are taken and dropped.
 
 `include "fdl_assert.svh"
 

@@ -626,7 +626,7 @@ module tb_fdl_dma_bridge;
   function automatic void on_header(txq_desc_t desc);
     dma_req w = next_write_with_tlps();
     tlp_exp_t t;
-    int unsigned lines = tlp_num_lines(desc.hdr);
+    int unsigned lines = int'(tlp_num_lines(desc.hdr));
     // A write whose function was blocked for part of its life may have been dropped
     while (w != null && w.tlps.size() > 0 && w.may_fail && w.tlps_seen == 0 && !header_matches(desc, w, w.tlps[0])) begin
       w.dropped = 1'b1;
@@ -753,10 +753,10 @@ module tb_fdl_dma_bridge;
             len_dw, lines, last));
       mrd_expect.push_back(make_tlp(translated ? r.xl_page : r.page, r.cur, chunk_end, translated,
                                     r.epoch, translated && last));
-      mrd_tag.push_back(tag_value);
-      mrd_gen.push_back(gen_value);
+      mrd_tag.push_back(int'(tag_value));
+      mrd_gen.push_back(int'(gen_value));
       mrd_func.push_back(r.func);
-      mrd_vc.push_back(TcVcMap[r.tc]);
+      mrd_vc.push_back(int'(TcVcMap[r.tc]));
       r.cur = chunk_end + 1;
       r.beats_left -= lines;
       if (translated && last) r.marked = 1'b1;
@@ -782,7 +782,7 @@ module tb_fdl_dma_bridge;
               desc.hdr.tag == TAG_W'(mrd_tag.pop_front()) &&
               desc.hdr.gen == GEN_W'(mrd_gen.pop_front()) &&
               desc.func == FUNC_W'(mrd_func[0]) && desc.hdr.req_id == 16'(mrd_func.pop_front()) &&
-              desc.hdr.vc == mrd_vc.pop_front(),
+              desc.hdr.vc == 1'(mrd_vc.pop_front()),
           $sformatf("read request %p, expected %p", desc, t));
   endfunction
 
@@ -869,7 +869,7 @@ module tb_fdl_dma_bridge;
   // Tests
 
   function automatic longint unsigned page_of(int unsigned func, int unsigned index);
-    return 64'h0000_0123_4000_0000 >> PAGE_SHIFT | longint'(func << 8) | longint'(index);
+    return 64'h0000_0123_4000_0000 >> PAGE_SHIFT | (longint'(func) << 8) | longint'(index);
   endfunction
 
   task automatic random_traffic(int unsigned count, int unsigned write_percent);
@@ -1062,6 +1062,7 @@ module tb_fdl_dma_bridge;
   task automatic measure_writes(int unsigned func, int unsigned bytes, int unsigned count);
     dma_req first;
     int unsigned start, beats, window;
+    string kind;
     w_taken.delete();
     measuring = 1'b1;
     for (int n = 0; n < count; n++) begin
@@ -1076,8 +1077,9 @@ module tb_fdl_dma_bridge;
     while (w_taken.size() > 0 && w_taken[0] <= start) void'(w_taken.pop_front());
     beats = w_taken.size();
     window = (beats == 0) ? 0 : w_taken[beats-1] - w_taken[0] + 1;
-    $display("MEASURED W acceptance, %0d-byte writes of function %0d%s: %0d beats in %0d cycles",
-             bytes, func, first.ats ? " (translated)" : "", beats, window);
+    kind = first.ats ? "translated" : "untranslated";
+    $display("MEASURED W acceptance, %0d-byte writes of function %0d (%s): %0d beats in %0d cycles",
+             bytes, func, kind, beats, window);
     check(beats + 4 >= count * bytes / LINE_BYTES && window == beats, $sformatf(
           "W took %0d beats in %0d cycles, below one a cycle", beats, window));
   endtask
