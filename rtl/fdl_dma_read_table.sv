@@ -60,18 +60,19 @@ module fdl_dma_read_table #(
   logic ar_lookup;
   logic [Slots-1:0] alloc_depend;
 
+  func_vec_t blocked_q;
   logic pick_enable, pick;
   logic [Slots-1:0] pick_gnt_unused;
   logic [SlotW-1:0] pick_slot;
   logic pick_valid;
-  logic next_valid_q;
-  logic [SlotW-1:0] next_slot_q;
+  logic [1:0] next_count_q;
+  logic [SlotW-1:0] next_slot_q[2];
 
   logic [Slots-1:0] release_gnt_unused;
   logic [SlotW-1:0] release_slot;
   logic release_take;
 
-  atc_req_t lookup_in;
+  logic [SlotW-1:0] lookup_slot;
   logic lookup_in_ready;
   logic [SlotW:0] lookup_count_unused;
 
@@ -85,7 +86,7 @@ module fdl_dma_read_table #(
       waiting[s] = state_q[s] == SLOT_WAIT;
       missing[s] = waiting[s] && xlat_q[s].needed && !xlat_q[s].done;
       eligible[s] = state_q[s] == SLOT_WAIT && depend_q[s] == '0 &&
-          (!xlat_q[s].needed || xlat_q[s].done || blocked_i[func]);
+          (!xlat_q[s].needed || xlat_q[s].done || blocked_q[func]);
     end
   end
 
@@ -115,7 +116,10 @@ module fdl_dma_read_table #(
   //--------------------------------------------------------------------------
   // Pick
 
-  assign pick_enable = !next_valid_q || next_take_i;
+  // Picks wait in a queue of two, so that the pick does not depend on the
+  // splitter finishing this cycle. The blocked functions are taken a cycle late
+  // for the same reason, which only delays when a held read gives up.
+  assign pick_enable = next_count_q != 2'd2;
   assign pick = pick_enable && pick_valid;
 
   fdl_rr_arb #(
@@ -132,18 +136,29 @@ module fdl_dma_read_table #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      next_valid_q <= 1'b0;
-      next_slot_q  <= '0;
-    end else if (pick_enable) begin
-      next_valid_q <= pick_valid;
-      next_slot_q  <= pick_slot;
+      blocked_q    <= '0;
+      next_count_q <= '0;
+      next_slot_q  <= '{default: '0};
+    end else begin
+      blocked_q <= blocked_i;
+      if (next_take_i) begin
+        next_slot_q[0] <= next_slot_q[1];
+      end
+      if (pick) begin
+        if (next_count_q == 2'd0 || (next_count_q == 2'd1 && next_take_i)) begin
+          next_slot_q[0] <= pick_slot;
+        end else begin
+          next_slot_q[1] <= pick_slot;
+        end
+      end
+      next_count_q <= next_count_q + 2'(pick) - 2'(next_take_i);
     end
   end
 
-  assign next_valid_o = next_valid_q;
-  assign next_slot_o  = next_slot_q;
-  assign next_req_o   = req_q[next_slot_q];
-  assign next_xlat_o  = xlat_q[next_slot_q];
+  assign next_valid_o = next_count_q != 2'd0;
+  assign next_slot_o  = next_slot_q[0];
+  assign next_req_o   = req_q[next_slot_q[0]];
+  assign next_xlat_o  = xlat_q[next_slot_q[0]];
 
   //--------------------------------------------------------------------------
   // Releases, one a cycle
@@ -228,15 +243,8 @@ module fdl_dma_read_table #(
   //--------------------------------------------------------------------------
   // Lookups in acceptance order. Every slot has room in the FIFO.
 
-  assign lookup_in = '{
-          id: ATC_ID_W'(alloc_slot),
-          func: ar_func,
-          page: ar_i.addr[AXI_ADDR_W-1:PAGE_SHIFT],
-          write: 1'b0
-      };
-
   fdl_fifo #(
-      .WIDTH($bits(atc_req_t)),
+      .WIDTH(SlotW),
       .DEPTH(Slots)
   ) u_lookup_fifo (
       .clk_i      (clk_i),
@@ -244,12 +252,20 @@ module fdl_dma_read_table #(
       .flush_i    (1'b0),
       .in_valid_i (alloc && ar_lookup),
       .in_ready_o (lookup_in_ready),
-      .in_data_i  (lookup_in),
+      .in_data_i  (alloc_slot),
       .out_valid_o(lookup_valid_o),
       .out_ready_i(lookup_ready_i),
-      .out_data_o (lookup_o),
+      .out_data_o (lookup_slot),
       .count_o    (lookup_count_unused)
   );
+
+  // The slot keeps its request until the result, so the lookup reads it there
+  assign lookup_o = '{
+          id: ATC_ID_W'(lookup_slot),
+          func: req_q[lookup_slot].user[FUNC_W-1:0],
+          page: req_q[lookup_slot].addr[AXI_ADDR_W-1:PAGE_SHIFT],
+          write: 1'b0
+      };
 
   //--------------------------------------------------------------------------
   // Checks
@@ -264,7 +280,10 @@ module fdl_dma_read_table #(
       ResultForWaitingSlot,
       result_valid_i |-> int'(result_i.id) < Slots && xlat_q[result_i.id[SlotW-1:0]].needed && !xlat_q[result_i.id[SlotW-1:0]].done && state_q[result_i.id[SlotW-1:0]] != SLOT_FREE)
   `FDL_ASSERT(EndOfPicked, end_valid_i |-> state_q[end_slot_i] == SLOT_PICKED)
-  `FDL_ASSERT(NextIsPicked, next_valid_q |-> state_q[next_slot_q] == SLOT_PICKED)
+  `FDL_ASSERT(NextIsPicked, next_valid_o |-> state_q[next_slot_q[0]] == SLOT_PICKED)
+  `FDL_ASSERT(SecondIsPicked, next_count_q == 2'd2 |-> state_q[next_slot_q[1]] == SLOT_PICKED)
+  `FDL_ASSERT(TakeOnlyOffered, next_take_i |-> next_valid_o)
+  `FDL_ASSERT(NextCountInRange, next_count_q <= 2'd2)
   `FDL_ASSERT(LookupHeld, lookup_valid_o && !lookup_ready_i |=> lookup_valid_o && $stable(lookup_o))
   `FDL_ASSERT_KNOWN(ArReadyKnown, ar_ready_o)
   `FDL_COVER(PassedAMiss, pick && missing != '0)

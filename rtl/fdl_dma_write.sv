@@ -132,7 +132,7 @@ module fdl_dma_write #(
   logic aw_head_valid, aw_pop;
   logic [FUNC_W-1:0] aw_in_func;
   logic aw_in_lookup;
-  atc_req_t lookup_in;
+  logic [SlotW-1:0] lookup_slot;
   logic lookup_in_ready;
   logic [SlotW:0] lookup_count_unused;
 
@@ -203,15 +203,8 @@ module fdl_dma_write #(
   end
 
   // Every slot has room in the lookup FIFO
-  assign lookup_in = '{
-          id: ATC_ID_W'(slot_tail_q),
-          func: aw_in_func,
-          page: s_axi_awaddr_i[AXI_ADDR_W-1:PAGE_SHIFT],
-          write: 1'b1
-      };
-
   fdl_fifo #(
-      .WIDTH($bits(atc_req_t)),
+      .WIDTH(SlotW),
       .DEPTH(Slots)
   ) u_lookup_fifo (
       .clk_i      (clk_i),
@@ -219,12 +212,20 @@ module fdl_dma_write #(
       .flush_i    (1'b0),
       .in_valid_i (aw_accept && aw_in_lookup),
       .in_ready_o (lookup_in_ready),
-      .in_data_i  (lookup_in),
+      .in_data_i  (slot_tail_q),
       .out_valid_o(lookup_valid_o),
       .out_ready_i(lookup_ready_i),
-      .out_data_o (lookup_o),
+      .out_data_o (lookup_slot),
       .count_o    (lookup_count_unused)
   );
+
+  // The slot keeps its request until the result, so the lookup reads it there
+  assign lookup_o = '{
+          id: ATC_ID_W'(lookup_slot),
+          func: slot_req_q[lookup_slot].user[FUNC_W-1:0],
+          page: slot_req_q[lookup_slot].addr[AXI_ADDR_W-1:PAGE_SHIFT],
+          write: 1'b1
+      };
 
   fdl_fifo #(
       .WIDTH($bits(w_t)),
