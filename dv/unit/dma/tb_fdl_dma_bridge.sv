@@ -1084,6 +1084,25 @@ module tb_fdl_dma_bridge;
           "W took %0d beats in %0d cycles, below one a cycle", beats, window));
   endtask
 
+  // Read requests with a tag always offered: one 256-byte read split a cycle
+  int unsigned tag_taken[$];
+
+  always @(posedge clk) if (measuring && tag_alloc) tag_taken.push_back(cycle);
+
+  task automatic measure_reads(int unsigned func, int unsigned count);
+    int unsigned window;
+    tag_taken.delete();
+    measuring = 1'b1;
+    for (int n = 0; n < count; n++) issue(new_read(func, 8'(n % 8), page_of(func, n % 4), 256 * (n % 16), 2));
+    drain(20000);
+    measuring = 1'b0;
+    window = (tag_taken.size() == 0) ? 0 : tag_taken[tag_taken.size()-1] - tag_taken[0] + 1;
+    $display("MEASURED read split, 256-byte reads of function %0d: %0d requests in %0d cycles",
+             func, tag_taken.size(), window);
+    check(tag_taken.size() == count && window == count, $sformatf(
+          "%0d read requests took %0d cycles, below one a cycle", tag_taken.size(), window));
+  endtask
+
   task automatic test_line_rate();
     ats_enable = 64'h02;
     aw_gap = 0;
@@ -1100,6 +1119,11 @@ module tb_fdl_dma_bridge;
     measure_writes(0, 4096, 16);
     measure_writes(1, 512, 64);
     measure_writes(1, 4096, 16);
+    ar_gap = 0;
+    tag_percent = 100;
+    rd_ready_percent = 100;
+    measure_reads(0, 64);
+    measure_reads(1, 64);
   endtask
 
   initial begin
