@@ -106,6 +106,10 @@ Weaknesses found by reasoning, by the unit owners or by mutants
   its earlier memory writes unmarked and gives its epoch back at the end of the
   burst, so an invalidation may complete while those writes still wait in the
   transmit queues. The write itself ends with SLVERR.
+* The DMA bridge testbench compares epoch releases with its model as counts
+  per epoch at the end of each test, not one by one, and it accepts either a
+  whole write or none for a write whose function was reset while the write
+  was outstanding.
 * The corrected-group counter was once seen one above the PHY model's count
   of corrected groups delivered (``top_fec_correctable``, one seed); not yet
   explained.
