@@ -63,7 +63,7 @@ Missed targets
      - ``make test`` (``top_efficiency``)
    * - Sustained 512-byte DMA writes over 20,000 cycles
      - 95%
-     - 76.1%
+     - 76.1% in Poppy, 76.4% in Verilator
      - ``make test`` (``top_sustained_write``)
 
 The efficiency test also fails its filler check: the transmitter closes flits
@@ -115,6 +115,10 @@ Weaknesses found by reasoning, by the unit owners or by mutants
   its earlier memory writes unmarked and gives its epoch back at the end of the
   burst, so an invalidation may complete while those writes still wait in the
   transmit queues. The write itself ends with SLVERR.
+* The DMA bridge testbench compares epoch releases with its model as counts
+  per epoch at the end of each test, not one by one, and it accepts either a
+  whole write or none for a write whose function was reset while the write
+  was outstanding.
 * The corrected-group counter was once seen one above the PHY model's count
   of corrected groups delivered (``top_fec_correctable``, one seed); not yet
   explained.

@@ -1,13 +1,10 @@
 // DMA write path: AXI AW and W into posted TLPs, B in AW order
 //
-// AWs wait in a queue of slots, and those of functions with translation enabled
-// are looked up as they arrive, so the lookup runs ahead of the data. W beats
-// then pass three stages: the first gives each beat its line address and burst
-// once the head AW has its translation, the second measures its strobe run, and
-// the third cuts TLPs at 512-byte boundaries and loads the line and, with a
-// TLP's last line, its header. Bursts of unsupported shape, of a blocked
-// function or with a failed translation are consumed and dropped, and a strobe
-// run that breaks mid-burst closes the open TLP and drops the rest.
+// AWs wait in a queue of slots and are looked up as they arrive, so the lookup
+// runs ahead of the data. W beats then pass three stages once the head AW has
+// its translation: line address and burst, strobe run, and the TLP cut that
+// loads the line and, with a TLP's last line, its header. Bursts of bad shape,
+// of a blocked function or with a failed translation are taken and dropped.
 
 `include "fdl_assert.svh"
 
@@ -135,7 +132,7 @@ module fdl_dma_write #(
   logic aw_head_valid, aw_pop;
   logic [FUNC_W-1:0] aw_in_func;
   logic aw_in_lookup;
-  atc_req_t lookup_in;
+  logic [SlotW-1:0] lookup_slot;
   logic lookup_in_ready;
   logic [SlotW:0] lookup_count_unused;
 
@@ -206,15 +203,8 @@ module fdl_dma_write #(
   end
 
   // Every slot has room in the lookup FIFO
-  assign lookup_in = '{
-          id: ATC_ID_W'(slot_tail_q),
-          func: aw_in_func,
-          page: s_axi_awaddr_i[AXI_ADDR_W-1:PAGE_SHIFT],
-          write: 1'b1
-      };
-
   fdl_fifo #(
-      .WIDTH($bits(atc_req_t)),
+      .WIDTH(SlotW),
       .DEPTH(Slots)
   ) u_lookup_fifo (
       .clk_i      (clk_i),
@@ -222,12 +212,20 @@ module fdl_dma_write #(
       .flush_i    (1'b0),
       .in_valid_i (aw_accept && aw_in_lookup),
       .in_ready_o (lookup_in_ready),
-      .in_data_i  (lookup_in),
+      .in_data_i  (slot_tail_q),
       .out_valid_o(lookup_valid_o),
       .out_ready_i(lookup_ready_i),
-      .out_data_o (lookup_o),
+      .out_data_o (lookup_slot),
       .count_o    (lookup_count_unused)
   );
+
+  // The slot keeps its request until the result, so the lookup reads it there
+  assign lookup_o = '{
+          id: ATC_ID_W'(lookup_slot),
+          func: slot_req_q[lookup_slot].user[FUNC_W-1:0],
+          page: slot_req_q[lookup_slot].addr[AXI_ADDR_W-1:PAGE_SHIFT],
+          write: 1'b1
+      };
 
   fdl_fifo #(
       .WIDTH($bits(w_t)),
