@@ -1,9 +1,10 @@
 // Flit decode stage of the TLP unpacker
 //
 // Each flit from the hold buffer is decoded as a TLP header at every DW
-// position in parallel, with the next-start pointer of each position, so the
-// planner never chains lengths. Headers that straddle into this flit from the
-// previous one are decoded here too, from the previous flit's last DWs.
+// position in parallel, with the next-start pointer of each position and
+// whether another TLP starts there, so the start finder only follows
+// pointers. Headers that straddle into this flit from the previous one are
+// decoded here too, from the previous flit's last DWs.
 
 `include "fdl_assert.svh"
 
@@ -64,7 +65,7 @@ module fdl_tlp_flit_decode
 
   logic [STRADDLE_DW-1:0][31:0] tail_q;
   flit_meta_t decode_meta;
-  logic [FLIT_DW-1:0] nop_vec, skip_vec;
+  logic [FLIT_DW-1:0] nop_vec, follow_vec;
   logic [FLIT_DW-1:0][POS_W-1:0] next_vec;
   straddle_meta_t decode_prev_meta;
 
@@ -114,15 +115,15 @@ module fdl_tlp_flit_decode
     );
   end
 
-  // Positions whose TLP is followed by NOP filler in the same flit
-  for (genvar k = 0; k < FLIT_DW; k++) begin : gen_skip
-    assign skip_vec[k] = (next_vec[k] < POS_W'(FLIT_DW)) && nop_vec[6'(next_vec[k])];
+  // Positions whose TLP is followed by another start in the same flit
+  for (genvar k = 0; k < FLIT_DW; k++) begin : gen_follow
+    assign follow_vec[k] = (next_vec[k] < POS_W'(FLIT_DW)) && !nop_vec[6'(next_vec[k])];
   end
 
   assign decode_meta.first_start = in_flit.first_start;
   assign decode_meta.nop = nop_vec;
   assign decode_meta.next = next_vec;
-  assign decode_meta.skip = skip_vec;
+  assign decode_meta.follow = follow_vec;
 
   logic dec_valid_q;
   flit_meta_t dec_meta_q;

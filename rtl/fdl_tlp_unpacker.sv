@@ -1,19 +1,25 @@
 // TLP unpacker
 //
-// Every flit is decoded at each DW position on entry, so the planner only
-// follows precomputed next-start pointers through a window of two flits and
-// places up to two beats a cycle: the next line of the one open multi-beat TLP
-// and new TLPs in link order. An extract stage, one cycle behind, cuts headers
-// and address-aligned lines out of the data window. Request beats leave in
-// lane pairs through a small queue, completions go straight to registers, and
-// malformed TLPs are skipped and logged.
+// Flits are decoded at every DW position and their TLP starts listed in link
+// order before they enter a window of two flits. Two beat engines then move
+// one line a cycle each: an engine with an open multi-line TLP sends its next
+// line, and a free engine takes the next TLP from the list, so two TLPs can
+// be open at once and two new ones can start in one cycle. An extract stage,
+// one cycle behind, cuts headers and address-aligned lines out of the data
+// window. Request beats leave in lane pairs through a small queue,
+// completions go straight to registers, and malformed TLPs are dropped and
+// logged.
 
 `include "fdl_assert.svh"
 
 module fdl_tlp_unpacker
   import fdl_pkg::*;
   import fdl_unpacker_pkg::*;
-(
+#(
+    // Request lane 1 carries payload lines as lane 0 does. With 0 it carries
+    // requests without payload only.
+    parameter bit REQ1_DATA = 1'b1
+) (
     input  logic         clk_i,
     input  logic         rst_ni,
     input  logic         flit_valid_i,
@@ -39,15 +45,17 @@ module fdl_tlp_unpacker
 
   localparam int unsigned FlitDw = FLIT_DW;
   localparam int unsigned WindowDw = 2 * FlitDw;
-  localparam int unsigned FullDecodeDw = FULL_DECODE_DW;
-  localparam int unsigned LineOffsetW = 8;
+  localparam int unsigned NumEngines = 2;
+  localparam int unsigned WinPosW = 8;
   localparam int unsigned HdrPosW = 7;
   localparam int unsigned LaneIdxW = DW_IDX_W;
   localparam int unsigned PairDepth = 3;
   localparam int unsigned PairCountW = $clog2(PairDepth + 1);
   localparam int unsigned TlpCountW = 4;
-  localparam logic [POS_W-1:0] FlitEnd = POS_W'(FlitDw);
-  localparam logic [POS_W-1:0] WindowEnd = POS_W'(WindowDw);
+  localparam logic [WinPosW-1:0] FlitEnd = WinPosW'(FlitDw);
+  localparam logic [WinPosW-1:0] WindowEnd = WinPosW'(WindowDw);
+
+  typedef logic [WinPosW-1:0] win_pos_t;
 
   typedef struct packed {
     logic                   valid;
@@ -57,67 +65,42 @@ module fdl_tlp_unpacker
     logic                   data_valid;
     logic                   drop;
     logic [HdrPosW-1:0]     hdr_pos;
-    logic [LineOffsetW-1:0] line_offset;
+    win_pos_t               line_offset;
     logic [LaneIdxW-1:0]    lane_lo;
     logic [LaneIdxW-1:0]    lane_hi;
     logic [TICKET_W-1:0]    ticket;
   } slot_plan_t;
 
+  // A TLP start offered to the engines, resolved against the window
+  typedef struct packed {
+    logic         avail;
+    logic         from_nxt;
+    logic         data_ok;
+    logic         drop;
+    logic         is_req;
+    unpack_lane_e port;
+    logic [HdrPosW-1:0] hdr_pos;
+    win_pos_t     line1;
+    win_pos_t     last;
+    tlp_meta_t    meta;
+  } offer_t;
+
+  typedef struct packed {
+    logic                open;
+    unpack_lane_e        lane;
+    win_pos_t            line;
+    win_pos_t            need;
+    win_pos_t            last;
+    logic [BEATS_W-1:0]  beats;
+    logic [TICKET_W-1:0] ticket;
+  } engine_t;
+
   typedef struct packed {
     logic     l0_valid;
     rx_beat_t l0;
     logic     l1_valid;
-    tlp_hdr_t l1_hdr;
+    rx_beat_t l1;
   } req_pair_t;
-
-  // ---------------------------------------------------------------------
-  // Decode stage
-
-  logic dec_valid, dec_take;
-  flit_meta_t dec_meta;
-  straddle_meta_t dec_prev_meta, nxt_prev_meta_q;
-  flit_dws_t dec_dws;
-
-  fdl_tlp_flit_decode u_decode (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .link_down_i (link_down_i),
-      .flit_valid_i(flit_valid_i),
-      .flit_i      (flit_i),
-      .flit_ready_o(flit_ready_o),
-      .valid_o     (dec_valid),
-      .meta_o      (dec_meta),
-      .prev_meta_o (dec_prev_meta),
-      .dws_o       (dec_dws),
-      .take_i      (dec_take)
-  );
-
-  // ---------------------------------------------------------------------
-  // Decode window and planner
-
-  logic cur_valid_q, nxt_valid_q;
-  flit_meta_t cur_meta_q, nxt_meta_q;
-  logic shift, load_cur, load_nxt;
-  logic cur_valid_shifted, nxt_valid_shifted;
-
-  // Cursor: position of the next TLP start in the window, or with sync the
-  // flit whose first_start gives it
-  logic [POS_W-1:0] pos_d, pos_q;
-  logic sync_d, sync_q;
-
-  // TLP whose further beats are still to come
-  logic open_d, open_q;
-  unpack_lane_e open_lane_d, open_lane_q;
-  logic [POS_W-1:0] open_line_d, open_line_q;
-  logic [POS_W-1:0] open_last_d, open_last_q;
-  logic [BEATS_W-1:0] open_beats_d, open_beats_q;
-  logic [TICKET_W-1:0] open_ticket_d, open_ticket_q;
-
-  logic [NUM_VCS-1:0][TICKET_W-1:0] posted_count_d, posted_count_q;
-  logic [NUM_VCS-1:0][TICKET_W-1:0] forwarded_d, forwarded_q;
-  logic [PairCountW-1:0] pair_count;
-  logic req_room;
-  slot_plan_t [1:0] plan_d, plan_q;
 
   function automatic unpack_lane_e lane_of(unpack_dest_e dest);
     unique case (dest)
@@ -133,160 +116,251 @@ module fdl_tlp_unpacker
     return (lane == LANE_REQ0) || (lane == LANE_REQ1);
   endfunction
 
+  function automatic win_pos_t min_pos(win_pos_t a, win_pos_t b);
+    return (a < b) ? a : b;
+  endfunction
+
+  // Drop the first one or two starts of a list
+  function automatic start_list_t pop_starts(start_list_t list, logic [1:0] count);
+    start_list_t result;
+    result = list;
+    for (int i = 0; i < int'(MAX_STARTS); i++) begin
+      if (count == 2'd1) begin
+        result[i] = (i + 1 < int'(MAX_STARTS)) ? list[i+1] : '0;
+      end else if (count == 2'd2) begin
+        result[i] = (i + 2 < int'(MAX_STARTS)) ? list[i+2] : '0;
+      end
+    end
+    return result;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Decode and start finder
+
+  logic dec_valid, dec_take, find_ready;
+  flit_meta_t dec_meta;
+  straddle_meta_t dec_prev_meta;
+  flit_dws_t dec_dws;
+  logic list_valid, list_pop;
+  flit_starts_t list_in;
+
+  fdl_tlp_flit_decode u_decode (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .link_down_i (link_down_i),
+      .flit_valid_i(flit_valid_i),
+      .flit_i      (flit_i),
+      .flit_ready_o(flit_ready_o),
+      .valid_o     (dec_valid),
+      .meta_o      (dec_meta),
+      .prev_meta_o (dec_prev_meta),
+      .dws_o       (dec_dws),
+      .take_i      (dec_take)
+  );
+
+  assign dec_take = dec_valid && find_ready;
+
+  fdl_tlp_start_find u_start_find (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .link_down_i(link_down_i),
+      .in_valid_i (dec_valid),
+      .in_ready_o (find_ready),
+      .meta_i     (dec_meta),
+      .prev_meta_i(dec_prev_meta),
+      .dws_i      (dec_dws),
+      .out_valid_o(list_valid),
+      .out_ready_i(list_pop),
+      .out_o      (list_in)
+  );
+
+  // ---------------------------------------------------------------------
+  // Start window and engines
+
+  logic cur_valid_q, nxt_valid_q;
+  logic [START_COUNT_W-1:0] cur_count_q, nxt_count_q;
+  start_list_t cur_starts_q, nxt_starts_q;
+  straddle_meta_t nxt_prev_meta_q;
+  engine_t [NumEngines-1:0] engine_d, engine_q;
+  logic [NUM_VCS-1:0][TICKET_W-1:0] posted_count_d, posted_count_q;
+  logic [NUM_VCS-1:0][TICKET_W-1:0] forwarded_d, forwarded_q;
+  slot_plan_t [NumEngines-1:0] plan_d, plan_q;
+  logic [PairCountW-1:0] pair_count;
+  logic req_room, plan_has_req;
+  logic shift, load_cur, load_nxt;
+  logic cur_valid_shifted, nxt_valid_shifted;
+  logic [1:0] cur_pops, nxt_pops;
+  offer_t [1:0] offer;
+  logic [1:0] offer_go;
+  unpack_lane_e [1:0] offer_lane;
+  logic [NumEngines-1:0] engine_go;
+  win_pos_t avail_end;
+
   // One pair entry per cycle covers both request lanes
-  logic plan_has_req;
-  assign plan_has_req = (plan_q[0].valid && plan_q[0].lane inside {LANE_REQ0, LANE_REQ1}) ||
-      (plan_q[1].valid && plan_q[1].lane inside {LANE_REQ0, LANE_REQ1});
+  assign plan_has_req = (plan_q[0].valid && is_req(plan_q[0].lane)) ||
+      (plan_q[1].valid && is_req(plan_q[1].lane));
   assign req_room = (int'(pair_count) + int'(plan_has_req)) < int'(PairDepth);
+  assign avail_end = nxt_valid_q ? WindowEnd : FlitEnd;
 
-  // Slot 0 carries the next beat of the open TLP. Free slots then take new
-  // TLPs from the cursor in link order, stopping at the first that cannot go,
-  // and while a TLP stays open only TLPs of one beat may start.
+  // The next two starts in link order, from the current flit and then the
+  // next one. A header that straddles into the next flit takes its decode
+  // from there, so it waits for that flit.
   always_comb begin
-    logic [POS_W-1:0] avail_end, need, base, hp, local_pos;
-    logic [5:0] first_start;
-    logic in_nxt, stop, dropped, hdr_ok, lane_ok;
-    logic [7:0] lanes_used;
-    flit_meta_t flit;
-    tlp_meta_t meta;
-    unpack_lane_e lane;
-
-    plan_d = '0;
-    pos_d = pos_q;
-    sync_d = sync_q;
-    open_d = open_q;
-    open_lane_d = open_lane_q;
-    open_line_d = open_line_q;
-    open_last_d = open_last_q;
-    open_beats_d = open_beats_q;
-    open_ticket_d = open_ticket_q;
-    posted_count_d = posted_count_q;
-    avail_end = nxt_valid_q ? WindowEnd : FlitEnd;
-    stop = !cur_valid_q;
-    dropped = 1'b0;
-    lanes_used = '0;
-    need = '0;
-    base = '0;
-    hp = '0;
-    local_pos = '0;
-    first_start = '0;
-    in_nxt = 1'b0;
-    hdr_ok = 1'b0;
-    lane_ok = 1'b0;
-    flit = cur_meta_q;
-    meta = '0;
-    lane = LANE_NONE;
-    shift = 1'b0;
-
-    // Slot 0: the next beat of the open TLP
-    if (!stop && open_q) begin
-      need = ((open_line_q + POS_W'(LINE_DW - 1)) < open_last_q) ?
-          open_line_q + POS_W'(LINE_DW - 1) : open_last_q;
-      if (need < avail_end && (!is_req(open_lane_q) || req_room)) begin
-        plan_d[0].valid = 1'b1;
-        plan_d[0].lane = open_lane_q;
-        plan_d[0].data_valid = 1'b1;
-        plan_d[0].line_offset = LineOffsetW'(open_line_q + POS_W'(LINE_DW));
-        plan_d[0].lane_lo = '0;
-        plan_d[0].lane_hi = LaneIdxW'(need - open_line_q);
-        plan_d[0].ticket = open_ticket_q;
-        plan_d[0].eop = (open_beats_q == BEATS_W'(1));
-        lanes_used[open_lane_q] = 1'b1;
-        open_line_d = open_line_q + POS_W'(LINE_DW);
-        open_beats_d = open_beats_q - 1'b1;
-        open_d = !plan_d[0].eop;
+    tlp_start_t start;
+    logic from_nxt, exists;
+    logic [6:0] need;
+    for (int c = 0; c < 2; c++) begin
+      if (int'(cur_count_q) > c) begin
+        start = cur_starts_q[c];
+        from_nxt = 1'b0;
+        exists = cur_valid_q;
       end else begin
-        // Later TLPs need data that comes after this one
-        stop = 1'b1;
+        start = nxt_starts_q[c-int'(cur_count_q)];
+        from_nxt = 1'b1;
+        exists = cur_valid_q && nxt_valid_q && (int'(nxt_count_q) > c - int'(cur_count_q));
+      end
+
+      offer[c].meta = start.meta;
+      if (start.straddle) begin
+        offer[c].meta = nxt_prev_meta_q[2'(start.hdr_pos - 6'(FULL_DECODE_DW))];
+      end
+      offer[c].avail = exists && (!start.straddle || (!from_nxt && nxt_valid_q));
+      offer[c].from_nxt = from_nxt;
+      need = 7'(start.hdr_pos) + 7'(offer[c].meta.first_last);
+      offer[c].data_ok = (need < 7'(FlitDw)) || (!from_nxt && nxt_valid_q);
+      offer[c].drop = (offer[c].meta.dest == DEST_DROP);
+      offer[c].port = lane_of(offer[c].meta.dest);
+      offer[c].is_req = (offer[c].port == LANE_REQ0);
+      offer[c].hdr_pos = from_nxt ? HdrPosW'(start.hdr_pos) + HdrPosW'(FlitDw) :
+          HdrPosW'(start.hdr_pos);
+      offer[c].line1 = win_pos_t'(offer[c].hdr_pos) + win_pos_t'(TLP_HDR_DW + LINE_DW) -
+          win_pos_t'(offer[c].meta.start_dw);
+      offer[c].last = from_nxt ? start.last + FlitEnd : start.last;
+    end
+  end
+
+  // Engines with an open TLP send their next line once its data is in the
+  // window. A free engine takes the next start, engine 0 first, and a second
+  // start goes only if the first went. A TLP keeps its lane until its last
+  // beat, so a lane never interleaves two TLPs, and when both request lanes
+  // start TLPs in one cycle lane 0 has the earlier one.
+  always_comb begin
+    logic [LANE_MSG:0] held;
+    logic [1:0] target_free;
+    logic any_free, both_free;
+    logic [TICKET_W-1:0] ticket;
+    logic [1:0] offer_ok;
+    logic [1:0] offer_engine;
+
+    held = '0;
+    ticket = '0;
+    for (int e = 0; e < int'(NumEngines); e++) begin
+      if (engine_q[e].open) begin
+        held[engine_q[e].lane] = 1'b1;
+      end
+      engine_go[e] = engine_q[e].open && (engine_q[e].need < avail_end) &&
+          (!is_req(engine_q[e].lane) || req_room);
+    end
+    any_free = !engine_q[0].open || !engine_q[1].open;
+    both_free = !engine_q[0].open && !engine_q[1].open;
+    target_free = {both_free, any_free};
+    offer_engine[0] = engine_q[0].open;
+    offer_engine[1] = 1'b1;
+
+    for (int c = 0; c < 2; c++) begin
+      offer_lane[c] = LANE_NONE;
+      if (offer[c].drop) begin
+        offer_ok[c] = offer[c].avail && (c == 0 || !offer[0].drop);
+      end else if (offer[c].is_req) begin
+        if (!held[LANE_REQ0] && (c == 0 || offer_lane[0] != LANE_REQ0)) begin
+          offer_lane[c] = LANE_REQ0;
+        end else if (!held[LANE_REQ1] && (c == 0 || offer_lane[0] != LANE_REQ1) &&
+                     (REQ1_DATA || !offer[c].meta.has_data)) begin
+          offer_lane[c] = LANE_REQ1;
+        end
+        offer_ok[c] = offer[c].avail && offer[c].data_ok && req_room &&
+            (offer_lane[c] != LANE_NONE);
+      end else begin
+        offer_lane[c] = offer[c].port;
+        offer_ok[c] = offer[c].avail && offer[c].data_ok && !held[offer[c].port] &&
+            (c == 0 || offer_lane[0] != offer[c].port);
+      end
+    end
+    offer_go[0] = offer_ok[0] && target_free[0];
+    offer_go[1] = offer_ok[1] && target_free[1] && offer_go[0];
+
+    cur_pops = 2'(offer_go[0] && !offer[0].from_nxt) + 2'(offer_go[1] && !offer[1].from_nxt);
+    nxt_pops = 2'(offer_go[0] && offer[0].from_nxt) + 2'(offer_go[1] && offer[1].from_nxt);
+
+    // Plans and engine updates
+    plan_d = '0;
+    engine_d = engine_q;
+    posted_count_d = posted_count_q;
+    for (int e = 0; e < int'(NumEngines); e++) begin
+      if (engine_go[e]) begin
+        plan_d[e].valid = 1'b1;
+        plan_d[e].lane = engine_q[e].lane;
+        plan_d[e].eop = (engine_q[e].beats == BEATS_W'(1));
+        plan_d[e].data_valid = 1'b1;
+        plan_d[e].line_offset = engine_q[e].line + win_pos_t'(LINE_DW);
+        plan_d[e].lane_lo = '0;
+        plan_d[e].lane_hi = LaneIdxW'(engine_q[e].need - engine_q[e].line);
+        plan_d[e].ticket = engine_q[e].ticket;
+        engine_d[e].open = !plan_d[e].eop;
+        engine_d[e].line = engine_q[e].line + win_pos_t'(LINE_DW);
+        engine_d[e].need = min_pos(engine_q[e].line + win_pos_t'(2 * LINE_DW - 1),
+                                   engine_q[e].last);
+        engine_d[e].beats = engine_q[e].beats - 1'b1;
       end
     end
 
-    // New TLP starts
-    for (int s = 0; s < 2; s++) begin
-      if (!stop && !plan_d[s].valid) begin
-        in_nxt = (pos_d >= FlitEnd);
-        base = in_nxt ? FlitEnd : '0;
-        flit = in_nxt ? nxt_meta_q : cur_meta_q;
-        first_start = flit.first_start;
-        if (pos_d >= WindowEnd || (in_nxt && !nxt_valid_q)) begin
-          stop = 1'b1;
-        end else if (sync_d && first_start >= 6'(FlitDw)) begin
-          // No TLP starts in this flit
-          pos_d = base + FlitEnd;
-          stop  = 1'b1;
-        end else begin
-          hp = sync_d ? base + POS_W'(first_start) : pos_d;
-          local_pos = hp - base;
-          hdr_ok = (local_pos < POS_W'(FullDecodeDw)) || (!in_nxt && nxt_valid_q);
-          meta = (local_pos < POS_W'(FullDecodeDw)) ? flit.meta[local_pos[5:0]] :
-              nxt_prev_meta_q[2'(local_pos[5:0]-6'(FullDecodeDw))];
-          need = hp + POS_W'(meta.first_last);
-          lane = lane_of(meta.dest);
-          if (lane == LANE_REQ0 && lanes_used[LANE_REQ0]) begin
-            lane = (meta.dest == DEST_REQ) ? LANE_REQ1 : LANE_NONE;
-          end
-          lane_ok = (lane != LANE_NONE) && !lanes_used[lane] && (!is_req(lane) || req_room);
-
-          if (flit.nop[local_pos[5:0]]) begin
-            // NOP filler runs to the end of the flit
-            pos_d  = base + FlitEnd;
-            sync_d = 1'b1;
-            stop   = 1'b1;
-          end else if (!hdr_ok) begin
-            stop = 1'b1;
-          end else if (meta.dest == DEST_DROP) begin
-            if (dropped) begin
-              stop = 1'b1;
-            end else begin
-              plan_d[s].valid = 1'b1;
-              plan_d[s].drop = 1'b1;
-              plan_d[s].hdr_pos = HdrPosW'(hp);
-              dropped = 1'b1;
+    for (int c = 0; c < 2; c++) begin
+      if (offer_go[c]) begin
+        ticket = posted_count_d[offer[c].meta.vc];
+        for (int e = 0; e < int'(NumEngines); e++) begin
+          if (offer_engine[c] == e[0]) begin
+            plan_d[e].valid = 1'b1;
+            plan_d[e].lane = offer_lane[c];
+            plan_d[e].sop = !offer[c].drop;
+            plan_d[e].drop = offer[c].drop;
+            plan_d[e].eop = (offer[c].meta.beats == BEATS_W'(1));
+            plan_d[e].data_valid = offer[c].meta.has_data && !offer[c].drop;
+            plan_d[e].hdr_pos = offer[c].hdr_pos;
+            plan_d[e].line_offset = offer[c].line1;
+            plan_d[e].lane_lo = offer[c].meta.start_dw;
+            plan_d[e].lane_hi = offer[c].meta.start_dw +
+                LaneIdxW'(offer[c].meta.first_last - 6'(TLP_HDR_DW));
+            plan_d[e].ticket = ticket;
+            if (!offer[c].drop && offer[c].meta.beats != BEATS_W'(1)) begin
+              engine_d[e].open = 1'b1;
+              engine_d[e].lane = offer_lane[c];
+              engine_d[e].line = offer[c].line1;
+              engine_d[e].need = min_pos(offer[c].line1 + win_pos_t'(LINE_DW - 1),
+                                         offer[c].last);
+              engine_d[e].last = offer[c].last;
+              engine_d[e].beats = offer[c].meta.beats - 1'b1;
+              engine_d[e].ticket = ticket;
             end
-          end else if (lane_ok && need < avail_end && !(open_d && meta.beats != BEATS_W'(1))) begin
-            plan_d[s].valid = 1'b1;
-            plan_d[s].lane = lane;
-            plan_d[s].sop = 1'b1;
-            plan_d[s].hdr_pos = HdrPosW'(hp);
-            plan_d[s].data_valid = meta.has_data;
-            plan_d[s].line_offset = LineOffsetW'(hp + POS_W'(TLP_HDR_DW + LINE_DW) -
-                                                 POS_W'(meta.start_dw));
-            plan_d[s].lane_lo = meta.start_dw;
-            plan_d[s].lane_hi = meta.start_dw + 5'(meta.first_last - 6'(TLP_HDR_DW));
-            plan_d[s].ticket = posted_count_d[meta.vc];
-            plan_d[s].eop = (meta.beats == BEATS_W'(1));
-            lanes_used[lane] = 1'b1;
-            if (meta.posted && is_req(lane)) begin
-              posted_count_d[meta.vc] = posted_count_d[meta.vc] + 1'b1;
-            end
-            if (!plan_d[s].eop) begin
-              open_d = 1'b1;
-              open_lane_d = lane;
-              open_line_d = hp + POS_W'(TLP_HDR_DW + LINE_DW) - POS_W'(meta.start_dw);
-              open_last_d = base + flit.next[local_pos[5:0]] - 1'b1;
-              open_beats_d = meta.beats - 1'b1;
-              open_ticket_d = plan_d[s].ticket;
-            end
-          end else begin
-            stop = 1'b1;
           end
-
-          // The cursor moves past a TLP that was placed or dropped
-          if (plan_d[s].valid) begin
-            pos_d  = flit.skip[local_pos[5:0]] ? base + FlitEnd : base + flit.next[local_pos[5:0]];
-            sync_d = flit.skip[local_pos[5:0]] || (flit.next[local_pos[5:0]] >= FlitEnd);
-          end
+        end
+        if (!offer[c].drop && offer[c].is_req && offer[c].meta.posted) begin
+          posted_count_d[offer[c].meta.vc] = posted_count_d[offer[c].meta.vc] + 1'b1;
         end
       end
     end
 
-    // Drop the current flit once both the cursor and the open TLP have left it
-    shift = cur_valid_q && (pos_d >= FlitEnd) && (!open_d || open_line_d >= FlitEnd);
+    // The current flit leaves once no start and no engine needs it
+    shift = cur_valid_q && (cur_count_q == START_COUNT_W'(cur_pops));
+    for (int e = 0; e < int'(NumEngines); e++) begin
+      if (engine_d[e].open && engine_d[e].line < FlitEnd) begin
+        shift = 1'b0;
+      end
+    end
     if (shift) begin
-      pos_d = pos_d - FlitEnd;
-      if (open_d) begin
-        open_line_d = open_line_d - FlitEnd;
-        open_last_d = open_last_d - FlitEnd;
+      for (int e = 0; e < int'(NumEngines); e++) begin
+        engine_d[e].line = engine_d[e].line - FlitEnd;
+        engine_d[e].need = engine_d[e].need - FlitEnd;
+        engine_d[e].last = engine_d[e].last - FlitEnd;
       end
     end
   end
@@ -294,22 +368,17 @@ module fdl_tlp_unpacker
   // Window fill
   assign cur_valid_shifted = shift ? nxt_valid_q : cur_valid_q;
   assign nxt_valid_shifted = shift ? 1'b0 : nxt_valid_q;
-  assign load_cur = dec_valid && !cur_valid_shifted;
-  assign load_nxt = dec_valid && cur_valid_shifted && !nxt_valid_shifted;
-  assign dec_take = load_cur || load_nxt;
+  assign load_cur = list_valid && !cur_valid_shifted;
+  assign load_nxt = list_valid && cur_valid_shifted && !nxt_valid_shifted;
+  assign list_pop = load_cur || load_nxt;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cur_valid_q    <= 1'b0;
       nxt_valid_q    <= 1'b0;
-      pos_q          <= '0;
-      sync_q         <= 1'b1;
-      open_q         <= 1'b0;
-      open_lane_q    <= LANE_NONE;
-      open_line_q    <= '0;
-      open_last_q    <= '0;
-      open_beats_q   <= '0;
-      open_ticket_q  <= '0;
+      cur_count_q    <= '0;
+      nxt_count_q    <= '0;
+      engine_q       <= '0;
       posted_count_q <= '0;
       plan_q         <= '0;
     end else if (link_down_i) begin
@@ -317,42 +386,50 @@ module fdl_tlp_unpacker
       // from the count that actually reached the receive buffer
       cur_valid_q    <= 1'b0;
       nxt_valid_q    <= 1'b0;
-      pos_q          <= '0;
-      sync_q         <= 1'b1;
-      open_q         <= 1'b0;
+      cur_count_q    <= '0;
+      nxt_count_q    <= '0;
+      engine_q       <= '0;
       plan_q         <= '0;
       posted_count_q <= forwarded_d;
     end else begin
       cur_valid_q    <= load_cur || cur_valid_shifted;
       nxt_valid_q    <= load_nxt || nxt_valid_shifted;
-      pos_q          <= pos_d;
-      sync_q         <= sync_d;
-      open_q         <= open_d;
-      open_lane_q    <= open_lane_d;
-      open_line_q    <= open_line_d;
-      open_last_q    <= open_last_d;
-      open_beats_q   <= open_beats_d;
-      open_ticket_q  <= open_ticket_d;
+      if (load_cur) begin
+        cur_count_q <= list_in.count;
+      end else if (shift) begin
+        cur_count_q <= nxt_count_q - START_COUNT_W'(nxt_pops);
+      end else begin
+        cur_count_q <= cur_count_q - START_COUNT_W'(cur_pops);
+      end
+      if (load_nxt) begin
+        nxt_count_q <= list_in.count;
+      end else if (!shift) begin
+        nxt_count_q <= nxt_count_q - START_COUNT_W'(nxt_pops);
+      end
+      engine_q       <= engine_d;
       posted_count_q <= posted_count_d;
       plan_q         <= plan_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (shift) begin
-      cur_meta_q <= nxt_meta_q;
-    end
     if (load_cur) begin
-      cur_meta_q <= dec_meta;
+      cur_starts_q <= list_in.starts;
+    end else if (shift) begin
+      cur_starts_q <= pop_starts(nxt_starts_q, nxt_pops);
+    end else begin
+      cur_starts_q <= pop_starts(cur_starts_q, cur_pops);
     end
     if (load_nxt) begin
-      nxt_meta_q      <= dec_meta;
-      nxt_prev_meta_q <= dec_prev_meta;
+      nxt_starts_q    <= list_in.starts;
+      nxt_prev_meta_q <= list_in.prev_meta;
+    end else begin
+      nxt_starts_q <= pop_starts(nxt_starts_q, nxt_pops);
     end
   end
 
   // ---------------------------------------------------------------------
-  // Data window, one cycle behind the decode window
+  // Data window, one cycle behind the start window
 
   logic shift_q, load_cur_q, load_nxt_q;
   flit_dws_t load_dws_q, cur_dws_q, nxt_dws_q;
@@ -370,8 +447,8 @@ module fdl_tlp_unpacker
   end
 
   always_ff @(posedge clk_i) begin
-    if (dec_take) begin
-      load_dws_q <= dec_dws;
+    if (list_pop) begin
+      load_dws_q <= list_in.dws;
     end
     if (shift_q) begin
       cur_dws_q <= nxt_dws_q;
@@ -389,19 +466,19 @@ module fdl_tlp_unpacker
 
   logic [(WindowDw+2*LINE_DW)*32-1:0] padded_window;
   logic [WindowDw*32-1:0] window_flat;
-  tlp_hdr_t open_hdr_q;
-  tlp_hdr_t [1:0] slot_hdr;
-  logic [1:0][LINE_W-1:0] slot_line;
-  rx_beat_t [1:0] slot_beat;
+  tlp_hdr_t [NumEngines-1:0] open_hdr_q;
+  tlp_hdr_t [NumEngines-1:0] slot_hdr;
+  logic [NumEngines-1:0][LINE_W-1:0] slot_line;
+  rx_beat_t [NumEngines-1:0] slot_beat;
 
   assign window_flat   = {nxt_dws_q, cur_dws_q};
   assign padded_window = {{(LINE_DW * 32) {1'b0}}, window_flat, {(LINE_DW * 32) {1'b0}}};
 
-  for (genvar s = 0; s < 2; s++) begin : gen_slot
+  for (genvar s = 0; s < NumEngines; s++) begin : gen_slot
     logic [LINE_W-1:0] shifted;
 
     assign slot_hdr[s] = plan_q[s].sop || plan_q[s].drop ?
-        tlp_hdr_t'(window_flat[32*plan_q[s].hdr_pos+:TLP_HDR_W]) : open_hdr_q;
+        tlp_hdr_t'(window_flat[32*plan_q[s].hdr_pos+:TLP_HDR_W]) : open_hdr_q[s];
     assign shifted = padded_window[32*plan_q[s].line_offset+:LINE_W];
 
     always_comb begin
@@ -419,14 +496,12 @@ module fdl_tlp_unpacker
     assign slot_beat[s].data_valid = plan_q[s].data_valid;
     assign slot_beat[s].sop = plan_q[s].sop;
     assign slot_beat[s].eop = plan_q[s].eop;
-  end
 
-  // Header of the TLP whose further beats come later
-  always_ff @(posedge clk_i) begin
-    if (plan_q[1].valid && plan_q[1].sop && !plan_q[1].eop) begin
-      open_hdr_q <= slot_hdr[1];
-    end else if (plan_q[0].valid && plan_q[0].sop && !plan_q[0].eop) begin
-      open_hdr_q <= slot_hdr[0];
+    // Header of the engine's open TLP
+    always_ff @(posedge clk_i) begin
+      if (plan_q[s].valid && plan_q[s].sop && !plan_q[s].eop) begin
+        open_hdr_q[s] <= slot_hdr[s];
+      end
     end
   end
 
@@ -437,14 +512,14 @@ module fdl_tlp_unpacker
 
   always_comb begin
     pair_in = '0;
-    for (int s = 0; s < 2; s++) begin
+    for (int s = 0; s < int'(NumEngines); s++) begin
       if (plan_q[s].valid && plan_q[s].lane == LANE_REQ0) begin
         pair_in.l0_valid = 1'b1;
         pair_in.l0 = slot_beat[s];
       end
       if (plan_q[s].valid && plan_q[s].lane == LANE_REQ1) begin
         pair_in.l1_valid = 1'b1;
-        pair_in.l1_hdr   = slot_hdr[s];
+        pair_in.l1 = slot_beat[s];
       end
     end
   end
@@ -470,12 +545,7 @@ module fdl_tlp_unpacker
   assign req0_valid_o = pair_valid && pair_out.l0_valid && !l0_done_q;
   assign req1_valid_o = pair_valid && pair_out.l1_valid && !l1_done_q;
   assign req0_o = pair_out.l0;
-  always_comb begin
-    req1_o = '0;
-    req1_o.hdr = pair_out.l1_hdr;
-    req1_o.sop = 1'b1;
-    req1_o.eop = 1'b1;
-  end
+  assign req1_o = pair_out.l1;
   assign req0_take = req0_valid_o && req0_ready_i;
   assign req1_take = req1_valid_o && req1_ready_i;
   assign pair_pop = pair_valid && (!pair_out.l0_valid || l0_done_q || req0_take) &&
@@ -496,11 +566,9 @@ module fdl_tlp_unpacker
 
   // Posted TLPs whose first beat the receive buffer has taken
   logic req0_posted, req1_posted;
-  logic req0_open_q, req0_open_now;
-  tlp_hdr_t req0_open_hdr_q, req0_open_hdr;
 
   assign req0_posted = req0_take && req0_o.sop && (tlp_class(req0_o.hdr.tlp_type) == CLASS_P);
-  assign req1_posted = req1_take && (tlp_class(req1_o.hdr.tlp_type) == CLASS_P);
+  assign req1_posted = req1_take && req1_o.sop && (tlp_class(req1_o.hdr.tlp_type) == CLASS_P);
 
   always_comb begin
     forwarded_d = forwarded_q;
@@ -514,35 +582,19 @@ module fdl_tlp_unpacker
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       forwarded_q <= '0;
-      req0_open_q <= 1'b0;
     end else begin
       forwarded_q <= forwarded_d;
-      if (link_down_i) begin
-        req0_open_q <= 1'b0;
-      end else if (req0_take) begin
-        req0_open_q <= !req0_o.eop;
-      end
     end
   end
-
-  always_ff @(posedge clk_i) begin
-    if (req0_take && req0_o.sop) begin
-      req0_open_hdr_q <= req0_o.hdr;
-    end
-  end
-
-  // Lane 0 holds a started TLP, counting a beat taken in this very cycle
-  assign req0_open_now = req0_take ? !req0_o.eop : req0_open_q;
-  assign req0_open_hdr = (req0_take && req0_o.sop) ? req0_o.hdr : req0_open_hdr_q;
 
   // Completion registers
   logic cpl_valid_q, ats_valid_q, msg_valid_q;
   rx_cpl_beat_t cpl_q;
   rx_beat_t ats_q, msg_q;
-  logic [1:0] slot_is_cpl, slot_is_ats, slot_is_msg;
+  logic [NumEngines-1:0] slot_is_cpl, slot_is_ats, slot_is_msg;
   logic cpl_slot, ats_slot, msg_slot;
 
-  for (genvar s = 0; s < 2; s++) begin : gen_cpl_sel
+  for (genvar s = 0; s < NumEngines; s++) begin : gen_cpl_sel
     assign slot_is_cpl[s] = plan_q[s].valid && plan_q[s].lane == LANE_CPL;
     assign slot_is_ats[s] = plan_q[s].valid && plan_q[s].lane == LANE_ATS;
     assign slot_is_msg[s] = plan_q[s].valid && plan_q[s].lane == LANE_MSG;
@@ -587,45 +639,60 @@ module fdl_tlp_unpacker
   // ---------------------------------------------------------------------
   // Errors and statistics
 
-  logic e_open_q, drop_slot, cut_off;
-  err_event_t err_d, err_q;
-  credit_free_t credit_free_d, credit_free_q;
-  logic [1:0] slot_forwarded;
-  logic [TlpCountW-1:0] tlp_backlog_d, tlp_backlog_q;
-  stat_vec_t stat_d, stat_q;
+  // TLPs whose first beat has left a port and whose last has not, counting a
+  // beat that leaves in this very cycle
+  localparam int unsigned NumPorts = 5;
+  logic [NumPorts-1:0] port_beat, port_open_now;
+  logic [NumPorts-1:0] port_open_q;
+  rx_beat_t [NumPorts-1:0] port_out;
+  tlp_hdr_t [NumPorts-1:0] port_hdr_q, port_hdr_now;
 
-  // A TLP whose first beat has left and whose last has not
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      e_open_q <= 1'b0;
-    end else if (link_down_i) begin
-      e_open_q <= 1'b0;
-    end else if (plan_q[1].valid && !plan_q[1].drop) begin
-      e_open_q <= !plan_q[1].eop;
-    end else if (plan_q[0].valid && !plan_q[0].drop) begin
-      e_open_q <= !plan_q[0].eop;
+  assign port_beat = {msg_valid_q, ats_valid_q, cpl_valid_q, req1_take, req0_take};
+  assign port_out  = {msg_q, ats_q, cpl_q.beat, req1_o, req0_o};
+
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_port_open
+    assign port_open_now[p] = port_beat[p] ? !port_out[p].eop : port_open_q[p];
+    assign port_hdr_now[p]  = port_beat[p] ? port_out[p].hdr : port_hdr_q[p];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        port_open_q[p] <= 1'b0;
+      end else if (link_down_i) begin
+        port_open_q[p] <= 1'b0;
+      end else if (port_beat[p]) begin
+        port_open_q[p] <= !port_out[p].eop;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (port_beat[p]) begin
+        port_hdr_q[p] <= port_out[p].hdr;
+      end
     end
   end
 
-  // A TLP cut off by link down: the oldest one whose first beat has left and
-  // whose last has not, one event per link down
-  logic plan_open, plan_open_slot;
-  assign plan_open_slot = plan_q[1].valid && plan_q[1].sop && !plan_q[1].eop;
-  assign plan_open = plan_open_slot || (plan_q[0].valid && plan_q[0].sop && !plan_q[0].eop);
+  logic drop_slot, cut_off;
+  err_event_t err_d, err_q;
+  credit_free_t credit_free_d, credit_free_q;
+  logic [NumEngines-1:0] slot_forwarded;
+  logic [TlpCountW-1:0] tlp_backlog_d, tlp_backlog_q;
+  stat_vec_t stat_d, stat_q;
+
+  // A TLP cut off by link down, one event per link down naming the first
+  // open port's TLP
   assign drop_slot = plan_q[1].drop;
-  assign cut_off = link_down_i && (req0_open_now || e_open_q || plan_open);
+  assign cut_off = link_down_i && (|port_open_now);
 
   always_comb begin
     tlp_hdr_t hdr;
     err_d = '0;
-    if (!cut_off) begin
-      hdr = slot_hdr[drop_slot];
-    end else if (req0_open_now) begin
-      hdr = req0_open_hdr;
-    end else if (e_open_q) begin
-      hdr = open_hdr_q;
-    end else begin
-      hdr = slot_hdr[plan_open_slot];
+    hdr = slot_hdr[drop_slot];
+    if (cut_off) begin
+      for (int p = NumPorts - 1; p >= 0; p--) begin
+        if (port_open_now[p]) begin
+          hdr = port_hdr_now[p];
+        end
+      end
     end
     if (cut_off || (!link_down_i && (plan_q[0].drop || plan_q[1].drop))) begin
       err_d.valid = 1'b1;
@@ -653,7 +720,7 @@ module fdl_tlp_unpacker
     end
   end
 
-  for (genvar s = 0; s < 2; s++) begin : gen_forwarded
+  for (genvar s = 0; s < NumEngines; s++) begin : gen_forwarded
     assign slot_forwarded[s] = plan_q[s].valid && plan_q[s].sop && !link_down_i;
   end
 
@@ -694,27 +761,36 @@ module fdl_tlp_unpacker
               req1_valid_o && !req1_ready_i && !link_down_i |=> req1_valid_o && $stable(req1_o))
   `FDL_ASSERT(Req1NotBeforeReq0, req1_take && req0_valid_o && req0_o.sop |-> req0_take)
   `FDL_ASSERT(PairQueueNeverOverflows, pair_push |-> pair_ready)
-  `FDL_ASSERT(
-      SlotLanesDiffer,
-      plan_q[0].valid && plan_q[1].valid && !plan_q[0].drop |-> plan_q[0].lane != plan_q[1].lane)
+  `FDL_ASSERT(SlotLanesDiffer,
+              plan_q[0].valid && plan_q[1].valid && !plan_q[0].drop && !plan_q[1].drop
+              |-> plan_q[0].lane != plan_q[1].lane)
   `FDL_ASSERT(OneDropPerCycle, !(plan_q[0].drop && plan_q[1].drop))
-  `FDL_ASSERT(SecondSlotStartsTlp,
-              plan_q[1].valid |-> (plan_q[1].sop || plan_q[1].drop) && plan_q[0].valid)
-  `FDL_ASSERT(Lane1NoData, plan_q[1].valid && plan_q[1].lane == LANE_REQ1 |-> !plan_q[1].data_valid)
-  `FDL_ASSERT(OpenLineAhead, open_q |-> open_line_q <= open_last_q)
-  `FDL_ASSERT(CursorBehindOpenTlp, open_q && cur_valid_q |-> pos_q > open_last_q)
-  `FDL_ASSERT(OpenHasBeats, open_q |-> open_beats_q != '0)
+  if (!REQ1_DATA) begin : gen_lane1_headers
+    for (genvar s = 0; s < NumEngines; s++) begin : gen_lane1_slot
+      `FDL_ASSERT(Lane1HeadersOnly,
+                  plan_q[s].valid && plan_q[s].lane == LANE_REQ1 |-> !plan_q[s].data_valid)
+    end
+  end
+  `FDL_ASSERT(EngineLineAhead, engine_q[0].open |-> engine_q[0].line <= engine_q[0].last)
+  `FDL_ASSERT(EngineNeedInLine,
+              engine_q[1].open |-> engine_q[1].need >= engine_q[1].line &&
+              engine_q[1].need < engine_q[1].line + win_pos_t'(LINE_DW))
+  `FDL_ASSERT(EngineHasBeats, engine_q[0].open |-> engine_q[0].beats != '0)
+  `FDL_ASSERT(EnginesHoldOwnLanes,
+              engine_q[0].open && engine_q[1].open |-> engine_q[0].lane != engine_q[1].lane)
+  `FDL_ASSERT(CountsInList, cur_count_q <= START_COUNT_W'(MAX_STARTS) &&
+              nxt_count_q <= START_COUNT_W'(MAX_STARTS))
+  `FDL_ASSERT(NextOnlyWithCurrent, nxt_valid_q |-> cur_valid_q)
   `FDL_ASSERT(DataWindowLoaded, plan_q[0].valid |-> !$isunknown(cur_dws_q[0]))
   `FDL_ASSERT_KNOWN(PlanKnown, plan_q[0].valid)
   `FDL_ASSERT_KNOWN(Req0ValidKnown, req0_valid_o)
   `FDL_ASSERT_KNOWN(CplValidKnown, cpl_valid_o)
   `FDL_COVER(TwoStartsInCycle, plan_q[0].valid && plan_q[1].valid && plan_q[0].sop && plan_q[1].sop)
-  `FDL_COVER(
-      StraddledHeader,
-      plan_d[0].valid && plan_d[0].sop && plan_d[0].hdr_pos > HdrPosW'(FullDecodeDw - 1) && plan_d[0].hdr_pos < HdrPosW'(FlitDw))
+  `FDL_COVER(TwoOpenTlps, engine_q[0].open && engine_q[1].open)
+  `FDL_COVER(StraddledHeader, offer_go[0] && offer[0].meta.dest != DEST_DROP &&
+             offer[0].hdr_pos >= HdrPosW'(FULL_DECODE_DW) && offer[0].hdr_pos < HdrPosW'(FlitDw))
   `FDL_COVER(StartWhileOpen, plan_q[0].valid && !plan_q[0].sop && plan_q[1].valid && plan_q[1].sop)
-  `FDL_COVER(StartInNextFlit,
-             plan_d[1].valid && plan_d[1].sop && plan_d[1].hdr_pos >= HdrPosW'(FlitDw))
+  `FDL_COVER(StartInNextFlit, offer_go[1] && offer[1].from_nxt)
   `FDL_COVER(BothRequestLanes, req0_take && req1_take)
 
 endmodule

@@ -44,6 +44,7 @@ rtl/fdl_rx_free_list.sv
 rtl/fdl_rx_hold_buffer.sv
 rtl/fdl_rx_retire.sv
 rtl/fdl_tlp_flit_decode.sv
+rtl/fdl_tlp_start_find.sv
 rtl/fdl_tlp_hdr_decode.sv
 rtl/fdl_tlp_unpacker.sv
 rtl/fdl_tx_bank_alloc.sv

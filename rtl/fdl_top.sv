@@ -586,7 +586,10 @@ module fdl_top #(
       .stat_o                    (stat_checker)
   );
 
-  fdl_tlp_unpacker u_tlp_unpacker (
+  // The receive buffer writes the payload line of request lane 0 only
+  fdl_tlp_unpacker #(
+      .REQ1_DATA(1'b0)
+  ) u_tlp_unpacker (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .flit_valid_i   (rx_flit_valid),

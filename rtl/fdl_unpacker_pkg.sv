@@ -1,10 +1,12 @@
-// Types shared by the TLP unpacker and its header decoder
+// Types shared by the TLP unpacker and its decode stages
 package fdl_unpacker_pkg;
 
   import fdl_pkg::*;
 
   parameter int unsigned POS_W = 11;
   parameter int unsigned BEATS_W = 3;
+  parameter int unsigned MAX_STARTS = 8;
+  parameter int unsigned START_COUNT_W = $clog2(MAX_STARTS + 1);
 
   // Where a TLP goes once its header is decoded
   typedef enum logic [2:0] {
@@ -43,18 +45,38 @@ package fdl_unpacker_pkg;
 
   typedef logic [FLIT_DW-1:0][31:0] flit_dws_t;
 
-  // Decode of one flit at every DW position; the last STRADDLE_DW positions
-  // hold only the fields of their first DW, and skip marks a TLP followed by
-  // NOP filler in the same flit
+  // Decode of one flit at every DW position. The last STRADDLE_DW positions
+  // hold only the fields of their first DW. follow marks a position whose TLP
+  // is followed by another TLP start in the same flit.
   typedef struct packed {
     logic [5:0]                    first_start;
     logic [FLIT_DW-1:0]            nop;
-    logic [FLIT_DW-1:0]            skip;
+    logic [FLIT_DW-1:0]            follow;
     logic [FLIT_DW-1:0][POS_W-1:0] next;
     tlp_meta_t [FLIT_DW-1:0]       meta;
   } flit_meta_t;
 
   // Full decode of the headers that start in the last DWs of the flit before
   typedef tlp_meta_t [STRADDLE_DW-1:0] straddle_meta_t;
+
+  // One TLP start of a flit. A straddling header takes its decode from the
+  // next flit's straddle_meta_t. last is the TLP's last DW, counted from the
+  // start of the flit, and is only meaningful for TLPs that are not dropped.
+  typedef struct packed {
+    logic                straddle;
+    logic [5:0]          hdr_pos;
+    logic [7:0]          last;
+    tlp_meta_t           meta;
+  } tlp_start_t;
+
+  typedef tlp_start_t [MAX_STARTS-1:0] start_list_t;
+
+  // A flit with its TLP starts in link order
+  typedef struct packed {
+    logic [START_COUNT_W-1:0] count;
+    start_list_t              starts;
+    straddle_meta_t           prev_meta;
+    flit_dws_t                dws;
+  } flit_starts_t;
 
 endpackage

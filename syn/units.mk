@@ -18,7 +18,7 @@ SYN_UNIT_SOURCES_fdl_credit_manager := rtl/fdl_credit_pkg.sv rtl/fdl_credit_rx.s
 SYN_UNIT_SOURCES_fdl_rx_flit_checker := rtl/fdl_crc64.sv rtl/fdl_rx_hold_buffer.sv \
   rtl/fdl_rx_flit_checker.sv
 SYN_UNIT_SOURCES_fdl_tlp_unpacker := rtl/fdl_unpacker_pkg.sv rtl/fdl_tlp_hdr_decode.sv \
-  rtl/fdl_tlp_flit_decode.sv rtl/fdl_tlp_unpacker.sv
+  rtl/fdl_tlp_flit_decode.sv rtl/fdl_tlp_start_find.sv rtl/fdl_tlp_unpacker.sv
 SYN_UNIT_SOURCES_fdl_rx_buffer := rtl/fdl_rx_pkg.sv rtl/fdl_rx_free_list.sv \
   rtl/fdl_rx_retire.sv rtl/fdl_rx_engine.sv rtl/fdl_rx_dispatch.sv rtl/fdl_rx_buffer.sv
 SYN_UNIT_SOURCES_fdl_axi_mgr := rtl/fdl_rx_pkg.sv rtl/fdl_rx_free_list.sv \

@@ -464,10 +464,7 @@ module tb_fdl_tlp_unpacker;
       cycles++;
       // Lane 0 before lane 1 in one cycle
       if (req0_valid && req0_ready) check_beat(0, expect_req, req0, 0, 0);
-      if (req1_valid && req1_ready) begin
-        if (req1.data_valid) fail("lane 1 carries data");
-        check_beat(1, expect_req, req1, 0, 0);
-      end
+      if (req1_valid && req1_ready) check_beat(1, expect_req, req1, 0, 0);
       if (req0_valid && req0_ready && req1_valid && req1_ready && req0.sop) pairs_seen++;
       if (cpl_valid) begin
         check_beat(2, expect_cpl, cpl.beat, int'(cpl.p_ticket), 1);
@@ -488,13 +485,14 @@ module tb_fdl_tlp_unpacker;
         last_flit_cycle = cycles;
       end
       if (req0_valid && req0_ready && req0.eop) checked_req++;
-      if (req1_valid && req1_ready) checked_req++;
+      if (req1_valid && req1_ready && req1.eop) checked_req++;
       if (err.valid && err.code == ERR_LINK_DOWN) begin
         bit known = 0;
         cut_events++;
         if (cut_window == 0) fail("link down event outside a link down");
         if (cut_required) begin
-          if (err.hdr != cut_hdr) fail("cut-off event names the wrong TLP");
+          foreach (open_hdrs[i]) if (open_hdrs[i] == err.hdr) known = 1;
+          if (!known) fail("cut-off event names a TLP that was not open");
           cut_required = 0;
         end else begin
           foreach (undelivered[i]) if (undelivered[i] == err.hdr) known = 1;
@@ -529,29 +527,27 @@ module tb_fdl_tlp_unpacker;
   int linkdown_at, cut_window, cut_events, reset_at;
   bit reset_seen;
   bit link_down_seen, cut_required;
-  tlp_hdr_t cut_hdr;
+  tlp_hdr_t open_hdrs[$];
   tlp_hdr_t undelivered[$];
 
   task automatic count_taken();
     if (req0_valid && req0_ready && req0.sop && type_posted(req0.hdr.tlp_type)) begin
       taken_posted[req0.hdr.vc]++;
     end
-    if (req1_valid && req1_ready && type_posted(req1.hdr.tlp_type)) taken_posted[req1.hdr.vc]++;
+    if (req1_valid && req1_ready && req1.sop && type_posted(req1.hdr.tlp_type)) begin
+      taken_posted[req1.hdr.vc]++;
+    end
   endtask
 
   task automatic switch_stream();
     int base[2];
     cut_required = 0;
     undelivered.delete();
-    if (open_item[0] != null) begin
-      cut_required = 1;
-      cut_hdr = open_item[0].hdr;
-    end else begin
-      for (int l = 2; l < 5; l++) begin
-        if (open_item[l] != null) begin
-          cut_required = 1;
-          cut_hdr = open_item[l].hdr;
-        end
+    open_hdrs.delete();
+    foreach (open_item[l]) begin
+      if (open_item[l] != null) begin
+        cut_required = 1;
+        open_hdrs.push_back(open_item[l].hdr);
       end
     end
     foreach (expect_req[i]) undelivered.push_back(expect_req[i].hdr);
