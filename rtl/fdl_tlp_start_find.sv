@@ -2,8 +2,8 @@
 //
 // The flit header gives the first TLP start, and every later start in the
 // flit is the previous one's next-start pointer from the decode stage. We
-// follow the pointers over two pipeline stages, five lookups in the first
-// and three in the second, and list up to eight starts with their decode in
+// follow the pointers over three pipeline stages of two lookups each and one
+// more beside the list, and list up to eight starts with their decode in
 // link order. Nothing chains from one flit to the next.
 
 `include "fdl_assert.svh"
@@ -25,113 +25,170 @@ module fdl_tlp_start_find
     output flit_starts_t   out_o
 );
 
-  localparam int unsigned FirstStages = 5;
+  localparam int unsigned NumStages = 3;
   localparam logic [5:0] FlitEnd = 6'(FLIT_DW);
+  localparam int unsigned PaddedDw = 64;
 
   typedef logic [5:0] pos_t;
 
-  // Position lookups are kept inside the flit, because a position past its
-  // end only occurs for a start that is not live
+  // One flit in the pointer walk, with the starts found so far
+  typedef struct packed {
+    flit_meta_t                meta;
+    straddle_meta_t            prev_meta;
+    flit_dws_t                 dws;
+    pos_t [MAX_STARTS-1:0]     pos;
+    logic [MAX_STARTS-1:0]     live;
+  } walk_t;
+
+  // Position lookups for the gather are kept inside the flit, because a
+  // position past its end only occurs for a start that is not live
   function automatic pos_t clamp(pos_t where);
     return (where < FlitEnd) ? where : '0;
   endfunction
 
-  // First stage: starts 0 to 4
-  pos_t [FirstStages-1:0] first_pos;
-  logic [FirstStages-1:0] first_live;
+  // Starts found by each step: the first start and two more in the first
+  // stage, two in each later stage, and the last one beside the gather
+  function automatic int unsigned first_of(int unsigned step);
+    return (step == 0) ? 1 : 2 * step + 1;
+  endfunction
 
-  assign first_pos[0]  = meta_i.first_start;
-  assign first_live[0] = (meta_i.first_start < FlitEnd) && !meta_i.nop[clamp(meta_i.first_start)];
+  // Pointer steps. The arrays are padded to 64 entries, so that a lookup is a
+  // plain multiplexer without a range check on the way.
+  function automatic walk_t walk_step(walk_t flit, int unsigned first, int unsigned last);
+    logic [PaddedDw-1:0][5:0] next;
+    logic [PaddedDw-1:0] follow;
+    walk_t result;
+    next = '0;
+    follow = '0;
+    for (int k = 0; k < int'(FLIT_DW); k++) begin
+      next[k] = flit.meta.next[k][5:0];
+      follow[k] = flit.meta.follow[k];
+    end
+    result = flit;
+    for (int i = int'(first); i <= int'(last); i++) begin
+      result.pos[i]  = next[result.pos[i-1]];
+      result.live[i] = result.live[i-1] && follow[result.pos[i-1]];
+    end
+    return result;
+  endfunction
 
-  for (genvar i = 1; i < FirstStages; i++) begin : gen_first
-    assign first_pos[i]  = 6'(meta_i.next[clamp(first_pos[i-1])]);
-    assign first_live[i] = first_live[i-1] && meta_i.follow[clamp(first_pos[i-1])];
-  end
-
-  logic a_valid_q;
-  logic a_advance;
-  flit_meta_t a_meta_q;
-  straddle_meta_t a_prev_meta_q;
-  flit_dws_t a_dws_q;
-  pos_t [FirstStages-1:0] a_pos_q;
-  logic [FirstStages-1:0] a_live_q;
+  walk_t [NumStages:0] walk_in;
+  walk_t [NumStages-1:0] walk_q;
+  logic [NumStages-1:0] walk_valid_q, walk_ready;
   logic list_ready;
 
-  assign in_ready_o = !a_valid_q || list_ready;
-  assign a_advance  = in_valid_i && in_ready_o;
+  always_comb begin
+    walk_in[0] = '0;
+    walk_in[0].meta = meta_i;
+    walk_in[0].prev_meta = prev_meta_i;
+    walk_in[0].dws = dws_i;
+    walk_in[0].pos[0] = meta_i.first_start;
+    walk_in[0].live[0] = (meta_i.first_start < FlitEnd) && !meta_i.nop[clamp(meta_i.first_start)];
+  end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      a_valid_q <= 1'b0;
-    end else if (link_down_i) begin
-      a_valid_q <= 1'b0;
-    end else if (in_ready_o) begin
-      a_valid_q <= in_valid_i;
+  assign in_ready_o = !walk_valid_q[0] || walk_ready[0];
+
+  for (genvar k = 0; k < NumStages; k++) begin : gen_stage
+    walk_t stepped;
+
+    assign stepped = walk_step(walk_in[k], first_of(k), first_of(k + 1) - 1);
+    assign walk_in[k+1] = walk_q[k];
+
+    if (k + 1 < NumStages) begin : gen_ready
+      assign walk_ready[k] = !walk_valid_q[k+1] || walk_ready[k+1];
+    end else begin : gen_last_ready
+      assign walk_ready[k] = list_ready;
+    end
+
+    logic take;
+    assign take = (k == 0) ? in_valid_i && in_ready_o : walk_valid_q[k-1] && walk_ready[k-1];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        walk_valid_q[k] <= 1'b0;
+      end else if (link_down_i) begin
+        walk_valid_q[k] <= 1'b0;
+      end else if (!walk_valid_q[k] || walk_ready[k]) begin
+        walk_valid_q[k] <= take;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (take) begin
+        walk_q[k] <= stepped;
+      end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (a_advance) begin
-      a_meta_q      <= meta_i;
-      a_prev_meta_q <= prev_meta_i;
-      a_dws_q       <= dws_i;
-      a_pos_q       <= first_pos;
-      a_live_q      <= first_live;
-    end
-  end
-
-  // The second stage follows pointers only
-  logic unused_stage_fields;
-  assign unused_stage_fields = ^{a_meta_q.first_start, a_meta_q.nop};
-
-  // Second stage: starts 5 to 7, then the list
+  // Last start, then the list
+  walk_t last_walk;
   pos_t [MAX_STARTS-1:0] pos;
   logic [MAX_STARTS-1:0] live;
+  logic b_valid_q;
   flit_starts_t list;
 
-  assign pos[FirstStages-1:0]  = a_pos_q;
-  assign live[FirstStages-1:0] = a_live_q;
+  assign last_walk = walk_step(walk_in[NumStages], first_of(NumStages), MAX_STARTS - 1);
+  assign pos = last_walk.pos;
+  assign live = last_walk.live;
+  assign b_valid_q = walk_valid_q[NumStages-1];
 
-  for (genvar i = FirstStages; i < MAX_STARTS; i++) begin : gen_second
-    assign pos[i]  = 6'(a_meta_q.next[clamp(pos[i-1])]);
-    assign live[i] = live[i-1] && a_meta_q.follow[clamp(pos[i-1])];
-  end
+  // The walk reads only the pointers after the first step
+  logic unused_walk_fields;
+  assign unused_walk_fields = ^{walk_in[NumStages].meta.first_start, walk_in[NumStages].meta.nop};
 
   always_comb begin
     list = '0;
-    list.prev_meta = a_prev_meta_q;
-    list.dws = a_dws_q;
+    list.prev_meta = last_walk.prev_meta;
+    list.dws = last_walk.dws;
     list.count = START_COUNT_W'($countones(live));
     for (int i = 0; i < int'(MAX_STARTS); i++) begin
       list.starts[i].hdr_pos = clamp(pos[i]);
       list.starts[i].straddle = (pos[i] >= 6'(FULL_DECODE_DW));
-      list.starts[i].last = 8'(a_meta_q.next[clamp(pos[i])] - 1'b1);
-      list.starts[i].meta = a_meta_q.meta[clamp(pos[i])];
+      list.starts[i].last = 8'(last_walk.meta.next[clamp(pos[i])] - 1'b1);
+      list.starts[i].meta = last_walk.meta.meta[clamp(pos[i])];
+      list.starts[i].need = 7'(clamp(pos[i])) + 7'(list.starts[i].meta.first_last);
     end
   end
 
-  logic [1:0] unused_list_count;
+  // Output register with a skid entry, so that the ready seen by the first
+  // stage is a register and not the window's late take
+  logic out_valid_q, skid_valid_q;
+  flit_starts_t out_q, skid_q;
 
-  fdl_fifo #(
-      .WIDTH($bits(flit_starts_t)),
-      .DEPTH(2)
-  ) u_list_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (link_down_i),
-      .in_valid_i (a_valid_q),
-      .in_ready_o (list_ready),
-      .in_data_i  (list),
-      .out_valid_o(out_valid_o),
-      .out_ready_i(out_ready_i),
-      .out_data_o (out_o),
-      .count_o    (unused_list_count)
-  );
+  assign list_ready = !skid_valid_q;
+  assign out_valid_o = out_valid_q;
+  assign out_o = out_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q  <= 1'b0;
+      skid_valid_q <= 1'b0;
+    end else if (link_down_i) begin
+      out_valid_q  <= 1'b0;
+      skid_valid_q <= 1'b0;
+    end else if (!out_valid_q || out_ready_i) begin
+      out_valid_q  <= skid_valid_q || b_valid_q;
+      skid_valid_q <= 1'b0;
+    end else if (b_valid_q && list_ready) begin
+      skid_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!out_valid_q || out_ready_i) begin
+      out_q <= skid_valid_q ? skid_q : list;
+    end
+    if (b_valid_q && list_ready && out_valid_q && !out_ready_i) begin
+      skid_q <= list;
+    end
+  end
 
   // The packing rule allows at most eight starts in a flit
   `FDL_ASSERT(AtMostEightStarts,
-              a_valid_q |-> !(live[MAX_STARTS-1] && a_meta_q.follow[clamp(pos[MAX_STARTS-1])]))
-  `FDL_ASSERT(LiveIsPrefix, a_valid_q |-> ((live + 1'b1) & live) == '0)
-  `FDL_ASSERT_KNOWN(StageValidKnown, a_valid_q)
+              b_valid_q |-> !(live[MAX_STARTS-1] && last_walk.meta.follow[clamp(pos[MAX_STARTS-1])]))
+  `FDL_ASSERT(LiveIsPrefix, b_valid_q |-> ((live + 1'b1) & live) == '0)
+  `FDL_ASSERT_KNOWN(StageValidKnown, walk_valid_q)
+  `FDL_ASSERT(SkidOnlyWhenStalled, skid_valid_q |-> out_valid_q)
+  `FDL_ASSERT(OutputHeld, out_valid_o && !out_ready_i && !link_down_i |=> out_valid_o && $stable(out_o))
 
 endmodule

@@ -203,12 +203,11 @@ module fdl_tlp_unpacker
   assign avail_end = nxt_valid_q ? WindowEnd : FlitEnd;
 
   // The next two starts in link order, from the current flit and then the
-  // next one. A header that straddles into the next flit takes its decode
-  // from there, so it waits for that flit.
+  // next one. A header that straddles into the next flit waits until its
+  // decode has been taken from that flit.
   always_comb begin
     tlp_start_t start;
     logic from_nxt, exists;
-    logic [6:0] need;
     for (int c = 0; c < 2; c++) begin
       if (int'(cur_count_q) > c) begin
         start = cur_starts_q[c];
@@ -221,21 +220,34 @@ module fdl_tlp_unpacker
       end
 
       offer[c].meta = start.meta;
-      if (start.straddle) begin
-        offer[c].meta = nxt_prev_meta_q[2'(start.hdr_pos - 6'(FULL_DECODE_DW))];
-      end
-      offer[c].avail = exists && (!start.straddle || (!from_nxt && nxt_valid_q));
+      offer[c].avail = exists && !start.straddle;
       offer[c].from_nxt = from_nxt;
-      need = 7'(start.hdr_pos) + 7'(offer[c].meta.first_last);
-      offer[c].data_ok = (need < 7'(FlitDw)) || (!from_nxt && nxt_valid_q);
-      offer[c].drop = (offer[c].meta.dest == DEST_DROP);
-      offer[c].port = lane_of(offer[c].meta.dest);
+      offer[c].data_ok = (start.need < 7'(FlitDw)) || (!from_nxt && nxt_valid_q);
+      offer[c].drop = (start.meta.dest == DEST_DROP);
+      offer[c].port = lane_of(start.meta.dest);
       offer[c].is_req = (offer[c].port == LANE_REQ0);
       offer[c].hdr_pos = from_nxt ? HdrPosW'(start.hdr_pos) + HdrPosW'(FlitDw) :
           HdrPosW'(start.hdr_pos);
       offer[c].line1 = win_pos_t'(offer[c].hdr_pos) + win_pos_t'(TLP_HDR_DW + LINE_DW) -
-          win_pos_t'(offer[c].meta.start_dw);
+          win_pos_t'(start.meta.start_dw);
       offer[c].last = from_nxt ? start.last + FlitEnd : start.last;
+    end
+  end
+
+  // The straddling header at the end of the current flit takes its decode
+  // from the next flit a cycle before it can be offered, to keep that
+  // multiplexer off the offer path
+  start_list_t cur_patched;
+
+  always_comb begin
+    cur_patched = cur_starts_q;
+    for (int i = 0; i < int'(MAX_STARTS); i++) begin
+      if (cur_starts_q[i].straddle && nxt_valid_q) begin
+        cur_patched[i].meta =
+            nxt_prev_meta_q[2'(cur_starts_q[i].hdr_pos - 6'(FULL_DECODE_DW))];
+        cur_patched[i].need = 7'(cur_starts_q[i].hdr_pos) + 7'(cur_patched[i].meta.first_last);
+        cur_patched[i].straddle = 1'b0;
+      end
     end
   end
 
@@ -418,7 +430,7 @@ module fdl_tlp_unpacker
     end else if (shift) begin
       cur_starts_q <= pop_starts(nxt_starts_q, nxt_pops);
     end else begin
-      cur_starts_q <= pop_starts(cur_starts_q, cur_pops);
+      cur_starts_q <= pop_starts(cur_patched, cur_pops);
     end
     if (load_nxt) begin
       nxt_starts_q    <= list_in.starts;
@@ -526,20 +538,41 @@ module fdl_tlp_unpacker
 
   assign pair_push = (pair_in.l0_valid || pair_in.l1_valid) && !link_down_i;
 
+  // One queue per lane, pushed and popped together, keeps each queue's
+  // storage under the flop array limit
+  logic [PairCountW-1:0] unused_l1_count;
+  logic unused_l1_ready, unused_l1_valid;
+
   fdl_fifo #(
-      .WIDTH($bits(req_pair_t)),
+      .WIDTH(1 + $bits(rx_beat_t)),
       .DEPTH(PairDepth)
-  ) u_pair_fifo (
+  ) u_lane0_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (link_down_i),
       .in_valid_i (pair_push),
       .in_ready_o (pair_ready),
-      .in_data_i  (pair_in),
+      .in_data_i  ({pair_in.l0_valid, pair_in.l0}),
       .out_valid_o(pair_valid),
       .out_ready_i(pair_pop),
-      .out_data_o (pair_out),
+      .out_data_o ({pair_out.l0_valid, pair_out.l0}),
       .count_o    (pair_count)
+  );
+
+  fdl_fifo #(
+      .WIDTH(1 + $bits(rx_beat_t)),
+      .DEPTH(PairDepth)
+  ) u_lane1_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (link_down_i),
+      .in_valid_i (pair_push),
+      .in_ready_o (unused_l1_ready),
+      .in_data_i  ({pair_in.l1_valid, pair_in.l1}),
+      .out_valid_o(unused_l1_valid),
+      .out_ready_i(pair_pop),
+      .out_data_o ({pair_out.l1_valid, pair_out.l1}),
+      .count_o    (unused_l1_count)
   );
 
   assign req0_valid_o = pair_valid && pair_out.l0_valid && !l0_done_q;
@@ -761,6 +794,7 @@ module fdl_tlp_unpacker
               req1_valid_o && !req1_ready_i && !link_down_i |=> req1_valid_o && $stable(req1_o))
   `FDL_ASSERT(Req1NotBeforeReq0, req1_take && req0_valid_o && req0_o.sop |-> req0_take)
   `FDL_ASSERT(PairQueueNeverOverflows, pair_push |-> pair_ready)
+  `FDL_ASSERT(LaneQueuesInStep, unused_l1_valid == pair_valid && unused_l1_count == pair_count)
   `FDL_ASSERT(SlotLanesDiffer,
               plan_q[0].valid && plan_q[1].valid && !plan_q[0].drop && !plan_q[1].drop
               |-> plan_q[0].lane != plan_q[1].lane)

@@ -59,12 +59,15 @@ package fdl_unpacker_pkg;
   // Full decode of the headers that start in the last DWs of the flit before
   typedef tlp_meta_t [STRADDLE_DW-1:0] straddle_meta_t;
 
-  // One TLP start of a flit. A straddling header takes its decode from the
-  // next flit's straddle_meta_t. last is the TLP's last DW, counted from the
-  // start of the flit, and is only meaningful for TLPs that are not dropped.
+  // One TLP start of a flit. A straddling header takes its decode, and need,
+  // from the next flit's straddle_meta_t once that flit is in the window.
+  // need is the last DW of the first beat and last the TLP's last DW, both
+  // counted from the start of the flit, and last is only meaningful for TLPs
+  // that are not dropped.
   typedef struct packed {
     logic                straddle;
     logic [5:0]          hdr_pos;
+    logic [6:0]          need;
     logic [7:0]          last;
     tlp_meta_t           meta;
   } tlp_start_t;

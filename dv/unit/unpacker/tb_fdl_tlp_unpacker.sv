@@ -204,6 +204,98 @@ module tb_fdl_tlp_unpacker;
   endfunction
 
   // ------------------------------------------------------------------
+  // Shaped streams for the drain rate: only TLPs that the transmitter sends
+
+  string shape;
+
+  function automatic tlp_item new_item(logic [7:0] t, int len);
+    tlp_item item = new();
+    item.hdr = tlp_hdr_t'({rnd32(), rnd32(), rnd32(), rnd32()});
+    item.hdr.req_id[15:6] = '0;
+    item.hdr.tlp_type = tlp_type_e'(t);
+    item.hdr.len_dw = LEN_W'(len);
+    if (type_cpl(t)) item.hdr.tag = TAG_W'($urandom_range(0, 575));
+    return item;
+  endfunction
+
+  function automatic tlp_item finish_item(tlp_item item);
+    item.has_data = item.hdr.tlp_type[6];
+    item.wire_dw  = 4 + (item.has_data ? int'(item.hdr.len_dw) : 0);
+    item.payload  = new[item.has_data ? int'(item.hdr.len_dw) : 0];
+    foreach (item.payload[j]) item.payload[j] = rnd32();
+    item.kind = kind_of(item.hdr);
+    build_lines(item);
+    return item;
+  endfunction
+
+  // A write at any DW offset that keeps it inside its 512-byte block
+  function automatic tlp_item make_write(int len);
+    tlp_item item = new_item(8'h41, len);
+    item.hdr.info[8:2] = 7'($urandom_range(0, 128 - len));
+    return finish_item(item);
+  endfunction
+
+  // A completion with data for a read inside one 256-byte block
+  function automatic tlp_item make_cpl_data(int len);
+    tlp_item item = new_item(8'h4A, len);
+    int off = $urandom_range(0, 64 - len);
+    item.hdr.info[15:11] = 5'(off % 32);
+    return finish_item(item);
+  endfunction
+
+  function automatic tlp_item make_bare();
+    tlp_item item;
+    int pick = $urandom_range(6);
+    logic [7:0] types[7] = '{8'h01, 8'h04, 8'h10, 8'h30, 8'h31, 8'h32, 8'h0A};
+    item = new_item(types[pick], $urandom_range(1, 64));
+    if (types[pick] == 8'h01) item.hdr.info[7:2] = 6'($urandom_range(0, 64 - int'(item.hdr.len_dw)));
+    return finish_item(item);
+  endfunction
+
+  function automatic tlp_item make_one_dw();
+    tlp_item item;
+    unique case ($urandom_range(3))
+      0: item = make_write(1);
+      1: item = finish_item(new_item(8'h44, 1));
+      2: item = make_cpl_data(1);
+      default: item = finish_item(new_item(8'h70, 1));
+    endcase
+    return item;
+  endfunction
+
+  // One group of TLPs of the shape, packed back to back
+  function automatic void add_group(string kind);
+    tlp_item group[$];
+    unique case (kind)
+      "dense": group.push_back(make_write($urandom_range(16, 128)));
+      "dense_cpl": begin
+        if ($urandom_range(1)) group.push_back(make_write($urandom_range(16, 128)));
+        else group.push_back(make_cpl_data($urandom_range(16, 64)));
+      end
+      "long": begin
+        // Start the 512-byte write late enough in a flit that it spans three
+        while (fill < 30) pack_item(make_one_dw());
+        group.push_back(make_write(128));
+        repeat ($urandom_range(1, 12)) group.push_back(make_one_dw());
+      end
+      "headers": begin
+        repeat (MaxStarts - starts) group.push_back(make_bare());
+      end
+      default: ;
+    endcase
+    foreach (group[i]) pack_item(group[i]);
+    if (kind == "headers") close_flit();
+  endfunction
+
+  function automatic void make_shaped_stream();
+    string kinds[4] = '{"dense", "dense_cpl", "long", "headers"};
+    while (all_tlps.size() < num_tlps) begin
+      if (shape == "mix") add_group(kinds[$urandom_range(3)]);
+      else add_group(shape);
+    end
+  endfunction
+
+  // ------------------------------------------------------------------
   // Packing model
 
   typedef struct packed {
@@ -218,8 +310,13 @@ module tb_fdl_tlp_unpacker;
 
   int eight_start_flits, three_flit_tlps, straddled_headers;
 
+  // A flit cannot arrive faster than a link slot, and its starts cannot be
+  // sent faster than two a cycle
+  real required_cycles;
+
   function automatic void close_flit();
     if (starts == MaxStarts) eight_start_flits++;
+    required_cycles += (real'(starts) / 2.0 > 48.0 / 25.0) ? real'(starts) / 2.0 : 48.0 / 25.0;
     for (int k = fill; k < FlitDw; k++) building.dws[k] = '0;
     flits.push_back(building);
     building.first_start = 6'(NoStart);
@@ -236,7 +333,7 @@ module tb_fdl_tlp_unpacker;
 
   function automatic void pack(tlp_item item);
     logic [3:0][31:0] hdr_dws;
-    if (fill > 0 && (starts == MaxStarts || $urandom_range(99) < 3)) close_flit();
+    if (fill > 0 && (starts == MaxStarts || (shape == "" && $urandom_range(99) < 3))) close_flit();
     if (fill > 0 && item.kind != KIND_BAD && fill + item.wire_dw > MaxFlitsPerTlp * FlitDw) begin
       close_flit();
     end
@@ -247,6 +344,11 @@ module tb_fdl_tlp_unpacker;
     hdr_dws = item.hdr;
     for (int d = 0; d < 4; d++) put_dw(hdr_dws[d]);
     foreach (item.payload[j]) put_dw(item.payload[j]);
+  endfunction
+
+  function automatic void pack_item(tlp_item item);
+    all_tlps.push_back(item);
+    pack(item);
   endfunction
 
   // ------------------------------------------------------------------
@@ -290,17 +392,21 @@ module tb_fdl_tlp_unpacker;
     building.dws = '0;
     fill = 0;
     starts = 0;
-    for (int i = 0; i < num_tlps; i++) begin
-      tlp_item item;
-      if (burst_left == 0 && $urandom_range(99) < tiny_bias) burst_left = $urandom_range(8, 40);
-      item = make_tlp(burst_left > 0);
-      if (burst_left > 0) burst_left--;
-      all_tlps.push_back(item);
-      pack(item);
+    required_cycles = 0.0;
+    if (shape != "") begin
+      make_shaped_stream();
+    end else begin
+      for (int i = 0; i < num_tlps; i++) begin
+        tlp_item item;
+        if (burst_left == 0 && $urandom_range(99) < tiny_bias) burst_left = $urandom_range(8, 40);
+        item = make_tlp(burst_left > 0);
+        if (burst_left > 0) burst_left--;
+        pack_item(item);
+      end
     end
     if (fill > 0) close_flit();
     build_expectations(posted_base);
-    num_tlps_total += num_tlps;
+    num_tlps_total += all_tlps.size();
     $display("unpacker: %0d TLPs in %0d flits, %0d requests, %0d completions, %0d malformed",
              all_tlps.size(), flits.size(), expect_req.size(), expect_cpl.size(),
              expect_bad.size());
@@ -383,7 +489,8 @@ module tb_fdl_tlp_unpacker;
   int errors;
   int cycles;
   int checked_req, checked_cpl, checked_ats, checked_msg, checked_bad;
-  int pairs_seen, two_starts_seen, beats_seen, first_flit_cycle, last_flit_cycle;
+  int pairs_seen, two_starts_seen, beats_seen, first_flit_cycle, last_flit_cycle, last_out_cycle;
+  int span;
   tlp_item open_item[5];
   int open_beat[5];
 
@@ -477,6 +584,10 @@ module tb_fdl_tlp_unpacker;
       if (msg_cpl_valid) begin
         check_beat(4, expect_msg, msg_cpl, 0, 0);
         checked_msg += msg_cpl.eop;
+      end
+      if ((req0_valid && req0_ready) || (req1_valid && req1_ready) || cpl_valid || ats_cpl_valid ||
+          msg_cpl_valid || err.valid) begin
+        last_out_cycle = cycles;
       end
       beats_seen += int'(req0_valid && req0_ready) + int'(req1_valid && req1_ready) +
           int'(cpl_valid) + int'(ats_cpl_valid) + int'(msg_cpl_valid);
@@ -600,6 +711,7 @@ module tb_fdl_tlp_unpacker;
     if (!$value$plusargs("send=%d", send_pct)) send_pct = 80;
     if (!$value$plusargs("tiny=%d", tiny_bias)) tiny_bias = 10;
     aligned = $test$plusargs("aligned");
+    if (!$value$plusargs("shape=%s", shape)) shape = "";
     bulk = $test$plusargs("bulk");
     void'($urandom(seed));
 
@@ -671,7 +783,7 @@ module tb_fdl_tlp_unpacker;
              pairs_seen);
     if (linkdown_at > 0 && reset_at == 0 && !link_down_seen) fail("link down never happened");
     if (reset_at > 0 && !reset_seen) fail("reset never happened");
-    if (!bulk && (eight_start_flits == 0 || three_flit_tlps == 0 || straddled_headers == 0)) begin
+    if (!bulk && shape == "" && (eight_start_flits == 0 || three_flit_tlps == 0 || straddled_headers == 0)) begin
       fail($sformatf(
            "stimulus missed a case: %0d eight-start flits, %0d three-flit TLPs, %0d straddled headers",
            eight_start_flits,
@@ -688,6 +800,19 @@ module tb_fdl_tlp_unpacker;
         ) && 100.0 * real'(flits.size()) / real'(last_flit_cycle - first_flit_cycle + 1) <
             real'(min_rate_pct)) begin
       fail($sformatf("drained below %0d flits per 100 cycles", min_rate_pct));
+    end
+    // Drain rate from the first flit taken to the last beat out, against one
+    // flit a link slot or two TLP starts a cycle, whichever is slower
+    if ($test$plusargs("rate")) begin
+      span = last_out_cycle - first_flit_cycle + 1;
+      $display("unpacker rate: %0d flits, %0d TLPs in %0d cycles, %0.3f flits and %0.2f TLPs a cycle, bound %0.0f cycles (%0.1f%%)",
+               flits.size(), num_tlps_total, span, real'(flits.size()) / real'(span),
+               real'(num_tlps_total) / real'(span), required_cycles,
+               100.0 * required_cycles / real'(span));
+      if (real'(span) > required_cycles) begin
+        fail($sformatf("drain took %0d cycles, more than the %0.0f that the link allows", span,
+                       required_cycles));
+      end
     end
     $display(
         "unpacker: %0d beats, %0.2f beats a cycle, %0.2f flits a cycle while flits were offered",
