@@ -42,11 +42,37 @@ Receive path
 deinterleaves it, checks the FEC flags and the CRC, and decides ack, selective
 nak or go-back-N. Good payload flits go into the hold buffer, two one-port
 banks by sequence parity, which releases them strictly in order and doubles as
-the elastic buffer in front of ``fdl_tlp_unpacker``. The unpacker finds TLP
-starts from the header's first-start field and from lengths decoded at every
-DW position, realigns payload to 128-byte address lines, drops malformed TLPs
-and sends requests on two lanes to ``fdl_rx_buffer`` and completions to their
-owner by tag range.
+the elastic buffer in front of ``fdl_tlp_unpacker``.
+
+The unpacker never chains TLP lengths from one start to the next inside a
+cycle. Every flit is decoded at each of its 59 DW positions (type, length,
+destination and the position of the TLP that would follow), and the start
+finder (``fdl_tlp_start_find``) follows those pointers from the header's
+first-start field, two a stage over three stages and one more beside the
+list. Each flit then reaches the planner as a list of up to eight starts in
+link order. Because every flit names its own first start, a long or malformed
+TLP never delays the start search of the flits after it.
+
+The planner works on a window of two flits with two beat engines. An engine
+holding an open TLP sends its next 128-byte line as soon as the window has all
+of its DWs, and a free engine takes the next start from the list, so two TLPs
+can be open at once and two can start in one cycle. For example, while one
+engine moves a 512-byte write through three flits a line a cycle, the other
+starts the one-DW TLPs packed behind it. A TLP keeps its lane from first beat
+to last, a lane never interleaves two TLPs, and when both request lanes start
+a TLP in the same cycle the one on lane 0 is earlier on the link. A header
+that straddles two flits is decoded from the second flit's first DWs and
+waits one cycle for that decode. The extract stage runs one cycle behind on
+its own copy of the window and cuts out headers and address-aligned lines.
+Requests leave through a queue of lane pairs to ``fdl_rx_buffer``,
+completions go to their owner by tag range (DMA tags, the translation range
+512 to 543 and the message-port range 544 to 575), and malformed TLPs are
+dropped with their credits returned. Every completion carries the count of
+posted requests of its VC that came before it on the link.
+
+``fdl_top`` builds the unpacker with ``REQ1_DATA`` at 0, because the receive
+buffer writes the payload line of lane 0 only. Lane 1 then carries requests
+without payload, and request payload moves one line a cycle.
 
 ``fdl_rx_buffer`` holds 384 headers and 256 lines in queues per class and VC,
 decodes BARs and dispatches memory requests to ``fdl_axi_mgr``, configuration

@@ -42,7 +42,7 @@ Missed targets
      - ``make synth``
    * - Unit timing after the fixes
      - 0 ps slack
-     - ``fdl_tlp_unpacker`` -697 ps, ``fdl_tx_queues`` -519 ps (store
+     - ``fdl_tx_queues`` -519 ps (store
        allocation to payload RAM address), ``fdl_tx_sched`` -229 ps (credit
        eligibility into the pick arbiter, with the assumed input delay),
        ``fdl_flit_packer`` -166 ps, ``fdl_cpl_tracker`` -55 ps (grant index
@@ -72,9 +72,25 @@ Weaknesses found by reasoning, by the unit owners or by mutants
 * The test command takes about 15 minutes on eight cores, against an aim of
   ten, most of it in Verilator's C++ build of the two-instance testbench.
 
-* Unpacker drain rate: about 0.36 flits a cycle on a dense mix of unaligned
-  TLPs against the link's 0.52, so sustained traffic of that shape fills the
-  hold buffer and falls back to go-back-N.
+* Unpacker drain rate, measured by the ``unpacker_rate_*`` tests of
+  ``make test`` on the unit with request payload on both lanes: 0.69 flits a
+  cycle on dense unaligned writes of 64 to 512 bytes, 0.65 with completions
+  mixed in, 106% of the link bound on 512-byte writes across three flits
+  followed by one-DW TLPs, and 107% on a mix of all shapes. Eight bare
+  headers a flit drain at 1.97 TLPs a cycle against 2, because completions
+  to DMA tags share the one completion port, which takes one beat a cycle,
+  so two in a row take two cycles. ``unpacker_rate_headers`` fails on it.
+* ``fdl_top`` builds the unpacker with ``REQ1_DATA`` at 0, because the
+  receive buffer writes the payload line of request lane 0 only. Request
+  payload then moves one line a cycle, while dense unaligned writes need
+  about 1.3 lines a cycle at the link rate, so such a stream still backs up
+  into the hold buffer at the top level. No test measures that
+  configuration's rate.
+* A flit with more than eight TLP starts, which the packing rule forbids,
+  loses the starts after the eighth without an error event. Only an
+  assertion of the start finder reports it, in simulation.
+* The unpacker meets 480 MHz by 27 ps in ``make synth-fdl_tlp_unpacker``,
+  and the whole block was not synthesized again after its rework.
 * The receive buffer sends a completion's lines and header one after another,
   so a two-line completion takes three cycles.
 * A queue picked in one cycle sits out the next, so one function and VC
