@@ -252,7 +252,8 @@ module fdl_tlp_unpacker
   end
 
   // Engines with an open TLP send their next line once its data is in the
-  // window. A free engine takes the next start, engine 0 first, and a second
+  // window. The window can be empty while an engine is open, when its TLP
+  // runs on into a flit that has not arrived. A free engine takes the next start, engine 0 first, and a second
   // start goes only if the first went. A TLP keeps its lane until its last
   // beat, so a lane never interleaves two TLPs, and when both request lanes
   // start TLPs in one cycle lane 0 has the earlier one.
@@ -270,7 +271,7 @@ module fdl_tlp_unpacker
       if (engine_q[e].open) begin
         held[engine_q[e].lane] = 1'b1;
       end
-      engine_go[e] = engine_q[e].open && (engine_q[e].need < avail_end) &&
+      engine_go[e] = engine_q[e].open && cur_valid_q && (engine_q[e].need < avail_end) &&
           (!is_req(engine_q[e].lane) || req_room);
     end
     any_free = !engine_q[0].open || !engine_q[1].open;
