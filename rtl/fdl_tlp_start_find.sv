@@ -33,11 +33,11 @@ module fdl_tlp_start_find
 
   // One flit in the pointer walk, with the starts found so far
   typedef struct packed {
-    flit_meta_t                meta;
-    straddle_meta_t            prev_meta;
-    flit_dws_t                 dws;
-    pos_t [MAX_STARTS-1:0]     pos;
-    logic [MAX_STARTS-1:0]     live;
+    flit_meta_t            meta;
+    straddle_meta_t        prev_meta;
+    flit_dws_t             dws;
+    pos_t [MAX_STARTS-1:0] pos;
+    logic [MAX_STARTS-1:0] live;
   } walk_t;
 
   // Position lookups for the gather are kept inside the flit, because a
@@ -58,10 +58,10 @@ module fdl_tlp_start_find
     logic [PaddedDw-1:0][5:0] next;
     logic [PaddedDw-1:0] follow;
     walk_t result;
-    next = '0;
+    next   = '0;
     follow = '0;
     for (int k = 0; k < int'(FLIT_DW); k++) begin
-      next[k] = flit.meta.next[k][5:0];
+      next[k]   = flit.meta.next[k][5:0];
       follow[k] = flit.meta.follow[k];
     end
     result = flit;
@@ -72,7 +72,7 @@ module fdl_tlp_start_find
     return result;
   endfunction
 
-  walk_t [NumStages:0] walk_in;
+  walk_t [  NumStages:0] walk_in;
   walk_t [NumStages-1:0] walk_q;
   logic [NumStages-1:0] walk_valid_q, walk_ready;
   logic list_ready;
@@ -184,11 +184,12 @@ module fdl_tlp_start_find
   end
 
   // The packing rule allows at most eight starts in a flit
-  `FDL_ASSERT(AtMostEightStarts,
-              b_valid_q |-> !(live[MAX_STARTS-1] && last_walk.meta.follow[clamp(pos[MAX_STARTS-1])]))
+  `FDL_ASSERT(AtMostEightStarts, b_valid_q |-> !(live[MAX_STARTS-1] && last_walk.meta.follow[clamp(
+                                 pos[MAX_STARTS-1])]))
   `FDL_ASSERT(LiveIsPrefix, b_valid_q |-> ((live + 1'b1) & live) == '0)
   `FDL_ASSERT_KNOWN(StageValidKnown, walk_valid_q)
   `FDL_ASSERT(SkidOnlyWhenStalled, skid_valid_q |-> out_valid_q)
-  `FDL_ASSERT(OutputHeld, out_valid_o && !out_ready_i && !link_down_i |=> out_valid_o && $stable(out_o))
+  `FDL_ASSERT(OutputHeld, out_valid_o && !out_ready_i && !link_down_i |=> out_valid_o && $stable
+                          (out_o))
 
 endmodule

@@ -58,31 +58,31 @@ module fdl_tlp_unpacker
   typedef logic [WinPosW-1:0] win_pos_t;
 
   typedef struct packed {
-    logic                   valid;
-    unpack_lane_e           lane;
-    logic                   sop;
-    logic                   eop;
-    logic                   data_valid;
-    logic                   drop;
-    logic [HdrPosW-1:0]     hdr_pos;
-    win_pos_t               line_offset;
-    logic [LaneIdxW-1:0]    lane_lo;
-    logic [LaneIdxW-1:0]    lane_hi;
-    logic [TICKET_W-1:0]    ticket;
+    logic                valid;
+    unpack_lane_e        lane;
+    logic                sop;
+    logic                eop;
+    logic                data_valid;
+    logic                drop;
+    logic [HdrPosW-1:0]  hdr_pos;
+    win_pos_t            line_offset;
+    logic [LaneIdxW-1:0] lane_lo;
+    logic [LaneIdxW-1:0] lane_hi;
+    logic [TICKET_W-1:0] ticket;
   } slot_plan_t;
 
   // A TLP start offered to the engines, resolved against the window
   typedef struct packed {
-    logic         avail;
-    logic         from_nxt;
-    logic         data_ok;
-    logic         drop;
-    logic         is_req;
-    unpack_lane_e port;
+    logic               avail;
+    logic               from_nxt;
+    logic               data_ok;
+    logic               drop;
+    logic               is_req;
+    unpack_lane_e       port;
     logic [HdrPosW-1:0] hdr_pos;
-    win_pos_t     line1;
-    win_pos_t     last;
-    tlp_meta_t    meta;
+    win_pos_t           line1;
+    win_pos_t           last;
+    tlp_meta_t          meta;
   } offer_t;
 
   typedef struct packed {
@@ -197,8 +197,11 @@ module fdl_tlp_unpacker
   win_pos_t avail_end;
 
   // One pair entry per cycle covers both request lanes
-  assign plan_has_req = (plan_q[0].valid && is_req(plan_q[0].lane)) ||
-      (plan_q[1].valid && is_req(plan_q[1].lane));
+  assign plan_has_req = (plan_q[0].valid && is_req(
+      plan_q[0].lane
+  )) || (plan_q[1].valid && is_req(
+      plan_q[1].lane
+  ));
   assign req_room = (int'(pair_count) + int'(plan_has_req)) < int'(PairDepth);
   assign avail_end = nxt_valid_q ? WindowEnd : FlitEnd;
 
@@ -243,8 +246,7 @@ module fdl_tlp_unpacker
     cur_patched = cur_starts_q;
     for (int i = 0; i < int'(MAX_STARTS); i++) begin
       if (cur_starts_q[i].straddle && nxt_valid_q) begin
-        cur_patched[i].meta =
-            nxt_prev_meta_q[2'(cur_starts_q[i].hdr_pos - 6'(FULL_DECODE_DW))];
+        cur_patched[i].meta = nxt_prev_meta_q[2'(cur_starts_q[i].hdr_pos-6'(FULL_DECODE_DW))];
         cur_patched[i].need = 7'(cur_starts_q[i].hdr_pos) + 7'(cur_patched[i].meta.first_last);
         cur_patched[i].straddle = 1'b0;
       end
@@ -265,7 +267,7 @@ module fdl_tlp_unpacker
     logic [1:0] offer_ok;
     logic [1:0] offer_engine;
 
-    held = '0;
+    held   = '0;
     ticket = '0;
     for (int e = 0; e < int'(NumEngines); e++) begin
       if (engine_q[e].open) begin
@@ -321,8 +323,8 @@ module fdl_tlp_unpacker
         plan_d[e].ticket = engine_q[e].ticket;
         engine_d[e].open = !plan_d[e].eop;
         engine_d[e].line = engine_q[e].line + win_pos_t'(LINE_DW);
-        engine_d[e].need = min_pos(engine_q[e].line + win_pos_t'(2 * LINE_DW - 1),
-                                   engine_q[e].last);
+        engine_d[e].need =
+            min_pos(engine_q[e].line + win_pos_t'(2 * LINE_DW - 1), engine_q[e].last);
         engine_d[e].beats = engine_q[e].beats - 1'b1;
       end
     end
@@ -345,13 +347,12 @@ module fdl_tlp_unpacker
                 LaneIdxW'(offer[c].meta.first_last - 6'(TLP_HDR_DW));
             plan_d[e].ticket = ticket;
             if (!offer[c].drop && offer[c].meta.beats != BEATS_W'(1)) begin
-              engine_d[e].open = 1'b1;
-              engine_d[e].lane = offer_lane[c];
-              engine_d[e].line = offer[c].line1;
-              engine_d[e].need = min_pos(offer[c].line1 + win_pos_t'(LINE_DW - 1),
-                                         offer[c].last);
-              engine_d[e].last = offer[c].last;
-              engine_d[e].beats = offer[c].meta.beats - 1'b1;
+              engine_d[e].open   = 1'b1;
+              engine_d[e].lane   = offer_lane[c];
+              engine_d[e].line   = offer[c].line1;
+              engine_d[e].need   = min_pos(offer[c].line1 + win_pos_t'(LINE_DW - 1), offer[c].last);
+              engine_d[e].last   = offer[c].last;
+              engine_d[e].beats  = offer[c].meta.beats - 1'b1;
               engine_d[e].ticket = ticket;
             end
           end
@@ -405,8 +406,8 @@ module fdl_tlp_unpacker
       plan_q         <= '0;
       posted_count_q <= forwarded_d;
     end else begin
-      cur_valid_q    <= load_cur || cur_valid_shifted;
-      nxt_valid_q    <= load_nxt || nxt_valid_shifted;
+      cur_valid_q <= load_cur || cur_valid_shifted;
+      nxt_valid_q <= load_nxt || nxt_valid_shifted;
       if (load_cur) begin
         cur_count_q <= list_in.count;
       end else if (shift) begin
@@ -715,12 +716,12 @@ module fdl_tlp_unpacker
   // A TLP cut off by link down, one event per link down naming the first
   // open port's TLP
   assign drop_slot = plan_q[1].drop;
-  assign cut_off = link_down_i && (|port_open_now);
+  assign cut_off   = link_down_i && (|port_open_now);
 
   always_comb begin
     tlp_hdr_t hdr;
     err_d = '0;
-    hdr = slot_hdr[drop_slot];
+    hdr   = slot_hdr[drop_slot];
     if (cut_off) begin
       for (int p = NumPorts - 1; p >= 0; p--) begin
         if (port_open_now[p]) begin
@@ -796,9 +797,9 @@ module fdl_tlp_unpacker
   `FDL_ASSERT(Req1NotBeforeReq0, req1_take && req0_valid_o && req0_o.sop |-> req0_take)
   `FDL_ASSERT(PairQueueNeverOverflows, pair_push |-> pair_ready)
   `FDL_ASSERT(LaneQueuesInStep, unused_l1_valid == pair_valid && unused_l1_count == pair_count)
-  `FDL_ASSERT(SlotLanesDiffer,
-              plan_q[0].valid && plan_q[1].valid && !plan_q[0].drop && !plan_q[1].drop
-              |-> plan_q[0].lane != plan_q[1].lane)
+  `FDL_ASSERT(
+      SlotLanesDiffer,
+      plan_q[0].valid && plan_q[1].valid && !plan_q[0].drop && !plan_q[1].drop |-> plan_q[0].lane != plan_q[1].lane)
   `FDL_ASSERT(OneDropPerCycle, !(plan_q[0].drop && plan_q[1].drop))
   if (!REQ1_DATA) begin : gen_lane1_headers
     for (genvar s = 0; s < NumEngines; s++) begin : gen_lane1_slot
@@ -807,14 +808,15 @@ module fdl_tlp_unpacker
     end
   end
   `FDL_ASSERT(EngineLineAhead, engine_q[0].open |-> engine_q[0].line <= engine_q[0].last)
-  `FDL_ASSERT(EngineNeedInLine,
-              engine_q[1].open |-> engine_q[1].need >= engine_q[1].line &&
-              engine_q[1].need < engine_q[1].line + win_pos_t'(LINE_DW))
+  `FDL_ASSERT(
+      EngineNeedInLine,
+      engine_q[1].open |-> engine_q[1].need >= engine_q[1].line && engine_q[1].need < engine_q[1].line + win_pos_t'(LINE_DW))
   `FDL_ASSERT(EngineHasBeats, engine_q[0].open |-> engine_q[0].beats != '0)
   `FDL_ASSERT(EnginesHoldOwnLanes,
               engine_q[0].open && engine_q[1].open |-> engine_q[0].lane != engine_q[1].lane)
-  `FDL_ASSERT(CountsInList, cur_count_q <= START_COUNT_W'(MAX_STARTS) &&
-              nxt_count_q <= START_COUNT_W'(MAX_STARTS))
+  `FDL_ASSERT(
+      CountsInList,
+      cur_count_q <= START_COUNT_W'(MAX_STARTS) && nxt_count_q <= START_COUNT_W'(MAX_STARTS))
   `FDL_ASSERT(NextOnlyWithCurrent, nxt_valid_q |-> cur_valid_q)
   `FDL_ASSERT(DataWindowLoaded, plan_q[0].valid |-> !$isunknown(cur_dws_q[0]))
   `FDL_ASSERT_KNOWN(PlanKnown, plan_q[0].valid)
@@ -822,8 +824,9 @@ module fdl_tlp_unpacker
   `FDL_ASSERT_KNOWN(CplValidKnown, cpl_valid_o)
   `FDL_COVER(TwoStartsInCycle, plan_q[0].valid && plan_q[1].valid && plan_q[0].sop && plan_q[1].sop)
   `FDL_COVER(TwoOpenTlps, engine_q[0].open && engine_q[1].open)
-  `FDL_COVER(StraddledHeader, offer_go[0] && offer[0].meta.dest != DEST_DROP &&
-             offer[0].hdr_pos >= HdrPosW'(FULL_DECODE_DW) && offer[0].hdr_pos < HdrPosW'(FlitDw))
+  `FDL_COVER(
+      StraddledHeader,
+      offer_go[0] && offer[0].meta.dest != DEST_DROP && offer[0].hdr_pos >= HdrPosW'(FULL_DECODE_DW) && offer[0].hdr_pos < HdrPosW'(FlitDw))
   `FDL_COVER(StartWhileOpen, plan_q[0].valid && !plan_q[0].sop && plan_q[1].valid && plan_q[1].sop)
   `FDL_COVER(StartInNextFlit, offer_go[1] && offer[1].from_nxt)
   `FDL_COVER(BothRequestLanes, req0_take && req1_take)

@@ -65,11 +65,11 @@ package fdl_unpacker_pkg;
   // counted from the start of the flit, and last is only meaningful for TLPs
   // that are not dropped.
   typedef struct packed {
-    logic                straddle;
-    logic [5:0]          hdr_pos;
-    logic [6:0]          need;
-    logic [7:0]          last;
-    tlp_meta_t           meta;
+    logic       straddle;
+    logic [5:0] hdr_pos;
+    logic [6:0] need;
+    logic [7:0] last;
+    tlp_meta_t  meta;
   } tlp_start_t;
 
   typedef tlp_start_t [MAX_STARTS-1:0] start_list_t;
