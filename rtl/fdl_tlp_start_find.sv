@@ -150,36 +150,42 @@ module fdl_tlp_start_find
     end
   end
 
-  // Output register with a skid entry, so that the ready seen by the first
-  // stage is a register and not the window's late take
-  logic out_valid_q, skid_valid_q;
-  flit_starts_t out_q, skid_q;
+  // Two output entries used as a queue. Their write enables come from the
+  // queue's own registers, and the window's late take only moves the read
+  // pointer, so that it never fans out to the list flops.
+  flit_starts_t entry0_q, entry1_q;
+  logic write_ptr_q, read_ptr_q;
+  logic [1:0] count_q;
+  logic push, pop;
 
-  assign list_ready = !skid_valid_q;
-  assign out_valid_o = out_valid_q;
-  assign out_o = out_q;
+  assign list_ready = (count_q != 2'd2);
+  assign push = b_valid_q && list_ready;
+  assign pop = out_ready_i && (count_q != 2'd0);
+  assign out_valid_o = (count_q != 2'd0);
+  assign out_o = read_ptr_q ? entry1_q : entry0_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_valid_q  <= 1'b0;
-      skid_valid_q <= 1'b0;
+      write_ptr_q <= 1'b0;
+      read_ptr_q  <= 1'b0;
+      count_q     <= '0;
     end else if (link_down_i) begin
-      out_valid_q  <= 1'b0;
-      skid_valid_q <= 1'b0;
-    end else if (!out_valid_q || out_ready_i) begin
-      out_valid_q  <= skid_valid_q || b_valid_q;
-      skid_valid_q <= 1'b0;
-    end else if (b_valid_q && list_ready) begin
-      skid_valid_q <= 1'b1;
+      write_ptr_q <= 1'b0;
+      read_ptr_q  <= 1'b0;
+      count_q     <= '0;
+    end else begin
+      write_ptr_q <= write_ptr_q ^ push;
+      read_ptr_q  <= read_ptr_q ^ pop;
+      count_q     <= count_q + 2'(push) - 2'(pop);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (!out_valid_q || out_ready_i) begin
-      out_q <= skid_valid_q ? skid_q : list;
+    if (push && !write_ptr_q) begin
+      entry0_q <= list;
     end
-    if (b_valid_q && list_ready && out_valid_q && !out_ready_i) begin
-      skid_q <= list;
+    if (push && write_ptr_q) begin
+      entry1_q <= list;
     end
   end
 
@@ -188,7 +194,7 @@ module fdl_tlp_start_find
                                  pos[MAX_STARTS-1])]))
   `FDL_ASSERT(LiveIsPrefix, b_valid_q |-> ((live + 1'b1) & live) == '0)
   `FDL_ASSERT_KNOWN(StageValidKnown, walk_valid_q)
-  `FDL_ASSERT(SkidOnlyWhenStalled, skid_valid_q |-> out_valid_q)
+  `FDL_ASSERT(CountInRange, count_q <= 2'd2)
   `FDL_ASSERT(OutputHeld, out_valid_o && !out_ready_i && !link_down_i |=> out_valid_o && $stable
                           (out_o))
 

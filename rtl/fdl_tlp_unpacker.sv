@@ -461,9 +461,8 @@ module fdl_tlp_unpacker
   end
 
   always_ff @(posedge clk_i) begin
-    if (list_pop) begin
-      load_dws_q <= list_in.dws;
-    end
+    // Taken every cycle, so that the late list take does not enable it
+    load_dws_q <= list_in.dws;
     if (shift_q) begin
       cur_dws_q <= nxt_dws_q;
     end
