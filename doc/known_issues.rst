@@ -89,7 +89,7 @@ Weaknesses found by reasoning, by the unit owners or by mutants
 * A flit with more than eight TLP starts, which the packing rule forbids,
   loses the starts after the eighth without an error event. Only an
   assertion of the start finder reports it, in simulation.
-* The unpacker meets 480 MHz by 27 ps in ``make synth-fdl_tlp_unpacker``,
+* The unpacker meets 480 MHz by 29 ps in ``make synth-fdl_tlp_unpacker``,
   and the whole block was not synthesized again after its rework.
 * The receive buffer sends a completion's lines and header one after another,
   so a two-line completion takes three cycles.
