@@ -197,11 +197,13 @@ module fdl_tlp_unpacker
   win_pos_t avail_end;
 
   // One pair entry per cycle covers both request lanes
-  assign plan_has_req = (plan_q[0].valid && is_req(
-      plan_q[0].lane
-  )) || (plan_q[1].valid && is_req(
-      plan_q[1].lane
-  ));
+  logic [NumEngines-1:0] plan_req;
+
+  for (genvar s = 0; s < NumEngines; s++) begin : gen_plan_req
+    assign plan_req[s] = plan_q[s].valid && is_req(plan_q[s].lane);
+  end
+
+  assign plan_has_req = |plan_req;
   assign req_room = (int'(pair_count) + int'(plan_has_req)) < int'(PairDepth);
   assign avail_end = nxt_valid_q ? WindowEnd : FlitEnd;
 
@@ -254,8 +256,8 @@ module fdl_tlp_unpacker
   end
 
   // Engines with an open TLP send their next line once its data is in the
-  // window. The window can be empty while an engine is open, when its TLP
-  // runs on into a flit that has not arrived. A free engine takes the next start, engine 0 first, and a second
+  // window, which can be empty while the TLP runs on into a flit that has not
+  // arrived. A free engine takes the next start, engine 0 first, and a second
   // start goes only if the first went. A TLP keeps its lane until its last
   // beat, so a lane never interleaves two TLPs, and when both request lanes
   // start TLPs in one cycle lane 0 has the earlier one.
