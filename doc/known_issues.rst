@@ -83,9 +83,12 @@ Weaknesses found by reasoning, by the unit owners or by mutants
 * ``fdl_top`` builds the unpacker with ``REQ1_DATA`` at 0, because the
   receive buffer writes the payload line of request lane 0 only. Request
   payload then moves one line a cycle, while dense unaligned writes need
-  about 1.3 lines a cycle at the link rate, so such a stream still backs up
-  into the hold buffer at the top level. No test measures that
-  configuration's rate.
+  about 1.3 lines a cycle at the link rate. In that configuration the unit
+  drains dense unaligned writes at 0.43 flits a cycle and the mix of shapes
+  at 81% of the link bound (``unpacker_lane1_headers_rate_dense`` and
+  ``unpacker_lane1_headers_rate_mix``, both failing), so such traffic still
+  backs up into the hold buffer at the top level until the receive buffer
+  takes a line on each lane.
 * A flit with more than eight TLP starts, which the packing rule forbids,
   loses the starts after the eighth without an error event. Only an
   assertion of the start finder reports it, in simulation.
