@@ -73,13 +73,17 @@ Weaknesses found by reasoning, by the unit owners or by mutants
   ten, most of it in Verilator's C++ build of the two-instance testbench.
 
 * Unpacker drain rate, measured by the ``unpacker_rate_*`` tests of
-  ``make test`` on the unit with request payload on both lanes: 0.69 flits a
-  cycle on dense unaligned writes of 64 to 512 bytes, 0.65 with completions
-  mixed in, 106% of the link bound on 512-byte writes across three flits
-  followed by one-DW TLPs, and 107% on a mix of all shapes. Eight bare
-  headers a flit drain at 1.97 TLPs a cycle against 2, because completions
-  to DMA tags share the one completion port, which takes one beat a cycle,
-  so two in a row take two cycles. ``unpacker_rate_headers`` fails on it.
+  ``make test`` on the unit with request payload on both lanes. The link
+  bound gives each flit one link slot (1.92 cycles) or half a cycle for each
+  of its TLP starts, whichever is longer, and the figures are Verilator's
+  (Poppy draws other streams from the same seeds and lands within a
+  percent). Dense unaligned writes of 64 to 512 bytes drain at 0.69 flits a
+  cycle, 0.65 with completions mixed in, 512-byte writes across three flits
+  followed by one-DW TLPs at 106% of the bound, and a mix of all shapes at
+  107%. Eight bare headers a flit drain at 1.97 TLPs a cycle against 2,
+  because completions to DMA tags share the one completion port, which takes
+  one beat a cycle, so two in a row take two cycles. ``unpacker_rate_headers``
+  fails on it.
 * ``fdl_top`` builds the unpacker with ``REQ1_DATA`` at 0, because the
   receive buffer writes the payload line of request lane 0 only. Request
   payload then moves one line a cycle, while dense unaligned writes need
