@@ -80,7 +80,7 @@ module fdl_tx_queues
   localparam int unsigned MiscIdxW = $clog2(NumMisc);
 
   // Payload store ports
-  logic pay_wr_valid[PayWriters], pay_wr_grant[PayWriters], pay_wr_found[PayWriters];
+  logic pay_wr_valid[PayWriters], pay_wr_grant[PayWriters];
   logic pay_spare;
   logic [PAY_BANKS-1:0] pay_wr_avoid[PayWriters];
   logic [LINE_W-1:0] pay_wr_data[PayWriters];
@@ -92,10 +92,7 @@ module fdl_tx_queues
   pay_ptr_t pay_free_ptr[MAX_TLP_LINES];
   logic [PAY_BANKS-1:0] pay_read_banks;
 
-  // Header store ports. Only the payload store's bank results are read early.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic pc_wr_found[PcWriters], np_wr_found[NpWriters];
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Header store ports
   logic pc_wr_valid[PcWriters], pc_wr_grant[PcWriters];
   logic pc_spare;
   logic [PC_BANKS-1:0] pc_wr_avoid[PcWriters];
@@ -230,14 +227,10 @@ module fdl_tx_queues
             hdr: line_hdr[writer].hdr
         };
     assign pc_wr_avoid[writer] = '0;
-    // The header goes when its lines are in or its last line is written now. Both cases are
-    // compared against the header directly, so the payload grant only enters as the bank
-    // found for the line.
-    assign pc_wr_valid[writer] = line_hdr_valid[writer] && !misc_first(
+    assign pc_wr_valid[writer] = line_hdr_valid[writer] &&
+        (gathered_now == line_needed[writer]) && !misc_first(
         line_hdr[writer]
-    ) && ((gathered_q[writer] == line_needed[writer]) ||
-          (gathered_q[writer] + 1'b1 == line_needed[writer] && line_valid[writer] &&
-           pay_wr_found[writer]));
+    );
     assign hdr_fire[writer] = pc_wr_grant[writer];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -367,7 +360,6 @@ module fdl_tx_queues
       .wr_data_i   (pay_wr_data),
       .wr_spare_o  (pay_spare),
       .wr_grant_o  (pay_wr_grant),
-      .wr_found_o  (pay_wr_found),
       .wr_ptr_o    (pay_wr_ptr),
       .rd_valid_i  (pay_rd_valid),
       .rd_ptr_i    (pay_rd_ptr),
@@ -398,7 +390,6 @@ module fdl_tx_queues
       .wr_data_i   (pc_wr_data),
       .wr_spare_o  (pc_spare),
       .wr_grant_o  (pc_wr_grant),
-      .wr_found_o  (pc_wr_found),
       .wr_ptr_o    (pc_wr_ptr),
       .rd_valid_i  (pc_rd_valid),
       .rd_ptr_i    (pc_rd_ptr),
@@ -429,7 +420,6 @@ module fdl_tx_queues
       .wr_data_i   (np_wr_data),
       .wr_spare_o  (np_spare),
       .wr_grant_o  (np_wr_grant),
-      .wr_found_o  (np_wr_found),
       .wr_ptr_o    (np_wr_ptr),
       .rd_valid_i  (np_rd_valid),
       .rd_ptr_i    (np_rd_ptr),

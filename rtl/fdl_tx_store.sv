@@ -28,7 +28,6 @@ module fdl_tx_store #(
     input  logic [ WIDTH-1:0] wr_data_i   [WRITERS],
     output logic              wr_spare_o,
     output logic              wr_grant_o  [WRITERS],
-    output logic              wr_found_o  [WRITERS],
     output logic [  PtrW-1:0] wr_ptr_o    [WRITERS],
     // Reads, data one cycle later and held
     input  logic              rd_valid_i  [  READS],
@@ -46,6 +45,7 @@ module fdl_tx_store #(
 
   logic [BANKS-1:0] read_banks;
   logic [BankW-1:0] grant_bank[WRITERS];
+  logic bank_found[WRITERS];
   logic [IndexW-1:0] grant_index[WRITERS];
   logic [BankW-1:0] free_bank[FREES];
   logic [IndexW-1:0] free_index[FREES];
@@ -85,7 +85,7 @@ module fdl_tx_store #(
       .want_i      (wr_valid_i),
       .spare_o     (wr_spare_o),
       .grant_o     (wr_grant_o),
-      .found_o     (wr_found_o),
+      .found_o     (bank_found),
       .bank_o      (grant_bank),
       .index_o     (grant_index),
       .first_free_o(first_free),
@@ -121,7 +121,7 @@ module fdl_tx_store #(
         end
       end
       for (int unsigned writer = 0; writer < WRITERS; writer++) begin
-        if (wr_found_o[writer] && grant_bank[writer] == BankW'(bank)) begin
+        if (bank_found[writer] && grant_bank[writer] == BankW'(bank)) begin
           reserved = 1'b1;
           wdata = wr_data_i[writer];
           write = wr_grant_o[writer];
