@@ -661,6 +661,8 @@ task automatic run_test(string name);
     "link_down": test_link_down();
     "func_reset": test_func_reset();
     "apb_regs": test_apb_regs();
+    "single_write": test_single_write();
+    "single_read": test_single_read();
     default: fail_now({"unknown test ", name});
   endcase
 endtask
