@@ -42,25 +42,49 @@ Missed targets
      - ``make synth``
    * - Unit timing after the fixes
      - 0 ps slack
-     - ``fdl_tlp_unpacker`` -697 ps, ``fdl_tx_queues`` -519 ps (store
-       allocation to payload RAM address), ``fdl_tx_sched`` -229 ps (credit
-       eligibility into the pick arbiter, with the assumed input delay),
+     - ``fdl_tlp_unpacker`` -697 ps, ``fdl_tx_queues`` -128 ps (DMA write
+       and completion header inputs through the header commit into the
+       header store enables, register to register +109 ps),
        ``fdl_flit_packer`` -166 ps, ``fdl_cpl_tracker`` -55 ps (grant index
        encoder of the 512-input arbiter)
      - ``make synth-<unit>``
    * - TLP-space efficiency, random 64 to 512 byte writes and reads
      - 97%
-     - 95.3% to 96.3% depending on direction and simulator
+     - 94.2% dev to host and 96.3% host to dev in Poppy
      - ``make test`` (``top_efficiency``)
+   * - TLP-space efficiency, one function streaming 64-byte writes
+     - 97%
+     - 38.4%
+     - ``make test`` (``top_single_write``)
+   * - TLP-space efficiency of the completions, one function streaming reads
+     - 97%
+     - 58.5%
+     - ``make test`` (``top_single_read``)
    * - Sustained 512-byte DMA writes over 20,000 cycles
      - 95%
      - 76.1%
      - ``make test`` (``top_sustained_write``)
 
-The efficiency test also fails its filler check: the transmitter closes flits
-with NOP filler while a posted TLP with credits waits in the transmit queues.
+The efficiency test also fails its filler check, because NOP flits go out
+while posted TLPs with credits wait. In a Poppy run of ``top_efficiency`` with
+the transmit queue signals traced (a probe outside the suite), the queues
+offered chunks to the packer on every cycle of a 6,000-cycle window, 34 DWs a
+pair on average, while the packer refused them on 18% of the cycles. The
+packer takes a chunk pair only while its ring can hold 64 more DWs, and the
+framer picks a NOP flit whenever no flit is complete at its slot and the
+lanes are busy, so it is the packer and framer that leave the slots empty.
+
 The sustained write test shows the DMA write path accepting about 71% of the
-offered W beats, so the limit is the bridge and queue handshake, not credits.
+offered W beats. The same kind of probe on ``top_sustained_write`` showed the
+posted eligible bit of VC0 low on 91% of the cycles and the queues holding
+back the bridge's lines on 29%, so posted data credits set that limit.
+
+The one-function tests miss for other reasons. A stream of 64-byte writes is
+a header chunk and a line chunk per TLP, so it moves at most one TLP (20 DWs)
+a cycle against 30.7 DWs of TLP space, and it also waits for posted VC0
+credits on 40% of the cycles. The reads of ``top_single_read`` wait for
+non-posted VC0 credits on 61% of the cycles, which holds the completions in
+the other direction to 58.5%.
 
 Targets that were met: the receive gap after one uncorrectable flit was 150
 cycles against a bound of 168 (``top_replay_gap``), and a VF reset under
@@ -77,8 +101,17 @@ Weaknesses found by reasoning, by the unit owners or by mutants
   hold buffer and falls back to go-back-N.
 * The receive buffer sends a completion's lines and header one after another,
   so a two-line completion takes three cycles.
-* A queue picked in one cycle sits out the next, so one function and VC
-  streaming one-line TLPs gets one TLP every two cycles.
+* The store allocator sets a bank aside for every writer, whether it writes
+  or not, so when fewer open banks than writers are left a write can wait a
+  cycle that it would not have waited before.
+* The scheduler registers whether a purge waits, so a cycle in which every
+  purge candidate was just picked passes without a pick.
+* The eligible bits now cover three of the largest TLPs instead of two,
+  because the scheduler registers them again. A class that runs short of
+  credits stops one TLP earlier.
+* While the misc port register holds a TLP, a DMA or completion header of
+  the same function and VC waits for it, so the order in which the ports
+  handed them over is kept.
 * The completion tracker answers outstanding reads of a reset function, or of
   every function at link down, through its sweep, within 515 cycles rather
   than at once.

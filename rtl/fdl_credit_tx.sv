@@ -2,11 +2,12 @@
 //
 // We keep the peer's cumulative limits and our own consumption for the ten counters and
 // register one eligible bit per class and VC. The scheduler registers the bit once more
-// with its order checks, so a bit computed in one cycle allows picks up to two cycles later.
-// A bit is set only when the credits left after every pick still in flight cover three more
-// of the largest TLP of that class: those of this cycle, the next and the one after. Each debit takes dedicated credits when they fit
-// and otherwise the shared pool, and shared borrows are charged to their class until the
-// peer returns them (returns are matched to borrows oldest first).
+// with its order checks, so a bit computed in one cycle allows picks up to two cycles
+// later. A bit is set only when the credits left after every pick still in flight cover
+// three more of the largest TLP of that class, for the picks of this cycle and the next
+// two. Each debit takes dedicated credits when they fit and otherwise the shared pool, and
+// shared borrows are charged to their class until the peer returns them (returns are
+// matched to borrows oldest first).
 
 `include "fdl_assert.svh"
 

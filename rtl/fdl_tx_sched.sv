@@ -483,7 +483,7 @@ module fdl_tx_sched
     end
   end
 
-  // Entries not yet picked: enqueues add and picks take away
+  // Entries not yet picked
   always_comb begin
     count_d = count_q;
     for (int unsigned qclass = 0; qclass < NumClasses; qclass++) begin

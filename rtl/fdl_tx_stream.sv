@@ -415,9 +415,9 @@ module fdl_tx_stream
   `FDL_ASSERT(NpDescNoOverflow, np_in_valid_i |-> np_in_ready)
   `FDL_ASSERT(NpLaneIsNp, np_valid_o |-> tlp_class(np_tlp_o.hdr.tlp_type) == CLASS_NP)
   `FDL_ASSERT_KNOWN(ValidKnown, {p_valid_o, np_valid_o, np_purge_valid_o})
-  `FDL_ASSERT(
-      ReadsOfPair,
-      first_valid && !first_drop |-> read_en_q[0] == (first_pos != '0) && read_en_q[1] == (first_pos + 1'b1 < first_total))
+  `FDL_ASSERT(FirstRead, first_valid && !first_drop |-> read_en_q[0] == (first_pos != '0))
+  `FDL_ASSERT(SecondRead,
+              first_valid && !first_drop |-> read_en_q[1] == (first_pos + 1'b1 < first_total))
   `FDL_ASSERT(TagOnLastChunk, p_valid_o[0] && p_chunk_o[0].xlat.valid |-> p_chunk_o[0].eop)
   `FDL_ASSERT(TagOnLastChunk1, p_valid_o[1] && p_chunk_o[1].xlat.valid |-> p_chunk_o[1].eop)
   `FDL_ASSERT(ReleasesFit,

@@ -462,7 +462,8 @@ module tb_tx_queues #(
         if (misc_valid[port] && misc_ready[port]) begin
           note_enqueue(misc_id[port]);
         end
-        if ((!misc_valid[port] || misc_ready[port]) && generating && !short_dma_only && $urandom_range(
+        if ((!misc_valid[port] || misc_ready[port]) && generating && !short_dma_only &&
+            $urandom_range(
                 0, 99
             ) < load_pct / 4) begin
           func = $urandom_range(0, NumFunc - 1);
@@ -673,7 +674,8 @@ module tb_tx_queues #(
           dut.u_sched.pc_pick_q.qclass == prev_pc_class) begin
         pc_again_picks++;
       end
-      if (dut.u_sched.np_pick_q.valid && prev_np_valid && dut.u_sched.np_pick_q.fv == prev_np_fv) begin
+      if (dut.u_sched.np_pick_q.valid && prev_np_valid &&
+          dut.u_sched.np_pick_q.fv == prev_np_fv) begin
         np_again_picks++;
       end
     end
