@@ -181,8 +181,8 @@ module fdl_tx_queues
 
   // The registered misc TLP was handed over first, so a header of its function and VC on
   // another port waits for it
-  function automatic logic misc_first(txq_desc_t desc);
-    return misc_q_valid && fv_of(desc) == fv_of(misc_q_desc);
+  function automatic logic misc_first(txq_desc_t desc, logic held, txq_desc_t held_desc);
+    return held && fv_of(desc) == fv_of(held_desc);
   endfunction
 
   function automatic txq_class_e queue_of(fdl_pkg::tlp_type_e tlp_type, logic relaxed);
@@ -229,7 +229,7 @@ module fdl_tx_queues
     assign pc_wr_avoid[writer] = '0;
     assign pc_wr_valid[writer] = line_hdr_valid[writer] &&
         (gathered_now == line_needed[writer]) && !misc_first(
-        line_hdr[writer]
+        line_hdr[writer], misc_q_valid, misc_q_desc
     );
     assign hdr_fire[writer] = pc_wr_grant[writer];
 
@@ -318,7 +318,10 @@ module fdl_tx_queues
   };
 
   // Non-posted headers: DMA reads and misc requests
-  assign np_wr_valid = '{dma_rd_valid_i && !misc_first(dma_rd_i), misc_np_ok};
+  assign np_wr_valid = '{
+          dma_rd_valid_i && !misc_first(dma_rd_i, misc_q_valid, misc_q_desc),
+          misc_np_ok
+      };
   assign np_wr_avoid = '{default: '0};
   assign np_wr_data[0] = {dma_rd_i.xlat, 32'h0, dma_rd_i.hdr};
   assign np_wr_data[1] = {misc_desc.xlat, misc_q_line[31:0], misc_desc.hdr};
