@@ -62,14 +62,18 @@ Missed targets
      - ``make test`` (``top_single_read``)
    * - Sustained 512-byte DMA writes over 20,000 cycles
      - 95%
-     - 76.1%
+     - 76.1% (75.8% in Poppy after the transmit queue rework)
      - ``make test`` (``top_sustained_write``)
 
-The efficiency test also fails its filler check, because NOP flits go out
-while posted TLPs with credits wait. In a Poppy run of ``top_efficiency`` with
-the transmit queue signals traced (a probe outside the suite), the queues
-offered chunks to the packer on every cycle of a 6,000-cycle window, 34 DWs a
-pair on average, while the packer refused them on 18% of the cycles. The
+The efficiency figures come from a Poppy run of ``top_efficiency`` without
+the simulator's stop after ten errors, because under ``make test`` the filler
+errors stop the run before the figures are printed. They were 96.6% and 96.8%
+on the same seed before the transmit queues were reworked. The test also fails
+its filler check, because NOP flits go out while posted TLPs with credits wait.
+In a Poppy run with the transmit queue signals traced (a probe outside the
+suite), the queues offered chunks to the packer on every cycle of a
+6,000-cycle window, 34 DWs a pair on average, while the packer refused them on
+18% of the cycles. The
 packer takes a chunk pair only while its ring can hold 64 more DWs, and the
 framer picks a NOP flit whenever no flit is complete at its slot and the
 lanes are busy, so it is the packer and framer that leave the slots empty.
