@@ -47,8 +47,8 @@ therefore takes a cycle, so a stream of 64-byte writes carries at most 20 DWs
 a cycle against the link's 30.7 DWs of TLP space. The payload reads of the next
 pair are worked out a cycle ahead, and their banks are kept free of writes.
 A write always takes the lowest free entry of a bank set aside for its writer,
-so the late write requests of the input ports only choose between the write
-and the read address of each bank. The four single-line ports (UR and
+so the address and data of each bank are chosen before the late write requests
+of the input ports, which only drive the enables. The four single-line ports (UR and
 configuration completions, messages, translation requests) share one register
 behind their arbiter. While it holds a TLP, a header of the same function and
 VC on another port waits, which keeps the order in which the ports handed
