@@ -71,6 +71,30 @@ module fdl_cpl_tracker #(
     return NUM_TAGS'(1) << tag;
   endfunction
 
+  // Lowest set bit as {found, index}, by a tree of pairwise choices
+  function automatic logic [TagIdxW:0] first_set(logic [NUM_TAGS-1:0] bits);
+    logic [NUM_TAGS-1:0] found;
+    logic [NUM_TAGS-1:0][TagIdxW-1:0] index;
+    found = bits;
+    index = '0;
+    for (int unsigned level = 0; level < TagIdxW; level++) begin
+      for (int unsigned node = 0; node < (NUM_TAGS >> (level + 1)); node++) begin
+        if (found[2*node]) begin
+          index[node] = index[2*node];
+        end else begin
+          index[node] = index[2*node+1];
+          index[node][level] = 1'b1;
+        end
+        found[node] = found[2*node] || found[2*node+1];
+      end
+    end
+    return {found[0], index[0]};
+  endfunction
+
+  if ((1 << TagIdxW) != NUM_TAGS) begin : gen_tags_check
+    $error("fdl_cpl_tracker: NUM_TAGS must be a power of two");
+  end
+
   // Per-tag state
   logic [NUM_TAGS-1:0] held_q, outstanding_q, listed_q, ready_q, failed_q;
   logic [NUM_TAGS-1:0] head_q, picked_q, ticket_wait_q;
@@ -462,8 +486,6 @@ module fdl_cpl_tracker #(
   logic [NUM_TAGS-1:0] pick_req_q;
   logic pick_room_d;
   logic pick_room_q;
-  logic [NUM_TAGS-1:0] pick_grant;
-  logic pick_grant_valid;
   logic s1_bypass_valid;
   logic next_write_q;
   logic [TagIdxW-1:0] next_waddr_q;
@@ -481,21 +503,64 @@ module fdl_cpl_tracker #(
   assign pick_room_d = (work_count + WorkCountW'(s1_valid_q) + WorkCountW'(pick_valid)) <
       WorkCountW'(WorkDepth);
 
-  // The room gates the grant, not the requests, to keep it off the arbiter path
-  fdl_rr_arb #(
-      .N(NUM_TAGS)
-  ) u_pick_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (pick_req_q),
-      .advance_i  (pick_room_q),
-      .gnt_o      (pick_grant),
-      .gnt_idx_o  (pick_tag),
-      .gnt_valid_o(pick_grant_valid)
-  );
+  logic [TagIdxW-1:0] last_pick_q;
+  logic last_pick_new_q;
+  logic [NUM_TAGS-1:0] above_last_q;
+  logic upper_found;
+  logic [TagIdxW-1:0] upper_tag;
+  logic [TagIdxW-1:0] lowest_tag;
+  logic pick_any;
 
-  assign pick_valid = pick_grant_valid && pick_room_q;
-  assign pick_mask  = pick_room_q ? pick_grant : '0;
+  // Round robin over the ready heads, by two priority trees: one over the
+  // requests above the last pick and one over all. A one-hot arbiter's index
+  // encoder was too slow at 512 inputs, and so is decoding the last pick into
+  // a mask in the cycle that uses it. The mask is therefore decoded a cycle
+  // late and trails the pick by one. A picked tag drops its request at once,
+  // so it is never picked twice, and the pointer still sweeps every tag.
+  assign {upper_found, upper_tag} = first_set(pick_req_q & above_last_q);
+  assign {pick_any, lowest_tag} = first_set(pick_req_q);
+  assign pick_tag = upper_found ? upper_tag : lowest_tag;
+
+  // The room gates the pick, not the requests, to keep it off the tree
+  assign pick_valid = pick_any && pick_room_q;
+  assign pick_mask = pick_valid ? tag_bit(pick_tag) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_pick_q     <= '0;
+      last_pick_new_q <= 1'b0;
+      above_last_q    <= '1;
+    end else begin
+      last_pick_new_q <= pick_valid;
+      if (pick_valid) begin
+        last_pick_q <= pick_tag;
+      end
+      if (last_pick_new_q) begin
+        for (int unsigned t = 0; t < NUM_TAGS; t++) begin
+          above_last_q[t] <= TagIdxW'(t) > last_pick_q;
+        end
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Every waiting head is picked within two sweeps of the pointer
+  for (genvar tag = 0; tag < NUM_TAGS; tag++) begin : gen_pick_fairness
+    int unsigned passed_over_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        passed_over_q <= 0;
+      end else if (!pick_req_q[tag] || pick_mask[tag]) begin
+        passed_over_q <= 0;
+      end else if (pick_valid) begin
+        passed_over_q <= passed_over_q + 1;
+      end
+    end
+
+    `FDL_ASSERT(PickedWithinTwoSweeps, passed_over_q <= 2 * NUM_TAGS)
+  end
+`endif
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
