@@ -1,4 +1,5 @@
 +incdir+rtl/common
++incdir+dv/unit/crc
 rtl/fdl_pkg.sv
 rtl/common/fdl_fifo.sv
 rtl/common/fdl_ram_1p.sv

@@ -29,27 +29,7 @@ module tb_fdl_crc64;
 
   always #1 clk = ~clk;
 
-  // Reference: one bit at a time, most significant bit of each byte first
-  function automatic logic [CRC_W-1:0] serial_crc(input byte unsigned bytes[], input int length);
-    logic [CRC_W-1:0] state;
-    logic feedback;
-    state = CRC_INIT;
-    for (int b = 0; b < length; b++) begin
-      for (int k = 7; k >= 0; k--) begin
-        feedback = state[CRC_W-1] ^ bytes[b][k];
-        state = state << 1;
-        if (feedback) state ^= CRC_POLY;
-      end
-    end
-    return state ^ CRC_XOROUT;
-  endfunction
-
-  function automatic logic [CRC_W-1:0] flit_crc(input logic [CRC_COVER_W-1:0] data);
-    byte unsigned bytes[];
-    bytes = new[CRC_COVER_BYTES];
-    for (int b = 0; b < CRC_COVER_BYTES; b++) bytes[b] = data[8*b+:8];
-    return serial_crc(bytes, CRC_COVER_BYTES);
-  endfunction
+  `include "crc64_serial.svh"
 
   // Stimulus is queued and driven from one clocked process, with an empty
   // entry standing for an idle cycle
