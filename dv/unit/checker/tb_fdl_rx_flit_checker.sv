@@ -14,19 +14,9 @@ module tb_fdl_rx_flit_checker #(
   localparam int ReplayTimeout = 400;
 
   // ------------------------------------------------------------------
-  // Reference CRC, bit serial
+  // Reference CRC, shared with the CRC test
 
-  function automatic logic [63:0] crc64_ref(logic [CRC_COVER_W-1:0] data);
-    logic [63:0] crc = '1;
-    for (int b = 0; b < CRC_COVER_BYTES; b++) begin
-      for (int i = 7; i >= 0; i--) begin
-        logic feedback = crc[63] ^ data[8*b+i];
-        crc = {crc[62:0], 1'b0};
-        if (feedback) crc ^= 64'h42F0_E1EB_A9EA_3693;
-      end
-    end
-    return ~crc;
-  endfunction
+  `include "crc64_serial.svh"
 
   // Logical flit to the PHY's group layout
   function automatic logic [FLIT_W-1:0] interleave(logic [FEC_DATA_BYTES*8-1:0] logical);
@@ -91,6 +81,32 @@ module tb_fdl_rx_flit_checker #(
   int wrap_error_at;
   int wrap_naks;
 
+  // Directed case from the replay models' counterexamples, named by +case
+  typedef enum int {
+    STEP_NEW_BAD,
+    STEP_NEW_GOOD,
+    STEP_NEW_LOST,
+    STEP_NOP,
+    STEP_NOP_AT_CASE_SEQ,
+    STEP_WAIT_SELECTIVE_REPLAY,
+    STEP_WAIT_RECOVERY
+  } step_e;
+
+  localparam int CaseStartFlits = 200;
+
+  string case_name;
+  step_e case_steps[$];
+  int case_step;
+  int case_seq;
+  int case_later_seq;
+  bit case_running;
+  bit case_done;
+  int case_no_stamp_until;
+  int case_stamp_at;
+  int timer_expiries;
+  ack_info_t acted_naks[$];
+  int case_gbn_at_start;
+
   // ------------------------------------------------------------------
   // Peer transmitter
 
@@ -129,6 +145,7 @@ module tb_fdl_rx_flit_checker #(
       last_nak_id = header.nak_id;
     end else if (header.nak_id != last_nak_id) begin
       last_nak_id = header.nak_id;
+      acted_naks.push_back(header);
       if (header.ack_type == ACK_GBN) begin
         sel_pending = 0;
         go_back = (int'(header.ack_seq) != tx_next);
@@ -260,6 +277,7 @@ module tb_fdl_rx_flit_checker #(
   int stat_bad, stat_corrected, stat_rx, stat_dup, stat_snak, stat_gbn, stat_crc, stat_full;
   int naks_checked;
   bit compare_on;
+  bit force_bad;
 
   task automatic fail(string what);
     errors++;
@@ -275,12 +293,16 @@ module tb_fdl_rx_flit_checker #(
     logical = '0;
     logical[FLIT_HDR_W-1:0] = hdr;
     logical[8*TLP_SPACE_OFFSET+:TLP_SPACE_W] = body.tlp_space;
-    crc = crc64_ref(logical[CRC_COVER_W-1:0]);
+    crc = flit_crc(logical[CRC_COVER_W-1:0]);
     for (int b = 0; b < CRC_BYTES; b++) logical[8*(CRC_OFFSET+b)+:8] = crc[63-8*b-:8];
 
     // A flit just before each wrap is corrupted if asked, so that the flits
     // held behind its selective nak cross the wrap
-    if (wrap_error && hdr.flit_type == FLIT_PAYLOAD && hdr.seq == SEQ_W'(SeqMod - 4) &&
+    if (force_bad) begin
+      force_bad = 0;
+      unc[0] = 1'b1;
+      bad = 1;
+    end else if (wrap_error && hdr.flit_type == FLIT_PAYLOAD && hdr.seq == SEQ_W'(SeqMod - 4) &&
         payload_made - wrap_error_at > 100) begin
       wrap_error_at = payload_made;
       unc[0] = 1'b1;
@@ -336,17 +358,22 @@ module tb_fdl_rx_flit_checker #(
         ack_info_t header = returned.pop_front();
         if (returned_stamped.pop_front()) take_returned(header);
       end
-      ack_taken <= ($urandom_range(99) < stamp_pct);
+      if (cycles == case_stamp_at) ack_taken <= 1'b1;
+      else if (cycles <= case_no_stamp_until) ack_taken <= 1'b0;
+      else ack_taken <= ($urandom_range(99) < stamp_pct);
 
       if (span(tx_next, tx_oldest) != 0) timer++;
       if (timer > ReplayTimeout) begin
+        timer_expiries++;
         timer = 0;
         sel_pending = 0;
         go_back = 1;
         replay_ptr = tx_oldest;
       end
 
-      if (!quiet && (force_send || $urandom_range(99) < send_pct)) begin
+      if (case_running && case_step_due()) begin
+        run_case_step();
+      end else if (!quiet && (force_send || $urandom_range(99) < send_pct)) begin
         flit_hdr_t hdr;
         int s;
         force_send = 0;
@@ -399,7 +426,172 @@ module tb_fdl_rx_flit_checker #(
         end
       end
       flit_ready <= ($urandom_range(99) < ready_pct);
+      if (case_name != "" && !case_done && !case_running && payload_made >= CaseStartFlits &&
+          !go_back && !sel_pending && m_mode == M_ACKING && span(tx_next, tx_oldest) < window - 8)
+        begin
+        case_running = 1;
+        case_step = 0;
+        case_seq = tx_next;
+        case_gbn_at_start = stat_gbn;
+      end
     end
+  endtask
+
+  // One slot of the directed case. Every step but the waits sends in its own
+  // cycle, so that the flits of a case arrive back to back.
+  task automatic run_case_step();
+    flit_hdr_t hdr;
+    flit_body_t nop_body;
+    nop_body = '0;
+    unique case (case_steps[case_step])
+      STEP_NEW_BAD, STEP_NEW_GOOD: begin
+        if (case_steps[case_step] == STEP_NEW_BAD) begin
+          force_bad = 1;
+          if (case_later_seq < 0 && case_step > 1) case_later_seq = tx_next;
+        end
+        sent_body[tx_next] = random_body();
+        hdr = make_hdr(tx_next, 1, sent_body[tx_next]);
+        tx_next = (tx_next + 1) % SeqMod;
+        payload_made++;
+        send_flit(hdr, sent_body[hdr.seq]);
+        case_step++;
+      end
+      STEP_NEW_LOST: begin
+        sent_body[tx_next] = random_body();
+        tx_next = (tx_next + 1) % SeqMod;
+        payload_made++;
+        case_step++;
+      end
+      STEP_NOP: begin
+        hdr = make_hdr(tx_next, 0, nop_body);
+        send_flit(hdr, nop_body);
+        case_step++;
+      end
+      STEP_NOP_AT_CASE_SEQ: begin
+        hdr = make_hdr(case_seq, 0, nop_body);
+        send_flit(hdr, nop_body);
+        case_step++;
+      end
+      default: ;
+    endcase
+    if (case_step == case_steps.size()) begin
+      case_running = 0;
+      case_done = 1;
+    end
+  endtask
+
+  // A wait step lets the transmitter run as usual until its condition holds,
+  // and then the next step goes in the same slot
+  function automatic bit case_step_due();
+    bit over;
+    unique case (case_steps[case_step])
+      STEP_WAIT_SELECTIVE_REPLAY: over = sel_pending;
+      STEP_WAIT_RECOVERY:
+      over = acted_naks.size() >= 2 && !go_back && !sel_pending && m_mode == M_ACKING;
+      default: return 1;
+    endcase
+    if (over) case_step++;
+    return over;
+  endfunction
+
+  // Steps and stamps of each case, numbered as in the replay protocol's list of
+  // counterexamples. The stamp cycles count from the first flit of the case.
+  task automatic plan_case();
+    case_later_seq = -1;
+    case_stamp_at = -1;
+    case_no_stamp_until = -1;
+    unique case (case_name)
+      "": ;
+      "cex1_two_bad_no_stamp": case_steps = '{STEP_NEW_BAD, STEP_NEW_BAD};
+      "cex4_lost_tail_one": case_steps = '{STEP_NEW_LOST, STEP_NOP, STEP_NOP, STEP_NOP};
+      "cex4_lost_tail_two": case_steps = '{STEP_NEW_LOST, STEP_NEW_LOST, STEP_NOP, STEP_NOP};
+      "cex5_bad_at_stamp":
+      case_steps = '{STEP_NEW_BAD, STEP_NEW_BAD, STEP_WAIT_RECOVERY, STEP_NEW_GOOD, STEP_NEW_BAD};
+      "cex6_bad_then_lost": case_steps = '{STEP_NEW_BAD, STEP_NEW_LOST, STEP_NOP, STEP_NOP};
+      "cex7_nop_at_selective_replay":
+      case_steps = '{
+          STEP_NEW_BAD,
+          STEP_NEW_GOOD,
+          STEP_NEW_GOOD,
+          STEP_NEW_GOOD,
+          STEP_WAIT_SELECTIVE_REPLAY,
+          STEP_NOP_AT_CASE_SEQ
+      };
+      default: fail($sformatf("unknown case %s", case_name));
+    endcase
+  endtask
+
+  // Stamps are set once the case has started, from the cycle of its first flit
+  always @(posedge clk) begin
+    if (case_running && case_step == 0) begin
+      if (case_name == "cex1_two_bad_no_stamp") begin
+        // Neither decision, nor any cycle between them, may stamp a header
+        case_no_stamp_until = cycles + DecisionDelay + 3;
+      end else if (case_name == "cex5_bad_at_stamp") begin
+        // The first flit's decision cycle stamps, the second's does not
+        case_stamp_at = cycles + DecisionDelay - 1;
+        case_no_stamp_until = -1;
+      end
+    end
+  end
+
+  function automatic bit nak_is(ack_info_t nak, ack_type_e kind, int seq);
+    return nak.ack_type == kind && int'(nak.ack_seq) == seq;
+  endfunction
+
+  // What the transmitter acted on, against each counterexample's outcome
+  task automatic check_case();
+    int n;
+    n = case_seq;
+    if (!case_done) begin
+      fail($sformatf("case %s never ran to its end", case_name));
+      return;
+    end
+    if (timer_expiries != 0) fail($sformatf("%0d replay timer expiries", timer_expiries));
+    foreach (acted_naks[i]) begin
+      $display("checker: case %s, nak %0d acted on: type %0d seq %0d id %0d", case_name, i,
+               acted_naks[i].ack_type, acted_naks[i].ack_seq, acted_naks[i].nak_id);
+    end
+    unique case (case_name)
+      "cex1_two_bad_no_stamp": begin
+        if (acted_naks.size() != 1 || !nak_is(acted_naks[0], ACK_GBN, n))
+          fail("expected one go-back-N nak for the first bad flit and nothing else");
+      end
+      "cex4_lost_tail_one": begin
+        if (acted_naks.size() != 1 || !nak_is(acted_naks[0], ACK_SNAK, n))
+          fail("expected one selective nak for the lost flit");
+      end
+      "cex4_lost_tail_two": begin
+        if (acted_naks.size() != 1 || !nak_is(acted_naks[0], ACK_GBN, n))
+          fail("expected one go-back-N nak for the first lost flit");
+      end
+      "cex5_bad_at_stamp": begin
+        // The second bad flit can draw a further nak before the go-back-N one
+        // lands. Each nak must still toggle the identifier once.
+        if (acted_naks.size() < 3 || !nak_is(acted_naks[0], ACK_SNAK, n) ||
+            !nak_is(acted_naks[1], ACK_GBN, n) ||
+            !nak_is(acted_naks[acted_naks.size()-1], ACK_SNAK, case_later_seq))
+          fail("expected a selective nak, a go-back-N nak for it and a later selective nak");
+        for (int i = 1; i < acted_naks.size(); i++) begin
+          if (acted_naks[i].nak_id == acted_naks[i-1].nak_id)
+            fail("nak identifier not toggled between naks");
+        end
+      end
+      "cex6_bad_then_lost": begin
+        // Later naks for the lost flit may follow, once the selective replay
+        // of the bad one has gone out
+        int first_gbn[$];
+        first_gbn = acted_naks.find_first_index(nak) with (nak.ack_type == ACK_GBN);
+        if (first_gbn.size() == 0 || !nak_is(acted_naks[first_gbn[0]], ACK_GBN, n) ||
+            first_gbn[0] > 1 || (first_gbn[0] == 1 && !nak_is(acted_naks[0], ACK_SNAK, n)))
+          fail("expected the selective nak to become a go-back-N nak for the bad flit");
+      end
+      default: begin
+        if (acted_naks.size() != 1 || !nak_is(acted_naks[0], ACK_SNAK, n))
+          fail("expected one selective nak for the bad flit");
+        if (stat_gbn != case_gbn_at_start) fail("the NOP at the replayed sequence raised go-back-N");
+      end
+    endcase
   endtask
 
   // Delivery, acks, credit updates and the model's ack and nak
@@ -566,6 +758,12 @@ module tb_fdl_rx_flit_checker #(
     if (!$value$plusargs("nop=%d", nop_pct)) nop_pct = 15;
     if (!$value$plusargs("stamp=%d", stamp_pct)) stamp_pct = 52;
     wrap_error = $test$plusargs("wrap_error");
+    if (!$value$plusargs("case=%s", case_name)) case_name = "";
+    case_running = 0;
+    case_done = 0;
+    timer_expiries = 0;
+    force_bad = 0;
+    plan_case();
     wrap_error_at = -1000;
     wrap_naks = 0;
     lose_left = 0;
@@ -640,7 +838,8 @@ module tb_fdl_rx_flit_checker #(
            m_dups
            ));
     end
-    if (!wrap_error && (stat_snak == 0 || stat_gbn == 0)) fail("run did not reach both nak kinds");
+    if (case_name != "") check_case();
+    else if (!wrap_error && (stat_snak == 0 || stat_gbn == 0)) fail("run did not reach both nak kinds");
     if (wrap_error && wrap_naks == 0) fail("no selective nak recovered across the sequence wrap");
     if (disrupt_count != disruptions)
       fail($sformatf("%0d of %0d disruptions done", disrupt_count, disruptions));
