@@ -77,12 +77,16 @@ module fdl_rx_buffer #(
   localparam int unsigned QueueCountW = $clog2(RX_HDR_CREDITS + 1);
   localparam int unsigned SidePosted = 0;
   localparam int unsigned SideNonPosted = 1;
+  localparam int unsigned LineQueueDepth = 3;
+  localparam int unsigned LineQueuePtrW = $clog2(LineQueueDepth);
 
   typedef struct packed {
-    logic     lane0_valid;
-    rx_beat_t lane0;
-    logic     lane1_valid;
-    tlp_hdr_t lane1_hdr;
+    logic              lane0_valid;
+    rx_beat_t          lane0;
+    logic [FUNC_W:0]   target0;
+    logic              lane1_valid;
+    tlp_hdr_t          lane1_hdr;
+    logic [FUNC_W:0]   target1;
   } rx_pair_t;
 
   typedef struct packed {
@@ -90,6 +94,11 @@ module fdl_rx_buffer #(
     logic [RX_HDR_ADDR_W-1:0] addr;
     rx_rec_t                  rec;
   } hdr_write_t;
+
+  typedef struct packed {
+    logic [RX_LINE_IDX_W-1:0] idx;
+    logic [LINE_W-1:0]        data;
+  } line_write_t;
 
   // Helpers look at a few header fields only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -115,9 +124,24 @@ module fdl_rx_buffer #(
 
   assign pair_in.lane0_valid = req0_valid_i;
   assign pair_in.lane0 = req0_i;
+  assign pair_in.target0 = target_of(req0_i.hdr);
   assign pair_in.lane1_valid = req1_valid_i;
   assign pair_in.lane1_hdr = req1_i.hdr;
+  assign pair_in.target1 = target_of(req1_i.hdr);
   assign pair_push = req0_valid_i || req1_valid_i;
+
+  // Function counts start as a TLP enters, so that a function reset cannot end
+  // while one of its TLPs waits in the input pipeline
+  logic [1:0] arrive_known;
+  logic [1:0][FUNC_W-1:0] arrive_func;
+
+  assign arrive_known[0] = req0_valid_i && pair_ready && req0_i.sop && pair_in.target0[FUNC_W];
+  assign arrive_known[1] = req1_valid_i && pair_ready && pair_in.target1[FUNC_W];
+  assign arrive_func[0] = pair_in.target0[FUNC_W-1:0];
+  assign arrive_func[1] = pair_in.target1[FUNC_W-1:0];
+
+  // The dispatch registers arrivals before counting them and shows a
+  // registered arrival as busy meanwhile
 
   // Lane 1 carries headers only, and bus master enables gate DMA, not this unit
   logic unused_inputs;
@@ -145,7 +169,7 @@ module fdl_rx_buffer #(
   );
 
   // ---------------------------------------------------------------------------
-  // BAR decode, on configuration registered one cycle late
+  // BAR decode of arriving TLPs, on configuration registered one cycle late
 
   logic [AXI_ADDR_W-1:0] pf_base_q, pf_mask_q, vf_base_q, vf_mask_q;
   logic [5:0] vf_shift_q;
@@ -247,7 +271,9 @@ module fdl_rx_buffer #(
   logic [RX_LINE_BANKS-1:0] line_free_pop;
   logic [RX_LINE_BANKS-1:0] line_free_push;
   logic [RX_LINE_BANKS-1:0][RX_LINE_ADDR_W-1:0] line_free_push_index;
-  logic [RX_LINE_BANKS-1:0][LineFreeCountW-1:0] line_free_count;
+  logic [RX_LINE_BANKS-1:0][LineFreeCountW-1:0] unused_line_free_count;
+  logic last_line_bank_q;
+  logic line_queue_room;
 
   logic lane0_done_q, lane0_done_d;
   logic [RX_HDR_BANK_W-1:0] hdr_rr_q;
@@ -298,15 +324,29 @@ module fdl_rx_buffer #(
     end
   end
 
-  // Keep the two line banks level so that reads rarely meet a write
-  assign line_avail = |(~line_free_empty);
-  assign line_bank = line_free_empty[0]
-      || (!line_free_empty[1] && line_free_count[1] > line_free_count[0]);
+  // Lines alternate between the two banks. The engines read them back in much
+  // the same order, so a read and the queued write mostly meet different banks.
+  assign line_avail = |(~line_free_empty) && line_queue_room;
+  assign line_bank = line_free_empty[!last_line_bank_q] ? last_line_bank_q : !last_line_bank_q;
+
+  // An invalidation goes to its port as it is allocated and leaves only a
+  // placeholder in the posted queue, which keeps the posted count in order.
+  // It waits only while the two-entry port FIFO is full, which it never is
+  // while the translation cache takes each invalidation at once.
+  logic inv0, inv1;
+  logic inv_room;
+  logic inv_push;
+  tlp_hdr_t inv_in;
+  logic [1:0] unused_inv_count;
+
+  assign inv0 = need_hdr0 && head.lane0.hdr.tlp_type == TLP_INV_REQ;
+  assign inv1 = head.lane1_valid && head.lane1_hdr.tlp_type == TLP_INV_REQ;
 
   assign do0 = head_valid && lane0_pending && (!need_hdr0 || bank0_found)
-      && (!need_line0 || line_avail);
+      && (!need_line0 || line_avail) && !(inv0 && !inv_room);
   assign lane0_finished = !head.lane0_valid || lane0_done_q || do0;
-  assign do1 = head_valid && head.lane1_valid && lane0_finished && bank1_found;
+  assign do1 = head_valid && head.lane1_valid && lane0_finished && bank1_found
+      && !(inv1 && (!inv_room || inv0));
   assign head_pop = head_valid && lane0_finished && (!head.lane1_valid || do1);
 
   always_comb begin
@@ -321,8 +361,8 @@ module fdl_rx_buffer #(
   assign slot0 = {hdr_free_index[bank0], bank0};
   assign slot1 = {hdr_free_index[bank1], bank1};
   assign new_line = {line_free_index[line_bank], line_bank};
-  assign target0 = target_of(head.lane0.hdr);
-  assign target1 = target_of(head.lane1_hdr);
+  assign target0 = head.target0;
+  assign target1 = head.target1;
   assign enq0 = do0 && head.lane0.sop;
   assign enq1 = do1;
   assign enq0_queue = queue_of(head.lane0.hdr);
@@ -372,6 +412,7 @@ module fdl_rx_buffer #(
       open_slot_q  <= '0;
       prev_line_q  <= '0;
       p_arrived_q  <= '0;
+      last_line_bank_q <= 1'b1;
     end else begin
       lane0_done_q <= lane0_done_d;
       p_arrived_q  <= p_arrived_d;
@@ -387,26 +428,40 @@ module fdl_rx_buffer #(
         end
         if (need_line0) begin
           prev_line_q <= new_line;
+          last_line_bank_q <= line_bank;
         end
       end
     end
   end
 
-  // Store writes, one cycle after allocation
+  assign inv_push = (enq0 && inv0) || (enq1 && inv1);
+  assign inv_in = inv0 ? head.lane0.hdr : head.lane1_hdr;
+
+  fdl_fifo #(
+      .WIDTH($bits(tlp_hdr_t)),
+      .DEPTH(2)
+  ) u_inv_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (inv_push),
+      .in_ready_o (inv_room),
+      .in_data_i  (inv_in),
+      .out_valid_o(inv_valid_o),
+      .out_ready_i(inv_ready_i),
+      .out_data_o (inv_o),
+      .count_o    (unused_inv_count)
+  );
+
+  // Header writes, one cycle after allocation
   logic [1:0] hdr_write_valid_q;
   hdr_write_t [1:0] hdr_write_q;
-  logic line_write_q;
-  logic line_write_bank_q;
-  logic [RX_LINE_ADDR_W-1:0] line_write_addr_q;
-  logic [LINE_W-1:0] line_write_data_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hdr_write_valid_q <= '0;
-      line_write_q <= 1'b0;
     end else begin
       hdr_write_valid_q <= {enq1, enq0};
-      line_write_q <= do0 && need_line0;
     end
   end
 
@@ -417,9 +472,91 @@ module fdl_rx_buffer #(
     hdr_write_q[1].bank <= bank1;
     hdr_write_q[1].addr <= hdr_free_index[bank1];
     hdr_write_q[1].rec  <= rec1;
-    line_write_bank_q   <= line_bank;
-    line_write_addr_q   <= line_free_index[line_bank];
-    line_write_data_q   <= head.lane0.data;
+  end
+
+  // Line writes wait in a short queue, because the engines' reads win the
+  // line banks. The oldest queued line whose bank is not being read goes, so
+  // with lines alternating between banks one write a cycle gets through. The
+  // queue is kept in age order, entry 0 oldest, and closes up behind a write.
+  // A read of a line still queued is held back until it is written.
+  line_write_t line_queue_q[LineQueueDepth];
+  line_write_t line_queue_d[LineQueueDepth];
+  logic [LineQueueDepth-1:0] line_queue_valid_q, line_queue_valid_d;
+  logic [RX_LINE_BANKS-1:0] line_cand_valid;
+  logic [RX_LINE_BANKS-1:0][LineQueuePtrW-1:0] line_cand_entry;
+  logic [RX_LINE_BANKS-1:0] line_bank_write;
+  logic [LineQueuePtrW-1:0] line_queue_write_entry;
+  logic line_queue_push;
+  logic line_queue_pop;
+  logic [RX_LINE_BANKS-1:0] line_bank_read;
+
+  assign line_queue_room = !line_queue_valid_q[LineQueueDepth-1];
+  assign line_queue_push = do0 && need_line0;
+
+  // The oldest queued line of each bank is its candidate, found from registers
+  // alone. The reads of the cycle then only choose between the two candidates,
+  // which keeps them off the address path. Entry 0 is the oldest, so its bank
+  // goes first.
+  always_comb begin
+    line_cand_valid = '0;
+    line_cand_entry = '0;
+    for (int e = LineQueueDepth - 1; e >= 0; e--) begin
+      if (line_queue_valid_q[e]) begin
+        line_cand_valid[line_queue_q[e].idx[0]] = 1'b1;
+        line_cand_entry[line_queue_q[e].idx[0]] = LineQueuePtrW'(e);
+      end
+    end
+  end
+
+  always_comb begin
+    logic first_bank;
+    first_bank = line_queue_q[0].idx[0];
+    line_bank_write = '0;
+    if (line_queue_valid_q[0] && !line_bank_read[first_bank]) begin
+      line_bank_write[first_bank] = 1'b1;
+    end else if (line_cand_valid[!first_bank] && !line_bank_read[!first_bank]) begin
+      line_bank_write[!first_bank] = 1'b1;
+    end
+  end
+
+  assign line_queue_pop = |line_bank_write;
+  assign line_queue_write_entry = line_bank_write[1] ? line_cand_entry[1] : line_cand_entry[0];
+
+  always_comb begin
+    logic placed;
+    placed = !line_queue_push;
+    for (int unsigned e = 0; e < LineQueueDepth; e++) begin
+      line_queue_d[e] = line_queue_q[e];
+      line_queue_valid_d[e] = line_queue_valid_q[e];
+      if (line_queue_pop && e >= 32'(line_queue_write_entry)) begin
+        if (e + 1 < LineQueueDepth) begin
+          line_queue_d[e] = line_queue_q[e+1];
+          line_queue_valid_d[e] = line_queue_valid_q[e+1];
+        end else begin
+          line_queue_valid_d[e] = 1'b0;
+        end
+      end
+      if (!placed && !line_queue_valid_d[e]) begin
+        line_queue_d[e].idx = new_line;
+        line_queue_d[e].data = head.lane0.data;
+        line_queue_valid_d[e] = 1'b1;
+        placed = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_queue_valid_q <= '0;
+    end else begin
+      line_queue_valid_q <= line_queue_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned e = 0; e < LineQueueDepth; e++) begin
+      line_queue_q[e] <= line_queue_d[e];
+    end
   end
 
   // Credits taken, one report per accepted TLP
@@ -730,17 +867,34 @@ module fdl_rx_buffer #(
     );
   end
 
-  // Writes win; the non-posted engine reads before the posted one
+  // Reads win, the non-posted engine first
+  logic [1:0] line_queued;
+
+  always_comb begin
+    for (int unsigned s = 0; s < 2; s++) begin
+      line_queued[s] = 1'b0;
+      for (int unsigned e = 0; e < LineQueueDepth; e++) begin
+        if (line_queue_valid_q[e] && line_queue_q[e].idx == line_idx[s]) begin
+          line_queued[s] = 1'b1;
+        end
+      end
+    end
+  end
+
   always_comb begin
     logic np_bank;
     logic p_bank;
     np_bank = line_idx[SideNonPosted][0];
     p_bank = line_idx[SidePosted][0];
-    line_gnt[SideNonPosted] = line_req[SideNonPosted]
-        && !(line_write_q && line_write_bank_q == np_bank);
-    line_gnt[SidePosted] = line_req[SidePosted]
-        && !(line_write_q && line_write_bank_q == p_bank)
+    line_gnt[SideNonPosted] = line_req[SideNonPosted] && !line_queued[SideNonPosted];
+    line_gnt[SidePosted] = line_req[SidePosted] && !line_queued[SidePosted]
         && !(line_gnt[SideNonPosted] && np_bank == p_bank);
+    line_bank_read = '0;
+    for (int unsigned s = 0; s < 2; s++) begin
+      if (line_gnt[s]) begin
+        line_bank_read[line_idx[s][0]] = 1'b1;
+      end
+    end
   end
 
   always_comb begin
@@ -758,7 +912,7 @@ module fdl_rx_buffer #(
     logic write_sel;
     logic read_sel;
     logic read_side;
-    assign write_sel = line_write_q && line_write_bank_q == 1'(b);
+    assign write_sel = line_bank_write[b];
     assign read_side = line_gnt[SideNonPosted] && line_idx[SideNonPosted][0] == 1'(b);
     assign read_sel  = read_side || (line_gnt[SidePosted] && line_idx[SidePosted][0] == 1'(b));
 
@@ -772,7 +926,7 @@ module fdl_rx_buffer #(
         .pop_i       (line_free_pop[b]),
         .pop_index_o (line_free_index[b]),
         .empty_o     (line_free_empty[b]),
-        .count_o     (line_free_count[b])
+        .count_o     (unused_line_free_count[b])
     );
 
     fdl_ram_1p #(
@@ -782,11 +936,13 @@ module fdl_rx_buffer #(
         .clk_i  (clk_i),
         .req_i  (write_sel || read_sel),
         .we_i   (write_sel),
-        .addr_i (write_sel ? line_write_addr_q : line_idx[read_side][RX_LINE_IDX_W-1:1]),
-        .wdata_i(line_write_data_q),
+        .addr_i (read_sel ? line_idx[read_side][RX_LINE_IDX_W-1:1]
+                          : line_queue_q[line_cand_entry[b]].idx[RX_LINE_IDX_W-1:1]),
+        .wdata_i(line_queue_q[line_cand_entry[b]].data),
         .rdata_o(line_rdata[b])
     );
 
+    `FDL_ASSERT(ReadAvoidsLineWrite, !(write_sel && read_sel))
     `FDL_ASSERT(
         OneFreePerBank,
         !(line_free[0] && line_free[1] && line_idx[0][0] == 1'(b) && line_idx[1][0] == 1'(b)))
@@ -814,8 +970,8 @@ module fdl_rx_buffer #(
       .item_pop_o    (item_pop),
       .np_arrive_i   (np_arrive),
       .np_arrive_vc_i(np_arrive_vc),
-      .arrive_known_i({enq1 && target1[FUNC_W], enq0 && target0[FUNC_W]}),
-      .arrive_func_i ({target1[FUNC_W-1:0], target0[FUNC_W-1:0]}),
+      .arrive_known_i(arrive_known),
+      .arrive_func_i (arrive_func),
       .link_down_i   (link_down_i),
       .credit_free_o (credit_free_o),
       .cfg_valid_o   (cfg_valid_o),
@@ -824,9 +980,6 @@ module fdl_rx_buffer #(
       .msg_valid_o   (msg_valid_o),
       .msg_o         (msg_o),
       .msg_ready_i   (msg_ready_i),
-      .inv_valid_o   (inv_valid_o),
-      .inv_o         (inv_o),
-      .inv_ready_i   (inv_ready_i),
       .misc_valid_o  (misc_valid_o),
       .misc_desc_o   (misc_desc_o),
       .misc_line_o   (misc_line_o),
@@ -848,7 +1001,10 @@ module fdl_rx_buffer #(
 
   `FDL_ASSERT(HeaderSpaceCovered, enq0 |-> bank0_found)
   `FDL_ASSERT(LineSpaceCovered, do0 && need_line0 |-> line_avail)
-  `FDL_ASSERT(NoStuckArrival, head_valid && lane0_pending |-> do0)
+  // Credits cover every arrival, so only a full line write queue holds one back
+  `FDL_ASSERT(NoStuckArrival,
+              head_valid && lane0_pending && line_queue_room && !(inv0 && !inv_room) |-> do0)
+  `FDL_ASSERT(InvHeld, inv_valid_o && !inv_ready_i |=> inv_valid_o && $stable(inv_o))
   `FDL_ASSERT(
       QueueCountInRange,
       queue_count_q[0] + queue_count_q[1] + queue_count_q[2] + queue_count_q[3] <= QueueCountW'(RX_HDR_CREDITS))
@@ -857,5 +1013,10 @@ module fdl_rx_buffer #(
   `FDL_COVER(TwoArrivals, enq0 && enq1)
   `FDL_COVER(SplitPair, do0 && !head_pop)
   `FDL_COVER(BothSidesRead, side_read == 2'b11)
+  `FDL_COVER(LineWriteWaits, |line_queue_valid_q && !line_queue_pop)
+  `FDL_COVER(LineQueueFull, !line_queue_room)
+  `FDL_ASSERT(LineQueueInOrder,
+              $onehot({1'b0, line_queue_valid_q} + 1'b1))
+  `FDL_COVER(ReadOfQueuedLine, |(line_req & line_queued))
 
 endmodule

@@ -35,10 +35,6 @@ module fdl_rx_dispatch #(
     output fdl_pkg::rx_beat_t msg_o,
     input  logic              msg_ready_i,
 
-    output logic              inv_valid_o,
-    output fdl_pkg::tlp_hdr_t inv_o,
-    input  logic              inv_ready_i,
-
     output logic                                     misc_valid_o,
     output fdl_pkg::txq_desc_t                       misc_desc_o,
     output logic               [fdl_pkg::LINE_W-1:0] misc_line_o,
@@ -61,7 +57,8 @@ module fdl_rx_dispatch #(
   import fdl_pkg::*;
   import fdl_rx_pkg::*;
 
-  localparam int unsigned BusyCountW = $clog2(RX_HDR_CREDITS + 1);
+  // Headers in the store plus the four that the input pipeline can hold
+  localparam int unsigned BusyCountW = $clog2(RX_HDR_CREDITS + 5);
   localparam int unsigned LiveCountW = $clog2(RX_HDR_CREDITS + 8);
   localparam int unsigned SidePosted = 0;
   localparam int unsigned SideNonPosted = 1;
@@ -97,8 +94,6 @@ module fdl_rx_dispatch #(
   assign mgr_wr_o.sop = p_item.sop;
   assign mgr_wr_o.eop = p_item.eop;
 
-  assign inv_valid_o = p_valid && p_item.sop && p_item.route == ROUTE_INV;
-  assign inv_o = p_item.rec.hdr;
   assign p_msg_req = p_valid && p_item.sop && p_item.route == ROUTE_MSG;
 
   logic msg_from_np;
@@ -108,7 +103,6 @@ module fdl_rx_dispatch #(
     p_consumed = 1'b0;
     unique case (p_item.route)
       ROUTE_AXI_WR: p_consumed = mgr_wr_ready_i;
-      ROUTE_INV: p_consumed = !p_item.sop || inv_ready_i;
       ROUTE_MSG: p_consumed = !p_item.sop || (msg_ready_i && !msg_from_np);
       default: p_consumed = 1'b1;
     endcase
@@ -273,8 +267,6 @@ module fdl_rx_dispatch #(
   logic [1:0][FUNC_W-1:0] leave_func;
   logic [1:0] leave_known_q;
   logic [1:0][FUNC_W-1:0] leave_func_q;
-  logic [1:0] arrive_known_q;
-  logic [1:0][FUNC_W-1:0] arrive_func_q;
   err_event_t p_err, np_err, np_err_head;
   logic np_err_valid;
   logic np_err_push;
@@ -295,8 +287,6 @@ module fdl_rx_dispatch #(
       credit_free_o[1] <= '0;
       leave_known_q <= '0;
       leave_func_q <= '0;
-      arrive_known_q <= '0;
-      arrive_func_q <= '0;
     end else begin
       for (int unsigned s = 0; s < 2; s++) begin
         credit_free_o[s].valid  <= leave[s];
@@ -307,41 +297,59 @@ module fdl_rx_dispatch #(
         leave_known_q[s]        <= leave[s] && leave_known[s];
         leave_func_q[s]         <= leave_func[s];
       end
+    end
+  end
+
+  // TLPs held per function, counted from their arrival at the unit's input.
+  // Arrivals are registered to keep the BAR decode of the input off the
+  // counters, and a registered arrival shows its function busy until counted.
+  // Departures are counted a cycle late, which only holds a function busy longer.
+  logic [1:0] arrive_known_q;
+  logic [1:0][FUNC_W-1:0] arrive_func_q;
+  logic [FUNC_W-1:0] busy_inc_func[2];
+  logic [FUNC_W-1:0] busy_dec_func[2];
+  logic [NUM_FUNCTIONS-1:0] counted_busy;
+  logic [NUM_FUNCTIONS-1:0] arriving_busy;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arrive_known_q <= '0;
+      arrive_func_q  <= '0;
+    end else begin
       arrive_known_q <= arrive_known_i;
       arrive_func_q  <= arrive_func_i;
     end
   end
 
-  // TLPs held per function
-  logic [BusyCountW-1:0] func_count_q[NUM_FUNCTIONS];
-
-  for (genvar f = 0; f < NUM_FUNCTIONS; f++) begin : gen_func_count
-    logic [1:0] adds;
-    logic [1:0] subs;
-    assign adds = {
-      arrive_known_q[1] && arrive_func_q[1] == FUNC_W'(f),
-      arrive_known_q[0] && arrive_func_q[0] == FUNC_W'(f)
-    };
-    assign subs = {
-      leave_known_q[1] && leave_func_q[1] == FUNC_W'(f),
-      leave_known_q[0] && leave_func_q[0] == FUNC_W'(f)
-    };
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        func_count_q[f] <= '0;
-      end else begin
-        func_count_q[f] <= func_count_q[f] + BusyCountW'(adds[0]) + BusyCountW'(adds[1])
-            - BusyCountW'(subs[0]) - BusyCountW'(subs[1]);
+  always_comb begin
+    arriving_busy = '0;
+    for (int unsigned lane = 0; lane < 2; lane++) begin
+      if (arrive_known_q[lane]) begin
+        arriving_busy[arrive_func_q[lane]] = 1'b1;
       end
     end
-
-    assign func_busy_o[f] = (func_count_q[f] != '0);
-
-    `FDL_ASSERT(FuncCountNoUnderflow,
-                func_count_q[f] + BusyCountW'(adds[0]) + BusyCountW'(adds[1])
-                >= BusyCountW'(subs[0]) + BusyCountW'(subs[1]))
   end
+
+  assign func_busy_o = counted_busy | arriving_busy;
+  assign busy_inc_func[0] = arrive_func_q[0];
+  assign busy_inc_func[1] = arrive_func_q[1];
+  assign busy_dec_func[0] = leave_func_q[0];
+  assign busy_dec_func[1] = leave_func_q[1];
+
+  fdl_busy_count #(
+      .NUM_FUNCTIONS(NUM_FUNCTIONS),
+      .NUM_INC      (2),
+      .NUM_DEC      (2),
+      .COUNT_W      (BusyCountW)
+  ) u_busy (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .inc_valid_i(arrive_known_q),
+      .inc_func_i (busy_inc_func),
+      .dec_valid_i(leave_known_q),
+      .dec_func_i (busy_dec_func),
+      .busy_o     (counted_busy)
+  );
 
   // Unsupported requests are logged; the posted side has the port first and the
   // non-posted side queues its events.
@@ -398,7 +406,6 @@ module fdl_rx_dispatch #(
   `FDL_ASSERT(ReadHeld, mgr_rd_valid_o && !mgr_rd_ready_i |=> mgr_rd_valid_o && $stable(mgr_rd_o))
   `FDL_ASSERT(CfgHeld, cfg_valid_o && !cfg_ready_i |=> cfg_valid_o && $stable(cfg_o))
   `FDL_ASSERT(MsgHeld, msg_valid_o && !msg_ready_i |=> msg_valid_o && $stable(msg_o))
-  `FDL_ASSERT(InvHeld, inv_valid_o && !inv_ready_i |=> inv_valid_o && $stable(inv_o))
   `FDL_ASSERT(UrHeld, misc_valid_o && !misc_ready_i |=> misc_valid_o && $stable(misc_desc_o))
   `FDL_ASSERT_KNOWN(FreeKnown, {credit_free_o[0].valid, credit_free_o[1].valid})
   `FDL_COVER(StaleDrop, item_pop[SideNonPosted] && np_stale && np_item.sop)
