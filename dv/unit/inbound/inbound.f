@@ -1,6 +1,7 @@
 +incdir+rtl/common
 rtl/fdl_pkg.sv
 rtl/fdl_rx_pkg.sv
+rtl/common/fdl_busy_count.sv
 rtl/common/fdl_fifo.sv
 rtl/common/fdl_ram_1p.sv
 rtl/fdl_rx_free_list.sv

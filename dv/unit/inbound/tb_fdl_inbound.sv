@@ -7,6 +7,9 @@ module tb_fdl_inbound;
   import fdl_rx_pkg::*;
 
   localparam int unsigned MaxCycles = 200000;
+  localparam int unsigned RateFillCycles = 40;
+  // Cycles from acceptance to the invalidation port: input pair FIFO, allocation
+  localparam int unsigned InvLatency = 3;
   localparam longint unsigned PfBase = 64'h0000_0001_0000_0000;
   localparam int unsigned PfLog2 = 20;
   localparam longint unsigned VfBase = 64'h0000_0002_0000_0000;
@@ -257,11 +260,14 @@ module tb_fdl_inbound;
 
   // Reset and link-down windows, in cycles
   string mode;
+  logic all_ready;
   localparam int unsigned ResetFunc = 2;
   longint unsigned event_start;
   longint unsigned event_end;
   logic event_done;
   longint unsigned accept_cycle[int unsigned];
+  longint unsigned inv_busy_at_accept[int unsigned];
+  longint unsigned inv_port_busy;
 
   function automatic logic flexible_func(int unsigned func);
     return mode == "reset" && func == ResetFunc;
@@ -429,6 +435,63 @@ module tb_fdl_inbound;
     end
   endtask
 
+  // Rate stream: one-line and two-line writes and reads, nothing unsupported.
+  // Each TLP adds its share of link time, 59 DWs of TLP space every 1.92
+  // cycles, and a read adds its completion's time on the transmit link and
+  // its beats on the R channel.
+  real link_cycles;
+  real cpl_link_cycles;
+  int unsigned lane0_beats;
+  int unsigned read_beats;
+
+  task automatic build_rate_stream();
+    int unsigned write_percent;
+    if (!$value$plusargs("writes=%d", write_percent)) write_percent = 70;
+    link_cycles = 0.0;
+    cpl_link_cycles = 0.0;
+    read_beats = 0;
+    for (int unsigned n = 0; n < num_tlps; n++) begin
+      int unsigned kind;
+      int unsigned func;
+      int unsigned lines;
+      int unsigned start_dw;
+      int unsigned len;
+      logic vc;
+      kind = $urandom_range(0, 99);
+      func = $urandom_range(0, NumVfs);
+      vc = 1'($urandom_range(0, 1));
+      lines = $urandom_range(1, 2);
+      start_dw = $urandom_range(0, 31);
+      len = (lines == 1) ? $urandom_range(1, 32 - start_dw) : $urandom_range(33 - start_dw, 64 - start_dw);
+      if (kind < write_percent) begin
+        add_write(bar_addr(func, int'(vc) * 4096 + $urandom_range(0, 15) * 256 + start_dw * 4),
+                  len, vc, 1'b1);
+        link_cycles += real'(TLP_HDR_DW + len) * 1.92 / 59.0;
+      end else begin
+        if (len > 64 - start_dw % 64) len = 64 - start_dw % 64;
+        add_read(bar_addr(func, int'(vc) * 4096 + $urandom_range(0, 15) * 256 + start_dw * 4), len,
+                 vc, func, 1'b0);
+        link_cycles += real'(TLP_HDR_DW) * 1.92 / 59.0;
+        cpl_link_cycles += real'(TLP_HDR_DW + len) * 1.92 / 59.0;
+        read_beats += lines;
+      end
+    end
+
+    // Cycles the lanes need: lane 0 takes a TLP's beats one a cycle, and lane 1
+    // takes the next TLP beside each beat when it has no payload
+    lane0_beats = 0;
+    for (int unsigned i = 0; i < stream.size();) begin
+      int unsigned beats;
+      beats = int'(tlp_num_lines(stream[i].hdr));
+      if (beats == 0) beats = 1;
+      i++;
+      for (int unsigned b = 0; b < beats; b++) begin
+        lane0_beats++;
+        if (i < stream.size() && !tlp_has_data(stream[i].hdr.tlp_type)) i++;
+      end
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Request driver, in link order, within the credits that the buffer returns
 
@@ -460,9 +523,9 @@ module tb_fdl_inbound;
       beat1 = '0;
       use0  = 1'b0;
       use1  = 1'b0;
-      if (!lane0_busy && stream.size() != 0 && $urandom_range(
+      if (!lane0_busy && stream.size() != 0 && (all_ready || $urandom_range(
               0, 3
-          ) != 0 && credits_left(
+          ) != 0) && credits_left(
               stream[0].hdr
           )) begin
         cur = stream.pop_front();
@@ -481,9 +544,9 @@ module tb_fdl_inbound;
       end
       if (stream.size() != 0 && !tlp_has_data(
               stream[0].hdr.tlp_type
-          ) && $urandom_range(
+          ) && (all_ready || $urandom_range(
               0, 1
-          ) == 1 && credits_left(
+          ) == 1) && credits_left(
               stream[0].hdr
           )) begin
         tlp_t second;
@@ -500,8 +563,11 @@ module tb_fdl_inbound;
       req1 <= beat1;
       @(posedge clk);
       while ((use0 || use1) && !req0_ready) @(posedge clk);
+      if ((use0 || use1) && first_accept_cycle == 0) first_accept_cycle = cycle;
       if (use0 && beat0.sop) accept_cycle[request_key(beat0.hdr)] = cycle;
       if (use1) accept_cycle[request_key(beat1.hdr)] = cycle;
+      if (use0 && beat0.sop) inv_busy_at_accept[request_key(beat0.hdr)] = inv_port_busy;
+      if (use1) inv_busy_at_accept[request_key(beat1.hdr)] = inv_port_busy;
       while (link_down) begin
         req0_valid <= 1'b0;
         req1_valid <= 1'b0;
@@ -521,11 +587,28 @@ module tb_fdl_inbound;
 
   int unsigned taken_count;
   int unsigned freed_count;
+  longint unsigned first_accept_cycle;
+  longint unsigned last_free_cycle;
+  int unsigned input_stalls;
+  int unsigned write_stalls;
+  int unsigned write_beats;
+  int unsigned read_stalls;
+
+  // Where the rate goes
+  always @(posedge clk) begin
+    if (rst_n && first_accept_cycle != 0) begin
+      input_stalls += int'((req0_valid || req1_valid) && !req0_ready);
+      write_stalls += int'(mgr_wr_valid && !mgr_wr_ready);
+      write_beats  += int'(mgr_wr_valid && mgr_wr_ready);
+      read_stalls  += int'(mgr_rd_valid && !mgr_rd_ready);
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n) begin
       for (int s = 0; s < 2; s++) begin
         if (credit_free[s].valid) begin
+          last_free_cycle = cycle;
           hdr_used -= 1;
           lines_used -= credit_free[s].lines;
           freed_count++;
@@ -594,9 +677,9 @@ module tb_fdl_inbound;
       if (arvalid && arready) begin
         ar_queue.push_back('{id: arid, addr: araddr, len: int'(arlen) + 1});
       end
-      awready <= ($urandom_range(0, 3) != 0);
-      wready  <= ($urandom_range(0, 3) != 0);
-      arready <= ($urandom_range(0, 3) != 0) && !ar_stall;
+      awready <= all_ready || ($urandom_range(0, 3) != 0);
+      wready  <= all_ready || ($urandom_range(0, 3) != 0);
+      arready <= (all_ready || ($urandom_range(0, 3) != 0)) && !ar_stall;
     end
   end
 
@@ -608,10 +691,11 @@ module tb_fdl_inbound;
       bresp  <= '0;
     end else begin
       if (bvalid && bready) bvalid <= 1'b0;
-      if ((!bvalid || bready) && b_pending.size() != 0 && $urandom_range(0, 2) == 0) begin
+      if ((!bvalid || bready) && b_pending.size() != 0 && (all_ready || $urandom_range(0, 2) == 0))
+      begin
         int unsigned pick;
         logic older_same_id;
-        pick = $urandom_range(0, b_pending.size() - 1);
+        pick = all_ready ? 0 : $urandom_range(0, b_pending.size() - 1);
         older_same_id = 1'b0;
         for (int unsigned k = 0; k < pick; k++) begin
           if (b_pending[k] == b_pending[pick]) older_same_id = 1'b1;
@@ -644,13 +728,13 @@ module tb_fdl_inbound;
       end
       if (!r_active && ar_queue.size() != 0) begin
         int unsigned pick;
-        pick  = $urandom_range(0, ar_queue.size() - 1);
+        pick  = all_ready ? 0 : $urandom_range(0, ar_queue.size() - 1);
         r_cur = ar_queue[pick];
         ar_queue.delete(pick);
         r_active = 1'b1;
         r_beat   = 0;
       end
-      if (r_active && (!rvalid || rready) && $urandom_range(0, 2) != 0) begin
+      if (r_active && (!rvalid || rready) && (all_ready || $urandom_range(0, 2) != 0)) begin
         logic [AXI_DATA_W-1:0] line;
         for (int unsigned b = 0; b < LINE_BYTES; b++) begin
           line[8*b+:8] = mem_byte(axi_mem, r_cur.addr + r_beat * 128 + b);
@@ -809,14 +893,24 @@ module tb_fdl_inbound;
       end
       if (inv_valid && inv_ready) begin
         int idx[$];
+        int unsigned key;
         idx = expect_inv.find_first_index(h) with (h == inv_hdr);
+        key = request_key(inv_hdr);
         if (idx.size() == 0) begin
           $error("unexpected invalidation");
           errors++;
         end else begin
           expect_inv.delete(idx[0]);
         end
+        // Taken at once: only cycles in which the port was busy may delay it
+        if (accept_cycle.exists(key) && cycle - accept_cycle[key] >
+            InvLatency + inv_port_busy - inv_busy_at_accept[key]) begin
+          $error("invalidation taken %0d cycles after it arrived, port busy %0d of them",
+                 cycle - accept_cycle[key], inv_port_busy - inv_busy_at_accept[key]);
+          errors++;
+        end
       end
+      if (inv_valid) inv_port_busy++;
       if (mgr_err.valid) begin
         if (mgr_err.code != ERR_AXI_MGR_RESP) begin
           $error("AXI manager error code %0d", mgr_err.code);
@@ -831,12 +925,12 @@ module tb_fdl_inbound;
         end
         ur_errors++;
       end
-      cpl_line_ready <= ($urandom_range(0, 3) != 0);
-      cpl_hdr_ready  <= ($urandom_range(0, 3) != 0);
-      misc_ready     <= ($urandom_range(0, 2) != 0);
-      cfg_ready      <= ($urandom_range(0, 2) != 0);
-      msg_ready      <= ($urandom_range(0, 2) != 0);
-      inv_ready      <= ($urandom_range(0, 2) != 0);
+      cpl_line_ready <= all_ready || ($urandom_range(0, 3) != 0);
+      cpl_hdr_ready  <= all_ready || ($urandom_range(0, 3) != 0);
+      misc_ready     <= all_ready || ($urandom_range(0, 2) != 0);
+      cfg_ready      <= all_ready || ($urandom_range(0, 2) != 0);
+      msg_ready      <= all_ready || ($urandom_range(0, 2) != 0);
+      inv_ready      <= all_ready || ($urandom_range(0, 2) != 0);
     end
   end
 
@@ -846,7 +940,11 @@ module tb_fdl_inbound;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > MaxCycles) begin
-      $fatal(1, "watchdog: test did not finish in %0d cycles", MaxCycles);
+      $display("busy %h %h, cycle of last free %0d, event done %0d, cfg %0d %0d msg %0d %0d inv %0d",
+               buf_busy, mgr_busy, last_free_cycle, event_done, expect_cfg[0].size(),
+               expect_cfg[1].size(), expect_msg[0].size(), expect_msg[1].size(), expect_inv.size());
+      $fatal(1, "watchdog: test did not finish in %0d cycles (%0d TLPs to send, %0d headers held, %0d completions and %0d UR expected)",
+             MaxCycles, stream.size(), hdr_used, expect_cpl.size(), expect_ur.size());
     end
   end
 
@@ -856,13 +954,21 @@ module tb_fdl_inbound;
     event_start = 0;
     event_end = 0;
     ar_stall = 1'b0;
+    // Reset may start at either value, so look only after the first edge
+    @(posedge clk);
     wait (rst_n);
-    repeat (250) @(posedge clk);
+    if (mode == "rate") begin
+      event_done = 1'b1;
+    end else begin
+      repeat (250) @(posedge clk);
+    end
 
     // Reads pile up in the buffer ahead of the event
-    ar_stall = 1'b1;
+    if (mode != "rate") ar_stall = 1'b1;
     repeat (150) @(posedge clk);
-    if (mode == "reset") begin
+    if (mode == "rate") begin
+      ar_stall = 1'b0;
+    end else if (mode == "reset") begin
       func_in_reset[ResetFunc] <= 1'b1;
       event_start = cycle;
       ar_stall = 1'b0;
@@ -920,7 +1026,16 @@ module tb_fdl_inbound;
     bar_cfg.vf_enable = 1'b1;
     bar_cfg.mem_enable = '1;
     bar_cfg.bus_master = '1;
-    build_stream();
+    all_ready = (mode == "rate");
+    first_accept_cycle = 0;
+    inv_port_busy = 0;
+    last_free_cycle = 0;
+    input_stalls = 0;
+    write_stalls = 0;
+    write_beats = 0;
+    read_stalls = 0;
+    if (mode == "rate") build_rate_stream();
+    else build_stream();
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
@@ -984,6 +1099,27 @@ module tb_fdl_inbound;
     if (mode == "normal" && ur_errors != expect_ur_errors) begin
       $error("logged %0d unsupported requests, expected %0d", ur_errors, expect_ur_errors);
       errors++;
+    end
+    // Output rate against the link: the last TLP must leave within the longest
+    // of the times that the link, the two lanes, the completions' transmit link
+    // and the R channel need for the stream, plus the pipeline's fill
+    if (mode == "rate") begin
+      real bound;
+      real took;
+      bound = (link_cycles > real'(lane0_beats)) ? link_cycles : real'(lane0_beats);
+      if (cpl_link_cycles > bound) bound = cpl_link_cycles;
+      if (real'(read_beats) > bound) bound = real'(read_beats);
+      took = real'(last_free_cycle - first_accept_cycle);
+      $display("rate: %0d TLPs left in %0.0f cycles, link time %0.1f, lane cycles %0d", num_tlps,
+               took, link_cycles, lane0_beats);
+      $display("rate: completion link time %0.1f, R beats %0d", cpl_link_cycles, read_beats);
+      $display("rate: input stalled %0d cycles, %0d write beats, writes stalled %0d, reads stalled %0d",
+               input_stalls, write_beats, write_stalls, read_stalls);
+      if (took > bound + real'(RateFillCycles)) begin
+        $error("receive buffer output below the link rate: %0.0f cycles against %0.1f", took,
+               bound + real'(RateFillCycles));
+        errors++;
+      end
     end
     if (errors != 0) begin
       $fatal(1, "%0d errors", errors);
