@@ -51,7 +51,16 @@ owner by tag range.
 ``fdl_rx_buffer`` holds 384 headers and 256 lines in queues per class and VC,
 decodes BARs and dispatches memory requests to ``fdl_axi_mgr``, configuration
 requests to ``fdl_func_manager``, messages to ``fdl_msg_port`` and UR
-completions back to the transmit queues. The AXI manager issues a read only
+completions back to the transmit queues. A posted and a non-posted engine each
+send one line or one header-only TLP a cycle. Their reads win the two one-port
+line banks, and arriving lines wait in a three-entry write queue. Lines are
+allocated to alternate banks, so the oldest queued line whose bank is not being
+read can nearly always be written, and the buffer keeps up with one arriving
+line and one departing line a cycle. An invalidation goes to the translation
+cache's port as soon as it is allocated and leaves a placeholder in the posted
+queue, so posted traffic never waits on it and the posted count stays in link
+order. Every TLP counts toward its function's busy bit from the cycle it
+enters the buffer. The AXI manager issues a read only
 after the posted TLPs of its VC that arrived before it have finished, and it
 reports that progress as a per-VC count. Completions for DMA reads carry the
 same count as a ticket, so ``fdl_cpl_tracker`` returns read data only after

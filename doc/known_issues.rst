@@ -45,8 +45,7 @@ Missed targets
      - ``fdl_tlp_unpacker`` -697 ps, ``fdl_tx_queues`` -519 ps (store
        allocation to payload RAM address), ``fdl_tx_sched`` -229 ps (credit
        eligibility into the pick arbiter, with the assumed input delay),
-       ``fdl_flit_packer`` -166 ps, ``fdl_cpl_tracker`` -55 ps (grant index
-       encoder of the 512-input arbiter)
+       ``fdl_flit_packer`` -166 ps
      - ``make synth-<unit>``
    * - TLP-space efficiency, random 64 to 512 byte writes and reads
      - 97%
@@ -75,16 +74,18 @@ Weaknesses found by reasoning, by the unit owners or by mutants
 * Unpacker drain rate: about 0.36 flits a cycle on a dense mix of unaligned
   TLPs against the link's 0.52, so sustained traffic of that shape fills the
   hold buffer and falls back to go-back-N.
-* The receive buffer sends a completion's lines and header one after another,
-  so a two-line completion takes three cycles.
+* The AXI manager's read side sends each completion's lines and then its
+  header through one output FIFO, one entry a cycle, so a two-line completion
+  takes three cycles. A stream of one-line and two-line reads therefore leaves
+  the receive buffer at about 0.4 reads a cycle, and ``inbound_rate_reads``
+  fails on it (7,446 cycles against a bound of 4,534 for 3,000 reads). The
+  receive buffer's own paths kept up with the same stream of writes and reads
+  (``inbound_rate``, 3,290 cycles against 3,323).
 * A queue picked in one cycle sits out the next, so one function and VC
   streaming one-line TLPs gets one TLP every two cycles.
 * The completion tracker answers outstanding reads of a reset function, or of
   every function at link down, through its sweep, within 515 cycles rather
   than at once.
-* A TLP in the receive buffer's two-cycle input pipeline is not yet counted in
-  its function's busy bit, so a function reset can end just as such a TLP
-  enters.
 * Borrow caps of the shared pool are enforced from an estimate that matches
   shared returns to the oldest borrows, so they are a fairness limit and not a
   safety limit.
@@ -99,7 +100,12 @@ Weaknesses found by reasoning, by the unit owners or by mutants
   the AXI manager unchecked), m22 (error event fields unchecked), m25
   (non-posted TLP with payload mixed with posted writes in the receive
   buffer), m27 (first-error header registers never read), m31 (unpacker
-  counter pulses unchecked), m32 (the checker test builds its flits with the
-  CRC module it checks). A mutant whose line has since been rewritten also
+  counter pulses unchecked), m32 (see below). A mutant whose line has since been rewritten also
   showed that no test bounds how long a ready tag waits for the completion
-  tracker's pick.
+  tracker's pick; an assertion in the tracker now bounds it at two sweeps of
+  the round-robin pointer.
+* m32 survives although the checker test builds its flits with a bit-serial
+  CRC of its own, now the reference shared with the CRC test. The mutant reads ``partial_q[block + 1]``, one past the
+  end of a packed array for the last block, and the simulator used for the
+  mutation runs wraps that index to block 0, so under it the mutant computes
+  the same CRC as the design. The CRC test passes it too.
