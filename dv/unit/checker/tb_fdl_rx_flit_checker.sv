@@ -443,6 +443,20 @@ module tb_fdl_rx_flit_checker #(
     flit_hdr_t hdr;
     flit_body_t nop_body;
     nop_body = '0;
+
+    // Stamps count from the cycle of the case's first flit
+    if (case_step == 0) begin
+      if (case_name == "cex1_two_bad_no_stamp") begin
+        // Neither decision, nor any cycle between them, may stamp a header
+        case_no_stamp_until = cycles + DecisionDelay + 3;
+      end else if (case_name == "cex5_bad_at_stamp") begin
+        // The header that carries the first flit's selective nak is stamped in
+        // the cycle of the second flit's decision, and none before it
+        case_no_stamp_until = cycles + DecisionDelay - 1;
+        case_stamp_at = cycles + DecisionDelay;
+      end
+    end
+
     unique case (case_steps[case_step])
       STEP_NEW_BAD, STEP_NEW_GOOD: begin
         if (case_steps[case_step] == STEP_NEW_BAD) begin
@@ -494,8 +508,8 @@ module tb_fdl_rx_flit_checker #(
     return over;
   endfunction
 
-  // Steps and stamps of each case, numbered as in the replay protocol's list of
-  // counterexamples. The stamp cycles count from the first flit of the case.
+  // Steps of each case, numbered as in the replay protocol's list of
+  // counterexamples
   task automatic plan_case();
     case_later_seq = -1;
     case_stamp_at = -1;
@@ -521,20 +535,6 @@ module tb_fdl_rx_flit_checker #(
     endcase
   endtask
 
-  // Stamps are set once the case has started, from the cycle of its first flit
-  always @(posedge clk) begin
-    if (case_running && case_step == 0) begin
-      if (case_name == "cex1_two_bad_no_stamp") begin
-        // Neither decision, nor any cycle between them, may stamp a header
-        case_no_stamp_until = cycles + DecisionDelay + 3;
-      end else if (case_name == "cex5_bad_at_stamp") begin
-        // The first flit's decision cycle stamps, the second's does not
-        case_stamp_at = cycles + DecisionDelay - 1;
-        case_no_stamp_until = -1;
-      end
-    end
-  end
-
   function automatic bit nak_is(ack_info_t nak, ack_type_e kind, int seq);
     return nak.ack_type == kind && int'(nak.ack_seq) == seq;
   endfunction
@@ -543,15 +543,16 @@ module tb_fdl_rx_flit_checker #(
   task automatic check_case();
     int n;
     n = case_seq;
-    if (!case_done) begin
-      fail($sformatf("case %s never ran to its end", case_name));
-      return;
-    end
-    if (timer_expiries != 0) fail($sformatf("%0d replay timer expiries", timer_expiries));
     foreach (acted_naks[i]) begin
       $display("checker: case %s, nak %0d acted on: type %0d seq %0d id %0d", case_name, i,
                acted_naks[i].ack_type, acted_naks[i].ack_seq, acted_naks[i].nak_id);
     end
+    if (!case_done) begin
+      fail($sformatf("case %s never ran to its end: started %0d, step %0d, %0d naks acted on",
+                     case_name, case_running, case_step, acted_naks.size()));
+      return;
+    end
+    if (timer_expiries != 0) fail($sformatf("%0d replay timer expiries", timer_expiries));
     unique case (case_name)
       "cex1_two_bad_no_stamp": begin
         if (acted_naks.size() != 1 || !nak_is(acted_naks[0], ACK_GBN, n))
