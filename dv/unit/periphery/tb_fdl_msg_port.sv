@@ -169,6 +169,8 @@ module tb_fdl_msg_port;
         hdr = random_request(tags_free[position], $urandom_range(1) == 1);
         tags_free.delete(position);
         open_request[int'(hdr.tag)] = hdr;
+        // Messages are never translated, so they carry no epoch tag
+        item.desc = '0;
         item.desc.func = queue_function(hdr);
         item.desc.hdr = hdr;
         item.line = LINE_W'(data[31:0]);
@@ -202,6 +204,7 @@ module tb_fdl_msg_port;
         hdr.req_id = 16'($urandom_range(63));
         hdr.info = 64'(info);
         for (int dw = length; dw < int'(MsgDw); dw++) data[32*dw+:32] = '0;
+        item.desc = '0;
         item.desc.func = info.target;
         item.desc.hdr = hdr;
         item.line = LINE_W'(data);
