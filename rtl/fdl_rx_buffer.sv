@@ -131,7 +131,8 @@ module fdl_rx_buffer #(
   assign pair_push = req0_valid_i || req1_valid_i;
 
   // Function counts start as a TLP enters, so that a function reset cannot end
-  // while one of its TLPs waits in the input pipeline
+  // while one of its TLPs waits in the input pipeline. The dispatch registers
+  // the arrivals and shows them busy until they are counted.
   logic [1:0] arrive_known;
   logic [1:0][FUNC_W-1:0] arrive_func;
 
@@ -139,9 +140,6 @@ module fdl_rx_buffer #(
   assign arrive_known[1] = req1_valid_i && pair_ready && pair_in.target1[FUNC_W];
   assign arrive_func[0] = pair_in.target0[FUNC_W-1:0];
   assign arrive_func[1] = pair_in.target1[FUNC_W-1:0];
-
-  // The dispatch registers arrivals before counting them and shows a
-  // registered arrival as busy meanwhile
 
   // Lane 1 carries headers only, and bus master enables gate DMA, not this unit
   logic unused_inputs;
