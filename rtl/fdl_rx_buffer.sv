@@ -81,12 +81,12 @@ module fdl_rx_buffer #(
   localparam int unsigned LineQueuePtrW = $clog2(LineQueueDepth);
 
   typedef struct packed {
-    logic              lane0_valid;
-    rx_beat_t          lane0;
-    logic [FUNC_W:0]   target0;
-    logic              lane1_valid;
-    tlp_hdr_t          lane1_hdr;
-    logic [FUNC_W:0]   target1;
+    logic            lane0_valid;
+    rx_beat_t        lane0;
+    logic [FUNC_W:0] target0;
+    logic            lane1_valid;
+    tlp_hdr_t        lane1_hdr;
+    logic [FUNC_W:0] target1;
   } rx_pair_t;
 
   typedef struct packed {
@@ -138,8 +138,8 @@ module fdl_rx_buffer #(
 
   assign arrive_known[0] = req0_valid_i && pair_ready && req0_i.sop && pair_in.target0[FUNC_W];
   assign arrive_known[1] = req1_valid_i && pair_ready && pair_in.target1[FUNC_W];
-  assign arrive_func[0] = pair_in.target0[FUNC_W-1:0];
-  assign arrive_func[1] = pair_in.target1[FUNC_W-1:0];
+  assign arrive_func[0]  = pair_in.target0[FUNC_W-1:0];
+  assign arrive_func[1]  = pair_in.target1[FUNC_W-1:0];
 
   // Lane 1 carries headers only, and bus master enables gate DMA, not this unit
   logic unused_inputs;
@@ -325,7 +325,7 @@ module fdl_rx_buffer #(
   // Lines alternate between the two banks. The engines read them back in much
   // the same order, so a read and the queued write mostly meet different banks.
   assign line_avail = |(~line_free_empty) && line_queue_room;
-  assign line_bank = line_free_empty[!last_line_bank_q] ? last_line_bank_q : !last_line_bank_q;
+  assign line_bank  = line_free_empty[!last_line_bank_q] ? last_line_bank_q : !last_line_bank_q;
 
   // An invalidation goes to its port as it is allocated and leaves only a
   // placeholder in the posted queue, which keeps the posted count in order.
@@ -404,12 +404,12 @@ module fdl_rx_buffer #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lane0_done_q <= 1'b0;
-      hdr_rr_q     <= '0;
-      open_valid_q <= 1'b0;
-      open_slot_q  <= '0;
-      prev_line_q  <= '0;
-      p_arrived_q  <= '0;
+      lane0_done_q     <= 1'b0;
+      hdr_rr_q         <= '0;
+      open_valid_q     <= 1'b0;
+      open_slot_q      <= '0;
+      prev_line_q      <= '0;
+      p_arrived_q      <= '0;
       last_line_bank_q <= 1'b1;
     end else begin
       lane0_done_q <= lane0_done_d;
@@ -433,7 +433,7 @@ module fdl_rx_buffer #(
   end
 
   assign inv_push = (enq0 && inv0) || (enq1 && inv1);
-  assign inv_in = inv0 ? head.lane0.hdr : head.lane1_hdr;
+  assign inv_in   = inv0 ? head.lane0.hdr : head.lane1_hdr;
 
   fdl_fifo #(
       .WIDTH($bits(tlp_hdr_t)),
@@ -931,9 +931,9 @@ module fdl_rx_buffer #(
         .WIDTH(LINE_W),
         .DEPTH(RX_LINE_BANK_DEPTH)
     ) u_line_ram (
-        .clk_i  (clk_i),
-        .req_i  (write_sel || read_sel),
-        .we_i   (write_sel),
+        .clk_i(clk_i),
+        .req_i(write_sel || read_sel),
+        .we_i(write_sel),
         .addr_i (read_sel ? line_idx[read_side][RX_LINE_IDX_W-1:1]
                           : line_queue_q[line_cand_entry[b]].idx[RX_LINE_IDX_W-1:1]),
         .wdata_i(line_queue_q[line_cand_entry[b]].data),
@@ -1013,8 +1013,7 @@ module fdl_rx_buffer #(
   `FDL_COVER(BothSidesRead, side_read == 2'b11)
   `FDL_COVER(LineWriteWaits, |line_queue_valid_q && !line_queue_pop)
   `FDL_COVER(LineQueueFull, !line_queue_room)
-  `FDL_ASSERT(LineQueueInOrder,
-              $onehot({1'b0, line_queue_valid_q} + 1'b1))
+  `FDL_ASSERT(LineQueueInOrder, $onehot({1'b0, line_queue_valid_q} + 1'b1))
   `FDL_COVER(ReadOfQueuedLine, |(line_req & line_queued))
 
 endmodule
