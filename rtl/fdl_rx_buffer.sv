@@ -115,6 +115,7 @@ module fdl_rx_buffer #(
   // Input pairs
 
   rx_pair_t pair_in;
+  logic [FUNC_W:0] in_target0, in_target1;
   rx_pair_t head;
   logic pair_push;
   logic pair_ready;
@@ -124,11 +125,18 @@ module fdl_rx_buffer #(
 
   assign pair_in.lane0_valid = req0_valid_i;
   assign pair_in.lane0 = req0_i;
-  assign pair_in.target0 = target_of(req0_i.hdr);
+  assign pair_in.target0 = in_target0;
   assign pair_in.lane1_valid = req1_valid_i;
   assign pair_in.lane1_hdr = req1_i.hdr;
-  assign pair_in.target1 = target_of(req1_i.hdr);
+  assign pair_in.target1 = in_target1;
   assign pair_push = req0_valid_i || req1_valid_i;
+
+  // A procedural block, unlike an assign, also wakes on the BAR registers that
+  // the decode reads
+  always_comb begin
+    in_target0 = target_of(req0_i.hdr);
+    in_target1 = target_of(req1_i.hdr);
+  end
 
   // Function counts start as a TLP enters, so that a function reset cannot end
   // while one of its TLPs waits in the input pipeline. The dispatch registers
@@ -482,6 +490,7 @@ module fdl_rx_buffer #(
   logic [LineQueueDepth-1:0] line_queue_valid_q, line_queue_valid_d;
   logic [RX_LINE_BANKS-1:0] line_cand_valid;
   logic [RX_LINE_BANKS-1:0][LineQueuePtrW-1:0] line_cand_entry;
+  line_write_t [RX_LINE_BANKS-1:0] line_cand;
   logic [RX_LINE_BANKS-1:0] line_bank_write;
   logic [LineQueuePtrW-1:0] line_queue_write_entry;
   logic line_queue_push;
@@ -514,6 +523,17 @@ module fdl_rx_buffer #(
       line_bank_write[first_bank] = 1'b1;
     end else if (line_cand_valid[!first_bank] && !line_bank_read[!first_bank]) begin
       line_bank_write[!first_bank] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned b = 0; b < RX_LINE_BANKS; b++) begin
+      line_cand[b] = line_queue_q[0];
+      for (int unsigned e = 1; e < LineQueueDepth; e++) begin
+        if (line_cand_entry[b] == LineQueuePtrW'(e)) begin
+          line_cand[b] = line_queue_q[e];
+        end
+      end
     end
   end
 
@@ -907,12 +927,15 @@ module fdl_rx_buffer #(
   end
 
   for (genvar b = 0; b < RX_LINE_BANKS; b++) begin : gen_line_bank
+    logic [RX_LINE_ADDR_W-1:0] line_addr;
     logic write_sel;
     logic read_sel;
     logic read_side;
     assign write_sel = line_bank_write[b];
+    assign line_addr = read_sel ? line_idx[read_side][RX_LINE_IDX_W-1:1]
+        : line_cand[b].idx[RX_LINE_IDX_W-1:1];
     assign read_side = line_gnt[SideNonPosted] && line_idx[SideNonPosted][0] == 1'(b);
-    assign read_sel  = read_side || (line_gnt[SidePosted] && line_idx[SidePosted][0] == 1'(b));
+    assign read_sel = read_side || (line_gnt[SidePosted] && line_idx[SidePosted][0] == 1'(b));
 
     fdl_rx_free_list #(
         .DEPTH(RX_LINE_BANK_DEPTH)
@@ -931,12 +954,11 @@ module fdl_rx_buffer #(
         .WIDTH(LINE_W),
         .DEPTH(RX_LINE_BANK_DEPTH)
     ) u_line_ram (
-        .clk_i(clk_i),
-        .req_i(write_sel || read_sel),
-        .we_i(write_sel),
-        .addr_i (read_sel ? line_idx[read_side][RX_LINE_IDX_W-1:1]
-                          : line_queue_q[line_cand_entry[b]].idx[RX_LINE_IDX_W-1:1]),
-        .wdata_i(line_queue_q[line_cand_entry[b]].data),
+        .clk_i  (clk_i),
+        .req_i  (write_sel || read_sel),
+        .we_i   (write_sel),
+        .addr_i (line_addr),
+        .wdata_i(line_cand[b].data),
         .rdata_o(line_rdata[b])
     );
 
