@@ -78,9 +78,10 @@ Weaknesses found by reasoning, by the unit owners or by mutants
   header through one output FIFO, one entry a cycle, so a two-line completion
   takes three cycles. A stream of one-line and two-line reads therefore leaves
   the receive buffer at about 0.4 reads a cycle, and ``inbound_rate_reads``
-  fails on it (7,446 cycles against a bound of 4,534 for 3,000 reads). The
-  receive buffer's own paths kept up with the same stream of writes and reads
-  (``inbound_rate``, 3,290 cycles against 3,323).
+  fails on it (3,000 reads took 7,446 and 7,414 cycles in the two simulators
+  against a bound of 4,534). The receive buffer's own paths keep up with a
+  stream of writes and reads (``inbound_rate``, 3,290 cycles against a bound
+  of 3,323, and 3,337 against 3,370).
 * A queue picked in one cycle sits out the next, so one function and VC
   streaming one-line TLPs gets one TLP every two cycles.
 * The completion tracker answers outstanding reads of a reset function, or of
