@@ -106,7 +106,8 @@ Weaknesses found by reasoning, by the unit owners or by mutants
   tracker's pick; an assertion in the tracker now bounds it at two sweeps of
   the round-robin pointer.
 * m32 survives although the checker test builds its flits with a bit-serial
-  CRC of its own, now the reference shared with the CRC test. The mutant reads ``partial_q[block + 1]``, one past the
-  end of a packed array for the last block, and the simulator used for the
-  mutation runs wraps that index to block 0, so under it the mutant computes
-  the same CRC as the design. The CRC test passes it too.
+  CRC of its own, now the reference shared with the CRC test. The mutant reads
+  ``partial_q[block + 1]``, one past the end of a packed array for the last
+  block, and both simulators wrap that index to block 0, so in simulation the
+  mutant computes the same CRC as the design and survives in each
+  (``mutants/run``). The CRC test passes it too.
