@@ -1,13 +1,11 @@
 // Flit packer: TLP chunks into the TLP space of 59-DW flits
 //
 // We pack the two posted lanes and the non-posted lane back to back at DW
-// granularity into a ring of four flit slots. The first stage orders the
-// pieces of the cycle, applies the eight-start rule and gives every piece its
-// ring position, and the second stage shifts the pieces into the ring. A
-// slot is complete when the stream has moved past it, and the framer takes
-// complete slots in order, or closes the slot being built when the lanes are
-// idle. Up to three complete slots wait, so that a pair of slots one cycle
-// apart still finds complete flits while the lanes bring short TLPs.
+// granularity into a ring of four flit slots. Offers wait in lane registers,
+// the first stage gives every piece its ring position under the eight-start
+// rule, and the second shifts the pieces into the ring. Up to three complete
+// slots wait for the framer, which otherwise closes the slot being built when
+// nothing is offered.
 
 `include "fdl_assert.svh"
 
@@ -60,6 +58,15 @@ module fdl_flit_packer
   typedef logic [$clog2(PieceDw+1)-1:0] count_t;
   typedef logic [7:0] position_t;
 
+  // Positions of one cycle's pieces, from DW 0 of the partial slot
+  typedef struct packed {
+    ring_index_t [2:0] base;
+    position_t [2:0]   pos;
+    offset_t           end_offset;
+    logic [1:0]        end_rel;
+    starts_t           end_starts;
+  } walk_t;
+
   typedef enum logic [1:0] {
     PIECE_NP = 2'd0,
     PIECE_C0 = 2'd1,
@@ -67,6 +74,7 @@ module fdl_flit_packer
   } piece_e;
 
   localparam int unsigned NumPieces = 3;
+  localparam int unsigned NumOrders = 3;
 
   // Slot state
   slot_t read_slot_q, read_slot_d;
@@ -85,7 +93,10 @@ module fdl_flit_packer
   // Take of the previous cycle, read out now
   logic take_q;
   slot_t take_slot_q;
-  logic [5:0] take_first_start_q;
+  position_t [2:0] first_pos_d, first_pos_q;
+  logic [2:0] first_is_start_d, first_is_start_q;
+  logic first_keep_d, first_keep_q;
+  slot_t first_slot_d, first_slot_q;
 
   // Pieces of the cycle, indexed by piece_e
   logic [NumPieces-1:0] piece_valid_d, piece_valid_q;
@@ -96,8 +107,13 @@ module fdl_flit_packer
   logic [PieceDw-1:0] piece_mask_d[NumPieces];
   logic [PieceDw-1:0] piece_mask_q[NumPieces];
   logic [NumPieces-1:0] piece_start_d, piece_start_q;
-  xlat_tag_t piece_xlat_d[NumPieces];
-  xlat_tag_t piece_xlat_q[NumPieces];
+
+  // Lane registers
+  logic [1:0] lane_p_valid_q;
+  tx_chunk_t lane_chunk_q[2];
+  logic lane_np_valid_q;
+  tx_np_tlp_t lane_np_q;
+  logic lane_p_free, lane_np_free;
 
   logic link_up, link_down;
   logic space_ok, space_np;
@@ -111,171 +127,157 @@ module fdl_flit_packer
   assign link_up = (link_state_i == LINK_UP);
   assign link_down = (link_state_i == LINK_DOWN);
 
-  // Lane acceptance
+  // Lane acceptance from the lane registers
   assign space_ok = (delta_q < 2'd2) || (delta_q == 2'd2 && offset_q <= offset_t'(PostedMaxOffset));
   assign space_np = (delta_q < 2'd2) ||
-      (delta_q == 2'd2 && (!p_valid_i[0] || offset_q <= offset_t'(AllMaxOffset)));
+      (delta_q == 2'd2 && (!lane_p_valid_q[0] || offset_q <= offset_t'(AllMaxOffset)));
 
   for (genvar c = 0; c < 2; c++) begin : gen_chunk_end
-    assign chunk_ends[c] = p_chunk_i[c].eop;
+    assign chunk_ends[c] = lane_chunk_q[c].eop;
   end
 
   // An NP TLP goes in at the first TLP boundary of the posted stream in this
   // cycle: before chunk 0, between the chunks, or after the last chunk.
   always_comb begin
     np_first = !p_mid_q;
-    np_middle = !np_first && p_valid_i[0] && chunk_ends[0];
-    np_last = !np_first && !np_middle && p_valid_i[1] && chunk_ends[1];
+    np_middle = !np_first && lane_p_valid_q[0] && chunk_ends[0];
+    np_last = !np_first && !np_middle && lane_p_valid_q[1] && chunk_ends[1];
     np_boundary = np_first || np_middle || np_last;
   end
 
-  assign p_ready_o = link_up && space_ok;
+  assign accept_p = link_up && lane_p_valid_q[0] && space_ok;
 
   // Starting a ninth TLP with the NP in front would push 69 DWs past a pad,
   // more than the last free slot holds with two complete slots waiting.
-  assign np_ready_o = link_up && space_np && np_boundary &&
+  assign accept_np = link_up && lane_np_valid_q && space_np && np_boundary &&
       !(np_first && starts_q == starts_t'(MaxStarts) && delta_q == 2'd2);
 
-  assign accept_p = p_valid_i[0] && p_ready_o;
-  assign accept_np = np_valid_i && np_ready_o;
-  assign p_accepted = accept_p ? p_valid_i : 2'b00;
+  assign p_accepted = accept_p ? lane_p_valid_q : 2'b00;
+
+  // A lane register takes a new offer when it is empty or placed this cycle
+  assign lane_p_free = !lane_p_valid_q[0] || accept_p;
+  assign lane_np_free = !lane_np_valid_q || accept_np;
+  assign p_ready_o = link_up && lane_p_free;
+  assign np_ready_o = link_up && lane_np_free;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_p_valid_q  <= '0;
+      lane_np_valid_q <= 1'b0;
+    end else if (link_down) begin
+      lane_p_valid_q  <= '0;
+      lane_np_valid_q <= 1'b0;
+    end else begin
+      if (lane_p_free) begin
+        lane_p_valid_q <= p_ready_o ? p_valid_i : 2'b00;
+      end
+      if (lane_np_free) begin
+        lane_np_valid_q <= np_ready_o && np_valid_i;
+      end
+    end
+  end
+
+  // Lane data is qualified by the valid bits
+  always_ff @(posedge clk_i) begin
+    if (p_ready_o && p_valid_i[0]) begin
+      lane_chunk_q <= p_chunk_i;
+    end
+    if (np_ready_o && np_valid_i) begin
+      lane_np_q <= np_tlp_i;
+    end
+  end
 
   // Framer side
   assign flit_full_o = (delta_q != 2'd0);
   assign flit_partial_o = (delta_q == 2'd0) && (offset_q != '0) && !p_mid_q &&
-      !p_valid_i[0] && !np_valid_i && link_up;
+      !lane_p_valid_q[0] && !lane_np_valid_q && !p_valid_i[0] && !np_valid_i && link_up;
   assign take_full = flit_take_i && flit_full_o;
   assign take_partial = flit_take_i && !flit_full_o;
 
-  // Piece order and positions
+  // Piece order and positions. The walk runs for each of the three stream
+  // orders and the four outcomes of the lane acceptance, so that the order
+  // and the space check only pick a result.
   always_comb begin
     piece_e order[NumPieces];
-    logic [NumPieces-1:0] order_valid;
+    logic [NumPieces-1:0] lane_valid;
+    logic [NumPieces-1:0] lane_start;
+    count_t lane_count[NumPieces];
+    logic [NumPieces-1:0] order_is_np;
+    logic [NumPieces-1:0] order_lane_valid;
     logic [NumPieces-1:0] order_start;
-    count_t order_count[NumPieces];
-    count_t size[NumPieces];
+    logic [NumPieces-1:0] order_valid;
     logic [NumPieces-1:0] is_start;
-    position_t sum_01, sum_012, sum_12;
-    position_t line_pos[NumPieces];
-    position_t line_end;
-    starts_t starts_before[NumPieces+1];
-    logic [NumPieces-1:0] pad;
-    position_t pos[NumPieces];
-    position_t end_pos;
-    logic [1:0] piece_rel[NumPieces];
-    logic [1:0] end_rel;
-    logic [NumPieces-1:0] first_found;
-    position_t write_base;
+    count_t size[NumPieces];
+    walk_t outcome[NumOrders][4];
+    walk_t walk;
+    ring_index_t write_pointer;
+    logic [1:0] delta_plus[4];
+    position_t room;
+    ring_index_t next_base;
+    logic [1:0] order_index;
 
-    // Order of the pieces in the stream
-    if (np_first) begin
-      order[0] = PIECE_NP;
-      order[1] = PIECE_C0;
-      order[2] = PIECE_C1;
-    end else if (np_middle) begin
-      order[0] = PIECE_C0;
-      order[1] = PIECE_NP;
-      order[2] = PIECE_C1;
-    end else begin
-      order[0] = PIECE_C0;
-      order[1] = PIECE_C1;
-      order[2] = PIECE_NP;
+    // Lane pieces, indexed by piece_e
+    lane_valid[PIECE_NP] = lane_np_valid_q;
+    lane_start[PIECE_NP] = 1'b1;
+    lane_count[PIECE_NP] = tlp_has_data(lane_np_q.hdr.tlp_type) ? count_t'(NpDw) :
+        count_t'(TLP_HDR_DW);
+    for (int c = 0; c < 2; c++) begin
+      lane_valid[int'(PIECE_C0)+c] = lane_p_valid_q[c];
+      lane_start[int'(PIECE_C0)+c] = lane_chunk_q[c].sop;
+      lane_count[int'(PIECE_C0)+c] = lane_chunk_q[c].dw_count;
     end
 
+    room = position_t'(FlitDw) - position_t'(offset_q);
+
+    // Slot count after the take, for each number of slots the stream completes
+    for (int rel = 0; rel < 4; rel++) begin
+      delta_plus[rel] = delta_q + 2'(rel) - 2'(take_full);
+    end
+
+    // Outcome index: bit 0 the posted lane, bit 1 the NP lane. An outcome that
+    // takes a lane is only chosen when its register holds a piece, so only
+    // chunk 1 needs its valid bit here, which keeps the lane valid bits off
+    // the adders.
+    write_pointer = ring_base(slot_add(read_slot_q, delta_q), offset_q);
+    next_base = ring_base(slot_add(read_slot_q, delta_q + 2'd1), '0);
+    for (int order_option = 0; order_option < NumOrders; order_option++) begin
+      for (int outcome_index = 0; outcome_index < 4; outcome_index++) begin
+        for (int k = 0; k < NumPieces; k++) begin
+          piece_e piece;
+          piece = stream_piece(2'(order_option), 2'(k));
+          order_valid[k] = (piece == PIECE_C1) ? lane_valid[piece] && outcome_index[0] :
+              ((piece == PIECE_NP) ? outcome_index[1] : outcome_index[0]);
+          size[k] = order_valid[k] ? lane_count[piece] : '0;
+          is_start[k] = order_valid[k] && lane_start[piece];
+        end
+        outcome[order_option][outcome_index] =
+            walk_pieces(size, is_start, offset_q, room, starts_q, write_pointer, next_base);
+      end
+    end
+
+    // Order of the pieces in the stream
+    order_index = np_first ? 2'd0 : (np_middle ? 2'd1 : 2'd2);
     for (int k = 0; k < NumPieces; k++) begin
-      case (order[k])
-        PIECE_NP: begin
-          order_valid[k] = accept_np;
-          order_start[k] = 1'b1;
-          order_count[k] = tlp_has_data(np_tlp_i.hdr.tlp_type) ? count_t'(NpDw) :
-              count_t'(TLP_HDR_DW);
-        end
-        PIECE_C0: begin
-          order_valid[k] = p_accepted[0];
-          order_start[k] = p_chunk_i[0].sop;
-          order_count[k] = p_chunk_i[0].dw_count;
-        end
-        default: begin
-          order_valid[k] = p_accepted[1];
-          order_start[k] = p_chunk_i[1].sop;
-          order_count[k] = p_chunk_i[1].dw_count;
-        end
-      endcase
-      size[k] = order_valid[k] ? order_count[k] : '0;
+      order[k] = stream_piece(order_index, 2'(k));
+      order_is_np[k] = (order[k] == PIECE_NP);
+      order_lane_valid[k] = lane_valid[order[k]];
+      order_start[k] = lane_start[order[k]];
+    end
+
+    walk = outcome[order_index][{accept_np, accept_p}];
+    walk_end_rel = walk.end_rel;
+    for (int k = 0; k < NumPieces; k++) begin
+      order_valid[k] = order_is_np[k] ? accept_np : (accept_p && order_lane_valid[k]);
       is_start[k] = order_valid[k] && order_start[k];
     end
 
-    // Positions from DW 0 of the partial slot, as if no pad were needed
-    sum_01 = position_t'(size[0]) + position_t'(size[1]);
-    sum_12 = position_t'(size[1]) + position_t'(size[2]);
-    sum_012 = sum_01 + position_t'(size[2]);
-    line_pos[0] = position_t'(offset_q);
-    line_pos[1] = position_t'(offset_q) + position_t'(size[0]);
-    line_pos[2] = position_t'(offset_q) + sum_01;
-    line_end = position_t'(offset_q) + sum_012;
+    // First starts are found in the placement stage
+    first_pos_d = walk.pos;
+    first_is_start_d = is_start;
+    first_keep_d = (starts_q != '0);
+    first_slot_d = slot_add(read_slot_q, delta_q);
 
-    // A start that would be the ninth in the partial slot moves to the next
-    // slot. Later slots begin with no starts, so at most one pad a cycle.
-    starts_before[0] = starts_q;
-    for (int k = 0; k < NumPieces; k++) begin
-      starts_before[k+1] = starts_before[k] + starts_t'(is_start[k]);
-    end
-    for (int k = 0; k < NumPieces; k++) begin
-      pad[k] = is_start[k] && line_pos[k] < position_t'(FlitDw) &&
-          starts_before[k] == starts_t'(MaxStarts);
-    end
-
-    if (pad[0]) begin
-      pos[0]  = position_t'(FlitDw);
-      pos[1]  = position_t'(FlitDw) + position_t'(size[0]);
-      pos[2]  = position_t'(FlitDw) + sum_01;
-      end_pos = position_t'(FlitDw) + sum_012;
-    end else if (pad[1]) begin
-      pos[0]  = line_pos[0];
-      pos[1]  = position_t'(FlitDw);
-      pos[2]  = position_t'(FlitDw) + position_t'(size[1]);
-      end_pos = position_t'(FlitDw) + sum_12;
-    end else if (pad[2]) begin
-      pos[0]  = line_pos[0];
-      pos[1]  = line_pos[1];
-      pos[2]  = position_t'(FlitDw);
-      end_pos = position_t'(FlitDw) + position_t'(size[2]);
-    end else begin
-      pos = line_pos;
-      end_pos = line_end;
-    end
-
-    for (int k = 0; k < NumPieces; k++) begin
-      piece_rel[k] = slots_passed(pos[k]);
-    end
-    end_rel = slots_passed(end_pos);
-    walk_end_rel = end_rel;
-
-    // First start of every slot that gets one
-    first_start_d = first_start_q;
-    first_found = '0;
-    for (int k = 0; k < NumPieces; k++) begin
-      if (is_start[k] && !(piece_rel[k] == 2'd0 && starts_q != '0)) begin
-        first_found[k] = 1'b1;
-        for (int j = 0; j < k; j++) begin
-          if (is_start[j] && piece_rel[j] == piece_rel[k]) begin
-            first_found[k] = 1'b0;
-          end
-        end
-      end
-    end
-    for (int k = 0; k < NumPieces; k++) begin
-      if (first_found[k]) begin
-        for (int slot = 0; slot < RingFlits; slot++) begin
-          if (slot_add(read_slot_q, delta_q + piece_rel[k]) == slot_t'(slot)) begin
-            first_start_d[slot] = 6'(in_slot(pos[k], piece_rel[k]));
-          end
-        end
-      end
-    end
-
-    // Ring base of every piece
-    write_base = position_t'(ring_base(slot_add(read_slot_q, delta_q), '0));
+    // Pieces toward the placement stage
     for (int k = 0; k < NumPieces; k++) begin
       piece_base_d[k] = '0;
     end
@@ -284,32 +286,20 @@ module fdl_flit_packer
     for (int k = 0; k < NumPieces; k++) begin
       piece_valid_d[order[k]] = order_valid[k];
       piece_start_d[order[k]] = is_start[k];
-      piece_base_d[order[k]]  = ring_wrap(write_base, pos[k]);
+      piece_base_d[order[k]]  = walk.base[k];
     end
 
     // Slot state after input and take
     read_slot_d = read_slot_q;
-    delta_d = delta_q + end_rel;
-    offset_d = offset_t'(in_slot(end_pos, end_rel));
-    if (end_rel == 2'd0) begin
-      starts_d = starts_before[NumPieces];
-    end else begin
-      starts_d = '0;
-      for (int k = 0; k < NumPieces; k++) begin
-        if (is_start[k] && piece_rel[k] == end_rel) begin
-          starts_d = starts_d + 1'b1;
-        end
-      end
-    end
+    delta_d = delta_plus[walk.end_rel];
+    offset_d = walk.end_offset;
+    starts_d = walk.end_starts;
     if (take_full) begin
       read_slot_d = slot_add(read_slot_q, 2'd1);
-      delta_d = delta_d - 1'b1;
-      first_start_d = clear_first_start(first_start_d, read_slot_q);
     end else if (take_partial) begin
       read_slot_d = slot_add(read_slot_q, 2'd1);
       offset_d = '0;
       starts_d = '0;
-      first_start_d = clear_first_start(first_start_d, read_slot_q);
     end
 
     // Posted stream position
@@ -321,27 +311,152 @@ module fdl_flit_packer
     end
   end
 
+  // Stream orders: the NP TLP before chunk 0, between the chunks, or last
+  function automatic piece_e stream_piece(logic [1:0] order_option, logic [1:0] position);
+    case (position)
+      2'd0: return (order_option == 2'd0) ? PIECE_NP : PIECE_C0;
+      2'd1:
+      return (order_option == 2'd0) ? PIECE_C0 : ((order_option == 2'd1) ? PIECE_NP : PIECE_C1);
+      default: return (order_option == 2'd2) ? PIECE_NP : PIECE_C1;
+    endcase
+  endfunction
+
+  // Positions of the pieces in stream order. A start that would be the ninth
+  // in the partial slot moves to the next slot, and later slots begin with no
+  // starts, so at most one pad a cycle.
+  function automatic walk_t walk_pieces(count_t size[NumPieces], logic [NumPieces-1:0] is_start,
+                                        offset_t offset, position_t room, starts_t starts_now,
+                                        ring_index_t write_pointer, ring_index_t next_base);
+    walk_t result;
+    position_t sum_01, sum_012, sum_12;
+    position_t prefix[NumPieces];
+    position_t room_far;
+    logic [1:0] prefix_rel[NumPieces];
+    logic [1:0] end_rel_no_pad;
+    offset_t end_offset_no_pad;
+    starts_t starts_no_pad, starts_pad0, starts_pad1;
+    starts_t starts_before[NumPieces+1];
+    logic [NumPieces-1:0] pad;
+    ring_index_t base_no_pad[NumPieces];
+    ring_index_t base_pad0[NumPieces];
+
+    // Slot boundaries are compared against the room left in the partial
+    // slot, so no sum waits for the offset to be added
+    room_far = room + position_t'(FlitDw);
+    sum_01 = position_t'(size[0]) + position_t'(size[1]);
+    sum_12 = position_t'(size[1]) + position_t'(size[2]);
+    sum_012 = sum_01 + position_t'(size[2]);
+    prefix[0] = '0;
+    prefix[1] = position_t'(size[0]);
+    prefix[2] = sum_01;
+    for (int k = 0; k < NumPieces; k++) begin
+      prefix_rel[k] = (prefix[k] >= room_far) ? 2'd2 : ((prefix[k] >= room) ? 2'd1 : 2'd0);
+    end
+
+    starts_before[0] = starts_now;
+    for (int k = 0; k < NumPieces; k++) begin
+      starts_before[k+1] = starts_before[k] + starts_t'(is_start[k]);
+    end
+    for (int k = 0; k < NumPieces; k++) begin
+      pad[k] = is_start[k] && prefix_rel[k] == 2'd0 && starts_before[k] == starts_t'(MaxStarts);
+    end
+
+    // Positions, ring bases and the end of the stream for every pad case,
+    // computed side by side
+    for (int k = 0; k < NumPieces; k++) begin
+      base_no_pad[k] = ring_wrap(write_pointer, prefix[k]);
+      base_pad0[k]   = ring_wrap(next_base, prefix[k]);
+    end
+
+    end_rel_no_pad = (sum_012 >= room_far) ? 2'd2 : ((sum_012 >= room) ? 2'd1 : 2'd0);
+    case (end_rel_no_pad)
+      2'd0: end_offset_no_pad = offset_t'(sum_012 + position_t'(FlitDw) - room);
+      2'd1: end_offset_no_pad = offset_t'(sum_012 - room);
+      default: end_offset_no_pad = offset_t'(sum_012 - room_far);
+    endcase
+
+    if (pad[0]) begin
+      result.pos[0] = position_t'(FlitDw);
+      result.pos[1] = position_t'(FlitDw) + prefix[1];
+      result.pos[2] = position_t'(FlitDw) + prefix[2];
+      result.base[0] = base_pad0[0];
+      result.base[1] = base_pad0[1];
+      result.base[2] = base_pad0[2];
+      result.end_rel = (sum_012 >= position_t'(FlitDw)) ? 2'd2 : 2'd1;
+      result.end_offset = offset_t'((sum_012 >= position_t'(FlitDw)) ?
+                                    sum_012 - position_t'(FlitDw) : sum_012);
+    end else if (pad[1]) begin
+      result.pos[0] = position_t'(offset);
+      result.pos[1] = position_t'(FlitDw);
+      result.pos[2] = position_t'(FlitDw) + position_t'(size[1]);
+      result.base[0] = base_no_pad[0];
+      result.base[1] = next_base;
+      result.base[2] = ring_wrap(next_base, position_t'(size[1]));
+      result.end_rel = (sum_12 >= position_t'(FlitDw)) ? 2'd2 : 2'd1;
+      result.end_offset = offset_t'((sum_12 >= position_t'(FlitDw)) ?
+                                    sum_12 - position_t'(FlitDw) : sum_12);
+    end else if (pad[2]) begin
+      result.pos[0] = position_t'(offset);
+      result.pos[1] = position_t'(offset) + prefix[1];
+      result.pos[2] = position_t'(FlitDw);
+      result.base[0] = base_no_pad[0];
+      result.base[1] = base_no_pad[1];
+      result.base[2] = next_base;
+      result.end_rel = 2'd1;
+      result.end_offset = offset_t'(size[2]);
+    end else begin
+      for (int k = 0; k < NumPieces; k++) begin
+        result.pos[k]  = position_t'(offset) + prefix[k];
+        result.base[k] = base_no_pad[k];
+      end
+      result.end_rel = end_rel_no_pad;
+      result.end_offset = end_offset_no_pad;
+    end
+
+    // Starts in the slot where the stream ends, for each pad case. After a
+    // pad the pieces that follow it lie within the next slot unless their
+    // sum reaches a further one.
+    starts_no_pad = (end_rel_no_pad == 2'd0) ? starts_before[NumPieces] : '0;
+    starts_pad0   = '0;
+    for (int k = 0; k < NumPieces; k++) begin
+      if (end_rel_no_pad != 2'd0 && is_start[k] && prefix_rel[k] == end_rel_no_pad) begin
+        starts_no_pad = starts_no_pad + 1'b1;
+      end
+      if (is_start[k] && (prefix[k] >= position_t'(FlitDw)) == (sum_012 >= position_t'(FlitDw))) begin
+        starts_pad0 = starts_pad0 + 1'b1;
+      end
+    end
+    starts_pad1 = (sum_12 >= position_t'(FlitDw)) ? '0 :
+        starts_t'(is_start[1]) + starts_t'(is_start[2]);
+    if (pad[0]) begin
+      result.end_starts = starts_pad0;
+    end else if (pad[1]) begin
+      result.end_starts = starts_pad1;
+    end else if (pad[2]) begin
+      result.end_starts = starts_t'(1);
+    end else begin
+      result.end_starts = starts_no_pad;
+    end
+    return result;
+  endfunction
+
   // Piece data, shifted to DW 0 and masked to its length
   always_comb begin
     logic [PieceDw*32-1:0] line;
     for (int c = 0; c < 2; c++) begin
-      line = p_chunk_i[c].data >> (32 * p_chunk_i[c].start_dw);
+      line = lane_chunk_q[c].data >> (32 * lane_chunk_q[c].start_dw);
       for (int d = 0; d < PieceDw; d++) begin
-        piece_mask_d[int'(PIECE_C0)+c][d] = (d < int'(p_chunk_i[c].dw_count));
+        piece_mask_d[int'(PIECE_C0)+c][d] = (d < int'(lane_chunk_q[c].dw_count));
         piece_data_d[int'(PIECE_C0)+c][32*d+:32] =
             piece_mask_d[int'(PIECE_C0)+c][d] ? line[32*d+:32] : '0;
       end
     end
-    for (int c = 0; c < 2; c++) begin
-      piece_xlat_d[int'(PIECE_C0)+c] = p_chunk_i[c].eop ? p_chunk_i[c].xlat : '0;
-    end
-    piece_xlat_d[PIECE_NP] = np_tlp_i.xlat;
     piece_data_d[PIECE_NP] = '0;
     piece_mask_d[PIECE_NP] = '0;
-    piece_data_d[PIECE_NP][TLP_HDR_W-1:0] = np_tlp_i.hdr;
-    piece_data_d[PIECE_NP][TLP_HDR_W+:32] = np_tlp_i.data;
+    piece_data_d[PIECE_NP][TLP_HDR_W-1:0] = lane_np_q.hdr;
+    piece_data_d[PIECE_NP][TLP_HDR_W+:32] = lane_np_q.data;
     piece_mask_d[PIECE_NP][TLP_HDR_DW-1:0] = '1;
-    piece_mask_d[PIECE_NP][TLP_HDR_DW] = tlp_has_data(np_tlp_i.hdr.tlp_type);
+    piece_mask_d[PIECE_NP][TLP_HDR_DW] = tlp_has_data(lane_np_q.hdr.tlp_type);
   end
 
   // Placement into the ring
@@ -368,6 +483,38 @@ module fdl_flit_packer
     end
   end
 
+  // First starts: set with the pieces, cleared the cycle a slot is read out.
+  // The first start piece in each slot the pieces reach sets it, and the
+  // partial slot keeps the one it has.
+  always_comb begin
+    logic [2:0] first_valid;
+    logic [2:0][5:0] first_offset;
+    first_valid  = '0;
+    first_offset = '0;
+    for (int k = NumPieces - 1; k >= 0; k--) begin
+      for (int rel = 0; rel < 3; rel++) begin
+        if (first_is_start_q[k] && slots_passed(
+                first_pos_q[k]
+            ) == 2'(rel) && !(rel == 0 && first_keep_q)) begin
+          first_valid[rel]  = 1'b1;
+          first_offset[rel] = 6'(in_slot(first_pos_q[k], 2'(rel)));
+        end
+      end
+    end
+
+    first_start_d = first_start_q;
+    for (int rel = 0; rel < 3; rel++) begin
+      for (int slot = 0; slot < RingFlits; slot++) begin
+        if (first_valid[rel] && slot_add(first_slot_q, 2'(rel)) == slot_t'(slot)) begin
+          first_start_d[slot] = first_offset[rel];
+        end
+      end
+    end
+    if (take_q) begin
+      first_start_d = clear_first_start(first_start_d, take_slot_q);
+    end
+  end
+
   // DW valid bits: set on write, cleared the cycle a slot is read out
   always_comb begin
     ring_valid_d = ring_valid_q | ring_write;
@@ -389,9 +536,12 @@ module fdl_flit_packer
       ring_valid_q <= '0;
       take_q <= 1'b0;
       take_slot_q <= '0;
-      take_first_start_q <= FIRST_START_NONE;
       piece_valid_q <= '0;
       piece_start_q <= '0;
+      first_pos_q <= '0;
+      first_is_start_q <= '0;
+      first_keep_q <= 1'b0;
+      first_slot_q <= '0;
     end else if (link_down) begin
       read_slot_q <= '0;
       delta_q <= '0;
@@ -403,6 +553,7 @@ module fdl_flit_packer
       take_q <= 1'b0;
       piece_valid_q <= '0;
       piece_start_q <= '0;
+      first_is_start_q <= '0;
     end else begin
       read_slot_q <= read_slot_d;
       delta_q <= delta_d;
@@ -414,10 +565,13 @@ module fdl_flit_packer
       take_q <= flit_take_i;
       if (flit_take_i) begin
         take_slot_q <= read_slot_q;
-        take_first_start_q <= slot_first_start(first_start_q, read_slot_q);
       end
       piece_valid_q <= piece_valid_d;
       piece_start_q <= piece_start_d;
+      first_pos_q <= first_pos_d;
+      first_is_start_q <= first_is_start_d;
+      first_keep_q <= first_keep_d;
+      first_slot_q <= first_slot_d;
     end
   end
 
@@ -428,7 +582,6 @@ module fdl_flit_packer
         piece_data_q[k] <= piece_data_d[k];
         piece_mask_q[k] <= piece_mask_d[k];
         piece_base_q[k] <= piece_base_d[k];
-        piece_xlat_q[k] <= piece_xlat_d[k];
       end
     end
     for (int j = 0; j < RingDw; j++) begin
@@ -440,7 +593,7 @@ module fdl_flit_packer
 
   // Slot read out the cycle after the take, DWs never written read as filler
   always_comb begin
-    flit_body_o.first_start = take_first_start_q;
+    flit_body_o.first_start = slot_first_start(first_start_q, take_slot_q);
     for (int d = 0; d < FlitDw; d++) begin
       flit_body_o.tlp_space[32*d+:32] = '0;
       for (int s = 0; s < RingFlits; s++) begin
@@ -451,11 +604,16 @@ module fdl_flit_packer
     end
   end
 
-  // Placed pieces release their translation tags and count their TLP starts
-  for (genvar k = 0; k < NumPieces; k++) begin : gen_release
-    always_comb begin
-      xlat_release_o[k] = piece_xlat_q[k];
-      xlat_release_o[k].valid = piece_valid_q[k] && piece_xlat_q[k].valid;
+  // A TLP's tag is released as its last piece is placed, or as link down
+  // drops it from a lane register
+  always_comb begin
+    xlat_release_o[PIECE_NP] = lane_np_q.xlat;
+    xlat_release_o[PIECE_NP].valid = lane_np_valid_q && lane_np_q.xlat.valid &&
+        (accept_np || link_down);
+    for (int c = 0; c < 2; c++) begin
+      xlat_release_o[int'(PIECE_C0)+c] = lane_chunk_q[c].xlat;
+      xlat_release_o[int'(PIECE_C0)+c].valid = lane_p_valid_q[c] && lane_chunk_q[c].eop &&
+          lane_chunk_q[c].xlat.valid && (accept_p || link_down);
     end
   end
 
@@ -531,19 +689,22 @@ module fdl_flit_packer
               np_valid_i && !np_ready_o && link_up |=> !link_up || (np_valid_i && np_tlp_i == $past
               (np_tlp_i)))
   `FDL_ASSERT(a_chunk1_needs_chunk0, p_valid_i[1] |-> p_valid_i[0])
-  `FDL_ASSERT(a_sop_at_boundary, accept_p && p_chunk_i[0].sop |-> !p_mid_q)
-  `FDL_ASSERT(a_sop_after_end, accept_p && p_valid_i[1] && p_chunk_i[1].sop |-> chunk_ends[0])
+  `FDL_ASSERT(a_sop_at_boundary, accept_p && lane_chunk_q[0].sop |-> !p_mid_q)
+  `FDL_ASSERT(a_sop_after_end,
+              accept_p && lane_p_valid_q[1] && lane_chunk_q[1].sop |-> chunk_ends[0])
   `FDL_ASSERT(
       a_chunk_in_line,
-      accept_p |-> int'(p_chunk_i[0].start_dw) + int'(p_chunk_i[0].dw_count) <= LINE_DW && p_chunk_i[0].dw_count != '0)
-  `FDL_ASSERT(a_np_single_dw, accept_np && tlp_has_data(np_tlp_i.hdr.tlp_type
-                              ) |-> np_tlp_i.hdr.len_dw == 10'd1)
+      accept_p |-> int'(lane_chunk_q[0].start_dw) + int'(lane_chunk_q[0].dw_count) <= LINE_DW && lane_chunk_q[0].dw_count != '0)
+  `FDL_ASSERT(a_np_single_dw, accept_np && tlp_has_data(lane_np_q.hdr.tlp_type
+                              ) |-> lane_np_q.hdr.len_dw == 10'd1)
+  `FDL_ASSERT(a_lane_pair, lane_p_valid_q[1] |-> lane_p_valid_q[0])
   `FDL_ASSERT_KNOWN(a_lane_valid_known, {p_valid_i, np_valid_i, flit_take_i})
   `FDL_COVER(c_three_pieces, accept_np && p_accepted == 2'b11)
   `FDL_COVER(c_np_middle, accept_np && np_middle)
-  `FDL_COVER(c_start_pad, accept_p && p_chunk_i[0].sop && starts_q == starts_t'(MaxStarts))
+  `FDL_COVER(c_start_pad, accept_p && lane_chunk_q[0].sop && starts_q == starts_t'(MaxStarts))
   `FDL_COVER(c_partial_take, take_partial)
   `FDL_COVER(c_three_waiting, delta_q == 2'd3)
+  `FDL_COVER(c_lane_dropped, link_down && (lane_p_valid_q[0] || lane_np_valid_q))
   `FDL_COVER(c_two_releases, $countones
              ({xlat_release_o[0].valid, xlat_release_o[1].valid, xlat_release_o[2].valid}) >= 2)
 

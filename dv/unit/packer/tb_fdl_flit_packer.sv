@@ -180,11 +180,27 @@ module tb_fdl_flit_packer;
       $error("no partial flit was closed");
       errors++;
     end
-    check_all_released();
     if (tlp_count_sum != tlps_placed) begin
       $error("TLP start count %0d, %0d TLPs placed", tlp_count_sum, tlps_placed);
       errors++;
     end
+
+    // Link down with full lane registers: no take, so the ring fills and the
+    // lanes hold their offers, and link down drops them with their tags
+    take_percent = 0;
+    offer_percent = 100;
+    saturated = 1'b1;
+    for (int n = 0; n < 60; n++) make_posted();
+    for (int n = 0; n < 20; n++) make_non_posted();
+    wait (p_valid[0] && !p_ready && np_valid && !np_ready);
+    repeat (4) @(posedge clk);
+    if (!(release_due[0].size() != 0 || release_due[1].size() != 0)) begin
+      $error("no tagged TLP was held in the packer at link down");
+      errors++;
+    end
+    link_state <= LINK_DOWN;
+    repeat (4) @(posedge clk);
+    check_all_released();
     $display("flits %0d (partial %0d, start-limit %0d), TLPs %0d posted %0d NP, three-flit %0d",
              flits, partial_flits, pad_flits, got_p, got_np, three_flit_tlps);
     $display("slots without a complete flit %0d, of them with TLPs offered %0d", empty_slots,

@@ -27,8 +27,9 @@ int unsigned got_p = 0;
 int unsigned got_np = 0;
 int unsigned max_starts_seen = 0;
 
-// Translation tags: generated on about half the TLPs, expected back from the
-// packer once the lane's last chunk of the TLP has been accepted. Index 0 is
+// Translation tags: generated on about half the TLPs and carried on every
+// chunk, expected back from the packer once, when the lane's last chunk of the
+// TLP has been accepted. Index 0 is
 // the non-posted lane and 1 the posted lane.
 int unsigned tags_made[2] = '{0, 0};
 int unsigned tags_released[2] = '{0, 0};
@@ -172,7 +173,7 @@ task automatic make_posted();
   chunk.dw_count = (DW_IDX_W + 1)'(TLP_HDR_DW);
   chunk.sop = 1'b1;
   chunk.eop = (tlp_wire_dw(tlp.hdr) == 8'(TLP_HDR_DW));
-  chunk.xlat = chunk.eop ? tlp.xlat : '0;
+  chunk.xlat = tlp.xlat;
   chunk_q.push_back(chunk);
 
   dw_pos = int'(tlp_start_dw(tlp.hdr));
@@ -188,7 +189,7 @@ task automatic make_posted();
     chunk.dw_count = (DW_IDX_W + 1)'(count);
     chunk.sop = 1'b0;
     chunk.eop = (count == remaining);
-    chunk.xlat = chunk.eop ? tlp.xlat : '0;
+    chunk.xlat = tlp.xlat;
     chunk_q.push_back(chunk);
     for (int d = 0; d < count; d++) tlp.dws.push_back(line[32*(dw_pos+d)+:32]);
     remaining -= count;
