@@ -60,11 +60,10 @@ module fdl_flit_packer
 
   // Positions of one cycle's pieces, from DW 0 of the partial slot
   typedef struct packed {
-    ring_index_t [2:0] base;
-    position_t [2:0]   pos;
-    offset_t           end_offset;
-    logic [1:0]        end_rel;
-    starts_t           end_starts;
+    position_t [2:0] pos;
+    offset_t         end_offset;
+    logic [1:0]      end_rel;
+    starts_t         end_starts;
   } walk_t;
 
   typedef enum logic [1:0] {
@@ -100,8 +99,10 @@ module fdl_flit_packer
 
   // Pieces of the cycle, indexed by piece_e
   logic [NumPieces-1:0] piece_valid_d, piece_valid_q;
-  ring_index_t piece_base_d[NumPieces];
-  ring_index_t piece_base_q[NumPieces];
+  position_t piece_pos_d[NumPieces];
+  position_t piece_pos_q[NumPieces];
+  ring_index_t write_base_d, write_base_q;
+  ring_index_t piece_base[NumPieces];
   logic [PieceDw*32-1:0] piece_data_d[NumPieces];
   logic [PieceDw*32-1:0] piece_data_q[NumPieces];
   logic [PieceDw-1:0] piece_mask_d[NumPieces];
@@ -210,10 +211,8 @@ module fdl_flit_packer
     count_t size[NumPieces];
     walk_t outcome[NumOrders][4];
     walk_t walk;
-    ring_index_t write_pointer;
     logic [1:0] delta_plus[4];
     position_t room;
-    ring_index_t next_base;
     logic [1:0] order_index;
 
     // Lane pieces, indexed by piece_e
@@ -238,8 +237,7 @@ module fdl_flit_packer
     // takes a lane is only chosen when its register holds a piece, so only
     // chunk 1 needs its valid bit here, which keeps the lane valid bits off
     // the adders.
-    write_pointer = ring_base(slot_add(read_slot_q, delta_q), offset_q);
-    next_base = ring_base(slot_add(read_slot_q, delta_q + 2'd1), '0);
+    write_base_d = ring_base(slot_add(read_slot_q, delta_q), '0);
     for (int order_option = 0; order_option < NumOrders; order_option++) begin
       for (int outcome_index = 0; outcome_index < 4; outcome_index++) begin
         for (int k = 0; k < NumPieces; k++) begin
@@ -251,7 +249,7 @@ module fdl_flit_packer
           is_start[k] = order_valid[k] && lane_start[piece];
         end
         outcome[order_option][outcome_index] =
-            walk_pieces(size, is_start, offset_q, room, starts_q, write_pointer, next_base);
+            walk_pieces(size, is_start, offset_q, room, starts_q);
       end
     end
 
@@ -279,14 +277,14 @@ module fdl_flit_packer
 
     // Pieces toward the placement stage
     for (int k = 0; k < NumPieces; k++) begin
-      piece_base_d[k] = '0;
+      piece_pos_d[k] = '0;
     end
     piece_valid_d = '0;
     piece_start_d = '0;
     for (int k = 0; k < NumPieces; k++) begin
       piece_valid_d[order[k]] = order_valid[k];
       piece_start_d[order[k]] = is_start[k];
-      piece_base_d[order[k]]  = walk.base[k];
+      piece_pos_d[order[k]]   = walk.pos[k];
     end
 
     // Slot state after input and take
@@ -325,8 +323,7 @@ module fdl_flit_packer
   // in the partial slot moves to the next slot, and later slots begin with no
   // starts, so at most one pad a cycle.
   function automatic walk_t walk_pieces(count_t size[NumPieces], logic [NumPieces-1:0] is_start,
-                                        offset_t offset, position_t room, starts_t starts_now,
-                                        ring_index_t write_pointer, ring_index_t next_base);
+                                        offset_t offset, position_t room, starts_t starts_now);
     walk_t result;
     position_t sum_01, sum_012, sum_12;
     position_t prefix[NumPieces];
@@ -337,8 +334,6 @@ module fdl_flit_packer
     starts_t starts_no_pad, starts_pad0, starts_pad1;
     starts_t starts_before[NumPieces+1];
     logic [NumPieces-1:0] pad;
-    ring_index_t base_no_pad[NumPieces];
-    ring_index_t base_pad0[NumPieces];
 
     // Slot boundaries are compared against the room left in the partial
     // slot, so no sum waits for the offset to be added
@@ -361,13 +356,7 @@ module fdl_flit_packer
       pad[k] = is_start[k] && prefix_rel[k] == 2'd0 && starts_before[k] == starts_t'(MaxStarts);
     end
 
-    // Positions, ring bases and the end of the stream for every pad case,
-    // computed side by side
-    for (int k = 0; k < NumPieces; k++) begin
-      base_no_pad[k] = ring_wrap(write_pointer, prefix[k]);
-      base_pad0[k]   = ring_wrap(next_base, prefix[k]);
-    end
-
+    // Positions and the end of the stream for every pad case, side by side
     end_rel_no_pad = (sum_012 >= room_far) ? 2'd2 : ((sum_012 >= room) ? 2'd1 : 2'd0);
     case (end_rel_no_pad)
       2'd0: end_offset_no_pad = offset_t'(sum_012 + position_t'(FlitDw) - room);
@@ -379,9 +368,6 @@ module fdl_flit_packer
       result.pos[0] = position_t'(FlitDw);
       result.pos[1] = position_t'(FlitDw) + prefix[1];
       result.pos[2] = position_t'(FlitDw) + prefix[2];
-      result.base[0] = base_pad0[0];
-      result.base[1] = base_pad0[1];
-      result.base[2] = base_pad0[2];
       result.end_rel = (sum_012 >= position_t'(FlitDw)) ? 2'd2 : 2'd1;
       result.end_offset = offset_t'((sum_012 >= position_t'(FlitDw)) ?
                                     sum_012 - position_t'(FlitDw) : sum_012);
@@ -389,9 +375,6 @@ module fdl_flit_packer
       result.pos[0] = position_t'(offset);
       result.pos[1] = position_t'(FlitDw);
       result.pos[2] = position_t'(FlitDw) + position_t'(size[1]);
-      result.base[0] = base_no_pad[0];
-      result.base[1] = next_base;
-      result.base[2] = ring_wrap(next_base, position_t'(size[1]));
       result.end_rel = (sum_12 >= position_t'(FlitDw)) ? 2'd2 : 2'd1;
       result.end_offset = offset_t'((sum_12 >= position_t'(FlitDw)) ?
                                     sum_12 - position_t'(FlitDw) : sum_12);
@@ -399,15 +382,11 @@ module fdl_flit_packer
       result.pos[0] = position_t'(offset);
       result.pos[1] = position_t'(offset) + prefix[1];
       result.pos[2] = position_t'(FlitDw);
-      result.base[0] = base_no_pad[0];
-      result.base[1] = base_no_pad[1];
-      result.base[2] = next_base;
       result.end_rel = 2'd1;
       result.end_offset = offset_t'(size[2]);
     end else begin
       for (int k = 0; k < NumPieces; k++) begin
-        result.pos[k]  = position_t'(offset) + prefix[k];
-        result.base[k] = base_no_pad[k];
+        result.pos[k] = position_t'(offset) + prefix[k];
       end
       result.end_rel = end_rel_no_pad;
       result.end_offset = end_offset_no_pad;
@@ -459,15 +438,21 @@ module fdl_flit_packer
     piece_mask_d[PIECE_NP][TLP_HDR_DW] = tlp_has_data(lane_np_q.hdr.tlp_type);
   end
 
-  // Placement into the ring
+  // Placement into the ring, at the pieces' positions from the partial slot
+  always_comb begin
+    for (int k = 0; k < NumPieces; k++) begin
+      piece_base[k] = ring_wrap(write_base_q, piece_pos_q[k]);
+    end
+  end
+
   always_comb begin
     logic [ShiftDw*32-1:0] shifted_data;
     logic [ShiftDw-1:0] shifted_mask;
     ring_write_data = '0;
     ring_write = '0;
     for (int k = 0; k < NumPieces; k++) begin
-      shifted_data = (ShiftDw * 32)'(piece_data_q[k]) << (32 * piece_base_q[k]);
-      shifted_mask = piece_valid_q[k] ? ShiftDw'(piece_mask_q[k]) << piece_base_q[k] : '0;
+      shifted_data = (ShiftDw * 32)'(piece_data_q[k]) << (32 * piece_base[k]);
+      shifted_mask = piece_valid_q[k] ? ShiftDw'(piece_mask_q[k]) << piece_base[k] : '0;
       for (int j = 0; j < RingDw; j++) begin
         if (shifted_mask[j]) begin
           ring_write[j] = 1'b1;
@@ -577,11 +562,14 @@ module fdl_flit_packer
 
   // Piece and ring data need no reset: valid bits qualify them
   always_ff @(posedge clk_i) begin
+    if (piece_valid_d != '0) begin
+      write_base_q <= write_base_d;
+    end
     for (int k = 0; k < NumPieces; k++) begin
       if (piece_valid_d[k]) begin
         piece_data_q[k] <= piece_data_d[k];
         piece_mask_q[k] <= piece_mask_d[k];
-        piece_base_q[k] <= piece_base_d[k];
+        piece_pos_q[k]  <= piece_pos_d[k];
       end
     end
     for (int j = 0; j < RingDw; j++) begin
