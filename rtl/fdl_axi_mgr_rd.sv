@@ -284,9 +284,13 @@ module fdl_axi_mgr_rd #(
   // ---------------------------------------------------------------------------
   // Completion stage
 
+  logic [SlotW-1:0] fifo_slot;
+  logic fifo_valid;
+  logic fifo_pop;
   logic [SlotW-1:0] done_slot;
   logic done_valid;
   logic done_pop;
+  logic [2:0] done_lines;
   logic done_room;
   logic [SlotCountW-1:0] unused_done_count;
 
@@ -300,11 +304,30 @@ module fdl_axi_mgr_rd #(
       .in_valid_i (r_done || skip_done),
       .in_ready_o (done_room),
       .in_data_i  (r_done ? r_slot_q : issue_head.slot),
-      .out_valid_o(done_valid),
-      .out_ready_i(done_pop),
-      .out_data_o (done_slot),
+      .out_valid_o(fifo_valid),
+      .out_ready_i(fifo_pop),
+      .out_data_o (fifo_slot),
       .count_o    (unused_done_count)
   );
+
+  // The slot being completed sits in a register, with its line count, to keep
+  // the FIFO read and the slot lookup apart from the emit and free decisions
+  assign fifo_pop = fifo_valid && (!done_valid || done_pop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_valid <= 1'b0;
+    end else if (!done_valid || done_pop) begin
+      done_valid <= fifo_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fifo_pop) begin
+      done_slot  <= fifo_slot;
+      done_lines <= read_lines(request_of(slot_req_q[fifo_slot]));
+    end
+  end
 
   logic [1:0] line_q;
   logic out_valid;
@@ -332,7 +355,7 @@ module fdl_axi_mgr_rd #(
 
   assign cur_req = slot_req_q[done_slot];
   assign cur_request = request_of(cur_req);
-  assign cur_lines = read_lines(cur_request);
+  assign cur_lines = done_lines;
   // A completion whose lines have started goes out whole
   assign cur_stale = slot_stale_q[done_slot] && (line_q == 2'd0);
   logic with_data_now;
