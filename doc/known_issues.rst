@@ -12,9 +12,6 @@ Features not built
   untranslated, translation requests are never issued, and an invalidation
   request is logged as unsupported and never completed, so a host that sends
   one waits for ever. Design review rows 2, 3, 7 and R2-1 have no test yet.
-* ``STAT_TLP_TX`` is never pulsed, because a counter input takes one pulse a
-  cycle and up to eight TLPs can start in one flit. The TLPs-sent counter
-  reads 0, so ``top_apb_regs`` and ``top_fec_correctable`` fail on it.
 * Line and branch coverage has no make target yet, and the proofs and the
   replay models run outside continuous integration (``make formal``,
   ``make model``).
@@ -45,24 +42,27 @@ Missed targets
      - ``fdl_tlp_unpacker`` -697 ps, ``fdl_tx_queues`` -519 ps (store
        allocation to payload RAM address), ``fdl_tx_sched`` -229 ps (credit
        eligibility into the pick arbiter, with the assumed input delay),
-       ``fdl_flit_packer`` -166 ps, ``fdl_cpl_tracker`` -55 ps (grant index
-       encoder of the 512-input arbiter)
+       ``fdl_cpl_tracker`` -55 ps (grant index encoder of the 512-input
+       arbiter)
      - ``make synth-<unit>``
-   * - TLP-space efficiency, random 64 to 512 byte writes and reads
-     - 97%
-     - 95.3% to 96.3% depending on direction and simulator
-     - ``make test`` (``top_efficiency``)
    * - Sustained 512-byte DMA writes over 20,000 cycles
      - 95%
      - 76.1%
      - ``make test`` (``top_sustained_write``)
 
-The efficiency test also fails its filler check: the transmitter closes flits
-with NOP filler while a posted TLP with credits waits in the transmit queues.
+The efficiency target is met (99.98% from the device and 100.00% from the
+host in Poppy, ``top_efficiency``), but the test still fails its filler
+check. Poppy finds one flit of the device with filler after the measuring
+window (cycle 11317), and Verilator stops at a flit of the host at cycle
+4493. Neither was traced. The ones traced in an earlier run of the same
+test were NOP flits sent while the packer had no complete flit and took the
+queues' chunks in every cycle, so for a while the queues delivered less than
+a flit per slot (a header chunk and a short tail chunk in most cycles).
+
 The sustained write test shows the DMA write path accepting about 71% of the
 offered W beats, so the limit is the bridge and queue handshake, not credits.
 
-Targets that were met: the receive gap after one uncorrectable flit was 150
+Targets that were met: the receive gap after one uncorrectable flit was 148
 cycles against a bound of 168 (``top_replay_gap``), and a VF reset under
 traffic finished in 637 cycles against 2,136 (``top_func_reset``).
 
@@ -90,9 +90,13 @@ Weaknesses found by reasoning, by the unit owners or by mutants
   safety limit.
 * Simulation runs in two states from random values in both simulators, so the
   X checks in the assertions never fire.
-* The corrected-group counter was once seen one above the PHY model's count
-  of corrected groups delivered (``top_fec_correctable``, one seed); not yet
-  explained.
+* The corrected-FEC counter (``STAT_COUNT[5]``) counts groups in the flit
+  checker, one a cycle from a backlog, while the register map and the PHY
+  model count flits with a corrected group. A flit that arrives with two
+  corrected groups (a planned and a random injection on different groups of
+  one flit) therefore reads one above the model (``top_fec_correctable`` on
+  another seed). The checker should count flits, or give its count as an
+  increment now that the counters take several events a cycle.
 * Mutants that survive their named test (``mutants/results.tsv``): m01 (an
   undriven read-valid that this seed starts at 1), m03 (link up with credits and the first
   good flit far apart), m11 (message-port read over 16 DWs), m14 (AWLOCK on

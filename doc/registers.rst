@@ -395,9 +395,16 @@ level in the core clock domain and follows the status one core cycle later.
 Event counters
 --------------
 
-``STAT_COUNT[id]`` counts the pulses of event ``id``. The counters saturate
-at 0xFFFF_FFFF. A write of any value clears the counter, and a pulse in the
-cycle of the clear is counted after it, so the counter then reads 1.
+``STAT_COUNT[id]`` counts the events of ``id``. A counter can take up to 15
+events in one core cycle, which the TLPs-sent counter needs because the packer
+can place up to three TLP starts in a cycle. The counters saturate at
+0xFFFF_FFFF. A write of any value clears the counter, and the events of the
+cycle of the clear are counted after it, so a counter cleared in a cycle with
+two events then reads 2.
+
+The flit counters (ids 0 to 2) count flits handed to the PHY. The TLPs-sent
+counter (id 10) counts TLPs as the packer places their first DW in a flit, so
+a TLP in a flit that a link down discards before it is sent is counted too.
 
 .. list-table::
    :header-rows: 1
