@@ -93,10 +93,12 @@ Weaknesses found by reasoning, by the unit owners or by mutants
 * The corrected-FEC counter (``STAT_COUNT[5]``) counts groups in the flit
   checker, one a cycle from a backlog, while the register map and the PHY
   model count flits with a corrected group. A flit that arrives with two
-  corrected groups (a planned and a random injection on different groups of
-  one flit) therefore reads one above the model (``top_fec_correctable`` on
-  another seed). The checker should count flits, or give its count as an
-  increment now that the counters take several events a cycle.
+  corrected groups therefore reads one above the model. With
+  ``+seed=205`` in place of the listed seed, ``top_fec_correctable`` fails
+  this way in Poppy: one flit to the device carried groups 1 and 2
+  corrected, and the device's counter read 45 against 44 delivered. The
+  checker should count flits, or give its count as an increment now that the
+  counters take several events a cycle.
 * Mutants that survive their named test (``mutants/results.tsv``): m01 (an
   undriven read-valid that this seed starts at 1), m03 (link up with credits and the first
   good flit far apart), m11 (message-port read over 16 DWs), m14 (AWLOCK on
