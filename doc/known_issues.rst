@@ -118,7 +118,7 @@ temporary monitor of the bridge, queue and credit manager signals during
 bridge alone takes one W beat a cycle whenever the queues have room
 (``dma_line_rate``).
 
-Targets that were met: the receive gap after one uncorrectable flit was 150
+Targets that were met: the receive gap after one uncorrectable flit was 148
 cycles against a bound of 168 (``top_replay_gap``), and a VF reset under
 traffic finished in 637 cycles against 2,136 (``top_func_reset``).
 
