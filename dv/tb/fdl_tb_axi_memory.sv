@@ -41,6 +41,7 @@ module fdl_tb_axi_memory
   bit b_busy = 0;
   bit r_busy = 0;
   region_t error_regions[$];
+  region_t held_reads[$];
 
   // Ready probability in percent, response delays in cycles
   int aw_ready = 90;
@@ -51,6 +52,7 @@ module fdl_tb_axi_memory
   int r_delay_max = 16;
   bit stall_writes = 0;
   bit stall_reads = 0;
+  bit stall_w = 0;
 
   int unsigned writes_done = 0;
   int unsigned reads_done = 0;
@@ -79,15 +81,31 @@ module fdl_tb_axi_memory
     return AXI_RESP_OKAY;
   endfunction
 
+  // Read data of a held region waits until the region is released
+  function automatic bit held(longint unsigned addr);
+    foreach (held_reads[i]) if (addr >= held_reads[i].lo && addr < held_reads[i].hi) return 1;
+    return 0;
+  endfunction
+
+  function automatic void release_reads(longint unsigned addr);
+    foreach (held_reads[i]) begin
+      if (addr >= held_reads[i].lo && addr < held_reads[i].hi) begin
+        held_reads.delete(i);
+        return;
+      end
+    end
+  endfunction
+
   function automatic byte unsigned peek(longint unsigned addr);
     return mem.exists(addr) ? mem[addr] : init_byte(addr);
   endfunction
 
   // Responses of one ID leave in order, other IDs may pass
-  function automatic int pick(ref burst_t list[$]);
+  function automatic int pick(ref burst_t list[$], input bit reads = 0);
     foreach (list[i]) begin
       bit blocked;
       if (list[i].ready_at > longint'(cycle)) continue;
+      if (reads && held(list[i].addr)) continue;
       blocked = 0;
       for (int j = 0; j < i; j++) if (list[j].id == list[i].id) blocked = 1;
       if (!blocked) return i;
@@ -158,7 +176,7 @@ module fdl_tb_axi_memory
         r_pending.push_back(burst);
       end
       bus.awready <= !stall_writes && rng.chance(aw_ready);
-      bus.wready  <= !stall_writes && rng.chance(w_ready);
+      bus.wready  <= !stall_writes && !stall_w && rng.chance(w_ready);
       bus.arready <= !stall_reads && rng.chance(ar_ready);
     end
   end
@@ -204,7 +222,7 @@ module fdl_tb_axi_memory
       end
       if (!r_busy) begin
         int index;
-        index = pick(r_pending);
+        index = pick(r_pending, 1);
         if (index >= 0) begin
           r_current = r_pending[index];
           r_pending.delete(index);

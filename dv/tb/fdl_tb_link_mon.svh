@@ -34,6 +34,23 @@ class fdl_tb_link_mon;
   int unsigned filler_short;
   int unsigned filler_flits;
 
+  // Naks as first seen, replays per sequence number, starts of the last two new flits
+  int nak_types[$];
+  int nak_seqs[$];
+  longint unsigned nak_cycles[$];
+  int replays_of[int];
+  int most_replays;
+  int first_start_now;
+  int first_start_before;
+  int unsigned rewinds;
+  int last_payload_seq;
+  bit last_payload_replayed;
+
+  // Read requests by tag, and the cycle of the last configuration write
+  int tag_uses[int];
+  int tag_of_addr[longint unsigned];
+  longint unsigned last_cfg_write;
+
   // Measurement window
   bit measuring;
   longint unsigned window_start;
@@ -64,6 +81,9 @@ class fdl_tb_link_mon;
     cont_dw = 0;
     prev_ack_type = int'(ACK_ACK);
     prev_nak_id = 0;
+    replays_of.delete();
+    first_start_now = int'(FIRST_START_NONE);
+    first_start_before = int'(FIRST_START_NONE);
     for (int i = 0; i < NUM_CU_SEL; i++) begin
       limit_known[i] = 0;
       consumed[i] = 0;
@@ -145,6 +165,9 @@ class fdl_tb_link_mon;
     end else if (hdr.flit_type == FLIT_PAYLOAD) begin
       if (int'(hdr.seq) == next_seq) begin
         new_flits++;
+        last_payload_replayed = 0;
+        first_start_before = first_start_now;
+        first_start_now = int'(hdr.first_start);
         used = parse(logical, hdr, has_filler);
         sent_body[next_seq] = {hdr.first_start, logical[8*TLP_SPACE_OFFSET+:TLP_SPACE_W]};
         sent_dw[next_seq] = used;
@@ -152,6 +175,10 @@ class fdl_tb_link_mon;
       end else begin
         int distance;
         replay_flits++;
+        if (!last_payload_replayed || int'(hdr.seq) != (last_payload_seq + 1) % SEQ_MOD) rewinds++;
+        last_payload_replayed = 1;
+        replays_of[int'(hdr.seq)] = replays_of.exists(int'(hdr.seq)) ? replays_of[int'(hdr.seq)] + 1 : 1;
+        if (replays_of[int'(hdr.seq)] > most_replays) most_replays = replays_of[int'(hdr.seq)];
         distance = (next_seq - int'(hdr.seq) + SEQ_MOD) % SEQ_MOD;
         tb_check(
             distance >= 1 && distance <= REPLAY_DEPTH && sent_body.exists(int'(hdr.seq)), $sformatf(
@@ -165,6 +192,7 @@ class fdl_tb_link_mon;
           used = sent_dw[int'(hdr.seq)];
         end
       end
+      last_payload_seq = int'(hdr.seq);
     end else begin
       tb_error($sformatf("%s sent flit type %0d", side_name(side), hdr.flit_type));
     end
@@ -173,6 +201,14 @@ class fdl_tb_link_mon;
       window_tlp_dw += longint'(used);
     end
     if (has_filler && link_up) check_filler(hdr);
+  endfunction
+
+  // The new flit just parsed lies inside a TLP that started in the flit before and
+  // ends in the flit after
+  function bit middle_of_three();
+    return first_start_now == int'(FIRST_START_NONE) &&
+        first_start_before != int'(FIRST_START_NONE) && partial_hdr.size() == 0 &&
+        cont_dw >= 1 && cont_dw <= TLP_SPACE_DW;
   endfunction
 
   function bit in_window(int seq);
@@ -184,6 +220,9 @@ class fdl_tb_link_mon;
   function void track_naks(flit_hdr_t hdr);
     if (hdr.ack_type != ACK_ACK &&
         (prev_ack_type == int'(ACK_ACK) || hdr.nak_id != prev_nak_id)) begin
+      nak_types.push_back(int'(hdr.ack_type));
+      nak_seqs.push_back(int'(hdr.ack_seq));
+      nak_cycles.push_back(cycle);
       if (hdr.ack_type == ACK_SNAK) snak_count++;
       else if (hdr.ack_type == ACK_GBN) gbn_count++;
       else tb_error($sformatf("%s sent ack type %0d", side_name(side), hdr.ack_type));
@@ -286,6 +325,13 @@ class fdl_tb_link_mon;
     partial_hdr.delete();
     cont_dw = tlp_has_data(tlp.tlp_type) ? int'(tlp.len_dw) : 0;
     tlps++;
+    if (tlp.tlp_type == TLP_CFGWR) last_cfg_write = cycle;
+    if (tlp.tlp_type == TLP_MRD) begin
+      info_mem_t mem;
+      mem = info_mem_t'(tlp.info);
+      tag_uses[int'(tlp.tag)] = tag_uses.exists(int'(tlp.tag)) ? tag_uses[int'(tlp.tag)] + 1 : 1;
+      tag_of_addr[{mem.addr_dw, 2'b00}] = int'(tlp.tag);
+    end
     check_tlp(tlp);
     take_credits(tlp);
     ref_model.on_wire_tlp(side, tlp);

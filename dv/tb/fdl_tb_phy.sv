@@ -19,11 +19,22 @@ module fdl_tb_phy
   localparam int INJ_CORRECTED = 0;
   localparam int INJ_UNCORRECTABLE = 1;
   localparam int INJ_MISCORRECT = 2;
+  localparam int INJ_LOST = 3;
+
+  // How an injection picks its flit
+  localparam int PICK_NEW = 0;
+  localparam int PICK_SEQ = 1;
+  localparam int PICK_MIDDLE = 2;
+  localparam int PICK_ANY = 3;
+  localparam int PICK_NAK = 4;
+  localparam int PICK_REPLAY = 5;
 
   typedef struct {
     int kind;
     int group;
     int skip;
+    int pick;
+    int value;
   } injection_t;
 
   typedef struct {
@@ -34,6 +45,7 @@ module fdl_tb_phy
     bit payload;
     int seq;
     bit bad;
+    bit lost;
   } item_t;
 
   // Test controls
@@ -43,9 +55,12 @@ module fdl_tb_phy
   bit side_up[2] = '{1'b1, 1'b1};
   bit link_request = 1'b1;
   int rate[2][3] = '{'{0, 0, 0}, '{0, 0, 0}};
+  bit blackout[2] = '{1'b0, 1'b0};
 
   // Results
-  int unsigned injected[2][3] = '{'{0, 0, 0}, '{0, 0, 0}};
+  int unsigned injected[2][4] = '{'{0, 0, 0, 0}, '{0, 0, 0, 0}};
+  longint unsigned injected_at[2][$];
+  int injected_seq[2][$];
   int unsigned delivered[2] = '{0, 0};
   int unsigned delivered_bad[2] = '{0, 0};
   int unsigned delivered_corrected[2] = '{0, 0};
@@ -75,7 +90,33 @@ module fdl_tb_phy
     injection.kind  = kind;
     injection.group = group;
     injection.skip  = skip;
+    injection.pick  = PICK_NEW;
+    injection.value = 0;
     planned[from_side].push_back(injection);
+  endfunction
+
+  // As inject, with another way of picking the flit
+  function automatic void inject_at(int from_side, int kind, int group, int pick, int value,
+                                    int skip);
+    injection_t injection;
+    injection.kind  = kind;
+    injection.group = group;
+    injection.skip  = skip;
+    injection.pick  = pick;
+    injection.value = value;
+    planned[from_side].push_back(injection);
+  endfunction
+
+  function automatic bit picked(int from_side, injection_t injection, flit_hdr_t hdr, bit is_new);
+    unique case (injection.pick)
+      PICK_NEW: return is_new;
+      PICK_SEQ: return is_new && int'(hdr.seq) == injection.value;
+      PICK_MIDDLE: return is_new && link_mon[from_side].middle_of_three();
+      PICK_ANY: return 1;
+      PICK_NAK: return int'(hdr.ack_type) == injection.value;
+      PICK_REPLAY: return hdr.flit_type == FLIT_PAYLOAD && !is_new;
+      default: return 0;
+    endcase
   endfunction
 
   function automatic bit is_up();
@@ -121,6 +162,7 @@ module fdl_tb_phy
         item.flit = corrupt(item.flit, group);
         item.bad = 1;
       end
+      INJ_LOST: item.lost = 1;
       default: begin
         item.flit = corrupt(item.flit, group);
         item.bad  = 1;
@@ -143,13 +185,17 @@ module fdl_tb_phy
     item.corrected = '0;
     item.uncorrectable = '0;
     item.bad = 0;
+    item.lost = blackout[from_side];
     item.deliver_at = cycle + longint'(latency);
-    if (is_new && planned[from_side].size() > 0) begin
+    if (planned[from_side].size() > 0 && picked(from_side, planned[from_side][0], hdr, is_new))
+    begin
       if (planned[from_side][0].skip > 0) begin
         planned[from_side][0].skip--;
       end else begin
         apply(item, planned[from_side][0].kind, planned[from_side][0].group);
         injected[from_side][planned[from_side][0].kind]++;
+        injected_at[from_side].push_back(cycle);
+        injected_seq[from_side].push_back(item.payload ? item.seq : -1);
         void'(planned[from_side].pop_front());
       end
     end
@@ -172,6 +218,10 @@ module fdl_tb_phy
     if (in_flight[from_side].size() == 0 || in_flight[from_side][0].deliver_at > cycle) return;
     item = in_flight[from_side].pop_front();
     if (!link_up || !link_up_o[to_side]) return;
+    if (item.lost) begin
+      if (item.payload && !bad_at[from_side].exists(item.seq)) bad_at[from_side][item.seq] = cycle;
+      return;
+    end
     rx_valid_o[to_side] <= 1'b1;
     rx_flit_o[to_side] <= item.flit;
     rx_corrected_o[to_side] <= item.corrected;

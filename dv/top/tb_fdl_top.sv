@@ -197,6 +197,8 @@ module tb_fdl_top;
 
   `include "tb_fdl_top_env.svh"
   `include "tb_fdl_top_tests.svh"
+  `include "tb_fdl_top_replay_tests.svh"
+  `include "tb_fdl_top_reconfig_tests.svh"
 
   // Cycle watchdog
   initial begin

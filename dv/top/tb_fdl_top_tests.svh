@@ -661,6 +661,11 @@ task automatic run_test(string name);
     "link_down": test_link_down();
     "func_reset": test_func_reset();
     "apb_regs": test_apb_regs();
-    default: fail_now({"unknown test ", name});
+    default: begin
+      bit found;
+      run_replay_test(name, found);
+      if (!found) run_reconfig_test(name, found);
+      if (!found) fail_now({"unknown test ", name});
+    end
   endcase
 endtask
