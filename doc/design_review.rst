@@ -50,7 +50,7 @@ column names the test or run that shows the case, or says that none runs yet.
      - Two-phase change: shrinks hold back returns, growth comes only from
        freed space. An assertion bounds advertised and not returned credits
        by the buffer.
-     - ``credit_partition``.
+     - ``credit_partition``, ``top_partition_full``.
    * - 5
      - Link down while the receive buffer holds 154 lines behind a stalled
        WREADY. The new session advertises the full partition and the buffer
@@ -59,6 +59,9 @@ column names the test or run that shows the case, or says that none runs yet.
      - The first advertisement of a session is each allotment minus what the
        old session still holds.
      - ``credit_partition`` (session starts with TLPs still held).
+       ``top_link_down_phy``, ``top_link_down_software`` and
+       ``top_link_down_retrain`` see the first advertisement stay below the
+       buffer, but fail on reads left open: see the known issues.
    * - 6
      - Two uncorrectable flits cause a go-back-N nak repeated in about 73
        headers, each rewinding the transmitter, until the retrain rule takes
@@ -66,7 +69,8 @@ column names the test or run that shows the case, or says that none runs yet.
      - high
      - A nak identifier that toggles with each new nak. The transmitter acts
        once per identifier, and a replay timer recovers a lost replacement.
-     - ``make model`` (both replay models).
+     - ``make model`` (both replay models), ``top_replay_two_errors``,
+       ``top_replay_lost_replacement``.
    * - 7
      - A VF reset frees its pending translation slot, another VF reuses slot
        and tag, and the late answer is installed as the other VF's
@@ -99,7 +103,8 @@ column names the test or run that shows the case, or says that none runs yet.
      - high
      - Hold buffer in two one-port banks by sequence parity, also serving as
        the elastic buffer in front of the unpacker.
-     - ``checker_error_burst``, ``checker_overload``, ``top_replay_gap``.
+     - ``checker_error_burst``, ``checker_overload``, ``top_replay_gap``,
+       ``top_replay_middle_flit``.
    * - 11
      - Each TLP start is the previous start plus its length, so eight starts
        chain across 4.5 cycles and into the next flit.
@@ -131,7 +136,8 @@ column names the test or run that shows the case, or says that none runs yet.
      - high
      - A 4-bit tag generation in the request header, changed at each reuse
        and echoed in the completion. A mismatch is dropped as unexpected.
-     - ``cpl_tracker`` (late completions to reused tags).
+     - ``cpl_tracker`` (late completions to reused tags),
+       ``top_late_cpl_timeout``.
    * - R2-3
      - A read held without a tag and later reads with the same ARID but other
        functions take all 512 tags, whose data cannot be returned before the
@@ -154,11 +160,13 @@ column names the test or run that shows the case, or says that none runs yet.
      - high
      - A function reset purges posted and non-posted TLPs but never
        completions.
-     - ``tx_queues_order``, ``tx_queues_order_64``.
+     - ``tx_queues_order``, ``tx_queues_order_64``. ``top_func_reset_shared``
+       gets the completion but fails on the reset time: see the known issues.
    * - R2-6
      - A partition change that shrinks an idle class never takes effect,
        because there are no returns to hold back.
      - medium
      - A reclaim exchange in the credit update field: the peer gives up
        unused credits and confirms before the space is advertised elsewhere.
-     - ``credit_partition`` (reclaim of an idle class).
+     - ``credit_partition`` (reclaim of an idle class),
+       ``top_partition_idle_shrink``.

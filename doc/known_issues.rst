@@ -22,8 +22,26 @@ Features not built
   sequence number once. The credit proof is bounded at 26 cycles, spends most
   of them on link initialization, and missed a planted fault in the
   eligibility headroom (``formal/README.rst``).
-* No top-level test yet of translation, invalidation, a repartition under
-  traffic, containment or interrupts.
+* No top-level test yet of translation, invalidation, containment or
+  interrupts. The specification does not say which error codes are
+  uncorrectable, so the containment rule has no expected value yet.
+
+Failing tests
+-------------
+
+* Reads left open by a link down are not failed when the link goes down.
+  They end with SLVERR only at their completion timeout, about 63,800 cycles
+  later at the reset value of the timeout, so the specification's rule that
+  every outstanding non-posted request fails at link down does not hold. It
+  was seen for dev DMA reads with the link taken down by the PHY, by
+  ``CTRL.LINK_DOWN`` and by ``CTRL.RETRAIN`` (``top_link_down_phy``,
+  ``top_link_down_software``, ``top_link_down_retrain``), and for host reads
+  that were still unacknowledged in the replay buffer when four timer
+  expiries retrained the link (``top_replay_timer_retrain``).
+* A VF reset overruns its bound of completion timeout plus 512 cycles when
+  the VF holds shared credits in both directions and both memories stall
+  writes. The function manager's ``ResetWithinBound`` assertion fires
+  (``top_func_reset_shared``).
 
 Missed targets
 --------------
@@ -85,6 +103,11 @@ Weaknesses found by reasoning, by the unit owners or by mutants
 * A TLP in the receive buffer's two-cycle input pipeline is not yet counted in
   its function's busy bit, so a function reset can end just as such a TLP
   enters.
+* A tag orphaned by a function reset stays allocated for the completion
+  timeout of the function's reset value (65,536 cycles), not for the timeout
+  its read was sent with (1,024 cycles in ``top_late_cpl_reset``, where the
+  tag came back about 69,500 cycles after the read was sent). The
+  specification does not say which of the two applies.
 * Borrow caps of the shared pool are enforced from an estimate that matches
   shared returns to the oldest borrows, so they are a fairness limit and not a
   safety limit.

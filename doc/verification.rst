@@ -32,16 +32,21 @@ All pieces sit in ``dv/tb`` and the top and its tests in ``dv/top``.
        delays each flit by a one-way latency (64 cycles by default), fills the
        six parity bytes with an XOR and a sum of each group's data bytes, and
        injects corrected, uncorrectable and silently miscorrected groups. It
-       raises ``phy_link_up_i`` on both sides once both cores are out of reset
-       and drops it for a retrain request, a core reset or a test request
+       can also lose a flit outright or every flit of one direction. A test
+       picks the flit by count of new payload flits, by sequence number, as
+       the middle flit of a three-flit TLP, as the next replayed flit, or as
+       the next flit whose header carries a given nak type. It raises
+       ``phy_link_up_i`` on both sides once both cores are out of reset and
+       drops it for a retrain request, a core reset or a test request
    * - ``fdl_tb_axi_manager``
      - Drives ``s_axi`` of one side from a queue of requests with random
        valid gaps and random ``bready`` and ``rready``, and hands every
        handshake to the reference model
    * - ``fdl_tb_axi_memory``
      - Memory behind ``m_axi`` with random ready, random response delays,
-       responses of one ID in order and of different IDs reordered, and
-       address regions that answer SLVERR or DECERR
+       responses of one ID in order and of different IDs reordered, address
+       regions that answer SLVERR or DECERR, address regions whose read data
+       is held until the test releases it, and a WREADY stall on its own
    * - ``fdl_tb_msg_agent``
      - Sends configuration requests through the message port, with tags 544
        to 575, and checks each completion
@@ -140,7 +145,11 @@ the flit format:
   cannot see.
 
 The monitor also counts naks by type and ``nak_id``, replayed flits, NOP
-flits and the TLP DWs of every flit for the efficiency figures.
+flits and the TLP DWs of every flit for the efficiency figures. It logs the
+type, ``ack_seq`` and cycle of each new nak, counts the replays of each
+sequence number and the rewinds of the transmitter (a replayed flit that does
+not follow the one before it), and records the tag of every read request and
+the cycle of the last configuration write.
 
 At the end of some tests both links are held down through the ``CTRL``
 register, so that the event counters stand still, and the counters of flits
@@ -227,6 +236,66 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
        registers, errors for an unmapped and an unaligned offset, a write to
        a read-only register, a read-write register, and the event counters
        after traffic
+   * - ``top_replay_middle_flit``
+     - Sustained 512-byte writes, and the middle flit of a TLP spanning three
+       flits arrives bad. One selective nak, one replayed flit, no go-back-N,
+       no timer expiry, the gap within its bound
+   * - ``top_replay_seq_wrap``
+     - As above with flit 1,023 bad, and in the next wrap flit 0 bad. Each
+       gives a selective nak with that ``ack_seq`` and one replay
+   * - ``top_replay_two_errors``
+     - Two uncorrectable flits four flits apart under traffic both ways. At
+       least one go-back-N nak, one rewind at most per new nak, no timer
+       expiry and no retrain
+   * - ``top_replay_lost_replacement``
+     - A bad flit in light traffic whose replacement is lost. Exactly one
+       timer expiry recovers it, no retrain
+   * - ``top_replay_timer_retrain``
+     - Every dev flit lost under traffic. Four timer expiries on one side,
+       one retrain, every request open at the link down answered within
+       1,024 cycles, and clean traffic in the new session
+   * - ``top_replay_cex1_back_to_back``, ``top_replay_cex2_lost_nak``,
+       ``top_replay_cex4_lost_tail``, ``top_replay_cex6_bad_then_lost``,
+       ``top_replay_cex7_idle_replay``
+     - Counterexamples 1, 2, 4, 6 and 7 of the replay protocol, each with the
+       outcome that the replay protocol document gives, checked by nak
+       counts, replayed flits, rewinds and the replay timer counter
+   * - ``top_func_reset_target``
+     - All 64 functions enabled on both sides, every function in turn moving
+       256-byte writes and reads both ways. A read of VF 37 (completion
+       timeout code 3) is held in host memory and the VF is reset. The reset
+       time is checked against its bound, and every other function's bytes
+       moved during the reset against those of an equal window before it
+   * - ``top_func_reset_shared``
+     - VF 3 fills both shared pools with posted writes while both memories
+       stall writes, and is reset. Reset time within its bound, then the
+       credits each side advertises when idle equal its partition registers
+   * - ``top_late_cpl_timeout``, ``top_late_cpl_reset``
+     - A read of VF 2 held in host memory fails by its completion timeout, or
+       by a reset of the VF. New reads of the VF run until one is sent with
+       the old tag, and then the old completion is released. It must be
+       dropped and logged as unexpected, and the new read returns its own
+       data
+   * - ``top_vf_count``
+     - Under traffic the VF count goes from 7 to 4 and back to 7, and VF
+       enable is cleared and set again. Removed VFs answer UR and their DMA
+       SLVERR, and VFs that return are at their reset values
+   * - ``top_partition_full``
+     - The host memory stalls reads and writes while dev writes fill the
+       host buffer, and 32 lines move from the shared pool to posted VC0.
+       The device sends at most 256 lines into the stalled buffer, nothing is
+       lost, and the new partition is advertised once idle
+   * - ``top_partition_idle_shrink``
+     - Posted VC1 is idle and gives 32 lines to the shared pool under
+       traffic on VC0. The new partition is advertised once idle
+   * - ``top_link_down_phy``, ``top_link_down_software``,
+       ``top_link_down_retrain``
+     - Link down from the PHY, from ``CTRL.LINK_DOWN`` on both sides, or
+       from ``CTRL.RETRAIN``, in mid-traffic with WREADY low at the host
+       memory. Every request open at the link down is answered within 1,024
+       cycles, the first advertisement of the new session stays below 256
+       lines while old writes still hold the buffer, traffic starts at once,
+       and the partition is advertised in full once idle
 
 Targets
 -------
@@ -259,6 +328,19 @@ so an empty slot counts against it.
      - completion timeout (1,024 cycles at code 0) plus 512, plus 600 for
        the poll
      - ``top_func_reset``
+   * - Function reset of one VF with 63 others under full traffic, from the
+       configuration write reaching the dev PHY port to the end of the APB
+       read of ``FUNC_RESET0`` or ``FUNC_RESET1`` that first shows it clear,
+       less the time of one such read measured in the same test
+     - completion timeout (8,192 cycles at code 3) plus 512
+     - ``top_func_reset_target``
+   * - Bytes moved by each of the other 63 functions during that reset
+     - at least 90% of an equal window just before it
+     - ``top_func_reset_target``
+   * - The same reset time with a held completion (code 0), or with borrowed
+       shared credits and stalled memories (code 0)
+     - 1,536 cycles
+     - ``top_late_cpl_reset``, ``top_func_reset_shared``
 
 Cover points
 ------------
@@ -315,13 +397,25 @@ following. A disagreement is settled against the specification.
 * For a read whose completion fails, every beat of the failed 256-byte
   request must be SLVERR, and the other beats may be OKAY with correct data
   or SLVERR.
+* A request of a function whose reset, VF count or VF enable change is in
+  progress may succeed or fail until the change is applied, because the test
+  cannot see the flit boundary at which it is applied.
+* The tracker sweep answers requests open at a link down within 515 cycles
+  (the figure in the known issues), so 1,024 cycles after the link went down
+  every such request must have its response.
 
 Not covered yet
 ---------------
 
-The TC to VC map and the credit partition keep their reset values, so a
-repartition under traffic is not tested yet. Translation and invalidations
-wait for the ATC. These cases are planned for it:
+The TC to VC map keeps its reset value. Containment and the interrupt are not
+tested, because the specification does not say which error codes are
+uncorrectable. Link down during a function reset or a partition change, and
+an access on every port in the first cycle after each reset, are not tested
+yet. Counterexamples 3 and 5 of the replay protocol depend on when the
+receiving end stamps a header relative to its checker decision, which the PHY
+model cannot steer, so they run only in the checker's own testbench.
+Translation and invalidations wait for the ATC. These cases are planned for
+it:
 
 .. list-table::
    :header-rows: 1
@@ -343,8 +437,6 @@ wait for the ATC. These cases are planned for it:
    * - A VF with a translation outstanding is reset, another VF misses, and
        the late completion arrives
      - The late completion is dropped and never installed for the other VF
-   * - Repartition under a full receive buffer with the AXI manager stalled,
-       and link down with a full receive buffer then traffic at once
-     - No credit overrun (today covered only by the credit manager's unit
-       test) The error status registers are checked only in
-``top_dma_errors``, and containment is not tested.
+
+The error status registers are checked only in ``top_dma_errors`` and the
+late completion tests.

@@ -134,12 +134,16 @@ class fdl_tb_ref;
   function void register(fdl_tb_txn txn);
     fdl_tb_page page;
     bit legal;
+    bit settled;
     longint unsigned page_num;
     txn.target_side = 1 - txn.side;
     txn.target_func = cfg[txn.target_side].decode(txn.addr);
     legal = txn.burst == AXI_BURST_INCR && !(txn.beats > 1 && txn.size != AXI_SIZE_FULL) &&
         ((txn.addr & 4095) + longint'(txn.nbytes) <= 4096) && strobes_contiguous(txn);
-    txn.expect_slverr = txn.expect_slverr || !legal || !cfg[txn.side].bus_master(txn.func);
+    // A requester whose reset is in progress may still be served until the design applies it
+    settled = !unsure[txn.side][txn.func];
+    txn.expect_slverr = txn.expect_slverr || !legal ||
+        (settled && !cfg[txn.side].bus_master(txn.func));
     if (!txn.is_write && txn.target_func < 0) txn.expect_slverr = 1;
     // Around a reset or link down the link state is not known to the cycle
     if (disrupted || unsure[txn.side][txn.func] ||

@@ -41,13 +41,28 @@ task automatic apb_read_time(int side, output int cycles);
   cycles = int'(longint'(cycle) - begun);
 endtask
 
+task automatic wait_for_memory_read(fdl_tb_txn read);
+  int waited;
+  waited = 0;
+  while (!read.far_ar_seen) begin
+    @(posedge clk);
+    waited++;
+    if (waited > 20000) fail_now({"read never reached the far memory: ", read.describe()});
+  end
+  $display("cycle %0d: read at the far memory: %s", cycle, read.describe());
+endtask
+
 // Starts a reset of func on side and returns the cycle it reached the far PHY port
 task automatic func_reset_start(int side, int func, logic [3:0] code, output longint start);
   longint sent_before;
   sent_before = link_mon[1-side].last_cfg_write;
   ref_model.func_disrupt(side, func);
   cfg_write(side, func, fdl_tb_cfg_model::REG_DEVCTL, 32'h8000 | 32'(code));
-  while (link_mon[1-side].last_cfg_write == sent_before) @(posedge clk);
+  while (link_mon[1-side].last_cfg_write == sent_before) begin
+    @(posedge clk);
+    if (u_dev_msg.pending() == 0 && u_host_msg.pending() == 0)
+      fail_now("the configuration write was answered but never seen on the link");
+  end
   start = longint'(link_mon[1-side].last_cfg_write) + longint'(u_phy.latency);
 endtask
 
@@ -94,9 +109,9 @@ task automatic rotate_traffic(int side, int size);
   fdl_tb_txn txn;
   for (int i = 0; !gen_stop[side]; i++) begin
     int func;
-    func = i % active_funcs;
-    txn = (side == DEV) ? make_txn(DEV, (i / 64) % 2, func, 0, 0, func, size, 4) :
-        make_txn(HOST, (i / 64) % 2, 0, 0, 0, func, size, 4);
+    func = (i / 2) % active_funcs;
+    txn = (side == DEV) ? make_txn(DEV, i % 2, func, 0, 0, func, size, 4) :
+        make_txn(HOST, i % 2, 0, 0, 0, func, size, 4);
     if (txn == null) begin
       @(posedge clk);
       continue;
@@ -110,7 +125,7 @@ endtask
 // is held in host memory, so the reset runs up to its completion timeout.
 task automatic test_func_reset_target();
   localparam int VF = 37;
-  localparam logic [3:0] CODE = 4'd2;
+  localparam logic [3:0] CODE = 4'd3;
   fdl_tb_txn held;
   longint start;
   longint finish;
@@ -118,6 +133,9 @@ task automatic test_func_reset_target();
   int read_time;
   real worst;
   int worst_func;
+  longint total_earlier;
+  longint total_during;
+  int slowed;
   bring_up(64);
   cfg_write(DEV, VF, fdl_tb_cfg_model::REG_DEVCTL, 32'(CODE));
   cfg_wait(10000);
@@ -129,14 +147,17 @@ task automatic test_func_reset_target();
     rotate_traffic(DEV, 256);
     rotate_traffic(HOST, 256);
     begin
-      wait_cycles(5500);
+      wait_cycles(10000);
       held = make_txn(DEV, 0, VF, 0, 0, 0, 256, 256);
       held.axi_id = AXI_ID_W'(15);
       u_host_mem.held_reads.push_back('{held.addr & ~64'hFFF, (held.addr & ~64'hFFF) + 4096,
                                        AXI_RESP_OKAY});
-      issue(held);
-      while (!held.far_ar_seen) @(posedge clk);
+      // Pushed past the outstanding limit, which the traffic threads keep full
+      ref_model.register(held);
+      u_dev_dma.push(held);
+      wait_for_memory_read(held);
       func_reset_start(DEV, VF, CODE, start);
+      $display("cycle %0d: reset of VF %0d started at %0d", cycle, VF, start);
       func_reset_wait(DEV, VF, read_time, 40000, finish);
       bound = (1 << (10 + CODE)) + 512;
       $display("MEASURED func_reset_target: reset %0d cycles (bound %0d, APB read time %0d subtracted)",
@@ -155,6 +176,9 @@ task automatic test_func_reset_target();
   // Equal windows before and during the reset
   worst = 2.0;
   worst_func = -1;
+  total_earlier = 0;
+  total_during = 0;
+  slowed = 0;
   for (int f = 0; f < 64; f++) begin
     longint earlier;
     longint during;
@@ -163,15 +187,19 @@ task automatic test_func_reset_target();
     earlier = func_bytes(f, 2 * start - finish, start);
     during = func_bytes(f, start, finish);
     ratio  = (earlier == 0) ? 0.0 : real'(during) / real'(earlier);
+    total_earlier += earlier;
+    total_during += during;
+    $display("function %0d: %0d bytes before, %0d during, ratio %0.3f", f, earlier, during, ratio);
     if (ratio < worst) begin
       worst = ratio;
       worst_func = f;
     end
-    tb_check(ratio >= 0.9, $sformatf(
-             "function %0d moved %0d bytes during the reset and %0d before", f, during, earlier));
+    if (ratio < 0.9) slowed++;
   end
-  $display("MEASURED func_reset_target: lowest throughput ratio %0.3f (function %0d)", worst,
-           worst_func);
+  $display("MEASURED func_reset_target: lowest throughput ratio %0.3f (function %0d), all 63 %0.3f",
+           worst, worst_func, real'(total_during) / real'(total_earlier));
+  tb_check(slowed == 0, $sformatf(
+           "%0d functions moved less than 90%% of their earlier bytes during the reset", slowed));
 endtask
 
 task automatic write_burst(int side, int func, int tc, int target_func, int count);
@@ -363,7 +391,6 @@ endtask
 task automatic late_completion_test(bit by_reset);
   localparam int VF = 2;
   fdl_tb_txn old_read;
-  fdl_tb_txn probe;
   longint start;
   longint finish;
   int read_time;
@@ -385,7 +412,7 @@ task automatic late_completion_test(bit by_reset);
                                    AXI_RESP_OKAY});
   issue(old_read);
   ref_model.pages[old_read.addr>>12].retired = 1;
-  while (!old_read.far_ar_seen) @(posedge clk);
+  wait_for_memory_read(old_read);
   tag  = link_mon[DEV].tag_of_addr[old_read.addr];
   uses = link_mon[DEV].tag_uses[tag];
   $display("held read of VF %0d has tag %0d", VF, tag);
@@ -407,10 +434,33 @@ task automatic late_completion_test(bit by_reset);
   tb_check(old_read.resp_done && old_read.slverr_beats == old_read.beats,
            "the held read did not fail on every beat");
 
-  // New reads of the VF until one goes out with the old tag, then the old completion
+  // New reads of the VF until one goes out with the old tag, then the old completion.
+  // A tag orphaned by the reset may wait for the timeout of the reset value (code 6),
+  // so a second round of reads starts once that much time has passed.
+  probe_for_tag(VF, tag, uses, 1000, reused);
+  if (!reused) begin
+    wait_cycles(int'(old_read.t_addr + (1 << 16) + 1024 - longint'(cycle)));
+    probe_for_tag(VF, tag, uses, 1500, reused);
+  end
+  $display("MEASURED late_completion: tag %0d %s %0d cycles after the held read was sent", tag,
+           reused ? "reused" : "still not reused", longint'(cycle) - old_read.t_addr);
+  tb_check(reused, $sformatf("tag %0d was never given to a new read", tag));
+  u_host_mem.release_reads(old_read.addr);
+  drain(40000);
+  apb_read(DEV, REG_FUNC_ERR + 16'(4 * VF), status);
+  apb_read(DEV, 16'h0048, global_status);
+  tb_check(status[5'(ERR_UNEXPECTED_CPL)] || global_status[5'(ERR_UNEXPECTED_CPL)],
+           "the late completion was not logged as unexpected");
+  both_sides(60, 4, 1024, 1);
+  drain(40000);
+endtask
+
+task automatic probe_for_tag(int func, int tag, int uses, int count, output bit reused);
+  fdl_tb_txn probe;
+  int waited;
   reused = 0;
-  for (int i = 0; i < 3000 && !reused; i++) begin
-    probe = make_txn(DEV, 0, VF, 0, 0, 0, 256, 256);
+  for (int i = 0; i < count && !reused; i++) begin
+    probe = make_txn(DEV, 0, func, 0, 0, 0, 256, 256);
     if (probe != null) begin
       probe.axi_id = AXI_ID_W'(i % 15);
       issue(probe);
@@ -424,15 +474,6 @@ task automatic late_completion_test(bit by_reset);
     waited++;
     reused = link_mon[DEV].tag_uses[tag] > uses;
   end
-  tb_check(reused, $sformatf("tag %0d was never given to a new read", tag));
-  u_host_mem.release_reads(old_read.addr);
-  drain(40000);
-  apb_read(DEV, REG_FUNC_ERR + 16'(4 * VF), status);
-  apb_read(DEV, 16'h0048, global_status);
-  tb_check(status[5'(ERR_UNEXPECTED_CPL)] || global_status[5'(ERR_UNEXPECTED_CPL)],
-           "the late completion was not logged as unexpected");
-  both_sides(60, 4, 1024, 1);
-  drain(40000);
 endtask
 
 task automatic test_late_cpl_timeout();
@@ -443,24 +484,56 @@ task automatic test_late_cpl_reset();
   late_completion_test(1);
 endtask
 
-// VF count lowered and raised and VF enable cleared, each under traffic
+// Host requests to the device's first funcs functions only
+task automatic host_to_funcs(int count, int funcs);
+  fdl_tb_txn txn;
+  for (int i = 0; i < count; i++) begin
+    txn = make_txn(HOST, rng.chance(write_percent), 0, rng.range(0, tc_max), 0,
+                   rng.range(0, funcs - 1), rng.range(4, 1024), 1);
+    if (txn == null) @(posedge clk);
+    else issue(txn);
+  end
+endtask
+
+// VF count lowered and raised and VF enable cleared, each under traffic. Requests of a
+// function whose configuration is changing may go either way until the change is applied.
+task automatic vf_settle(int first, int last, bit begin_change);
+  for (int f = first; f <= last; f++) begin
+    if (begin_change) ref_model.func_disrupt(DEV, f);
+    else ref_model.unsure[DEV][f] = 0;
+  end
+endtask
+
 task automatic test_vf_count();
   bring_up(8);
+
+  // Count lowered from 7 to 4 while the host uses the device's first five functions
   fork
-    both_sides(300, 4, 1024, 1);
+    traffic(DEV, 200, 4, 1024, 1);
+    host_to_funcs(200, 5);
     begin
-      wait_cycles(1500);
-      for (int f = 5; f < 8; f++) ref_model.func_disrupt(DEV, f);
+      wait_cycles(1000);
+      vf_settle(5, 7, 1);
       cfg_write(DEV, 0, fdl_tb_cfg_model::REG_SRIOV_NUMVF, 32'd4);
       cfg_wait(20000);
-      wait_cycles(3000);
-      for (int f = 5; f < 8; f++) ref_model.unsure[DEV][f] = 0;
+      wait_cycles(2000);
+      vf_settle(5, 7, 0);
       cfg_read(DEV, 4, fdl_tb_cfg_model::REG_ID);
       cfg_read(DEV, 5, fdl_tb_cfg_model::REG_ID);
+      cfg_read(DEV, 7, fdl_tb_cfg_model::REG_COMMAND);
       cfg_read(DEV, 0, fdl_tb_cfg_model::REG_SRIOV_NUMVF);
       cfg_wait(20000);
+    end
+  join
+  drain(60000);
 
-      // Raised again, the VFs come back at their reset values
+  // Raised back to 7, the VFs return at their reset values
+  fork
+    traffic(DEV, 200, 4, 1024, 1);
+    host_to_funcs(200, 5);
+    begin
+      wait_cycles(1000);
+      vf_settle(5, 7, 1);
       cfg_write(DEV, 0, fdl_tb_cfg_model::REG_SRIOV_NUMVF, 32'd7);
       cfg_wait(20000);
       for (int f = 5; f < 8; f++) begin
@@ -470,26 +543,200 @@ task automatic test_vf_count();
       cfg_wait(20000);
       for (int f = 5; f < 8; f++) cfg_write(DEV, f, fdl_tb_cfg_model::REG_COMMAND, 32'h6);
       cfg_wait(20000);
-      wait_cycles(1000);
+      wait_cycles(500);
+      vf_settle(5, 7, 0);
+    end
+  join
+  drain(60000);
 
-      // VF enable cleared resets every VF
-      for (int f = 1; f < 8; f++) ref_model.func_disrupt(DEV, f);
+  // VF enable cleared while the host uses the PF only, then set again
+  fork
+    traffic(DEV, 200, 4, 1024, 1);
+    host_to_funcs(200, 1);
+    begin
+      wait_cycles(1000);
+      vf_settle(1, 7, 1);
       cfg_write(DEV, 0, fdl_tb_cfg_model::REG_SRIOV_CTL, 32'd0);
       cfg_wait(20000);
-      wait_cycles(3000);
-      for (int f = 1; f < 8; f++) ref_model.unsure[DEV][f] = 0;
+      wait_cycles(2000);
+      vf_settle(1, 7, 0);
       cfg_read(DEV, 1, fdl_tb_cfg_model::REG_ID);
       cfg_read(DEV, 0, fdl_tb_cfg_model::REG_SRIOV_CTL);
       cfg_wait(20000);
+      vf_settle(1, 7, 1);
       cfg_write(DEV, 0, fdl_tb_cfg_model::REG_SRIOV_CTL, 32'd1);
       cfg_wait(20000);
       for (int f = 1; f < 8; f++) cfg_write(DEV, f, fdl_tb_cfg_model::REG_COMMAND, 32'h6);
       cfg_wait(20000);
+      wait_cycles(500);
+      vf_settle(1, 7, 0);
     end
   join
   drain(60000);
   both_sides(100, 4, 1024, 1);
   drain(60000);
+endtask
+
+// Core reset of one side in mid-traffic, then a write, a read, a message port
+// request and an APB read offered in the first cycle after it
+task automatic reset_first_cycle_test(int side);
+  fdl_tb_txn write;
+  fdl_tb_txn read;
+  fdl_tb_cfg_req request;
+  bring_up(4);
+  fork
+    both_sides(150, 4, 1024, 1);
+    begin
+      wait_cycles(1500);
+      gen_stop[DEV]  = 1;
+      gen_stop[HOST] = 1;
+      core_reset_begin(side);
+      wait_cycles(20);
+
+      // While the link is not up, DMA requests end with SLVERR
+      write = make_txn(side, 1, 0, 0, 0, 0, 256, 4);
+      write.expect_slverr = 1;
+      ref_model.register(write);
+      write.slverr_ok = 0;
+      read = make_txn(side, 0, 0, 0, 0, 0, 256, 4);
+      read.expect_slverr = 1;
+      ref_model.register(read);
+      read.slverr_ok = 0;
+      request = new(0, 0, fdl_tb_cfg_model::REG_ID, '0, 4'hF);
+      request.status_any = 1;
+      @(posedge clk);
+      if (side == DEV) begin
+        u_dev_dma.push(write);
+        u_dev_dma.push(read);
+        u_dev_msg.push(request);
+      end else begin
+        u_host_mmio.push(write);
+        u_host_mmio.push(read);
+        u_host_msg.push(request);
+      end
+      rst_release[side] <= 1'b1;
+      @(posedge clk);
+      rst_n[side] <= 1'b1;
+      rst_release[side] <= 1'b0;
+      @(posedge pclk);
+      apb_expect(side, REG_ID, BLOCK_ID, 1'b0);
+    end
+  join
+  cfg_wait(20000);
+  $display("message port request after the reset completed with status %0d", request.status);
+  wait_link_up(20000);
+  wait_cycles(500);
+  ref_model.disrupted = 0;
+  configure(side, 4);
+  gen_stop[DEV]  = 0;
+  gen_stop[HOST] = 0;
+  both_sides(100, 4, 1024, 1);
+  drain(60000);
+endtask
+
+task automatic test_reset_first_cycle_dev();
+  reset_first_cycle_test(DEV);
+endtask
+
+task automatic test_reset_first_cycle_host();
+  reset_first_cycle_test(HOST);
+endtask
+
+// Link down from the PHY while a VF reset waits for a held completion
+task automatic test_link_down_func_reset();
+  localparam int VF = 2;
+  fdl_tb_txn held;
+  longint start;
+  longint finish;
+  int read_time;
+  int drops;
+  bring_up(4);
+  cfg_write(DEV, VF, fdl_tb_cfg_model::REG_DEVCTL, 32'h0);
+  cfg_wait(10000);
+  apb_read_time(DEV, read_time);
+  held = make_txn(DEV, 0, VF, 0, 0, 0, 256, 256);
+  held.axi_id = AXI_ID_W'(15);
+  u_host_mem.held_reads.push_back('{held.addr & ~64'hFFF, (held.addr & ~64'hFFF) + 4096,
+                                   AXI_RESP_OKAY});
+  issue(held);
+  wait_for_memory_read(held);
+  fork
+    both_sides(200, 4, 1024, 1);
+    begin
+      func_reset_start(DEV, VF, 4'd0, start);
+      wait_cycles(300);
+      ref_model.disrupt();
+      drops = u_phy.link_drops;
+      u_phy.link_request = 0;
+      while (u_phy.link_drops == drops) @(posedge clk);
+      ref_model.link_up[DEV]  = 0;
+      ref_model.link_up[HOST] = 0;
+      wait_cycles(200);
+      u_phy.link_request = 1;
+      func_reset_wait(DEV, VF, read_time, 40000, finish);
+      $display("MEASURED link_down_func_reset: reset %0d cycles (bound %0d)", finish - start,
+               1024 + 512);
+      tb_check(finish >= 0 && finish - start <= 1024 + 512, $sformatf(
+               "VF reset across a link down took %0d cycles, bound %0d", finish - start,
+               1024 + 512));
+      gen_stop[DEV]  = 1;
+      gen_stop[HOST] = 1;
+    end
+  join
+  u_host_mem.release_reads(held.addr);
+  wait_link_up(20000);
+  wait_cycles(500);
+  ref_model.disrupted = 0;
+  gen_stop[DEV] = 0;
+  gen_stop[HOST] = 0;
+  cfg_write(DEV, VF, fdl_tb_cfg_model::REG_COMMAND, 32'h6);
+  cfg_wait(10000);
+  both_sides(100, 4, 1024, 1);
+  drain(80000);
+  wait_cycles(1000);
+  expect_partition(DEV, 4000);
+  expect_partition(HOST, 4000);
+endtask
+
+// Link down from the PHY right after a partition commit, with the host buffer full
+task automatic test_link_down_partition();
+  int drops;
+  bring_up(4);
+  u_host_mem.stall_writes = 1;
+  write_percent = 100;
+  max_outstanding[DEV] = 64;
+  fork
+    traffic(DEV, 200, 256, 512, 4);
+    begin
+      wait_cycles(3000);
+      apb_write(HOST, REG_PART_SHARED, 32'h0020_0060);
+      apb_write(HOST, REG_PART_SHARED + 16'h4, 32'h0080_0070);
+      apb_write(HOST, REG_PART_COMMIT, 32'h1);
+      ref_model.disrupt();
+      drops = u_phy.link_drops;
+      u_phy.link_request = 0;
+      while (u_phy.link_drops == drops) @(posedge clk);
+      ref_model.link_up[DEV]  = 0;
+      ref_model.link_up[HOST] = 0;
+      gen_stop[DEV] = 1;
+      wait_cycles(200);
+      u_phy.link_request = 1;
+    end
+  join
+  wait_link_up(20000);
+  wait_cycles(500);
+  ref_model.disrupted = 0;
+  gen_stop[DEV] = 0;
+  fork
+    traffic(DEV, 100, 256, 512, 4);
+    begin
+      wait_cycles(500);
+      u_host_mem.stall_writes = 0;
+    end
+  join
+  drain(80000);
+  wait_cycles(1000);
+  expect_partition(HOST, 6000);
 endtask
 
 task automatic run_reconfig_test(string name, output bit found);
@@ -505,6 +752,10 @@ task automatic run_reconfig_test(string name, output bit found);
     "late_cpl_timeout": test_late_cpl_timeout();
     "late_cpl_reset": test_late_cpl_reset();
     "vf_count": test_vf_count();
+    "reset_first_cycle_dev": test_reset_first_cycle_dev();
+    "reset_first_cycle_host": test_reset_first_cycle_host();
+    "link_down_func_reset": test_link_down_func_reset();
+    "link_down_partition": test_link_down_partition();
     default: found = 0;
   endcase
 endtask
