@@ -50,7 +50,8 @@ column names the test or run that shows the case, or says that none runs yet.
      - Two-phase change: shrinks hold back returns, growth comes only from
        freed space. An assertion bounds advertised and not returned credits
        by the buffer.
-     - ``credit_partition``, ``top_partition_full``.
+     - ``credit_partition``, ``top_partition_full``,
+       ``top_link_down_partition``.
    * - 5
      - Link down while the receive buffer holds 154 lines behind a stalled
        WREADY. The new session advertises the full partition and the buffer

@@ -296,6 +296,24 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
        cycles, the first advertisement of the new session stays below 256
        lines while old writes still hold the buffer, traffic starts at once,
        and the partition is advertised in full once idle
+   * - ``top_link_down_func_reset``
+     - Link down from the PHY 300 cycles into a reset of VF 2, whose read is
+       held in host memory, under traffic both ways. The reset ends within
+       its bound, and traffic after link up is checked in full
+   * - ``top_link_down_partition``
+     - Link down from the PHY right after a partition commit while the host
+       buffer is full behind stalled writes. Traffic starts at once after
+       link up, and the new partition is advertised once idle
+   * - ``top_error_irq``
+     - A FIXED burst of function 2 with the ``ERROR`` and ``FIRST``
+       interrupts enabled. Every function's status word, the pending
+       vectors, the first-error log, ``IRQ_STATUS`` and ``irq_o`` are checked,
+       then cleared, and traffic after it raises no interrupt
+   * - ``top_reset_first_cycle_dev``, ``top_reset_first_cycle_host``
+     - Core reset of one side in mid-traffic, then a DMA write and a DMA
+       read (both SLVERR, the link being down), a configuration read on the
+       message port (it must complete) and an APB read of ``ID`` (normal),
+       all offered in the first cycle after the reset
 
 Targets
 -------
@@ -409,9 +427,9 @@ Not covered yet
 
 The TC to VC map keeps its reset value. Containment and the interrupt are not
 tested, because the specification does not say which error codes are
-uncorrectable. Link down during a function reset or a partition change, and
-an access on every port in the first cycle after each reset, are not tested
-yet. Counterexamples 3 and 5 of the replay protocol depend on when the
+uncorrectable. The message port request offered in the first cycle after a
+core reset is only required to complete, because the specification gives no
+status for a request made while the link is down. Counterexamples 3 and 5 of the replay protocol depend on when the
 receiving end stamps a header relative to its checker decision, which the PHY
 model cannot steer, so they run only in the checker's own testbench.
 Translation and invalidations wait for the ATC. These cases are planned for
@@ -438,5 +456,5 @@ it:
        the late completion arrives
      - The late completion is dropped and never installed for the other VF
 
-The error status registers are checked only in ``top_dma_errors`` and the
-late completion tests.
+The error status registers are checked in ``top_dma_errors``,
+``top_error_irq`` and the late completion tests.

@@ -132,6 +132,7 @@ task automatic test_func_reset_target();
   int bound;
   int read_time;
   real worst;
+  real control;
   int worst_func;
   longint total_earlier;
   longint total_during;
@@ -147,7 +148,7 @@ task automatic test_func_reset_target();
     rotate_traffic(DEV, 256);
     rotate_traffic(HOST, 256);
     begin
-      wait_cycles(10000);
+      wait_cycles(18000);
       held = make_txn(DEV, 0, VF, 0, 0, 0, 256, 256);
       held.axi_id = AXI_ID_W'(15);
       u_host_mem.held_reads.push_back('{held.addr & ~64'hFFF, (held.addr & ~64'hFFF) + 4096,
@@ -172,6 +173,19 @@ task automatic test_func_reset_target();
   join
   u_host_mem.release_reads(held.addr);
   drain(80000);
+
+  // Two equal windows before the reset show how much the figure varies without one
+  control = 2.0;
+  for (int f = 0; f < 64; f++) begin
+    longint first;
+    longint second;
+    if (f == VF) continue;
+    first  = func_bytes(f, 3 * start - 2 * finish, 2 * start - finish);
+    second = func_bytes(f, 2 * start - finish, start);
+    if (first > 0 && real'(second) / real'(first) < control) control = real'(second) / real'(first);
+  end
+  $display("MEASURED func_reset_target: lowest ratio of two equal windows before the reset %0.3f",
+           control);
 
   // Equal windows before and during the reset
   worst = 2.0;
@@ -739,6 +753,55 @@ task automatic test_link_down_partition();
   expect_partition(HOST, 6000);
 endtask
 
+// One logged error of a known function: status words, pending vector, first-error
+// log and the interrupt, then their clears
+task automatic test_error_irq();
+  localparam int FUNC = 2;
+  localparam logic [15:0] REG_IRQ_STATUS = 16'h0040;
+  localparam logic [15:0] REG_IRQ_ENABLE = 16'h0044;
+  localparam logic [15:0] REG_FIRST_ERR_INFO = 16'h0050;
+  localparam logic [15:0] REG_ERR_PENDING0 = 16'h0118;
+  fdl_tb_txn txn;
+  logic [31:0] value;
+  bring_up(4);
+  apb_write(DEV, REG_IRQ_ENABLE, 32'h5);
+  wait_cycles(20);
+  tb_check(irq[DEV] === 1'b0, "interrupt high with nothing logged");
+
+  // A FIXED burst of function 2 is refused and logged on it
+  txn = make_txn(DEV, 1, FUNC, 0, 0, 0, 256, 128);
+  txn.burst = 2'b00;
+  issue(txn);
+  drain(20000);
+  wait_cycles(20);
+  tb_check(irq[DEV] === 1'b1, "interrupt low after an error was logged");
+  for (int f = 0; f < 64; f++) begin
+    apb_expect(DEV, REG_FUNC_ERR + 16'(4 * f),
+               (f == FUNC) ? (32'h1 << int'(ERR_AXI_SUB_BURST)) : 32'h0, 1'b0);
+  end
+  apb_expect(DEV, REG_ERR_PENDING0, 32'h1 << FUNC, 1'b0);
+  apb_expect(DEV, REG_ERR_PENDING0 + 16'h4, 32'h0, 1'b0);
+  apb_expect(DEV, REG_IRQ_STATUS, 32'h5, 1'b0);
+  apb_read(DEV, REG_FIRST_ERR_INFO, value);
+  tb_check(value[0] && value[1] && value[7:4] == 4'(ERR_AXI_SUB_BURST) && value[13:8] == 6'(FUNC),
+           $sformatf("first error log %08h, function %0d code %0d expected", value, FUNC,
+                     ERR_AXI_SUB_BURST));
+
+  // Clears
+  apb_write(DEV, REG_FUNC_ERR + 16'(4 * FUNC), 32'hFFFF_FFFF);
+  apb_write(DEV, REG_FIRST_ERR_INFO, 32'h1);
+  apb_write(DEV, REG_IRQ_STATUS, 32'h7);
+  wait_cycles(20);
+  tb_check(irq[DEV] === 1'b0, "interrupt still high after the causes were cleared");
+  apb_expect(DEV, REG_FUNC_ERR + 16'(4 * FUNC), 32'h0, 1'b0);
+  apb_expect(DEV, REG_ERR_PENDING0, 32'h0, 1'b0);
+  apb_expect(DEV, REG_FIRST_ERR_INFO, 32'h0, 1'b0);
+  apb_expect(DEV, REG_IRQ_STATUS, 32'h0, 1'b0);
+  both_sides(60, 4, 1024, 1);
+  drain(40000);
+  tb_check(irq[DEV] === 1'b0 && irq[HOST] === 1'b0, "interrupt raised by error-free traffic");
+endtask
+
 task automatic run_reconfig_test(string name, output bit found);
   found = 1;
   case (name)
@@ -752,6 +815,7 @@ task automatic run_reconfig_test(string name, output bit found);
     "late_cpl_timeout": test_late_cpl_timeout();
     "late_cpl_reset": test_late_cpl_reset();
     "vf_count": test_vf_count();
+    "error_irq": test_error_irq();
     "reset_first_cycle_dev": test_reset_first_cycle_dev();
     "reset_first_cycle_host": test_reset_first_cycle_host();
     "link_down_func_reset": test_link_down_func_reset();
