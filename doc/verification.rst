@@ -254,10 +254,15 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
      - Every dev flit lost under traffic. Four timer expiries on one side,
        one retrain, every request open at the link down answered within
        1,024 cycles, and clean traffic in the new session
-   * - ``top_replay_cex1_back_to_back``, ``top_replay_cex2_lost_nak``,
-       ``top_replay_cex4_lost_tail``, ``top_replay_cex6_bad_then_lost``,
-       ``top_replay_cex7_idle_replay``
-     - Counterexamples 1, 2, 4, 6 and 7 of the replay protocol, each with the
+   * - ``top_replay_cex1_back_to_back``
+     - Counterexample 1 of the replay protocol: six pairs of new flits sent
+       one cycle apart arrive bad, each pair with the link one cycle longer,
+       so that the receiving end's slot phase differs. At least one pair must
+       raise only a go-back-N nak with one rewind, and every pair one
+       go-back-N nak and at most one rewind per nak
+   * - ``top_replay_cex2_lost_nak``, ``top_replay_cex4_lost_tail``,
+       ``top_replay_cex6_bad_then_lost``, ``top_replay_cex7_idle_replay``
+     - Counterexamples 2, 4, 6 and 7 of the replay protocol, each with the
        outcome that the replay protocol document gives, checked by nak
        counts, replayed flits, rewinds and the replay timer counter
    * - ``top_func_reset_target``

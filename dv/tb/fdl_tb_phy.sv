@@ -28,6 +28,7 @@ module fdl_tb_phy
   localparam int PICK_ANY = 3;
   localparam int PICK_NAK = 4;
   localparam int PICK_REPLAY = 5;
+  localparam int PICK_PAIR = 6;
 
   typedef struct {
     int kind;
@@ -73,6 +74,7 @@ module fdl_tb_phy
   longint unsigned bad_at[2][int];
   bit link_up = 0;
   int up_count = 0;
+  longint unsigned last_new_at[2] = '{0, 0};
   int retrain_hold = 0;
   int slot_phase = 0;
   bit slot = 0;
@@ -115,6 +117,9 @@ module fdl_tb_phy
       PICK_ANY: return 1;
       PICK_NAK: return int'(hdr.ack_type) == injection.value;
       PICK_REPLAY: return hdr.flit_type == FLIT_PAYLOAD && !is_new;
+      PICK_PAIR:
+      return is_new && last_new_at[from_side] + 1 == cycle && in_flight[from_side].size() > 0 &&
+          in_flight[from_side][$].payload;
       default: return 0;
     endcase
   endfunction
@@ -192,6 +197,16 @@ module fdl_tb_phy
       if (planned[from_side][0].skip > 0) begin
         planned[from_side][0].skip--;
       end else begin
+        // A pair takes the new flit of the cycle before too, which is still in flight
+        if (planned[from_side][0].pick == PICK_PAIR) begin
+          item_t earlier;
+          earlier = in_flight[from_side].pop_back();
+          apply(earlier, planned[from_side][0].kind, planned[from_side][0].group);
+          in_flight[from_side].push_back(earlier);
+          injected[from_side][planned[from_side][0].kind]++;
+          injected_at[from_side].push_back(cycle - 1);
+          injected_seq[from_side].push_back(earlier.seq);
+        end
         apply(item, planned[from_side][0].kind, planned[from_side][0].group);
         injected[from_side][planned[from_side][0].kind]++;
         injected_at[from_side].push_back(cycle);
@@ -205,6 +220,7 @@ module fdl_tb_phy
         injected[from_side][kind]++;
       end
     end
+    if (is_new) last_new_at[from_side] = cycle;
     in_flight[from_side].push_back(item);
   endtask
 

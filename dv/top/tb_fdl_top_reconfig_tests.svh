@@ -110,8 +110,8 @@ task automatic rotate_traffic(int side, int size);
   for (int i = 0; !gen_stop[side]; i++) begin
     int func;
     func = (i / 2) % active_funcs;
-    txn = (side == DEV) ? make_txn(DEV, i % 2, func, 0, 0, func, size, 4) :
-        make_txn(HOST, i % 2, 0, 0, 0, func, size, 4);
+    txn = (side == DEV) ? make_txn(DEV, i % 2 == 1, func, 0, 0, func, size, 4) :
+        make_txn(HOST, i % 2 == 1, 0, 0, 0, func, size, 4);
     if (txn == null) begin
       @(posedge clk);
       continue;

@@ -228,17 +228,40 @@ task automatic test_replay_timer_retrain();
   tb_check(u_phy.retrains == 1, "more than one retrain");
 endtask
 
-// Counterexample 1: flits n and n+1 bad in consecutive slots
+// Counterexample 1: flits n and n+1 bad in consecutive cycles. Whether the far end
+// stamps a header between its two decisions depends on its slot phase, so each pair
+// goes out with the link one cycle longer than the one before. Without a stamp between, only a go-back-N nak goes out and the
+// transmitter replays from n once. With one, each nak is acted on once.
 task automatic test_replay_cex1_back_to_back();
+  int hits;
   stream_setup();
-  u_phy.inject(DEV, 1, 0, 100);
-  u_phy.inject(DEV, 1, 1, 0);
-  traffic(DEV, 400, 512, 512, 512);
-  drain(60000);
-  tb_check(u_phy.injected[DEV][1] == 2, "the two bad flits were not injected");
-  tb_check(link_mon[HOST].gbn_count == 1, $sformatf(
-           "%0d go-back-N naks, one expected", link_mon[HOST].gbn_count));
-  expect_one_rewind_per_nak(DEV);
+  hits = 0;
+  for (int pair = 0; pair < 6; pair++) begin
+    int snaks;
+    int gbns;
+    int rewinds;
+    snaks = link_mon[HOST].snak_count;
+    gbns = link_mon[HOST].gbn_count;
+    rewinds = link_mon[DEV].rewinds;
+    u_phy.latency = 64 + pair;
+    u_phy.inject_at(DEV, 1, pair % 3, u_phy.PICK_PAIR, 0, 2);
+    traffic(DEV, 150, 512, 512, 512);
+    drain(60000);
+    tb_check(u_phy.injected_at[DEV].size() == 2 * (pair + 1) &&
+             u_phy.injected_at[DEV][2*pair+1] == u_phy.injected_at[DEV][2*pair] + 1,
+             "no two new flits one cycle apart were made bad");
+    snaks = link_mon[HOST].snak_count - snaks;
+    gbns = link_mon[HOST].gbn_count - gbns;
+    rewinds = link_mon[DEV].rewinds - rewinds;
+    $display("pair %0d: %0d selective and %0d go-back-N naks, %0d rewinds", pair, snaks, gbns,
+             rewinds);
+    tb_check(gbns == 1 && snaks <= 1 && rewinds >= 1 && rewinds <= snaks + gbns, $sformatf(
+             "pair %0d: %0d selective and %0d go-back-N naks, %0d rewinds", pair, snaks, gbns,
+             rewinds));
+    if (snaks == 0 && rewinds == 1) hits++;
+  end
+  $display("MEASURED replay_cex1_back_to_back: %0d of 6 pairs raised only a go-back-N nak", hits);
+  tb_check(hits > 0, "no pair arrived without a header stamped between its two decisions");
   expect_no_timer(DEV);
 endtask
 
@@ -251,6 +274,7 @@ task automatic test_replay_cex2_lost_nak();
   traffic(DEV, 400, 512, 512, 512);
   drain(60000);
   tb_check(u_phy.injected[DEV][1] == 2, "the two bad flits were not injected");
+  tb_check(u_phy.injected[HOST][1] == 1, "no header with the selective nak was made bad");
   tb_check(link_mon[HOST].gbn_count == 1, $sformatf(
            "%0d go-back-N naks, one expected", link_mon[HOST].gbn_count));
   tb_check(link_mon[DEV].replay_flits > 0, "the go-back-N nak was not acted on");
