@@ -22,9 +22,9 @@ Features not built
   sequence number once. The credit proof is bounded at 26 cycles, spends most
   of them on link initialization, and missed a planted fault in the
   eligibility headroom (``formal/README.rst``).
-* No top-level test yet of translation, invalidation, containment or
-  interrupts. The specification does not say which error codes are
-  uncorrectable, so the containment rule has no expected value yet.
+* No top-level test yet of translation, invalidation or containment. The
+  specification does not say which error codes are uncorrectable, so the
+  containment rule has no expected value yet.
 
 Failing tests
 -------------

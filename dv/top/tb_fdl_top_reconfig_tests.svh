@@ -300,7 +300,10 @@ task automatic link_down_test(int how);
       gen_stop[HOST] = 1;
       wait_cycles(200);
       if (how == 0) u_phy.link_request = 1;
+      // The PHY stays up under a software link down, so the monitors are told
+      // that a new session starts
       if (how == 1) begin
+        u_phy.drop_all();
         apb_write(DEV, REG_CTRL, 32'h0);
         apb_write(HOST, REG_CTRL, 32'h0);
       end
