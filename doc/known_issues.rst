@@ -86,13 +86,27 @@ offered W beats, so the limit is the bridge and queue handshake, not credits.
 
 Targets that were met: the receive gap after one uncorrectable flit was 150
 cycles against a bound of 168 (``top_replay_gap``), and a VF reset under
-traffic finished in 637 cycles against 2,136 (``top_func_reset``).
+traffic finished in 637 cycles against 2,136 (``top_func_reset``). With all 64
+functions enabled and the other 63 at full traffic both ways, a reset of VF 37
+with a lost completion took 7,049 cycles against 8,704, and every other
+function moved at least 93.2% of the bytes of an equal window before the
+reset, 99.6% over all 63 (``top_func_reset_target``). Two equal windows before
+the reset differ by up to 6.9% for one function, which is the resolution of
+that figure.
 
 Weaknesses found by reasoning, by the unit owners or by mutants
 ---------------------------------------------------------------
 
 * The test command takes about 15 minutes on eight cores, against an aim of
   ten, most of it in Verilator's C++ build of the two-instance testbench.
+* The top-level replay, function reset, partition, link down, error and
+  first-cycle tests (``top_replay_*``, ``top_func_reset_target``,
+  ``top_func_reset_shared``, ``top_late_cpl_*``, ``top_vf_count``,
+  ``top_partition_*``, ``top_link_down_*`` other than ``top_link_down``,
+  ``top_error_irq``, ``top_reset_first_cycle_*``) have run in the event
+  simulator only. Verilator parses and elaborates them without a warning,
+  but its C++ build of the testbench did not complete on two cores, so they
+  have not run there yet.
 
 * Unpacker drain rate: about 0.36 flits a cycle on a dense mix of unaligned
   TLPs against the link's 0.52, so sustained traffic of that shape fills the
