@@ -88,7 +88,8 @@ column names the test or run that shows the case, or says that none runs yet.
      - The DMA bridge stops splitting a reset function's reads. The tracker
        reports the function clean from its count of held tags or once its
        completion timeout has passed since the reset began.
-     - ``cpl_tracker``, ``cpl_tracker_small``.
+     - ``cpl_tracker``, ``cpl_tracker_small``, ``top_late_cpl_reset``,
+       ``top_func_reset_target``.
    * - 9
      - Pick, credit compare, round robin and debit form a loop of about 3.3 ns
        against 2.083 ns.
@@ -138,7 +139,7 @@ column names the test or run that shows the case, or says that none runs yet.
      - A 4-bit tag generation in the request header, changed at each reuse
        and echoed in the completion. A mismatch is dropped as unexpected.
      - ``cpl_tracker`` (late completions to reused tags),
-       ``top_late_cpl_timeout``.
+       ``top_late_cpl_timeout``, ``top_late_cpl_reset``.
    * - R2-3
      - A read held without a tag and later reads with the same ARID but other
        functions take all 512 tags, whose data cannot be returned before the

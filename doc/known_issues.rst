@@ -100,7 +100,8 @@ Weaknesses found by reasoning, by the unit owners or by mutants
 * The test command takes about 15 minutes on eight cores, against an aim of
   ten, most of it in Verilator's C++ build of the two-instance testbench.
 * The top-level replay, function reset, partition, link down, error and
-  first-cycle tests (``top_replay_*``, ``top_func_reset_target``,
+  first-cycle tests (``top_replay_*`` other than ``top_replay_gap``,
+  ``top_func_reset_target``,
   ``top_func_reset_shared``, ``top_late_cpl_*``, ``top_vf_count``,
   ``top_partition_*``, ``top_link_down_*`` other than ``top_link_down``,
   ``top_error_irq``, ``top_reset_first_cycle_*``) have run in the event
