@@ -19,13 +19,48 @@ acceptance order.
 
 ``fdl_tx_queues`` keeps four queues (strict posted, relaxed posted,
 non-posted, completion) for each function and VC as linked lists in banked
-one-port RAM, with only the heads in flops. Two round-robin arbiters pick up to
-one posted or completion TLP and one non-posted TLP a cycle. A non-posted head
-is eligible only when no earlier posted TLP of its function and VC is queued.
-The credit check is off the pick loop: ``fdl_credit_manager`` registers one
-eligible bit per class and VC with room for two of the largest TLPs, and the
-debit lands a cycle after the pick. The picked posted TLP streams as chunks
-(the header, then one chunk per payload line), two a cycle.
+one-port RAM. Only the heads, the tails and a count of unpicked entries per
+queue are in flops. Two round-robin arbiters pick up to one posted or
+completion TLP and one non-posted TLP a cycle. A non-posted head is eligible
+only when no earlier posted TLP of its function and VC is queued. A pop reads
+the head pointer in the cycle after the pick and the link RAM in the cycle
+after that. A queue picked in one cycle can be picked again in the next when
+its count shows an entry behind the first, and that pick takes its pointer
+from the link read of the first. One function and VC streaming one-line TLPs
+therefore gets one TLP a cycle.
+
+The credit check is off the pick loop. ``fdl_credit_manager`` registers one
+eligible bit per class and VC, and the scheduler registers it again together
+with its order checks, so a bit computed in cycle t governs the picks of
+cycles t, t+1 and t+2 before any of their debits reach the credit manager. The
+bit is therefore set only when the credits left cover three of the largest TLPs
+of the class (three headers and 12 data lines for posted TLPs, three headers
+and three lines for non-posted ones). The shared pool must cover three picks
+of each lane. The second register adds one cycle to the credit loop of about
+180 cycles, which at 1.3 TLPs a cycle needs about 233 headers in flight, still
+well below the receive buffer's 384 headers.
+
+The picked posted or completion TLP streams as chunks (the header, then one
+chunk per payload line), two a cycle, and the header of the next TLP may share
+a pair with the last line of the one before. A TLP of a header and one line
+therefore takes a cycle, so a stream of 64-byte writes carries at most 20 DWs
+a cycle against the link's 30.7 DWs of TLP space. The payload reads of the next
+pair are worked out a cycle ahead, and their banks are kept free of writes.
+A write always takes the lowest free entry of a bank set aside for its writer,
+so the address and data of each bank are chosen before the late write requests
+of the input ports, which only drive the enables. The four single-line ports (UR and
+configuration completions, messages, translation requests) share one register
+behind their arbiter. While it holds a TLP, a header of the same function and
+VC on another port waits, which keeps the order in which the ports handed
+them over.
+
+Every queued TLP keeps its translation epoch tag. The tag rides on the last
+chunk of a posted or completion TLP and on the non-posted lane beside the
+TLP, and every other chunk carries zero. A TLP that the queues drop (function
+reset purge or link down) returns its tag on ``xlat_release_o``, two a cycle
+at most. Chunks drained at link down go first, then the TLP dropped by the
+chunk engine, then the non-posted lane, and a drop that finds both slots taken
+waits a cycle.
 
 ``fdl_flit_packer`` places chunks into the 59-DW TLP space at DW granularity
 and keeps up to two finished flits ahead. ``fdl_flit_framer`` chooses a
@@ -42,11 +77,37 @@ Receive path
 deinterleaves it, checks the FEC flags and the CRC, and decides ack, selective
 nak or go-back-N. Good payload flits go into the hold buffer, two one-port
 banks by sequence parity, which releases them strictly in order and doubles as
-the elastic buffer in front of ``fdl_tlp_unpacker``. The unpacker finds TLP
-starts from the header's first-start field and from lengths decoded at every
-DW position, realigns payload to 128-byte address lines, drops malformed TLPs
-and sends requests on two lanes to ``fdl_rx_buffer`` and completions to their
-owner by tag range.
+the elastic buffer in front of ``fdl_tlp_unpacker``.
+
+The unpacker never chains TLP lengths from one start to the next inside a
+cycle. Every flit is decoded at each of its 59 DW positions (type, length,
+destination and the position of the TLP that would follow), and the start
+finder (``fdl_tlp_start_find``) follows those pointers from the header's
+first-start field, two a stage over three stages and one more beside the
+list. Each flit then reaches the planner as a list of up to eight starts in
+link order. Because every flit names its own first start, a long or malformed
+TLP never delays the start search of the flits after it.
+
+The planner works on a window of two flits with two beat engines. An engine
+holding an open TLP sends its next 128-byte line as soon as the window has all
+of its DWs, and a free engine takes the next start from the list, so two TLPs
+can be open at once and two can start in one cycle. For example, while one
+engine moves a 512-byte write through three flits a line a cycle, the other
+starts the one-DW TLPs packed behind it. A TLP keeps its lane from first beat
+to last, a lane never interleaves two TLPs, and when both request lanes start
+a TLP in the same cycle the one on lane 0 is earlier on the link. A header
+that straddles two flits is decoded from the second flit's first DWs and
+waits one cycle for that decode. The extract stage runs one cycle behind on
+its own copy of the window and cuts out headers and address-aligned lines.
+Requests leave through a queue of lane pairs to ``fdl_rx_buffer``,
+completions go to their owner by tag range (DMA tags, the translation range
+512 to 543 and the message-port range 544 to 575), and malformed TLPs are
+dropped with their credits returned. Every completion carries the count of
+posted requests of its VC that came before it on the link.
+
+``fdl_top`` builds the unpacker with ``REQ1_DATA`` at 0, because the receive
+buffer writes the payload line of lane 0 only. Lane 1 then carries requests
+without payload, and request payload moves one line a cycle.
 
 ``fdl_rx_buffer`` holds 384 headers and 256 lines in queues per class and VC,
 decodes BARs and dispatches memory requests to ``fdl_axi_mgr``, configuration
@@ -56,6 +117,77 @@ after the posted TLPs of its VC that arrived before it have finished, and it
 reports that progress as a per-VC count. Completions for DMA reads carry the
 same count as a ticket, so ``fdl_cpl_tracker`` returns read data only after
 the host writes that preceded it on the link.
+
+Translation
+-----------
+
+``fdl_atc`` translates the DMA bridge's lookups, one a cycle from its two ports
+(writes and reads) taken in turn. The cache holds 512 entries in 64 sets of 8
+ways. The set index is the XOR of the two lowest 6-bit fields of the 4 KB page
+number and the function, so a function's pages spread over the sets and two
+functions using the same addresses do not collide. An entry holds the
+function, the 4 KB page that missed, the page size (4 KB to 1 GB) and, in the
+data RAM, the translated page and the read and write permissions. A 2 MB page
+is stored in the set of the 4 KB page that missed, and the tag compare ignores
+the nine page bits below its size, so another 4 KB page of the same 2 MB page
+hits only if it maps to the same set. Otherwise it misses and gets its own
+copy. Replacement takes the first empty way, else a round-robin pointer per
+set.
+
+A lookup runs through a four-stage pipeline. Stage 1 reads the set's tags,
+which sit in flops (``fdl_atc_tags``), stage 2 compares the eight ways, stage
+3 reads the hit way from the one-port data RAM (``fdl_ram_1p``, 512 words of
+54 bits), and stage 4 checks the permission and returns the result. A fill
+uses the same pipeline: it picks its way in stage 1, writes the tag a cycle
+later and the data RAM in stage 3, so the RAM never sees a read and a write in
+one cycle. The lookup right behind a fill reads the new tag through a bypass,
+so every lookup behind the fill sees the new entry. Function state and link
+down are registered where they enter the cache, so they take effect a cycle
+late.
+
+A miss is matched in stage 3 against the 32 request slots
+(``fdl_atc_slots``). A lookup of the same function and 4 KB page joins the
+slot that is already waiting for that page, otherwise it takes a free slot,
+and if all 32 are busy it waits for one. The waiting lookups sit in
+``fdl_atc_waiters``, indexed by port and id. A slot sends one translation
+request, tag 512 plus the slot number, with a generation that changes each
+time the slot is reused. When the completion arrives the slot is answered, and
+the answer goes down the pipeline like a lookup: a good translation is
+installed and its waiters are sent back in as retries, which then hit. A
+failure or a timeout sends the waiters back as failures, which give ``ok=0``.
+The slot is free once its answer has left stage 4.
+
+Invalidations go into a queue of 32 as soon as they arrive
+(``fdl_atc_inval``). A walker takes the head and visits one set a cycle,
+reading a set in one cycle and clearing the matching ways in the next, while
+lookups go on. Every ok result is counted under the current epoch until the
+packer or the queues release it. When the walk has cleared its last set the
+current epoch is closed and the next one starts. The invalidation completion
+leaves once no lookup stamped with the closed epoch is left in the pipeline
+and the epoch's count has drained to zero. Epochs close in order, so the
+completions leave in arrival order, and with two epoch bits at most three
+closed epochs can wait for their releases. A fourth walk waits until the
+oldest has drained. The queue depth of 32 counts every invalidation not yet
+completed, including the one being walked and those waiting on their epoch.
+
+For example, a DMA write hits a page of function 5 just before an
+invalidation of that page arrives, and another hits it 20 cycles later while
+the walk is still on earlier sets. Both results carry epoch 1. The walk clears
+the entry in its 40th cycle and closes epoch 1 in its 64th. The completion
+leaves only after both writes have been released, which happens when the
+packer has placed their last bytes in a flit.
+
+A translation whose request was sent before an invalidation of its function
+arrived is marked crossed. It is never installed, its waiters retry and send a
+new request, and no later miss joins it. A function reset fails the
+function's waiting lookups, discards its queued invalidations and starts a
+walk that clears its entries. Its slots with a request already on its way are
+orphaned and keep their tag until the late completion arrives or the timeout
+expires, so that answer can never be taken for another request. The function
+counts as busy until its lookups have their results, its queued invalidations
+are discarded and the walk is done. Link down fails every slot and every
+waiting lookup, empties the cache at once and discards the queued
+invalidations.
 
 Control
 -------
@@ -93,6 +225,9 @@ simulation.
    * - Transmit payload store
      - 512 lines
      - eight one-port banks
+   * - Translation data
+     - 512 entries of 54 bits
+     - one-port, the tags beside it in flops
 
 Verification
 ------------

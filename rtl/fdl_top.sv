@@ -132,6 +132,7 @@ module fdl_top #(
   import fdl_pkg::*;
 
   localparam int unsigned NUM_ERR_SOURCES = 8;
+  localparam int unsigned STAT_INC_W = 4;
 
   // Link state
   link_state_e link_state;
@@ -145,6 +146,7 @@ module fdl_top #(
   func_vec_t                     func_in_reset;
   func_vec_t                     func_contained;
   func_vec_t                     func_busy;
+  func_vec_t                     ats_enable;
   bar_cfg_t                      bar_cfg;
   cto_code_t                     cto_code_list  [NUM_FUNCTIONS];
   cto_code_t [NUM_FUNCTIONS-1:0] cto_code;
@@ -154,24 +156,34 @@ module fdl_top #(
   end
 
   // Registers
-  logic                    sw_link_down;
-  logic                    sw_retrain;
-  logic              [7:0] tc_vc_map;
-  logic              [5:0] pf_bar_log2;
-  logic              [5:0] vf_bar_log2;
-  credit_partition_t       partition;
-  logic                    partition_commit;
+  logic                               sw_link_down;
+  logic                               sw_retrain;
+  logic              [           7:0] tc_vc_map;
+  logic              [           5:0] pf_bar_log2;
+  logic              [           5:0] vf_bar_log2;
+  credit_partition_t                  partition;
+  logic                               partition_commit;
 
   // Errors and counters
-  err_event_t              err_event        [NUM_ERR_SOURCES];
-  stat_vec_t               stat_framer;
-  stat_vec_t               stat_replay;
-  stat_vec_t               stat_checker;
-  stat_vec_t               stat_unpacker;
-  stat_vec_t               stat_txq;
-  stat_vec_t               stat_all;
+  err_event_t                         err_event        [NUM_ERR_SOURCES];
+  stat_vec_t                          stat_framer;
+  stat_vec_t                          stat_replay;
+  stat_vec_t                          stat_checker;
+  stat_vec_t                          stat_unpacker;
+  stat_vec_t                          stat_txq;
+  stat_vec_t                          stat_all;
+  logic              [STAT_INC_W-1:0] stat_inc         [      NUM_STATS];
+  logic              [           1:0] tlp_tx_count;
 
   assign stat_all = stat_framer | stat_replay | stat_checker | stat_unpacker | stat_txq;
+
+  // Counter increments: one-bit events, and the packer's TLP starts
+  always_comb begin
+    for (int id = 0; id < NUM_STATS; id++) begin
+      stat_inc[id] = STAT_INC_W'(stat_all[id]);
+    end
+    stat_inc[STAT_TLP_TX] = STAT_INC_W'(tlp_tx_count);
+  end
 
   // DMA bridge to transmit queues
   logic                                   dma_wr_line_valid;
@@ -205,19 +217,20 @@ module fdl_top #(
   localparam int unsigned MISC_MSG = 2;
   localparam int unsigned MISC_ATC = 3;
   logic                           [        3:0]               misc_valid;
-  txq_desc_t                                                  misc_desc      [4];
-  logic                           [ LINE_W-1:0]               misc_line      [4];
+  txq_desc_t                                                  misc_desc          [4];
+  logic                           [ LINE_W-1:0]               misc_line          [4];
   logic                           [        3:0]               misc_ready;
 
   // Queues to packer
   logic                           [        1:0]               p_valid;
-  tx_chunk_t                                                  p_chunk        [2];
+  tx_chunk_t                                                  p_chunk            [2];
   logic                                                       p_ready;
   logic                                                       np_valid;
   tx_np_tlp_t                                                 np_tlp;
   logic                                                       np_ready;
   logic                                                       np_purge_valid;
   logic                           [  TAG_W-1:0]               np_purge_tag;
+  xlat_tag_t                                                  txq_xlat_release   [2];
 
   // Scheduler and credits
   fdl_credit_pkg::tx_credit_ok_t                              tx_ok;
@@ -226,8 +239,8 @@ module fdl_top #(
   credit_update_t                                             cu;
   logic                                                       cu_taken;
   logic                                                       credits_ready;
-  credit_free_t                                               credit_take    [2];
-  credit_free_t                                               credit_free    [2];
+  credit_free_t                                               credit_take        [2];
+  credit_free_t                                               credit_free        [2];
   credit_free_t                                               malformed_free;
 
   // Packer, framer and replay buffer
@@ -246,6 +259,8 @@ module fdl_top #(
   logic                           [  SEQ_W-1:0]               nop_seq;
   logic                                                       flit_boundary;
   logic                                                       retrain_req;
+
+  xlat_tag_t                                                  packer_xlat_release[3];
 
   // Checker
   ack_info_t                                                  ack_info;
@@ -268,11 +283,8 @@ module fdl_top #(
   logic                                                       req1_ready;
   logic                                                       cpl_valid;
   rx_cpl_beat_t                                               cpl;
-  // Translation completions have no consumer until the translation cache is built
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                                                       ats_cpl_valid;
   rx_beat_t                                                   ats_cpl;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                                                       msg_cpl_valid;
   rx_beat_t                                                   msg_cpl;
 
@@ -302,42 +314,26 @@ module fdl_top #(
   func_vec_t                                                  busy_mgr;
   func_vec_t                                                  busy_msg;
 
-  assign func_busy = busy_dma | busy_tracker | busy_txq | busy_rxb | busy_mgr | busy_msg;
+  func_vec_t                                                  busy_atc;
 
-  // Translation cache not present: no translation TLPs, invalidations logged
-  assign misc_valid[MISC_ATC] = 1'b0;
-  assign misc_desc[MISC_ATC] = '0;
-  assign misc_line[MISC_ATC] = '0;
+  assign func_busy = busy_dma | busy_tracker | busy_txq | busy_rxb | busy_mgr | busy_msg | busy_atc;
 
-  always_comb begin
-    err_event[7] = '0;
-    err_event[7].valid = inv_valid;
-    err_event[7].func_known = 1'b1;
-    err_event[7].func = inv.info[FUNC_W-1:0];
-    err_event[7].code = ERR_UNSUPPORTED;
-    err_event[7].hdr = inv;
-  end
+  // Translation lookups and epoch releases
+  logic      atc_lookup_valid [               2];
+  atc_req_t  atc_lookup       [               2];
+  logic      atc_lookup_ready [               2];
+  logic      atc_result_valid [               2];
+  atc_rsp_t  atc_result       [               2];
+  xlat_tag_t dma_xlat_release;
+  xlat_tag_t xlat_release     [NUM_XLAT_RELEASE];
+  logic      inv_ready;
 
-  // The AXI manager takes B and R whenever it can, so both channels are held off
-  // here until the first cycle after reset to avoid accepting a response in reset.
-  logic out_of_reset_q;
-  logic mgr_bvalid;
-  logic mgr_bready;
-  logic mgr_rvalid;
-  logic mgr_rready;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_of_reset_q <= 1'b0;
-    end else begin
-      out_of_reset_q <= 1'b1;
-    end
-  end
-
-  assign mgr_bvalid     = m_axi_bvalid_i && out_of_reset_q;
-  assign mgr_rvalid     = m_axi_rvalid_i && out_of_reset_q;
-  assign m_axi_bready_o = mgr_bready && out_of_reset_q;
-  assign m_axi_rready_o = mgr_rready && out_of_reset_q;
+  assign xlat_release[0] = packer_xlat_release[0];
+  assign xlat_release[1] = packer_xlat_release[1];
+  assign xlat_release[2] = packer_xlat_release[2];
+  assign xlat_release[3] = txq_xlat_release[0];
+  assign xlat_release[4] = txq_xlat_release[1];
+  assign xlat_release[5] = dma_xlat_release;
 
   //--------------------------------------------------------------------------
   // Transmit path
@@ -386,6 +382,13 @@ module fdl_top #(
       .func_in_reset_i    (func_in_reset),
       .func_contained_i   (func_contained),
       .bar_cfg_i          (bar_cfg),
+      .ats_enable_i       (ats_enable),
+      .lookup_valid_o     (atc_lookup_valid),
+      .lookup_o           (atc_lookup),
+      .lookup_ready_i     (atc_lookup_ready),
+      .result_valid_i     (atc_result_valid),
+      .result_i           (atc_result),
+      .xlat_release_o     (dma_xlat_release),
       .dma_wr_line_valid_o(dma_wr_line_valid),
       .dma_wr_line_o      (dma_wr_line),
       .dma_wr_line_ready_i(dma_wr_line_ready),
@@ -402,6 +405,34 @@ module fdl_top #(
       .tag_req_o          (tag_req),
       .err_o              (err_event[0]),
       .func_busy_o        (busy_dma)
+  );
+
+  fdl_atc #(
+      .NUM_FUNCTIONS(NUM_FUNCTIONS)
+  ) u_atc (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .lookup_valid_i (atc_lookup_valid),
+      .lookup_i       (atc_lookup),
+      .lookup_ready_o (atc_lookup_ready),
+      .result_valid_o (atc_result_valid),
+      .result_o       (atc_result),
+      .release_i      (xlat_release),
+      .misc_valid_o   (misc_valid[MISC_ATC]),
+      .misc_desc_o    (misc_desc[MISC_ATC]),
+      .misc_line_o    (misc_line[MISC_ATC]),
+      .misc_ready_i   (misc_ready[MISC_ATC]),
+      .ats_cpl_valid_i(ats_cpl_valid),
+      .ats_cpl_i      (ats_cpl),
+      .inv_valid_i    (inv_valid),
+      .inv_i          (inv),
+      .inv_ready_o    (inv_ready),
+      .ats_enable_i   (ats_enable),
+      .func_in_reset_i(func_in_reset),
+      .cto_code_i     (cto_code),
+      .link_down_i    (link_down),
+      .err_o          (err_event[7]),
+      .func_busy_o    (busy_atc)
   );
 
   fdl_tx_queues #(
@@ -438,6 +469,7 @@ module fdl_top #(
       .link_down_i        (link_down),
       .np_purge_valid_o   (np_purge_valid),
       .np_purge_tag_o     (np_purge_tag),
+      .xlat_release_o     (txq_xlat_release),
       .tx_ok_i            (tx_ok),
       .debit_o            (debit),
       .debit_pool_i       (debit_pool),
@@ -497,7 +529,9 @@ module fdl_top #(
       .flit_full_o   (flit_full),
       .flit_partial_o(flit_partial),
       .flit_take_i   (flit_take),
-      .flit_body_o   (flit_body)
+      .flit_body_o   (flit_body),
+      .xlat_release_o(packer_xlat_release),
+      .tlp_count_o   (tlp_tx_count)
   );
 
   fdl_flit_framer u_flit_framer (
@@ -586,7 +620,10 @@ module fdl_top #(
       .stat_o                    (stat_checker)
   );
 
-  fdl_tlp_unpacker u_tlp_unpacker (
+  // The receive buffer writes the payload line of request lane 0 only
+  fdl_tlp_unpacker #(
+      .REQ1_DATA(1'b0)
+  ) u_tlp_unpacker (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .flit_valid_i   (rx_flit_valid),
@@ -663,7 +700,7 @@ module fdl_top #(
       .msg_ready_i     (rx_msg_ready),
       .inv_valid_o     (inv_valid),
       .inv_o           (inv),
-      .inv_ready_i     (1'b1),
+      .inv_ready_i     (inv_ready),
       .misc_valid_o    (misc_valid[MISC_UR]),
       .misc_desc_o     (misc_desc[MISC_UR]),
       .misc_line_o     (misc_line[MISC_UR]),
@@ -714,8 +751,8 @@ module fdl_top #(
       .m_axi_wready_i  (m_axi_wready_i),
       .m_axi_bid_i     (m_axi_bid_i),
       .m_axi_bresp_i   (m_axi_bresp_i),
-      .m_axi_bvalid_i  (mgr_bvalid),
-      .m_axi_bready_o  (mgr_bready),
+      .m_axi_bvalid_i  (m_axi_bvalid_i),
+      .m_axi_bready_o  (m_axi_bready_o),
       .m_axi_arid_o    (m_axi_arid_o),
       .m_axi_araddr_o  (m_axi_araddr_o),
       .m_axi_arlen_o   (m_axi_arlen_o),
@@ -732,8 +769,8 @@ module fdl_top #(
       .m_axi_rdata_i   (m_axi_rdata_i),
       .m_axi_rresp_i   (m_axi_rresp_i),
       .m_axi_rlast_i   (m_axi_rlast_i),
-      .m_axi_rvalid_i  (mgr_rvalid),
-      .m_axi_rready_o  (mgr_rready),
+      .m_axi_rvalid_i  (m_axi_rvalid_i),
+      .m_axi_rready_o  (m_axi_rready_o),
       .cpl_line_valid_o(cpl_line_valid),
       .cpl_line_o      (cpl_line),
       .cpl_line_ready_i(cpl_line_ready),
@@ -767,6 +804,7 @@ module fdl_top #(
       .bar_cfg_o      (bar_cfg),
       .cto_code_o     (cto_code_list),
       .func_in_reset_o(func_in_reset),
+      .ats_enable_o   (ats_enable),
       .err_o          (err_event[5])
   );
 
@@ -800,7 +838,8 @@ module fdl_top #(
 
   fdl_err_unit #(
       .NUM_FUNCTIONS  (NUM_FUNCTIONS),
-      .NUM_ERR_SOURCES(NUM_ERR_SOURCES)
+      .NUM_ERR_SOURCES(NUM_ERR_SOURCES),
+      .STAT_INC_W     (STAT_INC_W)
   ) u_err_unit (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -817,7 +856,7 @@ module fdl_top #(
       .pready_o          (pready_o),
       .pslverr_o         (pslverr_o),
       .err_i             (err_event),
-      .stat_i            (stat_all),
+      .stat_inc_i        (stat_inc),
       .link_state_i      (link_state),
       .func_in_reset_i   (func_in_reset),
       .sw_link_down_o    (sw_link_down),

@@ -4,9 +4,10 @@
 // order tags sit in flops. A posted TLP takes the next posted sequence number of its
 // function and VC, and a non-posted or completion TLP keeps that number as a ticket, so it
 // leaves only once both posted heads have passed it. Two arbiters pick from registered
-// eligible bits, and a queue picked last cycle sits out one cycle while its head moves.
-// Enqueues are registered on entry, and a pop reads the head pointer in its first cycle
-// and the link memory in its second, so neither lookup shares a cycle with the state write.
+// eligible bits that already hold the credit check. Enqueues are registered on entry, and a
+// pop reads the head pointer in its first cycle and the link memory in its second. A queue
+// picked again in the next cycle takes its pointer from that link read, so one queue can be
+// picked on every cycle.
 
 `include "fdl_assert.svh"
 
@@ -59,6 +60,8 @@ module fdl_tx_sched
   localparam int unsigned FvIdxW = $clog2(NumFv);
   localparam int unsigned InflightW = 4;
   localparam int unsigned BusyW = 5;
+  localparam int unsigned CountW = PC_PTR_W + 1;
+  localparam int unsigned BusyFuncW = (NUM_FUNCTIONS > 1) ? $clog2(NUM_FUNCTIONS) : 1;
   localparam int unsigned PcBankDepth = PC_ENTRIES / PC_BANKS;
   localparam int unsigned NpBankDepth = NP_ENTRIES / NP_BANKS;
   localparam int unsigned PcBankW = $clog2(PC_BANKS);
@@ -118,6 +121,11 @@ module fdl_tx_sched
   logic [NumClasses-1:0][NumFv-1:0][2:0] head_lines_d, head_lines_q;
   order_t p_seq_d[NumFv], p_seq_q[NumFv];
 
+  // Entries not picked before last cycle, per queue. The pick of last cycle is taken off a
+  // cycle late, from its register, to keep the counter adders out of the pick path.
+  logic [NumClasses-1:0][NumFv-1:0][CountW-1:0] count_d, count_q;
+  logic [NumClasses-1:0][NumFv-1:0] count_one;
+
   // Links, one array per memory bank; entry i holds the successor of entry i
   link_t pc_link_rd[PC_BANKS];
   link_t np_link_rd[NP_BANKS];
@@ -141,7 +149,8 @@ module fdl_tx_sched
   logic [NumClasses-1:0][NumFv-1:0] cand;
   logic [NumFv-1:0] pc_req, np_req;
   logic [NumFv-1:0] pc_purge_req, np_purge_req;
-  logic pc_purging, np_purging;
+  logic pc_purging_d, pc_purging_q, np_purging_d, np_purging_q;
+  logic pc_take, np_take;
   logic [NumFv-1:0] pc_gnt, np_gnt;
   logic [FvIdxW-1:0] pc_gnt_idx, np_gnt_idx;
   logic pc_gnt_valid, np_gnt_valid;
@@ -151,6 +160,7 @@ module fdl_tx_sched
   logic [1:0] pc_rotate;
   logic pc_purge;
   logic [NumClasses-1:0][NumFv-1:0] recent_d, recent_q;
+  logic [NumClasses-1:0][NumFv-1:0] again_d, again_q;
 
   pick_t pc_pick_d, pc_pick_q, np_pick_d, np_pick_q;
 
@@ -159,12 +169,14 @@ module fdl_tx_sched
   enq_t np_enq_q[NumNpEnq];
   logic pc_enq_hit, np_enq_hit;
   logic pc_last, np_last;
+  logic pc_again, np_again;
+  link_t pc_pick_entry, np_pick_entry;
   unlink_t pc_unlink_d, pc_unlink_q;
   np_unlink_t np_unlink_d, np_unlink_q;
 
   // Work in flight below the queues
   logic [InflightW-1:0] inflight_q[NumFv];
-  logic [BusyW-1:0] busy_q[NUM_FUNCTIONS];
+  logic [NUM_FUNCTIONS-1:0] busy_count;
 
   function automatic logic precedes(order_t first, order_t second);
     order_t diff;
@@ -206,10 +218,37 @@ module fdl_tx_sched
     end
   end
 
-  // Heads of the queues picked last cycle. A head that equals the tail is the last entry
-  // unless an enqueue links behind it in this same cycle.
-  assign pc_head = head_q[pc_pick_q.qclass][fv_index(pc_pick_q.fv)];
-  assign np_head = NP_PTR_W'(head_q[TXQ_NP][fv_index(np_pick_q.fv)]);
+  // Heads of the queues picked last cycle. A queue picked twice in a row has its old head
+  // in the unlink stage, so the new head is the link read there. The popped entry is the
+  // last one when no unpicked entry is counted and no enqueue links behind it this cycle.
+  assign pc_again = pc_pick_q.valid && pc_unlink_q.valid && pc_unlink_q.fv == fv_index(
+      pc_pick_q.fv
+  ) && pc_unlink_q.qclass == pc_pick_q.qclass;
+  assign np_again = np_pick_q.valid && np_unlink_q.valid && np_unlink_q.fv == fv_index(
+      np_pick_q.fv
+  );
+
+  always_comb begin
+    pc_pick_entry = '{
+        ptr: head_q[pc_pick_q.qclass][fv_index(pc_pick_q.fv)],
+        seq: head_seq_q[pc_pick_q.qclass][fv_index(pc_pick_q.fv)],
+        lines: head_lines_q[pc_pick_q.qclass][fv_index(pc_pick_q.fv)]
+    };
+    if (pc_again) begin
+      pc_pick_entry = pc_link_next;
+    end
+    np_pick_entry = '{
+        ptr: head_q[TXQ_NP][fv_index(np_pick_q.fv)],
+        seq: head_seq_q[TXQ_NP][fv_index(np_pick_q.fv)],
+        lines: head_lines_q[TXQ_NP][fv_index(np_pick_q.fv)]
+    };
+    if (np_again) begin
+      np_pick_entry = np_link_next;
+    end
+  end
+
+  assign pc_head = pc_pick_entry.ptr;
+  assign np_head = NP_PTR_W'(np_pick_entry.ptr);
 
   always_comb begin
     pc_enq_hit = 1'b0;
@@ -223,8 +262,8 @@ module fdl_tx_sched
     end
   end
 
-  assign pc_last = pc_head == tail_q[pc_pick_q.qclass][fv_index(pc_pick_q.fv)] && !pc_enq_hit;
-  assign np_last = ptr_t'(np_head) == tail_q[TXQ_NP][fv_index(np_pick_q.fv)] && !np_enq_hit;
+  assign pc_last = count_one[pc_pick_q.qclass][fv_index(pc_pick_q.fv)] && !pc_enq_hit;
+  assign np_last = count_one[TXQ_NP][fv_index(np_pick_q.fv)] && !np_enq_hit;
 
   assign pc_unlink_d = '{
           valid: pc_pick_q.valid,
@@ -383,7 +422,7 @@ module fdl_tx_sched
       logic strict_ne, relaxed_ne;
       logic strict_before_relaxed, strict_before_np, relaxed_before_np;
       logic strict_before_cpl, relaxed_before_cpl;
-      logic no_inflight, purge;
+      logic no_inflight, purge, credit;
       logic [NumClasses-1:0] ordered, quick, left, popped, unlinked;
       strict_ne = nonempty_q[TXQ_P_STRICT][fv];
       relaxed_ne = nonempty_q[TXQ_P_RELAXED][fv];
@@ -426,38 +465,69 @@ module fdl_tx_sched
         end else begin
           elig_d[qclass][fv] = nonempty_q[qclass][fv] && ordered[qclass];
         end
+
+        // Credits are registered with the order, so the pick never waits for the credit
+        // manager's bits. Its headroom covers the extra cycle.
+        case (txq_class_e'(qclass))
+          TXQ_NP:  credit = purge || tx_ok_i.np_ok[fv[0]];
+          TXQ_CPL: credit = link_down_i || tx_ok_i.cpl_ok;
+          default: credit = purge || tx_ok_i.p_ok[fv[0]];
+        endcase
+        elig_d[qclass][fv] = elig_d[qclass][fv] && credit;
+
+        // Picked this cycle, the queue may go again next cycle if an entry stays behind
+        again_d[qclass][fv] = (count_q[qclass][fv] > CountW'(1) + CountW'(recent_q[qclass][fv])) &&
+            ((qclass == 32'(TXQ_CPL) ? link_down_i : purge) || quick[qclass]);
       end
       purge_d[fv] = purge;
     end
   end
 
-  // Candidates: eligible, not picked last cycle, and allowed by credits
+  // Entries not yet picked
+  always_comb begin
+    count_d = count_q;
+    for (int unsigned qclass = 0; qclass < NumClasses; qclass++) begin
+      for (int unsigned fv = 0; fv < NumFv; fv++) begin
+        logic added;
+        added = 1'b0;
+        for (int unsigned port = 0; port < NumPcEnq; port++) begin
+          added |= pc_enq_q[port].valid && pc_enq_q[port].fv == FvIdxW'(fv) &&
+              pc_enq_q[port].qclass == txq_class_e'(qclass);
+        end
+        for (int unsigned port = 0; port < NumNpEnq; port++) begin
+          added |= np_enq_q[port].valid && np_enq_q[port].fv == FvIdxW'(fv) &&
+              qclass == 32'(TXQ_NP);
+        end
+        count_d[qclass][fv] = count_q[qclass][fv] + CountW'(added) - CountW'(recent_q[qclass][fv]);
+        count_one[qclass][fv] = (count_q[qclass][fv] == CountW'(1));
+      end
+    end
+  end
+
+  // Candidates: eligible with credits, and not picked last cycle unless an entry stays
+  // behind that pick
   always_comb begin
     for (int unsigned fv = 0; fv < NumFv; fv++) begin
-      logic vc;
-      vc = fv[0];
       for (int unsigned qclass = 0; qclass < NumClasses; qclass++) begin
-        logic credit;
-        case (txq_class_e'(qclass))
-          TXQ_NP:  credit = purge_q[fv] || tx_ok_i.np_ok[vc];
-          TXQ_CPL: credit = link_down_i || tx_ok_i.cpl_ok;
-          default: credit = purge_q[fv] || tx_ok_i.p_ok[vc];
-        endcase
-        cand[qclass][fv] = elig_q[qclass][fv] && credit && !recent_q[qclass][fv];
+        cand[qclass][fv] = elig_q[qclass][fv] && (!recent_q[qclass][fv] || again_q[qclass][fv]);
       end
     end
   end
 
   // Purges go first, so a function reset ends in about one pick per queued TLP however busy
-  // the other functions are
+  // the other functions are. Whether any purge waits is registered with the eligible bits, so
+  // a cycle in which every purge candidate was just picked goes by without a pick.
+  assign pc_purging_d = |((elig_d[TXQ_P_STRICT] | elig_d[TXQ_P_RELAXED]) & purge_d);
+  assign np_purging_d = |(elig_d[TXQ_NP] & purge_d);
   assign pc_purge_req = (cand[TXQ_P_STRICT] | cand[TXQ_P_RELAXED]) & purge_q;
   assign np_purge_req = cand[TXQ_NP] & purge_q;
-  assign pc_purging = |pc_purge_req;
-  assign pc_req = (pc_purging ? pc_purge_req :
-                   (cand[TXQ_P_STRICT] | cand[TXQ_P_RELAXED] | cand[TXQ_CPL])) &
-      {NumFv{pc_room_i}};
-  assign np_purging = |np_purge_req;
-  assign np_req = (np_purging ? np_purge_req : cand[TXQ_NP]) & {NumFv{np_room_i}};
+  assign pc_req = pc_purging_q ? pc_purge_req :
+      (cand[TXQ_P_STRICT] | cand[TXQ_P_RELAXED] | cand[TXQ_CPL]);
+  assign np_req = np_purging_q ? np_purge_req : cand[TXQ_NP];
+
+  // Room downstream only holds back the grant, so it stays out of the arbiters
+  assign pc_take = pc_gnt_valid && pc_room_i;
+  assign np_take = np_gnt_valid && np_room_i;
 
   fdl_rr_arb #(
       .N(NumFv)
@@ -465,7 +535,7 @@ module fdl_tx_sched
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_i      (pc_req),
-      .advance_i  (1'b1),
+      .advance_i  (pc_room_i),
       .gnt_o      (pc_gnt),
       .gnt_idx_o  (pc_gnt_idx),
       .gnt_valid_o(pc_gnt_valid)
@@ -477,7 +547,7 @@ module fdl_tx_sched
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_i      (np_req),
-      .advance_i  (1'b1),
+      .advance_i  (np_room_i),
       .gnt_o      (np_gnt),
       .gnt_idx_o  (np_gnt_idx),
       .gnt_valid_o(np_gnt_valid)
@@ -496,7 +566,7 @@ module fdl_tx_sched
       logic found;
       logic [1:0] slot;
       class_cand = {
-        1'b0, !pc_purging && cand[TXQ_CPL][fv], cand[TXQ_P_RELAXED][fv], cand[TXQ_P_STRICT][fv]
+        1'b0, !pc_purging_q && cand[TXQ_CPL][fv], cand[TXQ_P_RELAXED][fv], cand[TXQ_P_STRICT][fv]
       };
       found = 1'b0;
       fv_class[fv] = TXQ_P_STRICT;
@@ -510,7 +580,7 @@ module fdl_tx_sched
       end
       picked |= {2{pc_gnt[fv]}} & 2'(fv_class[fv]);
       rotate |= {2{pc_gnt[fv]}} & ((fv_class[fv] == TXQ_CPL) ? 2'd0 : 2'(fv_class[fv]) + 2'd1);
-      purge |= pc_gnt[fv] && ((fv_class[fv] == TXQ_CPL) ? link_down_i : pc_purging);
+      purge |= pc_gnt[fv] && ((fv_class[fv] == TXQ_CPL) ? link_down_i : pc_purging_q);
     end
     pc_class  = txq_class_e'(picked);
     pc_rotate = rotate;
@@ -521,27 +591,27 @@ module fdl_tx_sched
   always_comb begin
     recent_d = '0;
     for (int unsigned fv = 0; fv < NumFv; fv++) begin
-      recent_d[TXQ_NP][fv] = np_gnt_valid && np_gnt[fv];
-      recent_d[TXQ_P_STRICT][fv] = pc_gnt_valid && pc_gnt[fv] && fv_class[fv] == TXQ_P_STRICT;
-      recent_d[TXQ_P_RELAXED][fv] = pc_gnt_valid && pc_gnt[fv] && fv_class[fv] == TXQ_P_RELAXED;
-      recent_d[TXQ_CPL][fv] = pc_gnt_valid && pc_gnt[fv] && fv_class[fv] == TXQ_CPL;
+      recent_d[TXQ_NP][fv] = np_take && np_gnt[fv];
+      recent_d[TXQ_P_STRICT][fv] = pc_take && pc_gnt[fv] && fv_class[fv] == TXQ_P_STRICT;
+      recent_d[TXQ_P_RELAXED][fv] = pc_take && pc_gnt[fv] && fv_class[fv] == TXQ_P_RELAXED;
+      recent_d[TXQ_CPL][fv] = pc_take && pc_gnt[fv] && fv_class[fv] == TXQ_CPL;
     end
   end
 
   always_comb begin
     pc_pick_d = '0;
     np_pick_d = '0;
-    if (pc_gnt_valid) begin
+    if (pc_take) begin
       pc_pick_d.valid = 1'b1;
       pc_pick_d.fv[FvIdxW-1:0] = pc_gnt_idx;
       pc_pick_d.qclass = pc_class;
       pc_pick_d.purge = pc_purge;
     end
-    if (np_gnt_valid) begin
+    if (np_take) begin
       np_pick_d.valid = 1'b1;
       np_pick_d.fv[FvIdxW-1:0] = np_gnt_idx;
       np_pick_d.qclass = TXQ_NP;
-      np_pick_d.purge = np_purging;
+      np_pick_d.purge = np_purging_q;
     end
   end
 
@@ -550,10 +620,10 @@ module fdl_tx_sched
     debit_o = '0;
     debit_o.p_valid = pc_pick_q.valid && !pc_pick_q.purge && pc_pick_q.qclass != TXQ_CPL;
     debit_o.p_vc = pc_pick_q.fv[0];
-    debit_o.p_lines = head_lines_q[pc_pick_q.qclass][fv_index(pc_pick_q.fv)];
+    debit_o.p_lines = pc_pick_entry.lines;
     debit_o.np_valid = np_pick_q.valid && !np_pick_q.purge;
     debit_o.np_vc = np_pick_q.fv[0];
-    debit_o.np_lines = head_lines_q[TXQ_NP][fv_index(np_pick_q.fv)];
+    debit_o.np_lines = np_pick_entry.lines;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -564,27 +634,35 @@ module fdl_tx_sched
       tail_q <= '0;
       head_seq_q <= '0;
       head_lines_q <= '0;
+      count_q <= '0;
+      again_q <= '0;
       for (int unsigned fv = 0; fv < NumFv; fv++) begin
         p_seq_q[fv] <= '0;
       end
-      purge_q   <= '0;
+      purge_q <= '0;
+      pc_purging_q <= 1'b0;
+      np_purging_q <= 1'b0;
       pc_pick_q <= '0;
       np_pick_q <= '0;
-      rotate_q  <= '0;
-      recent_q  <= '0;
+      rotate_q <= '0;
+      recent_q <= '0;
     end else begin
       nonempty_q <= nonempty_d;
       head_q <= head_d;
       tail_q <= tail_d;
       head_seq_q <= head_seq_d;
       head_lines_q <= head_lines_d;
+      count_q <= count_d;
+      again_q <= again_d;
       p_seq_q <= p_seq_d;
       elig_q <= elig_d;
       purge_q <= purge_d;
+      pc_purging_q <= pc_purging_d;
+      np_purging_q <= np_purging_d;
       pc_pick_q <= pc_pick_d;
       recent_q <= recent_d;
       np_pick_q <= np_pick_d;
-      if (pc_gnt_valid) begin
+      if (pc_take) begin
         rotate_q <= pc_rotate;
       end
     end
@@ -685,30 +763,33 @@ module fdl_tx_sched
   end
 
   // Picked TLPs not yet finished, per function
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned func = 0; func < NUM_FUNCTIONS; func++) begin
-        busy_q[func] <= '0;
-      end
-    end else begin
-      for (int unsigned func = 0; func < NUM_FUNCTIONS; func++) begin
-        logic [BusyW-1:0] count;
-        count = busy_q[func];
-        if (pc_pick_q.valid && pc_pick_q.fv[FV_W-1:1] == FUNC_W'(func)) begin
-          count = count + 1'b1;
-        end
-        if (np_pick_q.valid && np_pick_q.fv[FV_W-1:1] == FUNC_W'(func)) begin
-          count = count + 1'b1;
-        end
-        for (int unsigned port = 0; port < NumFuncDone; port++) begin
-          if (func_done_valid_i[port] && func_done_i[port] == FUNC_W'(func)) begin
-            count = count - 1'b1;
-          end
-        end
-        busy_q[func] <= count;
-      end
-    end
+  logic [1:0] busy_inc_valid;
+  logic [BusyFuncW-1:0] busy_inc_func[2];
+  logic [NumFuncDone-1:0] busy_dec_valid;
+  logic [BusyFuncW-1:0] busy_dec_func[NumFuncDone];
+
+  assign busy_inc_valid = {np_pick_q.valid, pc_pick_q.valid};
+  assign busy_inc_func  = '{pc_pick_q.fv[BusyFuncW:1], np_pick_q.fv[BusyFuncW:1]};
+
+  for (genvar port = 0; port < NumFuncDone; port++) begin : gen_busy_dec
+    assign busy_dec_valid[port] = func_done_valid_i[port];
+    assign busy_dec_func[port]  = func_done_i[port][BusyFuncW-1:0];
   end
+
+  fdl_busy_count #(
+      .NUM_FUNCTIONS(NUM_FUNCTIONS),
+      .NUM_INC      (2),
+      .NUM_DEC      (NumFuncDone),
+      .COUNT_W      (BusyW)
+  ) u_busy (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .inc_valid_i(busy_inc_valid),
+      .inc_func_i (busy_inc_func),
+      .dec_valid_i(busy_dec_valid),
+      .dec_func_i (busy_dec_func),
+      .busy_o     (busy_count)
+  );
 
   always_comb begin
     func_busy_o = '0;
@@ -724,7 +805,7 @@ module fdl_tx_sched
       for (int unsigned port = 0; port < NumNpEnq; port++) begin
         queued |= np_enq_q[port].valid && np_enq_q[port].fv[FvIdxW-1:1] == (FvIdxW - 1)'(func);
       end
-      func_busy_o[func] = queued || (busy_q[func] != '0);
+      func_busy_o[func] = queued || busy_count[func];
     end
   end
 
@@ -738,21 +819,21 @@ module fdl_tx_sched
                 pc_here && pc_pick_q.qclass == TXQ_P_STRICT &&
                 nonempty_q[TXQ_P_RELAXED][fv] |->
                 precedes(
-                    head_seq_q[TXQ_P_STRICT][fv], head_seq_q[TXQ_P_RELAXED][fv]
+                    pc_pick_entry.seq, head_seq_q[TXQ_P_RELAXED][fv]
                 ))
     `FDL_ASSERT(CplAfterPosted,
                 pc_here && pc_pick_q.qclass == TXQ_CPL |->
                 (!nonempty_q[TXQ_P_STRICT][fv] ||
                  !precedes(
-                    head_seq_q[TXQ_P_STRICT][fv], head_seq_q[TXQ_CPL][fv]
+                    head_seq_q[TXQ_P_STRICT][fv], pc_pick_entry.seq
                 )) && (!nonempty_q[TXQ_P_RELAXED][fv] || !precedes(
-                    head_seq_q[TXQ_P_RELAXED][fv], head_seq_q[TXQ_CPL][fv]
+                    head_seq_q[TXQ_P_RELAXED][fv], pc_pick_entry.seq
                 )))
     `FDL_ASSERT(NpAfterPosted,
                 np_here |-> (!nonempty_q[TXQ_P_STRICT][fv] || !precedes(
-                    head_seq_q[TXQ_P_STRICT][fv], head_seq_q[TXQ_NP][fv]
+                    head_seq_q[TXQ_P_STRICT][fv], np_pick_entry.seq
                 )) && (!nonempty_q[TXQ_P_RELAXED][fv] || !precedes(
-                    head_seq_q[TXQ_P_RELAXED][fv], head_seq_q[TXQ_NP][fv]
+                    head_seq_q[TXQ_P_RELAXED][fv], np_pick_entry.seq
                 )))
     `FDL_ASSERT(InflightBounded, inflight_q[fv] != '1)
   end
@@ -761,10 +842,11 @@ module fdl_tx_sched
                               pc_pick_q.fv)])
   `FDL_ASSERT(NpPickedNotEmpty, np_pick_q.valid |-> nonempty_q[TXQ_NP][fv_index(np_pick_q.fv)])
   `FDL_ASSERT(NpPickIsNp, !np_pick_q.valid || np_pick_q.qclass == TXQ_NP)
-  `FDL_ASSERT(UnlinkNotPicked, pc_unlink_q.valid && pc_pick_q.valid |-> pc_unlink_q.fv != fv_index(
-                               pc_pick_q.fv) || pc_unlink_q.qclass != pc_pick_q.qclass)
-  `FDL_ASSERT(NpUnlinkNotPicked,
-              np_unlink_q.valid && np_pick_q.valid |-> np_unlink_q.fv != fv_index(np_pick_q.fv))
+  `FDL_ASSERT(AgainNotLast, pc_again |-> !pc_unlink_q.last)
+  `FDL_ASSERT(PopCounted, pc_pick_q.valid |-> count_q[pc_pick_q.qclass][fv_index(pc_pick_q.fv
+                          )] != '0)
+  `FDL_ASSERT(NpPopCounted, np_pick_q.valid |-> count_q[TXQ_NP][fv_index(np_pick_q.fv)] != '0)
+  `FDL_ASSERT(NpAgainNotLast, np_again |-> !np_unlink_q.last)
   `FDL_ASSERT(UnlinkNotEmpty, pc_unlink_q.valid |-> nonempty_q[pc_unlink_q.qclass][pc_unlink_q.fv])
   `FDL_ASSERT(NpUnlinkNotEmpty, np_unlink_q.valid |-> nonempty_q[TXQ_NP][np_unlink_q.fv])
   `FDL_ASSERT(UnlinkHeadKept,
@@ -791,8 +873,10 @@ module fdl_tx_sched
   // follows from the request set alone
   `FDL_ASSERT(
       PcPurgeOfGrant,
-      pc_gnt_valid |-> pc_pick_d.purge == ((pc_class == TXQ_CPL) ? link_down_i : purge_q[pc_gnt_idx]))
-  `FDL_ASSERT(NpPurgeOfGrant, np_gnt_valid |-> np_pick_d.purge == purge_q[np_gnt_idx])
+      pc_take |-> pc_pick_d.purge == ((pc_class == TXQ_CPL) ? link_down_i : purge_q[pc_gnt_idx]))
+  `FDL_ASSERT(NpPurgeOfGrant, np_take |-> np_pick_d.purge == purge_q[np_gnt_idx])
   `FDL_COVER(TwoPicks, pc_pick_q.valid && np_pick_q.valid)
+  `FDL_COVER(PickedAgain, pc_again)
+  `FDL_COVER(NpPickedAgain, np_again)
 
 endmodule
