@@ -47,10 +47,6 @@ Failing tests
   ``top_link_down_software``, ``top_link_down_retrain``), and for host reads
   that were still unacknowledged in the replay buffer when four timer
   expiries retrained the link (``top_replay_timer_retrain``).
-* A link down from the PHY 300 cycles into a VF reset corrupts data. The
-  host receive buffer's line free list takes a push while full
-  (``NoPushWhenFull`` fires), and a DMA write of another function then lands
-  at host memory with wrong bytes (``top_link_down_func_reset``).
 * A VF reset overruns its bound of completion timeout plus 512 cycles when
   the VF holds shared credits in both directions and both memories stall
   writes. The function manager's ``ResetWithinBound`` assertion fires
