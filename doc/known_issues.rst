@@ -141,11 +141,12 @@ Targets that were met: the receive gap after one uncorrectable flit was 150
 cycles against a bound of 168 (``top_replay_gap``), and a VF reset under
 traffic finished in 637 cycles against 2,136 (``top_func_reset``). With all 64
 functions enabled and the other 63 at full traffic both ways, a reset of VF 37
-with a lost completion took 7,049 cycles against 8,704, and every other
-function moved at least 93.2% of the bytes of an equal window before the
-reset, 99.6% over all 63 (``top_func_reset_target``). Two equal windows before
-the reset differ by up to 6.9% for one function, which is the resolution of
-that figure.
+with a lost completion took 7,529 cycles against 8,704, and every other
+function moved at least 95.2% of the bytes of an equal window before the
+reset, 109.4% over all 63 (``top_func_reset_target``). Two equal windows
+before the reset differ by up to 18.1% for one function, so a single
+function's figure is coarse, and a failure of the 90% check needs the
+control windows of the same run to judge it.
 
 Weaknesses found by reasoning, by the unit owners or by mutants
 ---------------------------------------------------------------

@@ -308,7 +308,22 @@ task automatic test_replay_cex6_bad_then_lost();
   single_write(300);
   tb_check(u_phy.injected[DEV][1] == 1 && u_phy.injected[DEV][u_phy.INJ_LOST] == 1,
            "the bad and the lost flit were not both injected");
-  expect_replay_counts(DEV, 1, 1, 3);
+  for (int i = 0; i < u_phy.injected_seq[DEV].size(); i++)
+    $display("flit %0d made bad or lost at cycle %0d", u_phy.injected_seq[DEV][i],
+             u_phy.injected_at[DEV][i]);
+  for (int i = 0; i < link_mon[HOST].nak_types.size(); i++)
+    $display("host nak %0d: type %0d seq %0d at cycle %0d", i, link_mon[HOST].nak_types[i],
+             link_mon[HOST].nak_seqs[i], link_mon[HOST].nak_cycles[i]);
+
+  // The selective nak for n turns into a go-back-N nak for n. Later naks depend on
+  // slot timing, and each must be acted on once.
+  tb_check(link_mon[HOST].nak_types.size() >= 2 && u_phy.injected_seq[DEV].size() == 2 &&
+           link_mon[HOST].nak_types[0] == int'(ACK_SNAK) &&
+           link_mon[HOST].nak_seqs[0] == u_phy.injected_seq[DEV][0] &&
+           link_mon[HOST].nak_types[1] == int'(ACK_GBN) &&
+           link_mon[HOST].nak_seqs[1] == u_phy.injected_seq[DEV][0],
+           "the selective nak was not followed by a go-back-N nak for the same flit");
+  expect_one_rewind_per_nak(DEV);
   expect_no_timer(DEV);
 endtask
 
