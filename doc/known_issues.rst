@@ -31,8 +31,26 @@ Features not built
   sequence number once. The credit proof is bounded at 26 cycles, spends most
   of them on link initialization, and missed a planted fault in the
   eligibility headroom (``formal/README.rst``).
-* No top-level test yet of translation, invalidation, a repartition under
-  traffic, containment or interrupts.
+* No top-level test yet of translation, invalidation or containment. The
+  specification does not say which error codes are uncorrectable, so the
+  containment rule has no expected value yet.
+
+Failing tests
+-------------
+
+* Reads left open by a link down are not failed when the link goes down.
+  They end with SLVERR only at their completion timeout, about 63,800 cycles
+  later at the reset value of the timeout, so the specification's rule that
+  every outstanding non-posted request fails at link down does not hold. It
+  was seen for dev DMA reads with the link taken down by the PHY, by
+  ``CTRL.LINK_DOWN`` and by ``CTRL.RETRAIN`` (``top_link_down_phy``,
+  ``top_link_down_software``, ``top_link_down_retrain``), and for host reads
+  that were still unacknowledged in the replay buffer when four timer
+  expiries retrained the link (``top_replay_timer_retrain``).
+* A VF reset overruns its bound of completion timeout plus 512 cycles when
+  the VF holds shared credits in both directions and both memories stall
+  writes. The function manager's ``ResetWithinBound`` assertion fires
+  (``top_func_reset_shared``).
 
 Missed targets
 --------------
@@ -120,13 +138,29 @@ bridge alone takes one W beat a cycle whenever the queues have room
 
 Targets that were met: the receive gap after one uncorrectable flit was 148
 cycles against a bound of 168 (``top_replay_gap``), and a VF reset under
-traffic finished in 637 cycles against 2,136 (``top_func_reset``).
+traffic finished in 637 cycles against 2,136 (``top_func_reset``). With all 64
+functions enabled and the other 63 at full traffic both ways, a reset of VF 37
+with a lost completion took 7,529 cycles against 8,704, and every other
+function moved at least 95.2% of the bytes of an equal window before the
+reset, 109.4% over all 63 (``top_func_reset_target``). Two equal windows
+before the reset differ by up to 18.1% for one function, so a single
+function's figure is coarse, and a failure of the 90% check needs the
+control windows of the same run to judge it.
 
 Weaknesses found by reasoning, by the unit owners or by mutants
 ---------------------------------------------------------------
 
 * The test command takes about 15 minutes on eight cores, against an aim of
   ten, most of it in Verilator's C++ build of the two-instance testbench.
+* The top-level replay, function reset, partition, link down, error and
+  first-cycle tests (``top_replay_*`` other than ``top_replay_gap``,
+  ``top_func_reset_target``,
+  ``top_func_reset_shared``, ``top_late_cpl_*``, ``top_vf_count``,
+  ``top_partition_*``, ``top_link_down_*`` other than ``top_link_down``,
+  ``top_error_irq``, ``top_reset_first_cycle_*``) have run in the event
+  simulator only. Verilator parses and elaborates them without a warning,
+  but its C++ build of the testbench did not complete on two cores, so they
+  have not run there yet.
 
 * Unpacker drain rate, measured by the ``unpacker_rate_*`` tests of
   ``make test`` on the unit with request payload on both lanes. The link
@@ -183,6 +217,14 @@ Weaknesses found by reasoning, by the unit owners or by mutants
 * The completion tracker answers outstanding reads of a reset function, or of
   every function at link down, through its sweep, within 515 cycles rather
   than at once.
+* A TLP in the receive buffer's two-cycle input pipeline is not yet counted in
+  its function's busy bit, so a function reset can end just as such a TLP
+  enters.
+* A tag orphaned by a function reset stays allocated for the completion
+  timeout of the function's reset value (65,536 cycles), not for the timeout
+  its read was sent with (1,024 cycles in ``top_late_cpl_reset``, where the
+  tag came back about 69,500 cycles after the read was sent). The
+  specification does not say which of the two applies.
 * Borrow caps of the shared pool are enforced from an estimate that matches
   shared returns to the oldest borrows, so they are a fairness limit and not a
   safety limit.

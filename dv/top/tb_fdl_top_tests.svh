@@ -663,6 +663,11 @@ task automatic run_test(string name);
     "apb_regs": test_apb_regs();
     "single_write": test_single_write();
     "single_read": test_single_read();
-    default: fail_now({"unknown test ", name});
+    default: begin
+      bit found;
+      run_replay_test(name, found);
+      if (!found) run_reconfig_test(name, found);
+      if (!found) fail_now({"unknown test ", name});
+    end
   endcase
 endtask
