@@ -345,4 +345,41 @@ module fdl_atc_inval
   `FDL_ASSERT(InvFifoNoOverflow, push |-> fill_q != (INV_PTR_W + 1)'(INV_QUEUE_DEPTH))
   `FDL_ASSERT_KNOWN(QueueKnown, {fill_q, closed_fill_q, epoch_q})
 
+  // An epoch number is taken again only once the epoch that last had it has drained
+  `FDL_ASSERT(ReopenDrained,
+              walk_done_i |-> count_q[epoch_q+1'b1] == '0 && !epoch_in_flight_i[epoch_q+1'b1])
+
+`ifndef SYNTHESIS
+  // Completions in arrival order, from arrival numbers kept beside the queue
+  int unsigned arrival_count_q;
+  int unsigned queue_number_q[INV_QUEUE_DEPTH];
+  int unsigned walk_number_q;
+  int unsigned closed_number_q[ClosedEntries];
+  int unsigned last_number_q;
+  logic completed_any_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arrival_count_q <= 0;
+      last_number_q   <= 0;
+      completed_any_q <= 1'b0;
+    end else begin
+      if (push) begin
+        queue_number_q[tail_q] <= arrival_count_q;
+        arrival_count_q <= arrival_count_q + 1;
+      end
+      if (head_take_i) walk_number_q <= queue_number_q[head_q];
+      if (closed_push) closed_number_q[closed_tail_q] <= walk_number_q;
+      if (cpl_valid_o && cpl_take_i) begin
+        last_number_q   <= closed_number_q[closed_head_q];
+        completed_any_q <= 1'b1;
+      end
+    end
+  end
+
+  `FDL_ASSERT(
+      CompletionInOrder,
+      cpl_valid_o && cpl_take_i && completed_any_q |-> closed_number_q[closed_head_q] > last_number_q)
+`endif
+
 endmodule
