@@ -3,12 +3,13 @@
 FORMAL_DIR ?= formal
 FORMAL_BUILD_DIR ?= build/formal
 SBY ?= sby
-FORMAL_PROOFS ?= credit cpl_tracker func_reset
+FORMAL_PROOFS ?= credit cpl_tracker func_reset atc_inval
 
 # Tasks of each proof, as named in its .sby file
 FORMAL_TASKS_credit := bmc cover
 FORMAL_TASKS_cpl_tracker := bmc cover
 FORMAL_TASKS_func_reset := prove cover
+FORMAL_TASKS_atc_inval := bmc cover
 
 FORMAL_RESULTS := $(foreach proof,$(FORMAL_PROOFS),\
   $(foreach task,$(FORMAL_TASKS_$(proof)),$(FORMAL_BUILD_DIR)/$(proof)/$(task).result))
