@@ -45,8 +45,10 @@ column names the test or run that shows the case, or says that none runs yet.
      - The epoch closes only after the walk has cleared its last set and
        every lookup that read the array before that has been counted.
      - ``atc_inval_walk`` (lookups hit the stale entry during the walk and
-       the completion waits for their release) and the assertions of
-       ``fdl_atc_inval``. No formal proof yet.
+       the completion waits for their release), the assertions of
+       ``fdl_atc_inval``, and the ``atc_inval`` formal proof of the epoch
+       drain on ``fdl_atc_inval`` alone, bounded at 30 cycles. The walk and
+       the stamping of lookups are not part of that proof.
    * - 4
      - A repartition moves 32 lines from the shared pool to posted VC0 while
        every line is held, and the peer is allowed 288 lines in a 256-line
