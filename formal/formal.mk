@@ -9,7 +9,7 @@ FORMAL_PROOFS ?= credit cpl_tracker func_reset atc_inval
 FORMAL_TASKS_credit := bmc cover
 FORMAL_TASKS_cpl_tracker := bmc cover
 FORMAL_TASKS_func_reset := prove cover
-FORMAL_TASKS_atc_inval := bmc cover
+FORMAL_TASKS_atc_inval := bmc cover bmc_link cover_link
 
 FORMAL_RESULTS := $(foreach proof,$(FORMAL_PROOFS),\
   $(foreach task,$(FORMAL_TASKS_$(proof)),$(FORMAL_BUILD_DIR)/$(proof)/$(task).result))

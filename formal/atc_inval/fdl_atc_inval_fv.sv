@@ -6,7 +6,9 @@
 module fdl_atc_inval_fv
   import fdl_pkg::*;
   import fdl_atc_pkg::*;
-(
+#(
+    parameter bit WithLinkDown = 1'b0
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -25,7 +27,9 @@ module fdl_atc_inval_fv
     // Releases and the transmit queue register
     input xlat_tag_t release_i   [NUM_XLAT_RELEASE],
     input logic      cpl_go_i,
-    input logic      misc_ready_i
+    input logic      misc_ready_i,
+
+    input logic link_down_i
 );
 
   localparam int unsigned SeqW = 6;
@@ -84,7 +88,11 @@ module fdl_atc_inval_fv
 
   assign outstanding = arrived_q - answered_q;
   assign sent_info = info_inv_t'(inv_i.info);
-  assign arrive = send_i && inv_ready;
+  assign arrive = send_i && inv_ready && !link_down_i;
+
+  always_comb begin
+    if (!WithLinkDown) assume (!link_down_i);
+  end
 
   always_comb begin
     if (send_i) begin
@@ -150,6 +158,12 @@ module fdl_atc_inval_fv
       if (take) taken_q <= taken_q + 1'b1;
       if (done) closed_q <= closed_q + 1'b1;
       if (cpl_take) completed_q <= completed_q + 1'b1;
+
+      // Link down drops the queue and discards every invalidation walked or closed
+      if (link_down_i) begin
+        arrived_q   <= taken_q + SeqW'(take);
+        completed_q <= taken_q + SeqW'(take);
+      end
       if (leave) answered_q <= answered_q + 1'b1;
       if (take) walking_q <= 1'b1;
       if (done) walking_q <= 1'b0;
@@ -177,15 +191,17 @@ module fdl_atc_inval_fv
   logic [SeqW-1:0] waiting;
   logic [NUM_EPOCHS-1:0] covered;
   logic covered_clean;
+  logic closed_ready;
 
   assign waiting = closed_q - completed_q;
+  assign closed_ready = (waiting != '0) && (waiting < SeqW'(NUM_EPOCHS));
 
   always_comb begin
     covered_clean = 1'b1;
     for (int label = 0; label < NUM_EPOCHS; label++) begin
       logic [EPOCH_W-1:0] age;
       age = label_q - EPOCH_W'(label);
-      covered[label] = (waiting != '0) && (SeqW'(age) >= waiting);
+      covered[label] = closed_ready && (SeqW'(age) >= waiting);
       if (covered[label] && (uses_q[label] != '0 || epoch_in_flight[label])) begin
         covered_clean = 1'b0;
       end
@@ -195,7 +211,7 @@ module fdl_atc_inval_fv
   always_comb begin
     if (!init_q && rst_ni) begin
       // No completion before the walk of its invalidation, nor while a use it covers is held
-      assert (!cpl_valid || waiting != '0);
+      assert (!cpl_valid || closed_ready);
       assert (!cpl_valid || covered_clean);
 
       // Completions in arrival order, for the right function
@@ -217,14 +233,15 @@ module fdl_atc_inval_fv
 
       // The unit follows our epoch, and at most three epochs wait
       assert (epoch == label_q);
-      assert (waiting + SeqW'(walking_q) < SeqW'(NUM_EPOCHS));
+      if (!WithLinkDown) assert (waiting + SeqW'(walking_q) < SeqW'(NUM_EPOCHS));
 
       // Nothing within the advertised depth is dropped or refused
       assert (!err.valid);
     end
   end
 
-  // The unit's queue, walk, closed store and counters match our account
+  // The unit's queue, walk, closed store and counters match our account. Link down breaks
+  // the match, because discarded invalidations stay in the closed store until they drain.
   localparam int unsigned QueueW = $clog2(INV_QUEUE_DEPTH);
 
   logic [SeqW-1:0] queued;
@@ -233,7 +250,7 @@ module fdl_atc_inval_fv
   assign queued = arrived_q - taken_q;
 
   always_comb begin
-    if (!init_q && rst_ni) begin
+    if (!WithLinkDown && !init_q && rst_ni) begin
       assert (completed_q - answered_q == SeqW'(cpl_held_q));
       assert (outstanding <= SeqW'(INV_QUEUE_DEPTH));
       assert (outstanding == queued + SeqW'(walking_q) + waiting + SeqW'(cpl_held_q));
@@ -300,6 +317,25 @@ module fdl_atc_inval_fv
     end
   end
 
+  // A completion after link down discarded a closed invalidation
+  if (WithLinkDown) begin : gen_link_cover
+    logic discarded_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        discarded_q <= 1'b0;
+      end else if (link_down_i && closed_ready) begin
+        discarded_q <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (!init_q && rst_ni) begin
+        cover (cpl_take && discarded_q && used_q[label_q-EPOCH_W'(waiting)]);
+      end
+    end
+  end
+
   fdl_atc_inval u_dut (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -323,7 +359,7 @@ module fdl_atc_inval_fv
       .cpl_take_i       (cpl_take),
       .cpl_held_i       (cpl_held_q),
       .func_in_reset_i  ('0),
-      .link_down_i      (1'b0),
+      .link_down_i      (link_down_i),
       .busy_o           (busy),
       .err_o            (err)
   );
