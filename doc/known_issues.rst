@@ -11,7 +11,9 @@ Features not built
 * Address translation cache (``fdl_atc``): not built. DMA addresses go out
   untranslated, translation requests are never issued, and an invalidation
   request is logged as unsupported and never completed, so a host that sends
-  one waits for ever. Design review rows 2, 3, 7 and R2-1 have no test yet.
+  one waits for ever. The ten ``top_ats_*`` tests fail on it, and so do
+  ``top_efficiency`` and ``top_sustained_write``, which run with translation
+  on for half of their functions.
 * ``STAT_TLP_TX`` is never pulsed, because a counter input takes one pulse a
   cycle and up to eight TLPs can start in one flit. The TLPs-sent counter
   reads 0, so ``top_apb_regs`` and ``top_fec_correctable`` fail on it.
@@ -22,8 +24,8 @@ Features not built
   sequence number once. The credit proof is bounded at 26 cycles, spends most
   of them on link initialization, and missed a planted fault in the
   eligibility headroom (``formal/README.rst``).
-* No top-level test yet of translation, invalidation, a repartition under
-  traffic, containment or interrupts.
+* No top-level test yet of a repartition under traffic, containment or
+  interrupts.
 
 Missed targets
 --------------

@@ -156,6 +156,67 @@ that handshake outputs are known out of reset, that B, R, AW, W, AR and
 message port outputs hold while stalled, and that every APB access completes
 within 200 APB cycles.
 
+Translation
+-----------
+
+The host instance has no translation agent, so the testbench plays that part
+through its message port (``fdl_tb_ats_host``). Translation requests that the
+dev instance sends come out of the host's ``msg_rx``. The host model answers
+each one from its page table after a random delay of 4 to 120 cycles, with a
+CplD through the host's ``msg_tx`` that echoes the tag, generation and
+requester and carries byte count 8, lower address 0 and the two result DWs.
+The answer is taken from the table when the request arrives, so an answer that
+is held back while a test remaps the page is the old translation. The same
+port sends invalidation requests and takes the invalidation completions.
+ATS_CTL of the dev functions is written through the host's message port like
+every other configuration write.
+
+Each translated function gets a page table that reaches the host's PF BAR
+(``0x80_0000_0000``, 1 MB) through pages of every size from 4 KB to 1 GB. Each
+size has its own untranslated region, ``0x4000_0000_0000 + (function << 40) +
+((size_log2 - 12) << 35)``, with the pages placed at random inside it. A page
+of 1 MB or more maps the whole BAR, so every BAR page can be reached through
+19 mappings. A random request picks its host page first, as before, and then
+one of the mappings that reaches it.
+
+The reference model follows these rules:
+
+* A DMA of a translated function at untranslated address A lands at the page
+  address of its mapping plus the bits of A below the page size, and carries
+  address type 2. Every other DMA carries address type 0.
+* A DMA whose mapping is missing, has the fault bit, lacks the permission for
+  its direction, or whose answer fails (status, poison, size, length, no
+  answer) ends with SLVERR.
+* When a test remaps a page it retires the old mapping, moves the page to a
+  free host page and sends an invalidation of the range. A DMA accepted before
+  the invalidation completion arrived at the host may land on either page, and
+  one accepted after it only on the new page. All TLPs of one AXI request use
+  one translation. Read data is checked against the page the request used.
+* The requests of the test that holds back a translation answer across an
+  invalidation must land on the new page.
+
+The host model checks the request fields (length 2, byte enables, tag 512 to
+543, VC 0, address type 0, a 4 KB aligned address), that a tag is not reused
+while its answer is still held (unless its translation timeout has passed),
+that a reused tag has a new generation, and that no second request for a
+function and page arrives while the first is unanswered, unless an
+invalidation of that function was sent within a round trip of the first.
+Invalidation completions must carry the tag, function and requester of the
+oldest open invalidation, on VC 0, so they are checked in the order the
+invalidations were sent.
+
+The link monitor adds one check. Once the dev side has placed an invalidation
+completion in a flit, every mapping that the invalidation removed is dead, and
+a later MWr or MRd of that function on a dead translated page is an error,
+unless a request of the same function owns that host page through a live
+mapping.
+
+``+ats_percent=N`` turns translation on for N percent of the active functions
+(at least one), chosen at random, in every test that uses the common
+bring-up. Every test with translated DMA prints a ``MEASURED translation`` line
+with the number of translation requests, the number of translated DMA
+requests accepted on ``s_axi`` and their ratio as the miss rate.
+
 Tests
 -----
 
@@ -227,6 +288,43 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
        registers, errors for an unmapped and an unaligned offset, a write to
        a read-only register, a read-write register, and the event counters
        after traffic
+   * - ``top_ats_hits``
+     - For each page size from 4 KB to 1 GB, three writes and a read on one
+       page while its answer is held (exactly one request), a request on
+       another 4 KB page of the same mapping, then random translated traffic
+   * - ``top_ats_outstanding``
+     - 40 reads with their own ARIDs on 40 pages while every answer is held:
+       exactly 32 requests arrive, none of the reads finish, then 40 requests
+       in all
+   * - ``top_ats_faults``
+     - UR and CA status, poisoned, bad size and one-DW answers, the fault
+       bit, missing write, read or both permissions, an unmapped page and an
+       answer that never comes (completion timeout code 0), each with a read
+       and two writes, then good traffic
+   * - ``top_ats_inv_traffic``
+     - 500 random translated requests while 40 rounds remap a page in use and
+       invalidate it, or invalidate a 1 GB range, each followed by a request
+       through the new page
+   * - ``top_ats_inv_race``
+     - Three writes accepted through a cached translation and held behind
+       exhausted posted credits, then a remap and invalidation of their page
+   * - ``top_ats_inv_overtake``
+     - Six rounds of a held answer, a remap and invalidation that complete
+       first, then the old answer: the write and read must send a second
+       request and land on the new page
+   * - ``top_ats_inv_burst``
+     - 32 invalidations while a stale read waits for non-posted credits
+       behind stalled host reads and the host posts 120 writes
+   * - ``top_ats_inv_walk``
+     - Eight rounds of an invalidation of a cached page followed by twelve
+       requests on that page spread over the next 150 cycles
+   * - ``top_ats_vf_reset``
+     - Reset of VF 2 while its answer is held, VF 3 maps the same
+       untranslated page elsewhere and misses, then the late answer and VF 3's
+       own
+   * - ``top_ats_shared_arid``
+     - A read with ARID 5 held on a miss, later reads with ARID 5 from other
+       functions and reads with other ARIDs
 
 Targets
 -------
@@ -296,6 +394,16 @@ unobserved.
    * - Access in the first cycle after core reset, APB reset and link up
      - ``top_reset_dev_core``, ``top_reset_host_core``, ``top_reset_apb``,
        ``top_link_down``
+   * - A 4 KB page served from a larger page's entry without a request, and a
+       translated DMA without a request
+     - ``top_ats_hits``
+   * - Stale writes accepted and not yet in a flit when the invalidation is
+       sent
+     - ``top_ats_inv_race``
+   * - Stale read accepted and held by credits while 32 invalidations are open
+     - ``top_ats_inv_burst``
+   * - Second translation request after an invalidation overtook the answer
+     - ``top_ats_inv_overtake``
 
 Assumptions
 -----------
@@ -320,29 +428,16 @@ Not covered yet
 ---------------
 
 The TC to VC map and the credit partition keep their reset values, so a
-repartition under traffic is not tested yet. Translation and invalidations
-wait for the ATC. These cases are planned for it:
+repartition under traffic is not tested yet. The translation tests leave out
+a link down with translations or invalidations open, an invalidation beyond
+the queue of 32, and the translation fault and timeout logs in the error
+registers.
 
 .. list-table::
    :header-rows: 1
 
    * - Planned case
      - Expected
-   * - VF 5 misses on page P, the host queues the old translation, remaps P
-       and sends an invalidation that passes the translation completion
-     - The invalidation completes, the old translation is discarded when it
-       arrives, and the waiting DMA sends a new translation request and uses
-       the new mapping
-   * - A DMA hits a stale entry while the invalidation walk has not yet
-       reached its set
-     - The invalidation completion leaves only after that DMA's last byte is
-       in a flit
-   * - An invalidation burst while a stale read is blocked by credits and the
-       host keeps posting writes
-     - No hang, completions in order
-   * - A VF with a translation outstanding is reset, another VF misses, and
-       the late completion arrives
-     - The late completion is dropped and never installed for the other VF
    * - Repartition under a full receive buffer with the AXI manager stalled,
        and link down with a full receive buffer then traffic at once
      - No credit overrun (today covered only by the credit manager's unit

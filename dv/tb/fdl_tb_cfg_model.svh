@@ -12,6 +12,8 @@ class fdl_tb_cfg_model;
   localparam int REG_SRIOV_TOTAL = 'h022;
   localparam int REG_VF_BAR0_LO = 'h024;
   localparam int REG_VF_BAR0_HI = 'h025;
+  localparam int REG_ATS_CTL = 'h030;
+  localparam int REG_ATS_CAP = 'h031;
 
   int pf_bar_log2 = 20;
   int vf_bar_log2 = 16;
@@ -25,6 +27,7 @@ class fdl_tb_cfg_model;
   bit vf_enable;
   int num_vfs;
   bit in_reset[NUM_FUNCTIONS];
+  bit ats_enable[NUM_FUNCTIONS];
 
   function new();
     reset_all();
@@ -33,6 +36,7 @@ class fdl_tb_cfg_model;
   function void reset_function(int func);
     command[func]  = '0;
     cto_code[func] = 4'd6;
+    ats_enable[func] = 0;
     if (func == 0) begin
       bar_lo = '0;
       bar_hi = '0;
@@ -115,6 +119,8 @@ class fdl_tb_cfg_model;
       REG_VF_BAR0_LO:
       if (func == 0) value = (vf_bar_lo & ~((32'd1 << (6 + vf_bar_log2)) - 1)) | 32'hC;
       REG_VF_BAR0_HI: if (func == 0) value = vf_bar_hi;
+      REG_ATS_CTL: value = {31'd0, ats_enable[func]};
+      REG_ATS_CAP: value = 32'(INV_QUEUE_DEPTH);
       default: value = '0;
     endcase
     return 1;
@@ -148,6 +154,7 @@ class fdl_tb_cfg_model;
       end
       REG_VF_BAR0_LO: if (func == 0) vf_bar_lo = merge(vf_bar_lo, data, be);
       REG_VF_BAR0_HI: if (func == 0) vf_bar_hi = merge(vf_bar_hi, data, be);
+      REG_ATS_CTL: if (be[0]) ats_enable[func] = data[0];
       default: ;
     endcase
     return 1;

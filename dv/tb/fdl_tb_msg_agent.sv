@@ -13,6 +13,7 @@ module fdl_tb_msg_agent
   fdl_tb_cfg_req send_queue[$];
   fdl_tb_cfg_req waiting[int];
   fdl_tb_cfg_req current;
+  bit raw_sending = 0;
   int free_tags[$];
   int rx_stall = 10;
   int unsigned completions = 0;
@@ -40,6 +41,7 @@ module fdl_tb_msg_agent
     send_queue.delete();
     waiting.delete();
     current = null;
+    raw_sending = 0;
     free_tags.delete();
     for (int t = 0; t < NUM_MSG_TAGS; t++) free_tags.push_back(int'(MSG_TAG_BASE) + t);
   endfunction
@@ -66,12 +68,28 @@ module fdl_tb_msg_agent
       msg.rx_ready <= 1'b0;
     end else begin
       if (msg.tx_valid && msg.tx_ready) begin
-        current.t_issue = longint'(cycle);
-        waiting[int'(current.tag)] = current;
-        current = null;
+        if (raw_sending) begin
+          raw_sending = 0;
+        end else begin
+          current.t_issue = longint'(cycle);
+          waiting[int'(current.tag)] = current;
+          current = null;
+        end
         msg.tx_valid <= 1'b0;
       end
-      if (current == null && send_queue.size() > 0 && free_tags.size() > 0) begin
+
+      // Translation completions and invalidations of the host model go first
+      if (SIDE == HOST) ats_host.tick(longint'(cycle));
+      if (SIDE == HOST && current == null && !raw_sending && ats_host.tx_pending()) begin
+        tlp_hdr_t raw_hdr;
+        logic [MSG_DATA_W-1:0] raw_data;
+        ats_host.tx_pop(raw_hdr, raw_data);
+        raw_sending = 1;
+        msg.tx_hdr   <= raw_hdr;
+        msg.tx_data  <= raw_data;
+        msg.tx_valid <= 1'b1;
+      end else if (current == null && !raw_sending && send_queue.size() > 0 &&
+                   free_tags.size() > 0) begin
         current = send_queue.pop_front();
         current.tag = TAG_W'(free_tags.pop_front());
         msg.tx_hdr   <= request_header(current);
@@ -88,6 +106,10 @@ module fdl_tb_msg_agent
     info_cpl_t info;
     fdl_tb_cfg_req req;
     info = info_cpl_t'(hdr.info);
+    if (hdr.tlp_type == TLP_TRANS_REQ || hdr.tlp_type == TLP_INV_CPL) begin
+      ats_host.on_msg_rx(SIDE, hdr, data);
+      return;
+    end
     if ((hdr.tlp_type != TLP_CPL && hdr.tlp_type != TLP_CPLD) || !waiting.exists(
             int'(hdr.tag)
         )) begin

@@ -46,6 +46,7 @@ class fdl_tb_ref;
   fdl_tb_txn_list order_list[int];
   fdl_tb_txn_list func_list[int];
   fdl_tb_txn all_txns[$];
+  fdl_tb_ats_host ats;
 
   // TC to VC as seen on the wire, learned and then held to
   int tc_vc[2][8];
@@ -140,6 +141,7 @@ class fdl_tb_ref;
     legal = txn.burst == AXI_BURST_INCR && !(txn.beats > 1 && txn.size != AXI_SIZE_FULL) &&
         ((txn.addr & 4095) + longint'(txn.nbytes) <= 4096) && strobes_contiguous(txn);
     txn.expect_slverr = txn.expect_slverr || !legal || !cfg[txn.side].bus_master(txn.func);
+    if (txn.side == DEV && cfg[DEV].ats_enable[txn.func]) translate(txn);
     if (!txn.is_write && txn.target_func < 0) txn.expect_slverr = 1;
     // Around a reset or link down the link state is not known to the cycle
     if (disrupted || unsure[txn.side][txn.func] ||
@@ -161,6 +163,156 @@ class fdl_tb_ref;
       page.reader = txn;
     end
     if (txn.landing_optional) page.retired = 1;
+    if (txn.alt_map != null) claim_alt(txn);
+  endfunction
+
+  // The page table decides the landing page and whether the request fails.
+  // While a retired mapping of the page waits for its invalidation, either
+  // mapping may be used.
+  function void translate(fdl_tb_txn txn);
+    fdl_tb_xlat_map entry;
+    txn.translated = 1;
+    entry = ats.lookup(txn.func, txn.axi_addr);
+    txn.xmap = entry;
+    if (ats.will_fail(txn.func, txn.axi_addr, txn.is_write)) txn.expect_slverr = 1;
+    if (txn.expect_slverr || !ats.retired_maps.exists(txn.func)) return;
+
+    // Built before a remap of its page, so it lands on either page
+    if (entry != null && entry.translate(txn.axi_addr) != txn.addr) begin
+      for (int m = 0; m < ats.retired_maps[txn.func].size(); m++) begin
+        fdl_tb_xlat_map old;
+        old = ats.retired_maps[txn.func][m];
+        if (!old.holds(txn.axi_addr) || old.translate(txn.axi_addr) != txn.addr ||
+            !ats.use_ok(old, longint'(cycle), 0))
+          continue;
+        txn.xmap = old;
+        set_alt(txn, entry);
+        return;
+      end
+      tb_error($sformatf("test built %s off its own mapping %s", txn.describe(), entry.describe()));
+      return;
+    end
+    if (txn.fresh_only) return;
+    for (int m = 0; m < ats.retired_maps[txn.func].size(); m++) begin
+      fdl_tb_xlat_map old;
+      old = ats.retired_maps[txn.func][m];
+      if (!old.holds(txn.axi_addr) || !ats.use_ok(old, longint'(cycle), 0)) continue;
+      set_alt(txn, old);
+    end
+  endfunction
+
+  function void set_alt(fdl_tb_txn txn, fdl_tb_xlat_map entry);
+    txn.alt_map  = entry;
+    txn.alt_addr = entry.translate(txn.axi_addr);
+  endfunction
+
+  // The second landing page holds the request too, and neither page is reused
+  function void claim_alt(fdl_tb_txn txn);
+    fdl_tb_page page;
+    longint unsigned page_num;
+    page_num = txn.alt_addr >> 12;
+    if (!pages.exists(page_num)) pages[page_num] = new();
+    page = pages[page_num];
+    if (txn.is_write) begin
+      if (!txn.expect_slverr && txn.target_func >= 0) page.writers.push_back(txn);
+    end else if (page.reader == null) begin
+      page.reader = txn;
+    end
+    page.retired = 1;
+    pages[txn.addr>>12].retired = 1;
+  endfunction
+
+  // Requests in flight through a remapped entry may land on either page
+  function void remap_inflight(fdl_tb_xlat_map old, fdl_tb_xlat_map moved);
+    retire_page(old.translated >> 12);
+    foreach (all_txns[i]) begin
+      fdl_tb_txn txn;
+      txn = all_txns[i];
+      if (txn.xmap != old || !unfinished(txn)) continue;
+      if (txn.alt_map != null) begin
+        tb_error({"test remapped a page twice under one request: ", txn.describe()});
+        continue;
+      end
+      set_alt(txn, moved);
+      claim_alt(txn);
+    end
+  endfunction
+
+  function bit unfinished(fdl_tb_txn txn);
+    if (txn.aborted) return 0;
+    if (!txn.resp_done) return 1;
+    return txn.is_write && !txn.landed && !txn.landing_optional && !txn.expect_slverr;
+  endfunction
+
+  // Entries that no unfinished request holds with two landing pages
+  function bit remap_safe(fdl_tb_xlat_map entry);
+    foreach (all_txns[i]) begin
+      fdl_tb_txn txn;
+      txn = all_txns[i];
+      if ((txn.xmap == entry || txn.alt_map == entry) && txn.alt_map != null && unfinished(txn))
+        return 0;
+    end
+    return 1;
+  endfunction
+
+  function void retire_page(longint unsigned page_num);
+    if (!pages.exists(page_num)) pages[page_num] = new();
+    pages[page_num].retired = 1;
+    foreach (pool[key]) begin
+      for (int i = 0; i < pool[key].size(); i++) begin
+        if (pool[key][i] == page_num) begin
+          pool[key].delete(i);
+          return;
+        end
+      end
+    end
+  endfunction
+
+  function bit take_page(int target, int func, longint unsigned page_num);
+    int key;
+    key = target * 64 + func;
+    if (!pool.exists(key)) return 0;
+    for (int i = 0; i < pool[key].size(); i++) begin
+      if (pool[key][i] == page_num) begin
+        pool[key].delete(i);
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // A TLP on a dead translation is legal only when a request of the function
+  // owns that page through a live mapping
+  function bit live_use(int func, longint unsigned addr);
+    fdl_tb_page page;
+    if (!pages.exists(addr >> 12)) return 0;
+    page = pages[addr>>12];
+    foreach (page.writers[i]) begin
+      if (page.writers[i].func == func && live_map(page.writers[i], addr)) return 1;
+    end
+    return page.reader != null && page.reader.func == func && live_map(page.reader, addr);
+  endfunction
+
+  function bit live_map(fdl_tb_txn txn, longint unsigned addr);
+    if (txn.xmap != null && !txn.xmap.dead && txn.xmap.holds_translated(addr)) return 1;
+    return txn.alt_map != null && !txn.alt_map.dead && txn.alt_map.holds_translated(addr);
+  endfunction
+
+  // Which mapping the far address shows, and whether the request could use it
+  function void check_landing(fdl_tb_txn txn, longint unsigned far_addr);
+    int which;
+    fdl_tb_xlat_map entry;
+    if (!txn.translated) return;
+    which = txn.page_of(far_addr);
+    entry = which ? txn.alt_map : txn.xmap;
+    check_count++;
+    if (!ats.use_ok(entry, txn.t_addr, txn.fresh_only && which == 0)) begin
+      tb_error($sformatf("%s landed at %0h through %s, which it may no longer use", txn.describe(),
+                         far_addr, entry == null ? "no mapping" : entry.describe()));
+    end
+    if (txn.landed_on >= 0 && txn.landed_on != which)
+      tb_error({"one request landed through two translations: ", txn.describe()});
+    txn.landed_on = which;
   endfunction
 
   function bit strobes_contiguous(fdl_tb_txn txn);
@@ -195,6 +347,7 @@ class fdl_tb_ref;
     fdl_tb_txn_list list;
     txn.t_addr = longint'(cycle);
     txn.addr_done = 1;
+    if (txn.translated) ats.translated_dma++;
     if (!txn.expect_slverr && txn.target_func >= 0 && !txn.landing_optional) begin
       list = get_list(order_list, order_key(txn.side, txn.func, txn.tc));
       list.items.push_back(txn);
@@ -210,7 +363,9 @@ class fdl_tb_ref;
     if (resp == AXI_RESP_OKAY) begin
       tb_check(!txn.expect_slverr, {"OKAY where SLVERR is expected: ", txn.describe()});
       for (int i = 0; i < txn.nbytes; i++) begin
-        if (txn.landing_optional) image[txn.target_side].forget(txn.addr + longint'(i));
+        if (txn.alt_map != null) image[txn.target_side].forget(txn.alt_addr + longint'(i));
+        if (txn.landing_optional || txn.alt_map != null)
+          image[txn.target_side].forget(txn.addr + longint'(i));
         else if (txn.target_func >= 0)
           image[txn.target_side].put(txn.addr + longint'(i), txn.wdata[i]);
       end
@@ -227,6 +382,8 @@ class fdl_tb_ref;
   function void write_failed(fdl_tb_txn txn);
     txn.landing_optional = 1;
     for (int i = 0; i < txn.nbytes; i++) image[txn.target_side].forget(txn.addr + longint'(i));
+    if (txn.alt_map != null)
+      for (int i = 0; i < txn.nbytes; i++) image[txn.target_side].forget(txn.alt_addr + longint'(i));
     pages[txn.addr>>12].retired = 1;
   endfunction
 
@@ -236,6 +393,7 @@ class fdl_tb_ref;
     int span;
     txn.t_addr = longint'(cycle);
     txn.addr_done = 1;
+    if (txn.translated) ats.translated_dma++;
     base = txn.line_base();
     span = txn.beats * 128;
     txn.exp_data = new[span];
@@ -245,6 +403,25 @@ class fdl_tb_ref;
       txn.exp_known[i] = image[txn.target_side].get(base + longint'(i), value);
       txn.exp_data[i]  = value;
     end
+    if (txn.alt_map == null) return;
+    base = txn.alt_addr & ~64'd127;
+    txn.alt_exp_data = new[span];
+    txn.alt_exp_known = new[span];
+    for (int i = 0; i < span; i++) begin
+      if (base + longint'(i) < txn.alt_addr) continue;
+      txn.alt_exp_known[i] = image[txn.target_side].get(base + longint'(i), value);
+      txn.alt_exp_data[i]  = value;
+    end
+  endfunction
+
+  // Read data of one beat against the expected data of one landing page
+  function bit beat_matches(fdl_tb_txn txn, int beat, logic [AXI_DATA_W-1:0] data, bit alt);
+    for (int b = 0; b < 128; b++) begin
+      if (alt ? !txn.alt_exp_known[beat*128+b] : !txn.exp_known[beat*128+b]) continue;
+      if (data[8*b+:8] != (alt ? txn.alt_exp_data[beat*128+b] : txn.exp_data[beat*128+b]))
+        return 0;
+    end
+    return 1;
   endfunction
 
   function void on_r(fdl_tb_txn txn, logic [AXI_DATA_W-1:0] data, logic [1:0] resp, logic last);
@@ -261,18 +438,26 @@ class fdl_tb_ref;
         tb_check(!txn.must_err_beat[beat], $sformatf(
                  "beat %0d OKAY, SLVERR expected: %s", beat, txn.describe()));
       end
-      for (int b = 0; b < 128; b++) begin
-        if (!txn.exp_known[beat*128+b]) continue;
-        bytes_checked++;
-        if (data[8*b+:8] != txn.exp_data[beat*128+b]) begin
-          tb_error($sformatf(
-                   "read data byte %0h is %02h, expected %02h: %s",
-                   txn.line_base() + 64'(beat * 128 + b),
-                   data[8*b+:8],
-                   txn.exp_data[beat*128+b],
-                   txn.describe()
-                   ));
-          break;
+      if (txn.alt_map != null && txn.landed_on == 1) begin
+        bytes_checked += 128;
+        if (!beat_matches(txn, beat, data, 1)) begin
+          tb_error($sformatf("read data of beat %0d differs from the page at %0h: %s", beat,
+                             txn.alt_addr, txn.describe()));
+        end
+      end else begin
+        for (int b = 0; b < 128; b++) begin
+          if (!txn.exp_known[beat*128+b]) continue;
+          bytes_checked++;
+          if (data[8*b+:8] != txn.exp_data[beat*128+b]) begin
+            tb_error($sformatf(
+                     "read data byte %0h is %02h, expected %02h: %s",
+                     txn.line_base() + 64'(beat * 128 + b),
+                     data[8*b+:8],
+                     txn.exp_data[beat*128+b],
+                     txn.describe()
+                     ));
+            break;
+          end
         end
       end
       if (txn.t_first_r < 0) check_completion_order(txn);
@@ -284,13 +469,17 @@ class fdl_tb_ref;
       txn.slverr_beats++;
     end
     if (txn.t_first_r < 0) txn.t_first_r = longint'(cycle);
-    if (txn.beats_seen == txn.beats) begin
-      txn.resp_done = 1;
-      txn.t_resp = longint'(cycle);
-      reads_checked++;
-      if (pages[txn.addr>>12].reader == txn) pages[txn.addr>>12].reader = null;
-      try_release(txn.addr >> 12, txn.target_side);
-    end
+    if (txn.beats_seen == txn.beats) read_done(txn);
+  endfunction
+
+  function void read_done(fdl_tb_txn txn);
+    txn.resp_done = 1;
+    txn.t_resp = longint'(cycle);
+    reads_checked++;
+    if (pages[txn.addr>>12].reader == txn) pages[txn.addr>>12].reader = null;
+    if (txn.alt_map != null && pages[txn.alt_addr>>12].reader == txn)
+      pages[txn.alt_addr>>12].reader = null;
+    try_release(txn.addr >> 12, txn.target_side);
   endfunction
 
   // A read's completion never passes a write that its completer queued
@@ -346,11 +535,15 @@ class fdl_tb_ref;
     write = null;
     foreach (page.writers[i]) begin
       fdl_tb_txn candidate;
+      longint unsigned norm_addr;
       candidate = page.writers[i];
-      if ((addr | 127) < candidate.addr || (addr & ~64'd127) >= candidate.end_addr()) continue;
-      block = candidate.block_of(addr < candidate.addr ? candidate.addr : addr);
+      norm_addr = candidate.norm(addr);
+      if ((norm_addr | 127) < candidate.addr || (norm_addr & ~64'd127) >= candidate.end_addr())
+        continue;
+      block = candidate.block_of(norm_addr < candidate.addr ? candidate.addr : norm_addr);
       if (candidate.block_aw[block] == 0) begin
         write = candidate;
+        check_landing(write, addr);
         break;
       end
     end
@@ -408,8 +601,10 @@ class fdl_tb_ref;
       if (page == null) return;
       write = null;
       foreach (page.writers[i]) begin
-        if (byte_addr < page.writers[i].addr || byte_addr >= page.writers[i].end_addr()) continue;
-        if (page.writers[i].far_seen[byte_addr-page.writers[i].addr]) continue;
+        longint unsigned norm_addr;
+        norm_addr = page.writers[i].norm(byte_addr);
+        if (norm_addr < page.writers[i].addr || norm_addr >= page.writers[i].end_addr()) continue;
+        if (page.writers[i].far_seen[norm_addr-page.writers[i].addr]) continue;
         write = page.writers[i];
         break;
       end
@@ -420,7 +615,7 @@ class fdl_tb_ref;
             ));
         return;
       end
-      offset = int'(byte_addr - write.addr);
+      offset = int'(write.norm(byte_addr) - write.addr);
       write.far_seen[offset] = 1;
       write.far_bytes++;
       bytes_checked++;
@@ -446,9 +641,11 @@ class fdl_tb_ref;
     if (page == null) return;
     foreach (page.writers[i]) begin
       fdl_tb_txn write;
+      longint unsigned norm_addr;
       write = page.writers[i];
-      if ((aw_addr | 127) < write.addr || (aw_addr & ~64'd127) >= write.end_addr()) continue;
-      block = write.block_of(aw_addr < write.addr ? write.addr : aw_addr);
+      norm_addr = write.norm(aw_addr);
+      if ((norm_addr | 127) < write.addr || (norm_addr & ~64'd127) >= write.end_addr()) continue;
+      block = write.block_of(norm_addr < write.addr ? write.addr : norm_addr);
       if (write.block_b[block] < write.block_aw[block]) begin
         write.block_b[block]++;
         try_land(write);
@@ -509,6 +706,7 @@ class fdl_tb_ref;
     end
     tb_check(int'(user[5:0]) == read.target_func && user[9:6] == 0, $sformatf(
              "far ARUSER %0h, function %0d expected: %s", user, read.target_func, read.describe()));
+    check_landing(read, addr);
     if (!read.far_ar_seen) begin
       read.far_ar_seen = 1;
       read.t_far_ar = longint'(cycle);
@@ -541,6 +739,17 @@ class fdl_tb_ref;
     longint unsigned addr;
     fdl_tb_page page;
     int block;
+    if (from_side == DEV) begin
+      fdl_tb_xlat_map dead;
+      dead = ats.on_wire(hdr);
+      mem  = info_mem_t'(hdr.info);
+      addr = {mem.addr_dw, 2'b00};
+      if (dead != null && !live_use(int'(req_function(hdr.req_id)), addr)) begin
+        tb_error($sformatf("%s at %0h of func %0d after the invalidation completion of %s",
+                           hdr.tlp_type == TLP_MWR ? "MWr" : "MRd", addr, req_function(hdr.req_id),
+                           dead.describe()));
+      end
+    end
     if (hdr.tlp_type != TLP_MWR && hdr.tlp_type != TLP_MRD) return;
     mem  = info_mem_t'(hdr.info);
     addr = {mem.addr_dw, 2'b00};
@@ -549,12 +758,17 @@ class fdl_tb_ref;
     if (hdr.tlp_type == TLP_MWR) begin
       foreach (page.writers[i]) begin
         fdl_tb_txn write;
+        longint unsigned norm_addr;
         write = page.writers[i];
-        if (write.side != from_side || addr < (write.addr & ~64'd3) || addr >= write.end_addr())
+        norm_addr = write.norm(addr);
+        if (write.side != from_side || norm_addr < (write.addr & ~64'd3) ||
+            norm_addr >= write.end_addr())
           continue;
-        block = write.block_of(addr < write.addr ? write.addr : addr);
+        block = write.block_of(norm_addr < write.addr ? write.addr : norm_addr);
         if (block != write.tlps_on_wire) continue;
         write.tlps_on_wire++;
+        tb_check(mem.at == (write.translated ? AT_TRANSLATED : AT_UNTRANSLATED), $sformatf(
+                 "MWr address type %0d for %s", mem.at, write.describe()));
         learn_vc(write, hdr.vc);
         tb_check(int'(hdr.req_id) == write.func, $sformatf(
                  "MWr requester %0h for %s", hdr.req_id, write.describe()));
@@ -562,6 +776,9 @@ class fdl_tb_ref;
         return;
       end
     end else if (page.reader != null && page.reader.side == from_side) begin
+      page.reader.tlps_on_wire++;
+      tb_check(mem.at == (page.reader.translated ? AT_TRANSLATED : AT_UNTRANSLATED), $sformatf(
+               "MRd address type %0d for %s", mem.at, page.reader.describe()));
       learn_vc(page.reader, hdr.vc);
       tb_check(int'(hdr.req_id) == page.reader.func, $sformatf(
                "MRd requester %0h for %s", hdr.req_id, page.reader.describe()));

@@ -21,6 +21,18 @@ class fdl_tb_txn;
   int target_side;
   int target_func;
 
+  // Translation: addr is where the request lands, axi_addr what the AXI port
+  // sees, and alt_addr a second landing page while a remap is in flight
+  longint unsigned axi_addr;
+  bit translated;
+  fdl_tb_xlat_map xmap;
+  fdl_tb_xlat_map alt_map;
+  longint unsigned alt_addr;
+  bit fresh_only;
+  int landed_on = -1;
+  byte unsigned alt_exp_data[];
+  bit alt_exp_known[];
+
   // Expected response
   bit expect_slverr;
   bit slverr_ok;
@@ -75,12 +87,14 @@ class fdl_tb_txn;
   // Reads cover every byte of their beats from addr on
   function void set_read_range(longint unsigned start, int requested);
     addr   = start;
+    axi_addr = start;
     beats  = int'((((start & 127) + longint'(requested) + 127) >> 7));
     nbytes = int'(line_base() + longint'(beats) * 128 - start);
   endfunction
 
   function void set_write_range(longint unsigned start, int count);
     addr   = start;
+    axi_addr = start;
     nbytes = count;
     beats  = int'((((start & 127) + longint'(count) + 127) >> 7));
   endfunction
@@ -104,6 +118,17 @@ class fdl_tb_txn;
     return lines_touched(first & ~64'd3, last | 64'd3);
   endfunction
 
+  // Far address in the frame of addr, and which of the two pages it is on
+  function longint unsigned norm(longint unsigned far_addr);
+    if (alt_map != null && (far_addr >> 12) == (alt_addr >> 12))
+      return (addr & ~64'hFFF) | (far_addr & 64'hFFF);
+    return far_addr;
+  endfunction
+
+  function int page_of(longint unsigned far_addr);
+    return (alt_map != null && (far_addr >> 12) == (alt_addr >> 12)) ? 1 : 0;
+  endfunction
+
   function void far_init();
     blocks   = block_count();
     far_seen = new[nbytes];
@@ -118,7 +143,7 @@ class fdl_tb_txn;
 
   function string describe();
     return $sformatf(
-        "%s %s #%0d id=%0h addr=%0h bytes=%0d func=%0d tc=%0d%s",
+        "%s %s #%0d id=%0h addr=%0h%s bytes=%0d func=%0d tc=%0d%s",
         side_name(
             side
         ),
@@ -126,6 +151,8 @@ class fdl_tb_txn;
         uid,
         axi_id,
         addr,
+        translated ? $sformatf(" (axi %0h%s)", axi_addr, alt_map != null ? $sformatf(
+            " or %0h", alt_addr) : "") : "",
         nbytes,
         func,
         tc,

@@ -197,6 +197,7 @@ module tb_fdl_top;
 
   `include "tb_fdl_top_env.svh"
   `include "tb_fdl_top_tests.svh"
+  `include "tb_fdl_top_ats_tests.svh"
 
   // Cycle watchdog
   initial begin

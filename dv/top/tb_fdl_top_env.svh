@@ -106,6 +106,7 @@ task automatic bring_up(int funcs);
   wait_link_up(5000);
   configure(DEV, funcs);
   configure(HOST, funcs);
+  ats_setup();
 endtask
 
 // Core reset of one side in the middle of whatever runs
@@ -152,6 +153,7 @@ function automatic fdl_tb_txn make_txn(int side, bit is_write, int func, int tc,
   fdl_tb_txn txn;
   longint page;
   int offset;
+  if (side == DEV && ref_model.cfg[DEV].ats_enable[func]) target_func = 0;
   page = ref_model.alloc_page(1 - side, target_func, rng);
   if (page < 0) return null;
   txn = new(side, is_write);
@@ -168,6 +170,7 @@ function automatic fdl_tb_txn make_txn(int side, bit is_write, int func, int tc,
   txn.func = func;
   txn.tc = tc;
   txn.relaxed = relaxed;
+  if (side == DEV && ref_model.cfg[DEV].ats_enable[func]) reach_through_table(txn);
   return txn;
 endfunction
 
@@ -362,6 +365,7 @@ endtask
 
 task automatic finish_test();
   ref_model.final_check();
+  if (ats_host.translated_dma > 0 || ats_host.requests > 0) $display("%s", ats_host.summary());
   tb_check(u_dev_msg.pending() == 0 && u_host_msg.pending() == 0,
            "configuration requests still outstanding");
   $display("%s", link_mon[DEV].summary());

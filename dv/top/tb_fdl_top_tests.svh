@@ -661,6 +661,6 @@ task automatic run_test(string name);
     "link_down": test_link_down();
     "func_reset": test_func_reset();
     "apb_regs": test_apb_regs();
-    default: fail_now({"unknown test ", name});
+    default: run_ats_test(name);
   endcase
 endtask
