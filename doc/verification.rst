@@ -177,7 +177,8 @@ size has its own untranslated region, ``0x4000_0000_0000 + (function << 40) +
 ((size_log2 - 12) << 35)``, with the pages placed at random inside it. A page
 of 1 MB or more maps the whole BAR, so every BAR page can be reached through
 19 mappings. A random request picks its host page first, as before, and then
-one of the mappings that reaches it.
+a mapping that reaches it, with the page size drawn as 4 KB (20%), 8 KB to
+512 KB (20%), 2 MB (40%), 1 GB (10%) and the other sizes (10%).
 
 The reference model follows these rules:
 
@@ -293,9 +294,9 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
        page while its answer is held (exactly one request), a request on
        another 4 KB page of the same mapping, then random translated traffic
    * - ``top_ats_outstanding``
-     - 40 reads with their own ARIDs on 40 pages while every answer is held:
-       exactly 32 requests arrive, none of the reads finish, then 40 requests
-       in all
+     - 40 reads from 40 functions with their own ARIDs while every answer is
+       held: exactly 32 requests arrive, none of the reads finish, then 40
+       requests in all
    * - ``top_ats_faults``
      - UR and CA status, poisoned, bad size and one-DW answers, the fault
        bit, missing write, read or both permissions, an unmapped page and an
@@ -303,8 +304,7 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
        and two writes, then good traffic
    * - ``top_ats_inv_traffic``
      - 500 random translated requests while 40 rounds remap a page in use and
-       invalidate it, or invalidate a 1 GB range, each followed by a request
-       through the new page
+       invalidate it, or invalidate a 1 GB range
    * - ``top_ats_inv_race``
      - Three writes accepted through a cached translation and held behind
        exhausted posted credits, then a remap and invalidation of their page
@@ -316,15 +316,16 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
      - 32 invalidations while a stale read waits for non-posted credits
        behind stalled host reads and the host posts 120 writes
    * - ``top_ats_inv_walk``
-     - Eight rounds of an invalidation of a cached page followed by twelve
-       requests on that page spread over the next 150 cycles
+     - Eight rounds of an invalidation of a cached page followed by eleven
+       writes and a read on that page spread over the next 150 cycles
    * - ``top_ats_vf_reset``
      - Reset of VF 2 while its answer is held, VF 3 maps the same
        untranslated page elsewhere and misses, then the late answer and VF 3's
        own
    * - ``top_ats_shared_arid``
-     - A read with ARID 5 held on a miss, later reads with ARID 5 from other
-       functions and reads with other ARIDs
+     - A read of function 1 with ARID 5 held on a miss, later reads with ARID 5
+       from functions 2 and 3 that hit, and reads of function 0 with other
+       ARIDs, which must finish first
 
 Targets
 -------

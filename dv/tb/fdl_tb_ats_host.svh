@@ -31,8 +31,8 @@ class fdl_tb_inv;
   endfunction
 
   function string describe();
-    return $sformatf("invalidation tag %0d func %0d range %0h size 2^%0d", tag, func, base,
-                     size_log2);
+    return
+        $sformatf("invalidation tag %0d func %0d range %0h size 2^%0d", tag, func, base, size_log2);
   endfunction
 endclass
 
@@ -71,8 +71,15 @@ class fdl_tb_xlat_map;
   endfunction
 
   function string describe();
-    return $sformatf("func %0d %0h -> %0h size 2^%0d%s%s", func, untranslated, translated,
-                     size_log2, retired ? " retired" : "", dead ? " dead" : "");
+    return $sformatf(
+        "func %0d %0h -> %0h size 2^%0d%s%s",
+        func,
+        untranslated,
+        translated,
+        size_log2,
+        retired ? " retired" : "",
+        dead ? " dead" : ""
+    );
   endfunction
 endclass
 
@@ -157,7 +164,7 @@ class fdl_tb_ats_host;
     if (entries.exists(key(func, size_log2, untranslated)))
       tb_error({"two page table entries at one address: ", entry.describe()});
     entries[key(func, size_log2, untranslated)] = entry;
-    reverse[key(func, size_log2, translated)] = entry;
+    reverse[key(func, size_log2, translated)]   = entry;
     return entry;
   endfunction
 
@@ -170,7 +177,9 @@ class fdl_tb_ats_host;
 
   // Untranslated region of one function and page size, with random placement
   static function longint unsigned region(int func, int size_log2);
-    return 64'h0000_4000_0000_0000 | (longint'(func) << 40) | (longint'(size_log2 - 12) << 35);
+    longint unsigned size_index;
+    size_index = longint'(size_log2) - 64'd12;
+    return 64'h0000_4000_0000_0000 | (longint'(func) << 40) | (size_index << 35);
   endfunction
 
   // Covers a translated window with pages of every size, each size in its own
@@ -181,13 +190,21 @@ class fdl_tb_ats_host;
       longint unsigned high;
       int low_mix;
       count = (s >= window_log2) ? 1 : (1 << (window_log2 - s));
-      high = longint'(rng.range(0, (1 << (35 - s - ((s >= window_log2) ? 0 : window_log2 - s))) - 1));
+      high =
+          longint'(rng.range(0, (1 << (35 - s - ((s >= window_log2) ? 0 : window_log2 - s))) - 1));
       low_mix = rng.range(0, count - 1);
       for (int k = 0; k < count; k++) begin
         longint unsigned index;
-        index = (high << ((s >= window_log2) ? 0 : window_log2 - s)) | longint'(k ^ low_mix);
-        void'(map(func, region(func, s) | (index << s), (window & ~((64'd1 << s) - 1)) +
-                  (longint'(k) << s), s));
+        index = (high << ((s >= window_log2) ? 0 : window_log2 - s)) |
+            (longint'(k) ^ longint'(low_mix));
+        void'(map(
+            func,
+            region(
+                func, s
+            ) | (index << s),
+            (window & ~((64'd1 << s) - 1)) + (longint'(k) << s),
+            s
+        ));
       end
     end
   endfunction
@@ -197,8 +214,7 @@ class fdl_tb_ats_host;
   function longint unsigned reach(int func, longint unsigned addr, int size_log2,
                                   output fdl_tb_xlat_map entry);
     int first;
-    int last;
-    first = (size_log2 == 0) ? rng.range(MIN_LOG2, MAX_LOG2) : size_log2;
+    first = (size_log2 == 0) ? random_size() : size_log2;
     entry = null;
     for (int i = 0; i <= MAX_LOG2 - MIN_LOG2; i++) begin
       int s;
@@ -217,13 +233,27 @@ class fdl_tb_ats_host;
     return 0;
   endfunction
 
+  // Mostly 2 MB pages, as DMA buffers tend to be, with every other size mixed in
+  function int random_size();
+    int pick;
+    pick = rng.range(0, 99);
+    if (pick < 20) return 12;
+    if (pick < 40) return rng.range(13, 19);
+    if (pick < 80) return 21;
+    if (pick < 90) return 30;
+    return rng.range(20, 29);
+  endfunction
+
   // The test moves an entry to a new translated page, or removes it
   function void retire(fdl_tb_xlat_map entry);
     entry.retired = 1;
     retired_maps[entry.func].push_back(entry);
     entries.delete(key(entry.func, entry.size_log2, entry.untranslated));
-    if (reverse.exists(key(entry.func, entry.size_log2, entry.translated)) &&
-        reverse[key(entry.func, entry.size_log2, entry.translated)] == entry)
+    if (reverse.exists(
+            key(entry.func, entry.size_log2, entry.translated)
+        ) && reverse[key(
+            entry.func, entry.size_log2, entry.translated
+        )] == entry)
       reverse.delete(key(entry.func, entry.size_log2, entry.translated));
   endfunction
 
@@ -256,7 +286,7 @@ class fdl_tb_ats_host;
   // Invalidations
   function fdl_tb_inv invalidate(int func, longint unsigned base, int size_log2);
     fdl_tb_inv inv;
-    tlp_hdr_t hdr;
+    tlp_hdr_t  hdr;
     info_inv_t info;
     inv = new();
     inv.func = func;
@@ -334,7 +364,7 @@ class fdl_tb_ats_host;
         tag_owner.delete(int'(req.hdr.tag));
     end
     while (open_reqs.size() > 0 && (open_reqs[0].sent || open_reqs[0].dropped))
-      void'(open_reqs.pop_front());
+    void'(open_reqs.pop_front());
   endfunction
 
   function int held_count();
@@ -373,10 +403,18 @@ class fdl_tb_ats_host;
     tag = int'(hdr.tag);
 
     // Request fields
-    tb_check(hdr.len_dw == 2 && hdr.first_be == 4'hF && hdr.last_be == 4'hF && hdr.vc == 0 &&
+    tb_check(
+        hdr.len_dw == 2 && hdr.first_be == 4'hF && hdr.last_be == 4'hF && hdr.vc == 0 &&
              mem.at == AT_UNTRANSLATED && req.page[11:0] == 0 && hdr.req_id[15:6] == 0,
-             $sformatf("translation request fields wrong: len %0d be %h/%h vc %0d at %0d addr %0h",
-                       hdr.len_dw, hdr.first_be, hdr.last_be, hdr.vc, mem.at, req.page));
+        $sformatf(
+        "translation request fields wrong: len %0d be %h/%h vc %0d at %0d addr %0h",
+        hdr.len_dw,
+        hdr.first_be,
+        hdr.last_be,
+        hdr.vc,
+        mem.at,
+        req.page
+        ));
     tb_check(tag >= int'(ATS_TAG_BASE) && tag < int'(ATS_TAG_BASE) + NUM_ATS_TAGS, $sformatf(
              "translation request tag %0d outside the translation range", tag));
     tb_check(dev_cfg.ats_enable[req.func], $sformatf(
@@ -388,7 +426,10 @@ class fdl_tb_ats_host;
       owner = tag_owner[tag];
       tb_check(owner.dropped && now - owner.t_arrive > 1024, $sformatf(
                "translation tag %0d reused while the host still holds its request (func %0d page %0h)",
-               tag, owner.func, owner.page));
+               tag,
+               owner.func,
+               owner.page
+               ));
     end
     if (last_gen.exists(tag)) begin
       tb_check(int'(hdr.gen) != last_gen[tag], $sformatf(
@@ -400,13 +441,14 @@ class fdl_tb_ats_host;
     foreach (open_reqs[i]) begin
       fdl_tb_xlat_req other;
       other = open_reqs[i];
-      if (other.sent || other.dropped || other.func != req.func || other.page != req.page)
-        continue;
+      if (other.sent || other.dropped || other.func != req.func || other.page != req.page) continue;
       // An invalidation sent up to a round trip before the request arrived may
       // still have crossed it at the dev side
       tb_check(t_last_inv[req.func] > other.t_arrive - 400, $sformatf(
                "second translation request for func %0d page %0h while the first is unanswered",
-               req.func, req.page));
+               req.func,
+               req.page
+               ));
     end
     page_key = key(req.func, 12, req.page);
     requests_per_page[page_key] = requests_per_page.exists(page_key) ?
@@ -485,14 +527,19 @@ class fdl_tb_ats_host;
       tb_error($sformatf("invalidation completion tag %0d with no invalidation open", hdr.tag));
       return;
     end
-    tb_check(int'(hdr.tag) == inv.tag && int'(hdr.info[5:0]) == inv.func &&
-             int'(req_function(hdr.req_id)) == inv.func && hdr.vc == 0 && hdr.req_id[15:6] == 0,
-             $sformatf("invalidation completion tag %0d func %0d (requester %0h, vc %0d), expected %s",
-                       hdr.tag, hdr.info[5:0], hdr.req_id, hdr.vc, inv.describe()));
-    inv.done = 1;
+    tb_check(int'(hdr.tag) == inv.tag && int'(hdr.info[5:0]) == inv.func && int'(req_function(
+             hdr.req_id)) == inv.func && hdr.vc == 0 && hdr.req_id[15:6] == 0, $sformatf(
+             "invalidation completion tag %0d func %0d (requester %0h, vc %0d), expected %s",
+             hdr.tag,
+             hdr.info[5:0],
+             hdr.req_id,
+             hdr.vc,
+             inv.describe()
+             ));
+    inv.done   = 1;
     inv.t_done = now;
     while (inv_open.size() > 0 && (inv_open[0].done || inv_open[0].discarded))
-      void'(inv_open.pop_front());
+    void'(inv_open.pop_front());
   endfunction
 
   // Dev-to-host flit stream: an invalidation completion makes the mappings it
@@ -533,6 +580,12 @@ class fdl_tb_ats_host;
   function string summary();
     return $sformatf(
         "MEASURED translation: %0d requests for %0d translated DMA requests, miss rate %0.2f%%, %0d invalidations sent, %0d completed, at most %0d requests open at the host",
-        requests, translated_dma, 100.0 * miss_rate(), inv_sent, inv_completed, max_open);
+        requests,
+        translated_dma,
+        100.0 * miss_rate(),
+        inv_sent,
+        inv_completed,
+        max_open
+    );
   endfunction
 endclass

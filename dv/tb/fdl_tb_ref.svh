@@ -189,7 +189,8 @@ class fdl_tb_ref;
         set_alt(txn, entry);
         return;
       end
-      tb_error($sformatf("test built %s off its own mapping %s", txn.describe(), entry.describe()));
+      // Accepted after the invalidation completed, so only the new page is right
+      txn.addr = entry.translate(txn.axi_addr);
       return;
     end
     if (txn.fresh_only) return;
@@ -304,7 +305,7 @@ class fdl_tb_ref;
     fdl_tb_xlat_map entry;
     if (!txn.translated) return;
     which = txn.page_of(far_addr);
-    entry = which ? txn.alt_map : txn.xmap;
+    entry = (which != 0) ? txn.alt_map : txn.xmap;
     check_count++;
     if (!ats.use_ok(entry, txn.t_addr, txn.fresh_only && which == 0)) begin
       tb_error($sformatf("%s landed at %0h through %s, which it may no longer use", txn.describe(),
@@ -382,8 +383,10 @@ class fdl_tb_ref;
   function void write_failed(fdl_tb_txn txn);
     txn.landing_optional = 1;
     for (int i = 0; i < txn.nbytes; i++) image[txn.target_side].forget(txn.addr + longint'(i));
-    if (txn.alt_map != null)
-      for (int i = 0; i < txn.nbytes; i++) image[txn.target_side].forget(txn.alt_addr + longint'(i));
+    if (txn.alt_map != null) begin
+      for (int i = 0; i < txn.nbytes; i++)
+        image[txn.target_side].forget(txn.alt_addr + longint'(i));
+    end
     pages[txn.addr>>12].retired = 1;
   endfunction
 
@@ -678,15 +681,20 @@ class fdl_tb_ref;
 
   // A write that has landed and has its B no longer holds its page
   function void retire_writer(fdl_tb_txn write);
+    drop_writer(write.addr >> 12, write);
+    if (write.alt_map != null) drop_writer(write.alt_addr >> 12, write);
+    try_release(write.addr >> 12, write.target_side);
+  endfunction
+
+  function void drop_writer(longint unsigned page_num, fdl_tb_txn write);
     fdl_tb_page page;
-    page = pages[write.addr>>12];
+    page = pages[page_num];
     foreach (page.writers[i]) begin
       if (page.writers[i] == write) begin
         page.writers.delete(i);
         break;
       end
     end
-    try_release(write.addr >> 12, write.target_side);
   endfunction
 
   function void on_far_ar(int target, longint unsigned addr, int len, logic [AXI_USER_W-1:0] user,

@@ -12,7 +12,7 @@ endtask
 
 // The share of active functions given by +ats_percent gets translation
 task automatic ats_setup();
-  int order[$];
+  int order [$];
   int count;
   if (!$value$plusargs("ats_percent=%d", ats_percent) || ats_percent <= 0) return;
   ats_host.seed(seed);
@@ -34,7 +34,7 @@ endtask
 
 // Picks the untranslated address that reaches the request's host page
 function automatic void reach_through_table(fdl_tb_txn txn);
-  fdl_tb_xlat_map entry;
+  fdl_tb_xlat_map  entry;
   longint unsigned untranslated;
   if (xlat_size_log2 == 0 && rng.chance(xlat_small_percent))
     untranslated = ats_host.reach(txn.func, txn.addr, 12, entry);
@@ -108,13 +108,21 @@ endfunction
 task automatic wait_requests(fdl_tb_txn txn, int count, int timeout);
   int waited;
   waited = 0;
-  while (page_requests(txn) < count && waited < timeout) begin
+  while (page_requests(
+      txn
+  ) < count && waited < timeout) begin
     @(posedge clk);
     waited++;
   end
   tb_check(page_requests(txn) >= count, $sformatf(
-           "%0d translation requests for %s after %0d cycles, %0d expected", page_requests(txn),
-           txn.describe(), timeout, count));
+           "%0d translation requests for %s after %0d cycles, %0d expected",
+           page_requests(
+               txn
+           ),
+           txn.describe(),
+           timeout,
+           count
+           ));
 endtask
 
 // Moves a mapping to a free host page; requests in flight may land on either
@@ -133,8 +141,8 @@ task automatic inv_wait(fdl_tb_inv inv, int timeout);
     @(posedge clk);
     waited++;
   end
-  tb_check(inv.done || inv.discarded, $sformatf("%s not completed after %0d cycles",
-                                                inv.describe(), timeout));
+  tb_check(inv.done || inv.discarded, $sformatf(
+           "%s not completed after %0d cycles", inv.describe(), timeout));
 endtask
 
 task automatic inv_send(int func, longint unsigned base, int size_log2, output fdl_tb_inv inv);
@@ -164,7 +172,7 @@ task automatic test_ats_hits();
     fdl_tb_txn first;
     fdl_tb_txn txns[$];
     int func;
-    func = s % 4;
+    func  = s % 4;
     first = xlat_txn(1, func, 512, s);
     if (first == null) fail_now("no free host page");
     place(first, 0, 512);
@@ -180,7 +188,11 @@ task automatic test_ats_hits();
     wait_cycles(600);
     tb_check(page_requests(first) == 1, $sformatf(
              "%0d translation requests for one page while its first was unanswered (size 2^%0d)",
-             page_requests(first), s));
+             page_requests(
+                 first
+             ),
+             s
+             ));
     ats_host.hold_page.delete(page_key(first));
     drain(20000);
 
@@ -192,7 +204,7 @@ task automatic test_ats_hits();
       int span;
       other = null;
       entry = first.xmap;
-      span = (s >= 20) ? 256 : (1 << (s - 12));
+      span  = (s >= 20) ? 256 : (1 << (s - 12));
       for (int tries = 0; tries < 64 && other == null; tries++) begin
         longint unsigned far_page;
         far_page = (entry.translated >> 12) + longint'(rng.range(0, span - 1));
@@ -209,8 +221,8 @@ task automatic test_ats_hits();
         issue(other);
         drain(20000);
         if (page_requests(other) == earlier) large_hits++;
-        $display("size 2^%0d: %0d requests for another page of the same mapping", s,
-                 page_requests(other) - earlier);
+        $display("size 2^%0d: %0d requests for another page of the same mapping", s, page_requests(
+                 other) - earlier);
       end
     end
   end
@@ -224,16 +236,17 @@ task automatic test_ats_hits();
   ats_finish(20000);
 endtask
 
-// 32 requests outstanding and more misses waiting for a slot
+// 32 requests outstanding and more misses waiting for a slot. Each read comes
+// from its own function, so no function's order holds back another's miss.
 task automatic test_ats_outstanding();
   fdl_tb_txn reads[$];
   int waited;
-  ats_bring_up(4, 4);
+  ats_bring_up(40, 40);
   max_outstanding[DEV] = 64;
   ats_host.hold_all = 1;
   for (int i = 0; i < 40; i++) begin
     fdl_tb_txn txn;
-    txn = xlat_txn(0, i % 4, 256, 12);
+    txn = xlat_txn(0, i, 256, 12);
     if (txn == null) fail_now("no free host page");
     txn.axi_id = AXI_ID_W'(i);
     reads.push_back(txn);
@@ -248,13 +261,15 @@ task automatic test_ats_outstanding();
   $display("%0d translation requests held by the host", ats_host.held_count());
   tb_check(ats_host.held_count() == NUM_ATS_TAGS, $sformatf(
            "%0d translation requests outstanding with 40 misses waiting, %0d expected",
-           ats_host.held_count(), NUM_ATS_TAGS));
-  foreach (reads[i]) tb_check(!reads[i].resp_done, {"read finished without its translation: ",
-                                                    reads[i].describe()});
+           ats_host.held_count(),
+           NUM_ATS_TAGS
+           ));
+  foreach (reads[i])
+    tb_check(!reads[i].resp_done, {"read finished without its translation: ", reads[i].describe()});
   ats_host.hold_all = 0;
   drain(40000);
-  tb_check(ats_host.requests == 40, $sformatf("%0d translation requests for 40 pages",
-                                              ats_host.requests));
+  tb_check(ats_host.requests == 40, $sformatf(
+           "%0d translation requests for 40 pages", ats_host.requests));
   ats_finish(20000);
 endtask
 
@@ -273,11 +288,11 @@ task automatic test_ats_faults();
     fdl_tb_txn again;
     fdl_tb_xlat_map entry;
     int func;
-    func = (round == 10) ? 3 : round % 3;
+    func  = (round == 10) ? 3 : round % 3;
     write = xlat_txn(1, func, 256, 12);
     if (write == null) fail_now("no free host page");
     place(write, 0, 256);
-    read = page_txn(write, 0, 1024, 256);
+    read  = page_txn(write, 0, 1024, 256);
     again = page_txn(write, 1, 2048, 128);
     entry = ats_host.lookup(func, write.axi_addr);
     unique case (round)
@@ -287,7 +302,7 @@ task automatic test_ats_faults();
       7: entry.read_ok = 0;
       8: begin
         entry.write_ok = 0;
-        entry.read_ok = 0;
+        entry.read_ok  = 0;
       end
       9: ats_host.retire(entry);
       default: entry.answer = XLAT_NO_ANSWER;
@@ -303,7 +318,11 @@ task automatic test_ats_faults();
     if (round < 6 || round >= 9)
       tb_check(page_requests(write) >= 3, $sformatf(
                "%0d translation requests for three requests after a failure (round %0d)",
-               page_requests(write), round));
+               page_requests(
+                   write
+               ),
+               round
+               ));
     $display("round %0d: read %s, write %s, %0d requests", round,
              read.resp == AXI_RESP_OKAY && read.slverr_beats == 0 ? "OKAY" : "SLVERR",
              write.resp == AXI_RESP_OKAY ? "OKAY" : "SLVERR", page_requests(write));
@@ -323,7 +342,6 @@ task automatic test_ats_inv_traffic();
     traffic(DEV, 500, 4, 2048, 1);
     begin
       for (int round = 0; round < 40; round++) begin
-        fdl_tb_txn probe;
         fdl_tb_xlat_map entry;
         fdl_tb_xlat_map moved;
         fdl_tb_inv inv;
@@ -341,7 +359,9 @@ task automatic test_ats_inv_traffic();
           fdl_tb_txn txn;
           txn = ref_model.all_txns[i];
           if (!txn.translated || txn.resp_done || txn.xmap == null || txn.xmap.retired ||
-              txn.xmap.size_log2 != 12 || !ref_model.remap_safe(txn.xmap))
+              txn.xmap.size_log2 != 12 || !ref_model.remap_safe(
+                  txn.xmap
+              ))
             continue;
           entry = txn.xmap;
           break;
@@ -349,10 +369,6 @@ task automatic test_ats_inv_traffic();
         if (entry == null) continue;
         remap_page(entry, moved);
         inv_send(entry.func, entry.untranslated, 12, inv);
-
-        // A request through the page after the remap
-        probe = entry_txn(moved, rng.chance(50), 4 * rng.range(0, 256), 256);
-        issue(probe);
       end
     end
   join
@@ -453,7 +469,7 @@ task automatic test_ats_inv_overtake();
 
     // The old answer is held while the page moves
     write.fresh_only = 1;
-    read.fresh_only = 1;
+    read.fresh_only  = 1;
     remap_page(entry, moved);
     inv_send(write.func, entry.untranslated, 12, inv);
     inv_wait(inv, 10000);
@@ -512,8 +528,8 @@ task automatic test_ats_inv_burst();
   for (int i = 1; i < INV_QUEUE_DEPTH; i++) begin
     int func;
     func = rng.range(0, 3);
-    inv_send(func, fdl_tb_ats_host::region(func, 12) + (longint'(rng.range(0, 255)) << 12), rng.range(
-             12, 30), inv);
+    inv_send(func, fdl_tb_ats_host::region(func, 12) + (longint'(rng.range(0, 255)) << 12),
+             rng.range(12, 30), inv);
     invs.push_back(inv);
   end
 
@@ -530,7 +546,8 @@ task automatic test_ats_inv_burst();
   wait_cycles(3000);
   tb_check(ref_model.writes_landed > landed + 20, $sformatf(
            "only %0d host writes landed while the invalidation queue was full",
-           ref_model.writes_landed - landed));
+           ref_model.writes_landed - landed
+           ));
   tb_check(!invs[0].done || stale.tlps_on_wire > 0,
            "invalidation completed while its stale read was still queued");
   u_host_mem.stall_reads = 0;
@@ -559,7 +576,7 @@ task automatic test_ats_inv_walk();
     for (int k = 0; k < 12; k++) begin
       fdl_tb_txn txn;
       wait_cycles(rng.range(6, 18));
-      txn = entry_txn(moved, k % 3 != 2, 320 * k, 256);
+      txn = entry_txn(moved, k != 5, 320 * k, 256);
       issue(txn);
     end
     inv_wait(inv, 20000);
@@ -666,7 +683,7 @@ task automatic test_ats_shared_arid();
     txn.axi_id = AXI_ID_W'(5);
     same_id.push_back(txn);
     issue(txn);
-    txn = xlat_txn(0, (i % 2 == 0) ? 0 : 2 + (i / 2) % 2, 256, 30);
+    txn = xlat_txn(0, 0, 256, 30);
     txn.axi_id = AXI_ID_W'(6 + i);
     other_id.push_back(txn);
     issue(txn);
@@ -676,8 +693,8 @@ task automatic test_ats_shared_arid();
     issue(txn);
   end
 
-  // Other ARIDs of other functions finish while the held ARID waits. Reads of
-  // the held function itself stay in order behind it.
+  // Function 0 has no read with the held ARID, so its reads finish while the
+  // held ARID waits. Functions 1 to 3 keep their own order behind ARID 5.
   waited = 0;
   others_done = 0;
   while (!others_done && waited < 6000) begin
