@@ -8,12 +8,19 @@ built, with its reason. Tests named here stay in the suite and are listed in
 Features not built
 ------------------
 
-* Address translation cache (``fdl_atc``): not built. DMA addresses go out
-  untranslated, translation requests are never issued, and an invalidation
-  request is logged as unsupported and never completed, so a host that sends
-  one waits for ever. The ten ``top_ats_*`` tests fail on it, and so do
-  ``top_efficiency`` and ``top_sustained_write``, which run with translation
-  on for half of their functions.
+* Address translation cache (``fdl_atc``): built and tested as a unit
+  (``dv/unit/atc``), but not yet wired into ``fdl_top``. Until it is, DMA
+  addresses go out untranslated, translation requests are never issued, and an
+  invalidation request is logged as unsupported and never completed, so a host
+  that sends one waits for ever. Design review rows 2, 3, 7 and R2-1 have unit
+  tests but no top-level test.
+* ``make lint`` and ``make elab`` check the hierarchy of ``fdl_top``, which
+  does not contain ``fdl_atc`` yet, so they do not check the cache. Verilator,
+  slang and the elaboration check were run on ``fdl_atc`` as its own top by
+  hand, and ``make synth-fdl_atc`` reads it.
+* No proof yet that no invalidation completes while a stale use is in flight.
+  The property is checked by the assertions of ``fdl_atc_inval`` and by the
+  unit testbench's scoreboard only.
 * ``STAT_TLP_TX`` is never pulsed, because a counter input takes one pulse a
   cycle and up to eight TLPs can start in one flit. The TLPs-sent counter
   reads 0, so ``top_apb_regs`` and ``top_fec_correctable`` fail on it.
@@ -61,8 +68,20 @@ Missed targets
 
 The efficiency test also fails its filler check: the transmitter closes flits
 with NOP filler while a posted TLP with credits waits in the transmit queues.
-The sustained write test shows the DMA write path accepting about 71% of the
-offered W beats, so the limit is the bridge and queue handshake, not credits.
+
+In the sustained write test the DMA bridge takes about 71% of the offered W
+beats, but it is not the limit. Every cycle that W is refused is a cycle in
+which the transmit queues refuse a line, because their payload store is full
+(fewer than 16 free lines in 19,908 of the 20,000 measured cycles). The store
+stays full because the scheduler's posted eligible bits are clear for both VCs
+in 82% of those cycles. The transmitter then holds on average 2.8 lines of
+dedicated posted data credit per VC and has borrowed close to its cap of 32
+shared lines, so the limit is the posted credit loop and the eligibility
+headroom of two largest TLPs, not the bridge. These figures came from a
+temporary monitor of the bridge, queue and credit manager signals during
+``top_sustained_write`` in the simulator, which is not part of the project. The
+bridge alone takes one W beat a cycle whenever the queues have room
+(``dma_line_rate``).
 
 Targets that were met: the receive gap after one uncorrectable flit was 150
 cycles against a bound of 168 (``top_replay_gap``), and a VF reset under
@@ -92,9 +111,29 @@ Weaknesses found by reasoning, by the unit owners or by mutants
   safety limit.
 * Simulation runs in two states from random values in both simulators, so the
   X checks in the assertions never fire.
+* A translated DMA write whose strobes break exactly at a 512-byte cut queues
+  its earlier memory writes unmarked and gives its epoch back at the end of the
+  burst, so an invalidation may complete while those writes still wait in the
+  transmit queues. The write itself ends with SLVERR.
 * The corrected-group counter was once seen one above the PHY model's count
   of corrected groups delivered (``top_fec_correctable``, one seed); not yet
   explained.
+* The translation cache's 512 tags (32,768 bits) sit in flops, not behind a
+  RAM wrapper, so that a lookup and the invalidation walker can read different
+  sets in the same cycle. Only the data RAM is a macro.
+* A translation miss that finds every request slot busy waits and is sent back
+  into the lookup pipeline whenever a slot is free. These retries and the
+  retries after each answer take turns with new lookups, so during a burst of
+  misses the lookup rate drops below one a cycle. At link down every waiting
+  lookup fails through the pipeline, one a cycle, which takes up to 64
+  cycles.
+* The translation cache keeps two error events per source (pipeline,
+  completions, invalidations). A third event from a source whose two are
+  still waiting is lost, which takes unexpected completions or overflowing
+  invalidations at the full rate for several cycles.
+* A translation completion is read from its first beat. The specification
+  fixes its lower address at 0, so its two DWs are always in that beat, and a
+  completion that breaks this rule is not detected.
 * Mutants that survive their named test (``mutants/results.tsv``): m01 (an
   undriven read-valid that this seed starts at 1), m03 (link up with credits and the first
   good flit far apart), m11 (message-port read over 16 DWs), m14 (AWLOCK on
