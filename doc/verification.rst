@@ -203,8 +203,9 @@ that a reused tag has a new generation, and that no second request for a
 function and page arrives while the first is unanswered, unless an
 invalidation of that function was sent within a round trip of the first.
 Invalidation completions must carry the tag, function and requester of the
-oldest open invalidation, on VC 0, so they are checked in the order the
-invalidations were sent.
+oldest open invalidation, on VC 0. The host's transmit queues may reorder
+invalidations of different functions, so the order that counts is the order
+in which the link monitor sees them cross to the dev side.
 
 The link monitor adds one check. Once the dev side has placed an invalidation
 completion in a flit, every mapping that the invalidation removed is dead, and
@@ -292,11 +293,13 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
    * - ``top_ats_hits``
      - For each page size from 4 KB to 1 GB, three writes and a read on one
        page while its answer is held (exactly one request), a request on
-       another 4 KB page of the same mapping, then random translated traffic
+       another 4 KB page of the same mapping (whether it hits is printed, since
+       the cache may ask again at any time), then random translated traffic
    * - ``top_ats_outstanding``
-     - 40 reads from 40 functions with their own ARIDs while every answer is
-       held: exactly 32 requests arrive, none of the reads finish, then 40
-       requests in all
+     - With every answer held, 16 reads of VF 1 miss and VF 1 is reset, which
+       leaves 16 slots orphaned. Then 16 reads and 8 writes of 24 other
+       functions miss: exactly 32 requests are open, none of the 24 finish,
+       and after the answers 40 requests were sent in all
    * - ``top_ats_faults``
      - UR and CA status, poisoned, bad size and one-DW answers, the fault
        bit, missing write, read or both permissions, an unmapped page and an
@@ -306,15 +309,15 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
      - 500 random translated requests while 40 rounds remap a page in use and
        invalidate it, or invalidate a 1 GB range
    * - ``top_ats_inv_race``
-     - Three writes accepted through a cached translation and held behind
-       exhausted posted credits, then a remap and invalidation of their page
+     - Three writes of a cached page accepted on AW with their W data held
+       back, then a remap and invalidation of the page, then the data
    * - ``top_ats_inv_overtake``
      - Six rounds of a held answer, a remap and invalidation that complete
        first, then the old answer: the write and read must send a second
        request and land on the new page
    * - ``top_ats_inv_burst``
-     - 32 invalidations while a stale read waits for non-posted credits
-       behind stalled host reads and the host posts 120 writes
+     - 32 invalidations while a stale read waits behind an earlier read of
+       its ARID whose answer is held, and the host posts 120 writes
    * - ``top_ats_inv_walk``
      - Eight rounds of an invalidation of a cached page followed by eleven
        writes and a read on that page spread over the next 150 cycles
@@ -395,13 +398,12 @@ unobserved.
    * - Access in the first cycle after core reset, APB reset and link up
      - ``top_reset_dev_core``, ``top_reset_host_core``, ``top_reset_apb``,
        ``top_link_down``
-   * - A 4 KB page served from a larger page's entry without a request, and a
-       translated DMA without a request
+   * - A translated DMA served without a translation request
      - ``top_ats_hits``
    * - Stale writes accepted and not yet in a flit when the invalidation is
        sent
      - ``top_ats_inv_race``
-   * - Stale read accepted and held by credits while 32 invalidations are open
+   * - Stale read accepted and not yet sent when 32 invalidations are sent
      - ``top_ats_inv_burst``
    * - Second translation request after an invalidation overtook the answer
      - ``top_ats_inv_overtake``

@@ -19,6 +19,7 @@ class fdl_tb_inv;
   longint t_done = -1;
   bit done;
   bit discarded;
+  bit arrived;
   bit on_wire;
   fdl_tb_xlat_map removed[$];
 
@@ -116,6 +117,7 @@ class fdl_tb_ats_host;
   // Invalidations in the order they were handed to the message port
   fdl_tb_inv inv_open[$];
   fdl_tb_inv inv_all[$];
+  fdl_tb_inv inv_arrival[$];
   longint t_last_inv[NUM_FUNCTIONS];
   int next_inv_tag;
 
@@ -517,9 +519,9 @@ class fdl_tb_ats_host;
   function void on_inv_cpl(tlp_hdr_t hdr, longint now);
     fdl_tb_inv inv;
     inv = null;
-    foreach (inv_open[i]) begin
-      if (inv_open[i].done || inv_open[i].discarded) continue;
-      inv = inv_open[i];
+    foreach (inv_arrival[i]) begin
+      if (inv_arrival[i].done || inv_arrival[i].discarded) continue;
+      inv = inv_arrival[i];
       break;
     end
     inv_completed++;
@@ -540,6 +542,23 @@ class fdl_tb_ats_host;
     inv.t_done = now;
     while (inv_open.size() > 0 && (inv_open[0].done || inv_open[0].discarded))
     void'(inv_open.pop_front());
+    while (inv_arrival.size() > 0 && (inv_arrival[0].done || inv_arrival[0].discarded))
+    void'(inv_arrival.pop_front());
+  endfunction
+
+  // Host-to-dev flit stream: invalidations of different functions may be
+  // reordered by the host's transmit queues, so the order they cross the link
+  // in is the order their completions must keep
+  function void on_host_wire(tlp_hdr_t hdr);
+    if (hdr.tlp_type != TLP_INV_REQ) return;
+    foreach (inv_open[i]) begin
+      if (inv_open[i].arrived || inv_open[i].tag != int'(hdr.tag)) continue;
+      inv_open[i].arrived = 1;
+      inv_arrival.push_back(inv_open[i]);
+      return;
+    end
+    tb_error($sformatf("invalidation request tag %0d on the link that the host never sent",
+                       hdr.tag));
   endfunction
 
   // Dev-to-host flit stream: an invalidation completion makes the mappings it

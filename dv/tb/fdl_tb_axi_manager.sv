@@ -92,7 +92,7 @@ module fdl_tb_axi_manager
     if (aw_current == null && aw_queue.size() > 0 && !rng.chance(aw_gap)) begin
       aw_current = aw_queue.pop_front();
       bus.awid <= aw_current.axi_id;
-      bus.awaddr <= aw_current.addr;
+      bus.awaddr <= aw_current.axi_addr;
       bus.awlen <= 8'(aw_current.beats - 1);
       bus.awsize <= aw_current.size;
       bus.awburst <= aw_current.burst;
@@ -109,7 +109,7 @@ module fdl_tb_axi_manager
     if (ar_current == null && ar_queue.size() > 0 && !rng.chance(ar_gap)) begin
       ar_current = ar_queue.pop_front();
       bus.arid <= ar_current.axi_id;
-      bus.araddr <= ar_current.addr;
+      bus.araddr <= ar_current.axi_addr;
       bus.arlen <= 8'(ar_current.beats - 1);
       bus.arsize <= ar_current.size;
       bus.arburst <= ar_current.burst;

@@ -747,6 +747,7 @@ class fdl_tb_ref;
     longint unsigned addr;
     fdl_tb_page page;
     int block;
+    if (from_side == HOST) ats.on_host_wire(hdr);
     if (from_side == DEV) begin
       fdl_tb_xlat_map dead;
       dead = ats.on_wire(hdr);
