@@ -59,11 +59,13 @@ Missed targets
      - ``make synth-<unit>``
    * - TLP-space efficiency, random 64 to 512 byte writes and reads
      - 97%
-     - 95.3% to 96.3% depending on direction and simulator
+     - 95.3% to 96.3% with translation off, 66.9% and 68.5% with translation
+       on for half of the functions
      - ``make test`` (``top_efficiency``)
    * - Sustained 512-byte DMA writes over 20,000 cycles
      - 95%
-     - 76.1%
+     - 76.1% with translation off, 13.2% with translation on for half of the
+       functions
      - ``make test`` (``top_sustained_write``)
 
 The efficiency test also fails its filler check: the transmitter closes flits
@@ -82,6 +84,19 @@ temporary monitor of the bridge, queue and credit manager signals during
 ``top_sustained_write`` in the simulator, which is not part of the project. The
 bridge alone takes one W beat a cycle whenever the queues have room
 (``dma_line_rate``).
+
+Both tests now run with ``+ats_percent=50``. The figures with translation on
+were measured in the simulator on the design with the translation cache in
+``fdl_top``, and the ones with translation off before it. With translation
+on, 82.5% (``top_efficiency``) and 86.7% (``top_sustained_write``) of the
+translated DMA requests sent a translation request. The random traffic gives
+every request a page of its own, so most lookups are first touches, and a
+large page helps little because its entry serves only the 4 KB pages that
+fall in its set (in ``top_ats_hits`` another 4 KB page of the same large page
+was served without a request for 1 of 18 page sizes). A write that misses
+holds the W channel for a round trip to the host, as the interface
+specification allows, so the sustained write test accepted W on 2,421 of
+20,000 cycles.
 
 Targets that were met: the receive gap after one uncorrectable flit was 150
 cycles against a bound of 168 (``top_replay_gap``), and a VF reset under
@@ -115,6 +130,15 @@ Weaknesses found by reasoning, by the unit owners or by mutants
   its earlier memory writes unmarked and gives its epoch back at the end of the
   burst, so an invalidation may complete while those writes still wait in the
   transmit queues. The write itself ends with SLVERR.
+* The translation tests reach no credit-blocked stale request. The transmit
+  queues take little beyond the link credits, so a write or read held by
+  exhausted credits also holds back the requests behind it on AXI. The race
+  test holds its stale writes by withholding their W data, and the burst test
+  holds its stale read behind an earlier read of its ARID whose answer is
+  held. Design review row 2 is covered only in that form.
+* The translation tests do not cover a link down with translations or
+  invalidations open, an invalidation beyond the queue of 32, or the
+  translation fault logs in the error registers.
 * The corrected-group counter was once seen one above the PHY model's count
   of corrected groups delivered (``top_fec_correctable``, one seed); not yet
   explained.
