@@ -598,13 +598,14 @@ class fdl_tb_ats_host;
 
   function string summary();
     return $sformatf(
-        "MEASURED translation: %0d requests for %0d translated DMA requests, miss rate %0.2f%%, %0d invalidations sent, %0d completed, at most %0d requests open at the host",
+        "MEASURED translation: %0d requests for %0d translated DMA requests, miss rate %0.2f%%, %0d invalidations sent, %0d completed, at most %0d requests open at the host, %0d translated TLPs checked for stale use",
         requests,
         translated_dma,
         100.0 * miss_rate(),
         inv_sent,
         inv_completed,
-        max_open
+        max_open,
+        stale_checks
     );
   endfunction
 endclass

@@ -460,6 +460,9 @@ task automatic test_ats_inv_race();
   u_dev_dma.w_gap = 10;
   inv_wait(inv, 20000);
   drain(20000);
+  foreach (stale[i]) begin
+    $display("stale write %0d landed on the %s page", i, stale[i].landed_on == 0 ? "old" : "new");
+  end
 
   // Requests after the completion use the new page only
   after = entry_txn(moved, 1, 0, 512);
@@ -570,7 +573,10 @@ endtask
 
 // DMAs hit the stale entry while the invalidation walks the sets
 task automatic test_ats_inv_walk();
+  fdl_tb_txn round_txns[$];
+  int stale_uses;
   ats_bring_up(4, 4);
+  stale_uses = 0;
   for (int round = 0; round < 8; round++) begin
     fdl_tb_txn first;
     fdl_tb_xlat_map entry;
@@ -588,11 +594,15 @@ task automatic test_ats_inv_walk();
       fdl_tb_txn txn;
       wait_cycles(rng.range(6, 18));
       txn = entry_txn(moved, k != 5, 320 * k, 256);
+      round_txns.push_back(txn);
       issue(txn);
     end
     inv_wait(inv, 20000);
     drain(20000);
   end
+  foreach (round_txns[i]) if (round_txns[i].landed_on == 1) stale_uses++;
+  $display("%0d of %0d requests sent during an invalidation used the old translation", stale_uses,
+           round_txns.size());
   ats_finish(20000);
 endtask
 
