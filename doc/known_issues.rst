@@ -136,6 +136,19 @@ Weaknesses found by reasoning, by the unit owners or by mutants
   test holds its stale writes by withholding their W data, and the burst test
   holds its stale read behind an earlier read of its ARID whose answer is
   held. Design review row 2 is covered only in that form.
+* With ``+ats_percent=50`` added by hand (the test list does not carry it for
+  these tests), five of the other top-level tests fail in the simulator.
+  ``top_func_reset`` trips the function manager's ``ResetWithinBound``
+  assertion for VF 2, against the reset bound of the specification.
+  ``top_reset_dev_core`` trips the host credit receiver's
+  ``NoTakeBetweenSessions`` and ``TakeCovered`` assertions around the dev core
+  reset. ``top_reset_host_core`` leaves a translated dev read without a
+  response after the host core reset. ``top_link_down`` gets OKAY for a write
+  that the model registered while the link was down, which the interface
+  specification allows when the write's first beat is taken after link up, so
+  the model is at fault there. ``top_shared_pool`` never borrows from the
+  shared pool, because write misses slow the writes too much. The first three
+  are not yet triaged.
 * The translation tests do not cover a link down with translations or
   invalidations open, an invalidation beyond the queue of 32, or the
   translation fault logs in the error registers.
