@@ -149,6 +149,10 @@ Weaknesses found by reasoning, by the unit owners or by mutants
   the model is at fault there. ``top_shared_pool`` never borrows from the
   shared pool, because write misses slow the writes too much. The first three
   are not yet triaged.
+* The ten ``top_ats_*`` tests pass in the simulator on the design with the
+  translation cache. They have not yet run in Verilator on that design,
+  because its C++ build did not finish in the time available. Before the
+  cache was in ``fdl_top`` the testbench built in Verilator.
 * The translation tests do not cover a link down with translations or
   invalidations open, an invalidation beyond the queue of 32, or the
   translation fault logs in the error registers.
