@@ -667,7 +667,7 @@ task automatic run_test(string name);
       bit found;
       run_replay_test(name, found);
       if (!found) run_reconfig_test(name, found);
-      if (!found) fail_now({"unknown test ", name});
+      if (!found) run_ats_test(name);
     end
   endcase
 endtask
