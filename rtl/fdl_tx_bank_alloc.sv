@@ -35,7 +35,8 @@ module fdl_tx_bank_alloc #(
 );
 
   logic [DEPTH-1:0] free_d[BANKS], free_q[BANKS];
-  logic [ BANKS-1:0] has_free;
+  logic [BANKS-1:0] has_free;
+  logic [DEPTH-1:0] lowest[BANKS];
   logic [IndexW-1:0] first_free[BANKS];
   logic [CountW-1:0] count_d, count_q;
 
@@ -52,19 +53,17 @@ module fdl_tx_bank_alloc #(
   // Lowest free entry of every bank, isolated by a parallel prefix and then encoded, so the
   // search is a tree rather than a chain through every entry
   for (genvar bank = 0; bank < BANKS; bank++) begin : gen_first
-    logic [DEPTH-1:0] lowest;
-
     assign has_free[bank] = |free_q[bank];
-    assign lowest = free_q[bank] & ~(prefix_or(free_q[bank]) << 1);
+    assign lowest[bank]   = free_q[bank] & ~(prefix_or(free_q[bank]) << 1);
 
     always_comb begin
       first_free[bank] = '0;
       for (int unsigned entry = 0; entry < DEPTH; entry++) begin
-        first_free[bank] |= {IndexW{lowest[entry]}} & IndexW'(entry);
+        first_free[bank] |= {IndexW{lowest[bank][entry]}} & IndexW'(entry);
       end
     end
 
-    `FDL_ASSERT(LowestOneHot, $onehot0(lowest) && (lowest != '0) == has_free[bank])
+    `FDL_ASSERT(LowestOneHot, $onehot0(lowest[bank]) && (lowest[bank] != '0) == has_free[bank])
     `FDL_ASSERT(FirstIsLowest, (free_q[bank] & ~({DEPTH{1'b1}} << first_free[bank])) == '0)
   end
 
@@ -102,16 +101,24 @@ module fdl_tx_bank_alloc #(
     end
   end
 
-  // Bitmaps and occupancy
+  // Bitmaps and occupancy. A grant clears the one-hot lowest entry of its bank, so no
+  // index is decoded after the grant, which comes late.
   always_comb begin
     int unsigned taken, returned;
+    logic [BANKS-1:0] bank_taken;
     free_d = free_q;
     taken = 0;
     returned = 0;
+    bank_taken = '0;
     for (int unsigned writer = 0; writer < WRITERS; writer++) begin
       if (grant_o[writer]) begin
-        free_d[bank_o[writer]][index_o[writer]] = 1'b0;
+        bank_taken[bank_o[writer]] = 1'b1;
         taken++;
+      end
+    end
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      if (bank_taken[bank]) begin
+        free_d[bank] = free_q[bank] & ~lowest[bank];
       end
     end
     for (int unsigned port = 0; port < FREES; port++) begin

@@ -1,7 +1,8 @@
 // Transmit ordering queues with their header and payload storage
 //
-// Payload lines are written into banked one-port memories as they arrive and the header
-// that follows commits them as one TLP into its function and VC queue. The scheduler picks
+// Every enqueue port is registered on entry, and payload lines are written from their
+// register into banked one-port memories. A header commits its lines as one TLP into its
+// function and VC queue in the cycle after its last line is written. The scheduler picks
 // up to one posted or completion TLP and one non-posted TLP a cycle, the headers are read
 // back two cycles later together with the credit pool the credit manager charged, and the
 // streamer hands them to the packer. Completions of a function in reset still go out.
@@ -78,6 +79,10 @@ module fdl_tx_queues
   localparam int unsigned DescCountW = $clog2(DescDepth + 1);
   localparam int unsigned PayBankW = $clog2(PAY_BANKS);
   localparam int unsigned MiscIdxW = $clog2(NumMisc);
+  localparam int unsigned LineIdxW = $clog2(MAX_TLP_LINES);
+  localparam int unsigned HoldRead = 2;
+  localparam int unsigned HoldMisc = 3;
+  localparam int unsigned NumHolders = 4;
 
   // Payload store ports
   logic pay_wr_valid[PayWriters], pay_wr_grant[PayWriters];
@@ -106,16 +111,33 @@ module fdl_tx_queues
   logic [NP_PTR_W-1:0] np_wr_ptr[NpWriters];
   logic [$bits(tx_np_tlp_t)-1:0] np_rd_data[1];
 
+  // Input registers of the line writers
+  logic line_in_valid[2], line_in_ready[2];
+  logic [LINE_W-1:0] line_in[2];
+  logic line_valid_q[2];
+  logic [LINE_W-1:0] line_q[2];
+  logic hdr_in_valid[2], hdr_in_ready[2];
+  txq_desc_t hdr_in[2];
+  logic hdr_valid_q[2];
+  txq_desc_t hdr_q[2];
+  logic [2:0] hdr_lines_q[2];
+
   // Lines gathered for the next header of each line writer
   logic [2:0] gathered_q[2];
   pay_ptr_t [MAX_TLP_LINES-1:0] gathered_ptr_q[2];
   logic [PayBankW-1:0] last_bank_q[2];
-  logic line_valid[2];
-  txq_desc_t line_hdr[2];
-  logic line_hdr_valid[2];
-  logic [2:0] line_needed[2];
-  logic hdr_fire[2];
-  pay_ptr_t [MAX_TLP_LINES-1:0] entry_ptr[2];
+  logic hdr_commit[2];
+
+  // Read request register
+  logic rd_valid_q;
+  txq_desc_t rd_q;
+
+  // Registered TLPs in order: the headers of the two line writers, the read request and
+  // the misc TLP
+  logic [NumHolders-1:0] hold_valid, hold_load, hold_commit;
+  txq_desc_t hold_desc[NumHolders];
+  logic [FV_W-1:0] hold_fv[NumHolders], load_fv[NumHolders];
+  logic [NumHolders-1:0] older_q[NumHolders];
 
   // Misc port choice and its register
   logic [NumMisc-1:0] misc_gnt;
@@ -179,12 +201,6 @@ module fdl_tx_queues
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // The registered misc TLP was handed over first, so a header of its function and VC on
-  // another port waits for it
-  function automatic logic misc_first(txq_desc_t desc, logic held, txq_desc_t held_desc);
-    return held && fv_of(desc) == fv_of(held_desc);
-  endfunction
-
   function automatic txq_class_e queue_of(fdl_pkg::tlp_type_e tlp_type, logic relaxed);
     case (tlp_class(
         tlp_type
@@ -196,52 +212,76 @@ module fdl_tx_queues
   endfunction
 
   // Line writers: DMA writes and completions
-  assign line_valid = '{dma_wr_line_valid_i, cpl_line_valid_i};
-  assign line_hdr_valid = '{dma_wr_hdr_valid_i, cpl_hdr_valid_i};
-  assign line_hdr = '{dma_wr_hdr_i, cpl_hdr_i};
-  assign pay_wr_data[WrDma] = dma_wr_line_i;
-  assign pay_wr_data[WrCpl] = cpl_line_i;
+  assign line_in_valid = '{dma_wr_line_valid_i, cpl_line_valid_i};
+  assign line_in = '{dma_wr_line_i, cpl_line_i};
+  assign hdr_in_valid = '{dma_wr_hdr_valid_i, cpl_hdr_valid_i};
+  assign hdr_in = '{dma_wr_hdr_i, cpl_hdr_i};
 
   for (genvar writer = 0; writer < 2; writer++) begin : gen_line_writer
-    logic [2:0] gathered_now;
+    logic lines_open;
+    logic [LineIdxW-1:0] line_slot;
 
-    // A line joins the pending header only while that header still lacks lines
-    assign line_needed[writer] = line_hdr_valid[writer] ? tlp_num_lines(
-        line_hdr[writer].hdr
-    ) : 3'(MAX_TLP_LINES);
-    assign pay_wr_valid[writer] = line_valid[writer] && (gathered_q[writer] < line_needed[writer]);
-    assign pay_wr_avoid[writer] = (gathered_q[writer] != '0) ?
-        PAY_BANKS'(1) << last_bank_q[writer] : '0;
-    assign gathered_now = gathered_q[writer] + 3'(pay_wr_grant[writer]);
+    // Input registers, refilled in the cycle they empty. A header is never taken ahead of
+    // a line still offered, because the writer counts the TLP as queued once its header is.
+    assign line_in_ready[writer] = !line_valid_q[writer] || pay_wr_grant[writer];
+    assign hdr_in_ready[writer] = (!hdr_valid_q[writer] || hdr_commit[writer]) &&
+        (!line_in_valid[writer] || line_in_ready[writer]);
 
-    always_comb begin
-      entry_ptr[writer] = gathered_ptr_q[writer];
-      if (pay_wr_grant[writer]) begin
-        entry_ptr[writer][gathered_q[writer][1:0]] = pay_wr_ptr[writer];
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        line_valid_q[writer] <= 1'b0;
+        hdr_valid_q[writer]  <= 1'b0;
+      end else begin
+        if (line_in_ready[writer]) begin
+          line_valid_q[writer] <= line_in_valid[writer];
+        end
+        if (hdr_in_ready[writer]) begin
+          hdr_valid_q[writer] <= hdr_in_valid[writer];
+        end else if (hdr_commit[writer]) begin
+          hdr_valid_q[writer] <= 1'b0;
+        end
       end
     end
 
+    always_ff @(posedge clk_i) begin
+      if (line_in_ready[writer] && line_in_valid[writer]) begin
+        line_q[writer] <= line_in[writer];
+      end
+      if (hdr_in_ready[writer] && hdr_in_valid[writer]) begin
+        hdr_q[writer] <= hdr_in[writer];
+        hdr_lines_q[writer] <= tlp_num_lines(hdr_in[writer].hdr);
+      end
+    end
+
+    // A header commits in the cycle after its last line is written. A line written in
+    // that cycle already belongs to the next TLP, which works because a writer hands over
+    // the lines of a TLP only after the header of the one before.
+    assign lines_open = hdr_valid_q[writer] ? gathered_q[writer] < hdr_lines_q[writer] :
+        gathered_q[writer] < 3'(MAX_TLP_LINES);
+    assign pc_wr_valid[writer] = hdr_valid_q[writer] &&
+        gathered_q[writer] == hdr_lines_q[writer] && older_q[writer] == '0;
+    assign hdr_commit[writer] = pc_wr_grant[writer];
+    assign pay_wr_valid[writer] = line_valid_q[writer] && (lines_open || hdr_commit[writer]);
+    assign pay_wr_avoid[writer] = (gathered_q[writer] != '0) ?
+        PAY_BANKS'(1) << last_bank_q[writer] : '0;
+    assign pay_wr_data[writer] = line_q[writer];
+
     assign pc_wr_data[writer] = pc_entry_t'{
-            xlat: line_hdr[writer].xlat,
-            line: entry_ptr[writer],
-            hdr: line_hdr[writer].hdr
+            xlat: hdr_q[writer].xlat,
+            line: gathered_ptr_q[writer],
+            hdr: hdr_q[writer].hdr
         };
     assign pc_wr_avoid[writer] = '0;
-    assign pc_wr_valid[writer] = line_hdr_valid[writer] &&
-        (gathered_now == line_needed[writer]) && !misc_first(
-        line_hdr[writer], misc_q_valid, misc_q_desc
-    );
-    assign hdr_fire[writer] = pc_wr_grant[writer];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         gathered_q[writer]  <= '0;
         last_bank_q[writer] <= '0;
       end else begin
-        if (hdr_fire[writer]) begin
-          gathered_q[writer] <= '0;
+        if (hdr_commit[writer]) begin
+          gathered_q[writer] <= 3'(pay_wr_grant[writer]);
         end else if (pay_wr_grant[writer]) begin
-          gathered_q[writer] <= gathered_now;
+          gathered_q[writer] <= gathered_q[writer] + 1'b1;
         end
         if (pay_wr_grant[writer]) begin
           last_bank_q[writer] <= pay_wr_ptr[writer][PAY_PTR_W-1-:PayBankW];
@@ -249,22 +289,42 @@ module fdl_tx_queues
       end
     end
 
+    assign line_slot = hdr_commit[writer] ? '0 : gathered_q[writer][LineIdxW-1:0];
+
     always_ff @(posedge clk_i) begin
-      gathered_ptr_q[writer] <= entry_ptr[writer];
+      if (pay_wr_grant[writer]) begin
+        gathered_ptr_q[writer][line_slot] <= pay_wr_ptr[writer];
+      end
     end
 
-    `FDL_ASSERT(
-        NoLineOverflow,
-        line_valid[writer] && !line_hdr_valid[writer] |-> gathered_q[writer] <= 3'(MAX_TLP_LINES))
+    `FDL_ASSERT(NoLineOverflow, gathered_q[writer] <= 3'(MAX_TLP_LINES))
+    `FDL_ASSERT(LinesBeforeHeader,
+                hdr_valid_q[writer] |-> gathered_q[writer] <= hdr_lines_q[writer])
   end
 
-  assign dma_wr_line_ready_o = pay_wr_grant[WrDma];
-  assign dma_wr_hdr_ready_o = hdr_fire[WrDma];
-  assign cpl_line_ready_o = pay_wr_grant[WrCpl];
-  assign cpl_hdr_ready_o = hdr_fire[WrCpl];
+  assign dma_wr_line_ready_o = line_in_ready[WrDma];
+  assign dma_wr_hdr_ready_o = hdr_in_ready[WrDma];
+  assign cpl_line_ready_o = line_in_ready[WrCpl];
+  assign cpl_hdr_ready_o = hdr_in_ready[WrCpl];
 
-  // Misc ports: one TLP a cycle. The chosen TLP is registered first, which keeps the port
-  // inputs off the store allocation.
+  // Read requests, registered on entry
+  assign dma_rd_ready_o = !rd_valid_q || np_wr_grant[0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_valid_q <= 1'b0;
+    end else if (dma_rd_ready_o) begin
+      rd_valid_q <= dma_rd_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dma_rd_ready_o && dma_rd_valid_i) begin
+      rd_q <= dma_rd_i;
+    end
+  end
+
+  // Misc ports: one TLP a cycle into one register
   fdl_rr_arb #(
       .N(NumMisc)
   ) u_misc_arb (
@@ -299,9 +359,9 @@ module fdl_tx_queues
   assign misc_desc = misc_q_desc;
   assign misc_class = tlp_class(misc_desc.hdr.tlp_type);
   assign misc_needs_line = tlp_has_data(misc_desc.hdr.tlp_type) && misc_class != CLASS_NP;
-  assign misc_pc_ok = misc_q_valid && misc_class != CLASS_NP && pc_spare &&
-      (!misc_needs_line || pay_spare);
-  assign misc_np_ok = misc_q_valid && misc_class == CLASS_NP && np_spare;
+  assign misc_pc_ok = misc_q_valid && older_q[HoldMisc] == '0 && misc_class != CLASS_NP &&
+      pc_spare && (!misc_needs_line || pay_spare);
+  assign misc_np_ok = misc_q_valid && older_q[HoldMisc] == '0 && misc_class == CLASS_NP && np_spare;
   assign misc_accept = misc_pc_ok || misc_np_ok;
   assign misc_ready_o = misc_gnt & {NumMisc{misc_load}};
 
@@ -318,32 +378,82 @@ module fdl_tx_queues
   };
 
   // Non-posted headers: DMA reads and misc requests
-  assign np_wr_valid = '{
-          dma_rd_valid_i && !misc_first(dma_rd_i, misc_q_valid, misc_q_desc),
-          misc_np_ok
-      };
+  assign np_wr_valid = '{rd_valid_q && older_q[HoldRead] == '0, misc_np_ok};
   assign np_wr_avoid = '{default: '0};
-  assign np_wr_data[0] = {dma_rd_i.xlat, 32'h0, dma_rd_i.hdr};
+  assign np_wr_data[0] = {rd_q.xlat, 32'h0, rd_q.hdr};
   assign np_wr_data[1] = {misc_desc.xlat, misc_q_line[31:0], misc_desc.hdr};
-  assign dma_rd_ready_o = np_wr_grant[0];
+
+  // Order between the registers. A registered TLP waits while another register holds an
+  // earlier TLP of its function and VC, so the queues take them in the order in which the
+  // ports handed them over. TLPs taken in the same cycle are not ordered, except that the
+  // misc register waits for the others, which keeps two enqueues of one queue apart.
+  assign hold_valid = {misc_q_valid, rd_valid_q, hdr_valid_q[WrCpl], hdr_valid_q[WrDma]};
+  assign hold_desc = '{hdr_q[WrDma], hdr_q[WrCpl], rd_q, misc_q_desc};
+  assign hold_fv = '{fv_of(hdr_q[WrDma]), fv_of(hdr_q[WrCpl]), fv_of(rd_q), fv_of(misc_q_desc)};
+  assign hold_commit = {misc_accept, np_wr_grant[0], hdr_commit[WrCpl], hdr_commit[WrDma]};
+  assign hold_load = {
+    misc_load,
+    dma_rd_valid_i && dma_rd_ready_o,
+    hdr_in_valid[WrCpl] && hdr_in_ready[WrCpl],
+    hdr_in_valid[WrDma] && hdr_in_ready[WrDma]
+  };
+  assign load_fv = '{
+          fv_of(dma_wr_hdr_i),
+          fv_of(cpl_hdr_i),
+          fv_of(dma_rd_i),
+          fv_of(misc_desc_i[misc_idx])
+      };
+
+  for (genvar holder = 0; holder < NumHolders; holder++) begin : gen_order
+    logic [NumHolders-1:0] held_earlier, taken_together, older_d;
+
+    for (genvar other = 0; other < NumHolders; other++) begin : gen_other
+      if (other == holder) begin : gen_self
+        assign held_earlier[other]   = 1'b0;
+        assign taken_together[other] = 1'b0;
+      end else begin : gen_pair
+        assign held_earlier[other] = hold_valid[other] && !hold_commit[other] &&
+            hold_fv[other] == load_fv[holder];
+        assign taken_together[other] = holder == HoldMisc && hold_load[other] &&
+            load_fv[other] == load_fv[holder];
+      end
+    end
+
+    assign older_d = hold_load[holder] ? (held_earlier | taken_together) :
+        (older_q[holder] & ~hold_commit);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        older_q[holder] <= '0;
+      end else begin
+        older_q[holder] <= older_d;
+      end
+    end
+
+    `FDL_ASSERT(OlderIsHeld, (older_q[holder] & ~hold_valid) == '0)
+    `FDL_ASSERT(EmptyWaitsForNone, !hold_valid[holder] |-> older_q[holder] == '0)
+    `FDL_ASSERT(CommitInOrder, hold_commit[holder] |-> older_q[holder] == '0)
+    if (holder != HoldMisc) begin : gen_misc_apart
+      `FDL_ASSERT(
+          MiscCommitsApart,
+          hold_commit[holder] && hold_commit[HoldMisc] |-> hold_fv[holder] != hold_fv[HoldMisc])
+    end
+    `FDL_COVER(WaitedForEarlier, hold_valid[holder] && older_q[holder] != '0)
+  end
 
   // Enqueue requests
   assign pc_enq_valid = pc_wr_grant;
-  assign pc_enq_fv = '{fv_of(dma_wr_hdr_i), fv_of(cpl_hdr_i), fv_of(misc_desc)};
+  assign pc_enq_fv = '{fv_of(hdr_q[WrDma]), fv_of(hdr_q[WrCpl]), fv_of(misc_desc)};
   assign pc_enq_class = '{
-          queue_of(dma_wr_hdr_i.hdr.tlp_type, dma_wr_hdr_i.hdr.ro),
+          queue_of(hdr_q[WrDma].hdr.tlp_type, hdr_q[WrDma].hdr.ro),
           TXQ_CPL,
           queue_of(misc_desc.hdr.tlp_type, misc_desc.hdr.ro)
       };
-  assign pc_enq_lines = '{
-          tlp_num_lines(dma_wr_hdr_i.hdr),
-          tlp_num_lines(cpl_hdr_i.hdr),
-          tlp_num_lines(misc_desc.hdr)
-      };
+  assign pc_enq_lines = '{hdr_lines_q[WrDma], hdr_lines_q[WrCpl], tlp_num_lines(misc_desc.hdr)};
   assign np_enq_valid = np_wr_grant;
-  assign np_enq_fv = '{fv_of(dma_rd_i), fv_of(misc_desc)};
+  assign np_enq_fv = '{fv_of(rd_q), fv_of(misc_desc)};
   assign np_enq_ptr = np_wr_ptr;
-  assign np_enq_lines = '{tlp_num_lines(dma_rd_i.hdr), tlp_num_lines(misc_desc.hdr)};
+  assign np_enq_lines = '{tlp_num_lines(rd_q.hdr), tlp_num_lines(misc_desc.hdr)};
 
   // Stores
   fdl_tx_store #(
@@ -475,11 +585,13 @@ module fdl_tx_queues
       .func_busy_o      (sched_busy)
   );
 
-  // A TLP waiting in the misc register belongs to its function too
+  // A TLP waiting in an input register belongs to its function too
   always_comb begin
     func_busy_o = sched_busy;
-    if (misc_q_valid) begin
-      func_busy_o[misc_q_desc.func] = 1'b1;
+    for (int unsigned holder = 0; holder < NumHolders; holder++) begin
+      if (hold_valid[holder]) begin
+        func_busy_o[hold_desc[holder].func] = 1'b1;
+      end
     end
   end
 
