@@ -46,13 +46,32 @@ a pair with the last line of the one before. A TLP of a header and one line
 therefore takes a cycle, so a stream of 64-byte writes carries at most 20 DWs
 a cycle against the link's 30.7 DWs of TLP space. The payload reads of the next
 pair are worked out a cycle ahead, and their banks are kept free of writes.
-A write always takes the lowest free entry of a bank set aside for its writer,
-so the address and data of each bank are chosen before the late write requests
-of the input ports, which only drive the enables. The four single-line ports (UR and
-configuration completions, messages, translation requests) share one register
-behind their arbiter. While it holds a TLP, a header of the same function and
-VC on another port waits, which keeps the order in which the ports handed
-them over.
+A write always takes the free entry that its bank picked a cycle ahead, in a
+bank set aside for its writer, so the address of each bank comes from a
+register and the write requests only drive the enables.
+
+Every enqueue port is registered on entry, so no port input reaches a store
+in the cycle it arrives. The DMA write and completion ports each have a line
+register and a header register, the DMA read port has one register, and the
+four single-line ports (UR and configuration completions, messages,
+translation requests) share one register behind their arbiter. A register
+takes a new entry in the cycle it empties, so the line ports still take one
+line a cycle. Lines are written from their register, and a header commits its
+TLP in the cycle after its last line is written. The first line of the next
+TLP may be written in that same cycle, because a writer hands over the lines
+of a TLP only after the header of the one before. A header is taken only with
+or after its last line, since the DMA bridge counts a write as queued once its
+last header is taken. A TLP waiting in a register already counts as queued for
+its function, so a function reset also waits for it.
+
+The registers keep the order in which the ports handed the TLPs over. When a
+register is loaded, it notes which other registers still hold a TLP of the
+same function and VC, and it commits only after those have. For example, a
+completion taken the cycle after a posted write of its function and VC waits
+until the write's last line is written and its header has committed. TLPs
+taken in the same cycle are not ordered, except that the misc register waits
+for the others, which keeps two enqueues into one queue out of a single
+cycle.
 
 Every queued TLP keeps its translation epoch tag. The tag rides on the last
 chunk of a posted or completion TLP and on the non-posted lane beside the

@@ -2,9 +2,10 @@
 //
 // Every writer gets an entry in its own bank, avoiding the banks that are read this cycle
 // and any bank the writer must not use, so the writes and reads of one cycle never meet
-// on one macro. Each bank keeps a free bitmap and hands out its lowest free entry. Banks
-// are set aside for every writer whether it writes or not, so the choice never waits for
-// the write requests, which arrive late in the cycle.
+// on one macro. Each bank keeps a free bitmap and a registered candidate entry, found a
+// cycle ahead, which is the entry it hands out. Banks are set aside for every writer
+// whether it writes or not, so the choice never waits for the write requests, which
+// arrive late in the cycle.
 
 `include "fdl_assert.svh"
 
@@ -35,9 +36,10 @@ module fdl_tx_bank_alloc #(
 );
 
   logic [DEPTH-1:0] free_d[BANKS], free_q[BANKS];
-  logic [BANKS-1:0] has_free;
-  logic [DEPTH-1:0] lowest[BANKS];
-  logic [IndexW-1:0] first_free[BANKS];
+  logic [DEPTH-1:0] avail[BANKS], lowest[BANKS];
+  logic [IndexW-1:0] avail_first[BANKS];
+  logic [IndexW-1:0] cand_d[BANKS], cand_q[BANKS];
+  logic [BANKS-1:0] cand_valid_d, cand_valid_q, bank_taken;
   logic [CountW-1:0] count_d, count_q;
 
   // Bit i of the result is the OR of bits 0 to i
@@ -50,25 +52,44 @@ module fdl_tx_bank_alloc #(
     return result;
   endfunction
 
-  // Lowest free entry of every bank, isolated by a parallel prefix and then encoded, so the
-  // search is a tree rather than a chain through every entry
+  // Next candidate of every bank: the lowest free entry other than the current candidate,
+  // isolated by a parallel prefix and then encoded, so the search is a tree rather than a
+  // chain through every entry. The candidate moves on only when it is taken or invalid,
+  // and an entry freed into an empty bank is seen a cycle later.
   for (genvar bank = 0; bank < BANKS; bank++) begin : gen_first
-    assign has_free[bank] = |free_q[bank];
-    assign lowest[bank]   = free_q[bank] & ~(prefix_or(free_q[bank]) << 1);
+    assign avail[bank] = free_q[bank] &
+        ~({DEPTH{cand_valid_q[bank]}} & (DEPTH'(1) << cand_q[bank]));
+    assign lowest[bank] = avail[bank] & ~(prefix_or(avail[bank]) << 1);
 
     always_comb begin
-      first_free[bank] = '0;
+      avail_first[bank] = '0;
       for (int unsigned entry = 0; entry < DEPTH; entry++) begin
-        first_free[bank] |= {IndexW{lowest[bank][entry]}} & IndexW'(entry);
+        avail_first[bank] |= {IndexW{lowest[bank][entry]}} & IndexW'(entry);
       end
     end
 
-    `FDL_ASSERT(LowestOneHot, $onehot0(lowest[bank]) && (lowest[bank] != '0) == has_free[bank])
-    `FDL_ASSERT(FirstIsLowest, (free_q[bank] & ~({DEPTH{1'b1}} << first_free[bank])) == '0)
+    assign cand_d[bank] = (bank_taken[bank] || !cand_valid_q[bank]) ? avail_first[bank] :
+        cand_q[bank];
+    assign cand_valid_d[bank] = (bank_taken[bank] || !cand_valid_q[bank]) ?
+        (avail[bank] != '0) : 1'b1;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        cand_q[bank] <= '0;
+        cand_valid_q[bank] <= 1'b1;
+      end else begin
+        cand_q[bank] <= cand_d[bank];
+        cand_valid_q[bank] <= cand_valid_d[bank];
+      end
+    end
+
+    `FDL_ASSERT(LowestOneHot, $onehot0(lowest[bank]))
+    `FDL_ASSERT(CandidateFree, cand_valid_q[bank] |-> free_q[bank][cand_q[bank]])
+    `FDL_ASSERT(FreeEntrySeen, !cand_valid_q[bank] && free_q[bank] != '0 |=> cand_valid_q[bank])
   end
 
   // Enough open banks that even the last writer finds one, whatever the others want
-  assign spare_o = $countones(has_free & ~blocked_i) >= WRITERS;
+  assign spare_o = $countones(cand_valid_q & ~blocked_i) >= WRITERS;
 
   // Bank choice, writer 0 first, each writer starting from its own bank. A writer that does
   // not write still keeps its bank from the writers after it, which costs a write only when
@@ -80,7 +101,7 @@ module fdl_tx_bank_alloc #(
       logic [BANKS-1:0] candidates;
       logic found;
       int unsigned start;
-      candidates = has_free & ~blocked_i & ~avoid_i[writer] & ~used;
+      candidates = cand_valid_q & ~blocked_i & ~avoid_i[writer] & ~used;
       start = (writer * BANKS) / WRITERS;
       found = 1'b0;
       bank_o[writer] = '0;
@@ -94,18 +115,16 @@ module fdl_tx_bank_alloc #(
       end
       found_o[writer] = found;
       grant_o[writer] = want_i[writer] && found;
-      index_o[writer] = first_free[bank_o[writer]];
+      index_o[writer] = cand_q[bank_o[writer]];
       if (found) begin
         used[bank_o[writer]] = 1'b1;
       end
     end
   end
 
-  // Bitmaps and occupancy. A grant clears the one-hot lowest entry of its bank, so no
-  // index is decoded after the grant, which comes late.
+  // Bitmaps and occupancy
   always_comb begin
     int unsigned taken, returned;
-    logic [BANKS-1:0] bank_taken;
     free_d = free_q;
     taken = 0;
     returned = 0;
@@ -118,7 +137,7 @@ module fdl_tx_bank_alloc #(
     end
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
       if (bank_taken[bank]) begin
-        free_d[bank] = free_q[bank] & ~lowest[bank];
+        free_d[bank][cand_q[bank]] = 1'b0;
       end
     end
     for (int unsigned port = 0; port < FREES; port++) begin
@@ -143,7 +162,7 @@ module fdl_tx_bank_alloc #(
   end
 
   assign free_count_o = count_q;
-  assign first_free_o = first_free;
+  assign first_free_o = cand_q;
 
   // Allocation and release stay consistent
 `ifndef SYNTHESIS

@@ -100,8 +100,8 @@ module fdl_tx_store #(
   end
 
   // One macro per bank. A bank set aside for a writer is never read in that cycle, and a
-  // write always goes to the lowest free entry, so address and data are chosen before the
-  // late write requests, which only drive the enables.
+  // write always goes to the bank's registered candidate entry, so address and data are
+  // chosen before the late write requests, which only drive the enables.
   for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank
     logic read, write, reserved;
     logic request;
