@@ -39,7 +39,8 @@ module fdl_tx_bank_alloc #(
   logic [DEPTH-1:0] avail[BANKS], lowest[BANKS];
   logic [IndexW-1:0] avail_first[BANKS];
   logic [IndexW-1:0] cand_d[BANKS], cand_q[BANKS];
-  logic [BANKS-1:0] cand_valid_d, cand_valid_q, bank_taken;
+  logic [BANKS-1:0] cand_valid_d, cand_valid_q, bank_taken, bank_freed;
+  logic [IndexW-1:0] freed_index[BANKS];
   logic [CountW-1:0] count_d, count_q;
 
   // Bit i of the result is the OR of bits 0 to i
@@ -54,8 +55,9 @@ module fdl_tx_bank_alloc #(
 
   // Next candidate of every bank: the lowest free entry other than the current candidate,
   // isolated by a parallel prefix and then encoded, so the search is a tree rather than a
-  // chain through every entry. The candidate moves on only when it is taken or invalid,
-  // and an entry freed into an empty bank is seen a cycle later.
+  // chain through every entry. The candidate moves on only when it is taken or invalid. A
+  // bank that finds nothing takes an entry freed in the same cycle, so a freed entry is
+  // never handed out later than the bitmap shows it.
   for (genvar bank = 0; bank < BANKS; bank++) begin : gen_first
     assign avail[bank] = free_q[bank] &
         ~({DEPTH{cand_valid_q[bank]}} & (DEPTH'(1) << cand_q[bank]));
@@ -68,10 +70,18 @@ module fdl_tx_bank_alloc #(
       end
     end
 
-    assign cand_d[bank] = (bank_taken[bank] || !cand_valid_q[bank]) ? avail_first[bank] :
-        cand_q[bank];
-    assign cand_valid_d[bank] = (bank_taken[bank] || !cand_valid_q[bank]) ?
-        (avail[bank] != '0) : 1'b1;
+    always_comb begin
+      cand_d[bank] = cand_q[bank];
+      cand_valid_d[bank] = cand_valid_q[bank];
+      if (bank_taken[bank] || !cand_valid_q[bank]) begin
+        cand_d[bank] = avail_first[bank];
+        cand_valid_d[bank] = avail[bank] != '0;
+        if (avail[bank] == '0 && bank_freed[bank]) begin
+          cand_d[bank] = freed_index[bank];
+          cand_valid_d[bank] = 1'b1;
+        end
+      end
+    end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -129,6 +139,8 @@ module fdl_tx_bank_alloc #(
     taken = 0;
     returned = 0;
     bank_taken = '0;
+    bank_freed = '0;
+    freed_index = '{default: '0};
     for (int unsigned writer = 0; writer < WRITERS; writer++) begin
       if (grant_o[writer]) begin
         bank_taken[bank_o[writer]] = 1'b1;
@@ -143,6 +155,8 @@ module fdl_tx_bank_alloc #(
     for (int unsigned port = 0; port < FREES; port++) begin
       if (free_valid_i[port]) begin
         free_d[free_bank_i[port]][free_index_i[port]] = 1'b1;
+        bank_freed[free_bank_i[port]] = 1'b1;
+        freed_index[free_bank_i[port]] = free_index_i[port];
         returned++;
       end
     end

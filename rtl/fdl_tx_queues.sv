@@ -218,7 +218,7 @@ module fdl_tx_queues
   assign hdr_in = '{dma_wr_hdr_i, cpl_hdr_i};
 
   for (genvar writer = 0; writer < 2; writer++) begin : gen_line_writer
-    logic lines_open;
+    logic lines_open, hdr_complete;
     logic [LineIdxW-1:0] line_slot;
 
     // Input registers, refilled in the cycle they empty. A header is never taken ahead of
@@ -258,11 +258,14 @@ module fdl_tx_queues
     // the lines of a TLP only after the header of the one before.
     assign lines_open = hdr_valid_q[writer] ? gathered_q[writer] < hdr_lines_q[writer] :
         gathered_q[writer] < 3'(MAX_TLP_LINES);
-    assign pc_wr_valid[writer] = hdr_valid_q[writer] &&
-        gathered_q[writer] == hdr_lines_q[writer] && older_q[writer] == '0;
+    assign hdr_complete = hdr_valid_q[writer] && gathered_q[writer] == hdr_lines_q[writer];
+    assign pc_wr_valid[writer] = hdr_complete && older_q[writer] == '0;
     assign hdr_commit[writer] = pc_wr_grant[writer];
     assign pay_wr_valid[writer] = line_valid_q[writer] && (lines_open || hdr_commit[writer]);
-    assign pay_wr_avoid[writer] = (gathered_q[writer] != '0) ?
+
+    // Consecutive lines of a TLP go to different banks, and the first line of a TLP may go
+    // anywhere
+    assign pay_wr_avoid[writer] = (gathered_q[writer] != '0 && !hdr_complete) ?
         PAY_BANKS'(1) << last_bank_q[writer] : '0;
     assign pay_wr_data[writer] = line_q[writer];
 
