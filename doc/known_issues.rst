@@ -51,10 +51,7 @@ Missed targets
      - ``make synth``
    * - Unit timing after the fixes
      - 0 ps slack
-     - ``fdl_tx_queues`` -128 ps (DMA write
-       and completion header inputs through the header commit into the
-       header store enables, register to register +109 ps),
-       ``fdl_flit_packer`` -166 ps, ``fdl_cpl_tracker`` -55 ps (grant index
+     - ``fdl_flit_packer`` -166 ps, ``fdl_cpl_tracker`` -55 ps (grant index
        encoder of the 512-input arbiter)
      - ``make synth-<unit>``
    * - TLP-space efficiency, random 64 to 512 byte writes and reads
@@ -71,7 +68,7 @@ Missed targets
      - ``make test`` (``top_single_read``)
    * - Sustained 512-byte DMA writes over 20,000 cycles
      - 95%
-     - 76.1% (75.8% in Poppy after the transmit queue rework)
+     - 76.1% (76.6% in Poppy after the transmit queue input registers)
      - ``make test`` (``top_sustained_write``)
 
 The efficiency figures come from a Poppy run of ``top_efficiency`` without
@@ -91,6 +88,11 @@ The sustained write test shows the DMA write path accepting about 71% of the
 offered W beats. The same kind of probe on ``top_sustained_write`` showed the
 posted eligible bit of VC0 low on 91% of the cycles and the queues holding
 back the bridge's lines on 29%, so posted data credits set that limit.
+Since the transmit queues register their input ports, the test's filler check
+also fires on its seed, three times near cycle 11,660. A temporary monitor of
+the queue signals (not part of the project) showed the waiting posted TLP of
+VC1 already in its queue and the posted eligible bit of VC1 clear for about 25
+cycles, while the link monitor's count of the peer's credits had room for it.
 
 The one-function tests miss for other reasons. A stream of 64-byte writes is
 a header chunk and a line chunk per TLP, so it moves at most one TLP (20 DWs)
@@ -165,9 +167,13 @@ Weaknesses found by reasoning, by the unit owners or by mutants
 * The eligible bits now cover three of the largest TLPs instead of two,
   because the scheduler registers them again. A class that runs short of
   credits stops one TLP earlier.
-* While the misc port register holds a TLP, a DMA or completion header of
-  the same function and VC waits for it, so the order in which the ports
-  handed them over is kept.
+* A TLP in an input register of the transmit queues waits for every earlier
+  TLP of its function and VC in the other input registers, also where the
+  ordering rules would let it pass (a posted write behind a completion).
+* The transmit queues take a DMA write header together with its last line,
+  so the bridge can return B while that line still waits in the input
+  register for a free payload bank. This happens only when the payload
+  store is nearly full.
 * The completion tracker answers outstanding reads of a reset function, or of
   every function at link down, through its sweep, within 515 cycles rather
   than at once.
