@@ -52,7 +52,9 @@ Missed targets
    * - Unit timing after the fixes
      - 0 ps slack
      - ``fdl_flit_packer`` -166 ps, ``fdl_cpl_tracker`` -55 ps (grant index
-       encoder of the 512-input arbiter)
+       encoder of the 512-input arbiter), ``fdl_tx_bank_alloc`` -82 ps and
+       ``fdl_tx_store`` -49 ps alone, on read-bank inputs that come from
+       registers inside ``fdl_tx_queues``, which meets the clock by 57 ps
      - ``make synth-<unit>``
    * - TLP-space efficiency, random 64 to 512 byte writes and reads
      - 97%
