@@ -202,6 +202,83 @@ module tb_fdl_top;
   `include "tb_fdl_top_reconfig_tests.svh"
   `include "tb_fdl_top_ats_tests.svh"
 
+  // Each test runs in a process of its own, picked by name. The C++ build of
+  // the testbench inlines every task into the process that calls it, so a single
+  // dispatching process would become one function too large to compile quickly.
+  bit test_go = 1'b0;
+  bit test_matched = 1'b0;
+  bit test_done = 1'b0;
+
+`define FDL_TOP_TEST(name) \
+  initial begin \
+    wait (test_go); \
+    if (test_case == `"name`") begin \
+      test_matched = 1'b1; \
+      test_``name(); \
+      test_done = 1'b1; \
+    end \
+  end
+
+  `FDL_TOP_TEST(link_config)
+  `FDL_TOP_TEST(dma)
+  `FDL_TOP_TEST(mmio)
+  `FDL_TOP_TEST(ordering)
+  `FDL_TOP_TEST(credit_stall)
+  `FDL_TOP_TEST(shared_pool)
+  `FDL_TOP_TEST(backpressure)
+  `FDL_TOP_TEST(fec_correctable)
+  `FDL_TOP_TEST(fec_uncorrectable)
+  `FDL_TOP_TEST(fec_miscorrect)
+  `FDL_TOP_TEST(replay_gap)
+  `FDL_TOP_TEST(efficiency)
+  `FDL_TOP_TEST(sustained_write)
+  `FDL_TOP_TEST(dma_errors)
+  `FDL_TOP_TEST(reset_dev_core)
+  `FDL_TOP_TEST(reset_host_core)
+  `FDL_TOP_TEST(reset_apb)
+  `FDL_TOP_TEST(link_down)
+  `FDL_TOP_TEST(func_reset)
+  `FDL_TOP_TEST(apb_regs)
+  `FDL_TOP_TEST(single_write)
+  `FDL_TOP_TEST(single_read)
+  `FDL_TOP_TEST(replay_middle_flit)
+  `FDL_TOP_TEST(replay_seq_wrap)
+  `FDL_TOP_TEST(replay_two_errors)
+  `FDL_TOP_TEST(replay_lost_replacement)
+  `FDL_TOP_TEST(replay_timer_retrain)
+  `FDL_TOP_TEST(replay_cex1_back_to_back)
+  `FDL_TOP_TEST(replay_cex2_lost_nak)
+  `FDL_TOP_TEST(replay_cex4_lost_tail)
+  `FDL_TOP_TEST(replay_cex6_bad_then_lost)
+  `FDL_TOP_TEST(replay_cex7_idle_replay)
+  `FDL_TOP_TEST(func_reset_target)
+  `FDL_TOP_TEST(func_reset_shared)
+  `FDL_TOP_TEST(link_down_phy)
+  `FDL_TOP_TEST(link_down_software)
+  `FDL_TOP_TEST(link_down_retrain)
+  `FDL_TOP_TEST(partition_full)
+  `FDL_TOP_TEST(partition_idle_shrink)
+  `FDL_TOP_TEST(late_cpl_timeout)
+  `FDL_TOP_TEST(late_cpl_reset)
+  `FDL_TOP_TEST(vf_count)
+  `FDL_TOP_TEST(error_irq)
+  `FDL_TOP_TEST(reset_first_cycle_dev)
+  `FDL_TOP_TEST(reset_first_cycle_host)
+  `FDL_TOP_TEST(link_down_func_reset)
+  `FDL_TOP_TEST(link_down_partition)
+  `FDL_TOP_TEST(ats_hits)
+  `FDL_TOP_TEST(ats_outstanding)
+  `FDL_TOP_TEST(ats_faults)
+  `FDL_TOP_TEST(ats_inv_traffic)
+  `FDL_TOP_TEST(ats_inv_race)
+  `FDL_TOP_TEST(ats_inv_overtake)
+  `FDL_TOP_TEST(ats_inv_burst)
+  `FDL_TOP_TEST(ats_inv_walk)
+  `FDL_TOP_TEST(ats_vf_reset)
+  `FDL_TOP_TEST(ats_shared_arid)
+
+`undef FDL_TOP_TEST
+
   // Cycle watchdog
   initial begin
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 200000;
@@ -232,7 +309,10 @@ module tb_fdl_top;
     u_phy.seed(seed);
     $display("test %s (%s) seed %0d", test_name, test_case, seed);
     @(posedge clk);
-    run_test(test_case);
+    test_go = 1'b1;
+    @(posedge clk);
+    if (!test_matched) fail_now({"unknown test ", test_case});
+    wait (test_done);
     finish_test();
   end
 endmodule

@@ -733,19 +733,3 @@ task automatic test_ats_shared_arid();
   drain(20000);
   ats_finish(20000);
 endtask
-
-task automatic run_ats_test(string name);
-  unique case (name)
-    "ats_hits": test_ats_hits();
-    "ats_outstanding": test_ats_outstanding();
-    "ats_faults": test_ats_faults();
-    "ats_inv_traffic": test_ats_inv_traffic();
-    "ats_inv_race": test_ats_inv_race();
-    "ats_inv_overtake": test_ats_inv_overtake();
-    "ats_inv_burst": test_ats_inv_burst();
-    "ats_inv_walk": test_ats_inv_walk();
-    "ats_vf_reset": test_ats_vf_reset();
-    "ats_shared_arid": test_ats_shared_arid();
-    default: fail_now({"unknown test ", name});
-  endcase
-endtask

@@ -804,25 +804,3 @@ task automatic test_error_irq();
   drain(40000);
   tb_check(irq[DEV] === 1'b0 && irq[HOST] === 1'b0, "interrupt raised by error-free traffic");
 endtask
-
-task automatic run_reconfig_test(string name, output bit found);
-  found = 1;
-  case (name)
-    "func_reset_target": test_func_reset_target();
-    "func_reset_shared": test_func_reset_shared();
-    "link_down_phy": test_link_down_phy();
-    "link_down_software": test_link_down_software();
-    "link_down_retrain": test_link_down_retrain();
-    "partition_full": test_partition_full();
-    "partition_idle_shrink": test_partition_idle_shrink();
-    "late_cpl_timeout": test_late_cpl_timeout();
-    "late_cpl_reset": test_late_cpl_reset();
-    "vf_count": test_vf_count();
-    "error_irq": test_error_irq();
-    "reset_first_cycle_dev": test_reset_first_cycle_dev();
-    "reset_first_cycle_host": test_reset_first_cycle_host();
-    "link_down_func_reset": test_link_down_func_reset();
-    "link_down_partition": test_link_down_partition();
-    default: found = 0;
-  endcase
-endtask

@@ -339,20 +339,3 @@ task automatic test_replay_cex7_idle_replay();
   check_gaps(DEV, 1);
   expect_no_timer(DEV);
 endtask
-
-task automatic run_replay_test(string name, output bit found);
-  found = 1;
-  case (name)
-    "replay_middle_flit": test_replay_middle_flit();
-    "replay_seq_wrap": test_replay_seq_wrap();
-    "replay_two_errors": test_replay_two_errors();
-    "replay_lost_replacement": test_replay_lost_replacement();
-    "replay_timer_retrain": test_replay_timer_retrain();
-    "replay_cex1_back_to_back": test_replay_cex1_back_to_back();
-    "replay_cex2_lost_nak": test_replay_cex2_lost_nak();
-    "replay_cex4_lost_tail": test_replay_cex4_lost_tail();
-    "replay_cex6_bad_then_lost": test_replay_cex6_bad_then_lost();
-    "replay_cex7_idle_replay": test_replay_cex7_idle_replay();
-    default: found = 0;
-  endcase
-endtask

@@ -638,36 +638,3 @@ task automatic test_apb_regs();
   drain(40000);
   check_counters(1, 0);
 endtask
-
-task automatic run_test(string name);
-  unique case (name)
-    "link_config": test_link_config();
-    "dma": test_dma();
-    "mmio": test_mmio();
-    "ordering": test_ordering();
-    "credit_stall": test_credit_stall();
-    "shared_pool": test_shared_pool();
-    "backpressure": test_backpressure();
-    "fec_correctable": test_fec_correctable();
-    "fec_uncorrectable": test_fec_uncorrectable();
-    "fec_miscorrect": test_fec_miscorrect();
-    "replay_gap": test_replay_gap();
-    "efficiency": test_efficiency();
-    "sustained_write": test_sustained_write();
-    "dma_errors": test_dma_errors();
-    "reset_dev_core": test_reset_dev_core();
-    "reset_host_core": test_reset_host_core();
-    "reset_apb": test_reset_apb();
-    "link_down": test_link_down();
-    "func_reset": test_func_reset();
-    "apb_regs": test_apb_regs();
-    "single_write": test_single_write();
-    "single_read": test_single_read();
-    default: begin
-      bit found;
-      run_replay_test(name, found);
-      if (!found) run_reconfig_test(name, found);
-      if (!found) run_ats_test(name);
-    end
-  endcase
-endtask
