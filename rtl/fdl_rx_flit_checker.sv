@@ -35,7 +35,6 @@ module fdl_rx_flit_checker
 );
 
   localparam int unsigned CheckedW = FEC_DATA_BYTES * 8;
-  localparam int unsigned CorrectedW = 8;
   localparam int unsigned HoldIndexW = $clog2(HOLD_FLITS);
   localparam int unsigned Group1Base = 86;
   localparam int unsigned Group2Base = 171;
@@ -66,7 +65,7 @@ module fdl_rx_flit_checker
   logic in_valid_q;
   logic [CheckedW-1:0] in_flit_q;
   logic in_uncorrectable_q;
-  logic [FEC_GROUPS-1:0] in_corrected_q;
+  logic in_corrected_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -74,7 +73,7 @@ module fdl_rx_flit_checker
       in_corrected_q <= '0;
     end else begin
       in_valid_q     <= phy_rx_valid_i && !link_down_i;
-      in_corrected_q <= (phy_rx_valid_i && !link_down_i) ? phy_rx_fec_corrected_i : '0;
+      in_corrected_q <= phy_rx_valid_i && !link_down_i && |phy_rx_fec_corrected_i;
     end
   end
 
@@ -361,23 +360,6 @@ module fdl_rx_flit_checker
   assign rx_cu_o = rx_cu_q;
   assign rx_flit_good_o = rx_flit_good_q;
 
-  // Corrected groups are counted one a cycle from a saturating backlog
-  logic [CorrectedW-1:0] corrected_d, corrected_q;
-
-  always_comb begin
-    int unsigned total;
-    total = int'(corrected_q) + $countones(in_corrected_q) - int'(corrected_q != '0);
-    corrected_d = (total > int'({CorrectedW{1'b1}})) ? '1 : CorrectedW'(total);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      corrected_q <= '0;
-    end else begin
-      corrected_q <= corrected_d;
-    end
-  end
-
   // Statistics
   stat_vec_t stat_d, stat_q;
 
@@ -386,7 +368,7 @@ module fdl_rx_flit_checker
     stat_d[STAT_FLIT_RX] = check_valid_q;
     stat_d[STAT_FLIT_BAD] = check_valid_q && check_bad_q;
     stat_d[STAT_CRC_ERROR] = check_valid_q && check_crc_error_q;
-    stat_d[STAT_FEC_CORRECTED] = (corrected_q != '0);
+    stat_d[STAT_FEC_CORRECTED] = in_corrected_q;
     stat_d[STAT_SNAK_TX] = new_snak;
     stat_d[STAT_GBN_TX] = new_gbn;
     stat_d[STAT_HOLD_FULL] = hold_full;

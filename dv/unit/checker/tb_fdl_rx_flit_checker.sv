@@ -73,6 +73,7 @@ module tb_fdl_rx_flit_checker #(
 
   int unsigned seed;
   int num_payload, send_pct, drop_pct, uncorrectable_pct, crc_pct, corrected_pct, dup_pct;
+  int corrected_min;
   int ready_pct, window, burst_pct, lose_left, nop_pct;
   bit exact;
   bit quiet;
@@ -273,7 +274,7 @@ module tb_fdl_rx_flit_checker #(
   int decide_at[$];
   int stamp_pct;
   flit_hdr_t expect_ack_hdr[$];
-  int bad_flits, crc_corrupted, corrected_groups, flits_sent, dup_sent;
+  int bad_flits, crc_corrupted, corrected_flits, flits_sent, dup_sent;
   int stat_bad, stat_corrected, stat_rx, stat_dup, stat_snak, stat_gbn, stat_crc, stat_full;
   int naks_checked;
   bit compare_on;
@@ -316,9 +317,10 @@ module tb_fdl_rx_flit_checker #(
       bad = 1;
       crc_corrupted++;
     end
+    // The counter counts flits with a corrected group, not groups
     if ($urandom_range(999) < corrected_pct) begin
-      cor = 3'($urandom_range(1, 7));
-      corrected_groups += $countones(cor);
+      do cor = 3'($urandom_range(1, 7)); while ($countones(cor) < corrected_min);
+      corrected_flits++;
     end
     if (bad) bad_flits++;
     flits_sent++;
@@ -754,6 +756,7 @@ module tb_fdl_rx_flit_checker #(
     if (!$value$plusargs("unc=%d", uncorrectable_pct)) uncorrectable_pct = 10;
     if (!$value$plusargs("crc=%d", crc_pct)) crc_pct = 10;
     if (!$value$plusargs("corrected=%d", corrected_pct)) corrected_pct = 100;
+    if (!$value$plusargs("corrected_min=%d", corrected_min)) corrected_min = 1;
     if (!$value$plusargs("dup=%d", dup_pct)) dup_pct = 10;
     if (!$value$plusargs("burst=%d", burst_pct)) burst_pct = 30;
     if (!$value$plusargs("nop=%d", nop_pct)) nop_pct = 15;
@@ -824,8 +827,8 @@ module tb_fdl_rx_flit_checker #(
     if (stat_rx != flits_sent) fail($sformatf("flit count %0d, sent %0d", stat_rx, flits_sent));
     if (stat_bad != bad_flits)
       fail($sformatf("bad flit count %0d, expected %0d", stat_bad, bad_flits));
-    if (stat_corrected != corrected_groups) begin
-      fail($sformatf("corrected count %0d, expected %0d", stat_corrected, corrected_groups));
+    if (stat_corrected != corrected_flits) begin
+      fail($sformatf("corrected count %0d, expected %0d", stat_corrected, corrected_flits));
     end
     if (stat_crc < crc_corrupted) fail("CRC errors undercounted");
     if (exact && (stat_snak != m_snaks || stat_gbn != m_gbns || stat_dup != m_dups)) begin
