@@ -1,9 +1,9 @@
 // AXI manager read channels for inbound memory reads.
 // Each accepted read takes a slot with room for two lines of completion data,
 // waits until every earlier posted TLP of its VC has retired, and goes out on
-// AR with the slot as its ARID. Read data is stored by slot and beat; once the
-// last beat is in, the slot's completion is pushed to the transmit queues, its
-// lines first and then its header.
+// AR with the slot as its ARID. Read data is stored by slot and beat. Once the
+// last beat is in, the completion goes to the transmit queues one line a cycle,
+// with its header offered from the first line on.
 
 `include "fdl_assert.svh"
 
@@ -56,8 +56,6 @@ module fdl_axi_mgr_rd #(
 
   localparam int unsigned SlotW = $clog2(READ_SLOTS);
   localparam int unsigned SlotCountW = $clog2(READ_SLOTS + 1);
-  localparam int unsigned DataBanks = 4;
-  localparam int unsigned BankDepth = READ_SLOTS / 2;
   localparam int unsigned OutDepth = 3;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
   localparam int unsigned BusyW = SlotW + 1;
@@ -90,11 +88,6 @@ module fdl_axi_mgr_rd #(
     logic [TICKET_W-1:0]   ticket;
     logic [FUNC_W-1:0]     func;
   } issue_t;
-
-  typedef struct packed {
-    logic              is_hdr;
-    logic [LINE_W-1:0] payload;
-  } out_item_t;
 
   // The function is not part of the rebuilt request
   /* verilator lint_off UNUSEDSIGNAL */
@@ -258,8 +251,6 @@ module fdl_axi_mgr_rd #(
   logic r_last_q;
   logic [READ_SLOTS-1:0] slot_beat_q;
   read_status_e slot_status_q[READ_SLOTS];
-  logic [1:0] r_bank;
-
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -278,7 +269,6 @@ module fdl_axi_mgr_rd #(
     end
   end
 
-  assign r_bank = {r_slot_q[0], slot_beat_q[r_slot_q]};
   assign r_done = r_valid_q && r_last_q;
 
   // ---------------------------------------------------------------------------
@@ -329,39 +319,38 @@ module fdl_axi_mgr_rd #(
     end
   end
 
-  logic [1:0] line_q;
-  logic out_valid;
-  logic out_pop;
-  out_item_t out_head;
-  out_item_t push_item;
-  logic [OutCountW-1:0] out_count;
-  logic out_room;
-  logic out_space;
+  logic line_q;
   slot_req_t cur_req;
   tlp_hdr_t cur_request;
-  logic [2:0] cur_lines;
+  logic cur_first;
+  logic cur_last;
   logic cur_stale;
   logic cur_with_data;
   cpl_status_e cur_status;
-  logic cur_on_hdr;
-  logic [1:0] read_bank;
-  logic read_blocked;
-  logic emit;
-  logic emit_q;
-  logic emit_hdr_q;
-  logic [1:0] emit_bank_q;
-  txq_desc_t emit_desc_q;
-  logic [DataBanks-1:0][LINE_W-1:0] bank_rdata;
-
-  assign cur_req = slot_req_q[done_slot];
-  assign cur_request = request_of(cur_req);
-  assign cur_lines = done_lines;
-  // A completion whose lines have started goes out whole
-  assign cur_stale = slot_stale_q[done_slot] && (line_q == 2'd0);
   logic with_data_now;
   cpl_status_e status_now;
   logic with_data_q;
   cpl_status_e status_q;
+  logic line_space;
+  logic hdr_space;
+  logic emit;
+  logic emit_line;
+  logic emit_hdr;
+  logic emit_line_q;
+  logic emit_hdr_q;
+  txq_desc_t emit_desc_q;
+  logic [LINE_W-1:0] read_line;
+  logic line_room;
+  logic hdr_room;
+  logic [OutCountW-1:0] line_count;
+  logic [OutCountW-1:0] hdr_count;
+
+  assign cur_req = slot_req_q[done_slot];
+  assign cur_request = request_of(cur_req);
+  assign cur_first = !line_q;
+
+  // A completion whose lines have started goes out whole
+  assign cur_stale = slot_stale_q[done_slot] && cur_first;
 
   assign with_data_now = !slot_reset_q[done_slot] && slot_status_q[done_slot] == READ_OK;
 
@@ -375,45 +364,49 @@ module fdl_axi_mgr_rd #(
   end
 
   // Status is taken at the first line so that a reset arriving mid-way cannot
-  // strand lines already pushed
-  assign cur_with_data = (line_q == 2'd0) ? with_data_now : with_data_q;
-  assign cur_status = (line_q == 2'd0) ? status_now : status_q;
+  // strand lines already sent
+  assign cur_with_data = cur_first ? with_data_now : with_data_q;
+  assign cur_status = cur_first ? status_now : status_q;
 
   always_ff @(posedge clk_i) begin
-    if (emit && line_q == 2'd0) begin
+    if (emit && cur_first) begin
       with_data_q <= with_data_now;
       status_q    <= status_now;
     end
   end
 
-  // Lines go out before the header; the header item frees the slot
-  assign cur_on_hdr = !cur_with_data || (3'(line_q) == cur_lines);
-  assign read_bank = {done_slot[0], line_q[0]};
-  assign read_blocked = r_valid_q && r_bank == read_bank;
-  assign out_space = (32'(out_count) + 32'(emit_q)) < OutDepth;
-  assign emit = done_valid && !cur_stale && out_space && (cur_on_hdr || !read_blocked);
-  assign done_pop = done_valid && (cur_stale || (emit && cur_on_hdr));
+  // One line a cycle, and the header goes out beside the first line. The
+  // transmit queues take lines only while the header at their port still lacks
+  // some, and they take the header with its last line.
+  assign cur_last = !cur_with_data || (3'(line_q) + 3'd1 == done_lines);
+  assign line_space = (32'(line_count) + 32'(emit_line_q)) < OutDepth;
+  assign hdr_space = (32'(hdr_count) + 32'(emit_hdr_q)) < OutDepth;
+  assign emit = done_valid && !cur_stale && (!cur_with_data || line_space)
+      && (!cur_first || hdr_space);
+  assign emit_line = emit && cur_with_data;
+  assign emit_hdr = emit && cur_first;
+  assign done_pop = done_valid && (cur_stale || (emit && cur_last));
   assign free_push = done_pop;
   assign free_push_slot = done_slot;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      line_q <= '0;
-      emit_q <= 1'b0;
+      line_q      <= 1'b0;
+      emit_line_q <= 1'b0;
+      emit_hdr_q  <= 1'b0;
     end else begin
-      emit_q <= emit;
+      emit_line_q <= emit_line;
+      emit_hdr_q  <= emit_hdr;
       if (done_pop) begin
-        line_q <= '0;
+        line_q <= 1'b0;
       end else if (emit) begin
-        line_q <= line_q + 2'd1;
+        line_q <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (emit) begin
-      emit_hdr_q <= cur_on_hdr;
-      emit_bank_q <= read_bank;
+    if (emit_hdr) begin
       emit_desc_q <= '{
           xlat: '0,
           func: cur_req.func,
@@ -422,52 +415,52 @@ module fdl_axi_mgr_rd #(
     end
   end
 
-  for (genvar b = 0; b < DataBanks; b++) begin : gen_data_bank
-    logic write_sel;
-    logic read_sel;
-    assign write_sel = r_valid_q && r_bank == 2'(b);
-    assign read_sel  = emit && !cur_on_hdr && read_bank == 2'(b);
-
-    fdl_ram_1p #(
-        .WIDTH(LINE_W),
-        .DEPTH(BankDepth)
-    ) u_data_ram (
-        .clk_i  (clk_i),
-        .req_i  (write_sel || read_sel),
-        .we_i   (write_sel),
-        .addr_i (write_sel ? r_slot_q[SlotW-1:1] : done_slot[SlotW-1:1]),
-        .wdata_i(r_data_q),
-        .rdata_o(bank_rdata[b])
-    );
-  end
-
-  always_comb begin
-    push_item.is_hdr  = emit_hdr_q;
-    push_item.payload = emit_hdr_q ? LINE_W'(emit_desc_q) : bank_rdata[emit_bank_q];
-  end
+  // Read data is written and read by slot and line in separate ports, so a
+  // line can leave in every cycle that a beat arrives
+  fdl_ram_1r1w #(
+      .WIDTH(LINE_W),
+      .DEPTH(2 * READ_SLOTS)
+  ) u_data_ram (
+      .clk_i  (clk_i),
+      .we_i   (r_valid_q),
+      .waddr_i({r_slot_q, slot_beat_q[r_slot_q]}),
+      .wdata_i(r_data_q),
+      .re_i   (emit_line),
+      .raddr_i({done_slot, line_q}),
+      .rdata_o(read_line)
+  );
 
   fdl_fifo #(
-      .WIDTH($bits(out_item_t)),
+      .WIDTH(LINE_W),
       .DEPTH(OutDepth)
-  ) u_out_fifo (
+  ) u_line_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (emit_q),
-      .in_ready_o (out_room),
-      .in_data_i  (push_item),
-      .out_valid_o(out_valid),
-      .out_ready_i(out_pop),
-      .out_data_o (out_head),
-      .count_o    (out_count)
+      .in_valid_i (emit_line_q),
+      .in_ready_o (line_room),
+      .in_data_i  (read_line),
+      .out_valid_o(cpl_line_valid_o),
+      .out_ready_i(cpl_line_ready_i),
+      .out_data_o (cpl_line_o),
+      .count_o    (line_count)
   );
 
-  assign cpl_line_valid_o = out_valid && !out_head.is_hdr;
-  assign cpl_line_o = out_head.payload;
-  assign cpl_hdr_valid_o = out_valid && out_head.is_hdr;
-  assign cpl_hdr_o = txq_desc_t'(out_head.payload[$bits(txq_desc_t)-1:0]);
-  assign out_pop = out_head.is_hdr ? (cpl_hdr_valid_o && cpl_hdr_ready_i)
-      : (cpl_line_valid_o && cpl_line_ready_i);
+  fdl_fifo #(
+      .WIDTH($bits(txq_desc_t)),
+      .DEPTH(OutDepth)
+  ) u_hdr_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (emit_hdr_q),
+      .in_ready_o (hdr_room),
+      .in_data_i  (emit_desc_q),
+      .out_valid_o(cpl_hdr_valid_o),
+      .out_ready_i(cpl_hdr_ready_i),
+      .out_data_o (cpl_hdr_o),
+      .count_o    (hdr_count)
+  );
 
   // ---------------------------------------------------------------------------
   // Slot state
@@ -553,7 +546,9 @@ module fdl_axi_mgr_rd #(
 
   `FDL_ASSERT(IssueNeverFull, accept |-> issue_room)
   `FDL_ASSERT(DoneNeverFull, (r_done || skip_done) |-> done_room)
-  `FDL_ASSERT(OutHasRoom, emit_q |-> out_room)
+  `FDL_ASSERT(LineHasRoom, emit_line_q |-> line_room)
+  `FDL_ASSERT(HdrHasRoom, emit_hdr_q |-> hdr_room)
+  `FDL_ASSERT(AtMostTwoLines, done_valid |-> done_lines inside {3'd1, 3'd2})
   `FDL_ASSERT(ArHeld, m_axi_arvalid_o && !m_axi_arready_i |=> m_axi_arvalid_o && $stable
                       ({m_axi_arid_o, m_axi_araddr_o, m_axi_arlen_o, m_axi_aruser_o}))
   `FDL_ASSERT(LineHeld, cpl_line_valid_o && !cpl_line_ready_i |=> cpl_line_valid_o && $stable
@@ -566,6 +561,6 @@ module fdl_axi_mgr_rd #(
   `FDL_ASSERT_KNOWN(CplValidKnown, {cpl_line_valid_o, cpl_hdr_valid_o})
   `FDL_COVER(ReadWaitsForPosted, issue_valid && !issue_skip && !ticket_ok)
   `FDL_COVER(ReadSkipped, skip_done)
-  `FDL_COVER(ReadBlockedByWrite, done_valid && !cur_on_hdr && read_blocked)
+  `FDL_COVER(LineAndHeaderTogether, emit_line && emit_hdr && cur_last)
 
 endmodule

@@ -4,6 +4,7 @@ rtl/fdl_rx_pkg.sv
 rtl/common/fdl_busy_count.sv
 rtl/common/fdl_fifo.sv
 rtl/common/fdl_ram_1p.sv
+rtl/common/fdl_ram_1r1w.sv
 rtl/fdl_rx_free_list.sv
 rtl/fdl_rx_engine.sv
 rtl/fdl_rx_retire.sv

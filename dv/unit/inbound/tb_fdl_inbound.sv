@@ -825,6 +825,28 @@ module tb_fdl_inbound;
     lines.delete();
   endtask
 
+  // The completion port takes lines as the transmit queues do: only while the
+  // header on offer still lacks some, and the header together with its last line
+  logic cpl_line_offer;
+  logic cpl_hdr_offer;
+  logic [2:0] cpl_gathered;
+  logic [2:0] cpl_needed;
+
+  assign cpl_needed = cpl_hdr_valid ? tlp_num_lines(cpl_hdr.hdr) : 3'(MAX_TLP_LINES);
+  assign cpl_line_ready = cpl_line_offer && (cpl_gathered < cpl_needed);
+  assign cpl_hdr_ready = cpl_hdr_offer
+      && (cpl_gathered + 3'(cpl_line_valid && cpl_line_ready) == cpl_needed);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cpl_gathered <= '0;
+    end else if (cpl_hdr_valid && cpl_hdr_ready) begin
+      cpl_gathered <= '0;
+    end else if (cpl_line_valid && cpl_line_ready) begin
+      cpl_gathered <= cpl_gathered + 3'd1;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       if (cpl_line_valid && cpl_line_ready) cpl_lines.push_back(cpl_line);
@@ -925,8 +947,8 @@ module tb_fdl_inbound;
         end
         ur_errors++;
       end
-      cpl_line_ready <= all_ready || ($urandom_range(0, 3) != 0);
-      cpl_hdr_ready  <= all_ready || ($urandom_range(0, 3) != 0);
+      cpl_line_offer <= all_ready || ($urandom_range(0, 3) != 0);
+      cpl_hdr_offer  <= all_ready || ($urandom_range(0, 3) != 0);
       misc_ready     <= all_ready || ($urandom_range(0, 2) != 0);
       cfg_ready      <= all_ready || ($urandom_range(0, 2) != 0);
       msg_ready      <= all_ready || ($urandom_range(0, 2) != 0);
