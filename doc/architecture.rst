@@ -123,7 +123,12 @@ queue, so posted traffic never waits on it and the posted count stays in link
 order. Every TLP counts toward its function's busy bit from the cycle it
 enters the buffer. The AXI manager issues a read only
 after the posted TLPs of its VC that arrived before it have finished, and it
-reports that progress as a per-VC count. Completions for DMA reads carry the
+reports that progress as a per-VC count. It keeps read data by slot and line
+in a RAM with separate write and read ports and sends each completion to the
+transmit queues one line a cycle, with the header offered beside the first
+line. The queues take the header together with its last line, so a two-line
+completion takes two cycles and completions keep up with an R channel that
+delivers a beat every cycle. Completions for DMA reads carry the
 same count as a ticket, so ``fdl_cpl_tracker`` returns read data only after
 the host writes that preceded it on the link.
 

@@ -154,8 +154,6 @@ Weaknesses found by reasoning, by the unit owners or by mutants
   assertion of the start finder reports it, in simulation.
 * The unpacker meets 480 MHz by 29 ps in ``make synth-fdl_tlp_unpacker``,
   and the whole block was not synthesized again after its rework.
-* The receive buffer sends a completion's lines and header one after another,
-  so a two-line completion takes three cycles.
 * The store allocator sets a bank aside for every writer, whether it writes
   or not, so when fewer open banks than writers are left a write can wait a
   cycle that it would not have waited before.
@@ -170,14 +168,6 @@ Weaknesses found by reasoning, by the unit owners or by mutants
 * Unpacker drain rate: about 0.36 flits a cycle on a dense mix of unaligned
   TLPs against the link's 0.52, so sustained traffic of that shape fills the
   hold buffer and falls back to go-back-N.
-* The AXI manager's read side sends each completion's lines and then its
-  header through one output FIFO, one entry a cycle, so a two-line completion
-  takes three cycles. A stream of one-line and two-line reads therefore leaves
-  the receive buffer at about 0.4 reads a cycle, and ``inbound_rate_reads``
-  fails on it (3,000 reads took 7,446 and 7,414 cycles in the two simulators
-  against a bound of 4,534). The receive buffer's own paths keep up with a
-  stream of writes and reads (``inbound_rate``, 3,290 cycles against a bound
-  of 3,323, and 3,337 against 3,370).
 * A queue picked in one cycle sits out the next, so one function and VC
   streaming one-line TLPs gets one TLP every two cycles.
 * The completion tracker answers outstanding reads of a reset function, or of
