@@ -186,9 +186,6 @@ Weaknesses found by reasoning, by the unit owners or by mutants
   per epoch at the end of each test, not one by one, and it accepts either a
   whole write or none for a write whose function was reset while the write
   was outstanding.
-* The corrected-group counter was once seen one above the PHY model's count
-  of corrected groups delivered (``top_fec_correctable``, one seed); not yet
-  explained.
 * The translation cache's 512 tags (32,768 bits) sit in flops, not behind a
   RAM wrapper, so that a lookup and the invalidation walker can read different
   sets in the same cycle. Only the data RAM is a macro.
