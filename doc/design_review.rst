@@ -35,8 +35,10 @@ column names the test or run that shows the case, or says that none runs yet.
        cache's own queue of 32.
      - ``atc_inval_burst`` (33 invalidations taken at once while their
        completions wait for unreleased uses, the last logged as
-       unsupported). The top-level test does not run yet, because the cache
-       is not wired into ``fdl_top``.
+       unsupported), and ``top_ats_inv_burst`` (32 invalidations while the
+       host keeps posting writes and a stale read is held behind an earlier
+       read of its ARID, completion order checked). The stale read is held by
+       its ARID, not by exhausted credits (see the known issues).
    * - 3
      - The epoch closes when the invalidation arrives, but the walk reaches
        the stale entry's set 40 cycles later, and a DMA hitting it meanwhile
@@ -49,6 +51,10 @@ column names the test or run that shows the case, or says that none runs yet.
        ``fdl_atc_inval``, and the ``atc_inval`` formal proof of the epoch
        drain on ``fdl_atc_inval`` alone, bounded at 30 cycles. The walk and
        the stamping of lookups are not part of that proof.
+       ``top_ats_inv_walk`` runs the same case between the two instances
+       (83 of 96 requests used the old translation during the walk, and no
+       memory TLP with a removed translation followed the completion on the
+       link).
    * - 4
      - A repartition moves 32 lines from the shared pool to posted VC0 while
        every line is held, and the peer is allowed 288 lines in a 256-line
@@ -86,7 +92,9 @@ column names the test or run that shows the case, or says that none runs yet.
      - high
      - A reset function's translation slots stay allocated and orphaned until
        their completion arrives or times out.
-     - ``atc_func_reset`` (unit level). The top-level test does not run yet.
+     - ``atc_func_reset`` (unit level) and ``top_ats_vf_reset`` (a VF reset
+       with a translation outstanding, another VF missing, the late
+       completion arriving).
    * - 8
      - A sweep of one tag a cycle finds the reset VF's last timed-out tag up
        to 511 cycles late, and a read still being split issues tags after the
@@ -136,8 +144,9 @@ column names the test or run that shows the case, or says that none runs yet.
      - A translation whose request was issued before an invalidation of its
        function is discarded, the requests waiting on it send a new
        translation request, and no later miss merges into the old one.
-     - ``atc_inval_overtake`` (unit level). The top-level test does not run
-       yet.
+     - ``atc_inval_overtake`` (unit level) and ``top_ats_inv_overtake``
+       (the held completion arrives after the invalidation, and a second
+       translation request is seen).
    * - R2-2
      - A late completion arrives after its orphaned tag was timed out and
        reused by a new read of the same length, and is returned as the new
@@ -152,8 +161,12 @@ column names the test or run that shows the case, or says that none runs yet.
        functions take all 512 tags, whose data cannot be returned before the
        held read. All DMA reads stop.
      - high
-     - Tags are allocated in AXI acceptance order within each ARID.
-     - ``cpl_tracker`` (per-ID order with shared ARIDs across functions).
+     - Tags are allocated in AXI acceptance order within each ARID, and a
+       read waiting for its translation holds the later reads of its ARID
+       while reads of other ARIDs pass it.
+     - ``cpl_tracker`` (per-ID order with shared ARIDs across functions),
+       ``dma_held_arid`` (DMA bridge unit) and ``top_ats_shared_arid``
+       (shared ARIDs across functions with one held miss).
    * - R2-4
      - DMA read data overtakes an earlier host write that waits in the
        receive buffer behind a stalled AXI manager, so the accelerator sees a
