@@ -77,28 +77,18 @@ module fdl_rx_buffer #(
   localparam int unsigned QueueCountW = $clog2(RX_HDR_CREDITS + 1);
   localparam int unsigned SidePosted = 0;
   localparam int unsigned SideNonPosted = 1;
-  localparam int unsigned LineQueueDepth = 3;
-  localparam int unsigned LineQueuePtrW = $clog2(LineQueueDepth);
 
   typedef struct packed {
-    logic            lane0_valid;
-    rx_beat_t        lane0;
-    logic [FUNC_W:0] target0;
-    logic            lane1_valid;
-    tlp_hdr_t        lane1_hdr;
-    logic [FUNC_W:0] target1;
-  } rx_pair_t;
+    logic            valid;
+    rx_beat_t        beat;
+    logic [FUNC_W:0] target;
+  } lane_in_t;
 
   typedef struct packed {
     logic [RX_HDR_BANK_W-1:0] bank;
     logic [RX_HDR_ADDR_W-1:0] addr;
     rx_rec_t                  rec;
   } hdr_write_t;
-
-  typedef struct packed {
-    logic [RX_LINE_IDX_W-1:0] idx;
-    logic [LINE_W-1:0]        data;
-  } line_write_t;
 
   // Helpers look at a few header fields only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -114,21 +104,20 @@ module fdl_rx_buffer #(
   // ---------------------------------------------------------------------------
   // Input pairs
 
-  rx_pair_t pair_in;
+  lane_in_t [1:0] lane_in;
+  lane_in_t [1:0] head;
   logic [FUNC_W:0] in_target0, in_target1;
-  rx_pair_t head;
   logic pair_push;
   logic pair_ready;
   logic head_valid;
   logic head_pop;
-  logic [1:0] unused_pair_count;
 
-  assign pair_in.lane0_valid = req0_valid_i;
-  assign pair_in.lane0 = req0_i;
-  assign pair_in.target0 = in_target0;
-  assign pair_in.lane1_valid = req1_valid_i;
-  assign pair_in.lane1_hdr = req1_i.hdr;
-  assign pair_in.target1 = in_target1;
+  assign lane_in[0].valid = req0_valid_i;
+  assign lane_in[0].beat = req0_i;
+  assign lane_in[0].target = in_target0;
+  assign lane_in[1].valid = req1_valid_i;
+  assign lane_in[1].beat = req1_i;
+  assign lane_in[1].target = in_target1;
   assign pair_push = req0_valid_i || req1_valid_i;
 
   // A procedural block, unlike an assign, also wakes on the BAR registers that
@@ -144,35 +133,49 @@ module fdl_rx_buffer #(
   logic [1:0] arrive_known;
   logic [1:0][FUNC_W-1:0] arrive_func;
 
-  assign arrive_known[0] = req0_valid_i && pair_ready && req0_i.sop && pair_in.target0[FUNC_W];
-  assign arrive_known[1] = req1_valid_i && pair_ready && pair_in.target1[FUNC_W];
-  assign arrive_func[0]  = pair_in.target0[FUNC_W-1:0];
-  assign arrive_func[1]  = pair_in.target1[FUNC_W-1:0];
+  assign arrive_known[0] = req0_valid_i && pair_ready && req0_i.sop && lane_in[0].target[FUNC_W];
+  assign arrive_known[1] = req1_valid_i && pair_ready && req1_i.sop && lane_in[1].target[FUNC_W];
+  assign arrive_func[0]  = lane_in[0].target[FUNC_W-1:0];
+  assign arrive_func[1]  = lane_in[1].target[FUNC_W-1:0];
 
-  // Lane 1 carries headers only, and bus master enables gate DMA, not this unit
+  // Bus master enables gate DMA, not this unit
   logic unused_inputs;
-  assign unused_inputs = ^{req1_i.data, req1_i.data_valid, req1_i.sop, req1_i.eop,
-                           bar_cfg_i.bus_master};
+  assign unused_inputs = ^bar_cfg_i.bus_master;
 
-  // Both lanes share one ready, so the link order of the two lanes is kept.
-  assign req0_ready_o = pair_ready;
-  assign req1_ready_o = pair_ready;
+  // Both lanes share one ready, so the link order of the two lanes is kept. A
+  // TLP stays on its lane from first beat to last, and when both lanes start a
+  // TLP in one cycle, lane 0 holds the earlier one.
+  assign req0_ready_o  = pair_ready;
+  assign req1_ready_o  = pair_ready;
 
-  fdl_fifo #(
-      .WIDTH($bits(rx_pair_t)),
-      .DEPTH(2)
-  ) u_pair_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (pair_push),
-      .in_ready_o (pair_ready),
-      .in_data_i  (pair_in),
-      .out_valid_o(head_valid),
-      .out_ready_i(head_pop),
-      .out_data_o (head),
-      .count_o    (unused_pair_count)
-  );
+  // One FIFO per lane, pushed and popped together
+  logic [1:0] lane_ready;
+  logic [1:0] lane_head_valid;
+  logic [1:0][1:0] unused_lane_count;
+
+  for (genvar lane = 0; lane < 2; lane++) begin : gen_lane_fifo
+    fdl_fifo #(
+        .WIDTH($bits(lane_in_t)),
+        .DEPTH(2)
+    ) u_lane_fifo (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (1'b0),
+        .in_valid_i (pair_push),
+        .in_ready_o (lane_ready[lane]),
+        .in_data_i  (lane_in[lane]),
+        .out_valid_o(lane_head_valid[lane]),
+        .out_ready_i(head_pop),
+        .out_data_o (head[lane]),
+        .count_o    (unused_lane_count[lane])
+    );
+  end
+
+  assign pair_ready = lane_ready[0];
+  assign head_valid = lane_head_valid[0];
+
+  `FDL_ASSERT(LaneFifosAgree,
+              lane_ready[0] == lane_ready[1] && lane_head_valid[0] == lane_head_valid[1])
 
   // ---------------------------------------------------------------------------
   // BAR decode of arriving TLPs, on configuration registered one cycle late
@@ -278,37 +281,46 @@ module fdl_rx_buffer #(
   logic [RX_LINE_BANKS-1:0] line_free_push;
   logic [RX_LINE_BANKS-1:0][RX_LINE_ADDR_W-1:0] line_free_push_index;
   logic [RX_LINE_BANKS-1:0][LineFreeCountW-1:0] unused_line_free_count;
-  logic last_line_bank_q;
-  logic line_queue_room;
+  logic [RX_LINE_BANKS-1:0] line_bank_read;
+  logic [RX_LINE_BANK_W-1:0] line_rr_q;
 
   logic lane0_done_q, lane0_done_d;
   logic [RX_HDR_BANK_W-1:0] hdr_rr_q;
-  logic need_hdr0, need_line0, lane0_pending;
+  logic lane0_pending;
+  logic need_hdr0, need_line0, need_hdr1, need_line1;
   logic [RX_HDR_BANK_W-1:0] bank0, bank1;
   logic bank0_found, bank1_found;
-  logic line_bank;
-  logic line_avail;
+  logic [RX_LINE_BANK_W-1:0] line_bank0, line_bank1;
+  logic line0_found, line1_found;
   logic do0, do1;
+  logic write0, write1;
   logic lane0_finished;
   logic [RX_SLOT_W-1:0] slot0, slot1;
-  logic [RX_LINE_IDX_W-1:0] new_line;
+  logic [RX_LINE_IDX_W-1:0] new_line0, new_line1;
   logic [FUNC_W:0] target0, target1;
   rx_rec_t rec0, rec1;
   logic enq0, enq1;
   logic [RX_QUEUE_W-1:0] enq0_queue, enq1_queue;
 
-  logic open_valid_q;
-  logic [RX_SLOT_W-1:0] open_slot_q;
-  logic [RX_LINE_IDX_W-1:0] prev_line_q;
+  rx_beat_t [1:0] lane_beat;
+  logic [1:0] lane_do;
+  logic [1:0] lane_write;
+  logic [1:0][RX_SLOT_W-1:0] lane_slot;
+  logic [1:0][RX_LINE_IDX_W-1:0] lane_new_line;
+  logic [1:0] open_valid_q;
+  logic [1:0][RX_SLOT_W-1:0] open_slot_q;
+  logic [1:0][RX_LINE_IDX_W-1:0] prev_line_q;
   logic [NUM_VCS-1:0][TICKET_W-1:0] p_arrived_q, p_arrived_d;
 
-  assign lane0_pending = head.lane0_valid && !lane0_done_q;
-  assign need_hdr0 = lane0_pending && head.lane0.sop;
-  assign need_line0 = lane0_pending && head.lane0.data_valid;
+  assign lane0_pending = head[0].valid && !lane0_done_q;
+  assign need_hdr0 = lane0_pending && head[0].beat.sop;
+  assign need_line0 = lane0_pending && head[0].beat.data_valid;
+  assign need_hdr1 = head[1].valid && head[1].beat.sop;
+  assign need_line1 = head[1].valid && head[1].beat.data_valid;
 
-  // First bank with a free header slot, from a rotating start
-  function automatic logic [RX_HDR_BANK_W:0] pick_bank(logic [RX_HDR_BANKS-1:0] avail,
-                                                       logic [RX_HDR_BANK_W-1:0] start);
+  // First bank with a free entry, from a rotating start
+  function automatic logic [RX_HDR_BANK_W:0] pick_hdr_bank(logic [RX_HDR_BANKS-1:0] avail,
+                                                           logic [RX_HDR_BANK_W-1:0] start);
     logic [RX_HDR_BANK_W-1:0] bank;
     for (int unsigned k = 0; k < RX_HDR_BANKS; k++) begin
       bank = start + RX_HDR_BANK_W'(k);
@@ -317,23 +329,45 @@ module fdl_rx_buffer #(
     return '0;
   endfunction
 
+  function automatic logic [RX_LINE_BANK_W:0] pick_line_bank(logic [RX_LINE_BANKS-1:0] avail,
+                                                             logic [RX_LINE_BANK_W-1:0] start);
+    logic [RX_LINE_BANK_W-1:0] bank;
+    for (int unsigned k = 0; k < RX_LINE_BANKS; k++) begin
+      bank = start + RX_LINE_BANK_W'(k);
+      if (avail[bank]) return {1'b1, bank};
+    end
+    return '0;
+  endfunction
+
   always_comb begin
     logic [RX_HDR_BANKS-1:0] avail;
     avail = ~hdr_free_empty;
-    {bank0_found, bank0} = pick_bank(avail, hdr_rr_q);
+    {bank0_found, bank0} = pick_hdr_bank(avail, hdr_rr_q);
     if (need_hdr0 && bank0_found) begin
       avail[bank0] = 1'b0;
     end
-    {bank1_found, bank1} = pick_bank(avail, hdr_rr_q + 1'b1);
+    {bank1_found, bank1} = pick_hdr_bank(avail, hdr_rr_q + 1'b1);
     if (!need_hdr0) begin
       {bank1_found, bank1} = {bank0_found, bank0};
     end
   end
 
-  // Lines alternate between the two banks. The engines read them back in much
-  // the same order, so a read and the queued write mostly meet different banks.
-  assign line_avail = |(~line_free_empty) && line_queue_room;
-  assign line_bank  = line_free_empty[!last_line_bank_q] ? last_line_bank_q : !last_line_bank_q;
+  // Lines of the cycle go to two different banks that the engines are not
+  // reading. The reads were registered a cycle earlier, so this choice sees
+  // only flops. Two reads leave at least two of the four banks open, and a
+  // lane whose banks are all read or empty waits a cycle.
+  always_comb begin
+    logic [RX_LINE_BANKS-1:0] avail;
+    avail = ~line_free_empty & ~line_bank_read;
+    {line0_found, line_bank0} = pick_line_bank(avail, line_rr_q);
+    if (need_line0 && line0_found) begin
+      avail[line_bank0] = 1'b0;
+    end
+    {line1_found, line_bank1} = pick_line_bank(avail, line_rr_q + 1'b1);
+    if (!need_line0) begin
+      {line1_found, line_bank1} = {line0_found, line_bank0};
+    end
+  end
 
   // An invalidation goes to its port as it is allocated and leaves only a
   // placeholder in the posted queue, which keeps the posted count in order.
@@ -345,15 +379,15 @@ module fdl_rx_buffer #(
   tlp_hdr_t inv_in;
   logic [1:0] unused_inv_count;
 
-  assign inv0 = need_hdr0 && head.lane0.hdr.tlp_type == TLP_INV_REQ;
-  assign inv1 = head.lane1_valid && head.lane1_hdr.tlp_type == TLP_INV_REQ;
+  assign inv0 = need_hdr0 && head[0].beat.hdr.tlp_type == TLP_INV_REQ;
+  assign inv1 = need_hdr1 && head[1].beat.hdr.tlp_type == TLP_INV_REQ;
 
   assign do0 = head_valid && lane0_pending && (!need_hdr0 || bank0_found)
-      && (!need_line0 || line_avail) && !(inv0 && !inv_room);
-  assign lane0_finished = !head.lane0_valid || lane0_done_q || do0;
-  assign do1 = head_valid && head.lane1_valid && lane0_finished && bank1_found
-      && !(inv1 && (!inv_room || inv0));
-  assign head_pop = head_valid && lane0_finished && (!head.lane1_valid || do1);
+      && (!need_line0 || line0_found) && !(inv0 && !inv_room);
+  assign lane0_finished = !head[0].valid || lane0_done_q || do0;
+  assign do1 = head_valid && head[1].valid && lane0_finished && (!need_hdr1 || bank1_found)
+      && (!need_line1 || line1_found) && !(inv1 && (!inv_room || inv0));
+  assign head_pop = head_valid && lane0_finished && (!head[1].valid || do1);
 
   always_comb begin
     lane0_done_d = lane0_done_q;
@@ -366,13 +400,22 @@ module fdl_rx_buffer #(
 
   assign slot0 = {hdr_free_index[bank0], bank0};
   assign slot1 = {hdr_free_index[bank1], bank1};
-  assign new_line = {line_free_index[line_bank], line_bank};
-  assign target0 = head.target0;
-  assign target1 = head.target1;
-  assign enq0 = do0 && head.lane0.sop;
-  assign enq1 = do1;
-  assign enq0_queue = queue_of(head.lane0.hdr);
-  assign enq1_queue = queue_of(head.lane1_hdr);
+  assign new_line0 = {line_free_index[line_bank0], line_bank0};
+  assign new_line1 = {line_free_index[line_bank1], line_bank1};
+  assign target0 = head[0].target;
+  assign target1 = head[1].target;
+  assign enq0 = do0 && head[0].beat.sop;
+  assign enq1 = do1 && head[1].beat.sop;
+  assign write0 = do0 && need_line0;
+  assign write1 = do1 && need_line1;
+  assign enq0_queue = queue_of(head[0].beat.hdr);
+  assign enq1_queue = queue_of(head[1].beat.hdr);
+
+  assign lane_beat = {head[1].beat, head[0].beat};
+  assign lane_do = {do1, do0};
+  assign lane_write = {write1, write0};
+  assign lane_slot = {slot1, slot0};
+  assign lane_new_line = {new_line1, new_line0};
 
   always_comb begin
     hdr_free_pop = '0;
@@ -383,8 +426,11 @@ module fdl_rx_buffer #(
       hdr_free_pop[bank1] = 1'b1;
     end
     line_free_pop = '0;
-    if (do0 && need_line0) begin
-      line_free_pop[line_bank] = 1'b1;
+    if (write0) begin
+      line_free_pop[line_bank0] = 1'b1;
+    end
+    if (write1) begin
+      line_free_pop[line_bank1] = 1'b1;
     end
   end
 
@@ -392,56 +438,68 @@ module fdl_rx_buffer #(
   always_comb begin
     p_arrived_d = p_arrived_q;
     rec0 = '0;
-    rec0.hdr = head.lane0.hdr;
+    rec0.hdr = head[0].beat.hdr;
     rec0.func_known = target0[FUNC_W];
     rec0.func = target0[FUNC_W-1:0];
-    rec0.first_line = new_line;
-    rec0.ticket = p_arrived_d[head.lane0.hdr.vc];
-    if (enq0 && !is_non_posted(head.lane0.hdr.tlp_type)) begin
-      p_arrived_d[head.lane0.hdr.vc] = p_arrived_d[head.lane0.hdr.vc] + 1'b1;
+    rec0.first_line = new_line0;
+    rec0.ticket = p_arrived_d[head[0].beat.hdr.vc];
+    if (enq0 && !is_non_posted(head[0].beat.hdr.tlp_type)) begin
+      p_arrived_d[head[0].beat.hdr.vc] = p_arrived_d[head[0].beat.hdr.vc] + 1'b1;
     end
     rec1 = '0;
-    rec1.hdr = head.lane1_hdr;
+    rec1.hdr = head[1].beat.hdr;
     rec1.func_known = target1[FUNC_W];
     rec1.func = target1[FUNC_W-1:0];
-    rec1.ticket = p_arrived_d[head.lane1_hdr.vc];
-    if (enq1 && !is_non_posted(head.lane1_hdr.tlp_type)) begin
-      p_arrived_d[head.lane1_hdr.vc] = p_arrived_d[head.lane1_hdr.vc] + 1'b1;
+    rec1.first_line = new_line1;
+    rec1.ticket = p_arrived_d[head[1].beat.hdr.vc];
+    if (enq1 && !is_non_posted(head[1].beat.hdr.tlp_type)) begin
+      p_arrived_d[head[1].beat.hdr.vc] = p_arrived_d[head[1].beat.hdr.vc] + 1'b1;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lane0_done_q     <= 1'b0;
-      hdr_rr_q         <= '0;
-      open_valid_q     <= 1'b0;
-      open_slot_q      <= '0;
-      prev_line_q      <= '0;
-      p_arrived_q      <= '0;
-      last_line_bank_q <= 1'b1;
+      lane0_done_q <= 1'b0;
+      hdr_rr_q     <= '0;
+      line_rr_q    <= '0;
+      p_arrived_q  <= '0;
     end else begin
       lane0_done_q <= lane0_done_d;
       p_arrived_q  <= p_arrived_d;
       if (enq0 || enq1) begin
         hdr_rr_q <= hdr_rr_q + 1'b1;
       end
-      if (do0) begin
-        if (head.lane0.sop && !head.lane0.eop) begin
-          open_valid_q <= 1'b1;
-          open_slot_q  <= slot0;
-        end else if (head.lane0.eop) begin
-          open_valid_q <= 1'b0;
+      if (write1) begin
+        line_rr_q <= line_bank1 + 1'b1;
+      end else if (write0) begin
+        line_rr_q <= line_bank0 + 1'b1;
+      end
+    end
+  end
+
+  // Open TLP and last line of each lane
+  for (genvar lane = 0; lane < 2; lane++) begin : gen_lane_state
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        open_valid_q[lane] <= 1'b0;
+        open_slot_q[lane]  <= '0;
+        prev_line_q[lane]  <= '0;
+      end else if (lane_do[lane]) begin
+        if (lane_beat[lane].sop && !lane_beat[lane].eop) begin
+          open_valid_q[lane] <= 1'b1;
+          open_slot_q[lane]  <= lane_slot[lane];
+        end else if (lane_beat[lane].eop) begin
+          open_valid_q[lane] <= 1'b0;
         end
-        if (need_line0) begin
-          prev_line_q <= new_line;
-          last_line_bank_q <= line_bank;
+        if (lane_write[lane]) begin
+          prev_line_q[lane] <= lane_new_line[lane];
         end
       end
     end
   end
 
   assign inv_push = (enq0 && inv0) || (enq1 && inv1);
-  assign inv_in   = inv0 ? head.lane0.hdr : head.lane1_hdr;
+  assign inv_in   = inv0 ? head[0].beat.hdr : head[1].beat.hdr;
 
   fdl_fifo #(
       .WIDTH($bits(tlp_hdr_t)),
@@ -479,104 +537,6 @@ module fdl_rx_buffer #(
     hdr_write_q[1].addr <= hdr_free_index[bank1];
     hdr_write_q[1].rec  <= rec1;
   end
-
-  // Line writes wait in a short queue, because the engines' reads win the
-  // line banks. The oldest queued line whose bank is not being read goes, so
-  // with lines alternating between banks one write a cycle gets through. The
-  // queue is kept in age order, entry 0 oldest, and closes up behind a write.
-  // A read of a line still queued is held back until it is written.
-  line_write_t line_queue_q[LineQueueDepth];
-  line_write_t line_queue_d[LineQueueDepth];
-  logic [LineQueueDepth-1:0] line_queue_valid_q, line_queue_valid_d;
-  logic [RX_LINE_BANKS-1:0] line_cand_valid;
-  logic [RX_LINE_BANKS-1:0][LineQueuePtrW-1:0] line_cand_entry;
-  line_write_t [RX_LINE_BANKS-1:0] line_cand;
-  logic [RX_LINE_BANKS-1:0] line_bank_write;
-  logic [LineQueuePtrW-1:0] line_queue_write_entry;
-  logic line_queue_push;
-  logic line_queue_pop;
-  logic [RX_LINE_BANKS-1:0] line_bank_read;
-
-  assign line_queue_room = !line_queue_valid_q[LineQueueDepth-1];
-  assign line_queue_push = do0 && need_line0;
-
-  // The oldest queued line of each bank is its candidate, found from registers
-  // alone. The reads of the cycle then only choose between the two candidates,
-  // which keeps them off the address path. Entry 0 is the oldest, so its bank
-  // goes first.
-  always_comb begin
-    line_cand_valid = '0;
-    line_cand_entry = '0;
-    for (int e = LineQueueDepth - 1; e >= 0; e--) begin
-      if (line_queue_valid_q[e]) begin
-        line_cand_valid[line_queue_q[e].idx[0]] = 1'b1;
-        line_cand_entry[line_queue_q[e].idx[0]] = LineQueuePtrW'(e);
-      end
-    end
-  end
-
-  always_comb begin
-    logic first_bank;
-    first_bank = line_queue_q[0].idx[0];
-    line_bank_write = '0;
-    if (line_queue_valid_q[0] && !line_bank_read[first_bank]) begin
-      line_bank_write[first_bank] = 1'b1;
-    end else if (line_cand_valid[!first_bank] && !line_bank_read[!first_bank]) begin
-      line_bank_write[!first_bank] = 1'b1;
-    end
-  end
-
-  always_comb begin
-    for (int unsigned b = 0; b < RX_LINE_BANKS; b++) begin
-      line_cand[b] = line_queue_q[0];
-      for (int unsigned e = 1; e < LineQueueDepth; e++) begin
-        if (line_cand_entry[b] == LineQueuePtrW'(e)) begin
-          line_cand[b] = line_queue_q[e];
-        end
-      end
-    end
-  end
-
-  assign line_queue_pop = |line_bank_write;
-  assign line_queue_write_entry = line_bank_write[1] ? line_cand_entry[1] : line_cand_entry[0];
-
-  always_comb begin
-    logic placed;
-    placed = !line_queue_push;
-    for (int unsigned e = 0; e < LineQueueDepth; e++) begin
-      line_queue_d[e] = line_queue_q[e];
-      line_queue_valid_d[e] = line_queue_valid_q[e];
-      if (line_queue_pop && e >= 32'(line_queue_write_entry)) begin
-        if (e + 1 < LineQueueDepth) begin
-          line_queue_d[e] = line_queue_q[e+1];
-          line_queue_valid_d[e] = line_queue_valid_q[e+1];
-        end else begin
-          line_queue_valid_d[e] = 1'b0;
-        end
-      end
-      if (!placed && !line_queue_valid_d[e]) begin
-        line_queue_d[e].idx = new_line;
-        line_queue_d[e].data = head.lane0.data;
-        line_queue_valid_d[e] = 1'b1;
-        placed = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      line_queue_valid_q <= '0;
-    end else begin
-      line_queue_valid_q <= line_queue_valid_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned e = 0; e < LineQueueDepth; e++) begin
-      line_queue_q[e] <= line_queue_d[e];
-    end
-  end
-
   // Credits taken, one report per accepted TLP
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -584,15 +544,15 @@ module fdl_rx_buffer #(
       credit_take_o[1] <= '0;
     end else begin
       credit_take_o[0].valid  <= enq0;
-      credit_take_o[0].is_np  <= is_non_posted(head.lane0.hdr.tlp_type);
-      credit_take_o[0].vc     <= head.lane0.hdr.vc;
-      credit_take_o[0].shared <= head.lane0.hdr.sh;
-      credit_take_o[0].lines  <= tlp_num_lines(head.lane0.hdr);
+      credit_take_o[0].is_np  <= is_non_posted(head[0].beat.hdr.tlp_type);
+      credit_take_o[0].vc     <= head[0].beat.hdr.vc;
+      credit_take_o[0].shared <= head[0].beat.hdr.sh;
+      credit_take_o[0].lines  <= tlp_num_lines(head[0].beat.hdr);
       credit_take_o[1].valid  <= enq1;
-      credit_take_o[1].is_np  <= is_non_posted(head.lane1_hdr.tlp_type);
-      credit_take_o[1].vc     <= head.lane1_hdr.vc;
-      credit_take_o[1].shared <= head.lane1_hdr.sh;
-      credit_take_o[1].lines  <= tlp_num_lines(head.lane1_hdr);
+      credit_take_o[1].is_np  <= is_non_posted(head[1].beat.hdr.tlp_type);
+      credit_take_o[1].vc     <= head[1].beat.hdr.vc;
+      credit_take_o[1].shared <= head[1].beat.hdr.sh;
+      credit_take_o[1].lines  <= tlp_num_lines(head[1].beat.hdr);
     end
   end
 
@@ -679,12 +639,15 @@ module fdl_rx_buffer #(
     end
   end
 
-  // Payload line chains, written as lines arrive
+  // Payload line chains, written as lines arrive. The lanes carry different
+  // TLPs, so their two links never name the same line.
   logic [RX_LINE_IDX_W-1:0] next_line_q[RX_DATA_CREDITS];
 
   always_ff @(posedge clk_i) begin
-    if (do0 && need_line0 && !head.lane0.sop) begin
-      next_line_q[prev_line_q] <= new_line;
+    for (int unsigned lane = 0; lane < 2; lane++) begin
+      if (lane_write[lane] && !lane_beat[lane].sop) begin
+        next_line_q[prev_line_q[lane]] <= lane_new_line[lane];
+      end
     end
   end
 
@@ -720,7 +683,8 @@ module fdl_rx_buffer #(
     logic [RX_SLOT_W-1:0] head_slot;
     assign head_slot = queue_head_q[q];
     assign queue_ready[q] = (queue_count_q[q] != '0)
-        && !(open_valid_q && open_slot_q == head_slot)
+        && !(open_valid_q[0] && open_slot_q[0] == head_slot)
+        && !(open_valid_q[1] && open_slot_q[1] == head_slot)
         && !hdr_bank_written[head_slot[RX_HDR_BANK_W-1:0]]
         && (32'(rec_count[q]) + 32'(hdr_read_q[q]) < HdrFifoDepth);
   end
@@ -855,7 +819,9 @@ module fdl_rx_buffer #(
   logic [1:0] line_req;
   logic [1:0][RX_LINE_IDX_W-1:0] line_idx;
   logic [1:0] line_gnt;
-  logic [1:0] line_free;
+  logic [1:0] read_valid_q;
+  logic [1:0][RX_LINE_IDX_W-1:0] read_idx_q;
+  logic [1:0][RX_LINE_BANK_W-1:0] read_bank;
   logic [RX_LINE_BANKS-1:0][LINE_W-1:0] line_rdata;
   logic [1:0] item_valid;
   logic [1:0] item_pop;
@@ -878,50 +844,46 @@ module fdl_rx_buffer #(
         .line_gnt_i      (line_gnt[s]),
         .line_next_i     (next_line_q[line_idx[s]]),
         .line_rdata_i    (line_rdata),
-        .line_free_o     (line_free[s]),
         .out_valid_o     (item_valid[s]),
         .out_ready_i     (item_pop[s]),
         .out_item_o      (item[s])
     );
   end
 
-  // Reads win, the non-posted engine first
-  logic [1:0] line_queued;
-
+  // The two engines share the banks between them, the non-posted engine
+  // first. A granted read is registered and reaches its bank a cycle later,
+  // and the line is freed then.
   always_comb begin
-    for (int unsigned s = 0; s < 2; s++) begin
-      line_queued[s] = 1'b0;
-      for (int unsigned e = 0; e < LineQueueDepth; e++) begin
-        if (line_queue_valid_q[e] && line_queue_q[e].idx == line_idx[s]) begin
-          line_queued[s] = 1'b1;
-        end
-      end
+    logic [RX_LINE_BANK_W-1:0] np_bank;
+    logic [RX_LINE_BANK_W-1:0] p_bank;
+    np_bank = line_idx[SideNonPosted][RX_LINE_BANK_W-1:0];
+    p_bank = line_idx[SidePosted][RX_LINE_BANK_W-1:0];
+    line_gnt[SideNonPosted] = line_req[SideNonPosted];
+    line_gnt[SidePosted] = line_req[SidePosted] && !(line_gnt[SideNonPosted] && np_bank == p_bank);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_q <= '0;
+    end else begin
+      read_valid_q <= line_gnt;
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    read_idx_q <= line_idx;
+  end
+
   always_comb begin
-    logic np_bank;
-    logic p_bank;
-    np_bank = line_idx[SideNonPosted][0];
-    p_bank = line_idx[SidePosted][0];
-    line_gnt[SideNonPosted] = line_req[SideNonPosted] && !line_queued[SideNonPosted];
-    line_gnt[SidePosted] = line_req[SidePosted] && !line_queued[SidePosted]
-        && !(line_gnt[SideNonPosted] && np_bank == p_bank);
     line_bank_read = '0;
-    for (int unsigned s = 0; s < 2; s++) begin
-      if (line_gnt[s]) begin
-        line_bank_read[line_idx[s][0]] = 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
     line_free_push = '0;
     line_free_push_index = '0;
     for (int unsigned s = 0; s < 2; s++) begin
-      if (line_free[s]) begin
-        line_free_push[line_idx[s][0]] = 1'b1;
-        line_free_push_index[line_idx[s][0]] = line_idx[s][RX_LINE_IDX_W-1:1];
+      read_bank[s] = read_idx_q[s][RX_LINE_BANK_W-1:0];
+      if (read_valid_q[s]) begin
+        line_bank_read[read_bank[s]] = 1'b1;
+        line_free_push[read_bank[s]] = 1'b1;
+        line_free_push_index[read_bank[s]] = read_idx_q[s][RX_LINE_IDX_W-1:RX_LINE_BANK_W];
       end
     end
   end
@@ -929,13 +891,16 @@ module fdl_rx_buffer #(
   for (genvar b = 0; b < RX_LINE_BANKS; b++) begin : gen_line_bank
     logic [RX_LINE_ADDR_W-1:0] line_addr;
     logic write_sel;
+    logic write_lane;
     logic read_sel;
     logic read_side;
-    assign write_sel = line_bank_write[b];
-    assign line_addr = read_sel ? line_idx[read_side][RX_LINE_IDX_W-1:1]
-        : line_cand[b].idx[RX_LINE_IDX_W-1:1];
-    assign read_side = line_gnt[SideNonPosted] && line_idx[SideNonPosted][0] == 1'(b);
-    assign read_sel = read_side || (line_gnt[SidePosted] && line_idx[SidePosted][0] == 1'(b));
+    assign write_lane = write1 && line_bank1 == RX_LINE_BANK_W'(b);
+    assign write_sel = write_lane || (write0 && line_bank0 == RX_LINE_BANK_W'(b));
+    assign read_side = read_valid_q[SideNonPosted] && read_bank[SideNonPosted] == RX_LINE_BANK_W'(b);
+    assign read_sel = read_side
+        || (read_valid_q[SidePosted] && read_bank[SidePosted] == RX_LINE_BANK_W'(b));
+    assign line_addr = read_sel ? read_idx_q[read_side][RX_LINE_IDX_W-1:RX_LINE_BANK_W]
+        : line_free_index[b];
 
     fdl_rx_free_list #(
         .DEPTH(RX_LINE_BANK_DEPTH)
@@ -958,16 +923,17 @@ module fdl_rx_buffer #(
         .req_i  (write_sel || read_sel),
         .we_i   (write_sel),
         .addr_i (line_addr),
-        .wdata_i(line_cand[b].data),
+        .wdata_i(write_lane ? head[1].beat.data : head[0].beat.data),
         .rdata_o(line_rdata[b])
     );
 
     `FDL_ASSERT(ReadAvoidsLineWrite, !(write_sel && read_sel))
     `FDL_ASSERT(
-        OneFreePerBank,
-        !(line_free[0] && line_free[1] && line_idx[0][0] == 1'(b) && line_idx[1][0] == 1'(b)))
+        OneLineWritePerBank,
+        !(write0 && write1 && line_bank0 == RX_LINE_BANK_W'(b) && line_bank1 == RX_LINE_BANK_W'(b)))
   end
 
+  `FDL_ASSERT(OneReadPerBank, read_valid_q == 2'b11 |-> read_bank[0] != read_bank[1])
   // ---------------------------------------------------------------------------
   // Consumers, credits and retirement
 
@@ -977,7 +943,9 @@ module fdl_rx_buffer #(
   assign np_arrive[0] = req0_valid_i && pair_ready && req0_i.sop && is_non_posted(
       req0_i.hdr.tlp_type
   );
-  assign np_arrive[1] = req1_valid_i && pair_ready && is_non_posted(req1_i.hdr.tlp_type);
+  assign np_arrive[1] = req1_valid_i && pair_ready && req1_i.sop && is_non_posted(
+      req1_i.hdr.tlp_type
+  );
   assign np_arrive_vc = {req1_i.hdr.vc, req0_i.hdr.vc};
 
   fdl_rx_dispatch #(
@@ -1020,10 +988,17 @@ module fdl_rx_buffer #(
   // Checks
 
   `FDL_ASSERT(HeaderSpaceCovered, enq0 |-> bank0_found)
-  `FDL_ASSERT(LineSpaceCovered, do0 && need_line0 |-> line_avail)
-  // Credits cover every arrival, so only a full line write queue holds one back
-  `FDL_ASSERT(NoStuckArrival,
-              head_valid && lane0_pending && line_queue_room && !(inv0 && !inv_room) |-> do0)
+  // Credits cover every arrival, so only banks that are read hold a line back
+  `FDL_ASSERT(LineSpaceCovered, head_valid && need_line0 |-> |(~line_free_empty))
+  `FDL_ASSERT(
+      NoStuckArrival,
+      head_valid && lane0_pending && (!need_line0 || line0_found) && !(inv0 && !inv_room) |-> do0)
+  `FDL_ASSERT(Lane0StartsWhenClosed, head_valid && need_hdr0 |-> !open_valid_q[0])
+  `FDL_ASSERT(Lane1StartsWhenClosed, head_valid && need_hdr1 |-> !open_valid_q[1])
+  `FDL_ASSERT(Lane0ContinuesOpen,
+              head_valid && lane0_pending && !head[0].beat.sop |-> open_valid_q[0])
+  `FDL_ASSERT(Lane1ContinuesOpen,
+              head_valid && head[1].valid && !head[1].beat.sop |-> open_valid_q[1])
   `FDL_ASSERT(InvHeld, inv_valid_o && !inv_ready_i |=> inv_valid_o && $stable(inv_o))
   `FDL_ASSERT(
       QueueCountInRange,
@@ -1033,9 +1008,9 @@ module fdl_rx_buffer #(
   `FDL_COVER(TwoArrivals, enq0 && enq1)
   `FDL_COVER(SplitPair, do0 && !head_pop)
   `FDL_COVER(BothSidesRead, side_read == 2'b11)
-  `FDL_COVER(LineWriteWaits, |line_queue_valid_q && !line_queue_pop)
-  `FDL_COVER(LineQueueFull, !line_queue_room)
-  `FDL_ASSERT(LineQueueInOrder, $onehot({1'b0, line_queue_valid_q} + 1'b1))
-  `FDL_COVER(ReadOfQueuedLine, |(line_req & line_queued))
+  `FDL_COVER(TwoLineWrites, write0 && write1)
+  `FDL_COVER(TwoWritesTwoReads, write0 && write1 && read_valid_q == 2'b11)
+  `FDL_COVER(LineWaitsForRead, head_valid && lane0_pending && need_line0 && !line0_found)
+  `FDL_COVER(BothLanesOpen, open_valid_q == 2'b11)
 
 endmodule

@@ -1,8 +1,9 @@
 // Receive dispatch engine for the posted or the non-posted queues of both VCs.
 // Each cycle it takes the head record of one VC queue, decides where the TLP
 // goes, and emits one beat per payload line (one beat for a TLP without
-// payload), freeing each line as it is read. Beats land in a small output
-// FIFO a cycle later, when the line data returns from the store.
+// payload), freeing each line as it is read. The store registers the read
+// address, so a beat lands in the small output FIFO two cycles after it is
+// emitted, when its line data returns.
 
 `include "fdl_assert.svh"
 
@@ -28,7 +29,6 @@ module fdl_rx_engine #(
     input  logic                                                      line_gnt_i,
     input  logic [fdl_rx_pkg::RX_LINE_IDX_W-1:0]                      line_next_i,
     input  logic [fdl_rx_pkg::RX_LINE_BANKS-1:0][fdl_pkg::LINE_W-1:0] line_rdata_i,
-    output logic                                                      line_free_o,
 
     // Dispatched beats
     output logic                 out_valid_o,
@@ -64,7 +64,10 @@ module fdl_rx_engine #(
 
   logic emit_q;
   rx_item_t emit_item_q;
-  logic emit_bank_q;
+  logic [RX_LINE_BANK_W-1:0] emit_bank_q;
+  logic data_q;
+  rx_item_t data_item_q;
+  logic [RX_LINE_BANK_W-1:0] data_bank_q;
   rx_item_t push_item;
   logic fifo_in_ready;
   logic [CountW-1:0] fifo_count;
@@ -118,11 +121,13 @@ module fdl_rx_engine #(
   assign cur_route = first_beat ? head_route : route_q;
 
   // Beat emission
-  assign out_space = (32'(fifo_count) + 32'(emit_q)) < OUT_DEPTH;
+  // A beat leaving the FIFO this cycle makes room, so three entries cover the
+  // two beats in flight at one beat a cycle
+  assign out_space = (32'(fifo_count) + 32'(emit_q) + 32'(data_q) - 32'(out_valid_o && out_ready_i))
+      < OUT_DEPTH;
   assign line_req_o = cur_valid && has_line && out_space;
   assign line_idx_o = first_beat ? cur_rec.first_line : line_q;
   assign emit = cur_valid && out_space && (!has_line || line_gnt_i);
-  assign line_free_o = emit && has_line;
 
   always_comb begin
     rec_pop_o = '0;
@@ -172,32 +177,38 @@ module fdl_rx_engine #(
     end
   end
 
-  // Beat register while the line store answers
+  // Beat registers while the line store answers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       emit_q <= 1'b0;
+      data_q <= 1'b0;
     end else begin
       emit_q <= emit;
+      data_q <= emit_q;
     end
+  end
+
+  // Beat registers load every cycle, and the valid bits say which are live
+  always_ff @(posedge clk_i) begin
+    emit_item_q.route      <= cur_route;
+    emit_item_q.log_err    <= first_beat ? head_log_err : log_err_q;
+    emit_item_q.rec        <= cur_rec;
+    emit_item_q.data       <= '0;
+    emit_item_q.data_valid <= has_line;
+    emit_item_q.sop        <= first_beat;
+    emit_item_q.eop        <= last_beat;
+    emit_bank_q            <= line_idx_o[RX_LINE_BANK_W-1:0];
   end
 
   always_ff @(posedge clk_i) begin
-    if (emit) begin
-      emit_item_q.route      <= cur_route;
-      emit_item_q.log_err    <= first_beat ? head_log_err : log_err_q;
-      emit_item_q.rec        <= cur_rec;
-      emit_item_q.data       <= '0;
-      emit_item_q.data_valid <= has_line;
-      emit_item_q.sop        <= first_beat;
-      emit_item_q.eop        <= last_beat;
-      emit_bank_q            <= line_idx_o[0];
-    end
+    data_item_q <= emit_item_q;
+    data_bank_q <= emit_bank_q;
   end
 
   always_comb begin
-    push_item = emit_item_q;
-    if (emit_item_q.data_valid) begin
-      push_item.data = line_rdata_i[emit_bank_q];
+    push_item = data_item_q;
+    if (data_item_q.data_valid) begin
+      push_item.data = line_rdata_i[data_bank_q];
     end
   end
 
@@ -208,7 +219,7 @@ module fdl_rx_engine #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (emit_q),
+      .in_valid_i (data_q),
       .in_ready_o (fifo_in_ready),
       .in_data_i  (push_item),
       .out_valid_o(out_valid_o),
@@ -217,7 +228,7 @@ module fdl_rx_engine #(
       .count_o    (fifo_count)
   );
 
-  `FDL_ASSERT(PushHasRoom, emit_q |-> fifo_in_ready)
+  `FDL_ASSERT(PushHasRoom, data_q |-> fifo_in_ready)
   `FDL_ASSERT(HeldVcStaysValid, active_q |-> rec_valid_i[vc_q])
   `FDL_ASSERT(BeatInRange, active_q |-> beat_q < tlp_num_lines(rec_i[vc_q].hdr))
   `FDL_ASSERT(GrantOnlyOnRequest, line_gnt_i |-> line_req_o)

@@ -10,11 +10,12 @@ package fdl_rx_pkg;
   parameter int unsigned RX_HDR_ADDR_W = $clog2(RX_HDR_BANK_DEPTH);
   parameter int unsigned RX_SLOT_W = RX_HDR_ADDR_W + RX_HDR_BANK_W;
 
-  // Line store, banked by the low line bit
-  parameter int unsigned RX_LINE_BANKS = 2;
+  // Line store, banked by the low line bits
+  parameter int unsigned RX_LINE_BANKS = 4;
+  parameter int unsigned RX_LINE_BANK_W = $clog2(RX_LINE_BANKS);
   parameter int unsigned RX_LINE_BANK_DEPTH = RX_DATA_CREDITS / RX_LINE_BANKS;
   parameter int unsigned RX_LINE_ADDR_W = $clog2(RX_LINE_BANK_DEPTH);
-  parameter int unsigned RX_LINE_IDX_W = RX_LINE_ADDR_W + 1;
+  parameter int unsigned RX_LINE_IDX_W = RX_LINE_ADDR_W + RX_LINE_BANK_W;
 
   // Queues: index {vc, non-posted}
   parameter int unsigned RX_NUM_QUEUES = 2 * NUM_VCS;

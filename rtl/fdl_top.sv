@@ -620,9 +620,9 @@ module fdl_top #(
       .stat_o                    (stat_checker)
   );
 
-  // The receive buffer writes the payload line of request lane 0 only
+  // Both request lanes carry payload lines into the receive buffer
   fdl_tlp_unpacker #(
-      .REQ1_DATA(1'b0)
+      .REQ1_DATA(1'b1)
   ) u_tlp_unpacker (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),

@@ -198,6 +198,7 @@ module tb_fdl_top;
   `include "tb_fdl_top_env.svh"
   `include "tb_fdl_top_tests.svh"
   `include "tb_fdl_top_perf_tests.svh"
+  `include "tb_fdl_top_rx_tests.svh"
 
   // Cycle watchdog
   initial begin

@@ -663,6 +663,7 @@ task automatic run_test(string name);
     "apb_regs": test_apb_regs();
     "single_write": test_single_write();
     "single_read": test_single_read();
+    "rx_dense": test_rx_dense();
     default: fail_now({"unknown test ", name});
   endcase
 endtask

@@ -443,6 +443,10 @@ module tb_fdl_inbound;
   real cpl_link_cycles;
   int unsigned lane0_beats;
   int unsigned read_beats;
+  int unsigned write_lines;
+  int unsigned num_lanes;
+  int unsigned lane_cycles;
+  int unsigned stream_lines;
 
   task automatic build_rate_stream();
     int unsigned write_percent;
@@ -491,6 +495,67 @@ module tb_fdl_inbound;
       end
     end
   endtask
+
+  // Dense stream: writes of 64 to 512 bytes at random DW alignment inside a
+  // 512-byte block, with reads of up to 256 bytes mixed in
+  task automatic build_dense_stream();
+    int unsigned write_percent;
+    if (!$value$plusargs("writes=%d", write_percent)) write_percent = 70;
+    link_cycles = 0.0;
+    cpl_link_cycles = 0.0;
+    read_beats = 0;
+    for (int unsigned n = 0; n < num_tlps; n++) begin
+      int unsigned func;
+      int unsigned block;
+      int unsigned start_dw;
+      int unsigned len;
+      logic vc;
+      func  = $urandom_range(0, NumVfs);
+      vc    = 1'($urandom_range(0, 1));
+      block = $urandom_range(0, 7);
+      if ($urandom_range(0, 99) < write_percent) begin
+        len = $urandom_range(16, 128);
+        start_dw = $urandom_range(0, 128 - len);
+        add_write(bar_addr(func, int'(vc) * 4096 + block * 512 + start_dw * 4), len, vc, 1'b1);
+        link_cycles += real'(TLP_HDR_DW + len) * 1.92 / 59.0;
+        write_lines += tlp_num_lines(stream[stream.size()-1].hdr);
+      end else begin
+        start_dw = $urandom_range(0, 63);
+        len = $urandom_range(1, 64 - start_dw);
+        add_read(bar_addr(func, int'(vc) * 4096 + block * 512 + start_dw * 4), len, vc, func,
+                 1'b0);
+        link_cycles += real'(TLP_HDR_DW) * 1.92 / 59.0;
+        cpl_link_cycles += real'(TLP_HDR_DW + len) * 1.92 / 59.0;
+        read_beats += (start_dw % 32 + len + 31) / 32;
+      end
+    end
+  endtask
+
+  // Cycles that the two lanes need for the stream when every beat is taken at
+  // once. A free lane takes the next TLP, lane 0 first, and every busy lane
+  // moves one beat a cycle.
+  function automatic int unsigned two_lane_cycles();
+    int unsigned left[2];
+    int unsigned next;
+    int unsigned cycles;
+    left = '{0, 0};
+    next = 0;
+    cycles = 0;
+    while (next < stream.size() || left[0] != 0 || left[1] != 0) begin
+      for (int lane = 0; lane < 2; lane++) begin
+        if (left[lane] == 0 && next < stream.size()) begin
+          left[lane] = tlp_num_lines(stream[next].hdr);
+          if (left[lane] == 0) left[lane] = 1;
+          next++;
+        end
+      end
+      for (int lane = 0; lane < 2; lane++) begin
+        if (left[lane] != 0) left[lane]--;
+      end
+      cycles++;
+    end
+    return cycles;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Request driver, in link order, within the credits that the buffer returns
@@ -578,6 +643,89 @@ module tb_fdl_inbound;
           lane0_busy = 1'b0;
         end else begin
           beat++;
+        end
+      end
+    end
+    req0_valid <= 1'b0;
+    req1_valid <= 1'b0;
+  endtask
+
+  // Both lanes carry payload, as the unpacker drives them when lane 1 takes
+  // data. A TLP keeps its lane from first beat to last, a free lane takes the
+  // next TLP in link order, and lane 0 takes the earlier of two that start
+  // together. Both lanes share the ready.
+  int unsigned lines_taken;
+  int unsigned offer_cycles;
+  int unsigned half_full_refusals;
+  longint unsigned last_accept_cycle;
+
+  task automatic drive_two_lanes();
+    tlp_t cur[2];
+    logic busy[2];
+    int unsigned beat[2];
+    busy = '{1'b0, 1'b0};
+    beat = '{0, 0};
+    while (stream.size() != 0 || busy[0] || busy[1]) begin
+      rx_beat_t lane_beat[2];
+      logic busy_now[2];
+      logic offered;
+      int signed lines_before;
+      lines_before = lines_used;
+      for (int lane = 0; lane < 2; lane++) begin
+        if (!busy[lane] && stream.size() != 0 && (all_ready || $urandom_range(0, 3) != 0)
+            && credits_left(stream[0].hdr)) begin
+          cur[lane] = stream.pop_front();
+          take_credits(cur[lane].hdr);
+          busy[lane] = 1'b1;
+          beat[lane] = 0;
+        end
+      end
+      for (int lane = 0; lane < 2; lane++) begin
+        int unsigned lines;
+        lane_beat[lane] = '0;
+        busy_now[lane] = busy[lane];
+        if (busy[lane]) begin
+          lines = tlp_num_lines(cur[lane].hdr);
+          lane_beat[lane].hdr = cur[lane].hdr;
+          lane_beat[lane].sop = (beat[lane] == 0);
+          lane_beat[lane].data_valid = (lines != 0);
+          lane_beat[lane].data = cur[lane].lines[beat[lane]];
+          lane_beat[lane].eop = (lines == 0) || (beat[lane] == lines - 1);
+        end
+      end
+      offered = busy_now[0] || busy_now[1];
+      req0_valid <= busy_now[0];
+      req0 <= lane_beat[0];
+      req1_valid <= busy_now[1];
+      req1 <= lane_beat[1];
+      @(posedge clk);
+      if (offered) offer_cycles++;
+      while (offered && !req0_ready) begin
+        if (lines_before <= int'(RX_DATA_CREDITS / 2)) half_full_refusals++;
+        offer_cycles++;
+        @(posedge clk);
+      end
+      if (offered && first_accept_cycle == 0) first_accept_cycle = cycle;
+      if (offered) last_accept_cycle = cycle;
+      for (int lane = 0; lane < 2; lane++) begin
+        if (busy_now[lane] && lane_beat[lane].sop) begin
+          accept_cycle[request_key(lane_beat[lane].hdr)] = cycle;
+          inv_busy_at_accept[request_key(lane_beat[lane].hdr)] = inv_port_busy;
+        end
+        if (busy_now[lane] && lane_beat[lane].data_valid) lines_taken++;
+      end
+      while (link_down) begin
+        req0_valid <= 1'b0;
+        req1_valid <= 1'b0;
+        @(posedge clk);
+      end
+      for (int lane = 0; lane < 2; lane++) begin
+        if (busy_now[lane]) begin
+          if (lane_beat[lane].eop) begin
+            busy[lane] = 1'b0;
+          end else begin
+            beat[lane]++;
+          end
         end
       end
     end
@@ -1034,12 +1182,23 @@ module tb_fdl_inbound;
     write_stalls = 0;
     write_beats = 0;
     read_stalls = 0;
-    if (mode == "rate") build_rate_stream();
+    if (!$value$plusargs("lanes=%d", num_lanes)) num_lanes = 1;
+    write_lines = 0;
+    lines_taken = 0;
+    offer_cycles = 0;
+    half_full_refusals = 0;
+    last_accept_cycle = 0;
+    if (mode == "rate" && $test$plusargs("dense")) build_dense_stream();
+    else if (mode == "rate") build_rate_stream();
     else build_stream();
+    lane_cycles = (num_lanes == 2) ? two_lane_cycles() : lane0_beats;
+    stream_lines = 0;
+    foreach (stream[i]) stream_lines += tlp_num_lines(stream[i].hdr);
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
-    drive_requests();
+    if (num_lanes == 2) drive_two_lanes();
+    else drive_requests();
 
     // Drain; requests lost to the link down stay expected
     while ((mode != "linkdown" && (expect_cpl.size() != 0 || expect_ur.size() != 0
@@ -1106,18 +1265,39 @@ module tb_fdl_inbound;
     if (mode == "rate") begin
       real bound;
       real took;
-      bound = (link_cycles > real'(lane0_beats)) ? link_cycles : real'(lane0_beats);
+      bound = (link_cycles > real'(lane_cycles)) ? link_cycles : real'(lane_cycles);
+      if (real'(write_lines) > bound) bound = real'(write_lines);
       if (cpl_link_cycles > bound) bound = cpl_link_cycles;
       if (real'(read_beats) > bound) bound = real'(read_beats);
       took = real'(last_free_cycle - first_accept_cycle);
       $display("rate: %0d TLPs left in %0.0f cycles, link time %0.1f, lane cycles %0d", num_tlps,
-               took, link_cycles, lane0_beats);
+               took, link_cycles, lane_cycles);
       $display("rate: completion link time %0.1f, R beats %0d", cpl_link_cycles, read_beats);
       $display("rate: input stalled %0d cycles, %0d write beats, writes stalled %0d, reads stalled %0d",
                input_stalls, write_beats, write_stalls, read_stalls);
       if (took > bound + real'(RateFillCycles)) begin
         $error("receive buffer output below the link rate: %0.0f cycles against %0.1f", took,
                bound + real'(RateFillCycles));
+        errors++;
+      end
+    end
+    // Input of both lanes: two beats a cycle whenever the buffer is at most
+    // half full, and the lanes' own time for a stream that fits in the credits
+    if (num_lanes == 2) begin
+      longint unsigned input_cycles;
+      input_cycles = last_accept_cycle - first_accept_cycle + 1;
+      $display("lanes: %0d lines taken in %0d cycles (%0.2f a cycle), %0d offer cycles, lane time %0d",
+               lines_taken, input_cycles, real'(lines_taken) / real'(input_cycles), offer_cycles,
+               lane_cycles);
+      $display("lanes: link delivers %0.2f lines a cycle on this stream",
+               real'(stream_lines) / link_cycles);
+      if (half_full_refusals != 0) begin
+        $error("buffer at most half full refused both lanes on %0d cycles", half_full_refusals);
+        errors++;
+      end
+      if (all_ready && stream_lines <= RX_DATA_CREDITS && num_tlps <= RX_HDR_CREDITS
+          && input_cycles > longint'(lane_cycles)) begin
+        $error("input took %0d cycles against the lanes' %0d", input_cycles, lane_cycles);
         errors++;
       end
     end
