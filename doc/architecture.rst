@@ -105,19 +105,32 @@ completions go to their owner by tag range (DMA tags, the translation range
 dropped with their credits returned. Every completion carries the count of
 posted requests of its VC that came before it on the link.
 
-``fdl_top`` builds the unpacker with ``REQ1_DATA`` at 0, because the receive
-buffer writes the payload line of lane 0 only. Lane 1 then carries requests
-without payload, and request payload moves one line a cycle.
+Both request lanes carry payload lines, so request payload can move two lines
+a cycle (``REQ1_DATA`` at 1 in ``fdl_top``).
 
 ``fdl_rx_buffer`` holds 384 headers and 256 lines in queues per class and VC,
 decodes BARs and dispatches memory requests to ``fdl_axi_mgr``, configuration
 requests to ``fdl_func_manager``, messages to ``fdl_msg_port`` and UR
-completions back to the transmit queues. A posted and a non-posted engine each
-send one line or one header-only TLP a cycle. Their reads win the two one-port
-line banks, and arriving lines wait in a three-entry write queue. Lines are
-allocated to alternate banks, so the oldest queued line whose bank is not being
-read can nearly always be written, and the buffer keeps up with one arriving
-line and one departing line a cycle. An invalidation goes to the translation
+completions back to the transmit queues. Each lane goes into its own two-entry
+FIFO, and the two FIFOs are pushed and popped together, so a pair of beats
+stays a pair. Headers are allocated and linked in link order, lane 0 first, and
+each lane keeps its own open TLP and the chain of its lines.
+
+The 256 lines sit in four one-port banks of 64. A posted and a non-posted
+engine each send one line or one header-only TLP a cycle, and the non-posted
+engine wins when both want the same bank. We register each granted read
+before it reaches its bank, so in every cycle the banks being read are known
+from flops. The lines arriving in that cycle are then allocated in two other
+banks that still have free lines, from a rotating start. Two reads and two
+writes always fit in four banks, so the buffer takes two arriving lines and
+sends two departing lines a cycle. A lane waits a cycle only when every bank
+with free lines is being read, which happens when few lines are left. For
+example, with reads in banks 0 and 2, the lines of lanes 0 and 1 go to banks
+1 and 3. A line is freed in the cycle its registered read reaches the bank.
+The extra cycle of read latency is covered by the engines' three-entry output
+FIFOs, which count a beat leaving in the same cycle as room.
+
+An invalidation goes to the translation
 cache's port as soon as it is allocated and leaves a placeholder in the posted
 queue, so posted traffic never waits on it and the posted count stays in link
 order. Every TLP counts toward its function's busy bit from the cycle it
@@ -230,7 +243,7 @@ simulation.
      - four one-port banks by line index
    * - Receive buffer
      - 256 lines and 384 headers
-     - two line banks and four header banks
+     - four line banks and four header banks
    * - Transmit payload store
      - 512 lines
      - eight one-port banks

@@ -140,15 +140,18 @@ Weaknesses found by reasoning, by the unit owners or by mutants
   because completions to DMA tags share the one completion port, which takes
   one beat a cycle, so two in a row take two cycles. ``unpacker_rate_headers``
   fails on it.
-* ``fdl_top`` builds the unpacker with ``REQ1_DATA`` at 0, because the
-  receive buffer writes the payload line of request lane 0 only. Request
-  payload then moves one line a cycle, while dense unaligned writes need
-  about 1.3 lines a cycle at the link rate. In that configuration the unit
-  drains dense unaligned writes at 0.43 flits a cycle and the mix of shapes
-  at 81% of the link bound (``unpacker_lane1_headers_rate_dense`` and
-  ``unpacker_lane1_headers_rate_mix``, both failing), so such traffic still
-  backs up into the hold buffer at the top level until the receive buffer
-  takes a line on each lane.
+* The unpacker built with ``REQ1_DATA`` at 0, which ``fdl_top`` no longer
+  uses, moves request payload one line a cycle. It drains dense unaligned
+  writes at 0.43 flits a cycle and the mix of shapes at 81% of the link
+  bound, so ``unpacker_lane1_headers_rate_dense`` and
+  ``unpacker_lane1_headers_rate_mix`` still fail on it.
+* The receive buffer's output on dense unaligned writes is bounded by the AXI
+  manager's write channel at one line a cycle, while the link delivers about
+  1.2 lines a cycle of such writes. The buffer then fills and its credits
+  hold the peer back. ``inbound_lanes_dense`` left 3,000 TLPs in 6,320
+  cycles against 6,311 write lines in Poppy, with input taken at 1.04 lines
+  a cycle. A burst that fits in the credits is taken at 2.00 lines a cycle
+  (``inbound_lanes_burst``).
 * A flit with more than eight TLP starts, which the packing rule forbids,
   loses the starts after the eighth without an error event. Only an
   assertion of the start finder reports it, in simulation.

@@ -339,16 +339,25 @@ module fdl_rx_buffer #(
     return '0;
   endfunction
 
+  // More than one bank open, from a count of the open banks
+  function automatic logic two_open(logic [3:0] avail);
+    return 3'(avail[0]) + 3'(avail[1]) + 3'(avail[2]) + 3'(avail[3]) >= 3'd2;
+  endfunction
+
+  // Whether a lane finds a bank depends on the open banks alone and not on the
+  // rotating start, which keeps the start off the path into the queues.
   always_comb begin
     logic [RX_HDR_BANKS-1:0] avail;
+    logic unused_found;
     avail = ~hdr_free_empty;
-    {bank0_found, bank0} = pick_hdr_bank(avail, hdr_rr_q);
-    if (need_hdr0 && bank0_found) begin
+    bank0_found = |avail;
+    bank1_found = need_hdr0 ? two_open(avail) : bank0_found;
+    {unused_found, bank0} = pick_hdr_bank(avail, hdr_rr_q);
+    if (need_hdr0) begin
       avail[bank0] = 1'b0;
-    end
-    {bank1_found, bank1} = pick_hdr_bank(avail, hdr_rr_q + 1'b1);
-    if (!need_hdr0) begin
-      {bank1_found, bank1} = {bank0_found, bank0};
+      {unused_found, bank1} = pick_hdr_bank(avail, hdr_rr_q + 1'b1);
+    end else begin
+      bank1 = bank0;
     end
   end
 
@@ -358,14 +367,16 @@ module fdl_rx_buffer #(
   // lane whose banks are all read or empty waits a cycle.
   always_comb begin
     logic [RX_LINE_BANKS-1:0] avail;
+    logic unused_found;
     avail = ~line_free_empty & ~line_bank_read;
-    {line0_found, line_bank0} = pick_line_bank(avail, line_rr_q);
-    if (need_line0 && line0_found) begin
+    line0_found = |avail;
+    line1_found = need_line0 ? two_open(avail) : line0_found;
+    {unused_found, line_bank0} = pick_line_bank(avail, line_rr_q);
+    if (need_line0) begin
       avail[line_bank0] = 1'b0;
-    end
-    {line1_found, line_bank1} = pick_line_bank(avail, line_rr_q + 1'b1);
-    if (!need_line0) begin
-      {line1_found, line_bank1} = {line0_found, line_bank0};
+      {unused_found, line_bank1} = pick_line_bank(avail, line_rr_q + 1'b1);
+    end else begin
+      line_bank1 = line_bank0;
     end
   end
 
@@ -725,18 +736,29 @@ module fdl_rx_buffer #(
   always_comb begin
     hdr_bank_read = '0;
     hdr_read_addr = '0;
-    hdr_free_push = '0;
-    hdr_free_push_index = '0;
     for (int unsigned s = 0; s < 2; s++) begin
       logic [RX_SLOT_W-1:0] slot;
       slot = queue_head_q[side_queue[s]];
       if (side_read[s]) begin
         hdr_bank_read[slot[RX_HDR_BANK_W-1:0]] = 1'b1;
         hdr_read_addr[slot[RX_HDR_BANK_W-1:0]] = slot[RX_SLOT_W-1:RX_HDR_BANK_W];
-        hdr_free_push[slot[RX_HDR_BANK_W-1:0]] = 1'b1;
-        hdr_free_push_index[slot[RX_HDR_BANK_W-1:0]] = slot[RX_SLOT_W-1:RX_HDR_BANK_W];
       end
     end
+  end
+
+  // A slot goes back to its free list the cycle after its record is read, to
+  // keep the read choice off the list counters. Its credit returns only once
+  // the TLP has left, which is always later.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hdr_free_push <= '0;
+    end else begin
+      hdr_free_push <= hdr_bank_read;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    hdr_free_push_index <= hdr_read_addr;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
