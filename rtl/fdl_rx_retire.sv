@@ -44,21 +44,23 @@ module fdl_rx_retire
     always_comb begin
       logic stop;
       logic [RETIRE_W-1:0] slot;
-      appended_d[v]  = appended_q[v];
-      retired_d[v]   = retired_q[v];
-      done_d[v]      = done_q[v];
-      open_d[v]      = open_q[v];
-      occupancy_d[v] = occupancy_q[v];
+      logic [RETIRE_W:0] advanced;
+      logic [RETIRE_W:0] kept;
+      appended_d[v] = appended_q[v];
+      retired_d[v]  = retired_q[v];
+      done_d[v]     = done_q[v];
+      open_d[v]     = open_q[v];
+      advanced      = '0;
 
       // Advance over finished slots
-      stop           = 1'b0;
+      stop          = 1'b0;
       for (int unsigned k = 0; k < MaxAdvance; k++) begin
         slot = retired_q[v][RETIRE_W-1:0] + RETIRE_W'(k);
         if (!stop && open_q[v][slot] && done_q[v][slot]) begin
           open_d[v][slot] = 1'b0;
           done_d[v][slot] = 1'b0;
           retired_d[v]    = retired_d[v] + 1'b1;
-          occupancy_d[v]  = occupancy_d[v] - 1'b1;
+          advanced        = advanced + 1'b1;
         end else begin
           stop = 1'b1;
         end
@@ -68,12 +70,15 @@ module fdl_rx_retire
         done_d[v][finish_i.slot] = 1'b1;
       end
 
+      // The append arrives late, so it only chooses between two sums
+      kept = occupancy_q[v] - advanced;
+      occupancy_d[v] = kept;
       if (append_i && append_vc_i == 1'(v)) begin
         slot = appended_q[v][RETIRE_W-1:0];
         open_d[v][slot] = 1'b1;
         done_d[v][slot] = append_done_i;
         appended_d[v] = appended_q[v] + 1'b1;
-        occupancy_d[v] = occupancy_d[v] + 1'b1;
+        occupancy_d[v] = kept + 1'b1;
       end
     end
 

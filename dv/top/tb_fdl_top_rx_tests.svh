@@ -2,7 +2,10 @@
 
 // Dense unaligned writes of 64 to 512 bytes with reads mixed in, at full rate
 // both ways. The PHY model injects no error here, so every flit must be taken
-// the first time: none lost to a full hold buffer, no nak and no replay.
+// the first time: none lost to a full hold buffer, no nak and no replay. The
+// link must also carry the 97% of TLP space that the specification asks of
+// saturating traffic, which a receiver that drains payload one line a cycle
+// cannot sustain.
 task automatic test_rx_dense();
   logic [31:0] value;
   bring_up(8);
@@ -31,8 +34,9 @@ task automatic test_rx_dense();
     $display("MEASURED dense mix %s->%s: %0.2f%% of TLP space over %0d slots (%0d NOP flits)",
              side_name(1 - s), side_name(s), 100.0 * link_mon[1-s].efficiency(),
              link_mon[1-s].window_slots, link_mon[1-s].window_nop);
-    tb_check(link_mon[1-s].window_flits > link_mon[1-s].window_nop,
-             $sformatf("%s sent no payload flit in the window", side_name(1 - s)));
+    tb_check(link_mon[1-s].efficiency() >= 0.97,
+             $sformatf("%s dense mix TLP-space efficiency %0.2f%% below 97%%", side_name(1 - s),
+                       100.0 * link_mon[1-s].efficiency()));
     apb_read(s, REG_STAT + 16'(4 * STAT_HOLD_FULL), value);
     tb_check(value == 0, $sformatf("%s lost %0d flits to a full hold buffer", side_name(s), value));
     apb_read(s, REG_STAT + 16'(4 * STAT_FLIT_BAD), value);
