@@ -592,17 +592,23 @@ module fdl_rx_buffer #(
     for (int unsigned q = 0; q < RX_NUM_QUEUES; q++) begin
       logic add0;
       logic add1;
-      logic emptied;
+      logic was_empty;
+      logic drained;
       add0 = enq0 && enq0_queue == RX_QUEUE_W'(q);
       add1 = enq1 && enq1_queue == RX_QUEUE_W'(q);
-      emptied = (queue_count_q[q] == QueueCountW'(dequeue[q]));
+      was_empty = (queue_count_q[q] == '0);
+      drained = (queue_count_q[q] == QueueCountW'(1)) && dequeue[q];
       if (dequeue[q]) begin
         queue_head_d[q] = next_slot_q[queue_head_q[q]];
       end
+      // A new tail is linked behind the old one even when the old one leaves in
+      // the same cycle. That link is never read, and leaving it keeps the
+      // header read choice off the link writes.
       if (add0) begin
-        if (emptied) begin
+        if (was_empty || drained) begin
           queue_head_d[q] = slot0;
-        end else begin
+        end
+        if (!was_empty) begin
           link0_valid = 1'b1;
           link0_addr  = queue_tail_q[q];
           link0_data  = slot0;
@@ -614,12 +620,15 @@ module fdl_rx_buffer #(
           link1_valid = 1'b1;
           link1_addr  = slot0;
           link1_data  = slot1;
-        end else if (emptied) begin
-          queue_head_d[q] = slot1;
         end else begin
-          link1_valid = 1'b1;
-          link1_addr  = queue_tail_q[q];
-          link1_data  = slot1;
+          if (was_empty || drained) begin
+            queue_head_d[q] = slot1;
+          end
+          if (!was_empty) begin
+            link1_valid = 1'b1;
+            link1_addr  = queue_tail_q[q];
+            link1_data  = slot1;
+          end
         end
         queue_tail_d[q] = slot1;
       end
