@@ -659,14 +659,34 @@ module fdl_rx_buffer #(
     end
   end
 
-  // Payload line chains, written as lines arrive. The lanes carry different
-  // TLPs, so their two links never name the same line.
+  // Payload line chains. The lanes carry different TLPs, so their two links
+  // never name the same line. A link is written the cycle after its line
+  // arrives, to keep the allocation off the 256 link registers. The engines
+  // follow a chain only after the TLP's record is read, which is later.
   logic [RX_LINE_IDX_W-1:0] next_line_q[RX_DATA_CREDITS];
+  logic [1:0] chain_valid_q;
+  logic [1:0][RX_LINE_IDX_W-1:0] chain_from_q;
+  logic [1:0][RX_LINE_IDX_W-1:0] chain_to_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chain_valid_q <= '0;
+    end else begin
+      for (int unsigned lane = 0; lane < 2; lane++) begin
+        chain_valid_q[lane] <= lane_write[lane] && !lane_beat[lane].sop;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    chain_from_q <= prev_line_q;
+    chain_to_q   <= lane_new_line;
+  end
 
   always_ff @(posedge clk_i) begin
     for (int unsigned lane = 0; lane < 2; lane++) begin
-      if (lane_write[lane] && !lane_beat[lane].sop) begin
-        next_line_q[prev_line_q[lane]] <= lane_new_line[lane];
+      if (chain_valid_q[lane]) begin
+        next_line_q[chain_from_q[lane]] <= chain_to_q[lane];
       end
     end
   end
@@ -893,11 +913,20 @@ module fdl_rx_buffer #(
     line_gnt[SidePosted] = line_req[SidePosted] && !(line_gnt[SideNonPosted] && np_bank == p_bank);
   end
 
+  // The banks of the granted reads are also kept one-hot, ready for the
+  // allocation of the next cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_valid_q <= '0;
+      read_valid_q   <= '0;
+      line_bank_read <= '0;
     end else begin
-      read_valid_q <= line_gnt;
+      read_valid_q   <= line_gnt;
+      line_bank_read <= '0;
+      for (int unsigned s = 0; s < 2; s++) begin
+        if (line_gnt[s]) begin
+          line_bank_read[line_idx[s][RX_LINE_BANK_W-1:0]] <= 1'b1;
+        end
+      end
     end
   end
 
@@ -906,13 +935,11 @@ module fdl_rx_buffer #(
   end
 
   always_comb begin
-    line_bank_read = '0;
     line_free_push = '0;
     line_free_push_index = '0;
     for (int unsigned s = 0; s < 2; s++) begin
       read_bank[s] = read_idx_q[s][RX_LINE_BANK_W-1:0];
       if (read_valid_q[s]) begin
-        line_bank_read[read_bank[s]] = 1'b1;
         line_free_push[read_bank[s]] = 1'b1;
         line_free_push_index[read_bank[s]] = read_idx_q[s][RX_LINE_IDX_W-1:RX_LINE_BANK_W];
       end

@@ -1289,8 +1289,10 @@ module tb_fdl_inbound;
       $display("lanes: %0d lines taken in %0d cycles (%0.2f a cycle), %0d offer cycles, lane time %0d",
                lines_taken, input_cycles, real'(lines_taken) / real'(input_cycles), offer_cycles,
                lane_cycles);
-      $display("lanes: link delivers %0.2f lines a cycle on this stream",
-               real'(stream_lines) / link_cycles);
+      if (mode == "rate") begin
+        $display("lanes: link delivers %0.2f lines a cycle on this stream",
+                 real'(stream_lines) / link_cycles);
+      end
       if (half_full_refusals != 0) begin
         $error("buffer at most half full refused both lanes on %0d cycles", half_full_refusals);
         errors++;
