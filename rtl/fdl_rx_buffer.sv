@@ -710,11 +710,17 @@ module fdl_rx_buffer #(
   logic [RX_NUM_QUEUES-1:0][HdrCountW-1:0] rec_count;
   logic [RX_NUM_QUEUES-1:0] rec_in_ready;
 
-  always_comb begin
-    hdr_bank_written = '0;
-    for (int unsigned i = 0; i < 2; i++) begin
-      if (hdr_write_valid_q[i]) begin
-        hdr_bank_written[hdr_write_q[i].bank] = 1'b1;
+  // Banks written this cycle, registered one-hot at allocation
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hdr_bank_written <= '0;
+    end else begin
+      hdr_bank_written <= '0;
+      if (enq0) begin
+        hdr_bank_written[bank0] <= 1'b1;
+      end
+      if (enq1) begin
+        hdr_bank_written[bank1] <= 1'b1;
       end
     end
   end
