@@ -1,9 +1,10 @@
 // Receive buffer for posted and non-posted request TLPs.
 // Headers and payload lines sit in banked one-port stores and are linked into
-// one queue per class and VC. Arrivals are allocated and linked in link order,
-// two engines (posted, non-posted) dispatch each queue in order to the AXI
-// manager, the function manager, the message port, the ATC or a UR completion,
-// and every departure returns its credits.
+// one queue per class and VC. Arrivals on both request lanes, each with its
+// own payload line, are allocated and linked in link order. Two engines
+// (posted, non-posted) dispatch each queue in order to the AXI manager, the
+// function manager, the message port, the ATC or a UR completion, and every
+// departure returns its credits.
 
 `include "fdl_assert.svh"
 
