@@ -120,7 +120,10 @@ bridge alone takes one W beat a cycle whenever the queues have room
 
 Targets that were met: the receive gap after one uncorrectable flit was 150
 cycles against a bound of 168 (``top_replay_gap``), and a VF reset under
-traffic finished in 637 cycles against 2,136 (``top_func_reset``).
+traffic finished in 637 cycles against 2,136 (``top_func_reset``). The dense
+unaligned mix at full rate both ways filled 98.96% and 98.47% of TLP space
+in Poppy, with no flit lost to a full hold buffer, no nak and no replay
+(``top_rx_dense``).
 
 Weaknesses found by reasoning, by the unit owners or by mutants
 ---------------------------------------------------------------
