@@ -201,6 +201,7 @@ module tb_fdl_top;
   `include "tb_fdl_top_replay_tests.svh"
   `include "tb_fdl_top_reconfig_tests.svh"
   `include "tb_fdl_top_ats_tests.svh"
+  `include "tb_fdl_top_rx_tests.svh"
 
   // Each test runs in a process of its own, picked by name. The C++ build of
   // the testbench inlines every task into the process that calls it, so a single
@@ -276,6 +277,7 @@ module tb_fdl_top;
   `FDL_TOP_TEST(ats_inv_walk)
   `FDL_TOP_TEST(ats_vf_reset)
   `FDL_TOP_TEST(ats_shared_arid)
+  `FDL_TOP_TEST(rx_dense)
 
 `undef FDL_TOP_TEST
 
