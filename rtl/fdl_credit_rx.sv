@@ -5,7 +5,10 @@
 // counter is within its allotment, and a counter below its allotment grows only from space
 // that no counter has committed, so a partition change or a new session never promises
 // more than the buffer. A counter that stays above its allotment with credits the peer has
-// not used is reclaimed through the exchange described in fdl_credit_pkg.
+// not used is reclaimed through the exchange described in fdl_credit_pkg. Each flit header
+// carries the counter whose advertisement is furthest ahead of what the peer was last told,
+// and every eighth header refreshes the counters in turn, so an update lost with a bad flit
+// is repeated even while other counters keep changing.
 
 `include "fdl_assert.svh"
 
@@ -35,6 +38,11 @@ module fdl_credit_rx
 
   localparam int unsigned AmountW = 10;
   localparam int unsigned SlotW = 4;
+  localparam int unsigned LagW = 8;
+  localparam int unsigned RefreshEvery = 8;
+  // A pending reclaim request competes as a counter this far behind
+  localparam int unsigned ReclaimLag = 8;
+  localparam int unsigned TreeSlots = 16;
   localparam int unsigned BufferSize[NUM_CREDIT_TYPES] = '{RX_HDR_CREDITS, RX_DATA_CREDITS};
 
   // Arrays cover every counter index code, so no read can land outside them
@@ -60,7 +68,6 @@ module fdl_credit_rx
   amount_t taken_d[NUM_CREDIT_TYPES][CreditSlots], taken[NUM_CREDIT_TYPES][CreditSlots];
   amount_t freed_d[NUM_CREDIT_TYPES][CreditSlots], freed[NUM_CREDIT_TYPES][CreditSlots];
   amount_t give_back[NUM_CREDIT_TYPES][CreditSlots];
-  logic [NUM_CU_SEL-1:0] changed_d, changed_q;
 
   // Growth from uncommitted space, chosen and applied on alternate cycles
   logic grow_phase_q;
@@ -80,7 +87,13 @@ module fdl_credit_rx
   amount_t released;
 
   // Update choice
-  logic [SlotW-1:0] ptr_q, sel_q, sel_d;
+  logic [SlotW-1:0] sel_q, sel_d;
+  logic [SlotW-1:0] refresh_ptr_q, refresh_ptr_d;
+  logic [$clog2(RefreshEvery)-1:0] header_count_q, header_count_d;
+  logic [SlotW-1:0] taken_slot_q;
+  logic taken_last_q;
+  credit_t sent_q[NUM_CU_SEL];
+  logic [LagW-1:0] lag_d[NUM_CU_SEL], lag_q[NUM_CU_SEL];
 
   function automatic logic [SlotW-1:0] next_slot(logic [SlotW-1:0] slot);
     return (slot == SlotW'(NUM_CU_SEL - 1)) ? '0 : slot + 1'b1;
@@ -205,7 +218,6 @@ module fdl_credit_rx
 
   // Counters
   always_comb begin
-    changed_d = changed_q;
     commit_d = commit_q;
     held_d = held_q;
     unused_d = unused_q;
@@ -214,8 +226,6 @@ module fdl_credit_rx
       for (int unsigned idx = 0; idx < NUM_CREDIT_IDX; idx++) begin
         amount_t after_free, back, grow, reclaimed;
         logic frozen;
-        logic [SlotW-1:0] slot;
-        slot = SlotW'(2 * idx + ctype);
         frozen = rc_active_q && rc_type_q == ctype[0] && rc_idx_q == CREDIT_IDX_W'(idx);
         after_free = commit_q[ctype][idx] - freed[ctype][idx];
         back = give_back[ctype][idx];
@@ -228,11 +238,6 @@ module fdl_credit_rx
         unused_d[ctype][idx] = unused_q[ctype][idx] - taken[ctype][idx] + back + grow - reclaimed;
         adv_d[ctype][idx] = adv_q[ctype][idx] + credit_t'(back) + credit_t'(grow) -
             credit_t'(reclaimed);
-        if (back != '0 || grow != '0 || reclaimed != '0) begin
-          changed_d[slot] = 1'b1;
-        end else if (cu_taken_i && sel_q == slot) begin
-          changed_d[slot] = 1'b0;
-        end
 
         // Between sessions only the old TLPs remain committed
         if (!session_i) begin
@@ -241,9 +246,6 @@ module fdl_credit_rx
           adv_d[ctype][idx] = '0;
         end
       end
-    end
-    if (!session_i) begin
-      changed_d = '0;
     end
   end
 
@@ -278,25 +280,58 @@ module fdl_credit_rx
     end
   end
 
-  // One update per flit header: changed counters first, then round robin
+  // How far each advertisement is ahead of the value last sent, saturated. A reclaim
+  // request has no value, so its counter gets a fixed lag while the request stands.
   always_comb begin
-    logic [2**SlotW-1:0] wanted;
-    logic [SlotW-1:0] start, slot;
-    logic found;
-    wanted = (2 ** SlotW)'(changed_q);
-    if (rc_active_q) begin
-      wanted[{rc_idx_q, rc_type_q}] = 1'b1;
-    end
-    start = cu_taken_i ? next_slot(sel_q) : ptr_q;
-    sel_d = start;
-    found = 1'b0;
-    slot  = start;
-    for (int unsigned step = 0; step < NUM_CU_SEL; step++) begin
-      if (!found && wanted[slot]) begin
-        sel_d = slot;
-        found = 1'b1;
+    for (int unsigned slot = 0; slot < NUM_CU_SEL; slot++) begin
+      credit_t ahead;
+      ahead = adv_q[slot%2][slot/2] - sent_q[slot];
+      lag_d[slot] = (ahead >= credit_t'(2 ** LagW)) ? '1 : LagW'(ahead);
+      if (rc_active_q && SlotW'(slot) == {rc_idx_q, rc_type_q}) begin
+        lag_d[slot] = LagW'(ReclaimLag);
       end
-      slot = next_slot(slot);
+    end
+  end
+
+  // One update per flit header: the counter furthest behind, and every eighth header the
+  // next counter in turn. The lags are a cycle old, so the counters taken in this cycle and
+  // the last one are left out of the comparison.
+  always_comb begin
+    logic [ LagW-1:0] tree_lag [TreeSlots];
+    logic [SlotW-1:0] tree_slot[TreeSlots];
+
+    for (int unsigned slot = 0; slot < TreeSlots; slot++) begin
+      tree_slot[slot] = SlotW'(slot);
+      tree_lag[slot]  = '0;
+      if (slot < NUM_CU_SEL && !(cu_taken_i && sel_q == SlotW'(slot)) &&
+          !(taken_last_q && taken_slot_q == SlotW'(slot))) begin
+        tree_lag[slot] = lag_q[slot];
+      end
+    end
+    for (int unsigned width = TreeSlots / 2; width >= 1; width /= 2) begin
+      for (int unsigned slot = 0; slot < width; slot++) begin
+        if (tree_lag[2*slot+1] > tree_lag[2*slot]) begin
+          tree_lag[slot]  = tree_lag[2*slot+1];
+          tree_slot[slot] = tree_slot[2*slot+1];
+        end else begin
+          tree_lag[slot]  = tree_lag[2*slot];
+          tree_slot[slot] = tree_slot[2*slot];
+        end
+      end
+    end
+
+    header_count_d = cu_taken_i ? header_count_q + 1'b1 : header_count_q;
+    refresh_ptr_d  = refresh_ptr_q;
+    if (cu_taken_i && sel_q == refresh_ptr_q) begin
+      refresh_ptr_d = next_slot(refresh_ptr_q);
+    end
+    if (header_count_d == '1 || tree_lag[0] == '0) begin
+      sel_d = refresh_ptr_d;
+    end else begin
+      sel_d = tree_slot[0];
+    end
+    if (!session_i) begin
+      header_count_d = '0;
     end
   end
 
@@ -325,7 +360,6 @@ module fdl_credit_rx
         end
         grow_q[ctype] <= '0;
       end
-      changed_q <= '0;
       grow_phase_q <= 1'b0;
       grow_ptr_q <= '0;
       rc_active_q <= 1'b0;
@@ -334,8 +368,15 @@ module fdl_credit_rx
       rc_id_q <= 1'b0;
       rc_keep_q <= '0;
       rc_scan_q <= '0;
-      ptr_q <= '0;
       sel_q <= '0;
+      refresh_ptr_q <= '0;
+      header_count_q <= '0;
+      taken_slot_q <= '0;
+      taken_last_q <= 1'b0;
+      for (int unsigned slot = 0; slot < NUM_CU_SEL; slot++) begin
+        sent_q[slot] <= '0;
+        lag_q[slot]  <= '0;
+      end
     end else begin
       // Partition: taken at the commit, applied at the next flit boundary
       if (partition_commit_i) begin
@@ -349,7 +390,6 @@ module fdl_credit_rx
       held_q <= held_d;
       unused_q <= unused_d;
       adv_q <= adv_d;
-      changed_q <= changed_d;
       grow_q <= grow_d;
       grow_phase_q <= !grow_phase_q;
       if (grow_phase_q) begin
@@ -363,10 +403,20 @@ module fdl_credit_rx
       if (!rc_active_q) begin
         rc_scan_q <= next_slot(rc_scan_q);
       end
-      if (cu_taken_i) begin
-        ptr_q <= next_slot(sel_q);
-      end
       sel_q <= sel_d;
+      refresh_ptr_q <= refresh_ptr_d;
+      header_count_q <= header_count_d;
+      taken_slot_q <= sel_q;
+      taken_last_q <= cu_taken_i;
+      lag_q <= lag_d;
+      for (int unsigned slot = 0; slot < NUM_CU_SEL; slot++) begin
+        if (!session_i) begin
+          sent_q[slot] <= '0;
+        end else if (cu_taken_i && sel_q == SlotW'(slot) &&
+                     !(rc_active_q && sel_q == {rc_idx_q, rc_type_q})) begin
+          sent_q[slot] <= adv_q[slot%2][slot/2];
+        end
+      end
     end
   end
 
