@@ -38,8 +38,9 @@ module fdl_credit_rx
 
   localparam int unsigned AmountW = 10;
   localparam int unsigned SlotW = 4;
-  localparam int unsigned LagW = 8;
+  localparam int unsigned LagW = 6;
   localparam int unsigned RefreshEvery = 8;
+  localparam int unsigned RefreshCountW = $clog2(RefreshEvery);
   // A pending reclaim request competes as a counter this far behind
   localparam int unsigned ReclaimLag = 8;
   localparam int unsigned TreeSlots = 16;
@@ -89,9 +90,10 @@ module fdl_credit_rx
   // Update choice
   logic [SlotW-1:0] sel_q, sel_d;
   logic [SlotW-1:0] refresh_ptr_q, refresh_ptr_d;
-  logic [$clog2(RefreshEvery)-1:0] header_count_q, header_count_d;
-  logic [SlotW-1:0] taken_slot_q;
-  logic taken_last_q;
+  logic [RefreshCountW-1:0] header_count_q, header_count_d;
+  logic [SlotW-1:0] behind_d, behind_q;
+  logic behind_valid_d, behind_valid_q;
+  logic [NUM_CU_SEL-1:0] sel_onehot_q, taken_onehot_q;
   credit_t sent_q[NUM_CU_SEL];
   logic [LagW-1:0] lag_d[NUM_CU_SEL], lag_q[NUM_CU_SEL];
 
@@ -294,8 +296,8 @@ module fdl_credit_rx
   end
 
   // One update per flit header: the counter furthest behind, and every eighth header the
-  // next counter in turn. The lags are a cycle old, so the counters taken in this cycle and
-  // the last one are left out of the comparison.
+  // next counter in turn. The search is registered, so it leaves out the counter now
+  // chosen and the one taken last cycle, whose lags are not yet up to date.
   always_comb begin
     logic [ LagW-1:0] tree_lag [TreeSlots];
     logic [SlotW-1:0] tree_slot[TreeSlots];
@@ -303,8 +305,7 @@ module fdl_credit_rx
     for (int unsigned slot = 0; slot < TreeSlots; slot++) begin
       tree_slot[slot] = SlotW'(slot);
       tree_lag[slot]  = '0;
-      if (slot < NUM_CU_SEL && !(cu_taken_i && sel_q == SlotW'(slot)) &&
-          !(taken_last_q && taken_slot_q == SlotW'(slot))) begin
+      if (slot < NUM_CU_SEL && !sel_onehot_q[slot] && !taken_onehot_q[slot]) begin
         tree_lag[slot] = lag_q[slot];
       end
     end
@@ -319,16 +320,23 @@ module fdl_credit_rx
         end
       end
     end
+    behind_d = tree_slot[0];
+    behind_valid_d = (tree_lag[0] != '0);
+  end
 
+  always_comb begin
+    logic refresh_turn;
     header_count_d = cu_taken_i ? header_count_q + 1'b1 : header_count_q;
     refresh_ptr_d  = refresh_ptr_q;
     if (cu_taken_i && sel_q == refresh_ptr_q) begin
       refresh_ptr_d = next_slot(refresh_ptr_q);
     end
-    if (header_count_d == '1 || tree_lag[0] == '0) begin
+    refresh_turn = cu_taken_i ? (header_count_q == RefreshCountW'(RefreshEvery - 2)) :
+        (header_count_q == RefreshCountW'(RefreshEvery - 1));
+    if (refresh_turn || !behind_valid_q || (cu_taken_i && behind_q == sel_q)) begin
       sel_d = refresh_ptr_d;
     end else begin
-      sel_d = tree_slot[0];
+      sel_d = behind_q;
     end
     if (!session_i) begin
       header_count_d = '0;
@@ -371,8 +379,10 @@ module fdl_credit_rx
       sel_q <= '0;
       refresh_ptr_q <= '0;
       header_count_q <= '0;
-      taken_slot_q <= '0;
-      taken_last_q <= 1'b0;
+      behind_q <= '0;
+      behind_valid_q <= 1'b0;
+      sel_onehot_q <= NUM_CU_SEL'(1);
+      taken_onehot_q <= '0;
       for (int unsigned slot = 0; slot < NUM_CU_SEL; slot++) begin
         sent_q[slot] <= '0;
         lag_q[slot]  <= '0;
@@ -406,8 +416,10 @@ module fdl_credit_rx
       sel_q <= sel_d;
       refresh_ptr_q <= refresh_ptr_d;
       header_count_q <= header_count_d;
-      taken_slot_q <= sel_q;
-      taken_last_q <= cu_taken_i;
+      behind_q <= behind_d;
+      behind_valid_q <= behind_valid_d;
+      sel_onehot_q <= NUM_CU_SEL'(1) << sel_d;
+      taken_onehot_q <= cu_taken_i ? sel_onehot_q : '0;
       lag_q <= lag_d;
       for (int unsigned slot = 0; slot < NUM_CU_SEL; slot++) begin
         if (!session_i) begin
