@@ -54,8 +54,7 @@ Missed targets
      - ``fdl_tx_queues`` -128 ps (DMA write
        and completion header inputs through the header commit into the
        header store enables, register to register +109 ps),
-       ``fdl_flit_packer`` -166 ps, ``fdl_cpl_tracker`` -55 ps (grant index
-       encoder of the 512-input arbiter)
+       ``fdl_flit_packer`` -166 ps
      - ``make synth-<unit>``
    * - TLP-space efficiency, random 64 to 512 byte writes and reads
      - 97%
@@ -119,7 +118,7 @@ temporary monitor of the bridge, queue and credit manager signals during
 bridge alone takes one W beat a cycle whenever the queues have room
 (``dma_line_rate``).
 
-Targets that were met: the receive gap after one uncorrectable flit was 150
+Targets that were met: the receive gap after one uncorrectable flit was 148
 cycles against a bound of 168 (``top_replay_gap``), and a VF reset under
 traffic finished in 637 cycles against 2,136 (``top_func_reset``).
 
@@ -168,12 +167,22 @@ Weaknesses found by reasoning, by the unit owners or by mutants
 * While the misc port register holds a TLP, a DMA or completion header of
   the same function and VC waits for it, so the order in which the ports
   handed them over is kept.
+* Unpacker drain rate: about 0.36 flits a cycle on a dense mix of unaligned
+  TLPs against the link's 0.52, so sustained traffic of that shape fills the
+  hold buffer and falls back to go-back-N.
+* The AXI manager's read side sends each completion's lines and then its
+  header through one output FIFO, one entry a cycle, so a two-line completion
+  takes three cycles. A stream of one-line and two-line reads therefore leaves
+  the receive buffer at about 0.4 reads a cycle, and ``inbound_rate_reads``
+  fails on it (3,000 reads took 7,446 and 7,414 cycles in the two simulators
+  against a bound of 4,534). The receive buffer's own paths keep up with a
+  stream of writes and reads (``inbound_rate``, 3,290 cycles against a bound
+  of 3,323, and 3,337 against 3,370).
+* A queue picked in one cycle sits out the next, so one function and VC
+  streaming one-line TLPs gets one TLP every two cycles.
 * The completion tracker answers outstanding reads of a reset function, or of
   every function at link down, through its sweep, within 515 cycles rather
   than at once.
-* A TLP in the receive buffer's two-cycle input pipeline is not yet counted in
-  its function's busy bit, so a function reset can end just as such a TLP
-  enters.
 * Borrow caps of the shared pool are enforced from an estimate that matches
   shared returns to the oldest borrows, so they are a fairness limit and not a
   safety limit.
@@ -219,7 +228,13 @@ Weaknesses found by reasoning, by the unit owners or by mutants
   the AXI manager unchecked), m22 (error event fields unchecked), m25
   (non-posted TLP with payload mixed with posted writes in the receive
   buffer), m27 (first-error header registers never read), m31 (unpacker
-  counter pulses unchecked), m32 (the checker test builds its flits with the
-  CRC module it checks). A mutant whose line has since been rewritten also
+  counter pulses unchecked), m32 (see below). A mutant whose line has since been rewritten also
   showed that no test bounds how long a ready tag waits for the completion
-  tracker's pick.
+  tracker's pick; an assertion in the tracker now bounds it at two sweeps of
+  the round-robin pointer.
+* m32 survives although the checker test builds its flits with a bit-serial
+  CRC of its own, now the reference shared with the CRC test. The mutant reads
+  ``partial_q[block + 1]``, one past the end of a packed array for the last
+  block, and both simulators wrap that index to block 0, so in simulation the
+  mutant computes the same CRC as the design and survives in each
+  (``mutants/run``). The CRC test passes it too.
