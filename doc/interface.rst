@@ -506,10 +506,16 @@ both from the shared pool, and in the second case it is sent with ``sh`` set.
 The receiver returns the credits of an ``sh`` TLP to the shared counters when
 it frees the TLP. The transmitter borrows from the shared pool only up to the
 borrow cap of the class and VC. A class is eligible to send only while its
-credits cover two of its largest TLPs plus the picks in flight, so a partition
-must give posted traffic at least 2 headers and 8 lines and non-posted traffic
-2 headers and 2 lines, or leave a shared pool of at least 4 headers and 10
-lines, or that class stalls.
+credits cover three of its largest TLPs plus the picks in flight, so a
+partition must give posted traffic at least 3 headers and 12 lines and
+non-posted traffic 3 headers and 3 lines, or leave a shared pool of at least 6
+headers and 15 lines with borrow caps of at least 3 headers and 12 lines, or
+that class stalls.
+
+Every flit header carries one update. The receiver sends the counter whose
+advertised limit is furthest ahead of the value it last sent for it, and every
+eighth header sends the next counter in a fixed rotation instead, so every
+counter is sent at least once in 80 headers.
 
 The partition (dedicated sizes per class and VC, the shared pool and the
 borrow caps) is written into shadow registers and applied at the next flit
