@@ -31,8 +31,28 @@ Features not built
   sequence number once. The credit proof is bounded at 26 cycles, spends most
   of them on link initialization, and missed a planted fault in the
   eligibility headroom (``formal/README.rst``).
-* No top-level test yet of translation, invalidation, a repartition under
-  traffic, containment or interrupts.
+* No top-level test yet of translation, invalidation or containment. The
+  specification does not say which error codes are uncorrectable, so the
+  containment rule has no expected value yet.
+
+Failing tests
+-------------
+
+* Reads left open by a link down are not failed when the link goes down.
+  They end with SLVERR only at their completion timeout, about 63,800 cycles
+  later at the reset value of the timeout, so the specification's rule that
+  every outstanding non-posted request fails at link down does not hold. It
+  was seen for dev DMA reads with the link taken down by the PHY, by
+  ``CTRL.LINK_DOWN`` and by ``CTRL.RETRAIN`` (``top_link_down_phy``,
+  ``top_link_down_software``, ``top_link_down_retrain``), and for host reads
+  that were still unacknowledged in the replay buffer when four timer
+  expiries retrained the link (``top_replay_timer_retrain``).
+* A VF reset overruns its bound of completion timeout plus 512 cycles when
+  the VF holds shared credits in both directions and both memories stall
+  writes. The function manager's ``ResetWithinBound`` assertion fires
+  (``top_func_reset_shared``).
+* No top-level test yet of a repartition under traffic, containment or
+  interrupts.
 
 Missed targets
 --------------
@@ -59,6 +79,8 @@ Missed targets
    * - TLP-space efficiency, random 64 to 512 byte writes and reads
      - 97%
      - 94.2% dev to host and 96.3% host to dev in Poppy
+     - 95.3% to 96.3% with translation off, 66.9% and 68.5% with translation
+       on for half of the functions
      - ``make test`` (``top_efficiency``)
    * - TLP-space efficiency, one function streaming 64-byte writes
      - 97%
@@ -99,6 +121,8 @@ non-posted VC0 credits on 61% of the cycles, which holds the completions in
 the other direction to 58.5%.
 
      - 76.1% in Poppy, 76.4% in Verilator
+     - 76.1% with translation off, 13.2% with translation on for half of the
+       functions
      - ``make test`` (``top_sustained_write``)
 
 The efficiency test also fails its filler check: the transmitter closes flits
@@ -119,14 +143,44 @@ bridge alone takes one W beat a cycle whenever the queues have room
 (``dma_line_rate``).
 
 Targets that were met: the receive gap after one uncorrectable flit was 148
+Both tests now run with ``+ats_percent=50``. The figures with translation on
+were measured in the simulator on the design with the translation cache in
+``fdl_top``, and the ones with translation off before it. With translation
+on, 82.5% (``top_efficiency``) and 86.7% (``top_sustained_write``) of the
+translated DMA requests sent a translation request. The random traffic gives
+every request a page of its own, so most lookups are first touches, and a
+large page helps little because its entry serves only the 4 KB pages that
+fall in its set (in ``top_ats_hits`` another 4 KB page of the same large page
+was served without a request for 1 of 18 page sizes). A write that misses
+holds the W channel for a round trip to the host, as the interface
+specification allows, so the sustained write test accepted W on 2,421 of
+20,000 cycles.
+
+Targets that were met: the receive gap after one uncorrectable flit was 150
 cycles against a bound of 168 (``top_replay_gap``), and a VF reset under
-traffic finished in 637 cycles against 2,136 (``top_func_reset``).
+traffic finished in 637 cycles against 2,136 (``top_func_reset``). With all 64
+functions enabled and the other 63 at full traffic both ways, a reset of VF 37
+with a lost completion took 7,529 cycles against 8,704, and every other
+function moved at least 95.2% of the bytes of an equal window before the
+reset, 109.4% over all 63 (``top_func_reset_target``). Two equal windows
+before the reset differ by up to 18.1% for one function, so a single
+function's figure is coarse, and a failure of the 90% check needs the
+control windows of the same run to judge it.
 
 Weaknesses found by reasoning, by the unit owners or by mutants
 ---------------------------------------------------------------
 
 * The test command takes about 15 minutes on eight cores, against an aim of
   ten, most of it in Verilator's C++ build of the two-instance testbench.
+* The top-level replay, function reset, partition, link down, error and
+  first-cycle tests (``top_replay_*`` other than ``top_replay_gap``,
+  ``top_func_reset_target``,
+  ``top_func_reset_shared``, ``top_late_cpl_*``, ``top_vf_count``,
+  ``top_partition_*``, ``top_link_down_*`` other than ``top_link_down``,
+  ``top_error_irq``, ``top_reset_first_cycle_*``) have run in the event
+  simulator only. Verilator parses and elaborates them without a warning,
+  but its C++ build of the testbench did not complete on two cores, so they
+  have not run there yet.
 
 * Unpacker drain rate, measured by the ``unpacker_rate_*`` tests of
   ``make test`` on the unit with request payload on both lanes. The link
@@ -183,6 +237,14 @@ Weaknesses found by reasoning, by the unit owners or by mutants
 * The completion tracker answers outstanding reads of a reset function, or of
   every function at link down, through its sweep, within 515 cycles rather
   than at once.
+* A TLP in the receive buffer's two-cycle input pipeline is not yet counted in
+  its function's busy bit, so a function reset can end just as such a TLP
+  enters.
+* A tag orphaned by a function reset stays allocated for the completion
+  timeout of the function's reset value (65,536 cycles), not for the timeout
+  its read was sent with (1,024 cycles in ``top_late_cpl_reset``, where the
+  tag came back about 69,500 cycles after the read was sent). The
+  specification does not say which of the two applies.
 * Borrow caps of the shared pool are enforced from an estimate that matches
   shared returns to the oldest borrows, so they are a fairness limit and not a
   safety limit.
@@ -196,6 +258,32 @@ Weaknesses found by reasoning, by the unit owners or by mutants
   per epoch at the end of each test, not one by one, and it accepts either a
   whole write or none for a write whose function was reset while the write
   was outstanding.
+* The translation tests reach no credit-blocked stale request. The transmit
+  queues take little beyond the link credits, so a write or read held by
+  exhausted credits also holds back the requests behind it on AXI. The race
+  test holds its stale writes by withholding their W data, and the burst test
+  holds its stale read behind an earlier read of its ARID whose answer is
+  held. Design review row 2 is covered only in that form.
+* With ``+ats_percent=50`` added by hand (the test list does not carry it for
+  these tests), five of the other top-level tests fail in the simulator.
+  ``top_func_reset`` trips the function manager's ``ResetWithinBound``
+  assertion for VF 2, against the reset bound of the specification.
+  ``top_reset_dev_core`` trips the host credit receiver's
+  ``NoTakeBetweenSessions`` and ``TakeCovered`` assertions around the dev core
+  reset. ``top_reset_host_core`` leaves a translated dev read without a
+  response after the host core reset. ``top_link_down`` gets OKAY for a write
+  that the model registered while the link was down, which the interface
+  specification allows when the write's first beat is taken after link up, so
+  the model is at fault there. ``top_shared_pool`` never borrows from the
+  shared pool, because write misses slow the writes too much. The first three
+  are not yet triaged.
+* The ten ``top_ats_*`` tests pass in the simulator on the design with the
+  translation cache. They have not yet run in Verilator on that design,
+  because its C++ build did not finish in the time available. Before the
+  cache was in ``fdl_top`` the testbench built in Verilator.
+* The translation tests do not cover a link down with translations or
+  invalidations open, an invalidation beyond the queue of 32, or the
+  translation fault logs in the error registers.
 * The corrected-group counter was once seen one above the PHY model's count
   of corrected groups delivered (``top_fec_correctable``, one seed); not yet
   explained.

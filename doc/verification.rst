@@ -32,16 +32,21 @@ All pieces sit in ``dv/tb`` and the top and its tests in ``dv/top``.
        delays each flit by a one-way latency (64 cycles by default), fills the
        six parity bytes with an XOR and a sum of each group's data bytes, and
        injects corrected, uncorrectable and silently miscorrected groups. It
-       raises ``phy_link_up_i`` on both sides once both cores are out of reset
-       and drops it for a retrain request, a core reset or a test request
+       can also lose a flit outright or every flit of one direction. A test
+       picks the flit by count of new payload flits, by sequence number, as
+       the middle flit of a three-flit TLP, as the next replayed flit, or as
+       the next flit whose header carries a given nak type. It raises
+       ``phy_link_up_i`` on both sides once both cores are out of reset and
+       drops it for a retrain request, a core reset or a test request
    * - ``fdl_tb_axi_manager``
      - Drives ``s_axi`` of one side from a queue of requests with random
        valid gaps and random ``bready`` and ``rready``, and hands every
        handshake to the reference model
    * - ``fdl_tb_axi_memory``
      - Memory behind ``m_axi`` with random ready, random response delays,
-       responses of one ID in order and of different IDs reordered, and
-       address regions that answer SLVERR or DECERR
+       responses of one ID in order and of different IDs reordered, address
+       regions that answer SLVERR or DECERR, address regions whose read data
+       is held until the test releases it, and a WREADY stall on its own
    * - ``fdl_tb_msg_agent``
      - Sends configuration requests through the message port, with tags 544
        to 575, and checks each completion
@@ -140,7 +145,11 @@ the flit format:
   cannot see.
 
 The monitor also counts naks by type and ``nak_id``, replayed flits, NOP
-flits and the TLP DWs of every flit for the efficiency figures.
+flits and the TLP DWs of every flit for the efficiency figures. It logs the
+type, ``ack_seq`` and cycle of each new nak, counts the replays of each
+sequence number and the rewinds of the transmitter (a replayed flit that does
+not follow the one before it), and records the tag of every read request and
+the cycle of the last configuration write.
 
 At the end of some tests both links are held down through the ``CTRL``
 register, so that the event counters stand still, and the counters of flits
@@ -155,6 +164,69 @@ is high and no flit is sent, that ``phy_tx_valid_o`` is high only in a slot,
 that handshake outputs are known out of reset, that B, R, AW, W, AR and
 message port outputs hold while stalled, and that every APB access completes
 within 200 APB cycles.
+
+Translation
+-----------
+
+The host instance has no translation agent, so the testbench plays that part
+through its message port (``fdl_tb_ats_host``). Translation requests that the
+dev instance sends come out of the host's ``msg_rx``. The host model answers
+each one from its page table after a random delay of 4 to 120 cycles, with a
+CplD through the host's ``msg_tx`` that echoes the tag, generation and
+requester and carries byte count 8, lower address 0 and the two result DWs.
+The answer is taken from the table when the request arrives, so an answer that
+is held back while a test remaps the page is the old translation. The same
+port sends invalidation requests and takes the invalidation completions.
+ATS_CTL of the dev functions is written through the host's message port like
+every other configuration write.
+
+Each translated function gets a page table that reaches the host's PF BAR
+(``0x80_0000_0000``, 1 MB) through pages of every size from 4 KB to 1 GB. Each
+size has its own untranslated region, ``0x4000_0000_0000 + (function << 40) +
+((size_log2 - 12) << 35)``, with the pages placed at random inside it. A page
+of 1 MB or more maps the whole BAR, so every BAR page can be reached through
+19 mappings. A random request picks its host page first, as before, and then
+a mapping that reaches it, with the page size drawn as 4 KB (20%), 8 KB to
+512 KB (20%), 2 MB (40%), 1 GB (10%) and the other sizes (10%).
+
+The reference model follows these rules:
+
+* A DMA of a translated function at untranslated address A lands at the page
+  address of its mapping plus the bits of A below the page size, and carries
+  address type 2. Every other DMA carries address type 0.
+* A DMA whose mapping is missing, has the fault bit, lacks the permission for
+  its direction, or whose answer fails (status, poison, size, length, no
+  answer) ends with SLVERR.
+* When a test remaps a page it retires the old mapping, moves the page to a
+  free host page and sends an invalidation of the range. A DMA accepted before
+  the invalidation completion arrived at the host may land on either page, and
+  one accepted after it only on the new page. All TLPs of one AXI request use
+  one translation. Read data is checked against the page the request used.
+* The requests of the test that holds back a translation answer across an
+  invalidation must land on the new page.
+
+The host model checks the request fields (length 2, byte enables, tag 512 to
+543, VC 0, address type 0, a 4 KB aligned address), that a tag is not reused
+while its answer is still held (unless its translation timeout has passed),
+that a reused tag has a new generation, and that no second request for a
+function and page arrives while the first is unanswered, unless an
+invalidation of that function was sent within a round trip of the first.
+Invalidation completions must carry the tag, function and requester of the
+oldest open invalidation, on VC 0. The host's transmit queues may reorder
+invalidations of different functions, so the order that counts is the order
+in which the link monitor sees them cross to the dev side.
+
+The link monitor adds one check. Once the dev side has placed an invalidation
+completion in a flit, every mapping that the invalidation removed is dead, and
+a later MWr or MRd of that function on a dead translated page is an error,
+unless a request of the same function owns that host page through a live
+mapping.
+
+``+ats_percent=N`` turns translation on for N percent of the active functions
+(at least one), chosen at random, in every test that uses the common
+bring-up. Every test with translated DMA prints a ``MEASURED translation`` line
+with the number of translation requests, the number of translated DMA
+requests accepted on ``s_axi`` and their ratio as the miss rate.
 
 Tests
 -----
@@ -227,6 +299,129 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
        registers, errors for an unmapped and an unaligned offset, a write to
        a read-only register, a read-write register, and the event counters
        after traffic
+   * - ``top_replay_middle_flit``
+     - Sustained 512-byte writes, and the middle flit of a TLP spanning three
+       flits arrives bad. One selective nak, one replayed flit, no go-back-N,
+       no timer expiry, the gap within its bound
+   * - ``top_replay_seq_wrap``
+     - As above with flit 1,023 bad, and in the next wrap flit 0 bad. Each
+       gives a selective nak with that ``ack_seq`` and one replay
+   * - ``top_replay_two_errors``
+     - Two uncorrectable flits four flits apart under traffic both ways. At
+       least one go-back-N nak, one rewind at most per new nak, no timer
+       expiry and no retrain
+   * - ``top_replay_lost_replacement``
+     - A bad flit in light traffic whose replacement is lost. Exactly one
+       timer expiry recovers it, no retrain
+   * - ``top_replay_timer_retrain``
+     - Every dev flit lost under traffic. Four timer expiries on one side,
+       one retrain, every request open at the link down answered within
+       1,024 cycles, and clean traffic in the new session
+   * - ``top_replay_cex1_back_to_back``
+     - Counterexample 1 of the replay protocol: six pairs of new flits sent
+       one cycle apart arrive bad, each pair with the link one cycle longer,
+       so that the receiving end's slot phase differs. At least one pair must
+       raise only a go-back-N nak with one rewind, and every pair one
+       go-back-N nak and at most one rewind per nak
+   * - ``top_replay_cex2_lost_nak``, ``top_replay_cex4_lost_tail``,
+       ``top_replay_cex6_bad_then_lost``, ``top_replay_cex7_idle_replay``
+     - Counterexamples 2, 4, 6 and 7 of the replay protocol, each with the
+       outcome that the replay protocol document gives, checked by nak
+       counts, replayed flits, rewinds and the replay timer counter
+   * - ``top_func_reset_target``
+     - All 64 functions enabled on both sides, every function in turn moving
+       256-byte writes and reads both ways. A read of VF 37 (completion
+       timeout code 3) is held in host memory and the VF is reset. The reset
+       time is checked against its bound, and every other function's bytes
+       moved during the reset against those of an equal window before it
+   * - ``top_func_reset_shared``
+     - VF 3 fills both shared pools with posted writes while both memories
+       stall writes, and is reset. Reset time within its bound, then the
+       credits each side advertises when idle equal its partition registers
+   * - ``top_late_cpl_timeout``, ``top_late_cpl_reset``
+     - A read of VF 2 held in host memory fails by its completion timeout, or
+       by a reset of the VF. New reads of the VF run until one is sent with
+       the old tag, and then the old completion is released. It must be
+       dropped and logged as unexpected, and the new read returns its own
+       data
+   * - ``top_vf_count``
+     - Under traffic the VF count goes from 7 to 4 and back to 7, and VF
+       enable is cleared and set again. Removed VFs answer UR and their DMA
+       SLVERR, and VFs that return are at their reset values
+   * - ``top_partition_full``
+     - The host memory stalls reads and writes while dev writes fill the
+       host buffer, and 32 lines move from the shared pool to posted VC0.
+       The device sends at most 256 lines into the stalled buffer, nothing is
+       lost, and the new partition is advertised once idle
+   * - ``top_partition_idle_shrink``
+     - Posted VC1 is idle and gives 32 lines to the shared pool under
+       traffic on VC0. The new partition is advertised once idle
+   * - ``top_link_down_phy``, ``top_link_down_software``,
+       ``top_link_down_retrain``
+     - Link down from the PHY, from ``CTRL.LINK_DOWN`` on both sides, or
+       from ``CTRL.RETRAIN``, in mid-traffic with WREADY low at the host
+       memory. Every request open at the link down is answered within 1,024
+       cycles, the first advertisement of the new session stays below 256
+       lines while old writes still hold the buffer, traffic starts at once,
+       and the partition is advertised in full once idle
+   * - ``top_link_down_func_reset``
+     - Link down from the PHY 300 cycles into a reset of VF 2, whose read is
+       held in host memory, under traffic both ways. The reset ends within
+       its bound, and traffic after link up is checked in full
+   * - ``top_link_down_partition``
+     - Link down from the PHY right after a partition commit while the host
+       buffer is full behind stalled writes. Traffic starts at once after
+       link up, and the new partition is advertised once idle
+   * - ``top_error_irq``
+     - A FIXED burst of function 2 with the ``ERROR`` and ``FIRST``
+       interrupts enabled. Every function's status word, the pending
+       vectors, the first-error log, ``IRQ_STATUS`` and ``irq_o`` are checked,
+       then cleared, and traffic after it raises no interrupt
+   * - ``top_reset_first_cycle_dev``, ``top_reset_first_cycle_host``
+     - Core reset of one side in mid-traffic, then a DMA write and a DMA
+       read (both SLVERR, the link being down), a configuration read on the
+       message port (it must complete) and an APB read of ``ID`` (normal),
+       all offered in the first cycle after the reset
+
+   * - ``top_ats_hits``
+     - For each page size from 4 KB to 1 GB, three writes and a read on one
+       page while its answer is held (exactly one request), a request on
+       another 4 KB page of the same mapping (whether it hits is printed, since
+       the cache may ask again at any time), then random translated traffic
+   * - ``top_ats_outstanding``
+     - With every answer held, 16 reads of VF 1 miss and VF 1 is reset, which
+       leaves 16 slots orphaned. Then 16 reads and 8 writes of 24 other
+       functions miss: exactly 32 requests are open, none of the 24 finish,
+       and after the answers 40 requests were sent in all
+   * - ``top_ats_faults``
+     - UR and CA status, poisoned, bad size and one-DW answers, the fault
+       bit, missing write, read or both permissions, an unmapped page and an
+       answer that never comes (completion timeout code 0), each with a read
+       and two writes, then good traffic
+   * - ``top_ats_inv_traffic``
+     - 500 random translated requests while 40 rounds remap a page in use and
+       invalidate it, or invalidate a 1 GB range
+   * - ``top_ats_inv_race``
+     - Three writes of a cached page accepted on AW with their W data held
+       back, then a remap and invalidation of the page, then the data
+   * - ``top_ats_inv_overtake``
+     - Six rounds of a held answer, a remap and invalidation that complete
+       first, then the old answer: the write and read must send a second
+       request and land on the new page
+   * - ``top_ats_inv_burst``
+     - 32 invalidations while a stale read waits behind an earlier read of
+       its ARID whose answer is held, and the host posts 120 writes
+   * - ``top_ats_inv_walk``
+     - Eight rounds of an invalidation of a cached page followed by eleven
+       writes and a read on that page spread over the next 150 cycles
+   * - ``top_ats_vf_reset``
+     - Reset of VF 2 while its answer is held, VF 3 maps the same
+       untranslated page elsewhere and misses, then the late answer and VF 3's
+       own
+   * - ``top_ats_shared_arid``
+     - A read of function 1 with ARID 5 held on a miss, later reads with ARID 5
+       from functions 2 and 3 that hit, and reads of function 0 with other
+       ARIDs, which must finish first
 
 Targets
 -------
@@ -259,6 +454,19 @@ so an empty slot counts against it.
      - completion timeout (1,024 cycles at code 0) plus 512, plus 600 for
        the poll
      - ``top_func_reset``
+   * - Function reset of one VF with 63 others under full traffic, from the
+       configuration write reaching the dev PHY port to the end of the APB
+       read of ``FUNC_RESET0`` or ``FUNC_RESET1`` that first shows it clear,
+       less the time of one such read measured in the same test
+     - completion timeout (8,192 cycles at code 3) plus 512
+     - ``top_func_reset_target``
+   * - Bytes moved by each of the other 63 functions during that reset
+     - at least 90% of an equal window just before it
+     - ``top_func_reset_target``
+   * - The same reset time with a held completion (code 0), or with borrowed
+       shared credits and stalled memories (code 0)
+     - 1,536 cycles
+     - ``top_late_cpl_reset``, ``top_func_reset_shared``
 
 Cover points
 ------------
@@ -296,6 +504,15 @@ unobserved.
    * - Access in the first cycle after core reset, APB reset and link up
      - ``top_reset_dev_core``, ``top_reset_host_core``, ``top_reset_apb``,
        ``top_link_down``
+   * - A translated DMA served without a translation request
+     - ``top_ats_hits``
+   * - Stale writes accepted and not yet in a flit when the invalidation is
+       sent
+     - ``top_ats_inv_race``
+   * - Stale read accepted and not yet sent when 32 invalidations are sent
+     - ``top_ats_inv_burst``
+   * - Second translation request after an invalidation overtook the answer
+     - ``top_ats_inv_overtake``
 
 Assumptions
 -----------
@@ -315,13 +532,31 @@ following. A disagreement is settled against the specification.
 * For a read whose completion fails, every beat of the failed 256-byte
   request must be SLVERR, and the other beats may be OKAY with correct data
   or SLVERR.
+* A request of a function whose reset, VF count or VF enable change is in
+  progress may succeed or fail until the change is applied, because the test
+  cannot see the flit boundary at which it is applied.
+* The tracker sweep answers requests open at a link down within 515 cycles
+  (the figure in the known issues), so 1,024 cycles after the link went down
+  every such request must have its response.
 
 Not covered yet
 ---------------
 
+The TC to VC map keeps its reset value. Containment and the interrupt are not
+tested, because the specification does not say which error codes are
+uncorrectable. The message port request offered in the first cycle after a
+core reset is only required to complete, because the specification gives no
+status for a request made while the link is down. Counterexamples 3 and 5 of the replay protocol depend on when the
+receiving end stamps a header relative to its checker decision, which the PHY
+model cannot steer, so they run only in the checker's own testbench.
+Translation and invalidations wait for the ATC. These cases are planned for
+it:
+
 The TC to VC map and the credit partition keep their reset values, so a
-repartition under traffic is not tested yet. Translation and invalidations
-wait for the ATC. These cases are planned for it:
+repartition under traffic is not tested yet. The translation tests leave out
+a link down with translations or invalidations open, an invalidation beyond
+the queue of 32, and the translation fault and timeout logs in the error
+registers.
 
 .. list-table::
    :header-rows: 1
@@ -343,6 +578,10 @@ wait for the ATC. These cases are planned for it:
    * - A VF with a translation outstanding is reset, another VF misses, and
        the late completion arrives
      - The late completion is dropped and never installed for the other VF
+
+The error status registers are checked in ``top_dma_errors``,
+``top_error_irq`` and the late completion tests.
+
    * - Repartition under a full receive buffer with the AXI manager stalled,
        and link down with a full receive buffer then traffic at once
      - No credit overrun (today covered only by the credit manager's unit
