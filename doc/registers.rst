@@ -83,32 +83,32 @@ W1P (write 1 to pulse, reads 0) and WC (any write clears).
    * - 0x0020
      - ``PART_SHARED``
      - RW
-     - 0x0040_0060
+     - 0x00C0_00C0
      - Shared pool, headers and data lines
    * - 0x0024
      - ``PART_P0``
      - RW
-     - 0x0060_0070
+     - 0x0018_0030
      - Dedicated posted credits of VC0
    * - 0x0028
      - ``PART_NP0``
      - RW
-     - 0x0010_0060
+     - 0x0008_0030
      - Dedicated non-posted credits of VC0
    * - 0x002C
      - ``PART_P1``
      - RW
-     - 0x0040_0030
+     - 0x0018_0030
      - Dedicated posted credits of VC1
    * - 0x0030
      - ``PART_NP1``
      - RW
-     - 0x0010_0020
+     - 0x0008_0030
      - Dedicated non-posted credits of VC1
    * - 0x0034
      - ``PART_CAP``
      - RW
-     - 0x0020_0030
+     - 0x00C0_00C0
      - Borrow caps on the shared pool per class and VC
    * - 0x0038
      - ``PART_COMMIT``
@@ -262,28 +262,29 @@ changes nothing.
      - Headers (bits 8:0)
      - Data lines (bits 24:16)
    * - ``PART_SHARED``
-     - 96
-     - 64
+     - 192
+     - 192
    * - ``PART_P0``
-     - 112
-     - 96
+     - 48
+     - 24
    * - ``PART_NP0``
-     - 96
-     - 16
+     - 48
+     - 8
    * - ``PART_P1``
      - 48
-     - 64
+     - 24
    * - ``PART_NP1``
-     - 32
-     - 16
-   * - ``PART_CAP``
      - 48
-     - 32
+     - 8
+   * - ``PART_CAP``
+     - 192
+     - 192
 
 The dedicated and shared header counts must add up to at most 384, and the
 data line counts to at most 256, the size of the receive buffer. The defaults
 use exactly that. ``PART_CAP`` is the most that one class and VC may borrow
-from the shared pool.
+from the shared pool, and its reset value lets one class borrow the whole
+pool.
 
 Errors and interrupts
 ---------------------
@@ -467,7 +468,7 @@ Example
 To move 16 lines from the shared pool to posted VC0 and enable containment of
 function 5:
 
-#. Read ``PART_SHARED`` (0x0040_0060) and write 0x0030_0060.
-#. Read ``PART_P0`` (0x0060_0070) and write 0x0070_0070.
+#. Read ``PART_SHARED`` (0x00C0_00C0) and write 0x00B0_00C0.
+#. Read ``PART_P0`` (0x0018_0030) and write 0x0028_0030.
 #. Write 0x1 to ``PART_COMMIT``.
 #. Write 0x0000_0020 to ``CONTAIN_EN0``.

@@ -63,20 +63,22 @@ package fdl_credit_pkg;
     logic np_shared;
   } tx_debit_pool_t;
 
-  // Partition used when the block leaves reset
+  // Partition used when the block leaves reset. Each class keeps a small dedicated share
+  // and may borrow the whole shared pool, so one class streaming alone has credit for the
+  // credit loop at the link rate (see the architecture's credit section).
   parameter credit_partition_t CREDIT_PARTITION_DEFAULT = '{
-      sh_hdr: 9'd96,
-      sh_data: 9'd64,
-      ded_hdr_p0: 9'd112,
-      ded_data_p0: 9'd96,
-      ded_hdr_np0: 9'd96,
-      ded_data_np0: 9'd16,
+      sh_hdr: 9'd192,
+      sh_data: 9'd192,
+      ded_hdr_p0: 9'd48,
+      ded_data_p0: 9'd24,
+      ded_hdr_np0: 9'd48,
+      ded_data_np0: 9'd8,
       ded_hdr_p1: 9'd48,
-      ded_data_p1: 9'd64,
-      ded_hdr_np1: 9'd32,
-      ded_data_np1: 9'd16,
-      cap_hdr: 9'd48,
-      cap_data: 9'd32
+      ded_data_p1: 9'd24,
+      ded_hdr_np1: 9'd48,
+      ded_data_np1: 9'd8,
+      cap_hdr: 9'd192,
+      cap_data: 9'd192
   };
 
   // Allotment of one counter in a partition

@@ -6,18 +6,18 @@ module fdl_reg_file #(
     parameter int unsigned NUM_FUNCTIONS = fdl_pkg::NUM_FUNCTIONS,
     parameter int unsigned STAT_INC_W = 4,
     parameter fdl_pkg::credit_partition_t PARTITION_RESET = '{
-        sh_hdr: 9'd96,
-        sh_data: 9'd64,
-        ded_hdr_p0: 9'd112,
-        ded_data_p0: 9'd96,
-        ded_hdr_np0: 9'd96,
-        ded_data_np0: 9'd16,
+        sh_hdr: 9'd192,
+        sh_data: 9'd192,
+        ded_hdr_p0: 9'd48,
+        ded_data_p0: 9'd24,
+        ded_hdr_np0: 9'd48,
+        ded_data_np0: 9'd8,
         ded_hdr_p1: 9'd48,
-        ded_data_p1: 9'd64,
-        ded_hdr_np1: 9'd32,
-        ded_data_np1: 9'd16,
-        cap_hdr: 9'd48,
-        cap_data: 9'd32
+        ded_data_p1: 9'd24,
+        ded_hdr_np1: 9'd48,
+        ded_data_np1: 9'd8,
+        cap_hdr: 9'd192,
+        cap_data: 9'd192
     }
 ) (
     input logic clk_i,

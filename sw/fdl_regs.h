@@ -53,12 +53,12 @@
 #define FDL_PART_HDR_MASK           0x000001FFu
 #define FDL_PART_DATA_SHIFT         16
 #define FDL_PART_DATA_MASK          0x01FF0000u
-#define FDL_PART_SHARED_RESET       0x00400060u
-#define FDL_PART_P0_RESET           0x00600070u
-#define FDL_PART_NP0_RESET          0x00100060u
-#define FDL_PART_P1_RESET           0x00400030u
-#define FDL_PART_NP1_RESET          0x00100020u
-#define FDL_PART_CAP_RESET          0x00200030u
+#define FDL_PART_SHARED_RESET       0x00C000C0u
+#define FDL_PART_P0_RESET           0x00180030u
+#define FDL_PART_NP0_RESET          0x00080030u
+#define FDL_PART_P1_RESET           0x00180030u
+#define FDL_PART_NP1_RESET          0x00080030u
+#define FDL_PART_CAP_RESET          0x00C000C0u
 #define FDL_PART_VALUE(hdr, data) \
   ((((uint32_t)(hdr) << FDL_PART_HDR_SHIFT) & FDL_PART_HDR_MASK) | \
    (((uint32_t)(data) << FDL_PART_DATA_SHIFT) & FDL_PART_DATA_MASK))

@@ -393,8 +393,8 @@ task automatic test_partition_idle_shrink();
     both_sides(200, 4, 1024, 1);
     begin
       wait_cycles(1500);
-      apb_write(HOST, REG_PART_SHARED, 32'h0060_0060);
-      apb_write(HOST, REG_PART_SHARED + 16'hC, 32'h0020_0030);
+      apb_write(HOST, REG_PART_SHARED, 32'h00D0_00E0);
+      apb_write(HOST, REG_PART_SHARED + 16'hC, 32'h0008_0010);
       apb_write(HOST, REG_PART_COMMIT, 32'h1);
     end
   join

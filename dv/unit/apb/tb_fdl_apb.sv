@@ -134,12 +134,12 @@ module tb_fdl_apb;
       RegVersion: return 32'h0000_0100;
       RegTcVcMap: return 32'h0000_00F0;
       RegBarSize: return 32'h0000_1014;
-      16'h0020: return {7'd0, 9'd64, 7'd0, 9'd96};
-      16'h0024: return {7'd0, 9'd96, 7'd0, 9'd112};
-      16'h0028: return {7'd0, 9'd16, 7'd0, 9'd96};
-      16'h002C: return {7'd0, 9'd64, 7'd0, 9'd48};
-      16'h0030: return {7'd0, 9'd16, 7'd0, 9'd32};
-      16'h0034: return {7'd0, 9'd32, 7'd0, 9'd48};
+      16'h0020: return {7'd0, 9'd192, 7'd0, 9'd192};
+      16'h0024: return {7'd0, 9'd24, 7'd0, 9'd48};
+      16'h0028: return {7'd0, 9'd8, 7'd0, 9'd48};
+      16'h002C: return {7'd0, 9'd24, 7'd0, 9'd48};
+      16'h0030: return {7'd0, 9'd8, 7'd0, 9'd48};
+      16'h0034: return {7'd0, 9'd192, 7'd0, 9'd192};
       default: return '0;
     endcase
   endfunction

@@ -41,7 +41,25 @@ module tb_credit;
   tx_debit_t debit[NumSides];
   tx_debit_pool_t debit_pool[NumSides];
 
-  fdl_credit_manager u_side0 (
+  // The partition changes below are written against this starting point
+  localparam credit_partition_t BasePartition = '{
+      sh_hdr: 9'd96,
+      sh_data: 9'd64,
+      ded_hdr_p0: 9'd112,
+      ded_data_p0: 9'd96,
+      ded_hdr_np0: 9'd96,
+      ded_data_np0: 9'd16,
+      ded_hdr_p1: 9'd48,
+      ded_data_p1: 9'd64,
+      ded_hdr_np1: 9'd32,
+      ded_data_np1: 9'd16,
+      cap_hdr: 9'd48,
+      cap_data: 9'd32
+  };
+
+  fdl_credit_manager #(
+      .DEFAULT_PARTITION(BasePartition)
+  ) u_side0 (
       .clk_i             (clk),
       .rst_ni            (rst_n),
       .link_state_i      (link_state),
@@ -60,7 +78,9 @@ module tb_credit;
       .debit_pool_o      (debit_pool[0])
   );
 
-  fdl_credit_manager u_side1 (
+  fdl_credit_manager #(
+      .DEFAULT_PARTITION(BasePartition)
+  ) u_side1 (
       .clk_i             (clk),
       .rst_ni            (rst_n),
       .link_state_i      (link_state),
@@ -463,10 +483,10 @@ module tb_credit;
       rx_cu[side] = '0;
       take[side] = '{default: '0};
       free[side] = '{default: '0};
-      partition[side] = CREDIT_PARTITION_DEFAULT;
-      applied[side] = CREDIT_PARTITION_DEFAULT;
-      before_apply[side] = CREDIT_PARTITION_DEFAULT;
-      shadow[side] = CREDIT_PARTITION_DEFAULT;
+      partition[side] = BasePartition;
+      applied[side] = BasePartition;
+      before_apply[side] = BasePartition;
+      shadow[side] = BasePartition;
       apply_pending[side] = 1'b0;
       since_apply[side] = 1000;
       last_sent_valid[side] = '{default: 1'b0};
@@ -477,7 +497,7 @@ module tb_credit;
     end
 
     // Shrink posted VC0 data and the shared pool, grow the rest
-    part_a = CREDIT_PARTITION_DEFAULT;
+    part_a = BasePartition;
     part_a.ded_data_p0 = 9'd40;
     part_a.sh_data = 9'd32;
     part_a.ded_data_np0 = 9'd48;
