@@ -36,9 +36,8 @@ cycles t, t+1 and t+2 before any of their debits reach the credit manager. The
 bit is therefore set only when the credits left cover three of the largest TLPs
 of the class (three headers and 12 data lines for posted TLPs, three headers
 and three lines for non-posted ones). The shared pool must cover three picks
-of each lane. The second register adds one cycle to the credit loop of about
-180 cycles, which at 1.3 TLPs a cycle needs about 233 headers in flight, still
-well below the receive buffer's 384 headers.
+of each lane. The second register adds one cycle to the credit loop, which is
+described under "Credits" below.
 
 The picked posted or completion TLP streams as chunks (the header, then one
 chunk per payload line), two a cycle, and the header of the next TLP may share
@@ -126,6 +125,122 @@ after the posted TLPs of its VC that arrived before it have finished, and it
 reports that progress as a per-VC count. Completions for DMA reads carry the
 same count as a ticket, so ``fdl_cpl_tracker`` returns read data only after
 the host writes that preceded it on the link.
+
+Credits
+-------
+
+The credit counters, the shared pool and the reclaim exchange are specified in
+``interface.rst``. Here we follow one data credit around its loop and show how
+the reset partition was sized from it.
+
+The transmitter debits a TLP's credits a cycle after the pick. The receiver
+returns them when the TLP leaves the receive buffer, which for a memory write
+is the cycle its last line is taken by the AXI manager, and the return reaches
+the transmitter in the header of a flit going the other way. The table gives
+the average time of each step for the posted TLPs of ``top_sustained_write``
+(``make test``), taken in the simulator with a monitor of the credit, queue and
+link signals that was written for the measurement and is not kept in the
+project. Rows marked fixed are register stages counted from the RTL. The PHY
+model adds 64 cycles each way. The first column is the block before the
+receive buffer, packer and credit changes, the second the block as it stands.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Before (cycles)
+     - Now (cycles)
+   * - Eligible bit to pick and debit (two registers and the pick)
+     - 3 (fixed)
+     - 3 (fixed)
+   * - Transmit queues, packer ring and unpacker
+     - 28
+     - 54
+   * - Framer, from the flit taken to the PHY
+     - 3.8
+     - 3.8
+   * - PHY and the checker's CRC stages, up to the hold buffer
+     - 69.0
+     - 69.0
+   * - Hold buffer, to the unpacker
+     - 3.0
+     - 3.0
+   * - Receive buffer and AXI manager write, to the credit return
+     - 104.6
+     - 10.0
+   * - Return to the advertised limit (two registers)
+     - 2.0
+     - 2.0
+   * - Advertised limit to the flit header that carries it
+     - 3.2
+     - 2.9
+   * - Header to the transmitter's credit manager (framer, PHY, checker)
+     - 72.8
+     - 72.8
+   * - New limit to the eligible bit (two registers)
+     - 2 (fixed)
+     - 2 (fixed)
+   * - Loop
+     - 291
+     - 223
+
+Before the change most of the loop was spent in the receive buffer. Arriving
+lines won the line banks, so the posted engine lost its bank on 29% of the
+cycles, sent only 0.71 lines a cycle against the link's 0.93, and TLPs queued
+for about 100 cycles. Reads now win the banks (see "Receive path"). The rest of
+the loop is the PHY model, the queues on both sides of it that keep the link
+busy, and the register stages of the pipelines. The header choice takes only a
+few cycles, because a flit leaves every 1.92 cycles and only a handful of
+counters change at a time.
+
+Each flit header carries one update. The receiver sends the counter whose
+advertised limit is furthest ahead of the value it last sent, and every eighth
+header sends the next counter in turn, so an update lost with a bad flit is
+repeated within 80 headers even while other counters keep changing. The
+search over the ten counters takes a register stage of its own.
+
+The loop now takes about 223 cycles, but about 27 of them are TLPs queued
+ahead of a full link, which only happens while credits are not short. A class
+that runs short of credits sees a loop of about 196 cycles. At the link rate a
+stream of 512-byte writes moves 0.93 lines a cycle, so it has about 182 lines
+in flight. The eligible bit keeps three of the largest TLPs (12 lines) in
+reserve and up to two picks (8 lines) are in flight, so one posted class
+streaming alone needs about 202 lines. The reset partition therefore gives
+every class a small dedicated share and lets any one class borrow the whole
+shared pool.
+
+.. list-table:: Reset partition
+   :header-rows: 1
+
+   * - Counter
+     - Headers
+     - Data lines
+   * - Posted VC0
+     - 48
+     - 24
+   * - Non-posted VC0
+     - 48
+     - 8
+   * - Posted VC1
+     - 48
+     - 24
+   * - Non-posted VC1
+     - 48
+     - 8
+   * - Shared pool
+     - 192
+     - 192
+   * - Borrow cap of each class
+     - 192
+     - 192
+
+One posted class alone can then hold 216 lines and 240 headers, and the
+others keep their dedicated share, which is enough for them to make progress.
+Two posted VCs streaming together split the pool, about 120 lines each, which
+covers half the link rate each. Sixty-four-byte writes are one header and one
+line each, and the transmit queues stream at most one of them a cycle, which
+needs about 190 headers over the loop. The 256-line, 384-header receive
+buffer is therefore big enough for the measured loop and was not resized.
 
 Translation
 -----------

@@ -78,72 +78,52 @@ Missed targets
      - ``make synth-<unit>``
    * - TLP-space efficiency, random 64 to 512 byte writes and reads
      - 97%
-     - 94.2% dev to host and 96.3% host to dev in Poppy
-     - 95.3% to 96.3% with translation off, 66.9% and 68.5% with translation
-       on for half of the functions
-     - ``make test`` (``top_efficiency``)
+     - 99.9% dev to host and 96.3% host to dev with translation off,
+       66.2% and 69.4% with translation on for half of the functions
+     - ``make test`` (``top_efficiency``, ``top_efficiency_ats``)
    * - TLP-space efficiency, one function streaming 64-byte writes
      - 97%
-     - 38.4%
+     - 65.1%
      - ``make test`` (``top_single_write``)
    * - TLP-space efficiency of the completions, one function streaming reads
      - 97%
      - 58.5%
      - ``make test`` (``top_single_read``)
-   * - Sustained 512-byte DMA writes over 20,000 cycles
+   * - Sustained 512-byte DMA writes over 20,000 cycles, translation on for
+       half of the functions
      - 95%
-     - 76.1% (75.8% in Poppy after the transmit queue rework)
-     - ``make test`` (``top_sustained_write``)
+     - 13.0%
+     - ``make test`` (``top_sustained_write_ats``)
 
-The efficiency figures come from a Poppy run of ``top_efficiency`` without
-the simulator's stop after ten errors, because under ``make test`` the filler
-errors stop the run before the figures are printed. They were 96.6% and 96.8%
-on the same seed before the transmit queues were reworked. The test also fails
-its filler check, because NOP flits go out while posted TLPs with credits wait.
-In a Poppy run with the transmit queue signals traced (a probe outside the
-suite), the queues offered chunks to the packer on every cycle of a
-6,000-cycle window, 34 DWs a pair on average, while the packer refused them on
-18% of the cycles. The
-packer takes a chunk pair only while its ring can hold 64 more DWs, and the
-framer picks a NOP flit whenever no flit is complete at its slot and the
-lanes are busy, so it is the packer and framer that leave the slots empty.
+With translation off, posted credits no longer limit these tests. The posted
+eligible bit of VC0 was never low in the measured windows of
+``top_sustained_write`` (100.0%, which now passes) and ``top_single_write``,
+and the credit loop and the reset partition are described in the
+architecture's "Credits" section. What is left:
 
-The sustained write test shows the DMA write path accepting about 71% of the
-offered W beats. The same kind of probe on ``top_sustained_write`` showed the
-posted eligible bit of VC0 low on 91% of the cycles and the queues holding
-back the bridge's lines on 29%, so posted data credits set that limit.
+* In ``top_efficiency`` the host to dev direction carries the completions of
+  the dev's reads. The AXI manager sends a completion's lines and then its
+  header through one output, one item a cycle, so a two-line completion takes
+  three cycles (see the weakness below). Reads then wait for its read slots,
+  the testbench's 256 outstanding transactions per side turn over slowly, and
+  the host's queues run empty on 3.7% of the slots although its credits never
+  ran short in the measured window. The filler check passes. With the old
+  partition the host's posted VC1 credits ran short on 44% of the cycles,
+  which kept its queues full and the figure at 99.9%, and the dev's filler
+  check failed.
+* In ``top_single_read`` the same AXI manager limit holds the completions to
+  58.5%. Its 32 read slots stay full, and the reads wait in the receive buffer
+  for about 190 cycles while holding their non-posted credits.
+* In ``top_single_write`` a 64-byte write is a header chunk and a line chunk,
+  and the transmit queues stream at most one such TLP a cycle (20 DWs against
+  30.7 DWs of TLP space a cycle), so the link reaches 65.1%.
 
-The one-function tests miss for other reasons. A stream of 64-byte writes is
-a header chunk and a line chunk per TLP, so it moves at most one TLP (20 DWs)
-a cycle against 30.7 DWs of TLP space, and it also waits for posted VC0
-credits on 40% of the cycles. The reads of ``top_single_read`` wait for
-non-posted VC0 credits on 61% of the cycles, which holds the completions in
-the other direction to 58.5%.
+These figures came from simulator runs of the tests and from a temporary
+monitor of the credit, receive buffer and AXI manager signals during them,
+which is not part of the project.
 
-     - 76.1% in Poppy, 76.4% in Verilator
-     - 76.1% with translation off, 13.2% with translation on for half of the
-       functions
-     - ``make test`` (``top_sustained_write``)
-
-The efficiency test also fails its filler check: the transmitter closes flits
-with NOP filler while a posted TLP with credits waits in the transmit queues.
-
-In the sustained write test the DMA bridge takes about 71% of the offered W
-beats, but it is not the limit. Every cycle that W is refused is a cycle in
-which the transmit queues refuse a line, because their payload store is full
-(fewer than 16 free lines in 19,908 of the 20,000 measured cycles). The store
-stays full because the scheduler's posted eligible bits are clear for both VCs
-in 82% of those cycles. The transmitter then holds on average 2.8 lines of
-dedicated posted data credit per VC and has borrowed close to its cap of 32
-shared lines, so the limit is the posted credit loop and the eligibility
-headroom of two largest TLPs, not the bridge. These figures came from a
-temporary monitor of the bridge, queue and credit manager signals during
-``top_sustained_write`` in the simulator, which is not part of the project. The
-bridge alone takes one W beat a cycle whenever the queues have room
-(``dma_line_rate``).
-
-Targets that were met: the receive gap after one uncorrectable flit was 148
-Both tests now run with ``+ats_percent=50``. The figures with translation on
+``top_efficiency_ats`` and ``top_sustained_write_ats`` run the same tests with
+``+ats_percent=50``. The figures with translation on
 were measured in the simulator on the design with the translation cache in
 ``fdl_top``, and the ones with translation off before it. With translation
 on, 82.5% (``top_efficiency``) and 86.7% (``top_sustained_write``) of the
