@@ -31,6 +31,10 @@ Features not built
   sequence number once. The credit proof is bounded at 26 cycles, spends most
   of them on link initialization, and missed a planted fault in the
   eligibility headroom (``formal/README.rst``).
+* The credit proof's cover task no longer reaches a TLP that borrowed from
+  the shared pool within its 24 cycles (``make formal``), so it fails. It
+  fails the same way on the design before the credit update and partition
+  changes, and its ``bmc`` task passes.
 * No top-level test yet of translation, invalidation or containment. The
   specification does not say which error codes are uncorrectable, so the
   containment rule has no expected value yet.
