@@ -458,6 +458,9 @@ module fdl_credit_rx
   end
 
   `FDL_ASSERT(ReleaseUnused, conf_match |-> released <= unused_q[rc_type_q][rc_idx_q])
+  `FDL_ASSERT(
+      UpdateInRange,
+      32'(sel_q) < NUM_CU_SEL && 32'(refresh_ptr_q) < NUM_CU_SEL && 32'(behind_q) < NUM_CU_SEL)
   for (genvar port = 0; port < NUM_CREDIT_PORTS; port++) begin : gen_take_check
     `FDL_ASSERT(NoTakeBetweenSessions, !session_i |-> !credit_take_i[port].valid)
   end
