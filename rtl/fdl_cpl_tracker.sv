@@ -689,6 +689,26 @@ module fdl_cpl_tracker #(
   assign purge_mask = purge_valid_q ? (tag_bit(purge_tag_q) & held_q & outstanding_q) : '0;
 
   //--------------------------------------------------------------------------
+  // Link down
+
+  // A link down fails every function's reads, so every listed tag without an
+  // answer is answered at once instead of waiting for its sweep visit. The
+  // link may come back before a sweep has gone round. The tags stay
+  // outstanding until their completion or timeout, like those of a reset.
+  logic link_down_q;
+  logic [NUM_TAGS-1:0] link_down_mask;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_down_q <= 1'b0;
+    end else begin
+      link_down_q <= link_down_i;
+    end
+  end
+
+  assign link_down_mask = link_down_q ? (listed_q & ~ready_q) : '0;
+
+  //--------------------------------------------------------------------------
   // Tag state update
 
   logic [NUM_TAGS-1:0] cpl_end_mask, cpl_bad_mask, cpl_release_mask, cpl_wait_mask;
@@ -713,7 +733,7 @@ module fdl_cpl_tracker #(
 
   // Purged and bad tags are answered if nobody answered them yet
   assign ready_d = ((ready_q | ((cpl_bad_mask | cpl_release_mask | purge_mask | ticket_pop_mask |
-      answer_mask) & listed_q)) & ~alloc_mask) | (tag_req_i.failed ? alloc_mask : '0);
+      answer_mask) & listed_q) | link_down_mask) & ~alloc_mask) | (tag_req_i.failed ? alloc_mask : '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -736,8 +756,8 @@ module fdl_cpl_tracker #(
       pick_req_q <= pick_req_early & ~pick_mask & (head_q | head_set_mask);
       ticket_wait_q <= (ticket_wait_q & ~ticket_pop_mask) | cpl_wait_mask;
       ready_q <= ready_d;
-      failed_q <= ((failed_q | ((cpl_bad_mask | purge_mask) & listed_q & ~ready_q) | answer_mask) &
-          ~alloc_mask) | (tag_req_i.failed ? alloc_mask : '0);
+      failed_q <= ((failed_q | ((cpl_bad_mask | purge_mask) & listed_q & ~ready_q) | answer_mask |
+          link_down_mask) & ~alloc_mask) | (tag_req_i.failed ? alloc_mask : '0);
     end
   end
 
