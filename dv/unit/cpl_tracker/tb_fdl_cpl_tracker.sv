@@ -577,8 +577,10 @@ module tb_fdl_cpl_tracker #(
     block_function[func] = 1'b0;
   endtask
 
-  // Link down fails every open read
+  // Link down fails every open read at once. It is held for fewer cycles than
+  // a sweep takes, and the reads must come back well before any timeout.
   task automatic link_down_phase();
+    int unsigned limit;
     block_function = '{default: 1'b1};
     allow_cpl = 1'b0;
     repeat (10) @(posedge clk);
@@ -593,10 +595,11 @@ module tb_fdl_cpl_tracker #(
     purge_q.delete();
     @(negedge clk);
     link_down = 1'b1;
-    repeat (NUM_TAGS * 2 + 100) @(posedge clk);
-    drain(20000, "link down");
+    limit = 2 * open_beats() + 200;
+    repeat (8) @(posedge clk);
     @(negedge clk);
     link_down = 1'b0;
+    drain(limit, "link down");
     allow_cpl = 1'b1;
     block_function = '{default: 1'b0};
   endtask
