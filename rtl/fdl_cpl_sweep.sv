@@ -57,6 +57,7 @@ module fdl_cpl_sweep #(
 
   typedef struct packed {
     logic [FUNC_W-1:0] func;
+    cto_code_t         cto;
     logic [StampW-1:0] stamp;
   } info_t;
 
@@ -89,6 +90,7 @@ module fdl_cpl_sweep #(
   logic alloc1_valid_q;
   logic [TagIdxW-1:0] alloc1_tag_q;
   logic [FUNC_W-1:0] alloc1_func_q;
+  cto_code_t alloc1_cto_q;
   logic [HistDepth-1:0] hist_valid_q;
   logic [TagIdxW-1:0] hist_tag_q[HistDepth];
   logic [FUNC_W-1:0] hist_func_q[HistDepth];
@@ -98,6 +100,7 @@ module fdl_cpl_sweep #(
       alloc1_valid_q <= 1'b0;
       alloc1_tag_q   <= '0;
       alloc1_func_q  <= '0;
+      alloc1_cto_q   <= '0;
       hist_valid_q   <= '0;
       hist_tag_q     <= '{default: '0};
       hist_func_q    <= '{default: '0};
@@ -111,6 +114,7 @@ module fdl_cpl_sweep #(
       if (alloc_i) begin
         alloc1_tag_q   <= alloc_tag_i;
         alloc1_func_q  <= alloc_func_i;
+        alloc1_cto_q   <= cto_code_i[alloc_func_i[FuncIdxW-1:0]];
         hist_tag_q[0]  <= alloc_tag_i;
         hist_func_q[0] <= alloc_func_i;
       end
@@ -134,14 +138,17 @@ module fdl_cpl_sweep #(
   logic [StampW-1:0] limit_above;
   logic [StampW-1:0] limit_at;
   logic [StampW-1:0] limit_below;
-  logic [FuncIdxW-1:0] info_func_idx;
   logic expired;
   logic abort;
   logic stale;
   logic [FUNC_W-1:0] owner;
   logic cpl_busy;
 
-  assign info_wdata = '{func: alloc1_func_q, stamp: time_now[TimeW-1:StampShift]};
+  assign info_wdata = '{
+          func: alloc1_func_q,
+          cto: alloc1_cto_q,
+          stamp: time_now[TimeW-1:StampShift]
+      };
 
   fdl_ram_1r1w #(
       .WIDTH($bits(info_t)),
@@ -157,15 +164,16 @@ module fdl_cpl_sweep #(
   );
 
   assign age = time_now[TimeW-1:StampShift] - info.stamp;
-  assign info_func_idx = info.func[FuncIdxW-1:0];
 
   // The age must pass 2^k units, with k one more than the code. The bit
   // masks for k are decoded beside the subtract instead of comparing after it.
+  // The code is the one the read was sent with, so a tag orphaned by a reset
+  // does not take the reset value of its function.
   always_comb begin
     for (int b = 0; b < StampW; b++) begin
-      limit_above[b] = b > 1 + int'(cto_code_i[info_func_idx]);
-      limit_at[b]    = b == 1 + int'(cto_code_i[info_func_idx]);
-      limit_below[b] = b < 1 + int'(cto_code_i[info_func_idx]);
+      limit_above[b] = b > 1 + int'(info.cto);
+      limit_at[b]    = b == 1 + int'(info.cto);
+      limit_below[b] = b < 1 + int'(info.cto);
     end
   end
 

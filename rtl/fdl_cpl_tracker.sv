@@ -733,7 +733,8 @@ module fdl_cpl_tracker #(
 
   // Purged and bad tags are answered if nobody answered them yet
   assign ready_d = ((ready_q | ((cpl_bad_mask | cpl_release_mask | purge_mask | ticket_pop_mask |
-      answer_mask) & listed_q) | link_down_mask) & ~alloc_mask) | (tag_req_i.failed ? alloc_mask : '0);
+      answer_mask) & listed_q) | link_down_mask) & ~alloc_mask) |
+      (tag_req_i.failed ? alloc_mask : '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -573,8 +573,13 @@ module tb_fdl_cpl_tracker #(
 
     foreach (late[i]) late_cpl.push_back(late[i]);
     @(negedge clk);
-    func_in_reset[func]  = 1'b0;
+    func_in_reset[func] = 1'b0;
     block_function[func] = 1'b0;
+
+    // The function comes out of reset with a longer timeout, as its reset
+    // value would give it. Orphans still held must keep the timeout they were
+    // sent with, so their late completions find a new generation.
+    cto_code[func] = cto_code_t'(ResetCto + 1);
   endtask
 
   // Link down fails every open read at once. It is held for fewer cycles than
