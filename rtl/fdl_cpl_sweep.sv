@@ -72,6 +72,19 @@ module fdl_cpl_sweep #(
 
   assign time_now = {now_high_q, now_low_q};
 
+  // Stamps and ages use their own copy of the unit count, a cycle late, to
+  // keep the counter's fanout off the age subtract. Writes and reads take the
+  // same copy, so an age is never negative.
+  logic [StampW-1:0] now_unit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_unit_q <= '0;
+    end else begin
+      now_unit_q <= time_now[TimeW-1:StampShift];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       now_low_q   <= '0;
@@ -144,11 +157,7 @@ module fdl_cpl_sweep #(
   logic [FUNC_W-1:0] owner;
   logic cpl_busy;
 
-  assign info_wdata = '{
-          func: alloc1_func_q,
-          cto: alloc1_cto_q,
-          stamp: time_now[TimeW-1:StampShift]
-      };
+  assign info_wdata = '{func: alloc1_func_q, cto: alloc1_cto_q, stamp: now_unit_q};
 
   fdl_ram_1r1w #(
       .WIDTH($bits(info_t)),
@@ -163,7 +172,7 @@ module fdl_cpl_sweep #(
       .rdata_o(info)
   );
 
-  assign age = time_now[TimeW-1:StampShift] - info.stamp;
+  assign age = now_unit_q - info.stamp;
 
   // The age must pass 2^k units, with k one more than the code. The bit
   // masks for k are decoded beside the subtract instead of comparing after it.

@@ -714,6 +714,7 @@ module fdl_cpl_tracker #(
   logic [NUM_TAGS-1:0] cpl_end_mask, cpl_bad_mask, cpl_release_mask, cpl_wait_mask;
   logic [NUM_TAGS-1:0] done_mask, free_mask;
   logic [NUM_TAGS-1:0] listed_d, head_d, picked_d, ready_d;
+  logic [NUM_TAGS-1:0] ready_kept;
   logic [NUM_TAGS-1:0] pick_req_early;
 
   assign cpl_end_mask = cpl1_end ? tag_bit(cpl1_tag) : '0;
@@ -727,14 +728,15 @@ module fdl_cpl_tracker #(
   assign head_d = ((head_q & ~pick_mask) | head_set_mask) & ~alloc_mask;
   assign picked_d = (picked_q | pick_mask) & ~alloc_mask;
 
-  // Next pick requests, which are listed_d & ready_d & head_d & ~picked_d
-  // arranged so that the list handoff and the grant come in last
-  assign pick_req_early = listed_d & ready_d & ~picked_q & ~alloc_mask;
-
   // Purged and bad tags are answered if nobody answered them yet
-  assign ready_d = ((ready_q | ((cpl_bad_mask | cpl_release_mask | purge_mask | ticket_pop_mask |
-      answer_mask) & listed_q) | link_down_mask) & ~alloc_mask) |
-      (tag_req_i.failed ? alloc_mask : '0);
+  assign ready_kept = ready_q | ((cpl_bad_mask | cpl_release_mask | purge_mask | ticket_pop_mask |
+      answer_mask) & listed_q) | link_down_mask;
+  assign ready_d = (ready_kept & ~alloc_mask) | (tag_req_i.failed ? alloc_mask : '0);
+
+  // Next pick requests, which are listed_d & ready_d & head_d & ~picked_d
+  // arranged so that the allocation, the list handoff and the grant come in
+  // last. A tag being allocated is never a pick request, whatever ready_d says.
+  assign pick_req_early = (listed_q & ~done_mask & ready_kept & ~picked_q) & ~alloc_mask;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
