@@ -758,7 +758,7 @@ count). From that cycle the function is in reset:
   sent.
 * Its outstanding DMA reads are answered SLVERR at once. Their tags stay
   allocated until the completion arrives (and is dropped) or the completion
-  timeout expires.
+  timeout that the read was sent with expires.
 * Its TLPs in the receive buffer are dropped and their credits returned,
   shared credits to the shared pool.
 * Its in-flight inbound reads are completed with UR, and its in-flight inbound

@@ -38,19 +38,15 @@ Features not built
 Failing tests
 -------------
 
-* Reads left open by a link down are not failed when the link goes down.
-  They end with SLVERR only at their completion timeout, about 63,800 cycles
-  later at the reset value of the timeout, so the specification's rule that
-  every outstanding non-posted request fails at link down does not hold. It
-  was seen for dev DMA reads with the link taken down by the PHY, by
-  ``CTRL.LINK_DOWN`` and by ``CTRL.RETRAIN`` (``top_link_down_phy``,
-  ``top_link_down_software``, ``top_link_down_retrain``), and for host reads
-  that were still unacknowledged in the replay buffer when four timer
-  expiries retrained the link (``top_replay_timer_retrain``).
 * A VF reset overruns its bound of completion timeout plus 512 cycles when
   the VF holds shared credits in both directions and both memories stall
   writes. The function manager's ``ResetWithinBound`` assertion fires
-  (``top_func_reset_shared``).
+  (``top_func_reset_shared``). On the dev side the receive buffer and the AXI
+  manager keep the VF busy to the end. The manager holds one write of the VF
+  whose AW waits for AWREADY and cannot be withdrawn, and whose W queue is
+  full, so the receive buffer cannot hand on the rest of that TLP. The VF's
+  other 31 TLPs wait behind it in the posted queue, where they can only be
+  dropped once they reach its head.
 
 Missed targets
 --------------
@@ -72,7 +68,9 @@ Missed targets
      - ``fdl_tx_queues`` -128 ps (DMA write
        and completion header inputs through the header commit into the
        header store enables, register to register +109 ps),
-       ``fdl_flit_packer`` -166 ps
+       ``fdl_flit_packer`` -166 ps, ``fdl_cpl_tracker`` -43.3 ps (four
+       pick request flops, from the route RAM's ARID through the list tail
+       compare)
      - ``make synth-<unit>``
    * - TLP-space efficiency, random 64 to 512 byte writes and reads
      - 97%
@@ -214,17 +212,12 @@ Weaknesses found by reasoning, by the unit owners or by mutants
   of 3,323, and 3,337 against 3,370).
 * A queue picked in one cycle sits out the next, so one function and VC
   streaming one-line TLPs gets one TLP every two cycles.
-* The completion tracker answers outstanding reads of a reset function, or of
-  every function at link down, through its sweep, within 515 cycles rather
-  than at once.
+* The completion tracker answers outstanding reads of a reset function
+  through its sweep, within 515 cycles rather than at once. At link down it
+  answers every function's reads at once.
 * A TLP in the receive buffer's two-cycle input pipeline is not yet counted in
   its function's busy bit, so a function reset can end just as such a TLP
   enters.
-* A tag orphaned by a function reset stays allocated for the completion
-  timeout of the function's reset value (65,536 cycles), not for the timeout
-  its read was sent with (1,024 cycles in ``top_late_cpl_reset``, where the
-  tag came back about 69,500 cycles after the read was sent). The
-  specification does not say which of the two applies.
 * Borrow caps of the shared pool are enforced from an estimate that matches
   shared returns to the oldest borrows, so they are a fairness limit and not a
   safety limit.
