@@ -68,9 +68,7 @@ Missed targets
      - ``fdl_tx_queues`` -128 ps (DMA write
        and completion header inputs through the header commit into the
        header store enables, register to register +109 ps),
-       ``fdl_flit_packer`` -166 ps, ``fdl_cpl_tracker`` -43.3 ps (four
-       pick request flops, from the route RAM's ARID through the list tail
-       compare)
+       ``fdl_flit_packer`` -166 ps
      - ``make synth-<unit>``
    * - TLP-space efficiency, random 64 to 512 byte writes and reads
      - 97%

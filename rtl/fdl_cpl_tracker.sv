@@ -591,13 +591,24 @@ module fdl_cpl_tracker #(
 
   assign s1_id = route_info.arid;
   assign s1_next = s1_bypass_valid ? s1_bypass_tag_q : next_rdata;
-  assign s1_is_tail = tail_q[s1_id] == s1_tag_q;
+
+  // Every list tail is compared with the picked tag before the route RAM
+  // answers, so only a one-bit select by ARID follows the RAM read
+  logic [NumIds-1:0] tail_is_s1;
+
+  always_comb begin
+    for (int unsigned id = 0; id < NumIds; id++) begin
+      tail_is_s1[id] = tail_q[id] == s1_tag_q;
+    end
+  end
+
+  assign s1_is_tail  = tail_is_s1[s1_id];
 
   // Append the tag allocated last cycle to its ARID list
-  assign append_id = alloc1_arid_q;
+  assign append_id   = alloc1_arid_q;
   assign append_open = open_q[append_id] && !(s1_valid_q && s1_is_tail && s1_id == append_id);
-  assign next_write = alloc1_valid_q && append_open;
-  assign next_waddr = tail_q[append_id];
+  assign next_write  = alloc1_valid_q && append_open;
+  assign next_waddr  = tail_q[append_id];
 
   always_comb begin
     head_set_mask = '0;
