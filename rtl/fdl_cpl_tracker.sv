@@ -591,13 +591,24 @@ module fdl_cpl_tracker #(
 
   assign s1_id = route_info.arid;
   assign s1_next = s1_bypass_valid ? s1_bypass_tag_q : next_rdata;
-  assign s1_is_tail = tail_q[s1_id] == s1_tag_q;
+
+  // Every list tail is compared with the picked tag before the route RAM
+  // answers, so only a one-bit select by ARID follows the RAM read
+  logic [NumIds-1:0] tail_is_s1;
+
+  always_comb begin
+    for (int unsigned id = 0; id < NumIds; id++) begin
+      tail_is_s1[id] = tail_q[id] == s1_tag_q;
+    end
+  end
+
+  assign s1_is_tail  = tail_is_s1[s1_id];
 
   // Append the tag allocated last cycle to its ARID list
-  assign append_id = alloc1_arid_q;
+  assign append_id   = alloc1_arid_q;
   assign append_open = open_q[append_id] && !(s1_valid_q && s1_is_tail && s1_id == append_id);
-  assign next_write = alloc1_valid_q && append_open;
-  assign next_waddr = tail_q[append_id];
+  assign next_write  = alloc1_valid_q && append_open;
+  assign next_waddr  = tail_q[append_id];
 
   always_comb begin
     head_set_mask = '0;
@@ -689,11 +700,32 @@ module fdl_cpl_tracker #(
   assign purge_mask = purge_valid_q ? (tag_bit(purge_tag_q) & held_q & outstanding_q) : '0;
 
   //--------------------------------------------------------------------------
+  // Link down
+
+  // A link down fails every function's reads, so every listed tag without an
+  // answer is answered at once instead of waiting for its sweep visit. The
+  // link may come back before a sweep has gone round. The tags stay
+  // outstanding until their completion or timeout, like those of a reset.
+  logic link_down_q;
+  logic [NUM_TAGS-1:0] link_down_mask;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_down_q <= 1'b0;
+    end else begin
+      link_down_q <= link_down_i;
+    end
+  end
+
+  assign link_down_mask = link_down_q ? (listed_q & ~ready_q) : '0;
+
+  //--------------------------------------------------------------------------
   // Tag state update
 
   logic [NUM_TAGS-1:0] cpl_end_mask, cpl_bad_mask, cpl_release_mask, cpl_wait_mask;
   logic [NUM_TAGS-1:0] done_mask, free_mask;
   logic [NUM_TAGS-1:0] listed_d, head_d, picked_d, ready_d;
+  logic [NUM_TAGS-1:0] ready_kept;
   logic [NUM_TAGS-1:0] pick_req_early;
 
   assign cpl_end_mask = cpl1_end ? tag_bit(cpl1_tag) : '0;
@@ -707,13 +739,15 @@ module fdl_cpl_tracker #(
   assign head_d = ((head_q & ~pick_mask) | head_set_mask) & ~alloc_mask;
   assign picked_d = (picked_q | pick_mask) & ~alloc_mask;
 
-  // Next pick requests, which are listed_d & ready_d & head_d & ~picked_d
-  // arranged so that the list handoff and the grant come in last
-  assign pick_req_early = listed_d & ready_d & ~picked_q & ~alloc_mask;
-
   // Purged and bad tags are answered if nobody answered them yet
-  assign ready_d = ((ready_q | ((cpl_bad_mask | cpl_release_mask | purge_mask | ticket_pop_mask |
-      answer_mask) & listed_q)) & ~alloc_mask) | (tag_req_i.failed ? alloc_mask : '0);
+  assign ready_kept = ready_q | ((cpl_bad_mask | cpl_release_mask | purge_mask | ticket_pop_mask |
+      answer_mask) & listed_q) | link_down_mask;
+  assign ready_d = (ready_kept & ~alloc_mask) | (tag_req_i.failed ? alloc_mask : '0);
+
+  // Next pick requests, which are listed_d & ready_d & head_d & ~picked_d
+  // arranged so that the allocation, the list handoff and the grant come in
+  // last. A tag being allocated is never a pick request, whatever ready_d says.
+  assign pick_req_early = (listed_q & ~done_mask & ready_kept & ~picked_q) & ~alloc_mask;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -736,8 +770,8 @@ module fdl_cpl_tracker #(
       pick_req_q <= pick_req_early & ~pick_mask & (head_q | head_set_mask);
       ticket_wait_q <= (ticket_wait_q & ~ticket_pop_mask) | cpl_wait_mask;
       ready_q <= ready_d;
-      failed_q <= ((failed_q | ((cpl_bad_mask | purge_mask) & listed_q & ~ready_q) | answer_mask) &
-          ~alloc_mask) | (tag_req_i.failed ? alloc_mask : '0);
+      failed_q <= ((failed_q | ((cpl_bad_mask | purge_mask) & listed_q & ~ready_q) | answer_mask |
+          link_down_mask) & ~alloc_mask) | (tag_req_i.failed ? alloc_mask : '0);
     end
   end
 

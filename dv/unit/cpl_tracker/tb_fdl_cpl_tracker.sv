@@ -573,12 +573,19 @@ module tb_fdl_cpl_tracker #(
 
     foreach (late[i]) late_cpl.push_back(late[i]);
     @(negedge clk);
-    func_in_reset[func]  = 1'b0;
+    func_in_reset[func] = 1'b0;
     block_function[func] = 1'b0;
+
+    // The function comes out of reset with a longer timeout, as its reset
+    // value would give it. Orphans still held must keep the timeout they were
+    // sent with, so their late completions find a new generation.
+    cto_code[func] = cto_code_t'(ResetCto + 1);
   endtask
 
-  // Link down fails every open read
+  // Link down fails every open read at once. It is held for fewer cycles than
+  // a sweep takes, and the reads must come back well before any timeout.
   task automatic link_down_phase();
+    int unsigned limit;
     block_function = '{default: 1'b1};
     allow_cpl = 1'b0;
     repeat (10) @(posedge clk);
@@ -593,10 +600,11 @@ module tb_fdl_cpl_tracker #(
     purge_q.delete();
     @(negedge clk);
     link_down = 1'b1;
-    repeat (NUM_TAGS * 2 + 100) @(posedge clk);
-    drain(20000, "link down");
+    limit = 2 * open_beats() + 200;
+    repeat (8) @(posedge clk);
     @(negedge clk);
     link_down = 1'b0;
+    drain(limit, "link down");
     allow_cpl = 1'b1;
     block_function = '{default: 1'b0};
   endtask
