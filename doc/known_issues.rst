@@ -53,10 +53,26 @@ Failing tests
   with a reset epoch recorded beside each queued TLP.
 * ``top_efficiency_ats`` and ``top_sustained_write_ats`` run the two
   throughput tests with translation on for half of the functions and reach
-  66.2% and 69.4% (against 97%) and 13.0% (against 95%). A write that misses
+  88.6% from dev to host (87.4% in Verilator, against 97%) and 12.8%
+  (against 95%). A write that misses
   holds the W channel for a round trip to the host, as the specification
   allows, and the random traffic gives every request a page of its own, so
   82% to 87% of translated requests miss.
+* ``top_link_down_func_reset``: the host credit receiver's
+  ``NoTakeBetweenSessions`` assertion fires in both simulators, a credit take
+  between two link sessions. The test passed before the last merges of the
+  transmit, credit and receive changes and has not been triaged since.
+* Ten top-level tests fail in Verilator only, and pass in the other
+  simulator: ``top_link_down_phy``, ``top_link_down_software``,
+  ``top_link_down_retrain``, ``top_link_down_partition``,
+  ``top_late_cpl_reset``, ``top_partition_full``,
+  ``top_partition_idle_shrink``, ``top_error_irq`` and
+  ``top_func_reset_target`` report an APB access that never completes, and
+  ``top_rx_dense`` fills 93.6% of TLP space from dev to host against 97%.
+  These tests first ran in Verilator in the last full run, because the
+  testbench's C++ build had been too slow for it before. They are not yet
+  triaged. The APB tests call one APB driver from forked processes, which is
+  a first suspect.
 * ``unpacker_rate_headers``: eight bare headers a flit drain at 1.97 TLPs a
   cycle against 2, because completions to DMA tags share one completion port,
   which takes one beat a cycle.
@@ -98,15 +114,15 @@ Missed targets
      - ``make test`` (``top_single_read``)
    * - TLP-space efficiency with translation on for half of the functions
      - 97%
-     - 66.2% and 69.4%
+     - 88.6% dev to host
      - ``make test`` (``top_efficiency_ats``)
    * - Sustained 512-byte writes with translation on for half of the functions
      - 95%
-     - 13.0%
+     - 12.8%
      - ``make test`` (``top_sustained_write_ats``)
-   * - Test command time
+   * - Test command time on eight cores
      - 10 minutes
-     - see the README's results
+     - RESULT_TIME_KI
      - ``.ci/run``
 
 Targets that were met, in the simulator: random writes and reads filled
