@@ -122,7 +122,8 @@ Missed targets
      - ``make test`` (``top_sustained_write_ats``)
    * - Test command time on eight cores
      - 10 minutes
-     - RESULT_TIME_KI
+     - 16 min from a clean clone (missed); most of it is the 60 top-level
+       tests in two simulators and the C++ build of their testbench
      - ``.ci/run``
 
 Targets that were met, in the simulator: random writes and reads filled
