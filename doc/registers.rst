@@ -300,40 +300,52 @@ the function is not known.
    * - Code
      - Name
      - Meaning
+     - Uncorrectable
    * - 1
      - ``MALFORMED``
      - Malformed TLP received
+     - yes
    * - 2
      - ``UNSUPPORTED``
      - Request answered UR or dropped (no BAR hit, function absent, in reset
        or contained), or a message-port request refused
+     - no
    * - 3
      - ``UNEXPECTED_CPL``
      - Completion that matches no outstanding request
+     - no
    * - 4
      - ``CPL_STATUS``
      - Completion with UR or CA status
+     - yes
    * - 5
      - ``POISONED``
      - Poisoned completion
+     - yes
    * - 6
      - ``CPL_TIMEOUT``
      - Completion timeout
+     - yes
    * - 7
      - ``TRANS_FAULT``
      - Translation fault
+     - yes
    * - 8
      - ``AXI_MGR_RESP``
      - SLVERR or DECERR on the AXI manager port
+     - yes
    * - 9
      - ``AXI_SUB_BURST``
      - Unsupported burst on the AXI subordinate port
+     - no
    * - 10
      - ``LINK_DOWN``
      - Request failed by a link down
+     - no
    * - 11
      - ``FUNC_RESET``
      - Request failed by a function reset
+     - no
 
 Bit 0 of the status words is never set. Writing 1 to a status bit clears it.
 An event that arrives in the same cycle as the clear of its bit leaves the bit
@@ -372,9 +384,12 @@ When several sources report in the same cycle, the log keeps the event of
 the lowest-numbered source. The whole word and the four header words read 0
 while ``VALID`` is clear.
 
-A function is contained when an uncorrectable event of that function is
-logged while its ``CONTAIN_EN`` bit is set. Its bit in ``CONTAINED0`` or
-``CONTAINED1`` stays set until software writes 1 to it or the function is
+An event is uncorrectable when its code is marked so in the table of error
+codes, whichever unit reports it, and ``FIRST_ERR_INFO.UNCORRECTABLE`` shows
+that mark. A function is contained when an uncorrectable event of that
+function is logged while its ``CONTAIN_EN`` bit is set, and events logged
+without a known function contain nothing. The function's bit in
+``CONTAINED0`` or ``CONTAINED1`` stays set until software writes 1 to it or the function is
 reset, and it is held clear for as long as the function is in reset. The same
 vector drives ``func_contained_o`` to the rest of the block.
 
