@@ -388,8 +388,8 @@ An event is uncorrectable when its code is marked so in the table of error
 codes, whichever unit reports it, and ``FIRST_ERR_INFO.UNCORRECTABLE`` shows
 that mark. A function is contained when an uncorrectable event of that
 function is logged while its ``CONTAIN_EN`` bit is set, and events logged
-without a known function contain nothing. The function's bit in
-``CONTAINED0`` or ``CONTAINED1`` stays set until software writes 1 to it or the function is
+without a known function contain nothing. The function's bit in ``CONTAINED0``
+or ``CONTAINED1`` stays set until software writes 1 to it or the function is
 reset, and it is held clear for as long as the function is in reset. The same
 vector drives ``func_contained_o`` to the rest of the block.
 
