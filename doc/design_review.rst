@@ -24,8 +24,9 @@ column names the test or run that shows the case, or says that none runs yet.
      - Two arbiters side by side (posted and completion heads, non-posted
        heads) and a packer that takes two chunks and one non-posted TLP a
        cycle.
-     - ``flit_packer`` (filler never placed while a TLP is offered).
-       ``top_efficiency`` fails: see the known issues.
+     - ``flit_packer`` (filler never placed while a TLP is offered) and
+       ``top_efficiency`` (99.98% and 99.95% of TLP space, with no filler
+       placed while an eligible TLP waits).
    * - 2
      - An invalidation at the head of the receive posted queue waits for an
        earlier epoch whose stale read needs non-posted credits, while the
@@ -111,8 +112,9 @@ column names the test or run that shows the case, or says that none runs yet.
      - high
      - Registered eligible bits per class and VC with headroom for the largest
        TLP over the picks in flight, and the debit a cycle after the pick.
-     - ``make synth-fdl_tx_sched`` and ``make synth-fdl_credit_manager``.
-       The scheduler still misses the clock: see the known issues.
+     - ``make synth-fdl_tx_sched`` and ``make synth-fdl_credit_manager``
+       (both meet alone). The whole block still misses the clock elsewhere:
+       see the known issues.
    * - 10
      - After one uncorrectable flit at saturation about 83 flits are held. One
        port cannot take arrivals and release in the same cycle, so the
@@ -134,8 +136,8 @@ column names the test or run that shows the case, or says that none runs yet.
        headers are in flight, so 256 leaves no margin.
      - medium
      - The receive buffer holds 384 headers.
-     - ``top_efficiency`` fails on filler before header credits limit: see
-       the known issues.
+     - ``top_efficiency`` fills 99.98% of TLP space, so header credits did
+       not hold the link back. No test reads the header credits directly.
    * - R2-1
      - A translation completion crosses an invalidation of its function. The
        plan still uses it for the request that asked for it, so a DMA lands
