@@ -20,6 +20,8 @@ sim_run_poppy = $(POPPY) sim $(POPPY_SIM_FLAGS) --cache $(1)/cache -f $(2) --top
   --status $(TEST_DIR)/$(5).poppy.status --seed $(4) --two-state=random:$(4) \
   --two-state-module $(3) +test_name=$(5) $(6)
 sim_fail_pattern_poppy := ^(ERROR|FATAL):
+# Poppy builds the top-level testbench in seconds, where Verilator takes minutes
+FAST_BUILD_SIMULATOR := poppy
 
 # Elaboration checks of gatesyn: no latch, loop, undriven or multiply driven net. Macro
 # models are read as trusted black boxes. Arguments are the sources, the top and the
