@@ -51,16 +51,32 @@ SIMULATORS := verilator
 # Lint waivers live in rtl/lint/*.vlt, and a testbench file list X.f may have its own X.vlt
 VERILATOR_WAIVERS := $(wildcard rtl/lint/*.vlt)
 VERILATOR_LINT_FLAGS := --lint-only --quiet -Wall $(VERILATOR_WAIVERS)
-# The two-instance testbench is one large model, so its C++ is split into many files
-# that compile in parallel.
-VERILATOR_SIM_FLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
-  --output-split 20000 --output-split-cfuncs 2000 -j $(VERILATOR_BUILD_JOBS)
+# The two-instance testbench is one large model, so its C++ is split into many small files.
+# Verilator's own make compiles them under the job server of this make, or with
+# VERILATOR_BUILD_JOBS jobs when make runs without -j.
+VERILATOR_SIM_FLAGS := --cc --main --exe --timing --assert --x-initial unique \
+  --x-assign unique --output-split 20000 --output-split-cfuncs 2000 --output-groups 0
+# The design's code gets -O1, which compiles in two thirds of the time of -Os. The own code
+# of a testbench top whose design sits in a wrapper module is mostly coroutines, which
+# compile five times faster without optimization, so it is built like the constructors,
+# against the slow precompiled header. For the top-level testbench this cuts the C++ build
+# from about 1,900 to 800 CPU seconds, and its tests run up to 1.8 times as long.
+VERILATOR_OPT := OPT_FAST=-O1 OPT_SLOW=-O0
+VERILATOR_TB_ONLY_TOPS := tb_fdl_top
 # A unique case keeps its default arm so that values outside the enumeration still have
 # a defined result in synthesis, which slang's extra warnings call redundant.
 SLANG_FLAGS := -q -Wextra -Werror -Wno-case-redundant-default
 
-sim_build_verilator = $(VERILATOR) $(VERILATOR_SIM_FLAGS) $(wildcard $(basename $(2)).vlt) \
-  -f $(2) --top-module $(3) -Mdir $(1)/obj -o ../sim
+verilator_cxx = $(MAKE) -C $(1)/obj -f V$(2).mk $(VERILATOR_OPT) \
+  $(if $(filter $(2),$(VERILATOR_TB_ONLY_TOPS)),\
+    --eval='V$(2)_$(2)__%.o: override OPT_FAST = $$(OPT_SLOW)' \
+    --eval='V$(2)_$(2)__%.o: VK_PCH_I_FAST = $$(VK_PCH_I_SLOW)') \
+  $$([[ $$MAKEFLAGS == *jobserver-auth* ]] || echo -j $(VERILATOR_BUILD_JOBS))
+# Both precompiled headers are made first, since testbench code may take the slow one
+sim_build_verilator = { $(VERILATOR) $(VERILATOR_SIM_FLAGS) $(wildcard $(basename $(2)).vlt) \
+  -f $(2) --top-module $(3) -Mdir $(1)/obj -o ../sim && \
+  $(call verilator_cxx,$(1),$(3)) V$(3)__pch.h.fast.gch V$(3)__pch.h.slow.gch && \
+  $(call verilator_cxx,$(1),$(3)) ; }
 sim_run_verilator = $(1)/sim +verilator+rand+reset+2 +verilator+seed+$(4) +test_name=$(5) $(6)
 sim_fail_pattern_verilator := ^(\[[0-9]+\] )?%(Error|Fatal)|Assertion failed
 
@@ -74,6 +90,7 @@ help:
 	@echo "make lint   Verilator and slang on every shipped build and common piece"
 	@echo "make test   every test of the tests.list files under dv, in each simulator"
 	@echo "make elab   elaboration checks of synthesis on every shipped build and common piece"
+	@echo "make mutants  every deliberate fault of mutants/table.tsv against its test"
 	@echo "make model  protocol model checks"
 	@echo "make clean  remove $(BUILD_DIR)"
 
@@ -134,9 +151,18 @@ endef
 $(foreach sim,$(SIMULATORS),$(foreach build,$(BUILDS),$(eval $(call build_rules,$(sim),$(build)))))
 $(foreach sim,$(SIMULATORS),$(foreach test,$(TESTS),$(eval $(call test_rules,$(sim),$(test)))))
 
-TEST_RESULTS := $(foreach test,$(TESTS),$(foreach sim,$(SIMULATORS),$(TEST_DIR)/$(test).$(sim).result))
+# Make starts jobs in the order of the prerequisites, so the testbench with the most tests
+# is built first and its longest tests start next. LONG_TESTS lists the tests that took
+# longest in a full run (build/test/*.time), longest first.
+LONG_TESTS := top_func_reset_target top_efficiency top_sustained_write top_single_read \
+  top_ats_hits top_fec_miscorrect top_fec_uncorrectable top_dma top_single_write \
+  top_efficiency_ats top_replay_two_errors top_replay_seq_wrap top_vf_count
+FIRST_BUILD := $(firstword $(BUILDS_BY_SIZE))
+ORDERED_TESTS := $(filter $(TESTS),$(LONG_TESTS)) \
+  $(filter-out $(LONG_TESTS),$(foreach build,$(BUILDS_BY_SIZE),$(BUILD_TESTS_$(build))))
+TEST_RESULTS := $(foreach test,$(ORDERED_TESTS),$(foreach sim,$(SIMULATORS),$(TEST_DIR)/$(test).$(sim).result))
 
-test: $(TEST_RESULTS)
+test: $(foreach sim,$(SIMULATORS),$(SIM_DIR)/$(sim)/$(FIRST_BUILD)/build.status) $(TEST_RESULTS)
 	@$(REGRESS) summary --dir $(TEST_DIR) $(addprefix --known ,$(KNOWN_FAIL_LISTS)) \
 	  --sims "$(SIMULATORS)" $(TESTS)
 
@@ -148,6 +174,19 @@ else
 model:
 	@echo "model/model.mk is missing, so no protocol model can run" >&2
 	@exit 1
+endif
+
+# In a run of the tests together with other targets, everything but the largest testbench
+# waits for its build in the simulator that builds it fastest. Make's first pass over the
+# goals then starts only the largest builds, and its next pass starts the longest tests
+# ahead of the short checks.
+ifneq ($(filter test,$(MAKECMDGOALS)),)
+ifneq ($(and $(FAST_BUILD_SIMULATOR),$(filter $(FAST_BUILD_SIMULATOR),$(SIMULATORS)),$(FIRST_BUILD)),)
+RUN_GATE := $(SIM_DIR)/$(FAST_BUILD_SIMULATOR)/$(FIRST_BUILD)/build.status
+$(LINT_STAMPS) $(ELAB_STAMPS) $(MUTANT_VERDICTS): | $(RUN_GATE)
+$(foreach sim,$(SIMULATORS),$(foreach build,$(filter-out $(FIRST_BUILD),$(BUILDS)),\
+  $(eval $(SIM_DIR)/$(sim)/$(build)/build.status: | $(RUN_GATE))))
+endif
 endif
 
 clean:
