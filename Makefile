@@ -72,11 +72,25 @@ verilator_cxx = $(MAKE) -C $(1)/obj -f V$(2).mk $(VERILATOR_OPT) \
     --eval='V$(2)_$(2)__%.o: override OPT_FAST = $$(OPT_SLOW)' \
     --eval='V$(2)_$(2)__%.o: VK_PCH_I_FAST = $$(VK_PCH_I_SLOW)') \
   $$([[ $$MAKEFLAGS == *jobserver-auth* ]] || echo -j $(VERILATOR_BUILD_JOBS))
+# Every build compiles the same runtime library with the same flags, so the first build
+# to finish leaves its objects in VERILATOR_RUNTIME_DIR and later builds take them.
+VERILATOR_RUNTIME_DIR := $(SIM_DIR)/verilator/runtime
+VERILATOR_RUNTIME := verilated.o verilated_threads.o verilated_timing.o
+# The folder appears by a rename, so it is never seen half written. The copies are
+# dated now, since Verilator's make compares them with its own generated makefile.
+verilator_runtime_take = if [[ -d $(VERILATOR_RUNTIME_DIR) ]]; then \
+  cp $(addprefix $(VERILATOR_RUNTIME_DIR)/,$(VERILATOR_RUNTIME)) $(1)/obj; fi
+verilator_runtime_leave = if [[ ! -d $(VERILATOR_RUNTIME_DIR) ]]; then \
+  rm -rf $(1)/runtime && mkdir $(1)/runtime && \
+  cp -p $(addprefix $(1)/obj/,$(VERILATOR_RUNTIME)) $(1)/runtime && \
+  { mv -T $(1)/runtime $(VERILATOR_RUNTIME_DIR) 2>/dev/null || rm -rf $(1)/runtime; }; fi
 # Both precompiled headers are made first, since testbench code may take the slow one
 sim_build_verilator = { $(VERILATOR) $(VERILATOR_SIM_FLAGS) $(wildcard $(basename $(2)).vlt) \
   -f $(2) --top-module $(3) -Mdir $(1)/obj -o ../sim && \
+  $(call verilator_runtime_take,$(1)) && \
   $(call verilator_cxx,$(1),$(3)) V$(3)__pch.h.fast.gch V$(3)__pch.h.slow.gch && \
-  $(call verilator_cxx,$(1),$(3)) ; }
+  $(call verilator_cxx,$(1),$(3)) && \
+  $(call verilator_runtime_leave,$(1)) ; }
 sim_run_verilator = $(1)/sim +verilator+rand+reset+2 +verilator+seed+$(4) +test_name=$(5) $(6)
 sim_fail_pattern_verilator := ^(\[[0-9]+\] )?%(Error|Fatal)|Assertion failed
 
