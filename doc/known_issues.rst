@@ -122,8 +122,10 @@ Missed targets
      - ``make test`` (``top_sustained_write_ats``)
    * - Test command time on eight cores
      - 10 minutes
-     - 16 min from a clean clone (missed); most of it is the 60 top-level
-       tests in two simulators and the C++ build of their testbench
+     - not measured: both runs from a clean clone after the scheduling and
+       build changes were stopped, after 23 and 33 min at load averages of 60
+       to 210 on the eight shared cores, when most top-level tests in the
+       simulator had hit the 900 s test limit (16 min before the changes)
      - ``.ci/run``
 
 Targets that were met, in the simulator: random writes and reads filled
@@ -136,6 +138,25 @@ cycles against 2,136 (``top_func_reset``). With all 64 functions enabled and
 the other 63 at full traffic both ways, a reset of VF 37 with a lost
 completion took 7,529 cycles against 8,704 and every other function kept at
 least 95.2% of its earlier bytes (``top_func_reset_target``).
+
+The test command's time goes mostly to four kinds of job, measured with
+``time`` on single steps and read as CPU seconds, because the machine was
+shared. The simulator's top-level tests took 20 to 160 s each in the last
+full run of ``make test``, about 2,400 s in all, and ``top_link_config`` alone takes 40 CPU
+seconds on a quiet machine, 7 of them to load the compiled image. The C++
+build of the top-level testbench in Verilator takes about 1,900 CPU seconds
+at Verilator's default ``-Os`` (scaled from single files) and about 800 with
+the flags of the Makefile (520 with none of it optimized),
+after 90 s of Verilation on one core. Its top-level tests took 333 CPU seconds
+in all at ``-Os`` and run up to 1.8 times as long with the testbench code
+unoptimized. Each of the 26 unit testbenches takes 30 to 50 CPU seconds to
+build in Verilator. Lint (``make lint``, 37 CPU seconds), elaboration
+(``make elab``, 5) and the mutants (``make mutants``, 160) are small. The sum is about 5,000 CPU seconds, so the command needs
+more than ten minutes even on eight idle cores until the top-level tests in
+the simulator get faster. Under a load average of 60 to 210 the simulator
+also restarted most top-level runs from the beginning after an internal fault
+(``tools/README.rst``), so ``top_link_config`` took 103 CPU seconds, and the
+900 s limit of a test ended most of them.
 
 Weaknesses
 ----------
