@@ -34,6 +34,20 @@ package fdl_rx_pkg;
     logic [TICKET_W-1:0]      ticket;
   } rx_rec_t;
 
+  // One lane of the input pair, with the target function of a first beat
+  typedef struct packed {
+    logic            valid;
+    rx_beat_t        beat;
+    logic [FUNC_W:0] target;
+  } rx_lane_t;
+
+  // Header write into a bank, a cycle after allocation
+  typedef struct packed {
+    logic [RX_HDR_BANK_W-1:0] bank;
+    logic [RX_HDR_ADDR_W-1:0] addr;
+    rx_rec_t                  rec;
+  } rx_hdr_write_t;
+
   typedef enum logic [2:0] {
     ROUTE_DROP   = 3'd0,
     ROUTE_AXI_WR = 3'd1,

@@ -44,6 +44,11 @@ rtl/fdl_link_ctrl.sv
 rtl/fdl_msg_port.sv
 rtl/fdl_reg_file.sv
 rtl/fdl_replay_buffer.sv
+rtl/fdl_rx_input.sv
+rtl/fdl_rx_alloc.sv
+rtl/fdl_rx_queues.sv
+rtl/fdl_rx_hdr_store.sv
+rtl/fdl_rx_line_store.sv
 rtl/fdl_rx_buffer.sv
 rtl/fdl_rx_dispatch.sv
 rtl/fdl_rx_engine.sv

@@ -9,6 +9,11 @@ rtl/fdl_rx_free_list.sv
 rtl/fdl_rx_engine.sv
 rtl/fdl_rx_retire.sv
 rtl/fdl_rx_dispatch.sv
+rtl/fdl_rx_input.sv
+rtl/fdl_rx_alloc.sv
+rtl/fdl_rx_queues.sv
+rtl/fdl_rx_hdr_store.sv
+rtl/fdl_rx_line_store.sv
 rtl/fdl_rx_buffer.sv
 rtl/fdl_axi_mgr_wr.sv
 rtl/fdl_axi_mgr_rd.sv
