@@ -129,10 +129,15 @@ a cycle (``REQ1_DATA`` at 1 in ``fdl_top``).
 ``fdl_rx_buffer`` holds 384 headers and 256 lines in queues per class and VC,
 decodes BARs and dispatches memory requests to ``fdl_axi_mgr``, configuration
 requests to ``fdl_func_manager``, messages to ``fdl_msg_port`` and UR
-completions back to the transmit queues. Each lane goes into its own two-entry
-FIFO, and the two FIFOs are pushed and popped together, so a pair of beats
-stays a pair. Headers are allocated and linked in link order, lane 0 first, and
-each lane keeps its own open TLP and the chain of its lines.
+completions back to the transmit queues. Its parts are the input lanes and BAR
+decode (``fdl_rx_input``), allocation (``fdl_rx_alloc``), the queues
+(``fdl_rx_queues``), the header and line stores (``fdl_rx_hdr_store``,
+``fdl_rx_line_store``), the reset marks (``fdl_rx_stale``), the two engines
+(``fdl_rx_engine``) and the dispatch (``fdl_rx_dispatch``). Each lane goes
+into its own two-entry FIFO, and the two FIFOs are pushed and popped together,
+so a pair of beats stays a pair. Headers are allocated and linked in link
+order, lane 0 first, and each lane keeps its own open TLP and the chain of its
+lines.
 
 The 256 lines sit in four one-port banks of 64. A posted and a non-posted
 engine each send one line or one header-only TLP a cycle, and the non-posted
@@ -152,7 +157,32 @@ An invalidation goes to the translation
 cache's port as soon as it is allocated and leaves a placeholder in the posted
 queue, so posted traffic never waits on it and the posted count stays in link
 order. Every TLP counts toward its function's busy bit from the cycle it
-enters the buffer. The AXI manager issues a read only
+enters the buffer.
+
+A function reset must not wait for the queue ahead of its TLPs, which may be
+stuck behind a write that the memory does not take. Each record is therefore
+numbered per function as it is written, and each function keeps the number of
+its first record queued after its latest reset, which follows the next number
+while the reset lasts. The dispatch compares the head TLP's number with it: a
+TLP queued before or during a reset of its function is dropped, or answered
+UR, whenever it reaches the head, and is logged only while the reset lasts.
+The numbers are ten bits: a function never holds more TLPs than the 384 header
+credits, fewer than half of 1,024 numbers, and the mark lags at most 512
+behind. While a function is in reset the buffer shows it busy
+only for TLPs between the input and their record write, and for a
+configuration request on offer to the function manager. A TLP on offer to its
+consumer when it becomes stale stays on offer: the AXI manager keeps a mark of
+a reset seen while a write or read waits at its input, and per AW queue entry
+until the AW is presented. A dropped write leaves the AW queue without going
+out, its beats are taken and discarded in their turn on W, and its retirement
+slot finishes then. A write whose AW is presented goes out whole, and the
+manager counts no function in reset as busy. For example, in
+``top_func_reset_shared`` the VF's write at the head of the AW queue waits
+through the whole reset with AWVALID high, the receive buffer drops the 31
+writes queued behind it after the reset, once the memory takes the first one,
+and the reset takes 206 cycles against its bound of 1,536.
+
+The AXI manager issues a read only
 after the posted TLPs of its VC that arrived before it have finished, and it
 reports that progress as a per-VC count. It keeps read data by slot and line
 in a RAM with separate write and read ports and sends each completion to the

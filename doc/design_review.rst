@@ -182,8 +182,10 @@ column names the test or run that shows the case, or says that none runs yet.
      - high
      - A function reset purges posted and non-posted TLPs but never
        completions.
-     - ``tx_queues_order``, ``tx_queues_order_64``. ``top_func_reset_shared``
-       gets the completion but fails on the reset time: see the known issues.
+     - ``tx_queues_order``, ``tx_queues_order_64``, and
+       ``top_func_reset_shared`` (the completion of the write that starts
+       the reset is sent, and the reset ends within its bound while both
+       memories stall writes).
    * - R2-6
      - A partition change that shrinks an idle class never takes effect,
        because there are no returns to hold back.

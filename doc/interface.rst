@@ -668,6 +668,16 @@ A request that hits no BAR or targets a function that is in reset, contained
 or absent is answered with an UR completion when it is non-posted and dropped
 when it is posted. Both are logged.
 
+A request that arrived before or during a reset of its function is handled the
+same way whenever it reaches the head of its queue, also after the reset has
+ended: a memory write is dropped, and a memory read or configuration request
+is answered UR. It is logged only if that happens while the reset lasts. A
+write whose AW the manager presented before the reset began goes out whole,
+AW and every W beat, even when the memory takes them after the reset has
+ended, because AXI does not let AWVALID fall. No other AW of the function is
+presented from the first cycle of its reset on, and no AR after that first
+cycle.
+
 A completion with data for a DMA read never passes a posted TLP of the same VC
 that arrived on the link before it. Its data stays in the completion buffer
 until every such posted TLP has finished.
@@ -765,14 +775,28 @@ count). From that cycle the function is in reset:
 * Its outstanding DMA reads are answered SLVERR at once. Their tags stay
   allocated until the completion arrives (and is dropped) or the completion
   timeout that the read was sent with expires.
-* Its TLPs in the receive buffer are dropped and their credits returned,
-  shared credits to the shared pool.
-* Its in-flight inbound reads are completed with UR, and its in-flight inbound
-  writes finish without effect on the completion stream.
+* Its TLPs in the receive buffer, those that were there when the reset began
+  and those that arrive during it, are dropped (posted) or answered UR (memory
+  reads and configuration requests) when they reach the head of their queue,
+  even if that is after the reset has ended. Each TLP's credits, shared
+  credits to the shared pool, are returned once, when it leaves the buffer.
+* Its inbound reads in the AXI manager are completed with UR, after their read
+  data if the AR was already issued. Its inbound writes are dropped unless
+  their AW was already presented on ``m_axi``; such a write goes out whole and
+  finishes without effect on the completion stream (see "Host requests into
+  the accelerator").
 
 The reset ends when every unit holds nothing of the function, and at the latest
 its completion timeout plus 512 cycles after it began. Every other function
-runs on throughout.
+runs on throughout. During the reset the receive buffer waits only for the
+function's TLPs still on their way from its input to its queues and for a
+configuration request of the function that the function manager has not yet
+taken, and the AXI manager waits for nothing of the function, so a stalled
+memory never holds a
+reset: what they still hold of the function is finished as above after the
+reset if need be, in its turn, without slowing or reordering other functions.
+Until it has, the function's transactions pending bit (DEVSTS bit 0) stays
+set.
 
 Link down
 ~~~~~~~~~

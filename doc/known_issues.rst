@@ -42,15 +42,6 @@ Failing tests
 * ``top_single_read``: the completions of one function streaming reads fill
   80.7% of TLP space against 97%. Completions leave the AXI manager one line a
   cycle, its 32 read slots fill, and the reads wait in the receive buffer.
-* ``top_func_reset_shared``: a VF reset with borrowed shared credits in both
-  directions and both memories stalling writes overruns its bound, and the
-  function manager's ``ResetWithinBound`` assertion fires. The AXI manager
-  holds a write of the function whose AW it has presented (AXI does not let
-  it withdraw AWVALID) and counts it busy, and the function's other TLPs in
-  the receive buffer wait behind that write's remaining beat, because they
-  are dropped only when they reach the head of their queue. The fix is to
-  stop counting a reset function's presented write and queued TLPs as busy,
-  with a reset epoch recorded beside each queued TLP.
 * ``top_efficiency_ats`` and ``top_sustained_write_ats`` run the two
   throughput tests with translation on for half of the functions and reach
   88.6% from dev to host (87.4% in Verilator, against 97%) and 12.8%

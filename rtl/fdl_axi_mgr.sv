@@ -108,6 +108,7 @@ module fdl_axi_mgr #(
       .wr_valid_i(wr_valid_i),
       .wr_i(wr_i),
       .wr_ready_o(wr_ready_o),
+      .func_in_reset_i(func_in_reset_i),
       .m_axi_awid_o(m_axi_awid_o),
       .m_axi_awaddr_o(m_axi_awaddr_o),
       .m_axi_awlen_o(m_axi_awlen_o),
@@ -171,9 +172,41 @@ module fdl_axi_mgr #(
       .func_busy_o(read_busy)
   );
 
-  assign func_busy_o = write_busy | read_busy;
+  // A function in reset is never busy here. Its writes are dropped unless their
+  // AW was presented, and those go out whole whenever the memory takes them. Its
+  // reads are answered UR, without AR unless the AR was issued, whenever the
+  // read data of those arrives. Neither depends on the reset lasting, so a
+  // stalled memory never holds the reset.
+  assign func_busy_o = (write_busy | read_busy) & ~func_in_reset_i;
 
   `FDL_ASSERT_KNOWN(BusyKnown, func_busy_o)
   `FDL_ASSERT(NoResponseInReset, !out_of_reset_q |-> !m_axi_bready_o && !m_axi_rready_o)
+
+  // Nothing of a function in reset is issued after its reset began, except the
+  // rest of a write whose AW was presented before: no new AW in any cycle of
+  // the reset, and no new AR after its first cycle (AR is registered, so a read
+  // issued in the cycle before the reset may appear in its first cycle). The W
+  // channel carries only beats of writes whose AW went out (fdl_axi_mgr_wr).
+  logic aw_held_q;
+  logic ar_held_q;
+  logic [NUM_FUNCTIONS-1:0] func_in_reset_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_held_q       <= 1'b0;
+      ar_held_q       <= 1'b0;
+      func_in_reset_q <= '0;
+    end else begin
+      aw_held_q       <= m_axi_awvalid_o && !m_axi_awready_i;
+      ar_held_q       <= m_axi_arvalid_o && !m_axi_arready_i;
+      func_in_reset_q <= func_in_reset_i;
+    end
+  end
+
+  `FDL_ASSERT(NoNewWriteInReset,
+              m_axi_awvalid_o && !aw_held_q |-> !func_in_reset_i[m_axi_awuser_o[FUNC_W-1:0]])
+  `FDL_ASSERT(NoNewReadInReset,
+              m_axi_arvalid_o && !ar_held_q |-> !func_in_reset_q[m_axi_aruser_o[FUNC_W-1:0]])
+  `FDL_ASSERT(NotBusyInReset, (func_busy_o & func_in_reset_i) == '0)
 
 endmodule

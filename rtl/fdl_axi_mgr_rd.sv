@@ -165,6 +165,20 @@ module fdl_axi_mgr_rd #(
 
   slot_req_t slot_req_q[READ_SLOTS];
 
+  // A read offered while its function is in reset, and still waiting for a
+  // slot when the reset ends, is answered UR all the same
+  logic offer_reset_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_reset_q <= 1'b0;
+    end else if (accept) begin
+      offer_reset_q <= 1'b0;
+    end else if (rd_valid_i && func_in_reset_i[rd_i.func]) begin
+      offer_reset_q <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (accept) begin
       slot_req_q[free_slot] <= req_in;
@@ -483,7 +497,7 @@ module fdl_axi_mgr_rd #(
       end else if (alloc_here) begin
         slot_valid_q[s]  <= 1'b1;
         slot_stale_q[s]  <= link_down_i;
-        slot_reset_q[s]  <= func_in_reset_i[rd_i.func];
+        slot_reset_q[s]  <= func_in_reset_i[rd_i.func] || offer_reset_q;
         slot_beat_q[s]   <= 1'b0;
         slot_status_q[s] <= READ_OK;
       end else if (free_here) begin
@@ -561,6 +575,7 @@ module fdl_axi_mgr_rd #(
   `FDL_ASSERT_KNOWN(CplValidKnown, {cpl_line_valid_o, cpl_hdr_valid_o})
   `FDL_COVER(ReadWaitsForPosted, issue_valid && !issue_skip && !ticket_ok)
   `FDL_COVER(ReadSkipped, skip_done)
+  `FDL_COVER(OfferWaitsThroughReset, offer_reset_q && accept && !func_in_reset_i[rd_i.func])
   `FDL_COVER(LineAndHeaderTogether, emit_line && emit_hdr && cur_last)
 
 endmodule

@@ -3,6 +3,12 @@
 // beats with strobes from the byte enables. Every function and VC has its own
 // AWID, and a list per AWID maps each write response back to the retirement
 // slot that the receive buffer gave the write.
+//
+// A write whose function is in reset at any cycle between its offer and the
+// presentation of its AW is dropped: its AW never goes out, its beats are taken
+// and discarded in their turn on W, and its retirement slot finishes when it
+// leaves the head of the AW queue. A write whose AW is already presented goes
+// out whole, since AXI does not let AWVALID fall before AWREADY.
 
 `include "fdl_assert.svh"
 
@@ -15,6 +21,8 @@ module fdl_axi_mgr_wr #(
     input  logic                     wr_valid_i,
     input  fdl_rx_pkg::mgr_wr_beat_t wr_i,
     output logic                     wr_ready_o,
+
+    input logic [NUM_FUNCTIONS-1:0] func_in_reset_i,
 
     output logic [  fdl_pkg::AXI_ID_W-1:0] m_axi_awid_o,
     output logic [fdl_pkg::AXI_ADDR_W-1:0] m_axi_awaddr_o,
@@ -48,8 +56,14 @@ module fdl_axi_mgr_wr #(
   localparam int unsigned WriteIdW = 1 + FUNC_W;
   localparam int unsigned NumWriteIds = 1 << WriteIdW;
   localparam int unsigned IdCountW = RETIRE_W + 1;
-  localparam int unsigned AheadW = RETIRE_W + 2;
   localparam int unsigned BusyW = RETIRE_W + 2;
+  localparam int unsigned AwDepth = 4;
+  localparam int unsigned AwPtrW = $clog2(AwDepth);
+  localparam int unsigned AwCountW = $clog2(AwDepth + 1);
+  // Writes whose AW has left but whose beats have not all left W. Each has a
+  // beat in the three-entry W FIFO, or is the one write whose beats are still
+  // arriving and whose earlier beats have all gone, so three is the most.
+  localparam int unsigned FateDepth = 4;
 
   typedef struct packed {
     logic [AXI_ADDR_W-1:0] addr;
@@ -105,10 +119,10 @@ module fdl_axi_mgr_wr #(
   logic aw_room, w_room;
   logic aw_valid;
   logic w_valid;
+  logic w_pop;
   logic accept;
   logic [1:0] beat_q;
   logic [1:0] beat;
-  logic [2:0] unused_aunused_w_count;
   logic [1:0] unused_w_count;
   info_mem_t wr_mem;
 
@@ -139,22 +153,6 @@ module fdl_axi_mgr_wr #(
   assign w_in.last  = wr_i.eop;
 
   fdl_fifo #(
-      .WIDTH($bits(aw_entry_t)),
-      .DEPTH(4)
-  ) u_aw_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (accept && wr_i.sop),
-      .in_ready_o (aw_room),
-      .in_data_i  (aw_in),
-      .out_valid_o(aw_valid),
-      .out_ready_i(m_axi_awready_i),
-      .out_data_o (aw_head),
-      .count_o    (unused_aunused_w_count)
-  );
-
-  fdl_fifo #(
       .WIDTH($bits(w_entry_t)),
       .DEPTH(3)
   ) u_w_fifo (
@@ -165,19 +163,115 @@ module fdl_axi_mgr_wr #(
       .in_ready_o (w_room),
       .in_data_i  (w_in),
       .out_valid_o(w_valid),
-      .out_ready_i(m_axi_wready_i && m_axi_wvalid_o),
+      .out_ready_i(w_pop),
       .out_data_o (w_head),
       .count_o    (unused_w_count)
   );
 
   // ---------------------------------------------------------------------------
+  // AW queue. Each entry keeps a drop mark, set when the write is accepted for a
+  // function in reset, or in any later cycle that finds its function in reset
+  // before its AW is presented. An offer waiting at the input keeps a mark of
+  // its own, so that a reset that begins and ends while the write waits for
+  // room still drops it.
+
+  aw_entry_t aw_q[AwDepth];
+  logic [AwDepth-1:0] aw_drop_q;
+  logic [AwPtrW-1:0] aw_wr_ptr_q, aw_rd_ptr_q;
+  logic [AwCountW-1:0] aw_count_q;
+  logic aw_push;
+  logic aw_pop;
+  logic aw_fire;
+  logic aw_skip;
+  logic aw_presented_q;
+  logic head_drop;
+  logic offer_reset_q;
+  logic drop_in;
+  logic b_fire;
+
+  assign aw_room  = aw_count_q != AwCountW'(AwDepth);
+  assign aw_valid = aw_count_q != '0;
+  assign aw_head  = aw_q[aw_rd_ptr_q];
+  assign aw_push  = accept && wr_i.sop;
+  assign drop_in  = func_in_reset_i[wr_i.func] || offer_reset_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_reset_q <= 1'b0;
+    end else if (accept) begin
+      offer_reset_q <= 1'b0;
+    end else if (wr_valid_i && wr_i.sop && func_in_reset_i[wr_i.func]) begin
+      offer_reset_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_wr_ptr_q <= '0;
+      aw_rd_ptr_q <= '0;
+      aw_count_q  <= '0;
+    end else begin
+      aw_wr_ptr_q <= aw_wr_ptr_q + AwPtrW'(aw_push);
+      aw_rd_ptr_q <= aw_rd_ptr_q + AwPtrW'(aw_pop);
+      aw_count_q  <= aw_count_q + AwCountW'(aw_push) - AwCountW'(aw_pop);
+    end
+  end
+
+  for (genvar i = 0; i < AwDepth; i++) begin : gen_aw_entry
+    logic here;
+    logic live;
+    logic presented;
+    logic [AwPtrW-1:0] place;
+    assign here = aw_push && aw_wr_ptr_q == AwPtrW'(i);
+    assign place = AwPtrW'(i) - aw_rd_ptr_q;
+    assign live = 32'(place) < 32'(aw_count_q);
+    assign presented = m_axi_awvalid_o && aw_rd_ptr_q == AwPtrW'(i);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        aw_drop_q[i] <= 1'b0;
+      end else if (here) begin
+        aw_drop_q[i] <= drop_in;
+      end else if (live && !presented && func_in_reset_i[aw_q[i].func]) begin
+        aw_drop_q[i] <= 1'b1;
+      end
+    end
+
+    // An entry is read only while the count says it is valid
+    always_ff @(posedge clk_i) begin
+      if (here) begin
+        aw_q[i] <= aw_in;
+      end
+    end
+  end
+
+  // A presented AW stays presented. Any other head whose function is in reset
+  // now, or was since the write was offered, leaves without going out, and
+  // takes the retirement report in a cycle without a write response.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_presented_q <= 1'b0;
+    end else begin
+      aw_presented_q <= m_axi_awvalid_o && !m_axi_awready_i;
+    end
+  end
+
+  assign head_drop = !aw_presented_q && (aw_drop_q[aw_rd_ptr_q] || func_in_reset_i[aw_head.func]);
+  assign aw_skip = aw_valid && head_drop && !b_fire;
+  assign aw_pop = aw_fire || aw_skip;
+
+  // ---------------------------------------------------------------------------
   // AW and W channels; a write's data follows its address by at least a cycle
 
-  logic aw_fire;
   logic w_last_fire;
-  logic [AheadW-1:0] aw_ahead_q;
+  logic fate_valid;
+  logic fate_drop;
+  logic fate_room;
+  logic fate_pop;
+  logic w_discard;
+  logic [$clog2(FateDepth+1)-1:0] unused_fate_count;
 
-  assign m_axi_awvalid_o = aw_valid;
+  assign m_axi_awvalid_o = aw_valid && !head_drop;
   assign m_axi_awid_o = AXI_ID_W'({aw_head.vc, aw_head.func});
   assign m_axi_awaddr_o = aw_head.addr;
   assign m_axi_awlen_o = aw_head.len;
@@ -190,26 +284,38 @@ module fdl_axi_mgr_wr #(
   assign m_axi_awuser_o = AXI_USER_W'(aw_head.func);
   assign aw_fire = m_axi_awvalid_o && m_axi_awready_i;
 
-  assign m_axi_wvalid_o = w_valid && (aw_ahead_q != '0);
+  // The fate of every write whose AW has left, in order: sent on AW, so its
+  // beats go out on W, or dropped, so its beats are taken and discarded
+  fdl_fifo #(
+      .WIDTH(1),
+      .DEPTH(FateDepth)
+  ) u_fate_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (aw_pop),
+      .in_ready_o (fate_room),
+      .in_data_i  (aw_skip),
+      .out_valid_o(fate_valid),
+      .out_ready_i(fate_pop),
+      .out_data_o (fate_drop),
+      .count_o    (unused_fate_count)
+  );
+
+  assign m_axi_wvalid_o = w_valid && fate_valid && !fate_drop;
   assign m_axi_wdata_o = w_head.data;
   assign m_axi_wstrb_o = w_head.strb;
   assign m_axi_wlast_o = w_head.last;
   assign w_last_fire = m_axi_wvalid_o && m_axi_wready_i && m_axi_wlast_o;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      aw_ahead_q <= '0;
-    end else begin
-      aw_ahead_q <= aw_ahead_q + AheadW'(aw_fire) - AheadW'(w_last_fire);
-    end
-  end
+  assign w_discard = w_valid && fate_valid && fate_drop;
+  assign w_pop = (m_axi_wvalid_o && m_axi_wready_i) || w_discard;
+  assign fate_pop = w_last_fire || (w_discard && w_head.last);
 
   // ---------------------------------------------------------------------------
   // Outstanding writes per AWID, oldest first
 
   logic [WriteIdW-1:0] aw_wid;
   logic [WriteIdW-1:0] b_wid;
-  logic b_fire;
   logic [RETIRE_W-1:0] head_slot_q[NumWriteIds];
   logic [RETIRE_W-1:0] tail_slot_q[NumWriteIds];
   logic [RETIRE_W-1:0] next_slot_q[NumWriteIds];
@@ -289,9 +395,14 @@ module fdl_axi_mgr_wr #(
       retire_o <= '0;
       err_o    <= '0;
     end else begin
-      retire_o.valid <= b_fire;
-      retire_o.vc    <= b_wid[WriteIdW-1];
-      retire_o.slot  <= b_slot;
+      retire_o.valid <= b_fire || aw_skip;
+      if (b_fire) begin
+        retire_o.vc    <= b_wid[WriteIdW-1];
+        retire_o.slot  <= b_slot;
+      end else begin
+        retire_o.vc    <= aw_head.vc;
+        retire_o.slot  <= aw_head.slot;
+      end
       err_o          <= '0;
       if (b_fire && b_resp_q != AXI_RESP_OKAY) begin
         err_o.valid         <= 1'b1;
@@ -305,12 +416,13 @@ module fdl_axi_mgr_wr #(
     end
   end
 
-  // Writes held per function, from acceptance to response
+  // Writes held per function, from acceptance to response, or until a dropped
+  // write leaves the AW queue
   logic [FUNC_W-1:0] busy_inc_func[1];
   logic [FUNC_W-1:0] busy_dec_func[1];
 
   assign busy_inc_func[0] = wr_i.func;
-  assign busy_dec_func[0] = b_wid[FUNC_W-1:0];
+  assign busy_dec_func[0] = b_fire ? b_wid[FUNC_W-1:0] : aw_head.func;
 
   fdl_busy_count #(
       .NUM_FUNCTIONS(NUM_FUNCTIONS),
@@ -320,7 +432,7 @@ module fdl_axi_mgr_wr #(
       .rst_ni     (rst_ni),
       .inc_valid_i(accept && wr_i.sop),
       .inc_func_i (busy_inc_func),
-      .dec_valid_i(b_fire),
+      .dec_valid_i(b_fire || aw_skip),
       .dec_func_i (busy_dec_func),
       .busy_o     (func_busy_o)
   );
@@ -333,9 +445,21 @@ module fdl_axi_mgr_wr #(
   `FDL_ASSERT(FirstBeatStartsWrite, accept && beat_q == 2'd0 |-> wr_i.sop)
   `FDL_ASSERT(LastBeatMatchesLength, accept && wr_i.eop |-> beat == 2'(tlp_num_lines(wr_i.hdr
                                      ) - 3'd1))
+  `FDL_ASSERT(FateHasRoom, aw_pop |-> fate_room)
+  // Nothing of a function in reset goes out except the rest of a write whose AW
+  // was presented before the reset began: no new AW, and W beats only for a
+  // write whose AW went out
+  `FDL_ASSERT(NoNewAwInReset,
+              m_axi_awvalid_o && !aw_presented_q |-> !func_in_reset_i[aw_head.func])
+  `FDL_ASSERT(PresentedAwStays, aw_presented_q |-> m_axi_awvalid_o)
+  `FDL_ASSERT(WOnlyAfterAw, m_axi_wvalid_o |-> fate_valid && !fate_drop)
   `FDL_ASSERT_KNOWN(AwValidKnown, m_axi_awvalid_o)
   `FDL_ASSERT_KNOWN(WValidKnown, m_axi_wvalid_o)
   `FDL_COVER(WriteResponseError, b_fire && b_resp_q != AXI_RESP_OKAY)
   `FDL_COVER(SameIdResponseAndAddress, b_fire && aw_fire && b_wid == aw_wid)
+  `FDL_COVER(PresentedWriteInReset, aw_presented_q && func_in_reset_i[aw_head.func])
+  `FDL_COVER(WriteDropped, aw_skip)
+  `FDL_COVER(BeatDiscarded, w_discard)
+  `FDL_COVER(OfferWaitsThroughReset, offer_reset_q && accept)
 
 endmodule

@@ -6,7 +6,8 @@
 // function manager, the message port, the ATC or a UR completion, and every
 // departure returns its credits. This module only wires its parts: the input
 // lanes (fdl_rx_input), allocation (fdl_rx_alloc), queues (fdl_rx_queues),
-// header and line stores (fdl_rx_hdr_store, fdl_rx_line_store), engines
+// header and line stores (fdl_rx_hdr_store, fdl_rx_line_store), the marks of
+// TLPs queued before a reset of their function (fdl_rx_stale), engines
 // (fdl_rx_engine) and dispatch (fdl_rx_dispatch).
 
 `include "fdl_assert.svh"
@@ -169,6 +170,51 @@ module fdl_rx_buffer #(
   );
 
   // ---------------------------------------------------------------------------
+  // Reset marks. Each record is numbered as it is written, so that a TLP queued
+  // before a reset of its function is known as such when it reaches the head.
+
+  rx_hdr_write_t [1:0] hdr_write_numbered;
+  logic [1:0] write_known;
+  logic [1:0][FUNC_W-1:0] write_func;
+  logic [1:0][RX_SEQ_W-1:0] write_seq;
+  logic [1:0] query_known;
+  logic [1:0][FUNC_W-1:0] query_func;
+  logic [1:0][RX_SEQ_W-1:0] query_seq;
+  logic [1:0] item_stale;
+  logic [1:0] item_valid;
+  rx_item_t [1:0] item;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < 2; lane++) begin
+      write_known[lane] = hdr_write[lane].rec.func_known;
+      write_func[lane] = hdr_write[lane].rec.func;
+      hdr_write_numbered[lane] = hdr_write[lane];
+      hdr_write_numbered[lane].rec.seq = write_seq[lane];
+    end
+    for (int unsigned s = 0; s < 2; s++) begin
+      query_known[s] = item_valid[s] && item[s].rec.func_known;
+      query_func[s] = item[s].rec.func;
+      query_seq[s] = item[s].rec.seq;
+    end
+  end
+
+  fdl_rx_stale #(
+      .NUM_FUNCTIONS(NUM_FUNCTIONS)
+  ) u_stale (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .func_in_reset_i(func_in_reset_i),
+      .write_valid_i  (hdr_write_valid),
+      .write_known_i  (write_known),
+      .write_func_i   (write_func),
+      .write_seq_o    (write_seq),
+      .query_known_i  (query_known),
+      .query_func_i   (query_func),
+      .query_seq_i    (query_seq),
+      .stale_o        (item_stale)
+  );
+
+  // ---------------------------------------------------------------------------
   // Queues and the header store
 
   logic [RX_NUM_QUEUES-1:0][RX_SLOT_W-1:0] queue_head;
@@ -199,7 +245,7 @@ module fdl_rx_buffer #(
       .hdr_free_index_o  (hdr_free_index),
       .hdr_free_pop_i    (hdr_free_pop),
       .hdr_write_valid_i (hdr_write_valid),
-      .hdr_write_i       (hdr_write),
+      .hdr_write_i       (hdr_write_numbered),
       .hdr_bank_written_i(hdr_bank_written),
       .open_valid_i      (open_valid),
       .open_slot_i       (open_slot),
@@ -219,9 +265,7 @@ module fdl_rx_buffer #(
   logic [1:0] line_gnt;
   logic [1:0][RX_LINE_IDX_W-1:0] line_next;
   logic [RX_LINE_BANKS-1:0][LINE_W-1:0] line_rdata;
-  logic [1:0] item_valid;
   logic [1:0] item_pop;
-  rx_item_t [1:0] item;
 
   fdl_rx_line_store u_line_store (
       .clk_i            (clk_i),
@@ -277,10 +321,14 @@ module fdl_rx_buffer #(
       .item_valid_i  (item_valid),
       .item_i        (item),
       .item_pop_o    (item_pop),
+      .item_stale_i  (item_stale),
       .np_arrive_i   (np_arrive),
       .np_arrive_vc_i(np_arrive_vc),
       .arrive_known_i(arrive_known),
       .arrive_func_i (arrive_func),
+      .queued_known_i(hdr_write_valid & write_known),
+      .queued_func_i (write_func),
+      .func_in_reset_i(func_in_reset_i),
       .link_down_i   (link_down_i),
       .credit_free_o (credit_free_o),
       .cfg_valid_o   (cfg_valid_o),

@@ -3,6 +3,13 @@
 // non-posted requests that were held across a link down, shares the message
 // port between both sides, and reports credits, function counts and errors as
 // each TLP leaves.
+//
+// A TLP queued before a reset of its function began is handled as the reset
+// requires whenever it reaches the head, even after the reset has ended: a
+// memory write is dropped, a memory read or configuration request is
+// answered UR, unless it is already offered to its consumer. Such a TLP does
+// not keep its function busy, so a reset never waits for the queue ahead of
+// it. It is logged only while the reset lasts.
 
 `include "fdl_assert.svh"
 
@@ -17,13 +24,21 @@ module fdl_rx_dispatch #(
     input  fdl_rx_pkg::rx_item_t [1:0] item_i,
     output logic                 [1:0] item_pop_o,
 
+    // Whether each head TLP was queued before a reset of its function began
+    input logic [1:0] item_stale_i,
+
     // Arrivals, one per lane
     input logic [1:0]                      np_arrive_i,
     input logic [1:0]                      np_arrive_vc_i,
     input logic [1:0]                      arrive_known_i,
     input logic [1:0][fdl_pkg::FUNC_W-1:0] arrive_func_i,
 
-    input logic link_down_i,
+    // Records written into the header store, one per lane
+    input logic [1:0]                      queued_known_i,
+    input logic [1:0][fdl_pkg::FUNC_W-1:0] queued_func_i,
+
+    input logic [NUM_FUNCTIONS-1:0] func_in_reset_i,
+    input logic                     link_down_i,
 
     output fdl_pkg::credit_free_t credit_free_o[2],
 
@@ -60,8 +75,34 @@ module fdl_rx_dispatch #(
   // Headers in the store plus the four that the input pipeline can hold
   localparam int unsigned BusyCountW = $clog2(RX_HDR_CREDITS + 5);
   localparam int unsigned LiveCountW = $clog2(RX_HDR_CREDITS + 8);
+  // TLPs between the input and their header write: the lane FIFOs, the
+  // allocation and the write
+  localparam int unsigned QueuingCountW = 4;
   localparam int unsigned SidePosted = 0;
   localparam int unsigned SideNonPosted = 1;
+
+  // UR completion of a configuration request, as the function manager makes
+  // it for a function in reset. The request header is read in part.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic tlp_hdr_t cfg_ur_header(tlp_hdr_t req);
+    tlp_hdr_t  cpl;
+    info_cpl_t info;
+    info_cfg_t cfg;
+    cfg             = info_cfg_t'(req.info);
+    info            = '0;
+    info.status     = CPL_UR;
+    info.completer  = cfg.target;
+    info.byte_count = 13'd4;
+    cpl             = '0;
+    cpl.tlp_type    = TLP_CPL;
+    cpl.vc          = req.vc;
+    cpl.gen         = req.gen;
+    cpl.req_id      = req.req_id;
+    cpl.tag         = req.tag;
+    cpl.info        = 64'(info);
+    return cpl;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic [1:0] item_valid;
   rx_item_t [1:0] item;
@@ -81,12 +122,30 @@ module fdl_rx_dispatch #(
   logic [NUM_VCS-1:0][RETIRE_W-1:0] retire_tail;
   logic p_msg_req;
   logic p_consumed;
+  logic p_stale;
+  logic p_in_reset;
+  logic p_presented_q;
+  logic p_drop_q;
+  logic p_cut;
+  logic p_dropped;
+  logic p_log;
+  rx_route_e p_route;
 
   assign p_item = item[SidePosted];
   assign p_vc = p_item.rec.hdr.vc;
   assign p_valid = item_valid[SidePosted] && (!p_item.sop || !retire_full[p_vc]);
 
-  assign mgr_wr_valid_o = p_valid && p_item.route == ROUTE_AXI_WR;
+  // A write of a reset is dropped here unless the AXI manager already has its
+  // first beat on offer, in which case the manager drops it. The rest of a
+  // write dropped here follows it.
+  assign p_stale = item_stale_i[SidePosted];
+  assign p_in_reset = p_item.rec.func_known && func_in_reset_i[p_item.rec.func];
+  assign p_cut = p_item.sop && p_stale && p_item.route == ROUTE_AXI_WR && !p_presented_q;
+  assign p_dropped = p_item.sop ? p_cut : p_drop_q;
+  assign p_route = p_dropped ? ROUTE_DROP : p_item.route;
+  assign p_log = (p_item.log_err || p_dropped) && (!p_stale || p_in_reset);
+
+  assign mgr_wr_valid_o = p_valid && p_route == ROUTE_AXI_WR;
   assign mgr_wr_o.hdr = p_item.rec.hdr;
   assign mgr_wr_o.func = p_item.rec.func;
   assign mgr_wr_o.retire_slot = retire_tail[p_vc];
@@ -94,14 +153,14 @@ module fdl_rx_dispatch #(
   assign mgr_wr_o.sop = p_item.sop;
   assign mgr_wr_o.eop = p_item.eop;
 
-  assign p_msg_req = p_valid && p_item.sop && p_item.route == ROUTE_MSG;
+  assign p_msg_req = p_valid && p_item.sop && p_route == ROUTE_MSG;
 
   logic msg_from_np;
   logic np_msg_req;
 
   always_comb begin
     p_consumed = 1'b0;
-    unique case (p_item.route)
+    unique case (p_route)
       ROUTE_AXI_WR: p_consumed = mgr_wr_ready_i;
       ROUTE_MSG: p_consumed = !p_item.sop || (msg_ready_i && !msg_from_np);
       default: p_consumed = 1'b1;
@@ -110,12 +169,24 @@ module fdl_rx_dispatch #(
 
   assign item_pop[SidePosted] = p_valid && p_consumed;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p_presented_q <= 1'b0;
+      p_drop_q      <= 1'b0;
+    end else begin
+      p_presented_q <= mgr_wr_valid_o && p_item.sop && !mgr_wr_ready_i;
+      if (item_pop[SidePosted]) begin
+        p_drop_q <= p_dropped && !p_item.eop;
+      end
+    end
+  end
+
   fdl_rx_retire u_retire (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .append_i     (item_pop[SidePosted] && p_item.sop),
       .append_vc_i  (p_vc),
-      .append_done_i(p_item.route != ROUTE_AXI_WR),
+      .append_done_i(p_route != ROUTE_AXI_WR),
       .tail_slot_o  (retire_tail),
       .full_o       (retire_full),
       .finish_i     (mgr_retire_i),
@@ -133,6 +204,12 @@ module fdl_rx_dispatch #(
   logic np_valid;
   logic np_consumed;
   logic np_err_room;
+  logic np_reset_stale;
+  logic np_in_reset;
+  logic np_cut;
+  logic np_cut_q;
+  logic np_log;
+  logic np_log_q;
   logic [NUM_VCS-1:0][LiveCountW-1:0] np_live_q, np_live_d;
   logic [NUM_VCS-1:0][LiveCountW-1:0] np_stale_q, np_stale_d;
 
@@ -142,8 +219,18 @@ module fdl_rx_dispatch #(
   // A request that was in the buffer at link down is never answered. Once an
   // item is offered to a consumer it stays offered, so the check is skipped.
   assign np_stale = !np_presented_q && (link_down_i || np_stale_q[np_vc] != '0);
-  assign np_route = (np_stale && np_item.sop) ? ROUTE_DROP : np_item.route;
-  assign np_valid = item_valid[SideNonPosted] && (!np_item.log_err || np_err_room);
+
+  // A read of a reset, or a configuration request of a reset that has ended,
+  // is answered UR here. During the reset the function manager answers
+  // configuration requests itself. Both decisions are kept while offered.
+  assign np_reset_stale = item_stale_i[SideNonPosted];
+  assign np_in_reset = np_item.rec.func_known && func_in_reset_i[np_item.rec.func];
+  assign np_cut = np_presented_q ? np_cut_q : np_item.sop && np_reset_stale
+      && (np_item.route == ROUTE_AXI_RD || (np_item.route == ROUTE_CFG && !np_in_reset));
+  assign np_log = np_presented_q ? np_log_q
+      : (np_item.log_err || np_cut) && (!np_reset_stale || np_in_reset);
+  assign np_route = (np_stale && np_item.sop) ? ROUTE_DROP : (np_cut ? ROUTE_UR : np_item.route);
+  assign np_valid = item_valid[SideNonPosted] && (!np_log || np_err_room);
 
   assign mgr_rd_valid_o = np_valid && np_item.sop && np_route == ROUTE_AXI_RD;
   assign mgr_rd_o.hdr = np_item.rec.hdr;
@@ -160,9 +247,8 @@ module fdl_rx_dispatch #(
   assign misc_valid_o = np_valid && np_item.sop && np_route == ROUTE_UR;
   assign misc_desc_o.xlat = '0;
   assign misc_desc_o.func = np_item.rec.func_known ? np_item.rec.func : '0;
-  assign misc_desc_o.hdr = cpl_header(
-      np_item.rec.hdr, np_item.rec.func_known ? np_item.rec.func : '0, CPL_UR, 1'b0
-  );
+  assign misc_desc_o.hdr = (np_item.route == ROUTE_CFG) ? cfg_ur_header(np_item.rec.hdr)
+      : cpl_header(np_item.rec.hdr, np_item.rec.func_known ? np_item.rec.func : '0, CPL_UR, 1'b0);
   assign misc_line_o = '0;
 
   assign np_msg_req = np_valid && np_item.sop && np_route == ROUTE_MSG;
@@ -185,9 +271,13 @@ module fdl_rx_dispatch #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       np_presented_q <= 1'b0;
+      np_cut_q       <= 1'b0;
+      np_log_q       <= 1'b0;
     end else begin
       np_presented_q <= np_valid && np_item.sop && np_route != ROUTE_DROP
           && !item_pop[SideNonPosted];
+      np_cut_q       <= np_cut;
+      np_log_q       <= np_log;
     end
   end
 
@@ -330,7 +420,40 @@ module fdl_rx_dispatch #(
     end
   end
 
-  assign func_busy_o = counted_busy | arriving_busy;
+  // A function in reset is busy only while one of its TLPs is between the
+  // input and its header write, where it is not yet marked as queued before
+  // the reset, or while one of its configuration requests is on offer. Its
+  // other TLPs are dropped or answered UR whenever they reach the head.
+  logic [NUM_FUNCTIONS-1:0] queuing_busy;
+  logic [NUM_FUNCTIONS-1:0] cfg_busy;
+  logic [FUNC_W-1:0] queued_func[2];
+
+  assign queued_func[0] = queued_func_i[0];
+  assign queued_func[1] = queued_func_i[1];
+
+  fdl_busy_count #(
+      .NUM_FUNCTIONS(NUM_FUNCTIONS),
+      .NUM_INC      (2),
+      .NUM_DEC      (2),
+      .COUNT_W      (QueuingCountW)
+  ) u_queuing (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .inc_valid_i(arrive_known_q),
+      .inc_func_i (busy_inc_func),
+      .dec_valid_i(queued_known_i),
+      .dec_func_i (queued_func),
+      .busy_o     (queuing_busy)
+  );
+
+  always_comb begin
+    cfg_busy = '0;
+    if (cfg_valid_o && np_item.rec.func_known) begin
+      cfg_busy[np_item.rec.func] = 1'b1;
+    end
+  end
+
+  assign func_busy_o = (counted_busy & ~func_in_reset_i) | arriving_busy | queuing_busy | cfg_busy;
   assign busy_inc_func[0] = arrive_func_q[0];
   assign busy_inc_func[1] = arrive_func_q[1];
   assign busy_dec_func[0] = leave_func_q[0];
@@ -367,8 +490,8 @@ module fdl_rx_dispatch #(
     np_err.hdr = np_item.rec.hdr;
   end
 
-  assign p_logs = leave[SidePosted] && p_item.log_err;
-  assign np_err_push = leave[SideNonPosted] && np_item.log_err && np_route != ROUTE_DROP;
+  assign p_logs = leave[SidePosted] && p_log;
+  assign np_err_push = leave[SideNonPosted] && np_log && np_route != ROUTE_DROP;
   assign np_err_pop = np_err_valid && !p_logs;
 
   fdl_fifo #(
@@ -408,7 +531,17 @@ module fdl_rx_dispatch #(
   `FDL_ASSERT(MsgHeld, msg_valid_o && !msg_ready_i |=> msg_valid_o && $stable(msg_o))
   `FDL_ASSERT(UrHeld, misc_valid_o && !misc_ready_i |=> misc_valid_o && $stable(misc_desc_o))
   `FDL_ASSERT_KNOWN(FreeKnown, {credit_free_o[0].valid, credit_free_o[1].valid})
+  `FDL_ASSERT(CutOnlyFirstBeat, item_valid[SideNonPosted] && np_cut |-> np_item.sop)
+  `FDL_ASSERT(NoWriteOfResetOffered,
+              mgr_wr_valid_o && mgr_wr_o.sop && !p_presented_q |-> !(p_stale && p_item.sop))
+  `FDL_ASSERT(NoReadOfResetOffered, mgr_rd_valid_o && !np_presented_q |-> !np_reset_stale)
+  `FDL_ASSERT(QueuedNotBusyInReset,
+              (func_busy_o & func_in_reset_i & ~(arriving_busy | queuing_busy | cfg_busy)) == '0)
   `FDL_COVER(StaleDrop, item_pop[SideNonPosted] && np_stale && np_item.sop)
+  `FDL_COVER(WriteOfResetDropped, item_pop[SidePosted] && p_cut)
+  `FDL_COVER(WriteDroppedAfterReset, item_pop[SidePosted] && p_cut && !p_in_reset)
+  `FDL_COVER(ReadOfResetAnswered, item_pop[SideNonPosted] && np_cut && np_item.route == ROUTE_AXI_RD)
+  `FDL_COVER(ConfigAfterResetAnswered, item_pop[SideNonPosted] && np_cut && np_item.route == ROUTE_CFG)
   `FDL_COVER(MessageContention, p_msg_req && np_msg_req)
 
 endmodule

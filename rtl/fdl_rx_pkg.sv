@@ -25,6 +25,10 @@ package fdl_rx_pkg;
   parameter int unsigned RETIRE_DEPTH = 64;
   parameter int unsigned RETIRE_W = $clog2(RETIRE_DEPTH);
 
+  // Number of a record among its function's records, to tell those queued
+  // before the function's latest reset (fdl_rx_stale)
+  parameter int unsigned RX_SEQ_W = 10;
+
   // Stored with every header
   typedef struct packed {
     tlp_hdr_t                 hdr;
@@ -32,6 +36,7 @@ package fdl_rx_pkg;
     logic                     func_known;
     logic [RX_LINE_IDX_W-1:0] first_line;
     logic [TICKET_W-1:0]      ticket;
+    logic [RX_SEQ_W-1:0]      seq;
   } rx_rec_t;
 
   // One lane of the input pair, with the target function of a first beat

@@ -49,6 +49,7 @@ rtl/fdl_rx_alloc.sv
 rtl/fdl_rx_queues.sv
 rtl/fdl_rx_hdr_store.sv
 rtl/fdl_rx_line_store.sv
+rtl/fdl_rx_stale.sv
 rtl/fdl_rx_buffer.sv
 rtl/fdl_rx_dispatch.sv
 rtl/fdl_rx_engine.sv

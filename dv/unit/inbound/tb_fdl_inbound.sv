@@ -10,6 +10,12 @@ module tb_fdl_inbound;
   localparam int unsigned RateFillCycles = 40;
   // Cycles from acceptance to the invalidation port: input pair FIFO, allocation
   localparam int unsigned InvLatency = 3;
+  // Reset with the write channels stalled: how long the reset is held, and
+  // within how many cycles of its start the function must read idle, which
+  // the reset sequencer needs for its end
+  localparam int unsigned StallResetCycles = 200;
+  localparam int unsigned StallIdleBound = 64;
+  localparam int unsigned QuietCycles = 4;
   localparam longint unsigned PfBase = 64'h0000_0001_0000_0000;
   localparam int unsigned PfLog2 = 20;
   localparam longint unsigned VfBase = 64'h0000_0002_0000_0000;
@@ -197,6 +203,7 @@ module tb_fdl_inbound;
   } version_t;
 
   logic ar_stall;
+  logic w_stall;
   logic [7:0] ref_mem[longint unsigned];
   version_t history[longint unsigned][$];
   logic [7:0] axi_mem[longint unsigned];
@@ -269,8 +276,12 @@ module tb_fdl_inbound;
   longint unsigned inv_busy_at_accept[int unsigned];
   longint unsigned inv_port_busy;
 
+  function automatic logic reset_mode();
+    return mode == "reset" || mode == "reset_stall";
+  endfunction
+
   function automatic logic flexible_func(int unsigned func);
-    return mode == "reset" && func == ResetFunc;
+    return reset_mode() && func == ResetFunc;
   endfunction
 
   // A request accepted before the link came back may be dropped unanswered
@@ -303,7 +314,7 @@ module tb_fdl_inbound;
   endfunction
 
   function automatic logic flexible_addr(longint unsigned addr);
-    return mode == "reset" && addr >= bar_addr(ResetFunc, 0) && addr < bar_addr(ResetFunc + 1, 0);
+    return reset_mode() && addr >= bar_addr(ResetFunc, 0) && addr < bar_addr(ResetFunc + 1, 0);
   endfunction
 
   // Memory write of len DWs at a random DW inside a function's BAR
@@ -767,6 +778,28 @@ module tb_fdl_inbound;
   end
 
   // ---------------------------------------------------------------------------
+  // No new AW of a function in reset: only one presented before may stay
+
+  logic aw_held;
+  int unsigned stalled_aw;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_held <= 1'b0;
+      stalled_aw = 0;
+    end else begin
+      if (awvalid && !aw_held && func_in_reset[awuser[FUNC_W-1:0]]) begin
+        $error("new AW of function %0d in reset", awuser[FUNC_W-1:0]);
+        errors++;
+      end
+      if (awvalid && aw_held && func_in_reset[awuser[FUNC_W-1:0]] && cycle == event_start + 1) begin
+        stalled_aw++;
+      end
+      aw_held <= awvalid && !awready;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // AXI subordinate with random backpressure and reordered responses
 
   typedef struct {
@@ -825,8 +858,8 @@ module tb_fdl_inbound;
       if (arvalid && arready) begin
         ar_queue.push_back('{id: arid, addr: araddr, len: int'(arlen) + 1});
       end
-      awready <= all_ready || ($urandom_range(0, 3) != 0);
-      wready  <= all_ready || ($urandom_range(0, 3) != 0);
+      awready <= (all_ready || ($urandom_range(0, 3) != 0)) && !w_stall;
+      wready  <= (all_ready || ($urandom_range(0, 3) != 0)) && !w_stall;
       arready <= (all_ready || ($urandom_range(0, 3) != 0)) && !ar_stall;
     end
   end
@@ -973,6 +1006,30 @@ module tb_fdl_inbound;
     lines.delete();
   endtask
 
+  // A configuration request of the reset function that the buffer answers UR
+  // after the reset: the next expected request of its VC
+  function automatic logic cfg_of_reset(tlp_hdr_t cpl);
+    info_cfg_t cfg;
+    if (!reset_mode() || expect_cfg[cpl.vc].size() == 0) return 1'b0;
+    cfg = info_cfg_t'(expect_cfg[cpl.vc][0].info);
+    return request_key(expect_cfg[cpl.vc][0]) == request_key(cpl) && int'(cfg.target) == ResetFunc;
+  endfunction
+
+  // As the function manager answers a function in reset
+  task automatic check_cfg_ur(txq_desc_t desc);
+    info_cpl_t info;
+    tlp_hdr_t req;
+    req  = expect_cfg[desc.hdr.vc][0];
+    info = info_cpl_t'(desc.hdr.info);
+    if (desc.hdr.tlp_type != TLP_CPL || info.status != CPL_UR || int'(info.completer) != ResetFunc
+        || int'(desc.func) != ResetFunc || info.byte_count != 13'd4 || info.lower_addr != '0
+        || desc.hdr.req_id != req.req_id || desc.hdr.len_dw != '0) begin
+      $error("UR for configuration request tag %0d: type %h status %0d completer %0d count %0d",
+             desc.hdr.tag, desc.hdr.tlp_type, info.status, info.completer, info.byte_count);
+      errors++;
+    end
+  endtask
+
   // The completion port takes lines as the transmit queues do: only while the
   // header on offer still lacks some, and the header together with its last line
   logic cpl_line_offer;
@@ -1020,6 +1077,9 @@ module tb_fdl_inbound;
         if (!expect_ur.exists(tag) && expect_cpl.exists(tag) && expect_cpl[tag].flexible) begin
           check_cpl(misc_desc.hdr, misc_desc.func, expect_cpl[tag], no_lines);
           expect_cpl.delete(tag);
+        end else if (!expect_ur.exists(tag) && cfg_of_reset(misc_desc.hdr)) begin
+          check_cfg_ur(misc_desc);
+          void'(expect_cfg[misc_desc.hdr.vc].pop_front());
         end else if (!expect_ur.exists(tag)) begin
           $error("unexpected UR completion tag %0d", tag);
           errors++;
@@ -1124,6 +1184,7 @@ module tb_fdl_inbound;
     event_start = 0;
     event_end = 0;
     ar_stall = 1'b0;
+    w_stall = 1'b0;
     // Reset may start at either value, so look only after the first edge
     @(posedge clk);
     wait (rst_n);
@@ -1153,6 +1214,36 @@ module tb_fdl_inbound;
       func_in_reset[ResetFunc] <= 1'b0;
       event_end  = cycle;
       event_done = 1'b1;
+    end else if (mode == "reset_stall") begin
+      // The write channels stall from before the reset to after it, so writes
+      // of the function wait at the AXI manager and in the queue behind it.
+      // The function must read idle all the same, with no new AW of its own.
+      longint unsigned idle_at;
+      int unsigned quiet;
+      w_stall = 1'b1;
+      repeat (100) @(posedge clk);
+      func_in_reset[ResetFunc] <= 1'b1;
+      event_start = cycle;
+      ar_stall = 1'b0;
+      idle_at = 0;
+      quiet = 0;
+      repeat (StallResetCycles) begin
+        @(posedge clk);
+        quiet = (buf_busy[ResetFunc] || mgr_busy[ResetFunc]) ? 0 : quiet + 1;
+        if (quiet == QuietCycles && idle_at == 0) idle_at = cycle;
+      end
+      if (idle_at == 0 || idle_at > event_start + StallIdleBound) begin
+        $error("function %0d with stalled writes was first idle for %0d cycles at cycle %0d, its reset began at %0d",
+               ResetFunc, QuietCycles, idle_at, event_start);
+        errors++;
+      end
+      $display("reset_stall: function idle %0d cycles after its reset began, %0d AW held",
+               idle_at - event_start, stalled_aw);
+      func_in_reset[ResetFunc] <= 1'b0;
+      event_end  = cycle;
+      event_done = 1'b1;
+      repeat (50) @(posedge clk);
+      w_stall = 1'b0;
     end else if (mode == "linkdown") begin
       int unsigned down_cycles;
       if (!$value$plusargs("down=%d", down_cycles)) down_cycles = 4;

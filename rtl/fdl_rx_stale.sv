@@ -1,0 +1,93 @@
+// Receive buffer reset marks: tells which queued TLPs belong to a function
+// reset that has begun since they were queued.
+//
+// Every record is numbered per function as it is written, and every function
+// keeps the number of its next record and a boundary, the number of its first
+// record queued after its latest reset. While a function is in reset the
+// boundary follows the next number, so every TLP of the function queued
+// before the reset or during it is behind the boundary, and stays behind it
+// whatever happens later. The dispatch asks about the TLP at the head of each
+// side: one behind the boundary is dropped or answered UR even after the reset
+// has ended, and the function's reset does not wait for it.
+//
+// A function never holds more TLPs than there are header credits (384), so
+// numbers ten bits wide tell the order of any two of its TLPs. The boundary
+// is kept at most 512 numbers behind the next number.
+
+`include "fdl_assert.svh"
+
+module fdl_rx_stale #(
+    parameter int unsigned NUM_FUNCTIONS = fdl_pkg::NUM_FUNCTIONS
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic [NUM_FUNCTIONS-1:0] func_in_reset_i,
+
+    // Records written, lane 0 first, and the numbers they get
+    input  logic [1:0]                                      write_valid_i,
+    input  logic [1:0]                                      write_known_i,
+    input  logic [1:0][                fdl_pkg::FUNC_W-1:0] write_func_i,
+    output logic [1:0][            fdl_rx_pkg::RX_SEQ_W-1:0] write_seq_o,
+
+    // The TLP at the head of each side, and whether it is behind its boundary
+    input  logic [1:0]                                      query_known_i,
+    input  logic [1:0][                fdl_pkg::FUNC_W-1:0] query_func_i,
+    input  logic [1:0][            fdl_rx_pkg::RX_SEQ_W-1:0] query_seq_i,
+    output logic [1:0]                                      stale_o
+);
+
+  import fdl_pkg::*;
+  import fdl_rx_pkg::*;
+
+  localparam logic [RX_SEQ_W-1:0] MaxLag = RX_SEQ_W'(1 << (RX_SEQ_W - 1));
+
+  logic [RX_SEQ_W-1:0] next_q[NUM_FUNCTIONS];
+  logic [RX_SEQ_W-1:0] fresh_q[NUM_FUNCTIONS];
+  logic [1:0] write;
+
+  assign write[0] = write_valid_i[0] && write_known_i[0];
+  assign write[1] = write_valid_i[1] && write_known_i[1];
+
+  // Lane 1 follows lane 0 when both write a record of one function
+  assign write_seq_o[0] = next_q[write_func_i[0]];
+  assign write_seq_o[1] = next_q[write_func_i[1]]
+      + RX_SEQ_W'(write[0] && write_func_i[0] == write_func_i[1]);
+
+  for (genvar f = 0; f < NUM_FUNCTIONS; f++) begin : gen_func
+    logic [1:0] adds;
+    logic [RX_SEQ_W-1:0] next_d;
+    logic [RX_SEQ_W-1:0] lag;
+
+    assign adds = 2'(write[0] && write_func_i[0] == FUNC_W'(f))
+        + 2'(write[1] && write_func_i[1] == FUNC_W'(f));
+    assign next_d = next_q[f] + RX_SEQ_W'(adds);
+    assign lag = next_d - fresh_q[f];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        next_q[f]  <= '0;
+        fresh_q[f] <= '0;
+      end else begin
+        next_q[f] <= next_d;
+        if (func_in_reset_i[f]) begin
+          fresh_q[f] <= next_d;
+        end else if (lag > MaxLag) begin
+          fresh_q[f] <= next_d - MaxLag;
+        end
+      end
+    end
+
+    `FDL_ASSERT(LagInRange, next_q[f] - fresh_q[f] <= MaxLag)
+  end
+
+  // Behind the boundary when the distance from it, taken modulo the number
+  // width, is at least half the range
+  for (genvar s = 0; s < 2; s++) begin : gen_query
+    logic [RX_SEQ_W-1:0] distance;
+    assign distance = query_seq_i[s] - fresh_q[query_func_i[s]];
+    assign stale_o[s] = query_known_i[s]
+        && (func_in_reset_i[query_func_i[s]] || distance[RX_SEQ_W-1]);
+  end
+
+endmodule
