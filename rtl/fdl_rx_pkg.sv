@@ -25,6 +25,10 @@ package fdl_rx_pkg;
   parameter int unsigned RETIRE_DEPTH = 64;
   parameter int unsigned RETIRE_W = $clog2(RETIRE_DEPTH);
 
+  // Number of a record among its function's records, to tell those queued
+  // before the function's latest reset (fdl_rx_stale)
+  parameter int unsigned RX_SEQ_W = 10;
+
   // Stored with every header
   typedef struct packed {
     tlp_hdr_t                 hdr;
@@ -32,7 +36,22 @@ package fdl_rx_pkg;
     logic                     func_known;
     logic [RX_LINE_IDX_W-1:0] first_line;
     logic [TICKET_W-1:0]      ticket;
+    logic [RX_SEQ_W-1:0]      seq;
   } rx_rec_t;
+
+  // One lane of the input pair, with the target function of a first beat
+  typedef struct packed {
+    logic            valid;
+    rx_beat_t        beat;
+    logic [FUNC_W:0] target;
+  } rx_lane_t;
+
+  // Header write into a bank, a cycle after allocation
+  typedef struct packed {
+    logic [RX_HDR_BANK_W-1:0] bank;
+    logic [RX_HDR_ADDR_W-1:0] addr;
+    rx_rec_t                  rec;
+  } rx_hdr_write_t;
 
   typedef enum logic [2:0] {
     ROUTE_DROP   = 3'd0,
