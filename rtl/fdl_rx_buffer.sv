@@ -549,23 +549,19 @@ module fdl_rx_buffer #(
     hdr_write_q[1].addr <= hdr_free_index[bank1];
     hdr_write_q[1].rec  <= rec1;
   end
-  // Credits taken, one report per accepted TLP
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      credit_take_o[0] <= '0;
-      credit_take_o[1] <= '0;
-    end else begin
-      credit_take_o[0].valid  <= enq0;
-      credit_take_o[0].is_np  <= is_non_posted(head[0].beat.hdr.tlp_type);
-      credit_take_o[0].vc     <= head[0].beat.hdr.vc;
-      credit_take_o[0].shared <= head[0].beat.hdr.sh;
-      credit_take_o[0].lines  <= tlp_num_lines(head[0].beat.hdr);
-      credit_take_o[1].valid  <= enq1;
-      credit_take_o[1].is_np  <= is_non_posted(head[1].beat.hdr.tlp_type);
-      credit_take_o[1].vc     <= head[1].beat.hdr.vc;
-      credit_take_o[1].shared <= head[1].beat.hdr.sh;
-      credit_take_o[1].lines  <= tlp_num_lines(head[1].beat.hdr);
-    end
+  // Credits are taken as a TLP enters, in that cycle, so that every take of a
+  // link session reaches the credit manager before link down ends the session
+  always_comb begin
+    credit_take_o[0].valid  = req0_valid_i && pair_ready && req0_i.sop;
+    credit_take_o[0].is_np  = is_non_posted(req0_i.hdr.tlp_type);
+    credit_take_o[0].vc     = req0_i.hdr.vc;
+    credit_take_o[0].shared = req0_i.hdr.sh;
+    credit_take_o[0].lines  = tlp_num_lines(req0_i.hdr);
+    credit_take_o[1].valid  = req1_valid_i && pair_ready && req1_i.sop;
+    credit_take_o[1].is_np  = is_non_posted(req1_i.hdr.tlp_type);
+    credit_take_o[1].vc     = req1_i.hdr.vc;
+    credit_take_o[1].shared = req1_i.hdr.sh;
+    credit_take_o[1].lines  = tlp_num_lines(req1_i.hdr);
   end
 
   // ---------------------------------------------------------------------------

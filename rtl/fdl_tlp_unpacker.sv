@@ -578,8 +578,11 @@ module fdl_tlp_unpacker
       .count_o    (unused_l1_count)
   );
 
-  assign req0_valid_o = pair_valid && pair_out.l0_valid && !l0_done_q;
-  assign req1_valid_o = pair_valid && pair_out.l1_valid && !l1_done_q;
+  // Nothing is offered while the link is down, because the queue is being
+  // flushed and a TLP taken then would reach the receive buffer after its
+  // session had ended
+  assign req0_valid_o = pair_valid && pair_out.l0_valid && !l0_done_q && !link_down_i;
+  assign req1_valid_o = pair_valid && pair_out.l1_valid && !l1_done_q && !link_down_i;
   assign req0_o = pair_out.l0;
   assign req1_o = pair_out.l1;
   assign req0_take = req0_valid_o && req0_ready_i;
@@ -792,9 +795,9 @@ module fdl_tlp_unpacker
   // Assertions
 
   `FDL_ASSERT(Req0HeldWhileStalled,
-              req0_valid_o && !req0_ready_i && !link_down_i |=> req0_valid_o && $stable(req0_o))
+              req0_valid_o && !req0_ready_i |=> link_down_i || (req0_valid_o && $stable(req0_o)))
   `FDL_ASSERT(Req1HeldWhileStalled,
-              req1_valid_o && !req1_ready_i && !link_down_i |=> req1_valid_o && $stable(req1_o))
+              req1_valid_o && !req1_ready_i |=> link_down_i || (req1_valid_o && $stable(req1_o)))
   `FDL_ASSERT(Req1NotBeforeReq0, req1_take && req0_valid_o && req0_o.sop |-> req0_take)
   `FDL_ASSERT(PairQueueNeverOverflows, pair_push |-> pair_ready)
   `FDL_ASSERT(LaneQueuesInStep, unused_l1_valid == pair_valid && unused_l1_count == pair_count)
