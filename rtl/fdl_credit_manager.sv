@@ -27,13 +27,17 @@ module fdl_credit_manager
     output tx_debit_pool_t    debit_pool_o
 );
 
-  logic session, up;
+  logic session, rx_session, up;
   logic conf_valid;
   credit_update_t conf, rx_side_cu;
   logic [8:0] cap_hdr, cap_data;
 
   assign session = (link_state_i == LINK_INIT) || (link_state_i == LINK_UP);
   assign up = (link_state_i == LINK_UP);
+
+  // The receive path flushes only at link down and takes TLPs through a retrain,
+  // so the receive session lasts until then
+  assign rx_session = (link_state_i != LINK_DOWN);
 
   fdl_credit_tx u_tx (
       .clk_i          (clk_i),
@@ -60,7 +64,7 @@ module fdl_credit_manager
   ) u_rx (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .session_i         (session),
+      .session_i         (rx_session),
       .up_i              (up),
       .flit_boundary_i   (flit_boundary_i),
       .credit_take_i     (credit_take_i),
