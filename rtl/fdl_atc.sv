@@ -536,7 +536,6 @@ module fdl_atc #(
       error_event[0].func_known <= 1'b1;
       error_event[0].func <= s4_q.func;
       error_event[0].code <= fault ? ERR_TRANS_FAULT : ERR_CPL_TIMEOUT;
-      error_event[0].uncorrectable <= 1'b0;
       error_event[0].hdr <= fault_hdr;
     end
   end

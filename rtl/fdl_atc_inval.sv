@@ -162,7 +162,6 @@ module fdl_atc_inval
       err_o.func_known <= 1'b1;
       err_o.func <= arriving.func;
       err_o.code <= ERR_UNSUPPORTED;
-      err_o.uncorrectable <= 1'b0;
       err_o.hdr <= inv_i;
     end
   end

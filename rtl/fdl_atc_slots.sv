@@ -324,7 +324,6 @@ module fdl_atc_slots
       err_o.func_known <= 1'b1;
       err_o.func <= req_function(cpl_hdr_q.req_id);
       err_o.code <= cpl_match ? ERR_TRANS_FAULT : ERR_UNEXPECTED_CPL;
-      err_o.uncorrectable <= 1'b0;
       err_o.hdr <= cpl_hdr_q;
     end
   end

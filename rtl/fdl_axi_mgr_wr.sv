@@ -298,7 +298,6 @@ module fdl_axi_mgr_wr #(
         err_o.func_known    <= 1'b1;
         err_o.func          <= b_wid[FUNC_W-1:0];
         err_o.code          <= ERR_AXI_MGR_RESP;
-        err_o.uncorrectable <= 1'b1;
         err_o.hdr.tlp_type  <= TLP_MWR;
         err_o.hdr.vc        <= b_wid[WriteIdW-1];
       end

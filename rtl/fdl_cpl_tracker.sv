@@ -796,14 +796,12 @@ module fdl_cpl_tracker #(
         err_o.func_known    <= int'(req_function(cpl1_hdr.req_id)) < NUM_FUNCTIONS;
         err_o.func          <= req_function(cpl1_hdr.req_id);
         err_o.code          <= cpl1_err_code;
-        err_o.uncorrectable <= cpl1_err_code != ERR_UNEXPECTED_CPL;
         err_o.hdr           <= cpl1_hdr;
       end else if (sweep_timeout_logged) begin
         err_o.valid         <= 1'b1;
         err_o.func_known    <= 1'b1;
         err_o.func          <= sweep_func;
         err_o.code          <= ERR_CPL_TIMEOUT;
-        err_o.uncorrectable <= 1'b1;
         err_o.hdr.tlp_type  <= TLP_MRD;
         err_o.hdr.tag       <= TAG_W'(sweep_tag);
         err_o.hdr.gen       <= gen_q[sweep_tag];

@@ -296,7 +296,6 @@ module fdl_dma_read #(
         err_q.func_known    <= int'(func) < NUM_FUNCTIONS;
         err_q.func          <= func;
         err_q.code          <= ERR_AXI_SUB_BURST;
-        err_q.uncorrectable <= 1'b0;
         err_q.hdr.tlp_type  <= TLP_MRD;
         err_q.hdr.req_id    <= 16'(func);
         err_q.hdr.info      <= head_q.addr;

@@ -613,7 +613,6 @@ module fdl_dma_write #(
         err_q.func_known    <= int'(stage2_q.func) < NUM_FUNCTIONS;
         err_q.func          <= stage2_q.func;
         err_q.code          <= ERR_AXI_SUB_BURST;
-        err_q.uncorrectable <= 1'b0;
         err_q.hdr.tlp_type  <= TLP_MWR;
         err_q.hdr.req_id    <= 16'(stage2_q.func);
         err_q.hdr.info      <= {stage2_q.line, {(64 - LineAddrW) {1'b0}}};

@@ -3,8 +3,9 @@
 // Every source may report one event a cycle and all of them are logged in the cycle after
 // they arrive, so nothing is queued and nothing can be lost. Each event sets the bit of its
 // code in its function's status (or in the global status when the function is unknown), the
-// first event since the log was cleared is kept whole, and an uncorrectable event contains
-// its function when that function's containment enable is set.
+// first event since the log was cleared is kept whole, and an event whose code is marked
+// uncorrectable in fdl_pkg contains its function when that function's containment enable is
+// set, whichever unit reported it.
 
 `include "fdl_assert.svh"
 
@@ -100,7 +101,7 @@ module fdl_err_log #(
         first_source = SrcIdxWidth'(source);
         if (event_q[source].func_known && (int'(event_q[source].func) < int'(NUM_FUNCTIONS))) begin
           func_set[event_q[source].func][event_q[source].code] = 1'b1;
-          if (event_q[source].uncorrectable) begin
+          if (ERR_UNCORRECTABLE[event_q[source].code]) begin
             contain_set[event_q[source].func] = 1'b1;
           end
         end else begin

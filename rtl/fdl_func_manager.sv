@@ -289,7 +289,6 @@ module fdl_func_manager #(
       err_q.func_known <= target_valid;
       err_q.func <= target;
       err_q.code <= ERR_UNSUPPORTED;
-      err_q.uncorrectable <= 1'b0;
       err_q.hdr <= req_hdr_q;
     end
   end

@@ -579,14 +579,12 @@ module fdl_msg_port #(
       err_q.func_known <= 1'b1;
       err_q.func <= req_function(cpl_in_q.hdr.req_id);
       err_q.code <= ERR_UNEXPECTED_CPL;
-      err_q.uncorrectable <= 1'b0;
       err_q.hdr <= cpl_in_q.hdr;
     end else if (tx_drop) begin
       err_q.valid <= 1'b1;
       err_q.func_known <= 1'b1;
       err_q.func <= req_function(tx_hdr_q.req_id);
       err_q.code <= ERR_UNSUPPORTED;
-      err_q.uncorrectable <= 1'b0;
       err_q.hdr <= tx_hdr_q;
     end
   end

@@ -421,9 +421,13 @@ package fdl_pkg;
     logic              func_known;
     logic [FUNC_W-1:0] func;
     err_code_e         code;
-    logic              uncorrectable;
     tlp_hdr_t          hdr;
   } err_event_t;
+
+  // Uncorrectable codes, bit n for code n, whichever unit reports them
+  localparam logic [15:0] ERR_UNCORRECTABLE = (16'd1 << ERR_MALFORMED) |
+      (16'd1 << ERR_CPL_STATUS) | (16'd1 << ERR_POISONED) | (16'd1 << ERR_CPL_TIMEOUT) |
+      (16'd1 << ERR_TRANS_FAULT) | (16'd1 << ERR_AXI_MGR_RESP);
 
   // Event counters, one pulse each
   typedef enum int unsigned {

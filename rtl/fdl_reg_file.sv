@@ -329,7 +329,7 @@ module fdl_reg_file #(
             first_event_i.func,
             first_event_i.code,
             1'b0,
-            first_event_i.uncorrectable,
+            ERR_UNCORRECTABLE[first_event_i.code],
             first_event_i.func_known,
             first_valid_i
           };

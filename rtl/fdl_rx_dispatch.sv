@@ -359,7 +359,6 @@ module fdl_rx_dispatch #(
     p_err.func_known = p_item.rec.func_known;
     p_err.func = p_item.rec.func;
     p_err.code = ERR_UNSUPPORTED;
-    p_err.uncorrectable = 1'b1;
     p_err.hdr = p_item.rec.hdr;
     np_err = p_err;
     np_err.func_known = np_item.rec.func_known;

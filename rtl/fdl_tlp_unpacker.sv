@@ -738,7 +738,6 @@ module fdl_tlp_unpacker
       err_d.func_known = 1'b1;
       err_d.func = req_function(hdr.req_id);
       err_d.code = cut_off ? ERR_LINK_DOWN : ERR_MALFORMED;
-      err_d.uncorrectable = 1'b0;
       err_d.hdr = hdr;
     end
   end
