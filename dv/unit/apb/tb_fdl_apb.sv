@@ -121,6 +121,14 @@ module tb_fdl_apb;
     $error("%s", message);
   endtask
 
+  // Uncorrectable column of the table of error codes in the register map
+  function automatic bit table_uncorrectable(int code);
+    case (code)
+      1, 4, 5, 6, 7, 8: return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Register model
   // ---------------------------------------------------------------------------
@@ -543,25 +551,12 @@ module tb_fdl_apb;
 
     // Two errors in one cycle from two sources: status of both, first log of source 0
     header = tlp_hdr_t'({$urandom(), $urandom(), $urandom(), $urandom()});
+    checked_access(1, RegContainEn0, 32'h0, 4'hF);
     checked_access(1, RegContainEn1, 32'h0000_0004, 4'hF);
     checked_access(1, RegIrqEnable, 32'h0000_0002, 4'hF);
     @(negedge clk);
-    err[0] = '{
-        valid: 1'b1,
-        func_known: 1'b1,
-        func: 6'd5,
-        code: ERR_POISONED,
-        uncorrectable: 1'b0,
-        hdr: header
-    };
-    err[1] = '{
-        valid: 1'b1,
-        func_known: 1'b1,
-        func: 6'd34,
-        code: ERR_CPL_TIMEOUT,
-        uncorrectable: 1'b1,
-        hdr: '0
-    };
+    err[0] = '{valid: 1'b1, func_known: 1'b1, func: 6'd5, code: ERR_POISONED, hdr: header};
+    err[1] = '{valid: 1'b1, func_known: 1'b1, func: 6'd34, code: ERR_CPL_TIMEOUT, hdr: '0};
     @(negedge clk);
     err[0].valid = 1'b0;
     err[1].valid = 1'b0;
@@ -574,7 +569,7 @@ module tb_fdl_apb;
     apb_access(0, RegFuncErrBase + 16'(4 * 34), '0, 4'h0, rdata, slverr, completed);
     if (rdata !== (32'd1 << ERR_CPL_TIMEOUT)) fail($sformatf("function 34 status %h", rdata));
     apb_access(0, RegFirstInfo, '0, 4'h0, rdata, slverr, completed);
-    if (rdata !== {18'd0, 6'd5, 4'(ERR_POISONED), 4'b0011}) begin
+    if (rdata !== {18'd0, 6'd5, 4'(ERR_POISONED), 1'b0, table_uncorrectable(5), 2'b11}) begin
       fail($sformatf("first error info %h", rdata));
     end
     for (int word = 0; word < 4; word++) begin
@@ -601,6 +596,63 @@ module tb_fdl_apb;
     model_value[RegIrqEnable]  = '0;
   endtask
 
+  // Every code from source 1, for a function with containment enabled and then with its
+  // function unknown. Containment and FIRST_ERR_INFO.UNCORRECTABLE follow the table, and an
+  // event without a known function contains nothing.
+  localparam int unsigned ContainFunc = 40;
+
+  task automatic containment_by_code();
+    logic [31:0] rdata;
+    logic [31:0] expected;
+    logic [31:0] compare_mask;
+    logic slverr;
+    bit completed;
+    bit mark;
+
+    apb_access(1, RegContainEn1, 32'd1 << (ContainFunc - 32), 4'hF, rdata, slverr, completed);
+    for (int code = 1; code <= 11; code++) begin
+      for (int known = 1; known >= 0; known--) begin
+        mark = table_uncorrectable(code);
+        @(negedge clk);
+        err[1] = '{
+            valid: 1'b1,
+            func_known: known[0],
+            func: 6'(ContainFunc),
+            code: err_code_e'(code),
+            hdr: tlp_hdr_t'({$urandom(), $urandom(), $urandom(), $urandom()})
+        };
+        @(negedge clk);
+        err[1].valid = 1'b0;
+        repeat (4) @(posedge clk);
+
+        checks++;
+        if (func_contained !== ((known && mark) ? func_vec_t'(1) << ContainFunc : '0)) begin
+          fail($sformatf("code %0d, known %0d: contained %h", code, known, func_contained));
+        end
+        apb_access(0, RegFirstInfo, '0, 4'h0, rdata, slverr, completed);
+        expected = {18'd0, 6'(ContainFunc), 4'(code), 1'b0, mark, known[0], 1'b1};
+        // The function field is not defined while FUNC_KNOWN is clear
+        compare_mask = known ? 32'hFFFF_FFFF : 32'hFFFF_C0FF;
+        if (!completed || slverr || (rdata & compare_mask) !== (expected & compare_mask)) begin
+          fail($sformatf("code %0d, known %0d: info %h, not %h", code, known, rdata, expected));
+        end
+
+        apb_access(1, RegContained0 + 16'h0004, 32'd1 << (ContainFunc - 32), 4'hF, rdata, slverr,
+                   completed);
+        apb_access(1, RegFuncErrBase + 16'(4 * ContainFunc), 32'hFFFF, 4'hF, rdata, slverr,
+                   completed);
+        apb_access(1, RegGlobalErr, 32'hFFFF, 4'hF, rdata, slverr, completed);
+        apb_access(1, RegFirstInfo, 32'h1, 4'hF, rdata, slverr, completed);
+        apb_access(1, RegIrqStatus, 32'h7, 4'hF, rdata, slverr, completed);
+      end
+    end
+    apb_access(1, RegContainEn1, 32'h0, 4'hF, rdata, slverr, completed);
+    model_value[RegContainEn1] = '0;
+    repeat (4) @(posedge clk);
+    checks++;
+    if (func_contained !== '0 || irq !== 1'b0) fail("containment or interrupt left set");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -623,6 +675,7 @@ module tb_fdl_apb;
       if (access % 25 == 0) check_outputs();
     end
     counters_and_errors();
+    containment_by_code();
 
     // Resets, each round at a new ratio
     for (int round = 0; round < int'(ResetRounds); round++) begin
