@@ -24,11 +24,14 @@ Not built or not run
 * The cover task of the credit proof does not reach a shared-pool take within
   its 24 cycles, so ``make formal`` fails on it. It failed the same way before
   the latest credit changes. The credit proof itself is bounded at 26 cycles
-  and spends most of them on link initialization.
-* The specification does not say which error codes are uncorrectable, so the
-  containment rule has no expected value and no test. ``top_error_irq``
-  checks the error log, the pending vectors, the first-error log and the
-  interrupt.
+  and spends most of them on link initialization. Its harness connects the
+  two credit halves itself and still ends the receive session at a retrain,
+  where ``fdl_credit_manager`` now ends it only at link down. The proof was
+  not rerun after that change.
+* Containment by error code is checked in the APB unit test
+  (``fdl_apb_unit``), for every code with and without a known function, but
+  no top-level test yet makes a function contained. ``top_error_irq`` checks
+  the error log, the pending vectors, the first-error log and the interrupt.
 * Place and route and the equivalence check of a netlist have no make target.
 
 Failing tests
@@ -58,10 +61,6 @@ Failing tests
   holds the W channel for a round trip to the host, as the specification
   allows, and the random traffic gives every request a page of its own, so
   82% to 87% of translated requests miss.
-* ``top_link_down_func_reset``: the host credit receiver's
-  ``NoTakeBetweenSessions`` assertion fires in both simulators, a credit take
-  between two link sessions. The test passed before the last merges of the
-  transmit, credit and receive changes and has not been triaged since.
 * Ten top-level tests fail in Verilator only, and pass in the other
   simulator: ``top_link_down_phy``, ``top_link_down_software``,
   ``top_link_down_retrain``, ``top_link_down_partition``,
@@ -178,6 +177,12 @@ Receive path
 * The completion tracker answers the outstanding reads of a reset function
   through its sweep, one tag a cycle, within 515 cycles rather than at once. At
   link down it answers every read at once.
+* A request TLP whose first beat has entered the receive buffer when the link
+  goes down loses the rest of its beats in the unpacker's flush. The receive
+  buffer keeps that TLP open, so its queue's head never becomes ready and the
+  next TLP started on its lane breaks the ``Lane0StartsWhenClosed`` or
+  ``Lane1StartsWhenClosed`` assertion. This was found by reading the RTL, and
+  no test has been seen to reach it.
 * ``fdl_rx_buffer.sv`` holds about 1,060 lines and is not yet split.
 
 Translation
@@ -216,12 +221,13 @@ Translation
 * The translation tests do not cover a link down with translations or
   invalidations open, an invalidation beyond the queue of 32 (the unit test
   does), or the translation fault logs in the error registers.
-* With ``+ats_percent=50`` added by hand, five other top-level tests fail in
-  the simulator: ``top_func_reset`` trips ``ResetWithinBound`` for VF 2,
-  ``top_reset_dev_core`` trips the host credit receiver's
-  ``NoTakeBetweenSessions`` and ``TakeCovered`` assertions around the dev core
-  reset, and ``top_reset_host_core`` leaves a translated dev read without a
-  response after the host core reset. These three are not yet triaged.
+* With ``+ats_percent=50`` added by hand, four other top-level tests failed in
+  the simulator: ``top_func_reset`` trips ``ResetWithinBound`` for VF 2, and
+  ``top_reset_host_core`` leaves a translated dev read without a response
+  after the host core reset. These two are not yet triaged, nor rerun since.
+  The fifth, ``top_reset_dev_core``, reported a credit take after its link
+  session had ended. That is fixed, and the case runs in the suite as
+  ``top_reset_dev_core_ats``.
   ``top_link_down`` gets OKAY for a write that the model registered while the
   link was down, which the specification allows, so the model is at fault, and
   ``top_shared_pool`` never borrows because write misses slow the writes.
