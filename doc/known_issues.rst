@@ -32,6 +32,11 @@ Not built or not run
   (``fdl_apb_unit``), for every code with and without a known function, but
   no top-level test yet makes a function contained. ``top_error_irq`` checks
   the error log, the pending vectors, the first-error log and the interrupt.
+* ``top_link_down_func_reset`` and ``top_reset_dev_core_ats`` have not been
+  run in Verilator since credits are taken as a TLP enters the receive
+  buffer. They pass in the other simulator. Nor has the whole block been
+  synthesized since, and the take now reaches the credit manager in the cycle
+  the unpacker hands the TLP over.
 * Place and route and the equivalence check of a netlist have no make target.
 
 Failing tests
