@@ -53,8 +53,6 @@ module fdl_rx_alloc
     output logic [1:0][ RX_LINE_IDX_W-1:0] chain_from_o,
     output logic [1:0][ RX_LINE_IDX_W-1:0] chain_to_o,
 
-    output credit_free_t credit_take_o[2],
-
     // Invalidation requests
     output logic     inv_valid_o,
     output tlp_hdr_t inv_o,
@@ -394,25 +392,6 @@ module fdl_rx_alloc
   assign chain_from_o = prev_line_q;
   assign chain_to_o = lane_new_line;
 
-  // Credits taken, one report per accepted TLP
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      credit_take_o[0] <= '0;
-      credit_take_o[1] <= '0;
-    end else begin
-      credit_take_o[0].valid  <= enq0;
-      credit_take_o[0].is_np  <= is_non_posted(head[0].beat.hdr.tlp_type);
-      credit_take_o[0].vc     <= head[0].beat.hdr.vc;
-      credit_take_o[0].shared <= head[0].beat.hdr.sh;
-      credit_take_o[0].lines  <= tlp_num_lines(head[0].beat.hdr);
-      credit_take_o[1].valid  <= enq1;
-      credit_take_o[1].is_np  <= is_non_posted(head[1].beat.hdr.tlp_type);
-      credit_take_o[1].vc     <= head[1].beat.hdr.vc;
-      credit_take_o[1].shared <= head[1].beat.hdr.sh;
-      credit_take_o[1].lines  <= tlp_num_lines(head[1].beat.hdr);
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // Checks
 
@@ -429,7 +408,6 @@ module fdl_rx_alloc
   `FDL_ASSERT(Lane1ContinuesOpen,
               head_valid && head[1].valid && !head[1].beat.sop |-> open_valid_q[1])
   `FDL_ASSERT(InvHeld, inv_valid_o && !inv_ready_i |=> inv_valid_o && $stable(inv_o))
-  `FDL_ASSERT_KNOWN(TakeKnown, {credit_take_o[0].valid, credit_take_o[1].valid})
   `FDL_COVER(TwoArrivals, enq0 && enq1)
   `FDL_COVER(SplitPair, do0 && !head_pop)
   `FDL_COVER(TwoLineWrites, write0 && write1)

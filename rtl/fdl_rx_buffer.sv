@@ -107,7 +107,8 @@ module fdl_rx_buffer #(
       .arrive_known_o(arrive_known),
       .arrive_func_o (arrive_func),
       .np_arrive_o   (np_arrive),
-      .np_arrive_vc_o(np_arrive_vc)
+      .np_arrive_vc_o(np_arrive_vc),
+      .credit_take_o (credit_take_o)
   );
 
   // ---------------------------------------------------------------------------
@@ -163,7 +164,6 @@ module fdl_rx_buffer #(
       .chain_o           (chain),
       .chain_from_o      (chain_from),
       .chain_to_o        (chain_to),
-      .credit_take_o     (credit_take_o),
       .inv_valid_o       (inv_valid_o),
       .inv_o             (inv_o),
       .inv_ready_i       (inv_ready_i)

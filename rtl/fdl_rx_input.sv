@@ -30,7 +30,10 @@ module fdl_rx_input #(
     output logic [1:0]                      arrive_known_o,
     output logic [1:0][fdl_pkg::FUNC_W-1:0] arrive_func_o,
     output logic [1:0]                      np_arrive_o,
-    output logic [1:0]                      np_arrive_vc_o
+    output logic [1:0]                      np_arrive_vc_o,
+
+    // Credits taken, one report per TLP
+    output fdl_pkg::credit_free_t credit_take_o[2]
 );
 
   import fdl_pkg::*;
@@ -71,6 +74,21 @@ module fdl_rx_input #(
   always_comb begin
     in_target0 = target_of(req0_i.hdr);
     in_target1 = target_of(req1_i.hdr);
+  end
+
+  // Credits are taken as a TLP enters, in that cycle, so that every take of a
+  // link session reaches the credit manager before link down ends the session
+  always_comb begin
+    credit_take_o[0].valid  = req0_valid_i && pair_ready && req0_i.sop;
+    credit_take_o[0].is_np  = is_non_posted(req0_i.hdr.tlp_type);
+    credit_take_o[0].vc     = req0_i.hdr.vc;
+    credit_take_o[0].shared = req0_i.hdr.sh;
+    credit_take_o[0].lines  = tlp_num_lines(req0_i.hdr);
+    credit_take_o[1].valid  = req1_valid_i && pair_ready && req1_i.sop;
+    credit_take_o[1].is_np  = is_non_posted(req1_i.hdr.tlp_type);
+    credit_take_o[1].vc     = req1_i.hdr.vc;
+    credit_take_o[1].shared = req1_i.hdr.sh;
+    credit_take_o[1].lines  = tlp_num_lines(req1_i.hdr);
   end
 
   // Function counts start as a TLP enters, so that a function reset cannot end
@@ -221,5 +239,6 @@ module fdl_rx_input #(
   assign np_arrive_vc_o = {req1_i.hdr.vc, req0_i.hdr.vc};
 
   `FDL_ASSERT_KNOWN(ReadyKnown, pair_ready)
+  `FDL_ASSERT_KNOWN(TakeKnown, {credit_take_o[0].valid, credit_take_o[1].valid})
 
 endmodule
