@@ -19,11 +19,16 @@ module fdl_tb_apb_driver
     apb.pprot = '0;
   end
 
+  // Set when the last access was cut short by preset_ni, as a manager on the
+  // same APB reset would drop it
+  bit aborted = 1'b0;
+
   // Returns 0 in completed when pready never came
   task automatic access (input bit write, input logic [APB_ADDR_W-1:0] addr,
                          input logic [APB_DATA_W-1:0] wdata, output logic [APB_DATA_W-1:0] rdata,
                          output logic slverr, output bit completed);
     int waited;
+    aborted = 1'b0;
     apb.psel <= 1'b1;
     apb.penable <= 1'b0;
     apb.pwrite <= write;
@@ -37,13 +42,38 @@ module fdl_tb_apb_driver
     rdata = '0;
     slverr = 1'b0;
     for (waited = 0; waited < TIMEOUT; waited++) begin
-      @(posedge pclk_i);
+      @(posedge pclk_i or negedge preset_ni);
+      if (!preset_ni) begin
+        aborted = 1'b1;
+        break;
+      end
       if (apb.pready === 1'b1) begin
         completed = 1;
         rdata = apb.prdata;
         slverr = apb.pslverr;
         break;
       end
+    end
+    apb.psel <= 1'b0;
+    apb.penable <= 1'b0;
+  endtask
+
+  // Drives a write whose manager is not under preset_ni, for cycles APB cycles,
+  // and counts the cycles in which pready was seen
+  task automatic offer_write(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] wdata,
+                             input int cycles, output int ready_seen);
+    ready_seen = 0;
+    apb.psel <= 1'b1;
+    apb.penable <= 1'b0;
+    apb.pwrite <= 1'b1;
+    apb.paddr <= addr;
+    apb.pwdata <= wdata;
+    apb.pstrb <= 4'hF;
+    @(posedge pclk_i);
+    apb.penable <= 1'b1;
+    repeat (cycles) begin
+      @(posedge pclk_i);
+      if (apb.pready === 1'b1) ready_seen++;
     end
     apb.psel <= 1'b0;
     apb.penable <= 1'b0;

@@ -66,6 +66,57 @@ module fdl_tb_axi_manager
     inflight = 0;
   endfunction
 
+  function automatic bit write_idle();
+    return aw_queue.size() == 0 && w_queue.size() == 0 && aw_current == null &&
+        w_current == null && !bus.awvalid && !bus.wvalid;
+  endfunction
+
+  function automatic bit read_idle();
+    return ar_queue.size() == 0 && ar_current == null && !bus.arvalid;
+  endfunction
+
+  function automatic bit idle();
+    return write_idle() && read_idle();
+  endfunction
+
+  // Presents a request at once, between clock edges, so that the next edge
+  // samples it; the channels it uses must be idle
+  function automatic void offer_now(fdl_tb_txn txn);
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+    if (txn.is_write ? !write_idle() : !read_idle())
+      tb_error($sformatf("%s s_axi offer_now on a busy channel", side_name(SIDE)));
+    inflight++;
+    if (txn.is_write) begin
+      aw_current = txn;
+      w_current = txn;
+      w_beat = 0;
+      bus.awid <= txn.axi_id;
+      bus.awaddr <= txn.axi_addr;
+      bus.awlen <= 8'(txn.beats - 1);
+      bus.awsize <= txn.size;
+      bus.awburst <= txn.burst;
+      bus.awlock <= 1'b0;
+      bus.awuser <= user_bits(txn);
+      bus.awvalid <= 1'b1;
+      w_beat_data(txn, 0, data, strb);
+      bus.wdata <= data;
+      bus.wstrb <= strb;
+      bus.wlast <= (txn.beats == 1);
+      bus.wvalid <= 1'b1;
+    end else begin
+      ar_current = txn;
+      bus.arid <= txn.axi_id;
+      bus.araddr <= txn.axi_addr;
+      bus.arlen <= 8'(txn.beats - 1);
+      bus.arsize <= txn.size;
+      bus.arburst <= txn.burst;
+      bus.arlock <= 1'b0;
+      bus.aruser <= user_bits(txn);
+      bus.arvalid <= 1'b1;
+    end
+  endfunction
+
   function automatic logic [AXI_USER_W-1:0] user_bits(fdl_tb_txn txn);
     return {txn.is_write ? txn.relaxed : 1'b0, 3'(txn.tc), 6'(txn.func)};
   endfunction

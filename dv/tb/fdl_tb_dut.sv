@@ -251,6 +251,14 @@ module fdl_tb_dut
   ))
   else tb_error("message port output changed while stalled");
 
+  // The APB side takes no transfer while preset_ni is low
+  logic held_in_preset = 1'b0;
+  always @(posedge pclk_i) held_in_preset <= !preset_ni;
+
+  a_preset_pready :
+  assert property (@(posedge pclk_i) !preset_ni && held_in_preset |-> !(apb.psel && apb.pready))
+  else tb_error("pready_o answered an APB access while preset_ni is low");
+
   // APB transfers complete, with an error while the core is in reset
   a_apb_completes :
   assert property (@(posedge pclk_i) disable iff (!preset_ni)

@@ -37,6 +37,22 @@ module fdl_tb_msg_agent
     return send_queue.size() + waiting.num() + ((current != null) ? 1 : 0);
   endfunction
 
+  function automatic bit idle();
+    return send_queue.size() == 0 && current == null && !raw_sending && !msg.tx_valid;
+  endfunction
+
+  // Presents a request at once, between clock edges, so that the next edge
+  // samples it
+  function automatic void offer_now(fdl_tb_cfg_req req);
+    if (!idle() || free_tags.size() == 0)
+      tb_error($sformatf("%s message port offer_now while busy", side_name(SIDE)));
+    current = req;
+    current.tag = TAG_W'(free_tags.pop_front());
+    msg.tx_hdr <= request_header(current);
+    msg.tx_data <= {{(MSG_DATA_W - 32) {1'b0}}, current.wdata};
+    msg.tx_valid <= 1'b1;
+  endfunction
+
   function automatic void flush();
     send_queue.delete();
     waiting.delete();

@@ -7,6 +7,7 @@ package fdl_tb_pkg;
   `include "fdl_tb_txn.svh"
   `include "fdl_tb_cfg_model.svh"
   `include "fdl_tb_ats_host.svh"
+  `include "fdl_tb_err_model.svh"
   `include "fdl_tb_ref.svh"
   `include "fdl_tb_link_mon.svh"
 

@@ -47,6 +47,12 @@ class fdl_tb_ref;
   fdl_tb_txn_list func_list[int];
   fdl_tb_txn all_txns[$];
   fdl_tb_ats_host ats;
+  fdl_tb_err_model err[2];
+
+  // Headers seen on the wire, by sending side: memory requests by address and
+  // completions with an error status
+  tlp_hdr_t req_hdr[2][longint unsigned];
+  tlp_hdr_t bad_cpl_hdr[2][$];
 
   // TC to VC as seen on the wire, learned and then held to
   int tc_vc[2][8];
@@ -65,6 +71,7 @@ class fdl_tb_ref;
     for (int s = 0; s < 2; s++) begin
       cfg[s]   = new();
       image[s] = new();
+      err[s]   = new();
       for (int t = 0; t < 8; t++) tc_vc[s][t] = -1;
     end
   endfunction
@@ -147,6 +154,12 @@ class fdl_tb_ref;
         (settled && !cfg[txn.side].bus_master(txn.func));
     if (txn.side == DEV && cfg[DEV].ats_enable[txn.func]) translate(txn);
     if (!txn.is_write && txn.target_func < 0) txn.expect_slverr = 1;
+    // A contained requester fails at once; a contained completer answers UR or drops
+    if (err[txn.side].contained[txn.func]) txn.expect_slverr = 1;
+    if (txn.target_func >= 0 && err[txn.target_side].contained[txn.target_func]) begin
+      txn.target_dropped = 1;
+      if (!txn.is_write) txn.expect_slverr = 1;
+    end
     // Around a reset or link down the link state is not known to the cycle
     if (disrupted || unsure[txn.side][txn.func] ||
         (txn.target_func >= 0 && unsure[txn.target_side][txn.target_func])) begin
@@ -161,7 +174,8 @@ class fdl_tb_ref;
     if (!pages.exists(page_num)) pages[page_num] = new();
     page = pages[page_num];
     if (txn.is_write) begin
-      if (!txn.expect_slverr && txn.target_func >= 0) page.writers.push_back(txn);
+      if (!txn.expect_slverr && txn.target_func >= 0 && !txn.target_dropped)
+        page.writers.push_back(txn);
     end else begin
       if (page.reader != null) tb_error($sformatf("two reads on page %0h", page_num));
       page.reader = txn;
@@ -353,7 +367,8 @@ class fdl_tb_ref;
     txn.t_addr = longint'(cycle);
     txn.addr_done = 1;
     if (txn.translated) ats.translated_dma++;
-    if (!txn.expect_slverr && txn.target_func >= 0 && !txn.landing_optional) begin
+    if (!txn.expect_slverr && txn.target_func >= 0 && !txn.landing_optional &&
+        !txn.target_dropped) begin
       list = get_list(order_list, order_key(txn.side, txn.func, txn.tc));
       list.items.push_back(txn);
       list = get_list(func_list, txn.side * 64 + txn.func);
@@ -371,7 +386,7 @@ class fdl_tb_ref;
         if (txn.alt_map != null) image[txn.target_side].forget(txn.alt_addr + longint'(i));
         if (txn.landing_optional || txn.alt_map != null)
           image[txn.target_side].forget(txn.addr + longint'(i));
-        else if (txn.target_func >= 0)
+        else if (txn.target_func >= 0 && !txn.target_dropped)
           image[txn.target_side].put(txn.addr + longint'(i), txn.wdata[i]);
       end
     end else begin
@@ -670,7 +685,7 @@ class fdl_tb_ref;
       if (write.resp_done) retire_writer(write);
       return;
     end
-    if (write.expect_slverr || write.target_func < 0) begin
+    if (write.expect_slverr || write.target_func < 0 || write.target_dropped) begin
       if (write.resp_done) try_release(write.addr >> 12, write.target_side);
       return;
     end
@@ -719,6 +734,8 @@ class fdl_tb_ref;
     tb_check(int'(user[5:0]) == read.target_func && user[9:6] == 0, $sformatf(
              "far ARUSER %0h, function %0d expected: %s", user, read.target_func, read.describe()));
     check_landing(read, addr);
+    tb_check(!read.target_dropped || read.slverr_ok, {
+             "read reached the memory of a contained function: ", read.describe()});
     if (!read.far_ar_seen) begin
       read.far_ar_seen = 1;
       read.t_far_ar = longint'(cycle);
@@ -748,9 +765,18 @@ class fdl_tb_ref;
   // Wire monitor
   function void on_wire_tlp(int from_side, tlp_hdr_t hdr);
     info_mem_t mem;
+    info_cpl_t cpl;
     longint unsigned addr;
     fdl_tb_page page;
     int block;
+    if (hdr.tlp_type == TLP_MWR || hdr.tlp_type == TLP_MRD) begin
+      mem = info_mem_t'(hdr.info);
+      req_hdr[from_side][{mem.addr_dw, 2'b00}] = hdr;
+    end
+    if (hdr.tlp_type == TLP_CPL || hdr.tlp_type == TLP_CPLD) begin
+      cpl = info_cpl_t'(hdr.info);
+      if (cpl.status != CPL_SC) bad_cpl_hdr[from_side].push_back(hdr);
+    end
     if (from_side == HOST) ats.on_host_wire(hdr);
     if (from_side == DEV) begin
       fdl_tb_xlat_map dead;
@@ -884,7 +910,7 @@ class fdl_tb_ref;
       if (txn.aborted) continue;
       if (!txn.resp_done) return 0;
       if (txn.is_write && !txn.landed && !txn.landing_optional && !txn.expect_slverr &&
-          txn.target_func >= 0 && txn.resp == AXI_RESP_OKAY)
+          txn.target_func >= 0 && !txn.target_dropped && txn.resp == AXI_RESP_OKAY)
         return 0;
     end
     return 1;
@@ -897,7 +923,7 @@ class fdl_tb_ref;
       if (txn.aborted) continue;
       tb_check(txn.resp_done, {"no response: ", txn.describe()});
       if (txn.is_write && txn.resp_done && txn.resp == AXI_RESP_OKAY && !txn.expect_slverr &&
-          !txn.landing_optional && txn.target_func >= 0)
+          !txn.landing_optional && txn.target_func >= 0 && !txn.target_dropped)
         tb_check(
             txn.landed, $sformatf(
             "write never landed (%0d of %0d bytes): %s", txn.far_bytes, txn.nbytes, txn.describe()

@@ -38,6 +38,8 @@ class fdl_tb_txn;
   bit slverr_ok;
   bit landing_optional;
   bit must_err_beat[];
+  // A request to a contained function is dropped or answered UR by the completer
+  bit target_dropped;
 
   // Read data expected at AR time
   byte unsigned exp_data[];

@@ -202,6 +202,7 @@ module tb_fdl_top;
   `include "tb_fdl_top_reconfig_tests.svh"
   `include "tb_fdl_top_ats_tests.svh"
   `include "tb_fdl_top_rx_tests.svh"
+  `include "tb_fdl_top_reset_tests.svh"
 
   // Each test runs in a process of its own, picked by name. The C++ build of
   // the testbench inlines every task into the process that calls it, so a single
@@ -278,6 +279,8 @@ module tb_fdl_top;
   `FDL_TOP_TEST(ats_vf_reset)
   `FDL_TOP_TEST(ats_shared_arid)
   `FDL_TOP_TEST(rx_dense)
+  `FDL_TOP_TEST(reset_dev_apb)
+  `FDL_TOP_TEST(reset_host_apb)
 
 `undef FDL_TOP_TEST
 

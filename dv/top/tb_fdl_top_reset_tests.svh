@@ -1,0 +1,349 @@
+// APB reset, first-cycle access and containment tests of the top level
+
+localparam logic [15:0] REG_LINK_STATUS = 16'h000C;
+localparam logic [15:0] REG_TC_VC_MAP = 16'h0010;
+localparam logic [15:0] REG_BAR_SIZE = 16'h0014;
+localparam logic [15:0] REG_PART_P1 = 16'h002C;
+localparam logic [15:0] REG_IRQ_STAT = 16'h0040;
+localparam logic [15:0] REG_IRQ_EN = 16'h0044;
+localparam logic [15:0] REG_GLOBAL_ERR = 16'h0048;
+localparam logic [15:0] REG_FIRST_INFO = 16'h0050;
+localparam logic [15:0] REG_FIRST_HDR = 16'h0054;
+localparam logic [15:0] REG_CONTAIN_EN = 16'h0100;
+localparam logic [15:0] REG_CONTAINED = 16'h0108;
+localparam logic [15:0] REG_PENDING = 16'h0118;
+
+// Requests issued only while hold_issue of their side is clear
+bit hold_issue[2] = '{0, 0};
+
+task automatic held_traffic(int side, int size_low, int size_high);
+  fdl_tb_txn txn;
+  while (!gen_stop[side]) begin
+    random_request(side, size_low, size_high, 1, txn);
+    if (txn == null) break;
+    while ((hold_issue[side] || mgr_inflight(side) >= max_outstanding[side]) && !gen_stop[side])
+      @(posedge clk);
+    if (gen_stop[side]) break;
+    ref_model.register(txn);
+    if (side == DEV) u_dev_dma.push(txn);
+    else u_host_mmio.push(txn);
+  end
+endtask
+
+// Holds new requests back until both s_axi ports and the message port of side
+// are idle, while the requests already issued go on
+task automatic quiesce_ports(int side);
+  int waited;
+  hold_issue[DEV] = 1;
+  hold_issue[HOST] = 1;
+  waited = 0;
+  while (!(u_dev_dma.idle() && u_host_mmio.idle() &&
+           ((side == DEV) ? u_dev_msg.idle() : u_host_msg.idle()))) begin
+    @(posedge clk);
+    waited++;
+    if (waited > 20000) fail_now("request ports never went idle");
+  end
+endtask
+
+function automatic fdl_tb_cfg_req cfg_read_req(int target, int reg_num);
+  fdl_tb_cfg_req req;
+  logic [31:0] value;
+  bit accepted;
+  req = new(0, 0, reg_num, '0, 4'hF);
+  accepted = ref_model.cfg[target].read_value(0, reg_num, value);
+  req.check_data = 1;
+  req.exp_data = value;
+  req.exp_status = accepted ? CPL_SC : CPL_UR;
+  return req;
+endfunction
+
+// Offers, between two clock edges, a DMA write and read on s_axi of side, a
+// write and a read from the peer toward the m_axi port of side, and a message
+// port request of side, then checks at the next edge that all are presented.
+// With must_fail every AXI request must end with SLVERR.
+task automatic offer_every_port(int side, bit must_fail, bit msg_status_any,
+                                output fdl_tb_cfg_req request);
+  fdl_tb_txn offers[4];
+  int func;
+  func = rng.range(0, active_funcs - 1);
+  offers[0] = make_txn(side, 1, (side == DEV) ? func : 0, 0, 0, (side == DEV) ? 0 : func, 256, 4);
+  offers[1] = make_txn(side, 0, (side == DEV) ? func : 0, 0, 0, (side == DEV) ? 0 : func, 256, 4);
+  offers[2] = make_txn(1 - side, 1, (side == DEV) ? 0 : func, 0, 0, (side == DEV) ? func : 0, 256,
+                       4);
+  offers[3] = make_txn(1 - side, 0, (side == DEV) ? 0 : func, 0, 0, (side == DEV) ? func : 0, 256,
+                       4);
+  foreach (offers[i]) begin
+    if (offers[i] == null) fail_now("no free page for a first-cycle request");
+    if (must_fail) offers[i].expect_slverr = 1;
+    ref_model.register(offers[i]);
+    if (must_fail) offers[i].slverr_ok = 0;
+  end
+  request = cfg_read_req(1 - side, fdl_tb_cfg_model::REG_ID);
+  request.status_any = msg_status_any;
+  if (side == DEV) begin
+    u_dev_dma.offer_now(offers[0]);
+    u_dev_dma.offer_now(offers[1]);
+    u_host_mmio.offer_now(offers[2]);
+    u_host_mmio.offer_now(offers[3]);
+    u_dev_msg.offer_now(request);
+  end else begin
+    u_host_mmio.offer_now(offers[0]);
+    u_host_mmio.offer_now(offers[1]);
+    u_dev_dma.offer_now(offers[2]);
+    u_dev_dma.offer_now(offers[3]);
+    u_host_msg.offer_now(request);
+  end
+  @(posedge clk);
+  tb_check(rst_n[side] === 1'b1, "first-cycle offers sampled while the core is in reset");
+  if (side == DEV) begin
+    tb_check(s_axi_dev.awvalid === 1'b1 && s_axi_dev.wvalid === 1'b1 &&
+             s_axi_dev.arvalid === 1'b1 && msg_dev.tx_valid === 1'b1 &&
+             s_axi_host.awvalid === 1'b1 && s_axi_host.arvalid === 1'b1,
+             "a dev first-cycle request was not presented in the first cycle");
+  end else begin
+    tb_check(s_axi_host.awvalid === 1'b1 && s_axi_host.wvalid === 1'b1 &&
+             s_axi_host.arvalid === 1'b1 && msg_host.tx_valid === 1'b1 &&
+             s_axi_dev.awvalid === 1'b1 && s_axi_dev.arvalid === 1'b1,
+             "a host first-cycle request was not presented in the first cycle");
+  end
+endtask
+
+task automatic apb_raw(int side, bit write, logic [15:0] addr, logic [31:0] wdata,
+                       output logic [31:0] rdata, output logic slverr, output bit completed,
+                       output bit aborted);
+  if (side == DEV) begin
+    u_dev_apb.access(write, addr, wdata, rdata, slverr, completed);
+    aborted = u_dev_apb.aborted;
+  end else begin
+    u_host_apb.access(write, addr, wdata, rdata, slverr, completed);
+    aborted = u_host_apb.aborted;
+  end
+endtask
+
+// APB cycles of an ordinary read, from its start on a pclk edge to its end
+task automatic apb_latency(int side, output int cycles);
+  logic [31:0] rdata;
+  logic slverr;
+  bit completed;
+  bit aborted;
+  realtime begun;
+  realtime period;
+  @(posedge pclk);
+  begun = $realtime;
+  @(posedge pclk);
+  period = $realtime - begun;
+  begun = $realtime;
+  apb_raw(side, 0, REG_ID, '0, rdata, slverr, completed, aborted);
+  cycles = int'(($realtime - begun) / period);
+  tb_check(completed && !slverr && rdata == BLOCK_ID, "ordinary APB read of ID failed");
+endtask
+
+// Error, containment and interrupt registers of side against the model
+task automatic err_check(int side);
+  fdl_tb_err_model model;
+  logic [31:0] words[NUM_FUNCTIONS];
+  logic [31:0] value;
+  logic [31:0] irq_status;
+  int expected;
+  model = ref_model.err[side];
+  for (int f = 0; f < NUM_FUNCTIONS; f++) begin
+    apb_read(side, REG_FUNC_ERR + 16'(4 * f), words[f]);
+    tb_check(((words[f] ^ model.status[f]) & ~model.maybe[f]) == 0, $sformatf(
+             "%s status word of function %0d is %08h, expected %08h (open bits %08h)",
+             side_name(side), f, words[f], model.status[f], model.maybe[f]));
+  end
+  apb_read(side, REG_GLOBAL_ERR, value);
+  tb_check(((value ^ model.global_status) & ~model.global_maybe) == 0, $sformatf(
+           "%s global status %08h, expected %08h", side_name(side), value, model.global_status));
+  for (int w = 0; w < 2; w++) begin
+    apb_read(side, REG_PENDING + 16'(4 * w), value);
+    for (int b = 0; b < 32; b++) begin
+      expected = model.pending(32 * w + b);
+      if (expected < 0) expected = (words[32*w+b] != 0);
+      tb_check(value[b] == expected[0], $sformatf(
+               "%s pending bit of function %0d is %0d, expected %0d", side_name(side), 32 * w + b,
+               value[b], expected));
+    end
+    apb_expect(side, REG_CONTAIN_EN + 16'(4 * w), model.contain_word(w, 1), 1'b0);
+    apb_expect(side, REG_CONTAINED + 16'(4 * w), model.contain_word(w, 0), 1'b0);
+  end
+  apb_read(side, REG_FIRST_INFO, value);
+  if (model.first_known) begin
+    tb_check(value == model.first_info(), $sformatf(
+             "%s FIRST_ERR_INFO %08h, expected %08h", side_name(side), value, model.first_info()));
+    for (int h = 0; h < 4; h++) begin
+      logic [31:0] hdr_word;
+      if (model.first_valid && !model.first_hdr_known) continue;
+      apb_read(side, REG_FIRST_HDR + 16'(4 * h), hdr_word);
+      tb_check(hdr_word == (model.first_valid ? model.first_hdr[32*h+:32] : 32'h0), $sformatf(
+               "%s FIRST_ERR_HDR%0d %08h, expected %08h", side_name(side), h, hdr_word,
+               model.first_valid ? model.first_hdr[32*h+:32] : 32'h0));
+    end
+  end
+  apb_read(side, REG_IRQ_STAT, irq_status);
+  tb_check(irq_status[31:3] == 0 && ((irq_status[2:0] ^ model.irq_status) & ~model.irq_maybe) == 0,
+           $sformatf("%s IRQ_STATUS %08h, expected %0h", side_name(side), irq_status,
+                     model.irq_status));
+  apb_expect(side, REG_IRQ_EN, {29'd0, model.irq_enable}, 1'b0);
+  expected = model.irq_line();
+  if (expected < 0) expected = ((irq_status[2:0] & model.irq_enable) != 0);
+  tb_check(irq[side] === expected[0], $sformatf(
+           "%s irq_o %b, expected %0d", side_name(side), irq[side], expected));
+endtask
+
+// One APB reset of side with an access in flight, cut after cut APB cycles.
+// The access is a write of CONTAIN_EN1 or a read. While preset_ni is low a
+// manager outside that reset offers another write, which must not be taken.
+task automatic apb_reset_round(int side, bit write, int cut, logic [31:0] abandoned,
+                               logic [31:0] refused, ref logic [31:0] contain_hi);
+  fdl_tb_cfg_req request;
+  logic [31:0] rdata;
+  logic slverr;
+  bit completed;
+  bit aborted;
+  bit irq_before;
+  bit irq_moved;
+  int ready_seen;
+  logic [31:0] old_value;
+  quiesce_ports(side);
+  old_value = contain_hi;
+  irq_before = irq[side];
+  irq_moved = 0;
+  @(posedge pclk);
+  fork
+    apb_raw(side, write, write ? REG_CONTAIN_EN + 16'h4 : REG_FUNC_ERR + 16'h8, abandoned, rdata,
+            slverr, completed, aborted);
+    begin
+      repeat (cut) @(posedge pclk);
+      #700;
+      preset_n[side] = 1'b0;
+    end
+  join
+  tb_check(!completed && aborted, $sformatf(
+           "%s APB %s cut after %0d cycles was not in flight when preset_ni fell",
+           side_name(side), write ? "write" : "read", cut));
+
+  // In reset: the core runs on and the APB port takes nothing
+  fork
+    begin
+      repeat (2) @(posedge pclk);
+      if (side == DEV) u_dev_apb.offer_write(REG_CONTAIN_EN + 16'h4, refused, 6, ready_seen);
+      else u_host_apb.offer_write(REG_CONTAIN_EN + 16'h4, refused, 6, ready_seen);
+      repeat (2) @(posedge pclk);
+    end
+    repeat (50) begin
+      @(posedge clk);
+      if (irq[side] !== irq_before) irq_moved = 1;
+    end
+  join
+  tb_check(ready_seen == 0, $sformatf(
+           "%s APB port answered a write %0d times while preset_ni was low", side_name(side),
+           ready_seen));
+  tb_check(!irq_moved, $sformatf("%s irq_o changed during an APB reset", side_name(side)));
+
+  // The first cycle after the reset: an APB access and a request on every other port
+  @(posedge pclk);
+  preset_n[side] <= 1'b1;
+  fork
+    begin
+      if (write) begin
+        apb_raw(side, 0, REG_CONTAIN_EN + 16'h4, '0, rdata, slverr, completed, aborted);
+        tb_check(completed && !slverr && (rdata == old_value || rdata == abandoned), $sformatf(
+                 "%s CONTAIN_EN1 reads %08h after an abandoned write of %08h, before it %08h",
+                 side_name(side), rdata, abandoned, old_value));
+        contain_hi = rdata;
+        $display("cycle %0d: %s write cut after %0d APB cycles %s", cycle, side_name(side), cut,
+                 (rdata == abandoned && rdata != old_value) ? "took effect" : "left no trace");
+      end else begin
+        apb_raw(side, 1, REG_CONTAIN_EN + 16'h4, abandoned, rdata, slverr, completed, aborted);
+        tb_check(completed && !slverr, $sformatf(
+                 "%s APB write in the first cycle after an APB reset failed", side_name(side)));
+        contain_hi = abandoned;
+        apb_expect(side, REG_CONTAIN_EN + 16'h4, contain_hi, 1'b0);
+      end
+    end
+    begin
+      #1;
+      offer_every_port(side, 0, 0, request);
+    end
+  join
+  for (int f = 32; f < NUM_FUNCTIONS; f++) ref_model.err[side].contain_en[f] = contain_hi[f-32];
+  hold_issue[DEV]  = 0;
+  hold_issue[HOST] = 0;
+endtask
+
+// APB reset of one side, four times in mid-traffic, each cutting an access at
+// another point, then the registers, the link and the counters checked
+task automatic apb_reset_test(int side);
+  localparam int F_BURST = 2;
+  fdl_tb_txn txn;
+  fdl_tb_err_model model;
+  logic [31:0] contain_hi;
+  logic [31:0] value;
+  int latency;
+  int cuts[4];
+  int drops;
+  bring_up(4);
+  model = ref_model.err[side];
+
+  // Register contents to keep: enables, a shadow partition value and one logged error
+  apb_write(side, REG_IRQ_EN, 32'h5);
+  model.irq_enable = 3'h5;
+  apb_write(side, REG_CONTAIN_EN, 32'hA5A5_0000);
+  for (int f = 0; f < 32; f++) model.contain_en[f] = (32'hA5A5_0000 >> f) & 1;
+  contain_hi = 32'h0F0F_3C3C;
+  apb_write(side, REG_CONTAIN_EN + 16'h4, contain_hi);
+  for (int f = 32; f < NUM_FUNCTIONS; f++) model.contain_en[f] = contain_hi[f-32];
+  apb_write(side, REG_PART_P1, 32'h0010_0020);
+  txn = make_txn(side, 1, F_BURST, 0, 0, (side == DEV) ? 0 : 1, 256, 128);
+  txn.burst = 2'b00;
+  issue(txn);
+  drain(20000);
+  model.log_event(F_BURST, ERR_AXI_SUB_BURST, '0, 0);
+  err_check(side);
+  apb_latency(side, latency);
+  $display("APB read takes %0d APB cycles on %s", latency, side_name(side));
+  tb_check(latency >= 4, "APB read shorter than the cuts need");
+  cuts = '{0, 1, 2, latency - 2};
+  drops = u_phy.link_drops;
+
+  fork
+    held_traffic(DEV, 4, 1024);
+    held_traffic(HOST, 4, 1024);
+    begin
+      wait_cycles(1000);
+      for (int round = 0; round < 4; round++) begin
+        apb_reset_round(side, round % 2 == 0, cuts[round], 32'h1111_0000 * (round + 1) + 32'h55,
+                        32'hDEAD_0000 + 32'(round), contain_hi);
+        wait_cycles(400);
+      end
+      gen_stop[DEV]  = 1;
+      gen_stop[HOST] = 1;
+    end
+  join
+  drain(60000);
+
+  // The core kept its registers, its link and its counters
+  err_check(side);
+  apb_expect(side, REG_PART_P1, 32'h0010_0020, 1'b0);
+  apb_expect(side, REG_TC_VC_MAP, 32'h0000_00F0, 1'b0);
+  apb_expect(side, REG_BAR_SIZE, 32'h0000_1014, 1'b0);
+  apb_expect(side, REG_LINK_STATUS, 32'h0000_0002, 1'b0);
+  apb_read(side, REG_CONTAIN_EN + 16'h4, value);
+  tb_check(value == contain_hi, $sformatf("CONTAIN_EN1 %08h, last written %08h", value, contain_hi));
+  tb_check(u_phy.link_drops == drops, "the link went down during an APB reset");
+  for (int s = 0; s < 2; s++) begin
+    tb_check(link_mon[s].replay_flits == 0 && link_mon[s].snak_count == 0 &&
+             link_mon[s].gbn_count == 0, $sformatf(
+             "%s replayed or nak'd flits around an APB reset", side_name(s)));
+  end
+  check_counters(1, 0);
+endtask
+
+task automatic test_reset_dev_apb();
+  apb_reset_test(DEV);
+endtask
+
+task automatic test_reset_host_apb();
+  apb_reset_test(HOST);
+endtask
