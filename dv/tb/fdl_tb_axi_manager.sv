@@ -7,7 +7,6 @@ module fdl_tb_axi_manager
 ) (
   input logic clk_i,
   input logic rst_ni,
-  input logic rst_release_i,
   fdl_tb_axi_if bus
 );
 
@@ -195,12 +194,6 @@ module fdl_tb_axi_manager
       bus.awvalid <= 1'b0;
       bus.wvalid  <= 1'b0;
       bus.arvalid <= 1'b0;
-      // A request offered in the first cycle after reset is driven here
-      if (rst_release_i) begin
-        drive_aw();
-        drive_w();
-        drive_ar();
-      end
     end else begin
       if (bus.awvalid && bus.awready) begin
         ref_model.on_aw(aw_current);

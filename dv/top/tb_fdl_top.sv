@@ -13,7 +13,6 @@ module tb_fdl_top;
   logic pclk;
   logic rst_n[2];
   logic preset_n[2];
-  logic rst_release[2];
 
   initial begin
     clk = 1'b0;
@@ -37,7 +36,6 @@ module tb_fdl_top;
     for (int s = 0; s < 2; s++) begin
       rst_n[s] = 1'b0;
       preset_n[s] = 1'b0;
-      rst_release[s] = 1'b0;
     end
   end
 
@@ -125,7 +123,6 @@ module tb_fdl_top;
   ) u_dev_dma (
       .clk_i(clk),
       .rst_ni(rst_n[DEV]),
-      .rst_release_i(rst_release[DEV]),
       .bus(s_axi_dev)
   );
 
@@ -134,7 +131,6 @@ module tb_fdl_top;
   ) u_host_mmio (
       .clk_i(clk),
       .rst_ni(rst_n[HOST]),
-      .rst_release_i(rst_release[HOST]),
       .bus(s_axi_host)
   );
 

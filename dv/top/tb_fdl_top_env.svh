@@ -18,7 +18,6 @@ task automatic reset_all();
   for (int s = 0; s < 2; s++) begin
     rst_n[s] = 1'b0;
     preset_n[s] = 1'b0;
-    rst_release[s] = 1'b0;
   end
   wait_cycles(20);
   @(posedge pclk);
@@ -128,19 +127,6 @@ task automatic core_reset_begin(int side);
     u_host_mem.flush();
     u_host_msg.flush();
   end
-endtask
-
-// The transaction, if any, is offered in the first cycle after reset
-task automatic core_reset_end(int side, fdl_tb_txn first);
-  @(posedge clk);
-  if (first != null) begin
-    if (side == DEV) u_dev_dma.push(first);
-    else u_host_mmio.push(first);
-  end
-  rst_release[side] <= 1'b1;
-  @(posedge clk);
-  rst_n[side] <= 1'b1;
-  rst_release[side] <= 1'b0;
 endtask
 
 function automatic int mgr_inflight(int side);

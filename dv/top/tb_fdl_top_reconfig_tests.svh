@@ -594,11 +594,9 @@ task automatic test_vf_count();
   drain(60000);
 endtask
 
-// Core reset of one side in mid-traffic, then a write, a read, a message port
-// request and an APB read offered in the first cycle after it
+// Core reset of one side in mid-traffic, then an APB read and a request on
+// every other port offered in the first cycle after it
 task automatic reset_first_cycle_test(int side);
-  fdl_tb_txn write;
-  fdl_tb_txn read;
   fdl_tb_cfg_req request;
   bring_up(4);
   fork
@@ -609,34 +607,7 @@ task automatic reset_first_cycle_test(int side);
       gen_stop[HOST] = 1;
       core_reset_begin(side);
       wait_cycles(20);
-
-      // While the link is not up, DMA requests end with SLVERR
-      write = make_txn(side, 1, 0, 0, 0, 0, 256, 4);
-      write.expect_slverr = 1;
-      ref_model.register(write);
-      write.slverr_ok = 0;
-      read = make_txn(side, 0, 0, 0, 0, 0, 256, 4);
-      read.expect_slverr = 1;
-      ref_model.register(read);
-      read.slverr_ok = 0;
-      request = new(0, 0, fdl_tb_cfg_model::REG_ID, '0, 4'hF);
-      request.status_any = 1;
-      @(posedge clk);
-      if (side == DEV) begin
-        u_dev_dma.push(write);
-        u_dev_dma.push(read);
-        u_dev_msg.push(request);
-      end else begin
-        u_host_mmio.push(write);
-        u_host_mmio.push(read);
-        u_host_msg.push(request);
-      end
-      rst_release[side] <= 1'b1;
-      @(posedge clk);
-      rst_n[side] <= 1'b1;
-      rst_release[side] <= 1'b0;
-      @(posedge pclk);
-      apb_expect(side, REG_ID, BLOCK_ID, 1'b0);
+      core_reset_release(side, request);
     end
   join
   cfg_wait(20000);

@@ -108,6 +108,28 @@ task automatic offer_every_port(int side, bit must_fail, bit msg_status_any,
   end
 endtask
 
+// Ends a core reset of side on a clock edge at which the peer's s_axi is idle,
+// then offers an APB read and a request on every other port in the first cycle.
+// The link is down then, so every AXI request must end with SLVERR, and the
+// message port request only has to complete.
+task automatic core_reset_release(int side, output fdl_tb_cfg_req request);
+  int waited;
+  waited = 0;
+  do begin
+    @(posedge clk);
+    waited++;
+    if (waited > 20000) fail_now("peer s_axi never went idle during a core reset");
+  end while (!((side == DEV) ? u_host_mmio.idle() : u_dev_dma.idle()));
+  rst_n[side] <= 1'b1;
+  fork
+    apb_expect(side, REG_ID, BLOCK_ID, 1'b0);
+    begin
+      #1;
+      offer_every_port(side, 1, 1, request);
+    end
+  join
+endtask
+
 task automatic apb_raw(int side, bit write, logic [15:0] addr, logic [31:0] wdata,
                        output logic [31:0] rdata, output logic slverr, output bit completed,
                        output bit aborted);

@@ -445,9 +445,9 @@ task automatic test_dma_errors();
   end
 endtask
 
-// Core reset of one side under traffic, then an access in its first cycle
+// Core reset of one side under traffic, then an access on every port in its first cycle
 task automatic core_reset_test(int side);
-  fdl_tb_txn first;
+  fdl_tb_cfg_req request;
   logic [31:0] rdata;
   logic slverr;
   bit completed;
@@ -464,14 +464,10 @@ task automatic core_reset_test(int side);
       else u_host_apb.access(0, 16'h0000, '0, rdata, slverr, completed);
       tb_check(completed && slverr && rdata == 0,
                "APB access during core reset did not end with PSLVERR and zero data");
-      first = make_txn(side, 1, 0, 0, 0, (side == DEV) ? 0 : 0, 128, 4);
-      first.expect_slverr = 1;
-      ref_model.register(first);
-      first.slverr_ok = 0;
-      core_reset_end(side, first);
-      apb_expect(side, REG_ID, BLOCK_ID, 1'b0);
+      core_reset_release(side, request);
     end
   join
+  cfg_wait(20000);
   wait_link_up(20000);
   wait_cycles(500);
   ref_model.disrupted = 0;
