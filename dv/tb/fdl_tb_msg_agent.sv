@@ -14,6 +14,9 @@ module fdl_tb_msg_agent
   fdl_tb_cfg_req waiting[int];
   fdl_tb_cfg_req current;
   bit raw_sending = 0;
+  tlp_hdr_t raw_hdrs[$];
+  logic [MSG_DATA_W-1:0] raw_datas[$];
+  int unsigned raw_sent = 0;
   int free_tags[$];
   int rx_stall = 10;
   int unsigned completions = 0;
@@ -38,7 +41,14 @@ module fdl_tb_msg_agent
   endfunction
 
   function automatic bit idle();
-    return send_queue.size() == 0 && current == null && !raw_sending && !msg.tx_valid;
+    return send_queue.size() == 0 && current == null && !raw_sending && !msg.tx_valid &&
+        raw_hdrs.size() == 0;
+  endfunction
+
+  // A TLP of the test's own making, sent as it is with no completion awaited
+  function automatic void push_raw(tlp_hdr_t hdr, logic [MSG_DATA_W-1:0] data);
+    raw_hdrs.push_back(hdr);
+    raw_datas.push_back(data);
   endfunction
 
   // Presents a request at once, between clock edges, so that the next edge
@@ -58,6 +68,8 @@ module fdl_tb_msg_agent
     waiting.delete();
     current = null;
     raw_sending = 0;
+    raw_hdrs.delete();
+    raw_datas.delete();
     free_tags.delete();
     for (int t = 0; t < NUM_MSG_TAGS; t++) free_tags.push_back(int'(MSG_TAG_BASE) + t);
   endfunction
@@ -86,6 +98,7 @@ module fdl_tb_msg_agent
       if (msg.tx_valid && msg.tx_ready) begin
         if (raw_sending) begin
           raw_sending = 0;
+          raw_sent++;
         end else begin
           current.t_issue = longint'(cycle);
           waiting[int'(current.tag)] = current;
@@ -103,6 +116,11 @@ module fdl_tb_msg_agent
         raw_sending = 1;
         msg.tx_hdr   <= raw_hdr;
         msg.tx_data  <= raw_data;
+        msg.tx_valid <= 1'b1;
+      end else if (current == null && !raw_sending && raw_hdrs.size() > 0) begin
+        raw_sending = 1;
+        msg.tx_hdr   <= raw_hdrs.pop_front();
+        msg.tx_data  <= raw_datas.pop_front();
         msg.tx_valid <= 1'b1;
       end else if (current == null && !raw_sending && send_queue.size() > 0 &&
                    free_tags.size() > 0) begin

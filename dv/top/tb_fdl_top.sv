@@ -277,6 +277,7 @@ module tb_fdl_top;
   `FDL_TOP_TEST(rx_dense)
   `FDL_TOP_TEST(reset_dev_apb)
   `FDL_TOP_TEST(reset_host_apb)
+  `FDL_TOP_TEST(containment)
 
 `undef FDL_TOP_TEST
 

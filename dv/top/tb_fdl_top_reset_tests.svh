@@ -369,3 +369,315 @@ endtask
 task automatic test_reset_host_apb();
   apb_reset_test(HOST);
 endtask
+
+// Containment
+
+task automatic wait_response(fdl_tb_txn txn, int timeout);
+  int waited;
+  waited = 0;
+  while (!txn.resp_done) begin
+    @(posedge clk);
+    waited++;
+    if (waited > timeout) fail_now({"no response: ", txn.describe()});
+  end
+endtask
+
+// Requests of the given device functions only, both ways, until gen_stop
+task automatic func_traffic(int side, int funcs[$]);
+  fdl_tb_txn txn;
+  int func;
+  while (!gen_stop[side]) begin
+    func = funcs[rng.range(0, funcs.size() - 1)];
+    if (side == DEV) txn = make_txn(DEV, rng.chance(50), func, rng.range(0, 7), 0, 0,
+                                    rng.range(4, 1024), 1);
+    else txn = make_txn(HOST, rng.chance(50), 0, rng.range(0, 7), 0, func, rng.range(4, 1024), 1);
+    if (txn == null) begin
+      @(posedge clk);
+      continue;
+    end
+    issue(txn);
+    wait_cycles(rng.range(0, 40));
+  end
+endtask
+
+// The first completion with an error status that from_side sent to func since
+// the first-error log of the other side was last cleared
+int bad_cpl_mark[2] = '{0, 0};
+
+function automatic bit bad_cpl_for(int from_side, int func, output tlp_hdr_t hdr);
+  for (int i = bad_cpl_mark[1-from_side]; i < ref_model.bad_cpl_hdr[from_side].size(); i++) begin
+    if (int'(req_function(ref_model.bad_cpl_hdr[from_side][i].req_id)) == func) begin
+      hdr = ref_model.bad_cpl_hdr[from_side][i];
+      return 1;
+    end
+  end
+  hdr = '0;
+  return 0;
+endfunction
+
+// Sends a TLP of the test's making from the message port of side
+task automatic send_raw(int side, tlp_hdr_t hdr);
+  int unsigned sent;
+  sent = (side == DEV) ? u_dev_msg.raw_sent : u_host_msg.raw_sent;
+  if (side == DEV) u_dev_msg.push_raw(hdr, '0);
+  else u_host_msg.push_raw(hdr, '0);
+  while (((side == DEV) ? u_dev_msg.raw_sent : u_host_msg.raw_sent) == sent) @(posedge clk);
+endtask
+
+task automatic first_clear(int side);
+  apb_write(side, REG_FIRST_INFO, 32'h1);
+  ref_model.err[side].clear_first();
+  bad_cpl_mark[side] = ref_model.bad_cpl_hdr[1-side].size();
+endtask
+
+// A DMA read of func that the host memory answers with an error, or holds
+// until the read times out
+task automatic failing_read(int func, bit hold, output fdl_tb_txn txn);
+  longint unsigned page;
+  txn = make_txn(DEV, 0, func, 0, 0, 0, 256, 256);
+  page = txn.addr & ~64'hFFF;
+  ref_model.pages[page>>12].retired = 1;
+  if (hold) u_host_mem.held_reads.push_back('{page, page + 4096, AXI_RESP_OKAY});
+  else u_host_mem.error_regions.push_back('{page, page + 4096, AXI_RESP_SLVERR});
+  txn.expect_slverr = 1;
+  issue(txn);
+  wait_response(txn, 8000);
+  wait_cycles(50);
+endtask
+
+// One DMA write and read of func, then one host write to it and then one host
+// read, each a single TLP, all checked by the model, which knows whether func
+// is contained. The host requests go one after the other, so that the order
+// in which they are logged is known.
+task automatic func_probe(int func);
+  fdl_tb_txn txns[4];
+  bit contained;
+  contained = ref_model.err[DEV].contained[func];
+  txns[0] = make_txn(DEV, 1, func, 0, 0, 0, 256, 256);
+  txns[1] = make_txn(DEV, 0, func, 0, 0, 0, 256, 256);
+  txns[2] = make_txn(HOST, 1, 0, 0, 0, func, 256, 256);
+  txns[3] = make_txn(HOST, 0, 0, 0, 0, func, 256, 256);
+  foreach (txns[i]) if (txns[i] == null) fail_now("no free page for a probe");
+  for (int i = 0; i < 3; i++) issue(txns[i]);
+  for (int i = 0; i < 3; i++) wait_response(txns[i], 8000);
+  wait_cycles(400);
+
+  // A write dropped by a contained completer and a read it answers UR are logged on it
+  if (contained) begin
+    tb_check(txns[0].resp == AXI_RESP_SLVERR && txns[1].slverr_beats == txns[1].beats,
+             $sformatf("DMA of contained function %0d not refused", func));
+    tb_check(ref_model.req_hdr[HOST].exists(txns[2].addr), "host write to a probe never sent");
+    ref_model.err[DEV].log_event(func, ERR_UNSUPPORTED, ref_model.req_hdr[HOST][txns[2].addr], 1);
+  end
+  issue(txns[3]);
+  wait_response(txns[3], 8000);
+  wait_cycles(50);
+  if (contained) begin
+    ref_model.err[DEV].log_event(func, ERR_UNSUPPORTED, ref_model.req_hdr[HOST][txns[3].addr], 1);
+  end
+endtask
+
+// Uncorrectable and correctable events on chosen device functions, with
+// containment enabled on some; traffic of the other functions runs throughout
+task automatic test_containment();
+  localparam int F_CA_ON = 1;
+  localparam int F_BURST_ON = 2;
+  localparam int F_TIMEOUT_OFF = 3;
+  localparam int F_TIMEOUT_ON = 4;
+  localparam int F_MGR_ON = 5;
+  localparam int F_CA_OFF = 6;
+  localparam int F_SPARE_ON = 7;
+  localparam int F_XLAT_ON = 8;
+  localparam logic [31:0] CONTAIN_MASK = 32'h0000_01B6;
+  int clean[$] = '{0, F_CA_OFF, F_SPARE_ON};
+  fdl_tb_err_model dev_err;
+  fdl_tb_err_model host_err;
+  fdl_tb_txn txn;
+  tlp_hdr_t hdr;
+  info_mem_t mem;
+  info_cpl_t cpl;
+  logic [31:0] value;
+  longint unsigned page;
+  longint start;
+  longint finish;
+  int read_time;
+  bring_up(9);
+  dev_err  = ref_model.err[DEV];
+  host_err = ref_model.err[HOST];
+  cfg_write(DEV, F_TIMEOUT_OFF, fdl_tb_cfg_model::REG_DEVCTL, 32'h0);
+  cfg_write(DEV, F_TIMEOUT_ON, fdl_tb_cfg_model::REG_DEVCTL, 32'h0);
+  ats_enable(F_XLAT_ON);
+  cfg_wait(10000);
+  apb_read_time(DEV, read_time);
+  apb_write(DEV, REG_CONTAIN_EN, CONTAIN_MASK);
+  for (int f = 0; f < 32; f++) dev_err.contain_en[f] = CONTAIN_MASK[f];
+  apb_write(DEV, REG_IRQ_EN, 32'h2);
+  dev_err.irq_enable = 3'h2;
+  err_check(DEV);
+  err_check(HOST);
+
+  fork
+    func_traffic(DEV, clean);
+    func_traffic(HOST, clean);
+    begin
+      wait_cycles(500);
+
+      // A correctable event of a function with containment enabled
+      first_clear(DEV);
+      txn = make_txn(DEV, 1, F_BURST_ON, 0, 0, 0, 256, 128);
+      txn.burst = 2'b00;
+      issue(txn);
+      wait_response(txn, 8000);
+      wait_cycles(50);
+      dev_err.log_event(F_BURST_ON, ERR_AXI_SUB_BURST, '0, 0);
+      err_check(DEV);
+      func_probe(F_BURST_ON);
+
+      // A message-port request refused for its tag, correctable, on a function
+      // with containment enabled
+      first_clear(DEV);
+      hdr = '0;
+      hdr.tlp_type = TLP_MRD;
+      hdr.len_dw = LEN_W'(1);
+      hdr.req_id = 16'(F_SPARE_ON);
+      hdr.tag = TAG_W'(600);
+      hdr.first_be = 4'hF;
+      mem = '0;
+      mem.addr_dw = 62'(HOST_PF_BASE >> 2);
+      hdr.info = mem;
+      send_raw(DEV, hdr);
+      wait_cycles(50);
+      dev_err.log_event(F_SPARE_ON, ERR_UNSUPPORTED, hdr, 1);
+      err_check(DEV);
+
+      // An unexpected completion to it, also correctable. Whether it is logged on
+      // the function named by its requester ID or without a function is left open,
+      // so the global status word tells which.
+      first_clear(DEV);
+      hdr = '0;
+      hdr.tlp_type = TLP_CPL;
+      hdr.req_id = 16'(F_SPARE_ON);
+      hdr.tag = ATS_TAG_BASE;
+      cpl = '0;
+      cpl.status = CPL_SC;
+      cpl.byte_count = 13'd8;
+      hdr.info = cpl;
+      send_raw(HOST, hdr);
+      wait_cycles(2 * u_phy.latency + 200);
+      apb_read(DEV, REG_GLOBAL_ERR, value);
+      dev_err.log_event(value[ERR_UNEXPECTED_CPL] ? -1 : F_SPARE_ON, ERR_UNEXPECTED_CPL, hdr, 1);
+      $display("unexpected completion logged %s", value[ERR_UNEXPECTED_CPL] ?
+               "without a function" : "on its requester function");
+      err_check(DEV);
+      func_probe(F_SPARE_ON);
+
+      // An error completion of a function without containment. Whether the host
+      // logs the AXI error of a read it answers CA is left open.
+      first_clear(DEV);
+      failing_read(F_CA_OFF, 0, txn);
+      tb_check(bad_cpl_for(HOST, F_CA_OFF, hdr), "no error completion seen for function 6");
+      dev_err.log_event(F_CA_OFF, ERR_CPL_STATUS, hdr, 1);
+      host_err.allow_event(0, ERR_AXI_MGR_RESP);
+      err_check(DEV);
+      err_check(HOST);
+
+      // The same with containment enabled
+      first_clear(DEV);
+      failing_read(F_CA_ON, 0, txn);
+      tb_check(bad_cpl_for(HOST, F_CA_ON, hdr), "no error completion seen for function 1");
+      dev_err.log_event(F_CA_ON, ERR_CPL_STATUS, hdr, 1);
+      host_err.allow_event(0, ERR_AXI_MGR_RESP);
+      err_check(DEV);
+
+      // Its requests fail and requests to it are refused, which logs UR on both sides
+      first_clear(DEV);
+      first_clear(HOST);
+      func_probe(F_CA_ON);
+      tb_check(bad_cpl_for(DEV, 0, hdr), "no UR completion seen for the host read");
+      host_err.log_event(0, ERR_CPL_STATUS, hdr, 1);
+      err_check(DEV);
+      err_check(HOST);
+
+      // Completion timeouts, with and without containment
+      first_clear(DEV);
+      failing_read(F_TIMEOUT_ON, 1, txn);
+      dev_err.log_event(F_TIMEOUT_ON, ERR_CPL_TIMEOUT, '0, 0);
+      err_check(DEV);
+      first_clear(DEV);
+      failing_read(F_TIMEOUT_OFF, 1, txn);
+      dev_err.log_event(F_TIMEOUT_OFF, ERR_CPL_TIMEOUT, '0, 0);
+      err_check(DEV);
+      func_probe(F_TIMEOUT_OFF);
+
+      // A translation answered with the fault bit
+      first_clear(DEV);
+      txn = xlat_txn(0, F_XLAT_ON, 256, 12);
+      if (txn == null) fail_now("no free host page");
+      place(txn, 0, 256);
+      ats_host.lookup(F_XLAT_ON, txn.axi_addr).fault = 1;
+      issue(txn);
+      wait_response(txn, 8000);
+      tb_check(txn.slverr_beats == txn.beats, "read on a faulting translation not failed");
+      wait_cycles(50);
+      dev_err.log_event(F_XLAT_ON, ERR_TRANS_FAULT, '0, 0);
+      err_check(DEV);
+      func_probe(F_XLAT_ON);
+
+      // An AXI manager error on a host write to a function with containment enabled
+      first_clear(DEV);
+      txn = make_txn(HOST, 1, 0, 0, 0, F_MGR_ON, 128, 128);
+      page = txn.addr & ~64'hFFF;
+      ref_model.pages[page>>12].retired = 1;
+      u_dev_mem.error_regions.push_back('{page, page + 4096, AXI_RESP_SLVERR});
+      issue(txn);
+      wait_response(txn, 8000);
+      while (!txn.landed) @(posedge clk);
+      wait_cycles(50);
+      dev_err.log_event(F_MGR_ON, ERR_AXI_MGR_RESP, ref_model.req_hdr[HOST][txn.addr], 1);
+      err_check(DEV);
+      first_clear(HOST);
+      func_probe(F_MGR_ON);
+      tb_check(bad_cpl_for(DEV, 0, hdr), "no UR completion seen for the host read");
+      host_err.log_event(0, ERR_CPL_STATUS, hdr, 1);
+      err_check(DEV);
+      err_check(HOST);
+
+      // Software ends the containment of function 1, and the interrupt cause
+      apb_write(DEV, REG_CONTAINED, 32'h1 << F_CA_ON);
+      dev_err.contained[F_CA_ON] = 0;
+      apb_write(DEV, REG_IRQ_STAT, 32'h2);
+      dev_err.clear_irq(3'h2);
+      err_check(DEV);
+      func_probe(F_CA_ON);
+      func_probe(F_TIMEOUT_ON);
+
+      // A function reset ends the containment of function 5
+      func_reset_start(DEV, F_MGR_ON, 4'd0, start);
+      func_reset_wait(DEV, F_MGR_ON, read_time, 40000, finish);
+      dev_err.func_reset(F_MGR_ON);
+      cfg_write(DEV, F_MGR_ON, fdl_tb_cfg_model::REG_COMMAND, 32'h6);
+      cfg_wait(10000);
+      err_check(DEV);
+      func_probe(F_MGR_ON);
+
+      // And software ends that of function 4
+      apb_write(DEV, REG_CONTAINED, 32'h1 << F_TIMEOUT_ON);
+      dev_err.contained[F_TIMEOUT_ON] = 0;
+      func_probe(F_TIMEOUT_ON);
+      apb_write(DEV, REG_CONTAINED, 32'h1 << F_XLAT_ON);
+      dev_err.contained[F_XLAT_ON] = 0;
+      func_probe(F_XLAT_ON);
+      func_probe(F_SPARE_ON);
+      gen_stop[DEV]  = 1;
+      gen_stop[HOST] = 1;
+    end
+  join
+  drain(60000);
+  err_check(DEV);
+  err_check(HOST);
+  gen_stop[DEV]  = 0;
+  gen_stop[HOST] = 0;
+  both_sides(60, 4, 1024, 1);
+  drain(60000);
+  err_check(DEV);
+endtask
