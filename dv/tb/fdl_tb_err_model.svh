@@ -79,8 +79,8 @@ class fdl_tb_err_model;
   // An event that the specification allows but does not require
   function void allow_event(int func, int code);
     if (func >= 0 && uncorrectable(code) && contain_en[func])
-      tb_error($sformatf("test allows an optional event %0d that could contain function %0d", code,
-                         func));
+      tb_error($sformatf(
+               "test allows an optional event %0d that could contain function %0d", code, func));
     if (func >= 0 && !status[func][code]) maybe[func][code] = 1'b1;
     if (func < 0 && !global_status[code]) global_maybe[code] = 1'b1;
     if (!irq_status[IRQ_ERROR]) irq_maybe[IRQ_ERROR] = 1'b1;
@@ -92,7 +92,7 @@ class fdl_tb_err_model;
 
   function void clear_status(int func, logic [31:0] mask);
     status[func] &= ~mask;
-    maybe[func]  &= ~mask;
+    maybe[func] &= ~mask;
   endfunction
 
   function void clear_first();
@@ -102,7 +102,7 @@ class fdl_tb_err_model;
 
   function void clear_irq(logic [2:0] mask);
     irq_status &= ~mask;
-    irq_maybe  &= ~mask;
+    irq_maybe &= ~mask;
   endfunction
 
   // A function reset ends its containment. The register map does not say
@@ -134,7 +134,8 @@ class fdl_tb_err_model;
 
   function logic [31:0] first_info();
     if (!first_valid) return '0;
-    return {18'd0, 6'(first_func), 4'(first_code), 1'b0, first_uncorrectable, first_func_known,
-            1'b1};
+    return {
+      18'd0, 6'(first_func), 4'(first_code), 1'b0, first_uncorrectable, first_func_known, 1'b1
+    };
   endfunction
 endclass

@@ -16,13 +16,17 @@ localparam logic [15:0] REG_PENDING = 16'h0118;
 // Requests issued only while hold_issue of their side is clear
 bit hold_issue[2] = '{0, 0};
 
+function automatic bit issue_blocked(int side);
+  if (gen_stop[side]) return 0;
+  return hold_issue[side] || mgr_inflight(side) >= max_outstanding[side];
+endfunction
+
 task automatic held_traffic(int side, int size_low, int size_high);
   fdl_tb_txn txn;
   while (!gen_stop[side]) begin
     random_request(side, size_low, size_high, 1, txn);
     if (txn == null) break;
-    while ((hold_issue[side] || mgr_inflight(side) >= max_outstanding[side]) && !gen_stop[side])
-      @(posedge clk);
+    while (issue_blocked(side)) @(posedge clk);
     if (gen_stop[side]) break;
     ref_model.register(txn);
     if (side == DEV) u_dev_dma.push(txn);
@@ -68,10 +72,10 @@ task automatic offer_every_port(int side, bit must_fail, bit msg_status_any,
   func = rng.range(0, active_funcs - 1);
   offers[0] = make_txn(side, 1, (side == DEV) ? func : 0, 0, 0, (side == DEV) ? 0 : func, 256, 4);
   offers[1] = make_txn(side, 0, (side == DEV) ? func : 0, 0, 0, (side == DEV) ? 0 : func, 256, 4);
-  offers[2] = make_txn(1 - side, 1, (side == DEV) ? 0 : func, 0, 0, (side == DEV) ? func : 0, 256,
-                       4);
-  offers[3] = make_txn(1 - side, 0, (side == DEV) ? 0 : func, 0, 0, (side == DEV) ? func : 0, 256,
-                       4);
+  offers[2] =
+      make_txn(1 - side, 1, (side == DEV) ? 0 : func, 0, 0, (side == DEV) ? func : 0, 256, 4);
+  offers[3] =
+      make_txn(1 - side, 0, (side == DEV) ? 0 : func, 0, 0, (side == DEV) ? func : 0, 256, 4);
   foreach (offers[i]) begin
     if (offers[i] == null) fail_now("no free page for a first-cycle request");
     if (must_fail) offers[i].expect_slverr = 1;
@@ -96,15 +100,17 @@ task automatic offer_every_port(int side, bit must_fail, bit msg_status_any,
   @(posedge clk);
   tb_check(rst_n[side] === 1'b1, "first-cycle offers sampled while the core is in reset");
   if (side == DEV) begin
-    tb_check(s_axi_dev.awvalid === 1'b1 && s_axi_dev.wvalid === 1'b1 &&
+    tb_check(
+        s_axi_dev.awvalid === 1'b1 && s_axi_dev.wvalid === 1'b1 &&
              s_axi_dev.arvalid === 1'b1 && msg_dev.tx_valid === 1'b1 &&
              s_axi_host.awvalid === 1'b1 && s_axi_host.arvalid === 1'b1,
-             "a dev first-cycle request was not presented in the first cycle");
+        "a dev first-cycle request was not presented in the first cycle");
   end else begin
-    tb_check(s_axi_host.awvalid === 1'b1 && s_axi_host.wvalid === 1'b1 &&
+    tb_check(
+        s_axi_host.awvalid === 1'b1 && s_axi_host.wvalid === 1'b1 &&
              s_axi_host.arvalid === 1'b1 && msg_host.tx_valid === 1'b1 &&
              s_axi_dev.awvalid === 1'b1 && s_axi_dev.arvalid === 1'b1,
-             "a host first-cycle request was not presented in the first cycle");
+        "a host first-cycle request was not presented in the first cycle");
   end
 endtask
 
@@ -154,7 +160,7 @@ task automatic apb_latency(int side, output int cycles);
   begun = $realtime;
   @(posedge pclk);
   period = $realtime - begun;
-  begun = $realtime;
+  begun  = $realtime;
   apb_raw(side, 0, REG_ID, '0, rdata, slverr, completed, aborted);
   cycles = int'(($realtime - begun) / period);
   tb_check(completed && !slverr && rdata == BLOCK_ID, "ordinary APB read of ID failed");
@@ -172,7 +178,14 @@ task automatic err_check(int side);
     apb_read(side, REG_FUNC_ERR + 16'(4 * f), words[f]);
     tb_check(((words[f] ^ model.status[f]) & ~model.maybe[f]) == 0, $sformatf(
              "%s status word of function %0d is %08h, expected %08h (open bits %08h)",
-             side_name(side), f, words[f], model.status[f], model.maybe[f]));
+             side_name(
+                 side
+             ),
+             f,
+             words[f],
+             model.status[f],
+             model.maybe[f]
+             ));
   end
   apb_read(side, REG_GLOBAL_ERR, value);
   tb_check(((value ^ model.global_status) & ~model.global_maybe) == 0, $sformatf(
@@ -183,8 +196,14 @@ task automatic err_check(int side);
       expected = model.pending(32 * w + b);
       if (expected < 0) expected = (words[32*w+b] != 0);
       tb_check(value[b] == expected[0], $sformatf(
-               "%s pending bit of function %0d is %0d, expected %0d", side_name(side), 32 * w + b,
-               value[b], expected));
+               "%s pending bit of function %0d is %0d, expected %0d",
+               side_name(
+                   side
+               ),
+               32 * w + b,
+               value[b],
+               expected
+               ));
     end
     apb_expect(side, REG_CONTAIN_EN + 16'(4 * w), model.contain_word(w, 1), 1'b0);
     apb_expect(side, REG_CONTAINED + 16'(4 * w), model.contain_word(w, 0), 1'b0);
@@ -198,14 +217,20 @@ task automatic err_check(int side);
       if (model.first_valid && !model.first_hdr_known) continue;
       apb_read(side, REG_FIRST_HDR + 16'(4 * h), hdr_word);
       tb_check(hdr_word == (model.first_valid ? model.first_hdr[32*h+:32] : 32'h0), $sformatf(
-               "%s FIRST_ERR_HDR%0d %08h, expected %08h", side_name(side), h, hdr_word,
-               model.first_valid ? model.first_hdr[32*h+:32] : 32'h0));
+               "%s FIRST_ERR_HDR%0d %08h, expected %08h",
+               side_name(
+                   side
+               ),
+               h,
+               hdr_word,
+               model.first_valid ? model.first_hdr[32*h+:32] : 32'h0
+               ));
     end
   end
   apb_read(side, REG_IRQ_STAT, irq_status);
   tb_check(irq_status[31:3] == 0 && ((irq_status[2:0] ^ model.irq_status) & ~model.irq_maybe) == 0,
-           $sformatf("%s IRQ_STATUS %08h, expected %0h", side_name(side), irq_status,
-                     model.irq_status));
+           $sformatf(
+           "%s IRQ_STATUS %08h, expected %0h", side_name(side), irq_status, model.irq_status));
   apb_expect(side, REG_IRQ_EN, {29'd0, model.irq_enable}, 1'b0);
   expected = model.irq_line();
   if (expected < 0) expected = ((irq_status[2:0] & model.irq_enable) != 0);
@@ -228,9 +253,9 @@ task automatic apb_reset_round(int side, bit write, int cut, logic [31:0] abando
   int ready_seen;
   logic [31:0] old_value;
   quiesce_ports(side);
-  old_value = contain_hi;
+  old_value  = contain_hi;
   irq_before = irq[side];
-  irq_moved = 0;
+  irq_moved  = 0;
   @(posedge pclk);
   fork
     apb_raw(side, write, write ? REG_CONTAIN_EN + 16'h4 : REG_FUNC_ERR + 16'h8, abandoned, rdata,
@@ -243,7 +268,12 @@ task automatic apb_reset_round(int side, bit write, int cut, logic [31:0] abando
   join
   tb_check(!completed && aborted, $sformatf(
            "%s APB %s cut after %0d cycles was not in flight when preset_ni fell",
-           side_name(side), write ? "write" : "read", cut));
+           side_name(
+               side
+           ),
+           write ? "write" : "read",
+           cut
+           ));
 
   // In reset: the core runs on and the APB port takes nothing
   fork
@@ -258,9 +288,10 @@ task automatic apb_reset_round(int side, bit write, int cut, logic [31:0] abando
       if (irq[side] !== irq_before) irq_moved = 1;
     end
   join
-  tb_check(ready_seen == 0, $sformatf(
-           "%s APB port answered a write %0d times while preset_ni was low", side_name(side),
-           ready_seen));
+  tb_check(
+      ready_seen == 0, $sformatf(
+      "%s APB port answered a write %0d times while preset_ni was low", side_name(side), ready_seen
+      ));
   tb_check(!irq_moved, $sformatf("%s irq_o changed during an APB reset", side_name(side)));
 
   // The first cycle after the reset: an APB access and a request on every other port
@@ -272,7 +303,13 @@ task automatic apb_reset_round(int side, bit write, int cut, logic [31:0] abando
         apb_raw(side, 0, REG_CONTAIN_EN + 16'h4, '0, rdata, slverr, completed, aborted);
         tb_check(completed && !slverr && (rdata == old_value || rdata == abandoned), $sformatf(
                  "%s CONTAIN_EN1 reads %08h after an abandoned write of %08h, before it %08h",
-                 side_name(side), rdata, abandoned, old_value));
+                 side_name(
+                     side
+                 ),
+                 rdata,
+                 abandoned,
+                 old_value
+                 ));
         contain_hi = rdata;
         $display("cycle %0d: %s write cut after %0d APB cycles %s", cycle, side_name(side), cut,
                  (rdata == abandoned && rdata != old_value) ? "took effect" : "left no trace");
@@ -326,7 +363,7 @@ task automatic apb_reset_test(int side);
   apb_latency(side, latency);
   $display("APB read takes %0d APB cycles on %s", latency, side_name(side));
   tb_check(latency >= 4, "APB read shorter than the cuts need");
-  cuts = '{0, 1, 2, latency - 2};
+  cuts  = '{0, 1, 2, latency - 2};
   drops = u_phy.link_drops;
 
   fork
@@ -352,12 +389,13 @@ task automatic apb_reset_test(int side);
   apb_expect(side, REG_BAR_SIZE, 32'h0000_1014, 1'b0);
   apb_expect(side, REG_LINK_STATUS, 32'h0000_0002, 1'b0);
   apb_read(side, REG_CONTAIN_EN + 16'h4, value);
-  tb_check(value == contain_hi, $sformatf("CONTAIN_EN1 %08h, last written %08h", value, contain_hi));
+  tb_check(value == contain_hi, $sformatf("CONTAIN_EN1 %08h, last written %08h", value, contain_hi
+           ));
   tb_check(u_phy.link_drops == drops, "the link went down during an APB reset");
   for (int s = 0; s < 2; s++) begin
-    tb_check(link_mon[s].replay_flits == 0 && link_mon[s].snak_count == 0 &&
-             link_mon[s].gbn_count == 0, $sformatf(
-             "%s replayed or nak'd flits around an APB reset", side_name(s)));
+    tb_check(
+        link_mon[s].replay_flits == 0 && link_mon[s].snak_count == 0 && link_mon[s].gbn_count == 0,
+        $sformatf("%s replayed or nak'd flits around an APB reset", side_name(s)));
   end
   check_counters(1, 0);
 endtask
@@ -387,9 +425,9 @@ task automatic func_traffic(int side, int funcs[$]);
   fdl_tb_txn txn;
   int func;
   while (!gen_stop[side]) begin
-    func = funcs[rng.range(0, funcs.size() - 1)];
-    if (side == DEV) txn = make_txn(DEV, rng.chance(50), func, rng.range(0, 7), 0, 0,
-                                    rng.range(4, 1024), 1);
+    func = funcs[rng.range(0, funcs.size()-1)];
+    if (side == DEV)
+      txn = make_txn(DEV, rng.chance(50), func, rng.range(0, 7), 0, 0, rng.range(4, 1024), 1);
     else txn = make_txn(HOST, rng.chance(50), 0, rng.range(0, 7), 0, func, rng.range(4, 1024), 1);
     if (txn == null) begin
       @(posedge clk);
@@ -453,10 +491,10 @@ task automatic func_probe(int func);
   fdl_tb_txn txns[4];
   bit contained;
   contained = ref_model.err[DEV].contained[func];
-  txns[0] = make_txn(DEV, 1, func, 0, 0, 0, 256, 256);
-  txns[1] = make_txn(DEV, 0, func, 0, 0, 0, 256, 256);
-  txns[2] = make_txn(HOST, 1, 0, 0, 0, func, 256, 256);
-  txns[3] = make_txn(HOST, 0, 0, 0, 0, func, 256, 256);
+  txns[0]   = make_txn(DEV, 1, func, 0, 0, 0, 256, 256);
+  txns[1]   = make_txn(DEV, 0, func, 0, 0, 0, 256, 256);
+  txns[2]   = make_txn(HOST, 1, 0, 0, 0, func, 256, 256);
+  txns[3]   = make_txn(HOST, 0, 0, 0, 0, func, 256, 256);
   foreach (txns[i]) if (txns[i] == null) fail_now("no free page for a probe");
   for (int i = 0; i < 3; i++) issue(txns[i]);
   for (int i = 0; i < 3; i++) wait_response(txns[i], 8000);
@@ -464,8 +502,8 @@ task automatic func_probe(int func);
 
   // A write dropped by a contained completer and a read it answers UR are logged on it
   if (contained) begin
-    tb_check(txns[0].resp == AXI_RESP_SLVERR && txns[1].slverr_beats == txns[1].beats,
-             $sformatf("DMA of contained function %0d not refused", func));
+    tb_check(txns[0].resp == AXI_RESP_SLVERR && txns[1].slverr_beats == txns[1].beats, $sformatf(
+             "DMA of contained function %0d not refused", func));
     tb_check(ref_model.req_hdr[HOST].exists(txns[2].addr), "host write to a probe never sent");
     ref_model.err[DEV].log_event(func, ERR_UNSUPPORTED, ref_model.req_hdr[HOST][txns[2].addr], 1);
   end
@@ -493,6 +531,7 @@ task automatic test_containment();
   fdl_tb_err_model dev_err;
   fdl_tb_err_model host_err;
   fdl_tb_txn txn;
+  fdl_tb_xlat_map entry;
   tlp_hdr_t hdr;
   info_mem_t mem;
   info_cpl_t cpl;
@@ -566,8 +605,8 @@ task automatic test_containment();
       wait_cycles(2 * u_phy.latency + 200);
       apb_read(DEV, REG_GLOBAL_ERR, value);
       dev_err.log_event(value[ERR_UNEXPECTED_CPL] ? -1 : F_SPARE_ON, ERR_UNEXPECTED_CPL, hdr, 1);
-      $display("unexpected completion logged %s", value[ERR_UNEXPECTED_CPL] ?
-               "without a function" : "on its requester function");
+      $display("unexpected completion logged %s",
+               value[ERR_UNEXPECTED_CPL] ? "without a function" : "on its requester function");
       err_check(DEV);
       func_probe(F_SPARE_ON);
 
@@ -614,7 +653,8 @@ task automatic test_containment();
       txn = xlat_txn(0, F_XLAT_ON, 256, 12);
       if (txn == null) fail_now("no free host page");
       place(txn, 0, 256);
-      ats_host.lookup(F_XLAT_ON, txn.axi_addr).fault = 1;
+      entry = ats_host.lookup(F_XLAT_ON, txn.axi_addr);
+      entry.fault = 1;
       issue(txn);
       wait_response(txn, 8000);
       tb_check(txn.slverr_beats == txn.beats, "read on a faulting translation not failed");
