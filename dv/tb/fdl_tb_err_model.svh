@@ -45,26 +45,26 @@ class fdl_tb_err_model;
   endfunction
 
   // The Uncorrectable column of the error code table
-  static function bit uncorrectable(int code);
+  static function bit uncorrectable(err_code_e code);
     return code inside {ERR_MALFORMED, ERR_CPL_STATUS, ERR_POISONED, ERR_CPL_TIMEOUT,
                         ERR_TRANS_FAULT, ERR_AXI_MGR_RESP};
   endfunction
 
   // func is -1 for an event without a known function
-  function void log_event(int func, int code, tlp_hdr_t hdr, bit hdr_known);
+  function void log_event(int func, err_code_e code, tlp_hdr_t hdr, bit hdr_known);
     if (func >= 0) begin
-      status[func][code] = 1'b1;
-      maybe[func][code]  = 1'b0;
+      status[func][int'(code)] = 1'b1;
+      maybe[func][int'(code)]  = 1'b0;
     end else begin
-      global_status[code] = 1'b1;
-      global_maybe[code]  = 1'b0;
+      global_status[int'(code)] = 1'b1;
+      global_maybe[int'(code)]  = 1'b0;
     end
     irq_status[IRQ_ERROR] = 1'b1;
     if (!first_valid) begin
       first_valid = 1;
       first_func_known = func >= 0;
       first_uncorrectable = uncorrectable(code);
-      first_code = code;
+      first_code = int'(code);
       first_func = (func >= 0) ? func : 0;
       first_hdr = hdr;
       first_hdr_known = hdr_known;
@@ -77,12 +77,12 @@ class fdl_tb_err_model;
   endfunction
 
   // An event that the specification allows but does not require
-  function void allow_event(int func, int code);
+  function void allow_event(int func, err_code_e code);
     if (func >= 0 && uncorrectable(code) && contain_en[func])
       tb_error($sformatf(
                "test allows an optional event %0d that could contain function %0d", code, func));
-    if (func >= 0 && !status[func][code]) maybe[func][code] = 1'b1;
-    if (func < 0 && !global_status[code]) global_maybe[code] = 1'b1;
+    if (func >= 0 && !status[func][int'(code)]) maybe[func][int'(code)] = 1'b1;
+    if (func < 0 && !global_status[int'(code)]) global_maybe[int'(code)] = 1'b1;
     if (!irq_status[IRQ_ERROR]) irq_maybe[IRQ_ERROR] = 1'b1;
     if (!first_valid) begin
       first_known = 0;

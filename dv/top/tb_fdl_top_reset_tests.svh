@@ -194,7 +194,7 @@ task automatic err_check(int side);
     apb_read(side, REG_PENDING + 16'(4 * w), value);
     for (int b = 0; b < 32; b++) begin
       expected = model.pending(32 * w + b);
-      if (expected < 0) expected = (words[32*w+b] != 0);
+      if (expected < 0) expected = int'(words[32*w+b] != 0);
       tb_check(value[b] == expected[0], $sformatf(
                "%s pending bit of function %0d is %0d, expected %0d",
                side_name(
@@ -233,7 +233,7 @@ task automatic err_check(int side);
            "%s IRQ_STATUS %08h, expected %0h", side_name(side), irq_status, model.irq_status));
   apb_expect(side, REG_IRQ_EN, {29'd0, model.irq_enable}, 1'b0);
   expected = model.irq_line();
-  if (expected < 0) expected = ((irq_status[2:0] & model.irq_enable) != 0);
+  if (expected < 0) expected = int'((irq_status[2:0] & model.irq_enable) != 0);
   tb_check(irq[side] === expected[0], $sformatf(
            "%s irq_o %b, expected %0d", side_name(side), irq[side], expected));
 endtask
@@ -252,6 +252,7 @@ task automatic apb_reset_round(int side, bit write, int cut, logic [31:0] abando
   bit irq_moved;
   int ready_seen;
   logic [31:0] old_value;
+  int unsigned flits_before[2];
   quiesce_ports(side);
   old_value  = contain_hi;
   irq_before = irq[side];
@@ -264,6 +265,7 @@ task automatic apb_reset_round(int side, bit write, int cut, logic [31:0] abando
       repeat (cut) @(posedge pclk);
       #700;
       preset_n[side] = 1'b0;
+      for (int s = 0; s < 2; s++) flits_before[s] = link_mon[s].new_flits;
     end
   join
   tb_check(!completed && aborted, $sformatf(
@@ -293,6 +295,10 @@ task automatic apb_reset_round(int side, bit write, int cut, logic [31:0] abando
       "%s APB port answered a write %0d times while preset_ni was low", side_name(side), ready_seen
       ));
   tb_check(!irq_moved, $sformatf("%s irq_o changed during an APB reset", side_name(side)));
+  for (int s = 0; s < 2; s++) begin
+    tb_check(link_mon[s].new_flits > flits_before[s], $sformatf(
+             "no %s payload flit sent during an APB reset", side_name(s)));
+  end
 
   // The first cycle after the reset: an APB access and a request on every other port
   @(posedge pclk);
@@ -335,6 +341,7 @@ endtask
 // another point, then the registers, the link and the counters checked
 task automatic apb_reset_test(int side);
   localparam int F_BURST = 2;
+  localparam logic [31:0] CONTAIN_LOW = 32'hA5A5_0000;
   fdl_tb_txn txn;
   fdl_tb_err_model model;
   logic [31:0] contain_hi;
@@ -348,8 +355,8 @@ task automatic apb_reset_test(int side);
   // Register contents to keep: enables, a shadow partition value and one logged error
   apb_write(side, REG_IRQ_EN, 32'h5);
   model.irq_enable = 3'h5;
-  apb_write(side, REG_CONTAIN_EN, 32'hA5A5_0000);
-  for (int f = 0; f < 32; f++) model.contain_en[f] = (32'hA5A5_0000 >> f) & 1;
+  apb_write(side, REG_CONTAIN_EN, CONTAIN_LOW);
+  for (int f = 0; f < 32; f++) model.contain_en[f] = CONTAIN_LOW[f];
   contain_hi = 32'h0F0F_3C3C;
   apb_write(side, REG_CONTAIN_EN + 16'h4, contain_hi);
   for (int f = 32; f < NUM_FUNCTIONS; f++) model.contain_en[f] = contain_hi[f-32];
@@ -604,9 +611,10 @@ task automatic test_containment();
       send_raw(HOST, hdr);
       wait_cycles(2 * u_phy.latency + 200);
       apb_read(DEV, REG_GLOBAL_ERR, value);
-      dev_err.log_event(value[ERR_UNEXPECTED_CPL] ? -1 : F_SPARE_ON, ERR_UNEXPECTED_CPL, hdr, 1);
+      dev_err.log_event(value[5'(ERR_UNEXPECTED_CPL)] ? -1 : F_SPARE_ON, ERR_UNEXPECTED_CPL, hdr,
+                        1);
       $display("unexpected completion logged %s",
-               value[ERR_UNEXPECTED_CPL] ? "without a function" : "on its requester function");
+               value[5'(ERR_UNEXPECTED_CPL)] ? "without a function" : "on its requester function");
       err_check(DEV);
       func_probe(F_SPARE_ON);
 
