@@ -25,10 +25,6 @@ Not built or not run
   its 24 cycles, so ``make formal`` fails on it. It failed the same way before
   the latest credit changes. The credit proof itself is bounded at 26 cycles
   and spends most of them on link initialization.
-* The specification does not say which error codes are uncorrectable, so the
-  containment rule has no expected value and no test. ``top_error_irq``
-  checks the error log, the pending vectors, the first-error log and the
-  interrupt.
 * Place and route and the equivalence check of a netlist have no make target.
 
 Failing tests
@@ -73,6 +69,26 @@ Failing tests
   testbench's C++ build had been too slow for it before. They are not yet
   triaged. The APB tests call one APB driver from forked processes, which is
   a first suspect.
+* ``top_containment`` fails in the simulator, because the design does not yet
+  follow the Uncorrectable column of the error code table. A read of function
+  8 whose translation is answered with the fault bit ends with SLVERR and logs
+  ``TRANS_FAULT`` (uncorrectable) on function 8, whose ``CONTAIN_EN`` bit is
+  set, but ``CONTAINED0`` stays clear for it and ``FIRST_ERR_INFO`` reads
+  0x873 (``UNCORRECTABLE`` clear) against 0x877. The later requests of
+  function 8 then succeed where the model expects them to fail, which
+  accounts for the unmatched-write errors that follow in the log. A host write
+  to contained function 1, dropped and logged as ``UNSUPPORTED``
+  (correctable), sets ``UNCORRECTABLE`` (0x127 against 0x123), while a
+  refused message-port request of function 7, also ``UNSUPPORTED``, does not.
+  Separately, a host write that the dev memory answers SLVERR logs
+  ``AXI_MGR_RESP`` on function 5 and contains it as required, but
+  ``FIRST_ERR_HDR0`` to ``HDR3`` read 0x41, 0, 0, 0 (the TLP type alone)
+  where the received memory write header is expected. Every other check of
+  the test passes: the completion status, timeout and AXI manager events
+  contain their functions or not by their enable bits, the contained
+  functions' DMA ends with SLVERR and their inbound reads with UR, the other
+  functions' traffic is untouched, ``CONTAIN`` and ``irq_o`` follow, and
+  writing the ``CONTAINED`` bit or a function reset releases a function.
 * ``unpacker_rate_headers``: eight bare headers a flit drain at 1.97 TLPs a
   cycle against 2, because completions to DMA tags share one completion port,
   which takes one beat a cycle.
@@ -236,6 +252,17 @@ Resets and testbench
 * Throughput windows of one function differ by up to 18.1% between two equal
   windows before a reset, so the 90% check of ``top_func_reset_target`` is
   coarse for a single function.
+* After a core reset the link is down for some hundred cycles, so the
+  requests that the peer offers toward the ``m_axi`` port in the first cycle
+  end with SLVERR at the peer, and the first inbound requests that reach
+  ``m_axi`` are those of the traffic after link up.
+* The register map leaves some error log outcomes open, and the containment
+  test accepts either: whether the host logs ``AXI_MGR_RESP`` for a read that
+  it answers CA, whether an unexpected completion is logged on the function
+  of its requester ID or without a function (the design logs it on the
+  function), whether a function reset clears the function's status word, and
+  which header the first-error log holds for an event that belongs to no TLP
+  (a burst error, a completion or translation timeout, a translation fault).
 * A message-port request offered in the first cycle after a core reset
   completes with UR status. The specification gives no status for a request
   made while the link is down, so the test only requires that it completes.

@@ -118,6 +118,20 @@ then accepts OKAY or SLVERR for them, still checks the data of OKAY
 responses, and no longer requires their writes to arrive. Pages they touched
 are not used again.
 
+The model also keeps the error registers of each instance
+(``fdl_tb_err_model``): the status words, the first-error log, the
+containment enables and the contained functions, and the interrupt causes.
+A test names each event that its stimulus must cause (function, code and, where
+the event belongs to one received or offered TLP, its header as the link
+monitor saw it), and the model applies the register map's rules: the
+Uncorrectable column of the error code table, the containment rule, the first
+event of the log and the interrupt level. A request of a contained function
+must end with SLVERR, a read to a contained function must end with SLVERR from
+its UR completion, and a write to one must not reach the far memory. Where the
+specification leaves an event open (the host's log of an AXI error on a read
+that it answers CA), the model accepts either value of that bit and of what
+follows from it.
+
 Wire checks
 -----------
 
@@ -162,8 +176,9 @@ Port assertions
 ``fdl_tb_dut`` asserts that while ``rst_ni`` is low no ready or valid output
 is high and no flit is sent, that ``phy_tx_valid_o`` is high only in a slot,
 that handshake outputs are known out of reset, that B, R, AW, W, AR and
-message port outputs hold while stalled, and that every APB access completes
-within 200 APB cycles.
+message port outputs hold while stalled, that ``pready_o`` answers no access
+while ``preset_ni`` is low, and that every APB access completes within 200
+APB cycles.
 
 Translation
 -----------
@@ -280,12 +295,23 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
        burst across 4 KB, a function without bus master, and SLVERR and
        DECERR from host memory on reads and writes
    * - ``top_reset_dev_core``, ``top_reset_host_core``
-     - Core reset of one side in mid-traffic, an APB access during it, a
-       write offered in the first cycle after it, then link up,
-       reconfiguration and checked traffic
+     - Core reset of one side in mid-traffic, an APB access during it
+       (PSLVERR), requests on every port in the first cycle after it (see
+       below), then link up, reconfiguration and checked traffic
    * - ``top_reset_apb``
      - APB reset of each side in mid-traffic, an APB access in the first
        cycle after it, and all traffic checked in full
+   * - ``top_reset_dev_apb``, ``top_reset_host_apb``
+     - APB reset of one side, four times in mid-traffic, each while an APB
+       write of ``CONTAIN_EN1`` or a read is in flight, cut 0, 1, 2 and the
+       read time less 2 APB cycles after it started. During each reset a
+       manager outside that reset offers a write, which must not be taken,
+       and ``irq_o`` must not move. Requests on every port in the first cycle
+       after it, the APB one reading the abandoned write's register (the old
+       value or the written one) or writing it. Afterwards the error and
+       enable registers against the model, a shadow partition value, the
+       link state, no replay, nak or link drop, and the event counters
+       against the link monitors
    * - ``top_link_down``
      - Link down for 200 cycles in mid-traffic, a write offered as soon as
        the link comes back, and the configuration read back afterwards
@@ -378,10 +404,23 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
        vectors, the first-error log, ``IRQ_STATUS`` and ``irq_o`` are checked,
        then cleared, and traffic after it raises no interrupt
    * - ``top_reset_first_cycle_dev``, ``top_reset_first_cycle_host``
-     - Core reset of one side in mid-traffic, then a DMA write and a DMA
-       read (both SLVERR, the link being down), a configuration read on the
-       message port (it must complete) and an APB read of ``ID`` (normal),
-       all offered in the first cycle after the reset
+     - Core reset of one side in mid-traffic, then requests on every port in
+       the first cycle after the reset, as in ``top_reset_dev_core``, and
+       checked traffic after link up
+   * - ``top_containment``
+     - Containment enabled on dev functions 1, 2, 4, 5, 7 and 8 and not on 0,
+       3 and 6, interrupts on ``CONTAIN`` only, while functions 0, 6 and 7 run
+       traffic both ways. In turn: a FIXED burst of function 2, a message port
+       request of function 7 refused for its tag, an unexpected completion
+       to function 7, CA completions for reads of functions 6 and 1 (host
+       memory SLVERR), completion timeouts of functions 4 and 3, a
+       translation of function 8 answered with the fault bit, and a host
+       write to function 5 that the dev memory answers SLVERR. After each,
+       both sides' error registers and ``irq_o`` against the model, and a
+       DMA write and read of the function and a host write and read to it.
+       Then function 1 and later 4 and 8 are released by writing their
+       ``CONTAINED`` bits and function 5 by a function reset, and each works
+       again
 
    * - ``top_ats_hits``
      - For each page size from 4 KB to 1 GB, three writes and a read on one
@@ -422,6 +461,18 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
      - A read of function 1 with ARID 5 held on a miss, later reads with ARID 5
        from functions 2 and 3 that hit, and reads of function 0 with other
        ARIDs, which must finish first
+
+The reset tests present a request on every port of the reset instance in the
+first cycle after the reset ends. Each request is driven between two clock
+edges, so that the first edge with the reset released samples it, and the test
+checks at that edge that it is there. The requests are a DMA write (AW and W)
+and a DMA read on ``s_axi``, a write and a read from the peer's ``s_axi``
+toward the ``m_axi`` port of the reset instance, a configuration read on the
+message port, and an APB access in the first APB cycle. After a core reset the
+link is still down, so every AXI request must end with SLVERR and the peer's
+requests never reach ``m_axi``. The first inbound requests that reach it come
+with the traffic after link up. After an APB reset the core has kept running,
+so every request must succeed as in normal operation.
 
 Targets
 -------
@@ -503,7 +554,12 @@ unobserved.
      - ``top_reset_dev_core``, ``top_reset_host_core``
    * - Access in the first cycle after core reset, APB reset and link up
      - ``top_reset_dev_core``, ``top_reset_host_core``, ``top_reset_apb``,
-       ``top_link_down``
+       ``top_reset_dev_apb``, ``top_reset_host_apb``, ``top_link_down``
+   * - APB access abandoned by an APB reset at four points of its round trip
+     - ``top_reset_dev_apb``, ``top_reset_host_apb``
+   * - Function contained by an uncorrectable event, released by software
+       and by a function reset
+     - ``top_containment``
    * - A translated DMA served without a translation request
      - ``top_ats_hits``
    * - Stale writes accepted and not yet in a flit when the invalidation is
@@ -542,11 +598,9 @@ following. A disagreement is settled against the specification.
 Not covered yet
 ---------------
 
-The TC to VC map keeps its reset value. Containment and the interrupt are not
-tested, because the specification does not say which error codes are
-uncorrectable. The message port request offered in the first cycle after a
-core reset is only required to complete, because the specification gives no
-status for a request made while the link is down. Counterexamples 3 and 5 of the replay protocol depend on when the
+The TC to VC map keeps its reset value. The message port request offered in
+the first cycle after a core reset is only required to complete, because the
+specification gives no status for a request made while the link is down. Counterexamples 3 and 5 of the replay protocol depend on when the
 receiving end stamps a header relative to its checker decision, which the PHY
 model cannot steer, so they run only in the checker's own testbench.
 Translation and invalidations wait for the ATC. These cases are planned for
@@ -555,8 +609,7 @@ it:
 The TC to VC map and the credit partition keep their reset values, so a
 repartition under traffic is not tested yet. The translation tests leave out
 a link down with translations or invalidations open, an invalidation beyond
-the queue of 32, and the translation fault and timeout logs in the error
-registers.
+the queue of 32, and the translation timeout log in the error registers.
 
 .. list-table::
    :header-rows: 1
@@ -580,10 +633,10 @@ registers.
      - The late completion is dropped and never installed for the other VF
 
 The error status registers are checked in ``top_dma_errors``,
-``top_error_irq`` and the late completion tests.
+``top_error_irq``, ``top_containment``, ``top_reset_dev_apb``,
+``top_reset_host_apb`` and the late completion tests.
 
    * - Repartition under a full receive buffer with the AXI manager stalled,
        and link down with a full receive buffer then traffic at once
      - No credit overrun (today covered only by the credit manager's unit
-       test) The error status registers are checked only in
-``top_dma_errors``, and containment is not tested.
+       test)
