@@ -78,42 +78,16 @@ module fdl_tb_axi_manager
     return write_idle() && read_idle();
   endfunction
 
-  // Presents a request at once, between clock edges, so that the next edge
-  // samples it; the channels it uses must be idle
-  function automatic void offer_now(fdl_tb_txn txn);
-    logic [AXI_DATA_W-1:0] data;
-    logic [AXI_STRB_W-1:0] strb;
+  // Drives a request at the next clock edge, with no random gap and even while
+  // the port is held in reset, so that the edge after that samples it. The
+  // channels it uses must be idle.
+  bit offer_due = 0;
+
+  function automatic void offer_next(fdl_tb_txn txn);
     if (txn.is_write ? !write_idle() : !read_idle())
-      tb_error($sformatf("%s s_axi offer_now on a busy channel", side_name(SIDE)));
-    inflight++;
-    if (txn.is_write) begin
-      aw_current = txn;
-      w_current = txn;
-      w_beat = 0;
-      bus.awid <= txn.axi_id;
-      bus.awaddr <= txn.axi_addr;
-      bus.awlen <= 8'(txn.beats - 1);
-      bus.awsize <= txn.size;
-      bus.awburst <= txn.burst;
-      bus.awlock <= 1'b0;
-      bus.awuser <= user_bits(txn);
-      bus.awvalid <= 1'b1;
-      w_beat_data(txn, 0, data, strb);
-      bus.wdata <= data;
-      bus.wstrb <= strb;
-      bus.wlast <= (txn.beats == 1);
-      bus.wvalid <= 1'b1;
-    end else begin
-      ar_current = txn;
-      bus.arid <= txn.axi_id;
-      bus.araddr <= txn.axi_addr;
-      bus.arlen <= 8'(txn.beats - 1);
-      bus.arsize <= txn.size;
-      bus.arburst <= txn.burst;
-      bus.arlock <= 1'b0;
-      bus.aruser <= user_bits(txn);
-      bus.arvalid <= 1'b1;
-    end
+      tb_error($sformatf("%s s_axi offer on a busy channel", side_name(SIDE)));
+    push(txn);
+    offer_due = 1;
   endfunction
 
   function automatic logic [AXI_USER_W-1:0] user_bits(fdl_tb_txn txn);
@@ -139,7 +113,7 @@ module fdl_tb_axi_manager
   endfunction
 
   task automatic drive_aw();
-    if (aw_current == null && aw_queue.size() > 0 && !rng.chance(aw_gap)) begin
+    if (aw_current == null && aw_queue.size() > 0 && (offer_due || !rng.chance(aw_gap))) begin
       aw_current = aw_queue.pop_front();
       bus.awid <= aw_current.axi_id;
       bus.awaddr <= aw_current.axi_addr;
@@ -156,7 +130,7 @@ module fdl_tb_axi_manager
   endtask
 
   task automatic drive_ar();
-    if (ar_current == null && ar_queue.size() > 0 && !rng.chance(ar_gap)) begin
+    if (ar_current == null && ar_queue.size() > 0 && (offer_due || !rng.chance(ar_gap))) begin
       ar_current = ar_queue.pop_front();
       bus.arid <= ar_current.axi_id;
       bus.araddr <= ar_current.axi_addr;
@@ -179,7 +153,7 @@ module fdl_tb_axi_manager
       w_current = w_queue.pop_front();
       w_beat = 0;
     end
-    if (w_current != null && !rng.chance(w_gap)) begin
+    if (w_current != null && (offer_due || !rng.chance(w_gap))) begin
       w_beat_data(w_current, w_beat, data, strb);
       bus.wdata  <= data;
       bus.wstrb  <= strb;
@@ -194,6 +168,12 @@ module fdl_tb_axi_manager
       bus.awvalid <= 1'b0;
       bus.wvalid  <= 1'b0;
       bus.arvalid <= 1'b0;
+      if (offer_due) begin
+        drive_aw();
+        drive_w();
+        drive_ar();
+        offer_due = 0;
+      end
     end else begin
       if (bus.awvalid && bus.awready) begin
         ref_model.on_aw(aw_current);
@@ -219,6 +199,7 @@ module fdl_tb_axi_manager
         bus.arvalid <= 1'b0;
       end
       if (!bus.arvalid || bus.arready) drive_ar();
+      offer_due = 0;
     end
   end
 

@@ -51,12 +51,19 @@ module fdl_tb_msg_agent
     raw_datas.push_back(data);
   endfunction
 
-  // Presents a request at once, between clock edges, so that the next edge
-  // samples it
-  function automatic void offer_now(fdl_tb_cfg_req req);
+  // Drives a request at the next clock edge, ahead of anything else and even
+  // while the port is held in reset, so that the edge after that samples it
+  bit offer_due = 0;
+
+  function automatic void offer_next(fdl_tb_cfg_req req);
     if (!idle() || free_tags.size() == 0)
-      tb_error($sformatf("%s message port offer_now while busy", side_name(SIDE)));
-    current = req;
+      tb_error($sformatf("%s message port offer while busy", side_name(SIDE)));
+    send_queue.push_front(req);
+    offer_due = 1;
+  endfunction
+
+  function automatic void send_next();
+    current = send_queue.pop_front();
     current.tag = TAG_W'(free_tags.pop_front());
     msg.tx_hdr <= request_header(current);
     msg.tx_data <= {{(MSG_DATA_W - 32) {1'b0}}, current.wdata};
@@ -94,6 +101,8 @@ module fdl_tb_msg_agent
     if (!rst_ni) begin
       msg.tx_valid <= 1'b0;
       msg.rx_ready <= 1'b0;
+      if (offer_due) send_next();
+      offer_due = 0;
     end else begin
       if (msg.tx_valid && msg.tx_ready) begin
         if (raw_sending) begin
@@ -109,7 +118,9 @@ module fdl_tb_msg_agent
 
       // Translation completions and invalidations of the host model go first
       if (SIDE == HOST) ats_host.tick(longint'(cycle));
-      if (SIDE == HOST && current == null && !raw_sending && ats_host.tx_pending()) begin
+      if (offer_due && current == null && !raw_sending) begin
+        send_next();
+      end else if (SIDE == HOST && current == null && !raw_sending && ats_host.tx_pending()) begin
         tlp_hdr_t raw_hdr;
         logic [MSG_DATA_W-1:0] raw_data;
         ats_host.tx_pop(raw_hdr, raw_data);
@@ -124,12 +135,9 @@ module fdl_tb_msg_agent
         msg.tx_valid <= 1'b1;
       end else if (current == null && !raw_sending && send_queue.size() > 0 &&
                    free_tags.size() > 0) begin
-        current = send_queue.pop_front();
-        current.tag = TAG_W'(free_tags.pop_front());
-        msg.tx_hdr   <= request_header(current);
-        msg.tx_data  <= {{(MSG_DATA_W - 32) {1'b0}}, current.wdata};
-        msg.tx_valid <= 1'b1;
+        send_next();
       end
+      offer_due = 0;
 
       if (msg.rx_valid && msg.rx_ready) receive(tlp_hdr_t'(msg.rx_hdr), msg.rx_data);
       msg.rx_ready <= !rng.chance(rx_stall);

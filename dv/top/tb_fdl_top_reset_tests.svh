@@ -61,11 +61,11 @@ function automatic fdl_tb_cfg_req cfg_read_req(int target, int reg_num);
   return req;
 endfunction
 
-// Offers, between two clock edges, a DMA write and read on s_axi of side, a
-// write and a read from the peer toward the m_axi port of side, and a message
-// port request of side, then checks at the next edge that all are presented.
-// With must_fail every AXI request must end with SLVERR.
-task automatic offer_every_port(int side, bit must_fail, bit msg_status_any,
+// Stages a DMA write and read on s_axi of side, a write and a read from the
+// peer toward the m_axi port of side, and a message port request of side. The
+// agents drive them at the next clock edge, and the edge after it samples
+// them. With must_fail every AXI request must end with SLVERR.
+task automatic stage_every_port(int side, bit must_fail, bit msg_status_any,
                                 output fdl_tb_cfg_req request);
   fdl_tb_txn offers[4];
   int func;
@@ -85,20 +85,25 @@ task automatic offer_every_port(int side, bit must_fail, bit msg_status_any,
   request = cfg_read_req(1 - side, fdl_tb_cfg_model::REG_ID);
   request.status_any = msg_status_any;
   if (side == DEV) begin
-    u_dev_dma.offer_now(offers[0]);
-    u_dev_dma.offer_now(offers[1]);
-    u_host_mmio.offer_now(offers[2]);
-    u_host_mmio.offer_now(offers[3]);
-    u_dev_msg.offer_now(request);
+    u_dev_dma.offer_next(offers[0]);
+    u_dev_dma.offer_next(offers[1]);
+    u_host_mmio.offer_next(offers[2]);
+    u_host_mmio.offer_next(offers[3]);
+    u_dev_msg.offer_next(request);
   end else begin
-    u_host_mmio.offer_now(offers[0]);
-    u_host_mmio.offer_now(offers[1]);
-    u_dev_dma.offer_now(offers[2]);
-    u_dev_dma.offer_now(offers[3]);
-    u_host_msg.offer_now(request);
+    u_host_mmio.offer_next(offers[0]);
+    u_host_mmio.offer_next(offers[1]);
+    u_dev_dma.offer_next(offers[2]);
+    u_dev_dma.offer_next(offers[3]);
+    u_host_msg.offer_next(request);
   end
-  @(posedge clk);
-  tb_check(rst_n[side] === 1'b1, "first-cycle offers sampled while the core is in reset");
+endtask
+
+// Called at the first edge after a reset of side ends: the staged requests
+// must be presented there
+task automatic check_every_port(int side);
+  tb_check(rst_n[side] === 1'b1 && preset_n[side] === 1'b1,
+           "first-cycle requests sampled while a reset is on");
   if (side == DEV) begin
     tb_check(
         s_axi_dev.awvalid === 1'b1 && s_axi_dev.wvalid === 1'b1 &&
@@ -114,6 +119,14 @@ task automatic offer_every_port(int side, bit must_fail, bit msg_status_any,
   end
 endtask
 
+// Returns just after the clock edge two periods before the first edge at or
+// after deadline
+task automatic before_last_edge(realtime deadline, realtime period);
+  @(posedge clk);
+  while ($realtime + 2 * period < deadline) @(posedge clk);
+  #1;
+endtask
+
 // Ends a core reset of side on a clock edge at which the peer's s_axi is idle,
 // then offers an APB read and a request on every other port in the first cycle.
 // The link is down then, so every AXI request must end with SLVERR, and the
@@ -126,12 +139,15 @@ task automatic core_reset_release(int side, output fdl_tb_cfg_req request);
     waited++;
     if (waited > 20000) fail_now("peer s_axi never went idle during a core reset");
   end while (!((side == DEV) ? u_host_mmio.idle() : u_dev_dma.idle()));
+  #1;
+  stage_every_port(side, 1, 1, request);
+  @(posedge clk);
   rst_n[side] <= 1'b1;
   fork
     apb_expect(side, REG_ID, BLOCK_ID, 1'b0);
     begin
-      #1;
-      offer_every_port(side, 1, 1, request);
+      @(posedge clk);
+      check_every_port(side);
     end
   join
 endtask
@@ -253,7 +269,18 @@ task automatic apb_reset_round(int side, bit write, int cut, logic [31:0] abando
   int ready_seen;
   logic [31:0] old_value;
   int unsigned flits_before[2];
+  realtime release_at;
+  realtime pclk_period;
+  realtime clk_period;
   quiesce_ports(side);
+  @(posedge pclk);
+  pclk_period = $realtime;
+  @(posedge pclk);
+  pclk_period = $realtime - pclk_period;
+  @(posedge clk);
+  clk_period = $realtime;
+  @(posedge clk);
+  clk_period = $realtime - clk_period;
   old_value  = contain_hi;
   irq_before = irq[side];
   irq_moved  = 0;
@@ -300,11 +327,20 @@ task automatic apb_reset_round(int side, bit write, int cut, logic [31:0] abando
              "no %s payload flit sent during an APB reset", side_name(s)));
   end
 
-  // The first cycle after the reset: an APB access and a request on every other port
+  // The first cycle after the reset: an APB access and a request on every other
+  // port, staged so that the first clock edge after the release samples it
   @(posedge pclk);
-  preset_n[side] <= 1'b1;
+  release_at = $realtime + pclk_period;
   fork
     begin
+      before_last_edge(release_at, clk_period);
+      stage_every_port(side, 0, 0, request);
+      while ($realtime < release_at) @(posedge clk);
+      check_every_port(side);
+    end
+    begin
+      @(posedge pclk);
+      preset_n[side] <= 1'b1;
       if (write) begin
         apb_raw(side, 0, REG_CONTAIN_EN + 16'h4, '0, rdata, slverr, completed, aborted);
         tb_check(completed && !slverr && (rdata == old_value || rdata == abandoned), $sformatf(
@@ -326,10 +362,6 @@ task automatic apb_reset_round(int side, bit write, int cut, logic [31:0] abando
         contain_hi = abandoned;
         apb_expect(side, REG_CONTAIN_EN + 16'h4, contain_hi, 1'b0);
       end
-    end
-    begin
-      #1;
-      offer_every_port(side, 0, 0, request);
     end
   join
   for (int f = 32; f < NUM_FUNCTIONS; f++) ref_model.err[side].contain_en[f] = contain_hi[f-32];
