@@ -463,9 +463,10 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
        ARIDs, which must finish first
 
 The reset tests present a request on every port of the reset instance in the
-first cycle after the reset ends. Each request is driven between two clock
-edges, so that the first edge with the reset released samples it, and the test
-checks at that edge that it is there. The requests are a DMA write (AW and W)
+first cycle after the reset ends. Each agent drives its request at the last
+clock edge before the reset ends, with no random gap and even while its port
+is held in reset, so that the first edge with the reset released samples it,
+and the test checks at that edge that it is there. The requests are a DMA write (AW and W)
 and a DMA read on ``s_axi``, a write and a read from the peer's ``s_axi``
 toward the ``m_axi`` port of the reset instance, a configuration read on the
 message port, and an APB access in the first APB cycle. After a core reset the
