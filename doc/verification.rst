@@ -306,7 +306,7 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
        write of ``CONTAIN_EN1`` or a read is in flight, cut 0, 1, 2 and the
        read time less 2 APB cycles after it started. During each reset a
        manager outside that reset offers a write, which must not be taken,
-       and ``irq_o`` must not move. Requests on every port in the first cycle
+       ``irq_o`` must not move, and payload flits must cross both ways. Requests on every port in the first cycle
        after it, the APB one reading the abandoned write's register (the old
        value or the written one) or writing it. Afterwards the error and
        enable registers against the model, a shadow partition value, the
