@@ -25,6 +25,12 @@ Not built or not run
   its 24 cycles, so ``make formal`` fails on it. It failed the same way before
   the latest credit changes. The credit proof itself is bounded at 26 cycles
   and spends most of them on link initialization.
+* ``top_reset_dev_apb``, ``top_reset_host_apb`` and ``top_containment``, and
+  the reworked first-cycle requests of ``top_reset_dev_core``,
+  ``top_reset_host_core``, ``top_reset_first_cycle_dev`` and
+  ``top_reset_first_cycle_host``, have run in the simulator named in
+  ``tools/`` only. Verilator builds the testbench with them without a warning,
+  but their Verilator runs have not been done.
 * Place and route and the equivalence check of a netlist have no make target.
 
 Failing tests
