@@ -7,7 +7,6 @@ module fdl_tb_axi_manager
 ) (
   input logic clk_i,
   input logic rst_ni,
-  input logic rst_release_i,
   fdl_tb_axi_if bus
 );
 
@@ -66,6 +65,31 @@ module fdl_tb_axi_manager
     inflight = 0;
   endfunction
 
+  function automatic bit write_idle();
+    return aw_queue.size() == 0 && w_queue.size() == 0 && aw_current == null &&
+        w_current == null && !bus.awvalid && !bus.wvalid;
+  endfunction
+
+  function automatic bit read_idle();
+    return ar_queue.size() == 0 && ar_current == null && !bus.arvalid;
+  endfunction
+
+  function automatic bit idle();
+    return write_idle() && read_idle();
+  endfunction
+
+  // Drives a request at the next clock edge, with no random gap and even while
+  // the port is held in reset, so that the edge after that samples it. The
+  // channels it uses must be idle.
+  bit offer_due = 0;
+
+  function automatic void offer_next(fdl_tb_txn txn);
+    if (txn.is_write ? !write_idle() : !read_idle())
+      tb_error($sformatf("%s s_axi offer on a busy channel", side_name(SIDE)));
+    push(txn);
+    offer_due = 1;
+  endfunction
+
   function automatic logic [AXI_USER_W-1:0] user_bits(fdl_tb_txn txn);
     return {txn.is_write ? txn.relaxed : 1'b0, 3'(txn.tc), 6'(txn.func)};
   endfunction
@@ -89,7 +113,7 @@ module fdl_tb_axi_manager
   endfunction
 
   task automatic drive_aw();
-    if (aw_current == null && aw_queue.size() > 0 && !rng.chance(aw_gap)) begin
+    if (aw_current == null && aw_queue.size() > 0 && (offer_due || !rng.chance(aw_gap))) begin
       aw_current = aw_queue.pop_front();
       bus.awid <= aw_current.axi_id;
       bus.awaddr <= aw_current.axi_addr;
@@ -106,7 +130,7 @@ module fdl_tb_axi_manager
   endtask
 
   task automatic drive_ar();
-    if (ar_current == null && ar_queue.size() > 0 && !rng.chance(ar_gap)) begin
+    if (ar_current == null && ar_queue.size() > 0 && (offer_due || !rng.chance(ar_gap))) begin
       ar_current = ar_queue.pop_front();
       bus.arid <= ar_current.axi_id;
       bus.araddr <= ar_current.axi_addr;
@@ -129,7 +153,7 @@ module fdl_tb_axi_manager
       w_current = w_queue.pop_front();
       w_beat = 0;
     end
-    if (w_current != null && !rng.chance(w_gap)) begin
+    if (w_current != null && (offer_due || !rng.chance(w_gap))) begin
       w_beat_data(w_current, w_beat, data, strb);
       bus.wdata  <= data;
       bus.wstrb  <= strb;
@@ -144,11 +168,11 @@ module fdl_tb_axi_manager
       bus.awvalid <= 1'b0;
       bus.wvalid  <= 1'b0;
       bus.arvalid <= 1'b0;
-      // A request offered in the first cycle after reset is driven here
-      if (rst_release_i) begin
+      if (offer_due) begin
         drive_aw();
         drive_w();
         drive_ar();
+        offer_due = 0;
       end
     end else begin
       if (bus.awvalid && bus.awready) begin
@@ -175,6 +199,7 @@ module fdl_tb_axi_manager
         bus.arvalid <= 1'b0;
       end
       if (!bus.arvalid || bus.arready) drive_ar();
+      offer_due = 0;
     end
   end
 

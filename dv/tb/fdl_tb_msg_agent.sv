@@ -14,6 +14,9 @@ module fdl_tb_msg_agent
   fdl_tb_cfg_req waiting[int];
   fdl_tb_cfg_req current;
   bit raw_sending = 0;
+  tlp_hdr_t raw_hdrs[$];
+  logic [MSG_DATA_W-1:0] raw_datas[$];
+  int unsigned raw_sent = 0;
   int free_tags[$];
   int rx_stall = 10;
   int unsigned completions = 0;
@@ -37,11 +40,43 @@ module fdl_tb_msg_agent
     return send_queue.size() + waiting.num() + ((current != null) ? 1 : 0);
   endfunction
 
+  function automatic bit idle();
+    return send_queue.size() == 0 && current == null && !raw_sending && !msg.tx_valid &&
+        raw_hdrs.size() == 0;
+  endfunction
+
+  // A TLP of the test's own making, sent as it is with no completion awaited
+  function automatic void push_raw(tlp_hdr_t hdr, logic [MSG_DATA_W-1:0] data);
+    raw_hdrs.push_back(hdr);
+    raw_datas.push_back(data);
+  endfunction
+
+  // Drives a request at the next clock edge, ahead of anything else and even
+  // while the port is held in reset, so that the edge after that samples it
+  bit offer_due = 0;
+
+  function automatic void offer_next(fdl_tb_cfg_req req);
+    if (!idle() || free_tags.size() == 0)
+      tb_error($sformatf("%s message port offer while busy", side_name(SIDE)));
+    send_queue.push_front(req);
+    offer_due = 1;
+  endfunction
+
+  function automatic void send_next();
+    current = send_queue.pop_front();
+    current.tag = TAG_W'(free_tags.pop_front());
+    msg.tx_hdr <= request_header(current);
+    msg.tx_data <= {{(MSG_DATA_W - 32) {1'b0}}, current.wdata};
+    msg.tx_valid <= 1'b1;
+  endfunction
+
   function automatic void flush();
     send_queue.delete();
     waiting.delete();
     current = null;
     raw_sending = 0;
+    raw_hdrs.delete();
+    raw_datas.delete();
     free_tags.delete();
     for (int t = 0; t < NUM_MSG_TAGS; t++) free_tags.push_back(int'(MSG_TAG_BASE) + t);
   endfunction
@@ -66,10 +101,13 @@ module fdl_tb_msg_agent
     if (!rst_ni) begin
       msg.tx_valid <= 1'b0;
       msg.rx_ready <= 1'b0;
+      if (offer_due) send_next();
+      offer_due = 0;
     end else begin
       if (msg.tx_valid && msg.tx_ready) begin
         if (raw_sending) begin
           raw_sending = 0;
+          raw_sent++;
         end else begin
           current.t_issue = longint'(cycle);
           waiting[int'(current.tag)] = current;
@@ -80,7 +118,9 @@ module fdl_tb_msg_agent
 
       // Translation completions and invalidations of the host model go first
       if (SIDE == HOST) ats_host.tick(longint'(cycle));
-      if (SIDE == HOST && current == null && !raw_sending && ats_host.tx_pending()) begin
+      if (offer_due && current == null && !raw_sending) begin
+        send_next();
+      end else if (SIDE == HOST && current == null && !raw_sending && ats_host.tx_pending()) begin
         tlp_hdr_t raw_hdr;
         logic [MSG_DATA_W-1:0] raw_data;
         ats_host.tx_pop(raw_hdr, raw_data);
@@ -88,14 +128,16 @@ module fdl_tb_msg_agent
         msg.tx_hdr   <= raw_hdr;
         msg.tx_data  <= raw_data;
         msg.tx_valid <= 1'b1;
+      end else if (current == null && !raw_sending && raw_hdrs.size() > 0) begin
+        raw_sending = 1;
+        msg.tx_hdr   <= raw_hdrs.pop_front();
+        msg.tx_data  <= raw_datas.pop_front();
+        msg.tx_valid <= 1'b1;
       end else if (current == null && !raw_sending && send_queue.size() > 0 &&
                    free_tags.size() > 0) begin
-        current = send_queue.pop_front();
-        current.tag = TAG_W'(free_tags.pop_front());
-        msg.tx_hdr   <= request_header(current);
-        msg.tx_data  <= {{(MSG_DATA_W - 32) {1'b0}}, current.wdata};
-        msg.tx_valid <= 1'b1;
+        send_next();
       end
+      offer_due = 0;
 
       if (msg.rx_valid && msg.rx_ready) receive(tlp_hdr_t'(msg.rx_hdr), msg.rx_data);
       msg.rx_ready <= !rng.chance(rx_stall);

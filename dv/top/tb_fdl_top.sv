@@ -13,7 +13,6 @@ module tb_fdl_top;
   logic pclk;
   logic rst_n[2];
   logic preset_n[2];
-  logic rst_release[2];
 
   initial begin
     clk = 1'b0;
@@ -37,7 +36,6 @@ module tb_fdl_top;
     for (int s = 0; s < 2; s++) begin
       rst_n[s] = 1'b0;
       preset_n[s] = 1'b0;
-      rst_release[s] = 1'b0;
     end
   end
 
@@ -125,7 +123,6 @@ module tb_fdl_top;
   ) u_dev_dma (
       .clk_i(clk),
       .rst_ni(rst_n[DEV]),
-      .rst_release_i(rst_release[DEV]),
       .bus(s_axi_dev)
   );
 
@@ -134,7 +131,6 @@ module tb_fdl_top;
   ) u_host_mmio (
       .clk_i(clk),
       .rst_ni(rst_n[HOST]),
-      .rst_release_i(rst_release[HOST]),
       .bus(s_axi_host)
   );
 
@@ -202,6 +198,7 @@ module tb_fdl_top;
   `include "tb_fdl_top_reconfig_tests.svh"
   `include "tb_fdl_top_ats_tests.svh"
   `include "tb_fdl_top_rx_tests.svh"
+  `include "tb_fdl_top_reset_tests.svh"
 
   // Each test runs in a process of its own, picked by name. The C++ build of
   // the testbench inlines every task into the process that calls it, so a single
@@ -278,6 +275,9 @@ module tb_fdl_top;
   `FDL_TOP_TEST(ats_vf_reset)
   `FDL_TOP_TEST(ats_shared_arid)
   `FDL_TOP_TEST(rx_dense)
+  `FDL_TOP_TEST(reset_dev_apb)
+  `FDL_TOP_TEST(reset_host_apb)
+  `FDL_TOP_TEST(containment)
 
 `undef FDL_TOP_TEST
 
