@@ -380,6 +380,11 @@ set.
      - RO
      - Function
 
+The header words hold the header of the TLP that the event concerns. An AXI
+manager write error is reported from the write's B response, for which the
+manager keeps only the AWID, so its header words hold the type (memory write)
+and the VC and read 0 in every other field.
+
 When several sources report in the same cycle, the log keeps the event of
 the lowest-numbered source. The whole word and the four header words read 0
 while ``VALID`` is clear.
