@@ -182,10 +182,6 @@ Receive path
 
 Translation
 
-* A translated DMA write whose strobes break exactly at a 512-byte cut queues
-  its earlier memory writes unmarked and gives its epoch back at the end of the
-  burst, so an invalidation may complete while those writes still wait in the
-  transmit queues. The write itself ends with SLVERR.
 * A lookup accepted in the cycle a function reset, a translation disable or a
   link down begins can still return ok, because the cache registers that state
   on entry.

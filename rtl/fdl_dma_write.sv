@@ -5,6 +5,8 @@
 // its translation: line address and burst, strobe run, and the TLP cut that
 // loads the line and, with a TLP's last line, its header. Bursts of bad shape,
 // of a blocked function or with a failed translation are taken and dropped.
+// The last TLP that a translated burst queues carries its epoch, so a TLP that
+// ends at a 512-byte cut waits until the strobes of the next beat are known.
 
 `include "fdl_assert.svh"
 
@@ -267,6 +269,7 @@ module fdl_dma_write #(
   // Stage 1: beat with its burst context
 
   logic advance;
+  logic stage1_load;
   logic take;
   logic [7:0] beat_q;
   logic burst_blocked_q;
@@ -275,7 +278,10 @@ module fdl_dma_write #(
   logic stage1_valid_q;
   beat_t stage1_q;
 
-  assign take = advance && aw_head_valid && w_head_valid;
+  // Stage 1 also fills while the stages behind it wait, so a TLP held at a cut
+  // gets to see its next beat
+  assign stage1_load = advance || !stage1_valid_q;
+  assign take = stage1_load && aw_head_valid && w_head_valid;
   assign beat_last = beat_q == aw_head.len;
   assign w_pop = take;
   assign aw_pop = take && beat_last;
@@ -302,7 +308,7 @@ module fdl_dma_write #(
       burst_blocked_q <= 1'b0;
       stage1_valid_q  <= 1'b0;
       stage1_q        <= '0;
-    end else if (advance) begin
+    end else if (stage1_load) begin
       stage1_valid_q <= take;
       if (take) begin
         beat_q          <= beat_last ? '0 : beat_q + 1'b1;
@@ -364,6 +370,9 @@ module fdl_dma_write #(
   logic shape_error;
   logic tlp_starts;
   logic tlp_ends;
+  logic close_at_cut;
+  logic next_breaks;
+  logic cut_wait;
   logic close_normal;
   logic close_broken;
   logic [LineAddrW-1:0] start_line;
@@ -410,6 +419,14 @@ module fdl_dma_write #(
   assign tlp_ends = stage2_q.last || stage2_q.line[1:0] == 2'd3;
   assign close_normal = stage2_valid_q && !beat_dropped && tlp_ends;
   assign close_broken = stage2_valid_q && strobe_break && tlp_open_q;
+
+  // A translated TLP that ends at a cut before the last beat is the burst's last
+  // queued TLP if the next beat breaks its strobes. That beat sits in stage 1 and
+  // belongs to the same burst, so its strobe check decides the mark, and we wait
+  // for it when it has not arrived.
+  assign close_at_cut = close_normal && !stage2_q.last && stage2_q.xlat.valid;
+  assign next_breaks = stage1_valid_q && !run_ok;
+  assign cut_wait = close_at_cut && !stage1_valid_q;
 
   // A TLP broken by bad strobes ends with the previous, full line
   always_comb begin
@@ -459,13 +476,14 @@ module fdl_dma_write #(
   assign b_push = b_out_valid_q && b_in_ready && (!hdr_out_valid_q || dma_wr_hdr_ready_i);
   // The last TLP of a translated burst carries its epoch. A burst that queues
   // no such TLP gives the epoch back instead.
-  assign marked_now = stage2_q.xlat.valid && (close_broken || (close_normal && stage2_q.last));
+  assign marked_now = stage2_q.xlat.valid &&
+      (close_broken || (close_normal && stage2_q.last) || (close_at_cut && next_breaks));
   assign release_event = stage2_valid_q && stage2_q.last && stage2_q.xlat.valid &&
       !marked_now && !burst_marked_q;
 
   assign advance = (!line_out_valid_q || dma_wr_line_ready_i) &&
       (!hdr_out_valid_q || dma_wr_hdr_ready_i) && (!b_out_valid_q || b_push) &&
-      !(err_event && err_pending_q) && !(release_event && release_pending_q);
+      !(err_event && err_pending_q) && !(release_event && release_pending_q) && !cut_wait;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -660,6 +678,17 @@ module fdl_dma_write #(
 `ifndef SYNTHESIS
   logic [SlotW-1:0] result_offset;
   assign result_offset = result_i.id[SlotW-1:0] - slot_head_q;
+
+  // Some TLP of the burst in stage 2 is already queued
+  logic burst_queued_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      burst_queued_q <= 1'b0;
+    end else if (advance && stage2_valid_q) begin
+      burst_queued_q <= !stage2_q.last && (burst_queued_q || close_normal || close_broken);
+    end
+  end
 `endif
 
   `FDL_ASSERT(LineHeld,
@@ -682,6 +711,10 @@ module fdl_dma_write #(
   `FDL_ASSERT(
       MarkOnTranslated,
       dma_wr_hdr_valid_o && dma_wr_hdr_o.xlat.valid |-> dma_wr_hdr_o.hdr.info[1:0] == AT_TRANSLATED)
+  // A translated burst that queued a TLP marks its last one and gives nothing back
+  `FDL_ASSERT(
+      QueuedBurstMarked,
+      stage2_valid_q && stage2_q.last && stage2_q.xlat.valid && (burst_queued_q || close_normal || close_broken) |-> burst_marked_q || marked_now)
   `FDL_ASSERT_KNOWN(AwReadyKnown, s_axi_awready_o)
   `FDL_ASSERT_KNOWN(WReadyKnown, s_axi_wready_o)
   `FDL_ASSERT_KNOWN(BValidKnown, s_axi_bvalid_o)
@@ -689,5 +722,7 @@ module fdl_dma_write #(
   `FDL_COVER(LineAndHeader, dma_wr_line_valid_o && dma_wr_hdr_valid_o)
   `FDL_COVER(WaitForTranslation, slot_count_q != '0 && !aw_head_valid)
   `FDL_COVER(ReleaseStall, release_event && release_pending_q)
+  `FDL_COVER(MarkAtCut, close_at_cut && next_breaks && !cut_wait)
+  `FDL_COVER(WaitAtCut, cut_wait)
 
 endmodule

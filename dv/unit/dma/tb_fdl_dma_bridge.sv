@@ -576,7 +576,6 @@ module tb_fdl_dma_bridge;
     int unsigned last_byte = w.end_off;
     longint unsigned page = (w.ats && w.ok) ? w.xl_page : w.page;
     bit translated = w.ats && w.ok;
-    bit open_at_break;
     if (w.built) return;
     w.built = 1'b1;
     w.tlps.delete();
@@ -584,7 +583,6 @@ module tb_fdl_dma_bridge;
     if (w.bad_shape || (w.ats && !w.ok) || blocked) return;
     if (w.break_beat >= 0) begin
       last_byte = (w.start_off / LINE_BYTES + w.break_beat) * LINE_BYTES;
-      open_at_break = w.break_beat > 0 && (last_byte % MAX_PAYLOAD_BYTES) != 0;
       errors_expected++;
     end
     for (int unsigned block = w.start_off / MAX_PAYLOAD_BYTES;
@@ -595,7 +593,9 @@ module tb_fdl_dma_bridge;
           (block + 1) * MAX_PAYLOAD_BYTES - 1 : last_byte - 1;
       w.tlps.push_back(make_tlp(page, first, last, translated, w.epoch, 1'b0));
     end
-    if (translated && w.tlps.size() > 0 && (w.break_beat < 0 || open_at_break)) begin
+    // The last TLP that is queued holds the epoch until it is placed, wherever the
+    // strobes broke. Only a write that queues nothing gives the epoch back.
+    if (translated && w.tlps.size() > 0) begin
       w.tlps[w.tlps.size()-1].xlat = '{valid: 1'b1, epoch: w.epoch};
       w.marked = 1'b1;
     end
@@ -984,6 +984,41 @@ module tb_fdl_dma_bridge;
     drain(40000);
   endtask
 
+  // Translated writes whose strobes break exactly at a 512-byte cut, against
+  // breaks elsewhere, unbroken writes that end one line past a cut, and the same
+  // shapes untranslated. W has gaps, so the beat after a cut often comes late.
+  task automatic test_strobe_cut();
+    ats_enable = 64'h0E;
+    w_gap = 30;
+    for (int n = 0; n < 300; n++) begin
+      dma_req req;
+      int unsigned func = $urandom % 4;
+      int unsigned start_line = $urandom % 8;
+      int unsigned first_cut = (start_line / 4 + 1) * 4;
+      int unsigned end_line = first_cut + $urandom % 9;
+      int unsigned head = chance(30) ? $urandom % LINE_BYTES : 0;
+      int unsigned tail = chance(30) ? 1 + $urandom % LINE_BYTES : LINE_BYTES;
+      int unsigned offset = start_line * LINE_BYTES + head;
+      int unsigned kind = $urandom % 100;
+      req = new_write(func, 8'($urandom % 4), page_of(func, $urandom % 6), offset,
+                      end_line * LINE_BYTES + tail - offset);
+      if (kind < 70) begin
+        // A cut inside the burst, the first or a later one
+        int unsigned cut = first_cut + 4 * ($urandom % ((end_line - first_cut) / 4 + 1));
+        req.break_beat = int'(cut - start_line);
+      end else if (kind < 85) begin
+        req.break_beat = int'($urandom % req.beats);
+      end
+      if (req.break_beat >= 0) begin
+        req.strb[req.break_beat] = {{64{1'b1}}, {32{1'b0}}, {32{1'b1}}};
+      end
+      issue(req);
+      if (chance(10)) atc_epoch = atc_epoch + 1'b1;
+      if (aw_queue.size() > 16) wait_cycles(20);
+    end
+    drain(100000);
+  endtask
+
   // Function reset during a held read, during a split and during a held write
   task automatic test_func_reset();
     dma_req held_read, long_read, held_write, other[$];
@@ -1143,6 +1178,7 @@ module tb_fdl_dma_bridge;
       "held_arid": test_held_arid();
       "write_miss": test_write_miss();
       "faults": test_faults();
+      "strobe_cut": test_strobe_cut();
       "func_reset": test_func_reset();
       "link_down": test_link_down();
       "line_rate": test_line_rate();
