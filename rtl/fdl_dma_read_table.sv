@@ -72,9 +72,6 @@ module fdl_dma_read_table #(
   logic [SlotW-1:0] release_slot;
   logic release_take;
 
-  logic [SlotW-1:0] lookup_slot;
-  logic lookup_in_ready;
-  logic [SlotW:0] lookup_count_unused;
 
   // Slot states
   always_comb begin
@@ -241,31 +238,21 @@ module fdl_dma_read_table #(
   end
 
   //--------------------------------------------------------------------------
-  // Lookups in acceptance order. Every slot has room in the FIFO.
+  // Lookups in acceptance order
 
-  fdl_fifo #(
-      .WIDTH(SlotW),
-      .DEPTH(Slots)
-  ) u_lookup_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (alloc && ar_lookup),
-      .in_ready_o (lookup_in_ready),
-      .in_data_i  (alloc_slot),
-      .out_valid_o(lookup_valid_o),
-      .out_ready_i(lookup_ready_i),
-      .out_data_o (lookup_slot),
-      .count_o    (lookup_count_unused)
+  fdl_dma_lookup_queue #(
+      .SLOTS(Slots),
+      .WRITE(1'b0)
+  ) u_lookup_queue (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .push_i        (alloc && ar_lookup),
+      .push_slot_i   (alloc_slot),
+      .slot_req_i    (req_q),
+      .lookup_valid_o(lookup_valid_o),
+      .lookup_o      (lookup_o),
+      .lookup_ready_i(lookup_ready_i)
   );
-
-  // The slot keeps its request until the result, so the lookup reads it there
-  assign lookup_o = '{
-          id: ATC_ID_W'(lookup_slot),
-          func: req_q[lookup_slot].user[FUNC_W-1:0],
-          page: req_q[lookup_slot].addr[AXI_ADDR_W-1:PAGE_SHIFT],
-          write: 1'b0
-      };
 
   //--------------------------------------------------------------------------
   // Checks
@@ -275,7 +262,6 @@ module fdl_dma_read_table #(
     `FDL_ASSERT(DependOnWaiting, waiting[s] |-> (depend_q[s] & ~waiting) == '0)
   end
 
-  `FDL_ASSERT(LookupRoom, alloc && ar_lookup |-> lookup_in_ready)
   `FDL_ASSERT(
       ResultForWaitingSlot,
       result_valid_i |-> int'(result_i.id) < Slots && xlat_q[result_i.id[SlotW-1:0]].needed && !xlat_q[result_i.id[SlotW-1:0]].done && state_q[result_i.id[SlotW-1:0]] != SLOT_FREE)
@@ -284,7 +270,6 @@ module fdl_dma_read_table #(
   `FDL_ASSERT(SecondIsPicked, next_count_q == 2'd2 |-> state_q[next_slot_q[1]] == SLOT_PICKED)
   `FDL_ASSERT(TakeOnlyOffered, next_take_i |-> next_valid_o)
   `FDL_ASSERT(NextCountInRange, next_count_q <= 2'd2)
-  `FDL_ASSERT(LookupHeld, lookup_valid_o && !lookup_ready_i |=> lookup_valid_o && $stable(lookup_o))
   `FDL_ASSERT_KNOWN(ArReadyKnown, ar_ready_o)
   `FDL_COVER(PassedAMiss, pick && missing != '0)
   `FDL_COVER(Orphaned, end_valid_i && xlat_q[end_slot_i].needed && !xlat_q[end_slot_i].done)

@@ -134,9 +134,6 @@ module fdl_dma_write #(
   logic aw_head_valid, aw_pop;
   logic [FUNC_W-1:0] aw_in_func;
   logic aw_in_lookup;
-  logic [SlotW-1:0] lookup_slot;
-  logic lookup_in_ready;
-  logic [SlotW:0] lookup_count_unused;
 
   w_t w_in, w_head;
   logic w_head_valid, w_pop;
@@ -204,30 +201,19 @@ module fdl_dma_write #(
     end
   end
 
-  // Every slot has room in the lookup FIFO
-  fdl_fifo #(
-      .WIDTH(SlotW),
-      .DEPTH(Slots)
-  ) u_lookup_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (aw_accept && aw_in_lookup),
-      .in_ready_o (lookup_in_ready),
-      .in_data_i  (slot_tail_q),
-      .out_valid_o(lookup_valid_o),
-      .out_ready_i(lookup_ready_i),
-      .out_data_o (lookup_slot),
-      .count_o    (lookup_count_unused)
+  fdl_dma_lookup_queue #(
+      .SLOTS(Slots),
+      .WRITE(1'b1)
+  ) u_lookup_queue (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .push_i        (aw_accept && aw_in_lookup),
+      .push_slot_i   (slot_tail_q),
+      .slot_req_i    (slot_req_q),
+      .lookup_valid_o(lookup_valid_o),
+      .lookup_o      (lookup_o),
+      .lookup_ready_i(lookup_ready_i)
   );
-
-  // The slot keeps its request until the result, so the lookup reads it there
-  assign lookup_o = '{
-          id: ATC_ID_W'(lookup_slot),
-          func: slot_req_q[lookup_slot].user[FUNC_W-1:0],
-          page: slot_req_q[lookup_slot].addr[AXI_ADDR_W-1:PAGE_SHIFT],
-          write: 1'b1
-      };
 
   fdl_fifo #(
       .WIDTH($bits(w_t)),
@@ -703,11 +689,9 @@ module fdl_dma_write #(
       dma_wr_hdr_valid_o && dma_wr_hdr_ready_i |-> !dma_wr_line_valid_o || dma_wr_line_ready_i)
   `FDL_ASSERT(TlpWithin512, dma_wr_hdr_valid_o |-> dma_wr_hdr_o.hdr.len_dw <= LEN_W'(128))
   `FDL_ASSERT(BNeverDropped, b_out_valid_q && !b_in_ready |-> !advance)
-  `FDL_ASSERT(LookupRoom, aw_accept && aw_in_lookup |-> lookup_in_ready)
   `FDL_ASSERT(
       ResultForWaitingSlot,
       result_valid_i |-> int'(result_i.id) < Slots && slot_xlat_q[result_i.id[SlotW-1:0]].needed && !slot_xlat_q[result_i.id[SlotW-1:0]].done && slot_count_q > (SlotW + 1)'(result_offset))
-  `FDL_ASSERT(LookupHeld, lookup_valid_o && !lookup_ready_i |=> lookup_valid_o && $stable(lookup_o))
   `FDL_ASSERT(
       MarkOnTranslated,
       dma_wr_hdr_valid_o && dma_wr_hdr_o.xlat.valid |-> dma_wr_hdr_o.hdr.info[1:0] == AT_TRANSLATED)

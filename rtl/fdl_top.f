@@ -33,6 +33,7 @@ rtl/fdl_credit_rx.sv
 rtl/fdl_credit_tx.sv
 rtl/fdl_dma_bridge.sv
 rtl/fdl_dma_read.sv
+rtl/fdl_dma_lookup_queue.sv
 rtl/fdl_dma_read_table.sv
 rtl/fdl_dma_write.sv
 rtl/fdl_err_log.sv

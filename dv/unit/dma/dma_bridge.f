@@ -4,6 +4,7 @@ rtl/fdl_dma_pkg.sv
 rtl/common/fdl_fifo.sv
 rtl/common/fdl_rr_arb.sv
 rtl/common/fdl_busy_count.sv
+rtl/fdl_dma_lookup_queue.sv
 rtl/fdl_dma_read_table.sv
 rtl/fdl_dma_read.sv
 rtl/fdl_dma_write.sv
