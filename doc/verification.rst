@@ -422,6 +422,9 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
      - A read of function 1 with ARID 5 held on a miss, later reads with ARID 5
        from functions 2 and 3 that hit, and reads of function 0 with other
        ARIDs, which must finish first
+   * - ``top_func_reset_ats``, ``top_reset_host_core_ats``
+     - ``top_func_reset`` and ``top_reset_host_core`` with translation on for
+       half of the functions
 
 Targets
 -------

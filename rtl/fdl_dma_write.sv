@@ -90,6 +90,7 @@ module fdl_dma_write #(
     logic                  last;
     logic                  blocked;
     logic                  bad_shape;
+    logic                  counted;
     xlat_tag_t             xlat;
     logic [AXI_DATA_W-1:0] data;
     logic [AXI_STRB_W-1:0] strb;
@@ -99,6 +100,7 @@ module fdl_dma_write #(
     logic [AXI_ID_W-1:0] id;
     logic [1:0]          resp;
     logic [FUNC_W-1:0]   func;
+    logic                counted;
   } b_t;
 
   // DW of the lowest and highest strobed byte
@@ -127,6 +129,7 @@ module fdl_dma_write #(
   dma_xlat_t head_xlat;
   dma_axi_req_t slot_req_q[Slots];
   dma_xlat_t slot_xlat_q[Slots];
+  logic [Slots-1:0] slot_in_reset_q;
   logic [SlotW-1:0] slot_head_q, slot_tail_q;
   logic [SlotW:0] slot_count_q;
   logic slots_open_q;
@@ -164,10 +167,11 @@ module fdl_dma_write #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slots_open_q <= 1'b0;
-      slot_head_q  <= '0;
-      slot_tail_q  <= '0;
+      slot_head_q <= '0;
+      slot_tail_q <= '0;
       slot_count_q <= '0;
-      slot_xlat_q  <= '{default: '0};
+      slot_xlat_q <= '{default: '0};
+      slot_in_reset_q <= '0;
     end else begin
       slots_open_q <= 1'b1;
       if (aw_accept) begin
@@ -179,6 +183,7 @@ module fdl_dma_write #(
             page: '0,
             epoch: '0
         };
+        slot_in_reset_q[slot_tail_q] <= func_in_reset_i[aw_in_func];
       end
       if (aw_pop) begin
         slot_head_q <= slot_head_q + 1'b1;
@@ -245,9 +250,12 @@ module fdl_dma_write #(
   assign head_bad_shape = dma_bad_shape(
       aw_head.addr[11:7], aw_head.len, aw_head.size, aw_head.burst
   );
+  // A write that arrived during its function's reset fails even if the reset has
+  // ended by its first beat. It is not counted busy, so that a stream of such writes
+  // behind a held W channel never holds the reset up.
   assign head_blocked = int'(head_func) >= NUM_FUNCTIONS || func_in_reset_i[head_func] ||
       func_contained_i[head_func] || !bus_master_i[head_func] || !link_up_i ||
-      (head_xlat.needed && !head_xlat.ok);
+      (head_xlat.needed && !head_xlat.ok) || slot_in_reset_q[slot_head_q];
   assign head_page = (head_xlat.needed && head_xlat.ok) ? head_xlat.page :
       aw_head.addr[AXI_ADDR_W-1:PAGE_SHIFT];
 
@@ -282,6 +290,7 @@ module fdl_dma_write #(
     stage1_d.last = beat_last;
     stage1_d.blocked = (beat_q == '0) ? head_blocked : burst_blocked_q;
     stage1_d.bad_shape = head_bad_shape;
+    stage1_d.counted = !slot_in_reset_q[slot_head_q];
     stage1_d.xlat = '{valid: head_xlat.needed && head_xlat.ok, epoch: head_xlat.epoch};
     stage1_d.data = w_head.data;
     stage1_d.strb = w_head.strb;
@@ -535,7 +544,8 @@ module fdl_dma_write #(
         b_out_q <= '{
             id: stage2_q.id,
             resp: (beat_dropped || burst_failed_q) ? AXI_RESP_SLVERR : AXI_RESP_OKAY,
-            func: stage2_q.func
+            func: stage2_q.func,
+            counted: stage2_q.counted
         };
       end
     end else begin
@@ -631,16 +641,18 @@ module fdl_dma_write #(
   end
 
   //--------------------------------------------------------------------------
-  // Writes held per function, from AW until B
+  // Writes held per function, from AW until B, except those that arrived during
+  // the function's reset
 
   logic [FUNC_W-1:0] b_push_func;
   logic [0:0] busy_inc_valid, busy_dec_valid;
   logic [FuncIdxW-1:0] busy_inc_func[1], busy_dec_func[1];
 
   assign b_push_func = b_out_q.func;
-  assign busy_inc_valid[0] = aw_accept && int'(aw_in_func) < NUM_FUNCTIONS;
+  assign busy_inc_valid[0] = aw_accept && int'(aw_in_func) < NUM_FUNCTIONS &&
+      !func_in_reset_i[aw_in_func];
   assign busy_inc_func[0] = aw_in_func[FuncIdxW-1:0];
-  assign busy_dec_valid[0] = b_push && int'(b_push_func) < NUM_FUNCTIONS;
+  assign busy_dec_valid[0] = b_push && int'(b_push_func) < NUM_FUNCTIONS && b_out_q.counted;
   assign busy_dec_func[0] = b_push_func[FuncIdxW-1:0];
 
   fdl_busy_count #(

@@ -1064,6 +1064,35 @@ module tb_fdl_dma_bridge;
     drain(40000);
   endtask
 
+  // Writes that arrive during a reset fail even when the reset ends before their
+  // first beat, and they do not keep the function busy meanwhile
+  task automatic test_reset_arrivals();
+    dma_req held_write, arrivals[$];
+    longint unsigned held_key;
+    ats_enable = 64'h04;
+    held_key = key_of(2, page_of(2, 0));
+    held[held_key] = 1'b1;
+    held_write = new_write(2, 8'd2, page_of(2, 0), 0, 1024);
+    issue(held_write);
+    wait_cycles(100);
+    set_reset(1, 1'b1);
+    for (int n = 0; n < 4; n++) begin
+      dma_req w = new_write(1, 8'(4 + n), page_of(1, n), 256 * n, 512);
+      arrivals.push_back(w);
+      issue(w);
+    end
+    while (aw_queue.size() != 0 || awvalid) @(posedge clk);
+    wait_cycles(50);
+    foreach (arrivals[i]) check(!arrivals[i].ended, "a write arrived during the reset finished early");
+    check(!busy[1], "writes that arrived during the reset keep function 1 busy");
+    set_reset(1, 1'b0);
+    held.delete(held_key);
+    drain(20000);
+    foreach (arrivals[i]) check(arrivals[i].failed, "a write that arrived during the reset succeeded");
+    random_traffic(100, 50);
+    drain(20000);
+  endtask
+
   // Link down: held and new requests fail, held translations are given back
   task automatic test_link_down();
     dma_req held_read;
@@ -1180,6 +1209,7 @@ module tb_fdl_dma_bridge;
       "faults": test_faults();
       "strobe_cut": test_strobe_cut();
       "func_reset": test_func_reset();
+      "reset_arrivals": test_reset_arrivals();
       "link_down": test_link_down();
       "line_rate": test_line_rate();
       default: check(0, $sformatf("unknown test %s", test));
