@@ -17,6 +17,16 @@ transmit payload store, header last. Reads are cut at 256-byte boundaries and
 each piece takes a tag and a generation from ``fdl_cpl_tracker``, in AXI
 acceptance order.
 
+A translated request counts under its invalidation epoch until its last TLP is
+placed in a flit. The bridge therefore marks the last TLP that it queues for
+the request with the epoch, and gives the epoch back on ``xlat_release_o`` only
+when the request queues nothing. A write whose strobes break ends with the TLP
+before the broken beat. When that TLP ends at a 512-byte cut, its mark depends
+on the strobes of the next beat, so the bridge holds it until that beat has
+been checked. A write that arrives while its function is in reset fails even
+if the reset has ended by its first beat, and it does not count as busy, so
+writes that wait behind a held W channel never hold a reset up.
+
 ``fdl_tx_queues`` keeps four queues (strict posted, relaxed posted,
 non-posted, completion) for each function and VC as linked lists in banked
 one-port RAM. Only the heads, the tails and a count of unpicked entries per
@@ -304,7 +314,10 @@ later and the data RAM in stage 3, so the RAM never sees a read and a write in
 one cycle. The lookup right behind a fill reads the new tag through a bypass,
 so every lookup behind the fill sees the new entry. Function state and link
 down are registered where they enter the cache, so they take effect a cycle
-late.
+late. A lookup in stage 4 in the cycle that a function reset, a translation
+disable or a link down begins still returns ok. No request leaves with such a
+result during a reset or while the link is down, because the bridge checks the
+function and the link itself whenever it uses a result.
 
 A miss is matched in stage 3 against the 32 request slots
 (``fdl_atc_slots``). A lookup of the same function and 4 KB page joins the

@@ -182,9 +182,18 @@ Receive path
 
 Translation
 
-* A lookup accepted in the cycle a function reset, a translation disable or a
-  link down begins can still return ok, because the cache registers that state
-  on entry.
+* The specification does not say what becomes of a DMA request accepted
+  while its function's translation enable bit is set when software clears the
+  bit before the request is split. A request whose result came back before the
+  cache registered the cleared bit goes out translated, and a later one ends
+  with SLVERR that is not logged.
+* The DMA bridge counts a read of a function in reset as busy until it is
+  split, also when it arrived during the reset. A read waits for every earlier
+  read with its ARID, so one queued behind another function's translation miss
+  can hold the reset for a host round trip, up to that function's translation
+  timeout, and past the reset bound. In ``top_func_reset_ats`` such reads kept
+  VF 2 busy for up to 172 cycles at a time, while the completion tracker held
+  the reset longer. Writes that arrive during a reset no longer count as busy.
 * The DMA bridge keeps 16 reads and 8 writes waiting for translation, so 32
   translations in flight are reached from live traffic only with orphaned
   slots (``top_ats_outstanding`` orphans 16 by a VF reset first).
@@ -212,15 +221,13 @@ Translation
 * The translation tests do not cover a link down with translations or
   invalidations open, an invalidation beyond the queue of 32 (the unit test
   does), or the translation fault logs in the error registers.
-* With ``+ats_percent=50`` added by hand, five other top-level tests fail in
-  the simulator: ``top_func_reset`` trips ``ResetWithinBound`` for VF 2,
-  ``top_reset_dev_core`` trips the host credit receiver's
+* With ``+ats_percent=50`` added by hand, three other top-level tests fail in
+  the simulator. ``top_reset_dev_core`` trips the host credit receiver's
   ``NoTakeBetweenSessions`` and ``TakeCovered`` assertions around the dev core
-  reset, and ``top_reset_host_core`` leaves a translated dev read without a
-  response after the host core reset. These three are not yet triaged.
-  ``top_link_down`` gets OKAY for a write that the model registered while the
-  link was down, which the specification allows, so the model is at fault, and
-  ``top_shared_pool`` never borrows because write misses slow the writes.
+  reset, which is not yet triaged. ``top_link_down`` gets OKAY for a write that
+  the model registered while the link was down, which the specification
+  allows, so the model is at fault, and ``top_shared_pool`` never borrows
+  because write misses slow the writes.
 * The DMA bridge testbench compares epoch releases with its model as counts
   per epoch at the end of each test, and accepts either a whole write or none
   for a write whose function was reset while it was outstanding.
