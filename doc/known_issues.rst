@@ -131,8 +131,9 @@ Targets that were met, in the simulator: random writes and reads filled
 100.0% (``top_sustained_write``), and the dense unaligned mix at full rate both
 ways 99.88% and 98.91% with no flit lost to a full hold buffer and no replay
 (``top_rx_dense``). The receive gap after one uncorrectable flit was 150
-cycles against 168 (``top_replay_gap``). A VF reset under traffic took 641
-cycles against 2,136 (``top_func_reset``). With all 64 functions enabled and
+cycles against 168 (``top_replay_gap``). A VF reset under traffic took 427
+cycles against 2,136 (``top_func_reset``), and 1,420 with translation on for
+half of the functions (``top_func_reset_ats``). With all 64 functions enabled and
 the other 63 at full traffic both ways, a reset of VF 37 with a lost
 completion took 7,529 cycles against 8,704 and every other function kept at
 least 95.2% of its earlier bytes (``top_func_reset_target``).
