@@ -57,7 +57,11 @@ Failing tests
   (against 95%). A write that misses
   holds the W channel for a round trip to the host, as the specification
   allows, and the random traffic gives every request a page of its own, so
-  82% to 87% of translated requests miss.
+  82% to 87% of translated requests miss. In the last run, on a heavily loaded
+  machine, ``top_sustained_write_ats`` did not finish in the simulator within
+  45 minutes, and a rerun of it on the RTL before the latest DMA bridge changes
+  had not finished after 25 minutes either. Earlier the same day it finished
+  with 12.8%.
 * ``top_link_down_func_reset``: the host credit receiver's
   ``NoTakeBetweenSessions`` assertion fires in both simulators, a credit take
   between two link sessions. The test passed before the last merges of the
