@@ -58,7 +58,11 @@ Failing tests
   (against 95%). A write that misses
   holds the W channel for a round trip to the host, as the specification
   allows, and the random traffic gives every request a page of its own, so
-  82% to 87% of translated requests miss.
+  82% to 87% of translated requests miss. In the last run, on a heavily loaded
+  machine, ``top_sustained_write_ats`` did not finish in the simulator within
+  45 minutes, and a rerun of it on the RTL before the latest DMA bridge changes
+  had not finished after 25 minutes either. Earlier the same day it finished
+  with 12.8%.
 * Ten top-level tests fail in Verilator only, and pass in the other
   simulator: ``top_link_down_phy``, ``top_link_down_software``,
   ``top_link_down_retrain``, ``top_link_down_partition``,
@@ -150,8 +154,9 @@ Targets that were met, in the simulator: random writes and reads filled
 100.0% (``top_sustained_write``), and the dense unaligned mix at full rate both
 ways 99.88% and 98.91% with no flit lost to a full hold buffer and no replay
 (``top_rx_dense``). The receive gap after one uncorrectable flit was 150
-cycles against 168 (``top_replay_gap``). A VF reset under traffic took 641
-cycles against 2,136 (``top_func_reset``). With all 64 functions enabled and
+cycles against 168 (``top_replay_gap``). A VF reset under traffic took 427
+cycles against 2,136 (``top_func_reset``), and 1,420 with translation on for
+half of the functions (``top_func_reset_ats``). With all 64 functions enabled and
 the other 63 at full traffic both ways, a reset of VF 37 with a lost
 completion took 7,529 cycles against 8,704 and every other function kept at
 least 95.2% of its earlier bytes (``top_func_reset_target``).
@@ -226,13 +231,18 @@ Receive path
 
 Translation
 
-* A translated DMA write whose strobes break exactly at a 512-byte cut queues
-  its earlier memory writes unmarked and gives its epoch back at the end of the
-  burst, so an invalidation may complete while those writes still wait in the
-  transmit queues. The write itself ends with SLVERR.
-* A lookup accepted in the cycle a function reset, a translation disable or a
-  link down begins can still return ok, because the cache registers that state
-  on entry.
+* The specification does not say what becomes of a DMA request accepted
+  while its function's translation enable bit is set when software clears the
+  bit before the request is split. A request whose result came back before the
+  cache registered the cleared bit goes out translated, and a later one ends
+  with SLVERR that is not logged.
+* The DMA bridge counts a read of a function in reset as busy until it is
+  split, also when it arrived during the reset. A read waits for every earlier
+  read with its ARID, so one queued behind another function's translation miss
+  can hold the reset for a host round trip, up to that function's translation
+  timeout, and past the reset bound. In ``top_func_reset_ats`` such reads kept
+  VF 2 busy for up to 172 cycles at a time, while the completion tracker held
+  the reset longer. Writes that arrive during a reset no longer count as busy.
 * The DMA bridge keeps 16 reads and 8 writes waiting for translation, so 32
   translations in flight are reached from live traffic only with orphaned
   slots (``top_ats_outstanding`` orphans 16 by a VF reset first).
@@ -260,16 +270,14 @@ Translation
 * The translation tests do not cover a link down with translations or
   invalidations open, an invalidation beyond the queue of 32 (the unit test
   does), or the translation fault logs in the error registers.
-* With ``+ats_percent=50`` added by hand, four other top-level tests failed in
-  the simulator: ``top_func_reset`` trips ``ResetWithinBound`` for VF 2, and
-  ``top_reset_host_core`` leaves a translated dev read without a response
-  after the host core reset. These two are not yet triaged, nor rerun since.
-  The fifth, ``top_reset_dev_core``, reported a credit take after its link
-  session had ended. That is fixed, and the case runs in the suite as
-  ``top_reset_dev_core_ats``.
-  ``top_link_down`` gets OKAY for a write that the model registered while the
-  link was down, which the specification allows, so the model is at fault, and
-  ``top_shared_pool`` never borrows because write misses slow the writes.
+* With ``+ats_percent=50`` added by hand, two other top-level tests fail in
+  the simulator. ``top_link_down`` gets OKAY for a write that the model
+  registered while the link was down, which the specification allows, so the
+  model is at fault, and ``top_shared_pool`` never borrows because write
+  misses slow the writes. ``top_func_reset``, ``top_reset_dev_core`` and
+  ``top_reset_host_core`` with translation on run in the suite
+  (``top_func_reset_ats``, ``top_reset_dev_core_ats``,
+  ``top_reset_host_core_ats``).
 * The DMA bridge testbench compares epoch releases with its model as counts
   per epoch at the end of each test, and accepts either a whole write or none
   for a write whose function was reset while it was outstanding.

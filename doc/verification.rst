@@ -463,6 +463,9 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
        ARIDs, which must finish first
    * - ``top_reset_dev_core_ats``
      - ``top_reset_dev_core`` with translation on for half of the functions
+   * - ``top_func_reset_ats``, ``top_reset_host_core_ats``
+     - ``top_func_reset`` and ``top_reset_host_core`` with translation on for
+       half of the functions
 
 The reset tests present a request on every port of the reset instance in the
 first cycle after the reset ends. Each agent drives its request at the last

@@ -5,6 +5,8 @@
 // its translation: line address and burst, strobe run, and the TLP cut that
 // loads the line and, with a TLP's last line, its header. Bursts of bad shape,
 // of a blocked function or with a failed translation are taken and dropped.
+// The last TLP that a translated burst queues carries its epoch, so a TLP that
+// ends at a 512-byte cut waits until the strobes of the next beat are known.
 
 `include "fdl_assert.svh"
 
@@ -88,6 +90,7 @@ module fdl_dma_write #(
     logic                  last;
     logic                  blocked;
     logic                  bad_shape;
+    logic                  counted;
     xlat_tag_t             xlat;
     logic [AXI_DATA_W-1:0] data;
     logic [AXI_STRB_W-1:0] strb;
@@ -97,6 +100,7 @@ module fdl_dma_write #(
     logic [AXI_ID_W-1:0] id;
     logic [1:0]          resp;
     logic [FUNC_W-1:0]   func;
+    logic                counted;
   } b_t;
 
   // DW of the lowest and highest strobed byte
@@ -125,6 +129,7 @@ module fdl_dma_write #(
   dma_xlat_t head_xlat;
   dma_axi_req_t slot_req_q[Slots];
   dma_xlat_t slot_xlat_q[Slots];
+  logic [Slots-1:0] slot_in_reset_q;
   logic [SlotW-1:0] slot_head_q, slot_tail_q;
   logic [SlotW:0] slot_count_q;
   logic slots_open_q;
@@ -132,9 +137,6 @@ module fdl_dma_write #(
   logic aw_head_valid, aw_pop;
   logic [FUNC_W-1:0] aw_in_func;
   logic aw_in_lookup;
-  logic [SlotW-1:0] lookup_slot;
-  logic lookup_in_ready;
-  logic [SlotW:0] lookup_count_unused;
 
   w_t w_in, w_head;
   logic w_head_valid, w_pop;
@@ -165,10 +167,11 @@ module fdl_dma_write #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slots_open_q <= 1'b0;
-      slot_head_q  <= '0;
-      slot_tail_q  <= '0;
+      slot_head_q <= '0;
+      slot_tail_q <= '0;
       slot_count_q <= '0;
-      slot_xlat_q  <= '{default: '0};
+      slot_xlat_q <= '{default: '0};
+      slot_in_reset_q <= '0;
     end else begin
       slots_open_q <= 1'b1;
       if (aw_accept) begin
@@ -180,6 +183,7 @@ module fdl_dma_write #(
             page: '0,
             epoch: '0
         };
+        slot_in_reset_q[slot_tail_q] <= func_in_reset_i[aw_in_func];
       end
       if (aw_pop) begin
         slot_head_q <= slot_head_q + 1'b1;
@@ -202,30 +206,19 @@ module fdl_dma_write #(
     end
   end
 
-  // Every slot has room in the lookup FIFO
-  fdl_fifo #(
-      .WIDTH(SlotW),
-      .DEPTH(Slots)
-  ) u_lookup_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (aw_accept && aw_in_lookup),
-      .in_ready_o (lookup_in_ready),
-      .in_data_i  (slot_tail_q),
-      .out_valid_o(lookup_valid_o),
-      .out_ready_i(lookup_ready_i),
-      .out_data_o (lookup_slot),
-      .count_o    (lookup_count_unused)
+  fdl_dma_lookup_queue #(
+      .SLOTS(Slots),
+      .WRITE(1'b1)
+  ) u_lookup_queue (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .push_i        (aw_accept && aw_in_lookup),
+      .push_slot_i   (slot_tail_q),
+      .slot_req_i    (slot_req_q),
+      .lookup_valid_o(lookup_valid_o),
+      .lookup_o      (lookup_o),
+      .lookup_ready_i(lookup_ready_i)
   );
-
-  // The slot keeps its request until the result, so the lookup reads it there
-  assign lookup_o = '{
-          id: ATC_ID_W'(lookup_slot),
-          func: slot_req_q[lookup_slot].user[FUNC_W-1:0],
-          page: slot_req_q[lookup_slot].addr[AXI_ADDR_W-1:PAGE_SHIFT],
-          write: 1'b1
-      };
 
   fdl_fifo #(
       .WIDTH($bits(w_t)),
@@ -257,9 +250,12 @@ module fdl_dma_write #(
   assign head_bad_shape = dma_bad_shape(
       aw_head.addr[11:7], aw_head.len, aw_head.size, aw_head.burst
   );
+  // A write that arrived during its function's reset fails even if the reset has
+  // ended by its first beat. It is not counted busy, so that a stream of such writes
+  // behind a held W channel never holds the reset up.
   assign head_blocked = int'(head_func) >= NUM_FUNCTIONS || func_in_reset_i[head_func] ||
       func_contained_i[head_func] || !bus_master_i[head_func] || !link_up_i ||
-      (head_xlat.needed && !head_xlat.ok);
+      (head_xlat.needed && !head_xlat.ok) || slot_in_reset_q[slot_head_q];
   assign head_page = (head_xlat.needed && head_xlat.ok) ? head_xlat.page :
       aw_head.addr[AXI_ADDR_W-1:PAGE_SHIFT];
 
@@ -267,6 +263,7 @@ module fdl_dma_write #(
   // Stage 1: beat with its burst context
 
   logic advance;
+  logic stage1_load;
   logic take;
   logic [7:0] beat_q;
   logic burst_blocked_q;
@@ -275,7 +272,10 @@ module fdl_dma_write #(
   logic stage1_valid_q;
   beat_t stage1_q;
 
-  assign take = advance && aw_head_valid && w_head_valid;
+  // Stage 1 also fills while the stages behind it wait, so a TLP held at a cut
+  // gets to see its next beat
+  assign stage1_load = advance || !stage1_valid_q;
+  assign take = stage1_load && aw_head_valid && w_head_valid;
   assign beat_last = beat_q == aw_head.len;
   assign w_pop = take;
   assign aw_pop = take && beat_last;
@@ -290,6 +290,7 @@ module fdl_dma_write #(
     stage1_d.last = beat_last;
     stage1_d.blocked = (beat_q == '0) ? head_blocked : burst_blocked_q;
     stage1_d.bad_shape = head_bad_shape;
+    stage1_d.counted = !slot_in_reset_q[slot_head_q];
     stage1_d.xlat = '{valid: head_xlat.needed && head_xlat.ok, epoch: head_xlat.epoch};
     stage1_d.data = w_head.data;
     stage1_d.strb = w_head.strb;
@@ -302,7 +303,7 @@ module fdl_dma_write #(
       burst_blocked_q <= 1'b0;
       stage1_valid_q  <= 1'b0;
       stage1_q        <= '0;
-    end else if (advance) begin
+    end else if (stage1_load) begin
       stage1_valid_q <= take;
       if (take) begin
         beat_q          <= beat_last ? '0 : beat_q + 1'b1;
@@ -364,6 +365,9 @@ module fdl_dma_write #(
   logic shape_error;
   logic tlp_starts;
   logic tlp_ends;
+  logic close_at_cut;
+  logic next_breaks;
+  logic cut_wait;
   logic close_normal;
   logic close_broken;
   logic [LineAddrW-1:0] start_line;
@@ -410,6 +414,14 @@ module fdl_dma_write #(
   assign tlp_ends = stage2_q.last || stage2_q.line[1:0] == 2'd3;
   assign close_normal = stage2_valid_q && !beat_dropped && tlp_ends;
   assign close_broken = stage2_valid_q && strobe_break && tlp_open_q;
+
+  // A translated TLP that ends at a cut before the last beat is the burst's last
+  // queued TLP if the next beat breaks its strobes. That beat sits in stage 1 and
+  // belongs to the same burst, so its strobe check decides the mark, and we wait
+  // for it when it has not arrived.
+  assign close_at_cut = close_normal && !stage2_q.last && stage2_q.xlat.valid;
+  assign next_breaks = stage1_valid_q && !run_ok;
+  assign cut_wait = close_at_cut && !stage1_valid_q;
 
   // A TLP broken by bad strobes ends with the previous, full line
   always_comb begin
@@ -459,13 +471,14 @@ module fdl_dma_write #(
   assign b_push = b_out_valid_q && b_in_ready && (!hdr_out_valid_q || dma_wr_hdr_ready_i);
   // The last TLP of a translated burst carries its epoch. A burst that queues
   // no such TLP gives the epoch back instead.
-  assign marked_now = stage2_q.xlat.valid && (close_broken || (close_normal && stage2_q.last));
+  assign marked_now = stage2_q.xlat.valid &&
+      (close_broken || (close_normal && stage2_q.last) || (close_at_cut && next_breaks));
   assign release_event = stage2_valid_q && stage2_q.last && stage2_q.xlat.valid &&
       !marked_now && !burst_marked_q;
 
   assign advance = (!line_out_valid_q || dma_wr_line_ready_i) &&
       (!hdr_out_valid_q || dma_wr_hdr_ready_i) && (!b_out_valid_q || b_push) &&
-      !(err_event && err_pending_q) && !(release_event && release_pending_q);
+      !(err_event && err_pending_q) && !(release_event && release_pending_q) && !cut_wait;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -531,7 +544,8 @@ module fdl_dma_write #(
         b_out_q <= '{
             id: stage2_q.id,
             resp: (beat_dropped || burst_failed_q) ? AXI_RESP_SLVERR : AXI_RESP_OKAY,
-            func: stage2_q.func
+            func: stage2_q.func,
+            counted: stage2_q.counted
         };
       end
     end else begin
@@ -626,16 +640,18 @@ module fdl_dma_write #(
   end
 
   //--------------------------------------------------------------------------
-  // Writes held per function, from AW until B
+  // Writes held per function, from AW until B, except those that arrived during
+  // the function's reset
 
   logic [FUNC_W-1:0] b_push_func;
   logic [0:0] busy_inc_valid, busy_dec_valid;
   logic [FuncIdxW-1:0] busy_inc_func[1], busy_dec_func[1];
 
   assign b_push_func = b_out_q.func;
-  assign busy_inc_valid[0] = aw_accept && int'(aw_in_func) < NUM_FUNCTIONS;
+  assign busy_inc_valid[0] = aw_accept && int'(aw_in_func) < NUM_FUNCTIONS &&
+      !func_in_reset_i[aw_in_func];
   assign busy_inc_func[0] = aw_in_func[FuncIdxW-1:0];
-  assign busy_dec_valid[0] = b_push && int'(b_push_func) < NUM_FUNCTIONS;
+  assign busy_dec_valid[0] = b_push && int'(b_push_func) < NUM_FUNCTIONS && b_out_q.counted;
   assign busy_dec_func[0] = b_push_func[FuncIdxW-1:0];
 
   fdl_busy_count #(
@@ -659,6 +675,17 @@ module fdl_dma_write #(
 `ifndef SYNTHESIS
   logic [SlotW-1:0] result_offset;
   assign result_offset = result_i.id[SlotW-1:0] - slot_head_q;
+
+  // Some TLP of the burst in stage 2 is already queued
+  logic burst_queued_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      burst_queued_q <= 1'b0;
+    end else if (advance && stage2_valid_q) begin
+      burst_queued_q <= !stage2_q.last && (burst_queued_q || close_normal || close_broken);
+    end
+  end
 `endif
 
   `FDL_ASSERT(LineHeld,
@@ -673,14 +700,16 @@ module fdl_dma_write #(
       dma_wr_hdr_valid_o && dma_wr_hdr_ready_i |-> !dma_wr_line_valid_o || dma_wr_line_ready_i)
   `FDL_ASSERT(TlpWithin512, dma_wr_hdr_valid_o |-> dma_wr_hdr_o.hdr.len_dw <= LEN_W'(128))
   `FDL_ASSERT(BNeverDropped, b_out_valid_q && !b_in_ready |-> !advance)
-  `FDL_ASSERT(LookupRoom, aw_accept && aw_in_lookup |-> lookup_in_ready)
   `FDL_ASSERT(
       ResultForWaitingSlot,
       result_valid_i |-> int'(result_i.id) < Slots && slot_xlat_q[result_i.id[SlotW-1:0]].needed && !slot_xlat_q[result_i.id[SlotW-1:0]].done && slot_count_q > (SlotW + 1)'(result_offset))
-  `FDL_ASSERT(LookupHeld, lookup_valid_o && !lookup_ready_i |=> lookup_valid_o && $stable(lookup_o))
   `FDL_ASSERT(
       MarkOnTranslated,
       dma_wr_hdr_valid_o && dma_wr_hdr_o.xlat.valid |-> dma_wr_hdr_o.hdr.info[1:0] == AT_TRANSLATED)
+  // A translated burst that queued a TLP marks its last one and gives nothing back
+  `FDL_ASSERT(
+      QueuedBurstMarked,
+      stage2_valid_q && stage2_q.last && stage2_q.xlat.valid && (burst_queued_q || close_normal || close_broken) |-> burst_marked_q || marked_now)
   `FDL_ASSERT_KNOWN(AwReadyKnown, s_axi_awready_o)
   `FDL_ASSERT_KNOWN(WReadyKnown, s_axi_wready_o)
   `FDL_ASSERT_KNOWN(BValidKnown, s_axi_bvalid_o)
@@ -688,5 +717,7 @@ module fdl_dma_write #(
   `FDL_COVER(LineAndHeader, dma_wr_line_valid_o && dma_wr_hdr_valid_o)
   `FDL_COVER(WaitForTranslation, slot_count_q != '0 && !aw_head_valid)
   `FDL_COVER(ReleaseStall, release_event && release_pending_q)
+  `FDL_COVER(MarkAtCut, close_at_cut && next_breaks && !cut_wait)
+  `FDL_COVER(WaitAtCut, cut_wait)
 
 endmodule
