@@ -74,26 +74,6 @@ Failing tests
   testbench's C++ build had been too slow for it before. They are not yet
   triaged. The APB tests call one APB driver from forked processes, which is
   a first suspect.
-* ``top_containment`` fails in the simulator, because the design does not yet
-  follow the Uncorrectable column of the error code table. A read of function
-  8 whose translation is answered with the fault bit ends with SLVERR and logs
-  ``TRANS_FAULT`` (uncorrectable) on function 8, whose ``CONTAIN_EN`` bit is
-  set, but ``CONTAINED0`` stays clear for it and ``FIRST_ERR_INFO`` reads
-  0x873 (``UNCORRECTABLE`` clear) against 0x877. The later requests of
-  function 8 then succeed where the model expects them to fail, which
-  accounts for the unmatched-write errors that follow in the log. A host write
-  to contained function 1, dropped and logged as ``UNSUPPORTED``
-  (correctable), sets ``UNCORRECTABLE`` (0x127 against 0x123), while a
-  refused message-port request of function 7, also ``UNSUPPORTED``, does not.
-  Separately, a host write that the dev memory answers SLVERR logs
-  ``AXI_MGR_RESP`` on function 5 and contains it as required, but
-  ``FIRST_ERR_HDR0`` to ``HDR3`` read 0x41, 0, 0, 0 (the TLP type alone)
-  where the received memory write header is expected. Every other check of
-  the test passes: the completion status, timeout and AXI manager events
-  contain their functions or not by their enable bits, the contained
-  functions' DMA ends with SLVERR and their inbound reads with UR, the other
-  functions' traffic is untouched, ``CONTAIN`` and ``irq_o`` follow, and
-  writing the ``CONTAINED`` bit or a function reset releases a function.
 * ``unpacker_rate_headers``: eight bare headers a flit drain at 1.97 TLPs a
   cycle against 2, because completions to DMA tags share one completion port,
   which takes one beat a cycle.
