@@ -70,7 +70,7 @@ module fdl_func_manager #(
   localparam int unsigned MinResetCycles = 16;
   localparam int unsigned QuietCycles = 4;
   localparam int unsigned ElapsedWidth = $clog2(MinResetCycles + 1);
-  localparam int unsigned QuietWidth = $clog2(QuietCycles + 1);
+  localparam int unsigned QuietWidth = $clog2(QuietCycles);
   localparam int unsigned ResetBound = 512;
 
   typedef enum logic [1:0] {
@@ -88,6 +88,7 @@ module fdl_func_manager #(
   logic [NUM_FUNCTIONS-1:0] in_reset_q;
   logic [ElapsedWidth-1:0] elapsed_q[NUM_FUNCTIONS];
   logic [QuietWidth-1:0] quiet_q[NUM_FUNCTIONS];
+  logic [NUM_FUNCTIONS-1:0] busy_q;
 
   // PF state
   logic [31:4] bar_lo_q;
@@ -178,7 +179,7 @@ module fdl_func_manager #(
       target_mem = mem_enable_q[target];
       target_master = bus_master_q[target];
       target_ats = ats_enable_q[target];
-      target_busy = func_busy_i[target];
+      target_busy = busy_q[target];
       target_in_reset = in_reset_q[target];
       target_ok = exists[target] && !in_reset_q[target];
     end
@@ -322,12 +323,23 @@ module fdl_func_manager #(
 
   assign start_reset = ((misc_valid_o && misc_ready_i) ? reset_pending_q : '0) | vf_drop;
 
+  // The busy vectors are ORed from every unit, so we register them before any use. The
+  // quiet count then covers one cycle less, and the registered bit of the latest cycle
+  // completes the window, so a reset still ends QuietCycles after the last busy cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= '0;
+    end else begin
+      busy_q <= NUM_FUNCTIONS'(func_busy_i);
+    end
+  end
+
   // Reset ends after the minimum time and the quiet cycles, and a new start wins over it
   always_comb begin
     for (int unsigned func = 0; func < NUM_FUNCTIONS; func++) begin
       finish[func] = in_reset_q[func] && !start_reset[func] &&
           (elapsed_q[func] == ElapsedWidth'(MinResetCycles)) &&
-          (quiet_q[func] == QuietWidth'(QuietCycles));
+          (quiet_q[func] == QuietWidth'(QuietCycles - 1)) && !busy_q[func];
     end
   end
 
@@ -350,9 +362,9 @@ module fdl_func_manager #(
           if (elapsed_q[func] != ElapsedWidth'(MinResetCycles)) begin
             elapsed_q[func] <= elapsed_q[func] + 1'b1;
           end
-          if (func_busy_i[func]) begin
+          if (busy_q[func]) begin
             quiet_q[func] <= '0;
-          end else if (quiet_q[func] != QuietWidth'(QuietCycles)) begin
+          end else if (quiet_q[func] != QuietWidth'(QuietCycles - 1)) begin
             quiet_q[func] <= quiet_q[func] + 1'b1;
           end
         end
