@@ -82,7 +82,8 @@ module fdl_tx_queues
   localparam int unsigned LineIdxW = $clog2(MAX_TLP_LINES);
   localparam int unsigned HoldRead = 2;
   localparam int unsigned HoldMisc = 3;
-  localparam int unsigned NumHolders = 4;
+  localparam int unsigned MiscSlots = 2;
+  localparam int unsigned NumHolders = HoldMisc + MiscSlots;
 
   // Payload store ports
   logic pay_wr_valid[PayWriters], pay_wr_grant[PayWriters];
@@ -133,16 +134,20 @@ module fdl_tx_queues
   txq_desc_t rd_q;
 
   // Registered TLPs in order: the headers of the two line writers, the read request and
-  // the misc TLP
+  // the two misc slots
   logic [NumHolders-1:0] hold_valid, hold_load, hold_commit;
   txq_desc_t hold_desc[NumHolders];
   logic [FV_W-1:0] hold_fv[NumHolders], load_fv[NumHolders];
   logic [NumHolders-1:0] older_q[NumHolders];
 
-  // Misc port choice and its register
+  // Misc port choice and its two slots, the older one at the head
   logic [NumMisc-1:0] misc_gnt;
   logic [MiscIdxW-1:0] misc_idx;
   logic misc_sel_valid, misc_load;
+  logic [MiscSlots-1:0] misc_slot_valid_q;
+  txq_desc_t misc_slot_desc_q[MiscSlots];
+  logic [LINE_W-1:0] misc_slot_line_q[MiscSlots];
+  logic misc_head_q, misc_tail, misc_older_clear;
   logic misc_q_valid;
   txq_desc_t misc_q_desc;
   func_vec_t sched_busy;
@@ -327,7 +332,10 @@ module fdl_tx_queues
     end
   end
 
-  // Misc ports: one TLP a cycle into one register
+  // Misc ports: one TLP a cycle into two slots. A port is taken only while a slot is free at
+  // the start of the cycle, so its ready comes from registers alone and never waits for the
+  // store choices of the slot being written out. The second slot keeps one TLP a cycle
+  // flowing through.
   fdl_rr_arb #(
       .N(NumMisc)
   ) u_misc_arb (
@@ -340,31 +348,44 @@ module fdl_tx_queues
       .gnt_valid_o(misc_sel_valid)
   );
 
-  assign misc_load = misc_sel_valid && (!misc_q_valid || misc_accept);
+  assign misc_load = misc_sel_valid && !(&misc_slot_valid_q);
+  assign misc_tail = misc_head_q ^ misc_slot_valid_q[misc_head_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      misc_q_valid <= 1'b0;
-    end else if (misc_load) begin
-      misc_q_valid <= 1'b1;
-    end else if (misc_accept) begin
-      misc_q_valid <= 1'b0;
+      misc_slot_valid_q <= '0;
+      misc_head_q <= 1'b0;
+    end else begin
+      if (misc_load) begin
+        misc_slot_valid_q[misc_tail] <= 1'b1;
+      end
+      if (misc_accept) begin
+        misc_slot_valid_q[misc_head_q] <= 1'b0;
+        misc_head_q <= !misc_head_q;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (misc_load) begin
-      misc_q_desc <= misc_desc_i[misc_idx];
-      misc_q_line <= misc_line_i[misc_idx];
+      misc_slot_desc_q[misc_tail] <= misc_desc_i[misc_idx];
+      misc_slot_line_q[misc_tail] <= misc_line_i[misc_idx];
     end
   end
+
+  assign misc_q_valid = misc_slot_valid_q[misc_head_q];
+  assign misc_q_desc = misc_slot_desc_q[misc_head_q];
+  assign misc_q_line = misc_slot_line_q[misc_head_q];
+  assign misc_older_clear = older_q[HoldMisc+int'(misc_head_q)] == '0;
+
+  `FDL_ASSERT(MiscHeadHeld, misc_slot_valid_q != '0 |-> misc_q_valid)
 
   assign misc_desc = misc_q_desc;
   assign misc_class = tlp_class(misc_desc.hdr.tlp_type);
   assign misc_needs_line = tlp_has_data(misc_desc.hdr.tlp_type) && misc_class != CLASS_NP;
-  assign misc_pc_ok = misc_q_valid && older_q[HoldMisc] == '0 && misc_class != CLASS_NP &&
+  assign misc_pc_ok = misc_q_valid && misc_older_clear && misc_class != CLASS_NP &&
       pc_spare && (!misc_needs_line || pay_spare);
-  assign misc_np_ok = misc_q_valid && older_q[HoldMisc] == '0 && misc_class == CLASS_NP && np_spare;
+  assign misc_np_ok = misc_q_valid && misc_older_clear && misc_class == CLASS_NP && np_spare;
   assign misc_accept = misc_pc_ok || misc_np_ok;
   assign misc_ready_o = misc_gnt & {NumMisc{misc_load}};
 
@@ -388,14 +409,35 @@ module fdl_tx_queues
 
   // Order between the registers. A registered TLP waits while another register holds an
   // earlier TLP of its function and VC, so the queues take them in the order in which the
-  // ports handed them over. TLPs taken in the same cycle are not ordered, except that the
-  // misc register waits for the others, which keeps two enqueues of one queue apart.
-  assign hold_valid = {misc_q_valid, rd_valid_q, hdr_valid_q[WrCpl], hdr_valid_q[WrDma]};
-  assign hold_desc = '{hdr_q[WrDma], hdr_q[WrCpl], rd_q, misc_q_desc};
-  assign hold_fv = '{fv_of(hdr_q[WrDma]), fv_of(hdr_q[WrCpl]), fv_of(rd_q), fv_of(misc_q_desc)};
-  assign hold_commit = {misc_accept, np_wr_grant[0], hdr_commit[WrCpl], hdr_commit[WrDma]};
+  // ports handed them over. TLPs taken in the same cycle are not ordered, except that a
+  // misc slot waits for the others, which keeps two enqueues of one queue apart.
+  assign hold_valid = {
+    misc_slot_valid_q, rd_valid_q, hdr_valid_q[WrCpl], hdr_valid_q[WrDma]
+  };
+  assign hold_desc = '{
+          hdr_q[WrDma],
+          hdr_q[WrCpl],
+          rd_q,
+          misc_slot_desc_q[0],
+          misc_slot_desc_q[1]
+      };
+  assign hold_fv = '{
+          fv_of(hdr_q[WrDma]),
+          fv_of(hdr_q[WrCpl]),
+          fv_of(rd_q),
+          fv_of(misc_slot_desc_q[0]),
+          fv_of(misc_slot_desc_q[1])
+      };
+  assign hold_commit = {
+    misc_accept && misc_head_q,
+    misc_accept && !misc_head_q,
+    np_wr_grant[0],
+    hdr_commit[WrCpl],
+    hdr_commit[WrDma]
+  };
   assign hold_load = {
-    misc_load,
+    misc_load && misc_tail,
+    misc_load && !misc_tail,
     dma_rd_valid_i && dma_rd_ready_o,
     hdr_in_valid[WrCpl] && hdr_in_ready[WrCpl],
     hdr_in_valid[WrDma] && hdr_in_ready[WrDma]
@@ -404,6 +446,7 @@ module fdl_tx_queues
           fv_of(dma_wr_hdr_i),
           fv_of(cpl_hdr_i),
           fv_of(dma_rd_i),
+          fv_of(misc_desc_i[misc_idx]),
           fv_of(misc_desc_i[misc_idx])
       };
 
@@ -417,7 +460,7 @@ module fdl_tx_queues
       end else begin : gen_pair
         assign held_earlier[other] = hold_valid[other] && !hold_commit[other] &&
             hold_fv[other] == load_fv[holder];
-        assign taken_together[other] = holder == HoldMisc && hold_load[other] &&
+        assign taken_together[other] = holder >= HoldMisc && hold_load[other] &&
             load_fv[other] == load_fv[holder];
       end
     end
@@ -436,10 +479,9 @@ module fdl_tx_queues
     `FDL_ASSERT(OlderIsHeld, (older_q[holder] & ~hold_valid) == '0)
     `FDL_ASSERT(EmptyWaitsForNone, !hold_valid[holder] |-> older_q[holder] == '0)
     `FDL_ASSERT(CommitInOrder, hold_commit[holder] |-> older_q[holder] == '0)
-    if (holder != HoldMisc) begin : gen_misc_apart
-      `FDL_ASSERT(
-          MiscCommitsApart,
-          hold_commit[holder] && hold_commit[HoldMisc] |-> hold_fv[holder] != hold_fv[HoldMisc])
+    if (holder < HoldMisc) begin : gen_misc_apart
+      `FDL_ASSERT(MiscCommitsApart,
+                  hold_commit[holder] && misc_accept |-> hold_fv[holder] != fv_of(misc_desc))
     end
     `FDL_COVER(WaitedForEarlier, hold_valid[holder] && older_q[holder] != '0)
   end
