@@ -179,6 +179,9 @@ module fdl_tlp_unpacker
 
   logic cur_valid_q, nxt_valid_q;
   logic [START_COUNT_W-1:0] cur_count_q, nxt_count_q;
+  logic [START_COUNT_W-1:0] cur_count_d, nxt_count_d;
+  logic [2:0] cur_more_d, cur_more_q;
+  logic [1:0] nxt_more_d, nxt_more_q;
   start_list_t cur_starts_q, nxt_starts_q;
   straddle_meta_t nxt_prev_meta_q;
   engine_t [NumEngines-1:0] engine_d, engine_q;
@@ -209,19 +212,23 @@ module fdl_tlp_unpacker
 
   // The next two starts in link order, from the current flit and then the
   // next one. A header that straddles into the next flit waits until its
-  // decode has been taken from that flit.
+  // decode has been taken from that flit. The choice reads registered flags
+  // of the start counts (bit k set for more than k starts), because a decode
+  // of the counts here would sit on the loop through the pops.
   always_comb begin
     tlp_start_t start;
     logic from_nxt, exists;
+    logic nxt_index;
     for (int c = 0; c < 2; c++) begin
-      if (int'(cur_count_q) > c) begin
+      nxt_index = (c == 1) && !cur_more_q[0];
+      if (cur_more_q[c]) begin
         start = cur_starts_q[c];
         from_nxt = 1'b0;
         exists = cur_valid_q;
       end else begin
-        start = nxt_starts_q[c-int'(cur_count_q)];
+        start = nxt_starts_q[nxt_index];
         from_nxt = 1'b1;
-        exists = cur_valid_q && nxt_valid_q && (int'(nxt_count_q) > c - int'(cur_count_q));
+        exists = cur_valid_q && nxt_valid_q && nxt_more_q[nxt_index];
       end
 
       offer[c].meta = start.meta;
@@ -365,8 +372,11 @@ module fdl_tlp_unpacker
       end
     end
 
-    // The current flit leaves once no start and no engine needs it
-    shift = cur_valid_q && (cur_count_q == START_COUNT_W'(cur_pops));
+    // The current flit leaves once no start and no engine needs it. Every
+    // start of the flit is popped when it has none, when its one start is
+    // offer 0, or when its two starts are both offers.
+    shift = cur_valid_q && (!cur_more_q[0] || (!cur_more_q[1] && offer_go[0]) ||
+                            (!cur_more_q[2] && offer_go[1]));
     for (int e = 0; e < int'(NumEngines); e++) begin
       if (engine_d[e].open && engine_d[e].line < FlitEnd) begin
         shift = 1'b0;
@@ -388,12 +398,37 @@ module fdl_tlp_unpacker
   assign load_nxt = list_valid && cur_valid_shifted && !nxt_valid_shifted;
   assign list_pop = load_cur || load_nxt;
 
+  always_comb begin
+    if (load_cur) begin
+      cur_count_d = list_in.count;
+    end else if (shift) begin
+      cur_count_d = nxt_count_q - START_COUNT_W'(nxt_pops);
+    end else begin
+      cur_count_d = cur_count_q - START_COUNT_W'(cur_pops);
+    end
+    if (load_nxt) begin
+      nxt_count_d = list_in.count;
+    end else if (shift) begin
+      nxt_count_d = nxt_count_q;
+    end else begin
+      nxt_count_d = nxt_count_q - START_COUNT_W'(nxt_pops);
+    end
+    for (int k = 0; k < 3; k++) begin
+      cur_more_d[k] = cur_count_d > START_COUNT_W'(k);
+    end
+    for (int k = 0; k < 2; k++) begin
+      nxt_more_d[k] = nxt_count_d > START_COUNT_W'(k);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cur_valid_q    <= 1'b0;
       nxt_valid_q    <= 1'b0;
       cur_count_q    <= '0;
       nxt_count_q    <= '0;
+      cur_more_q     <= '0;
+      nxt_more_q     <= '0;
       engine_q       <= '0;
       posted_count_q <= '0;
       plan_q         <= '0;
@@ -404,37 +439,32 @@ module fdl_tlp_unpacker
       nxt_valid_q    <= 1'b0;
       cur_count_q    <= '0;
       nxt_count_q    <= '0;
+      cur_more_q     <= '0;
+      nxt_more_q     <= '0;
       engine_q       <= '0;
       plan_q         <= '0;
       posted_count_q <= forwarded_d;
     end else begin
       cur_valid_q <= load_cur || cur_valid_shifted;
       nxt_valid_q <= load_nxt || nxt_valid_shifted;
-      if (load_cur) begin
-        cur_count_q <= list_in.count;
-      end else if (shift) begin
-        cur_count_q <= nxt_count_q - START_COUNT_W'(nxt_pops);
-      end else begin
-        cur_count_q <= cur_count_q - START_COUNT_W'(cur_pops);
-      end
-      if (load_nxt) begin
-        nxt_count_q <= list_in.count;
-      end else if (!shift) begin
-        nxt_count_q <= nxt_count_q - START_COUNT_W'(nxt_pops);
-      end
+      cur_count_q <= cur_count_d;
+      nxt_count_q <= nxt_count_d;
+      cur_more_q  <= cur_more_d;
+      nxt_more_q  <= nxt_more_d;
       engine_q       <= engine_d;
       posted_count_q <= posted_count_d;
       plan_q         <= plan_d;
     end
   end
 
+  // An empty current flit takes the list whether or not it is loaded, because
+  // its starts are read only while it is valid. That leaves the late shift
+  // as the last choice.
   always_ff @(posedge clk_i) begin
-    if (load_cur) begin
-      cur_starts_q <= list_in.starts;
-    end else if (shift) begin
-      cur_starts_q <= pop_starts(nxt_starts_q, nxt_pops);
+    if (shift) begin
+      cur_starts_q <= nxt_valid_q ? pop_starts(nxt_starts_q, nxt_pops) : list_in.starts;
     end else begin
-      cur_starts_q <= pop_starts(cur_patched, cur_pops);
+      cur_starts_q <= cur_valid_q ? pop_starts(cur_patched, cur_pops) : list_in.starts;
     end
     if (load_nxt) begin
       nxt_starts_q    <= list_in.starts;
@@ -819,6 +849,10 @@ module fdl_tlp_unpacker
       CountsInList,
       cur_count_q <= START_COUNT_W'(MAX_STARTS) && nxt_count_q <= START_COUNT_W'(MAX_STARTS))
   `FDL_ASSERT(NextOnlyWithCurrent, nxt_valid_q |-> cur_valid_q)
+  `FDL_ASSERT(CountFlagsMatch,
+              cur_more_q == {cur_count_q > START_COUNT_W'(2), cur_count_q > START_COUNT_W'(1),
+                             cur_count_q != '0} &&
+              nxt_more_q == {nxt_count_q > START_COUNT_W'(1), nxt_count_q != '0})
   `FDL_ASSERT(DataWindowLoaded, plan_q[0].valid |-> !$isunknown(cur_dws_q[0]))
   `FDL_ASSERT_KNOWN(PlanKnown, plan_q[0].valid)
   `FDL_ASSERT_KNOWN(Req0ValidKnown, req0_valid_o)
