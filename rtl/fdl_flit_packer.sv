@@ -336,8 +336,10 @@ module fdl_flit_packer
     logic [NumPieces-1:0] pad;
 
     // Slot boundaries are compared against the room left in the partial
-    // slot, so no sum waits for the offset to be added
-    room_far = room + position_t'(FlitDw);
+    // slot, so no sum waits for the offset to be added. The room up to the
+    // end of the next slot is taken from the offset directly, beside the
+    // room, to keep one adder off the compares.
+    room_far = position_t'(2 * FlitDw) - position_t'(offset);
     sum_01 = position_t'(size[0]) + position_t'(size[1]);
     sum_12 = position_t'(size[1]) + position_t'(size[2]);
     sum_012 = sum_01 + position_t'(size[2]);
