@@ -53,9 +53,12 @@ Every enqueue port is registered on entry, so no port input reaches a store
 in the cycle it arrives. The DMA write and completion ports each have a line
 register and a header register, the DMA read port has one register, and the
 four single-line ports (UR and configuration completions, messages,
-translation requests) share one register behind their arbiter. A register
+translation requests) share two slots behind their arbiter. A register
 takes a new entry in the cycle it empties, so the line ports still take one
-line a cycle. Lines are written from their register, and a header commits its
+line a cycle. The single-line ports are taken only while a slot is free at the
+start of the cycle, so their ready signals come from registers and not from
+the store choices of the TLP leaving the older slot. The second slot keeps
+them at one TLP a cycle. Lines are written from their register, and a header commits its
 TLP in the cycle after its last line is written. The first line of the next
 TLP may be written in that same cycle, because a writer hands over the lines
 of a TLP only after the header of the one before. A header is taken only with
@@ -68,9 +71,9 @@ register is loaded, it notes which other registers still hold a TLP of the
 same function and VC, and it commits only after those have. For example, a
 completion taken the cycle after a posted write of its function and VC waits
 until the write's last line is written and its header has committed. TLPs
-taken in the same cycle are not ordered, except that the misc register waits
-for the others, which keeps two enqueues into one queue out of a single
-cycle.
+taken in the same cycle are not ordered, except that a misc slot waits for
+the others, which keeps two enqueues into one queue out of a single cycle.
+The two misc slots leave in the order they were loaded.
 
 Every queued TLP keeps its translation epoch tag. The tag rides on the last
 chunk of a posted or completion TLP and on the non-posted lane beside the
@@ -355,7 +358,7 @@ Control
 
 ``fdl_link_ctrl`` runs the link states, ``fdl_func_manager`` holds the
 configuration space and sequences function resets from the busy vectors of
-every unit, and ``fdl_err_unit`` holds the registers, the error logs and the
+every unit, which it registers before use, and ``fdl_err_unit`` holds the registers, the error logs and the
 APB bridge.
 
 Memories
