@@ -53,11 +53,11 @@ Failing tests
   with a reset epoch recorded beside each queued TLP.
 * ``top_efficiency_ats`` and ``top_sustained_write_ats`` run the two
   throughput tests with translation on for half of the functions and reach
-  88.6% from dev to host (87.4% in Verilator, against 97%) and 12.8%
-  (against 95%). A write that misses
-  holds the W channel for a round trip to the host, as the specification
-  allows, and the random traffic gives every request a page of its own, so
-  82% to 87% of translated requests miss.
+  89.7% from dev to host (87.4% in Verilator on earlier RTL, against 97%)
+  and 12.8% (against 95%). A write that misses holds the W channel for a
+  round trip to the host, as the specification allows, and the random
+  traffic gives every request a page of its own, so 82% to 87% of translated
+  requests miss.
 * ``top_link_down_func_reset``: the host credit receiver's
   ``NoTakeBetweenSessions`` assertion fires in both simulators, a credit take
   between two link sessions. The test passed before the last merges of the
@@ -93,11 +93,12 @@ Missed targets
      - Measured by
    * - Clock at the slow ASAP7 corner, whole block
      - 480 MHz
-     - -207.9 ps (384 failing endpoints), on the RTL before the last credit
-       and completion tracker changes, worst from the translation cache's
-       invalidation register into the function manager and in the transmit
-       queues' payload allocator (-946 ps before the unit fixes)
-     - ``make synth``
+     - -143.1 ps (165 failing endpoints) before the latest fixes of the
+       function manager, transmit queue misc port, unpacker and packer paths.
+       The run after them was killed twice for lack of memory and has no
+       figure. The credit manager (-137.9 ps) and the receive buffer
+       (-107.0 ps) were the worst paths that those fixes leave
+     - ``make synth`` (``SYN_TIMEOUT=3600``)
    * - Clock, units alone
      - 0 ps slack
      - every unit meets except ``fdl_tx_bank_alloc`` (-81.8 ps) and
@@ -114,7 +115,7 @@ Missed targets
      - ``make test`` (``top_single_read``)
    * - TLP-space efficiency with translation on for half of the functions
      - 97%
-     - 88.6% dev to host
+     - 89.7% dev to host
      - ``make test`` (``top_efficiency_ats``)
    * - Sustained 512-byte writes with translation on for half of the functions
      - 95%
@@ -130,12 +131,12 @@ Targets that were met, in the simulator: random writes and reads filled
 99.98% and 99.95% of TLP space (``top_efficiency``), sustained 512-byte writes
 100.0% (``top_sustained_write``), and the dense unaligned mix at full rate both
 ways 99.88% and 98.91% with no flit lost to a full hold buffer and no replay
-(``top_rx_dense``). The receive gap after one uncorrectable flit was 150
+(``top_rx_dense``). The receive gap after one uncorrectable flit was 148
 cycles against 168 (``top_replay_gap``). A VF reset under traffic took 641
 cycles against 2,136 (``top_func_reset``). With all 64 functions enabled and
 the other 63 at full traffic both ways, a reset of VF 37 with a lost
-completion took 7,529 cycles against 8,704 and every other function kept at
-least 95.2% of its earlier bytes (``top_func_reset_target``).
+completion took 7,660 cycles against 8,704 and every other function kept at
+least 92.5% of its earlier bytes (``top_func_reset_target``).
 
 Weaknesses
 ----------
