@@ -95,7 +95,7 @@ Missed targets
      - 480 MHz
      - -143.1 ps (165 failing endpoints) before the latest fixes of the
        function manager, transmit queue misc port, unpacker and packer paths.
-       The run after them was killed twice for lack of memory and has no
+       The run after them was killed three times for lack of memory and has no
        figure. The credit manager (-137.9 ps) and the receive buffer
        (-107.0 ps) were the worst paths that those fixes leave
      - ``make synth`` (``SYN_TIMEOUT=3600``)
