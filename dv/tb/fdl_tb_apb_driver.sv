@@ -9,6 +9,11 @@ module fdl_tb_apb_driver
 
   localparam int TIMEOUT = 400;
 
+  // Callers in parallel processes take turns for whole accesses
+  semaphore bus_lock = new(1);
+  bit release_due = 1'b0;
+  time released_at = '1;
+
   initial begin
     apb.psel = 1'b0;
     apb.penable = 1'b0;
@@ -24,6 +29,14 @@ module fdl_tb_apb_driver
                          input logic [APB_DATA_W-1:0] wdata, output logic [APB_DATA_W-1:0] rdata,
                          output logic slverr, output bit completed);
     int waited;
+    bus_lock.get(1);
+
+    // The bus is released on the falling edge, so that an access called right after the
+    // last one goes back to back and psel is written once a time step. Verilator drops the
+    // later of two such writes in one step of a process that waits on events (seen with
+    // accesses called in a loop), and psel would stay low.
+    if (released_at == $time) @(posedge pclk_i);
+    release_due = 1'b0;
     apb.psel <= 1'b1;
     apb.penable <= 1'b0;
     apb.pwrite <= write;
@@ -45,7 +58,18 @@ module fdl_tb_apb_driver
         break;
       end
     end
-    apb.psel <= 1'b0;
-    apb.penable <= 1'b0;
+    release_due = 1'b1;
+    fork
+      begin
+        @(negedge pclk_i);
+        if (release_due) begin
+          apb.psel <= 1'b0;
+          apb.penable <= 1'b0;
+          release_due = 1'b0;
+          released_at = $time;
+        end
+      end
+    join_none
+    bus_lock.put(1);
   endtask
 endmodule
