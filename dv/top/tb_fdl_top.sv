@@ -194,6 +194,9 @@ module tb_fdl_top;
   int relaxed_percent = 20;
   bit gen_stop[2] = '{0, 0};
   fdl_tb_rng rng;
+  // Random traffic of each side draws from its own generator, so that the two sides'
+  // processes get the same numbers whatever order a simulator wakes them in
+  fdl_tb_rng traffic_rng[2];
 
   `include "tb_fdl_top_env.svh"
   `include "tb_fdl_top_tests.svh"
@@ -301,6 +304,7 @@ module tb_fdl_top;
     end
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rng = new(seed);
+    for (int s = 0; s < 2; s++) traffic_rng[s] = new(seed * 4 + 64'(s) + 1);
     env_build();
     u_dev_dma.seed(seed);
     u_host_mmio.seed(seed);

@@ -36,7 +36,7 @@ endtask
 function automatic void reach_through_table(fdl_tb_txn txn);
   fdl_tb_xlat_map  entry;
   longint unsigned untranslated;
-  if (xlat_size_log2 == 0 && rng.chance(xlat_small_percent))
+  if (xlat_size_log2 == 0 && traffic_rng[txn.side].chance(xlat_small_percent))
     untranslated = ats_host.reach(txn.func, txn.addr, 12, entry);
   else untranslated = 0;
   if (untranslated == 0) untranslated = ats_host.reach(txn.func, txn.addr, xlat_size_log2, entry);

@@ -154,19 +154,19 @@ function automatic fdl_tb_txn make_txn(int side, bit is_write, int func, int tc,
   longint page;
   int offset;
   if (side == DEV && ref_model.cfg[DEV].ats_enable[func]) target_func = 0;
-  page = ref_model.alloc_page(1 - side, target_func, rng);
+  page = ref_model.alloc_page(1 - side, target_func, traffic_rng[side]);
   if (page < 0) return null;
   txn = new(side, is_write);
-  offset = rng.range(0, 4096 - size);
+  offset = traffic_rng[side].range(0, 4096 - size);
   offset = offset & ~(align - 1);
   if (is_write) begin
     txn.set_write_range((longint'(page) << 12) + longint'(offset), size);
     txn.wdata = new[size];
-    foreach (txn.wdata[i]) txn.wdata[i] = 8'(rng.next32());
+    foreach (txn.wdata[i]) txn.wdata[i] = 8'(traffic_rng[side].next32());
   end else begin
     txn.set_read_range((longint'(page) << 12) + longint'(offset), size);
   end
-  txn.axi_id = AXI_ID_W'(rng.range(0, 15));
+  txn.axi_id = AXI_ID_W'(traffic_rng[side].range(0, 15));
   txn.func = func;
   txn.tc = tc;
   txn.relaxed = relaxed;
@@ -187,27 +187,33 @@ task automatic random_request(int side, int size_low, int size_high, int align,
   int target_func;
   bit is_write;
   int size;
-  is_write = rng.chance(write_percent);
-  size = rng.range(size_low, size_high);
+  int draws;
+  is_write = traffic_rng[side].chance(write_percent);
+  size = traffic_rng[side].range(size_low, size_high);
   txn = null;
+  draws = 0;
   while (txn == null) begin
-    func = rng.range(0, active_funcs - 1);
-    target_func = rng.range(0, active_funcs - 1);
+    func = traffic_rng[side].range(0, active_funcs - 1);
+    target_func = traffic_rng[side].range(0, active_funcs - 1);
     txn = make_txn(
         side,
         is_write,
         func,
-        rng.range(
+        traffic_rng[side].range(
             0, tc_max
         ),
-        is_write && rng.chance(
+        is_write && traffic_rng[side].chance(
             relaxed_percent
         ),
         target_func,
         size,
         align
     );
-    if (txn == null) @(posedge clk);
+    // A target whose pages are all held is drawn again in the same cycle. A wait per miss
+    // would starve the link once the small VF BARs fill, and the traffic would no longer
+    // saturate it.
+    draws++;
+    if (txn == null && draws % (4 * active_funcs) == 0) @(posedge clk);
     if (gen_stop[side]) return;
   end
 endtask
