@@ -34,9 +34,9 @@ module fdl_tb_axi_manager
   int b_stall = 10;
   int r_stall = 10;
 
-  // Made at declaration, ahead of every initial block, so that the seed the test sets
-  // afterwards is never overwritten
-  fdl_tb_rng rng = new(64'd1000 + 64'(SIDE));
+  fdl_tb_rng rng;
+
+  initial rng = new(64'd1000 + 64'(SIDE));
 
   function automatic void seed(longint unsigned value);
     rng = new(value * 16 + 64'(SIDE) + 1000);

@@ -57,7 +57,9 @@ module fdl_tb_axi_memory
   int unsigned writes_done = 0;
   int unsigned reads_done = 0;
 
-  fdl_tb_rng rng = new(64'd2000 + 64'(SIDE));
+  fdl_tb_rng rng;
+
+  initial rng = new(64'd2000 + 64'(SIDE));
 
   function automatic void seed(longint unsigned value);
     rng = new(value * 16 + 64'(SIDE) + 2000);

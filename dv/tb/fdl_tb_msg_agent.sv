@@ -18,9 +18,10 @@ module fdl_tb_msg_agent
   int rx_stall = 10;
   int unsigned completions = 0;
   int unsigned unexpected = 0;
-  fdl_tb_rng rng = new(64'd3000 + 64'(SIDE));
+  fdl_tb_rng rng;
 
   initial begin
+    rng = new(64'd3000 + 64'(SIDE));
     for (int t = 0; t < NUM_MSG_TAGS; t++) free_tags.push_back(int'(MSG_TAG_BASE) + t);
   end
 

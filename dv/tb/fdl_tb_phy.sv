@@ -78,7 +78,9 @@ module fdl_tb_phy
   int retrain_hold = 0;
   int slot_phase = 0;
   bit slot = 0;
-  fdl_tb_rng rng = new(64'd4000);
+  fdl_tb_rng rng;
+
+  initial rng = new(64'd4000);
 
   function automatic void seed(longint unsigned value);
     rng = new(value * 16 + 4000);
