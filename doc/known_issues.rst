@@ -30,6 +30,11 @@ Not built or not run
   checks the error log, the pending vectors, the first-error log and the
   interrupt.
 * Place and route and the equivalence check of a netlist have no make target.
+* The top-level testbench now gives each side its own traffic generator, so
+  most top-level tests draw other traffic than in the last full run. Of the
+  figures below, those of ``top_efficiency``, ``top_rx_dense`` and
+  ``top_func_reset_target`` were measured again with the new traffic, in the
+  simulator only. The others come from the earlier traffic.
 
 Failing tests
 -------------
@@ -62,17 +67,21 @@ Failing tests
   ``NoTakeBetweenSessions`` assertion fires in both simulators, a credit take
   between two link sessions. The test passed before the last merges of the
   transmit, credit and receive changes and has not been triaged since.
-* Ten top-level tests fail in Verilator only, and pass in the other
-  simulator: ``top_link_down_phy``, ``top_link_down_software``,
-  ``top_link_down_retrain``, ``top_link_down_partition``,
-  ``top_late_cpl_reset``, ``top_partition_full``,
+* Ten top-level tests failed in Verilator only. ``top_link_down_phy``,
+  ``top_link_down_software``, ``top_link_down_retrain``,
+  ``top_link_down_partition``, ``top_late_cpl_reset``, ``top_partition_full``,
   ``top_partition_idle_shrink``, ``top_error_irq`` and
-  ``top_func_reset_target`` report an APB access that never completes, and
-  ``top_rx_dense`` fills 93.6% of TLP space from dev to host against 97%.
-  These tests first ran in Verilator in the last full run, because the
-  testbench's C++ build had been too slow for it before. They are not yet
-  triaged. The APB tests call one APB driver from forked processes, which is
-  a first suspect.
+  ``top_func_reset_target`` reported an APB access that never completed. The
+  APB driver ended one access and began the next in the same time step, so it
+  wrote psel twice in that step, and Verilator kept the earlier write when the
+  accesses were called in a loop. ``top_rx_dense`` filled 93.6% of TLP space
+  from dev to host, because the traffic generator waited a cycle for every
+  draw whose target function had no free page, and offered far less than the
+  link carries once the VF BARs were full. Both are fixed in the testbench and
+  the ten pass in the simulator. The nine APB tests passed in Verilator with
+  an earlier form of the driver fix (an idle cycle between accesses), but the
+  final testbench was not yet run in Verilator, so the ten stay in
+  ``dv/known_fail.list``.
 * ``unpacker_rate_headers``: eight bare headers a flit drain at 1.97 TLPs a
   cycle against 2, because completions to DMA tags share one completion port,
   which takes one beat a cycle.
@@ -129,13 +138,13 @@ Missed targets
 Targets that were met, in the simulator: random writes and reads filled
 99.98% and 99.95% of TLP space (``top_efficiency``), sustained 512-byte writes
 100.0% (``top_sustained_write``), and the dense unaligned mix at full rate both
-ways 99.88% and 98.91% with no flit lost to a full hold buffer and no replay
+ways 99.93% and 99.86% with no flit lost to a full hold buffer and no replay
 (``top_rx_dense``). The receive gap after one uncorrectable flit was 150
 cycles against 168 (``top_replay_gap``). A VF reset under traffic took 641
 cycles against 2,136 (``top_func_reset``). With all 64 functions enabled and
 the other 63 at full traffic both ways, a reset of VF 37 with a lost
-completion took 7,529 cycles against 8,704 and every other function kept at
-least 95.2% of its earlier bytes (``top_func_reset_target``).
+completion took 7,080 cycles against 8,704 and every other function kept at
+least 94.5% of its earlier bytes (``top_func_reset_target``).
 
 Weaknesses
 ----------
@@ -233,9 +242,23 @@ Resets and testbench
 
 * No top-level test sends a flit with two corrected FEC groups. The checker's
   unit test (``checker_corrected_groups``) checks that such a flit counts once.
-* Throughput windows of one function differ by up to 18.1% between two equal
-  windows before a reset, so the 90% check of ``top_func_reset_target`` is
-  coarse for a single function.
+* The throughput of one function differs by up to 6.5% between two equal
+  windows before the reset in ``top_func_reset_target``, which is the noise
+  under its 90% check.
+* Each VF BAR holds 16 pages, and the random traffic gives every open request
+  a page of its own. With 256 requests open a side the VF pages are soon all
+  held, and new requests then go mostly to the PF, so the throughput tests do
+  not spread their load evenly over the functions.
+* No top-level test issues APB accesses of one side from two processes at
+  once. The driver would take them in turn through its semaphore.
+* The AXI, message and PHY agents of the top-level testbench make their random
+  generators in an initial block, which races the test's seed call at time
+  zero. The simulator named in ``tools/`` runs the agents' blocks last, so its
+  agents draw from their default seeds, while Verilator's draw from the test
+  seed. With the generators made at their declaration, so that both use the
+  test seed, ``top_late_cpl_timeout`` fails in the simulator: the held read's
+  tag (291) is not given to a new read within 80,000 cycles and the late
+  completion is not logged. This is not yet triaged.
 * A message-port request offered in the first cycle after a core reset
   completes with UR status. The specification gives no status for a request
   made while the link is down, so the test only requires that it completes.
