@@ -40,6 +40,11 @@ Not built or not run
   ``tools/`` only. Verilator builds the testbench with them without a warning,
   but their Verilator runs have not been done.
 * Place and route and the equivalence check of a netlist have no make target.
+* The top-level testbench now gives each side its own traffic generator, so
+  most top-level tests draw other traffic than in the last full run. Of the
+  figures below, those of ``top_efficiency``, ``top_rx_dense`` and
+  ``top_func_reset_target`` were measured again with the new traffic. The
+  others come from the earlier traffic.
 
 Failing tests
 -------------
@@ -59,17 +64,6 @@ Failing tests
   round trip to the host, as the specification allows, and the random
   traffic gives every request a page of its own, so 82% to 87% of translated
   requests miss.
-* Ten top-level tests fail in Verilator only, and pass in the other
-  simulator: ``top_link_down_phy``, ``top_link_down_software``,
-  ``top_link_down_retrain``, ``top_link_down_partition``,
-  ``top_late_cpl_reset``, ``top_partition_full``,
-  ``top_partition_idle_shrink``, ``top_error_irq`` and
-  ``top_func_reset_target`` report an APB access that never completes, and
-  ``top_rx_dense`` fills 93.6% of TLP space from dev to host against 97%.
-  These tests first ran in Verilator in the last full run, because the
-  testbench's C++ build had been too slow for it before. They are not yet
-  triaged. The APB tests call one APB driver from forked processes, which is
-  a first suspect.
 * ``unpacker_rate_headers``: eight bare headers a flit drain at 1.97 TLPs a
   cycle against 2, because completions to DMA tags share one completion port,
   which takes one beat a cycle.
@@ -263,9 +257,23 @@ Resets and testbench
 
 * No top-level test sends a flit with two corrected FEC groups. The checker's
   unit test (``checker_corrected_groups``) checks that such a flit counts once.
-* Throughput windows of one function differ by up to 18.1% between two equal
-  windows before a reset, so the 90% check of ``top_func_reset_target`` is
-  coarse for a single function.
+* The throughput of one function differs by up to 6.5% between two equal
+  windows before the reset in ``top_func_reset_target``, which is the noise
+  under its 90% check.
+* Each VF BAR holds 16 pages, and the random traffic gives every open request
+  a page of its own. With 256 requests open a side the VF pages are soon all
+  held, and new requests then go mostly to the PF, so the throughput tests do
+  not spread their load evenly over the functions.
+* No top-level test issues APB accesses of one side from two processes at
+  once. The driver would take them in turn through its semaphore.
+* The AXI, message and PHY agents of the top-level testbench make their random
+  generators in an initial block, which races the test's seed call at time
+  zero. The simulator named in ``tools/`` runs the agents' blocks last, so its
+  agents draw from their default seeds, while Verilator's draw from the test
+  seed. With the generators made at their declaration, so that both use the
+  test seed, ``top_late_cpl_timeout`` fails in the simulator: the held read's
+  tag (291) is not given to a new read within 80,000 cycles and the late
+  completion is not logged. This is not yet triaged.
 * After a core reset the link is down for some hundred cycles, so the
   requests that the peer offers toward the ``m_axi`` port in the first cycle
   end with SLVERR at the peer, and the first inbound requests that reach
