@@ -75,6 +75,7 @@ help:
 	@echo "make test   every test of the tests.list files under dv, in each simulator"
 	@echo "make elab   elaboration checks of synthesis on every shipped build and common piece"
 	@echo "make model  protocol model checks"
+	@echo "make coverage  line and branch coverage of the RTL and the cover points, in Verilator"
 	@echo "make clean  remove $(BUILD_DIR)"
 
 # Lint
@@ -149,6 +150,8 @@ model:
 	@echo "model/model.mk is missing, so no protocol model can run" >&2
 	@exit 1
 endif
+
+include dv/coverage.mk
 
 clean:
 	rm -rf $(BUILD_DIR)
