@@ -12,3 +12,4 @@ dv/tb/fdl_tb_axi_memory.sv
 dv/tb/fdl_tb_msg_agent.sv
 dv/tb/fdl_tb_apb_driver.sv
 dv/top/tb_fdl_top.sv
+dv/top/fdl_tb_cover.sv
