@@ -9,13 +9,13 @@ module fdl_tb_cover
     input logic preset_ni,
 
     // Credits
-    input logic       credit_up_i,
+    input logic                credit_up_i,
     input logic [CREDIT_W-1:0] posted_data_vc0_i,
     input logic [CREDIT_W-1:0] posted_data_vc1_i,
     input logic [CREDIT_W-1:0] posted_hdr_vc0_i,
     input logic [CREDIT_W-1:0] posted_hdr_vc1_i,
-    input logic       shared_p_i,
-    input logic       shared_np_i,
+    input logic                shared_p_i,
+    input logic                shared_np_i,
 
     // Receive flit checker
     input logic       check_valid_i,
@@ -29,25 +29,25 @@ module fdl_tb_cover
     input logic       new_gbn_i,
 
     // Configuration completions and held read data
-    input logic        cfg_cpl_valid_i,
-    input logic        cfg_cpl_ready_i,
-    input txq_desc_t   cfg_cpl_i,
-    input logic        cpl_waits_for_write_i,
+    input logic      cfg_cpl_valid_i,
+    input logic      cfg_cpl_ready_i,
+    input txq_desc_t cfg_cpl_i,
+    input logic      cpl_waits_for_write_i,
 
     // Subordinate AXI port, APB and link
-    input logic        awvalid_i,
-    input logic        arvalid_i,
-    input logic        bvalid_i,
-    input logic        bready_i,
-    input logic [1:0]  bresp_i,
-    input logic        rvalid_i,
-    input logic        rready_i,
-    input logic [1:0]  rresp_i,
-    input logic        psel_i,
-    input logic        penable_i,
-    input logic        pready_i,
-    input logic        pslverr_i,
-    input link_state_e link_state_i,
+    input logic              awvalid_i,
+    input logic              arvalid_i,
+    input logic              bvalid_i,
+    input logic              bready_i,
+    input logic        [1:0] bresp_i,
+    input logic              rvalid_i,
+    input logic              rready_i,
+    input logic        [1:0] rresp_i,
+    input logic              psel_i,
+    input logic              penable_i,
+    input logic              pready_i,
+    input logic              pslverr_i,
+    input link_state_e       link_state_i,
 
     // Translation
     input logic         atc_ok_i,
@@ -89,7 +89,8 @@ module fdl_tb_cover
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       credit_up_i && (posted_data_vc0_i < CREDIT_W'(MAX_TLP_LINES) || posted_hdr_vc0_i == '0 ||
                       posted_data_vc1_i < CREDIT_W'(MAX_TLP_LINES) || posted_hdr_vc1_i == '0));
-  SharedTlpSent : cover property (@(posedge clk_i) disable iff (!rst_ni) shared_p_i || shared_np_i);
+  SharedTlpSent :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) shared_p_i || shared_np_i);
 
   // Replay
   CorrectedNoNak :
@@ -123,13 +124,15 @@ module fdl_tb_cover
   cover property (@(posedge pclk_i) psel_i && penable_i && pready_i && pslverr_i && !rst_ni);
   AccessAfterCoreReset :
   cover property (@(posedge clk_i) rst_ni && core_reset_past_q && (awvalid_i || arvalid_i));
-  AccessAfterApbReset : cover property (@(posedge pclk_i) preset_ni && apb_reset_past_q && psel_i);
+  AccessAfterApbReset :
+  cover property (@(posedge pclk_i) preset_ni && apb_reset_past_q && psel_i);
   AccessAfterLinkUp :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       link_state_i == LINK_UP && !link_up_past_q && (awvalid_i || arvalid_i));
 
   // Translation
-  TranslationHit : cover property (@(posedge clk_i) disable iff (!rst_ni) atc_ok_i);
+  TranslationHit :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) atc_ok_i);
   StaleUseHoldsCompletion :
   cover property (@(posedge clk_i) disable iff (!rst_ni) inv_closed_i && !inv_head_drained_i);
   StaleUseAtFullQueue :
