@@ -6,8 +6,9 @@ cover
 bmc: mode bmc
 bmc: depth 26
 cover: mode cover
-cover: depth 24
+cover: depth 27
 timeout 900
+vcd_sim on
 
 [engines]
 bmc: abc bmc3
