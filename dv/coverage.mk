@@ -17,13 +17,15 @@ include $(TEST_DIR)/tests.mk
 endif
 endif
 
+# The coverage options join the simulation options of the Verilator build
+$(COV_SIM_DIR)/%/build.status: VERILATOR_SIM_FLAGS += $(VERILATOR_COVERAGE_FLAGS)
+
 define coverage_build_rules
 $(COV_SIM_DIR)/$(1)/build.status: $$(BUILD_DEPS_$(1)) dv/coverage.vlt
 	@mkdir -p $$(@D)
 	@echo "coverage build $(1)"
 	@if $$(call sim_build_verilator,$(COV_SIM_DIR)/$(1),$$(BUILD_FLIST_$(1)),$$(BUILD_TOP_$(1))) \
-	  $(VERILATOR_COVERAGE_FLAGS) > $$(@D)/build.log 2>&1; \
-	  then echo ok > $$@; else echo failed > $$@; touch -d @0 $$@; fi
+	  > $$(@D)/build.log 2>&1; then echo ok > $$@; else echo failed > $$@; touch -d @0 $$@; fi
 endef
 
 # Each run starts without data, so a run that stops early leaves none behind
