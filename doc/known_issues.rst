@@ -9,9 +9,18 @@ built, with its reason. Tests named here stay in the suite and are listed in
 Not built or not run
 --------------------
 
-* Line and branch coverage has no make target yet, and the proofs and the
-  replay models run outside continuous integration (``make formal``,
-  ``make model``).
+* Line and branch coverage (``make coverage``), the proofs (``make formal``)
+  and the replay models (``make model``) run outside continuous integration.
+* ``make coverage`` has not been run in full. In two attempts at the C++
+  build of the top-level testbench with coverage, the compilers were killed
+  when the shared machine ran out of memory, and the build was then stopped
+  for lack of time. The 62 top-level tests, and with them ``fdl_top``, the
+  error unit and every test plan cover point, are therefore in no coverage
+  figure yet. The unit tests alone reach 98.9% of the lines and 97.0% of the branches of
+  the RTL they build, and ``fdl_reg_file`` has the fewest branches (85.7%)
+  and ``fdl_axi_mgr_wr`` the fewest lines (89.9%)
+  (``make coverage TEST_LISTS=...`` with the unit test lists, which fails on
+  the missing cover points).
 * No proof yet that TLPs pass from packer to unpacker without loss,
   duplication or reordering, or that replay delivers each sequence number
   exactly once.
@@ -21,10 +30,15 @@ Not built or not run
   translation cache was run, because a completion after a stale use needs
   about 80 cycles over 32,768 tag bits. Function resets are held off in the
   proof.
-* The cover task of the credit proof does not reach a shared-pool take within
-  its 24 cycles, so ``make formal`` fails on it. It failed the same way before
-  the latest credit changes. The credit proof itself is bounded at 26 cycles
-  and spends most of them on link initialization.
+* The credit proof's ``bmc`` task is bounded at 26 cycles, which ends before
+  the first shared-pool take reaches the receive buffer (cycle 26, the depth
+  of its cover task is now 27). Most of the depth goes into link
+  initialization. Depth 28 ran into the 900 s limit on a loaded machine with
+  both engines tried.
+* In the last ``make formal``, run on a machine loaded far beyond its cores,
+  every task ran into its 900 s limit except the credit cover task and the
+  function reset proof, which passed. The proofs and their depths are listed
+  in the verification plan.
 * The specification does not say which error codes are uncorrectable, so the
   containment rule has no expected value and no test. ``top_error_irq``
   checks the error log, the pending vectors, the first-error log and the

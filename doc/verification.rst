@@ -472,47 +472,190 @@ Cover points
 ------------
 
 A test fails when its cover point is not reached, so none of these can pass
-unobserved.
+unobserved. ``make coverage`` also measures them from cover properties of
+``dv/top/fdl_tb_cover.sv``, which is bound into both instances, and fails when
+one of them is never reached in any test. The property column names it, and
+says where it sees less than the plan's wording.
 
 .. list-table::
    :header-rows: 1
 
    * - Cover point
      - Test
+     - Cover property
    * - Dedicated posted credits left below one largest TLP
      - ``top_credit_stall``
+     - ``DedicatedPostedLow``, on either VC while the link is up
    * - A TLP sent with ``sh`` set
      - ``top_shared_pool``
+     - ``SharedTlpSent``, a debit taken from the shared pool
    * - Corrected group with no replay and no nak
      - ``top_fec_correctable``
+     - ``CorrectedNoNak``, a flit with a corrected group judged good with no
+       new nak in that cycle
    * - Selective nak with exactly one replayed flit and no go-back-N
      - ``top_replay_gap``, ``top_fec_uncorrectable``
+     - ``SelectiveReplaced``, the replacement ends selective mode and returns
+       the checker to acking
    * - Two bad flits in one window without a retrain
      - ``top_fec_uncorrectable``, ``top_fec_miscorrect``
+     - ``SecondBadInWindow``, a go-back-N nak raised during a selective nak.
+       The absence of a retrain is not seen
    * - Miscorrected flit caught by the CRC and replaced
      - ``top_fec_miscorrect``
+     - ``MiscorrectCaught``, a CRC error without an uncorrectable flag. The
+       replacement is not tied to it
    * - UR completion for a configuration request
      - ``top_link_config``
+     - ``ConfigUr``
    * - SLVERR for each illegal burst and for an error completion
      - ``top_dma_errors``
+     - ``WriteSlverr`` and ``ReadSlverr``, any SLVERR on B or R. The burst
+       kinds are not told apart
    * - A strict write landing after an earlier write to the same bytes
      - ``top_ordering``
+     - not measured, because it needs the addresses of both writes, which
+       only the reference model keeps
    * - Completion held until a host write of its completer has landed
      - ``top_ordering``
+     - ``CompletionHeldForWrite``, the tracker holds a good completion for
+       its posted ticket
    * - PSLVERR for an APB access during core reset
      - ``top_reset_dev_core``, ``top_reset_host_core``
+     - ``ApbErrorInCoreReset``
    * - Access in the first cycle after core reset, APB reset and link up
      - ``top_reset_dev_core``, ``top_reset_host_core``, ``top_reset_apb``,
        ``top_link_down``
+     - ``AccessAfterCoreReset``, ``AccessAfterApbReset`` and
+       ``AccessAfterLinkUp`` (an AXI request in the first cycle the block's
+       link state is up)
    * - A translated DMA served without a translation request
      - ``top_ats_hits``
+     - ``TranslationHit``, a lookup answered ok from the cache, which also
+       counts a retried lookup after its fill
    * - Stale writes accepted and not yet in a flit when the invalidation is
        sent
      - ``top_ats_inv_race``
+     - ``StaleUseHoldsCompletion``, a walked invalidation held back by
+       uses of its epoch
    * - Stale read accepted and not yet sent when 32 invalidations are sent
      - ``top_ats_inv_burst``
+     - ``StaleUseAtFullQueue``, the same with 32 invalidations outstanding
    * - Second translation request after an invalidation overtook the answer
      - ``top_ats_inv_overtake``
+     - ``OvertakenAnswerDiscarded``, an answer discarded because an
+       invalidation of its function crossed it
+
+Line and branch coverage
+------------------------
+
+``make coverage`` builds every testbench of the test lists once more in
+Verilator, with line, branch and user coverage on, runs every listed test with
+its usual seed and arguments, merges the data with ``verilator_coverage`` and
+reports each RTL module and the total (``scripts/coverage_report``, written to
+``build/coverage/report.txt``). The rules are in ``dv/coverage.mk``. Only
+``rtl/`` is measured, because ``dv/coverage.vlt`` turns line and branch
+coverage off in the testbench and leaves the cover module on. A source line
+counts once, as covered when any block that contains it ran in any instance
+of any test. A branch is each arm of an ``if`` and each item of a ``case``.
+
+The target fails when lines or branches of the whole RTL are below 90%, when a
+build fails, when a test fails that is not on a known-failure list, when a
+passing test leaves no data, when a cover point of the test plan is never
+reached, or when an exclusion no longer takes out any point. A test that stops
+on an error writes no coverage data, so the tests on the known-failure lists
+add nothing to the figures.
+
+Exclusions are listed in ``dv/coverage_exclusions.txt``, one a line with its
+reason, and the report prints how many points each one takes out. They are
+the constant functions of the RAM wrapper and the CRC, which run only at
+elaboration, and the ``ifndef SYNTHESIS`` blocks that keep counters and
+delayed copies for assertions.
+
+The only run so far covers the unit tests alone, with
+``make coverage TEST_LISTS="dv/tests.list dv/unit/*/tests.list"``, because the
+C++ build of the top-level testbench with coverage ran out of memory on the
+shared machine (see the known issues). 87 tests passed and the three known
+failures of the unpacker added no data. ``fdl_top`` and ``fdl_err_unit``
+are built by no unit testbench and are not in these figures, and the target
+failed on its cover points, none of which the unit tests reach. The run took
+27 minutes with its builds, on a heavily loaded machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Lines
+     - Branches
+   * - ``fdl_reg_file``
+     - 141 of 151 (93.4%)
+     - 72 of 84 (85.7%)
+   * - ``fdl_axi_mgr_wr``
+     - 71 of 79 (89.9%)
+     - 27 of 28 (96.4%)
+   * - ``fdl_msg_port``
+     - 223 of 232 (96.1%)
+     - 76 of 84 (90.5%)
+   * - ``fdl_replay_buffer``
+     - 105 of 107 (98.1%)
+     - 33 of 36 (91.7%)
+   * - ``fdl_tx_queues``
+     - 125 of 127 (98.4%)
+     - 46 of 49 (93.9%)
+   * - All measured RTL
+     - 5,407 of 5,468 (98.9%)
+     - 1,783 of 1,838 (97.0%)
+
+Proofs
+------
+
+``make formal`` runs the SymbiYosys proofs of ``formal/``, whose harnesses and
+properties are described in ``formal/README.rst``. A bounded task of depth N
+checks every cycle from reset up to cycle N-1, and a cover task must reach its
+cover statement within its depth. A time-out is a failure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof and task
+     - Depth
+     - Result of the last ``make formal``
+   * - ``credit`` bmc
+     - 26
+     - time-out at 900 s
+   * - ``credit`` cover
+     - 27
+     - pass, reached at cycle 26 (693 s)
+   * - ``cpl_tracker`` bmc
+     - 13
+     - time-out at 900 s
+   * - ``cpl_tracker`` cover
+     - 13
+     - time-out at 900 s
+   * - ``func_reset`` prove
+     - unbounded
+     - pass (90 s)
+   * - ``func_reset`` cover
+     - 56
+     - time-out at 900 s
+   * - ``atc_inval`` bmc
+     - 30
+     - time-out at 900 s
+   * - ``atc_inval`` cover
+     - 24
+     - pass (702 s)
+   * - ``atc_inval`` bmc_link
+     - 14
+     - error, its model build was killed when the machine ran out of memory
+   * - ``atc_inval`` cover_link
+     - 24
+     - pass (836 s)
+
+That run, with three tasks at a time, took place while the machine was loaded
+far beyond its eight cores and short of memory, and tasks that passed in one
+to four minutes before (``formal/README.rst``) ran into the 900 s limit there.
+Four tasks passed and six failed. The time-outs and the error count as
+failures until a run on a quieter machine passes.
 
 Assumptions
 -----------
