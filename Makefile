@@ -106,6 +106,7 @@ help:
 	@echo "make elab   elaboration checks of synthesis on every shipped build and common piece"
 	@echo "make mutants  every deliberate fault of mutants/table.tsv against its test"
 	@echo "make model  protocol model checks"
+	@echo "make coverage  line and branch coverage of the RTL and the cover points, in Verilator"
 	@echo "make clean  remove $(BUILD_DIR)"
 
 # Lint
@@ -202,6 +203,8 @@ $(foreach sim,$(SIMULATORS),$(foreach build,$(filter-out $(FIRST_BUILD),$(BUILDS
   $(eval $(SIM_DIR)/$(sim)/$(build)/build.status: | $(RUN_GATE))))
 endif
 endif
+
+include dv/coverage.mk
 
 clean:
 	rm -rf $(BUILD_DIR)
