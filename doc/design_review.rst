@@ -75,8 +75,9 @@ column names the test or run that shows the case, or says that none runs yet.
        old session still holds.
      - ``credit_partition`` (session starts with TLPs still held).
        ``top_link_down_phy``, ``top_link_down_software`` and
-       ``top_link_down_retrain`` see the first advertisement stay below the
-       buffer, but fail on reads left open: see the known issues.
+       ``top_link_down_retrain`` (link down from the PHY, software and a
+       retrain with a full receive buffer and WREADY low, the first
+       advertisement staying below the buffer).
    * - 6
      - Two uncorrectable flits cause a go-back-N nak repeated in about 73
        headers, each rewinding the transmitter, until the retrain rule takes

@@ -209,6 +209,11 @@ task automatic traffic(int side, int count, int size_low, int size_high, int ali
   for (int i = 0; i < count && !gen_stop[side]; i++) begin
     random_request(side, size_low, size_high, align, txn);
     if (txn == null) break;
+
+    // A core reset flushes the agent and clears its count, which would let a request
+    // that waited here in behind the flush
+    while (mgr_inflight(side) >= max_outstanding[side]) @(posedge clk);
+    if (gen_stop[side]) break;
     issue(txn);
   end
 endtask
