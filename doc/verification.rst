@@ -749,45 +749,17 @@ following. A disagreement is settled against the specification.
 Not covered yet
 ---------------
 
-The TC to VC map keeps its reset value. The message port request offered in
-the first cycle after a core reset is only required to complete, because the
-specification gives no status for a request made while the link is down. Counterexamples 3 and 5 of the replay protocol depend on when the
+The TC to VC map keeps its reset value in every test, so traffic classes
+other than the default VC mapping are not exercised. The message-port request
+offered in the first cycle after a core reset is only required to complete,
+because the specification gives no status for a request made while the link
+is down. Counterexamples 3 and 5 of the replay protocol depend on when the
 receiving end stamps a header relative to its checker decision, which the PHY
-model cannot steer, so they run only in the checker's own testbench.
-Translation and invalidations wait for the ATC. These cases are planned for
-it:
-
-The TC to VC map and the credit partition keep their reset values, so a
-repartition under traffic is not tested yet. The translation tests leave out
-a link down with translations or invalidations open, an invalidation beyond
-the queue of 32, and the translation timeout log in the error registers.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Planned case
-     - Expected
-   * - VF 5 misses on page P, the host queues the old translation, remaps P
-       and sends an invalidation that passes the translation completion
-     - The invalidation completes, the old translation is discarded when it
-       arrives, and the waiting DMA sends a new translation request and uses
-       the new mapping
-   * - A DMA hits a stale entry while the invalidation walk has not yet
-       reached its set
-     - The invalidation completion leaves only after that DMA's last byte is
-       in a flit
-   * - An invalidation burst while a stale read is blocked by credits and the
-       host keeps posting writes
-     - No hang, completions in order
-   * - A VF with a translation outstanding is reset, another VF misses, and
-       the late completion arrives
-     - The late completion is dropped and never installed for the other VF
+model cannot steer, so they run only in the checker's own testbench. The
+translation tests leave out a link down with translations or invalidations
+open and an invalidation beyond the queue of 32 (the unit test
+``atc_inval_burst`` has it).
 
 The error status registers are checked in ``top_dma_errors``,
 ``top_error_irq``, ``top_containment``, ``top_reset_dev_apb``,
 ``top_reset_host_apb`` and the late completion tests.
-
-   * - Repartition under a full receive buffer with the AXI manager stalled,
-       and link down with a full receive buffer then traffic at once
-     - No credit overrun (today covered only by the credit manager's unit
-       test)

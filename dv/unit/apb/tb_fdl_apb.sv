@@ -626,13 +626,13 @@ module tb_fdl_apb;
         repeat (4) @(posedge clk);
 
         checks++;
-        if (func_contained !== ((known && mark) ? func_vec_t'(1) << ContainFunc : '0)) begin
+        if (func_contained !== ((known[0] && mark) ? func_vec_t'(1) << ContainFunc : '0)) begin
           fail($sformatf("code %0d, known %0d: contained %h", code, known, func_contained));
         end
         apb_access(0, RegFirstInfo, '0, 4'h0, rdata, slverr, completed);
         expected = {18'd0, 6'(ContainFunc), 4'(code), 1'b0, mark, known[0], 1'b1};
         // The function field is not defined while FUNC_KNOWN is clear
-        compare_mask = known ? 32'hFFFF_FFFF : 32'hFFFF_C0FF;
+        compare_mask = known[0] ? 32'hFFFF_FFFF : 32'hFFFF_C0FF;
         if (!completed || slverr || (rdata & compare_mask) !== (expected & compare_mask)) begin
           fail($sformatf("code %0d, known %0d: info %h, not %h", code, known, rdata, expected));
         end
