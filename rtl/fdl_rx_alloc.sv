@@ -1,8 +1,8 @@
 // Receive buffer allocation: takes the head pair of the lane FIFOs, gives each
 // arriving TLP a header slot and each payload line a free line, in link order
 // with lane 0 first, and links them into their queue and chain. It writes the
-// records a cycle later, reports the credits taken, and sends invalidations to
-// their port at once, leaving a placeholder in the posted queue.
+// records a cycle later and sends invalidations to their port at once, leaving
+// a placeholder in the posted queue.
 
 `include "fdl_assert.svh"
 

@@ -1,7 +1,8 @@
 // Receive buffer input: the two request lanes from the unpacker, each into its
 // own two-entry FIFO, with the BAR decode that names the target function of
 // every arriving TLP. Both FIFOs are pushed and popped together, so a pair of
-// beats stays a pair, and the arrivals are reported for the function counts.
+// beats stays a pair. The arrivals are reported for the function counts, and
+// the credits each TLP takes as it enters.
 
 `include "fdl_assert.svh"
 

@@ -1,18 +1,9 @@
-// Receive buffer reset marks: tells which queued TLPs belong to a function
-// reset that has begun since they were queued.
-//
-// Every record is numbered per function as it is written, and every function
-// keeps the number of its next record and a boundary, the number of its first
-// record queued after its latest reset. While a function is in reset the
-// boundary follows the next number, so every TLP of the function queued
-// before the reset or during it is behind the boundary, and stays behind it
-// whatever happens later. The dispatch asks about the TLP at the head of each
-// side: one behind the boundary is dropped or answered UR even after the reset
-// has ended, and the function's reset does not wait for it.
-//
-// A function never holds more TLPs than there are header credits (384), so
-// numbers ten bits wide tell the order of any two of its TLPs. The boundary
-// is kept at most 512 numbers behind the next number.
+// Receive buffer reset marks: which queued TLPs were queued before a reset of
+// their function began. Records are numbered per function as they are written,
+// and each function keeps a boundary that follows its next number while it is
+// in reset, so a TLP behind the boundary stays stale after the reset has ended.
+// A function never holds more than 384 TLPs, so ten-bit numbers order any two
+// of them, and the boundary is kept at most 512 numbers behind.
 
 `include "fdl_assert.svh"
 
