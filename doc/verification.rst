@@ -290,6 +290,16 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
      - Saturating random writes and reads of 64 to 512 bytes both ways
    * - ``top_sustained_write``
      - 512-byte dev writes for 20,000 cycles
+   * - ``top_efficiency_ats``, ``top_sustained_write_ats``
+     - ``top_efficiency`` and ``top_sustained_write`` with translation on for
+       half of the functions
+   * - ``top_single_write``, ``top_single_read``
+     - One function streaming 64-byte writes, and one streaming reads whose
+       completions are measured, each against 97% of TLP space
+   * - ``top_rx_dense``
+     - Dense unaligned writes, reads and completions at full rate both ways,
+       against 97% of TLP space with no flit lost to a full hold buffer and no
+       replay
    * - ``top_dma_errors``
      - FIXED and WRAP bursts, a narrow multi-beat burst, sparse strobes, a
        burst across 4 KB, a function without bus master, and SLVERR and
