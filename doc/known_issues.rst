@@ -3,24 +3,21 @@ Known issues
 
 Each item is an open failure, a missed target, a weakness or a feature not yet
 built, with its reason. Tests named here stay in the suite and are listed in
-``dv/known_fail.list`` while they fail. Figures from the simulator named in
-``tools/`` and from Verilator are marked where only one of them was run.
+``dv/known_fail.list`` while they fail. Figures come from the last full run of
+``make test`` in both simulators unless an item says otherwise.
 
 Not built or not run
 --------------------
 
 * Line and branch coverage (``make coverage``), the proofs (``make formal``)
   and the replay models (``make model``) run outside continuous integration.
-* ``make coverage`` has not been run in full. In two attempts at the C++
-  build of the top-level testbench with coverage, the compilers were killed
-  when the shared machine ran out of memory, and the build was then stopped
-  for lack of time. The 62 top-level tests, and with them ``fdl_top``, the
-  error unit and every test plan cover point, are therefore in no coverage
-  figure yet. The unit tests alone reach 98.9% of the lines and 97.0% of the branches of
-  the RTL they build, and ``fdl_reg_file`` has the fewest branches (85.7%)
-  and ``fdl_axi_mgr_wr`` the fewest lines (89.9%)
-  (``make coverage TEST_LISTS=...`` with the unit test lists, which fails on
-  the missing cover points).
+* ``make coverage`` has not been run in full. The C++ build of the top-level
+  testbench with coverage ran out of memory twice on the shared machine and was
+  then stopped, so the top-level tests, ``fdl_top``, the error unit and every
+  cover point of the test plan are in no coverage figure yet. The unit tests
+  alone reach 98.9% of the lines and 97.0% of the branches of the RTL they
+  build (``make coverage`` with the unit test lists, which fails on the
+  missing cover points). Two cover points of the plan have no cover property.
 * No proof yet that TLPs pass from packer to unpacker without loss,
   duplication or reordering, or that replay delivers each sequence number
   exactly once.
@@ -31,50 +28,51 @@ Not built or not run
   about 80 cycles over 32,768 tag bits. Function resets are held off in the
   proof.
 * The credit proof's ``bmc`` task is bounded at 26 cycles, which ends before
-  the first shared-pool take reaches the receive buffer (cycle 26, the depth
-  of its cover task is now 27). Most of the depth goes into link
-  initialization. Depth 28 ran into the 900 s limit on a loaded machine with
-  both engines tried.
-* In the last ``make formal``, run on a machine loaded far beyond its cores,
-  every task ran into its 900 s limit except the credit cover task and the
-  function reset proof, which passed. The proofs and their depths are listed
-  in the verification plan.
-* ``top_link_down_func_reset`` and ``top_reset_dev_core_ats`` have not been
-  run in Verilator since credits are taken as a TLP enters the receive
-  buffer. They pass in the other simulator. Nor has the whole block been
-  synthesized since, and the take now reaches the credit manager in the cycle
-  the unpacker hands the TLP over.
-* ``top_reset_dev_apb``, ``top_reset_host_apb`` and ``top_containment``, and
-  the reworked first-cycle requests of ``top_reset_dev_core``,
-  ``top_reset_host_core``, ``top_reset_first_cycle_dev`` and
-  ``top_reset_first_cycle_host``, have run in the simulator named in
-  ``tools/`` only. Verilator builds the testbench with them without a warning,
-  but their Verilator runs have not been done.
+  the first shared-pool take reaches the receive buffer (cycle 26, where its
+  cover task at depth 27 reaches it). Most of the depth goes into link
+  initialization. Its harness joins the two credit halves itself and still
+  ends the receive session at a retrain, where ``fdl_credit_manager`` now ends
+  it only at link down.
+* The last ``make formal`` ran on a machine loaded far beyond its eight cores
+  and short of memory. Four of its ten tasks passed, five ran into the 900 s
+  limit and one was killed for lack of memory, and all six count as failures
+  until a run on a quiet machine passes (``doc/verification.rst``).
 * Place and route and the equivalence check of a netlist have no make target.
-* The top-level testbench now gives each side its own traffic generator, so
-  most top-level tests draw other traffic than in the last full run. Of the
-  figures below, those of ``top_efficiency``, ``top_rx_dense`` and
-  ``top_func_reset_target`` were measured again with the new traffic. The
-  others come from the earlier traffic.
 
 Failing tests
 -------------
 
+* ``top_replay_timer_retrain`` and ``top_link_down_func_reset`` fail in
+  Verilator on the receive buffer's ``Lane0StartsWhenClosed`` assertion, and
+  pass in the other simulator. This is a design fault. A request TLP whose
+  first beat has entered the receive buffer when the link goes down loses the
+  rest of its beats in the unpacker's flush, the buffer keeps its lane open,
+  and the next TLP started on that lane breaks the assertion. Without the
+  assertion the queue holding that TLP would never move again. Both tests
+  passed in Verilator before the testbench gave each side its own traffic
+  generator, which changed the traffic that Verilator draws. The fix is to
+  mark a TLP that is open at link down as cut off, close its lane, and drop it
+  at the head of its queue, freeing the lines it holds and returning the
+  credits it took.
+* ``top_rx_dense`` fills 96.2% of TLP space from dev to host in Verilator
+  against 97% (99.95% and 99.86% in the other simulator). The two simulators
+  draw different traffic (see the seeding race below), and the cause of the
+  147 NOP flits has not been found.
 * ``top_single_write``: one function streaming 64-byte writes fills 43.4% of
   TLP space against 97%. Each such write is a header chunk and a line chunk,
   and the transmit queues stream one TLP (20 DWs) a cycle against the 30.7
-  DWs of TLP space a cycle, so the packer runs dry. Credits no longer limit
-  it.
+  DWs of TLP space a cycle, so the packer runs dry.
 * ``top_single_read``: the completions of one function streaming reads fill
-  80.7% of TLP space against 97%. Completions leave the AXI manager one line a
-  cycle, its 32 read slots fill, and the reads wait in the receive buffer.
+  81.3% of TLP space against 97% (81.1% in Verilator). Completions leave the
+  AXI manager one line a cycle, its 32 read slots fill, and the reads wait in
+  the receive buffer.
 * ``top_efficiency_ats`` and ``top_sustained_write_ats`` run the two
   throughput tests with translation on for half of the functions and reach
-  89.7% from dev to host (87.4% in Verilator on earlier RTL, against 97%)
-  and 12.8% (against 95%). A write that misses holds the W channel for a
-  round trip to the host, as the specification allows, and the random
-  traffic gives every request a page of its own, so 82% to 87% of translated
-  requests miss.
+  89.3% and 88.5% (87.8% from dev to host in Verilator, against 97%) and
+  12.3% (against 95%). A write that misses holds the W channel for a round
+  trip to the host, as the specification allows, and the random traffic gives
+  most requests a page of their own, so 84% to 90% of translated requests
+  miss.
 * ``unpacker_rate_headers``: eight bare headers a flit drain at 1.97 TLPs a
   cycle against 2, because completions to DMA tags share one completion port,
   which takes one beat a cycle.
@@ -95,17 +93,16 @@ Missed targets
      - Measured by
    * - Clock at the slow ASAP7 corner, whole block
      - 480 MHz
-     - -143.1 ps (165 failing endpoints) before the latest fixes of the
-       function manager, transmit queue misc port, unpacker and packer paths.
-       The run after them was killed three times for lack of memory and has no
-       figure. The credit manager (-137.9 ps) and the receive buffer
-       (-107.0 ps) were the worst paths that those fixes leave
+     - -100.8 ps (135 failing endpoints), worst in the receive buffer's queue
+       heads, then paths from a receive engine's output FIFO into the
+       translation cache, the transmit queues and the function manager, and
+       the AXI manager's read done FIFO (``syn/README.rst``)
      - ``make synth`` (``SYN_TIMEOUT=3600``)
    * - Clock, units alone
      - 0 ps slack
      - every unit meets except ``fdl_tx_bank_alloc`` (-81.8 ps) and
        ``fdl_tx_store`` (-49.4 ps), on read-bank inputs that come from
-       registers inside ``fdl_tx_queues``, which meets by 56.9 ps
+       registers inside ``fdl_tx_queues``, which meets
      - ``make synth-<unit>``
    * - TLP-space efficiency, one function streaming 64-byte writes
      - 97%
@@ -113,54 +110,39 @@ Missed targets
      - ``make test`` (``top_single_write``)
    * - TLP-space efficiency of the completions, one function streaming reads
      - 97%
-     - 80.7%
+     - 81.3%
      - ``make test`` (``top_single_read``)
    * - TLP-space efficiency with translation on for half of the functions
      - 97%
-     - 89.7% dev to host
+     - 89.3% dev to host, 88.5% host to dev
      - ``make test`` (``top_efficiency_ats``)
    * - Sustained 512-byte writes with translation on for half of the functions
      - 95%
-     - 12.8%
+     - 12.3%
      - ``make test`` (``top_sustained_write_ats``)
    * - Test command time on eight cores
      - 10 minutes
-     - not measured: both runs from a clean clone after the scheduling and
-       build changes were stopped, after 23 and 33 min at load averages of 60
-       to 210 on the eight shared cores, when most top-level tests in the
-       simulator had hit the 900 s test limit (16 min before the changes)
+     - 16 min 35 s from a clean clone on the otherwise idle machine. The C++
+       build of the top-level testbench in Verilator is the critical path. It
+       ends 12.9 minutes into the run, because it shares the eight job slots
+       with every other build and test, and its tests take the rest
      - ``.ci/run``
 
-Targets that were met, in the simulator: random writes and reads filled
-99.98% and 99.95% of TLP space (``top_efficiency``), sustained 512-byte writes
-100.0% (``top_sustained_write``), and the dense unaligned mix at full rate both
-ways 99.88% and 98.91% with no flit lost to a full hold buffer and no replay
-(``top_rx_dense``). The receive gap after one uncorrectable flit was 148
-cycles against 168 (``top_replay_gap``). A VF reset under traffic took 427
-cycles against 2,136 (``top_func_reset``), and 1,420 with translation on for
-half of the functions (``top_func_reset_ats``). With all 64 functions enabled and
-the other 63 at full traffic both ways, a reset of VF 37 with a lost
-completion took 7,660 cycles against 8,704 and every other function kept at
-least 92.5% of its earlier bytes (``top_func_reset_target``).
-
-The test command's time goes mostly to four kinds of job, measured with
-``time`` on single steps and read as CPU seconds, because the machine was
-shared. The simulator's top-level tests took 20 to 160 s each in the last
-full run of ``make test``, about 2,400 s in all, and ``top_link_config`` alone takes 40 CPU
-seconds on a quiet machine, 7 of them to load the compiled image. The C++
-build of the top-level testbench in Verilator takes about 1,900 CPU seconds
-at Verilator's default ``-Os`` (scaled from single files) and about 800 with
-the flags of the Makefile (520 with none of it optimized),
-after 90 s of Verilation on one core. Its top-level tests took 333 CPU seconds
-in all at ``-Os`` and run up to 1.8 times as long with the testbench code
-unoptimized. Each of the 26 unit testbenches takes 30 to 50 CPU seconds to
-build in Verilator. Lint (``make lint``, 37 CPU seconds), elaboration
-(``make elab``, 5) and the mutants (``make mutants``, 160) are small. The sum is about 5,000 CPU seconds, so the command needs
-more than ten minutes even on eight idle cores until the top-level tests in
-the simulator get faster. Under a load average of 60 to 210 the simulator
-also restarted most top-level runs from the beginning after an internal fault
-(``tools/README.rst``), so ``top_link_config`` took 103 CPU seconds, and the
-900 s limit of a test ended most of them.
+Targets that were met: random writes and reads filled 99.95% and 99.98% of
+TLP space (99.95% and 99.90% in Verilator, ``top_efficiency``), sustained
+512-byte writes 100.0% (``top_sustained_write``), and the dense unaligned mix
+at full rate both ways 99.95% and 99.86% with no flit lost to a full hold
+buffer and no replay in the simulator named in ``tools/`` (``top_rx_dense``,
+missed in Verilator, see above). The receive gap after one uncorrectable flit
+was 148 cycles against 168 (``top_replay_gap``). A VF reset under traffic took
+427 cycles against 2,136 (``top_func_reset``), and 1,420 with translation on
+for half of the functions (``top_func_reset_ats``). With all 64 functions
+enabled and the other 63 at full traffic both ways, a reset of VF 37 with a
+lost completion took 7,144 cycles against 8,704 (7,196 in Verilator), and
+every other function kept at least 93.4% of its earlier bytes
+(``top_func_reset_target``). A VF reset with borrowed shared credits and both
+memories stalling writes took 206 cycles against 1,536
+(``top_func_reset_shared``).
 
 Weaknesses
 ----------
@@ -197,19 +179,16 @@ Receive path
 * A flit with more than eight TLP starts, which the packing rule forbids,
   loses the starts after the eighth without an error event. Only an assertion
   of the start finder reports it.
-* ``top_rx_dense`` tells the receive path that takes one line a cycle from the
-  current one only through its 97% efficiency check, which was not run against
-  the older configuration.
 * The completion tracker answers the outstanding reads of a reset function
   through its sweep, one tag a cycle, within 515 cycles rather than at once. At
   link down it answers every read at once.
-* A request TLP whose first beat has entered the receive buffer when the link
-  goes down loses the rest of its beats in the unpacker's flush. The receive
-  buffer keeps that TLP open, so its queue's head never becomes ready and the
-  next TLP started on its lane breaks the ``Lane0StartsWhenClosed`` or
-  ``Lane1StartsWhenClosed`` assertion. This was found by reading the RTL, and
-  no test has been seen to reach it.
-* ``fdl_rx_buffer.sv`` holds about 1,060 lines and is not yet split.
+* A reset function's TLPs that were queued before its reset are dropped or
+  answered UR when they reach the head of their queue, also after the reset
+  has ended, and are not logged then. No test holds a write or read at the AXI
+  manager's input through a whole reset, and the drop of a queued write whose
+  AW was not yet presented is reached only a few times.
+* Credits are taken as a TLP enters the receive buffer, and that take now
+  reaches the credit manager in the cycle the unpacker hands the TLP over.
 
 Translation
 
@@ -223,8 +202,7 @@ Translation
   read with its ARID, so one queued behind another function's translation miss
   can hold the reset for a host round trip, up to that function's translation
   timeout, and past the reset bound. In ``top_func_reset_ats`` such reads kept
-  VF 2 busy for up to 172 cycles at a time, while the completion tracker held
-  the reset longer. Writes that arrive during a reset no longer count as busy.
+  VF 2 busy for up to 172 cycles at a time.
 * The DMA bridge keeps 16 reads and 8 writes waiting for translation, so 32
   translations in flight are reached from live traffic only with orphaned
   slots (``top_ats_outstanding`` orphans 16 by a VF reset first).
@@ -250,41 +228,40 @@ Translation
   read behind an earlier read of its ARID. Design review row 2 is covered only
   in that form.
 * The translation tests do not cover a link down with translations or
-  invalidations open, an invalidation beyond the queue of 32 (the unit test
-  does), or the translation fault logs in the error registers.
-* With ``+ats_percent=50`` added by hand, two other top-level tests fail in
-  the simulator. ``top_link_down`` gets OKAY for a write that the model
-  registered while the link was down, which the specification allows, so the
-  model is at fault, and ``top_shared_pool`` never borrows because write
-  misses slow the writes. ``top_func_reset``, ``top_reset_dev_core`` and
-  ``top_reset_host_core`` with translation on run in the suite
-  (``top_func_reset_ats``, ``top_reset_dev_core_ats``,
-  ``top_reset_host_core_ats``).
+  invalidations open or an invalidation beyond the queue of 32 (the unit test
+  does).
+* With ``+ats_percent=50`` added by hand, two other top-level tests fail.
+  ``top_link_down`` gets OKAY for a write that the model registered while the
+  link was down, which the specification allows, so the model is at fault, and
+  ``top_shared_pool`` never borrows because write misses slow the writes.
 * The DMA bridge testbench compares epoch releases with its model as counts
   per epoch at the end of each test, and accepts either a whole write or none
   for a write whose function was reset while it was outstanding.
 
-Resets and testbench
+Resets, errors and testbench
 
-* No top-level test sends a flit with two corrected FEC groups. The checker's
-  unit test (``checker_corrected_groups``) checks that such a flit counts once.
-* The throughput of one function differs by up to 6.5% between two equal
-  windows before the reset in ``top_func_reset_target``, which is the noise
-  under its 90% check.
-* Each VF BAR holds 16 pages, and the random traffic gives every open request
-  a page of its own. With 256 requests open a side the VF pages are soon all
-  held, and new requests then go mostly to the PF, so the throughput tests do
-  not spread their load evenly over the functions.
-* No top-level test issues APB accesses of one side from two processes at
-  once. The driver would take them in turn through its semaphore.
 * The AXI, message and PHY agents of the top-level testbench make their random
   generators in an initial block, which races the test's seed call at time
   zero. The simulator named in ``tools/`` runs the agents' blocks last, so its
   agents draw from their default seeds, while Verilator's draw from the test
-  seed. With the generators made at their declaration, so that both use the
-  test seed, ``top_late_cpl_timeout`` fails in the simulator: the held read's
-  tag (291) is not given to a new read within 80,000 cycles and the late
-  completion is not logged. This is not yet triaged.
+  seed, and the two simulators run different traffic. With the generators
+  made at their declaration, so that both use the test seed,
+  ``top_late_cpl_timeout`` fails in the simulator: the held read's tag (291)
+  is not given to a new read within 80,000 cycles and the late completion is
+  not logged. This is not yet triaged.
+* Each VF BAR holds 16 pages, and the random traffic gives every open request
+  a page of its own. With 256 requests open a side the VF pages are soon all
+  held, and new requests then go mostly to the PF, so the throughput tests do
+  not spread their load evenly over the functions.
+* A generator request that waits for room while a core reset flushes its
+  agent is dropped after the flush, and its page stays taken.
+* No top-level test sends a flit with two corrected FEC groups. The checker's
+  unit test (``checker_corrected_groups``) checks that such a flit counts once.
+* The throughput of one function differs by up to 5% between two equal
+  windows before the reset in ``top_func_reset_target``, which is the noise
+  under its 90% check.
+* No top-level test issues APB accesses of one side from two processes at
+  once. The driver would take them in turn through its semaphore.
 * After a core reset the link is down for some hundred cycles, so the
   requests that the peer offers toward the ``m_axi`` port in the first cycle
   end with SLVERR at the peer, and the first inbound requests that reach
@@ -308,8 +285,8 @@ Mutants
 Mutants that survive their named test (``mutants/results.tsv``): m01 (a read
 valid left undriven that this seed starts at 1), m03 (link up with credits and
 the first good flit far apart), m11 (message-port read over 16 DWs), m14
-(AWLOCK on the AXI manager unchecked), m22 (error event fields unchecked), m27
-(first-error header registers never read), m31 (unpacker counter pulses
-unchecked) and m32. m32 reads ``partial_q[block + 1]``, one past the end for
-the last block, and both simulators wrap that index to block 0, so it computes
-the same CRC in simulation.
+(AWLOCK on the AXI manager unchecked), m27 (first-error header registers never
+read by the APB unit test), m31 (unpacker counter pulses unchecked) and m32.
+m32 reads ``partial_q[block + 1]``, one past the end for the last block, and
+both simulators wrap that index to block 0, so it computes the same CRC in
+simulation.
