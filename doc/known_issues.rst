@@ -33,10 +33,6 @@ Not built or not run
   initialization. Its harness joins the two credit halves itself and still
   ends the receive session at a retrain, where ``fdl_credit_manager`` now ends
   it only at link down.
-* The last ``make formal`` ran on a machine loaded far beyond its eight cores
-  and short of memory. Four of its ten tasks passed, five ran into the 900 s
-  limit and one was killed for lack of memory, and all six count as failures
-  until a run on a quiet machine passes (``doc/verification.rst``).
 * Place and route and the equivalence check of a netlist have no make target.
 
 Failing tests

@@ -696,40 +696,39 @@ cover statement within its depth. A time-out is a failure.
      - Result of the last ``make formal``
    * - ``credit`` bmc
      - 26
-     - time-out at 900 s
+     - pass (70 s)
    * - ``credit`` cover
      - 27
-     - pass, reached at cycle 26 (693 s)
+     - pass, reached at cycle 26 (61 s)
    * - ``cpl_tracker`` bmc
      - 13
-     - time-out at 900 s
+     - pass (91 s)
    * - ``cpl_tracker`` cover
      - 13
-     - time-out at 900 s
+     - pass (209 s)
    * - ``func_reset`` prove
      - unbounded
-     - pass (90 s)
+     - pass (5 s)
    * - ``func_reset`` cover
      - 56
-     - time-out at 900 s
+     - pass (44 s)
    * - ``atc_inval`` bmc
      - 30
-     - time-out at 900 s
+     - pass (126 s)
    * - ``atc_inval`` cover
      - 24
-     - pass (702 s)
+     - pass (52 s)
    * - ``atc_inval`` bmc_link
      - 14
-     - error, its model build was killed when the machine ran out of memory
+     - pass (73 s)
    * - ``atc_inval`` cover_link
      - 24
-     - pass (836 s)
+     - pass (98 s)
 
-That run, with three tasks at a time, took place while the machine was loaded
-far beyond its eight cores and short of memory, and tasks that passed in one
-to four minutes before (``formal/README.rst``) ran into the 900 s limit there.
-Four tasks passed and six failed. The time-outs and the error count as
-failures until a run on a quieter machine passes.
+The run above was ``make -j5 formal`` on an otherwise idle machine and took
+209 s. All ten tasks passed. An earlier run on a machine loaded far beyond its
+eight cores and short of memory ended six of them by the 900 s limit or a
+killed model build.
 
 Assumptions
 -----------
