@@ -11,13 +11,13 @@ Not built or not run
 
 * Line and branch coverage (``make coverage``), the proofs (``make formal``)
   and the replay models (``make model``) run outside continuous integration.
-* ``make coverage`` has not been run in full. The C++ build of the top-level
-  testbench with coverage ran out of memory twice on the shared machine and was
-  then stopped, so the top-level tests, ``fdl_top``, the error unit and every
-  cover point of the test plan are in no coverage figure yet. The unit tests
-  alone reach 98.9% of the lines and 97.0% of the branches of the RTL they
-  build (``make coverage`` with the unit test lists, which fails on the
-  missing cover points). Two cover points of the plan have no cover property.
+* ``make coverage`` fails on one cover point of the test plan,
+  ``AccessAfterLinkUp`` (an AXI request in the first cycle the block's link
+  state is up), which no test reaches, because ``top_link_down`` offers its
+  first request when the PHY reports the link up, before credit
+  initialization ends. Lines (99.6%) and branches (98.5%) of the RTL meet the
+  90% target. Three cover points of the plan have no cover property, and the
+  tests on the known-failure lists add no coverage data.
 * No proof yet that TLPs pass from packer to unpacker without loss,
   duplication or reordering, or that replay delivers each sequence number
   exactly once.

@@ -646,14 +646,12 @@ the constant functions of the RAM wrapper and the CRC, which run only at
 elaboration, and the ``ifndef SYNTHESIS`` blocks that keep counters and
 delayed copies for assertions.
 
-The only run so far covers the unit tests alone, with
-``make coverage TEST_LISTS="dv/tests.list dv/unit/*/tests.list"``, because the
-C++ build of the top-level testbench with coverage ran out of memory on the
-shared machine (see the known issues). 87 tests passed and the three known
-failures of the unpacker added no data. ``fdl_top`` and ``fdl_err_unit``
-are built by no unit testbench and are not in these figures, and the target
-failed on its cover points, none of which the unit tests reach. The run took
-27 minutes with its builds, on a heavily loaded machine.
+The last run, ``make -j8 coverage`` on an otherwise idle machine, took 575 s
+with its builds. Every test of the lists ran, and the ten tests on the
+known-failure lists failed as listed and added no data. Lines and branches of
+the whole RTL met the target, but the target failed on one cover point of the
+test plan, ``AccessAfterLinkUp``, which no test reaches (see the known
+issues). The other 18 cover properties were reached.
 
 .. list-table::
    :header-rows: 1
@@ -661,24 +659,24 @@ failed on its cover points, none of which the unit tests reach. The run took
    * - Module
      - Lines
      - Branches
-   * - ``fdl_reg_file``
-     - 141 of 151 (93.4%)
-     - 72 of 84 (85.7%)
-   * - ``fdl_axi_mgr_wr``
-     - 71 of 79 (89.9%)
-     - 27 of 28 (96.4%)
-   * - ``fdl_msg_port``
-     - 223 of 232 (96.1%)
-     - 76 of 84 (90.5%)
-   * - ``fdl_replay_buffer``
-     - 105 of 107 (98.1%)
-     - 33 of 36 (91.7%)
+   * - ``fdl_rx_input``
+     - 76 of 78 (97.4%)
+     - 10 of 11 (90.9%)
    * - ``fdl_tx_queues``
-     - 125 of 127 (98.4%)
-     - 46 of 49 (93.9%)
-   * - All measured RTL
-     - 5,407 of 5,468 (98.9%)
-     - 1,783 of 1,838 (97.0%)
+     - 128 of 130 (98.5%)
+     - 50 of 53 (94.3%)
+   * - ``fdl_tlp_unpacker``
+     - 332 of 337 (98.5%)
+     - 98 of 103 (95.1%)
+   * - ``fdl_rx_alloc``
+     - 126 of 128 (98.4%)
+     - 46 of 48 (95.8%)
+   * - ``fdl_atc_slots``
+     - 134 of 135 (99.3%)
+     - 47 of 49 (95.9%)
+   * - All RTL
+     - 5,577 of 5,601 (99.6%)
+     - 1,858 of 1,886 (98.5%)
 
 Proofs
 ------
