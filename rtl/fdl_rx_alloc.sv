@@ -61,10 +61,6 @@ module fdl_rx_alloc
 
   // Helpers look at a few header fields only
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic is_non_posted(tlp_type_e tlp_type);
-    return tlp_class(tlp_type) != CLASS_P;
-  endfunction
-
   function automatic logic [RX_QUEUE_W-1:0] queue_of(tlp_hdr_t hdr);
     return {hdr.vc, is_non_posted(hdr.tlp_type)};
   endfunction

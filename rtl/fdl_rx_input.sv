@@ -40,13 +40,6 @@ module fdl_rx_input #(
   import fdl_pkg::*;
   import fdl_rx_pkg::*;
 
-  // The helper looks at the TLP type only
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic is_non_posted(tlp_type_e tlp_type);
-    return tlp_class(tlp_type) != CLASS_P;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // ---------------------------------------------------------------------------
   // Input pairs
 
@@ -55,6 +48,7 @@ module fdl_rx_input #(
   logic [FUNC_W:0] in_target0, in_target1;
   logic pair_push;
   logic pair_ready;
+  logic [1:0] enter;
   logic head_valid;
   logic head_pop;
 
@@ -70,6 +64,10 @@ module fdl_rx_input #(
   assign lane_in[1].target = in_target1;
   assign pair_push = req0_valid_i || req1_valid_i;
 
+  // A TLP enters with its first beat
+  assign enter[0] = req0_valid_i && pair_ready && req0_i.sop;
+  assign enter[1] = req1_valid_i && pair_ready && req1_i.sop;
+
   // A procedural block, unlike an assign, also wakes on the BAR registers that
   // the decode reads
   always_comb begin
@@ -80,12 +78,12 @@ module fdl_rx_input #(
   // Credits are taken as a TLP enters, in that cycle, so that every take of a
   // link session reaches the credit manager before link down ends the session
   always_comb begin
-    credit_take_o[0].valid  = req0_valid_i && pair_ready && req0_i.sop;
+    credit_take_o[0].valid  = enter[0];
     credit_take_o[0].is_np  = is_non_posted(req0_i.hdr.tlp_type);
     credit_take_o[0].vc     = req0_i.hdr.vc;
     credit_take_o[0].shared = req0_i.hdr.sh;
     credit_take_o[0].lines  = tlp_num_lines(req0_i.hdr);
-    credit_take_o[1].valid  = req1_valid_i && pair_ready && req1_i.sop;
+    credit_take_o[1].valid  = enter[1];
     credit_take_o[1].is_np  = is_non_posted(req1_i.hdr.tlp_type);
     credit_take_o[1].vc     = req1_i.hdr.vc;
     credit_take_o[1].shared = req1_i.hdr.sh;
@@ -95,8 +93,8 @@ module fdl_rx_input #(
   // Function counts start as a TLP enters, so that a function reset cannot end
   // while one of its TLPs waits in the input pipeline. The dispatch registers
   // the arrivals and shows them busy until they are counted.
-  assign arrive_known_o[0] = req0_valid_i && pair_ready && req0_i.sop && lane_in[0].target[FUNC_W];
-  assign arrive_known_o[1] = req1_valid_i && pair_ready && req1_i.sop && lane_in[1].target[FUNC_W];
+  assign arrive_known_o[0] = enter[0] && lane_in[0].target[FUNC_W];
+  assign arrive_known_o[1] = enter[1] && lane_in[1].target[FUNC_W];
   assign arrive_func_o[0]  = lane_in[0].target[FUNC_W-1:0];
   assign arrive_func_o[1]  = lane_in[1].target[FUNC_W-1:0];
 
@@ -231,12 +229,8 @@ module fdl_rx_input #(
   // ---------------------------------------------------------------------------
   // Non-posted arrivals, counted by VC for the link-down drop
 
-  assign np_arrive_o[0] = req0_valid_i && pair_ready && req0_i.sop && is_non_posted(
-      req0_i.hdr.tlp_type
-  );
-  assign np_arrive_o[1] = req1_valid_i && pair_ready && req1_i.sop && is_non_posted(
-      req1_i.hdr.tlp_type
-  );
+  assign np_arrive_o[0] = enter[0] && is_non_posted(req0_i.hdr.tlp_type);
+  assign np_arrive_o[1] = enter[1] && is_non_posted(req1_i.hdr.tlp_type);
   assign np_arrive_vc_o = {req1_i.hdr.vc, req0_i.hdr.vc};
 
   `FDL_ASSERT_KNOWN(ReadyKnown, pair_ready)

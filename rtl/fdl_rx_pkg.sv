@@ -97,6 +97,11 @@ package fdl_rx_pkg;
     logic [RETIRE_W-1:0] slot;
   } mgr_retire_t;
 
+  // Non-posted and completion TLPs, everything but the posted class
+  function automatic logic is_non_posted(tlp_type_e tlp_type);
+    return tlp_class(tlp_type) != CLASS_P;
+  endfunction
+
   // Completion fields, PCIe rules for lower address and byte count. The
   // request header is read in part, so unused bits are waived.
   /* verilator lint_off UNUSEDSIGNAL */
