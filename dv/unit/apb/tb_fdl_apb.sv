@@ -589,6 +589,11 @@ module tb_fdl_apb;
     if (irq !== 1'b0) fail("interrupt not cleared");
     apb_access(0, RegFirstInfo, '0, 4'h0, rdata, slverr, completed);
     if (rdata !== '0) fail("first error log not cleared");
+    for (int word = 0; word < 4; word++) begin
+      apb_access(0, RegFirstHdr0 + 16'(4 * word), '0, 4'h0, rdata, slverr, completed);
+      checks++;
+      if (rdata !== '0) fail($sformatf("first error header word %0d reads %h with no event", word, rdata));
+    end
     apb_access(1, RegFuncErrBase + 16'(4 * 34), 32'hFFFF, 4'hF, rdata, slverr, completed);
     apb_access(1, RegContainEn1, 32'h0, 4'hF, rdata, slverr, completed);
     apb_access(1, RegIrqEnable, 32'h0, 4'hF, rdata, slverr, completed);

@@ -829,6 +829,11 @@ module tb_fdl_inbound;
     end else begin
       if (awvalid && awready) begin
         aw_queue.push_back('{id: awid, addr: awaddr, len: int'(awlen) + 1});
+        // Exclusive accesses are never issued
+        if (awlock !== 1'b0) begin
+          $error("AWLOCK set on a write");
+          errors++;
+        end
         if (awsize != AXI_SIZE_FULL || awburst != AXI_BURST_INCR || awuser != AXI_USER_W'(awid[5:0])) begin
           $error("bad AW attributes");
           errors++;
@@ -857,6 +862,10 @@ module tb_fdl_inbound;
       end
       if (arvalid && arready) begin
         ar_queue.push_back('{id: arid, addr: araddr, len: int'(arlen) + 1});
+        if (arlock !== 1'b0) begin
+          $error("ARLOCK set on a read");
+          errors++;
+        end
       end
       awready <= (all_ready || ($urandom_range(0, 3) != 0)) && !w_stall;
       wready  <= (all_ready || ($urandom_range(0, 3) != 0)) && !w_stall;

@@ -582,8 +582,30 @@ module tb_fdl_tx_link #(
     // Link up: NOP flits in init, then traffic
     phy_link_up <= 1'b1;
     repeat (60) @(posedge clk);
-    rx_flit_good  <= 1'b1;
-    credits_ready <= 1'b1;
+    if ($test$plusargs("credits_first")) begin
+      // Credit limits alone must not end init
+      credits_ready <= 1'b1;
+      repeat (30) @(posedge clk);
+      if (link_state != LINK_INIT) begin
+        $error("link left init on credits alone");
+        errors++;
+      end
+      rx_flit_good <= 1'b1;
+    end else if ($test$plusargs("peer_first")) begin
+      // The peer's good flit is remembered until the credit limits are in
+      rx_flit_good <= 1'b1;
+      @(posedge clk);
+      rx_flit_good <= 1'b0;
+      repeat (30) @(posedge clk);
+      if (link_state != LINK_INIT) begin
+        $error("link left init before the credit limits were in");
+        errors++;
+      end
+      credits_ready <= 1'b1;
+    end else begin
+      rx_flit_good  <= 1'b1;
+      credits_ready <= 1'b1;
+    end
     @(posedge clk);
     rx_flit_good <= 1'b0;
     wait (link_state == LINK_UP);

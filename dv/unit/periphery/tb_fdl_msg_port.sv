@@ -69,6 +69,8 @@ module tb_fdl_msg_port;
   int unsigned requests_delivered = 0;
   int unsigned unexpected_sent = 0;
   int unsigned err_events = 0;
+  int unsigned long_reads_refused = 0;
+  bit long_reads;
 
   task automatic fail(input string message);
     errors++;
@@ -148,6 +150,7 @@ module tb_fdl_msg_port;
   // Requests and messages toward the link
   initial begin
     if (!$value$plusargs("test_name=%s", test_name)) test_name = "fdl_msg_port_unit";
+    long_reads = $test$plusargs("long_reads");
     for (int tag = 0; tag < int'(NUM_MSG_TAGS); tag++)
     tags_free.push_back(int'(MSG_TAG_BASE) + tag);
     repeat (3) @(posedge clk);
@@ -162,7 +165,16 @@ module tb_fdl_msg_port;
       data = {16{$urandom()}};
       for (int dw = 0; dw < int'(MsgDw); dw++) data[32*dw+:32] = $urandom();
       kind = $urandom_range(9);
-      if (kind < 5 && tags_free.size() > 0 && !link_down) begin
+      if (long_reads && kind == 9 && tags_free.size() > 0 && !link_down) begin
+        // An MRd longer than 16 DWs is refused and logged, and its tag stays free
+        hdr = random_request(tags_free[$urandom_range(tags_free.size() - 1)], 0);
+        hdr.tlp_type = TLP_MRD;
+        hdr.len_dw = LEN_W'($urandom_range(MsgDw + 1, 64));
+        hdr.last_be = 4'hF;
+        send_tx(hdr, data);
+        refused++;
+        long_reads_refused++;
+      end else if (kind < 5 && tags_free.size() > 0 && !link_down) begin
         // Request with a free tag
         int position;
         position = $urandom_range(tags_free.size() - 1);
@@ -430,7 +442,9 @@ module tb_fdl_msg_port;
            unexpected_sent
            ));
     end
-    if (errors == 0 && completions > 100 && ur_made > 0 && refused > 0 && unexpected_sent > 0) begin
+    if (long_reads) $display("%0d long reads refused", long_reads_refused);
+    if (errors == 0 && completions > 100 && ur_made > 0 && refused > 0 && unexpected_sent > 0 &&
+        (!long_reads || long_reads_refused > 0)) begin
       $display("TEST PASSED: %s", test_name);
     end else begin
       $fatal(1, "TEST FAILED: %s with %0d errors", test_name, errors);

@@ -570,9 +570,18 @@ module tb_fdl_tlp_unpacker #(
     if (beat.eop) open_item[lane] = null;
   endtask
 
+  // Event pulses toward the statistics counters
+  localparam stat_vec_t UnpackerStats = (stat_vec_t'(1) << STAT_TLP_RX) |
+      (stat_vec_t'(1) << STAT_MALFORMED) | (stat_vec_t'(1) << STAT_DROP_LINKDOWN);
+  int stat_tlp_rx, stat_malformed, stat_cut_off;
+
   task automatic monitor_cycle();
     begin
       cycles++;
+      if ((stat & ~UnpackerStats) != '0) fail($sformatf("event pulses %h outside the unpacker's own", stat));
+      stat_tlp_rx += int'(stat[STAT_TLP_RX]);
+      stat_malformed += int'(stat[STAT_MALFORMED]);
+      stat_cut_off += int'(stat[STAT_DROP_LINKDOWN]);
       // Lane 0 before lane 1 in one cycle
       if (req0_valid && req0_ready) check_beat(0, expect_req, req0, 0, 0);
       if (req1_valid && req1_ready) begin
@@ -782,6 +791,16 @@ module tb_fdl_tlp_unpacker #(
            ));
     end
     if (expect_bad.size() != 0) fail($sformatf("%0d malformed TLPs not logged", expect_bad.size()));
+    $display("unpacker: event pulses %0d TLPs received, %0d malformed, %0d cut off", stat_tlp_rx,
+             stat_malformed, stat_cut_off);
+    if (stat_malformed != checked_bad || stat_cut_off != cut_events) begin
+      fail($sformatf("%0d malformed and %0d cut-off pulses for %0d and %0d events", stat_malformed,
+                     stat_cut_off, checked_bad, cut_events));
+    end
+    // The received count may fall short, because its backlog saturates, but never runs over
+    if (stat_tlp_rx > num_tlps_total) begin
+      fail($sformatf("%0d TLP received pulses for %0d TLPs", stat_tlp_rx, num_tlps_total));
+    end
     foreach (open_item[i]) if (open_item[i] != null) fail($sformatf("lane %0d left open", i));
 
     $display("unpacker: %0d cycles, %0d requests, %0d completions, %0d ats, %0d msg, %0d malformed",
