@@ -143,7 +143,7 @@ $(TEST_DIR)/tests.mk: FORCE
 	@$(REGRESS) makefile $(TEST_LISTS) > $@.new
 	@if cmp -s $@.new $@; then rm $@.new; else mv $@.new $@; fi
 
-ifneq ($(filter test $(TEST_DIR)/%,$(MAKECMDGOALS)),)
+ifneq ($(filter test coverage $(TEST_DIR)/%,$(MAKECMDGOALS)),)
 include $(TEST_DIR)/tests.mk
 endif
 
@@ -158,6 +158,7 @@ endef
 
 define test_rules
 $(TEST_DIR)/$(2).$(1).result: $(SIM_DIR)/$(1)/$$(TEST_KEY_$(2))/build.status $(REGRESS) FORCE
+	@rm -f $(TEST_DIR)/$(2).$(1).dat
 	@$(REGRESS) run --name $(2) --log $(TEST_DIR)/$(2).$(1).log --result $$@ \
 	  --build $$< --pattern '$$(sim_fail_pattern_$(1))' --timeout $(TEST_TIMEOUT) -- \
 	  $$(call sim_run_$(1),$(SIM_DIR)/$(1)/$$(TEST_KEY_$(2)),$$(BUILD_FLIST_$$(TEST_KEY_$(2))),$$(BUILD_TOP_$$(TEST_KEY_$(2))),$$(TEST_SEED_$(2)),$(2),$$(TEST_ARGS_$(2)))
