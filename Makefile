@@ -159,8 +159,7 @@ endef
 define test_rules
 $(TEST_DIR)/$(2).$(1).result: $(SIM_DIR)/$(1)/$$(TEST_KEY_$(2))/build.status $(REGRESS) FORCE
 	@rm -f $(TEST_DIR)/$(2).$(1).dat
-	@$(REGRESS) run --name $(2) --log $(TEST_DIR)/$(2).$(1).log --result $$@ \
-	  --build $$< --pattern '$$(sim_fail_pattern_$(1))' --timeout $(TEST_TIMEOUT) -- \
+	@$(REGRESS) run $(2) $(TEST_DIR)/$(2).$(1).log $$@ $$< '$$(sim_fail_pattern_$(1))' $(TEST_TIMEOUT) \
 	  $$(call sim_run_$(1),$(SIM_DIR)/$(1)/$$(TEST_KEY_$(2)),$$(BUILD_FLIST_$$(TEST_KEY_$(2))),$$(BUILD_TOP_$$(TEST_KEY_$(2))),$$(TEST_SEED_$(2)),$(2),$$(TEST_ARGS_$(2)))
 endef
 
@@ -179,8 +178,7 @@ ORDERED_TESTS := $(filter $(TESTS),$(LONG_TESTS)) \
 TEST_RESULTS := $(foreach test,$(ORDERED_TESTS),$(foreach sim,$(SIMULATORS),$(TEST_DIR)/$(test).$(sim).result))
 
 test: $(foreach sim,$(SIMULATORS),$(SIM_DIR)/$(sim)/$(FIRST_BUILD)/build.status) $(TEST_RESULTS)
-	@$(REGRESS) summary --dir $(TEST_DIR) $(addprefix --known ,$(KNOWN_FAIL_LISTS)) \
-	  --sims "$(SIMULATORS)" $(TESTS)
+	@$(REGRESS) summary $(TEST_DIR) "$(SIMULATORS)" $(KNOWN_FAIL_LISTS) -- $(TESTS)
 
 # Protocol models
 ifneq ($(wildcard model/model.mk),)
