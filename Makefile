@@ -105,8 +105,9 @@ help:
 	@echo "make test   every test of the tests.list files under dv, in each simulator"
 	@echo "make elab   elaboration checks of synthesis on every shipped build and common piece"
 	@echo "make mutants  every deliberate fault of mutants/table.tsv against its test"
-	@echo "make model  protocol model checks"
 	@echo "make coverage  line and branch coverage of the RTL and the cover points, in Verilator"
+	@echo "make formal  the proofs"
+	@echo "make model  protocol model checks"
 	@echo "make clean  remove $(BUILD_DIR)"
 
 # Lint
@@ -180,15 +181,9 @@ TEST_RESULTS := $(foreach test,$(ORDERED_TESTS),$(foreach sim,$(SIMULATORS),$(TE
 test: $(foreach sim,$(SIMULATORS),$(SIM_DIR)/$(sim)/$(FIRST_BUILD)/build.status) $(TEST_RESULTS)
 	@$(REGRESS) summary $(TEST_DIR) "$(SIMULATORS)" $(KNOWN_FAIL_LISTS) -- $(TESTS)
 
-# Protocol models
-ifneq ($(wildcard model/model.mk),)
+# Protocol models and proofs
 include model/model.mk
 include formal/formal.mk
-else
-model:
-	@echo "model/model.mk is missing, so no protocol model can run" >&2
-	@exit 1
-endif
 
 # In a run of the tests together with other targets, everything but the largest testbench
 # waits for its build in the simulator that builds it fastest. Make's first pass over the
@@ -197,7 +192,7 @@ endif
 ifneq ($(filter test,$(MAKECMDGOALS)),)
 ifneq ($(and $(FAST_BUILD_SIMULATOR),$(filter $(FAST_BUILD_SIMULATOR),$(SIMULATORS)),$(FIRST_BUILD)),)
 RUN_GATE := $(SIM_DIR)/$(FAST_BUILD_SIMULATOR)/$(FIRST_BUILD)/build.status
-$(LINT_STAMPS) $(ELAB_STAMPS) $(MUTANT_VERDICTS): | $(RUN_GATE)
+$(LINT_STAMPS) $(ELAB_STAMPS) $(MUTANT_VERDICTS) $(FORMAL_RESULTS): | $(RUN_GATE)
 $(foreach sim,$(SIMULATORS),$(foreach build,$(filter-out $(FIRST_BUILD),$(BUILDS)),\
   $(eval $(SIM_DIR)/$(sim)/$(build)/build.status: | $(RUN_GATE))))
 endif

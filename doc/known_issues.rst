@@ -9,8 +9,8 @@ built, with its reason. Tests named here stay in the suite and are listed in
 Not built or not run
 --------------------
 
-* Line and branch coverage (``make coverage``), the proofs (``make formal``)
-  and the replay models (``make model``) run outside continuous integration.
+* The replay protocol models (``make model``) run outside continuous
+  integration.
 * ``make coverage`` fails on one cover point of the test plan,
   ``AccessAfterLinkUp`` (an AXI request in the first cycle the block's link
   state is up), which no test reaches, because ``top_link_down`` offers its
