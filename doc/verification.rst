@@ -623,31 +623,36 @@ says where it sees less than the plan's wording.
 Line and branch coverage
 ------------------------
 
-``make coverage`` builds every testbench of the test lists once more in
-Verilator, with line, branch and user coverage on, runs every listed test with
-its usual seed and arguments, merges the data with ``verilator_coverage`` and
-reports each RTL module and the total (``scripts/coverage_report``, written to
-``build/coverage/report.txt``). The rules are in ``dv/coverage.mk``. Only
-``rtl/`` is measured, because ``dv/coverage.vlt`` turns line and branch
-coverage off in the testbench and leaves the cover module on. A source line
-counts once, as covered when any block that contains it ran in any instance
-of any test. A branch is each arm of an ``if`` and each item of a ``case``.
+Every Verilator build of the test lists counts line, branch and user
+coverage, and every Verilator run of a test leaves its data beside its result
+(``build/test/<test>.verilator.dat``), so ``make test`` and ``make coverage``
+share one build and one run of each test. ``make coverage`` then merges the
+data of the passing tests and reads the summary that ``verilator_coverage``
+prints itself (``scripts/coverage_report``, with the merged data and the
+annotated sources in ``build/coverage/``). The rules are in
+``dv/coverage.mk``. Only ``rtl/`` is measured, because ``dv/coverage.vlt``
+turns coverage off in the testbench and leaves the cover module on. Before the
+merge the instance names are taken out of the data, so a block or branch arm
+counts once, as covered when it ran in any instance of any test. The places
+that were never reached are marked with ``%`` in the annotated sources.
 
 The target fails when lines or branches of the whole RTL are below 90%, when a
-build fails, when a test fails that is not on a known-failure list, when a
-passing test leaves no data, when a cover point of the test plan is never
-reached, or when an exclusion no longer takes out any point. A test that stops
-on an error writes no coverage data, so the tests on the known-failure lists
-add nothing to the figures.
+test fails that is not on a known-failure list, when a passing test leaves no
+data, when a cover point of the test plan is never reached, or when an
+exclusion no longer spans the code it names. The tests on the known-failure
+lists add no data, also where they pass in one simulator.
 
-Exclusions are listed in ``dv/coverage_exclusions.txt``, one a line with its
-reason, and the report prints how many points each one takes out. They are
-the constant functions of the RAM wrapper and the CRC, which run only at
-elaboration, and the ``ifndef SYNTHESIS`` blocks that keep counters and
-delayed copies for assertions.
+Exclusions are ``coverage_off`` line ranges in ``dv/coverage.vlt``, each with
+its reason. They are the constant functions of the RAM wrapper and the CRC,
+which run only at elaboration, and the ``ifndef SYNTHESIS`` blocks that keep
+counters and delayed copies for assertions. Each range must still open on its
+``function automatic`` or ``ifndef SYNTHESIS`` line and close on its
+``endfunction`` or ``endif``, so an edit that moves one makes the target fail
+until the range is updated.
 
-The last run, ``make -j8 coverage`` on an otherwise idle machine, took 575 s
-with its builds. Every test of the lists ran, and the ten tests on the
+The last full run, ``make -j8 coverage`` with the earlier separate coverage
+builds and a report that counted source lines, took 575 s on an otherwise idle
+machine. Every test of the lists ran, and the ten tests on the
 known-failure lists failed as listed and added no data. Lines and branches of
 the whole RTL met the target, but the target failed on one cover point of the
 test plan, ``AccessAfterLinkUp``, which no test reaches (see the known
