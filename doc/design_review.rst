@@ -5,7 +5,9 @@ The plan was reviewed before any RTL was written by reviewers who had no part
 in it and saw only the requirements and the plan. Each row below is a case
 they worked through that broke the plan, with the fix that the design now
 carries. A second reading of the plan later added the rows marked R2. The last
-column names the test or run that shows the case, or says that none runs yet.
+column names the tests and runs that show the case. Every test named there is
+in the test lists and off the known-failure list, and where a case has no
+direct check the row says so.
 
 .. list-table::
    :header-rows: 1
