@@ -64,6 +64,8 @@ rtl/fdl_tlp_hdr_decode.sv
 rtl/fdl_tlp_unpacker.sv
 rtl/fdl_tx_bank_alloc.sv
 rtl/fdl_tx_queues.sv
+rtl/fdl_tx_lists.sv
+rtl/fdl_tx_pick.sv
 rtl/fdl_tx_sched.sv
 rtl/fdl_tx_store.sv
 rtl/fdl_tx_stream.sv

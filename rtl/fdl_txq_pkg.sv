@@ -28,7 +28,26 @@ package fdl_txq_pkg;
   // lies within half their range
   parameter int unsigned ORDER_W = PC_PTR_W + 2;
 
+  // Queues of one function and VC: strict posted, relaxed posted, non-posted, completion
+  parameter int unsigned TXQ_CLASSES = 4;
+
   typedef logic [PAY_PTR_W-1:0] pay_ptr_t;
+  typedef logic [ORDER_W-1:0] order_t;
+
+  // Queue picked by the scheduler
+  typedef struct packed {
+    logic            valid;
+    logic [FV_W-1:0] fv;
+    txq_class_e      qclass;
+    logic            purge;
+  } txq_pick_t;
+
+  // The first tag comes before the second, modulo the tag range
+  function automatic logic order_precedes(order_t first, order_t second);
+    order_t diff;
+    diff = first - second;
+    return diff[ORDER_W-1];
+  endfunction
 
   typedef struct packed {
     xlat_tag_t                    xlat;

@@ -8,6 +8,8 @@ rtl/common/fdl_busy_count.sv
 rtl/common/fdl_ram_1p.sv
 rtl/fdl_tx_bank_alloc.sv
 rtl/fdl_tx_store.sv
+rtl/fdl_tx_lists.sv
+rtl/fdl_tx_pick.sv
 rtl/fdl_tx_sched.sv
 rtl/fdl_tx_stream.sv
 rtl/fdl_tx_queues.sv

@@ -1,0 +1,312 @@
+// Eligibility and the two pick arbiters of the transmit scheduler
+//
+// Each queue gets a registered eligible bit that already holds the ordering rules and the
+// credit check. One round-robin arbiter picks a posted or completion queue and another a
+// non-posted queue, each at most once a cycle, and queues of a function in reset or of a
+// link that is down are purged ahead of everything else.
+
+`include "fdl_assert.svh"
+
+module fdl_tx_pick
+  import fdl_pkg::func_vec_t, fdl_pkg::txq_class_e;
+  import fdl_pkg::TXQ_P_STRICT, fdl_pkg::TXQ_P_RELAXED, fdl_pkg::TXQ_NP, fdl_pkg::TXQ_CPL;
+  import fdl_credit_pkg::*;
+  import fdl_txq_pkg::*;
+#(
+    parameter int unsigned NUM_FUNCTIONS = fdl_pkg::NUM_FUNCTIONS,
+    localparam int unsigned NumFv = 2 * NUM_FUNCTIONS,
+    localparam int unsigned CountW = PC_PTR_W + 1
+) (
+    input  logic                                                   clk_i,
+    input  logic                                                   rst_ni,
+    input  func_vec_t                                              func_in_reset_i,
+    input  logic                                                   link_down_i,
+    input  tx_credit_ok_t                                          tx_ok_i,
+    output tx_debit_t                                              debit_o,
+    // Queue state
+    input  logic          [TXQ_CLASSES-1:0][NumFv-1:0]             nonempty_i,
+    input  logic          [TXQ_CLASSES-1:0][NumFv-1:0]             nonempty_next_i,
+    input  order_t        [TXQ_CLASSES-1:0][NumFv-1:0]             head_seq_i,
+    input  logic          [TXQ_CLASSES-1:0][NumFv-1:0][CountW-1:0] count_i,
+    input  logic          [TXQ_CLASSES-1:0][NumFv-1:0]             unlinking_i,
+    input  logic                                                   pc_last_i,
+    input  logic                                                   np_last_i,
+    input  logic          [            2:0]                        pc_head_lines_i,
+    input  logic          [            2:0]                        np_head_lines_i,
+    // Posted TLPs picked but not yet at the packer, one bit per function and VC
+    input  logic          [      NumFv-1:0]                        inflight_i,
+    // Room downstream for one more pick
+    input  logic                                                   pc_room_i,
+    input  logic                                                   np_room_i,
+    // Picks, registered
+    output txq_pick_t                                              pc_pick_o,
+    output txq_pick_t                                              np_pick_o,
+    output logic          [TXQ_CLASSES-1:0][NumFv-1:0]             recent_o
+);
+
+  localparam int unsigned FvIdxW = $clog2(NumFv);
+
+  logic [TXQ_CLASSES-1:0][NumFv-1:0] elig_d, elig_q;
+  logic [NumFv-1:0] purge_d, purge_q;
+  logic [TXQ_CLASSES-1:0][NumFv-1:0] cand;
+  logic [NumFv-1:0] pc_req, np_req;
+  logic [NumFv-1:0] pc_purge_req, np_purge_req;
+  logic pc_purging_d, pc_purging_q, np_purging_d, np_purging_q;
+  logic pc_take, np_take;
+  logic [NumFv-1:0] pc_gnt, np_gnt;
+  logic [FvIdxW-1:0] pc_gnt_idx, np_gnt_idx;
+  logic pc_gnt_valid, np_gnt_valid;
+  logic [1:0] rotate_q;
+  txq_class_e pc_class;
+  txq_class_e fv_class[NumFv];
+  logic [1:0] pc_rotate;
+  logic pc_purge;
+  logic [TXQ_CLASSES-1:0][NumFv-1:0] recent_d, recent_q;
+  logic [TXQ_CLASSES-1:0][NumFv-1:0] again_d, again_q;
+  txq_pick_t pc_pick_d, pc_pick_q, np_pick_d, np_pick_q;
+
+  // Built with fewer functions, the upper function bits stay unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [FvIdxW-1:0] fv_index(logic [FV_W-1:0] fv);
+    return fv[FvIdxW-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Order and purge eligibility, registered. A queue in either cycle of a pop uses only
+  // the emptiness of the queues that can block it, since its new head tag is not known
+  // yet. In the first cycle it stays marked nonempty, so its own last-entry check decides.
+  always_comb begin
+    for (int unsigned fv = 0; fv < NumFv; fv++) begin
+      logic strict_ne, relaxed_ne;
+      logic strict_before_relaxed, strict_before_np, relaxed_before_np;
+      logic strict_before_cpl, relaxed_before_cpl;
+      logic no_inflight, purge, credit;
+      logic [TXQ_CLASSES-1:0] ordered, quick, left, popped;
+      strict_ne = nonempty_i[TXQ_P_STRICT][fv];
+      relaxed_ne = nonempty_i[TXQ_P_RELAXED][fv];
+      strict_before_relaxed =
+          order_precedes(head_seq_i[TXQ_P_STRICT][fv], head_seq_i[TXQ_P_RELAXED][fv]);
+      strict_before_np = order_precedes(head_seq_i[TXQ_P_STRICT][fv], head_seq_i[TXQ_NP][fv]);
+      relaxed_before_np = order_precedes(head_seq_i[TXQ_P_RELAXED][fv], head_seq_i[TXQ_NP][fv]);
+      strict_before_cpl = order_precedes(head_seq_i[TXQ_P_STRICT][fv], head_seq_i[TXQ_CPL][fv]);
+      relaxed_before_cpl = order_precedes(head_seq_i[TXQ_P_RELAXED][fv], head_seq_i[TXQ_CPL][fv]);
+      no_inflight = !inflight_i[fv];
+      purge = func_in_reset_i[fv/2] || link_down_i;
+
+      ordered[TXQ_P_STRICT] = !relaxed_ne || strict_before_relaxed;
+      ordered[TXQ_P_RELAXED] = 1'b1;
+      ordered[TXQ_NP] = (!strict_ne || !strict_before_np) && (!relaxed_ne || !relaxed_before_np) &&
+          no_inflight;
+      ordered[TXQ_CPL] = (!strict_ne || !strict_before_cpl) && (!relaxed_ne || !relaxed_before_cpl);
+      quick[TXQ_P_STRICT] = !relaxed_ne;
+      quick[TXQ_P_RELAXED] = 1'b1;
+      quick[TXQ_NP] = !strict_ne && !relaxed_ne && no_inflight;
+      quick[TXQ_CPL] = !strict_ne && !relaxed_ne;
+
+      for (int unsigned qclass = 0; qclass < TXQ_CLASSES; qclass++) begin
+        popped[qclass] = (qclass == 32'(TXQ_NP)) ?
+            (np_pick_q.valid && fv_index(np_pick_q.fv) == FvIdxW'(fv)) :
+            (pc_pick_q.valid && fv_index(pc_pick_q.fv) == FvIdxW'(fv) &&
+             pc_pick_q.qclass == txq_class_e'(qclass));
+        if (popped[qclass]) begin
+          left[qclass] = (qclass == 32'(TXQ_NP)) ? !np_last_i : !pc_last_i;
+        end else begin
+          left[qclass] = nonempty_next_i[qclass][fv];
+        end
+        if (qclass == 32'(TXQ_CPL) ? link_down_i : purge) begin
+          elig_d[qclass][fv] = left[qclass];
+        end else if (popped[qclass] || unlinking_i[qclass][fv]) begin
+          elig_d[qclass][fv] = left[qclass] && quick[qclass];
+        end else begin
+          elig_d[qclass][fv] = nonempty_i[qclass][fv] && ordered[qclass];
+        end
+
+        // Credits are registered with the order, so the pick never waits for the credit
+        // manager's bits. Its headroom covers the extra cycle.
+        case (txq_class_e'(qclass))
+          TXQ_NP:  credit = purge || tx_ok_i.np_ok[fv[0]];
+          TXQ_CPL: credit = link_down_i || tx_ok_i.cpl_ok;
+          default: credit = purge || tx_ok_i.p_ok[fv[0]];
+        endcase
+        elig_d[qclass][fv] = elig_d[qclass][fv] && credit;
+
+        // Picked this cycle, the queue may go again next cycle if an entry stays behind
+        again_d[qclass][fv] = (count_i[qclass][fv] > CountW'(1) + CountW'(recent_q[qclass][fv])) &&
+            ((qclass == 32'(TXQ_CPL) ? link_down_i : purge) || quick[qclass]);
+      end
+      purge_d[fv] = purge;
+    end
+  end
+
+  // Candidates: eligible with credits, and not picked last cycle unless an entry stays
+  // behind that pick
+  always_comb begin
+    for (int unsigned fv = 0; fv < NumFv; fv++) begin
+      for (int unsigned qclass = 0; qclass < TXQ_CLASSES; qclass++) begin
+        cand[qclass][fv] = elig_q[qclass][fv] && (!recent_q[qclass][fv] || again_q[qclass][fv]);
+      end
+    end
+  end
+
+  // Purges go first, so a function reset ends in about one pick per queued TLP however busy
+  // the other functions are. Whether any purge waits is registered with the eligible bits, so
+  // a cycle in which every purge candidate was just picked goes by without a pick.
+  assign pc_purging_d = |((elig_d[TXQ_P_STRICT] | elig_d[TXQ_P_RELAXED]) & purge_d);
+  assign np_purging_d = |(elig_d[TXQ_NP] & purge_d);
+  assign pc_purge_req = (cand[TXQ_P_STRICT] | cand[TXQ_P_RELAXED]) & purge_q;
+  assign np_purge_req = cand[TXQ_NP] & purge_q;
+  assign pc_req = pc_purging_q ? pc_purge_req :
+      (cand[TXQ_P_STRICT] | cand[TXQ_P_RELAXED] | cand[TXQ_CPL]);
+  assign np_req = np_purging_q ? np_purge_req : cand[TXQ_NP];
+
+  // Room downstream only holds back the grant, so it stays out of the arbiters
+  assign pc_take = pc_gnt_valid && pc_room_i;
+  assign np_take = np_gnt_valid && np_room_i;
+
+  fdl_rr_arb #(
+      .N(NumFv)
+  ) u_pc_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (pc_req),
+      .advance_i  (pc_room_i),
+      .gnt_o      (pc_gnt),
+      .gnt_idx_o  (pc_gnt_idx),
+      .gnt_valid_o(pc_gnt_valid)
+  );
+
+  fdl_rr_arb #(
+      .N(NumFv)
+  ) u_np_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (np_req),
+      .advance_i  (np_room_i),
+      .gnt_o      (np_gnt),
+      .gnt_idx_o  (np_gnt_idx),
+      .gnt_valid_o(np_gnt_valid)
+  );
+
+  // Queue of each function and VC, rotating over strict, relaxed and completion. The choice
+  // is made for every function and VC ahead of the grant, which then only selects it.
+  always_comb begin
+    logic [1:0] picked, rotate;
+    logic purge;
+    picked = '0;
+    rotate = '0;
+    purge  = 1'b0;
+    for (int unsigned fv = 0; fv < NumFv; fv++) begin
+      logic [3:0] class_cand;
+      logic found;
+      logic [1:0] slot;
+      class_cand = {
+        1'b0, !pc_purging_q && cand[TXQ_CPL][fv], cand[TXQ_P_RELAXED][fv], cand[TXQ_P_STRICT][fv]
+      };
+      found = 1'b0;
+      fv_class[fv] = TXQ_P_STRICT;
+      slot = rotate_q;
+      for (int unsigned step = 0; step < 3; step++) begin
+        if (!found && class_cand[slot]) begin
+          found = 1'b1;
+          fv_class[fv] = (slot == 2'd2) ? TXQ_CPL : txq_class_e'(slot);
+        end
+        slot = (slot == 2'd2) ? 2'd0 : slot + 1'b1;
+      end
+      picked |= {2{pc_gnt[fv]}} & 2'(fv_class[fv]);
+      rotate |= {2{pc_gnt[fv]}} & ((fv_class[fv] == TXQ_CPL) ? 2'd0 : 2'(fv_class[fv]) + 2'd1);
+      purge |= pc_gnt[fv] && ((fv_class[fv] == TXQ_CPL) ? link_down_i : pc_purging_q);
+    end
+    pc_class  = txq_class_e'(picked);
+    pc_rotate = rotate;
+    pc_purge  = purge;
+  end
+
+  // Queues picked this cycle, from the one-hot grants so that no index is decoded
+  always_comb begin
+    recent_d = '0;
+    for (int unsigned fv = 0; fv < NumFv; fv++) begin
+      recent_d[TXQ_NP][fv] = np_take && np_gnt[fv];
+      recent_d[TXQ_P_STRICT][fv] = pc_take && pc_gnt[fv] && fv_class[fv] == TXQ_P_STRICT;
+      recent_d[TXQ_P_RELAXED][fv] = pc_take && pc_gnt[fv] && fv_class[fv] == TXQ_P_RELAXED;
+      recent_d[TXQ_CPL][fv] = pc_take && pc_gnt[fv] && fv_class[fv] == TXQ_CPL;
+    end
+  end
+
+  always_comb begin
+    pc_pick_d = '0;
+    np_pick_d = '0;
+    if (pc_take) begin
+      pc_pick_d.valid = 1'b1;
+      pc_pick_d.fv[FvIdxW-1:0] = pc_gnt_idx;
+      pc_pick_d.qclass = pc_class;
+      pc_pick_d.purge = pc_purge;
+    end
+    if (np_take) begin
+      np_pick_d.valid = 1'b1;
+      np_pick_d.fv[FvIdxW-1:0] = np_gnt_idx;
+      np_pick_d.qclass = TXQ_NP;
+      np_pick_d.purge = np_purging_q;
+    end
+  end
+
+  // Debits of the picks made last cycle
+  always_comb begin
+    debit_o = '0;
+    debit_o.p_valid = pc_pick_q.valid && !pc_pick_q.purge && pc_pick_q.qclass != TXQ_CPL;
+    debit_o.p_vc = pc_pick_q.fv[0];
+    debit_o.p_lines = pc_head_lines_i;
+    debit_o.np_valid = np_pick_q.valid && !np_pick_q.purge;
+    debit_o.np_vc = np_pick_q.fv[0];
+    debit_o.np_lines = np_head_lines_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      elig_q <= '0;
+      again_q <= '0;
+      purge_q <= '0;
+      pc_purging_q <= 1'b0;
+      np_purging_q <= 1'b0;
+      pc_pick_q <= '0;
+      np_pick_q <= '0;
+      rotate_q <= '0;
+      recent_q <= '0;
+    end else begin
+      again_q <= again_d;
+      elig_q <= elig_d;
+      purge_q <= purge_d;
+      pc_purging_q <= pc_purging_d;
+      np_purging_q <= np_purging_d;
+      pc_pick_q <= pc_pick_d;
+      recent_q <= recent_d;
+      np_pick_q <= np_pick_d;
+      if (pc_take) begin
+        rotate_q <= pc_rotate;
+      end
+    end
+  end
+
+  assign pc_pick_o = pc_pick_q;
+  assign np_pick_o = np_pick_q;
+  assign recent_o  = recent_q;
+
+  `FDL_ASSERT(NpPickIsNp, !np_pick_q.valid || np_pick_q.qclass == TXQ_NP)
+  `FDL_ASSERT(PcPickNotNp, !pc_pick_q.valid || pc_pick_q.qclass != TXQ_NP)
+  `FDL_ASSERT(NpGrantMatches, !np_gnt_valid || np_gnt[np_gnt_idx])
+  `FDL_ASSERT(
+      RecentIsPick,
+      recent_q == ({TXQ_CLASSES * NumFv{1'b0}} | ((TXQ_CLASSES * NumFv)'(pc_pick_q.valid) << (32'(pc_pick_q.qclass) * NumFv + 32'(fv_index(
+      pc_pick_q.fv
+      )))) | ((TXQ_CLASSES * NumFv)'(np_pick_q.valid) << (32'(TXQ_NP) * NumFv + 32'(fv_index(
+      np_pick_q.fv))))))
+  `FDL_ASSERT(PcClassCandidate, pc_gnt_valid |-> cand[pc_class][pc_gnt_idx])
+
+  // A purge request wins the arbiter whenever one exists, so the purge bit of a pick
+  // follows from the request set alone
+  `FDL_ASSERT(
+      PcPurgeOfGrant,
+      pc_take |-> pc_pick_d.purge == ((pc_class == TXQ_CPL) ? link_down_i : purge_q[pc_gnt_idx]))
+  `FDL_ASSERT(NpPurgeOfGrant, np_take |-> np_pick_d.purge == purge_q[np_gnt_idx])
+  `FDL_COVER(TwoPicks, pc_pick_q.valid && np_pick_q.valid)
+
+endmodule
