@@ -63,6 +63,7 @@ rtl/fdl_tlp_start_find.sv
 rtl/fdl_tlp_hdr_decode.sv
 rtl/fdl_tlp_unpacker.sv
 rtl/fdl_tx_bank_alloc.sv
+rtl/fdl_tx_input.sv
 rtl/fdl_tx_queues.sv
 rtl/fdl_tx_lists.sv
 rtl/fdl_tx_pick.sv

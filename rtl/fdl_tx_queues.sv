@@ -1,22 +1,19 @@
 // Transmit ordering queues with their header and payload storage
 //
-// Every enqueue port is registered on entry, and payload lines are written from their
-// register into banked one-port memories. A header commits its lines as one TLP into its
-// function and VC queue in the cycle after its last line is written. The scheduler picks
-// up to one posted or completion TLP and one non-posted TLP a cycle, the headers are read
-// back two cycles later together with the credit pool the credit manager charged, and the
-// streamer hands them to the packer. Completions of a function in reset still go out.
+// The input stage registers every port and writes headers and payload lines into banked
+// one-port stores, and each header commits its TLP into its function and VC queue. The
+// scheduler picks up to one posted or completion TLP and one non-posted TLP a cycle, the
+// headers are read back two cycles later together with the credit pool the credit manager
+// charged, and the streamer hands them to the packer. Completions of a function in reset
+// still go out.
 
 `include "fdl_assert.svh"
 
 module fdl_tx_queues
   import fdl_pkg::txq_desc_t, fdl_pkg::tx_chunk_t, fdl_pkg::tx_np_tlp_t, fdl_pkg::func_vec_t;
-  import fdl_pkg::xlat_tag_t;
-  import fdl_pkg::stat_vec_t, fdl_pkg::tlp_hdr_t, fdl_pkg::txq_class_e, fdl_pkg::tlp_class_e;
+  import fdl_pkg::xlat_tag_t, fdl_pkg::stat_vec_t, fdl_pkg::txq_class_e;
   import fdl_pkg::LINE_W, fdl_pkg::TAG_W, fdl_pkg::MAX_TLP_LINES, fdl_pkg::STAT_DROP_LINKDOWN;
-  import fdl_pkg::CLASS_P, fdl_pkg::CLASS_NP, fdl_pkg::CLASS_CPL;
-  import fdl_pkg::TXQ_P_STRICT, fdl_pkg::TXQ_P_RELAXED, fdl_pkg::TXQ_NP, fdl_pkg::TXQ_CPL;
-  import fdl_pkg::tlp_num_lines, fdl_pkg::tlp_has_data, fdl_pkg::tlp_class;
+  import fdl_pkg::TXQ_NP, fdl_pkg::TXQ_CPL;
   import fdl_credit_pkg::*;
   import fdl_txq_pkg::*;
 #(
@@ -72,18 +69,8 @@ module fdl_tx_queues
   localparam int unsigned PayWriters = 3;
   localparam int unsigned PcWriters = 3;
   localparam int unsigned NpWriters = 2;
-  localparam int unsigned WrDma = 0;
-  localparam int unsigned WrCpl = 1;
-  localparam int unsigned WrMisc = 2;
   localparam int unsigned DescDepth = DESC_DEPTH;
   localparam int unsigned DescCountW = $clog2(DescDepth + 1);
-  localparam int unsigned PayBankW = $clog2(PAY_BANKS);
-  localparam int unsigned MiscIdxW = $clog2(NumMisc);
-  localparam int unsigned LineIdxW = $clog2(MAX_TLP_LINES);
-  localparam int unsigned HoldRead = 2;
-  localparam int unsigned HoldMisc = 3;
-  localparam int unsigned MiscSlots = 2;
-  localparam int unsigned NumHolders = HoldMisc + MiscSlots;
 
   // Payload store ports
   logic pay_wr_valid[PayWriters], pay_wr_grant[PayWriters];
@@ -111,50 +98,6 @@ module fdl_tx_queues
   logic [$bits(tx_np_tlp_t)-1:0] np_wr_data[NpWriters];
   logic [NP_PTR_W-1:0] np_wr_ptr[NpWriters];
   logic [$bits(tx_np_tlp_t)-1:0] np_rd_data[1];
-
-  // Input registers of the line writers
-  logic line_in_valid[2], line_in_ready[2];
-  logic [LINE_W-1:0] line_in[2];
-  logic line_valid_q[2];
-  logic [LINE_W-1:0] line_q[2];
-  logic hdr_in_valid[2], hdr_in_ready[2];
-  txq_desc_t hdr_in[2];
-  logic hdr_valid_q[2];
-  txq_desc_t hdr_q[2];
-  logic [2:0] hdr_lines_q[2];
-
-  // Lines gathered for the next header of each line writer
-  logic [2:0] gathered_q[2];
-  pay_ptr_t [MAX_TLP_LINES-1:0] gathered_ptr_q[2];
-  logic [PayBankW-1:0] last_bank_q[2];
-  logic hdr_commit[2];
-
-  // Read request register
-  logic rd_valid_q;
-  txq_desc_t rd_q;
-
-  // Registered TLPs in order: the headers of the two line writers, the read request and
-  // the two misc slots
-  logic [NumHolders-1:0] hold_valid, hold_load, hold_commit;
-  txq_desc_t hold_desc[NumHolders];
-  logic [FV_W-1:0] hold_fv[NumHolders], load_fv[NumHolders];
-  logic [NumHolders-1:0] older_q[NumHolders];
-
-  // Misc port choice and its two slots, the older one at the head
-  logic [NumMisc-1:0] misc_gnt;
-  logic [MiscIdxW-1:0] misc_idx;
-  logic misc_sel_valid, misc_load;
-  logic [MiscSlots-1:0] misc_slot_valid_q;
-  txq_desc_t misc_slot_desc_q[MiscSlots];
-  logic [LINE_W-1:0] misc_slot_line_q[MiscSlots];
-  logic misc_head_q, misc_tail, misc_older_clear;
-  logic misc_q_valid;
-  txq_desc_t misc_q_desc;
-  func_vec_t sched_busy;
-  logic [LINE_W-1:0] misc_q_line;
-  txq_desc_t misc_desc;
-  tlp_class_e misc_class;
-  logic misc_needs_line, misc_pc_ok, misc_np_ok, misc_accept;
 
   // Enqueue into the queues
   logic pc_enq_valid[PcWriters];
@@ -199,306 +142,60 @@ module fdl_tx_queues
   logic [fdl_pkg::FUNC_W-1:0] func_done[4];
   logic drop_link_down;
 
-  // The translation tag plays no part in the key
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [FV_W-1:0] fv_of(txq_desc_t desc);
-    return {desc.func, desc.hdr.vc};
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
+  func_vec_t sched_busy, func_held;
+  logic gathering;
 
-  function automatic txq_class_e queue_of(fdl_pkg::tlp_type_e tlp_type, logic relaxed);
-    case (tlp_class(
-        tlp_type
-    ))
-      CLASS_NP:  return TXQ_NP;
-      CLASS_CPL: return TXQ_CPL;
-      default:   return relaxed ? TXQ_P_RELAXED : TXQ_P_STRICT;
-    endcase
-  endfunction
-
-  // Line writers: DMA writes and completions
-  assign line_in_valid = '{dma_wr_line_valid_i, cpl_line_valid_i};
-  assign line_in = '{dma_wr_line_i, cpl_line_i};
-  assign hdr_in_valid = '{dma_wr_hdr_valid_i, cpl_hdr_valid_i};
-  assign hdr_in = '{dma_wr_hdr_i, cpl_hdr_i};
-
-  for (genvar writer = 0; writer < 2; writer++) begin : gen_line_writer
-    logic lines_open, hdr_complete;
-    logic [LineIdxW-1:0] line_slot;
-
-    // Input registers, refilled in the cycle they empty. A header is never taken ahead of
-    // a line still offered, because the writer counts the TLP as queued once its header is.
-    assign line_in_ready[writer] = !line_valid_q[writer] || pay_wr_grant[writer];
-    assign hdr_in_ready[writer] = (!hdr_valid_q[writer] || hdr_commit[writer]) &&
-        (!line_in_valid[writer] || line_in_ready[writer]);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        line_valid_q[writer] <= 1'b0;
-        hdr_valid_q[writer]  <= 1'b0;
-      end else begin
-        if (line_in_ready[writer]) begin
-          line_valid_q[writer] <= line_in_valid[writer];
-        end
-        if (hdr_in_ready[writer]) begin
-          hdr_valid_q[writer] <= hdr_in_valid[writer];
-        end else if (hdr_commit[writer]) begin
-          hdr_valid_q[writer] <= 1'b0;
-        end
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (line_in_ready[writer] && line_in_valid[writer]) begin
-        line_q[writer] <= line_in[writer];
-      end
-      if (hdr_in_ready[writer] && hdr_in_valid[writer]) begin
-        hdr_q[writer] <= hdr_in[writer];
-        hdr_lines_q[writer] <= tlp_num_lines(hdr_in[writer].hdr);
-      end
-    end
-
-    // A header commits in the cycle after its last line is written. A line written in
-    // that cycle already belongs to the next TLP, which works because a writer hands over
-    // the lines of a TLP only after the header of the one before.
-    assign lines_open = hdr_valid_q[writer] ? gathered_q[writer] < hdr_lines_q[writer] :
-        gathered_q[writer] < 3'(MAX_TLP_LINES);
-    assign hdr_complete = hdr_valid_q[writer] && gathered_q[writer] == hdr_lines_q[writer];
-    assign pc_wr_valid[writer] = hdr_complete && older_q[writer] == '0;
-    assign hdr_commit[writer] = pc_wr_grant[writer];
-    assign pay_wr_valid[writer] = line_valid_q[writer] && (lines_open || hdr_commit[writer]);
-
-    // Consecutive lines of a TLP go to different banks, and the first line of a TLP may go
-    // anywhere
-    assign pay_wr_avoid[writer] = (gathered_q[writer] != '0 && !hdr_complete) ?
-        PAY_BANKS'(1) << last_bank_q[writer] : '0;
-    assign pay_wr_data[writer] = line_q[writer];
-
-    assign pc_wr_data[writer] = pc_entry_t'{
-            xlat: hdr_q[writer].xlat,
-            line: gathered_ptr_q[writer],
-            hdr: hdr_q[writer].hdr
-        };
-    assign pc_wr_avoid[writer] = '0;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        gathered_q[writer]  <= '0;
-        last_bank_q[writer] <= '0;
-      end else begin
-        if (hdr_commit[writer]) begin
-          gathered_q[writer] <= 3'(pay_wr_grant[writer]);
-        end else if (pay_wr_grant[writer]) begin
-          gathered_q[writer] <= gathered_q[writer] + 1'b1;
-        end
-        if (pay_wr_grant[writer]) begin
-          last_bank_q[writer] <= pay_wr_ptr[writer][PAY_PTR_W-1-:PayBankW];
-        end
-      end
-    end
-
-    assign line_slot = hdr_commit[writer] ? '0 : gathered_q[writer][LineIdxW-1:0];
-
-    always_ff @(posedge clk_i) begin
-      if (pay_wr_grant[writer]) begin
-        gathered_ptr_q[writer][line_slot] <= pay_wr_ptr[writer];
-      end
-    end
-
-    `FDL_ASSERT(NoLineOverflow, gathered_q[writer] <= 3'(MAX_TLP_LINES))
-    `FDL_ASSERT(LinesBeforeHeader,
-                hdr_valid_q[writer] |-> gathered_q[writer] <= hdr_lines_q[writer])
-  end
-
-  assign dma_wr_line_ready_o = line_in_ready[WrDma];
-  assign dma_wr_hdr_ready_o = hdr_in_ready[WrDma];
-  assign cpl_line_ready_o = line_in_ready[WrCpl];
-  assign cpl_hdr_ready_o = hdr_in_ready[WrCpl];
-
-  // Read requests, registered on entry
-  assign dma_rd_ready_o = !rd_valid_q || np_wr_grant[0];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_valid_q <= 1'b0;
-    end else if (dma_rd_ready_o) begin
-      rd_valid_q <= dma_rd_valid_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (dma_rd_ready_o && dma_rd_valid_i) begin
-      rd_q <= dma_rd_i;
-    end
-  end
-
-  // Misc ports: one TLP a cycle into two slots. A port is taken only while a slot is free at
-  // the start of the cycle, so its ready comes from registers alone and never waits for the
-  // store choices of the slot being written out. The second slot keeps one TLP a cycle
-  // flowing through.
-  fdl_rr_arb #(
-      .N(NumMisc)
-  ) u_misc_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (misc_valid_i),
-      .advance_i  (misc_load),
-      .gnt_o      (misc_gnt),
-      .gnt_idx_o  (misc_idx),
-      .gnt_valid_o(misc_sel_valid)
+  fdl_tx_input u_input (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .dma_wr_line_valid_i(dma_wr_line_valid_i),
+      .dma_wr_line_i      (dma_wr_line_i),
+      .dma_wr_line_ready_o(dma_wr_line_ready_o),
+      .dma_wr_hdr_valid_i (dma_wr_hdr_valid_i),
+      .dma_wr_hdr_i       (dma_wr_hdr_i),
+      .dma_wr_hdr_ready_o (dma_wr_hdr_ready_o),
+      .dma_rd_valid_i     (dma_rd_valid_i),
+      .dma_rd_i           (dma_rd_i),
+      .dma_rd_ready_o     (dma_rd_ready_o),
+      .cpl_line_valid_i   (cpl_line_valid_i),
+      .cpl_line_i         (cpl_line_i),
+      .cpl_line_ready_o   (cpl_line_ready_o),
+      .cpl_hdr_valid_i    (cpl_hdr_valid_i),
+      .cpl_hdr_i          (cpl_hdr_i),
+      .cpl_hdr_ready_o    (cpl_hdr_ready_o),
+      .misc_valid_i       (misc_valid_i),
+      .misc_desc_i        (misc_desc_i),
+      .misc_line_i        (misc_line_i),
+      .misc_ready_o       (misc_ready_o),
+      .pay_wr_valid_o     (pay_wr_valid),
+      .pay_wr_avoid_o     (pay_wr_avoid),
+      .pay_wr_data_o      (pay_wr_data),
+      .pay_spare_i        (pay_spare),
+      .pay_wr_grant_i     (pay_wr_grant),
+      .pay_wr_ptr_i       (pay_wr_ptr),
+      .pc_wr_valid_o      (pc_wr_valid),
+      .pc_wr_avoid_o      (pc_wr_avoid),
+      .pc_wr_data_o       (pc_wr_data),
+      .pc_spare_i         (pc_spare),
+      .pc_wr_grant_i      (pc_wr_grant),
+      .pc_enq_fv_o        (pc_enq_fv),
+      .pc_enq_class_o     (pc_enq_class),
+      .pc_enq_lines_o     (pc_enq_lines),
+      .np_wr_valid_o      (np_wr_valid),
+      .np_wr_avoid_o      (np_wr_avoid),
+      .np_wr_data_o       (np_wr_data),
+      .np_spare_i         (np_spare),
+      .np_wr_grant_i      (np_wr_grant),
+      .np_enq_fv_o        (np_enq_fv),
+      .np_enq_lines_o     (np_enq_lines),
+      .func_held_o        (func_held),
+      .gathering_o        (gathering)
   );
 
-  assign misc_load = misc_sel_valid && !(&misc_slot_valid_q);
-  assign misc_tail = misc_head_q ^ misc_slot_valid_q[misc_head_q];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      misc_slot_valid_q <= '0;
-      misc_head_q <= 1'b0;
-    end else begin
-      if (misc_load) begin
-        misc_slot_valid_q[misc_tail] <= 1'b1;
-      end
-      if (misc_accept) begin
-        misc_slot_valid_q[misc_head_q] <= 1'b0;
-        misc_head_q <= !misc_head_q;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (misc_load) begin
-      misc_slot_desc_q[misc_tail] <= misc_desc_i[misc_idx];
-      misc_slot_line_q[misc_tail] <= misc_line_i[misc_idx];
-    end
-  end
-
-  assign misc_q_valid = misc_slot_valid_q[misc_head_q];
-  assign misc_q_desc = misc_slot_desc_q[misc_head_q];
-  assign misc_q_line = misc_slot_line_q[misc_head_q];
-  assign misc_older_clear = older_q[HoldMisc+int'(misc_head_q)] == '0;
-
-  `FDL_ASSERT(MiscHeadHeld, misc_slot_valid_q != '0 |-> misc_q_valid)
-
-  assign misc_desc = misc_q_desc;
-  assign misc_class = tlp_class(misc_desc.hdr.tlp_type);
-  assign misc_needs_line = tlp_has_data(misc_desc.hdr.tlp_type) && misc_class != CLASS_NP;
-  assign misc_pc_ok = misc_q_valid && misc_older_clear && misc_class != CLASS_NP &&
-      pc_spare && (!misc_needs_line || pay_spare);
-  assign misc_np_ok = misc_q_valid && misc_older_clear && misc_class == CLASS_NP && np_spare;
-  assign misc_accept = misc_pc_ok || misc_np_ok;
-  assign misc_ready_o = misc_gnt & {NumMisc{misc_load}};
-
-  assign pay_wr_valid[WrMisc] = misc_pc_ok && misc_needs_line;
-  assign pay_wr_avoid[WrMisc] = '0;
-  assign pay_wr_data[WrMisc] = misc_q_line;
-  assign pc_wr_valid[WrMisc] = misc_pc_ok;
-  assign pc_wr_avoid[WrMisc] = '0;
-  assign pc_wr_data[WrMisc] = {
-    misc_desc.xlat,
-    {(MAX_TLP_LINES - 1) {PAY_PTR_W'(0)}},
-    misc_needs_line ? pay_wr_ptr[WrMisc] : PAY_PTR_W'(0),
-    misc_desc.hdr
-  };
-
-  // Non-posted headers: DMA reads and misc requests
-  assign np_wr_valid = '{rd_valid_q && older_q[HoldRead] == '0, misc_np_ok};
-  assign np_wr_avoid = '{default: '0};
-  assign np_wr_data[0] = {rd_q.xlat, 32'h0, rd_q.hdr};
-  assign np_wr_data[1] = {misc_desc.xlat, misc_q_line[31:0], misc_desc.hdr};
-
-  // Order between the registers. A registered TLP waits while another register holds an
-  // earlier TLP of its function and VC, so the queues take them in the order in which the
-  // ports handed them over. TLPs taken in the same cycle are not ordered, except that a
-  // misc slot waits for the others, which keeps two enqueues of one queue apart.
-  assign hold_valid = {
-    misc_slot_valid_q, rd_valid_q, hdr_valid_q[WrCpl], hdr_valid_q[WrDma]
-  };
-  assign hold_desc = '{
-          hdr_q[WrDma],
-          hdr_q[WrCpl],
-          rd_q,
-          misc_slot_desc_q[0],
-          misc_slot_desc_q[1]
-      };
-  assign hold_fv = '{
-          fv_of(hdr_q[WrDma]),
-          fv_of(hdr_q[WrCpl]),
-          fv_of(rd_q),
-          fv_of(misc_slot_desc_q[0]),
-          fv_of(misc_slot_desc_q[1])
-      };
-  assign hold_commit = {
-    misc_accept && misc_head_q,
-    misc_accept && !misc_head_q,
-    np_wr_grant[0],
-    hdr_commit[WrCpl],
-    hdr_commit[WrDma]
-  };
-  assign hold_load = {
-    misc_load && misc_tail,
-    misc_load && !misc_tail,
-    dma_rd_valid_i && dma_rd_ready_o,
-    hdr_in_valid[WrCpl] && hdr_in_ready[WrCpl],
-    hdr_in_valid[WrDma] && hdr_in_ready[WrDma]
-  };
-  assign load_fv = '{
-          fv_of(dma_wr_hdr_i),
-          fv_of(cpl_hdr_i),
-          fv_of(dma_rd_i),
-          fv_of(misc_desc_i[misc_idx]),
-          fv_of(misc_desc_i[misc_idx])
-      };
-
-  for (genvar holder = 0; holder < NumHolders; holder++) begin : gen_order
-    logic [NumHolders-1:0] held_earlier, taken_together, older_d;
-
-    for (genvar other = 0; other < NumHolders; other++) begin : gen_other
-      if (other == holder) begin : gen_self
-        assign held_earlier[other]   = 1'b0;
-        assign taken_together[other] = 1'b0;
-      end else begin : gen_pair
-        assign held_earlier[other] = hold_valid[other] && !hold_commit[other] &&
-            hold_fv[other] == load_fv[holder];
-        assign taken_together[other] = holder >= HoldMisc && hold_load[other] &&
-            load_fv[other] == load_fv[holder];
-      end
-    end
-
-    assign older_d = hold_load[holder] ? (held_earlier | taken_together) :
-        (older_q[holder] & ~hold_commit);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        older_q[holder] <= '0;
-      end else begin
-        older_q[holder] <= older_d;
-      end
-    end
-
-    `FDL_ASSERT(OlderIsHeld, (older_q[holder] & ~hold_valid) == '0)
-    `FDL_ASSERT(EmptyWaitsForNone, !hold_valid[holder] |-> older_q[holder] == '0)
-    `FDL_ASSERT(CommitInOrder, hold_commit[holder] |-> older_q[holder] == '0)
-    if (holder < HoldMisc) begin : gen_misc_apart
-      `FDL_ASSERT(MiscCommitsApart,
-                  hold_commit[holder] && misc_accept |-> hold_fv[holder] != fv_of(misc_desc))
-    end
-    `FDL_COVER(WaitedForEarlier, hold_valid[holder] && older_q[holder] != '0)
-  end
-
-  // Enqueue requests
+  // Enqueues follow the header store grants
   assign pc_enq_valid = pc_wr_grant;
-  assign pc_enq_fv = '{fv_of(hdr_q[WrDma]), fv_of(hdr_q[WrCpl]), fv_of(misc_desc)};
-  assign pc_enq_class = '{
-          queue_of(hdr_q[WrDma].hdr.tlp_type, hdr_q[WrDma].hdr.ro),
-          TXQ_CPL,
-          queue_of(misc_desc.hdr.tlp_type, misc_desc.hdr.ro)
-      };
-  assign pc_enq_lines = '{hdr_lines_q[WrDma], hdr_lines_q[WrCpl], tlp_num_lines(misc_desc.hdr)};
   assign np_enq_valid = np_wr_grant;
-  assign np_enq_fv = '{fv_of(rd_q), fv_of(misc_desc)};
-  assign np_enq_ptr = np_wr_ptr;
-  assign np_enq_lines = '{tlp_num_lines(rd_q.hdr), tlp_num_lines(misc_desc.hdr)};
+  assign np_enq_ptr   = np_wr_ptr;
 
   // Stores
   fdl_tx_store #(
@@ -630,15 +327,7 @@ module fdl_tx_queues
       .func_busy_o      (sched_busy)
   );
 
-  // A TLP waiting in an input register belongs to its function too
-  always_comb begin
-    func_busy_o = sched_busy;
-    for (int unsigned holder = 0; holder < NumHolders; holder++) begin
-      if (hold_valid[holder]) begin
-        func_busy_o[hold_desc[holder].func] = 1'b1;
-      end
-    end
-  end
+  assign func_busy_o = sched_busy | func_held;
 
   // Header read: address one cycle after the pop, data and credit pool the cycle after
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -734,7 +423,7 @@ module fdl_tx_queues
     end
   end
 
-  assign idle = func_busy_o == '0 && gathered_q[0] == '0 && gathered_q[1] == '0 &&
+  assign idle = func_busy_o == '0 && !gathering &&
       !pc_read_q.valid && !pc_data_q.valid && pc_count == '0 && !p_valid_o[0] &&
       !np_read_q.valid && !np_data_q.valid && np_count == '0;
 
@@ -745,25 +434,6 @@ module fdl_tx_queues
   `FDL_ASSERT(NoLineLeak, idle |-> int'(pay_free_count) == PAY_LINES)
   `FDL_ASSERT(NpReadIsNp, np_data_q.valid |-> np_data_q.qclass == TXQ_NP)
 
-  // Input classes and header sizes
-  `FDL_ASSERT(DmaWriteIsPosted, dma_wr_hdr_valid_i |-> tlp_class(dma_wr_hdr_i.hdr.tlp_type
-                                ) == CLASS_P)
-  `FDL_ASSERT(DmaReadIsNonPosted, dma_rd_valid_i |-> tlp_class(dma_rd_i.hdr.tlp_type) == CLASS_NP)
-  `FDL_ASSERT(CplIsCompletion, cpl_hdr_valid_i |-> tlp_class(cpl_hdr_i.hdr.tlp_type) == CLASS_CPL)
-  `FDL_ASSERT(MiscHasClass, misc_q_valid |-> misc_class != fdl_pkg::CLASS_NONE)
-  `FDL_ASSERT(MiscOneLine, misc_q_valid |-> tlp_num_lines(misc_desc.hdr) <= 3'd1)
-  `FDL_ASSERT(DmaReadNoData, dma_rd_valid_i |-> !tlp_has_data(dma_rd_i.hdr.tlp_type))
-  `FDL_ASSERT(LinesOfHeader, dma_wr_hdr_valid_i |-> tlp_num_lines(dma_wr_hdr_i.hdr) != '0)
-
-  // Handshakes: inputs held while waiting
-  `FDL_ASSERT(DmaWrHdrHeld,
-              dma_wr_hdr_valid_i && !dma_wr_hdr_ready_o |=> dma_wr_hdr_valid_i && $stable
-              (dma_wr_hdr_i))
-  `FDL_ASSERT(DmaRdHeld, dma_rd_valid_i && !dma_rd_ready_o |=> dma_rd_valid_i && $stable(dma_rd_i))
-  `FDL_ASSERT(CplHdrHeld, cpl_hdr_valid_i && !cpl_hdr_ready_o |=> cpl_hdr_valid_i && $stable
-                          (cpl_hdr_i))
-  `FDL_ASSERT(MiscOneReady, $onehot0(misc_ready_o))
-  `FDL_COVER(AllWritersAtOnce, pay_wr_grant[WrDma] && pay_wr_grant[WrCpl] && pay_wr_grant[WrMisc])
   `FDL_COVER(TwoLinesRead, pay_rd_valid[0] && pay_rd_valid[1])
 
 endmodule

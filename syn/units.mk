@@ -9,13 +9,14 @@ SYN_UNIT_SOURCES_fdl_replay_buffer := rtl/fdl_replay_buffer.sv
 SYN_UNIT_SOURCES_fdl_tx_bank_alloc := rtl/fdl_tx_bank_alloc.sv
 SYN_UNIT_SOURCES_fdl_tx_store := rtl/fdl_tx_bank_alloc.sv rtl/fdl_tx_store.sv
 SYN_UNIT_SOURCES_fdl_tx_stream := rtl/fdl_txq_pkg.sv rtl/fdl_tx_stream.sv
+SYN_UNIT_SOURCES_fdl_tx_input := rtl/fdl_txq_pkg.sv rtl/fdl_tx_input.sv
 SYN_UNIT_SOURCES_fdl_tx_lists := rtl/fdl_txq_pkg.sv rtl/fdl_tx_lists.sv
 SYN_UNIT_SOURCES_fdl_tx_pick := rtl/fdl_credit_pkg.sv rtl/fdl_txq_pkg.sv rtl/fdl_tx_pick.sv
 SYN_UNIT_SOURCES_fdl_tx_sched := rtl/fdl_credit_pkg.sv rtl/fdl_txq_pkg.sv rtl/fdl_tx_lists.sv \
   rtl/fdl_tx_pick.sv rtl/fdl_tx_sched.sv
 SYN_UNIT_SOURCES_fdl_tx_queues := rtl/fdl_credit_pkg.sv rtl/fdl_txq_pkg.sv \
   rtl/fdl_tx_bank_alloc.sv rtl/fdl_tx_store.sv rtl/fdl_tx_stream.sv rtl/fdl_tx_lists.sv \
-  rtl/fdl_tx_pick.sv rtl/fdl_tx_sched.sv rtl/fdl_tx_queues.sv
+  rtl/fdl_tx_pick.sv rtl/fdl_tx_sched.sv rtl/fdl_tx_input.sv rtl/fdl_tx_queues.sv
 SYN_UNIT_SOURCES_fdl_credit_manager := rtl/fdl_credit_pkg.sv rtl/fdl_credit_rx.sv \
   rtl/fdl_credit_tx.sv rtl/fdl_credit_manager.sv
 SYN_UNIT_SOURCES_fdl_rx_flit_checker := rtl/fdl_crc64.sv rtl/fdl_rx_hold_buffer.sv \
@@ -43,9 +44,10 @@ SYN_UNIT_SOURCES_fdl_atc := rtl/fdl_atc_pkg.sv rtl/fdl_atc_tags.sv rtl/fdl_atc_s
   rtl/fdl_atc.sv
 
 SYN_UNITS := fdl_crc64 fdl_flit_packer fdl_flit_framer fdl_replay_buffer fdl_tx_bank_alloc \
-  fdl_tx_store fdl_tx_stream fdl_tx_lists fdl_tx_pick fdl_tx_sched fdl_tx_queues \
-  fdl_credit_manager fdl_rx_flit_checker fdl_tlp_unpacker fdl_rx_buffer fdl_axi_mgr fdl_cpl_tracker fdl_dma_bridge fdl_func_manager \
-  fdl_err_unit fdl_msg_port fdl_link_ctrl fdl_atc
+  fdl_tx_store fdl_tx_stream fdl_tx_lists fdl_tx_pick fdl_tx_sched fdl_tx_input \
+  fdl_tx_queues fdl_credit_manager fdl_rx_flit_checker fdl_tlp_unpacker fdl_rx_buffer \
+  fdl_axi_mgr fdl_cpl_tracker fdl_dma_bridge fdl_func_manager fdl_err_unit fdl_msg_port \
+  fdl_link_ctrl fdl_atc
 
 # The whole block comes from its own file list
 SYN_TOP := fdl_top

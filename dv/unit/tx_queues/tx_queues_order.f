@@ -12,5 +12,6 @@ rtl/fdl_tx_lists.sv
 rtl/fdl_tx_pick.sv
 rtl/fdl_tx_sched.sv
 rtl/fdl_tx_stream.sv
+rtl/fdl_tx_input.sv
 rtl/fdl_tx_queues.sv
 dv/unit/tx_queues/tb_tx_queues.sv
