@@ -42,6 +42,7 @@ module fdl_tx_bank_alloc #(
   logic [BANKS-1:0] cand_valid_d, cand_valid_q, bank_taken, bank_freed;
   logic [IndexW-1:0] freed_index[BANKS];
   logic [CountW-1:0] count_d, count_q;
+  logic [$clog2(WRITERS+1)-1:0] taken_d, taken_q;
 
   // Bit i of the result is the OR of bits 0 to i
   function automatic logic [DEPTH-1:0] prefix_or(logic [DEPTH-1:0] bits);
@@ -160,7 +161,8 @@ module fdl_tx_bank_alloc #(
         returned++;
       end
     end
-    count_d = count_q + CountW'(returned) - CountW'(taken);
+    taken_d = ($clog2(WRITERS + 1))'(taken);
+    count_d = count_q + CountW'(returned) - CountW'(taken_q);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -169,13 +171,16 @@ module fdl_tx_bank_alloc #(
         free_q[bank] <= '1;
       end
       count_q <= CountW'(BANKS * DEPTH);
+      taken_q <= '0;
     end else begin
       free_q  <= free_d;
       count_q <= count_d;
+      taken_q <= taken_d;
     end
   end
 
-  assign free_count_o = count_q;
+  // Entries taken are counted a cycle late, to keep the adder off the bank choice
+  assign free_count_o = count_q - CountW'(taken_q);
   assign first_free_o = cand_q;
 
   // Allocation and release stay consistent
@@ -198,6 +203,6 @@ module fdl_tx_bank_alloc #(
                 grant_o[writer] |-> free_q[bank_o[writer]][index_o[writer]] &&
                 !blocked_i[bank_o[writer]] && !avoid_i[writer][bank_o[writer]])
   end
-  `FDL_ASSERT(CountMatches, bitmap_count == int'(count_q))
+  `FDL_ASSERT(CountMatches, bitmap_count == int'(free_count_o))
 
 endmodule
