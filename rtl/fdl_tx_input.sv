@@ -374,6 +374,26 @@ module fdl_tx_input
           fv_of(misc_desc_i[misc_idx])
       };
 
+  // A misc TLP is compared with the other registers once per misc port, beside the port
+  // arbiter, and the grant only selects the result. The misc ports come late in the cycle,
+  // so comparing after the port mux missed the clock.
+  logic [NumHolders-1:0] misc_match[NumMisc], misc_with[NumMisc];
+  logic [NumHolders-1:0] misc_earlier, misc_together;
+
+  always_comb begin
+    misc_earlier  = '0;
+    misc_together = '0;
+    for (int unsigned port = 0; port < NumMisc; port++) begin
+      for (int unsigned other = 0; other < NumHolders; other++) begin
+        misc_match[port][other] = hold_valid[other] && hold_fv[other] == fv_of(misc_desc_i[port]);
+        misc_with[port][other] = other < HoldMisc && hold_load[other] &&
+            load_fv[other] == fv_of(misc_desc_i[port]);
+      end
+      misc_earlier |= {NumHolders{misc_gnt[port]}} & misc_match[port];
+      misc_together |= {NumHolders{misc_gnt[port]}} & misc_with[port];
+    end
+  end
+
   for (genvar holder = 0; holder < NumHolders; holder++) begin : gen_order
     logic [NumHolders-1:0] held_earlier, taken_together, older_d;
 
@@ -381,11 +401,13 @@ module fdl_tx_input
       if (other == holder) begin : gen_self
         assign held_earlier[other]   = 1'b0;
         assign taken_together[other] = 1'b0;
+      end else if (holder >= HoldMisc) begin : gen_misc
+        assign held_earlier[other]   = misc_earlier[other] && !hold_commit[other];
+        assign taken_together[other] = misc_together[other];
       end else begin : gen_pair
         assign held_earlier[other] = hold_valid[other] && !hold_commit[other] &&
             hold_fv[other] == load_fv[holder];
-        assign taken_together[other] = holder >= HoldMisc && hold_load[other] &&
-            load_fv[other] == load_fv[holder];
+        assign taken_together[other] = 1'b0;
       end
     end
 
