@@ -333,6 +333,31 @@ module fdl_axi_mgr_rd #(
     end
   end
 
+  // The done register keeps its own copy of the slot's stale, reset and status bits, updated
+  // like the slot's, so that the pop decision never looks a slot up by the done slot. That
+  // lookup ran into the done FIFO's count and missed the clock.
+  logic done_stale_q;
+  logic done_reset_q;
+  read_status_e done_status_q;
+  logic [FUNC_W-1:0] done_func_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_stale_q  <= 1'b0;
+      done_reset_q  <= 1'b0;
+      done_status_q <= READ_OK;
+      done_func_q   <= '0;
+    end else if (fifo_pop) begin
+      done_stale_q  <= slot_stale_q[fifo_slot] || link_down_i;
+      done_reset_q  <= slot_reset_q[fifo_slot] || func_in_reset_i[slot_req_q[fifo_slot].func];
+      done_status_q <= slot_status_q[fifo_slot];
+      done_func_q   <= slot_req_q[fifo_slot].func;
+    end else begin
+      done_stale_q <= done_stale_q || link_down_i;
+      done_reset_q <= done_reset_q || func_in_reset_i[done_func_q];
+    end
+  end
+
   logic line_q;
   slot_req_t cur_req;
   tlp_hdr_t cur_request;
@@ -364,15 +389,15 @@ module fdl_axi_mgr_rd #(
   assign cur_first = !line_q;
 
   // A completion whose lines have started goes out whole
-  assign cur_stale = slot_stale_q[done_slot] && cur_first;
+  assign cur_stale = done_stale_q && cur_first;
 
-  assign with_data_now = !slot_reset_q[done_slot] && slot_status_q[done_slot] == READ_OK;
+  assign with_data_now = !done_reset_q && done_status_q == READ_OK;
 
   always_comb begin
     status_now = CPL_SC;
-    if (slot_reset_q[done_slot] || slot_status_q[done_slot] == READ_UNSUP) begin
+    if (done_reset_q || done_status_q == READ_UNSUP) begin
       status_now = CPL_UR;
-    end else if (slot_status_q[done_slot] == READ_ABORT) begin
+    end else if (done_status_q == READ_ABORT) begin
       status_now = CPL_CA;
     end
   end
@@ -562,6 +587,9 @@ module fdl_axi_mgr_rd #(
   `FDL_ASSERT(DoneNeverFull, (r_done || skip_done) |-> done_room)
   `FDL_ASSERT(LineHasRoom, emit_line_q |-> line_room)
   `FDL_ASSERT(HdrHasRoom, emit_hdr_q |-> hdr_room)
+  `FDL_ASSERT(
+      DoneCopyMatches,
+      done_valid |-> done_stale_q == slot_stale_q[done_slot] && done_reset_q == slot_reset_q[done_slot] && done_status_q == slot_status_q[done_slot] && done_func_q == cur_req.func)
   `FDL_ASSERT(AtMostTwoLines, done_valid |-> done_lines inside {3'd1, 3'd2})
   `FDL_ASSERT(ArHeld, m_axi_arvalid_o && !m_axi_arready_i |=> m_axi_arvalid_o && $stable
                       ({m_axi_arid_o, m_axi_araddr_o, m_axi_arlen_o, m_axi_aruser_o}))
