@@ -320,7 +320,20 @@ module fdl_func_manager #(
     end
   end
 
-  assign start_reset = ((misc_valid_o && misc_ready_i) ? reset_pending_q : '0) | vf_drop;
+  // A reset starts the cycle after its completion was taken. The ready of the transmit
+  // queues comes late, so it only goes into a register here and never into the reset and
+  // register updates.
+  logic cpl_taken_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cpl_taken_q <= 1'b0;
+    end else begin
+      cpl_taken_q <= misc_valid_o && misc_ready_i;
+    end
+  end
+
+  assign start_reset = (cpl_taken_q ? reset_pending_q : '0) | vf_drop;
 
   // The busy vectors are ORed from every unit, so we register them before any use. The
   // quiet count then covers one cycle less, and the registered bit of the latest cycle
@@ -496,7 +509,8 @@ module fdl_func_manager #(
   `FDL_ASSERT(CompletionHeld, misc_valid_o && !misc_ready_i |=> misc_valid_o && $stable(misc_desc_o
                                                                                            ))
   `FDL_ASSERT(NoWriteInReset, config_write |-> !in_reset_q[target])
-  `FDL_ASSERT(ResetOnlyAfterCompletion, (start_reset & ~vf_drop) != '0 |-> misc_ready_i)
+  `FDL_ASSERT(ResetOnlyAfterCompletion, (start_reset & ~vf_drop) != '0 |-> cpl_taken_q)
+  `FDL_ASSERT(PendingHeldForStart, cpl_taken_q |-> $stable(reset_pending_q))
   `FDL_ASSERT_KNOWN(StateKnown, {state_q, in_reset_q, vf_enable_q, num_vfs_q})
   `FDL_ASSERT(ErrorKnown, err_valid_q |-> !$isunknown(err_q.func))
 
