@@ -71,6 +71,8 @@ module fdl_tx_queues
   localparam int unsigned NpWriters = 2;
   localparam int unsigned DescDepth = DESC_DEPTH;
   localparam int unsigned DescCountW = $clog2(DescDepth + 1);
+  localparam int unsigned PcBankW = $clog2(PC_BANKS);
+  localparam int unsigned NpBankW = $clog2(NP_BANKS);
 
   // Payload store ports
   logic pay_wr_valid[PayWriters], pay_wr_grant[PayWriters];
@@ -224,22 +226,31 @@ module fdl_tx_queues
       .free_count_o(pay_free_count)
   );
 
+  // Header reads come from a register, so the bank each one uses is named to the allocator
+  // as blocked, the same way the payload reads are
+  logic [PC_BANKS-1:0] pc_read_banks;
+  logic [NP_BANKS-1:0] np_read_banks;
+
+  assign pc_read_banks = pc_read_q.valid ? PC_BANKS'(1) << pc_read_q.ptr[PC_PTR_W-1-:PcBankW] : '0;
+  assign np_read_banks = np_read_q.valid ? NP_BANKS'(1) << np_read_q.ptr[NP_PTR_W-1-:NpBankW] : '0;
+
   assign pc_rd_valid[0] = pc_read_q.valid;
   assign pc_rd_ptr[0] = pc_read_q.ptr;
   assign pc_free_valid[0] = pc_read_q.valid;
   assign pc_free_ptr[0] = pc_read_q.ptr;
 
   fdl_tx_store #(
-      .WIDTH  ($bits(pc_entry_t)),
+      .WIDTH($bits(pc_entry_t)),
       .ENTRIES(PC_ENTRIES),
-      .BANKS  (PC_BANKS),
+      .BANKS(PC_BANKS),
       .WRITERS(PcWriters),
-      .READS  (1),
-      .FREES  (1)
+      .READS(1),
+      .FREES(1),
+      .READS_BLOCKED(1'b1)
   ) u_pc_headers (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .blocked_i   ('0),
+      .blocked_i   (pc_read_banks),
       .wr_valid_i  (pc_wr_valid),
       .wr_avoid_i  (pc_wr_avoid),
       .wr_data_i   (pc_wr_data),
@@ -260,16 +271,17 @@ module fdl_tx_queues
   assign np_free_ptr[0] = np_read_q.ptr;
 
   fdl_tx_store #(
-      .WIDTH  ($bits(tx_np_tlp_t)),
+      .WIDTH($bits(tx_np_tlp_t)),
       .ENTRIES(NP_ENTRIES),
-      .BANKS  (NP_BANKS),
+      .BANKS(NP_BANKS),
       .WRITERS(NpWriters),
-      .READS  (1),
-      .FREES  (1)
+      .READS(1),
+      .FREES(1),
+      .READS_BLOCKED(1'b1)
   ) u_np_headers (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .blocked_i   ('0),
+      .blocked_i   (np_read_banks),
       .wr_valid_i  (np_wr_valid),
       .wr_avoid_i  (np_wr_avoid),
       .wr_data_i   (np_wr_data),

@@ -15,7 +15,7 @@ module fdl_tx_store #(
     parameter int unsigned WRITERS = 3,
     parameter int unsigned READS = 1,
     parameter int unsigned FREES = 1,
-    parameter bit READS_BLOCKED = 1'b0,
+    parameter bit READS_BLOCKED = 1'b1,
     localparam int unsigned PtrW = $clog2(ENTRIES),
     localparam int unsigned CountW = $clog2(ENTRIES + 1)
 ) (
