@@ -30,7 +30,11 @@ writes that wait behind a held W channel never hold a reset up.
 ``fdl_tx_queues`` keeps four queues (strict posted, relaxed posted,
 non-posted, completion) for each function and VC as linked lists in banked
 one-port RAM. Only the heads, the tails and a count of unpicked entries per
-queue are in flops. Two round-robin arbiters pick up to one posted or
+queue are in flops. Its parts are the input registers (``fdl_tx_input``), the
+header and payload stores (``fdl_tx_store`` with its allocator
+``fdl_tx_bank_alloc``), the scheduler (``fdl_tx_sched``, which holds the lists
+in ``fdl_tx_lists`` and the eligibility and arbiters in ``fdl_tx_pick``) and
+the chunk streamer (``fdl_tx_stream``). Two round-robin arbiters pick up to one posted or
 completion TLP and one non-posted TLP a cycle. A non-posted head is eligible
 only when no earlier posted TLP of its function and VC is queued. A pop reads
 the head pointer in the cycle after the pick and the link RAM in the cycle
@@ -57,7 +61,11 @@ a cycle against the link's 30.7 DWs of TLP space. The payload reads of the next
 pair are worked out a cycle ahead, and their banks are kept free of writes.
 A write always takes the free entry that its bank picked a cycle ahead, in a
 bank set aside for its writer, so the address of each bank comes from a
-register and the write requests only drive the enables.
+register and the write requests only drive the enables. The header stores are
+read from a register one cycle after the pop, and that register names its bank
+as blocked to the allocator, the same way the streamer names the payload banks
+it may read. No read request therefore reaches a bank choice in the cycle it
+is made.
 
 Every enqueue port is registered on entry, so no port input reaches a store
 in the cycle it arrives. The DMA write and completion ports each have a line
@@ -83,7 +91,9 @@ completion taken the cycle after a posted write of its function and VC waits
 until the write's last line is written and its header has committed. TLPs
 taken in the same cycle are not ordered, except that a misc slot waits for
 the others, which keeps two enqueues into one queue out of a single cycle.
-The two misc slots leave in the order they were loaded.
+The two misc slots leave in the order they were loaded. The single-line ports
+arrive late in the cycle, so each of them is compared with the other registers
+beside the port arbiter, and the grant only selects one of the four results.
 
 Every queued TLP keeps its translation epoch tag. The tag rides on the last
 chunk of a posted or completion TLP and on the non-posted lane beside the
@@ -202,7 +212,13 @@ in a RAM with separate write and read ports and sends each completion to the
 transmit queues one line a cycle, with the header offered beside the first
 line. The queues take the header together with its last line, so a two-line
 completion takes two cycles and completions keep up with an R channel that
-delivers a beat every cycle. Completions for DMA reads carry the
+delivers a beat every cycle. Its 32 slots cover the read latency that the
+interface specification sets for the memory (24 cycles), because a slot is
+held for that latency plus six cycles. A finished read waits in a FIFO of
+slot numbers and then in the done register, which keeps its own copy of the
+slot's stale, reset and status bits and updates it like the slot does, so the
+decision to pop the next slot never reads a slot through the done slot number.
+Completions for DMA reads carry the
 same count as a ticket, so ``fdl_cpl_tracker`` returns read data only after
 the host writes that preceded it on the link.
 
@@ -402,7 +418,12 @@ Control
 ``fdl_link_ctrl`` runs the link states, ``fdl_func_manager`` holds the
 configuration space and sequences function resets from the busy vectors of
 every unit, which it registers before use, and ``fdl_err_unit`` holds the registers, the error logs and the
-APB bridge.
+APB bridge. A reset that a configuration write asks for starts in the cycle
+after the write's completion was taken by the transmit queues, because their
+ready comes late in the cycle and only goes into a register. A reset therefore
+ends one cycle later than it would if it started with the take, which costs
+one cycle of the 512 that the reset bound allows beyond the completion
+timeout. No credit or eligibility loop gains a cycle from this.
 
 Memories
 --------

@@ -664,6 +664,16 @@ arrived before it has finished (a memory write finishes with its B response).
 Each read gets exactly one completion. An AXI SLVERR becomes a CA completion
 and a DECERR an UR completion.
 
+The manager is sized for a read latency of 24 cycles (50 ns): the memory
+behind ``m_axi`` returns the first R beat of a read at most 24 cycles after it
+accepts the AR, and the beats of one read back to back after that. A read holds its slot
+from the cycle the manager accepts it until its completion has left, which is
+the memory latency plus six cycles when nothing waits, so 32 slots keep R busy
+even with one-line reads offered one a cycle. Each slot holds up to two lines
+of read data, so the read data RAM holds 64 lines of 128 bytes (8 KB). With a
+slower memory every read is still answered, but reads wait for a free slot
+and the R channel is not kept busy.
+
 A request that hits no BAR or targets a function that is in reset, contained
 or absent is answered with an UR completion when it is non-posted and dropped
 when it is posted. Both are logged.

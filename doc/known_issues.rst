@@ -59,9 +59,20 @@ Failing tests
   and the transmit queues stream one TLP (20 DWs) a cycle against the 30.7
   DWs of TLP space a cycle, so the packer runs dry.
 * ``top_single_read``: the completions of one function streaming reads fill
-  81.3% of TLP space against 97% (81.1% in Verilator). Completions leave the
-  AXI manager one line a cycle, its 32 read slots fill, and the reads wait in
-  the receive buffer.
+  81.3% of TLP space against 97% (81.1% in Verilator). The AXI manager is not
+  what holds them back once the traffic has settled. In a run of
+  ``top_single_read`` with a counting monitor bound to the AXI manager and
+  ``fdl_top`` (kept out of the project), its read slots refuse reads only in
+  the first 4,500 cycles, and after that R carries 0.80 beats a cycle while
+  every beat leaves as a completion line within a few cycles. The reads arrive too slowly.
+  The dev side's ``s_axi`` takes 0.25 requests a cycle, refuses an AR in
+  under 1% of the cycles from cycle 4,000 to 8,000 and never stalls R, while
+  the testbench keeps at most 256 requests outstanding, so a request takes
+  about 1,000 cycles from AR to its last R beat. The dev side's DMA read
+  splitter waits for a free tag in 47% of those cycles, so all 512 tags are
+  held for about 970 cycles each, far longer than the round trip of the link.
+  At 125 bytes of TLP per beat, 97% needs 0.95 beats a cycle. Where the tags
+  are held that long has not been found.
 * ``top_efficiency_ats`` and ``top_sustained_write_ats`` run the two
   throughput tests with translation on for half of the functions and reach
   89.3% and 88.5% (87.8% from dev to host in Verilator, against 97%) and
@@ -92,13 +103,17 @@ Missed targets
      - -100.8 ps (135 failing endpoints), worst in the receive buffer's queue
        heads, then paths from a receive engine's output FIFO into the
        translation cache, the transmit queues and the function manager, and
-       the AXI manager's read done FIFO (``syn/README.rst``)
+       the AXI manager's read done FIFO (``syn/README.rst``). The transmit
+       queue, function manager and AXI manager ends of these paths were
+       changed after that run, and the whole block has not been synthesized
+       again
      - ``make synth`` (``SYN_TIMEOUT=3600``)
    * - Clock, units alone
      - 0 ps slack
-     - every unit meets except ``fdl_tx_bank_alloc`` (-81.8 ps) and
-       ``fdl_tx_store`` (-49.4 ps), on read-bank inputs that come from
-       registers inside ``fdl_tx_queues``, which meets
+     - every unit meets except ``fdl_tx_store`` (-97.5 ps, 227 failing
+       endpoints), from its ``blocked_i`` and ``wr_avoid_i`` ports through the
+       bank choice into the macro enables and the free bitmaps. Inside
+       ``fdl_tx_queues`` those inputs come from registers
      - ``make synth-<unit>``
    * - TLP-space efficiency, one function streaming 64-byte writes
      - 97%
