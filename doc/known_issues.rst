@@ -71,8 +71,12 @@ Failing tests
   about 1,000 cycles from AR to its last R beat. The dev side's DMA read
   splitter waits for a free tag in 47% of those cycles, so all 512 tags are
   held for about 970 cycles each, far longer than the round trip of the link.
-  At 125 bytes of TLP per beat, 97% needs 0.95 beats a cycle. Where the tags
-  are held that long has not been found.
+  At 125 bytes of TLP per beat, 97% needs 0.95 beats a cycle. Between cycles
+  5,000 and 11,000 the dev side's completion tracker holds on average 510 of
+  its 512 tags, and only 123 of them still wait for their completion. The
+  others have their data and wait to be returned on ``s_axi`` R, which carries
+  0.80 beats a cycle although RREADY is never low, so the return of read data
+  in the completion tracker is the limit.
 * ``top_efficiency_ats`` and ``top_sustained_write_ats`` run the two
   throughput tests with translation on for half of the functions and reach
   89.3% and 88.5% (87.8% from dev to host in Verilator, against 97%) and
