@@ -152,6 +152,18 @@ so a pair of beats stays a pair. Headers are allocated and linked in link
 order, lane 0 first, and each lane keeps its own open TLP and the chain of its
 lines.
 
+A request TLP whose first beat is in the buffer when the link goes down never
+gets the rest of its beats, because the unpacker flushes them. Once the lane
+FIFO holds none of its beats, allocation closes the lane and writes the
+TLP's record again with a cut-off mark and the number of lines that arrived.
+Nothing is allocated in that cycle, so the rewrite has its header bank to
+itself. The engine walks only those lines and routes the TLP to a drop, which
+frees them, and the departure returns the full credits that the TLP took as
+it entered. For example, a 512-byte write cut after two of its four lines
+holds one header and two lines until it reaches its queue head, and then
+gives back one header and four data credits. The unpacker has already logged
+the cut, so the buffer logs nothing.
+
 The 256 lines sit in four one-port banks of 64. A posted and a non-posted
 engine each send one line or one header-only TLP a cycle, and the non-posted
 engine wins when both want the same bank. We register each granted read

@@ -2,7 +2,9 @@
 // arriving TLP a header slot and each payload line a free line, in link order
 // with lane 0 first, and links them into their queue and chain. It writes the
 // records a cycle later and sends invalidations to their port at once, leaving
-// a placeholder in the posted queue.
+// a placeholder in the posted queue. A TLP still open when the link goes down
+// never gets its other beats, so we close its lane and have its record marked
+// cut off.
 
 `include "fdl_assert.svh"
 
@@ -12,6 +14,8 @@ module fdl_rx_alloc
 (
     input logic clk_i,
     input logic rst_ni,
+
+    input logic link_down_i,
 
     // Head pair of the lane FIFOs
     input  rx_lane_t [1:0] head_i,
@@ -45,6 +49,11 @@ module fdl_rx_alloc
     // TLPs still arriving on each lane
     output logic [1:0]                open_valid_o,
     output logic [1:0][RX_SLOT_W-1:0] open_slot_o,
+
+    // Open TLP cut off by link down, a cycle after its lane closes
+    output logic       cut_valid_o,
+    output logic       cut_lane_o,
+    output logic [2:0] cut_lines_o,
 
     // Line writes and chain links
     output logic [1:0]                     line_write_o,
@@ -88,6 +97,7 @@ module fdl_rx_alloc
   logic do0, do1;
   logic write0, write1;
   logic lane0_finished;
+  logic cutting;
   logic [RX_SLOT_W-1:0] slot0, slot1;
   logic [RX_LINE_IDX_W-1:0] new_line0, new_line1;
   logic [FUNC_W:0] target0, target1;
@@ -207,11 +217,12 @@ module fdl_rx_alloc
   assign inv0 = need_hdr0 && head[0].beat.hdr.tlp_type == TLP_INV_REQ;
   assign inv1 = need_hdr1 && head[1].beat.hdr.tlp_type == TLP_INV_REQ;
 
-  assign do0 = head_valid && lane0_pending && (!need_hdr0 || bank0_found)
+  assign do0 = head_valid && lane0_pending && !cutting && (!need_hdr0 || bank0_found)
       && (!need_line0 || line0_found) && !(inv0 && !inv_room);
   assign lane0_finished = !head[0].valid || lane0_done_q || do0;
-  assign do1 = head_valid && head[1].valid && lane0_finished && (!need_hdr1 || bank1_found)
-      && (!need_line1 || line1_found) && !(inv1 && (!inv_room || inv0));
+  assign do1 = head_valid && head[1].valid && lane0_finished && !cutting
+      && (!need_hdr1 || bank1_found) && (!need_line1 || line1_found)
+      && !(inv1 && (!inv_room || inv0));
   assign head_pop = head_valid && lane0_finished && (!head[1].valid || do1);
 
   always_comb begin
@@ -302,19 +313,75 @@ module fdl_rx_alloc
     end
   end
 
-  // Open TLP and last line of each lane
+  // Link down cut. The unpacker offers nothing while the link is down, so an
+  // open TLP is finished once its lane FIFO holds none of its beats. The
+  // doomed bit keeps that knowledge past the link down, for beats that were
+  // still queued when it ended. Lane 0 is cut first, and nothing is allocated
+  // in a cutting cycle, so the record patch has its header bank to itself.
+  logic [1:0] doomed_q;
+  logic [1:0][2:0] open_lines_q;
+  logic [1:0] lane_continues;
+  logic [1:0] cut;
+  logic cut_valid_q;
+  logic cut_lane_q;
+  logic [2:0] cut_lines_q;
+
+  assign lane_continues[0] = head_valid && lane0_pending && !head[0].beat.sop;
+  assign lane_continues[1] = head_valid && head[1].valid && !head[1].beat.sop;
+  assign cut[0] = open_valid_q[0] && doomed_q[0] && !lane_continues[0];
+  assign cut[1] = open_valid_q[1] && doomed_q[1] && !lane_continues[1] && !cut[0];
+  assign cutting = |cut;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cut_valid_q <= 1'b0;
+      cut_lane_q  <= 1'b0;
+      cut_lines_q <= '0;
+    end else begin
+      cut_valid_q <= cutting;
+      cut_lane_q  <= cut[1];
+      cut_lines_q <= open_lines_q[cut[1]];
+    end
+  end
+
+  assign cut_valid_o = cut_valid_q;
+  assign cut_lane_o  = cut_lane_q;
+  assign cut_lines_o = cut_lines_q;
+
+  // Open TLP, its lines so far and last line of each lane
   for (genvar lane = 0; lane < 2; lane++) begin : gen_lane_state
+    logic open_d;
+
+    always_comb begin
+      open_d = open_valid_q[lane];
+      if (cut[lane]) begin
+        open_d = 1'b0;
+      end else if (lane_do[lane]) begin
+        open_d = !lane_beat[lane].eop;
+      end
+    end
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         open_valid_q[lane] <= 1'b0;
+        doomed_q[lane]     <= 1'b0;
+      end else begin
+        open_valid_q[lane] <= open_d;
+        doomed_q[lane]     <= open_d && (doomed_q[lane] || link_down_i);
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
         open_slot_q[lane]  <= '0;
+        open_lines_q[lane] <= '0;
         prev_line_q[lane]  <= '0;
       end else if (lane_do[lane]) begin
-        if (lane_beat[lane].sop && !lane_beat[lane].eop) begin
-          open_valid_q[lane] <= 1'b1;
+        if (lane_beat[lane].sop) begin
           open_slot_q[lane]  <= lane_slot[lane];
-        end else if (lane_beat[lane].eop) begin
-          open_valid_q[lane] <= 1'b0;
+          open_lines_q[lane] <= 3'(lane_write[lane]);
+        end else begin
+          open_lines_q[lane] <= open_lines_q[lane] + 3'(lane_write[lane]);
         end
         if (lane_write[lane]) begin
           prev_line_q[lane] <= lane_new_line[lane];
@@ -378,6 +445,9 @@ module fdl_rx_alloc
       if (enq1) begin
         hdr_bank_written_o[bank1] <= 1'b1;
       end
+      if (cutting) begin
+        hdr_bank_written_o[open_slot_q[cut[1]][RX_HDR_BANK_W-1:0]] <= 1'b1;
+      end
     end
   end
 
@@ -394,9 +464,9 @@ module fdl_rx_alloc
   `FDL_ASSERT(HeaderSpaceCovered, enq0 |-> bank0_found)
   // Credits cover every arrival, so only banks that are read hold a line back
   `FDL_ASSERT(LineSpaceCovered, head_valid && need_line0 |-> |(~line_free_empty))
-  `FDL_ASSERT(
-      NoStuckArrival,
-      head_valid && lane0_pending && (!need_line0 || line0_found) && !(inv0 && !inv_room) |-> do0)
+  `FDL_ASSERT(NoStuckArrival,
+              head_valid && lane0_pending && !cutting && (!need_line0 || line0_found)
+              && !(inv0 && !inv_room) |-> do0)
   `FDL_ASSERT(Lane0StartsWhenClosed, head_valid && need_hdr0 |-> !open_valid_q[0])
   `FDL_ASSERT(Lane1StartsWhenClosed, head_valid && need_hdr1 |-> !open_valid_q[1])
   `FDL_ASSERT(Lane0ContinuesOpen,
@@ -409,5 +479,8 @@ module fdl_rx_alloc
   `FDL_COVER(TwoLineWrites, write0 && write1)
   `FDL_COVER(LineWaitsForRead, head_valid && lane0_pending && need_line0 && !line0_found)
   `FDL_COVER(BothLanesOpen, open_valid_q == 2'b11)
+  `FDL_COVER(LaneCutOff, cutting)
+  `FDL_COVER(BothLanesCutOff, cut_valid_q && cut[1])
+  `FDL_COVER(CutWhileNewStartWaits, cut[0] && head_valid && need_hdr0)
 
 endmodule

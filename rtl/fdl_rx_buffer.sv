@@ -1,7 +1,9 @@
 // Receive buffer for posted and non-posted request TLPs.
 // Headers and payload lines sit in banked one-port stores and are linked into
 // one queue per class and VC. Arrivals on both request lanes, each with its
-// own payload line, are allocated and linked in link order. Two engines
+// own payload line, are allocated and linked in link order. A TLP that link
+// down cuts off is kept with the lines it has and dropped at its queue head,
+// which frees them and returns its credits. Two engines
 // (posted, non-posted) dispatch each queue in order to the AXI manager, the
 // function manager, the message port, the ATC or a UR completion, and every
 // departure returns its credits. This module only wires its parts: the input
@@ -135,9 +137,14 @@ module fdl_rx_buffer #(
   logic [1:0][RX_LINE_IDX_W-1:0] chain_from;
   logic [1:0][RX_LINE_IDX_W-1:0] chain_to;
 
+  logic cut_valid;
+  logic cut_lane;
+  logic [2:0] cut_lines;
+
   fdl_rx_alloc u_alloc (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
+      .link_down_i       (link_down_i),
       .head_i            (head),
       .head_valid_i      (head_valid),
       .head_pop_o        (head_pop),
@@ -159,6 +166,9 @@ module fdl_rx_buffer #(
       .hdr_bank_written_o(hdr_bank_written),
       .open_valid_o      (open_valid),
       .open_slot_o       (open_slot),
+      .cut_valid_o       (cut_valid),
+      .cut_lane_o        (cut_lane),
+      .cut_lines_o       (cut_lines),
       .line_write_o      (line_write),
       .line_write_bank_o (line_write_bank),
       .chain_o           (chain),
@@ -249,6 +259,9 @@ module fdl_rx_buffer #(
       .hdr_bank_written_i(hdr_bank_written),
       .open_valid_i      (open_valid),
       .open_slot_i       (open_slot),
+      .cut_valid_i       (cut_valid),
+      .cut_lane_i        (cut_lane),
+      .cut_lines_i       (cut_lines),
       .queue_head_i      (queue_head),
       .queue_count_i     (queue_count),
       .dequeue_o         (dequeue),

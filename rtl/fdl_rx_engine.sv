@@ -85,7 +85,7 @@ module fdl_rx_engine #(
 
   assign cur_valid = rec_valid_i[cur_vc];
   assign cur_rec = rec_i[cur_vc];
-  assign num_lines = tlp_num_lines(cur_rec.hdr);
+  assign num_lines = cur_rec.cut_off ? cur_rec.cut_lines : tlp_num_lines(cur_rec.hdr);
   assign first_beat = !active_q;
   assign has_line = (num_lines != 3'd0);
   assign last_beat = !has_line || (beat_q == num_lines - 3'd1);
@@ -115,6 +115,10 @@ module fdl_rx_engine #(
         TLP_INV_REQ: head_route = ROUTE_INV;
         default: head_route = ROUTE_MSG;
       endcase
+    end
+    if (cur_rec.cut_off) begin
+      head_route   = ROUTE_DROP;
+      head_log_err = 1'b0;
     end
   end
 
@@ -232,8 +236,10 @@ module fdl_rx_engine #(
   `FDL_ASSERT(HeldVcStaysValid, active_q |-> rec_valid_i[vc_q])
   `FDL_ASSERT(BeatInRange, active_q |-> beat_q < tlp_num_lines(rec_i[vc_q].hdr))
   `FDL_ASSERT(GrantOnlyOnRequest, line_gnt_i |-> line_req_o)
+  `FDL_ASSERT(CutShort, cur_valid && cur_rec.cut_off |-> num_lines < tlp_num_lines(cur_rec.hdr))
   `FDL_ASSERT_KNOWN(RouteKnown, !cur_valid || !$isunknown(cur_route))
   `FDL_COVER(BothVcsWaiting, !active_q && rec_valid_i == 2'b11)
   `FDL_COVER(MultiLineTlp, emit && !first_beat && last_beat)
+  `FDL_COVER(CutOffDropped, emit && first_beat && cur_rec.cut_off)
 
 endmodule

@@ -2,7 +2,8 @@
 // of every queued TLP, each with its list of free slots. Each cycle the posted
 // side and the non-posted side may each read the head record of one queue,
 // from different banks and never from a bank being written, into a small
-// record FIFO per queue that the dispatch engines take from.
+// record FIFO per queue that the dispatch engines take from. The record of a
+// TLP that link down cut off is written again with its cut mark.
 
 `include "fdl_assert.svh"
 
@@ -28,6 +29,11 @@ module fdl_rx_hdr_store
     // TLPs still arriving on each lane, whose records may not be read yet
     input logic [1:0]                open_valid_i,
     input logic [1:0][RX_SLOT_W-1:0] open_slot_i,
+
+    // Open TLP cut off by link down
+    input logic       cut_valid_i,
+    input logic       cut_lane_i,
+    input logic [2:0] cut_lines_i,
 
     // Queue heads
     input  logic [RX_NUM_QUEUES-1:0][  RX_SLOT_W-1:0] queue_head_i,
@@ -178,12 +184,41 @@ module fdl_rx_hdr_store
     end
   end
 
+  // Last record written on each lane, which is the open TLP's own. The patch
+  // always has its bank alone, because nothing is allocated as a lane is cut.
+  rx_hdr_write_t [1:0] last_write_q;
+  rx_hdr_write_t patch;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned lane = 0; lane < 2; lane++) begin
+      if (hdr_write_valid_q[lane]) begin
+        last_write_q[lane] <= hdr_write_q[lane];
+      end
+    end
+  end
+
+  always_comb begin
+    patch = last_write_q[cut_lane_i];
+    patch.rec.cut_off = 1'b1;
+    patch.rec.cut_lines = cut_lines_i;
+  end
+
+  `FDL_ASSERT(PatchAlone, cut_valid_i |-> hdr_write_valid_q == '0)
+  `FDL_ASSERT(PatchOpenSlot,
+              cut_valid_i |-> {patch.addr, patch.bank} == open_slot_q[cut_lane_i])
+
   for (genvar b = 0; b < RX_HDR_BANKS; b++) begin : gen_hdr_bank
     logic write_sel;
     logic write_lane;
+    logic write_patch;
+    logic [RX_HDR_ADDR_W-1:0] write_addr;
+    rx_rec_t write_rec;
     assign write_lane = hdr_write_valid_q[1] && hdr_write_q[1].bank == RX_HDR_BANK_W'(b);
-    assign write_sel = write_lane
+    assign write_patch = cut_valid_i && patch.bank == RX_HDR_BANK_W'(b);
+    assign write_sel = write_lane || write_patch
         || (hdr_write_valid_q[0] && hdr_write_q[0].bank == RX_HDR_BANK_W'(b));
+    assign write_addr = write_patch ? patch.addr : hdr_write_q[write_lane].addr;
+    assign write_rec = write_patch ? patch.rec : hdr_write_q[write_lane].rec;
 
     fdl_rx_free_list #(
         .DEPTH(RX_HDR_BANK_DEPTH)
@@ -205,8 +240,8 @@ module fdl_rx_hdr_store
         .clk_i  (clk_i),
         .req_i  (write_sel || hdr_bank_read[b]),
         .we_i   (write_sel),
-        .addr_i (write_sel ? hdr_write_q[write_lane].addr : hdr_read_addr[b]),
-        .wdata_i(hdr_write_q[write_lane].rec),
+        .addr_i (write_sel ? write_addr : hdr_read_addr[b]),
+        .wdata_i(write_rec),
         .rdata_o(hdr_rdata[b])
     );
 

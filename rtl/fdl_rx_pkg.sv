@@ -37,6 +37,9 @@ package fdl_rx_pkg;
     logic [RX_LINE_IDX_W-1:0] first_line;
     logic [TICKET_W-1:0]      ticket;
     logic [RX_SEQ_W-1:0]      seq;
+    // Link down cut the TLP off after this many of its lines
+    logic                     cut_off;
+    logic [2:0]               cut_lines;
   } rx_rec_t;
 
   // One lane of the input pair, with the target function of a first beat

@@ -41,6 +41,10 @@ module tb_fdl_inbound;
   // DUT
 
   logic req0_valid, req0_ready, req1_valid, req1_ready;
+  // With +cut the lanes behave as the unpacker's do: nothing is offered while
+  // the link is down, and a TLP open at link down never gets its other beats
+  logic cut_mode;
+  logic req_gate;
   rx_beat_t req0, req1;
   bar_cfg_t bar_cfg;
   func_vec_t func_in_reset, func_contained;
@@ -80,10 +84,10 @@ module tb_fdl_inbound;
   fdl_rx_buffer u_buffer (
       .clk_i           (clk),
       .rst_ni          (rst_n),
-      .req0_valid_i    (req0_valid),
+      .req0_valid_i    (req0_valid && req_gate),
       .req0_i          (req0),
       .req0_ready_o    (req0_ready),
-      .req1_valid_i    (req1_valid),
+      .req1_valid_i    (req1_valid && req_gate),
       .req1_i          (req1),
       .req1_ready_o    (req1_ready),
       .bar_cfg_i       (bar_cfg),
@@ -264,6 +268,33 @@ module tb_fdl_inbound;
   endfunction
 
   int unsigned next_tag;
+
+  assign req_gate = !(cut_mode && link_down);
+
+  // TLPs cut off by link down, by key, and the bytes their writes would have set
+  logic cut_keys[int unsigned];
+  logic cut_bytes[longint unsigned];
+  int unsigned cut_count;
+  logic [1:0] lane_open;
+
+  function automatic void cut_off(tlp_hdr_t hdr);
+    info_mem_t mem;
+    cut_keys[request_key(hdr)] = 1'b1;
+    cut_count++;
+    if (hdr.tlp_type == TLP_MWR) begin
+      mem = info_mem_t'(hdr.info);
+      for (int unsigned b = 0; b < 4 * int'(hdr.len_dw); b++) begin
+        cut_bytes[{mem.addr_dw, 2'b00} + b] = 1'b1;
+      end
+    end
+  endfunction
+
+  // A start that link down kept out goes back to the front of the stream
+  function automatic void give_back(tlp_t tlp);
+    hdr_used -= 1;
+    lines_used -= tlp_num_lines(tlp.hdr);
+    stream.push_front(tlp);
+  endfunction
 
   // Reset and link-down windows, in cycles
   string mode;
@@ -592,6 +623,7 @@ module tb_fdl_inbound;
     while (stream.size() != 0 || lane0_busy) begin
       rx_beat_t beat0;
       rx_beat_t beat1;
+      tlp_t second;
       logic use0;
       logic use1;
       int unsigned lines;
@@ -625,7 +657,6 @@ module tb_fdl_inbound;
           ) == 1) && credits_left(
               stream[0].hdr
           )) begin
-        tlp_t second;
         second = stream.pop_front();
         take_credits(second.hdr);
         use1 = 1'b1;
@@ -638,7 +669,23 @@ module tb_fdl_inbound;
       req1_valid <= use1;
       req1 <= beat1;
       @(posedge clk);
-      while ((use0 || use1) && !req0_ready) @(posedge clk);
+      while ((use0 || use1) && !req0_ready && req_gate) @(posedge clk);
+      if ((use0 || use1) && !req_gate) begin
+        if (use1) give_back(second);
+        if (use0 && beat0.sop) begin
+          give_back(cur);
+        end else if (use0) begin
+          cut_off(cur.hdr);
+        end
+        lane0_busy = 1'b0;
+        lane_open = '0;
+        while (link_down) begin
+          req0_valid <= 1'b0;
+          req1_valid <= 1'b0;
+          @(posedge clk);
+        end
+        continue;
+      end
       if ((use0 || use1) && first_accept_cycle == 0) first_accept_cycle = cycle;
       if (use0 && beat0.sop) accept_cycle[request_key(beat0.hdr)] = cycle;
       if (use1) accept_cycle[request_key(beat1.hdr)] = cycle;
@@ -655,6 +702,7 @@ module tb_fdl_inbound;
         end else begin
           beat++;
         end
+        lane_open[0] = !beat0.eop;
       end
     end
     req0_valid <= 1'b0;
@@ -674,8 +722,11 @@ module tb_fdl_inbound;
     tlp_t cur[2];
     logic busy[2];
     int unsigned beat[2];
+    int unsigned popped[2];
+    int unsigned pops;
     busy = '{1'b0, 1'b0};
     beat = '{0, 0};
+    pops = 0;
     while (stream.size() != 0 || busy[0] || busy[1]) begin
       rx_beat_t lane_beat[2];
       logic busy_now[2];
@@ -689,6 +740,7 @@ module tb_fdl_inbound;
           take_credits(cur[lane].hdr);
           busy[lane] = 1'b1;
           beat[lane] = 0;
+          popped[lane] = pops++;
         end
       end
       for (int lane = 0; lane < 2; lane++) begin
@@ -711,10 +763,31 @@ module tb_fdl_inbound;
       req1 <= lane_beat[1];
       @(posedge clk);
       if (offered) offer_cycles++;
-      while (offered && !req0_ready) begin
+      while (offered && !req0_ready && req_gate) begin
         if (lines_before <= int'(RX_DATA_CREDITS / 2)) half_full_refusals++;
         offer_cycles++;
         @(posedge clk);
+      end
+      if (offered && !req_gate) begin
+        int first;
+        first = (busy_now[0] && busy_now[1] && popped[1] < popped[0]) ? 1 : 0;
+        // Give back the later start first, so the stream keeps link order
+        for (int k = 1; k >= 0; k--) begin
+          int lane;
+          lane = (k == 0) ? first : 1 - first;
+          if (busy_now[lane] && lane_beat[lane].sop) give_back(cur[lane]);
+        end
+        for (int lane = 0; lane < 2; lane++) begin
+          if (busy_now[lane] && !lane_beat[lane].sop) cut_off(cur[lane].hdr);
+          busy[lane] = 1'b0;
+        end
+        lane_open = '0;
+        while (link_down) begin
+          req0_valid <= 1'b0;
+          req1_valid <= 1'b0;
+          @(posedge clk);
+        end
+        continue;
       end
       if (offered && first_accept_cycle == 0) first_accept_cycle = cycle;
       if (offered) last_accept_cycle = cycle;
@@ -737,6 +810,7 @@ module tb_fdl_inbound;
           end else begin
             beat[lane]++;
           end
+          lane_open[lane] = !lane_beat[lane].eop;
         end
       end
     end
@@ -992,7 +1066,8 @@ module tb_fdl_inbound;
           for (int unsigned b = 0; b < 4; b++) begin
             logic [7:0] got;
             got = lines[dw/32][32*(dw%32)+8*b+:8];
-            if (!exp.flexible && !byte_allowed(exp.addr + 4 * k + b, exp.position, got)) begin
+            if (!exp.flexible && !cut_bytes.exists(exp.addr + 4 * k + b)
+                && !byte_allowed(exp.addr + 4 * k + b, exp.position, got)) begin
               $error("completion tag %0d byte %0d: got %h", hdr.tag, 4 * k + b, got);
               errors++;
             end
@@ -1141,6 +1216,14 @@ module tb_fdl_inbound;
         end
       end
       if (inv_valid) inv_port_busy++;
+      if ((mgr_wr_valid && mgr_wr.sop && cut_keys.exists(request_key(mgr_wr.hdr)))
+          || (mgr_rd_valid && cut_keys.exists(request_key(mgr_rd.hdr)))
+          || (cfg_valid && cut_keys.exists(request_key(cfg_beat.hdr)))
+          || (msg_valid && cut_keys.exists(request_key(msg_beat.hdr)))
+          || (misc_valid && cut_keys.exists(request_key(misc_desc.hdr)))) begin
+        $error("a TLP cut off by link down reached a consumer");
+        errors++;
+      end
       if (mgr_err.valid) begin
         if (mgr_err.code != ERR_AXI_MGR_RESP) begin
           $error("AXI manager error code %0d", mgr_err.code);
@@ -1247,6 +1330,15 @@ module tb_fdl_inbound;
     end else if (mode == "linkdown") begin
       int unsigned down_cycles;
       if (!$value$plusargs("down=%d", down_cycles)) down_cycles = 4;
+      // Link down while TLPs are open, on both lanes where the traffic allows
+      if (cut_mode) begin
+        longint unsigned wait_start;
+        wait_start = cycle;
+        while (lane_open != ((num_lanes == 2) ? 2'b11 : 2'b01) && cycle < wait_start + 2000) begin
+          @(posedge clk);
+        end
+        while (lane_open == '0) @(posedge clk);
+      end
       link_down <= 1'b1;
       event_start = cycle;
       repeat (down_cycles) @(posedge clk);
@@ -1262,6 +1354,9 @@ module tb_fdl_inbound;
 
   initial begin
     if (!$value$plusargs("mode=%s", mode)) mode = "normal";
+    cut_mode = $test$plusargs("cut");
+    cut_count = 0;
+    lane_open = '0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("tlps=%d", num_tlps)) num_tlps = 2000;
     void'($urandom(seed));
@@ -1345,7 +1440,7 @@ module tb_fdl_inbound;
 
     // Final state
     foreach (ref_mem[addr]) begin
-      if (mem_byte(axi_mem, addr) != ref_mem[addr]) begin
+      if (mem_byte(axi_mem, addr) != ref_mem[addr] && !cut_bytes.exists(addr)) begin
         $error("memory byte %h: got %h expected %h", addr, mem_byte(axi_mem, addr), ref_mem[addr]);
         errors++;
         break;
@@ -1364,9 +1459,17 @@ module tb_fdl_inbound;
         errors++;
       end
     end
-    if (taken_count != num_tlps || freed_count != num_tlps) begin
-      $error("credits taken %0d freed %0d for %0d TLPs", taken_count, freed_count, num_tlps);
+    if (taken_count != num_tlps || freed_count != num_tlps || lines_used != 0) begin
+      $error("credits taken %0d freed %0d for %0d TLPs, %0d lines held", taken_count, freed_count,
+             num_tlps, lines_used);
       errors++;
+    end
+    if (cut_mode) begin
+      $display("linkdown: %0d TLPs cut off", cut_count);
+      if (cut_count == 0) begin
+        $error("no TLP was open at link down");
+        errors++;
+      end
     end
     if (mode == "normal" && ur_errors != expect_ur_errors) begin
       $error("logged %0d unsupported requests, expected %0d", ur_errors, expect_ur_errors);
