@@ -488,6 +488,14 @@ than 256 bytes or crosses a 256-byte boundary, a CfgWr is not exactly one DW,
 a completion's tag is above 575, a CplD is longer than 64 DWs, a MsgD is
 longer than 16 DWs, or the TLP is cut off by a link down.
 
+A flit in which more than eight TLPs start is malformed. The flit passed its
+CRC, so it is acked and not replayed. Its first eight TLPs are received as
+usual, and every TLP that starts after the eighth is dropped. The receiver
+does not decode those TLPs, so it returns none of their credits and logs the
+flit once as ``MALFORMED`` without a function (in ``GLOBAL_ERR_STATUS``), with
+a zero header. It counts once as a malformed TLP. The credits of the lost
+TLPs come back only when a link down initializes the counters again.
+
 Credits
 -------
 
@@ -821,6 +829,9 @@ Errors
      - Replayed and counted. Corrected groups are only counted
    * - Malformed TLP
      - Dropped, credits returned, logged on the function if known
+   * - Flit with more than eight TLP starts
+     - TLPs after the eighth dropped without credit return, flit logged once
+       without a function
    * - Request that hits no enabled BAR, or to a function in reset, contained
        or absent
      - UR for non-posted, dropped for posted, logged

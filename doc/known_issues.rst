@@ -172,9 +172,9 @@ Receive path
   write channel at one line a cycle, while the link can deliver about 1.2
   lines a cycle of them. The buffer then fills and its credits hold the peer
   back (``inbound_lanes_dense``).
-* A flit with more than eight TLP starts, which the packing rule forbids,
-  loses the starts after the eighth without an error event. Only an assertion
-  of the start finder reports it.
+* A flit with more than eight TLP starts loses the credits of the TLPs past
+  the eighth until the next link down, because the start search stops at
+  eight (``doc/interface.rst``, "Malformed TLPs").
 * The completion tracker answers the outstanding reads of a reset function
   through its sweep, one tag a cycle, within 515 cycles rather than at once. At
   link down it answers every read at once.

@@ -4,7 +4,8 @@
 // flit is the previous one's next-start pointer from the decode stage. We
 // follow the pointers over three pipeline stages of two lookups each and one
 // more beside the list, and list up to eight starts with their decode in
-// link order. Nothing chains from one flit to the next.
+// link order. Nothing chains from one flit to the next. A flit with a ninth
+// start is marked overfull, and the starts past the eighth are not listed.
 
 `include "fdl_assert.svh"
 
@@ -141,6 +142,7 @@ module fdl_tlp_start_find
     list.prev_meta = last_walk.prev_meta;
     list.dws = last_walk.dws;
     list.count = START_COUNT_W'($countones(live));
+    list.overfull = live[MAX_STARTS-1] && last_walk.meta.follow[clamp(pos[MAX_STARTS-1])];
     for (int i = 0; i < int'(MAX_STARTS); i++) begin
       list.starts[i].hdr_pos = clamp(pos[i]);
       list.starts[i].straddle = (pos[i] >= 6'(FULL_DECODE_DW));
@@ -189,9 +191,7 @@ module fdl_tlp_start_find
     end
   end
 
-  // The packing rule allows at most eight starts in a flit
-  `FDL_ASSERT(AtMostEightStarts, b_valid_q |-> !(live[MAX_STARTS-1] && last_walk.meta.follow[clamp(
-                                 pos[MAX_STARTS-1])]))
+  `FDL_COVER(OverfullFlit, push && list.overfull)
   `FDL_ASSERT(LiveIsPrefix, b_valid_q |-> ((live + 1'b1) & live) == '0)
   `FDL_ASSERT_KNOWN(StageValidKnown, walk_valid_q)
   `FDL_ASSERT(CountInRange, count_q <= 2'd2)

@@ -740,7 +740,7 @@ module fdl_tlp_unpacker
     end
   end
 
-  logic drop_slot, cut_off;
+  logic drop_slot, cut_off, overfull_event;
   err_event_t err_d, err_q;
   credit_free_t credit_free_d, credit_free_q;
   logic [NumEngines-1:0] slot_forwarded;
@@ -751,6 +751,34 @@ module fdl_tlp_unpacker
   // open port's TLP
   assign drop_slot = plan_q[1].drop;
   assign cut_off   = link_down_i && (|port_open_now);
+
+  // Overfull flits are counted as they enter the window and logged in a
+  // cycle with no other event, without a function, because their extra
+  // starts are never decoded
+  localparam int unsigned OverfullCountW = 2;
+  logic [OverfullCountW-1:0] overfull_count_q, overfull_count_d;
+  logic overfull_arrives;
+
+  assign overfull_arrives = list_pop && list_in.overfull;
+  assign overfull_event = !link_down_i && (overfull_count_q != '0) &&
+      !(plan_q[0].drop || plan_q[1].drop);
+
+  always_comb begin
+    overfull_count_d = overfull_count_q - OverfullCountW'(overfull_event);
+    if (overfull_arrives && overfull_count_d != '1) begin
+      overfull_count_d = overfull_count_d + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      overfull_count_q <= '0;
+    end else if (link_down_i) begin
+      overfull_count_q <= '0;
+    end else begin
+      overfull_count_q <= overfull_count_d;
+    end
+  end
 
   always_comb begin
     tlp_hdr_t hdr;
@@ -769,6 +797,9 @@ module fdl_tlp_unpacker
       err_d.func = req_function(hdr.req_id);
       err_d.code = cut_off ? ERR_LINK_DOWN : ERR_MALFORMED;
       err_d.hdr = hdr;
+    end else if (overfull_event) begin
+      err_d.valid = 1'b1;
+      err_d.code  = ERR_MALFORMED;
     end
   end
 
@@ -778,7 +809,7 @@ module fdl_tlp_unpacker
     tlp_class_e drop_class;
     drop_class = tlp_class(err_d.hdr.tlp_type);
     credit_free_d = '0;
-    if (err_d.valid && err_d.code == ERR_MALFORMED &&
+    if (err_d.valid && err_d.code == ERR_MALFORMED && !overfull_event &&
         (drop_class == CLASS_P || drop_class == CLASS_NP)) begin
       credit_free_d.valid = 1'b1;
       credit_free_d.is_np = (drop_class == CLASS_NP);
@@ -867,5 +898,6 @@ module fdl_tlp_unpacker
   `FDL_COVER(StartWhileOpen, plan_q[0].valid && !plan_q[0].sop && plan_q[1].valid && plan_q[1].sop)
   `FDL_COVER(StartInNextFlit, offer_go[1] && offer[1].from_nxt)
   `FDL_COVER(BothRequestLanes, req0_take && req1_take)
+  `FDL_COVER(OverfullWaits, overfull_count_q != '0 && !overfull_event)
 
 endmodule

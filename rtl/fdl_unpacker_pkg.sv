@@ -74,8 +74,10 @@ package fdl_unpacker_pkg;
 
   typedef tlp_start_t [MAX_STARTS-1:0] start_list_t;
 
-  // A flit with its TLP starts in link order
+  // A flit with its TLP starts in link order. overfull marks a flit with more
+  // starts than the list holds, which breaks the packing rule.
   typedef struct packed {
+    logic                     overfull;
     logic [START_COUNT_W-1:0] count;
     start_list_t              starts;
     straddle_meta_t           prev_meta;

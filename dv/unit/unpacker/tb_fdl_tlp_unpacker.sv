@@ -15,7 +15,8 @@ module tb_fdl_tlp_unpacker #(
     KIND_CPL,
     KIND_ATS,
     KIND_MSG,
-    KIND_BAD
+    KIND_BAD,
+    KIND_LOST
   } kind_e;
 
   class tlp_item;
@@ -312,12 +313,21 @@ module tb_fdl_tlp_unpacker #(
 
   int eight_start_flits, three_flit_tlps, straddled_headers;
 
+  // With +overfull=P a flit that has eight starts gets up to six more with
+  // probability P percent. Those break the packing rule and are lost, and the
+  // flit is logged once as malformed without a function.
+  int overfull_pct;
+  int extra_starts;
+  int overfull_flits;
+
   // A flit cannot arrive faster than a link slot, and its starts cannot be
   // sent faster than two a cycle
   real required_cycles;
 
   function automatic void close_flit();
     if (starts == MaxStarts) eight_start_flits++;
+    if (starts > MaxStarts) overfull_flits++;
+    extra_starts = 0;
     required_cycles += (real'(starts) / 2.0 > 48.0 / 25.0) ? real'(starts) / 2.0 : 48.0 / 25.0;
     for (int k = fill; k < FlitDw; k++) building.dws[k] = '0;
     flits.push_back(building);
@@ -335,11 +345,21 @@ module tb_fdl_tlp_unpacker #(
 
   function automatic void pack(tlp_item item);
     logic [3:0][31:0] hdr_dws;
-    if (fill > 0 && (starts == MaxStarts || (shape == "" && $urandom_range(99) < 3))) close_flit();
+    if (fill > 0 && starts == MaxStarts && extra_starts == 0 && $urandom_range(99) < overfull_pct) begin
+      extra_starts = $urandom_range(1, 6);
+    end
+    if (fill > 0 && ((starts >= MaxStarts && extra_starts == 0) ||
+                     (shape == "" && $urandom_range(99) < 3))) begin
+      close_flit();
+    end
     if (fill > 0 && item.kind != KIND_BAD && fill + item.wire_dw > MaxFlitsPerTlp * FlitDw) begin
       close_flit();
     end
     if (starts == 0) building.first_start = 6'(fill);
+    if (starts >= MaxStarts) begin
+      item.kind = KIND_LOST;
+      extra_starts--;
+    end
     starts++;
     if (fill > FlitDw - 4) straddled_headers++;
     if (item.kind != KIND_BAD && fill + item.wire_dw > 2 * FlitDw) three_flit_tlps++;
@@ -374,6 +394,7 @@ module tb_fdl_tlp_unpacker #(
         end
         KIND_ATS: expect_ats.push_back(item);
         KIND_MSG: expect_msg.push_back(item);
+        KIND_LOST: ;
         default:  expect_bad.push_back(item);
       endcase
     end
@@ -618,6 +639,11 @@ module tb_fdl_tlp_unpacker #(
         end
       end else if (credit_free.valid && !err.valid) begin
         fail("credit return without a dropped TLP");
+      end else if (err.valid && !err.func_known) begin
+        overfull_events++;
+        if (err.code != ERR_MALFORMED) fail("error without a function is not malformed");
+        if (err.hdr != '0) fail("overfull flit event carries a header");
+        if (credit_free.valid) fail("credit return for an overfull flit");
       end else if (err.valid) begin
         tlp_item item;
         if (expect_bad.size() == 0) begin
@@ -642,7 +668,7 @@ module tb_fdl_tlp_unpacker #(
   // Link down in mid-traffic: what was not delivered is gone, at most one TLP
   // that had started is logged as cut off, and a new flit stream follows
   int taken_posted[2];
-  int linkdown_at, cut_window, cut_events, reset_at;
+  int linkdown_at, cut_window, cut_events, reset_at, overfull_events;
   bit reset_seen;
   bit link_down_seen, cut_required;
   tlp_hdr_t open_hdrs[$];
@@ -720,7 +746,11 @@ module tb_fdl_tlp_unpacker #(
     aligned = $test$plusargs("aligned");
     if (!$value$plusargs("shape=%s", shape)) shape = "";
     bulk = $test$plusargs("bulk");
+    if (!$value$plusargs("overfull=%d", overfull_pct)) overfull_pct = 0;
     void'($urandom(seed));
+    extra_starts = 0;
+    overfull_flits = 0;
+    overfull_events = 0;
 
     num_tlps_total = 0;
     eight_start_flits = 0;
@@ -801,6 +831,13 @@ module tb_fdl_tlp_unpacker #(
     $display("unpacker: %0d eight-start flits, %0d three-flit TLPs, %0d straddled headers",
              eight_start_flits, three_flit_tlps, straddled_headers);
     if (linkdown_at > 0) $display("unpacker: %0d cut-off events", cut_events);
+    if (overfull_pct > 0) begin
+      $display("unpacker: %0d overfull flits, %0d logged", overfull_flits, overfull_events);
+      if (overfull_flits == 0) fail("stimulus made no overfull flit");
+      if (overfull_events != overfull_flits) begin
+        fail($sformatf("%0d overfull flits logged, %0d sent", overfull_events, overfull_flits));
+      end
+    end
     // The link delivers 25 flits every 48 cycles
     if ($value$plusargs(
             "min_rate=%d", min_rate_pct
