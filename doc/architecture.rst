@@ -137,7 +137,12 @@ dropped with their credits returned. Every completion carries the count of
 posted requests of its VC that came before it on the link.
 
 Both request lanes carry payload lines, so request payload can move two lines
-a cycle (``REQ1_DATA`` at 1 in ``fdl_top``).
+a cycle. A completion without data to a DMA tag takes a second completion lane
+when the first is busy or taken in the same cycle, so two completions can
+start together. The completion tracker takes that lane on an intake of its
+own, which keeps a copy of each tag's function, ends the read with SLVERR on
+a match and logs on its own error source. When both lanes carry the same tag,
+the first lane's completion is the earlier one on the link and wins.
 
 ``fdl_rx_buffer`` holds 384 headers and 256 lines in queues per class and VC,
 decodes BARs and dispatches memory requests to ``fdl_axi_mgr``, configuration

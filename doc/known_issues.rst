@@ -69,9 +69,11 @@ Failing tests
   trip to the host, as the specification allows, and the random traffic gives
   most requests a page of their own, so 84% to 90% of translated requests
   miss.
-* ``unpacker_rate_headers``: eight bare headers a flit drain at 1.97 TLPs a
-  cycle against 2, because completions to DMA tags share one completion port,
-  which takes one beat a cycle.
+* ``unpacker_rate_headers``: eight bare headers a flit now start two TLPs in
+  every cycle (1,500 cycles with two starts for 3,000 TLPs), but the test
+  measures from the first flit taken to the last beat out against 1,500
+  cycles, and the 9 cycles from a flit's arrival to its first beat come on
+  top (1,509 cycles). The test's bound has no room for that latency.
 * ``unpacker_lane1_headers_rate_dense`` and ``unpacker_lane1_headers_rate_mix``
   test the unpacker with request payload on lane 0 only (``REQ1_DATA`` 0), a
   configuration ``fdl_top`` no longer builds. It drains dense unaligned writes

@@ -10,6 +10,7 @@
 module fdl_cpl_sweep #(
     parameter int unsigned NUM_FUNCTIONS = fdl_pkg::NUM_FUNCTIONS,
     parameter int unsigned NUM_TAGS = fdl_pkg::NUM_TAGS,
+    parameter int unsigned NUM_BUSY = 5,
     parameter int unsigned TagIdxW = $clog2(NUM_TAGS)
 ) (
     input logic clk_i,
@@ -26,8 +27,8 @@ module fdl_cpl_sweep #(
     input logic [NUM_TAGS-1:0] picked_i,
 
     // Tags with a completion in progress, and a completion error this cycle
-    input logic [        2:0] cpl_busy_valid_i,
-    input logic [TagIdxW-1:0] cpl_busy_tag_i  [3],
+    input logic [ NUM_BUSY-1:0] cpl_busy_valid_i,
+    input logic [TagIdxW-1:0] cpl_busy_tag_i  [NUM_BUSY],
     input logic               err_busy_i,
 
     input fdl_pkg::cto_code_t [NUM_FUNCTIONS-1:0] cto_code_i,
@@ -232,7 +233,7 @@ module fdl_cpl_sweep #(
   // meet a completion error on err_o waits for the next round.
   always_comb begin
     cpl_busy = err_busy_i;
-    for (int i = 0; i < 3; i++) begin
+    for (int i = 0; i < int'(NUM_BUSY); i++) begin
       if (cpl_busy_valid_i[i] && cpl_busy_tag_i[i] == stage2_idx_q) begin
         cpl_busy = 1'b1;
       end

@@ -6,7 +6,8 @@
 // order the completions arrive in. Completion data waits in a two-line slot per
 // tag until the inbound posted writes ahead of it have retired, and a sweep
 // that visits one tag a cycle handles completion timeout, function reset and
-// link down.
+// link down. Completions without data may also arrive on a second port, so
+// two can end in one cycle.
 
 `include "fdl_assert.svh"
 
@@ -27,6 +28,8 @@ module fdl_cpl_tracker #(
     // Completions
     input logic                                                                cpl_valid_i,
     input fdl_pkg::rx_cpl_beat_t                                               cpl_i,
+    input logic                                                                cpl_bare_valid_i,
+    input fdl_pkg::tlp_hdr_t                                                   cpl_bare_i,
     input logic                  [fdl_pkg::NUM_VCS-1:0][fdl_pkg::TICKET_W-1:0] p_retired_i,
 
     // Requests purged before they left
@@ -45,6 +48,7 @@ module fdl_cpl_tracker #(
     input  logic                           s_axi_rready_i,
 
     output fdl_pkg::err_event_t err_o,
+    output fdl_pkg::err_event_t err_bare_o,
     output fdl_pkg::func_vec_t  func_busy_o
 );
 
@@ -278,6 +282,22 @@ module fdl_cpl_tracker #(
   logic cpl1_err_valid;
   err_code_e cpl1_err_code;
 
+  // Second intake
+  logic bare0_valid_q;
+  tlp_hdr_t bare0_q;
+  logic [TagIdxW-1:0] bare0_tag;
+  logic bare1_valid_q;
+  tlp_hdr_t bare1_hdr_q;
+  logic bare1_in_range_q;
+  logic bare1_live_q;
+  logic bare1_gen_ok_q;
+  logic [TagIdxW-1:0] bare1_tag_q;
+  logic [FUNC_W-1:0] bare1_func;
+  logic bare1_claimed;
+  logic bare1_match;
+  logic bare1_bad_status;
+  logic bare1_end;
+
   assign cpl0_tag = TagIdxW'(cpl0_q.beat.hdr.tag);
   assign cpl0_in_range = cpl0_q.beat.hdr.tag < TAG_W'(NUM_TAGS);
   assign cpl_info_read = cpl0_valid_q && cpl0_q.beat.sop;
@@ -304,7 +324,7 @@ module fdl_cpl_tracker #(
         cpl1_q <= cpl0_q;
         cpl1_in_range_q <= cpl0_in_range;
         cpl1_live_q     <= held_q[cpl0_tag] && outstanding_q[cpl0_tag] &&
-            !(cpl1_end && cpl1_tag == cpl0_tag);
+            !(cpl1_end && cpl1_tag == cpl0_tag) && !(bare1_end && bare1_tag_q == cpl0_tag);
         cpl1_gen_ok_q <= gen_q[cpl0_tag] == cpl0_q.beat.hdr.gen;
         cpl1_tag_q <= cpl0_tag;
         cpl1_slot_q <= cpl0_q.beat.sop ? 1'b0 : !cpl1_slot_q;
@@ -384,6 +404,78 @@ module fdl_cpl_tracker #(
   assign cpl1_ticket_ok = !cpl1_ticket_gap[TICKET_W-1];
   assign cpl1_waiting = cpl1_end_good && listed_q[cpl1_tag] && !ready_q[cpl1_tag] &&
       !cpl1_ticket_ok;
+
+  //--------------------------------------------------------------------------
+  // Second intake, for completions without data
+  //
+  // Such a completion always ends its read with SLVERR when it matches, so it
+  // needs only the function of its tag and writes no data. When both ports
+  // carry the same tag, the first port's completion is the earlier one on the
+  // link, so a match there, or an open completion of that tag, claims it.
+
+  assign bare0_tag = TagIdxW'(bare0_q.tag);
+
+  fdl_ram_1r1w #(
+      .WIDTH(FUNC_W),
+      .DEPTH(NUM_TAGS)
+  ) u_bare_func (
+      .clk_i  (clk_i),
+      .we_i   (alloc1_valid_q),
+      .waddr_i(alloc1_tag_q),
+      .wdata_i(alloc1_func_q),
+      .re_i   (bare0_valid_q),
+      .raddr_i(bare0_tag),
+      .rdata_o(bare1_func)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bare0_valid_q    <= 1'b0;
+      bare0_q          <= '0;
+      bare1_valid_q    <= 1'b0;
+      bare1_hdr_q      <= '0;
+      bare1_in_range_q <= 1'b0;
+      bare1_live_q     <= 1'b0;
+      bare1_gen_ok_q   <= 1'b0;
+      bare1_tag_q      <= '0;
+    end else begin
+      bare0_valid_q <= cpl_bare_valid_i;
+      if (cpl_bare_valid_i) begin
+        bare0_q <= cpl_bare_i;
+      end
+      bare1_valid_q <= bare0_valid_q;
+      if (bare0_valid_q) begin
+        bare1_hdr_q      <= bare0_q;
+        bare1_in_range_q <= bare0_q.tag < TAG_W'(NUM_TAGS);
+        bare1_live_q     <= held_q[bare0_tag] && outstanding_q[bare0_tag] &&
+            !(cpl1_end && cpl1_tag == bare0_tag) && !(bare1_end && bare1_tag_q == bare0_tag);
+        bare1_gen_ok_q   <= gen_q[bare0_tag] == bare0_q.gen;
+        bare1_tag_q      <= bare0_tag;
+      end
+    end
+  end
+
+  assign bare1_claimed = (cpl1_sop && cpl1_match && cpl1_tag_q == bare1_tag_q) ||
+      (cur_active_q && cur_tag_q == bare1_tag_q);
+  assign bare1_match = bare1_valid_q && bare1_in_range_q && bare1_live_q && bare1_gen_ok_q &&
+      !bare1_claimed && req_function(bare1_hdr_q.req_id) == bare1_func;
+  assign bare1_bad_status =
+      cpl_status_e'(bare1_hdr_q.info[$bits(cpl_status_e)-1:0]) != CPL_SC;
+  assign bare1_end = bare1_match;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_bare_o <= '0;
+    end else begin
+      err_bare_o            <= '0;
+      err_bare_o.valid      <= bare1_valid_q;
+      err_bare_o.func_known <= int'(req_function(bare1_hdr_q.req_id)) < NUM_FUNCTIONS;
+      err_bare_o.func       <= req_function(bare1_hdr_q.req_id);
+      err_bare_o.code       <= (bare1_match && bare1_bad_status) ? ERR_CPL_STATUS :
+          ERR_UNEXPECTED_CPL;
+      err_bare_o.hdr        <= bare1_hdr_q;
+    end
+  end
 
   //--------------------------------------------------------------------------
   // Completion buffer and R reader
@@ -645,13 +737,14 @@ module fdl_cpl_tracker #(
   logic sweep_answer;
   logic [NUM_TAGS-1:0] timeout_mask;
   logic [NUM_TAGS-1:0] answer_mask;
-  logic [TagIdxW-1:0] cpl_busy_tags[3];
+  logic [TagIdxW-1:0] cpl_busy_tags[5];
 
-  assign cpl_busy_tags = '{cpl0_tag, cpl1_tag, cur_tag_q};
+  assign cpl_busy_tags = '{cpl0_tag, cpl1_tag, cur_tag_q, bare0_tag, bare1_tag_q};
 
   fdl_cpl_sweep #(
       .NUM_FUNCTIONS(NUM_FUNCTIONS),
-      .NUM_TAGS     (NUM_TAGS)
+      .NUM_TAGS     (NUM_TAGS),
+      .NUM_BUSY     (5)
   ) u_sweep (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -663,7 +756,7 @@ module fdl_cpl_tracker #(
       .listed_i        (listed_q),
       .ready_i         (ready_q),
       .picked_i        (picked_q),
-      .cpl_busy_valid_i({cur_active_q, cpl1_valid_q, cpl0_valid_q}),
+      .cpl_busy_valid_i({bare1_valid_q, bare0_valid_q, cur_active_q, cpl1_valid_q, cpl0_valid_q}),
       .cpl_busy_tag_i  (cpl_busy_tags),
       .err_busy_i      (cpl1_err_valid),
       .cto_code_i      (cto_code_i),
@@ -728,8 +821,10 @@ module fdl_cpl_tracker #(
   logic [NUM_TAGS-1:0] ready_kept;
   logic [NUM_TAGS-1:0] pick_req_early;
 
-  assign cpl_end_mask = cpl1_end ? tag_bit(cpl1_tag) : '0;
-  assign cpl_bad_mask = cpl1_end_bad ? tag_bit(cpl1_tag) : '0;
+  assign cpl_end_mask = (cpl1_end ? tag_bit(cpl1_tag) : '0) |
+      (bare1_end ? tag_bit(bare1_tag_q) : '0);
+  assign cpl_bad_mask = (cpl1_end_bad ? tag_bit(cpl1_tag) : '0) |
+      (bare1_end ? tag_bit(bare1_tag_q) : '0);
   assign cpl_release_mask = (cpl1_end_good && cpl1_ticket_ok) ? tag_bit(cpl1_tag) : '0;
   assign cpl_wait_mask = cpl1_waiting ? tag_bit(cpl1_tag) : '0;
   assign done_mask = done_valid ? tag_bit(done_tag) : '0;
@@ -827,6 +922,11 @@ module fdl_cpl_tracker #(
   `FDL_ASSERT_KNOWN(RValidKnown, s_axi_rvalid_o)
   `FDL_ASSERT_KNOWN(TagValidKnown, tag_valid_o)
   `FDL_ASSERT_KNOWN(ErrValidKnown, err_o.valid)
+  `FDL_ASSERT(BareWithoutData, bare0_valid_q |-> bare0_q.tlp_type == TLP_CPL)
+  `FDL_ASSERT(BareEndsHeldTag, bare1_end |-> held_q[bare1_tag_q] && outstanding_q[bare1_tag_q])
+  `FDL_ASSERT(OneEndPerTag, !(cpl1_end && bare1_end && cpl1_tag == bare1_tag_q))
+  `FDL_COVER(TwoEnds, cpl1_end && bare1_end)
+  `FDL_COVER(BareClaimed, bare1_valid_q && bare1_claimed && bare1_in_range_q && bare1_live_q)
   `FDL_COVER(TicketHeld, cpl1_waiting)
   `FDL_COVER(TimeoutSeen, sweep_timeout_logged)
   `FDL_COVER(OrphanFreed, sweep_timeout && !listed_q[sweep_tag])

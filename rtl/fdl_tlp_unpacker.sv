@@ -8,7 +8,8 @@
 // one cycle behind, cuts headers and address-aligned lines out of the data
 // window. Request beats leave in lane pairs through a small queue,
 // completions go straight to registers, and malformed TLPs are dropped and
-// logged.
+// logged. A completion without data to a DMA tag takes a second completion
+// lane when the first is busy, so two completions can start in one cycle.
 
 `include "fdl_assert.svh"
 
@@ -34,6 +35,8 @@ module fdl_tlp_unpacker
     input  logic         req1_ready_i,
     output logic         cpl_valid_o,
     output rx_cpl_beat_t cpl_o,
+    output logic         cpl_bare_valid_o,
+    output tlp_hdr_t     cpl_bare_o,
     output logic         ats_cpl_valid_o,
     output rx_beat_t     ats_cpl_o,
     output logic         msg_cpl_valid_o,
@@ -269,7 +272,7 @@ module fdl_tlp_unpacker
   // beat, so a lane never interleaves two TLPs, and when both request lanes
   // start TLPs in one cycle lane 0 has the earlier one.
   always_comb begin
-    logic [LANE_MSG:0] held;
+    logic [LANE_CPL_BARE:0] held;
     logic [1:0] target_free;
     logic any_free, both_free;
     logic [TICKET_W-1:0] ticket;
@@ -306,8 +309,12 @@ module fdl_tlp_unpacker
             (offer_lane[c] != LANE_NONE);
       end else begin
         offer_lane[c] = offer[c].port;
-        offer_ok[c] = offer[c].avail && offer[c].data_ok && !held[offer[c].port] &&
-            (c == 0 || offer_lane[0] != offer[c].port);
+        if (offer[c].port == LANE_CPL && !offer[c].meta.has_data &&
+            (held[LANE_CPL] || (c == 1 && offer_lane[0] == LANE_CPL))) begin
+          offer_lane[c] = LANE_CPL_BARE;
+        end
+        offer_ok[c] = offer[c].avail && offer[c].data_ok && !held[offer_lane[c]] &&
+            (c == 0 || offer_lane[0] != offer_lane[c]);
       end
     end
     offer_go[0] = offer_ok[0] && target_free[0];
@@ -657,8 +664,11 @@ module fdl_tlp_unpacker
   end
 
   // Completion registers
-  logic cpl_valid_q, ats_valid_q, msg_valid_q;
+  logic cpl_valid_q, ats_valid_q, msg_valid_q, bare_valid_q;
   rx_cpl_beat_t cpl_q;
+  tlp_hdr_t bare_q;
+  logic [NumEngines-1:0] slot_is_bare;
+  logic bare_slot;
   rx_beat_t ats_q, msg_q;
   logic [NumEngines-1:0] slot_is_cpl, slot_is_ats, slot_is_msg;
   logic cpl_slot, ats_slot, msg_slot;
@@ -667,19 +677,23 @@ module fdl_tlp_unpacker
     assign slot_is_cpl[s] = plan_q[s].valid && plan_q[s].lane == LANE_CPL;
     assign slot_is_ats[s] = plan_q[s].valid && plan_q[s].lane == LANE_ATS;
     assign slot_is_msg[s] = plan_q[s].valid && plan_q[s].lane == LANE_MSG;
+    assign slot_is_bare[s] = plan_q[s].valid && plan_q[s].lane == LANE_CPL_BARE;
   end
 
   assign cpl_slot = slot_is_cpl[1];
+  assign bare_slot = slot_is_bare[1];
   assign ats_slot = slot_is_ats[1];
   assign msg_slot = slot_is_msg[1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cpl_valid_q <= 1'b0;
+      bare_valid_q <= 1'b0;
       ats_valid_q <= 1'b0;
       msg_valid_q <= 1'b0;
     end else begin
       cpl_valid_q <= (|slot_is_cpl) && !link_down_i;
+      bare_valid_q <= (|slot_is_bare) && !link_down_i;
       ats_valid_q <= (|slot_is_ats) && !link_down_i;
       msg_valid_q <= (|slot_is_msg) && !link_down_i;
     end
@@ -689,6 +703,9 @@ module fdl_tlp_unpacker
     if (|slot_is_cpl) begin
       cpl_q.beat     <= slot_beat[cpl_slot];
       cpl_q.p_ticket <= plan_q[cpl_slot].ticket;
+    end
+    if (|slot_is_bare) begin
+      bare_q <= slot_hdr[bare_slot];
     end
     if (|slot_is_ats) begin
       ats_q <= slot_beat[ats_slot];
@@ -700,6 +717,8 @@ module fdl_tlp_unpacker
 
   assign cpl_valid_o = cpl_valid_q;
   assign cpl_o = cpl_q;
+  assign cpl_bare_valid_o = bare_valid_q;
+  assign cpl_bare_o = bare_q;
   assign ats_cpl_valid_o = ats_valid_q;
   assign ats_cpl_o = ats_q;
   assign msg_cpl_valid_o = msg_valid_q;
@@ -898,6 +917,11 @@ module fdl_tlp_unpacker
   `FDL_COVER(StartWhileOpen, plan_q[0].valid && !plan_q[0].sop && plan_q[1].valid && plan_q[1].sop)
   `FDL_COVER(StartInNextFlit, offer_go[1] && offer[1].from_nxt)
   `FDL_COVER(BothRequestLanes, req0_take && req1_take)
+  `FDL_COVER(BothCompletionLanes, cpl_valid_q && bare_valid_q)
+  for (genvar s = 0; s < NumEngines; s++) begin : gen_bare_check
+    `FDL_ASSERT(BareLaneOneBeat,
+                slot_is_bare[s] |-> plan_q[s].sop && plan_q[s].eop && !plan_q[s].data_valid)
+  end
   `FDL_COVER(OverfullWaits, overfull_count_q != '0 && !overfull_event)
 
 endmodule

@@ -131,7 +131,7 @@ module fdl_top #(
 
   import fdl_pkg::*;
 
-  localparam int unsigned NUM_ERR_SOURCES = 8;
+  localparam int unsigned NUM_ERR_SOURCES = 9;
   localparam int unsigned STAT_INC_W = 4;
 
   // Link state
@@ -283,6 +283,8 @@ module fdl_top #(
   logic                                                       req1_ready;
   logic                                                       cpl_valid;
   rx_cpl_beat_t                                               cpl;
+  logic                                                       cpl_bare_valid;
+  tlp_hdr_t                                                   cpl_bare;
   logic                                                       ats_cpl_valid;
   rx_beat_t                                                   ats_cpl;
   logic                                                       msg_cpl_valid;
@@ -638,6 +640,8 @@ module fdl_top #(
       .req1_ready_i   (req1_ready),
       .cpl_valid_o    (cpl_valid),
       .cpl_o          (cpl),
+      .cpl_bare_valid_o(cpl_bare_valid),
+      .cpl_bare_o     (cpl_bare),
       .ats_cpl_valid_o(ats_cpl_valid),
       .ats_cpl_o      (ats_cpl),
       .msg_cpl_valid_o(msg_cpl_valid),
@@ -659,6 +663,8 @@ module fdl_top #(
       .tag_req_i       (tag_req),
       .cpl_valid_i     (cpl_valid),
       .cpl_i           (cpl),
+      .cpl_bare_valid_i(cpl_bare_valid),
+      .cpl_bare_i      (cpl_bare),
       .p_retired_i     (p_retired),
       .np_purge_valid_i(np_purge_valid),
       .np_purge_tag_i  (np_purge_tag),
@@ -672,6 +678,7 @@ module fdl_top #(
       .s_axi_rvalid_o  (s_axi_rvalid_o),
       .s_axi_rready_i  (s_axi_rready_i),
       .err_o           (err_event[1]),
+      .err_bare_o      (err_event[8]),
       .func_busy_o     (busy_tracker)
   );
 

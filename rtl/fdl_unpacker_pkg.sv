@@ -24,7 +24,9 @@ package fdl_unpacker_pkg;
     LANE_REQ1 = 3'd2,
     LANE_CPL  = 3'd3,
     LANE_ATS  = 3'd4,
-    LANE_MSG  = 3'd5
+    LANE_MSG  = 3'd5,
+    // Second completion lane, for completions without data to DMA tags
+    LANE_CPL_BARE = 3'd6
   } unpack_lane_e;
 
   // Header decode at one DW position; first_last is the last DW, counted from

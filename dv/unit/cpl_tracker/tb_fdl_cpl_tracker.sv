@@ -60,6 +60,8 @@ module tb_fdl_cpl_tracker #(
   dma_tag_req_t tag_req = '0;
   logic cpl_valid = 1'b0;
   rx_cpl_beat_t cpl = '0;
+  logic cpl_bare_valid = 1'b0;
+  tlp_hdr_t cpl_bare = '0;
   logic [NUM_VCS-1:0][TICKET_W-1:0] p_retired = '0;
   logic np_purge_valid = 1'b0;
   logic [TAG_W-1:0] np_purge_tag = '0;
@@ -73,6 +75,7 @@ module tb_fdl_cpl_tracker #(
   logic rvalid;
   logic rready = 1'b0;
   err_event_t err;
+  err_event_t err_bare;
   func_vec_t func_busy;
 
   fdl_cpl_tracker #(
@@ -88,6 +91,8 @@ module tb_fdl_cpl_tracker #(
       .tag_req_i       (tag_req),
       .cpl_valid_i     (cpl_valid),
       .cpl_i           (cpl),
+      .cpl_bare_valid_i(cpl_bare_valid),
+      .cpl_bare_i      (cpl_bare),
       .p_retired_i     (p_retired),
       .np_purge_valid_i(np_purge_valid),
       .np_purge_tag_i  (np_purge_tag),
@@ -101,6 +106,7 @@ module tb_fdl_cpl_tracker #(
       .s_axi_rvalid_o  (rvalid),
       .s_axi_rready_i  (rready),
       .err_o           (err),
+      .err_bare_o      (err_bare),
       .func_busy_o     (func_busy)
   );
 
@@ -336,6 +342,52 @@ module tb_fdl_cpl_tracker #(
     send_beat++;
   endtask
 
+  // With +bare=P, a UR completion goes on the second port in P percent of
+  // the cycles where one is due, beside whatever the first port sends
+  int unsigned bare_percent = 0;
+  int unsigned bare_sent = 0;
+  int unsigned bare_beside = 0;
+
+  task automatic drive_bare();
+    int unsigned pick;
+    int unsigned index;
+    bit found;
+    chunk_t c;
+    info_cpl_t info;
+    cpl_bare_valid = 1'b0;
+    if (!allow_cpl || bare_percent == 0 || $urandom_range(99) >= bare_percent) return;
+    found = 1'b0;
+    foreach (pending_cpl[i]) begin
+      index = pending_cpl[i];
+      if (!found && chunks[index].kind == KIND_UR && chunks[index].send_cycle <= cycle &&
+          !block_function[chunks[index].func]) begin
+        found = 1'b1;
+        pick  = i;
+      end
+    end
+    if (!found) return;
+    index = pending_cpl[pick];
+    pending_cpl.delete(pick);
+    chunks[index].cpl_sent = 1'b1;
+    chunks[index].ticket = posted[chunks[index].vc];
+    c = chunks[index];
+    info = '0;
+    info.status = CPL_UR;
+    info.completer = FUNC_W'(c.func);
+    cpl_bare = '0;
+    cpl_bare.tlp_type = TLP_CPL;
+    cpl_bare.len_dw = LEN_W'(c.len_dw);
+    cpl_bare.vc = c.vc[0];
+    cpl_bare.gen = GEN_W'(c.gen);
+    cpl_bare.req_id = 16'(c.func);
+    cpl_bare.tag = TAG_W'(c.tag);
+    cpl_bare.info = 64'(info);
+    cpl_bare_valid = 1'b1;
+    bare_sent++;
+    if (cpl_valid) bare_beside++;
+    if (live_tag.exists(c.tag) && live_tag[c.tag] == index) live_tag.delete(c.tag);
+  endtask
+
   task automatic drive_purge();
     int unsigned index;
     np_purge_valid = 1'b0;
@@ -369,6 +421,7 @@ module tb_fdl_cpl_tracker #(
     if (rst_n) begin
       drive_alloc();
       drive_cpl();
+      drive_bare();
       drive_purge();
       drive_tickets();
       rready = $urandom_range(99) < rready_percent;
@@ -436,14 +489,24 @@ module tb_fdl_cpl_tracker #(
     end
   end
 
-  // Error events
+  // Error events of both ports
   always @(posedge clk) begin
-    if (rst_n && err.valid) begin
-      if (seen_err.exists(err.code)) seen_err[err.code]++;
-      else seen_err[err.code] = 1;
-      if (!err.func_known || int'(err.func) >= NumFunctions) begin
-        $error("error event with function %0d", err.func);
-        errors++;
+    if (rst_n) begin
+      if (err.valid) begin
+        if (seen_err.exists(err.code)) seen_err[err.code]++;
+        else seen_err[err.code] = 1;
+        if (!err.func_known || int'(err.func) >= NumFunctions) begin
+          $error("error event with function %0d", err.func);
+          errors++;
+        end
+      end
+      if (err_bare.valid) begin
+        if (seen_err.exists(err_bare.code)) seen_err[err_bare.code]++;
+        else seen_err[err_bare.code] = 1;
+        if (!err_bare.func_known || int'(err_bare.func) >= NumFunctions) begin
+          $error("second port error event with function %0d", err_bare.func);
+          errors++;
+        end
       end
     end
   end
@@ -617,6 +680,7 @@ module tb_fdl_cpl_tracker #(
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     // Few tags wait long for their timeouts, so the small build runs longer
     if (!$value$plusargs("cycles=%d", cycles)) cycles = (NUM_TAGS < 64) ? 60000 : 30000;
+    if (!$value$plusargs("bare=%d", bare_percent)) bare_percent = 0;
     void'($urandom(seed));
     for (int f = 0; f < NumFunctions; f++) begin
       cto_code[f] = (f == ResetFunction) ? cto_code_t'(ResetCto) :
@@ -675,6 +739,14 @@ module tb_fdl_cpl_tracker #(
     if (gen_drops == 0 || reuse_drops == 0) begin
       $error("%0d late completions sent, %0d to a reused tag", gen_drops, reuse_drops);
       errors++;
+    end
+    if (bare_percent != 0) begin
+      $display("second port: %0d completions, %0d beside one on the first port", bare_sent,
+               bare_beside);
+      if (bare_beside == 0) begin
+        $error("no two completions arrived in one cycle");
+        errors++;
+      end
     end
     if (errors != 0) $fatal(1, "%0d errors, %0d R beats checked", errors, beats_checked);
     if (!$value$plusargs("test_name=%s", run_name)) run_name = TEST_NAME;

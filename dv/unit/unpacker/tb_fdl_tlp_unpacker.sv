@@ -443,8 +443,9 @@ module tb_fdl_tlp_unpacker #(
   flit_body_t flit;
   logic req0_valid, req0_ready, req1_valid, req1_ready;
   rx_beat_t req0, req1, ats_cpl, msg_cpl;
-  logic cpl_valid, ats_cpl_valid, msg_cpl_valid;
+  logic cpl_valid, ats_cpl_valid, msg_cpl_valid, cpl_bare_valid;
   rx_cpl_beat_t cpl;
+  tlp_hdr_t cpl_bare;
   err_event_t err;
   credit_free_t credit_free;
   stat_vec_t stat;
@@ -466,6 +467,8 @@ module tb_fdl_tlp_unpacker #(
       .req1_ready_i   (req1_ready),
       .cpl_valid_o    (cpl_valid),
       .cpl_o          (cpl),
+      .cpl_bare_valid_o(cpl_bare_valid),
+      .cpl_bare_o     (cpl_bare),
       .ats_cpl_valid_o(ats_cpl_valid),
       .ats_cpl_o      (ats_cpl),
       .msg_cpl_valid_o(msg_cpl_valid),
@@ -514,10 +517,11 @@ module tb_fdl_tlp_unpacker #(
   int errors;
   int cycles;
   int checked_req, checked_cpl, checked_ats, checked_msg, checked_bad;
+  int bare_seen;
   int pairs_seen, two_starts_seen, beats_seen, first_flit_cycle, last_flit_cycle, last_out_cycle;
   int span;
-  tlp_item open_item[5];
-  int open_beat[5];
+  tlp_item open_item[6];
+  int open_beat[6];
 
   task automatic fail(string what);
     errors++;
@@ -601,9 +605,22 @@ module tb_fdl_tlp_unpacker #(
         check_beat(1, expect_req, req1, 0, 0);
       end
       if (req0_valid && req0_ready && req1_valid && req1_ready && req0.sop) pairs_seen++;
+      // Completions start in link order, and the second lane's is the later
+      // of two that start together
       if (cpl_valid) begin
         check_beat(2, expect_cpl, cpl.beat, int'(cpl.p_ticket), 1);
         checked_cpl += cpl.beat.eop;
+      end
+      // The second lane carries only the header of a completion without data
+      if (cpl_bare_valid) begin
+        rx_beat_t bare_beat;
+        bare_beat = '0;
+        bare_beat.hdr = cpl_bare;
+        bare_beat.sop = 1'b1;
+        bare_beat.eop = 1'b1;
+        check_beat(5, expect_cpl, bare_beat, 0, 0);
+        checked_cpl++;
+        bare_seen++;
       end
       if (ats_cpl_valid) begin
         check_beat(3, expect_ats, ats_cpl, 0, 0);
@@ -614,11 +631,11 @@ module tb_fdl_tlp_unpacker #(
         checked_msg += msg_cpl.eop;
       end
       if ((req0_valid && req0_ready) || (req1_valid && req1_ready) || cpl_valid || ats_cpl_valid ||
-          msg_cpl_valid || err.valid) begin
+          msg_cpl_valid || cpl_bare_valid || err.valid) begin
         last_out_cycle = cycles;
       end
       beats_seen += int'(req0_valid && req0_ready) + int'(req1_valid && req1_ready) +
-          int'(cpl_valid) + int'(ats_cpl_valid) + int'(msg_cpl_valid);
+          int'(cpl_valid) + int'(ats_cpl_valid) + int'(msg_cpl_valid) + int'(cpl_bare_valid);
       if (flit_valid && flit_ready) begin
         if (first_flit_cycle == 0) first_flit_cycle = cycles;
         last_flit_cycle = cycles;
@@ -658,7 +675,7 @@ module tb_fdl_tlp_unpacker #(
           checked_bad++;
         end
       end
-      if ((int'(cpl_valid) + int'(ats_cpl_valid) + int'(msg_cpl_valid) +
+      if ((int'(cpl_valid) + int'(ats_cpl_valid) + int'(msg_cpl_valid) + int'(cpl_bare_valid) +
            int'(req0_valid && req0_ready && req0.sop) + int'(req1_valid && req1_ready)) >= 2) begin
         two_starts_seen++;
       end
@@ -763,6 +780,7 @@ module tb_fdl_tlp_unpacker #(
 
     errors = 0;
     cycles = 0;
+    bare_seen = 0;
     flit_index = 0;
     flit_valid = 1'b0;
     flit = '0;
@@ -794,7 +812,8 @@ module tb_fdl_tlp_unpacker #(
     while (cycles < max_cycles && !(flit_index == flits.size() && expect_req.size() == 0 &&
            expect_cpl.size() == 0 && expect_ats.size() == 0 && expect_msg.size() == 0 &&
            expect_bad.size() == 0 && open_item[0] == null && open_item[1] == null &&
-           open_item[2] == null && open_item[3] == null && open_item[4] == null)) begin
+           open_item[2] == null && open_item[3] == null && open_item[4] == null &&
+           open_item[5] == null)) begin
       @(posedge clk);
     end
     repeat (20) @(posedge clk);
@@ -816,8 +835,8 @@ module tb_fdl_tlp_unpacker #(
 
     $display("unpacker: %0d cycles, %0d requests, %0d completions, %0d ats, %0d msg, %0d malformed",
              cycles, checked_req, checked_cpl, checked_ats, checked_msg, checked_bad);
-    $display("unpacker: %0d cycles with two or more starts, %0d lane pairs", two_starts_seen,
-             pairs_seen);
+    $display("unpacker: %0d cycles with two or more starts, %0d lane pairs, %0d on the second completion lane",
+             two_starts_seen, pairs_seen, bare_seen);
     if (linkdown_at > 0 && reset_at == 0 && !link_down_seen) fail("link down never happened");
     if (reset_at > 0 && !reset_seen) fail("reset never happened");
     if (!bulk && shape == "" && (eight_start_flits == 0 || three_flit_tlps == 0 || straddled_headers == 0)) begin
