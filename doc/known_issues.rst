@@ -74,10 +74,6 @@ Failing tests
   measures from the first flit taken to the last beat out against 1,500
   cycles, and the 9 cycles from a flit's arrival to its first beat come on
   top (1,509 cycles). The test's bound has no room for that latency.
-* ``unpacker_lane1_headers_rate_dense`` and ``unpacker_lane1_headers_rate_mix``
-  test the unpacker with request payload on lane 0 only (``REQ1_DATA`` 0), a
-  configuration ``fdl_top`` no longer builds. It drains dense unaligned writes
-  at 0.43 flits a cycle and the mix at 81% of the link bound.
 
 Missed targets
 --------------

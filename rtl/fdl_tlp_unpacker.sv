@@ -16,11 +16,7 @@
 module fdl_tlp_unpacker
   import fdl_pkg::*;
   import fdl_unpacker_pkg::*;
-#(
-    // Request lane 1 carries payload lines as lane 0 does. With 0 it carries
-    // requests without payload only.
-    parameter bit REQ1_DATA = 1'b1
-) (
+(
     input  logic         clk_i,
     input  logic         rst_ni,
     input  logic         flit_valid_i,
@@ -301,8 +297,7 @@ module fdl_tlp_unpacker
       end else if (offer[c].is_req) begin
         if (!held[LANE_REQ0] && (c == 0 || offer_lane[0] != LANE_REQ0)) begin
           offer_lane[c] = LANE_REQ0;
-        end else if (!held[LANE_REQ1] && (c == 0 || offer_lane[0] != LANE_REQ1) &&
-                     (REQ1_DATA || !offer[c].meta.has_data)) begin
+        end else if (!held[LANE_REQ1] && (c == 0 || offer_lane[0] != LANE_REQ1)) begin
           offer_lane[c] = LANE_REQ1;
         end
         offer_ok[c] = offer[c].avail && offer[c].data_ok && req_room &&
@@ -884,12 +879,6 @@ module fdl_tlp_unpacker
       SlotLanesDiffer,
       plan_q[0].valid && plan_q[1].valid && !plan_q[0].drop && !plan_q[1].drop |-> plan_q[0].lane != plan_q[1].lane)
   `FDL_ASSERT(OneDropPerCycle, !(plan_q[0].drop && plan_q[1].drop))
-  if (!REQ1_DATA) begin : gen_lane1_headers
-    for (genvar s = 0; s < NumEngines; s++) begin : gen_lane1_slot
-      `FDL_ASSERT(Lane1HeadersOnly,
-                  plan_q[s].valid && plan_q[s].lane == LANE_REQ1 |-> !plan_q[s].data_valid)
-    end
-  end
   `FDL_ASSERT(EngineLineAhead, engine_q[0].open |-> engine_q[0].line <= engine_q[0].last)
   `FDL_ASSERT(
       EngineNeedInLine,

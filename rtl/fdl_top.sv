@@ -623,9 +623,7 @@ module fdl_top #(
   );
 
   // Both request lanes carry payload lines into the receive buffer
-  fdl_tlp_unpacker #(
-      .REQ1_DATA(1'b1)
-  ) u_tlp_unpacker (
+  fdl_tlp_unpacker u_tlp_unpacker (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .flit_valid_i   (rx_flit_valid),

@@ -1,8 +1,6 @@
 // Unit testbench of the TLP unpacker against its own packing model
 
-module tb_fdl_tlp_unpacker #(
-    parameter bit REQ1_DATA = 1'b1
-);
+module tb_fdl_tlp_unpacker;
   import fdl_pkg::*;
 
   localparam int FlitDw = 59;
@@ -450,9 +448,7 @@ module tb_fdl_tlp_unpacker #(
   credit_free_t credit_free;
   stat_vec_t stat;
 
-  fdl_tlp_unpacker #(
-      .REQ1_DATA(REQ1_DATA)
-  ) dut (
+  fdl_tlp_unpacker dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
       .flit_valid_i   (flit_valid),
@@ -601,7 +597,6 @@ module tb_fdl_tlp_unpacker #(
       // Lane 0 before lane 1 in one cycle
       if (req0_valid && req0_ready) check_beat(0, expect_req, req0, 0, 0);
       if (req1_valid && req1_ready) begin
-        if (!REQ1_DATA && req1.data_valid) fail("lane 1 carries data");
         check_beat(1, expect_req, req1, 0, 0);
       end
       if (req0_valid && req0_ready && req1_valid && req1_ready && req0.sop) pairs_seen++;
