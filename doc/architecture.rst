@@ -119,17 +119,19 @@ list. Each flit then reaches the planner as a list of up to eight starts in
 link order. Because every flit names its own first start, a long or malformed
 TLP never delays the start search of the flits after it.
 
-The planner works on a window of two flits with two beat engines. An engine
-holding an open TLP sends its next 128-byte line as soon as the window has all
-of its DWs, and a free engine takes the next start from the list, so two TLPs
-can be open at once and two can start in one cycle. For example, while one
-engine moves a 512-byte write through three flits a line a cycle, the other
-starts the one-DW TLPs packed behind it. A TLP keeps its lane from first beat
-to last, a lane never interleaves two TLPs, and when both request lanes start
-a TLP in the same cycle the one on lane 0 is earlier on the link. A header
-that straddles two flits is decoded from the second flit's first DWs and
-waits one cycle for that decode. The extract stage runs one cycle behind on
-its own copy of the window and cuts out headers and address-aligned lines.
+The planner (``fdl_tlp_plan``) works on a window of two flits with two beat
+engines. An engine holding an open TLP sends its next 128-byte line as soon as
+the window has all of its DWs, and a free engine takes the next start from the
+list, so two TLPs can be open at once and two can start in one cycle. For
+example, while one engine moves a 512-byte write through three flits a line a
+cycle, the other starts the one-DW TLPs packed behind it. A TLP keeps its lane
+from first beat to last, a lane never interleaves two TLPs, and when both
+request lanes start a TLP in the same cycle the one on lane 0 is earlier on
+the link. A header that straddles two flits is decoded from the second flit's
+first DWs and waits one cycle for that decode. The extract stage
+(``fdl_tlp_extract``) runs one cycle behind on its own copy of the window and
+cuts out headers and address-aligned lines. ``fdl_tlp_unpacker`` wires these
+parts and keeps the error log and the statistics.
 Requests leave through a queue of lane pairs to ``fdl_rx_buffer``,
 completions go to their owner by tag range (DMA tags, the translation range
 512 to 543 and the message-port range 544 to 575), and malformed TLPs are

@@ -61,6 +61,8 @@ rtl/fdl_rx_retire.sv
 rtl/fdl_tlp_flit_decode.sv
 rtl/fdl_tlp_start_find.sv
 rtl/fdl_tlp_hdr_decode.sv
+rtl/fdl_tlp_plan.sv
+rtl/fdl_tlp_extract.sv
 rtl/fdl_tlp_unpacker.sv
 rtl/fdl_tx_bank_alloc.sv
 rtl/fdl_tx_queues.sv

@@ -86,4 +86,28 @@ package fdl_unpacker_pkg;
     flit_dws_t                dws;
   } flit_starts_t;
 
+  // Window of two flits, plans of the two beat engines and the request pairs
+  parameter int unsigned NUM_ENGINES = 2;
+  parameter int unsigned WIN_POS_W = 8;
+  parameter int unsigned HDR_POS_W = 7;
+  parameter int unsigned PAIR_DEPTH = 3;
+  parameter int unsigned PAIR_COUNT_W = $clog2(PAIR_DEPTH + 1);
+
+  typedef logic [WIN_POS_W-1:0] win_pos_t;
+
+  // What one engine does in a cycle, for the extract stage a cycle later
+  typedef struct packed {
+    logic                valid;
+    unpack_lane_e        lane;
+    logic                sop;
+    logic                eop;
+    logic                data_valid;
+    logic                drop;
+    logic [HDR_POS_W-1:0] hdr_pos;
+    win_pos_t            line_offset;
+    logic [DW_IDX_W-1:0] lane_lo;
+    logic [DW_IDX_W-1:0] lane_hi;
+    logic [TICKET_W-1:0] ticket;
+  } slot_plan_t;
+
 endpackage

@@ -18,7 +18,8 @@ SYN_UNIT_SOURCES_fdl_credit_manager := rtl/fdl_credit_pkg.sv rtl/fdl_credit_rx.s
 SYN_UNIT_SOURCES_fdl_rx_flit_checker := rtl/fdl_crc64.sv rtl/fdl_rx_hold_buffer.sv \
   rtl/fdl_rx_flit_checker.sv
 SYN_UNIT_SOURCES_fdl_tlp_unpacker := rtl/fdl_unpacker_pkg.sv rtl/fdl_tlp_hdr_decode.sv \
-  rtl/fdl_tlp_flit_decode.sv rtl/fdl_tlp_start_find.sv rtl/fdl_tlp_unpacker.sv
+  rtl/fdl_tlp_flit_decode.sv rtl/fdl_tlp_start_find.sv rtl/fdl_tlp_plan.sv \
+  rtl/fdl_tlp_extract.sv rtl/fdl_tlp_unpacker.sv
 SYN_UNIT_SOURCES_fdl_rx_buffer := rtl/fdl_rx_pkg.sv rtl/fdl_rx_free_list.sv \
   rtl/fdl_rx_input.sv rtl/fdl_rx_alloc.sv rtl/fdl_rx_queues.sv rtl/fdl_rx_hdr_store.sv \
   rtl/fdl_rx_line_store.sv rtl/fdl_rx_stale.sv rtl/fdl_rx_retire.sv rtl/fdl_rx_engine.sv \

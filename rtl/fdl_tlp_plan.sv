@@ -1,0 +1,454 @@
+// Start window of the TLP unpacker
+//
+// The window holds the start lists of the current flit and the next one. Two
+// beat engines plan one line a cycle each: an engine with an open multi-line
+// TLP plans its next line once the window has its DWs, and a free engine
+// takes the next start, so two TLPs can start in one cycle. The plans go to
+// the extract stage, which runs a cycle behind on its own copy of the data.
+
+`include "fdl_assert.svh"
+
+module fdl_tlp_plan
+  import fdl_pkg::*;
+  import fdl_unpacker_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic link_down_i,
+
+    // Start lists from the start finder
+    input  logic         list_valid_i,
+    input  flit_starts_t list_i,
+    output logic         list_pop_o,
+
+    // Request pair queue fill, and the posted TLPs it has handed over
+    input logic [PAIR_COUNT_W-1:0]           pair_count_i,
+    input logic [NUM_VCS-1:0][TICKET_W-1:0] forwarded_i,
+
+    // Window moves and the plans of the cycle, registered
+    output logic                             shift_o,
+    output logic                             load_cur_o,
+    output logic                             load_nxt_o,
+    output slot_plan_t [NUM_ENGINES-1:0] plan_o
+);
+
+  localparam int unsigned FlitDw = FLIT_DW;
+  localparam int unsigned WindowDw = 2 * FlitDw;
+  localparam int unsigned NumEngines = NUM_ENGINES;
+  localparam int unsigned WinPosW = WIN_POS_W;
+  localparam int unsigned HdrPosW = HDR_POS_W;
+  localparam int unsigned PairDepth = PAIR_DEPTH;
+  localparam int unsigned PairCountW = PAIR_COUNT_W;
+  localparam int unsigned LaneIdxW = DW_IDX_W;
+  localparam logic [WinPosW-1:0] FlitEnd = WinPosW'(FlitDw);
+  localparam logic [WinPosW-1:0] WindowEnd = WinPosW'(WindowDw);
+
+  // A TLP start offered to the engines, resolved against the window
+  typedef struct packed {
+    logic               avail;
+    logic               from_nxt;
+    logic               data_ok;
+    logic               drop;
+    logic               is_req;
+    unpack_lane_e       port;
+    logic [HdrPosW-1:0] hdr_pos;
+    win_pos_t           line1;
+    win_pos_t           last;
+    tlp_meta_t          meta;
+  } offer_t;
+
+  typedef struct packed {
+    logic                open;
+    unpack_lane_e        lane;
+    win_pos_t            line;
+    win_pos_t            need;
+    win_pos_t            last;
+    logic [BEATS_W-1:0]  beats;
+    logic [TICKET_W-1:0] ticket;
+  } engine_t;
+
+  function automatic unpack_lane_e lane_of(unpack_dest_e dest);
+    unique case (dest)
+      DEST_CPL: return LANE_CPL;
+      DEST_ATS: return LANE_ATS;
+      DEST_MSG: return LANE_MSG;
+      DEST_REQ_DATA, DEST_REQ: return LANE_REQ0;
+      default: return LANE_NONE;
+    endcase
+  endfunction
+
+  function automatic logic is_req(unpack_lane_e lane);
+    return (lane == LANE_REQ0) || (lane == LANE_REQ1);
+  endfunction
+
+  function automatic win_pos_t min_pos(win_pos_t a, win_pos_t b);
+    return (a < b) ? a : b;
+  endfunction
+
+  // Drop the first one or two starts of a list
+  function automatic start_list_t pop_starts(start_list_t list, logic [1:0] count);
+    start_list_t result;
+    result = list;
+    for (int i = 0; i < int'(MAX_STARTS); i++) begin
+      if (count == 2'd1) begin
+        result[i] = (i + 1 < int'(MAX_STARTS)) ? list[i+1] : '0;
+      end else if (count == 2'd2) begin
+        result[i] = (i + 2 < int'(MAX_STARTS)) ? list[i+2] : '0;
+      end
+    end
+    return result;
+  endfunction
+
+  logic list_valid;
+  flit_starts_t list_in;
+  logic list_pop;
+  logic [PairCountW-1:0] pair_count;
+  logic [NUM_VCS-1:0][TICKET_W-1:0] forwarded_d;
+
+  assign list_valid = list_valid_i;
+  assign list_in = list_i;
+  assign list_pop_o = list_pop;
+  assign pair_count = pair_count_i;
+  assign forwarded_d = forwarded_i;
+
+
+  logic cur_valid_q, nxt_valid_q;
+  logic [START_COUNT_W-1:0] cur_count_q, nxt_count_q;
+  logic [START_COUNT_W-1:0] cur_count_d, nxt_count_d;
+  logic [2:0] cur_more_d, cur_more_q;
+  logic [1:0] nxt_more_d, nxt_more_q;
+  start_list_t cur_starts_q, nxt_starts_q;
+  straddle_meta_t nxt_prev_meta_q;
+  engine_t [NumEngines-1:0] engine_d, engine_q;
+  logic [NUM_VCS-1:0][TICKET_W-1:0] posted_count_d, posted_count_q;
+  slot_plan_t [NumEngines-1:0] plan_d, plan_q;
+  logic req_room, plan_has_req;
+  logic shift, load_cur, load_nxt;
+  logic cur_valid_shifted, nxt_valid_shifted;
+  logic [1:0] cur_pops, nxt_pops;
+  offer_t [1:0] offer;
+  logic [1:0] offer_go;
+  unpack_lane_e [1:0] offer_lane;
+  logic [NumEngines-1:0] engine_go;
+  win_pos_t avail_end;
+
+  // One pair entry per cycle covers both request lanes
+  logic [NumEngines-1:0] plan_req;
+
+  for (genvar s = 0; s < NumEngines; s++) begin : gen_plan_req
+    assign plan_req[s] = plan_q[s].valid && is_req(plan_q[s].lane);
+  end
+
+  assign plan_has_req = |plan_req;
+  assign req_room = (int'(pair_count) + int'(plan_has_req)) < int'(PairDepth);
+  assign avail_end = nxt_valid_q ? WindowEnd : FlitEnd;
+
+  // The next two starts in link order, from the current flit and then the
+  // next one. A header that straddles into the next flit waits until its
+  // decode has been taken from that flit. The choice reads registered flags
+  // of the start counts (bit k set for more than k starts), because a decode
+  // of the counts here would sit on the loop through the pops.
+  always_comb begin
+    tlp_start_t start;
+    logic from_nxt, exists;
+    logic nxt_index;
+    for (int c = 0; c < 2; c++) begin
+      nxt_index = (c == 1) && !cur_more_q[0];
+      if (cur_more_q[c]) begin
+        start = cur_starts_q[c];
+        from_nxt = 1'b0;
+        exists = cur_valid_q;
+      end else begin
+        start = nxt_starts_q[nxt_index];
+        from_nxt = 1'b1;
+        exists = cur_valid_q && nxt_valid_q && nxt_more_q[nxt_index];
+      end
+
+      offer[c].meta = start.meta;
+      offer[c].avail = exists && !start.straddle;
+      offer[c].from_nxt = from_nxt;
+      offer[c].data_ok = (start.need < 7'(FlitDw)) || (!from_nxt && nxt_valid_q);
+      offer[c].drop = (start.meta.dest == DEST_DROP);
+      offer[c].port = lane_of(start.meta.dest);
+      offer[c].is_req = (offer[c].port == LANE_REQ0);
+      offer[c].hdr_pos = from_nxt ? HdrPosW'(start.hdr_pos) + HdrPosW'(FlitDw) :
+          HdrPosW'(start.hdr_pos);
+      offer[c].line1 = win_pos_t'(offer[c].hdr_pos) + win_pos_t'(TLP_HDR_DW + LINE_DW) -
+          win_pos_t'(start.meta.start_dw);
+      offer[c].last = from_nxt ? start.last + FlitEnd : start.last;
+    end
+  end
+
+  // The straddling header at the end of the current flit takes its decode
+  // from the next flit a cycle before it can be offered, to keep that
+  // multiplexer off the offer path
+  start_list_t cur_patched;
+
+  always_comb begin
+    cur_patched = cur_starts_q;
+    for (int i = 0; i < int'(MAX_STARTS); i++) begin
+      if (cur_starts_q[i].straddle && nxt_valid_q) begin
+        cur_patched[i].meta = nxt_prev_meta_q[2'(cur_starts_q[i].hdr_pos-6'(FULL_DECODE_DW))];
+        cur_patched[i].need = 7'(cur_starts_q[i].hdr_pos) + 7'(cur_patched[i].meta.first_last);
+        cur_patched[i].straddle = 1'b0;
+      end
+    end
+  end
+
+  // Engines with an open TLP send their next line once its data is in the
+  // window, which can be empty while the TLP runs on into a flit that has not
+  // arrived. A free engine takes the next start, engine 0 first, and a second
+  // start goes only if the first went. A TLP keeps its lane until its last
+  // beat, so a lane never interleaves two TLPs, and when both request lanes
+  // start TLPs in one cycle lane 0 has the earlier one.
+  always_comb begin
+    logic [LANE_CPL_BARE:0] held;
+    logic [1:0] target_free;
+    logic any_free, both_free;
+    logic [TICKET_W-1:0] ticket;
+    logic [1:0] offer_ok;
+    logic [1:0] offer_engine;
+
+    held   = '0;
+    ticket = '0;
+    for (int e = 0; e < int'(NumEngines); e++) begin
+      if (engine_q[e].open) begin
+        held[engine_q[e].lane] = 1'b1;
+      end
+      engine_go[e] = engine_q[e].open && cur_valid_q && (engine_q[e].need < avail_end) &&
+          (!is_req(engine_q[e].lane) || req_room);
+    end
+    any_free = !engine_q[0].open || !engine_q[1].open;
+    both_free = !engine_q[0].open && !engine_q[1].open;
+    target_free = {both_free, any_free};
+    offer_engine[0] = engine_q[0].open;
+    offer_engine[1] = 1'b1;
+
+    for (int c = 0; c < 2; c++) begin
+      offer_lane[c] = LANE_NONE;
+      if (offer[c].drop) begin
+        offer_ok[c] = offer[c].avail && (c == 0 || !offer[0].drop);
+      end else if (offer[c].is_req) begin
+        if (!held[LANE_REQ0] && (c == 0 || offer_lane[0] != LANE_REQ0)) begin
+          offer_lane[c] = LANE_REQ0;
+        end else if (!held[LANE_REQ1] && (c == 0 || offer_lane[0] != LANE_REQ1)) begin
+          offer_lane[c] = LANE_REQ1;
+        end
+        offer_ok[c] = offer[c].avail && offer[c].data_ok && req_room &&
+            (offer_lane[c] != LANE_NONE);
+      end else begin
+        offer_lane[c] = offer[c].port;
+        if (offer[c].port == LANE_CPL && !offer[c].meta.has_data &&
+            (held[LANE_CPL] || (c == 1 && offer_lane[0] == LANE_CPL))) begin
+          offer_lane[c] = LANE_CPL_BARE;
+        end
+        offer_ok[c] = offer[c].avail && offer[c].data_ok && !held[offer_lane[c]] &&
+            (c == 0 || offer_lane[0] != offer_lane[c]);
+      end
+    end
+    offer_go[0] = offer_ok[0] && target_free[0];
+    offer_go[1] = offer_ok[1] && target_free[1] && offer_go[0];
+
+    cur_pops = 2'(offer_go[0] && !offer[0].from_nxt) + 2'(offer_go[1] && !offer[1].from_nxt);
+    nxt_pops = 2'(offer_go[0] && offer[0].from_nxt) + 2'(offer_go[1] && offer[1].from_nxt);
+
+    // Plans and engine updates
+    plan_d = '0;
+    engine_d = engine_q;
+    posted_count_d = posted_count_q;
+    for (int e = 0; e < int'(NumEngines); e++) begin
+      if (engine_go[e]) begin
+        plan_d[e].valid = 1'b1;
+        plan_d[e].lane = engine_q[e].lane;
+        plan_d[e].eop = (engine_q[e].beats == BEATS_W'(1));
+        plan_d[e].data_valid = 1'b1;
+        plan_d[e].line_offset = engine_q[e].line + win_pos_t'(LINE_DW);
+        plan_d[e].lane_lo = '0;
+        plan_d[e].lane_hi = LaneIdxW'(engine_q[e].need - engine_q[e].line);
+        plan_d[e].ticket = engine_q[e].ticket;
+        engine_d[e].open = !plan_d[e].eop;
+        engine_d[e].line = engine_q[e].line + win_pos_t'(LINE_DW);
+        engine_d[e].need =
+            min_pos(engine_q[e].line + win_pos_t'(2 * LINE_DW - 1), engine_q[e].last);
+        engine_d[e].beats = engine_q[e].beats - 1'b1;
+      end
+    end
+
+    for (int c = 0; c < 2; c++) begin
+      if (offer_go[c]) begin
+        ticket = posted_count_d[offer[c].meta.vc];
+        for (int e = 0; e < int'(NumEngines); e++) begin
+          if (offer_engine[c] == e[0]) begin
+            plan_d[e].valid = 1'b1;
+            plan_d[e].lane = offer_lane[c];
+            plan_d[e].sop = !offer[c].drop;
+            plan_d[e].drop = offer[c].drop;
+            plan_d[e].eop = (offer[c].meta.beats == BEATS_W'(1));
+            plan_d[e].data_valid = offer[c].meta.has_data && !offer[c].drop;
+            plan_d[e].hdr_pos = offer[c].hdr_pos;
+            plan_d[e].line_offset = offer[c].line1;
+            plan_d[e].lane_lo = offer[c].meta.start_dw;
+            plan_d[e].lane_hi = offer[c].meta.start_dw +
+                LaneIdxW'(offer[c].meta.first_last - 6'(TLP_HDR_DW));
+            plan_d[e].ticket = ticket;
+            if (!offer[c].drop && offer[c].meta.beats != BEATS_W'(1)) begin
+              engine_d[e].open   = 1'b1;
+              engine_d[e].lane   = offer_lane[c];
+              engine_d[e].line   = offer[c].line1;
+              engine_d[e].need   = min_pos(offer[c].line1 + win_pos_t'(LINE_DW - 1), offer[c].last);
+              engine_d[e].last   = offer[c].last;
+              engine_d[e].beats  = offer[c].meta.beats - 1'b1;
+              engine_d[e].ticket = ticket;
+            end
+          end
+        end
+        if (!offer[c].drop && offer[c].is_req && offer[c].meta.posted) begin
+          posted_count_d[offer[c].meta.vc] = posted_count_d[offer[c].meta.vc] + 1'b1;
+        end
+      end
+    end
+
+    // The current flit leaves once no start and no engine needs it. Every
+    // start of the flit is popped when it has none, when its one start is
+    // offer 0, or when its two starts are both offers.
+    shift = cur_valid_q && (!cur_more_q[0] || (!cur_more_q[1] && offer_go[0]) ||
+                            (!cur_more_q[2] && offer_go[1]));
+    for (int e = 0; e < int'(NumEngines); e++) begin
+      if (engine_d[e].open && engine_d[e].line < FlitEnd) begin
+        shift = 1'b0;
+      end
+    end
+    if (shift) begin
+      for (int e = 0; e < int'(NumEngines); e++) begin
+        engine_d[e].line = engine_d[e].line - FlitEnd;
+        engine_d[e].need = engine_d[e].need - FlitEnd;
+        engine_d[e].last = engine_d[e].last - FlitEnd;
+      end
+    end
+  end
+
+  // Window fill
+  assign cur_valid_shifted = shift ? nxt_valid_q : cur_valid_q;
+  assign nxt_valid_shifted = shift ? 1'b0 : nxt_valid_q;
+  assign load_cur = list_valid && !cur_valid_shifted;
+  assign load_nxt = list_valid && cur_valid_shifted && !nxt_valid_shifted;
+  assign list_pop = load_cur || load_nxt;
+
+  always_comb begin
+    if (load_cur) begin
+      cur_count_d = list_in.count;
+    end else if (shift) begin
+      cur_count_d = nxt_count_q - START_COUNT_W'(nxt_pops);
+    end else begin
+      cur_count_d = cur_count_q - START_COUNT_W'(cur_pops);
+    end
+    if (load_nxt) begin
+      nxt_count_d = list_in.count;
+    end else if (shift) begin
+      nxt_count_d = nxt_count_q;
+    end else begin
+      nxt_count_d = nxt_count_q - START_COUNT_W'(nxt_pops);
+    end
+    for (int k = 0; k < 3; k++) begin
+      cur_more_d[k] = cur_count_d > START_COUNT_W'(k);
+    end
+    for (int k = 0; k < 2; k++) begin
+      nxt_more_d[k] = nxt_count_d > START_COUNT_W'(k);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_valid_q    <= 1'b0;
+      nxt_valid_q    <= 1'b0;
+      cur_count_q    <= '0;
+      nxt_count_q    <= '0;
+      cur_more_q     <= '0;
+      nxt_more_q     <= '0;
+      engine_q       <= '0;
+      posted_count_q <= '0;
+      plan_q         <= '0;
+    end else if (link_down_i) begin
+      // Posted TLPs planned but never taken are flushed, so tickets restart
+      // from the count that actually reached the receive buffer
+      cur_valid_q    <= 1'b0;
+      nxt_valid_q    <= 1'b0;
+      cur_count_q    <= '0;
+      nxt_count_q    <= '0;
+      cur_more_q     <= '0;
+      nxt_more_q     <= '0;
+      engine_q       <= '0;
+      plan_q         <= '0;
+      posted_count_q <= forwarded_d;
+    end else begin
+      cur_valid_q <= load_cur || cur_valid_shifted;
+      nxt_valid_q <= load_nxt || nxt_valid_shifted;
+      cur_count_q <= cur_count_d;
+      nxt_count_q <= nxt_count_d;
+      cur_more_q  <= cur_more_d;
+      nxt_more_q  <= nxt_more_d;
+      engine_q       <= engine_d;
+      posted_count_q <= posted_count_d;
+      plan_q         <= plan_d;
+    end
+  end
+
+  // An empty current flit takes the list whether or not it is loaded, because
+  // its starts are read only while it is valid. That leaves the late shift
+  // as the last choice.
+  always_ff @(posedge clk_i) begin
+    if (shift) begin
+      cur_starts_q <= nxt_valid_q ? pop_starts(nxt_starts_q, nxt_pops) : list_in.starts;
+    end else begin
+      cur_starts_q <= cur_valid_q ? pop_starts(cur_patched, cur_pops) : list_in.starts;
+    end
+    if (load_nxt) begin
+      nxt_starts_q    <= list_in.starts;
+      nxt_prev_meta_q <= list_in.prev_meta;
+    end else begin
+      nxt_starts_q <= pop_starts(nxt_starts_q, nxt_pops);
+    end
+  end
+
+  assign shift_o = shift;
+  assign load_cur_o = load_cur;
+  assign load_nxt_o = load_nxt;
+  assign plan_o = plan_q;
+
+  // The list's DWs go to the data window, and only the straddle decode of
+  // the next flit is kept here
+  logic unused_list_fields;
+  assign unused_list_fields = ^{list_in.dws, list_in.overfull};
+
+  // ---------------------------------------------------------------------
+  // Checks
+
+  `FDL_ASSERT(
+      SlotLanesDiffer,
+      plan_q[0].valid && plan_q[1].valid && !plan_q[0].drop && !plan_q[1].drop |-> plan_q[0].lane != plan_q[1].lane)
+  `FDL_ASSERT(OneDropPerCycle, !(plan_q[0].drop && plan_q[1].drop))
+  `FDL_ASSERT(EngineLineAhead, engine_q[0].open |-> engine_q[0].line <= engine_q[0].last)
+  `FDL_ASSERT(
+      EngineNeedInLine,
+      engine_q[1].open |-> engine_q[1].need >= engine_q[1].line && engine_q[1].need < engine_q[1].line + win_pos_t'(LINE_DW))
+  `FDL_ASSERT(EngineHasBeats, engine_q[0].open |-> engine_q[0].beats != '0)
+  `FDL_ASSERT(EnginesHoldOwnLanes,
+              engine_q[0].open && engine_q[1].open |-> engine_q[0].lane != engine_q[1].lane)
+  `FDL_ASSERT(
+      CountsInList,
+      cur_count_q <= START_COUNT_W'(MAX_STARTS) && nxt_count_q <= START_COUNT_W'(MAX_STARTS))
+  `FDL_ASSERT(NextOnlyWithCurrent, nxt_valid_q |-> cur_valid_q)
+  `FDL_ASSERT(CountFlagsMatch,
+              cur_more_q == {cur_count_q > START_COUNT_W'(2), cur_count_q > START_COUNT_W'(1),
+                             cur_count_q != '0} &&
+              nxt_more_q == {nxt_count_q > START_COUNT_W'(1), nxt_count_q != '0})
+  `FDL_ASSERT_KNOWN(PlanKnown, plan_q[0].valid)
+  `FDL_COVER(TwoStartsInCycle, plan_q[0].valid && plan_q[1].valid && plan_q[0].sop && plan_q[1].sop)
+  `FDL_COVER(TwoOpenTlps, engine_q[0].open && engine_q[1].open)
+  `FDL_COVER(
+      StraddledHeader,
+      offer_go[0] && offer[0].meta.dest != DEST_DROP && offer[0].hdr_pos >= HdrPosW'(FULL_DECODE_DW) && offer[0].hdr_pos < HdrPosW'(FlitDw))
+  `FDL_COVER(StartWhileOpen, plan_q[0].valid && !plan_q[0].sop && plan_q[1].valid && plan_q[1].sop)
+  `FDL_COVER(StartInNextFlit, offer_go[1] && offer[1].from_nxt)
+
+endmodule
