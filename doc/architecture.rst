@@ -225,6 +225,13 @@ delivers a beat every cycle. Completions for DMA reads carry the
 same count as a ticket, so ``fdl_cpl_tracker`` returns read data only after
 the host writes that preceded it on the link.
 
+The tracker's parts are the completion intake of both ports
+(``fdl_cpl_intake``), the pick of ready list heads and the ARID list handoff
+(``fdl_cpl_pick``), the completion buffer (``fdl_cpl_buffer``), the R reader
+(``fdl_cpl_reader``), the ticket queues (``fdl_cpl_ticket_queue``) and the
+sweep (``fdl_cpl_sweep``). ``fdl_cpl_tracker`` keeps the allocation and the
+per-tag state.
+
 Credits
 -------
 

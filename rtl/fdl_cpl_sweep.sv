@@ -27,9 +27,9 @@ module fdl_cpl_sweep #(
     input logic [NUM_TAGS-1:0] picked_i,
 
     // Tags with a completion in progress, and a completion error this cycle
-    input logic [ NUM_BUSY-1:0] cpl_busy_valid_i,
-    input logic [TagIdxW-1:0] cpl_busy_tag_i  [NUM_BUSY],
-    input logic               err_busy_i,
+    input logic [NUM_BUSY-1:0] cpl_busy_valid_i,
+    input logic [ TagIdxW-1:0] cpl_busy_tag_i  [NUM_BUSY],
+    input logic                err_busy_i,
 
     input fdl_pkg::cto_code_t [NUM_FUNCTIONS-1:0] cto_code_i,
     input fdl_pkg::func_vec_t                     func_in_reset_i,

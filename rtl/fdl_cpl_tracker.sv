@@ -56,43 +56,11 @@ module fdl_cpl_tracker #(
   import fdl_dma_pkg::*;
 
   localparam int unsigned TagIdxW = $clog2(NUM_TAGS);
-  localparam int unsigned NumIds = 1 << AXI_ID_W;
   localparam int unsigned WorkDepth = 8;
   localparam int unsigned WorkCountW = $clog2(WorkDepth + 1);
 
-  typedef struct packed {
-    logic [FUNC_W-1:0]     func;
-    logic [READ_LEN_W-1:0] len_dw;
-  } cpl_info_t;
-
-  typedef struct packed {
-    logic [AXI_ID_W-1:0]   arid;
-    logic [BEAT_CNT_W-1:0] beats_m1;
-    logic                  last;
-  } route_info_t;
-
   function automatic logic [NUM_TAGS-1:0] tag_bit(logic [TagIdxW-1:0] tag);
     return NUM_TAGS'(1) << tag;
-  endfunction
-
-  // Lowest set bit as {found, index}, by a tree of pairwise choices
-  function automatic logic [TagIdxW:0] first_set(logic [NUM_TAGS-1:0] bits);
-    logic [NUM_TAGS-1:0] found;
-    logic [NUM_TAGS-1:0][TagIdxW-1:0] index;
-    found = bits;
-    index = '0;
-    for (int unsigned level = 0; level < TagIdxW; level++) begin
-      for (int unsigned node = 0; node < (NUM_TAGS >> (level + 1)); node++) begin
-        if (found[2*node]) begin
-          index[node] = index[2*node];
-        end else begin
-          index[node] = index[2*node+1];
-          index[node][level] = 1'b1;
-        end
-        found[node] = found[2*node] || found[2*node+1];
-      end
-    end
-    return {found[0], index[0]};
   endfunction
 
   if ((1 << TagIdxW) != NUM_TAGS) begin : gen_tags_check
@@ -103,10 +71,6 @@ module fdl_cpl_tracker #(
   logic [NUM_TAGS-1:0] held_q, outstanding_q, listed_q, ready_q, failed_q;
   logic [NUM_TAGS-1:0] head_q, picked_q, ticket_wait_q;
   logic [GEN_W-1:0] gen_q[NUM_TAGS];
-
-  // Per-ARID list tails. open_q[id] is set while the tail has not been picked.
-  logic [TagIdxW-1:0] tail_q[NumIds];
-  logic [NumIds-1:0] open_q;
 
   //--------------------------------------------------------------------------
   // Tag allocation
@@ -180,302 +144,107 @@ module fdl_cpl_tracker #(
   end
 
   //--------------------------------------------------------------------------
-  // Tag information, written a cycle after allocation
-
-  cpl_info_t cpl_info;
-  route_info_t route_info;
-  logic [TagIdxW-1:0] next_rdata;
-
-  logic cpl_info_read;
-  logic [TagIdxW-1:0] cpl0_tag;
-  logic s1_valid_q;
-  logic [TagIdxW-1:0] s1_tag_q;
-  logic pick_valid;
-  logic [TagIdxW-1:0] pick_tag;
-  logic s1_failed;
-
-  logic next_write;
-  logic [TagIdxW-1:0] next_waddr;
-  route_info_t route_wdata;
-
-  assign route_wdata = '{arid: alloc1_arid_q, beats_m1: alloc1_beats_m1_q, last: alloc1_last_q};
-
-  fdl_ram_1r1w #(
-      .WIDTH($bits(cpl_info_t)),
-      .DEPTH(NUM_TAGS)
-  ) u_cpl_info (
-      .clk_i  (clk_i),
-      .we_i   (alloc1_valid_q),
-      .waddr_i(alloc1_tag_q),
-      .wdata_i(cpl_info_t'{func: alloc1_func_q, len_dw: alloc1_len_q}),
-      .re_i   (cpl_info_read),
-      .raddr_i(cpl0_tag),
-      .rdata_o(cpl_info)
-  );
-
-  fdl_ram_1r1w #(
-      .WIDTH($bits(route_info_t)),
-      .DEPTH(NUM_TAGS)
-  ) u_route_info (
-      .clk_i(clk_i),
-      .we_i(alloc1_valid_q),
-      .waddr_i(alloc1_tag_q),
-      .wdata_i(route_wdata),
-      .re_i(pick_valid),
-      .raddr_i(pick_tag),
-      .rdata_o(route_info)
-  );
-
-  fdl_ram_1r1w #(
-      .WIDTH(TagIdxW),
-      .DEPTH(NUM_TAGS)
-  ) u_next (
-      .clk_i  (clk_i),
-      .we_i   (next_write),
-      .waddr_i(next_waddr),
-      .wdata_i(alloc1_tag_q),
-      .re_i   (pick_valid),
-      .raddr_i(pick_tag),
-      .rdata_o(next_rdata)
-  );
-
-  //--------------------------------------------------------------------------
   // Completion intake
-  //
-  // Stage 0 registers the beat and looks up the tag. Stage 1 checks function,
-  // length and status against the request, writes data lines and, on the last
-  // beat, releases the tag or queues it behind its posted ticket.
 
-  logic cpl0_valid_q;
-  rx_cpl_beat_t cpl0_q;
-  logic cpl0_in_range;
-  logic cpl1_valid_q;
-  rx_cpl_beat_t cpl1_q;
-  logic cpl1_in_range_q;
-  logic cpl1_live_q;
-  logic cpl1_gen_ok_q;
-  logic [TagIdxW-1:0] cpl1_tag_q;
-  logic cpl1_slot_q;
-
-  // Decision of the completion in progress, kept for its later beats
-  logic cur_active_q;
-  logic cur_write_q;
-  logic [TagIdxW-1:0] cur_tag_q;
-  logic cur_vc_q;
-  logic [TICKET_W-1:0] cur_ticket_q;
-  logic cpl1_vc;
-  logic [TICKET_W-1:0] cpl1_ticket;
-
-  tlp_hdr_t cpl1_hdr;
-  cpl_status_e cpl1_status;
-  logic cpl1_sop, cpl1_eop;
-  logic cpl1_match, cpl1_bad_status, cpl1_poisoned, cpl1_shape_ok;
-  logic cpl1_accept, cpl1_good, cpl1_write;
-  logic [TagIdxW-1:0] cpl1_tag;
   logic cpl1_end;
   logic cpl1_end_good;
   logic cpl1_end_bad;
-  logic [NUM_VCS-1:0][TICKET_W-1:0] p_retired_q;
-  logic [TICKET_W-1:0] cpl1_ticket_gap;
+  logic [TagIdxW-1:0] cpl1_tag;
   logic cpl1_ticket_ok;
   logic cpl1_waiting;
-  logic cpl1_err_valid;
-  err_code_e cpl1_err_code;
-
-  // Second intake
-  logic bare0_valid_q;
-  tlp_hdr_t bare0_q;
-  logic [TagIdxW-1:0] bare0_tag;
-  logic bare1_valid_q;
-  tlp_hdr_t bare1_hdr_q;
-  logic bare1_in_range_q;
-  logic bare1_live_q;
-  logic bare1_gen_ok_q;
-  logic [TagIdxW-1:0] bare1_tag_q;
-  logic [FUNC_W-1:0] bare1_func;
-  logic bare1_claimed;
-  logic bare1_match;
-  logic bare1_bad_status;
+  logic cpl1_vc;
+  logic [TICKET_W-1:0] cpl1_ticket;
   logic bare1_end;
+  logic [TagIdxW-1:0] bare1_tag;
+  logic wr_claim, wr_valid, wr_slot;
+  logic [LINE_W-1:0] wr_data;
+  logic [4:0] cpl_busy_valid;
+  logic [TagIdxW-1:0] cpl_busy_tags[5];
+  err_event_t cpl_err;
 
-  assign cpl0_tag = TagIdxW'(cpl0_q.beat.hdr.tag);
-  assign cpl0_in_range = cpl0_q.beat.hdr.tag < TAG_W'(NUM_TAGS);
-  assign cpl_info_read = cpl0_valid_q && cpl0_q.beat.sop;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cpl0_valid_q    <= 1'b0;
-      cpl0_q          <= '0;
-      cpl1_valid_q    <= 1'b0;
-      cpl1_q          <= '0;
-      cpl1_in_range_q <= 1'b0;
-      cpl1_live_q     <= 1'b0;
-      cpl1_gen_ok_q   <= 1'b0;
-      cpl1_tag_q      <= '0;
-      cpl1_slot_q     <= 1'b0;
-      p_retired_q     <= '0;
-    end else begin
-      cpl0_valid_q <= cpl_valid_i;
-      if (cpl_valid_i) begin
-        cpl0_q <= cpl_i;
-      end
-      cpl1_valid_q <= cpl0_valid_q;
-      if (cpl0_valid_q) begin
-        cpl1_q <= cpl0_q;
-        cpl1_in_range_q <= cpl0_in_range;
-        cpl1_live_q     <= held_q[cpl0_tag] && outstanding_q[cpl0_tag] &&
-            !(cpl1_end && cpl1_tag == cpl0_tag) && !(bare1_end && bare1_tag_q == cpl0_tag);
-        cpl1_gen_ok_q <= gen_q[cpl0_tag] == cpl0_q.beat.hdr.gen;
-        cpl1_tag_q <= cpl0_tag;
-        cpl1_slot_q <= cpl0_q.beat.sop ? 1'b0 : !cpl1_slot_q;
-      end
-      p_retired_q <= p_retired_i;
-    end
-  end
-
-  assign cpl1_hdr = cpl1_q.beat.hdr;
-  assign cpl1_status = cpl_status_e'(cpl1_hdr.info[$bits(cpl_status_e)-1:0]);
-  assign cpl1_sop = cpl1_valid_q && cpl1_q.beat.sop;
-  assign cpl1_eop = cpl1_valid_q && cpl1_q.beat.eop;
-
-  assign cpl1_match = cpl1_in_range_q && cpl1_live_q && cpl1_gen_ok_q && req_function(
-      cpl1_hdr.req_id
-  ) == cpl_info.func;
-  assign cpl1_bad_status = cpl1_status != CPL_SC;
-  assign cpl1_poisoned = cpl1_hdr.ep && !cpl1_bad_status;
-  assign cpl1_shape_ok = cpl1_bad_status ||
-      (cpl1_hdr.tlp_type == TLP_CPLD && cpl1_hdr.len_dw == LEN_W'(cpl_info.len_dw));
-  assign cpl1_accept = cpl1_match && cpl1_shape_ok;
-  assign cpl1_good = cpl1_accept && !cpl1_bad_status && !cpl1_poisoned;
-
-  // Only the first beat carries the header and ticket
-  assign cpl1_tag = cpl1_sop ? cpl1_tag_q : cur_tag_q;
-  assign cpl1_vc = cpl1_sop ? cpl1_hdr.vc : cur_vc_q;
-  assign cpl1_ticket = cpl1_sop ? cpl1_q.p_ticket : cur_ticket_q;
-  assign cpl1_write = cpl1_valid_q && cpl1_q.beat.data_valid &&
-      (cpl1_sop ? cpl1_good : cur_write_q);
-
-  // A completion that matched its tag but not its length ends the read with
-  // SLVERR. One that matched nothing is dropped.
-  always_comb begin
-    cpl1_err_valid = 1'b0;
-    cpl1_err_code  = ERR_NONE;
-    if (cpl1_sop) begin
-      if (!cpl1_match || !cpl1_shape_ok) begin
-        cpl1_err_valid = 1'b1;
-        cpl1_err_code  = ERR_UNEXPECTED_CPL;
-      end else if (cpl1_bad_status) begin
-        cpl1_err_valid = 1'b1;
-        cpl1_err_code  = ERR_CPL_STATUS;
-      end else if (cpl1_poisoned) begin
-        cpl1_err_valid = 1'b1;
-        cpl1_err_code  = ERR_POISONED;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cur_active_q <= 1'b0;
-      cur_write_q  <= 1'b0;
-      cur_tag_q    <= '0;
-      cur_vc_q     <= 1'b0;
-      cur_ticket_q <= '0;
-    end else if (cpl1_valid_q) begin
-      if (cpl1_sop) begin
-        cur_active_q <= !cpl1_eop && cpl1_match;
-        cur_write_q  <= cpl1_good;
-        cur_tag_q    <= cpl1_tag_q;
-        cur_vc_q     <= cpl1_hdr.vc;
-        cur_ticket_q <= cpl1_q.p_ticket;
-      end else if (cpl1_eop) begin
-        cur_active_q <= 1'b0;
-        cur_write_q  <= 1'b0;
-      end
-    end
-  end
-
-  // End of an accepted completion
-  assign cpl1_end = cpl1_eop && (cpl1_sop ? cpl1_match : cur_active_q);
-  assign cpl1_end_good = cpl1_end && (cpl1_sop ? cpl1_good : cur_write_q);
-  assign cpl1_end_bad = cpl1_end && !cpl1_end_good;
-
-  assign cpl1_ticket_gap = p_retired_q[cpl1_vc] - cpl1_ticket;
-  assign cpl1_ticket_ok = !cpl1_ticket_gap[TICKET_W-1];
-  assign cpl1_waiting = cpl1_end_good && listed_q[cpl1_tag] && !ready_q[cpl1_tag] &&
-      !cpl1_ticket_ok;
-
-  //--------------------------------------------------------------------------
-  // Second intake, for completions without data
-  //
-  // Such a completion always ends its read with SLVERR when it matches, so it
-  // needs only the function of its tag and writes no data. When both ports
-  // carry the same tag, the first port's completion is the earlier one on the
-  // link, so a match there, or an open completion of that tag, claims it.
-
-  assign bare0_tag = TagIdxW'(bare0_q.tag);
-
-  fdl_ram_1r1w #(
-      .WIDTH(FUNC_W),
-      .DEPTH(NUM_TAGS)
-  ) u_bare_func (
-      .clk_i  (clk_i),
-      .we_i   (alloc1_valid_q),
-      .waddr_i(alloc1_tag_q),
-      .wdata_i(alloc1_func_q),
-      .re_i   (bare0_valid_q),
-      .raddr_i(bare0_tag),
-      .rdata_o(bare1_func)
+  fdl_cpl_intake #(
+      .NUM_FUNCTIONS(NUM_FUNCTIONS),
+      .NUM_TAGS     (NUM_TAGS)
+  ) u_intake (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .alloc1_valid_i  (alloc1_valid_q),
+      .alloc1_tag_i    (alloc1_tag_q),
+      .alloc1_func_i   (alloc1_func_q),
+      .alloc1_len_i    (alloc1_len_q),
+      .held_i          (held_q),
+      .outstanding_i   (outstanding_q),
+      .listed_i        (listed_q),
+      .ready_i         (ready_q),
+      .gen_i           (gen_q),
+      .cpl_valid_i     (cpl_valid_i),
+      .cpl_i           (cpl_i),
+      .cpl_bare_valid_i(cpl_bare_valid_i),
+      .cpl_bare_i      (cpl_bare_i),
+      .p_retired_i     (p_retired_i),
+      .cpl_end_o       (cpl1_end),
+      .cpl_end_good_o  (cpl1_end_good),
+      .cpl_tag_o       (cpl1_tag),
+      .cpl_ticket_ok_o (cpl1_ticket_ok),
+      .cpl_waiting_o   (cpl1_waiting),
+      .cpl_vc_o        (cpl1_vc),
+      .cpl_ticket_o    (cpl1_ticket),
+      .bare_end_o      (bare1_end),
+      .bare_tag_o      (bare1_tag),
+      .wr_claim_o      (wr_claim),
+      .wr_valid_o      (wr_valid),
+      .wr_slot_o       (wr_slot),
+      .wr_data_o       (wr_data),
+      .busy_valid_o    (cpl_busy_valid),
+      .busy_tag_o      (cpl_busy_tags),
+      .cpl_err_o       (cpl_err),
+      .err_bare_o      (err_bare_o)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bare0_valid_q    <= 1'b0;
-      bare0_q          <= '0;
-      bare1_valid_q    <= 1'b0;
-      bare1_hdr_q      <= '0;
-      bare1_in_range_q <= 1'b0;
-      bare1_live_q     <= 1'b0;
-      bare1_gen_ok_q   <= 1'b0;
-      bare1_tag_q      <= '0;
-    end else begin
-      bare0_valid_q <= cpl_bare_valid_i;
-      if (cpl_bare_valid_i) begin
-        bare0_q <= cpl_bare_i;
-      end
-      bare1_valid_q <= bare0_valid_q;
-      if (bare0_valid_q) begin
-        bare1_hdr_q      <= bare0_q;
-        bare1_in_range_q <= bare0_q.tag < TAG_W'(NUM_TAGS);
-        bare1_live_q     <= held_q[bare0_tag] && outstanding_q[bare0_tag] &&
-            !(cpl1_end && cpl1_tag == bare0_tag) && !(bare1_end && bare1_tag_q == bare0_tag);
-        bare1_gen_ok_q   <= gen_q[bare0_tag] == bare0_q.gen;
-        bare1_tag_q      <= bare0_tag;
-      end
-    end
-  end
+  assign cpl1_end_bad = cpl1_end && !cpl1_end_good;
 
-  assign bare1_claimed = (cpl1_sop && cpl1_match && cpl1_tag_q == bare1_tag_q) ||
-      (cur_active_q && cur_tag_q == bare1_tag_q);
-  assign bare1_match = bare1_valid_q && bare1_in_range_q && bare1_live_q && bare1_gen_ok_q &&
-      !bare1_claimed && req_function(bare1_hdr_q.req_id) == bare1_func;
-  assign bare1_bad_status =
-      cpl_status_e'(bare1_hdr_q.info[$bits(cpl_status_e)-1:0]) != CPL_SC;
-  assign bare1_end = bare1_match;
+  //--------------------------------------------------------------------------
+  // Pick and list handoff
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_bare_o <= '0;
-    end else begin
-      err_bare_o            <= '0;
-      err_bare_o.valid      <= bare1_valid_q;
-      err_bare_o.func_known <= int'(req_function(bare1_hdr_q.req_id)) < NUM_FUNCTIONS;
-      err_bare_o.func       <= req_function(bare1_hdr_q.req_id);
-      err_bare_o.code       <= (bare1_match && bare1_bad_status) ? ERR_CPL_STATUS :
-          ERR_UNEXPECTED_CPL;
-      err_bare_o.hdr        <= bare1_hdr_q;
-    end
-  end
+  logic [NUM_TAGS-1:0] pick_req_q;
+  logic pick_valid;
+  logic [TagIdxW-1:0] pick_tag;
+  logic [NUM_TAGS-1:0] pick_mask;
+  logic [NUM_TAGS-1:0] head_set_mask;
+  logic s1_valid_q;
+  logic [TagIdxW-1:0] s1_tag_q;
+  logic [AXI_ID_W-1:0] s1_arid;
+  logic [BEAT_CNT_W-1:0] s1_beats_m1;
+  logic s1_last;
+  logic [WorkCountW-1:0] work_count;
+
+  fdl_cpl_pick #(
+      .NUM_TAGS  (NUM_TAGS),
+      .WORK_DEPTH(WorkDepth)
+  ) u_pick (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .alloc1_valid_i   (alloc1_valid_q),
+      .alloc1_tag_i     (alloc1_tag_q),
+      .alloc1_arid_i    (alloc1_arid_q),
+      .alloc1_beats_m1_i(alloc1_beats_m1_q),
+      .alloc1_last_i    (alloc1_last_q),
+      .pick_req_i       (pick_req_q),
+      .work_count_i     (work_count),
+      .pick_valid_o     (pick_valid),
+      .pick_tag_o       (pick_tag),
+      .pick_mask_o      (pick_mask),
+      .head_set_mask_o  (head_set_mask),
+      .s1_valid_o       (s1_valid_q),
+      .s1_tag_o         (s1_tag_q),
+      .s1_arid_o        (s1_arid),
+      .s1_beats_m1_o    (s1_beats_m1),
+      .s1_last_o        (s1_last)
+  );
+
+  // Answers given in the pick cycle are already in failed_q here
+  logic s1_failed;
+  assign s1_failed = failed_q[s1_tag_q];
 
   //--------------------------------------------------------------------------
   // Completion buffer and R reader
@@ -489,11 +258,11 @@ module fdl_cpl_tracker #(
   ) u_buffer (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .wr_claim_i(cpl1_valid_q && cpl1_q.beat.data_valid),
-      .wr_valid_i(cpl1_write),
+      .wr_claim_i(wr_claim),
+      .wr_valid_i(wr_valid),
       .wr_tag_i  (cpl1_tag),
-      .wr_slot_i (cpl1_slot_q),
-      .wr_data_i (cpl1_q.beat.data),
+      .wr_slot_i (wr_slot),
+      .wr_data_i (wr_data),
       .rd_valid_i(buf_rd_valid),
       .rd_ready_o(buf_rd_ready),
       .rd_tag_i  (buf_rd_tag),
@@ -501,7 +270,6 @@ module fdl_cpl_tracker #(
       .rd_data_o (buf_rd_data)
   );
 
-  logic [WorkCountW-1:0] work_count;
   logic done_valid;
   logic [TagIdxW-1:0] done_tag;
 
@@ -513,9 +281,9 @@ module fdl_cpl_tracker #(
       .rst_ni         (rst_ni),
       .work_valid_i   (s1_valid_q),
       .work_tag_i     (s1_tag_q),
-      .work_id_i      (route_info.arid),
-      .work_beats_m1_i(route_info.beats_m1),
-      .work_last_i    (route_info.last),
+      .work_id_i      (s1_arid),
+      .work_beats_m1_i(s1_beats_m1),
+      .work_last_i    (s1_last),
       .work_err_i     (s1_failed),
       .work_count_o   (work_count),
       .rd_valid_o     (buf_rd_valid),
@@ -535,6 +303,16 @@ module fdl_cpl_tracker #(
 
   //--------------------------------------------------------------------------
   // Posted ticket queues, one per VC
+
+  logic [NUM_VCS-1:0][TICKET_W-1:0] p_retired_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p_retired_q <= '0;
+    end else begin
+      p_retired_q <= p_retired_i;
+    end
+  end
 
   logic [ NUM_VCS-1:0] ticket_pop;
   logic [ TagIdxW-1:0] ticket_pop_tag  [NUM_VCS];
@@ -565,169 +343,6 @@ module fdl_cpl_tracker #(
   end
 
   //--------------------------------------------------------------------------
-  // Pick and list handoff
-  //
-  // The picked tag's route and successor are read in the pick cycle, and the
-  // tag leaves its list in the next, where its successor becomes the head. An
-  // append that writes the successor pointer in the pick cycle is caught by the
-  // bypass. One in the following cycle still finds the picked tag at the tail
-  // and makes the new tag head itself.
-
-  logic [NUM_TAGS-1:0] pick_mask;
-  // Pick requests are registered from the next state of the tag vectors
-  logic [NUM_TAGS-1:0] pick_req_q;
-  logic pick_room_d;
-  logic pick_room_q;
-  logic s1_bypass_valid;
-  logic next_write_q;
-  logic [TagIdxW-1:0] next_waddr_q;
-  logic [TagIdxW-1:0] s1_bypass_tag_q;
-  logic [TagIdxW-1:0] s1_next;
-  logic s1_is_tail;
-  logic [AXI_ID_W-1:0] s1_id;
-  logic [NUM_TAGS-1:0] head_set_mask;
-  logic append_open;
-  logic [AXI_ID_W-1:0] append_id;
-
-  // Room for the work queue is registered and counts every pick still on its
-  // way in, so it is never optimistic. A read taken off the queue frees room a
-  // cycle later than it could, which the eight entries absorb.
-  assign pick_room_d = (work_count + WorkCountW'(s1_valid_q) + WorkCountW'(pick_valid)) <
-      WorkCountW'(WorkDepth);
-
-  logic [TagIdxW-1:0] last_pick_q;
-  logic last_pick_new_q;
-  logic [NUM_TAGS-1:0] above_last_q;
-  logic upper_found;
-  logic [TagIdxW-1:0] upper_tag;
-  logic [TagIdxW-1:0] lowest_tag;
-  logic pick_any;
-
-  // Round robin over the ready heads, by two priority trees: one over the
-  // requests above the last pick and one over all. A one-hot arbiter's index
-  // encoder was too slow at 512 inputs, and so is decoding the last pick into
-  // a mask in the cycle that uses it. The mask is therefore decoded a cycle
-  // late and trails the pick by one. A picked tag drops its request at once,
-  // so it is never picked twice, and the pointer still sweeps every tag.
-  assign {upper_found, upper_tag} = first_set(pick_req_q & above_last_q);
-  assign {pick_any, lowest_tag} = first_set(pick_req_q);
-  assign pick_tag = upper_found ? upper_tag : lowest_tag;
-
-  // The room gates the pick, not the requests, to keep it off the tree
-  assign pick_valid = pick_any && pick_room_q;
-  assign pick_mask = pick_valid ? tag_bit(pick_tag) : '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      last_pick_q     <= '0;
-      last_pick_new_q <= 1'b0;
-      above_last_q    <= '1;
-    end else begin
-      last_pick_new_q <= pick_valid;
-      if (pick_valid) begin
-        last_pick_q <= pick_tag;
-      end
-      if (last_pick_new_q) begin
-        for (int unsigned t = 0; t < NUM_TAGS; t++) begin
-          above_last_q[t] <= TagIdxW'(t) > last_pick_q;
-        end
-      end
-    end
-  end
-
-`ifndef SYNTHESIS
-  // Every waiting head is picked within two sweeps of the pointer
-  for (genvar tag = 0; tag < NUM_TAGS; tag++) begin : gen_pick_fairness
-    int unsigned passed_over_q;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        passed_over_q <= 0;
-      end else if (!pick_req_q[tag] || pick_mask[tag]) begin
-        passed_over_q <= 0;
-      end else if (pick_valid) begin
-        passed_over_q <= passed_over_q + 1;
-      end
-    end
-
-    `FDL_ASSERT(PickedWithinTwoSweeps, passed_over_q <= 2 * NUM_TAGS)
-  end
-`endif
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pick_room_q     <= 1'b0;
-      s1_valid_q      <= 1'b0;
-      s1_tag_q        <= '0;
-      s1_bypass_tag_q <= '0;
-      next_write_q    <= 1'b0;
-      next_waddr_q    <= '0;
-    end else begin
-      pick_room_q  <= pick_room_d;
-      s1_valid_q   <= pick_valid;
-      next_write_q <= next_write;
-      next_waddr_q <= next_waddr;
-      if (pick_valid) begin
-        s1_tag_q        <= pick_tag;
-        s1_bypass_tag_q <= alloc1_tag_q;
-      end
-    end
-  end
-
-  // The successor write of the pick cycle is compared here, a cycle late, to
-  // keep the compare off the arbiter path
-  assign s1_bypass_valid = next_write_q && next_waddr_q == s1_tag_q;
-
-  // Answers given in the pick cycle are already in failed_q here
-  assign s1_failed = failed_q[s1_tag_q];
-
-  assign s1_id = route_info.arid;
-  assign s1_next = s1_bypass_valid ? s1_bypass_tag_q : next_rdata;
-
-  // Every list tail is compared with the picked tag before the route RAM
-  // answers, so only a one-bit select by ARID follows the RAM read
-  logic [NumIds-1:0] tail_is_s1;
-
-  always_comb begin
-    for (int unsigned id = 0; id < NumIds; id++) begin
-      tail_is_s1[id] = tail_q[id] == s1_tag_q;
-    end
-  end
-
-  assign s1_is_tail  = tail_is_s1[s1_id];
-
-  // Append the tag allocated last cycle to its ARID list
-  assign append_id   = alloc1_arid_q;
-  assign append_open = open_q[append_id] && !(s1_valid_q && s1_is_tail && s1_id == append_id);
-  assign next_write  = alloc1_valid_q && append_open;
-  assign next_waddr  = tail_q[append_id];
-
-  always_comb begin
-    head_set_mask = '0;
-    if (s1_valid_q && !s1_is_tail) begin
-      head_set_mask |= tag_bit(s1_next);
-    end
-    if (alloc1_valid_q && !append_open) begin
-      head_set_mask |= tag_bit(alloc1_tag_q);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tail_q <= '{default: '0};
-      open_q <= '0;
-    end else begin
-      if (s1_valid_q && s1_is_tail) begin
-        open_q[s1_id] <= 1'b0;
-      end
-      if (alloc1_valid_q) begin
-        tail_q[append_id] <= alloc1_tag_q;
-        open_q[append_id] <= 1'b1;
-      end
-    end
-  end
-
-  //--------------------------------------------------------------------------
   // Sweep
 
   logic [TagIdxW-1:0] sweep_tag;
@@ -737,9 +352,6 @@ module fdl_cpl_tracker #(
   logic sweep_answer;
   logic [NUM_TAGS-1:0] timeout_mask;
   logic [NUM_TAGS-1:0] answer_mask;
-  logic [TagIdxW-1:0] cpl_busy_tags[5];
-
-  assign cpl_busy_tags = '{cpl0_tag, cpl1_tag, cur_tag_q, bare0_tag, bare1_tag_q};
 
   fdl_cpl_sweep #(
       .NUM_FUNCTIONS(NUM_FUNCTIONS),
@@ -756,9 +368,9 @@ module fdl_cpl_tracker #(
       .listed_i        (listed_q),
       .ready_i         (ready_q),
       .picked_i        (picked_q),
-      .cpl_busy_valid_i({bare1_valid_q, bare0_valid_q, cur_active_q, cpl1_valid_q, cpl0_valid_q}),
+      .cpl_busy_valid_i(cpl_busy_valid),
       .cpl_busy_tag_i  (cpl_busy_tags),
-      .err_busy_i      (cpl1_err_valid),
+      .err_busy_i      (cpl_err.valid),
       .cto_code_i      (cto_code_i),
       .func_in_reset_i (func_in_reset_i),
       .link_down_i     (link_down_i),
@@ -821,10 +433,12 @@ module fdl_cpl_tracker #(
   logic [NUM_TAGS-1:0] ready_kept;
   logic [NUM_TAGS-1:0] pick_req_early;
 
-  assign cpl_end_mask = (cpl1_end ? tag_bit(cpl1_tag) : '0) |
-      (bare1_end ? tag_bit(bare1_tag_q) : '0);
-  assign cpl_bad_mask = (cpl1_end_bad ? tag_bit(cpl1_tag) : '0) |
-      (bare1_end ? tag_bit(bare1_tag_q) : '0);
+  assign cpl_end_mask = (cpl1_end ? tag_bit(cpl1_tag) : '0) | (bare1_end ? tag_bit(bare1_tag) : '0);
+  assign cpl_bad_mask = (cpl1_end_bad ? tag_bit(
+      cpl1_tag
+  ) : '0) | (bare1_end ? tag_bit(
+      bare1_tag
+  ) : '0);
   assign cpl_release_mask = (cpl1_end_good && cpl1_ticket_ok) ? tag_bit(cpl1_tag) : '0;
   assign cpl_wait_mask = cpl1_waiting ? tag_bit(cpl1_tag) : '0;
   assign done_mask = done_valid ? tag_bit(done_tag) : '0;
@@ -886,21 +500,17 @@ module fdl_cpl_tracker #(
       err_o <= '0;
     end else begin
       err_o <= '0;
-      if (cpl1_err_valid) begin
-        err_o.valid         <= 1'b1;
-        err_o.func_known    <= int'(req_function(cpl1_hdr.req_id)) < NUM_FUNCTIONS;
-        err_o.func          <= req_function(cpl1_hdr.req_id);
-        err_o.code          <= cpl1_err_code;
-        err_o.hdr           <= cpl1_hdr;
+      if (cpl_err.valid) begin
+        err_o <= cpl_err;
       end else if (sweep_timeout_logged) begin
-        err_o.valid         <= 1'b1;
-        err_o.func_known    <= 1'b1;
-        err_o.func          <= sweep_func;
-        err_o.code          <= ERR_CPL_TIMEOUT;
-        err_o.hdr.tlp_type  <= TLP_MRD;
-        err_o.hdr.tag       <= TAG_W'(sweep_tag);
-        err_o.hdr.gen       <= gen_q[sweep_tag];
-        err_o.hdr.req_id    <= 16'(sweep_func);
+        err_o.valid        <= 1'b1;
+        err_o.func_known   <= 1'b1;
+        err_o.func         <= sweep_func;
+        err_o.code         <= ERR_CPL_TIMEOUT;
+        err_o.hdr.tlp_type <= TLP_MRD;
+        err_o.hdr.tag      <= TAG_W'(sweep_tag);
+        err_o.hdr.gen      <= gen_q[sweep_tag];
+        err_o.hdr.req_id   <= 16'(sweep_func);
       end
     end
   end
@@ -911,9 +521,7 @@ module fdl_cpl_tracker #(
   `FDL_ASSERT(AllocFreeTag, alloc_take |-> !held_q[candidate_q])
   `FDL_ASSERT(PickIsHead,
               pick_valid |-> listed_q[pick_tag] && ready_q[pick_tag] && head_q[pick_tag])
-  `FDL_ASSERT(PickedIsOpen, s1_valid_q |-> open_q[s1_id])
   `FDL_ASSERT(DoneIsPicked, done_valid |-> listed_q[done_tag] && picked_q[done_tag])
-  `FDL_ASSERT(WriteHeldTag, cpl1_write |-> held_q[cpl1_tag])
   `FDL_ASSERT(WaitOnce, cpl1_waiting |-> !ticket_wait_q[cpl1_tag])
   `FDL_ASSERT(TicketPopWaits, (ticket_pop_mask & ~ticket_wait_q) == '0)
   `FDL_ASSERT(StateWithinHeld, ((listed_q | outstanding_q | ticket_wait_q) & ~held_q) == '0)
@@ -922,14 +530,7 @@ module fdl_cpl_tracker #(
   `FDL_ASSERT_KNOWN(RValidKnown, s_axi_rvalid_o)
   `FDL_ASSERT_KNOWN(TagValidKnown, tag_valid_o)
   `FDL_ASSERT_KNOWN(ErrValidKnown, err_o.valid)
-  `FDL_ASSERT(BareWithoutData, bare0_valid_q |-> bare0_q.tlp_type == TLP_CPL)
-  `FDL_ASSERT(BareEndsHeldTag, bare1_end |-> held_q[bare1_tag_q] && outstanding_q[bare1_tag_q])
-  `FDL_ASSERT(OneEndPerTag, !(cpl1_end && bare1_end && cpl1_tag == bare1_tag_q))
-  `FDL_COVER(TwoEnds, cpl1_end && bare1_end)
-  `FDL_COVER(BareClaimed, bare1_valid_q && bare1_claimed && bare1_in_range_q && bare1_live_q)
-  `FDL_COVER(TicketHeld, cpl1_waiting)
   `FDL_COVER(TimeoutSeen, sweep_timeout_logged)
   `FDL_COVER(OrphanFreed, sweep_timeout && !listed_q[sweep_tag])
-  `FDL_COVER(AppendMeetsPick, alloc1_valid_q && s1_valid_q && s1_is_tail && s1_id == append_id)
 
 endmodule

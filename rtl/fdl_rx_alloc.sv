@@ -42,8 +42,8 @@ module fdl_rx_alloc
     output logic [ RX_SLOT_W-1:0] slot1_o,
 
     // Header writes, a cycle after allocation, and the banks they use
-    output logic          [           1:0] hdr_write_valid_o,
-    output rx_hdr_write_t [           1:0] hdr_write_o,
+    output logic          [             1:0] hdr_write_valid_o,
+    output rx_hdr_write_t [             1:0] hdr_write_o,
     output logic          [RX_HDR_BANKS-1:0] hdr_bank_written_o,
 
     // TLPs still arriving on each lane
@@ -456,7 +456,7 @@ module fdl_rx_alloc
     assign chain_o[lane] = lane_write[lane] && !lane_beat[lane].sop;
   end
   assign chain_from_o = prev_line_q;
-  assign chain_to_o = lane_new_line;
+  assign chain_to_o   = lane_new_line;
 
   // ---------------------------------------------------------------------------
   // Checks
@@ -464,9 +464,9 @@ module fdl_rx_alloc
   `FDL_ASSERT(HeaderSpaceCovered, enq0 |-> bank0_found)
   // Credits cover every arrival, so only banks that are read hold a line back
   `FDL_ASSERT(LineSpaceCovered, head_valid && need_line0 |-> |(~line_free_empty))
-  `FDL_ASSERT(NoStuckArrival,
-              head_valid && lane0_pending && !cutting && (!need_line0 || line0_found)
-              && !(inv0 && !inv_room) |-> do0)
+  `FDL_ASSERT(
+      NoStuckArrival,
+      head_valid && lane0_pending && !cutting && (!need_line0 || line0_found) && !(inv0 && !inv_room) |-> do0)
   `FDL_ASSERT(Lane0StartsWhenClosed, head_valid && need_hdr0 |-> !open_valid_q[0])
   `FDL_ASSERT(Lane1StartsWhenClosed, head_valid && need_hdr1 |-> !open_valid_q[1])
   `FDL_ASSERT(Lane0ContinuesOpen,

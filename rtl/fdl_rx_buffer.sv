@@ -203,8 +203,8 @@ module fdl_rx_buffer #(
     end
     for (int unsigned s = 0; s < 2; s++) begin
       query_known[s] = item_valid[s] && item[s].rec.func_known;
-      query_func[s] = item[s].rec.func;
-      query_seq[s] = item[s].rec.seq;
+      query_func[s]  = item[s].rec.func;
+      query_seq[s]   = item[s].rec.seq;
     end
   end
 
@@ -329,41 +329,41 @@ module fdl_rx_buffer #(
   fdl_rx_dispatch #(
       .NUM_FUNCTIONS(NUM_FUNCTIONS)
   ) u_dispatch (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .item_valid_i  (item_valid),
-      .item_i        (item),
-      .item_pop_o    (item_pop),
-      .item_stale_i  (item_stale),
-      .np_arrive_i   (np_arrive),
-      .np_arrive_vc_i(np_arrive_vc),
-      .arrive_known_i(arrive_known),
-      .arrive_func_i (arrive_func),
-      .queued_known_i(hdr_write_valid & write_known),
-      .queued_func_i (write_func),
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .item_valid_i   (item_valid),
+      .item_i         (item),
+      .item_pop_o     (item_pop),
+      .item_stale_i   (item_stale),
+      .np_arrive_i    (np_arrive),
+      .np_arrive_vc_i (np_arrive_vc),
+      .arrive_known_i (arrive_known),
+      .arrive_func_i  (arrive_func),
+      .queued_known_i (hdr_write_valid & write_known),
+      .queued_func_i  (write_func),
       .func_in_reset_i(func_in_reset_i),
-      .link_down_i   (link_down_i),
-      .credit_free_o (credit_free_o),
-      .cfg_valid_o   (cfg_valid_o),
-      .cfg_o         (cfg_o),
-      .cfg_ready_i   (cfg_ready_i),
-      .msg_valid_o   (msg_valid_o),
-      .msg_o         (msg_o),
-      .msg_ready_i   (msg_ready_i),
-      .misc_valid_o  (misc_valid_o),
-      .misc_desc_o   (misc_desc_o),
-      .misc_line_o   (misc_line_o),
-      .misc_ready_i  (misc_ready_i),
-      .mgr_wr_valid_o(mgr_wr_valid_o),
-      .mgr_wr_o      (mgr_wr_o),
-      .mgr_wr_ready_i(mgr_wr_ready_i),
-      .mgr_rd_valid_o(mgr_rd_valid_o),
-      .mgr_rd_o      (mgr_rd_o),
-      .mgr_rd_ready_i(mgr_rd_ready_i),
-      .mgr_retire_i  (mgr_retire_i),
-      .p_retired_o   (p_retired_o),
-      .err_o         (err_o),
-      .func_busy_o   (func_busy_o)
+      .link_down_i    (link_down_i),
+      .credit_free_o  (credit_free_o),
+      .cfg_valid_o    (cfg_valid_o),
+      .cfg_o          (cfg_o),
+      .cfg_ready_i    (cfg_ready_i),
+      .msg_valid_o    (msg_valid_o),
+      .msg_o          (msg_o),
+      .msg_ready_i    (msg_ready_i),
+      .misc_valid_o   (misc_valid_o),
+      .misc_desc_o    (misc_desc_o),
+      .misc_line_o    (misc_line_o),
+      .misc_ready_i   (misc_ready_i),
+      .mgr_wr_valid_o (mgr_wr_valid_o),
+      .mgr_wr_o       (mgr_wr_o),
+      .mgr_wr_ready_i (mgr_wr_ready_i),
+      .mgr_rd_valid_o (mgr_rd_valid_o),
+      .mgr_rd_o       (mgr_rd_o),
+      .mgr_rd_ready_i (mgr_rd_ready_i),
+      .mgr_retire_i   (mgr_retire_i),
+      .p_retired_o    (p_retired_o),
+      .err_o          (err_o),
+      .func_busy_o    (func_busy_o)
   );
 
 endmodule

@@ -22,8 +22,8 @@ module fdl_rx_hdr_store
     input  logic [RX_HDR_BANKS-1:0]                    hdr_free_pop_i,
 
     // Header writes a cycle after allocation, and the banks they use
-    input logic          [           1:0] hdr_write_valid_i,
-    input rx_hdr_write_t [           1:0] hdr_write_i,
+    input logic          [             1:0] hdr_write_valid_i,
+    input rx_hdr_write_t [             1:0] hdr_write_i,
     input logic          [RX_HDR_BANKS-1:0] hdr_bank_written_i,
 
     // TLPs still arriving on each lane, whose records may not be read yet
@@ -204,8 +204,7 @@ module fdl_rx_hdr_store
   end
 
   `FDL_ASSERT(PatchAlone, cut_valid_i |-> hdr_write_valid_q == '0)
-  `FDL_ASSERT(PatchOpenSlot,
-              cut_valid_i |-> {patch.addr, patch.bank} == open_slot_q[cut_lane_i])
+  `FDL_ASSERT(PatchOpenSlot, cut_valid_i |-> {patch.addr, patch.bank} == open_slot_q[cut_lane_i])
 
   for (genvar b = 0; b < RX_HDR_BANKS; b++) begin : gen_hdr_bank
     logic write_sel;

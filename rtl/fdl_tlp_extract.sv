@@ -16,18 +16,18 @@ module fdl_tlp_extract
     input logic link_down_i,
 
     // Window moves, the data of the list taken, and the plans
-    input logic                             shift_i,
-    input logic                             load_cur_i,
-    input logic                             load_nxt_i,
-    input flit_dws_t                        list_dws_i,
+    input logic                         shift_i,
+    input logic                         load_cur_i,
+    input logic                         load_nxt_i,
+    input flit_dws_t                    list_dws_i,
     input slot_plan_t [NUM_ENGINES-1:0] plan_i,
 
     // Headers of the plans, for the error log
     output tlp_hdr_t [NUM_ENGINES-1:0] slot_hdr_o,
 
     // Request pair queue fill, and the posted TLPs it has handed over
-    output logic [PAIR_COUNT_W-1:0]           pair_count_o,
-    output logic [NUM_VCS-1:0][TICKET_W-1:0] forwarded_o,
+    output logic [PAIR_COUNT_W-1:0]               pair_count_o,
+    output logic [     NUM_VCS-1:0][TICKET_W-1:0] forwarded_o,
 
     output logic         req0_valid_o,
     output rx_beat_t     req0_o,
@@ -265,28 +265,28 @@ module fdl_tlp_extract
   logic cpl_slot, ats_slot, msg_slot;
 
   for (genvar s = 0; s < NumEngines; s++) begin : gen_cpl_sel
-    assign slot_is_cpl[s] = plan_q[s].valid && plan_q[s].lane == LANE_CPL;
-    assign slot_is_ats[s] = plan_q[s].valid && plan_q[s].lane == LANE_ATS;
-    assign slot_is_msg[s] = plan_q[s].valid && plan_q[s].lane == LANE_MSG;
+    assign slot_is_cpl[s]  = plan_q[s].valid && plan_q[s].lane == LANE_CPL;
+    assign slot_is_ats[s]  = plan_q[s].valid && plan_q[s].lane == LANE_ATS;
+    assign slot_is_msg[s]  = plan_q[s].valid && plan_q[s].lane == LANE_MSG;
     assign slot_is_bare[s] = plan_q[s].valid && plan_q[s].lane == LANE_CPL_BARE;
   end
 
-  assign cpl_slot = slot_is_cpl[1];
+  assign cpl_slot  = slot_is_cpl[1];
   assign bare_slot = slot_is_bare[1];
-  assign ats_slot = slot_is_ats[1];
-  assign msg_slot = slot_is_msg[1];
+  assign ats_slot  = slot_is_ats[1];
+  assign msg_slot  = slot_is_msg[1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cpl_valid_q <= 1'b0;
+      cpl_valid_q  <= 1'b0;
       bare_valid_q <= 1'b0;
-      ats_valid_q <= 1'b0;
-      msg_valid_q <= 1'b0;
+      ats_valid_q  <= 1'b0;
+      msg_valid_q  <= 1'b0;
     end else begin
-      cpl_valid_q <= (|slot_is_cpl) && !link_down_i;
+      cpl_valid_q  <= (|slot_is_cpl) && !link_down_i;
       bare_valid_q <= (|slot_is_bare) && !link_down_i;
-      ats_valid_q <= (|slot_is_ats) && !link_down_i;
-      msg_valid_q <= (|slot_is_msg) && !link_down_i;
+      ats_valid_q  <= (|slot_is_ats) && !link_down_i;
+      msg_valid_q  <= (|slot_is_msg) && !link_down_i;
     end
   end
 

@@ -22,13 +22,13 @@ module fdl_tlp_plan
     output logic         list_pop_o,
 
     // Request pair queue fill, and the posted TLPs it has handed over
-    input logic [PAIR_COUNT_W-1:0]           pair_count_i,
-    input logic [NUM_VCS-1:0][TICKET_W-1:0] forwarded_i,
+    input logic [PAIR_COUNT_W-1:0]               pair_count_i,
+    input logic [     NUM_VCS-1:0][TICKET_W-1:0] forwarded_i,
 
     // Window moves and the plans of the cycle, registered
-    output logic                             shift_o,
-    output logic                             load_cur_o,
-    output logic                             load_nxt_o,
+    output logic                         shift_o,
+    output logic                         load_cur_o,
+    output logic                         load_nxt_o,
     output slot_plan_t [NUM_ENGINES-1:0] plan_o
 );
 
@@ -381,12 +381,12 @@ module fdl_tlp_plan
       plan_q         <= '0;
       posted_count_q <= forwarded_d;
     end else begin
-      cur_valid_q <= load_cur || cur_valid_shifted;
-      nxt_valid_q <= load_nxt || nxt_valid_shifted;
-      cur_count_q <= cur_count_d;
-      nxt_count_q <= nxt_count_d;
-      cur_more_q  <= cur_more_d;
-      nxt_more_q  <= nxt_more_d;
+      cur_valid_q    <= load_cur || cur_valid_shifted;
+      nxt_valid_q    <= load_nxt || nxt_valid_shifted;
+      cur_count_q    <= cur_count_d;
+      nxt_count_q    <= nxt_count_d;
+      cur_more_q     <= cur_more_d;
+      nxt_more_q     <= nxt_more_d;
       engine_q       <= engine_d;
       posted_count_q <= posted_count_d;
       plan_q         <= plan_d;
@@ -438,10 +438,9 @@ module fdl_tlp_plan
       CountsInList,
       cur_count_q <= START_COUNT_W'(MAX_STARTS) && nxt_count_q <= START_COUNT_W'(MAX_STARTS))
   `FDL_ASSERT(NextOnlyWithCurrent, nxt_valid_q |-> cur_valid_q)
-  `FDL_ASSERT(CountFlagsMatch,
-              cur_more_q == {cur_count_q > START_COUNT_W'(2), cur_count_q > START_COUNT_W'(1),
-                             cur_count_q != '0} &&
-              nxt_more_q == {nxt_count_q > START_COUNT_W'(1), nxt_count_q != '0})
+  `FDL_ASSERT(
+      CountFlagsMatch,
+      cur_more_q == {cur_count_q > START_COUNT_W'(2), cur_count_q > START_COUNT_W'(1), cur_count_q != '0} && nxt_more_q == {nxt_count_q > START_COUNT_W'(1), nxt_count_q != '0})
   `FDL_ASSERT_KNOWN(PlanKnown, plan_q[0].valid)
   `FDL_COVER(TwoStartsInCycle, plan_q[0].valid && plan_q[1].valid && plan_q[0].sop && plan_q[1].sop)
   `FDL_COVER(TwoOpenTlps, engine_q[0].open && engine_q[1].open)

@@ -26,6 +26,8 @@ rtl/fdl_cpl_buffer.sv
 rtl/fdl_cpl_reader.sv
 rtl/fdl_cpl_sweep.sv
 rtl/fdl_cpl_ticket_queue.sv
+rtl/fdl_cpl_intake.sv
+rtl/fdl_cpl_pick.sv
 rtl/fdl_cpl_tracker.sv
 rtl/fdl_crc64.sv
 rtl/fdl_credit_manager.sv

@@ -22,9 +22,9 @@ package fdl_unpacker_pkg;
     LANE_NONE = 3'd0,
     LANE_REQ0 = 3'd1,
     LANE_REQ1 = 3'd2,
-    LANE_CPL  = 3'd3,
-    LANE_ATS  = 3'd4,
-    LANE_MSG  = 3'd5,
+    LANE_CPL = 3'd3,
+    LANE_ATS = 3'd4,
+    LANE_MSG = 3'd5,
     // Second completion lane, for completions without data to DMA tags
     LANE_CPL_BARE = 3'd6
   } unpack_lane_e;
@@ -97,17 +97,17 @@ package fdl_unpacker_pkg;
 
   // What one engine does in a cycle, for the extract stage a cycle later
   typedef struct packed {
-    logic                valid;
-    unpack_lane_e        lane;
-    logic                sop;
-    logic                eop;
-    logic                data_valid;
-    logic                drop;
+    logic                 valid;
+    unpack_lane_e         lane;
+    logic                 sop;
+    logic                 eop;
+    logic                 data_valid;
+    logic                 drop;
     logic [HDR_POS_W-1:0] hdr_pos;
-    win_pos_t            line_offset;
-    logic [DW_IDX_W-1:0] lane_lo;
-    logic [DW_IDX_W-1:0] lane_hi;
-    logic [TICKET_W-1:0] ticket;
+    win_pos_t             line_offset;
+    logic [DW_IDX_W-1:0]  lane_lo;
+    logic [DW_IDX_W-1:0]  lane_hi;
+    logic [TICKET_W-1:0]  ticket;
   } slot_plan_t;
 
 endpackage

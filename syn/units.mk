@@ -27,7 +27,8 @@ SYN_UNIT_SOURCES_fdl_rx_buffer := rtl/fdl_rx_pkg.sv rtl/fdl_rx_free_list.sv \
 SYN_UNIT_SOURCES_fdl_axi_mgr := rtl/fdl_rx_pkg.sv rtl/fdl_rx_free_list.sv \
   rtl/fdl_axi_mgr_rd.sv rtl/fdl_axi_mgr_wr.sv rtl/fdl_axi_mgr.sv
 SYN_UNIT_SOURCES_fdl_cpl_tracker := rtl/fdl_dma_pkg.sv rtl/fdl_cpl_buffer.sv \
-  rtl/fdl_cpl_reader.sv rtl/fdl_cpl_sweep.sv rtl/fdl_cpl_ticket_queue.sv rtl/fdl_cpl_tracker.sv
+  rtl/fdl_cpl_reader.sv rtl/fdl_cpl_sweep.sv rtl/fdl_cpl_ticket_queue.sv rtl/fdl_cpl_intake.sv \
+  rtl/fdl_cpl_pick.sv rtl/fdl_cpl_tracker.sv
 SYN_UNIT_SOURCES_fdl_dma_bridge := rtl/fdl_dma_pkg.sv rtl/fdl_dma_lookup_queue.sv \
   rtl/fdl_dma_read_table.sv rtl/fdl_dma_read.sv \
   rtl/fdl_dma_write.sv rtl/fdl_dma_bridge.sv

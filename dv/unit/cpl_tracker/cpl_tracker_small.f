@@ -9,6 +9,8 @@ rtl/fdl_cpl_ticket_queue.sv
 rtl/fdl_cpl_buffer.sv
 rtl/fdl_cpl_reader.sv
 rtl/fdl_cpl_sweep.sv
+rtl/fdl_cpl_intake.sv
+rtl/fdl_cpl_pick.sv
 rtl/fdl_cpl_tracker.sv
 dv/unit/cpl_tracker/tb_fdl_cpl_tracker.sv
 dv/unit/cpl_tracker/tb_fdl_cpl_tracker_small.sv
