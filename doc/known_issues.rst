@@ -38,18 +38,6 @@ Not built or not run
 Failing tests
 -------------
 
-* ``top_replay_timer_retrain`` and ``top_link_down_func_reset`` fail in
-  Verilator on the receive buffer's ``Lane0StartsWhenClosed`` assertion, and
-  pass in the other simulator. This is a design fault. A request TLP whose
-  first beat has entered the receive buffer when the link goes down loses the
-  rest of its beats in the unpacker's flush, the buffer keeps its lane open,
-  and the next TLP started on that lane breaks the assertion. Without the
-  assertion the queue holding that TLP would never move again. Both tests
-  passed in Verilator before the testbench gave each side its own traffic
-  generator, which changed the traffic that Verilator draws. The fix is to
-  mark a TLP that is open at link down as cut off, close its lane, and drop it
-  at the head of its queue, freeing the lines it holds and returning the
-  credits it took.
 * ``top_rx_dense`` fills 96.2% of TLP space from dev to host in Verilator
   against 97% (99.95% and 99.86% in the other simulator). The two simulators
   draw different traffic (see the seeding race below), and the cause of the
