@@ -183,7 +183,13 @@ with free lines is being read, which happens when few lines are left. For
 example, with reads in banks 0 and 2, the lines of lanes 0 and 1 go to banks
 1 and 3. A line is freed in the cycle its registered read reaches the bank.
 The extra cycle of read latency is covered by the engines' three-entry output
-FIFOs, which count a beat leaving in the same cycle as room.
+queues, which count a beat leaving in the same cycle as room. The oldest beat
+of each queue sits in a register of its own in front of a two-entry FIFO, so
+the dispatch and the consumers behind it (AXI manager, function manager,
+message port, transmit queues) see flops and not a FIFO's read multiplexer. A
+beat goes straight into an empty head register, in the cycle it would have
+entered the FIFO, so this adds no cycle to the credit loop and the headroom
+figures below are unchanged.
 
 An invalidation goes to the translation
 cache's port as soon as it is allocated and leaves a placeholder in the posted

@@ -2,7 +2,7 @@
 // Each cycle it takes the head record of one VC queue, decides where the TLP
 // goes, and emits one beat per payload line (one beat for a TLP without
 // payload), freeing each line as it is read. The store registers the read
-// address, so a beat lands in the small output FIFO two cycles after it is
+// address, so a beat lands in the small output queue two cycles after it is
 // emitted, when its line data returns.
 
 `include "fdl_assert.svh"
@@ -216,23 +216,63 @@ module fdl_rx_engine #(
     end
   end
 
+  // Output queue. The oldest beat sits in a register of its own in front of
+  // a FIFO of the others, so the consumers' paths start at flops and not at
+  // the FIFO's read multiplexer. A beat goes straight into an empty head, so
+  // the queue adds no latency.
+  localparam int unsigned SpillDepth = OUT_DEPTH - 1;
+
+  logic head_valid_q;
+  rx_item_t head_q;
+  logic out_pop;
+  logic head_free;
+  logic spill_valid;
+  logic spill_push;
+  logic spill_pop;
+  rx_item_t spill_item;
+  logic [$clog2(SpillDepth+1)-1:0] spill_count;
+
+  assign out_pop = head_valid_q && out_ready_i;
+  assign head_free = !head_valid_q || out_pop;
+  assign spill_pop = spill_valid && head_free;
+  assign spill_push = data_q && !(head_free && !spill_valid);
+
   fdl_fifo #(
       .WIDTH($bits(rx_item_t)),
-      .DEPTH(OUT_DEPTH)
+      .DEPTH(SpillDepth)
   ) u_out_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (data_q),
+      .in_valid_i (spill_push),
       .in_ready_o (fifo_in_ready),
       .in_data_i  (push_item),
-      .out_valid_o(out_valid_o),
-      .out_ready_i(out_ready_i),
-      .out_data_o (out_item_o),
-      .count_o    (fifo_count)
+      .out_valid_o(spill_valid),
+      .out_ready_i(spill_pop),
+      .out_data_o (spill_item),
+      .count_o    (spill_count)
   );
 
-  `FDL_ASSERT(PushHasRoom, data_q |-> fifo_in_ready)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= 1'b0;
+    end else if (head_free) begin
+      head_valid_q <= spill_valid || data_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (head_free) begin
+      head_q <= spill_valid ? spill_item : push_item;
+    end
+  end
+
+  assign out_valid_o = head_valid_q;
+  assign out_item_o  = head_q;
+  assign fifo_count  = CountW'(head_valid_q) + spill_count;
+
+  `FDL_ASSERT(PushHasRoom, spill_push |-> fifo_in_ready)
+  `FDL_ASSERT(OutputHeld, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_item_o))
   `FDL_ASSERT(HeldVcStaysValid, active_q |-> rec_valid_i[vc_q])
   `FDL_ASSERT(BeatInRange, active_q |-> beat_q < tlp_num_lines(rec_i[vc_q].hdr))
   `FDL_ASSERT(GrantOnlyOnRequest, line_gnt_i |-> line_req_o)
