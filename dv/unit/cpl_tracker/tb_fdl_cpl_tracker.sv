@@ -139,6 +139,9 @@ module tb_fdl_cpl_tracker #(
   bit allow_fail_kinds = 1'b1;
   bit block_function[NumFunctions];
   int unsigned id_range = 8;
+  int unsigned bare_percent = 0;
+  int unsigned bare_sent = 0;
+  int unsigned bare_beside = 0;
   int unsigned rready_percent = 80;
   int unsigned alloc_percent = 20;
 
@@ -294,6 +297,10 @@ module tb_fdl_cpl_tracker #(
           pick  = $urandom_range(pending_cpl.size() - 1);
           index = pending_cpl[pick];
           found = chunks[index].send_cycle <= cycle && !block_function[chunks[index].func];
+          // With the second port on, most UR completions are left to it
+          if (bare_percent != 0 && chunks[index].kind == KIND_UR && $urandom_range(3) != 0) begin
+            found = 1'b0;
+          end
         end
         if (!found || $urandom_range(3) == 0) return;
         pending_cpl.delete(pick);
@@ -343,10 +350,7 @@ module tb_fdl_cpl_tracker #(
   endtask
 
   // With +bare=P, a UR completion goes on the second port in P percent of
-  // the cycles where one is due, beside whatever the first port sends
-  int unsigned bare_percent = 0;
-  int unsigned bare_sent = 0;
-  int unsigned bare_beside = 0;
+  // the cycles where one is due, mostly beside a beat of the first port
 
   task automatic drive_bare();
     int unsigned pick;
@@ -356,6 +360,8 @@ module tb_fdl_cpl_tracker #(
     info_cpl_t info;
     cpl_bare_valid = 1'b0;
     if (!allow_cpl || bare_percent == 0 || $urandom_range(99) >= bare_percent) return;
+    // Mostly beside a beat of the first port, the case this port exists for
+    if (!cpl_valid && $urandom_range(15) != 0) return;
     found = 1'b0;
     foreach (pending_cpl[i]) begin
       index = pending_cpl[i];
