@@ -78,7 +78,9 @@ Missed targets
      - -100.8 ps (135 failing endpoints), worst in the receive buffer's queue
        heads, then paths from a receive engine's output FIFO into the
        translation cache, the transmit queues and the function manager, and
-       the AXI manager's read done FIFO (``syn/README.rst``)
+       the AXI manager's read done FIFO (``syn/README.rst``). The engines
+       have since moved the head of that FIFO into a register of its own, and
+       no whole-block run has been made after it
      - ``make synth`` (``SYN_TIMEOUT=3600``)
    * - Clock, units alone
      - 0 ps slack
