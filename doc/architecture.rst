@@ -129,17 +129,19 @@ list. Each flit then reaches the planner as a list of up to eight starts in
 link order. Because every flit names its own first start, a long or malformed
 TLP never delays the start search of the flits after it.
 
-The planner works on a window of two flits with two beat engines. An engine
-holding an open TLP sends its next 128-byte line as soon as the window has all
-of its DWs, and a free engine takes the next start from the list, so two TLPs
-can be open at once and two can start in one cycle. For example, while one
-engine moves a 512-byte write through three flits a line a cycle, the other
-starts the one-DW TLPs packed behind it. A TLP keeps its lane from first beat
-to last, a lane never interleaves two TLPs, and when both request lanes start
-a TLP in the same cycle the one on lane 0 is earlier on the link. A header
-that straddles two flits is decoded from the second flit's first DWs and
-waits one cycle for that decode. The extract stage runs one cycle behind on
-its own copy of the window and cuts out headers and address-aligned lines.
+The planner (``fdl_tlp_plan``) works on a window of two flits with two beat
+engines. An engine holding an open TLP sends its next 128-byte line as soon as
+the window has all of its DWs, and a free engine takes the next start from the
+list, so two TLPs can be open at once and two can start in one cycle. For
+example, while one engine moves a 512-byte write through three flits a line a
+cycle, the other starts the one-DW TLPs packed behind it. A TLP keeps its lane
+from first beat to last, a lane never interleaves two TLPs, and when both
+request lanes start a TLP in the same cycle the one on lane 0 is earlier on
+the link. A header that straddles two flits is decoded from the second flit's
+first DWs and waits one cycle for that decode. The extract stage
+(``fdl_tlp_extract``) runs one cycle behind on its own copy of the window and
+cuts out headers and address-aligned lines. ``fdl_tlp_unpacker`` wires these
+parts and keeps the error log and the statistics.
 Requests leave through a queue of lane pairs to ``fdl_rx_buffer``,
 completions go to their owner by tag range (DMA tags, the translation range
 512 to 543 and the message-port range 544 to 575), and malformed TLPs are
@@ -147,7 +149,12 @@ dropped with their credits returned. Every completion carries the count of
 posted requests of its VC that came before it on the link.
 
 Both request lanes carry payload lines, so request payload can move two lines
-a cycle (``REQ1_DATA`` at 1 in ``fdl_top``).
+a cycle. A completion without data to a DMA tag takes a second completion lane
+when the first is busy or taken in the same cycle, so two completions can
+start together. The completion tracker takes that lane on an intake of its
+own, which keeps a copy of each tag's function, ends the read with SLVERR on
+a match and logs on its own error source. When both lanes carry the same tag,
+the first lane's completion is the earlier one on the link and wins.
 
 ``fdl_rx_buffer`` holds 384 headers and 256 lines in queues per class and VC,
 decodes BARs and dispatches memory requests to ``fdl_axi_mgr``, configuration
@@ -162,6 +169,18 @@ so a pair of beats stays a pair. Headers are allocated and linked in link
 order, lane 0 first, and each lane keeps its own open TLP and the chain of its
 lines.
 
+A request TLP whose first beat is in the buffer when the link goes down never
+gets the rest of its beats, because the unpacker flushes them. Once the lane
+FIFO holds none of its beats, allocation closes the lane and writes the
+TLP's record again with a cut-off mark and the number of lines that arrived.
+Nothing is allocated in that cycle, so the rewrite has its header bank to
+itself. The engine walks only those lines and routes the TLP to a drop, which
+frees them, and the departure returns the full credits that the TLP took as
+it entered. For example, a 512-byte write cut after two of its four lines
+holds one header and two lines until it reaches its queue head, and then
+gives back one header and four data credits. The unpacker has already logged
+the cut, so the buffer logs nothing.
+
 The 256 lines sit in four one-port banks of 64. A posted and a non-posted
 engine each send one line or one header-only TLP a cycle, and the non-posted
 engine wins when both want the same bank. We register each granted read
@@ -174,7 +193,13 @@ with free lines is being read, which happens when few lines are left. For
 example, with reads in banks 0 and 2, the lines of lanes 0 and 1 go to banks
 1 and 3. A line is freed in the cycle its registered read reaches the bank.
 The extra cycle of read latency is covered by the engines' three-entry output
-FIFOs, which count a beat leaving in the same cycle as room.
+queues, which count a beat leaving in the same cycle as room. The oldest beat
+of each queue sits in a register of its own in front of a two-entry FIFO, so
+the dispatch and the consumers behind it (AXI manager, function manager,
+message port, transmit queues) see flops and not a FIFO's read multiplexer. A
+beat goes straight into an empty head register, in the cycle it would have
+entered the FIFO, so this adds no cycle to the credit loop and the headroom
+figures below are unchanged.
 
 An invalidation goes to the translation
 cache's port as soon as it is allocated and leaves a placeholder in the posted
@@ -221,6 +246,13 @@ decision to pop the next slot never reads a slot through the done slot number.
 Completions for DMA reads carry the
 same count as a ticket, so ``fdl_cpl_tracker`` returns read data only after
 the host writes that preceded it on the link.
+
+The tracker's parts are the completion intake of both ports
+(``fdl_cpl_intake``), the pick of ready list heads and the ARID list handoff
+(``fdl_cpl_pick``), the completion buffer (``fdl_cpl_buffer``), the R reader
+(``fdl_cpl_reader``), the ticket queues (``fdl_cpl_ticket_queue``) and the
+sweep (``fdl_cpl_sweep``). ``fdl_cpl_tracker`` keeps the allocation and the
+per-tag state.
 
 Credits
 -------

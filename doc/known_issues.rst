@@ -43,18 +43,6 @@ Not built or not run
 Failing tests
 -------------
 
-* ``top_replay_timer_retrain`` and ``top_link_down_func_reset`` fail in
-  Verilator on the receive buffer's ``Lane0StartsWhenClosed`` assertion, and
-  pass in the other simulator. This is a design fault. A request TLP whose
-  first beat has entered the receive buffer when the link goes down loses the
-  rest of its beats in the unpacker's flush, the buffer keeps its lane open,
-  and the next TLP started on that lane breaks the assertion. Without the
-  assertion the queue holding that TLP would never move again. Both tests
-  passed in Verilator before the testbench gave each side its own traffic
-  generator, which changed the traffic that Verilator draws. The fix is to
-  mark a TLP that is open at link down as cut off, close its lane, and drop it
-  at the head of its queue, freeing the lines it holds and returning the
-  credits it took.
 * ``top_rx_dense`` fills 96.2% of TLP space from dev to host in Verilator
   against 97% (99.95% and 99.86% in the other simulator). The two simulators
   draw different traffic (see the seeding race below), and the cause of the
@@ -89,13 +77,11 @@ Failing tests
   trip to the host, as the specification allows, and the random traffic gives
   most requests a page of their own, so 84% to 90% of translated requests
   miss.
-* ``unpacker_rate_headers``: eight bare headers a flit drain at 1.97 TLPs a
-  cycle against 2, because completions to DMA tags share one completion port,
-  which takes one beat a cycle.
-* ``unpacker_lane1_headers_rate_dense`` and ``unpacker_lane1_headers_rate_mix``
-  test the unpacker with request payload on lane 0 only (``REQ1_DATA`` 0), a
-  configuration ``fdl_top`` no longer builds. It drains dense unaligned writes
-  at 0.43 flits a cycle and the mix at 81% of the link bound.
+* ``unpacker_rate_headers``: eight bare headers a flit now start two TLPs in
+  every cycle (1,500 cycles with two starts for 3,000 TLPs), but the test
+  measures from the first flit taken to the last beat out against 1,500
+  cycles, and the 9 cycles from a flit's arrival to its first beat come on
+  top (1,509 cycles). The test's bound has no room for that latency.
 
 Missed targets
 --------------
@@ -114,8 +100,8 @@ Missed targets
        translation cache, the transmit queues and the function manager, and
        the AXI manager's read done FIFO (``syn/README.rst``). The transmit
        queue, function manager and AXI manager ends of these paths were
-       changed after that run, and the whole block has not been synthesized
-       again
+       changed after that run, and the receive engines have since moved the
+       head of that FIFO into a register of its own
      - ``make synth`` (``SYN_TIMEOUT=3600``)
    * - Clock, units alone
      - 0 ps slack
@@ -189,9 +175,9 @@ Receive path
   write channel at one line a cycle, while the link can deliver about 1.2
   lines a cycle of them. The buffer then fills and its credits hold the peer
   back (``inbound_lanes_dense``).
-* A flit with more than eight TLP starts, which the packing rule forbids,
-  loses the starts after the eighth without an error event. Only an assertion
-  of the start finder reports it.
+* A flit with more than eight TLP starts loses the credits of the TLPs past
+  the eighth until the next link down, because the start search stops at
+  eight (``doc/interface.rst``, "Malformed TLPs").
 * The completion tracker answers the outstanding reads of a reset function
   through its sweep, one tag a cycle, within 515 cycles rather than at once. At
   link down it answers every read at once.

@@ -19,12 +19,12 @@ coverage_off -file "rtl/fdl_atc.sv" -lines 745-764
 // Arrival numbers for the completion order assertion
 coverage_off -file "rtl/fdl_atc_inval.sv" -lines 351-382
 // Pick fairness counters for an assertion
-coverage_off -file "rtl/fdl_cpl_tracker.sv" -lines 546-563
+coverage_off -file "rtl/fdl_cpl_pick.sv" -lines 199-216
 // Delayed eligibility bits for the pick assertions
 coverage_off -file "rtl/fdl_credit_tx.sv" -lines 401-409
 // Reset age counters for the reset bound assertions
-coverage_off -file "rtl/fdl_func_manager.sv" -lines 515-535
+coverage_off -file "rtl/fdl_func_manager.sv" -lines 529-549
 // Containment mask for an assertion
 coverage_off -file "rtl/fdl_err_log.sv" -lines 185-193
 // Free bank count for an assertion
-coverage_off -file "rtl/fdl_tx_bank_alloc.sv" -lines 182-190
+coverage_off -file "rtl/fdl_tx_bank_alloc.sv" -lines 187-195

@@ -26,6 +26,8 @@ rtl/fdl_cpl_buffer.sv
 rtl/fdl_cpl_reader.sv
 rtl/fdl_cpl_sweep.sv
 rtl/fdl_cpl_ticket_queue.sv
+rtl/fdl_cpl_intake.sv
+rtl/fdl_cpl_pick.sv
 rtl/fdl_cpl_tracker.sv
 rtl/fdl_crc64.sv
 rtl/fdl_credit_manager.sv
@@ -61,6 +63,8 @@ rtl/fdl_rx_retire.sv
 rtl/fdl_tlp_flit_decode.sv
 rtl/fdl_tlp_start_find.sv
 rtl/fdl_tlp_hdr_decode.sv
+rtl/fdl_tlp_plan.sv
+rtl/fdl_tlp_extract.sv
 rtl/fdl_tlp_unpacker.sv
 rtl/fdl_tx_bank_alloc.sv
 rtl/fdl_tx_input.sv

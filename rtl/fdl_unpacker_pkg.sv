@@ -22,9 +22,11 @@ package fdl_unpacker_pkg;
     LANE_NONE = 3'd0,
     LANE_REQ0 = 3'd1,
     LANE_REQ1 = 3'd2,
-    LANE_CPL  = 3'd3,
-    LANE_ATS  = 3'd4,
-    LANE_MSG  = 3'd5
+    LANE_CPL = 3'd3,
+    LANE_ATS = 3'd4,
+    LANE_MSG = 3'd5,
+    // Second completion lane, for completions without data to DMA tags
+    LANE_CPL_BARE = 3'd6
   } unpack_lane_e;
 
   // Header decode at one DW position; first_last is the last DW, counted from
@@ -74,12 +76,38 @@ package fdl_unpacker_pkg;
 
   typedef tlp_start_t [MAX_STARTS-1:0] start_list_t;
 
-  // A flit with its TLP starts in link order
+  // A flit with its TLP starts in link order. overfull marks a flit with more
+  // starts than the list holds, which breaks the packing rule.
   typedef struct packed {
+    logic                     overfull;
     logic [START_COUNT_W-1:0] count;
     start_list_t              starts;
     straddle_meta_t           prev_meta;
     flit_dws_t                dws;
   } flit_starts_t;
+
+  // Window of two flits, plans of the two beat engines and the request pairs
+  parameter int unsigned NUM_ENGINES = 2;
+  parameter int unsigned WIN_POS_W = 8;
+  parameter int unsigned HDR_POS_W = 7;
+  parameter int unsigned PAIR_DEPTH = 3;
+  parameter int unsigned PAIR_COUNT_W = $clog2(PAIR_DEPTH + 1);
+
+  typedef logic [WIN_POS_W-1:0] win_pos_t;
+
+  // What one engine does in a cycle, for the extract stage a cycle later
+  typedef struct packed {
+    logic                 valid;
+    unpack_lane_e         lane;
+    logic                 sop;
+    logic                 eop;
+    logic                 data_valid;
+    logic                 drop;
+    logic [HDR_POS_W-1:0] hdr_pos;
+    win_pos_t             line_offset;
+    logic [DW_IDX_W-1:0]  lane_lo;
+    logic [DW_IDX_W-1:0]  lane_hi;
+    logic [TICKET_W-1:0]  ticket;
+  } slot_plan_t;
 
 endpackage

@@ -1,8 +1,6 @@
 // Unit testbench of the TLP unpacker against its own packing model
 
-module tb_fdl_tlp_unpacker #(
-    parameter bit REQ1_DATA = 1'b1
-);
+module tb_fdl_tlp_unpacker;
   import fdl_pkg::*;
 
   localparam int FlitDw = 59;
@@ -15,7 +13,8 @@ module tb_fdl_tlp_unpacker #(
     KIND_CPL,
     KIND_ATS,
     KIND_MSG,
-    KIND_BAD
+    KIND_BAD,
+    KIND_LOST
   } kind_e;
 
   class tlp_item;
@@ -312,12 +311,21 @@ module tb_fdl_tlp_unpacker #(
 
   int eight_start_flits, three_flit_tlps, straddled_headers;
 
+  // With +overfull=P a flit that has eight starts gets up to six more with
+  // probability P percent. Those break the packing rule and are lost, and the
+  // flit is logged once as malformed without a function.
+  int overfull_pct;
+  int extra_starts;
+  int overfull_flits;
+
   // A flit cannot arrive faster than a link slot, and its starts cannot be
   // sent faster than two a cycle
   real required_cycles;
 
   function automatic void close_flit();
     if (starts == MaxStarts) eight_start_flits++;
+    if (starts > MaxStarts) overfull_flits++;
+    extra_starts = 0;
     required_cycles += (real'(starts) / 2.0 > 48.0 / 25.0) ? real'(starts) / 2.0 : 48.0 / 25.0;
     for (int k = fill; k < FlitDw; k++) building.dws[k] = '0;
     flits.push_back(building);
@@ -335,11 +343,21 @@ module tb_fdl_tlp_unpacker #(
 
   function automatic void pack(tlp_item item);
     logic [3:0][31:0] hdr_dws;
-    if (fill > 0 && (starts == MaxStarts || (shape == "" && $urandom_range(99) < 3))) close_flit();
+    if (fill > 0 && starts == MaxStarts && extra_starts == 0 && $urandom_range(99) < overfull_pct) begin
+      extra_starts = $urandom_range(1, 6);
+    end
+    if (fill > 0 && ((starts >= MaxStarts && extra_starts == 0) ||
+                     (shape == "" && $urandom_range(99) < 3))) begin
+      close_flit();
+    end
     if (fill > 0 && item.kind != KIND_BAD && fill + item.wire_dw > MaxFlitsPerTlp * FlitDw) begin
       close_flit();
     end
     if (starts == 0) building.first_start = 6'(fill);
+    if (starts >= MaxStarts) begin
+      item.kind = KIND_LOST;
+      extra_starts--;
+    end
     starts++;
     if (fill > FlitDw - 4) straddled_headers++;
     if (item.kind != KIND_BAD && fill + item.wire_dw > 2 * FlitDw) three_flit_tlps++;
@@ -374,6 +392,7 @@ module tb_fdl_tlp_unpacker #(
         end
         KIND_ATS: expect_ats.push_back(item);
         KIND_MSG: expect_msg.push_back(item);
+        KIND_LOST: ;
         default:  expect_bad.push_back(item);
       endcase
     end
@@ -422,15 +441,14 @@ module tb_fdl_tlp_unpacker #(
   flit_body_t flit;
   logic req0_valid, req0_ready, req1_valid, req1_ready;
   rx_beat_t req0, req1, ats_cpl, msg_cpl;
-  logic cpl_valid, ats_cpl_valid, msg_cpl_valid;
+  logic cpl_valid, ats_cpl_valid, msg_cpl_valid, cpl_bare_valid;
   rx_cpl_beat_t cpl;
+  tlp_hdr_t cpl_bare;
   err_event_t err;
   credit_free_t credit_free;
   stat_vec_t stat;
 
-  fdl_tlp_unpacker #(
-      .REQ1_DATA(REQ1_DATA)
-  ) dut (
+  fdl_tlp_unpacker dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
       .flit_valid_i   (flit_valid),
@@ -445,6 +463,8 @@ module tb_fdl_tlp_unpacker #(
       .req1_ready_i   (req1_ready),
       .cpl_valid_o    (cpl_valid),
       .cpl_o          (cpl),
+      .cpl_bare_valid_o(cpl_bare_valid),
+      .cpl_bare_o     (cpl_bare),
       .ats_cpl_valid_o(ats_cpl_valid),
       .ats_cpl_o      (ats_cpl),
       .msg_cpl_valid_o(msg_cpl_valid),
@@ -493,10 +513,11 @@ module tb_fdl_tlp_unpacker #(
   int errors;
   int cycles;
   int checked_req, checked_cpl, checked_ats, checked_msg, checked_bad;
+  int bare_seen;
   int pairs_seen, two_starts_seen, beats_seen, first_flit_cycle, last_flit_cycle, last_out_cycle;
   int span;
-  tlp_item open_item[5];
-  int open_beat[5];
+  tlp_item open_item[6];
+  int open_beat[6];
 
   task automatic fail(string what);
     errors++;
@@ -585,13 +606,25 @@ module tb_fdl_tlp_unpacker #(
       // Lane 0 before lane 1 in one cycle
       if (req0_valid && req0_ready) check_beat(0, expect_req, req0, 0, 0);
       if (req1_valid && req1_ready) begin
-        if (!REQ1_DATA && req1.data_valid) fail("lane 1 carries data");
         check_beat(1, expect_req, req1, 0, 0);
       end
       if (req0_valid && req0_ready && req1_valid && req1_ready && req0.sop) pairs_seen++;
+      // Completions start in link order, and the second lane's is the later
+      // of two that start together
       if (cpl_valid) begin
         check_beat(2, expect_cpl, cpl.beat, int'(cpl.p_ticket), 1);
         checked_cpl += cpl.beat.eop;
+      end
+      // The second lane carries only the header of a completion without data
+      if (cpl_bare_valid) begin
+        rx_beat_t bare_beat;
+        bare_beat = '0;
+        bare_beat.hdr = cpl_bare;
+        bare_beat.sop = 1'b1;
+        bare_beat.eop = 1'b1;
+        check_beat(5, expect_cpl, bare_beat, 0, 0);
+        checked_cpl++;
+        bare_seen++;
       end
       if (ats_cpl_valid) begin
         check_beat(3, expect_ats, ats_cpl, 0, 0);
@@ -602,11 +635,11 @@ module tb_fdl_tlp_unpacker #(
         checked_msg += msg_cpl.eop;
       end
       if ((req0_valid && req0_ready) || (req1_valid && req1_ready) || cpl_valid || ats_cpl_valid ||
-          msg_cpl_valid || err.valid) begin
+          msg_cpl_valid || cpl_bare_valid || err.valid) begin
         last_out_cycle = cycles;
       end
       beats_seen += int'(req0_valid && req0_ready) + int'(req1_valid && req1_ready) +
-          int'(cpl_valid) + int'(ats_cpl_valid) + int'(msg_cpl_valid);
+          int'(cpl_valid) + int'(ats_cpl_valid) + int'(msg_cpl_valid) + int'(cpl_bare_valid);
       if (flit_valid && flit_ready) begin
         if (first_flit_cycle == 0) first_flit_cycle = cycles;
         last_flit_cycle = cycles;
@@ -627,6 +660,11 @@ module tb_fdl_tlp_unpacker #(
         end
       end else if (credit_free.valid && !err.valid) begin
         fail("credit return without a dropped TLP");
+      end else if (err.valid && !err.func_known) begin
+        overfull_events++;
+        if (err.code != ERR_MALFORMED) fail("error without a function is not malformed");
+        if (err.hdr != '0) fail("overfull flit event carries a header");
+        if (credit_free.valid) fail("credit return for an overfull flit");
       end else if (err.valid) begin
         tlp_item item;
         if (expect_bad.size() == 0) begin
@@ -641,7 +679,7 @@ module tb_fdl_tlp_unpacker #(
           checked_bad++;
         end
       end
-      if ((int'(cpl_valid) + int'(ats_cpl_valid) + int'(msg_cpl_valid) +
+      if ((int'(cpl_valid) + int'(ats_cpl_valid) + int'(msg_cpl_valid) + int'(cpl_bare_valid) +
            int'(req0_valid && req0_ready && req0.sop) + int'(req1_valid && req1_ready)) >= 2) begin
         two_starts_seen++;
       end
@@ -651,7 +689,7 @@ module tb_fdl_tlp_unpacker #(
   // Link down in mid-traffic: what was not delivered is gone, at most one TLP
   // that had started is logged as cut off, and a new flit stream follows
   int taken_posted[2];
-  int linkdown_at, cut_window, cut_events, reset_at;
+  int linkdown_at, cut_window, cut_events, reset_at, overfull_events;
   bit reset_seen;
   bit link_down_seen, cut_required;
   tlp_hdr_t open_hdrs[$];
@@ -729,7 +767,11 @@ module tb_fdl_tlp_unpacker #(
     aligned = $test$plusargs("aligned");
     if (!$value$plusargs("shape=%s", shape)) shape = "";
     bulk = $test$plusargs("bulk");
+    if (!$value$plusargs("overfull=%d", overfull_pct)) overfull_pct = 0;
     void'($urandom(seed));
+    extra_starts = 0;
+    overfull_flits = 0;
+    overfull_events = 0;
 
     num_tlps_total = 0;
     eight_start_flits = 0;
@@ -742,6 +784,7 @@ module tb_fdl_tlp_unpacker #(
 
     errors = 0;
     cycles = 0;
+    bare_seen = 0;
     flit_index = 0;
     flit_valid = 1'b0;
     flit = '0;
@@ -773,7 +816,8 @@ module tb_fdl_tlp_unpacker #(
     while (cycles < max_cycles && !(flit_index == flits.size() && expect_req.size() == 0 &&
            expect_cpl.size() == 0 && expect_ats.size() == 0 && expect_msg.size() == 0 &&
            expect_bad.size() == 0 && open_item[0] == null && open_item[1] == null &&
-           open_item[2] == null && open_item[3] == null && open_item[4] == null)) begin
+           open_item[2] == null && open_item[3] == null && open_item[4] == null &&
+           open_item[5] == null)) begin
       @(posedge clk);
     end
     repeat (20) @(posedge clk);
@@ -805,8 +849,8 @@ module tb_fdl_tlp_unpacker #(
 
     $display("unpacker: %0d cycles, %0d requests, %0d completions, %0d ats, %0d msg, %0d malformed",
              cycles, checked_req, checked_cpl, checked_ats, checked_msg, checked_bad);
-    $display("unpacker: %0d cycles with two or more starts, %0d lane pairs", two_starts_seen,
-             pairs_seen);
+    $display("unpacker: %0d cycles with two or more starts, %0d lane pairs, %0d on the second completion lane",
+             two_starts_seen, pairs_seen, bare_seen);
     if (linkdown_at > 0 && reset_at == 0 && !link_down_seen) fail("link down never happened");
     if (reset_at > 0 && !reset_seen) fail("reset never happened");
     if (!bulk && shape == "" && (eight_start_flits == 0 || three_flit_tlps == 0 || straddled_headers == 0)) begin
@@ -820,6 +864,13 @@ module tb_fdl_tlp_unpacker #(
     $display("unpacker: %0d eight-start flits, %0d three-flit TLPs, %0d straddled headers",
              eight_start_flits, three_flit_tlps, straddled_headers);
     if (linkdown_at > 0) $display("unpacker: %0d cut-off events", cut_events);
+    if (overfull_pct > 0) begin
+      $display("unpacker: %0d overfull flits, %0d logged", overfull_flits, overfull_events);
+      if (overfull_flits == 0) fail("stimulus made no overfull flit");
+      if (overfull_events != overfull_flits) begin
+        fail($sformatf("%0d overfull flits logged, %0d sent", overfull_events, overfull_flits));
+      end
+    end
     // The link delivers 25 flits every 48 cycles
     if ($value$plusargs(
             "min_rate=%d", min_rate_pct
