@@ -925,7 +925,10 @@ not wait for orphaned slots.
 At link down every outstanding translation request fails (its waiting DMA
 requests end with SLVERR), the cache is emptied, and queued invalidations are
 discarded without a completion, because no invalidation can reach the block
-while the link is down and the peer sees the same link down.
+while the link is down and the peer sees the same link down. A translation
+request or invalidation completion that the transmit queues have not taken
+when the link goes down is withdrawn in that cycle and never sent, so nothing
+of one session reaches the next.
 
 Requests that meet
 ------------------

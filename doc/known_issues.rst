@@ -210,10 +210,6 @@ Translation
   waiting lookup fails through the pipeline, one a cycle.
 * The cache keeps two error events per source. A third event from a source
   whose two are still waiting is lost.
-* A translation request or invalidation completion that the transmit queues
-  have not taken when the link goes down still leaves afterwards, because the
-  offer is never withdrawn. An answer to that request is dropped as an
-  unexpected completion.
 * A translation completion is read from its first beat. The specification
   fixes its lower address at 0, so a completion that breaks this rule is not
   detected.
@@ -223,9 +219,9 @@ Translation
   stale writes by withholding their W data, and the burst test holds its stale
   read behind an earlier read of its ARID. Design review row 2 is covered only
   in that form.
-* The translation tests do not cover a link down with translations or
-  invalidations open or an invalidation beyond the queue of 32 (the unit test
-  does).
+* The top-level translation tests do not cover a link down with translations
+  or invalidations open or an invalidation beyond the queue of 32 (the unit
+  tests do).
 * With ``+ats_percent=50`` added by hand, two other top-level tests fail.
   ``top_link_down`` gets OKAY for a write that the model registered while the
   link was down, which the specification allows, so the model is at fault, and

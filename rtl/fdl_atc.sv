@@ -642,31 +642,29 @@ module fdl_atc #(
 
   // Invalidation completions and translation requests take turns when both wait
   logic misc_load;
+  logic misc_block;
 
-  // A request held across link down still leaves, but its slot was freed and may be taken
-  // again, so its send no longer marks the slot
-  logic misc_live_q;
+  // The offer is withdrawn as soon as the link goes down, and nothing is loaded until the
+  // slots and the closed invalidations have seen the link down. Its slot is freed and its
+  // invalidation discarded at link down, so neither may reach the next session.
+  assign misc_block = link_down_i || link_down_q;
+  assign request_sent = misc_valid_o && misc_ready_i && misc_request_q;
 
-  assign request_sent = misc_valid_q && misc_ready_i && misc_request_q && misc_live_q;
-
-  assign misc_load = !misc_valid_q || misc_ready_i;
-  assign inv_cpl_take = misc_load && inv_cpl_valid && (!request_valid || !misc_turn_q);
-  assign request_take = misc_load && request_valid && !inv_cpl_take;
+  assign misc_load = !misc_valid_q || misc_ready_i || misc_block;
+  assign inv_cpl_take = misc_load && !misc_block && inv_cpl_valid &&
+      (!request_valid || !misc_turn_q);
+  assign request_take = misc_load && !misc_block && request_valid && !inv_cpl_take;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       misc_valid_q <= 1'b0;
       misc_turn_q <= 1'b0;
       misc_request_q <= 1'b0;
-      misc_live_q <= 1'b0;
     end else if (misc_load) begin
       misc_valid_q   <= inv_cpl_take || request_take;
       misc_request_q <= request_take;
-      misc_live_q    <= !link_down_q;
       if (inv_cpl_take) misc_turn_q <= 1'b1;
       if (request_take) misc_turn_q <= 1'b0;
-    end else if (link_down_q) begin
-      misc_live_q <= 1'b0;
     end
   end
 
@@ -679,7 +677,7 @@ module fdl_atc #(
     end
   end
 
-  assign misc_valid_o = misc_valid_q;
+  assign misc_valid_o = misc_valid_q && !link_down_i;
   assign misc_desc_o  = misc_desc_q;
   assign misc_line_o  = '0;
 
@@ -734,7 +732,10 @@ module fdl_atc #(
   // Checks
   // ---------------------------------------------------------------------------
 
-  `FDL_ASSERT(MiscHeld, misc_valid_o && !misc_ready_i |=> misc_valid_o && $stable(misc_desc_o))
+  `FDL_ASSERT(MiscHeld,
+              misc_valid_o && !misc_ready_i && !link_down_i |=>
+              link_down_i || (misc_valid_o && $stable(misc_desc_o)))
+  `FDL_ASSERT(MiscWithdrawnAtLinkDown, link_down_i || link_down_q |-> !misc_valid_o)
   `FDL_ASSERT(MiscNoPayload, misc_valid_o |-> !tlp_has_data(misc_desc_o.hdr.tlp_type))
   `FDL_ASSERT(OneResultPerCycle, !(result_valid_o[0] && result_valid_o[1]))
   `FDL_ASSERT(OneRamAccess, !(ram_write && s3_hit_q && s3_q.kind == ITEM_LOOKUP))

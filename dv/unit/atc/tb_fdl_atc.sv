@@ -502,14 +502,12 @@ module tb_fdl_atc;
     end
     slot = int'(hdr.tag - ATS_TAG_BASE);
 
-    // A request held across link down leaves afterwards, and its answer must be dropped
-    if (stale_pending && int'(hdr.tag) == stale_tag && int'(hdr.gen) == stale_gen) begin
+    // The request offered when the link went down was withdrawn with its slot
+    if (stale_pending && int'(hdr.tag) == stale_tag) begin
       stale_pending = 0;
-      answer = '{tag: int'(hdr.tag), gen: int'(hdr.gen), func: func, page: page, sent: cycle,
-                 due: cycle + answer_delay_min, kind: ANSWER_GOOD,
-                 payload: host_payload(func, page), crossed: 0, stale: 1};
-      answers.push_back(answer);
-      return;
+      if (int'(hdr.gen) == stale_gen) begin
+        fail($sformatf("translation request tag %0d held at link down left afterwards", hdr.tag));
+      end
     end
     if (request_open[slot]) fail($sformatf("tag %0d reused while its answer is due", hdr.tag));
     if (last_gen[slot] == int'(hdr.gen)) fail($sformatf("tag %0d reused with its generation", hdr.tag));
@@ -779,6 +777,18 @@ module tb_fdl_atc;
     invs[match].completed = 1;
     invs[match].completed_at = cycle;
   endtask
+
+  // Nothing is offered to the transmit queues while the link is down
+  logic link_down_seen = 1'b0;
+
+  always @(posedge clk) begin
+    link_down_seen <= link_down;
+    if (rst_n && (link_down || link_down_seen) && misc_valid) begin
+      fail($sformatf("%s offered during link down",
+                     misc_desc.hdr.tlp_type == TLP_TRANS_REQ ? "translation request" :
+                     "invalidation completion"));
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Errors
@@ -1343,8 +1353,74 @@ module tb_fdl_atc;
     drain(2000);
     release_all(200);
     wait_invs(2000);
-    if (stale_pending) fail("the request held across link down never left");
     if (stale_count == 0) fail("no translation request was held across link down");
+  endtask
+
+  task automatic wait_offer(tlp_type_e kind, int limit);
+    int waited;
+    waited = 0;
+    while (!(misc_valid && misc_desc.hdr.tlp_type == kind) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= limit) fail($sformatf("no TLP of type %h offered after %0d cycles", kind, limit));
+  endtask
+
+  task automatic link_pulse(int length);
+    @(negedge clk);
+    link_down = 1'b1;
+    foreach (invs[index]) if (!invs[index].completed) invs[index].optional = 1;
+    wait_cycles(length);
+    @(negedge clk);
+    link_down = 1'b0;
+  endtask
+
+  // Offers that the transmit queues have not taken at link down are withdrawn for good
+  task automatic test_link_down_withdraw();
+    int unsigned completions_before;
+    int unsigned requests_before;
+    enable(62);
+    void'(add_region(62, 64'h8800, 12, 1, 1, 0));
+    void'(add_region(62, 64'h8900, 12, 1, 1, 0));
+
+    // Invalidation completion in the offer
+    misc_ready_percent = 0;
+    send_inv(62, 64'h8800, 12);
+    wait_offer(TLP_INV_CPL, 300);
+    completions_before = inv_completions;
+    link_pulse(20);
+    wait_cycles(30);
+    misc_ready_percent = 100;
+    wait_cycles(300);
+    if (inv_completions != completions_before) begin
+      fail("an invalidation completion held at link down was sent afterwards");
+    end
+
+    // Translation request in the offer, its lookup failed by the link down
+    misc_ready_percent = 0;
+    requests_before = requests_seen;
+    push_lookup(1, 62, 64'h8900);
+    wait_offer(TLP_TRANS_REQ, 300);
+    stale_pending = 1;
+    stale_count++;
+    stale_tag = int'(misc_desc.hdr.tag);
+    stale_gen = int'(misc_desc.hdr.gen);
+    link_pulse(20);
+    drain(100);
+    if (results_fail != 1) fail("the lookup waiting at link down did not fail");
+    wait_cycles(30);
+    misc_ready_percent = 100;
+    wait_cycles(300);
+    if (requests_seen != requests_before) fail("a translation request held at link down was sent");
+
+    // Both paths work again
+    push_lookup(1, 62, 64'h8900);
+    drain(300);
+    if (requests_seen != requests_before + 1) fail("no new translation request after link up");
+    if (results_ok != 1) fail("the lookup after link up did not get its translation");
+    remap(62, 64'h8900, 0);
+    wait_invs(500);
+    if (inv_completions != completions_before + 1) fail("no invalidation completion after link up");
   endtask
 
   // Core reset in mid-traffic, and a lookup in the first cycle after it ends
@@ -1423,6 +1499,7 @@ module tb_fdl_atc;
       "atc_inval_burst": test_inval_burst();
       "atc_func_reset": test_func_reset();
       "atc_link_down": test_link_down();
+      "atc_link_down_withdraw": test_link_down_withdraw();
       default: $fatal(1, "unknown test %s", test_kind);
     endcase
 
