@@ -208,8 +208,6 @@ Translation
 * During a burst of misses, retries share the lookup pipeline with new
   lookups, so the lookup rate drops below one a cycle. At link down every
   waiting lookup fails through the pipeline, one a cycle.
-* The cache keeps two error events per source. A third event from a source
-  whose two are still waiting is lost.
 * A translation completion is read from its first beat. The specification
   fixes its lower address at 0, so a completion that breaks this rule is not
   detected.

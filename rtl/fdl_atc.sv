@@ -40,14 +40,12 @@ module fdl_atc #(
     input  fdl_pkg::func_vec_t                        func_in_reset_i,
     input  fdl_pkg::cto_code_t  [  NUM_FUNCTIONS-1:0] cto_code_i,
     input  logic                                      link_down_i,
-    output fdl_pkg::err_event_t                       err_o,
+    output fdl_pkg::err_event_t                       err_o          [fdl_atc_pkg::ATC_ERR_SOURCES],
     output fdl_pkg::func_vec_t                        func_busy_o
 );
 
   import fdl_pkg::*;
   import fdl_atc_pkg::*;
-
-  localparam int unsigned ErrorSources = 3;
 
   // Function state and link down are registered on the way in, so they act a cycle late
   func_vec_t ats_enable_q;
@@ -136,7 +134,7 @@ module fdl_atc #(
   logic request_sent;
 
   // Errors: the pipeline, completions and invalidation overflow
-  err_event_t error_event[ErrorSources];
+  err_event_t error_event[ATC_ERR_SOURCES];
 
   // ---------------------------------------------------------------------------
   // Lookup ports
@@ -686,7 +684,7 @@ module fdl_atc #(
   // ---------------------------------------------------------------------------
 
   fdl_atc_errors #(
-      .SOURCES(ErrorSources)
+      .SOURCES(ATC_ERR_SOURCES)
   ) u_errors (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),

@@ -17,6 +17,7 @@ package fdl_atc_pkg;
   parameter int unsigned NUM_EPOCHS = 1 << EPOCH_W;
   parameter int unsigned EPOCH_COUNT_W = 11;
   parameter int unsigned INV_PTR_W = $clog2(INV_QUEUE_DEPTH);
+  parameter int unsigned ATC_ERR_SOURCES = 3;
 
   // Page sizes are kept as log2 minus 12, so 0 to 18 for 4 KB to 1 GB
   parameter int unsigned SIZE_W = 5;

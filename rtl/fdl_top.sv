@@ -131,7 +131,8 @@ module fdl_top #(
 
   import fdl_pkg::*;
 
-  localparam int unsigned NUM_ERR_SOURCES = 8;
+  localparam int unsigned ATC_ERR_BASE = 7;
+  localparam int unsigned NUM_ERR_SOURCES = ATC_ERR_BASE + fdl_atc_pkg::ATC_ERR_SOURCES;
   localparam int unsigned STAT_INC_W = 4;
 
   // Link state
@@ -324,6 +325,7 @@ module fdl_top #(
   logic      atc_lookup_ready [               2];
   logic      atc_result_valid [               2];
   atc_rsp_t  atc_result       [               2];
+  err_event_t atc_err         [fdl_atc_pkg::ATC_ERR_SOURCES];
   xlat_tag_t dma_xlat_release;
   xlat_tag_t xlat_release     [NUM_XLAT_RELEASE];
   logic      inv_ready;
@@ -431,9 +433,13 @@ module fdl_top #(
       .func_in_reset_i(func_in_reset),
       .cto_code_i     (cto_code),
       .link_down_i    (link_down),
-      .err_o          (err_event[7]),
+      .err_o          (atc_err),
       .func_busy_o    (busy_atc)
   );
+
+  for (genvar source = 0; source < fdl_atc_pkg::ATC_ERR_SOURCES; source++) begin : gen_atc_err
+    assign err_event[ATC_ERR_BASE+source] = atc_err[source];
+  end
 
   fdl_tx_queues #(
       .NUM_FUNCTIONS(NUM_FUNCTIONS)

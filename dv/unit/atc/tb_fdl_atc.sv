@@ -98,7 +98,7 @@ module tb_fdl_atc;
   func_vec_t func_in_reset = '0;
   cto_code_t [NUM_FUNCTIONS-1:0] cto_code;
   logic link_down = 1'b0;
-  err_event_t err;
+  err_event_t err[fdl_atc_pkg::ATC_ERR_SOURCES];
   func_vec_t func_busy;
 
   fdl_atc u_dut (
@@ -796,19 +796,27 @@ module tb_fdl_atc;
 
   err_event_t err_log[$];
 
+  int unsigned most_in_cycle = 0;
+
   always @(posedge clk) begin
-    if (rst_n && err.valid) begin
-      err_count[err.code]++;
-      err_log.push_back(err);
-      if (!err.func_known) fail("error event without its function");
-      if (!(err.code inside {ERR_TRANS_FAULT, ERR_CPL_TIMEOUT, ERR_UNEXPECTED_CPL,
-                             ERR_UNSUPPORTED})) begin
-        fail($sformatf("error event with code %0d", err.code));
-      end
-      if (err.code == ERR_CPL_TIMEOUT && lost_sent_last[err.func] == -Never) begin
-        fail($sformatf("timeout logged on function %0d that lost no answer", err.func));
+    int unsigned in_cycle;
+    in_cycle = 0;
+    foreach (err[source]) begin
+      if (rst_n && err[source].valid) begin
+        in_cycle++;
+        err_count[err[source].code]++;
+        err_log.push_back(err[source]);
+        if (!err[source].func_known) fail("error event without its function");
+        if (!(err[source].code inside {ERR_TRANS_FAULT, ERR_CPL_TIMEOUT, ERR_UNEXPECTED_CPL,
+                                       ERR_UNSUPPORTED})) begin
+          fail($sformatf("error event with code %0d", err[source].code));
+        end
+        if (err[source].code == ERR_CPL_TIMEOUT && lost_sent_last[err[source].func] == -Never) begin
+          fail($sformatf("timeout logged on function %0d that lost no answer", err[source].func));
+        end
       end
     end
+    if (in_cycle > most_in_cycle) most_in_cycle = in_cycle;
   end
 
   // ---------------------------------------------------------------------------
@@ -1423,6 +1431,46 @@ module tb_fdl_atc;
     if (inv_completions != completions_before + 1) fail("no invalidation completion after link up");
   endtask
 
+  // Permission faults on both ports, unexpected completions and an invalidation overflow
+  // in the same cycles, every event logged
+  task automatic test_error_burst();
+    enable(24);
+    enable(63);
+    void'(add_region(24, 64'h2400, 12, 0, 0, 0));
+    push_lookup(1, 24, 64'h2400);
+    drain(300);
+    fixed_func = 24;
+    fixed_page = 64'h2400;
+    lookup_percent = 100;
+    wait_cycles(10);
+    for (int index = 0; index < 40; index++) begin
+      answer_t late;
+      late.tag = 512 + (index % 32);
+      late.gen = index % 16;
+      late.func = 7;
+      late.payload = '0;
+      late.kind = ANSWER_GOOD;
+      injected.push_back(answer_beat(late));
+      send_inv(63, 64'h6_0000 + index, 12);
+    end
+    wait_cycles(100);
+    lookup_percent = 0;
+    drain(300);
+    wait_invs(6000);
+    wait_cycles(10);
+    $display("%0d permission faults, %0d unexpected completions, %0d overflows, %0d events in one cycle",
+             results_fail, unexpected_injected, overflow_count(), most_in_cycle);
+    if (err_count[ERR_TRANS_FAULT] != results_fail) begin
+      fail($sformatf("%0d translation faults logged for %0d failed lookups",
+                     err_count[ERR_TRANS_FAULT], results_fail));
+    end
+    if (err_count[ERR_UNSUPPORTED] != overflow_count()) begin
+      fail($sformatf("%0d overflow errors logged, %0d invalidations overflowed",
+                     err_count[ERR_UNSUPPORTED], overflow_count()));
+    end
+    if (overflow_count() == 0 || most_in_cycle < 3) fail("the three sources never met");
+  endtask
+
   // Core reset in mid-traffic, and a lookup in the first cycle after it ends
   task automatic test_core_reset();
     longint start;
@@ -1453,7 +1501,8 @@ module tb_fdl_atc;
     repeat (6) begin
       @(posedge clk);
       if (lookup_ready[0] || lookup_ready[1] || inv_ready || misc_valid || result_valid[0] ||
-          result_valid[1] || err.valid || func_busy != '0) begin
+          result_valid[1] || err[0].valid || err[1].valid || err[2].valid ||
+          func_busy != '0) begin
         fail("a port is active while the block is in reset");
       end
     end
@@ -1500,6 +1549,7 @@ module tb_fdl_atc;
       "atc_func_reset": test_func_reset();
       "atc_link_down": test_link_down();
       "atc_link_down_withdraw": test_link_down_withdraw();
+      "atc_error_burst": test_error_burst();
       default: $fatal(1, "unknown test %s", test_kind);
     endcase
 
