@@ -884,6 +884,15 @@ Both are logged on the function as a translation fault. A translation request
 that gets no completion within the function's completion timeout ends its
 waiting requests with SLVERR and is logged as a completion timeout.
 
+A completion to a translation tag whose lower address is not 0 is malformed.
+It is dropped and logged once, as malformed, on its requester function, and
+it is not logged as a translation fault or as unexpected. When its tag,
+generation and requester match an outstanding translation request, that
+request fails at once as for a failed completion, so its waiting DMA requests
+end with SLVERR without waiting for the timeout. For example, a CplD to tag
+515 with lower address 8 installs nothing and ends every request waiting on
+slot 3.
+
 Misses to the same function and 4 KB page share one outstanding request, and
 up to 32 requests are outstanding. Further misses wait for a free slot. A read
 waiting for its translation holds every later read with the same ARID,

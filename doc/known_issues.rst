@@ -208,9 +208,6 @@ Translation
 * During a burst of misses, retries share the lookup pipeline with new
   lookups, so the lookup rate drops below one a cycle. At link down every
   waiting lookup fails through the pipeline, one a cycle.
-* A translation completion is read from its first beat. The specification
-  fixes its lower address at 0, so a completion that breaks this rule is not
-  detected.
 * The translation tests reach no credit-blocked stale request, because the
   transmit queues take little beyond the link credits and a request held by
   credits also holds the requests behind it on AXI. The race test holds its

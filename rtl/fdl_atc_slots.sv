@@ -103,19 +103,21 @@ module fdl_atc_slots
   logic cpl_in_range;
   logic cpl_match;
   logic cpl_failed;
+  logic cpl_malformed;
   logic [NUM_SLOTS-1:0] cpl_hit;
 
   assign cpl_info = info_cpl_t'(cpl_hdr_q.info);
 
   logic unused_completion;
   assign unused_completion = ^{cpl_i.data_valid, cpl_i.eop, cpl_result_q.rsvd, cpl_info.rsvd,
-                               cpl_info.byte_count, cpl_info.lower_addr, cpl_info.completer};
+                               cpl_info.byte_count, cpl_info.completer};
   assign cpl_slot = cpl_hdr_q.tag[SLOT_W-1:0];
   assign cpl_in_range = (cpl_hdr_q.tag[TAG_W-1:SLOT_W] == ATS_TAG_BASE[TAG_W-1:SLOT_W]);
   assign cpl_match = cpl_valid_q && cpl_in_range && sent_q[cpl_slot] &&
       (state_q[cpl_slot] == SLOT_PENDING || state_q[cpl_slot] == SLOT_ORPHAN) &&
       (cpl_hdr_q.gen == gen_q[cpl_slot]) && (cpl_hdr_q.req_id == 16'(func_q[cpl_slot]));
-  assign cpl_failed = (cpl_hdr_q.tlp_type != TLP_CPLD) || (cpl_info.status != CPL_SC) ||
+  assign cpl_malformed = (cpl_info.lower_addr != '0);
+  assign cpl_failed = cpl_malformed || (cpl_hdr_q.tlp_type != TLP_CPLD) || (cpl_info.status != CPL_SC) ||
       cpl_hdr_q.ep || (cpl_hdr_q.len_dw != LEN_W'(2)) || cpl_result_q.fault ||
       (cpl_result_q.size_log2 < 6'(MIN_PAGE_LOG2)) || (cpl_result_q.size_log2 > 6'(MAX_PAGE_LOG2));
 
@@ -314,16 +316,19 @@ module fdl_atc_slots
 
   assign crossed_o = crossed_q;
 
-  // Unexpected and failed completions are logged here, timeouts by the pipeline
+  // Unexpected, malformed and failed completions are logged here, timeouts by the pipeline.
+  // A malformed completion still fails the request it answers, so its waiters need not
+  // wait for the timeout, and it is logged once, as malformed.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_o <= '0;
     end else begin
-      err_o.valid <= cpl_valid_q && (!cpl_match ||
+      err_o.valid <= cpl_valid_q && (cpl_malformed || !cpl_match ||
           (cpl_failed && state_q[cpl_slot] == SLOT_PENDING && !crossed_q[cpl_slot]));
       err_o.func_known <= 1'b1;
       err_o.func <= req_function(cpl_hdr_q.req_id);
-      err_o.code <= cpl_match ? ERR_TRANS_FAULT : ERR_UNEXPECTED_CPL;
+      err_o.code <= cpl_malformed ? ERR_MALFORMED :
+          cpl_match ? ERR_TRANS_FAULT : ERR_UNEXPECTED_CPL;
       err_o.hdr <= cpl_hdr_q;
     end
   end

@@ -18,7 +18,8 @@ module tb_fdl_atc;
     ANSWER_POISONED,
     ANSWER_BAD_SIZE,
     ANSWER_BAD_LENGTH,
-    ANSWER_LOST
+    ANSWER_LOST,
+    ANSWER_BAD_LOWER
   } answer_e;
 
   // One version of a host mapping: a page of 2^size_log2 bytes of one function
@@ -164,6 +165,7 @@ module tb_fdl_atc;
   int release_delay_max = 30;
   int bad_answer_percent = 0;
   int lost_percent = 0;
+  int malformed_percent = 0;
   bit hold_answers = 0;
   int active_funcs[$];
   longint page_pool[NUM_FUNCTIONS][$];
@@ -178,6 +180,7 @@ module tb_fdl_atc;
   int unsigned inv_completions = 0;
   int unsigned err_count[16];
   int unsigned unexpected_injected = 0;
+  int unsigned malformed_sent = 0;
   int unsigned stale_mid_walk = 0;
   int max_slots_open = 0;
 
@@ -541,7 +544,9 @@ module tb_fdl_atc;
     answer.crossed = 0;
     answer.stale = 0;
     answer.kind = ANSWER_GOOD;
-    if ($urandom_range(99) < lost_percent) begin
+    if ($urandom_range(99) < malformed_percent) begin
+      answer.kind = ANSWER_BAD_LOWER;
+    end else if ($urandom_range(99) < lost_percent) begin
       answer.kind = ANSWER_LOST;
     end else if ($urandom_range(99) < bad_answer_percent) begin
       answer.kind = answer_e'($urandom_range(ANSWER_BAD_LENGTH, ANSWER_UR));
@@ -574,6 +579,7 @@ module tb_fdl_atc;
       ANSWER_POISONED: beat.hdr.ep = 1'b1;
       ANSWER_BAD_SIZE: payload.size_log2 = ($urandom_range(1) == 1) ? 6'd11 : 6'd31;
       ANSWER_BAD_LENGTH: beat.hdr.len_dw = LEN_W'(1);
+      ANSWER_BAD_LOWER: info.lower_addr = 7'($urandom_range(127, 1));
       default: ;
     endcase
     beat.hdr.info = 64'(info);
@@ -597,8 +603,9 @@ module tb_fdl_atc;
     ats_cpl_valid <= 1'b0;
     if (rst_n && !link_down && injected.size() != 0) begin
       ats_cpl_valid <= 1'b1;
+      if (info_cpl_t'(injected[0].hdr.info).lower_addr != '0) malformed_sent++;
+      else unexpected_injected++;
       ats_cpl <= injected.pop_front();
-      unexpected_injected++;
     end else if (rst_n && !hold_answers) begin
       int due_index;
       due_index = -1;
@@ -617,6 +624,7 @@ module tb_fdl_atc;
           end else if (!link_down) begin
             ats_cpl_valid <= 1'b1;
             ats_cpl <= answer_beat(answer);
+            if (answer.kind == ANSWER_BAD_LOWER) malformed_sent++;
             if (answer_fails(answer)) failed_answer_last[answer.func] = cycle;
           end
         end
@@ -808,7 +816,7 @@ module tb_fdl_atc;
         err_log.push_back(err[source]);
         if (!err[source].func_known) fail("error event without its function");
         if (!(err[source].code inside {ERR_TRANS_FAULT, ERR_CPL_TIMEOUT, ERR_UNEXPECTED_CPL,
-                                       ERR_UNSUPPORTED})) begin
+                                       ERR_UNSUPPORTED, ERR_MALFORMED})) begin
           fail($sformatf("error event with code %0d", err[source].code));
         end
         if (err[source].code == ERR_CPL_TIMEOUT && lost_sent_last[err[source].func] == -Never) begin
@@ -1471,6 +1479,47 @@ module tb_fdl_atc;
     if (overflow_count() == 0 || most_in_cycle < 3) fail("the three sources never met");
   endtask
 
+  // Completions with a lower address other than 0 fail their requests at once
+  task automatic test_malformed_cpl();
+    answer_t stray;
+    longint start;
+    enable(25);
+    for (int index = 0; index < 4; index++) begin
+      void'(add_region(25, 64'h2500 + index, 12, 1, 1, 0));
+    end
+    malformed_percent = 100;
+    push_lookup(0, 25, 64'h2500);
+    push_lookup(1, 25, 64'h2500);
+    for (int index = 1; index < 4; index++) push_lookup(1, 25, 64'h2500 + index);
+    start = cycle;
+    drain(300);
+    if (results_fail != 5) fail($sformatf("%0d lookups failed, expected 5", results_fail));
+    if (requests_seen != 4) fail($sformatf("%0d requests, expected 4", requests_seen));
+    $display("malformed answers failed their lookups within %0d cycles", cycle - start);
+
+    // One that matches no request is malformed too, not unexpected
+    stray.tag = 512 + 30;
+    stray.gen = 9;
+    stray.func = 25;
+    stray.payload = host_payload(25, 64'h2500);
+    stray.kind = ANSWER_BAD_LOWER;
+    injected.push_back(answer_beat(stray));
+    wait_cycles(10);
+    if (err_count[ERR_MALFORMED] != 5) begin
+      fail($sformatf("%0d malformed completions logged, expected 5", err_count[ERR_MALFORMED]));
+    end
+    if (err_count[ERR_TRANS_FAULT] != 0 || err_count[ERR_UNEXPECTED_CPL] != 0) begin
+      fail("a malformed completion was also logged as a fault or as unexpected");
+    end
+
+    // Nothing was installed, and good answers translate the same pages
+    malformed_percent = 0;
+    for (int index = 0; index < 4; index++) push_lookup(0, 25, 64'h2500 + index);
+    drain(300);
+    if (results_ok != 4) fail($sformatf("%0d lookups ok after good answers, expected 4", results_ok));
+    if (requests_seen != 8) fail("a malformed answer was installed");
+  endtask
+
   // Core reset in mid-traffic, and a lookup in the first cycle after it ends
   task automatic test_core_reset();
     longint start;
@@ -1550,6 +1599,7 @@ module tb_fdl_atc;
       "atc_link_down": test_link_down();
       "atc_link_down_withdraw": test_link_down_withdraw();
       "atc_error_burst": test_error_burst();
+      "atc_malformed_cpl": test_malformed_cpl();
       default: $fatal(1, "unknown test %s", test_kind);
     endcase
 
@@ -1561,6 +1611,10 @@ module tb_fdl_atc;
              err_count[ERR_TRANS_FAULT], err_count[ERR_CPL_TIMEOUT],
              err_count[ERR_UNEXPECTED_CPL], err_count[ERR_UNSUPPORTED]);
     if (results_ok + results_fail == 0) fail("no lookup was checked");
+    if (err_count[ERR_MALFORMED] != malformed_sent) begin
+      fail($sformatf("%0d malformed completions logged, %0d sent", err_count[ERR_MALFORMED],
+                     malformed_sent));
+    end
     if (err_count[ERR_UNEXPECTED_CPL] != unexpected_injected) begin
       fail($sformatf("%0d unexpected completions logged, %0d injected",
                      err_count[ERR_UNEXPECTED_CPL], unexpected_injected));
