@@ -901,6 +901,33 @@ ARID. Reads with other ARIDs go on. The W channel carries no ID, so a write
 waiting for its translation holds the W channel, and later writes of every
 function wait behind it.
 
+Translation enable
+~~~~~~~~~~~~~~~~~~
+
+Whether an AXI request is translated is decided once, when the subordinate
+accepts it, from its function's ATS_CTL enable bit at that cycle. A request
+accepted with the bit clear goes out with address type 0 and its own address,
+whatever the bit does later. A request accepted with the bit set never goes
+out with its untranslated address. Every TLP of it carries address type 2 and
+a translated address, or the request ends with SLVERR.
+
+When software clears the bit, a request of the function that is still waiting
+for its translation ends with SLVERR and is logged once, by the cache, as a
+translation fault on the function, with the translation request's header as
+the logged header. A request whose translation came back before the clear
+goes out translated in full, including the rest of a read that is being split,
+and an invalidation waits for it as for any other use. The cache registers the
+bit on its way in, so a lookup result given in the first two cycles after the
+clear may still be ok, and every later result of the function is ok=0 until
+the bit is set again. Translations that arrive while the bit is clear are
+still installed, and setting the bit again makes them usable.
+
+For example, a read of function 9 misses, and software clears the bit while
+the translation request is out. When the completion arrives, the translation
+is installed, the read ends with SLVERR on every R beat, and function 9 logs
+one translation fault. A read of function 9 accepted after the clear goes out
+untranslated.
+
 Invalidations
 ~~~~~~~~~~~~~
 

@@ -188,11 +188,10 @@ Receive path
 
 Translation
 
-* The specification does not say what becomes of a DMA request accepted
-  while its function's translation enable bit is set when software clears the
-  bit before the request is split. A request whose result came back before the
-  cache registered the cleared bit goes out translated, and a later one ends
-  with SLVERR that is not logged.
+* The cache's side of the translation enable rule is built and tested in the
+  unit test (``atc_enable_clear``). The DMA bridge's side (deciding
+  translation at acceptance, keeping it for every piece of a read, and not
+  logging the SLVERR a second time) is not yet checked by a test.
 * The DMA bridge counts a read of a function in reset as busy until it is
   split, also when it arrived during the reset. A read waits for every earlier
   read with its ARID, so one queued behind another function's translation miss

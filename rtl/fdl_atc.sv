@@ -409,6 +409,7 @@ module fdl_atc #(
   logic allowed;
   logic ok;
   logic fault;
+  logic disabled;
   logic miss;
   logic [NUM_SLOTS-1:0] merge_with;
   logic [SLOT_W-1:0] merge_slot;
@@ -423,6 +424,7 @@ module fdl_atc #(
   assign allowed = s4_q.write ? ram_read_data.write_ok : ram_read_data.read_ok;
   assign ok = lookup && !blocked && s4_hit_q && allowed;
   assign fault = lookup && !blocked && s4_hit_q && !allowed;
+  assign disabled = lookup && !link_down_q && !in_reset_q[s4_q.func] && !ats_enable_q[s4_q.func];
   assign miss = lookup && !blocked && !s4_hit_q;
   assign result = (lookup && !miss) || (s4_valid_q && s4_q.kind == ITEM_FAIL);
   assign keep = atc_keep_mask(s4_size_q);
@@ -510,7 +512,8 @@ module fdl_atc #(
   assign result_valid_o = result_valid_q;
   assign result_o = result_q;
 
-  // Permission faults and timeouts, with the translation request as the logged header
+  // Permission faults, lookups ended by a cleared enable bit and timeouts, with the
+  // translation request as the logged header
   tlp_hdr_t  fault_hdr;
   info_mem_t fault_info;
 
@@ -529,11 +532,11 @@ module fdl_atc #(
     if (!rst_ni) begin
       error_event[0] <= '0;
     end else begin
-      error_event[0].valid <= fault || (resolve && s4_q.kind == ITEM_RESOLVE &&
-                                        s4_q.outcome == OUTCOME_TIMEOUT);
+      error_event[0].valid <= fault || disabled ||
+          (resolve && s4_q.kind == ITEM_RESOLVE && s4_q.outcome == OUTCOME_TIMEOUT);
       error_event[0].func_known <= 1'b1;
       error_event[0].func <= s4_q.func;
-      error_event[0].code <= fault ? ERR_TRANS_FAULT : ERR_CPL_TIMEOUT;
+      error_event[0].code <= (fault || disabled) ? ERR_TRANS_FAULT : ERR_CPL_TIMEOUT;
       error_event[0].hdr <= fault_hdr;
     end
   end
@@ -738,6 +741,7 @@ module fdl_atc #(
   `FDL_ASSERT(OneResultPerCycle, !(result_valid_o[0] && result_valid_o[1]))
   `FDL_ASSERT(OneRamAccess, !(ram_write && s3_hit_q && s3_q.kind == ITEM_LOOKUP))
   `FDL_ASSERT(FillNotCrossed, fill |-> !slot_crossed[s1_q.slot])
+  `FDL_ASSERT(DisabledNotOk, disabled |-> result && !ok)
   `FDL_ASSERT(ResultEpochOpen, ok |-> s4_q.epoch == epoch || s4_q.epoch == epoch - 1'b1)
   `FDL_ASSERT_KNOWN(ResultValidKnown, {result_valid_q[0], result_valid_q[1], misc_valid_o})
 

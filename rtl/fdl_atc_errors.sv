@@ -29,8 +29,14 @@ module fdl_atc_errors #(
 
   assign err_o = err_q;
 
+  logic [SOURCES-1:0] in_valid;
+  logic [SOURCES-1:0] out_valid;
+
   for (genvar source = 0; source < SOURCES; source++) begin : gen_check
-    `FDL_ASSERT(EventPassed, err_q[source].valid == $past(event_i[source].valid))
+    assign in_valid[source]  = event_i[source].valid;
+    assign out_valid[source] = err_q[source].valid;
   end
+
+  `FDL_ASSERT(EventPassed, out_valid == $past(in_valid))
 
 endmodule

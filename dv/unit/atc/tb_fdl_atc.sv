@@ -1520,6 +1520,55 @@ module tb_fdl_atc;
     if (requests_seen != 8) fail("a malformed answer was installed");
   endtask
 
+  // Software clears the enable bit while lookups wait for their translation
+  task automatic test_enable_clear();
+    int unsigned waiting;
+    enable(26);
+    enable(27);
+    for (int index = 0; index < 4; index++) begin
+      void'(add_region(26, 64'h2600 + index, 12, 1, 1, 0));
+      void'(add_region(27, 64'h2600 + index, 12, 1, 1, 0));
+    end
+    hold_answers = 1;
+    for (int index = 0; index < 4; index++) begin
+      push_lookup(index % 2, 26, 64'h2600 + index);
+      push_lookup(1, 26, 64'h2600 + index);
+      push_lookup(0, 27, 64'h2600 + index);
+    end
+    wait_cycles(60);
+    waiting = open_lookups();
+    if (waiting != 12) fail($sformatf("%0d lookups waiting, expected 12", waiting));
+
+    // Function 26 loses its translation, 27 keeps it
+    @(negedge clk);
+    ats_enable[26] = 1'b0;
+    wait_cycles(4);
+    hold_answers = 0;
+    drain(500);
+    wait_cycles(10);
+    if (results_fail != 8 || results_ok != 4) begin
+      fail($sformatf("%0d failed and %0d ok, expected 8 and 4", results_fail, results_ok));
+    end
+    if (err_count[ERR_TRANS_FAULT] != 8) begin
+      fail($sformatf("%0d translation faults logged for 8 requests ended by the cleared bit",
+                     err_count[ERR_TRANS_FAULT]));
+    end
+    foreach (err_log[index]) begin
+      if (err_log[index].code == ERR_TRANS_FAULT && err_log[index].func != FUNC_W'(26)) begin
+        fail($sformatf("translation fault logged on function %0d", err_log[index].func));
+      end
+    end
+
+    // The answers were installed, so the pages hit once the bit is set again
+    @(negedge clk);
+    ats_enable[26] = 1'b1;
+    wait_cycles(4);
+    for (int index = 0; index < 4; index++) push_lookup(0, 26, 64'h2600 + index);
+    drain(300);
+    if (results_ok != 8) fail("lookups after the bit was set again did not hit");
+    if (requests_seen != 8) fail($sformatf("%0d requests, expected 8", requests_seen));
+  endtask
+
   // Core reset in mid-traffic, and a lookup in the first cycle after it ends
   task automatic test_core_reset();
     longint start;
@@ -1600,6 +1649,7 @@ module tb_fdl_atc;
       "atc_link_down_withdraw": test_link_down_withdraw();
       "atc_error_burst": test_error_burst();
       "atc_malformed_cpl": test_malformed_cpl();
+      "atc_enable_clear": test_enable_clear();
       default: $fatal(1, "unknown test %s", test_kind);
     endcase
 
