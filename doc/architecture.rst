@@ -390,7 +390,9 @@ new request, and no later miss joins it. A function reset fails the
 function's waiting lookups, discards its queued invalidations and starts a
 walk that clears its entries. Its slots with a request already on its way are
 orphaned and keep their tag until the late completion arrives or the timeout
-expires, so that answer can never be taken for another request. The function
+expires, so that answer can never be taken for another request. A request
+that still waits in the register toward the transmit queues when its slot is
+orphaned leaves as usual, and its timer starts only then. The function
 counts as busy until its lookups have their results, its queued invalidations
 are discarded and the walk is done. Link down fails every slot and every
 waiting lookup, empties the cache at once and discards the queued

@@ -11,41 +11,43 @@
 module fdl_atc_slots
   import fdl_atc_pkg::*;
 #(
-    parameter int unsigned NUM_FUNCTIONS = fdl_pkg::NUM_FUNCTIONS
+    parameter  int unsigned NUM_FUNCTIONS = fdl_pkg::NUM_FUNCTIONS,
+    parameter  int unsigned SLOTS         = NUM_SLOTS,
+    localparam int unsigned SlotW         = $clog2(SLOTS)
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     // Slot contents for the miss compare and the fill
-    output logic      [      NUM_SLOTS-1:0] free_o,
-    output logic      [      NUM_SLOTS-1:0] mergeable_o,
-    output logic      [      NUM_SLOTS-1:0] crossed_o,
-    output logic      [fdl_pkg::FUNC_W-1:0] slot_func_o[NUM_SLOTS],
-    output logic      [fdl_pkg::PAGE_W-1:0] slot_page_o[NUM_SLOTS],
-    output atc_data_t                       slot_data_o[NUM_SLOTS],
+    output logic      [          SLOTS-1:0] free_o,
+    output logic      [          SLOTS-1:0] mergeable_o,
+    output logic      [          SLOTS-1:0] crossed_o,
+    output logic      [fdl_pkg::FUNC_W-1:0] slot_func_o[SLOTS],
+    output logic      [fdl_pkg::PAGE_W-1:0] slot_page_o[SLOTS],
+    output atc_data_t                       slot_data_o[SLOTS],
 
     // Allocation and release from the last pipeline stage
     input logic                       alloc_i,
-    input logic [         SLOT_W-1:0] alloc_slot_i,
+    input logic [          SlotW-1:0] alloc_slot_i,
     input logic [fdl_pkg::FUNC_W-1:0] alloc_func_i,
     input logic [fdl_pkg::PAGE_W-1:0] alloc_page_i,
     input logic                       release_i,
-    input logic [         SLOT_W-1:0] release_slot_i,
+    input logic [          SlotW-1:0] release_slot_i,
 
     // Answered slot offered to the pipeline
     output logic                      answer_valid_o,
-    output logic         [SLOT_W-1:0] answer_slot_o,
+    output logic         [ SlotW-1:0] answer_slot_o,
     output atc_outcome_e              answer_outcome_o,
     output logic         [SIZE_W-1:0] answer_size_o,
     input  logic                      answer_take_i,
 
     // Translation request offered to the transmit queues
-    output logic                            req_valid_o,
-    output fdl_pkg::txq_desc_t              req_desc_o,
-    output logic               [SLOT_W-1:0] req_slot_o,
-    input  logic                            req_take_i,
-    input  logic                            req_sent_i,
-    input  logic               [SLOT_W-1:0] req_sent_slot_i,
+    output logic                           req_valid_o,
+    output fdl_pkg::txq_desc_t             req_desc_o,
+    output logic               [SlotW-1:0] req_slot_o,
+    input  logic                           req_take_i,
+    input  logic                           req_sent_i,
+    input  logic               [SlotW-1:0] req_sent_slot_i,
 
     // Translation completions
     input logic              cpl_valid_i,
@@ -63,19 +65,19 @@ module fdl_atc_slots
 
   import fdl_pkg::*;
 
-  atc_slot_state_e state_q[NUM_SLOTS];
-  atc_outcome_e outcome_q[NUM_SLOTS];
-  logic [NUM_SLOTS-1:0] loaded_q;
-  logic [NUM_SLOTS-1:0] sent_q;
-  logic [NUM_SLOTS-1:0] sent_now;
-  logic [NUM_SLOTS-1:0] crossed_q;
-  logic [NUM_SLOTS-1:0] issued_q;
-  logic [GEN_W-1:0] gen_q[NUM_SLOTS];
-  logic [FUNC_W-1:0] func_q[NUM_SLOTS];
-  logic [PAGE_W-1:0] page_q[NUM_SLOTS];
-  logic [SIZE_W-1:0] size_q[NUM_SLOTS];
-  atc_data_t data_q[NUM_SLOTS];
-  logic [TIMER_W-1:0] timer_q[NUM_SLOTS];
+  atc_slot_state_e state_q[SLOTS];
+  atc_outcome_e outcome_q[SLOTS];
+  logic [SLOTS-1:0] loaded_q;
+  logic [SLOTS-1:0] sent_q;
+  logic [SLOTS-1:0] sent_now;
+  logic [SLOTS-1:0] crossed_q;
+  logic [SLOTS-1:0] issued_q;
+  logic [GEN_W-1:0] gen_q[SLOTS];
+  logic [FUNC_W-1:0] func_q[SLOTS];
+  logic [PAGE_W-1:0] page_q[SLOTS];
+  logic [SIZE_W-1:0] size_q[SLOTS];
+  atc_data_t data_q[SLOTS];
+  logic [TIMER_W-1:0] timer_q[SLOTS];
 
   // Completion, registered on arrival
   logic cpl_valid_q;
@@ -99,20 +101,20 @@ module fdl_atc_slots
 
   // Completion match
   info_cpl_t cpl_info;
-  logic [SLOT_W-1:0] cpl_slot;
+  logic [SlotW-1:0] cpl_slot;
   logic cpl_in_range;
   logic cpl_match;
   logic cpl_failed;
   logic cpl_malformed;
-  logic [NUM_SLOTS-1:0] cpl_hit;
+  logic [SLOTS-1:0] cpl_hit;
 
   assign cpl_info = info_cpl_t'(cpl_hdr_q.info);
 
   logic unused_completion;
   assign unused_completion = ^{cpl_i.data_valid, cpl_i.eop, cpl_result_q.rsvd, cpl_info.rsvd,
                                cpl_info.byte_count, cpl_info.completer};
-  assign cpl_slot = cpl_hdr_q.tag[SLOT_W-1:0];
-  assign cpl_in_range = (cpl_hdr_q.tag[TAG_W-1:SLOT_W] == ATS_TAG_BASE[TAG_W-1:SLOT_W]);
+  assign cpl_slot = cpl_hdr_q.tag[SlotW-1:0];
+  assign cpl_in_range = (cpl_hdr_q.tag[TAG_W-1:SlotW] == ATS_TAG_BASE[TAG_W-1:SlotW]);
   assign cpl_match = cpl_valid_q && cpl_in_range && sent_q[cpl_slot] &&
       (state_q[cpl_slot] == SLOT_PENDING || state_q[cpl_slot] == SLOT_ORPHAN) &&
       (cpl_hdr_q.gen == gen_q[cpl_slot]) && (cpl_hdr_q.req_id == 16'(func_q[cpl_slot]));
@@ -127,10 +129,10 @@ module fdl_atc_slots
   end
 
   // Timeouts: bit 10+code of the timer is set once 2^(10+code) cycles have passed
-  logic [NUM_SLOTS-1:0] expired;
+  logic [SLOTS-1:0] expired;
 
   always_comb begin
-    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
       logic [4:0] limit_bit;
       limit_bit = 5'd10 + 5'(cto_code_i[func_q[slot]]);
       expired[slot] = sent_q[slot] && timer_q[slot][limit_bit] &&
@@ -139,15 +141,15 @@ module fdl_atc_slots
   end
 
   // Request pick: the lowest pending slot not yet sent
-  logic [NUM_SLOTS-1:0] to_send;
-  logic [SLOT_W-1:0] send_slot;
+  logic [SLOTS-1:0] to_send;
+  logic [SlotW-1:0] send_slot;
 
   always_comb begin
     send_slot = '0;
-    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
       to_send[slot] = (state_q[slot] == SLOT_PENDING) && !loaded_q[slot];
     end
-    for (int slot = NUM_SLOTS - 1; slot >= 0; slot--) begin
+    for (int slot = SLOTS - 1; slot >= 0; slot--) begin
       if (to_send[slot]) send_slot = SLOT_W'(slot);
     end
   end
@@ -184,14 +186,14 @@ module fdl_atc_slots
   end
 
   // Answer pick: the lowest answered slot not yet in the pipeline
-  logic [NUM_SLOTS-1:0] to_answer;
+  logic [SLOTS-1:0] to_answer;
 
   always_comb begin
     answer_slot_o = '0;
-    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
       to_answer[slot] = (state_q[slot] == SLOT_ANSWERED) && !issued_q[slot];
     end
-    for (int slot = NUM_SLOTS - 1; slot >= 0; slot--) begin
+    for (int slot = SLOTS - 1; slot >= 0; slot--) begin
       if (to_answer[slot]) answer_slot_o = SLOT_W'(slot);
     end
   end
@@ -203,7 +205,7 @@ module fdl_atc_slots
   // Slot state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
         state_q[slot] <= SLOT_FREE;
         outcome_q[slot] <= OUTCOME_OK;
         gen_q[slot] <= '0;
@@ -214,7 +216,7 @@ module fdl_atc_slots
       crossed_q <= '0;
       issued_q <= '0;
     end else begin
-      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
         logic in_reset;
         in_reset = func_in_reset_i[func_q[slot]];
 
@@ -227,7 +229,7 @@ module fdl_atc_slots
         end else begin
           unique case (state_q[slot])
             SLOT_FREE: begin
-              if (alloc_i && alloc_slot_i == SLOT_W'(slot)) begin
+              if (alloc_i && alloc_slot_i == SlotW'(slot)) begin
                 state_q[slot] <= SLOT_PENDING;
                 gen_q[slot] <= gen_q[slot] + 1'b1;
                 loaded_q[slot] <= 1'b0;
@@ -238,7 +240,7 @@ module fdl_atc_slots
               end
             end
             SLOT_PENDING: begin
-              if (req_take_i && send_slot == SLOT_W'(slot)) begin
+              if (req_take_i && send_slot == SlotW'(slot)) begin
                 loaded_q[slot] <= 1'b1;
               end
               if (sent_now[slot]) begin
@@ -257,16 +259,21 @@ module fdl_atc_slots
               end
             end
             SLOT_ANSWERED: begin
-              if (answer_take_i && answer_slot_o == SLOT_W'(slot)) begin
+              if (answer_take_i && answer_slot_o == SlotW'(slot)) begin
                 issued_q[slot] <= 1'b1;
               end
-              if (release_i && release_slot_i == SLOT_W'(slot)) begin
+              if (release_i && release_slot_i == SlotW'(slot)) begin
                 state_q[slot]  <= SLOT_FREE;
                 sent_q[slot]   <= 1'b0;
                 issued_q[slot] <= 1'b0;
               end
             end
             SLOT_ORPHAN: begin
+              // A request orphaned while it waited in the transmit queue register still
+              // leaves, and only then can its answer or its timeout free the slot
+              if (sent_now[slot]) begin
+                sent_q[slot] <= 1'b1;
+              end
               if (cpl_hit[slot] || expired[slot]) begin
                 state_q[slot] <= SLOT_FREE;
                 sent_q[slot]  <= 1'b0;
@@ -288,8 +295,8 @@ module fdl_atc_slots
   end
 
   always_ff @(posedge clk_i) begin
-    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      if (alloc_i && alloc_slot_i == SLOT_W'(slot) && state_q[slot] == SLOT_FREE) begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (alloc_i && alloc_slot_i == SlotW'(slot) && state_q[slot] == SLOT_FREE) begin
         func_q[slot] <= alloc_func_i;
         page_q[slot] <= alloc_page_i;
       end
@@ -304,7 +311,7 @@ module fdl_atc_slots
 
   // Outputs for the pipeline
   always_comb begin
-    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
       free_o[slot] = (state_q[slot] == SLOT_FREE);
       mergeable_o[slot] = (state_q[slot] == SLOT_PENDING || state_q[slot] == SLOT_ANSWERED) &&
           !crossed_q[slot];
@@ -340,7 +347,7 @@ module fdl_atc_slots
   `FDL_ASSERT(TakeRequest, req_take_i |-> req_valid_o)
   `FDL_ASSERT(SentOnlyWhenHeld, sent_q[0] |-> state_q[0] != SLOT_FREE)
   `FDL_ASSERT(SentAfterLoad, req_sent_i |-> loaded_q[req_sent_slot_i] || link_down_i)
-  for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : gen_slot_check
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_slot_check
     `FDL_ASSERT(TimerStopsAtLimit, timer_q[slot] != '1)
   end
   `FDL_ASSERT_KNOWN(CompletionKnown, cpl_valid_q)

@@ -1569,6 +1569,30 @@ module tb_fdl_atc;
     if (requests_seen != 8) fail($sformatf("%0d requests, expected 8", requests_seen));
   endtask
 
+  // A function reset while its translation request waits in the transmit queue register
+  task automatic test_reset_held_request();
+    enable(28);
+    void'(add_region(28, 64'h2800, 12, 1, 1, 0));
+    misc_ready_percent = 0;
+    push_lookup(1, 28, 64'h2800);
+    wait_offer(TLP_TRANS_REQ, 300);
+    fork
+      function_reset(28);
+      begin
+        wait_cycles(6);
+        misc_ready_percent = 100;
+      end
+    join
+    drain(300);
+    wait_cycles(100);
+    if (requests_seen != 1) fail("the orphaned request did not leave");
+    if (err_count[ERR_UNEXPECTED_CPL] != 0) fail("the answer to the orphaned request was logged");
+    if (u_dut.u_slots.free_o != '1) fail("the orphaned slot was not freed by its answer");
+    push_lookup(1, 28, 64'h2800);
+    drain(300);
+    if (results_ok != 1) fail("no translation after the reset");
+  endtask
+
   // Core reset in mid-traffic, and a lookup in the first cycle after it ends
   task automatic test_core_reset();
     longint start;
@@ -1650,6 +1674,7 @@ module tb_fdl_atc;
       "atc_error_burst": test_error_burst();
       "atc_malformed_cpl": test_malformed_cpl();
       "atc_enable_clear": test_enable_clear();
+      "atc_reset_held_request": test_reset_held_request();
       default: $fatal(1, "unknown test %s", test_kind);
     endcase
 
