@@ -11,18 +11,29 @@
 `include "fdl_assert.svh"
 
 module fdl_atc #(
-    parameter int unsigned NUM_FUNCTIONS = fdl_pkg::NUM_FUNCTIONS
+    parameter  int unsigned NUM_FUNCTIONS = fdl_pkg::NUM_FUNCTIONS,
+    parameter  int unsigned SETS          = fdl_pkg::ATC_SETS,
+    parameter  int unsigned WAYS          = fdl_pkg::ATC_WAYS,
+    parameter  int unsigned SLOTS         = fdl_atc_pkg::NUM_SLOTS,
+    parameter  int unsigned IDS           = 1 << fdl_pkg::ATC_ID_W,
+    parameter  int unsigned INV_DEPTH     = fdl_pkg::INV_QUEUE_DEPTH,
+    localparam int unsigned SetW          = $clog2(SETS),
+    localparam int unsigned WayW          = $clog2(WAYS),
+    localparam int unsigned SlotW         = $clog2(SLOTS),
+    localparam int unsigned IdW           = $clog2(IDS),
+    localparam int unsigned Waiters       = fdl_atc_pkg::NUM_PORTS * IDS,
+    localparam int unsigned WaiterW       = $clog2(Waiters)
 ) (
     input  logic                                      clk_i,
     input  logic                                      rst_ni,
     // Lookups from the DMA bridge: index 0 writes, 1 reads
-    input  logic                                      lookup_valid_i [                        2],
-    input  fdl_pkg::atc_req_t                         lookup_i       [                        2],
-    output logic                                      lookup_ready_o [                        2],
-    output logic                                      result_valid_o [                        2],
-    output fdl_pkg::atc_rsp_t                         result_o       [                        2],
+    input  logic                                      lookup_valid_i [                           2],
+    input  fdl_pkg::atc_req_t                         lookup_i       [                           2],
+    output logic                                      lookup_ready_o [                           2],
+    output logic                                      result_valid_o [                           2],
+    output fdl_pkg::atc_rsp_t                         result_o       [                           2],
     // Epoch releases
-    input  fdl_pkg::xlat_tag_t                        release_i      [fdl_pkg::NUM_XLAT_RELEASE],
+    input  fdl_pkg::xlat_tag_t                        release_i      [   fdl_pkg::NUM_XLAT_RELEASE],
     // Translation requests and invalidation completions to the transmit queues
     output logic                                      misc_valid_o,
     output fdl_pkg::txq_desc_t                        misc_desc_o,
@@ -72,38 +83,38 @@ module fdl_atc #(
   // ---------------------------------------------------------------------------
 
   // Request slots
-  logic [NUM_SLOTS-1:0] slot_free;
-  logic [NUM_SLOTS-1:0] slot_mergeable;
-  logic [NUM_SLOTS-1:0] slot_crossed;
-  logic [FUNC_W-1:0] slot_func[NUM_SLOTS];
-  logic [PAGE_W-1:0] slot_page[NUM_SLOTS];
-  atc_data_t slot_data[NUM_SLOTS];
+  logic [SLOTS-1:0] slot_free;
+  logic [SLOTS-1:0] slot_mergeable;
+  logic [SLOTS-1:0] slot_crossed;
+  logic [FUNC_W-1:0] slot_func[SLOTS];
+  logic [PAGE_W-1:0] slot_page[SLOTS];
+  atc_data_t slot_data[SLOTS];
   logic alloc;
-  logic [SLOT_W-1:0] alloc_slot;
+  logic [SlotW-1:0] alloc_slot;
   logic slot_release;
   logic answer_valid;
-  logic [SLOT_W-1:0] answer_slot;
+  logic [SlotW-1:0] answer_slot;
   atc_outcome_e answer_outcome;
   logic [SIZE_W-1:0] answer_size;
   logic answer_take;
   logic request_valid;
   txq_desc_t request_desc;
   logic request_take;
-  logic [SLOT_W-1:0] request_slot;
+  logic [SlotW-1:0] request_slot;
   logic arrive;
   logic [FUNC_W-1:0] arrive_func;
 
   // Waiters
   logic waiter_update;
-  logic [WAITER_W-1:0] waiter_index;
+  logic [WaiterW-1:0] waiter_index;
   atc_waiter_state_e waiter_state;
-  logic [SLOT_W-1:0] waiter_slot;
+  logic [SlotW-1:0] waiter_slot;
   logic waiter_create;
   logic resolve;
   logic resolve_fail;
   logic candidate_valid;
   logic candidate_fail;
-  logic [WAITER_W-1:0] candidate_index;
+  logic [WaiterW-1:0] candidate_index;
   logic [FUNC_W-1:0] candidate_func;
   logic [PAGE_W-1:0] candidate_page;
   logic candidate_write;
@@ -129,7 +140,7 @@ module fdl_atc #(
   logic misc_valid_q;
   logic misc_request_q;
   txq_desc_t misc_desc_q;
-  logic [SLOT_W-1:0] misc_slot_q;
+  logic [SlotW-1:0] misc_slot_q;
   logic misc_turn_q;
   logic request_sent;
 
@@ -205,8 +216,8 @@ module fdl_atc #(
     end else if (candidate_take) begin
       issue.kind = candidate_fail ? ITEM_FAIL : ITEM_LOOKUP;
       issue.from_waiter = 1'b1;
-      issue.port = candidate_index[WAITER_W-1];
-      issue.id = candidate_index[ATC_ID_W-1:0];
+      issue.port = candidate_index[WaiterW-1];
+      issue.id = candidate_index[IdW-1:0];
       issue.func = candidate_func;
       issue.page = candidate_page;
       issue.write = candidate_write;
@@ -270,14 +281,14 @@ module fdl_atc #(
   // Stage 1: read the set, install a fill
   // ---------------------------------------------------------------------------
 
-  atc_tag_t set_tags[ATC_WAYS];
+  atc_tag_t set_tags[WAYS];
   logic fill;
   atc_tag_t fill_tag;
-  logic [WAY_W-1:0] fill_way;
+  logic [WayW-1:0] fill_way;
 
   // A function entering reset or link down in this cycle is not checked here: the reset
   // walk starts after the write lands, and link down clears every tag.
-  assign fill = s1_valid_q && (s1_q.kind == ITEM_FILL) && !slot_crossed[s1_q.slot];
+  assign fill = s1_valid_q && (s1_q.kind == ITEM_FILL) && !slot_crossed[s1_q.slot[SlotW-1:0]];
 
   always_comb begin
     fill_tag.valid = 1'b1;
@@ -286,11 +297,14 @@ module fdl_atc #(
     fill_tag.size  = s1_q.size;
   end
 
-  fdl_atc_tags u_tags (
+  fdl_atc_tags #(
+      .SETS(SETS),
+      .WAYS(WAYS)
+  ) u_tags (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .read_valid_i   (s1_valid_q),
-      .read_set_i     (s1_q.set),
+      .read_set_i     (s1_q.set[SetW-1:0]),
       .read_tags_o    (set_tags),
       .fill_i         (fill),
       .fill_tag_i     (fill_tag),
@@ -305,9 +319,9 @@ module fdl_atc #(
       .reset_busy_o   (reset_busy)
   );
 
-  atc_tag_t s2_tags_q[ATC_WAYS];
+  atc_tag_t s2_tags_q[WAYS];
   logic s2_install_q;
-  logic [WAY_W-1:0] s2_way_q;
+  logic [WayW-1:0] s2_way_q;
 
   always_ff @(posedge clk_i) begin
     s1_q <= issue;
@@ -322,23 +336,23 @@ module fdl_atc #(
   // Stage 2: compare the ways
   // ---------------------------------------------------------------------------
 
-  logic [ATC_WAYS-1:0] way_hit;
-  logic [WAY_W-1:0] hit_way;
+  logic [WAYS-1:0] way_hit;
+  logic [WayW-1:0] hit_way;
 
   always_comb begin
     hit_way = '0;
-    for (int way = 0; way < ATC_WAYS; way++) begin
+    for (int way = 0; way < WAYS; way++) begin
       way_hit[way] = s2_tags_q[way].valid && (s2_tags_q[way].func == s2_q.func) &&
           (((s2_tags_q[way].page ^ s2_q.page) & atc_keep_mask(s2_tags_q[way].size)) == '0);
     end
-    for (int way = ATC_WAYS - 1; way >= 0; way--) begin
-      if (way_hit[way]) hit_way = WAY_W'(way);
+    for (int way = WAYS - 1; way >= 0; way--) begin
+      if (way_hit[way]) hit_way = WayW'(way);
     end
   end
 
   logic s3_hit_q;
   logic s3_install_q;
-  logic [WAY_W-1:0] s3_way_q;
+  logic [WayW-1:0] s3_way_q;
   logic [SIZE_W-1:0] s3_size_q;
 
   always_ff @(posedge clk_i) begin
@@ -362,23 +376,23 @@ module fdl_atc #(
 
   fdl_ram_1p #(
       .WIDTH($bits(atc_data_t)),
-      .DEPTH(ATC_ENTRIES)
+      .DEPTH(SETS * WAYS)
   ) u_data (
       .clk_i  (clk_i),
       .req_i  (ram_request),
       .we_i   (ram_write),
-      .addr_i ({s3_q.set, s3_way_q}),
-      .wdata_i(slot_data[s3_q.slot]),
+      .addr_i ({s3_q.set[SetW-1:0], s3_way_q}),
+      .wdata_i(slot_data[s3_q.slot[SlotW-1:0]]),
       .rdata_o(ram_read_data)
   );
 
   // A slot that is free now cannot be merged into, and an allocation in the cycle before
   // is matched against the operation ahead instead
-  logic [NUM_SLOTS-1:0] slot_match;
+  logic [SLOTS-1:0] slot_match;
   logic same_as_ahead;
 
   always_comb begin
-    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
       slot_match[slot] = !slot_free[slot] && (slot_func[slot] == s3_q.func) &&
           (slot_page[slot] == s3_q.page);
     end
@@ -389,7 +403,7 @@ module fdl_atc #(
 
   logic s4_hit_q;
   logic [SIZE_W-1:0] s4_size_q;
-  logic [NUM_SLOTS-1:0] s4_match_q;
+  logic [SLOTS-1:0] s4_match_q;
   logic s4_same_as_ahead_q;
 
   always_ff @(posedge clk_i) begin
@@ -411,11 +425,11 @@ module fdl_atc #(
   logic fault;
   logic disabled;
   logic miss;
-  logic [NUM_SLOTS-1:0] merge_with;
-  logic [SLOT_W-1:0] merge_slot;
-  logic [SLOT_W-1:0] free_slot;
+  logic [SLOTS-1:0] merge_with;
+  logic [SlotW-1:0] merge_slot;
+  logic [SlotW-1:0] free_slot;
   logic alloc_q;
-  logic [SLOT_W-1:0] alloc_slot_q;
+  logic [SlotW-1:0] alloc_slot_q;
   logic [PAGE_W-1:0] keep;
   logic result;
 
@@ -438,7 +452,7 @@ module fdl_atc #(
     merge_with = merge_with & slot_mergeable;
     merge_slot = '0;
     free_slot  = '0;
-    for (int slot = NUM_SLOTS - 1; slot >= 0; slot--) begin
+    for (int slot = SLOTS - 1; slot >= 0; slot--) begin
       if (merge_with[slot]) merge_slot = SLOT_W'(slot);
       if (slot_free[slot]) free_slot = SLOT_W'(slot);
     end
@@ -458,7 +472,7 @@ module fdl_atc #(
   end
 
   // Waiter updates
-  assign waiter_index = {s4_q.port, s4_q.id};
+  assign waiter_index = {s4_q.port, s4_q.id[IdW-1:0]};
   assign waiter_create = miss && !s4_q.from_waiter;
   assign waiter_update = miss || (result && s4_q.from_waiter);
   assign waiter_state = !miss ? WAITER_IDLE :
@@ -546,7 +560,8 @@ module fdl_atc #(
   // ---------------------------------------------------------------------------
 
   fdl_atc_slots #(
-      .NUM_FUNCTIONS(NUM_FUNCTIONS)
+      .NUM_FUNCTIONS(NUM_FUNCTIONS),
+      .SLOTS        (SLOTS)
   ) u_slots (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -561,7 +576,7 @@ module fdl_atc #(
       .alloc_func_i    (s4_q.func),
       .alloc_page_i    (s4_q.page),
       .release_i       (slot_release),
-      .release_slot_i  (s4_q.slot),
+      .release_slot_i  (s4_q.slot[SlotW-1:0]),
       .answer_valid_o  (answer_valid),
       .answer_slot_o   (answer_slot),
       .answer_outcome_o(answer_outcome),
@@ -583,7 +598,10 @@ module fdl_atc #(
       .err_o           (error_event[1])
   );
 
-  fdl_atc_waiters u_waiters (
+  fdl_atc_waiters #(
+      .SLOTS(SLOTS),
+      .IDS  (IDS)
+  ) u_waiters (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .update_i         (waiter_update),
@@ -595,7 +613,7 @@ module fdl_atc #(
       .create_page_i    (s4_q.page),
       .create_write_i   (s4_q.write),
       .resolve_i        (resolve),
-      .resolve_slot_i   (s4_q.slot),
+      .resolve_slot_i   (s4_q.slot[SlotW-1:0]),
       .resolve_fail_i   (resolve_fail),
       .free_slot_i      (slot_free != '0),
       .candidate_valid_o(candidate_valid),
@@ -609,7 +627,9 @@ module fdl_atc #(
       .link_down_i      (link_down_q)
   );
 
-  fdl_atc_inval u_inval (
+  fdl_atc_inval #(
+      .INV_DEPTH(INV_DEPTH)
+  ) u_inval (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .inv_valid_i      (inv_valid_i),
@@ -701,22 +721,24 @@ module fdl_atc #(
 
   // Every accepted lookup counts from its acceptance to its result
   logic [NUM_PORTS-1:0] accept;
-  logic [FUNC_W-1:0] accept_func[NUM_PORTS];
-  logic [FUNC_W-1:0] result_func[1];
+  localparam int unsigned BusyFuncW = $clog2(NUM_FUNCTIONS);
+
+  logic [BusyFuncW-1:0] accept_func[NUM_PORTS];
+  logic [BusyFuncW-1:0] result_func[1];
   func_vec_t lookup_busy;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : gen_accept
     assign accept[port] = lookup_valid_i[port] && lookup_ready_o[port];
-    assign accept_func[port] = lookup_i[port].func;
+    assign accept_func[port] = lookup_i[port].func[BusyFuncW-1:0];
   end
 
-  assign result_func[0] = s4_q.func;
+  assign result_func[0] = s4_q.func[BusyFuncW-1:0];
 
   fdl_busy_count #(
       .NUM_FUNCTIONS(NUM_FUNCTIONS),
       .NUM_INC      (NUM_PORTS),
       .NUM_DEC      (1),
-      .COUNT_W      (WAITER_W + 2)
+      .COUNT_W      (WaiterW + 2)
   ) u_busy (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -733,36 +755,38 @@ module fdl_atc #(
   // Checks
   // ---------------------------------------------------------------------------
 
-  `FDL_ASSERT(MiscHeld,
-              misc_valid_o && !misc_ready_i && !link_down_i |=>
-              link_down_i || (misc_valid_o && $stable(misc_desc_o)))
+  `FDL_ASSERT(
+      MiscHeld,
+      misc_valid_o && !misc_ready_i && !link_down_i |=> link_down_i || (misc_valid_o && $stable
+      (misc_desc_o)))
   `FDL_ASSERT(MiscWithdrawnAtLinkDown, link_down_i || link_down_q |-> !misc_valid_o)
   `FDL_ASSERT(MiscNoPayload, misc_valid_o |-> !tlp_has_data(misc_desc_o.hdr.tlp_type))
   `FDL_ASSERT(OneResultPerCycle, !(result_valid_o[0] && result_valid_o[1]))
   `FDL_ASSERT(OneRamAccess, !(ram_write && s3_hit_q && s3_q.kind == ITEM_LOOKUP))
-  `FDL_ASSERT(FillNotCrossed, fill |-> !slot_crossed[s1_q.slot])
+  `FDL_ASSERT(FillNotCrossed, fill |-> !slot_crossed[s1_q.slot[SlotW-1:0]])
   `FDL_ASSERT(DisabledNotOk, disabled |-> result && !ok)
   `FDL_ASSERT(ResultEpochOpen, ok |-> s4_q.epoch == epoch || s4_q.epoch == epoch - 1'b1)
   `FDL_ASSERT_KNOWN(ResultValidKnown, {result_valid_q[0], result_valid_q[1], misc_valid_o})
 
 `ifndef SYNTHESIS
   // Exactly one result for every accepted lookup, with the id of the lookup
-  logic [NUM_WAITERS-1:0] open_q;
+  logic [Waiters-1:0] open_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_q <= '0;
     end else begin
       for (int port = 0; port < NUM_PORTS; port++) begin
-        if (accept[port]) open_q[{1'(port), lookup_i[port].id}] <= 1'b1;
-        if (result_valid_o[port]) open_q[{1'(port), result_o[port].id}] <= 1'b0;
+        if (accept[port]) open_q[{1'(port), lookup_i[port].id[IdW-1:0]}] <= 1'b1;
+        if (result_valid_o[port]) open_q[{1'(port), result_o[port].id[IdW-1:0]}] <= 1'b0;
       end
     end
   end
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : gen_result_check
-    `FDL_ASSERT(AcceptClosedId, accept[port] |-> !open_q[{1'(port), lookup_i[port].id}])
-    `FDL_ASSERT(ResultOpenId, result_valid_o[port] |-> open_q[{1'(port), result_o[port].id}])
+    `FDL_ASSERT(AcceptClosedId, accept[port] |-> !open_q[{1'(port), lookup_i[port].id[IdW-1:0]}])
+    `FDL_ASSERT(ResultOpenId,
+                result_valid_o[port] |-> open_q[{1'(port), result_o[port].id[IdW-1:0]}])
   end
 `endif
 

@@ -11,7 +11,10 @@
 module fdl_atc_inval
   import fdl_pkg::*;
   import fdl_atc_pkg::*;
-(
+#(
+    parameter  int unsigned INV_DEPTH = INV_QUEUE_DEPTH,
+    localparam int unsigned InvPtrW   = $clog2(INV_DEPTH)
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -57,10 +60,10 @@ module fdl_atc_inval
   localparam int unsigned ReleaseStepW = $clog2(NUM_XLAT_RELEASE + 1);
 
   // Queue
-  atc_inv_t queue_q[INV_QUEUE_DEPTH];
-  logic [INV_PTR_W-1:0] head_q;
-  logic [INV_PTR_W-1:0] tail_q;
-  logic [INV_PTR_W:0] fill_q;
+  atc_inv_t queue_q[INV_DEPTH];
+  logic [InvPtrW-1:0] head_q;
+  logic [InvPtrW-1:0] tail_q;
+  logic [InvPtrW:0] fill_q;
   logic push;
   logic pop;
   logic full;
@@ -87,11 +90,11 @@ module fdl_atc_inval
   assign arrive = inv_valid_i && inv_ready_o && !link_down_i;
   // The queue depth bounds every invalidation not yet completed: queued, walked, closed, and
   // the completion held in the transmit queue register
-  logic [INV_PTR_W+1:0] outstanding;
+  logic [InvPtrW+1:0] outstanding;
 
-  assign outstanding = (INV_PTR_W + 2)'(fill_q) + (INV_PTR_W + 2)'(walk_valid_q) +
-      (INV_PTR_W + 2)'(closed_fill_q) + (INV_PTR_W + 2)'(cpl_held_i);
-  assign full = (outstanding >= (INV_PTR_W + 2)'(INV_QUEUE_DEPTH));
+  assign outstanding = (InvPtrW + 2)'(fill_q) + (InvPtrW + 2)'(walk_valid_q) +
+      (InvPtrW + 2)'(closed_fill_q) + (InvPtrW + 2)'(cpl_held_i);
+  assign full = (outstanding >= (InvPtrW + 2)'(INV_DEPTH));
   assign push = arrive && !func_in_reset_i[arriving.func] && !full;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -126,13 +129,13 @@ module fdl_atc_inval
     end else begin
       if (push) tail_q <= tail_q + 1'b1;
       if (pop) head_q <= head_q + 1'b1;
-      fill_q <= fill_q + (INV_PTR_W + 1)'(push) - (INV_PTR_W + 1)'(pop);
+      fill_q <= fill_q + (InvPtrW + 1)'(push) - (InvPtrW + 1)'(pop);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    for (int entry = 0; entry < INV_QUEUE_DEPTH; entry++) begin
-      if (push && tail_q == INV_PTR_W'(entry)) begin
+    for (int entry = 0; entry < INV_DEPTH; entry++) begin
+      if (push && tail_q == InvPtrW'(entry)) begin
         queue_q[entry] <= arriving;
       end else if (func_in_reset_i[queue_q[entry].func]) begin
         queue_q[entry].discard <= 1'b1;
@@ -143,10 +146,10 @@ module fdl_atc_inval
   // Queued entries whose function is in reset and not yet marked
   always_comb begin
     busy_o = '0;
-    for (int entry = 0; entry < INV_QUEUE_DEPTH; entry++) begin
-      logic [INV_PTR_W-1:0] offset;
-      offset = INV_PTR_W'(entry) - head_q;
-      if ((INV_PTR_W + 1)'(offset) < fill_q && !queue_q[entry].discard) begin
+    for (int entry = 0; entry < INV_DEPTH; entry++) begin
+      logic [InvPtrW-1:0] offset;
+      offset = InvPtrW'(entry) - head_q;
+      if ((InvPtrW + 1)'(offset) < fill_q && !queue_q[entry].discard) begin
         busy_o[queue_q[entry].func] = 1'b1;
       end
     end
@@ -341,7 +344,7 @@ module fdl_atc_inval
   `FDL_ASSERT(TakeHead, head_take_i |-> head_valid_o)
   `FDL_ASSERT(OneWalk, head_take_i |-> !walk_valid_q)
   `FDL_ASSERT(DoneAfterTake, walk_done_i |-> walk_valid_q)
-  `FDL_ASSERT(InvFifoNoOverflow, push |-> fill_q != (INV_PTR_W + 1)'(INV_QUEUE_DEPTH))
+  `FDL_ASSERT(InvFifoNoOverflow, push |-> fill_q != (InvPtrW + 1)'(INV_DEPTH))
   `FDL_ASSERT_KNOWN(QueueKnown, {fill_q, closed_fill_q, epoch_q})
 
   // An epoch number is taken again only once the epoch that last had it has drained
@@ -351,7 +354,7 @@ module fdl_atc_inval
 `ifndef SYNTHESIS
   // Completions in arrival order, from arrival numbers kept beside the queue
   int unsigned arrival_count_q;
-  int unsigned queue_number_q[INV_QUEUE_DEPTH];
+  int unsigned queue_number_q[INV_DEPTH];
   int unsigned walk_number_q;
   int unsigned closed_number_q[ClosedEntries];
   int unsigned last_number_q;

@@ -12,17 +12,22 @@
 module fdl_atc_tags
   import fdl_pkg::*;
   import fdl_atc_pkg::*;
-(
+#(
+    parameter  int unsigned SETS = ATC_SETS,
+    parameter  int unsigned WAYS = ATC_WAYS,
+    localparam int unsigned SetW = $clog2(SETS),
+    localparam int unsigned WayW = $clog2(WAYS)
+) (
     input logic clk_i,
     input logic rst_ni,
 
     // Lookup read and fill, pipeline stage 1
-    input  logic                 read_valid_i,
-    input  logic     [SET_W-1:0] read_set_i,
-    output atc_tag_t             read_tags_o [ATC_WAYS],
-    input  logic                 fill_i,
-    input  atc_tag_t             fill_tag_i,
-    output logic     [WAY_W-1:0] fill_way_o,
+    input  logic                read_valid_i,
+    input  logic     [SetW-1:0] read_set_i,
+    output atc_tag_t            read_tags_o [WAYS],
+    input  logic                fill_i,
+    input  atc_tag_t            fill_tag_i,
+    output logic     [WayW-1:0] fill_way_o,
 
     // Invalidation at the head of the queue
     input  logic     inv_valid_i,
@@ -37,11 +42,11 @@ module fdl_atc_tags
 );
 
   // Store
-  logic [ATC_WAYS-1:0] valid_q[ATC_SETS];
-  atc_tag_t tags_q[ATC_SETS][ATC_WAYS];
-  atc_tag_t stored[ATC_SETS][ATC_WAYS];
-  logic [WAY_W-1:0] victim_q[ATC_SETS];
-  logic [ATC_WAYS-1:0] clear[ATC_SETS];
+  logic [WAYS-1:0] valid_q[SETS];
+  atc_tag_t tags_q[SETS][WAYS];
+  atc_tag_t stored[SETS][WAYS];
+  logic [WayW-1:0] victim_q[SETS];
+  logic [WAYS-1:0] clear[SETS];
 
   // Walker
   logic pass_active_q;
@@ -50,18 +55,18 @@ module fdl_atc_tags
   logic [PAGE_W-1:0] pass_page_q;
   logic [PAGE_W-1:0] pass_mask_q;
   func_vec_t pass_reset_q;
-  logic [SET_W-1:0] walk_set_q;
+  logic [SetW-1:0] walk_set_q;
   logic read_valid_q;
   logic read_last_q;
-  logic [SET_W-1:0] read_set_q;
-  atc_tag_t read_tags_q[ATC_WAYS];
+  logic [SetW-1:0] read_set_q;
+  atc_tag_t read_tags_q[WAYS];
   func_vec_t reset_pending_q;
   func_vec_t in_reset_q;
   logic pass_start;
 
   always_comb begin
-    for (int set = 0; set < ATC_SETS; set++) begin
-      for (int way = 0; way < ATC_WAYS; way++) begin
+    for (int set = 0; set < SETS; set++) begin
+      for (int way = 0; way < WAYS; way++) begin
         stored[set][way] = tags_q[set][way];
         stored[set][way].valid = valid_q[set][way];
       end
@@ -75,31 +80,31 @@ module fdl_atc_tags
   // off the write enables. A lookup read of its set sees it through this bypass.
   logic write_q;
   logic write_pointer_q;
-  logic [SET_W-1:0] write_set_q;
-  logic [WAY_W-1:0] write_way_q;
+  logic [SetW-1:0] write_set_q;
+  logic [WayW-1:0] write_way_q;
   atc_tag_t write_tag_q;
   logic bypass;
-  logic [ATC_WAYS-1:0] read_valid;
-  logic [WAY_W-1:0] pointer;
+  logic [WAYS-1:0] read_valid;
+  logic [WayW-1:0] pointer;
   logic use_pointer;
 
   assign bypass = write_q && (write_set_q == read_set_i);
 
   always_comb begin
-    for (int way = 0; way < ATC_WAYS; way++) begin
+    for (int way = 0; way < WAYS; way++) begin
       read_tags_o[way] = stored[read_set_i][way];
-      if (bypass && write_way_q == WAY_W'(way)) read_tags_o[way] = write_tag_q;
+      if (bypass && write_way_q == WayW'(way)) read_tags_o[way] = write_tag_q;
       read_valid[way] = read_tags_o[way].valid;
     end
   end
 
   // Victim: the first empty way, else the set's round-robin pointer
   always_comb begin
-    pointer = victim_q[read_set_i] + WAY_W'(bypass && write_pointer_q);
+    pointer = victim_q[read_set_i] + WayW'(bypass && write_pointer_q);
     use_pointer = (read_valid == '1);
     fill_way_o = pointer;
-    for (int way = ATC_WAYS - 1; way >= 0; way--) begin
-      if (!read_valid[way]) fill_way_o = WAY_W'(way);
+    for (int way = WAYS - 1; way >= 0; way--) begin
+      if (!read_valid[way]) fill_way_o = WayW'(way);
     end
   end
 
@@ -140,7 +145,7 @@ module fdl_atc_tags
       reset_pending_q <= (reset_pending_q & ~(pass_start ? reset_pending_q : '0)) |
           (func_in_reset_i & ~in_reset_q);
       read_valid_q <= pass_active_q;
-      read_last_q <= pass_active_q && (walk_set_q == SET_W'(ATC_SETS - 1));
+      read_last_q <= pass_active_q && (walk_set_q == SetW'(SETS - 1));
       if (pass_start) begin
         pass_active_q <= 1'b1;
         pass_has_inv_q <= inv_take_o;
@@ -148,7 +153,7 @@ module fdl_atc_tags
         walk_set_q <= '0;
       end else if (pass_active_q) begin
         walk_set_q <= walk_set_q + 1'b1;
-        if (walk_set_q == SET_W'(ATC_SETS - 1)) pass_active_q <= 1'b0;
+        if (walk_set_q == SetW'(SETS - 1)) pass_active_q <= 1'b0;
       end else if (!read_valid_q) begin
         pass_has_inv_q <= 1'b0;
         pass_reset_q   <= '0;
@@ -164,17 +169,17 @@ module fdl_atc_tags
     end
     if (pass_active_q) begin
       read_set_q <= walk_set_q;
-      for (int way = 0; way < ATC_WAYS; way++) begin
+      for (int way = 0; way < WAYS; way++) begin
         read_tags_q[way] <= stored[walk_set_q][way];
       end
     end
   end
 
   // Clear the ways of the set read in the previous cycle
-  logic [ATC_WAYS-1:0] walk_clear;
+  logic [WAYS-1:0] walk_clear;
 
   always_comb begin
-    for (int way = 0; way < ATC_WAYS; way++) begin
+    for (int way = 0; way < WAYS; way++) begin
       atc_tag_t tag;
       logic in_range;
       tag = read_tags_q[way];
@@ -185,37 +190,37 @@ module fdl_atc_tags
   end
 
   always_comb begin
-    for (int set = 0; set < ATC_SETS; set++) begin
-      clear[set] = (read_set_q == SET_W'(set)) ? walk_clear : '0;
+    for (int set = 0; set < SETS; set++) begin
+      clear[set] = (read_set_q == SetW'(set)) ? walk_clear : '0;
     end
   end
 
   assign inv_done_o = read_last_q && pass_has_inv_q;
 
   // Store update. A fill wins over a clear of the same way, and link down empties it all.
-  logic [ATC_WAYS-1:0] fill_enable[ATC_SETS];
+  logic [WAYS-1:0] fill_enable[SETS];
 
   always_comb begin
-    for (int set = 0; set < ATC_SETS; set++) begin
-      for (int way = 0; way < ATC_WAYS; way++) begin
-        fill_enable[set][way] = write_q && (write_set_q == SET_W'(set)) &&
-            (write_way_q == WAY_W'(way));
+    for (int set = 0; set < SETS; set++) begin
+      for (int way = 0; way < WAYS; way++) begin
+        fill_enable[set][way] = write_q && (write_set_q == SetW'(set)) &&
+            (write_way_q == WayW'(way));
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int set = 0; set < ATC_SETS; set++) begin
+      for (int set = 0; set < SETS; set++) begin
         victim_q[set] <= '0;
         valid_q[set]  <= '0;
       end
     end else begin
-      for (int set = 0; set < ATC_SETS; set++) begin
-        if (write_q && write_pointer_q && (write_set_q == SET_W'(set))) begin
+      for (int set = 0; set < SETS; set++) begin
+        if (write_q && write_pointer_q && (write_set_q == SetW'(set))) begin
           victim_q[set] <= victim_q[set] + 1'b1;
         end
-        for (int way = 0; way < ATC_WAYS; way++) begin
+        for (int way = 0; way < WAYS; way++) begin
           if (link_down_i) begin
             valid_q[set][way] <= 1'b0;
           end else if (fill_enable[set][way]) begin
@@ -230,8 +235,8 @@ module fdl_atc_tags
 
   // Tag fields need no reset, because nothing reads them while the way is invalid
   always_ff @(posedge clk_i) begin
-    for (int set = 0; set < ATC_SETS; set++) begin
-      for (int way = 0; way < ATC_WAYS; way++) begin
+    for (int set = 0; set < SETS; set++) begin
+      for (int way = 0; way < WAYS; way++) begin
         if (fill_enable[set][way]) begin
           tags_q[set][way] <= write_tag_q;
         end

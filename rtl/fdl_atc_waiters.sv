@@ -10,65 +10,71 @@
 module fdl_atc_waiters
   import fdl_pkg::*;
   import fdl_atc_pkg::*;
-(
+#(
+    parameter  int unsigned SLOTS   = NUM_SLOTS,
+    parameter  int unsigned IDS     = 1 << ATC_ID_W,
+    localparam int unsigned SlotW   = $clog2(SLOTS),
+    localparam int unsigned Waiters = NUM_PORTS * IDS,
+    localparam int unsigned WaiterW = $clog2(Waiters)
+) (
     input logic clk_i,
     input logic rst_ni,
 
     // Update from the last pipeline stage
-    input logic                             update_i,
-    input logic              [WAITER_W-1:0] update_index_i,
-    input atc_waiter_state_e                update_state_i,
-    input logic              [  SLOT_W-1:0] update_slot_i,
-    input logic                             create_i,
-    input logic              [  FUNC_W-1:0] create_func_i,
-    input logic              [  PAGE_W-1:0] create_page_i,
-    input logic                             create_write_i,
+    input logic                            update_i,
+    input logic              [WaiterW-1:0] update_index_i,
+    input atc_waiter_state_e               update_state_i,
+    input logic              [  SlotW-1:0] update_slot_i,
+    input logic                            create_i,
+    input logic              [ FUNC_W-1:0] create_func_i,
+    input logic              [ PAGE_W-1:0] create_page_i,
+    input logic                            create_write_i,
 
     // A slot was answered
-    input logic              resolve_i,
-    input logic [SLOT_W-1:0] resolve_slot_i,
-    input logic              resolve_fail_i,
+    input logic             resolve_i,
+    input logic [SlotW-1:0] resolve_slot_i,
+    input logic             resolve_fail_i,
 
     input logic free_slot_i,
 
     // Next waiter for the pipeline
-    output logic                candidate_valid_o,
-    output logic                candidate_fail_o,
-    output logic [WAITER_W-1:0] candidate_index_o,
-    output logic [  FUNC_W-1:0] candidate_func_o,
-    output logic [  PAGE_W-1:0] candidate_page_o,
-    output logic                candidate_write_o,
-    input  logic                candidate_take_i,
+    output logic               candidate_valid_o,
+    output logic               candidate_fail_o,
+    output logic [WaiterW-1:0] candidate_index_o,
+    output logic [ FUNC_W-1:0] candidate_func_o,
+    output logic [ PAGE_W-1:0] candidate_page_o,
+    output logic               candidate_write_o,
+    input  logic               candidate_take_i,
 
     input func_vec_t func_in_reset_i,
     input logic      link_down_i
 );
 
-  atc_waiter_state_e state_q[NUM_WAITERS];
-  logic [SLOT_W-1:0] slot_q[NUM_WAITERS];
-  logic [FUNC_W-1:0] func_q[NUM_WAITERS];
-  logic [PAGE_W-1:0] page_q[NUM_WAITERS];
-  logic [NUM_WAITERS-1:0] write_q;
+  atc_waiter_state_e state_q[Waiters];
+  logic [SlotW-1:0] slot_q[Waiters];
+  logic [FUNC_W-1:0] func_q[Waiters];
+  logic [PAGE_W-1:0] page_q[Waiters];
+  logic [Waiters-1:0] write_q;
 
   // Candidate pick, round robin. The request vector is registered to keep the pick off the
   // state compare, so the entry picked in the cycle before is masked out of it.
   logic candidate_valid_q;
   logic candidate_fail_q;
-  logic [WAITER_W-1:0] candidate_index_q;
-  logic [NUM_WAITERS-1:0] ready;
-  logic [NUM_WAITERS-1:0] noslot;
-  logic [NUM_WAITERS-1:0] failed;
-  logic [NUM_WAITERS-1:0] request_q;
-  logic [NUM_WAITERS-1:0] picked_q;
-  logic [NUM_WAITERS-1:0] request;
-  logic [NUM_WAITERS-1:0] pick_onehot;
-  logic [WAITER_W-1:0] pick_index;
+  logic [WaiterW-1:0] candidate_index_q;
+  logic [Waiters-1:0] ready;
+  logic [Waiters-1:0] noslot;
+  logic [Waiters-1:0] failed;
+  logic [Waiters-1:0] request_q;
+  logic [Waiters-1:0] picked_q;
+  logic [Waiters-1:0] request;
+  logic [Waiters-1:0] pick_onehot;
+  logic [WaiterW-1:0] pick_index;
   logic pick_valid;
   logic pick_slot_free;
   logic pick;
 
   always_comb begin
-    for (int index = 0; index < NUM_WAITERS; index++) begin
+    for (int index = 0; index < Waiters; index++) begin
       ready[index]  = (state_q[index] == WAITER_RETRY) || (state_q[index] == WAITER_FAIL);
       noslot[index] = (state_q[index] == WAITER_NOSLOT);
       failed[index] = (state_q[index] == WAITER_FAIL);
@@ -80,7 +86,7 @@ module fdl_atc_waiters
   assign pick = pick_valid && pick_slot_free;
 
   fdl_rr_arb #(
-      .N(NUM_WAITERS)
+      .N(Waiters)
   ) u_pick (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -122,16 +128,16 @@ module fdl_atc_waiters
   // function in reset or of link down, then the answer of a slot.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int index = 0; index < NUM_WAITERS; index++) begin
+      for (int index = 0; index < Waiters; index++) begin
         state_q[index] <= WAITER_IDLE;
         slot_q[index]  <= '0;
       end
     end else begin
-      for (int index = 0; index < NUM_WAITERS; index++) begin
+      for (int index = 0; index < Waiters; index++) begin
         logic waiting;
         waiting = (state_q[index] == WAITER_WAIT) || (state_q[index] == WAITER_NOSLOT) ||
             (state_q[index] == WAITER_RETRY);
-        if (update_i && update_index_i == WAITER_W'(index)) begin
+        if (update_i && update_index_i == WaiterW'(index)) begin
           state_q[index] <= update_state_i;
           slot_q[index]  <= update_slot_i;
         end else if (pick && pick_onehot[index]) begin
@@ -146,8 +152,8 @@ module fdl_atc_waiters
   end
 
   always_ff @(posedge clk_i) begin
-    for (int index = 0; index < NUM_WAITERS; index++) begin
-      if (create_i && update_index_i == WAITER_W'(index)) begin
+    for (int index = 0; index < Waiters; index++) begin
+      if (create_i && update_index_i == WaiterW'(index)) begin
         func_q[index]  <= create_func_i;
         page_q[index]  <= create_page_i;
         write_q[index] <= create_write_i;
