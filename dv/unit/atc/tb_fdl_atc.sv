@@ -798,6 +798,38 @@ module tb_fdl_atc;
     end
   end
 
+  // Whether the invalidation whose completion is offered removed a translation that a use
+  // still holds, found as take_inv_cpl finds it, and sampled by the property below
+  function automatic bit stale_use_held(tlp_hdr_t hdr);
+    info_inv_t info;
+    int match;
+    info = info_inv_t'(hdr.info);
+    match = -1;
+    foreach (invs[index]) begin
+      if (match < 0 && !invs[index].completed && !invs[index].overflow &&
+          invs[index].tag == int'(hdr.tag) && invs[index].func == int'(info.target)) begin
+        match = index;
+      end
+    end
+    if (match < 0) return 0;
+    foreach (uses[index]) begin
+      if (regions[uses[index].region].removed_by == match && uses[index].released >= cycle - 1) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  logic offered_stale = 1'b0;
+
+  always @(negedge clk) offered_stale <= stale_use_held(misc_desc.hdr);
+
+  // No invalidation completes while a use of a translation it removed is held
+  InvCplNoStaleUse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      misc_valid && misc_ready && misc_desc.hdr.tlp_type == TLP_INV_CPL |-> !offered_stale)
+  else $error("invalidation completion taken while a use of a removed translation is held");
+
   // ---------------------------------------------------------------------------
   // Errors
   // ---------------------------------------------------------------------------
