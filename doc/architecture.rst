@@ -398,6 +398,10 @@ are discarded and the walk is done. Link down fails every slot and every
 waiting lookup, empties the cache at once and discards the queued
 invalidations.
 
+The set and way counts, the number of slots, the lookup ids per port and the
+invalidation queue depth are parameters of ``fdl_atc``. The block uses the
+package sizes, and the whole-cache proof runs it with two sets of two ways.
+
 Control
 -------
 

@@ -917,9 +917,9 @@ translation fault on the function, with the translation request's header as
 the logged header. A request whose translation came back before the clear
 goes out translated in full, including the rest of a read that is being split,
 and an invalidation waits for it as for any other use. The cache registers the
-bit on its way in, so a lookup result given in the first two cycles after the
-clear may still be ok, and every later result of the function is ok=0 until
-the bit is set again. Translations that arrive while the bit is clear are
+bit on its way in, so a lookup result given in the cycle in which its enable
+input falls, or in the next, may still be ok. Every later result of the
+function is ok=0 until the bit is set again. Translations that arrive while the bit is clear are
 still installed, and setting the bit again makes them usable.
 
 For example, a read of function 9 misses, and software clears the bit while

@@ -23,10 +23,11 @@ Not built or not run
   exactly once.
 * The invalidation proof (``atc_inval``) covers the epoch bookkeeping of
   ``fdl_atc_inval`` alone and is bounded at 30 cycles (14 with link down
-  free). The walk is a free delay there, and no end-to-end proof on the whole
-  translation cache was run, because a completion after a stale use needs
-  about 80 cycles over 32,768 tag bits. Function resets are held off in the
-  proof.
+  free). The whole-cache proof (``atc``) runs ``fdl_atc`` at two sets of two
+  ways, two slots and 4 KB pages, without function resets, from a fixed
+  opening of 17 cycles that installs one translation, because from a free
+  reset the solvers did not get past cycle 19 in useful time. Its depths are
+  in ``formal/README.rst``.
 * The credit proof's ``bmc`` task is bounded at 26 cycles, which ends before
   the first shared-pool take reaches the receive buffer (cycle 26, where its
   cover task at depth 27 reaches it). Most of the depth goes into link
