@@ -88,7 +88,9 @@ module fdl_atc_tags
   logic [WayW-1:0] pointer;
   logic use_pointer;
 
-  assign bypass = write_q && (write_set_q == read_set_i);
+  // Link down cancels the write in flight, so a lookup must not see it either. Otherwise a
+  // link down shorter than the pipeline lets that lookup hit a way that was never filled.
+  assign bypass = write_q && !link_down_i && (write_set_q == read_set_i);
 
   always_comb begin
     for (int way = 0; way < WAYS; way++) begin
