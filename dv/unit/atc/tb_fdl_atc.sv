@@ -600,10 +600,12 @@ module tb_fdl_atc;
   rx_beat_t injected[$];
 
   always @(negedge clk) begin
+    info_cpl_t injected_info;
     ats_cpl_valid <= 1'b0;
     if (rst_n && !link_down && injected.size() != 0) begin
       ats_cpl_valid <= 1'b1;
-      if (info_cpl_t'(injected[0].hdr.info).lower_addr != '0) malformed_sent++;
+      injected_info = info_cpl_t'(injected[0].hdr.info);
+      if (injected_info.lower_addr != '0) malformed_sent++;
       else unexpected_injected++;
       ats_cpl <= injected.pop_front();
     end else if (rst_n && !hold_answers) begin
