@@ -905,6 +905,15 @@ Both are logged on the function as a translation fault. A translation request
 that gets no completion within the function's completion timeout ends its
 waiting requests with SLVERR and is logged as a completion timeout.
 
+A completion to a translation tag whose lower address is not 0 is malformed.
+It is dropped and logged once, as malformed, on its requester function, and
+it is not logged as a translation fault or as unexpected. When its tag,
+generation and requester match an outstanding translation request, that
+request fails at once as for a failed completion, so its waiting DMA requests
+end with SLVERR without waiting for the timeout. For example, a CplD to tag
+515 with lower address 8 installs nothing and ends every request waiting on
+slot 3.
+
 Misses to the same function and 4 KB page share one outstanding request, and
 up to 32 requests are outstanding. Further misses wait for a free slot. A read
 waiting for its translation holds every later read with the same ARID,
@@ -912,6 +921,33 @@ whatever its function, because tags are taken in acceptance order within an
 ARID. Reads with other ARIDs go on. The W channel carries no ID, so a write
 waiting for its translation holds the W channel, and later writes of every
 function wait behind it.
+
+Translation enable
+~~~~~~~~~~~~~~~~~~
+
+Whether an AXI request is translated is decided once, when the subordinate
+accepts it, from its function's ATS_CTL enable bit at that cycle. A request
+accepted with the bit clear goes out with address type 0 and its own address,
+whatever the bit does later. A request accepted with the bit set never goes
+out with its untranslated address. Every TLP of it carries address type 2 and
+a translated address, or the request ends with SLVERR.
+
+When software clears the bit, a request of the function that is still waiting
+for its translation ends with SLVERR and is logged once, by the cache, as a
+translation fault on the function, with the translation request's header as
+the logged header. A request whose translation came back before the clear
+goes out translated in full, including the rest of a read that is being split,
+and an invalidation waits for it as for any other use. The cache registers the
+bit on its way in, so a lookup result given in the cycle in which its enable
+input falls, or in the next, may still be ok. Every later result of the
+function is ok=0 until the bit is set again. Translations that arrive while the bit is clear are
+still installed, and setting the bit again makes them usable.
+
+For example, a read of function 9 misses, and software clears the bit while
+the translation request is out. When the completion arrives, the translation
+is installed, the read ends with SLVERR on every R beat, and function 9 logs
+one translation fault. A read of function 9 accepted after the clear goes out
+untranslated.
 
 Invalidations
 ~~~~~~~~~~~~~
@@ -946,7 +982,10 @@ not wait for orphaned slots.
 At link down every outstanding translation request fails (its waiting DMA
 requests end with SLVERR), the cache is emptied, and queued invalidations are
 discarded without a completion, because no invalidation can reach the block
-while the link is down and the peer sees the same link down.
+while the link is down and the peer sees the same link down. A translation
+request or invalidation completion that the transmit queues have not taken
+when the link goes down is withdrawn in that cycle and never sent, so nothing
+of one session reaches the next.
 
 Requests that meet
 ------------------

@@ -28,10 +28,11 @@ Not built or not run
   exactly once.
 * The invalidation proof (``atc_inval``) covers the epoch bookkeeping of
   ``fdl_atc_inval`` alone and is bounded at 30 cycles (14 with link down
-  free). The walk is a free delay there, and no end-to-end proof on the whole
-  translation cache was run, because a completion after a stale use needs
-  about 80 cycles over 32,768 tag bits. Function resets are held off in the
-  proof.
+  free). The whole-cache proof (``atc``) runs ``fdl_atc`` at two sets of two
+  ways, two slots and 4 KB pages, without function resets, from a fixed
+  opening of 17 cycles that installs one translation, because from a free
+  reset the solvers did not get past cycle 19 in useful time. Its depths are
+  in ``formal/README.rst``.
 * The credit proof's ``bmc`` task is bounded at 26 cycles, which ends before
   the first shared-pool take reaches the receive buffer (cycle 26, where its
   cover task at depth 27 reaches it). Most of the depth goes into link
@@ -195,11 +196,10 @@ Receive path
 
 Translation
 
-* The specification does not say what becomes of a DMA request accepted
-  while its function's translation enable bit is set when software clears the
-  bit before the request is split. A request whose result came back before the
-  cache registered the cleared bit goes out translated, and a later one ends
-  with SLVERR that is not logged.
+* The cache's side of the translation enable rule is built and tested in the
+  unit test (``atc_enable_clear``). The DMA bridge's side (deciding
+  translation at acceptance, keeping it for every piece of a read, and not
+  logging the SLVERR a second time) is not yet checked by a test.
 * The DMA bridge counts a read of a function in reset as busy until it is
   split, also when it arrived during the reset. A read waits for every earlier
   read with its ARID, so one queued behind another function's translation miss
@@ -215,24 +215,15 @@ Translation
 * During a burst of misses, retries share the lookup pipeline with new
   lookups, so the lookup rate drops below one a cycle. At link down every
   waiting lookup fails through the pipeline, one a cycle.
-* The cache keeps two error events per source. A third event from a source
-  whose two are still waiting is lost.
-* A translation request or invalidation completion that the transmit queues
-  have not taken when the link goes down still leaves afterwards, because the
-  offer is never withdrawn. An answer to that request is dropped as an
-  unexpected completion.
-* A translation completion is read from its first beat. The specification
-  fixes its lower address at 0, so a completion that breaks this rule is not
-  detected.
 * The translation tests reach no credit-blocked stale request, because the
   transmit queues take little beyond the link credits and a request held by
   credits also holds the requests behind it on AXI. The race test holds its
   stale writes by withholding their W data, and the burst test holds its stale
   read behind an earlier read of its ARID. Design review row 2 is covered only
   in that form.
-* The translation tests do not cover a link down with translations or
-  invalidations open or an invalidation beyond the queue of 32 (the unit test
-  does).
+* The top-level translation tests do not cover a link down with translations
+  or invalidations open or an invalidation beyond the queue of 32 (the unit
+  tests do).
 * With ``+ats_percent=50`` added by hand, two other top-level tests fail.
   ``top_link_down`` gets OKAY for a write that the model registered while the
   link was down, which the specification allows, so the model is at fault, and

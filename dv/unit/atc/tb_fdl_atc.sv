@@ -18,7 +18,8 @@ module tb_fdl_atc;
     ANSWER_POISONED,
     ANSWER_BAD_SIZE,
     ANSWER_BAD_LENGTH,
-    ANSWER_LOST
+    ANSWER_LOST,
+    ANSWER_BAD_LOWER
   } answer_e;
 
   // One version of a host mapping: a page of 2^size_log2 bytes of one function
@@ -98,7 +99,7 @@ module tb_fdl_atc;
   func_vec_t func_in_reset = '0;
   cto_code_t [NUM_FUNCTIONS-1:0] cto_code;
   logic link_down = 1'b0;
-  err_event_t err;
+  err_event_t err[fdl_atc_pkg::ATC_ERR_SOURCES];
   func_vec_t func_busy;
 
   fdl_atc u_dut (
@@ -164,6 +165,7 @@ module tb_fdl_atc;
   int release_delay_max = 30;
   int bad_answer_percent = 0;
   int lost_percent = 0;
+  int malformed_percent = 0;
   bit hold_answers = 0;
   int active_funcs[$];
   longint page_pool[NUM_FUNCTIONS][$];
@@ -178,6 +180,7 @@ module tb_fdl_atc;
   int unsigned inv_completions = 0;
   int unsigned err_count[16];
   int unsigned unexpected_injected = 0;
+  int unsigned malformed_sent = 0;
   int unsigned stale_mid_walk = 0;
   int max_slots_open = 0;
 
@@ -502,14 +505,12 @@ module tb_fdl_atc;
     end
     slot = int'(hdr.tag - ATS_TAG_BASE);
 
-    // A request held across link down leaves afterwards, and its answer must be dropped
-    if (stale_pending && int'(hdr.tag) == stale_tag && int'(hdr.gen) == stale_gen) begin
+    // The request offered when the link went down was withdrawn with its slot
+    if (stale_pending && int'(hdr.tag) == stale_tag) begin
       stale_pending = 0;
-      answer = '{tag: int'(hdr.tag), gen: int'(hdr.gen), func: func, page: page, sent: cycle,
-                 due: cycle + answer_delay_min, kind: ANSWER_GOOD,
-                 payload: host_payload(func, page), crossed: 0, stale: 1};
-      answers.push_back(answer);
-      return;
+      if (int'(hdr.gen) == stale_gen) begin
+        fail($sformatf("translation request tag %0d held at link down left afterwards", hdr.tag));
+      end
     end
     if (request_open[slot]) fail($sformatf("tag %0d reused while its answer is due", hdr.tag));
     if (last_gen[slot] == int'(hdr.gen)) fail($sformatf("tag %0d reused with its generation", hdr.tag));
@@ -543,7 +544,9 @@ module tb_fdl_atc;
     answer.crossed = 0;
     answer.stale = 0;
     answer.kind = ANSWER_GOOD;
-    if ($urandom_range(99) < lost_percent) begin
+    if ($urandom_range(99) < malformed_percent) begin
+      answer.kind = ANSWER_BAD_LOWER;
+    end else if ($urandom_range(99) < lost_percent) begin
       answer.kind = ANSWER_LOST;
     end else if ($urandom_range(99) < bad_answer_percent) begin
       answer.kind = answer_e'($urandom_range(ANSWER_BAD_LENGTH, ANSWER_UR));
@@ -576,6 +579,7 @@ module tb_fdl_atc;
       ANSWER_POISONED: beat.hdr.ep = 1'b1;
       ANSWER_BAD_SIZE: payload.size_log2 = ($urandom_range(1) == 1) ? 6'd11 : 6'd31;
       ANSWER_BAD_LENGTH: beat.hdr.len_dw = LEN_W'(1);
+      ANSWER_BAD_LOWER: info.lower_addr = 7'($urandom_range(127, 1));
       default: ;
     endcase
     beat.hdr.info = 64'(info);
@@ -596,11 +600,14 @@ module tb_fdl_atc;
   rx_beat_t injected[$];
 
   always @(negedge clk) begin
+    info_cpl_t injected_info;
     ats_cpl_valid <= 1'b0;
     if (rst_n && !link_down && injected.size() != 0) begin
       ats_cpl_valid <= 1'b1;
+      injected_info = info_cpl_t'(injected[0].hdr.info);
+      if (injected_info.lower_addr != '0) malformed_sent++;
+      else unexpected_injected++;
       ats_cpl <= injected.pop_front();
-      unexpected_injected++;
     end else if (rst_n && !hold_answers) begin
       int due_index;
       due_index = -1;
@@ -619,6 +626,7 @@ module tb_fdl_atc;
           end else if (!link_down) begin
             ats_cpl_valid <= 1'b1;
             ats_cpl <= answer_beat(answer);
+            if (answer.kind == ANSWER_BAD_LOWER) malformed_sent++;
             if (answer_fails(answer)) failed_answer_last[answer.func] = cycle;
           end
         end
@@ -780,25 +788,77 @@ module tb_fdl_atc;
     invs[match].completed_at = cycle;
   endtask
 
+  // Nothing is offered to the transmit queues while the link is down
+  logic link_down_seen = 1'b0;
+
+  always @(posedge clk) begin
+    link_down_seen <= link_down;
+    if (rst_n && (link_down || link_down_seen) && misc_valid) begin
+      fail($sformatf("%s offered during link down",
+                     misc_desc.hdr.tlp_type == TLP_TRANS_REQ ? "translation request" :
+                     "invalidation completion"));
+    end
+  end
+
+  // Whether the invalidation whose completion is offered removed a translation that a use
+  // still holds, found as take_inv_cpl finds it, and sampled by the property below
+  function automatic bit stale_use_held(tlp_hdr_t hdr);
+    info_inv_t info;
+    int match;
+    info = info_inv_t'(hdr.info);
+    match = -1;
+    foreach (invs[index]) begin
+      if (match < 0 && !invs[index].completed && !invs[index].overflow &&
+          invs[index].tag == int'(hdr.tag) && invs[index].func == int'(info.target)) begin
+        match = index;
+      end
+    end
+    if (match < 0) return 0;
+    foreach (uses[index]) begin
+      if (regions[uses[index].region].removed_by == match && uses[index].released >= cycle - 1) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  logic offered_stale = 1'b0;
+
+  always @(negedge clk) offered_stale <= stale_use_held(misc_desc.hdr);
+
+  // No invalidation completes while a use of a translation it removed is held
+  InvCplNoStaleUse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      misc_valid && misc_ready && misc_desc.hdr.tlp_type == TLP_INV_CPL |-> !offered_stale)
+  else $error("invalidation completion taken while a use of a removed translation is held");
+
   // ---------------------------------------------------------------------------
   // Errors
   // ---------------------------------------------------------------------------
 
   err_event_t err_log[$];
 
+  int unsigned most_in_cycle = 0;
+
   always @(posedge clk) begin
-    if (rst_n && err.valid) begin
-      err_count[err.code]++;
-      err_log.push_back(err);
-      if (!err.func_known) fail("error event without its function");
-      if (!(err.code inside {ERR_TRANS_FAULT, ERR_CPL_TIMEOUT, ERR_UNEXPECTED_CPL,
-                             ERR_UNSUPPORTED})) begin
-        fail($sformatf("error event with code %0d", err.code));
-      end
-      if (err.code == ERR_CPL_TIMEOUT && lost_sent_last[err.func] == -Never) begin
-        fail($sformatf("timeout logged on function %0d that lost no answer", err.func));
+    int unsigned in_cycle;
+    in_cycle = 0;
+    foreach (err[source]) begin
+      if (rst_n && err[source].valid) begin
+        in_cycle++;
+        err_count[err[source].code]++;
+        err_log.push_back(err[source]);
+        if (!err[source].func_known) fail("error event without its function");
+        if (!(err[source].code inside {ERR_TRANS_FAULT, ERR_CPL_TIMEOUT, ERR_UNEXPECTED_CPL,
+                                       ERR_UNSUPPORTED, ERR_MALFORMED})) begin
+          fail($sformatf("error event with code %0d", err[source].code));
+        end
+        if (err[source].code == ERR_CPL_TIMEOUT && lost_sent_last[err[source].func] == -Never) begin
+          fail($sformatf("timeout logged on function %0d that lost no answer", err[source].func));
+        end
       end
     end
+    if (in_cycle > most_in_cycle) most_in_cycle = in_cycle;
   end
 
   // ---------------------------------------------------------------------------
@@ -1343,8 +1403,228 @@ module tb_fdl_atc;
     drain(2000);
     release_all(200);
     wait_invs(2000);
-    if (stale_pending) fail("the request held across link down never left");
     if (stale_count == 0) fail("no translation request was held across link down");
+  endtask
+
+  task automatic wait_offer(tlp_type_e kind, int limit);
+    int waited;
+    waited = 0;
+    while (!(misc_valid && misc_desc.hdr.tlp_type == kind) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= limit) fail($sformatf("no TLP of type %h offered after %0d cycles", kind, limit));
+  endtask
+
+  task automatic link_pulse(int length);
+    @(negedge clk);
+    link_down = 1'b1;
+    foreach (invs[index]) if (!invs[index].completed) invs[index].optional = 1;
+    wait_cycles(length);
+    @(negedge clk);
+    link_down = 1'b0;
+  endtask
+
+  // Offers that the transmit queues have not taken at link down are withdrawn for good
+  task automatic test_link_down_withdraw();
+    int unsigned completions_before;
+    int unsigned requests_before;
+    enable(62);
+    void'(add_region(62, 64'h8800, 12, 1, 1, 0));
+    void'(add_region(62, 64'h8900, 12, 1, 1, 0));
+
+    // Invalidation completion in the offer
+    misc_ready_percent = 0;
+    send_inv(62, 64'h8800, 12);
+    wait_offer(TLP_INV_CPL, 300);
+    completions_before = inv_completions;
+    link_pulse(20);
+    wait_cycles(30);
+    misc_ready_percent = 100;
+    wait_cycles(300);
+    if (inv_completions != completions_before) begin
+      fail("an invalidation completion held at link down was sent afterwards");
+    end
+
+    // Translation request in the offer, its lookup failed by the link down
+    misc_ready_percent = 0;
+    requests_before = requests_seen;
+    push_lookup(1, 62, 64'h8900);
+    wait_offer(TLP_TRANS_REQ, 300);
+    stale_pending = 1;
+    stale_count++;
+    stale_tag = int'(misc_desc.hdr.tag);
+    stale_gen = int'(misc_desc.hdr.gen);
+    link_pulse(20);
+    drain(100);
+    if (results_fail != 1) fail("the lookup waiting at link down did not fail");
+    wait_cycles(30);
+    misc_ready_percent = 100;
+    wait_cycles(300);
+    if (requests_seen != requests_before) fail("a translation request held at link down was sent");
+
+    // Both paths work again
+    push_lookup(1, 62, 64'h8900);
+    drain(300);
+    if (requests_seen != requests_before + 1) fail("no new translation request after link up");
+    if (results_ok != 1) fail("the lookup after link up did not get its translation");
+    remap(62, 64'h8900, 0);
+    wait_invs(500);
+    if (inv_completions != completions_before + 1) fail("no invalidation completion after link up");
+  endtask
+
+  // Permission faults on both ports, unexpected completions and an invalidation overflow
+  // in the same cycles, every event logged
+  task automatic test_error_burst();
+    enable(24);
+    enable(63);
+    void'(add_region(24, 64'h2400, 12, 0, 0, 0));
+    push_lookup(1, 24, 64'h2400);
+    drain(300);
+    fixed_func = 24;
+    fixed_page = 64'h2400;
+    lookup_percent = 100;
+    wait_cycles(10);
+    for (int index = 0; index < 40; index++) begin
+      answer_t late;
+      late.tag = 512 + (index % 32);
+      late.gen = index % 16;
+      late.func = 7;
+      late.payload = '0;
+      late.kind = ANSWER_GOOD;
+      injected.push_back(answer_beat(late));
+      send_inv(63, 64'h6_0000 + index, 12);
+    end
+    wait_cycles(100);
+    lookup_percent = 0;
+    drain(300);
+    wait_invs(6000);
+    wait_cycles(10);
+    $display("%0d permission faults, %0d unexpected completions, %0d overflows, %0d events in one cycle",
+             results_fail, unexpected_injected, overflow_count(), most_in_cycle);
+    if (err_count[ERR_TRANS_FAULT] != results_fail) begin
+      fail($sformatf("%0d translation faults logged for %0d failed lookups",
+                     err_count[ERR_TRANS_FAULT], results_fail));
+    end
+    if (err_count[ERR_UNSUPPORTED] != overflow_count()) begin
+      fail($sformatf("%0d overflow errors logged, %0d invalidations overflowed",
+                     err_count[ERR_UNSUPPORTED], overflow_count()));
+    end
+    if (overflow_count() == 0 || most_in_cycle < 3) fail("the three sources never met");
+  endtask
+
+  // Completions with a lower address other than 0 fail their requests at once
+  task automatic test_malformed_cpl();
+    answer_t stray;
+    longint start;
+    enable(25);
+    for (int index = 0; index < 4; index++) begin
+      void'(add_region(25, 64'h2500 + index, 12, 1, 1, 0));
+    end
+    malformed_percent = 100;
+    push_lookup(0, 25, 64'h2500);
+    push_lookup(1, 25, 64'h2500);
+    for (int index = 1; index < 4; index++) push_lookup(1, 25, 64'h2500 + index);
+    start = cycle;
+    drain(300);
+    if (results_fail != 5) fail($sformatf("%0d lookups failed, expected 5", results_fail));
+    if (requests_seen != 4) fail($sformatf("%0d requests, expected 4", requests_seen));
+    $display("malformed answers failed their lookups within %0d cycles", cycle - start);
+
+    // One that matches no request is malformed too, not unexpected
+    stray.tag = 512 + 30;
+    stray.gen = 9;
+    stray.func = 25;
+    stray.payload = host_payload(25, 64'h2500);
+    stray.kind = ANSWER_BAD_LOWER;
+    injected.push_back(answer_beat(stray));
+    wait_cycles(10);
+    if (err_count[ERR_MALFORMED] != 5) begin
+      fail($sformatf("%0d malformed completions logged, expected 5", err_count[ERR_MALFORMED]));
+    end
+    if (err_count[ERR_TRANS_FAULT] != 0 || err_count[ERR_UNEXPECTED_CPL] != 0) begin
+      fail("a malformed completion was also logged as a fault or as unexpected");
+    end
+
+    // Nothing was installed, and good answers translate the same pages
+    malformed_percent = 0;
+    for (int index = 0; index < 4; index++) push_lookup(0, 25, 64'h2500 + index);
+    drain(300);
+    if (results_ok != 4) fail($sformatf("%0d lookups ok after good answers, expected 4", results_ok));
+    if (requests_seen != 8) fail("a malformed answer was installed");
+  endtask
+
+  // Software clears the enable bit while lookups wait for their translation
+  task automatic test_enable_clear();
+    int unsigned waiting;
+    enable(26);
+    enable(27);
+    for (int index = 0; index < 4; index++) begin
+      void'(add_region(26, 64'h2600 + index, 12, 1, 1, 0));
+      void'(add_region(27, 64'h2600 + index, 12, 1, 1, 0));
+    end
+    hold_answers = 1;
+    for (int index = 0; index < 4; index++) begin
+      push_lookup(index % 2, 26, 64'h2600 + index);
+      push_lookup(1, 26, 64'h2600 + index);
+      push_lookup(0, 27, 64'h2600 + index);
+    end
+    wait_cycles(60);
+    waiting = open_lookups();
+    if (waiting != 12) fail($sformatf("%0d lookups waiting, expected 12", waiting));
+
+    // Function 26 loses its translation, 27 keeps it
+    @(negedge clk);
+    ats_enable[26] = 1'b0;
+    wait_cycles(4);
+    hold_answers = 0;
+    drain(500);
+    wait_cycles(10);
+    if (results_fail != 8 || results_ok != 4) begin
+      fail($sformatf("%0d failed and %0d ok, expected 8 and 4", results_fail, results_ok));
+    end
+    if (err_count[ERR_TRANS_FAULT] != 8) begin
+      fail($sformatf("%0d translation faults logged for 8 requests ended by the cleared bit",
+                     err_count[ERR_TRANS_FAULT]));
+    end
+    foreach (err_log[index]) begin
+      if (err_log[index].code == ERR_TRANS_FAULT && err_log[index].func != FUNC_W'(26)) begin
+        fail($sformatf("translation fault logged on function %0d", err_log[index].func));
+      end
+    end
+
+    // The answers were installed, so the pages hit once the bit is set again
+    @(negedge clk);
+    ats_enable[26] = 1'b1;
+    wait_cycles(4);
+    for (int index = 0; index < 4; index++) push_lookup(0, 26, 64'h2600 + index);
+    drain(300);
+    if (results_ok != 8) fail("lookups after the bit was set again did not hit");
+    if (requests_seen != 8) fail($sformatf("%0d requests, expected 8", requests_seen));
+  endtask
+
+  // A function reset while its translation request waits in the transmit queue register
+  task automatic test_reset_held_request();
+    enable(28);
+    void'(add_region(28, 64'h2800, 12, 1, 1, 0));
+    misc_ready_percent = 0;
+    push_lookup(1, 28, 64'h2800);
+    wait_offer(TLP_TRANS_REQ, 300);
+    fork
+      function_reset(28);
+      begin
+        wait_cycles(6);
+        misc_ready_percent = 100;
+      end
+    join
+    drain(300);
+    wait_cycles(100);
+    if (requests_seen != 1) fail("the orphaned request did not leave");
+    if (err_count[ERR_UNEXPECTED_CPL] != 0) fail("the answer to the orphaned request was logged");
+    if (u_dut.u_slots.free_o != '1) fail("the orphaned slot was not freed by its answer");
+    push_lookup(1, 28, 64'h2800);
+    drain(300);
+    if (results_ok != 1) fail("no translation after the reset");
   endtask
 
   // Core reset in mid-traffic, and a lookup in the first cycle after it ends
@@ -1377,7 +1657,8 @@ module tb_fdl_atc;
     repeat (6) begin
       @(posedge clk);
       if (lookup_ready[0] || lookup_ready[1] || inv_ready || misc_valid || result_valid[0] ||
-          result_valid[1] || err.valid || func_busy != '0) begin
+          result_valid[1] || err[0].valid || err[1].valid || err[2].valid ||
+          func_busy != '0) begin
         fail("a port is active while the block is in reset");
       end
     end
@@ -1423,6 +1704,11 @@ module tb_fdl_atc;
       "atc_inval_burst": test_inval_burst();
       "atc_func_reset": test_func_reset();
       "atc_link_down": test_link_down();
+      "atc_link_down_withdraw": test_link_down_withdraw();
+      "atc_error_burst": test_error_burst();
+      "atc_malformed_cpl": test_malformed_cpl();
+      "atc_enable_clear": test_enable_clear();
+      "atc_reset_held_request": test_reset_held_request();
       default: $fatal(1, "unknown test %s", test_kind);
     endcase
 
@@ -1434,6 +1720,10 @@ module tb_fdl_atc;
              err_count[ERR_TRANS_FAULT], err_count[ERR_CPL_TIMEOUT],
              err_count[ERR_UNEXPECTED_CPL], err_count[ERR_UNSUPPORTED]);
     if (results_ok + results_fail == 0) fail("no lookup was checked");
+    if (err_count[ERR_MALFORMED] != malformed_sent) begin
+      fail($sformatf("%0d malformed completions logged, %0d sent", err_count[ERR_MALFORMED],
+                     malformed_sent));
+    end
     if (err_count[ERR_UNEXPECTED_CPL] != unexpected_injected) begin
       fail($sformatf("%0d unexpected completions logged, %0d injected",
                      err_count[ERR_UNEXPECTED_CPL], unexpected_injected));
