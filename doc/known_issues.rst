@@ -54,6 +54,16 @@ Failing tests
   against 97% (99.95% and 99.86% in the other simulator). The two simulators
   draw different traffic (see the seeding race below), and the cause of the
   147 NOP flits has not been found.
+* ``top_late_cpl_timeout`` fails on a design fault. VF 2 runs with
+  completion timeout code 0 (1,024 cycles), and its 256-byte read (ARID 15)
+  is held at the host memory. The read goes out at cycle 1,336 with tag 291
+  and is answered SLVERR on both beats at its timeout, as specified. After the
+  timeout the tag is no longer outstanding, so the late completion must be
+  dropped and logged as ``UNEXPECTED_CPL``. Instead tag 291 is not given to
+  any of the next 2,000 or so reads, which use every other tag but two about
+  four times each, and the late CplD, released at cycle 81,268 with the
+  read's own generation, is dropped without a log entry. The tag seems to
+  stay allocated after the timeout.
 * ``top_single_write``: one function streaming 64-byte writes fills 43.4% of
   TLP space against 97%. Each such write is a header chunk and a line chunk,
   and the transmit queues stream one TLP (20 DWs) a cycle against the 30.7
@@ -236,15 +246,6 @@ Translation
 
 Resets, errors and testbench
 
-* The AXI, message and PHY agents of the top-level testbench make their random
-  generators in an initial block, which races the test's seed call at time
-  zero. The simulator named in ``tools/`` runs the agents' blocks last, so its
-  agents draw from their default seeds, while Verilator's draw from the test
-  seed, and the two simulators run different traffic. With the generators
-  made at their declaration, so that both use the test seed,
-  ``top_late_cpl_timeout`` fails in the simulator: the held read's tag (291)
-  is not given to a new read within 80,000 cycles and the late completion is
-  not logged. This is not yet triaged.
 * Each VF BAR holds 16 pages, and the random traffic gives every open request
   a page of its own. With 256 requests open a side the VF pages are soon all
   held, and new requests then go mostly to the PF, so the throughput tests do

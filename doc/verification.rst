@@ -64,7 +64,10 @@ PF BAR at ``0x80_0000_0000``. Host MMIO targets the dev PF BAR at
 ``0xA0_0000_0000`` and the VF aperture at ``0xB0_0000_0000``.
 
 Every random choice comes from a xorshift generator seeded by ``+seed``, so
-both simulators draw the same traffic. The simulators start the design from
+both simulators draw the same traffic. The agents, the PHY model and the host
+translation model make no generator of their own. The testbench's start-up
+block creates each of them from the seed before the first clock edge, so the
+order in which a simulator runs the initial blocks does not matter. The simulators start the design from
 random register values (the Makefile passes the options), and every variable
 of the testbench has a declared start value.
 

@@ -142,7 +142,6 @@ class fdl_tb_ats_host;
   int unsigned stale_checks;
 
   function new();
-    rng = new(64'd7000);
     for (int f = 0; f < NUM_FUNCTIONS; f++) t_last_inv[f] = -1;
   endfunction
 

@@ -35,8 +35,6 @@ module fdl_tb_axi_manager
 
   fdl_tb_rng rng;
 
-  initial rng = new(64'd1000 + 64'(SIDE));
-
   function automatic void seed(longint unsigned value);
     rng = new(value * 16 + 64'(SIDE) + 1000);
   endfunction

@@ -59,8 +59,6 @@ module fdl_tb_axi_memory
 
   fdl_tb_rng rng;
 
-  initial rng = new(64'd2000 + 64'(SIDE));
-
   function automatic void seed(longint unsigned value);
     rng = new(value * 16 + 64'(SIDE) + 2000);
   endfunction

@@ -24,7 +24,6 @@ module fdl_tb_msg_agent
   fdl_tb_rng rng;
 
   initial begin
-    rng = new(64'd3000 + 64'(SIDE));
     for (int t = 0; t < NUM_MSG_TAGS; t++) free_tags.push_back(int'(MSG_TAG_BASE) + t);
   end
 

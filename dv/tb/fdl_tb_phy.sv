@@ -80,8 +80,6 @@ module fdl_tb_phy
   bit slot = 0;
   fdl_tb_rng rng;
 
-  initial rng = new(64'd4000);
-
   function automatic void seed(longint unsigned value);
     rng = new(value * 16 + 4000);
   endfunction

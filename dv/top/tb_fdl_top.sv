@@ -306,6 +306,10 @@ module tb_fdl_top;
     rng = new(seed);
     for (int s = 0; s < 2; s++) traffic_rng[s] = new(seed * 4 + 64'(s) + 1);
     env_build();
+
+    // The agents have no generator until this call, so none can draw from a default seed
+    // in a simulator that runs their initial blocks after this one
+    ats_host.seed(seed);
     u_dev_dma.seed(seed);
     u_host_mmio.seed(seed);
     u_dev_mem.seed(seed);

@@ -15,7 +15,6 @@ task automatic ats_setup();
   int order [$];
   int count;
   if (!$value$plusargs("ats_percent=%d", ats_percent) || ats_percent <= 0) return;
-  ats_host.seed(seed);
   for (int f = 0; f < active_funcs; f++) order.insert(rng.range(0, order.size()), f);
   count = (active_funcs * ats_percent + 50) / 100;
   if (count < 1) count = 1;
