@@ -50,10 +50,6 @@ Failing tests
   mark a TLP that is open at link down as cut off, close its lane, and drop it
   at the head of its queue, freeing the lines it holds and returning the
   credits it took.
-* ``top_rx_dense`` fills 96.2% of TLP space from dev to host in Verilator
-  against 97% (99.95% and 99.86% in the other simulator). The two simulators
-  draw different traffic (see the seeding race below), and the cause of the
-  147 NOP flits has not been found.
 * ``top_late_cpl_timeout`` fails on a design fault. VF 2 runs with
   completion timeout code 0 (1,024 cycles), and its 256-byte read (ARID 15)
   is held at the host memory. The read goes out at cycle 1,336 with tag 291
@@ -137,9 +133,8 @@ Missed targets
 Targets that were met: random writes and reads filled 99.95% and 99.98% of
 TLP space (99.95% and 99.90% in Verilator, ``top_efficiency``), sustained
 512-byte writes 100.0% (``top_sustained_write``), and the dense unaligned mix
-at full rate both ways 99.95% and 99.86% with no flit lost to a full hold
-buffer and no replay in the simulator named in ``tools/`` (``top_rx_dense``,
-missed in Verilator, see above). The receive gap after one uncorrectable flit
+at full rate both ways 99.76% each way with no flit lost to a full hold
+buffer and no replay (``top_rx_dense``). The receive gap after one uncorrectable flit
 was 148 cycles against 168 (``top_replay_gap``). A VF reset under traffic took
 427 cycles against 2,136 (``top_func_reset``), and 1,420 with translation on
 for half of the functions (``top_func_reset_ats``). With all 64 functions
@@ -250,8 +245,6 @@ Resets, errors and testbench
   a page of its own. With 256 requests open a side the VF pages are soon all
   held, and new requests then go mostly to the PF, so the throughput tests do
   not spread their load evenly over the functions.
-* A generator request that waits for room while a core reset flushes its
-  agent is dropped after the flush, and its page stays taken.
 * No top-level test sends a flit with two corrected FEC groups. The checker's
   unit test (``checker_corrected_groups``) checks that such a flit counts once.
 * The throughput of one function differs by up to 5% between two equal

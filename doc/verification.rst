@@ -67,7 +67,23 @@ Every random choice comes from a xorshift generator seeded by ``+seed``, so
 both simulators draw the same traffic. The agents, the PHY model and the host
 translation model make no generator of their own. The testbench's start-up
 block creates each of them from the seed before the first clock edge, so the
-order in which a simulator runs the initial blocks does not matter. The simulators start the design from
+order in which a simulator runs the initial blocks does not matter. Where
+several processes meet at one clock edge, the outcome must not depend on the
+order they run in either. The AXI agent drives a request from the edge after
+the one it was queued at, its two clocked blocks draw from generators of their
+own, and its count of answered requests moves by a nonblocking update. A page
+freed at an edge joins its pool in page order only after that time step.
+
+The random traffic keeps up to ``max_outstanding`` requests open on each side
+(32 unless a test raises it). A throughput test can split this budget, so
+that reads count apart from writes, or requests of functions without
+translation apart from those of translated ones, each against a budget of
+the same size. With one shared budget the requests that wait longest hold
+most of it. In ``top_rx_dense``, for example, reads that wait a round trip
+for their completions took most of the 256 open requests, the write queue of
+the port ran dry and the link sent NOP flits that the design had no part in.
+A request that the generator built but drops, because a test stopped the
+traffic while it waited for room, gives its page back. The simulators start the design from
 random register values (the Makefile passes the options), and every variable
 of the testbench has a declared start value.
 

@@ -10,6 +10,8 @@ module fdl_tb_axi_manager
   fdl_tb_axi_if bus
 );
 
+  localparam int NUM_BUDGETS = 4;
+
   fdl_tb_txn aw_queue[$];
   fdl_tb_txn w_queue[$];
   fdl_tb_txn ar_queue[$];
@@ -19,7 +21,12 @@ module fdl_tb_axi_manager
   fdl_tb_txn ar_current;
   fdl_tb_txn w_current;
   int w_beat = 0;
-  int inflight = 0;
+  // Requests handed over, answered and dropped by a flush. Answers count by a
+  // nonblocking update, so a generator that reads the count at a clock edge sees the
+  // value from before that edge in every simulator.
+  int issued[NUM_BUDGETS] = '{default: 0};
+  int answered[NUM_BUDGETS] = '{default: 0};
+  int dropped[NUM_BUDGETS] = '{default: 0};
 
   // W channel use while measuring
   bit measuring = 0;
@@ -33,14 +40,35 @@ module fdl_tb_axi_manager
   int b_stall = 10;
   int r_stall = 10;
 
+  // One generator per clocked block, because simulators run the two blocks in either order
   fdl_tb_rng rng;
+  fdl_tb_rng resp_rng;
 
   function automatic void seed(longint unsigned value);
     rng = new(value * 16 + 64'(SIDE) + 1000);
+    resp_rng = new(value * 16 + 64'(SIDE) + 1008);
+  endfunction
+
+  function automatic int inflight_in(int budget);
+    return issued[budget] - answered[budget] - dropped[budget];
+  endfunction
+
+  function automatic int inflight();
+    int total;
+    total = 0;
+    for (int b = 0; b < NUM_BUDGETS; b++) total += inflight_in(b);
+    return total;
+  endfunction
+
+  // A request is driven from the edge after the one it was queued at, whatever the
+  // order in which the generator and this agent woke at that edge
+  function automatic bit ready_to_drive(fdl_tb_txn queue[$]);
+    return queue.size() > 0 && (offer_due || queue[0].queued_at < $time);
   endfunction
 
   function automatic void push(fdl_tb_txn txn);
-    inflight++;
+    issued[txn.budget]++;
+    txn.queued_at = $time;
     if (txn.is_write) begin
       aw_queue.push_back(txn);
       w_queue.push_back(txn);
@@ -60,7 +88,7 @@ module fdl_tb_axi_manager
     ar_current = null;
     w_current = null;
     w_beat = 0;
-    inflight = 0;
+    for (int b = 0; b < NUM_BUDGETS; b++) dropped[b] = issued[b] - answered[b];
   endfunction
 
   function automatic bit write_idle();
@@ -111,7 +139,7 @@ module fdl_tb_axi_manager
   endfunction
 
   task automatic drive_aw();
-    if (aw_current == null && aw_queue.size() > 0 && (offer_due || !rng.chance(aw_gap))) begin
+    if (aw_current == null && ready_to_drive(aw_queue) && (offer_due || !rng.chance(aw_gap))) begin
       aw_current = aw_queue.pop_front();
       bus.awid <= aw_current.axi_id;
       bus.awaddr <= aw_current.axi_addr;
@@ -128,7 +156,7 @@ module fdl_tb_axi_manager
   endtask
 
   task automatic drive_ar();
-    if (ar_current == null && ar_queue.size() > 0 && (offer_due || !rng.chance(ar_gap))) begin
+    if (ar_current == null && ready_to_drive(ar_queue) && (offer_due || !rng.chance(ar_gap))) begin
       ar_current = ar_queue.pop_front();
       bus.arid <= ar_current.axi_id;
       bus.araddr <= ar_current.axi_addr;
@@ -147,7 +175,7 @@ module fdl_tb_axi_manager
   task automatic drive_w();
     logic [AXI_DATA_W-1:0] data;
     logic [AXI_STRB_W-1:0] strb;
-    if (w_current == null && w_queue.size() > 0) begin
+    if (w_current == null && ready_to_drive(w_queue)) begin
       w_current = w_queue.pop_front();
       w_beat = 0;
     end
@@ -203,17 +231,19 @@ module fdl_tb_axi_manager
 
   // Response channels
   always @(posedge clk_i or negedge rst_ni) begin
+    int done[NUM_BUDGETS];
     if (!rst_ni) begin
       bus.bready <= 1'b0;
       bus.rready <= 1'b0;
     end else begin
+      done = answered;
       if (bus.bvalid && bus.bready) begin
         if (!b_wait.exists(int'(bus.bid)) || b_wait[int'(bus.bid)].size() == 0) begin
           tb_error($sformatf("%s s_axi B with ID %0h and no write waiting", side_name(SIDE), bus.bid
                    ));
         end else begin
+          done[b_wait[int'(bus.bid)][0].budget]++;
           ref_model.on_b(b_wait[int'(bus.bid)].pop_front(), bus.bresp);
-          inflight--;
         end
       end
       if (bus.rvalid && bus.rready) begin
@@ -225,13 +255,14 @@ module fdl_tb_axi_manager
           read = r_wait[int'(bus.rid)][0];
           ref_model.on_r(read, bus.rdata, bus.rresp, bus.rlast);
           if (read.beats_seen >= read.beats) begin
+            done[read.budget]++;
             void'(r_wait[int'(bus.rid)].pop_front());
-            inflight--;
           end
         end
       end
-      bus.bready <= !rng.chance(b_stall);
-      bus.rready <= !rng.chance(r_stall);
+      answered <= done;
+      bus.bready <= !resp_rng.chance(b_stall);
+      bus.rready <= !resp_rng.chance(r_stall);
     end
   end
 endmodule

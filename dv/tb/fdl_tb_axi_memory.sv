@@ -57,10 +57,14 @@ module fdl_tb_axi_memory
   int unsigned writes_done = 0;
   int unsigned reads_done = 0;
 
+  // The read data block has its own generator, because simulators run the blocks in
+  // either order
   fdl_tb_rng rng;
+  fdl_tb_rng r_rng;
 
   function automatic void seed(longint unsigned value);
     rng = new(value * 16 + 64'(SIDE) + 2000);
+    r_rng = new(value * 16 + 64'(SIDE) + 2008);
   endfunction
 
   function automatic void flush();
@@ -227,7 +231,7 @@ module fdl_tb_axi_memory
           r_busy = 1;
         end
       end
-      if (r_busy && (!bus.rvalid || bus.rready) && !rng.chance(r_gap)) begin
+      if (r_busy && (!bus.rvalid || bus.rready) && !r_rng.chance(r_gap)) begin
         logic [AXI_DATA_W-1:0] data;
         longint unsigned base;
         base = (r_current.addr & ~64'd127) + longint'(r_current.beat) * 128;

@@ -43,6 +43,9 @@ class fdl_tb_ref;
   fdl_tb_image image[2];
   fdl_tb_page pages[longint unsigned];
   longint unsigned pool[int][$];
+  // Pages freed in the current time step, by pool key
+  longint unsigned returning[int][$];
+  longint unsigned returning_time = 0;
   fdl_tb_txn_list order_list[int];
   fdl_tb_txn_list func_list[int];
   fdl_tb_txn all_txns[$];
@@ -107,10 +110,23 @@ class fdl_tb_ref;
     end
   endfunction
 
+  // A page freed at a clock edge joins its pool only after that time step, in page order.
+  // Several processes free and take pages at the same edge, and the simulators run them
+  // in different orders, so a page taken at once would give each simulator its own traffic.
+  function void settle_pools();
+    if (returning.size() == 0 || $time == returning_time) return;
+    foreach (returning[key]) begin
+      returning[key].sort();
+      foreach (returning[key][i]) pool[key].push_back(returning[key][i]);
+    end
+    returning.delete();
+  endfunction
+
   function longint alloc_page(int target, int func, fdl_tb_rng rng);
     int key;
     int index;
     longint unsigned page;
+    settle_pools();
     key = target * 64 + func;
     if (!pool.exists(key) || pool[key].size() == 0) return -1;
     index = rng.range(0, pool[key].size() - 1);
@@ -121,6 +137,7 @@ class fdl_tb_ref;
 
   function int free_pages(int target, int func);
     int key;
+    settle_pools();
     key = target * 64 + func;
     return pool.exists(key) ? pool[key].size() : 0;
   endfunction
@@ -134,8 +151,18 @@ class fdl_tb_ref;
     func = cfg[target_side].decode(page_num << 12);
     if (func < 0) return;
     key = target_side * 64 + func;
+    settle_pools();
     for (int i = 0; i < pool[key].size(); i++) if (pool[key][i] == page_num) return;
-    pool[key].push_back(page_num);
+    if (returning.exists(key)) foreach (returning[key][i]) if (returning[key][i] == page_num) return;
+    returning[key].push_back(page_num);
+    returning_time = $time;
+  endfunction
+
+  // Returns the page of a request that was built but never registered
+  function void unclaim(fdl_tb_txn txn);
+    longint unsigned page_num;
+    page_num = txn.addr >> 12;
+    if (pages.exists(page_num)) try_release(page_num, 1 - txn.side);
   endfunction
 
   // Sets the target and the expected response, then claims the page
@@ -277,6 +304,15 @@ class fdl_tb_ref;
   function void retire_page(longint unsigned page_num);
     if (!pages.exists(page_num)) pages[page_num] = new();
     pages[page_num].retired = 1;
+    settle_pools();
+    foreach (returning[key]) begin
+      for (int i = 0; i < returning[key].size(); i++) begin
+        if (returning[key][i] == page_num) begin
+          returning[key].delete(i);
+          return;
+        end
+      end
+    end
     foreach (pool[key]) begin
       for (int i = 0; i < pool[key].size(); i++) begin
         if (pool[key][i] == page_num) begin
@@ -289,6 +325,7 @@ class fdl_tb_ref;
 
   function bit take_page(int target, int func, longint unsigned page_num);
     int key;
+    settle_pools();
     key = target * 64 + func;
     if (!pool.exists(key)) return 0;
     for (int i = 0; i < pool[key].size(); i++) begin

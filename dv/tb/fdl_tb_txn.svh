@@ -47,6 +47,10 @@ class fdl_tb_txn;
 
   // Requester port
   longint t_addr;
+  // Simulation time at which the generator handed it to its agent
+  longint unsigned queued_at;
+  // Outstanding budget of the generator that it counts against
+  int budget = 0;
   longint t_resp;
   longint t_first_r;
   bit addr_done;

@@ -130,7 +130,27 @@ task automatic core_reset_begin(int side);
 endtask
 
 function automatic int mgr_inflight(int side);
-  return (side == DEV) ? u_dev_dma.inflight : u_host_mmio.inflight;
+  return (side == DEV) ? u_dev_dma.inflight() : u_host_mmio.inflight();
+endfunction
+
+function automatic int mgr_inflight_in(int side, int budget);
+  return (side == DEV) ? u_dev_dma.inflight_in(budget) : u_host_mmio.inflight_in(budget);
+endfunction
+
+// Budget of a generated request. By default every request of a side counts against
+// one budget of max_outstanding. With budget_by_kind, reads count apart from writes,
+// and with budget_by_translation, requests of functions without translation count
+// apart from those of translated ones, each against a budget of its own size.
+bit budget_by_kind = 0;
+bit budget_by_translation = 0;
+
+function automatic int budget_of(fdl_tb_txn txn);
+  int budget;
+  budget = 0;
+  if (budget_by_kind && !txn.is_write) budget += 1;
+  if (budget_by_translation && !(txn.side == DEV && ref_model.cfg[DEV].ats_enable[txn.func]))
+    budget += 2;
+  return budget;
 endfunction
 
 // Builds one request on a free page of the target; null when none is free
@@ -161,7 +181,7 @@ function automatic fdl_tb_txn make_txn(int side, bit is_write, int func, int tc,
 endfunction
 
 task automatic issue(fdl_tb_txn txn);
-  while (mgr_inflight(txn.side) >= max_outstanding[txn.side]) @(posedge clk);
+  while (mgr_inflight_in(txn.side, txn.budget) >= max_outstanding[txn.side]) @(posedge clk);
   ref_model.register(txn);
   if (txn.side == DEV) u_dev_dma.push(txn);
   else u_host_mmio.push(txn);
@@ -200,7 +220,11 @@ task automatic random_request(int side, int size_low, int size_high, int align,
     // saturate it.
     draws++;
     if (txn == null && draws % (4 * active_funcs) == 0) @(posedge clk);
-    if (gen_stop[side]) return;
+    if (gen_stop[side]) begin
+      if (txn != null) ref_model.unclaim(txn);
+      txn = null;
+      return;
+    end
   end
 endtask
 
@@ -212,8 +236,12 @@ task automatic traffic(int side, int count, int size_low, int size_high, int ali
 
     // A core reset flushes the agent and clears its count, which would let a request
     // that waited here in behind the flush
-    while (mgr_inflight(side) >= max_outstanding[side]) @(posedge clk);
-    if (gen_stop[side]) break;
+    txn.budget = budget_of(txn);
+    while (mgr_inflight_in(side, txn.budget) >= max_outstanding[side]) @(posedge clk);
+    if (gen_stop[side]) begin
+      ref_model.unclaim(txn);
+      break;
+    end
     issue(txn);
   end
 endtask

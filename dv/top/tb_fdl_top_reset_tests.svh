@@ -27,7 +27,10 @@ task automatic held_traffic(int side, int size_low, int size_high);
     random_request(side, size_low, size_high, 1, txn);
     if (txn == null) break;
     while (issue_blocked(side)) @(posedge clk);
-    if (gen_stop[side]) break;
+    if (gen_stop[side]) begin
+      ref_model.unclaim(txn);
+      break;
+    end
     ref_model.register(txn);
     if (side == DEV) u_dev_dma.push(txn);
     else u_host_mmio.push(txn);

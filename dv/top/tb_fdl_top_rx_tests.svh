@@ -13,6 +13,11 @@ task automatic test_rx_dense();
   write_percent = 70;
   max_outstanding[DEV] = 256;
   max_outstanding[HOST] = 256;
+
+  // Reads stay open for a round trip. In one shared budget they soon hold most of it,
+  // the write queue of the port runs dry and the link carries NOP flits that the design
+  // did not cause.
+  budget_by_kind = 1;
   fork
     both_sides(100000, 64, 512, 4);
     begin
