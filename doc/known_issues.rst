@@ -50,16 +50,6 @@ Failing tests
   mark a TLP that is open at link down as cut off, close its lane, and drop it
   at the head of its queue, freeing the lines it holds and returning the
   credits it took.
-* ``top_late_cpl_timeout`` fails on a design fault. VF 2 runs with
-  completion timeout code 0 (1,024 cycles), and its 256-byte read (ARID 15)
-  is held at the host memory. The read goes out at cycle 1,336 with tag 291
-  and is answered SLVERR on both beats at its timeout, as specified. After the
-  timeout the tag is no longer outstanding, so the late completion must be
-  dropped and logged as ``UNEXPECTED_CPL``. Instead tag 291 is not given to
-  any of the next 2,000 or so reads, which use every other tag but two about
-  four times each, and the late CplD, released at cycle 81,268 with the
-  read's own generation, is dropped without a log entry. The tag seems to
-  stay allocated after the timeout.
 * ``top_single_write``: one function streaming 64-byte writes fills 43.4% of
   TLP space against 97%. Each such write is a header chunk and a line chunk,
   and the transmit queues stream one TLP (20 DWs) a cycle against the 30.7
@@ -180,6 +170,17 @@ Receive path
 * A flit with more than eight TLP starts, which the packing rule forbids,
   loses the starts after the eighth without an error event. Only an assertion
   of the start finder reports it.
+* A read tag whose request timed out is not given to a new read until about
+  65,536 cycles later, the timeout of the reset value (code 6), although the
+  read itself ends with SLVERR at its own timeout. In ``top_late_cpl_timeout``
+  (VF 2 at code 0, 1,024 cycles) the held read's tag is first used again
+  about 68,000 cycles after the read went out. A completion that arrives
+  2,000 cycles after the timeout is dropped and logged as unexpected
+  (``top_late_cpl_early``). With the traffic that the testbench drew before
+  its process-order fixes, the tag was not used again within 80,000 cycles
+  and the late completion, released at cycle 81,268 with the read's own
+  generation, was dropped without a log entry. That case is no longer reached
+  by a test.
 * The completion tracker answers the outstanding reads of a reset function
   through its sweep, one tag a cycle, within 515 cycles rather than at once. At
   link down it answers every read at once.
@@ -231,10 +232,6 @@ Translation
 * The translation tests do not cover a link down with translations or
   invalidations open or an invalidation beyond the queue of 32 (the unit test
   does).
-* With ``+ats_percent=50`` added by hand, two other top-level tests fail.
-  ``top_link_down`` gets OKAY for a write that the model registered while the
-  link was down, which the specification allows, so the model is at fault, and
-  ``top_shared_pool`` never borrows because write misses slow the writes.
 * The DMA bridge testbench compares epoch releases with its model as counts
   per epoch at the end of each test, and accepts either a whole write or none
   for a write whose function was reset while it was outstanding.

@@ -293,7 +293,10 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
      - Host memory stops taking writes for 4,000 cycles under 256 to 512 byte
        dev writes, then resumes
    * - ``top_shared_pool``
-     - As above with reads in the mix, until a TLP borrows shared credits
+     - As above with reads in the mix, until a TLP borrows shared credits.
+       ``top_shared_pool_ats`` runs it with translation on for half of the
+       functions, where the untranslated functions have a budget of their
+       own
    * - ``top_backpressure``
      - Traffic both ways with 50% stalls on every valid and ready and
        response delays up to 60 cycles
@@ -343,7 +346,10 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
        against the link monitors
    * - ``top_link_down``
      - Link down for 200 cycles in mid-traffic, a write offered as soon as
-       the link comes back, and the configuration read back afterwards
+       the link comes back, and the configuration read back afterwards.
+       ``top_link_down_ats`` runs it with translation on for half of the
+       functions. A translated write is checked only when its translation
+       is back, so the first write may then end OKAY, and it must land
    * - ``top_func_reset``
      - Function reset of VF 2 (completion timeout code 0) under traffic from
        the other functions, polled with configuration reads, then its
@@ -399,6 +405,10 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
        the old tag, and then the old completion is released. It must be
        dropped and logged as unexpected, and the new read returns its own
        data
+   * - ``top_late_cpl_early``
+     - The held read of VF 2 times out, and its completion is released 2,000
+       cycles later, before any new read of the VF. It must be dropped and
+       logged as unexpected
    * - ``top_vf_count``
      - Under traffic the VF count goes from 7 to 4 and back to 7, and VF
        enable is cleared and set again. Removed VFs answer UR and their DMA

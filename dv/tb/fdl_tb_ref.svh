@@ -158,6 +158,13 @@ class fdl_tb_ref;
     returning_time = $time;
   endfunction
 
+  // A DMA request of a translated function is checked for link up only when its
+  // translation is back, and that can be after the link has come up. Accepted while the
+  // link is down, it may end either way, and it lands in full when it ends OKAY.
+  function bit checked_after_translation(fdl_tb_txn txn);
+    return txn.side == DEV && cfg[DEV].ats_enable[txn.func];
+  endfunction
+
   // Returns the page of a request that was built but never registered
   function void unclaim(fdl_tb_txn txn);
     longint unsigned page_num;
@@ -193,7 +200,8 @@ class fdl_tb_ref;
       txn.slverr_ok = 1;
       txn.landing_optional = 1;
     end else if (!link_up[txn.side]) begin
-      txn.expect_slverr = 1;
+      if (checked_after_translation(txn)) txn.slverr_ok = 1;
+      else txn.expect_slverr = 1;
     end
     if (txn.is_write) txn.far_init();
     all_txns.push_back(txn);

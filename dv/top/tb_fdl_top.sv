@@ -261,6 +261,7 @@ module tb_fdl_top;
   `FDL_TOP_TEST(partition_idle_shrink)
   `FDL_TOP_TEST(late_cpl_timeout)
   `FDL_TOP_TEST(late_cpl_reset)
+  `FDL_TOP_TEST(late_cpl_early)
   `FDL_TOP_TEST(vf_count)
   `FDL_TOP_TEST(error_irq)
   `FDL_TOP_TEST(reset_first_cycle_dev)

@@ -501,6 +501,50 @@ task automatic test_late_cpl_reset();
   late_completion_test(1);
 endtask
 
+// A completion that comes back after its read timed out, before the tag is used again.
+// The read is no longer outstanding, so the completion must be dropped and logged.
+task automatic test_late_cpl_early();
+  localparam int VF = 2;
+  fdl_tb_txn old_read;
+  int waited;
+  logic [31:0] status;
+  logic [31:0] global_status;
+  bring_up(4);
+  cfg_write(DEV, VF, fdl_tb_cfg_model::REG_DEVCTL, 32'h0);
+  cfg_wait(10000);
+
+  old_read = make_txn(DEV, 0, VF, 0, 0, 0, 256, 256);
+  old_read.axi_id = AXI_ID_W'(15);
+  old_read.expect_slverr = 1;
+  u_host_mem.held_reads.push_back('{old_read.addr & ~64'hFFF, (old_read.addr & ~64'hFFF) + 4096,
+                                   AXI_RESP_OKAY});
+  issue(old_read);
+  ref_model.pages[old_read.addr>>12].retired = 1;
+  wait_for_memory_read(old_read);
+  $display("held read of VF %0d has tag %0d", VF, link_mon[DEV].tag_of_addr[old_read.addr]);
+
+  waited = 0;
+  while (!old_read.resp_done && waited < 5000) begin
+    @(posedge clk);
+    waited++;
+  end
+  tb_check(old_read.resp_done && old_read.slverr_beats == old_read.beats,
+           "the held read did not fail on every beat");
+
+  // Completion released 2,000 cycles after the timeout answer
+  wait_cycles(2000);
+  $display("cycle %0d: late completion released", cycle);
+  u_host_mem.release_reads(old_read.addr);
+  drain(40000);
+  wait_cycles(200);
+  apb_read(DEV, REG_FUNC_ERR + 16'(4 * VF), status);
+  apb_read(DEV, 16'h0048, global_status);
+  tb_check(status[5'(ERR_UNEXPECTED_CPL)] || global_status[5'(ERR_UNEXPECTED_CPL)],
+           "the completion after the timeout was not logged as unexpected");
+  both_sides(60, 4, 1024, 1);
+  drain(40000);
+endtask
+
 // Host requests to the device's first funcs functions only
 task automatic host_to_funcs(int count, int funcs);
   fdl_tb_txn txn;

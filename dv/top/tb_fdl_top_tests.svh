@@ -181,6 +181,10 @@ task automatic test_shared_pool();
   bring_up(4);
   write_percent = 80;
   max_outstanding[DEV] = 64;
+
+  // With translation on, writes that wait for a translation would use up a shared
+  // budget, and too few TLPs would reach the stalled host to need the pool
+  budget_by_translation = 1;
   u_host_mem.stall_writes = 1;
   u_host_mem.stall_reads = 1;
   fork
@@ -528,9 +532,9 @@ task automatic test_link_down();
       u_phy.link_request = 1;
       while (phy_link_up[DEV] !== 1'b1) @(posedge clk);
       first = make_txn(DEV, 1, 1, 0, 0, 0, 128, 4);
-      first.expect_slverr = 1;
+      first.expect_slverr = !ref_model.checked_after_translation(first);
       ref_model.register(first);
-      first.slverr_ok = 0;
+      first.slverr_ok = !first.expect_slverr;
       first.landing_optional = 0;
       u_dev_dma.push(first);
     end
