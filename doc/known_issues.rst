@@ -11,13 +11,13 @@ Not built or not run
 
 * Line and branch coverage (``make coverage``), the proofs (``make formal``)
   and the replay models (``make model``) run outside continuous integration.
-* ``make coverage`` fails on one cover point of the test plan,
+* ``make coverage`` last failed on one cover point of the test plan,
   ``AccessAfterLinkUp`` (an AXI request in the first cycle the block's link
-  state is up), which no test reaches, because ``top_link_down`` offers its
-  first request when the PHY reports the link up, before credit
-  initialization ends. Lines (99.6%) and branches (98.5%) of the RTL meet the
-  90% target. Three cover points of the plan have no cover property, and the
-  tests on the known-failure lists add no coverage data.
+  state is up). ``top_link_up_first_cycle`` now offers such a request and
+  checks that it did, and the three cover points of the plan that had no
+  property have one, but ``make coverage`` has not been run again. Lines
+  (99.6%) and branches (98.5%) of the RTL met the 90% target, and the tests
+  on the known-failure lists add no coverage data.
 * No proof yet that TLPs pass from packer to unpacker without loss,
   duplication or reordering, or that replay delivers each sequence number
   exactly once.

@@ -344,6 +344,11 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
        enable registers against the model, a shadow partition value, the
        link state, no replay, nak or link drop, and the event counters
        against the link monitors
+   * - ``top_link_up_first_cycle``
+     - Link down, then 64-byte dev writes offered back to back from the
+       start of credit initialization, so that ``s_axi`` holds a request in
+       the first cycle of the block's link state Up. The test fails when it
+       does not. Afterwards checked traffic both ways
    * - ``top_link_down``
      - Link down for 200 cycles in mid-traffic, a write offered as soon as
        the link comes back, and the configuration read back afterwards.
@@ -610,8 +615,9 @@ says where it sees less than the plan's wording.
        kinds are not told apart
    * - A strict write landing after an earlier write to the same bytes
      - ``top_ordering``
-     - not measured, because it needs the addresses of both writes, which
-       only the reference model keeps
+     - ``WriteAfterWriteSameLine``, a write burst on ``m_axi`` to the line of
+       the previous burst of its AWID, which carries the posted writes of one
+       function and VC. Strict and relaxed writes are not told apart there
    * - Completion held until a host write of its completer has landed
      - ``top_ordering``
      - ``CompletionHeldForWrite``, the tracker holds a good completion for
@@ -621,17 +627,21 @@ says where it sees less than the plan's wording.
      - ``ApbErrorInCoreReset``
    * - Access in the first cycle after core reset, APB reset and link up
      - ``top_reset_dev_core``, ``top_reset_host_core``, ``top_reset_apb``,
-       ``top_reset_dev_apb``, ``top_reset_host_apb``, ``top_link_down``
+       ``top_reset_dev_apb``, ``top_reset_host_apb``,
+       ``top_link_up_first_cycle``
      - ``AccessAfterCoreReset``, ``AccessAfterApbReset`` and
        ``AccessAfterLinkUp`` (an AXI request in the first cycle the block's
        link state is up)
    * - APB access abandoned by an APB reset at four points of its round trip
      - ``top_reset_dev_apb``, ``top_reset_host_apb``
-     - not measured
+     - ``ApbAbandonedByReset``, ``preset_ni`` falling while an access is
+       open. The four points are not told apart
    * - Function contained by an uncorrectable event, released by software
        and by a function reset
      - ``top_containment``
-     - not measured
+     - ``FunctionContained`` and ``ContainmentReleased``, a bit of the
+       contained vector rising and falling. The two causes of a release are
+       not told apart
    * - A translated DMA served without a translation request
      - ``top_ats_hits``
      - ``TranslationHit``, a lookup answered ok from the cache, which also

@@ -43,11 +43,16 @@ module fdl_tb_cover
     input logic              rvalid_i,
     input logic              rready_i,
     input logic        [1:0] rresp_i,
+    input logic              m_awvalid_i,
+    input logic              m_awready_i,
+    input logic        [7:0] m_awid_i,
+    input logic        [AXI_ADDR_W-1:0] m_awaddr_i,
     input logic              psel_i,
     input logic              penable_i,
     input logic              pready_i,
     input logic              pslverr_i,
     input link_state_e       link_state_i,
+    input func_vec_t         func_contained_i,
 
     // Translation
     input logic         atc_ok_i,
@@ -67,6 +72,7 @@ module fdl_tb_cover
   logic [2:0] corrected_pipe_q;
   logic uncorrectable_at_check_q;
   logic core_reset_past_q, apb_reset_past_q, link_up_past_q;
+  logic apb_open_q;
 
   always_ff @(posedge clk_i) begin
     corrected_pipe_q <= {corrected_pipe_q[1:0], in_corrected_i};
@@ -77,6 +83,27 @@ module fdl_tb_cover
 
   always_ff @(posedge pclk_i) begin
     apb_reset_past_q <= !preset_ni;
+    apb_open_q <= psel_i && !(penable_i && pready_i);
+  end
+
+  // Line of the last write burst of each AWID on m_axi. Posted writes of one function
+  // and VC share an AWID, so a match is a later write of the same stream to that line.
+  logic [AXI_ADDR_W-1:7] last_line_q[256];
+  logic last_valid_q[256];
+  logic same_line_write;
+  func_vec_t contained_past_q;
+
+  assign same_line_write = m_awvalid_i && m_awready_i && last_valid_q[m_awid_i] &&
+      last_line_q[m_awid_i] == m_awaddr_i[AXI_ADDR_W-1:7];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < 256; i++) last_valid_q[i] <= 1'b0;
+    end else if (m_awvalid_i && m_awready_i) begin
+      last_valid_q[m_awid_i] <= 1'b1;
+      last_line_q[m_awid_i]  <= m_awaddr_i[AXI_ADDR_W-1:7];
+    end
+    contained_past_q <= func_contained_i;
   end
 
   assign corrected_at_check = corrected_pipe_q[2];
@@ -118,6 +145,8 @@ module fdl_tb_cover
       rvalid_i && rready_i && rresp_i == RespSlverr);
   CompletionHeldForWrite :
   cover property (@(posedge clk_i) disable iff (!rst_ni) cpl_waits_for_write_i);
+  WriteAfterWriteSameLine :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) same_line_write);
 
   // Resets and link up
   ApbErrorInCoreReset :
@@ -126,9 +155,19 @@ module fdl_tb_cover
   cover property (@(posedge clk_i) rst_ni && core_reset_past_q && (awvalid_i || arvalid_i));
   AccessAfterApbReset :
   cover property (@(posedge pclk_i) preset_ni && apb_reset_past_q && psel_i);
+  ApbAbandonedByReset :
+  cover property (@(posedge pclk_i) !preset_ni && !apb_reset_past_q && apb_open_q);
   AccessAfterLinkUp :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       link_state_i == LINK_UP && !link_up_past_q && (awvalid_i || arvalid_i));
+
+  // Containment
+  FunctionContained :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      (func_contained_i & ~contained_past_q) != '0);
+  ContainmentReleased :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      (contained_past_q & ~func_contained_i) != '0);
 
   // Translation
   TranslationHit :
@@ -177,11 +216,16 @@ bind fdl_tb_dut fdl_tb_cover u_cover (
     .rvalid_i              (s_axi.rvalid),
     .rready_i              (s_axi.rready),
     .rresp_i               (s_axi.rresp),
+    .m_awvalid_i           (m_axi.awvalid),
+    .m_awready_i           (m_axi.awready),
+    .m_awid_i              (8'(m_axi.awid)),
+    .m_awaddr_i            (m_axi.awaddr),
     .psel_i                (apb.psel),
     .penable_i             (apb.penable),
     .pready_i              (apb.pready),
     .pslverr_i             (apb.pslverr),
     .link_state_i          (u_top.u_link_ctrl.link_state_o),
+    .func_contained_i      (u_top.u_err_unit.func_contained_o),
     .atc_ok_i              (u_top.u_atc.ok),
     .inv_full_i            (u_top.u_atc.u_inval.full),
     .inv_closed_i          (u_top.u_atc.u_inval.closed_fill_q != '0),

@@ -238,6 +238,7 @@ module tb_fdl_top;
   `FDL_TOP_TEST(reset_host_core)
   `FDL_TOP_TEST(reset_apb)
   `FDL_TOP_TEST(link_down)
+  `FDL_TOP_TEST(link_up_first_cycle)
   `FDL_TOP_TEST(func_reset)
   `FDL_TOP_TEST(apb_regs)
   `FDL_TOP_TEST(single_write)
@@ -284,6 +285,18 @@ module tb_fdl_top;
   `FDL_TOP_TEST(containment)
 
 `undef FDL_TOP_TEST
+
+  // The dev block's own link state, sampled at each edge like the cover properties
+  bit dev_offer_at_up = 0;
+  bit dev_was_up = 0;
+  int dev_up_cycles = 0;
+  always @(posedge clk) begin
+    if (dev.u_top.u_link_ctrl.link_state_o == LINK_UP) begin
+      if (!dev_was_up && (s_axi_dev.awvalid || s_axi_dev.arvalid)) dev_offer_at_up = 1;
+      dev_up_cycles++;
+    end
+    dev_was_up = dev.u_top.u_link_ctrl.link_state_o == LINK_UP;
+  end
 
   // Cycle watchdog
   initial begin

@@ -552,6 +552,45 @@ task automatic test_link_down();
   cfg_wait(20000);
 endtask
 
+// Link down, then small dev writes offered back to back from before the PHY reports
+// the link up until well after credit initialization, so that s_axi sees a request in
+// the first cycle of the block's own link state Up. Requests around link up may end
+// either way, and those offered afterwards are checked in full.
+task automatic test_link_up_first_cycle();
+  fdl_tb_txn txn;
+  bring_up(4);
+  set_backpressure(0, 2);
+  max_outstanding[DEV] = 256;
+  both_sides(100, 4, 1024, 1);
+  drain(60000);
+
+  ref_model.disrupt();
+  ref_model.link_up[DEV] = 0;
+  ref_model.link_up[HOST] = 0;
+  u_phy.link_request = 0;
+  wait_cycles(200);
+  u_phy.link_request = 1;
+
+  // Every request around link up retires its page, so the offers start only once credit
+  // initialization has begun, and go to the PF, whose BAR has the most pages
+  while (dev.u_top.u_link_ctrl.link_state_o != LINK_INIT) @(posedge clk);
+  dev_offer_at_up = 0;
+  dev_up_cycles = 0;
+  while (dev_up_cycles < 16) begin
+    if (u_dev_dma.aw_queue.size() < 2) begin
+      txn = make_txn(DEV, 1, traffic_rng[DEV].range(0, 3), 0, 0, 0, 64, 64);
+      if (txn != null) issue(txn);
+    end
+    @(posedge clk);
+  end
+  tb_check(dev_offer_at_up, "no request on s_axi in the first cycle of link up");
+  wait_link_up(20000);
+  drain(60000);
+  ref_model.disrupted = 0;
+  both_sides(100, 4, 1024, 1);
+  drain(60000);
+endtask
+
 // Function reset of one VF under traffic from the others
 task automatic test_func_reset();
   localparam int VF = 2;
