@@ -50,21 +50,24 @@ Failing tests
   mark a TLP that is open at link down as cut off, close its lane, and drop it
   at the head of its queue, freeing the lines it holds and returning the
   credits it took.
-* ``top_single_write``: one function streaming 64-byte writes fills 43.4% of
-  TLP space against 97%. Each such write is a header chunk and a line chunk,
-  and the transmit queues stream one TLP (20 DWs) a cycle against the 30.7
-  DWs of TLP space a cycle, so the packer runs dry.
+* ``top_single_write``: function 0 offers a 64-byte write on every cycle with
+  no backpressure, and ``s_axi`` takes one on 66.7% of the window's cycles
+  against 97% (two writes in every three cycles). The link carries 43.4% of
+  TLP space then. Each such write is a header chunk and a line chunk, and the
+  transmit queues stream one TLP (20 DWs) a cycle.
 * ``top_single_read``: the completions of one function streaming reads fill
   81.3% of TLP space against 97% (81.1% in Verilator). Completions leave the
   AXI manager one line a cycle, its 32 read slots fill, and the reads wait in
   the receive buffer.
 * ``top_efficiency_ats`` and ``top_sustained_write_ats`` run the two
   throughput tests with translation on for half of the functions and reach
-  89.3% and 88.5% (87.8% from dev to host in Verilator, against 97%) and
-  12.3% (against 95%). A write that misses holds the W channel for a round
-  trip to the host, as the specification allows, and the random traffic gives
-  most requests a page of their own, so 84% to 90% of translated requests
-  miss.
+  89.0% dev to host and 93.0% host to dev (against 97%) and 12.4% (against
+  95%). The functions without translation have an outstanding budget of
+  their own, so they are offered saturating traffic whatever the translated
+  ones do. A write that misses holds the W channel for a round trip to the
+  host, as the specification allows, so it stalls the writes of every
+  function, and the random traffic gives most requests a page of their own,
+  so 80% to 90% of translated requests miss.
 * ``unpacker_rate_headers``: eight bare headers a flit drain at 1.97 TLPs a
   cycle against 2, because completions to DMA tags share one completion port,
   which takes one beat a cycle.
@@ -96,9 +99,9 @@ Missed targets
        ``fdl_tx_store`` (-49.4 ps), on read-bank inputs that come from
        registers inside ``fdl_tx_queues``, which meets
      - ``make synth-<unit>``
-   * - TLP-space efficiency, one function streaming 64-byte writes
+   * - Cycles on which ``s_axi`` takes a 64-byte write offered every cycle
      - 97%
-     - 43.4%
+     - 66.7%
      - ``make test`` (``top_single_write``)
    * - TLP-space efficiency of the completions, one function streaming reads
      - 97%
@@ -106,11 +109,11 @@ Missed targets
      - ``make test`` (``top_single_read``)
    * - TLP-space efficiency with translation on for half of the functions
      - 97%
-     - 89.3% dev to host, 88.5% host to dev
+     - 89.0% dev to host, 93.0% host to dev
      - ``make test`` (``top_efficiency_ats``)
    * - Sustained 512-byte writes with translation on for half of the functions
      - 95%
-     - 12.3%
+     - 12.4%
      - ``make test`` (``top_sustained_write_ats``)
    * - Test command time on eight cores
      - 10 minutes

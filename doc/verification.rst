@@ -314,10 +314,15 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
      - 512-byte dev writes for 20,000 cycles
    * - ``top_efficiency_ats``, ``top_sustained_write_ats``
      - ``top_efficiency`` and ``top_sustained_write`` with translation on for
-       half of the functions
-   * - ``top_single_write``, ``top_single_read``
-     - One function streaming 64-byte writes, and one streaming reads whose
-       completions are measured, each against 97% of TLP space
+       half of the functions. The functions without translation have an
+       outstanding budget of their own
+   * - ``top_single_write``
+     - Function 0 offers a 64-byte write on every cycle with no
+       backpressure. ``s_axi`` must take one on 97% of the window's cycles,
+       and every write must land, as the reference model checks
+   * - ``top_single_read``
+     - One function streaming reads whose completions are measured against
+       97% of TLP space
    * - ``top_rx_dense``
      - Dense unaligned writes, reads and completions at full rate both ways,
        against 97% of TLP space with no flit lost to a full hold buffer and no

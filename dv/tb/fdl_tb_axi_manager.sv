@@ -32,6 +32,9 @@ module fdl_tb_axi_manager
   bit measuring = 0;
   int unsigned w_offered = 0;
   int unsigned w_taken = 0;
+  int unsigned aw_offered = 0;
+  int unsigned aw_taken = 0;
+  int unsigned measured_cycles = 0;
 
   // Random idle cycles, in percent
   int aw_gap = 10;
@@ -209,6 +212,9 @@ module fdl_tb_axi_manager
       end
       if (!bus.awvalid || bus.awready) drive_aw();
 
+      if (measuring) measured_cycles++;
+      if (measuring && bus.awvalid) aw_offered++;
+      if (measuring && bus.awvalid && bus.awready) aw_taken++;
       if (measuring && bus.wvalid) w_offered++;
       if (measuring && bus.wvalid && bus.wready) w_taken++;
       if (bus.wvalid && bus.wready) begin

@@ -24,21 +24,43 @@ function automatic void perf_report(int side, string what, bit checked);
   end
 endfunction
 
-// Function 0 writes 64 bytes at a time on one VC, all strict, so one queue feeds the link
+// Function 0 offers a 64-byte write every cycle on one VC, all strict, with no
+// backpressure. The port must take a write on 97% of the window's cycles, and every
+// write must reach the host memory, which the reference model checks at the drain.
 task automatic test_single_write();
+  real taken;
   bring_up(1);
   set_backpressure(0, 2);
   write_percent = 100;
   relaxed_percent = 0;
   tc_max = 0;
   max_outstanding[DEV] = 256;
-  link_mon[DEV].filler_check = 1;
   fork
     traffic(DEV, 100000, 64, 64, 64);
-    perf_window(DEV, 3000, 8000);
+    begin
+      wait_cycles(3000);
+      link_mon[DEV].start_window();
+      u_dev_dma.measuring = 1;
+      wait_cycles(8000);
+      u_dev_dma.measuring = 0;
+      link_mon[DEV].measuring = 0;
+      gen_stop[DEV] = 1;
+      gen_stop[HOST] = 1;
+    end
   join
   drain(60000);
-  perf_report(DEV, "64-byte write", 1);
+
+  taken = real'(u_dev_dma.w_taken < u_dev_dma.aw_taken ? u_dev_dma.w_taken : u_dev_dma.aw_taken) /
+      real'(u_dev_dma.measured_cycles);
+  $display("dev s_axi offered AW on %0d and W on %0d of %0d cycles, took %0d AW and %0d W",
+           u_dev_dma.aw_offered, u_dev_dma.w_offered, u_dev_dma.measured_cycles,
+           u_dev_dma.aw_taken, u_dev_dma.w_taken);
+  $display("MEASURED 64-byte writes taken on %0.2f%% of cycles (%0.2f%% of TLP space)",
+           100.0 * taken, 100.0 * link_mon[DEV].efficiency());
+  tb_check(u_dev_dma.w_offered >= u_dev_dma.measured_cycles - 1,
+           "the test did not offer a write on every cycle");
+  tb_check(taken >= 0.97, $sformatf("s_axi took a 64-byte write on %0.2f%% of cycles, below 97%%",
+                                    100.0 * taken));
 endtask
 
 // Function 0 reads 64 to 512 bytes on one VC. The completions fill the host's direction,

@@ -327,6 +327,9 @@ task automatic test_efficiency();
   write_percent = 50;
   max_outstanding[DEV] = 256;
   max_outstanding[HOST] = 256;
+
+  // Requests that wait for a translation must not hold the budget of the others
+  budget_by_translation = 1;
   link_mon[DEV].filler_check = 1;
   link_mon[HOST].filler_check = 1;
   fork
@@ -362,6 +365,7 @@ task automatic test_sustained_write();
   write_percent = 100;
   relaxed_percent = 0;
   max_outstanding[DEV] = 128;
+  budget_by_translation = 1;
   link_mon[DEV].filler_check = 1;
   fork
     traffic(DEV, 100000, 512, 512, 512);
