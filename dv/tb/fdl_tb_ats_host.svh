@@ -297,7 +297,7 @@ class fdl_tb_ats_host;
     inv.t_sent = longint'(cycle);
     t_last_inv[func] = longint'(cycle);
     next_inv_tag = (next_inv_tag + 1) % 1024;
-    for (int i = 0; i < retired_maps[func].size(); i++) begin
+    for (int i = 0; retired_maps.exists(func) && i < retired_maps[func].size(); i++) begin
       fdl_tb_xlat_map entry;
       entry = retired_maps[func][i];
       if (entry.inv == null && inv.covers(entry.untranslated, entry.size_log2)) begin

@@ -202,6 +202,7 @@ module tb_fdl_top;
   `include "tb_fdl_top_ats_tests.svh"
   `include "tb_fdl_top_rx_tests.svh"
   `include "tb_fdl_top_reset_tests.svh"
+  `include "tb_fdl_top_park_tests.svh"
 
   // Each test runs in a process of its own, picked by name. The C++ build of
   // the testbench inlines every task into the process that calls it, so a single
@@ -283,6 +284,14 @@ module tb_fdl_top;
   `FDL_TOP_TEST(reset_dev_apb)
   `FDL_TOP_TEST(reset_host_apb)
   `FDL_TOP_TEST(containment)
+  `FDL_TOP_TEST(ats_slow_vf)
+  `FDL_TOP_TEST(ats_live_outstanding)
+  `FDL_TOP_TEST(ats_parked_reset)
+  `FDL_TOP_TEST(ats_parked_link_down)
+  `FDL_TOP_TEST(ats_parked_inv)
+  `FDL_TOP_TEST(ats_reset_behind_arid)
+  `FDL_TOP_TEST(rx_cut_link_down)
+  `FDL_TOP_TEST(ats_link_down_pending)
 
 `undef FDL_TOP_TEST
 
