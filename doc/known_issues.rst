@@ -68,6 +68,22 @@ Failing tests
   host, as the specification allows, so it stalls the writes of every
   function, and the random traffic gives most requests a page of their own,
   so 80% to 90% of translated requests miss.
+* Six new top-level tests follow rules that the designers have specified for
+  the DMA bridge, the receive buffer and the translation cache but that the
+  RTL does not implement yet, and fail until it does.
+  ``top_ats_slow_vf``, ``top_ats_parked_reset`` and
+  ``top_ats_live_outstanding`` need write data parked while translations are
+  outstanding and 32 waiting reads and write lookups. A write that misses
+  holds the W channel, so four functions kept only 67% to 89% of their bytes
+  and a write without translation waited, and only 24 translation requests
+  were outstanding for 40 waiting misses. ``top_ats_reset_behind_arid`` fails
+  on the design's ``ResetWithinBound`` assertion, because a read of the reset
+  function behind another function's miss holds the reset.
+  ``top_rx_cut_link_down`` fails on ``Lane1StartsWhenClosed`` in the receive
+  buffer, and later host writes land with wrong bytes, because a request TLP
+  cut off by a link down leaves its lane open. ``top_ats_link_down_pending``
+  sees an invalidation completion that waited for posted credits at the link
+  down reach the host after link up.
 * ``unpacker_rate_headers``: eight bare headers a flit drain at 1.97 TLPs a
   cycle against 2, because completions to DMA tags share one completion port,
   which takes one beat a cycle.
@@ -232,9 +248,10 @@ Translation
   stale writes by withholding their W data, and the burst test holds its stale
   read behind an earlier read of its ARID. Design review row 2 is covered only
   in that form.
-* The translation tests do not cover a link down with translations or
-  invalidations open or an invalidation beyond the queue of 32 (the unit test
-  does).
+* The translation tests do not cover an invalidation beyond the queue of 32
+  (the unit test does). A link down with parked writes, and with a translation
+  request and an invalidation completion held by credits, is covered by
+  ``top_ats_parked_link_down`` and ``top_ats_link_down_pending``.
 * The DMA bridge testbench compares epoch releases with its model as counts
   per epoch at the end of each test, and accepts either a whole write or none
   for a write whose function was reset while it was outstanding.

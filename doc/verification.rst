@@ -510,6 +510,42 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
      - A read of function 1 with ARID 5 held on a miss, later reads with ARID 5
        from functions 2 and 3 that hit, and reads of function 0 with other
        ARIDs, which must finish first
+   * - ``top_ats_slow_vf``
+     - VF 5 alone translates, every one of its writes and reads goes to a
+       host page it has not used before, and the host answers after 300 to
+       400 cycles, while the other seven functions stream 256-byte requests
+       both ways. Each of them must move at least 90% of the bytes of an
+       equal window before the VF started, and the VF's strict writes must
+       land in order
+   * - ``top_ats_live_outstanding``
+     - 40 waiting misses of 40 functions (26 reads with their own ARIDs and
+       14 writes) with every answer held. The host must see exactly 32
+       translation requests while no request has ended, then 40 in all
+   * - ``top_ats_parked_reset``
+     - Four writes of VF 2 parked behind held answers, a write of a function
+       without translation that must finish meanwhile, then a reset of VF 2.
+       The parked writes end with SLVERR and send nothing, and the reset
+       ends within its bound
+   * - ``top_ats_parked_link_down``
+     - Four parked writes at a link down end with SLVERR and send nothing,
+       and traffic goes on after link up
+   * - ``top_ats_parked_inv``
+     - The host invalidates the page of a parked write while its translation
+       request is out. The write asks again, lands, and the invalidation
+       completes
+   * - ``top_ats_reset_behind_arid``
+     - A read of VF 2 waits behind function 1's held miss on ARID 5 when VF 2
+       is reset (code 0). The reset must end within 1,536 cycles, and the
+       read ends with SLVERR only after the earlier read
+   * - ``top_rx_cut_link_down``
+     - Host writes of 512 bytes, each over three flits, cut by six link
+       downs at spread points. A cut TLP must be logged as malformed, and
+       checked traffic both ways goes on
+   * - ``top_ats_link_down_pending``
+     - The host shrinks its posted and non-posted VC0 allotments to two
+       headers with no borrowing and stalls its memory, so a translation
+       request and an invalidation completion of the dev wait for credits.
+       Neither may reach the host after the next link up
    * - ``top_reset_dev_core_ats``
      - ``top_reset_dev_core`` with translation on for half of the functions
    * - ``top_func_reset_ats``, ``top_reset_host_core_ats``
