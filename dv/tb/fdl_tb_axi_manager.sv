@@ -63,12 +63,6 @@ module fdl_tb_axi_manager
     return total;
   endfunction
 
-  // A request is driven from the edge after the one it was queued at, whatever the
-  // order in which the generator and this agent woke at that edge
-  function automatic bit ready_to_drive(fdl_tb_txn queue[$]);
-    return queue.size() > 0 && (offer_due || queue[0].queued_at < $time);
-  endfunction
-
   function automatic void push(fdl_tb_txn txn);
     issued[txn.budget]++;
     txn.queued_at = $time;
@@ -111,6 +105,12 @@ module fdl_tb_axi_manager
   // the port is held in reset, so that the edge after that samples it. The
   // channels it uses must be idle.
   bit offer_due = 0;
+
+  // A request is driven from the edge after the one it was queued at, whatever the
+  // order in which the generator and this agent woke at that edge
+  function automatic bit ready_to_drive(fdl_tb_txn queue[$]);
+    return queue.size() > 0 && (offer_due || queue[0].queued_at < $time);
+  endfunction
 
   function automatic void offer_next(fdl_tb_txn txn);
     if (txn.is_write ? !write_idle() : !read_idle())

@@ -117,7 +117,7 @@ class fdl_tb_ref;
     if (returning.size() == 0 || $time == returning_time) return;
     foreach (returning[key]) begin
       returning[key].sort();
-      foreach (returning[key][i]) pool[key].push_back(returning[key][i]);
+      for (int i = 0; i < returning[key].size(); i++) pool[key].push_back(returning[key][i]);
     end
     returning.delete();
   endfunction
@@ -153,7 +153,9 @@ class fdl_tb_ref;
     key = target_side * 64 + func;
     settle_pools();
     for (int i = 0; i < pool[key].size(); i++) if (pool[key][i] == page_num) return;
-    if (returning.exists(key)) foreach (returning[key][i]) if (returning[key][i] == page_num) return;
+    if (returning.exists(key)) begin
+      for (int i = 0; i < returning[key].size(); i++) if (returning[key][i] == page_num) return;
+    end
     returning[key].push_back(page_num);
     returning_time = $time;
   endfunction

@@ -193,6 +193,9 @@ module tb_fdl_top;
   // Random traffic of each side draws from its own generator, so that the two sides'
   // processes get the same numbers whatever order a simulator wakes them in
   fdl_tb_rng traffic_rng[2];
+  bit dev_offer_at_up = 0;
+  bit dev_was_up = 0;
+  int dev_up_cycles = 0;
 
   `include "tb_fdl_top_env.svh"
   `include "tb_fdl_top_tests.svh"
@@ -296,9 +299,6 @@ module tb_fdl_top;
 `undef FDL_TOP_TEST
 
   // The dev block's own link state, sampled at each edge like the cover properties
-  bit dev_offer_at_up = 0;
-  bit dev_was_up = 0;
-  int dev_up_cycles = 0;
   always @(posedge clk) begin
     if (dev.u_top.u_link_ctrl.link_state_o == LINK_UP) begin
       if (!dev_was_up && (s_axi_dev.awvalid || s_axi_dev.arvalid)) dev_offer_at_up = 1;
