@@ -56,9 +56,9 @@ Failing tests
   TLP space then. Each such write is a header chunk and a line chunk, and the
   transmit queues stream one TLP (20 DWs) a cycle.
 * ``top_single_read``: the completions of one function streaming reads fill
-  81.3% of TLP space against 97% (81.1% in Verilator). Completions leave the
-  AXI manager one line a cycle, its 32 read slots fill, and the reads wait in
-  the receive buffer.
+  80.8% of TLP space against 97% (81.1% in Verilator before the testbench
+  fixes). Completions leave the AXI manager one line a cycle, its 32 read
+  slots fill, and the reads wait in the receive buffer.
 * ``top_efficiency_ats`` and ``top_sustained_write_ats`` run the two
   throughput tests with translation on for half of the functions and reach
   89.0% dev to host and 93.0% host to dev (against 97%) and 12.4% (against
@@ -121,7 +121,7 @@ Missed targets
      - ``make test`` (``top_single_write``)
    * - TLP-space efficiency of the completions, one function streaming reads
      - 97%
-     - 81.3%
+     - 80.8%
      - ``make test`` (``top_single_read``)
    * - TLP-space efficiency with translation on for half of the functions
      - 97%

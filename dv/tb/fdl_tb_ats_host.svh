@@ -119,6 +119,8 @@ class fdl_tb_ats_host;
   fdl_tb_inv inv_all[$];
   fdl_tb_inv inv_arrival[$];
   longint t_last_inv[NUM_FUNCTIONS];
+  // Last cycle at which the model had translation on for each dev function
+  longint t_last_enabled[NUM_FUNCTIONS];
   int next_inv_tag;
 
   // Message port queue
@@ -142,7 +144,10 @@ class fdl_tb_ats_host;
   int unsigned stale_checks;
 
   function new();
-    for (int f = 0; f < NUM_FUNCTIONS; f++) t_last_inv[f] = -1;
+    for (int f = 0; f < NUM_FUNCTIONS; f++) begin
+      t_last_inv[f] = -1;
+      t_last_enabled[f] = -1;
+    end
   endfunction
 
   function void seed(longint unsigned value);
@@ -352,6 +357,7 @@ class fdl_tb_ats_host;
 
   // Due completions join the queue once a cycle
   function void tick(longint now);
+    for (int f = 0; f < NUM_FUNCTIONS; f++) if (dev_cfg.ats_enable[f]) t_last_enabled[f] = now;
     foreach (open_reqs[i]) begin
       fdl_tb_xlat_req req;
       req = open_reqs[i];
@@ -418,8 +424,12 @@ class fdl_tb_ats_host;
         ));
     tb_check(tag >= int'(ATS_TAG_BASE) && tag < int'(ATS_TAG_BASE) + NUM_ATS_TAGS, $sformatf(
              "translation request tag %0d outside the translation range", tag));
-    tb_check(dev_cfg.ats_enable[req.func], $sformatf(
-             "translation request from function %0d, which has translation off", req.func));
+    // The model clears the bit when a test starts a reset or writes ATS_CTL, and a request
+    // the dev sent before the block saw that may still be on its way
+    tb_check(dev_cfg.ats_enable[req.func] ||
+                 (t_last_enabled[req.func] >= 0 && now - t_last_enabled[req.func] <= 1000),
+             $sformatf("translation request from function %0d, which has translation off",
+                       req.func));
 
     // A slot is reused only after its completion or its timeout
     if (tag_owner.exists(tag)) begin
