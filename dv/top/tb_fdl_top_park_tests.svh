@@ -90,8 +90,8 @@ task automatic test_ats_slow_vf();
     longint during;
     real ratio;
     if (f == VF) continue;
-    without = func_bytes(f, first_start, first_start + WINDOW);
-    during = func_bytes(f, second_start, second_start + WINDOW);
+    without = func_bytes(f, first_start, first_start + longint'(WINDOW));
+    during = func_bytes(f, second_start, second_start + longint'(WINDOW));
     ratio  = (without == 0) ? 0.0 : real'(during) / real'(without);
     $display("function %0d: %0d bytes without the VF, %0d with it, ratio %0.3f", f, without, during,
              ratio);
@@ -377,7 +377,7 @@ task automatic test_ats_link_down_pending();
     begin
       for (int i = 0; i < 100; i++) begin
         fdl_tb_txn txn;
-        txn = make_txn(DEV, i % 2, 2 + (i / 2) % 2, 0, 0, 0, 64, 64);
+        txn = make_txn(DEV, i % 2 == 1, 2 + (i / 2) % 2, 0, 0, 0, 64, 64);
         if (txn != null) issue(txn);
       end
     end
