@@ -143,7 +143,7 @@ Targets that were met: random writes and reads filled 99.95% and 99.98% of
 TLP space (99.95% and 99.90% in Verilator, ``top_efficiency``), sustained
 512-byte writes 100.0% (``top_sustained_write``), and the dense unaligned mix
 at full rate both ways 99.76% each way with no flit lost to a full hold
-buffer and no replay (``top_rx_dense``). The receive gap after one uncorrectable flit
+buffer and no replay, the same figures in both simulators (``top_rx_dense``). The receive gap after one uncorrectable flit
 was 148 cycles against 168 (``top_replay_gap``). A VF reset under traffic took
 427 cycles against 2,136 (``top_func_reset``), and 1,420 with translation on
 for half of the functions (``top_func_reset_ats``). With all 64 functions
