@@ -5,7 +5,7 @@ Each item is an open failure, a missed target, a weakness or a feature not yet
 built, with its reason. Tests named here stay in the suite and are listed in
 ``dv/known_fail.list`` while they fail. Figures of the top-level tests come
 from one run of the whole top-level list in the simulator named in ``tools/``
-after the testbench fixes of this list, and the other figures from the last
+after the testbench's process-order fixes, and the other figures from the last
 full run of ``make test`` in both simulators, unless an item says otherwise.
 
 Not built or not run
