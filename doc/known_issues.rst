@@ -3,8 +3,10 @@ Known issues
 
 Each item is an open failure, a missed target, a weakness or a feature not yet
 built, with its reason. Tests named here stay in the suite and are listed in
-``dv/known_fail.list`` while they fail. Figures come from the last full run of
-``make test`` in both simulators unless an item says otherwise.
+``dv/known_fail.list`` while they fail. Figures of the top-level tests come
+from one run of the whole top-level list in the simulator named in ``tools/``
+after the testbench's process-order fixes, and the other figures from the last
+full run of ``make test`` in both simulators, unless an item says otherwise.
 
 Not built or not run
 --------------------
@@ -16,13 +18,13 @@ Not built or not run
   16 min 35 s from a clean clone on the otherwise idle machine, and the C++
   build of the top-level testbench in Verilator was the critical path. The aim
   for all six targets is half an hour.
-* ``make coverage`` fails on one cover point of the test plan,
+* ``make coverage`` last failed on one cover point of the test plan,
   ``AccessAfterLinkUp`` (an AXI request in the first cycle the block's link
-  state is up), which no test reaches, because ``top_link_down`` offers its
-  first request when the PHY reports the link up, before credit
-  initialization ends. Lines (99.6%) and branches (98.5%) of the RTL meet the
-  90% target. Three cover points of the plan have no cover property, and the
-  tests on the known-failure lists add no coverage data.
+  state is up). ``top_link_up_first_cycle`` now offers such a request and
+  checks that it did, and the three cover points of the plan that had no
+  property have one, but ``make coverage`` has not been run again. Lines
+  (99.6%) and branches (98.5%) of the RTL met the 90% target, and the tests
+  on the known-failure lists add no coverage data.
 * No proof yet that TLPs pass from packer to unpacker without loss,
   duplication or reordering, or that replay delivers each sequence number
   exactly once.
@@ -44,14 +46,6 @@ Not built or not run
 Failing tests
 -------------
 
-* ``top_rx_dense`` fills 96.2% of TLP space from dev to host in Verilator
-  against 97% (99.95% and 99.86% in the other simulator). The two simulators
-  draw different traffic (see the seeding race below), and the cause of the
-  147 NOP flits has not been found.
-* ``top_single_write``: one function streaming 64-byte writes fills 43.4% of
-  TLP space against 97%. Each such write is a header chunk and a line chunk,
-  and the transmit queues stream one TLP (20 DWs) a cycle against the 30.7
-  DWs of TLP space a cycle, so the packer runs dry.
 * ``top_single_read``: the completions of one function streaming reads fill
   81.3% of TLP space against 97% (81.1% in Verilator). The AXI manager is not
   what holds them back once the traffic has settled. In a run of
@@ -71,18 +65,41 @@ Failing tests
   others have their data and wait to be returned on ``s_axi`` R, which carries
   0.80 beats a cycle although RREADY is never low, so the return of read data
   in the completion tracker is the limit.
-* ``top_efficiency_ats`` and ``top_sustained_write_ats`` run the two
-  throughput tests with translation on for half of the functions and reach
-  89.3% and 88.5% (87.8% from dev to host in Verilator, against 97%) and
-  12.3% (against 95%). A write that misses holds the W channel for a round
-  trip to the host, as the specification allows, and the random traffic gives
-  most requests a page of their own, so 84% to 90% of translated requests
-  miss.
 * ``unpacker_rate_headers``: eight bare headers a flit now start two TLPs in
   every cycle (1,500 cycles with two starts for 3,000 TLPs), but the test
   measures from the first flit taken to the last beat out against 1,500
   cycles, and the 9 cycles from a flit's arrival to its first beat come on
   top (1,509 cycles). The test's bound has no room for that latency.
+* ``top_single_write``: function 0 offers a 64-byte write on every cycle with
+  no backpressure, and ``s_axi`` takes one on 66.7% of the window's cycles
+  against 97% (two writes in every three cycles). The link carries 43.4% of
+  TLP space then. Each such write is a header chunk and a line chunk, and the
+  transmit queues stream one TLP (20 DWs) a cycle.
+* ``top_efficiency_ats`` and ``top_sustained_write_ats`` run the two
+  throughput tests with translation on for half of the functions and reach
+  89.0% dev to host and 93.0% host to dev (against 97%) and 12.4% (against
+  95%). The functions without translation have an outstanding budget of
+  their own, so they are offered saturating traffic whatever the translated
+  ones do. A write that misses holds the W channel for a round trip to the
+  host, as the specification allows, so it stalls the writes of every
+  function, and the random traffic gives most requests a page of their own,
+  so 80% to 90% of translated requests miss.
+* Six new top-level tests follow rules that the designers have specified for
+  the DMA bridge, the receive buffer and the translation cache but that the
+  RTL does not implement yet, and fail until it does.
+  ``top_ats_slow_vf``, ``top_ats_parked_reset`` and
+  ``top_ats_live_outstanding`` need write data parked while translations are
+  outstanding and 32 waiting reads and write lookups. A write that misses
+  holds the W channel, so four functions kept only 67% to 89% of their bytes
+  and a write without translation waited, and only 24 translation requests
+  were outstanding for 40 waiting misses. ``top_ats_reset_behind_arid`` fails
+  on the design's ``ResetWithinBound`` assertion, because a read of the reset
+  function behind another function's miss holds the reset.
+  ``top_rx_cut_link_down`` fails on ``Lane1StartsWhenClosed`` in the receive
+  buffer, and later host writes land with wrong bytes, because a request TLP
+  cut off by a link down leaves its lane open. ``top_ats_link_down_pending``
+  sees an invalidation completion that waited for posted credits at the link
+  down reach the host after link up.
 
 Missed targets
 --------------
@@ -111,29 +128,28 @@ Missed targets
        bank choice into the macro enables and the free bitmaps. Inside
        ``fdl_tx_queues`` those inputs come from registers
      - ``make synth-<unit>``
-   * - TLP-space efficiency, one function streaming 64-byte writes
+   * - Cycles on which ``s_axi`` takes a 64-byte write offered every cycle
      - 97%
-     - 43.4%
+     - 66.7%
      - ``make test`` (``top_single_write``)
    * - TLP-space efficiency of the completions, one function streaming reads
      - 97%
-     - 81.3%
+     - 80.8%
      - ``make test`` (``top_single_read``)
    * - TLP-space efficiency with translation on for half of the functions
      - 97%
-     - 89.3% dev to host, 88.5% host to dev
+     - 89.0% dev to host, 93.0% host to dev
      - ``make test`` (``top_efficiency_ats``)
    * - Sustained 512-byte writes with translation on for half of the functions
      - 95%
-     - 12.3%
+     - 12.4%
      - ``make test`` (``top_sustained_write_ats``)
 
 Targets that were met: random writes and reads filled 99.95% and 99.98% of
 TLP space (99.95% and 99.90% in Verilator, ``top_efficiency``), sustained
 512-byte writes 100.0% (``top_sustained_write``), and the dense unaligned mix
-at full rate both ways 99.95% and 99.86% with no flit lost to a full hold
-buffer and no replay in the simulator named in ``tools/`` (``top_rx_dense``,
-missed in Verilator, see above). The receive gap after one uncorrectable flit
+at full rate both ways 99.76% each way with no flit lost to a full hold
+buffer and no replay, the same figures in both simulators (``top_rx_dense``). The receive gap after one uncorrectable flit
 was 148 cycles against 168 (``top_replay_gap``). A VF reset under traffic took
 427 cycles against 2,136 (``top_func_reset``), and 1,420 with translation on
 for half of the functions (``top_func_reset_ats``). With all 64 functions
@@ -179,6 +195,20 @@ Receive path
 * A flit with more than eight TLP starts loses the credits of the TLPs past
   the eighth until the next link down, because the start search stops at
   eight (``doc/interface.rst``, "Malformed TLPs").
+* A flit with more than eight TLP starts, which the packing rule forbids,
+  loses the starts after the eighth without an error event. Only an assertion
+  of the start finder reports it.
+* A read tag whose request timed out is not given to a new read until about
+  65,536 cycles later, the timeout of the reset value (code 6), although the
+  read itself ends with SLVERR at its own timeout. In ``top_late_cpl_timeout``
+  (VF 2 at code 0, 1,024 cycles) the held read's tag is first used again
+  about 68,000 cycles after the read went out. A completion that arrives
+  2,000 cycles after the timeout is dropped and logged as unexpected
+  (``top_late_cpl_early``). With the traffic that the testbench drew before
+  its process-order fixes, the tag was not used again within 80,000 cycles
+  and the late completion, released at cycle 81,268 with the read's own
+  generation, was dropped without a log entry. That case is no longer reached
+  by a test.
 * The completion tracker answers the outstanding reads of a reset function
   through its sweep, one tag a cycle, within 515 cycles rather than at once. At
   link down it answers every read at once.
@@ -228,27 +258,20 @@ Translation
   ``top_link_down`` gets OKAY for a write that the model registered while the
   link was down, which the specification allows, so the model is at fault, and
   ``top_shared_pool`` never borrows because write misses slow the writes.
+* The translation tests do not cover an invalidation beyond the queue of 32
+  (the unit test does). A link down with parked writes, and with a translation
+  request and an invalidation completion held by credits, is covered by
+  ``top_ats_parked_link_down`` and ``top_ats_link_down_pending``.
 * The DMA bridge testbench compares epoch releases with its model as counts
   per epoch at the end of each test, and accepts either a whole write or none
   for a write whose function was reset while it was outstanding.
 
 Resets, errors and testbench
 
-* The AXI, message and PHY agents of the top-level testbench make their random
-  generators in an initial block, which races the test's seed call at time
-  zero. The simulator named in ``tools/`` runs the agents' blocks last, so its
-  agents draw from their default seeds, while Verilator's draw from the test
-  seed, and the two simulators run different traffic. With the generators
-  made at their declaration, so that both use the test seed,
-  ``top_late_cpl_timeout`` fails in the simulator: the held read's tag (291)
-  is not given to a new read within 80,000 cycles and the late completion is
-  not logged. This is not yet triaged.
 * Each VF BAR holds 16 pages, and the random traffic gives every open request
   a page of its own. With 256 requests open a side the VF pages are soon all
   held, and new requests then go mostly to the PF, so the throughput tests do
   not spread their load evenly over the functions.
-* A generator request that waits for room while a core reset flushes its
-  agent is dropped after the flush, and its page stays taken.
 * No top-level test sends a flit with two corrected FEC groups. The checker's
   unit test (``checker_corrected_groups``) checks that such a flit counts once.
 * The throughput of one function differs by up to 5% between two equal

@@ -64,7 +64,26 @@ PF BAR at ``0x80_0000_0000``. Host MMIO targets the dev PF BAR at
 ``0xA0_0000_0000`` and the VF aperture at ``0xB0_0000_0000``.
 
 Every random choice comes from a xorshift generator seeded by ``+seed``, so
-both simulators draw the same traffic. The simulators start the design from
+both simulators draw the same traffic. The agents, the PHY model and the host
+translation model make no generator of their own. The testbench's start-up
+block creates each of them from the seed before the first clock edge, so the
+order in which a simulator runs the initial blocks does not matter. Where
+several processes meet at one clock edge, the outcome must not depend on the
+order they run in either. The AXI agent drives a request from the edge after
+the one it was queued at, its two clocked blocks draw from generators of their
+own, and its count of answered requests moves by a nonblocking update. A page
+freed at an edge joins its pool in page order only after that time step.
+
+The random traffic keeps up to ``max_outstanding`` requests open on each side
+(32 unless a test raises it). A throughput test can split this budget, so
+that reads count apart from writes, or requests of functions without
+translation apart from those of translated ones, each against a budget of
+the same size. With one shared budget the requests that wait longest hold
+most of it. In ``top_rx_dense``, for example, reads that wait a round trip
+for their completions took most of the 256 open requests, the write queue of
+the port ran dry and the link sent NOP flits that the design had no part in.
+A request that the generator built but drops, because a test stopped the
+traffic while it waited for room, gives its page back. The simulators start the design from
 random register values (the Makefile passes the options), and every variable
 of the testbench has a declared start value.
 
@@ -274,7 +293,10 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
      - Host memory stops taking writes for 4,000 cycles under 256 to 512 byte
        dev writes, then resumes
    * - ``top_shared_pool``
-     - As above with reads in the mix, until a TLP borrows shared credits
+     - As above with reads in the mix, until a TLP borrows shared credits.
+       ``top_shared_pool_ats`` runs it with translation on for half of the
+       functions, where the untranslated functions have a budget of their
+       own
    * - ``top_backpressure``
      - Traffic both ways with 50% stalls on every valid and ready and
        response delays up to 60 cycles
@@ -292,10 +314,15 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
      - 512-byte dev writes for 20,000 cycles
    * - ``top_efficiency_ats``, ``top_sustained_write_ats``
      - ``top_efficiency`` and ``top_sustained_write`` with translation on for
-       half of the functions
-   * - ``top_single_write``, ``top_single_read``
-     - One function streaming 64-byte writes, and one streaming reads whose
-       completions are measured, each against 97% of TLP space
+       half of the functions. The functions without translation have an
+       outstanding budget of their own
+   * - ``top_single_write``
+     - Function 0 offers a 64-byte write on every cycle with no
+       backpressure. ``s_axi`` must take one on 97% of the window's cycles,
+       and every write must land, as the reference model checks
+   * - ``top_single_read``
+     - One function streaming reads whose completions are measured against
+       97% of TLP space
    * - ``top_rx_dense``
      - Dense unaligned writes, reads and completions at full rate both ways,
        against 97% of TLP space with no flit lost to a full hold buffer and no
@@ -322,9 +349,17 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
        enable registers against the model, a shadow partition value, the
        link state, no replay, nak or link drop, and the event counters
        against the link monitors
+   * - ``top_link_up_first_cycle``
+     - Link down, then 64-byte dev writes offered back to back from the
+       start of credit initialization, so that ``s_axi`` holds a request in
+       the first cycle of the block's link state Up. The test fails when it
+       does not. Afterwards checked traffic both ways
    * - ``top_link_down``
      - Link down for 200 cycles in mid-traffic, a write offered as soon as
-       the link comes back, and the configuration read back afterwards
+       the link comes back, and the configuration read back afterwards.
+       ``top_link_down_ats`` runs it with translation on for half of the
+       functions. A translated write is checked only when its translation
+       is back, so the first write may then end OKAY, and it must land
    * - ``top_func_reset``
      - Function reset of VF 2 (completion timeout code 0) under traffic from
        the other functions, polled with configuration reads, then its
@@ -380,6 +415,10 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
        the old tag, and then the old completion is released. It must be
        dropped and logged as unexpected, and the new read returns its own
        data
+   * - ``top_late_cpl_early``
+     - The held read of VF 2 times out, and its completion is released 2,000
+       cycles later, before any new read of the VF. It must be dropped and
+       logged as unexpected
    * - ``top_vf_count``
      - Under traffic the VF count goes from 7 to 4 and back to 7, and VF
        enable is cleared and set again. Removed VFs answer UR and their DMA
@@ -471,6 +510,42 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
      - A read of function 1 with ARID 5 held on a miss, later reads with ARID 5
        from functions 2 and 3 that hit, and reads of function 0 with other
        ARIDs, which must finish first
+   * - ``top_ats_slow_vf``
+     - VF 5 alone translates, every one of its writes and reads goes to a
+       host page it has not used before, and the host answers after 300 to
+       400 cycles, while the other seven functions stream 256-byte requests
+       both ways. Each of them must move at least 90% of the bytes of an
+       equal window before the VF started, and the VF's strict writes must
+       land in order
+   * - ``top_ats_live_outstanding``
+     - 40 waiting misses of 40 functions (26 reads with their own ARIDs and
+       14 writes) with every answer held. The host must see exactly 32
+       translation requests while no request has ended, then 40 in all
+   * - ``top_ats_parked_reset``
+     - Four writes of VF 2 parked behind held answers, a write of a function
+       without translation that must finish meanwhile, then a reset of VF 2.
+       The parked writes end with SLVERR and send nothing, and the reset
+       ends within its bound
+   * - ``top_ats_parked_link_down``
+     - Four parked writes at a link down end with SLVERR and send nothing,
+       and traffic goes on after link up
+   * - ``top_ats_parked_inv``
+     - The host invalidates the page of a parked write while its translation
+       request is out. The write asks again, lands, and the invalidation
+       completes
+   * - ``top_ats_reset_behind_arid``
+     - A read of VF 2 waits behind function 1's held miss on ARID 5 when VF 2
+       is reset (code 0). The reset must end within 1,536 cycles, and the
+       read ends with SLVERR only after the earlier read
+   * - ``top_rx_cut_link_down``
+     - Host writes of 512 bytes, each over three flits, cut by six link
+       downs at spread points. A cut TLP must be logged as malformed, and
+       checked traffic both ways goes on
+   * - ``top_ats_link_down_pending``
+     - The host shrinks its posted and non-posted VC0 allotments to two
+       headers with no borrowing and stalls its memory, so a translation
+       request and an invalidation completion of the dev wait for credits.
+       Neither may reach the host after the next link up
    * - ``top_reset_dev_core_ats``
      - ``top_reset_dev_core`` with translation on for half of the functions
    * - ``top_func_reset_ats``, ``top_reset_host_core_ats``
@@ -581,8 +656,9 @@ says where it sees less than the plan's wording.
        kinds are not told apart
    * - A strict write landing after an earlier write to the same bytes
      - ``top_ordering``
-     - not measured, because it needs the addresses of both writes, which
-       only the reference model keeps
+     - ``WriteAfterWriteSameLine``, a write burst on ``m_axi`` to the line of
+       the previous burst of its AWID, which carries the posted writes of one
+       function and VC. Strict and relaxed writes are not told apart there
    * - Completion held until a host write of its completer has landed
      - ``top_ordering``
      - ``CompletionHeldForWrite``, the tracker holds a good completion for
@@ -592,17 +668,21 @@ says where it sees less than the plan's wording.
      - ``ApbErrorInCoreReset``
    * - Access in the first cycle after core reset, APB reset and link up
      - ``top_reset_dev_core``, ``top_reset_host_core``, ``top_reset_apb``,
-       ``top_reset_dev_apb``, ``top_reset_host_apb``, ``top_link_down``
+       ``top_reset_dev_apb``, ``top_reset_host_apb``,
+       ``top_link_up_first_cycle``
      - ``AccessAfterCoreReset``, ``AccessAfterApbReset`` and
        ``AccessAfterLinkUp`` (an AXI request in the first cycle the block's
        link state is up)
    * - APB access abandoned by an APB reset at four points of its round trip
      - ``top_reset_dev_apb``, ``top_reset_host_apb``
-     - not measured
+     - ``ApbAbandonedByReset``, ``preset_ni`` falling while an access is
+       open. The four points are not told apart
    * - Function contained by an uncorrectable event, released by software
        and by a function reset
      - ``top_containment``
-     - not measured
+     - ``FunctionContained`` and ``ContainmentReleased``, a bit of the
+       contained vector rising and falling. The two causes of a release are
+       not told apart
    * - A translated DMA served without a translation request
      - ``top_ats_hits``
      - ``TranslationHit``, a lookup answered ok from the cache, which also

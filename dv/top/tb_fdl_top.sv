@@ -193,6 +193,9 @@ module tb_fdl_top;
   // Random traffic of each side draws from its own generator, so that the two sides'
   // processes get the same numbers whatever order a simulator wakes them in
   fdl_tb_rng traffic_rng[2];
+  bit dev_offer_at_up = 0;
+  bit dev_was_up = 0;
+  int dev_up_cycles = 0;
 
   `include "tb_fdl_top_env.svh"
   `include "tb_fdl_top_tests.svh"
@@ -202,6 +205,7 @@ module tb_fdl_top;
   `include "tb_fdl_top_ats_tests.svh"
   `include "tb_fdl_top_rx_tests.svh"
   `include "tb_fdl_top_reset_tests.svh"
+  `include "tb_fdl_top_park_tests.svh"
 
   // Each test runs in a process of its own, picked by name. The C++ build of
   // the testbench inlines every task into the process that calls it, so a single
@@ -238,6 +242,7 @@ module tb_fdl_top;
   `FDL_TOP_TEST(reset_host_core)
   `FDL_TOP_TEST(reset_apb)
   `FDL_TOP_TEST(link_down)
+  `FDL_TOP_TEST(link_up_first_cycle)
   `FDL_TOP_TEST(func_reset)
   `FDL_TOP_TEST(apb_regs)
   `FDL_TOP_TEST(single_write)
@@ -261,6 +266,7 @@ module tb_fdl_top;
   `FDL_TOP_TEST(partition_idle_shrink)
   `FDL_TOP_TEST(late_cpl_timeout)
   `FDL_TOP_TEST(late_cpl_reset)
+  `FDL_TOP_TEST(late_cpl_early)
   `FDL_TOP_TEST(vf_count)
   `FDL_TOP_TEST(error_irq)
   `FDL_TOP_TEST(reset_first_cycle_dev)
@@ -281,8 +287,25 @@ module tb_fdl_top;
   `FDL_TOP_TEST(reset_dev_apb)
   `FDL_TOP_TEST(reset_host_apb)
   `FDL_TOP_TEST(containment)
+  `FDL_TOP_TEST(ats_slow_vf)
+  `FDL_TOP_TEST(ats_live_outstanding)
+  `FDL_TOP_TEST(ats_parked_reset)
+  `FDL_TOP_TEST(ats_parked_link_down)
+  `FDL_TOP_TEST(ats_parked_inv)
+  `FDL_TOP_TEST(ats_reset_behind_arid)
+  `FDL_TOP_TEST(rx_cut_link_down)
+  `FDL_TOP_TEST(ats_link_down_pending)
 
 `undef FDL_TOP_TEST
+
+  // The dev block's own link state, sampled at each edge like the cover properties
+  always @(posedge clk) begin
+    if (dev.u_top.u_link_ctrl.link_state_o == LINK_UP) begin
+      if (!dev_was_up && (s_axi_dev.awvalid || s_axi_dev.arvalid)) dev_offer_at_up = 1;
+      dev_up_cycles++;
+    end
+    dev_was_up = dev.u_top.u_link_ctrl.link_state_o == LINK_UP;
+  end
 
   // Cycle watchdog
   initial begin
@@ -306,6 +329,10 @@ module tb_fdl_top;
     rng = new(seed);
     for (int s = 0; s < 2; s++) traffic_rng[s] = new(seed * 4 + 64'(s) + 1);
     env_build();
+
+    // The agents have no generator until this call, so none can draw from a default seed
+    // in a simulator that runs their initial blocks after this one
+    ats_host.seed(seed);
     u_dev_dma.seed(seed);
     u_host_mmio.seed(seed);
     u_dev_mem.seed(seed);

@@ -181,6 +181,10 @@ task automatic test_shared_pool();
   bring_up(4);
   write_percent = 80;
   max_outstanding[DEV] = 64;
+
+  // With translation on, writes that wait for a translation would use up a shared
+  // budget, and too few TLPs would reach the stalled host to need the pool
+  budget_by_translation = 1;
   u_host_mem.stall_writes = 1;
   u_host_mem.stall_reads = 1;
   fork
@@ -323,6 +327,9 @@ task automatic test_efficiency();
   write_percent = 50;
   max_outstanding[DEV] = 256;
   max_outstanding[HOST] = 256;
+
+  // Requests that wait for a translation must not hold the budget of the others
+  budget_by_translation = 1;
   link_mon[DEV].filler_check = 1;
   link_mon[HOST].filler_check = 1;
   fork
@@ -358,6 +365,7 @@ task automatic test_sustained_write();
   write_percent = 100;
   relaxed_percent = 0;
   max_outstanding[DEV] = 128;
+  budget_by_translation = 1;
   link_mon[DEV].filler_check = 1;
   fork
     traffic(DEV, 100000, 512, 512, 512);
@@ -528,9 +536,9 @@ task automatic test_link_down();
       u_phy.link_request = 1;
       while (phy_link_up[DEV] !== 1'b1) @(posedge clk);
       first = make_txn(DEV, 1, 1, 0, 0, 0, 128, 4);
-      first.expect_slverr = 1;
+      first.expect_slverr = !ref_model.checked_after_translation(first);
       ref_model.register(first);
-      first.slverr_ok = 0;
+      first.slverr_ok = !first.expect_slverr;
       first.landing_optional = 0;
       u_dev_dma.push(first);
     end
@@ -546,6 +554,45 @@ task automatic test_link_down();
     for (int f = 0; f < 4; f++) cfg_read(s, f, fdl_tb_cfg_model::REG_COMMAND);
   end
   cfg_wait(20000);
+endtask
+
+// Link down, then small dev writes offered back to back from before the PHY reports
+// the link up until well after credit initialization, so that s_axi sees a request in
+// the first cycle of the block's own link state Up. Requests around link up may end
+// either way, and those offered afterwards are checked in full.
+task automatic test_link_up_first_cycle();
+  fdl_tb_txn txn;
+  bring_up(4);
+  set_backpressure(0, 2);
+  max_outstanding[DEV] = 256;
+  both_sides(100, 4, 1024, 1);
+  drain(60000);
+
+  ref_model.disrupt();
+  ref_model.link_up[DEV] = 0;
+  ref_model.link_up[HOST] = 0;
+  u_phy.link_request = 0;
+  wait_cycles(200);
+  u_phy.link_request = 1;
+
+  // Every request around link up retires its page, so the offers start only once credit
+  // initialization has begun, and go to the PF, whose BAR has the most pages
+  while (dev.u_top.u_link_ctrl.link_state_o != LINK_INIT) @(posedge clk);
+  dev_offer_at_up = 0;
+  dev_up_cycles = 0;
+  while (dev_up_cycles < 16) begin
+    if (u_dev_dma.aw_queue.size() < 2) begin
+      txn = make_txn(DEV, 1, traffic_rng[DEV].range(0, 3), 0, 0, 0, 64, 64);
+      if (txn != null) issue(txn);
+    end
+    @(posedge clk);
+  end
+  tb_check(dev_offer_at_up, "no request on s_axi in the first cycle of link up");
+  wait_link_up(20000);
+  drain(60000);
+  ref_model.disrupted = 0;
+  both_sides(100, 4, 1024, 1);
+  drain(60000);
 endtask
 
 // Function reset of one VF under traffic from the others
