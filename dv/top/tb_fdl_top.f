@@ -13,3 +13,4 @@ dv/tb/fdl_tb_msg_agent.sv
 dv/tb/fdl_tb_apb_driver.sv
 dv/top/tb_fdl_top.sv
 dv/top/fdl_tb_cover.sv
+dv/top/fdl_tb_props.sv
