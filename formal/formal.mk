@@ -14,6 +14,16 @@ FORMAL_TASKS_atc_inval := bmc cover bmc_link cover_link
 FORMAL_RESULTS := $(foreach proof,$(FORMAL_PROOFS),\
   $(foreach task,$(FORMAL_TASKS_$(proof)),$(FORMAL_BUILD_DIR)/$(proof)/$(task).result))
 
+# Tasks run on a copy of the RTL with a deliberate fault, which they must find. Each
+# fault names its file and the exact line it replaces. The .sby file reads the copy from
+# build/formal, the default FORMAL_BUILD_DIR.
+FORMAL_FAULTS ?= credit/headroom
+FORMAL_FAULT_FILE_credit/headroom := rtl/fdl_credit_tx.sv
+FORMAL_FAULT_OLD_credit/headroom := localparam int unsigned UncountedPicks = 3;
+FORMAL_FAULT_NEW_credit/headroom := localparam int unsigned UncountedPicks = 0;
+
+FORMAL_RESULTS += $(foreach fault,$(FORMAL_FAULTS),$(FORMAL_BUILD_DIR)/$(fault).fault)
+
 .PHONY: formal
 formal: $(FORMAL_RESULTS)
 	@failed=0; \
@@ -37,6 +47,31 @@ $(FORMAL_BUILD_DIR)/%.result: FORCE
 	end=$$(date +%s); \
 	status=$$(cat $${work}_$$task/status 2>/dev/null | cut -d' ' -f1); \
 	echo "$${status:-ERROR} $$((end - start))s" > $@
+
+# A fault task passes only when the tool finds the fault. The copy is made afresh from the
+# current RTL, and a line that is no longer there is an error.
+$(FORMAL_BUILD_DIR)/%.fault: FORCE
+	@mkdir -p $(@D)
+	@proof=$(patsubst %/,%,$(dir $*)); task=$(notdir $*); \
+	file='$(FORMAL_FAULT_FILE_$*)'; \
+	copy=$(CURDIR)/$(FORMAL_BUILD_DIR)/$$proof/fault_$$task; \
+	work=$(CURDIR)/$(FORMAL_BUILD_DIR)/$$proof/$$proof; \
+	echo "formal $$proof $$task (fault)"; \
+	rm -rf $$copy && mkdir -p $$copy && \
+	grep -qxF '  $(FORMAL_FAULT_OLD_$*)' $$file && \
+	sed 's/^  $(FORMAL_FAULT_OLD_$*)$$/  $(FORMAL_FAULT_NEW_$*)/' $$file > $$copy/$$(basename $$file) && \
+	grep -qxF '  $(FORMAL_FAULT_NEW_$*)' $$copy/$$(basename $$file) || \
+	  { echo "ERROR fault line not found" > $@; exit 0; }; \
+	start=$$(date +%s); \
+	( cd $(FORMAL_DIR)/$$proof && $(SBY) -f --prefix $$work $$proof.sby $$task ) \
+	  > $(FORMAL_BUILD_DIR)/$$proof/$$task.log 2>&1; \
+	end=$$(date +%s); \
+	status=$$(cat $${work}_$$task/status 2>/dev/null | cut -d' ' -f1); \
+	case "$$status" in \
+	  FAIL) echo "PASS fault found $$((end - start))s" > $@ ;; \
+	  PASS) echo "MISSED $$((end - start))s" > $@ ;; \
+	  *) echo "$${status:-ERROR} $$((end - start))s" > $@ ;; \
+	esac
 
 .PHONY: FORCE
 FORCE:

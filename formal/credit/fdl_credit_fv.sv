@@ -48,11 +48,11 @@ module fdl_credit_fv
       sh_hdr: 9'd8,
       sh_data: 9'd16,
       ded_hdr_p0: 9'd3,
-      ded_data_p0: 9'd9,
+      ded_data_p0: 9'd2,
       ded_hdr_np0: 9'd3,
       ded_data_np0: 9'd2,
       ded_hdr_p1: 9'd3,
-      ded_data_p1: 9'd9,
+      ded_data_p1: 9'd2,
       ded_hdr_np1: 9'd3,
       ded_data_np1: 9'd2,
       cap_hdr: 9'd6,
@@ -70,7 +70,7 @@ module fdl_credit_fv
 
   // Link state, seen at once by both ends
   link_state_e link_q;
-  logic session, credits_ready_a;
+  logic session, rx_session, credits_ready_a;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -90,7 +90,9 @@ module fdl_credit_fv
     end
   end
 
+  // The receive session lasts until link down, as in the credit manager
   assign session = (link_q == LINK_INIT) || (link_q == LINK_UP);
+  assign rx_session = (link_q != LINK_DOWN);
 
   // Update channel, one flit of latency, either direction may lose a flit
   credit_update_t cu_a, cu_b;
@@ -309,10 +311,26 @@ module fdl_credit_fv
     end
   end
 
-  // Reachability
+
+  // Reachability: a shared take, the shared pool too low for another of the largest
+  // posted TLPs, and a raised shared limit delivered after a shared TLP was freed
+  logic shared_freed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shared_freed_q <= 1'b0;
+    end else if ((free_i[0].valid && free_i[0].shared) || (free_i[1].valid && free_i[1].shared)) begin
+      shared_freed_q <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (!init_q) begin
       cover (link_q == LINK_UP && take[0].valid && take[0].shared);
+      cover (link_q == LINK_UP && taken_q[CREDIT_TYPE_DATA][CREDIT_IDX_SHARED] != '0 &&
+             usable[CREDIT_TYPE_DATA][CREDIT_IDX_SHARED] < credit_t'(P_MAX_LINES));
+      cover (shared_freed_q && ba_deliver && ba_q.cu_valid && ba_q.cu_sel == CU_SH_DATA &&
+             ba_q.cu_value != limit_q[CREDIT_TYPE_DATA][CREDIT_IDX_SHARED]);
     end
   end
 
@@ -353,7 +371,7 @@ module fdl_credit_fv
   ) u_b_rx (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .session_i         (session),
+      .session_i         (rx_session),
       .up_i              (link_q == LINK_UP),
       .flit_boundary_i   (flit_b_i),
       .credit_take_i     (take),
