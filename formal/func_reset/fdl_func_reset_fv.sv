@@ -1,9 +1,11 @@
 // Function reset progress: a reset ends within a bound once the units stop being busy
 //
-// Configuration requests, completion backpressure, flit boundaries and busy vectors are
-// free, except that the units drop a function's busy bit within BusyBound cycles of the
-// latest start of its reset. We count each reset's age from that start and check that it
-// ends before the age passes the bound, and well inside the completion timeout plus 512.
+// Configuration requests, completion backpressure and flit boundaries are free. The
+// completion tracker's busy bit follows the bound of its own proof (cpl_busy), low once a
+// reset has lasted the function's completion timeout plus 9 cycles, and every other
+// unit's busy bit is assumed low 40 cycles after the latest start. We count each reset's
+// age from that start and check that it ends within the tracker's bound plus the quiet
+// window, and well inside the completion timeout plus 512.
 
 module fdl_func_reset_fv
   import fdl_pkg::*;
@@ -15,21 +17,27 @@ module fdl_func_reset_fv
     input logic           misc_ready_i,
     input logic           flit_boundary_i,
     input logic     [3:0] busy_i,
+    input logic     [3:0] cpl_busy_i,
     input logic     [5:0] pf_bar_log2_i,
     input logic     [5:0] vf_bar_log2_i
 );
 
   localparam int unsigned NumFunctions = 4;
   localparam int unsigned BusyBound = 40;
+  localparam int unsigned CtoBase = 10;
+  localparam int unsigned TrackerSlack = 9;
   localparam int unsigned MinResetCycles = 16;
-  localparam int unsigned QuietCycles = 4;
-  localparam int unsigned AgeW = 8;
+  localparam int unsigned AgeW = 27;
+  // The reset ends this long after the tracker's bound, for the registered busy bit and
+  // the quiet window
+  localparam int unsigned EndSlack = 4;
+  localparam int unsigned SpecSlack = 512;
 
-  // The reset must end by the later of the minimum time and the quiet time after busy
-  localparam int unsigned ProgressBound =
-      (BusyBound + QuietCycles > MinResetCycles) ? BusyBound + QuietCycles : MinResetCycles;
-  // Smallest completion timeout, 2^10 cycles, plus the reset allowance
-  localparam int unsigned SpecBound = 1024 + 512;
+  typedef logic [AgeW-1:0] age_t;
+
+  function automatic age_t timeout_cycles(cto_code_t code);
+    return age_t'(1) << (CtoBase + int'(code));
+  endfunction
 
   logic init_q = 1'b1;
   always_ff @(posedge clk_i) init_q <= 1'b0;
@@ -52,7 +60,7 @@ module fdl_func_reset_fv
   // Age of each reset since its latest start. A start while in reset restarts the
   // design's timers and cannot be seen at the ports, so we take the start from inside.
   logic [NumFunctions-1:0] in_reset_q;
-  logic [AgeW-1:0] age_q[NumFunctions];
+  age_t age_q[NumFunctions];
   logic [NumFunctions-1:0] start;
 
   assign start = u_dut.start_reset[NumFunctions-1:0];
@@ -73,27 +81,64 @@ module fdl_func_reset_fv
     end
   end
 
-  // Units drop busy within the bound
+  // The timeout code of a function holds still while it is in reset, because the receive
+  // buffer answers configuration requests to such a function UR
+  cto_code_t cto_prev_q[NumFunctions];
+
+  always_ff @(posedge clk_i) begin
+    cto_prev_q <= cto_code;
+  end
+
   always_comb begin
     for (int func = 0; func < NumFunctions; func++) begin
-      if (in_reset[func] && int'(age_q[func]) >= BusyBound) begin
-        assume (!busy_i[func]);
+      if (in_reset[func] && in_reset_q[func]) begin
+        assume (cto_code[func] == cto_prev_q[func]);
       end
     end
   end
 
+  // Units drop busy within their bounds
+  always_comb begin
+    for (int func = 0; func < NumFunctions; func++) begin
+      if (in_reset[func] && age_q[func] >= age_t'(BusyBound)) begin
+        assume (!busy_i[func]);
+      end
+      if (in_reset[func] &&
+          age_q[func] >= timeout_cycles(cto_code[func]) + age_t'(TrackerSlack)) begin
+        assume (!cpl_busy_i[func]);
+      end
+    end
+  end
+
+  // Minimum time counter of each reset, for the induction step
   always_comb begin
     if (!init_q) begin
       for (int func = 0; func < NumFunctions; func++) begin
-        assert (!in_reset[func] || int'(age_q[func]) <= ProgressBound);
-        assert (!in_reset[func] || int'(age_q[func]) < SpecBound);
+        if (in_reset[func]) begin
+          assert (int'(u_dut.elapsed_q[func]) ==
+                  ((age_q[func] >= age_t'(MinResetCycles)) ? MinResetCycles : int'(age_q[func])));
+        end
       end
     end
   end
 
+  // Properties
+  always_comb begin
+    if (!init_q) begin
+      for (int func = 0; func < NumFunctions; func++) begin
+        if (in_reset[func]) begin
+          assert (age_q[func] <=
+                  timeout_cycles(cto_code[func]) + age_t'(TrackerSlack + EndSlack));
+          assert (age_q[func] < timeout_cycles(cto_code[func]) + age_t'(SpecSlack));
+        end
+      end
+    end
+  end
+
+  // Reachability: a reset that ends once the other units are quiet, and a VF reset
   always_ff @(posedge clk_i) begin
     if (!init_q) begin
-      cover (in_reset_q[0] && !in_reset[0] && int'(age_q[0]) == ProgressBound);
+      cover (in_reset_q[0] && !in_reset[0] && age_q[0] >= age_t'(BusyBound));
       cover (in_reset_q[1] && !in_reset[1]);
     end
   end
@@ -111,7 +156,7 @@ module fdl_func_reset_fv
       .misc_line_o    (misc_line),
       .misc_ready_i   (misc_ready_i),
       .flit_boundary_i(flit_boundary_i),
-      .func_busy_i    (func_vec_t'(busy_i)),
+      .func_busy_i    (func_vec_t'(busy_i | cpl_busy_i)),
       .pf_bar_log2_i  (pf_bar_log2_i),
       .vf_bar_log2_i  (vf_bar_log2_i),
       .bar_cfg_o      (bar_cfg),

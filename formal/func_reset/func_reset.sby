@@ -4,12 +4,13 @@ cover
 
 [options]
 prove: mode prove
+prove: depth 12
 cover: mode cover
 cover: depth 56
 timeout 900
 
 [engines]
-prove: abc pdr
+prove: smtbmc yices
 cover: smtbmc bitwuzla
 
 [script]
