@@ -3,7 +3,7 @@
 FORMAL_DIR ?= formal
 FORMAL_BUILD_DIR ?= build/formal
 SBY ?= sby
-FORMAL_PROOFS ?= credit cpl_tracker cpl_busy func_reset atc_inval
+FORMAL_PROOFS ?= credit cpl_tracker cpl_busy func_reset atc_inval link
 
 # Tasks of each proof, as named in its .sby file
 FORMAL_TASKS_credit := bmc cover
@@ -11,6 +11,7 @@ FORMAL_TASKS_cpl_tracker := bmc cover
 FORMAL_TASKS_cpl_busy := prove cover
 FORMAL_TASKS_func_reset := prove cover
 FORMAL_TASKS_atc_inval := bmc cover bmc_link cover_link
+FORMAL_TASKS_link := bmc bmc_wrap cover_wrap
 
 FORMAL_RESULTS := $(foreach proof,$(FORMAL_PROOFS),\
   $(foreach task,$(FORMAL_TASKS_$(proof)),$(FORMAL_BUILD_DIR)/$(proof)/$(task).result))
