@@ -18,21 +18,27 @@ Not built or not run
   initialization ends. Lines (99.6%) and branches (98.5%) of the RTL meet the
   90% target. Three cover points of the plan have no cover property, and the
   tests on the known-failure lists add no coverage data.
-* No proof yet that TLPs pass from packer to unpacker without loss,
-  duplication or reordering, or that replay delivers each sequence number
-  exactly once.
+* The link proof (``link``) covers the framer, replay buffer, receive flit
+  checker and hold buffer, with the CRC replaced by a corrupt flag, and is
+  bounded at 22 cycles. The packer and the unpacker are not in any proof, so
+  TLPs that straddle flits rely on the unit and top-level tests. The sequence
+  wrap is reached by starting the sequence registers at 1,020, because the
+  sequence width is a package constant.
 * The invalidation proof (``atc_inval``) covers the epoch bookkeeping of
   ``fdl_atc_inval`` alone and is bounded at 30 cycles (14 with link down
   free). The walk is a free delay there, and no end-to-end proof on the whole
   translation cache was run, because a completion after a stale use needs
   about 80 cycles over 32,768 tag bits. Function resets are held off in the
   proof.
-* The credit proof's ``bmc`` task is bounded at 26 cycles, which ends before
-  the first shared-pool take reaches the receive buffer (cycle 26, where its
-  cover task at depth 27 reaches it). Most of the depth goes into link
-  initialization. Its harness joins the two credit halves itself and still
-  ends the receive session at a retrain, where ``fdl_credit_manager`` now ends
-  it only at link down.
+* The credit proof's ``bmc`` task is bounded at 26 cycles, and most of the
+  depth goes into link initialization. With two dedicated data lines per
+  posted class the shared pool is borrowed and returned within the depth, but
+  it runs below one TLP only at cycle 32, and the reclaim exchange, a full
+  receive buffer and a second link session are not reached. An unbounded
+  ``abc pdr`` run did not close in 1,500 s.
+* Only the completion tracker's busy bound is proved (the completion timeout
+  plus 8 cycles). The function reset proof still assumes that every other unit
+  drops a function's busy bit within 40 cycles of the start of its reset.
 * Place and route and the equivalence check of a netlist have no make target.
 
 Failing tests
