@@ -12,6 +12,7 @@ module fdl_cpl_busy_fv
 #(
     localparam int unsigned NumFunctions = 4,
     localparam int unsigned NumTags = 8,
+    localparam int unsigned NumBusy = 5,
     localparam int unsigned TagIdxW = $clog2(NumTags)
 ) (
     input logic clk_i,
@@ -25,8 +26,8 @@ module fdl_cpl_busy_fv
     input logic [NumTags-1:0]   listed_i,
     input logic [NumTags-1:0]   ready_i,
     input logic [NumTags-1:0]   picked_i,
-    input logic [2:0]           cpl_busy_valid_i,
-    input logic [TagIdxW-1:0]   cpl_busy_tag_i[3],
+    input logic [NumBusy-1:0]   cpl_busy_valid_i,
+    input logic [TagIdxW-1:0]   cpl_busy_tag_i[NumBusy],
     input logic                 err_busy_i,
     input cto_code_t            cto_code_i[NumFunctions],
     input logic [NumFunctions-1:0] in_reset_i,
@@ -110,7 +111,8 @@ module fdl_cpl_busy_fv
 
   fdl_cpl_sweep #(
       .NUM_FUNCTIONS(NumFunctions),
-      .NUM_TAGS     (NumTags)
+      .NUM_TAGS     (NumTags),
+      .NUM_BUSY     (NumBusy)
   ) u_dut (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
