@@ -12,10 +12,83 @@ Transmit path
 -------------
 
 ``fdl_dma_bridge`` takes AW, AR and one W beat a cycle. Writes are cut into
-memory writes at 512-byte boundaries, and their lines go straight into the
-transmit payload store, header last. Reads are cut at 256-byte boundaries and
-each piece takes a tag and a generation from ``fdl_cpl_tracker``, in AXI
+memory writes at 512-byte boundaries, and their lines go into the transmit
+payload store, header last. Reads are cut at 256-byte boundaries and each
+piece takes a tag and a generation from ``fdl_cpl_tracker``, in AXI
 acceptance order.
+
+DMA write parking
+~~~~~~~~~~~~~~~~~
+
+The W channel has no ID, so a write that waits for its translation must not
+sit in front of W. We therefore take every beat as it arrives and park it in a
+RAM of 512 lines (``fdl_dma_park``, an ``fdl_ram_1r1w`` of 512 words of 1,152
+bits, data and strobes). Each accepted AW takes an entry of the write table
+(``fdl_dma_write_table``), which holds 128 writes in AW order from AW until
+their B response. The table reserves the write's lines when the AW is taken
+(the next ``len + 1`` lines of a ring), and the lines are freed when the entry
+at the ring's head is freed. A burst of unsupported shape reserves nothing and
+its beats are dropped as they arrive.
+
+The sizing follows from the freeing order. Everything taken behind a miss stays
+until the miss has gone, and the port takes at most one line a cycle, so the
+ring must hold one translation round trip of lines. The round trip is about
+330 cycles (196 for the link both ways, see "Credits", up to 120 for the host's
+answer and about 10 for the fill and the retry), and 512 lines leave room for a
+host that answers in up to about 300 cycles.
+
+Translation ids are separate from table entries. A write that needs a lookup
+waits in a queue in AW order, takes one of 32 lookup ids when one is free and
+keeps it until its result is back. A hit comes back in about six cycles, so
+the ids are held mostly by misses, and a 33rd miss waits in the queue while
+the writes behind it still take their ids as they free up.
+
+A write is ready to leave when its translation is back (or it needs none) and,
+without relaxed ordering, when every earlier write of its function and VC has
+left. Each entry keeps a pointer to the latest earlier entry of its function
+and VC, and an entry is "settled" once it has left and its pointed-to entry is
+settled. A strict write waits for its pointer to settle. A relaxed write goes
+at once but settles only behind its pointer, so a strict write behind it still
+waits for everything earlier. A round-robin arbiter picks one ready write a
+cycle, and the reader streams its lines out of the RAM into the three existing
+stages (line address, strobe run, TLP cut). A write that is blocked when it is
+picked (function in reset, contained or without bus mastering, link down,
+failed translation, or arrived during its function's reset) reads no lines
+and sends one empty beat down the stages, which answers it SLVERR.
+
+B responses keep AW order per ID in the same way. Each entry points to the
+latest earlier entry with its AWID, and its B response may go once the write
+is done and that entry has sent its own. The head of the ring is freed once it
+has sent its B response, all its beats are in and it has settled.
+
+For example, VF 9 misses on a 512-byte write with AWID 4 while the PF streams
+64-byte writes with AWID 4 and VF 9 sends a relaxed write. The PF writes leave
+a few cycles after their beats arrive and their TLPs reach the link, but their
+B responses wait behind the miss. The relaxed write of VF 9 leaves too. The
+miss answers after 300 cycles, the write leaves, its B response goes and the
+held B responses follow at one a cycle. Meanwhile the ring has filled with
+about 300 lines, which are freed in order as the B responses go.
+
+A function's writes count as busy from AW until the write is done in the
+stages, not until its B response, because that response can wait behind a
+write of another function with the same AWID. A write that arrives while its
+function is in reset fails when it is picked even if the reset has ended, and
+it does not count as busy. At a function reset the function's parked writes
+fail as they are picked, and at link down every parked write does. Their lines
+are freed in their turn. A write whose translation is back keeps its epoch
+while parked. It marks its last TLP with the epoch, or gives the epoch back on
+``xlat_release_o`` when it queues nothing, so an invalidation of its page waits
+until the write has left or failed.
+
+Reads wait in a table of 32 (``fdl_dma_read_table``), so with 32 write lookup
+ids the 32 translation slots of the cache can be filled from reads and writes
+mixed while further misses wait in the cache. A read whose function is in
+reset at any time while it waits is marked to fail. It stops counting as busy,
+still takes its failed tag in ARID order, and fails when its turn comes, also
+after the reset has ended.
+
+Translation epochs
+~~~~~~~~~~~~~~~~~~
 
 A translated request counts under its invalidation epoch until its last TLP is
 placed in a flit. The bridge therefore marks the last TLP that it queues for
@@ -23,9 +96,10 @@ the request with the epoch, and gives the epoch back on ``xlat_release_o`` only
 when the request queues nothing. A write whose strobes break ends with the TLP
 before the broken beat. When that TLP ends at a 512-byte cut, its mark depends
 on the strobes of the next beat, so the bridge holds it until that beat has
-been checked. A write that arrives while its function is in reset fails even
-if the reset has ended by its first beat, and it does not count as busy, so
-writes that wait behind a held W channel never hold a reset up.
+been checked.
+
+Queues, packer and framer
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``fdl_tx_queues`` keeps four queues (strict posted, relaxed posted,
 non-posted, completion) for each function and VC as linked lists in banked
@@ -435,6 +509,9 @@ simulation.
    * - Translation data
      - 512 entries of 54 bits
      - one-port, the tags beside it in flops
+   * - DMA write parking
+     - 512 lines of 128 bytes and their strobes
+     - one write and one read port, a ring freed in AW order
 
 Verification
 ------------

@@ -601,31 +601,67 @@ side.
 DMA from the accelerator
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The subordinate accepts one AW, one AR and one W beat a cycle. W beats are
-taken every cycle while the transmit queues have room, across AW changes and
-512-byte cuts. A write is cut into memory writes of at most 512 bytes at
-512-byte address boundaries. Byte enables come from the strobes. A write
-receives its B response, per ID in AW order, once all its TLPs are queued for
-the link. A read is split into requests at 256-byte address boundaries, each
-with one tag. The read data returns in AXI ID order, one R beat for each beat of
-the burst, with RLAST on the last.
+The subordinate accepts one AW, one AR and one W beat a cycle. A write is cut
+into memory writes of at most 512 bytes at 512-byte address boundaries. Byte
+enables come from the strobes. A read is split into requests at 256-byte
+address boundaries, each with one tag. The read data returns in AXI ID order,
+one R beat for each beat of the burst, with RLAST on the last.
 
-Up to 8 writes wait for their data and translation, and up to 16 reads wait for
-their translation and their turn to be split. AWREADY or ARREADY is low while
-those are full. Writes are handled strictly in AW order. A read is split only
-after every earlier read with the same ARID or of the same function has been
-split, so tags are taken in acceptance order within an ARID. Any other read may
-pass a read that waits for its translation. For example, a read of function 5
-with ARID 3 that misses in the translation cache holds a later read of function
-6 with ARID 3 and a later read of function 5 with ARID 4, but a read of function
-6 with ARID 4 goes ahead. A function's requests therefore reach the link in
-acceptance order per channel, subject to the ordering rules above.
+W beats do not wait for translation. Every beat of a write of supported shape
+is parked in the bridge's parking store as it arrives, and the write leaves the
+store once its translation is back (or at once when its function does not
+translate). Up to 128 writes are held from AW until B, and the parking store
+holds 512 beats. The space of a write is reserved when its AW is taken and is
+freed in AW order once the write and every earlier write have been answered.
+AWREADY is low while the write table is full or the store has no room for the
+write's beats. WREADY is high while an accepted write still misses beats, so
+W waits only for its AW, and the AW waits only for room in the table or the
+store.
 
-A write is checked when its first beat is taken, and a read before each of its
-requests. A function reset, containment or link down in the middle of a read
-fails the rest of the read, and the requests already sent keep their tags. A
-read that waits for its translation fails at once when its function is blocked.
-A write that has started is finished.
+The store is sized for a translation round trip of about 330 cycles: about 196
+cycles for a request and its completion to cross the link and back through
+both blocks (the credit loop without queueing, see the architecture
+document), up to 120 cycles for the host to answer, and about 10 cycles to fill
+the cache and retry the lookup. The port takes at most one beat a cycle, so a
+miss can have at most about 330 beats behind it before its answer comes back.
+Space is freed in AW order, so all of them must fit, and 512 beats leave
+headroom for a slower host.
+
+A write leaves the store (its TLPs are queued for the link) when its
+translation is back and these rules allow it:
+
+* A write without relaxed ordering leaves only after every earlier write of
+  its function and VC has left.
+* A write with relaxed ordering may pass earlier writes of its function and VC.
+* Writes of other functions, or of the same function on the other VC, are not
+  ordered against it.
+
+For example, function 5 misses on a write on VC 0. A later write of function 6
+and a later relaxed write of function 5 on VC 0 leave as soon as their
+translations hit, and so does a write of function 5 on VC 1. A later strict
+write of function 5 on VC 0 waits for the miss.
+
+A write receives its B response once all its TLPs are queued for the link, or
+once it has failed, and B responses keep AW order per ID. A write that left
+early waits for its B response behind an earlier write with the same AWID. A
+DMA read is ordered after a DMA write only once the write has its B response.
+
+Up to 32 reads wait for their translation and their turn to be split.
+ARREADY is low while they are full. A read is split only after every earlier
+read with the same ARID or of the same function has been split, so tags are
+taken in acceptance order within an ARID. Any other read may pass a read that
+waits for its translation. For example, a read of function 5 with ARID 3 that
+misses in the translation cache holds a later read of function 6 with ARID 3
+and a later read of function 5 with ARID 4, but a read of function 6 with ARID 4
+goes ahead. A function's requests therefore reach the link in acceptance order
+per channel, subject to the ordering rules above.
+
+A write is checked when it leaves the parking store, and a read before each of
+its requests. A function reset, containment or link down in the middle of a
+read fails the rest of the read, and the requests already sent keep their
+tags. A read or write that waits for its translation fails when its result
+comes back if its function is blocked by then. A write that has started to
+leave is finished.
 
 .. list-table::
    :header-rows: 1
@@ -772,6 +808,13 @@ count). From that cycle the function is in reset:
   Its completions, including the one for the configuration write that
   started the reset and UR completions made during the reset, are still
   sent.
+* Its DMA writes in the parking store are dropped with their data and
+  answered SLVERR, in AW order per ID, also when their B response waits
+  behind a write of another function after the reset has ended. A write that
+  has started to leave is finished (see "DMA from the accelerator").
+* Its DMA reads waiting in the bridge are answered SLVERR in ARID order, after
+  the reset has ended if they wait behind an earlier read of another function
+  with the same ARID. They issue no request.
 * Its outstanding DMA reads are answered SLVERR at once. Their tags stay
   allocated until the completion arrives (and is dropped) or the completion
   timeout that the read was sent with expires.
@@ -791,9 +834,10 @@ its completion timeout plus 512 cycles after it began. Every other function
 runs on throughout. During the reset the receive buffer waits only for the
 function's TLPs still on their way from its input to its queues and for a
 configuration request of the function that the function manager has not yet
-taken, and the AXI manager waits for nothing of the function, so a stalled
-memory never holds a
-reset: what they still hold of the function is finished as above after the
+taken, the DMA bridge waits only for the function's writes and reads that are
+not behind a request of another function, and the AXI manager waits for
+nothing of the function, so a stalled memory or another function's
+translation never holds a reset: what they still hold of the function is finished as above after the
 reset if need be, in its turn, without slowing or reordering other functions.
 Until it has, the function's transactions pending bit (DEVSTS bit 0) stays
 set.
@@ -803,7 +847,8 @@ Link down
 
 When the link goes down the replay buffer is flushed and sequence numbers
 restart at 0 in the next session. Every outstanding and queued non-posted
-request of the port fails (DMA reads with SLVERR). Queued posted TLPs and
+request of the port fails (DMA reads with SLVERR). DMA writes in the parking
+store are dropped with their data and answered SLVERR, in AW order per ID. Queued posted TLPs and
 completions are dropped and counted. Completions that arrive for requests made
 before the link went down are dropped. While the link is not up, new DMA
 requests are answered SLVERR. Credits are initialized again as described under
@@ -888,9 +933,9 @@ Misses to the same function and 4 KB page share one outstanding request, and
 up to 32 requests are outstanding. Further misses wait for a free slot. A read
 waiting for its translation holds every later read with the same ARID,
 whatever its function, because tags are taken in acceptance order within an
-ARID. Reads with other ARIDs go on. The W channel carries no ID, so a write
-waiting for its translation holds the W channel, and later writes of every
-function wait behind it.
+ARID. Reads with other ARIDs go on. A write waiting for its translation keeps its
+data in the parking store and holds only the later strict writes of its
+function and VC, and the B responses of later writes with its AWID.
 
 Invalidations
 ~~~~~~~~~~~~~
@@ -904,7 +949,10 @@ dropped and logged as unsupported.
 
 An invalidation completion is sent only after every DMA request that used a
 translation the invalidation removes has placed the last byte of its last TLP
-in a flit, or has been dropped. Completions leave in the order the
+in a flit, or has been dropped. A parked write whose translation came back
+before the invalidation keeps that translation. It leaves with it and the
+completion waits for it, so the completion can wait for an earlier strict
+write of the same function and VC that is still missing. Completions leave in the order the
 invalidations arrived. A translation completion whose request was sent before
 an invalidation of the same function arrived is never installed and never
 used: the requests waiting on it send a new translation request. A miss
@@ -959,6 +1007,21 @@ Requests that meet
      - The new partition applies from the next flit boundary after the commit
    * - Link down and a DMA read in flight
      - The read gets SLVERR. A completion for it in a later session is dropped
+   * - A strict DMA write and an earlier write of the same function and VC that
+       waits for its translation
+     - The later write waits in the parking store and leaves after the earlier
+       one
+   * - Two DMA writes with one AWID, the earlier one waiting for its
+       translation
+     - The later write may leave first. Its B response follows the earlier
+       write's
+   * - A DMA read and a parked write of the same function and VC, the read
+       issued before the write's B response
+     - Order is free
+   * - A function reset and a DMA read of the function behind another
+       function's missing read with the same ARID
+     - The read does not hold the reset. It gets SLVERR in ARID order when the
+       earlier read has been split
 
 Message port
 ~~~~~~~~~~~~
