@@ -44,7 +44,7 @@ module fdl_dma_lookup_queue #(
 
   // The slot keeps its request until the result, so the lookup reads it there
   assign lookup_o = '{
-          id: ATC_ID_W'(lookup_slot),
+          id: lookup_slot,
           func: slot_req_i[lookup_slot].user[FUNC_W-1:0],
           page: slot_req_i[lookup_slot].addr[AXI_ADDR_W-1:PAGE_SHIFT],
           write: WRITE

@@ -6,9 +6,14 @@ package fdl_dma_pkg;
   parameter int unsigned READ_LEN_W = 7;
   parameter int unsigned BEAT_CNT_W = 8;
 
-  // Writes queued from AW to their last beat, and reads held from AR until split
-  parameter int unsigned DMA_WRITE_SLOTS = 8;
-  parameter int unsigned DMA_READ_SLOTS = 16;
+  // Writes held from AW until B, their lookup ids, and reads held from AR until split
+  parameter int unsigned DMA_WRITE_ENTRIES = 128;
+  parameter int unsigned DMA_WRITE_LOOKUPS = 32;
+  parameter int unsigned DMA_READ_SLOTS = 32;
+
+  // Parking ring in lines, and the room kept for one whole burst
+  parameter int unsigned DMA_PARK_LINES = 512;
+  parameter int unsigned DMA_PARK_BURST = 32;
 
   // One tag request from the read splitter. A failed entry issues no MRd and
   // stands for the rest of its burst, so it may cover up to 256 beats.
@@ -40,6 +45,34 @@ package fdl_dma_pkg;
     logic [PAGE_W-1:0]  page;
     logic [EPOCH_W-1:0] epoch;
   } dma_xlat_t;
+
+  // A write as it leaves the table for the parking reader
+  typedef struct packed {
+    logic [$clog2(DMA_WRITE_ENTRIES)-1:0] entry;
+    dma_axi_req_t                         req;
+    logic                                 vc;
+    dma_xlat_t                            xlat;
+    logic [$clog2(DMA_PARK_LINES)-1:0]    base;
+    logic                                 in_reset;
+    logic                                 bad_shape;
+  } dma_write_pick_t;
+
+  // A write beat with its burst context, or the one empty beat of a write that fails
+  typedef struct packed {
+    logic [$clog2(DMA_WRITE_ENTRIES)-1:0]      entry;
+    logic [FUNC_W-1:0]                         func;
+    logic                                      vc;
+    logic                                      ro;
+    logic [AXI_ADDR_W-$clog2(LINE_BYTES)-1:0]  line;
+    logic                                      first;
+    logic                                      last;
+    logic                                      blocked;
+    logic                                      bad_shape;
+    logic                                      counted;
+    xlat_tag_t                                 xlat;
+    logic [AXI_DATA_W-1:0]                     data;
+    logic [AXI_STRB_W-1:0]                     strb;
+  } dma_beat_t;
 
   // A read slot waits for its turn, sits in the splitter, waits for a result
   // after a failed split, or waits to give its epoch back

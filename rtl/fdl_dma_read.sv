@@ -63,8 +63,6 @@ module fdl_dma_read #(
   localparam int unsigned PageW = 12;
   localparam int unsigned Slots = DMA_READ_SLOTS;
   localparam int unsigned SlotW = $clog2(Slots);
-  localparam int unsigned FuncIdxW = (NUM_FUNCTIONS > 1) ? $clog2(NUM_FUNCTIONS) : 1;
-  localparam int unsigned BusyW = $clog2(Slots + 2);
 
   dma_axi_req_t ar_in;
   func_vec_t blocked_funcs;
@@ -72,6 +70,8 @@ module fdl_dma_read #(
   logic [SlotW-1:0] next_slot;
   dma_axi_req_t next_req;
   dma_xlat_t next_xlat;
+  logic next_doomed;
+  logic head_doomed_q;
   logic head_valid_q, head_pop;
   dma_axi_req_t head_q;
   dma_xlat_t head_xlat_q;
@@ -110,13 +110,15 @@ module fdl_dma_read #(
       .next_slot_o    (next_slot),
       .next_req_o     (next_req),
       .next_xlat_o    (next_xlat),
+      .next_doomed_o  (next_doomed),
       .next_take_i    (next_take),
       .end_valid_i    (head_pop),
       .end_slot_i     (head_slot_q),
       .end_failed_i   (end_failed),
       .release_valid_o(release_valid_o),
       .release_o      (release_o),
-      .release_ready_i(release_ready_i)
+      .release_ready_i(release_ready_i),
+      .func_busy_o    (func_busy_o)
   );
 
   // The splitter's own copy of the read, loaded as the previous one ends
@@ -127,10 +129,12 @@ module fdl_dma_read #(
       head_valid_q <= 1'b0;
       head_slot_q  <= '0;
       head_xlat_q  <= '0;
+      head_doomed_q <= 1'b0;
     end else if (next_take) begin
       head_valid_q <= 1'b1;
       head_slot_q  <= next_slot;
       head_xlat_q  <= next_xlat;
+      head_doomed_q <= next_doomed;
     end else if (head_pop) begin
       head_valid_q <= 1'b0;
     end
@@ -159,7 +163,7 @@ module fdl_dma_read #(
   assign bad_shape = head_q.burst != AXI_BURST_INCR ||
       (head_q.size != AXI_SIZE_FULL && head_q.len != '0) ||
       (head_q.size == AXI_SIZE_FULL && (head_q.len[7:5] != '0 || end_line[5]));
-  assign blocked = int'(func) >= NUM_FUNCTIONS || func_in_reset_i[func] ||
+  assign blocked = int'(func) >= NUM_FUNCTIONS || head_doomed_q || func_in_reset_i[func] ||
       func_contained_i[func] || !bus_master_i[func] || !link_up_i ||
       (head_xlat_q.needed && !(head_xlat_q.done && head_xlat_q.ok));
   assign translated = head_xlat_q.needed && head_xlat_q.done && head_xlat_q.ok;
@@ -307,36 +311,6 @@ module fdl_dma_read #(
     err_o = err_q;
     err_o.valid = err_pending_q;
   end
-
-  //--------------------------------------------------------------------------
-  // Reads held per function, from AR until split
-
-  logic [FUNC_W-1:0] ar_accept_func;
-  logic [0:0] busy_inc_valid, busy_dec_valid;
-  logic [FuncIdxW-1:0] busy_inc_func[1], busy_dec_func[1];
-
-  assign ar_accept_func = s_axi_aruser_i[FUNC_W-1:0];
-  assign busy_inc_valid[0] = s_axi_arvalid_i && s_axi_arready_o &&
-      int'(ar_accept_func) < NUM_FUNCTIONS;
-  assign busy_inc_func[0] = ar_accept_func[FuncIdxW-1:0];
-  assign busy_dec_valid[0] = head_pop && int'(func) < NUM_FUNCTIONS;
-  assign busy_dec_func[0] = func[FuncIdxW-1:0];
-
-  // A request already split holds a tag, which the tracker reports
-  fdl_busy_count #(
-      .NUM_FUNCTIONS(NUM_FUNCTIONS),
-      .NUM_INC      (1),
-      .NUM_DEC      (1),
-      .COUNT_W      (BusyW)
-  ) u_busy (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .inc_valid_i(busy_inc_valid),
-      .inc_func_i (busy_inc_func),
-      .dec_valid_i(busy_dec_valid),
-      .dec_func_i (busy_dec_func),
-      .busy_o     (func_busy_o)
-  );
 
   //--------------------------------------------------------------------------
   // Checks

@@ -3,7 +3,9 @@
 // Every AR takes a slot, whose index is also the id of its lookup. A slot is
 // picked once its translation is back, or its function is blocked so that it
 // will fail anyway, and no earlier unpicked read shares its ARID or function.
-// A slot whose split failed before its result came is kept until that result,
+// A read whose function is blocked while it waits is marked to fail and stops
+// counting as busy. A slot whose split failed before its result came is kept
+// until that result,
 // so the id is never reused early, and a translated read that queued no marked
 // request gives its epoch back before the slot is freed.
 
@@ -34,6 +36,7 @@ module fdl_dma_read_table #(
     output logic                      [SlotW-1:0] next_slot_o,
     output fdl_dma_pkg::dma_axi_req_t             next_req_o,
     output fdl_dma_pkg::dma_xlat_t                next_xlat_o,
+    output logic                                  next_doomed_o,
     input  logic                                  next_take_i,
     input  logic                                  end_valid_i,
     input  logic                      [SlotW-1:0] end_slot_i,
@@ -41,7 +44,9 @@ module fdl_dma_read_table #(
 
     output logic               release_valid_o,
     output fdl_pkg::xlat_tag_t release_o,
-    input  logic               release_ready_i
+    input  logic               release_ready_i,
+
+    output fdl_pkg::func_vec_t func_busy_o
 );
 
   import fdl_pkg::*;
@@ -51,9 +56,10 @@ module fdl_dma_read_table #(
   dma_axi_req_t req_q[Slots];
   dma_xlat_t xlat_q[Slots];
   logic [Slots-1:0] depend_q[Slots];
+  logic [Slots-1:0] doomed_q;
   logic open_q;
 
-  logic [Slots-1:0] free, waiting, missing, eligible, releasing;
+  logic [Slots-1:0] free, waiting, missing, eligible, releasing, counted;
   logic [SlotW-1:0] alloc_slot;
   logic alloc;
   logic [FUNC_W-1:0] ar_func;
@@ -84,6 +90,18 @@ module fdl_dma_read_table #(
       missing[s] = waiting[s] && xlat_q[s].needed && !xlat_q[s].done;
       eligible[s] = state_q[s] == SLOT_WAIT && depend_q[s] == '0 &&
           (!xlat_q[s].needed || xlat_q[s].done || blocked_q[func]);
+      counted[s] = (waiting[s] && !doomed_q[s]) || state_q[s] == SLOT_PICKED;
+    end
+  end
+
+  // A read marked to fail holds nothing of its function while it waits, and it
+  // may wait behind another function's read of its ARID for a whole translation
+  always_comb begin
+    func_busy_o = '0;
+    for (int s = 0; s < Slots; s++) begin
+      if (counted[s] && int'(req_q[s].user[FUNC_W-1:0]) < NUM_FUNCTIONS) begin
+        func_busy_o[req_q[s].user[FUNC_W-1:0]] = 1'b1;
+      end
     end
   end
 
@@ -156,6 +174,7 @@ module fdl_dma_read_table #(
   assign next_slot_o  = next_slot_q[0];
   assign next_req_o   = req_q[next_slot_q[0]];
   assign next_xlat_o  = xlat_q[next_slot_q[0]];
+  assign next_doomed_o = doomed_q[next_slot_q[0]];
 
   //--------------------------------------------------------------------------
   // Releases, one a cycle
@@ -184,8 +203,16 @@ module fdl_dma_read_table #(
       state_q  <= '{default: SLOT_FREE};
       xlat_q   <= '{default: '0};
       depend_q <= '{default: '0};
+      doomed_q <= '0;
     end else begin
       open_q <= 1'b1;
+
+      // Once blocked while waiting, a read fails whenever its turn comes
+      for (int s = 0; s < Slots; s++) begin
+        if (waiting[s] && blocked_q[req_q[s].user[FUNC_W-1:0]]) begin
+          doomed_q[s] <= 1'b1;
+        end
+      end
 
       // Picked reads no longer hold later ones
       if (pick) begin
@@ -199,6 +226,7 @@ module fdl_dma_read_table #(
         state_q[alloc_slot]  <= SLOT_WAIT;
         xlat_q[alloc_slot]   <= '{needed: ar_lookup, done: 1'b0, ok: 1'b0, page: '0, epoch: '0};
         depend_q[alloc_slot] <= alloc_depend;
+        doomed_q[alloc_slot] <= int'(ar_func) < NUM_FUNCTIONS && blocked_i[ar_func];
       end
 
       if (result_valid_i) begin
@@ -272,6 +300,7 @@ module fdl_dma_read_table #(
   `FDL_ASSERT(NextCountInRange, next_count_q <= 2'd2)
   `FDL_ASSERT_KNOWN(ArReadyKnown, ar_ready_o)
   `FDL_COVER(PassedAMiss, pick && missing != '0)
+  `FDL_COVER(DoomedBehindOther, (waiting & doomed_q & ~eligible) != '0)
   `FDL_COVER(Orphaned, end_valid_i && xlat_q[end_slot_i].needed && !xlat_q[end_slot_i].done)
 
 endmodule

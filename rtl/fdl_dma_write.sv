@@ -1,10 +1,10 @@
-// DMA write path: AXI AW and W into posted TLPs, B in AW order
+// DMA write path: AXI AW and W into posted TLPs, B in AW order per ID
 //
-// AWs wait in a queue of slots and are looked up as they arrive, so the lookup
-// runs ahead of the data. W beats then pass three stages once the head AW has
-// its translation: line address and burst, strobe run, and the TLP cut that
-// loads the line and, with a TLP's last line, its header. Bursts of bad shape,
-// of a blocked function or with a failed translation are taken and dropped.
+// AWs enter the write table and are looked up as they arrive, and every W beat
+// is parked at once, so a write waiting for its translation never holds W. A
+// write that may leave is read out of the parking RAM through three stages:
+// line address and burst, strobe run, and the TLP cut that loads the line and,
+// with a TLP's last line, its header. Failing writes send one empty beat.
 // The last TLP that a translated burst queues carries its epoch, so a TLP that
 // ends at a 512-byte cut waits until the strobes of the next beat are known.
 
@@ -66,41 +66,18 @@ module fdl_dma_write #(
 
   localparam int unsigned LineAddrW = AXI_ADDR_W - $clog2(LINE_BYTES);
   localparam int unsigned DwIdxW = DW_IDX_W;
-  localparam int unsigned InDepth = 2;
-  localparam int unsigned BDepth = 4;
-  localparam int unsigned Slots = DMA_WRITE_SLOTS;
-  localparam int unsigned SlotW = $clog2(Slots);
+  localparam int unsigned EntryW = $clog2(DMA_WRITE_ENTRIES);
+  localparam int unsigned ParkW = $clog2(DMA_PARK_LINES);
   localparam int unsigned FuncIdxW = (NUM_FUNCTIONS > 1) ? $clog2(NUM_FUNCTIONS) : 1;
-  // Slots, three pipeline stages, the B register and the B FIFO
-  localparam int unsigned BusyW = $clog2(Slots + BDepth + 5);
+  localparam int unsigned BusyW = $clog2(DMA_WRITE_ENTRIES + 1);
+
+  typedef dma_beat_t beat_t;
 
   typedef struct packed {
-    logic [AXI_DATA_W-1:0] data;
-    logic [AXI_STRB_W-1:0] strb;
-  } w_t;
-
-  // A beat with its burst context
-  typedef struct packed {
-    logic [AXI_ID_W-1:0]   id;
-    logic [FUNC_W-1:0]     func;
-    logic                  vc;
-    logic                  ro;
-    logic [LineAddrW-1:0]  line;
-    logic                  first;
-    logic                  last;
-    logic                  blocked;
-    logic                  bad_shape;
-    logic                  counted;
-    xlat_tag_t             xlat;
-    logic [AXI_DATA_W-1:0] data;
-    logic [AXI_STRB_W-1:0] strb;
-  } beat_t;
-
-  typedef struct packed {
-    logic [AXI_ID_W-1:0] id;
-    logic [1:0]          resp;
-    logic [FUNC_W-1:0]   func;
-    logic                counted;
+    logic [EntryW-1:0] entry;
+    logic [1:0]        resp;
+    logic [FUNC_W-1:0] func;
+    logic              counted;
   } b_t;
 
   // DW of the lowest and highest strobed byte
@@ -123,24 +100,20 @@ module fdl_dma_write #(
   endfunction
 
   //--------------------------------------------------------------------------
-  // AW slots and their lookups
+  // Write table and parking
 
-  dma_axi_req_t aw_in, aw_head;
-  dma_xlat_t head_xlat;
-  dma_axi_req_t slot_req_q[Slots];
-  dma_xlat_t slot_xlat_q[Slots];
-  logic [Slots-1:0] slot_in_reset_q;
-  logic [SlotW-1:0] slot_head_q, slot_tail_q;
-  logic [SlotW:0] slot_count_q;
-  logic slots_open_q;
-  logic aw_accept;
-  logic aw_head_valid, aw_pop;
-  logic [FUNC_W-1:0] aw_in_func;
-  logic aw_in_lookup;
-
-  w_t w_in, w_head;
-  logic w_head_valid, w_pop;
-  logic [$clog2(InDepth+1)-1:0] w_count_unused;
+  dma_axi_req_t aw_in;
+  logic w_accept;
+  logic park_we;
+  logic [ParkW-1:0] park_waddr;
+  logic pick_valid, pick_ready;
+  dma_write_pick_t pick;
+  logic beat_valid;
+  dma_beat_t beat;
+  logic stage1_load;
+  logic done_valid;
+  logic [EntryW-1:0] done_entry;
+  logic [1:0] done_resp;
 
   assign aw_in = '{
           id: s_axi_awid_i,
@@ -150,165 +123,81 @@ module fdl_dma_write #(
           burst: s_axi_awburst_i,
           user: s_axi_awuser_i
       };
-  assign aw_in_func = s_axi_awuser_i[FUNC_W-1:0];
-  assign aw_in_lookup = int'(aw_in_func) < NUM_FUNCTIONS && ats_enable_i[aw_in_func] &&
-      !dma_bad_shape(
-      aw_in.addr[11:7], aw_in.len, aw_in.size, aw_in.burst
+  assign w_accept = s_axi_wvalid_i && s_axi_wready_o;
+
+  fdl_dma_write_table #(
+      .NUM_FUNCTIONS(NUM_FUNCTIONS)
+  ) u_table (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .aw_valid_i     (s_axi_awvalid_i),
+      .aw_ready_o     (s_axi_awready_o),
+      .aw_i           (aw_in),
+      .w_valid_i      (s_axi_wvalid_i),
+      .w_ready_o      (s_axi_wready_o),
+      .tc_vc_map_i    (tc_vc_map_i),
+      .func_in_reset_i(func_in_reset_i),
+      .ats_enable_i   (ats_enable_i),
+      .park_we_o      (park_we),
+      .park_waddr_o   (park_waddr),
+      .lookup_valid_o (lookup_valid_o),
+      .lookup_o       (lookup_o),
+      .lookup_ready_i (lookup_ready_i),
+      .result_valid_i (result_valid_i),
+      .result_i       (result_i),
+      .pick_valid_o   (pick_valid),
+      .pick_o         (pick),
+      .pick_ready_i   (pick_ready),
+      .done_valid_i   (done_valid),
+      .done_entry_i   (done_entry),
+      .done_resp_i    (done_resp),
+      .b_id_o         (s_axi_bid_o),
+      .b_resp_o       (s_axi_bresp_o),
+      .b_valid_o      (s_axi_bvalid_o),
+      .b_ready_i      (s_axi_bready_i)
   );
 
-  // Ready stays low in reset, as in the FIFOs
-  assign s_axi_awready_o = slots_open_q && slot_count_q != (SlotW + 1)'(Slots);
-  assign aw_accept = s_axi_awvalid_i && s_axi_awready_o;
-
-  assign aw_head = slot_req_q[slot_head_q];
-  assign head_xlat = slot_xlat_q[slot_head_q];
-  assign aw_head_valid = slot_count_q != '0 && (!head_xlat.needed || head_xlat.done);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slots_open_q <= 1'b0;
-      slot_head_q <= '0;
-      slot_tail_q <= '0;
-      slot_count_q <= '0;
-      slot_xlat_q <= '{default: '0};
-      slot_in_reset_q <= '0;
-    end else begin
-      slots_open_q <= 1'b1;
-      if (aw_accept) begin
-        slot_tail_q <= slot_tail_q + 1'b1;
-        slot_xlat_q[slot_tail_q] <= '{
-            needed: aw_in_lookup,
-            done: 1'b0,
-            ok: 1'b0,
-            page: '0,
-            epoch: '0
-        };
-        slot_in_reset_q[slot_tail_q] <= func_in_reset_i[aw_in_func];
-      end
-      if (aw_pop) begin
-        slot_head_q <= slot_head_q + 1'b1;
-      end
-      slot_count_q <= slot_count_q + (SlotW + 1)'(aw_accept) - (SlotW + 1)'(aw_pop);
-
-      // A result may arrive while its slot is the head, never after the pop
-      if (result_valid_i) begin
-        slot_xlat_q[result_i.id[SlotW-1:0]].done  <= 1'b1;
-        slot_xlat_q[result_i.id[SlotW-1:0]].ok    <= result_i.ok;
-        slot_xlat_q[result_i.id[SlotW-1:0]].page  <= result_i.page;
-        slot_xlat_q[result_i.id[SlotW-1:0]].epoch <= result_i.epoch;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (aw_accept) begin
-      slot_req_q[slot_tail_q] <= aw_in;
-    end
-  end
-
-  fdl_dma_lookup_queue #(
-      .SLOTS(Slots),
-      .WRITE(1'b1)
-  ) u_lookup_queue (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .push_i        (aw_accept && aw_in_lookup),
-      .push_slot_i   (slot_tail_q),
-      .slot_req_i    (slot_req_q),
-      .lookup_valid_o(lookup_valid_o),
-      .lookup_o      (lookup_o),
-      .lookup_ready_i(lookup_ready_i)
+  fdl_dma_park #(
+      .NUM_FUNCTIONS(NUM_FUNCTIONS)
+  ) u_park (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .w_accept_i      (w_accept),
+      .w_data_i        (s_axi_wdata_i),
+      .w_strb_i        (s_axi_wstrb_i),
+      .park_we_i       (park_we),
+      .park_waddr_i    (park_waddr),
+      .pick_valid_i    (pick_valid),
+      .pick_i          (pick),
+      .pick_ready_o    (pick_ready),
+      .link_up_i       (link_up_i),
+      .func_in_reset_i (func_in_reset_i),
+      .func_contained_i(func_contained_i),
+      .bus_master_i    (bus_master_i),
+      .beat_valid_o    (beat_valid),
+      .beat_o          (beat),
+      .beat_ready_i    (stage1_load)
   );
-
-  fdl_fifo #(
-      .WIDTH($bits(w_t)),
-      .DEPTH(InDepth)
-  ) u_w_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (s_axi_wvalid_i),
-      .in_ready_o (s_axi_wready_o),
-      .in_data_i  (w_in),
-      .out_valid_o(w_head_valid),
-      .out_ready_i(w_pop),
-      .out_data_o (w_head),
-      .count_o    (w_count_unused)
-  );
-
-  assign w_in = '{data: s_axi_wdata_i, strb: s_axi_wstrb_i};
-
-  //--------------------------------------------------------------------------
-  // Burst checks at the head AW
-
-  logic [FUNC_W-1:0] head_func;
-  logic head_bad_shape;
-  logic head_blocked;
-  logic [PAGE_W-1:0] head_page;
-
-  assign head_func = aw_head.user[FUNC_W-1:0];
-  assign head_bad_shape = dma_bad_shape(
-      aw_head.addr[11:7], aw_head.len, aw_head.size, aw_head.burst
-  );
-  // A write that arrived during its function's reset fails even if the reset has
-  // ended by its first beat. It is not counted busy, so that a stream of such writes
-  // behind a held W channel never holds the reset up.
-  assign head_blocked = int'(head_func) >= NUM_FUNCTIONS || func_in_reset_i[head_func] ||
-      func_contained_i[head_func] || !bus_master_i[head_func] || !link_up_i ||
-      (head_xlat.needed && !head_xlat.ok) || slot_in_reset_q[slot_head_q];
-  assign head_page = (head_xlat.needed && head_xlat.ok) ? head_xlat.page :
-      aw_head.addr[AXI_ADDR_W-1:PAGE_SHIFT];
 
   //--------------------------------------------------------------------------
   // Stage 1: beat with its burst context
 
   logic advance;
-  logic stage1_load;
-  logic take;
-  logic [7:0] beat_q;
-  logic burst_blocked_q;
-  logic beat_last;
-  beat_t stage1_d;
   logic stage1_valid_q;
   beat_t stage1_q;
 
   // Stage 1 also fills while the stages behind it wait, so a TLP held at a cut
   // gets to see its next beat
   assign stage1_load = advance || !stage1_valid_q;
-  assign take = stage1_load && aw_head_valid && w_head_valid;
-  assign beat_last = beat_q == aw_head.len;
-  assign w_pop = take;
-  assign aw_pop = take && beat_last;
 
-  always_comb begin
-    stage1_d.id = aw_head.id;
-    stage1_d.func = head_func;
-    stage1_d.vc = tc_vc_map_i[aw_head.user[8:6]];
-    stage1_d.ro = aw_head.user[9];
-    stage1_d.line = {head_page, aw_head.addr[11:7] + beat_q[4:0]};
-    stage1_d.first = beat_q == '0;
-    stage1_d.last = beat_last;
-    stage1_d.blocked = (beat_q == '0) ? head_blocked : burst_blocked_q;
-    stage1_d.bad_shape = head_bad_shape;
-    stage1_d.counted = !slot_in_reset_q[slot_head_q];
-    stage1_d.xlat = '{valid: head_xlat.needed && head_xlat.ok, epoch: head_xlat.epoch};
-    stage1_d.data = w_head.data;
-    stage1_d.strb = w_head.strb;
-  end
-
-  // The function checks are taken once, with the first beat
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      beat_q          <= '0;
-      burst_blocked_q <= 1'b0;
-      stage1_valid_q  <= 1'b0;
-      stage1_q        <= '0;
+      stage1_valid_q <= 1'b0;
+      stage1_q       <= '0;
     end else if (stage1_load) begin
-      stage1_valid_q <= take;
-      if (take) begin
-        beat_q          <= beat_last ? '0 : beat_q + 1'b1;
-        burst_blocked_q <= stage1_d.blocked;
-        stage1_q        <= stage1_d;
+      stage1_valid_q <= beat_valid;
+      if (beat_valid) begin
+        stage1_q <= beat;
       end
     end
   end
@@ -388,9 +277,6 @@ module fdl_dma_write #(
   logic b_out_valid_q;
   b_t b_out_q;
   logic b_push;
-  logic b_in_ready;
-  logic [$clog2(BDepth+1)-1:0] b_count_unused;
-  b_t b_head;
 
   logic err_pending_q;
   err_event_t err_q;
@@ -468,7 +354,7 @@ module fdl_dma_write #(
   end
 
   // The pipeline moves as one. Every output register must be empty or leaving.
-  assign b_push = b_out_valid_q && b_in_ready && (!hdr_out_valid_q || dma_wr_hdr_ready_i);
+  assign b_push = b_out_valid_q && (!hdr_out_valid_q || dma_wr_hdr_ready_i);
   // The last TLP of a translated burst carries its epoch. A burst that queues
   // no such TLP gives the epoch back instead.
   assign marked_now = stage2_q.xlat.valid &&
@@ -542,7 +428,7 @@ module fdl_dma_write #(
       b_out_valid_q <= stage2_valid_q && stage2_q.last;
       if (stage2_valid_q && stage2_q.last) begin
         b_out_q <= '{
-            id: stage2_q.id,
+            entry: stage2_q.entry,
             resp: (beat_dropped || burst_failed_q) ? AXI_RESP_SLVERR : AXI_RESP_OKAY,
             func: stage2_q.func,
             counted: stage2_q.counted
@@ -567,26 +453,11 @@ module fdl_dma_write #(
   assign dma_wr_hdr_o = hdr_out_q;
 
   //--------------------------------------------------------------------------
-  // B in AW order
+  // Write done, B from the table
 
-  fdl_fifo #(
-      .WIDTH($bits(b_t)),
-      .DEPTH(BDepth)
-  ) u_b_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (b_push),
-      .in_ready_o (b_in_ready),
-      .in_data_i  (b_out_q),
-      .out_valid_o(s_axi_bvalid_o),
-      .out_ready_i(s_axi_bready_i),
-      .out_data_o (b_head),
-      .count_o    (b_count_unused)
-  );
-
-  assign s_axi_bid_o   = b_head.id;
-  assign s_axi_bresp_o = b_head.resp;
+  assign done_valid = b_push;
+  assign done_entry = b_out_q.entry;
+  assign done_resp  = b_out_q.resp;
 
   //--------------------------------------------------------------------------
   // Epoch given back, one held at a time
@@ -640,14 +511,19 @@ module fdl_dma_write #(
   end
 
   //--------------------------------------------------------------------------
-  // Writes held per function, from AW until B, except those that arrived during
-  // the function's reset
+  // Writes held per function, from AW until done in the stages, except those that
+  // arrived during the function's reset. The B response is not waited for,
+  // because it can sit behind another function's write with the same AWID.
 
   logic [FUNC_W-1:0] b_push_func;
+  logic [FUNC_W-1:0] aw_in_func;
+  logic aw_accept;
   logic [0:0] busy_inc_valid, busy_dec_valid;
   logic [FuncIdxW-1:0] busy_inc_func[1], busy_dec_func[1];
 
   assign b_push_func = b_out_q.func;
+  assign aw_in_func = s_axi_awuser_i[FUNC_W-1:0];
+  assign aw_accept = s_axi_awvalid_i && s_axi_awready_o;
   assign busy_inc_valid[0] = aw_accept && int'(aw_in_func) < NUM_FUNCTIONS &&
       !func_in_reset_i[aw_in_func];
   assign busy_inc_func[0] = aw_in_func[FuncIdxW-1:0];
@@ -673,9 +549,6 @@ module fdl_dma_write #(
   // Checks
 
 `ifndef SYNTHESIS
-  logic [SlotW-1:0] result_offset;
-  assign result_offset = result_i.id[SlotW-1:0] - slot_head_q;
-
   // Some TLP of the burst in stage 2 is already queued
   logic burst_queued_q;
 
@@ -693,16 +566,14 @@ module fdl_dma_write #(
               (dma_wr_line_o))
   `FDL_ASSERT(HdrHeld, dma_wr_hdr_valid_o && !dma_wr_hdr_ready_i |=> dma_wr_hdr_valid_o && $stable
                        (dma_wr_hdr_o))
-  `FDL_ASSERT(BHeld, s_axi_bvalid_o && !s_axi_bready_i |=> s_axi_bvalid_o && $stable(b_head))
   // The queues take a header no earlier than its last line
   `FDL_ASSERT(
       HeaderAfterLines,
       dma_wr_hdr_valid_o && dma_wr_hdr_ready_i |-> !dma_wr_line_valid_o || dma_wr_line_ready_i)
   `FDL_ASSERT(TlpWithin512, dma_wr_hdr_valid_o |-> dma_wr_hdr_o.hdr.len_dw <= LEN_W'(128))
-  `FDL_ASSERT(BNeverDropped, b_out_valid_q && !b_in_ready |-> !advance)
-  `FDL_ASSERT(
-      ResultForWaitingSlot,
-      result_valid_i |-> int'(result_i.id) < Slots && slot_xlat_q[result_i.id[SlotW-1:0]].needed && !slot_xlat_q[result_i.id[SlotW-1:0]].done && slot_count_q > (SlotW + 1)'(result_offset))
+  // The reader never interleaves two bursts
+  `FDL_ASSERT(BurstInOneRun,
+              stage2_valid_q && !stage2_q.last && stage1_valid_q |-> !stage1_q.first && stage1_q.entry == stage2_q.entry)
   `FDL_ASSERT(
       MarkOnTranslated,
       dma_wr_hdr_valid_o && dma_wr_hdr_o.xlat.valid |-> dma_wr_hdr_o.hdr.info[1:0] == AT_TRANSLATED)
@@ -715,7 +586,6 @@ module fdl_dma_write #(
   `FDL_ASSERT_KNOWN(BValidKnown, s_axi_bvalid_o)
   `FDL_COVER(StrobeBreak, err_event && strobe_break && tlp_open_q)
   `FDL_COVER(LineAndHeader, dma_wr_line_valid_o && dma_wr_hdr_valid_o)
-  `FDL_COVER(WaitForTranslation, slot_count_q != '0 && !aw_head_valid)
   `FDL_COVER(ReleaseStall, release_event && release_pending_q)
   `FDL_COVER(MarkAtCut, close_at_cut && next_breaks && !cut_wait)
   `FDL_COVER(WaitAtCut, cut_wait)

@@ -601,19 +601,6 @@ module tb_fdl_dma_bridge;
     end
   endfunction
 
-  function automatic dma_req next_write_with_tlps();
-    foreach (writes[i]) begin
-      dma_req w = writes[i];
-      if (w.ended || w.dropped) continue;
-      if (w.tlps_seen == 0 && w.tlps.size() == 0) begin
-        if (!w.result_done && w.ats) return w;
-        build_write(w, w.blocked_at_accept);
-      end
-      if (w.tlps_seen < w.tlps.size()) return w;
-    end
-    return null;
-  endfunction
-
   function automatic bit header_matches(txq_desc_t desc, dma_req w, tlp_exp_t t);
     info_mem_t info = info_mem_t'(desc.hdr.info);
     return desc.hdr.tlp_type == TLP_MWR && desc.func == FUNC_W'(w.func) &&
@@ -623,16 +610,63 @@ module tb_fdl_dma_bridge;
         desc.hdr.ro == w.relaxed && desc.xlat == t.xlat;
   endfunction
 
+  // Expected TLPs of a write that can have them by now, built on first use.
+  // A write still waiting for its translation has none yet.
+  function automatic bit has_tlps_left(dma_req w);
+    if (w.ended || w.dropped) return 0;
+    if (w.tlps_seen == 0 && w.tlps.size() == 0) begin
+      if (!w.result_done && w.ats) return 0;
+      build_write(w, w.blocked_at_accept);
+    end
+    return w.tlps_seen < w.tlps.size();
+  endfunction
+
+  // A write that may still queue TLPs: waiting for its translation, or built
+  // with TLPs not yet seen. A write that may fail and has queued nothing does
+  // not count, because the bridge may drop it whole.
+  function automatic bit may_still_queue(dma_req w);
+    if (w.ended || w.dropped) return 0;
+    if (w.may_fail && w.tlps_seen == 0) return 0;
+    if (w.bad_shape || w.blocked_at_accept) return 0;
+    if (w.ats && !w.result_done) return 1;
+    return has_tlps_left(w);
+  endfunction
+
+  // Writes leave the bridge whole, one at a time. A write without relaxed
+  // ordering leaves only after every earlier write of its function and VC.
+  function automatic void check_write_order(dma_req w);
+    foreach (writes[i]) begin
+      dma_req v = writes[i];
+      if (v == w) break;
+      if (v.func != w.func || TcVcMap[v.tc] != TcVcMap[w.tc]) continue;
+      if (!w.relaxed && may_still_queue(v)) begin
+        check(0, $sformatf("strict write %0d of function %0d left before earlier write %0d",
+                           w.seq, w.func, v.seq));
+      end
+    end
+  endfunction
+
+  function automatic dma_req next_write_for(txq_desc_t desc);
+    // A write that has started must finish before another starts
+    foreach (writes[i]) begin
+      dma_req w = writes[i];
+      if (!w.ended && !w.dropped && w.tlps_seen > 0 && w.tlps_seen < w.tlps.size()) return w;
+    end
+    foreach (writes[i]) begin
+      dma_req w = writes[i];
+      if (!has_tlps_left(w) || w.tlps_seen != 0) continue;
+      if (header_matches(desc, w, w.tlps[0])) begin
+        check_write_order(w);
+        return w;
+      end
+    end
+    return null;
+  endfunction
+
   function automatic void on_header(txq_desc_t desc);
-    dma_req w = next_write_with_tlps();
+    dma_req w = next_write_for(desc);
     tlp_exp_t t;
     int unsigned lines = int'(tlp_num_lines(desc.hdr));
-    // A write whose function was blocked for part of its life may have been dropped
-    while (w != null && w.tlps.size() > 0 && w.may_fail && w.tlps_seen == 0 && !header_matches(desc, w, w.tlps[0])) begin
-      w.dropped = 1'b1;
-      w.tlps.delete();
-      w = next_write_with_tlps();
-    end
     if (w == null || w.tlps.size() == 0) begin
       check(0, $sformatf("unexpected write header %p", desc));
       return;
@@ -922,29 +956,197 @@ module tb_fdl_dma_bridge;
           "held reads split out of acceptance order");
   endtask
 
-  // A write waiting for its translation holds W and every later write
+  function automatic dma_req write_of(int unsigned func, int unsigned id, int unsigned tc,
+                                      bit relaxed, longint unsigned page, int unsigned bytes);
+    dma_req w = new_write(func, 8'(id), page, 0, bytes);
+    w.tc = tc;
+    w.relaxed = relaxed;
+    return w;
+  endfunction
+
+  function automatic bit all_beats_taken();
+    return w_queue.size() == 0 && w_current == null && !wvalid;
+  endfunction
+
+  // A write waiting for its translation keeps W moving. Writes of other
+  // functions, of the other VC and relaxed ones pass it, a strict write of its
+  // function and VC waits, and a B with its AWID waits behind its own.
   task automatic test_write_miss();
-    dma_req held_write, later[$];
+    dma_req held_write, strict_same, relaxed_same, other_vc, other_func, other_untranslated;
+    dma_req same_id;
     longint unsigned held_key;
-    int unsigned taken_before;
+    ats_enable = 64'h06;
+    held_write = write_of(1, 1, 0, 1'b0, page_of(1, 0), 1024);
+    held_key = key_of(1, page_of(1, 0));
+    held[held_key] = 1'b1;
+    for (int n = 1; n < 5; n++) cached[key_of(1, page_of(1, n))] = 1'b1;
+    cached[key_of(2, page_of(2, 0))] = 1'b1;
+    issue(held_write);
+    strict_same = write_of(1, 2, 1, 1'b0, page_of(1, 1), 512);
+    relaxed_same = write_of(1, 3, 2, 1'b1, page_of(1, 2), 300);
+    other_vc = write_of(1, 4, 5, 1'b0, page_of(1, 3), 700);
+    other_func = write_of(2, 5, 0, 1'b0, page_of(2, 0), 256);
+    other_untranslated = write_of(3, 6, 0, 1'b0, page_of(3, 0), 2048);
+    same_id = write_of(3, 1, 0, 1'b0, page_of(3, 1), 128);
+    issue(strict_same);
+    issue(relaxed_same);
+    issue(other_vc);
+    issue(other_func);
+    issue(other_untranslated);
+    issue(same_id);
+    wait_cycles(400);
+    check(all_beats_taken(), "W held while a write waits for its translation");
+    check(!held_write.ended && held_write.tlps_seen == 0, "held write moved before its translation");
+    check(!strict_same.ended && strict_same.tlps_seen == 0,
+          "strict write of the same function and VC passed the held write");
+    check(relaxed_same.ended, "relaxed write of the same function did not pass the held write");
+    check(other_vc.ended, "write of the same function on the other VC did not pass the held write");
+    check(other_func.ended && other_untranslated.ended, "writes of other functions held");
+    check(!same_id.ended && same_id.tlps_seen == same_id.tlps.size() && same_id.tlps_seen > 0,
+          "write with the held AWID: TLPs not queued or B not held");
+    check(busy[1] && !busy[3], "busy: function 1 must be busy and function 3 must not");
+    held.delete(held_key);
+    drain(20000);
+    check(strict_same.end_cycle > held_write.end_cycle && same_id.end_cycle > held_write.end_cycle,
+          "B order per ID or strict order broken");
+  endtask
+
+  // Writes behind a held miss fill the parking ring, then AW and W stop until
+  // the miss is answered and the ring drains in order
+  task automatic test_park_full();
+    dma_req held_write, stream[$];
+    longint unsigned held_key;
+    int unsigned taken;
     ats_enable = 64'h02;
-    held_write = new_write(1, 8'd1, page_of(1, 0), 0, 1024);
+    measuring = 1'b1;
+    w_taken.delete();
+    held_write = write_of(1, 1, 0, 1'b0, page_of(1, 0), 4096);
     held_key = key_of(1, page_of(1, 0));
     held[held_key] = 1'b1;
     issue(held_write);
+    for (int n = 0; n < 24; n++) begin
+      dma_req w = write_of(4 + n % 3, 2 + n % 5, n % 8, 1'b0, page_of(4 + n % 3, n), 4096);
+      stream.push_back(w);
+      issue(w);
+    end
+    wait_cycles(1500);
+    taken = w_taken.size();
+    $display("MEASURED parking: %0d beats taken behind a held write", taken);
+    check(taken > 480 && taken <= 512, $sformatf("%0d beats taken, expected 481 to 512", taken));
+    check(!awready || aw_queue.size() == 0, "AW still open with the ring full");
+    wait_cycles(200);
+    check(w_taken.size() == taken, "W moved with the ring full");
+    measuring = 1'b0;
+    held.delete(held_key);
+    drain(40000);
+    foreach (stream[i]) check(!stream[i].failed, "a parked write failed");
+  endtask
+
+  // A function reset or a link down with writes parked behind a miss of the
+  // same function: all fail, the reset does not wait for them beyond the miss's
+  // failure, and the other functions go on
+  task automatic test_park_reset(bit link);
+    dma_req held_write, parked[$], others[$];
+    longint unsigned held_key;
+    int unsigned start;
+    ats_enable = 64'h02;
+    held_write = write_of(1, 1, 0, 1'b0, page_of(1, 0), 1024);
+    held_key = key_of(1, page_of(1, 0));
+    held[held_key] = 1'b1;
+    for (int n = 1; n < 5; n++) cached[key_of(1, page_of(1, n))] = 1'b1;
+    issue(held_write);
+    for (int n = 1; n < 5; n++) begin
+      dma_req w = write_of(1, 2 + n, 1, 1'b0, page_of(1, n), 128 * n);
+      parked.push_back(w);
+      issue(w);
+    end
     for (int n = 0; n < 6; n++) begin
-      dma_req w = new_write(2 + n % 2, 8'(2 + n), page_of(2 + n % 2, n), 128 * n, 256);
-      later.push_back(w);
+      dma_req w = write_of(3, n % 2 == 0 ? 1 : 9, 0, 1'b0, page_of(3, n), 512);
+      others.push_back(w);
       issue(w);
     end
     wait_cycles(300);
-    taken_before = w_beat;
-    check(!held_write.ended && lines_seen.size() == 0, "write data moved before its translation");
-    foreach (later[i]) check(!later[i].ended, "a write finished ahead of a held write");
-    wait_cycles(200);
-    check(w_beat == taken_before && w_current == held_write, "W moved while the head write waits");
+    check(all_beats_taken(), "W held by the parked writes");
+    foreach (parked[i]) check(!parked[i].ended, "a parked write finished before its turn");
+    // The cache fails a reset function's waiting lookups, which the held answer
+    // stands for here
+    if (link) set_link(1'b0);
+    else set_reset(1, 1'b1);
+    held.delete(held_key);
+    start = cycle;
+    while (busy[1] && cycle - start < 200) @(posedge clk);
+    $display("MEASURED %s: function 1 busy for %0d cycles after the held answer",
+             link ? "link down" : "function reset", cycle - start);
+    check(!busy[1], "parked writes keep function 1 busy");
+    wait_cycles(50);
+    check(held_write.ended && held_write.failed, "held write not failed");
+    foreach (parked[i]) check(parked[i].ended && parked[i].failed, "parked write not failed");
+    if (link) set_link(1'b1);
+    else set_reset(1, 1'b0);
+    drain(20000);
+    if (!link) foreach (others[i]) check(!others[i].failed, "a write of another function failed");
+    random_traffic(100, 50);
+    drain(40000);
+  endtask
+
+  // Enough misses from writes and reads mixed to keep 32 translations open, with
+  // more waiting behind them, while W and untranslated traffic go on
+  task automatic test_outstanding();
+    dma_req misses[$], plain;
+    int unsigned open_lookups;
+    ats_enable = 64'h0E;
+    for (int n = 0; n < 72; n++) begin
+      int unsigned func = 1 + n % 3;
+      dma_req req;
+      held[key_of(func, page_of(func, 100 + n))] = 1'b1;
+      if (n % 2 == 0) req = write_of(func, n % 6, n % 8, 1'b0, page_of(func, 100 + n), 256);
+      else req = new_read(func, 8'(n % 6), page_of(func, 100 + n), 0, 2);
+      misses.push_back(req);
+      issue(req);
+    end
+    plain = write_of(0, 7, 0, 1'b0, page_of(0, 0), 1024);
+    issue(plain);
+    wait_cycles(600);
+    open_lookups = lookup_owner[0].size() + lookup_owner[1].size();
+    $display("MEASURED outstanding lookups: %0d writes, %0d reads", lookup_owner[0].size(),
+             lookup_owner[1].size());
+    check(lookup_owner[0].size() == 32 && lookup_owner[1].size() == 32,
+          $sformatf("%0d lookups outstanding, expected 32 writes and 32 reads", open_lookups));
+    check(lookup_expect[0].size() == 4, "write misses beyond the 32 lookup ids not waiting");
+    check(open_lookups >= 32, "fewer than 32 translations outstanding");
+    check(all_beats_taken() && plain.ended, "W or an untranslated write held by the misses");
+    held.delete();
+    drain(40000);
+  endtask
+
+  // A read of a function in reset, queued behind another function's miss on its
+  // ARID, does not keep its function busy and fails in ARID order after the reset
+  task automatic test_reset_read_behind();
+    dma_req held_read, victim, arrival;
+    longint unsigned held_key;
+    ats_enable = 64'h04;
+    held_key = key_of(2, page_of(2, 0));
+    held[held_key] = 1'b1;
+    held_read = new_read(2, 8'd3, page_of(2, 0), 0, 2);
+    issue(held_read);
+    wait_cycles(20);
+    victim = new_read(1, 8'd3, page_of(1, 0), 0, 2);
+    issue(victim);
+    wait_cycles(20);
+    check(busy[1], "function 1 not busy with its read held");
+    set_reset(1, 1'b1);
+    arrival = new_read(1, 8'd3, page_of(1, 1), 0, 1);
+    issue(arrival);
+    wait_cycles(30);
+    check(!busy[1], "a read held behind another function's miss keeps its reset busy");
+    check(!victim.ended && !arrival.ended, "reads split ahead of the held read of their ARID");
+    set_reset(1, 1'b0);
+    wait_cycles(20);
     held.delete(held_key);
     drain(20000);
+    check(victim.failed && arrival.failed, "reads of the reset function did not fail");
+    check(held_read.end_cycle <= victim.end_cycle && victim.end_cycle <= arrival.end_cycle,
+          "reads ended out of ARID order");
   endtask
 
   // Faults, unsupported bursts and broken strobes
@@ -1083,7 +1285,6 @@ module tb_fdl_dma_bridge;
     end
     while (aw_queue.size() != 0 || awvalid) @(posedge clk);
     wait_cycles(50);
-    foreach (arrivals[i]) check(!arrivals[i].ended, "a write arrived during the reset finished early");
     check(!busy[1], "writes that arrived during the reset keep function 1 busy");
     set_reset(1, 1'b0);
     held.delete(held_key);
@@ -1120,12 +1321,10 @@ module tb_fdl_dma_bridge;
     drain(40000);
   endtask
 
-  // W acceptance with sinks always ready, untranslated and translated with hits.
-  // The window opens with the first beat taken after the first write has its
-  // translation, because the W FIFO takes its first beats before that.
+  // W acceptance with sinks always ready, untranslated and translated with hits
   task automatic measure_writes(int unsigned func, int unsigned bytes, int unsigned count);
     dma_req first;
-    int unsigned start, beats, window;
+    int unsigned beats, window;
     string kind;
     w_taken.delete();
     measuring = 1'b1;
@@ -1137,14 +1336,12 @@ module tb_fdl_dma_bridge;
     end
     drain(20000);
     measuring = 1'b0;
-    start = first.ats ? first.result_cycle : 0;
-    while (w_taken.size() > 0 && w_taken[0] <= start) void'(w_taken.pop_front());
     beats = w_taken.size();
     window = (beats == 0) ? 0 : w_taken[beats-1] - w_taken[0] + 1;
     kind = first.ats ? "translated" : "untranslated";
     $display("MEASURED W acceptance, %0d-byte writes of function %0d (%s): %0d beats in %0d cycles",
              bytes, func, kind, beats, window);
-    check(beats + 4 >= count * bytes / LINE_BYTES && window == beats, $sformatf(
+    check(beats == count * bytes / LINE_BYTES && window == beats, $sformatf(
           "W took %0d beats in %0d cycles, below one a cycle", beats, window));
   endtask
 
@@ -1206,6 +1403,11 @@ module tb_fdl_dma_bridge;
       "mixed": test_mixed();
       "held_arid": test_held_arid();
       "write_miss": test_write_miss();
+      "park_full": test_park_full();
+      "park_reset": test_park_reset(1'b0);
+      "park_link_down": test_park_reset(1'b1);
+      "outstanding": test_outstanding();
+      "reset_read_behind": test_reset_read_behind();
       "faults": test_faults();
       "strobe_cut": test_strobe_cut();
       "func_reset": test_func_reset();
