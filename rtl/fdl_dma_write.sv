@@ -66,12 +66,18 @@ module fdl_dma_write #(
 
   localparam int unsigned LineAddrW = AXI_ADDR_W - $clog2(LINE_BYTES);
   localparam int unsigned DwIdxW = DW_IDX_W;
+  localparam int unsigned InDepth = 2;
   localparam int unsigned EntryW = $clog2(DMA_WRITE_ENTRIES);
   localparam int unsigned ParkW = $clog2(DMA_PARK_LINES);
   localparam int unsigned FuncIdxW = (NUM_FUNCTIONS > 1) ? $clog2(NUM_FUNCTIONS) : 1;
   localparam int unsigned BusyW = $clog2(DMA_WRITE_ENTRIES + 1);
 
   typedef dma_beat_t beat_t;
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+  } w_t;
 
   typedef struct packed {
     logic [EntryW-1:0] entry;
@@ -103,6 +109,9 @@ module fdl_dma_write #(
   // Write table and parking
 
   dma_axi_req_t aw_in;
+  w_t w_in, w_head;
+  logic w_head_valid, w_head_ready;
+  logic [$clog2(InDepth+1)-1:0] w_count_unused;
   logic w_accept;
   logic park_we;
   logic [ParkW-1:0] park_waddr;
@@ -123,7 +132,25 @@ module fdl_dma_write #(
           burst: s_axi_awburst_i,
           user: s_axi_awuser_i
       };
-  assign w_accept = s_axi_wvalid_i && s_axi_wready_o;
+  assign w_in = '{data: s_axi_wdata_i, strb: s_axi_wstrb_i};
+  assign w_accept = w_head_valid && w_head_ready;
+
+  // A beat may come with its AW or before it, so W has a short FIFO of its own
+  fdl_fifo #(
+      .WIDTH($bits(w_t)),
+      .DEPTH(InDepth)
+  ) u_w_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (s_axi_wvalid_i),
+      .in_ready_o (s_axi_wready_o),
+      .in_data_i  (w_in),
+      .out_valid_o(w_head_valid),
+      .out_ready_i(w_head_ready),
+      .out_data_o (w_head),
+      .count_o    (w_count_unused)
+  );
 
   fdl_dma_write_table #(
       .NUM_FUNCTIONS(NUM_FUNCTIONS)
@@ -133,8 +160,8 @@ module fdl_dma_write #(
       .aw_valid_i     (s_axi_awvalid_i),
       .aw_ready_o     (s_axi_awready_o),
       .aw_i           (aw_in),
-      .w_valid_i      (s_axi_wvalid_i),
-      .w_ready_o      (s_axi_wready_o),
+      .w_valid_i      (w_head_valid),
+      .w_ready_o      (w_head_ready),
       .tc_vc_map_i    (tc_vc_map_i),
       .func_in_reset_i(func_in_reset_i),
       .ats_enable_i   (ats_enable_i),
@@ -163,8 +190,8 @@ module fdl_dma_write #(
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .w_accept_i      (w_accept),
-      .w_data_i        (s_axi_wdata_i),
-      .w_strb_i        (s_axi_wstrb_i),
+      .w_data_i        (w_head.data),
+      .w_strb_i        (w_head.strb),
       .park_we_i       (park_we),
       .park_waddr_i    (park_waddr),
       .pick_valid_i    (pick_valid),

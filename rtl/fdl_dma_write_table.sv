@@ -239,6 +239,9 @@ module fdl_dma_write_table #(
   //--------------------------------------------------------------------------
   // Pick for the parking reader
 
+  logic [Entries-1:0] fast_settled;
+  logic [Entries-1:0] order_clear;
+  logic [Entries-1:0] b_clear;
   logic [Entries-1:0] ready_to_go;
   logic [Entries-1:0] pick_gnt_unused;
   logic [EntryW-1:0] pick_entry;
@@ -247,10 +250,18 @@ module fdl_dma_write_table #(
   logic pick_valid_q;
   dma_write_pick_t pick_q;
 
+  // A strict write is picked only when every earlier one of its function and VC
+  // has been, so once picked it also stands for them. That lets the next strict
+  // write go in the following cycle instead of waiting for the settle register.
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
+      fast_settled[e] = settled_q[e] || (picked_q[e] && !req_q[e].user[9]);
+    end
+    for (int e = 0; e < Entries; e++) begin
+      order_clear[e] = !order_wait_q[e] || fast_settled[order_pred_q[e]];
+      b_clear[e] = !b_wait_q[e] || b_sent_q[b_pred_q[e]];
       ready_to_go[e] = valid_q[e] && !picked_q[e] && filled_q[e] &&
-          (!xlat_q[e].needed || xlat_q[e].done) && (req_q[e].user[9] || !order_wait_q[e]);
+          (!xlat_q[e].needed || xlat_q[e].done) && (req_q[e].user[9] || order_clear[e]);
     end
   end
 
@@ -303,7 +314,7 @@ module fdl_dma_write_table #(
   logic [AXI_ID_W-1:0] b_id_q;
   logic [1:0] b_resp_q;
 
-  assign b_ready_to_go = valid_q & done_q & ~b_sent_q & ~b_wait_q;
+  assign b_ready_to_go = valid_q & done_q & ~b_sent_q & b_clear;
   assign b_load = b_any && (!b_valid_q || b_ready_i);
 
   fdl_rr_arb #(
@@ -403,13 +414,13 @@ module fdl_dma_write_table #(
     end else begin
       // Waits end when the entry waited on settles or sends its B
       for (int e = 0; e < Entries; e++) begin
-        if (order_wait_q[e] && settled_q[order_pred_q[e]]) begin
+        if (order_clear[e]) begin
           order_wait_q[e] <= 1'b0;
         end
-        if (valid_q[e] && picked_q[e] && !order_wait_q[e]) begin
+        if (valid_q[e] && picked_q[e] && order_clear[e]) begin
           settled_q[e] <= 1'b1;
         end
-        if (b_wait_q[e] && b_sent_q[b_pred_q[e]]) begin
+        if (b_clear[e]) begin
           b_wait_q[e] <= 1'b0;
         end
       end
@@ -482,13 +493,13 @@ module fdl_dma_write_table #(
   `FDL_ASSERT(CountInRange, count_q <= (EntryW + 1)'(Entries) && fill_count_q <= count_q)
   `FDL_ASSERT(FreeWhenDone, head_free |-> done_q[head_q])
   // A strict write never leaves before an earlier one of its function and VC
-  `FDL_ASSERT(StrictInOrder, pick_load |-> req_q[pick_entry].user[9] || !order_wait_q[pick_entry])
+  `FDL_ASSERT(StrictInOrder, pick_load |-> req_q[pick_entry].user[9] || order_clear[pick_entry])
   `FDL_ASSERT_KNOWN(AwReadyKnown, aw_ready_o)
   `FDL_ASSERT_KNOWN(WReadyKnown, w_ready_o)
   `FDL_ASSERT_KNOWN(BValidKnown, b_valid_o)
   `FDL_COVER(PassedAMiss, pick_load && (valid_q & ~picked_q & filled_q & ~done_q) != ready_to_go)
   `FDL_COVER(RelaxedPassed, pick_load && req_q[pick_entry].user[9] && order_wait_q[pick_entry])
-  `FDL_COVER(BHeldById, (valid_q & done_q & ~b_sent_q & b_wait_q) != '0)
+  `FDL_COVER(BHeldById, (valid_q & done_q & ~b_sent_q & ~b_clear) != '0)
   `FDL_COVER(ParkFull, aw_valid_i && !park_room_q && open_q)
   `FDL_COVER(LookupIdsOut, lookup_head_valid && (&id_busy_q))
 
