@@ -27,8 +27,10 @@ bits, data and strobes). Each accepted AW takes an entry of the write table
 (``fdl_dma_write_table``), which holds 128 writes in AW order from AW until
 their B response. The table reserves the write's lines when the AW is taken
 (the next ``len + 1`` lines of a ring), and the lines are freed when the entry
-at the ring's head is freed. A burst of unsupported shape reserves nothing and
-its beats are dropped as they arrive.
+at the ring's head is freed. AWREADY needs 32 free lines, so it comes from
+registers and never depends on the burst length. A burst of unsupported shape
+reserves nothing and its beats are dropped as they arrive. W passes a FIFO of
+two beats, so a beat offered with its AW is taken in the same cycle.
 
 The sizing follows from the freeing order. Everything taken behind a miss stays
 until the miss has gone, and the port takes at most one line a cycle, so the
@@ -49,7 +51,10 @@ left. Each entry keeps a pointer to the latest earlier entry of its function
 and VC, and an entry is "settled" once it has left and its pointed-to entry is
 settled. A strict write waits for its pointer to settle. A relaxed write goes
 at once but settles only behind its pointer, so a strict write behind it still
-waits for everything earlier. A round-robin arbiter picks one ready write a
+waits for everything earlier. A strict write that has left counts as settled
+at once, because it could only leave after everything before it, and so a
+stream of strict writes of one function and VC leaves one write a cycle. The
+settle register alone would allow one every three cycles. A round-robin arbiter picks one ready write a
 cycle, and the reader streams its lines out of the RAM into the three existing
 stages (line address, strobe run, TLP cut). A write that is blocked when it is
 picked (function in reset, contained or without bus mastering, link down,
@@ -58,7 +63,7 @@ and sends one empty beat down the stages, which answers it SLVERR.
 
 B responses keep AW order per ID in the same way. Each entry points to the
 latest earlier entry with its AWID, and its B response may go once the write
-is done and that entry has sent its own. The head of the ring is freed once it
+is done and that entry has sent its own, at the earliest in the next cycle. The head of the ring is freed once it
 has sent its B response, all its beats are in and it has settled.
 
 For example, VF 9 misses on a 512-byte write with AWID 4 while the PF streams

@@ -613,10 +613,9 @@ store once its translation is back (or at once when its function does not
 translate). Up to 128 writes are held from AW until B, and the parking store
 holds 512 beats. The space of a write is reserved when its AW is taken and is
 freed in AW order once the write and every earlier write have been answered.
-AWREADY is low while the write table is full or the store has no room for the
-write's beats. WREADY is high while an accepted write still misses beats, so
-W waits only for its AW, and the AW waits only for room in the table or the
-store.
+AWREADY is low while the write table is full or fewer than 32 beats of the
+store are free. Up to two W beats are taken ahead of their AW, and after that
+W waits only for its AW, so W is held only when the store is full.
 
 The store is sized for a translation round trip of about 330 cycles: about 196
 cycles for a request and its completion to cross the link and back through
