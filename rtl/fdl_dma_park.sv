@@ -38,7 +38,9 @@ module fdl_dma_park #(
   import fdl_pkg::*;
   import fdl_dma_pkg::*;
 
-  localparam int unsigned OutDepth = 4;
+  // Three beats cover the RAM latency at one a cycle and stay under the
+  // 4,096-bit limit that keeps a FIFO in flops
+  localparam int unsigned OutDepth = 3;
 
   typedef struct packed {
     logic [AXI_DATA_W-1:0] data;

@@ -468,8 +468,11 @@ module fdl_dma_write_table #(
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (aw_accept) begin
+  // Reset so that synthesis keeps the entries in flops, which many ports read
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_q <= '{default: '0};
+    end else if (aw_accept) begin
       req_q[tail_q] <= aw_i;
     end
   end

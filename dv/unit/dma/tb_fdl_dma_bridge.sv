@@ -1342,7 +1342,7 @@ module tb_fdl_dma_bridge;
     kind = first.ats ? "translated" : "untranslated";
     $display("MEASURED W acceptance, %0d-byte writes of function %0d (%s): %0d beats in %0d cycles",
              bytes, func, kind, beats, window);
-    check(beats == count * bytes / LINE_BYTES && window == beats, $sformatf(
+    check(beats == count * ((bytes + LINE_BYTES - 1) / LINE_BYTES) && window == beats, $sformatf(
           "W took %0d beats in %0d cycles, below one a cycle", beats, window));
   endtask
 
@@ -1377,6 +1377,7 @@ module tb_fdl_dma_bridge;
     hit_max = 3;
     miss_min = 3;
     miss_max = 3;
+    measure_writes(0, 64, 256);
     measure_writes(0, 512, 64);
     measure_writes(0, 4096, 16);
     measure_writes(1, 512, 64);
