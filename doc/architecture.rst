@@ -77,8 +77,10 @@ about 300 lines, which are freed in order as the B responses go.
 A function's writes count as busy from AW until the write is done in the
 stages, not until its B response, because that response can wait behind a
 write of another function with the same AWID. A write that arrives while its
-function is in reset fails when it is picked even if the reset has ended, and
-it does not count as busy. At a function reset the function's parked writes
+function is in reset, or that a reset of its function meets before it is
+picked, fails when it is picked even if the reset has ended, and it does not
+count as busy. Such a write can wait for one of the 32 lookup ids behind
+misses of other functions, which must not hold the reset up. At a function reset the function's parked writes
 fail as they are picked, and at link down every parked write does. Their lines
 are freed in their turn. A write whose translation is back keeps its epoch
 while parked. It marks its last TLP with the epoch, or gives the epoch back on

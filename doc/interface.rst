@@ -659,8 +659,9 @@ A write is checked when it leaves the parking store, and a read before each of
 its requests. A function reset, containment or link down in the middle of a
 read fails the rest of the read, and the requests already sent keep their
 tags. A read or write that waits for its translation fails when its result
-comes back if its function is blocked by then. A write that has started to
-leave is finished.
+comes back if its function is blocked by then. A read or write that a reset
+of its function meets while it waits fails, even when the reset has ended
+before its turn. A write that has started to leave is finished.
 
 .. list-table::
    :header-rows: 1
@@ -833,9 +834,9 @@ its completion timeout plus 512 cycles after it began. Every other function
 runs on throughout. During the reset the receive buffer waits only for the
 function's TLPs still on their way from its input to its queues and for a
 configuration request of the function that the function manager has not yet
-taken, the DMA bridge waits only for the function's writes and reads that are
-not behind a request of another function, and the AXI manager waits for
-nothing of the function, so a stalled memory or another function's
+taken, the DMA bridge waits only for the function's writes that had started
+to leave and its reads that had been picked for splitting, and the AXI manager
+waits for nothing of the function, so a stalled memory or another function's
 translation never holds a reset: what they still hold of the function is finished as above after the
 reset if need be, in its turn, without slowing or reordering other functions.
 Until it has, the function's transactions pending bit (DEVSTS bit 0) stays

@@ -104,6 +104,10 @@ module fdl_dma_park #(
       func_contained_i[pick_func] || !bus_master_i[pick_func] || !link_up_i ||
       (pick_i.xlat.needed && !pick_i.xlat.ok) || pick_i.in_reset;
 
+  // The reset mark is already part of cur_blocked_q
+  logic unused_in_reset;
+  assign unused_in_reset = cur_q.in_reset;
+
   assign cur_single = cur_q.bad_shape || cur_blocked_q;
   assign cur_last = cur_single || beat_q == cur_q.req.len[4:0];
 
@@ -147,7 +151,6 @@ module fdl_dma_park #(
     ctx_d.last = cur_last;
     ctx_d.blocked = cur_blocked_q;
     ctx_d.bad_shape = cur_q.bad_shape;
-    ctx_d.counted = !cur_q.in_reset;
     ctx_d.xlat = '{valid: cur_q.xlat.needed && cur_q.xlat.ok, epoch: cur_q.xlat.epoch};
   end
 

@@ -68,7 +68,6 @@ package fdl_dma_pkg;
     logic                                      last;
     logic                                      blocked;
     logic                                      bad_shape;
-    logic                                      counted;
     xlat_tag_t                                 xlat;
     logic [AXI_DATA_W-1:0]                     data;
     logic [AXI_STRB_W-1:0]                     strb;

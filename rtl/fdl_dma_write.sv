@@ -69,8 +69,6 @@ module fdl_dma_write #(
   localparam int unsigned InDepth = 2;
   localparam int unsigned EntryW = $clog2(DMA_WRITE_ENTRIES);
   localparam int unsigned ParkW = $clog2(DMA_PARK_LINES);
-  localparam int unsigned FuncIdxW = (NUM_FUNCTIONS > 1) ? $clog2(NUM_FUNCTIONS) : 1;
-  localparam int unsigned BusyW = $clog2(DMA_WRITE_ENTRIES + 1);
 
   typedef dma_beat_t beat_t;
 
@@ -82,8 +80,6 @@ module fdl_dma_write #(
   typedef struct packed {
     logic [EntryW-1:0] entry;
     logic [1:0]        resp;
-    logic [FUNC_W-1:0] func;
-    logic              counted;
   } b_t;
 
   // DW of the lowest and highest strobed byte
@@ -181,7 +177,8 @@ module fdl_dma_write #(
       .b_id_o         (s_axi_bid_o),
       .b_resp_o       (s_axi_bresp_o),
       .b_valid_o      (s_axi_bvalid_o),
-      .b_ready_i      (s_axi_bready_i)
+      .b_ready_i      (s_axi_bready_i),
+      .func_busy_o    (func_busy_o)
   );
 
   fdl_dma_park #(
@@ -456,9 +453,7 @@ module fdl_dma_write #(
       if (stage2_valid_q && stage2_q.last) begin
         b_out_q <= '{
             entry: stage2_q.entry,
-            resp: (beat_dropped || burst_failed_q) ? AXI_RESP_SLVERR : AXI_RESP_OKAY,
-            func: stage2_q.func,
-            counted: stage2_q.counted
+            resp: (beat_dropped || burst_failed_q) ? AXI_RESP_SLVERR : AXI_RESP_OKAY
         };
       end
     end else begin
@@ -536,41 +531,6 @@ module fdl_dma_write #(
     err_o = err_q;
     err_o.valid = err_pending_q;
   end
-
-  //--------------------------------------------------------------------------
-  // Writes held per function, from AW until done in the stages, except those that
-  // arrived during the function's reset. The B response is not waited for,
-  // because it can sit behind another function's write with the same AWID.
-
-  logic [FUNC_W-1:0] b_push_func;
-  logic [FUNC_W-1:0] aw_in_func;
-  logic aw_accept;
-  logic [0:0] busy_inc_valid, busy_dec_valid;
-  logic [FuncIdxW-1:0] busy_inc_func[1], busy_dec_func[1];
-
-  assign b_push_func = b_out_q.func;
-  assign aw_in_func = s_axi_awuser_i[FUNC_W-1:0];
-  assign aw_accept = s_axi_awvalid_i && s_axi_awready_o;
-  assign busy_inc_valid[0] = aw_accept && int'(aw_in_func) < NUM_FUNCTIONS &&
-      !func_in_reset_i[aw_in_func];
-  assign busy_inc_func[0] = aw_in_func[FuncIdxW-1:0];
-  assign busy_dec_valid[0] = b_push && int'(b_push_func) < NUM_FUNCTIONS && b_out_q.counted;
-  assign busy_dec_func[0] = b_push_func[FuncIdxW-1:0];
-
-  fdl_busy_count #(
-      .NUM_FUNCTIONS(NUM_FUNCTIONS),
-      .NUM_INC      (1),
-      .NUM_DEC      (1),
-      .COUNT_W      (BusyW)
-  ) u_busy (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .inc_valid_i(busy_inc_valid),
-      .inc_func_i (busy_inc_func),
-      .dec_valid_i(busy_dec_valid),
-      .dec_func_i (busy_dec_func),
-      .busy_o     (func_busy_o)
-  );
 
   //--------------------------------------------------------------------------
   // Checks

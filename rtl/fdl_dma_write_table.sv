@@ -49,7 +49,9 @@ module fdl_dma_write_table #(
     output logic [fdl_pkg::AXI_ID_W-1:0] b_id_o,
     output logic [                  1:0] b_resp_o,
     output logic                         b_valid_o,
-    input  logic                         b_ready_i
+    input  logic                         b_ready_i,
+
+    output fdl_pkg::func_vec_t func_busy_o
 );
 
   import fdl_pkg::*;
@@ -448,6 +450,15 @@ module fdl_dma_write_table #(
         valid_q[head_q] <= 1'b0;
       end
 
+      // A reset that meets a write before it is picked fails it, also when the
+      // reset has ended by then
+      for (int e = 0; e < Entries; e++) begin
+        if (valid_q[e] && !picked_q[e] && int'(req_q[e].user[FUNC_W-1:0]) < NUM_FUNCTIONS &&
+            func_in_reset_i[req_q[e].user[FUNC_W-1:0]]) begin
+          in_reset_q[e] <= 1'b1;
+        end
+      end
+
       if (aw_accept) begin
         valid_q[tail_q]      <= 1'b1;
         xlat_q[tail_q]       <= '{needed: aw_lookup, done: 1'b0, ok: 1'b0, page: '0, epoch: '0};
@@ -474,6 +485,22 @@ module fdl_dma_write_table #(
       req_q <= '{default: '0};
     end else if (aw_accept) begin
       req_q[tail_q] <= aw_i;
+    end
+  end
+
+  //--------------------------------------------------------------------------
+  // Busy functions
+
+  // A write counts from AW until it is done in the stages, unless a reset of its
+  // function met it before it was picked. Such a write holds nothing of the
+  // function and may wait for a lookup id behind other functions' misses.
+  always_comb begin
+    func_busy_o = '0;
+    for (int e = 0; e < Entries; e++) begin
+      if (valid_q[e] && !done_q[e] && !in_reset_q[e] &&
+          int'(req_q[e].user[FUNC_W-1:0]) < NUM_FUNCTIONS) begin
+        func_busy_o[req_q[e].user[FUNC_W-1:0]] = 1'b1;
+      end
     end
   end
 

@@ -1120,6 +1120,34 @@ module tb_fdl_dma_bridge;
     drain(40000);
   endtask
 
+  // A write of a function in reset that waits for a lookup id behind 32 misses
+  // of other functions does not keep its function busy and fails later
+  task automatic test_reset_write_behind();
+    dma_req victim, untranslated;
+    ats_enable = 64'h0E;
+    for (int n = 0; n < 32; n++) begin
+      int unsigned func = 2 + n % 2;
+      held[key_of(func, page_of(func, 100 + n))] = 1'b1;
+      issue(write_of(func, n % 4, 0, 1'b0, page_of(func, 100 + n), 128));
+    end
+    victim = write_of(1, 5, 0, 1'b0, page_of(1, 0), 256);
+    issue(victim);
+    untranslated = write_of(0, 6, 0, 1'b0, page_of(0, 0), 256);
+    issue(untranslated);
+    wait_cycles(200);
+    check(lookup_owner[0].size() == 32 && !victim.looked, "the write of function 1 got a lookup id");
+    check(busy[1], "function 1 not busy with its write waiting");
+    check(untranslated.ended, "an untranslated write waited behind the misses");
+    set_reset(1, 1'b1);
+    wait_cycles(10);
+    check(!busy[1], "a write waiting for a lookup id keeps its reset busy");
+    set_reset(1, 1'b0);
+    wait_cycles(20);
+    held.delete();
+    drain(40000);
+    check(victim.ended && victim.failed, "the write met by the reset did not fail");
+  endtask
+
   // A read of a function in reset, queued behind another function's miss on its
   // ARID, does not keep its function busy and fails in ARID order after the reset
   task automatic test_reset_read_behind();
@@ -1410,6 +1438,7 @@ module tb_fdl_dma_bridge;
       "park_link_down": test_park_reset(1'b1);
       "outstanding": test_outstanding();
       "reset_read_behind": test_reset_read_behind();
+      "reset_write_behind": test_reset_write_behind();
       "faults": test_faults();
       "strobe_cut": test_strobe_cut();
       "func_reset": test_func_reset();
