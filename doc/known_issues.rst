@@ -55,20 +55,34 @@ Failing tests
   draw different traffic (see the seeding race below), and the cause of the
   147 NOP flits has not been found.
 * ``top_single_write``: one function streaming 64-byte writes fills 43.4% of
-  TLP space against 97%. Each such write is a header chunk and a line chunk,
-  and the transmit queues stream one TLP (20 DWs) a cycle against the 30.7
-  DWs of TLP space a cycle, so the packer runs dry.
+  TLP space against 97% in the simulator named in ``tools/``. The AXI
+  subordinate takes a write on 5,334 of 8,000 cycles (0.67), counted with a
+  monitor on the bridge ports that is not kept in the project. The bridge
+  itself offers one 64-byte write a cycle (``dma_line_rate`` takes 256 in 256
+  cycles). The DMA write port of the transmit queues takes the header of the
+  next TLP only once the header before it commits, which is two cycles after
+  that TLP's line was taken, so it takes two one-line TLPs in every three
+  cycles and holds the bridge's header output on the third. Even at one TLP a
+  cycle, the queues stream 20 DWs a cycle against the 30.7 DWs of TLP space.
 * ``top_single_read``: the completions of one function streaming reads fill
   81.3% of TLP space against 97% (81.1% in Verilator). Completions leave the
   AXI manager one line a cycle, its 32 read slots fill, and the reads wait in
   the receive buffer.
-* ``top_efficiency_ats`` and ``top_sustained_write_ats`` run the two
-  throughput tests with translation on for half of the functions and reach
-  89.3% and 88.5% (87.8% from dev to host in Verilator, against 97%) and
-  12.3% (against 95%). A write that misses holds the W channel for a round
-  trip to the host, as the specification allows, and the random traffic gives
-  most requests a page of their own, so 84% to 90% of translated requests
-  miss.
+* ``top_efficiency_ats`` runs the random throughput test with translation on
+  for half of the functions. Dev to host now fills 100.00% of TLP space, but
+  host to dev fills 90.91% against 97% (the simulator named in ``tools/``, one
+  run, 80% of translated requests miss). That direction carries the
+  completions of the dev's reads, and a read that misses still holds every
+  later read of its ARID, so the read stream thins out while misses are open.
+  This cause has not been confirmed by a measurement.
+* ``top_ats_inv_traffic`` fails since the DMA write parking. The translation
+  cache hands the invalidation completions of function 0 (tag 26) and
+  function 1 (tag 27) to the transmit queues in arrival order, one cycle
+  apart, and they cross the link in the other order, two cycles apart. They are
+  posted TLPs of different functions in different queues, which the ordering
+  rules let pass each other, so nothing keeps completions in arrival order
+  once they are queued. The parking changed the write traffic in front of
+  them, which is why the test passed before.
 * ``unpacker_rate_headers``: eight bare headers a flit drain at 1.97 TLPs a
   cycle against 2, because completions to DMA tags share one completion port,
   which takes one beat a cycle.
@@ -98,7 +112,9 @@ Missed targets
      - 0 ps slack
      - every unit meets except ``fdl_tx_bank_alloc`` (-81.8 ps) and
        ``fdl_tx_store`` (-49.4 ps), on read-bank inputs that come from
-       registers inside ``fdl_tx_queues``, which meets
+       registers inside ``fdl_tx_queues``, which meets. ``fdl_dma_bridge``
+       has no result since the DMA write parking, because its run passed the
+       600-second limit (its estimate showed 0 ps slack)
      - ``make synth-<unit>``
    * - TLP-space efficiency, one function streaming 64-byte writes
      - 97%
@@ -110,12 +126,8 @@ Missed targets
      - ``make test`` (``top_single_read``)
    * - TLP-space efficiency with translation on for half of the functions
      - 97%
-     - 89.3% dev to host, 88.5% host to dev
-     - ``make test`` (``top_efficiency_ats``)
-   * - Sustained 512-byte writes with translation on for half of the functions
-     - 95%
-     - 12.3%
-     - ``make test`` (``top_sustained_write_ats``)
+     - 100.00% dev to host, 90.91% host to dev
+     - ``make build/test/top_efficiency_ats.poppy.result``
    * - Test command time on eight cores
      - 10 minutes
      - 16 min 35 s from a clean clone on the otherwise idle machine. The C++
@@ -126,13 +138,16 @@ Missed targets
 
 Targets that were met: random writes and reads filled 99.95% and 99.98% of
 TLP space (99.95% and 99.90% in Verilator, ``top_efficiency``), sustained
-512-byte writes 100.0% (``top_sustained_write``), and the dense unaligned mix
+512-byte writes 100.0% (``top_sustained_write``), and 99.23% with translation
+on for half of the functions (``top_sustained_write_ats``, the simulator named
+in ``tools/``, one run), and the dense unaligned mix
 at full rate both ways 99.95% and 99.86% with no flit lost to a full hold
 buffer and no replay in the simulator named in ``tools/`` (``top_rx_dense``,
 missed in Verilator, see above). The receive gap after one uncorrectable flit
 was 148 cycles against 168 (``top_replay_gap``). A VF reset under traffic took
-427 cycles against 2,136 (``top_func_reset``), and 1,420 with translation on
-for half of the functions (``top_func_reset_ats``). With all 64 functions
+427 cycles against 2,136 (``top_func_reset``), and 1,414 with translation on
+for half of the functions (``top_func_reset_ats``, the simulator named in
+``tools/``, after the DMA write parking). With all 64 functions
 enabled and the other 63 at full traffic both ways, a reset of VF 37 with a
 lost completion took 7,144 cycles against 8,704 (7,196 in Verilator), and
 every other function kept at least 93.4% of its earlier bytes
@@ -193,15 +208,21 @@ Translation
   bit before the request is split. A request whose result came back before the
   cache registered the cleared bit goes out translated, and a later one ends
   with SLVERR that is not logged.
-* The DMA bridge counts a read of a function in reset as busy until it is
-  split, also when it arrived during the reset. A read waits for every earlier
-  read with its ARID, so one queued behind another function's translation miss
-  can hold the reset for a host round trip, up to that function's translation
-  timeout, and past the reset bound. In ``top_func_reset_ats`` such reads kept
-  VF 2 busy for up to 172 cycles at a time.
-* The DMA bridge keeps 16 reads and 8 writes waiting for translation, so 32
-  translations in flight are reached from live traffic only with orphaned
-  slots (``top_ats_outstanding`` orphans 16 by a VF reset first).
+* A DMA read that misses holds every later read of its ARID, whatever their
+  function, because tags are taken in acceptance order within an ARID. A read
+  of a function in reset behind such a miss no longer counts as busy, and it
+  fails in its turn after the reset (``dma_reset_read_behind``).
+* The DMA bridge keeps its 128 write entries, their translations and their
+  order pointers in flops, about 24,000 bits, because every entry is checked
+  in every cycle. Only the 512 parked lines are in a RAM. ``make
+  synth-fdl_dma_bridge`` ran past its 600-second limit. Its estimate before
+  the limit was 203,778 cells, 44,938 of them registers, meeting the 2,083 ps
+  clock with no slack, the latest path from an entry's relaxed-ordering bit to
+  the pick register.
+* A parked write keeps the translation it got before an invalidation and
+  holds that invalidation's completion until it leaves, which can be a
+  translation round trip when an earlier strict write of its function and VC
+  still misses.
 * The 512 tags (32,768 bits) sit in flops, so that a lookup and the
   invalidation walker can read different sets in the same cycle. Only the data
   RAM is a macro.
