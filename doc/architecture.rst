@@ -29,8 +29,10 @@ their B response. The table reserves the write's lines when the AW is taken
 (the next ``len + 1`` lines of a ring), and the lines are freed when the entry
 at the ring's head is freed. AWREADY needs 32 free lines, so it comes from
 registers and never depends on the burst length. A burst of unsupported shape
-reserves nothing and its beats are dropped as they arrive. W passes a FIFO of
-two beats, so a beat offered with its AW is taken in the same cycle.
+reserves nothing and its beats are dropped as they arrive. The AW is
+registered before it takes an entry, to keep the order-table lookups off the
+input pins, and W passes a FIFO of three beats, so a beat offered with its AW
+is taken in the same cycle and W still runs a beat a cycle.
 
 The sizing follows from the freeing order. Everything taken behind a miss stays
 until the miss has gone, and the port takes at most one line a cycle, so the

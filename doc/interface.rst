@@ -614,7 +614,7 @@ translate). Up to 128 writes are held from AW until B, and the parking store
 holds 512 beats. The space of a write is reserved when its AW is taken and is
 freed in AW order once the write and every earlier write have been answered.
 AWREADY is low while the write table is full or fewer than 32 beats of the
-store are free. Up to two W beats are taken ahead of their AW, and after that
+store are free. Up to three W beats are taken ahead of their AW, and after that
 W waits only for its AW, so W is held only when the store is full.
 
 The store is sized for a translation round trip of about 330 cycles: about 196

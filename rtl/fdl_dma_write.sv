@@ -66,7 +66,9 @@ module fdl_dma_write #(
 
   localparam int unsigned LineAddrW = AXI_ADDR_W - $clog2(LINE_BYTES);
   localparam int unsigned DwIdxW = DW_IDX_W;
-  localparam int unsigned InDepth = 2;
+  // Three beats let W run a beat a cycle while its AW waits in the table's
+  // input register
+  localparam int unsigned InDepth = 3;
   localparam int unsigned EntryW = $clog2(DMA_WRITE_ENTRIES);
   localparam int unsigned ParkW = $clog2(DMA_PARK_LINES);
 

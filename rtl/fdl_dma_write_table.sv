@@ -95,7 +95,10 @@ module fdl_dma_write_table #(
   //--------------------------------------------------------------------------
   // AW intake
 
-  logic aw_accept;
+  logic alloc;
+  logic aw_valid_q;
+  logic aw_in_reset_q;
+  dma_axi_req_t aw_cur;
   logic [FUNC_W-1:0] aw_func;
   logic aw_vc;
   logic aw_bad;
@@ -105,25 +108,42 @@ module fdl_dma_write_table #(
   logic aw_order_wait, aw_b_wait;
   logic [8:0] aw_lines;
 
-  assign aw_func = aw_i.user[FUNC_W-1:0];
-  assign aw_vc = tc_vc_map_i[aw_i.user[8:6]];
-  assign aw_bad = dma_bad_shape(aw_i.addr[11:7], aw_i.len, aw_i.size, aw_i.burst);
+  assign aw_func = aw_cur.user[FUNC_W-1:0];
+  assign aw_vc = tc_vc_map_i[aw_cur.user[8:6]];
+  assign aw_bad = dma_bad_shape(aw_cur.addr[11:7], aw_cur.len, aw_cur.size, aw_cur.burst);
   assign aw_lookup = int'(aw_func) < NUM_FUNCTIONS && ats_enable_i[aw_func] && !aw_bad;
   assign aw_key = {aw_func, aw_vc};
-  assign aw_lines = aw_bad ? 9'd0 : 9'(aw_i.len) + 9'd1;
+  assign aw_lines = aw_bad ? 9'd0 : 9'(aw_cur.len) + 9'd1;
 
-  // Ready comes from registers only
-  assign aw_ready_o = open_q && count_q != (EntryW + 1)'(Entries) && park_room_q;
-  assign aw_accept = aw_valid_i && aw_ready_o;
+  // The AW is registered before it takes an entry, which keeps the ID and
+  // function lookups of the order tables off the input pins. Ready comes from
+  // registers only.
+  assign alloc = aw_valid_q && count_q != (EntryW + 1)'(Entries) && park_room_q;
+  assign aw_ready_o = open_q && (!aw_valid_q || alloc);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_valid_q    <= 1'b0;
+      aw_in_reset_q <= 1'b0;
+      aw_cur        <= '0;
+    end else if (aw_ready_o) begin
+      aw_valid_q <= aw_valid_i;
+      if (aw_valid_i) begin
+        aw_cur        <= aw_i;
+        aw_in_reset_q <= int'(aw_i.user[FUNC_W-1:0]) < NUM_FUNCTIONS &&
+            func_in_reset_i[aw_i.user[FUNC_W-1:0]];
+      end
+    end
+  end
 
   // The latest earlier entry of the same function and VC, and of the same ID,
   // while it still holds back the new one
   assign aw_order_pred = last_order_q[aw_key];
   assign aw_order_wait = valid_q[aw_order_pred] && !settled_q[aw_order_pred] &&
       {req_q[aw_order_pred].user[FUNC_W-1:0], vc_q[aw_order_pred]} == aw_key;
-  assign aw_b_pred = last_id_q[aw_i.id];
+  assign aw_b_pred = last_id_q[aw_cur.id];
   assign aw_b_wait = valid_q[aw_b_pred] && !b_sent_q[aw_b_pred] &&
-      req_q[aw_b_pred].id == aw_i.id;
+      req_q[aw_b_pred].id == aw_cur.id;
 
   //--------------------------------------------------------------------------
   // W intake into the parking ring
@@ -188,7 +208,7 @@ module fdl_dma_write_table #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (aw_accept && aw_lookup),
+      .in_valid_i (alloc && aw_lookup),
       .in_ready_o (lookup_push_ready),
       .in_data_i  (tail_q),
       .out_valid_o(lookup_head_valid),
@@ -358,7 +378,7 @@ module fdl_dma_write_table #(
 
   assign head_free = valid_q[head_q] && b_sent_q[head_q] && settled_q[head_q] && filled_q[head_q];
   assign head_lines = bad_q[head_q] ? 9'd0 : 9'(req_q[head_q].len) + 9'd1;
-  assign park_used_d = park_used_q + (ParkW + 1)'(aw_accept ? aw_lines : 9'd0) -
+  assign park_used_d = park_used_q + (ParkW + 1)'(alloc ? aw_lines : 9'd0) -
       (ParkW + 1)'(head_free ? head_lines : 9'd0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -377,14 +397,14 @@ module fdl_dma_write_table #(
       open_q       <= 1'b1;
       park_used_q  <= park_used_d;
       park_room_q  <= park_used_d <= (ParkW + 1)'(ParkLines - DMA_PARK_BURST);
-      count_q      <= count_q + (EntryW + 1)'(aw_accept) - (EntryW + 1)'(head_free);
-      fill_count_q <= fill_count_q + (EntryW + 1)'(aw_accept) -
+      count_q      <= count_q + (EntryW + 1)'(alloc) - (EntryW + 1)'(head_free);
+      fill_count_q <= fill_count_q + (EntryW + 1)'(alloc) -
           (EntryW + 1)'(w_accept && fill_last);
-      if (aw_accept) begin
+      if (alloc) begin
         tail_q                 <= tail_q + 1'b1;
         park_alloc_q           <= park_alloc_q + aw_lines;
         last_order_q[aw_key]   <= tail_q;
-        last_id_q[aw_i.id]     <= tail_q;
+        last_id_q[aw_cur.id]     <= tail_q;
       end
       if (head_free) begin
         head_q <= head_q + 1'b1;
@@ -459,11 +479,12 @@ module fdl_dma_write_table #(
         end
       end
 
-      if (aw_accept) begin
+      if (alloc) begin
         valid_q[tail_q]      <= 1'b1;
         xlat_q[tail_q]       <= '{needed: aw_lookup, done: 1'b0, ok: 1'b0, page: '0, epoch: '0};
         vc_q[tail_q]         <= aw_vc;
-        in_reset_q[tail_q]   <= int'(aw_func) < NUM_FUNCTIONS && func_in_reset_i[aw_func];
+        in_reset_q[tail_q]   <= aw_in_reset_q ||
+            (int'(aw_func) < NUM_FUNCTIONS && func_in_reset_i[aw_func]);
         bad_q[tail_q]        <= aw_bad;
         base_q[tail_q]       <= park_alloc_q;
         filled_q[tail_q]     <= 1'b0;
@@ -483,8 +504,8 @@ module fdl_dma_write_table #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_q <= '{default: '0};
-    end else if (aw_accept) begin
-      req_q[tail_q] <= aw_i;
+    end else if (alloc) begin
+      req_q[tail_q] <= aw_cur;
     end
   end
 
@@ -496,6 +517,9 @@ module fdl_dma_write_table #(
   // function and may wait for a lookup id behind other functions' misses.
   always_comb begin
     func_busy_o = '0;
+    if (aw_valid_q && !aw_in_reset_q && int'(aw_func) < NUM_FUNCTIONS) begin
+      func_busy_o[aw_func] = 1'b1;
+    end
     for (int e = 0; e < Entries; e++) begin
       if (valid_q[e] && !done_q[e] && !in_reset_q[e] &&
           int'(req_q[e].user[FUNC_W-1:0]) < NUM_FUNCTIONS) begin
@@ -507,7 +531,7 @@ module fdl_dma_write_table #(
   //--------------------------------------------------------------------------
   // Checks
 
-  `FDL_ASSERT(LookupPushRoom, aw_accept && aw_lookup |-> lookup_push_ready)
+  `FDL_ASSERT(LookupPushRoom, alloc && aw_lookup |-> lookup_push_ready)
   `FDL_ASSERT(LookupHeld, lookup_valid_o && !lookup_ready_i |=> lookup_valid_o && $stable(lookup_o))
   `FDL_ASSERT(ResultForBusyId,
               result_valid_i |-> int'(result_i.id) < Lookups && id_busy_q[result_i.id[LookupW-1:0]])
@@ -517,7 +541,7 @@ module fdl_dma_write_table #(
   `FDL_ASSERT(BHeld, b_valid_o && !b_ready_i |=> b_valid_o && $stable({b_id_o, b_resp_o}))
   `FDL_ASSERT(DoneForPicked,
               done_valid_i |-> valid_q[done_entry_i] && picked_q[done_entry_i] && !done_q[done_entry_i])
-  `FDL_ASSERT(TailFree, aw_accept |-> !valid_q[tail_q])
+  `FDL_ASSERT(TailFree, alloc |-> !valid_q[tail_q])
   `FDL_ASSERT(FillBehindTail, w_accept |-> valid_q[fill_q] && !filled_q[fill_q])
   `FDL_ASSERT(ParkNeverOver, park_used_q <= (ParkW + 1)'(ParkLines))
   `FDL_ASSERT(CountInRange, count_q <= (EntryW + 1)'(Entries) && fill_count_q <= count_q)
@@ -530,7 +554,7 @@ module fdl_dma_write_table #(
   `FDL_COVER(PassedAMiss, pick_load && (valid_q & ~picked_q & filled_q & ~done_q) != ready_to_go)
   `FDL_COVER(RelaxedPassed, pick_load && req_q[pick_entry].user[9] && order_wait_q[pick_entry])
   `FDL_COVER(BHeldById, (valid_q & done_q & ~b_sent_q & ~b_clear) != '0)
-  `FDL_COVER(ParkFull, aw_valid_i && !park_room_q && open_q)
+  `FDL_COVER(ParkFull, aw_valid_q && !park_room_q && open_q)
   `FDL_COVER(LookupIdsOut, lookup_head_valid && (&id_busy_q))
 
 endmodule

@@ -1032,8 +1032,8 @@ module tb_fdl_dma_bridge;
     wait_cycles(1500);
     taken = w_taken.size();
     $display("MEASURED parking: %0d beats taken behind a held write", taken);
-    // The ring holds 512 lines and the W FIFO two more beats
-    check(taken > 480 && taken <= 514, $sformatf("%0d beats taken, expected 481 to 514", taken));
+    // The ring holds 512 lines and the W FIFO three more beats
+    check(taken > 480 && taken <= 515, $sformatf("%0d beats taken, expected 481 to 515", taken));
     check(!awready || aw_queue.size() == 0, "AW still open with the ring full");
     wait_cycles(200);
     check(w_taken.size() == taken, "W moved with the ring full");
