@@ -68,21 +68,6 @@ Failing tests
   81.3% of TLP space against 97% (81.1% in Verilator). Completions leave the
   AXI manager one line a cycle, its 32 read slots fill, and the reads wait in
   the receive buffer.
-* ``top_efficiency_ats`` runs the random throughput test with translation on
-  for half of the functions. Dev to host now fills 100.00% of TLP space, but
-  host to dev fills 90.91% against 97% (the simulator named in ``tools/``, one
-  run, 80% of translated requests miss). That direction carries the
-  completions of the dev's reads, and a read that misses still holds every
-  later read of its ARID, so the read stream thins out while misses are open.
-  This cause has not been confirmed by a measurement.
-* ``top_ats_inv_traffic`` fails since the DMA write parking. The translation
-  cache hands the invalidation completions of function 0 (tag 26) and
-  function 1 (tag 27) to the transmit queues in arrival order, one cycle
-  apart, and they cross the link in the other order, two cycles apart. They are
-  posted TLPs of different functions in different queues, which the ordering
-  rules let pass each other, so nothing keeps completions in arrival order
-  once they are queued. The parking changed the write traffic in front of
-  them, which is why the test passed before.
 * ``unpacker_rate_headers``: eight bare headers a flit drain at 1.97 TLPs a
   cycle against 2, because completions to DMA tags share one completion port,
   which takes one beat a cycle.
@@ -112,9 +97,9 @@ Missed targets
      - 0 ps slack
      - every unit meets except ``fdl_tx_bank_alloc`` (-81.8 ps) and
        ``fdl_tx_store`` (-49.4 ps), on read-bank inputs that come from
-       registers inside ``fdl_tx_queues``, which meets. ``fdl_dma_bridge``
-       has no result since the DMA write parking, because its run passed the
-       600-second limit (its estimate showed 0 ps slack)
+       registers inside ``fdl_tx_queues``, which meets, and
+       ``fdl_dma_bridge`` (-305.6 ps, 265 failing endpoints, with
+       ``SYN_TIMEOUT=1200``, since the DMA write parking)
      - ``make synth-<unit>``
    * - TLP-space efficiency, one function streaming 64-byte writes
      - 97%
@@ -124,10 +109,6 @@ Missed targets
      - 97%
      - 81.3%
      - ``make test`` (``top_single_read``)
-   * - TLP-space efficiency with translation on for half of the functions
-     - 97%
-     - 100.00% dev to host, 90.91% host to dev
-     - ``make build/test/top_efficiency_ats.poppy.result``
    * - Test command time on eight cores
      - 10 minutes
      - 16 min 35 s from a clean clone on the otherwise idle machine. The C++
@@ -138,14 +119,16 @@ Missed targets
 
 Targets that were met: random writes and reads filled 99.95% and 99.98% of
 TLP space (99.95% and 99.90% in Verilator, ``top_efficiency``), sustained
-512-byte writes 100.0% (``top_sustained_write``), and 99.23% with translation
-on for half of the functions (``top_sustained_write_ats``, the simulator named
-in ``tools/``, one run), and the dense unaligned mix
-at full rate both ways 99.95% and 99.86% with no flit lost to a full hold
+512-byte writes 100.0% (``top_sustained_write``). With translation on for half
+of the functions, random traffic filled 100.00% dev to host and 98.31% host to
+dev (``top_efficiency_ats``) and sustained writes 99.44%
+(``top_sustained_write_ats``), both in the simulator named in ``tools/``, one
+run each. The dense unaligned mix at full rate filled 99.95% and 99.86% both
+ways, with no flit lost to a full hold
 buffer and no replay in the simulator named in ``tools/`` (``top_rx_dense``,
 missed in Verilator, see above). The receive gap after one uncorrectable flit
 was 148 cycles against 168 (``top_replay_gap``). A VF reset under traffic took
-427 cycles against 2,136 (``top_func_reset``), and 1,414 with translation on
+427 cycles against 2,136 (``top_func_reset``), and 1,426 with translation on
 for half of the functions (``top_func_reset_ats``, the simulator named in
 ``tools/``, after the DMA write parking). With all 64 functions
 enabled and the other 63 at full traffic both ways, a reset of VF 37 with a
@@ -214,11 +197,22 @@ Translation
   fails in its turn after the reset (``dma_reset_read_behind``).
 * The DMA bridge keeps its 128 write entries, their translations and their
   order pointers in flops, about 24,000 bits, because every entry is checked
-  in every cycle. Only the 512 parked lines are in a RAM. ``make
-  synth-fdl_dma_bridge`` ran past its 600-second limit. Its estimate before
-  the limit was 203,778 cells, 44,938 of them registers, meeting the 2,083 ps
-  clock with no slack, the latest path from an entry's relaxed-ordering bit to
-  the pick register.
+  in every cycle. Only the 512 parked lines are in a RAM. The bridge misses
+  the clock by 305.6 ps in ``make synth-fdl_dma_bridge SYN_TIMEOUT=1200``
+  (223,840 cells, 45,657 registers), which also needs more than the default
+  600 seconds. The failing paths run from each entry's relaxed bit and settle
+  state through the 128-way pick arbiter into the pick register, and from the
+  registered AW through the AWID order table into every entry's B wait bit.
+  Each needs one more register stage (a registered ready vector that masks the
+  entry just picked, and the order-table lookups taken in the AW register's
+  cycle).
+* Invalidation completions of different functions are posted TLPs in
+  different transmit queues, which the ordering rules let pass each other, so
+  nothing keeps them in arrival order once the translation cache has handed
+  them over. On one build of the DMA write parking, ``top_ats_inv_traffic``
+  saw the completions of function 0 (tag 26) and function 1 (tag 27), handed
+  over one cycle apart in order, cross the link two cycles apart in the other
+  order. It passes on the current build.
 * A parked write keeps the translation it got before an invalidation and
   holds that invalidation's completion until it leaves, which can be a
   translation round trip when an earlier strict write of its function and VC
