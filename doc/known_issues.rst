@@ -76,36 +76,21 @@ Failing tests
   measures from the first flit taken to the last beat out against 1,500
   cycles, and the 9 cycles from a flit's arrival to its first beat come on
   top (1,509 cycles). The test's bound has no room for that latency.
-* ``top_single_write``: function 0 offers a 64-byte write on every cycle with
-  no backpressure, and ``s_axi`` takes one on 66.7% of the window's cycles
-  against 97% (two writes in every three cycles). The link carries 43.4% of
-  TLP space then. Each such write is a header chunk and a line chunk, and the
-  transmit queues stream one TLP (20 DWs) a cycle.
-* ``top_efficiency_ats`` and ``top_sustained_write_ats`` run the two
-  throughput tests with translation on for half of the functions and reach
-  89.0% dev to host and 93.0% host to dev (against 97%) and 12.4% (against
-  95%). The functions without translation have an outstanding budget of
-  their own, so they are offered saturating traffic whatever the translated
-  ones do. A write that misses holds the W channel for a round trip to the
-  host, as the specification allows, so it stalls the writes of every
-  function, and the random traffic gives most requests a page of their own,
-  so 80% to 90% of translated requests miss.
-* Six new top-level tests follow rules that the designers have specified for
-  the DMA bridge, the receive buffer and the translation cache but that the
-  RTL does not implement yet, and fail until it does.
-  ``top_ats_slow_vf``, ``top_ats_parked_reset`` and
-  ``top_ats_live_outstanding`` need write data parked while translations are
-  outstanding and 32 waiting reads and write lookups. A write that misses
-  holds the W channel, so four functions kept only 67% to 89% of their bytes
-  and a write without translation waited, and only 24 translation requests
-  were outstanding for 40 waiting misses. ``top_ats_reset_behind_arid`` fails
-  on the design's ``ResetWithinBound`` assertion, because a read of the reset
-  function behind another function's miss holds the reset.
-  ``top_rx_cut_link_down`` fails on ``Lane1StartsWhenClosed`` in the receive
-  buffer, and later host writes land with wrong bytes, because a request TLP
-  cut off by a link down leaves its lane open. ``top_ats_link_down_pending``
-  sees an invalidation completion that waited for posted credits at the link
-  down reach the host after link up.
+* ``top_single_write``: one function streaming 64-byte writes fills 43.4% of
+  TLP space against 97% in the simulator named in ``tools/``. The AXI
+  subordinate takes a write on 5,334 of 8,000 cycles (0.67), counted with a
+  monitor on the bridge ports that is not kept in the project. The bridge
+  itself offers one 64-byte write a cycle (``dma_line_rate`` takes 256 in 256
+  cycles). The DMA write port of the transmit queues takes the header of the
+  next TLP only once the header before it commits, which is two cycles after
+  that TLP's line was taken, so it takes two one-line TLPs in every three
+  cycles and holds the bridge's header output on the third. Even at one TLP a
+  cycle, the queues stream 20 DWs a cycle against the 30.7 DWs of TLP space.
+* ``top_ats_slow_vf``, ``top_ats_live_outstanding``, ``top_ats_parked_reset``,
+  ``top_ats_reset_behind_arid``, ``top_rx_cut_link_down`` and
+  ``top_ats_link_down_pending`` were written from the specification before the
+  designs they check landed. Their results on the integrated design are in the
+  last full run.
 
 Missed targets
 --------------
@@ -131,8 +116,10 @@ Missed targets
      - 0 ps slack
      - every unit meets except ``fdl_tx_store`` (-97.5 ps, 227 failing
        endpoints), from its ``blocked_i`` and ``wr_avoid_i`` ports through the
-       bank choice into the macro enables and the free bitmaps. Inside
-       ``fdl_tx_queues`` those inputs come from registers
+       bank choice into the macro enables and the free bitmaps (inside
+       ``fdl_tx_queues`` those inputs come from registers), and
+       ``fdl_dma_bridge`` (-305.6 ps, 265 failing endpoints, with
+       ``SYN_TIMEOUT=1200``, since the DMA write parking)
      - ``make synth-<unit>``
    * - Cycles on which ``s_axi`` takes a 64-byte write offered every cycle
      - 97%
@@ -153,12 +140,18 @@ Missed targets
 
 Targets that were met: random writes and reads filled 99.95% and 99.98% of
 TLP space (99.95% and 99.90% in Verilator, ``top_efficiency``), sustained
-512-byte writes 100.0% (``top_sustained_write``), and the dense unaligned mix
-at full rate both ways 99.76% each way with no flit lost to a full hold
-buffer and no replay, the same figures in both simulators (``top_rx_dense``). The receive gap after one uncorrectable flit
+512-byte writes 100.0% (``top_sustained_write``). With translation on for half
+of the functions, random traffic filled 100.00% dev to host and 98.31% host to
+dev (``top_efficiency_ats``) and sustained writes 99.44%
+(``top_sustained_write_ats``), both in the simulator named in ``tools/``, one
+run each. The dense unaligned mix at full rate filled 99.95% and 99.86% both
+ways, with no flit lost to a full hold
+buffer and no replay in the simulator named in ``tools/`` (``top_rx_dense``,
+missed in Verilator, see above). The receive gap after one uncorrectable flit
 was 148 cycles against 168 (``top_replay_gap``). A VF reset under traffic took
-427 cycles against 2,136 (``top_func_reset``), and 1,420 with translation on
-for half of the functions (``top_func_reset_ats``). With all 64 functions
+427 cycles against 2,136 (``top_func_reset``), and 1,426 with translation on
+for half of the functions (``top_func_reset_ats``, the simulator named in
+``tools/``, after the DMA write parking). With all 64 functions
 enabled and the other 63 at full traffic both ways, a reset of VF 37 with a
 lost completion took 7,144 cycles against 8,704 (7,196 in Verilator), and
 every other function kept at least 93.4% of its earlier bytes
@@ -236,15 +229,32 @@ Translation
   unit test (``atc_enable_clear``). The DMA bridge's side (deciding
   translation at acceptance, keeping it for every piece of a read, and not
   logging the SLVERR a second time) is not yet checked by a test.
-* The DMA bridge counts a read of a function in reset as busy until it is
-  split, also when it arrived during the reset. A read waits for every earlier
-  read with its ARID, so one queued behind another function's translation miss
-  can hold the reset for a host round trip, up to that function's translation
-  timeout, and past the reset bound. In ``top_func_reset_ats`` such reads kept
-  VF 2 busy for up to 172 cycles at a time.
-* The DMA bridge keeps 16 reads and 8 writes waiting for translation, so 32
-  translations in flight are reached from live traffic only with orphaned
-  slots (``top_ats_outstanding`` orphans 16 by a VF reset first).
+* A DMA read that misses holds every later read of its ARID, whatever their
+  function, because tags are taken in acceptance order within an ARID. A read
+  of a function in reset behind such a miss no longer counts as busy, and it
+  fails in its turn after the reset (``dma_reset_read_behind``).
+* The DMA bridge keeps its 128 write entries, their translations and their
+  order pointers in flops, about 24,000 bits, because every entry is checked
+  in every cycle. Only the 512 parked lines are in a RAM. The bridge misses
+  the clock by 305.6 ps in ``make synth-fdl_dma_bridge SYN_TIMEOUT=1200``
+  (223,840 cells, 45,657 registers), which also needs more than the default
+  600 seconds. The failing paths run from each entry's relaxed bit and settle
+  state through the 128-way pick arbiter into the pick register, and from the
+  registered AW through the AWID order table into every entry's B wait bit.
+  Each needs one more register stage (a registered ready vector that masks the
+  entry just picked, and the order-table lookups taken in the AW register's
+  cycle).
+* Invalidation completions of different functions are posted TLPs in
+  different transmit queues, which the ordering rules let pass each other, so
+  nothing keeps them in arrival order once the translation cache has handed
+  them over. On one build of the DMA write parking, ``top_ats_inv_traffic``
+  saw the completions of function 0 (tag 26) and function 1 (tag 27), handed
+  over one cycle apart in order, cross the link two cycles apart in the other
+  order. It passes on the current build.
+* A parked write keeps the translation it got before an invalidation and
+  holds that invalidation's completion until it leaves, which can be a
+  translation round trip when an earlier strict write of its function and VC
+  still misses.
 * The 512 tags (32,768 bits) sit in flops, so that a lookup and the
   invalidation walker can read different sets in the same cycle. Only the data
   RAM is a macro.
