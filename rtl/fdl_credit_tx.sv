@@ -184,8 +184,10 @@ module fdl_credit_tx
   assign pool_d = '{p_shared: p_shared, np_shared: np_shared};
 
   always_comb begin
-    logic [BorrowPtrW:0] pushes;
     logic pop;
+    logic [BorrowPtrW:0] count_left;
+    amount_t hdr_added[ClassCount];
+    amount_t data_added[ClassCount];
     credit_t delta;
     credit_t available_now;
 
@@ -211,8 +213,6 @@ module fdl_credit_tx
       if (p_shared) begin
         consumed_d[CREDIT_TYPE_HDR][CREDIT_IDX_SHARED] += 1'b1;
         consumed_d[CREDIT_TYPE_DATA][CREDIT_IDX_SHARED] += credit_t'(debit_q.p_lines);
-        borrow_hdr_d[p_idx[1:0]] += 1'b1;
-        borrow_data_d[p_idx[1:0]] += amount_t'(debit_q.p_lines);
       end else begin
         consumed_d[CREDIT_TYPE_HDR][p_idx] += 1'b1;
         consumed_d[CREDIT_TYPE_DATA][p_idx] += credit_t'(debit_q.p_lines);
@@ -222,8 +222,6 @@ module fdl_credit_tx
       if (np_shared) begin
         consumed_d[CREDIT_TYPE_HDR][CREDIT_IDX_SHARED] += 1'b1;
         consumed_d[CREDIT_TYPE_DATA][CREDIT_IDX_SHARED] += credit_t'(debit_q.np_lines);
-        borrow_hdr_d[np_idx[1:0]] += 1'b1;
-        borrow_data_d[np_idx[1:0]] += amount_t'(debit_q.np_lines);
       end else begin
         consumed_d[CREDIT_TYPE_HDR][np_idx] += 1'b1;
         consumed_d[CREDIT_TYPE_DATA][np_idx] += credit_t'(debit_q.np_lines);
@@ -231,17 +229,42 @@ module fdl_credit_tx
     end
 
     // Returns of shared headers, matched to the oldest borrow
+    // The pop and both possible borrows are summed from registers first, and
+    // the late shared decision only selects a sum, because it arrives after
+    // the subtract and compare of the dedicated credits.
     pop = (returns_q != '0) && (borrow_count_q != '0);
     if (pop) begin
-      borrow_hdr_d[borrow_fifo_q[borrow_rd_q].idx] -= 1'b1;
-      borrow_data_d[borrow_fifo_q[borrow_rd_q].idx] -= amount_t'(borrow_fifo_q[borrow_rd_q].lines);
       returns_d = returns_q - 1'b1;
     end else if (borrow_count_q == '0) begin
       // Growth of the pool, not a return
       returns_d = '0;
     end
-    pushes = (BorrowPtrW + 1)'(p_shared) + (BorrowPtrW + 1)'(np_shared);
-    borrow_count_d = borrow_count_q + pushes - (BorrowPtrW + 1)'(pop);
+    for (int unsigned idx = 0; idx < ClassCount; idx++) begin
+      amount_t hdr_left, data_left;
+      logic takes;
+      hdr_left  = borrow_hdr_q[idx];
+      data_left = borrow_data_q[idx];
+      if (pop && borrow_fifo_q[borrow_rd_q].idx == 2'(idx)) begin
+        hdr_left  = hdr_left - 1'b1;
+        data_left = data_left - amount_t'(borrow_fifo_q[borrow_rd_q].lines);
+      end
+      if (idx[0]) begin
+        takes = np_shared && np_idx[1:0] == 2'(idx);
+        data_added[idx] = data_left + amount_t'(debit_q.np_lines);
+      end else begin
+        takes = p_shared && p_idx[1:0] == 2'(idx);
+        data_added[idx] = data_left + amount_t'(debit_q.p_lines);
+      end
+      hdr_added[idx] = hdr_left + 1'b1;
+      borrow_hdr_d[idx] = takes ? hdr_added[idx] : hdr_left;
+      borrow_data_d[idx] = takes ? data_added[idx] : data_left;
+    end
+    count_left = borrow_count_q - (BorrowPtrW + 1)'(pop);
+    unique case ({p_shared, np_shared})
+      2'b00:   borrow_count_d = count_left;
+      2'b11:   borrow_count_d = count_left + (BorrowPtrW + 1)'(2);
+      default: borrow_count_d = count_left + (BorrowPtrW + 1)'(1);
+    endcase
 
     // Limits from the peer
     if (cu_limit) begin
