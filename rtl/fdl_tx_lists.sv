@@ -276,7 +276,6 @@ module fdl_tx_lists
     tail_d = tail_q;
     head_seq_d = head_seq_q;
     head_lines_d = head_lines_q;
-    p_seq_d = p_seq_q;
     pc_link_we = '{default: 1'b0};
     pc_link_addr = '{default: '0};
     pc_link_data = '{default: '0};
@@ -316,9 +315,6 @@ module fdl_tx_lists
           lines: pc_enq_q[port].lines
       };
       if (pc_enq_q[port].valid) begin
-        if (qclass == TXQ_P_STRICT || qclass == TXQ_P_RELAXED) begin
-          p_seq_d[fv] = p_seq_q[fv] + 1'b1;
-        end
         pc_link_we[port] = nonempty_q[qclass][fv] && !popped_last;
       end
     end
@@ -371,6 +367,21 @@ module fdl_tx_lists
           end
         end
       end
+    end
+  end
+
+  // Posted order numbers
+  // Every queue decodes its own bump from the enqueue ports, because an
+  // indexed write through the wide function mux did not meet the clock.
+  always_comb begin
+    for (int unsigned queue = 0; queue < NumFv; queue++) begin
+      logic bump;
+      bump = 1'b0;
+      for (int unsigned port = 0; port < NumPcEnq; port++) begin
+        bump |= pc_enq_q[port].valid && pc_enq_q[port].fv == FvIdxW'(queue) &&
+            (pc_enq_q[port].qclass == TXQ_P_STRICT || pc_enq_q[port].qclass == TXQ_P_RELAXED);
+      end
+      p_seq_d[queue] = bump ? p_seq_q[queue] + 1'b1 : p_seq_q[queue];
     end
   end
 
