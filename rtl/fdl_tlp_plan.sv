@@ -126,6 +126,7 @@ module fdl_tlp_plan
   logic shift, load_cur, load_nxt;
   logic cur_valid_shifted, nxt_valid_shifted;
   logic [1:0] cur_pops, nxt_pops;
+  logic cur_pop_one, cur_pop_two, nxt_pop_one, nxt_pop_two;
   offer_t [1:0] offer;
   logic [1:0] offer_go;
   unpack_lane_e [1:0] offer_lane;
@@ -208,6 +209,8 @@ module fdl_tlp_plan
     logic [TICKET_W-1:0] ticket;
     logic [1:0] offer_ok;
     logic [1:0] offer_engine;
+    logic [1:0] offer_holds;
+    logic hold_cur;
 
     held   = '0;
     ticket = '0;
@@ -223,6 +226,10 @@ module fdl_tlp_plan
     target_free = {both_free, any_free};
     offer_engine[0] = engine_q[0].open;
     offer_engine[1] = 1'b1;
+    for (int c = 0; c < 2; c++) begin
+      offer_holds[c] = !offer[c].drop && (offer[c].meta.beats != BEATS_W'(1)) &&
+          (offer[c].line1 < FlitEnd);
+    end
 
     for (int c = 0; c < 2; c++) begin
       offer_lane[c] = LANE_NONE;
@@ -311,13 +318,33 @@ module fdl_tlp_plan
     // The current flit leaves once no start and no engine needs it. Every
     // start of the flit is popped when it has none, when its one start is
     // offer 0, or when its two starts are both offers.
-    shift = cur_valid_q && (!cur_more_q[0] || (!cur_more_q[1] && offer_go[0]) ||
-                            (!cur_more_q[2] && offer_go[1]));
+    // Each engine's hold on the current flit is compared before the engine
+    // update is chosen, so that the late offer grants only select a flag.
+    hold_cur = 1'b0;
     for (int e = 0; e < int'(NumEngines); e++) begin
-      if (engine_d[e].open && engine_d[e].line < FlitEnd) begin
-        shift = 1'b0;
+      if (engine_go[e]) begin
+        hold_cur |= (engine_q[e].beats != BEATS_W'(1)) &&
+            ((engine_q[e].line + win_pos_t'(LINE_DW)) < FlitEnd);
+      end else if (engine_q[e].open) begin
+        hold_cur |= engine_q[e].line < FlitEnd;
+      end else begin
+        for (int c = 0; c < 2; c++) begin
+          hold_cur |= offer_go[c] && (offer_engine[c] == e[0]) && offer_holds[c];
+        end
       end
     end
+    shift = cur_valid_q && !hold_cur && (!cur_more_q[0] || (!cur_more_q[1] && offer_go[0]) ||
+                                         (!cur_more_q[2] && offer_go[1]));
+
+    // Pops as one-hot selects
+    // An offer comes from the current flit exactly when its count flag is
+    // set, and offer 1 goes only with offer 0.
+    cur_pop_two = offer_go[1] && cur_more_q[1];
+    cur_pop_one = offer_go[0] && cur_more_q[0] && !cur_pop_two;
+    nxt_pop_two = offer_go[1] && !cur_more_q[0];
+    nxt_pop_one = (offer_go[0] && !cur_more_q[0] && !offer_go[1]) ||
+        (offer_go[1] && cur_more_q[0] && !cur_more_q[1]);
+
     if (shift) begin
       for (int e = 0; e < int'(NumEngines); e++) begin
         engine_d[e].line = engine_d[e].line - FlitEnd;
@@ -396,17 +423,28 @@ module fdl_tlp_plan
   // An empty current flit takes the list whether or not it is loaded, because
   // its starts are read only while it is valid. That leaves the late shift
   // as the last choice.
+  // Every popped list is formed from registers, and the grants pick one.
+  start_list_t cur_less_one, cur_less_two, nxt_less_one, nxt_less_two;
+  start_list_t cur_kept, nxt_kept;
+
+  assign cur_less_one = pop_starts(cur_patched, 2'd1);
+  assign cur_less_two = pop_starts(cur_patched, 2'd2);
+  assign nxt_less_one = pop_starts(nxt_starts_q, 2'd1);
+  assign nxt_less_two = pop_starts(nxt_starts_q, 2'd2);
+  assign cur_kept = cur_pop_two ? cur_less_two : cur_pop_one ? cur_less_one : cur_patched;
+  assign nxt_kept = nxt_pop_two ? nxt_less_two : nxt_pop_one ? nxt_less_one : nxt_starts_q;
+
   always_ff @(posedge clk_i) begin
     if (shift) begin
-      cur_starts_q <= nxt_valid_q ? pop_starts(nxt_starts_q, nxt_pops) : list_in.starts;
+      cur_starts_q <= nxt_valid_q ? nxt_kept : list_in.starts;
     end else begin
-      cur_starts_q <= cur_valid_q ? pop_starts(cur_patched, cur_pops) : list_in.starts;
+      cur_starts_q <= cur_valid_q ? cur_kept : list_in.starts;
     end
     if (load_nxt) begin
       nxt_starts_q    <= list_in.starts;
       nxt_prev_meta_q <= list_in.prev_meta;
     end else begin
-      nxt_starts_q <= pop_starts(nxt_starts_q, nxt_pops);
+      nxt_starts_q <= nxt_kept;
     end
   end
 
@@ -441,6 +479,8 @@ module fdl_tlp_plan
   `FDL_ASSERT(
       CountFlagsMatch,
       cur_more_q == {cur_count_q > START_COUNT_W'(2), cur_count_q > START_COUNT_W'(1), cur_count_q != '0} && nxt_more_q == {nxt_count_q > START_COUNT_W'(1), nxt_count_q != '0})
+  `FDL_ASSERT(PopSelectsMatch,
+              cur_pops == {cur_pop_two, cur_pop_one} && nxt_pops == {nxt_pop_two, nxt_pop_one})
   `FDL_ASSERT_KNOWN(PlanKnown, plan_q[0].valid)
   `FDL_COVER(TwoStartsInCycle, plan_q[0].valid && plan_q[1].valid && plan_q[0].sop && plan_q[1].sop)
   `FDL_COVER(TwoOpenTlps, engine_q[0].open && engine_q[1].open)

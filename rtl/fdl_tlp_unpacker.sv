@@ -241,17 +241,21 @@ module fdl_tlp_unpacker
 
   // The peer paid credits for a dropped posted or non-posted TLP, so they go
   // back as if the receive buffer had freed it
+  // Only a planned drop frees credits, so the header is taken from its slot
+  // and not through the link-down choice of the error log.
   always_comb begin
     tlp_class_e drop_class;
-    drop_class = tlp_class(err_d.hdr.tlp_type);
+    tlp_hdr_t drop_hdr;
+    drop_hdr = slot_hdr[drop_slot];
+    drop_class = tlp_class(drop_hdr.tlp_type);
     credit_free_d = '0;
-    if (err_d.valid && err_d.code == ERR_MALFORMED && !overfull_event &&
+    if (!link_down_i && (plan_q[0].drop || plan_q[1].drop) &&
         (drop_class == CLASS_P || drop_class == CLASS_NP)) begin
       credit_free_d.valid = 1'b1;
       credit_free_d.is_np = (drop_class == CLASS_NP);
-      credit_free_d.vc = err_d.hdr.vc;
-      credit_free_d.shared = err_d.hdr.sh;
-      credit_free_d.lines = tlp_num_lines(err_d.hdr);
+      credit_free_d.vc = drop_hdr.vc;
+      credit_free_d.shared = drop_hdr.sh;
+      credit_free_d.lines = tlp_num_lines(drop_hdr);
     end
   end
 
