@@ -335,7 +335,8 @@ in flight. The eligible bit keeps three of the largest TLPs (12 lines) in
 reserve and up to two picks (8 lines) are in flight, so one posted class
 streaming alone needs about 202 lines. The reset partition therefore gives
 every class a small dedicated share and lets any one class borrow the whole
-shared pool.
+shared pool. The borrow counters are summed before the shared decision
+selects one, which adds no cycle, so these figures hold as they are.
 
 .. list-table:: Reset partition
    :header-rows: 1

@@ -109,7 +109,10 @@ Missed targets
      - every unit meets except ``fdl_tx_store`` (-97.5 ps, 227 failing
        endpoints), from its ``blocked_i`` and ``wr_avoid_i`` ports through the
        bank choice into the macro enables and the free bitmaps. Inside
-       ``fdl_tx_queues`` those inputs come from registers
+       ``fdl_tx_queues`` those inputs come from registers. ``fdl_rx_buffer``
+       meets at low effort (118.0 ps) but misses at medium effort (-70.3 ps,
+       912 failing endpoints) on a receive engine's head register, from the
+       head through the dispatch pop into the load of the whole head
      - ``make synth-<unit>``
    * - TLP-space efficiency, one function streaming 64-byte writes
      - 97%
