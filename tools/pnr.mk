@@ -1,0 +1,120 @@
+# Layout of each unit: gatesyn, then the ORFS flow on laypnr, then eqcheck against the RTL
+#
+# make pnr            every unit of PNR_UNITS, then a table of all of them
+# make pnr-NAME       one unit of syn/units.mk
+
+LAYPNR ?= laypnr
+PNR_BUILD_DIR := $(BUILD_DIR)/pnr
+PNR_CONFIG := syn/pnr/config.mk
+PNR_SDC := syn/pnr/constraints.sdc
+PNR_REPORT_TCL := syn/pnr/report.tcl
+PNR_CHECK := syn/pnr/check_reports.sh
+PNR_CORES ?= 3
+PNR_SYN_EFFORT ?= medium
+PNR_EQ_WALL ?= 3600
+
+# The units that fdl_top instantiates. The transmit queue parts and the CRC are
+# laid out inside their parents (fdl_tx_queues, fdl_flit_framer and fdl_rx_flit_checker).
+PNR_UNITS ?= fdl_link_ctrl fdl_func_manager fdl_credit_manager fdl_err_unit fdl_replay_buffer \
+  fdl_msg_port fdl_dma_bridge fdl_flit_framer fdl_axi_mgr fdl_rx_flit_checker fdl_flit_packer \
+  fdl_cpl_tracker fdl_rx_buffer fdl_tlp_unpacker fdl_atc fdl_tx_queues
+
+PNR_CELL_LIBS := $(SYN_CELL_LIBS)
+PNR_MACRO_LIBS := $(SYN_MACRO_LIBS)
+PNR_PHYSICAL_CELLS := TAPCELL_ASAP7_75t_R FILLERxp5_ASAP7_75t_R FILLER_ASAP7_75t_R \
+  DECAPx1_ASAP7_75t_R DECAPx2_ASAP7_75t_R DECAPx4_ASAP7_75t_R DECAPx6_ASAP7_75t_R \
+  DECAPx10_ASAP7_75t_R
+
+pnr_abs = $(abspath $(1))
+
+# Arguments: unit folder, unit
+pnr_synth = FDL_SYN_DIR=$(call pnr_abs,syn) $(GATESYN) --top $(2) \
+  $(foreach lib,$(PNR_CELL_LIBS) $(PNR_MACRO_LIBS),--lib $(lib)) \
+  $(foreach pattern,$(SYN_DONT_USE),--dont-use '$(pattern)') \
+  --sdc $(PNR_SDC) --sdc-dir $(call pnr_abs,syn) --same-polarity \
+  $(foreach reset,$(or $(SYN_UNIT_RESETS_$(2)),rst_ni),--reset $(reset)) \
+  --threads $(PNR_CORES) --effort $(PNR_SYN_EFFORT) --stages $(1)/eq/in/stages \
+  --stat $(1)/synth/cells.txt -o $(1)/synth/netlist.v -D FDL_MACROS -f $(1)/$(2).f
+
+pnr_ref = $(GATESYN) ref --top $(2) \
+  $(foreach lib,$(PNR_CELL_LIBS) $(PNR_MACRO_LIBS),--lib $(lib)) \
+  --findings $(1)/eq/findings.txt -o $(1)/eq/in/ref.v -D FDL_MACROS -f $(1)/$(2).f
+
+pnr_results = $(call pnr_abs,$(1))/flow/results/asap7/$(2)/base
+
+# Synthesis leaves 1_2_yosys.v and 1_2_yosys.sdc, and -o keeps the flow from
+# running its own synthesis over them.
+pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(call pnr_abs,$(PNR_CONFIG)) FDL_UNIT=$(2) \
+  FDL_NETLIST=$(call pnr_abs,$(1))/synth/netlist.v WORK_HOME=$(call pnr_abs,$(1))/flow \
+  OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) \
+  -o $(call pnr_results,$(1),$(2))/1_2_yosys.v -o $(call pnr_results,$(1),$(2))/1_2_yosys.sdc \
+  finish
+
+# Timing at both corners and the routing counts, read by the check script
+pnr_report = FDL_RESULTS=$(call pnr_results,$(1),$(2)) FDL_REPORT_DIR=$(call pnr_abs,$(1))/report \
+  FDL_CELL_LIBS_WC='$(PNR_WC_LIBS)' FDL_CELL_LIBS_BC='$(PNR_BC_LIBS)' \
+  FDL_MACRO_LIBS='$(PNR_MACRO_LIBS)' FDL_PLATFORM=$(FLOW_HOME)/platforms/asap7 \
+  $(LAYPNR) -exit $(PNR_REPORT_TCL)
+
+ASAP7_FF_LIBS := $(subst _SS_,_FF_,$(SYN_CELL_LIBS))
+PNR_WC_LIBS := $(SYN_CELL_LIBS)
+PNR_BC_LIBS := $(ASAP7_FF_LIBS)
+
+comma := ,
+pnr_quoted = $(subst $(eval) ,$(comma) ,$(foreach word,$(1),'$(word)'))
+pnr_clocks = $(if $(filter preset_ni,$(SYN_UNIT_RESETS_$(1))),clk_i pclk_i,clk_i)
+
+# Arguments: unit. One line of the job file a word.
+pnr_eq_job = "input_paths:" \
+  "  - ['in/ref.v', 'in/ref.v.boxes']" \
+  "  - ['in/routed.v', 'in/ref.v.boxes']" \
+  "verilog_design1_top: '$(1)'" \
+  "verilog_design2_top: '$(1)'" \
+  "liberty_files: [$(call pnr_quoted,$(PNR_CELL_LIBS) $(PNR_MACRO_LIBS))]" \
+  "mode: replace" \
+  "golden_x: free" \
+  "coarse_cells: true" \
+  "clock: [$(call pnr_quoted,$(call pnr_clocks,$(1)))]" \
+  $(if $(filter pclk_i,$(call pnr_clocks,$(1))),"control_rule: off") \
+  "ignored_cells: [$(call pnr_quoted,$(PNR_PHYSICAL_CELLS))]" \
+  "hints: ['in/stages']" \
+  "budget_wall_s: $(PNR_EQ_WALL)" \
+  "report_json: 'report.json'" \
+  "log_file: 'eqcheck.log'"
+
+.PHONY: pnr
+
+pnr-%:
+	$(if $(SYN_UNIT_SOURCES_$*),,$(error pnr-$*: $* is no unit of syn/units.mk))
+	@test -d "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set" >&2; exit 2; }
+	@rm -rf $(PNR_BUILD_DIR)/$*
+	@mkdir -p $(PNR_BUILD_DIR)/$*/synth $(PNR_BUILD_DIR)/$*/eq/in $(PNR_BUILD_DIR)/$*/report \
+	  $(call pnr_results,$(PNR_BUILD_DIR)/$*,$*)
+	@printf '%s\n' $(SYN_BASE_SOURCES) $(SYN_UNIT_SOURCES_$*) > $(PNR_BUILD_DIR)/$*/$*.f
+	@echo "pnr $*: synthesis"
+	@$(call pnr_synth,$(PNR_BUILD_DIR)/$*,$*) > $(PNR_BUILD_DIR)/$*/synth/synth.log 2>&1 || \
+	  { tail -n 20 $(PNR_BUILD_DIR)/$*/synth/synth.log; exit 1; }
+	@cp $(PNR_BUILD_DIR)/$*/synth/netlist.v $(call pnr_results,$(PNR_BUILD_DIR)/$*,$*)/1_2_yosys.v
+	@cp $(PNR_SDC) $(call pnr_results,$(PNR_BUILD_DIR)/$*,$*)/1_2_yosys.sdc
+	@echo "pnr $*: layout"
+	@FDL_SYN_DIR=$(call pnr_abs,syn) $(call pnr_flow,$(PNR_BUILD_DIR)/$*,$*) \
+	  > $(PNR_BUILD_DIR)/$*/flow.log 2>&1 || { tail -n 30 $(PNR_BUILD_DIR)/$*/flow.log; \
+	  echo "pnr $*: the flow stopped, see $(PNR_BUILD_DIR)/$*/flow.log" >&2; }
+	@echo "pnr $*: reports"
+	@-$(call pnr_report,$(PNR_BUILD_DIR)/$*,$*) > $(PNR_BUILD_DIR)/$*/report/report.log 2>&1
+	@echo "pnr $*: equivalence"
+	@-$(call pnr_ref,$(PNR_BUILD_DIR)/$*,$*) > $(PNR_BUILD_DIR)/$*/eq/ref.log 2>&1
+	@-cp $(call pnr_results,$(PNR_BUILD_DIR)/$*,$*)/6_final.v $(PNR_BUILD_DIR)/$*/eq/in/routed.v
+	@printf '%s\n' $(call pnr_eq_job,$*) > $(PNR_BUILD_DIR)/$*/eq/job.yaml
+	@cd $(PNR_BUILD_DIR)/$* && cd "$$(realpath eq)" && \
+	  { $(EQCHECK) --config job.yaml > run.log 2>&1; echo $$? > exit_status; }
+	@$(PNR_CHECK) $(PNR_BUILD_DIR)/$* $*
+
+# A unit that misses does not stop the others, and the table shows them all
+pnr:
+	@-for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) pnr-$$unit; \
+	done
+	@echo
+	@$(PNR_CHECK) --table $(PNR_BUILD_DIR) $(PNR_UNITS) | tee $(PNR_BUILD_DIR)/units.txt
