@@ -97,6 +97,7 @@ sim_fail_pattern_verilator := ^(\[[0-9]+\] )?%(Error|Fatal)|Assertion failed
 include tools/tools.mk
 include tools/synth.mk
 include tools/mutants.mk
+include tools/pnr.mk
 
 .PHONY: help lint test elab model clean
 
