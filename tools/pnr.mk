@@ -118,3 +118,63 @@ pnr:
 	done
 	@echo
 	@$(PNR_CHECK) --table $(PNR_BUILD_DIR) $(PNR_UNITS) | tee $(PNR_BUILD_DIR)/units.txt
+
+# Gate-level runs of the synthesized fdl_top in Poppy, four states from X, cells
+# from the platform's models without their specify blocks
+#
+# make gates-test     one top-level test (GATE_TEST) on the netlist of make synth
+# make gates-reset    every control output known after reset from X
+
+GATE_DIR := $(BUILD_DIR)/gates
+GATE_NETLIST ?= $(SYN_BUILD_DIR)/$(SYN_TOP)/netlist.v
+GATE_TEST ?= top_link_config
+GATE_TIMEOUT ?= 7200
+GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CELL_MODELS = $(wildcard $(GATE_CELL_DIR)/*_RVT_*.v) $(GATE_CELL_DIR)/empty.v
+GATE_POPPY_FLAGS := --threads 1 --stop-after-errors 10 --status-ended -nospecify
+
+# Packages and the macro models under the netlist. The testbench's own cover
+# module is left out, because it binds to signals inside the units.
+define gate_file_list
+	@mkdir -p $(GATE_DIR)
+	@test -s $(GATE_NETLIST) || { echo "gates: $(GATE_NETLIST) is missing, run make synth" >&2; exit 2; }
+	@{ grep -E '^\+incdir\+|_pkg\.sv$$' rtl/fdl_top.f; \
+	   printf '%s\n' $(wildcard dv/models/*.sv) $(GATE_CELL_MODELS) $(GATE_NETLIST); } > $(GATE_DIR)/design.f
+endef
+
+.PHONY: gates-test gates-reset
+
+gates-test:
+	$(gate_file_list)
+	@{ echo "-f $(GATE_DIR)/design.f"; \
+	   grep -v -E '^-f rtl/fdl_top\.f$$|fdl_tb_cover\.sv$$' dv/top/tb_fdl_top.f; } > $(GATE_DIR)/tb_fdl_top.f
+	@line=$$(awk -v name=$(GATE_TEST) '$$1 == name' $(TEST_LISTS)); \
+	test -n "$$line" || { echo "gates: no test $(GATE_TEST)" >&2; exit 2; }; \
+	set -- $$line; shift 3; \
+	echo "gates $(GATE_TEST)"; \
+	timeout $(GATE_TIMEOUT) $(POPPY) sim $(GATE_POPPY_FLAGS) --status $(GATE_DIR)/$(GATE_TEST).status \
+	  -f $(GATE_DIR)/tb_fdl_top.f --top tb_fdl_top --seed 1 +test_name=$(GATE_TEST) "$$@" \
+	  > $(GATE_DIR)/$(GATE_TEST).log 2>&1; status=$$?; \
+	if [[ $$status -eq 0 ]] && ! grep -q -E '^(ERROR|FATAL):' $(GATE_DIR)/$(GATE_TEST).log && \
+	   grep -q "TEST PASSED: $(GATE_TEST)" $(GATE_DIR)/$(GATE_TEST).log; then \
+	  echo PASS > $(GATE_DIR)/$(GATE_TEST).result; \
+	else \
+	  echo FAIL > $(GATE_DIR)/$(GATE_TEST).result; tail -n 20 $(GATE_DIR)/$(GATE_TEST).log; \
+	  echo "gates: $(GATE_TEST) failed with status $$status (124 is the time limit)" >&2; exit 1; \
+	fi
+	@echo "gates $(GATE_TEST): PASS"
+
+gates-reset:
+	$(gate_file_list)
+	@echo "gates reset"
+	@timeout $(GATE_TIMEOUT) $(POPPY) sim $(GATE_POPPY_FLAGS) --status $(GATE_DIR)/gate_reset.status \
+	  -f $(GATE_DIR)/design.f syn/pnr/tb_gate_reset.sv --top tb_gate_reset --seed 1 \
+	  > $(GATE_DIR)/gate_reset.log 2>&1; status=$$?; \
+	if [[ $$status -eq 0 ]] && ! grep -q -E '^(ERROR|FATAL):' $(GATE_DIR)/gate_reset.log && \
+	   grep -q "TEST PASSED: gate_reset" $(GATE_DIR)/gate_reset.log; then \
+	  echo PASS > $(GATE_DIR)/gate_reset.result; \
+	else \
+	  echo FAIL > $(GATE_DIR)/gate_reset.result; tail -n 20 $(GATE_DIR)/gate_reset.log; \
+	  echo "gates: the reset check failed with status $$status (124 is the time limit)" >&2; exit 1; \
+	fi
+	@echo "gates reset: PASS"
