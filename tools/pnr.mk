@@ -28,10 +28,10 @@ PNR_PHYSICAL_CELLS := TAPCELL_ASAP7_75t_R FILLERxp5_ASAP7_75t_R FILLER_ASAP7_75t
 pnr_abs = $(abspath $(1))
 
 # Arguments: unit folder, unit
-pnr_synth = FDL_SYN_DIR=$(call pnr_abs,syn) $(GATESYN) --top $(2) \
+pnr_synth = $(GATESYN) --top $(2) \
   $(foreach lib,$(PNR_CELL_LIBS) $(PNR_MACRO_LIBS),--lib $(lib)) \
   $(foreach pattern,$(SYN_DONT_USE),--dont-use '$(pattern)') \
-  --sdc $(PNR_SDC) --sdc-dir $(call pnr_abs,syn) --same-polarity \
+  --sdc $(PNR_SDC) --same-polarity \
   $(foreach reset,$(or $(SYN_UNIT_RESETS_$(2)),rst_ni),--reset $(reset)) \
   --threads $(PNR_CORES) --effort $(PNR_SYN_EFFORT) --stages $(1)/eq/in/stages \
   --stat $(1)/synth/cells.txt -o $(1)/synth/netlist.v -D FDL_MACROS -f $(1)/$(2).f
@@ -43,11 +43,12 @@ pnr_ref = $(GATESYN) ref --top $(2) \
 pnr_results = $(call pnr_abs,$(1))/flow/results/asap7/$(2)/base
 
 # Synthesis leaves 1_2_yosys.v and 1_2_yosys.sdc, and -o keeps the flow from
-# running its own synthesis over them.
+# running its own synthesis over them. The virtual clocks of the port delays
+# follow the unit's clock tree from the floorplan on.
 pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(call pnr_abs,$(PNR_CONFIG)) FDL_UNIT=$(2) \
   FDL_NETLIST=$(call pnr_abs,$(1))/synth/netlist.v WORK_HOME=$(call pnr_abs,$(1))/flow \
-  OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) \
+  OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) PRE_FLOORPLAN_TCL=$(call pnr_abs,tools/pnr_follow_clocks.tcl) \
   -o $(call pnr_results,$(1),$(2))/1_2_yosys.v -o $(call pnr_results,$(1),$(2))/1_2_yosys.sdc \
   finish
 
@@ -98,7 +99,7 @@ pnr-%:
 	@cp $(PNR_BUILD_DIR)/$*/synth/netlist.v $(call pnr_results,$(PNR_BUILD_DIR)/$*,$*)/1_2_yosys.v
 	@cp $(PNR_SDC) $(call pnr_results,$(PNR_BUILD_DIR)/$*,$*)/1_2_yosys.sdc
 	@echo "pnr $*: layout"
-	@FDL_SYN_DIR=$(call pnr_abs,syn) $(call pnr_flow,$(PNR_BUILD_DIR)/$*,$*) \
+	@$(call pnr_flow,$(PNR_BUILD_DIR)/$*,$*) \
 	  > $(PNR_BUILD_DIR)/$*/flow.log 2>&1 || { tail -n 30 $(PNR_BUILD_DIR)/$*/flow.log; \
 	  echo "pnr $*: the flow stopped, see $(PNR_BUILD_DIR)/$*/flow.log" >&2; }
 	@echo "pnr $*: reports"
