@@ -2,7 +2,6 @@
 # FDL_NETLIST, the synthesized netlist of that unit.
 
 FDL_PNR_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
-export FDL_SYN_DIR := $(abspath $(FDL_PNR_DIR)/..)
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(FDL_UNIT)

@@ -1,12 +1,94 @@
-# Layout constraints of every unit: the synthesis clocks and port budgets, with
-# resets timed from clock tree synthesis on
+# Layout constraints of every unit and of fdl_top. Times are in ps.
 
-set env(FDL_TIME_RESETS) 1
-source $::env(FDL_SYN_DIR)/fdl.sdc
+set core_period 2083
+set apb_period 10000
 
-# Until the clock tree is built the reset nets are unbuffered, so their
-# recovery and removal checks are cut here and restored by time_resets.tcl.
-# Paths from a reset into register data pins stay timed.
+# Port budgets, as in synthesis: the far side of every port is registered
+set core_in_max 420
+set core_in_min 40
+set core_out_max 420
+set core_out_min 20
+set apb_in_max 2000
+set apb_in_min 100
+set apb_out_max 2000
+set apb_out_min 50
+
+set setup_uncertainty 50
+set hold_uncertainty 15
+
+set driving_cell BUFx2_ASAP7_75t_R
+set port_load 3.0
+
+# Clocks
+#
+# Port delays count from a virtual clock of each domain. The flow gives it the
+# latency of the unit's own tree once that exists, because the registers on
+# the far side of a port hang on the same tree in the assembled block.
+create_clock -name clk_i -period $core_period [get_ports -quiet clk_i]
+create_clock -name clk_i_port -period $core_period
+set core_clocks [get_clocks {clk_i clk_i_port}]
+
+set has_apb_clock [expr {[llength [get_ports -quiet pclk_i]] > 0}]
+if {$has_apb_clock} {
+  create_clock -name pclk_i -period $apb_period [get_ports pclk_i]
+  create_clock -name pclk_i_port -period $apb_period
+  set_clock_groups -asynchronous -group $core_clocks -group [get_clocks {pclk_i pclk_i_port}]
+}
+
+set_clock_uncertainty -setup $setup_uncertainty [all_clocks]
+set_clock_uncertainty -hold $hold_uncertainty [all_clocks]
+
+# Ports by domain
+set apb_names {^(psel_i|penable_i|pwrite_i|paddr_i|pwdata_i|pstrb_i|pprot_i|prdata_o|pready_o|pslverr_o|preset_ni)(\[|$)}
+set core_inputs {}
+set apb_inputs {}
+set core_outputs {}
+set apb_outputs {}
+
+foreach port [all_inputs -no_clocks] {
+  set name [get_full_name $port]
+  if {$has_apb_clock && [regexp $apb_names $name]} {
+    lappend apb_inputs $port
+  } else {
+    lappend core_inputs $port
+  }
+}
+foreach port [all_outputs] {
+  if {$has_apb_clock && [regexp $apb_names [get_full_name $port]]} {
+    lappend apb_outputs $port
+  } else {
+    lappend core_outputs $port
+  }
+}
+
+# Delays
+if {[llength $core_inputs] > 0} {
+  set_input_delay -clock clk_i_port -max $core_in_max $core_inputs
+  set_input_delay -clock clk_i_port -min $core_in_min $core_inputs
+  set_driving_cell -lib_cell $driving_cell $core_inputs
+}
+if {[llength $core_outputs] > 0} {
+  set_output_delay -clock clk_i_port -max $core_out_max $core_outputs
+  set_output_delay -clock clk_i_port -min $core_out_min $core_outputs
+  set_load $port_load $core_outputs
+}
+if {[llength $apb_inputs] > 0} {
+  set_input_delay -clock pclk_i_port -max $apb_in_max $apb_inputs
+  set_input_delay -clock pclk_i_port -min $apb_in_min $apb_inputs
+  set_driving_cell -lib_cell $driving_cell $apb_inputs
+}
+if {[llength $apb_outputs] > 0} {
+  set_output_delay -clock pclk_i_port -max $apb_out_max $apb_outputs
+  set_output_delay -clock pclk_i_port -min $apb_out_min $apb_outputs
+  set_load $port_load $apb_outputs
+}
+
+# Resets
+#
+# Both resets are released on their own clock outside the block. Until the
+# clock tree is built their nets are unbuffered, so the recovery and removal
+# checks are cut here and restored by time_resets.tcl. Paths from a reset into
+# register data pins stay timed.
 foreach reset_port {rst_ni preset_ni} {
   if {[llength [get_ports -quiet $reset_port]] > 0 &&
       [llength [all_registers -async_pins]] > 0} {
