@@ -13,9 +13,10 @@ PNR_CORES ?= 3
 PNR_SYN_EFFORT ?= medium
 PNR_EQ_WALL ?= 3600
 
-# The units that fdl_top instantiates. The transmit queue parts and the CRC are
-# laid out inside their parents (fdl_tx_queues, fdl_flit_framer and fdl_rx_flit_checker).
-PNR_UNITS ?= fdl_link_ctrl fdl_func_manager fdl_credit_manager fdl_err_unit fdl_replay_buffer \
+# The units that fdl_top instantiates, smallest first. The transmit queue parts and
+# the CRC are laid out inside their parents (fdl_tx_queues, fdl_flit_framer and
+# fdl_rx_flit_checker).
+PNR_UNITS ?= fdl_link_ctrl fdl_replay_buffer fdl_func_manager fdl_credit_manager fdl_err_unit \
   fdl_msg_port fdl_dma_bridge fdl_flit_framer fdl_axi_mgr fdl_rx_flit_checker fdl_flit_packer \
   fdl_cpl_tracker fdl_rx_buffer fdl_tlp_unpacker fdl_atc fdl_tx_queues
 
