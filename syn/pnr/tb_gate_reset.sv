@@ -1,5 +1,8 @@
 // Gate-level reset check of fdl_top: every control output known after reset from X
 module tb_gate_reset;
+  timeunit 1ps;
+  timeprecision 1ps;
+
   import fdl_pkg::*;
 
   localparam time CorePeriod = 2083ps;
