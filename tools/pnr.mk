@@ -44,12 +44,11 @@ pnr_ref = $(GATESYN) ref --top $(2) \
 pnr_results = $(call pnr_abs,$(1))/flow/results/asap7/$(2)/base
 
 # Synthesis leaves 1_2_yosys.v and 1_2_yosys.sdc, and -o keeps the flow from
-# running its own synthesis over them. The virtual clocks of the port delays
-# follow the unit's clock tree from the floorplan on.
+# running its own synthesis over them.
 pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(call pnr_abs,$(PNR_CONFIG)) FDL_UNIT=$(2) \
   FDL_NETLIST=$(call pnr_abs,$(1))/synth/netlist.v WORK_HOME=$(call pnr_abs,$(1))/flow \
-  OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) PRE_FLOORPLAN_TCL=$(call pnr_abs,tools/pnr_follow_clocks.tcl) \
+  OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) \
   -o $(call pnr_results,$(1),$(2))/1_2_yosys.v -o $(call pnr_results,$(1),$(2))/1_2_yosys.sdc \
   finish
 
