@@ -52,10 +52,10 @@ check_unit() {
   [[ -n $drc ]] || misses+=("no DRC count in the router's metrics")
   [[ ${drc:-1} == 0 ]] || misses+=("${drc:-?} router DRC violations")
 
-  # Every clock of the unit and its ports, and the reset checks wherever a register has a clear or preset
-  local groups=(clk_i clk_i_port)
+  # Every clock of the unit, and the reset checks wherever a register has a clear or preset
+  local groups=(clk_i)
   if [[ -s $results/6_final.v ]] && grep -q -E '^[[:space:]]*input[[:space:]].*\bpclk_i\b' "$results/6_final.v"; then
-    groups+=(pclk_i pclk_i_port)
+    groups+=(pclk_i)
   fi
   [[ ${async_pins:-0} -gt 0 ]] && groups+=(asynchronous)
 

@@ -24,6 +24,10 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Pins on every track, because the wide units have more pins than every second
+# track of their die edge holds
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
 # Resets stay cut until the clock tree is built, then this hook times them
 export POST_CTS_TCL = $(FDL_PNR_DIR)/time_resets.tcl
 

@@ -20,23 +20,38 @@ set driving_cell BUFx2_ASAP7_75t_R
 set port_load 3.0
 
 # Clocks
-#
-# Port delays count from a virtual clock of each domain. The flow gives it the
-# latency of the unit's own tree once that exists, because the registers on
-# the far side of a port hang on the same tree in the assembled block.
 create_clock -name clk_i -period $core_period [get_ports -quiet clk_i]
-create_clock -name clk_i_port -period $core_period
-set core_clocks [get_clocks {clk_i clk_i_port}]
-
 set has_apb_clock [expr {[llength [get_ports -quiet pclk_i]] > 0}]
 if {$has_apb_clock} {
   create_clock -name pclk_i -period $apb_period [get_ports pclk_i]
-  create_clock -name pclk_i_port -period $apb_period
-  set_clock_groups -asynchronous -group $core_clocks -group [get_clocks {pclk_i pclk_i_port}]
+  set_clock_groups -asynchronous -group [get_clocks clk_i] -group [get_clocks pclk_i]
 }
 
 set_clock_uncertainty -setup $setup_uncertainty [all_clocks]
 set_clock_uncertainty -hold $hold_uncertainty [all_clocks]
+
+# Port delays count from the clock at one register of the domain, because the
+# registers on the far side of a port hang on the same tree in the assembled
+# block. Without a reference the whole insertion delay of the unit's tree,
+# about 300 ps at the slow corner, would fall on the hold side of every input.
+# Before the tree exists the reference is the ideal clock.
+proc port_reference {clock} {
+  set names {}
+  foreach pin [all_registers -edge_triggered -clock_pins -clock [get_clocks $clock]] {
+    if {![string match fake* [get_property [get_cells -of_objects $pin] ref_name]]} {
+      lappend names [get_full_name $pin]
+    }
+  }
+  if {[llength $names] == 0} {
+    return {}
+  }
+  return [list -reference_pin [get_pins [lindex [lsort $names] 0]]]
+}
+set core_reference [port_reference clk_i]
+set apb_reference {}
+if {$has_apb_clock} {
+  set apb_reference [port_reference pclk_i]
+}
 
 # Ports by domain
 set apb_names {^(psel_i|penable_i|pwrite_i|paddr_i|pwdata_i|pstrb_i|pprot_i|prdata_o|pready_o|pslverr_o|preset_ni)(\[|$)}
@@ -63,23 +78,23 @@ foreach port [all_outputs] {
 
 # Delays
 if {[llength $core_inputs] > 0} {
-  set_input_delay -clock clk_i_port -max $core_in_max $core_inputs
-  set_input_delay -clock clk_i_port -min $core_in_min $core_inputs
+  set_input_delay -clock clk_i {*}$core_reference -max $core_in_max $core_inputs
+  set_input_delay -clock clk_i {*}$core_reference -min $core_in_min $core_inputs
   set_driving_cell -lib_cell $driving_cell $core_inputs
 }
 if {[llength $core_outputs] > 0} {
-  set_output_delay -clock clk_i_port -max $core_out_max $core_outputs
-  set_output_delay -clock clk_i_port -min $core_out_min $core_outputs
+  set_output_delay -clock clk_i {*}$core_reference -max $core_out_max $core_outputs
+  set_output_delay -clock clk_i {*}$core_reference -min $core_out_min $core_outputs
   set_load $port_load $core_outputs
 }
 if {[llength $apb_inputs] > 0} {
-  set_input_delay -clock pclk_i_port -max $apb_in_max $apb_inputs
-  set_input_delay -clock pclk_i_port -min $apb_in_min $apb_inputs
+  set_input_delay -clock pclk_i {*}$apb_reference -max $apb_in_max $apb_inputs
+  set_input_delay -clock pclk_i {*}$apb_reference -min $apb_in_min $apb_inputs
   set_driving_cell -lib_cell $driving_cell $apb_inputs
 }
 if {[llength $apb_outputs] > 0} {
-  set_output_delay -clock pclk_i_port -max $apb_out_max $apb_outputs
-  set_output_delay -clock pclk_i_port -min $apb_out_min $apb_outputs
+  set_output_delay -clock pclk_i {*}$apb_reference -max $apb_out_max $apb_outputs
+  set_output_delay -clock pclk_i {*}$apb_reference -min $apb_out_min $apb_outputs
   set_load $port_load $apb_outputs
 }
 

@@ -7,9 +7,7 @@ foreach reset_port {rst_ni preset_ni} {
   }
 }
 
-# The ports' virtual clock spans both corners after the tree, and the stock
-# repair stops at its hold buffer cap well short of that, so we allow more.
 estimate_parasitics -placement
-repair_timing_helper -max_buffer_percent 50
+repair_timing_helper
 detailed_placement
 check_placement -verbose
