@@ -33,7 +33,11 @@ Not built or not run
   initialization. Its harness joins the two credit halves itself and still
   ends the receive session at a retrain, where ``fdl_credit_manager`` now ends
   it only at link down.
-* Place and route and the equivalence check of a netlist have no make target.
+* Place and route (``make pnr``) runs outside continuous integration, one
+  unit at a time, and the whole block has not been laid out as one. The units
+  not laid out are listed in ``syn/README.rst``. The equivalence check of
+  ``fdl_err_unit`` leaves its clock crossing unchecked, because the guard for
+  crossings is off with two clocks.
 
 Failing tests
 -------------
