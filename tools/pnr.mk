@@ -1,7 +1,4 @@
-# Layout of each unit: gatesyn, then the ORFS flow on laypnr, then eqcheck against the RTL
-#
-# make pnr            every unit of PNR_UNITS, then a table of all of them
-# make pnr-NAME       one unit of syn/units.mk
+# Layout of each unit with gatesyn, the ORFS flow on laypnr and eqcheck, included by the Makefile
 
 LAYPNR ?= laypnr
 PNR_BUILD_DIR := $(BUILD_DIR)/pnr
@@ -122,9 +119,6 @@ pnr:
 
 # Gate-level runs of the synthesized fdl_top in Poppy, four states from X, cells
 # from the platform's models without their specify blocks
-#
-# make gates-test     one top-level test (GATE_TEST) on the netlist of make synth
-# make gates-reset    every control output known after reset from X
 
 GATE_DIR := $(BUILD_DIR)/gates
 GATE_NETLIST ?= $(SYN_BUILD_DIR)/$(SYN_TOP)/netlist.v
