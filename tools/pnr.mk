@@ -45,6 +45,8 @@ pnr_results = $(call pnr_abs,$(1))/flow/results/asap7/$(2)/base
 pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(call pnr_abs,$(PNR_CONFIG)) FDL_UNIT=$(2) \
   FDL_NETLIST=$(call pnr_abs,$(1))/synth/netlist.v WORK_HOME=$(call pnr_abs,$(1))/flow \
+  FDL_CELL_AREA=$$(awk '$$NF == "cells" { print $$2; exit }' $(1)/synth/cells.txt) \
+  FDL_PORT_BITS=$$(awk '/port bits$$/ { print $$1; exit }' $(1)/synth/cells.txt) \
   OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) \
   -o $(call pnr_results,$(1),$(2))/1_2_yosys.v -o $(call pnr_results,$(1),$(2))/1_2_yosys.sdc \
   finish
