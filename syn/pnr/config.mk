@@ -24,22 +24,20 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Pins on every track, because the wide units have more pins than every second
-# track of their die edge holds
-export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
-
 # Resets stay cut until the clock tree is built, then this hook times them
 export POST_CTS_TCL = $(FDL_PNR_DIR)/time_resets.tcl
 
-# Floorplan. The link controller is a few dozen cells, below the smallest die that takes
-# the power grid's straps, so it gets a fixed die.
-ifeq ($(FDL_UNIT),fdl_link_ctrl)
-  export DIE_AREA = 0 0 24 24
-  export CORE_AREA = 2.16 2.16 21.84 21.84
-  export PLACE_DENSITY = 0.30
-else
-  export CORE_UTILIZATION = 45
-  export CORE_ASPECT_RATIO = 1
-  export CORE_MARGIN = 2
-  export PLACE_DENSITY = 0.60
-endif
+# Floorplan. A unit gets the larger of two square cores: one that its cells
+# fill to 45%, and one whose edge holds a pin on every second track (about
+# ten pins a micrometre of perimeter, with some room to spare). The core is
+# never under 20 um, because the power straps need that much. The caller
+# passes the cell area and port bits of the netlist.
+FDL_CORE_SIDE := $(shell awk -v area=$(FDL_CELL_AREA) -v pins=$(FDL_PORT_BITS) 'BEGIN { \
+  side = sqrt(area / 0.45); \
+  if (pins / 35 > side) side = pins / 35; \
+  if (side < 20) side = 20; \
+  printf "%.1f", side }')
+FDL_DIE_SIDE := $(shell awk -v side=$(FDL_CORE_SIDE) 'BEGIN { printf "%.1f", side + 4 }')
+export DIE_AREA = 0 0 $(FDL_DIE_SIDE) $(FDL_DIE_SIDE)
+export CORE_AREA = 2 2 $(shell awk -v side=$(FDL_CORE_SIDE) 'BEGIN { printf "%.1f %.1f", side + 2, side + 2 }')
+export PLACE_DENSITY = 0.60
