@@ -12,9 +12,9 @@ export VERILOG_FILES = $(FDL_NETLIST)
 export SDC_FILE = $(FDL_PNR_DIR)/constraints.sdc
 
 # Macros of the RAM wrapper, one timing model for both corners
-FDL_MACROS := fakeram7_256x256 fakeram7_128x64 fakeram7_2048x39 fakeregfile_128x64
-export ADDITIONAL_LEFS = $(foreach macro,$(FDL_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
-export ADDITIONAL_LIBS = $(foreach macro,$(FDL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+FDL_MACRO_SHAPES := fakeram7_256x256 fakeram7_128x64 fakeram7_2048x39 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(FDL_MACRO_SHAPES),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(FDL_MACRO_SHAPES),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
