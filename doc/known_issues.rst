@@ -104,15 +104,16 @@ Missed targets
        ``fdl_tx_store`` (-49.4 ps), on read-bank inputs that come from
        registers inside ``fdl_tx_queues``, which meets
      - ``make synth-<unit>``
-   * - Router DRC of ``fdl_msg_port``
+   * - Router DRC of ``fdl_msg_port`` and ``fdl_axi_mgr``
      - no violation
-     - 739 violations with pins on every track, 1,276 with the floorplan of
-       ``syn/pnr/config.mk``. Nearly all lie on M4 at the side edges of the
-       ten ``fakeregfile_128x64`` macros, where the macros' own VDD and VSS
-       stripes on M4 reach to within 0.05 um of their edge and the wires
+     - ``fdl_msg_port``: 739 violations with pins on every track, 1,276 with
+       the floorplan of ``syn/pnr/config.mk``. ``fdl_axi_mgr``: 2,426 in its
+       one run, 2,417 of them within 0.5 um of a side edge of its 16
+       ``fakeregfile_128x64`` macros, most on M4. The macros' own VDD and VSS
+       stripes on M4 reach to within 0.05 um of their edge, and the wires
        routed beside them break corner and end-of-line spacing. A routing
        halo on M4 around these macros is the next thing to try
-     - ``make pnr-fdl_msg_port``
+     - ``make pnr-fdl_msg_port``, ``make pnr-fdl_axi_mgr``
    * - TLP-space efficiency, one function streaming 64-byte writes
      - 97%
      - 43.4%
