@@ -47,7 +47,11 @@ Not built or not run
 * Only the completion tracker's busy bound is proved (the completion timeout
   plus 8 cycles). The function reset proof still assumes that every other unit
   drops a function's busy bit within 40 cycles of the start of its reset.
-* Place and route and the equivalence check of a netlist have no make target.
+* Place and route (``make pnr``) runs outside continuous integration, one
+  unit at a time, and the whole block has not been laid out as one. The units
+  not laid out are listed in ``syn/README.rst``. The equivalence check of
+  ``fdl_err_unit`` leaves its clock crossing unchecked, because the guard for
+  crossings is off with two clocks.
 
 Failing tests
 -------------
@@ -124,6 +128,16 @@ Missed targets
        endpoints) on a receive engine's head register, from the head through
        the dispatch pop into the load of the whole head
      - ``make synth-<unit>``
+   * - Router DRC of ``fdl_msg_port`` and ``fdl_axi_mgr``
+     - no violation
+     - ``fdl_msg_port``: 739 violations with pins on every track, 1,276 with
+       the floorplan of ``syn/pnr/config.mk``. ``fdl_axi_mgr``: 2,426 in its
+       one run, 2,417 of them within 0.5 um of a side edge of its 16
+       ``fakeregfile_128x64`` macros, most on M4. The macros' own VDD and VSS
+       stripes on M4 reach to within 0.05 um of their edge, and the wires
+       routed beside them break corner and end-of-line spacing. A routing
+       halo on M4 around these macros is the next thing to try
+     - ``make pnr-fdl_msg_port``, ``make pnr-fdl_axi_mgr``
    * - Cycles on which ``s_axi`` takes a 64-byte write offered every cycle
      - 97%
      - 66.7%

@@ -21,7 +21,7 @@ coverage_off -file "rtl/fdl_atc_inval.sv" -lines 354-385
 // Pick fairness counters for an assertion
 coverage_off -file "rtl/fdl_cpl_pick.sv" -lines 199-216
 // Delayed eligibility bits for the pick assertions
-coverage_off -file "rtl/fdl_credit_tx.sv" -lines 401-409
+coverage_off -file "rtl/fdl_credit_tx.sv" -lines 424-432
 // Reset age counters for the reset bound assertions
 coverage_off -file "rtl/fdl_func_manager.sv" -lines 529-549
 // Containment mask for an assertion
