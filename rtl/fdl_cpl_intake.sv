@@ -49,7 +49,6 @@ module fdl_cpl_intake #(
     output logic [TagIdxW-1:0] bare_tag_o,
 
     // Completion buffer writes
-    output logic                       wr_claim_o,
     output logic                       wr_valid_o,
     output logic                       wr_slot_o,
     output logic [fdl_pkg::LINE_W-1:0] wr_data_o,
@@ -348,7 +347,6 @@ module fdl_cpl_intake #(
   assign cpl_ticket_o = cpl1_ticket;
   assign bare_end_o = bare1_end;
   assign bare_tag_o = bare1_tag_q;
-  assign wr_claim_o = cpl1_valid_q && cpl1_q.beat.data_valid;
   assign wr_valid_o = cpl1_write;
   assign wr_slot_o = cpl1_slot_q;
   assign wr_data_o = cpl1_q.beat.data;

@@ -156,7 +156,7 @@ module fdl_cpl_tracker #(
   logic [TICKET_W-1:0] cpl1_ticket;
   logic bare1_end;
   logic [TagIdxW-1:0] bare1_tag;
-  logic wr_claim, wr_valid, wr_slot;
+  logic wr_valid, wr_slot;
   logic [LINE_W-1:0] wr_data;
   logic [4:0] cpl_busy_valid;
   logic [TagIdxW-1:0] cpl_busy_tags[5];
@@ -191,7 +191,6 @@ module fdl_cpl_tracker #(
       .cpl_ticket_o    (cpl1_ticket),
       .bare_end_o      (bare1_end),
       .bare_tag_o      (bare1_tag),
-      .wr_claim_o      (wr_claim),
       .wr_valid_o      (wr_valid),
       .wr_slot_o       (wr_slot),
       .wr_data_o       (wr_data),
@@ -258,7 +257,6 @@ module fdl_cpl_tracker #(
   ) u_buffer (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .wr_claim_i(wr_claim),
       .wr_valid_i(wr_valid),
       .wr_tag_i  (cpl1_tag),
       .wr_slot_i (wr_slot),
