@@ -254,6 +254,17 @@ The tracker's parts are the completion intake of both ports
 sweep (``fdl_cpl_sweep``). ``fdl_cpl_tracker`` keeps the allocation and the
 per-tag state.
 
+The completion buffer holds two lines a tag in four one-port banks, chosen by
+the tag's lowest bit and the line's slot. The R reader must read one line every
+cycle, so a read always wins its bank. A completion write that loses waits one
+cycle in a held register and is then written ahead of everything else. The
+reader's two beats of a tag are in different banks, so a held write costs a
+read only when two reads in a row fall into its bank, which only one-beat
+chunks can do. A tag is released no earlier than the cycle of its last write
+and read at least three cycles later, so the delay never returns old data.
+The first beat of a chunk can leave on R 8 cycles after the last beat of its
+completion arrives.
+
 Credits
 -------
 

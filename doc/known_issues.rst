@@ -52,24 +52,22 @@ Failing tests
   and the transmit queues stream one TLP (20 DWs) a cycle against the 30.7
   DWs of TLP space a cycle, so the packer runs dry.
 * ``top_single_read``: the completions of one function streaming reads fill
-  81.3% of TLP space against 97% (81.1% in Verilator). The AXI manager is not
-  what holds them back once the traffic has settled. In a run of
-  ``top_single_read`` with a counting monitor bound to the AXI manager and
-  ``fdl_top`` (kept out of the project), its read slots refuse reads only in
-  the first 4,500 cycles, and after that R carries 0.80 beats a cycle while
-  every beat leaves as a completion line within a few cycles. The reads arrive too slowly.
-  The dev side's ``s_axi`` takes 0.25 requests a cycle, refuses an AR in
-  under 1% of the cycles from cycle 4,000 to 8,000 and never stalls R, while
-  the testbench keeps at most 256 requests outstanding, so a request takes
-  about 1,000 cycles from AR to its last R beat. The dev side's DMA read
-  splitter waits for a free tag in 47% of those cycles, so all 512 tags are
-  held for about 970 cycles each, far longer than the round trip of the link.
-  At 125 bytes of TLP per beat, 97% needs 0.95 beats a cycle. Between cycles
-  5,000 and 11,000 the dev side's completion tracker holds on average 510 of
-  its 512 tags, and only 123 of them still wait for their completion. The
-  others have their data and wait to be returned on ``s_axi`` R, which carries
-  0.80 beats a cycle although RREADY is never low, so the return of read data
-  in the completion tracker is the limit.
+  94.65% of TLP space against 97% (``make build/test/top_single_read.poppy.result``,
+  81.3% before the completion buffer gave reads priority over completion
+  writes). The limit is still the return of read data on the dev side's
+  ``s_axi`` R. A counting monitor bound to ``fdl_cpl_tracker`` (kept out of the
+  project) saw 5,776 R beats in the 6,000 cycles from 5,000 to 11,000, with 13
+  of the idle cycles lost to a bank conflict and the rest to an empty work
+  queue. Almost half of the beats belong to one-beat chunks, and a list head's
+  successor can be picked only two cycles after the head, because its pointer
+  is read from the successor RAM in the pick cycle. One ARID of one-beat chunks
+  therefore gets half a beat a cycle unless another ARID has a ready head.
+* ``cpl_tracker_rate_mixed`` measures R against one beat a cycle whenever the
+  oldest chunk of any ARID has had its data for 8 cycles, with chunks of one or
+  two beats on four ARIDs. R missed 1,592 of 20,000 such cycles, for the reason
+  given above. ``cpl_tracker_rate``, with two-beat chunks only, missed none.
+  The fix is to keep each list head's successor pointer in a register beside
+  the head, so that the successor can be picked in the cycle after the head.
 * ``top_efficiency_ats`` and ``top_sustained_write_ats`` run the two
   throughput tests with translation on for half of the functions and reach
   89.3% and 88.5% (87.8% from dev to host in Verilator, against 97%) and

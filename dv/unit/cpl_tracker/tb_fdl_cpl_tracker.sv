@@ -12,6 +12,8 @@ module tb_fdl_cpl_tracker #(
   localparam int unsigned WatchdogCycles = 400000;
   localparam int unsigned ResetFunction = 2;
   localparam int unsigned ResetCto = 2;
+  // A completion's data may leave on R from this many cycles after its last beat
+  localparam int unsigned CplToRCycles = 8;
 
   typedef enum int {
     KIND_GOOD,
@@ -43,6 +45,8 @@ module tb_fdl_cpl_tracker #(
     bit must_fail;
     bit orphan;
     int unsigned late_after;
+    bit cpl_done;
+    int unsigned done_cycle;
   } chunk_t;
 
   typedef struct {
@@ -145,6 +149,13 @@ module tb_fdl_cpl_tracker #(
   int unsigned rready_percent = 80;
   int unsigned alloc_percent = 20;
 
+  // Rate measurement
+  bit rate_mode = 1'b0;
+  bit measuring = 1'b0;
+  int unsigned rate_beats = 0;
+  int unsigned waiting_cycles = 0;
+  int unsigned waiting_beats = 0;
+
   // Burst being split
   int unsigned burst_left = 0;
   int unsigned burst_id;
@@ -201,6 +212,8 @@ module tb_fdl_cpl_tracker #(
     c.orphan = 1'b0;
     c.ticket = 0;
     c.late_after = 0;
+    c.cpl_done = 1'b0;
+    c.done_cycle = 0;
     c.id = burst_id;
     c.func = burst_func;
     c.vc = burst_vc;
@@ -215,7 +228,7 @@ module tb_fdl_cpl_tracker #(
       burst_left = 1;
     end else begin
       c.kind  = random_kind();
-      c.beats = $urandom_range(1, 2);
+      c.beats = (rate_beats != 0) ? rate_beats : $urandom_range(1, 2);
       c.last  = burst_left == 1;
     end
     c.len_dw = (c.beats == 1) ? $urandom_range(1, 32) : $urandom_range(33, 64);
@@ -302,7 +315,7 @@ module tb_fdl_cpl_tracker #(
             found = 1'b0;
           end
         end
-        if (!found || $urandom_range(3) == 0) return;
+        if (!found || (!rate_mode && $urandom_range(3) == 0)) return;
         pending_cpl.delete(pick);
         send_chunk = index;
         send_late = 1'b0;
@@ -312,7 +325,7 @@ module tb_fdl_cpl_tracker #(
       end
       sending   = 1'b1;
       send_beat = 0;
-    end else if ($urandom_range(7) == 0) begin
+    end else if (!rate_mode && $urandom_range(7) == 0) begin
       return;
     end
 
@@ -342,6 +355,8 @@ module tb_fdl_cpl_tracker #(
     if (c.kind == KIND_UR || send_beat + 1 == c.beats) begin
       cpl.beat.eop = 1'b1;
       sending = 1'b0;
+      chunks[send_chunk].cpl_done = 1'b1;
+      chunks[send_chunk].done_cycle = cycle;
       if (live_tag.exists(c.tag) && live_tag[c.tag] == send_chunk) begin
         live_tag.delete(c.tag);
       end
@@ -411,7 +426,7 @@ module tb_fdl_cpl_tracker #(
   // Posted writes arrive and retire, with long stalls now and then
   task automatic drive_tickets();
     for (int vc = 0; vc < NUM_VCS; vc++) begin
-      if ($urandom_range(9) < 3 && posted[vc] - retired[vc] < 1500) posted[vc]++;
+      if (!rate_mode && $urandom_range(9) < 3 && posted[vc] - retired[vc] < 1500) posted[vc]++;
       if (stall_left[vc] != 0) begin
         stall_left[vc]--;
       end else if ($urandom_range(999) == 0) begin
@@ -434,8 +449,25 @@ module tb_fdl_cpl_tracker #(
     end
   end
 
+  // A cycle counts as waiting when the front chunk of any ID has had its data
+  // for CplToRCycles, and every waiting cycle must carry an R beat
+  function automatic void rate_sample();
+    bit waiting = 1'b0;
+    for (int id = 0; id < NumIds; id++) begin
+      if (expect_q[id].size() != 0) begin
+        chunk_t c = chunks[expect_q[id][0].chunk];
+        if (c.cpl_done && cycle >= c.done_cycle + CplToRCycles) waiting = 1'b1;
+      end
+    end
+    if (waiting) begin
+      waiting_cycles++;
+      if (rvalid && rready) waiting_beats++;
+    end
+  endfunction
+
   // R checks against the reference queues
   always @(posedge clk) begin
+    if (rst_n && measuring) rate_sample();
     if (rst_n && rvalid && rready) begin
       beat_ref_t ref_beat;
       chunk_t c;
@@ -678,6 +710,32 @@ module tb_fdl_cpl_tracker #(
     block_function = '{default: 1'b0};
   endtask
 
+  // Saturating reads with every completion good and no posted writes ahead
+  task automatic rate_phase(input int unsigned cycles);
+    allow_fail_kinds = 1'b0;
+    rready_percent = 100;
+    alloc_percent = 100;
+    id_range = 4;
+    allow_alloc = 1'b1;
+    repeat (2000) @(posedge clk);
+    measuring = 1'b1;
+    repeat (cycles) @(posedge clk);
+    measuring = 1'b0;
+    allow_alloc = 1'b0;
+    drain(40000, "rate");
+    $display("R rate: %0d beats in %0d cycles with data waiting (%0d missed)", waiting_beats,
+             waiting_cycles, waiting_cycles - waiting_beats);
+    if (waiting_cycles < cycles / 2) begin
+      $error("data waited in only %0d of %0d cycles", waiting_cycles, cycles);
+      errors++;
+    end
+    if (waiting_beats != waiting_cycles) begin
+      $error("R missed %0d of %0d cycles with data waiting", waiting_cycles - waiting_beats,
+             waiting_cycles);
+      errors++;
+    end
+  endtask
+
   string run_name;
 
   initial begin
@@ -687,6 +745,8 @@ module tb_fdl_cpl_tracker #(
     // Few tags wait long for their timeouts, so the small build runs longer
     if (!$value$plusargs("cycles=%d", cycles)) cycles = (NUM_TAGS < 64) ? 60000 : 30000;
     if (!$value$plusargs("bare=%d", bare_percent)) bare_percent = 0;
+    if (!$value$plusargs("rate_beats=%d", rate_beats)) rate_beats = 0;
+    rate_mode = $test$plusargs("rate");
     void'($urandom(seed));
     for (int f = 0; f < NumFunctions; f++) begin
       cto_code[f] = (f == ResetFunction) ? cto_code_t'(ResetCto) :
@@ -702,6 +762,18 @@ module tb_fdl_cpl_tracker #(
     repeat (5) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
+
+    if (rate_mode) begin
+      rate_phase(cycles);
+      if (beats_checked < 1000) begin
+        $error("only %0d R beats checked", beats_checked);
+        errors++;
+      end
+      if (errors != 0) $fatal(1, "%0d errors, %0d R beats checked", errors, beats_checked);
+      if (!$value$plusargs("test_name=%s", run_name)) run_name = TEST_NAME;
+      $display("TEST PASSED: %s (%0d R beats)", run_name, beats_checked);
+      $finish;
+    end
 
     // Random traffic
     allow_alloc = 1'b1;
