@@ -314,6 +314,9 @@ module fdl_cpl_tracker_fv
     end
   end
 
+  // The second completion port only fails tags, and the proof leaves it idle
+  fdl_pkg::err_event_t err_bare;
+
   fdl_cpl_tracker #(
       .NUM_FUNCTIONS(NumFunctions),
       .NUM_TAGS     (NumTags)
@@ -327,6 +330,8 @@ module fdl_cpl_tracker_fv
       .tag_req_i       (tag_req),
       .cpl_valid_i     (cpl_valid),
       .cpl_i           (cpl),
+      .cpl_bare_valid_i(1'b0),
+      .cpl_bare_i      ('0),
       .p_retired_i     (p_retired_q),
       .np_purge_valid_i(np_purge_valid),
       .np_purge_tag_i  (np_purge_tag),
@@ -340,6 +345,7 @@ module fdl_cpl_tracker_fv
       .s_axi_rvalid_o  (rvalid),
       .s_axi_rready_i  (rready_i),
       .err_o           (err),
+      .err_bare_o      (err_bare),
       .func_busy_o     (func_busy)
   );
 
