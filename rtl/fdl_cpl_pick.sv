@@ -242,17 +242,12 @@ module fdl_cpl_pick #(
   assign s1_id = route_info.arid;
   assign s1_next = s1_bypass_valid ? s1_bypass_tag_q : next_rdata;
 
-  // Every list tail is compared with the picked tag before the route RAM
-  // answers, so only a one-bit select by ARID follows the RAM read
-  logic [NumIds-1:0] tail_is_s1;
+  // One bit a tag tells whether it is the tail of its list, so the list
+  // handoff does not wait for the route RAM to name the ARID. A tag's bit is
+  // set when it joins a list and cleared when a successor joins behind it.
+  logic [NUM_TAGS-1:0] is_tail_q;
 
-  always_comb begin
-    for (int unsigned id = 0; id < NumIds; id++) begin
-      tail_is_s1[id] = tail_q[id] == s1_tag_q;
-    end
-  end
-
-  assign s1_is_tail  = tail_is_s1[s1_id];
+  assign s1_is_tail  = is_tail_q[s1_tag_q];
 
   // Append the tag allocated last cycle to its ARID list
   assign append_id   = alloc1_arid_q;
@@ -267,6 +262,19 @@ module fdl_cpl_pick #(
     end
     if (alloc1_valid_q && !append_open) begin
       head_set_mask |= tag_bit(alloc1_tag_q);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      is_tail_q <= '0;
+    end else begin
+      if (next_write) begin
+        is_tail_q[next_waddr] <= 1'b0;
+      end
+      if (alloc1_valid_q) begin
+        is_tail_q[alloc1_tag_q] <= 1'b1;
+      end
     end
   end
 
@@ -299,6 +307,7 @@ module fdl_cpl_pick #(
   // Checks
 
   `FDL_ASSERT(PickedIsOpen, s1_valid_q |-> open_q[s1_id])
+  `FDL_ASSERT(TailBitMatches, s1_valid_q |-> s1_is_tail == (tail_q[s1_id] == s1_tag_q))
   `FDL_COVER(AppendMeetsPick, alloc1_valid_q && s1_valid_q && s1_is_tail && s1_id == append_id)
 
 endmodule

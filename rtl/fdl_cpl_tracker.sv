@@ -63,6 +63,26 @@ module fdl_cpl_tracker #(
     return NUM_TAGS'(1) << tag;
   endfunction
 
+  // Lowest set bit as {found, index}, by a tree of pairwise choices
+  function automatic logic [TagIdxW:0] first_set(logic [NUM_TAGS-1:0] bits);
+    logic [NUM_TAGS-1:0] found;
+    logic [NUM_TAGS-1:0][TagIdxW-1:0] index;
+    found = bits;
+    index = '0;
+    for (int unsigned level = 0; level < TagIdxW; level++) begin
+      for (int unsigned node = 0; node < (NUM_TAGS >> (level + 1)); node++) begin
+        if (found[2*node]) begin
+          index[node] = index[2*node];
+        end else begin
+          index[node] = index[2*node+1];
+          index[node][level] = 1'b1;
+        end
+        found[node] = found[2*node] || found[2*node+1];
+      end
+    end
+    return {found[0], index[0]};
+  endfunction
+
   if ((1 << TagIdxW) != NUM_TAGS) begin : gen_tags_check
     $error("fdl_cpl_tracker: NUM_TAGS must be a power of two");
   end
@@ -96,20 +116,32 @@ module fdl_cpl_tracker #(
   // The offered tag is left out of the next search whether or not it is taken,
   // which keeps the allocation handshake off the search path. The pointer
   // moves every cycle, so reuse walks through every free tag and a tag's
-  // generation wraps as rarely as possible.
-  assign free_req   = ~held_q & ~(candidate_valid_q ? candidate_mask_q : '0);
+  // generation wraps as rarely as possible. The grant mask is all zero without
+  // a grant, so it is used without a select by candidate_valid_q, whose fan-out
+  // to 512 bits did not fit the cycle.
+  assign free_req   = ~held_q & ~candidate_mask_q;
 
-  fdl_rr_arb #(
-      .N(NUM_TAGS)
-  ) u_free_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (free_req),
-      .advance_i  (1'b1),
-      .gnt_o      (candidate_mask_d),
-      .gnt_idx_o  (candidate_d),
-      .gnt_valid_o(candidate_valid_d)
-  );
+  // Round robin over the free tags by two priority trees, one above the last
+  // candidate and one over all, as in the pick. The mask above the last
+  // candidate is decoded a cycle late to keep the decode off the tree.
+  logic [TagIdxW-1:0] free_upper_tag, free_lowest_tag;
+  logic free_upper_found;
+  logic [NUM_TAGS-1:0] free_above_q;
+
+  assign {free_upper_found, free_upper_tag} = first_set(free_req & free_above_q);
+  assign {candidate_valid_d, free_lowest_tag} = first_set(free_req);
+  assign candidate_d = free_upper_found ? free_upper_tag : free_lowest_tag;
+  assign candidate_mask_d = candidate_valid_d ? tag_bit(candidate_d) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_above_q <= '1;
+    end else if (candidate_valid_q) begin
+      for (int unsigned t = 0; t < NUM_TAGS; t++) begin
+        free_above_q[t] <= TagIdxW'(t) > candidate_q;
+      end
+    end
+  end
 
   assign tag_valid_o = candidate_valid_q;
   assign tag_o = TAG_W'(candidate_q);
@@ -517,6 +549,7 @@ module fdl_cpl_tracker #(
   // Checks
 
   `FDL_ASSERT(AllocFreeTag, alloc_take |-> !held_q[candidate_q])
+  `FDL_ASSERT(CandidateMaskEmpty, !candidate_valid_q |-> candidate_mask_q == '0)
   `FDL_ASSERT(PickIsHead,
               pick_valid |-> listed_q[pick_tag] && ready_q[pick_tag] && head_q[pick_tag])
   `FDL_ASSERT(DoneIsPicked, done_valid |-> listed_q[done_tag] && picked_q[done_tag])
