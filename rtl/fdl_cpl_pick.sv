@@ -3,7 +3,8 @@
 // Each cycle one ready list head is picked by round robin, and its route and
 // successor are read. In the next cycle the tag leaves its ARID list and its
 // successor becomes the head, while the tag allocated a cycle earlier joins
-// the tail of its list.
+// the tail of its list. A ready successor may also be picked straight away in
+// that cycle, so one ARID can keep the R reader busy with one-beat chunks.
 
 `include "fdl_assert.svh"
 
@@ -23,13 +24,18 @@ module fdl_cpl_pick #(
     input logic [fdl_dma_pkg::BEAT_CNT_W-1:0] alloc1_beats_m1_i,
     input logic                               alloc1_last_i,
 
-    // Ready heads not yet picked, and room in the reader's work queue
+    // Ready heads not yet picked, ready tags not yet picked, and room in the
+    // reader's work queue
     input logic [  NUM_TAGS-1:0] pick_req_i,
+    input logic [  NUM_TAGS-1:0] chain_ok_i,
     input logic [WorkCountW-1:0] work_count_i,
 
     output logic                pick_valid_o,
+    output logic                pick_chain_o,
     output logic [ TagIdxW-1:0] pick_tag_o,
     output logic [NUM_TAGS-1:0] pick_mask_o,
+    output logic [NUM_TAGS-1:0] tree_mask_o,
+    output logic [NUM_TAGS-1:0] chain_mask_o,
     output logic [NUM_TAGS-1:0] head_set_mask_o,
 
     // The tag picked a cycle earlier, with its route
@@ -137,6 +143,11 @@ module fdl_cpl_pick #(
   // and makes the new tag head itself.
 
   logic [NUM_TAGS-1:0] pick_mask;
+  logic [NUM_TAGS-1:0] tree_mask;
+  logic [NUM_TAGS-1:0] chain_mask;
+  logic tree_valid;
+  logic chain;
+  logic chain_q;
   logic pick_room_d;
   logic pick_room_q;
   logic s1_bypass_valid;
@@ -172,11 +183,16 @@ module fdl_cpl_pick #(
   // so it is never picked twice, and the pointer still sweeps every tag.
   assign {upper_found, upper_tag} = first_set(pick_req_q & above_last_q);
   assign {pick_any, lowest_tag} = first_set(pick_req_q);
-  assign pick_tag = upper_found ? upper_tag : lowest_tag;
 
-  // The room gates the pick, not the requests, to keep it off the tree
-  assign pick_valid = pick_any && pick_room_q;
-  assign pick_mask = pick_valid ? tag_bit(pick_tag) : '0;
+  // The room gates the pick, not the requests, to keep it off the tree. A
+  // chained pick takes the cycle from the tree, but never twice in a row while
+  // the tree has a request, so every other ARID keeps its turn.
+  assign tree_valid = pick_any && pick_room_q && !chain;
+  assign tree_mask = tree_valid ? tag_bit(upper_found ? upper_tag : lowest_tag) : '0;
+  assign chain_mask = chain ? tag_bit(s1_next) : '0;
+  assign pick_valid = tree_valid || chain;
+  assign pick_tag = chain ? s1_next : (upper_found ? upper_tag : lowest_tag);
+  assign pick_mask = tree_mask | chain_mask;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -206,7 +222,7 @@ module fdl_cpl_pick #(
         passed_over_q <= 0;
       end else if (!pick_req_q[tag] || pick_mask[tag]) begin
         passed_over_q <= 0;
-      end else if (pick_valid) begin
+      end else if (tree_valid) begin
         passed_over_q <= passed_over_q + 1;
       end
     end
@@ -217,6 +233,7 @@ module fdl_cpl_pick #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      chain_q         <= 1'b0;
       pick_room_q     <= 1'b0;
       s1_valid_q      <= 1'b0;
       s1_tag_q        <= '0;
@@ -224,6 +241,7 @@ module fdl_cpl_pick #(
       next_write_q    <= 1'b0;
       next_waddr_q    <= '0;
     end else begin
+      chain_q      <= chain;
       pick_room_q  <= pick_room_d;
       s1_valid_q   <= pick_valid;
       next_write_q <= next_write;
@@ -248,6 +266,10 @@ module fdl_cpl_pick #(
   logic [NUM_TAGS-1:0] is_tail_q;
 
   assign s1_is_tail  = is_tail_q[s1_tag_q];
+
+  // Chained pick of the successor of the tag picked a cycle earlier
+  assign chain = s1_valid_q && !s1_is_tail && chain_ok_i[s1_next] && pick_room_q &&
+      !(chain_q && |pick_req_q);
 
   // Append the tag allocated last cycle to its ARID list
   assign append_id   = alloc1_arid_q;
@@ -294,6 +316,9 @@ module fdl_cpl_pick #(
   end
 
   assign pick_valid_o = pick_valid;
+  assign pick_chain_o = chain;
+  assign tree_mask_o = tree_mask;
+  assign chain_mask_o = chain_mask;
   assign pick_tag_o = pick_tag;
   assign pick_mask_o = pick_mask;
   assign head_set_mask_o = head_set_mask;
@@ -307,6 +332,8 @@ module fdl_cpl_pick #(
   // Checks
 
   `FDL_ASSERT(PickedIsOpen, s1_valid_q |-> open_q[s1_id])
+  `FDL_ASSERT(ChainNotRequested, chain |-> !pick_req_q[s1_next])
+  `FDL_COVER(ChainedPick, chain)
   `FDL_ASSERT(TailBitMatches, s1_valid_q |-> s1_is_tail == (tail_q[s1_id] == s1_tag_q))
   `FDL_COVER(AppendMeetsPick, alloc1_valid_q && s1_valid_q && s1_is_tail && s1_id == append_id)
 

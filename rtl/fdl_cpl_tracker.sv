@@ -241,6 +241,10 @@ module fdl_cpl_tracker #(
   logic pick_valid;
   logic [TagIdxW-1:0] pick_tag;
   logic [NUM_TAGS-1:0] pick_mask;
+  logic [NUM_TAGS-1:0] tree_mask;
+  logic [NUM_TAGS-1:0] chain_mask;
+  logic [NUM_TAGS-1:0] chain_ok;
+  logic pick_chain;
   logic [NUM_TAGS-1:0] head_set_mask;
   logic s1_valid_q;
   logic [TagIdxW-1:0] s1_tag_q;
@@ -261,10 +265,14 @@ module fdl_cpl_tracker #(
       .alloc1_beats_m1_i(alloc1_beats_m1_q),
       .alloc1_last_i    (alloc1_last_q),
       .pick_req_i       (pick_req_q),
+      .chain_ok_i       (chain_ok),
       .work_count_i     (work_count),
       .pick_valid_o     (pick_valid),
+      .pick_chain_o     (pick_chain),
       .pick_tag_o       (pick_tag),
       .pick_mask_o      (pick_mask),
+      .tree_mask_o      (tree_mask),
+      .chain_mask_o     (chain_mask),
       .head_set_mask_o  (head_set_mask),
       .s1_valid_o       (s1_valid_q),
       .s1_tag_o         (s1_tag_q),
@@ -475,7 +483,10 @@ module fdl_cpl_tracker #(
   assign free_mask = held_q & ~listed_q & ~outstanding_q & ~ticket_wait_q;
 
   assign listed_d = (listed_q & ~done_mask) | alloc_mask;
-  assign head_d = ((head_q & ~pick_mask) | head_set_mask) & ~alloc_mask;
+  // A chained pick sets and clears the head bit of one tag in one cycle, and the
+  // clear wins
+  assign head_d = (head_q | head_set_mask) & ~pick_mask & ~alloc_mask;
+  assign chain_ok = listed_q & ready_q & ~picked_q;
   assign picked_d = (picked_q | pick_mask) & ~alloc_mask;
 
   // Purged and bad tags are answered if nobody answered them yet
@@ -506,7 +517,7 @@ module fdl_cpl_tracker #(
       listed_q <= listed_d;
       head_q <= head_d;
       picked_q <= picked_d;
-      pick_req_q <= pick_req_early & ~pick_mask & (head_q | head_set_mask);
+      pick_req_q <= pick_req_early & ~chain_mask & (head_q | head_set_mask) & ~tree_mask;
       ticket_wait_q <= (ticket_wait_q & ~ticket_pop_mask) | cpl_wait_mask;
       ready_q <= ready_d;
       failed_q <= ((failed_q | ((cpl_bad_mask | purge_mask) & listed_q & ~ready_q) | answer_mask |
@@ -551,7 +562,8 @@ module fdl_cpl_tracker #(
   `FDL_ASSERT(AllocFreeTag, alloc_take |-> !held_q[candidate_q])
   `FDL_ASSERT(CandidateMaskEmpty, !candidate_valid_q |-> candidate_mask_q == '0)
   `FDL_ASSERT(PickIsHead,
-              pick_valid |-> listed_q[pick_tag] && ready_q[pick_tag] && head_q[pick_tag])
+              pick_valid |-> listed_q[pick_tag] && ready_q[pick_tag] &&
+      (head_q[pick_tag] || pick_chain) && !picked_q[pick_tag])
   `FDL_ASSERT(DoneIsPicked, done_valid |-> listed_q[done_tag] && picked_q[done_tag])
   `FDL_ASSERT(WaitOnce, cpl1_waiting |-> !ticket_wait_q[cpl1_tag])
   `FDL_ASSERT(TicketPopWaits, (ticket_pop_mask & ~ticket_wait_q) == '0)
