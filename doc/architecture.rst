@@ -256,14 +256,31 @@ per-tag state.
 
 The completion buffer holds two lines a tag in four one-port banks, chosen by
 the tag's lowest bit and the line's slot. The R reader must read one line every
-cycle, so a read always wins its bank. A completion write that loses waits one
-cycle in a held register and is then written ahead of everything else. The
-reader's two beats of a tag are in different banks, so a held write costs a
-read only when two reads in a row fall into its bank, which only one-beat
-chunks can do. A tag is released no earlier than the cycle of its last write
-and read at least three cycles later, so the delay never returns old data.
-The first beat of a chunk can leave on R 8 cycles after the last beat of its
-completion arrives.
+cycle, so a read always wins its bank. A completion write that loses waits in a
+two-entry held queue and is written as soon as its bank is free, oldest first,
+so two writes of one line never swap. When both entries are full the oldest is
+written even if that costs a read, so the next completion line always has room.
+A read of a line that is still held waits for its write. This cannot happen in
+normal operation, because a tag is released no earlier than the cycle of its
+last write and read at least three cycles later.
+
+A picked tag's successor normally becomes its list head a cycle later and is
+picked a cycle after that, so one ARID of one-beat chunks would get half a beat
+a cycle. The pick therefore also takes the successor straight away when it is
+ready (a chained pick). A chained pick uses the cycle of the round robin, and
+two chained picks never follow each other while another head is waiting, to
+keep every ARID moving. Each tag has a tail bit, set when it joins its list and
+cleared when a successor joins behind it. The handoff reads this bit instead of
+comparing the list tails after the route RAM, which kept the pick within the
+clock.
+
+The free-tag search uses the same two priority trees as the pick, one over the
+free tags above the last candidate and one over all of them.
+
+The R rate tests (``cpl_tracker_rate`` and ``cpl_tracker_rate_mixed``) count a
+cycle as waiting when the oldest chunk of any ARID got the last beat of its
+completion at least 8 cycles earlier, and expect an R beat in every such cycle
+with RREADY held high.
 
 Credits
 -------

@@ -52,22 +52,26 @@ Failing tests
   and the transmit queues stream one TLP (20 DWs) a cycle against the 30.7
   DWs of TLP space a cycle, so the packer runs dry.
 * ``top_single_read``: the completions of one function streaming reads fill
-  94.65% of TLP space against 97% (``make build/test/top_single_read.poppy.result``,
-  81.3% before the completion buffer gave reads priority over completion
-  writes). The limit is still the return of read data on the dev side's
-  ``s_axi`` R. A counting monitor bound to ``fdl_cpl_tracker`` (kept out of the
-  project) saw 5,776 R beats in the 6,000 cycles from 5,000 to 11,000, with 13
-  of the idle cycles lost to a bank conflict and the rest to an empty work
-  queue. Almost half of the beats belong to one-beat chunks, and a list head's
-  successor can be picked only two cycles after the head, because its pointer
-  is read from the successor RAM in the pick cycle. One ARID of one-beat chunks
-  therefore gets half a beat a cycle unless another ARID has a ready head.
+  94.65% of TLP space against 97% (``make build/test/top_single_read.poppy.result``).
+  The completion tracker is no longer what holds them back. A counting monitor
+  bound to ``fdl_cpl_tracker`` (kept out of the project) saw the dev side's
+  ``s_axi`` R carry 5,858 beats in the 6,000 cycles from 5,000 to 11,000
+  (0.80 beats a cycle before the buffer and pick changes). The tracker still
+  holds 510 of its 512 tags on average, but 506 of them now wait for their
+  completion and only 5 hold data, where 387 did before. The tracker allocates
+  0.63 tags a cycle, so a tag waits about 800 cycles for its completion, far
+  longer than the link round trip, while the host to dev direction still
+  carries 223 NOP flits in 4,167 slots. The next limit is on the host side,
+  between the arrival of a read request and its completion on the link, and it
+  has not been traced further.
 * ``cpl_tracker_rate_mixed`` measures R against one beat a cycle whenever the
   oldest chunk of any ARID has had its data for 8 cycles, with chunks of one or
-  two beats on four ARIDs. R missed 1,592 of 20,000 such cycles, for the reason
-  given above. ``cpl_tracker_rate``, with two-beat chunks only, missed none.
-  The fix is to keep each list head's successor pointer in a register beside
-  the head, so that the successor can be picked in the cycle after the head.
+  two beats on four ARIDs. R missed 263 of 19,004 such cycles (1,592 of 20,000
+  before the buffer and pick changes). ``cpl_tracker_rate``, with two-beat
+  chunks only, missed none. The remaining misses have not been traced. Likely
+  causes are a held write forced over a read when both held entries are full,
+  and the rule that a chained pick gives the next cycle back to the round
+  robin when another head is waiting.
 * ``top_efficiency_ats`` and ``top_sustained_write_ats`` run the two
   throughput tests with translation on for half of the functions and reach
   89.3% and 88.5% (87.8% from dev to host in Verilator, against 97%) and
