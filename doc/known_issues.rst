@@ -66,8 +66,8 @@ Failing tests
   has not been traced further.
 * ``cpl_tracker_rate_mixed`` measures R against one beat a cycle whenever the
   oldest chunk of any ARID has had its data for 8 cycles, with chunks of one or
-  two beats on four ARIDs. R missed 263 of 19,004 such cycles (1,592 of 20,000
-  before the buffer and pick changes). ``cpl_tracker_rate``, with two-beat
+  two beats on four ARIDs. R missed 263 of 19,004 such cycles (266 of 19,047
+  in Verilator, and 1,592 of 20,000 before the buffer and pick changes). ``cpl_tracker_rate``, with two-beat
   chunks only, missed none. The remaining misses have not been traced. Likely
   causes are a held write forced over a read when both held entries are full,
   and the rule that a chained pick gives the next cycle back to the round
