@@ -57,24 +57,26 @@ Failing tests
 -------------
 
 * ``top_single_read``: the completions of one function streaming reads fill
-  81.3% of TLP space against 97% (81.1% in Verilator). The AXI manager is not
-  what holds them back once the traffic has settled. In a run of
-  ``top_single_read`` with a counting monitor bound to the AXI manager and
-  ``fdl_top`` (kept out of the project), its read slots refuse reads only in
-  the first 4,500 cycles, and after that R carries 0.80 beats a cycle while
-  every beat leaves as a completion line within a few cycles. The reads arrive too slowly.
-  The dev side's ``s_axi`` takes 0.25 requests a cycle, refuses an AR in
-  under 1% of the cycles from cycle 4,000 to 8,000 and never stalls R, while
-  the testbench keeps at most 256 requests outstanding, so a request takes
-  about 1,000 cycles from AR to its last R beat. The dev side's DMA read
-  splitter waits for a free tag in 47% of those cycles, so all 512 tags are
-  held for about 970 cycles each, far longer than the round trip of the link.
-  At 125 bytes of TLP per beat, 97% needs 0.95 beats a cycle. Between cycles
-  5,000 and 11,000 the dev side's completion tracker holds on average 510 of
-  its 512 tags, and only 123 of them still wait for their completion. The
-  others have their data and wait to be returned on ``s_axi`` R, which carries
-  0.80 beats a cycle although RREADY is never low, so the return of read data
-  in the completion tracker is the limit.
+  94.65% of TLP space against 97% (``make build/test/top_single_read.poppy.result``).
+  The completion tracker is no longer what holds them back. A counting monitor
+  bound to ``fdl_cpl_tracker`` (kept out of the project) saw the dev side's
+  ``s_axi`` R carry 5,858 beats in the 6,000 cycles from 5,000 to 11,000
+  (0.80 beats a cycle before the buffer and pick changes). The tracker still
+  holds 510 of its 512 tags on average, but 506 of them now wait for their
+  completion and only 5 hold data, where 387 did before. The tracker allocates
+  0.63 tags a cycle, so a tag waits about 800 cycles for its completion, far
+  longer than the link round trip, while the host to dev direction still
+  carries 223 NOP flits in 4,167 slots. The next limit is on the host side,
+  between the arrival of a read request and its completion on the link, and it
+  has not been traced further.
+* ``cpl_tracker_rate_mixed`` measures R against one beat a cycle whenever the
+  oldest chunk of any ARID has had its data for 8 cycles, with chunks of one or
+  two beats on four ARIDs. R missed 263 of 19,004 such cycles (266 of 19,047
+  in Verilator, and 1,592 of 20,000 before the buffer and pick changes). ``cpl_tracker_rate``, with two-beat
+  chunks only, missed none. The remaining misses have not been traced. Likely
+  causes are a held write forced over a read when both held entries are full,
+  and the rule that a chained pick gives the next cycle back to the round
+  robin when another head is waiting.
 * ``unpacker_rate_headers``: eight bare headers a flit now start two TLPs in
   every cycle (1,500 cycles with two starts for 3,000 TLPs), but the test
   measures from the first flit taken to the last beat out against 1,500

@@ -63,6 +63,26 @@ module fdl_cpl_tracker #(
     return NUM_TAGS'(1) << tag;
   endfunction
 
+  // Lowest set bit as {found, index}, by a tree of pairwise choices
+  function automatic logic [TagIdxW:0] first_set(logic [NUM_TAGS-1:0] bits);
+    logic [NUM_TAGS-1:0] found;
+    logic [NUM_TAGS-1:0][TagIdxW-1:0] index;
+    found = bits;
+    index = '0;
+    for (int unsigned level = 0; level < TagIdxW; level++) begin
+      for (int unsigned node = 0; node < (NUM_TAGS >> (level + 1)); node++) begin
+        if (found[2*node]) begin
+          index[node] = index[2*node];
+        end else begin
+          index[node] = index[2*node+1];
+          index[node][level] = 1'b1;
+        end
+        found[node] = found[2*node] || found[2*node+1];
+      end
+    end
+    return {found[0], index[0]};
+  endfunction
+
   if ((1 << TagIdxW) != NUM_TAGS) begin : gen_tags_check
     $error("fdl_cpl_tracker: NUM_TAGS must be a power of two");
   end
@@ -96,20 +116,32 @@ module fdl_cpl_tracker #(
   // The offered tag is left out of the next search whether or not it is taken,
   // which keeps the allocation handshake off the search path. The pointer
   // moves every cycle, so reuse walks through every free tag and a tag's
-  // generation wraps as rarely as possible.
-  assign free_req   = ~held_q & ~(candidate_valid_q ? candidate_mask_q : '0);
+  // generation wraps as rarely as possible. The grant mask is all zero without
+  // a grant, so it is used without a select by candidate_valid_q, whose fan-out
+  // to 512 bits did not fit the cycle.
+  assign free_req   = ~held_q & ~candidate_mask_q;
 
-  fdl_rr_arb #(
-      .N(NUM_TAGS)
-  ) u_free_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (free_req),
-      .advance_i  (1'b1),
-      .gnt_o      (candidate_mask_d),
-      .gnt_idx_o  (candidate_d),
-      .gnt_valid_o(candidate_valid_d)
-  );
+  // Round robin over the free tags by two priority trees, one above the last
+  // candidate and one over all, as in the pick. The mask above the last
+  // candidate is decoded a cycle late to keep the decode off the tree.
+  logic [TagIdxW-1:0] free_upper_tag, free_lowest_tag;
+  logic free_upper_found;
+  logic [NUM_TAGS-1:0] free_above_q;
+
+  assign {free_upper_found, free_upper_tag} = first_set(free_req & free_above_q);
+  assign {candidate_valid_d, free_lowest_tag} = first_set(free_req);
+  assign candidate_d = free_upper_found ? free_upper_tag : free_lowest_tag;
+  assign candidate_mask_d = candidate_valid_d ? tag_bit(candidate_d) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_above_q <= '1;
+    end else if (candidate_valid_q) begin
+      for (int unsigned t = 0; t < NUM_TAGS; t++) begin
+        free_above_q[t] <= TagIdxW'(t) > candidate_q;
+      end
+    end
+  end
 
   assign tag_valid_o = candidate_valid_q;
   assign tag_o = TAG_W'(candidate_q);
@@ -156,7 +188,7 @@ module fdl_cpl_tracker #(
   logic [TICKET_W-1:0] cpl1_ticket;
   logic bare1_end;
   logic [TagIdxW-1:0] bare1_tag;
-  logic wr_claim, wr_valid, wr_slot;
+  logic wr_valid, wr_slot;
   logic [LINE_W-1:0] wr_data;
   logic [4:0] cpl_busy_valid;
   logic [TagIdxW-1:0] cpl_busy_tags[5];
@@ -191,7 +223,6 @@ module fdl_cpl_tracker #(
       .cpl_ticket_o    (cpl1_ticket),
       .bare_end_o      (bare1_end),
       .bare_tag_o      (bare1_tag),
-      .wr_claim_o      (wr_claim),
       .wr_valid_o      (wr_valid),
       .wr_slot_o       (wr_slot),
       .wr_data_o       (wr_data),
@@ -210,6 +241,10 @@ module fdl_cpl_tracker #(
   logic pick_valid;
   logic [TagIdxW-1:0] pick_tag;
   logic [NUM_TAGS-1:0] pick_mask;
+  logic [NUM_TAGS-1:0] tree_mask;
+  logic [NUM_TAGS-1:0] chain_mask;
+  logic [NUM_TAGS-1:0] chain_ok;
+  logic pick_chain;
   logic [NUM_TAGS-1:0] head_set_mask;
   logic s1_valid_q;
   logic [TagIdxW-1:0] s1_tag_q;
@@ -230,10 +265,14 @@ module fdl_cpl_tracker #(
       .alloc1_beats_m1_i(alloc1_beats_m1_q),
       .alloc1_last_i    (alloc1_last_q),
       .pick_req_i       (pick_req_q),
+      .chain_ok_i       (chain_ok),
       .work_count_i     (work_count),
       .pick_valid_o     (pick_valid),
+      .pick_chain_o     (pick_chain),
       .pick_tag_o       (pick_tag),
       .pick_mask_o      (pick_mask),
+      .tree_mask_o      (tree_mask),
+      .chain_mask_o     (chain_mask),
       .head_set_mask_o  (head_set_mask),
       .s1_valid_o       (s1_valid_q),
       .s1_tag_o         (s1_tag_q),
@@ -258,7 +297,6 @@ module fdl_cpl_tracker #(
   ) u_buffer (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .wr_claim_i(wr_claim),
       .wr_valid_i(wr_valid),
       .wr_tag_i  (cpl1_tag),
       .wr_slot_i (wr_slot),
@@ -445,7 +483,10 @@ module fdl_cpl_tracker #(
   assign free_mask = held_q & ~listed_q & ~outstanding_q & ~ticket_wait_q;
 
   assign listed_d = (listed_q & ~done_mask) | alloc_mask;
-  assign head_d = ((head_q & ~pick_mask) | head_set_mask) & ~alloc_mask;
+  // A chained pick sets and clears the head bit of one tag in one cycle, and the
+  // clear wins
+  assign head_d = (head_q | head_set_mask) & ~pick_mask & ~alloc_mask;
+  assign chain_ok = listed_q & ready_q & ~picked_q;
   assign picked_d = (picked_q | pick_mask) & ~alloc_mask;
 
   // Purged and bad tags are answered if nobody answered them yet
@@ -476,7 +517,7 @@ module fdl_cpl_tracker #(
       listed_q <= listed_d;
       head_q <= head_d;
       picked_q <= picked_d;
-      pick_req_q <= pick_req_early & ~pick_mask & (head_q | head_set_mask);
+      pick_req_q <= pick_req_early & ~chain_mask & (head_q | head_set_mask) & ~tree_mask;
       ticket_wait_q <= (ticket_wait_q & ~ticket_pop_mask) | cpl_wait_mask;
       ready_q <= ready_d;
       failed_q <= ((failed_q | ((cpl_bad_mask | purge_mask) & listed_q & ~ready_q) | answer_mask |
@@ -519,8 +560,10 @@ module fdl_cpl_tracker #(
   // Checks
 
   `FDL_ASSERT(AllocFreeTag, alloc_take |-> !held_q[candidate_q])
+  `FDL_ASSERT(CandidateMaskEmpty, !candidate_valid_q |-> candidate_mask_q == '0)
   `FDL_ASSERT(PickIsHead,
-              pick_valid |-> listed_q[pick_tag] && ready_q[pick_tag] && head_q[pick_tag])
+              pick_valid |-> listed_q[pick_tag] && ready_q[pick_tag] &&
+      (head_q[pick_tag] || pick_chain) && !picked_q[pick_tag])
   `FDL_ASSERT(DoneIsPicked, done_valid |-> listed_q[done_tag] && picked_q[done_tag])
   `FDL_ASSERT(WaitOnce, cpl1_waiting |-> !ticket_wait_q[cpl1_tag])
   `FDL_ASSERT(TicketPopWaits, (ticket_pop_mask & ~ticket_wait_q) == '0)
