@@ -102,11 +102,11 @@ module fdl_dma_park #(
   assign pick_func = pick_i.req.user[FUNC_W-1:0];
   assign pick_blocked = int'(pick_func) >= NUM_FUNCTIONS || func_in_reset_i[pick_func] ||
       func_contained_i[pick_func] || !bus_master_i[pick_func] || !link_up_i ||
-      (pick_i.xlat.needed && !pick_i.xlat.ok) || pick_i.in_reset;
+      (pick_i.xlat.needed && !pick_i.xlat.ok) || pick_i.in_reset || pick_i.link_lost;
 
-  // The reset mark is already part of cur_blocked_q
-  logic unused_in_reset;
-  assign unused_in_reset = cur_q.in_reset;
+  // The reset and link marks are already part of cur_blocked_q
+  logic [1:0] unused_marks;
+  assign unused_marks = {cur_q.in_reset, cur_q.link_lost};
 
   assign cur_single = cur_q.bad_shape || cur_blocked_q;
   assign cur_last = cur_single || beat_q == cur_q.req.len[4:0];
@@ -194,6 +194,8 @@ module fdl_dma_park #(
 
   `FDL_ASSERT(OutRoom, ctx_valid_q |-> out_ready_unused)
   `FDL_ASSERT(BeatHeld, beat_valid_o && !beat_ready_i |=> beat_valid_o && $stable(beat_o))
+  `FDL_ASSERT(LinkLostFails, load && pick_i.link_lost |=> cur_blocked_q)
+  `FDL_ASSERT(BadShapeReadsNothing, cur_valid_q && cur_q.bad_shape |-> !read_enable)
   `FDL_ASSERT(FullBurstOnly, issue && !cur_single |-> cur_q.req.len[7:5] == '0)
   `FDL_ASSERT_KNOWN(PickReadyKnown, pick_ready_o)
   `FDL_COVER(BlockedPick, load && pick_blocked)

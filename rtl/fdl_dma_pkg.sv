@@ -54,6 +54,7 @@ package fdl_dma_pkg;
     dma_xlat_t                            xlat;
     logic [$clog2(DMA_PARK_LINES)-1:0]    base;
     logic                                 in_reset;
+    logic                                 link_lost;
     logic                                 bad_shape;
   } dma_write_pick_t;
 

@@ -161,6 +161,7 @@ module fdl_dma_write #(
       .w_valid_i      (w_head_valid),
       .w_ready_o      (w_head_ready),
       .tc_vc_map_i    (tc_vc_map_i),
+      .link_up_i      (link_up_i),
       .func_in_reset_i(func_in_reset_i),
       .ats_enable_i   (ats_enable_i),
       .park_we_o      (park_we),

@@ -24,6 +24,7 @@ module fdl_dma_write_table #(
     output logic                      w_ready_o,
 
     input logic               [7:0] tc_vc_map_i,
+    input logic                     link_up_i,
     input fdl_pkg::func_vec_t       func_in_reset_i,
     input fdl_pkg::func_vec_t       ats_enable_i,
 
@@ -69,6 +70,7 @@ module fdl_dma_write_table #(
   dma_xlat_t xlat_q[Entries];
   logic [Entries-1:0] vc_q;
   logic [Entries-1:0] in_reset_q;
+  logic [Entries-1:0] link_lost_q;
   logic [Entries-1:0] bad_q;
   logic [ParkW-1:0] base_q[Entries];
   logic [Entries-1:0] filled_q;
@@ -98,6 +100,7 @@ module fdl_dma_write_table #(
   logic alloc;
   logic aw_valid_q;
   logic aw_in_reset_q;
+  logic aw_link_lost_q;
   dma_axi_req_t aw_cur;
   logic [FUNC_W-1:0] aw_func;
   logic aw_vc;
@@ -123,16 +126,20 @@ module fdl_dma_write_table #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      aw_valid_q    <= 1'b0;
-      aw_in_reset_q <= 1'b0;
-      aw_cur        <= '0;
+      aw_valid_q     <= 1'b0;
+      aw_in_reset_q  <= 1'b0;
+      aw_link_lost_q <= 1'b0;
+      aw_cur         <= '0;
     end else if (aw_ready_o) begin
       aw_valid_q <= aw_valid_i;
       if (aw_valid_i) begin
-        aw_cur        <= aw_i;
-        aw_in_reset_q <= int'(aw_i.user[FUNC_W-1:0]) < NUM_FUNCTIONS &&
+        aw_cur         <= aw_i;
+        aw_in_reset_q  <= int'(aw_i.user[FUNC_W-1:0]) < NUM_FUNCTIONS &&
             func_in_reset_i[aw_i.user[FUNC_W-1:0]];
+        aw_link_lost_q <= !link_up_i;
       end
+    end else if (!link_up_i) begin
+      aw_link_lost_q <= 1'b1;
     end
   end
 
@@ -314,6 +321,7 @@ module fdl_dma_write_table #(
           xlat: xlat_q[pick_entry],
           base: base_q[pick_entry],
           in_reset: in_reset_q[pick_entry],
+          link_lost: link_lost_q[pick_entry],
           bad_shape: bad_q[pick_entry]
       };
     end else if (pick_ready_i) begin
@@ -421,6 +429,7 @@ module fdl_dma_write_table #(
       xlat_q       <= '{default: '0};
       vc_q         <= '0;
       in_reset_q   <= '0;
+      link_lost_q  <= '0;
       bad_q        <= '0;
       base_q       <= '{default: '0};
       filled_q     <= '0;
@@ -479,12 +488,21 @@ module fdl_dma_write_table #(
         end
       end
 
+      // Likewise a link down, so that no write leaves in the next link session
+      // with a translation or a lookup of the one before
+      for (int e = 0; e < Entries; e++) begin
+        if (valid_q[e] && !picked_q[e] && !link_up_i) begin
+          link_lost_q[e] <= 1'b1;
+        end
+      end
+
       if (alloc) begin
         valid_q[tail_q]      <= 1'b1;
         xlat_q[tail_q]       <= '{needed: aw_lookup, done: 1'b0, ok: 1'b0, page: '0, epoch: '0};
         vc_q[tail_q]         <= aw_vc;
         in_reset_q[tail_q]   <= aw_in_reset_q ||
             (int'(aw_func) < NUM_FUNCTIONS && func_in_reset_i[aw_func]);
+        link_lost_q[tail_q]  <= aw_link_lost_q || !link_up_i;
         bad_q[tail_q]        <= aw_bad;
         base_q[tail_q]       <= park_alloc_q;
         filled_q[tail_q]     <= 1'b0;
@@ -547,6 +565,9 @@ module fdl_dma_write_table #(
   `FDL_ASSERT(CountInRange, count_q <= (EntryW + 1)'(Entries) && fill_count_q <= count_q)
   `FDL_ASSERT(FreeWhenDone, head_free |-> done_q[head_q])
   // A strict write never leaves before an earlier one of its function and VC
+  // Every write waiting through a link down stays marked to fail
+  `FDL_ASSERT(LinkLossMarked,
+              !link_up_i |=> ($past(valid_q & ~picked_q) & valid_q & ~picked_q & ~link_lost_q) == '0)
   `FDL_ASSERT(StrictInOrder, pick_load |-> req_q[pick_entry].user[9] || order_clear[pick_entry])
   `FDL_ASSERT_KNOWN(AwReadyKnown, aw_ready_o)
   `FDL_ASSERT_KNOWN(WReadyKnown, w_ready_o)

@@ -53,6 +53,7 @@ module tb_fdl_dma_bridge;
     bit failed;
     bit marked;
     bit dropped;
+    bit w_done;
     tlp_exp_t tlps[$];
     int unsigned tlps_seen;
     int unsigned accept_cycle;
@@ -394,6 +395,7 @@ module tb_fdl_dma_bridge;
         if (measuring) w_taken.push_back(cycle);
         w_beat++;
         if (w_beat == w_current.beats) begin
+          w_current.w_done = 1'b1;
           w_current = null;
           w_beat = 0;
         end
@@ -691,6 +693,7 @@ module tb_fdl_dma_bridge;
       return;
     end
     w = b_expect[int'(id)].pop_front();
+    check(w.w_done, $sformatf("write %0d (ID %0d): B before its last W beat", w.seq, id));
     if (w.tlps_seen == 0 && w.tlps.size() == 0 && !w.dropped) begin
       build_write(w, w.blocked_at_accept);
     end
@@ -1148,6 +1151,93 @@ module tb_fdl_dma_bridge;
     check(victim.ended && victim.failed, "the write met by the reset did not fail");
   endtask
 
+  // A write of VF 3 waits for a lookup id behind 32 misses of VF 2 that are not
+  // answered, and a reset of VF 3 must not wait for them
+  task automatic test_reset_write_behind_vf();
+    dma_req victim;
+    int unsigned start;
+    ats_enable = 64'h0C;
+    for (int n = 0; n < 32; n++) begin
+      held[key_of(2, page_of(2, 200 + n))] = 1'b1;
+      issue(write_of(2, n % 4, 0, 1'b0, page_of(2, 200 + n), 128));
+    end
+    victim = write_of(3, 5, 0, 1'b0, page_of(3, 0), 256);
+    issue(victim);
+    wait_cycles(200);
+    check(lookup_owner[0].size() == 32 && !victim.looked, "the write of VF 3 got a lookup id");
+    check(busy[3], "VF 3 not busy with its write waiting");
+
+    set_reset(3, 1'b1);
+    start = cycle;
+    while (busy[3] && cycle - start < 512) @(posedge clk);
+    $display("MEASURED VF 3 busy for %0d cycles into its reset", cycle - start);
+    check(!busy[3], "a write waiting for a lookup id keeps its reset busy");
+    set_reset(3, 1'b0);
+    wait_cycles(20);
+
+    held.delete();
+    drain(40000);
+    check(victim.ended && victim.failed, "the write met by the reset did not fail");
+  endtask
+
+  // A write parked with a translation from before a link down, behind a strict
+  // miss of its function and VC that is answered only after link up
+  task automatic test_link_stale();
+    dma_req held_write, parked, later;
+    longint unsigned held_key;
+    ats_enable = 64'h02;
+    held_key = key_of(1, page_of(1, 0));
+    held[held_key] = 1'b1;
+    cached[key_of(1, page_of(1, 1))] = 1'b1;
+    held_write = write_of(1, 1, 0, 1'b0, page_of(1, 0), 256);
+    parked = write_of(1, 2, 0, 1'b0, page_of(1, 1), 256);
+    issue(held_write);
+    issue(parked);
+    wait_cycles(100);
+    check(all_beats_taken(), "W held by the parked write");
+    check(!parked.ended, "the parked write passed the strict miss");
+
+    set_link(1'b0);
+    wait_cycles(10);
+    set_link(1'b1);
+    wait_cycles(10);
+    held.delete(held_key);
+    drain(20000);
+    check(held_write.ended && held_write.failed, "the write waiting through the link down did not fail");
+    check(parked.ended && parked.failed, "a write parked across a link down left after link up");
+
+    later = write_of(1, 3, 0, 1'b0, page_of(1, 1), 256);
+    issue(later);
+    drain(20000);
+    check(later.ended && !later.failed, "a write issued after link up failed");
+  endtask
+
+  // Short writes of three functions on two AWIDs wrap the write table several
+  // times while a miss holds some of them, so order pointers name freed and
+  // reused entries
+  task automatic test_table_wrap();
+    dma_req held_write;
+    longint unsigned held_key;
+    ats_enable = 64'h02;
+    held_key = key_of(1, page_of(1, 0));
+    held[held_key] = 1'b1;
+    held_write = write_of(1, 0, 0, 1'b0, page_of(1, 0), 128);
+    issue(held_write);
+    for (int n = 0; n < 200; n++) begin
+      issue(write_of(n % 3 == 1 ? 0 : n % 3, n % 2, n % 2, n % 5 == 0, page_of(0, n % 8), 64));
+    end
+    wait_cycles(300);
+    check(!held_write.ended, "the held write ended before its answer");
+    held.delete(held_key);
+    for (int n = 0; n < 300; n++) begin
+      int unsigned func = n % 3;
+      if (func == 1) cached[key_of(1, page_of(1, n % 4))] = 1'b1;
+      issue(write_of(func, n % 2, n % 2, n % 7 == 0, page_of(func, n % 4), 64 + 64 * (n % 3)));
+    end
+    drain(40000);
+    check(held_write.ended && !held_write.failed, "the held write failed");
+  endtask
+
   // A read of a function in reset, queued behind another function's miss on its
   // ARID, does not keep its function busy and fails in ARID order after the reset
   task automatic test_reset_read_behind();
@@ -1439,6 +1529,9 @@ module tb_fdl_dma_bridge;
       "outstanding": test_outstanding();
       "reset_read_behind": test_reset_read_behind();
       "reset_write_behind": test_reset_write_behind();
+      "link_stale": test_link_stale();
+      "reset_write_behind_vf": test_reset_write_behind_vf();
+      "table_wrap": test_table_wrap();
       "faults": test_faults();
       "strobe_cut": test_strobe_cut();
       "func_reset": test_func_reset();
