@@ -29,17 +29,25 @@ their B response. The table reserves the write's lines when the AW is taken
 (the next ``len + 1`` lines of a ring), and the lines are freed when the entry
 at the ring's head is freed. AWREADY needs 32 free lines, so it comes from
 registers and never depends on the burst length. A burst of unsupported shape
-reserves nothing and its beats are dropped as they arrive. The AW is
+reserves nothing and its beats are taken and dropped as they arrive. The AW is
 registered before it takes an entry, to keep the order-table lookups off the
 input pins, and W passes a FIFO of three beats, so a beat offered with its AW
 is taken in the same cycle and W still runs a beat a cycle.
 
 The sizing follows from the freeing order. Everything taken behind a miss stays
 until the miss has gone, and the port takes at most one line a cycle, so the
-ring must hold one translation round trip of lines. The round trip is about
-330 cycles (196 for the link both ways, see "Credits", up to 120 for the host's
-answer and about 10 for the fill and the retry), and 512 lines leave room for a
-host that answers in up to about 300 cycles.
+ring must hold one translation round trip of lines. The translation request
+and its completion are TLPs, each about 106 cycles across the link and both
+blocks without queueing. With up to 120 cycles for the host's answer and about
+10 for the fill and the retry, the round trip is about 343 cycles, and about
+397 when the link is saturated. The 512 lines cover that for long writes.
+
+For short writes the 128 entries run out first. A miss holds every entry
+taken behind it for the whole round trip, so the table lasts 128 writes while
+the ring would last 343 lines. The break-even is about 2.7 lines a write
+(343 / 128). For example, a stream of 64-byte writes behind a miss fills the
+table after 128 cycles, and AWREADY then stays low for the remaining 215
+cycles of the round trip. This is listed in the known issues.
 
 Translation ids are separate from table entries. A write that needs a lookup
 waits in a queue in AW order, takes one of 32 lookup ids when one is free and
@@ -47,9 +55,21 @@ keeps it until its result is back. A hit comes back in about six cycles, so
 the ids are held mostly by misses, and a 33rd miss waits in the queue while
 the writes behind it still take their ids as they free up.
 
-A write is ready to leave when its translation is back (or it needs none) and,
-without relaxed ordering, when every earlier write of its function and VC has
-left. Each entry keeps a pointer to the latest earlier entry of its function
+Note that a lookup which joins a miss already outstanding in the cache (same
+function and page) holds its own id until the shared answer is back. So 32
+writes to one missing page take every id, and a write of another function
+that would hit waits in the queue for that round trip (about 343 cycles).
+This is listed in the known issues.
+
+A write is ready to leave when all its W beats are in the ring, its
+translation is back (or it needs none) and, without relaxed ordering, when
+every earlier write of its function and VC has left. The beats come first on
+every path, also for a write that will fail. A write of a function in reset,
+contained or without bus mastering, one that meets a link down, one whose
+translation failed and a burst of unsupported shape all wait for their last
+W beat before they are picked, and their B response (SLVERR) can only go after
+that. This keeps W and AW in step, since W has no ID to tell whose beats come
+next. Each entry keeps a pointer to the latest earlier entry of its function
 and VC, and an entry is "settled" once it has left and its pointed-to entry is
 settled. A strict write waits for its pointer to settle. A relaxed write goes
 at once but settles only behind its pointer, so a strict write behind it still
@@ -59,14 +79,28 @@ stream of strict writes of one function and VC leaves one write a cycle. The
 settle register alone would allow one every three cycles. A round-robin arbiter picks one ready write a
 cycle, and the reader streams its lines out of the RAM into the three existing
 stages (line address, strobe run, TLP cut). A write that is blocked when it is
-picked (function in reset, contained or without bus mastering, link down,
-failed translation, or arrived during its function's reset) reads no lines
-and sends one empty beat down the stages, which answers it SLVERR.
+picked reads no lines and sends one empty beat down the stages, which answers
+it SLVERR. These are the writes blocked at pick:
+
+* its function is in reset, contained or without bus mastering,
+* the link is down, or went down at any time while the write waited,
+* its translation failed,
+* a reset of its function met it before it was picked,
+* it is a burst of unsupported shape, which owns no lines of the ring.
 
 B responses keep AW order per ID in the same way. Each entry points to the
 latest earlier entry with its AWID, and its B response may go once the write
 is done and that entry has sent its own, at the earliest in the next cycle. The head of the ring is freed once it
 has sent its B response, all its beats are in and it has settled.
+
+A pointer can name an entry that has since been freed and taken by a later
+write. We never follow such a pointer. Entries are freed in ring order, and
+only after they have settled and sent their B response, so a pointed-to entry
+has always done both by the time it is freed. The wait bit of every entry that
+points to it clears in that same cycle, and the entry is taken again at the
+earliest one cycle later. At AW a pointer is used only while its entry is
+valid and still has the new write's function and VC (or AWID). A freed target
+therefore counts as settled and B-sent.
 
 For example, VF 9 misses on a 512-byte write with AWID 4 while the PF streams
 64-byte writes with AWID 4 and VF 9 sends a relaxed write. The PF writes leave
@@ -83,8 +117,12 @@ function is in reset, or that a reset of its function meets before it is
 picked, fails when it is picked even if the reset has ended, and it does not
 count as busy. Such a write can wait for one of the 32 lookup ids behind
 misses of other functions, which must not hold the reset up. At a function reset the function's parked writes
-fail as they are picked, and at link down every parked write does. Their lines
-are freed in their turn. A write whose translation is back keeps its epoch
+fail as they are picked. At link down every write that has not been picked
+is marked to fail, also one that waits for a lookup id, and it fails when it
+is picked whatever the link state is by then. Without the mark, a write parked
+with a translation from before the link down could leave in the next link
+session behind a strict write of its function and VC that looked up after
+link up. Their lines are freed in their turn. A write whose translation is back keeps its epoch
 while parked. It marks its last TLP with the epoch, or gives the epoch back on
 ``xlat_release_o`` when it queues nothing, so an invalidation of its page waits
 until the write has left or failed.

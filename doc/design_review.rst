@@ -197,3 +197,94 @@ column names the test or run that shows the case, or says that none runs yet.
        unused credits and confirms before the space is advertised elsewhere.
      - ``credit_partition`` (reclaim of an idle class),
        ``top_partition_idle_shrink``.
+
+DMA write parking
+-----------------
+
+The documents of the DMA write parking were read later by a reviewer who had
+no part in it and saw only the requirements, the architecture and the
+interface description. Where the RTL already did the right thing, only the
+documents were corrected.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - P-1
+     - The documents do not say that a write leaves, and its B response goes,
+       only after its last W beat is in. A manager could expect an SLVERR for
+       a blocked write before it has sent the data.
+     - high
+     - None needed in the RTL. A write is picked only once it is filled, on
+       every path (normal, function in reset, contained, link down, failed
+       translation, unsupported shape), and B follows the pick. The
+       architecture and interface documents now state the rule.
+     - Every test of the DMA bridge testbench checks that each B response
+       comes after the last W beat of its write, among them ``dma_faults``,
+       ``dma_func_reset``, ``dma_park_reset`` and ``dma_park_link_down``.
+       Picking a write of unsupported shape before its beats are in makes
+       ``dma_faults`` fail.
+   * - P-2
+     - A write of VF 3 waits in the lookup queue for one of the 32 lookup ids
+       behind 32 misses of VF 2 that the host never answers. A reset of VF 3
+       stays busy until those translations time out, far past its bound.
+     - high
+     - Already fixed in the RTL before the review. A reset marks every
+       unpicked write of its function to fail, including those waiting for
+       a lookup id, and such a write stops counting as busy and fails in its
+       turn. The documents describe it.
+     - ``dma_reset_write_behind`` (busy drops within 10 cycles of the reset,
+       the write fails after the misses are answered),
+       ``top_func_reset_ats``.
+   * - P-3
+     - Link down is checked only at pick. A write parked with a translation
+       from before a link down, behind a strict write of its function and VC
+       that looks up after link up, leaves in the new link session with the
+       old translation.
+     - medium
+     - At link down every unpicked write entry, including those in the
+       lookup queue and the registered AW, is marked to fail and fails at
+       pick whatever the link state is by then. Waiting reads were already
+       marked by the read table.
+     - ``dma_link_stale`` (fails without the mark), the ``LinkLossMarked``
+       and ``LinkLostFails`` assertions, ``top_link_down``.
+   * - P-4
+     - An order pointer (same function and VC, or same AWID) can name an
+       entry that was freed and reused, so two entries wait on each other.
+     - medium
+     - None needed in the RTL. Entries are freed in ring order and only
+       after they have settled and sent B, and every wait on a freed entry
+       clears in the cycle it is freed, so a freed target counts as settled
+       and B-sent. The architecture document states the rule.
+     - ``dma_table_wrap`` (500 short writes of three functions on two AWIDs
+       wrap the table while a miss holds it).
+   * - P-5
+     - A burst of unsupported shape reserves no lines and could read lines it
+       does not own when it is picked.
+     - low
+     - None needed in the RTL. Such a burst is sent down the stages as one
+       empty beat and reads nothing. The list of writes blocked at pick in
+       the architecture document now names it.
+     - ``dma_faults``, the ``BadShapeReadsNothing`` assertion.
+   * - P-6
+     - The 128-entry write table, not the 512-line ring, limits short writes
+       behind a miss, and the sizing text understates the translation round
+       trip.
+     - medium
+     - No RTL change. The figures are corrected (about 343 cycles, about 397
+       with a saturated link, break-even about 2.7 lines a write) and the
+       limit is listed as a weakness in the known issues.
+     - None runs that measures the stall behind a miss.
+   * - P-7
+     - Lookups that join an outstanding miss each hold one of the 32 lookup
+       ids, so 32 writes to one missing page take every id and a hit of
+       another function waits a round trip.
+     - medium
+     - No redesign now. The documents state it and the known issues list it
+       as a weakness with its figure.
+     - None.

@@ -617,17 +617,16 @@ AWREADY is low while the write table is full or fewer than 32 beats of the
 store are free. Up to three W beats are taken ahead of their AW, and after that
 W waits only for its AW, so W is held only when the store is full.
 
-The store is sized for a translation round trip of about 330 cycles: about 196
-cycles for a request and its completion to cross the link and back through
-both blocks (the credit loop without queueing, see the architecture
-document), up to 120 cycles for the host to answer, and about 10 cycles to fill
-the cache and retry the lookup. The port takes at most one beat a cycle, so a
-miss can have at most about 330 beats behind it before its answer comes back.
-Space is freed in AW order, so all of them must fit, and 512 beats leave
-headroom for a slower host.
+The store is sized for a translation round trip of about 343 cycles, or about
+397 with a saturated link (see the architecture document). The port takes at
+most one beat a cycle and space is freed in AW order, so every beat taken
+behind a miss must fit, and 512 beats do. For writes shorter than about 2.7
+beats the 128 write entries are the limit instead. A stream of one-beat
+writes behind a miss stops at AWREADY after 128 writes until the miss is
+answered.
 
-A write leaves the store (its TLPs are queued for the link) when its
-translation is back and these rules allow it:
+A write leaves the store (its TLPs are queued for the link) when all its W
+beats have been taken, its translation is back and these rules allow it:
 
 * A write without relaxed ordering leaves only after every earlier write of
   its function and VC has left.
@@ -641,7 +640,10 @@ translations hit, and so does a write of function 5 on VC 1. A later strict
 write of function 5 on VC 0 waits for the miss.
 
 A write receives its B response once all its TLPs are queued for the link, or
-once it has failed, and B responses keep AW order per ID. A write that left
+once it has failed, and B responses keep AW order per ID. In every case the
+response comes only after the last W beat of the write has been taken. This
+holds for an SLVERR too, whether the function is in reset or contained, the
+link is down, the translation failed or the burst is of unsupported shape. A write that left
 early waits for its B response behind an earlier write with the same AWID. A
 DMA read is ordered after a DMA write only once the write has its B response.
 
@@ -661,7 +663,7 @@ read fails the rest of the read, and the requests already sent keep their
 tags. A read or write that waits for its translation fails when its result
 comes back if its function is blocked by then. A read or write that a reset
 of its function meets while it waits fails, even when the reset has ended
-before its turn. A write that has started to leave is finished.
+before its turn, and the same holds for a link down that meets it. A write that has started to leave is finished.
 
 .. list-table::
    :header-rows: 1

@@ -206,6 +206,17 @@ Translation
   Each needs one more register stage (a registered ready vector that masks the
   entry just picked, and the order-table lookups taken in the AW register's
   cycle).
+* Behind a DMA write miss, short writes are limited by the 128 write entries
+  and not by the 512 parked lines. Every entry taken behind the miss is held
+  for the translation round trip of about 343 cycles (about 397 with a
+  saturated link), so writes of fewer than about 2.7 lines each fill the table
+  first. A stream of 64-byte writes behind a miss stops at AWREADY after 128
+  writes for the remaining 215 cycles or so.
+* Every write lookup holds one of the 32 write lookup ids until its answer is
+  back, also one that joins a miss already outstanding for the same page. So
+  32 writes to one missing page take every id, and a write of another function
+  that would hit waits in the lookup queue for that round trip (about 343
+  cycles).
 * Invalidation completions of different functions are posted TLPs in
   different transmit queues, which the ordering rules let pass each other, so
   nothing keeps them in arrival order once the translation cache has handed
