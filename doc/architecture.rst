@@ -43,8 +43,8 @@ blocks without queueing. With up to 120 cycles for the host's answer and about
 397 when the link is saturated. The 512 lines cover that for long writes.
 
 For short writes the 128 entries run out first. A miss holds every entry
-taken behind it for the whole round trip, so the table lasts 128 writes while
-the ring would last 343 lines. The break-even is about 2.7 lines a write
+taken behind it for the whole round trip, so behind a miss the table holds at
+most 128 writes while one round trip brings up to 343 lines. The break-even is about 2.7 lines a write
 (343 / 128). For example, a stream of 64-byte writes behind a miss fills the
 table after 128 cycles, and AWREADY then stays low for the remaining 215
 cycles of the round trip. This is listed in the known issues.
@@ -68,8 +68,7 @@ every path, also for a write that will fail. A write of a function in reset,
 contained or without bus mastering, one that meets a link down, one whose
 translation failed and a burst of unsupported shape all wait for their last
 W beat before they are picked, and their B response (SLVERR) can only go after
-that. This keeps W and AW in step, since W has no ID to tell whose beats come
-next. Each entry keeps a pointer to the latest earlier entry of its function
+that. Each entry keeps a pointer to the latest earlier entry of its function
 and VC, and an entry is "settled" once it has left and its pointed-to entry is
 settled. A strict write waits for its pointer to settle. A relaxed write goes
 at once but settles only behind its pointer, so a strict write behind it still
@@ -86,7 +85,8 @@ it SLVERR. These are the writes blocked at pick:
 * the link is down, or went down at any time while the write waited,
 * its translation failed,
 * a reset of its function met it before it was picked,
-* it is a burst of unsupported shape, which owns no lines of the ring.
+* it is a burst of unsupported shape, which owns no lines of the ring and
+  reads none.
 
 B responses keep AW order per ID in the same way. Each entry points to the
 latest earlier entry with its AWID, and its B response may go once the write

@@ -849,8 +849,10 @@ Link down
 
 When the link goes down the replay buffer is flushed and sequence numbers
 restart at 0 in the next session. Every outstanding and queued non-posted
-request of the port fails (DMA reads with SLVERR). DMA writes in the parking
-store are dropped with their data and answered SLVERR, in AW order per ID. Queued posted TLPs and
+request of the port fails (DMA reads with SLVERR). Every DMA write that
+has been accepted but has not started to leave is dropped with its data and
+answered SLVERR in AW order per ID, also when the link is up again by the time
+its turn comes. Queued posted TLPs and
 completions are dropped and counted. Completions that arrive for requests made
 before the link went down are dropped. While the link is not up, new DMA
 requests are answered SLVERR. Credits are initialized again as described under
