@@ -238,9 +238,10 @@ documents were corrected.
        unpicked write of its function to fail, including those waiting for
        a lookup id, and such a write stops counting as busy and fails in its
        turn. The documents describe it.
-     - ``dma_reset_write_behind`` (busy drops within 10 cycles of the reset,
-       the write fails after the misses are answered),
-       ``top_func_reset_ats``.
+     - ``dma_reset_write_behind_vf`` (this case, VF 3 stops counting as busy
+       one cycle into its reset and its write fails after the misses are
+       answered), ``dma_reset_write_behind`` (the same with misses of two
+       functions), ``top_func_reset_ats``.
    * - P-3
      - Link down is checked only at pick. A write parked with a translation
        from before a link down, behind a strict write of its function and VC
