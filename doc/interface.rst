@@ -488,6 +488,10 @@ than 256 bytes or crosses a 256-byte boundary, a CfgWr is not exactly one DW,
 a completion's tag is above 575, a CplD is longer than 64 DWs, a MsgD is
 longer than 16 DWs, or the TLP is cut off by a link down.
 
+A TLP cut off by a link down is logged as ``MALFORMED`` like the others, but
+it returns no credits, because the link down initializes them again. It is
+counted as a TLP dropped by link down (id 13), not as a malformed TLP (id 12).
+
 A flit in which more than eight TLPs start is malformed. The flit passed its
 CRC, so it is acked and not replayed. Its first eight TLPs are received as
 usual, and every TLP that starts after the eighth is dropped. The receiver

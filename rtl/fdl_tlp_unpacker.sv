@@ -183,8 +183,9 @@ module fdl_tlp_unpacker
   logic [TlpCountW-1:0] tlp_backlog_d, tlp_backlog_q;
   stat_vec_t stat_d, stat_q;
 
-  // A TLP cut off by link down, one event per link down naming the first
-  // open port's TLP
+  // A TLP cut off by link down is malformed. One event per link down names
+  // the first open port's TLP, and it returns no credits because link down
+  // initializes them again
   assign drop_slot = plan_q[1].drop;
   assign cut_off   = link_down_i && (|port_open_now);
 
@@ -231,7 +232,7 @@ module fdl_tlp_unpacker
       err_d.valid = 1'b1;
       err_d.func_known = 1'b1;
       err_d.func = req_function(hdr.req_id);
-      err_d.code = cut_off ? ERR_LINK_DOWN : ERR_MALFORMED;
+      err_d.code = ERR_MALFORMED;
       err_d.hdr = hdr;
     end else if (overfull_event) begin
       err_d.valid = 1'b1;
@@ -245,7 +246,7 @@ module fdl_tlp_unpacker
     tlp_class_e drop_class;
     drop_class = tlp_class(err_d.hdr.tlp_type);
     credit_free_d = '0;
-    if (err_d.valid && err_d.code == ERR_MALFORMED && !overfull_event &&
+    if (err_d.valid && !cut_off && !overfull_event &&
         (drop_class == CLASS_P || drop_class == CLASS_NP)) begin
       credit_free_d.valid = 1'b1;
       credit_free_d.is_np = (drop_class == CLASS_NP);
@@ -265,7 +266,7 @@ module fdl_tlp_unpacker
     tlp_backlog_d = (total > int'({TlpCountW{1'b1}})) ? '1 : TlpCountW'(total);
     stat_d = '0;
     stat_d[STAT_TLP_RX] = (tlp_backlog_q != '0);
-    stat_d[STAT_MALFORMED] = err_d.valid && (err_d.code == ERR_MALFORMED);
+    stat_d[STAT_MALFORMED] = err_d.valid && !cut_off;
     stat_d[STAT_DROP_LINKDOWN] = cut_off;
   end
 

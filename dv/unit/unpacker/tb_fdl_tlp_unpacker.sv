@@ -646,10 +646,15 @@ module tb_fdl_tlp_unpacker;
       end
       if (req0_valid && req0_ready && req0.eop) checked_req++;
       if (req1_valid && req1_ready && req1.eop) checked_req++;
-      if (err.valid && err.code == ERR_LINK_DOWN) begin
+      // A cut-off TLP is logged as malformed, and only its link-down drop pulse tells it apart
+      if (err.valid && stat[STAT_DROP_LINKDOWN]) begin
         bit known = 0;
         cut_events++;
         if (cut_window == 0) fail("link down event outside a link down");
+        if (err.code != ERR_MALFORMED) fail("cut-off TLP not logged as malformed");
+        if (!err.func_known || err.func != err.hdr.req_id[5:0]) fail("cut-off TLP function wrong");
+        if (stat[STAT_MALFORMED]) fail("cut-off TLP counted as a malformed pulse");
+        if (credit_free.valid) fail("credit return for a cut-off TLP");
         if (cut_required) begin
           foreach (open_hdrs[i]) if (open_hdrs[i] == err.hdr) known = 1;
           if (!known) fail("cut-off event names a TLP that was not open");
