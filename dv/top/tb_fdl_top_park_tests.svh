@@ -311,7 +311,7 @@ task automatic test_rx_cut_link_down();
   bring_up(4);
   set_backpressure(0, 2);
   write_percent = 100;
-  max_outstanding[HOST] = 128;
+  max_outstanding[HOST] = 24;
   for (int round = 0; round < 6; round++) begin
     gen_stop[HOST] = 0;
     fork
