@@ -990,6 +990,10 @@ while the link is down and the peer sees the same link down. A translation
 request or invalidation completion that the transmit queues have not taken
 when the link goes down is withdrawn in that cycle and never sent, so nothing
 of one session reaches the next.
+On the receive side, an invalidation request or completion that is still in
+the receive buffer at link down is dropped when it reaches the head of its
+queue, with its credits returned and nothing logged. Memory writes received
+before the link down are still delivered.
 
 Requests that meet
 ------------------

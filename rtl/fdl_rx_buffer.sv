@@ -90,6 +90,7 @@ module fdl_rx_buffer #(
   logic [1:0][FUNC_W-1:0] arrive_func;
   logic [1:0] np_arrive;
   logic [1:0] np_arrive_vc;
+  logic [1:0] inv_arrive;
 
   fdl_rx_input #(
       .NUM_FUNCTIONS(NUM_FUNCTIONS)
@@ -110,6 +111,7 @@ module fdl_rx_buffer #(
       .arrive_func_o (arrive_func),
       .np_arrive_o   (np_arrive),
       .np_arrive_vc_o(np_arrive_vc),
+      .inv_arrive_o  (inv_arrive),
       .credit_take_o (credit_take_o)
   );
 
@@ -337,6 +339,7 @@ module fdl_rx_buffer #(
       .item_stale_i   (item_stale),
       .np_arrive_i    (np_arrive),
       .np_arrive_vc_i (np_arrive_vc),
+      .inv_arrive_i   (inv_arrive),
       .arrive_known_i (arrive_known),
       .arrive_func_i  (arrive_func),
       .queued_known_i (hdr_write_valid & write_known),

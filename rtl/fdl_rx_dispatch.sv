@@ -30,6 +30,7 @@ module fdl_rx_dispatch #(
     // Arrivals, one per lane
     input logic [1:0]                      np_arrive_i,
     input logic [1:0]                      np_arrive_vc_i,
+    input logic [1:0]                      inv_arrive_i,
     input logic [1:0]                      arrive_known_i,
     input logic [1:0][fdl_pkg::FUNC_W-1:0] arrive_func_i,
 
@@ -127,6 +128,10 @@ module fdl_rx_dispatch #(
   logic p_presented_q;
   logic p_drop_q;
   logic p_cut;
+  logic p_inv_stale;
+  logic p_msg_held_q;
+  logic [NUM_VCS-1:0][LiveCountW-1:0] inv_live_q, inv_live_d;
+  logic [NUM_VCS-1:0][LiveCountW-1:0] inv_stale_q, inv_stale_d;
   logic p_dropped;
   logic p_log;
   rx_route_e p_route;
@@ -140,10 +145,48 @@ module fdl_rx_dispatch #(
   // write dropped here follows it.
   assign p_stale = item_stale_i[SidePosted];
   assign p_in_reset = p_item.rec.func_known && func_in_reset_i[p_item.rec.func];
-  assign p_cut = p_item.sop && p_stale && p_item.route == ROUTE_AXI_WR && !p_presented_q;
+  assign p_cut = p_item.sop && ((p_stale && p_item.route == ROUTE_AXI_WR && !p_presented_q)
+      || p_inv_stale);
   assign p_dropped = p_item.sop ? p_cut : p_drop_q;
   assign p_route = p_dropped ? ROUTE_DROP : p_item.route;
-  assign p_log = (p_item.log_err || p_dropped) && (!p_stale || p_in_reset);
+  assign p_log = (p_item.log_err || p_dropped) && (!p_stale || p_in_reset) && !p_inv_stale;
+
+  // An invalidation request or completion that was in the buffer at link down
+  // belongs to the old session, so it is dropped without a log. A message
+  // already offered to the message port stays offered.
+  assign p_inv_stale = p_item.sop && is_inv_msg(p_item.rec.hdr.tlp_type) && !p_msg_held_q
+      && (link_down_i || inv_stale_q[p_vc] != '0);
+
+  always_comb begin
+    inv_live_d  = inv_live_q;
+    inv_stale_d = inv_stale_q;
+    for (int unsigned lane = 0; lane < 2; lane++) begin
+      if (inv_arrive_i[lane]) begin
+        inv_live_d[np_arrive_vc_i[lane]] = inv_live_d[np_arrive_vc_i[lane]] + 1'b1;
+      end
+    end
+    if (item_pop[SidePosted] && p_item.sop && is_inv_msg(p_item.rec.hdr.tlp_type)) begin
+      inv_live_d[p_vc] = inv_live_d[p_vc] - 1'b1;
+      if (inv_stale_q[p_vc] != '0) begin
+        inv_stale_d[p_vc] = inv_stale_q[p_vc] - 1'b1;
+      end
+    end
+    if (link_down_i) begin
+      inv_stale_d = inv_live_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inv_live_q   <= '0;
+      inv_stale_q  <= '0;
+      p_msg_held_q <= 1'b0;
+    end else begin
+      inv_live_q   <= inv_live_d;
+      inv_stale_q  <= inv_stale_d;
+      p_msg_held_q <= p_msg_req && !item_pop[SidePosted];
+    end
+  end
 
   assign mgr_wr_valid_o = p_valid && p_route == ROUTE_AXI_WR;
   assign mgr_wr_o.hdr = p_item.rec.hdr;
@@ -537,6 +580,8 @@ module fdl_rx_dispatch #(
   `FDL_ASSERT(QueuedNotBusyInReset,
               (func_busy_o & func_in_reset_i & ~(arriving_busy | queuing_busy | cfg_busy)) == '0)
   `FDL_COVER(StaleDrop, item_pop[SideNonPosted] && np_stale && np_item.sop)
+  `FDL_COVER(StaleInvDrop, item_pop[SidePosted] && p_inv_stale)
+  `FDL_ASSERT(InvStaleWithinLive, inv_stale_q[0] <= inv_live_q[0] && inv_stale_q[1] <= inv_live_q[1])
   `FDL_COVER(WriteOfResetDropped, item_pop[SidePosted] && p_cut)
   `FDL_COVER(WriteDroppedAfterReset, item_pop[SidePosted] && p_cut && !p_in_reset)
   `FDL_COVER(ReadOfResetAnswered, item_pop[SideNonPosted] && np_cut && np_item.route == ROUTE_AXI_RD)

@@ -32,6 +32,7 @@ module fdl_rx_input #(
     output logic [1:0][fdl_pkg::FUNC_W-1:0] arrive_func_o,
     output logic [1:0]                      np_arrive_o,
     output logic [1:0]                      np_arrive_vc_o,
+    output logic [1:0]                      inv_arrive_o,
 
     // Credits taken, one report per TLP
     output fdl_pkg::credit_free_t credit_take_o[2]
@@ -232,6 +233,10 @@ module fdl_rx_input #(
   assign np_arrive_o[0] = enter[0] && is_non_posted(req0_i.hdr.tlp_type);
   assign np_arrive_o[1] = enter[1] && is_non_posted(req1_i.hdr.tlp_type);
   assign np_arrive_vc_o = {req1_i.hdr.vc, req0_i.hdr.vc};
+
+  // Invalidation requests and completions, on the same VCs
+  assign inv_arrive_o[0] = enter[0] && is_inv_msg(req0_i.hdr.tlp_type);
+  assign inv_arrive_o[1] = enter[1] && is_inv_msg(req1_i.hdr.tlp_type);
 
   `FDL_ASSERT_KNOWN(ReadyKnown, pair_ready)
   `FDL_ASSERT_KNOWN(TakeKnown, {credit_take_o[0].valid, credit_take_o[1].valid})

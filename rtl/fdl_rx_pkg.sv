@@ -105,6 +105,10 @@ package fdl_rx_pkg;
     return tlp_class(tlp_type) != CLASS_P;
   endfunction
 
+  function automatic logic is_inv_msg(tlp_type_e tlp_type);
+    return tlp_type == TLP_INV_REQ || tlp_type == TLP_INV_CPL;
+  endfunction
+
   // Completion fields, PCIe rules for lower address and byte count. The
   // request header is read in part, so unused bits are waived.
   /* verilator lint_off UNUSEDSIGNAL */
