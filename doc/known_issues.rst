@@ -84,9 +84,9 @@ Failing tests
   host, as the specification allows, so it stalls the writes of every
   function, and the random traffic gives most requests a page of their own,
   so 80% to 90% of translated requests miss.
-* Six new top-level tests follow rules that the designers have specified for
-  the DMA bridge, the receive buffer and the translation cache but that the
-  RTL does not implement yet, and fail until it does.
+* Four new top-level tests follow rules that the designers have specified for
+  the DMA bridge but that the RTL does not implement yet, and fail until it
+  does.
   ``top_ats_slow_vf``, ``top_ats_parked_reset`` and
   ``top_ats_live_outstanding`` need write data parked while translations are
   outstanding and 32 waiting reads and write lookups. A write that misses
@@ -95,11 +95,11 @@ Failing tests
   were outstanding for 40 waiting misses. ``top_ats_reset_behind_arid`` fails
   on the design's ``ResetWithinBound`` assertion, because a read of the reset
   function behind another function's miss holds the reset.
-  ``top_rx_cut_link_down`` fails on ``Lane1StartsWhenClosed`` in the receive
-  buffer, and later host writes land with wrong bytes, because a request TLP
-  cut off by a link down leaves its lane open. ``top_ats_link_down_pending``
-  sees an invalidation completion that waited for posted credits at the link
-  down reach the host after link up.
+* When several TLPs are open at a link down, only the first is logged as
+  malformed, because the unpacker raises one error event per link down.
+* ``unpacker_overfull`` fails in the simulator with 85 malformed counter
+  pulses for 38 malformed TLPs that its testbench counted. It fails the same
+  way without the cut-off change, and the cause has not been found yet.
 
 Missed targets
 --------------
