@@ -97,9 +97,6 @@ Failing tests
   function behind another function's miss holds the reset.
 * When several TLPs are open at a link down, only the first is logged as
   malformed, because the unpacker raises one error event per link down.
-* ``unpacker_overfull`` fails in the simulator with 85 malformed counter
-  pulses for 38 malformed TLPs that its testbench counted. It fails the same
-  way without the cut-off change, and the cause has not been found yet.
 
 Missed targets
 --------------

@@ -842,9 +842,10 @@ module tb_fdl_tlp_unpacker;
     if (expect_bad.size() != 0) fail($sformatf("%0d malformed TLPs not logged", expect_bad.size()));
     $display("unpacker: event pulses %0d TLPs received, %0d malformed, %0d cut off", stat_tlp_rx,
              stat_malformed, stat_cut_off);
-    if (stat_malformed != checked_bad || stat_cut_off != cut_events) begin
+    // An overfull flit counts once as a malformed TLP
+    if (stat_malformed != checked_bad + overfull_events || stat_cut_off != cut_events) begin
       fail($sformatf("%0d malformed and %0d cut-off pulses for %0d and %0d events", stat_malformed,
-                     stat_cut_off, checked_bad, cut_events));
+                     stat_cut_off, checked_bad + overfull_events, cut_events));
     end
     // The received count may fall short, because its backlog saturates, but never runs over
     if (stat_tlp_rx > num_tlps_total) begin
