@@ -95,8 +95,6 @@ Failing tests
   were outstanding for 40 waiting misses. ``top_ats_reset_behind_arid`` fails
   on the design's ``ResetWithinBound`` assertion, because a read of the reset
   function behind another function's miss holds the reset.
-* When several TLPs are open at a link down, only the first is logged as
-  malformed, because the unpacker raises one error event per link down.
 
 Missed targets
 --------------
@@ -195,6 +193,8 @@ Receive path
 * A flit with more than eight TLP starts, which the packing rule forbids,
   loses the starts after the eighth without an error event. Only an assertion
   of the start finder reports it.
+* When several TLPs are open at a link down, only the first is logged as
+  malformed, because the unpacker raises one error event per link down.
 * A read tag whose request timed out is not given to a new read until about
   65,536 cycles later, the timeout of the reset value (code 6), although the
   read itself ends with SLVERR at its own timeout. In ``top_late_cpl_timeout``
