@@ -488,6 +488,10 @@ than 256 bytes or crosses a 256-byte boundary, a CfgWr is not exactly one DW,
 a completion's tag is above 575, a CplD is longer than 64 DWs, a MsgD is
 longer than 16 DWs, or the TLP is cut off by a link down.
 
+A TLP cut off by a link down is logged as ``MALFORMED`` like the others, but
+it returns no credits, because the link down initializes them again. It is
+counted as a TLP dropped by link down (id 13), not as a malformed TLP (id 12).
+
 A flit in which more than eight TLPs start is malformed. The flit passed its
 CRC, so it is acked and not replayed. Its first eight TLPs are received as
 usual, and every TLP that starts after the eighth is dropped. The receiver
@@ -1038,6 +1042,10 @@ while the link is down and the peer sees the same link down. A translation
 request or invalidation completion that the transmit queues have not taken
 when the link goes down is withdrawn in that cycle and never sent, so nothing
 of one session reaches the next.
+On the receive side, an invalidation request or completion that is still in
+the receive buffer at link down is dropped when it reaches the head of its
+queue, with its credits returned and nothing logged. Memory writes received
+before the link down are still delivered.
 
 Requests that meet
 ------------------

@@ -19,7 +19,7 @@ coverage_off -file "rtl/fdl_atc.sv" -lines 771-791
 // Arrival numbers for the completion order assertion
 coverage_off -file "rtl/fdl_atc_inval.sv" -lines 354-385
 // Pick fairness counters for an assertion
-coverage_off -file "rtl/fdl_cpl_pick.sv" -lines 199-216
+coverage_off -file "rtl/fdl_cpl_pick.sv" -lines 215-232
 // Delayed eligibility bits for the pick assertions
 coverage_off -file "rtl/fdl_credit_tx.sv" -lines 424-432
 // Reset age counters for the reset bound assertions

@@ -646,10 +646,15 @@ module tb_fdl_tlp_unpacker;
       end
       if (req0_valid && req0_ready && req0.eop) checked_req++;
       if (req1_valid && req1_ready && req1.eop) checked_req++;
-      if (err.valid && err.code == ERR_LINK_DOWN) begin
+      // A cut-off TLP is logged as malformed, and only its link-down drop pulse tells it apart
+      if (err.valid && stat[STAT_DROP_LINKDOWN]) begin
         bit known = 0;
         cut_events++;
         if (cut_window == 0) fail("link down event outside a link down");
+        if (err.code != ERR_MALFORMED) fail("cut-off TLP not logged as malformed");
+        if (!err.func_known || err.func != err.hdr.req_id[5:0]) fail("cut-off TLP function wrong");
+        if (stat[STAT_MALFORMED]) fail("cut-off TLP counted as a malformed pulse");
+        if (credit_free.valid) fail("credit return for a cut-off TLP");
         if (cut_required) begin
           foreach (open_hdrs[i]) if (open_hdrs[i] == err.hdr) known = 1;
           if (!known) fail("cut-off event names a TLP that was not open");
@@ -837,9 +842,10 @@ module tb_fdl_tlp_unpacker;
     if (expect_bad.size() != 0) fail($sformatf("%0d malformed TLPs not logged", expect_bad.size()));
     $display("unpacker: event pulses %0d TLPs received, %0d malformed, %0d cut off", stat_tlp_rx,
              stat_malformed, stat_cut_off);
-    if (stat_malformed != checked_bad || stat_cut_off != cut_events) begin
+    // An overfull flit counts once as a malformed TLP
+    if (stat_malformed != checked_bad + overfull_events || stat_cut_off != cut_events) begin
       fail($sformatf("%0d malformed and %0d cut-off pulses for %0d and %0d events", stat_malformed,
-                     stat_cut_off, checked_bad, cut_events));
+                     stat_cut_off, checked_bad + overfull_events, cut_events));
     end
     // The received count may fall short, because its backlog saturates, but never runs over
     if (stat_tlp_rx > num_tlps_total) begin
