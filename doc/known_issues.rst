@@ -92,11 +92,27 @@ Failing tests
   that TLP's line was taken, so it takes two one-line TLPs in every three
   cycles and holds the bridge's header output on the third. Even at one TLP a
   cycle, the queues stream 20 DWs a cycle against the 30.7 DWs of TLP space.
-* ``top_ats_slow_vf``, ``top_ats_live_outstanding``, ``top_ats_parked_reset``,
-  ``top_ats_reset_behind_arid``, ``top_rx_cut_link_down`` and
-  ``top_ats_link_down_pending`` were written from the specification before the
-  designs they check landed. Their results on the integrated design are in the
-  last full run.
+
+* ``top_efficiency_ats`` fills 93.2% of TLP space from host to dev against
+  97% with translation on for half of the functions (100.0% from dev to
+  host). A DMA read that misses holds every later read of its ARID, whatever
+  their function, so the host's reads of translated pages stall the
+  completions of the others. The figure moves between builds from 89% to 98%.
+* ``top_ats_slow_vf``: one VF whose writes and reads all miss while the host
+  answers slowly, with the other functions streaming. Seven other functions
+  moved less than 90% of the bytes they moved without that VF. The write
+  table (128 entries) and the 32 write lookup ids fill behind the VF's misses
+  (see the weaknesses under Translation), so AWREADY falls for every function.
+* ``top_ats_link_down_pending`` is failed by its reference model. A read of
+  the old session (function 2, cycle 2,038) ends with SLVERR at the link down,
+  as the specification requires, but the host had presented its AR on
+  ``m_axi`` 3,381 cycles before, held by the memory model's stall, and AXI
+  does not let ARVALID fall. When the stall is lifted at cycle 5,736 the model
+  has forgotten the read and rejects the AR. Nothing of the old session
+  crossed the link in the new one. The specification does not say yet what
+  becomes of an inbound read whose AR is on ``m_axi`` at a link down (its
+  data and completion are discarded, as for a presented AW at a function
+  reset), and the model must follow it.
 
 Missed targets
 --------------
@@ -206,6 +222,14 @@ Transmit path
 
 Receive path
 
+* Three changes of the receive path have had no independent review of the
+  architecture: the cut-off mark of a request TLP open at link down, the
+  second completion lane of the unpacker and the tracker, and the drop of
+  invalidation requests and completions held in the receive buffer across a
+  link down.
+* The Link down section of ``doc/interface.rst`` says that queued posted TLPs
+  are dropped. The receive buffer still delivers the posted writes that it
+  queued before the link went down.
 * The receive buffer drains dense unaligned writes through the AXI manager's
   write channel at one line a cycle, while the link can deliver about 1.2
   lines a cycle of them. The buffer then fills and its credits hold the peer
@@ -213,9 +237,6 @@ Receive path
 * A flit with more than eight TLP starts loses the credits of the TLPs past
   the eighth until the next link down, because the start search stops at
   eight (``doc/interface.rst``, "Malformed TLPs").
-* A flit with more than eight TLP starts, which the packing rule forbids,
-  loses the starts after the eighth without an error event. Only an assertion
-  of the start finder reports it.
 * When several TLPs are open at a link down, only the first is logged as
   malformed, because the unpacker raises one error event per link down.
 * A read tag whose request timed out is not given to a new read until about
@@ -299,13 +320,6 @@ Translation
   stale writes by withholding their W data, and the burst test holds its stale
   read behind an earlier read of its ARID. Design review row 2 is covered only
   in that form.
-* The top-level translation tests do not cover a link down with translations
-  or invalidations open or an invalidation beyond the queue of 32 (the unit
-  tests do).
-* With ``+ats_percent=50`` added by hand, two other top-level tests fail.
-  ``top_link_down`` gets OKAY for a write that the model registered while the
-  link was down, which the specification allows, so the model is at fault, and
-  ``top_shared_pool`` never borrows because write misses slow the writes.
 * The translation tests do not cover an invalidation beyond the queue of 32
   (the unit test does). A link down with parked writes, and with a translation
   request and an invalidation completion held by credits, is covered by
