@@ -126,14 +126,12 @@ Missed targets
      - Measured by
    * - Clock at the slow ASAP7 corner, whole block
      - 480 MHz
-     - -100.8 ps (135 failing endpoints), worst in the receive buffer's queue
-       heads, then paths from a receive engine's output FIFO into the
-       translation cache, the transmit queues and the function manager, and
-       the AXI manager's read done FIFO (``syn/README.rst``). The transmit
-       queue, function manager and AXI manager ends of these paths were
-       changed after that run, and the receive engines have since moved the
-       head of that FIFO into a register of its own
-     - ``make synth`` (``SYN_TIMEOUT=3600``)
+     - -329.9 ps (463 failing endpoints) at the low effort of the whole block,
+       all in the DMA bridge's write table (the order lookup of a new write
+       against the 128 entries, 274 endpoints) and the transmit payload
+       store's bank choice (189 endpoints). Every other instance meets
+       (``syn/README.rst``)
+     - ``make synth`` (``SYN_THREADS=3 SYN_TIMEOUT=3600``)
    * - Clock, units alone
      - 0 ps slack
      - every unit meets except ``fdl_tx_store`` (-97.5 ps, 227 failing
