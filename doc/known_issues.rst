@@ -3,28 +3,23 @@ Known issues
 
 Each item is an open failure, a missed target, a weakness or a feature not yet
 built, with its reason. Tests named here stay in the suite and are listed in
-``dv/known_fail.list`` while they fail. Figures of the top-level tests come
-from one run of the whole top-level list in the simulator named in ``tools/``
-after the testbench's process-order fixes, and the other figures from the last
-full run of ``make test`` in both simulators, unless an item says otherwise.
+``dv/known_fail.list`` while they fail. Figures of the tests come from the
+last full run of ``.ci/run``, in both simulators unless an item says
+otherwise.
 
 Not built or not run
 --------------------
 
 * The replay protocol models (``make model``) run outside continuous
   integration.
-* The test command (``.ci/run``) has not been timed since coverage and the
-  proofs joined it. With lint, tests, elaboration and mutants alone it took
-  16 min 35 s from a clean clone on the otherwise idle machine, and the C++
-  build of the top-level testbench in Verilator was the critical path. The aim
-  for all six targets is half an hour.
-* ``make coverage`` last failed on one cover point of the test plan,
-  ``AccessAfterLinkUp`` (an AXI request in the first cycle the block's link
-  state is up). ``top_link_up_first_cycle`` now offers such a request and
-  checks that it did, and the three cover points of the plan that had no
-  property have one, but ``make coverage`` has not been run again. Lines
-  (99.6%) and branches (98.5%) of the RTL met the 90% target, and the tests
-  on the known-failure lists add no coverage data.
+* The test command (``.ci/run``) runs lint, tests, elaboration, coverage,
+  proofs and mutants and took 32 min 36 s from a clean clone on eight cores
+  against the aim of half an hour. A whole-block synthesis on three threads
+  shared the machine for most of that run. The Verilator build of the
+  top-level testbench is the critical path.
+* The three cover points of the test plan that had no property now have one,
+  and ``AccessAfterLinkUp`` is reached by ``top_link_up_first_cycle``. The
+  tests on the known-failure lists add no coverage data.
 * The link proof (``link``) covers the framer, replay buffer, receive flit
   checker and hold buffer, with the CRC replaced by a corrupt flag, and is
   bounded at 22 cycles. The packer and the unpacker are not in any proof, so
@@ -156,41 +151,38 @@ Missed targets
      - ``make pnr-fdl_msg_port``, ``make pnr-fdl_axi_mgr``
    * - Cycles on which ``s_axi`` takes a 64-byte write offered every cycle
      - 97%
-     - 66.7%
+     - 66.66%
      - ``make test`` (``top_single_write``)
    * - TLP-space efficiency of the completions, one function streaming reads
      - 97%
-     - 80.8%
+     - 94.65%
      - ``make test`` (``top_single_read``)
    * - TLP-space efficiency with translation on for half of the functions
      - 97%
-     - 89.0% dev to host, 93.0% host to dev
+     - 99.95% dev to host, 93.20% host to dev
      - ``make test`` (``top_efficiency_ats``)
-   * - Sustained 512-byte writes with translation on for half of the functions
-     - 95%
-     - 12.4%
-     - ``make test`` (``top_sustained_write_ats``)
+   * - Throughput of the other functions while one VF misses every
+       translation against a slow host
+     - 90% of their throughput without it
+     - 79.9% for the lowest (the simulator named in ``tools/``)
+     - ``make test`` (``top_ats_slow_vf``)
+   * - Test command time on eight cores
+     - half an hour
+     - 32 min 36 s, with a synthesis run sharing the machine
+     - ``.ci/run``
 
-Targets that were met: random writes and reads filled 99.95% and 99.98% of
-TLP space (99.95% and 99.90% in Verilator, ``top_efficiency``), sustained
-512-byte writes 100.0% (``top_sustained_write``). With translation on for half
-of the functions, random traffic filled 100.00% dev to host and 98.31% host to
-dev (``top_efficiency_ats``) and sustained writes 99.44%
-(``top_sustained_write_ats``), both in the simulator named in ``tools/``, one
-run each. The dense unaligned mix at full rate filled 99.95% and 99.86% both
-ways, with no flit lost to a full hold
-buffer and no replay in the simulator named in ``tools/`` (``top_rx_dense``,
-missed in Verilator, see above). The receive gap after one uncorrectable flit
-was 148 cycles against 168 (``top_replay_gap``). A VF reset under traffic took
-427 cycles against 2,136 (``top_func_reset``), and 1,426 with translation on
-for half of the functions (``top_func_reset_ats``, the simulator named in
-``tools/``, after the DMA write parking). With all 64 functions
+Targets that were met: random writes and reads filled 99.95% and 100.00% of
+TLP space (``top_efficiency``), and sustained 512-byte writes 100.00%
+(``top_sustained_write``), and 99.75% with translation on for half of the
+functions (``top_sustained_write_ats``). 32 translation requests were
+outstanding from live DMA traffic (``top_ats_live_outstanding``). The dense
+unaligned mix at full rate filled 99.93% and 99.86% with no flit lost to a
+full hold buffer and no replay (``top_rx_dense``). The receive gap after one
+uncorrectable flit was 148 cycles against 168 (``top_replay_gap``). A VF reset
+under traffic took 427 cycles (``top_func_reset``). With all 64 functions
 enabled and the other 63 at full traffic both ways, a reset of VF 37 with a
-lost completion took 7,144 cycles against 8,704 (7,196 in Verilator), and
-every other function kept at least 93.4% of its earlier bytes
-(``top_func_reset_target``). A VF reset with borrowed shared credits and both
-memories stalling writes took 206 cycles against 1,536
-(``top_func_reset_shared``).
+lost completion took 7,225 cycles against 8,704, and every other function
+kept at least 91.5% of its earlier bytes (``top_func_reset_target``).
 
 Weaknesses
 ----------
@@ -364,4 +356,6 @@ with their reasons in ``mutants/table.tsv``: m01 leaves a read valid of the
 transmit queues undriven, which ``make elab`` refuses but a simulation from
 random values cannot see, and m32 reads ``partial_q[block + 1]``, one past
 the end for the last block, which both simulators wrap to block 0, so it
-computes the same CRC in simulation.
+computes the same CRC in simulation. In the last run of ``make mutants`` the
+test of m01 caught it, because the undriven valid started at 1 with that
+run's random values, so the row stays waived.

@@ -779,39 +779,65 @@ cover statement within its depth. A time-out is a failure.
      - Result of the last ``make formal``
    * - ``credit`` bmc
      - 26
-     - pass (70 s)
+     - pass (272 s)
    * - ``credit`` cover
-     - 27
-     - pass, reached at cycle 26 (61 s)
+     - 34
+     - pass (254 s)
+   * - ``credit`` headroom fault, on a copy of the RTL
+     - 26
+     - the proof fails, as it must (82 s)
    * - ``cpl_tracker`` bmc
      - 13
-     - pass (91 s)
+     - pass (142 s)
    * - ``cpl_tracker`` cover
      - 13
-     - pass (209 s)
+     - pass (335 s)
+   * - ``cpl_busy`` prove
+     - unbounded
+     - pass (38 s)
+   * - ``cpl_busy`` cover
+     - 40
+     - pass (19 s)
    * - ``func_reset`` prove
      - unbounded
      - pass (5 s)
    * - ``func_reset`` cover
      - 56
-     - pass (44 s)
+     - pass (71 s)
    * - ``atc_inval`` bmc
      - 30
-     - pass (126 s)
+     - pass (185 s)
    * - ``atc_inval`` cover
      - 24
-     - pass (52 s)
+     - pass (93 s)
    * - ``atc_inval`` bmc_link
      - 14
-     - pass (73 s)
+     - pass (102 s)
    * - ``atc_inval`` cover_link
      - 24
-     - pass (98 s)
+     - pass (156 s)
+   * - ``atc`` bmc
+     - 32
+     - pass (88 s)
+   * - ``atc`` cover
+     - 32
+     - pass (449 s)
+   * - ``atc`` bmc_link
+     - 32
+     - pass (96 s)
+   * - ``link`` bmc
+     - 22
+     - pass (205 s)
+   * - ``link`` bmc_wrap
+     - 22
+     - pass (197 s)
+   * - ``link`` cover_wrap
+     - 30
+     - pass (47 s)
 
-The run above was ``make -j5 formal`` on an otherwise idle machine and took
-209 s. All ten tasks passed. An earlier run on a machine loaded far beyond its
-eight cores and short of memory ended six of them by the 900 s limit or a
-killed model build.
+The run above was the formal target of one ``.ci/run``, under the job server
+of the whole check on eight cores, and all 19 tasks passed. Depths, sizes and
+abstractions are given in ``formal/README.rst``.
 
 Assumptions
 -----------
