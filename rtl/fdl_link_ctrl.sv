@@ -12,6 +12,7 @@ module fdl_link_ctrl
     input logic sw_link_down_i,
     input logic sw_retrain_i,
     input logic retrain_req_i,
+    input logic rx_retrain_req_i,
     input logic credits_ready_i,
     input logic rx_flit_good_i,
 
@@ -21,6 +22,10 @@ module fdl_link_ctrl
 
   link_state_e state_q, state_d;
   logic peer_seen_q, peer_seen_d;
+  logic retrain;
+
+  // Retrain causes
+  assign retrain = sw_retrain_i || retrain_req_i || rx_retrain_req_i;
 
   // Init ends once the peer has sent a good flit and every credit limit
   always_comb begin
@@ -38,14 +43,14 @@ module fdl_link_ctrl
         if (rx_flit_good_i) begin
           peer_seen_d = 1'b1;
         end
-        if (sw_retrain_i || retrain_req_i) begin
+        if (retrain) begin
           state_d = LINK_RETRAIN;
         end else if (credits_ready_i && (peer_seen_q || rx_flit_good_i)) begin
           state_d = LINK_UP;
         end
       end
       LINK_UP: begin
-        if (sw_retrain_i || retrain_req_i) begin
+        if (retrain) begin
           state_d = LINK_RETRAIN;
         end
       end

@@ -10,6 +10,8 @@
 // completions go straight to registers, and malformed TLPs are dropped and
 // logged. A completion without data to a DMA tag takes a second completion
 // lane when the first is busy, so two completions can start in one cycle.
+// A flit with more than eight starts loses the TLPs past the eighth, which
+// leaks their credits, so it asks for a retrain.
 
 `include "fdl_assert.svh"
 
@@ -17,33 +19,34 @@ module fdl_tlp_unpacker
   import fdl_pkg::*;
   import fdl_unpacker_pkg::*;
 (
-    input  logic         clk_i,
-    input  logic         rst_ni,
-    input  logic         flit_valid_i,
-    input  flit_body_t   flit_i,
-    output logic         flit_ready_o,
-    input  logic         link_down_i,
-    output logic         req0_valid_o,
-    output rx_beat_t     req0_o,
-    input  logic         req0_ready_i,
-    output logic         req1_valid_o,
-    output rx_beat_t     req1_o,
-    input  logic         req1_ready_i,
-    output logic         cpl_valid_o,
-    output rx_cpl_beat_t cpl_o,
-    output logic         cpl_bare_valid_o,
-    output tlp_hdr_t     cpl_bare_o,
-    output logic         ats_cpl_valid_o,
-    output rx_beat_t     ats_cpl_o,
-    output logic         msg_cpl_valid_o,
-    output rx_beat_t     msg_cpl_o,
-    output credit_free_t credit_free_o,
-    output err_event_t   err_o,
-    output stat_vec_t    stat_o
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           flit_valid_i,
+    input  flit_body_t                     flit_i,
+    output logic                           flit_ready_o,
+    input  logic                           link_down_i,
+    output logic                           req0_valid_o,
+    output rx_beat_t                       req0_o,
+    input  logic                           req0_ready_i,
+    output logic                           req1_valid_o,
+    output rx_beat_t                       req1_o,
+    input  logic                           req1_ready_i,
+    output logic                           cpl_valid_o,
+    output rx_cpl_beat_t                   cpl_o,
+    output logic                           cpl_bare_valid_o,
+    output tlp_hdr_t                       cpl_bare_o,
+    output logic                           ats_cpl_valid_o,
+    output rx_beat_t                       ats_cpl_o,
+    output logic                           msg_cpl_valid_o,
+    output rx_beat_t                       msg_cpl_o,
+    output credit_free_t                   credit_free_o,
+    output err_event_t                     err_o,
+    output stat_vec_t                      stat_o,
+    output logic         [TLP_COUNT_W-1:0] tlp_count_o,
+    output logic                           retrain_req_o
 );
 
   localparam int unsigned NumEngines = NUM_ENGINES;
-  localparam int unsigned TlpCountW = 4;
 
   // ---------------------------------------------------------------------
   // Decode and start finder
@@ -176,29 +179,59 @@ module fdl_tlp_unpacker
     end
   end
 
-  logic drop_slot, cut_off, overfull_event;
-  err_event_t err_d, err_q;
-  credit_free_t credit_free_d, credit_free_q;
-  logic [NumEngines-1:0] slot_forwarded;
-  logic [TlpCountW-1:0] tlp_backlog_d, tlp_backlog_q;
-  stat_vec_t stat_d, stat_q;
+  // Event sources
+  // A planned drop cannot wait, so it goes first. Cut-off TLPs wait in
+  // registers of their own, and an overfull flit waits for both.
+  logic drop_slot, drop_event, cut_event, overfull_event;
+  logic [NumPorts-1:0] cut_mask, cut_pending_q, cut_pending_d, cut_pick;
+  tlp_hdr_t [NumPorts-1:0] cut_hdr_q;
+  tlp_hdr_t cut_hdr;
 
-  // A TLP cut off by link down is malformed. One event per link down names
-  // the first open port's TLP, and it returns no credits because link down
-  // initializes them again
   assign drop_slot = plan_q[1].drop;
-  assign cut_off   = link_down_i && (|port_open_now);
+  assign drop_event = !link_down_i && (plan_q[0].drop || plan_q[1].drop);
 
-  // Overfull flits are counted as they enter the window and logged in a
-  // cycle with no other event, without a function, because their extra
-  // starts are never decoded
+  // Cut-off TLPs
+  // Every port with a TLP open at link down gets one event, lowest port
+  // first. They return no credits because link down initializes them again.
+  assign cut_mask = link_down_i ? port_open_now : '0;
+  assign cut_event = !drop_event && (cut_pending_q != '0);
+  assign cut_pick = cut_pending_q & ~(cut_pending_q - 1'b1);
+  assign cut_pending_d = (cut_pending_q & ~(cut_event ? cut_pick : '0)) | cut_mask;
+
+  always_comb begin
+    cut_hdr = cut_hdr_q[0];
+    for (int p = NumPorts - 1; p >= 0; p--) begin
+      if (cut_pending_q[p]) begin
+        cut_hdr = cut_hdr_q[p];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cut_pending_q <= '0;
+    end else begin
+      cut_pending_q <= cut_pending_d;
+    end
+  end
+
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_cut_hdr
+    always_ff @(posedge clk_i) begin
+      if (cut_mask[p]) begin
+        cut_hdr_q[p] <= port_hdr_now[p];
+      end
+    end
+  end
+
+  // Overfull flits
+  // The count survives a link down, because the retrain that such a flit
+  // asks for brings one soon after and the flit must still be logged.
   localparam int unsigned OverfullCountW = 2;
   logic [OverfullCountW-1:0] overfull_count_q, overfull_count_d;
   logic overfull_arrives;
 
-  assign overfull_arrives = list_pop && list_in.overfull;
-  assign overfull_event = !link_down_i && (overfull_count_q != '0) &&
-      !(plan_q[0].drop || plan_q[1].drop);
+  assign overfull_arrives = list_pop && list_in.overfull && !link_down_i;
+  assign overfull_event   = (overfull_count_q != '0) && !drop_event && (cut_pending_q == '0);
 
   always_comb begin
     overfull_count_d = overfull_count_q - OverfullCountW'(overfull_event);
@@ -210,25 +243,34 @@ module fdl_tlp_unpacker
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       overfull_count_q <= '0;
-    end else if (link_down_i) begin
-      overfull_count_q <= '0;
     end else begin
       overfull_count_q <= overfull_count_d;
     end
   end
 
+  // Retrain request
+  logic retrain_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retrain_q <= 1'b0;
+    end else if (link_down_i) begin
+      retrain_q <= 1'b0;
+    end else if (overfull_arrives) begin
+      retrain_q <= 1'b1;
+    end
+  end
+
+  assign retrain_req_o = retrain_q;
+
+  // Error event
+  err_event_t err_d, err_q;
+
   always_comb begin
     tlp_hdr_t hdr;
+    hdr   = drop_event ? slot_hdr[drop_slot] : cut_hdr;
     err_d = '0;
-    hdr   = slot_hdr[drop_slot];
-    if (cut_off) begin
-      for (int p = NumPorts - 1; p >= 0; p--) begin
-        if (port_open_now[p]) begin
-          hdr = port_hdr_now[p];
-        end
-      end
-    end
-    if (cut_off || (!link_down_i && (plan_q[0].drop || plan_q[1].drop))) begin
+    if (drop_event || cut_event) begin
       err_d.valid = 1'b1;
       err_d.func_known = 1'b1;
       err_d.func = req_function(hdr.req_id);
@@ -242,16 +284,15 @@ module fdl_tlp_unpacker
 
   // The peer paid credits for a dropped posted or non-posted TLP, so they go
   // back as if the receive buffer had freed it
-  // Only a planned drop frees credits, so the header is taken from its slot
-  // and not through the link-down choice of the error log.
+  credit_free_t credit_free_d, credit_free_q;
+
   always_comb begin
     tlp_class_e drop_class;
-    tlp_hdr_t drop_hdr;
+    tlp_hdr_t   drop_hdr;
     drop_hdr = slot_hdr[drop_slot];
     drop_class = tlp_class(drop_hdr.tlp_type);
     credit_free_d = '0;
-    if (!link_down_i && (plan_q[0].drop || plan_q[1].drop) &&
-        (drop_class == CLASS_P || drop_class == CLASS_NP)) begin
+    if (drop_event && (drop_class == CLASS_P || drop_class == CLASS_NP)) begin
       credit_free_d.valid = 1'b1;
       credit_free_d.is_np = (drop_class == CLASS_NP);
       credit_free_d.vc = drop_hdr.vc;
@@ -260,18 +301,27 @@ module fdl_tlp_unpacker
     end
   end
 
-  for (genvar s = 0; s < NumEngines; s++) begin : gen_forwarded
-    assign slot_forwarded[s] = plan_q[s].valid && plan_q[s].sop && !link_down_i;
-  end
+  // Statistics
+  // A TLP is counted as received when its first beat leaves a port, which
+  // happens for up to six TLPs in a cycle.
+  logic [NUM_START_PORTS-1:0] port_start;
+  logic [TLP_COUNT_W-1:0] tlp_count_d, tlp_count_q;
+  stat_vec_t stat_d, stat_q;
+
+  assign port_start = {
+    cpl_bare_valid_o,
+    msg_cpl_valid_o && msg_cpl_o.sop,
+    ats_cpl_valid_o && ats_cpl_o.sop,
+    cpl_valid_o && cpl_o.beat.sop,
+    req1_take && req1_o.sop,
+    req0_take && req0_o.sop
+  };
 
   always_comb begin
-    int unsigned total;
-    total = int'(tlp_backlog_q) + $countones(slot_forwarded) - int'(tlp_backlog_q != '0);
-    tlp_backlog_d = (total > int'({TlpCountW{1'b1}})) ? '1 : TlpCountW'(total);
+    tlp_count_d = TLP_COUNT_W'($countones(port_start));
     stat_d = '0;
-    stat_d[STAT_TLP_RX] = (tlp_backlog_q != '0);
-    stat_d[STAT_MALFORMED] = err_d.valid && !cut_off;
-    stat_d[STAT_DROP_LINKDOWN] = cut_off;
+    stat_d[STAT_MALFORMED] = drop_event || overfull_event;
+    stat_d[STAT_DROP_LINKDOWN] = cut_event;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -279,22 +329,31 @@ module fdl_tlp_unpacker
       err_q         <= '0;
       credit_free_q <= '0;
       stat_q        <= '0;
-      tlp_backlog_q <= '0;
+      tlp_count_q   <= '0;
     end else begin
       err_q         <= err_d;
       credit_free_q <= credit_free_d;
       stat_q        <= stat_d;
-      tlp_backlog_q <= tlp_backlog_d;
+      tlp_count_q   <= tlp_count_d;
     end
   end
 
   assign err_o = err_q;
   assign credit_free_o = credit_free_q;
   assign stat_o = stat_q;
+  assign tlp_count_o = tlp_count_q;
 
   // ---------------------------------------------------------------------
   // Checks
 
+  // A port cannot open a TLP of the next session before its cut-off is
+  // logged, because a flit takes at least eight cycles from the input to a
+  // plan and the pending cut-offs take at most five events.
+  `FDL_ASSERT(CutOffNotPending, (cut_mask & cut_pending_q) == '0)
+  `FDL_ASSERT(OneEventSource, $onehot0({drop_event, cut_event, overfull_event}))
+  `FDL_ASSERT(RetrainAfterOverfull, overfull_arrives |=> retrain_q)
   `FDL_COVER(OverfullWaits, overfull_count_q != '0 && !overfull_event)
+  `FDL_COVER(SeveralCutOffs, !$onehot0(cut_mask))
+  `FDL_COVER(OverfullAcrossLinkDown, link_down_i && overfull_count_q != '0)
 
 endmodule

@@ -177,14 +177,20 @@ module fdl_top #(
   logic              [STAT_INC_W-1:0] stat_inc         [      NUM_STATS];
   logic              [           1:0] tlp_tx_count;
 
+  logic              [fdl_unpacker_pkg::TLP_COUNT_W-1:0] tlp_rx_count;
+
   assign stat_all = stat_framer | stat_replay | stat_checker | stat_unpacker | stat_txq;
 
-  // Counter increments: one-bit events, and the packer's TLP starts
+  // Counter increments: one-bit events, the TLPs of both directions, and the
+  // link-down drops of both directions, which can fall in one cycle
   always_comb begin
     for (int id = 0; id < NUM_STATS; id++) begin
       stat_inc[id] = STAT_INC_W'(stat_all[id]);
     end
     stat_inc[STAT_TLP_TX] = STAT_INC_W'(tlp_tx_count);
+    stat_inc[STAT_TLP_RX] = STAT_INC_W'(tlp_rx_count);
+    stat_inc[STAT_DROP_LINKDOWN] = STAT_INC_W'(stat_txq[STAT_DROP_LINKDOWN]) +
+        STAT_INC_W'(stat_unpacker[STAT_DROP_LINKDOWN]);
   end
 
   // DMA bridge to transmit queues
@@ -261,6 +267,7 @@ module fdl_top #(
   logic                           [  SEQ_W-1:0]               nop_seq;
   logic                                                       flit_boundary;
   logic                                                       retrain_req;
+  logic                                                       rx_retrain_req;
 
   xlat_tag_t                                                  packer_xlat_release[3];
 
@@ -592,16 +599,17 @@ module fdl_top #(
   );
 
   fdl_link_ctrl u_link_ctrl (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .phy_link_up_i  (phy_link_up_i),
-      .sw_link_down_i (sw_link_down),
-      .sw_retrain_i   (sw_retrain),
-      .retrain_req_i  (retrain_req),
-      .credits_ready_i(credits_ready),
-      .rx_flit_good_i (rx_flit_good),
-      .link_state_o   (link_state),
-      .phy_retrain_o  (phy_retrain_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .phy_link_up_i   (phy_link_up_i),
+      .sw_link_down_i  (sw_link_down),
+      .sw_retrain_i    (sw_retrain),
+      .retrain_req_i   (retrain_req),
+      .rx_retrain_req_i(rx_retrain_req),
+      .credits_ready_i (credits_ready),
+      .rx_flit_good_i  (rx_flit_good),
+      .link_state_o    (link_state),
+      .phy_retrain_o   (phy_retrain_o)
   );
 
   //--------------------------------------------------------------------------
@@ -653,7 +661,9 @@ module fdl_top #(
       .msg_cpl_o      (msg_cpl),
       .credit_free_o  (malformed_free),
       .err_o          (err_event[2]),
-      .stat_o         (stat_unpacker)
+      .stat_o         (stat_unpacker),
+      .tlp_count_o    (tlp_rx_count),
+      .retrain_req_o  (rx_retrain_req)
   );
 
   fdl_cpl_tracker #(

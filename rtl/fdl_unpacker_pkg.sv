@@ -8,6 +8,11 @@ package fdl_unpacker_pkg;
   parameter int unsigned MAX_STARTS = 8;
   parameter int unsigned START_COUNT_W = $clog2(MAX_STARTS + 1);
 
+  // TLP starts handed on in one cycle: two request lanes and four completion
+  // ports
+  parameter int unsigned NUM_START_PORTS = 6;
+  parameter int unsigned TLP_COUNT_W = $clog2(NUM_START_PORTS + 1);
+
   // Where a TLP goes once its header is decoded
   typedef enum logic [2:0] {
     DEST_DROP     = 3'd0,

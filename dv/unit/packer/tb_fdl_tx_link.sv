@@ -58,16 +58,17 @@ module tb_fdl_tx_link #(
   flit_body_t replay_body;
 
   fdl_link_ctrl u_link_ctrl (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .phy_link_up_i  (phy_link_up),
-      .sw_link_down_i (sw_link_down),
-      .sw_retrain_i   (1'b0),
-      .retrain_req_i  (retrain_req),
-      .credits_ready_i(credits_ready),
-      .rx_flit_good_i (rx_flit_good),
-      .link_state_o   (link_state),
-      .phy_retrain_o  (phy_retrain)
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .phy_link_up_i   (phy_link_up),
+      .sw_link_down_i  (sw_link_down),
+      .sw_retrain_i    (1'b0),
+      .retrain_req_i   (retrain_req),
+      .rx_retrain_req_i(1'b0),
+      .credits_ready_i (credits_ready),
+      .rx_flit_good_i  (rx_flit_good),
+      .link_state_o    (link_state),
+      .phy_retrain_o   (phy_retrain)
   );
 
   fdl_flit_packer u_packer (
