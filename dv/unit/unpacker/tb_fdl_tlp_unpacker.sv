@@ -318,13 +318,26 @@ module tb_fdl_tlp_unpacker;
   int extra_starts;
   int overfull_flits;
 
+  // With +retrain one flit near 30% of the first stream is overfull, and the
+  // test drains, checks the credits and takes the link down once the
+  // unpacker asks for a retrain
+  bit retrain_mode;
+  bit force_overfull;
+  bit overfull_flit[int];
+
+  // TLPs by the flit their header starts in, for the credit ledger
+  tlp_item flit_starts[int][$];
+
   // A flit cannot arrive faster than a link slot, and its starts cannot be
   // sent faster than two a cycle
   real required_cycles;
 
   function automatic void close_flit();
     if (starts == MaxStarts) eight_start_flits++;
-    if (starts > MaxStarts) overfull_flits++;
+    if (starts > MaxStarts) begin
+      overfull_flits++;
+      overfull_flit[flits.size()] = 1;
+    end
     extra_starts = 0;
     required_cycles += (real'(starts) / 2.0 > 48.0 / 25.0) ? real'(starts) / 2.0 : 48.0 / 25.0;
     for (int k = fill; k < FlitDw; k++) building.dws[k] = '0;
@@ -346,6 +359,11 @@ module tb_fdl_tlp_unpacker;
     if (fill > 0 && starts == MaxStarts && extra_starts == 0 && $urandom_range(99) < overfull_pct) begin
       extra_starts = $urandom_range(1, 6);
     end
+    if (force_overfull && fill > 0 && starts == MaxStarts && extra_starts == 0 &&
+        all_tlps.size() >= num_tlps * 30 / 100) begin
+      extra_starts = $urandom_range(3, 6);
+      force_overfull = 0;
+    end
     if (fill > 0 && ((starts >= MaxStarts && extra_starts == 0) ||
                      (shape == "" && $urandom_range(99) < 3))) begin
       close_flit();
@@ -354,6 +372,7 @@ module tb_fdl_tlp_unpacker;
       close_flit();
     end
     if (starts == 0) building.first_start = 6'(fill);
+    flit_starts[flits.size()].push_back(item);
     if (starts >= MaxStarts) begin
       item.kind = KIND_LOST;
       extra_starts--;
@@ -381,6 +400,7 @@ module tb_fdl_tlp_unpacker;
     posted_count = posted_base;
     foreach (all_tlps[i]) begin
       tlp_item item = all_tlps[i];
+      if (item.kind inside {KIND_REQ, KIND_CPL, KIND_ATS, KIND_MSG}) well_formed_sent++;
       unique case (item.kind)
         KIND_REQ: begin
           expect_req.push_back(item);
@@ -399,6 +419,7 @@ module tb_fdl_tlp_unpacker;
   endfunction
 
   int num_tlps_total;
+  int well_formed_sent;
 
   function automatic void make_stream(int posted_base[2]);
     int burst_left = 0;
@@ -409,6 +430,8 @@ module tb_fdl_tlp_unpacker;
     expect_ats.delete();
     expect_msg.delete();
     expect_bad.delete();
+    flit_starts.delete();
+    overfull_flit.delete();
     building.first_start = 6'(NoStart);
     building.dws = '0;
     fill = 0;
@@ -447,6 +470,8 @@ module tb_fdl_tlp_unpacker;
   err_event_t err;
   credit_free_t credit_free;
   stat_vec_t stat;
+  logic [fdl_unpacker_pkg::TLP_COUNT_W-1:0] tlp_count;
+  logic retrain_req;
 
   fdl_tlp_unpacker dut (
       .clk_i          (clk),
@@ -471,7 +496,9 @@ module tb_fdl_tlp_unpacker;
       .msg_cpl_o      (msg_cpl),
       .credit_free_o  (credit_free),
       .err_o          (err),
-      .stat_o         (stat)
+      .stat_o         (stat),
+      .tlp_count_o    (tlp_count),
+      .retrain_req_o  (retrain_req)
   );
 
   initial clk = 1'b0;
@@ -484,6 +511,7 @@ module tb_fdl_tlp_unpacker;
   int send_pct;
   int flit_index;
   bit req0_ready_raw, req1_ready_raw;
+  bit hold_flits;
 
   // Lane 1 is taken only together with lane 0, or when lane 0 has nothing
   assign req0_ready = req0_ready_raw;
@@ -495,7 +523,7 @@ module tb_fdl_tlp_unpacker;
         flit_index++;
         flit_valid <= 1'b0;
       end
-      if ((!flit_valid || flit_ready) && flit_index < flits.size() && $urandom_range(
+      if ((!flit_valid || flit_ready) && !hold_flits && flit_index < flits.size() && $urandom_range(
               99
           ) < send_pct) begin
         flit_valid <= 1'b1;
@@ -514,7 +542,8 @@ module tb_fdl_tlp_unpacker;
   int cycles;
   int checked_req, checked_cpl, checked_ats, checked_msg, checked_bad;
   int bare_seen;
-  int pairs_seen, two_starts_seen, beats_seen, first_flit_cycle, last_flit_cycle, last_out_cycle;
+  int pairs_seen, two_starts_seen, beats_seen, first_flit_cycle, last_flit_cycle;
+  int first_out_cycle, last_out_cycle;
   int span;
   tlp_item open_item[6];
   int open_beat[6];
@@ -524,15 +553,74 @@ module tb_fdl_tlp_unpacker;
     $error("%s", what);
   endtask
 
-  // A dropped request returns the credits its sender paid: a header, and a
-  // line for each 128-byte line the payload touches, counted in three bits
-  task automatic check_credit_return(tlp_hdr_t hdr);
-    bit is_request = type_known(hdr.tlp_type) && !type_cpl(hdr.tlp_type);
-    int lines = 0;
-    // An 11-bit count of the last DW, so a zero length wraps as in the sender
-    if (hdr.tlp_type[6]) begin
-      lines = (((first_dw_in_line(hdr) + int'(hdr.len_dw) + 2047) % 2048) / 32 + 1) % 8;
+  // A request costs its sender a header, and a line for each 128-byte line
+  // the payload touches, counted in three bits. An 11-bit count of the last
+  // DW makes a zero length wrap as in the sender.
+  function automatic bit takes_credits(tlp_hdr_t hdr);
+    return type_known(hdr.tlp_type) && !type_cpl(hdr.tlp_type);
+  endfunction
+
+  function automatic int credit_lines(tlp_hdr_t hdr);
+    if (!hdr.tlp_type[6]) return 0;
+    return (((first_dw_in_line(hdr) + int'(hdr.len_dw) + 2047) % 2048) / 32 + 1) % 8;
+  endfunction
+
+  // Credit ledger by class (posted 0), VC and pool: what the sender paid for
+  // the flits the unpacker took, less what came back, either as the test's
+  // receive buffer takes a request or as the unpacker returns a drop.
+  // Link down and reset start both sides again from zero.
+  int owed_hdr[2][2][2], owed_data[2][2][2];
+  int lost_hdr[2][2][2], lost_data[2][2][2];
+
+  function automatic void ledger_clear();
+    owed_hdr  = '{default: 0};
+    owed_data = '{default: 0};
+    lost_hdr  = '{default: 0};
+    lost_data = '{default: 0};
+  endfunction
+
+  function automatic void ledger_pay(tlp_item item);
+    bit np = !type_posted(item.hdr.tlp_type);
+    if (!takes_credits(item.hdr)) return;
+    owed_hdr[np][item.hdr.vc][item.hdr.sh]++;
+    owed_data[np][item.hdr.vc][item.hdr.sh] += credit_lines(item.hdr);
+    if (item.kind == KIND_LOST) begin
+      lost_hdr[np][item.hdr.vc][item.hdr.sh]++;
+      lost_data[np][item.hdr.vc][item.hdr.sh] += credit_lines(item.hdr);
     end
+  endfunction
+
+  function automatic void ledger_return(bit np, bit vc, bit sh, int lines);
+    owed_hdr[np][vc][sh]--;
+    owed_data[np][vc][sh] -= lines;
+  endfunction
+
+  // Only the TLPs past the eighth start of an overfull flit may still be owed
+  int ledger_lost;
+
+  task automatic check_ledger(string when);
+    int lost_total = 0;
+    for (int np = 0; np < 2; np++) begin
+      for (int vc = 0; vc < 2; vc++) begin
+        for (int sh = 0; sh < 2; sh++) begin
+          lost_total += lost_hdr[np][vc][sh];
+          if (owed_hdr[np][vc][sh] != lost_hdr[np][vc][sh] ||
+              owed_data[np][vc][sh] != lost_data[np][vc][sh]) begin
+            fail($sformatf("%s: class %0d VC %0d pool %0d owes %0d headers and %0d lines, lost TLPs hold %0d and %0d",
+                           when, np, vc, sh, owed_hdr[np][vc][sh], owed_data[np][vc][sh],
+                           lost_hdr[np][vc][sh], lost_data[np][vc][sh]));
+          end
+        end
+      end
+    end
+    $display("unpacker: credits %s, %0d headers held by lost TLPs", when, lost_total);
+    ledger_lost = lost_total;
+  endtask
+
+  // A dropped request returns the credits its sender paid
+  task automatic check_credit_return(tlp_hdr_t hdr);
+    bit is_request = takes_credits(hdr);
+    int lines = credit_lines(hdr);
     if (credit_free.valid != is_request) begin
       fail($sformatf("credit return %0d for dropped type %h", credit_free.valid, hdr.tlp_type));
     end else if (is_request) begin
@@ -544,6 +632,8 @@ module tb_fdl_tlp_unpacker;
       end
     end
   endtask
+
+  int sops_seen;
 
   task automatic check_beat(int lane, ref tlp_item queue[$], input rx_beat_t beat, input int ticket,
                             input bit has_ticket);
@@ -557,6 +647,11 @@ module tb_fdl_tlp_unpacker;
       item = queue.pop_front();
       open_item[lane] = item;
       open_beat[lane] = 0;
+      sops_seen++;
+      if (lane < 2 && takes_credits(item.hdr)) begin
+        ledger_return(!type_posted(item.hdr.tlp_type), item.hdr.vc, item.hdr.sh,
+                      credit_lines(item.hdr));
+      end
       if (beat.hdr != item.hdr) begin
         fail($sformatf("lane %0d: header %h, expected %h", lane, beat.hdr, item.hdr));
       end
@@ -592,15 +687,36 @@ module tb_fdl_tlp_unpacker;
   endtask
 
   // Event pulses toward the statistics counters
-  localparam stat_vec_t UnpackerStats = (stat_vec_t'(1) << STAT_TLP_RX) |
-      (stat_vec_t'(1) << STAT_MALFORMED) | (stat_vec_t'(1) << STAT_DROP_LINKDOWN);
+  localparam stat_vec_t UnpackerStats = (stat_vec_t'(1) << STAT_MALFORMED) |
+      (stat_vec_t'(1) << STAT_DROP_LINKDOWN);
   int stat_tlp_rx, stat_malformed, stat_cut_off;
+
+  // The retrain request may rise only after an overfull flit was taken in
+  // this link session, and it holds until the link goes down
+  bit overfull_taken, retrain_seen;
+  int overfull_taken_cycle, retrain_latency;
 
   task automatic monitor_cycle();
     begin
       cycles++;
       if ((stat & ~UnpackerStats) != '0) fail($sformatf("event pulses %h outside the unpacker's own", stat));
-      stat_tlp_rx += int'(stat[STAT_TLP_RX]);
+      stat_tlp_rx += int'(tlp_count);
+      if (flit_valid && flit_ready) begin
+        foreach (flit_starts[flit_index][i]) ledger_pay(flit_starts[flit_index][i]);
+        if (overfull_flit.exists(flit_index) && !overfull_taken) begin
+          overfull_taken = 1;
+          overfull_taken_cycle = cycles;
+        end
+      end
+      if (retrain_req && !overfull_taken) fail("retrain request without an overfull flit");
+      if (retrain_seen && !retrain_req && !link_down) fail("retrain request fell while the link was up");
+      if (retrain_req && !retrain_seen) begin
+        retrain_seen = 1;
+        retrain_latency = cycles - overfull_taken_cycle;
+      end
+      if (credit_free.valid) begin
+        ledger_return(credit_free.is_np, credit_free.vc, credit_free.shared, int'(credit_free.lines));
+      end
       stat_malformed += int'(stat[STAT_MALFORMED]);
       stat_cut_off += int'(stat[STAT_DROP_LINKDOWN]);
       // Lane 0 before lane 1 in one cycle
@@ -636,6 +752,7 @@ module tb_fdl_tlp_unpacker;
       end
       if ((req0_valid && req0_ready) || (req1_valid && req1_ready) || cpl_valid || ats_cpl_valid ||
           msg_cpl_valid || cpl_bare_valid || err.valid) begin
+        if (first_out_cycle == 0) first_out_cycle = cycles;
         last_out_cycle = cycles;
       end
       beats_seen += int'(req0_valid && req0_ready) + int'(req1_valid && req1_ready) +
@@ -646,23 +763,19 @@ module tb_fdl_tlp_unpacker;
       end
       if (req0_valid && req0_ready && req0.eop) checked_req++;
       if (req1_valid && req1_ready && req1.eop) checked_req++;
-      // A cut-off TLP is logged as malformed, and only its link-down drop pulse tells it apart
+      // A cut-off TLP is logged as malformed, and only its link-down drop
+      // pulse tells it apart. Each TLP open at the link down is logged once.
       if (err.valid && stat[STAT_DROP_LINKDOWN]) begin
-        bit known = 0;
+        int found = -1;
         cut_events++;
         if (cut_window == 0) fail("link down event outside a link down");
         if (err.code != ERR_MALFORMED) fail("cut-off TLP not logged as malformed");
         if (!err.func_known || err.func != err.hdr.req_id[5:0]) fail("cut-off TLP function wrong");
         if (stat[STAT_MALFORMED]) fail("cut-off TLP counted as a malformed pulse");
         if (credit_free.valid) fail("credit return for a cut-off TLP");
-        if (cut_required) begin
-          foreach (open_hdrs[i]) if (open_hdrs[i] == err.hdr) known = 1;
-          if (!known) fail("cut-off event names a TLP that was not open");
-          cut_required = 0;
-        end else begin
-          foreach (undelivered[i]) if (undelivered[i] == err.hdr) known = 1;
-          if (!known) fail("cut-off event names a TLP that was delivered");
-        end
+        foreach (open_hdrs[i]) if (found < 0 && open_hdrs[i] == err.hdr) found = i;
+        if (found < 0) fail("cut-off event names a TLP that was not open or was logged already");
+        else open_hdrs.delete(found);
       end else if (credit_free.valid && !err.valid) begin
         fail("credit return without a dropped TLP");
       end else if (err.valid && !err.func_known) begin
@@ -691,14 +804,15 @@ module tb_fdl_tlp_unpacker;
     end
   endtask
 
-  // Link down in mid-traffic: what was not delivered is gone, at most one TLP
-  // that had started is logged as cut off, and a new flit stream follows
+  // Link down in mid-traffic: what was not delivered is gone, every TLP that
+  // had started is logged as cut off, and a new flit stream follows
   int taken_posted[2];
-  int linkdown_at, cut_window, cut_events, reset_at, overfull_events;
+  int linkdown_at, cut_window, cut_events, cut_expected, reset_at, overfull_events;
+  int cut_open;
+  bit cut_armed;
   bit reset_seen;
-  bit link_down_seen, cut_required;
+  bit link_down_seen;
   tlp_hdr_t open_hdrs[$];
-  tlp_hdr_t undelivered[$];
 
   task automatic count_taken();
     if (req0_valid && req0_ready && req0.sop && type_posted(req0.hdr.tlp_type)) begin
@@ -709,25 +823,24 @@ module tb_fdl_tlp_unpacker;
     end
   endtask
 
+  // Both sides initialize their credits again, and the next session has no
+  // overfull flit yet
   task automatic switch_stream();
     int base[2];
-    cut_required = 0;
-    undelivered.delete();
     open_hdrs.delete();
     foreach (open_item[l]) begin
       if (open_item[l] != null) begin
-        cut_required = 1;
         open_hdrs.push_back(open_item[l].hdr);
+        cut_expected++;
       end
     end
-    foreach (expect_req[i]) undelivered.push_back(expect_req[i].hdr);
-    foreach (expect_cpl[i]) undelivered.push_back(expect_cpl[i].hdr);
-    foreach (expect_ats[i]) undelivered.push_back(expect_ats[i].hdr);
-    foreach (expect_msg[i]) undelivered.push_back(expect_msg[i].hdr);
     foreach (open_item[l]) open_item[l] = null;
-    cut_window = 4;
+    cut_window = 8;
     base[0] = taken_posted[0];
     base[1] = taken_posted[1];
+    ledger_clear();
+    overfull_taken = 0;
+    retrain_seen = 0;
     make_stream(base);
     flit_index = 0;
     flit_valid <= 1'b0;
@@ -739,19 +852,28 @@ module tb_fdl_tlp_unpacker;
       reset_seen   = 1;
       taken_posted = '{0, 0};
       switch_stream();
-      cut_required = 0;
+      open_hdrs.delete();
+      cut_expected = cut_events;
       cut_window   = 0;
+      stat_tlp_rx  = 0;
+      sops_seen    = 0;
     end
     if (rst_n) begin
       monitor_cycle();
       count_taken();
+      if (cut_armed && open_count() >= cut_open) begin
+        link_down <= 1'b1;
+        cut_armed = 0;
+      end
       if (link_down && !link_down_seen) begin
         link_down_seen = 1;
         switch_stream();
       end
       if (cut_window > 0) begin
         cut_window--;
-        if (cut_window == 0 && cut_required) fail("TLP cut off by link down not logged");
+        if (cut_window == 0 && open_hdrs.size() != 0) begin
+          fail($sformatf("%0d TLPs cut off by link down not logged", open_hdrs.size()));
+        end
       end
       if (!link_down) drive_cycle();
     end
@@ -763,6 +885,16 @@ module tb_fdl_tlp_unpacker;
 
   int max_cycles;
 
+  function automatic int max_cycles_first();
+    return 40 * flits.size() + 2000;
+  endfunction
+
+  function automatic int open_count();
+    int count = 0;
+    foreach (open_item[l]) count += int'(open_item[l] != null);
+    return count;
+  endfunction
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("tlps=%d", num_tlps)) num_tlps = 3000;
@@ -773,12 +905,24 @@ module tb_fdl_tlp_unpacker;
     if (!$value$plusargs("shape=%s", shape)) shape = "";
     bulk = $test$plusargs("bulk");
     if (!$value$plusargs("overfull=%d", overfull_pct)) overfull_pct = 0;
+    retrain_mode = $test$plusargs("retrain");
+    force_overfull = retrain_mode;
+    if (!$value$plusargs("cut_open=%d", cut_open)) cut_open = 0;
     void'($urandom(seed));
     extra_starts = 0;
     overfull_flits = 0;
     overfull_events = 0;
+    ledger_clear();
+    sops_seen = 0;
+    stat_tlp_rx = 0;
+    overfull_taken = 0;
+    retrain_seen = 0;
+    hold_flits = 0;
+    cut_expected = 0;
+    cut_armed = 0;
 
     num_tlps_total = 0;
+    well_formed_sent = 0;
     eight_start_flits = 0;
     three_flit_tlps = 0;
     straddled_headers = 0;
@@ -805,13 +949,38 @@ module tb_fdl_tlp_unpacker;
     taken_posted = '{0, 0};
 
     // Link down or reset partway through the first stream
-    if (reset_at > 0) begin
+    if (retrain_mode) begin
+      // Stop sending once the retrain is asked for, let the unpacker drain,
+      // and check that only the lost TLPs still hold credits
+      while (!retrain_req && cycles < max_cycles_first()) @(posedge clk);
+      if (!retrain_req) fail("no retrain request after the overfull flit");
+      hold_flits = 1;
+      while (cycles < last_out_cycle + 64 || (flit_valid && !flit_ready)) @(posedge clk);
+      $display("unpacker: retrain asked for %0d cycles after the overfull flit was taken",
+               retrain_latency);
+      check_ledger("before the link down");
+      if (ledger_lost == 0) fail("stimulus lost no request past the eighth start");
+      link_down <= 1'b1;
+      repeat (4) @(posedge clk);
+      link_down <= 1'b0;
+      hold_flits = 0;
+      @(posedge clk);
+      if (retrain_req) fail("retrain request held across the link down");
+    end else if (reset_at > 0) begin
       while (flit_index < flits.size() * reset_at / 100) @(posedge clk);
       rst_n <= 1'b0;
       repeat (3) @(posedge clk);
       rst_n <= 1'b1;
     end else if (linkdown_at > 0) begin
       while (flit_index < flits.size() * linkdown_at / 100) @(posedge clk);
+      // With +cut_open=N the monitor takes the link down in the first cycle
+      // with N TLPs open at once
+      if (cut_open > 0) begin
+        cut_armed = 1;
+        while (cut_armed && cycles < max_cycles_first()) @(posedge clk);
+        if (cut_armed) fail($sformatf("never %0d TLPs open at once", cut_open));
+        cut_armed = 0;
+      end
       link_down <= 1'b1;
       repeat (4) @(posedge clk);
       link_down <= 1'b0;
@@ -847,10 +1016,24 @@ module tb_fdl_tlp_unpacker;
       fail($sformatf("%0d malformed and %0d cut-off pulses for %0d and %0d events", stat_malformed,
                      stat_cut_off, checked_bad + overfull_events, cut_events));
     end
-    // The received count may fall short, because its backlog saturates, but never runs over
-    if (stat_tlp_rx > num_tlps_total) begin
-      fail($sformatf("%0d TLP received pulses for %0d TLPs", stat_tlp_rx, num_tlps_total));
+    // Every TLP whose first beat left is counted once, and without a link
+    // down or reset that is every well-formed TLP sent
+    if (stat_tlp_rx != sops_seen) begin
+      fail($sformatf("TLPs received counted %0d, %0d TLPs started", stat_tlp_rx, sops_seen));
     end
+    if (linkdown_at == 0 && reset_at == 0 && !retrain_mode && sops_seen != well_formed_sent) begin
+      fail($sformatf("%0d TLPs started, %0d well-formed TLPs sent", sops_seen, well_formed_sent));
+    end
+    if (cut_open > 0 && cut_expected < 2) begin
+      fail($sformatf("the link down met %0d open TLPs, fewer than two", cut_expected));
+    end
+    if (cut_events != cut_expected) begin
+      fail($sformatf("%0d cut-off events for %0d TLPs open at link down", cut_events, cut_expected));
+    end
+    check_ledger("at the end");
+    if (overfull_taken && !retrain_req) fail("no retrain request after an overfull flit");
+    if (overfull_taken) $display("unpacker: retrain asked for %0d cycles after the first overfull flit was taken",
+                                 retrain_latency);
     foreach (open_item[i]) if (open_item[i] != null) fail($sformatf("lane %0d left open", i));
 
     $display("unpacker: %0d cycles, %0d requests, %0d completions, %0d ats, %0d msg, %0d malformed",
@@ -870,7 +1053,9 @@ module tb_fdl_tlp_unpacker;
     $display("unpacker: %0d eight-start flits, %0d three-flit TLPs, %0d straddled headers",
              eight_start_flits, three_flit_tlps, straddled_headers);
     if (linkdown_at > 0) $display("unpacker: %0d cut-off events", cut_events);
-    if (overfull_pct > 0) begin
+    $display("unpacker: TLPs received counted %0d, %0d started, %0d well-formed sent", stat_tlp_rx,
+             sops_seen, well_formed_sent);
+    if (overfull_pct > 0 || retrain_mode) begin
       $display("unpacker: %0d overfull flits, %0d logged", overfull_flits, overfull_events);
       if (overfull_flits == 0) fail("stimulus made no overfull flit");
       if (overfull_events != overfull_flits) begin
@@ -884,10 +1069,10 @@ module tb_fdl_tlp_unpacker;
             real'(min_rate_pct)) begin
       fail($sformatf("drained below %0d flits per 100 cycles", min_rate_pct));
     end
-    // Drain rate from the first flit taken to the last beat out, against one
-    // flit a link slot or two TLP starts a cycle, whichever is slower
+    // Drain rate from the first TLP out to the last, against one flit a link
+    // slot or two TLP starts a cycle, whichever is slower
     if ($test$plusargs("rate")) begin
-      span = last_out_cycle - first_flit_cycle + 1;
+      span = last_out_cycle - first_out_cycle + 1;
       $display("unpacker rate: %0d flits, %0d TLPs in %0d cycles, %0.3f flits and %0.2f TLPs a cycle, bound %0.0f cycles (%0.1f%%)",
                flits.size(), num_tlps_total, span, real'(flits.size()) / real'(span),
                real'(num_tlps_total) / real'(span), required_cycles,
