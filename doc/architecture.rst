@@ -277,6 +277,20 @@ own, which keeps a copy of each tag's function, ends the read with SLVERR on
 a match and logs on its own error source. When both lanes carry the same tag,
 the first lane's completion is the earlier one on the link and wins.
 
+The unpacker reports one error event a cycle. A planned drop cannot wait, so
+it goes first. At a link down the unpacker copies the header of each port's
+open TLP into a register of its own and logs these cut-off TLPs one a cycle,
+lowest port first. A flit of the next session takes at least eight cycles
+from the unpacker's input to a plan, so the five cut-off registers are empty
+again long before a port can open a new TLP. The start finder marks a flit
+with a ninth start as overfull. Such a flit is counted as it enters the
+window, logged in a cycle with no other event, and sets the retrain request
+toward ``fdl_link_ctrl``, which holds until the link goes down. The count of
+overfull flits still to log survives that link down, so the flit is logged
+even when the retrain is quick. The TLPs-received counter gets a count every
+cycle of the first beats that left the ports (up to four), and the register
+file adds it.
+
 ``fdl_rx_buffer`` holds 384 headers and 256 lines in queues per class and VC,
 decodes BARs and dispatches memory requests to ``fdl_axi_mgr``, configuration
 requests to ``fdl_func_manager``, messages to ``fdl_msg_port`` and UR

@@ -488,17 +488,29 @@ than 256 bytes or crosses a 256-byte boundary, a CfgWr is not exactly one DW,
 a completion's tag is above 575, a CplD is longer than 64 DWs, a MsgD is
 longer than 16 DWs, or the TLP is cut off by a link down.
 
-A TLP cut off by a link down is logged as ``MALFORMED`` like the others, but
-it returns no credits, because the link down initializes them again. It is
-counted as a TLP dropped by link down (id 13), not as a malformed TLP (id 12).
+A TLP is cut off when the receiver has started to hand it on (to the receive
+buffer or to the owner of a completion) and has not finished when the link
+goes down. Every cut-off TLP is logged as ``MALFORMED`` on the function of its
+requester ID, with its header, and is counted as a TLP dropped by link down
+(id 13), not as a malformed TLP (id 12). It returns no credits, because the
+link down initializes them again. A link down can cut off several TLPs at
+once, and their events are logged one a cycle after it, in no particular
+order. For example, a link down that meets a 512-byte host write after its
+second line and a two-line CplD after its first logs two events and adds 2 to
+id 13. TLPs that the receiver holds but has not started to hand on are
+dropped at the link down without a log or a count.
 
-A flit in which more than eight TLPs start is malformed. The flit passed its
-CRC, so it is acked and not replayed. Its first eight TLPs are received as
-usual, and every TLP that starts after the eighth is dropped. The receiver
-does not decode those TLPs, so it returns none of their credits and logs the
-flit once as ``MALFORMED`` without a function (in ``GLOBAL_ERR_STATUS``), with
-a zero header. It counts once as a malformed TLP. The credits of the lost
-TLPs come back only when a link down initializes the counters again.
+Our transmitter never starts more than eight TLPs in one flit, so a flit with
+a ninth start comes only from a faulty peer, and it is a fatal link error. The
+flit passed its CRC, so it is acked and not replayed. Its first eight TLPs are
+received as usual, and no TLP that starts after the eighth is delivered. The
+receiver does not decode those TLPs, so it cannot return their credits. It
+logs the flit once as ``MALFORMED`` without a function (in
+``GLOBAL_ERR_STATUS``), with a zero header, counts it once as a malformed TLP
+(id 12) and asks for a retrain. The link then goes down and up again, the
+link-down rules apply to every request in flight, and both sides start their
+credits again from their initial values, which recovers the credits of the
+lost TLPs. Flits that arrive before the link goes down are received as usual.
 
 Credits
 -------
@@ -586,8 +598,8 @@ Link states
      - every peer credit limit has been received in Init
      - Normal operation
    * - Retrain
-     - four replay timer expiries without ack progress, or the software
-       retrain bit
+     - four replay timer expiries without ack progress, the software retrain
+       bit, or a received flit with more than eight TLP starts
      - ``phy_retrain_o`` is high until ``phy_link_up_i`` falls
 
 Transaction rules
@@ -869,6 +881,10 @@ set.
 Link down
 ~~~~~~~~~
 
+The link goes down when ``phy_link_up_i`` falls or software sets the
+link-down bit. A retrain, whatever asked for it, ends in a link down, because
+the PHY drops ``phy_link_up_i`` for it.
+
 When the link goes down the replay buffer is flushed and sequence numbers
 restart at 0 in the next session. Every outstanding and queued non-posted
 request of the port fails (DMA reads with SLVERR). Every DMA write that
@@ -876,8 +892,9 @@ has been accepted but has not started to leave is dropped with its data and
 answered SLVERR in AW order per ID, also when the link is up again by the time
 its turn comes. Queued posted TLPs and
 completions are dropped and counted. Completions that arrive for requests made
-before the link went down are dropped. While the link is not up, new DMA
-requests are answered SLVERR. Credits are initialized again as described under
+before the link went down are dropped. Received TLPs that the link down cuts
+off are handled as given under "Malformed TLPs". While the link is not up, new
+DMA requests are answered SLVERR. Credits are initialized again as described under
 "Credits". Register contents and configuration space are kept.
 
 Errors
@@ -894,7 +911,7 @@ Errors
      - Dropped, credits returned, logged on the function if known
    * - Flit with more than eight TLP starts
      - TLPs after the eighth dropped without credit return, flit logged once
-       without a function
+       without a function, link retrained
    * - Request that hits no enabled BAR, or to a function in reset, contained
        or absent
      - UR for non-posted, dropped for posted, logged

@@ -72,11 +72,6 @@ Failing tests
   causes are a held write forced over a read when both held entries are full,
   and the rule that a chained pick gives the next cycle back to the round
   robin when another head is waiting.
-* ``unpacker_rate_headers``: eight bare headers a flit now start two TLPs in
-  every cycle (1,500 cycles with two starts for 3,000 TLPs), but the test
-  measures from the first flit taken to the last beat out against 1,500
-  cycles, and the 9 cycles from a flit's arrival to its first beat come on
-  top (1,509 cycles). The test's bound has no room for that latency.
 * ``top_single_write``: one function streaming 64-byte writes fills 43.4% of
   TLP space against 97% in the simulator named in ``tools/``. The AXI
   subordinate takes a write on 5,334 of 8,000 cycles (0.67), counted with a
@@ -224,11 +219,6 @@ Receive path
   write channel at one line a cycle, while the link can deliver about 1.2
   lines a cycle of them. The buffer then fills and its credits hold the peer
   back (``inbound_lanes_dense``).
-* A flit with more than eight TLP starts loses the credits of the TLPs past
-  the eighth until the next link down, because the start search stops at
-  eight (``doc/interface.rst``, "Malformed TLPs").
-* When several TLPs are open at a link down, only the first is logged as
-  malformed, because the unpacker raises one error event per link down.
 * A read tag whose request timed out is not given to a new read until about
   65,536 cycles later, the timeout of the reset value (code 6), although the
   read itself ends with SLVERR at its own timeout. In ``top_late_cpl_timeout``
@@ -250,10 +240,12 @@ Receive path
   AW was not yet presented is reached only a few times.
 * Credits are taken as a TLP enters the receive buffer, and that take now
   reaches the credit manager in the cycle the unpacker hands the TLP over.
-* The TLPs-received counter (id 11) counts short when TLPs arrive faster
-  than one a cycle. The unpacker sends one pulse a cycle from a 4-bit backlog
-  that saturates at 15, so ``unpacker_mix`` saw 2,737 pulses for 3,000 TLPs.
-  The unpacker tests check only that the count never runs over.
+* A flit with more than eight TLP starts asks for a retrain. That rule has had
+  no independent review of the architecture. Only the unpacker's unit test
+  (``unpacker_overfull_retrain``) checks the request and the credits that the
+  lost TLPs hold until the link goes down. No top-level test sends such a
+  flit, so the retrain and the credits of both sides after it are not checked
+  through ``fdl_link_ctrl`` and the credit manager.
 
 Translation
 

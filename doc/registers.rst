@@ -417,8 +417,9 @@ Event counters
 --------------
 
 ``STAT_COUNT[id]`` counts the events of ``id``. A counter can take up to 15
-events in one core cycle, which the TLPs-sent counter needs because the packer
-can place up to three TLP starts in a cycle. The counters saturate at
+events in one core cycle, which the TLP counters need because the packer can
+place up to three TLP starts in a cycle and the receiver can hand on up to
+four. The counters saturate at
 0xFFFF_FFFF. A write of any value clears the counter, and the events of the
 cycle of the clear are counted after it, so a counter cleared in a cycle with
 two events then reads 2.
@@ -426,6 +427,14 @@ two events then reads 2.
 The flit counters (ids 0 to 2) count flits handed to the PHY. The TLPs-sent
 counter (id 10) counts TLPs as the packer places their first DW in a flit, so
 a TLP in a flit that a link down discards before it is sent is counted too.
+
+The TLPs-received counter (id 11) counts a TLP when the receiver hands on its
+header (to the receive buffer or to the owner of a completion). A malformed
+TLP is counted in id 12 instead, and so is a flit with more than eight TLP
+starts, once. A TLP that a link down cuts off has been counted in id 11 and
+is counted again in id 13. Id 13 also counts every TLP that a link down drops
+from the transmit queues. Without a link down, id 11 of one side equals id 10
+of the other once the link is idle.
 
 .. list-table::
    :header-rows: 1

@@ -113,7 +113,7 @@
 #define FDL_STAT_GBN_TX             8u
 #define FDL_STAT_REPLAY_TIMER       9u
 #define FDL_STAT_TLP_TX             10u  /* counted as the packer places a TLP start */
-#define FDL_STAT_TLP_RX             11u
+#define FDL_STAT_TLP_RX             11u  /* counted as the receiver hands a TLP on */
 #define FDL_STAT_MALFORMED          12u
 #define FDL_STAT_DROP_LINKDOWN      13u
 #define FDL_STAT_HOLD_FULL          14u
