@@ -894,8 +894,8 @@ its turn comes. Queued posted TLPs and
 completions are dropped and counted. Completions that arrive for requests made
 before the link went down are dropped. Received TLPs that the link down cuts
 off are handled as given under "Malformed TLPs". While the link is not up, new
-DMA requests are answered SLVERR. Credits are initialized again as described under
-"Credits". Register contents and configuration space are kept.
+DMA requests are answered SLVERR. Credits are initialized again as described
+under "Credits". Register contents and configuration space are kept.
 
 Errors
 ~~~~~~
