@@ -880,6 +880,12 @@ before the link went down are dropped. While the link is not up, new DMA
 requests are answered SLVERR. Credits are initialized again as described under
 "Credits". Register contents and configuration space are kept.
 
+A memory read of the peer whose AR the AXI manager has already presented on
+``m_axi`` when the link goes down stays there until the memory accepts it,
+because AXI does not let ARVALID fall. Its read data is taken and discarded,
+and no completion is sent for it, in this session or a later one. The peer has
+already failed the read.
+
 Errors
 ~~~~~~
 

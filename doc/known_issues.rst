@@ -98,16 +98,6 @@ Failing tests
   moved less than 90% of the bytes they moved without that VF. The write
   table (128 entries) and the 32 write lookup ids fill behind the VF's misses
   (see the weaknesses under Translation), so AWREADY falls for every function.
-* ``top_ats_link_down_pending`` is failed by its reference model. A read of
-  the old session (function 2, cycle 2,038) ends with SLVERR at the link down,
-  as the specification requires, but the host had presented its AR on
-  ``m_axi`` 3,381 cycles before, held by the memory model's stall, and AXI
-  does not let ARVALID fall. When the stall is lifted at cycle 5,736 the model
-  has forgotten the read and rejects the AR. Nothing of the old session
-  crossed the link in the new one. The specification does not say yet what
-  becomes of an inbound read whose AR is on ``m_axi`` at a link down (its
-  data and completion are discarded, as for a presented AW at a function
-  reset), and the model must follow it.
 
 Missed targets
 --------------

@@ -135,7 +135,11 @@ map gives its TC.
 Around a core reset or a link down, requests in flight may fail. The model
 then accepts OKAY or SLVERR for them, still checks the data of OKAY
 responses, and no longer requires their writes to arrive. Pages they touched
-are not used again.
+are not used again. A read that ended this way keeps its page, so the far
+AR that the memory accepts after the link down is still matched to it. The
+model then records the read's request headers, and a completion that the far
+side sends with one of their tags, generations and requester IDs is an error
+until the tag is used by a new read.
 
 The model also keeps the error registers of each instance
 (``fdl_tb_err_model``): the status words, the first-error log, the
@@ -545,7 +549,9 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
      - The host shrinks its posted and non-posted VC0 allotments to two
        headers with no borrowing and stalls its memory, so a translation
        request and an invalidation completion of the dev wait for credits.
-       Neither may reach the host after the next link up
+       Neither may reach the host after the next link up. A dev read whose AR
+       the host presented on ``m_axi`` before the link down must be accepted
+       after it, with its read data taken and no completion sent
    * - ``top_reset_dev_core_ats``
      - ``top_reset_dev_core`` with translation on for half of the functions
    * - ``top_func_reset_ats``, ``top_reset_host_core_ats``

@@ -3,6 +3,8 @@
 class fdl_tb_page;
   fdl_tb_txn writers[$];
   fdl_tb_txn reader;
+  // A read that ended with SLVERR while its AR may still be held on the far m_axi
+  fdl_tb_txn ended_reader;
   bit retired;
 endclass
 
@@ -56,6 +58,10 @@ class fdl_tb_ref;
   // completions with an error status
   tlp_hdr_t req_hdr[2][longint unsigned];
   tlp_hdr_t bad_cpl_hdr[2][$];
+  // Read requests whose far AR was accepted after a link down ended them, by
+  // completer side. No completion may ever be sent for them.
+  tlp_hdr_t abandoned[2][$];
+  int unsigned late_ars;
 
   // TC to VC as seen on the wire, learned and then held to
   int tc_vc[2][8];
@@ -545,6 +551,10 @@ class fdl_tb_ref;
     txn.resp_done = 1;
     txn.t_resp = longint'(cycle);
     reads_checked++;
+    if (txn.slverr_beats > 0 && txn.slverr_ok && pages[txn.addr>>12].retired) begin
+      pages[txn.addr>>12].ended_reader = txn;
+      if (txn.alt_map != null) pages[txn.alt_addr>>12].ended_reader = txn;
+    end
     if (pages[txn.addr>>12].reader == txn) pages[txn.addr>>12].reader = null;
     if (txn.alt_map != null && pages[txn.alt_addr>>12].reader == txn)
       pages[txn.alt_addr>>12].reader = null;
@@ -773,6 +783,10 @@ class fdl_tb_ref;
     read = page.reader;
     tb_check(burst == AXI_BURST_INCR && size == AXI_SIZE_FULL, $sformatf(
              "far read burst %0d size %0d", burst, size));
+    if (read == null && page.ended_reader != null) begin
+      late_far_ar(page.ended_reader, user);
+      return;
+    end
     if (read == null) begin
       tb_error($sformatf("read burst at %s address %0h matches no DMA read", side_name(target), addr
                ));
@@ -809,6 +823,40 @@ class fdl_tb_ref;
     end
   endfunction
 
+  // The AR of a read that already ended stays on m_axi until it is accepted. Its data
+  // is discarded, and after a link down no completion may be sent for it.
+  function void late_far_ar(fdl_tb_txn read, logic [AXI_USER_W-1:0] user);
+    late_ars++;
+    tb_check(int'(user[5:0]) == read.target_func && user[9:6] == 0, $sformatf(
+             "far ARUSER %0h, function %0d expected: %s", user, read.target_func, read.describe()));
+    tb_check(read.tlps_on_wire > 0, {"far read for a request never sent: ", read.describe()});
+    $display("cycle %0d: far AR accepted after its read ended: %s", cycle, read.describe());
+    if (!read.far_ar_seen) begin
+      read.far_ar_seen = 1;
+      read.t_far_ar = longint'(cycle);
+    end
+    if (!read.link_cut) return;
+    foreach (read.mrd_hdrs[i]) abandoned[read.target_side].push_back(read.mrd_hdrs[i]);
+  endfunction
+
+  // A completion from side for a read abandoned at a link down, until the tag is used again
+  function void check_abandoned(int from_side, tlp_hdr_t hdr);
+    if (hdr.tlp_type == TLP_MRD) begin
+      for (int i = abandoned[1-from_side].size() - 1; i >= 0; i--)
+      if (abandoned[1-from_side][i].tag == hdr.tag) abandoned[1-from_side].delete(i);
+    end
+    if (hdr.tlp_type != TLP_CPL && hdr.tlp_type != TLP_CPLD) return;
+    foreach (abandoned[from_side][i]) begin
+      tlp_hdr_t read_hdr;
+      read_hdr = abandoned[from_side][i];
+      check_count++;
+      if (read_hdr.tag == hdr.tag && read_hdr.gen == hdr.gen && read_hdr.req_id == hdr.req_id)
+        tb_error($sformatf(
+                 "%s sent a completion (tag %0d, gen %0d) for a read abandoned at a link down",
+                 side_name(from_side), hdr.tag, hdr.gen));
+    end
+  endfunction
+
   // Wire monitor
   function void on_wire_tlp(int from_side, tlp_hdr_t hdr);
     info_mem_t mem;
@@ -824,6 +872,7 @@ class fdl_tb_ref;
       cpl = info_cpl_t'(hdr.info);
       if (cpl.status != CPL_SC) bad_cpl_hdr[from_side].push_back(hdr);
     end
+    check_abandoned(from_side, hdr);
     if (from_side == HOST) ats.on_host_wire(hdr);
     if (from_side == DEV) begin
       fdl_tb_xlat_map dead;
@@ -863,6 +912,7 @@ class fdl_tb_ref;
       end
     end else if (page.reader != null && page.reader.side == from_side) begin
       page.reader.tlps_on_wire++;
+      page.reader.mrd_hdrs.push_back(hdr);
       tb_check(mem.at == (page.reader.translated ? AT_TRANSLATED : AT_UNTRANSLATED), $sformatf(
                "MRd address type %0d for %s", mem.at, page.reader.describe()));
       learn_vc(page.reader, hdr.vc);
@@ -908,6 +958,7 @@ class fdl_tb_ref;
       if (txn.aborted) continue;
       if (txn.is_write ? (txn.landed && txn.resp_done) : txn.resp_done) continue;
       txn.slverr_ok = 1;
+      txn.link_cut  = 1;
       if (txn.is_write && !txn.landing_optional) write_failed(txn);
       else pages[txn.addr>>12].retired = 1;
     end

@@ -71,6 +71,9 @@ class fdl_tb_txn;
   longint t_far_ar;
   bit far_ar_seen;
   int tlps_on_wire;
+  tlp_hdr_t mrd_hdrs[$];
+  // In flight at a link down or core reset
+  bit link_cut;
   bit released;
 
   function new(int side, bit is_write);

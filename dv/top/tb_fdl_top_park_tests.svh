@@ -415,6 +415,13 @@ task automatic test_ats_link_down_pending();
            "an invalidation completion from before the link down was sent after link up");
   drain(40000);
   ref_model.disrupted = 0;
+
+  // Reads held at the host memory across the link down
+  $display("MEASURED ats_link_down_pending: %0d far reads accepted after their read ended",
+           ref_model.late_ars);
+  tb_check(ref_model.late_ars > 0, "no read held on m_axi across the link down was accepted later");
+  tb_check(u_host_mem.r_pending.size() == 0 && !u_host_mem.r_busy,
+           "host m_axi left read data of a held read untaken");
   apb_write(HOST, REG_PART_P0, 32'h0018_0030);
   apb_write(HOST, REG_PART_NP0, 32'h0008_0030);
   apb_write(HOST, REG_PART_CAP, 32'h00C0_00C0);
