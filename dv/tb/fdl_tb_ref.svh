@@ -846,7 +846,7 @@ class fdl_tb_ref;
       if (abandoned[1-from_side][i].tag == hdr.tag) abandoned[1-from_side].delete(i);
     end
     if (hdr.tlp_type != TLP_CPL && hdr.tlp_type != TLP_CPLD) return;
-    foreach (abandoned[from_side][i]) begin
+    for (int i = 0; i < abandoned[from_side].size(); i++) begin
       tlp_hdr_t read_hdr;
       read_hdr = abandoned[from_side][i];
       check_count++;
