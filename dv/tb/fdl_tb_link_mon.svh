@@ -1,5 +1,14 @@
 // Monitor of the flits one side hands to its PHY
 
+// Where one TLP lies, by the count of new flits sent since time 0
+class fdl_tb_tlp_span;
+  tlp_hdr_t hdr;
+  bit header_seen;
+  int unsigned first_flit;
+  int unsigned last_flit;
+  int start_dw;
+endclass
+
 class fdl_tb_link_mon;
   int side;
   fdl_tb_ref ref_model;
@@ -46,6 +55,15 @@ class fdl_tb_link_mon;
   int last_payload_seq;
   bit last_payload_replayed;
 
+  // Last ack or nak sequence this side sent in the session, TLP starts per new
+  // flit, and the spans of TLPs while a test keeps them
+  bit ack_sent;
+  int last_ack_seq;
+  int unsigned flits_by_starts[9];
+  bit keep_spans;
+  fdl_tb_tlp_span spans[$];
+  fdl_tb_tlp_span open_span;
+
   // Read requests by tag, and the cycle of the last configuration write
   int tag_uses[int];
   int tag_of_addr[longint unsigned];
@@ -81,6 +99,8 @@ class fdl_tb_link_mon;
     cont_dw = 0;
     prev_ack_type = int'(ACK_ACK);
     prev_nak_id = 0;
+    ack_sent = 0;
+    open_span = null;
     replays_of.delete();
     first_start_now = int'(FIRST_START_NONE);
     first_start_before = int'(FIRST_START_NONE);
@@ -229,6 +249,9 @@ class fdl_tb_link_mon;
     end
     prev_ack_type = int'(hdr.ack_type);
     prev_nak_id   = hdr.nak_id;
+
+    ack_sent = 1;
+    last_ack_seq = int'(hdr.ack_seq);
   endfunction
 
   // Filler is only legal while no TLP is eligible
@@ -298,6 +321,13 @@ class fdl_tb_link_mon;
       end
       if (starts == 0) first_found = pos;
       starts++;
+      if (keep_spans) begin
+        open_span = new();
+        open_span.first_flit = new_flits;
+        open_span.last_flit = '1;
+        open_span.start_dw = pos;
+        spans.push_back(open_span);
+      end
       while (partial_hdr.size() < TLP_HDR_DW && pos < TLP_SPACE_DW) begin
         partial_hdr.push_back(flit_dw(logical, pos));
         pos++;
@@ -316,6 +346,7 @@ class fdl_tb_link_mon;
              ));
     tb_check(starts <= 8, $sformatf("%s seq %0d starts %0d TLPs", side_name(side), hdr.seq, starts
              ));
+    if (starts <= 8) flits_by_starts[starts]++;
     return used;
   endfunction
 
@@ -325,6 +356,13 @@ class fdl_tb_link_mon;
     partial_hdr.delete();
     cont_dw = tlp_has_data(tlp.tlp_type) ? int'(tlp.len_dw) : 0;
     tlps++;
+    if (open_span != null) begin
+      open_span.hdr = tlp;
+      open_span.header_seen = 1;
+      open_span.last_flit = open_span.first_flit +
+          int'((open_span.start_dw + TLP_HDR_DW + cont_dw - 1) / TLP_SPACE_DW);
+      open_span = null;
+    end
     if (tlp.tlp_type == TLP_CFGWR) last_cfg_write = cycle;
     if (tlp.tlp_type == TLP_MRD) begin
       info_mem_t mem;

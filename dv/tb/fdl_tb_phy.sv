@@ -20,6 +20,7 @@ module fdl_tb_phy
   localparam int INJ_UNCORRECTABLE = 1;
   localparam int INJ_MISCORRECT = 2;
   localparam int INJ_LOST = 3;
+  localparam int INJ_FORGED = 4;
 
   // How an injection picks its flit
   localparam int PICK_NEW = 0;
@@ -59,7 +60,7 @@ module fdl_tb_phy
   bit blackout[2] = '{1'b0, 1'b0};
 
   // Results
-  int unsigned injected[2][4] = '{'{0, 0, 0, 0}, '{0, 0, 0, 0}};
+  int unsigned injected[2][5] = '{'{0, 0, 0, 0, 0}, '{0, 0, 0, 0, 0}};
   longint unsigned injected_at[2][$];
   int injected_seq[2][$];
   int unsigned delivered[2] = '{0, 0};
@@ -76,6 +77,11 @@ module fdl_tb_phy
   int up_count = 0;
   longint unsigned last_new_at[2] = '{0, 0};
   int retrain_hold = 0;
+
+  // TLP space of a forged flit, and what became of it
+  logic [31:0] forged_dws[$];
+  longint forged_at = -1;
+  bit forged_clean = 0;
   int slot_phase = 0;
   bit slot = 0;
   fdl_tb_rng rng;
@@ -105,6 +111,30 @@ module fdl_tb_phy
     injection.pick  = pick;
     injection.value = value;
     planned[from_side].push_back(injection);
+  endfunction
+
+  // The next new payload flit of from_side carries dws as its TLP space, filler after
+  // them and a CRC computed here, so the receiver takes it as good
+  function automatic void forge_next(int from_side, logic [31:0] dws[$]);
+    forged_dws = dws;
+    forged_at  = -1;
+    inject(from_side, INJ_FORGED, 0, 0);
+  endfunction
+
+  function automatic logic [FLIT_W-1:0] forge(logic [FLIT_W-1:0] wire_flit);
+    logic [FLIT_W-1:0] logical;
+    flit_hdr_t hdr;
+    logic [CRC_W-1:0] crc;
+    logical = deinterleave(wire_flit);
+    hdr = flit_header(logical);
+    hdr.first_start = '0;
+    logical[FLIT_HDR_W-1:0] = hdr;
+    for (int dw = 0; dw < TLP_SPACE_DW; dw++) begin
+      logical[8*TLP_SPACE_OFFSET+32*dw+:32] = (dw < forged_dws.size()) ? forged_dws[dw] : 32'h0;
+    end
+    crc = flit_crc(logical);
+    for (int b = 0; b < CRC_BYTES; b++) logical[8*(CRC_OFFSET+b)+:8] = crc[63-8*b-:8];
+    return fill_parity(interleave(logical));
   endfunction
 
   function automatic bit picked(int from_side, injection_t injection, flit_hdr_t hdr, bit is_new);
@@ -166,6 +196,7 @@ module fdl_tb_phy
         item.bad = 1;
       end
       INJ_LOST: item.lost = 1;
+      INJ_FORGED: item.flit = forge(item.flit);
       default: begin
         item.flit = corrupt(item.flit, group);
         item.bad  = 1;
@@ -206,6 +237,12 @@ module fdl_tb_phy
           injected_seq[from_side].push_back(earlier.seq);
         end
         apply(item, planned[from_side][0].kind, planned[from_side][0].group);
+        // The flit replaced must hold whole TLPs only, so that its neighbours stay legal
+        if (planned[from_side][0].kind == INJ_FORGED) begin
+          forged_at = longint'(cycle);
+          forged_clean = hdr.first_start == 0 && link_mon[from_side].cont_dw == 0 &&
+              link_mon[from_side].partial_hdr.size() == 0;
+        end
         injected[from_side][planned[from_side][0].kind]++;
         injected_at[from_side].push_back(cycle);
         injected_seq[from_side].push_back(item.payload ? item.seq : -1);

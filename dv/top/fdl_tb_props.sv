@@ -38,6 +38,15 @@ module fdl_tb_props
   assign session = tx_rst_ni && rx_rst_ni && tx_link_i != LINK_DOWN && rx_link_i != LINK_DOWN;
   assign deliver = rx_valid_i && rx_ready_i;
 
+  // A test that forges a flit on this direction sets this bit. The flit was never sent
+  // and takes credits that the sender never had, so the properties of the link skip the
+  // rest of that session.
+  bit forged = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (!session) forged <= 1'b0;
+  end
+
   // Flits of this session by sequence number. The body follows its take by a cycle. An
   // entry is cleared half the sequence space ahead of the newest, so a number taken again
   // after the wrap is not mistaken for the earlier flit.
@@ -90,12 +99,12 @@ module fdl_tb_props
   // Flits leave the receiver in sequence order, each once, with the bytes they were sent
   // with
   DeliveredWasSent :
-  assert property (@(posedge clk_i) disable iff (!session)
+  assert property (@(posedge clk_i) disable iff (!session || forged)
       deliver |-> sent_valid[delivered_q] && sent_count_q - delivered_q - 1'b1 < HalfSpace)
   else $error("flit delivered before it was sent: %m");
 
   DeliveredIntact :
-  assert property (@(posedge clk_i) disable iff (!session)
+  assert property (@(posedge clk_i) disable iff (!session || forged)
       deliver && sent_valid[delivered_q] |-> rx_body_i == sent_body[delivered_q])
   else $error("flit delivered out of order, twice or changed: %m");
 
@@ -120,12 +129,12 @@ module fdl_tb_props
   end
 
   HeaderCreditsWithinBuffer :
-  assert property (@(posedge clk_i) disable iff (!both_up)
+  assert property (@(posedge clk_i) disable iff (!both_up || forged)
       committed[CREDIT_TYPE_HDR] <= BufferSize[CREDIT_TYPE_HDR])
   else $error("header credits over the buffer: %m");
 
   DataCreditsWithinBuffer :
-  assert property (@(posedge clk_i) disable iff (!both_up)
+  assert property (@(posedge clk_i) disable iff (!both_up || forged)
       committed[CREDIT_TYPE_DATA] <= BufferSize[CREDIT_TYPE_DATA])
   else $error("data credits over the buffer: %m");
 
