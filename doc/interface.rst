@@ -874,11 +874,20 @@ restart at 0 in the next session. Every outstanding and queued non-posted
 request of the port fails (DMA reads with SLVERR). Every DMA write that
 has been accepted but has not started to leave is dropped with its data and
 answered SLVERR in AW order per ID, also when the link is up again by the time
-its turn comes. Queued posted TLPs and
-completions are dropped and counted. Completions that arrive for requests made
+its turn comes. Posted TLPs and completions still queued for transmission are
+dropped and counted. Completions that arrive for requests made
 before the link went down are dropped. While the link is not up, new DMA
 requests are answered SLVERR. Credits are initialized again as described under
 "Credits". Register contents and configuration space are kept.
+
+On the receive side, a memory write that has reached the receive buffer when
+the link goes down is still delivered to ``m_axi``, exactly once and with all
+its data, because the sender has had it acknowledged and will not send it
+again. This holds also when the write waits behind a stalled write channel
+and the memory takes it only in the next session. TLPs of flits that are
+still in the hold buffer are lost, because the link down empties it (see the
+replay protocol document). Nothing that the sender queued in one session is
+sent in the next.
 
 A memory read of the peer whose AR the AXI manager has already presented on
 ``m_axi`` when the link goes down stays there until the memory accepts it,

@@ -552,6 +552,13 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
        Neither may reach the host after the next link up. A dev read whose AR
        the host presented on ``m_axi`` before the link down must be accepted
        after it, with its read data taken and no completion sent
+   * - ``top_link_down_posted``
+     - The host memory stalls writes while 20 dev writes are acknowledged and
+       queue in the host, eight more are on their way, and the link goes
+       down. After link up, with new traffic both ways, the memory takes
+       writes again. Every acknowledged write must land exactly once with its
+       data, the others at most once, and no write of the old session may
+       cross the link in the new one
    * - ``top_reset_dev_core_ats``
      - ``top_reset_dev_core`` with translation on for half of the functions
    * - ``top_func_reset_ats``, ``top_reset_host_core_ats``
