@@ -492,13 +492,17 @@ A TLP cut off by a link down is logged as ``MALFORMED`` like the others, but
 it returns no credits, because the link down initializes them again. It is
 counted as a TLP dropped by link down (id 13), not as a malformed TLP (id 12).
 
-A flit in which more than eight TLPs start is malformed. The flit passed its
-CRC, so it is acked and not replayed. Its first eight TLPs are received as
-usual, and every TLP that starts after the eighth is dropped. The receiver
-does not decode those TLPs, so it returns none of their credits and logs the
-flit once as ``MALFORMED`` without a function (in ``GLOBAL_ERR_STATUS``), with
-a zero header. It counts once as a malformed TLP. The credits of the lost
-TLPs come back only when a link down initializes the counters again.
+A flit in which more than eight TLPs start is malformed. Our packer never
+builds one, so a flit like that passing its CRC means that the peer is broken,
+and the receiver treats it as a fatal link error. The flit is not replayed. Its
+first eight TLPs are received as usual, and no TLP that starts after the
+eighth is delivered. The receiver logs the flit once as ``MALFORMED`` without
+a function (in ``GLOBAL_ERR_STATUS``), with a zero header, counts it once as a
+malformed TLP and requests a retrain. The link goes down and up again, so the
+credits of both sides start again from their initial values, and the rules
+under "Link down" apply to every request in flight. For example, a flit with
+eleven one-DW memory writes delivers the first eight to ``m_axi``, drops the
+other three, and raises ``phy_retrain_o``.
 
 Credits
 -------
@@ -586,8 +590,8 @@ Link states
      - every peer credit limit has been received in Init
      - Normal operation
    * - Retrain
-     - four replay timer expiries without ack progress, or the software
-       retrain bit
+     - four replay timer expiries without ack progress, a received flit with
+       more than eight TLP starts, or the software retrain bit
      - ``phy_retrain_o`` is high until ``phy_link_up_i`` falls
 
 Transaction rules
@@ -908,8 +912,8 @@ Errors
    * - Malformed TLP
      - Dropped, credits returned, logged on the function if known
    * - Flit with more than eight TLP starts
-     - TLPs after the eighth dropped without credit return, flit logged once
-       without a function
+     - TLPs after the eighth dropped, flit logged once without a function,
+       retrain requested
    * - Request that hits no enabled BAR, or to a function in reset, contained
        or absent
      - UR for non-posted, dropped for posted, logged

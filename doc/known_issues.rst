@@ -98,6 +98,14 @@ Failing tests
   moved less than 90% of the bytes they moved without that VF. The write
   table (128 entries) and the 32 write lookup ids fill behind the VF's misses
   (see the weaknesses under Translation), so AWREADY falls for every function.
+* ``top_rx_too_many_starts``: a host flit whose small write is replaced by
+  eleven one-DW writes with a good CRC reaches the dev. The dev delivers the
+  first eight, drops the other three, counts one malformed TLP and logs the
+  flit without a function, but it requests no retrain within 2,000 cycles, so
+  the link stays up against the rule of "Malformed TLPs" in the interface
+  specification. The test then takes the link down from the PHY model.
+  Afterwards both sides advertise their whole partitions, and the saturating
+  mix fills 99.94% and 100.00% of TLP space.
 
 Missed targets
 --------------
@@ -211,9 +219,6 @@ Receive path
   write channel at one line a cycle, while the link can deliver about 1.2
   lines a cycle of them. The buffer then fills and its credits hold the peer
   back (``inbound_lanes_dense``).
-* A flit with more than eight TLP starts loses the credits of the TLPs past
-  the eighth until the next link down, because the start search stops at
-  eight (``doc/interface.rst``, "Malformed TLPs").
 * When several TLPs are open at a link down, only the first is logged as
   malformed, because the unpacker raises one error event per link down.
 * A read tag whose request timed out is not given to a new read until about

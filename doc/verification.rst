@@ -35,7 +35,10 @@ All pieces sit in ``dv/tb`` and the top and its tests in ``dv/top``.
        can also lose a flit outright or every flit of one direction. A test
        picks the flit by count of new payload flits, by sequence number, as
        the middle flit of a three-flit TLP, as the next replayed flit, or as
-       the next flit whose header carries a given nak type. It raises
+       the next flit whose header carries a given nak type. It can also
+       replace the TLP space of the next new flit with TLPs of the test's
+       choice under a CRC of its own, which the receiver takes as good. It
+       raises
        ``phy_link_up_i`` on both sides once both cores are out of reset and
        drops it for a retrain request, a core reset or a test request
    * - ``fdl_tb_axi_manager``
@@ -559,6 +562,16 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
        writes again. Every acknowledged write must land exactly once with its
        data, the others at most once, and no write of the old session may
        cross the link in the new one
+   * - ``top_rx_too_many_starts``
+     - A host flit of one small write is replaced by eleven one-DW writes
+       with a good CRC. The dev must deliver the first eight exactly once and
+       none of the others, log the flit once without a function, count one
+       malformed TLP and request a retrain. After link up both sides must
+       advertise their whole partitions, the saturating mix of
+       ``top_efficiency`` must fill 97% of TLP space each way over 6,000
+       cycles, and the partitions must be advertised again once idle. The link
+       properties skip the session of the forged flit, which takes credits
+       that the host never had
    * - ``top_reset_dev_core_ats``
      - ``top_reset_dev_core`` with translation on for half of the functions
    * - ``top_func_reset_ats``, ``top_reset_host_core_ats``

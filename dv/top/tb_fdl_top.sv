@@ -297,6 +297,7 @@ module tb_fdl_top;
   `FDL_TOP_TEST(rx_cut_link_down)
   `FDL_TOP_TEST(ats_link_down_pending)
   `FDL_TOP_TEST(link_down_posted)
+  `FDL_TOP_TEST(rx_too_many_starts)
 
 `undef FDL_TOP_TEST
 

@@ -122,3 +122,178 @@ function automatic int count_unlanded(fdl_tb_txn writes[$]);
   foreach (writes[i]) if (!writes[i].landed) count++;
   return count;
 endfunction
+
+// Memory write of one DW from the host side as the forged flit carries it
+function automatic void forged_write(longint unsigned addr, logic [31:0] data,
+                                     ref logic [31:0] dws[$]);
+  tlp_hdr_t  hdr;
+  info_mem_t mem;
+  hdr = '0;
+  hdr.tlp_type = TLP_MWR;
+  hdr.len_dw = 1;
+  hdr.first_be = 4'hF;
+  mem.addr_dw = addr[63:2];
+  mem.at = AT_UNTRANSLATED;
+  hdr.info = mem;
+  for (int k = 0; k < TLP_HDR_DW; k++) dws.push_back(hdr[32*k+:32]);
+  dws.push_back(data);
+endfunction
+
+// A host flit with eleven one-DW writes that passes its CRC. The dev must take the first
+// eight, drop the rest, log the flit once and retrain. After link up both sides must
+// advertise their partitions again and carry the saturating mix at full rate.
+task automatic test_rx_too_many_starts();
+  localparam int STARTS = 11;
+  localparam int KEPT = 8;
+  longint unsigned kept_page;
+  longint unsigned dropped_page;
+  longint unsigned dropped_addr[$];
+  logic [31:0] dws[$];
+  fdl_tb_txn kept[$];
+  fdl_tb_txn trigger;
+  logic [31:0] malformed[2];
+  int unsigned retrains;
+  int waited;
+  bring_up(8);
+  set_backpressure(0, 2);
+  both_sides(100, 4, 1024, 1);
+  drain(60000);
+  wait_cycles(300);
+  apb_read(DEV, REG_STAT + 16'(4 * STAT_MALFORMED), malformed[0]);
+  retrains = u_phy.retrains;
+
+  // Everything in flight from here on meets a link down
+  ref_model.disrupt();
+  ref_model.link_up[DEV] = 0;
+  ref_model.link_up[HOST] = 0;
+
+  kept_page = longint'(ref_model.alloc_page(DEV, 0, traffic_rng[HOST]));
+  dropped_page = longint'(ref_model.alloc_page(DEV, 0, traffic_rng[HOST]));
+  for (int i = 0; i < STARTS; i++) begin
+    longint unsigned addr;
+    logic [31:0] data;
+    addr = (((i < KEPT) ? kept_page : dropped_page) << 12) + longint'(128 * i) +
+        longint'(4 * traffic_rng[HOST].range(0, 31));
+    data = traffic_rng[HOST].next32();
+    forged_write(addr, data, dws);
+    if (i >= KEPT) begin
+      dropped_addr.push_back(addr);
+      continue;
+    end
+
+    // The first eight are received as usual, so they must land like acked host writes
+    begin
+      fdl_tb_txn txn;
+      txn = new(HOST, 1);
+      txn.set_write_range(addr, 4);
+      txn.wdata = new[4];
+      foreach (txn.wdata[b]) txn.wdata[b] = data[8*b+:8];
+      txn.axi_id = '0;
+      txn.func = 0;
+      txn.tc = 0;
+      ref_model.register(txn);
+      keep_landing(txn);
+      txn.t_addr = longint'(cycle);
+      txn.addr_done = 1;
+      txn.resp_done = 1;
+      txn.resp = AXI_RESP_OKAY;
+      txn.t_resp = longint'(cycle);
+      kept.push_back(txn);
+    end
+  end
+
+  // The next host payload flit, which carries the trigger write alone, is replaced
+  u_phy.forge_next(HOST, dws);
+  u_props_host_to_dev.forged = 1'b1;
+  trigger = make_txn(HOST, 1, 0, 0, 0, 0, 4, 4);
+  issue(trigger);
+  waited = 0;
+  while (u_phy.forged_at < 0) begin
+    @(posedge clk);
+    waited++;
+    if (waited > 5000) fail_now("the trigger write never left the host in a flit");
+  end
+  tb_check(u_phy.forged_clean, "the replaced host flit did not hold whole TLPs only");
+
+  // The dev must ask for a retrain
+  waited = 0;
+  while (phy_retrain[DEV] !== 1'b1 && waited < 2000) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (phy_retrain[DEV] === 1'b1) begin
+    $display(
+        "MEASURED rx_too_many_starts: dev requested a retrain %0d cycles after the flit arrived",
+        longint'(cycle) - u_phy.forged_at - longint'(u_phy.latency));
+  end else begin
+    tb_error("dev did not request a retrain within 2,000 cycles of a flit with 11 TLP starts");
+    u_phy.link_request = 0;
+    wait_cycles(200);
+    u_phy.link_request = 1;
+  end
+  wait_link_up(20000);
+  wait_cycles(500);
+  drain(60000);
+  ref_model.disrupted = 0;
+
+  // The first eight landed once each, the others nowhere
+  foreach (kept[i])
+    tb_check(kept[i].landed, {"write of the first eight lost: ", kept[i].describe()});
+  foreach (dropped_addr[i]) begin
+    for (int b = 0; b < 4; b++) begin
+      tb_check(!u_dev_mem.mem.exists(dropped_addr[i] + longint'(b)), $sformatf(
+               "write %0d of the flit, past the eighth start, reached dev memory at %0h",
+               KEPT + i + 1,
+               dropped_addr[i]
+               ));
+    end
+  end
+
+  // One malformed flit without a function, and a retrain
+  apb_read(DEV, REG_STAT + 16'(4 * STAT_MALFORMED), malformed[1]);
+  tb_check(malformed[1] - malformed[0] == 1, $sformatf(
+           "dev counted %0d malformed TLPs for one flit with 11 starts", malformed[1] - malformed[0]
+           ));
+  tb_check(u_phy.retrains == retrains + 1, $sformatf(
+           "%0d retrains for one flit with 11 starts", u_phy.retrains - retrains));
+  ref_model.err[DEV].log_event(-1, ERR_MALFORMED, '0, 1);
+  err_check(DEV);
+  err_check(HOST);
+
+  // Both sides advertise their whole partition again
+  expect_partition(DEV, 4000);
+  expect_partition(HOST, 4000);
+
+  // The saturating mix both ways at full rate, then the partitions once idle
+  max_outstanding[DEV]  = 256;
+  max_outstanding[HOST] = 256;
+  fork
+    both_sides(100000, 64, 512, 4);
+    begin
+      wait_cycles(2000);
+      link_mon[DEV].start_window();
+      link_mon[HOST].start_window();
+      wait_cycles(6000);
+      link_mon[DEV].measuring = 0;
+      link_mon[HOST].measuring = 0;
+      gen_stop[DEV] = 1;
+      gen_stop[HOST] = 1;
+    end
+  join
+  drain(60000);
+  for (int s = 0; s < 2; s++) begin
+    $display(
+        "MEASURED rx_too_many_starts efficiency %s->%s after the retrain: %0.2f%% of TLP space",
+        side_name(s), side_name(1 - s), 100.0 * link_mon[s].efficiency());
+    tb_check(link_mon[s].efficiency() >= 0.97, $sformatf(
+             "%s TLP-space efficiency %0.2f%% below 97%% after the retrain",
+             side_name(
+                 s
+             ),
+             100.0 * link_mon[s].efficiency()
+             ));
+  end
+  wait_cycles(1000);
+  expect_partition(DEV, 4000);
+  expect_partition(HOST, 4000);
+endtask
