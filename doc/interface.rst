@@ -491,6 +491,12 @@ longer than 16 DWs, or the TLP is cut off by a link down.
 A TLP cut off by a link down is logged as ``MALFORMED`` like the others, but
 it returns no credits, because the link down initializes them again. It is
 counted as a TLP dropped by link down (id 13), not as a malformed TLP (id 12).
+A TLP is cut off when the flit that holds its first DW has left the hold
+buffer for the unpacker and the flit that holds its last DW has not by the
+time the link goes down. This includes a TLP of which only the header has
+arrived. For example, a memory write whose four header DWs end the last flit
+taken is cut off, although none of its payload arrived. Every cut-off TLP is
+logged and counted, and no byte of it reaches ``m_axi``.
 
 A flit in which more than eight TLPs start is malformed. Our packer never
 builds one, so a flit like that passing its CRC means that the peer is broken,

@@ -106,6 +106,13 @@ Failing tests
   specification. The test then takes the link down from the PHY model.
   Afterwards both sides advertise their whole partitions, and the saturating
   mix fills 99.94% and 100.00% of TLP space.
+* ``top_link_down_cut_off``: each of six link downs cuts one TLP at the
+  receiving side. Five are logged as malformed on their requester and counted
+  as dropped by link down. In round 4 a dev write of function 3, whose four
+  header DWs were the last DWs of the last flit the host took and whose six
+  payload DWs were all in the next flit, was neither logged nor counted. The
+  interface specification counts a TLP of which only the header arrived as
+  cut off ("Malformed TLPs").
 
 Missed targets
 --------------

@@ -572,6 +572,19 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
        cycles, and the partitions must be advertised again once idle. The link
        properties skip the session of the forged flit, which takes credits
        that the host never had
+   * - ``top_link_down_cut_off``
+     - Writes of 256 to 512 bytes from one side at a time, cut by six link
+       downs. The PHY model stops delivering the sender's flits 264 cycles
+       before each link down, so the receiver has finished with every flit
+       it got. From the spans that the sender's link monitor records, the
+       test finds each TLP that started in a delivered flit and ended in a
+       lost one. Only the TLP across the last delivered flit boundary can be
+       cut, so each link down cuts at most one. The receiver's count of TLPs
+       dropped by link down must grow by that number and its malformed count
+       must not move, its error registers must match the model with each cut
+       TLP logged as malformed on its requester, and no byte of a cut write
+       may reach the far memory. At least three of the six link downs must
+       cut a TLP
    * - ``top_reset_dev_core_ats``
      - ``top_reset_dev_core`` with translation on for half of the functions
    * - ``top_func_reset_ats``, ``top_reset_host_core_ats``

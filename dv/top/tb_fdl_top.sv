@@ -298,6 +298,7 @@ module tb_fdl_top;
   `FDL_TOP_TEST(ats_link_down_pending)
   `FDL_TOP_TEST(link_down_posted)
   `FDL_TOP_TEST(rx_too_many_starts)
+  `FDL_TOP_TEST(link_down_cut_off)
 
 `undef FDL_TOP_TEST
 

@@ -297,3 +297,150 @@ task automatic test_rx_too_many_starts();
   expect_partition(DEV, 4000);
   expect_partition(HOST, 4000);
 endtask
+
+// Error events for a TLP of sender that the receiver got the start of and not the end.
+// The receiver knows the requester only when the whole header came before the cut.
+function automatic void expect_cut_event(int sender, int unsigned received, fdl_tb_tlp_span span);
+  fdl_tb_err_model model;
+  bit header_received;
+  model = ref_model.err[1-sender];
+  header_received = span.first_flit < received || span.start_dw + TLP_HDR_DW <= TLP_SPACE_DW;
+  if (span.header_seen && header_received) begin
+    model.log_event(int'(req_function(span.hdr.req_id)), ERR_MALFORMED, span.hdr, 1);
+    return;
+  end
+  model.allow_event(-1, ERR_MALFORMED);
+  for (int f = 0; f < active_funcs; f++) model.allow_event(f, ERR_MALFORMED);
+endfunction
+
+// No byte of a cut memory write may reach the far memory
+function automatic void expect_nothing_landed(tlp_hdr_t hdr);
+  info_mem_t mem;
+  longint unsigned addr;
+  longint unsigned last;
+  fdl_tb_page page;
+  if (hdr.tlp_type != TLP_MWR) return;
+  mem  = info_mem_t'(hdr.info);
+  addr = {mem.addr_dw, 2'b00};
+  last = addr + longint'(hdr.len_dw) * 4;
+  if (!ref_model.pages.exists(addr >> 12)) return;
+  page = ref_model.pages[addr>>12];
+  foreach (page.writers[w]) begin
+    fdl_tb_txn write;
+    write = page.writers[w];
+    for (longint unsigned a = addr; a < last; a++) begin
+      if (a < write.addr || a >= write.end_addr()) continue;
+      if (write.far_seen[a-write.addr]) begin
+        tb_error($sformatf(
+                 "byte %0h of a TLP cut off by a link down was written: %s", a, write.describe()));
+        break;
+      end
+    end
+  end
+endfunction
+
+// Writes of one side at a time, cut by link downs. The PHY stops delivering that side's
+// flits a while before each link down, so the receiver has long finished with the flits
+// it got. Each TLP that started in them and ended in a lost flit must be logged as
+// malformed, counted as dropped by the link down and kept away from the far memory.
+task automatic test_link_down_cut_off();
+  localparam int ROUNDS = 6;
+  int total_cut;
+  bring_up(4);
+  set_backpressure(0, 2);
+  write_percent = 100;
+  link_mon[DEV].keep_spans = 1;
+  link_mon[HOST].keep_spans = 1;
+  total_cut = 0;
+  for (int round = 0; round < ROUNDS; round++) begin
+    int sender;
+    int receiver;
+    int unsigned received;
+    int cut;
+    logic [31:0] dropped[2];
+    logic [31:0] malformed[2];
+    sender   = round % 2;
+    receiver = 1 - sender;
+    apb_read(receiver, REG_STAT + 16'(4 * STAT_DROP_LINKDOWN), dropped[0]);
+    apb_read(receiver, REG_STAT + 16'(4 * STAT_MALFORMED), malformed[0]);
+    apb_write(receiver, REG_FIRST_INFO, 32'h1);
+    ref_model.err[receiver].clear_first();
+    link_mon[sender].spans.delete();
+    received = 0;
+    gen_stop[sender] = 0;
+    fork
+      traffic(sender, 100000, 256, 512, 4);
+      begin
+        wait_cycles(400 + 97 * round);
+
+        // Every flit handed to the PHY before this point is delivered, none after it
+        received = link_mon[sender].new_flits;
+        u_phy.blackout[sender] = 1;
+        gen_stop[sender] = 1;
+        wait_cycles(u_phy.latency + 200);
+
+        ref_model.disrupt();
+        ref_model.link_up[DEV]  = 0;
+        ref_model.link_up[HOST] = 0;
+        for (int f = 0; f < active_funcs; f++) ref_model.err[sender].allow_event(f, ERR_LINK_DOWN);
+        u_phy.link_request = 0;
+        wait_cycles(200);
+        u_phy.blackout[sender] = 0;
+        u_phy.link_request = 1;
+      end
+    join
+    wait_link_up(20000);
+    wait_cycles(500);
+    drain(60000);
+    ref_model.disrupted = 0;
+
+    cut = 0;
+    foreach (link_mon[sender].spans[i]) begin
+      fdl_tb_tlp_span span;
+      span = link_mon[sender].spans[i];
+      if (span.first_flit > received || span.last_flit <= received) continue;
+      cut++;
+      $display(
+          "cycle %0d: %s TLP type %02h of function %0d cut after flit %0d (DW %0d of flit %0d to flit %0d)",
+          cycle, side_name(sender), span.hdr.tlp_type, req_function(span.hdr.req_id), received,
+          span.start_dw, span.first_flit, span.last_flit);
+      expect_cut_event(sender, received, span);
+      expect_nothing_landed(span.hdr);
+    end
+    total_cut += cut;
+
+    apb_read(receiver, REG_STAT + 16'(4 * STAT_DROP_LINKDOWN), dropped[1]);
+    apb_read(receiver, REG_STAT + 16'(4 * STAT_MALFORMED), malformed[1]);
+    $display(
+        "MEASURED link_down_cut_off round %0d: %s cut %0d TLPs, counted %0d dropped and %0d malformed",
+        round, side_name(receiver), cut, dropped[1] - dropped[0], malformed[1] - malformed[0]);
+    tb_check(dropped[1] - dropped[0] == 32'(cut), $sformatf(
+             "%s counted %0d TLPs dropped by the link down, %0d were cut off",
+             side_name(
+                 receiver
+             ),
+             dropped[1] - dropped[0],
+             cut
+             ));
+    tb_check(malformed[1] == malformed[0], $sformatf(
+             "%s counted %0d malformed TLPs at a link down",
+             side_name(
+                 receiver
+             ),
+             malformed[1] - malformed[0]
+             ));
+    err_check(receiver);
+  end
+  $display("MEASURED link_down_cut_off: %0d TLPs cut off in %0d link downs", total_cut, ROUNDS);
+  tb_check(total_cut >= ROUNDS / 2, $sformatf(
+           "only %0d of %0d link downs cut a TLP", total_cut, ROUNDS));
+
+  // Checked traffic both ways afterwards
+  write_percent  = 50;
+  gen_stop[DEV]  = 0;
+  gen_stop[HOST] = 0;
+  both_sides(100, 4, 1024, 1);
+  drain(60000);
+  err_check(DEV);
+  err_check(HOST);
+endtask
