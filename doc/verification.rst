@@ -574,9 +574,10 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
        that the host never had
    * - ``top_link_down_cut_off``
      - Writes of 256 to 512 bytes from one side at a time, cut by six link
-       downs. The PHY model stops delivering the sender's flits 264 cycles
-       before each link down, so the receiver has finished with every flit
-       it got. From the spans that the sender's link monitor records, the
+       downs. The PHY model loses every flit that the sender hands it from
+       264 cycles before each link down, so the last delivered flit arrives
+       200 cycles before it and the receiver has finished with every flit it
+       got. From the spans that the sender's link monitor records, the
        test finds each TLP that started in a delivered flit and ended in a
        lost one. Only the TLP across the last delivered flit boundary can be
        cut, so each link down cuts at most one. The receiver's count of TLPs
