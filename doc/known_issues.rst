@@ -113,6 +113,11 @@ Failing tests
   payload DWs were all in the next flit, was neither logged nor counted. The
   interface specification counts a TLP of which only the header arrived as
   cut off ("Malformed TLPs").
+* ``top_rx_count_dense``: with writes and reads of 4 to 64 bytes both ways,
+  1.28 TLPs a cycle reach the dev and 1.52 the host over 4,000 cycles. The
+  TLPs-received counter (id 11) moves by 6,157 for 7,943 TLPs at the dev and
+  by 6,183 for 9,312 at the host. It matched during the bring-up, when
+  TLPs arrive slowly. The cause is the counter weakness under Receive path.
 
 Missed targets
 --------------
@@ -252,7 +257,8 @@ Receive path
 * The TLPs-received counter (id 11) counts short when TLPs arrive faster
   than one a cycle. The unpacker sends one pulse a cycle from a 4-bit backlog
   that saturates at 15, so ``unpacker_mix`` saw 2,737 pulses for 3,000 TLPs.
-  The unpacker tests check only that the count never runs over.
+  The unpacker tests check only that the count never runs over, and
+  ``top_rx_count_dense`` fails on it.
 
 Translation
 

@@ -586,6 +586,14 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
        TLP logged as malformed on its requester, and no byte of a cut write
        may reach the far memory. At least three of the six link downs must
        cut a TLP
+   * - ``top_rx_count_dense``
+     - Writes and reads of 4 to 64 bytes at full rate both ways, so that more
+       than one TLP a cycle reaches a receiver. After the drain each side's
+       TLPs-received counter must have moved by the number of TLPs that the
+       other side's link monitor saw sent, and it must match that number
+       after the slow configuration traffic of the bring-up too. At least
+       one receiver must get more than one TLP a cycle over a window of
+       4,000 cycles
    * - ``top_reset_dev_core_ats``
      - ``top_reset_dev_core`` with translation on for half of the functions
    * - ``top_func_reset_ats``, ``top_reset_host_core_ats``

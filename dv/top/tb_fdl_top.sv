@@ -299,6 +299,7 @@ module tb_fdl_top;
   `FDL_TOP_TEST(link_down_posted)
   `FDL_TOP_TEST(rx_too_many_starts)
   `FDL_TOP_TEST(link_down_cut_off)
+  `FDL_TOP_TEST(rx_count_dense)
 
 `undef FDL_TOP_TEST
 

@@ -444,3 +444,72 @@ task automatic test_link_down_cut_off();
   err_check(DEV);
   err_check(HOST);
 endtask
+
+// Small writes and reads at full rate both ways bring TLPs to each receiver faster than
+// one a cycle. The TLPs-received counter must match every TLP that the other side sent,
+// since no flit is lost here.
+task automatic test_rx_count_dense();
+  localparam int WINDOW = 4000;
+  logic [31:0] counted[2];
+  int unsigned sent_before[2];
+  int unsigned window_tlps[2];
+  real best_rate;
+  bring_up(8);
+  set_backpressure(0, 2);
+  write_percent = 50;
+  max_outstanding[DEV] = 256;
+  max_outstanding[HOST] = 256;
+  budget_by_kind = 1;
+  wait_cycles(200);
+  // The configuration traffic of the bring-up arrives slowly, and it counts in full
+  for (int s = 0; s < 2; s++) begin
+    apb_read(s, REG_STAT + 16'(4 * STAT_TLP_RX), counted[s]);
+    sent_before[1-s] = link_mon[1-s].tlps;
+    tb_check(counted[s] == sent_before[1-s], $sformatf(
+             "%s counted %0d TLPs received during bring-up, %0d arrived",
+             side_name(
+                 s
+             ),
+             counted[s],
+             sent_before[1-s]
+             ));
+  end
+
+  fork
+    both_sides(100000, 4, 64, 4);
+    begin
+      wait_cycles(2000);
+      for (int s = 0; s < 2; s++) window_tlps[s] = link_mon[s].tlps;
+      wait_cycles(WINDOW);
+      for (int s = 0; s < 2; s++) window_tlps[s] = link_mon[s].tlps - window_tlps[s];
+      gen_stop[DEV]  = 1;
+      gen_stop[HOST] = 1;
+    end
+  join
+  drain(60000);
+  wait_cycles(300);
+
+  best_rate = 0.0;
+  for (int s = 0; s < 2; s++) begin
+    logic [31:0] value;
+    int unsigned sent;
+    real rate;
+    apb_read(s, REG_STAT + 16'(4 * STAT_TLP_RX), value);
+    sent = link_mon[1-s].tlps - sent_before[1-s];
+    rate = real'(window_tlps[1-s]) / real'(WINDOW);
+    if (rate > best_rate) best_rate = rate;
+    $display(
+        "MEASURED rx_count_dense %s: counter moved by %0d for %0d TLPs received, %0.2f TLPs a cycle in the window, %0d flits with eight starts",
+        side_name(s), value - counted[s], sent, rate, link_mon[1-s].flits_by_starts[8]);
+    tb_check(value - counted[s] == sent, $sformatf(
+             "%s TLPs-received counter moved by %0d, %0d TLPs arrived",
+             side_name(
+                 s
+             ),
+             value - counted[s],
+             sent
+             ));
+  end
+  tb_check(best_rate > 1.0, $sformatf(
+           "no receiver got more than one TLP a cycle (best %0.2f)", best_rate));
+endtask
