@@ -105,19 +105,22 @@ Failing tests
   the link stays up against the rule of "Malformed TLPs" in the interface
   specification. The test then takes the link down from the PHY model.
   Afterwards both sides advertise their whole partitions, and the saturating
-  mix fills 99.94% and 100.00% of TLP space.
+  mix fills 99.94% and 100.00% of TLP space. These figures are from the
+  simulator named in ``tools/`` only.
 * ``top_link_down_cut_off``: each of six link downs cuts one TLP at the
   receiving side. Five are logged as malformed on their requester and counted
   as dropped by link down. In round 4 a dev write of function 3, whose four
   header DWs were the last DWs of the last flit the host took and whose six
   payload DWs were all in the next flit, was neither logged nor counted. The
   interface specification counts a TLP of which only the header arrived as
-  cut off ("Malformed TLPs").
+  cut off ("Malformed TLPs"). The test has run in the simulator named in
+  ``tools/`` only.
 * ``top_rx_count_dense``: with writes and reads of 4 to 64 bytes both ways,
   1.28 TLPs a cycle reach the dev and 1.52 the host over 4,000 cycles. The
   TLPs-received counter (id 11) moves by 6,157 for 7,943 TLPs at the dev and
   by 6,183 for 9,312 at the host. It matched during the bring-up, when
   TLPs arrive slowly. The cause is the counter weakness under Receive path.
+  These figures are from the simulator named in ``tools/`` only.
 
 Missed targets
 --------------
