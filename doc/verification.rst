@@ -189,7 +189,11 @@ flits and the TLP DWs of every flit for the efficiency figures. It logs the
 type, ``ack_seq`` and cycle of each new nak, counts the replays of each
 sequence number and the rewinds of the transmitter (a replayed flit that does
 not follow the one before it), and records the tag of every read request and
-the cycle of the last configuration write.
+the cycle of the last configuration write. It keeps the last ``ack_seq`` its
+side sent and counts new flits by their number of TLP starts. When a test
+asks, it also records for every TLP the new flits that hold its first and
+last DW, counted from time 0, which the link-down tests compare with the
+flits that the PHY model delivered.
 
 At the end of some tests both links are held down through the ``CTRL``
 register, so that the event counters stand still, and the counters of flits
