@@ -488,29 +488,31 @@ than 256 bytes or crosses a 256-byte boundary, a CfgWr is not exactly one DW,
 a completion's tag is above 575, a CplD is longer than 64 DWs, a MsgD is
 longer than 16 DWs, or the TLP is cut off by a link down.
 
-A TLP is cut off when the receiver has started to hand it on (to the receive
-buffer or to the owner of a completion) and has not finished when the link
-goes down. Every cut-off TLP is logged as ``MALFORMED`` on the function of its
-requester ID, with its header, and is counted as a TLP dropped by link down
-(id 13), not as a malformed TLP (id 12). It returns no credits, because the
-link down initializes them again. A link down can cut off several TLPs at
-once, and their events are logged one a cycle after it, in no particular
-order. For example, a link down that meets a 512-byte host write after its
-second line and a two-line CplD after its first logs two events and adds 2 to
-id 13. TLPs that the receiver holds but has not started to hand on are
-dropped at the link down without a log or a count.
+A TLP is cut off when the link goes down after the receiver has taken the
+flit that holds its first DW from the hold buffer and before the receiver has
+handed on its last beat (to the receive buffer or to the owner of a
+completion). This includes a TLP of which only the header has arrived. For
+example, a memory write whose four header DWs end the last flit taken is cut
+off, although none of its payload arrived. Every cut-off TLP is logged as
+``MALFORMED`` on the function of its requester ID, with its header, and is
+counted as a TLP dropped by link down (id 13), not as a malformed TLP (id 12).
+No byte of it reaches ``m_axi``. It returns no credits, because the link down
+initializes them again. A link down can cut off several TLPs at once, and
+their events are logged one a cycle after it, in no particular order. For
+example, a link down that meets a 512-byte host write after its second line
+and a two-line CplD after its first logs two events and adds 2 to id 13.
 
-Our transmitter never starts more than eight TLPs in one flit, so a flit with
-a ninth start comes only from a faulty peer, and it is a fatal link error. The
-flit passed its CRC, so it is acked and not replayed. Its first eight TLPs are
-received as usual, and no TLP that starts after the eighth is delivered. The
-receiver does not decode those TLPs, so it cannot return their credits. It
-logs the flit once as ``MALFORMED`` without a function (in
-``GLOBAL_ERR_STATUS``), with a zero header, counts it once as a malformed TLP
-(id 12) and asks for a retrain. The link then goes down and up again, the
-link-down rules apply to every request in flight, and both sides start their
-credits again from their initial values, which recovers the credits of the
-lost TLPs. Flits that arrive before the link goes down are received as usual.
+A flit in which more than eight TLPs start is malformed. Our packer never
+builds one, so a flit like that passing its CRC means that the peer is broken,
+and the receiver treats it as a fatal link error. The flit is not replayed. Its
+first eight TLPs are received as usual, and no TLP that starts after the
+eighth is delivered. The receiver logs the flit once as ``MALFORMED`` without
+a function (in ``GLOBAL_ERR_STATUS``), with a zero header, counts it once as a
+malformed TLP and requests a retrain. The link goes down and up again, so the
+credits of both sides start again from their initial values, and the rules
+under "Link down" apply to every request in flight. For example, a flit with
+eleven one-DW memory writes delivers the first eight to ``m_axi``, drops the
+other three, and raises ``phy_retrain_o``.
 
 Credits
 -------
@@ -598,8 +600,8 @@ Link states
      - every peer credit limit has been received in Init
      - Normal operation
    * - Retrain
-     - four replay timer expiries without ack progress, the software retrain
-       bit, or a received flit with more than eight TLP starts
+     - four replay timer expiries without ack progress, a received flit with
+       more than eight TLP starts, or the software retrain bit
      - ``phy_retrain_o`` is high until ``phy_link_up_i`` falls
 
 Transaction rules
@@ -890,12 +892,27 @@ restart at 0 in the next session. Every outstanding and queued non-posted
 request of the port fails (DMA reads with SLVERR). Every DMA write that
 has been accepted but has not started to leave is dropped with its data and
 answered SLVERR in AW order per ID, also when the link is up again by the time
-its turn comes. Queued posted TLPs and
-completions are dropped and counted. Completions that arrive for requests made
+its turn comes. Posted TLPs and completions still queued for transmission are
+dropped and counted. Completions that arrive for requests made
 before the link went down are dropped. Received TLPs that the link down cuts
-off are handled as given under "Malformed TLPs". While the link is not up, new
-DMA requests are answered SLVERR. Credits are initialized again as described
-under "Credits". Register contents and configuration space are kept.
+off are handled as given under "Malformed TLPs". While the link is not up, new DMA
+requests are answered SLVERR. Credits are initialized again as described under
+"Credits". Register contents and configuration space are kept.
+
+On the receive side, a memory write that has reached the receive buffer when
+the link goes down is still delivered to ``m_axi``, exactly once and with all
+its data, because the sender has had it acknowledged and will not send it
+again. This holds also when the write waits behind a stalled write channel
+and the memory takes it only in the next session. TLPs of flits that are
+still in the hold buffer are lost, because the link down empties it (see the
+replay protocol document). Nothing that the sender queued in one session is
+sent in the next.
+
+A memory read of the peer whose AR the AXI manager has already presented on
+``m_axi`` when the link goes down stays there until the memory accepts it,
+because AXI does not let ARVALID fall. Its read data is taken and discarded,
+and no completion is sent for it, in this session or a later one. The peer has
+already failed the read.
 
 Errors
 ~~~~~~

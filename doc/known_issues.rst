@@ -93,16 +93,29 @@ Failing tests
   moved less than 90% of the bytes they moved without that VF. The write
   table (128 entries) and the 32 write lookup ids fill behind the VF's misses
   (see the weaknesses under Translation), so AWREADY falls for every function.
-* ``top_ats_link_down_pending`` is failed by its reference model. A read of
-  the old session (function 2, cycle 2,038) ends with SLVERR at the link down,
-  as the specification requires, but the host had presented its AR on
-  ``m_axi`` 3,381 cycles before, held by the memory model's stall, and AXI
-  does not let ARVALID fall. When the stall is lifted at cycle 5,736 the model
-  has forgotten the read and rejects the AR. Nothing of the old session
-  crossed the link in the new one. The specification does not say yet what
-  becomes of an inbound read whose AR is on ``m_axi`` at a link down (its
-  data and completion are discarded, as for a presented AW at a function
-  reset), and the model must follow it.
+* ``top_rx_too_many_starts``: a host flit whose small write is replaced by
+  eleven one-DW writes with a good CRC reaches the dev. The dev delivers the
+  first eight, drops the other three, counts one malformed TLP and logs the
+  flit without a function, but it requests no retrain within 2,000 cycles, so
+  the link stays up against the rule of "Malformed TLPs" in the interface
+  specification. The test then takes the link down from the PHY model.
+  Afterwards both sides advertise their whole partitions, and the saturating
+  mix fills 99.94% and 100.00% of TLP space. These figures are from the
+  simulator named in ``tools/`` only.
+* ``top_link_down_cut_off``: each of six link downs cuts one TLP at the
+  receiving side. Five are logged as malformed on their requester and counted
+  as dropped by link down. In round 4 a dev write of function 3, whose four
+  header DWs were the last DWs of the last flit the host took and whose six
+  payload DWs were all in the next flit, was neither logged nor counted. The
+  interface specification counts a TLP of which only the header arrived as
+  cut off ("Malformed TLPs"). The test has run in the simulator named in
+  ``tools/`` only.
+* ``top_rx_count_dense``: with writes and reads of 4 to 64 bytes both ways,
+  1.28 TLPs a cycle reach the dev and 1.52 the host over 4,000 cycles. The
+  TLPs-received counter (id 11) moves by 6,157 for 7,943 TLPs at the dev and
+  by 6,183 for 9,312 at the host. It matched during the bring-up, when
+  TLPs arrive slowly. The cause is the counter weakness under Receive path.
+  These figures are from the simulator named in ``tools/`` only.
 
 Missed targets
 --------------
@@ -212,9 +225,6 @@ Receive path
   second completion lane of the unpacker and the tracker, and the drop of
   invalidation requests and completions held in the receive buffer across a
   link down.
-* The Link down section of ``doc/interface.rst`` says that queued posted TLPs
-  are dropped. The receive buffer still delivers the posted writes that it
-  queued before the link went down.
 * The receive buffer drains dense unaligned writes through the AXI manager's
   write channel at one line a cycle, while the link can deliver about 1.2
   lines a cycle of them. The buffer then fills and its credits hold the peer
@@ -241,11 +251,8 @@ Receive path
 * Credits are taken as a TLP enters the receive buffer, and that take now
   reaches the credit manager in the cycle the unpacker hands the TLP over.
 * A flit with more than eight TLP starts asks for a retrain. That rule has had
-  no independent review of the architecture. Only the unpacker's unit test
-  (``unpacker_overfull_retrain``) checks the request and the credits that the
-  lost TLPs hold until the link goes down. No top-level test sends such a
-  flit, so the retrain and the credits of both sides after it are not checked
-  through ``fdl_link_ctrl`` and the credit manager.
+  no independent review of the architecture. The unpacker's unit test
+  (``unpacker_overfull_retrain``) and ``top_rx_too_many_starts`` check it.
 
 Translation
 

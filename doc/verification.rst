@@ -35,7 +35,10 @@ All pieces sit in ``dv/tb`` and the top and its tests in ``dv/top``.
        can also lose a flit outright or every flit of one direction. A test
        picks the flit by count of new payload flits, by sequence number, as
        the middle flit of a three-flit TLP, as the next replayed flit, or as
-       the next flit whose header carries a given nak type. It raises
+       the next flit whose header carries a given nak type. It can also
+       replace the TLP space of the next new flit with TLPs of the test's
+       choice under a CRC of its own, which the receiver takes as good. It
+       raises
        ``phy_link_up_i`` on both sides once both cores are out of reset and
        drops it for a retrain request, a core reset or a test request
    * - ``fdl_tb_axi_manager``
@@ -135,7 +138,11 @@ map gives its TC.
 Around a core reset or a link down, requests in flight may fail. The model
 then accepts OKAY or SLVERR for them, still checks the data of OKAY
 responses, and no longer requires their writes to arrive. Pages they touched
-are not used again.
+are not used again. A read that ended this way keeps its page, so the far
+AR that the memory accepts after the link down is still matched to it. The
+model then records the read's request headers, and a completion that the far
+side sends with one of their tags, generations and requester IDs is an error
+until the tag is used by a new read.
 
 The model also keeps the error registers of each instance
 (``fdl_tb_err_model``): the status words, the first-error log, the
@@ -182,7 +189,11 @@ flits and the TLP DWs of every flit for the efficiency figures. It logs the
 type, ``ack_seq`` and cycle of each new nak, counts the replays of each
 sequence number and the rewinds of the transmitter (a replayed flit that does
 not follow the one before it), and records the tag of every read request and
-the cycle of the last configuration write.
+the cycle of the last configuration write. It keeps the last ``ack_seq`` its
+side sent and counts new flits by their number of TLP starts. When a test
+asks, it also records for every TLP the new flits that hold its first and
+last DW, counted from time 0, which the link-down tests compare with the
+flits that the PHY model delivered.
 
 At the end of some tests both links are held down through the ``CTRL``
 register, so that the event counters stand still, and the counters of flits
@@ -545,7 +556,48 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
      - The host shrinks its posted and non-posted VC0 allotments to two
        headers with no borrowing and stalls its memory, so a translation
        request and an invalidation completion of the dev wait for credits.
-       Neither may reach the host after the next link up
+       Neither may reach the host after the next link up. A dev read whose AR
+       the host presented on ``m_axi`` before the link down must be accepted
+       after it, with its read data taken and no completion sent
+   * - ``top_link_down_posted``
+     - The host memory stalls writes while 20 dev writes are acknowledged and
+       queue in the host, eight more are on their way, and the link goes
+       down. After link up, with new traffic both ways, the memory takes
+       writes again. Every acknowledged write must land exactly once with its
+       data, the others at most once, and no write of the old session may
+       cross the link in the new one
+   * - ``top_rx_too_many_starts``
+     - A host flit of one small write is replaced by eleven one-DW writes
+       with a good CRC. The dev must deliver the first eight exactly once and
+       none of the others, log the flit once without a function, count one
+       malformed TLP and request a retrain. After link up both sides must
+       advertise their whole partitions, the saturating mix of
+       ``top_efficiency`` must fill 97% of TLP space each way over 6,000
+       cycles, and the partitions must be advertised again once idle. The link
+       properties skip the session of the forged flit, which takes credits
+       that the host never had
+   * - ``top_link_down_cut_off``
+     - Writes of 256 to 512 bytes from one side at a time, cut by six link
+       downs. The PHY model loses every flit that the sender hands it from
+       264 cycles before each link down, so the last delivered flit arrives
+       200 cycles before it and the receiver has finished with every flit it
+       got. From the spans that the sender's link monitor records, the
+       test finds each TLP that started in a delivered flit and ended in a
+       lost one. Only the TLP across the last delivered flit boundary can be
+       cut, so each link down cuts at most one. The receiver's count of TLPs
+       dropped by link down must grow by that number and its malformed count
+       must not move, its error registers must match the model with each cut
+       TLP logged as malformed on its requester, and no byte of a cut write
+       may reach the far memory. At least three of the six link downs must
+       cut a TLP
+   * - ``top_rx_count_dense``
+     - Writes and reads of 4 to 64 bytes at full rate both ways, so that more
+       than one TLP a cycle reaches a receiver. After the drain each side's
+       TLPs-received counter must have moved by the number of TLPs that the
+       other side's link monitor saw sent, and it must match that number
+       after the slow configuration traffic of the bring-up too. At least
+       one receiver must get more than one TLP a cycle over a window of
+       4,000 cycles
    * - ``top_reset_dev_core_ats``
      - ``top_reset_dev_core`` with translation on for half of the functions
    * - ``top_func_reset_ats``, ``top_reset_host_core_ats``
