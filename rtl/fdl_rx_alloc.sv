@@ -22,6 +22,10 @@ module fdl_rx_alloc
     input  logic           head_valid_i,
     output logic           head_pop_o,
 
+    // Pairs in the lane FIFOs, and a pair entering in this cycle
+    input logic [1:0] pair_count_i,
+    input logic       pair_push_i,
+
     // Free header slots
     input  logic [RX_HDR_BANKS-1:0]                    hdr_free_empty_i,
     input  logic [RX_HDR_BANKS-1:0][RX_HDR_ADDR_W-1:0] hdr_free_index_i,
@@ -204,6 +208,33 @@ module fdl_rx_alloc
     end
   end
 
+  // Pairs of a session that has ended. A pair still in the lane FIFOs at the
+  // end of a link-down cycle came before it, and the link can be back before
+  // the pair is allocated. We drop an invalidation of such a pair here, because
+  // the translation cache only discards what it holds when it sees the link
+  // down. The dispatch drops its placeholder.
+  logic [1:0] old_pairs_q, old_pairs_d;
+  logic head_old;
+
+  assign head_old = link_down_i || old_pairs_q != '0;
+
+  always_comb begin
+    old_pairs_d = old_pairs_q;
+    if (link_down_i) begin
+      old_pairs_d = pair_count_i + 2'(pair_push_i) - 2'(head_pop);
+    end else if (head_pop && old_pairs_q != '0) begin
+      old_pairs_d = old_pairs_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      old_pairs_q <= '0;
+    end else begin
+      old_pairs_q <= old_pairs_d;
+    end
+  end
+
   // An invalidation goes to its port as it is allocated and leaves only a
   // placeholder in the posted queue, which keeps the posted count in order.
   // It waits only while the two-entry port FIFO is full, which it never is
@@ -214,8 +245,8 @@ module fdl_rx_alloc
   tlp_hdr_t inv_in;
   logic [1:0] unused_inv_count;
 
-  assign inv0 = need_hdr0 && head[0].beat.hdr.tlp_type == TLP_INV_REQ;
-  assign inv1 = need_hdr1 && head[1].beat.hdr.tlp_type == TLP_INV_REQ;
+  assign inv0 = need_hdr0 && head[0].beat.hdr.tlp_type == TLP_INV_REQ && !head_old;
+  assign inv1 = need_hdr1 && head[1].beat.hdr.tlp_type == TLP_INV_REQ && !head_old;
 
   assign do0 = head_valid && lane0_pending && !cutting && (!need_hdr0 || bank0_found)
       && (!need_line0 || line0_found) && !(inv0 && !inv_room);
@@ -399,7 +430,7 @@ module fdl_rx_alloc
   ) u_inv_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
+      .flush_i    (link_down_i),
       .in_valid_i (inv_push),
       .in_ready_o (inv_room),
       .in_data_i  (inv_in),
@@ -473,7 +504,13 @@ module fdl_rx_alloc
               head_valid && lane0_pending && !head[0].beat.sop |-> open_valid_q[0])
   `FDL_ASSERT(Lane1ContinuesOpen,
               head_valid && head[1].valid && !head[1].beat.sop |-> open_valid_q[1])
-  `FDL_ASSERT(InvHeld, inv_valid_o && !inv_ready_i |=> inv_valid_o && $stable(inv_o))
+  // Link down flushes the invalidation FIFO
+  logic inv_waits;
+  assign inv_waits = inv_valid_o && !inv_ready_i && !link_down_i;
+
+  `FDL_ASSERT(InvHeld, inv_waits |=> inv_valid_o && $stable(inv_o))
+  `FDL_ASSERT(OldPairsQueued, old_pairs_q <= pair_count_i)
+  `FDL_ASSERT(NoOldInvalidation, inv_push |-> !head_old)
   `FDL_COVER(TwoArrivals, enq0 && enq1)
   `FDL_COVER(SplitPair, do0 && !head_pop)
   `FDL_COVER(TwoLineWrites, write0 && write1)
@@ -482,5 +519,7 @@ module fdl_rx_alloc
   `FDL_COVER(LaneCutOff, cutting)
   `FDL_COVER(BothLanesCutOff, cut_valid_q && cut[1])
   `FDL_COVER(CutWhileNewStartWaits, cut[0] && head_valid && need_hdr0)
+  `FDL_COVER(OldInvalidationDropped,
+             enq0 && !link_down_i && head_old && head[0].beat.hdr.tlp_type == TLP_INV_REQ)
 
 endmodule

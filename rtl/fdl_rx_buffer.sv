@@ -91,6 +91,8 @@ module fdl_rx_buffer #(
   logic [1:0] np_arrive;
   logic [1:0] np_arrive_vc;
   logic [1:0] inv_arrive;
+  logic [1:0] pair_count;
+  logic pair_push;
 
   fdl_rx_input #(
       .NUM_FUNCTIONS(NUM_FUNCTIONS)
@@ -107,6 +109,8 @@ module fdl_rx_buffer #(
       .head_o        (head),
       .head_valid_o  (head_valid),
       .head_pop_i    (head_pop),
+      .pair_count_o  (pair_count),
+      .pair_push_o   (pair_push),
       .arrive_known_o(arrive_known),
       .arrive_func_o (arrive_func),
       .np_arrive_o   (np_arrive),
@@ -150,6 +154,8 @@ module fdl_rx_buffer #(
       .head_i            (head),
       .head_valid_i      (head_valid),
       .head_pop_o        (head_pop),
+      .pair_count_i      (pair_count),
+      .pair_push_i       (pair_push),
       .hdr_free_empty_i  (hdr_free_empty),
       .hdr_free_index_i  (hdr_free_index),
       .hdr_free_pop_o    (hdr_free_pop),

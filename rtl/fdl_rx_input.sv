@@ -27,6 +27,10 @@ module fdl_rx_input #(
     output logic                       head_valid_o,
     input  logic                       head_pop_i,
 
+    // Pairs in the lane FIFOs, and a pair entering in this cycle
+    output logic [1:0] pair_count_o,
+    output logic       pair_push_o,
+
     // Arrivals, one per lane: a TLP of a known function, and a non-posted TLP
     output logic [1:0]                      arrive_known_o,
     output logic [1:0][fdl_pkg::FUNC_W-1:0] arrive_func_o,
@@ -112,7 +116,8 @@ module fdl_rx_input #(
   // One FIFO per lane, pushed and popped together
   logic [1:0] lane_ready;
   logic [1:0] lane_head_valid;
-  logic [1:0][1:0] unused_lane_count;
+  logic [1:0][1:0] lane_count;
+  logic [1:0] unused_lane1_count;
 
   for (genvar lane = 0; lane < 2; lane++) begin : gen_lane_fifo
     fdl_fifo #(
@@ -128,12 +133,15 @@ module fdl_rx_input #(
         .out_valid_o(lane_head_valid[lane]),
         .out_ready_i(head_pop),
         .out_data_o (head[lane]),
-        .count_o    (unused_lane_count[lane])
+        .count_o    (lane_count[lane])
     );
   end
 
   assign pair_ready = lane_ready[0];
   assign head_valid = lane_head_valid[0];
+  assign pair_count_o = lane_count[0];
+  assign pair_push_o = pair_push && pair_ready;
+  assign unused_lane1_count = lane_count[1];
 
   `FDL_ASSERT(LaneFifosAgree,
               lane_ready[0] == lane_ready[1] && lane_head_valid[0] == lane_head_valid[1])

@@ -104,7 +104,7 @@ module tb_fdl_inbound;
       .msg_ready_i     (msg_ready),
       .inv_valid_o     (inv_valid),
       .inv_o           (inv_hdr),
-      .inv_ready_i     (inv_ready),
+      .inv_ready_i     (inv_ready && !inv_hold),
       .misc_valid_o    (misc_valid),
       .misc_desc_o     (misc_desc),
       .misc_line_o     (misc_line),
@@ -216,6 +216,11 @@ module tb_fdl_inbound;
   tlp_hdr_t expect_cfg[NUM_VCS][$];
   tlp_hdr_t expect_msg[NUM_VCS][$];
   tlp_hdr_t expect_inv[$];
+  logic inv_hold;
+  logic down_seen;
+  longint unsigned down_first_cycle;
+  longint unsigned down_last_cycle;
+  longint unsigned inv_accept[int unsigned];
   tlp_t stream[$];
   int unsigned posted_sent[NUM_VCS];
   int unsigned expect_write_errors;
@@ -315,10 +320,11 @@ module tb_fdl_inbound;
     return reset_mode() && func == ResetFunc;
   endfunction
 
-  // A request accepted before the link came back may be dropped unanswered
+  // A request accepted before the link came back may be dropped unanswered.
+  // The cycles of the link down are those in which the buffer saw it high.
   function automatic logic may_be_dropped(int unsigned key);
-    return mode == "linkdown" && accept_cycle.exists(key) && accept_cycle[key] <= event_end &&
-        event_done;
+    return mode == "linkdown" && accept_cycle.exists(key) && down_seen &&
+        accept_cycle[key] <= down_last_cycle && event_done;
   endfunction
 
   function automatic int unsigned request_key(tlp_hdr_t hdr);
@@ -439,7 +445,11 @@ module tb_fdl_inbound;
     stream.push_back(tlp);
   endfunction
 
-  // Random traffic over the PF and the VFs, with a few unsupported requests
+  // Random traffic over the PF and the VFs, with a few unsupported requests.
+  // With +inv=N about N percent of the TLPs are invalidations.
+  logic inv_hold_mode;
+  int unsigned inv_share;
+
   task automatic build_stream();
     for (int unsigned n = 0; n < num_tlps; n++) begin
       int unsigned kind;
@@ -447,6 +457,10 @@ module tb_fdl_inbound;
       int unsigned offset;
       int unsigned len;
       logic vc;
+      if (inv_share != 0 && $urandom_range(0, 99) < inv_share) begin
+        add_header_only(TLP_INV_REQ, 1'($urandom_range(0, 1)), $urandom_range(0, NumVfs));
+        continue;
+      end
       kind = $urandom_range(0, 99);
       func = $urandom_range(0, NumVfs);
       vc = 1'($urandom_range(0, 1));
@@ -1145,8 +1159,9 @@ module tb_fdl_inbound;
         if (!expect_cpl.exists(tag)) begin
           $error("unexpected completion tag %0d", tag);
           errors++;
-        end else if (may_be_dropped(tag) && cycle > event_end) begin
-          $error("completion tag %0d answered a request from before the link down", tag);
+        end else if (may_be_dropped(tag) && cycle > down_last_cycle && !link_down) begin
+          $error("completion tag %0d answered at cycle %0d a request accepted at %0d, before the link down that ended at %0d",
+                 tag, cycle, accept_cycle[tag], down_last_cycle);
           errors++;
         end else begin
           check_cpl(cpl_hdr.hdr, cpl_hdr.func, expect_cpl[tag], cpl_lines);
@@ -1167,7 +1182,7 @@ module tb_fdl_inbound;
         end else if (!expect_ur.exists(tag)) begin
           $error("unexpected UR completion tag %0d", tag);
           errors++;
-        end else if (may_be_dropped(tag) && cycle > event_end) begin
+        end else if (may_be_dropped(tag) && cycle > down_last_cycle && !link_down) begin
           $error("UR tag %0d answered a request from before the link down", tag);
           errors++;
         end else begin
@@ -1184,7 +1199,7 @@ module tb_fdl_inbound;
         )) begin
           void'(expect_cfg[cfg_beat.hdr.vc].pop_front());
         end
-        if (may_be_dropped(request_key(cfg_beat.hdr)) && cycle > event_end) begin
+        if (may_be_dropped(request_key(cfg_beat.hdr)) && cycle > down_last_cycle && !link_down) begin
           $error("configuration request from before the link down delivered after it");
           errors++;
         end
@@ -1205,7 +1220,7 @@ module tb_fdl_inbound;
           void'(expect_msg[msg_beat.hdr.vc].pop_front());
         end
       end
-      if (inv_valid && inv_ready) begin
+      if (inv_valid && inv_ready && !inv_hold) begin
         int idx[$];
         int unsigned key;
         idx = expect_inv.find_first_index(h) with (h == inv_hdr);
@@ -1256,6 +1271,47 @@ module tb_fdl_inbound;
     end
   end
 
+  // Invalidations accepted up to the last cycle of a link down belong to the
+  // old session
+  function automatic logic inv_of_old_session(int unsigned key);
+    return down_seen && inv_accept.exists(key) && inv_accept[key] <= down_last_cycle;
+  endfunction
+
+  function automatic int unsigned inv_waiting();
+    int unsigned count;
+    count = 0;
+    foreach (expect_inv[i]) begin
+      if (!inv_of_old_session(request_key(expect_inv[i]))) count++;
+    end
+    return count;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (link_down && !(down_seen && down_last_cycle == cycle - 1)) down_first_cycle = cycle;
+      if (link_down) begin
+        down_seen = 1'b1;
+        down_last_cycle = cycle;
+      end
+
+      // The translation cache drops what it takes in the first cycle of a
+      // link down, and nothing of the old session may reach it later
+      if (inv_valid && inv_ready && !inv_hold && inv_of_old_session(request_key(inv_hdr))
+          && cycle != down_first_cycle) begin
+        $error("invalidation accepted at cycle %0d handed over at %0d, after the link down at %0d",
+               inv_accept[request_key(inv_hdr)], cycle, down_first_cycle);
+        errors++;
+      end
+
+      if (req0_valid && req_gate && req0_ready && req0.sop && req0.hdr.tlp_type == TLP_INV_REQ) begin
+        inv_accept[request_key(req0.hdr)] = cycle;
+      end
+      if (req1_valid && req_gate && req1_ready && req1.sop && req1.hdr.tlp_type == TLP_INV_REQ) begin
+        inv_accept[request_key(req1.hdr)] = cycle;
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Sequence
 
@@ -1287,7 +1343,7 @@ module tb_fdl_inbound;
     end
 
     // Reads pile up in the buffer ahead of the event
-    if (mode != "rate") ar_stall = 1'b1;
+    if (mode != "rate" && !inv_hold_mode) ar_stall = 1'b1;
     repeat (150) @(posedge clk);
     if (mode == "rate") begin
       ar_stall = 1'b0;
@@ -1348,11 +1404,21 @@ module tb_fdl_inbound;
         end
         while (lane_open == '0) @(posedge clk);
       end
+      // With +inv_hold the link goes down while an invalidation waits on its
+      // port, and the port stays busy until two cycles after the link is back
+      if (inv_hold_mode) begin
+        while (!inv_valid || inv_ready || (cut_mode && lane_open == '0)) @(posedge clk);
+        inv_hold <= 1'b1;
+      end
       link_down <= 1'b1;
       event_start = cycle;
       repeat (down_cycles) @(posedge clk);
       ar_stall = 1'b0;
       link_down <= 1'b0;
+      if (inv_hold_mode) begin
+        repeat (2) @(posedge clk);
+        inv_hold <= 1'b0;
+      end
       event_end  = cycle;
       event_done = 1'b1;
     end else begin
@@ -1364,6 +1430,12 @@ module tb_fdl_inbound;
   initial begin
     if (!$value$plusargs("mode=%s", mode)) mode = "normal";
     cut_mode = $test$plusargs("cut");
+    inv_hold_mode = $test$plusargs("inv_hold");
+    inv_hold = 1'b0;
+    down_seen = 1'b0;
+    down_first_cycle = 0;
+    down_last_cycle = 0;
+    if (!$value$plusargs("inv=%d", inv_share)) inv_share = 0;
     cut_count = 0;
     lane_open = '0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1421,7 +1493,7 @@ module tb_fdl_inbound;
     while ((mode != "linkdown" && (expect_cpl.size() != 0 || expect_ur.size() != 0
             || expect_cfg[0].size() != 0 || expect_cfg[1].size() != 0))
            || expect_msg[0].size() != 0 || expect_msg[1].size() != 0
-           || expect_inv.size() != 0 || hdr_used != 0 || !event_done
+           || inv_waiting() != 0 || hdr_used != 0 || !event_done
            || (buf_busy | mgr_busy) != '0) begin
       @(posedge clk);
     end
