@@ -146,6 +146,10 @@ module tb_fdl_cpl_tracker #(
   int unsigned bare_percent = 0;
   int unsigned bare_sent = 0;
   int unsigned bare_beside = 0;
+  // With +bare_late, stale completions go on the second port as Cpl UR
+  bit bare_late = 1'b0;
+  int unsigned bare_stale[$];
+  int unsigned bare_stale_sent = 0;
   int unsigned rready_percent = 80;
   int unsigned alloc_percent = 20;
 
@@ -275,6 +279,10 @@ module tb_fdl_cpl_tracker #(
         send_chunk = urgent_cpl.pop_front();
         send_late = 1'b1;
         chunks[send_chunk].cpl_sent = 1'b1;
+        if (bare_late && chunks[send_chunk].kind == KIND_UR) begin
+          bare_stale.push_back(send_chunk);
+          return;
+        end
       end else if (!allow_cpl) begin
         return;
       end else if (late_cpl.size() != 0 && $urandom_range(3) == 0) begin
@@ -302,6 +310,10 @@ module tb_fdl_cpl_tracker #(
         send_late = 1'b1;
         expected_err[ERR_UNEXPECTED_CPL]++;
         gen_drops++;
+        if (bare_late) begin
+          bare_stale.push_back(send_chunk);
+          return;
+        end
       end else begin
         int unsigned pick;
         int unsigned index;
@@ -371,13 +383,17 @@ module tb_fdl_cpl_tracker #(
     int unsigned pick;
     int unsigned index;
     bit found;
-    chunk_t c;
-    info_cpl_t info;
     cpl_bare_valid = 1'b0;
+    found = 1'b0;
+    if (bare_stale.size() != 0 && (cpl_valid || $urandom_range(3) == 0)) begin
+      index = bare_stale.pop_front();
+      bare_stale_sent++;
+      send_bare(index);
+      return;
+    end
     if (!allow_cpl || bare_percent == 0 || $urandom_range(99) >= bare_percent) return;
     // Mostly beside a beat of the first port, the case this port exists for
     if (!cpl_valid && $urandom_range(15) != 0) return;
-    found = 1'b0;
     foreach (pending_cpl[i]) begin
       index = pending_cpl[i];
       if (!found && chunks[index].kind == KIND_UR && chunks[index].send_cycle <= cycle &&
@@ -391,6 +407,12 @@ module tb_fdl_cpl_tracker #(
     pending_cpl.delete(pick);
     chunks[index].cpl_sent = 1'b1;
     chunks[index].ticket = posted[chunks[index].vc];
+    send_bare(index);
+  endtask
+
+  task automatic send_bare(int unsigned index);
+    chunk_t c;
+    info_cpl_t info;
     c = chunks[index];
     info = '0;
     info.status = CPL_UR;
@@ -687,6 +709,7 @@ module tb_fdl_cpl_tracker #(
   // a sweep takes, and the reads must come back well before any timeout.
   task automatic link_down_phase();
     int unsigned limit;
+    int unsigned stale_ur[$];
     block_function = '{default: 1'b1};
     allow_cpl = 1'b0;
     repeat (10) @(posedge clk);
@@ -697,6 +720,11 @@ module tb_fdl_cpl_tracker #(
         if (!chunks[i].cpl_sent) chunks[i].must_fail = 1'b1;
       end
     end
+    // With +bare_late the UR completions of the open reads still come, after
+    // the link down, on the second port
+    foreach (pending_cpl[i]) begin
+      if (bare_late && chunks[pending_cpl[i]].kind == KIND_UR) stale_ur.push_back(pending_cpl[i]);
+    end
     pending_cpl.delete();
     purge_q.delete();
     @(negedge clk);
@@ -705,6 +733,10 @@ module tb_fdl_cpl_tracker #(
     repeat (8) @(posedge clk);
     @(negedge clk);
     link_down = 1'b0;
+    foreach (stale_ur[i]) begin
+      chunks[stale_ur[i]].cpl_sent = 1'b1;
+      bare_stale.push_back(stale_ur[i]);
+    end
     drain(limit, "link down");
     allow_cpl = 1'b1;
     block_function = '{default: 1'b0};
@@ -745,6 +777,7 @@ module tb_fdl_cpl_tracker #(
     // Few tags wait long for their timeouts, so the small build runs longer
     if (!$value$plusargs("cycles=%d", cycles)) cycles = (NUM_TAGS < 64) ? 60000 : 30000;
     if (!$value$plusargs("bare=%d", bare_percent)) bare_percent = 0;
+    bare_late = $test$plusargs("bare_late");
     if (!$value$plusargs("rate_beats=%d", rate_beats)) rate_beats = 0;
     rate_mode = $test$plusargs("rate");
     void'($urandom(seed));
@@ -780,7 +813,7 @@ module tb_fdl_cpl_tracker #(
     repeat (cycles) @(posedge clk);
     allow_alloc = 1'b0;
     drain(40000, "random traffic");
-    wait (late_cpl.size() == 0 && !sending);
+    wait (late_cpl.size() == 0 && bare_stale.size() == 0 && !sending);
     repeat (200) @(posedge clk);
     check_err_counts("random traffic");
 
@@ -792,7 +825,7 @@ module tb_fdl_cpl_tracker #(
     repeat (cto_cycles(ResetFunction) + 2000) @(posedge clk);
     allow_alloc = 1'b0;
     drain(40000, "function reset");
-    wait (late_cpl.size() == 0 && !sending);
+    wait (late_cpl.size() == 0 && bare_stale.size() == 0 && !sending);
     repeat (200) @(posedge clk);
     check_err_counts("function reset");
 
@@ -817,6 +850,13 @@ module tb_fdl_cpl_tracker #(
     if (gen_drops == 0 || reuse_drops == 0) begin
       $error("%0d late completions sent, %0d to a reused tag", gen_drops, reuse_drops);
       errors++;
+    end
+    if (bare_late) begin
+      $display("second port: %0d stale completions", bare_stale_sent);
+      if (bare_stale_sent == 0) begin
+        $error("no stale completion went on the second port");
+        errors++;
+      end
     end
     if (bare_percent != 0) begin
       $display("second port: %0d completions, %0d beside one on the first port", bare_sent,
