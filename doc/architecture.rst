@@ -273,9 +273,34 @@ Both request lanes carry payload lines, so request payload can move two lines
 a cycle. A completion without data to a DMA tag takes a second completion lane
 when the first is busy or taken in the same cycle, so two completions can
 start together. The completion tracker takes that lane on an intake of its
-own, which keeps a copy of each tag's function, ends the read with SLVERR on
-a match and logs on its own error source. When both lanes carry the same tag,
-the first lane's completion is the earlier one on the link and wins.
+own. It keeps its own copy of each tag's requester function and checks the
+same tag state as the first intake. The tag must be allocated and still
+outstanding, and the generation and the requester function must match. A
+match ends the read with SLVERR. The tracker keeps an answered bit per tag,
+so a read already answered by a function reset, a link down or a timeout is
+never answered again, and a later match only frees the tag.
+
+When both lanes carry the same tag, the first lane's completion is the earlier
+one on the link. The tie is decided after each lane's own match: lane 2 loses
+only to a first-lane completion that matched, or that is still open, for the
+same tag. A stale first-lane completion of an older generation therefore does
+not hide a matching lane-2 completion. Each intake also leaves out a tag that
+the other intake ended in the cycle before, because the tag state is updated a
+cycle after the end. For example, a CplD for tag 7 on lane 1 ends the read in
+cycle t, and a duplicate Cpl for tag 7 on lane 2 one cycle behind finds the
+tag already ended and is logged as unexpected.
+
+A CplD cut off by a link down never ends its read in the intake. The link
+down has already answered the read with SLVERR, and the lines that the CplD
+wrote into the buffer are not used. The first intake keeps the cut CplD's tag
+as its open completion until the next completion on the first lane starts, so
+the sweep does not time that tag out before then, and the tag is freed at its
+first timeout visit after that.
+
+Both intakes log the same code for the same completion. The second intake
+reports on an error source of its own, which comes after the first intake's
+in the error log's order, so in a same-cycle pair the first lane's event is
+the one kept as the first error.
 
 ``fdl_rx_buffer`` holds 384 headers and 256 lines in queues per class and VC,
 decodes BARs and dispatches memory requests to ``fdl_axi_mgr``, configuration
@@ -294,13 +319,23 @@ A request TLP whose first beat is in the buffer when the link goes down never
 gets the rest of its beats, because the unpacker flushes them. Once the lane
 FIFO holds none of its beats, allocation closes the lane and writes the
 TLP's record again with a cut-off mark and the number of lines that arrived.
-Nothing is allocated in that cycle, so the rewrite has its header bank to
-itself. The engine walks only those lines and routes the TLP to a drop, which
-frees them, and the departure returns the full credits that the TLP took as
-it entered. For example, a 512-byte write cut after two of its four lines
-holds one header and two lines until it reaches its queue head, and then
-gives back one header and four data credits. The unpacker has already logged
-the cut, so the buffer logs nothing.
+Each lane keeps its open TLP's slot and line count in registers until then,
+and only one lane is closed a cycle, lane 0 first. Nothing is allocated in
+the closing cycle. The rewrite goes into its bank in the next cycle, and that
+bank is marked as written in the same cycle, so the header store reads no
+queue head from it then. An open record is never read, so no engine can start
+a TLP whose lines are still missing.
+
+The engine walks only the lines that arrived and routes the TLP to a drop,
+which frees them. Credits are taken for the whole TLP when its first beat
+enters the buffer (one header and every line its length covers), and the
+departure returns exactly that, to the dedicated or the shared counter as
+``sh`` says. For example, a 512-byte posted write on VC0 cut after two of its
+four lines is counted as holding one header and four lines. If it is still
+queued when the next session starts, that session advertises 48 - 1 headers
+and 24 - 4 lines of the posted VC0 allotment and adds the header and the four
+lines when the write leaves, which makes 48 and 24 again. The unpacker has
+already logged the cut, so the buffer logs nothing.
 
 The 256 lines sit in four one-port banks of 64. A posted and a non-posted
 engine each send one line or one header-only TLP a cycle, and the non-posted
@@ -325,8 +360,15 @@ figures below are unchanged.
 An invalidation goes to the translation
 cache's port as soon as it is allocated and leaves a placeholder in the posted
 queue, so posted traffic never waits on it and the posted count stays in link
-order. Every TLP counts toward its function's busy bit from the cycle it
-enters the buffer.
+order. The lane FIFOs keep draining after a link down (the cut-off close
+waits for them), and a short link down can be over before the last pairs are
+allocated. Allocation therefore counts the pairs that are in the lane FIFOs
+at the end of every link-down cycle and drops an invalidation of such a pair
+instead of handing it over, and link down empties the two-entry FIFO toward
+the cache. The cache discards what it took only when it sees the link down,
+so without this an invalidation of the old session could be walked in the
+new one and its completion sent there. Every TLP counts toward its
+function's busy bit from the cycle it enters the buffer.
 
 A function reset must not wait for the queue ahead of its TLPs, which may be
 stuck behind a write that the memory does not take. Each record is therefore
@@ -594,7 +636,17 @@ orphaned leaves as usual, and its timer starts only then. The function
 counts as busy until its lookups have their results, its queued invalidations
 are discarded and the walk is done. Link down fails every slot and every
 waiting lookup, empties the cache at once and discards the queued
-invalidations.
+invalidations. An invalidation taken in the first cycle of a link down is
+queued and discarded with the rest a cycle later, because the cache registers
+the link down on its way in. The walk in progress runs to its last set and
+closes its epoch as usual, and its completion and those of the closed epochs
+that still wait are discarded instead of sent. The epoch counts are not
+cleared. They drain as the queues and the DMA bridge release the old uses
+(the transmit queues release every TLP they drop at link down), and a
+discarded epoch leaves the closed list only when its count is zero, as a
+sent one does. An epoch number is therefore never reused while an old use
+still counts under it, and a late release of an old parked write cannot
+drain an epoch of the new session.
 
 The set and way counts, the number of slots, the lookup ids per port and the
 invalidation queue depth are parameters of ``fdl_atc``. The block uses the

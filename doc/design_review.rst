@@ -291,3 +291,117 @@ documents were corrected.
      - No redesign now. The documents state it and the known issues list it
        as a weakness with its figure.
      - None.
+
+Receive path changes
+--------------------
+
+These rows come from a later reading of three receive-path changes (the
+cut-off mark of a request TLP open at link down, the second completion lane of
+the unpacker and the tracker, and the drop of invalidations held in the
+receive buffer across a link down) by a reviewer who saw only the
+requirements, the architecture and the interface description. Where the RTL
+already did the right thing, only the documents were corrected.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - L-1
+     - A 512-byte posted write on VC0 is cut after two of its four lines and
+       waits behind a write that the memory does not take. If the next
+       session started from 24 - 2 lines and the write then gave back four,
+       the posted VC0 counter would promise 26 lines against 24 (past 256 in
+       all with ``sh`` set). The interface said instead that a cut TLP
+       returns nothing, which would lose its credits for the session.
+     - high
+     - None needed in the RTL. The receive buffer takes the credits of the
+       whole TLP when its first beat enters and returns exactly those, to
+       the counter that ``sh`` names, when it drops the cut TLP, and the new
+       session subtracts what is held in the cycle the link leaves Down. The
+       interface (Malformed TLPs, Credits, Errors) and the architecture now
+       say so.
+     - ``inbound_linkdown_cut`` and ``inbound_lanes_linkdown_cut`` (every
+       TLP, cut ones included, is freed once with the lines its length
+       covers). ``top_rx_cut_link_down`` cuts host writes in six link downs
+       under the ``DataCreditsWithinBuffer`` assertion, which fails when the
+       sender's credits and the receiver's held credits pass the buffer.
+   * - L-2
+     - The rewrite of a cut record meets the header-store read of a queue
+       head in the same bank (case A), or both lanes close in one cycle and
+       two rewrites hit one bank (case B). A lost cut mark leaves the engine
+       waiting for lines that never come, and the VC's queue hangs.
+     - high
+     - None needed in the RTL. The bank of the rewrite is marked as written in
+       the rewrite cycle, so no queue head is read from it, and lanes close
+       one a cycle, lane 0 first, with the slot and line count kept per lane.
+       An open record is never read. The architecture now says so.
+     - ``inbound_lanes_linkdown_cut`` (both lanes open at the link down),
+       ``top_rx_cut_link_down``, and the ``PatchAlone``, ``ReadAvoidsWrite``
+       and ``OneWritePerBank`` assertions of ``fdl_rx_hdr_store`` and
+       ``CutShort`` of ``fdl_rx_engine``.
+   * - L-3
+     - The second-lane intake was described with only a copy of each tag's
+       function. A late Cpl UR on lane 2 after a function reset (case A), one
+       of an older generation to a tag reused after a link down (case B), or
+       one in the cycle that a reset, link down or timeout answers its tag
+       (case C) would end a read a second time or end the wrong read.
+     - high
+     - None needed in the RTL. Lane 2 checks the same tag state as lane 1
+       (allocated, outstanding, generation, requester function), and a read
+       is answered once through its tag's ready bit, whichever event sets
+       it, so a late match only frees the tag. The architecture and the
+       interface (Tags) now say so.
+     - ``cpl_tracker_bare_late`` and ``cpl_tracker_small_bare_late`` send
+       the completions of reads orphaned by a function reset, of reads open
+       at a link down and of timed-out reads (many to reused tags) on the
+       second port, and check every R beat, and the error counts except
+       after the link down. Taking the generation out of the lane-2 match
+       makes ``cpl_tracker_bare_late`` fail. No test aims at case C.
+   * - L-4
+     - In session 2, lane 1 carries a stale CplD for tag 7 of generation g and
+       lane 2 a Cpl UR for tag 7 of generation g+1 in the same cycle. If lane
+       1 won the tie without matching, both would be dropped and the read
+       would wait for its timeout. A duplicate one or two cycles behind a
+       lane-1 CplD could also end the read again.
+     - medium
+     - None needed in the RTL. Lane 2 loses only to a lane-1 completion that
+       matched, or is still open, for the same tag, and each intake leaves out
+       a tag that the other ended in the cycle before. The architecture and
+       the interface (Tags) now say so.
+     - ``cpl_tracker_bare_late`` and ``cpl_tracker_bare`` (two completions in
+       one cycle on many cycles) and the ``OneEndPerTag`` assertion. No test
+       builds the exact stale-pair case of the row.
+   * - L-5
+     - The link goes down at cycle t while lane 1's FIFO holds an invalidation
+       for function 3, tag 9, paired with a line of an open write on lane 0.
+       After a short link down it is allocated, handed to the cache after
+       the cache has discarded its queue, walked in the new session and
+       completed there, where the host may have reused tag 9.
+     - high
+     - Fixed in the receive buffer. Allocation counts the pairs in the lane
+       FIFOs at the end of every link-down cycle and drops an invalidation
+       of those pairs, and link down empties the FIFO toward the cache. The
+       cache already ignores its input while it sees the link down and
+       discards its queue, its walk and its waiting completions, and the
+       transmit queues withdraw an invalidation completion at link down.
+     - ``inbound_linkdown_inv`` (a link down of four cycles while an
+       invalidation waits on the port, held until two cycles after it, and
+       every invalidation of the old session checked against the port),
+       which fails without the fix, and the ``NoOldInvalidation`` and
+       ``OldPairsQueued`` assertions of ``fdl_rx_alloc``.
+   * - L-6
+     - Lane 2 logs on an error source of its own, and which lane a Cpl takes
+       depends on whether lane 1 is busy, so the same stimulus could log
+       differently.
+     - low
+     - None needed in the RTL. Both intakes log the same code for the same
+       completion, and the first intake's source comes first in the error
+       log, so in a same-cycle pair the first lane's header is kept. The
+       architecture now says so.
+     - ``cpl_tracker_bare`` and ``cpl_tracker_bare_late`` count the error
+       codes of both ports together against the expected ones.

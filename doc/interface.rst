@@ -475,22 +475,54 @@ Tags
 
 A tag's generation changes every time the tag is reused. A completion whose
 tag is not outstanding, or whose generation, requester or function does not
-match the outstanding request, is dropped and logged as unexpected.
+match the outstanding request, is dropped and logged as unexpected. When two
+completions for one outstanding request arrive back to back, the earlier one
+on the link ends the request and the later one is logged as unexpected.
+
+A completion to a DMA tag that matches its request ends the read whatever its
+status and shape. A completion without data with successful status ends it
+with SLVERR and is logged as unexpected, and one with UR, CA or a reserved
+status ends it with SLVERR and is logged as a completion status error.
+
+A DMA read that a function reset or a link down answers with SLVERR keeps its
+tag until its completion arrives or the completion timeout it was sent with
+expires. That completion is still matched, but it only frees the tag. It is
+logged as its status says (a completion status error for UR, CA or a reserved
+status, nothing for a successful CplD) and not as unexpected.
 
 Malformed TLPs
 ~~~~~~~~~~~~~~
 
-The receiver drops a malformed TLP, returns its credits and logs it on its
-function when the requester ID names one. A TLP is malformed when its type is
-not in the table, a type with payload has ``len_dw`` 0, a memory write is
-longer than 512 bytes or crosses a 512-byte boundary, a read asks for more
-than 256 bytes or crosses a 256-byte boundary, a CfgWr is not exactly one DW,
-a completion's tag is above 575, a CplD is longer than 64 DWs, a MsgD is
-longer than 16 DWs, or the TLP is cut off by a link down.
+The receiver drops a malformed TLP and logs it on its function when the
+requester ID names one. The unpacker drops a malformed TLP before it reaches
+the receive buffer and returns its credits at once while the link is up. A TLP
+is malformed when its type is not in the table, a type with payload has
+``len_dw`` 0, a memory write is longer than 512 bytes or crosses a 512-byte
+boundary, a read asks for more than 256 bytes or crosses a 256-byte boundary,
+a CfgWr is not exactly one DW, a completion's tag is above 575, a CplD is
+longer than 64 DWs, a MsgD is longer than 16 DWs, or the TLP is cut off by a
+link down.
 
-A TLP cut off by a link down is logged as ``MALFORMED`` like the others, but
-it returns no credits, because the link down initializes them again. It is
+A TLP is cut off by a link down when its first beat has left the unpacker
+and its last beat has not. It is logged as ``MALFORMED`` like the others and
 counted as a TLP dropped by link down (id 13), not as a malformed TLP (id 12).
+The first beat of a TLP carries its header and its first line, so a cut TLP
+holds at least one line, and a TLP that fits in one beat (a CfgWr, a MsgD) is
+never cut. A TLP whose first beat had not left the unpacker at the link down
+is lost with the unpacker's contents, without a log or a count.
+
+Credits of a TLP are taken whole (one header and every line its length
+covers) when its first beat enters the receive buffer, from the dedicated or
+the shared counter as ``sh`` says. A cut TLP keeps them until it reaches the
+head of its queue, where it is dropped with the lines that arrived and
+returns exactly what it took to the same counter. This holds whatever its
+function's state, so a cut non-posted TLP of a function in reset is dropped,
+not answered UR, and the receive buffer logs nothing for it. For example, a
+512-byte posted write on VC0 cut after two of its four lines holds one header
+and four lines of the posted VC0 counters until it leaves, also across the
+start of the next session (see "Credits"). The receive buffer hands a TLP to
+its consumer only once all of its lines are in, so no part of a cut TLP
+reaches ``m_axi`` or any other port.
 
 A flit in which more than eight TLPs start is malformed. The flit passed its
 CRC, so it is acked and not replayed. Its first eight TLPs are received as
@@ -563,9 +595,15 @@ that class, lowers its limit at the next flit boundary to what it has consumed
 plus at most the amount it may keep, and confirms. A repeated request gives up
 nothing more.
 
-A new link session starts with each allotment minus what the old session's
-TLPs still hold in the receive buffer. The rest is advertised as those TLPs
-leave.
+The receiver keeps, for every counter, what the TLPs in the receive buffer
+hold, from the cycle a TLP's first beat enters until the TLP leaves. While the
+link is down nothing is advertised and only this count is kept. A new link
+session starts when the link leaves Down, with each allotment minus what the
+old session's TLPs hold in that cycle. Every TLP of the old session has taken
+its credits by then, because the unpacker passes nothing on from the first
+cycle of the link down. A TLP still in the receive buffer's lane FIFOs, or
+cut off, counts with its whole length. The rest of each allotment is
+advertised as those TLPs leave.
 
 Link states
 -----------
@@ -692,9 +730,15 @@ before its turn, and the same holds for a link down that meets it. A write that 
      - SLVERR
    * - Translation failure or missing permission (see "Translation")
      - SLVERR, logged once as a translation fault
-   * - Completion with UR or CA status, poisoned completion, completion
-       timeout
+   * - Completion with UR, CA or a reserved status, poisoned completion,
+       completion without data with successful status, completion timeout
      - SLVERR on every R beat of the affected request, logged
+
+A read split into several requests answers each of them on its own. When one
+request fails, only its own R beats carry SLVERR, and the beats of the other
+requests carry OKAY if their completions were good. For example, a 512-byte
+burst whose second 256-byte request gets a Cpl with UR status returns its
+first two beats with OKAY and its last two with SLVERR.
 
 Host requests into the accelerator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -839,9 +883,14 @@ count). From that cycle the function is in reset:
 * Its DMA reads waiting in the bridge are answered SLVERR in ARID order, after
   the reset has ended if they wait behind an earlier read of another function
   with the same ARID. They issue no request.
-* Its outstanding DMA reads are answered SLVERR at once. Their tags stay
-  allocated until the completion arrives (and is dropped) or the completion
-  timeout that the read was sent with expires.
+* Its outstanding DMA reads are answered SLVERR when the completion
+  tracker's sweep of the tags reaches them, within 515 cycles of the first
+  cycle of the reset. The tracker does not look at the reset when a
+  completion arrives, so a completion that ends such a read before the sweep
+  answers it is taken as usual, also in the first cycle of the reset. The
+  read then returns its data with OKAY if its R beats start before the sweep
+  reaches its tag. Their tags stay allocated until the completion arrives (see
+  "Tags") or the completion timeout that the read was sent with expires.
 * Its TLPs in the receive buffer, those that were there when the reset began
   and those that arrive during it, are dropped (posted) or answered UR (memory
   reads and configuration requests) when they reach the head of their queue,
@@ -875,10 +924,31 @@ request of the port fails (DMA reads with SLVERR). Every DMA write that
 has been accepted but has not started to leave is dropped with its data and
 answered SLVERR in AW order per ID, also when the link is up again by the time
 its turn comes. Queued posted TLPs and
-completions are dropped and counted. Completions that arrive for requests made
-before the link went down are dropped. While the link is not up, new DMA
+completions are dropped and counted. A completion that arrives for a request
+made before the link went down is never used (see "Tags" for DMA reads). A
+completion to a translation tag is logged as unexpected, because link down
+frees every translation request slot at once. While the link is not up, new DMA
 requests are answered SLVERR. Credits are initialized again as described under
 "Credits". Register contents and configuration space are kept.
+
+On the receive side, the first cycle of a link down empties the hold buffer
+and the unpacker. Complete TLPs still there are lost without a log or a
+count, also when their flits have already been acked, and TLPs open at that
+moment are cut off (see "Malformed TLPs"). For a TLP that has reached the
+receive buffer the link down changes only this:
+
+* A non-posted request (MRd, CfgRd, CfgWr) that reaches the head of its queue
+  after the link down is dropped unanswered. One that is already on offer to
+  its consumer stays on offer and is taken. The AXI manager discards the
+  completion of a read that it takes while the link is still down. The
+  function manager answers a configuration request, and the completion is
+  sent only if the link is up again when the transmit queues pick it.
+* The posted count that completions carry, and the count of posted TLPs
+  finished, go on across the link down. Every posted TLP that entered the
+  receive buffer counts as finished when it leaves (a memory write at its
+  write response, a dropped, cut or invalidation TLP at once), so DMA read
+  data of the next session waits only for the posted TLPs that came before it
+  on the link.
 
 Errors
 ~~~~~~
@@ -892,6 +962,9 @@ Errors
      - Replayed and counted. Corrected groups are only counted
    * - Malformed TLP
      - Dropped, credits returned, logged on the function if known
+   * - TLP cut off by a link down
+     - Dropped with its credits returned when it leaves the receive buffer,
+       logged as malformed, counted as dropped by link down
    * - Flit with more than eight TLP starts
      - TLPs after the eighth dropped without credit return, flit logged once
        without a function
@@ -1038,13 +1111,19 @@ not wait for orphaned slots.
 At link down every outstanding translation request fails (its waiting DMA
 requests end with SLVERR), the cache is emptied, and queued invalidations are
 discarded without a completion, because no invalidation can reach the block
-while the link is down and the peer sees the same link down. A translation
+while the link is down and the peer sees the same link down. The invalidation
+being walked and those whose completion waits for their epoch to drain are
+discarded too, and so is one that reaches the cache in the first cycle of
+the link down. A translation
 request or invalidation completion that the transmit queues have not taken
 when the link goes down is withdrawn in that cycle and never sent, so nothing
 of one session reaches the next.
 On the receive side, an invalidation request or completion that is still in
 the receive buffer at link down is dropped when it reaches the head of its
-queue, with its credits returned and nothing logged. Memory writes received
+queue, with its credits returned and nothing logged. An invalidation request
+of the old session never reaches the cache after the first cycle of a link
+down, also when the link is up again before the receive buffer would have
+handed it over. Memory writes received
 before the link down are still delivered.
 
 Requests that meet
@@ -1072,7 +1151,8 @@ Requests that meet
      - The read data is returned on R only after the host's write has its B
        response
    * - A completion and a function reset of its function
-     - A completion that arrives after the reset began is dropped
+     - Used as usual until the tracker has answered the read (see "Function
+       reset"), dropped after that
    * - A configuration write that starts a function reset
      - Its completion is sent
    * - A partition commit and a flit boundary

@@ -212,11 +212,17 @@ Transmit path
 
 Receive path
 
-* Three changes of the receive path have had no independent review of the
-  architecture: the cut-off mark of a request TLP open at link down, the
-  second completion lane of the unpacker and the tracker, and the drop of
-  invalidation requests and completions held in the receive buffer across a
-  link down.
+* The first cycle of a link down empties the hold buffer and the unpacker, so
+  complete TLPs in flits that were already acked are lost without a log or a
+  count. After a replay has filled the hold buffer, its flits are acked at
+  once and leave at about one a cycle, which takes longer than the ack needs
+  to reach the peer, so a link down in that window loses posted writes that
+  the peer counts as delivered. Delivering them would need the receive path
+  to go on unpacking acked flits after the link down and to cut only what is
+  open at their end. No test builds this case.
+* A CplD cut off by a link down keeps its tag allocated until the next
+  completion on the first completion lane starts and the tag's timeout has
+  passed. Its read has already ended with SLVERR at the link down.
 * The Link down section of ``doc/interface.rst`` says that queued posted TLPs
   are dropped. The receive buffer still delivers the posted writes that it
   queued before the link went down.
