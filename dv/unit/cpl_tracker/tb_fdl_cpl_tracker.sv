@@ -406,7 +406,7 @@ module tb_fdl_cpl_tracker #(
     index = pending_cpl[pick];
     pending_cpl.delete(pick);
     chunks[index].cpl_sent = 1'b1;
-    chunks[index].ticket = posted[chunks[index].vc];
+    chunks[index].ticket   = posted[chunks[index].vc];
     send_bare(index);
   endtask
 

@@ -1160,8 +1160,8 @@ module tb_fdl_inbound;
           $error("unexpected completion tag %0d", tag);
           errors++;
         end else if (may_be_dropped(tag) && cycle > down_last_cycle && !link_down) begin
-          $error("completion tag %0d answered at cycle %0d a request accepted at %0d, before the link down that ended at %0d",
-                 tag, cycle, accept_cycle[tag], down_last_cycle);
+          $error("completion tag %0d answered at cycle %0d, accepted at %0d before the link down",
+                 tag, cycle, accept_cycle[tag]);
           errors++;
         end else begin
           check_cpl(cpl_hdr.hdr, cpl_hdr.func, expect_cpl[tag], cpl_lines);
@@ -1199,7 +1199,8 @@ module tb_fdl_inbound;
         )) begin
           void'(expect_cfg[cfg_beat.hdr.vc].pop_front());
         end
-        if (may_be_dropped(request_key(cfg_beat.hdr)) && cycle > down_last_cycle && !link_down) begin
+        if (may_be_dropped(request_key(cfg_beat.hdr)) && cycle > down_last_cycle
+            && !link_down) begin
           $error("configuration request from before the link down delivered after it");
           errors++;
         end
@@ -1303,10 +1304,12 @@ module tb_fdl_inbound;
         errors++;
       end
 
-      if (req0_valid && req_gate && req0_ready && req0.sop && req0.hdr.tlp_type == TLP_INV_REQ) begin
+      if (req0_valid && req_gate && req0_ready && req0.sop
+          && req0.hdr.tlp_type == TLP_INV_REQ) begin
         inv_accept[request_key(req0.hdr)] = cycle;
       end
-      if (req1_valid && req_gate && req1_ready && req1.sop && req1.hdr.tlp_type == TLP_INV_REQ) begin
+      if (req1_valid && req_gate && req1_ready && req1.sop
+          && req1.hdr.tlp_type == TLP_INV_REQ) begin
         inv_accept[request_key(req1.hdr)] = cycle;
       end
     end
