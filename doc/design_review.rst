@@ -340,7 +340,8 @@ already did the right thing, only the documents were corrected.
        the rewrite cycle, so no queue head is read from it, and lanes close
        one a cycle, lane 0 first, with the slot and line count kept per lane.
        An open record is never read. The architecture now says so.
-     - ``inbound_lanes_linkdown_cut`` (both lanes open at the link down),
+     - ``inbound_lanes_linkdown_cut`` (the link goes down with both lanes
+       open where the traffic allows),
        ``top_rx_cut_link_down``, and the ``PatchAlone``, ``ReadAvoidsWrite``
        and ``OneWritePerBank`` assertions of ``fdl_rx_hdr_store`` and
        ``CutShort`` of ``fdl_rx_engine``.
