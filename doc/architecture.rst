@@ -358,7 +358,12 @@ in a RAM with separate write and read ports and sends each completion to the
 transmit queues one line a cycle, with the header offered beside the first
 line. The queues take the header together with its last line, so a two-line
 completion takes two cycles and completions keep up with an R channel that
-delivers a beat every cycle. Its 32 slots cover the read latency that the
+delivers a beat every cycle. The queues take a header only as the one before
+it commits, two cycles after that one's last line, so a run of one-line
+completions keeps four headers waiting against three lines. The header FIFO
+therefore has four entries and the line FIFO three. With three header entries
+the emit stalled on every fourth one-line completion, and in
+``top_single_read`` R carried 0.975 beats a cycle instead of one. Its 32 slots cover the read latency that the
 interface specification sets for the memory (24 cycles), because a slot is
 held for that latency plus six cycles. A finished read waits in a FIFO of
 slot numbers and then in the done register, which keeps its own copy of the

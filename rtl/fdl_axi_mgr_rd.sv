@@ -58,6 +58,12 @@ module fdl_axi_mgr_rd #(
   localparam int unsigned SlotCountW = $clog2(READ_SLOTS + 1);
   localparam int unsigned OutDepth = 3;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
+  // The transmit queues take a completion header only as the one before it
+  // commits, two cycles after that one's last line. A run of one-line
+  // completions therefore keeps four headers waiting against three lines, and
+  // with three header entries the emit would stall every fourth cycle.
+  localparam int unsigned HdrDepth = 4;
+  localparam int unsigned HdrCountW = $clog2(HdrDepth + 1);
   localparam int unsigned BusyW = SlotW + 1;
 
   typedef enum logic [1:0] {
@@ -382,7 +388,7 @@ module fdl_axi_mgr_rd #(
   logic line_room;
   logic hdr_room;
   logic [OutCountW-1:0] line_count;
-  logic [OutCountW-1:0] hdr_count;
+  logic [HdrCountW-1:0] hdr_count;
 
   assign cur_req = slot_req_q[done_slot];
   assign cur_request = request_of(cur_req);
@@ -419,7 +425,7 @@ module fdl_axi_mgr_rd #(
   // some, and they take the header with its last line.
   assign cur_last = !cur_with_data || (3'(line_q) + 3'd1 == done_lines);
   assign line_space = (32'(line_count) + 32'(emit_line_q)) < OutDepth;
-  assign hdr_space = (32'(hdr_count) + 32'(emit_hdr_q)) < OutDepth;
+  assign hdr_space = (32'(hdr_count) + 32'(emit_hdr_q)) < HdrDepth;
   assign emit = done_valid && !cur_stale && (!cur_with_data || line_space)
       && (!cur_first || hdr_space);
   assign emit_line = emit && cur_with_data;
@@ -487,7 +493,7 @@ module fdl_axi_mgr_rd #(
 
   fdl_fifo #(
       .WIDTH($bits(txq_desc_t)),
-      .DEPTH(OutDepth)
+      .DEPTH(HdrDepth)
   ) u_hdr_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
