@@ -172,16 +172,26 @@ module fdl_axi_mgr_rd #(
   slot_req_t slot_req_q[READ_SLOTS];
 
   // A read offered while its function is in reset, and still waiting for a
-  // slot when the reset ends, is answered UR all the same
+  // slot when the reset ends, is answered UR all the same. Likewise a read
+  // offered during a link down belongs to the old session and is never
+  // answered, even when it gets its slot after the link is up again.
   logic offer_reset_q;
+  logic offer_down_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       offer_reset_q <= 1'b0;
+      offer_down_q  <= 1'b0;
     end else if (accept) begin
       offer_reset_q <= 1'b0;
-    end else if (rd_valid_i && func_in_reset_i[rd_i.func]) begin
-      offer_reset_q <= 1'b1;
+      offer_down_q  <= 1'b0;
+    end else begin
+      if (rd_valid_i && func_in_reset_i[rd_i.func]) begin
+        offer_reset_q <= 1'b1;
+      end
+      if (rd_valid_i && link_down_i) begin
+        offer_down_q <= 1'b1;
+      end
     end
   end
 
@@ -394,8 +404,9 @@ module fdl_axi_mgr_rd #(
   assign cur_request = request_of(cur_req);
   assign cur_first = !line_q;
 
-  // A completion whose lines have started goes out whole
-  assign cur_stale = done_stale_q && cur_first;
+  // No completion starts from the first cycle of a link down. One whose lines
+  // have started goes out whole, and the transmit queues drop it.
+  assign cur_stale = (done_stale_q || link_down_i) && cur_first;
 
   assign with_data_now = !done_reset_q && done_status_q == READ_OK;
 
@@ -527,7 +538,7 @@ module fdl_axi_mgr_rd #(
         slot_status_q[s] <= READ_OK;
       end else if (alloc_here) begin
         slot_valid_q[s]  <= 1'b1;
-        slot_stale_q[s]  <= link_down_i;
+        slot_stale_q[s]  <= link_down_i || offer_down_q;
         slot_reset_q[s]  <= func_in_reset_i[rd_i.func] || offer_reset_q;
         slot_beat_q[s]   <= 1'b0;
         slot_status_q[s] <= READ_OK;
@@ -610,6 +621,8 @@ module fdl_axi_mgr_rd #(
   `FDL_COVER(ReadWaitsForPosted, issue_valid && !issue_skip && !ticket_ok)
   `FDL_COVER(ReadSkipped, skip_done)
   `FDL_COVER(OfferWaitsThroughReset, offer_reset_q && accept && !func_in_reset_i[rd_i.func])
+  `FDL_COVER(OfferWaitsThroughLinkDown, offer_down_q && accept && !link_down_i)
+  `FDL_COVER(ArHeldAtLinkDown, m_axi_arvalid_o && !m_axi_arready_i && link_down_i)
   `FDL_COVER(LineAndHeaderTogether, emit_line && emit_hdr && cur_last)
 
 endmodule

@@ -16,6 +16,9 @@ module tb_fdl_inbound;
   localparam int unsigned StallResetCycles = 200;
   localparam int unsigned StallIdleBound = 64;
   localparam int unsigned QuietCycles = 4;
+  // With +held=reads the memory takes the AR of every read slot but one while
+  // R is held, so the last slot's AR stays presented
+  localparam int unsigned HeldReads = 31;
   localparam longint unsigned PfBase = 64'h0000_0001_0000_0000;
   localparam int unsigned PfLog2 = 20;
   localparam longint unsigned VfBase = 64'h0000_0002_0000_0000;
@@ -208,6 +211,12 @@ module tb_fdl_inbound;
 
   logic ar_stall;
   logic w_stall;
+  logic r_stall;
+  // With +held=reads the link goes down while every read slot waits for R, one
+  // more AR is presented and a read waits for a slot. With +held=partial a
+  // write has sent part of its W beats, and with +held=queued writes wait in
+  // the manager without their AW presented.
+  string held_mode;
   logic [7:0] ref_mem[longint unsigned];
   version_t history[longint unsigned][$];
   logic [7:0] axi_mem[longint unsigned];
@@ -884,6 +893,8 @@ module tb_fdl_inbound;
 
   burst_t aw_queue[$];
   burst_t ar_queue[$];
+  int unsigned ar_taken;
+  int unsigned r_finished;
   logic [AXI_ID_W-1:0] b_pending[$];
   logic [1:0] b_pending_resp[$];
   int unsigned w_beat;
@@ -900,6 +911,7 @@ module tb_fdl_inbound;
       wready  <= 1'b0;
       arready <= 1'b0;
       w_beat = 0;
+      ar_taken = 0;
     end else begin
       if (awvalid && awready) begin
         aw_queue.push_back('{id: awid, addr: awaddr, len: int'(awlen) + 1});
@@ -941,9 +953,11 @@ module tb_fdl_inbound;
           errors++;
         end
       end
+      if (arvalid && arready) ar_taken++;
       awready <= (all_ready || ($urandom_range(0, 3) != 0)) && !w_stall;
       wready  <= (all_ready || ($urandom_range(0, 3) != 0)) && !w_stall;
-      arready <= (all_ready || ($urandom_range(0, 3) != 0)) && !ar_stall;
+      arready <= (all_ready || ($urandom_range(0, 3) != 0)) && !ar_stall
+          && !(r_stall && ar_taken - r_finished >= HeldReads);
     end
   end
 
@@ -984,11 +998,15 @@ module tb_fdl_inbound;
       rvalid <= 1'b0;
       r_active = 1'b0;
       r_beat   = 0;
+      r_finished = 0;
     end else begin
       if (rvalid && rready) begin
         rvalid <= 1'b0;
         r_beat++;
-        if (r_beat == r_cur.len) r_active = 1'b0;
+        if (r_beat == r_cur.len) begin
+          r_active = 1'b0;
+          r_finished++;
+        end
       end
       if (!r_active && ar_queue.size() != 0) begin
         int unsigned pick;
@@ -998,7 +1016,8 @@ module tb_fdl_inbound;
         r_active = 1'b1;
         r_beat   = 0;
       end
-      if (r_active && (!rvalid || rready) && (all_ready || $urandom_range(0, 2) != 0)) begin
+      if (r_active && !r_stall && (!rvalid || rready) && (all_ready || $urandom_range(0, 2) != 0))
+      begin
         logic [AXI_DATA_W-1:0] line;
         for (int unsigned b = 0; b < LINE_BYTES; b++) begin
           line[8*b+:8] = mem_byte(axi_mem, r_cur.addr + r_beat * 128 + b);
@@ -1257,6 +1276,81 @@ module tb_fdl_inbound;
   end
 
   // ---------------------------------------------------------------------------
+  // What a link down meets, counted at the ports between the two units
+
+  int unsigned mgr_writes;
+  int unsigned aw_sent;
+  int unsigned down_partial_write;
+  int unsigned down_unsent_aw;
+  int unsigned down_ar_held;
+  int unsigned down_read_waiting;
+  int unsigned late_buffer_writes;
+  int unsigned late_read_offers;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mgr_writes = 0;
+      aw_sent = 0;
+    end else begin
+      if (link_down && cycle == event_start + 1) begin
+        down_partial_write = w_beat;
+        down_unsent_aw = mgr_writes - aw_sent - int'(awvalid);
+        down_ar_held = int'(arvalid && !arready);
+        down_read_waiting = int'(mgr_rd_valid && !mgr_rd_ready);
+      end
+      if (mgr_wr_valid && mgr_wr_ready && mgr_wr.sop) begin
+        mgr_writes++;
+        if (event_start != 0 && cycle > event_start
+            && accept_cycle[request_key(mgr_wr.hdr)] < event_start) begin
+          late_buffer_writes++;
+        end
+      end
+      if (mgr_rd_valid && mgr_rd_ready && event_done && cycle > event_end
+          && accept_cycle[request_key(mgr_rd.hdr)] < event_start) begin
+        late_read_offers++;
+      end
+      if (awvalid && awready) aw_sent++;
+    end
+  end
+
+  // Stops the write channels in mid-write (partial) or while no accepted AW
+  // waits for its beats (queued), and tries again later until the manager
+  // holds what the mode asks for
+  task automatic hold_writes(logic partial);
+    longint unsigned give_up;
+    give_up = cycle + 4000;
+    while (cycle < give_up) begin
+      while (!(partial ? w_beat != 0 : aw_queue.size() == 0) && cycle < give_up) begin
+        @(posedge clk);
+      end
+      w_stall = 1'b1;
+      repeat (40) @(posedge clk);
+      if (partial ? w_beat != 0 : mgr_writes - aw_sent - int'(awvalid) != 0) return;
+      w_stall = 1'b0;
+      @(posedge clk);
+    end
+    $error("the write channels could not be held as +held=%s asks", held_mode);
+    errors++;
+  endtask
+
+  // Holds R, lets the memory take the AR of every read slot but one, and waits
+  // until the last slot's AR is presented and one more read waits for a slot
+  task automatic hold_reads();
+    longint unsigned give_up;
+    give_up = cycle + 4000;
+    ar_stall = 1'b0;
+    r_stall  = 1'b1;
+    while (!(ar_taken - r_finished == HeldReads && arvalid && !arready && mgr_rd_valid
+             && !mgr_rd_ready) && cycle < give_up) begin
+      @(posedge clk);
+    end
+    if (cycle >= give_up) begin
+      $error("the read slots could not be filled");
+      errors++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
 
   always @(posedge clk) begin
@@ -1339,8 +1433,13 @@ module tb_fdl_inbound;
     end else if (mode == "linkdown") begin
       int unsigned down_cycles;
       if (!$value$plusargs("down=%d", down_cycles)) down_cycles = 4;
-      // Link down while TLPs are open, on both lanes where the traffic allows
-      if (cut_mode) begin
+      if (held_mode == "reads") hold_reads();
+      else if (held_mode == "partial") hold_writes(1'b1);
+      else if (held_mode == "queued") hold_writes(1'b0);
+      // Link down while TLPs are open, on both lanes where the traffic allows.
+      // The held modes take +cut only for lanes that behave like the
+      // unpacker's, since their stalls may leave no TLP open.
+      if (cut_mode && held_mode == "") begin
         longint unsigned wait_start;
         wait_start = cycle;
         while (lane_open != ((num_lanes == 2) ? 2'b11 : 2'b01) && cycle < wait_start + 2000) begin
@@ -1355,6 +1454,11 @@ module tb_fdl_inbound;
       link_down <= 1'b0;
       event_end  = cycle;
       event_done = 1'b1;
+      if (held_mode != "") begin
+        repeat (20) @(posedge clk);
+        r_stall = 1'b0;
+        w_stall = 1'b0;
+      end
     end else begin
       ar_stall   = 1'b0;
       event_done = 1'b1;
@@ -1364,6 +1468,14 @@ module tb_fdl_inbound;
   initial begin
     if (!$value$plusargs("mode=%s", mode)) mode = "normal";
     cut_mode = $test$plusargs("cut");
+    if (!$value$plusargs("held=%s", held_mode)) held_mode = "";
+    r_stall = 1'b0;
+    down_partial_write = 0;
+    down_unsent_aw = 0;
+    down_ar_held = 0;
+    down_read_waiting = 0;
+    late_buffer_writes = 0;
+    late_read_offers = 0;
     cut_count = 0;
     lane_open = '0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1475,8 +1587,26 @@ module tb_fdl_inbound;
     end
     if (cut_mode) begin
       $display("linkdown: %0d TLPs cut off", cut_count);
-      if (cut_count == 0) begin
+      if (cut_count == 0 && held_mode == "") begin
         $error("no TLP was open at link down");
+        errors++;
+      end
+    end
+    if (held_mode != "") begin
+      logic met;
+      $display("held: at link down %0d W beats of a write sent, %0d writes without AW, AR held %0d, read waiting for a slot %0d",
+               down_partial_write, down_unsent_aw, down_ar_held, down_read_waiting);
+      $display("held: %0d writes left the buffer after the link down, %0d reads of the old session taken after it",
+               late_buffer_writes, late_read_offers);
+      unique case (held_mode)
+        "reads":
+        met = down_ar_held != 0 && down_read_waiting != 0 && late_read_offers != 0;
+        "partial": met = down_partial_write != 0 && late_buffer_writes != 0;
+        "queued": met = down_unsent_aw != 0 && late_buffer_writes != 0;
+        default: met = 1'b0;
+      endcase
+      if (!met) begin
+        $error("the link down did not meet what +held=%s asks for", held_mode);
         errors++;
       end
     end
