@@ -373,6 +373,17 @@ Completions for DMA reads carry the
 same count as a ticket, so ``fdl_cpl_tracker`` returns read data only after
 the host writes that preceded it on the link.
 
+A link down leaves the write side alone, so every host write that reached the
+receive buffer goes out as usual. On the read side every live slot is marked
+stale. A stale read that has not issued its AR skips it, one whose AR is out
+waits for its R beats and drops them, and neither makes a completion. The AR
+register is never withdrawn, because AXI does not let ARVALID fall. A read
+that the receive buffer is offering while the link is down keeps a mark until
+it gets a slot, so it is stale even when a stalled memory holds every slot
+until after the link is up again (``inbound_linkdown_held_reads``). For
+example, with R held and all 32 slots waiting, the read on offer gets its slot
+only after link up, once R resumes, and leaves without an AR.
+
 The tracker's parts are the completion intake of both ports
 (``fdl_cpl_intake``), the pick of ready list heads and the ARID list handoff
 (``fdl_cpl_pick``), the completion buffer (``fdl_cpl_buffer``), the R reader

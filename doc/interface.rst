@@ -870,15 +870,65 @@ Link down
 ~~~~~~~~~
 
 When the link goes down the replay buffer is flushed and sequence numbers
-restart at 0 in the next session. Every outstanding and queued non-posted
-request of the port fails (DMA reads with SLVERR). Every DMA write that
-has been accepted but has not started to leave is dropped with its data and
-answered SLVERR in AW order per ID, also when the link is up again by the time
-its turn comes. Queued posted TLPs and
-completions are dropped and counted. Completions that arrive for requests made
-before the link went down are dropped. While the link is not up, new DMA
-requests are answered SLVERR. Credits are initialized again as described under
-"Credits". Register contents and configuration space are kept.
+restart at 0 in the next session. Credits are initialized again as described
+under "Credits". Register contents and configuration space are kept.
+
+On the transmit side, every outstanding and queued non-posted request of the
+port fails (DMA reads with SLVERR). Every DMA write that has been accepted but
+has not started to leave is dropped with its data and answered SLVERR in AW
+order per ID, also when the link is up again by the time its turn comes.
+Posted TLPs and completions in the transmit queues are dropped and counted.
+Completions that arrive for requests made before the link went down are
+dropped. While the link is not up, new DMA requests are answered SLVERR.
+
+On the receive side, a TLP whose last beat had not arrived is cut off and
+dropped (see "Malformed TLPs"). Every memory write that the receive buffer
+took whole before the link went down is delivered on ``m_axi`` as if the link
+had stayed up, with its AW, all its W beats and the same strobes and order.
+This holds wherever the write is when the link goes down: still queued in the
+receive buffer, taken by the AXI manager with its AW not yet presented, or
+with its AW presented and part of its W beats sent. The flits that carried
+these writes were acked, so the sender counts them as done, and a user expects
+them in memory. Posted messages other than invalidations are delivered to the
+message port in the same way. Invalidation requests and completions are
+dropped (see "Resets and link down" under the translation rules).
+
+A non-posted request still in the receive buffer when the link goes down is
+dropped without a completion. A configuration request or message that the
+buffer is already offering to the function manager or the message port stays
+offered and is carried out, and a completion made for it is handled like the
+completions in the transmit queues. For a memory read, what happens depends on
+how far it got in the AXI manager:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Read at the link down
+     - Outcome
+   * - Offered to the AXI manager, waiting for a read slot
+     - Taken when a slot frees, also after the link is up again. No AR, no
+       completion
+   * - In a read slot, AR not yet presented
+     - No AR, no completion
+   * - AR presented on ``m_axi`` and not yet accepted
+     - The AR stays presented, unchanged, until ARREADY, because AXI does not
+       let ARVALID fall. Its R beats are taken (RREADY stays high) and
+       discarded, and no completion is sent, in this session or the next
+   * - AR accepted, R beats still to come
+     - R beats taken and discarded, no completion
+   * - All R beats in, completion not yet begun
+     - No completion
+   * - Completion begun, some of its lines handed to the transmit queues
+     - The rest of it is handed over, and the transmit queues drop it if the
+       link is still down when it is queued there a few cycles later. After a
+       shorter link down it is sent in the new session, and the peer drops it
+       as a completion for a request made before the link down
+
+An AR can appear on ``m_axi`` in the first cycle of a link down, because AR is
+registered, but no AR of a read received before the link down appears after
+that cycle. The read's slot is free again once its last R beat is in, so a
+memory that stalls R holds slots, and the reads of the new session wait for
+them. Nothing of these reads is logged.
 
 Errors
 ~~~~~~
@@ -1079,6 +1129,12 @@ Requests that meet
      - The new partition applies from the next flit boundary after the commit
    * - Link down and a DMA read in flight
      - The read gets SLVERR. A completion for it in a later session is dropped
+   * - Link down and a host read whose AR is presented on ``m_axi``
+     - The AR stays until it is accepted, its R data is discarded and no
+       completion is sent
+   * - Link down and host writes received before it
+     - Every one is written to memory in order, also one that has sent part
+       of its W beats
    * - A strict DMA write and an earlier write of the same function and VC that
        waits for its translation
      - The later write waits in the parking store and leaves after the earlier

@@ -217,9 +217,6 @@ Receive path
   second completion lane of the unpacker and the tracker, and the drop of
   invalidation requests and completions held in the receive buffer across a
   link down.
-* The Link down section of ``doc/interface.rst`` says that queued posted TLPs
-  are dropped. The receive buffer still delivers the posted writes that it
-  queued before the link went down.
 * The receive buffer drains dense unaligned writes through the AXI manager's
   write channel at one line a cycle, while the link can deliver about 1.2
   lines a cycle of them. The buffer then fills and its credits hold the peer
