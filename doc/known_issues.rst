@@ -52,18 +52,21 @@ Failing tests
 -------------
 
 * ``top_single_read``: the completions of one function streaming reads fill
-  94.65% of TLP space against 97% (``make build/test/top_single_read.poppy.result``).
-  The completion tracker is no longer what holds them back. A counting monitor
-  bound to ``fdl_cpl_tracker`` (kept out of the project) saw the dev side's
-  ``s_axi`` R carry 5,858 beats in the 6,000 cycles from 5,000 to 11,000
-  (0.80 beats a cycle before the buffer and pick changes). The tracker still
-  holds 510 of its 512 tags on average, but 506 of them now wait for their
-  completion and only 5 hold data, where 387 did before. The tracker allocates
-  0.63 tags a cycle, so a tag waits about 800 cycles for its completion, far
-  longer than the link round trip, while the host to dev direction still
-  carries 223 NOP flits in 4,167 slots. The next limit is on the host side,
-  between the arrival of a read request and its completion on the link, and it
-  has not been traced further.
+  96.98% of TLP space against 97%
+  (``make build/test/top_single_read.poppy.result``). The host's ``m_axi`` R
+  channel is now the limit. A counting monitor on the host's AXI manager
+  (kept out of the project) saw R carry a beat on each of the 8,000 cycles of
+  the window. The test's reads of 64 to 512 bytes use only part of most
+  128-byte beats, and the completions made from those 8,000 beats came to
+  238,476 DWs with their headers, 97.01% of the window's TLP space. The link
+  carried all of it, less what was still on its way at the end of the window.
+  No change on the host side can go past that with this traffic, because R
+  cannot carry more than one beat a cycle and each read already asks for only
+  the lines it touches. Before the fix the AXI manager's completion header
+  FIFO of three entries was the limit: the transmit queues take a header only
+  as the one before it commits, so one-line completions stalled the emit,
+  R carried 0.975 beats a cycle, 25 of the 32 read slots waited in the done
+  FIFO and the completions filled 94.65%.
 * ``cpl_tracker_rate_mixed`` measures R against one beat a cycle whenever the
   oldest chunk of any ARID has had its data for 8 cycles, with chunks of one or
   two beats on four ARIDs. R missed 263 of 19,004 such cycles (266 of 19,047
@@ -155,7 +158,7 @@ Missed targets
      - ``make test`` (``top_single_write``)
    * - TLP-space efficiency of the completions, one function streaming reads
      - 97%
-     - 94.65%
+     - 96.98%, with ``m_axi`` R busy on every cycle
      - ``make test`` (``top_single_read``)
    * - TLP-space efficiency with translation on for half of the functions
      - 97%
