@@ -216,26 +216,36 @@ module fdl_rx_engine #(
     end
   end
 
-  // Output queue. The oldest beat sits in a register of its own in front of
-  // a FIFO of the others, so the consumers' paths start at flops and not at
-  // the FIFO's read multiplexer. A beat goes straight into an empty head, so
-  // the queue adds no latency.
+  // Output queue. Two output registers take turns, so the consumers' paths
+  // start at flops behind one 2:1 select. The consumer's pop only moves the
+  // read side, and a register is refilled at the earliest in the cycle after
+  // it was popped, which keeps the pop off the load enables of the wide item.
+  // Beats that find no empty register wait in a FIFO, which needs two entries
+  // because a register popped in the cycle a beat arrives is not yet empty.
   localparam int unsigned SpillDepth = OUT_DEPTH - 1;
 
-  logic head_valid_q;
-  rx_item_t head_q;
+  logic [1:0] reg_valid_q, reg_valid_d;
+  rx_item_t reg_item_q[2];
+  logic read_sel_q;
+  logic write_sel_q;
   logic out_pop;
-  logic head_free;
+  logic reg_free;
+  logic load;
   logic spill_valid;
   logic spill_push;
   logic spill_pop;
   rx_item_t spill_item;
   logic [$clog2(SpillDepth+1)-1:0] spill_count;
 
-  assign out_pop = head_valid_q && out_ready_i;
-  assign head_free = !head_valid_q || out_pop;
-  assign spill_pop = spill_valid && head_free;
-  assign spill_push = data_q && !(head_free && !spill_valid);
+  assign out_valid_o = reg_valid_q[read_sel_q];
+  assign out_item_o = reg_item_q[read_sel_q];
+  assign out_pop = out_valid_o && out_ready_i;
+
+  // Older beats in the FIFO go first
+  assign reg_free = !reg_valid_q[write_sel_q];
+  assign load = reg_free && (spill_valid || data_q);
+  assign spill_pop = reg_free && spill_valid;
+  assign spill_push = data_q && !(reg_free && !spill_valid);
 
   fdl_fifo #(
       .WIDTH($bits(rx_item_t)),
@@ -253,25 +263,43 @@ module fdl_rx_engine #(
       .count_o    (spill_count)
   );
 
+  always_comb begin
+    reg_valid_d = reg_valid_q;
+    if (load) begin
+      reg_valid_d[write_sel_q] = 1'b1;
+    end
+    if (out_pop) begin
+      reg_valid_d[read_sel_q] = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_valid_q <= 1'b0;
-    end else if (head_free) begin
-      head_valid_q <= spill_valid || data_q;
+      reg_valid_q <= '0;
+      read_sel_q  <= 1'b0;
+      write_sel_q <= 1'b0;
+    end else begin
+      reg_valid_q <= reg_valid_d;
+      read_sel_q  <= read_sel_q ^ out_pop;
+      write_sel_q <= write_sel_q ^ load;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (head_free) begin
-      head_q <= spill_valid ? spill_item : push_item;
+  for (genvar r = 0; r < 2; r++) begin : gen_out_reg
+    always_ff @(posedge clk_i) begin
+      if (load && write_sel_q == 1'(r)) begin
+        reg_item_q[r] <= spill_valid ? spill_item : push_item;
+      end
     end
   end
 
-  assign out_valid_o = head_valid_q;
-  assign out_item_o  = head_q;
-  assign fifo_count  = CountW'(head_valid_q) + spill_count;
+  assign fifo_count = CountW'(reg_valid_q[0]) + CountW'(reg_valid_q[1]) + CountW'(spill_count);
 
   `FDL_ASSERT(PushHasRoom, spill_push |-> fifo_in_ready)
+  `FDL_ASSERT(LoadOnlyEmpty, load |-> !reg_valid_q[write_sel_q])
+  `FDL_ASSERT(StoredWithinDepth,
+              32'(reg_valid_q[0]) + 32'(reg_valid_q[1]) + 32'(spill_count) <= OUT_DEPTH)
+  `FDL_ASSERT(RegistersInTurn, reg_valid_q[!read_sel_q] |-> reg_valid_q[read_sel_q])
   `FDL_ASSERT(OutputHeld, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_item_o))
   `FDL_ASSERT(HeldVcStaysValid, active_q |-> rec_valid_i[vc_q])
   `FDL_ASSERT(BeatInRange, active_q |-> beat_q < tlp_num_lines(rec_i[vc_q].hdr))
