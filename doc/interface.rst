@@ -924,9 +924,9 @@ how far it got in the AXI manager:
        shorter link down it is sent in the new session, and the peer drops it
        as a completion for a request made before the link down
 
-An AR can appear on ``m_axi`` in the first cycle of a link down, because AR is
-registered, but no AR of a read received before the link down appears after
-that cycle. The read's slot is free again once its last R beat is in, so a
+An AR can first appear on ``m_axi`` in the first cycle of a link down,
+because AR is registered, but no AR of a read received before the link down
+first appears after that cycle. The read's slot is free again once its last R beat is in, so a
 memory that stalls R holds slots, and the reads of the new session wait for
 them. Nothing of these reads is logged.
 
