@@ -314,13 +314,22 @@ with free lines is being read, which happens when few lines are left. For
 example, with reads in banks 0 and 2, the lines of lanes 0 and 1 go to banks
 1 and 3. A line is freed in the cycle its registered read reaches the bank.
 The extra cycle of read latency is covered by the engines' three-entry output
-queues, which count a beat leaving in the same cycle as room. The oldest beat
-of each queue sits in a register of its own in front of a two-entry FIFO, so
-the dispatch and the consumers behind it (AXI manager, function manager,
-message port, transmit queues) see flops and not a FIFO's read multiplexer. A
-beat goes straight into an empty head register, in the cycle it would have
-entered the FIFO, so this adds no cycle to the credit loop and the headroom
-figures below are unchanged.
+queues, which count a beat leaving in the same cycle as room. Each queue ends
+in two output registers that take turns, behind one 2:1 select, so the
+dispatch and the consumers behind it (AXI manager, function manager, message
+port, transmit queues) see flops and not a FIFO's read multiplexer. The
+dispatch's pop only moves the read side, and a register is refilled at the
+earliest in the cycle after it was popped. This keeps the pop, which depends
+on the head beat's own fields, off the load enables of the wide beats. With a
+single head register that path missed the clock at medium effort. Beats that
+find no empty register wait in a two-entry FIFO. A beat goes straight into an
+empty register, in the cycle it would have entered the FIFO, so this adds no
+cycle to the credit loop and the headroom figures below are unchanged.
+
+Each queue keeps the slot behind its head in a register as well as the head.
+A dequeue moves that register into the head, and the lookup of the following
+link starts from a register, so the link lookup no longer follows the header
+read choice in the same cycle.
 
 An invalidation goes to the translation
 cache's port as soon as it is allocated and leaves a placeholder in the posted

@@ -135,12 +135,9 @@ Missed targets
      - every unit meets except ``fdl_tx_store`` (-97.5 ps, 227 failing
        endpoints), from its ``blocked_i`` and ``wr_avoid_i`` ports through the
        bank choice into the macro enables and the free bitmaps (inside
-       ``fdl_tx_queues`` those inputs come from registers), ``fdl_dma_bridge``
-       (-305.6 ps, 265 failing endpoints, with ``SYN_TIMEOUT=1200``, since the
-       DMA write parking), and ``fdl_rx_buffer``, which meets at low effort
-       (118.0 ps) but misses at medium effort (-70.3 ps, 912 failing
-       endpoints) on a receive engine's head register, from the head through
-       the dispatch pop into the load of the whole head
+       ``fdl_tx_queues`` those inputs come from registers) and
+       ``fdl_dma_bridge`` (-305.6 ps, 265 failing endpoints, with
+       ``SYN_TIMEOUT=1200``, since the DMA write parking)
      - ``make synth-<unit>``
    * - Router DRC of ``fdl_msg_port`` and ``fdl_axi_mgr``
      - no violation
