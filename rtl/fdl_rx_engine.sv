@@ -293,7 +293,7 @@ module fdl_rx_engine #(
     end
   end
 
-  assign fifo_count = CountW'(reg_valid_q[0]) + CountW'(reg_valid_q[1]) + CountW'(spill_count);
+  assign fifo_count = CountW'(reg_valid_q[0]) + CountW'(reg_valid_q[1]) + spill_count;
 
   `FDL_ASSERT(PushHasRoom, spill_push |-> fifo_in_ready)
   `FDL_ASSERT(LoadOnlyEmpty, load |-> !reg_valid_q[write_sel_q])
