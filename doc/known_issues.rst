@@ -52,9 +52,8 @@ Failing tests
 -------------
 
 * ``top_single_read``: the completions of one function streaming reads fill
-  96.98% of TLP space against 97%
-  (``make build/test/top_single_read.poppy.result``). The host's ``m_axi`` R
-  channel is now the limit. A counting monitor on the host's AXI manager
+  96.98% of TLP space against 97% in the simulator named in ``tools/``. The
+  host's ``m_axi`` R channel is now the limit. A counting monitor on the host's AXI manager
   (kept out of the project) saw R carry a beat on each of the 8,000 cycles of
   the window. The test's reads of 64 to 512 bytes use only part of most
   128-byte beats, and the completions made from those 8,000 beats came to
