@@ -363,13 +363,22 @@ with free lines is being read, which happens when few lines are left. For
 example, with reads in banks 0 and 2, the lines of lanes 0 and 1 go to banks
 1 and 3. A line is freed in the cycle its registered read reaches the bank.
 The extra cycle of read latency is covered by the engines' three-entry output
-queues, which count a beat leaving in the same cycle as room. The oldest beat
-of each queue sits in a register of its own in front of a two-entry FIFO, so
-the dispatch and the consumers behind it (AXI manager, function manager,
-message port, transmit queues) see flops and not a FIFO's read multiplexer. A
-beat goes straight into an empty head register, in the cycle it would have
-entered the FIFO, so this adds no cycle to the credit loop and the headroom
-figures below are unchanged.
+queues, which count a beat leaving in the same cycle as room. Each queue ends
+in two output registers that take turns, behind one 2:1 select, so the
+dispatch and the consumers behind it (AXI manager, function manager, message
+port, transmit queues) see flops and not a FIFO's read multiplexer. The
+dispatch's pop only moves the read side, and a register is refilled at the
+earliest in the cycle after it was popped. This keeps the pop, which depends
+on the head beat's own fields, off the load enables of the wide beats. With a
+single head register that path missed the clock at medium effort. Beats that
+find no empty register wait in a two-entry FIFO. A beat goes straight into an
+empty register, in the cycle it would have entered the FIFO, so this adds no
+cycle to the credit loop and the headroom figures below are unchanged.
+
+Each queue keeps the slot behind its head in a register as well as the head.
+A dequeue moves that register into the head, and the lookup of the following
+link starts from a register, so the link lookup no longer follows the header
+read choice in the same cycle.
 
 An invalidation goes to the translation
 cache's port as soon as it is allocated and leaves a placeholder in the posted
@@ -414,7 +423,12 @@ in a RAM with separate write and read ports and sends each completion to the
 transmit queues one line a cycle, with the header offered beside the first
 line. The queues take the header together with its last line, so a two-line
 completion takes two cycles and completions keep up with an R channel that
-delivers a beat every cycle. Its 32 slots cover the read latency that the
+delivers a beat every cycle. The queues take a header only as the one before
+it commits, two cycles after that one's last line, so a run of one-line
+completions keeps four headers waiting against three lines. The header FIFO
+therefore has four entries and the line FIFO three. With three header entries
+the emit stalled on every fourth one-line completion, and in
+``top_single_read`` R carried 0.975 beats a cycle instead of one. Its 32 slots cover the read latency that the
 interface specification sets for the memory (24 cycles), because a slot is
 held for that latency plus six cycles. A finished read waits in a FIFO of
 slot numbers and then in the done register, which keeps its own copy of the
@@ -423,6 +437,17 @@ decision to pop the next slot never reads a slot through the done slot number.
 Completions for DMA reads carry the
 same count as a ticket, so ``fdl_cpl_tracker`` returns read data only after
 the host writes that preceded it on the link.
+
+A link down leaves the write side alone, so every host write that reached the
+receive buffer goes out as usual. On the read side every live slot is marked
+stale. A stale read that has not issued its AR skips it, one whose AR is out
+waits for its R beats and drops them, and neither makes a completion. The AR
+register is never withdrawn, because AXI does not let ARVALID fall. A read
+that the receive buffer is offering while the link is down keeps a mark until
+it gets a slot, so it is stale even when a stalled memory holds every slot
+until after the link is up again (``inbound_linkdown_held_reads``). For
+example, with R held and all 32 slots waiting, the read on offer gets its slot
+only after link up, once R resumes, and leaves without an AR.
 
 The tracker's parts are the completion intake of both ports
 (``fdl_cpl_intake``), the pick of ready list heads and the ARID list handoff
