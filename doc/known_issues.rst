@@ -230,6 +230,13 @@ Receive path
 * A CplD cut off by a link down keeps its tag allocated until the next
   completion on the first completion lane starts and the tag's timeout has
   passed. Its read has already ended with SLVERR at the link down.
+* ``inbound_lanes_linkdown`` passes on its own seed (14) but fails when run by
+  hand with seeds 22, 23, 25 and 26, seed 22 also on the receive buffer as it
+  was before the latest link-down changes. With seed 22 the assertion
+  ``Lane1ContinuesOpen`` fires, which may be the lane driver of the unit test
+  continuing a TLP that the link down left open without ``+cut``. Seeds 23
+  and 26 fail the test's check that the buffer never refuses both lanes while
+  at most half full. Neither has been traced.
 * The receive buffer drains dense unaligned writes through the AXI manager's
   write channel at one line a cycle, while the link can deliver about 1.2
   lines a cycle of them. The buffer then fills and its credits hold the peer
