@@ -374,6 +374,15 @@ class fdl_tb_ats_host;
     void'(open_reqs.pop_front());
   endfunction
 
+  // A request of func for the 4 KB page of addr has arrived and is not answered yet
+  function bit answer_pending(int func, longint unsigned addr);
+    foreach (open_reqs[i]) begin
+      if (open_reqs[i].sent || open_reqs[i].dropped || open_reqs[i].func != func) continue;
+      if (open_reqs[i].page == (addr & ~64'hFFF)) return 1;
+    end
+    return 0;
+  endfunction
+
   function int held_count();
     int count;
     count = 0;

@@ -64,6 +64,10 @@ class fdl_tb_ref;
   bit disrupted;
   // Functions whose reset is in progress, by side
   bit unsure[2][NUM_FUNCTIONS];
+  // A request that must miss may end OKAY only after the host has answered its
+  // translation. The agent gives each response to the oldest request of its ID, so a
+  // later request's response sent ahead of the miss lands on the miss and fails here.
+  bit answer_before_response;
 
   int unsigned writes_landed;
   int unsigned reads_checked;
@@ -429,6 +433,7 @@ class fdl_tb_ref;
     txn.t_resp = longint'(cycle);
     if (resp == AXI_RESP_OKAY) begin
       tb_check(!txn.expect_slverr, {"OKAY where SLVERR is expected: ", txn.describe()});
+      check_answered(txn);
       for (int i = 0; i < txn.nbytes; i++) begin
         if (txn.alt_map != null) image[txn.target_side].forget(txn.alt_addr + longint'(i));
         if (txn.landing_optional || txn.alt_map != null)
@@ -529,7 +534,10 @@ class fdl_tb_ref;
           end
         end
       end
-      if (txn.t_first_r < 0) check_completion_order(txn);
+      if (txn.t_first_r < 0) begin
+        check_completion_order(txn);
+        check_answered(txn);
+      end
     end else begin
       slverr_seen++;
       tb_check(resp == AXI_RESP_SLVERR, {"R response neither OKAY nor SLVERR: ", txn.describe()});
@@ -549,6 +557,56 @@ class fdl_tb_ref;
     if (txn.alt_map != null && pages[txn.alt_addr>>12].reader == txn)
       pages[txn.alt_addr>>12].reader = null;
     try_release(txn.addr >> 12, txn.target_side);
+  endfunction
+
+  function void check_answered(fdl_tb_txn txn);
+    longint unsigned key;
+    if (!answer_before_response || !txn.expect_miss || !txn.translated) return;
+    key = fdl_tb_ats_host::key(txn.func, 12, txn.axi_addr & ~64'hFFF);
+    check_count++;
+    if (!ats.requests_per_page.exists(key) || ats.answer_pending(txn.func, txn.axi_addr)) begin
+      tb_error({"response before the translation of its miss was answered, out of ID order: ",
+                txn.describe()});
+    end
+  endfunction
+
+  // Waits for the host's answer to its own translation request
+  function bit waits_for_translation(fdl_tb_txn txn);
+    return txn.translated && ats.answer_pending(txn.func, txn.axi_addr);
+  endfunction
+
+  // Earlier DMA requests whose TLPs must be sent before any of txn's. A read waits for
+  // nothing but its own translation, and a relaxed write for nothing else either. A
+  // strict write waits for every earlier write of its function and VC.
+  function void send_blockers(fdl_tb_txn txn, ref fdl_tb_txn blockers[$]);
+    blockers.delete();
+    if (!txn.is_write || txn.relaxed) return;
+    foreach (all_txns[i]) begin
+      fdl_tb_txn earlier;
+      earlier = all_txns[i];
+      if (earlier == txn || !earlier.is_write || !earlier.addr_done || earlier.side != txn.side ||
+          earlier.func != txn.func || !same_vc(txn.side, earlier.tc, txn.tc) ||
+          earlier.t_addr > txn.t_addr || earlier.aborted || earlier.expect_slverr)
+        continue;
+      if (earlier.t_addr == txn.t_addr && earlier.uid > txn.uid) continue;
+      if (earlier.tlps_on_wire < earlier.blocks) blockers.push_back(earlier);
+    end
+  endfunction
+
+  // Earlier requests of the same port, direction and ID still waiting for their
+  // responses, which come first
+  function void response_blockers(fdl_tb_txn txn, ref fdl_tb_txn blockers[$]);
+    blockers.delete();
+    foreach (all_txns[i]) begin
+      fdl_tb_txn earlier;
+      earlier = all_txns[i];
+      if (earlier == txn || earlier.is_write != txn.is_write || earlier.side != txn.side ||
+          earlier.axi_id != txn.axi_id || !earlier.addr_done || earlier.resp_done ||
+          earlier.aborted || earlier.t_addr > txn.t_addr)
+        continue;
+      if (earlier.t_addr == txn.t_addr && earlier.uid > txn.uid) continue;
+      blockers.push_back(earlier);
+    end
   endfunction
 
   // A read's completion never passes a write that its completer queued

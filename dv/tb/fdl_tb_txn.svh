@@ -29,6 +29,8 @@ class fdl_tb_txn;
   fdl_tb_xlat_map alt_map;
   longint unsigned alt_addr;
   bit fresh_only;
+  // On a page of its own that nothing has translated before, so it must miss
+  bit expect_miss;
   int landed_on = -1;
   byte unsigned alt_exp_data[];
   bit alt_exp_known[];
