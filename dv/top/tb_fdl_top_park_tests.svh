@@ -4,6 +4,14 @@ localparam logic [15:0] REG_PART_P0 = 16'h0024;
 localparam logic [15:0] REG_PART_NP0 = 16'h0028;
 localparam logic [15:0] REG_PART_CAP = 16'h0034;
 
+// With shared_ids clear, each function keeps to AXI IDs 8 * function to 8 * function + 7.
+// With it set, every function draws from IDs 0 to 15.
+bit shared_ids = 0;
+
+function automatic logic [AXI_ID_W-1:0] function_id(int func, int count);
+  return shared_ids ? AXI_ID_W'(count % 16) : AXI_ID_W'(8 * func + count % 8);
+endfunction
+
 // Untranslated requests from every function but skip, in turn
 task automatic rotate_others(int side, int skip, int size);
   fdl_tb_txn txn;
@@ -17,7 +25,7 @@ task automatic rotate_others(int side, int skip, int size);
       @(posedge clk);
       continue;
     end
-    txn.axi_id = AXI_ID_W'(i % 15);
+    txn.axi_id = function_id(func, i / (2 * active_funcs) * 2 + i % 2);
     issue(txn);
   end
 endtask
@@ -37,7 +45,8 @@ task automatic fresh_page_traffic(int func, int gap);
       continue;
     end
     used[txn.axi_addr>>12] = 1;
-    txn.axi_id = AXI_ID_W'(15);
+    txn.axi_id = function_id(func, i);
+    txn.expect_miss = 1;
     txn.budget = 1;
     if (txn.is_write) fresh_writes.push_back(txn);
     issue(txn);
@@ -46,15 +55,14 @@ task automatic fresh_page_traffic(int func, int gap);
 endtask
 
 // One VF misses on every write and read while the host answers slowly and the other
-// functions stream. Each other function must keep 90% of the bytes it moved in an equal
-// window before the VF started, and the VF's strict writes must land in order.
-task automatic test_ats_slow_vf();
+// functions stream. Returns the lowest ratio of the bytes each other function moved to
+// those of an equal window before the VF started, and how many were below 90%. The VF's
+// strict writes must land in order.
+task automatic slow_vf_run(output real worst, output int slowed);
   localparam int VF = 5;
   localparam int WINDOW = 8000;
   longint first_start;
   longint second_start;
-  int slowed;
-  real worst;
   bring_up(8);
   ats_enable(VF);
   cfg_wait(20000);
@@ -64,6 +72,7 @@ task automatic test_ats_slow_vf();
   relaxed_percent = 0;
   ats_host.delay_low = 300;
   ats_host.delay_high = 400;
+  ref_model.answer_before_response = 1;
   fork
     rotate_others(DEV, VF, 256);
     rotate_others(HOST, VF, 256);
@@ -98,16 +107,24 @@ task automatic test_ats_slow_vf();
     if (ratio < worst) worst = ratio;
     if (ratio < 0.9) slowed++;
   end
-  $display("MEASURED ats_slow_vf: lowest throughput ratio %0.3f, %0d VF writes", worst,
-           fresh_writes.size());
   tb_check(fresh_writes.size() >= 16, $sformatf("only %0d VF writes were issued",
                                                 fresh_writes.size()));
-  tb_check(slowed == 0, $sformatf("%0d functions moved less than 90%% of their bytes", slowed));
   for (int i = 1; i < fresh_writes.size(); i++) begin
     tb_check(!fresh_writes[i].landed || !fresh_writes[i-1].landed ||
                  fresh_writes[i].t_landed >= fresh_writes[i-1].t_landed,
              {"VF write landed ahead of an earlier one: ", fresh_writes[i].describe()});
   end
+endtask
+
+// Every function on AXI IDs of its own, so the others must keep 90% of their bytes
+task automatic test_ats_slow_vf();
+  real worst;
+  int  slowed;
+  shared_ids = 0;
+  slow_vf_run(worst, slowed);
+  $display("MEASURED ats_slow_vf: lowest throughput ratio %0.3f, %0d VF writes", worst,
+           fresh_writes.size());
+  tb_check(slowed == 0, $sformatf("%0d functions moved less than 90%% of their bytes", slowed));
   ats_finish(20000);
 endtask
 
