@@ -94,10 +94,28 @@ Failing tests
   their function, so the host's reads of translated pages stall the
   completions of the others. The figure moves between builds from 89% to 98%.
 * ``top_ats_slow_vf``: one VF whose writes and reads all miss while the host
-  answers slowly, with the other functions streaming. Seven other functions
-  moved less than 90% of the bytes they moved without that VF. The write
-  table (128 entries) and the 32 write lookup ids fill behind the VF's misses
-  (see the weaknesses under Translation), so AWREADY falls for every function.
+  answers slowly, with the other functions streaming, each function on AXI
+  IDs of its own. Six other functions moved less than 90% of the bytes they
+  moved without that VF (lowest 63.1%). The DMA bridge RTL does not yet have
+  the per-function limits of the interface specification, so the write table
+  (128 entries) and the 32 write lookup ids fill behind the VF's misses (see
+  the weaknesses under Translation) and AWREADY falls for every function.
+* ``top_dma_function_limits`` fails for the same reason. Function 1's
+  requests are taken at once and finish at each write limit of function 2,
+  but one more AW of function 2 at its 64 entries or 64 blocks does not hold
+  the AW channel, 20 of 20 missing writes and 32 of 48 missing reads of
+  function 2 send a translation request instead of 16 and 24, only 32 of the
+  48 reads are taken, and function 1's reads then wait behind them.
+* ``top_ats_strict_behind_miss``: while a strict write of function 1 waits
+  on a miss, only 123 of 300 writes of functions 2 and 3 finish, because the
+  DMA bridge RTL frees write entries in AW order and the table fills behind
+  the miss. The strict writes do wait for the miss and land after it in AW
+  order, and the relaxed write and the write on VC 1 pass it.
+* ``top_ats_read_miss_arid``: reads of functions 0, 2 and 3 on the ARID of
+  function 1's missing read send nothing until the miss is answered, and
+  neither does function 1's read on another ARID. The DMA bridge RTL still
+  holds later reads behind a read that misses. R order and data are right
+  once the miss is answered.
 * ``top_ats_link_down_pending`` is failed by its reference model. A read of
   the old session (function 2, cycle 2,038) ends with SLVERR at the link down,
   as the specification requires, but the host had presented its AR on
@@ -164,7 +182,8 @@ Missed targets
    * - Throughput of the other functions while one VF misses every
        translation against a slow host
      - 90% of their throughput without it
-     - 79.9% for the lowest (the simulator named in ``tools/``)
+     - 63.1% for the lowest, each function on AXI IDs of its own (the
+       simulator named in ``tools/``)
      - ``make test`` (``top_ats_slow_vf``)
    * - Test command time on eight cores
      - half an hour

@@ -132,6 +132,23 @@ The VC of a request comes from the TC to VC map at its reset value (TCs 4 to
 7 on VC 1), and the monitor checks that every TLP travels on the VC that the
 map gives its TC.
 
+The DMA bridge tests ask the model what a DMA request may wait for, following
+the DMA section of the interface specification. A read waits for its own
+translation and nothing else, whatever reads of its ARID came before it. A
+relaxed write waits only for its translation too. A strict write also waits
+until every earlier write of its function and VC has all its TLPs on the link.
+A response waits for every earlier request of the same port, direction and ID.
+So when function 1's read on ARID 3 misses, a later read of function 2 on
+ARID 3 that hits must cross the link at once, and its R beats must follow
+function 1's.
+
+The agent hands each B and R to the oldest open request of its ID, so a
+response sent ahead of an earlier one of its ID lands on the wrong request.
+Where every request of a function misses on a page of its own, the tests mark
+those requests, and the model fails an OKAY response of a marked request that
+comes before the host has answered its translation. A response of a later
+request sent ahead of the miss shows up there.
+
 Around a core reset or a link down, requests in flight may fail. The model
 then accepts OKAY or SLVERR for them, still checks the data of OKAY
 responses, and no longer requires their writes to arrive. Pages they touched
@@ -514,9 +531,41 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
      - VF 5 alone translates, every one of its writes and reads goes to a
        host page it has not used before, and the host answers after 300 to
        400 cycles, while the other seven functions stream 256-byte requests
-       both ways. Each of them must move at least 90% of the bytes of an
-       equal window before the VF started, and the VF's strict writes must
-       land in order
+       both ways. Function ``f`` uses AXI IDs ``8f`` to ``8f + 7`` only. Each
+       other function must move at least 90% of the bytes of an equal window
+       before the VF started, and the VF's strict writes must land in order
+   * - ``top_ats_slow_vf_shared_ids``
+     - The same traffic with every function drawing AXI IDs from 0 to 15, so
+       B and R of the other functions may wait behind the VF's misses. Order
+       and completion are checked against the model, and the lowest ratio is
+       printed, not checked
+   * - ``top_dma_function_limits``
+     - Function 2 is brought to each of its DMA bridge limits in turn, with
+       its translations held by the host: 64 write entries (one strict miss
+       and 63 relaxed writes that leave but keep their entries), 256 parked
+       lines (eight 32-beat misses), 16 write lookup ids (20 missing writes,
+       of which exactly 16 reach the host) and 48 read entries with 24 read
+       lookup ids (48 missing reads, of which exactly 24 reach the host).
+       Meanwhile function 1 offers 24 writes and 24 reads that hit, one every
+       four cycles on IDs of its own. Every AW, AR and W beat of it must be
+       taken within 2 cycles of being offered, because AWREADY and ARREADY
+       fall only in the limit cases, and every request must finish while
+       function 2 still waits. One more AW of function 2 is then taken and
+       must hold the AW channel, and one more read must hold the reads behind
+       it
+   * - ``top_ats_strict_behind_miss``
+     - A strict write of function 1 on VC 0 misses with its answer held.
+       Behind it come a strict write, a relaxed write, a write on VC 1 and a
+       second strict write of function 1, all hits, and 300 writes of
+       functions 2 and 3. The 300 writes must finish during the miss, the
+       relaxed and VC 1 writes must be sent and answered, and the two strict
+       writes must send nothing until the miss is answered, then land after
+       it in AW order
+   * - ``top_ats_read_miss_arid``
+     - A read of function 1 on ARID 3 misses with its answer held. Six reads
+       of functions 0, 2 and 3 on ARID 3 must cross the link before the
+       answer while their R beats wait, a read of function 1 on ARID 4 must
+       finish, and after the answer R follows ARID order
    * - ``top_ats_live_outstanding``
      - 40 waiting misses of 40 functions (26 reads with their own ARIDs and
        14 writes) with every answer held. The host must see exactly 32
