@@ -7,6 +7,7 @@ localparam int PARK_BLOCK_BEATS = 4;
 localparam int FUNC_WRITE_LOOKUPS = 16;
 localparam int FUNC_READ_ENTRIES = 48;
 localparam int FUNC_READ_LOOKUPS = 24;
+localparam int FUNC_UNSENT_TAGS = 256;
 
 // AWREADY and ARREADY fall only for the limit cases, none of which applies to a
 // function below its limits, and the port takes one AW, AR and W beat a cycle. We
@@ -349,6 +350,33 @@ task automatic test_dma_function_limits();
   release_held(held);
   drain(40000);
   tb_check(count_requested(held) == held.size(), "a read that waited for a lookup id never asked");
+  held.delete();
+
+  // Unsent tags: sixteen 4 KB reads that miss hold 16 tags each
+  for (int i = 0; i < FUNC_UNSENT_TAGS / 16; i++) begin
+    fdl_tb_txn txn;
+    held_miss(0, LIMITED, 4096, i, txn);
+    held.push_back(txn);
+    issue(txn);
+  end
+  foreach (held[i]) wait_requests(held[i], 1, 4000);
+  tb_check(count_waiting(held) == held.size(), $sformatf(
+           "%0d of %0d missing 4 KB reads were taken and wait for their translation",
+           count_waiting(held), held.size()));
+  other_stream(OTHER, other_warm, OTHER_ID, "256 unsent tags");
+
+  // One more read of the function waits at the head of the AR queue
+  extra = hit_txn(limited_warm[1], 0, 0, 128, 15);
+  issue(extra);
+  wait_cycles(20);
+  blocked = hit_txn(probe_warm[0], 0, 0, 128, OTHER_ID);
+  issue(blocked);
+  wait_cycles(300);
+  tb_check(extra.tlps_on_wire == 0 && blocked.tlps_on_wire == 0, {
+           "a read was sent while a read beyond the 256-tag limit waited ahead of it: ",
+           extra.tlps_on_wire != 0 ? extra.describe() : blocked.describe()});
+  release_held(held);
+  drain(40000);
   ats_finish(20000);
 endtask
 
