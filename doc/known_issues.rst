@@ -105,7 +105,9 @@ Failing tests
   but one more AW of function 2 at its 64 entries or 64 blocks does not hold
   the AW channel, 20 of 20 missing writes and 32 of 48 missing reads of
   function 2 send a translation request instead of 16 and 24, only 32 of the
-  48 reads are taken, and function 1's reads then wait behind them.
+  48 reads are taken, and function 1's reads then wait behind them. With
+  function 2 holding 256 unsent tags, one more of its reads does not hold
+  function 1's read behind it.
 * ``top_ats_strict_behind_miss``: while a strict write of function 1 waits
   on a miss, only 123 of 300 writes of functions 2 and 3 finish, because the
   DMA bridge RTL frees write entries in AW order and the table fills behind

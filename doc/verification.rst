@@ -545,14 +545,14 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
        and 63 relaxed writes that leave but keep their entries), 256 parked
        lines (eight 32-beat misses), 16 write lookup ids (20 missing writes,
        of which exactly 16 reach the host) and 48 read entries with 24 read
-       lookup ids (48 missing reads, of which exactly 24 reach the host).
-       Meanwhile function 1 offers 24 writes and 24 reads that hit, one every
+       lookup ids (48 missing reads, of which exactly 24 reach the host) and
+       256 unsent tags (sixteen missing 4 KB reads). Meanwhile function 1 offers 24 writes and 24 reads that hit, one every
        four cycles on IDs of its own. Every AW, AR and W beat of it must be
        taken within 2 cycles of being offered, because AWREADY and ARREADY
        fall only in the limit cases, and every request must finish while
-       function 2 still waits. One more AW of function 2 is then taken and
-       must hold the AW channel, and one more read must hold the reads behind
-       it
+       function 2 still waits. One more AW of function 2 at a write limit is
+       then taken and must hold the AW channel, and one more read at a read
+       limit must hold the reads behind it
    * - ``top_ats_strict_behind_miss``
      - A strict write of function 1 on VC 0 misses with its answer held.
        Behind it come a strict write, a relaxed write, a write on VC 1 and a
