@@ -207,6 +207,7 @@ module tb_fdl_top;
   `include "tb_fdl_top_reset_tests.svh"
   `include "tb_fdl_top_park_tests.svh"
   `include "tb_fdl_top_link_tests.svh"
+  `include "tb_fdl_top_bridge_tests.svh"
 
   // Each test runs in a process of its own, picked by name. The C++ build of
   // the testbench inlines every task into the process that calls it, so a single
@@ -300,6 +301,10 @@ module tb_fdl_top;
   `FDL_TOP_TEST(rx_too_many_starts)
   `FDL_TOP_TEST(link_down_cut_off)
   `FDL_TOP_TEST(rx_count_dense)
+  `FDL_TOP_TEST(ats_slow_vf_shared_ids)
+  `FDL_TOP_TEST(dma_function_limits)
+  `FDL_TOP_TEST(ats_strict_behind_miss)
+  `FDL_TOP_TEST(ats_read_miss_arid)
 
 `undef FDL_TOP_TEST
 
