@@ -52,10 +52,11 @@ class fdl_tb_ref;
   fdl_tb_ats_host ats;
   fdl_tb_err_model err[2];
 
-  // Headers seen on the wire, by sending side: memory requests by address and
-  // completions with an error status
+  // Headers seen on the wire, by sending side: memory requests by address,
+  // completions with an error status and the last completion of each tag
   tlp_hdr_t req_hdr[2][longint unsigned];
   tlp_hdr_t bad_cpl_hdr[2][$];
+  tlp_hdr_t last_cpl[2][int];
 
   // TC to VC as seen on the wire, learned and then held to
   int tc_vc[2][8];
@@ -823,6 +824,7 @@ class fdl_tb_ref;
     if (hdr.tlp_type == TLP_CPL || hdr.tlp_type == TLP_CPLD) begin
       cpl = info_cpl_t'(hdr.info);
       if (cpl.status != CPL_SC) bad_cpl_hdr[from_side].push_back(hdr);
+      last_cpl[from_side][int'(hdr.tag)] = hdr;
     end
     if (from_side == HOST) ats.on_host_wire(hdr);
     if (from_side == DEV) begin
