@@ -419,6 +419,30 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
      - The held read of VF 2 times out, and its completion is released 2,000
        cycles later, before any new read of the VF. It must be dropped and
        logged as unexpected
+   * - ``top_tag_reuse_timeout``
+     - Seven functions stream 256-byte reads while VF 3 (code 0) sends two
+       rounds of four reads whose data the host memory never returns. Every
+       lost read ends with SLVERR, each of its tags must go to a new read
+       within the bound of the interface specification ("Tags"), and each
+       other function's read bytes are printed against an equal window
+       before the lost reads
+   * - ``top_late_cpl_released``
+     - A read of VF 2 (code 0) times out and its completion is released 400
+       cycles later, while its tag is unused. Then a second one times out,
+       and its completion is released once a new read of the VF holds the
+       tag, with that read's data held back. Both late completions must be
+       dropped and logged as unexpected, the new read must return its own
+       data, and the error registers, the received TLP counter and the
+       malformed counter are checked against the model
+   * - ``top_ats_enable_bridge``
+     - A read and then a write of function 1 that miss, with the answer held,
+       and a request of the same function on a cached page behind each. The
+       enable bit is cleared before the answer returns, and a read and a
+       write follow. The miss must end with SLVERR and send nothing, the
+       cached request must send every piece translated, the later requests
+       must go out untranslated, and the first-error log must hold a
+       translation fault with the translation request's header. After the
+       log and status are cleared, nothing more may be logged
    * - ``top_vf_count``
      - Under traffic the VF count goes from 7 to 4 and back to 7, and VF
        enable is cleared and set again. Removed VFs answer UR and their DMA
