@@ -127,7 +127,7 @@ Failing tests
   and prints its figures. In the simulator named in ``tools/``, eight reads of
   VF 3 at code 0 whose data the host never returned ended with SLVERR 1,523 to
   1,544 cycles after they were sent, and their tags went to new reads 510 to
-  5,614 cycles after that, in steps of about 506 cycles. The seven functions
+  5,614 cycles after that, in steps of about 510 cycles. The seven functions
   streaming reads meanwhile kept at least 98.7% of the bytes of an equal window
   before.
 
