@@ -108,28 +108,19 @@ Failing tests
   becomes of an inbound read whose AR is on ``m_axi`` at a link down (its
   data and completion are discarded, as for a presented AW at a function
   reset), and the model must follow it.
-* ``top_ats_enable_bridge``: when the translation enable bit is cleared
-  while a read or a write waits for its translation, the request ends with
-  SLVERR and a translation fault is logged on the function, but the logged
-  header has the tag, generation and byte enables of the translation request
-  at 0. For function 1, tag 512 and generation 2 the first-error log held
-  0x0000_0210 and 0x0000_0001 in ``FIRST_ERR_HDR0`` and ``FIRST_ERR_HDR1``,
-  where the request on the link carried 0x3C80_0210 and 0x3E00_0001. "Translation
+* ``top_ats_enable_bridge``: when the translation enable bit is cleared while
+  a read or a write waits for its translation, the request ends with SLVERR
+  and a translation fault is logged on the function, but the logged header has
+  the tag, generation and byte enables of the translation request at 0. For
+  function 1, tag 512 and generation 2 the first-error log held 0x0000_0210
+  and 0x0000_0001 in ``FIRST_ERR_HDR0`` and ``FIRST_ERR_HDR1``, where the
+  request on the link carried 0x3C80_0210 and 0x3E00_0001. "Translation
   enable" in the interface specification asks for the translation request's
   header. The rest of the rule held in the simulator named in ``tools/``: the
   waiting request sent nothing, the cached request behind it sent all its
-  pieces translated (five read requests, three memory writes), the requests accepted after
-  the clear went out untranslated, and nothing more was logged after the log
-  was cleared.
-* ``top_tag_reuse_timeout`` has no bound to check against, because the "Tags"
-  section of the interface specification does not yet say how soon a tag whose
-  read timed out is given to a new read. The test fails on that missing bound
-  and prints its figures. In the simulator named in ``tools/``, eight reads of
-  VF 3 at code 0 whose data the host never returned ended with SLVERR 1,523 to
-  1,544 cycles after they were sent, and their tags went to new reads 510 to
-  5,614 cycles after that, in steps of about 510 cycles. The seven functions
-  streaming reads meanwhile kept at least 98.7% of the bytes of an equal window
-  before.
+  pieces translated (five read requests, three memory writes), the requests
+  accepted after the clear went out untranslated, and nothing more was logged
+  after the log was cleared.
 
 Missed targets
 --------------

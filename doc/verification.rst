@@ -420,12 +420,18 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
        cycles later, before any new read of the VF. It must be dropped and
        logged as unexpected
    * - ``top_tag_reuse_timeout``
-     - Seven functions stream 256-byte reads while VF 3 (code 0) sends two
-       rounds of four reads whose data the host memory never returns. Every
-       lost read ends with SLVERR, each of its tags must go to a new read
-       within the bound of the interface specification ("Tags"), and each
-       other function's read bytes are printed against an equal window
-       before the lost reads
+     - VF 3 (code 0) sends reads whose data the host memory never returns,
+       and every one must end with SLVERR no earlier than its timeout after
+       it was accepted. While seven functions stream 256-byte reads, their
+       bytes are printed against an equal window before the lost reads. Then
+       they stream one-beat reads, and from just before each round of four
+       lost reads can time out, a read is offered in every cycle (the host PF
+       BAR is 4 MB, so that pages do not run out). Because the tracker offers
+       every free tag at least once in every 1,024 cycles to reads that take
+       tags in acceptance order, each lost tag must go to a read accepted at
+       most 1,024 reads after its last SLVERR beat. The test fails if some
+       cycle of that span had no accepted read, because the bound then does
+       not apply
    * - ``top_late_cpl_released``
      - A read of VF 2 (code 0) times out and its completion is released 400
        cycles later, while its tag is unused. Then a second one times out,

@@ -3,23 +3,76 @@
 localparam logic [15:0] REG_STAT_TLP_RX = REG_STAT + 16'(4 * STAT_TLP_RX);
 localparam logic [15:0] REG_STAT_MALFORMED = REG_STAT + 16'(4 * STAT_MALFORMED);
 
-// 256-byte reads of every device function but skip, all toward the host PF. The
-// lost reads of a test use ARID 15, so these never wait behind them on R.
-task automatic stream_reads(int skip);
+// One-beat reads of every device function but skip, toward whichever host function
+// has a free page. The lost reads of a test use ARID 15, so these never wait behind
+// them on R. A read's old request header is forgotten, so its own shows when it is sent.
+task automatic stream_reads(int skip, int size);
   fdl_tb_txn txn;
   for (int i = 0; !gen_stop[DEV]; i++) begin
     int func;
     func = i % active_funcs;
     if (func == skip) continue;
-    txn = make_txn(DEV, 0, func, 0, 0, 0, 256, 256);
+    txn = null;
+    for (int target = 0; target < active_funcs && txn == null; target++)
+    txn = make_txn(DEV, 0, func, 0, 0, (i + target) % active_funcs, size, size);
     if (txn == null) begin
       @(posedge clk);
       continue;
     end
     txn.axi_id = AXI_ID_W'(i % 15);
+    ref_model.req_hdr[DEV].delete(txn.addr);
     issue(txn);
   end
 endtask
+
+// Cycles in which the device's s_axi accepted no AR
+longint ar_idle[$];
+bit ar_watching = 0;
+
+int ar_refused = 0;
+
+task automatic watch_ar();
+  while (ar_watching) begin
+    @(posedge clk);
+    if (!(s_axi_dev.arvalid === 1'b1 && s_axi_dev.arready === 1'b1))
+      ar_idle.push_back(longint'(cycle));
+    if (s_axi_dev.arvalid === 1'b1 && s_axi_dev.arready !== 1'b1) ar_refused++;
+  end
+endtask
+
+function automatic int idle_between(longint from, longint to);
+  int count;
+  count = 0;
+  foreach (ar_idle[i]) if (ar_idle[i] > from && ar_idle[i] <= to) count++;
+  return count;
+endfunction
+
+// Device reads accepted in (from, to]
+function automatic int reads_accepted(longint from, longint to);
+  int count;
+  count = 0;
+  foreach (ref_model.all_txns[i]) begin
+    fdl_tb_txn txn;
+    txn = ref_model.all_txns[i];
+    if (txn.side == DEV && !txn.is_write && txn.addr_done && txn.t_addr > from && txn.t_addr <= to)
+      count++;
+  end
+  return count;
+endfunction
+
+// The outstanding device read whose request just went out with tag
+function automatic fdl_tb_txn read_with_tag(int tag, fdl_tb_txn skip);
+  for (int i = ref_model.all_txns.size() - 1; i >= 0; i--) begin
+    fdl_tb_txn txn;
+    txn = ref_model.all_txns[i];
+    if (txn == skip || txn.side != DEV || txn.is_write || txn.resp_done) continue;
+    if (ref_model.req_hdr[DEV].exists(
+            txn.addr
+        ) && int'(ref_model.req_hdr[DEV][txn.addr].tag) == tag)
+      return txn;
+  end
+  return null;
+endfunction
 
 // A read of func whose data the host memory holds until the test releases its page.
 // The read's old request header is forgotten, so its own shows when it is sent.
@@ -43,86 +96,80 @@ function automatic bit read_sent(fdl_tb_txn txn);
   return ref_model.req_hdr[DEV].exists(txn.addr);
 endfunction
 
-// A completion timeout at code 0 on every read of VF 3 while the other functions
-// stream reads. Each tag of a lost read must be given to a new read within the bound
-// of the specification, and the others' bytes are measured against an equal window
-// without the lost completions.
+// Bring-up with a 4 MB host PF BAR, so that the host has pages for some 500 open reads
+task automatic bring_up_wide_host(int funcs);
+  localparam int PF_LOG2 = 22;
+  active_funcs = funcs;
+  reset_all();
+  wait_link_up(5000);
+  apb_write(HOST, REG_BAR_SIZE, 32'h0000_1000 | 32'(PF_LOG2));
+  ref_model.cfg[HOST].pf_bar_log2 = PF_LOG2;
+  configure(DEV, funcs);
+  configure(HOST, funcs);
+endtask
+
+// Lost reads of func whose pages are taken before a stream holds them all
+function automatic void build_lost(int func, int count, ref fdl_tb_txn built[$]);
+  for (int k = 0; k < count; k++) begin
+    built.push_back(held_read(func, AXI_ID_W'(15), 1));
+    if (built[$] == null) fail_now("no free host page for a lost read");
+    built[$].budget = 1;
+  end
+endfunction
+
+// Reads of VF 3 lose their completions at code 0 while the other functions stream
+// reads. First, the others' bytes are measured against an equal window without the
+// lost completions. Then the reuse bound of the "Tags" section is checked. A timed-out
+// tag is free once its SLVERR beats are taken, and the tracker offers every free tag
+// at least once in every 1,024 cycles to reads that take tags in acceptance order, one
+// a cycle. So while a read is accepted in every cycle, at most 1,024 reads are accepted
+// after the last SLVERR beat, up to and including the one that takes the tag. The
+// block takes fewer than one one-beat read a cycle for long, so the outstanding limit
+// is raised from just before a round of lost reads can time out until their tags are
+// taken again, and the test fails when a read was not accepted in some cycle of that.
 task automatic test_tag_reuse_timeout();
   localparam int VF = 3;
   localparam int ROUNDS = 2;
   localparam int READS_PER_ROUND = 4;
   localparam int WINDOW = 4000;
   localparam int TIMEOUT = 1024;
-  localparam int ROUND_GAP = 2 * TIMEOUT;
-  // The interface specification gives no reuse bound yet, so the check cannot run and
-  // fails. Figures are printed all the same.
-  localparam int REUSE_BOUND = -1;
-  localparam int WATCH = 20000;
+  localparam int OFFER_PERIOD = 1024;
+  localparam int LOW_OUTSTANDING = 48;
+  localparam int BURST_OUTSTANDING = 500;
+  fdl_tb_txn built[$];
   fdl_tb_txn lost[$];
+  fdl_tb_txn reuse[$];
   int tag[$];
   int uses[$];
-  longint sent_at[$];
   longint reused_at[$];
   longint base_from;
   longint lost_from;
   longint deadline;
-  longint worst;
+  int worst;
   real lowest;
   int lowest_func;
-  int round;
   bit pending;
 
-  bring_up(8);
+  bring_up_wide_host(8);
   cfg_write(DEV, VF, fdl_tb_cfg_model::REG_DEVCTL, 32'h0);
   cfg_wait(10000);
+  set_backpressure(0, 1);
   max_outstanding[DEV] = 64;
+  build_lost(VF, READS_PER_ROUND, built);
   fork
-    stream_reads(VF);
+    stream_reads(VF, 256);
   join_none
 
-  // Window without lost completions
-  wait_cycles(2000);
+  // Window without lost completions, then one with them
+  wait_cycles(1000);
   base_from = longint'(cycle);
   wait_cycles(WINDOW);
-
-  // Two rounds of lost reads, the second once the first has timed out. Each lost
-  // read's tag, its timeout answer and the first new read with that tag are watched
-  // from the cycle it is issued.
   lost_from = longint'(cycle);
-  deadline = lost_from + longint'(WATCH);
-  round = 0;
-  do begin
-    if (round < ROUNDS && longint'(cycle) >= lost_from + longint'(round * ROUND_GAP)) begin
-      for (int k = 0; k < READS_PER_ROUND; k++) begin
-        fdl_tb_txn txn;
-        txn = held_read(VF, AXI_ID_W'(15), 1);
-        if (txn == null) fail_now("no free host page for a lost read");
-        txn.budget = 1;
-        issue(txn);
-        lost.push_back(txn);
-        tag.push_back(-1);
-        uses.push_back(0);
-        sent_at.push_back(-1);
-        reused_at.push_back(-1);
-      end
-      round++;
-    end
-    @(posedge clk);
-    pending = round < ROUNDS;
-    foreach (lost[i]) begin
-      if (tag[i] < 0 && read_sent(lost[i])) begin
-        tag[i] = int'(ref_model.req_hdr[DEV][lost[i].addr].tag);
-        uses[i] = link_mon[DEV].tag_uses[tag[i]];
-        sent_at[i] = longint'(cycle);
-      end
-      if (tag[i] >= 0 && lost[i].resp_done && reused_at[i] < 0 &&
-          link_mon[DEV].tag_uses[tag[i]] > uses[i])
-        reused_at[i] = longint'(cycle);
-      if (reused_at[i] < 0) pending = 1;
-    end
-  end while (pending && longint'(cycle) < deadline);
-
-  // The others' bytes, window against window
+  while (built.size() > 0) begin
+    lost.push_back(built.pop_front());
+    issue(lost[$]);
+  end
+  wait_cycles(WINDOW);
   lowest = 2.0;
   lowest_func = -1;
   for (int f = 0; f < active_funcs; f++) begin
@@ -144,34 +191,117 @@ task automatic test_tag_reuse_timeout();
   end
   $display("MEASURED tag_reuse_timeout: lowest other function %0d at %0.1f%% of its bytes",
            lowest_func, 100.0 * lowest);
+  foreach (lost[i]) begin
+    tb_check(lost[i].resp_done && lost[i].slverr_beats == lost[i].beats, {
+             "lost read did not fail on every beat: ", lost[i].describe()});
+  end
+  gen_stop[DEV] = 1;
+  foreach (lost[i]) u_host_mem.release_reads(lost[i].addr);
+  drain(40000);
+  lost.delete();
 
-  // The tags against the bound
+  // One-beat reads at a low outstanding limit, raised around each round of lost reads
+  gen_stop[DEV] = 0;
+  max_outstanding[DEV] = LOW_OUTSTANDING;
+  build_lost(VF, ROUNDS * READS_PER_ROUND, built);
+  fork
+    stream_reads(VF, 64);
+  join_none
+  wait_cycles(1000);
+  ar_watching = 1;
+  fork
+    watch_ar();
+  join_none
+  for (int round = 0; round < ROUNDS; round++) begin
+    int first;
+    first = lost.size();
+    for (int k = 0; k < READS_PER_ROUND; k++) begin
+      lost.push_back(built.pop_front());
+      reuse.push_back(null);
+      tag.push_back(-1);
+      uses.push_back(0);
+      reused_at.push_back(-1);
+      issue(lost[$]);
+    end
+    while (!lost[$].addr_done) @(posedge clk);
+    deadline = lost[first].t_addr + longint'(4 * TIMEOUT + OFFER_PERIOD);
+    do begin
+      @(posedge clk);
+      if (longint'(cycle) >= lost[first].t_addr + longint'(TIMEOUT - 64))
+        max_outstanding[DEV] = BURST_OUTSTANDING;
+      pending = 0;
+      for (int i = first; i < lost.size(); i++) begin
+        if (tag[i] < 0 && read_sent(lost[i])) begin
+          tag[i]  = int'(ref_model.req_hdr[DEV][lost[i].addr].tag);
+          uses[i] = link_mon[DEV].tag_uses[tag[i]];
+        end
+        if (tag[i] >= 0 && reused_at[i] < 0 && link_mon[DEV].tag_uses[tag[i]] > uses[i]) begin
+          reused_at[i] = longint'(cycle);
+          reuse[i] = read_with_tag(tag[i], lost[i]);
+        end
+        if (reused_at[i] < 0) pending = 1;
+      end
+    end while (pending && longint'(cycle) < deadline);
+    max_outstanding[DEV] = LOW_OUTSTANDING;
+    while (mgr_inflight(DEV) > LOW_OUTSTANDING) @(posedge clk);
+    wait_cycles(500);
+  end
+  ar_watching = 0;
+
+  // Timeout and reuse of every lost tag
   worst = 0;
   foreach (lost[i]) begin
+    int accepted;
+    int idle;
     tb_check(tag[i] >= 0, {"lost read never sent: ", lost[i].describe()});
     tb_check(lost[i].resp_done && lost[i].slverr_beats == lost[i].beats, {
              "lost read did not fail on every beat: ", lost[i].describe()});
     if (tag[i] < 0 || !lost[i].resp_done) continue;
+    tb_check(lost[i].t_resp - lost[i].t_addr >= longint'(TIMEOUT), $sformatf(
+             "tag %0d timed out %0d cycles after its read was accepted, before the timeout of %0d",
+             tag[i],
+             lost[i].t_resp - lost[i].t_addr,
+             TIMEOUT
+             ));
     if (reused_at[i] < 0) begin
-      $display("tag %0d: sent at %0d, timed out at %0d, not reused by %0d", tag[i], sent_at[i],
-               lost[i].t_resp, cycle);
-      tb_error($sformatf("tag %0d not given to a new read within %0d cycles", tag[i], WATCH));
+      tb_error($sformatf(
+               "tag %0d, free from cycle %0d, was not given to a new read by %0d",
+               tag[i],
+               lost[i].t_resp,
+               cycle
+               ));
       continue;
     end
-    $display("tag %0d: sent at %0d, timed out at %0d, reused at %0d (%0d and %0d cycles later)",
-             tag[i], sent_at[i], lost[i].t_resp, reused_at[i], reused_at[i] - sent_at[i],
-             reused_at[i] - lost[i].t_resp);
-    if (reused_at[i] - lost[i].t_resp > worst) worst = reused_at[i] - lost[i].t_resp;
-    if (REUSE_BOUND >= 0)
-      tb_check(reused_at[i] - lost[i].t_resp <= longint'(REUSE_BOUND), $sformatf(
-               "tag %0d reused %0d cycles after its timeout, bound %0d",
-               tag[i],
-               reused_at[i] - lost[i].t_resp,
-               REUSE_BOUND
-               ));
+    tb_check(reused_at[i] - lost[i].t_addr >= longint'(TIMEOUT), $sformatf(
+             "tag %0d given to a new read %0d cycles after the lost read was accepted",
+             tag[i],
+             reused_at[i] - lost[i].t_addr
+             ));
+    if (reuse[i] == null) begin
+      tb_error($sformatf("no outstanding read found for the new request with tag %0d", tag[i]));
+      continue;
+    end
+    accepted = reads_accepted(lost[i].t_resp, reuse[i].t_addr);
+    idle = idle_between(lost[i].t_resp, reuse[i].t_addr);
+    $display("tag %0d: accepted %0d, timed out %0d, taken by a read accepted %0d, %0d reads later",
+             tag[i], lost[i].t_addr, lost[i].t_resp, reuse[i].t_addr, accepted);
+    if (accepted > worst) worst = accepted;
+    tb_check(idle == 0, $sformatf(
+             "%0d cycles without an accepted read while tag %0d was free, so no bound applies",
+             idle,
+             tag[i]
+             ));
+    tb_check(accepted <= OFFER_PERIOD, $sformatf(
+             "tag %0d was taken by the %0dth read accepted after it was free, bound %0d",
+             tag[i],
+             accepted,
+             OFFER_PERIOD
+             ));
   end
-  $display("MEASURED tag_reuse_timeout: latest reuse %0d cycles after the timeout", worst);
-  tb_check(REUSE_BOUND >= 0, "the interface specification states no bound for tag reuse yet");
+  $display("%0d cycles without an accepted read, %0d of them with ARREADY low", ar_idle.size(),
+           ar_refused);
+  $display("MEASURED tag_reuse_timeout: a free tag taken within %0d accepted reads (bound %0d)",
+           worst, OFFER_PERIOD);
 
   // The held completions come back late and are dropped
   gen_stop[DEV] = 1;
