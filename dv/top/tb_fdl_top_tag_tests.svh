@@ -109,13 +109,13 @@ task automatic bring_up_wide_host(int funcs);
 endtask
 
 // Lost reads of func whose pages are taken before a stream holds them all
-function automatic void build_lost(int func, int count, ref fdl_tb_txn built[$]);
+task automatic build_lost(int func, int count, ref fdl_tb_txn built[$]);
   for (int k = 0; k < count; k++) begin
     built.push_back(held_read(func, AXI_ID_W'(15), 1));
     if (built[$] == null) fail_now("no free host page for a lost read");
     built[$].budget = 1;
   end
-endfunction
+endtask
 
 // Reads of VF 3 lose their completions at code 0 while the other functions stream
 // reads. First, the others' bytes are measured against an equal window without the
