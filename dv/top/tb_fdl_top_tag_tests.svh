@@ -13,8 +13,9 @@ task automatic stream_reads(int skip, int size);
     func = i % active_funcs;
     if (func == skip) continue;
     txn = null;
-    for (int target = 0; target < active_funcs && txn == null; target++)
-    txn = make_txn(DEV, 0, func, 0, 0, (i + target) % active_funcs, size, size);
+    for (int target = 0; target < active_funcs && txn == null; target++) begin
+      txn = make_txn(DEV, 0, func, 0, 0, (i + target) % active_funcs, size, size);
+    end
     if (txn == null) begin
       @(posedge clk);
       continue;
@@ -25,11 +26,10 @@ task automatic stream_reads(int skip, int size);
   end
 endtask
 
-// Cycles in which the device's s_axi accepted no AR
+// Cycles in which the device's s_axi accepted no AR, and how many had ARREADY low
 longint ar_idle[$];
-bit ar_watching = 0;
-
 int ar_refused = 0;
+bit ar_watching = 0;
 
 task automatic watch_ar();
   while (ar_watching) begin
