@@ -447,6 +447,36 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
      - The held read of VF 2 times out, and its completion is released 2,000
        cycles later, before any new read of the VF. It must be dropped and
        logged as unexpected
+   * - ``top_tag_reuse_timeout``
+     - VF 3 (code 0) sends reads whose data the host memory never returns,
+       and every one must end with SLVERR no earlier than its timeout after
+       it was accepted. While seven functions stream 256-byte reads, their
+       bytes are printed against an equal window before the lost reads. Then
+       they stream one-beat reads, and from just before each round of four
+       lost reads can time out, a read is offered in every cycle (the host PF
+       BAR is 4 MB, so that pages do not run out). Because the tracker offers
+       every free tag at least once in every 1,024 cycles to reads that take
+       tags in acceptance order, each lost tag must go to a read accepted at
+       most 1,024 reads after its last SLVERR beat. The test fails if some
+       cycle of that span had no accepted read, because the bound then does
+       not apply
+   * - ``top_late_cpl_released``
+     - A read of VF 2 (code 0) times out and its completion is released 400
+       cycles later, while its tag is unused. Then a second one times out,
+       and its completion is released once a new read of the VF holds the
+       tag, with that read's data held back. Both late completions must be
+       dropped and logged as unexpected, the new read must return its own
+       data, and the error registers, the received TLP counter and the
+       malformed counter are checked against the model
+   * - ``top_ats_enable_bridge``
+     - A read and then a write of function 1 that miss, with the answer held,
+       and a request of the same function on a cached page behind each. The
+       enable bit is cleared before the answer returns, and a read and a
+       write follow. The miss must end with SLVERR and send nothing, the
+       cached request must send every piece translated, the later requests
+       must go out untranslated, and the first-error log must hold a
+       translation fault with the translation request's header. After the
+       log and status are cleared, nothing more may be logged
    * - ``top_vf_count``
      - Under traffic the VF count goes from 7 to 4 and back to 7, and VF
        enable is cleared and set again. Removed VFs answer UR and their DMA

@@ -208,6 +208,7 @@ module tb_fdl_top;
   `include "tb_fdl_top_park_tests.svh"
   `include "tb_fdl_top_link_tests.svh"
   `include "tb_fdl_top_bridge_tests.svh"
+  `include "tb_fdl_top_tag_tests.svh"
 
   // Each test runs in a process of its own, picked by name. The C++ build of
   // the testbench inlines every task into the process that calls it, so a single
@@ -305,6 +306,9 @@ module tb_fdl_top;
   `FDL_TOP_TEST(dma_function_limits)
   `FDL_TOP_TEST(ats_strict_behind_miss)
   `FDL_TOP_TEST(ats_read_miss_arid)
+  `FDL_TOP_TEST(tag_reuse_timeout)
+  `FDL_TOP_TEST(late_cpl_released)
+  `FDL_TOP_TEST(ats_enable_bridge)
 
 `undef FDL_TOP_TEST
 
