@@ -3,7 +3,8 @@
 // A cycle behind the start window, a copy of its two flits of data is kept
 // here, and each plan cuts a header and an address-aligned line out of it.
 // Request beats leave in lane pairs through a small queue, and completions
-// leave from registers.
+// leave from registers. After a link down the queue and the registers hand
+// nothing on, and their beats are shown to the unpacker as cut instead.
 
 `include "fdl_assert.svh"
 
@@ -13,7 +14,11 @@ module fdl_tlp_extract
 (
     input logic clk_i,
     input logic rst_ni,
-    input logic link_down_i,
+
+    // Cut-off drain, a pair pop allowed in it, and the beats it discards
+    input  logic                    cut_i,
+    input  logic                    cut_pop_i,
+    output logic [UNPACK_PORTS-1:0] cut_beat_o,
 
     // Window moves, the data of the list taken, and the plans
     input logic                         shift_i,
@@ -82,9 +87,9 @@ module fdl_tlp_extract
       load_cur_q <= 1'b0;
       load_nxt_q <= 1'b0;
     end else begin
-      shift_q    <= shift && !link_down_i;
-      load_cur_q <= load_cur && !link_down_i;
-      load_nxt_q <= load_nxt && !link_down_i;
+      shift_q    <= shift;
+      load_cur_q <= load_cur;
+      load_nxt_q <= load_nxt;
     end
   end
 
@@ -167,7 +172,7 @@ module fdl_tlp_extract
     end
   end
 
-  assign pair_push = (pair_in.l0_valid || pair_in.l1_valid) && !link_down_i;
+  assign pair_push = pair_in.l0_valid || pair_in.l1_valid;
 
   // One queue per lane, pushed and popped together, keeps each queue's
   // storage under the flop array limit
@@ -180,7 +185,7 @@ module fdl_tlp_extract
   ) u_lane0_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (link_down_i),
+      .flush_i    (1'b0),
       .in_valid_i (pair_push),
       .in_ready_o (pair_ready),
       .in_data_i  ({pair_in.l0_valid, pair_in.l0}),
@@ -196,7 +201,7 @@ module fdl_tlp_extract
   ) u_lane1_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (link_down_i),
+      .flush_i    (1'b0),
       .in_valid_i (pair_push),
       .in_ready_o (unused_l1_ready),
       .in_data_i  ({pair_in.l1_valid, pair_in.l1}),
@@ -206,23 +211,30 @@ module fdl_tlp_extract
       .count_o    (unused_l1_count)
   );
 
-  // Nothing is offered while the link is down, because the queue is being
-  // flushed and a TLP taken then would reach the receive buffer after its
-  // session had ended
-  assign req0_valid_o = pair_valid && pair_out.l0_valid && !l0_done_q && !link_down_i;
-  assign req1_valid_o = pair_valid && pair_out.l1_valid && !l1_done_q && !link_down_i;
+  // Nothing is offered from the first cycle of a link down, because a TLP
+  // taken then would reach the receive buffer after its session had ended.
+  // The drain discards the lanes not yet taken, a pair at a time.
+  logic cut_pop, cut_l0, cut_l1;
+
+  assign req0_valid_o = pair_valid && pair_out.l0_valid && !l0_done_q && !cut_i;
+  assign req1_valid_o = pair_valid && pair_out.l1_valid && !l1_done_q && !cut_i;
   assign req0_o = pair_out.l0;
   assign req1_o = pair_out.l1;
   assign req0_take = req0_valid_o && req0_ready_i;
   assign req1_take = req1_valid_o && req1_ready_i;
-  assign pair_pop = pair_valid && (!pair_out.l0_valid || l0_done_q || req0_take) &&
-      (!pair_out.l1_valid || l1_done_q || req1_take);
+
+  assign cut_pop = cut_i && cut_pop_i && pair_valid;
+  assign cut_l0 = cut_pop && pair_out.l0_valid && !l0_done_q;
+  assign cut_l1 = cut_pop && pair_out.l1_valid && !l1_done_q;
+
+  assign pair_pop = cut_pop || (pair_valid && (!pair_out.l0_valid || l0_done_q || req0_take) &&
+                                (!pair_out.l1_valid || l1_done_q || req1_take));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       l0_done_q <= 1'b0;
       l1_done_q <= 1'b0;
-    end else if (pair_pop || link_down_i) begin
+    end else if (pair_pop) begin
       l0_done_q <= 1'b0;
       l1_done_q <= 1'b0;
     end else begin
@@ -255,7 +267,7 @@ module fdl_tlp_extract
   end
 
   // Completion registers
-  logic cpl_valid_q, ats_valid_q, msg_valid_q, bare_valid_q;
+  logic cpl_valid_q, ats_valid_q, msg_valid_q, bare_valid_q, slot_cut_q;
   rx_cpl_beat_t cpl_q;
   tlp_hdr_t bare_q;
   logic [NumEngines-1:0] slot_is_bare;
@@ -282,11 +294,13 @@ module fdl_tlp_extract
       bare_valid_q <= 1'b0;
       ats_valid_q  <= 1'b0;
       msg_valid_q  <= 1'b0;
+      slot_cut_q   <= 1'b0;
     end else begin
-      cpl_valid_q  <= (|slot_is_cpl) && !link_down_i;
-      bare_valid_q <= (|slot_is_bare) && !link_down_i;
-      ats_valid_q  <= (|slot_is_ats) && !link_down_i;
-      msg_valid_q  <= (|slot_is_msg) && !link_down_i;
+      cpl_valid_q  <= |slot_is_cpl;
+      bare_valid_q <= |slot_is_bare;
+      ats_valid_q  <= |slot_is_ats;
+      msg_valid_q  <= |slot_is_msg;
+      slot_cut_q   <= cut_i;
     end
   end
 
@@ -306,22 +320,34 @@ module fdl_tlp_extract
     end
   end
 
-  assign cpl_valid_o = cpl_valid_q;
+  // A beat registered in a link down is kept with a cut mark, and it goes to
+  // the unpacker's cut-off log instead of its port
+  assign cpl_valid_o = cpl_valid_q && !slot_cut_q;
   assign cpl_o = cpl_q;
-  assign cpl_bare_valid_o = bare_valid_q;
+  assign cpl_bare_valid_o = bare_valid_q && !slot_cut_q;
   assign cpl_bare_o = bare_q;
-  assign ats_cpl_valid_o = ats_valid_q;
+  assign ats_cpl_valid_o = ats_valid_q && !slot_cut_q;
   assign ats_cpl_o = ats_q;
-  assign msg_cpl_valid_o = msg_valid_q;
+  assign msg_cpl_valid_o = msg_valid_q && !slot_cut_q;
   assign msg_cpl_o = msg_q;
+
+  // Discarded beats in the unpacker's port order
+  assign cut_beat_o = {
+    bare_valid_q && slot_cut_q,
+    msg_valid_q && slot_cut_q,
+    ats_valid_q && slot_cut_q,
+    cpl_valid_q && slot_cut_q,
+    cut_l1,
+    cut_l0
+  };
 
   // ---------------------------------------------------------------------
   // Checks
 
   `FDL_ASSERT(Req0HeldWhileStalled,
-              req0_valid_o && !req0_ready_i |=> link_down_i || (req0_valid_o && $stable(req0_o)))
+              req0_valid_o && !req0_ready_i |=> cut_i || (req0_valid_o && $stable(req0_o)))
   `FDL_ASSERT(Req1HeldWhileStalled,
-              req1_valid_o && !req1_ready_i |=> link_down_i || (req1_valid_o && $stable(req1_o)))
+              req1_valid_o && !req1_ready_i |=> cut_i || (req1_valid_o && $stable(req1_o)))
   `FDL_ASSERT(Req1NotBeforeReq0, req1_take && req0_valid_o && req0_o.sop |-> req0_take)
   `FDL_ASSERT(PairQueueNeverOverflows, pair_push |-> pair_ready)
   `FDL_ASSERT(LaneQueuesInStep, unused_l1_valid == pair_valid && unused_l1_count == pair_count)

@@ -14,7 +14,7 @@ module fdl_tlp_flit_decode
 (
     input  logic           clk_i,
     input  logic           rst_ni,
-    input  logic           link_down_i,
+    input  logic           hold_i,
     input  logic           flit_valid_i,
     input  flit_body_t     flit_i,
     output logic           flit_ready_o,
@@ -22,7 +22,8 @@ module fdl_tlp_flit_decode
     output flit_meta_t     meta_o,
     output straddle_meta_t prev_meta_o,
     output flit_dws_t      dws_o,
-    input  logic           take_i
+    input  logic           take_i,
+    output logic           busy_o
 );
 
   localparam int unsigned FlitBodyW = $bits(flit_body_t);
@@ -32,7 +33,8 @@ module fdl_tlp_flit_decode
   flit_body_t in_flit;
   flit_dws_t in_dws;
 
-  // No flit is taken while in reset, nor in the cycle it ends
+  // No flit is taken while in reset, nor in the cycle it ends, nor while the
+  // unpacker drains a link down
   logic running_q, in_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -43,7 +45,7 @@ module fdl_tlp_flit_decode
     end
   end
 
-  assign flit_ready_o = in_ready && running_q;
+  assign flit_ready_o = in_ready && running_q && !hold_i;
 
   fdl_fifo #(
       .WIDTH(FlitBodyW),
@@ -51,8 +53,8 @@ module fdl_tlp_flit_decode
   ) u_in_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (link_down_i),
-      .in_valid_i (flit_valid_i && running_q),
+      .flush_i    (1'b0),
+      .in_valid_i (flit_valid_i && flit_ready_o),
       .in_ready_o (in_ready),
       .in_data_i  (flit_i),
       .out_valid_o(in_valid),
@@ -135,8 +137,6 @@ module fdl_tlp_flit_decode
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dec_valid_q <= 1'b0;
-    end else if (link_down_i) begin
-      dec_valid_q <= 1'b0;
     end else if (!dec_valid_q || take_i) begin
       dec_valid_q <= in_valid;
     end
@@ -155,6 +155,7 @@ module fdl_tlp_flit_decode
   assign meta_o = dec_meta_q;
   assign prev_meta_o = dec_prev_meta_q;
   assign dws_o = dec_dws_q;
+  assign busy_o = in_valid || dec_valid_q;
 
   `FDL_ASSERT(TakeOnlyValid, take_i |-> dec_valid_q)
   `FDL_ASSERT_KNOWN(InCountKnown, in_count)

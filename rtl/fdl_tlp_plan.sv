@@ -5,6 +5,8 @@
 // TLP plans its next line once the window has its DWs, and a free engine
 // takes the next start, so two TLPs can start in one cycle. The plans go to
 // the extract stage, which runs a cycle behind on its own copy of the data.
+// After a link down the window keeps draining, but every start becomes a cut
+// drop, one a cycle, so that each TLP taken from the hold buffer is logged.
 
 `include "fdl_assert.svh"
 
@@ -24,6 +26,13 @@ module fdl_tlp_plan
     // Request pair queue fill, and the posted TLPs it has handed over
     input logic [PAIR_COUNT_W-1:0]               pair_count_i,
     input logic [     NUM_VCS-1:0][TICKET_W-1:0] forwarded_i,
+
+    // Cut-off drain after a link down, and holds from the unpacker
+    input  logic cut_i,
+    input  logic cut_hold_i,
+    input  logic upstream_empty_i,
+    input  logic load_hold_i,
+    output logic idle_o,
 
     // Window moves and the plans of the cycle, registered
     output logic                         shift_o,
@@ -46,6 +55,7 @@ module fdl_tlp_plan
   // A TLP start offered to the engines, resolved against the window
   typedef struct packed {
     logic               avail;
+    logic               partial;
     logic               from_nxt;
     logic               data_ok;
     logic               drop;
@@ -165,11 +175,14 @@ module fdl_tlp_plan
         exists = cur_valid_q && nxt_valid_q && nxt_more_q[nxt_index];
       end
 
+      // A straddling header that no later flit will complete is cut as it is
+      offer[c].partial = start.straddle && !from_nxt && !nxt_valid_q && upstream_empty_i;
+
       offer[c].meta = start.meta;
-      offer[c].avail = exists && !start.straddle;
+      offer[c].avail = exists && (!start.straddle || (cut_i && offer[c].partial));
       offer[c].from_nxt = from_nxt;
       offer[c].data_ok = (start.need < 7'(FlitDw)) || (!from_nxt && nxt_valid_q);
-      offer[c].drop = (start.meta.dest == DEST_DROP);
+      offer[c].drop = (start.meta.dest == DEST_DROP) || cut_i;
       offer[c].port = lane_of(start.meta.dest);
       offer[c].is_req = (offer[c].port == LANE_REQ0);
       offer[c].hdr_pos = from_nxt ? HdrPosW'(start.hdr_pos) + HdrPosW'(FlitDw) :
@@ -219,7 +232,7 @@ module fdl_tlp_plan
         held[engine_q[e].lane] = 1'b1;
       end
       engine_go[e] = engine_q[e].open && cur_valid_q && (engine_q[e].need < avail_end) &&
-          (!is_req(engine_q[e].lane) || req_room);
+          (!is_req(engine_q[e].lane) || req_room) && !cut_i;
     end
     any_free = !engine_q[0].open || !engine_q[1].open;
     both_free = !engine_q[0].open && !engine_q[1].open;
@@ -234,7 +247,7 @@ module fdl_tlp_plan
     for (int c = 0; c < 2; c++) begin
       offer_lane[c] = LANE_NONE;
       if (offer[c].drop) begin
-        offer_ok[c] = offer[c].avail && (c == 0 || !offer[0].drop);
+        offer_ok[c] = offer[c].avail && (c == 0 || !offer[0].drop) && !(cut_i && cut_hold_i);
       end else if (offer[c].is_req) begin
         if (!held[LANE_REQ0] && (c == 0 || offer_lane[0] != LANE_REQ0)) begin
           offer_lane[c] = LANE_REQ0;
@@ -290,6 +303,8 @@ module fdl_tlp_plan
             plan_d[e].lane = offer_lane[c];
             plan_d[e].sop = !offer[c].drop;
             plan_d[e].drop = offer[c].drop;
+            plan_d[e].cut = cut_i;
+            plan_d[e].partial = cut_i && offer[c].partial;
             plan_d[e].eop = (offer[c].meta.beats == BEATS_W'(1));
             plan_d[e].data_valid = offer[c].meta.has_data && !offer[c].drop;
             plan_d[e].hdr_pos = offer[c].hdr_pos;
@@ -357,8 +372,8 @@ module fdl_tlp_plan
   // Window fill
   assign cur_valid_shifted = shift ? nxt_valid_q : cur_valid_q;
   assign nxt_valid_shifted = shift ? 1'b0 : nxt_valid_q;
-  assign load_cur = list_valid && !cur_valid_shifted;
-  assign load_nxt = list_valid && cur_valid_shifted && !nxt_valid_shifted;
+  assign load_cur = list_valid && !cur_valid_shifted && !load_hold_i;
+  assign load_nxt = list_valid && cur_valid_shifted && !nxt_valid_shifted && !load_hold_i;
   assign list_pop = load_cur || load_nxt;
 
   always_comb begin
@@ -395,28 +410,25 @@ module fdl_tlp_plan
       engine_q       <= '0;
       posted_count_q <= '0;
       plan_q         <= '0;
-    end else if (link_down_i) begin
-      // Posted TLPs planned but never taken are flushed, so tickets restart
-      // from the count that actually reached the receive buffer
-      cur_valid_q    <= 1'b0;
-      nxt_valid_q    <= 1'b0;
-      cur_count_q    <= '0;
-      nxt_count_q    <= '0;
-      cur_more_q     <= '0;
-      nxt_more_q     <= '0;
-      engine_q       <= '0;
-      plan_q         <= '0;
-      posted_count_q <= forwarded_d;
     end else begin
-      cur_valid_q    <= load_cur || cur_valid_shifted;
-      nxt_valid_q    <= load_nxt || nxt_valid_shifted;
-      cur_count_q    <= cur_count_d;
-      nxt_count_q    <= nxt_count_d;
-      cur_more_q     <= cur_more_d;
-      nxt_more_q     <= nxt_more_d;
-      engine_q       <= engine_d;
-      posted_count_q <= posted_count_d;
-      plan_q         <= plan_d;
+      cur_valid_q <= load_cur || cur_valid_shifted;
+      nxt_valid_q <= load_nxt || nxt_valid_shifted;
+      cur_count_q <= cur_count_d;
+      nxt_count_q <= nxt_count_d;
+      cur_more_q  <= cur_more_d;
+      nxt_more_q  <= nxt_more_d;
+      plan_q      <= plan_d;
+
+      // Open TLPs were cut with their first beat, so the engines let go. Posted
+      // TLPs planned but never taken are gone, so tickets restart from the
+      // count that actually reached the receive buffer.
+      if (link_down_i) begin
+        engine_q       <= '0;
+        posted_count_q <= forwarded_d;
+      end else begin
+        engine_q       <= engine_d;
+        posted_count_q <= posted_count_d;
+      end
     end
   end
 
@@ -448,6 +460,9 @@ module fdl_tlp_plan
     end
   end
 
+  assign idle_o = !cur_valid_q && !engine_q[0].open && !engine_q[1].open && !plan_q[0].valid &&
+      !plan_q[1].valid;
+
   assign shift_o = shift;
   assign load_cur_o = load_cur;
   assign load_nxt_o = load_nxt;
@@ -465,6 +480,9 @@ module fdl_tlp_plan
       SlotLanesDiffer,
       plan_q[0].valid && plan_q[1].valid && !plan_q[0].drop && !plan_q[1].drop |-> plan_q[0].lane != plan_q[1].lane)
   `FDL_ASSERT(OneDropPerCycle, !(plan_q[0].drop && plan_q[1].drop))
+  `FDL_ASSERT(CutPlansOnlyDrop,
+              cut_i |-> !engine_go[0] && !engine_go[1] && !(offer_go[0] && !offer[0].drop))
+  `FDL_COVER(PartialHeaderCut, offer_go[0] && cut_i && offer[0].partial)
   `FDL_ASSERT(EngineLineAhead, engine_q[0].open |-> engine_q[0].line <= engine_q[0].last)
   `FDL_ASSERT(
       EngineNeedInLine,

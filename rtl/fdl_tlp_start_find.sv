@@ -15,7 +15,6 @@ module fdl_tlp_start_find
 (
     input  logic           clk_i,
     input  logic           rst_ni,
-    input  logic           link_down_i,
     input  logic           in_valid_i,
     output logic           in_ready_o,
     input  flit_meta_t     meta_i,
@@ -23,7 +22,8 @@ module fdl_tlp_start_find
     input  flit_dws_t      dws_i,
     output logic           out_valid_o,
     input  logic           out_ready_i,
-    output flit_starts_t   out_o
+    output flit_starts_t   out_o,
+    output logic           busy_o
 );
 
   localparam int unsigned NumStages = 3;
@@ -107,8 +107,6 @@ module fdl_tlp_start_find
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         walk_valid_q[k] <= 1'b0;
-      end else if (link_down_i) begin
-        walk_valid_q[k] <= 1'b0;
       end else if (!walk_valid_q[k] || walk_ready[k]) begin
         walk_valid_q[k] <= take;
       end
@@ -165,13 +163,10 @@ module fdl_tlp_start_find
   assign pop = out_ready_i && (count_q != 2'd0);
   assign out_valid_o = (count_q != 2'd0);
   assign out_o = read_ptr_q ? entry1_q : entry0_q;
+  assign busy_o = (walk_valid_q != '0) || (count_q != 2'd0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      write_ptr_q <= 1'b0;
-      read_ptr_q  <= 1'b0;
-      count_q     <= '0;
-    end else if (link_down_i) begin
       write_ptr_q <= 1'b0;
       read_ptr_q  <= 1'b0;
       count_q     <= '0;
@@ -195,7 +190,6 @@ module fdl_tlp_start_find
   `FDL_ASSERT(LiveIsPrefix, b_valid_q |-> ((live + 1'b1) & live) == '0)
   `FDL_ASSERT_KNOWN(StageValidKnown, walk_valid_q)
   `FDL_ASSERT(CountInRange, count_q <= 2'd2)
-  `FDL_ASSERT(OutputHeld, out_valid_o && !out_ready_i && !link_down_i |=> out_valid_o && $stable
-                          (out_o))
+  `FDL_ASSERT(OutputHeld, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_o))
 
 endmodule

@@ -11,7 +11,9 @@
 // logged. A completion without data to a DMA tag takes a second completion
 // lane when the first is busy, so two completions can start in one cycle.
 // A flit with more than eight starts loses the TLPs past the eighth, which
-// leaks their credits, so it asks for a retrain.
+// leaks their credits, so it asks for a retrain once its own eight TLPs have
+// left. At a link down the pipeline stops taking flits and drains what it
+// holds into the log, one cut-off TLP a cycle.
 
 `include "fdl_assert.svh"
 
@@ -51,17 +53,20 @@ module fdl_tlp_unpacker
   // ---------------------------------------------------------------------
   // Decode and start finder
 
-  logic dec_valid, dec_take, find_ready;
+  logic dec_valid, dec_take, find_ready, dec_busy, find_busy;
+  logic cutting_q, cut, overfull_wait_q;
   flit_meta_t dec_meta;
   straddle_meta_t dec_prev_meta;
   flit_dws_t dec_dws;
   logic list_valid, list_pop;
   flit_starts_t list_in;
 
+  assign cut = link_down_i || cutting_q;
+
   fdl_tlp_flit_decode u_decode (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .link_down_i (link_down_i),
+      .hold_i      (cut || overfull_wait_q),
       .flit_valid_i(flit_valid_i),
       .flit_i      (flit_i),
       .flit_ready_o(flit_ready_o),
@@ -69,7 +74,8 @@ module fdl_tlp_unpacker
       .meta_o      (dec_meta),
       .prev_meta_o (dec_prev_meta),
       .dws_o       (dec_dws),
-      .take_i      (dec_take)
+      .take_i      (dec_take),
+      .busy_o      (dec_busy)
   );
 
   assign dec_take = dec_valid && find_ready;
@@ -77,7 +83,6 @@ module fdl_tlp_unpacker
   fdl_tlp_start_find u_start_find (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .link_down_i(link_down_i),
       .in_valid_i (dec_valid),
       .in_ready_o (find_ready),
       .meta_i     (dec_meta),
@@ -85,7 +90,8 @@ module fdl_tlp_unpacker
       .dws_i      (dec_dws),
       .out_valid_o(list_valid),
       .out_ready_i(list_pop),
-      .out_o      (list_in)
+      .out_o      (list_in),
+      .busy_o     (find_busy)
   );
 
   // ---------------------------------------------------------------------
@@ -97,26 +103,35 @@ module fdl_tlp_unpacker
   logic [PAIR_COUNT_W-1:0] pair_count;
   logic [NUM_VCS-1:0][TICKET_W-1:0] forwarded;
   logic req0_take, req1_take;
+  logic cut_hold, cut_pop, plan_idle;
+  logic [UNPACK_PORTS-1:0] cut_beat;
 
   fdl_tlp_plan u_plan (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .link_down_i (link_down_i),
-      .list_valid_i(list_valid),
-      .list_i      (list_in),
-      .list_pop_o  (list_pop),
-      .pair_count_i(pair_count),
-      .forwarded_i (forwarded),
-      .shift_o     (shift),
-      .load_cur_o  (load_cur),
-      .load_nxt_o  (load_nxt),
-      .plan_o      (plan_q)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .link_down_i     (link_down_i),
+      .list_valid_i    (list_valid),
+      .list_i          (list_in),
+      .list_pop_o      (list_pop),
+      .pair_count_i    (pair_count),
+      .forwarded_i     (forwarded),
+      .cut_i           (cut),
+      .cut_hold_i      (cut_hold),
+      .upstream_empty_i(!dec_busy && !find_busy),
+      .load_hold_i     (overfull_wait_q),
+      .idle_o          (plan_idle),
+      .shift_o         (shift),
+      .load_cur_o      (load_cur),
+      .load_nxt_o      (load_nxt),
+      .plan_o          (plan_q)
   );
 
   fdl_tlp_extract u_extract (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .link_down_i     (link_down_i),
+      .cut_i           (cut),
+      .cut_pop_i       (cut_pop),
+      .cut_beat_o      (cut_beat),
       .shift_i         (shift),
       .load_cur_i      (load_cur),
       .load_nxt_i      (load_nxt),
@@ -149,18 +164,23 @@ module fdl_tlp_unpacker
 
   // TLPs whose first beat has left a port and whose last has not, counting a
   // beat that leaves in this very cycle
-  localparam int unsigned NumPorts = 5;
-  logic [NumPorts-1:0] port_beat, port_open_now;
+  localparam int unsigned NumPorts = UNPACK_PORTS;
+  logic [NumPorts-1:0] port_beat, port_open_now, port_sop, port_eop;
   logic [NumPorts-1:0] port_open_q;
-  rx_beat_t [NumPorts-1:0] port_out;
-  tlp_hdr_t [NumPorts-1:0] port_hdr_q, port_hdr_now;
+  tlp_hdr_t [NumPorts-1:0] port_hdr, port_hdr_q, port_hdr_now;
 
-  assign port_beat = {msg_cpl_valid_o, ats_cpl_valid_o, cpl_valid_o, req1_take, req0_take};
-  assign port_out  = {msg_cpl_o, ats_cpl_o, cpl_o.beat, req1_o, req0_o};
+  assign port_beat = {
+    cpl_bare_valid_o, msg_cpl_valid_o, ats_cpl_valid_o, cpl_valid_o, req1_take, req0_take
+  };
+  assign port_hdr = {
+    cpl_bare_o, msg_cpl_o.hdr, ats_cpl_o.hdr, cpl_o.beat.hdr, req1_o.hdr, req0_o.hdr
+  };
+  assign port_sop = {1'b1, msg_cpl_o.sop, ats_cpl_o.sop, cpl_o.beat.sop, req1_o.sop, req0_o.sop};
+  assign port_eop = {1'b1, msg_cpl_o.eop, ats_cpl_o.eop, cpl_o.beat.eop, req1_o.eop, req0_o.eop};
 
   for (genvar p = 0; p < NumPorts; p++) begin : gen_port_open
-    assign port_open_now[p] = port_beat[p] ? !port_out[p].eop : port_open_q[p];
-    assign port_hdr_now[p]  = port_beat[p] ? port_out[p].hdr : port_hdr_q[p];
+    assign port_open_now[p] = port_beat[p] ? !port_eop[p] : port_open_q[p];
+    assign port_hdr_now[p]  = port_beat[p] ? port_hdr[p] : port_hdr_q[p];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -168,13 +188,13 @@ module fdl_tlp_unpacker
       end else if (link_down_i) begin
         port_open_q[p] <= 1'b0;
       end else if (port_beat[p]) begin
-        port_open_q[p] <= !port_out[p].eop;
+        port_open_q[p] <= !port_eop[p];
       end
     end
 
     always_ff @(posedge clk_i) begin
       if (port_beat[p]) begin
-        port_hdr_q[p] <= port_out[p].hdr;
+        port_hdr_q[p] <= port_hdr[p];
       end
     end
   end
@@ -182,21 +202,29 @@ module fdl_tlp_unpacker
   // Event sources
   // A planned drop cannot wait, so it goes first. Cut-off TLPs wait in
   // registers of their own, and an overfull flit waits for both.
-  logic drop_slot, drop_event, cut_event, overfull_event;
+  logic drop_slot, drop_event, drop_cut, drop_partial, cut_event, overfull_event;
   logic [NumPorts-1:0] cut_mask, cut_pending_q, cut_pending_d, cut_pick;
   tlp_hdr_t [NumPorts-1:0] cut_hdr_q;
   tlp_hdr_t cut_hdr;
 
   assign drop_slot = plan_q[1].drop;
-  assign drop_event = !link_down_i && (plan_q[0].drop || plan_q[1].drop);
+  assign drop_event = plan_q[0].drop || plan_q[1].drop;
+  assign drop_cut = plan_q[drop_slot].cut || link_down_i;
+  assign drop_partial = plan_q[drop_slot].partial;
 
-  // Cut-off TLPs
-  // Every port with a TLP open at link down gets one event, lowest port
-  // first. They return no credits because link down initializes them again.
-  assign cut_mask = link_down_i ? port_open_now : '0;
+  // Cut-off TLPs at the ports
+  // Every port with a TLP open at link down gets one event, and so does every
+  // first beat that the drain discards. A port takes no new cut-off while it
+  // still holds one, so the pair queue drains only when both request lanes
+  // are free.
+  logic [NumPorts-1:0] cut_start;
+
+  assign cut_start = cut_beat & port_sop;
+  assign cut_mask = (link_down_i ? port_open_now : '0) | cut_start;
   assign cut_event = !drop_event && (cut_pending_q != '0);
   assign cut_pick = cut_pending_q & ~(cut_pending_q - 1'b1);
   assign cut_pending_d = (cut_pending_q & ~(cut_event ? cut_pick : '0)) | cut_mask;
+  assign cut_pop = cutting_q && !cut_pending_q[0] && !cut_pending_q[1];
 
   always_comb begin
     cut_hdr = cut_hdr_q[0];
@@ -218,7 +246,7 @@ module fdl_tlp_unpacker
   for (genvar p = 0; p < NumPorts; p++) begin : gen_cut_hdr
     always_ff @(posedge clk_i) begin
       if (cut_mask[p]) begin
-        cut_hdr_q[p] <= port_hdr_now[p];
+        cut_hdr_q[p] <= cut_start[p] ? port_hdr[p] : port_hdr_now[p];
       end
     end
   end
@@ -230,7 +258,7 @@ module fdl_tlp_unpacker
   logic [OverfullCountW-1:0] overfull_count_q, overfull_count_d;
   logic overfull_arrives;
 
-  assign overfull_arrives = list_pop && list_in.overfull && !link_down_i;
+  assign overfull_arrives = list_pop && list_in.overfull;
   assign overfull_event   = (overfull_count_q != '0) && !drop_event && (cut_pending_q == '0);
 
   always_comb begin
@@ -248,16 +276,49 @@ module fdl_tlp_unpacker
     end
   end
 
-  // Retrain request
-  logic retrain_q;
+  // Cut-off drain
+  // From the first cycle of a link down no flit is taken and nothing is
+  // handed on. The window waits for the ports and the pair queue to empty
+  // into the cut-off registers, and then drops its starts one a cycle. The
+  // drain ends once the link is out of Down and the pipeline is empty, so a
+  // quick link up only delays the first flit of the next session.
+  logic drained;
+
+  assign cut_hold = !cutting_q || (pair_count != '0) || (cut_beat[NumPorts-1:2] != '0) ||
+      (cut_pending_q != '0) || (overfull_count_q != '0);
+  assign drained = !dec_busy && !find_busy && plan_idle && (pair_count == '0) &&
+      (cut_beat[NumPorts-1:2] == '0) && (cut_pending_q == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      cutting_q <= 1'b0;
+    end else begin
+      cutting_q <= link_down_i || (cutting_q && !drained);
+    end
+  end
+
+  // Retrain request
+  // An overfull flit holds the window shut behind it and stops the input, and
+  // the retrain goes out once the window is empty and the pair queue has
+  // handed on its last beat. The flit's own eight TLPs end inside it, so by
+  // then each has reached its port. Flits flow again after that, because the
+  // link down may be late or never come.
+  logic retrain_q, overfull_passed;
+
+  assign overfull_passed = overfull_wait_q && plan_idle && (pair_count == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      overfull_wait_q <= 1'b0;
       retrain_q <= 1'b0;
     end else if (link_down_i) begin
+      overfull_wait_q <= 1'b0;
       retrain_q <= 1'b0;
-    end else if (overfull_arrives) begin
+    end else if (overfull_passed) begin
+      overfull_wait_q <= 1'b0;
       retrain_q <= 1'b1;
+    end else if (overfull_arrives && !cut) begin
+      overfull_wait_q <= 1'b1;
     end
   end
 
@@ -270,7 +331,11 @@ module fdl_tlp_unpacker
     tlp_hdr_t hdr;
     hdr   = drop_event ? slot_hdr[drop_slot] : cut_hdr;
     err_d = '0;
-    if (drop_event || cut_event) begin
+    if (drop_event && drop_partial) begin
+      // The requester ID may not have arrived
+      err_d.valid = 1'b1;
+      err_d.code  = ERR_MALFORMED;
+    end else if (drop_event || cut_event) begin
       err_d.valid = 1'b1;
       err_d.func_known = 1'b1;
       err_d.func = req_function(hdr.req_id);
@@ -283,7 +348,8 @@ module fdl_tlp_unpacker
   end
 
   // The peer paid credits for a dropped posted or non-posted TLP, so they go
-  // back as if the receive buffer had freed it
+  // back as if the receive buffer had freed it. A cut drop returns nothing,
+  // because the link down initializes the counters again.
   credit_free_t credit_free_d, credit_free_q;
 
   always_comb begin
@@ -292,7 +358,7 @@ module fdl_tlp_unpacker
     drop_hdr = slot_hdr[drop_slot];
     drop_class = tlp_class(drop_hdr.tlp_type);
     credit_free_d = '0;
-    if (drop_event && (drop_class == CLASS_P || drop_class == CLASS_NP)) begin
+    if (drop_event && !drop_cut && (drop_class == CLASS_P || drop_class == CLASS_NP)) begin
       credit_free_d.valid = 1'b1;
       credit_free_d.is_np = (drop_class == CLASS_NP);
       credit_free_d.vc = drop_hdr.vc;
@@ -320,8 +386,8 @@ module fdl_tlp_unpacker
   always_comb begin
     tlp_count_d = TLP_COUNT_W'($countones(port_start));
     stat_d = '0;
-    stat_d[STAT_MALFORMED] = drop_event || overfull_event;
-    stat_d[STAT_DROP_LINKDOWN] = cut_event;
+    stat_d[STAT_MALFORMED] = (drop_event && !drop_cut) || overfull_event;
+    stat_d[STAT_DROP_LINKDOWN] = (drop_event && drop_cut) || cut_event;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -346,12 +412,13 @@ module fdl_tlp_unpacker
   // ---------------------------------------------------------------------
   // Checks
 
-  // A port cannot open a TLP of the next session before its cut-off is
-  // logged, because a flit takes at least eight cycles from the input to a
-  // plan and the pending cut-offs take at most five events.
   `FDL_ASSERT(CutOffNotPending, (cut_mask & cut_pending_q) == '0)
   `FDL_ASSERT(OneEventSource, $onehot0({drop_event, cut_event, overfull_event}))
-  `FDL_ASSERT(RetrainAfterOverfull, overfull_arrives |=> retrain_q)
+  `FDL_ASSERT(NothingHandedOnInCut, cut |-> port_beat == '0 || (link_down_i && !cutting_q))
+  `FDL_ASSERT(NoFlitTakenInCut, cut |-> !flit_ready_o)
+  `FDL_ASSERT(RetrainAfterDrain, $rose(retrain_q) |-> $past(overfull_passed))
+  `FDL_COVER(CutDrainFromWindow, drop_event && drop_cut && !link_down_i)
+  `FDL_COVER(CutPartialHeader, drop_event && drop_partial)
   `FDL_COVER(OverfullWaits, overfull_count_q != '0 && !overfull_event)
   `FDL_COVER(SeveralCutOffs, !$onehot0(cut_mask))
   `FDL_COVER(OverfullAcrossLinkDown, link_down_i && overfull_count_q != '0)

@@ -13,6 +13,10 @@ package fdl_unpacker_pkg;
   parameter int unsigned NUM_START_PORTS = 6;
   parameter int unsigned TLP_COUNT_W = $clog2(NUM_START_PORTS + 1);
 
+  // Output ports for the cut-off log: request lanes 0 and 1, completion,
+  // translation completion, message completion and the second completion lane
+  parameter int unsigned UNPACK_PORTS = 6;
+
   // Where a TLP goes once its header is decoded
   typedef enum logic [2:0] {
     DEST_DROP     = 3'd0,
@@ -100,7 +104,9 @@ package fdl_unpacker_pkg;
 
   typedef logic [WIN_POS_W-1:0] win_pos_t;
 
-  // What one engine does in a cycle, for the extract stage a cycle later
+  // What one engine does in a cycle, for the extract stage a cycle later.
+  // A cut drop is a TLP dropped after a link down, and partial marks one
+  // whose header did not arrive whole.
   typedef struct packed {
     logic                 valid;
     unpack_lane_e         lane;
@@ -108,6 +114,8 @@ package fdl_unpacker_pkg;
     logic                 eop;
     logic                 data_valid;
     logic                 drop;
+    logic                 cut;
+    logic                 partial;
     logic [HDR_POS_W-1:0] hdr_pos;
     win_pos_t             line_offset;
     logic [DW_IDX_W-1:0]  lane_lo;

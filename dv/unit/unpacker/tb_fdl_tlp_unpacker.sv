@@ -26,6 +26,11 @@ module tb_fdl_tlp_unpacker;
     int ticket;
     int num_beats;
     logic [LINE_W-1:0] lines[];
+    // Where its header starts, and whether its last beat left or its drop
+    // was logged
+    int first_flit;
+    int start_dw;
+    bit done;
   endclass
 
   // ------------------------------------------------------------------
@@ -372,6 +377,8 @@ module tb_fdl_tlp_unpacker;
       close_flit();
     end
     if (starts == 0) building.first_start = 6'(fill);
+    item.first_flit = flits.size();
+    item.start_dw = fill;
     flit_starts[flits.size()].push_back(item);
     if (starts >= MaxStarts) begin
       item.kind = KIND_LOST;
@@ -523,7 +530,8 @@ module tb_fdl_tlp_unpacker;
         flit_index++;
         flit_valid <= 1'b0;
       end
-      if ((!flit_valid || flit_ready) && !hold_flits && flit_index < flits.size() && $urandom_range(
+      if ((!flit_valid || flit_ready) && !hold_flits && flit_index < flits.size() &&
+          flit_index < send_limit && $urandom_range(
               99
           ) < send_pct) begin
         flit_valid <= 1'b1;
@@ -595,11 +603,21 @@ module tb_fdl_tlp_unpacker;
     owed_data[np][vc][sh] -= lines;
   endfunction
 
-  // Only the TLPs past the eighth start of an overfull flit may still be owed
+  // Only the TLPs past the eighth start of an overfull flit may still be
+  // owed, and the TLPs taken that a coming link down will cut off
   int ledger_lost;
 
   task automatic check_ledger(string when);
     int lost_total = 0;
+    int pending = 0;
+    foreach (taken_items[i]) begin
+      tlp_item item = taken_items[i];
+      bit np = !type_posted(item.hdr.tlp_type);
+      if (item.done || !takes_credits(item.hdr)) continue;
+      lost_hdr[np][item.hdr.vc][item.hdr.sh]++;
+      lost_data[np][item.hdr.vc][item.hdr.sh] += credit_lines(item.hdr);
+      pending++;
+    end
     for (int np = 0; np < 2; np++) begin
       for (int vc = 0; vc < 2; vc++) begin
         for (int sh = 0; sh < 2; sh++) begin
@@ -613,8 +631,16 @@ module tb_fdl_tlp_unpacker;
         end
       end
     end
-    $display("unpacker: credits %s, %0d headers held by lost TLPs", when, lost_total);
-    ledger_lost = lost_total;
+    $display("unpacker: credits %s, %0d headers held by lost TLPs, %0d by TLPs still held",
+             when, lost_total - pending, pending);
+    ledger_lost = lost_total - pending;
+    foreach (taken_items[i]) begin
+      tlp_item item = taken_items[i];
+      bit np = !type_posted(item.hdr.tlp_type);
+      if (item.done || !takes_credits(item.hdr)) continue;
+      lost_hdr[np][item.hdr.vc][item.hdr.sh]--;
+      lost_data[np][item.hdr.vc][item.hdr.sh] -= credit_lines(item.hdr);
+    end
   endtask
 
   // A dropped request returns the credits its sender paid
@@ -683,7 +709,10 @@ module tb_fdl_tlp_unpacker;
            ));
     end
     open_beat[lane]++;
-    if (beat.eop) open_item[lane] = null;
+    if (beat.eop) begin
+      item.done = 1;
+      open_item[lane] = null;
+    end
   endtask
 
   // Event pulses toward the statistics counters
@@ -702,17 +731,33 @@ module tb_fdl_tlp_unpacker;
       if ((stat & ~UnpackerStats) != '0) fail($sformatf("event pulses %h outside the unpacker's own", stat));
       stat_tlp_rx += int'(tlp_count);
       if (flit_valid && flit_ready) begin
-        foreach (flit_starts[flit_index][i]) ledger_pay(flit_starts[flit_index][i]);
+        foreach (flit_starts[flit_index][i]) begin
+          ledger_pay(flit_starts[flit_index][i]);
+          if (flit_starts[flit_index][i].kind != KIND_LOST) begin
+            taken_items.push_back(flit_starts[flit_index][i]);
+          end
+        end
+        flits_taken++;
         if (overfull_flit.exists(flit_index) && !overfull_taken) begin
           overfull_taken = 1;
           overfull_taken_cycle = cycles;
+          overfull_taken_index = flit_index;
         end
       end
       if (retrain_req && !overfull_taken) fail("retrain request without an overfull flit");
       if (retrain_seen && !retrain_req && !link_down) fail("retrain request fell while the link was up");
+      // The overfull flit's own first eight TLPs must all have left before
+      // the retrain can take the link down under them
       if (retrain_req && !retrain_seen) begin
         retrain_seen = 1;
         retrain_latency = cycles - overfull_taken_cycle;
+        foreach (flit_starts[overfull_taken_index][i]) begin
+          tlp_item item = flit_starts[overfull_taken_index][i];
+          if (item.kind != KIND_LOST && !item.done) begin
+            fail($sformatf("retrain requested before TLP %0d of the overfull flit (type %h) left",
+                           i, item.hdr.tlp_type));
+          end
+        end
       end
       if (credit_free.valid) begin
         ledger_return(credit_free.is_np, credit_free.vc, credit_free.shared, int'(credit_free.lines));
@@ -764,18 +809,30 @@ module tb_fdl_tlp_unpacker;
       if (req0_valid && req0_ready && req0.eop) checked_req++;
       if (req1_valid && req1_ready && req1.eop) checked_req++;
       // A cut-off TLP is logged as malformed, and only its link-down drop
-      // pulse tells it apart. Each TLP open at the link down is logged once.
+      // pulse tells it apart. Each TLP taken and not finished at the link
+      // down is logged once, without a function and header when its header
+      // did not arrive whole.
       if (err.valid && stat[STAT_DROP_LINKDOWN]) begin
         int found = -1;
         cut_events++;
         if (cut_window == 0) fail("link down event outside a link down");
         if (err.code != ERR_MALFORMED) fail("cut-off TLP not logged as malformed");
-        if (!err.func_known || err.func != err.hdr.req_id[5:0]) fail("cut-off TLP function wrong");
+        if (err.func_known && err.func != err.hdr.req_id[5:0]) fail("cut-off TLP function wrong");
+        if (!err.func_known && err.hdr != '0) fail("cut-off TLP without a function carries a header");
         if (stat[STAT_MALFORMED]) fail("cut-off TLP counted as a malformed pulse");
         if (credit_free.valid) fail("credit return for a cut-off TLP");
-        foreach (open_hdrs[i]) if (found < 0 && open_hdrs[i] == err.hdr) found = i;
-        if (found < 0) fail("cut-off event names a TLP that was not open or was logged already");
-        else open_hdrs.delete(found);
+        foreach (open_hdrs[i]) begin
+          if (found < 0 && open_whole[i] == err.func_known && (!err.func_known || open_hdrs[i] == err.hdr)) begin
+            found = i;
+          end
+        end
+        if (found < 0) begin
+          fail($sformatf("cut-off event (function known %0d, type %h) names a TLP that was not held or was logged already",
+                         err.func_known, err.hdr.tlp_type));
+        end else begin
+          open_hdrs.delete(found);
+          open_whole.delete(found);
+        end
       end else if (credit_free.valid && !err.valid) begin
         fail("credit return without a dropped TLP");
       end else if (err.valid && !err.func_known) begin
@@ -789,6 +846,7 @@ module tb_fdl_tlp_unpacker;
           fail("unexpected error event");
         end else begin
           item = expect_bad.pop_front();
+          item.done = 1;
           if (err.hdr != item.hdr)
             fail($sformatf("error header %h, expected %h", err.hdr, item.hdr));
           if (err.code != ERR_MALFORMED) fail("error code is not malformed");
@@ -809,10 +867,18 @@ module tb_fdl_tlp_unpacker;
   int taken_posted[2];
   int linkdown_at, cut_window, cut_events, cut_expected, reset_at, overfull_events;
   int cut_open;
+  int cut_whole_header, cut_split_header;
   bit cut_armed;
   bit reset_seen;
   bit link_down_seen;
   tlp_hdr_t open_hdrs[$];
+  bit open_whole[$];
+  tlp_item taken_items[$];
+  int flits_taken;
+  int overfull_taken_index;
+  int send_limit;
+  int stall_cycles;
+  string stall_at;
 
   task automatic count_taken();
     if (req0_valid && req0_ready && req0.sop && type_posted(req0.hdr.tlp_type)) begin
@@ -823,19 +889,27 @@ module tb_fdl_tlp_unpacker;
     end
   endtask
 
-  // Both sides initialize their credits again, and the next session has no
-  // overfull flit yet
+  // Every TLP whose header starts in a flit the unpacker took, and that
+  // neither left whole nor was logged as malformed, is cut off. Its header is
+  // whole when its last DW is in a taken flit.
   task automatic switch_stream();
     int base[2];
     open_hdrs.delete();
-    foreach (open_item[l]) begin
-      if (open_item[l] != null) begin
-        open_hdrs.push_back(open_item[l].hdr);
-        cut_expected++;
-      end
+    open_whole.delete();
+    foreach (taken_items[i]) begin
+      tlp_item item = taken_items[i];
+      if (item.done) continue;
+      open_hdrs.push_back(item.hdr);
+      open_whole.push_back(item.start_dw + 4 <= FlitDw || item.first_flit + 1 < flits_taken);
+      if (open_whole[$] && item.kind != KIND_BAD) cut_whole_header++;
+      if (!open_whole[$]) cut_split_header++;
+      cut_expected++;
     end
+    taken_items.delete();
+    flits_taken = 0;
+    send_limit = 1 << 30;
     foreach (open_item[l]) open_item[l] = null;
-    cut_window = 8;
+    cut_window = 64 + 2 * open_hdrs.size();
     base[0] = taken_posted[0];
     base[1] = taken_posted[1];
     ledger_clear();
@@ -853,6 +927,7 @@ module tb_fdl_tlp_unpacker;
       taken_posted = '{0, 0};
       switch_stream();
       open_hdrs.delete();
+      open_whole.delete();
       cut_expected = cut_events;
       cut_window   = 0;
       stat_tlp_rx  = 0;
@@ -908,6 +983,8 @@ module tb_fdl_tlp_unpacker;
     retrain_mode = $test$plusargs("retrain");
     force_overfull = retrain_mode;
     if (!$value$plusargs("cut_open=%d", cut_open)) cut_open = 0;
+    if (!$value$plusargs("stall=%d", stall_cycles)) stall_cycles = 0;
+    if (!$value$plusargs("stall_at=%s", stall_at)) stall_at = "header";
     void'($urandom(seed));
     extra_starts = 0;
     overfull_flits = 0;
@@ -920,6 +997,11 @@ module tb_fdl_tlp_unpacker;
     hold_flits = 0;
     cut_expected = 0;
     cut_armed = 0;
+    taken_items.delete();
+    flits_taken = 0;
+    send_limit = 1 << 30;
+    cut_whole_header = 0;
+    cut_split_header = 0;
 
     num_tlps_total = 0;
     well_formed_sent = 0;
@@ -951,7 +1033,7 @@ module tb_fdl_tlp_unpacker;
     // Link down or reset partway through the first stream
     if (retrain_mode) begin
       // Stop sending once the retrain is asked for, let the unpacker drain,
-      // and check that only the lost TLPs still hold credits
+      // and check that only the lost TLPs and those still held owe credits
       while (!retrain_req && cycles < max_cycles_first()) @(posedge clk);
       if (!retrain_req) fail("no retrain request after the overfull flit");
       hold_flits = 1;
@@ -971,6 +1053,33 @@ module tb_fdl_tlp_unpacker;
       rst_n <= 1'b0;
       repeat (3) @(posedge clk);
       rst_n <= 1'b1;
+    end else if (linkdown_at > 0 && stall_cycles > 0) begin
+      // With +stall=N the flits stop after one whose last TLP runs on into
+      // the next flit, and the link goes down N cycles later. With
+      // +stall_at=header the TLP's four header DWs end the last flit taken,
+      // and with +stall_at=split its header is split across the two flits.
+      tlp_item target;
+      for (int k = flits.size() * linkdown_at / 100; k + 1 < flits.size() && target == null; k++) begin
+        foreach (flit_starts[k][i]) begin
+          tlp_item item = flit_starts[k][i];
+          if (item.kind == KIND_LOST || item.kind == KIND_BAD) continue;
+          if (stall_at == "header" && item.start_dw == FlitDw - 4 && item.wire_dw > 4) target = item;
+          if (stall_at == "split" && item.start_dw > FlitDw - 4) target = item;
+        end
+      end
+      if (target == null) begin
+        fail($sformatf("stimulus has no TLP for +stall_at=%s", stall_at));
+      end else begin
+        send_limit = target.first_flit + 1;
+        while (flit_index < send_limit && cycles < max_cycles_first()) @(posedge clk);
+        repeat (stall_cycles) @(posedge clk);
+        if (target.done) fail("the TLP meant to wait for its next flit left");
+        $display("unpacker: flits stop after flit %0d, link down with a TLP of type %h at DW %0d waiting",
+                 target.first_flit, target.hdr.tlp_type, target.start_dw);
+      end
+      link_down <= 1'b1;
+      repeat (4) @(posedge clk);
+      link_down <= 1'b0;
     end else if (linkdown_at > 0) begin
       while (flit_index < flits.size() * linkdown_at / 100) @(posedge clk);
       // With +cut_open=N the monitor takes the link down in the first cycle
@@ -1028,8 +1137,10 @@ module tb_fdl_tlp_unpacker;
       fail($sformatf("the link down met %0d open TLPs, fewer than two", cut_expected));
     end
     if (cut_events != cut_expected) begin
-      fail($sformatf("%0d cut-off events for %0d TLPs open at link down", cut_events, cut_expected));
+      fail($sformatf("%0d cut-off events for %0d TLPs held at link down", cut_events, cut_expected));
     end
+    if (stall_cycles > 0 && stall_at == "header" && cut_whole_header == 0) fail("no whole header was cut off");
+    if (stall_cycles > 0 && stall_at == "split" && cut_split_header == 0) fail("no split header was cut off");
     check_ledger("at the end");
     if (overfull_taken && !retrain_req) fail("no retrain request after an overfull flit");
     if (overfull_taken) $display("unpacker: retrain asked for %0d cycles after the first overfull flit was taken",
@@ -1052,7 +1163,10 @@ module tb_fdl_tlp_unpacker;
     end
     $display("unpacker: %0d eight-start flits, %0d three-flit TLPs, %0d straddled headers",
              eight_start_flits, three_flit_tlps, straddled_headers);
-    if (linkdown_at > 0) $display("unpacker: %0d cut-off events", cut_events);
+    if (linkdown_at > 0) begin
+      $display("unpacker: %0d cut-off events, %0d whole headers and %0d split headers among them",
+               cut_events, cut_whole_header, cut_split_header);
+    end
     $display("unpacker: TLPs received counted %0d, %0d started, %0d well-formed sent", stat_tlp_rx,
              sops_seen, well_formed_sent);
     if (overfull_pct > 0 || retrain_mode) begin
