@@ -303,18 +303,52 @@ in the error log's order, so in a same-cycle pair the first lane's event is
 the one kept as the first error.
 
 The unpacker reports one error event a cycle. A planned drop cannot wait, so
-it goes first. At a link down the unpacker copies the header of each port's
-open TLP into a register of its own and logs these cut-off TLPs one a cycle,
-lowest port first. A flit of the next session takes at least eight cycles
-from the unpacker's input to a plan, so the five cut-off registers are empty
-again long before a port can open a new TLP. The start finder marks a flit
-with a ninth start as overfull. Such a flit is counted as it enters the
-window, logged in a cycle with no other event, and sets the retrain request
-toward ``fdl_link_ctrl``, which holds until the link goes down. The count of
-overfull flits still to log survives that link down, so the flit is logged
-even when the retrain is quick. The TLPs-received counter gets a count every
-cycle of the first beats that left the ports (up to four), and the register
-file adds it.
+it goes first. The TLPs-received counter gets a count every cycle of the first
+beats that left the ports (up to four), and the register file adds it.
+
+A link down cuts off every TLP whose first DW is in a flit that the unpacker
+has taken and whose last beat it has not handed on. From the first cycle of
+the link down the unpacker takes no flit and hands nothing on, but it keeps
+its pipeline running so that it can log each of these TLPs. We do this in
+three steps:
+
+1. A port with an open TLP copies its header into a cut-off register of its
+   own. These are logged one a cycle, lowest port first.
+2. The request pair queue and the completion registers discard their beats,
+   a pair at a time, and each first beat among them is logged the same way.
+3. Once the ports and the queue are empty, the start window drops its
+   remaining starts one a cycle as cut drops, including the starts of the
+   flits still in the decode stage and the start finder.
+
+For example, a write whose four header DWs end the last flit taken waits in
+the window for its payload flit. At the link down it is the window's only
+start, so it is logged as a cut drop a few cycles later. A header split
+across that flit and one that was never taken is logged without a function
+and with a zero header, because its requester ID may not have arrived. Cut
+drops return no credits, because the link down initializes the counters. The
+drain ends when the link is out of Down and the pipeline is empty. A quick
+link up only holds back the first flit of the next session, which waits in
+the hold buffer, so no TLP of the next session can meet a cut-off register
+that is still in use.
+
+The start finder marks a flit with a ninth start as overfull. Such a flit is
+counted as it enters the window and logged in a cycle with no other event.
+Its first eight TLPs end inside it, because its ninth start follows them. The
+window loads no flit behind it, and the unpacker takes none from the hold
+buffer, until the window is empty and the pair queue has handed its last beat
+to the receive buffer. The retrain request toward ``fdl_link_ctrl`` rises in
+the next cycle and holds until the link goes down. By then the flit's eight
+TLPs are in the receive buffer or with their owner, and the link-down rules
+for a write in the receive buffer deliver them. The wait is the time the
+window needs to plan the flit's starts, two a cycle, plus the time the
+receive buffer needs to take the pair queue. For the flit of eleven one-DW
+writes in ``top_rx_too_many_starts`` the request rises 23 cycles after the
+flit reaches the receiver's PHY input, and a receive buffer that holds a
+request lane back adds to that. Flits flow again once the request is up,
+because the link down may come late. The count of overfull flits still to log
+survives the link down, so the flit is logged even when the retrain is quick.
+The TLPs of the flits taken after it are delivered, or cut off by the link
+down, like any others.
 
 ``fdl_rx_buffer`` holds 384 headers and 256 lines in queues per class and VC,
 decodes BARs and dispatches memory requests to ``fdl_axi_mgr``, configuration

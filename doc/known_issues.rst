@@ -93,23 +93,6 @@ Failing tests
   moved less than 90% of the bytes they moved without that VF. The write
   table (128 entries) and the 32 write lookup ids fill behind the VF's misses
   (see the weaknesses under Translation), so AWREADY falls for every function.
-* ``top_rx_too_many_starts``: a host flit whose small write is replaced by
-  eleven one-DW writes with a good CRC reaches the dev. The dev delivers the
-  first eight, drops the other three, counts one malformed TLP and logs the
-  flit without a function, but it requests no retrain within 2,000 cycles, so
-  the link stays up against the rule of "Malformed TLPs" in the interface
-  specification. The test then takes the link down from the PHY model.
-  Afterwards both sides advertise their whole partitions, and the saturating
-  mix fills 99.94% and 100.00% of TLP space. These figures are from the
-  simulator named in ``tools/`` only.
-* ``top_link_down_cut_off``: each of six link downs cuts one TLP at the
-  receiving side. Five are logged as malformed on their requester and counted
-  as dropped by link down. In round 4 a dev write of function 3, whose four
-  header DWs were the last DWs of the last flit the host took and whose six
-  payload DWs were all in the next flit, was neither logged nor counted. The
-  interface specification counts a TLP of which only the header arrived as
-  cut off ("Malformed TLPs"). The test has run in the simulator named in
-  ``tools/`` only.
 * ``top_rx_count_dense``: with writes and reads of 4 to 64 bytes both ways,
   1.28 TLPs a cycle reach the dev and 1.52 the host over 4,000 cycles. The
   TLPs-received counter (id 11) moves by 6,157 for 7,943 TLPs at the dev and
