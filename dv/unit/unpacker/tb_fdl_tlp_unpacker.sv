@@ -1061,7 +1061,8 @@ module tb_fdl_tlp_unpacker;
       tlp_item target;
       for (int k = flits.size() * linkdown_at / 100; k + 1 < flits.size() && target == null; k++) begin
         foreach (flit_starts[k][i]) begin
-          tlp_item item = flit_starts[k][i];
+          tlp_item item;
+          item = flit_starts[k][i];
           if (item.kind == KIND_LOST || item.kind == KIND_BAD) continue;
           if (stall_at == "header" && item.start_dw == FlitDw - 4 && item.wire_dw > 4) target = item;
           if (stall_at == "split" && item.start_dw > FlitDw - 4) target = item;
