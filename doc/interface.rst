@@ -517,6 +517,13 @@ No byte of it reaches ``m_axi`` or any other port. A link down can cut off
 several TLPs at once, and their events are logged one a cycle after it, in no particular order. For
 example, a link down that meets a 512-byte host write after its second line
 and a two-line CplD after its first logs two events and adds 2 to id 13.
+A cut TLP whose header is split between the last flit taken and a flit that
+was never taken is logged without a function and with a zero header, because
+its requester ID may not have arrived. A TLP that was to be dropped as
+malformed and is still in the receiver when the link goes down counts as cut
+off (id 13), not as malformed. After a flit with more than eight starts, the
+retrain request rises only once the flit's first eight TLPs have been handed
+on, about 23 cycles after the flit reaches the receiver.
 
 Credits of a TLP are taken whole (one header and every line its length
 covers) when its first beat enters the receive buffer, from the dedicated or

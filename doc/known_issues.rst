@@ -115,21 +115,6 @@ Failing tests
   neither does function 1's read on another ARID. The DMA bridge RTL still
   holds later reads behind a read that misses. R order and data are right
   once the miss is answered.
-* ``top_rx_too_many_starts``: a host flit whose small write is replaced by
-  eleven one-DW writes with a good CRC reaches the dev. The dev logs the flit
-  without a function, counts one malformed TLP and asks for a retrain 16
-  cycles after the flit arrived, but the link down that follows cuts off six
-  of the flit's first eight writes, which never reach ``m_axi``, against the
-  rule of "Malformed TLPs" in the interface specification that they are
-  received as usual.
-* ``top_link_down_cut_off``: each of six link downs cuts one TLP at the
-  receiving side. Five are logged as malformed on their requester and counted
-  as dropped by link down. In round 4 a dev write of function 3, whose four
-  header DWs were the last DWs of the last flit the host took and whose six
-  payload DWs were all in the next flit, was neither logged nor counted. The
-  interface specification counts a TLP of which only the header arrived as
-  cut off ("Malformed TLPs"). The test has run in the simulator named in
-  ``tools/`` only.
 * ``top_ats_enable_bridge``: when the translation enable bit is cleared while
   a read or a write waits for its translation, the request ends with SLVERR
   and a translation fault is logged on the function, but the logged header has
