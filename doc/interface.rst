@@ -523,7 +523,7 @@ its requester ID may not have arrived. A TLP that was to be dropped as
 malformed and is still in the receiver when the link goes down counts as cut
 off (id 13), not as malformed. After a flit with more than eight starts, the
 retrain request rises only once the flit's first eight TLPs have been handed
-on, about 23 cycles after the flit reaches the receiver.
+on.
 
 Credits of a TLP are taken whole (one header and every line its length
 covers) when its first beat enters the receive buffer, from the dedicated or
