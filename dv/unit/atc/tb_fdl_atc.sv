@@ -6,6 +6,7 @@ module tb_fdl_atc;
   localparam int unsigned Watchdog = 400_000;
   localparam int unsigned NumIds = 32;
   localparam int unsigned NumSlots = 32;
+  localparam int unsigned SlotsPerFunction = 16;
   localparam int unsigned InvDepth = 32;
   localparam int unsigned ResetExtra = 512;
   localparam int unsigned MinReset = 16;
@@ -183,6 +184,7 @@ module tb_fdl_atc;
   int unsigned malformed_sent = 0;
   int unsigned stale_mid_walk = 0;
   int max_slots_open = 0;
+  int last_request_tag = -1;
 
   task automatic fail(input string message);
     errors++;
@@ -410,6 +412,10 @@ module tb_fdl_atc;
       fail($sformatf("function %0d page %h used a mapping whose invalidation tag %0d completed",
                      request.func, request.page, invs[regions[found].removed_by].tag));
     end
+    if (regions[found].removed_by < 0 && regions[found].removed <= request.accept) begin
+      fail($sformatf("function %0d page %h used a mapping dropped at cycle %0d, before the lookup",
+                     request.func, request.page, regions[found].removed));
+    end
     if (version_denies(found, request.write)) begin
       fail($sformatf("ok result for function %0d page %h that its mapping forbids", request.func,
                      request.page));
@@ -504,6 +510,7 @@ module tb_fdl_atc;
       fail("translation request function or epoch tag");
     end
     slot = int'(hdr.tag - ATS_TAG_BASE);
+    last_request_tag = int'(hdr.tag);
 
     // The request offered when the link went down was withdrawn with its slot
     if (stale_pending && int'(hdr.tag) == stale_tag) begin
@@ -873,6 +880,13 @@ module tb_fdl_atc;
     int count;
     count = 0;
     foreach (is_open[port, id]) if (is_open[port][id]) count++;
+    return count;
+  endfunction
+
+  function automatic int requests_of(int func);
+    int count;
+    count = 0;
+    foreach (request_open[slot]) if (request_open[slot] && request_func[slot] == func) count++;
     return count;
   endfunction
 
@@ -1677,6 +1691,237 @@ module tb_fdl_atc;
     wait_invs(3000);
   endtask
 
+
+  // One function misses on far more pages than its slot cap against a host that holds
+  // every answer, and then is reset with its slots still out
+  task automatic test_slot_cap();
+    longint start;
+    int unsigned count;
+    int unsigned fails_expected;
+    enable(6);
+    enable(7);
+    enable(8);
+    cto_code[6] = 4'd6;
+    cto_code[7] = 4'd6;
+    void'(add_region(8, 64'h8000, 12, 1, 1, 0));
+    push_lookup(1, 8, 64'h8000);
+    drain(300);
+
+    // Function 6 fills its cap and the rest of its misses wait
+    hold_answers = 1;
+    for (int index = 0; index < 40; index++) begin
+      void'(add_region(6, 64'h6_0000 + index, 12, 1, 1, 0));
+      push_lookup(index % 2, 6, 64'h6_0000 + index);
+    end
+    wait_cycles(300);
+    if (requests_of(6) != SlotsPerFunction) begin
+      fail($sformatf("function 6 holds %0d slots, its cap is %0d", requests_of(6),
+                     SlotsPerFunction));
+    end
+
+    // Another function's first miss gets a slot at once
+    void'(add_region(7, 64'h7_0000, 12, 1, 1, 0));
+    push_lookup(1, 7, 64'h7_0000);
+    start = cycle;
+    while (requests_of(7) == 0 && cycle - start < 100) @(posedge clk);
+    if (requests_of(7) != 1) fail("the first miss of function 7 found no slot");
+
+    // Hits of a third function keep one result a cycle beside the waiting misses
+    fixed_func = 8;
+    fixed_page = 64'h8000;
+    release_delay_max = 4;
+    lookup_percent = 100;
+    wait_cycles(50);
+    count = 0;
+    start = cycle;
+    while (cycle - start < 1000) begin
+      @(posedge clk);
+      if (result_valid[0]) count++;
+      if (result_valid[1]) count++;
+    end
+    $display("hit rate with %0d lookups open: %0.3f a cycle", open_lookups(),
+             real'(count) / 1000.0);
+    if (count < 1000) fail($sformatf("%0d hit results in 1000 cycles", count));
+    lookup_percent = 0;
+    fixed_func = -1;
+    fixed_page = -1;
+    wait_cycles(50);
+
+    // The reset fails all 40 misses of function 6 and orphans its slots, and function 7
+    // still gets its whole cap
+    function_reset(6);
+    fails_expected = 40;
+    for (int index = 1; index < SlotsPerFunction; index++) begin
+      void'(add_region(7, 64'h7_0000 + index, 12, 1, 1, 0));
+      push_lookup(index % 2, 7, 64'h7_0000 + index);
+    end
+    wait_cycles(200);
+    if (requests_of(7) != SlotsPerFunction) begin
+      fail($sformatf("function 7 holds %0d slots beside the orphans, expected %0d",
+                     requests_of(7), SlotsPerFunction));
+    end
+
+    // The orphans count against function 6 until their answers come
+    push_lookup(1, 6, 64'h6_0000);
+    wait_cycles(200);
+    if (requests_of(6) != SlotsPerFunction) begin
+      fail($sformatf("function 6 sent a request past its orphaned slots (%0d open)",
+                     requests_of(6)));
+    end
+    hold_answers = 0;
+    drain(2000);
+    if (results_fail != fails_expected) begin
+      fail($sformatf("%0d lookups failed, expected the %0d of the reset", results_fail,
+                     fails_expected));
+    end
+    if (err_count[ERR_UNEXPECTED_CPL] != 0) fail("an orphaned answer was logged");
+  endtask
+
+  // A miss after a function reset never joins the orphaned request of the same page
+  task automatic test_reset_rejoin();
+    int old_region;
+    int new_region;
+    int orphan_tag;
+    new_region = -1;
+    enable(52);
+    old_region = add_region(52, 64'h5200, 12, 1, 1, 0);
+    hold_answers = 1;
+    push_lookup(1, 52, 64'h5200);
+    wait_cycles(30);
+    orphan_tag = -1;
+    foreach (request_open[slot]) if (request_open[slot]) orphan_tag = 512 + slot;
+    if (orphan_tag < 0) fail("no request outstanding before the reset");
+
+    // The host remaps the page while the function is reset, with no invalidation
+    fork
+      function_reset(52);
+      begin
+        wait_cycles(4);
+        regions[old_region].removed = cycle;
+        new_region = add_region(52, 64'h5200, 12, 1, 1, 0);
+      end
+    join
+    push_lookup(1, 52, 64'h5200);
+    push_lookup(0, 52, 64'h5200);
+    wait_cycles(40);
+    if (requests_seen != 2 || last_request_tag == orphan_tag) begin
+      fail($sformatf("%0d requests, the miss after the reset joined the orphan", requests_seen));
+    end
+
+    // The orphan's answer comes first and must not be installed
+    hold_answers = 0;
+    drain(500);
+    if (results_ok != 2 || results_fail != 1) begin
+      fail($sformatf("%0d ok and %0d failed, expected 2 and 1", results_ok, results_fail));
+    end
+    if (err_count[ERR_UNEXPECTED_CPL] != 0) fail("the orphaned answer was logged");
+    if (new_region < 0) fail("no new mapping");
+  endtask
+
+  // Software clears the enable bit and sets it again before the answers come, then looks
+  // up with the bit clear, and lets a translation time out with the bit clear
+  task automatic test_enable_toggle();
+    longint start;
+    int unsigned requests_before;
+    int unsigned faults_before;
+    int timeout_tag;
+    enable(29);
+    for (int index = 0; index < 6; index++) begin
+      void'(add_region(29, 64'h2900 + index, 12, 1, 1, 0));
+    end
+
+    // Six lookups wait on four requests when the bit drops for three cycles
+    hold_answers = 1;
+    for (int index = 0; index < 4; index++) push_lookup(index % 2, 29, 64'h2900 + index);
+    push_lookup(0, 29, 64'h2901);
+    push_lookup(1, 29, 64'h2902);
+    wait_cycles(40);
+    if (open_lookups() != 6 || requests_seen != 4) begin
+      fail($sformatf("%0d lookups on %0d requests, expected 6 on 4", open_lookups(),
+                     requests_seen));
+    end
+    @(negedge clk);
+    ats_enable[29] = 1'b0;
+    wait_cycles(3);
+    @(negedge clk);
+    ats_enable[29] = 1'b1;
+    start = cycle;
+    while (open_lookups() != 0 && cycle - start < 40) @(posedge clk);
+    if (open_lookups() != 0) fail($sformatf("%0d lookups still wait 40 cycles after the clear",
+                                            open_lookups()));
+    hold_answers = 0;
+    drain(500);
+    wait_cycles(10);
+    if (results_ok != 0 || results_fail != 6) begin
+      fail($sformatf("%0d ok and %0d failed, expected 0 and 6", results_ok, results_fail));
+    end
+    if (err_count[ERR_TRANS_FAULT] != 6) begin
+      fail($sformatf("%0d translation faults logged for 6 requests", err_count[ERR_TRANS_FAULT]));
+    end
+
+    // With the bit clear, a hit and a miss fail at once and send nothing
+    @(negedge clk);
+    ats_enable[29] = 1'b0;
+    wait_cycles(3);
+    requests_before = requests_seen;
+    faults_before = err_count[ERR_TRANS_FAULT];
+    push_lookup(1, 29, 64'h2900);
+    push_lookup(0, 29, 64'h2904);
+    drain(40);
+    wait_cycles(10);
+    if (requests_seen != requests_before) fail("a lookup with the bit clear sent a request");
+    if (results_fail != 8) fail($sformatf("%0d failed, expected 8", results_fail));
+    if (err_count[ERR_TRANS_FAULT] != faults_before + 2) begin
+      fail("each lookup with the bit clear must be logged once");
+    end
+    foreach (err_log[index]) begin
+      tlp_hdr_t hdr;
+      info_mem_t info;
+      hdr = err_log[index].hdr;
+      info = info_mem_t'(hdr.info);
+      if (err_log[index].code == ERR_TRANS_FAULT &&
+          (hdr.tlp_type != TLP_TRANS_REQ || hdr.req_id != 16'd29 || hdr.tag != '0 ||
+           !(longint'(info.addr_dw[61:10]) inside {[64'h2900 : 64'h2905]}) ||
+           info.addr_dw[9:0] != '0)) begin
+        fail($sformatf("translation fault logged with header %p", hdr));
+      end
+    end
+
+    // The answers were installed although every lookup waiting on them had failed
+    @(negedge clk);
+    ats_enable[29] = 1'b1;
+    wait_cycles(3);
+    for (int index = 0; index < 4; index++) push_lookup(index % 2, 29, 64'h2900 + index);
+    drain(300);
+    if (results_ok != 4 || requests_seen != requests_before) begin
+      fail("the answers installed while the bit was clear do not hit");
+    end
+
+    // A translation that times out with the bit clear is logged as a completion timeout
+    lost_percent = 100;
+    push_lookup(1, 29, 64'h2905);
+    wait_cycles(30);
+    timeout_tag = last_request_tag;
+    if (requests_seen != requests_before + 1) fail("no request for the lost translation");
+    @(negedge clk);
+    ats_enable[29] = 1'b0;
+    drain(40);
+    wait_cycles(1100);
+    if (err_count[ERR_CPL_TIMEOUT] != 1) begin
+      fail($sformatf("%0d timeouts logged, expected 1", err_count[ERR_CPL_TIMEOUT]));
+    end
+    foreach (err_log[index]) begin
+      if (err_log[index].code == ERR_CPL_TIMEOUT && int'(err_log[index].hdr.tag) != timeout_tag) begin
+        fail($sformatf("timeout logged with tag %0d, the request had %0d", err_log[index].hdr.tag,
+                       timeout_tag));
+      end
+    end
+    if (results_fail != 9 || err_count[ERR_TRANS_FAULT] != faults_before + 3) begin
+      fail("the lookup ended by the clear must fail once and be logged once");
+    end
+    lost_percent = 0;
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -1709,6 +1954,9 @@ module tb_fdl_atc;
       "atc_malformed_cpl": test_malformed_cpl();
       "atc_enable_clear": test_enable_clear();
       "atc_reset_held_request": test_reset_held_request();
+      "atc_slot_cap": test_slot_cap();
+      "atc_reset_rejoin": test_reset_rejoin();
+      "atc_enable_toggle": test_enable_toggle();
       default: $fatal(1, "unknown test %s", test_kind);
     endcase
 
