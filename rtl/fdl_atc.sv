@@ -11,18 +11,19 @@
 `include "fdl_assert.svh"
 
 module fdl_atc #(
-    parameter  int unsigned NUM_FUNCTIONS = fdl_pkg::NUM_FUNCTIONS,
-    parameter  int unsigned SETS          = fdl_pkg::ATC_SETS,
-    parameter  int unsigned WAYS          = fdl_pkg::ATC_WAYS,
-    parameter  int unsigned SLOTS         = fdl_atc_pkg::NUM_SLOTS,
-    parameter  int unsigned IDS           = 1 << fdl_pkg::ATC_ID_W,
-    parameter  int unsigned INV_DEPTH     = fdl_pkg::INV_QUEUE_DEPTH,
-    localparam int unsigned SetW          = $clog2(SETS),
-    localparam int unsigned WayW          = $clog2(WAYS),
-    localparam int unsigned SlotW         = $clog2(SLOTS),
-    localparam int unsigned IdW           = $clog2(IDS),
-    localparam int unsigned Waiters       = fdl_atc_pkg::NUM_PORTS * IDS,
-    localparam int unsigned WaiterW       = $clog2(Waiters)
+    parameter  int unsigned NUM_FUNCTIONS      = fdl_pkg::NUM_FUNCTIONS,
+    parameter  int unsigned SETS               = fdl_pkg::ATC_SETS,
+    parameter  int unsigned WAYS               = fdl_pkg::ATC_WAYS,
+    parameter  int unsigned SLOTS              = fdl_atc_pkg::NUM_SLOTS,
+    parameter  int unsigned SLOTS_PER_FUNCTION = fdl_atc_pkg::FUNCTION_SLOT_CAP,
+    parameter  int unsigned IDS                = 1 << fdl_pkg::ATC_ID_W,
+    parameter  int unsigned INV_DEPTH          = fdl_pkg::INV_QUEUE_DEPTH,
+    localparam int unsigned SetW               = $clog2(SETS),
+    localparam int unsigned WayW               = $clog2(WAYS),
+    localparam int unsigned SlotW              = $clog2(SLOTS),
+    localparam int unsigned IdW                = $clog2(IDS),
+    localparam int unsigned Waiters            = fdl_atc_pkg::NUM_PORTS * IDS,
+    localparam int unsigned WaiterW            = $clog2(Waiters)
 ) (
     input  logic                                      clk_i,
     input  logic                                      rst_ni,
@@ -86,6 +87,7 @@ module fdl_atc #(
   logic [SLOTS-1:0] slot_free;
   logic [SLOTS-1:0] slot_mergeable;
   logic [SLOTS-1:0] slot_crossed;
+  func_vec_t slot_capped;
   logic [FUNC_W-1:0] slot_func[SLOTS];
   logic [PAGE_W-1:0] slot_page[SLOTS];
   atc_data_t slot_data[SLOTS];
@@ -424,6 +426,7 @@ module fdl_atc #(
   logic ok;
   logic fault;
   logic disabled;
+  logic capped;
   logic miss;
   logic [SLOTS-1:0] merge_with;
   logic [SlotW-1:0] merge_slot;
@@ -440,6 +443,7 @@ module fdl_atc #(
   assign fault = lookup && !blocked && s4_hit_q && !allowed;
   assign disabled = lookup && !link_down_q && !in_reset_q[s4_q.func] && !ats_enable_q[s4_q.func];
   assign miss = lookup && !blocked && !s4_hit_q;
+  assign capped = slot_capped[s4_q.func];
   assign result = (lookup && !miss) || (s4_valid_q && s4_q.kind == ITEM_FAIL);
   assign keep = atc_keep_mask(s4_size_q);
 
@@ -458,7 +462,7 @@ module fdl_atc #(
     end
   end
 
-  assign alloc = miss && (merge_with == '0) && (slot_free != '0);
+  assign alloc = miss && (merge_with == '0) && (slot_free != '0) && !capped;
   assign alloc_slot = free_slot;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -476,7 +480,7 @@ module fdl_atc #(
   assign waiter_create = miss && !s4_q.from_waiter;
   assign waiter_update = miss || (result && s4_q.from_waiter);
   assign waiter_state = !miss ? WAITER_IDLE :
-      ((merge_with != '0) || (slot_free != '0)) ? WAITER_WAIT : WAITER_NOSLOT;
+      ((merge_with != '0) || ((slot_free != '0) && !capped)) ? WAITER_WAIT : WAITER_NOSLOT;
   assign waiter_slot = (merge_with != '0) ? merge_slot : free_slot;
 
   // Answered slots wake or fail their waiters and free the slot
@@ -560,14 +564,16 @@ module fdl_atc #(
   // ---------------------------------------------------------------------------
 
   fdl_atc_slots #(
-      .NUM_FUNCTIONS(NUM_FUNCTIONS),
-      .SLOTS        (SLOTS)
+      .NUM_FUNCTIONS     (NUM_FUNCTIONS),
+      .SLOTS             (SLOTS),
+      .SLOTS_PER_FUNCTION(SLOTS_PER_FUNCTION)
   ) u_slots (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .free_o          (slot_free),
       .mergeable_o     (slot_mergeable),
       .crossed_o       (slot_crossed),
+      .capped_o        (slot_capped),
       .slot_func_o     (slot_func),
       .slot_page_o     (slot_page),
       .slot_data_o     (slot_data),
@@ -616,6 +622,7 @@ module fdl_atc #(
       .resolve_slot_i   (s4_q.slot[SlotW-1:0]),
       .resolve_fail_i   (resolve_fail),
       .free_slot_i      (slot_free != '0),
+      .capped_i         (slot_capped),
       .candidate_valid_o(candidate_valid),
       .candidate_fail_o (candidate_fail),
       .candidate_index_o(candidate_index),

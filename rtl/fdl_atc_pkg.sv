@@ -11,6 +11,9 @@ package fdl_atc_pkg;
   parameter int unsigned WAY_W = $clog2(ATC_WAYS);
   parameter int unsigned NUM_SLOTS = NUM_ATS_TAGS;
   parameter int unsigned SLOT_W = $clog2(NUM_SLOTS);
+
+  // Half the slots, so one function missing against a slow host leaves 16 to the others
+  parameter int unsigned FUNCTION_SLOT_CAP = NUM_SLOTS / 2;
   parameter int unsigned NUM_PORTS = 2;
   parameter int unsigned NUM_WAITERS = NUM_PORTS << ATC_ID_W;
   parameter int unsigned WAITER_W = $clog2(NUM_WAITERS);

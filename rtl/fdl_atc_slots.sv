@@ -4,27 +4,31 @@
 // is offered to the transmit queues, and the completion or the timeout puts the slot in the
 // answered state until the lookup pipeline has installed or dropped the answer and woken
 // its waiters. A slot of a function in reset is orphaned and keeps its tag until its late
-// completion or its timeout, so that no other request can be matched to that answer.
+// completion or its timeout, so that no other request can be matched to that answer. A
+// function holds at most SLOTS_PER_FUNCTION slots, its orphans included.
 
 `include "fdl_assert.svh"
 
 module fdl_atc_slots
   import fdl_atc_pkg::*;
 #(
-    parameter  int unsigned NUM_FUNCTIONS = fdl_pkg::NUM_FUNCTIONS,
-    parameter  int unsigned SLOTS         = NUM_SLOTS,
-    localparam int unsigned SlotW         = $clog2(SLOTS)
+    parameter  int unsigned NUM_FUNCTIONS      = fdl_pkg::NUM_FUNCTIONS,
+    parameter  int unsigned SLOTS              = NUM_SLOTS,
+    parameter  int unsigned SLOTS_PER_FUNCTION = fdl_atc_pkg::FUNCTION_SLOT_CAP,
+    localparam int unsigned SlotW              = $clog2(SLOTS),
+    localparam int unsigned HeldW              = $clog2(SLOTS + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     // Slot contents for the miss compare and the fill
-    output logic      [          SLOTS-1:0] free_o,
-    output logic      [          SLOTS-1:0] mergeable_o,
-    output logic      [          SLOTS-1:0] crossed_o,
-    output logic      [fdl_pkg::FUNC_W-1:0] slot_func_o[SLOTS],
-    output logic      [fdl_pkg::PAGE_W-1:0] slot_page_o[SLOTS],
-    output atc_data_t                       slot_data_o[SLOTS],
+    output logic               [          SLOTS-1:0] free_o,
+    output logic               [          SLOTS-1:0] mergeable_o,
+    output logic               [          SLOTS-1:0] crossed_o,
+    output fdl_pkg::func_vec_t                       capped_o,
+    output logic               [fdl_pkg::FUNC_W-1:0] slot_func_o[SLOTS],
+    output logic               [fdl_pkg::PAGE_W-1:0] slot_page_o[SLOTS],
+    output atc_data_t                                slot_data_o[SLOTS],
 
     // Allocation and release from the last pipeline stage
     input logic                       alloc_i,
@@ -309,10 +313,61 @@ module fdl_atc_slots
     end
   end
 
+  // Slots held per function
+  //
+  // A freed slot stays counted against its function until its count is given back, one
+  // slot a cycle, and only then can it be taken again. A function reset can free many
+  // slots in one cycle, and this keeps each counter to one increment and one decrement.
+  logic [SLOTS-1:0] counted_q;
+  logic [HeldW-1:0] held_q[NUM_FUNCTIONS];
+  logic [SLOTS-1:0] to_uncount;
+  logic [SlotW-1:0] uncount_slot;
+  logic uncount;
+
+  always_comb begin
+    uncount_slot = '0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      to_uncount[slot] = counted_q[slot] && (state_q[slot] == SLOT_FREE);
+    end
+    for (int slot = SLOTS - 1; slot >= 0; slot--) begin
+      if (to_uncount[slot]) uncount_slot = SlotW'(slot);
+    end
+  end
+
+  assign uncount = (to_uncount != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      counted_q <= '0;
+      for (int func = 0; func < NUM_FUNCTIONS; func++) begin
+        held_q[func] <= '0;
+      end
+    end else if (link_down_i) begin
+      counted_q <= '0;
+      for (int func = 0; func < NUM_FUNCTIONS; func++) begin
+        held_q[func] <= '0;
+      end
+    end else begin
+      if (uncount) counted_q[uncount_slot] <= 1'b0;
+      if (alloc_i) counted_q[alloc_slot_i] <= 1'b1;
+      for (int func = 0; func < NUM_FUNCTIONS; func++) begin
+        held_q[func] <= held_q[func] + HeldW'(alloc_i && alloc_func_i == FUNC_W'(func)) -
+            HeldW'(uncount && func_q[uncount_slot] == FUNC_W'(func));
+      end
+    end
+  end
+
+  always_comb begin
+    capped_o = '0;
+    for (int func = 0; func < NUM_FUNCTIONS; func++) begin
+      capped_o[func] = (int'(held_q[func]) >= SLOTS_PER_FUNCTION);
+    end
+  end
+
   // Outputs for the pipeline
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
-      free_o[slot] = (state_q[slot] == SLOT_FREE);
+      free_o[slot] = (state_q[slot] == SLOT_FREE) && !counted_q[slot];
       mergeable_o[slot] = (state_q[slot] == SLOT_PENDING || state_q[slot] == SLOT_ANSWERED) &&
           !crossed_q[slot];
       slot_func_o[slot] = func_q[slot];
@@ -341,7 +396,8 @@ module fdl_atc_slots
   end
 
   // Checks
-  `FDL_ASSERT(AllocFree, alloc_i |-> state_q[alloc_slot_i] == SLOT_FREE)
+  `FDL_ASSERT(AllocFree, alloc_i |-> state_q[alloc_slot_i] == SLOT_FREE && !counted_q[alloc_slot_i])
+  `FDL_ASSERT(AllocUnderCap, alloc_i |-> !capped_o[alloc_func_i])
   `FDL_ASSERT(ReleaseAnswered, release_i |-> state_q[release_slot_i] == SLOT_ANSWERED)
   `FDL_ASSERT(TakeAnswered, answer_take_i |-> answer_valid_o)
   `FDL_ASSERT(TakeRequest, req_take_i |-> req_valid_o)
@@ -351,5 +407,24 @@ module fdl_atc_slots
     `FDL_ASSERT(TimerStopsAtLimit, timer_q[slot] != '1)
   end
   `FDL_ASSERT_KNOWN(CompletionKnown, cpl_valid_q)
+
+`ifndef SYNTHESIS
+  // Each counter equals the slots counted against its function
+  logic [HeldW-1:0] counted_slots[NUM_FUNCTIONS];
+
+  always_comb begin
+    for (int func = 0; func < NUM_FUNCTIONS; func++) begin
+      counted_slots[func] = '0;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (counted_q[slot] && func_q[slot] == FUNC_W'(func)) counted_slots[func] += 1'b1;
+      end
+    end
+  end
+
+  for (genvar func = 0; func < NUM_FUNCTIONS; func++) begin : gen_held_check
+    `FDL_ASSERT(HeldCount, held_q[func] == counted_slots[func])
+    `FDL_ASSERT(HeldWithinCap, int'(held_q[func]) <= SLOTS_PER_FUNCTION)
+  end
+`endif
 
 endmodule

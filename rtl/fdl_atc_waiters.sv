@@ -1,9 +1,9 @@
 // Lookups of the translation cache waiting for a translation
 //
 // A lookup that misses waits here, indexed by its port and id, on the slot that will answer
-// it or, when every slot is taken, on a free slot. An answer turns the slot's waiters into
-// retries or failures, and a candidate register feeds them back into the lookup pipeline one
-// at a time in round-robin order.
+// it or, when every slot is taken or its function holds its cap, for a slot it may take. An
+// answer turns the slot's waiters into retries or failures, and a candidate register feeds
+// them back into the lookup pipeline one at a time in round-robin order.
 
 `include "fdl_assert.svh"
 
@@ -35,7 +35,8 @@ module fdl_atc_waiters
     input logic [SlotW-1:0] resolve_slot_i,
     input logic             resolve_fail_i,
 
-    input logic free_slot_i,
+    input logic      free_slot_i,
+    input func_vec_t capped_i,
 
     // Next waiter for the pipeline
     output logic               candidate_valid_o,
@@ -63,6 +64,7 @@ module fdl_atc_waiters
   logic [WaiterW-1:0] candidate_index_q;
   logic [Waiters-1:0] ready;
   logic [Waiters-1:0] noslot;
+  logic [Waiters-1:0] may_take;
   logic [Waiters-1:0] failed;
   logic [Waiters-1:0] request_q;
   logic [Waiters-1:0] picked_q;
@@ -75,9 +77,10 @@ module fdl_atc_waiters
 
   always_comb begin
     for (int index = 0; index < Waiters; index++) begin
-      ready[index]  = (state_q[index] == WAITER_RETRY) || (state_q[index] == WAITER_FAIL);
-      noslot[index] = (state_q[index] == WAITER_NOSLOT);
       failed[index] = (state_q[index] == WAITER_FAIL);
+      ready[index] = (state_q[index] == WAITER_RETRY) || failed[index];
+      noslot[index] = (state_q[index] == WAITER_NOSLOT);
+      may_take[index] = noslot[index] && !capped_i[func_q[index]];
     end
   end
 
@@ -105,7 +108,9 @@ module fdl_atc_waiters
       candidate_fail_q <= 1'b0;
       candidate_index_q <= '0;
     end else begin
-      request_q <= (ready != '0) ? ready : (free_slot_i ? noslot : '0);
+      // A waiter of a function at its cap stays out of the pipeline, because its miss would
+      // only come back here
+      request_q <= (ready != '0) ? ready : (free_slot_i ? may_take : '0);
       picked_q  <= pick ? pick_onehot : '0;
       if (pick_slot_free) begin
         candidate_valid_q <= pick_valid;

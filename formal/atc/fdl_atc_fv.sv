@@ -44,6 +44,7 @@ module fdl_atc_fv
   localparam int unsigned Sets = 2;
   localparam int unsigned Ways = 2;
   localparam int unsigned Slots = 2;
+  localparam int unsigned SlotsPerFunction = 1;
   localparam int unsigned Ids = 2;
   localparam int unsigned InvDepth = 4;
 
@@ -113,12 +114,13 @@ module fdl_atc_fv
   assign cto_code = '0;
 
   fdl_atc #(
-      .NUM_FUNCTIONS(Functions),
-      .SETS         (Sets),
-      .WAYS         (Ways),
-      .SLOTS        (Slots),
-      .IDS          (Ids),
-      .INV_DEPTH    (InvDepth)
+      .NUM_FUNCTIONS     (Functions),
+      .SETS              (Sets),
+      .WAYS              (Ways),
+      .SLOTS             (Slots),
+      .SLOTS_PER_FUNCTION(SlotsPerFunction),
+      .IDS               (Ids),
+      .INV_DEPTH         (InvDepth)
   ) u_dut (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
