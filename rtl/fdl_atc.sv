@@ -116,6 +116,7 @@ module fdl_atc #(
   logic resolve_fail;
   logic candidate_valid;
   logic candidate_fail;
+  logic candidate_disabled;
   logic [WaiterW-1:0] candidate_index;
   logic [FUNC_W-1:0] candidate_func;
   logic [PAGE_W-1:0] candidate_page;
@@ -218,6 +219,7 @@ module fdl_atc #(
     end else if (candidate_take) begin
       issue.kind = candidate_fail ? ITEM_FAIL : ITEM_LOOKUP;
       issue.from_waiter = 1'b1;
+      issue.disabled = candidate_disabled;
       issue.port = candidate_index[WaiterW-1];
       issue.id = candidate_index[IdW-1:0];
       issue.func = candidate_func;
@@ -426,6 +428,7 @@ module fdl_atc #(
   logic ok;
   logic fault;
   logic disabled;
+  logic disabled_fail;
   logic capped;
   logic miss;
   logic [SLOTS-1:0] merge_with;
@@ -531,7 +534,8 @@ module fdl_atc #(
   assign result_o = result_q;
 
   // Permission faults, lookups ended by a cleared enable bit and timeouts, with the
-  // translation request as the logged header
+  // translation request as the logged header. A waiter failed by the enable bit is logged
+  // when it leaves stage 4, unless a reset or link down has begun since.
   tlp_hdr_t  fault_hdr;
   info_mem_t fault_info;
 
@@ -546,15 +550,19 @@ module fdl_atc #(
     fault_hdr.info = 64'(fault_info);
   end
 
+  assign disabled_fail = s4_valid_q && (s4_q.kind == ITEM_FAIL) && s4_q.disabled &&
+      !link_down_q && !in_reset_q[s4_q.func];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       error_event[0] <= '0;
     end else begin
-      error_event[0].valid <= fault || disabled ||
+      error_event[0].valid <= fault || disabled || disabled_fail ||
           (resolve && s4_q.kind == ITEM_RESOLVE && s4_q.outcome == OUTCOME_TIMEOUT);
       error_event[0].func_known <= 1'b1;
       error_event[0].func <= s4_q.func;
-      error_event[0].code <= (fault || disabled) ? ERR_TRANS_FAULT : ERR_CPL_TIMEOUT;
+      error_event[0].code <= (fault || disabled || disabled_fail) ? ERR_TRANS_FAULT :
+          ERR_CPL_TIMEOUT;
       error_event[0].hdr <= fault_hdr;
     end
   end
@@ -608,30 +616,32 @@ module fdl_atc #(
       .SLOTS(SLOTS),
       .IDS  (IDS)
   ) u_waiters (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .update_i         (waiter_update),
-      .update_index_i   (waiter_index),
-      .update_state_i   (waiter_state),
-      .update_slot_i    (waiter_slot),
-      .create_i         (waiter_create),
-      .create_func_i    (s4_q.func),
-      .create_page_i    (s4_q.page),
-      .create_write_i   (s4_q.write),
-      .resolve_i        (resolve),
-      .resolve_slot_i   (s4_q.slot[SlotW-1:0]),
-      .resolve_fail_i   (resolve_fail),
-      .free_slot_i      (slot_free != '0),
-      .capped_i         (slot_capped),
-      .candidate_valid_o(candidate_valid),
-      .candidate_fail_o (candidate_fail),
-      .candidate_index_o(candidate_index),
-      .candidate_func_o (candidate_func),
-      .candidate_page_o (candidate_page),
-      .candidate_write_o(candidate_write),
-      .candidate_take_i (candidate_take),
-      .func_in_reset_i  (in_reset_q),
-      .link_down_i      (link_down_q)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .update_i            (waiter_update),
+      .update_index_i      (waiter_index),
+      .update_state_i      (waiter_state),
+      .update_slot_i       (waiter_slot),
+      .create_i            (waiter_create),
+      .create_func_i       (s4_q.func),
+      .create_page_i       (s4_q.page),
+      .create_write_i      (s4_q.write),
+      .resolve_i           (resolve),
+      .resolve_slot_i      (s4_q.slot[SlotW-1:0]),
+      .resolve_fail_i      (resolve_fail),
+      .free_slot_i         (slot_free != '0),
+      .capped_i            (slot_capped),
+      .candidate_valid_o   (candidate_valid),
+      .candidate_fail_o    (candidate_fail),
+      .candidate_disabled_o(candidate_disabled),
+      .candidate_index_o   (candidate_index),
+      .candidate_func_o    (candidate_func),
+      .candidate_page_o    (candidate_page),
+      .candidate_write_o   (candidate_write),
+      .candidate_take_i    (candidate_take),
+      .ats_enable_i        (ats_enable_q),
+      .func_in_reset_i     (in_reset_q),
+      .link_down_i         (link_down_q)
   );
 
   fdl_atc_inval #(

@@ -75,13 +75,15 @@ package fdl_atc_pkg;
     WAITER_NOSLOT,
     WAITER_RETRY,
     WAITER_FAIL,
-    WAITER_FLIGHT
+    WAITER_FLIGHT,
+    WAITER_DISABLED
   } atc_waiter_state_e;
 
   // One operation in the lookup pipeline
   typedef struct packed {
     atc_item_e           kind;
     logic                from_waiter;
+    logic                disabled;
     logic                port;
     logic [ATC_ID_W-1:0] id;
     logic [FUNC_W-1:0]   func;

@@ -3,7 +3,8 @@
 // A lookup that misses waits here, indexed by its port and id, on the slot that will answer
 // it or, when every slot is taken or its function holds its cap, for a slot it may take. An
 // answer turns the slot's waiters into retries or failures, and a candidate register feeds
-// them back into the lookup pipeline one at a time in round-robin order.
+// them back into the lookup pipeline one at a time in round-robin order. A function reset,
+// link down or a cleared enable bit fails its waiters without waiting for their answers.
 
 `include "fdl_assert.svh"
 
@@ -41,12 +42,14 @@ module fdl_atc_waiters
     // Next waiter for the pipeline
     output logic               candidate_valid_o,
     output logic               candidate_fail_o,
+    output logic               candidate_disabled_o,
     output logic [WaiterW-1:0] candidate_index_o,
     output logic [ FUNC_W-1:0] candidate_func_o,
     output logic [ PAGE_W-1:0] candidate_page_o,
     output logic               candidate_write_o,
     input  logic               candidate_take_i,
 
+    input func_vec_t ats_enable_i,
     input func_vec_t func_in_reset_i,
     input logic      link_down_i
 );
@@ -61,11 +64,13 @@ module fdl_atc_waiters
   // state compare, so the entry picked in the cycle before is masked out of it.
   logic candidate_valid_q;
   logic candidate_fail_q;
+  logic candidate_disabled_q;
   logic [WaiterW-1:0] candidate_index_q;
   logic [Waiters-1:0] ready;
   logic [Waiters-1:0] noslot;
   logic [Waiters-1:0] may_take;
   logic [Waiters-1:0] failed;
+  logic [Waiters-1:0] disabled;
   logic [Waiters-1:0] request_q;
   logic [Waiters-1:0] picked_q;
   logic [Waiters-1:0] request;
@@ -77,7 +82,8 @@ module fdl_atc_waiters
 
   always_comb begin
     for (int index = 0; index < Waiters; index++) begin
-      failed[index] = (state_q[index] == WAITER_FAIL);
+      disabled[index] = (state_q[index] == WAITER_DISABLED);
+      failed[index] = (state_q[index] == WAITER_FAIL) || disabled[index];
       ready[index] = (state_q[index] == WAITER_RETRY) || failed[index];
       noslot[index] = (state_q[index] == WAITER_NOSLOT);
       may_take[index] = noslot[index] && !capped_i[func_q[index]];
@@ -106,6 +112,7 @@ module fdl_atc_waiters
       picked_q <= '0;
       candidate_valid_q <= 1'b0;
       candidate_fail_q <= 1'b0;
+      candidate_disabled_q <= 1'b0;
       candidate_index_q <= '0;
     end else begin
       // A waiter of a function at its cap stays out of the pipeline, because its miss would
@@ -115,7 +122,8 @@ module fdl_atc_waiters
       if (pick_slot_free) begin
         candidate_valid_q <= pick_valid;
         if (pick_valid) begin
-          candidate_fail_q  <= (pick_onehot & failed) != '0;
+          candidate_fail_q <= (pick_onehot & failed) != '0;
+          candidate_disabled_q <= (pick_onehot & disabled) != '0;
           candidate_index_q <= pick_index;
         end
       end
@@ -123,14 +131,15 @@ module fdl_atc_waiters
   end
 
   assign candidate_valid_o = candidate_valid_q;
-  assign candidate_fail_o  = candidate_fail_q;
+  assign candidate_fail_o = candidate_fail_q;
+  assign candidate_disabled_o = candidate_disabled_q;
   assign candidate_index_o = candidate_index_q;
-  assign candidate_func_o  = func_q[candidate_index_q];
-  assign candidate_page_o  = page_q[candidate_index_q];
+  assign candidate_func_o = func_q[candidate_index_q];
+  assign candidate_page_o = page_q[candidate_index_q];
   assign candidate_write_o = write_q[candidate_index_q];
 
   // Entry state. The pipeline update comes first, then the pick, then the failure of a
-  // function in reset or of link down, then the answer of a slot.
+  // function in reset or of link down, then a cleared enable bit, then the answer of a slot.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int index = 0; index < Waiters; index++) begin
@@ -149,6 +158,8 @@ module fdl_atc_waiters
           state_q[index] <= WAITER_FLIGHT;
         end else if (waiting && (link_down_i || func_in_reset_i[func_q[index]])) begin
           state_q[index] <= WAITER_FAIL;
+        end else if (waiting && !ats_enable_i[func_q[index]]) begin
+          state_q[index] <= WAITER_DISABLED;
         end else if (resolve_i && state_q[index] == WAITER_WAIT && slot_q[index] == resolve_slot_i) begin
           state_q[index] <= resolve_fail_i ? WAITER_FAIL : WAITER_RETRY;
         end
