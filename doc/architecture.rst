@@ -633,8 +633,9 @@ function and the link itself whenever it uses a result.
 
 A miss is matched in stage 3 against the 32 request slots
 (``fdl_atc_slots``). A lookup of the same function and 4 KB page joins the
-slot that is already waiting for that page, otherwise it takes a free slot,
-and if all 32 are busy it waits for one. The waiting lookups sit in
+slot that is already waiting for that page, otherwise it takes a free slot.
+Only slots that are waiting or answered and not crossed can be joined, so an
+orphaned or crossed slot never matches. The waiting lookups sit in
 ``fdl_atc_waiters``, indexed by port and id. A slot sends one translation
 request, tag 512 plus the slot number, with a generation that changes each
 time the slot is reused. When the completion arrives the slot is answered, and
@@ -642,6 +643,31 @@ the answer goes down the pipeline like a lookup: a good translation is
 installed and its waiters are sent back in as retries, which then hit. A
 failure or a timeout sends the waiters back as failures, which give ``ok=0``.
 The slot is free once its answer has left stage 4.
+
+Each function holds at most 16 slots (``SLOTS_PER_FUNCTION``), so one function
+that misses on every page against a slow host cannot take the slots that the
+others need for their own misses. We keep a count of held slots per function,
+and stage 4 only gives a new slot to a function below its cap. A miss that
+finds no free slot, or whose function is at its cap, is parked in the waiter
+table as having no slot. Such waiters are sent back in only when a slot is
+free and their function is below its cap. Without the second condition a
+capped function's waiters would loop through the pipeline and take every
+other issue cycle from the ports. The waiters sit outside the pipeline, and
+hits of other functions go on beside them. Answers keep their priority at
+stage 0, and a slot is freed even when every lookup id is waiting, which rules
+out a deadlock on the slots.
+
+Orphaned slots count against their function until they are freed. A function
+reset can free many slots in one cycle (every slot whose request was not yet
+offered), while a counter takes one decrement a cycle. A freed slot therefore
+stays counted until its count is given back, one slot a cycle, and can only
+then be taken again. This delays the reuse of a slot by a cycle, which does
+not matter against a round trip of hundreds of cycles.
+
+When the ATS_CTL enable bit of a function is cleared, its waiting lookups are
+marked disabled and go down the pipeline as failures, each logging one
+translation fault, so they do not wait for their answers. A waiter that has
+been marked stays marked if the bit is set again before its turn.
 
 Invalidations go into a queue of 32 as soon as they arrive
 (``fdl_atc_inval``). A walker takes the head and visits one set a cycle,
@@ -687,9 +713,10 @@ sent one does. An epoch number is therefore never reused while an old use
 still counts under it, and a late release of an old parked write cannot
 drain an epoch of the new session.
 
-The set and way counts, the number of slots, the lookup ids per port and the
-invalidation queue depth are parameters of ``fdl_atc``. The block uses the
-package sizes, and the whole-cache proof runs it with two sets of two ways.
+The set and way counts, the number of slots, the slots per function, the
+lookup ids per port and the invalidation queue depth are parameters of
+``fdl_atc``. The block uses the package sizes, and the whole-cache proof runs
+it with two sets of two ways and two slots, one of them per function.
 
 Control
 -------

@@ -1086,9 +1086,25 @@ end with SLVERR without waiting for the timeout. For example, a CplD to tag
 515 with lower address 8 installs nothing and ends every request waiting on
 slot 3.
 
-Misses to the same function and 4 KB page share one outstanding request, and
-up to 32 requests are outstanding. Further misses wait for a free slot. A read
-waiting for its translation holds every later read with the same ARID,
+Misses to the same function and 4 KB page share one outstanding request. Up
+to 32 requests are outstanding, and one function holds at most 16 of them, so
+a function that misses on every page against a slow host leaves 16 slots to
+the others. A request orphaned by a function reset, or sent before an
+invalidation of its function arrived, is never shared: a later miss of the
+same page sends a request of its own, with another tag.
+
+A miss that finds no free slot, or whose function already holds 16, leaves
+the lookup pipeline and waits in the cache's table of waiting lookups, which
+has one entry for every lookup id of each port. It goes back into the
+pipeline when a slot is free and its function holds fewer than 16. While it
+waits it takes no pipeline cycles, the lookups behind it go on, and answers
+still free their slots, so a waiting miss can never hold the slot it waits
+for. For example, VF 9 misses on 40 different pages while
+the host holds every answer. Sixteen requests go out and the other 24 lookups
+wait in the table. A miss of the PF in the meantime sends its request at once,
+and hits of other functions are not slowed.
+
+A read waiting for its translation holds every later read with the same ARID,
 whatever its function, because tags are taken in acceptance order within an
 ARID. Reads with other ARIDs go on. A write waiting for its translation keeps its
 data in the parking store and holds only the later strict writes of its
@@ -1104,22 +1120,52 @@ whatever the bit does later. A request accepted with the bit set never goes
 out with its untranslated address. Every TLP of it carries address type 2 and
 a translated address, or the request ends with SLVERR.
 
-When software clears the bit, a request of the function that is still waiting
-for its translation ends with SLVERR and is logged once, by the cache, as a
-translation fault on the function, with the translation request's header as
-the logged header. A request whose translation came back before the clear
-goes out translated in full, including the rest of a read that is being split,
-and an invalidation waits for it as for any other use. The cache registers the
-bit on its way in, so a lookup result given in the cycle in which its enable
-input falls, or in the next, may still be ok. Every later result of the
-function is ok=0 until the bit is set again. Translations that arrive while the bit is clear are
-still installed, and setting the bit again makes them usable.
+When software clears the bit, every lookup of the function that is still
+waiting for its translation fails without waiting for the answer, and its
+request ends with SLVERR. This also holds when software sets the bit again
+before the answer comes back, because the lookup fails on the clear and is
+not retried. A lookup made while the bit is clear fails at once and sends no
+translation request, whether it would hit or miss. A request whose translation
+came back before the clear goes out translated in full, including the rest of
+a read that is being split, and an invalidation waits for it as for any other
+use. The cache registers the bit on its way in, so a lookup result given in
+the cycle in which its enable input falls, or in the next, may still be ok.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+     - Logged by the cache
+   * - Lookup waiting for its translation when the bit is cleared, also if the
+       bit is set again before the answer
+     - ok=0, the request ends with SLVERR
+     - One translation fault
+   * - Lookup made while the bit is clear
+     - ok=0 at once, no translation request
+     - One translation fault
+   * - Translation request outstanding at the clear, answered
+     - The translation is installed, and lookups made after the bit is set
+       again can hit it
+     - Nothing
+   * - Translation request outstanding at the clear, not answered
+     - Times out as usual
+     - One completion timeout
+
+Each lookup ended by the bit is logged once, as a translation fault, so there
+is one event per DMA request. A timeout is logged once per translation
+request. Both carry the header of a translation request (type 0x10,
+``len_dw`` 2, the function as requester and the 4 KB page address in
+``info``). Its tag is 512 plus the slot for a timeout, and 0 for a lookup
+ended by the bit, because such a lookup may have no request of its own. A
+permission fault is logged with the same header and tag 0. A lookup of a
+function in reset, or during link down, ends without a log.
 
 For example, a read of function 9 misses, and software clears the bit while
-the translation request is out. When the completion arrives, the translation
-is installed, the read ends with SLVERR on every R beat, and function 9 logs
-one translation fault. A read of function 9 accepted after the clear goes out
-untranslated.
+the translation request is out. The read ends with SLVERR on every R beat
+without waiting for the completion, and function 9 logs one translation
+fault. When the completion arrives, the translation is installed. A read of
+function 9 accepted after the clear goes out untranslated.
 
 Invalidations
 ~~~~~~~~~~~~~
@@ -1149,7 +1195,10 @@ A function reset removes the function's entries and ends its waiting DMA
 requests with SLVERR. Its outstanding translation requests keep their slots
 until their completion arrives, which is then dropped, or until the
 translation timeout, so a late completion can never be taken for another
-function's request. Invalidations of the function that are queued when its
+function's request. The orphaned slots still count against the function's 16
+until then, so after a reset with 16 requests outstanding the function's first
+miss can wait up to its completion timeout for a slot, while the other
+functions keep theirs. Invalidations of the function that are queued when its
 reset begins, or that arrive during it, are discarded without a completion,
 because the reset removes every translation of the function. The reset does
 not wait for orphaned slots.
@@ -1222,6 +1271,17 @@ Requests that meet
    * - A DMA read and a parked write of the same function and VC, the read
        issued before the write's B response
      - Order is free
+   * - A miss and an outstanding translation request of the same function
+       and 4 KB page
+     - The miss waits on that request, unless the function has been reset
+       since the request was made or the request was sent before an
+       invalidation of the function arrived. Then the miss sends its own
+       request
+   * - A function's miss while it holds 16 translation requests, or while all
+       32 are outstanding
+     - The miss waits outside the lookup pipeline, and other lookups go on
+   * - ATS_CTL cleared and set again while a lookup waits for its translation
+     - The lookup fails and its request ends with SLVERR
    * - A function reset and a DMA read of the function behind another
        function's missing read with the same ARID
      - The read does not hold the reset. It gets SLVERR in ARID order when the

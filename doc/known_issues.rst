@@ -262,9 +262,10 @@ Receive path
 Translation
 
 * The cache's side of the translation enable rule is built and tested in the
-  unit test (``atc_enable_clear``). The DMA bridge's side (deciding
-  translation at acceptance, keeping it for every piece of a read, and not
-  logging the SLVERR a second time) is not yet checked by a test.
+  unit tests (``atc_enable_clear``, ``atc_enable_toggle``). The DMA bridge's
+  side (deciding translation at acceptance, keeping it for every piece of a
+  read, and not logging the SLVERR a second time) is not yet checked by a
+  test.
 * A DMA read that misses holds every later read of its ARID, whatever their
   function, because tags are taken in acceptance order within an ARID. A read
   of a function in reset behind such a miss no longer counts as busy, and it
