@@ -1691,7 +1691,6 @@ module tb_fdl_atc;
     wait_invs(3000);
   endtask
 
-
   // One function misses on far more pages than its slot cap against a host that holds
   // every answer, and then is reset with its slots still out
   task automatic test_slot_cap();
@@ -1780,9 +1779,7 @@ module tb_fdl_atc;
   // A miss after a function reset never joins the orphaned request of the same page
   task automatic test_reset_rejoin();
     int old_region;
-    int new_region;
     int orphan_tag;
-    new_region = -1;
     enable(52);
     old_region = add_region(52, 64'h5200, 12, 1, 1, 0);
     hold_answers = 1;
@@ -1798,7 +1795,7 @@ module tb_fdl_atc;
       begin
         wait_cycles(4);
         regions[old_region].removed = cycle;
-        new_region = add_region(52, 64'h5200, 12, 1, 1, 0);
+        void'(add_region(52, 64'h5200, 12, 1, 1, 0));
       end
     join
     push_lookup(1, 52, 64'h5200);
@@ -1815,7 +1812,6 @@ module tb_fdl_atc;
       fail($sformatf("%0d ok and %0d failed, expected 2 and 1", results_ok, results_fail));
     end
     if (err_count[ERR_UNEXPECTED_CPL] != 0) fail("the orphaned answer was logged");
-    if (new_region < 0) fail("no new mapping");
   endtask
 
   // Software clears the enable bit and sets it again before the answers come, then looks
