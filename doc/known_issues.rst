@@ -95,6 +95,10 @@ Failing tests
   moved less than 90% of the bytes they moved without that VF. The write
   table (128 entries) and the 32 write lookup ids fill behind the VF's misses
   (see the weaknesses under Translation), so AWREADY falls for every function.
+  The cache's cap of 16 translation requests per function makes the VF's
+  misses drain at half the rate, so they hold the bridge longer. The lowest
+  ratio is 56.0% with the cap, and was 87.0% with the cap raised to 32 and
+  76.8% with 24 on the same RTL in the same simulator.
 * ``top_rx_too_many_starts``: a host flit whose small write is replaced by
   eleven one-DW writes with a good CRC reaches the dev. The dev delivers the
   first eight, drops the other three, counts one malformed TLP and logs the
@@ -171,7 +175,7 @@ Missed targets
    * - Throughput of the other functions while one VF misses every
        translation against a slow host
      - 90% of their throughput without it
-     - 79.9% for the lowest (the simulator named in ``tools/``)
+     - 56.0% for the lowest (the simulator named in ``tools/``)
      - ``make test`` (``top_ats_slow_vf``)
    * - Test command time on eight cores
      - half an hour
