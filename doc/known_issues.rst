@@ -91,13 +91,17 @@ Failing tests
   their function, so the host's reads of translated pages stall the
   completions of the others. The figure moves between builds from 89% to 98%.
 * ``top_ats_slow_vf``: one VF whose writes and reads all miss while the host
-<<<<<<< HEAD
   answers slowly, with the other functions streaming, each function on AXI
   IDs of its own. Six other functions moved less than 90% of the bytes they
   moved without that VF (lowest 63.1%). The DMA bridge RTL does not yet have
   the per-function limits of the interface specification, so the write table
   (128 entries) and the 32 write lookup ids fill behind the VF's misses (see
   the weaknesses under Translation) and AWREADY falls for every function.
+  The cache's cap of 16 translation requests per function makes the VF's
+  misses drain at half the rate, so on the bridge RTL without per-function
+  limits they hold the bridge longer: on the earlier form of this test, with
+  AXI IDs shared between functions, the lowest ratio was 56.0% with the cap,
+  76.8% with a cap of 24 and 87.0% without a cap.
 * ``top_dma_function_limits`` fails for the same reason. Function 1's
   requests are taken at once and finish at each write limit of function 2,
   but one more AW of function 2 at its 64 entries or 64 blocks does not hold
@@ -116,52 +120,6 @@ Failing tests
   neither does function 1's read on another ARID. The DMA bridge RTL still
   holds later reads behind a read that misses. R order and data are right
   once the miss is answered.
-* ``top_ats_enable_bridge``: when the translation enable bit is cleared while
-  a read or a write waits for its translation, the request ends with SLVERR
-  and a translation fault is logged on the function, but the logged header has
-  the tag, generation and byte enables of the translation request at 0. For
-  function 1, tag 512 and generation 2 the first-error log held 0x0000_0210
-  and 0x0000_0001 in ``FIRST_ERR_HDR0`` and ``FIRST_ERR_HDR1``, where the
-  request on the link carried 0x3C80_0210 and 0x3E00_0001. "Translation
-  enable" in the interface specification asks for the translation request's
-  header. The rest of the rule held in the simulator named in ``tools/``: the
-  waiting request sent nothing, the cached request behind it sent all its
-  pieces translated (five read requests, three memory writes), the requests
-  accepted after the clear went out untranslated, and nothing more was logged
-  after the log was cleared.
-=======
-  answers slowly, with the other functions streaming. Seven other functions
-  moved less than 90% of the bytes they moved without that VF. The write
-  table (128 entries) and the 32 write lookup ids fill behind the VF's misses
-  (see the weaknesses under Translation), so AWREADY falls for every function.
-  The cache's cap of 16 translation requests per function makes the VF's
-  misses drain at half the rate, so they hold the bridge longer. The lowest
-  ratio is 56.0% with the cap, and was 87.0% with the cap raised to 32 and
-  76.8% with 24 on the same RTL in the same simulator.
-* ``top_rx_too_many_starts``: a host flit whose small write is replaced by
-  eleven one-DW writes with a good CRC reaches the dev. The dev delivers the
-  first eight, drops the other three, counts one malformed TLP and logs the
-  flit without a function, but it requests no retrain within 2,000 cycles, so
-  the link stays up against the rule of "Malformed TLPs" in the interface
-  specification. The test then takes the link down from the PHY model.
-  Afterwards both sides advertise their whole partitions, and the saturating
-  mix fills 99.94% and 100.00% of TLP space. These figures are from the
-  simulator named in ``tools/`` only.
-* ``top_link_down_cut_off``: each of six link downs cuts one TLP at the
-  receiving side. Five are logged as malformed on their requester and counted
-  as dropped by link down. In round 4 a dev write of function 3, whose four
-  header DWs were the last DWs of the last flit the host took and whose six
-  payload DWs were all in the next flit, was neither logged nor counted. The
-  interface specification counts a TLP of which only the header arrived as
-  cut off ("Malformed TLPs"). The test has run in the simulator named in
-  ``tools/`` only.
-* ``top_rx_count_dense``: with writes and reads of 4 to 64 bytes both ways,
-  1.28 TLPs a cycle reach the dev and 1.52 the host over 4,000 cycles. The
-  TLPs-received counter (id 11) moves by 6,157 for 7,943 TLPs at the dev and
-  by 6,183 for 9,312 at the host. It matched during the bring-up, when
-  TLPs arrive slowly. The cause is the counter weakness under Receive path.
-  These figures are from the simulator named in ``tools/`` only.
->>>>>>> atcfix
 
 Missed targets
 --------------
@@ -215,12 +173,8 @@ Missed targets
    * - Throughput of the other functions while one VF misses every
        translation against a slow host
      - 90% of their throughput without it
-<<<<<<< HEAD
      - 63.1% for the lowest, each function on AXI IDs of its own (the
        simulator named in ``tools/``)
-=======
-     - 56.0% for the lowest (the simulator named in ``tools/``)
->>>>>>> atcfix
      - ``make test`` (``top_ats_slow_vf``)
    * - Test command time on eight cores
      - half an hour
@@ -318,18 +272,10 @@ Receive path
 Translation
 
 * The cache's side of the translation enable rule is built and tested in the
-<<<<<<< HEAD
-  unit test (``atc_enable_clear``), and the DMA bridge's side in
-  ``top_ats_enable_bridge``, which fails on the logged header (see Failing
-  tests). A second fault logged in the same few cycles as the first would not
-  be seen there, because the test can only clear the log after the request has
-  ended.
-=======
-  unit tests (``atc_enable_clear``, ``atc_enable_toggle``). The DMA bridge's
-  side (deciding translation at acceptance, keeping it for every piece of a
-  read, and not logging the SLVERR a second time) is not yet checked by a
-  test.
->>>>>>> atcfix
+  unit tests (``atc_enable_clear``, ``atc_enable_toggle``), and the DMA
+  bridge's side in ``top_ats_enable_bridge``. A second fault logged in the
+  same few cycles as the first would not be seen there, because the test can
+  only clear the log after the request has ended.
 * A DMA read that misses holds every later read of its ARID, whatever their
   function, because tags are taken in acceptance order within an ARID. A read
   of a function in reset behind such a miss no longer counts as busy, and it
