@@ -585,7 +585,13 @@ task automatic enable_round(int func, bit is_write);
            kind, miss.resp == AXI_RESP_SLVERR || miss.slverr_beats > 0 ? "SLVERR" : "OKAY",
            hit.tlps_on_wire, after_read.tlps_on_wire, after_write.tlps_on_wire);
 
-  // One translation fault with the translation request's header, and no second later
+  // One translation fault with the header of a translation request, and no second later.
+  // A lookup ended by the clear may have no request of its own, so the logged header
+  // carries tag, generation and byte enables 0.
+  xlat_hdr.tag = '0;
+  xlat_hdr.gen = '0;
+  xlat_hdr.first_be = '0;
+  xlat_hdr.last_be = '0;
   ref_model.err[DEV].log_event(func, ERR_TRANS_FAULT, xlat_hdr, 1);
   err_check(DEV);
   err_check(HOST);
