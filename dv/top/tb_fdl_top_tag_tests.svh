@@ -177,8 +177,8 @@ task automatic test_tag_reuse_timeout();
     longint during;
     real ratio;
     if (f == VF) continue;
-    earlier = func_bytes(f, base_from, base_from + WINDOW);
-    during  = func_bytes(f, lost_from, lost_from + WINDOW);
+    earlier = func_bytes(f, base_from, base_from + longint'(WINDOW));
+    during  = func_bytes(f, lost_from, lost_from + longint'(WINDOW));
     ratio   = (earlier > 0) ? real'(during) / real'(earlier) : 0.0;
     $display("function %0d read %0d bytes before and %0d with lost completions (%0.1f%%)", f,
              earlier, during, 100.0 * ratio);
@@ -224,10 +224,10 @@ task automatic test_tag_reuse_timeout();
       issue(lost[$]);
     end
     while (!lost[$].addr_done) @(posedge clk);
-    deadline = lost[first].t_addr + longint'(4 * TIMEOUT + OFFER_PERIOD);
+    deadline = lost[first].t_addr + longint'(4 * TIMEOUT) + longint'(OFFER_PERIOD);
     do begin
       @(posedge clk);
-      if (longint'(cycle) >= lost[first].t_addr + longint'(TIMEOUT - 64))
+      if (longint'(cycle) >= lost[first].t_addr + longint'(TIMEOUT) - 64)
         max_outstanding[DEV] = BURST_OUTSTANDING;
       pending = 0;
       for (int i = first; i < lost.size(); i++) begin
