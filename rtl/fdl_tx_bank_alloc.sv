@@ -1,11 +1,9 @@
 // Free-entry allocator over banks of one-port memories
 //
-// Every writer gets an entry in its own bank, avoiding the banks that are read this cycle
-// and any bank the writer must not use, so the writes and reads of one cycle never meet
-// on one macro. Each bank keeps a free bitmap and a registered candidate entry, found a
-// cycle ahead, which is the entry it hands out. Banks are set aside for every writer
-// whether it writes or not, so the choice never waits for the write requests, which
-// arrive late in the cycle.
+// Every writer gets an entry in a bank of its own that no read of the cycle uses. The banks
+// are set aside a cycle ahead in registers, from the banks the caller may read next and the
+// banks each writer must avoid next, so a write request only drives the enables. Each bank
+// keeps a free bitmap and a registered candidate entry, which is the entry it hands out.
 
 `include "fdl_assert.svh"
 
@@ -14,18 +12,20 @@ module fdl_tx_bank_alloc #(
     parameter  int unsigned DEPTH   = 64,
     parameter  int unsigned WRITERS = 3,
     parameter  int unsigned FREES   = 2,
+    // Each writer's next write avoids the bank set aside for it in this cycle
+    parameter  bit          CHAINED = 1'b1,
     localparam int unsigned BankW   = $clog2(BANKS),
     localparam int unsigned IndexW  = $clog2(DEPTH),
     localparam int unsigned CountW  = $clog2(BANKS * DEPTH + 1)
 ) (
     input  logic              clk_i,
     input  logic              rst_ni,
-    input  logic [ BANKS-1:0] blocked_i,
+    input  logic [ BANKS-1:0] read_next_i,
     input  logic [ BANKS-1:0] avoid_i     [WRITERS],
     input  logic              want_i      [WRITERS],
-    output logic              spare_o,
+    output logic              ready_o     [WRITERS],
     output logic              grant_o     [WRITERS],
-    output logic              found_o     [WRITERS],
+    output logic [ BANKS-1:0] aside_o     [WRITERS],
     output logic [ BankW-1:0] bank_o      [WRITERS],
     output logic [IndexW-1:0] index_o     [WRITERS],
     output logic [IndexW-1:0] first_free_o[  BANKS],
@@ -39,10 +39,15 @@ module fdl_tx_bank_alloc #(
   logic [DEPTH-1:0] avail[BANKS], lowest[BANKS];
   logic [IndexW-1:0] avail_first[BANKS];
   logic [IndexW-1:0] cand_d[BANKS], cand_q[BANKS];
-  logic [BANKS-1:0] cand_valid_d, cand_valid_q, bank_taken, bank_freed;
+  logic [BANKS-1:0] cand_valid_d, cand_valid_q, bank_taken, bank_freed, more_free;
+  logic [BANKS-1:0] two_free_d, two_free_q;
   logic [IndexW-1:0] freed_index[BANKS];
   logic [CountW-1:0] count_d, count_q;
   logic [$clog2(WRITERS+1)-1:0] taken_d, taken_q;
+
+  // Banks set aside for the writers, one-hot or empty
+  logic [BANKS-1:0] aside_d[WRITERS], aside_q[WRITERS];
+  logic [BANKS-1:0] aside_any, open_next;
 
   // Bit i of the result is the OR of bits 0 to i
   function automatic logic [DEPTH-1:0] prefix_or(logic [DEPTH-1:0] bits);
@@ -54,6 +59,48 @@ module fdl_tx_bank_alloc #(
     return result;
   endfunction
 
+  // At least two bits set, by a tree of pairs
+  function automatic logic two_or_more(logic [DEPTH-1:0] bits);
+    logic [DEPTH-1:0] any, two;
+    int unsigned width;
+    any   = bits;
+    two   = '0;
+    width = DEPTH;
+    for (int unsigned level = 0; level < IndexW; level++) begin
+      for (int unsigned pair = 0; pair < DEPTH / 2; pair++) begin
+        if (2 * pair < width) begin
+          logic any_b, two_b;
+          any_b = (2 * pair + 1 < width) ? any[2*pair+1] : 1'b0;
+          two_b = (2 * pair + 1 < width) ? two[2*pair+1] : 1'b0;
+          two[pair] = two[2*pair] | two_b | (any[2*pair] & any_b);
+          any[pair] = any[2*pair] | any_b;
+        end
+      end
+      width = (width + 1) / 2;
+    end
+    return two[0];
+  endfunction
+
+  // Lowest set bit at or after bit start, wrapping around, as a one-hot vector
+  function automatic logic [BANKS-1:0] first_from(logic [BANKS-1:0] bits, int unsigned start);
+    logic [2*BANKS-1:0] doubled;
+    logic [BANKS-1:0] rotated, lowest_bit;
+    doubled = {bits, bits} >> start;
+    rotated = doubled[BANKS-1:0];
+    lowest_bit = rotated & ~(rotated - 1'b1);
+    doubled = {lowest_bit, lowest_bit} << start;
+    return doubled[2*BANKS-1:BANKS];
+  endfunction
+
+  function automatic logic [BankW-1:0] bank_index(logic [BANKS-1:0] onehot);
+    logic [BankW-1:0] index;
+    index = '0;
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      index |= {BankW{onehot[bank]}} & BankW'(bank);
+    end
+    return index;
+  endfunction
+
   // Next candidate of every bank: the lowest free entry other than the current candidate,
   // isolated by a parallel prefix and then encoded, so the search is a tree rather than a
   // chain through every entry. The candidate moves on only when it is taken or invalid. A
@@ -63,6 +110,7 @@ module fdl_tx_bank_alloc #(
     assign avail[bank] = free_q[bank] &
         ~({DEPTH{cand_valid_q[bank]}} & (DEPTH'(1) << cand_q[bank]));
     assign lowest[bank] = avail[bank] & ~(prefix_or(avail[bank]) << 1);
+    assign more_free[bank] = avail[bank] != '0;
 
     always_comb begin
       avail_first[bank] = '0;
@@ -76,8 +124,8 @@ module fdl_tx_bank_alloc #(
       cand_valid_d[bank] = cand_valid_q[bank];
       if (bank_taken[bank] || !cand_valid_q[bank]) begin
         cand_d[bank] = avail_first[bank];
-        cand_valid_d[bank] = avail[bank] != '0;
-        if (avail[bank] == '0 && bank_freed[bank]) begin
+        cand_valid_d[bank] = more_free[bank];
+        if (!more_free[bank] && bank_freed[bank]) begin
           cand_d[bank] = freed_index[bank];
           cand_valid_d[bank] = 1'b1;
         end
@@ -99,38 +147,62 @@ module fdl_tx_bank_alloc #(
     `FDL_ASSERT(FreeEntrySeen, !cand_valid_q[bank] && free_q[bank] != '0 |=> cand_valid_q[bank])
   end
 
-  // Enough open banks that even the last writer finds one, whatever the others want
-  assign spare_o = $countones(cand_valid_q & ~blocked_i) >= WRITERS;
+  // A bank keeps a candidate into the next cycle when no writer can take it now, or when it
+  // has a second free entry. Whether it has is registered from the next bitmap, so the long
+  // reduction over the entries stays off the bank choice. Entries freed in this cycle
+  // therefore count only a cycle later.
+  always_comb begin
+    aside_any = '0;
+    for (int unsigned writer = 0; writer < WRITERS; writer++) begin
+      aside_any |= aside_q[writer];
+    end
+  end
 
-  // Bank choice, writer 0 first, each writer starting from its own bank. A writer that does
-  // not write still keeps its bank from the writers after it, which costs a write only when
-  // fewer open banks than writers are left.
+  assign open_next = cand_valid_q & (~aside_any | two_free_q) & ~read_next_i;
+
+  // Bank choice for the next cycle, writer 0 first, each writer starting from its own bank.
+  // A writer keeps its bank whether it writes or not, which costs a write only when fewer
+  // open banks than writers are left. Every writer lists its first candidates in its own
+  // order, one more than the writers before it, and takes the first that none of them took.
+  // The lists are built side by side, so only that last pick runs through the writers.
   always_comb begin
     logic [BANKS-1:0] used;
     used = '0;
     for (int unsigned writer = 0; writer < WRITERS; writer++) begin
-      logic [BANKS-1:0] candidates;
+      logic [BANKS-1:0] rest, option;
       logic found;
-      int unsigned start;
-      candidates = cand_valid_q & ~blocked_i & ~avoid_i[writer] & ~used;
-      start = (writer * BANKS) / WRITERS;
+      rest = open_next & ~avoid_i[writer];
+      if (CHAINED) begin
+        rest &= ~aside_q[writer];
+      end
       found = 1'b0;
-      bank_o[writer] = '0;
-      for (int unsigned step = 0; step < BANKS; step++) begin
-        logic [BankW-1:0] bank;
-        bank = BankW'((start + step) % BANKS);
-        if (!found && candidates[bank]) begin
+      aside_d[writer] = '0;
+      for (int unsigned rank = 0; rank <= writer; rank++) begin
+        option = first_from(rest, (writer * BANKS) / WRITERS);
+        rest &= ~option;
+        if (!found && option != '0 && (option & used) == '0) begin
           found = 1'b1;
-          bank_o[writer] = bank;
+          aside_d[writer] = option;
         end
       end
-      found_o[writer] = found;
-      grant_o[writer] = want_i[writer] && found;
-      index_o[writer] = cand_q[bank_o[writer]];
-      if (found) begin
-        used[bank_o[writer]] = 1'b1;
-      end
+      used |= aside_d[writer];
     end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aside_q <= '{default: '0};
+    end else begin
+      aside_q <= aside_d;
+    end
+  end
+
+  for (genvar writer = 0; writer < WRITERS; writer++) begin : gen_writer
+    assign ready_o[writer] = aside_q[writer] != '0;
+    assign grant_o[writer] = want_i[writer] && ready_o[writer];
+    assign aside_o[writer] = aside_q[writer];
+    assign bank_o[writer]  = bank_index(aside_q[writer]);
+    assign index_o[writer] = cand_q[bank_o[writer]];
   end
 
   // Bitmaps and occupancy
@@ -144,7 +216,7 @@ module fdl_tx_bank_alloc #(
     freed_index = '{default: '0};
     for (int unsigned writer = 0; writer < WRITERS; writer++) begin
       if (grant_o[writer]) begin
-        bank_taken[bank_o[writer]] = 1'b1;
+        bank_taken |= aside_q[writer];
         taken++;
       end
     end
@@ -165,21 +237,27 @@ module fdl_tx_bank_alloc #(
     count_d = count_q + CountW'(returned) - CountW'(taken_q);
   end
 
+  for (genvar bank = 0; bank < BANKS; bank++) begin : gen_two_free
+    assign two_free_d[bank] = two_or_more(free_d[bank]);
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned bank = 0; bank < BANKS; bank++) begin
         free_q[bank] <= '1;
       end
+      two_free_q <= '1;
       count_q <= CountW'(BANKS * DEPTH);
       taken_q <= '0;
     end else begin
-      free_q  <= free_d;
+      free_q <= free_d;
+      two_free_q <= two_free_d;
       count_q <= count_d;
       taken_q <= taken_d;
     end
   end
 
-  // Entries taken are counted a cycle late, to keep the adder off the bank choice
+  // Entries taken are counted a cycle late, to keep the adder off the write requests
   assign free_count_o = count_q - CountW'(taken_q);
   assign first_free_o = cand_q;
 
@@ -199,10 +277,17 @@ module fdl_tx_bank_alloc #(
                 free_valid_i[port] |-> !free_q[free_bank_i[port]][free_index_i[port]])
   end
   for (genvar writer = 0; writer < WRITERS; writer++) begin : gen_grant_check
+    `FDL_ASSERT(AsideOneHot, $onehot0(aside_q[writer]))
     `FDL_ASSERT(GrantFree,
-                grant_o[writer] |-> free_q[bank_o[writer]][index_o[writer]] &&
-                !blocked_i[bank_o[writer]] && !avoid_i[writer][bank_o[writer]])
+                grant_o[writer] |-> cand_valid_q[bank_o[writer]] &&
+                free_q[bank_o[writer]][index_o[writer]] && !avoid_i[writer][bank_o[writer]])
+    for (genvar other = writer + 1; other < WRITERS; other++) begin : gen_apart
+      `FDL_ASSERT(AsideApart, (aside_q[writer] & aside_q[other]) == '0)
+    end
   end
   `FDL_ASSERT(CountMatches, bitmap_count == int'(free_count_o))
+  for (genvar bank = 0; bank < BANKS; bank++) begin : gen_two_check
+    `FDL_ASSERT(TwoFreeMatches, two_free_q[bank] == ($countones(free_q[bank]) >= 2))
+  end
 
 endmodule

@@ -53,14 +53,14 @@ module fdl_tx_input
     output logic                       pay_wr_valid_o     [PayWriters],
     output logic       [PAY_BANKS-1:0] pay_wr_avoid_o     [PayWriters],
     output logic       [   LINE_W-1:0] pay_wr_data_o      [PayWriters],
-    input  logic                       pay_spare_i,
+    input  logic                       pay_wr_ready_i     [PayWriters],
     input  logic                       pay_wr_grant_i     [PayWriters],
     input  pay_ptr_t                   pay_wr_ptr_i       [PayWriters],
     // Header store writes, which are also the enqueues
     output logic                       pc_wr_valid_o      [ PcWriters],
     output logic       [ PC_BANKS-1:0] pc_wr_avoid_o      [ PcWriters],
     output logic       [ PcEntryW-1:0] pc_wr_data_o       [ PcWriters],
-    input  logic                       pc_spare_i,
+    input  logic                       pc_wr_ready_i      [ PcWriters],
     input  logic                       pc_wr_grant_i      [ PcWriters],
     output logic       [     FV_W-1:0] pc_enq_fv_o        [ PcWriters],
     output txq_class_e                 pc_enq_class_o     [ PcWriters],
@@ -68,7 +68,7 @@ module fdl_tx_input
     output logic                       np_wr_valid_o      [ NpWriters],
     output logic       [ NP_BANKS-1:0] np_wr_avoid_o      [ NpWriters],
     output logic       [ NpEntryW-1:0] np_wr_data_o       [ NpWriters],
-    input  logic                       np_spare_i,
+    input  logic                       np_wr_ready_i      [ NpWriters],
     input  logic                       np_wr_grant_i      [ NpWriters],
     output logic       [     FV_W-1:0] np_enq_fv_o        [ NpWriters],
     output logic       [          2:0] np_enq_lines_o     [ NpWriters],
@@ -316,8 +316,9 @@ module fdl_tx_input
   assign misc_class = tlp_class(misc_desc.hdr.tlp_type);
   assign misc_needs_line = tlp_has_data(misc_desc.hdr.tlp_type) && misc_class != CLASS_NP;
   assign misc_pc_ok = misc_q_valid && misc_older_clear && misc_class != CLASS_NP &&
-      pc_spare_i && (!misc_needs_line || pay_spare_i);
-  assign misc_np_ok = misc_q_valid && misc_older_clear && misc_class == CLASS_NP && np_spare_i;
+      pc_wr_ready_i[WrMisc] && (!misc_needs_line || pay_wr_ready_i[WrMisc]);
+  assign misc_np_ok = misc_q_valid && misc_older_clear && misc_class == CLASS_NP &&
+      np_wr_ready_i[1];
   assign misc_accept = misc_pc_ok || misc_np_ok;
   assign misc_ready_o = misc_gnt & {NumMisc{misc_load}};
 

@@ -75,8 +75,7 @@ module fdl_tx_queues
   localparam int unsigned NpBankW = $clog2(NP_BANKS);
 
   // Payload store ports
-  logic pay_wr_valid[PayWriters], pay_wr_grant[PayWriters];
-  logic pay_spare;
+  logic pay_wr_valid[PayWriters], pay_wr_ready[PayWriters], pay_wr_grant[PayWriters];
   logic [PAY_BANKS-1:0] pay_wr_avoid[PayWriters];
   logic [LINE_W-1:0] pay_wr_data[PayWriters];
   pay_ptr_t pay_wr_ptr[PayWriters];
@@ -85,17 +84,15 @@ module fdl_tx_queues
   logic [LINE_W-1:0] pay_rd_data[2];
   logic pay_free_valid[MAX_TLP_LINES];
   pay_ptr_t pay_free_ptr[MAX_TLP_LINES];
-  logic [PAY_BANKS-1:0] pay_read_banks;
+  logic [PAY_BANKS-1:0] pay_read_next;
 
   // Header store ports
-  logic pc_wr_valid[PcWriters], pc_wr_grant[PcWriters];
-  logic pc_spare;
+  logic pc_wr_valid[PcWriters], pc_wr_ready[PcWriters], pc_wr_grant[PcWriters];
   logic [PC_BANKS-1:0] pc_wr_avoid[PcWriters];
   logic [$bits(pc_entry_t)-1:0] pc_wr_data[PcWriters];
   logic [PC_PTR_W-1:0] pc_wr_ptr[PcWriters];
   logic [$bits(pc_entry_t)-1:0] pc_rd_data[1];
-  logic np_wr_valid[NpWriters], np_wr_grant[NpWriters];
-  logic np_spare;
+  logic np_wr_valid[NpWriters], np_wr_ready[NpWriters], np_wr_grant[NpWriters];
   logic [NP_BANKS-1:0] np_wr_avoid[NpWriters];
   logic [$bits(tx_np_tlp_t)-1:0] np_wr_data[NpWriters];
   logic [NP_PTR_W-1:0] np_wr_ptr[NpWriters];
@@ -172,13 +169,13 @@ module fdl_tx_queues
       .pay_wr_valid_o     (pay_wr_valid),
       .pay_wr_avoid_o     (pay_wr_avoid),
       .pay_wr_data_o      (pay_wr_data),
-      .pay_spare_i        (pay_spare),
+      .pay_wr_ready_i     (pay_wr_ready),
       .pay_wr_grant_i     (pay_wr_grant),
       .pay_wr_ptr_i       (pay_wr_ptr),
       .pc_wr_valid_o      (pc_wr_valid),
       .pc_wr_avoid_o      (pc_wr_avoid),
       .pc_wr_data_o       (pc_wr_data),
-      .pc_spare_i         (pc_spare),
+      .pc_wr_ready_i      (pc_wr_ready),
       .pc_wr_grant_i      (pc_wr_grant),
       .pc_enq_fv_o        (pc_enq_fv),
       .pc_enq_class_o     (pc_enq_class),
@@ -186,7 +183,7 @@ module fdl_tx_queues
       .np_wr_valid_o      (np_wr_valid),
       .np_wr_avoid_o      (np_wr_avoid),
       .np_wr_data_o       (np_wr_data),
-      .np_spare_i         (np_spare),
+      .np_wr_ready_i      (np_wr_ready),
       .np_wr_grant_i      (np_wr_grant),
       .np_enq_fv_o        (np_enq_fv),
       .np_enq_lines_o     (np_enq_lines),
@@ -201,21 +198,21 @@ module fdl_tx_queues
 
   // Stores
   fdl_tx_store #(
-      .WIDTH(LINE_W),
+      .WIDTH  (LINE_W),
       .ENTRIES(PAY_LINES),
-      .BANKS(PAY_BANKS),
+      .BANKS  (PAY_BANKS),
       .WRITERS(PayWriters),
-      .READS(2),
-      .FREES(MAX_TLP_LINES),
-      .READS_BLOCKED(1'b1)
+      .READS  (2),
+      .FREES  (MAX_TLP_LINES),
+      .CHAINED(1'b1)
   ) u_payload (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .blocked_i   (pay_read_banks),
+      .read_next_i (pay_read_next),
       .wr_valid_i  (pay_wr_valid),
       .wr_avoid_i  (pay_wr_avoid),
       .wr_data_i   (pay_wr_data),
-      .wr_spare_o  (pay_spare),
+      .wr_ready_o  (pay_wr_ready),
       .wr_grant_o  (pay_wr_grant),
       .wr_ptr_o    (pay_wr_ptr),
       .rd_valid_i  (pay_rd_valid),
@@ -226,13 +223,13 @@ module fdl_tx_queues
       .free_count_o(pay_free_count)
   );
 
-  // Header reads come from a register, so the bank each one uses is named to the allocator
-  // as blocked, the same way the payload reads are
-  logic [PC_BANKS-1:0] pc_read_banks;
-  logic [NP_BANKS-1:0] np_read_banks;
+  // A header is read from the register that the pop loads, so the pop names the bank of the
+  // next read to the allocator
+  logic [PC_BANKS-1:0] pc_read_next;
+  logic [NP_BANKS-1:0] np_read_next;
 
-  assign pc_read_banks = pc_read_q.valid ? PC_BANKS'(1) << pc_read_q.ptr[PC_PTR_W-1-:PcBankW] : '0;
-  assign np_read_banks = np_read_q.valid ? NP_BANKS'(1) << np_read_q.ptr[NP_PTR_W-1-:NpBankW] : '0;
+  assign pc_read_next = pc_pop.valid ? PC_BANKS'(1) << pc_pop.ptr[PC_PTR_W-1-:PcBankW] : '0;
+  assign np_read_next = np_pop.valid ? NP_BANKS'(1) << np_pop.ptr[NP_PTR_W-1-:NpBankW] : '0;
 
   assign pc_rd_valid[0] = pc_read_q.valid;
   assign pc_rd_ptr[0] = pc_read_q.ptr;
@@ -240,21 +237,20 @@ module fdl_tx_queues
   assign pc_free_ptr[0] = pc_read_q.ptr;
 
   fdl_tx_store #(
-      .WIDTH($bits(pc_entry_t)),
+      .WIDTH  ($bits(pc_entry_t)),
       .ENTRIES(PC_ENTRIES),
-      .BANKS(PC_BANKS),
+      .BANKS  (PC_BANKS),
       .WRITERS(PcWriters),
-      .READS(1),
-      .FREES(1),
-      .READS_BLOCKED(1'b1)
+      .READS  (1),
+      .FREES  (1)
   ) u_pc_headers (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .blocked_i   (pc_read_banks),
+      .read_next_i (pc_read_next),
       .wr_valid_i  (pc_wr_valid),
       .wr_avoid_i  (pc_wr_avoid),
       .wr_data_i   (pc_wr_data),
-      .wr_spare_o  (pc_spare),
+      .wr_ready_o  (pc_wr_ready),
       .wr_grant_o  (pc_wr_grant),
       .wr_ptr_o    (pc_wr_ptr),
       .rd_valid_i  (pc_rd_valid),
@@ -271,21 +267,20 @@ module fdl_tx_queues
   assign np_free_ptr[0] = np_read_q.ptr;
 
   fdl_tx_store #(
-      .WIDTH($bits(tx_np_tlp_t)),
+      .WIDTH  ($bits(tx_np_tlp_t)),
       .ENTRIES(NP_ENTRIES),
-      .BANKS(NP_BANKS),
+      .BANKS  (NP_BANKS),
       .WRITERS(NpWriters),
-      .READS(1),
-      .FREES(1),
-      .READS_BLOCKED(1'b1)
+      .READS  (1),
+      .FREES  (1)
   ) u_np_headers (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .blocked_i   (np_read_banks),
+      .read_next_i (np_read_next),
       .wr_valid_i  (np_wr_valid),
       .wr_avoid_i  (np_wr_avoid),
       .wr_data_i   (np_wr_data),
-      .wr_spare_o  (np_spare),
+      .wr_ready_o  (np_wr_ready),
       .wr_grant_o  (np_wr_grant),
       .wr_ptr_o    (np_wr_ptr),
       .rd_valid_i  (np_rd_valid),
@@ -387,7 +382,7 @@ module fdl_tx_queues
       .np_in_valid_i    (np_data_q.valid),
       .np_in_i          (np_desc),
       .np_count_o       (np_count),
-      .read_banks_o     (pay_read_banks),
+      .read_next_o      (pay_read_next),
       .rd_valid_o       (pay_rd_valid),
       .rd_ptr_o         (pay_rd_ptr),
       .rd_data_i        (pay_rd_data),

@@ -1,10 +1,9 @@
 // Banked storage of headers or payload lines on one-port memories
 //
-// Each writer gets a free entry in a bank that no other writer and no read of this cycle
-// uses, and wr_spare_o promises one to every writer whatever the others request. The
-// caller keeps the reads of one cycle in different banks, and read data stays on a port
-// until its next read. With READS_BLOCKED set, the caller names every bank it may read in
-// blocked_i ahead of the read itself, so the late read requests stay off the allocation.
+// Each writer writes into a bank that the allocator set aside for it a cycle ahead, so a
+// write request drives only the enables of one bank. The caller names in read_next_i every
+// bank it may read in the next cycle, and those banks are never set aside. Read data stays
+// on a port until its next read.
 
 `include "fdl_assert.svh"
 
@@ -15,18 +14,18 @@ module fdl_tx_store #(
     parameter int unsigned WRITERS = 3,
     parameter int unsigned READS = 1,
     parameter int unsigned FREES = 1,
-    parameter bit READS_BLOCKED = 1'b1,
+    parameter bit CHAINED = 1'b0,
     localparam int unsigned PtrW = $clog2(ENTRIES),
     localparam int unsigned CountW = $clog2(ENTRIES + 1)
 ) (
     input  logic              clk_i,
     input  logic              rst_ni,
-    input  logic [ BANKS-1:0] blocked_i,
+    input  logic [ BANKS-1:0] read_next_i,
     // Writes
     input  logic              wr_valid_i  [WRITERS],
     input  logic [ BANKS-1:0] wr_avoid_i  [WRITERS],
     input  logic [ WIDTH-1:0] wr_data_i   [WRITERS],
-    output logic              wr_spare_o,
+    output logic              wr_ready_o  [WRITERS],
     output logic              wr_grant_o  [WRITERS],
     output logic [  PtrW-1:0] wr_ptr_o    [WRITERS],
     // Reads, data one cycle later and held
@@ -45,14 +44,13 @@ module fdl_tx_store #(
 
   logic [BANKS-1:0] read_banks;
   logic [BankW-1:0] grant_bank[WRITERS];
-  logic bank_found[WRITERS];
+  logic [BANKS-1:0] aside[WRITERS];
   logic [IndexW-1:0] grant_index[WRITERS];
   logic [BankW-1:0] free_bank[FREES];
   logic [IndexW-1:0] free_index[FREES];
   logic [BankW-1:0] read_bank_q[READS];
   logic [WIDTH-1:0] bank_rdata[BANKS];
   logic [IndexW-1:0] first_free[BANKS];
-  logic [BANKS-1:0] alloc_blocked;
 
   always_comb begin
     read_banks = '0;
@@ -63,10 +61,6 @@ module fdl_tx_store #(
     end
   end
 
-  assign alloc_blocked = READS_BLOCKED ? blocked_i : (blocked_i | read_banks);
-
-  `FDL_ASSERT(ReadsAnnounced, !READS_BLOCKED || (read_banks & ~blocked_i) == '0)
-
   for (genvar port = 0; port < FREES; port++) begin : gen_free
     assign free_bank[port]  = free_ptr_i[port][PtrW-1-:BankW];
     assign free_index[port] = free_ptr_i[port][IndexW-1:0];
@@ -76,16 +70,17 @@ module fdl_tx_store #(
       .BANKS  (BANKS),
       .DEPTH  (Depth),
       .WRITERS(WRITERS),
-      .FREES  (FREES)
+      .FREES  (FREES),
+      .CHAINED(CHAINED)
   ) u_alloc (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .blocked_i   (alloc_blocked),
+      .read_next_i (read_next_i),
       .avoid_i     (wr_avoid_i),
       .want_i      (wr_valid_i),
-      .spare_o     (wr_spare_o),
+      .ready_o     (wr_ready_o),
       .grant_o     (wr_grant_o),
-      .found_o     (bank_found),
+      .aside_o     (aside),
       .bank_o      (grant_bank),
       .index_o     (grant_index),
       .first_free_o(first_free),
@@ -101,7 +96,7 @@ module fdl_tx_store #(
 
   // One macro per bank. A bank set aside for a writer is never read in that cycle, and a
   // write always goes to the bank's registered candidate entry, so address and data are
-  // chosen before the late write requests, which only drive the enables.
+  // chosen from registers and the write requests only drive the enables.
   for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank
     logic read, write, reserved;
     logic request;
@@ -121,7 +116,7 @@ module fdl_tx_store #(
         end
       end
       for (int unsigned writer = 0; writer < WRITERS; writer++) begin
-        if (bank_found[writer] && grant_bank[writer] == BankW'(bank)) begin
+        if (aside[writer][bank]) begin
           reserved = 1'b1;
           wdata = wr_data_i[writer];
           write = wr_grant_o[writer];
@@ -148,6 +143,21 @@ module fdl_tx_store #(
 
     `FDL_ASSERT(OneAccess, !(write && read_banks[bank]))
   end
+
+  // Reads were announced a cycle ahead
+`ifndef SYNTHESIS
+  logic [BANKS-1:0] read_next_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_next_q <= '0;
+    end else begin
+      read_next_q <= read_next_i;
+    end
+  end
+`endif
+
+  `FDL_ASSERT(ReadsAnnounced, (read_banks & ~read_next_q) == '0)
 
   // Read data follows the bank of the last read on each port
   for (genvar port = 0; port < READS; port++) begin : gen_read

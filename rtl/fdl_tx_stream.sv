@@ -31,7 +31,7 @@ module fdl_tx_stream
     input  np_desc_t                   np_in_i,
     output logic       [   CountW-1:0] np_count_o,
     // Payload reads and frees
-    output logic       [PAY_BANKS-1:0] read_banks_o,
+    output logic       [PAY_BANKS-1:0] read_next_o,
     output logic                       rd_valid_o       [          2],
     output pay_ptr_t                   rd_ptr_o         [          2],
     input  logic       [   LINE_W-1:0] rd_data_i        [          2],
@@ -193,12 +193,38 @@ module fdl_tx_stream
   assign first_drop = first.purge || link_down_i;
   assign second_ok = pc_out_valid && !pc_head.purge && !link_down_i;
 
-  // Banks the next pair would read, kept free of writes
+  // Banks that the reads of the next cycle may use, so that the store sets no write aside in
+  // them. A pair that may still wait keeps its own banks, and otherwise the next pair comes
+  // from the rest of this TLP or from the first lines of the TLP at the queue head. A drop
+  // that waits for a release slot counts as waiting, because the link may come back up
+  // before it goes and the pair is then read.
+  logic [PAY_BANKS-1:0] pair_banks;
+  logic pair_may_wait, continuing;
+
   always_comb begin
-    read_banks_o = '0;
+    pair_banks = '0;
     for (int unsigned slot = 0; slot < 2; slot++) begin
       if (read_en_q[slot]) begin
-        read_banks_o[read_ptr_q[slot][PAY_PTR_W-1-:PayBankW]] = 1'b1;
+        pair_banks[read_ptr_q[slot][PAY_PTR_W-1-:PayBankW]] = 1'b1;
+      end
+    end
+  end
+
+  assign pair_may_wait = (pend_q.meta[0].valid && out_valid_q) || first_drop;
+  assign continuing = first_valid && !first_drop && (first_total - first_pos > 3'd2);
+
+  always_comb begin
+    logic [PosW-1:0] pos;
+    read_next_o = pair_may_wait ? pair_banks : '0;
+    for (int unsigned slot = 0; slot < 2; slot++) begin
+      pos = first_pos + PosW'(slot + 2);
+      if (continuing && pos < first_total) begin
+        read_next_o[first.entry.line[LineIdxW'(pos-1'b1)][PAY_PTR_W-1-:PayBankW]] = 1'b1;
+      end
+      if (!continuing && pc_out_valid && !pc_head.purge && 3'(slot) < tlp_num_lines(
+              pc_head.entry.hdr
+          )) begin
+        read_next_o[pc_head.entry.line[slot][PAY_PTR_W-1-:PayBankW]] = 1'b1;
       end
     end
   end
