@@ -1,10 +1,11 @@
 // Input stage of the transmit queues
 //
 // Every enqueue port is registered on entry, and payload lines are written from their
-// register into the payload store as they come. A header commits its lines as one TLP in
-// the cycle after its last line is written, and single-line TLPs of the other units pass
-// through two slots. A registered TLP waits while another register holds an earlier TLP of
-// its function and VC, so the queues see each function's TLPs in the order of the ports.
+// register into the payload store as they come. A header moves to a commit register once its
+// last line is written and commits its lines as one TLP from there, so the next header can
+// gather its lines meanwhile. Single-line TLPs of the other units pass through two slots. A
+// registered TLP waits while another register holds an earlier TLP of its function and VC,
+// so the queues see each function's TLPs in the order of the ports.
 
 `include "fdl_assert.svh"
 
@@ -86,7 +87,8 @@ module fdl_tx_input
   localparam int unsigned HoldRead = 2;
   localparam int unsigned HoldMisc = 3;
   localparam int unsigned MiscSlots = 2;
-  localparam int unsigned NumHolders = HoldMisc + MiscSlots;
+  localparam int unsigned HoldCommit = HoldMisc + MiscSlots;
+  localparam int unsigned NumHolders = HoldCommit + 2;
 
   // Input registers of the line writers
   logic line_in_valid[2], line_in_ready[2];
@@ -103,17 +105,23 @@ module fdl_tx_input
   logic [2:0] gathered_q[2];
   pay_ptr_t [MAX_TLP_LINES-1:0] gathered_ptr_q[2];
   logic [PayBankW-1:0] last_bank_q[2];
-  logic hdr_commit[2];
+  logic hdr_move[2], hdr_commit[2];
+
+  // Headers whose lines are all written, waiting to commit
+  logic commit_valid_q[2];
+  txq_desc_t commit_desc_q[2];
+  logic [2:0] commit_lines_q[2];
+  pay_ptr_t [MAX_TLP_LINES-1:0] commit_ptr_q[2];
 
   // Read request register
   logic rd_valid_q;
   txq_desc_t rd_q;
 
-  // Registered TLPs in order: the headers of the two line writers, the read request and
-  // the two misc slots
-  logic [NumHolders-1:0] hold_valid, hold_load, hold_commit;
+  // Registered TLPs in order: the gathering headers of the two line writers, the read
+  // request, the two misc slots and the commit registers of the line writers
+  logic [NumHolders-1:0] hold_valid, hold_load, hold_leave;
   txq_desc_t hold_desc[NumHolders];
-  logic [FV_W-1:0] hold_fv[NumHolders], load_fv[NumHolders];
+  logic [FV_W-1:0] hold_fv[NumHolders], load_fv[HoldCommit];
   logic [NumHolders-1:0] older_q[NumHolders];
 
   // Misc port choice and its two slots, the older one at the head
@@ -155,13 +163,13 @@ module fdl_tx_input
   assign hdr_in = '{dma_wr_hdr_i, cpl_hdr_i};
 
   for (genvar writer = 0; writer < 2; writer++) begin : gen_line_writer
-    logic lines_open, hdr_complete;
+    logic lines_open, hdr_complete, last_line, commit_free;
     logic [LineIdxW-1:0] line_slot;
 
     // Input registers, refilled in the cycle they empty. A header is never taken ahead of
     // a line still offered, because the writer counts the TLP as queued once its header is.
     assign line_in_ready[writer] = !line_valid_q[writer] || pay_wr_grant_i[writer];
-    assign hdr_in_ready[writer] = (!hdr_valid_q[writer] || hdr_commit[writer]) &&
+    assign hdr_in_ready[writer] = (!hdr_valid_q[writer] || hdr_move[writer]) &&
         (!line_in_valid[writer] || line_in_ready[writer]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -174,7 +182,7 @@ module fdl_tx_input
         end
         if (hdr_in_ready[writer]) begin
           hdr_valid_q[writer] <= hdr_in_valid[writer];
-        end else if (hdr_commit[writer]) begin
+        end else if (hdr_move[writer]) begin
           hdr_valid_q[writer] <= 1'b0;
         end
       end
@@ -190,15 +198,19 @@ module fdl_tx_input
       end
     end
 
-    // A header commits in the cycle after its last line is written. A line written in
-    // that cycle already belongs to the next TLP, which works because a writer hands over
-    // the lines of a TLP only after the header of the one before.
+    // A header moves on with its last line, or later once the commit register is free. A
+    // line written while a complete header moves already belongs to the next TLP, which
+    // works because a writer hands over the lines of a TLP only after the header of the one
+    // before.
+    assign commit_free = !commit_valid_q[writer] || hdr_commit[writer];
     assign lines_open = hdr_valid_q[writer] ? gathered_q[writer] < hdr_lines_q[writer] :
         gathered_q[writer] < 3'(MAX_TLP_LINES);
     assign hdr_complete = hdr_valid_q[writer] && gathered_q[writer] == hdr_lines_q[writer];
-    assign pc_wr_valid_o[writer] = hdr_complete && older_q[writer] == '0;
-    assign hdr_commit[writer] = pc_wr_grant_i[writer];
-    assign pay_wr_valid_o[writer] = line_valid_q[writer] && (lines_open || hdr_commit[writer]);
+    assign last_line = hdr_valid_q[writer] && pay_wr_grant_i[writer] &&
+        gathered_q[writer] + 1'b1 == hdr_lines_q[writer];
+    assign hdr_move[writer] = (hdr_complete || last_line) && commit_free;
+    assign pay_wr_valid_o[writer] = line_valid_q[writer] &&
+        (lines_open || (hdr_complete && commit_free));
 
     // Consecutive lines of a TLP go to different banks, and the first line of a TLP may go
     // anywhere
@@ -206,20 +218,13 @@ module fdl_tx_input
         PAY_BANKS'(1) << last_bank_q[writer] : '0;
     assign pay_wr_data_o[writer] = line_q[writer];
 
-    assign pc_wr_data_o[writer] = pc_entry_t'{
-            xlat: hdr_q[writer].xlat,
-            line: gathered_ptr_q[writer],
-            hdr: hdr_q[writer].hdr
-        };
-    assign pc_wr_avoid_o[writer] = '0;
-
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         gathered_q[writer]  <= '0;
         last_bank_q[writer] <= '0;
       end else begin
-        if (hdr_commit[writer]) begin
-          gathered_q[writer] <= 3'(pay_wr_grant_i[writer]);
+        if (hdr_move[writer]) begin
+          gathered_q[writer] <= 3'(pay_wr_grant_i[writer] && hdr_complete);
         end else if (pay_wr_grant_i[writer]) begin
           gathered_q[writer] <= gathered_q[writer] + 1'b1;
         end
@@ -229,7 +234,7 @@ module fdl_tx_input
       end
     end
 
-    assign line_slot = hdr_commit[writer] ? '0 : gathered_q[writer][LineIdxW-1:0];
+    assign line_slot = hdr_complete ? '0 : gathered_q[writer][LineIdxW-1:0];
 
     always_ff @(posedge clk_i) begin
       if (pay_wr_grant_i[writer]) begin
@@ -237,9 +242,43 @@ module fdl_tx_input
       end
     end
 
+    // Commit register
+    assign hdr_commit[writer] = pc_wr_grant_i[writer];
+    assign pc_wr_valid_o[writer] = commit_valid_q[writer] && older_q[HoldCommit+writer] == '0;
+    assign pc_wr_data_o[writer] = pc_entry_t'{
+            xlat: commit_desc_q[writer].xlat,
+            line: commit_ptr_q[writer],
+            hdr: commit_desc_q[writer].hdr
+        };
+    assign pc_wr_avoid_o[writer] = '0;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        commit_valid_q[writer] <= 1'b0;
+      end else if (hdr_move[writer]) begin
+        commit_valid_q[writer] <= 1'b1;
+      end else if (hdr_commit[writer]) begin
+        commit_valid_q[writer] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (hdr_move[writer]) begin
+        commit_desc_q[writer]  <= hdr_q[writer];
+        commit_lines_q[writer] <= hdr_lines_q[writer];
+        for (int unsigned line = 0; line < MAX_TLP_LINES; line++) begin
+          commit_ptr_q[writer][line] <= (last_line && line_slot == LineIdxW'(line)) ?
+              pay_wr_ptr_i[writer] : gathered_ptr_q[writer][line];
+        end
+      end
+    end
+
     `FDL_ASSERT(NoLineOverflow, gathered_q[writer] <= 3'(MAX_TLP_LINES))
     `FDL_ASSERT(LinesBeforeHeader,
                 hdr_valid_q[writer] |-> gathered_q[writer] <= hdr_lines_q[writer])
+    `FDL_ASSERT(CommitHasLines, hdr_commit[writer] |-> commit_valid_q[writer])
+    `FDL_COVER(GatherWhileCommitWaits,
+               hdr_valid_q[writer] && commit_valid_q[writer] && !hdr_commit[writer])
   end
 
   assign dma_wr_line_ready_o = line_in_ready[WrDma];
@@ -343,24 +382,47 @@ module fdl_tx_input
   // Order between the registers. A registered TLP waits while another register holds an
   // earlier TLP of its function and VC, so the queues take them in the order in which the
   // ports handed them over. TLPs taken in the same cycle are not ordered, except that a
-  // misc slot waits for the others, which keeps two enqueues of one queue apart.
-  assign hold_valid = {misc_slot_valid_q, rd_valid_q, hdr_valid_q[WrCpl], hdr_valid_q[WrDma]};
-  assign hold_desc = '{hdr_q[WrDma], hdr_q[WrCpl], rd_q, misc_slot_desc_q[0], misc_slot_desc_q[1]};
+  // misc slot waits for the others, which keeps two enqueues of one queue apart. A header
+  // that moves to its commit register takes its own wait bits along, and every bit that
+  // waits for it moves to the commit register too.
+  assign hold_valid = {
+    commit_valid_q[WrCpl],
+    commit_valid_q[WrDma],
+    misc_slot_valid_q,
+    rd_valid_q,
+    hdr_valid_q[WrCpl],
+    hdr_valid_q[WrDma]
+  };
+  assign hold_desc = '{
+          hdr_q[WrDma],
+          hdr_q[WrCpl],
+          rd_q,
+          misc_slot_desc_q[0],
+          misc_slot_desc_q[1],
+          commit_desc_q[WrDma],
+          commit_desc_q[WrCpl]
+      };
   assign hold_fv = '{
           fv_of(hdr_q[WrDma]),
           fv_of(hdr_q[WrCpl]),
           fv_of(rd_q),
           fv_of(misc_slot_desc_q[0]),
-          fv_of(misc_slot_desc_q[1])
+          fv_of(misc_slot_desc_q[1]),
+          fv_of(commit_desc_q[WrDma]),
+          fv_of(commit_desc_q[WrCpl])
       };
-  assign hold_commit = {
+  assign hold_leave = {
+    hdr_commit[WrCpl],
+    hdr_commit[WrDma],
     misc_accept && misc_head_q,
     misc_accept && !misc_head_q,
     np_wr_grant_i[0],
-    hdr_commit[WrCpl],
-    hdr_commit[WrDma]
+    hdr_move[WrCpl],
+    hdr_move[WrDma]
   };
   assign hold_load = {
+    hdr_move[WrCpl],
+    hdr_move[WrDma],
     misc_load && misc_tail,
     misc_load && !misc_tail,
     dma_rd_valid_i && dma_rd_ready_o,
@@ -374,6 +436,20 @@ module fdl_tx_input
           fv_of(misc_desc_i[misc_idx]),
           fv_of(misc_desc_i[misc_idx])
       };
+
+  // Wait bits into the next cycle: registers that leave are dropped, and a header moving
+  // to its commit register is waited for there
+  function automatic logic [NumHolders-1:0] carry(logic [NumHolders-1:0] bits,
+                                                  logic [NumHolders-1:0] leave);
+    logic [NumHolders-1:0] result;
+    result = bits & ~leave;
+    for (int unsigned writer = 0; writer < 2; writer++) begin
+      if (bits[writer] && leave[writer]) begin
+        result[HoldCommit+writer] = 1'b1;
+      end
+    end
+    return result;
+  endfunction
 
   // A misc TLP is compared with the other registers once per misc port, beside the port
   // arbiter, and the grant only selects the result. The misc ports come late in the cycle,
@@ -396,24 +472,33 @@ module fdl_tx_input
   end
 
   for (genvar holder = 0; holder < NumHolders; holder++) begin : gen_order
-    logic [NumHolders-1:0] held_earlier, taken_together, older_d;
+    logic [NumHolders-1:0] loaded, older_d;
 
-    for (genvar other = 0; other < NumHolders; other++) begin : gen_other
-      if (other == holder) begin : gen_self
-        assign held_earlier[other]   = 1'b0;
-        assign taken_together[other] = 1'b0;
-      end else if (holder >= HoldMisc) begin : gen_misc
-        assign held_earlier[other]   = misc_earlier[other] && !hold_commit[other];
-        assign taken_together[other] = misc_together[other];
-      end else begin : gen_pair
-        assign held_earlier[other] = hold_valid[other] && !hold_commit[other] &&
-            hold_fv[other] == load_fv[holder];
-        assign taken_together[other] = 1'b0;
+    // A commit register takes the wait bits of the header moving in
+    if (holder >= HoldCommit) begin : gen_commit_load
+      assign loaded = carry(older_q[holder-HoldCommit], hold_leave);
+    end else begin : gen_port_load
+      logic [NumHolders-1:0] match, taken_together;
+
+      for (genvar other = 0; other < NumHolders; other++) begin : gen_other
+        if (other == holder) begin : gen_self
+          assign match[other] = 1'b0;
+          assign taken_together[other] = 1'b0;
+        end else if (holder >= HoldMisc) begin : gen_misc
+          assign match[other] = misc_earlier[other];
+          assign taken_together[other] = misc_together[other];
+        end else begin : gen_pair
+          assign match[other] = hold_valid[other] && hold_fv[other] == load_fv[holder];
+          assign taken_together[other] = 1'b0;
+        end
       end
+
+      assign loaded = carry(match, hold_leave) | taken_together;
     end
 
-    assign older_d = hold_load[holder] ? (held_earlier | taken_together) :
-        (older_q[holder] & ~hold_commit);
+    assign older_d = hold_load[holder] ? loaded : hold_leave[holder] ? '0 : carry(
+        older_q[holder], hold_leave
+    );
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -425,22 +510,30 @@ module fdl_tx_input
 
     `FDL_ASSERT(OlderIsHeld, (older_q[holder] & ~hold_valid) == '0)
     `FDL_ASSERT(EmptyWaitsForNone, !hold_valid[holder] |-> older_q[holder] == '0)
-    `FDL_ASSERT(CommitInOrder, hold_commit[holder] |-> older_q[holder] == '0)
-    if (holder < HoldMisc) begin : gen_misc_apart
+    if (holder == HoldRead || holder >= HoldCommit) begin : gen_enqueue
+      `FDL_ASSERT(CommitInOrder, hold_leave[holder] |-> older_q[holder] == '0)
       `FDL_ASSERT(MiscCommitsApart,
-                  hold_commit[holder] && misc_accept |-> hold_fv[holder] != fv_of(misc_desc))
+                  hold_leave[holder] && misc_accept |-> hold_fv[holder] != fv_of(misc_desc))
     end
     `FDL_COVER(WaitedForEarlier, hold_valid[holder] && older_q[holder] != '0)
   end
 
   // Enqueue requests
-  assign pc_enq_fv_o = '{fv_of(hdr_q[WrDma]), fv_of(hdr_q[WrCpl]), fv_of(misc_desc)};
+  assign pc_enq_fv_o = '{
+          fv_of(commit_desc_q[WrDma]),
+          fv_of(commit_desc_q[WrCpl]),
+          fv_of(misc_desc)
+      };
   assign pc_enq_class_o = '{
-          queue_of(hdr_q[WrDma].hdr.tlp_type, hdr_q[WrDma].hdr.ro),
+          queue_of(commit_desc_q[WrDma].hdr.tlp_type, commit_desc_q[WrDma].hdr.ro),
           TXQ_CPL,
           queue_of(misc_desc.hdr.tlp_type, misc_desc.hdr.ro)
       };
-  assign pc_enq_lines_o = '{hdr_lines_q[WrDma], hdr_lines_q[WrCpl], tlp_num_lines(misc_desc.hdr)};
+  assign pc_enq_lines_o = '{
+          commit_lines_q[WrDma],
+          commit_lines_q[WrCpl],
+          tlp_num_lines(misc_desc.hdr)
+      };
   assign np_enq_fv_o = '{fv_of(rd_q), fv_of(misc_desc)};
   assign np_enq_lines_o = '{tlp_num_lines(rd_q.hdr), tlp_num_lines(misc_desc.hdr)};
 
