@@ -8,6 +8,7 @@ module tb_tx_queues #(
 
   localparam int NumMisc = 4;
   localparam int MaxCycles = 200000;
+  localparam int RateCycles = 4000;
 
   // Sources
   localparam int SrcDmaWr = 0;
@@ -133,6 +134,12 @@ module tb_tx_queues #(
   bit generating = 1'b1;
   bit one_queue = 1'b0;
   bit short_dma_only = 1'b0;
+  int reset_focus = -1;
+  bit line_rate = 1'b0;
+  bit rate_window = 1'b0;
+  int rate_cycles = 0;
+  int rate_taken = 0;
+  int rate_lines = 0;
 
   // Translation tags: given with DMA TLPs, seen on the last chunk, released on drops
   int tags_given = 0;
@@ -227,6 +234,9 @@ module tb_tx_queues #(
       func = 0;
       vc   = 0;
     end
+    // A quarter of the traffic goes to the function in reset, so that some of its tagged
+    // TLPs are still queued when the purge reaches them
+    if (reset_focus >= 0 && $urandom_range(0, 3) == 0) func = reset_focus;
     hdr.vc = 1'(vc);
     hdr.req_id = 16'(func);
     unique case (source)
@@ -380,6 +390,24 @@ module tb_tx_queues #(
     if (now.line_valid && line_ready) begin
       src.lines_sent++;
       next.line_valid = 1'b0;
+    end
+    // Line-rate test: a new one-line write with its header beside its line on every cycle
+    if (line_rate && source == SrcDmaWr) begin
+      if (!src.busy && generating) begin
+        func = $urandom_range(0, NumFunc - 1);
+        vc   = $urandom_range(0, 1);
+        hdr  = make_hdr(source, func, vc, id);
+        record(id, hdr, func);
+        recs[id].xlat = random_tag(source);
+        src.busy = 1'b1;
+        src.id = id;
+        src.lines_sent = 0;
+        next.line_valid = 1'b1;
+        next.line = line_data(id, 0);
+        next.hdr_valid = 1'b1;
+        next.hdr = '{xlat: recs[id].xlat, func: FUNC_W'(func), hdr: hdr};
+      end
+      return next;
     end
     if (!src.busy && generating && (!short_dma_only || source == SrcDmaWr) && $urandom_range(
             0, 99
@@ -795,6 +823,15 @@ module tb_tx_queues #(
     end
   end
 
+  // Line-rate window: every cycle should take one write, header and line together
+  always @(posedge clk) begin
+    if (rst_n && rate_window) begin
+      rate_cycles++;
+      if (dma_wr_hdr_valid && dma_wr_hdr_ready) rate_taken++;
+      if (dma_wr_line_valid && dma_wr_line_ready) rate_lines++;
+    end
+  end
+
   // Sequence of the test
   task automatic run_phase(int cycles);
     repeat (cycles) @(posedge clk);
@@ -847,86 +884,116 @@ module tb_tx_queues #(
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
 
-    // Saturating traffic, random credits and backpressure
-    run_phase(3000);
-
-    // No posted or non-posted credits: completions must keep flowing
-    p_ok_pct  = 0;
-    np_ok_pct = 0;
-    run_phase(800);
-    p_ok_pct  = 70;
-    np_ok_pct = 70;
-    run_phase(1000);
-
-    // Function reset of one function under traffic, credits scarce
-    p_ok_pct = 20;
-    func_in_reset[1] <= 1'b1;
-    run_phase(600);
-    for (int qclass = 0; qclass < 3; qclass++) begin
-      if (dut.u_sched.nonempty_q[qclass][2] || dut.u_sched.nonempty_q[qclass][3]) begin
-        fail($sformatf("queue %0d of the function in reset not purged", qclass));
+    if ($test$plusargs("line_rate")) begin
+      // One-line DMA writes offered on every cycle, full credits and a ready packer
+      line_rate = 1'b1;
+      short_dma_only = 1'b1;
+      p_ok_pct = 100;
+      np_ok_pct = 100;
+      ready_pct = 100;
+      run_phase(200);
+      rate_window = 1'b1;
+      run_phase(RateCycles);
+      rate_window = 1'b0;
+      $display("tx_queues: %0d of %0d cycles took a write header and %0d a line", rate_taken,
+               rate_cycles, rate_lines);
+      if (rate_cycles < RateCycles - 1) fail($sformatf("only %0d cycles measured", rate_cycles));
+      if (rate_taken != rate_cycles || rate_lines != rate_cycles) begin
+        fail($sformatf(
+             "the DMA write port took %0d headers and %0d lines in %0d cycles",
+             rate_taken,
+             rate_lines,
+             rate_cycles
+             ));
       end
+      if (outputs < rate_taken) fail($sformatf("only %0d TLPs went out", outputs));
+    end else begin
+      // Saturating traffic, random credits and backpressure
+      run_phase(3000);
+
+      // No posted or non-posted credits: completions must keep flowing
+      p_ok_pct  = 0;
+      np_ok_pct = 0;
+      run_phase(800);
+      p_ok_pct  = 70;
+      np_ok_pct = 70;
+      run_phase(1000);
+
+      // Function reset of one function under traffic, credits scarce
+      p_ok_pct = 20;
+      reset_focus = 1;
+      run_phase(100);
+      func_in_reset[1] <= 1'b1;
+      run_phase(600);
+      reset_focus = -1;
+      for (int qclass = 0; qclass < 3; qclass++) begin
+        if (dut.u_sched.nonempty_q[qclass][2] || dut.u_sched.nonempty_q[qclass][3]) begin
+          fail($sformatf("queue %0d of the function in reset not purged", qclass));
+        end
+      end
+      func_in_reset[1] <= 1'b0;
+      p_ok_pct = 70;
+      run_phase(1500);
+
+      // Link down in mid traffic
+      link_down <= 1'b1;
+      run_phase(300);
+      link_down <= 1'b0;
+      run_phase(2000);
+
+      // Everything into one function and VC, so its queues are picked back to back
+      one_queue = 1'b1;
+      ready_pct = 95;
+      run_phase(2000);
+      one_queue  = 1'b0;
+      ready_pct  = 80;
+
+      // One function and VC backlogged behind closed credits, then drained with full
+      // credits: the posted queue and then the non-posted queue are picked on every cycle
+      generating = 0;
+      wait_drained(20000);
+      one_queue = 1'b1;
+      short_dma_only = 1'b1;
+      p_ok_pct = 0;
+      np_ok_pct = 0;
+      load_pct = 100;
+      generating = 1;
+      run_phase(120);
+      generating = 0;
+      run_phase(20);
+      pc_again_picks = 0;
+      np_again_picks = 0;
+      p_ok_pct = 100;
+      np_ok_pct = 100;
+      ready_pct = 100;
+      run_phase(400);
+      $display("tx_queues: one queue, %0d writes and %0d reads queued, %0d and %0d picked again",
+               filled_writes, filled_reads, pc_again_picks, np_again_picks);
+      if (filled_writes < 20 || filled_reads < 20) fail("one-queue phase queued too little");
+      if (pc_again_picks < filled_writes - 4) begin
+        fail(
+            $sformatf(
+            "posted queue picked again only %0d times for %0d writes", pc_again_picks, filled_writes
+            ));
+      end
+      if (np_again_picks < filled_reads - 4) begin
+        fail($sformatf(
+             "non-posted queue picked again only %0d times for %0d reads",
+             np_again_picks,
+             filled_reads
+             ));
+      end
+      one_queue = 1'b0;
+      short_dma_only = 1'b0;
+      generating = 1;
+
+      // Light load, full credits
+      load_pct = 15;
+      p_ok_pct = 100;
+      np_ok_pct = 100;
+      ready_pct = 100;
+      run_phase(1500);
     end
-    func_in_reset[1] <= 1'b0;
-    p_ok_pct = 70;
-    run_phase(1500);
-
-    // Link down in mid traffic
-    link_down <= 1'b1;
-    run_phase(300);
-    link_down <= 1'b0;
-    run_phase(2000);
-
-    // Everything into one function and VC, so its queues are picked back to back
-    one_queue = 1'b1;
-    ready_pct = 95;
-    run_phase(2000);
-    one_queue  = 1'b0;
-    ready_pct  = 80;
-
-    // One function and VC backlogged behind closed credits, then drained with full
-    // credits: the posted queue and then the non-posted queue are picked on every cycle
-    generating = 0;
-    wait_drained(20000);
-    one_queue = 1'b1;
-    short_dma_only = 1'b1;
-    p_ok_pct = 0;
-    np_ok_pct = 0;
-    load_pct = 100;
-    generating = 1;
-    run_phase(120);
-    generating = 0;
-    run_phase(20);
-    pc_again_picks = 0;
-    np_again_picks = 0;
-    p_ok_pct = 100;
-    np_ok_pct = 100;
-    ready_pct = 100;
-    run_phase(400);
-    $display("tx_queues: one queue, %0d writes and %0d reads queued, %0d and %0d picked again",
-             filled_writes, filled_reads, pc_again_picks, np_again_picks);
-    if (filled_writes < 20 || filled_reads < 20) fail("one-queue phase queued too little");
-    if (pc_again_picks < filled_writes - 4) begin
-      fail($sformatf(
-           "posted queue picked again only %0d times for %0d writes", pc_again_picks, filled_writes
-           ));
-    end
-    if (np_again_picks < filled_reads - 4) begin
-      fail(
-          $sformatf(
-          "non-posted queue picked again only %0d times for %0d reads", np_again_picks, filled_reads
-          ));
-    end
-    one_queue = 1'b0;
-    short_dma_only = 1'b0;
-    generating = 1;
-
-    // Light load, full credits
-    load_pct = 15;
-    p_ok_pct = 100;
-    np_ok_pct = 100;
-    ready_pct = 100;
-    run_phase(1500);
 
     // Drain
     generating = 0;
@@ -964,13 +1031,15 @@ module tb_tx_queues #(
            tags_released.sum()
            ));
     end
-    if (releases_in_reset == 0) fail("no tag was released by a function reset");
-    if (releases_in_link_down == 0) fail("no tag was released at link down");
-    if (cpl_while_blocked == 0) fail("no completion passed while credits were blocked");
-    if (outputs < 1000) fail($sformatf("only %0d TLPs went out", outputs));
-    if (purges == 0) fail("no non-posted purge was seen");
-    if (two_lane_cycles == 0) fail("the two lanes never moved in one cycle");
-    if (link_down_drops == 0) fail("no TLP drop was counted at link down");
+    if (!line_rate) begin
+      if (releases_in_reset == 0) fail("no tag was released by a function reset");
+      if (releases_in_link_down == 0) fail("no tag was released at link down");
+      if (cpl_while_blocked == 0) fail("no completion passed while credits were blocked");
+      if (outputs < 1000) fail($sformatf("only %0d TLPs went out", outputs));
+      if (purges == 0) fail("no non-posted purge was seen");
+      if (two_lane_cycles == 0) fail("the two lanes never moved in one cycle");
+      if (link_down_drops == 0) fail("no TLP drop was counted at link down");
+    end
 
     $display("tx_queues: %0d TLPs out, %0d purged non-posted, %0d order checks, %0d errors",
              outputs, purges, checks, errors);
