@@ -178,36 +178,61 @@ The picked posted or completion TLP streams as chunks (the header, then one
 chunk per payload line), two a cycle, and the header of the next TLP may share
 a pair with the last line of the one before. A TLP of a header and one line
 therefore takes a cycle, so a stream of 64-byte writes carries at most 20 DWs
-a cycle against the link's 30.7 DWs of TLP space. The payload reads of the next
-pair are worked out a cycle ahead, and their banks are kept free of writes.
-A write always takes the free entry that its bank picked a cycle ahead, in a
-bank set aside for its writer, so the address of each bank comes from a
-register and the write requests only drive the enables. The header stores are
-read from a register one cycle after the pop, and that register names its bank
-as blocked to the allocator, the same way the streamer names the payload banks
-it may read. No read request therefore reaches a bank choice in the cycle it
-is made.
+a cycle against the link's 30.7 DWs of TLP space.
+
+The stores choose their banks a cycle ahead. In every cycle the allocator sets
+aside one bank for each writer for the next cycle and keeps that choice in a
+register, and a write simply takes the free entry that its bank picked a cycle
+ahead. The address and data of every bank therefore come from registers, and a
+write request only drives the enables and the free bitmap. A bank can be set
+aside when none of the reads of the next cycle can use it. The streamer names
+those banks from its registers: the banks of the pair it holds, while that
+pair may still wait behind a full output stage, and the banks of the pair that
+follows, taken from the rest of the current TLP or from the first two lines of
+the TLP at the head of its queue. The header stores are read from the register
+that the pop loads, so the pop names the bank of the next header read.
+
+The choice a cycle ahead is a little more cautious than a choice in the cycle
+itself. A bank that was set aside in this cycle is set aside again only if it
+has a second free entry, because its candidate may be taken now. A DMA write or
+completion writer never gets the same payload bank in two cycles running, so
+consecutive lines of one TLP still land in different banks and a pair can
+read them together. While a pair may wait, up to four payload banks are kept
+from the writers instead of two. A writer can therefore wait a cycle although
+a bank would be free by the time it writes. No cycle is added anywhere, so the
+credit loop and the eligibility headroom below stay as they are.
 
 Every enqueue port is registered on entry, so no port input reaches a store
 in the cycle it arrives. The DMA write and completion ports each have a line
-register and a header register, the DMA read port has one register, and the
+register and two header registers, the DMA read port has one register, and the
 four single-line ports (UR and configuration completions, messages,
 translation requests) share two slots behind their arbiter. A register
 takes a new entry in the cycle it empties, so the line ports still take one
 line a cycle. The single-line ports are taken only while a slot is free at the
 start of the cycle, so their ready signals come from registers and not from
 the store choices of the TLP leaving the older slot. The second slot keeps
-them at one TLP a cycle. Lines are written from their register, and a header commits its
-TLP in the cycle after its last line is written. The first line of the next
-TLP may be written in that same cycle, because a writer hands over the lines
-of a TLP only after the header of the one before. A header is taken only with
-or after its last line, since the DMA bridge counts a write as queued once its
+them at one TLP a cycle. Lines are written from their register. Each line
+writer has two header registers: one that gathers the pointers of the lines
+being written, and a commit register that writes the header store and
+enqueues the TLP. A header moves to the commit register in the cycle its last
+line is written, or later once the commit register is free, and commits from
+there in the next cycle. The next header can be taken in the cycle the one
+before moves on, so a stream of one-line DMA writes, each header offered
+beside its line, is taken at one TLP a cycle. For example, a write taken in
+cycle 0 has its line written in cycle 1, moves to the commit register at the
+end of that cycle and commits in cycle 2, while the next write is taken in
+cycle 1 and commits in cycle 3. A line written while a complete header moves
+on already belongs to the next TLP, because a writer hands over the lines of a
+TLP only after the header of the one before. A header is taken only with or
+after its last line, since the DMA bridge counts a write as queued once its
 last header is taken. A TLP waiting in a register already counts as queued for
 its function, so a function reset also waits for it.
 
 The registers keep the order in which the ports handed the TLPs over. When a
 register is loaded, it notes which other registers still hold a TLP of the
-same function and VC, and it commits only after those have. For example, a
+same function and VC, and it commits only after those have. A header that
+moves to its commit register takes these bits along, and a bit that waits for
+the moving header then waits for the commit register. For example, a
 completion taken the cycle after a posted write of its function and VC waits
 until the write's last line is written and its header has committed. TLPs
 taken in the same cycle are not ordered, except that a misc slot waits for

@@ -77,16 +77,23 @@ Failing tests
   measures from the first flit taken to the last beat out against 1,500
   cycles, and the 9 cycles from a flit's arrival to its first beat come on
   top (1,509 cycles). The test's bound has no room for that latency.
-* ``top_single_write``: one function streaming 64-byte writes fills 43.4% of
-  TLP space against 97% in the simulator named in ``tools/``. The AXI
-  subordinate takes a write on 5,334 of 8,000 cycles (0.67), counted with a
-  monitor on the bridge ports that is not kept in the project. The bridge
-  itself offers one 64-byte write a cycle (``dma_line_rate`` takes 256 in 256
-  cycles). The DMA write port of the transmit queues takes the header of the
-  next TLP only once the header before it commits, which is two cycles after
-  that TLP's line was taken, so it takes two one-line TLPs in every three
-  cycles and holds the bridge's header output on the third. Even at one TLP a
-  cycle, the queues stream 20 DWs a cycle against the 30.7 DWs of TLP space.
+* ``top_single_write``: the AXI subordinate takes a 64-byte write on 89.54% of
+  cycles against 97% (58.2% of TLP space) in the simulator named in
+  ``tools/``. The transmit queues take one such write a cycle
+  (``tx_queues_line_rate``), and every write that the testbench offered was
+  taken, but it offered one on only 7,163 of the 8,000 cycles. The posted
+  credits of VC0 are the limit. A monitor of the credit manager, the queues
+  and both AXI ports (kept out of the project) saw the eligible bit of the
+  class low on 843 of the 8,000 cycles. In the first 19 of those cycles the
+  class held all 24 of its dedicated data lines and 173 to 177 lines borrowed
+  from the shared pool, and the 16 to 22 lines left in the pool were under the
+  reserve that the bit keeps. About 198 lines in flight at 0.90 writes a cycle
+  give a loop of about 221 cycles, of which about 47 lie between the host
+  unpacker and the last W beat on the host's ``m_axi``. Writes therefore
+  waited about 143 cycles in the transmit queues, and each held one of the 256
+  pages of the PF BAR in the testbench for that time, which is what slowed the
+  offers. At 97% the class would need about 214 lines in flight plus its
+  reserve, against 216.
 
 * ``top_efficiency_ats`` fills 93.2% of TLP space from host to dev against
   97% with translation on for half of the functions (100.0% from dev to
@@ -125,14 +132,13 @@ Missed targets
        all in the DMA bridge's write table (the order lookup of a new write
        against the 128 entries, 274 endpoints) and the transmit payload
        store's bank choice (189 endpoints). Every other instance meets
-       (``syn/README.rst``)
+       (``syn/README.rst``). The payload store's bank choice has since moved
+       a cycle ahead and meets alone, but the whole block has not been run
+       again
      - ``make synth`` (``SYN_THREADS=3 SYN_TIMEOUT=3600``)
    * - Clock, units alone
      - 0 ps slack
-     - every unit meets except ``fdl_tx_store`` (-97.5 ps, 227 failing
-       endpoints), from its ``blocked_i`` and ``wr_avoid_i`` ports through the
-       bank choice into the macro enables and the free bitmaps (inside
-       ``fdl_tx_queues`` those inputs come from registers), ``fdl_dma_bridge``
+     - every unit meets except ``fdl_dma_bridge``
        (-305.6 ps, 265 failing endpoints, with ``SYN_TIMEOUT=1200``, since the
        DMA write parking), and ``fdl_rx_buffer``, which meets at low effort
        (118.0 ps) but misses at medium effort (-70.3 ps, 912 failing
@@ -151,7 +157,7 @@ Missed targets
      - ``make pnr-fdl_msg_port``, ``make pnr-fdl_axi_mgr``
    * - Cycles on which ``s_axi`` takes a 64-byte write offered every cycle
      - 97%
-     - 66.66%
+     - 89.54%
      - ``make test`` (``top_single_write``)
    * - TLP-space efficiency of the completions, one function streaming reads
      - 97%
@@ -195,9 +201,11 @@ Transmit path
 * The transmit queues take a DMA write header with its last line, so the
   bridge can return B while that line waits in the input register for a free
   payload bank. This happens only when the payload store is nearly full.
-* The store allocator sets a bank aside for every writer, whether it writes or
-  not, so a write can wait a cycle when fewer open banks than writers are
-  left.
+* The store allocator sets a bank aside for every writer a cycle ahead,
+  whether it writes or not. A bank set aside in one cycle is set aside again
+  only if it has a second free entry, and while the streamer's pair may wait,
+  up to four of the eight payload banks are kept from the writers. A write can
+  therefore wait a cycle when few open banks are left.
 * The scheduler registers whether a purge waits, so a cycle in which every
   purge candidate was just picked passes without a pick.
 * The eligible bits cover three of the largest TLPs, because the scheduler
