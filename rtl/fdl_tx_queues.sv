@@ -13,7 +13,7 @@ module fdl_tx_queues
   import fdl_pkg::txq_desc_t, fdl_pkg::tx_chunk_t, fdl_pkg::tx_np_tlp_t, fdl_pkg::func_vec_t;
   import fdl_pkg::xlat_tag_t, fdl_pkg::stat_vec_t, fdl_pkg::txq_class_e;
   import fdl_pkg::LINE_W, fdl_pkg::TAG_W, fdl_pkg::MAX_TLP_LINES, fdl_pkg::STAT_DROP_LINKDOWN;
-  import fdl_pkg::TXQ_NP, fdl_pkg::TXQ_CPL;
+  import fdl_pkg::TXQ_NP, fdl_pkg::TXQ_CPL, fdl_pkg::tlp_num_lines;
   import fdl_credit_pkg::*;
   import fdl_txq_pkg::*;
 #(
@@ -73,6 +73,7 @@ module fdl_tx_queues
   localparam int unsigned DescCountW = $clog2(DescDepth + 1);
   localparam int unsigned PcBankW = $clog2(PC_BANKS);
   localparam int unsigned NpBankW = $clog2(NP_BANKS);
+  localparam int unsigned PayBankW = $clog2(PAY_BANKS);
 
   // Payload store ports
   logic pay_wr_valid[PayWriters], pay_wr_ready[PayWriters], pay_wr_grant[PayWriters];
@@ -366,6 +367,12 @@ module fdl_tx_queues
     pc_desc.entry.hdr.sh = !pc_data_q.purge && pc_data_q.qclass != TXQ_CPL && debit_pool_i.p_shared;
     pc_desc.fv = pc_data_q.fv;
     pc_desc.purge = pc_data_q.purge;
+    pc_desc.first_banks = '0;
+    for (int unsigned line = 0; line < 2; line++) begin
+      if (!pc_data_q.purge && 3'(line) < tlp_num_lines(pc_desc.entry.hdr)) begin
+        pc_desc.first_banks[pc_desc.entry.line[line][PAY_PTR_W-1-:PayBankW]] = 1'b1;
+      end
+    end
     np_desc.tlp = tx_np_tlp_t'(np_rd_data[0]);
     np_desc.tlp.hdr.sh = !np_data_q.purge && debit_pool_i.np_shared;
     np_desc.fv = np_data_q.fv;

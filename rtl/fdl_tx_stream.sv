@@ -95,7 +95,10 @@ module fdl_tx_stream
   chunk_meta_t [1:0] out_meta_q;
 
   logic capture, accept, issue;
+  // The first-line banks matter only while a TLP waits at the queue head
+  /* verilator lint_off UNUSEDSIGNAL */
   pc_desc_t first;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic first_valid, first_drop;
   logic [PosW-1:0] first_pos, first_total;
 
@@ -195,37 +198,22 @@ module fdl_tx_stream
 
   // Banks that the reads of the next cycle may use, so that the store sets no write aside in
   // them. A pair that may still wait keeps its own banks, and otherwise the next pair comes
-  // from the rest of this TLP or from the first lines of the TLP at the queue head. A drop
-  // that waits for a release slot counts as waiting, because the link may come back up
-  // before it goes and the pair is then read.
-  logic [PAY_BANKS-1:0] pair_banks;
-  logic pair_may_wait, continuing;
-
-  always_comb begin
-    pair_banks = '0;
-    for (int unsigned slot = 0; slot < 2; slot++) begin
-      if (read_en_q[slot]) begin
-        pair_banks[read_ptr_q[slot][PAY_PTR_W-1-:PayBankW]] = 1'b1;
-      end
-    end
-  end
+  // from the rest of this TLP or from the first lines of the TLP at the queue head, whose
+  // banks were noted as it entered the queue. The banks of this TLP are worked out with its
+  // reads a cycle ahead. A drop that waits for a release slot counts as waiting, because the
+  // link may come back up before it goes and the pair is then read.
+  logic [PAY_BANKS-1:0] pair_banks_d, pair_banks_q, after_banks_d, after_banks_q;
+  logic more_pairs_d, more_pairs_q, pair_may_wait, continuing;
 
   assign pair_may_wait = (pend_q.meta[0].valid && out_valid_q) || first_drop;
-  assign continuing = first_valid && !first_drop && (first_total - first_pos > 3'd2);
+  assign continuing = more_pairs_q && !first_drop;
 
   always_comb begin
-    logic [PosW-1:0] pos;
-    read_next_o = pair_may_wait ? pair_banks : '0;
-    for (int unsigned slot = 0; slot < 2; slot++) begin
-      pos = first_pos + PosW'(slot + 2);
-      if (continuing && pos < first_total) begin
-        read_next_o[first.entry.line[LineIdxW'(pos-1'b1)][PAY_PTR_W-1-:PayBankW]] = 1'b1;
-      end
-      if (!continuing && pc_out_valid && !pc_head.purge && 3'(slot) < tlp_num_lines(
-              pc_head.entry.hdr
-          )) begin
-        read_next_o[pc_head.entry.line[slot][PAY_PTR_W-1-:PayBankW]] = 1'b1;
-      end
+    read_next_o = pair_may_wait ? pair_banks_q : '0;
+    if (continuing) begin
+      read_next_o |= after_banks_q;
+    end else if (pc_out_valid) begin
+      read_next_o |= pc_head.first_banks;
     end
   end
 
@@ -234,11 +222,21 @@ module fdl_tx_stream
   always_comb begin
     logic [PosW-1:0] pos;
     total_d = cur_from_head ? head_total : total_q;
+    pair_banks_d = '0;
+    after_banks_d = '0;
     for (int unsigned slot = 0; slot < 2; slot++) begin
       pos = pos_d + PosW'(slot);
       read_en_d[slot] = cur_valid_d && !cur_d.purge && pos != '0 && pos < total_d;
       read_ptr_d[slot] = cur_d.entry.line[LineIdxW'(pos-1'b1)];
+      if (read_en_d[slot]) begin
+        pair_banks_d[read_ptr_d[slot][PAY_PTR_W-1-:PayBankW]] = 1'b1;
+      end
+      pos = pos_d + PosW'(slot + 2);
+      if (cur_valid_d && pos < total_d) begin
+        after_banks_d[cur_d.entry.line[LineIdxW'(pos-1'b1)][PAY_PTR_W-1-:PayBankW]] = 1'b1;
+      end
     end
+    more_pairs_d = cur_valid_d && (total_d - pos_d > 3'd2);
   end
 
   // Chunk engine
@@ -349,6 +347,9 @@ module fdl_tx_stream
       pos_q <= '0;
       total_q <= '0;
       read_en_q <= '0;
+      pair_banks_q <= '0;
+      after_banks_q <= '0;
+      more_pairs_q <= 1'b0;
       pend_q <= '0;
       out_valid_q <= 1'b0;
       out_chunk_valid_q <= '0;
@@ -358,6 +359,9 @@ module fdl_tx_stream
       pos_q <= pos_d;
       total_q <= total_d;
       read_en_q <= read_en_d;
+      pair_banks_q <= pair_banks_d;
+      after_banks_q <= after_banks_d;
+      more_pairs_q <= more_pairs_d;
       pend_q <= pend_d;
       out_valid_q <= out_valid_d;
       out_chunk_valid_q <= out_chunk_valid_d;

@@ -71,11 +71,13 @@ package fdl_txq_pkg;
     logic                purge;
   } np_pop_t;
 
-  // Header read from the store, on its way to the packer
+  // Header read from the store, on its way to the packer, with the payload banks of its
+  // first two lines
   typedef struct packed {
-    pc_entry_t       entry;
-    logic [FV_W-1:0] fv;
-    logic            purge;
+    pc_entry_t            entry;
+    logic [FV_W-1:0]      fv;
+    logic                 purge;
+    logic [PAY_BANKS-1:0] first_banks;
   } pc_desc_t;
 
   typedef struct packed {
