@@ -189,8 +189,11 @@ aside when none of the reads of the next cycle can use it. The streamer names
 those banks from its registers: the banks of the pair it holds, while that
 pair may still wait behind a full output stage, and the banks of the pair that
 follows, taken from the rest of the current TLP or from the first two lines of
-the TLP at the head of its queue. The header stores are read from the register
-that the pop loads, so the pop names the bank of the next header read.
+the TLP at the head of its queue. The streamer works these banks out with the
+reads of its pair, a cycle ahead, and every TLP notes the banks of its first two
+lines as it enters the streamer's queue, so no pointer or line count is decoded
+on the way to the choice. The header stores are read from the register that the
+pop loads, so the pop names the bank of the next header read.
 
 The choice a cycle ahead is a little more cautious than a choice in the cycle
 itself. A bank that was set aside in this cycle is set aside again only if it
