@@ -132,9 +132,10 @@ Missed targets
        all in the DMA bridge's write table (the order lookup of a new write
        against the 128 entries, 274 endpoints) and the transmit payload
        store's bank choice (189 endpoints). Every other instance meets
-       (``syn/README.rst``). The payload store's bank choice has since moved
-       a cycle ahead and meets alone, but the whole block has not been run
-       again
+       (``syn/README.rst``). After the payload store's bank choice moved a
+       cycle ahead, a second run missed by 360.8 ps (1,987 failing endpoints)
+       in the DMA bridge, the credit manager, the receive buffer and the
+       unpacker, and the transmit queues met by 88.6 ps
      - ``make synth`` (``SYN_THREADS=3 SYN_TIMEOUT=3600``)
    * - Clock, units alone
      - 0 ps slack
