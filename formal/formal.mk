@@ -3,12 +3,13 @@
 FORMAL_DIR ?= formal
 FORMAL_BUILD_DIR ?= build/formal
 SBY ?= sby
-FORMAL_PROOFS ?= credit cpl_tracker cpl_busy func_reset atc_inval atc link
+FORMAL_PROOFS ?= credit cpl_tracker cpl_busy mgr_busy func_reset atc_inval atc link
 
 # Tasks of each proof, as named in its .sby file
 FORMAL_TASKS_credit := bmc cover
 FORMAL_TASKS_cpl_tracker := bmc cover
 FORMAL_TASKS_cpl_busy := prove cover
+FORMAL_TASKS_mgr_busy := prove cover
 FORMAL_TASKS_func_reset := prove cover
 FORMAL_TASKS_atc_inval := bmc cover bmc_link cover_link
 FORMAL_TASKS_atc := bmc cover bmc_link
@@ -20,10 +21,13 @@ FORMAL_RESULTS := $(foreach proof,$(FORMAL_PROOFS),\
 # Tasks run on a copy of the RTL with a deliberate fault, which they must find. Each
 # fault names its file and the exact line it replaces. The .sby file reads the copy from
 # build/formal, the default FORMAL_BUILD_DIR.
-FORMAL_FAULTS ?= credit/headroom
+FORMAL_FAULTS ?= credit/headroom mgr_busy/unmasked
 FORMAL_FAULT_FILE_credit/headroom := rtl/fdl_credit_tx.sv
 FORMAL_FAULT_OLD_credit/headroom := localparam int unsigned UncountedPicks = 3;
 FORMAL_FAULT_NEW_credit/headroom := localparam int unsigned UncountedPicks = 0;
+FORMAL_FAULT_FILE_mgr_busy/unmasked := rtl/fdl_axi_mgr.sv
+FORMAL_FAULT_OLD_mgr_busy/unmasked := assign func_busy_o = (write_busy | read_busy) & ~func_in_reset_i;
+FORMAL_FAULT_NEW_mgr_busy/unmasked := assign func_busy_o = write_busy | read_busy;
 
 FORMAL_RESULTS += $(foreach fault,$(FORMAL_FAULTS),$(FORMAL_BUILD_DIR)/$(fault).fault)
 
