@@ -2,10 +2,11 @@
 //
 // Configuration requests, completion backpressure and flit boundaries are free. The
 // completion tracker's busy bit follows the bound of its own proof (cpl_busy), low once a
-// reset has lasted the function's completion timeout plus 9 cycles, and every other
-// unit's busy bit is assumed low 40 cycles after the latest start. We count each reset's
-// age from that start and check that it ends within the tracker's bound plus the quiet
-// window, and well inside the completion timeout plus 512.
+// reset has lasted the function's completion timeout plus 9 cycles, and the AXI manager's
+// follows mgr_busy, never high for a function in reset. The busy bits of the units without
+// a proof of their own are assumed low 40 cycles after the latest start. We count each
+// reset's age from that start and check that it ends within the tracker's bound plus the
+// quiet window, and well inside the completion timeout plus 512.
 
 module fdl_func_reset_fv
   import fdl_pkg::*;
@@ -18,6 +19,7 @@ module fdl_func_reset_fv
     input logic           flit_boundary_i,
     input logic     [3:0] busy_i,
     input logic     [3:0] cpl_busy_i,
+    input logic     [3:0] mgr_busy_i,
     input logic     [5:0] pf_bar_log2_i,
     input logic     [5:0] vf_bar_log2_i
 );
@@ -107,6 +109,9 @@ module fdl_func_reset_fv
           age_q[func] >= timeout_cycles(cto_code[func]) + age_t'(TrackerSlack)) begin
         assume (!cpl_busy_i[func]);
       end
+      if (in_reset[func]) begin
+        assume (!mgr_busy_i[func]);
+      end
     end
   end
 
@@ -156,7 +161,7 @@ module fdl_func_reset_fv
       .misc_line_o    (misc_line),
       .misc_ready_i   (misc_ready_i),
       .flit_boundary_i(flit_boundary_i),
-      .func_busy_i    (func_vec_t'(busy_i | cpl_busy_i)),
+      .func_busy_i    (func_vec_t'(busy_i | cpl_busy_i | mgr_busy_i)),
       .pf_bar_log2_i  (pf_bar_log2_i),
       .vf_bar_log2_i  (vf_bar_log2_i),
       .bar_cfg_o      (bar_cfg),
