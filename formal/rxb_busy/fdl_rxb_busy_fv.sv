@@ -351,6 +351,7 @@ module fdl_rxb_busy_fv
       assert (u_input.gen_lane_fifo[0].u_lane_fifo.out_of_reset_q ==
               u_input.gen_lane_fifo[1].u_lane_fifo.out_of_reset_q);
       assert (u_input.gen_lane_fifo[0].u_lane_fifo.count_q <= 2'd2);
+      assert (!u_alloc.lane0_done_q || u_input.gen_lane_fifo[0].u_lane_fifo.count_q != '0);
       assert (int'(u_input.gen_lane_fifo[0].u_lane_fifo.write_ptr_q) ==
               (int'(u_input.gen_lane_fifo[0].u_lane_fifo.read_ptr_q) +
                int'(u_input.gen_lane_fifo[0].u_lane_fifo.count_q)) % 2);
