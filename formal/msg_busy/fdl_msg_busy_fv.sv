@@ -332,7 +332,11 @@ module fdl_msg_busy_fv
       misc_held_q <= 1'b0;
     end else begin
       busy_q <= busy[NumFunctions-1:0];
-      misc_held_q <= misc_valid && !misc_ready_i && misc_desc.func == FUNC_W'(1);
+      if (!in_reset_i[1]) begin
+        misc_held_q <= 1'b0;
+      end else if (misc_valid && !misc_ready_i && misc_desc.func == FUNC_W'(1)) begin
+        misc_held_q <= 1'b1;
+      end
     end
   end
 
