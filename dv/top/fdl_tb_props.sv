@@ -175,3 +175,171 @@ bind tb_fdl_top fdl_tb_props u_props_host_to_dev (
     .tx_avail_i      (host.u_top.u_credit_manager.u_tx.avail),
     .rx_held_i       (dev.u_top.u_credit_manager.u_rx.held_q)
 );
+
+// Busy bounds of the receive buffer and the message port during a function reset, bound
+// into each instance
+module fdl_tb_busy_props
+  import fdl_pkg::*;
+(
+    input logic      clk_i,
+    input logic      rst_ni,
+    input func_vec_t func_in_reset_i,
+
+    // Receive buffer
+    input func_vec_t busy_rxb_i,
+    input logic      req0_valid_i,
+    input logic      req0_ready_i,
+    input rx_beat_t  req0_i,
+    input logic      req1_valid_i,
+    input logic      req1_ready_i,
+    input rx_beat_t  req1_i,
+    input logic      cfg_valid_i,
+    input rx_beat_t  cfg_i,
+
+    // Message port
+    input func_vec_t                busy_msg_i,
+    input logic                     msg_tx_valid_i,
+    input logic                     msg_tx_ready_i,
+    input logic [TLP_HDR_W-1:0]     msg_tx_hdr_i,
+    input logic                     msg_rx_valid_i,
+    input logic                     msg_rx_ready_i,
+    input logic                     misc_valid_i,
+    input logic                     misc_ready_i,
+    input logic                     msg_cpl_valid_i,
+    input logic                     msg_cpl_sop_i
+);
+
+  localparam int unsigned ArrivalBound = 20;
+  localparam int unsigned MsgBusyBound = 315;
+  localparam int unsigned MiscWait = 2;
+  localparam int unsigned RxWait = 2;
+
+  function automatic logic names_function(tlp_hdr_t hdr, int func);
+    info_cfg_t cfg;
+    info_inv_t inv;
+    info_msg_t msg;
+    cfg = info_cfg_t'(hdr.info);
+    inv = info_inv_t'(hdr.info);
+    msg = info_msg_t'(hdr.info);
+    case (hdr.tlp_type)
+      TLP_CFGRD, TLP_CFGWR: return int'(cfg.target) == func;
+      TLP_INV_REQ: return int'(inv.target) == func;
+      TLP_MSG, TLP_MSGD: return int'(msg.target) == func;
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  function automatic logic [FUNC_W-1:0] queue_function(tlp_hdr_t hdr);
+    info_msg_t msg;
+    info_cpl_t cpl;
+    msg = info_msg_t'(hdr.info);
+    cpl = info_cpl_t'(hdr.info);
+    case (hdr.tlp_type)
+      TLP_MSG, TLP_MSGD: return msg.target;
+      TLP_INV_REQ, TLP_INV_CPL: return hdr.info[FUNC_W-1:0];
+      TLP_CPL, TLP_CPLD: return cpl.completer;
+      default: return req_function(hdr.req_id);
+    endcase
+  endfunction
+
+  function automatic logic [FUNC_W-1:0] config_target(tlp_hdr_t hdr);
+    info_cfg_t cfg;
+    cfg = info_cfg_t'(hdr.info);
+    return cfg.target;
+  endfunction
+
+  // Stalls past the waits that the message port's bound takes from its consumers
+  int unsigned misc_stall_q;
+  int unsigned rx_stall_q;
+  logic cpl_start_q;
+  logic msg_rules_broken;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      misc_stall_q <= 0;
+      rx_stall_q   <= 0;
+      cpl_start_q  <= 1'b0;
+    end else begin
+      misc_stall_q <= (misc_valid_i && !misc_ready_i) ? misc_stall_q + 1 : 0;
+      rx_stall_q   <= (msg_rx_valid_i && !msg_rx_ready_i) ? rx_stall_q + 1 : 0;
+      cpl_start_q  <= msg_cpl_valid_i && msg_cpl_sop_i;
+    end
+  end
+
+  assign msg_rules_broken = (misc_valid_i && !misc_ready_i && misc_stall_q >= MiscWait) ||
+      (msg_rx_valid_i && !msg_rx_ready_i && rx_stall_q >= RxWait) ||
+      (cpl_start_q && msg_cpl_valid_i && msg_cpl_sop_i);
+
+  for (genvar func = 0; func < NUM_FUNCTIONS; func++) begin : gen_func
+    int unsigned arrival_age_q;
+    int unsigned reset_age_q;
+    logic msg_checked_q;
+    logic entered;
+    logic cfg_offered;
+    logic tx_of_func;
+
+    assign entered = (req0_valid_i && req0_ready_i && req0_i.sop &&
+                      names_function(req0_i.hdr, func)) ||
+                     (req1_valid_i && req1_ready_i && req1_i.sop &&
+                      names_function(req1_i.hdr, func));
+    assign cfg_offered = cfg_valid_i && int'(config_target(cfg_i.hdr)) == func;
+    assign tx_of_func = msg_tx_valid_i && msg_tx_ready_i &&
+        int'(queue_function(tlp_hdr_t'(msg_tx_hdr_i))) == func;
+
+    // A reset is checked against the message port's bound only while the consumers kept
+    // to their waits and msg_tx sent nothing of the function
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        arrival_age_q <= 0;
+        reset_age_q   <= 0;
+        msg_checked_q <= 1'b0;
+      end else if (!func_in_reset_i[func]) begin
+        arrival_age_q <= 0;
+        reset_age_q   <= 0;
+        msg_checked_q <= 1'b1;
+      end else begin
+        arrival_age_q <= entered ? 0 : arrival_age_q + 1;
+        reset_age_q   <= reset_age_q + 1;
+        if (msg_rules_broken || tx_of_func) begin
+          msg_checked_q <= 1'b0;
+        end
+      end
+    end
+
+    RxbBusyOnlyForArrivalsOrConfig :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        func_in_reset_i[func] && arrival_age_q >= ArrivalBound
+        |-> !busy_rxb_i[func] || cfg_offered);
+
+    MsgBusyWithinBound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        func_in_reset_i[func] && msg_checked_q && reset_age_q >= MsgBusyBound
+        |-> !busy_msg_i[func]);
+  end
+
+endmodule
+
+bind fdl_tb_dut fdl_tb_busy_props u_busy_props (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .func_in_reset_i(u_top.func_in_reset),
+    .busy_rxb_i     (u_top.busy_rxb),
+    .req0_valid_i   (u_top.u_rx_buffer.req0_valid_i),
+    .req0_ready_i   (u_top.u_rx_buffer.req0_ready_o),
+    .req0_i         (u_top.u_rx_buffer.req0_i),
+    .req1_valid_i   (u_top.u_rx_buffer.req1_valid_i),
+    .req1_ready_i   (u_top.u_rx_buffer.req1_ready_o),
+    .req1_i         (u_top.u_rx_buffer.req1_i),
+    .cfg_valid_i    (u_top.u_rx_buffer.cfg_valid_o),
+    .cfg_i          (u_top.u_rx_buffer.cfg_o),
+    .busy_msg_i     (u_top.busy_msg),
+    .msg_tx_valid_i (u_top.u_msg_port.msg_tx_valid_i),
+    .msg_tx_ready_i (u_top.u_msg_port.msg_tx_ready_o),
+    .msg_tx_hdr_i   (u_top.u_msg_port.msg_tx_hdr_i),
+    .msg_rx_valid_i (u_top.u_msg_port.msg_rx_valid_o),
+    .msg_rx_ready_i (u_top.u_msg_port.msg_rx_ready_i),
+    .misc_valid_i   (u_top.u_msg_port.misc_valid_o),
+    .misc_ready_i   (u_top.u_msg_port.misc_ready_i),
+    .msg_cpl_valid_i(u_top.u_msg_port.msg_cpl_valid_i),
+    .msg_cpl_sop_i  (u_top.u_msg_port.msg_cpl_i.sop)
+);
