@@ -39,9 +39,18 @@ Not built or not run
   it runs below one TLP only at cycle 32, and the reclaim exchange, a full
   receive buffer and a second link session are not reached. An unbounded
   ``abc pdr`` run did not close in 1,500 s.
-* Only the completion tracker's busy bound is proved (the completion timeout
-  plus 8 cycles). The function reset proof still assumes that every other unit
-  drops a function's busy bit within 40 cycles of the start of its reset.
+* The busy bounds of the completion tracker (the completion timeout plus 8
+  cycles) and the AXI manager (never busy for a function in reset) are proved
+  and taken by the function reset proof. It still assumes that the DMA bridge,
+  transmit queues, translation cache, receive buffer and message port drop a
+  function's busy bit within 40 cycles of the start of its reset. The receive
+  buffer's proved bound (``rxb_busy``) holds only from the function's last
+  arrival, with a configuration request on offer allowed, because the host may
+  send to a function in reset.
+* The message port proof (``msg_busy``) times out at 900 s with its induction
+  step undecided, so ``make formal`` fails on it. Its bound of 315 cycles would
+  also rest on rules for ``msg_tx``, ``msg_rx`` and misc port 2 that the
+  specification does not state.
 * Place and route (``make pnr``) runs outside continuous integration, one
   unit at a time, and the whole block has not been laid out as one. The units
   not laid out are listed in ``syn/README.rst``. The equivalence check of
