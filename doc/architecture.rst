@@ -13,9 +13,9 @@ Transmit path
 
 ``fdl_dma_bridge`` takes AW, AR and one W beat a cycle. Writes are cut into
 memory writes at 512-byte boundaries, and their lines go into the transmit
-payload store, header last. Reads are cut at 256-byte boundaries and each
-piece takes a tag and a generation from ``fdl_cpl_tracker``, in AXI
-acceptance order.
+payload store, header last. Reads are cut at 256-byte boundaries when they
+are accepted, and each piece takes a tag and a generation from
+``fdl_cpl_tracker`` there and then, in AXI acceptance order.
 
 DMA write parking
 ~~~~~~~~~~~~~~~~~
@@ -127,12 +127,120 @@ while parked. It marks its last TLP with the epoch, or gives the epoch back on
 ``xlat_release_o`` when it queues nothing, so an invalidation of its page waits
 until the write has left or failed.
 
-Reads wait in a table of 32 (``fdl_dma_read_table``), so with 32 write lookup
-ids the 32 translation slots of the cache can be filled from reads and writes
-mixed while further misses wait in the cache. A read whose function is in
-reset at any time while it waits is marked to fail. It stops counting as busy,
-still takes its failed tag in ARID order, and fails when its turn comes, also
-after the reset has ended.
+DMA reads
+~~~~~~~~~
+
+We split a read when it is accepted, not when it is sent. The AR goes into a
+queue of two. The splitter (``fdl_dma_read_split``) takes the head, gives it an
+entry of the read table (``fdl_dma_read_table``) and cuts it at 256-byte
+boundaries, one piece a cycle. Each piece takes its tag and generation from
+``fdl_cpl_tracker`` in the cycle it is cut, so tags follow acceptance order in
+every ARID before any translation is known, and the tracker's lists return R in
+ARID order whatever order the requests leave in. The cut does not depend on the
+translation, because a translated page keeps the address bits below 4 KB. The
+tags go into the chunk RAM, four to a word, under the entry's number.
+
+An entry then waits for its translation, if its function translates, and for
+nothing else. A ready entry is picked by a round robin over the 64 entries. Its
+fields and translation are read from RAM, and the sender
+(``fdl_dma_read_send``) walks its pieces one a cycle, each with the tag it took
+at acceptance. A miss therefore holds back only its own requests. For example,
+function 5 misses on a read with ARID 3, and a read of function 6 with ARID 3
+follows and hits. Function 6's request crosses the link a few cycles later and
+its completion waits in the tracker. Once function 5's translation is back, its
+request is sent, its data arrives and goes out on R, and function 6's beats
+follow. A read of function 5 with ARID 4 is not held either.
+
+Lookups go out in their own pick. An entry that needs one takes a free id of
+the 32 on the cache's read port, and the id maps back to the entry when the
+result comes. An id is held from the lookup until its result, which is about
+six cycles for a hit and a translation round trip for a miss or for a lookup
+that joins a miss already outstanding.
+
+Every resource that a waiting read holds has a per-function limit, checked from
+counters of their own, so no search over the entries is needed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Resource
+     - Size
+     - Per function
+   * - Read table entries
+     - 64
+     - 48
+   * - Read lookup ids
+     - 32
+     - 24
+   * - Tags of reads not yet sent
+     - 512 (the tracker's)
+     - 256
+
+The limits were sized from the translation round trip. It is about 343 cycles
+with a host that answers within 120 cycles, and about 620 with a host that
+takes 400 (``top_ats_slow_vf``). A function that misses every translation holds
+one entry and one id for each of its reads over that time, so 48 entries cover
+a read every 13 cycles even against the slow host. The other functions keep 16
+entries. A read that hits holds its entry for about 12 cycles (a cycle for each
+piece at the split, about six for the lookup, three for the pick and the RAM
+read, and a cycle for each piece at the sender), so 16 entries carry more than
+the one AR a cycle that the port takes. They also keep 8 lookup ids, and at
+about six cycles a hit, 8 ids carry a lookup a cycle, which is the most that
+the read port gets from the cache. A lookup that joins an outstanding miss only
+ever holds an id of its own function's 24. The 256 tags left to the others
+cover a tag loop of about 530 cycles at the 0.48 completions of 256 bytes a
+cycle that the link carries. A function over one of its limits waits at the
+head of the queue, and ARREADY falls when the queue is full. Note that AXI then
+holds every later AR too, so the limits keep the table for the other functions
+only while the manager does not offer reads of a function at its limit.
+
+The completion timeout starts when the request is sent, not when the tag is
+taken. The sender gives the tracker a sent strobe with the tag and function,
+and the tracker stamps the tag then, with the function's timeout code of that
+cycle. A tag that will never be sent is ended by a cancel strobe. The tracker
+answers it with SLVERR in its place in the ARID list, and frees it as soon as
+its R beats are out, because no completion can come for it. An unsent tag never
+times out. These are the fates of a read that fails:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Fate
+   * - Function in reset, contained or without bus mastering, link not up, or
+       a burst of unsupported shape, at acceptance
+     - One failed tag for the whole burst, no entry. An unsupported burst is
+       logged
+   * - Translation failed
+     - Every piece is cancelled. The cache logs the fault, the bridge does not
+   * - Function reset, containment, bus master clear or link down while the
+       read waits
+     - The entry is marked to fail and stops counting as busy. It is picked
+       without waiting for its translation and every piece is cancelled
+   * - The same while its pieces are being sent
+     - The remaining pieces are cancelled. The sent ones keep their tags and
+       the tracker answers them
+
+A marked entry whose lookup is still out keeps its entry and id, without
+counting as busy, until the result has come back, so an id is never reused
+early. A translated read that ends without sending its last piece gives its
+epoch back on ``xlat_release_o`` before its entry is freed. The cancels take
+one cycle a piece through the sender, so a reset or a link down ends every
+unsent tag of the table within a cycle for each waiting piece, and the
+tracker's own answers at link down do not wait for them.
+
+Each entry keeps only control bits in flops: its state, function, the fail
+mark, whether a lookup is wanted, out or back, the result's ok bit and its
+epoch. The AR fields (page, offset within 4 KB, length, size, traffic class
+and piece count) are in the request RAM (64 words), the translated page in the
+translation RAM (64 words) and the tags with their generations in the chunk RAM
+(256 words of four). All three are ``fdl_ram_1r1w``. The splitter checks the
+limits from its head register and the counters, and the tracker offers its tag
+from a register, so a piece is cut every cycle. The lookup pick and the send
+pick are round robins over ready bits held in flops, each followed by its RAM
+read. The sender reads a chunk word a cycle and, in the next stage, builds the
+request and decides from the function state whether the piece is sent or
+cancelled.
 
 Translation epochs
 ~~~~~~~~~~~~~~~~~~
@@ -647,6 +755,9 @@ simulation.
    * - DMA write parking
      - 512 lines of 128 bytes and their strobes
      - one write and one read port, a ring freed in AW order
+   * - DMA read chunks
+     - 1,024 tags with their generations
+     - one write and one read port, four tags a word
 
 Verification
 ------------

@@ -166,12 +166,14 @@ direct check the row says so.
        functions take all 512 tags, whose data cannot be returned before the
        held read. All DMA reads stop.
      - high
-     - Tags are allocated in AXI acceptance order within each ARID, and a
-       read waiting for its translation holds the later reads of its ARID
-       while reads of other ARIDs pass it.
+     - Every piece of a read takes its tag when the read is accepted, before
+       its translation, so tags follow acceptance order within each ARID. A
+       read that misses holds back only its own requests. Later reads of any
+       ARID are sent, and the tracker holds their R beats behind the miss's.
      - ``cpl_tracker`` (per-ID order with shared ARIDs across functions),
-       ``dma_held_arid`` (DMA bridge unit) and ``top_ats_shared_arid``
-       (shared ARIDs across functions with one held miss).
+       ``dma_held_arid`` and ``dma_read_pass_miss`` (DMA bridge unit) and
+       ``top_ats_shared_arid`` (shared ARIDs across functions with one held
+       miss).
    * - R2-4
      - DMA read data overtakes an earlier host write that waits in the
        receive buffer behind a stalled AXI manager, so the accelerator sees a

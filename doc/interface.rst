@@ -473,7 +473,9 @@ Tags
    * - 544 to 575
      - Non-posted requests sent through the message port
 
-A tag's generation changes every time the tag is reused. A completion whose
+A DMA read tag is taken when its read is accepted and may wait for the read's
+translation before its request is sent. A tag's generation changes every time
+the tag is reused. A completion whose
 tag is not outstanding, or whose generation, requester or function does not
 match the outstanding request, is dropped and logged as unexpected.
 
@@ -659,23 +661,37 @@ link is down, the translation failed or the burst is of unsupported shape. A wri
 early waits for its B response behind an earlier write with the same AWID. A
 DMA read is ordered after a DMA write only once the write has its B response.
 
-Up to 32 reads wait for their translation and their turn to be split.
-ARREADY is low while they are full. A read is split only after every earlier
-read with the same ARID or of the same function has been split, so tags are
-taken in acceptance order within an ARID. Any other read may pass a read that
-waits for its translation. For example, a read of function 5 with ARID 3 that
-misses in the translation cache holds a later read of function 6 with ARID 3
-and a later read of function 5 with ARID 4, but a read of function 6 with ARID 4
-goes ahead. A function's requests therefore reach the link in acceptance order
-per channel, subject to the ordering rules above.
+A read is split when the subordinate accepts it, and each piece takes its tag
+then, so tags follow acceptance order. Up to 64 reads wait in the bridge for
+their translation. One function may have at most 48 of them, hold at most 24
+of the 32 read lookups, and hold at most 256 tags with pieces not yet sent. A
+read that would pass a limit, or finds the table full, waits in the queue of
+two behind ARREADY, and AXI then holds every later AR as well. A read waits for
+nothing but its own translation. Its requests may reach the link before those
+of any earlier read, also one of its own function and ARID, and R still
+returns in ARID order. For example, a read of function 5 with ARID 3 misses in
+the translation cache. A later read of function 6 with ARID 3 and a later read
+of function 5 with ARID 4 both send their requests as soon as they hit. The R
+beats of function 6 follow those of function 5, and those of ARID 4 are not
+held.
 
-A write is checked when it leaves the parking store, and a read before each of
-its requests. A function reset, containment or link down in the middle of a
-read fails the rest of the read, and the requests already sent keep their
-tags. A read or write that waits for its translation fails when its result
-comes back if its function is blocked by then. A read or write that a reset
-of its function meets while it waits fails, even when the reset has ended
-before its turn, and the same holds for a link down that meets it. A write that has started to leave is finished.
+A read's completion timeout runs from the cycle its request is sent, with its
+function's timeout code of that cycle. A piece that is never sent never times
+out.
+
+A write is checked when it leaves the parking store. A write that waits for
+its translation fails when its result comes back if its function is blocked
+by then. A write that a reset of its function meets while it waits fails, even
+when the reset has ended before its turn, and the same holds for a link down
+that meets it. A write that has started to leave is finished.
+
+A read is checked when it is accepted and before each of its requests. A read
+whose function is blocked at acceptance sends nothing. A function reset,
+containment, a bus master enable clear or a link down that meets a read before
+its last request has been sent fails every piece not yet sent, also when the
+read still waits for its translation and when the reset has ended before the
+read's turn. The pieces already sent keep their tags. The R beats of a failed
+piece carry SLVERR and keep their place in ARID order.
 
 .. list-table::
    :header-rows: 1
@@ -836,9 +852,9 @@ count). From that cycle the function is in reset:
   answered SLVERR, in AW order per ID, also when their B response waits
   behind a write of another function after the reset has ended. A write that
   has started to leave is finished (see "DMA from the accelerator").
-* Its DMA reads waiting in the bridge are answered SLVERR in ARID order, after
-  the reset has ended if they wait behind an earlier read of another function
-  with the same ARID. They issue no request.
+* The pieces of its DMA reads that the bridge has not sent are answered SLVERR
+  in ARID order and send nothing. Their R beats can follow the reset when they
+  wait behind an earlier read of another function with the same ARID.
 * Its outstanding DMA reads are answered SLVERR at once. Their tags stay
   allocated until the completion arrives (and is dropped) or the completion
   timeout that the read was sent with expires.
@@ -859,7 +875,7 @@ runs on throughout. During the reset the receive buffer waits only for the
 function's TLPs still on their way from its input to its queues and for a
 configuration request of the function that the function manager has not yet
 taken, the DMA bridge waits only for the function's writes that had started
-to leave and its reads that had been picked for splitting, and the AXI manager
+to leave and its reads that had started to send their requests, and the AXI manager
 waits for nothing of the function, so a stalled memory or another function's
 translation never holds a reset: what they still hold of the function is finished as above after the
 reset if need be, in its turn, without slowing or reordering other functions.
@@ -916,7 +932,7 @@ Translation
 -----------
 
 A function whose ATS_CTL enable bit is set has every DMA request translated
-before it is split. The block keeps a translation cache of 512 entries (64
+before it is sent. The block keeps a translation cache of 512 entries (64
 sets of 8 ways) tagged by function and page, and asks the host for a
 translation on a miss. With the enable bit clear, DMA addresses go out as they
 are, with address type 0. An AXI burst never crosses 4 KB, so each AXI request
@@ -969,9 +985,9 @@ slot 3.
 
 Misses to the same function and 4 KB page share one outstanding request, and
 up to 32 requests are outstanding. Further misses wait for a free slot. A read
-waiting for its translation holds every later read with the same ARID,
-whatever its function, because tags are taken in acceptance order within an
-ARID. Reads with other ARIDs go on. A write waiting for its translation keeps its
+waiting for its translation holds back only its own requests. Later reads send
+theirs as their translations come back, and only the R beats of later reads
+with its ARID wait for its data. A write waiting for its translation keeps its
 data in the parking store and holds only the later strict writes of its
 function and VC, and the B responses of later writes with its AWID.
 
@@ -989,7 +1005,7 @@ When software clears the bit, a request of the function that is still waiting
 for its translation ends with SLVERR and is logged once, by the cache, as a
 translation fault on the function, with the translation request's header as
 the logged header. A request whose translation came back before the clear
-goes out translated in full, including the rest of a read that is being split,
+goes out translated in full, including the rest of a read whose requests are being sent,
 and an invalidation waits for it as for any other use. The cache registers the
 bit on its way in, so a lookup result given in the cycle in which its enable
 input falls, or in the next, may still be ok. Every later result of the
@@ -1090,10 +1106,14 @@ Requests that meet
    * - A DMA read and a parked write of the same function and VC, the read
        issued before the write's B response
      - Order is free
+   * - A DMA read that waits for its translation and a later DMA read with
+       the same ARID, of any function
+     - The later read's requests may reach the link first. Its R beats follow
+       the earlier read's
    * - A function reset and a DMA read of the function behind another
        function's missing read with the same ARID
-     - The read does not hold the reset. It gets SLVERR in ARID order when the
-       earlier read has been split
+     - The read does not hold the reset. Its unsent pieces end with SLVERR,
+       and its R beats follow the earlier read's
 
 Message port
 ~~~~~~~~~~~~
