@@ -1,8 +1,9 @@
 // Tag sweep of the completion tracker: timeout, reset and link down, and function busy
 //
-// One tag is visited a cycle. Stage 0 reads its function and allocation stamp,
-// stage 1 compares, and stage 2 tells the tracker to time the tag out or to
-// answer it with SLVERR. The functions seen holding tags over the last full
+// One tag is visited a cycle. Stage 0 reads its function and the stamp taken
+// when its request was sent, stage 1 compares, and stage 2 tells the tracker to
+// time the tag out or to answer it with SLVERR. A tag whose request has not been
+// sent never times out. The functions seen holding tags over the last full
 // round drive func_busy_o.
 
 `include "fdl_assert.svh"
@@ -19,6 +20,11 @@ module fdl_cpl_sweep #(
     input logic                       alloc_i,
     input logic [        TagIdxW-1:0] alloc_tag_i,
     input logic [fdl_pkg::FUNC_W-1:0] alloc_func_i,
+
+    input logic                       sent_i,
+    input logic [        TagIdxW-1:0] sent_tag_i,
+    input logic [fdl_pkg::FUNC_W-1:0] sent_func_i,
+    input logic [       NUM_TAGS-1:0] sent_vec_i,
 
     input logic [NUM_TAGS-1:0] held_i,
     input logic [NUM_TAGS-1:0] outstanding_i,
@@ -58,9 +64,12 @@ module fdl_cpl_sweep #(
 
   typedef struct packed {
     logic [FUNC_W-1:0] func;
+  } info_t;
+
+  typedef struct packed {
     cto_code_t         cto;
     logic [StampW-1:0] stamp;
-  } info_t;
+  } stamp_t;
 
   localparam int unsigned TimeLowW = TimeW / 2;
 
@@ -104,7 +113,6 @@ module fdl_cpl_sweep #(
   logic alloc1_valid_q;
   logic [TagIdxW-1:0] alloc1_tag_q;
   logic [FUNC_W-1:0] alloc1_func_q;
-  cto_code_t alloc1_cto_q;
   logic [HistDepth-1:0] hist_valid_q;
   logic [TagIdxW-1:0] hist_tag_q[HistDepth];
   logic [FUNC_W-1:0] hist_func_q[HistDepth];
@@ -114,7 +122,6 @@ module fdl_cpl_sweep #(
       alloc1_valid_q <= 1'b0;
       alloc1_tag_q   <= '0;
       alloc1_func_q  <= '0;
-      alloc1_cto_q   <= '0;
       hist_valid_q   <= '0;
       hist_tag_q     <= '{default: '0};
       hist_func_q    <= '{default: '0};
@@ -128,9 +135,29 @@ module fdl_cpl_sweep #(
       if (alloc_i) begin
         alloc1_tag_q   <= alloc_tag_i;
         alloc1_func_q  <= alloc_func_i;
-        alloc1_cto_q   <= cto_code_i[alloc_func_i[FuncIdxW-1:0]];
         hist_tag_q[0]  <= alloc_tag_i;
         hist_func_q[0] <= alloc_func_i;
+      end
+    end
+  end
+
+  // The stamp and code are written when the request is sent, and the sent bit
+  // is set at the same edge. The visit samples the bit beside the stamp read, so
+  // the two always agree.
+  logic sent1_valid_q;
+  logic [TagIdxW-1:0] sent1_tag_q;
+  stamp_t sent1_stamp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent1_valid_q <= 1'b0;
+      sent1_tag_q   <= '0;
+      sent1_stamp_q <= '0;
+    end else begin
+      sent1_valid_q <= sent_i;
+      if (sent_i) begin
+        sent1_tag_q   <= sent_tag_i;
+        sent1_stamp_q <= '{cto: cto_code_i[sent_func_i[FuncIdxW-1:0]], stamp: now_unit_q};
       end
     end
   end
@@ -140,6 +167,8 @@ module fdl_cpl_sweep #(
 
   info_t info;
   info_t info_wdata;
+  stamp_t stamp;
+  logic stage1_sent_q;
   logic [TagIdxW-1:0] idx_q;
   logic stage1_valid_q;
   logic [TagIdxW-1:0] stage1_idx_q;
@@ -158,7 +187,7 @@ module fdl_cpl_sweep #(
   logic [FUNC_W-1:0] owner;
   logic cpl_busy;
 
-  assign info_wdata = '{func: alloc1_func_q, cto: alloc1_cto_q, stamp: now_unit_q};
+  assign info_wdata = '{func: alloc1_func_q};
 
   fdl_ram_1r1w #(
       .WIDTH($bits(info_t)),
@@ -173,7 +202,20 @@ module fdl_cpl_sweep #(
       .rdata_o(info)
   );
 
-  assign age = now_unit_q - info.stamp;
+  fdl_ram_1r1w #(
+      .WIDTH($bits(stamp_t)),
+      .DEPTH(NUM_TAGS)
+  ) u_stamp (
+      .clk_i  (clk_i),
+      .we_i   (sent1_valid_q),
+      .waddr_i(sent1_tag_q),
+      .wdata_i(sent1_stamp_q),
+      .re_i   (1'b1),
+      .raddr_i(idx_q),
+      .rdata_o(stamp)
+  );
+
+  assign age = now_unit_q - stamp.stamp;
 
   // The age must pass 2^k units, with k one more than the code. The bit
   // masks for k are decoded beside the subtract instead of comparing after it.
@@ -181,14 +223,14 @@ module fdl_cpl_sweep #(
   // does not take the reset value of its function.
   always_comb begin
     for (int b = 0; b < StampW; b++) begin
-      limit_above[b] = b > 1 + int'(info.cto);
-      limit_at[b]    = b == 1 + int'(info.cto);
-      limit_below[b] = b < 1 + int'(info.cto);
+      limit_above[b] = b > 1 + int'(stamp.cto);
+      limit_at[b]    = b == 1 + int'(stamp.cto);
+      limit_below[b] = b < 1 + int'(stamp.cto);
     end
   end
 
-  assign expired = ((age & limit_above) != '0) ||
-      (((age & limit_at) != '0) && ((age & limit_below) != '0));
+  assign expired = stage1_sent_q && (((age & limit_above) != '0) ||
+      (((age & limit_at) != '0) && ((age & limit_below) != '0)));
   assign abort = link_down_i || func_in_reset_i[info.func];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -196,6 +238,7 @@ module fdl_cpl_sweep #(
       idx_q            <= '0;
       stage1_valid_q   <= 1'b0;
       stage1_idx_q     <= '0;
+      stage1_sent_q    <= 1'b0;
       stage2_valid_q   <= 1'b0;
       stage2_idx_q     <= '0;
       stage2_func_q    <= '0;
@@ -205,6 +248,7 @@ module fdl_cpl_sweep #(
       idx_q          <= (idx_q == TagIdxW'(NUM_TAGS - 1)) ? '0 : idx_q + 1'b1;
       stage1_valid_q <= 1'b1;
       stage1_idx_q   <= idx_q;
+      stage1_sent_q  <= sent_vec_i[idx_q];
       stage2_valid_q <= stage1_valid_q && held_i[stage1_idx_q];
       if (stage1_valid_q) begin
         stage2_idx_q     <= stage1_idx_q;

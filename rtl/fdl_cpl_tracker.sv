@@ -1,7 +1,7 @@
 // Completion tracker: DMA read tags, completion buffer and R ordering
 //
-// Every 256-byte read chunk holds a tag from issue until its last R beat is
-// taken, and the tags of one ARID form a linked list in allocation order. Only
+// Every 256-byte read chunk holds a tag from its AXI acceptance until its last
+// R beat is taken, and the tags of one ARID form a linked list in allocation order. Only
 // the head of a list may return its beats, so R leaves in AXI ID order whatever
 // order the completions arrive in. Completion data waits in a two-line slot per
 // tag until the inbound posted writes ahead of it have retired, and a sweep
@@ -24,6 +24,13 @@ module fdl_cpl_tracker #(
     output logic                      [fdl_pkg::GEN_W-1:0] tag_gen_o,
     input  logic                                           tag_alloc_i,
     input  fdl_dma_pkg::dma_tag_req_t                      tag_req_i,
+
+    // Requests sent, and tags ended without a request
+    input logic                       sent_valid_i,
+    input logic [ fdl_pkg::TAG_W-1:0] sent_tag_i,
+    input logic [fdl_pkg::FUNC_W-1:0] sent_func_i,
+    input logic                       cancel_valid_i,
+    input logic [ fdl_pkg::TAG_W-1:0] cancel_tag_i,
 
     // Completions
     input logic                                                                cpl_valid_i,
@@ -89,7 +96,7 @@ module fdl_cpl_tracker #(
 
   // Per-tag state
   logic [NUM_TAGS-1:0] held_q, outstanding_q, listed_q, ready_q, failed_q;
-  logic [NUM_TAGS-1:0] head_q, picked_q, ticket_wait_q;
+  logic [NUM_TAGS-1:0] head_q, picked_q, ticket_wait_q, sent_q;
   logic [GEN_W-1:0] gen_q[NUM_TAGS];
 
   //--------------------------------------------------------------------------
@@ -381,6 +388,29 @@ module fdl_cpl_tracker #(
   end
 
   //--------------------------------------------------------------------------
+  // Sent requests. The sent bit is set at the edge at which the sweep writes
+  // the tag's stamp, so a visit never sees the bit with an old stamp.
+
+  logic sent_ok;
+  logic sent1_valid_q;
+  logic [TagIdxW-1:0] sent1_tag_q;
+  logic [NUM_TAGS-1:0] sent_mask;
+
+  assign sent_ok = sent_valid_i && sent_tag_i < TAG_W'(NUM_TAGS);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent1_valid_q <= 1'b0;
+      sent1_tag_q   <= '0;
+    end else begin
+      sent1_valid_q <= sent_ok;
+      sent1_tag_q   <= TagIdxW'(sent_tag_i);
+    end
+  end
+
+  assign sent_mask = sent1_valid_q ? tag_bit(sent1_tag_q) : '0;
+
+  //--------------------------------------------------------------------------
   // Sweep
 
   logic [TagIdxW-1:0] sweep_tag;
@@ -401,6 +431,10 @@ module fdl_cpl_tracker #(
       .alloc_i         (alloc_take),
       .alloc_tag_i     (candidate_q),
       .alloc_func_i    (tag_req_i.func),
+      .sent_i          (sent_ok),
+      .sent_tag_i      (TagIdxW'(sent_tag_i)),
+      .sent_func_i     (sent_func_i),
+      .sent_vec_i      (sent_q),
       .held_i          (held_q),
       .outstanding_i   (outstanding_q),
       .listed_i        (listed_q),
@@ -424,23 +458,30 @@ module fdl_cpl_tracker #(
   assign answer_mask  = (sweep_answer || sweep_timeout_logged) ? tag_bit(sweep_tag) : '0;
 
   //--------------------------------------------------------------------------
-  // Purges from the transmit queues
+  // Purges from the transmit queues, and cancels of tags never sent
 
   logic purge_valid_q;
   logic [TagIdxW-1:0] purge_tag_q;
+  logic cancel_valid_q;
+  logic [TagIdxW-1:0] cancel_tag_q;
   logic [NUM_TAGS-1:0] purge_mask;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      purge_valid_q <= 1'b0;
-      purge_tag_q   <= '0;
+      purge_valid_q  <= 1'b0;
+      purge_tag_q    <= '0;
+      cancel_valid_q <= 1'b0;
+      cancel_tag_q   <= '0;
     end else begin
-      purge_valid_q <= np_purge_valid_i && np_purge_tag_i < TAG_W'(NUM_TAGS);
-      purge_tag_q   <= TagIdxW'(np_purge_tag_i);
+      purge_valid_q  <= np_purge_valid_i && np_purge_tag_i < TAG_W'(NUM_TAGS);
+      purge_tag_q    <= TagIdxW'(np_purge_tag_i);
+      cancel_valid_q <= cancel_valid_i && cancel_tag_i < TAG_W'(NUM_TAGS);
+      cancel_tag_q   <= TagIdxW'(cancel_tag_i);
     end
   end
 
-  assign purge_mask = purge_valid_q ? (tag_bit(purge_tag_q) & held_q & outstanding_q) : '0;
+  assign purge_mask = ((purge_valid_q ? tag_bit(purge_tag_q) : '0) |
+      (cancel_valid_q ? tag_bit(cancel_tag_q) : '0)) & held_q & outstanding_q;
 
   //--------------------------------------------------------------------------
   // Link down
@@ -510,6 +551,7 @@ module fdl_cpl_tracker #(
       picked_q      <= '0;
       ticket_wait_q <= '0;
       pick_req_q    <= '0;
+      sent_q        <= '0;
     end else begin
       held_q <= (held_q & ~free_mask) | alloc_mask;
       outstanding_q <= (outstanding_q & ~cpl_end_mask & ~purge_mask & ~timeout_mask) |
@@ -519,6 +561,7 @@ module fdl_cpl_tracker #(
       picked_q <= picked_d;
       pick_req_q <= pick_req_early & ~chain_mask & (head_q | head_set_mask) & ~tree_mask;
       ticket_wait_q <= (ticket_wait_q & ~ticket_pop_mask) | cpl_wait_mask;
+      sent_q <= (sent_q | sent_mask) & ~alloc_mask;
       ready_q <= ready_d;
       failed_q <= ((failed_q | ((cpl_bad_mask | purge_mask) & listed_q & ~ready_q) | answer_mask |
           link_down_mask) & ~alloc_mask) | (tag_req_i.failed ? alloc_mask : '0);
@@ -569,6 +612,10 @@ module fdl_cpl_tracker #(
   `FDL_ASSERT(TicketPopWaits, (ticket_pop_mask & ~ticket_wait_q) == '0)
   `FDL_ASSERT(StateWithinHeld, ((listed_q | outstanding_q | ticket_wait_q) & ~held_q) == '0)
   `FDL_ASSERT(HeadIsListed, (head_q & ~listed_q) == '0)
+  `FDL_ASSERT(SentIsOutstanding, sent_valid_i |-> held_q[TagIdxW'(sent_tag_i)] &&
+      outstanding_q[TagIdxW'(sent_tag_i)] && !sent_q[TagIdxW'(sent_tag_i)])
+  `FDL_ASSERT(CancelNeverSent, cancel_valid_i |-> held_q[TagIdxW'(cancel_tag_i)] &&
+      !sent_q[TagIdxW'(cancel_tag_i)])
   `FDL_ASSERT(PickReqMatches, pick_req_q == (listed_q & ready_q & head_q & ~picked_q))
   `FDL_ASSERT_KNOWN(RValidKnown, s_axi_rvalid_o)
   `FDL_ASSERT_KNOWN(TagValidKnown, tag_valid_o)

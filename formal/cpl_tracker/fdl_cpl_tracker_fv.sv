@@ -314,6 +314,23 @@ module fdl_cpl_tracker_fv
     end
   end
 
+  // Every chunk that is not failed is sent in the cycle after it takes its tag
+  logic sent_valid_q;
+  logic [TAG_W-1:0] sent_tag_q;
+  logic [FUNC_W-1:0] sent_func_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_valid_q <= 1'b0;
+      sent_tag_q   <= '0;
+      sent_func_q  <= '0;
+    end else begin
+      sent_valid_q <= tag_alloc && !tag_req.failed;
+      sent_tag_q   <= tag;
+      sent_func_q  <= tag_req.func;
+    end
+  end
+
   // The second completion port only fails tags, and the proof leaves it idle
   fdl_pkg::err_event_t err_bare;
 
@@ -328,6 +345,11 @@ module fdl_cpl_tracker_fv
       .tag_gen_o       (tag_gen),
       .tag_alloc_i     (tag_alloc),
       .tag_req_i       (tag_req),
+      .sent_valid_i    (sent_valid_q),
+      .sent_tag_i      (sent_tag_q),
+      .sent_func_i     (sent_func_q),
+      .cancel_valid_i  (1'b0),
+      .cancel_tag_i    ('0),
       .cpl_valid_i     (cpl_valid),
       .cpl_i           (cpl),
       .cpl_bare_valid_i(1'b0),

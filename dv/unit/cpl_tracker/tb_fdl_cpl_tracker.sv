@@ -82,6 +82,17 @@ module tb_fdl_cpl_tracker #(
   err_event_t err_bare;
   func_vec_t func_busy;
 
+  // Every chunk that is not failed is sent in the cycle after it takes its tag
+  logic sent_valid = 1'b0;
+  logic [TAG_W-1:0] sent_tag = '0;
+  logic [FUNC_W-1:0] sent_func = '0;
+
+  always @(posedge clk) begin
+    sent_valid <= rst_n && tag_alloc && tag_valid && !tag_req.failed;
+    sent_tag   <= tag;
+    sent_func  <= tag_req.func;
+  end
+
   fdl_cpl_tracker #(
       .NUM_FUNCTIONS(NumFunctions),
       .NUM_TAGS     (NUM_TAGS)
@@ -93,6 +104,11 @@ module tb_fdl_cpl_tracker #(
       .tag_gen_o       (tag_gen),
       .tag_alloc_i     (tag_alloc),
       .tag_req_i       (tag_req),
+      .sent_valid_i    (sent_valid),
+      .sent_tag_i      (sent_tag),
+      .sent_func_i     (sent_func),
+      .cancel_valid_i  (1'b0),
+      .cancel_tag_i    ('0),
       .cpl_valid_i     (cpl_valid),
       .cpl_i           (cpl),
       .cpl_bare_valid_i(cpl_bare_valid),
