@@ -85,6 +85,13 @@ module fdl_dma_bridge #(
     output logic                                           tag_alloc_o,
     output fdl_dma_pkg::dma_tag_req_t                      tag_req_o,
 
+    // Read requests sent, and read tags ended without a request
+    output logic                       tag_sent_valid_o,
+    output logic [ fdl_pkg::TAG_W-1:0] tag_sent_o,
+    output logic [fdl_pkg::FUNC_W-1:0] tag_sent_func_o,
+    output logic                       tag_cancel_valid_o,
+    output logic [ fdl_pkg::TAG_W-1:0] tag_cancel_o,
+
     output fdl_pkg::err_event_t err_o,
     output fdl_pkg::func_vec_t  func_busy_o
 );
@@ -190,6 +197,11 @@ module fdl_dma_bridge #(
       .tag_gen_i       (tag_gen_i),
       .tag_alloc_o     (tag_alloc_o),
       .tag_req_o       (tag_req_o),
+      .tag_sent_valid_o  (tag_sent_valid_o),
+      .tag_sent_o        (tag_sent_o),
+      .tag_sent_func_o   (tag_sent_func_o),
+      .tag_cancel_valid_o(tag_cancel_valid_o),
+      .tag_cancel_o      (tag_cancel_o),
       .err_o           (read_err),
       .err_ready_i     (read_err_ready),
       .func_busy_o     (read_busy)

@@ -6,10 +6,9 @@ package fdl_dma_pkg;
   parameter int unsigned READ_LEN_W = 7;
   parameter int unsigned BEAT_CNT_W = 8;
 
-  // Writes held from AW until B, their lookup ids, and reads held from AR until split
+  // Writes held from AW until B, and their lookup ids
   parameter int unsigned DMA_WRITE_ENTRIES = 128;
   parameter int unsigned DMA_WRITE_LOOKUPS = 32;
-  parameter int unsigned DMA_READ_SLOTS = 32;
 
   // Parking ring in lines, and the room kept for one whole burst
   parameter int unsigned DMA_PARK_LINES = 512;
@@ -74,15 +73,112 @@ package fdl_dma_pkg;
     logic [AXI_STRB_W-1:0]                     strb;
   } dma_beat_t;
 
-  // A read slot waits for its turn, sits in the splitter, waits for a result
-  // after a failed split, or waits to give its epoch back
+  //--------------------------------------------------------------------------
+  // Read side
+
+  // Reads held from AR until their last request, lookup ids, and the share of
+  // each that one function may hold. A function's reads that are not sent yet
+  // hold at most DMA_READ_FUNC_TAGS tags.
+  parameter int unsigned DMA_READ_ENTRIES = 64;
+  parameter int unsigned DMA_READ_LOOKUPS = 1 << ATC_ID_W;
+  parameter int unsigned DMA_READ_FUNC_ENTRIES = 48;
+  parameter int unsigned DMA_READ_FUNC_LOOKUPS = 24;
+  parameter int unsigned DMA_READ_FUNC_TAGS = 256;
+
+  // Pieces of one read (4 KB in 256-byte pieces), kept four to a chunk RAM word
+  parameter int unsigned DMA_READ_CHUNKS = 16;
+  parameter int unsigned DMA_CHUNKS_PER_WORD = 4;
+  parameter int unsigned DMA_READ_ENTRY_W = $clog2(DMA_READ_ENTRIES);
+  parameter int unsigned DMA_CHUNK_IDX_W = $clog2(DMA_READ_CHUNKS);
+
+  // A read entry is cut into pieces, waits for its translation, has its pieces
+  // sent or cancelled, waits for the result of a lookup that is still out, or
+  // waits to give its epoch back
   typedef enum logic [2:0] {
-    SLOT_FREE    = 3'd0,
-    SLOT_WAIT    = 3'd1,
-    SLOT_PICKED  = 3'd2,
-    SLOT_ORPHAN  = 3'd3,
-    SLOT_RELEASE = 3'd4
-  } dma_slot_state_e;
+    READ_FREE    = 3'd0,
+    READ_SPLIT   = 3'd1,
+    READ_WAIT    = 3'd2,
+    READ_SEND    = 3'd3,
+    READ_ORPHAN  = 3'd4,
+    READ_RELEASE = 3'd5
+  } dma_read_state_e;
+
+  // One tag of a piece, as kept in the chunk RAM
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    logic [GEN_W-1:0] gen;
+  } dma_chunk_tag_t;
+
+  // Fields of an accepted read that its pieces need, in the request RAM. Byte
+  // offsets are within the 4 KB page, and last is the read's last byte.
+  typedef struct packed {
+    logic [PAGE_W-1:0]            page;
+    logic [PAGE_SHIFT-1:0]        first;
+    logic [PAGE_SHIFT-1:0]        last;
+    logic [2:0]                   tc;
+  } dma_read_fields_t;
+
+  // An AR as it waits in the splitter's queue, with what was decided at acceptance
+  typedef struct packed {
+    dma_axi_req_t          req;
+    logic                  ats;
+    logic                  blocked;
+    logic                  bad_shape;
+    logic [PAGE_SHIFT-1:0] last;
+    logic [DMA_CHUNK_IDX_W-1:0] chunks_m1;
+  } dma_read_ar_t;
+
+  // A read handed from the table to the sender, its page already translated
+  // when translated is set. fail: every piece is cancelled.
+  typedef struct packed {
+    logic [DMA_READ_ENTRY_W-1:0] entry;
+    logic [FUNC_W-1:0]           func;
+    dma_read_fields_t            fields;
+    logic                        translated;
+    logic [EPOCH_W-1:0]          epoch;
+    logic                        fail;
+  } dma_read_send_t;
+
+  // One 256-byte piece starting at byte cur, for a read that ends at last
+  typedef struct packed {
+    logic [PAGE_SHIFT-1:0] end_byte;
+    logic [READ_LEN_W-1:0] len_dw;
+    logic                  two_lines;
+    logic                  last;
+    logic [3:0]            first_be;
+    logic [3:0]            last_be;
+  } dma_read_chunk_t;
+
+  function automatic dma_read_chunk_t dma_read_chunk(logic [PAGE_SHIFT-1:0] cur,
+                                                     logic [PAGE_SHIFT-1:0] last);
+    dma_read_chunk_t chunk;
+    logic [3:0] first_be, last_be;
+    chunk.end_byte = (cur[11:8] == last[11:8]) ? last : {cur[11:8], 8'hFF};
+    chunk.two_lines = chunk.end_byte[7] != cur[7];
+    chunk.last = cur[11:8] == last[11:8];
+    chunk.len_dw = READ_LEN_W'(chunk.end_byte[7:2] - cur[7:2]) + 1'b1;
+    first_be = 4'hF << cur[1:0];
+    last_be = 4'hF >> (2'd3 - chunk.end_byte[1:0]);
+    if (chunk.len_dw == READ_LEN_W'(1)) begin
+      chunk.first_be = first_be & last_be;
+      chunk.last_be  = 4'h0;
+    end else begin
+      chunk.first_be = first_be;
+      chunk.last_be  = last_be;
+    end
+    return chunk;
+  endfunction
+
+  // Last byte of a read within its page: the end of its last line, or of its
+  // size for a narrow one
+  function automatic logic [PAGE_SHIFT-1:0] dma_read_last(logic [PAGE_SHIFT-1:0] first,
+                                                          logic [4:0] len, logic [2:0] size);
+    logic [6:0] narrow_mask;
+    logic [4:0] end_line;
+    narrow_mask = 7'((8'd1 << size) - 1'b1);
+    end_line = first[11:7] + len;
+    return (size == AXI_SIZE_FULL) ? {end_line, 7'h7F} : {first[11:7], first[6:0] | narrow_mask};
+  endfunction
 
   // Bursts we answer with SLVERR: FIXED or WRAP, narrow multi-beat, or crossing 4 KB
   function automatic logic dma_bad_shape(logic [4:0] line, logic [7:0] len, logic [2:0] size,

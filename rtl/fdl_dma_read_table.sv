@@ -1,29 +1,37 @@
-// Accepted reads waiting for their translation and their turn in the splitter
+// DMA read table: accepted reads from their first piece until their last request
 //
-// Every AR takes a slot, whose index is also the id of its lookup. A slot is
-// picked once its translation is back, or its function is blocked so that it
-// will fail anyway, and no earlier unpicked read shares its ARID or function.
-// A read whose function is blocked while it waits is marked to fail and stops
-// counting as busy. A slot whose split failed before its result came is kept
-// until that result,
-// so the id is never reused early, and a translated read that queued no marked
-// request gives its epoch back before the slot is freed.
+// Each entry holds one read whose pieces already have their tags. An entry that
+// needs a translation takes a lookup id of its own and waits for the result, and
+// an entry is handed to the sender once its result is back, or at once when it
+// needs none or must fail. Only control bits sit in flops. The request fields,
+// the lookup page and the translated page are in RAMs read at the two picks, and
+// per-function counters keep each function within its share of entries, lookup
+// ids and tags.
 
 `include "fdl_assert.svh"
 
 module fdl_dma_read_table #(
     parameter int unsigned NUM_FUNCTIONS = fdl_pkg::NUM_FUNCTIONS,
-    localparam int unsigned Slots = fdl_dma_pkg::DMA_READ_SLOTS,
-    localparam int unsigned SlotW = $clog2(Slots)
+    localparam int unsigned EntryW = fdl_dma_pkg::DMA_READ_ENTRY_W
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic                      ar_valid_i,
-    output logic                      ar_ready_o,
-    input  fdl_dma_pkg::dma_axi_req_t ar_i,
-    input  fdl_pkg::func_vec_t        ats_enable_i,
-    input  fdl_pkg::func_vec_t        blocked_i,
+    input fdl_pkg::func_vec_t blocked_i,
+
+    // Allocation by the splitter
+    output logic                                                             entry_valid_o,
+    output logic                          [                      EntryW-1:0] entry_o,
+    output fdl_pkg::func_vec_t                                               entries_full_o,
+    output fdl_pkg::func_vec_t                                               tags_full_o,
+    input  logic                                                             alloc_i,
+    input  logic                          [                      EntryW-1:0] alloc_entry_i,
+    input  logic                          [             fdl_pkg::FUNC_W-1:0] alloc_func_i,
+    input  logic                                                             alloc_ats_i,
+    input  logic                          [fdl_dma_pkg::DMA_CHUNK_IDX_W-1:0] alloc_chunks_m1_i,
+    input  fdl_dma_pkg::dma_read_fields_t                                    alloc_fields_i,
+    input  logic                                                             split_done_i,
+    input  logic                          [                      EntryW-1:0] split_done_entry_i,
 
     output logic              lookup_valid_o,
     output fdl_pkg::atc_req_t lookup_o,
@@ -31,16 +39,15 @@ module fdl_dma_read_table #(
     input  logic              result_valid_i,
     input  fdl_pkg::atc_rsp_t result_i,
 
-    // Next read for the splitter, and the end of its split
-    output logic                                  next_valid_o,
-    output logic                      [SlotW-1:0] next_slot_o,
-    output fdl_dma_pkg::dma_axi_req_t             next_req_o,
-    output fdl_dma_pkg::dma_xlat_t                next_xlat_o,
-    output logic                                  next_doomed_o,
-    input  logic                                  next_take_i,
-    input  logic                                  end_valid_i,
-    input  logic                      [SlotW-1:0] end_slot_i,
-    input  logic                                  end_failed_i,
+    // Sender
+    output logic                                              send_valid_o,
+    output fdl_dma_pkg::dma_read_send_t                       send_o,
+    input  logic                                              send_room_i,
+    input  logic                                              chunk_done_i,
+    input  logic                        [fdl_pkg::FUNC_W-1:0] chunk_done_func_i,
+    input  logic                                              end_valid_i,
+    input  logic                        [         EntryW-1:0] end_entry_i,
+    input  logic                                              end_marked_i,
 
     output logic               release_valid_o,
     output fdl_pkg::xlat_tag_t release_o,
@@ -52,255 +59,493 @@ module fdl_dma_read_table #(
   import fdl_pkg::*;
   import fdl_dma_pkg::*;
 
-  dma_slot_state_e state_q[Slots];
-  dma_axi_req_t req_q[Slots];
-  dma_xlat_t xlat_q[Slots];
-  logic [Slots-1:0] depend_q[Slots];
-  logic [Slots-1:0] doomed_q;
-  logic open_q;
+  localparam int unsigned Entries = DMA_READ_ENTRIES;
+  localparam int unsigned Ids = DMA_READ_LOOKUPS;
+  localparam int unsigned IdW = $clog2(Ids);
+  localparam int unsigned EntryCountW = $clog2(Entries + 1);
+  localparam int unsigned IdCountW = $clog2(Ids + 1);
+  localparam int unsigned TagCountW = $clog2(DMA_READ_FUNC_TAGS + 1);
+  localparam int unsigned LookupDepth = 4;
 
-  logic [Slots-1:0] free, waiting, missing, eligible, releasing, counted;
-  logic [SlotW-1:0] alloc_slot;
-  logic alloc;
-  logic [FUNC_W-1:0] ar_func;
-  logic ar_lookup;
-  logic [Slots-1:0] alloc_depend;
+  // Lowest set bit, as {found, index}
+  function automatic logic [EntryW:0] first_entry(logic [Entries-1:0] bits);
+    logic [EntryW:0] result;
+    result = '0;
+    for (int e = Entries - 1; e >= 0; e--) begin
+      if (bits[e]) result = {1'b1, EntryW'(e)};
+    end
+    return result;
+  endfunction
 
+  function automatic logic [IdW:0] first_id(logic [Ids-1:0] bits);
+    logic [IdW:0] result;
+    result = '0;
+    for (int i = Ids - 1; i >= 0; i--) begin
+      if (bits[i]) result = {1'b1, IdW'(i)};
+    end
+    return result;
+  endfunction
+
+  dma_read_state_e state_q[Entries];
+  logic [FUNC_W-1:0] func_q[Entries];
+  logic [EPOCH_W-1:0] epoch_q[Entries];
+  logic [Entries-1:0] doomed_q, ats_q, want_q, out_q, done_q, ok_q;
   func_vec_t blocked_q;
-  logic pick_enable, pick;
-  logic [Slots-1:0] pick_gnt_unused;
-  logic [SlotW-1:0] pick_slot;
-  logic pick_valid;
-  logic [1:0] next_count_q;
-  logic [SlotW-1:0] next_slot_q[2];
 
-  logic [Slots-1:0] release_gnt_unused;
-  logic [SlotW-1:0] release_slot;
-  logic release_take;
+  logic [Entries-1:0] free, waiting, sending, releasing, counted;
+  logic [Entries-1:0] lookup_req, send_req;
+  func_vec_t lookups_full_q, entries_full_q, tags_full_q;
 
-
-  // Slot states
   always_comb begin
-    for (int s = 0; s < Slots; s++) begin
-      logic [FUNC_W-1:0] func;
-      func = req_q[s].user[FUNC_W-1:0];
-      free[s] = state_q[s] == SLOT_FREE;
-      releasing[s] = state_q[s] == SLOT_RELEASE;
-      waiting[s] = state_q[s] == SLOT_WAIT;
-      missing[s] = waiting[s] && xlat_q[s].needed && !xlat_q[s].done;
-      eligible[s] = state_q[s] == SLOT_WAIT && depend_q[s] == '0 &&
-          (!xlat_q[s].needed || xlat_q[s].done || blocked_q[func]);
-      counted[s] = (waiting[s] && !doomed_q[s]) || state_q[s] == SLOT_PICKED;
+    for (int e = 0; e < Entries; e++) begin
+      free[e] = state_q[e] == READ_FREE;
+      waiting[e] = state_q[e] == READ_SPLIT || state_q[e] == READ_WAIT;
+      sending[e] = state_q[e] == READ_SEND;
+      releasing[e] = state_q[e] == READ_RELEASE;
+      counted[e] = state_q[e] == READ_SPLIT || sending[e] ||
+          (state_q[e] == READ_WAIT && !doomed_q[e]);
+      lookup_req[e] = waiting[e] && want_q[e] && !doomed_q[e] && !lookups_full_q[func_q[e]];
+      send_req[e] = state_q[e] == READ_WAIT && (!ats_q[e] || done_q[e] || doomed_q[e]);
     end
   end
 
-  // A read marked to fail holds nothing of its function while it waits, and it
-  // may wait behind another function's read of its ARID for a whole translation
+  // A read marked to fail holds nothing of its function, and it is ended
+  // without waiting for anything
   always_comb begin
     func_busy_o = '0;
-    for (int s = 0; s < Slots; s++) begin
-      if (counted[s] && int'(req_q[s].user[FUNC_W-1:0]) < NUM_FUNCTIONS) begin
-        func_busy_o[req_q[s].user[FUNC_W-1:0]] = 1'b1;
+    for (int e = 0; e < Entries; e++) begin
+      if (counted[e] && int'(func_q[e]) < NUM_FUNCTIONS) begin
+        func_busy_o[func_q[e]] = 1'b1;
       end
     end
   end
 
-  // Lowest free slot
-  always_comb begin
-    alloc_slot = '0;
-    for (int s = Slots - 1; s >= 0; s--) begin
-      if (free[s]) alloc_slot = SlotW'(s);
+  //--------------------------------------------------------------------------
+  // Entry offered to the splitter. The entry offered last is left out of the
+  // next search whether or not it was taken, which keeps the allocation off
+  // the search path.
+
+  logic offer_valid_q;
+  logic [EntryW-1:0] offer_q;
+  logic [Entries-1:0] offer_mask_q;
+  logic [EntryW:0] offer_next;
+
+  assign offer_next = first_entry(free & ~offer_mask_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_valid_q <= 1'b0;
+      offer_q       <= '0;
+      offer_mask_q  <= '0;
+    end else begin
+      offer_valid_q <= offer_next[EntryW];
+      offer_q       <= offer_next[EntryW-1:0];
+      offer_mask_q  <= '0;
+      if (offer_next[EntryW]) begin
+        offer_mask_q[offer_next[EntryW-1:0]] <= 1'b1;
+      end
     end
   end
 
-  assign ar_ready_o = open_q && free != '0;
-  assign alloc = ar_valid_i && ar_ready_o;
-  assign ar_func = ar_i.user[FUNC_W-1:0];
-  assign ar_lookup = int'(ar_func) < NUM_FUNCTIONS && ats_enable_i[ar_func] && !dma_bad_shape(
-      ar_i.addr[11:7], ar_i.len, ar_i.size, ar_i.burst
-  );
-
-  // A new read waits for every unpicked read of its ARID or its function
-  always_comb begin
-    for (int s = 0; s < Slots; s++) begin
-      alloc_depend[s] = state_q[s] == SLOT_WAIT && !(pick && pick_slot == SlotW'(s)) &&
-          (req_q[s].id == ar_i.id || req_q[s].user[FUNC_W-1:0] == ar_func);
-    end
-  end
+  assign entry_valid_o = offer_valid_q;
+  assign entry_o = offer_q;
+  assign entries_full_o = entries_full_q;
+  assign tags_full_o = tags_full_q;
 
   //--------------------------------------------------------------------------
-  // Pick
+  // Lookup pick, then the page read, into a small output queue
 
-  // Picks wait in a queue of two, so that the pick does not depend on the
-  // splitter finishing this cycle. The blocked functions are taken a cycle late
-  // for the same reason, which only delays when a held read gives up.
-  assign pick_enable = next_count_q != 2'd2;
-  assign pick = pick_enable && pick_valid;
+  logic [Ids-1:0] ids_free_q;
+  logic id_offer_valid_q;
+  logic [IdW-1:0] id_offer_q;
+  logic [Ids-1:0] id_offer_mask_q;
+  logic [IdW:0] id_next;
+  logic [EntryW-1:0] id_entry_q[Ids];
+  logic lookup_pick;
+  logic lookup_pick_valid;
+  logic [Entries-1:0] lookup_gnt_unused;
+  logic [EntryW-1:0] lookup_entry;
+  logic lookup1_valid_q;
+  logic [IdW-1:0] lookup1_id_q;
+  logic [FUNC_W-1:0] lookup1_func_q;
+  logic [PAGE_W-1:0] lookup1_page;
+  logic lookup_queue_ready;
+  logic [$clog2(LookupDepth+1)-1:0] lookup_count;
+
+  assign id_next = first_id(ids_free_q & ~id_offer_mask_q);
 
   fdl_rr_arb #(
-      .N(Slots)
-  ) u_pick_arb (
+      .N(Entries)
+  ) u_lookup_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (eligible),
-      .advance_i  (pick),
-      .gnt_o      (pick_gnt_unused),
-      .gnt_idx_o  (pick_slot),
-      .gnt_valid_o(pick_valid)
+      .req_i      (lookup_req),
+      .advance_i  (lookup_pick),
+      .gnt_o      (lookup_gnt_unused),
+      .gnt_idx_o  (lookup_entry),
+      .gnt_valid_o(lookup_pick_valid)
+  );
+
+  // Room for the pick now and the one still reading its page
+  assign lookup_pick = lookup_pick_valid && id_offer_valid_q &&
+      32'(lookup_count) + 32'(lookup1_valid_q) < LookupDepth;
+
+  fdl_ram_1r1w #(
+      .WIDTH(PAGE_W),
+      .DEPTH(Entries)
+  ) u_lookup_page (
+      .clk_i  (clk_i),
+      .we_i   (alloc_i),
+      .waddr_i(alloc_entry_i),
+      .wdata_i(alloc_fields_i.page),
+      .re_i   (lookup_pick),
+      .raddr_i(lookup_entry),
+      .rdata_o(lookup1_page)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      blocked_q    <= '0;
-      next_count_q <= '0;
-      next_slot_q  <= '{default: '0};
+      lookup1_valid_q  <= 1'b0;
+      lookup1_id_q     <= '0;
+      lookup1_func_q   <= '0;
+      id_offer_valid_q <= 1'b0;
+      id_offer_q       <= '0;
+      id_offer_mask_q  <= '0;
     end else begin
-      blocked_q <= blocked_i;
-      if (next_take_i) begin
-        next_slot_q[0] <= next_slot_q[1];
+      lookup1_valid_q <= lookup_pick;
+      if (lookup_pick) begin
+        lookup1_id_q   <= id_offer_q;
+        lookup1_func_q <= func_q[lookup_entry];
       end
-      if (pick) begin
-        if (next_count_q == 2'd0 || (next_count_q == 2'd1 && next_take_i)) begin
-          next_slot_q[0] <= pick_slot;
-        end else begin
-          next_slot_q[1] <= pick_slot;
-        end
+      id_offer_valid_q <= id_next[IdW];
+      id_offer_q       <= id_next[IdW-1:0];
+      id_offer_mask_q  <= '0;
+      if (id_next[IdW]) begin
+        id_offer_mask_q[id_next[IdW-1:0]] <= 1'b1;
       end
-      next_count_q <= next_count_q + 2'(pick) - 2'(next_take_i);
     end
   end
 
-  assign next_valid_o = next_count_q != 2'd0;
-  assign next_slot_o  = next_slot_q[0];
-  assign next_req_o   = req_q[next_slot_q[0]];
-  assign next_xlat_o  = xlat_q[next_slot_q[0]];
-  assign next_doomed_o = doomed_q[next_slot_q[0]];
+  always_ff @(posedge clk_i) begin
+    if (lookup_pick) begin
+      id_entry_q[id_offer_q] <= lookup_entry;
+    end
+  end
+
+  atc_req_t lookup1;
+
+  assign lookup1 = '{id: lookup1_id_q, func: lookup1_func_q, page: lookup1_page, write: 1'b0};
+
+  fdl_fifo #(
+      .WIDTH($bits(atc_req_t)),
+      .DEPTH(LookupDepth)
+  ) u_lookup_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (lookup1_valid_q),
+      .in_ready_o (lookup_queue_ready),
+      .in_data_i  (lookup1),
+      .out_valid_o(lookup_valid_o),
+      .out_ready_i(lookup_ready_i),
+      .out_data_o (lookup_o),
+      .count_o    (lookup_count)
+  );
 
   //--------------------------------------------------------------------------
-  // Releases, one a cycle
+  // Results, registered on their way in
+
+  logic result1_valid_q;
+  atc_rsp_t result1_q;
+  logic [EntryW-1:0] result_entry;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result1_valid_q <= 1'b0;
+      result1_q       <= '0;
+    end else begin
+      result1_valid_q <= result_valid_i;
+      if (result_valid_i) begin
+        result1_q <= result_i;
+      end
+    end
+  end
+
+  assign result_entry = id_entry_q[result1_q.id];
+
+  //--------------------------------------------------------------------------
+  // Send pick, then the field and translation reads
+
+  logic send_pick;
+  logic send_pick_valid;
+  logic [Entries-1:0] send_gnt_unused;
+  logic [EntryW-1:0] send_entry;
+  logic send1_valid_q;
+  dma_read_send_t send1_q;
+  dma_read_fields_t send1_fields;
+  logic [PAGE_W-1:0] send1_page;
 
   fdl_rr_arb #(
-      .N(Slots)
+      .N(Entries)
+  ) u_send_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (send_req),
+      .advance_i  (send_pick),
+      .gnt_o      (send_gnt_unused),
+      .gnt_idx_o  (send_entry),
+      .gnt_valid_o(send_pick_valid)
+  );
+
+  assign send_pick = send_pick_valid && send_room_i;
+
+  fdl_ram_1r1w #(
+      .WIDTH($bits(dma_read_fields_t)),
+      .DEPTH(Entries)
+  ) u_fields (
+      .clk_i  (clk_i),
+      .we_i   (alloc_i),
+      .waddr_i(alloc_entry_i),
+      .wdata_i(alloc_fields_i),
+      .re_i   (send_pick),
+      .raddr_i(send_entry),
+      .rdata_o(send1_fields)
+  );
+
+  fdl_ram_1r1w #(
+      .WIDTH(PAGE_W),
+      .DEPTH(Entries)
+  ) u_xlat_page (
+      .clk_i  (clk_i),
+      .we_i   (result1_valid_q),
+      .waddr_i(result_entry),
+      .wdata_i(result1_q.page),
+      .re_i   (send_pick),
+      .raddr_i(send_entry),
+      .rdata_o(send1_page)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      send1_valid_q <= 1'b0;
+      send1_q       <= '0;
+    end else begin
+      send1_valid_q <= send_pick;
+      if (send_pick) begin
+        send1_q.entry <= send_entry;
+        send1_q.func <= func_q[send_entry];
+        send1_q.translated <= ats_q[send_entry] && done_q[send_entry] && ok_q[send_entry] &&
+            !doomed_q[send_entry];
+        send1_q.epoch <= epoch_q[send_entry];
+        send1_q.fail <= doomed_q[send_entry] ||
+            (ats_q[send_entry] && !(done_q[send_entry] && ok_q[send_entry]));
+      end
+    end
+  end
+
+  always_comb begin
+    send_o = send1_q;
+    send_o.fields = send1_fields;
+    if (send1_q.translated) begin
+      send_o.fields.page = send1_page;
+    end
+  end
+  assign send_valid_o = send1_valid_q;
+
+  //--------------------------------------------------------------------------
+  // Epochs given back, one a cycle
+
+  logic [Entries-1:0] release_gnt_unused;
+  logic [EntryW-1:0] release_entry;
+  logic release_take;
+
+  fdl_rr_arb #(
+      .N(Entries)
   ) u_release_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_i      (releasing),
       .advance_i  (release_take),
       .gnt_o      (release_gnt_unused),
-      .gnt_idx_o  (release_slot),
+      .gnt_idx_o  (release_entry),
       .gnt_valid_o(release_valid_o)
   );
 
   assign release_take = release_valid_o && release_ready_i;
-  assign release_o = '{valid: 1'b1, epoch: xlat_q[release_slot].epoch};
+  assign release_o = '{valid: 1'b1, epoch: epoch_q[release_entry]};
 
   //--------------------------------------------------------------------------
-  // Slot updates
+  // Entry updates
+
+  // A read that ends with its lookup still out waits for the result. A result
+  // in the same cycle as the end is taken into account here. A good translation
+  // whose epoch did not ride on the read's last request is given back.
+  logic result_now_for_end;
+  logic end_xlat_ok;
+  logic end_to_free, result_to_free;
+  dma_read_state_e end_state;
+
+  assign result_now_for_end = result1_valid_q && result_entry == end_entry_i;
+  assign end_xlat_ok = result_now_for_end ? result1_q.ok :
+      (ats_q[end_entry_i] && done_q[end_entry_i] && ok_q[end_entry_i]);
+
+  always_comb begin
+    if (out_q[end_entry_i] && !result_now_for_end) begin
+      end_state = READ_ORPHAN;
+    end else if (end_xlat_ok && !end_marked_i) begin
+      end_state = READ_RELEASE;
+    end else begin
+      end_state = READ_FREE;
+    end
+  end
+
+  assign end_to_free = end_valid_i && end_state == READ_FREE;
+  assign result_to_free = result1_valid_q && state_q[result_entry] == READ_ORPHAN && !result1_q.ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      open_q   <= 1'b0;
-      state_q  <= '{default: SLOT_FREE};
-      xlat_q   <= '{default: '0};
-      depend_q <= '{default: '0};
-      doomed_q <= '0;
+      state_q    <= '{default: READ_FREE};
+      func_q     <= '{default: '0};
+      epoch_q    <= '{default: '0};
+      doomed_q   <= '0;
+      ats_q      <= '0;
+      want_q     <= '0;
+      out_q      <= '0;
+      done_q     <= '0;
+      ok_q       <= '0;
+      blocked_q  <= '0;
+      ids_free_q <= '1;
     end else begin
-      open_q <= 1'b1;
+      blocked_q <= blocked_i;
 
-      // Once blocked while waiting, a read fails whenever its turn comes
-      for (int s = 0; s < Slots; s++) begin
-        if (waiting[s] && blocked_q[req_q[s].user[FUNC_W-1:0]]) begin
-          doomed_q[s] <= 1'b1;
+      // Once blocked while it waits, a read fails whenever its turn comes
+      for (int e = 0; e < Entries; e++) begin
+        if (waiting[e] && blocked_q[func_q[e]]) begin
+          doomed_q[e] <= 1'b1;
         end
       end
 
-      // Picked reads no longer hold later ones
-      if (pick) begin
-        state_q[pick_slot] <= SLOT_PICKED;
-        for (int s = 0; s < Slots; s++) begin
-          depend_q[s][pick_slot] <= 1'b0;
+      if (alloc_i) begin
+        state_q[alloc_entry_i]  <= split_done_i ? READ_WAIT : READ_SPLIT;
+        func_q[alloc_entry_i]   <= alloc_func_i;
+        doomed_q[alloc_entry_i] <= 1'b0;
+        ats_q[alloc_entry_i]    <= alloc_ats_i;
+        want_q[alloc_entry_i]   <= alloc_ats_i;
+        done_q[alloc_entry_i]   <= 1'b0;
+        ok_q[alloc_entry_i]     <= 1'b0;
+      end else if (split_done_i) begin
+        state_q[split_done_entry_i] <= READ_WAIT;
+      end
+
+      if (lookup_pick) begin
+        want_q[lookup_entry]   <= 1'b0;
+        out_q[lookup_entry]    <= 1'b1;
+        ids_free_q[id_offer_q] <= 1'b0;
+      end
+
+      if (result1_valid_q) begin
+        out_q[result_entry]      <= 1'b0;
+        done_q[result_entry]     <= 1'b1;
+        ok_q[result_entry]       <= result1_q.ok;
+        epoch_q[result_entry]    <= result1_q.epoch;
+        ids_free_q[result1_q.id] <= 1'b1;
+        if (state_q[result_entry] == READ_ORPHAN) begin
+          state_q[result_entry] <= result1_q.ok ? READ_RELEASE : READ_FREE;
         end
       end
 
-      if (alloc) begin
-        state_q[alloc_slot]  <= SLOT_WAIT;
-        xlat_q[alloc_slot]   <= '{needed: ar_lookup, done: 1'b0, ok: 1'b0, page: '0, epoch: '0};
-        depend_q[alloc_slot] <= alloc_depend;
-        doomed_q[alloc_slot] <= int'(ar_func) < NUM_FUNCTIONS && blocked_i[ar_func];
+      // A read that never sent its lookup drops it when picked
+      if (send_pick) begin
+        state_q[send_entry] <= READ_SEND;
+        want_q[send_entry]  <= 1'b0;
       end
 
-      if (result_valid_i) begin
-        xlat_q[result_i.id[SlotW-1:0]].done  <= 1'b1;
-        xlat_q[result_i.id[SlotW-1:0]].ok    <= result_i.ok;
-        xlat_q[result_i.id[SlotW-1:0]].page  <= result_i.page;
-        xlat_q[result_i.id[SlotW-1:0]].epoch <= result_i.epoch;
-      end
-
-      // A result that arrives with the end of a failed split is seen next cycle
       if (end_valid_i) begin
-        if (xlat_q[end_slot_i].needed && !xlat_q[end_slot_i].done) begin
-          state_q[end_slot_i] <= SLOT_ORPHAN;
-        end else if (xlat_q[end_slot_i].needed && xlat_q[end_slot_i].ok && end_failed_i) begin
-          state_q[end_slot_i] <= SLOT_RELEASE;
-        end else begin
-          state_q[end_slot_i] <= SLOT_FREE;
-        end
-      end
-
-      for (int s = 0; s < Slots; s++) begin
-        if (state_q[s] == SLOT_ORPHAN && xlat_q[s].done) begin
-          state_q[s] <= xlat_q[s].ok ? SLOT_RELEASE : SLOT_FREE;
-        end
+        state_q[end_entry_i] <= end_state;
       end
 
       if (release_take) begin
-        state_q[release_slot] <= SLOT_FREE;
+        state_q[release_entry] <= READ_FREE;
       end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (alloc) begin
-      req_q[alloc_slot] <= ar_i;
     end
   end
 
   //--------------------------------------------------------------------------
-  // Lookups in acceptance order
+  // Per-function counters. Each limit bit is registered from the count as it
+  // will be after this cycle, so a pick or an admission next cycle sees it.
 
-  fdl_dma_lookup_queue #(
-      .SLOTS(Slots),
-      .WRITE(1'b0)
-  ) u_lookup_queue (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .push_i        (alloc && ar_lookup),
-      .push_slot_i   (alloc_slot),
-      .slot_req_i    (req_q),
-      .lookup_valid_o(lookup_valid_o),
-      .lookup_o      (lookup_o),
-      .lookup_ready_i(lookup_ready_i)
-  );
+  logic [EntryCountW-1:0] entries_count_q[NUM_FUNCTIONS];
+  logic [IdCountW-1:0] lookups_count_q[NUM_FUNCTIONS];
+  logic [TagCountW-1:0] tags_count_q[NUM_FUNCTIONS];
+  logic [EntryCountW-1:0] entries_count_d[NUM_FUNCTIONS];
+  logic [IdCountW-1:0] lookups_count_d[NUM_FUNCTIONS];
+  logic [TagCountW-1:0] tags_count_d[NUM_FUNCTIONS];
+  logic [FUNC_W-1:0] end_func, result_func, release_func, lookup_func;
+
+  assign end_func = func_q[end_entry_i];
+  assign result_func = func_q[result_entry];
+  assign release_func = func_q[release_entry];
+  assign lookup_func = func_q[lookup_entry];
+
+  always_comb begin
+    for (int f = 0; f < NUM_FUNCTIONS; f++) begin
+      logic [1:0] freed;
+      freed = 2'(end_to_free && int'(end_func) == f) +
+          2'(result_to_free && int'(result_func) == f) +
+          2'(release_take && int'(release_func) == f);
+      entries_count_d[f] = entries_count_q[f] + EntryCountW'(alloc_i && int'(alloc_func_i) == f) -
+          EntryCountW'(freed);
+      lookups_count_d[f] = lookups_count_q[f] + IdCountW'(lookup_pick && int'(lookup_func) == f) -
+          IdCountW'(result1_valid_q && int'(result_func) == f);
+      tags_count_d[f] = tags_count_q[f] - TagCountW'(chunk_done_i && int'(chunk_done_func_i) == f);
+      if (alloc_i && int'(alloc_func_i) == f) begin
+        tags_count_d[f] = tags_count_d[f] + TagCountW'(alloc_chunks_m1_i) + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entries_count_q <= '{default: '0};
+      lookups_count_q <= '{default: '0};
+      tags_count_q    <= '{default: '0};
+      entries_full_q  <= '0;
+      lookups_full_q  <= '0;
+      tags_full_q     <= '0;
+    end else begin
+      entries_count_q <= entries_count_d;
+      lookups_count_q <= lookups_count_d;
+      tags_count_q    <= tags_count_d;
+      for (int f = 0; f < NUM_FUNCTIONS; f++) begin
+        entries_full_q[f] <= entries_count_d[f] >= EntryCountW'(DMA_READ_FUNC_ENTRIES);
+        lookups_full_q[f] <= lookups_count_d[f] >= IdCountW'(DMA_READ_FUNC_LOOKUPS);
+        tags_full_q[f] <= tags_count_d[f] > TagCountW'(DMA_READ_FUNC_TAGS - DMA_READ_CHUNKS);
+      end
+    end
+  end
 
   //--------------------------------------------------------------------------
   // Checks
 
-  for (genvar s = 0; s < Slots; s++) begin : gen_check
-    `FDL_ASSERT(NoSelfDepend, !depend_q[s][s])
-    `FDL_ASSERT(DependOnWaiting, waiting[s] |-> (depend_q[s] & ~waiting) == '0)
+  for (genvar f = 0; f < NUM_FUNCTIONS; f++) begin : gen_count_check
+    `FDL_ASSERT(EntriesWithinLimit, entries_count_q[f] <= EntryCountW'(DMA_READ_FUNC_ENTRIES))
+    `FDL_ASSERT(LookupsWithinLimit, lookups_count_q[f] <= IdCountW'(DMA_READ_FUNC_LOOKUPS))
+    `FDL_ASSERT(TagsWithinLimit, tags_count_q[f] <= TagCountW'(DMA_READ_FUNC_TAGS))
   end
 
-  `FDL_ASSERT(
-      ResultForWaitingSlot,
-      result_valid_i |-> int'(result_i.id) < Slots && xlat_q[result_i.id[SlotW-1:0]].needed && !xlat_q[result_i.id[SlotW-1:0]].done && state_q[result_i.id[SlotW-1:0]] != SLOT_FREE)
-  `FDL_ASSERT(EndOfPicked, end_valid_i |-> state_q[end_slot_i] == SLOT_PICKED)
-  `FDL_ASSERT(NextIsPicked, next_valid_o |-> state_q[next_slot_q[0]] == SLOT_PICKED)
-  `FDL_ASSERT(SecondIsPicked, next_count_q == 2'd2 |-> state_q[next_slot_q[1]] == SLOT_PICKED)
-  `FDL_ASSERT(TakeOnlyOffered, next_take_i |-> next_valid_o)
-  `FDL_ASSERT(NextCountInRange, next_count_q <= 2'd2)
-  `FDL_ASSERT_KNOWN(ArReadyKnown, ar_ready_o)
-  `FDL_COVER(PassedAMiss, pick && missing != '0)
-  `FDL_COVER(DoomedBehindOther, (waiting & doomed_q & ~eligible) != '0)
-  `FDL_COVER(Orphaned, end_valid_i && xlat_q[end_slot_i].needed && !xlat_q[end_slot_i].done)
+  `FDL_ASSERT(AllocFree, alloc_i |-> state_q[alloc_entry_i] == READ_FREE)
+  `FDL_ASSERT(AllocOffered, alloc_i |-> entry_valid_o && alloc_entry_i == entry_o)
+  `FDL_ASSERT(SplitDoneOfSplit,
+              split_done_i && !alloc_i |-> state_q[split_done_entry_i] == READ_SPLIT)
+  `FDL_ASSERT(ResultForOutEntry,
+              result1_valid_q |-> !ids_free_q[result1_q.id] && out_q[result_entry])
+  `FDL_ASSERT(EndOfSending, end_valid_i |-> state_q[end_entry_i] == READ_SEND)
+  `FDL_ASSERT(LookupQueueRoom, lookup1_valid_q |-> lookup_queue_ready)
+  `FDL_ASSERT(OutOnlyWhileHeld, (out_q & free) == '0)
+  `FDL_ASSERT_KNOWN(EntryValidKnown, entry_valid_o)
+  `FDL_COVER(PassedAMiss, send_pick && (waiting & ats_q & ~done_q) != '0)
+  `FDL_COVER(Orphaned, end_valid_i && end_state == READ_ORPHAN)
+  `FDL_COVER(FunctionAtEntryLimit, entries_full_q != '0)
+  `FDL_COVER(FunctionAtLookupLimit, lookups_full_q != '0 && lookup_req != '0)
 
 endmodule

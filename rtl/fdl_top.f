@@ -36,7 +36,9 @@ rtl/fdl_credit_tx.sv
 rtl/fdl_dma_bridge.sv
 rtl/fdl_dma_read.sv
 rtl/fdl_dma_lookup_queue.sv
+rtl/fdl_dma_read_split.sv
 rtl/fdl_dma_read_table.sv
+rtl/fdl_dma_read_send.sv
 rtl/fdl_dma_write_table.sv
 rtl/fdl_dma_park.sv
 rtl/fdl_dma_write.sv

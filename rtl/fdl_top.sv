@@ -204,6 +204,11 @@ module fdl_top #(
   logic                      [ GEN_W-1:0] tag_gen;
   logic                                   tag_alloc;
   fdl_dma_pkg::dma_tag_req_t              tag_req;
+  logic                                   tag_sent_valid;
+  logic                      [ TAG_W-1:0] tag_sent;
+  logic                      [FUNC_W-1:0] tag_sent_func;
+  logic                                   tag_cancel_valid;
+  logic                      [ TAG_W-1:0] tag_cancel;
 
   // AXI manager completions to transmit queues
   logic                                   cpl_line_valid;
@@ -408,6 +413,11 @@ module fdl_top #(
       .tag_gen_i          (tag_gen),
       .tag_alloc_o        (tag_alloc),
       .tag_req_o          (tag_req),
+      .tag_sent_valid_o   (tag_sent_valid),
+      .tag_sent_o         (tag_sent),
+      .tag_sent_func_o    (tag_sent_func),
+      .tag_cancel_valid_o (tag_cancel_valid),
+      .tag_cancel_o       (tag_cancel),
       .err_o              (err_event[0]),
       .func_busy_o        (busy_dma)
   );
@@ -666,6 +676,11 @@ module fdl_top #(
       .tag_gen_o       (tag_gen),
       .tag_alloc_i     (tag_alloc),
       .tag_req_i       (tag_req),
+      .sent_valid_i    (tag_sent_valid),
+      .sent_tag_i      (tag_sent),
+      .sent_func_i     (tag_sent_func),
+      .cancel_valid_i  (tag_cancel_valid),
+      .cancel_tag_i    (tag_cancel),
       .cpl_valid_i     (cpl_valid),
       .cpl_i           (cpl),
       .cpl_bare_valid_i(cpl_bare_valid),
