@@ -58,11 +58,23 @@ module tb_fdl_dma_bridge;
     int unsigned tlps_seen;
     int unsigned accept_cycle;
     int unsigned end_cycle;
-    // Read split state
+    // Read split state: pieces cut at acceptance, each with its tag, and
+    // whether the bridge sent or cancelled it
     int unsigned cur;
     int unsigned burst_end;
     int unsigned beats_left;
     bit started;
+    int unsigned piece_first[$];
+    int unsigned piece_last[$];
+    int unsigned piece_tag[$];
+    int unsigned piece_gen[$];
+    bit piece_sent[$];
+    bit piece_mrd[$];
+    bit piece_cancelled[$];
+    bit split_done;
+    int unsigned pieces_sent;
+    int unsigned pieces_over;
+    int unsigned first_sent_cycle;
   endclass
 
   typedef struct {
@@ -114,6 +126,9 @@ module tb_fdl_dma_bridge;
   logic [GEN_W-1:0] tag_gen = '0;
   logic tag_alloc;
   dma_tag_req_t tag_req;
+  logic tag_sent_valid, tag_cancel_valid;
+  logic [TAG_W-1:0] tag_sent, tag_cancel;
+  logic [FUNC_W-1:0] tag_sent_func;
   err_event_t err;
   func_vec_t busy;
 
@@ -186,6 +201,11 @@ module tb_fdl_dma_bridge;
       .tag_gen_i          (tag_gen),
       .tag_alloc_o        (tag_alloc),
       .tag_req_o          (tag_req),
+      .tag_sent_valid_o   (tag_sent_valid),
+      .tag_sent_o         (tag_sent),
+      .tag_sent_func_o    (tag_sent_func),
+      .tag_cancel_valid_o (tag_cancel_valid),
+      .tag_cancel_o       (tag_cancel),
       .err_o              (err),
       .func_busy_o        (busy)
   );
@@ -253,6 +273,7 @@ module tb_fdl_dma_bridge;
   dma_req aw_queue[$], w_queue[$], ar_queue[$];
   dma_req writes[$];
   dma_req reads[$];
+  dma_req split_order[$];
   dma_req b_expect[int][$];
   dma_req lookup_expect[2][$];
   dma_req lookup_owner[2][int];
@@ -266,10 +287,7 @@ module tb_fdl_dma_bridge;
   bit reset_answers_fail = 1'b1;
   int unsigned lookup_ready_percent = 80;
 
-  tlp_exp_t mrd_expect[$];
-  int unsigned mrd_tag[$], mrd_gen[$], mrd_func[$], mrd_vc[$];
   logic [LINE_W-1:0] lines_seen[$];
-  dma_req read_current;
   int unsigned releases_seen[1<<EPOCH_W];
   int unsigned errors_expected = 0, errors_seen = 0;
   int unsigned next_seq = 0;
@@ -439,7 +457,7 @@ module tb_fdl_dma_bridge;
     req.bad_shape = dma_bad_shape(first_line, 8'(req.beats - 1), req.size, req.burst);
     req.ats = ats_enable[req.func] && !req.bad_shape;
     req.blocked_at_accept = func_blocked(req.func);
-    if (req.ats) lookup_expect[req.is_write ? 0 : 1].push_back(req);
+    if (req.ats && req.is_write) lookup_expect[0].push_back(req);
     if (req.bad_shape) errors_expected++;
   endfunction
 
@@ -458,6 +476,7 @@ module tb_fdl_dma_bridge;
         (r.start_off / LINE_BYTES + r.beats) * LINE_BYTES - 1 : r.start_off | mask;
     r.beats_left = r.beats;
     reads.push_back(r);
+    split_order.push_back(r);
   endfunction
 
   //--------------------------------------------------------------------------
@@ -502,12 +521,16 @@ module tb_fdl_dma_bridge;
     dma_req req;
     answer_t answer;
     longint unsigned key;
-    if (lookup_expect[port].size() == 0) begin
+    if (port == 1) begin
+      req = read_for_lookup(request);
+      if (req == null) return;
+    end else if (lookup_expect[port].size() == 0) begin
       check(0, $sformatf("port %0d: lookup of function %0d page %h with none expected", port,
                          request.func, request.page));
       return;
+    end else begin
+      req = lookup_expect[port].pop_front();
     end
-    req = lookup_expect[port].pop_front();
     check(request.func == FUNC_W'(req.func) && request.page == PAGE_W'(req.page) &&
               request.write == req.is_write,
           $sformatf("port %0d: lookup %0d/%h/%0d, expected %0d/%h/%0d", port, request.func,
@@ -713,115 +736,7 @@ module tb_fdl_dma_bridge;
     w.end_cycle = cycle;
   endfunction
 
-  //--------------------------------------------------------------------------
-  // Tag source and read split
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      tag_valid <= 1'b0;
-    end else begin
-      if (tag_alloc) begin
-        check(tag_valid, "tag taken while none offered");
-        on_tag(tag_req, tag, tag_gen);
-      end
-      if (tag_alloc || !tag_valid) begin
-        tag_valid <= chance(tag_percent);
-        tag <= TAG_W'(next_tag % NUM_TAGS);
-        tag_gen <= GEN_W'($urandom);
-        next_tag++;
-      end
-    end
-  end
-
-  function automatic void on_tag(dma_tag_req_t request, logic [TAG_W-1:0] tag_value,
-                                 logic [GEN_W-1:0] gen_value);
-    dma_req r = read_current;
-    int unsigned chunk_end, len_dw, lines;
-    bit last, translated, allowed_fail;
-    if (r == null) begin
-      // The oldest unfinished read of this ARID, which must also be the oldest of its function
-      foreach (reads[i]) begin
-        if (!reads[i].ended && reads[i].id == request.arid) begin
-          r = reads[i];
-          break;
-        end
-      end
-      if (r == null) begin
-        check(0, $sformatf("tag request %p matches no read", request));
-        return;
-      end
-      foreach (reads[i]) begin
-        if (reads[i] != r && !reads[i].ended && reads[i].seq < r.seq &&
-            reads[i].func == r.func) begin
-          check(0, $sformatf("read %0d of function %0d split before earlier read %0d", r.seq,
-                             r.func, reads[i].seq));
-        end
-      end
-      if (r.ats && !(r.result_done && r.ok)) begin
-        check(request.failed && (r.result_done || r.may_fail || func_blocked(r.func)),
-              $sformatf("read %0d split before its translation", r.seq));
-      end
-      r.started = 1'b1;
-      read_current = r;
-    end
-    check(request.arid == r.id && request.func == FUNC_W'(r.func), $sformatf(
-          "read %0d: tag request for ID %0d function %0d", r.seq, request.arid, request.func));
-    translated = r.ats && r.result_done && r.ok;
-    chunk_end = ((r.cur | 'hFF) < r.burst_end) ? (r.cur | 'hFF) : r.burst_end;
-    last = chunk_end == r.burst_end;
-    len_dw = chunk_end / 4 - r.cur / 4 + 1;
-    lines = (r.size == AXI_SIZE_FULL) ? chunk_end / LINE_BYTES - r.cur / LINE_BYTES + 1 : 1;
-    if (request.failed) begin
-      allowed_fail = r.bad_shape || (r.ats && r.result_done && !r.ok) || r.may_fail ||
-          func_blocked(r.func) || (r.ats && !r.result_done);
-      check(allowed_fail, $sformatf("read %0d failed at offset %h without cause", r.seq, r.cur));
-      check(request.last && int'(request.beats_m1) == r.beats_left - 1, $sformatf(
-            "read %0d: failed entry covers %0d beats, %0d left", r.seq, request.beats_m1 + 1,
-            r.beats_left));
-      r.failed = 1'b1;
-      r.beats_left = 0;
-      last = 1'b1;
-    end else begin
-      check(!func_blocked(r.func) && !r.bad_shape && (!r.ats || translated), $sformatf(
-            "read %0d: chunk at %h issued while it must fail", r.seq, r.cur));
-      check(int'(request.len_dw) == len_dw && int'(request.beats_m1) == lines - 1 &&
-                request.last == last, $sformatf(
-            "read %0d: tag request %p, expected %0d DWs, %0d lines, last %0d", r.seq, request,
-            len_dw, lines, last));
-      mrd_expect.push_back(make_tlp(translated ? r.xl_page : r.page, r.cur, chunk_end, translated,
-                                    r.epoch, translated && last));
-      mrd_tag.push_back(int'(tag_value));
-      mrd_gen.push_back(int'(gen_value));
-      mrd_func.push_back(r.func);
-      mrd_vc.push_back(int'(TcVcMap[r.tc]));
-      r.cur = chunk_end + 1;
-      r.beats_left -= lines;
-      if (translated && last) r.marked = 1'b1;
-    end
-    if (last) begin
-      r.ended = 1'b1;
-      r.end_cycle = cycle;
-      read_current = null;
-    end
-  endfunction
-
-  function automatic void on_read_request(txq_desc_t desc);
-    tlp_exp_t t;
-    info_mem_t info = info_mem_t'(desc.hdr.info);
-    if (mrd_expect.size() == 0) begin
-      check(0, $sformatf("unexpected read request %p", desc));
-      return;
-    end
-    t = mrd_expect.pop_front();
-    check(desc.hdr.tlp_type == TLP_MRD && info.addr_dw == t.addr_dw && info.at == t.at &&
-              desc.hdr.len_dw == LEN_W'(t.len_dw) && desc.hdr.first_be == t.first_be &&
-              desc.hdr.last_be == t.last_be && desc.xlat == t.xlat &&
-              desc.hdr.tag == TAG_W'(mrd_tag.pop_front()) &&
-              desc.hdr.gen == GEN_W'(mrd_gen.pop_front()) &&
-              desc.func == FUNC_W'(mrd_func[0]) && desc.hdr.req_id == 16'(mrd_func.pop_front()) &&
-              desc.hdr.vc == 1'(mrd_vc.pop_front()),
-          $sformatf("read request %p, expected %p", desc, t));
-  endfunction
+`include "tb_fdl_dma_read_model.svh"
 
   //--------------------------------------------------------------------------
   // Function and link state. A request alive while its function is blocked
@@ -861,7 +776,7 @@ module tb_fdl_dma_bridge;
     foreach (writes[i]) if (!writes[i].ended) return 0;
     foreach (reads[i]) if (!reads[i].ended) return 0;
     return aw_queue.size() == 0 && w_queue.size() == 0 && ar_queue.size() == 0 &&
-        answers[0].size() == 0 && answers[1].size() == 0 && mrd_expect.size() == 0 &&
+        answers[0].size() == 0 && answers[1].size() == 0 && reads_settled() &&
         !awvalid && !arvalid && w_current == null;
   endfunction
 
@@ -897,6 +812,7 @@ module tb_fdl_dma_bridge;
           "lookups expected but never sent");
     check(lines_seen.size() == 0, $sformatf("%0d lines left without a header", lines_seen.size()));
     check(busy == '0, $sformatf("functions still busy: %h", busy));
+    read_final_checks();
     $display("%s: %0d writes (%0d failed), %0d reads (%0d failed), %0d translated, %0d checks",
              test_name, writes.size(), failed_writes, reads.size(), failed_reads, translated,
              checks);
@@ -926,7 +842,9 @@ module tb_fdl_dma_bridge;
     drain(100000);
   endtask
 
-  // A read held by a miss holds later reads of its ARID and of its function only
+  // A read held by a miss holds back only its own requests. Its tags come
+  // first in its ARID, and later reads of its ARID and of its function send
+  // theirs as soon as their translations allow.
   task automatic test_held_arid();
     dma_req held_read, same_id, same_func, other_id[$];
     longint unsigned held_key;
@@ -950,13 +868,15 @@ module tb_fdl_dma_bridge;
       check(other_id[i].ended, $sformatf("read %0d of ARID %0d waited behind a miss of ARID 3",
                                          other_id[i].seq, other_id[i].id));
     end
-    check(!held_read.started && !same_id.started && !same_func.started,
-          "a read went ahead of the held miss of its ARID or function");
+    check(same_id.ended && same_func.ended,
+          "a read of the miss's ARID or function waited behind the miss");
+    check(held_read.started && held_read.pieces_sent == 0 && !held_read.ended,
+          "the held read sent a request or lost its tags");
     check(busy[1], "function 1 not busy with a read held");
     held.delete(held_key);
     drain(20000);
-    check(held_read.end_cycle <= same_id.end_cycle && held_read.end_cycle <= same_func.end_cycle,
-          "held reads split out of acceptance order");
+    check(!held_read.failed && held_read.end_cycle > same_id.end_cycle,
+          "the held read failed or ended before the reads that passed it");
   endtask
 
   function automatic dma_req write_of(int unsigned func, int unsigned id, int unsigned tc,
@@ -1238,8 +1158,9 @@ module tb_fdl_dma_bridge;
     check(held_write.ended && !held_write.failed, "the held write failed");
   endtask
 
-  // A read of a function in reset, queued behind another function's miss on its
-  // ARID, does not keep its function busy and fails in ARID order after the reset
+  // A read of a function behind another function's miss on its ARID is sent at
+  // once. A read that arrives during its function's reset takes a failed tag in
+  // acceptance order and does not keep the function busy.
   task automatic test_reset_read_behind();
     dma_req held_read, victim, arrival;
     longint unsigned held_key;
@@ -1251,21 +1172,19 @@ module tb_fdl_dma_bridge;
     wait_cycles(20);
     victim = new_read(1, 8'd3, page_of(1, 0), 0, 2);
     issue(victim);
-    wait_cycles(20);
-    check(busy[1], "function 1 not busy with its read held");
+    wait_cycles(40);
+    check(victim.ended && !victim.failed, "a read waited behind another function's miss");
     set_reset(1, 1'b1);
     arrival = new_read(1, 8'd3, page_of(1, 1), 0, 1);
     issue(arrival);
     wait_cycles(30);
-    check(!busy[1], "a read held behind another function's miss keeps its reset busy");
-    check(!victim.ended && !arrival.ended, "reads split ahead of the held read of their ARID");
+    check(!busy[1], "a read that arrived during the reset keeps function 1 busy");
+    check(arrival.ended && arrival.failed, "a read that arrived during the reset did not fail");
     set_reset(1, 1'b0);
     wait_cycles(20);
     held.delete(held_key);
     drain(20000);
-    check(victim.failed && arrival.failed, "reads of the reset function did not fail");
-    check(held_read.end_cycle <= victim.end_cycle && victim.end_cycle <= arrival.end_cycle,
-          "reads ended out of ARID order");
+    check(!held_read.failed, "the held read failed");
   endtask
 
   // Faults, unsupported bursts and broken strobes
@@ -1364,7 +1283,7 @@ module tb_fdl_dma_bridge;
       other.push_back(r);
       issue(r);
     end
-    while (!(long_read.started && long_read.beats_left < 24)) @(posedge clk);
+    while (!(long_read.started && long_read.piece_tag.size() > 4)) @(posedge clk);
     check(!long_read.ended, "read ended before the reset could cut it");
     set_reset(2, 1'b1);
     set_reset(1, 1'b1);
@@ -1483,6 +1402,8 @@ module tb_fdl_dma_bridge;
           "%0d read requests took %0d cycles, below one a cycle", tag_taken.size(), window));
   endtask
 
+`include "tb_fdl_dma_read_tests.svh"
+
   task automatic test_line_rate();
     ats_enable = 64'h02;
     aw_gap = 0;
@@ -1538,6 +1459,11 @@ module tb_fdl_dma_bridge;
       "reset_arrivals": test_reset_arrivals();
       "link_down": test_link_down();
       "line_rate": test_line_rate();
+      "read_pass_miss": test_read_pass_miss();
+      "read_limits": test_read_limits();
+      "read_reset_waiting": test_read_reset_waiting(1'b0);
+      "read_link_down_waiting": test_read_reset_waiting(1'b1);
+      "read_ats_enable": test_read_ats_enable();
       default: check(0, $sformatf("unknown test %s", test));
     endcase
     final_checks();

@@ -1,0 +1,213 @@
+  //--------------------------------------------------------------------------
+  // Read tests
+
+  task automatic wait_until_sent(dma_req r, int unsigned limit);
+    int unsigned start = cycle;
+    while (r.pieces_sent == 0 && !r.ended && cycle - start < limit) @(posedge clk);
+  endtask
+
+  // Offers a read and checks that its first request is sent within limit cycles
+  task automatic read_goes_through(dma_req r, int unsigned limit, string context_text);
+    int unsigned start = cycle;
+    issue(r);
+    wait_until_sent(r, limit + 20);
+    check(r.pieces_sent != 0 && cycle - start <= limit, $sformatf(
+          "%s: read of function %0d sent %0d cycles after it was offered", context_text,
+          r.func, cycle - start));
+  endtask
+
+  // A read of function 1 with ARID 5 misses and its answer is held. Reads of
+  // other functions with ARID 5, a read of function 1 with ARID 6 and one with
+  // ARID 5 on a cached page all send their requests while the miss waits. Their
+  // tags come after the miss's, which is the order the tracker returns R in.
+  task automatic test_read_pass_miss();
+    dma_req miss, passers[$], same_func_other_id, same_func_same_id;
+    longint unsigned miss_key;
+    ats_enable = 64'h0A;
+    miss_key = key_of(1, page_of(1, 0));
+    held[miss_key] = 1'b1;
+    cached[key_of(1, page_of(1, 1))] = 1'b1;
+    cached[key_of(3, page_of(3, 0))] = 1'b1;
+    miss = new_read(1, 8'd5, page_of(1, 0), 64, 6);
+    issue(miss);
+    while (!miss.looked) @(posedge clk);
+    for (int n = 0; n < 9; n++) begin
+      int unsigned func = 2 + n % 3;
+      dma_req r = new_read(func, 8'd5, page_of(func, (func == 3) ? 0 : n), 128 * n, 1 + n % 3);
+      passers.push_back(r);
+      issue(r);
+    end
+    same_func_other_id = new_read(1, 8'd6, page_of(1, 1), 0, 2);
+    issue(same_func_other_id);
+    same_func_same_id = new_read(1, 8'd5, page_of(1, 1), 512, 2);
+    issue(same_func_same_id);
+    wait_cycles(600);
+    foreach (passers[i]) begin
+      check(passers[i].ended && !passers[i].failed, $sformatf(
+            "read %0d of function %0d with ARID 5 waited behind the miss", passers[i].seq,
+            passers[i].func));
+    end
+    check(same_func_other_id.ended && !same_func_other_id.failed,
+          "a read of function 1 with ARID 6 waited behind its function's miss");
+    check(same_func_same_id.ended && !same_func_same_id.failed,
+          "a hit of function 1 with ARID 5 waited behind the miss");
+    check(miss.split_done && miss.pieces_sent == 0 && !miss.result_done,
+          "the miss sent a request or lost its tags before its answer");
+    held.delete(miss_key);
+    drain(20000);
+    check(!miss.failed && miss.pieces_sent == 3, "the miss did not send its three requests");
+    foreach (passers[i]) begin
+      check(passers[i].first_sent_cycle < miss.first_sent_cycle,
+            "a later read's request left after the miss's");
+    end
+  endtask
+
+  // One function at each of its limits while other functions' reads go through.
+  // Function 1 first fills its 48 entries with held misses, which also take its
+  // 24 lookup ids, then its 256 tags with 16 held 4 KB misses. A further read of
+  // function 1 must then wait for room without taking a tag.
+  task automatic test_read_limits();
+    dma_req late;
+    int unsigned start;
+    ats_enable = 64'h0A;
+    cached[key_of(3, page_of(3, 0))] = 1'b1;
+
+    // Entries and lookup ids
+    for (int n = 0; n < 48; n++) begin
+      held[key_of(1, page_of(1, n))] = 1'b1;
+      issue(new_read(1, 8'(n % 4), page_of(1, n), 0, 1));
+    end
+    start = cycle;
+    while (reads_waiting(1) < 48 && cycle - start < 2000) @(posedge clk);
+    wait_cycles(100);
+    check(reads_waiting(1) == 48, $sformatf("%0d reads of function 1 waiting, 48 expected",
+                                            reads_waiting(1)));
+    check(lookups_out(1) == DMA_READ_FUNC_LOOKUPS, $sformatf(
+          "function 1 holds %0d lookup ids, %0d expected", lookups_out(1),
+          DMA_READ_FUNC_LOOKUPS));
+    for (int n = 0; n < 16; n++) begin
+      int unsigned func = 2 + n % 2;
+      read_goes_through(new_read(func, 8'(n % 4), page_of(func, 0), 256 * (n % 16), 2), 30,
+                        "function 1 at its entry and lookup limits");
+    end
+    late = new_read(1, 8'd9, page_of(1, 60), 0, 1);
+    held[key_of(1, page_of(1, 60))] = 1'b1;
+    issue(late);
+    wait_cycles(200);
+    check(!late.started, "function 1 took a 49th entry");
+    check(lookups_out(1) == DMA_READ_FUNC_LOOKUPS, "function 1 took more than its lookup ids");
+    held.delete();
+    drain(40000);
+
+    // Tags
+    for (int n = 0; n < 16; n++) begin
+      held[key_of(1, page_of(1, 100 + n))] = 1'b1;
+      issue(new_read(1, 8'(n % 4), page_of(1, 100 + n), 0, 32));
+    end
+    start = cycle;
+    while (reads_waiting(1) < 16 && cycle - start < 2000) @(posedge clk);
+    wait_cycles(50);
+    check(split_order.size() == 0 && reads_waiting(1) == 16,
+          "16 reads of 4 KB of function 1 did not all take their tags");
+    for (int n = 0; n < 8; n++) begin
+      int unsigned func = 2 + n % 2;
+      read_goes_through(new_read(func, 8'(n % 4), page_of(func, 0), 256 * n, 2), 30,
+                        "function 1 at its tag limit");
+    end
+    late = new_read(1, 8'd9, page_of(1, 120), 0, 32);
+    held[key_of(1, page_of(1, 120))] = 1'b1;
+    issue(late);
+    wait_cycles(200);
+    check(!late.started, "function 1 took more than 256 tags");
+    held.delete();
+    drain(40000);
+  endtask
+
+  // Reads of function 1 hold their tags while their answers are held. A reset of
+  // function 1, or a link down, cancels every piece within a few cycles, and
+  // function 1 stops counting as busy while its lookups are still out. The late
+  // answers are ok, so their epochs come back.
+  task automatic test_read_reset_waiting(bit link);
+    dma_req waiting[$], other[$];
+    int unsigned start;
+    ats_enable = 64'h02;
+    reset_answers_fail = 1'b0;
+    for (int n = 0; n < 6; n++) begin
+      dma_req r = new_read(1, 8'(n % 3), page_of(1, n), 0, 1 + 6 * n);
+      held[key_of(1, page_of(1, n))] = 1'b1;
+      waiting.push_back(r);
+      issue(r);
+    end
+    start = cycle;
+    while (reads_waiting(1) < 6 && cycle - start < 500) @(posedge clk);
+    wait_cycles(20);
+    check(busy[1] && lookups_out(1) == 6, "function 1 not busy with six reads waiting");
+    for (int n = 0; n < 4; n++) begin
+      dma_req r = new_read(2, 8'(n % 3), page_of(2, n), 0, 2);
+      other.push_back(r);
+      issue(r);
+    end
+    if (link) set_link(1'b0);
+    else set_reset(1, 1'b1);
+    wait_cycles(60);
+    foreach (waiting[i]) begin
+      check(waiting[i].ended && waiting[i].failed, $sformatf(
+            "read %0d of function 1 not ended at the %s", waiting[i].seq,
+            link ? "link down" : "reset"));
+    end
+    check(!busy[1], "function 1 busy with every read cancelled");
+    check(lookups_out(1) == 6, "the held lookups were answered early");
+    if (!link) begin
+      wait_cycles(40);
+      foreach (other[i]) check(other[i].ended && !other[i].failed, "a read of function 2 failed");
+    end
+    held.delete();
+    wait_cycles(400);
+    if (link) set_link(1'b1);
+    else set_reset(1, 1'b0);
+    random_traffic(100, 30);
+    drain(40000);
+  endtask
+
+  // Translation is decided when a read is accepted. A read accepted with the
+  // enable bit set and still missing when software clears the bit ends with
+  // SLVERR on every piece (the cache answers ok=0 and logs it), and the bridge
+  // logs nothing. A read accepted after the clear goes out untranslated, and a
+  // translated 4 KB read whose pieces are being sent when the bit clears keeps
+  // its translation on every piece.
+  task automatic test_read_ats_enable();
+    dma_req held_read, after, long_read;
+    longint unsigned held_key;
+    pte_t fault_entry;
+    int unsigned start;
+    ats_enable = 64'h02;
+    cached[key_of(1, page_of(1, 1))] = 1'b1;
+    held_key = key_of(1, page_of(1, 0));
+    held[held_key] = 1'b1;
+    held_read = new_read(1, 8'd3, page_of(1, 0), 0, 4);
+    issue(held_read);
+    rd_ready_percent = 5;
+    long_read = new_read(1, 8'd4, page_of(1, 1), 0, 32);
+    issue(long_read);
+    start = cycle;
+    while (long_read.pieces_sent < 2 && cycle - start < 2000) @(posedge clk);
+    check(long_read.pieces_sent >= 2 && long_read.pieces_sent < 16,
+          "the 4 KB read was not being sent when the bit cleared");
+    @(posedge clk);
+    ats_enable[1] <= 1'b0;
+    after = new_read(1, 8'd5, page_of(1, 2), 0, 2);
+    issue(after);
+    fault_entry = pte_of(1, page_of(1, 0));
+    fault_entry.fault = 1'b1;
+    page_table[held_key] = fault_entry;
+    held.delete(held_key);
+    rd_ready_percent = 80;
+    drain(20000);
+    check(held_read.failed && held_read.pieces_sent == 0,
+          "the read that missed across the clear was not failed whole");
+    check(!long_read.failed && long_read.marked && long_read.pieces_sent == 16,
+          "the 4 KB read lost its translation after the clear");
+    check(!after.ats && !after.looked && !after.failed,
+          "the read accepted after the clear was translated or failed");
+    check(errors_seen == 0, "the bridge logged the failed translation itself");
+  endtask
