@@ -39,9 +39,10 @@ direct check the row says so.
      - ``atc_inval_burst`` (33 invalidations taken at once while their
        completions wait for unreleased uses, the last logged as
        unsupported), and ``top_ats_inv_burst`` (32 invalidations while the
-       host keeps posting writes and a stale read is held behind an earlier
-       read of its ARID, completion order checked). The stale read is held by
-       its ARID, not by exhausted credits (see the known issues).
+       host keeps posting writes and a stale write is held behind an earlier
+       strict write of its function and VC that misses, completion order
+       checked). The stale request is a write held by that order, not a read
+       held by exhausted credits (see the known issues).
    * - 3
      - The epoch closes when the invalidation arrives, but the walk reaches
        the stale entry's set 40 cycles later, and a DMA hitting it meanwhile

@@ -497,8 +497,9 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
        first, then the old answer: the write and read must send a second
        request and land on the new page
    * - ``top_ats_inv_burst``
-     - 32 invalidations while a stale read waits behind an earlier read of
-       its ARID whose answer is held, and the host posts 120 writes
+     - 32 invalidations while a stale write waits in the parking store
+       behind an earlier strict write of its function and VC whose answer is
+       held, and the host posts 120 writes
    * - ``top_ats_inv_walk``
      - Eight rounds of an invalidation of a cached page followed by eleven
        writes and a read on that page spread over the next 150 cycles

@@ -504,8 +504,10 @@ task automatic test_ats_inv_overtake();
   ats_finish(20000);
 endtask
 
-// A full queue of 32 invalidations while a stale read waits behind an earlier
-// read of its ARID, whose answer is held, and the host keeps posting writes
+// A full queue of 32 invalidations while a stale write waits in the parking
+// store behind an earlier strict write of its function and VC, whose answer is
+// held, and the host keeps posting writes. A read is no longer held by another
+// read's miss, so the stale request is a write.
 task automatic test_ats_inv_burst();
   fdl_tb_txn first;
   fdl_tb_txn holder;
@@ -525,17 +527,17 @@ task automatic test_ats_inv_burst();
   entry = first.xmap;
   ref_model.retire_page(entry.translated >> 12);
 
-  holder = xlat_txn(0, 1, 256, 12);
+  holder = xlat_txn(1, 0, 256, 12);
   holder.axi_id = AXI_ID_W'(8);
   ats_host.hold_page[page_key(holder)] = 1;
   issue(holder);
   wait_requests(holder, 1, 4000);
-  stale = entry_txn(entry, 0, 1024, 512);
-  stale.axi_id = AXI_ID_W'(8);
+  stale = entry_txn(entry, 1, 1024, 512);
+  stale.axi_id = AXI_ID_W'(9);
   issue(stale);
   wait_cycles(300);
   tb_check(stale.addr_done && stale.tlps_on_wire == 0, {
-           "stale read not held behind its ARID: ", stale.describe()});
+           "stale write not held behind the strict miss of its function: ", stale.describe()});
 
   // 32 invalidations, the stale page first
   remap_page(entry, moved);
