@@ -95,6 +95,10 @@ module fdl_dma_read_table #(
   logic [Entries-1:0] free, waiting, sending, releasing, counted;
   logic [Entries-1:0] lookup_req, send_req;
   func_vec_t lookups_full_q, entries_full_q, tags_full_q;
+  func_vec_t lookups_at_last_q;
+  logic lookup_last_pick;
+  logic lookup1_valid_q;
+  logic [FUNC_W-1:0] lookup1_func_q;
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
@@ -104,7 +108,8 @@ module fdl_dma_read_table #(
       releasing[e] = state_q[e] == READ_RELEASE;
       counted[e] = state_q[e] == READ_SPLIT || sending[e] ||
           (state_q[e] == READ_WAIT && !doomed_q[e]);
-      lookup_req[e] = waiting[e] && want_q[e] && !doomed_q[e] && !lookups_full_q[func_q[e]];
+      lookup_req[e] = waiting[e] && want_q[e] && !doomed_q[e] && !lookups_full_q[func_q[e]] &&
+          !(lookup_last_pick && func_q[e] == lookup1_func_q);
       send_req[e] = state_q[e] == READ_WAIT && (!ats_q[e] || done_q[e] || doomed_q[e]);
     end
   end
@@ -165,10 +170,12 @@ module fdl_dma_read_table #(
   logic lookup_pick_valid;
   logic [Entries-1:0] lookup_gnt_unused;
   logic [EntryW-1:0] lookup_entry;
-  logic lookup1_valid_q;
   logic [IdW-1:0] lookup1_id_q;
-  logic [FUNC_W-1:0] lookup1_func_q;
-  logic [PAGE_W-1:0] lookup1_page;
+  logic [EntryW-1:0] lookup1_entry_q;
+  logic lookup2_valid_q;
+  logic [IdW-1:0] lookup2_id_q;
+  logic [FUNC_W-1:0] lookup2_func_q;
+  logic [PAGE_W-1:0] lookup2_page;
   logic lookup_queue_ready;
   logic [$clog2(LookupDepth+1)-1:0] lookup_count;
 
@@ -186,9 +193,10 @@ module fdl_dma_read_table #(
       .gnt_valid_o(lookup_pick_valid)
   );
 
-  // Room for the pick now and the one still reading its page
+  // Room for the pick now and the two on their way. The page is read a cycle
+  // after the pick, to keep the page RAM's read multiplexer off the arbiter.
   assign lookup_pick = lookup_pick_valid && id_offer_valid_q &&
-      32'(lookup_count) + 32'(lookup1_valid_q) < LookupDepth;
+      32'(lookup_count) + 32'(lookup1_valid_q) + 32'(lookup2_valid_q) < LookupDepth;
 
   fdl_ram_1r1w #(
       .WIDTH(PAGE_W),
@@ -198,9 +206,9 @@ module fdl_dma_read_table #(
       .we_i   (alloc_i),
       .waddr_i(alloc_entry_i),
       .wdata_i(alloc_fields_i.page),
-      .re_i   (lookup_pick),
-      .raddr_i(lookup_entry),
-      .rdata_o(lookup1_page)
+      .re_i   (lookup1_valid_q),
+      .raddr_i(lookup1_entry_q),
+      .rdata_o(lookup2_page)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -208,14 +216,24 @@ module fdl_dma_read_table #(
       lookup1_valid_q  <= 1'b0;
       lookup1_id_q     <= '0;
       lookup1_func_q   <= '0;
+      lookup1_entry_q  <= '0;
+      lookup2_valid_q  <= 1'b0;
+      lookup2_id_q     <= '0;
+      lookup2_func_q   <= '0;
       id_offer_valid_q <= 1'b0;
       id_offer_q       <= '0;
       id_offer_mask_q  <= '0;
     end else begin
       lookup1_valid_q <= lookup_pick;
       if (lookup_pick) begin
-        lookup1_id_q   <= id_offer_q;
-        lookup1_func_q <= func_q[lookup_entry];
+        lookup1_id_q    <= id_offer_q;
+        lookup1_func_q  <= func_q[lookup_entry];
+        lookup1_entry_q <= lookup_entry;
+      end
+      lookup2_valid_q <= lookup1_valid_q;
+      if (lookup1_valid_q) begin
+        lookup2_id_q   <= lookup1_id_q;
+        lookup2_func_q <= lookup1_func_q;
       end
       id_offer_valid_q <= id_next[IdW];
       id_offer_q       <= id_next[IdW-1:0];
@@ -232,9 +250,9 @@ module fdl_dma_read_table #(
     end
   end
 
-  atc_req_t lookup1;
+  atc_req_t lookup2;
 
-  assign lookup1 = '{id: lookup1_id_q, func: lookup1_func_q, page: lookup1_page, write: 1'b0};
+  assign lookup2 = '{id: lookup2_id_q, func: lookup2_func_q, page: lookup2_page, write: 1'b0};
 
   fdl_fifo #(
       .WIDTH($bits(atc_req_t)),
@@ -243,9 +261,9 @@ module fdl_dma_read_table #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (lookup1_valid_q),
+      .in_valid_i (lookup2_valid_q),
       .in_ready_o (lookup_queue_ready),
-      .in_data_i  (lookup1),
+      .in_data_i  (lookup2),
       .out_valid_o(lookup_valid_o),
       .out_ready_i(lookup_ready_i),
       .out_data_o (lookup_o),
@@ -472,7 +490,11 @@ module fdl_dma_read_table #(
 
   //--------------------------------------------------------------------------
   // Per-function counters. Each limit bit is registered from the count as it
-  // will be after this cycle, so a pick or an admission next cycle sees it.
+  // will be after this cycle. A lookup is counted a cycle after its pick, so the
+  // pick in between is masked above when it took its function's last id. Frees
+  // and results are counted a cycle late, which only holds a limit a cycle
+  // longer. The allocation comes late in the cycle, so counts and limit bits
+  // are worked out with and without it, and it only selects.
 
   logic [EntryCountW-1:0] entries_count_q[NUM_FUNCTIONS];
   logic [IdCountW-1:0] lookups_count_q[NUM_FUNCTIONS];
@@ -480,47 +502,84 @@ module fdl_dma_read_table #(
   logic [EntryCountW-1:0] entries_count_d[NUM_FUNCTIONS];
   logic [IdCountW-1:0] lookups_count_d[NUM_FUNCTIONS];
   logic [TagCountW-1:0] tags_count_d[NUM_FUNCTIONS];
-  logic [FUNC_W-1:0] end_func, result_func, release_func, lookup_func;
+  func_vec_t entries_full_d, lookups_full_d, lookups_at_last_d, tags_full_d;
+  logic freed_end_q, freed_result_q, freed_release_q, answered_q;
+  logic [FUNC_W-1:0] freed_end_func_q, freed_result_func_q, freed_release_func_q;
+  logic [FUNC_W-1:0] answered_func_q;
 
-  assign end_func = func_q[end_entry_i];
-  assign result_func = func_q[result_entry];
-  assign release_func = func_q[release_entry];
-  assign lookup_func = func_q[lookup_entry];
+  assign lookup_last_pick = lookup1_valid_q && lookups_at_last_q[lookup1_func_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      freed_end_q          <= 1'b0;
+      freed_result_q       <= 1'b0;
+      freed_release_q      <= 1'b0;
+      answered_q           <= 1'b0;
+      freed_end_func_q     <= '0;
+      freed_result_func_q  <= '0;
+      freed_release_func_q <= '0;
+      answered_func_q      <= '0;
+    end else begin
+      freed_end_q          <= end_to_free;
+      freed_result_q       <= result_to_free;
+      freed_release_q      <= release_take;
+      answered_q           <= result1_valid_q;
+      freed_end_func_q     <= func_q[end_entry_i];
+      freed_result_func_q  <= func_q[result_entry];
+      freed_release_func_q <= func_q[release_entry];
+      answered_func_q      <= func_q[result_entry];
+    end
+  end
 
   always_comb begin
     for (int f = 0; f < NUM_FUNCTIONS; f++) begin
       logic [1:0] freed;
-      freed = 2'(end_to_free && int'(end_func) == f) +
-          2'(result_to_free && int'(result_func) == f) +
-          2'(release_take && int'(release_func) == f);
-      entries_count_d[f] = entries_count_q[f] + EntryCountW'(alloc_i && int'(alloc_func_i) == f) -
-          EntryCountW'(freed);
-      lookups_count_d[f] = lookups_count_q[f] + IdCountW'(lookup_pick && int'(lookup_func) == f) -
-          IdCountW'(result1_valid_q && int'(result_func) == f);
-      tags_count_d[f] = tags_count_q[f] - TagCountW'(chunk_done_i && int'(chunk_done_func_i) == f);
-      if (alloc_i && int'(alloc_func_i) == f) begin
-        tags_count_d[f] = tags_count_d[f] + TagCountW'(alloc_chunks_m1_i) + 1'b1;
-      end
+      logic [EntryCountW-1:0] entries_kept, entries_added;
+      logic [TagCountW-1:0] tags_kept, tags_added;
+      logic allocated;
+
+      freed = 2'(freed_end_q && int'(freed_end_func_q) == f) +
+          2'(freed_result_q && int'(freed_result_func_q) == f) +
+          2'(freed_release_q && int'(freed_release_func_q) == f);
+      entries_kept = entries_count_q[f] - EntryCountW'(freed);
+      entries_added = entries_kept + 1'b1;
+      tags_kept = tags_count_q[f] - TagCountW'(chunk_done_i && int'(chunk_done_func_i) == f);
+      tags_added = tags_kept + TagCountW'(alloc_chunks_m1_i) + 1'b1;
+      allocated = alloc_i && int'(alloc_func_i) == f;
+
+      entries_count_d[f] = allocated ? entries_added : entries_kept;
+      entries_full_d[f] = allocated ? entries_added >= EntryCountW'(DMA_READ_FUNC_ENTRIES) :
+          entries_kept >= EntryCountW'(DMA_READ_FUNC_ENTRIES);
+      tags_count_d[f] = allocated ? tags_added : tags_kept;
+      tags_full_d[f] = allocated ?
+          tags_added > TagCountW'(DMA_READ_FUNC_TAGS - DMA_READ_CHUNKS) :
+          tags_kept > TagCountW'(DMA_READ_FUNC_TAGS - DMA_READ_CHUNKS);
+
+      lookups_count_d[f] = lookups_count_q[f] +
+          IdCountW'(lookup1_valid_q && int'(lookup1_func_q) == f) -
+          IdCountW'(answered_q && int'(answered_func_q) == f);
+      lookups_full_d[f] = lookups_count_d[f] >= IdCountW'(DMA_READ_FUNC_LOOKUPS);
+      lookups_at_last_d[f] = lookups_count_d[f] == IdCountW'(DMA_READ_FUNC_LOOKUPS - 1);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      entries_count_q <= '{default: '0};
-      lookups_count_q <= '{default: '0};
-      tags_count_q    <= '{default: '0};
-      entries_full_q  <= '0;
-      lookups_full_q  <= '0;
-      tags_full_q     <= '0;
+      entries_count_q   <= '{default: '0};
+      lookups_count_q   <= '{default: '0};
+      tags_count_q      <= '{default: '0};
+      entries_full_q    <= '0;
+      lookups_full_q    <= '0;
+      lookups_at_last_q <= '0;
+      tags_full_q       <= '0;
     end else begin
-      entries_count_q <= entries_count_d;
-      lookups_count_q <= lookups_count_d;
-      tags_count_q    <= tags_count_d;
-      for (int f = 0; f < NUM_FUNCTIONS; f++) begin
-        entries_full_q[f] <= entries_count_d[f] >= EntryCountW'(DMA_READ_FUNC_ENTRIES);
-        lookups_full_q[f] <= lookups_count_d[f] >= IdCountW'(DMA_READ_FUNC_LOOKUPS);
-        tags_full_q[f] <= tags_count_d[f] > TagCountW'(DMA_READ_FUNC_TAGS - DMA_READ_CHUNKS);
-      end
+      entries_count_q   <= entries_count_d;
+      lookups_count_q   <= lookups_count_d;
+      tags_count_q      <= tags_count_d;
+      entries_full_q    <= entries_full_d;
+      lookups_full_q    <= lookups_full_d;
+      lookups_at_last_q <= lookups_at_last_d;
+      tags_full_q       <= tags_full_d;
     end
   end
 
@@ -540,7 +599,7 @@ module fdl_dma_read_table #(
   `FDL_ASSERT(ResultForOutEntry,
               result1_valid_q |-> !ids_free_q[result1_q.id] && out_q[result_entry])
   `FDL_ASSERT(EndOfSending, end_valid_i |-> state_q[end_entry_i] == READ_SEND)
-  `FDL_ASSERT(LookupQueueRoom, lookup1_valid_q |-> lookup_queue_ready)
+  `FDL_ASSERT(LookupQueueRoom, lookup2_valid_q |-> lookup_queue_ready)
   `FDL_ASSERT(OutOnlyWhileHeld, (out_q & free) == '0)
   `FDL_ASSERT_KNOWN(EntryValidKnown, entry_valid_o)
   `FDL_COVER(PassedAMiss, send_pick && (waiting & ats_q & ~done_q) != '0)
