@@ -37,6 +37,8 @@ SYN_UNIT_SOURCES_fdl_dma_bridge := rtl/fdl_dma_pkg.sv rtl/fdl_dma_lookup_queue.s
   rtl/fdl_dma_read_split.sv rtl/fdl_dma_read_table.sv rtl/fdl_dma_read_send.sv \
   rtl/fdl_dma_read.sv rtl/fdl_dma_write_table.sv \
   rtl/fdl_dma_park.sv rtl/fdl_dma_write.sv rtl/fdl_dma_bridge.sv
+SYN_UNIT_SOURCES_fdl_dma_read := rtl/fdl_dma_pkg.sv rtl/fdl_dma_read_split.sv \
+  rtl/fdl_dma_read_table.sv rtl/fdl_dma_read_send.sv rtl/fdl_dma_read.sv
 SYN_UNIT_SOURCES_fdl_func_manager := rtl/fdl_func_manager.sv
 SYN_UNIT_SOURCES_fdl_err_unit := rtl/fdl_apb_bridge.sv rtl/fdl_err_log.sv rtl/fdl_reg_file.sv \
   rtl/fdl_err_unit.sv
@@ -49,7 +51,7 @@ SYN_UNIT_SOURCES_fdl_atc := rtl/fdl_atc_pkg.sv rtl/fdl_atc_tags.sv rtl/fdl_atc_s
 SYN_UNITS := fdl_crc64 fdl_flit_packer fdl_flit_framer fdl_replay_buffer fdl_tx_bank_alloc \
   fdl_tx_store fdl_tx_stream fdl_tx_lists fdl_tx_pick fdl_tx_sched fdl_tx_input \
   fdl_tx_queues fdl_credit_manager fdl_rx_flit_checker fdl_tlp_unpacker fdl_rx_buffer \
-  fdl_axi_mgr fdl_cpl_tracker fdl_dma_bridge fdl_func_manager fdl_err_unit fdl_msg_port \
+  fdl_axi_mgr fdl_cpl_tracker fdl_dma_read fdl_dma_bridge fdl_func_manager fdl_err_unit fdl_msg_port \
   fdl_link_ctrl fdl_atc
 
 # The whole block comes from its own file list
