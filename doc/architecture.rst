@@ -181,12 +181,12 @@ with a host that answers within 120 cycles, and about 620 with a host that
 takes 400 (``top_ats_slow_vf``). A function that misses every translation holds
 one entry and one id for each of its reads over that time, so 48 entries cover
 a read every 13 cycles even against the slow host. The other functions keep 16
-entries. A read that hits holds its entry for about 12 cycles (a cycle for each
-piece at the split, about six for the lookup, three for the pick and the RAM
-read, and a cycle for each piece at the sender), so 16 entries carry more than
-the one AR a cycle that the port takes. They also keep 8 lookup ids, and at
-about six cycles a hit, 8 ids carry a lookup a cycle, which is the most that
-the read port gets from the cache. A lookup that joins an outstanding miss only
+entries. A read that hits holds its entry for about 15 cycles (a cycle for
+each piece at the split, about nine for the lookup, three for the pick and the
+RAM read, and a cycle for each piece at the sender), so 16 entries carry about
+the one AR a cycle that the port takes. They also keep 8 lookup ids. An id is
+held for about nine cycles a hit, so 8 ids carry close to a lookup a cycle,
+more than the read port gets from the cache while writes look up too. A lookup that joins an outstanding miss only
 ever holds an id of its own function's 24. The 256 tags left to the others
 cover a tag loop of about 530 cycles at the 0.48 completions of 256 bytes a
 cycle that the link carries. A function over one of its limits waits at the
@@ -225,21 +225,24 @@ A marked entry whose lookup is still out keeps its entry and id, without
 counting as busy, until the result has come back, so an id is never reused
 early. A translated read that ends without sending its last piece gives its
 epoch back on ``xlat_release_o`` before its entry is freed. The cancels take
-one cycle a piece through the sender, so a reset or a link down ends every
-unsent tag of the table within a cycle for each waiting piece, and the
-tracker's own answers at link down do not wait for them.
+one cycle a piece through the sender, as long as its output queue toward the
+transmit queues has room, and the tracker's own answers at link down do not
+wait for them.
 
 Each entry keeps only control bits in flops: its state, function, the fail
 mark, whether a lookup is wanted, out or back, the result's ok bit and its
-epoch. The AR fields (page, offset within 4 KB, length, size, traffic class
-and piece count) are in the request RAM (64 words), the translated page in the
-translation RAM (64 words) and the tags with their generations in the chunk RAM
-(256 words of four). All three are ``fdl_ram_1r1w``. The splitter checks the
+epoch. The read's page, its first and last byte within 4 KB and its traffic
+class are in the request RAM (64 words), a copy of the page for the lookup
+pick in a RAM of its own, the translated page in the translation RAM (64
+words) and the tags with their generations in the chunk RAM (256 words of
+four). All four are ``fdl_ram_1r1w``. The splitter checks the
 limits from its head register and the counters, and the tracker offers its tag
 from a register, so a piece is cut every cycle. The lookup pick and the send
-pick are round robins over ready bits held in flops, each followed by its RAM
-read. The sender reads a chunk word a cycle and, in the next stage, builds the
-request and decides from the function state whether the piece is sent or
+pick are round robins over ready bits held in flops. The lookup page is read a
+cycle after its pick. A function's lookup count takes a pick a cycle after it,
+so the function of the pick in between is held back when that pick took its
+last id. The sender reads a chunk word a cycle and, in the next stage, builds
+the request and decides from the function state whether the piece is sent or
 cancelled.
 
 Translation epochs
