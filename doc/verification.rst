@@ -538,6 +538,11 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
      - A read of VF 2 waits behind function 1's held miss on ARID 5 when VF 2
        is reset (code 0). The reset must end within 1,536 cycles, and the
        read ends with SLVERR only after the earlier read
+   * - ``top_ats_read_timeout_from_send``
+     - A read of VF 2 (completion timeout code 0) whose translation is held
+       for 800 cycles and whose data the host holds for 600 more. Its timeout
+       runs from its request, so it must end with its data, more than 1,536
+       cycles after its lookup
    * - ``top_rx_cut_link_down``
      - Host writes of 512 bytes, each over three flits, cut by six link
        downs at spread points. A cut TLP must be logged as malformed, and

@@ -206,6 +206,7 @@ module tb_fdl_top;
   `include "tb_fdl_top_rx_tests.svh"
   `include "tb_fdl_top_reset_tests.svh"
   `include "tb_fdl_top_park_tests.svh"
+  `include "tb_fdl_top_read_tests.svh"
 
   // Each test runs in a process of its own, picked by name. The C++ build of
   // the testbench inlines every task into the process that calls it, so a single
@@ -295,6 +296,7 @@ module tb_fdl_top;
   `FDL_TOP_TEST(ats_reset_behind_arid)
   `FDL_TOP_TEST(rx_cut_link_down)
   `FDL_TOP_TEST(ats_link_down_pending)
+  `FDL_TOP_TEST(ats_read_timeout_from_send)
 
 `undef FDL_TOP_TEST
 
