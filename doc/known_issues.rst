@@ -88,16 +88,19 @@ Failing tests
   cycles and holds the bridge's header output on the third. Even at one TLP a
   cycle, the queues stream 20 DWs a cycle against the 30.7 DWs of TLP space.
 
-* ``top_efficiency_ats`` fills 93.2% of TLP space from host to dev against
-  97% with translation on for half of the functions (100.0% from dev to
-  host). A DMA read that misses holds every later read of its ARID, whatever
-  their function, so the host's reads of translated pages stall the
-  completions of the others. The figure moves between builds from 89% to 98%.
 * ``top_ats_slow_vf``: one VF whose writes and reads all miss while the host
   answers slowly, with the other functions streaming. Seven other functions
   moved less than 90% of the bytes they moved without that VF. The write
   table (128 entries) and the 32 write lookup ids fill behind the VF's misses
   (see the weaknesses under Translation), so AWREADY falls for every function.
+* ``top_ats_inv_traffic``: the invalidation completions of function 3 (tag 8)
+  and function 1 (tag 9), handed over by the translation cache in that order
+  at cycles 5,108 and 5,109, cross the link in the other order, and the
+  reference model expects arrival order. It passed before the DMA read
+  redesign, which changed only the timing of the traffic around them. The
+  cause is the weakness under Translation: completions of different
+  functions sit in different transmit queues, which the ordering rules let
+  pass each other.
 * ``top_ats_link_down_pending`` is failed by its reference model. A read of
   the old session (function 2, cycle 2,038) ends with SLVERR at the link down,
   as the specification requires, but the host had presented its AR on
@@ -157,10 +160,6 @@ Missed targets
      - 97%
      - 94.65%
      - ``make test`` (``top_single_read``)
-   * - TLP-space efficiency with translation on for half of the functions
-     - 97%
-     - 99.95% dev to host, 93.20% host to dev
-     - ``make test`` (``top_efficiency_ats``)
    * - Throughput of the other functions while one VF misses every
        translation against a slow host
      - 90% of their throughput without it
@@ -174,8 +173,10 @@ Missed targets
 Targets that were met: random writes and reads filled 99.95% and 100.00% of
 TLP space (``top_efficiency``), and sustained 512-byte writes 100.00%
 (``top_sustained_write``), and 99.75% with translation on for half of the
-functions (``top_sustained_write_ats``). 32 translation requests were
-outstanding from live DMA traffic (``top_ats_live_outstanding``). The dense
+functions (``top_sustained_write_ats``). With translation on for half of the
+functions, random writes and reads filled 99.95% dev to host and 99.54% host
+to dev (``top_efficiency_ats``, in the simulator named in ``tools/`` only). 32
+translation requests were outstanding from live DMA traffic (``top_ats_live_outstanding``). The dense
 unaligned mix at full rate filled 99.93% and 99.86% with no flit lost to a
 full hold buffer and no replay (``top_rx_dense``). The receive gap after one
 uncorrectable flit was 148 cycles against 168 (``top_replay_gap``). A VF reset
@@ -257,14 +258,21 @@ Receive path
 
 Translation
 
-* The cache's side of the translation enable rule is built and tested in the
-  unit test (``atc_enable_clear``). The DMA bridge's side (deciding
-  translation at acceptance, keeping it for every piece of a read, and not
-  logging the SLVERR a second time) is not yet checked by a test.
-* A DMA read that misses holds every later read of its ARID, whatever their
-  function, because tags are taken in acceptance order within an ARID. A read
-  of a function in reset behind such a miss no longer counts as busy, and it
-  fails in its turn after the reset (``dma_reset_read_behind``).
+* The translation enable rule is tested on each side alone: the cache in
+  ``atc_enable_clear`` and the DMA bridge's reads in ``dma_read_ats_enable``,
+  where the cache model answers the read that missed across the clear with
+  ok=0. No test clears the bit on the whole block while a read misses. The
+  bridge's writes are not covered by that test.
+* A read takes its tags when it is accepted, so a read that misses holds them
+  for the translation round trip, and later reads of its ARID hold theirs
+  until the miss's data has gone out on R. The reads of one function that are
+  not sent yet hold at most 256 tags, but tags of sent reads that wait on R
+  behind a miss have no per-function limit.
+* An AR of a function at one of its read limits waits at the head of the
+  splitter's queue, and AXI holds every later AR behind it. The limits keep
+  the read table's entries, lookup ids and tags for the other functions, but
+  they cannot keep the AR channel moving for a manager that offers reads of a
+  function at its limit.
 * The DMA bridge keeps its 128 write entries, their translations and their
   order pointers in flops, about 24,000 bits, because every entry is checked
   in every cycle. Only the 512 parked lines are in a RAM. The bridge misses
@@ -293,7 +301,8 @@ Translation
   them over. On one build of the DMA write parking, ``top_ats_inv_traffic``
   saw the completions of function 0 (tag 26) and function 1 (tag 27), handed
   over one cycle apart in order, cross the link two cycles apart in the other
-  order. It passes on the current build.
+  order. It passed on the build before the DMA read redesign and fails again
+  on that redesign (see Failing tests).
 * A parked write keeps the translation it got before an invalidation and
   holds that invalidation's completion until it leaves, which can be a
   translation round trip when an earlier strict write of its function and VC
@@ -307,9 +316,10 @@ Translation
 * The translation tests reach no credit-blocked stale request, because the
   transmit queues take little beyond the link credits and a request held by
   credits also holds the requests behind it on AXI. The race test holds its
-  stale writes by withholding their W data, and the burst test holds its stale
-  read behind an earlier read of its ARID. Design review row 2 is covered only
-  in that form.
+  stale writes by withholding their W data, and the burst test holds a stale
+  write behind an earlier strict write of its function and VC that misses. No
+  test holds a stale read, because a read now waits only for its own
+  translation. Design review row 2 is covered only in that form.
 * The translation tests do not cover an invalidation beyond the queue of 32
   (the unit test does). A link down with parked writes, and with a translation
   request and an invalidation completion held by credits, is covered by
