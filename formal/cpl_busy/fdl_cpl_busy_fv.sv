@@ -3,9 +3,9 @@
 // The tag sweep of the tracker reports a function busy while it holds tags. During a
 // reset of the function its tags stay until their completions or their timeouts, so we
 // check that the busy bit is low once the reset has lasted the function's completion
-// timeout plus ResetSlack cycles. Allocations, tag states and completions are free,
-// except that no tag is allocated to a function in reset and the timeout code of a
-// function holds still while it is in reset.
+// timeout plus ResetSlack cycles. Allocations, sent requests, tag states and completions
+// are free, except that no tag is allocated to a function in reset and the timeout code
+// of a function holds still while it is in reset.
 
 module fdl_cpl_busy_fv
   import fdl_pkg::*;
@@ -21,6 +21,10 @@ module fdl_cpl_busy_fv
     input logic                 alloc_i,
     input logic [TagIdxW-1:0]   alloc_tag_i,
     input logic [FUNC_W-1:0]    alloc_func_i,
+    input logic                 sent_i,
+    input logic [TagIdxW-1:0]   sent_tag_i,
+    input logic [FUNC_W-1:0]    sent_func_i,
+    input logic [NumTags-1:0]   sent_vec_i,
     input logic [NumTags-1:0]   held_i,
     input logic [NumTags-1:0]   outstanding_i,
     input logic [NumTags-1:0]   listed_i,
@@ -119,6 +123,10 @@ module fdl_cpl_busy_fv
       .alloc_i         (alloc_i),
       .alloc_tag_i     (alloc_tag_i),
       .alloc_func_i    (alloc_func_i),
+      .sent_i          (sent_i),
+      .sent_tag_i      (sent_tag_i),
+      .sent_func_i     (sent_func_i),
+      .sent_vec_i      (sent_vec_i),
       .held_i          (held_i),
       .outstanding_i   (outstanding_i),
       .listed_i        (listed_i),
