@@ -203,6 +203,7 @@ module fdl_dma_read #(
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .tc_vc_map_i      (tc_vc_map_i),
+      .link_up_i        (link_up_i),
       .blocked_i        (blocked_funcs),
       .load_valid_i     (send_valid),
       .load_i           (send),

@@ -19,6 +19,7 @@ module fdl_dma_read_send #(
     input logic rst_ni,
 
     input logic               [7:0] tc_vc_map_i,
+    input logic                     link_up_i,
     input fdl_pkg::func_vec_t       blocked_i,
 
     input  logic                        load_valid_i,
@@ -54,7 +55,29 @@ module fdl_dma_read_send #(
   localparam int unsigned TagBits = $bits(dma_chunk_tag_t);
 
   //--------------------------------------------------------------------------
-  // Picked reads
+  // Picked reads, stamped with the link session. A read that waits here across
+  // a link down fails even if the link is up again by its turn.
+
+  logic link_up_q;
+  logic session_q;
+  dma_read_send_t load_stamped;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_up_q <= 1'b0;
+      session_q <= 1'b0;
+    end else begin
+      link_up_q <= link_up_i;
+      if (link_up_q && !link_up_i) begin
+        session_q <= !session_q;
+      end
+    end
+  end
+
+  always_comb begin
+    load_stamped = load_i;
+    load_stamped.session = session_q;
+  end
 
   logic queue_valid;
   dma_read_send_t head;
@@ -71,7 +94,7 @@ module fdl_dma_read_send #(
       .flush_i    (1'b0),
       .in_valid_i (load_valid_i),
       .in_ready_o (queue_ready_unused),
-      .in_data_i  (load_i),
+      .in_data_i  (load_stamped),
       .out_valid_o(queue_valid),
       .out_ready_i(head_pop),
       .out_data_o (head),
@@ -111,13 +134,18 @@ module fdl_dma_read_send #(
   logic   piece_valid_q;
   piece_t piece_q;
 
-  assign cur = active_q ? cur_q : head.fields.first;
+  assign cur   = active_q ? cur_q : head.fields.first;
   assign index = active_q ? index_q : '0;
   assign chunk = dma_read_chunk(cur, head.fields.last);
 
   // A piece pushes a cycle after its step, so the step leaves room for the
-  // piece ahead of it too
-  assign step = queue_valid && 32'(out_count) + 32'(piece_valid_q) < OutDepth;
+  // piece ahead of it too. A piece that will be cancelled needs no room, so a
+  // reset or a link down ends the queued reads without waiting for the
+  // transmit queues.
+  logic will_fail;
+
+  assign will_fail = head.fail || head.session != session_q || blocked_i[head.func];
+  assign step = queue_valid && (will_fail || 32'(out_count) + 32'(piece_valid_q) < OutDepth);
   assign head_pop = step && chunk.last;
 
   assign chunk_re_o = step;
@@ -144,7 +172,7 @@ module fdl_dma_read_send #(
             tc: head.fields.tc,
             translated: head.translated,
             epoch: head.epoch,
-            fail: head.fail,
+            fail: will_fail,
             first: !active_q,
             slot: index[1:0],
             chunk: chunk
@@ -245,7 +273,6 @@ module fdl_dma_read_send #(
   `FDL_ASSERT(RdHeld, dma_rd_valid_o && !dma_rd_ready_i |=> dma_rd_valid_o && $stable(dma_rd_o))
   `FDL_ASSERT(MarkOnLastOnly,
               dma_rd_valid_o && dma_rd_o.xlat.valid |-> dma_rd_o.hdr.info[1:0] == AT_TRANSLATED)
-  `FDL_ASSERT(NoTranslatedAndFailed, piece_valid_q && piece_q.translated |-> !piece_q.fail)
   `FDL_ASSERT_KNOWN(SentKnown, sent_valid_o)
   `FDL_ASSERT_KNOWN(CancelKnown, cancel_valid_o)
   `FDL_COVER(FailMidRead, piece_valid_q && fail && !piece_q.first && !piece_q.fail)
