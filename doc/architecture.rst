@@ -225,9 +225,11 @@ A marked entry whose lookup is still out keeps its entry and id, without
 counting as busy, until the result has come back, so an id is never reused
 early. A translated read that ends without sending its last piece gives its
 epoch back on ``xlat_release_o`` before its entry is freed. The cancels take
-one cycle a piece through the sender, as long as its output queue toward the
-transmit queues has room, and the tracker's own answers at link down do not
-wait for them.
+one cycle a piece through the sender and need no room in its output queue, so
+the transmit queues never hold them up, and the tracker's own answers at link
+down do not wait for them. The sender stamps each read it takes with a link
+session bit that flips at every link down, so a read that waited in its queue
+across a link down fails even when the link is up again by its turn.
 
 Each entry keeps only control bits in flops: its state, function, the fail
 mark, whether a lookup is wanted, out or back, the result's ok bit and its

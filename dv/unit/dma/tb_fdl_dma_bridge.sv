@@ -1464,6 +1464,7 @@ module tb_fdl_dma_bridge;
       "read_reset_waiting": test_read_reset_waiting(1'b0);
       "read_link_down_waiting": test_read_reset_waiting(1'b1);
       "read_ats_enable": test_read_ats_enable();
+      "read_link_blip": test_read_link_blip();
       default: check(0, $sformatf("unknown test %s", test));
     endcase
     final_checks();

@@ -7,6 +7,14 @@
 
   dma_req tag_read[int unsigned];
   int unsigned tag_piece[int unsigned];
+  logic link_seen_up = 1'b0;
+  int unsigned link_down_cycle = 0;
+
+  // A read accepted before the last link down sends nothing after it
+  always @(posedge clk) begin
+    if (link_seen_up && !link_up) link_down_cycle <= cycle;
+    link_seen_up <= link_up;
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -126,6 +134,10 @@
     end
     translated = r.ats && r.result_done && r.ok;
     check(!r.ats || translated, $sformatf("read %0d sent a piece without its translation", r.seq));
+    check(link_down_cycle == 0 || r.accept_cycle > link_down_cycle ||
+              cycle <= link_down_cycle + 2, $sformatf(
+          "read %0d, accepted before the link down at cycle %0d, sent a piece after it", r.seq,
+          link_down_cycle));
     if (r.pieces_sent == 0) r.first_sent_cycle = cycle;
     r.pieces_sent++;
     r.piece_sent[k] = 1'b1;

@@ -211,3 +211,28 @@
           "the read accepted after the clear was translated or failed");
     check(errors_seen == 0, "the bridge logged the failed translation itself");
   endtask
+
+  // Reads fill the sender and its output queue while the transmit queues take
+  // nothing, and the link goes down for two cycles. Every piece not yet queued
+  // must be cancelled, also those whose turn comes after the link is back.
+  task automatic test_read_link_blip();
+    dma_req queued[$];
+    int unsigned failed = 0;
+    ats_enable = 64'h00;
+    rd_ready_percent = 0;
+    for (int n = 0; n < 12; n++) begin
+      dma_req r = new_read(2, 8'(n % 4), page_of(2, n), 0, 4);
+      queued.push_back(r);
+      issue(r);
+    end
+    wait_cycles(80);
+    set_link(1'b0);
+    set_link(1'b1);
+    rd_ready_percent = 80;
+    drain(20000);
+    foreach (queued[i]) if (queued[i].failed) failed++;
+    $display("MEASURED read link blip: %0d of %0d reads failed", failed, queued.size());
+    check(failed >= 8, $sformatf("only %0d reads failed across the link down", failed));
+    random_traffic(60, 30);
+    drain(20000);
+  endtask
