@@ -79,7 +79,7 @@ package fdl_dma_pkg;
   // Reads held from AR until their last request, lookup ids, and the share of
   // each that one function may hold. A function's reads that are not sent yet
   // hold at most DMA_READ_FUNC_TAGS tags.
-  parameter int unsigned DMA_READ_ENTRIES = 64;
+  parameter int unsigned DMA_READ_ENTRIES = 128;
   parameter int unsigned DMA_READ_LOOKUPS = 1 << ATC_ID_W;
   parameter int unsigned DMA_READ_FUNC_ENTRIES = 48;
   parameter int unsigned DMA_READ_FUNC_LOOKUPS = 24;

@@ -134,15 +134,28 @@ module fdl_dma_read_split #(
   logic go_fail, go_chunk;
   logic err_pending_q;
 
-  assign head = queue_q[0];
-  assign func = head.req.user[FUNC_W-1:0];
-  assign cur = active_q ? cur_q : head.req.addr[PAGE_SHIFT-1:0];
+  assign head  = queue_q[0];
+  assign func  = head.req.user[FUNC_W-1:0];
+  assign cur   = active_q ? cur_q : head.req.addr[PAGE_SHIFT-1:0];
   assign index = active_q ? index_q : '0;
   assign entry = active_q ? entry_q : entry_i;
   assign chunk = dma_read_chunk(cur, head.last);
 
-  // A read is failed or admitted at its first piece only
-  assign fail = head.bad_shape || head.blocked || blocked_i[func];
+  // A read is failed or admitted at its first piece only. The function state is
+  // taken a cycle late here to keep the input ports off the tag handshake. The
+  // state at acceptance is in the queue, and the table marks a read that is
+  // blocked after its first piece.
+  func_vec_t blocked_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      blocked_q <= '1;
+    end else begin
+      blocked_q <= blocked_i;
+    end
+  end
+
+  assign fail = head.bad_shape || head.blocked || blocked_q[func];
   assign admit = entry_valid_i && !entries_full_i[func] && !tags_full_i[func];
 
   assign go_fail = queue_valid_q[0] && !active_q && fail && tag_valid_i &&

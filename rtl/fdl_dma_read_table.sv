@@ -1,12 +1,11 @@
 // DMA read table: accepted reads from their first piece until their last request
 //
 // Each entry holds one read whose pieces already have their tags. An entry that
-// needs a translation takes a lookup id of its own and waits for the result, and
-// an entry is handed to the sender once its result is back, or at once when it
-// needs none or must fail. Only control bits sit in flops. The request fields,
-// the lookup page and the translated page are in RAMs read at the two picks, and
-// per-function counters keep each function within its share of entries, lookup
-// ids and tags.
+// needs a translation takes a lookup id of its own, and it is handed to the
+// sender once its result is back, or at once when it needs none or must fail.
+// Only control bits sit in flops, and the request fields and pages are in RAMs
+// read at the two picks. Per-function counters keep each function within its
+// share of entries, lookup ids and tags.
 
 `include "fdl_assert.svh"
 
@@ -95,8 +94,6 @@ module fdl_dma_read_table #(
   logic [Entries-1:0] free, waiting, sending, releasing, counted;
   logic [Entries-1:0] lookup_req, send_req;
   func_vec_t lookups_full_q, entries_full_q, tags_full_q;
-  func_vec_t lookups_at_last_q;
-  logic lookup_last_pick;
   logic lookup1_valid_q;
   logic [FUNC_W-1:0] lookup1_func_q;
 
@@ -108,8 +105,7 @@ module fdl_dma_read_table #(
       releasing[e] = state_q[e] == READ_RELEASE;
       counted[e] = state_q[e] == READ_SPLIT || sending[e] ||
           (state_q[e] == READ_WAIT && !doomed_q[e]);
-      lookup_req[e] = waiting[e] && want_q[e] && !doomed_q[e] && !lookups_full_q[func_q[e]] &&
-          !(lookup_last_pick && func_q[e] == lookup1_func_q);
+      lookup_req[e] = waiting[e] && want_q[e] && !doomed_q[e] && !lookups_full_q[func_q[e]];
       send_req[e] = state_q[e] == READ_WAIT && (!ats_q[e] || done_q[e] || doomed_q[e]);
     end
   end
@@ -299,7 +295,6 @@ module fdl_dma_read_table #(
   logic [Entries-1:0] send_gnt_unused;
   logic [EntryW-1:0] send_entry;
   logic send1_valid_q;
-  dma_read_send_t send1_q;
   dma_read_fields_t send1_fields;
   logic [PAGE_W-1:0] send1_page;
 
@@ -343,28 +338,37 @@ module fdl_dma_read_table #(
       .rdata_o(send1_page)
   );
 
+  // The entry's control bits are read a cycle after the pick, beside its RAM
+  // words, to keep their multiplexers off the arbiter. A bit that changed in
+  // between can only make the read fail.
+  logic [EntryW-1:0] send1_entry_q;
+  logic send1_translated;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       send1_valid_q <= 1'b0;
-      send1_q       <= '0;
+      send1_entry_q <= '0;
     end else begin
       send1_valid_q <= send_pick;
       if (send_pick) begin
-        send1_q.entry <= send_entry;
-        send1_q.func <= func_q[send_entry];
-        send1_q.translated <= ats_q[send_entry] && done_q[send_entry] && ok_q[send_entry] &&
-            !doomed_q[send_entry];
-        send1_q.epoch <= epoch_q[send_entry];
-        send1_q.fail <= doomed_q[send_entry] ||
-            (ats_q[send_entry] && !(done_q[send_entry] && ok_q[send_entry]));
+        send1_entry_q <= send_entry;
       end
     end
   end
 
+  assign send1_translated = ats_q[send1_entry_q] && done_q[send1_entry_q] &&
+      ok_q[send1_entry_q] && !doomed_q[send1_entry_q];
+
   always_comb begin
-    send_o = send1_q;
+    send_o = '0;
+    send_o.entry = send1_entry_q;
+    send_o.func = func_q[send1_entry_q];
     send_o.fields = send1_fields;
-    if (send1_q.translated) begin
+    send_o.translated = send1_translated;
+    send_o.epoch = epoch_q[send1_entry_q];
+    send_o.fail = doomed_q[send1_entry_q] ||
+        (ats_q[send1_entry_q] && !(done_q[send1_entry_q] && ok_q[send1_entry_q]));
+    if (send1_translated) begin
       send_o.fields.page = send1_page;
     end
   end
@@ -490,11 +494,11 @@ module fdl_dma_read_table #(
 
   //--------------------------------------------------------------------------
   // Per-function counters. Each limit bit is registered from the count as it
-  // will be after this cycle. A lookup is counted a cycle after its pick, so the
-  // pick in between is masked above when it took its function's last id. Frees
-  // and results are counted a cycle late, which only holds a limit a cycle
-  // longer. The allocation comes late in the cycle, so counts and limit bits
-  // are worked out with and without it, and it only selects.
+  // will be after this cycle. A lookup is counted a cycle after its pick, so a
+  // function stops one id short of its limit, which leaves room for the pick in
+  // between. Frees and results are counted a cycle late, which only holds a
+  // limit a cycle longer. The allocation comes late in the cycle, so counts and
+  // limit bits are worked out with and without it, and it only selects.
 
   logic [EntryCountW-1:0] entries_count_q[NUM_FUNCTIONS];
   logic [IdCountW-1:0] lookups_count_q[NUM_FUNCTIONS];
@@ -502,12 +506,11 @@ module fdl_dma_read_table #(
   logic [EntryCountW-1:0] entries_count_d[NUM_FUNCTIONS];
   logic [IdCountW-1:0] lookups_count_d[NUM_FUNCTIONS];
   logic [TagCountW-1:0] tags_count_d[NUM_FUNCTIONS];
-  func_vec_t entries_full_d, lookups_full_d, lookups_at_last_d, tags_full_d;
+  func_vec_t entries_full_d, lookups_full_d, tags_full_d;
   logic freed_end_q, freed_result_q, freed_release_q, answered_q;
   logic [FUNC_W-1:0] freed_end_func_q, freed_result_func_q, freed_release_func_q;
   logic [FUNC_W-1:0] answered_func_q;
 
-  assign lookup_last_pick = lookup1_valid_q && lookups_at_last_q[lookup1_func_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -558,28 +561,25 @@ module fdl_dma_read_table #(
       lookups_count_d[f] = lookups_count_q[f] +
           IdCountW'(lookup1_valid_q && int'(lookup1_func_q) == f) -
           IdCountW'(answered_q && int'(answered_func_q) == f);
-      lookups_full_d[f] = lookups_count_d[f] >= IdCountW'(DMA_READ_FUNC_LOOKUPS);
-      lookups_at_last_d[f] = lookups_count_d[f] == IdCountW'(DMA_READ_FUNC_LOOKUPS - 1);
+      lookups_full_d[f] = lookups_count_d[f] >= IdCountW'(DMA_READ_FUNC_LOOKUPS - 1);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      entries_count_q   <= '{default: '0};
-      lookups_count_q   <= '{default: '0};
-      tags_count_q      <= '{default: '0};
-      entries_full_q    <= '0;
-      lookups_full_q    <= '0;
-      lookups_at_last_q <= '0;
-      tags_full_q       <= '0;
+      entries_count_q <= '{default: '0};
+      lookups_count_q <= '{default: '0};
+      tags_count_q    <= '{default: '0};
+      entries_full_q  <= '0;
+      lookups_full_q  <= '0;
+      tags_full_q     <= '0;
     end else begin
-      entries_count_q   <= entries_count_d;
-      lookups_count_q   <= lookups_count_d;
-      tags_count_q      <= tags_count_d;
-      entries_full_q    <= entries_full_d;
-      lookups_full_q    <= lookups_full_d;
-      lookups_at_last_q <= lookups_at_last_d;
-      tags_full_q       <= tags_full_d;
+      entries_count_q <= entries_count_d;
+      lookups_count_q <= lookups_count_d;
+      tags_count_q    <= tags_count_d;
+      entries_full_q  <= entries_full_d;
+      lookups_full_q  <= lookups_full_d;
+      tags_full_q     <= tags_full_d;
     end
   end
 
