@@ -141,7 +141,7 @@ translation, because a translated page keeps the address bits below 4 KB. The
 tags go into the chunk RAM, four to a word, under the entry's number.
 
 An entry then waits for its translation, if its function translates, and for
-nothing else. A ready entry is picked by a round robin over the 64 entries. Its
+nothing else. A ready entry is picked by a round robin over the 128 entries. Its
 fields and translation are read from RAM, and the sender
 (``fdl_dma_read_send``) walks its pieces one a cycle, each with the tag it took
 at acceptance. A miss therefore holds back only its own requests. For example,
@@ -167,7 +167,7 @@ counters of their own, so no search over the entries is needed:
      - Size
      - Per function
    * - Read table entries
-     - 64
+     - 128
      - 48
    * - Read lookup ids
      - 32
@@ -180,19 +180,28 @@ The limits were sized from the translation round trip. It is about 343 cycles
 with a host that answers within 120 cycles, and about 620 with a host that
 takes 400 (``top_ats_slow_vf``). A function that misses every translation holds
 one entry and one id for each of its reads over that time, so 48 entries cover
-a read every 13 cycles even against the slow host. The other functions keep 16
-entries. A read that hits holds its entry for about 15 cycles (a cycle for
-each piece at the split, about nine for the lookup, three for the pick and the
-RAM read, and a cycle for each piece at the sender), so 16 entries carry about
-the one AR a cycle that the port takes. They also keep 8 lookup ids. An id is
-held for about nine cycles a hit, so 8 ids carry close to a lookup a cycle,
-more than the read port gets from the cache while writes look up too. A lookup that joins an outstanding miss only
-ever holds an id of its own function's 24. The 256 tags left to the others
-cover a tag loop of about 530 cycles at the 0.48 completions of 256 bytes a
-cycle that the link carries. A function over one of its limits waits at the
-head of the queue, and ARREADY falls when the queue is full. Note that AXI then
-holds every later AR too, so the limits keep the table for the other functions
-only while the manager does not offer reads of a function at its limit.
+a read every 13 cycles even against the slow host. A read that hits holds its
+entry for about 15 cycles (a cycle for each piece at the split, about nine for
+the lookup, three for the pick and the RAM reads, and a cycle for each piece at
+the sender), so 16 entries would carry the one AR a cycle that the port takes.
+
+The table has 128 entries and not 64, because its entries also hold the reads
+that wait for a lookup id while several functions miss at once, and those can
+stop AR for everyone. In ``top_efficiency_ats`` a 64-entry table was full in
+about 4,700 of 12,000 cycles, and with 128 entries in 76 (counted by a monitor
+that is not kept in the project). One function at its limit leaves the others
+80 entries.
+
+The others also keep 8 lookup ids. An id is held for about nine cycles a hit,
+so 8 ids carry close to a lookup a cycle, more than the read port gets from
+the cache while writes look up too. A lookup that joins an outstanding miss
+only ever holds an id of its own function's 24. The 256 tags left to the
+others cover a tag loop of about 530 cycles at the 0.48 completions of 256
+bytes a cycle that the link carries. A function over one of its limits waits
+at the head of the queue, and ARREADY falls when the queue is full. Note that
+AXI then holds every later AR too, so the limits keep the table for the other
+functions only while the manager does not offer reads of a function at its
+limit.
 
 The completion timeout starts when the request is sent, not when the tag is
 taken. The sender gives the tracker a sent strobe with the tag and function,
@@ -234,16 +243,17 @@ across a link down fails even when the link is up again by its turn.
 Each entry keeps only control bits in flops: its state, function, the fail
 mark, whether a lookup is wanted, out or back, the result's ok bit and its
 epoch. The read's page, its first and last byte within 4 KB and its traffic
-class are in the request RAM (64 words), a copy of the page for the lookup
-pick in a RAM of its own, the translated page in the translation RAM (64
-words) and the tags with their generations in the chunk RAM (256 words of
+class are in the request RAM (128 words), a copy of the page for the lookup
+pick in a RAM of its own, the translated page in the translation RAM (128
+words) and the tags with their generations in the chunk RAM (512 words of
 four). All four are ``fdl_ram_1r1w``. The splitter checks the
 limits from its head register and the counters, and the tracker offers its tag
 from a register, so a piece is cut every cycle. The lookup pick and the send
 pick are round robins over ready bits held in flops. The lookup page is read a
 cycle after its pick. A function's lookup count takes a pick a cycle after it,
-so the function of the pick in between is held back when that pick took its
-last id. The sender reads a chunk word a cycle and, in the next stage, builds
+so a function stops one id short of its limit unless its last two picks come
+back to back. The send pick reads the entry's control bits a cycle after the
+pick, beside its RAM words. The sender reads a chunk word a cycle and, in the next stage, builds
 the request and decides from the function state whether the piece is sent or
 cancelled.
 
@@ -761,7 +771,7 @@ simulation.
      - 512 lines of 128 bytes and their strobes
      - one write and one read port, a ring freed in AW order
    * - DMA read chunks
-     - 1,024 tags with their generations
+     - 2,048 tags with their generations
      - one write and one read port, four tags a word
 
 Verification

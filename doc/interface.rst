@@ -662,7 +662,7 @@ early waits for its B response behind an earlier write with the same AWID. A
 DMA read is ordered after a DMA write only once the write has its B response.
 
 A read is split when the subordinate accepts it, and each piece takes its tag
-then, so tags follow acceptance order. Up to 64 reads wait in the bridge for
+then, so tags follow acceptance order. Up to 128 reads wait in the bridge for
 their translation. One function may have at most 48 of them, hold at most 24
 of the 32 read lookups, and hold at most 256 tags with pieces not yet sent. A
 read that would pass a limit, or finds the table full, waits in the queue of
