@@ -174,7 +174,7 @@ Targets that were met: random writes and reads filled 99.95% and 100.00% of
 TLP space (``top_efficiency``), and sustained 512-byte writes 100.00%
 (``top_sustained_write``), and 99.75% with translation on for half of the
 functions (``top_sustained_write_ats``). With translation on for half of the
-functions, random writes and reads filled 99.95% dev to host and 99.54% host
+functions, random writes and reads filled 99.98% dev to host and 98.85% host
 to dev (``top_efficiency_ats``, in the simulator named in ``tools/`` only). 32
 translation requests were outstanding from live DMA traffic (``top_ats_live_outstanding``). The dense
 unaligned mix at full rate filled 99.93% and 99.86% with no flit lost to a
