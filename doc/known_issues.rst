@@ -273,6 +273,15 @@ Translation
   the read table's entries, lookup ids and tags for the other functions, but
   they cannot keep the AR channel moving for a manager that offers reads of a
   function at its limit.
+* In ``top_ats_slow_vf`` the VF offers a request every 8 cycles, each on a page
+  that misses, while the 32 translation slots serve about one miss every 19
+  cycles against a host that answers in 300 to 400 cycles. Its reads therefore
+  reach their 48 entries, and its next AR then holds the channel. In the
+  8,000-cycle window with the VF, AR was held in about 5,000 cycles and a VF
+  read waited for room at the head of the queue in about 3,000 (counted by a
+  monitor that is not kept in the project, with the write side as it stood
+  before its redesign). No per-function limit short of the VF's whole
+  outstanding budget (256 requests) keeps AR moving in this test.
 * The DMA bridge keeps its 128 write entries, their translations and their
   order pointers in flops, about 24,000 bits, because every entry is checked
   in every cycle. Only the 512 parked lines are in a RAM. The bridge misses
