@@ -154,7 +154,7 @@ follow. A read of function 5 with ARID 4 is not held either.
 Lookups go out in their own pick. An entry that needs one takes a free id of
 the 32 on the cache's read port, and the id maps back to the entry when the
 result comes. An id is held from the lookup until its result, which is about
-six cycles for a hit and a translation round trip for a miss or for a lookup
+nine cycles for a hit and a translation round trip for a miss or for a lookup
 that joins a miss already outstanding.
 
 Every resource that a waiting read holds has a per-function limit, checked from
@@ -192,8 +192,8 @@ about 4,700 of 12,000 cycles, and with 128 entries in 76 (counted by a monitor
 that is not kept in the project). One function at its limit leaves the others
 80 entries.
 
-The others also keep 8 lookup ids. An id is held for about nine cycles a hit,
-so 8 ids carry close to a lookup a cycle, more than the read port gets from
+The others also keep 8 lookup ids, and at about nine cycles a hit, 8 ids carry
+close to a lookup a cycle, more than the read port gets from
 the cache while writes look up too. A lookup that joins an outstanding miss
 only ever holds an id of its own function's 24. The 256 tags left to the
 others cover a tag loop of about 530 cycles at the 0.48 completions of 256
@@ -246,16 +246,17 @@ epoch. The read's page, its first and last byte within 4 KB and its traffic
 class are in the request RAM (128 words), a copy of the page for the lookup
 pick in a RAM of its own, the translated page in the translation RAM (128
 words) and the tags with their generations in the chunk RAM (512 words of
-four). All four are ``fdl_ram_1r1w``. The splitter checks the
-limits from its head register and the counters, and the tracker offers its tag
-from a register, so a piece is cut every cycle. The lookup pick and the send
-pick are round robins over ready bits held in flops. The lookup page is read a
-cycle after its pick. A function's lookup count takes a pick a cycle after it,
-so a function stops one id short of its limit unless its last two picks come
-back to back. The send pick reads the entry's control bits a cycle after the
-pick, beside its RAM words. The sender reads a chunk word a cycle and, in the next stage, builds
-the request and decides from the function state whether the piece is sent or
-cancelled.
+four). All four are ``fdl_ram_1r1w``.
+
+The splitter checks the limits from its head register and the counters, and
+the tracker offers its tag from a register, so a piece is cut every cycle. The
+lookup pick and the send pick are round robins over ready bits held in flops.
+The lookup page is read a cycle after its pick. A function's lookup count takes
+a pick a cycle after it, so a function stops one id short of its limit unless
+its last two picks come back to back. The send pick reads the entry's control
+bits a cycle after the pick, beside its RAM words. The sender reads a chunk
+word a cycle and, in the next stage, builds the request and decides from the
+function state whether the piece is sent or cancelled.
 
 Translation epochs
 ~~~~~~~~~~~~~~~~~~
