@@ -193,9 +193,9 @@ that is not kept in the project). One function at its limit leaves the others
 80 entries.
 
 The others also keep 8 lookup ids, and at about nine cycles a hit, 8 ids carry
-close to a lookup a cycle, more than the read port gets from
-the cache while writes look up too. A lookup that joins an outstanding miss
-only ever holds an id of its own function's 24. The 256 tags left to the
+close to a lookup a cycle, more than the read port gets from the cache while
+writes look up too. A lookup that joins an outstanding miss only ever holds an
+id of its own function's 24. The 256 tags left to the
 others cover a tag loop of about 530 cycles at the 0.48 completions of 256
 bytes a cycle that the link carries. A function over one of its limits waits
 at the head of the queue, and ARREADY falls when the queue is full. Note that
