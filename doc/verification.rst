@@ -555,8 +555,9 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
        first, then the old answer: the write and read must send a second
        request and land on the new page
    * - ``top_ats_inv_burst``
-     - 32 invalidations while a stale read waits behind an earlier read of
-       its ARID whose answer is held, and the host posts 120 writes
+     - 32 invalidations while a stale write waits in the parking store
+       behind an earlier strict write of its function and VC whose answer is
+       held, and the host posts 120 writes
    * - ``top_ats_inv_walk``
      - Eight rounds of an invalidation of a cached page followed by eleven
        writes and a read on that page spread over the next 150 cycles
@@ -627,6 +628,11 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
      - A read of VF 2 waits behind function 1's held miss on ARID 5 when VF 2
        is reset (code 0). The reset must end within 1,536 cycles, and the
        read ends with SLVERR only after the earlier read
+   * - ``top_ats_read_timeout_from_send``
+     - A read of VF 2 (completion timeout code 0) whose translation is held
+       for 800 cycles and whose data the host holds for 600 more. Its timeout
+       runs from its request, so it must end with its data, more than 1,536
+       cycles after its lookup
    * - ``top_rx_cut_link_down``
      - Host writes of 512 bytes, each over three flits, cut by six link
        downs at spread points. A cut TLP must be logged as malformed, and
