@@ -325,9 +325,17 @@ module tb_fdl_tlp_unpacker;
 
   // With +retrain one flit near 30% of the first stream is overfull, and the
   // test drains, checks the credits and takes the link down once the
-  // unpacker asks for a retrain
+  // unpacker asks for a retrain. +forced_overfull=N makes N such flits, the
+  // next one 15% further on. With +retrain_cut=C the link goes down C cycles
+  // after the last of them is taken, or with +cut_from=first_out C cycles
+  // after the first of its own TLPs has left, which puts the flit in the
+  // window. Some of its TLPs must still be inside then. The next stream has
+  // no overfull flit, so any retrain request in that session is stale.
   bit retrain_mode;
-  bit force_overfull;
+  int forced_overfull;
+  int forced_made;
+  int retrain_cut;
+  string cut_from;
   bit overfull_flit[int];
 
   // TLPs by the flit their header starts in, for the credit ledger
@@ -364,10 +372,10 @@ module tb_fdl_tlp_unpacker;
     if (fill > 0 && starts == MaxStarts && extra_starts == 0 && $urandom_range(99) < overfull_pct) begin
       extra_starts = $urandom_range(1, 6);
     end
-    if (force_overfull && fill > 0 && starts == MaxStarts && extra_starts == 0 &&
-        all_tlps.size() >= num_tlps * 30 / 100) begin
+    if (forced_made < forced_overfull && fill > 0 && starts == MaxStarts && extra_starts == 0 &&
+        all_tlps.size() >= num_tlps * (30 + 15 * forced_made) / 100) begin
       extra_starts = $urandom_range(3, 6);
-      force_overfull = 0;
+      forced_made++;
     end
     if (fill > 0 && ((starts >= MaxStarts && extra_starts == 0) ||
                      (shape == "" && $urandom_range(99) < 3))) begin
@@ -724,6 +732,7 @@ module tb_fdl_tlp_unpacker;
   // this link session, and it holds until the link goes down
   bit overfull_taken, retrain_seen;
   int overfull_taken_cycle, retrain_latency;
+  int overfull_taken_count, last_overfull_index;
 
   task automatic monitor_cycle();
     begin
@@ -738,6 +747,10 @@ module tb_fdl_tlp_unpacker;
           end
         end
         flits_taken++;
+        if (overfull_flit.exists(flit_index)) begin
+          overfull_taken_count++;
+          last_overfull_index = flit_index;
+        end
         if (overfull_flit.exists(flit_index) && !overfull_taken) begin
           overfull_taken = 1;
           overfull_taken_cycle = cycles;
@@ -981,7 +994,13 @@ module tb_fdl_tlp_unpacker;
     bulk = $test$plusargs("bulk");
     if (!$value$plusargs("overfull=%d", overfull_pct)) overfull_pct = 0;
     retrain_mode = $test$plusargs("retrain");
-    force_overfull = retrain_mode;
+    if (!$value$plusargs("forced_overfull=%d", forced_overfull)) forced_overfull = 1;
+    if (!retrain_mode) forced_overfull = 0;
+    forced_made = 0;
+    if (!$value$plusargs("retrain_cut=%d", retrain_cut)) retrain_cut = 0;
+    if (!$value$plusargs("cut_from=%s", cut_from)) cut_from = "taken";
+    overfull_taken_count = 0;
+    last_overfull_index = -1;
     if (!$value$plusargs("cut_open=%d", cut_open)) cut_open = 0;
     if (!$value$plusargs("stall=%d", stall_cycles)) stall_cycles = 0;
     if (!$value$plusargs("stall_at=%s", stall_at)) stall_at = "header";
@@ -1031,7 +1050,37 @@ module tb_fdl_tlp_unpacker;
     taken_posted = '{0, 0};
 
     // Link down or reset partway through the first stream
-    if (retrain_mode) begin
+    if (retrain_mode && retrain_cut > 0) begin
+      int undone = 0;
+      while (overfull_taken_count < forced_overfull && cycles < max_cycles_first()) @(posedge clk);
+      if (overfull_taken_count < forced_overfull) fail("the forced overfull flits were not all taken");
+      if (cut_from == "first_out") begin
+        bit any_out = 0;
+        while (!any_out && cycles < max_cycles_first()) begin
+          @(posedge clk);
+          foreach (flit_starts[last_overfull_index][i]) begin
+            if (flit_starts[last_overfull_index][i].kind != KIND_LOST &&
+                flit_starts[last_overfull_index][i].done) begin
+              any_out = 1;
+            end
+          end
+        end
+        if (!any_out) fail("none of the overfull flit's own TLPs left");
+      end
+      repeat (retrain_cut) @(posedge clk);
+      foreach (flit_starts[last_overfull_index][i]) begin
+        tlp_item item = flit_starts[last_overfull_index][i];
+        if (item.kind != KIND_LOST && !item.done) undone++;
+      end
+      if (undone == 0) fail("the link down came after the overfull flit's own TLPs had left");
+      if (forced_overfull == 1 && retrain_req) fail("the retrain request rose before the link down");
+      $display("unpacker: link down %0d cycles after overfull flit %0d was %s, %0d of its TLPs inside",
+               retrain_cut, last_overfull_index, cut_from == "first_out" ? "first out" : "taken",
+               undone);
+      link_down <= 1'b1;
+      repeat (4) @(posedge clk);
+      link_down <= 1'b0;
+    end else if (retrain_mode) begin
       // Stop sending once the retrain is asked for, let the unpacker drain,
       // and check that only the lost TLPs and those still held owe credits
       while (!retrain_req && cycles < max_cycles_first()) @(posedge clk);
