@@ -488,24 +488,29 @@ link up only holds back the first flit of the next session, which waits in
 the hold buffer, so no TLP of the next session can meet a cut-off register
 that is still in use.
 
-The start finder marks a flit with a ninth start as overfull. Such a flit is
-counted as it enters the window and logged in a cycle with no other event.
-Its first eight TLPs end inside it, because its ninth start follows them. The
-window loads no flit behind it, and the unpacker takes none from the hold
-buffer, until the window is empty and the pair queue has handed its last beat
-to the receive buffer. The retrain request toward ``fdl_link_ctrl`` rises in
-the next cycle and holds until the link goes down. By then the flit's eight
-TLPs are in the receive buffer or with their owner, and the link-down rules
-for a write in the receive buffer deliver them. The wait is the time the
-window needs to plan the flit's starts, two a cycle, plus the time the
-receive buffer needs to take the pair queue. For the flit of eleven one-DW
-writes in ``top_rx_too_many_starts`` the request rises 23 cycles after the
-flit reaches the receiver's PHY input, and a receive buffer that holds a
-request lane back adds to that. Flits flow again once the request is up,
-because the link down may come late. The count of overfull flits still to log
-survives the link down, so the flit is logged even when the retrain is quick.
-The TLPs of the flits taken after it are delivered, or cut off by the link
-down, like any others.
+The start finder marks a flit with a ninth start as overfull and lists only
+its first eight starts, so the TLPs after the eighth are never planned, cut or
+logged. Such a flit is counted as it enters the window and logged in a cycle
+with no other event. Its first eight TLPs end inside it, because its ninth
+start follows them. The window loads no flit behind it, and the unpacker takes
+none from the hold buffer, until the window and the pair queue are empty. The
+retrain request toward ``fdl_link_ctrl`` rises in the next cycle and holds
+until the link goes down. By then the flit's eight TLPs are in the receive
+buffer or with their owner, and the link-down rules for a write in the
+receive buffer deliver them. Flits flow again once the request is up, because
+the link down may come late.
+
+A link down clears the wait and the request together, whether the window and
+the pair queue were emptied by the receive buffer or by the drain. A flit
+still waiting at that point therefore asks for no retrain, and a flit that
+enters the window during the drain sets no wait, so no request can reach the
+next session. For example, if the link drops four cycles after an overfull
+flit enters the window, the drain logs its unfinished TLPs as cut drops and
+the new session starts with the request low. The count of overfull flits still
+to log is kept across the link down, so the flit is logged even when the
+retrain is quick. Link control takes a retrain request only in Init and Up.
+The TLPs of the flits taken after an overfull flit are delivered, or cut off
+by the link down, like any others.
 
 ``fdl_rx_buffer`` holds 384 headers and 256 lines in queues per class and VC,
 decodes BARs and dispatches memory requests to ``fdl_axi_mgr``, configuration

@@ -408,3 +408,63 @@ already did the right thing, only the documents were corrected.
        architecture now says so.
      - ``cpl_tracker_bare`` and ``cpl_tracker_bare_late`` count the error
        codes of both ports together against the expected ones.
+
+Retrain and cut-off rules
+-------------------------
+
+These rows come from a reading of the retrain after an overfull flit and the
+logging of TLPs cut off at a link down, by a reviewer who saw only the
+requirements, the architecture and the interface description. The RTL already
+behaved as the fixed documents describe, so only the documents changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - T-1
+     - The flit of eleven one-DW writes is taken, its first eight writes
+       reach the receive buffer and the link drops. The cut-off definition
+       made writes 9 to 11 cut off (three logs, +3 on id 13), while the
+       overfull rule logs the flit once (+1 on id 12).
+     - medium
+     - Documents only. The start finder lists eight starts at most, so the
+       RTL never cuts or logs a TLP after the eighth. The cut-off definition
+       now leaves those TLPs out.
+     - ``unpacker_overfull_cut_decode``, ``unpacker_overfull_cut_wait``
+   * - T-2
+     - The link drops while an overfull flit waits for its own TLPs, or
+       while a second overfull flit waits after the first one's request. A
+       request raised after the drain would retrain the next session.
+       Read literally, the wait could also never end after a drain.
+     - medium
+     - Documents only. A link down already clears the wait and the request
+       while the count still to log survives, a flit that enters the window
+       during the drain sets no wait, and link control takes a request only
+       in Init and Up. The wait is now stated as the window and the pair
+       queue being empty.
+     - ``unpacker_overfull_cut_wait``, ``unpacker_overfull_twice_cut``
+       (both fail with the clear of the wait at link down removed)
+   * - T-3
+     - Eight 64-byte posted writes of an overfull flit are still in the
+       receive buffer at the link down. The overfull rule said credits
+       start from their initial values, which lets a testbench expect 48
+       headers and 24 lines instead of 40 and 16.
+     - low
+     - Documents only. The overfull rule now refers to "Credits", which
+       subtracts what the old session's TLPs still hold.
+     - ``unpacker_overfull_retrain`` (credit ledger before the link down)
+   * - T-4
+     - Software cannot tell an overfull flit from a cut TLP with a split
+       header in ``GLOBAL_ERR_STATUS``, and id 12 counts both overfull flits
+       and malformed TLPs.
+     - low
+     - None in the RTL. A status code of its own would change the error
+       unit, the register map and the header file for an event that only a
+       broken peer causes. The interface description states the limit and
+       the known issues list it.
+     - None.

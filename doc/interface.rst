@@ -510,7 +510,9 @@ flit that holds its first DW from the hold buffer and before the receiver has
 handed on its last beat (to the receive buffer or to the owner of a
 completion). This includes a TLP of which only the header has arrived. For
 example, a memory write whose four header DWs end the last flit taken is cut
-off, although none of its payload arrived. Every cut-off TLP is logged as
+off, although none of its payload arrived. A TLP that starts after the eighth
+start of its flit is never cut off, because it is dropped with its flit's
+overflow (see below). Every cut-off TLP is logged as
 ``MALFORMED`` on the function of its requester ID, with its header, and is
 counted as a TLP dropped by link down (id 13), not as a malformed TLP (id 12).
 No byte of it reaches ``m_axi`` or any other port. A link down can cut off
@@ -521,9 +523,22 @@ A cut TLP whose header is split between the last flit taken and a flit that
 was never taken is logged without a function and with a zero header, because
 its requester ID may not have arrived. A TLP that was to be dropped as
 malformed and is still in the receiver when the link goes down counts as cut
-off (id 13), not as malformed. After a flit with more than eight starts, the
-retrain request rises only once the flit's first eight TLPs have been handed
-on.
+off (id 13), not as malformed.
+
+A cut TLP whose first beat had already left the unpacker is also counted as
+received (id 11), because that count is taken as a first beat leaves. A
+cut-off TLP is logged on the function that the low six bits of its requester
+ID name, whatever the state of that function of ours, and like any malformed
+TLP it contains that function when the function's containment mask bit is
+set. For an inbound host request this is the host's requester function
+number, not the function that the request targets.
+
+The ports do not show when a flit leaves the hold buffer, so at a link down a
+TLP of the last flits delivered can be cut off (logged, id 13) or lost with
+its flit (nothing logged). The count is exact when no flit arrived in the 200
+cycles before the link down and the receive buffer took every beat offered.
+Then every flit delivered was taken, and the TLPs cut off are exactly those
+that started in a delivered flit and ended in a lost one.
 
 Credits of a TLP are taken whole (one header and every line its length
 covers) when its first beat enters the receive buffer, from the dedicated or
@@ -541,15 +556,45 @@ there, and the link down initializes the counters again.
 
 A flit in which more than eight TLPs start is malformed. Our packer never
 builds one, so a flit like that passing its CRC means that the peer is broken,
-and the receiver treats it as a fatal link error. The flit is not replayed. Its
-first eight TLPs are received as usual, and no TLP that starts after the
-eighth is delivered. The receiver logs the flit once as ``MALFORMED`` without
-a function (in ``GLOBAL_ERR_STATUS``), with a zero header, counts it once as a
-malformed TLP and requests a retrain. The link goes down and up again, so the
-credits of both sides start again from their initial values, and the rules
-under "Link down" apply to every request in flight. For example, a flit with
-eleven one-DW memory writes delivers the first eight to ``m_axi``, drops the
-other three, and raises ``phy_retrain_o``.
+and the receiver treats it as a fatal link error. The flit is not replayed.
+The first eight TLPs that start in it are received as usual, and so is a TLP
+that began in the flit before, which is not among the eight. No TLP that
+starts after the eighth is delivered. Those TLPs are not logged one by one,
+return no credits, are counted neither as received nor as cut off, and do not
+count as posted TLPs that a later completion must wait for. The receiver logs
+the flit once as ``MALFORMED`` without a function (in ``GLOBAL_ERR_STATUS``),
+with a zero header, and counts it once as a malformed TLP (id 12).
+
+The receiver takes no flit behind the overfull one until the flit's first
+eight TLPs have all been handed on (to the receive buffer or to the owner of
+a completion). Then ``phy_retrain_o`` rises within three cycles and stays high
+until ``phy_link_up_i`` falls, and flits are taken again. The wait is the time
+the receiver needs to plan the flit's starts, two a cycle, plus the time the
+receive buffer needs to take them, so it has no fixed bound. For example, a
+flit of eleven one-DW memory writes delivers the first eight to ``m_axi``,
+drops the other three, and raises ``phy_retrain_o`` 23 cycles after it
+reaches the PHY input when the receive buffer takes every beat offered. The
+PHY may drop the link at any time after ``phy_retrain_o`` rises, because the
+flit's TLPs have already left the unpacker. From then on the rules under
+"Link down" apply to them as to every request in flight. Writes among them
+are delivered, and a non-posted request is answered or dropped depending on
+how far it got before the link went down (a CfgWr that is already offered to
+the function manager is carried out), so that outcome is left to the PHY's
+timing. Credits start again as described under "Credits".
+
+A link down that comes before the retrain request rises cancels it. A flit
+that is still waiting for its TLPs at the link down asks for no retrain, and
+nothing of it reaches the next session. The flit is still logged and counted
+once. An overfull flit in the hold buffer at the link down is lost with the
+hold buffer and is neither logged nor counted. Once taken from the hold
+buffer it is logged and counted, and its first eight TLPs that had not been
+handed on are cut off.
+
+Software cannot tell an overfull flit from other events in the log. A
+``MALFORMED`` entry in ``GLOBAL_ERR_STATUS`` is also made by a cut-off TLP
+whose header was split, and by a malformed TLP whose header ends in a flit
+that is not yet there when the TLP must be dropped. Id 12 counts overfull
+flits together with malformed TLPs.
 
 Credits
 -------
@@ -637,15 +682,23 @@ Link states
      - reset, ``phy_link_up_i`` low, or the software link-down bit
      - Nothing is sent. Every unit flushes (see "Link down")
    * - Init
-     - ``phy_link_up_i`` rises while the software bit is clear
+     - ``phy_link_up_i`` is high and the software bit is clear, so a clear of
+       the software bit while the PHY stays up starts Init in the next cycle
      - NOP flits carry credit updates. No TLP is sent
    * - Up
      - every peer credit limit has been received in Init
      - Normal operation
    * - Retrain
      - four replay timer expiries without ack progress, a received flit with
-       more than eight TLP starts, or the software retrain bit
-     - ``phy_retrain_o`` is high until ``phy_link_up_i`` falls
+       more than eight TLP starts, or the software retrain bit, each taken
+       only in Init or Up
+     - ``phy_retrain_o`` is high until ``phy_link_up_i`` falls. NOP flits are
+       sent and no TLP is sent or replayed. Received flits and their TLPs are
+       taken as in Up, but the credits of a malformed TLP are not returned,
+       because the link down that follows initializes them. The link is not
+       up for new DMA requests. There is no time-out, and a PHY that keeps
+       ``phy_link_up_i`` high holds the link here until software sets and
+       clears the link-down bit
 
 Transaction rules
 -----------------

@@ -265,9 +265,17 @@ Receive path
   AW was not yet presented is reached only a few times.
 * Credits are taken as a TLP enters the receive buffer, and that take now
   reaches the credit manager in the cycle the unpacker hands the TLP over.
-* A flit with more than eight TLP starts asks for a retrain. That rule has had
-  no independent review of the architecture. The unpacker's unit test
-  (``unpacker_overfull_retrain``) and ``top_rx_too_many_starts`` check it.
+* An overfull flit is logged as ``MALFORMED`` without a function, like a cut
+  TLP with a split header, and id 12 counts it together with malformed TLPs,
+  so software cannot tell it apart. A status code of its own was left out,
+  because only a broken peer sends such a flit.
+* A cut-off TLP is logged on the function that its requester ID names. With
+  that function's containment mask bit set, a link down that cuts an inbound
+  host request contains a function of ours that did nothing wrong.
+* The credits of a malformed TLP are returned only while the link is Up. A
+  peer that reaches Up first can send TLPs that arrive in our Init, and the
+  credits of a malformed one among them stay lost until the next link down.
+  This was found by reading the RTL, and no test sends such a TLP.
 
 Translation
 
