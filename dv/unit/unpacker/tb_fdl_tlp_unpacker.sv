@@ -1051,11 +1051,11 @@ module tb_fdl_tlp_unpacker;
 
     // Link down or reset partway through the first stream
     if (retrain_mode && retrain_cut > 0) begin
-      int undone = 0;
+      automatic int undone = 0;
       while (overfull_taken_count < forced_overfull && cycles < max_cycles_first()) @(posedge clk);
       if (overfull_taken_count < forced_overfull) fail("the forced overfull flits were not all taken");
       if (cut_from == "first_out") begin
-        bit any_out = 0;
+        automatic bit any_out = 0;
         while (!any_out && cycles < max_cycles_first()) begin
           @(posedge clk);
           foreach (flit_starts[last_overfull_index][i]) begin
@@ -1069,7 +1069,7 @@ module tb_fdl_tlp_unpacker;
       end
       repeat (retrain_cut) @(posedge clk);
       foreach (flit_starts[last_overfull_index][i]) begin
-        tlp_item item = flit_starts[last_overfull_index][i];
+        automatic tlp_item item = flit_starts[last_overfull_index][i];
         if (item.kind != KIND_LOST && !item.done) undone++;
       end
       if (undone == 0) fail("the link down came after the overfull flit's own TLPs had left");
