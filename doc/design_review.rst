@@ -457,7 +457,9 @@ behaved as the fixed documents describe, so only the documents changed.
      - low
      - Documents only. The overfull rule now refers to "Credits", which
        subtracts what the old session's TLPs still hold.
-     - ``unpacker_overfull_retrain`` (credit ledger before the link down)
+     - None holds writes in the receive buffer across the retrain.
+       ``top_rx_too_many_starts`` checks the whole partitions after a
+       retrain that found the receive buffer empty.
    * - T-4
      - Software cannot tell an overfull flit from a cut TLP with a split
        header in ``GLOBAL_ERR_STATUS``, and id 12 counts both overfull flits
