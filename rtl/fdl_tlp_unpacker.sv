@@ -299,10 +299,10 @@ module fdl_tlp_unpacker
 
   // Retrain request
   // An overfull flit holds the window shut behind it and stops the input, and
-  // the retrain goes out once the window is empty and the pair queue has
-  // handed on its last beat. The flit's own eight TLPs end inside it, so by
-  // then each has reached its port. Flits flow again after that, because the
-  // link down may be late or never come.
+  // the retrain goes out once the window and the pair queue are empty. Its
+  // own eight TLPs end inside it, so by then each has reached its port. A
+  // link down clears the wait and the request, so none reaches the next
+  // session. Flits flow again after the request, as the link down may be late.
   logic retrain_q, overfull_passed;
 
   assign overfull_passed = overfull_wait_q && plan_idle && (pair_count == '0);
