@@ -530,7 +530,7 @@ received (id 11), because that count is taken as a first beat leaves. A
 cut-off TLP is logged on the function that the low six bits of its requester
 ID name, whatever the state of that function of ours, and like any malformed
 TLP it contains that function when the function's containment mask bit is
-set. For an inbound host request this is the host's requester function
+set and the function is not in reset. For an inbound host request this is the host's requester function
 number, not the function that the request targets.
 
 The ports do not show when a flit leaves the hold buffer, so at a link down a
