@@ -375,15 +375,19 @@ The tracker's parts are the completion intake of both ports
 sweep (``fdl_cpl_sweep``). ``fdl_cpl_tracker`` keeps the allocation and the
 per-tag state.
 
-The completion buffer holds two lines a tag in four one-port banks, chosen by
-the tag's lowest bit and the line's slot. The R reader must read one line every
-cycle, so a read always wins its bank. A completion write that loses waits in a
-two-entry held queue and is written as soon as its bank is free, oldest first,
-so two writes of one line never swap. When both entries are full the oldest is
-written even if that costs a read, so the next completion line always has room.
-A read of a line that is still held waits for its write. This cannot happen in
-normal operation, because a tag is released no earlier than the cycle of its
-last write and read at least three cycles later.
+The completion buffer holds two lines a tag in four one-port banks. Line
+``slot`` of tag ``t`` sits in bank ``(t + slot) mod 4``, at word
+``{t / 4, slot}``, so a run of one-line chunks with consecutive tags walks
+through all four banks and the two lines of a tag are never in the same bank.
+The R reader must read one line every cycle, so a read always wins its bank.
+A completion write that loses waits in a held queue of four entries. Every bank
+takes the oldest held write that the read does not block, so held writes to
+different banks leave in the same cycle and two writes of one line never swap.
+Only when all four entries are full is the oldest written over the read, which
+keeps room for the next completion line. A tag can be picked two cycles after
+its last completion line arrived, while that line still waits for a busy bank.
+Such a read takes the line from the held entry and leaves the bank to the
+writes.
 
 A picked tag's successor normally becomes its list head a cycle later and is
 picked a cycle after that, so one ARID of one-beat chunks would get half a beat

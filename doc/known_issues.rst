@@ -64,14 +64,6 @@ Failing tests
   carries 223 NOP flits in 4,167 slots. The next limit is on the host side,
   between the arrival of a read request and its completion on the link, and it
   has not been traced further.
-* ``cpl_tracker_rate_mixed`` measures R against one beat a cycle whenever the
-  oldest chunk of any ARID has had its data for 8 cycles, with chunks of one or
-  two beats on four ARIDs. R missed 263 of 19,004 such cycles (266 of 19,047
-  in Verilator, and 1,592 of 20,000 before the buffer and pick changes). ``cpl_tracker_rate``, with two-beat
-  chunks only, missed none. The remaining misses have not been traced. Likely
-  causes are a held write forced over a read when both held entries are full,
-  and the rule that a chained pick gives the next cycle back to the round
-  robin when another head is waiting.
 * ``unpacker_rate_headers``: eight bare headers a flit now start two TLPs in
   every cycle (1,500 cycles with two starts for 3,000 TLPs), but the test
   measures from the first flit taken to the last beat out against 1,500
@@ -240,6 +232,12 @@ Receive path
   and the late completion, released at cycle 81,268 with the read's own
   generation, was dropped without a log entry. That case is no longer reached
   by a test.
+* The completion tracker's R reader still loses a cycle when all four held
+  completion writes wait and the oldest is in the bank of the next read. No
+  test has lost a beat that way. In six runs of the mixed rate test on other
+  seeds (about 135,000 cycles, counted with a monitor that is not kept in the
+  project) the held queue was full in two cycles, and in neither did the read
+  want that bank.
 * The completion tracker answers the outstanding reads of a reset function
   through its sweep, one tag a cycle, within 515 cycles rather than at once. At
   link down it answers every read at once.

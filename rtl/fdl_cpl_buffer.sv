@@ -1,4 +1,4 @@
-// Completion buffer: two lines a tag in four one-port banks by line index
+// Completion buffer: two lines a tag in four one-port banks
 
 `include "fdl_assert.svh"
 
@@ -29,12 +29,27 @@ module fdl_cpl_buffer #(
   localparam int unsigned BankDepth = NUM_TAGS / 2;
   localparam int unsigned BankAddrW = $clog2(BankDepth);
 
-  localparam int unsigned NumHeld = 2;
+  localparam int unsigned NumHeld = 4;
 
   typedef struct packed {
     logic [TagIdxW-1:0] tag;
     logic               slot;
   } line_t;
+
+  if (NUM_TAGS < 2 * NumBanks) begin : gen_tags_check
+    $error("fdl_cpl_buffer: at least eight tags are needed");
+  end
+
+  // Line (tag, slot) sits in bank tag[1:0] + slot, at word {tag >> 2, slot}. A run of
+  // one-line reads with consecutive tags then walks through all four banks, and the two
+  // lines of a tag are never in one bank.
+  function automatic logic [1:0] bank_of(logic [1:0] tag_low, logic slot);
+    return tag_low + 2'(slot);
+  endfunction
+
+  function automatic logic [BankAddrW-1:0] word_of(logic [TagIdxW-3:0] tag_high, logic slot);
+    return {tag_high, slot};
+  endfunction
 
   logic [1:0] wr_bank, rd_bank;
   logic [1:0] held_bank[NumHeld];
@@ -43,51 +58,78 @@ module fdl_cpl_buffer #(
   logic read_go;
   logic force_oldest;
   logic line_pending;
+  logic [LINE_W-1:0] held_rdata;
+  logic rd_held_q;
+  logic [LINE_W-1:0] rd_held_data_q;
   logic [NumHeld-1:0] held_write;
+  logic [NumHeld-1:0] held_behind;
+  logic new_behind;
   logic new_write;
 
   logic [NumHeld-1:0] held_valid_q, held_valid_d;
   line_t held_line_q[NumHeld], held_line_d[NumHeld];
   logic [LINE_W-1:0] held_data_q[NumHeld], held_data_d[NumHeld];
 
-  // Line index {tag, slot}, so the bank is {tag[0], slot}
-  assign wr_bank = {wr_tag_i[0], wr_slot_i};
-  assign rd_bank = {rd_tag_i[0], rd_slot_i};
+  assign wr_bank = bank_of(wr_tag_i[1:0], wr_slot_i);
+  assign rd_bank = bank_of(rd_tag_i[1:0], rd_slot_i);
 
   for (genvar entry = 0; entry < NumHeld; entry++) begin : gen_held_bank
-    assign held_bank[entry] = {held_line_q[entry].tag[0], held_line_q[entry].slot};
+    assign held_bank[entry] = bank_of(held_line_q[entry].tag[1:0], held_line_q[entry].slot);
   end
 
   // Bank arbitration
   //
-  // A read wins over writes to its bank, and a completion write that loses
-  // waits in a two-entry held queue, oldest first. Writes to one bank leave in
-  // arrival order, so two writes of one line never swap. When both entries are
-  // full the oldest is written whatever the read wants, so there is always room
-  // for the next completion line. A read of a line still held waits for its
-  // write. A tag is released no earlier than its last write and read at least
-  // three cycles later, so that wait is only a guard.
+  // A read wins its bank, and a completion write that loses waits in the held
+  // queue. Every bank takes the oldest held write that is not blocked by the
+  // read, so writes of one line never swap and held writes to different banks
+  // leave in the same cycle. Only when all four entries are full is the oldest
+  // written over the read, to keep room for the next completion line.
+  //
+  // A tag can be picked two cycles after its last completion line, while that
+  // line still waits for a busy bank. Such a read takes the line from the held
+  // entry instead of waiting, and leaves its bank to the writes.
   assign force_oldest = &held_valid_q;
 
   always_comb begin
     line_pending = 1'b0;
+    held_rdata   = held_data_q[0];
     for (int entry = 0; entry < NumHeld; entry++) begin
       if (held_valid_q[entry] && held_line_q[entry].tag == rd_tag_i &&
           held_line_q[entry].slot == rd_slot_i) begin
         line_pending = 1'b1;
+        held_rdata   = held_data_q[entry];
       end
     end
   end
 
-  assign rd_ready_o = !line_pending && !(force_oldest && held_bank[0] == rd_bank);
-  assign read_go = rd_valid_i && rd_ready_o;
+  assign rd_ready_o = line_pending || !(force_oldest && held_bank[0] == rd_bank);
+  assign read_go = rd_valid_i && rd_ready_o && !line_pending;
 
-  assign held_write[0] = held_valid_q[0] &&
-      (force_oldest || !(read_go && held_bank[0] == rd_bank));
-  assign held_write[1] = held_valid_q[1] && !(held_valid_q[0] && held_bank[0] == held_bank[1]) &&
-      !(read_go && held_bank[1] == rd_bank);
-  assign new_write = wr_valid_i && !(read_go && wr_bank == rd_bank) &&
-      !(held_valid_q[0] && held_bank[0] == wr_bank) && !(held_valid_q[1] && held_bank[1] == wr_bank);
+  // An entry is behind when an older valid entry waits for the same bank
+  always_comb begin
+    held_behind = '0;
+    new_behind  = 1'b0;
+    for (int entry = 0; entry < NumHeld; entry++) begin
+      for (int older = 0; older < entry; older++) begin
+        if (held_valid_q[older] && held_bank[older] == held_bank[entry]) begin
+          held_behind[entry] = 1'b1;
+        end
+      end
+      if (held_valid_q[entry] && held_bank[entry] == wr_bank) begin
+        new_behind = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    held_write[0] = held_valid_q[0] && (force_oldest || !(read_go && held_bank[0] == rd_bank));
+    for (int entry = 1; entry < NumHeld; entry++) begin
+      held_write[entry] = held_valid_q[entry] && !held_behind[entry] &&
+          !(read_go && held_bank[entry] == rd_bank);
+    end
+  end
+
+  assign new_write = wr_valid_i && !new_behind && !(read_go && wr_bank == rd_bank);
 
   // Held queue, compacted in arrival order
   always_comb begin
@@ -140,19 +182,18 @@ module fdl_cpl_buffer #(
     assign bank_write = |bank_held || bank_new;
     assign bank_read  = read_go && rd_bank == 2'(bank);
 
+    // At most one source is active, so the select is a plain priority
     always_comb begin
-      if (bank_held[0]) begin
-        bank_addr  = BankAddrW'(held_line_q[0].tag >> 1);
-        bank_wdata = held_data_q[0];
-      end else if (bank_held[1]) begin
-        bank_addr  = BankAddrW'(held_line_q[1].tag >> 1);
-        bank_wdata = held_data_q[1];
-      end else if (bank_new) begin
-        bank_addr  = BankAddrW'(wr_tag_i >> 1);
-        bank_wdata = wr_data_i;
-      end else begin
-        bank_addr  = BankAddrW'(rd_tag_i >> 1);
-        bank_wdata = wr_data_i;
+      bank_addr  = word_of(rd_tag_i[TagIdxW-1:2], rd_slot_i);
+      bank_wdata = wr_data_i;
+      if (bank_new) begin
+        bank_addr = word_of(wr_tag_i[TagIdxW-1:2], wr_slot_i);
+      end
+      for (int entry = NumHeld - 1; entry >= 0; entry--) begin
+        if (bank_held[entry]) begin
+          bank_addr  = word_of(held_line_q[entry].tag[TagIdxW-1:2], held_line_q[entry].slot);
+          bank_wdata = held_data_q[entry];
+        end
       end
     end
 
@@ -174,17 +215,25 @@ module fdl_cpl_buffer #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_bank_q <= '0;
-    end else if (read_go) begin
+      rd_held_q <= 1'b0;
+    end else if (rd_valid_i && rd_ready_o) begin
       rd_bank_q <= rd_bank;
+      rd_held_q <= line_pending;
     end
   end
 
-  assign rd_data_o = bank_rdata[rd_bank_q];
+  always_ff @(posedge clk_i) begin
+    if (rd_valid_i && line_pending) begin
+      rd_held_data_q <= held_rdata;
+    end
+  end
+
+  assign rd_data_o = rd_held_q ? rd_held_data_q : bank_rdata[rd_bank_q];
 
   `FDL_ASSERT(NoHeldLost, !(wr_valid_i && !new_write && (held_valid_q & ~held_write) == '1))
-  `FDL_ASSERT(NoStaleRead, read_go |-> !line_pending)
   `FDL_COVER(WriteHeld, wr_valid_i && !new_write)
-  `FDL_COVER(BothHeld, force_oldest)
+  `FDL_COVER(HeldFull, force_oldest)
   `FDL_COVER(ReadStalled, rd_valid_i && !rd_ready_o)
+  `FDL_COVER(ReadFromHeld, rd_valid_i && line_pending)
 
 endmodule
