@@ -375,6 +375,11 @@ The tracker's parts are the completion intake of both ports
 sweep (``fdl_cpl_sweep``). ``fdl_cpl_tracker`` keeps the allocation and the
 per-tag state.
 
+The sweep answers a reset function's reads one tag a cycle, so a completion
+can arrive before its read has been answered. The intake therefore looks up
+whether the completion's function is in reset, and if so it ends the read with
+SLVERR, writes no data and logs nothing.
+
 The completion buffer holds two lines a tag in four one-port banks. Line
 ``slot`` of tag ``t`` sits in bank ``(t + slot) mod 4``, at word
 ``{t / 4, slot}``, so a run of one-line chunks with consecutive tags walks
@@ -400,7 +405,24 @@ comparing the list tails after the route RAM, which kept the pick within the
 clock.
 
 The free-tag search uses the same two priority trees as the pick, one over the
-free tags above the last candidate and one over all of them.
+free tags above the last candidate and one over all of them. The mask above the
+last candidate is decoded a cycle late, so the search runs as two interleaved
+walks over the free tags, each moving one free tag every other cycle. A tag
+that stays free is therefore offered within 1,024 cycles, not 512.
+
+A read that times out reserves its generation. The intake keeps a bit for
+every generation of every tag (8,192 flops), sets it when the sweep times a
+read out and clears it when a completion with that tag and generation comes
+in, since that completion is dropped as unexpected. When a tag is given out,
+the intake looks up whether its next generation is reserved and, if so, keeps
+the tag from the free-tag search. The sweep visits every tag once in 512
+cycles, and when it finds such a tag free it moves the tag's generation on by
+one without giving it out. A reserved generation is thus never the one in the
+header of a new read, however often the four-bit generation wraps. For
+example, tag 9 times out at generation 5, its completion does not come, and
+the tag is given out 15 more times with generations 6 to 15 and 0 to 4. Before
+the next use the sweep moves it from 4 to 5, and the tag goes out with 6, so
+the late completion with generation 5 still finds no match.
 
 The R rate tests (``cpl_tracker_rate`` and ``cpl_tracker_rate_mixed``) count a
 cycle as waiting when the oldest chunk of any ARID got the last beat of its

@@ -477,6 +477,42 @@ A tag's generation changes every time the tag is reused. A completion whose
 tag is not outstanding, or whose generation, requester or function does not
 match the outstanding request, is dropped and logged as unexpected.
 
+A DMA read takes its tag when the AXI subordinate splits it, and its
+completion timeout runs from that cycle. The timeout is ``T = 2^(10+code)``
+cycles, with the timeout code that the function has in that cycle (DEVCTL).
+A later change of the code or a reset of the function does not change it.
+The timeout is detected no earlier than ``T`` and no later than
+``T + 1,025`` cycles after the read took its tag. When the check of the tag falls in a
+cycle in which a completion error is logged, the timeout waits for the next
+check, 512 cycles later. A read whose timeout is detected before it was
+answered ends with SLVERR and is logged as a completion timeout.
+
+A read keeps its tag until its completion has arrived or its timeout has been
+detected, and until its last R beat has been taken, whichever comes last. So
+the tag of a read that timed out is never given to another read within ``T``
+cycles of being taken. The tracker offers every free tag at least once in
+every 1,024 cycles, and a read that takes a tag takes the one on offer, so
+while reads take a tag in every cycle a free tag is taken again within 1,024
+cycles. For example, a read of a function at code 0 that took tag 17 at cycle
+1,000 and got no completion is answered with SLVERR between cycles 2,024 and
+3,049, and if its R beats are taken at once, tag 17 is offered again by cycle
+4,100 at the latest.
+
+The generation of a read that timed out stays reserved for that tag until a
+completion with the tag and that generation arrives. The generation of a tag
+advances by one each time the tag is given out, and a tag whose next
+generation is reserved is not offered until the tracker has moved its
+generation on by one, which skips the reserved generation. That takes up to
+512 cycles for each reserved generation in a row. Therefore a completion to a read that timed out, carrying that read's
+generation or the generation of an earlier read of the tag that also timed
+out, is dropped and logged as unexpected whenever it arrives, whether or not
+the tag has been given to a new read since. A generation whose completion
+never arrives stays reserved until the block is reset, and a tag with all 16
+generations reserved is not given out again. The peer sends at most one
+completion for a request, so a second completion for a read that was
+answered is not covered by this rule. It is dropped only if its generation
+differs from that of the read then outstanding on the tag.
+
 Malformed TLPs
 ~~~~~~~~~~~~~~
 

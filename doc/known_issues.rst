@@ -221,17 +221,20 @@ Receive path
   eight (``doc/interface.rst``, "Malformed TLPs").
 * When several TLPs are open at a link down, only the first is logged as
   malformed, because the unpacker raises one error event per link down.
-* A read tag whose request timed out is not given to a new read until about
-  65,536 cycles later, the timeout of the reset value (code 6), although the
-  read itself ends with SLVERR at its own timeout. In ``top_late_cpl_timeout``
-  (VF 2 at code 0, 1,024 cycles) the held read's tag is first used again
-  about 68,000 cycles after the read went out. A completion that arrives
-  2,000 cycles after the timeout is dropped and logged as unexpected
-  (``top_late_cpl_early``). With the traffic that the testbench drew before
-  its process-order fixes, the tag was not used again within 80,000 cycles
-  and the late completion, released at cycle 81,268 with the read's own
-  generation, was dropped without a log entry. That case is no longer reached
-  by a test.
+* A generation that a read reserved by timing out is released only by its
+  completion. When that completion never comes, the generation stays reserved
+  until the block is reset, and a tag that loses 16 completions this way is
+  not given out again. A read whose request is purged from the transmit
+  queues after its timeout reserves its generation in the same way, although
+  it never left.
+* With the traffic that the top-level testbench drew before its process-order
+  fixes, the late completion of ``top_late_cpl_timeout``, released at cycle
+  81,268 with the read's own generation to a tag not yet used again, was
+  dropped without a log entry. That case is no longer reached by a top-level
+  test and its cause was not found. The unit tests ``cpl_tracker_late`` and
+  ``cpl_tracker_small_late`` send such completions, also after the tag's
+  generation has wrapped, and check that the tracker logs as many unexpected
+  completions as the model expects.
 * The completion tracker's R reader still loses a cycle when all four held
   completion writes wait and the oldest is in the bank of the next read. No
   test has lost a beat that way. In six runs of the mixed rate test on other
@@ -240,7 +243,9 @@ Receive path
   want that bank.
 * The completion tracker answers the outstanding reads of a reset function
   through its sweep, one tag a cycle, within 515 cycles rather than at once. At
-  link down it answers every read at once.
+  link down it answers every read at once. A completion that arrives for such
+  a read before the sweep has answered it ends the read with SLVERR and is not
+  logged.
 * A reset function's TLPs that were queued before its reset are dropped or
   answered UR when they reach the head of their queue, also after the reset
   has ended, and are not logged then. No test holds a write or read at the AXI

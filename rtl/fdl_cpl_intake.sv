@@ -4,6 +4,8 @@
 // against the request for function, length and status. The last beat of a
 // match ends the read, good or bad, and a good one is released or queued
 // behind its posted ticket. A second port takes completions without data.
+// The generation of a read that timed out stays reserved until its late
+// completion has come, so no later read of the tag can take it.
 
 `include "fdl_assert.svh"
 
@@ -34,6 +36,7 @@ module fdl_cpl_intake #(
     input logic                                                                cpl_bare_valid_i,
     input fdl_pkg::tlp_hdr_t                                                   cpl_bare_i,
     input logic                  [fdl_pkg::NUM_VCS-1:0][fdl_pkg::TICKET_W-1:0] p_retired_i,
+    input fdl_pkg::func_vec_t                                                  func_in_reset_i,
 
     // Ends of the first port: every match, the good ones, and their tickets
     output logic                         cpl_end_o,
@@ -59,7 +62,16 @@ module fdl_cpl_intake #(
 
     // Errors: the first port's in this cycle, the second port's registered
     output fdl_pkg::err_event_t cpl_err_o,
-    output fdl_pkg::err_event_t err_bare_o
+    output fdl_pkg::err_event_t err_bare_o,
+
+    // Reserved generations: timeouts and sweep visits in, tags kept from
+    // allocation and generation skips out
+    input  logic                timeout_i,
+    input  logic [ TagIdxW-1:0] timeout_tag_i,
+    input  logic [ TagIdxW-1:0] visit_tag_i,
+    output logic [NUM_TAGS-1:0] gen_blocked_o,
+    output logic                gen_skip_o,
+    output logic [ TagIdxW-1:0] gen_skip_tag_o
 );
 
   import fdl_pkg::*;
@@ -117,6 +129,7 @@ module fdl_cpl_intake #(
   logic cpl1_in_range_q;
   logic cpl1_live_q;
   logic cpl1_gen_ok_q;
+  logic cpl1_in_reset_q;
   logic [TagIdxW-1:0] cpl1_tag_q;
   logic cpl1_slot_q;
 
@@ -153,6 +166,7 @@ module fdl_cpl_intake #(
   logic bare1_in_range_q;
   logic bare1_live_q;
   logic bare1_gen_ok_q;
+  logic bare1_in_reset_q;
   logic [TagIdxW-1:0] bare1_tag_q;
   logic [FUNC_W-1:0] bare1_func;
   logic bare1_claimed;
@@ -173,6 +187,7 @@ module fdl_cpl_intake #(
       cpl1_in_range_q <= 1'b0;
       cpl1_live_q     <= 1'b0;
       cpl1_gen_ok_q   <= 1'b0;
+      cpl1_in_reset_q <= 1'b0;
       cpl1_tag_q      <= '0;
       cpl1_slot_q     <= 1'b0;
       p_retired_q     <= '0;
@@ -188,6 +203,7 @@ module fdl_cpl_intake #(
         cpl1_live_q     <= held_q[cpl0_tag] && outstanding_q[cpl0_tag] &&
             !(cpl1_end && cpl1_tag == cpl0_tag) && !(bare1_end && bare1_tag_q == cpl0_tag);
         cpl1_gen_ok_q <= gen_q[cpl0_tag] == cpl0_q.beat.hdr.gen;
+        cpl1_in_reset_q <= func_in_reset_i[req_function(cpl0_q.beat.hdr.req_id)];
         cpl1_tag_q <= cpl0_tag;
         cpl1_slot_q <= cpl0_q.beat.sop ? 1'b0 : !cpl1_slot_q;
       end
@@ -208,7 +224,9 @@ module fdl_cpl_intake #(
   assign cpl1_shape_ok = cpl1_bad_status ||
       (cpl1_hdr.tlp_type == TLP_CPLD && cpl1_hdr.len_dw == LEN_W'(cpl_info.len_dw));
   assign cpl1_accept = cpl1_match && cpl1_shape_ok;
-  assign cpl1_good = cpl1_accept && !cpl1_bad_status && !cpl1_poisoned;
+  // The sweep may not have answered a reset function's read yet, so its
+  // completion ends the read with SLVERR here and is dropped without a log
+  assign cpl1_good = cpl1_accept && !cpl1_bad_status && !cpl1_poisoned && !cpl1_in_reset_q;
 
   // Only the first beat carries the header and ticket
   assign cpl1_tag = cpl1_sop ? cpl1_tag_q : cur_tag_q;
@@ -226,6 +244,8 @@ module fdl_cpl_intake #(
       if (!cpl1_match || !cpl1_shape_ok) begin
         cpl1_err_valid = 1'b1;
         cpl1_err_code  = ERR_UNEXPECTED_CPL;
+      end else if (cpl1_in_reset_q) begin
+        cpl1_err_valid = 1'b0;
       end else if (cpl1_bad_status) begin
         cpl1_err_valid = 1'b1;
         cpl1_err_code  = ERR_CPL_STATUS;
@@ -271,7 +291,8 @@ module fdl_cpl_intake #(
   // Such a completion always ends its read with SLVERR when it matches, so it
   // needs only the function of its tag and writes no data. When both ports
   // carry the same tag, the first port's completion is the earlier one on the
-  // link, so a match there, or an open completion of that tag, claims it.
+  // link, so a match there, or an open completion of that tag, claims it. A
+  // match of a function in reset is not logged, as on the first port.
 
   assign bare0_tag = TagIdxW'(bare0_q.tag);
 
@@ -297,6 +318,7 @@ module fdl_cpl_intake #(
       bare1_in_range_q <= 1'b0;
       bare1_live_q     <= 1'b0;
       bare1_gen_ok_q   <= 1'b0;
+      bare1_in_reset_q <= 1'b0;
       bare1_tag_q      <= '0;
     end else begin
       bare0_valid_q <= cpl_bare_valid_i;
@@ -310,6 +332,7 @@ module fdl_cpl_intake #(
         bare1_live_q     <= held_q[bare0_tag] && outstanding_q[bare0_tag] &&
             !(cpl1_end && cpl1_tag == bare0_tag) && !(bare1_end && bare1_tag_q == bare0_tag);
         bare1_gen_ok_q <= gen_q[bare0_tag] == bare0_q.gen;
+        bare1_in_reset_q <= func_in_reset_i[req_function(bare0_q.req_id)];
         bare1_tag_q <= bare0_tag;
       end
     end
@@ -329,7 +352,7 @@ module fdl_cpl_intake #(
       err_bare_o <= '0;
     end else begin
       err_bare_o <= '0;
-      err_bare_o.valid <= bare1_valid_q;
+      err_bare_o.valid <= bare1_valid_q && !(bare1_match && bare1_in_reset_q);
       err_bare_o.func_known <= int'(req_function(bare1_hdr_q.req_id)) < NUM_FUNCTIONS;
       err_bare_o.func <= req_function(bare1_hdr_q.req_id);
       err_bare_o.code <= (bare1_match && bare1_bad_status) ? ERR_CPL_STATUS : ERR_UNEXPECTED_CPL;
@@ -363,6 +386,102 @@ module fdl_cpl_intake #(
   end
 
   //--------------------------------------------------------------------------
+  // Reserved generations
+  //
+  // A read that times out leaves its generation reserved in its tag's row, and
+  // the first completion that carries it clears it again. A tag whose next
+  // generation is reserved is kept from allocation, and the sweep moves its
+  // generation on by one when it visits the tag while it is free. With four
+  // bits the generation would otherwise come round to a late completion's
+  // value after 16 reuses.
+  //
+  // Sets and clears are registered to keep the 8,192 enables off the match
+  // and sweep paths. A tag is given out again no earlier than four cycles
+  // after its timeout, and a set and a clear never meet on one generation.
+
+  localparam int unsigned NumGens = 1 << GEN_W;
+
+  logic [NUM_TAGS-1:0][NumGens-1:0] reserved_q;
+  logic [NUM_TAGS-1:0] blocked_q;
+  logic [GEN_W-1:0] timeout_gen;
+  logic late_valid;
+  logic bare_late_valid;
+  logic set_valid_q;
+  logic [TagIdxW-1:0] set_tag_q;
+  logic [GEN_W-1:0] set_gen_q;
+  logic [1:0] clear_valid_q;
+  logic [TagIdxW-1:0] clear_tag_q[2];
+  logic [GEN_W-1:0] clear_gen_q[2];
+  logic [GEN_W-1:0] alloc1_gen;
+  logic [GEN_W-1:0] alloc1_next_gen;
+  logic [GEN_W-1:0] visit_gen;
+  logic [GEN_W-1:0] skip_next_gen;
+  logic skip;
+
+  assign timeout_gen = gen_q[timeout_tag_i];
+  assign alloc1_gen = gen_q[alloc1_tag_q];
+  assign visit_gen = gen_q[visit_tag_i];
+  assign alloc1_next_gen = alloc1_gen + 1'b1;
+  assign skip_next_gen = visit_gen + GEN_W'(2);
+
+  assign late_valid = cpl1_sop && cpl1_in_range_q && !cpl1_match;
+  assign bare_late_valid = bare1_valid_q && bare1_in_range_q && !bare1_match;
+
+  assign skip = blocked_q[visit_tag_i] && !held_q[visit_tag_i];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      set_valid_q   <= 1'b0;
+      set_tag_q     <= '0;
+      set_gen_q     <= '0;
+      clear_valid_q <= '0;
+      clear_tag_q   <= '{default: '0};
+      clear_gen_q   <= '{default: '0};
+    end else begin
+      set_valid_q    <= timeout_i;
+      set_tag_q      <= timeout_tag_i;
+      set_gen_q      <= timeout_gen;
+      clear_valid_q  <= {bare_late_valid, late_valid};
+      clear_tag_q[0] <= cpl1_tag_q;
+      clear_gen_q[0] <= cpl1_hdr.gen;
+      clear_tag_q[1] <= bare1_tag_q;
+      clear_gen_q[1] <= bare1_hdr_q.gen;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserved_q <= '0;
+    end else begin
+      for (int port = 0; port < 2; port++) begin
+        if (clear_valid_q[port]) begin
+          reserved_q[clear_tag_q[port]][clear_gen_q[port]] <= 1'b0;
+        end
+      end
+      if (set_valid_q) begin
+        reserved_q[set_tag_q][set_gen_q] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      blocked_q <= '0;
+    end else begin
+      if (alloc1_valid_q) begin
+        blocked_q[alloc1_tag_q] <= reserved_q[alloc1_tag_q][alloc1_next_gen];
+      end
+      if (skip) begin
+        blocked_q[visit_tag_i] <= reserved_q[visit_tag_i][skip_next_gen];
+      end
+    end
+  end
+
+  assign gen_blocked_o  = blocked_q;
+  assign gen_skip_o     = skip;
+  assign gen_skip_tag_o = visit_tag_i;
+
+  //--------------------------------------------------------------------------
   // Checks
 
   `FDL_ASSERT(WriteHeldTag, cpl1_write |-> held_q[cpl1_tag])
@@ -372,5 +491,9 @@ module fdl_cpl_intake #(
   `FDL_COVER(TwoEnds, cpl1_end && bare1_end)
   `FDL_COVER(BareClaimed, bare1_valid_q && bare1_claimed && bare1_in_range_q && bare1_live_q)
   `FDL_COVER(TicketHeld, cpl1_waiting)
+  `FDL_COVER(ResetFunctionCompletion, cpl1_sop && cpl1_accept && cpl1_in_reset_q)
+  `FDL_ASSERT(ReservedNotGiven, alloc1_valid_q |-> !reserved_q[alloc1_tag_q][alloc1_gen])
+  `FDL_COVER(GenerationSkipped, skip)
+  `FDL_COVER(LateCompletionCleared, clear_valid_q[0] && reserved_q[clear_tag_q[0]][clear_gen_q[0]])
 
 endmodule

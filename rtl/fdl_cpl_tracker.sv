@@ -97,6 +97,7 @@ module fdl_cpl_tracker #(
 
   logic [NUM_TAGS-1:0] alloc_mask;
   logic [NUM_TAGS-1:0] free_req;
+  logic [NUM_TAGS-1:0] gen_blocked;
   logic alloc_take;
   logic candidate_valid_q, candidate_valid_d;
   logic [TagIdxW-1:0] candidate_q, candidate_d;
@@ -118,8 +119,9 @@ module fdl_cpl_tracker #(
   // moves every cycle, so reuse walks through every free tag and a tag's
   // generation wraps as rarely as possible. The grant mask is all zero without
   // a grant, so it is used without a select by candidate_valid_q, whose fan-out
-  // to 512 bits did not fit the cycle.
-  assign free_req   = ~held_q & ~candidate_mask_q;
+  // to 512 bits did not fit the cycle. A tag whose next generation is still
+  // reserved by a read that timed out waits for the sweep to move it on.
+  assign free_req   = ~held_q & ~candidate_mask_q & ~gen_blocked;
 
   // Round robin over the free tags by two priority trees, one above the last
   // candidate and one over all, as in the pick. The mask above the last
@@ -193,6 +195,10 @@ module fdl_cpl_tracker #(
   logic [4:0] cpl_busy_valid;
   logic [TagIdxW-1:0] cpl_busy_tags[5];
   err_event_t cpl_err;
+  logic visit_timeout;
+  logic [TagIdxW-1:0] visit_tag;
+  logic gen_skip;
+  logic [TagIdxW-1:0] gen_skip_tag;
 
   fdl_cpl_intake #(
       .NUM_FUNCTIONS(NUM_FUNCTIONS),
@@ -214,6 +220,7 @@ module fdl_cpl_tracker #(
       .cpl_bare_valid_i(cpl_bare_valid_i),
       .cpl_bare_i      (cpl_bare_i),
       .p_retired_i     (p_retired_i),
+      .func_in_reset_i (func_in_reset_i),
       .cpl_end_o       (cpl1_end),
       .cpl_end_good_o  (cpl1_end_good),
       .cpl_tag_o       (cpl1_tag),
@@ -229,7 +236,13 @@ module fdl_cpl_tracker #(
       .busy_valid_o    (cpl_busy_valid),
       .busy_tag_o      (cpl_busy_tags),
       .cpl_err_o       (cpl_err),
-      .err_bare_o      (err_bare_o)
+      .err_bare_o      (err_bare_o),
+      .timeout_i       (visit_timeout),
+      .timeout_tag_i   (visit_tag),
+      .visit_tag_i     (visit_tag),
+      .gen_blocked_o   (gen_blocked),
+      .gen_skip_o      (gen_skip),
+      .gen_skip_tag_o  (gen_skip_tag)
   );
 
   assign cpl1_end_bad = cpl1_end && !cpl1_end_good;
@@ -422,6 +435,8 @@ module fdl_cpl_tracker #(
 
   assign timeout_mask = sweep_timeout ? tag_bit(sweep_tag) : '0;
   assign answer_mask  = (sweep_answer || sweep_timeout_logged) ? tag_bit(sweep_tag) : '0;
+  assign visit_timeout = sweep_timeout;
+  assign visit_tag = sweep_tag;
 
   //--------------------------------------------------------------------------
   // Purges from the transmit queues
@@ -528,8 +543,13 @@ module fdl_cpl_tracker #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gen_q <= '{default: '0};
-    end else if (alloc_take) begin
-      gen_q[candidate_q] <= tag_gen_o;
+    end else begin
+      if (alloc_take) begin
+        gen_q[candidate_q] <= tag_gen_o;
+      end
+      if (gen_skip) begin
+        gen_q[gen_skip_tag] <= gen_q[gen_skip_tag] + 1'b1;
+      end
     end
   end
 

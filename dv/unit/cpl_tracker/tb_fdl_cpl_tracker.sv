@@ -14,6 +14,14 @@ module tb_fdl_cpl_tracker #(
   localparam int unsigned ResetCto = 2;
   // A completion's data may leave on R from this many cycles after its last beat
   localparam int unsigned CplToRCycles = 8;
+  // Bounds of the Tags section of the interface specification: the sweep
+  // visits every tag once in SweepCycles, a timeout is detected within
+  // TimeoutLateCycles past its limit (1,025 at 512 tags), and a free tag is
+  // offered within OfferCycles
+  localparam int unsigned SweepCycles = NUM_TAGS;
+  localparam int unsigned TimeoutLateCycles = 512 + SweepCycles + 1;
+  localparam int unsigned OfferCycles = 2 * NUM_TAGS;
+  localparam int unsigned NumGens = 1 << GEN_W;
 
   typedef enum int {
     KIND_GOOD,
@@ -47,6 +55,9 @@ module tb_fdl_cpl_tracker #(
     int unsigned late_after;
     bit cpl_done;
     int unsigned done_cycle;
+    int unsigned cto_cycles;
+    int unsigned tag_use;
+    bit timeout_seen;
   } chunk_t;
 
   typedef struct {
@@ -136,6 +147,22 @@ module tb_fdl_cpl_tracker #(
   int unsigned ticket_holds = 0;
   int unsigned gen_drops = 0;
   int unsigned reuse_drops = 0;
+  int unsigned wrap_drops = 0;
+  int unsigned older_drops = 0;
+  int unsigned gen_jumps = 0;
+
+  // Tag reuse: uses of each tag, the chunks of each tag whose completion has
+  // not been sent, and a watch on the tag of a read that timed out until it is
+  // offered again
+  int unsigned tag_uses[NUM_TAGS];
+  int unsigned last_gen[NUM_TAGS];
+  int unsigned no_cpl_yet[NUM_TAGS][$];
+  bit watch_active[NUM_TAGS];
+  int unsigned watch_chunk[NUM_TAGS];
+  int unsigned watch_deadline[NUM_TAGS];
+  int unsigned error_cycles[$];
+  int unsigned timeout_late_max = 0;
+  int unsigned late_hold = 0;
 
   // Traffic knobs
   bit allow_alloc = 1'b0;
@@ -190,6 +217,48 @@ module tb_fdl_cpl_tracker #(
     return KIND_GOOD;
   endfunction
 
+  function automatic void cpl_sent_for(int unsigned index);
+    int unsigned t = chunks[index].tag;
+    foreach (no_cpl_yet[t][i]) begin
+      if (no_cpl_yet[t][i] == index) begin
+        no_cpl_yet[t].delete(i);
+        break;
+      end
+    end
+  endfunction
+
+  // A chunk without a completion keeps its tag until its timeout and its
+  // generation until the completion comes, however late
+  function automatic void check_reuse(int unsigned t, int unsigned gen);
+    foreach (no_cpl_yet[t][i]) begin
+      chunk_t old = chunks[no_cpl_yet[t][i]];
+      if (cycle < old.alloc_cycle + old.cto_cycles) begin
+        $error("tag %0d given again %0d cycles after chunk %0d took it, before its timeout of %0d",
+               t, cycle - old.alloc_cycle, no_cpl_yet[t][i], old.cto_cycles);
+        errors++;
+      end
+      if (old.gen == gen) begin
+        $error("tag %0d given with generation %0d, still reserved by chunk %0d", t, gen,
+               no_cpl_yet[t][i]);
+        errors++;
+      end
+    end
+  endfunction
+
+  // Generations after gen that the chunks of tag t still reserve, in a row
+  function automatic int unsigned reserved_run(int unsigned t, int unsigned gen);
+    int unsigned run = 0;
+    bit reserved;
+    do begin
+      reserved = 1'b0;
+      foreach (no_cpl_yet[t][i]) begin
+        if (chunks[no_cpl_yet[t][i]].gen == (gen + run + 1) % NumGens) reserved = 1'b1;
+      end
+      if (reserved) run++;
+    end while (reserved && run < NumGens);
+    return run;
+  endfunction
+
   // Allocation, driven on the falling edge from the offered tag
   task automatic drive_alloc();
     chunk_t c;
@@ -220,6 +289,9 @@ module tb_fdl_cpl_tracker #(
     c.tag = int'(tag);
     c.gen = int'(tag_gen);
     c.alloc_cycle = cycle;
+    c.cto_cycles = cto_cycles(c.func);
+    c.tag_use = tag_uses[c.tag];
+    c.timeout_seen = 1'b0;
     if (block_function[c.func] || (allow_fail_kinds && $urandom_range(29) == 0)) begin
       // The bridge answers the rest of a burst with one failed entry
       c.kind = KIND_FAILED;
@@ -237,6 +309,10 @@ module tb_fdl_cpl_tracker #(
     c.send_cycle = cycle + $urandom_range(8, 300);
     burst_left--;
 
+    check_reuse(c.tag, c.gen);
+    if (tag_uses[c.tag] != 0 && c.gen != (last_gen[c.tag] + 1) % NumGens) gen_jumps++;
+    last_gen[c.tag] = c.gen;
+    tag_uses[c.tag]++;
     tag_alloc = 1'b1;
     tag_req.arid = AXI_ID_W'(c.id);
     tag_req.func = FUNC_W'(c.func);
@@ -250,6 +326,7 @@ module tb_fdl_cpl_tracker #(
     end else begin
       live_tag[c.tag] = chunks.size();
     end
+    if (c.kind != KIND_FAILED && c.kind != KIND_PURGE) no_cpl_yet[c.tag].push_back(chunks.size());
     case (c.kind)
       KIND_GOOD, KIND_UR, KIND_POISON, KIND_BAD_LENGTH: pending_cpl.push_back(chunks.size());
       KIND_PURGE: purge_q.push_back(chunks.size());
@@ -292,12 +369,20 @@ module tb_fdl_cpl_tracker #(
             ) != 0)
           return;
         late_cpl.delete(pick);
-        // A late completion whose generation came round again would be taken
-        // as the new owner's answer, which the tracker cannot tell apart.
         if (live_tag.exists(chunks[send_chunk].tag)) begin
           owner = live_tag[chunks[send_chunk].tag];
-          if (owner != send_chunk && chunks[owner].gen == chunks[send_chunk].gen) return;
           if (owner != send_chunk) reuse_drops++;
+        end
+        if (tag_uses[chunks[send_chunk].tag] >= chunks[send_chunk].tag_use + 1 + NumGens) begin
+          wrap_drops++;
+        end
+        foreach (no_cpl_yet[chunks[send_chunk].tag][i]) begin
+          int unsigned other = no_cpl_yet[chunks[send_chunk].tag][i];
+          if (other != send_chunk && chunks[other].alloc_cycle > chunks[send_chunk].alloc_cycle &&
+              chunks[other].timeout_seen) begin
+            older_drops++;
+            break;
+          end
         end
         send_late = 1'b1;
         expected_err[ERR_UNEXPECTED_CPL]++;
@@ -323,6 +408,7 @@ module tb_fdl_cpl_tracker #(
         chunks[index].ticket = posted[chunks[index].vc];
         if (posted[chunks[index].vc] != retired[chunks[index].vc]) ticket_holds++;
       end
+      cpl_sent_for(send_chunk);
       sending   = 1'b1;
       send_beat = 0;
     end else if (!rate_mode && $urandom_range(7) == 0) begin
@@ -391,6 +477,7 @@ module tb_fdl_cpl_tracker #(
     pending_cpl.delete(pick);
     chunks[index].cpl_sent = 1'b1;
     chunks[index].ticket = posted[chunks[index].vc];
+    cpl_sent_for(index);
     c = chunks[index];
     info = '0;
     info.status = CPL_UR;
@@ -517,8 +604,14 @@ module tb_fdl_cpl_tracker #(
         if (ref_beat.beat + 1 == c.beats) begin
           chunks[ref_beat.chunk].returned = 1'b1;
           if (c.kind == KIND_DROP && $urandom_range(1) == 0) begin
-            chunks[ref_beat.chunk].late_after = cycle;
+            chunks[ref_beat.chunk].late_after = cycle + $urandom_range(late_hold);
             late_cpl.push_back(ref_beat.chunk);
+          end
+          if (c.kind == KIND_DROP && !c.may_fail) begin
+            watch_active[c.tag] = 1'b1;
+            watch_chunk[c.tag] = ref_beat.chunk;
+            watch_deadline[c.tag] = cycle + 8 + OfferCycles +
+                (SweepCycles + 4) * reserved_run(c.tag, c.gen);
           end
           if (c.kind == KIND_DROP && live_tag.exists(c.tag) && live_tag[c.tag] == ref_beat.chunk)
             live_tag.delete(c.tag);
@@ -530,6 +623,11 @@ module tb_fdl_cpl_tracker #(
   // Error events of both ports
   always @(posedge clk) begin
     if (rst_n) begin
+      if (err.valid && err.code == ERR_CPL_TIMEOUT) check_timeout(int'(err.hdr.tag), int'(err.hdr.gen));
+      if (err.valid && err.code != ERR_CPL_TIMEOUT) begin
+        error_cycles.push_back(cycle);
+        if (error_cycles.size() > 4096) void'(error_cycles.pop_front());
+      end
       if (err.valid) begin
         if (seen_err.exists(err.code)) seen_err[err.code]++;
         else seen_err[err.code] = 1;
@@ -544,6 +642,56 @@ module tb_fdl_cpl_tracker #(
         if (!err_bare.func_known || int'(err_bare.func) >= NumFunctions) begin
           $error("second port error event with function %0d", err_bare.func);
           errors++;
+        end
+      end
+    end
+  end
+
+  // A logged timeout comes no earlier than its limit and at most
+  // TimeoutLateCycles later, plus a sweep for every completion error logged
+  // since the limit, because a timeout gives way to one on err_o. The log is
+  // registered, so it comes a cycle after the timeout.
+  function automatic void check_timeout(int unsigned t, int unsigned gen);
+    bit found = 1'b0;
+    foreach (no_cpl_yet[t][i]) begin
+      chunk_t c = chunks[no_cpl_yet[t][i]];
+      if (!found && c.gen == gen && !c.timeout_seen) begin
+        int unsigned limit = c.alloc_cycle + c.cto_cycles;
+        int unsigned deferrals = 0;
+        int unsigned latest;
+        foreach (error_cycles[e]) if (error_cycles[e] >= limit) deferrals++;
+        latest = limit + TimeoutLateCycles + 1 + SweepCycles * deferrals;
+        found = 1'b1;
+        chunks[no_cpl_yet[t][i]].timeout_seen = 1'b1;
+        if (cycle >= limit && deferrals == 0 && cycle - limit > timeout_late_max) begin
+          timeout_late_max = cycle - limit;
+        end
+        if (cycle < limit || cycle > latest) begin
+          $error("chunk %0d (tag %0d) timed out %0d cycles after it took its tag, limit %0d",
+                 no_cpl_yet[t][i], t, cycle - c.alloc_cycle, c.cto_cycles);
+          errors++;
+        end
+      end
+    end
+    if (!found) begin
+      $error("timeout logged for tag %0d generation %0d without an open chunk", t, gen);
+      errors++;
+    end
+  endfunction
+
+  // The tag of a read that timed out is offered again within OfferCycles once
+  // its SLVERR beats are out, and a sweep later for each generation after it
+  // that is still reserved
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (tag_valid && watch_active[int'(tag)]) watch_active[int'(tag)] = 1'b0;
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        if (watch_active[t] && cycle > watch_deadline[t] && !(tag_valid && tag == TAG_W'(t)))
+        begin
+          $error("tag %0d of chunk %0d not offered again by cycle %0d", t, watch_chunk[t],
+                 watch_deadline[t]);
+          errors++;
+          watch_active[t] = 1'b0;
         end
       end
     end
@@ -746,6 +894,7 @@ module tb_fdl_cpl_tracker #(
     if (!$value$plusargs("cycles=%d", cycles)) cycles = (NUM_TAGS < 64) ? 60000 : 30000;
     if (!$value$plusargs("bare=%d", bare_percent)) bare_percent = 0;
     if (!$value$plusargs("rate_beats=%d", rate_beats)) rate_beats = 0;
+    if (!$value$plusargs("late_hold=%d", late_hold)) late_hold = 0;
     rate_mode = $test$plusargs("rate");
     void'($urandom(seed));
     for (int f = 0; f < NumFunctions; f++) begin
@@ -818,6 +967,11 @@ module tb_fdl_cpl_tracker #(
       $error("%0d late completions sent, %0d to a reused tag", gen_drops, reuse_drops);
       errors++;
     end
+    if (late_hold != 0 && (wrap_drops == 0 || older_drops == 0 || gen_jumps == 0)) begin
+      $error("late completions: %0d after a generation wrap, %0d older than another, %0d skips",
+             wrap_drops, older_drops, gen_jumps);
+      errors++;
+    end
     if (bare_percent != 0) begin
       $display("second port: %0d completions, %0d beside one on the first port", bare_sent,
                bare_beside);
@@ -830,6 +984,9 @@ module tb_fdl_cpl_tracker #(
     if (!$value$plusargs("test_name=%s", run_name)) run_name = TEST_NAME;
     $display("TEST PASSED: %s (%0d R beats, %0d chunks, %0d late completions, %0d to reused tags)",
              run_name, beats_checked, chunks.size(), gen_drops, reuse_drops);
+    $display("late completions after a generation wrap %0d, older than another %0d, skips %0d",
+             wrap_drops, older_drops, gen_jumps);
+    $display("latest timeout log %0d cycles past its limit", timeout_late_max);
     $finish;
   end
 
