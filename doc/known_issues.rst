@@ -64,6 +64,17 @@ Failing tests
   carries 223 NOP flits in 4,167 slots. The next limit is on the host side,
   between the arrival of a read request and its completion on the link, and it
   has not been traced further.
+* ``top_func_reset_target``: with the completion buffer's four-bank mapping and
+  held queue of four, function 23 moves 89.7% of its earlier bytes during the
+  reset of VF 37 against 90%. The check sits inside the test's own noise. In
+  the same run two equal windows before the reset differ by up to 16.7% for
+  one function (a ratio of 0.833), the 63 functions together move 100.8% of
+  their earlier bytes, and the reset takes 6,178 cycles against 8,704. The
+  63 functions moved about 194 bytes a cycle before the reset, as they did
+  with the former buffer. With three other seeds, run outside the project
+  (``+seed=301`` to 303), the lowest function kept 95.1%, 91.2% and 97.4%,
+  while the former buffer gave 94.4%, 93.7% and 88.9%, so either design fails
+  the check on some seeds.
 * ``unpacker_rate_headers``: eight bare headers a flit now start two TLPs in
   every cycle (1,500 cycles with two starts for 3,000 TLPs), but the test
   measures from the first flit taken to the last beat out against 1,500
@@ -173,8 +184,8 @@ full hold buffer and no replay (``top_rx_dense``). The receive gap after one
 uncorrectable flit was 148 cycles against 168 (``top_replay_gap``). A VF reset
 under traffic took 427 cycles (``top_func_reset``). With all 64 functions
 enabled and the other 63 at full traffic both ways, a reset of VF 37 with a
-lost completion took 7,225 cycles against 8,704, and every other function
-kept at least 91.5% of its earlier bytes (``top_func_reset_target``).
+lost completion took 6,178 cycles against 8,704 (``top_func_reset_target``),
+but one function fell below 90% of its earlier bytes (see Failing tests).
 
 Weaknesses
 ----------
@@ -329,7 +340,7 @@ Resets, errors and testbench
   not spread their load evenly over the functions.
 * No top-level test sends a flit with two corrected FEC groups. The checker's
   unit test (``checker_corrected_groups``) checks that such a flit counts once.
-* The throughput of one function differs by up to 5% between two equal
+* The throughput of one function differs by up to 16.7% between two equal
   windows before the reset in ``top_func_reset_target``, which is the noise
   under its 90% check.
 * No top-level test issues APB accesses of one side from two processes at
