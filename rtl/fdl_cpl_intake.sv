@@ -66,12 +66,13 @@ module fdl_cpl_intake #(
 
     // Reserved generations: timeouts and sweep visits in, tags kept from
     // allocation and generation skips out
-    input  logic                timeout_i,
-    input  logic [ TagIdxW-1:0] timeout_tag_i,
-    input  logic [ TagIdxW-1:0] visit_tag_i,
-    output logic [NUM_TAGS-1:0] gen_blocked_o,
-    output logic                gen_skip_o,
-    output logic [ TagIdxW-1:0] gen_skip_tag_o
+    input  logic                      timeout_i,
+    input  logic [       TagIdxW-1:0] timeout_tag_i,
+    input  logic [       TagIdxW-1:0] visit_tag_i,
+    output logic [      NUM_TAGS-1:0] gen_blocked_o,
+    output logic                      gen_skip_o,
+    output logic [       TagIdxW-1:0] gen_skip_tag_o,
+    output logic [fdl_pkg::GEN_W-1:0] gen_skip_gen_o
 );
 
   import fdl_pkg::*;
@@ -395,9 +396,11 @@ module fdl_cpl_intake #(
   // bits the generation would otherwise come round to a late completion's
   // value after 16 reuses.
   //
-  // Sets and clears are registered to keep the 8,192 enables off the match
-  // and sweep paths. A tag is given out again no earlier than four cycles
-  // after its timeout, and a set and a clear never meet on one generation.
+  // Sets, clears and skips are registered to keep the 8,192 enables and the
+  // per-tag writes off the match and sweep paths. A tag is given out again no
+  // earlier than four cycles after its timeout, a set and a clear never meet
+  // on one generation, and a skipped tag stays blocked until its new
+  // generation is written.
 
   localparam int unsigned NumGens = 1 << GEN_W;
 
@@ -417,6 +420,10 @@ module fdl_cpl_intake #(
   logic [GEN_W-1:0] visit_gen;
   logic [GEN_W-1:0] skip_next_gen;
   logic skip;
+  logic skip_q;
+  logic [TagIdxW-1:0] skip_tag_q;
+  logic [GEN_W-1:0] skip_gen_q;
+  logic skip_blocked_q;
 
   assign timeout_gen = gen_q[timeout_tag_i];
   assign alloc1_gen = gen_q[alloc1_tag_q];
@@ -466,20 +473,35 @@ module fdl_cpl_intake #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      skip_q         <= 1'b0;
+      skip_tag_q     <= '0;
+      skip_gen_q     <= '0;
+      skip_blocked_q <= 1'b0;
+    end else begin
+      skip_q         <= skip;
+      skip_tag_q     <= visit_tag_i;
+      skip_gen_q     <= visit_gen + 1'b1;
+      skip_blocked_q <= reserved_q[visit_tag_i][skip_next_gen];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       blocked_q <= '0;
     end else begin
       if (alloc1_valid_q) begin
         blocked_q[alloc1_tag_q] <= reserved_q[alloc1_tag_q][alloc1_next_gen];
       end
-      if (skip) begin
-        blocked_q[visit_tag_i] <= reserved_q[visit_tag_i][skip_next_gen];
+      if (skip_q) begin
+        blocked_q[skip_tag_q] <= skip_blocked_q;
       end
     end
   end
 
   assign gen_blocked_o  = blocked_q;
-  assign gen_skip_o     = skip;
-  assign gen_skip_tag_o = visit_tag_i;
+  assign gen_skip_o     = skip_q;
+  assign gen_skip_tag_o = skip_tag_q;
+  assign gen_skip_gen_o = skip_gen_q;
 
   //--------------------------------------------------------------------------
   // Checks

@@ -199,6 +199,7 @@ module fdl_cpl_tracker #(
   logic [TagIdxW-1:0] visit_tag;
   logic gen_skip;
   logic [TagIdxW-1:0] gen_skip_tag;
+  logic [GEN_W-1:0] gen_skip_gen;
 
   fdl_cpl_intake #(
       .NUM_FUNCTIONS(NUM_FUNCTIONS),
@@ -242,7 +243,8 @@ module fdl_cpl_tracker #(
       .visit_tag_i     (visit_tag),
       .gen_blocked_o   (gen_blocked),
       .gen_skip_o      (gen_skip),
-      .gen_skip_tag_o  (gen_skip_tag)
+      .gen_skip_tag_o  (gen_skip_tag),
+      .gen_skip_gen_o  (gen_skip_gen)
   );
 
   assign cpl1_end_bad = cpl1_end && !cpl1_end_good;
@@ -435,6 +437,7 @@ module fdl_cpl_tracker #(
 
   assign timeout_mask = sweep_timeout ? tag_bit(sweep_tag) : '0;
   assign answer_mask  = (sweep_answer || sweep_timeout_logged) ? tag_bit(sweep_tag) : '0;
+
   assign visit_timeout = sweep_timeout;
   assign visit_tag = sweep_tag;
 
@@ -548,7 +551,7 @@ module fdl_cpl_tracker #(
         gen_q[candidate_q] <= tag_gen_o;
       end
       if (gen_skip) begin
-        gen_q[gen_skip_tag] <= gen_q[gen_skip_tag] + 1'b1;
+        gen_q[gen_skip_tag] <= gen_skip_gen;
       end
     end
   end

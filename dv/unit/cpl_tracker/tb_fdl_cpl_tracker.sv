@@ -476,7 +476,7 @@ module tb_fdl_cpl_tracker #(
     index = pending_cpl[pick];
     pending_cpl.delete(pick);
     chunks[index].cpl_sent = 1'b1;
-    chunks[index].ticket = posted[chunks[index].vc];
+    chunks[index].ticket   = posted[chunks[index].vc];
     cpl_sent_for(index);
     c = chunks[index];
     info = '0;
@@ -623,7 +623,8 @@ module tb_fdl_cpl_tracker #(
   // Error events of both ports
   always @(posedge clk) begin
     if (rst_n) begin
-      if (err.valid && err.code == ERR_CPL_TIMEOUT) check_timeout(int'(err.hdr.tag), int'(err.hdr.gen));
+      if (err.valid && err.code == ERR_CPL_TIMEOUT)
+        check_timeout(int'(err.hdr.tag), int'(err.hdr.gen));
       if (err.valid && err.code != ERR_CPL_TIMEOUT) begin
         error_cycles.push_back(cycle);
         if (error_cycles.size() > 4096) void'(error_cycles.pop_front());
@@ -686,8 +687,7 @@ module tb_fdl_cpl_tracker #(
     if (rst_n) begin
       if (tag_valid && watch_active[int'(tag)]) watch_active[int'(tag)] = 1'b0;
       for (int t = 0; t < NUM_TAGS; t++) begin
-        if (watch_active[t] && cycle > watch_deadline[t] && !(tag_valid && tag == TAG_W'(t)))
-        begin
+        if (watch_active[t] && cycle > watch_deadline[t] && !(tag_valid && tag == TAG_W'(t))) begin
           $error("tag %0d of chunk %0d not offered again by cycle %0d", t, watch_chunk[t],
                  watch_deadline[t]);
           errors++;
