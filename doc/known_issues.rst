@@ -81,14 +81,6 @@ Failing tests
   as the one before it commits, so one-line completions stalled the emit,
   R carried 0.975 beats a cycle, 25 of the 32 read slots waited in the done
   FIFO and the completions filled 94.65%.
-* ``cpl_tracker_rate_mixed`` measures R against one beat a cycle whenever the
-  oldest chunk of any ARID has had its data for 8 cycles, with chunks of one or
-  two beats on four ARIDs. R missed 263 of 19,004 such cycles (266 of 19,047
-  in Verilator, and 1,592 of 20,000 before the buffer and pick changes). ``cpl_tracker_rate``, with two-beat
-  chunks only, missed none. The remaining misses have not been traced. Likely
-  causes are a held write forced over a read when both held entries are full,
-  and the rule that a chained pick gives the next cycle back to the round
-  robin when another head is waiting.
 * ``top_single_write``: the AXI subordinate takes a 64-byte write on 89.54% of
   cycles against 97% (58.2% of TLP space) in the simulator named in
   ``tools/``. The transmit queues take one such write a cycle
@@ -106,6 +98,17 @@ Failing tests
   pages of the PF BAR in the testbench for that time, which is what slowed the
   offers. At 97% the class would need about 214 lines in flight plus its
   reserve, against 216.
+* ``top_func_reset_target``: with the completion buffer's four-bank mapping and
+  held queue of four, function 23 moves 89.7% of its earlier bytes during the
+  reset of VF 37 against 90%. The check sits inside the test's own noise. In
+  the same run two equal windows before the reset differ by up to 16.7% for
+  one function (a ratio of 0.833), the 63 functions together move 100.8% of
+  their earlier bytes, and the reset takes 6,178 cycles against 8,704. The
+  63 functions moved about 194 bytes a cycle before the reset, as they did
+  with the former buffer. With three other seeds, run outside the project
+  (``+seed=301`` to 303), the lowest function kept 95.1%, 91.2% and 97.4%,
+  while the former buffer gave 94.4%, 93.7% and 88.9%, so either design fails
+  the check on some seeds.
 
 * ``top_ats_slow_vf``: one VF whose writes and reads all miss while the host
   answers slowly, with the other functions streaming, each function on AXI
@@ -213,8 +216,8 @@ full hold buffer and no replay (``top_rx_dense``). The receive gap after one
 uncorrectable flit was 148 cycles against 168 (``top_replay_gap``). A VF reset
 under traffic took 427 cycles (``top_func_reset``). With all 64 functions
 enabled and the other 63 at full traffic both ways, a reset of VF 37 with a
-lost completion took 7,225 cycles against 8,704, and every other function
-kept at least 91.5% of its earlier bytes (``top_func_reset_target``).
+lost completion took 6,178 cycles against 8,704 (``top_func_reset_target``),
+but one function fell below 90% of its earlier bytes (see Failing tests).
 
 Weaknesses
 ----------
@@ -268,20 +271,31 @@ Receive path
   write channel at one line a cycle, while the link can deliver about 1.2
   lines a cycle of them. The buffer then fills and its credits hold the peer
   back (``inbound_lanes_dense``).
-* A read tag whose request timed out is not given to a new read until about
-  65,536 cycles later, the timeout of the reset value (code 6), although the
-  read itself ends with SLVERR at its own timeout. In ``top_late_cpl_timeout``
-  (VF 2 at code 0, 1,024 cycles) the held read's tag is first used again
-  about 68,000 cycles after the read went out. A completion that arrives
-  2,000 cycles after the timeout is dropped and logged as unexpected
-  (``top_late_cpl_early``). With the traffic that the testbench drew before
-  its process-order fixes, the tag was not used again within 80,000 cycles
-  and the late completion, released at cycle 81,268 with the read's own
-  generation, was dropped without a log entry. That case is no longer reached
-  by a test.
+* A generation that a read reserved by timing out is released only by its
+  completion. When that completion never comes, the generation stays reserved
+  until the block is reset, and a tag that loses 16 completions this way is
+  not given out again. A read whose request is purged from the transmit
+  queues after its timeout reserves its generation in the same way, although
+  it never left.
+* With the traffic that the top-level testbench drew before its process-order
+  fixes, the late completion of ``top_late_cpl_timeout``, released at cycle
+  81,268 with the read's own generation to a tag not yet used again, was
+  dropped without a log entry. That case is no longer reached by a top-level
+  test and its cause was not found. The unit tests ``cpl_tracker_late`` and
+  ``cpl_tracker_small_late`` send such completions, also after the tag's
+  generation has wrapped, and check that the tracker logs as many unexpected
+  completions as the model expects.
+* The completion tracker's R reader still loses a cycle when all four held
+  completion writes wait and the oldest is in the bank of the next read. No
+  test has lost a beat that way. In six runs of the mixed rate test on other
+  seeds (about 135,000 cycles, counted with a monitor that is not kept in the
+  project) the held queue was full in two cycles, and in neither did the read
+  want that bank.
 * The completion tracker answers the outstanding reads of a reset function
   through its sweep, one tag a cycle, within 515 cycles rather than at once. At
-  link down it answers every read at once.
+  link down it answers every read at once. A completion that arrives for such
+  a read before the sweep has answered it ends the read with SLVERR and is not
+  logged.
 * A reset function's TLPs that were queued before its reset are dropped or
   answered UR when they reach the head of their queue, also after the reset
   has ended, and are not logged then. No test holds a write or read at the AXI
@@ -390,7 +404,7 @@ Resets, errors and testbench
   not spread their load evenly over the functions.
 * No top-level test sends a flit with two corrected FEC groups. The checker's
   unit test (``checker_corrected_groups``) checks that such a flit counts once.
-* The throughput of one function differs by up to 5% between two equal
+* The throughput of one function differs by up to 16.7% between two equal
   windows before the reset in ``top_func_reset_target``, which is the noise
   under its 90% check.
 * No top-level test issues APB accesses of one side from two processes at
