@@ -493,11 +493,13 @@ logged as its status says (a completion status error for UR, CA or a reserved
 status, nothing for a successful CplD) and not as unexpected.
 
 A DMA read takes its tag when the AXI subordinate splits it, and its
-completion timeout runs from that cycle. The timeout is ``T = 2^(10+code)``
-cycles, with the timeout code that the function has in that cycle (DEVCTL).
+completion timeout runs from the cycle its request is sent. A tag whose
+request is never sent never times out (see "Checks and failures" under "DMA
+from the accelerator"). The timeout is ``T = 2^(10+code)`` cycles, with the
+timeout code that the function has in the cycle the request is sent (DEVCTL).
 A later change of the code or a reset of the function does not change it.
 The timeout is detected no earlier than ``T`` and no later than
-``T + 1,025`` cycles after the read took its tag. When the check of the tag falls in a
+``T + 1,025`` cycles after the request was sent. When the check of the tag falls in a
 cycle in which a completion error is logged, the timeout waits for the next
 check, 512 cycles later. A read whose timeout is detected before it was
 answered ends with SLVERR and is logged as a completion timeout.
@@ -505,11 +507,11 @@ answered ends with SLVERR and is logged as a completion timeout.
 A read keeps its tag until its completion has arrived or its timeout has been
 detected, and until its last R beat has been taken, whichever comes last. So
 the tag of a read that timed out is never given to another read within ``T``
-cycles of being taken. The tracker offers every free tag at least once in
+cycles of its request being sent. The tracker offers every free tag at least once in
 every 1,024 cycles, and a read that takes a tag takes the one on offer, so
 while reads take a tag in every cycle a free tag is taken again within 1,024
-cycles. For example, a read of a function at code 0 that took tag 17 at cycle
-1,000 and got no completion is answered with SLVERR between cycles 2,024 and
+cycles. For example, a read of a function at code 0 that sent its request with tag 17
+at cycle 1,000 and got no completion is answered with SLVERR between cycles 2,024 and
 3,049, and if its R beats are taken at once, tag 17 is offered again by cycle
 4,100 at the latest.
 
