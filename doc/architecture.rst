@@ -24,108 +24,157 @@ The W channel has no ID, so a write that waits for its translation must not
 sit in front of W. We therefore take every beat as it arrives and park it in a
 RAM of 512 lines (``fdl_dma_park``, an ``fdl_ram_1r1w`` of 512 words of 1,152
 bits, data and strobes). Each accepted AW takes an entry of the write table
-(``fdl_dma_write_table``), which holds 128 writes in AW order from AW until
-their B response. The table reserves the write's lines when the AW is taken
-(the next ``len + 1`` lines of a ring), and the lines are freed when the entry
-at the ring's head is freed. AWREADY needs 32 free lines, so it comes from
-registers and never depends on the burst length. A burst of unsupported shape
-reserves nothing and its beats are taken and dropped as they arrive. The AW is
-registered before it takes an entry, to keep the order-table lookups off the
-input pins, and W passes a FIFO of three beats, so a beat offered with its AW
-is taken in the same cycle and W still runs a beat a cycle.
+(``fdl_dma_write_table``), which holds up to 128 writes from AW until their B
+response. Entries and lines are both freed out of order, so a write that
+misses holds only its own entry and lines, and everything taken after it comes
+and goes around it.
 
-The sizing follows from the freeing order. Everything taken behind a miss stays
-until the miss has gone, and the port takes at most one line a cycle, so the
-ring must hold one translation round trip of lines. The translation request
-and its completion are TLPs, each about 106 cycles across the link and both
-blocks without queueing. With up to 120 cycles for the host's answer and about
-10 for the fill and the retry, the round trip is about 343 cycles, and about
-397 when the link is saturated. The 512 lines cover that for long writes.
+The parking RAM is managed in 128 blocks of four lines
+(``fdl_dma_park_lines``). At AW a write only reserves its blocks, one per four
+beats rounded up whatever its alignment, so a one-beat write reserves a whole
+block and a 32-beat write eight. The blocks themselves are taken from a free
+list as the beats arrive, and each block names the next one of its write in a
+small link table in flops. The reader walks the same chain and puts each block
+back on the free list as soon as it has read the block's last line. A write
+that fails at pick reads nothing and walks its chain one block a cycle to free
+it. A burst of unsupported shape reserves nothing and its beats are dropped as
+they arrive. The free list is a FIFO of block numbers in flops, and after a
+reset a counter hands out blocks 0 to 127 before the FIFO is used.
 
-For short writes the 128 entries run out first. A miss holds every entry
-taken behind it for the whole round trip, so behind a miss the table holds at
-most 128 writes while one round trip brings up to 343 lines. The break-even is about 2.7 lines a write
-(343 / 128). For example, a stream of 64-byte writes behind a miss fills the
-table after 128 cycles, and AWREADY then stays low for the remaining 215
-cycles of the round trip. This is listed in the known issues.
+No function may take every resource, because one VF that misses every
+translation against a slow host would otherwise hold the port. Each function
+may hold at most 64 write entries, 256 parked lines (64 blocks) and 16 of the
+32 write lookup ids. We sized the limits from the round trip of a miss and from
+what the other functions need. The translation request and its completion are
+TLPs of about 106 cycles each across the link and both blocks, the host takes
+up to 120 cycles and the fill and retry about 10, so a miss takes about 343
+cycles, or about 397 with a saturated link. A write that hits or does not
+translate holds its entry for about 30 cycles from AW to B and its lines for
+about 20 cycles from AW until they are read, so at one line a cycle the other
+functions need about 40 entries and well under 128 lines, with the 32 lines
+that AWREADY keeps in reserve. A hit holds a lookup id for about 8 cycles, so
+one lookup a cycle needs about 10 ids. The limits leave the others 64 entries,
+256 lines and 16 ids, which covers that with margin. The missing VF keeps up to
+64 writes or 256 lines in flight over its round trip.
 
-Translation ids are separate from table entries. A write that needs a lookup
-waits in a queue in AW order, takes one of 32 lookup ids when one is free and
-keeps it until its result is back. A hit comes back in about six cycles, so
-the ids are held mostly by misses, and a 33rd miss waits in the queue while
-the writes behind it still take their ids as they free up.
+Note that AXI has one AW channel. An AW of a function at its limit waits in the
+input register and holds AWREADY low for every function until one of that
+function's writes frees what it needs. The limits protect the others when the
+missing function's AWs are spread among theirs, as in ``top_ats_slow_vf``,
+where the VF keeps about 40 writes in flight. They cannot protect a manager
+that keeps offering AWs of a function that is at its limit.
 
-Note that a lookup which joins a miss already outstanding in the cache (same
-function and page) holds its own id until the shared answer is back. So 32
-writes to one missing page take every id, and a write of another function
-that would hit waits in the queue for that round trip (about 343 cycles).
-This is listed in the known issues.
+Lookups no longer go in AW order. A write that needs one sets a waiting bit,
+and a round-robin arbiter over the waiting bits of functions below their id
+limit picks one a cycle while an id is free. A lookup that joins a miss already
+outstanding in the cache (same function and page) still holds its id until the
+shared answer is back, but only one of its own function's 16, so a write of
+another function that would hit always finds an id.
 
-A write is ready to leave when all its W beats are in the ring, its
-translation is back (or it needs none) and, without relaxed ordering, when
-every earlier write of its function and VC has left. The beats come first on
-every path, also for a write that will fail. A write of a function in reset,
-contained or without bus mastering, one that meets a link down, one whose
-translation failed and a burst of unsupported shape all wait for their last
-W beat before they are picked, and their B response (SLVERR) can only go after
-that. Each entry keeps a pointer to the latest earlier entry of its function
-and VC, and an entry is "settled" once it has left and its pointed-to entry is
-settled. A strict write waits for its pointer to settle. A relaxed write goes
-at once but settles only behind its pointer, so a strict write behind it still
-waits for everything earlier. A strict write that has left counts as settled
-at once, because it could only leave after everything before it, and so a
-stream of strict writes of one function and VC leaves one write a cycle. The
-settle register alone would allow one every three cycles. A round-robin arbiter picks one ready write a
-cycle, and the reader streams its lines out of the RAM into the three existing
-stages (line address, strobe run, TLP cut). A write that is blocked when it is
-picked reads no lines and sends one empty beat down the stages, which answers
-it SLVERR. These are the writes blocked at pick:
+A write is ready to leave when all its W beats are parked, its translation is
+back (or it needs none) and, without relaxed ordering, when every earlier
+write of its function and VC has left. The beats come first on every path, also
+for a write that will fail. Each entry keeps a pointer to the latest earlier
+entry of its function and VC, and an entry is "settled" once it has left and
+its pointed-to entry is settled. A strict write waits for its pointer to
+settle. A relaxed write goes at once but settles only behind its pointer, so a
+strict write behind it still waits for everything earlier. A strict write that
+has left counts as settled at once, because it could only leave after
+everything before it. These are the writes blocked at pick, which read no
+lines and send one empty beat down the stages to be answered SLVERR:
 
 * its function is in reset, contained or without bus mastering,
 * the link is down, or went down at any time while the write waited,
 * its translation failed,
 * a reset of its function met it before it was picked,
-* it is a burst of unsupported shape, which owns no lines of the ring and
-  reads none.
+* it is a burst of unsupported shape, which owns no lines and reads none.
 
 B responses keep AW order per ID in the same way. Each entry points to the
 latest earlier entry with its AWID, and its B response may go once the write
-is done and that entry has sent its own, at the earliest in the next cycle. The head of the ring is freed once it
-has sent its B response, all its beats are in and it has settled.
+is done in the stages and that entry has sent its own. An entry is freed once
+it has sent its B response and has settled. A relaxed write that left ahead of
+a miss therefore keeps its entry, but not its lines, until the writes before
+it of its function and VC have left.
 
-A pointer can name an entry that has since been freed and taken by a later
-write. We never follow such a pointer. Entries are freed in ring order, and
-only after they have settled and sent their B response, so a pointed-to entry
-has always done both by the time it is freed. The wait bit of every entry that
-points to it clears in that same cycle, and the entry is taken again at the
-earliest one cycle later. At AW a pointer is used only while its entry is
-valid and still has the new write's function and VC (or AWID). A freed target
-therefore counts as settled and B-sent.
+Freed entries are taken again in any order, so a pointer can name an entry
+that has since been freed and reused. Every wait on an entry ends in the cycle
+after it has settled and sent its B response, which is before it can be
+freed, and a freed entry is reused at the earliest two cycles later. At AW a
+pointer is used only while its entry is valid and still has the new write's
+function and VC (or AWID), so a reused target is never waited on.
+
+Only control bits are in flops: per entry the valid, filled, picked, settled,
+done and B-sent bits, the two pointers and their wait bits, the translation's
+needed, done and ok bits, the reset and link-down marks, the unsupported-shape
+bit, the response, and the ordering keys (function, VC, relaxed bit and AWID),
+which the order tables, the limits and the reset marks read every cycle. The
+address and length sit in a request RAM and the translated page and epoch in a
+translation RAM, both read at pick, and the page to look up in a third RAM read
+when the lookup is picked. Each is an ``fdl_ram_1r1w`` of 128 words.
+
+Every step that used to look at all 128 entries in one cycle has a register in
+front of it now:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Pipeline
+     - Cost
+   * - AW intake
+     - input register, order-table read, entry write
+     - one cycle more from AW to entry, AW still one a cycle
+   * - Lookups
+     - arbiter over the waiting bits, id register, page RAM read, lookup
+       register
+     - one cycle more before the cache sees the lookup
+   * - Pick
+     - registered ready vector, arbiter, pick register, RAM read into a
+       two-deep pick FIFO, reader
+     - two cycles more from ready to the first line read, one pick a cycle
+   * - Settle
+     - settled bits registered, one step along a chain a cycle
+     - as before
+   * - B order
+     - registered B-ready vector, arbiter, B register
+     - one cycle more from done to BVALID, one B a cycle
+   * - Freeing
+     - registered choice of one free entry a cycle
+     - an entry is reused at the earliest two cycles after its B
+
+The arbiter's grant is passed straight to the entry that points to it, so the
+next strict write of the same function and VC, or the next B of the same
+AWID, can be picked in the following cycle without waiting for the registered
+vector. A stream of strict one-line writes of one function and VC therefore
+still leaves one write a cycle, and B responses of one AWID still go one a
+cycle.
 
 For example, VF 9 misses on a 512-byte write with AWID 4 while the PF streams
 64-byte writes with AWID 4 and VF 9 sends a relaxed write. The PF writes leave
-a few cycles after their beats arrive and their TLPs reach the link, but their
-B responses wait behind the miss. The relaxed write of VF 9 leaves too. The
-miss answers after 300 cycles, the write leaves, its B response goes and the
-held B responses follow at one a cycle. Meanwhile the ring has filled with
-about 300 lines, which are freed in order as the B responses go.
+a few cycles after their beats arrive, and their lines go back to the free
+list as soon as they have been read. Their B responses wait behind the miss,
+so they keep their entries. The relaxed write of VF 9 leaves and frees its
+lines, but keeps its entry until the miss has left. After 300 cycles the miss
+answers, its B response goes and the held B responses follow at one a cycle.
+Meanwhile the PF has used about 300 lines, but never more than a few dozen at
+a time.
 
 A function's writes count as busy from AW until the write is done in the
 stages, not until its B response, because that response can wait behind a
 write of another function with the same AWID. A write that arrives while its
 function is in reset, or that a reset of its function meets before it is
 picked, fails when it is picked even if the reset has ended, and it does not
-count as busy. Such a write can wait for one of the 32 lookup ids behind
-misses of other functions, which must not hold the reset up. At a function reset the function's parked writes
-fail as they are picked. At link down every write that has not been picked
-is marked to fail, also one that waits for a lookup id, and it fails when it
-is picked whatever the link state is by then. Without the mark, a write parked
-with a translation from before the link down could leave in the next link
-session behind a strict write of its function and VC that looked up after
-link up. Their lines are freed in their turn. A write whose translation is back keeps its epoch
-while parked. It marks its last TLP with the epoch, or gives the epoch back on
-``xlat_release_o`` when it queues nothing, so an invalidation of its page waits
-until the write has left or failed.
+count as busy. It can still wait for a lookup id, but only behind its own
+function's lookups, which the cache fails at the reset, or behind a pool that
+other functions have emptied, which must not hold the reset up either. At link
+down every write that has not been picked is marked to fail, also one that
+waits for a lookup id, and it fails when it is picked whatever the link state
+is by then. Without the mark, a write parked with a translation from before
+the link down could leave in the next link session behind a strict write of
+its function and VC that looked up after link up. A write whose translation is
+back keeps its epoch while parked. It marks its last TLP with the epoch, or
+gives the epoch back on ``xlat_release_o`` when it queues nothing, so an
+invalidation of its page waits until the write has left or failed.
 
 Reads wait in a table of 32 (``fdl_dma_read_table``), so with 32 write lookup
 ids the 32 translation slots of the cache can be filled from reads and writes
@@ -646,7 +695,10 @@ simulation.
      - one-port, the tags beside it in flops
    * - DMA write parking
      - 512 lines of 128 bytes and their strobes
-     - one write and one read port, a ring freed in AW order
+     - one write and one read port, 128 blocks of four lines on a free list
+   * - DMA write requests, translations and lookup pages
+     - 128 entries each
+     - one write and one read port each
 
 Verification
 ------------

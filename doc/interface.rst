@@ -619,23 +619,62 @@ enables come from the strobes. A read is split into requests at 256-byte
 address boundaries, each with one tag. The read data returns in AXI ID order,
 one R beat for each beat of the burst, with RLAST on the last.
 
+Write side
+^^^^^^^^^^
+
 W beats do not wait for translation. Every beat of a write of supported shape
 is parked in the bridge's parking store as it arrives, and the write leaves the
 store once its translation is back (or at once when its function does not
-translate). Up to 128 writes are held from AW until B, and the parking store
-holds 512 beats. The space of a write is reserved when its AW is taken and is
-freed in AW order once the write and every earlier write have been answered.
-AWREADY is low while the write table is full or fewer than 32 beats of the
-store are free. Up to three W beats are taken ahead of their AW, and after that
-W waits only for its AW, so W is held only when the store is full.
+translate). Parking space is counted in blocks of four beats. A write of ``n``
+beats reserves ``ceil(n / 4)`` blocks when its AW is taken, whatever its
+address, and a burst of unsupported shape reserves none. Writes and their space
+are freed out of order:
 
-The store is sized for a translation round trip of about 343 cycles, or about
-397 with a saturated link (see the architecture document). The port takes at
-most one beat a cycle and space is freed in AW order, so every beat taken
-behind a miss must fit, and 512 beats do. For writes shorter than about 2.7
-beats the 128 write entries are the limit instead. A stream of one-beat
-writes behind a miss stops at AWREADY after 128 writes until the miss is
-answered.
+* a block is freed once the write's beats in it have been read out to leave,
+  or once the write has been picked to fail,
+* a write entry is freed once the write's own B response has been taken and
+  every earlier write of its function and VC has left.
+
+The bridge's resources are shared by all functions, and each function may hold
+only part of them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Resource
+     - Total
+     - Limit per function
+   * - Write entries, from AW until freed
+     - 128
+     - 64
+   * - Parking store, in beats (blocks of four)
+     - 512 (128)
+     - 256 (64)
+   * - Write lookup ids, from lookup until the cache answers
+     - 32
+     - 16
+
+The AW is taken into an input register and takes its entry from there. AWREADY
+is low while that register holds an AW that cannot take an entry, which is the
+case when the table holds 128 writes, when fewer than 8 blocks are unreserved,
+when the AW's function holds 64 entries, or when it holds more than 56 blocks.
+So a function can have one AW accepted beyond its limits, and that AW holds
+the AW channel for every function until one of its function's writes frees an
+entry or blocks. Up to three W beats are taken ahead of their AW, and after
+that W waits only for its AW, so W is never held by a write that waits for its
+translation.
+
+A write that needs a translation takes a lookup id once an id is free and its
+function holds fewer than 16. Lookups of waiting writes are made in any order,
+also within a function, and a lookup that shares a miss already outstanding in
+the cache holds its own id. A write of a function at its id limit waits, and
+writes of other functions pass it.
+
+The limits are sized so that one function missing every translation against a
+slow host leaves every other function its rate. With a round trip of about
+400 cycles such a function keeps up to 64 writes or 256 beats in flight, while
+a write that hits or does not translate frees its blocks about 20 cycles and
+its entry about 30 cycles after its AW.
 
 A write leaves the store (its TLPs are queued for the link) when all its W
 beats have been taken, its translation is back and these rules allow it:
@@ -649,15 +688,22 @@ beats have been taken, its translation is back and these rules allow it:
 For example, function 5 misses on a write on VC 0. A later write of function 6
 and a later relaxed write of function 5 on VC 0 leave as soon as their
 translations hit, and so does a write of function 5 on VC 1. A later strict
-write of function 5 on VC 0 waits for the miss.
+write of function 5 on VC 0 waits for the miss. The blocks of the writes that
+left are free again a few cycles later, and so are their entries once their B
+responses have been taken, except for the relaxed write of function 5, whose
+entry stays until the miss has left.
 
 A write receives its B response once all its TLPs are queued for the link, or
 once it has failed, and B responses keep AW order per ID. In every case the
 response comes only after the last W beat of the write has been taken. This
 holds for an SLVERR too, whether the function is in reset or contained, the
-link is down, the translation failed or the burst is of unsupported shape. A write that left
-early waits for its B response behind an earlier write with the same AWID. A
-DMA read is ordered after a DMA write only once the write has its B response.
+link is down, the translation failed or the burst is of unsupported shape. A
+write that left early waits for its B response behind an earlier write with
+the same AWID. A DMA read is ordered after a DMA write only once the write has
+its B response.
+
+Read side
+^^^^^^^^^
 
 Up to 32 reads wait for their translation and their turn to be split.
 ARREADY is low while they are full. A read is split only after every earlier
@@ -668,6 +714,9 @@ misses in the translation cache holds a later read of function 6 with ARID 3
 and a later read of function 5 with ARID 4, but a read of function 6 with ARID 4
 goes ahead. A function's requests therefore reach the link in acceptance order
 per channel, subject to the ordering rules above.
+
+Checks and failures
+^^^^^^^^^^^^^^^^^^^
 
 A write is checked when it leaves the parking store, and a read before each of
 its requests. A function reset, containment or link down in the middle of a
@@ -1090,6 +1139,10 @@ Requests that meet
    * - A DMA read and a parked write of the same function and VC, the read
        issued before the write's B response
      - Order is free
+   * - An AW of a function at its entry or parking limit and a later AW of
+       another function
+     - The later AW waits on the AW channel until the earlier one has been
+       taken
    * - A function reset and a DMA read of the function behind another
        function's missing read with the same ARID
      - The read does not hold the reset. It gets SLVERR in ARID order when the
