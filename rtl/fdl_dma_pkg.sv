@@ -11,9 +11,20 @@ package fdl_dma_pkg;
   parameter int unsigned DMA_WRITE_LOOKUPS = 32;
   parameter int unsigned DMA_READ_SLOTS = 32;
 
-  // Parking ring in lines, and the room kept for one whole burst
+  // Parking store in lines, handed out in blocks, and the room kept for one whole burst
   parameter int unsigned DMA_PARK_LINES = 512;
-  parameter int unsigned DMA_PARK_BURST = 32;
+  parameter int unsigned DMA_PARK_BLOCK_LINES = 4;
+  parameter int unsigned DMA_PARK_BLOCKS = DMA_PARK_LINES / DMA_PARK_BLOCK_LINES;
+  parameter int unsigned DMA_PARK_BURST_BLOCKS = 8;
+
+  // Write side limits of one function
+  parameter int unsigned DMA_WRITE_FUNC_ENTRIES = 64;
+  parameter int unsigned DMA_WRITE_FUNC_BLOCKS = 80;
+  parameter int unsigned DMA_WRITE_FUNC_LOOKUPS = 16;
+
+  parameter int unsigned DMA_ENTRY_W = $clog2(DMA_WRITE_ENTRIES);
+  parameter int unsigned DMA_BLOCK_W = $clog2(DMA_PARK_BLOCKS);
+  parameter int unsigned DMA_LINE_ADDR_W = AXI_ADDR_W - $clog2(LINE_BYTES);
 
   // One tag request from the read splitter. A failed entry issues no MRd and
   // stands for the rest of its burst, so it may cover up to 256 beats.
@@ -46,21 +57,25 @@ package fdl_dma_pkg;
     logic [EPOCH_W-1:0] epoch;
   } dma_xlat_t;
 
-  // A write as it leaves the table for the parking reader
+  // A write as it leaves the table for the parking reader. Only bursts of supported
+  // shape have lines, so the length fits in five bits.
   typedef struct packed {
-    logic [$clog2(DMA_WRITE_ENTRIES)-1:0] entry;
-    dma_axi_req_t                         req;
-    logic                                 vc;
-    dma_xlat_t                            xlat;
-    logic [$clog2(DMA_PARK_LINES)-1:0]    base;
-    logic                                 in_reset;
-    logic                                 link_lost;
-    logic                                 bad_shape;
+    logic [DMA_ENTRY_W-1:0]     entry;
+    logic [FUNC_W-1:0]          func;
+    logic                       vc;
+    logic                       ro;
+    logic [DMA_LINE_ADDR_W-1:0] line;
+    logic [4:0]                 len;
+    dma_xlat_t                  xlat;
+    logic [DMA_BLOCK_W-1:0]     first_block;
+    logic                       in_reset;
+    logic                       link_lost;
+    logic                       bad_shape;
   } dma_write_pick_t;
 
   // A write beat with its burst context, or the one empty beat of a write that fails
   typedef struct packed {
-    logic [$clog2(DMA_WRITE_ENTRIES)-1:0]      entry;
+    logic [DMA_ENTRY_W-1:0]                    entry;
     logic [FUNC_W-1:0]                         func;
     logic                                      vc;
     logic                                      ro;

@@ -1,7 +1,7 @@
 // DMA write path: AXI AW and W into posted TLPs, B in AW order per ID
 //
-// AWs enter the write table and are looked up as they arrive, and every W beat
-// is parked at once, so a write waiting for its translation never holds W. A
+// AWs enter the write table and are looked up there, and every W beat is parked
+// at once, so a write waiting for its translation never holds W. A
 // write that may leave is read out of the parking RAM through three stages:
 // line address and burst, strobe run, and the TLP cut that loads the line and,
 // with a TLP's last line, its header. Failing writes send one empty beat.
@@ -113,6 +113,21 @@ module fdl_dma_write #(
   logic w_accept;
   logic park_we;
   logic [ParkW-1:0] park_waddr;
+  logic reserve;
+  logic [FUNC_W-1:0] reserve_func;
+  logic [$clog2(DMA_PARK_BURST_BLOCKS+1)-1:0] reserve_blocks;
+  logic park_room;
+  logic [2**FUNC_W-1:0] park_func_room;
+  logic fill;
+  logic [EntryW-1:0] fill_entry;
+  logic [4:0] fill_beat;
+  logic [EntryW-1:0] first_entry;
+  logic [DMA_BLOCK_W-1:0] first_block;
+  logic [DMA_BLOCK_W-1:0] link_block;
+  logic [DMA_BLOCK_W-1:0] link_next;
+  logic release_block_valid;
+  logic [DMA_BLOCK_W-1:0] release_block;
+  logic [FUNC_W-1:0] release_func;
   logic pick_valid, pick_ready;
   dma_write_pick_t pick;
   logic beat_valid;
@@ -164,8 +179,16 @@ module fdl_dma_write #(
       .link_up_i      (link_up_i),
       .func_in_reset_i(func_in_reset_i),
       .ats_enable_i   (ats_enable_i),
-      .park_we_o      (park_we),
-      .park_waddr_o   (park_waddr),
+      .reserve_o       (reserve),
+      .reserve_func_o  (reserve_func),
+      .reserve_blocks_o(reserve_blocks),
+      .park_room_i     (park_room),
+      .park_func_room_i(park_func_room),
+      .fill_o          (fill),
+      .fill_entry_o    (fill_entry),
+      .fill_beat_o     (fill_beat),
+      .first_entry_o   (first_entry),
+      .first_block_i   (first_block),
       .lookup_valid_o (lookup_valid_o),
       .lookup_o       (lookup_o),
       .lookup_ready_i (lookup_ready_i),
@@ -184,6 +207,28 @@ module fdl_dma_write #(
       .func_busy_o    (func_busy_o)
   );
 
+  fdl_dma_park_lines u_park_lines (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .reserve_i       (reserve),
+      .reserve_func_i  (reserve_func),
+      .reserve_blocks_i(reserve_blocks),
+      .room_o          (park_room),
+      .func_room_o     (park_func_room),
+      .fill_i          (fill),
+      .fill_entry_i    (fill_entry),
+      .fill_beat_i     (fill_beat),
+      .park_we_o       (park_we),
+      .park_waddr_o    (park_waddr),
+      .first_entry_i   (first_entry),
+      .first_block_o   (first_block),
+      .link_block_i    (link_block),
+      .link_next_o     (link_next),
+      .release_i       (release_block_valid),
+      .release_block_i (release_block),
+      .release_func_i  (release_func)
+  );
+
   fdl_dma_park #(
       .NUM_FUNCTIONS(NUM_FUNCTIONS)
   ) u_park (
@@ -197,6 +242,11 @@ module fdl_dma_write #(
       .pick_valid_i    (pick_valid),
       .pick_i          (pick),
       .pick_ready_o    (pick_ready),
+      .link_block_o    (link_block),
+      .link_next_i     (link_next),
+      .release_o       (release_block_valid),
+      .release_block_o (release_block),
+      .release_func_o  (release_func),
       .link_up_i       (link_up_i),
       .func_in_reset_i (func_in_reset_i),
       .func_contained_i(func_contained_i),

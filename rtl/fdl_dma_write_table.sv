@@ -1,18 +1,19 @@
-// Writes held from AW until B, with their parking space, lookups and ordering
+// Writes held from AW until B, with their lookups and ordering
 //
-// Entries form a ring in AW order. Each reserves its lines of the parking ring
-// when its AW is taken, gets a lookup id from a pool of 32 when it needs one, and
-// is picked for the parking reader once its beats are in, its translation is back
-// and, unless relaxed, every earlier write of its function and VC has been picked.
-// B responses go in AW order per ID, and the ring head is freed after its own.
+// Each AW takes any free entry and reserves its parking blocks, subject to its
+// function's limits. Request fields and translations sit in RAM and are read
+// when the entry is picked, while the per-entry control bits stay in flops. A
+// write is picked once its beats are parked, its translation is back and, unless
+// relaxed, every earlier write of its function and VC has been picked. B goes in
+// AW order per ID, and an entry is freed once its B has gone and it has settled.
 
 `include "fdl_assert.svh"
 
 module fdl_dma_write_table #(
     parameter int unsigned NUM_FUNCTIONS = fdl_pkg::NUM_FUNCTIONS,
-    localparam int unsigned Entries = fdl_dma_pkg::DMA_WRITE_ENTRIES,
-    localparam int unsigned EntryW = $clog2(Entries),
-    localparam int unsigned ParkW = $clog2(fdl_dma_pkg::DMA_PARK_LINES)
+    localparam int unsigned EntryW = fdl_dma_pkg::DMA_ENTRY_W,
+    localparam int unsigned BlockW = fdl_dma_pkg::DMA_BLOCK_W,
+    localparam int unsigned ReserveW = $clog2(fdl_dma_pkg::DMA_PARK_BURST_BLOCKS + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -28,9 +29,17 @@ module fdl_dma_write_table #(
     input fdl_pkg::func_vec_t       func_in_reset_i,
     input fdl_pkg::func_vec_t       ats_enable_i,
 
-    // Registered parking write, one cycle after its beat
-    output logic             park_we_o,
-    output logic [ParkW-1:0] park_waddr_o,
+    // Parking space
+    output logic                              reserve_o,
+    output logic [       fdl_pkg::FUNC_W-1:0] reserve_func_o,
+    output logic [              ReserveW-1:0] reserve_blocks_o,
+    input  logic                              park_room_i,
+    input  logic [2**fdl_pkg::FUNC_W-1:0]     park_func_room_i,
+    output logic                              fill_o,
+    output logic [                EntryW-1:0] fill_entry_o,
+    output logic [                       4:0] fill_beat_o,
+    output logic [                EntryW-1:0] first_entry_o,
+    input  logic [                BlockW-1:0] first_block_i,
 
     output logic              lookup_valid_o,
     output fdl_pkg::atc_req_t lookup_o,
@@ -58,21 +67,61 @@ module fdl_dma_write_table #(
   import fdl_pkg::*;
   import fdl_dma_pkg::*;
 
+  localparam int unsigned Entries = DMA_WRITE_ENTRIES;
   localparam int unsigned Lookups = DMA_WRITE_LOOKUPS;
   localparam int unsigned LookupW = $clog2(Lookups);
-  localparam int unsigned ParkLines = DMA_PARK_LINES;
+  localparam int unsigned Funcs = 2 ** FUNC_W;
   localparam int unsigned OrderKeys = 2 ** (FUNC_W + 1);
   localparam int unsigned Ids = 2 ** AXI_ID_W;
+  localparam int unsigned FuncEntryW = $clog2(DMA_WRITE_FUNC_ENTRIES + 1);
+  localparam int unsigned FuncLookupW = $clog2(DMA_WRITE_FUNC_LOOKUPS + 1);
+  // Three words let a RAM read start every cycle while one word waits
+  localparam int unsigned OutDepth = 3;
+  localparam int unsigned LineShift = $clog2(LINE_BYTES);
 
-  // Entry state
+  typedef struct packed {
+    logic [DMA_LINE_ADDR_W-1:0] line;
+    logic [4:0]                 len;
+  } request_word_t;
+
+  typedef struct packed {
+    logic [PAGE_W-1:0]  page;
+    logic [EPOCH_W-1:0] epoch;
+  } xlat_word_t;
+
+  typedef struct packed {
+    logic [EntryW-1:0] entry;
+    logic [7:0]        len;
+    logic              bad;
+  } fill_t;
+
+  typedef struct packed {
+    logic [LookupW-1:0] id;
+    logic [FUNC_W-1:0]  func;
+  } lookup_ctx_t;
+
+  function automatic logic [EntryW-1:0] first_set(logic [Entries-1:0] bits);
+    logic [EntryW-1:0] index;
+    index = '0;
+    for (int i = Entries - 1; i >= 0; i--) begin
+      if (bits[i]) index = EntryW'(i);
+    end
+    return index;
+  endfunction
+
+  // Control bits of every entry
   logic [Entries-1:0] valid_q;
-  dma_axi_req_t req_q[Entries];
-  dma_xlat_t xlat_q[Entries];
+  logic [FUNC_W-1:0] func_q[Entries];
   logic [Entries-1:0] vc_q;
+  logic [Entries-1:0] ro_q;
+  logic [AXI_ID_W-1:0] id_q[Entries];
+  logic [Entries-1:0] bad_q;
   logic [Entries-1:0] in_reset_q;
   logic [Entries-1:0] link_lost_q;
-  logic [Entries-1:0] bad_q;
-  logic [ParkW-1:0] base_q[Entries];
+  logic [Entries-1:0] xlat_needed_q;
+  logic [Entries-1:0] xlat_done_q;
+  logic [Entries-1:0] xlat_ok_q;
+  logic [Entries-1:0] lookup_wait_q;
   logic [Entries-1:0] filled_q;
   logic [Entries-1:0] picked_q;
   logic [Entries-1:0] settled_q;
@@ -85,19 +134,10 @@ module fdl_dma_write_table #(
   logic [Entries-1:0] b_sent_q;
 
   logic open_q;
-  logic [EntryW-1:0] head_q, tail_q, fill_q;
-  logic [EntryW:0] count_q, fill_count_q;
-  logic [7:0] fill_beat_q;
-  logic [ParkW-1:0] park_alloc_q;
-  logic [ParkW:0] park_used_q;
-  logic park_room_q;
-  logic [EntryW-1:0] last_order_q[OrderKeys];
-  logic [EntryW-1:0] last_id_q[Ids];
 
   //--------------------------------------------------------------------------
-  // AW intake
+  // AW intake, stage 1: registered AW, limits and order tables
 
-  logic alloc;
   logic aw_valid_q;
   logic aw_in_reset_q;
   logic aw_link_lost_q;
@@ -107,21 +147,28 @@ module fdl_dma_write_table #(
   logic aw_bad;
   logic aw_lookup;
   logic [FUNC_W:0] aw_key;
-  logic [EntryW-1:0] aw_order_pred, aw_b_pred;
-  logic aw_order_wait, aw_b_wait;
-  logic [8:0] aw_lines;
+  logic [ReserveW-1:0] aw_blocks;
+  logic alloc;
+  logic fill_push_ready;
+
+  logic [EntryW-1:0] next_free_q;
+  logic next_free_valid_q;
+  logic [FuncEntryW-1:0] func_entries_q[Funcs];
+  logic [FuncEntryW-1:0] func_entries_d[Funcs];
+  logic [Funcs-1:0] func_entry_room_q;
+  logic [EntryW-1:0] last_order_q[OrderKeys];
+  logic [EntryW-1:0] last_id_q[Ids];
 
   assign aw_func = aw_cur.user[FUNC_W-1:0];
   assign aw_vc = tc_vc_map_i[aw_cur.user[8:6]];
   assign aw_bad = dma_bad_shape(aw_cur.addr[11:7], aw_cur.len, aw_cur.size, aw_cur.burst);
   assign aw_lookup = int'(aw_func) < NUM_FUNCTIONS && ats_enable_i[aw_func] && !aw_bad;
   assign aw_key = {aw_func, aw_vc};
-  assign aw_lines = aw_bad ? 9'd0 : 9'(aw_cur.len) + 9'd1;
+  assign aw_blocks = aw_bad ? '0 : ReserveW'(aw_cur.len[4:2]) + 1'b1;
 
-  // The AW is registered before it takes an entry, which keeps the ID and
-  // function lookups of the order tables off the input pins. Ready comes from
-  // registers only.
-  assign alloc = aw_valid_q && count_q != (EntryW + 1)'(Entries) && park_room_q;
+  // Ready comes from registers only: the AW register, the free entry and the room flags
+  assign alloc = aw_valid_q && next_free_valid_q && park_room_i && park_func_room_i[aw_func] &&
+      func_entry_room_q[aw_func];
   assign aw_ready_o = open_q && (!aw_valid_q || alloc);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -143,208 +190,441 @@ module fdl_dma_write_table #(
     end
   end
 
-  // The latest earlier entry of the same function and VC, and of the same ID,
-  // while it still holds back the new one
-  assign aw_order_pred = last_order_q[aw_key];
-  assign aw_order_wait = valid_q[aw_order_pred] && !settled_q[aw_order_pred] &&
-      {req_q[aw_order_pred].user[FUNC_W-1:0], vc_q[aw_order_pred]} == aw_key;
-  assign aw_b_pred = last_id_q[aw_cur.id];
-  assign aw_b_wait = valid_q[aw_b_pred] && !b_sent_q[aw_b_pred] &&
-      req_q[aw_b_pred].id == aw_cur.id;
+  assign reserve_o = alloc;
+  assign reserve_func_o = aw_func;
+  assign reserve_blocks_o = aw_blocks;
 
   //--------------------------------------------------------------------------
-  // W intake into the parking ring
+  // AW intake, stage 2: wait bits against the pointed-to entries, entry write
 
-  logic w_accept;
-  logic fill_last;
-  logic park_we_q;
-  logic [ParkW-1:0] park_waddr_q;
-  logic fill_done_q;
-  logic [EntryW-1:0] fill_done_entry_q;
+  logic i2_valid_q;
+  logic [EntryW-1:0] i2_entry_q;
+  dma_axi_req_t i2_req_q;
+  logic [FUNC_W-1:0] i2_func_q;
+  logic i2_vc_q;
+  logic i2_bad_q;
+  logic i2_lookup_q;
+  logic i2_in_reset_q;
+  logic i2_link_lost_q;
+  logic [EntryW-1:0] i2_order_pred_q;
+  logic [EntryW-1:0] i2_b_pred_q;
+  logic [Entries-1:0] fast_settled;
+  logic i2_order_wait;
+  logic i2_b_wait;
+  logic i2_in_reset;
+  logic i2_link_lost;
 
-  assign w_ready_o = fill_count_q != '0;
-  assign w_accept = w_valid_i && w_ready_o;
-  assign fill_last = fill_beat_q == req_q[fill_q].len;
-
-  // An entry counts as filled only once its last write has reached the RAM, so
-  // the reader never reads a line in the cycle it is written
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fill_q            <= '0;
-      fill_beat_q       <= '0;
-      park_we_q         <= 1'b0;
-      park_waddr_q      <= '0;
-      fill_done_q       <= 1'b0;
-      fill_done_entry_q <= '0;
+      i2_valid_q      <= 1'b0;
+      i2_entry_q      <= '0;
+      i2_req_q        <= '0;
+      i2_func_q       <= '0;
+      i2_vc_q         <= 1'b0;
+      i2_bad_q        <= 1'b0;
+      i2_lookup_q     <= 1'b0;
+      i2_in_reset_q   <= 1'b0;
+      i2_link_lost_q  <= 1'b0;
+      i2_order_pred_q <= '0;
+      i2_b_pred_q     <= '0;
     end else begin
-      park_we_q   <= w_accept && !bad_q[fill_q];
-      fill_done_q <= w_accept && fill_last;
-      if (w_accept) begin
-        park_waddr_q      <= base_q[fill_q] + ParkW'(fill_beat_q);
-        fill_done_entry_q <= fill_q;
-        fill_beat_q       <= fill_last ? '0 : fill_beat_q + 1'b1;
-        if (fill_last) begin
-          fill_q <= fill_q + 1'b1;
-        end
+      i2_valid_q <= alloc;
+      if (alloc) begin
+        i2_entry_q      <= next_free_q;
+        i2_req_q        <= aw_cur;
+        i2_func_q       <= aw_func;
+        i2_vc_q         <= aw_vc;
+        i2_bad_q        <= aw_bad;
+        i2_lookup_q     <= aw_lookup;
+        i2_in_reset_q   <= aw_in_reset_q ||
+            (int'(aw_func) < NUM_FUNCTIONS && func_in_reset_i[aw_func]);
+        i2_link_lost_q  <= aw_link_lost_q || !link_up_i;
+        i2_order_pred_q <= last_order_q[aw_key];
+        i2_b_pred_q     <= last_id_q[aw_cur.id];
       end
     end
   end
 
-  assign park_we_o = park_we_q;
-  assign park_waddr_o = park_waddr_q;
+  // The burst type and size only decide the shape, which is known by now
+  logic unused_shape;
+  assign unused_shape = ^{i2_req_q.size, i2_req_q.burst};
+
+  // The tables are written as the entry is taken, so the next AW already sees
+  // it. A pointer counts only while its entry still holds the same key.
+  assign i2_order_wait = valid_q[i2_order_pred_q] && !fast_settled[i2_order_pred_q] &&
+      func_q[i2_order_pred_q] == i2_func_q && vc_q[i2_order_pred_q] == i2_vc_q;
+  assign i2_b_wait = valid_q[i2_b_pred_q] && !b_sent_q[i2_b_pred_q] &&
+      id_q[i2_b_pred_q] == i2_req_q.id;
+  assign i2_in_reset = i2_in_reset_q ||
+      (int'(i2_func_q) < NUM_FUNCTIONS && func_in_reset_i[i2_func_q]);
+  assign i2_link_lost = i2_link_lost_q || !link_up_i;
 
   //--------------------------------------------------------------------------
-  // Lookups in AW order, each with an id from the pool
+  // Request, page and translation RAMs
 
-  logic lookup_push_ready;
-  logic lookup_head_valid;
-  logic [EntryW-1:0] lookup_head;
-  logic [EntryW:0] lookup_count_unused;
-  logic [Lookups-1:0] id_busy_q;
-  logic [EntryW-1:0] id_entry_q[Lookups];
-  logic [LookupW-1:0] free_id;
-  logic lookup_load;
-  logic lookup_valid_q;
-  atc_req_t lookup_q;
+  logic pick_read;
+  logic [EntryW-1:0] pick_entry;
+  request_word_t request_word;
+  xlat_word_t xlat_word;
+  logic lookup_read;
+  logic [EntryW-1:0] lookup_entry;
+  logic [PAGE_W-1:0] lookup_page;
+  logic [LookupW-1:0] result_id;
   logic [EntryW-1:0] result_entry;
 
-  fdl_fifo #(
-      .WIDTH(EntryW),
+  fdl_ram_1r1w #(
+      .WIDTH($bits(request_word_t)),
       .DEPTH(Entries)
-  ) u_lookup_fifo (
+  ) u_request_ram (
+      .clk_i  (clk_i),
+      .we_i   (i2_valid_q),
+      .waddr_i(i2_entry_q),
+      .wdata_i(request_word_t'{line: i2_req_q.addr[AXI_ADDR_W-1:LineShift], len: i2_req_q.len[4:0]}),
+      .re_i   (pick_read),
+      .raddr_i(pick_entry),
+      .rdata_o(request_word)
+  );
+
+  fdl_ram_1r1w #(
+      .WIDTH(PAGE_W),
+      .DEPTH(Entries)
+  ) u_page_ram (
+      .clk_i  (clk_i),
+      .we_i   (i2_valid_q),
+      .waddr_i(i2_entry_q),
+      .wdata_i(i2_req_q.addr[AXI_ADDR_W-1:PAGE_SHIFT]),
+      .re_i   (lookup_read),
+      .raddr_i(lookup_entry),
+      .rdata_o(lookup_page)
+  );
+
+  fdl_ram_1r1w #(
+      .WIDTH($bits(xlat_word_t)),
+      .DEPTH(Entries)
+  ) u_xlat_ram (
+      .clk_i  (clk_i),
+      .we_i   (result_valid_i),
+      .waddr_i(result_entry),
+      .wdata_i(xlat_word_t'{page: result_i.page, epoch: result_i.epoch}),
+      .re_i   (pick_read),
+      .raddr_i(pick_entry),
+      .rdata_o(xlat_word)
+  );
+
+  //--------------------------------------------------------------------------
+  // W intake in AW order
+
+  logic w_accept;
+  logic fill_head_valid;
+  fill_t fill_head;
+  logic [EntryW:0] fill_count_unused;
+  logic fill_last;
+  logic [7:0] fill_beat_q;
+  logic fill_done_q;
+  logic [EntryW-1:0] fill_done_entry_q;
+
+  fdl_fifo #(
+      .WIDTH($bits(fill_t)),
+      .DEPTH(Entries)
+  ) u_fill_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (alloc && aw_lookup),
-      .in_ready_o (lookup_push_ready),
-      .in_data_i  (tail_q),
-      .out_valid_o(lookup_head_valid),
-      .out_ready_i(lookup_load),
-      .out_data_o (lookup_head),
-      .count_o    (lookup_count_unused)
+      .in_valid_i (alloc),
+      .in_ready_o (fill_push_ready),
+      .in_data_i  (fill_t'{entry: next_free_q, len: aw_cur.len, bad: aw_bad}),
+      .out_valid_o(fill_head_valid),
+      .out_ready_i(w_accept && fill_last),
+      .out_data_o (fill_head),
+      .count_o    (fill_count_unused)
   );
+
+  assign w_ready_o = fill_head_valid;
+  assign w_accept = w_valid_i && w_ready_o;
+  assign fill_last = fill_beat_q == fill_head.len;
+
+  // Beats of an unsupported burst own no blocks and are dropped. An entry counts
+  // as filled only once its last beat has reached the RAM.
+  assign fill_o = w_accept && !fill_head.bad;
+  assign fill_entry_o = fill_head.entry;
+  assign fill_beat_o = fill_beat_q[4:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_beat_q       <= '0;
+      fill_done_q       <= 1'b0;
+      fill_done_entry_q <= '0;
+    end else begin
+      fill_done_q <= w_accept && fill_last;
+      if (w_accept) begin
+        fill_done_entry_q <= fill_head.entry;
+        fill_beat_q       <= fill_last ? '0 : fill_beat_q + 1'b1;
+      end
+    end
+  end
+
+  //--------------------------------------------------------------------------
+  // Lookups, any waiting write whose function is below its id limit
+
+  logic [Lookups-1:0] id_busy_q;
+  logic [EntryW-1:0] id_entry_q[Lookups];
+  logic [FUNC_W-1:0] id_func_q[Lookups];
+  logic [FuncLookupW-1:0] func_lookups_q[Funcs];
+  logic [FuncLookupW-1:0] func_lookups_d[Funcs];
+  logic [Funcs-1:0] func_lookup_full_q;
+  logic [LookupW-1:0] free_id;
+  logic [Entries-1:0] lookup_request;
+  logic [Entries-1:0] lookup_gnt_unused;
+  logic lookup_any;
+  logic lookup_read_q;
+  lookup_ctx_t lookup_ctx_q;
+  logic [$clog2(OutDepth+1)-1:0] lookup_count;
+  logic lookup_push_ready;
+  logic [$bits(atc_req_t)-1:0] lookup_word;
 
   always_comb begin
     free_id = '0;
     for (int i = Lookups - 1; i >= 0; i--) begin
       if (!id_busy_q[i]) free_id = LookupW'(i);
     end
+    for (int e = 0; e < Entries; e++) begin
+      lookup_request[e] = lookup_wait_q[e] && !func_lookup_full_q[func_q[e]];
+    end
   end
 
-  // The lookup is registered with its id, so it stays put while the cache waits
-  assign lookup_load = lookup_head_valid && !(&id_busy_q) &&
-      (!lookup_valid_q || lookup_ready_i);
-  assign result_entry = id_entry_q[result_i.id[LookupW-1:0]];
+  fdl_rr_arb #(
+      .N(Entries)
+  ) u_lookup_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (lookup_request),
+      .advance_i  (lookup_read),
+      .gnt_o      (lookup_gnt_unused),
+      .gnt_idx_o  (lookup_entry),
+      .gnt_valid_o(lookup_any)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lookup_valid_q <= 1'b0;
-      lookup_q       <= '0;
-      id_busy_q      <= '0;
-      id_entry_q     <= '{default: '0};
-    end else begin
-      if (lookup_load) begin
-        lookup_valid_q      <= 1'b1;
-        lookup_q            <= '{
-            id: free_id,
-            func: req_q[lookup_head].user[FUNC_W-1:0],
-            page: req_q[lookup_head].addr[AXI_ADDR_W-1:PAGE_SHIFT],
-            write: 1'b1
-        };
-        id_busy_q[free_id]  <= 1'b1;
-        id_entry_q[free_id] <= lookup_head;
-      end else if (lookup_ready_i) begin
-        lookup_valid_q <= 1'b0;
+  always_comb begin
+    for (int f = 0; f < Funcs; f++) begin
+      func_lookups_d[f] = func_lookups_q[f];
+      if (lookup_read && func_q[lookup_entry] == FUNC_W'(f)) begin
+        func_lookups_d[f] = func_lookups_d[f] + 1'b1;
       end
-      if (result_valid_i) begin
-        id_busy_q[result_i.id[LookupW-1:0]] <= 1'b0;
+      if (result_valid_i && id_func_q[result_id] == FUNC_W'(f)) begin
+        func_lookups_d[f] = func_lookups_d[f] - 1'b1;
       end
     end
   end
 
-  assign lookup_valid_o = lookup_valid_q;
-  assign lookup_o = lookup_q;
+  assign lookup_read = lookup_any && !(&id_busy_q) &&
+      (32'(lookup_count) + 32'(lookup_read_q) < OutDepth);
+  assign result_id = result_i.id[LookupW-1:0];
+  assign result_entry = id_entry_q[result_id];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookup_read_q      <= 1'b0;
+      lookup_ctx_q       <= '0;
+      id_busy_q          <= '0;
+      id_entry_q         <= '{default: '0};
+      id_func_q          <= '{default: '0};
+      func_lookups_q     <= '{default: '0};
+      func_lookup_full_q <= '0;
+    end else begin
+      lookup_read_q <= lookup_read;
+      if (lookup_read) begin
+        lookup_ctx_q          <= '{id: free_id, func: func_q[lookup_entry]};
+        id_busy_q[free_id]  <= 1'b1;
+        id_entry_q[free_id] <= lookup_entry;
+        id_func_q[free_id]  <= func_q[lookup_entry];
+      end
+      if (result_valid_i) begin
+        id_busy_q[result_id] <= 1'b0;
+      end
+      func_lookups_q <= func_lookups_d;
+      for (int f = 0; f < Funcs; f++) begin
+        func_lookup_full_q[f] <= func_lookups_d[f] >= FuncLookupW'(DMA_WRITE_FUNC_LOOKUPS);
+      end
+    end
+  end
+
+  // The RAM word is good only in the cycle after its read, so it goes straight
+  // into a small FIFO that holds the lookup while the cache waits
+  fdl_fifo #(
+      .WIDTH($bits(atc_req_t)),
+      .DEPTH(OutDepth)
+  ) u_lookup_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (lookup_read_q),
+      .in_ready_o (lookup_push_ready),
+      .in_data_i  (atc_req_t'{
+          id: lookup_ctx_q.id,
+          func: lookup_ctx_q.func,
+          page: lookup_page,
+          write: 1'b1
+      }),
+      .out_valid_o(lookup_valid_o),
+      .out_ready_i(lookup_ready_i),
+      .out_data_o (lookup_word),
+      .count_o    (lookup_count)
+  );
+
+  assign lookup_o = atc_req_t'(lookup_word);
 
   //--------------------------------------------------------------------------
   // Pick for the parking reader
 
-  logic [Entries-1:0] fast_settled;
   logic [Entries-1:0] order_clear;
   logic [Entries-1:0] b_clear;
-  logic [Entries-1:0] ready_to_go;
+  logic [Entries-1:0] ready_d;
+  logic [Entries-1:0] ready_q;
+  logic [Entries-1:0] pick_request;
   logic [Entries-1:0] pick_gnt_unused;
-  logic [EntryW-1:0] pick_entry;
   logic pick_any;
-  logic pick_load;
-  logic pick_valid_q;
-  dma_write_pick_t pick_q;
+  logic pick_just_q;
+  logic [EntryW-1:0] pick_last_q;
+  logic pick_read_q;
+  dma_write_pick_t pick_ctx_q;
+  dma_write_pick_t pick_word;
+  logic [$clog2(OutDepth+1)-1:0] pick_count;
+  logic pick_push_ready;
+  logic [$bits(dma_write_pick_t)-1:0] pick_out;
+  logic pick_strict;
 
   // A strict write is picked only when every earlier one of its function and VC
-  // has been, so once picked it also stands for them. That lets the next strict
-  // write go in the following cycle instead of waiting for the settle register.
+  // has been, so once picked it also stands for them
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
-      fast_settled[e] = settled_q[e] || (picked_q[e] && !req_q[e].user[9]);
+      fast_settled[e] = settled_q[e] || (picked_q[e] && !ro_q[e]);
     end
     for (int e = 0; e < Entries; e++) begin
       order_clear[e] = !order_wait_q[e] || fast_settled[order_pred_q[e]];
       b_clear[e] = !b_wait_q[e] || b_sent_q[b_pred_q[e]];
-      ready_to_go[e] = valid_q[e] && !picked_q[e] && filled_q[e] &&
-          (!xlat_q[e].needed || xlat_q[e].done) && (req_q[e].user[9] || order_clear[e]);
     end
   end
 
-  assign pick_load = pick_any && (!pick_valid_q || pick_ready_i);
+  // The ready vector is registered in front of the arbiter. The grant is passed
+  // straight to the strict write that points to it, which keeps a stream of
+  // strict writes of one function and VC at one a cycle.
+  assign pick_strict = !ro_q[pick_entry];
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      ready_d[e] = valid_q[e] && !picked_q[e] && filled_q[e] &&
+          (!xlat_needed_q[e] || xlat_done_q[e]) &&
+          (ro_q[e] || order_clear[e] ||
+           (pick_read && pick_strict && order_pred_q[e] == pick_entry));
+    end
+    if (pick_read) ready_d[pick_entry] = 1'b0;
+  end
+
+  assign pick_request = ready_q & ~(pick_just_q ? Entries'(1) << pick_last_q : '0);
 
   fdl_rr_arb #(
       .N(Entries)
   ) u_pick_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (ready_to_go),
-      .advance_i  (pick_load),
+      .req_i      (pick_request),
+      .advance_i  (pick_read),
       .gnt_o      (pick_gnt_unused),
       .gnt_idx_o  (pick_entry),
       .gnt_valid_o(pick_any)
   );
 
+  assign pick_read = pick_any && (32'(pick_count) + 32'(pick_read_q) < OutDepth);
+  assign first_entry_o = pick_entry;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pick_valid_q <= 1'b0;
-      pick_q       <= '0;
-    end else if (pick_load) begin
-      pick_valid_q <= 1'b1;
-      pick_q       <= '{
-          entry: pick_entry,
-          req: req_q[pick_entry],
-          vc: vc_q[pick_entry],
-          xlat: xlat_q[pick_entry],
-          base: base_q[pick_entry],
-          in_reset: in_reset_q[pick_entry],
-          link_lost: link_lost_q[pick_entry],
-          bad_shape: bad_q[pick_entry]
-      };
-    end else if (pick_ready_i) begin
-      pick_valid_q <= 1'b0;
+      ready_q     <= '0;
+      pick_just_q <= 1'b0;
+      pick_last_q <= '0;
+      pick_read_q <= 1'b0;
+      pick_ctx_q  <= '0;
+    end else begin
+      ready_q     <= ready_d;
+      pick_just_q <= pick_read;
+      pick_read_q <= pick_read;
+      if (pick_read) begin
+        pick_last_q <= pick_entry;
+        pick_ctx_q  <= '{
+            entry: pick_entry,
+            func: func_q[pick_entry],
+            vc: vc_q[pick_entry],
+            ro: ro_q[pick_entry],
+            line: '0,
+            len: '0,
+            xlat: '{
+                needed: xlat_needed_q[pick_entry],
+                done: xlat_done_q[pick_entry],
+                ok: xlat_ok_q[pick_entry],
+                page: '0,
+                epoch: '0
+            },
+            first_block: first_block_i,
+            in_reset: in_reset_q[pick_entry],
+            link_lost: link_lost_q[pick_entry],
+            bad_shape: bad_q[pick_entry]
+        };
+      end
     end
   end
 
-  assign pick_valid_o = pick_valid_q;
-  assign pick_o = pick_q;
+  always_comb begin
+    pick_word            = pick_ctx_q;
+    pick_word.line       = request_word.line;
+    pick_word.len        = request_word.len;
+    pick_word.xlat.page  = xlat_word.page;
+    pick_word.xlat.epoch = xlat_word.epoch;
+  end
+
+  fdl_fifo #(
+      .WIDTH($bits(dma_write_pick_t)),
+      .DEPTH(OutDepth)
+  ) u_pick_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (pick_read_q),
+      .in_ready_o (pick_push_ready),
+      .in_data_i  (pick_word),
+      .out_valid_o(pick_valid_o),
+      .out_ready_i(pick_ready_i),
+      .out_data_o (pick_out),
+      .count_o    (pick_count)
+  );
+
+  assign pick_o = dma_write_pick_t'(pick_out);
 
   //--------------------------------------------------------------------------
   // B in AW order per ID
 
-  logic [Entries-1:0] b_ready_to_go;
+  logic [Entries-1:0] b_ready_d;
+  logic [Entries-1:0] b_ready_q;
+  logic [Entries-1:0] b_request;
   logic [Entries-1:0] b_gnt_unused;
   logic [EntryW-1:0] b_entry;
   logic b_any;
   logic b_load;
+  logic b_just_q;
   logic b_valid_q;
+  logic [EntryW-1:0] b_entry_q;
   logic [AXI_ID_W-1:0] b_id_q;
   logic [1:0] b_resp_q;
 
-  assign b_ready_to_go = valid_q & done_q & ~b_sent_q & b_clear;
+  // Like the pick, the grant is passed to the next write of the same AWID
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      b_ready_d[e] = valid_q[e] && done_q[e] && !b_sent_q[e] &&
+          (b_clear[e] || (b_load && b_pred_q[e] == b_entry));
+    end
+    if (b_load) b_ready_d[b_entry] = 1'b0;
+  end
+
+  assign b_request = b_ready_q & ~(b_just_q ? Entries'(1) << b_entry_q : '0);
   assign b_load = b_any && (!b_valid_q || b_ready_i);
 
   fdl_rr_arb #(
@@ -352,7 +632,7 @@ module fdl_dma_write_table #(
   ) u_b_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (b_ready_to_go),
+      .req_i      (b_request),
       .advance_i  (b_load),
       .gnt_o      (b_gnt_unused),
       .gnt_idx_o  (b_entry),
@@ -361,15 +641,23 @@ module fdl_dma_write_table #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      b_ready_q <= '0;
+      b_just_q  <= 1'b0;
       b_valid_q <= 1'b0;
+      b_entry_q <= '0;
       b_id_q    <= '0;
       b_resp_q  <= '0;
-    end else if (b_load) begin
-      b_valid_q <= 1'b1;
-      b_id_q    <= req_q[b_entry].id;
-      b_resp_q  <= resp_q[b_entry];
-    end else if (b_ready_i) begin
-      b_valid_q <= 1'b0;
+    end else begin
+      b_ready_q <= b_ready_d;
+      b_just_q  <= b_load;
+      if (b_load) begin
+        b_valid_q <= 1'b1;
+        b_entry_q <= b_entry;
+        b_id_q    <= id_q[b_entry];
+        b_resp_q  <= resp_q[b_entry];
+      end else if (b_ready_i) begin
+        b_valid_q <= 1'b0;
+      end
     end
   end
 
@@ -378,44 +666,66 @@ module fdl_dma_write_table #(
   assign b_resp_o = b_resp_q;
 
   //--------------------------------------------------------------------------
-  // Ring
+  // Freeing, one entry a cycle in any order
 
-  logic head_free;
-  logic [8:0] head_lines;
-  logic [ParkW:0] park_used_d;
+  logic [Entries-1:0] free_candidates;
+  logic free_valid_q;
+  logic [EntryW-1:0] free_entry_q;
+  logic [Entries-1:0] valid_d;
+  logic [Entries-1:0] available;
 
-  assign head_free = valid_q[head_q] && b_sent_q[head_q] && settled_q[head_q] && filled_q[head_q];
-  assign head_lines = bad_q[head_q] ? 9'd0 : 9'(req_q[head_q].len) + 9'd1;
-  assign park_used_d = park_used_q + (ParkW + 1)'(alloc ? aw_lines : 9'd0) -
-      (ParkW + 1)'(head_free ? head_lines : 9'd0);
+  // An entry goes once its B has been taken and it has settled, so no wait on it
+  // is left by then
+  always_comb begin
+    free_candidates = valid_q & b_sent_q & settled_q;
+    if (b_valid_q) free_candidates[b_entry_q] = 1'b0;
+    if (free_valid_q) free_candidates[free_entry_q] = 1'b0;
+  end
+
+  always_comb begin
+    valid_d = valid_q;
+    if (free_valid_q) valid_d[free_entry_q] = 1'b0;
+    if (i2_valid_q) valid_d[i2_entry_q] = 1'b1;
+    available = ~valid_d;
+    if (alloc) available[next_free_q] = 1'b0;
+  end
+
+  always_comb begin
+    for (int f = 0; f < Funcs; f++) begin
+      func_entries_d[f] = func_entries_q[f];
+      if (alloc && aw_func == FUNC_W'(f)) begin
+        func_entries_d[f] = func_entries_d[f] + 1'b1;
+      end
+      if (free_valid_q && func_q[free_entry_q] == FUNC_W'(f)) begin
+        func_entries_d[f] = func_entries_d[f] - 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      open_q       <= 1'b0;
-      head_q       <= '0;
-      tail_q       <= '0;
-      count_q      <= '0;
-      fill_count_q <= '0;
-      park_alloc_q <= '0;
-      park_used_q  <= '0;
-      park_room_q  <= 1'b0;
-      last_order_q <= '{default: '0};
-      last_id_q    <= '{default: '0};
+      open_q            <= 1'b0;
+      free_valid_q      <= 1'b0;
+      free_entry_q      <= '0;
+      next_free_q       <= '0;
+      next_free_valid_q <= 1'b0;
+      func_entries_q    <= '{default: '0};
+      func_entry_room_q <= '0;
+      last_order_q      <= '{default: '0};
+      last_id_q         <= '{default: '0};
     end else begin
-      open_q       <= 1'b1;
-      park_used_q  <= park_used_d;
-      park_room_q  <= park_used_d <= (ParkW + 1)'(ParkLines - DMA_PARK_BURST);
-      count_q      <= count_q + (EntryW + 1)'(alloc) - (EntryW + 1)'(head_free);
-      fill_count_q <= fill_count_q + (EntryW + 1)'(alloc) -
-          (EntryW + 1)'(w_accept && fill_last);
-      if (alloc) begin
-        tail_q                 <= tail_q + 1'b1;
-        park_alloc_q           <= park_alloc_q + aw_lines;
-        last_order_q[aw_key]   <= tail_q;
-        last_id_q[aw_cur.id]     <= tail_q;
+      open_q            <= 1'b1;
+      free_valid_q      <= free_candidates != '0;
+      free_entry_q      <= first_set(free_candidates);
+      next_free_q       <= first_set(available);
+      next_free_valid_q <= available != '0;
+      func_entries_q    <= func_entries_d;
+      for (int f = 0; f < Funcs; f++) begin
+        func_entry_room_q[f] <= func_entries_d[f] < FuncEntryW'(DMA_WRITE_FUNC_ENTRIES);
       end
-      if (head_free) begin
-        head_q <= head_q + 1'b1;
+      if (alloc) begin
+        last_order_q[aw_key]    <= next_free_q;
+        last_id_q[aw_cur.id] <= next_free_q;
       end
     end
   end
@@ -425,24 +735,31 @@ module fdl_dma_write_table #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q      <= '0;
-      xlat_q       <= '{default: '0};
-      vc_q         <= '0;
-      in_reset_q   <= '0;
-      link_lost_q  <= '0;
-      bad_q        <= '0;
-      base_q       <= '{default: '0};
-      filled_q     <= '0;
-      picked_q     <= '0;
-      settled_q    <= '0;
-      order_wait_q <= '0;
-      order_pred_q <= '{default: '0};
-      done_q       <= '0;
-      resp_q       <= '{default: '0};
-      b_wait_q     <= '0;
-      b_pred_q     <= '{default: '0};
-      b_sent_q     <= '0;
+      valid_q       <= '0;
+      func_q        <= '{default: '0};
+      vc_q          <= '0;
+      ro_q          <= '0;
+      id_q          <= '{default: '0};
+      bad_q         <= '0;
+      in_reset_q    <= '0;
+      link_lost_q   <= '0;
+      xlat_needed_q <= '0;
+      xlat_done_q   <= '0;
+      xlat_ok_q     <= '0;
+      lookup_wait_q <= '0;
+      filled_q      <= '0;
+      picked_q      <= '0;
+      settled_q     <= '0;
+      order_wait_q  <= '0;
+      order_pred_q  <= '{default: '0};
+      done_q        <= '0;
+      resp_q        <= '{default: '0};
+      b_wait_q      <= '0;
+      b_pred_q      <= '{default: '0};
+      b_sent_q      <= '0;
     end else begin
+      valid_q <= valid_d;
+
       // Waits end when the entry waited on settles or sends its B
       for (int e = 0; e < Entries; e++) begin
         if (order_clear[e]) begin
@@ -459,7 +776,14 @@ module fdl_dma_write_table #(
       if (fill_done_q) begin
         filled_q[fill_done_entry_q] <= 1'b1;
       end
-      if (pick_load) begin
+      if (lookup_read) begin
+        lookup_wait_q[lookup_entry] <= 1'b0;
+      end
+      if (result_valid_i) begin
+        xlat_done_q[result_entry] <= 1'b1;
+        xlat_ok_q[result_entry]   <= result_i.ok;
+      end
+      if (pick_read) begin
         picked_q[pick_entry] <= 1'b1;
       end
       if (done_valid_i) begin
@@ -469,61 +793,42 @@ module fdl_dma_write_table #(
       if (b_load) begin
         b_sent_q[b_entry] <= 1'b1;
       end
-      if (result_valid_i) begin
-        xlat_q[result_entry].done  <= 1'b1;
-        xlat_q[result_entry].ok    <= result_i.ok;
-        xlat_q[result_entry].page  <= result_i.page;
-        xlat_q[result_entry].epoch <= result_i.epoch;
-      end
-      if (head_free) begin
-        valid_q[head_q] <= 1'b0;
-      end
 
       // A reset that meets a write before it is picked fails it, also when the
-      // reset has ended by then
+      // reset has ended by then, and so does a link down, so that no write leaves
+      // in the next link session with a translation of the one before
       for (int e = 0; e < Entries; e++) begin
-        if (valid_q[e] && !picked_q[e] && int'(req_q[e].user[FUNC_W-1:0]) < NUM_FUNCTIONS &&
-            func_in_reset_i[req_q[e].user[FUNC_W-1:0]]) begin
+        if (valid_q[e] && !picked_q[e] && int'(func_q[e]) < NUM_FUNCTIONS &&
+            func_in_reset_i[func_q[e]]) begin
           in_reset_q[e] <= 1'b1;
         end
-      end
-
-      // Likewise a link down, so that no write leaves in the next link session
-      // with a translation or a lookup of the one before
-      for (int e = 0; e < Entries; e++) begin
         if (valid_q[e] && !picked_q[e] && !link_up_i) begin
           link_lost_q[e] <= 1'b1;
         end
       end
 
-      if (alloc) begin
-        valid_q[tail_q]      <= 1'b1;
-        xlat_q[tail_q]       <= '{needed: aw_lookup, done: 1'b0, ok: 1'b0, page: '0, epoch: '0};
-        vc_q[tail_q]         <= aw_vc;
-        in_reset_q[tail_q]   <= aw_in_reset_q ||
-            (int'(aw_func) < NUM_FUNCTIONS && func_in_reset_i[aw_func]);
-        link_lost_q[tail_q]  <= aw_link_lost_q || !link_up_i;
-        bad_q[tail_q]        <= aw_bad;
-        base_q[tail_q]       <= park_alloc_q;
-        filled_q[tail_q]     <= 1'b0;
-        picked_q[tail_q]     <= 1'b0;
-        settled_q[tail_q]    <= 1'b0;
-        order_wait_q[tail_q] <= aw_order_wait;
-        order_pred_q[tail_q] <= aw_order_pred;
-        done_q[tail_q]       <= 1'b0;
-        b_wait_q[tail_q]     <= aw_b_wait;
-        b_pred_q[tail_q]     <= aw_b_pred;
-        b_sent_q[tail_q]     <= 1'b0;
+      if (i2_valid_q) begin
+        func_q[i2_entry_q]        <= i2_func_q;
+        vc_q[i2_entry_q]          <= i2_vc_q;
+        ro_q[i2_entry_q]          <= i2_req_q.user[9];
+        id_q[i2_entry_q]          <= i2_req_q.id;
+        bad_q[i2_entry_q]         <= i2_bad_q;
+        in_reset_q[i2_entry_q]    <= i2_in_reset;
+        link_lost_q[i2_entry_q]   <= i2_link_lost;
+        xlat_needed_q[i2_entry_q] <= i2_lookup_q;
+        xlat_done_q[i2_entry_q]   <= 1'b0;
+        xlat_ok_q[i2_entry_q]     <= 1'b0;
+        lookup_wait_q[i2_entry_q] <= i2_lookup_q;
+        filled_q[i2_entry_q]      <= 1'b0;
+        picked_q[i2_entry_q]      <= 1'b0;
+        settled_q[i2_entry_q]     <= 1'b0;
+        order_wait_q[i2_entry_q]  <= i2_order_wait;
+        order_pred_q[i2_entry_q]  <= i2_order_pred_q;
+        done_q[i2_entry_q]        <= 1'b0;
+        b_wait_q[i2_entry_q]      <= i2_b_wait;
+        b_pred_q[i2_entry_q]      <= i2_b_pred_q;
+        b_sent_q[i2_entry_q]      <= 1'b0;
       end
-    end
-  end
-
-  // Reset so that synthesis keeps the entries in flops, which many ports read
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      req_q <= '{default: '0};
-    end else if (alloc) begin
-      req_q[tail_q] <= aw_cur;
     end
   end
 
@@ -532,16 +837,18 @@ module fdl_dma_write_table #(
 
   // A write counts from AW until it is done in the stages, unless a reset of its
   // function met it before it was picked. Such a write holds nothing of the
-  // function and may wait for a lookup id behind other functions' misses.
+  // function and may still wait for a lookup id.
   always_comb begin
     func_busy_o = '0;
     if (aw_valid_q && !aw_in_reset_q && int'(aw_func) < NUM_FUNCTIONS) begin
       func_busy_o[aw_func] = 1'b1;
     end
+    if (i2_valid_q && !i2_in_reset_q && int'(i2_func_q) < NUM_FUNCTIONS) begin
+      func_busy_o[i2_func_q] = 1'b1;
+    end
     for (int e = 0; e < Entries; e++) begin
-      if (valid_q[e] && !done_q[e] && !in_reset_q[e] &&
-          int'(req_q[e].user[FUNC_W-1:0]) < NUM_FUNCTIONS) begin
-        func_busy_o[req_q[e].user[FUNC_W-1:0]] = 1'b1;
+      if (valid_q[e] && !done_q[e] && !in_reset_q[e] && int'(func_q[e]) < NUM_FUNCTIONS) begin
+        func_busy_o[func_q[e]] = 1'b1;
       end
     end
   end
@@ -549,33 +856,85 @@ module fdl_dma_write_table #(
   //--------------------------------------------------------------------------
   // Checks
 
-  `FDL_ASSERT(LookupPushRoom, alloc && aw_lookup |-> lookup_push_ready)
+`ifndef SYNTHESIS
+  // AW order of the entries, to check that a strict write is never picked ahead
+  // of an earlier one of its function and VC
+  int unsigned alloc_age[Entries];
+  int unsigned age_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age_q <= 0;
+    end else if (i2_valid_q) begin
+      age_q <= age_q + 1;
+      alloc_age[i2_entry_q] <= age_q;
+    end
+  end
+
+  logic wait_on_freed;
+  always_comb begin
+    wait_on_freed = 1'b0;
+    if (free_valid_q) begin
+      for (int e = 0; e < Entries; e++) begin
+        if (valid_q[e] && ((order_wait_q[e] && order_pred_q[e] == free_entry_q) ||
+                           (b_wait_q[e] && b_pred_q[e] == free_entry_q))) begin
+          wait_on_freed = 1'b1;
+        end
+      end
+    end
+  end
+
+  logic strict_behind_unpicked;
+  always_comb begin
+    strict_behind_unpicked = 1'b0;
+    if (pick_read && !ro_q[pick_entry]) begin
+      for (int e = 0; e < Entries; e++) begin
+        if (valid_q[e] && !picked_q[e] && e != int'(pick_entry) &&
+            func_q[e] == func_q[pick_entry] && vc_q[e] == vc_q[pick_entry] &&
+            alloc_age[e] < alloc_age[pick_entry]) begin
+          strict_behind_unpicked = 1'b1;
+        end
+      end
+    end
+  end
+`endif
+
+  `FDL_ASSERT(FillRoom, alloc |-> fill_push_ready)
+  `FDL_ASSERT(LookupRoom, lookup_read_q |-> lookup_push_ready)
+  `FDL_ASSERT(PickRoom, pick_read_q |-> pick_push_ready)
   `FDL_ASSERT(LookupHeld, lookup_valid_o && !lookup_ready_i |=> lookup_valid_o && $stable(lookup_o))
-  `FDL_ASSERT(ResultForBusyId,
-              result_valid_i |-> int'(result_i.id) < Lookups && id_busy_q[result_i.id[LookupW-1:0]])
+  `FDL_ASSERT(ResultForBusyId, result_valid_i |-> int'(result_i.id) < Lookups && id_busy_q[result_id])
   `FDL_ASSERT(ResultForWaitingEntry,
-              result_valid_i |-> valid_q[result_entry] && xlat_q[result_entry].needed && !xlat_q[result_entry].done)
+              result_valid_i |-> valid_q[result_entry] && xlat_needed_q[result_entry] && !xlat_done_q[result_entry] && !lookup_wait_q[result_entry])
+  `FDL_ASSERT(LookupWithinLimit,
+              lookup_read |-> func_lookups_q[func_q[lookup_entry]] < FuncLookupW'(DMA_WRITE_FUNC_LOOKUPS))
+  `FDL_ASSERT(EntriesWithinLimit,
+              alloc |-> func_entries_q[aw_func] < FuncEntryW'(DMA_WRITE_FUNC_ENTRIES))
   `FDL_ASSERT(PickHeld, pick_valid_o && !pick_ready_i |=> pick_valid_o && $stable(pick_o))
+  `FDL_ASSERT(PickReady, pick_read |-> valid_q[pick_entry] && !picked_q[pick_entry] && filled_q[pick_entry] && (!xlat_needed_q[pick_entry] || xlat_done_q[pick_entry]))
   `FDL_ASSERT(BHeld, b_valid_o && !b_ready_i |=> b_valid_o && $stable({b_id_o, b_resp_o}))
+  `FDL_ASSERT(BReady, b_load |-> valid_q[b_entry] && done_q[b_entry] && !b_sent_q[b_entry])
   `FDL_ASSERT(DoneForPicked,
               done_valid_i |-> valid_q[done_entry_i] && picked_q[done_entry_i] && !done_q[done_entry_i])
-  `FDL_ASSERT(TailFree, alloc |-> !valid_q[tail_q])
-  `FDL_ASSERT(FillBehindTail, w_accept |-> valid_q[fill_q] && !filled_q[fill_q])
-  `FDL_ASSERT(ParkNeverOver, park_used_q <= (ParkW + 1)'(ParkLines))
-  `FDL_ASSERT(CountInRange, count_q <= (EntryW + 1)'(Entries) && fill_count_q <= count_q)
-  `FDL_ASSERT(FreeWhenDone, head_free |-> done_q[head_q])
+  `FDL_ASSERT(TakeFree, i2_valid_q |-> !valid_q[i2_entry_q])
+  `FDL_ASSERT(FillValid, w_accept |-> (i2_valid_q && i2_entry_q == fill_head.entry) || (valid_q[fill_head.entry] && !filled_q[fill_head.entry]))
+  `FDL_ASSERT(FreeWhenDone, free_valid_q |-> valid_q[free_entry_q] && done_q[free_entry_q] && filled_q[free_entry_q])
+  // Nothing still waits on an entry when it is freed
+  `FDL_ASSERT(NoWaitOnFreed, !wait_on_freed)
   // A strict write never leaves before an earlier one of its function and VC
+  `FDL_ASSERT(StrictInOrder, !strict_behind_unpicked)
   // Every write waiting through a link down stays marked to fail
   `FDL_ASSERT(LinkLossMarked,
               !link_up_i |=> ($past(valid_q & ~picked_q) & valid_q & ~picked_q & ~link_lost_q) == '0)
-  `FDL_ASSERT(StrictInOrder, pick_load |-> req_q[pick_entry].user[9] || order_clear[pick_entry])
   `FDL_ASSERT_KNOWN(AwReadyKnown, aw_ready_o)
   `FDL_ASSERT_KNOWN(WReadyKnown, w_ready_o)
   `FDL_ASSERT_KNOWN(BValidKnown, b_valid_o)
-  `FDL_COVER(PassedAMiss, pick_load && (valid_q & ~picked_q & filled_q & ~done_q) != ready_to_go)
-  `FDL_COVER(RelaxedPassed, pick_load && req_q[pick_entry].user[9] && order_wait_q[pick_entry])
+  `FDL_COVER(RelaxedPassed, pick_read && ro_q[pick_entry] && order_wait_q[pick_entry])
+  `FDL_COVER(StrictForwarded, pick_read && order_wait_q[pick_entry] && !ro_q[pick_entry])
   `FDL_COVER(BHeldById, (valid_q & done_q & ~b_sent_q & ~b_clear) != '0)
-  `FDL_COVER(ParkFull, aw_valid_q && !park_room_q && open_q)
-  `FDL_COVER(LookupIdsOut, lookup_head_valid && (&id_busy_q))
+  `FDL_COVER(FuncEntryLimit, aw_valid_q && !func_entry_room_q[aw_func] && open_q)
+  `FDL_COVER(FuncBlockLimit, aw_valid_q && !park_func_room_i[aw_func] && open_q)
+  `FDL_COVER(FuncLookupLimit, (lookup_wait_q & ~lookup_request) != '0)
+  `FDL_COVER(LookupIdsOut, lookup_any && (&id_busy_q))
 
 endmodule

@@ -9,6 +9,7 @@ rtl/fdl_dma_lookup_queue.sv
 rtl/fdl_dma_read_table.sv
 rtl/fdl_dma_read.sv
 rtl/fdl_dma_write_table.sv
+rtl/fdl_dma_park_lines.sv
 rtl/fdl_dma_park.sv
 rtl/fdl_dma_write.sv
 rtl/fdl_dma_bridge.sv
