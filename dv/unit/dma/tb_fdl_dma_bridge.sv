@@ -8,6 +8,14 @@ module tb_fdl_dma_bridge;
   localparam int unsigned WatchdogCycles = 400000;
   localparam logic [7:0] TcVcMap = 8'hF0;
 
+  // Write side limits of one function, and the parking block size
+  localparam int unsigned FuncEntryLimit = 64;
+  localparam int unsigned FuncBlockLimit = 80;
+  localparam int unsigned FuncLookupLimit = 16;
+  localparam int unsigned BlockBeats = 4;
+  localparam int unsigned TableEntries = 128;
+  localparam int unsigned ParkBlocks = 128;
+
   // One expected memory write or read request
   typedef struct {
     logic [61:0] addr_dw;
@@ -444,6 +452,13 @@ module tb_fdl_dma_bridge;
   endfunction
 
   function automatic void on_aw(dma_req w);
+    int unsigned open_writes = 1;
+    foreach (writes[i]) begin
+      if (writes[i].func == w.func && !writes[i].ended) open_writes++;
+    end
+    // One AW beyond the limit may wait in the input register
+    check(open_writes <= FuncEntryLimit + 1, $sformatf(
+          "function %0d: AW taken with %0d writes open", w.func, open_writes));
     on_accept(w);
     writes.push_back(w);
     b_expect[int'(w.id)].push_back(w);
@@ -499,6 +514,7 @@ module tb_fdl_dma_bridge;
   end
 
   function automatic void on_lookup(int port, atc_req_t request);
+    int match;
     dma_req req;
     answer_t answer;
     longint unsigned key;
@@ -507,7 +523,27 @@ module tb_fdl_dma_bridge;
                          request.func, request.page));
       return;
     end
-    req = lookup_expect[port].pop_front();
+    // Write lookups may come in any order, since a function at its id limit is
+    // passed by the others. The earliest waiting write of that function and page
+    // stands for the lookup.
+    match = 0;
+    if (port == 0) begin
+      foreach (lookup_expect[port][i]) begin
+        if (FUNC_W'(lookup_expect[port][i].func) == request.func &&
+            PAGE_W'(lookup_expect[port][i].page) == request.page) begin
+          match = i;
+          break;
+        end
+      end
+    end
+    req = lookup_expect[port][match];
+    lookup_expect[port].delete(match);
+    if (port == 0) begin
+      int unsigned own = 0;
+      foreach (lookup_owner[port][id]) if (lookup_owner[port][id].func == req.func) own++;
+      check(own < FuncLookupLimit, $sformatf(
+            "function %0d: write lookup with %0d of its lookups outstanding", req.func, own));
+    end
     check(request.func == FUNC_W'(req.func) && request.page == PAGE_W'(req.page) &&
               request.write == req.is_write,
           $sformatf("port %0d: lookup %0d/%h/%0d, expected %0d/%h/%0d", port, request.func,
@@ -1014,36 +1050,221 @@ module tb_fdl_dma_bridge;
           "B order per ID or strict order broken");
   endtask
 
-  // Writes behind a held miss fill the parking ring, then AW and W stop until
-  // the miss is answered and the ring drains in order
+  // Handshakes always ready and fixed hit times, so latencies can be bounded
+  task automatic steady_handshakes();
+    aw_gap = 0;
+    w_gap = 0;
+    b_stall = 0;
+    line_ready_percent = 100;
+    hdr_ready_percent = 100;
+    lookup_ready_percent = 100;
+    hit_min = 3;
+    hit_max = 3;
+  endtask
+
+  // Untranslated writes of func, one at a time, must each get their B within
+  // bound cycles of being offered
+  task automatic writes_pass(int unsigned func, int unsigned count, int unsigned bytes,
+                             int unsigned bound);
+    int unsigned worst = 0;
+    for (int n = 0; n < count; n++) begin
+      dma_req w = write_of(func, 40 + n % 4, n % 8, 1'b0, page_of(func, 60 + n), bytes);
+      int unsigned offered = cycle;
+      issue(w);
+      while (!w.ended && cycle - offered < 4 * bound) @(posedge clk);
+      check(w.ended && !w.failed, $sformatf("write of function %0d did not pass", func));
+      if (cycle - offered > worst) worst = cycle - offered;
+    end
+    $display("MEASURED %0d-byte writes of function %0d beside a function at its limit: B within %0d cycles",
+             bytes, func, worst);
+    check(worst <= bound, $sformatf("a write of function %0d took %0d cycles, bound %0d", func,
+                                    worst, bound));
+  endtask
+
+  // Misses of function 1 on writes of 32 beats take its 80 parking blocks. Its
+  // next AW waits in the input register and holds AW for every function, while
+  // writes offered before it pass in a few cycles.
   task automatic test_park_full();
-    dma_req held_write, stream[$];
-    longint unsigned held_key;
-    int unsigned taken;
+    dma_req parked[$], extra, behind;
+    int unsigned per_write = 32 / BlockBeats;
+    int unsigned fit = FuncBlockLimit / per_write;
     ats_enable = 64'h02;
+    steady_handshakes();
     measuring = 1'b1;
     w_taken.delete();
-    held_write = write_of(1, 1, 0, 1'b0, page_of(1, 0), 4096);
-    held_key = key_of(1, page_of(1, 0));
-    held[held_key] = 1'b1;
-    issue(held_write);
-    for (int n = 0; n < 24; n++) begin
-      dma_req w = write_of(4 + n % 3, 2 + n % 5, n % 8, 1'b0, page_of(4 + n % 3, n), 4096);
-      stream.push_back(w);
+    for (int n = 0; n < fit; n++) begin
+      dma_req w = write_of(1, n % 4, 0, 1'b0, page_of(1, n), 4096);
+      held[key_of(1, page_of(1, n))] = 1'b1;
+      parked.push_back(w);
       issue(w);
     end
-    wait_cycles(1500);
-    taken = w_taken.size();
-    $display("MEASURED parking: %0d beats taken behind a held write", taken);
-    // The ring holds 512 lines and the W FIFO three more beats
-    check(taken > 480 && taken <= 515, $sformatf("%0d beats taken, expected 481 to 515", taken));
-    check(!awready || aw_queue.size() == 0, "AW still open with the ring full");
-    wait_cycles(200);
-    check(w_taken.size() == taken, "W moved with the ring full");
+    wait_cycles(600);
+    $display("MEASURED parking limit: %0d beats of function 1 parked", w_taken.size());
+    check(w_taken.size() == fit * 32, $sformatf("%0d beats parked, expected %0d", w_taken.size(),
+                                                 fit * 32));
+    foreach (parked[i]) check(!parked[i].ended, "a parked write ended before its translation");
+    writes_pass(4, 8, 512, 40);
+
+    extra = write_of(1, 5, 0, 1'b0, page_of(1, 20), 4096);
+    held[key_of(1, page_of(1, 20))] = 1'b1;
+    behind = write_of(4, 6, 0, 1'b0, page_of(4, 0), 512);
+    issue(extra);
+    issue(behind);
+    wait_cycles(300);
+    check(extra.accept_cycle != 0 && awvalid && aw_current == behind,
+          "the AW over the limit was not held in the input register");
+    check(!behind.ended, "an AW passed the AW held at the parking limit");
+    check(w_taken.size() >= fit * 32 + 8 * 4 && w_taken.size() <= fit * 32 + 8 * 4 + 3,
+          $sformatf("%0d beats taken with the limit reached", w_taken.size()));
     measuring = 1'b0;
-    held.delete(held_key);
+    held.delete();
     drain(40000);
-    foreach (stream[i]) check(!stream[i].failed, "a parked write failed");
+    foreach (parked[i]) check(!parked[i].failed, "a parked write failed");
+    check(extra.ended && !extra.failed && behind.ended && !behind.failed,
+          "writes held at the limit did not finish");
+  endtask
+
+  // Misses of function 1 on one-beat writes take its 64 write entries, and
+  // writes of function 4 still pass in a few cycles
+  task automatic test_entry_limit();
+    dma_req parked[$], extra, behind;
+    ats_enable = 64'h02;
+    steady_handshakes();
+    held[key_of(1, page_of(1, 0))] = 1'b1;
+    for (int n = 0; n < FuncEntryLimit; n++) begin
+      dma_req w = write_of(1, n % 8, n % 8, n % 5 == 0, page_of(1, 0), 128);
+      parked.push_back(w);
+      issue(w);
+    end
+    wait_cycles(400);
+    check(all_beats_taken(), "W held with function 1 at its entry limit");
+    foreach (parked[i]) check(!parked[i].ended, "a parked write ended before its translation");
+    writes_pass(4, 16, 128, 30);
+    writes_pass(5, 4, 2048, 60);
+
+    extra = write_of(1, 9, 0, 1'b0, page_of(1, 0), 128);
+    behind = write_of(4, 9, 0, 1'b0, page_of(4, 1), 128);
+    issue(extra);
+    issue(behind);
+    wait_cycles(200);
+    check(awvalid && aw_current == behind && !behind.ended,
+          "an AW passed the AW held at the entry limit");
+    held.delete();
+    drain(40000);
+    check(extra.ended && !extra.failed && behind.ended && !behind.failed,
+          "writes held at the limit did not finish");
+  endtask
+
+  // Misses of function 1, half of them on one page that the cache shares, hold
+  // its 16 lookup ids, and a write of function 2 that hits still gets an id and
+  // passes in a few cycles
+  task automatic test_lookup_limit();
+    dma_req parked[$];
+    int unsigned own;
+    ats_enable = 64'h06;
+    steady_handshakes();
+    for (int n = 0; n < 24; n++) begin
+      int unsigned index = n % 2 == 0 ? 0 : n;
+      dma_req w = write_of(1, n % 4, 0, 1'b1, page_of(1, index), 256);
+      held[key_of(1, page_of(1, index))] = 1'b1;
+      parked.push_back(w);
+      issue(w);
+    end
+    wait_cycles(300);
+    own = lookup_owner[0].size();
+    $display("MEASURED lookup limit: %0d lookups of function 1 outstanding, %0d waiting", own,
+             lookup_expect[0].size());
+    check(own == FuncLookupLimit && lookup_expect[0].size() == 24 - FuncLookupLimit, $sformatf(
+          "%0d lookups outstanding and %0d waiting, expected %0d and %0d", own,
+          lookup_expect[0].size(), FuncLookupLimit, 24 - FuncLookupLimit));
+    for (int n = 0; n < 8; n++) begin
+      dma_req w = write_of(2, 50 + n % 2, n % 8, 1'b0, page_of(2, n % 2), 512);
+      int unsigned offered = cycle;
+      cached[key_of(2, page_of(2, n % 2))] = 1'b1;
+      issue(w);
+      while (!w.ended && cycle - offered < 200) @(posedge clk);
+      check(w.ended && !w.failed && cycle - offered <= 40, $sformatf(
+            "a write of function 2 that hits took %0d cycles beside function 1 at its id limit",
+            cycle - offered));
+    end
+    held.delete();
+    drain(40000);
+    foreach (parked[i]) check(!parked[i].failed, "a write of function 1 failed");
+  endtask
+
+  // A strict write waits behind a parked miss of its function and VC while 300
+  // writes of other functions take and free more entries and blocks than the
+  // table and the store hold, so their space must come back out of order
+  task automatic test_strict_behind_miss();
+    dma_req held_write, strict_same, others[$];
+    int unsigned beats = 0;
+    ats_enable = 64'h02;
+    steady_handshakes();
+    held_write = write_of(1, 1, 0, 1'b0, page_of(1, 0), 256);
+    held[key_of(1, page_of(1, 0))] = 1'b1;
+    cached[key_of(1, page_of(1, 1))] = 1'b1;
+    strict_same = write_of(1, 2, 1, 1'b0, page_of(1, 1), 384);
+    issue(held_write);
+    issue(strict_same);
+    for (int n = 0; n < 300; n++) begin
+      dma_req w = write_of(2 + n % 3, 8 + n % 5, n % 8, n % 7 == 0, page_of(2 + n % 3, n % 9),
+                           64 + 64 * (n % 8));
+      others.push_back(w);
+      beats += w.beats;
+      issue(w);
+    end
+    while (aw_queue.size() != 0) @(posedge clk);
+    wait_cycles(400);
+    $display("MEASURED %0d writes of %0d beats passed a parked strict miss", others.size(), beats);
+    check(beats > ParkBlocks * BlockBeats && others.size() > TableEntries,
+          "the other writes do not cycle the table and the store");
+    foreach (others[i]) check(others[i].ended && !others[i].failed, "a write of another function waited");
+    check(!held_write.ended && !strict_same.ended && strict_same.tlps_seen == 0,
+          "the strict write passed the parked miss of its function and VC");
+    held.delete();
+    drain(20000);
+    check(strict_same.ended && !strict_same.failed && strict_same.end_cycle > held_write.end_cycle,
+          "the strict write did not follow the miss");
+  endtask
+
+  // A parked write whose translation came back keeps its epoch while a strict
+  // miss ahead of it waits, then marks its last TLP with it. A second one fails
+  // at a reset of its function and gives its epoch back instead.
+  task automatic test_epoch_parked();
+    dma_req held_a, parked_a, held_b, parked_b;
+    int unsigned marked_before;
+    ats_enable = 64'h06;
+    steady_handshakes();
+    atc_epoch = 2'd1;
+    held_a = write_of(1, 1, 0, 1'b0, page_of(1, 0), 256);
+    parked_a = write_of(1, 2, 0, 1'b0, page_of(1, 1), 1024);
+    held_b = write_of(2, 3, 0, 1'b0, page_of(2, 0), 256);
+    parked_b = write_of(2, 4, 0, 1'b0, page_of(2, 1), 1024);
+    held[key_of(1, page_of(1, 0))] = 1'b1;
+    held[key_of(2, page_of(2, 0))] = 1'b1;
+    cached[key_of(1, page_of(1, 1))] = 1'b1;
+    cached[key_of(2, page_of(2, 1))] = 1'b1;
+    issue(held_a);
+    issue(parked_a);
+    issue(held_b);
+    issue(parked_b);
+    wait_cycles(100);
+    check(parked_a.result_done && parked_a.ok && parked_b.result_done && parked_b.ok,
+          "the parked writes have no translation");
+    // An invalidation of their pages moves the cache to the next epoch
+    atc_epoch = 2'd2;
+    wait_cycles(200);
+    check(releases_seen[1] == 0 && parked_a.tlps_seen == 0 && parked_b.tlps_seen == 0,
+          "epoch 1 released while its writes are parked");
+    set_reset(2, 1'b1);
+    wait_cycles(10);
+    set_reset(2, 1'b0);
+    held.delete();
+    drain(20000);
+    check(parked_a.ended && !parked_a.failed && parked_a.marked && parked_a.epoch == 2'd1,
+          "the parked write did not leave with its epoch");
+    check(parked_b.ended && parked_b.failed && releases_seen[1] == 1,
+          "the write failed at the reset did not give its epoch back");
   endtask
 
   // A function reset or a link down with writes parked behind a miss of the
@@ -1151,15 +1372,17 @@ module tb_fdl_dma_bridge;
     check(victim.ended && victim.failed, "the write met by the reset did not fail");
   endtask
 
-  // A write of VF 3 waits for a lookup id behind 32 misses of VF 2 that are not
-  // answered, and a reset of VF 3 must not wait for them
+  // A write of VF 3 waits for a lookup id behind 32 misses of VFs 2 and 4 (16
+  // each, their limit) that are not answered, and a reset of VF 3 must not wait
+  // for them
   task automatic test_reset_write_behind_vf();
     dma_req victim;
     int unsigned start;
-    ats_enable = 64'h0C;
+    ats_enable = 64'h1C;
     for (int n = 0; n < 32; n++) begin
-      held[key_of(2, page_of(2, 200 + n))] = 1'b1;
-      issue(write_of(2, n % 4, 0, 1'b0, page_of(2, 200 + n), 128));
+      int unsigned func = n % 2 == 0 ? 2 : 4;
+      held[key_of(func, page_of(func, 200 + n))] = 1'b1;
+      issue(write_of(func, n % 4, 0, 1'b0, page_of(func, 200 + n), 128));
     end
     victim = write_of(3, 5, 0, 1'b0, page_of(3, 0), 256);
     issue(victim);
@@ -1524,6 +1747,10 @@ module tb_fdl_dma_bridge;
       "held_arid": test_held_arid();
       "write_miss": test_write_miss();
       "park_full": test_park_full();
+      "entry_limit": test_entry_limit();
+      "lookup_limit": test_lookup_limit();
+      "strict_behind_miss": test_strict_behind_miss();
+      "epoch_parked": test_epoch_parked();
       "park_reset": test_park_reset(1'b0);
       "park_link_down": test_park_reset(1'b1);
       "outstanding": test_outstanding();
