@@ -43,7 +43,7 @@ reset a counter hands out blocks 0 to 127 before the FIFO is used.
 
 No function may take every resource, because one VF that misses every
 translation against a slow host would otherwise hold the port. Each function
-may hold at most 64 write entries, 256 parked lines (64 blocks) and 16 of the
+may hold at most 64 write entries, 320 parked lines (80 blocks) and 16 of the
 32 write lookup ids. We sized the limits from the round trip of a miss and from
 what the other functions need. The translation request and its completion are
 TLPs of about 106 cycles each across the link and both blocks, the host takes
@@ -54,8 +54,8 @@ about 20 cycles from AW until they are read, so at one line a cycle the other
 functions need about 40 entries and well under 128 lines, with the 32 lines
 that AWREADY keeps in reserve. A hit holds a lookup id for about 8 cycles, so
 one lookup a cycle needs about 10 ids. The limits leave the others 64 entries,
-256 lines and 16 ids, which covers that with margin. The missing VF keeps up to
-64 writes or 256 lines in flight over its round trip.
+192 lines and 16 ids, which covers that with margin. The missing VF keeps up to
+64 writes or 320 lines in flight over its round trip.
 
 Note that AXI has one AW channel. An AW of a function at its limit waits in the
 input register and holds AWREADY low for every function until one of that
@@ -99,7 +99,7 @@ it of its function and VC have left.
 Freed entries are taken again in any order, so a pointer can name an entry
 that has since been freed and reused. Every wait on an entry ends in the cycle
 after it has settled and sent its B response, which is before it can be
-freed, and a freed entry is reused at the earliest two cycles later. At AW a
+freed, and a freed entry is taken again at the earliest one cycle later. At AW a
 pointer is used only while its entry is valid and still has the new write's
 function and VC (or AWID), so a reused target is never waited on.
 
@@ -125,12 +125,12 @@ front of it now:
      - input register, order-table read, entry write
      - one cycle more from AW to entry, AW still one a cycle
    * - Lookups
-     - arbiter over the waiting bits, id register, page RAM read, lookup
-       register
+     - arbiter over the waiting bits, whose grant takes an id and starts the
+       page RAM read, three-deep lookup FIFO
      - one cycle more before the cache sees the lookup
    * - Pick
-     - registered ready vector, arbiter, pick register, RAM read into a
-       two-deep pick FIFO, reader
+     - registered ready vector, arbiter, whose grant starts the request and
+       translation RAM reads, three-deep pick FIFO, reader
      - two cycles more from ready to the first line read, one pick a cycle
    * - Settle
      - settled bits registered, one step along a chain a cycle
@@ -139,8 +139,10 @@ front of it now:
      - registered B-ready vector, arbiter, B register
      - one cycle more from done to BVALID, one B a cycle
    * - Freeing
-     - registered choice of one free entry a cycle
-     - an entry is reused at the earliest two cycles after its B
+     - registered choice of one entry to free a cycle, registered choice of
+       the next free entry
+     - an entry is taken again at the earliest three cycles after its B
+       response
 
 The arbiter's grant is passed straight to the entry that points to it, so the
 next strict write of the same function and VC, or the next B of the same

@@ -649,7 +649,7 @@ only part of them:
      - 64
    * - Parking store, in beats (blocks of four)
      - 512 (128)
-     - 256 (64)
+     - 320 (80)
    * - Write lookup ids, from lookup until the cache answers
      - 32
      - 16
@@ -657,7 +657,7 @@ only part of them:
 The AW is taken into an input register and takes its entry from there. AWREADY
 is low while that register holds an AW that cannot take an entry, which is the
 case when the table holds 128 writes, when fewer than 8 blocks are unreserved,
-when the AW's function holds 64 entries, or when it holds more than 56 blocks.
+when the AW's function holds 64 entries, or when it holds more than 72 blocks.
 So a function can have one AW accepted beyond its limits, and that AW holds
 the AW channel for every function until one of its function's writes frees an
 entry or blocks. Up to three W beats are taken ahead of their AW, and after
@@ -672,7 +672,7 @@ writes of other functions pass it.
 
 The limits are sized so that one function missing every translation against a
 slow host leaves every other function its rate. With a round trip of about
-400 cycles such a function keeps up to 64 writes or 256 beats in flight, while
+400 cycles such a function keeps up to 64 writes or 320 beats in flight, while
 a write that hits or does not translate frees its blocks about 20 cycles and
 its entry about 30 cycles after its AW.
 
