@@ -100,15 +100,6 @@ module fdl_dma_write_table #(
     logic [FUNC_W-1:0]  func;
   } lookup_ctx_t;
 
-  function automatic logic [EntryW-1:0] first_set(logic [Entries-1:0] bits);
-    logic [EntryW-1:0] index;
-    index = '0;
-    for (int i = Entries - 1; i >= 0; i--) begin
-      if (bits[i]) index = EntryW'(i);
-    end
-    return index;
-  endfunction
-
   // Control bits of every entry
   logic [Entries-1:0] valid_q;
   logic [FUNC_W-1:0] func_q[Entries];
@@ -673,6 +664,12 @@ module fdl_dma_write_table #(
   logic [EntryW-1:0] free_entry_q;
   logic [Entries-1:0] valid_d;
   logic [Entries-1:0] available;
+  logic [Entries-1:0] free_gnt_unused;
+  logic [Entries-1:0] take_gnt_unused;
+  logic [EntryW-1:0] free_choice;
+  logic [EntryW-1:0] take_choice;
+  logic free_any;
+  logic take_any;
 
   // An entry goes once its B has been taken and it has settled, so no wait on it
   // is left by then
@@ -681,6 +678,31 @@ module fdl_dma_write_table #(
     if (b_valid_q) free_candidates[b_entry_q] = 1'b0;
     if (free_valid_q) free_candidates[free_entry_q] = 1'b0;
   end
+
+  // Both choices use the arbiter's prefix tree rather than a 128-deep priority chain
+  fdl_rr_arb #(
+      .N(Entries)
+  ) u_free_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (free_candidates),
+      .advance_i  (1'b1),
+      .gnt_o      (free_gnt_unused),
+      .gnt_idx_o  (free_choice),
+      .gnt_valid_o(free_any)
+  );
+
+  fdl_rr_arb #(
+      .N(Entries)
+  ) u_take_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (available),
+      .advance_i  (1'b0),
+      .gnt_o      (take_gnt_unused),
+      .gnt_idx_o  (take_choice),
+      .gnt_valid_o(take_any)
+  );
 
   always_comb begin
     valid_d = valid_q;
@@ -715,10 +737,10 @@ module fdl_dma_write_table #(
       last_id_q         <= '{default: '0};
     end else begin
       open_q            <= 1'b1;
-      free_valid_q      <= free_candidates != '0;
-      free_entry_q      <= first_set(free_candidates);
-      next_free_q       <= first_set(available);
-      next_free_valid_q <= available != '0;
+      free_valid_q      <= free_any;
+      free_entry_q      <= free_choice;
+      next_free_q       <= take_choice;
+      next_free_valid_q <= take_any;
       func_entries_q    <= func_entries_d;
       for (int f = 0; f < Funcs; f++) begin
         func_entry_room_q[f] <= func_entries_d[f] < FuncEntryW'(DMA_WRITE_FUNC_ENTRIES);
