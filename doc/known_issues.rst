@@ -88,16 +88,20 @@ Failing tests
   cycles and holds the bridge's header output on the third. Even at one TLP a
   cycle, the queues stream 20 DWs a cycle against the 30.7 DWs of TLP space.
 
-* ``top_efficiency_ats`` fills 93.2% of TLP space from host to dev against
-  97% with translation on for half of the functions (100.0% from dev to
-  host). A DMA read that misses holds every later read of its ARID, whatever
-  their function, so the host's reads of translated pages stall the
-  completions of the others. The figure moves between builds from 89% to 98%.
 * ``top_ats_slow_vf``: one VF whose writes and reads all miss while the host
-  answers slowly, with the other functions streaming. Seven other functions
-  moved less than 90% of the bytes they moved without that VF. The write
-  table (128 entries) and the 32 write lookup ids fill behind the VF's misses
-  (see the weaknesses under Translation), so AWREADY falls for every function.
+  answers after 300 to 400 cycles, with the other functions streaming. The
+  lowest other function (the PF) moved 89.3% of the bytes it moved without
+  that VF, in the simulator named in ``tools/``. Six of the seven stay at
+  95.7% or more. The VF offers a request every 8 cycles, but the cache's 32
+  translation slots serve one miss in about 18 cycles over a round trip of
+  about 570 cycles, so its writes pile up until they reach the limit of 64
+  write entries of one function. Its next AW then waits in the input register
+  and holds AW for every function. A counting monitor bound to the write table
+  (kept out of the project) saw that for 2,688 cycles of the measured window,
+  always on the VF's entry limit. No limit can absorb a function that is
+  offered more than its translations can serve, because AXI has one AW
+  channel. The test passes only when the VF's manager keeps its own writes
+  within the limits of the specification.
 * ``top_ats_link_down_pending`` is failed by its reference model. A read of
   the old session (function 2, cycle 2,038) ends with SLVERR at the link down,
   as the specification requires, but the host had presented its AR on
@@ -157,14 +161,10 @@ Missed targets
      - 97%
      - 94.65%
      - ``make test`` (``top_single_read``)
-   * - TLP-space efficiency with translation on for half of the functions
-     - 97%
-     - 99.95% dev to host, 93.20% host to dev
-     - ``make test`` (``top_efficiency_ats``)
    * - Throughput of the other functions while one VF misses every
        translation against a slow host
      - 90% of their throughput without it
-     - 79.9% for the lowest (the simulator named in ``tools/``)
+     - 89.3% for the lowest (the simulator named in ``tools/``)
      - ``make test`` (``top_ats_slow_vf``)
    * - Test command time on eight cores
      - half an hour
@@ -173,8 +173,12 @@ Missed targets
 
 Targets that were met: random writes and reads filled 99.95% and 100.00% of
 TLP space (``top_efficiency``), and sustained 512-byte writes 100.00%
-(``top_sustained_write``), and 99.75% with translation on for half of the
-functions (``top_sustained_write_ats``). 32 translation requests were
+(``top_sustained_write``), and 98.74% with translation on for half of the
+functions (``top_sustained_write_ats``, the simulator named in ``tools/``).
+With translation on for half of the functions, random writes and reads filled
+99.95% and 97.05% (``top_efficiency_ats``, the simulator named in
+``tools/``). The second figure has moved between 89% and 98% from build to
+build, and its margin is small. 32 translation requests were
 outstanding from live DMA traffic (``top_ats_live_outstanding``). The dense
 unaligned mix at full rate filled 99.93% and 99.86% with no flit lost to a
 full hold buffer and no replay (``top_rx_dense``). The receive gap after one
@@ -265,28 +269,16 @@ Translation
   function, because tags are taken in acceptance order within an ARID. A read
   of a function in reset behind such a miss no longer counts as busy, and it
   fails in its turn after the reset (``dma_reset_read_behind``).
-* The DMA bridge keeps its 128 write entries, their translations and their
-  order pointers in flops, about 24,000 bits, because every entry is checked
-  in every cycle. Only the 512 parked lines are in a RAM. The bridge misses
-  the clock by 305.6 ps in ``make synth-fdl_dma_bridge SYN_TIMEOUT=1200``
-  (223,840 cells, 45,657 registers), which also needs more than the default
-  600 seconds. The failing paths run from each entry's relaxed bit and settle
-  state through the 128-way pick arbiter into the pick register, and from the
-  registered AW through the AWID order table into every entry's B wait bit.
-  Each needs one more register stage (a registered ready vector that masks the
-  entry just picked, and the order-table lookups taken in the AW register's
-  cycle).
-* Behind a DMA write miss, short writes are limited by the 128 write entries
-  and not by the 512 parked lines. Every entry taken behind the miss is held
-  for the translation round trip of about 343 cycles (about 397 with a
-  saturated link), so writes of fewer than about 2.7 lines each fill the table
-  first. A stream of 64-byte writes behind a miss stops at AWREADY after 128
-  writes for the remaining 215 cycles or so.
-* Every write lookup holds one of the 32 write lookup ids until its answer is
-  back, also one that joins a miss already outstanding for the same page. So
-  32 writes to one missing page take every id, and a write of another function
-  that would hit waits in the lookup queue for that round trip (about 343
-  cycles).
+* Each function may hold 64 of the DMA bridge's 128 write entries, 320 of its
+  512 parked lines and 16 of its 32 write lookup ids. A function at its entry
+  or line limit whose next AW arrives holds AW for every function until one of
+  its writes frees what it needs, because AXI has one AW channel (see
+  ``top_ats_slow_vf``).
+* Write lookups of one function are no longer made in AW order, so the DMA
+  bridge testbench matches a write lookup with the earliest waiting write of
+  the same function and page. Two such writes whose answers carry different
+  epochs could be told apart only by their entries, which the testbench does
+  not see.
 * Invalidation completions of different functions are posted TLPs in
   different transmit queues, which the ordering rules let pass each other, so
   nothing keeps them in arrival order once the translation cache has handed
