@@ -12,19 +12,19 @@ module fdl_dma_park_lines (
     input logic rst_ni,
 
     // Reservation of an accepted AW
-    input logic                                    reserve_i,
-    input logic [                fdl_pkg::FUNC_W-1:0] reserve_func_i,
+    input logic                                                    reserve_i,
+    input logic [                             fdl_pkg::FUNC_W-1:0] reserve_func_i,
     input logic [$clog2(fdl_dma_pkg::DMA_PARK_BURST_BLOCKS+1)-1:0] reserve_blocks_i,
 
     // Room for a whole burst, overall and within each function's limit
-    output logic                              room_o,
-    output logic [2**fdl_pkg::FUNC_W-1:0]     func_room_o,
+    output logic                          room_o,
+    output logic [2**fdl_pkg::FUNC_W-1:0] func_room_o,
 
     // W beat as taken, and its registered parking write one cycle later
-    input  logic                                        fill_i,
-    input  logic [            fdl_dma_pkg::DMA_ENTRY_W-1:0] fill_entry_i,
-    input  logic [                                   4:0] fill_beat_i,
-    output logic                                        park_we_o,
+    input  logic                                           fill_i,
+    input  logic [           fdl_dma_pkg::DMA_ENTRY_W-1:0] fill_entry_i,
+    input  logic [                                    4:0] fill_beat_i,
+    output logic                                           park_we_o,
     output logic [$clog2(fdl_dma_pkg::DMA_PARK_LINES)-1:0] park_waddr_o,
 
     // First block of a write, for the pick
@@ -34,9 +34,9 @@ module fdl_dma_park_lines (
     // Chain walk and release by the reader
     input  logic [fdl_dma_pkg::DMA_BLOCK_W-1:0] link_block_i,
     output logic [fdl_dma_pkg::DMA_BLOCK_W-1:0] link_next_o,
-    input  logic                               release_i,
+    input  logic                                release_i,
     input  logic [fdl_dma_pkg::DMA_BLOCK_W-1:0] release_block_i,
-    input  logic [            fdl_pkg::FUNC_W-1:0] release_func_i
+    input  logic [         fdl_pkg::FUNC_W-1:0] release_func_i
 );
 
   import fdl_pkg::*;
@@ -59,8 +59,7 @@ module fdl_dma_park_lines (
   logic room_q;
   logic [Funcs-1:0] func_room_q;
 
-  assign reserved_d = reserved_q + CountW'(reserve_i ? reserve_blocks_i : '0) -
-      CountW'(release_i);
+  assign reserved_d = reserved_q + CountW'(reserve_i ? reserve_blocks_i : '0) - CountW'(release_i);
 
   always_comb begin
     for (int f = 0; f < Funcs; f++) begin
@@ -182,7 +181,8 @@ module fdl_dma_park_lines (
   `FDL_ASSERT(TakeFromReserved, take |-> fresh_left || free_valid)
   `FDL_ASSERT(ReleaseRoom, release_i |-> free_push_ready)
   `FDL_ASSERT(ReservedInRange, reserved_q <= CountW'(Blocks))
-  `FDL_ASSERT(ReleaseReserved, release_i |-> reserved_q != '0 && func_blocks_q[release_func_i] != '0)
+  `FDL_ASSERT(ReleaseReserved,
+              release_i |-> reserved_q != '0 && func_blocks_q[release_func_i] != '0)
   `FDL_ASSERT(FuncLimit, reserve_i |-> func_room_q[reserve_func_i] && room_q)
   `FDL_COVER(FuncAtLimit, !func_room_q[reserve_func_i])
   `FDL_COVER(FreeListUsed, take && !fresh_left)

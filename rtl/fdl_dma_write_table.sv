@@ -1,7 +1,7 @@
 // Writes held from AW until B, with their lookups and ordering
 //
 // Each AW takes any free entry and reserves its parking blocks, subject to its
-// function's limits. Request fields and translations sit in RAM and are read
+// function's limits, and a write that translates waits for a lookup id. Request fields and translations sit in RAM and are read
 // when the entry is picked, while the per-entry control bits stay in flops. A
 // write is picked once its beats are parked, its translation is back and, unless
 // relaxed, every earlier write of its function and VC has been picked. B goes in
@@ -30,16 +30,16 @@ module fdl_dma_write_table #(
     input fdl_pkg::func_vec_t       ats_enable_i,
 
     // Parking space
-    output logic                              reserve_o,
-    output logic [       fdl_pkg::FUNC_W-1:0] reserve_func_o,
-    output logic [              ReserveW-1:0] reserve_blocks_o,
-    input  logic                              park_room_i,
-    input  logic [2**fdl_pkg::FUNC_W-1:0]     park_func_room_i,
-    output logic                              fill_o,
-    output logic [                EntryW-1:0] fill_entry_o,
-    output logic [                       4:0] fill_beat_o,
-    output logic [                EntryW-1:0] first_entry_o,
-    input  logic [                BlockW-1:0] first_block_i,
+    output logic                          reserve_o,
+    output logic [   fdl_pkg::FUNC_W-1:0] reserve_func_o,
+    output logic [          ReserveW-1:0] reserve_blocks_o,
+    input  logic                          park_room_i,
+    input  logic [2**fdl_pkg::FUNC_W-1:0] park_func_room_i,
+    output logic                          fill_o,
+    output logic [            EntryW-1:0] fill_entry_o,
+    output logic [                   4:0] fill_beat_o,
+    output logic [            EntryW-1:0] first_entry_o,
+    input  logic [            BlockW-1:0] first_block_i,
 
     output logic              lookup_valid_o,
     output fdl_pkg::atc_req_t lookup_o,
@@ -68,13 +68,10 @@ module fdl_dma_write_table #(
   import fdl_dma_pkg::*;
 
   localparam int unsigned Entries = DMA_WRITE_ENTRIES;
-  localparam int unsigned Lookups = DMA_WRITE_LOOKUPS;
-  localparam int unsigned LookupW = $clog2(Lookups);
   localparam int unsigned Funcs = 2 ** FUNC_W;
   localparam int unsigned OrderKeys = 2 ** (FUNC_W + 1);
   localparam int unsigned Ids = 2 ** AXI_ID_W;
   localparam int unsigned FuncEntryW = $clog2(DMA_WRITE_FUNC_ENTRIES + 1);
-  localparam int unsigned FuncLookupW = $clog2(DMA_WRITE_FUNC_LOOKUPS + 1);
   // Three words let a RAM read start every cycle while one word waits
   localparam int unsigned OutDepth = 3;
   localparam int unsigned LineShift = $clog2(LINE_BYTES);
@@ -94,11 +91,6 @@ module fdl_dma_write_table #(
     logic [7:0]        len;
     logic              bad;
   } fill_t;
-
-  typedef struct packed {
-    logic [LookupW-1:0] id;
-    logic [FUNC_W-1:0]  func;
-  } lookup_ctx_t;
 
   // Control bits of every entry
   logic [Entries-1:0] valid_q;
@@ -171,7 +163,7 @@ module fdl_dma_write_table #(
     end else if (aw_ready_o) begin
       aw_valid_q <= aw_valid_i;
       if (aw_valid_i) begin
-        aw_cur         <= aw_i;
+        aw_cur <= aw_i;
         aw_in_reset_q  <= int'(aw_i.user[FUNC_W-1:0]) < NUM_FUNCTIONS &&
             func_in_reset_i[aw_i.user[FUNC_W-1:0]];
         aw_link_lost_q <= !link_up_i;
@@ -221,17 +213,17 @@ module fdl_dma_write_table #(
     end else begin
       i2_valid_q <= alloc;
       if (alloc) begin
-        i2_entry_q      <= next_free_q;
-        i2_req_q        <= aw_cur;
-        i2_func_q       <= aw_func;
-        i2_vc_q         <= aw_vc;
-        i2_bad_q        <= aw_bad;
-        i2_lookup_q     <= aw_lookup;
+        i2_entry_q <= next_free_q;
+        i2_req_q <= aw_cur;
+        i2_func_q <= aw_func;
+        i2_vc_q <= aw_vc;
+        i2_bad_q <= aw_bad;
+        i2_lookup_q <= aw_lookup;
         i2_in_reset_q   <= aw_in_reset_q ||
             (int'(aw_func) < NUM_FUNCTIONS && func_in_reset_i[aw_func]);
-        i2_link_lost_q  <= aw_link_lost_q || !link_up_i;
+        i2_link_lost_q <= aw_link_lost_q || !link_up_i;
         i2_order_pred_q <= last_order_q[aw_key];
-        i2_b_pred_q     <= last_id_q[aw_cur.id];
+        i2_b_pred_q <= last_id_q[aw_cur.id];
       end
     end
   end
@@ -251,7 +243,7 @@ module fdl_dma_write_table #(
   assign i2_link_lost = i2_link_lost_q || !link_up_i;
 
   //--------------------------------------------------------------------------
-  // Request, page and translation RAMs
+  // Request and translation RAMs
 
   logic pick_read;
   logic [EntryW-1:0] pick_entry;
@@ -259,34 +251,21 @@ module fdl_dma_write_table #(
   xlat_word_t xlat_word;
   logic lookup_read;
   logic [EntryW-1:0] lookup_entry;
-  logic [PAGE_W-1:0] lookup_page;
-  logic [LookupW-1:0] result_id;
   logic [EntryW-1:0] result_entry;
 
   fdl_ram_1r1w #(
       .WIDTH($bits(request_word_t)),
       .DEPTH(Entries)
   ) u_request_ram (
-      .clk_i  (clk_i),
-      .we_i   (i2_valid_q),
+      .clk_i(clk_i),
+      .we_i(i2_valid_q),
       .waddr_i(i2_entry_q),
-      .wdata_i(request_word_t'{line: i2_req_q.addr[AXI_ADDR_W-1:LineShift], len: i2_req_q.len[4:0]}),
-      .re_i   (pick_read),
+      .wdata_i(request_word_t
+'{line: i2_req_q.addr[AXI_ADDR_W-1:LineShift], len: i2_req_q.len[4:0]}
+      ),
+      .re_i(pick_read),
       .raddr_i(pick_entry),
       .rdata_o(request_word)
-  );
-
-  fdl_ram_1r1w #(
-      .WIDTH(PAGE_W),
-      .DEPTH(Entries)
-  ) u_page_ram (
-      .clk_i  (clk_i),
-      .we_i   (i2_valid_q),
-      .waddr_i(i2_entry_q),
-      .wdata_i(i2_req_q.addr[AXI_ADDR_W-1:PAGE_SHIFT]),
-      .re_i   (lookup_read),
-      .raddr_i(lookup_entry),
-      .rdata_o(lookup_page)
   );
 
   fdl_ram_1r1w #(
@@ -355,114 +334,25 @@ module fdl_dma_write_table #(
   end
 
   //--------------------------------------------------------------------------
-  // Lookups, any waiting write whose function is below its id limit
+  // Lookups
 
-  logic [Lookups-1:0] id_busy_q;
-  logic [EntryW-1:0] id_entry_q[Lookups];
-  logic [FUNC_W-1:0] id_func_q[Lookups];
-  logic [FuncLookupW-1:0] func_lookups_q[Funcs];
-  logic [FuncLookupW-1:0] func_lookups_d[Funcs];
-  logic [Funcs-1:0] func_lookup_full_q;
-  logic [LookupW-1:0] free_id;
-  logic [Entries-1:0] lookup_request;
-  logic [Entries-1:0] lookup_gnt_unused;
-  logic lookup_any;
-  logic lookup_read_q;
-  lookup_ctx_t lookup_ctx_q;
-  logic [$clog2(OutDepth+1)-1:0] lookup_count;
-  logic lookup_push_ready;
-  logic [$bits(atc_req_t)-1:0] lookup_word;
-
-  always_comb begin
-    free_id = '0;
-    for (int i = Lookups - 1; i >= 0; i--) begin
-      if (!id_busy_q[i]) free_id = LookupW'(i);
-    end
-    for (int e = 0; e < Entries; e++) begin
-      lookup_request[e] = lookup_wait_q[e] && !func_lookup_full_q[func_q[e]];
-    end
-  end
-
-  fdl_rr_arb #(
-      .N(Entries)
-  ) u_lookup_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (lookup_request),
-      .advance_i  (lookup_read),
-      .gnt_o      (lookup_gnt_unused),
-      .gnt_idx_o  (lookup_entry),
-      .gnt_valid_o(lookup_any)
+  fdl_dma_write_lookups u_lookups (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .new_valid_i   (i2_valid_q),
+      .new_entry_i   (i2_entry_q),
+      .new_page_i    (i2_req_q.addr[AXI_ADDR_W-1:PAGE_SHIFT]),
+      .wait_i        (lookup_wait_q),
+      .func_i        (func_q),
+      .grant_o       (lookup_read),
+      .grant_entry_o (lookup_entry),
+      .lookup_valid_o(lookup_valid_o),
+      .lookup_o      (lookup_o),
+      .lookup_ready_i(lookup_ready_i),
+      .result_valid_i(result_valid_i),
+      .result_id_i   (result_i.id),
+      .result_entry_o(result_entry)
   );
-
-  always_comb begin
-    for (int f = 0; f < Funcs; f++) begin
-      func_lookups_d[f] = func_lookups_q[f];
-      if (lookup_read && func_q[lookup_entry] == FUNC_W'(f)) begin
-        func_lookups_d[f] = func_lookups_d[f] + 1'b1;
-      end
-      if (result_valid_i && id_func_q[result_id] == FUNC_W'(f)) begin
-        func_lookups_d[f] = func_lookups_d[f] - 1'b1;
-      end
-    end
-  end
-
-  assign lookup_read = lookup_any && !(&id_busy_q) &&
-      (32'(lookup_count) + 32'(lookup_read_q) < OutDepth);
-  assign result_id = result_i.id[LookupW-1:0];
-  assign result_entry = id_entry_q[result_id];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lookup_read_q      <= 1'b0;
-      lookup_ctx_q       <= '0;
-      id_busy_q          <= '0;
-      id_entry_q         <= '{default: '0};
-      id_func_q          <= '{default: '0};
-      func_lookups_q     <= '{default: '0};
-      func_lookup_full_q <= '0;
-    end else begin
-      lookup_read_q <= lookup_read;
-      if (lookup_read) begin
-        lookup_ctx_q          <= '{id: free_id, func: func_q[lookup_entry]};
-        id_busy_q[free_id]  <= 1'b1;
-        id_entry_q[free_id] <= lookup_entry;
-        id_func_q[free_id]  <= func_q[lookup_entry];
-      end
-      if (result_valid_i) begin
-        id_busy_q[result_id] <= 1'b0;
-      end
-      func_lookups_q <= func_lookups_d;
-      for (int f = 0; f < Funcs; f++) begin
-        func_lookup_full_q[f] <= func_lookups_d[f] >= FuncLookupW'(DMA_WRITE_FUNC_LOOKUPS);
-      end
-    end
-  end
-
-  // The RAM word is good only in the cycle after its read, so it goes straight
-  // into a small FIFO that holds the lookup while the cache waits
-  fdl_fifo #(
-      .WIDTH($bits(atc_req_t)),
-      .DEPTH(OutDepth)
-  ) u_lookup_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (lookup_read_q),
-      .in_ready_o (lookup_push_ready),
-      .in_data_i  (atc_req_t'{
-          id: lookup_ctx_q.id,
-          func: lookup_ctx_q.func,
-          page: lookup_page,
-          write: 1'b1
-      }),
-      .out_valid_o(lookup_valid_o),
-      .out_ready_i(lookup_ready_i),
-      .out_data_o (lookup_word),
-      .count_o    (lookup_count)
-  );
-
-  assign lookup_o = atc_req_t'(lookup_word);
 
   //--------------------------------------------------------------------------
   // Pick for the parking reader
@@ -541,7 +431,7 @@ module fdl_dma_write_table #(
       pick_read_q <= pick_read;
       if (pick_read) begin
         pick_last_q <= pick_entry;
-        pick_ctx_q  <= '{
+        pick_ctx_q <= '{
             entry: pick_entry,
             func: func_q[pick_entry],
             vc: vc_q[pick_entry],
@@ -746,7 +636,7 @@ module fdl_dma_write_table #(
         func_entry_room_q[f] <= func_entries_d[f] < FuncEntryW'(DMA_WRITE_FUNC_ENTRIES);
       end
       if (alloc) begin
-        last_order_q[aw_key]    <= next_free_q;
+        last_order_q[aw_key] <= next_free_q;
         last_id_q[aw_cur.id] <= next_free_q;
       end
     end
@@ -922,32 +812,35 @@ module fdl_dma_write_table #(
 `endif
 
   `FDL_ASSERT(FillRoom, alloc |-> fill_push_ready)
-  `FDL_ASSERT(LookupRoom, lookup_read_q |-> lookup_push_ready)
   `FDL_ASSERT(PickRoom, pick_read_q |-> pick_push_ready)
-  `FDL_ASSERT(LookupHeld, lookup_valid_o && !lookup_ready_i |=> lookup_valid_o && $stable(lookup_o))
-  `FDL_ASSERT(ResultForBusyId, result_valid_i |-> int'(result_i.id) < Lookups && id_busy_q[result_id])
-  `FDL_ASSERT(ResultForWaitingEntry,
-              result_valid_i |-> valid_q[result_entry] && xlat_needed_q[result_entry] && !xlat_done_q[result_entry] && !lookup_wait_q[result_entry])
-  `FDL_ASSERT(LookupWithinLimit,
-              lookup_read |-> func_lookups_q[func_q[lookup_entry]] < FuncLookupW'(DMA_WRITE_FUNC_LOOKUPS))
+  `FDL_ASSERT(
+      ResultForWaitingEntry,
+      result_valid_i |-> valid_q[result_entry] && xlat_needed_q[result_entry] && !xlat_done_q[result_entry] && !lookup_wait_q[result_entry])
   `FDL_ASSERT(EntriesWithinLimit,
               alloc |-> func_entries_q[aw_func] < FuncEntryW'(DMA_WRITE_FUNC_ENTRIES))
   `FDL_ASSERT(PickHeld, pick_valid_o && !pick_ready_i |=> pick_valid_o && $stable(pick_o))
-  `FDL_ASSERT(PickReady, pick_read |-> valid_q[pick_entry] && !picked_q[pick_entry] && filled_q[pick_entry] && (!xlat_needed_q[pick_entry] || xlat_done_q[pick_entry]))
+  `FDL_ASSERT(
+      PickReady,
+      pick_read |-> valid_q[pick_entry] && !picked_q[pick_entry] && filled_q[pick_entry] && (!xlat_needed_q[pick_entry] || xlat_done_q[pick_entry]))
   `FDL_ASSERT(BHeld, b_valid_o && !b_ready_i |=> b_valid_o && $stable({b_id_o, b_resp_o}))
   `FDL_ASSERT(BReady, b_load |-> valid_q[b_entry] && done_q[b_entry] && !b_sent_q[b_entry])
-  `FDL_ASSERT(DoneForPicked,
-              done_valid_i |-> valid_q[done_entry_i] && picked_q[done_entry_i] && !done_q[done_entry_i])
+  `FDL_ASSERT(
+      DoneForPicked,
+      done_valid_i |-> valid_q[done_entry_i] && picked_q[done_entry_i] && !done_q[done_entry_i])
   `FDL_ASSERT(TakeFree, i2_valid_q |-> !valid_q[i2_entry_q])
-  `FDL_ASSERT(FillValid, w_accept |-> (i2_valid_q && i2_entry_q == fill_head.entry) || (valid_q[fill_head.entry] && !filled_q[fill_head.entry]))
-  `FDL_ASSERT(FreeWhenDone, free_valid_q |-> valid_q[free_entry_q] && done_q[free_entry_q] && filled_q[free_entry_q])
+  `FDL_ASSERT(
+      FillValid,
+      w_accept |-> (i2_valid_q && i2_entry_q == fill_head.entry) || (valid_q[fill_head.entry] && !filled_q[fill_head.entry]))
+  `FDL_ASSERT(
+      FreeWhenDone,
+      free_valid_q |-> valid_q[free_entry_q] && done_q[free_entry_q] && filled_q[free_entry_q])
   // Nothing still waits on an entry when it is freed
   `FDL_ASSERT(NoWaitOnFreed, !wait_on_freed)
   // A strict write never leaves before an earlier one of its function and VC
   `FDL_ASSERT(StrictInOrder, !strict_behind_unpicked)
   // Every write waiting through a link down stays marked to fail
-  `FDL_ASSERT(LinkLossMarked,
-              !link_up_i |=> ($past(valid_q & ~picked_q) & valid_q & ~picked_q & ~link_lost_q) == '0)
+  `FDL_ASSERT(LinkLossMarked, !link_up_i |=> ($past(valid_q & ~picked_q)
+                              & valid_q & ~picked_q & ~link_lost_q) == '0)
   `FDL_ASSERT_KNOWN(AwReadyKnown, aw_ready_o)
   `FDL_ASSERT_KNOWN(WReadyKnown, w_ready_o)
   `FDL_ASSERT_KNOWN(BValidKnown, b_valid_o)
@@ -956,7 +849,5 @@ module fdl_dma_write_table #(
   `FDL_COVER(BHeldById, (valid_q & done_q & ~b_sent_q & ~b_clear) != '0)
   `FDL_COVER(FuncEntryLimit, aw_valid_q && !func_entry_room_q[aw_func] && open_q)
   `FDL_COVER(FuncBlockLimit, aw_valid_q && !park_func_room_i[aw_func] && open_q)
-  `FDL_COVER(FuncLookupLimit, (lookup_wait_q & ~lookup_request) != '0)
-  `FDL_COVER(LookupIdsOut, lookup_any && (&id_busy_q))
 
 endmodule

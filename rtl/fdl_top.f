@@ -37,6 +37,7 @@ rtl/fdl_dma_bridge.sv
 rtl/fdl_dma_read.sv
 rtl/fdl_dma_lookup_queue.sv
 rtl/fdl_dma_read_table.sv
+rtl/fdl_dma_write_lookups.sv
 rtl/fdl_dma_write_table.sv
 rtl/fdl_dma_park_lines.sv
 rtl/fdl_dma_park.sv

@@ -34,7 +34,7 @@ SYN_UNIT_SOURCES_fdl_cpl_tracker := rtl/fdl_dma_pkg.sv rtl/fdl_cpl_buffer.sv \
   rtl/fdl_cpl_reader.sv rtl/fdl_cpl_sweep.sv rtl/fdl_cpl_ticket_queue.sv rtl/fdl_cpl_intake.sv \
   rtl/fdl_cpl_pick.sv rtl/fdl_cpl_tracker.sv
 SYN_UNIT_SOURCES_fdl_dma_bridge := rtl/fdl_dma_pkg.sv rtl/fdl_dma_lookup_queue.sv \
-  rtl/fdl_dma_read_table.sv rtl/fdl_dma_read.sv rtl/fdl_dma_write_table.sv \
+  rtl/fdl_dma_read_table.sv rtl/fdl_dma_read.sv rtl/fdl_dma_write_lookups.sv rtl/fdl_dma_write_table.sv \
   rtl/fdl_dma_park_lines.sv rtl/fdl_dma_park.sv rtl/fdl_dma_write.sv rtl/fdl_dma_bridge.sv
 SYN_UNIT_SOURCES_fdl_func_manager := rtl/fdl_func_manager.sv
 SYN_UNIT_SOURCES_fdl_err_unit := rtl/fdl_apb_bridge.sv rtl/fdl_err_log.sv rtl/fdl_reg_file.sv \

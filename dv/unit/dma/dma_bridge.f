@@ -8,6 +8,7 @@ rtl/common/fdl_ram_1r1w.sv
 rtl/fdl_dma_lookup_queue.sv
 rtl/fdl_dma_read_table.sv
 rtl/fdl_dma_read.sv
+rtl/fdl_dma_write_lookups.sv
 rtl/fdl_dma_write_table.sv
 rtl/fdl_dma_park_lines.sv
 rtl/fdl_dma_park.sv
