@@ -59,13 +59,15 @@ one lookup a cycle needs about 10 ids. The limits leave the others 64 entries,
 
 Note that AXI has one AW channel. An AW of a function at its limit waits in the
 input register and holds AWREADY low for every function until one of that
-function's writes frees what it needs. The limits protect the others when the
-missing function's AWs are spread among theirs, as in ``top_ats_slow_vf``,
-where the VF keeps about 40 writes in flight. They cannot protect a manager
-that keeps offering AWs of a function that is at its limit.
+function's writes frees what it needs. The limits therefore protect the others
+only while the missing function is offered no more writes than its limits
+hold. A function that misses every translation is served at most 32 misses per
+round trip by the cache's slots, about one every 18 cycles with a 570-cycle
+round trip, so a manager that offers it more will bring it to its limit
+sooner or later.
 
-Lookups no longer go in AW order. A write that needs one sets a waiting bit,
-and a round-robin arbiter over the waiting bits of functions below their id
+Lookups no longer go in AW order (``fdl_dma_write_lookups``). A write that
+needs one sets a waiting bit, and a round-robin arbiter over the waiting bits of functions below their id
 limit picks one a cycle while an id is free. A lookup that joins a miss already
 outstanding in the cache (same function and page) still holds its id until the
 shared answer is back, but only one of its own function's 16, so a write of
@@ -159,7 +161,9 @@ so they keep their entries. The relaxed write of VF 9 leaves and frees its
 lines, but keeps its entry until the miss has left. After 300 cycles the miss
 answers, its B response goes and the held B responses follow at one a cycle.
 Meanwhile the PF has used about 300 lines, but never more than a few dozen at
-a time.
+a time. Its entries are another matter. After 64 writes behind the miss the PF
+is at its entry limit and AWREADY stays low until the miss answers, so
+functions that must not wait for each other should use AXI IDs of their own.
 
 A function's writes count as busy from AW until the write is done in the
 stages, not until its B response, because that response can wait behind a
