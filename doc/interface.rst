@@ -699,7 +699,9 @@ response comes only after the last W beat of the write has been taken. This
 holds for an SLVERR too, whether the function is in reset or contained, the
 link is down, the translation failed or the burst is of unsupported shape. A
 write that left early waits for its B response behind an earlier write with
-the same AWID. A DMA read is ordered after a DMA write only once the write has
+the same AWID, and it keeps its write entry until then. So a function whose
+writes share an AWID with a write that misses reaches its entry limit after 64
+such writes. A DMA read is ordered after a DMA write only once the write has
 its B response.
 
 Read side
