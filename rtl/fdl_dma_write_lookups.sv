@@ -4,6 +4,8 @@
 // one a cycle while an id is free, so a function whose misses hold its ids never
 // keeps another function's hits waiting. The page of each entry sits in a RAM
 // written at AW, and the lookup waits in a small FIFO until the cache takes it.
+// The count of a function's ids is updated a cycle after its grant, so a function
+// granted in one cycle is passed over in the next to keep the count exact.
 
 `include "fdl_assert.svh"
 
@@ -43,11 +45,6 @@ module fdl_dma_write_lookups #(
   // Three words let a RAM read start every cycle while one word waits
   localparam int unsigned OutDepth = 3;
 
-  typedef struct packed {
-    logic [LookupW-1:0] id;
-    logic [FUNC_W-1:0]  func;
-  } lookup_ctx_t;
-
   logic [Lookups-1:0] id_busy_q;
   logic [EntryW-1:0] id_entry_q[Lookups];
   logic [FUNC_W-1:0] id_func_q[Lookups];
@@ -60,9 +57,10 @@ module fdl_dma_write_lookups #(
   logic any;
   logic grant;
   logic [EntryW-1:0] entry;
-  logic [FUNC_W-1:0] entry_func;
   logic read_q;
-  lookup_ctx_t ctx_q;
+  logic [EntryW-1:0] read_entry_q;
+  logic [LookupW-1:0] read_id_q;
+  logic [FUNC_W-1:0] read_func;
   logic [PAGE_W-1:0] page;
   logic [$clog2(OutDepth+1)-1:0] out_count;
   logic out_push_ready;
@@ -78,7 +76,7 @@ module fdl_dma_write_lookups #(
       if (!id_busy_q[i]) free_id = LookupW'(i);
     end
     for (int e = 0; e < Entries; e++) begin
-      request[e] = wait_i[e] && !func_full_q[func_i[e]];
+      request[e] = wait_i[e] && !func_full_q[func_i[e]] && !(read_q && func_i[e] == read_func);
     end
   end
 
@@ -95,7 +93,7 @@ module fdl_dma_write_lookups #(
   );
 
   assign grant = any && !(&id_busy_q) && (32'(out_count) + 32'(read_q) < OutDepth);
-  assign entry_func = func_i[entry];
+  assign read_func = func_i[read_entry_q];
   assign grant_o = grant;
   assign grant_entry_o = entry;
 
@@ -108,7 +106,7 @@ module fdl_dma_write_lookups #(
   always_comb begin
     for (int f = 0; f < Funcs; f++) begin
       func_lookups_d[f] = func_lookups_q[f];
-      if (grant && entry_func == FUNC_W'(f)) begin
+      if (read_q && read_func == FUNC_W'(f)) begin
         func_lookups_d[f] = func_lookups_d[f] + 1'b1;
       end
       if (result_valid_i && id_func_q[result_id] == FUNC_W'(f)) begin
@@ -120,7 +118,8 @@ module fdl_dma_write_lookups #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_q         <= 1'b0;
-      ctx_q          <= '0;
+      read_entry_q   <= '0;
+      read_id_q      <= '0;
       id_busy_q      <= '0;
       id_entry_q     <= '{default: '0};
       id_func_q      <= '{default: '0};
@@ -129,10 +128,13 @@ module fdl_dma_write_lookups #(
     end else begin
       read_q <= grant;
       if (grant) begin
-        ctx_q               <= '{id: free_id, func: entry_func};
+        read_entry_q        <= entry;
+        read_id_q           <= free_id;
         id_busy_q[free_id]  <= 1'b1;
         id_entry_q[free_id] <= entry;
-        id_func_q[free_id]  <= entry_func;
+      end
+      if (read_q) begin
+        id_func_q[read_id_q] <= read_func;
       end
       if (result_valid_i) begin
         id_busy_q[result_id] <= 1'b0;
@@ -171,7 +173,7 @@ module fdl_dma_write_lookups #(
       .flush_i    (1'b0),
       .in_valid_i (read_q),
       .in_ready_o (out_push_ready),
-      .in_data_i  (atc_req_t'{id: ctx_q.id, func: ctx_q.func, page: page, write: 1'b1}),
+      .in_data_i  (atc_req_t'{id: read_id_q, func: read_func, page: page, write: 1'b1}),
       .out_valid_o(lookup_valid_o),
       .out_ready_i(lookup_ready_i),
       .out_data_o (out_word),
@@ -187,8 +189,8 @@ module fdl_dma_write_lookups #(
   `FDL_ASSERT(LookupHeld, lookup_valid_o && !lookup_ready_i |=> lookup_valid_o && $stable(lookup_o))
   `FDL_ASSERT(ResultForBusyId,
               result_valid_i |-> int'(result_id_i) < Lookups && id_busy_q[result_id])
-  `FDL_ASSERT(GrantWithinLimit,
-              grant |-> func_lookups_q[entry_func] < FuncLookupW'(DMA_WRITE_FUNC_LOOKUPS))
+  `FDL_ASSERT(CountWithinLimit,
+              read_q |-> func_lookups_q[read_func] < FuncLookupW'(DMA_WRITE_FUNC_LOOKUPS))
   `FDL_ASSERT(GrantWaiting, grant |-> wait_i[entry])
   `FDL_ASSERT_KNOWN(LookupValidKnown, lookup_valid_o)
   `FDL_COVER(FuncAtLimit, (wait_i & ~request) != '0)

@@ -364,15 +364,13 @@ module fdl_dma_write_table #(
   logic [Entries-1:0] pick_request;
   logic [Entries-1:0] pick_gnt_unused;
   logic pick_any;
-  logic pick_just_q;
-  logic [EntryW-1:0] pick_last_q;
   logic pick_read_q;
   dma_write_pick_t pick_ctx_q;
   dma_write_pick_t pick_word;
   logic [$clog2(OutDepth+1)-1:0] pick_count;
   logic pick_push_ready;
   logic [$bits(dma_write_pick_t)-1:0] pick_out;
-  logic pick_strict;
+  logic [Entries-1:0] pred_strict;
 
   // A strict write is picked only when every earlier one of its function and VC
   // has been, so once picked it also stands for them
@@ -386,22 +384,24 @@ module fdl_dma_write_table #(
     end
   end
 
-  // The ready vector is registered in front of the arbiter. The grant is passed
-  // straight to the strict write that points to it, which keeps a stream of
+  // The ready vector is registered in front of the arbiter, and the entry just
+  // picked is cleared from it on the way in. The grant is passed straight to the
+  // write that points to it when that one is strict, which keeps a stream of
   // strict writes of one function and VC at one a cycle.
-  assign pick_strict = !ro_q[pick_entry];
-
   always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      pred_strict[e] = !ro_q[order_pred_q[e]];
+    end
     for (int e = 0; e < Entries; e++) begin
       ready_d[e] = valid_q[e] && !picked_q[e] && filled_q[e] &&
           (!xlat_needed_q[e] || xlat_done_q[e]) &&
           (ro_q[e] || order_clear[e] ||
-           (pick_read && pick_strict && order_pred_q[e] == pick_entry));
+           (pick_read && pred_strict[e] && order_pred_q[e] == pick_entry));
     end
     if (pick_read) ready_d[pick_entry] = 1'b0;
   end
 
-  assign pick_request = ready_q & ~(pick_just_q ? Entries'(1) << pick_last_q : '0);
+  assign pick_request = ready_q;
 
   fdl_rr_arb #(
       .N(Entries)
@@ -421,16 +421,12 @@ module fdl_dma_write_table #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_q     <= '0;
-      pick_just_q <= 1'b0;
-      pick_last_q <= '0;
       pick_read_q <= 1'b0;
       pick_ctx_q  <= '0;
     end else begin
       ready_q     <= ready_d;
-      pick_just_q <= pick_read;
       pick_read_q <= pick_read;
       if (pick_read) begin
-        pick_last_q <= pick_entry;
         pick_ctx_q <= '{
             entry: pick_entry,
             func: func_q[pick_entry],
@@ -490,7 +486,6 @@ module fdl_dma_write_table #(
   logic [EntryW-1:0] b_entry;
   logic b_any;
   logic b_load;
-  logic b_just_q;
   logic b_valid_q;
   logic [EntryW-1:0] b_entry_q;
   logic [AXI_ID_W-1:0] b_id_q;
@@ -505,7 +500,7 @@ module fdl_dma_write_table #(
     if (b_load) b_ready_d[b_entry] = 1'b0;
   end
 
-  assign b_request = b_ready_q & ~(b_just_q ? Entries'(1) << b_entry_q : '0);
+  assign b_request = b_ready_q;
   assign b_load = b_any && (!b_valid_q || b_ready_i);
 
   fdl_rr_arb #(
@@ -523,14 +518,12 @@ module fdl_dma_write_table #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       b_ready_q <= '0;
-      b_just_q  <= 1'b0;
       b_valid_q <= 1'b0;
       b_entry_q <= '0;
       b_id_q    <= '0;
       b_resp_q  <= '0;
     end else begin
       b_ready_q <= b_ready_d;
-      b_just_q  <= b_load;
       if (b_load) begin
         b_valid_q <= 1'b1;
         b_entry_q <= b_entry;
