@@ -58,9 +58,8 @@ module fdl_dma_write_lookups #(
   logic grant;
   logic [EntryW-1:0] entry;
   logic read_q;
-  logic [EntryW-1:0] read_entry_q;
   logic [LookupW-1:0] read_id_q;
-  logic [FUNC_W-1:0] read_func;
+  logic [FUNC_W-1:0] read_func_q;
   logic [PAGE_W-1:0] page;
   logic [$clog2(OutDepth+1)-1:0] out_count;
   logic out_push_ready;
@@ -76,7 +75,7 @@ module fdl_dma_write_lookups #(
       if (!id_busy_q[i]) free_id = LookupW'(i);
     end
     for (int e = 0; e < Entries; e++) begin
-      request[e] = wait_i[e] && !func_full_q[func_i[e]] && !(read_q && func_i[e] == read_func);
+      request[e] = wait_i[e] && !func_full_q[func_i[e]] && !(read_q && func_i[e] == read_func_q);
     end
   end
 
@@ -93,7 +92,6 @@ module fdl_dma_write_lookups #(
   );
 
   assign grant = any && !(&id_busy_q) && (32'(out_count) + 32'(read_q) < OutDepth);
-  assign read_func = func_i[read_entry_q];
   assign grant_o = grant;
   assign grant_entry_o = entry;
 
@@ -106,7 +104,7 @@ module fdl_dma_write_lookups #(
   always_comb begin
     for (int f = 0; f < Funcs; f++) begin
       func_lookups_d[f] = func_lookups_q[f];
-      if (read_q && read_func == FUNC_W'(f)) begin
+      if (read_q && read_func_q == FUNC_W'(f)) begin
         func_lookups_d[f] = func_lookups_d[f] + 1'b1;
       end
       if (result_valid_i && id_func_q[result_id] == FUNC_W'(f)) begin
@@ -118,8 +116,8 @@ module fdl_dma_write_lookups #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_q         <= 1'b0;
-      read_entry_q   <= '0;
       read_id_q      <= '0;
+      read_func_q    <= '0;
       id_busy_q      <= '0;
       id_entry_q     <= '{default: '0};
       id_func_q      <= '{default: '0};
@@ -128,13 +126,13 @@ module fdl_dma_write_lookups #(
     end else begin
       read_q <= grant;
       if (grant) begin
-        read_entry_q        <= entry;
         read_id_q           <= free_id;
+        read_func_q         <= func_i[entry];
         id_busy_q[free_id]  <= 1'b1;
         id_entry_q[free_id] <= entry;
       end
       if (read_q) begin
-        id_func_q[read_id_q] <= read_func;
+        id_func_q[read_id_q] <= read_func_q;
       end
       if (result_valid_i) begin
         id_busy_q[result_id] <= 1'b0;
@@ -173,7 +171,7 @@ module fdl_dma_write_lookups #(
       .flush_i    (1'b0),
       .in_valid_i (read_q),
       .in_ready_o (out_push_ready),
-      .in_data_i  (atc_req_t'{id: read_id_q, func: read_func, page: page, write: 1'b1}),
+      .in_data_i  (atc_req_t'{id: read_id_q, func: read_func_q, page: page, write: 1'b1}),
       .out_valid_o(lookup_valid_o),
       .out_ready_i(lookup_ready_i),
       .out_data_o (out_word),
@@ -190,7 +188,7 @@ module fdl_dma_write_lookups #(
   `FDL_ASSERT(ResultForBusyId,
               result_valid_i |-> int'(result_id_i) < Lookups && id_busy_q[result_id])
   `FDL_ASSERT(CountWithinLimit,
-              read_q |-> func_lookups_q[read_func] < FuncLookupW'(DMA_WRITE_FUNC_LOOKUPS))
+              read_q |-> func_lookups_q[read_func_q] < FuncLookupW'(DMA_WRITE_FUNC_LOOKUPS))
   `FDL_ASSERT(GrantWaiting, grant |-> wait_i[entry])
   `FDL_ASSERT_KNOWN(LookupValidKnown, lookup_valid_o)
   `FDL_COVER(FuncAtLimit, (wait_i & ~request) != '0)
