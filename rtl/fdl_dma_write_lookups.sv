@@ -4,8 +4,9 @@
 // one a cycle while an id is free, so a function whose misses hold its ids never
 // keeps another function's hits waiting. The page of each entry sits in a RAM
 // written at AW, and the lookup waits in a small FIFO until the cache takes it.
-// The count of a function's ids is updated a cycle after its grant, so a function
-// granted in one cycle is passed over in the next to keep the count exact.
+// The request vector is registered and the count of a function's ids is updated
+// a cycle after its grant, so a function granted in one cycle is passed over in
+// the next two to keep the count exact.
 
 `include "fdl_assert.svh"
 
@@ -52,7 +53,9 @@ module fdl_dma_write_lookups #(
   logic [FuncLookupW-1:0] func_lookups_d[Funcs];
   logic [Funcs-1:0] func_full_q;
   logic [LookupW-1:0] free_id;
-  logic [Entries-1:0] request;
+  logic [Entries-1:0] request_d;
+  logic [Entries-1:0] request_q;
+  logic [FUNC_W-1:0] grant_func;
   logic [Entries-1:0] gnt_unused;
   logic any;
   logic grant;
@@ -74,8 +77,15 @@ module fdl_dma_write_lookups #(
     for (int i = Lookups - 1; i >= 0; i--) begin
       if (!id_busy_q[i]) free_id = LookupW'(i);
     end
+  end
+
+  // A function granted in this or the last cycle is not yet in its count
+  assign grant_func = func_i[entry];
+
+  always_comb begin
     for (int e = 0; e < Entries; e++) begin
-      request[e] = wait_i[e] && !func_full_q[func_i[e]] && !(read_q && func_i[e] == read_func_q);
+      request_d[e] = wait_i[e] && !func_full_q[func_i[e]] &&
+          !(read_q && func_i[e] == read_func_q) && !(grant && func_i[e] == grant_func);
     end
   end
 
@@ -84,7 +94,7 @@ module fdl_dma_write_lookups #(
   ) u_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (request),
+      .req_i      (request_q),
       .advance_i  (grant),
       .gnt_o      (gnt_unused),
       .gnt_idx_o  (entry),
@@ -115,6 +125,7 @@ module fdl_dma_write_lookups #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      request_q      <= '0;
       read_q         <= 1'b0;
       read_id_q      <= '0;
       read_func_q    <= '0;
@@ -124,10 +135,11 @@ module fdl_dma_write_lookups #(
       func_lookups_q <= '{default: '0};
       func_full_q    <= '0;
     end else begin
-      read_q <= grant;
+      request_q <= request_d;
+      read_q    <= grant;
       if (grant) begin
         read_id_q           <= free_id;
-        read_func_q         <= func_i[entry];
+        read_func_q         <= grant_func;
         id_busy_q[free_id]  <= 1'b1;
         id_entry_q[free_id] <= entry;
       end
@@ -191,7 +203,7 @@ module fdl_dma_write_lookups #(
               read_q |-> func_lookups_q[read_func_q] < FuncLookupW'(DMA_WRITE_FUNC_LOOKUPS))
   `FDL_ASSERT(GrantWaiting, grant |-> wait_i[entry])
   `FDL_ASSERT_KNOWN(LookupValidKnown, lookup_valid_o)
-  `FDL_COVER(FuncAtLimit, (wait_i & ~request) != '0)
+  `FDL_COVER(FuncAtLimit, (wait_i & ~request_d) != '0)
   `FDL_COVER(IdsOut, any && (&id_busy_q))
 
 endmodule

@@ -1344,6 +1344,13 @@ module tb_fdl_dma_bridge;
     drain(40000);
   endtask
 
+  task automatic wait_lookups_out(int unsigned count, int unsigned limit);
+    int unsigned start = cycle;
+    while (lookup_owner[0].size() < count && cycle - start < limit) @(posedge clk);
+    check(lookup_owner[0].size() == count, $sformatf("%0d write lookups out, expected %0d",
+                                                     lookup_owner[0].size(), count));
+  endtask
+
   // A write of a function in reset that waits for a lookup id behind 32 misses
   // of other functions does not keep its function busy and fails later
   task automatic test_reset_write_behind();
@@ -1354,6 +1361,8 @@ module tb_fdl_dma_bridge;
       held[key_of(func, page_of(func, 100 + n))] = 1'b1;
       issue(write_of(func, n % 4, 0, 1'b0, page_of(func, 100 + n), 128));
     end
+    // Lookups are made in any order, so the victim comes only once the ids are out
+    wait_lookups_out(32, 500);
     victim = write_of(1, 5, 0, 1'b0, page_of(1, 0), 256);
     issue(victim);
     untranslated = write_of(0, 6, 0, 1'b0, page_of(0, 0), 256);
@@ -1384,6 +1393,7 @@ module tb_fdl_dma_bridge;
       held[key_of(func, page_of(func, 200 + n))] = 1'b1;
       issue(write_of(func, n % 4, 0, 1'b0, page_of(func, 200 + n), 128));
     end
+    wait_lookups_out(32, 500);
     victim = write_of(3, 5, 0, 1'b0, page_of(3, 0), 256);
     issue(victim);
     wait_cycles(200);
