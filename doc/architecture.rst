@@ -127,9 +127,12 @@ front of it now:
      - input register, order-table read, entry write
      - one cycle more from AW to entry, AW still one a cycle
    * - Lookups
-     - arbiter over the waiting bits, whose grant takes an id and starts the
-       page RAM read, three-deep lookup FIFO
-     - one cycle more before the cache sees the lookup
+     - registered request vector, arbiter, whose grant takes an id and starts
+       the page RAM read, three-deep lookup FIFO, and the function's id count
+       a cycle later
+     - two cycles more before the cache sees a lookup, and at most one lookup
+       of a function in three cycles, because a function granted in one cycle
+       is passed over in the next two until its count has caught up
    * - Pick
      - registered ready vector, arbiter, whose grant starts the request and
        translation RAM reads, three-deep pick FIFO, reader

@@ -88,17 +88,26 @@ Failing tests
   cycles and holds the bridge's header output on the third. Even at one TLP a
   cycle, the queues stream 20 DWs a cycle against the 30.7 DWs of TLP space.
 
+* ``top_efficiency_ats`` fills 88.31% of TLP space from host to dev against
+  97% with translation on for half of the functions (99.95% from dev to
+  host), in the simulator named in ``tools/``. A DMA read that misses holds
+  every later read of its ARID, whatever their function, so the host's reads
+  of translated pages stall the completions of the others. The figure moves
+  from build to build between 88% and 98%. It was 97.05% on one build of the
+  write side redesign and 93.07% and 88.31% on later ones that changed only
+  the timing of write lookups.
 * ``top_ats_slow_vf``: one VF whose writes and reads all miss while the host
   answers after 300 to 400 cycles, with the other functions streaming. The
-  lowest other function (the PF) moved 89.3% of the bytes it moved without
-  that VF, in the simulator named in ``tools/``. Six of the seven stay at
-  95.7% or more. The VF offers a request every 8 cycles, but the cache's 32
+  lowest other function (the PF) moved 89.8% of the bytes it moved without
+  that VF, in the simulator named in ``tools/``. The other six stay at
+  98.6% or more. The VF offers a request every 8 cycles, but the cache's 32
   translation slots serve one miss in about 18 cycles over a round trip of
   about 570 cycles, so its writes pile up until they reach the limit of 64
   write entries of one function. Its next AW then waits in the input register
   and holds AW for every function. A counting monitor bound to the write table
-  (kept out of the project) saw that for 2,688 cycles of the measured window,
-  always on the VF's entry limit. No limit can absorb a function that is
+  (kept out of the project) saw AW held on a function's entry limit for 3,369
+  cycles between cycles 12,000 and 18,000, 3,306 of them on the VF's, and on
+  the shared blocks for 80 cycles. No limit can absorb a function that is
   offered more than its translations can serve, because AXI has one AW
   channel. The test passes only when the VF's manager keeps its own writes
   within the limits of the specification.
@@ -129,7 +138,8 @@ Missed targets
        all in the DMA bridge's write table (the order lookup of a new write
        against the 128 entries, 274 endpoints) and the transmit payload
        store's bank choice (189 endpoints). Every other instance meets
-       (``syn/README.rst``)
+       (``syn/README.rst``). This run was made before the write side redesign
+       of the DMA bridge, and the whole block has not been synthesized since
      - ``make synth`` (``SYN_THREADS=3 SYN_TIMEOUT=3600``)
    * - Clock, units alone
      - 0 ps slack
@@ -137,8 +147,9 @@ Missed targets
        endpoints), from its ``blocked_i`` and ``wr_avoid_i`` ports through the
        bank choice into the macro enables and the free bitmaps (inside
        ``fdl_tx_queues`` those inputs come from registers), ``fdl_dma_bridge``
-       (-305.6 ps, 265 failing endpoints, with ``SYN_TIMEOUT=1200``, since the
-       DMA write parking), and ``fdl_rx_buffer``, which meets at low effort
+       (-52.4 ps, 108 failing endpoints, all in the read table's dependency
+       and state registers from its request fields, none on the write side),
+       and ``fdl_rx_buffer``, which meets at low effort
        (118.0 ps) but misses at medium effort (-70.3 ps, 912 failing
        endpoints) on a receive engine's head register, from the head through
        the dispatch pop into the load of the whole head
@@ -161,10 +172,15 @@ Missed targets
      - 97%
      - 94.65%
      - ``make test`` (``top_single_read``)
+   * - TLP-space efficiency with translation on for half of the functions
+     - 97%
+     - 99.95% dev to host, 88.31% host to dev (the simulator named in
+       ``tools/``)
+     - ``make test`` (``top_efficiency_ats``)
    * - Throughput of the other functions while one VF misses every
        translation against a slow host
      - 90% of their throughput without it
-     - 89.3% for the lowest (the simulator named in ``tools/``)
+     - 89.8% for the lowest (the simulator named in ``tools/``)
      - ``make test`` (``top_ats_slow_vf``)
    * - Test command time on eight cores
      - half an hour
@@ -173,12 +189,9 @@ Missed targets
 
 Targets that were met: random writes and reads filled 99.95% and 100.00% of
 TLP space (``top_efficiency``), and sustained 512-byte writes 100.00%
-(``top_sustained_write``), and 98.74% with translation on for half of the
-functions (``top_sustained_write_ats``, the simulator named in ``tools/``).
-With translation on for half of the functions, random writes and reads filled
-99.95% and 97.05% (``top_efficiency_ats``, the simulator named in
-``tools/``). The second figure has moved between 89% and 98% from build to
-build, and its margin is small. 32 translation requests were
+(``top_sustained_write``), and 96.47% with translation on for half of the
+functions (``top_sustained_write_ats``, the simulator named in ``tools/``,
+99.75% before the write side redesign). 32 translation requests were
 outstanding from live DMA traffic (``top_ats_live_outstanding``). The dense
 unaligned mix at full rate filled 99.93% and 99.86% with no flit lost to a
 full hold buffer and no replay (``top_rx_dense``). The receive gap after one
