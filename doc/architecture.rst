@@ -43,7 +43,7 @@ reset a counter hands out blocks 0 to 127 before the FIFO is used.
 
 No function may take every resource, because one VF that misses every
 translation against a slow host would otherwise hold the port. Each function
-may hold at most 64 write entries, 256 parked lines (64 blocks) and 16 of the
+may hold at most 64 write entries, 320 parked lines (80 blocks) and 16 of the
 32 write lookup ids. We sized the limits from the round trip of a miss and from
 what the other functions need. The translation request and its completion are
 TLPs of about 106 cycles each across the link and both blocks, the host takes
@@ -54,18 +54,20 @@ about 20 cycles from AW until they are read, so at one line a cycle the other
 functions need about 40 entries and well under 128 lines, with the 32 lines
 that AWREADY keeps in reserve. A hit holds a lookup id for about 8 cycles, so
 one lookup a cycle needs about 10 ids. The limits leave the others 64 entries,
-256 lines and 16 ids, which covers that with margin. The missing VF keeps up to
-64 writes or 256 lines in flight over its round trip.
+192 lines and 16 ids, which covers that with margin. The missing VF keeps up to
+64 writes or 320 lines in flight over its round trip.
 
 Note that AXI has one AW channel. An AW of a function at its limit waits in the
 input register and holds AWREADY low for every function until one of that
-function's writes frees what it needs. The limits protect the others when the
-missing function's AWs are spread among theirs, as in ``top_ats_slow_vf``,
-where the VF keeps about 40 writes in flight. They cannot protect a manager
-that keeps offering AWs of a function that is at its limit.
+function's writes frees what it needs. The limits therefore protect the others
+only while the missing function is offered no more writes than its limits
+hold. A function that misses every translation is served at most 32 misses per
+round trip by the cache's slots, about one every 18 cycles with a 570-cycle
+round trip, so a manager that offers it more will bring it to its limit
+sooner or later.
 
-Lookups no longer go in AW order. A write that needs one sets a waiting bit,
-and a round-robin arbiter over the waiting bits of functions below their id
+Lookups no longer go in AW order (``fdl_dma_write_lookups``). A write that
+needs one sets a waiting bit, and a round-robin arbiter over the waiting bits of functions below their id
 limit picks one a cycle while an id is free. A lookup that joins a miss already
 outstanding in the cache (same function and page) still holds its id until the
 shared answer is back, but only one of its own function's 16, so a write of
@@ -99,7 +101,7 @@ it of its function and VC have left.
 Freed entries are taken again in any order, so a pointer can name an entry
 that has since been freed and reused. Every wait on an entry ends in the cycle
 after it has settled and sent its B response, which is before it can be
-freed, and a freed entry is reused at the earliest two cycles later. At AW a
+freed, and a freed entry is taken again at the earliest one cycle later. At AW a
 pointer is used only while its entry is valid and still has the new write's
 function and VC (or AWID), so a reused target is never waited on.
 
@@ -125,12 +127,15 @@ front of it now:
      - input register, order-table read, entry write
      - one cycle more from AW to entry, AW still one a cycle
    * - Lookups
-     - arbiter over the waiting bits, id register, page RAM read, lookup
-       register
-     - one cycle more before the cache sees the lookup
+     - registered request vector, arbiter, whose grant takes an id and starts
+       the page RAM read, three-deep lookup FIFO, and the function's id count
+       a cycle later
+     - two cycles more before the cache sees a lookup, and at most one lookup
+       of a function in three cycles, because a function granted in one cycle
+       is passed over in the next two until its count has caught up
    * - Pick
-     - registered ready vector, arbiter, pick register, RAM read into a
-       two-deep pick FIFO, reader
+     - registered ready vector, arbiter, whose grant starts the request and
+       translation RAM reads, three-deep pick FIFO, reader
      - two cycles more from ready to the first line read, one pick a cycle
    * - Settle
      - settled bits registered, one step along a chain a cycle
@@ -139,8 +144,10 @@ front of it now:
      - registered B-ready vector, arbiter, B register
      - one cycle more from done to BVALID, one B a cycle
    * - Freeing
-     - registered choice of one free entry a cycle
-     - an entry is reused at the earliest two cycles after its B
+     - registered choice of one entry to free a cycle, registered choice of
+       the next free entry
+     - an entry is taken again at the earliest three cycles after its B
+       response
 
 The arbiter's grant is passed straight to the entry that points to it, so the
 next strict write of the same function and VC, or the next B of the same
@@ -157,7 +164,9 @@ so they keep their entries. The relaxed write of VF 9 leaves and frees its
 lines, but keeps its entry until the miss has left. After 300 cycles the miss
 answers, its B response goes and the held B responses follow at one a cycle.
 Meanwhile the PF has used about 300 lines, but never more than a few dozen at
-a time.
+a time. Its entries are another matter. After 64 writes behind the miss the PF
+is at its entry limit and AWREADY stays low until the miss answers, so
+functions that must not wait for each other should use AXI IDs of their own.
 
 A function's writes count as busy from AW until the write is done in the
 stages, not until its B response, because that response can wait behind a

@@ -110,36 +110,29 @@ Failing tests
   while the former buffer gave 94.4%, 93.7% and 88.9%, so either design fails
   the check on some seeds.
 
+* ``top_efficiency_ats`` fills 88.31% of TLP space from host to dev against
+  97% with translation on for half of the functions (99.95% from dev to
+  host), in the simulator named in ``tools/``. A DMA read that misses holds
+  every later read of its ARID, whatever their function, so the host's reads
+  of translated pages stall the completions of the others. The figure moves
+  from build to build between 88% and 98%. It was 97.05% on one build of the
+  write side redesign and 93.07% and 88.31% on later ones that changed only
+  the timing of write lookups.
 * ``top_ats_slow_vf``: one VF whose writes and reads all miss while the host
-  answers slowly, with the other functions streaming, each function on AXI
-  IDs of its own. Six other functions moved less than 90% of the bytes they
-  moved without that VF (lowest 63.1%). The DMA bridge RTL does not yet have
-  the per-function limits of the interface specification, so the write table
-  (128 entries) and the 32 write lookup ids fill behind the VF's misses (see
-  the weaknesses under Translation) and AWREADY falls for every function.
-  The cache's cap of 16 translation requests per function makes the VF's
-  misses drain at half the rate, so on the bridge RTL without per-function
-  limits they hold the bridge longer: on the earlier form of this test, with
-  AXI IDs shared between functions, the lowest ratio was 56.0% with the cap,
-  76.8% with a cap of 24 and 87.0% without a cap.
-* ``top_dma_function_limits`` fails for the same reason. Function 1's
-  requests are taken at once and finish at each write limit of function 2,
-  but one more AW of function 2 at its 64 entries or 64 blocks does not hold
-  the AW channel, 20 of 20 missing writes and 32 of 48 missing reads of
-  function 2 send a translation request instead of 16 and 24, only 32 of the
-  48 reads are taken, and function 1's reads then wait behind them. With
-  function 2 holding 256 unsent tags, one more of its reads does not hold
-  function 1's read behind it.
-* ``top_ats_strict_behind_miss``: while a strict write of function 1 waits
-  on a miss, only 123 of 300 writes of functions 2 and 3 finish, because the
-  DMA bridge RTL frees write entries in AW order and the table fills behind
-  the miss. The strict writes do wait for the miss and land after it in AW
-  order, and the relaxed write and the write on VC 1 pass it.
-* ``top_ats_read_miss_arid``: reads of functions 0, 2 and 3 on the ARID of
-  function 1's missing read send nothing until the miss is answered, and
-  neither does function 1's read on another ARID. The DMA bridge RTL still
-  holds later reads behind a read that misses. R order and data are right
-  once the miss is answered.
+  answers after 300 to 400 cycles, with the other functions streaming. The
+  lowest other function (the PF) moved 89.8% of the bytes it moved without
+  that VF, in the simulator named in ``tools/``. The other six stay at
+  98.6% or more. The VF offers a request every 8 cycles, but the cache's 32
+  translation slots serve one miss in about 18 cycles over a round trip of
+  about 570 cycles, so its writes pile up until they reach the limit of 64
+  write entries of one function. Its next AW then waits in the input register
+  and holds AW for every function. A counting monitor bound to the write table
+  (kept out of the project) saw AW held on a function's entry limit for 3,369
+  cycles between cycles 12,000 and 18,000, 3,306 of them on the VF's, and on
+  the shared blocks for 80 cycles. No limit can absorb a function that is
+  offered more than its translations can serve, because AXI has one AW
+  channel. The test passes only when the VF's manager keeps its own writes
+  within the limits of the specification.
 * ``top_ats_inv_traffic``: the invalidation completions of function 3 (tag 8)
   and function 1 (tag 9), handed over by the translation cache in that order
   at cycles 5,108 and 5,109, cross the link in the other order, and the
@@ -168,12 +161,17 @@ Missed targets
        (``syn/README.rst``). After the payload store's bank choice moved a
        cycle ahead, a second run missed by 360.8 ps (1,987 failing endpoints)
        in the DMA bridge, the credit manager, the receive buffer and the
-       unpacker, and the transmit queues met by 88.6 ps
+       unpacker, and the transmit queues met by 88.6 ps. The whole block has
+       not been synthesized since the DMA bridge redesign
      - ``make synth`` (``SYN_THREADS=3 SYN_TIMEOUT=3600``)
    * - Clock, units alone
      - 0 ps slack
-     - every unit meets except ``fdl_dma_bridge`` (-305.6 ps, 265 failing
-       endpoints, with ``SYN_TIMEOUT=1200``, since the DMA write parking)
+     - every unit meets except ``fdl_dma_bridge`` (-52.4 ps, 108 failing
+       endpoints, all in the read table's dependency and state registers from
+       its request fields, none on the write side), measured with the write
+       side redesign and the read side before its redesign. The redesigned
+       read side alone (``fdl_dma_read``) meets by 45.6 ps, and the bridge has
+       not been synthesized whole since
      - ``make synth-<unit>``
    * - Router DRC of ``fdl_msg_port`` and ``fdl_axi_mgr``
      - no violation
@@ -193,11 +191,15 @@ Missed targets
      - 97%
      - 96.98%, with ``m_axi`` R busy on every cycle
      - ``make test`` (``top_single_read``)
+   * - TLP-space efficiency with translation on for half of the functions
+     - 97%
+     - 99.95% dev to host, 88.31% host to dev (the simulator named in
+       ``tools/``)
+     - ``make test`` (``top_efficiency_ats``)
    * - Throughput of the other functions while one VF misses every
        translation against a slow host
      - 90% of their throughput without it
-     - 63.1% for the lowest, each function on AXI IDs of its own (the
-       simulator named in ``tools/``)
+     - 89.8% for the lowest (the simulator named in ``tools/``)
      - ``make test`` (``top_ats_slow_vf``)
    * - Test command time on eight cores
      - half an hour
@@ -206,11 +208,10 @@ Missed targets
 
 Targets that were met: random writes and reads filled 99.95% and 100.00% of
 TLP space (``top_efficiency``), and sustained 512-byte writes 100.00%
-(``top_sustained_write``), and 99.75% with translation on for half of the
-functions (``top_sustained_write_ats``). With translation on for half of the
-functions, random writes and reads filled 99.98% dev to host and 98.85% host
-to dev (``top_efficiency_ats``, in the simulator named in ``tools/`` only). 32
-translation requests were outstanding from live DMA traffic (``top_ats_live_outstanding``). The dense
+(``top_sustained_write``), and 96.47% with translation on for half of the
+functions (``top_sustained_write_ats``, the simulator named in ``tools/``,
+99.75% before the write side redesign). 32 translation requests were
+outstanding from live DMA traffic (``top_ats_live_outstanding``). The dense
 unaligned mix at full rate filled 99.93% and 99.86% with no flit lost to a
 full hold buffer and no replay (``top_rx_dense``). The receive gap after one
 uncorrectable flit was 148 cycles against 168 (``top_replay_gap``). A VF reset
@@ -341,28 +342,16 @@ Translation
   monitor that is not kept in the project, with the write side as it stood
   before its redesign). No per-function limit short of the VF's whole
   outstanding budget (256 requests) keeps AR moving in this test.
-* The DMA bridge keeps its 128 write entries, their translations and their
-  order pointers in flops, about 24,000 bits, because every entry is checked
-  in every cycle. Only the 512 parked lines are in a RAM. The bridge misses
-  the clock by 305.6 ps in ``make synth-fdl_dma_bridge SYN_TIMEOUT=1200``
-  (223,840 cells, 45,657 registers), which also needs more than the default
-  600 seconds. The failing paths run from each entry's relaxed bit and settle
-  state through the 128-way pick arbiter into the pick register, and from the
-  registered AW through the AWID order table into every entry's B wait bit.
-  Each needs one more register stage (a registered ready vector that masks the
-  entry just picked, and the order-table lookups taken in the AW register's
-  cycle).
-* Behind a DMA write miss, short writes are limited by the 128 write entries
-  and not by the 512 parked lines. Every entry taken behind the miss is held
-  for the translation round trip of about 343 cycles (about 397 with a
-  saturated link), so writes of fewer than about 2.7 lines each fill the table
-  first. A stream of 64-byte writes behind a miss stops at AWREADY after 128
-  writes for the remaining 215 cycles or so.
-* Every write lookup holds one of the 32 write lookup ids until its answer is
-  back, also one that joins a miss already outstanding for the same page. So
-  32 writes to one missing page take every id, and a write of another function
-  that would hit waits in the lookup queue for that round trip (about 343
-  cycles).
+* Each function may hold 64 of the DMA bridge's 128 write entries, 320 of its
+  512 parked lines and 16 of its 32 write lookup ids. A function at its entry
+  or line limit whose next AW arrives holds AW for every function until one of
+  its writes frees what it needs, because AXI has one AW channel (see
+  ``top_ats_slow_vf``).
+* Write lookups of one function are no longer made in AW order, so the DMA
+  bridge testbench matches a write lookup with the earliest waiting write of
+  the same function and page. Two such writes whose answers carry different
+  epochs could be told apart only by their entries, which the testbench does
+  not see.
 * Invalidation completions of different functions are posted TLPs in
   different transmit queues, which the ordering rules let pass each other, so
   nothing keeps them in arrival order once the translation cache has handed

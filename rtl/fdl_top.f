@@ -39,7 +39,9 @@ rtl/fdl_dma_lookup_queue.sv
 rtl/fdl_dma_read_split.sv
 rtl/fdl_dma_read_table.sv
 rtl/fdl_dma_read_send.sv
+rtl/fdl_dma_write_lookups.sv
 rtl/fdl_dma_write_table.sv
+rtl/fdl_dma_park_lines.sv
 rtl/fdl_dma_park.sv
 rtl/fdl_dma_write.sv
 rtl/fdl_err_log.sv
