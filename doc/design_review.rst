@@ -209,7 +209,8 @@ DMA write parking
 The documents of the DMA write parking were read later by a reviewer who had
 no part in it and saw only the requirements, the architecture and the
 interface description. Where the RTL already did the right thing, only the
-documents were corrected.
+documents were corrected. These rows were found against the parking
+ring, which the redesign below replaced with out-of-order freeing.
 
 .. list-table::
    :header-rows: 1
@@ -471,3 +472,106 @@ behaved as the fixed documents describe, so only the documents changed.
        broken peer causes. The interface description states the limit and
        the known issues list it.
      - None.
+
+DMA bridge redesign
+-------------------
+
+The documents of the DMA bridge redesign (write entries and parked lines freed
+out of order, per-function limits, read tags taken at acceptance, request
+fields in RAM) were read before the RTL was finished by a reviewer who had no
+part in them and saw only the requirements, the architecture and the interface
+description. Rows D-4 and D-8 were taken up in the translation cache.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - D-1
+     - VF 9 misses with AWID 4 while the PF streams 64-byte writes on AWID 4.
+       Each PF entry waits for its B response, which waits behind the miss,
+       so after 64 writes the PF is at its entry limit and its next AW holds
+       AWREADY low for every function until the miss answers.
+     - high
+     - None in the RTL. AXI orders B per ID, so a write that shares its AWID
+       with a miss keeps its entry until the miss has its B response. The
+       interface description now says so, and the architecture tells
+       functions that must not wait for each other to use AXI IDs of their
+       own. A separate B-order store that frees the entry earlier was not
+       built.
+     - ``top_ats_slow_vf_shared_ids`` (order and completion checked, figure
+       printed)
+   * - D-2
+     - The per-function tag limit counts only tags of reads not yet sent. A
+       function whose misses all come back at once sends 256 pieces, takes
+       256 more tags and ends up holding nearly all 512 while its data drains.
+     - medium
+     - None. The limit of 256 covers unsent tags only. Tags of sent reads
+       that wait on R behind a miss have no per-function limit, which the
+       known issues list.
+     - ``top_dma_function_limits`` covers the limit of unsent tags
+   * - D-3
+     - With a host answering in 400 cycles, the lookup ids, not the entries,
+       bound the missing function, and the figures given for the entries did
+       not hold. Above the rate its translations can be served, its entries
+       fill and its AW or AR at the limit holds the channel for every
+       function.
+     - medium
+     - Documents corrected. The architecture now states that the cache's
+       slots serve a function that misses every translation at most 32 misses
+       a round trip, and that a manager that offers it more brings it to its
+       limit, where AXI's single AW and AR channels stop every function.
+     - ``top_ats_slow_vf`` shows it and fails (known issues)
+   * - D-4
+     - One function missing on distinct pages takes all 32 translation
+       request slots, so another function's first miss waits a slow-host
+       round trip for a slot.
+     - medium
+     - At most 16 request slots per function, orphans included. A miss over
+       the cap waits outside the lookup pipeline, and hits go on.
+     - ``atc_slot_cap``
+   * - D-5
+     - Every per-function limit is half or more of its pool, so two
+       functions that miss every translation together take every entry,
+       line and lookup id and stop the others.
+     - medium
+     - None. The limits protect the other functions against one function's
+       misses, which is what the requirements ask. Two or more such
+       functions can still fill a pool, which the known issues list.
+     - None
+   * - D-6
+     - An invalidation of a page that a parked write holds waits for that
+       write, which waits behind an earlier strict write of its function that
+       misses. Invalidation completions leave in arrival order, so the
+       completions of other functions wait behind it.
+     - medium
+     - None. A parked write keeps its translation and holds the epoch until
+       it leaves. Giving the epoch back and looking up again was not built.
+       The known issues list it.
+     - ``dma_epoch_parked`` (the epoch is held and released once)
+   * - D-7
+     - A write marked to fail by a reset or a link down can still wait for,
+       and make, a lookup, which after link up sends a translation request
+       into the new session.
+     - low
+     - None in the RTL. The write fails when it is picked whatever its lookup
+       returns. The known issues list the lookup it may still make.
+     - None
+   * - D-8
+     - After a function reset, a new miss to a page whose request the reset
+       orphaned joins that request.
+     - medium
+     - Documents only. Orphaned and crossed requests are never joined, which
+       the interface description now states.
+     - ``atc_reset_rejoin``
+   * - D-9
+     - The write limits were sized for a round trip of 343 cycles and the
+       read limits for 620.
+     - low
+     - Documents only. Both sides now give the round trip they were sized
+       for, and the architecture gives both figures.
+     - None

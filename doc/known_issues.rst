@@ -53,10 +53,6 @@ Not built or not run
   40-cycle assumption for the message port. Its bound of 315 cycles would
   also rest on rules for ``msg_tx``, ``msg_rx`` and misc port 2 that the
   specification does not state.
-* In ``fdl_msg_port``, a tag that fails and is released while a multi-beat
-  completion for it is still being assembled might be given out again and
-  then marked ready with that old completion. This was seen while reading the
-  unit for its busy proof and has not been checked by a test.
 * Place and route (``make pnr``) runs outside continuous integration, one
   unit at a time, and the whole block has not been laid out as one. The units
   not laid out are listed in ``syn/README.rst``. The equivalence check of
@@ -347,6 +343,15 @@ Translation
   or line limit whose next AW arrives holds AW for every function until one of
   its writes frees what it needs, because AXI has one AW channel (see
   ``top_ats_slow_vf``).
+* Every per-function limit of the DMA bridge is half or more of its pool (64
+  of 128 write entries, 320 of 512 parked lines, 16 of 32 write lookup ids, 48
+  of 128 read entries, 24 of 32 read lookup ids, 256 of 512 unsent tags), so
+  two functions that miss every translation together can fill a pool and stop
+  the others (design review row D-5).
+* A write that a function reset or a link down has marked to fail can still
+  wait for a lookup id and make its lookup, so after link up it may send a
+  translation request into the new session. The write fails when it is picked
+  whatever the answer (design review row D-7).
 * Write lookups of one function are no longer made in AW order, so the DMA
   bridge testbench matches a write lookup with the earliest waiting write of
   the same function and page. Two such writes whose answers carry different
@@ -412,6 +417,10 @@ Resets, errors and testbench
 * A message-port request offered in the first cycle after a core reset
   completes with UR status. The specification gives no status for a request
   made while the link is down, so the test only requires that it completes.
+* In ``fdl_msg_port``, a tag that fails and is released while a multi-beat
+  completion for it is still being assembled might be given out again and
+  then marked ready with that old completion. This was seen while reading the
+  unit for its busy proof and has not been checked by a test.
 * Simulation runs in two states from random values in both simulators, so the
   X checks in the assertions never fire.
 
