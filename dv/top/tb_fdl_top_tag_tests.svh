@@ -497,8 +497,8 @@ function automatic tlp_hdr_t xlat_request_of(fdl_tb_txn txn);
 endfunction
 
 // One round of the enable rule for reads or writes of func. A request that misses
-// (answer held) is followed by one of the same function that hits and must wait
-// for it, and the enable bit is cleared before the answer comes back.
+// (answer held) is followed by one of the same function that hits, which a write
+// must wait for, and the enable bit is cleared before the answer comes back.
 task automatic enable_round(int func, bit is_write);
   fdl_tb_txn warm;
   fdl_tb_txn miss;
@@ -535,8 +535,11 @@ task automatic enable_round(int func, bit is_write);
   wait_cycles(300);
   tb_check(page_requests(hit) == hit_requests, $sformatf(
            "the %s on a cached page asked for its translation again", kind));
-  tb_check(hit.tlps_on_wire == 0 && !hit.resp_done, $sformatf(
-           "the %s that hits went out before the miss ahead of it", kind));
+  // A strict write waits for the earlier write of its function and VC, while a
+  // read waits for nothing but its own translation
+  if (is_write)
+    tb_check(hit.tlps_on_wire == 0 && !hit.resp_done, $sformatf(
+             "the %s that hits went out before the miss ahead of it", kind));
   xlat_hdr = xlat_request_of(miss);
 
   // Bit cleared while the miss waits, then requests accepted after the clear
