@@ -2,12 +2,14 @@
 
 // Per-function limits of the DMA bridge
 localparam int FUNC_WRITE_ENTRIES = 64;
-localparam int FUNC_PARK_BLOCKS = 64;
+localparam int FUNC_PARK_BLOCKS = 80;
 localparam int PARK_BLOCK_BEATS = 4;
 localparam int FUNC_WRITE_LOOKUPS = 16;
 localparam int FUNC_READ_ENTRIES = 48;
 localparam int FUNC_READ_LOOKUPS = 24;
 localparam int FUNC_UNSENT_TAGS = 256;
+// Translation requests one function may have outstanding in the cache
+localparam int FUNC_XLAT_REQUESTS = 16;
 
 // AWREADY and ARREADY fall only for the limit cases, none of which applies to a
 // function below its limits, and the port takes one AW, AR and W beat a cycle. We
@@ -280,7 +282,7 @@ task automatic test_dma_function_limits();
   drain(40000);
   held.delete();
 
-  // Parked lines: eight 32-beat writes that miss hold 64 blocks
+  // Parked lines: ten 32-beat writes that miss hold 80 blocks
   for (int i = 0; i < FUNC_PARK_BLOCKS * PARK_BLOCK_BEATS / 32; i++) begin
     fdl_tb_txn txn;
     held_miss(1, LIMITED, 4096, i, txn);
@@ -292,8 +294,8 @@ task automatic test_dma_function_limits();
   tb_check(count_waiting(held) == held.size(), $sformatf(
            "%0d of %0d missing 32-beat writes were taken and wait parked", count_waiting(held),
            held.size()));
-  other_stream(OTHER, other_warm, OTHER_ID, "256 parked lines");
-  probe_aw_limit(limited_warm[0], other_warm[0], OTHER_ID, "256 parked lines");
+  other_stream(OTHER, other_warm, OTHER_ID, "320 parked lines");
+  probe_aw_limit(limited_warm[0], other_warm[0], OTHER_ID, "320 parked lines");
   release_held(held);
   drain(40000);
   held.delete();
@@ -329,9 +331,11 @@ task automatic test_dma_function_limits();
   requested = count_requested(held);
   $display("MEASURED dma_function_limits read lookups: %0d of %0d missing reads asked the host",
            requested, held.size());
-  tb_check(requested == FUNC_READ_LOOKUPS, $sformatf(
-           "%0d reads of one function looked up while waiting, limit %0d", requested,
-           FUNC_READ_LOOKUPS));
+  // 24 lookups may be out, but the cache sends at most 16 requests of one function
+  tb_check(requested == ((FUNC_READ_LOOKUPS < FUNC_XLAT_REQUESTS) ? FUNC_READ_LOOKUPS :
+                         FUNC_XLAT_REQUESTS), $sformatf(
+           "%0d reads of one function asked the host while waiting, lookup limit %0d, request limit %0d",
+           requested, FUNC_READ_LOOKUPS, FUNC_XLAT_REQUESTS));
   tb_check(count_waiting(held) == held.size(), $sformatf(
            "%0d of %0d missing reads were taken and wait for their translation",
            count_waiting(held), held.size()));
