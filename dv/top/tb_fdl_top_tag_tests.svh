@@ -428,15 +428,21 @@ task automatic test_late_cpl_released();
   apb_write(DEV, REG_STAT_MALFORMED, 32'h0);
 
   // Every new read is held until its tag is known. One with another tag is let go at
-  // once, before its request can reach the host memory.
+  // once, before its request can reach the host memory. The first phase covers the
+  // tracker's offer period of 1,024 cycles and the 512 cycles that moving the tag past
+  // its reserved generation can take, with room for the requests in flight.
+  // Probes must never wait for the outstanding budget, or the held ones would time out
+  max_outstanding[DEV] = 512;
   new_read = null;
   for (int phase = 0; phase < 2 && new_read == null; phase++) begin
     if (phase == 1) begin
       $display("cycle %0d: tag %0d not reused yet, waiting for the reset value's timeout", cycle,
                tag);
+      foreach (probes[p]) u_host_mem.release_reads(probes[p].addr);
+      probes.delete();
       wait_cycles(int'(old_read.t_addr + (1 << 16) + 1024 - longint'(cycle)));
     end
-    for (int i = 0; i < 1500 && new_read == null; i++) begin
+    for (int i = 0; i < 3000 && new_read == null; i++) begin
       fdl_tb_txn probe;
       probe = held_read(VF, AXI_ID_W'(i % 15), 0);
       if (probe != null) begin
