@@ -106,14 +106,18 @@ Failing tests
   while the former buffer gave 94.4%, 93.7% and 88.9%, so either design fails
   the check on some seeds.
 
-* ``top_efficiency_ats`` fills 88.31% of TLP space from host to dev against
-  97% with translation on for half of the functions (99.95% from dev to
-  host), in the simulator named in ``tools/``. A DMA read that misses holds
-  every later read of its ARID, whatever their function, so the host's reads
-  of translated pages stall the completions of the others. The figure moves
-  from build to build between 88% and 98%. It was 97.05% on one build of the
-  write side redesign and 93.07% and 88.31% on later ones that changed only
-  the timing of write lookups.
+* ``top_efficiency_ats`` fills 94.85% of TLP space from host to dev against
+  97% with translation on for half of the functions, in the simulator named in
+  ``tools/`` on the final RTL of the DMA bridge redesign. The figure moves from
+  build to build between 88% and 99% (98.85% with the read side redesign
+  alone, 97.05%, 93.07% and 88.31% on builds of the write side redesign that
+  changed only the timing of write lookups), and has not been traced.
+* ``cpl_tracker_rate_mixed``: R missed 1 of 18,588 cycles on which an ARID's
+  oldest chunk had its data. A read loses its cycle when all four held
+  completion writes wait and the oldest of them is in the bank of the read
+  (see the weakness under Receive path). The test missed none on the
+  completion tracker's own branch and misses this one cycle with the read
+  side's changes to the tracker's interface beside it.
 * ``top_ats_slow_vf``: one VF whose writes and reads all miss while the host
   answers after 300 to 400 cycles, with the other functions streaming. The
   lowest other function (the PF) moved 89.8% of the bytes it moved without
