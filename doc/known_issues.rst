@@ -154,15 +154,14 @@ Missed targets
      - Measured by
    * - Clock at the slow ASAP7 corner, whole block
      - 480 MHz
-     - -329.9 ps (463 failing endpoints) at the low effort of the whole block,
-       all in the DMA bridge's write table (the order lookup of a new write
-       against the 128 entries, 274 endpoints) and the transmit payload
-       store's bank choice (189 endpoints). Every other instance meets
-       (``syn/README.rst``). After the payload store's bank choice moved a
-       cycle ahead, a second run missed by 360.8 ps (1,987 failing endpoints)
-       in the DMA bridge, the credit manager, the receive buffer and the
-       unpacker, and the transmit queues met by 88.6 ps. The whole block has
-       not been synthesized since the DMA bridge redesign
+     - -111.6 ps (14 failing endpoints) at the low effort of the whole block,
+       all in the DMA bridge's read table, from an entry's function field
+       through the lookup pick over the 128 entries into the registered
+       function of the pick. Every other instance meets, the transmit queues
+       by 99.0 ps and the credit manager by 8.2 ps (``syn/README.rst``). This
+       run was made on the RTL before the last fixes of the write side's
+       throughput and the read side; the two runs before the redesign missed
+       by 329.9 ps and 360.8 ps
      - ``make synth`` (``SYN_THREADS=3 SYN_TIMEOUT=3600``)
    * - Clock, units alone
      - 0 ps slack
