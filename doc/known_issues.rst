@@ -129,6 +129,25 @@ Failing tests
   offered more than its translations can serve, because AXI has one AW
   channel. The test passes only when the VF's manager keeps its own writes
   within the limits of the specification.
+* ``top_rx_dense`` fills 93.26% of TLP space from dev to host against 97%
+  (99.76% from host to dev) in the simulator named in ``tools/``. The dev's DMA
+  write side is not the limit. Counting monitors (kept out of the project) saw
+  no cycle of AWREADY low on the dev between cycles 6,000 and 11,000, and
+  AWVALID low on 4,191 of those 5,000 cycles. The testbench offered so few
+  writes because the dev's generator held its 256 reads in flight on every
+  cycle of that window and waits for the read budget before it draws the next
+  request. The dev's reads waited about 1,840 cycles from MRd to their first
+  completion, of which about 1,630 lie between the host's transmit queues
+  taking the completion and its arrival at the dev. There the completions
+  (about 248 TLPs queued) wait behind the host's posted writes of their
+  function and VC, and the host's write side streamed 4,614 lines in the 5,000
+  cycles with its table full (128 entries). Each side's outcome depends on
+  which generator runs out of read budget first. With ``+seed=124`` to 127,
+  run outside the project, the dev to host direction filled 98.00%, 94.55%,
+  99.78% and 99.86%, and the design from before the write side redesign gave
+  94.24%, 92.53%, 99.90% and 99.88%, so either design fails the check on some
+  seeds. Before the redesign the host's generator was the one held by its
+  read budget on this seed.
 * ``top_ats_inv_traffic``: the invalidation completions of function 3 (tag 8)
   and function 1 (tag 9), handed over by the translation cache in that order
   at cycles 5,108 and 5,109, cross the link in the other order, and the
@@ -207,10 +226,9 @@ TLP space (``top_efficiency``), and sustained 512-byte writes 100.00%
 (``top_sustained_write``), and 96.47% with translation on for half of the
 functions (``top_sustained_write_ats``, the simulator named in ``tools/``,
 99.75% before the write side redesign). 32 translation requests were
-outstanding from live DMA traffic (``top_ats_live_outstanding``). The dense
-unaligned mix at full rate filled 99.93% and 99.86% with no flit lost to a
-full hold buffer and no replay (``top_rx_dense``). The receive gap after one
-uncorrectable flit was 148 cycles against 168 (``top_replay_gap``). A VF reset
+outstanding from live DMA traffic (``top_ats_live_outstanding``). The
+receive gap after one uncorrectable flit was 148 cycles against 168
+(``top_replay_gap``). A VF reset
 under traffic took 427 cycles (``top_func_reset``). With all 64 functions
 enabled and the other 63 at full traffic both ways, a reset of VF 37 with a
 lost completion took 6,178 cycles against 8,704 (``top_func_reset_target``),
