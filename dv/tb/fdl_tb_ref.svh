@@ -556,8 +556,11 @@ class fdl_tb_ref;
     if (txn.beats_seen == txn.beats) read_done(txn);
   endfunction
 
+  // A read's response is SLVERR when any of its beats was, as for the single B of a write.
+  // It must be set here, because the field starts unknown and Verilator draws it at random.
   function void read_done(fdl_tb_txn txn);
     txn.resp_done = 1;
+    txn.resp = txn.slverr_beats > 0 ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
     txn.t_resp = longint'(cycle);
     reads_checked++;
     if (txn.slverr_beats > 0 && txn.slverr_ok && pages[txn.addr>>12].retired) begin

@@ -17,9 +17,11 @@ endtask
 // How the requests left open by a link down ended
 function automatic void report_open(fdl_tb_txn open_requests[$], longint down_at);
   foreach (open_requests[i]) begin
+    int error_beats;
+    error_beats = open_requests[i].is_write ? int'(open_requests[i].resp != AXI_RESP_OKAY) :
+        open_requests[i].slverr_beats;
     $display("left open at link down: %s, answered %0d cycles after it with %0d error beats",
-             open_requests[i].describe(), open_requests[i].t_resp - down_at,
-             open_requests[i].slverr_beats + (open_requests[i].resp != AXI_RESP_OKAY));
+             open_requests[i].describe(), open_requests[i].t_resp - down_at, error_beats);
   end
 endfunction
 
