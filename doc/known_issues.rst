@@ -94,17 +94,6 @@ Failing tests
   pages of the PF BAR in the testbench for that time, which is what slowed the
   offers. At 97% the class would need about 214 lines in flight plus its
   reserve, against 216.
-* ``top_func_reset_target``: with the completion buffer's four-bank mapping and
-  held queue of four, function 23 moves 89.7% of its earlier bytes during the
-  reset of VF 37 against 90%. The check sits inside the test's own noise. In
-  the same run two equal windows before the reset differ by up to 16.7% for
-  one function (a ratio of 0.833), the 63 functions together move 100.8% of
-  their earlier bytes, and the reset takes 6,178 cycles against 8,704. The
-  63 functions moved about 194 bytes a cycle before the reset, as they did
-  with the former buffer. With three other seeds, run outside the project
-  (``+seed=301`` to 303), the lowest function kept 95.1%, 91.2% and 97.4%,
-  while the former buffer gave 94.4%, 93.7% and 88.9%, so either design fails
-  the check on some seeds.
 
 * ``top_efficiency_ats`` fills 94.85% of TLP space from host to dev against
   97% with translation on for half of the functions, in the simulator named in
@@ -152,14 +141,6 @@ Failing tests
   94.24%, 92.53%, 99.90% and 99.88%, so either design fails the check on some
   seeds. Before the redesign the host's generator was the one held by its
   read budget on this seed.
-* ``top_ats_inv_traffic``: the invalidation completions of function 3 (tag 8)
-  and function 1 (tag 9), handed over by the translation cache in that order
-  at cycles 5,108 and 5,109, cross the link in the other order, and the
-  reference model expects arrival order. It passed before the DMA read
-  redesign, which changed only the timing of the traffic around them. The
-  cause is the weakness under Translation: completions of different
-  functions sit in different transmit queues, which the ordering rules let
-  pass each other.
 
 Missed targets
 --------------
@@ -234,8 +215,10 @@ receive gap after one uncorrectable flit was 148 cycles against 168
 (``top_replay_gap``). A VF reset
 under traffic took 427 cycles (``top_func_reset``). With all 64 functions
 enabled and the other 63 at full traffic both ways, a reset of VF 37 with a
-lost completion took 6,178 cycles against 8,704 (``top_func_reset_target``),
-but one function fell below 90% of its earlier bytes (see Failing tests).
+lost completion ended within 8,704 cycles with every other function at 90%
+or more of its earlier bytes (``top_func_reset_target``). On one build of the
+completion buffer change one function kept only 89.7%, inside the test's own
+noise (see the weakness under Resets, errors and testbench).
 
 Weaknesses
 ----------
@@ -384,8 +367,8 @@ Translation
   them over. On one build of the DMA write parking, ``top_ats_inv_traffic``
   saw the completions of function 0 (tag 26) and function 1 (tag 27), handed
   over one cycle apart in order, cross the link two cycles apart in the other
-  order. It passed on the build before the DMA read redesign and fails again
-  on that redesign (see Failing tests).
+  order. The test fails or passes with the timing of the traffic around the
+  completions, and it passes on the final build of the DMA bridge redesign.
 * A parked write keeps the translation it got before an invalidation and
   holds that invalidation's completion until it leaves, which can be a
   translation round trip when an earlier strict write of its function and VC
