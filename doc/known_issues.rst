@@ -53,6 +53,9 @@ Not built or not run
   40-cycle assumption for the message port. Its bound of 315 cycles would
   also rest on rules for ``msg_tx``, ``msg_rx`` and misc port 2 that the
   specification does not state.
+* ``fdl_dma_write_table`` holds about 700 lines of logic, above the split
+  guide of about 600 lines. Its B-order and entry-freeing logic is the seam
+  along which it would split.
 * Place and route (``make pnr``) runs outside continuous integration, one
   unit at a time, and the whole block has not been laid out as one. The units
   not laid out are listed in ``syn/README.rst``. The equivalence check of
@@ -425,6 +428,14 @@ Resets, errors and testbench
   completion for it is still being assembled might be given out again and
   then marked ready with that old completion. This was seen while reading the
   unit for its busy proof and has not been checked by a test.
+* A run of the top-level testbench in four states in the simulator named in
+  ``tools/`` flags an unknown head of the transmit queues' completion FIFO
+  (``HeadKnown`` in ``u_tx_queues.u_stream.u_pc_fifo``). The regression runs
+  in two states, so this has not been traced.
+* Some fields of the testbench's transaction and configuration classes are
+  left at their start values until set, which Verilator draws at random. A
+  read's response was one of them and has been fixed. The others have not
+  been checked for a read before they are set.
 * Simulation runs in two states from random values in both simulators, so the
   X checks in the assertions never fire.
 
