@@ -12,11 +12,6 @@ Not built or not run
 
 * The replay protocol models (``make model``) run outside continuous
   integration.
-* The test command (``.ci/run``) runs lint, tests, elaboration, coverage,
-  proofs and mutants and took 32 min 36 s from a clean clone on eight cores
-  against the aim of half an hour. A whole-block synthesis on three threads
-  shared the machine for most of that run. The Verilator build of the
-  top-level testbench is the critical path.
 * The three cover points of the test plan that had no property now have one,
   and ``AccessAfterLinkUp`` is reached by ``top_link_up_first_cycle``. The
   tests on the known-failure lists add no coverage data.
@@ -80,9 +75,9 @@ Failing tests
   as the one before it commits, so one-line completions stalled the emit,
   R carried 0.975 beats a cycle, 25 of the 32 read slots waited in the done
   FIFO and the completions filled 94.65%.
-* ``top_single_write``: the AXI subordinate takes a 64-byte write on 89.54% of
-  cycles against 97% (58.2% of TLP space) in the simulator named in
-  ``tools/``. The transmit queues take one such write a cycle
+* ``top_single_write``: the AXI subordinate takes a 64-byte write on 90.80% of
+  cycles against 97% (59.17% of TLP space) in both simulators, and 89.54% on
+  the transmit queues' own branch, whose monitor figures follow. The transmit queues take one such write a cycle
   (``tx_queues_line_rate``), and every write that the testbench offered was
   taken, but it offered one on only 7,163 of the 8,000 cycles. The posted
   credits of VC0 are the limit. A monitor of the credit manager, the queues
@@ -97,10 +92,9 @@ Failing tests
   pages of the PF BAR in the testbench for that time, which is what slowed the
   offers. At 97% the class would need about 214 lines in flight plus its
   reserve, against 216.
-
 * ``top_efficiency_ats`` fills 94.85% of TLP space from host to dev against
-  97% with translation on for half of the functions, in the simulator named in
-  ``tools/`` on the final RTL of the DMA bridge redesign. The figure moves from
+  97% with translation on for half of the functions (98.35% dev to host), in
+  both simulators on the final RTL of the DMA bridge redesign. The figure moves from
   build to build between 88% and 99% (98.85% with the read side redesign
   alone, 97.05%, 93.07% and 88.31% on builds of the write side redesign that
   changed only the timing of write lookups), and has not been traced.
@@ -112,9 +106,11 @@ Failing tests
   side's changes to the tracker's interface beside it.
 * ``top_ats_slow_vf``: one VF whose writes and reads all miss while the host
   answers after 300 to 400 cycles, with the other functions streaming. The
-  lowest other function (the PF) moved 89.8% of the bytes it moved without
-  that VF, in the simulator named in ``tools/``. The other six stay at
-  98.6% or more. The VF offers a request every 8 cycles, but the cache's 32
+  lowest other function moved 77.2% of the bytes it moved without that VF, in
+  both simulators on the final RTL, where the cache serves at most 16 requests
+  of one function. On the write side's own branch, before that cap, the
+  lowest was the PF at 89.8% and the other six stayed at 98.6% or more, and
+  the monitor figures below come from that branch. The VF offers a request every 8 cycles, but the cache's 32
   translation slots serve one miss in about 18 cycles over a round trip of
   about 570 cycles, so its writes pile up until they reach the limit of 64
   write entries of one function. Its next AW then waits in the input register
@@ -183,11 +179,12 @@ Missed targets
        ``fakeregfile_128x64`` macros, most on M4. The macros' own VDD and VSS
        stripes on M4 reach to within 0.05 um of their edge, and the wires
        routed beside them break corner and end-of-line spacing. A routing
-       halo on M4 around these macros is the next thing to try
+       halo on M4 around these macros was considered and dropped before any run,
+  because their signal pins sit on M4 at the same side edge
      - ``make pnr-fdl_msg_port``, ``make pnr-fdl_axi_mgr``
    * - Cycles on which ``s_axi`` takes a 64-byte write offered every cycle
      - 97%
-     - 89.54%
+     - 90.80%
      - ``make test`` (``top_single_write``)
    * - TLP-space efficiency of the completions, one function streaming reads
      - 97%
@@ -195,33 +192,29 @@ Missed targets
      - ``make test`` (``top_single_read``)
    * - TLP-space efficiency with translation on for half of the functions
      - 97%
-     - 99.95% dev to host, 88.31% host to dev (the simulator named in
-       ``tools/``)
+     - 98.35% dev to host, 94.85% host to dev
      - ``make test`` (``top_efficiency_ats``)
    * - Throughput of the other functions while one VF misses every
        translation against a slow host
      - 90% of their throughput without it
-     - 89.8% for the lowest (the simulator named in ``tools/``)
+     - 77.2% for the lowest
      - ``make test`` (``top_ats_slow_vf``)
-   * - Test command time on eight cores
-     - half an hour
-     - 32 min 36 s, with a synthesis run sharing the machine
-     - ``.ci/run``
 
-Targets that were met: random writes and reads filled 99.95% and 100.00% of
-TLP space (``top_efficiency``), and sustained 512-byte writes 100.00%
-(``top_sustained_write``), and 96.47% with translation on for half of the
-functions (``top_sustained_write_ats``, the simulator named in ``tools/``,
-99.75% before the write side redesign). 32 translation requests were
-outstanding from live DMA traffic (``top_ats_live_outstanding``). The
-receive gap after one uncorrectable flit was 148 cycles against 168
-(``top_replay_gap``). A VF reset
+Targets that were met, in both simulators on the final RTL: random writes and
+reads filled 99.95% of TLP space both ways (``top_efficiency``), sustained
+512-byte writes 100.00% (``top_sustained_write``), and 96.47% with translation
+on for half of the functions (``top_sustained_write_ats``, 99.75% before the
+write side redesign). 32 translation requests were outstanding from live DMA
+traffic (``top_ats_live_outstanding``). The receive gap after one
+uncorrectable flit was 148 cycles against 168 (``top_replay_gap``). A VF reset
 under traffic took 427 cycles (``top_func_reset``). With all 64 functions
 enabled and the other 63 at full traffic both ways, a reset of VF 37 with a
-lost completion ended within 8,704 cycles with every other function at 90%
-or more of its earlier bytes (``top_func_reset_target``). On one build of the
-completion buffer change one function kept only 89.7%, inside the test's own
-noise (see the weakness under Resets, errors and testbench).
+lost completion took 7,168 cycles against 8,704, and every other function
+kept at least 91.2% of its earlier bytes (``top_func_reset_target``). On one
+build of the completion buffer change one function kept only 89.7%, inside
+the test's own noise (see the weakness under Resets, errors and testbench).
+The test command (``.ci/run``) took 18 min 18 s from a clean clone on eight
+cores against the aim of half an hour.
 
 Weaknesses
 ----------
