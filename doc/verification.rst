@@ -867,38 +867,11 @@ counters and delayed copies for assertions. Each range must still open on its
 ``endfunction`` or ``endif``, so an edit that moves one makes the target fail
 until the range is updated.
 
-The last full run, ``make -j8 coverage`` with the earlier separate coverage
-builds and a report that counted source lines, took 575 s on an otherwise idle
-machine. Every test of the lists ran, and the ten tests on the
-known-failure lists failed as listed and added no data. Lines and branches of
-the whole RTL met the target, but the target failed on one cover point of the
-test plan, ``AccessAfterLinkUp``, which no test reaches (see the known
-issues). The other 18 cover properties were reached.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Module
-     - Lines
-     - Branches
-   * - ``fdl_rx_input``
-     - 76 of 78 (97.4%)
-     - 10 of 11 (90.9%)
-   * - ``fdl_tx_queues``
-     - 128 of 130 (98.5%)
-     - 50 of 53 (94.3%)
-   * - ``fdl_tlp_unpacker``
-     - 332 of 337 (98.5%)
-     - 98 of 103 (95.1%)
-   * - ``fdl_rx_alloc``
-     - 126 of 128 (98.4%)
-     - 46 of 48 (95.8%)
-   * - ``fdl_atc_slots``
-     - 134 of 135 (99.3%)
-     - 47 of 49 (95.9%)
-   * - All RTL
-     - 5,577 of 5,601 (99.6%)
-     - 1,858 of 1,886 (98.5%)
+The last run, inside ``.ci/run`` on the RTL as it stands, counted 98.9% of
+the lines (1,295 of 1,309 coverage points) and 99.0% of the branches (2,098 of
+2,120), and reached all 22 cover points of the test plan. The six tests on the
+known-failure list added no data. The report of each module is left in
+``build/coverage``.
 
 Proofs
 ------
