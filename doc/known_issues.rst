@@ -52,8 +52,10 @@ Not built or not run
   guide of about 600 lines. Its B-order and entry-freeing logic is the seam
   along which it would split.
 * Place and route (``make pnr``) runs outside continuous integration, one
-  unit at a time, and the whole block has not been laid out as one. The units
-  not laid out are listed in ``syn/README.rst``. The equivalence check of
+  unit at a time, and the whole block has not been laid out as one. Every unit
+  has been laid out, but the equivalence checks of ``fdl_tlp_unpacker``,
+  ``fdl_rx_buffer`` and ``fdl_cpl_tracker`` did not finish, and seven rows of
+  ``syn/README.rst`` describe the RTL before the DMA write parking. The equivalence check of
   ``fdl_err_unit`` leaves its clock crossing unchecked, because the guard for
   crossings is off with two clocks.
 
@@ -171,7 +173,7 @@ Missed targets
        read side alone (``fdl_dma_read``) meets by 45.6 ps, and the bridge has
        not been synthesized whole since
      - ``make synth-<unit>``
-   * - Router DRC of ``fdl_msg_port`` and ``fdl_axi_mgr``
+   * - Router DRC of ``fdl_msg_port``, ``fdl_axi_mgr`` and ``fdl_cpl_tracker``
      - no violation
      - ``fdl_msg_port``: 739 violations with pins on every track, 1,276 with
        the floorplan of ``syn/pnr/config.mk``. ``fdl_axi_mgr``: 2,426 in its
@@ -181,7 +183,9 @@ Missed targets
        routed beside them break corner and end-of-line spacing. A routing
        halo on M4 around these macros was considered and dropped before any run,
   because their signal pins sit on M4 at the same side edge
-     - ``make pnr-fdl_msg_port``, ``make pnr-fdl_axi_mgr``
+     - ``make pnr-fdl_msg_port``, ``make pnr-fdl_axi_mgr``. ``fdl_cpl_tracker``
+       had 2,368 on its first attempt, most on M4 beside its 24
+       register-file macros (``make pnr-fdl_cpl_tracker``)
    * - Cycles on which ``s_axi`` takes a 64-byte write offered every cycle
      - 97%
      - 90.80%
