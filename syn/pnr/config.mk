@@ -27,6 +27,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Resets stay cut until the clock tree is built, then this hook times them
 export POST_CTS_TCL = $(FDL_PNR_DIR)/time_resets.tcl
 
+# Pins of these macros are entered on M4 from the side, never by a via from M5
+export FDL_EDGE_PIN_MACROS = fakeregfile_128x64
+export PRE_GLOBAL_ROUTE_TCL = $(FDL_PNR_DIR)/macro_pin_access.tcl
+
 # Floorplan. A unit gets the larger of two square cores: one that its cells
 # fill to 45%, and one whose edge holds a pin on every second track (about
 # ten pins a micrometre of perimeter, with some room to spare). The core is
