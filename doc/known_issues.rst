@@ -173,19 +173,19 @@ Missed targets
        read side alone (``fdl_dma_read``) meets by 45.6 ps, and the bridge has
        not been synthesized whole since
      - ``make synth-<unit>``
-   * - Router DRC of ``fdl_msg_port``, ``fdl_axi_mgr`` and ``fdl_cpl_tracker``
+   * - Router DRC of ``fdl_cpl_tracker``
      - no violation
-     - ``fdl_msg_port``: 739 violations with pins on every track, 1,276 with
-       the floorplan of ``syn/pnr/config.mk``. ``fdl_axi_mgr``: 2,426 in its
-       one run, 2,417 of them within 0.5 um of a side edge of its 16
-       ``fakeregfile_128x64`` macros, most on M4. The macros' own VDD and VSS
-       stripes on M4 reach to within 0.05 um of their edge, and the wires
-       routed beside them break corner and end-of-line spacing. A routing
-       halo on M4 around these macros was considered and dropped before any run,
-  because their signal pins sit on M4 at the same side edge
-     - ``make pnr-fdl_msg_port``, ``make pnr-fdl_axi_mgr``. ``fdl_cpl_tracker``
-       had 2,368 on its first attempt, most on M4 beside its 24
-       register-file macros (``make pnr-fdl_cpl_tracker``)
+     - 2,368 violations in its first attempt, most on M4 beside its 24
+       ``fakeregfile_128x64`` macros, before the M5 blockage over their pins
+       (``syn/README.rst``)
+     - ``make pnr-fdl_cpl_tracker``
+   * - Equivalence of the routed ``fdl_axi_mgr`` with its RTL
+     - proved
+     - undecided in both attempts. The first was stopped after 15 minutes,
+       and the second ended at its wall budget of 3,600 s with 113,089
+       compare points open. Its layout routes with no DRC violation and meets
+       timing at both corners
+     - ``make pnr-fdl_axi_mgr PNR_CORES=2``
    * - Cycles on which ``s_axi`` takes a 64-byte write offered every cycle
      - 97%
      - 90.80%
