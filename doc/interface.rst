@@ -535,7 +535,9 @@ Malformed TLPs
 
 The receiver drops a malformed TLP and logs it on its function when the
 requester ID names one. The unpacker drops a malformed TLP before it reaches
-the receive buffer and returns its credits at once while the link is up. A TLP
+the receive buffer and returns its credits at once while the link is in Init
+or Up. A peer that reaches Up first may send TLPs that arrive in our Init, and
+a malformed one among them has its credits returned like any other. A TLP
 is malformed when its type is not in the table, a type with payload has
 ``len_dw`` 0, a memory write is longer than 512 bytes or crosses a 512-byte
 boundary, a read asks for more than 256 bytes or crosses a 256-byte boundary,

@@ -503,15 +503,16 @@ module fdl_top #(
       .stat_o             (stat_txq)
   );
 
-  // Credits of a malformed TLP the unpacker dropped are taken and freed at once,
-  // while the session that sent it is still up.
+  // Credits of a malformed TLP the unpacker dropped are taken and freed at once.
+  // The peer may reach Up first and send while we are still in Init, so Init
+  // returns them too. In Retrain the link down that follows sets them afresh.
   credit_free_t credit_take_all  [3];
   credit_free_t credit_free_all  [3];
   credit_free_t malformed_return;
 
   always_comb begin
     malformed_return = malformed_free;
-    malformed_return.valid = malformed_free.valid && link_up;
+    malformed_return.valid = malformed_free.valid && (link_up || link_state == LINK_INIT);
   end
 
   assign credit_take_all[0] = credit_take[0];
