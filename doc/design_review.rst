@@ -471,7 +471,8 @@ behaved as the fixed documents describe, so only the documents changed.
        unit, the register map and the header file for an event that only a
        broken peer causes. The interface description states the limit and
        the known issues list it.
-     - None.
+     - None, because nothing changed that a test could see. The limit is
+       stated in the interface description.
 
 DMA bridge redesign
 -------------------
@@ -542,7 +543,8 @@ description. Rows D-4 and D-8 were taken up in the translation cache.
      - None. The limits protect the other functions against one function's
        misses, which is what the requirements ask. Two or more such
        functions can still fill a pool, which the known issues list.
-     - None
+     - None, because the case is a stall that the design keeps by choice,
+       and a test of it could only show the stall.
    * - D-6
      - An invalidation of a page that a parked write holds waits for that
        write, which waits behind an earlier strict write of its function that
@@ -574,4 +576,5 @@ description. Rows D-4 and D-8 were taken up in the translation cache.
      - low
      - Documents only. Both sides now give the round trip they were sized
        for, and the architecture gives both figures.
-     - None
+     - None, because only the documents changed. The limits themselves are
+       tested by ``top_dma_function_limits``.
