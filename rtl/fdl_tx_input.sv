@@ -266,9 +266,15 @@ module fdl_tx_input
       if (hdr_move[writer]) begin
         commit_desc_q[writer]  <= hdr_q[writer];
         commit_lines_q[writer] <= hdr_lines_q[writer];
+        // Slots past the TLP's last line hold no pointer and are zeroed
         for (int unsigned line = 0; line < MAX_TLP_LINES; line++) begin
-          commit_ptr_q[writer][line] <= (last_line && line_slot == LineIdxW'(line)) ?
-              pay_wr_ptr_i[writer] : gathered_ptr_q[writer][line];
+          if (3'(line) >= hdr_lines_q[writer]) begin
+            commit_ptr_q[writer][line] <= '0;
+          end else if (last_line && line_slot == LineIdxW'(line)) begin
+            commit_ptr_q[writer][line] <= pay_wr_ptr_i[writer];
+          end else begin
+            commit_ptr_q[writer][line] <= gathered_ptr_q[writer][line];
+          end
         end
       end
     end
