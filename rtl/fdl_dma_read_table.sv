@@ -89,13 +89,14 @@ module fdl_dma_read_table #(
   logic [FUNC_W-1:0] func_q[Entries];
   logic [EPOCH_W-1:0] epoch_q[Entries];
   logic [Entries-1:0] doomed_q, ats_q, want_q, out_q, done_q, ok_q;
+  logic [Entries-1:0] lookup_limit_q;
   func_vec_t blocked_q;
 
   logic [Entries-1:0] free, waiting, sending, releasing, counted;
   logic [Entries-1:0] lookup_req, send_req;
-  func_vec_t lookups_full_q, entries_full_q, tags_full_q;
+  func_vec_t entries_full_q, tags_full_q;
   logic lookup1_valid_q;
-  logic [FUNC_W-1:0] lookup1_func_q;
+  logic [FUNC_W-1:0] lookup1_func;
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
@@ -105,7 +106,7 @@ module fdl_dma_read_table #(
       releasing[e] = state_q[e] == READ_RELEASE;
       counted[e] = state_q[e] == READ_SPLIT || sending[e] ||
           (state_q[e] == READ_WAIT && !doomed_q[e]);
-      lookup_req[e] = waiting[e] && want_q[e] && !doomed_q[e] && !lookups_full_q[func_q[e]];
+      lookup_req[e] = waiting[e] && want_q[e] && !doomed_q[e] && !lookup_limit_q[e];
       send_req[e] = state_q[e] == READ_WAIT && (!ats_q[e] || done_q[e] || doomed_q[e]);
     end
   end
@@ -164,7 +165,7 @@ module fdl_dma_read_table #(
   logic [EntryW-1:0] id_entry_q[Ids];
   logic lookup_pick;
   logic lookup_pick_valid;
-  logic [Entries-1:0] lookup_gnt_unused;
+  logic [Entries-1:0] lookup_gnt;
   logic [EntryW-1:0] lookup_entry;
   logic [IdW-1:0] lookup1_id_q;
   logic [EntryW-1:0] lookup1_entry_q;
@@ -184,13 +185,15 @@ module fdl_dma_read_table #(
       .rst_ni     (rst_ni),
       .req_i      (lookup_req),
       .advance_i  (lookup_pick),
-      .gnt_o      (lookup_gnt_unused),
+      .gnt_o      (lookup_gnt),
       .gnt_idx_o  (lookup_entry),
       .gnt_valid_o(lookup_pick_valid)
   );
 
-  // Room for the pick now and the two on their way. The page is read a cycle
-  // after the pick, to keep the page RAM's read multiplexer off the arbiter.
+  // Room for the pick now and the two on their way. The page and the function
+  // are read a cycle after the pick, to keep their multiplexers off the arbiter.
+  // The entry cannot be freed or reallocated in between, because its lookup is
+  // out until the result comes back.
   assign lookup_pick = lookup_pick_valid && id_offer_valid_q &&
       32'(lookup_count) + 32'(lookup1_valid_q) + 32'(lookup2_valid_q) < LookupDepth;
 
@@ -207,11 +210,12 @@ module fdl_dma_read_table #(
       .rdata_o(lookup2_page)
   );
 
+  assign lookup1_func = func_q[lookup1_entry_q];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lookup1_valid_q  <= 1'b0;
       lookup1_id_q     <= '0;
-      lookup1_func_q   <= '0;
       lookup1_entry_q  <= '0;
       lookup2_valid_q  <= 1'b0;
       lookup2_id_q     <= '0;
@@ -223,13 +227,12 @@ module fdl_dma_read_table #(
       lookup1_valid_q <= lookup_pick;
       if (lookup_pick) begin
         lookup1_id_q    <= id_offer_q;
-        lookup1_func_q  <= func_q[lookup_entry];
         lookup1_entry_q <= lookup_entry;
       end
       lookup2_valid_q <= lookup1_valid_q;
       if (lookup1_valid_q) begin
         lookup2_id_q   <= lookup1_id_q;
-        lookup2_func_q <= lookup1_func_q;
+        lookup2_func_q <= lookup1_func;
       end
       id_offer_valid_q <= id_next[IdW];
       id_offer_q       <= id_next[IdW-1:0];
@@ -292,7 +295,7 @@ module fdl_dma_read_table #(
 
   logic send_pick;
   logic send_pick_valid;
-  logic [Entries-1:0] send_gnt_unused;
+  logic [Entries-1:0] send_gnt;
   logic [EntryW-1:0] send_entry;
   logic send1_valid_q;
   dma_read_fields_t send1_fields;
@@ -305,7 +308,7 @@ module fdl_dma_read_table #(
       .rst_ni     (rst_ni),
       .req_i      (send_req),
       .advance_i  (send_pick),
-      .gnt_o      (send_gnt_unused),
+      .gnt_o      (send_gnt),
       .gnt_idx_o  (send_entry),
       .gnt_valid_o(send_pick_valid)
   );
@@ -377,9 +380,11 @@ module fdl_dma_read_table #(
   //--------------------------------------------------------------------------
   // Epochs given back, one a cycle
 
-  logic [Entries-1:0] release_gnt_unused;
-  logic [EntryW-1:0] release_entry;
+  logic [Entries-1:0] release_gnt;
+  logic [EntryW-1:0] release_entry_unused;
   logic release_take;
+  logic [FUNC_W-1:0] release_func;
+  logic [EPOCH_W-1:0] release_epoch;
 
   fdl_rr_arb #(
       .N(Entries)
@@ -388,13 +393,25 @@ module fdl_dma_read_table #(
       .rst_ni     (rst_ni),
       .req_i      (releasing),
       .advance_i  (release_take),
-      .gnt_o      (release_gnt_unused),
-      .gnt_idx_o  (release_entry),
+      .gnt_o      (release_gnt),
+      .gnt_idx_o  (release_entry_unused),
       .gnt_valid_o(release_valid_o)
   );
 
   assign release_take = release_valid_o && release_ready_i;
-  assign release_o = '{valid: 1'b1, epoch: epoch_q[release_entry]};
+
+  // Fields of the released entry straight from the one-hot grant, which skips
+  // the index encoder in front of a 128-way multiplexer
+  always_comb begin
+    release_func  = '0;
+    release_epoch = '0;
+    for (int e = 0; e < Entries; e++) begin
+      release_func |= {FUNC_W{release_gnt[e]}} & func_q[e];
+      release_epoch |= {EPOCH_W{release_gnt[e]}} & epoch_q[e];
+    end
+  end
+
+  assign release_o = '{valid: 1'b1, epoch: release_epoch};
 
   //--------------------------------------------------------------------------
   // Entry updates
@@ -459,9 +476,13 @@ module fdl_dma_read_table #(
         state_q[split_done_entry_i] <= READ_WAIT;
       end
 
+      for (int e = 0; e < Entries; e++) begin
+        if (lookup_pick && lookup_gnt[e]) begin
+          want_q[e] <= 1'b0;
+          out_q[e]  <= 1'b1;
+        end
+      end
       if (lookup_pick) begin
-        want_q[lookup_entry]   <= 1'b0;
-        out_q[lookup_entry]    <= 1'b1;
         ids_free_q[id_offer_q] <= 1'b0;
       end
 
@@ -477,17 +498,21 @@ module fdl_dma_read_table #(
       end
 
       // A read that never sent its lookup drops it when picked
-      if (send_pick) begin
-        state_q[send_entry] <= READ_SEND;
-        want_q[send_entry]  <= 1'b0;
+      for (int e = 0; e < Entries; e++) begin
+        if (send_pick && send_gnt[e]) begin
+          state_q[e] <= READ_SEND;
+          want_q[e]  <= 1'b0;
+        end
       end
 
       if (end_valid_i) begin
         state_q[end_entry_i] <= end_state;
       end
 
-      if (release_take) begin
-        state_q[release_entry] <= READ_FREE;
+      for (int e = 0; e < Entries; e++) begin
+        if (release_take && release_gnt[e]) begin
+          state_q[e] <= READ_FREE;
+        end
       end
     end
   end
@@ -506,7 +531,9 @@ module fdl_dma_read_table #(
   logic [EntryCountW-1:0] entries_count_d[NUM_FUNCTIONS];
   logic [IdCountW-1:0] lookups_count_d[NUM_FUNCTIONS];
   logic [TagCountW-1:0] tags_count_d[NUM_FUNCTIONS];
-  func_vec_t entries_full_d, lookups_full_d, tags_full_d;
+  func_vec_t entries_full_d, tags_full_d;
+  func_vec_t lookups_full_kept, lookups_full_added;
+  logic [Entries-1:0] lookup_limit_d;
   logic freed_end_q, freed_result_q, freed_release_q, answered_q;
   logic [FUNC_W-1:0] freed_end_func_q, freed_result_func_q, freed_release_func_q;
   logic [FUNC_W-1:0] answered_func_q;
@@ -529,7 +556,7 @@ module fdl_dma_read_table #(
       answered_q           <= result1_valid_q;
       freed_end_func_q     <= func_q[end_entry_i];
       freed_result_func_q  <= func_q[result_entry];
-      freed_release_func_q <= func_q[release_entry];
+      freed_release_func_q <= release_func;
       answered_func_q      <= func_q[result_entry];
     end
   end
@@ -539,6 +566,7 @@ module fdl_dma_read_table #(
       logic [1:0] freed;
       logic [EntryCountW-1:0] entries_kept, entries_added;
       logic [TagCountW-1:0] tags_kept, tags_added;
+      logic [IdCountW-1:0] lookups_kept, lookups_added;
       logic allocated;
 
       freed = 2'(freed_end_q && int'(freed_end_func_q) == f) +
@@ -558,10 +586,31 @@ module fdl_dma_read_table #(
           tags_added > TagCountW'(DMA_READ_FUNC_TAGS - DMA_READ_CHUNKS) :
           tags_kept > TagCountW'(DMA_READ_FUNC_TAGS - DMA_READ_CHUNKS);
 
-      lookups_count_d[f] = lookups_count_q[f] +
-          IdCountW'(lookup1_valid_q && int'(lookup1_func_q) == f) -
-          IdCountW'(answered_q && int'(answered_func_q) == f);
-      lookups_full_d[f] = lookups_count_d[f] >= IdCountW'(DMA_READ_FUNC_LOOKUPS - 1);
+      lookups_kept = lookups_count_q[f] - IdCountW'(answered_q && int'(answered_func_q) == f);
+      lookups_added = lookups_kept + 1'b1;
+      lookups_full_kept[f] = lookups_kept >= IdCountW'(DMA_READ_FUNC_LOOKUPS - 1);
+      lookups_full_added[f] = lookups_added >= IdCountW'(DMA_READ_FUNC_LOOKUPS - 1);
+      lookups_count_d[f] = lookup1_valid_q && int'(lookup1_func) == f ? lookups_added :
+          lookups_kept;
+    end
+  end
+
+  // Every entry keeps its own copy of its function's id limit bit, to keep the
+  // multiplexer over the functions out of the lookup pick. The function of the
+  // pick in flight arrives late through its own multiplexer, so it only selects
+  // between limit bits worked out with and without that pick.
+  logic pick_full;
+
+  assign pick_full = lookups_full_added[lookup1_func];
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      lookup_limit_d[e] = lookup1_valid_q && func_q[e] == lookup1_func ? pick_full :
+          lookups_full_kept[func_q[e]];
+    end
+    if (alloc_i) begin
+      lookup_limit_d[alloc_entry_i] = lookup1_valid_q && alloc_func_i == lookup1_func ?
+          pick_full : lookups_full_kept[alloc_func_i];
     end
   end
 
@@ -571,15 +620,15 @@ module fdl_dma_read_table #(
       lookups_count_q <= '{default: '0};
       tags_count_q    <= '{default: '0};
       entries_full_q  <= '0;
-      lookups_full_q  <= '0;
       tags_full_q     <= '0;
+      lookup_limit_q  <= '0;
     end else begin
       entries_count_q <= entries_count_d;
       lookups_count_q <= lookups_count_d;
       tags_count_q    <= tags_count_d;
       entries_full_q  <= entries_full_d;
-      lookups_full_q  <= lookups_full_d;
       tags_full_q     <= tags_full_d;
+      lookup_limit_q  <= lookup_limit_d;
     end
   end
 
@@ -600,11 +649,12 @@ module fdl_dma_read_table #(
               result1_valid_q |-> !ids_free_q[result1_q.id] && out_q[result_entry])
   `FDL_ASSERT(EndOfSending, end_valid_i |-> state_q[end_entry_i] == READ_SEND)
   `FDL_ASSERT(LookupQueueRoom, lookup2_valid_q |-> lookup_queue_ready)
+  `FDL_ASSERT(PickedEntryHeld, lookup1_valid_q |-> out_q[lookup1_entry_q] && !free[lookup1_entry_q])
   `FDL_ASSERT(OutOnlyWhileHeld, (out_q & free) == '0)
   `FDL_ASSERT_KNOWN(EntryValidKnown, entry_valid_o)
   `FDL_COVER(PassedAMiss, send_pick && (waiting & ats_q & ~done_q) != '0)
   `FDL_COVER(Orphaned, end_valid_i && end_state == READ_ORPHAN)
   `FDL_COVER(FunctionAtEntryLimit, entries_full_q != '0)
-  `FDL_COVER(FunctionAtLookupLimit, lookups_full_q != '0 && lookup_req != '0)
+  `FDL_COVER(FunctionAtLookupLimit, (waiting & want_q & ~doomed_q & lookup_limit_q) != '0)
 
 endmodule
