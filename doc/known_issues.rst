@@ -162,16 +162,17 @@ Missed targets
        by 99.0 ps and the credit manager by 8.2 ps (``syn/README.rst``). This
        run was made on the RTL before the last fixes of the write side's
        throughput and the read side; the two runs before the redesign missed
-       by 329.9 ps and 360.8 ps
+       by 329.9 ps and 360.8 ps. The read table's lookup pick has been
+       restructured since, and the whole block has not been synthesized again
      - ``make synth`` (``SYN_THREADS=3 SYN_TIMEOUT=3600``)
    * - Clock, units alone
      - 0 ps slack
-     - every unit meets except ``fdl_dma_bridge`` (-52.4 ps, 108 failing
-       endpoints, all in the read table's dependency and state registers from
-       its request fields, none on the write side), measured with the write
-       side redesign and the read side before its redesign. The redesigned
-       read side alone (``fdl_dma_read``) meets by 45.6 ps, and the bridge has
-       not been synthesized whole since
+     - every unit meets except ``fdl_dma_bridge``, which misses by 105.5 ps
+       at medium effort (76 failing endpoints) and by 54.6 ps at low effort
+       (25), all in the write table's lookup request registers, B response
+       registers and next free entry. Its read side meets inside it by 100.2
+       ps at medium and 53.2 ps at low effort, and alone (``fdl_dma_read``) by
+       60.2 ps
      - ``make synth-<unit>``
    * - Router DRC of ``fdl_msg_port``, ``fdl_axi_mgr`` and ``fdl_cpl_tracker``
      - no violation
