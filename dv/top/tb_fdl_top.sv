@@ -210,6 +210,7 @@ module tb_fdl_top;
   `include "tb_fdl_top_bridge_tests.svh"
   `include "tb_fdl_top_tag_tests.svh"
   `include "tb_fdl_top_read_tests.svh"
+  `include "tb_fdl_top_review_tests.svh"
 
   // Each test runs in a process of its own, picked by name. The C++ build of
   // the testbench inlines every task into the process that calls it, so a single
@@ -311,6 +312,12 @@ module tb_fdl_top;
   `FDL_TOP_TEST(late_cpl_released)
   `FDL_TOP_TEST(ats_enable_bridge)
   `FDL_TOP_TEST(ats_read_timeout_from_send)
+  `FDL_TOP_TEST(retrain_held_credits)
+  `FDL_TOP_TEST(ats_short_writes_behind_miss)
+  `FDL_TOP_TEST(ats_one_page_misses)
+  `FDL_TOP_TEST(malformed_in_init)
+  `FDL_TOP_TEST(func_reset_held_inbound)
+  `FDL_TOP_TEST(ats_marked_lookup_link_down)
 
 `undef FDL_TOP_TEST
 
