@@ -143,6 +143,28 @@ Failing tests
   seeds. Before the redesign the host's generator was the one held by its
   read budget on this seed.
 
+* ``top_retrain_held_credits``: the first update that the dev sends for a
+  counter in a new session can carry 0 instead of its allotment. In this
+  test, run in the simulator named in ``tools/`` only, the first two updates
+  after the retrain carried 0 for posted VC1 (headers and lines), whose
+  allotments of 48 and 24 came in later headers, while posted VC0 and every
+  other counter came right the first time. A debug print in
+  ``top_malformed_in_init``, not kept, showed the same after a plain link
+  down for the first three counters sent (non-posted VC1 lines and both
+  shared counters). Advertising less is safe for the buffer, but the
+  interface (Credits) has each session start at the allotment less what the
+  old TLPs hold. The rest of the test passes. Posted VC0 came short by 5
+  headers and 5 lines with eight writes held, and those came back as the
+  writes left.
+* ``top_malformed_in_init``: a malformed TLP that arrives while the dev is
+  still in Init (the host reached Up first) is dropped, counted and logged,
+  but its credits are never returned (in the simulator named in
+  ``tools/``). The host sent a write of one header and two posted VC0
+  lines, the PHY model replaced it with a two-DW write across a 512-byte
+  boundary, and the idle dev then advertised 47 headers and 22 lines of its
+  48 and 24, also after more traffic. The credits stay lost until the next
+  link down (see the weakness under Receive path).
+
 Missed targets
 --------------
 
@@ -299,9 +321,11 @@ Receive path
   logged.
 * A reset function's TLPs that were queued before its reset are dropped or
   answered UR when they reach the head of their queue, also after the reset
-  has ended, and are not logged then. No test holds a write or read at the AXI
-  manager's input through a whole reset, and the drop of a queued write whose
-  AW was not yet presented is reached only a few times.
+  has ended, and are not logged then. ``top_func_reset_held_inbound`` holds
+  one write and one read at the AXI manager's input through a whole reset
+  behind a write whose AW the memory does not take. Other cases of the drop
+  of a queued write whose AW was not yet presented are reached only a few
+  times.
 * Credits are taken as a TLP enters the receive buffer, and that take now
   reaches the credit manager in the cycle the unpacker hands the TLP over.
 * An overfull flit is logged as ``MALFORMED`` without a function, like a cut
@@ -314,7 +338,7 @@ Receive path
 * The credits of a malformed TLP are returned only while the link is Up. A
   peer that reaches Up first can send TLPs that arrive in our Init, and the
   credits of a malformed one among them stay lost until the next link down.
-  This was found by reading the RTL, and no test sends such a TLP.
+  ``top_malformed_in_init`` sends such a TLP and fails (see Failing tests).
 
 Translation
 
@@ -356,6 +380,9 @@ Translation
   wait for a lookup id and make its lookup, so after link up it may send a
   translation request into the new session. The write fails when it is picked
   whatever the answer (design review row D-7).
+  ``top_ats_marked_lookup_link_down`` checks that such writes fail and send
+  nothing, but in its run the waiting write made no request in either
+  session.
 * Write lookups of one function are no longer made in AW order, so the DMA
   bridge testbench matches a write lookup with the earliest waiting write of
   the same function and page. Two such writes whose answers carry different
