@@ -286,7 +286,11 @@ ring, which the redesign below replaced with out-of-order freeing.
      - No RTL change. The figures are corrected (about 343 cycles, about 397
        with a saturated link, break-even about 2.7 lines a write) and the
        limit is listed as a weakness in the known issues.
-     - None runs that measures the stall behind a miss.
+     - ``top_ats_short_writes_behind_miss`` checks order, completion and
+       the other function's limits while 63 short writes wait behind a miss,
+       and prints the stall. The miss took 273 cycles from AW to B on an
+       idle link and 300 with host writes filling 84% of the TLP space in
+       the direction of the answer, and the short writes waited as long.
    * - P-7
      - Lookups that join an outstanding miss each hold one of the 32 lookup
        ids, so 32 writes to one missing page take every id and a hit of
@@ -294,7 +298,9 @@ ring, which the redesign below replaced with out-of-order freeing.
      - medium
      - No redesign now. The documents state it and the known issues list it
        as a weakness with its figure.
-     - None.
+     - ``top_ats_one_page_misses`` (one translation request for the 32
+       writes, another function's hits finish while the answer is held,
+       and the writes land in AW order).
 
 Receive path changes
 --------------------
@@ -459,9 +465,14 @@ behaved as the fixed documents describe, so only the documents changed.
      - low
      - Documents only. The overfull rule now refers to "Credits", which
        subtracts what the old session's TLPs still hold.
-     - None holds writes in the receive buffer across the retrain.
-       ``top_rx_too_many_starts`` checks the whole partitions after a
-       retrain that found the receive buffer empty.
+     - ``top_retrain_held_credits`` holds eight one-DW writes of an
+       overfull flit behind a stalled memory across the retrain. Posted VC0
+       comes short by as many headers as lines (5 of each in its run),
+       the host fills the new session's credits while the writes are still
+       held, and every write lands once. It fails, because the first update
+       of the first counters sent in a session carries 0 (see the known
+       issues). ``top_rx_too_many_starts`` checks the whole partitions after
+       a retrain that found the receive buffer empty.
    * - T-4
      - Software cannot tell an overfull flit from a cut TLP with a split
        header in ``GLOBAL_ERR_STATUS``, and id 12 counts both overfull flits
@@ -560,7 +571,10 @@ description. Rows D-4 and D-8 were taken up in the translation cache.
      - low
      - None in the RTL. The write fails when it is picked whatever its lookup
        returns. The known issues list the lookup it may still make.
-     - None
+     - ``top_ats_marked_lookup_link_down`` (every write of the function
+       fails with SLVERR and sends nothing). In its run the waiting write
+       made no translation request in either session, so the request into
+       the new session was not reached
    * - D-8
      - After a function reset, a new miss to a page whose request the reset
        orphaned joins that request.

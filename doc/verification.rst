@@ -683,6 +683,60 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
        after the slow configuration traffic of the bring-up too. At least
        one receiver must get more than one TLP a cycle over a window of
        4,000 cycles
+   * - ``top_retrain_held_credits``
+     - The dev memory stops taking writes, and a host flit is replaced by
+       eleven one-DW writes, so the dev retrains with up to eight of them
+       still held. In the new session every counter that no old TLP holds
+       must be advertised at its allotment, from its first update on, and
+       posted VC0 must come short by as many headers as lines, at most
+       eight. From the first cycle of Up the host writes until it has used
+       its dedicated credits and borrowed from the shared pool, with the
+       memory still stalled and the ``DataCreditsWithinBuffer`` assertion
+       on. Then the memory takes writes again, the first eight land exactly
+       once, the last three nowhere, the flit is logged once, and both
+       partitions are advertised whole once idle
+   * - ``top_ats_short_writes_behind_miss``
+     - Function 1 misses on a write whose answer comes after the host's
+       usual delay, and 63 strict one-line writes of the same function and
+       VC that hit follow it, so the function holds its 64 write entries
+       and 64 of its 80 blocks. Function 0 meanwhile offers 24 writes and 24
+       reads that hit under the checks of ``top_dma_function_limits``.
+       Every write must land in AW order. The round runs again while
+       host writes keep the direction of the translation answer busy,
+       and the miss's AW to B time and the wait of the short writes are
+       printed for both rounds
+   * - ``top_ats_one_page_misses``
+     - 32 strict writes of function 1 to one page it has not used, with the
+       answer held. Exactly one translation request may reach the host, no
+       write may be sent, and function 0's hits must all finish under the
+       checks of ``top_dma_function_limits`` before the answer. After it
+       the 32 writes land in AW order
+   * - ``top_malformed_in_init``
+     - After a link down the PHY model loses every host flit until the host
+       is Up, so the dev is still in Init when the host's first payload
+       flit arrives. That flit's only TLP, a two-DW write touching two
+       lines, is replaced by a two-DW write across a 512-byte boundary,
+       which takes the same credits. The dev must drop it, count and log it
+       once as malformed on the host's function, and advertise its whole
+       partition once idle, before and after more traffic
+   * - ``top_func_reset_held_inbound``
+     - The dev memory stops taking writes while a host write to function 1
+       holds AW on the dev's ``m_axi``. A host write and read to VF 2 queue
+       behind it on VC 0, and a read of function 3 on VC 1 is issued. VF 2
+       is reset (code 0) and the reset must end within 1,536 cycles with
+       the memory still stalled. Then the memory takes writes again. The
+       write of function 1 and the read of function 3 must complete, VF 2's
+       write must never reach the memory and its read must be answered UR
+       with no AR, nothing may be logged on VF 2 unless the read was
+       answered while the reset lasted, and the host must log the UR
+       completion. VF 2 then serves a write and a read again
+   * - ``top_ats_marked_lookup_link_down``
+     - Function 1 holds its 16 write lookup ids with misses whose answers
+       the host holds, and a 17th missing write waits for an id. The link
+       goes down, the answers are released while it is down, and the link
+       comes up. All 17 writes must end with SLVERR and send nothing, and
+       the translation requests for the 17th write's page before and after
+       link up are printed. A later write to that page must land
    * - ``top_reset_dev_core_ats``
      - ``top_reset_dev_core`` with translation on for half of the functions
    * - ``top_func_reset_ats``, ``top_reset_host_core_ats``
