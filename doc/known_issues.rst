@@ -156,14 +156,6 @@ Failing tests
   old TLPs hold. The rest of the test passes. Posted VC0 came short by 5
   headers and 5 lines with eight writes held, and those came back as the
   writes left.
-* ``top_malformed_in_init``: a malformed TLP that arrives while the dev is
-  still in Init (the host reached Up first) is dropped, counted and logged,
-  but its credits are never returned (in the simulator named in
-  ``tools/``). The host sent a write of one header and two posted VC0
-  lines, the PHY model replaced it with a two-DW write across a 512-byte
-  boundary, and the idle dev then advertised 47 headers and 22 lines of its
-  48 and 24, also after more traffic. The credits stay lost until the next
-  link down (see the weakness under Receive path).
 
 Missed targets
 --------------
@@ -336,10 +328,6 @@ Receive path
 * A cut-off TLP is logged on the function that its requester ID names. With
   that function's containment mask bit set, a link down that cuts an inbound
   host request contains a function of ours that did nothing wrong.
-* The credits of a malformed TLP are returned only while the link is Up. A
-  peer that reaches Up first can send TLPs that arrive in our Init, and the
-  credits of a malformed one among them stay lost until the next link down.
-  ``top_malformed_in_init`` sends such a TLP and fails (see Failing tests).
 
 Translation
 
