@@ -71,7 +71,6 @@ module fdl_dma_write_table #(
   localparam int unsigned Funcs = 2 ** FUNC_W;
   localparam int unsigned OrderKeys = 2 ** (FUNC_W + 1);
   localparam int unsigned Ids = 2 ** AXI_ID_W;
-  localparam int unsigned FuncEntryW = $clog2(DMA_WRITE_FUNC_ENTRIES + 1);
   // Three words let a RAM read start every cycle while one word waits
   localparam int unsigned OutDepth = 3;
   localparam int unsigned LineShift = $clog2(LINE_BYTES);
@@ -93,7 +92,7 @@ module fdl_dma_write_table #(
   } fill_t;
 
   // Control bits of every entry
-  logic [Entries-1:0] valid_q;
+  logic [Entries-1:0] valid;
   logic [FUNC_W-1:0] func_q[Entries];
   logic [Entries-1:0] vc_q;
   logic [Entries-1:0] ro_q;
@@ -134,11 +133,9 @@ module fdl_dma_write_table #(
   logic alloc;
   logic fill_push_ready;
 
-  logic [EntryW-1:0] next_free_q;
-  logic next_free_valid_q;
-  logic [FuncEntryW-1:0] func_entries_q[Funcs];
-  logic [FuncEntryW-1:0] func_entries_d[Funcs];
-  logic [Funcs-1:0] func_entry_room_q;
+  logic [EntryW-1:0] next_free;
+  logic next_free_valid;
+  logic [Funcs-1:0] func_entry_room;
   logic [EntryW-1:0] last_order_q[OrderKeys];
   logic [EntryW-1:0] last_id_q[Ids];
 
@@ -150,8 +147,8 @@ module fdl_dma_write_table #(
   assign aw_blocks = aw_bad ? '0 : ReserveW'(aw_cur.len[4:2]) + 1'b1;
 
   // Ready comes from registers only: the AW register, the free entry and the room flags
-  assign alloc = aw_valid_q && next_free_valid_q && park_room_i && park_func_room_i[aw_func] &&
-      func_entry_room_q[aw_func];
+  assign alloc = aw_valid_q && next_free_valid && park_room_i && park_func_room_i[aw_func] &&
+      func_entry_room[aw_func];
   assign aw_ready_o = open_q && (!aw_valid_q || alloc);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -176,6 +173,21 @@ module fdl_dma_write_table #(
   assign reserve_o = alloc;
   assign reserve_func_o = aw_func;
   assign reserve_blocks_o = aw_blocks;
+
+  // Latest entry of each function and VC, and of each AWID
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q       <= 1'b0;
+      last_order_q <= '{default: '0};
+      last_id_q    <= '{default: '0};
+    end else begin
+      open_q <= 1'b1;
+      if (alloc) begin
+        last_order_q[aw_key] <= next_free;
+        last_id_q[aw_cur.id] <= next_free;
+      end
+    end
+  end
 
   //--------------------------------------------------------------------------
   // AW intake, stage 2: wait bits against the pointed-to entries, entry write
@@ -213,7 +225,7 @@ module fdl_dma_write_table #(
     end else begin
       i2_valid_q <= alloc;
       if (alloc) begin
-        i2_entry_q <= next_free_q;
+        i2_entry_q <= next_free;
         i2_req_q <= aw_cur;
         i2_func_q <= aw_func;
         i2_vc_q <= aw_vc;
@@ -234,9 +246,9 @@ module fdl_dma_write_table #(
 
   // The tables are written as the entry is taken, so the next AW already sees
   // it. A pointer counts only while its entry still holds the same key.
-  assign i2_order_wait = valid_q[i2_order_pred_q] && !fast_settled[i2_order_pred_q] &&
+  assign i2_order_wait = valid[i2_order_pred_q] && !fast_settled[i2_order_pred_q] &&
       func_q[i2_order_pred_q] == i2_func_q && vc_q[i2_order_pred_q] == i2_vc_q;
-  assign i2_b_wait = valid_q[i2_b_pred_q] && !b_sent_q[i2_b_pred_q] &&
+  assign i2_b_wait = valid[i2_b_pred_q] && !b_sent_q[i2_b_pred_q] &&
       id_q[i2_b_pred_q] == i2_req_q.id;
   assign i2_in_reset = i2_in_reset_q ||
       (int'(i2_func_q) < NUM_FUNCTIONS && func_in_reset_i[i2_func_q]);
@@ -302,7 +314,7 @@ module fdl_dma_write_table #(
       .flush_i    (1'b0),
       .in_valid_i (alloc),
       .in_ready_o (fill_push_ready),
-      .in_data_i  (fill_t'{entry: next_free_q, len: aw_cur.len, bad: aw_bad}),
+      .in_data_i  (fill_t'{entry: next_free, len: aw_cur.len, bad: aw_bad}),
       .out_valid_o(fill_head_valid),
       .out_ready_i(w_accept && fill_last),
       .out_data_o (fill_head),
@@ -393,7 +405,7 @@ module fdl_dma_write_table #(
       pred_strict[e] = !ro_q[order_pred_q[e]];
     end
     for (int e = 0; e < Entries; e++) begin
-      ready_d[e] = valid_q[e] && !picked_q[e] && filled_q[e] &&
+      ready_d[e] = valid[e] && !picked_q[e] && filled_q[e] &&
           (!xlat_needed_q[e] || xlat_done_q[e]) &&
           (ro_q[e] || order_clear[e] ||
            (pick_read && pred_strict[e] && order_pred_q[e] == pick_entry));
@@ -477,170 +489,47 @@ module fdl_dma_write_table #(
   assign pick_o = dma_write_pick_t'(pick_out);
 
   //--------------------------------------------------------------------------
-  // B in AW order per ID
+  // B responses and freeing
 
-  logic [Entries-1:0] b_ready_d;
-  logic [Entries-1:0] b_ready_q;
-  logic [Entries-1:0] b_request;
-  logic [Entries-1:0] b_gnt_unused;
-  logic [EntryW-1:0] b_entry;
-  logic b_any;
   logic b_load;
-  logic b_valid_q;
-  logic [EntryW-1:0] b_entry_q;
-  logic [AXI_ID_W-1:0] b_id_q;
-  logic [1:0] b_resp_q;
+  logic [EntryW-1:0] b_entry;
+  logic free_valid;
+  logic [EntryW-1:0] free_entry;
 
-  // Like the pick, the grant is passed to the next write of the same AWID
-  always_comb begin
-    for (int e = 0; e < Entries; e++) begin
-      b_ready_d[e] = valid_q[e] && done_q[e] && !b_sent_q[e] &&
-          (b_clear[e] || (b_load && b_pred_q[e] == b_entry));
-    end
-    if (b_load) b_ready_d[b_entry] = 1'b0;
-  end
-
-  assign b_request = b_ready_q;
-  assign b_load = b_any && (!b_valid_q || b_ready_i);
-
-  fdl_rr_arb #(
-      .N(Entries)
-  ) u_b_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (b_request),
-      .advance_i  (b_load),
-      .gnt_o      (b_gnt_unused),
-      .gnt_idx_o  (b_entry),
-      .gnt_valid_o(b_any)
+  fdl_dma_write_retire u_retire (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .alloc_i          (alloc),
+      .alloc_func_i     (aw_func),
+      .take_i           (i2_valid_q),
+      .take_entry_i     (i2_entry_q),
+      .next_free_o      (next_free),
+      .next_free_valid_o(next_free_valid),
+      .func_entry_room_o(func_entry_room),
+      .valid_o          (valid),
+      .done_i           (done_q),
+      .settled_i        (settled_q),
+      .b_sent_i         (b_sent_q),
+      .b_clear_i        (b_clear),
+      .b_pred_i         (b_pred_q),
+      .id_i             (id_q),
+      .resp_i           (resp_q),
+      .func_i           (func_q),
+      .b_load_o         (b_load),
+      .b_entry_o        (b_entry),
+      .b_id_o           (b_id_o),
+      .b_resp_o         (b_resp_o),
+      .b_valid_o        (b_valid_o),
+      .b_ready_i        (b_ready_i),
+      .free_valid_o     (free_valid),
+      .free_entry_o     (free_entry)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      b_ready_q <= '0;
-      b_valid_q <= 1'b0;
-      b_entry_q <= '0;
-      b_id_q    <= '0;
-      b_resp_q  <= '0;
-    end else begin
-      b_ready_q <= b_ready_d;
-      if (b_load) begin
-        b_valid_q <= 1'b1;
-        b_entry_q <= b_entry;
-        b_id_q    <= id_q[b_entry];
-        b_resp_q  <= resp_q[b_entry];
-      end else if (b_ready_i) begin
-        b_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  assign b_valid_o = b_valid_q;
-  assign b_id_o = b_id_q;
-  assign b_resp_o = b_resp_q;
-
-  //--------------------------------------------------------------------------
-  // Freeing, one entry a cycle in any order
-
-  logic [Entries-1:0] free_candidates;
-  logic free_valid_q;
-  logic [EntryW-1:0] free_entry_q;
-  logic [Entries-1:0] valid_d;
-  logic [Entries-1:0] available;
-  logic [Entries-1:0] free_gnt_unused;
-  logic [Entries-1:0] take_gnt_unused;
-  logic [EntryW-1:0] free_choice;
-  logic [EntryW-1:0] take_choice;
-  logic free_any;
-  logic take_any;
-
-  // An entry goes once its B has been taken and it has settled, so no wait on it
-  // is left by then
-  always_comb begin
-    free_candidates = valid_q & b_sent_q & settled_q;
-    if (b_valid_q) free_candidates[b_entry_q] = 1'b0;
-    if (free_valid_q) free_candidates[free_entry_q] = 1'b0;
-  end
-
-  // Both choices use the arbiter's prefix tree rather than a 128-deep priority chain
-  fdl_rr_arb #(
-      .N(Entries)
-  ) u_free_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (free_candidates),
-      .advance_i  (1'b1),
-      .gnt_o      (free_gnt_unused),
-      .gnt_idx_o  (free_choice),
-      .gnt_valid_o(free_any)
-  );
-
-  fdl_rr_arb #(
-      .N(Entries)
-  ) u_take_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (available),
-      .advance_i  (1'b0),
-      .gnt_o      (take_gnt_unused),
-      .gnt_idx_o  (take_choice),
-      .gnt_valid_o(take_any)
-  );
-
-  always_comb begin
-    valid_d = valid_q;
-    if (free_valid_q) valid_d[free_entry_q] = 1'b0;
-    if (i2_valid_q) valid_d[i2_entry_q] = 1'b1;
-    available = ~valid_d;
-    if (alloc) available[next_free_q] = 1'b0;
-  end
-
-  always_comb begin
-    for (int f = 0; f < Funcs; f++) begin
-      func_entries_d[f] = func_entries_q[f];
-      if (alloc && aw_func == FUNC_W'(f)) begin
-        func_entries_d[f] = func_entries_d[f] + 1'b1;
-      end
-      if (free_valid_q && func_q[free_entry_q] == FUNC_W'(f)) begin
-        func_entries_d[f] = func_entries_d[f] - 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      open_q            <= 1'b0;
-      free_valid_q      <= 1'b0;
-      free_entry_q      <= '0;
-      next_free_q       <= '0;
-      next_free_valid_q <= 1'b0;
-      func_entries_q    <= '{default: '0};
-      func_entry_room_q <= '0;
-      last_order_q      <= '{default: '0};
-      last_id_q         <= '{default: '0};
-    end else begin
-      open_q            <= 1'b1;
-      free_valid_q      <= free_any;
-      free_entry_q      <= free_choice;
-      next_free_q       <= take_choice;
-      next_free_valid_q <= take_any;
-      func_entries_q    <= func_entries_d;
-      for (int f = 0; f < Funcs; f++) begin
-        func_entry_room_q[f] <= func_entries_d[f] < FuncEntryW'(DMA_WRITE_FUNC_ENTRIES);
-      end
-      if (alloc) begin
-        last_order_q[aw_key] <= next_free_q;
-        last_id_q[aw_cur.id] <= next_free_q;
-      end
-    end
-  end
 
   //--------------------------------------------------------------------------
   // Entry updates
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q       <= '0;
       func_q        <= '{default: '0};
       vc_q          <= '0;
       ro_q          <= '0;
@@ -663,14 +552,12 @@ module fdl_dma_write_table #(
       b_pred_q      <= '{default: '0};
       b_sent_q      <= '0;
     end else begin
-      valid_q <= valid_d;
-
       // Waits end when the entry waited on settles or sends its B
       for (int e = 0; e < Entries; e++) begin
         if (order_clear[e]) begin
           order_wait_q[e] <= 1'b0;
         end
-        if (valid_q[e] && picked_q[e] && order_clear[e]) begin
+        if (valid[e] && picked_q[e] && order_clear[e]) begin
           settled_q[e] <= 1'b1;
         end
         if (b_clear[e]) begin
@@ -703,11 +590,11 @@ module fdl_dma_write_table #(
       // reset has ended by then, and so does a link down, so that no write leaves
       // in the next link session with a translation of the one before
       for (int e = 0; e < Entries; e++) begin
-        if (valid_q[e] && !picked_q[e] && int'(func_q[e]) < NUM_FUNCTIONS &&
+        if (valid[e] && !picked_q[e] && int'(func_q[e]) < NUM_FUNCTIONS &&
             func_in_reset_i[func_q[e]]) begin
           in_reset_q[e] <= 1'b1;
         end
-        if (valid_q[e] && !picked_q[e] && !link_up_i) begin
+        if (valid[e] && !picked_q[e] && !link_up_i) begin
           link_lost_q[e] <= 1'b1;
         end
       end
@@ -752,7 +639,7 @@ module fdl_dma_write_table #(
       func_busy_o[i2_func_q] = 1'b1;
     end
     for (int e = 0; e < Entries; e++) begin
-      if (valid_q[e] && !done_q[e] && !in_reset_q[e] && int'(func_q[e]) < NUM_FUNCTIONS) begin
+      if (valid[e] && !done_q[e] && !in_reset_q[e] && int'(func_q[e]) < NUM_FUNCTIONS) begin
         func_busy_o[func_q[e]] = 1'b1;
       end
     end
@@ -779,10 +666,10 @@ module fdl_dma_write_table #(
   logic wait_on_freed;
   always_comb begin
     wait_on_freed = 1'b0;
-    if (free_valid_q) begin
+    if (free_valid) begin
       for (int e = 0; e < Entries; e++) begin
-        if (valid_q[e] && ((order_wait_q[e] && order_pred_q[e] == free_entry_q) ||
-                           (b_wait_q[e] && b_pred_q[e] == free_entry_q))) begin
+        if (valid[e] && ((order_wait_q[e] && order_pred_q[e] == free_entry) ||
+                           (b_wait_q[e] && b_pred_q[e] == free_entry))) begin
           wait_on_freed = 1'b1;
         end
       end
@@ -794,7 +681,7 @@ module fdl_dma_write_table #(
     strict_behind_unpicked = 1'b0;
     if (pick_read && !ro_q[pick_entry]) begin
       for (int e = 0; e < Entries; e++) begin
-        if (valid_q[e] && !picked_q[e] && e != int'(pick_entry) &&
+        if (valid[e] && !picked_q[e] && e != int'(pick_entry) &&
             func_q[e] == func_q[pick_entry] && vc_q[e] == vc_q[pick_entry] &&
             alloc_age[e] < alloc_age[pick_entry]) begin
           strict_behind_unpicked = 1'b1;
@@ -808,39 +695,31 @@ module fdl_dma_write_table #(
   `FDL_ASSERT(PickRoom, pick_read_q |-> pick_push_ready)
   `FDL_ASSERT(
       ResultForWaitingEntry,
-      result_valid_i |-> valid_q[result_entry] && xlat_needed_q[result_entry] && !xlat_done_q[result_entry] && !lookup_wait_q[result_entry])
-  `FDL_ASSERT(EntriesWithinLimit,
-              alloc |-> func_entries_q[aw_func] < FuncEntryW'(DMA_WRITE_FUNC_ENTRIES))
+      result_valid_i |-> valid[result_entry] && xlat_needed_q[result_entry] && !xlat_done_q[result_entry] && !lookup_wait_q[result_entry])
   `FDL_ASSERT(PickHeld, pick_valid_o && !pick_ready_i |=> pick_valid_o && $stable(pick_o))
   `FDL_ASSERT(
       PickReady,
-      pick_read |-> valid_q[pick_entry] && !picked_q[pick_entry] && filled_q[pick_entry] && (!xlat_needed_q[pick_entry] || xlat_done_q[pick_entry]))
-  `FDL_ASSERT(BHeld, b_valid_o && !b_ready_i |=> b_valid_o && $stable({b_id_o, b_resp_o}))
-  `FDL_ASSERT(BReady, b_load |-> valid_q[b_entry] && done_q[b_entry] && !b_sent_q[b_entry])
+      pick_read |-> valid[pick_entry] && !picked_q[pick_entry] && filled_q[pick_entry] && (!xlat_needed_q[pick_entry] || xlat_done_q[pick_entry]))
   `FDL_ASSERT(
       DoneForPicked,
-      done_valid_i |-> valid_q[done_entry_i] && picked_q[done_entry_i] && !done_q[done_entry_i])
-  `FDL_ASSERT(TakeFree, i2_valid_q |-> !valid_q[i2_entry_q])
+      done_valid_i |-> valid[done_entry_i] && picked_q[done_entry_i] && !done_q[done_entry_i])
   `FDL_ASSERT(
       FillValid,
-      w_accept |-> (i2_valid_q && i2_entry_q == fill_head.entry) || (valid_q[fill_head.entry] && !filled_q[fill_head.entry]))
-  `FDL_ASSERT(
-      FreeWhenDone,
-      free_valid_q |-> valid_q[free_entry_q] && done_q[free_entry_q] && filled_q[free_entry_q])
+      w_accept |-> (i2_valid_q && i2_entry_q == fill_head.entry) || (valid[fill_head.entry] && !filled_q[fill_head.entry]))
+  `FDL_ASSERT(FreeWhenDone,
+              free_valid |-> valid[free_entry] && done_q[free_entry] && filled_q[free_entry])
   // Nothing still waits on an entry when it is freed
   `FDL_ASSERT(NoWaitOnFreed, !wait_on_freed)
   // A strict write never leaves before an earlier one of its function and VC
   `FDL_ASSERT(StrictInOrder, !strict_behind_unpicked)
   // Every write waiting through a link down stays marked to fail
-  `FDL_ASSERT(LinkLossMarked, !link_up_i |=> ($past(valid_q & ~picked_q)
-                              & valid_q & ~picked_q & ~link_lost_q) == '0)
+  `FDL_ASSERT(LinkLossMarked, !link_up_i |=> ($past(valid & ~picked_q)
+                              & valid & ~picked_q & ~link_lost_q) == '0)
   `FDL_ASSERT_KNOWN(AwReadyKnown, aw_ready_o)
   `FDL_ASSERT_KNOWN(WReadyKnown, w_ready_o)
-  `FDL_ASSERT_KNOWN(BValidKnown, b_valid_o)
   `FDL_COVER(RelaxedPassed, pick_read && ro_q[pick_entry] && order_wait_q[pick_entry])
   `FDL_COVER(StrictForwarded, pick_read && order_wait_q[pick_entry] && !ro_q[pick_entry])
-  `FDL_COVER(BHeldById, (valid_q & done_q & ~b_sent_q & ~b_clear) != '0)
-  `FDL_COVER(FuncEntryLimit, aw_valid_q && !func_entry_room_q[aw_func] && open_q)
+  `FDL_COVER(FuncEntryLimit, aw_valid_q && !func_entry_room[aw_func] && open_q)
   `FDL_COVER(FuncBlockLimit, aw_valid_q && !park_func_room_i[aw_func] && open_q)
 
 endmodule

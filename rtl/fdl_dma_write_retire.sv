@@ -1,0 +1,235 @@
+// B responses of the DMA write table in AW order per ID, and the freeing of its entries
+//
+// A write whose B response may go is registered in a ready vector in front of an
+// arbiter, which loads one B a cycle. An entry is freed once its B response has
+// been taken and it has settled, one entry a cycle, and a second arbiter chooses
+// the next free entry for the AW intake. The valid bits and each function's count
+// of entries live here, because only the take and the free change them.
+
+`include "fdl_assert.svh"
+
+module fdl_dma_write_retire #(
+    localparam int unsigned Entries = fdl_dma_pkg::DMA_WRITE_ENTRIES,
+    localparam int unsigned EntryW  = fdl_dma_pkg::DMA_ENTRY_W
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Entry taken at AW, and written one cycle later
+    input  logic                          alloc_i,
+    input  logic [   fdl_pkg::FUNC_W-1:0] alloc_func_i,
+    input  logic                          take_i,
+    input  logic [            EntryW-1:0] take_entry_i,
+    output logic [            EntryW-1:0] next_free_o,
+    output logic                          next_free_valid_o,
+    output logic [2**fdl_pkg::FUNC_W-1:0] func_entry_room_o,
+    output logic [           Entries-1:0] valid_o,
+
+    // Entry state
+    input logic [          Entries-1:0] done_i,
+    input logic [          Entries-1:0] settled_i,
+    input logic [          Entries-1:0] b_sent_i,
+    input logic [          Entries-1:0] b_clear_i,
+    input logic [           EntryW-1:0] b_pred_i [Entries],
+    input logic [fdl_pkg::AXI_ID_W-1:0] id_i     [Entries],
+    input logic [                  1:0] resp_i   [Entries],
+    input logic [  fdl_pkg::FUNC_W-1:0] func_i   [Entries],
+
+    output logic                         b_load_o,
+    output logic [           EntryW-1:0] b_entry_o,
+    output logic [fdl_pkg::AXI_ID_W-1:0] b_id_o,
+    output logic [                  1:0] b_resp_o,
+    output logic                         b_valid_o,
+    input  logic                         b_ready_i,
+
+    output logic              free_valid_o,
+    output logic [EntryW-1:0] free_entry_o
+);
+
+  import fdl_pkg::*;
+  import fdl_dma_pkg::*;
+
+  localparam int unsigned Funcs = 2 ** FUNC_W;
+  localparam int unsigned FuncEntryW = $clog2(DMA_WRITE_FUNC_ENTRIES + 1);
+
+  logic [Entries-1:0] valid_q;
+
+  //--------------------------------------------------------------------------
+  // B in AW order per ID
+
+  logic [Entries-1:0] b_ready_d;
+  logic [Entries-1:0] b_ready_q;
+  logic [Entries-1:0] b_request;
+  logic [Entries-1:0] b_gnt_unused;
+  logic [EntryW-1:0] b_entry;
+  logic b_any;
+  logic b_load;
+  logic b_valid_q;
+  logic [EntryW-1:0] b_entry_q;
+  logic [AXI_ID_W-1:0] b_id_q;
+  logic [1:0] b_resp_q;
+
+  // Like the pick, the grant is passed to the next write of the same AWID
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      b_ready_d[e] = valid_q[e] && done_i[e] && !b_sent_i[e] &&
+          (b_clear_i[e] || (b_load && b_pred_i[e] == b_entry));
+    end
+    if (b_load) b_ready_d[b_entry] = 1'b0;
+  end
+
+  assign b_request = b_ready_q;
+  assign b_load = b_any && (!b_valid_q || b_ready_i);
+
+  fdl_rr_arb #(
+      .N(Entries)
+  ) u_b_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (b_request),
+      .advance_i  (b_load),
+      .gnt_o      (b_gnt_unused),
+      .gnt_idx_o  (b_entry),
+      .gnt_valid_o(b_any)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_ready_q <= '0;
+      b_valid_q <= 1'b0;
+      b_entry_q <= '0;
+      b_id_q    <= '0;
+      b_resp_q  <= '0;
+    end else begin
+      b_ready_q <= b_ready_d;
+      if (b_load) begin
+        b_valid_q <= 1'b1;
+        b_entry_q <= b_entry;
+        b_id_q    <= id_i[b_entry];
+        b_resp_q  <= resp_i[b_entry];
+      end else if (b_ready_i) begin
+        b_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign b_load_o = b_load;
+  assign b_entry_o = b_entry;
+  assign b_valid_o = b_valid_q;
+  assign b_id_o = b_id_q;
+  assign b_resp_o = b_resp_q;
+
+  //--------------------------------------------------------------------------
+  // Freeing, one entry a cycle in any order
+
+  logic [Entries-1:0] free_candidates;
+  logic free_valid_q;
+  logic [EntryW-1:0] free_entry_q;
+  logic [Entries-1:0] valid_d;
+  logic [Entries-1:0] available;
+  logic [Entries-1:0] free_gnt_unused;
+  logic [Entries-1:0] take_gnt_unused;
+  logic [EntryW-1:0] free_choice;
+  logic [EntryW-1:0] take_choice;
+  logic free_any;
+  logic take_any;
+  logic [EntryW-1:0] next_free_q;
+  logic next_free_valid_q;
+  logic [FuncEntryW-1:0] func_entries_q[Funcs];
+  logic [FuncEntryW-1:0] func_entries_d[Funcs];
+  logic [Funcs-1:0] func_entry_room_q;
+
+  // An entry goes once its B has been taken and it has settled, so no wait on it
+  // is left by then
+  always_comb begin
+    free_candidates = valid_q & b_sent_i & settled_i;
+    if (b_valid_q) free_candidates[b_entry_q] = 1'b0;
+    if (free_valid_q) free_candidates[free_entry_q] = 1'b0;
+  end
+
+  // Both choices use the arbiter's prefix tree rather than a 128-deep priority chain
+  fdl_rr_arb #(
+      .N(Entries)
+  ) u_free_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (free_candidates),
+      .advance_i  (1'b1),
+      .gnt_o      (free_gnt_unused),
+      .gnt_idx_o  (free_choice),
+      .gnt_valid_o(free_any)
+  );
+
+  fdl_rr_arb #(
+      .N(Entries)
+  ) u_take_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (available),
+      .advance_i  (1'b0),
+      .gnt_o      (take_gnt_unused),
+      .gnt_idx_o  (take_choice),
+      .gnt_valid_o(take_any)
+  );
+
+  always_comb begin
+    valid_d = valid_q;
+    if (free_valid_q) valid_d[free_entry_q] = 1'b0;
+    if (take_i) valid_d[take_entry_i] = 1'b1;
+    available = ~valid_d;
+    if (alloc_i) available[next_free_q] = 1'b0;
+  end
+
+  always_comb begin
+    for (int f = 0; f < Funcs; f++) begin
+      func_entries_d[f] = func_entries_q[f];
+      if (alloc_i && alloc_func_i == FUNC_W'(f)) begin
+        func_entries_d[f] = func_entries_d[f] + 1'b1;
+      end
+      if (free_valid_q && func_i[free_entry_q] == FUNC_W'(f)) begin
+        func_entries_d[f] = func_entries_d[f] - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q           <= '0;
+      free_valid_q      <= 1'b0;
+      free_entry_q      <= '0;
+      next_free_q       <= '0;
+      next_free_valid_q <= 1'b0;
+      func_entries_q    <= '{default: '0};
+      func_entry_room_q <= '0;
+    end else begin
+      valid_q           <= valid_d;
+      free_valid_q      <= free_any;
+      free_entry_q      <= free_choice;
+      next_free_q       <= take_choice;
+      next_free_valid_q <= take_any;
+      func_entries_q    <= func_entries_d;
+      for (int f = 0; f < Funcs; f++) begin
+        func_entry_room_q[f] <= func_entries_d[f] < FuncEntryW'(DMA_WRITE_FUNC_ENTRIES);
+      end
+    end
+  end
+
+  assign valid_o = valid_q;
+  assign free_valid_o = free_valid_q;
+  assign free_entry_o = free_entry_q;
+  assign next_free_o = next_free_q;
+  assign next_free_valid_o = next_free_valid_q;
+  assign func_entry_room_o = func_entry_room_q;
+
+  //--------------------------------------------------------------------------
+  // Checks
+
+  `FDL_ASSERT(EntriesWithinLimit,
+              alloc_i |-> func_entries_q[alloc_func_i] < FuncEntryW'(DMA_WRITE_FUNC_ENTRIES))
+  `FDL_ASSERT(BHeld, b_valid_o && !b_ready_i |=> b_valid_o && $stable({b_id_o, b_resp_o}))
+  `FDL_ASSERT(BReady, b_load |-> valid_q[b_entry] && done_i[b_entry] && !b_sent_i[b_entry])
+  `FDL_ASSERT(TakeFree, take_i |-> !valid_q[take_entry_i])
+  `FDL_ASSERT_KNOWN(BValidKnown, b_valid_o)
+  `FDL_COVER(BHeldById, (valid_q & done_i & ~b_sent_i & ~b_clear_i) != '0)
+
+endmodule
