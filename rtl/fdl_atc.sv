@@ -422,74 +422,44 @@ module fdl_atc #(
   // Stage 4: result, or park the lookup on a slot
   // ---------------------------------------------------------------------------
 
-  logic blocked;
-  logic lookup;
-  logic allowed;
   logic ok;
-  logic fault;
-  logic disabled;
-  logic disabled_fail;
-  logic capped;
-  logic miss;
-  logic [SLOTS-1:0] merge_with;
-  logic [SlotW-1:0] merge_slot;
-  logic [SlotW-1:0] free_slot;
-  logic alloc_q;
-  logic [SlotW-1:0] alloc_slot_q;
-  logic [PAGE_W-1:0] keep;
   logic result;
 
-  assign blocked = link_down_q || in_reset_q[s4_q.func] || !ats_enable_q[s4_q.func];
-  assign lookup = s4_valid_q && (s4_q.kind == ITEM_LOOKUP);
-  assign allowed = s4_q.write ? ram_read_data.write_ok : ram_read_data.read_ok;
-  assign ok = lookup && !blocked && s4_hit_q && allowed;
-  assign fault = lookup && !blocked && s4_hit_q && !allowed;
-  assign disabled = lookup && !link_down_q && !in_reset_q[s4_q.func] && !ats_enable_q[s4_q.func];
-  assign miss = lookup && !blocked && !s4_hit_q;
-  assign capped = slot_capped[s4_q.func];
-  assign result = (lookup && !miss) || (s4_valid_q && s4_q.kind == ITEM_FAIL);
-  assign keep = atc_keep_mask(s4_size_q);
+  fdl_atc_result #(
+      .SLOTS(SLOTS),
+      .IDS  (IDS)
+  ) u_result (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .s4_valid_i      (s4_valid_q),
+      .s4_i            (s4_q),
+      .hit_i           (s4_hit_q),
+      .size_i          (s4_size_q),
+      .match_i         (s4_match_q),
+      .same_as_ahead_i (s4_same_as_ahead_q),
+      .data_i          (ram_read_data),
+      .ats_enable_i    (ats_enable_q),
+      .func_in_reset_i (in_reset_q),
+      .link_down_i     (link_down_q),
+      .slot_free_i     (slot_free),
+      .slot_mergeable_i(slot_mergeable),
+      .slot_capped_i   (slot_capped),
+      .alloc_o         (alloc),
+      .alloc_slot_o    (alloc_slot),
+      .waiter_update_o (waiter_update),
+      .waiter_index_o  (waiter_index),
+      .waiter_state_o  (waiter_state),
+      .waiter_slot_o   (waiter_slot),
+      .waiter_create_o (waiter_create),
+      .resolve_o       (resolve),
+      .resolve_fail_o  (resolve_fail),
+      .lookup_done_o   (result),
+      .ok_o            (ok),
+      .result_valid_o  (result_valid_o),
+      .result_o        (result_o),
+      .err_o           (error_event[0])
+  );
 
-  logic unused_item;
-  assign unused_item = ^{s4_q.set, s4_q.size};
-
-  always_comb begin
-    merge_with = s4_match_q;
-    if (s4_same_as_ahead_q && alloc_q) merge_with[alloc_slot_q] = 1'b1;
-    merge_with = merge_with & slot_mergeable;
-    merge_slot = '0;
-    free_slot  = '0;
-    for (int slot = SLOTS - 1; slot >= 0; slot--) begin
-      if (merge_with[slot]) merge_slot = SLOT_W'(slot);
-      if (slot_free[slot]) free_slot = SLOT_W'(slot);
-    end
-  end
-
-  assign alloc = miss && (merge_with == '0) && (slot_free != '0) && !capped;
-  assign alloc_slot = free_slot;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      alloc_q <= 1'b0;
-      alloc_slot_q <= '0;
-    end else begin
-      alloc_q <= alloc;
-      alloc_slot_q <= alloc_slot;
-    end
-  end
-
-  // Waiter updates
-  assign waiter_index = {s4_q.port, s4_q.id[IdW-1:0]};
-  assign waiter_create = miss && !s4_q.from_waiter;
-  assign waiter_update = miss || (result && s4_q.from_waiter);
-  assign waiter_state = !miss ? WAITER_IDLE :
-      ((merge_with != '0) || ((slot_free != '0) && !capped)) ? WAITER_WAIT : WAITER_NOSLOT;
-  assign waiter_slot = (merge_with != '0) ? merge_slot : free_slot;
-
-  // Answered slots wake or fail their waiters and free the slot
-  assign resolve = s4_valid_q && is_slot_item(s4_q.kind);
-  assign resolve_fail = (s4_q.kind == ITEM_RESOLVE) &&
-      (s4_q.outcome == OUTCOME_FAIL || s4_q.outcome == OUTCOME_TIMEOUT);
   assign slot_release = resolve;
 
   // Epoch count of ok results
@@ -501,70 +471,6 @@ module fdl_atc #(
     if (s2_valid_q && s2_q.kind == ITEM_LOOKUP) epoch_in_flight[s2_q.epoch] = 1'b1;
     if (s3_valid_q && s3_q.kind == ITEM_LOOKUP) epoch_in_flight[s3_q.epoch] = 1'b1;
     if (s4_valid_q && s4_q.kind == ITEM_LOOKUP) epoch_in_flight[s4_q.epoch] = 1'b1;
-  end
-
-  // Results
-  logic result_valid_q[NUM_PORTS];
-  atc_rsp_t result_q[NUM_PORTS];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        result_valid_q[port] <= 1'b0;
-      end
-    end else begin
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        result_valid_q[port] <= result && (s4_q.port == 1'(port));
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      if (result && (s4_q.port == 1'(port))) begin
-        result_q[port].id <= s4_q.id;
-        result_q[port].ok <= ok;
-        result_q[port].page <= (ram_read_data.page & keep) | (s4_q.page & ~keep);
-        result_q[port].epoch <= s4_q.epoch;
-      end
-    end
-  end
-
-  assign result_valid_o = result_valid_q;
-  assign result_o = result_q;
-
-  // Permission faults, lookups ended by a cleared enable bit and timeouts, with the
-  // translation request as the logged header. A waiter failed by the enable bit is logged
-  // when it leaves stage 4, unless a reset or link down has begun since.
-  tlp_hdr_t  fault_hdr;
-  info_mem_t fault_info;
-
-  always_comb begin
-    fault_info = '0;
-    fault_info.addr_dw = {s4_q.page, 10'd0};
-    fault_hdr = '0;
-    fault_hdr.tlp_type = TLP_TRANS_REQ;
-    fault_hdr.len_dw = LEN_W'(2);
-    fault_hdr.req_id = 16'(s4_q.func);
-    fault_hdr.tag = resolve ? (ATS_TAG_BASE | TAG_W'(s4_q.slot)) : '0;
-    fault_hdr.info = 64'(fault_info);
-  end
-
-  assign disabled_fail = s4_valid_q && (s4_q.kind == ITEM_FAIL) && s4_q.disabled &&
-      !link_down_q && !in_reset_q[s4_q.func];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      error_event[0] <= '0;
-    end else begin
-      error_event[0].valid <= fault || disabled || disabled_fail ||
-          (resolve && s4_q.kind == ITEM_RESOLVE && s4_q.outcome == OUTCOME_TIMEOUT);
-      error_event[0].func_known <= 1'b1;
-      error_event[0].func <= s4_q.func;
-      error_event[0].code <= (fault || disabled || disabled_fail) ? ERR_TRANS_FAULT :
-          ERR_CPL_TIMEOUT;
-      error_event[0].hdr <= fault_hdr;
-    end
   end
 
   // ---------------------------------------------------------------------------
@@ -778,12 +684,10 @@ module fdl_atc #(
       (misc_desc_o)))
   `FDL_ASSERT(MiscWithdrawnAtLinkDown, link_down_i || link_down_q |-> !misc_valid_o)
   `FDL_ASSERT(MiscNoPayload, misc_valid_o |-> !tlp_has_data(misc_desc_o.hdr.tlp_type))
-  `FDL_ASSERT(OneResultPerCycle, !(result_valid_o[0] && result_valid_o[1]))
   `FDL_ASSERT(OneRamAccess, !(ram_write && s3_hit_q && s3_q.kind == ITEM_LOOKUP))
   `FDL_ASSERT(FillNotCrossed, fill |-> !slot_crossed[s1_q.slot[SlotW-1:0]])
-  `FDL_ASSERT(DisabledNotOk, disabled |-> result && !ok)
   `FDL_ASSERT(ResultEpochOpen, ok |-> s4_q.epoch == epoch || s4_q.epoch == epoch - 1'b1)
-  `FDL_ASSERT_KNOWN(ResultValidKnown, {result_valid_q[0], result_valid_q[1], misc_valid_o})
+  `FDL_ASSERT_KNOWN(ResultValidKnown, {result_valid_o[0], result_valid_o[1], misc_valid_o})
 
 `ifndef SYNTHESIS
   // Exactly one result for every accepted lookup, with the id of the lookup

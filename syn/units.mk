@@ -47,7 +47,7 @@ SYN_UNIT_SOURCES_fdl_msg_port := rtl/fdl_msg_port.sv
 SYN_UNIT_SOURCES_fdl_link_ctrl := rtl/fdl_link_ctrl.sv
 SYN_UNIT_SOURCES_fdl_atc := rtl/fdl_atc_pkg.sv rtl/fdl_atc_tags.sv rtl/fdl_atc_slots.sv \
   rtl/fdl_atc_waiters.sv rtl/fdl_atc_inval.sv rtl/fdl_atc_errors.sv \
-  rtl/fdl_atc.sv
+  rtl/fdl_atc_result.sv rtl/fdl_atc.sv
 
 SYN_UNITS := fdl_crc64 fdl_flit_packer fdl_flit_framer fdl_replay_buffer fdl_tx_bank_alloc \
   fdl_tx_store fdl_tx_stream fdl_tx_lists fdl_tx_pick fdl_tx_sched fdl_tx_input \

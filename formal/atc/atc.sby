@@ -38,5 +38,6 @@ rtl/fdl_atc_slots.sv ../../rtl/fdl_atc_slots.sv
 rtl/fdl_atc_waiters.sv ../../rtl/fdl_atc_waiters.sv
 rtl/fdl_atc_inval.sv ../../rtl/fdl_atc_inval.sv
 rtl/fdl_atc_errors.sv ../../rtl/fdl_atc_errors.sv
+rtl/fdl_atc_result.sv ../../rtl/fdl_atc_result.sv
 rtl/fdl_atc.sv ../../rtl/fdl_atc.sv
 fdl_atc_fv.sv
