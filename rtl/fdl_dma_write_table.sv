@@ -71,8 +71,6 @@ module fdl_dma_write_table #(
   localparam int unsigned Funcs = 2 ** FUNC_W;
   localparam int unsigned OrderKeys = 2 ** (FUNC_W + 1);
   localparam int unsigned Ids = 2 ** AXI_ID_W;
-  // Three words let a RAM read start every cycle while one word waits
-  localparam int unsigned OutDepth = 3;
   localparam int unsigned LineShift = $clog2(LINE_BYTES);
 
   typedef struct packed {
@@ -367,22 +365,10 @@ module fdl_dma_write_table #(
   );
 
   //--------------------------------------------------------------------------
-  // Pick for the parking reader
+  // Settle
 
   logic [Entries-1:0] order_clear;
   logic [Entries-1:0] b_clear;
-  logic [Entries-1:0] ready_d;
-  logic [Entries-1:0] ready_q;
-  logic [Entries-1:0] pick_request;
-  logic [Entries-1:0] pick_gnt_unused;
-  logic pick_any;
-  logic pick_read_q;
-  dma_write_pick_t pick_ctx_q;
-  dma_write_pick_t pick_word;
-  logic [$clog2(OutDepth+1)-1:0] pick_count;
-  logic pick_push_ready;
-  logic [$bits(dma_write_pick_t)-1:0] pick_out;
-  logic [Entries-1:0] pred_strict;
 
   // A strict write is picked only when every earlier one of its function and VC
   // has been, so once picked it also stands for them
@@ -396,97 +382,39 @@ module fdl_dma_write_table #(
     end
   end
 
-  // The ready vector is registered in front of the arbiter, and the entry just
-  // picked is cleared from it on the way in. The grant is passed straight to the
-  // write that points to it when that one is strict, which keeps a stream of
-  // strict writes of one function and VC at one a cycle.
-  always_comb begin
-    for (int e = 0; e < Entries; e++) begin
-      pred_strict[e] = !ro_q[order_pred_q[e]];
-    end
-    for (int e = 0; e < Entries; e++) begin
-      ready_d[e] = valid[e] && !picked_q[e] && filled_q[e] &&
-          (!xlat_needed_q[e] || xlat_done_q[e]) &&
-          (ro_q[e] || order_clear[e] ||
-           (pick_read && pred_strict[e] && order_pred_q[e] == pick_entry));
-    end
-    if (pick_read) ready_d[pick_entry] = 1'b0;
-  end
+  //--------------------------------------------------------------------------
+  // Pick for the parking reader
 
-  assign pick_request = ready_q;
-
-  fdl_rr_arb #(
-      .N(Entries)
-  ) u_pick_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (pick_request),
-      .advance_i  (pick_read),
-      .gnt_o      (pick_gnt_unused),
-      .gnt_idx_o  (pick_entry),
-      .gnt_valid_o(pick_any)
+  fdl_dma_write_pick u_pick (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (valid),
+      .picked_i     (picked_q),
+      .filled_i     (filled_q),
+      .xlat_needed_i(xlat_needed_q),
+      .xlat_done_i  (xlat_done_q),
+      .xlat_ok_i    (xlat_ok_q),
+      .ro_i         (ro_q),
+      .order_clear_i(order_clear),
+      .order_pred_i (order_pred_q),
+      .func_i       (func_q),
+      .vc_i         (vc_q),
+      .in_reset_i   (in_reset_q),
+      .link_lost_i  (link_lost_q),
+      .bad_i        (bad_q),
+      .read_o       (pick_read),
+      .entry_o      (pick_entry),
+      .line_i       (request_word.line),
+      .len_i        (request_word.len),
+      .page_i       (xlat_word.page),
+      .epoch_i      (xlat_word.epoch),
+      .first_block_i(first_block_i),
+      .pick_valid_o (pick_valid_o),
+      .pick_o       (pick_o),
+      .pick_ready_i (pick_ready_i)
   );
 
-  assign pick_read = pick_any && (32'(pick_count) + 32'(pick_read_q) < OutDepth);
   assign first_entry_o = pick_entry;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ready_q     <= '0;
-      pick_read_q <= 1'b0;
-      pick_ctx_q  <= '0;
-    end else begin
-      ready_q     <= ready_d;
-      pick_read_q <= pick_read;
-      if (pick_read) begin
-        pick_ctx_q <= '{
-            entry: pick_entry,
-            func: func_q[pick_entry],
-            vc: vc_q[pick_entry],
-            ro: ro_q[pick_entry],
-            line: '0,
-            len: '0,
-            xlat: '{
-                needed: xlat_needed_q[pick_entry],
-                done: xlat_done_q[pick_entry],
-                ok: xlat_ok_q[pick_entry],
-                page: '0,
-                epoch: '0
-            },
-            first_block: first_block_i,
-            in_reset: in_reset_q[pick_entry],
-            link_lost: link_lost_q[pick_entry],
-            bad_shape: bad_q[pick_entry]
-        };
-      end
-    end
-  end
-
-  always_comb begin
-    pick_word            = pick_ctx_q;
-    pick_word.line       = request_word.line;
-    pick_word.len        = request_word.len;
-    pick_word.xlat.page  = xlat_word.page;
-    pick_word.xlat.epoch = xlat_word.epoch;
-  end
-
-  fdl_fifo #(
-      .WIDTH($bits(dma_write_pick_t)),
-      .DEPTH(OutDepth)
-  ) u_pick_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (pick_read_q),
-      .in_ready_o (pick_push_ready),
-      .in_data_i  (pick_word),
-      .out_valid_o(pick_valid_o),
-      .out_ready_i(pick_ready_i),
-      .out_data_o (pick_out),
-      .count_o    (pick_count)
-  );
-
-  assign pick_o = dma_write_pick_t'(pick_out);
 
   //--------------------------------------------------------------------------
   // B responses and freeing
@@ -692,14 +620,9 @@ module fdl_dma_write_table #(
 `endif
 
   `FDL_ASSERT(FillRoom, alloc |-> fill_push_ready)
-  `FDL_ASSERT(PickRoom, pick_read_q |-> pick_push_ready)
   `FDL_ASSERT(
       ResultForWaitingEntry,
       result_valid_i |-> valid[result_entry] && xlat_needed_q[result_entry] && !xlat_done_q[result_entry] && !lookup_wait_q[result_entry])
-  `FDL_ASSERT(PickHeld, pick_valid_o && !pick_ready_i |=> pick_valid_o && $stable(pick_o))
-  `FDL_ASSERT(
-      PickReady,
-      pick_read |-> valid[pick_entry] && !picked_q[pick_entry] && filled_q[pick_entry] && (!xlat_needed_q[pick_entry] || xlat_done_q[pick_entry]))
   `FDL_ASSERT(
       DoneForPicked,
       done_valid_i |-> valid[done_entry_i] && picked_q[done_entry_i] && !done_q[done_entry_i])

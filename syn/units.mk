@@ -36,7 +36,7 @@ SYN_UNIT_SOURCES_fdl_cpl_tracker := rtl/fdl_dma_pkg.sv rtl/fdl_cpl_buffer.sv \
 SYN_UNIT_SOURCES_fdl_dma_bridge := rtl/fdl_dma_pkg.sv rtl/fdl_dma_lookup_queue.sv \
   rtl/fdl_dma_read_split.sv rtl/fdl_dma_read_table.sv rtl/fdl_dma_read_send.sv \
   rtl/fdl_dma_read.sv rtl/fdl_dma_write_lookups.sv rtl/fdl_dma_write_retire.sv \
-  rtl/fdl_dma_write_table.sv \
+  rtl/fdl_dma_write_pick.sv rtl/fdl_dma_write_table.sv \
   rtl/fdl_dma_park_lines.sv rtl/fdl_dma_park.sv rtl/fdl_dma_write.sv rtl/fdl_dma_bridge.sv
 SYN_UNIT_SOURCES_fdl_dma_read := rtl/fdl_dma_pkg.sv rtl/fdl_dma_read_split.sv \
   rtl/fdl_dma_read_table.sv rtl/fdl_dma_read_send.sv rtl/fdl_dma_read.sv

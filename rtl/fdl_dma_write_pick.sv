@@ -1,0 +1,170 @@
+// Pick of DMA write table entries for the parking reader
+//
+// A write is ready once its beats are parked, its translation is back and, unless
+// relaxed, the entry it points to has settled. The ready vector is registered in
+// front of an arbiter whose grant starts the table's request and translation RAM
+// reads, and the picked write waits in a three-word FIFO for the reader.
+
+`include "fdl_assert.svh"
+
+module fdl_dma_write_pick #(
+    localparam int unsigned Entries = fdl_dma_pkg::DMA_WRITE_ENTRIES,
+    localparam int unsigned EntryW  = fdl_dma_pkg::DMA_ENTRY_W
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Entry state
+    input logic [        Entries-1:0] valid_i,
+    input logic [        Entries-1:0] picked_i,
+    input logic [        Entries-1:0] filled_i,
+    input logic [        Entries-1:0] xlat_needed_i,
+    input logic [        Entries-1:0] xlat_done_i,
+    input logic [        Entries-1:0] xlat_ok_i,
+    input logic [        Entries-1:0] ro_i,
+    input logic [        Entries-1:0] order_clear_i,
+    input logic [         EntryW-1:0] order_pred_i [Entries],
+    input logic [fdl_pkg::FUNC_W-1:0] func_i       [Entries],
+    input logic [        Entries-1:0] vc_i,
+    input logic [        Entries-1:0] in_reset_i,
+    input logic [        Entries-1:0] link_lost_i,
+    input logic [        Entries-1:0] bad_i,
+
+    // Grant, which starts the RAM reads, and the words read a cycle later
+    output logic                                    read_o,
+    output logic [                      EntryW-1:0] entry_o,
+    input  logic [fdl_dma_pkg::DMA_LINE_ADDR_W-1:0] line_i,
+    input  logic [                             4:0] len_i,
+    input  logic [             fdl_pkg::PAGE_W-1:0] page_i,
+    input  logic [            fdl_pkg::EPOCH_W-1:0] epoch_i,
+    input  logic [    fdl_dma_pkg::DMA_BLOCK_W-1:0] first_block_i,
+
+    output logic                         pick_valid_o,
+    output fdl_dma_pkg::dma_write_pick_t pick_o,
+    input  logic                         pick_ready_i
+);
+
+  import fdl_pkg::*;
+  import fdl_dma_pkg::*;
+
+  // Three words let a RAM read start every cycle while one word waits
+  localparam int unsigned OutDepth = 3;
+
+  logic [Entries-1:0] ready_d;
+  logic [Entries-1:0] ready_q;
+  logic [Entries-1:0] pick_request;
+  logic [Entries-1:0] pick_gnt_unused;
+  logic pick_any;
+  logic pick_read;
+  logic [EntryW-1:0] pick_entry;
+  logic pick_read_q;
+  dma_write_pick_t pick_ctx_q;
+  dma_write_pick_t pick_word;
+  logic [$clog2(OutDepth+1)-1:0] pick_count;
+  logic pick_push_ready;
+  logic [$bits(dma_write_pick_t)-1:0] pick_out;
+  logic [Entries-1:0] pred_strict;
+
+  // The ready vector is registered in front of the arbiter, and the entry just
+  // picked is cleared from it on the way in. The grant is passed straight to the
+  // write that points to it when that one is strict, which keeps a stream of
+  // strict writes of one function and VC at one a cycle.
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      pred_strict[e] = !ro_i[order_pred_i[e]];
+    end
+    for (int e = 0; e < Entries; e++) begin
+      ready_d[e] = valid_i[e] && !picked_i[e] && filled_i[e] &&
+          (!xlat_needed_i[e] || xlat_done_i[e]) &&
+          (ro_i[e] || order_clear_i[e] ||
+           (pick_read && pred_strict[e] && order_pred_i[e] == pick_entry));
+    end
+    if (pick_read) ready_d[pick_entry] = 1'b0;
+  end
+
+  assign pick_request = ready_q;
+
+  fdl_rr_arb #(
+      .N(Entries)
+  ) u_pick_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (pick_request),
+      .advance_i  (pick_read),
+      .gnt_o      (pick_gnt_unused),
+      .gnt_idx_o  (pick_entry),
+      .gnt_valid_o(pick_any)
+  );
+
+  assign pick_read = pick_any && (32'(pick_count) + 32'(pick_read_q) < OutDepth);
+  assign read_o = pick_read;
+  assign entry_o = pick_entry;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q     <= '0;
+      pick_read_q <= 1'b0;
+      pick_ctx_q  <= '0;
+    end else begin
+      ready_q     <= ready_d;
+      pick_read_q <= pick_read;
+      if (pick_read) begin
+        pick_ctx_q <= '{
+            entry: pick_entry,
+            func: func_i[pick_entry],
+            vc: vc_i[pick_entry],
+            ro: ro_i[pick_entry],
+            line: '0,
+            len: '0,
+            xlat: '{
+                needed: xlat_needed_i[pick_entry],
+                done: xlat_done_i[pick_entry],
+                ok: xlat_ok_i[pick_entry],
+                page: '0,
+                epoch: '0
+            },
+            first_block: first_block_i,
+            in_reset: in_reset_i[pick_entry],
+            link_lost: link_lost_i[pick_entry],
+            bad_shape: bad_i[pick_entry]
+        };
+      end
+    end
+  end
+
+  always_comb begin
+    pick_word            = pick_ctx_q;
+    pick_word.line       = line_i;
+    pick_word.len        = len_i;
+    pick_word.xlat.page  = page_i;
+    pick_word.xlat.epoch = epoch_i;
+  end
+
+  fdl_fifo #(
+      .WIDTH($bits(dma_write_pick_t)),
+      .DEPTH(OutDepth)
+  ) u_pick_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (pick_read_q),
+      .in_ready_o (pick_push_ready),
+      .in_data_i  (pick_word),
+      .out_valid_o(pick_valid_o),
+      .out_ready_i(pick_ready_i),
+      .out_data_o (pick_out),
+      .count_o    (pick_count)
+  );
+
+  assign pick_o = dma_write_pick_t'(pick_out);
+
+  //--------------------------------------------------------------------------
+  // Checks
+
+  `FDL_ASSERT(PickRoom, pick_read_q |-> pick_push_ready)
+  `FDL_ASSERT(PickHeld, pick_valid_o && !pick_ready_i |=> pick_valid_o && $stable(pick_o))
+  `FDL_ASSERT(
+      PickReady,
+      pick_read |-> valid_i[pick_entry] && !picked_i[pick_entry] && filled_i[pick_entry] && (!xlat_needed_i[pick_entry] || xlat_done_i[pick_entry]))
+
+endmodule
