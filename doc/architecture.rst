@@ -75,8 +75,9 @@ another function that would hit always finds an id.
 
 A write is ready to leave when all its W beats are parked, its translation is
 back (or it needs none) and, without relaxed ordering, when every earlier
-write of its function and VC has left. The beats come first on every path, also
-for a write that will fail. Each entry keeps a pointer to the latest earlier
+write of its function and VC has left. The pick of ready writes for the
+parking reader sits in ``fdl_dma_write_pick``. The beats come first on every
+path, also for a write that will fail. Each entry keeps a pointer to the latest earlier
 entry of its function and VC, and an entry is "settled" once it has left and
 its pointed-to entry is settled. A strict write waits for its pointer to
 settle. A relaxed write goes at once but settles only behind its pointer, so a
@@ -94,9 +95,10 @@ lines and send one empty beat down the stages to be answered SLVERR:
 B responses keep AW order per ID in the same way. Each entry points to the
 latest earlier entry with its AWID, and its B response may go once the write
 is done in the stages and that entry has sent its own. An entry is freed once
-it has sent its B response and has settled. A relaxed write that left ahead of
-a miss therefore keeps its entry, but not its lines, until the writes before
-it of its function and VC have left.
+it has sent its B response and has settled. The B order, the freeing and the
+choice of the next free entry sit in ``fdl_dma_write_retire``. A relaxed
+write that left ahead of a miss therefore keeps its entry, but not its lines,
+until the writes before it of its function and VC have left.
 
 Freed entries are taken again in any order, so a pointer can name an entry
 that has since been freed and reused. Every wait on an entry ends in the cycle
@@ -895,10 +897,10 @@ set.
 A lookup runs through a four-stage pipeline. Stage 1 reads the set's tags,
 which sit in flops (``fdl_atc_tags``), stage 2 compares the eight ways, stage
 3 reads the hit way from the one-port data RAM (``fdl_ram_1p``, 512 words of
-54 bits), and stage 4 checks the permission and returns the result. A fill
-uses the same pipeline: it picks its way in stage 1, writes the tag a cycle
-later and the data RAM in stage 3, so the RAM never sees a read and a write in
-one cycle. The lookup right behind a fill reads the new tag through a bypass,
+54 bits), and stage 4 (``fdl_atc_result``) checks the permission and returns
+the result. A fill uses the same pipeline: it picks its way in stage 1, writes
+the tag a cycle later and the data RAM in stage 3, so the RAM never sees a read
+and a write in one cycle. The lookup right behind a fill reads the new tag through a bypass,
 so every lookup behind the fill sees the new entry. Function state and link
 down are registered where they enter the cache, so they take effect a cycle
 late. A lookup in stage 4 in the cycle that a function reset, a translation

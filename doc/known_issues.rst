@@ -48,9 +48,6 @@ Not built or not run
   40-cycle assumption for the message port. Its bound of 315 cycles would
   also rest on rules for ``msg_tx``, ``msg_rx`` and misc port 2 that the
   specification does not state.
-* ``fdl_dma_write_table`` holds about 700 lines of logic, above the split
-  guide of about 600 lines. Its B-order and entry-freeing logic is the seam
-  along which it would split.
 * Place and route (``make pnr``) runs outside continuous integration, one
   unit at a time, and the whole block has not been laid out as one. Every unit
   has been laid out, but the equivalence checks of ``fdl_tlp_unpacker``,
