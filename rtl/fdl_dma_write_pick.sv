@@ -136,8 +136,12 @@ module fdl_dma_write_pick #(
     pick_word            = pick_ctx_q;
     pick_word.line       = line_i;
     pick_word.len        = len_i;
-    pick_word.xlat.page  = page_i;
-    pick_word.xlat.epoch = epoch_i;
+
+    // The translation word is written only by a lookup that answered
+    if (pick_ctx_q.xlat.needed && pick_ctx_q.xlat.done && pick_ctx_q.xlat.ok) begin
+      pick_word.xlat.page  = page_i;
+      pick_word.xlat.epoch = epoch_i;
+    end
   end
 
   fdl_fifo #(
