@@ -88,7 +88,11 @@ the port ran dry and the link sent NOP flits that the design had no part in.
 A request that the generator built but drops, because a test stopped the
 traffic while it waited for room, gives its page back. The simulators start the design from
 random register values (the Makefile passes the options), and every variable
-of the testbench has a declared start value.
+of the testbench has a declared start value. Four tests whose names end in
+``_four_state`` (DMA traffic, a link down, translation with invalidations, and
+two replays) start from X in the event simulator instead, so that an unknown
+value that reaches a FIFO head or an output fails the ``KNOWN`` assertions.
+Verilator has no X and runs them in two states like every other test.
 
 Reference model
 ---------------
