@@ -958,10 +958,17 @@ packer or the queues release it. When the walk has cleared its last set the
 current epoch is closed and the next one starts. The invalidation completion
 leaves once no lookup stamped with the closed epoch is left in the pipeline
 and the epoch's count has drained to zero. Epochs close in order, so the
-completions leave in arrival order, and with two epoch bits at most three
+cache hands the completions to the transmit queues in arrival order, and with two epoch bits at most three
 closed epochs can wait for their releases. A fourth walk waits until the
 oldest has drained. The queue depth of 32 counts every invalidation not yet
 completed, including the one being walked and those waiting on their epoch.
+
+Each completion is a posted TLP in the transmit queue of its own function, so
+completions of one function cross the link in arrival order, while those of
+different functions may pass each other there. We do not hold one function's
+completion until another's has been sent, because that one may wait for the
+posted credits of its own function's writes, and a function would then wait
+for another function's traffic. The host matches completions by tag.
 
 For example, a DMA write hits a page of function 5 just before an
 invalidation of that page arrives, and another hits it 20 cycles later while

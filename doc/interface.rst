@@ -1350,8 +1350,10 @@ translation the invalidation removes has placed the last byte of its last TLP
 in a flit, or has been dropped. A parked write whose translation came back
 before the invalidation keeps that translation. It leaves with it and the
 completion waits for it, so the completion can wait for an earlier strict
-write of the same function and VC that is still missing. Completions leave in the order the
-invalidations arrived. A translation completion whose request was sent before
+write of the same function and VC that is still missing. The completions of
+one function leave in the order its invalidations arrived. Completions of
+different functions may leave in any order, because each waits only for the
+traffic of its own function. A translation completion whose request was sent before
 an invalidation of the same function arrived is never installed and never
 used: the requests waiting on it send a new translation request. A miss
 arriving after such an invalidation never merges into the older request.

@@ -374,14 +374,6 @@ Translation
   the same function and page. Two such writes whose answers carry different
   epochs could be told apart only by their entries, which the testbench does
   not see.
-* Invalidation completions of different functions are posted TLPs in
-  different transmit queues, which the ordering rules let pass each other, so
-  nothing keeps them in arrival order once the translation cache has handed
-  them over. On one build of the DMA write parking, ``top_ats_inv_traffic``
-  saw the completions of function 0 (tag 26) and function 1 (tag 27), handed
-  over one cycle apart in order, cross the link two cycles apart in the other
-  order. The test fails or passes with the timing of the traffic around the
-  completions, and it passes on the final build of the DMA bridge redesign.
 * A parked write keeps the translation it got before an invalidation and
   holds that invalidation's completion until it leaves, which can be a
   translation round trip when an earlier strict write of its function and VC
@@ -438,16 +430,14 @@ Resets, errors and testbench
   completion for it is still being assembled might be given out again and
   then marked ready with that old completion. This was seen while reading the
   unit for its busy proof and has not been checked by a test.
-* A run of the top-level testbench in four states in the simulator named in
-  ``tools/`` flags an unknown head of the transmit queues' completion FIFO
-  (``HeadKnown`` in ``u_tx_queues.u_stream.u_pc_fifo``). The regression runs
-  in two states, so this has not been traced.
 * Some fields of the testbench's transaction and configuration classes are
   left at their start values until set, which Verilator draws at random. A
   read's response was one of them and has been fixed. The others have not
   been checked for a read before they are set.
-* Simulation runs in two states from random values in both simulators, so the
-  X checks in the assertions never fire.
+* Only the four ``_four_state`` top-level tests start from X, in the event
+  simulator. Every other test, and every unit testbench, runs in two states
+  from random values, so the X checks of the assertions fire only in those
+  four.
 
 Mutants
 -------

@@ -533,18 +533,21 @@ class fdl_tb_ats_host;
     if (held_count() > int'(max_open)) max_open = held_count();
   endfunction
 
-  // Completions must come back in the order the invalidations were sent
+  // Completions of one function must come back in the order its invalidations
+  // arrived. Those of different functions may pass each other.
   function void on_inv_cpl(tlp_hdr_t hdr, longint now);
     fdl_tb_inv inv;
     inv = null;
     foreach (inv_arrival[i]) begin
       if (inv_arrival[i].done || inv_arrival[i].discarded) continue;
+      if (inv_arrival[i].func != int'(req_function(hdr.req_id))) continue;
       inv = inv_arrival[i];
       break;
     end
     inv_completed++;
     if (inv == null) begin
-      tb_error($sformatf("invalidation completion tag %0d with no invalidation open", hdr.tag));
+      tb_error($sformatf("invalidation completion tag %0d of function %0d with none of it open",
+                         hdr.tag, req_function(hdr.req_id)));
       return;
     end
     tb_check(int'(hdr.tag) == inv.tag && int'(hdr.info[5:0]) == inv.func && int'(req_function(
