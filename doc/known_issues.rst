@@ -325,6 +325,12 @@ Receive path
 * A cut-off TLP is logged on the function that its requester ID names. With
   that function's containment mask bit set, a link down that cuts an inbound
   host request contains a function of ours that did nothing wrong.
+* In ``top_func_reset_held_inbound``, a VC1 read of function 3 did not
+  finish while a VC0 write held AW on the host's ``m_axi`` and a VC0 read
+  waited behind it, and finished once the stall ended. The specification
+  orders an inbound read only behind the posted TLPs of its own VC, but does
+  not say whether reads of one VC may pass waiting reads of the other, so the
+  test only requires the read to finish. This has not been traced.
 
 Translation
 
