@@ -132,9 +132,9 @@ front of it now:
      - registered request vector, arbiter, whose grant takes an id and starts
        the page RAM read, three-deep lookup FIFO, and the function's id count
        a cycle later
-     - two cycles more before the cache sees a lookup, and at most one lookup
-       of a function in three cycles, because a function granted in one cycle
-       is passed over in the next two until its count has caught up
+     - two cycles more before the cache sees a lookup, still one lookup a
+       cycle, also of one function, but a function's last id waits a cycle
+       after a grant that took a last id
    * - Pick
      - registered ready vector, arbiter, whose grant starts the request and
        translation RAM reads, three-deep pick FIFO, reader
@@ -157,6 +157,18 @@ AWID, can be picked in the following cycle without waiting for the registered
 vector. A stream of strict one-line writes of one function and VC therefore
 still leaves one write a cycle, and B responses of one AWID still go one a
 cycle.
+
+The lookup request vector is made while the grant of the same cycle is still
+unknown, because matching the granted entry's function against all 128
+entries in that cycle did not fit the clock. The vector therefore counts every
+grant up to the cycle before, and leaves room for one more. A function with
+two or more ids left asks every cycle. A function with one id left asks only
+if the grant of this cycle did not take the last id of any function, since
+that grant may have been its own. Its count is known by the next cycle, so it
+is held back only in a cycle after a grant that took a last id, and it never
+holds more than its 16 ids. Say VF 3 and VF 5 hold 15 ids each, and VF 5 is
+granted its last id in cycle 10. VF 3 then does not ask for cycle 11, and asks
+again for cycle 12.
 
 For example, VF 9 misses on a 512-byte write with AWID 4 while the PF streams
 64-byte writes with AWID 4 and VF 9 sends a relaxed write. The PF writes leave

@@ -2,11 +2,10 @@
 //
 // Any waiting write whose function holds fewer ids than its limit may be picked,
 // one a cycle while an id is free, so a function whose misses hold its ids never
-// keeps another function's hits waiting. The page of each entry sits in a RAM
-// written at AW, and the lookup waits in a small FIFO until the cache takes it.
-// The request vector is registered and the count of a function's ids is updated
-// a cycle after its grant, so a function granted in one cycle is passed over in
-// the next two to keep the count exact.
+// keeps another function's hits waiting. The request vector is registered, so the
+// limits are checked one grant behind. A function may be granted in back-to-back
+// cycles while two ids are left, and its last id only after a cycle whose grant
+// did not take a last id. The page of each entry sits in a RAM written at AW.
 
 `include "fdl_assert.svh"
 
@@ -52,11 +51,17 @@ module fdl_dma_write_lookups #(
   logic [FuncLookupW-1:0] func_lookups_q[Funcs];
   logic [FuncLookupW-1:0] func_lookups_d[Funcs];
   logic [Funcs-1:0] func_full_q;
+  logic [Funcs-1:0] func_last_q;
+  logic [Funcs-1:0] func_near_q;
+  logic [Funcs-1:0] func_full;
+  logic [Funcs-1:0] func_last;
+  logic [Entries-1:0] entry_last;
+  logic last_grant;
   logic [LookupW-1:0] free_id;
   logic [Entries-1:0] request_d;
   logic [Entries-1:0] request_q;
   logic [FUNC_W-1:0] grant_func;
-  logic [Entries-1:0] gnt_unused;
+  logic [Entries-1:0] gnt;
   logic any;
   logic grant;
   logic [EntryW-1:0] entry;
@@ -79,13 +84,32 @@ module fdl_dma_write_lookups #(
     end
   end
 
-  // A function granted in this or the last cycle is not yet in its count
-  assign grant_func = func_i[entry];
+  // Limit state of each function with the grant of the last cycle, whose
+  // function arrives in read_func_q
+  always_comb begin
+    for (int f = 0; f < Funcs; f++) begin
+      if (read_q && read_func_q == FUNC_W'(f)) begin
+        func_full[f] = func_last_q[f] || func_full_q[f];
+        func_last[f] = func_near_q[f];
+      end else begin
+        func_full[f] = func_full_q[f];
+        func_last[f] = func_last_q[f];
+      end
+    end
+    for (int e = 0; e < Entries; e++) begin
+      entry_last[e] = func_last[func_i[e]];
+    end
+  end
+
+  // The grant of this cycle is not in any count yet. An entry on its function's
+  // last id asks again only if this grant did not also take a last id, because
+  // that grant may have been of the same function.
+  assign last_grant = grant && (gnt & entry_last) != '0;
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
-      request_d[e] = wait_i[e] && !func_full_q[func_i[e]] &&
-          !(read_q && func_i[e] == read_func_q) && !(grant && func_i[e] == grant_func);
+      request_d[e] = wait_i[e] && !(grant && gnt[e]) && !func_full[func_i[e]] &&
+          !(entry_last[e] && last_grant);
     end
   end
 
@@ -96,7 +120,7 @@ module fdl_dma_write_lookups #(
       .rst_ni     (rst_ni),
       .req_i      (request_q),
       .advance_i  (grant),
-      .gnt_o      (gnt_unused),
+      .gnt_o      (gnt),
       .gnt_idx_o  (entry),
       .gnt_valid_o(any)
   );
@@ -104,6 +128,15 @@ module fdl_dma_write_lookups #(
   assign grant = any && !(&id_busy_q) && (32'(out_count) + 32'(read_q) < OutDepth);
   assign grant_o = grant;
   assign grant_entry_o = entry;
+
+  // Function of the grant from the one-hot vector, to keep the index encoder out
+  // of its path
+  always_comb begin
+    grant_func = '0;
+    for (int e = 0; e < Entries; e++) begin
+      grant_func |= {FUNC_W{gnt[e]}} & func_i[e];
+    end
+  end
 
   //--------------------------------------------------------------------------
   // Ids and their count per function
@@ -134,6 +167,8 @@ module fdl_dma_write_lookups #(
       id_func_q      <= '{default: '0};
       func_lookups_q <= '{default: '0};
       func_full_q    <= '0;
+      func_last_q    <= '0;
+      func_near_q    <= '0;
     end else begin
       request_q <= request_d;
       read_q    <= grant;
@@ -152,6 +187,8 @@ module fdl_dma_write_lookups #(
       func_lookups_q <= func_lookups_d;
       for (int f = 0; f < Funcs; f++) begin
         func_full_q[f] <= func_lookups_d[f] >= FuncLookupW'(DMA_WRITE_FUNC_LOOKUPS);
+        func_last_q[f] <= func_lookups_d[f] == FuncLookupW'(DMA_WRITE_FUNC_LOOKUPS - 1);
+        func_near_q[f] <= func_lookups_d[f] == FuncLookupW'(DMA_WRITE_FUNC_LOOKUPS - 2);
       end
     end
   end
@@ -204,6 +241,7 @@ module fdl_dma_write_lookups #(
   `FDL_ASSERT(GrantWaiting, grant |-> wait_i[entry])
   `FDL_ASSERT_KNOWN(LookupValidKnown, lookup_valid_o)
   `FDL_COVER(FuncAtLimit, (wait_i & ~request_d) != '0)
+  `FDL_COVER(LastIdHeldBack, last_grant && (wait_i & entry_last & ~gnt) != '0)
   `FDL_COVER(IdsOut, any && (&id_busy_q))
 
 endmodule
