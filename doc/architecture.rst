@@ -147,7 +147,8 @@ front of it now:
      - one cycle more from done to BVALID, one B a cycle
    * - Freeing
      - registered choice of one entry to free a cycle, registered choice of
-       the next free entry
+       the next free entry, made both with and without the AW in hand taking
+       the current one
      - an entry is taken again at the earliest three cycles after its B
        response
 
@@ -156,7 +157,8 @@ next strict write of the same function and VC, or the next B of the same
 AWID, can be picked in the following cycle without waiting for the registered
 vector. A stream of strict one-line writes of one function and VC therefore
 still leaves one write a cycle, and B responses of one AWID still go one a
-cycle.
+cycle. The fields of a granted entry are taken from the arbiter's one-hot
+grant, not through its index.
 
 The lookup request vector is made while the grant of the same cycle is still
 unknown, because matching the granted entry's function against all 128

@@ -53,7 +53,7 @@ module fdl_dma_write_pick #(
   logic [Entries-1:0] ready_d;
   logic [Entries-1:0] ready_q;
   logic [Entries-1:0] pick_request;
-  logic [Entries-1:0] pick_gnt_unused;
+  logic [Entries-1:0] pick_gnt;
   logic pick_any;
   logic pick_read;
   logic [EntryW-1:0] pick_entry;
@@ -64,6 +64,23 @@ module fdl_dma_write_pick #(
   logic pick_push_ready;
   logic [$bits(dma_write_pick_t)-1:0] pick_out;
   logic [Entries-1:0] pred_strict;
+
+  typedef struct packed {
+    logic [FUNC_W-1:0] func;
+    logic              vc;
+    logic              ro;
+    logic              xlat_needed;
+    logic              xlat_done;
+    logic              xlat_ok;
+    logic              in_reset;
+    logic              link_lost;
+    logic              bad;
+  } entry_bits_t;
+
+  localparam int unsigned EntryBitsW = $bits(entry_bits_t);
+
+  entry_bits_t entry_bits[Entries];
+  entry_bits_t pick_bits;
 
   // The ready vector is registered in front of the arbiter, and the entry just
   // picked is cleared from it on the way in. The grant is passed straight to the
@@ -77,9 +94,9 @@ module fdl_dma_write_pick #(
       ready_d[e] = valid_i[e] && !picked_i[e] && filled_i[e] &&
           (!xlat_needed_i[e] || xlat_done_i[e]) &&
           (ro_i[e] || order_clear_i[e] ||
-           (pick_read && pred_strict[e] && order_pred_i[e] == pick_entry));
+           (pick_read && pred_strict[e] && order_pred_i[e] == pick_entry)) &&
+          !(pick_read && pick_gnt[e]);
     end
-    if (pick_read) ready_d[pick_entry] = 1'b0;
   end
 
   assign pick_request = ready_q;
@@ -91,7 +108,7 @@ module fdl_dma_write_pick #(
       .rst_ni     (rst_ni),
       .req_i      (pick_request),
       .advance_i  (pick_read),
-      .gnt_o      (pick_gnt_unused),
+      .gnt_o      (pick_gnt),
       .gnt_idx_o  (pick_entry),
       .gnt_valid_o(pick_any)
   );
@@ -99,6 +116,25 @@ module fdl_dma_write_pick #(
   assign pick_read = pick_any && (32'(pick_count) + 32'(pick_read_q) < OutDepth);
   assign read_o = pick_read;
   assign entry_o = pick_entry;
+
+  // Control bits of the picked entry from the one-hot grant
+  always_comb begin
+    pick_bits = '0;
+    for (int e = 0; e < Entries; e++) begin
+      entry_bits[e] = '{
+          func: func_i[e],
+          vc: vc_i[e],
+          ro: ro_i[e],
+          xlat_needed: xlat_needed_i[e],
+          xlat_done: xlat_done_i[e],
+          xlat_ok: xlat_ok_i[e],
+          in_reset: in_reset_i[e],
+          link_lost: link_lost_i[e],
+          bad: bad_i[e]
+      };
+      pick_bits |= {EntryBitsW{pick_gnt[e]}} & entry_bits[e];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -111,22 +147,22 @@ module fdl_dma_write_pick #(
       if (pick_read) begin
         pick_ctx_q <= '{
             entry: pick_entry,
-            func: func_i[pick_entry],
-            vc: vc_i[pick_entry],
-            ro: ro_i[pick_entry],
+            func: pick_bits.func,
+            vc: pick_bits.vc,
+            ro: pick_bits.ro,
             line: '0,
             len: '0,
             xlat: '{
-                needed: xlat_needed_i[pick_entry],
-                done: xlat_done_i[pick_entry],
-                ok: xlat_ok_i[pick_entry],
+                needed: pick_bits.xlat_needed,
+                done: pick_bits.xlat_done,
+                ok: pick_bits.xlat_ok,
                 page: '0,
                 epoch: '0
             },
             first_block: first_block_i,
-            in_reset: in_reset_i[pick_entry],
-            link_lost: link_lost_i[pick_entry],
-            bad_shape: bad_i[pick_entry]
+            in_reset: pick_bits.in_reset,
+            link_lost: pick_bits.link_lost,
+            bad_shape: pick_bits.bad
         };
       end
     end

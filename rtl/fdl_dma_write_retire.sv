@@ -2,9 +2,10 @@
 //
 // A write whose B response may go is registered in a ready vector in front of an
 // arbiter, which loads one B a cycle. An entry is freed once its B response has
-// been taken and it has settled, one entry a cycle, and a second arbiter chooses
-// the next free entry for the AW intake. The valid bits and each function's count
-// of entries live here, because only the take and the free change them.
+// been taken and it has settled, one entry a cycle, and the next free entry for
+// the AW intake is chosen both with and without the AW in hand taking the current
+// one. The valid bits and each function's count of entries live here, because
+// only the take and the free change them.
 
 `include "fdl_assert.svh"
 
@@ -60,8 +61,10 @@ module fdl_dma_write_retire #(
   logic [Entries-1:0] b_ready_d;
   logic [Entries-1:0] b_ready_q;
   logic [Entries-1:0] b_request;
-  logic [Entries-1:0] b_gnt_unused;
+  logic [Entries-1:0] b_gnt;
   logic [EntryW-1:0] b_entry;
+  logic [AXI_ID_W-1:0] b_id;
+  logic [1:0] b_resp;
   logic b_any;
   logic b_load;
   logic b_valid_q;
@@ -73,9 +76,8 @@ module fdl_dma_write_retire #(
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
       b_ready_d[e] = valid_q[e] && done_i[e] && !b_sent_i[e] &&
-          (b_clear_i[e] || (b_load && b_pred_i[e] == b_entry));
+          (b_clear_i[e] || (b_load && b_pred_i[e] == b_entry)) && !(b_load && b_gnt[e]);
     end
-    if (b_load) b_ready_d[b_entry] = 1'b0;
   end
 
   assign b_request = b_ready_q;
@@ -88,10 +90,21 @@ module fdl_dma_write_retire #(
       .rst_ni     (rst_ni),
       .req_i      (b_request),
       .advance_i  (b_load),
-      .gnt_o      (b_gnt_unused),
+      .gnt_o      (b_gnt),
       .gnt_idx_o  (b_entry),
       .gnt_valid_o(b_any)
   );
+
+  // The response is taken from the one-hot grant, which keeps the index encoder
+  // out of the path into the B register
+  always_comb begin
+    b_id   = '0;
+    b_resp = '0;
+    for (int e = 0; e < Entries; e++) begin
+      b_id |= {AXI_ID_W{b_gnt[e]}} & id_i[e];
+      b_resp |= {2{b_gnt[e]}} & resp_i[e];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -105,8 +118,8 @@ module fdl_dma_write_retire #(
       if (b_load) begin
         b_valid_q <= 1'b1;
         b_entry_q <= b_entry;
-        b_id_q    <= id_i[b_entry];
-        b_resp_q  <= resp_i[b_entry];
+        b_id_q    <= b_id;
+        b_resp_q  <= b_resp;
       end else if (b_ready_i) begin
         b_valid_q <= 1'b0;
       end
@@ -127,12 +140,16 @@ module fdl_dma_write_retire #(
   logic [EntryW-1:0] free_entry_q;
   logic [Entries-1:0] valid_d;
   logic [Entries-1:0] available;
+  logic [Entries-1:0] available_after;
   logic [Entries-1:0] free_gnt_unused;
   logic [Entries-1:0] take_gnt_unused;
+  logic [Entries-1:0] after_gnt_unused;
   logic [EntryW-1:0] free_choice;
   logic [EntryW-1:0] take_choice;
+  logic [EntryW-1:0] after_choice;
   logic free_any;
   logic take_any;
+  logic after_any;
   logic [EntryW-1:0] next_free_q;
   logic next_free_valid_q;
   logic [FuncEntryW-1:0] func_entries_q[Funcs];
@@ -172,12 +189,25 @@ module fdl_dma_write_retire #(
       .gnt_valid_o(take_any)
   );
 
+  fdl_rr_arb #(
+      .N(Entries)
+  ) u_after_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (available_after),
+      .advance_i  (1'b0),
+      .gnt_o      (after_gnt_unused),
+      .gnt_idx_o  (after_choice),
+      .gnt_valid_o(after_any)
+  );
+
   always_comb begin
     valid_d = valid_q;
     if (free_valid_q) valid_d[free_entry_q] = 1'b0;
     if (take_i) valid_d[take_entry_i] = 1'b1;
     available = ~valid_d;
-    if (alloc_i) available[next_free_q] = 1'b0;
+    available_after = available;
+    available_after[next_free_q] = 1'b0;
   end
 
   always_comb begin
@@ -205,8 +235,9 @@ module fdl_dma_write_retire #(
       valid_q           <= valid_d;
       free_valid_q      <= free_any;
       free_entry_q      <= free_choice;
-      next_free_q       <= take_choice;
-      next_free_valid_q <= take_any;
+      // The AW in hand only selects between the two choices
+      next_free_q       <= alloc_i ? after_choice : take_choice;
+      next_free_valid_q <= alloc_i ? after_any : take_any;
       func_entries_q    <= func_entries_d;
       for (int f = 0; f < Funcs; f++) begin
         func_entry_room_q[f] <= func_entries_d[f] < FuncEntryW'(DMA_WRITE_FUNC_ENTRIES);
