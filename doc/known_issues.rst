@@ -173,18 +173,13 @@ Missed targets
        by 99.0 ps and the credit manager by 8.2 ps (``syn/README.rst``). This
        run was made on the RTL before the last fixes of the write side's
        throughput and the read side; the two runs before the redesign missed
-       by 329.9 ps and 360.8 ps. The read table's lookup pick has been
-       restructured since, and the whole block has not been synthesized again
+       by 329.9 ps and 360.8 ps. The read table's lookup pick and the write
+       table's lookups, B response and next free entry have been restructured
+       since. ``fdl_dma_bridge``, the one unit that missed alone, now meets
+       by 50.3 ps at medium effort and by 17.0 ps at low effort, with no
+       failing endpoint (``make synth-fdl_dma_bridge``, and
+       ``SYN_EFFORT=low``). The whole block has not been synthesized again
      - ``make synth`` (``SYN_THREADS=3 SYN_TIMEOUT=3600``)
-   * - Clock, units alone
-     - 0 ps slack
-     - every unit meets except ``fdl_dma_bridge``, which misses by 105.5 ps
-       at medium effort (76 failing endpoints) and by 54.6 ps at low effort
-       (25), all in the write table's lookup request registers, B response
-       registers and next free entry. Its read side meets inside it by 100.2
-       ps at medium and 53.2 ps at low effort, and alone (``fdl_dma_read``) by
-       60.2 ps
-     - ``make synth-<unit>``
    * - Router DRC of ``fdl_msg_port``, ``fdl_axi_mgr`` and ``fdl_cpl_tracker``
      - no violation
      - ``fdl_msg_port``: 739 violations with pins on every track, 1,276 with
