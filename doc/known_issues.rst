@@ -142,6 +142,21 @@ Failing tests
   94.24%, 92.53%, 99.90% and 99.88%, so either design fails the check on some
   seeds. Before the redesign the host's generator was the one held by its
   read budget on this seed.
+* ``tx_queues_store_full``: a function reset can wait on posted credits of
+  another function. Function 0 fills both stores of the transmit queues with
+  512 one-line strict writes while posted credits stay closed. Function 1 then
+  offers a completion without data on the completion port and enters reset.
+  Completions are never held by credits, so we expect function 1 to go quiet
+  in the queues well inside the 512 cycles that its reset may take beyond the
+  completion timeout. Instead the completion waits in the commit register of
+  the completion writer for a posted header entry, and the queues show
+  function 1 busy for the 1,000 cycles that the test waits, in both
+  simulators. The stores have no room kept for completions, so the reset
+  lasts as long as the credits stay closed, for example while the peer's
+  memory stalls its posted writes. A completion with data waits the same way
+  for a payload line. Keeping room for completions alone does not close this,
+  because completions of other functions can wait behind their own posted
+  writes and use that room, so the fix is left open.
 
 Missed targets
 --------------

@@ -136,6 +136,7 @@ module tb_tx_queues #(
   bit short_dma_only = 1'b0;
   int reset_focus = -1;
   bit line_rate = 1'b0;
+  bit store_full = 1'b0;
   bit rate_window = 1'b0;
   int rate_cycles = 0;
   int rate_taken = 0;
@@ -473,7 +474,8 @@ module tb_tx_queues #(
       if (dma_rd_valid && dma_rd_ready) begin
         note_enqueue(id_of(dma_rd.hdr));
       end
-      if ((!dma_rd_valid || dma_rd_ready) && generating && $urandom_range(0, 99) < load_pct) begin
+      if ((!dma_rd_valid || dma_rd_ready) && generating && !store_full &&
+          $urandom_range(0, 99) < load_pct) begin
         func = $urandom_range(0, NumFunc - 1);
         vc   = $urandom_range(0, 1);
         hdr  = make_hdr(SrcDmaRd, func, vc, id);
@@ -907,6 +909,64 @@ module tb_tx_queues #(
              ));
       end
       if (outputs < rate_taken) fail($sformatf("only %0d TLPs went out", outputs));
+    end else if ($test$plusargs("store_full")) begin
+      int id, waited;
+      tlp_hdr_t hdr;
+      // Function 0 fills both stores with one-line strict writes while posted credits stay
+      // closed, then function 1 offers a completion without data and enters reset
+      store_full = 1'b1;
+      one_queue = 1'b1;
+      short_dma_only = 1'b1;
+      p_ok_pct = 0;
+      np_ok_pct = 100;
+      ready_pct = 100;
+      load_pct = 100;
+      waited = 0;
+      while (dut.pc_free_count != 0 && waited < 20000) begin
+        run_phase(100);
+        waited += 100;
+      end
+      generating = 0;
+      run_phase(20);
+      $display("tx_queues: %0d header and %0d payload entries free with posted credits closed",
+               dut.pc_free_count, dut.pay_free_count);
+      if (dut.pc_free_count != 0) fail("the posted header store did not fill");
+
+      @(negedge clk);
+      id = next_id++;
+      hdr = '0;
+      hdr.tlp_type = TLP_CPL;
+      hdr.req_id = 16'd1;
+      hdr = with_id(hdr, id);
+      record(id, hdr, 1);
+      cpl_src.busy = 1'b1;
+      cpl_src.id = id;
+      cpl_src.lines_sent = 0;
+      cpl_hdr = '{xlat: '0, func: FUNC_W'(1), hdr: hdr};
+      func_in_reset[1] = 1'b1;
+
+      // The completion is never held by credits, so the function must go quiet well
+      // inside the 512 cycles that its reset may take beyond its completion timeout
+      waited = 0;
+      while (!func_busy[1] && waited < 20) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (!func_busy[1]) fail("the completion of function 1 was not taken");
+      waited = 0;
+      while (func_busy[1] && waited < 1000) begin
+        @(posedge clk);
+        waited++;
+      end
+      $display("tx_queues: function 1 busy for %0d cycles of its reset", waited);
+      if (waited >= 512) begin
+        fail($sformatf("function 1 stayed busy in reset for %0d cycles behind a full store",
+                       waited));
+      end
+
+      @(negedge clk);
+      func_in_reset[1] = 1'b0;
+      p_ok_pct = 100;
     end else begin
       // Saturating traffic, random credits and backpressure
       run_phase(3000);
@@ -1031,7 +1091,7 @@ module tb_tx_queues #(
            tags_released.sum()
            ));
     end
-    if (!line_rate) begin
+    if (!line_rate && !store_full) begin
       if (releases_in_reset == 0) fail("no tag was released by a function reset");
       if (releases_in_link_down == 0) fail("no tag was released at link down");
       if (cpl_while_blocked == 0) fail("no completion passed while credits were blocked");
