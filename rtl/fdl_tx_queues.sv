@@ -448,6 +448,48 @@ module fdl_tx_queues
   `FDL_ASSERT(NoLineLeak, idle |-> int'(pay_free_count) == PAY_LINES)
   `FDL_ASSERT(NpReadIsNp, np_data_q.valid |-> np_data_q.qclass == TXQ_NP)
 
+  // TLPs of each function taken at the ports and not yet finished downstream. A function
+  // that holds none is not busy, also while it is in reset.
+`ifndef SYNTHESIS
+  int unsigned held_q[NUM_FUNCTIONS];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '{default: 0};
+    end else begin
+      for (int unsigned func = 0; func < NUM_FUNCTIONS; func++) begin
+        int unsigned count;
+        count = held_q[func];
+        if (dma_wr_hdr_valid_i && dma_wr_hdr_ready_o && int'(dma_wr_hdr_i.func) == int'(func)) begin
+          count++;
+        end
+        if (dma_rd_valid_i && dma_rd_ready_o && int'(dma_rd_i.func) == int'(func)) begin
+          count++;
+        end
+        if (cpl_hdr_valid_i && cpl_hdr_ready_o && int'(cpl_hdr_i.func) == int'(func)) begin
+          count++;
+        end
+        for (int unsigned port = 0; port < NumMisc; port++) begin
+          if (misc_valid_i[port] && misc_ready_o[port] &&
+              int'(misc_desc_i[port].func) == int'(func)) begin
+            count++;
+          end
+        end
+        for (int unsigned port = 0; port < 4; port++) begin
+          if (func_done_valid[port] && int'(func_done[port]) == int'(func)) begin
+            count--;
+          end
+        end
+        held_q[func] <= count;
+      end
+    end
+  end
+`endif
+
+  for (genvar func = 0; func < NUM_FUNCTIONS; func++) begin : gen_held
+    `FDL_ASSERT(BusyOnlyWhileHeld, held_q[func] == 0 |-> !func_busy_o[func])
+  end
+
   `FDL_COVER(TwoLinesRead, pay_rd_valid[0] && pay_rd_valid[1])
 
 endmodule
