@@ -206,13 +206,38 @@ module fdl_tb_busy_props
     input logic                     misc_valid_i,
     input logic                     misc_ready_i,
     input logic                     msg_cpl_valid_i,
-    input logic                     msg_cpl_sop_i
+    input logic                     msg_cpl_sop_i,
+
+    // DMA bridge
+    input func_vec_t                busy_dma_i,
+    input logic                     link_up_i,
+    input func_vec_t                ats_enable_i,
+    input logic                     awvalid_i,
+    input logic                     awready_i,
+    input logic [7:0]               awlen_i,
+    input logic [2:0]               awsize_i,
+    input logic [AXI_USER_W-1:0]    awuser_i,
+    input logic                     arvalid_i,
+    input logic                     arready_i,
+    input logic [7:0]               arlen_i,
+    input logic [2:0]               arsize_i,
+    input logic [AXI_USER_W-1:0]    aruser_i,
+    input logic                     tag_valid_i,
+    input logic                     wr_line_valid_i,
+    input logic                     wr_line_ready_i,
+    input logic                     wr_hdr_valid_i,
+    input logic                     wr_hdr_ready_i,
+    input logic                     rd_valid_i,
+    input logic                     rd_ready_i
 );
 
   localparam int unsigned ArrivalBound = 20;
   localparam int unsigned MsgBusyBound = 315;
   localparam int unsigned MiscWait = 2;
   localparam int unsigned RxWait = 2;
+  localparam int unsigned DmaBusyBound = 24;
+  localparam int unsigned DmaPortWait = 1;
+  localparam int unsigned DmaTagWait = 1;
 
   function automatic logic names_function(tlp_hdr_t hdr, int func);
     info_cfg_t cfg;
@@ -270,6 +295,48 @@ module fdl_tb_busy_props
       (msg_rx_valid_i && !msg_rx_ready_i && rx_stall_q >= RxWait) ||
       (cpl_start_q && msg_cpl_valid_i && msg_cpl_sop_i);
 
+  // The DMA bridge's bound holds under the rules of its proof: translation off, bursts of at
+  // most two full lines, the link up, a tag offered and every offer to the transmit queues
+  // taken within one cycle of waiting. A break of any of them turns the check off until the
+  // next link up, since link down fails everything the bridge has not started.
+  int unsigned tag_stall_q;
+  int unsigned line_stall_q;
+  int unsigned hdr_stall_q;
+  int unsigned rd_stall_q;
+  logic dma_rules_held_q;
+  logic dma_rules_broken;
+  logic link_up_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_stall_q <= 0;
+      line_stall_q <= 0;
+      hdr_stall_q <= 0;
+      rd_stall_q <= 0;
+      dma_rules_held_q <= 1'b0;
+      link_up_q <= 1'b0;
+    end else begin
+      link_up_q <= link_up_i;
+      tag_stall_q <= tag_valid_i ? 0 : tag_stall_q + 1;
+      line_stall_q <= (wr_line_valid_i && !wr_line_ready_i) ? line_stall_q + 1 : 0;
+      hdr_stall_q <= (wr_hdr_valid_i && !wr_hdr_ready_i) ? hdr_stall_q + 1 : 0;
+      rd_stall_q <= (rd_valid_i && !rd_ready_i) ? rd_stall_q + 1 : 0;
+      if (dma_rules_broken) begin
+        dma_rules_held_q <= 1'b0;
+      end else if (link_up_i && !link_up_q) begin
+        dma_rules_held_q <= 1'b1;
+      end
+    end
+  end
+
+  assign dma_rules_broken = ats_enable_i != '0 || !link_up_i ||
+      (awvalid_i && awready_i && (awlen_i > 8'd1 || awsize_i != 3'd7)) ||
+      (arvalid_i && arready_i && (arlen_i > 8'd1 || arsize_i != 3'd7)) ||
+      (!tag_valid_i && tag_stall_q >= DmaTagWait) ||
+      (wr_line_valid_i && !wr_line_ready_i && line_stall_q >= DmaPortWait) ||
+      (wr_hdr_valid_i && !wr_hdr_ready_i && hdr_stall_q >= DmaPortWait) ||
+      (rd_valid_i && !rd_ready_i && rd_stall_q >= DmaPortWait);
+
   for (genvar func = 0; func < NUM_FUNCTIONS; func++) begin : gen_func
     int unsigned arrival_age_q;
     int unsigned reset_age_q;
@@ -277,6 +344,8 @@ module fdl_tb_busy_props
     logic entered;
     logic cfg_offered;
     logic tx_of_func;
+    int unsigned dma_age_q;
+    logic dma_taken;
 
     assign entered = (req0_valid_i && req0_ready_i && req0_i.sop &&
                       names_function(req0_i.hdr, func)) ||
@@ -285,6 +354,20 @@ module fdl_tb_busy_props
     assign cfg_offered = cfg_valid_i && int'(config_target(cfg_i.hdr)) == func;
     assign tx_of_func = msg_tx_valid_i && msg_tx_ready_i &&
         int'(queue_function(tlp_hdr_t'(msg_tx_hdr_i))) == func;
+
+    assign dma_taken = (awvalid_i && awready_i && int'(awuser_i[FUNC_W-1:0]) == func) ||
+        (arvalid_i && arready_i && int'(aruser_i[FUNC_W-1:0]) == func);
+
+    // Cycles since the later of the reset's start and the function's last AW or AR taken
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        dma_age_q <= 0;
+      end else if (!func_in_reset_i[func] || dma_taken) begin
+        dma_age_q <= 0;
+      end else begin
+        dma_age_q <= dma_age_q + 1;
+      end
+    end
 
     // A reset is checked against the message port's bound only while the consumers kept
     // to their waits and msg_tx sent nothing of the function
@@ -315,6 +398,12 @@ module fdl_tb_busy_props
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         func_in_reset_i[func] && msg_checked_q && reset_age_q >= MsgBusyBound
         |-> !busy_msg_i[func]);
+
+    DmaBusyWithinBound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        func_in_reset_i[func] && dma_rules_held_q && !dma_rules_broken &&
+        dma_age_q >= DmaBusyBound
+        |-> !busy_dma_i[func]);
   end
 
 endmodule
@@ -341,5 +430,25 @@ bind fdl_tb_dut fdl_tb_busy_props u_busy_props (
     .misc_valid_i   (u_top.u_msg_port.misc_valid_o),
     .misc_ready_i   (u_top.u_msg_port.misc_ready_i),
     .msg_cpl_valid_i(u_top.u_msg_port.msg_cpl_valid_i),
-    .msg_cpl_sop_i  (u_top.u_msg_port.msg_cpl_i.sop)
+    .msg_cpl_sop_i  (u_top.u_msg_port.msg_cpl_i.sop),
+    .busy_dma_i     (u_top.busy_dma),
+    .link_up_i      (u_top.link_up),
+    .ats_enable_i   (u_top.ats_enable),
+    .awvalid_i      (u_top.s_axi_awvalid_i),
+    .awready_i      (u_top.s_axi_awready_o),
+    .awlen_i        (u_top.s_axi_awlen_i),
+    .awsize_i       (u_top.s_axi_awsize_i),
+    .awuser_i       (u_top.s_axi_awuser_i),
+    .arvalid_i      (u_top.s_axi_arvalid_i),
+    .arready_i      (u_top.s_axi_arready_o),
+    .arlen_i        (u_top.s_axi_arlen_i),
+    .arsize_i       (u_top.s_axi_arsize_i),
+    .aruser_i       (u_top.s_axi_aruser_i),
+    .tag_valid_i    (u_top.tag_valid),
+    .wr_line_valid_i(u_top.dma_wr_line_valid),
+    .wr_line_ready_i(u_top.dma_wr_line_ready),
+    .wr_hdr_valid_i (u_top.dma_wr_hdr_valid),
+    .wr_hdr_ready_i (u_top.dma_wr_hdr_ready),
+    .rd_valid_i     (u_top.dma_rd_valid),
+    .rd_ready_i     (u_top.dma_rd_ready)
 );
