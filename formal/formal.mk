@@ -3,7 +3,8 @@
 FORMAL_DIR ?= formal
 FORMAL_BUILD_DIR ?= build/formal
 SBY ?= sby
-FORMAL_PROOFS ?= credit cpl_tracker cpl_busy mgr_busy rxb_busy msg_busy func_reset atc_inval atc link
+FORMAL_PROOFS ?= credit cpl_tracker cpl_busy mgr_busy rxb_busy msg_busy txq_busy dma_busy func_reset \
+  atc_inval atc link
 
 # Tasks of each proof, as named in its .sby file
 FORMAL_TASKS_credit := bmc cover
@@ -13,6 +14,10 @@ FORMAL_TASKS_mgr_busy := prove cover
 FORMAL_TASKS_rxb_busy := prove cover
 # The prove task of msg_busy has not closed (see README.rst), so only its cover runs here
 FORMAL_TASKS_msg_busy := cover
+FORMAL_TASKS_txq_busy := bmc cover
+# The bmc task of dma_busy has not closed and its findings task reaches known issues (see
+# README.rst), so only its cover runs here
+FORMAL_TASKS_dma_busy := cover
 FORMAL_TASKS_func_reset := prove cover
 FORMAL_TASKS_atc_inval := bmc cover bmc_link cover_link
 FORMAL_TASKS_atc := bmc cover bmc_link
@@ -33,6 +38,24 @@ FORMAL_FAULT_OLD_mgr_busy/unmasked := assign func_busy_o = (write_busy | read_bu
 FORMAL_FAULT_NEW_mgr_busy/unmasked := assign func_busy_o = write_busy | read_busy;
 
 FORMAL_RESULTS += $(foreach fault,$(FORMAL_FAULTS),$(FORMAL_BUILD_DIR)/$(fault).fault)
+
+# Copies of RTL files with package sizes cut down, or with a construct that the Yosys front
+# end lacks written another way. Each formal/<proof>/<file>.sed edits rtl/<file>.sv into
+# build/formal/<proof>/<file>.sv, which the proof reads instead, and every one of its
+# substitutions must change a line.
+FORMAL_COPIES := $(patsubst $(FORMAL_DIR)/%.sed,$(FORMAL_BUILD_DIR)/%.sv,\
+  $(wildcard $(FORMAL_DIR)/*/*.sed))
+
+$(foreach copy,$(FORMAL_COPIES),$(eval \
+  $(dir $(copy))bmc.result $(dir $(copy))cover.result $(dir $(copy))findings.result: $(copy)))
+
+$(FORMAL_BUILD_DIR)/%.sv: $(FORMAL_DIR)/%.sed FORCE
+	@mkdir -p $(@D)
+	@src=rtl/$(notdir $*).sv; \
+	sed -f $< $$src > $@.new && \
+	test "$$(diff $$src $@.new | grep -c '^>')" -eq "$$(grep -c '^s' $<)" || \
+	  { echo "ERROR $<: a substitution no longer matches $$src"; rm -f $@.new; exit 1; }; \
+	if cmp -s $@.new $@; then rm $@.new; else mv $@.new $@; fi
 
 .PHONY: formal
 formal: $(FORMAL_RESULTS)
