@@ -10,6 +10,8 @@ rtl/fdl_dma_read_table.sv
 rtl/fdl_dma_read_send.sv
 rtl/fdl_dma_read.sv
 rtl/fdl_dma_write_lookups.sv
+rtl/fdl_dma_write_retire.sv
+rtl/fdl_dma_write_pick.sv
 rtl/fdl_dma_write_table.sv
 rtl/fdl_dma_park_lines.sv
 rtl/fdl_dma_park.sv
