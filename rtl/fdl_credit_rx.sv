@@ -8,7 +8,9 @@
 // not used is reclaimed through the exchange described in fdl_credit_pkg. Each flit header
 // carries the counter whose advertisement is furthest ahead of what the peer was last told,
 // and every eighth header refreshes the counters in turn, so an update lost with a bad flit
-// is repeated even while other counters keep changing.
+// is repeated even while other counters keep changing. A counter takes part in neither
+// choice before its first grow of a session, so its first update already carries its
+// allotment less what the old TLPs hold.
 
 `include "fdl_assert.svh"
 
@@ -52,6 +54,7 @@ module fdl_credit_rx
   typedef logic [AmountW-1:0] amount_t;
   typedef logic [CREDIT_W-1:0] credit_t;
 
+  // A visit of the grow pass, which may grow the counter by nothing
   typedef struct packed {
     logic                    valid;
     logic [CREDIT_IDX_W-1:0] idx;
@@ -75,6 +78,7 @@ module fdl_credit_rx
   logic [CREDIT_IDX_W-1:0] grow_ptr_q;
   grow_t grow_d[NUM_CREDIT_TYPES], grow_q[NUM_CREDIT_TYPES];
   amount_t uncommitted[NUM_CREDIT_TYPES];
+  logic [CreditSlots-1:0] grown_d, grown_q;
 
   // Reclaim of unused credits
   logic rc_active_d, rc_active_q;
@@ -89,8 +93,11 @@ module fdl_credit_rx
 
   // Update choice
   logic [SlotW-1:0] sel_q, sel_d;
+  logic sel_valid_d, sel_valid_q;
+  logic update_taken;
   logic [SlotW-1:0] refresh_ptr_q, refresh_ptr_d;
   logic [RefreshCountW-1:0] header_count_q, header_count_d;
+  logic [SlotW-1:0] flush_left_q, flush_left_d;
   logic [SlotW-1:0] behind_d, behind_q;
   logic behind_valid_d, behind_valid_q;
   logic [NUM_CU_SEL-1:0] sel_onehot_q, taken_onehot_q;
@@ -183,7 +190,19 @@ module fdl_credit_rx
           alloc[ctype][grow_ptr_q] - commit_q[ctype][grow_ptr_q] : '0;
       grow_d[ctype].idx = grow_ptr_q;
       grow_d[ctype].amount = (room < uncommitted[ctype]) ? room : uncommitted[ctype];
-      grow_d[ctype].valid = !grow_phase_q && session_i && !frozen && grow_d[ctype].amount != '0;
+      grow_d[ctype].valid = !grow_phase_q && session_i;
+      if (frozen) begin
+        grow_d[ctype].amount = '0;
+      end
+    end
+  end
+
+  // Both types are visited together, and the mark is set with the grow's own adv_q write
+  always_comb begin
+    grown_d = '0;
+    for (int unsigned idx = 0; idx < NUM_CREDIT_IDX; idx++) begin
+      grown_d[idx] = session_i && (grown_q[idx] ||
+          (grow_q[CREDIT_TYPE_HDR].valid && grow_q[CREDIT_TYPE_HDR].idx == CREDIT_IDX_W'(idx)));
     end
   end
 
@@ -297,7 +316,8 @@ module fdl_credit_rx
 
   // One update per flit header: the counter furthest behind, and every eighth header the
   // next counter in turn. The search is registered, so it leaves out the counter now
-  // chosen and the one taken last cycle, whose lags are not yet up to date.
+  // chosen and the one taken last cycle, whose lags are not yet up to date. It also leaves
+  // out a counter not yet grown this session, whose lag can come from early returns alone.
   always_comb begin
     logic [ LagW-1:0] tree_lag [TreeSlots];
     logic [SlotW-1:0] tree_slot[TreeSlots];
@@ -305,7 +325,8 @@ module fdl_credit_rx
     for (int unsigned slot = 0; slot < TreeSlots; slot++) begin
       tree_slot[slot] = SlotW'(slot);
       tree_lag[slot]  = '0;
-      if (slot < NUM_CU_SEL && !sel_onehot_q[slot] && !taken_onehot_q[slot]) begin
+      if (slot < NUM_CU_SEL && !sel_onehot_q[slot] && !taken_onehot_q[slot] &&
+          grown_q[slot/2]) begin
         tree_lag[slot] = lag_q[slot];
       end
     end
@@ -321,30 +342,59 @@ module fdl_credit_rx
       end
     end
     behind_d = tree_slot[0];
-    behind_valid_d = (tree_lag[0] != '0);
+    behind_valid_d = session_i && (tree_lag[0] != '0);
   end
 
+  // Headers that carried an update
+  assign update_taken = cu_taken_i && sel_valid_q;
+
+  // The refresh turn waits on a counter not yet grown, and the header then carries the
+  // counter furthest behind, or no update at all. This only happens early in a session.
   always_comb begin
-    logic refresh_turn;
-    header_count_d = cu_taken_i ? header_count_q + 1'b1 : header_count_q;
+    logic refresh_turn, refresh_ready, behind_ready;
+    logic [SlotW-1:0] refresh_next;
+    header_count_d = update_taken ? header_count_q + 1'b1 : header_count_q;
+    refresh_next   = next_slot(refresh_ptr_q);
     refresh_ptr_d  = refresh_ptr_q;
-    if (cu_taken_i && sel_q == refresh_ptr_q) begin
-      refresh_ptr_d = next_slot(refresh_ptr_q);
+    refresh_ready  = grown_q[refresh_ptr_q[3:1]];
+    if (update_taken && sel_q == refresh_ptr_q) begin
+      refresh_ptr_d = refresh_next;
+      refresh_ready = grown_q[refresh_next[3:1]];
     end
-    refresh_turn = cu_taken_i ? (header_count_q == RefreshCountW'(RefreshEvery - 2)) :
+    refresh_turn = update_taken ? (header_count_q == RefreshCountW'(RefreshEvery - 2)) :
         (header_count_q == RefreshCountW'(RefreshEvery - 1));
-    if (refresh_turn || !behind_valid_q || (cu_taken_i && behind_q == sel_q)) begin
+
+    // After a partition is applied, the next headers run one whole refresh turn. A limit
+    // raised under the old partition can otherwise wait up to 80 headers behind busier
+    // counters, and the peer would see it as a raise above the new allotment.
+    flush_left_d = flush_left_q;
+    if (update_taken && sel_q == refresh_ptr_q && flush_left_q != '0) begin
+      flush_left_d = flush_left_q - 1'b1;
+    end
+    if (apply_pending_q && !partition_commit_i && flit_boundary_i) begin
+      flush_left_d = SlotW'(NUM_CU_SEL);
+    end
+    if (flush_left_q != '0) begin
+      refresh_turn = 1'b1;
+    end
+
+    behind_ready = behind_valid_q && !(update_taken && behind_q == sel_q);
+    if ((refresh_turn || !behind_ready) && refresh_ready) begin
       sel_d = refresh_ptr_d;
+      sel_valid_d = 1'b1;
     end else begin
       sel_d = behind_q;
+      sel_valid_d = behind_ready;
     end
     if (!session_i) begin
       header_count_d = '0;
+      flush_left_d = '0;
+      sel_valid_d = 1'b0;
     end
   end
 
   always_comb begin
-    cu_o.cu_valid = session_i;
+    cu_o.cu_valid = session_i && sel_valid_q;
     if (rc_active_q && sel_q == {rc_idx_q, rc_type_q}) begin
       cu_o.cu_sel   = cu_sel_e'(CU_RECLAIM_REQ | {3'b000, rc_type_q});
       cu_o.cu_value = {rc_idx_q, rc_id_q, rc_keep_q};
@@ -377,8 +427,11 @@ module fdl_credit_rx
       rc_keep_q <= '0;
       rc_scan_q <= '0;
       sel_q <= '0;
+      sel_valid_q <= 1'b0;
+      grown_q <= '0;
       refresh_ptr_q <= '0;
       header_count_q <= '0;
+      flush_left_q <= '0;
       behind_q <= '0;
       behind_valid_q <= 1'b0;
       sel_onehot_q <= NUM_CU_SEL'(1);
@@ -414,17 +467,20 @@ module fdl_credit_rx
         rc_scan_q <= next_slot(rc_scan_q);
       end
       sel_q <= sel_d;
+      sel_valid_q <= sel_valid_d;
+      grown_q <= grown_d;
       refresh_ptr_q <= refresh_ptr_d;
       header_count_q <= header_count_d;
+      flush_left_q <= flush_left_d;
       behind_q <= behind_d;
       behind_valid_q <= behind_valid_d;
       sel_onehot_q <= NUM_CU_SEL'(1) << sel_d;
-      taken_onehot_q <= cu_taken_i ? sel_onehot_q : '0;
+      taken_onehot_q <= update_taken ? sel_onehot_q : '0;
       lag_q <= lag_d;
       for (int unsigned slot = 0; slot < NUM_CU_SEL; slot++) begin
         if (!session_i) begin
           sent_q[slot] <= '0;
-        end else if (cu_taken_i && sel_q == SlotW'(slot) &&
+        end else if (update_taken && sel_q == SlotW'(slot) &&
                      !(rc_active_q && sel_q == {rc_idx_q, rc_type_q})) begin
           sent_q[slot] <= adv_q[slot%2][slot/2];
         end
@@ -464,6 +520,7 @@ module fdl_credit_rx
   for (genvar port = 0; port < NUM_CREDIT_PORTS; port++) begin : gen_take_check
     `FDL_ASSERT(NoTakeBetweenSessions, !session_i |-> !credit_take_i[port].valid)
   end
+  `FDL_ASSERT(UpdateAfterGrow, cu_o.cu_valid |-> grown_q[sel_q[3:1]])
   `FDL_ASSERT_KNOWN(CuKnown, cu_o)
   `FDL_COVER(ReclaimDone, conf_match)
   `FDL_COVER(PartitionApplied, apply_pending_q && flit_boundary_i && session_i)
