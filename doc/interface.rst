@@ -663,16 +663,23 @@ that class stalls.
 Every flit header carries one update. The receiver sends the counter whose
 advertised limit is furthest ahead of the value it last sent for it, and every
 eighth header sends the next counter in a fixed rotation instead, so every
-counter is sent at least once in 80 headers.
+counter is sent at least once in 80 headers. A header carries no update
+(``cu_valid`` low) when no counter is ready to be sent, which only happens in
+the first cycles of a session (see below).
 
 The partition (dedicated sizes per class and VC, the shared pool and the
 borrow caps) is written into shadow registers and applied at the next flit
-boundary after software commits it. Credits already advertised are never
-withdrawn without the peer's consent. A shrinking allotment takes effect by
-holding back returns, and a growing one is raised only by space that a
-shrinking one has freed. When the shrinking class is idle, the receiver asks
-the peer through the reclaim exchange to give up its unused credits above the
-new limit, and advertises that space elsewhere only after the peer confirms.
+boundary after software commits it. The rotation then takes every header until
+it has gone once around all ten counters, so every counter is sent within 11
+headers of the flit boundary at which the partition applies, once every
+counter is ready (a standing reclaim request goes in place of its counter). A
+limit raised under the old partition thus never reaches the peer long after
+the change. Credits already advertised are never withdrawn without the peer's
+consent. A shrinking allotment takes effect by holding back returns, and a
+growing one is raised only by space that a shrinking one has freed. When the
+shrinking class is idle, the receiver asks the peer through the reclaim
+exchange to give up its unused credits above the new limit, and advertises
+that space elsewhere only after the peer confirms.
 
 .. list-table:: Reclaim exchange in the credit update field
    :header-rows: 1
@@ -702,12 +709,29 @@ nothing more.
 The receiver keeps, for every counter, what the TLPs in the receive buffer
 hold, from the cycle a TLP's first beat enters until the TLP leaves. While the
 link is down nothing is advertised and only this count is kept. A new link
-session starts when the link leaves Down, with each allotment minus what the
-old session's TLPs hold in that cycle. Every TLP of the old session has taken
-its credits by then, because the unpacker passes nothing on from the first
-cycle of the link down. A TLP still in the receive buffer's lane FIFOs, or
-cut off, counts with its whole length. The rest of each allotment is
-advertised as those TLPs leave.
+session starts when the link leaves Down. Every TLP of the old session has
+taken its credits by then, because the unpacker passes nothing on from the
+first cycle of the link down. A TLP still in the receive buffer's lane FIFOs,
+or cut off, counts with its whole length.
+
+At the start of a session every counter is at 0 and is not yet ready to be
+sent. The receiver visits one counter index (its header and data counters
+together) every two cycles in a fixed rotation, and at its first visit of the
+session raises each counter to its allotment minus what the old TLPs hold at
+that moment. The raise never exceeds the space that no counter has committed,
+which can be smaller when old TLPs hold more than their counter's allotment,
+and the rest then follows as those TLPs leave. Counting the first cycle out of
+Down as cycle 0, every counter is raised and ready by cycle 11. A counter is
+never sent before it is ready, so its first update of the session carries this
+value. It can be chosen for a flit header at most three cycles after it is
+ready, and from then on it competes for headers as described above. Until
+every counter is ready, the rotation waits at a counter that is not, and
+headers carry the counters behind or no update. A counter whose first value is
+0 is sent only in its rotation turn. The rest of each allotment is advertised
+as the old TLPs leave. For example, after a retrain with eight one-DW posted
+writes on VC0 still in the receive buffer, posted VC0 is first sent as its
+allotment less at most eight headers and eight lines, and every other counter
+at its full allotment.
 
 Link states
 -----------
