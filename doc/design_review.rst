@@ -423,7 +423,9 @@ Retrain and cut-off rules
 These rows come from a reading of the retrain after an overfull flit and the
 logging of TLPs cut off at a link down, by a reviewer who saw only the
 requirements, the architecture and the interface description. The RTL already
-behaved as the fixed documents describe, so only the documents changed.
+behaved as the fixed documents describe, so only the documents changed. The
+one exception is the first credit updates of a session in T-3, which its test
+found short and which were then fixed in the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -463,16 +465,17 @@ behaved as the fixed documents describe, so only the documents changed.
        start from their initial values, which lets a testbench expect 48
        headers and 24 lines instead of 40 and 16.
      - low
-     - Documents only. The overfull rule now refers to "Credits", which
-       subtracts what the old session's TLPs still hold.
+     - The overfull rule now refers to "Credits", which subtracts what the
+       old session's TLPs still hold. A receive counter is sent in a new
+       session only after its first raise, so its first update already
+       carries that value.
      - ``top_retrain_held_credits`` holds eight one-DW writes of an
        overfull flit behind a stalled memory across the retrain. Posted VC0
        comes short by as many headers as lines (5 of each in its run),
        the host fills the new session's credits while the writes are still
-       held, and every write lands once. It fails, because the first update
-       of the first counters sent in a session carries 0 (see the known
-       issues). ``top_rx_too_many_starts`` checks the whole partitions after
-       a retrain that found the receive buffer empty.
+       held, and every write lands once. ``top_rx_too_many_starts``
+       checks the whole partitions after a retrain that found the receive
+       buffer empty.
    * - T-4
      - Software cannot tell an overfull flit from a cut TLP with a split
        header in ``GLOBAL_ERR_STATUS``, and id 12 counts both overfull flits

@@ -143,20 +143,6 @@ Failing tests
   seeds. Before the redesign the host's generator was the one held by its
   read budget on this seed.
 
-* ``top_retrain_held_credits``: the first update that the dev sends for a
-  counter in a new session can carry 0 instead of its allotment. In this
-  test, run in the simulator named in ``tools/`` only, the first two updates
-  after the retrain carried 0 for posted VC1 (headers and lines), whose
-  allotments of 48 and 24 came in later headers, while posted VC0 and every
-  other counter came right the first time. A debug print in
-  ``top_malformed_in_init``, not kept, showed the same after a plain link
-  down for the first three counters sent (non-posted VC1 lines and both
-  shared counters). Advertising less is safe for the buffer, but the
-  interface (Credits) has each session start at the allotment less what the
-  old TLPs hold. The rest of the test passes. Posted VC0 came short by 5
-  headers and 5 lines with eight writes held, and those came back as the
-  writes left.
-
 Missed targets
 --------------
 
