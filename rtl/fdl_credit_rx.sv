@@ -348,8 +348,10 @@ module fdl_credit_rx
   // Headers that carried an update
   assign update_taken = cu_taken_i && sel_valid_q;
 
-  // The refresh turn waits on a counter not yet grown, and the header then carries the
-  // counter furthest behind, or no update at all. This only happens early in a session.
+  // A whole refresh turn opens every session and follows every partition change. At the
+  // start it sends each counter as soon as it is ready, in the order the grow pass raises
+  // them, and after a change it keeps a limit raised under the old partition from waiting up
+  // to 80 headers, where the peer would take it for a raise above the new allotment.
   always_comb begin
     logic refresh_turn, refresh_ready, behind_ready;
     logic [SlotW-1:0] refresh_next;
@@ -364,9 +366,6 @@ module fdl_credit_rx
     refresh_turn = update_taken ? (header_count_q == RefreshCountW'(RefreshEvery - 2)) :
         (header_count_q == RefreshCountW'(RefreshEvery - 1));
 
-    // After a partition is applied, the next headers run one whole refresh turn. A limit
-    // raised under the old partition can otherwise wait up to 80 headers behind busier
-    // counters, and the peer would see it as a raise above the new allotment.
     flush_left_d = flush_left_q;
     if (update_taken && sel_q == refresh_ptr_q && flush_left_q != '0) begin
       flush_left_d = flush_left_q - 1'b1;
@@ -374,21 +373,25 @@ module fdl_credit_rx
     if (apply_pending_q && !partition_commit_i && flit_boundary_i) begin
       flush_left_d = SlotW'(NUM_CU_SEL);
     end
-    if (flush_left_q != '0) begin
-      refresh_turn = 1'b1;
-    end
 
+    // Choice for the next header
     behind_ready = behind_valid_q && !(update_taken && behind_q == sel_q);
-    if ((refresh_turn || !behind_ready) && refresh_ready) begin
+    if (flush_left_q != '0) begin
+      sel_d = refresh_ptr_d;
+      sel_valid_d = refresh_ready;
+    end else if ((refresh_turn || !behind_ready) && refresh_ready) begin
       sel_d = refresh_ptr_d;
       sel_valid_d = 1'b1;
     end else begin
       sel_d = behind_q;
       sel_valid_d = behind_ready;
     end
+
+    // Between sessions the rotation goes back to the first counter
     if (!session_i) begin
       header_count_d = '0;
-      flush_left_d = '0;
+      refresh_ptr_d = '0;
+      flush_left_d = SlotW'(NUM_CU_SEL);
       sel_valid_d = 1'b0;
     end
   end
@@ -454,9 +457,15 @@ module fdl_credit_rx
       unused_q <= unused_d;
       adv_q <= adv_d;
       grow_q <= grow_d;
-      grow_phase_q <= !grow_phase_q;
-      if (grow_phase_q) begin
-        grow_ptr_q <= (grow_ptr_q == CREDIT_IDX_SHARED) ? '0 : grow_ptr_q + 1'b1;
+      // The grow pass starts every session at the first counter
+      if (!session_i) begin
+        grow_phase_q <= 1'b0;
+        grow_ptr_q   <= '0;
+      end else begin
+        grow_phase_q <= !grow_phase_q;
+        if (grow_phase_q) begin
+          grow_ptr_q <= (grow_ptr_q == CREDIT_IDX_SHARED) ? '0 : grow_ptr_q + 1'b1;
+        end
       end
       rc_active_q <= rc_active_d;
       rc_type_q <= rc_type_d;
