@@ -836,11 +836,12 @@ header sends the next counter in turn, so an update lost with a bad flit is
 repeated within 80 headers even while other counters keep changing. The
 search over the ten counters takes a register stage of its own. Right after a
 partition change the rotation takes ten headers in a row, so that no limit
-raised under the old partition lingers. At the start of a session a counter
-joins neither the search nor the rotation until the grow pass, which visits
-one counter index every two cycles, has raised it for the first time. Until
-then the header carries another counter or no update, so the first value the
-peer gets for a counter is its allotment less what the old TLPs hold.
+raised under the old partition lingers. Every session opens with such a turn
+too. The grow pass starts at posted VC0 in the first cycle of the session and
+raises one counter index every two cycles, and the turn waits at a counter
+until it has been raised, so the first value the peer gets for a counter is
+its allotment less what the old TLPs hold. The turn and the grow pass run in
+the same order, so the wait is short.
 
 The loop now takes about 223 cycles, but about 27 of them are TLPs queued
 ahead of a full link, which only happens while credits are not short. A class

@@ -663,9 +663,8 @@ that class stalls.
 Every flit header carries one update. The receiver sends the counter whose
 advertised limit is furthest ahead of the value it last sent for it, and every
 eighth header sends the next counter in a fixed rotation instead, so every
-counter is sent at least once in 80 headers. A header carries no update
-(``cu_valid`` low) when no counter is ready to be sent, which only happens in
-the first cycles of a session (see below).
+counter is sent at least once in 80 headers. The first turn of a session
+differs (see below).
 
 The partition (dedicated sizes per class and VC, the shared pool and the
 borrow caps) is written into shadow registers and applied at the next flit
@@ -716,22 +715,25 @@ or cut off, counts with its whole length.
 
 At the start of a session every counter is at 0 and is not yet ready to be
 sent. The receiver visits one counter index (its header and data counters
-together) every two cycles in a fixed rotation, and at its first visit of the
-session raises each counter to its allotment minus what the old TLPs hold at
-that moment. The raise never exceeds the space that no counter has committed,
-which can be smaller when old TLPs hold more than their counter's allotment,
-and the rest then follows as those TLPs leave. Counting the first cycle out of
-Down as cycle 0, every counter is raised and ready by cycle 11. A counter is
-never sent before it is ready, so its first update of the session carries this
-value. It can be chosen for a flit header at most three cycles after it is
-ready, and from then on it competes for headers as described above. Until
-every counter is ready, the rotation waits at a counter that is not, and
-headers carry the counters behind or no update. A counter whose first value is
-0 is sent only in its rotation turn. The rest of each allotment is advertised
-as the old TLPs leave. For example, after a retrain with eight one-DW posted
-writes on VC0 still in the receive buffer, posted VC0 is first sent as its
-allotment less at most eight headers and eight lines, and every other counter
-at its full allotment.
+together) every two cycles, starting with posted VC0 in the first cycle out of
+Down, and at its first visit raises each counter to its allotment minus what
+the old TLPs hold at that moment. The raise never exceeds the space that no
+counter has committed, which can be smaller when old TLPs hold more than their
+counter's allotment, and the rest then follows as those TLPs leave. Counting
+the first cycle out of Down as cycle 0, counter index k (0 posted VC0 to 4
+shared) is ready from cycle 2k + 2. A counter is never sent before it is
+ready, so its first update of the session carries this value.
+
+A session opens with one whole turn of the rotation. The first ten headers
+that carry an update send the counters in ``cu_sel`` order, from posted VC0
+headers (0) to shared data (9), and the counter with ``cu_sel`` s can go into
+a header from cycle s + 3. A header carries no update (``cu_valid`` low) while
+the next counter of the turn is not ready. With a header every two cycles the
+turn ends at cycle 21. After it the counters are chosen as described above.
+The rest of each allotment is advertised as the old TLPs leave. For example,
+after a retrain with eight one-DW posted writes on VC0 still in the receive
+buffer, posted VC0 is first sent as its allotment less at most eight headers
+and eight lines, and every other counter at its full allotment.
 
 Link states
 -----------
