@@ -28,10 +28,10 @@ Not built or not run
   opening of 17 cycles that installs one translation, because from a free
   reset the solvers did not get past cycle 19 in useful time. Its depths are
   in ``formal/README.rst``.
-* The credit proof's ``bmc`` task is bounded at 26 cycles, and most of the
+* The credit proof's ``bmc`` task is bounded at 27 cycles, and most of the
   depth goes into link initialization. With two dedicated data lines per
   posted class the shared pool is borrowed and returned within the depth, but
-  it runs below one TLP only at cycle 32, and the reclaim exchange, a full
+  it runs below one TLP only at cycle 33, and the reclaim exchange, a full
   receive buffer and a second link session are not reached. An unbounded
   ``abc pdr`` run did not close in 1,500 s.
 * The busy bounds of the completion tracker (the completion timeout plus 8

@@ -5,11 +5,11 @@ headroom
 
 [options]
 bmc: mode bmc
-bmc: depth 26
+bmc: depth 27
 cover: mode cover
 cover: depth 34
 headroom: mode bmc
-headroom: depth 26
+headroom: depth 27
 timeout 900
 vcd_sim on
 
