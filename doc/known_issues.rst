@@ -28,10 +28,10 @@ Not built or not run
   opening of 17 cycles that installs one translation, because from a free
   reset the solvers did not get past cycle 19 in useful time. Its depths are
   in ``formal/README.rst``.
-* The credit proof's ``bmc`` task is bounded at 26 cycles, and most of the
+* The credit proof's ``bmc`` task is bounded at 27 cycles, and most of the
   depth goes into link initialization. With two dedicated data lines per
   posted class the shared pool is borrowed and returned within the depth, but
-  it runs below one TLP only at cycle 32, and the reclaim exchange, a full
+  it runs below one TLP only at cycle 33, and the reclaim exchange, a full
   receive buffer and a second link session are not reached. An unbounded
   ``abc pdr`` run did not close in 1,500 s.
 * The busy bounds of the completion tracker (the completion timeout plus 8
@@ -184,20 +184,6 @@ Failing tests
   for a payload line. Keeping room for completions alone does not close this,
   because completions of other functions can wait behind their own posted
   writes and use that room, so the fix is left open.
-
-* ``top_retrain_held_credits``: the first update that the dev sends for a
-  counter in a new session can carry 0 instead of its allotment. In this
-  test, run in the simulator named in ``tools/`` only, the first two updates
-  after the retrain carried 0 for posted VC1 (headers and lines), whose
-  allotments of 48 and 24 came in later headers, while posted VC0 and every
-  other counter came right the first time. A debug print in
-  ``top_malformed_in_init``, not kept, showed the same after a plain link
-  down for the first three counters sent (non-posted VC1 lines and both
-  shared counters). Advertising less is safe for the buffer, but the
-  interface (Credits) has each session start at the allotment less what the
-  old TLPs hold. The rest of the test passes. Posted VC0 came short by 5
-  headers and 5 lines with eight writes held, and those came back as the
-  writes left.
 
 Missed targets
 --------------
