@@ -65,23 +65,61 @@ comma := ,
 pnr_quoted = $(subst $(eval) ,$(comma) ,$(foreach word,$(1),'$(word)'))
 pnr_clocks = $(if $(filter preset_ni,$(SYN_UNIT_RESETS_$(1))),clk_i pclk_i,clk_i)
 
+# The routed netlist is proved in two jobs. The first proves the synthesized netlist against
+# the RTL, with the stages of synthesis as hints. The second pairs every register of the
+# routed netlist with the one of the same name in the synthesized netlist, so the layout's
+# buffers, resized cells and clock tree are checked as logic between registers. The stages
+# do not describe the layout's changes, and one job from the RTL to the routed netlist ended
+# undecided at its wall budget on the large units.
+#
+# An x of the RTL (a read past the end of an array, which gatesyn ref lists under x in
+# findings.txt) may take any value in the first job, as synthesis assumes. With golden_x
+# free the unpacker's job dropped its hints for lack of memory and never finished.
+
 # Arguments: unit. One line of the job file a word.
-pnr_eq_job = "input_paths:" \
-  "  - ['in/ref.v', 'in/ref.v.boxes']" \
-  "  - ['in/routed.v', 'in/ref.v.boxes']" \
-  "verilog_design1_top: '$(1)'" \
+pnr_eq_common = "verilog_design1_top: '$(1)'" \
   "verilog_design2_top: '$(1)'" \
   "liberty_files: [$(call pnr_quoted,$(PNR_CELL_LIBS) $(PNR_MACRO_LIBS))]" \
-  "mode: replace" \
-  "golden_x: free" \
-  "coarse_cells: true" \
   "clock: [$(call pnr_quoted,$(call pnr_clocks,$(1)))]" \
   $(if $(filter pclk_i,$(call pnr_clocks,$(1))),"control_rule: off") \
-  "ignored_cells: [$(call pnr_quoted,$(PNR_PHYSICAL_CELLS))]" \
+  "threads: $(PNR_CORES)" \
+  "budget_wall_s: $(PNR_EQ_WALL)"
+
+pnr_eq_rtl_job = "input_paths:" \
+  "  - ['in/ref.v', 'in/ref.v.boxes']" \
+  "  - ['in/netlist.v', 'in/ref.v.boxes']" \
+  $(call pnr_eq_common,$(1)) \
+  "mode: replace" \
+  "golden_x: dont_care" \
+  "coarse_cells: true" \
   "hints: ['in/stages']" \
-  "budget_wall_s: $(PNR_EQ_WALL)" \
-  "report_json: 'report.json'" \
-  "log_file: 'eqcheck.log'"
+  "report_json: 'rtl.json'" \
+  "log_file: 'rtl.log'"
+
+pnr_eq_layout_job = "input_paths:" \
+  "  - ['in/netlist.v', 'in/ref.v.boxes']" \
+  "  - ['in/routed.v', 'in/ref.v.boxes']" \
+  $(call pnr_eq_common,$(1)) \
+  "registers: paired" \
+  "ignored_cells: [$(call pnr_quoted,$(PNR_PHYSICAL_CELLS))]" \
+  "report_json: 'layout.json'" \
+  "log_file: 'layout.log'"
+
+# Arguments: unit folder, unit. Both jobs run whatever the first gives, and exit_status holds
+# the first status that is not 0.
+define pnr_equivalence
+	@-$(call pnr_ref,$(1),$(2)) > $(1)/eq/ref.log 2>&1
+	@-cp $(1)/synth/netlist.v $(1)/eq/in/netlist.v
+	@-cp $(call pnr_results,$(1),$(2))/6_final.v $(1)/eq/in/routed.v
+	@printf '%s\n' $(call pnr_eq_rtl_job,$(2)) > $(1)/eq/rtl.yaml
+	@printf '%s\n' $(call pnr_eq_layout_job,$(2)) > $(1)/eq/layout.yaml
+	@rm -f $(1)/eq/exit_status $(1)/eq/exit_status_rtl $(1)/eq/exit_status_layout
+	@cd $(1) && cd "$$(realpath eq)" && \
+	  { $(EQCHECK) --config rtl.yaml > run_rtl.log 2>&1; echo $$? > exit_status_rtl; } && \
+	  { $(EQCHECK) --config layout.yaml > run_layout.log 2>&1; echo $$? > exit_status_layout; } && \
+	  awk '$$1 != 0 { print; found = 1; exit } END { if (!found) print 0 }' \
+	    exit_status_rtl exit_status_layout > exit_status
+endef
 
 .PHONY: pnr
 
@@ -104,11 +142,16 @@ pnr-%:
 	@echo "pnr $*: reports"
 	@-$(call pnr_report,$(PNR_BUILD_DIR)/$*,$*) > $(PNR_BUILD_DIR)/$*/report/report.log 2>&1
 	@echo "pnr $*: equivalence"
-	@-$(call pnr_ref,$(PNR_BUILD_DIR)/$*,$*) > $(PNR_BUILD_DIR)/$*/eq/ref.log 2>&1
-	@-cp $(call pnr_results,$(PNR_BUILD_DIR)/$*,$*)/6_final.v $(PNR_BUILD_DIR)/$*/eq/in/routed.v
-	@printf '%s\n' $(call pnr_eq_job,$*) > $(PNR_BUILD_DIR)/$*/eq/job.yaml
-	@cd $(PNR_BUILD_DIR)/$* && cd "$$(realpath eq)" && \
-	  { $(EQCHECK) --config job.yaml > run.log 2>&1; echo $$? > exit_status; }
+	$(call pnr_equivalence,$(PNR_BUILD_DIR)/$*,$*)
+	@$(PNR_CHECK) $(PNR_BUILD_DIR)/$* $*
+
+# The equivalence step and the check again, on the layout that pnr-<unit> left
+pnr-equiv-%:
+	$(if $(SYN_UNIT_SOURCES_$*),,$(error pnr-equiv-$*: $* is no unit of syn/units.mk))
+	@test -s $(PNR_BUILD_DIR)/$*/synth/netlist.v || \
+	  { echo "pnr-equiv-$*: no layout of $*, run make pnr-$*" >&2; exit 2; }
+	@echo "pnr $*: equivalence"
+	$(call pnr_equivalence,$(PNR_BUILD_DIR)/$*,$*)
 	@$(PNR_CHECK) $(PNR_BUILD_DIR)/$* $*
 
 # A unit that misses does not stop the others, and the table shows them all
