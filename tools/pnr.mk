@@ -72,9 +72,10 @@ pnr_clocks = $(if $(filter preset_ni,$(SYN_UNIT_RESETS_$(1))),clk_i pclk_i,clk_i
 # do not describe the layout's changes, and one job from the RTL to the routed netlist ended
 # undecided at its wall budget on the large units.
 #
-# An x of the RTL (a read past the end of an array, which gatesyn ref lists under x in
-# findings.txt) may take any value in the first job, as synthesis assumes. With golden_x
-# free the unpacker's job dropped its hints for lack of memory and never finished.
+# An x of the reference, where the RTL leaves a value open as in a read past the end of an
+# array, may take any value in the first job, as synthesis assumes. gatesyn ref lists them
+# under x in findings.txt. With golden_x free the unpacker's job dropped its hints for lack
+# of memory and never finished.
 
 # Arguments: unit. One line of the job file a word.
 pnr_eq_common = "verilog_design1_top: '$(1)'" \
