@@ -68,13 +68,12 @@ pnr_clocks = $(if $(filter preset_ni,$(SYN_UNIT_RESETS_$(1))),clk_i pclk_i,clk_i
 # The routed netlist is proved in two jobs. The first proves the synthesized netlist against
 # the RTL, with the stages of synthesis as hints. The second pairs every register of the
 # routed netlist with the one of the same name in the synthesized netlist, so the layout's
-# buffers, resized cells and clock tree are checked as logic between registers. The stages
-# do not describe the layout's changes, and one job from the RTL to the routed netlist ended
-# undecided at its wall budget on the large units.
+# buffers, resized cells and clock tree are checked register by register, and a miss of the
+# layout shows apart from one of synthesis.
 #
 # An x of the reference, where the RTL leaves a value open as in a read past the end of an
 # array, may take any value in the first job, as synthesis assumes. gatesyn ref lists them
-# under x in findings.txt. With golden_x free the unpacker's job dropped its hints for lack
+# under x in findings.txt. Under golden_x free the unpacker's job dropped its hints for lack
 # of memory and never finished.
 
 # Arguments: unit. One line of the job file a word.
