@@ -53,10 +53,10 @@ Not built or not run
   along which it would split.
 * Place and route (``make pnr``) runs outside continuous integration, one
   unit at a time, and the whole block has not been laid out as one. Every unit
-  has been laid out, but the equivalence check of ``fdl_cpl_tracker`` did not
-  finish, and the rows of ``fdl_msg_port``, ``fdl_dma_bridge`` and
-  ``fdl_axi_mgr`` in ``syn/README.rst`` describe the RTL before the DMA write
-  parking. The equivalence check of ``fdl_err_unit`` leaves its clock crossing
+  has been laid out, but the equivalence checks of ``fdl_axi_mgr`` and
+  ``fdl_cpl_tracker`` did not finish, and the rows of ``fdl_msg_port``,
+  ``fdl_dma_bridge`` and ``fdl_axi_mgr`` in ``syn/README.rst`` describe the
+  RTL before the DMA write parking. The equivalence check of ``fdl_err_unit`` leaves its clock crossing
   unchecked, because the guard for crossings is off with two clocks. Where the
   RTL leaves a value open, as in a read that can pass the end of an array, the
   equivalence checks let the netlist take any value, so the netlist can differ
