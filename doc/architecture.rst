@@ -325,13 +325,15 @@ four). All four are ``fdl_ram_1r1w``.
 The splitter checks the limits from its head register and the counters, and
 the tracker offers its tag from a register, so a piece is cut every cycle. The
 lookup pick and the send pick are round robins over ready bits held in flops.
-Each entry keeps a copy of its function's id limit bit, refreshed from the
-function's count every cycle, and the lookup pick reads no per-function
-state. The pick gives only an entry number. The entry's function
-and lookup page are read in the next cycle, and the function's lookup count
-takes the pick then. A function therefore stops one id short of its limit
-unless its last two picks come back to back. None of this costs a cycle, and a
-lookup can still be picked every cycle. The send pick reads the entry's control
+Each entry keeps a copy of its function's id limit bit, and the lookup pick
+reads no per-function state. The pick gives only an entry number. The entry's
+function and lookup page are read in the next cycle, and the function's lookup
+count takes the pick then. The copies are written in that same cycle from the
+count with the pick in flight already added, so a pick sees every earlier pick
+but the one in the cycle before it. The bit is set at one id short of the
+limit, so a function reaches its 24 ids only when its last two picks come back
+to back, and never a 25th (the ``LookupsWithinLimit`` assertion). None of this
+costs a cycle, and a lookup can still be picked every cycle. The send pick reads the entry's control
 bits a cycle after the pick, beside its RAM words. The sender reads a chunk
 word a cycle and, in the next stage, builds the request and decides from the
 function state whether the piece is sent or cancelled.

@@ -595,3 +595,86 @@ description. Rows D-4 and D-8 were taken up in the translation cache.
        for, and the architecture gives both figures.
      - None, because only the documents changed. The limits themselves are
        tested by ``top_dma_function_limits``.
+
+Credit start, malformed credits, invalidation order and lookup picks
+--------------------------------------------------------------------
+
+These rows come from a reading of later changes to the architecture and the
+interface description (the first credit updates of a session and after a
+partition change, the credits of a malformed TLP taken in Init, the order of
+invalidation completions of different functions, and the lookup picks of the
+DMA bridge) by a reviewer who had no part in them and saw only the
+requirements and the two documents. The RTL already did what rows V-1 and V-3
+ask, so only the documents changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - V-1
+     - A function holds 22 read lookup ids and its entries are picked in
+       three cycles running. If each entry's copy of the limit bit were taken
+       from the registered count, it would lag the picks by two cycles and the
+       function would hold 25 ids.
+     - medium
+     - Documents only. The copies are written from the count with the pick
+       in flight added, so only the pick of the cycle before is unseen, and
+       the bit is set one id short of 24.
+     - The ``LookupsWithinLimit`` assertion in every test with DMA reads,
+       ``dma_read_limits``, ``top_dma_function_limits``.
+   * - V-2
+     - VF 5's invalidation waits for a parked write behind a missing strict
+       write, and VF 7's invalidation, with no traffic of its own, is handed
+       over after it. The text said each completion waits only for its own
+       function's traffic.
+     - medium
+     - Documents only. The interface now says that the cache hands
+       completions over in arrival order once every use of their epoch or an
+       earlier one is released, whatever its function, and that only the
+       transmit queues let a later function's completion pass.
+     - ``top_ats_inv_traffic``, ``top_ats_four_state`` (completion order
+       checked per function).
+   * - V-3
+     - A link down of two cycles cuts six TLPs whose drop runs on into Init.
+       If their credits were returned, posted VC0 would be advertised six
+       headers and six lines over its allotment.
+     - medium
+     - Documents only. A cut drop returns no credits whatever the link state,
+       and the interface now says so next to the Init rule.
+     - ``top_malformed_in_init``, ``top_link_down_cut_off``,
+       ``top_rx_cut_link_down``.
+   * - V-4
+     - A partition that shrinks posted VC0 is committed while the link is
+       Down. Whether the next session starts from the old or the new one was
+       not stated.
+     - low
+     - Documents only. A partition committed in Down applies at once.
+     - None, because no test commits a partition while the link is down.
+   * - V-5
+     - The peer's reclaim request arrives during a turn that takes every
+       header, and the confirmation and the turn both want the header.
+     - low
+     - Documents only. The confirmation goes first and lengthens the turn
+       by a header.
+     - ``credit_partition`` (reclaim during a partition change), none for
+       the turn that opens a session.
+   * - V-6
+     - The cycles of the session's first turn count inside the block and
+       depend on where the slots fall, not on what is seen at the port.
+     - low
+     - Documents only. The interface says where the cycles are counted and
+       that a slot can move an update by a cycle.
+     - ``top_retrain_held_credits`` (first update of every counter).
+   * - V-7
+     - An invalidation completion already in the function's posted queue
+       meets a reset of that function, and whether it is sent was not stated.
+     - low
+     - Documents only. It is a posted TLP of the function and is dropped
+       with the others if it has not left.
+     - None, because no test resets a function while its invalidation
+       completion waits for posted credits.

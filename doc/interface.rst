@@ -537,7 +537,9 @@ The receiver drops a malformed TLP and logs it on its function when the
 requester ID names one. The unpacker drops a malformed TLP before it reaches
 the receive buffer and returns its credits at once while the link is in Init
 or Up. A peer that reaches Up first may send TLPs that arrive in our Init, and
-a malformed one among them has its credits returned like any other. A TLP
+a malformed one among them has its credits returned like any other. A TLP cut
+off by a link down returns nothing, also when the drain that logs it runs on
+into Init. A TLP
 is malformed when its type is not in the table, a type with payload has
 ``len_dw`` 0, a memory write is longer than 512 bytes or crosses a 512-byte
 boundary, a read asks for more than 256 bytes or crosses a 256-byte boundary,
@@ -671,7 +673,11 @@ borrow caps) is written into shadow registers and applied at the next flit
 boundary after software commits it. The rotation then takes every header until
 it has gone once around all ten counters, so every counter is sent within 11
 headers of the flit boundary at which the partition applies, once every
-counter is ready (a standing reclaim request goes in place of its counter). A
+counter is ready (a standing reclaim request goes in place of its counter).
+A reclaim confirmation for the peer takes a header ahead of any update, so
+each confirmation sent during a turn adds one header to it. A partition
+committed while the link is Down applies at once, so the next session starts
+from it. A
 limit raised under the old partition thus never reaches the peer long after
 the change. Credits already advertised are never withdrawn without the peer's
 consent. A shrinking allotment takes effect by holding back returns, and a
@@ -728,8 +734,11 @@ A session opens with one whole turn of the rotation. The first ten headers
 that carry an update send the counters in ``cu_sel`` order, from posted VC0
 headers (0) to shared data (9), and the counter with ``cu_sel`` s can go into
 a header from cycle s + 3. A header carries no update (``cu_valid`` low) while
-the next counter of the turn is not ready. With a header every two cycles the
-turn ends at cycle 21. After it the counters are chosen as described above.
+the next counter of the turn is not ready. These cycles count inside the
+block, where a header is chosen a few cycles before its flit reaches
+``phy_tx_flit_o``. With a header chosen every two cycles from cycle 2 the turn
+ends at cycle 21, and a slot that falls the other way can move each update by
+a cycle. After it the counters are chosen as described above.
 The rest of each allotment is advertised as the old TLPs leave. For example,
 after a retrain with eight one-DW posted writes on VC0 still in the receive
 buffer, posted VC0 is first sent as its allotment less at most eight headers
@@ -1376,10 +1385,14 @@ translation the invalidation removes has placed the last byte of its last TLP
 in a flit, or has been dropped. A parked write whose translation came back
 before the invalidation keeps that translation. It leaves with it and the
 completion waits for it, so the completion can wait for an earlier strict
-write of the same function and VC that is still missing. The completions of
-one function leave in the order its invalidations arrived. Completions of
-different functions may leave in any order, because each waits only for the
-traffic of its own function. A translation completion whose request was sent before
+write of the same function and VC that is still missing. The cache hands the
+completions to the transmit queues in the order the invalidations arrived,
+each once every use stamped with its epoch or an earlier one has been
+released, whatever function made that use. A completion can therefore wait
+for another function's traffic there. In the transmit queues each completion
+is a posted TLP of its own function, so completions of one function leave in
+arrival order, while a completion of one function may pass another
+function's completion that waits for posted credits. A translation completion whose request was sent before
 an invalidation of the same function arrived is never installed and never
 used: the requests waiting on it send a new translation request. A miss
 arriving after such an invalidation never merges into the older request.
@@ -1396,7 +1409,9 @@ until then, so after a reset with 16 requests outstanding the function's first
 miss can wait up to its completion timeout for a slot, while the other
 functions keep theirs. Invalidations of the function that are queued when its
 reset begins, or that arrive during it, are discarded without a completion,
-because the reset removes every translation of the function. The reset does
+because the reset removes every translation of the function. A completion
+that the cache has already handed to the transmit queues is a posted TLP of
+the function and is dropped with its other posted TLPs if it has not left. The reset does
 not wait for orphaned slots.
 
 At link down every outstanding translation request fails (its waiting DMA
