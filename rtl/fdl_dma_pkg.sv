@@ -133,7 +133,8 @@ package fdl_dma_pkg;
     logic [2:0]                   tc;
   } dma_read_fields_t;
 
-  // An AR as it waits in the splitter's queue, with what was decided at acceptance
+  // An AR as it waits in the splitter's queue, with what was decided at acceptance.
+  // blocked is also set by a reset of its function while it waits.
   typedef struct packed {
     dma_axi_req_t          req;
     logic                  ats;

@@ -110,6 +110,7 @@ module fdl_dma_read #(
       .ar_i              (ar_in),
       .ats_enable_i      (ats_enable_i),
       .blocked_i         (blocked_funcs),
+      .func_in_reset_i   (func_in_reset_i),
       .entry_valid_i     (entry_valid),
       .entry_i           (entry),
       .entries_full_i    (entries_full),

@@ -24,6 +24,7 @@ module fdl_dma_read_split #(
     input  fdl_dma_pkg::dma_axi_req_t ar_i,
     input  fdl_pkg::func_vec_t        ats_enable_i,
     input  fdl_pkg::func_vec_t        blocked_i,
+    input  fdl_pkg::func_vec_t        func_in_reset_i,
 
     // Entry offered by the table, and the functions at their limits
     input  logic                                                             entry_valid_i,
@@ -83,12 +84,29 @@ module fdl_dma_read_split #(
   assign ar_ready_o = open_q && !queue_valid_q[1];
   assign push = ar_valid_i && ar_ready_o;
 
+  // A reset that meets a queued read marks it to fail, also when the reset has
+  // ended by its turn, because a marked read no longer holds the reset
+  func_vec_t in_reset_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_reset_q <= '0;
+    end else begin
+      in_reset_q <= func_in_reset_i;
+    end
+  end
+
   always_comb begin
     queue_valid_d = queue_valid_q;
     queue_d = queue_q;
+    for (int q = 0; q < 2; q++) begin
+      if (in_reset_q[queue_q[q].req.user[FUNC_W-1:0]]) begin
+        queue_d[q].blocked = 1'b1;
+      end
+    end
     if (pop) begin
       queue_valid_d = {1'b0, queue_valid_q[1]};
-      queue_d[0] = queue_q[1];
+      queue_d[0] = queue_d[1];
     end
     if (push) begin
       if (!queue_valid_d[0]) begin
@@ -262,11 +280,14 @@ module fdl_dma_read_split #(
     err_o.valid = err_pending_q;
   end
 
-  // Reads in the queue count as busy until they have an entry or have failed
+  // Reads in the queue count as busy until they have an entry or have failed.
+  // A read marked to fail never sends, and neither does the rest of a marked
+  // read being split, because the table marks its entry too.
   always_comb begin
     func_busy_o = '0;
     for (int q = 0; q < 2; q++) begin
-      if (queue_valid_q[q] && int'(queue_q[q].req.user[FUNC_W-1:0]) < NUM_FUNCTIONS) begin
+      if (queue_valid_q[q] && !queue_q[q].blocked &&
+          int'(queue_q[q].req.user[FUNC_W-1:0]) < NUM_FUNCTIONS) begin
         func_busy_o[queue_q[q].req.user[FUNC_W-1:0]] = 1'b1;
       end
     end

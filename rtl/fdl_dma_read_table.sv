@@ -104,8 +104,7 @@ module fdl_dma_read_table #(
       waiting[e] = state_q[e] == READ_SPLIT || state_q[e] == READ_WAIT;
       sending[e] = state_q[e] == READ_SEND;
       releasing[e] = state_q[e] == READ_RELEASE;
-      counted[e] = state_q[e] == READ_SPLIT || sending[e] ||
-          (state_q[e] == READ_WAIT && !doomed_q[e]);
+      counted[e] = (waiting[e] && !doomed_q[e]) || sending[e];
       lookup_req[e] = waiting[e] && want_q[e] && !doomed_q[e] && !lookup_limit_q[e];
       send_req[e] = state_q[e] == READ_WAIT && (!ats_q[e] || done_q[e] || doomed_q[e]);
     end
