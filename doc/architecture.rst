@@ -304,6 +304,12 @@ times out. These are the fates of a read that fails:
      - The remaining pieces are cancelled. The sent ones keep their tags and
        the tracker answers them
 
+The splitter marks a read that waits in its queue of two when a reset of its
+function starts. The read fails at the head with one failed tag, also when the
+reset has ended by its turn, and it does not count as busy while it waits for
+that tag. An entry that is marked while it is still being split stops counting
+as busy too, and the splitter then leaves its head out of its own busy bits.
+
 A marked entry whose lookup is still out keeps its entry and id, without
 counting as busy, until the result has come back, so an id is never reused
 early. A translated read that ends without sending its last piece gives its

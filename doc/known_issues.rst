@@ -50,28 +50,26 @@ Not built or not run
   have not started, as the next item describes. The queues' proof is bounded
   at 11 cycles and only shows that a function holding no TLP there is not
   busy.
-* The DMA bridge keeps a function in reset busy for requests that have not
+* The DMA bridge keeps a function in reset busy for an AW that has not
   started, although the specification says that it waits only for writes that
-  had started to leave and reads that had started to send their requests. Both
-  cases below are traces of the ``dma_busy`` proof's ``findings`` task, at
-  reduced table sizes. A read in the queue of two behind ARREADY waits there
-  for a tag, even to fail, and counts as busy. In the first trace an AR of
-  function 2 is taken in the first cycle of its reset and no tag is offered.
-  We expect the function to be quiet in the bridge, since the read has sent
-  nothing, but it stays busy for the 14 cycles to the end of the trace with
-  nothing of it going to the transmit queues. Tags are freed by completions
-  and timeouts of any function's reads, so other functions can hold the reset
-  this way. By reading, a read being split also counts as busy until its last
-  piece has a tag, even once the reset has doomed it. An AW taken before the
-  reset that waits in the write table's intake register keeps counting as
-  busy, because that register takes its reset mark only when it accepts the
-  AW. In the second trace function 1 has five AWs taken and the accelerator
-  offers one W beat. The fifth AW waits in the intake register for an entry,
-  because the function's four entries wait for their W beats and so are never
-  picked or freed. The function enters reset and stays busy for the 13 cycles
-  to the end of the trace with nothing at all going to the transmit queues. By
-  reading, entries and parking room can also be held by other functions'
-  writes waiting for B or a translation. Neither case has been fixed.
+  had started to leave and reads that had started to send their requests. An
+  AW taken before the reset that waits in the write table's intake register
+  keeps counting as busy, because that register takes its reset mark only
+  when it accepts the AW. Both covers of the ``dma_busy`` proof's ``findings``
+  task reach this case, at reduced table sizes. In the second trace function 1
+  has five AWs taken and the accelerator offers one W beat. The fifth AW waits
+  in the intake register for an entry, because the function's four entries
+  wait for their W beats and so are never picked or freed. The function enters
+  reset and stays busy for the 13 cycles to the end of the trace with nothing
+  at all going to the transmit queues. In the first trace an AW of function 2
+  waits there in the same way while no tag is offered. By reading, entries and
+  parking room can also be held by other functions' writes waiting for B or a
+  translation. A fix that marks the AW while it waits was tried, but each form
+  of it moved the write table's next free entry or pick paths past the clock
+  in synthesis of ``fdl_dma_bridge`` (by 3.0 ps at best), so it is not in the
+  RTL. Reads no longer hold a reset this way. A read that a reset meets in the
+  splitter's queue, or while it is being split, is marked to fail and stops
+  counting as busy.
 * The message port proof (``msg_busy``) times out at 900 s with its induction
   step undecided. Its prove task is therefore left out of ``make formal``,
   which runs only its cover task, and the function reset proof keeps the
