@@ -198,20 +198,22 @@ Missed targets
      - Measured by
    * - Clock at the slow ASAP7 corner, whole block
      - 480 MHz
-     - -111.6 ps (14 failing endpoints) at the low effort of the whole block,
-       all in the DMA bridge's read table, from an entry's function field
-       through the lookup pick over the 128 entries into the registered
-       function of the pick. Every other instance meets, the transmit queues
-       by 99.0 ps and the credit manager by 8.2 ps (``syn/README.rst``). This
-       run was made on the RTL before the last fixes of the write side's
-       throughput and the read side; the two runs before the redesign missed
-       by 329.9 ps and 360.8 ps. The read table's lookup pick and the write
-       table's lookups, B response and next free entry have been restructured
-       since. ``fdl_dma_bridge``, the one unit that missed alone, now meets
-       by 50.3 ps at medium effort and by 17.0 ps at low effort, with no
-       failing endpoint (``make synth-fdl_dma_bridge``, and
-       ``SYN_EFFORT=low``). The whole block has not been synthesized again
-     - ``make synth`` (``SYN_THREADS=3 SYN_TIMEOUT=3600``)
+     - -114.6 ps (763 failing endpoints) at medium effort on the final RTL
+       but the DMA read side's reset mark, and -132.6 ps (425) at the low
+       effort that the whole block used before, on the RTL before the credit
+       and DMA busy changes. The failing instances differ between the two runs
+       (medium: the receive buffer's queue links, the AXI manager's write
+       slots and four endpoints of the transmit queues' payload allocator from
+       the packer; low: the completion tracker's pick, the translation cache's
+       misc descriptor from the receive buffer, the unpacker's start planner
+       from the link state and seven of the DMA write pick), and every one of
+       these units meets alone at medium effort. The best figure of any
+       whole-block run is -100.8 ps, on older RTL. After the many attempts
+       listed in ``syn/README.rst`` the whole block still misses, and the
+       misses sit in paths that the flattened netlist times worse than the
+       units alone
+     - ``make synth SYN_THREADS=3 SYN_TIMEOUT=5400 SYN_EFFORT_fdl_top=medium``
+       and ``make synth SYN_THREADS=3 SYN_TIMEOUT=4800``
    * - Router DRC of ``fdl_msg_port``, ``fdl_axi_mgr`` and ``fdl_cpl_tracker``
      - no violation
      - ``fdl_msg_port``: 739 violations with pins on every track, 1,276 with
