@@ -293,10 +293,13 @@ module fdl_msg_port #(
     end
   end
 
-  // A completion is taken only for an open request whose requester and generation match
+  // A completion is taken only for an open request whose requester and generation match.
+  // A completion of the tag written in this cycle is a duplicate, because the ready bit of
+  // the write shows only in the next cycle.
   assign cpl_in_index = cpl_in_q.hdr.tag[TagIdxWidth-1:0];
   assign cpl_in_expected = (cpl_in_q.hdr.tag[TAG_W-1:TagIdxWidth] == TagRange) &&
       outstanding_q[cpl_in_index] && !failed_q[cpl_in_index] && !ready_q[cpl_in_index] &&
+      !(write_valid_q && (assemble_index_q == cpl_in_index)) &&
       (cpl_in_q.hdr.req_id == tag_info_q[cpl_in_index].req_id) &&
       (cpl_in_q.hdr.gen == tag_info_q[cpl_in_index].gen) &&
       (cpl_in_q.hdr.tlp_type inside {TLP_CPL, TLP_CPLD});
@@ -365,11 +368,26 @@ module fdl_msg_port #(
     end
   end
 
+  // A tag that fails while its completion is still arriving can be released, and even taken
+  // again, before the last beat. We note the failure, so that the late completion is dropped
+  // and never marks a free or reused tag ready.
+  logic assemble_failed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      assemble_failed_q <= 1'b0;
+    end else if (cpl_in_valid_q && cpl_in_q.sop) begin
+      assemble_failed_q <= 1'b0;
+    end else if ((assembling_q || write_valid_q) && failed_q[assemble_index_q]) begin
+      assemble_failed_q <= 1'b1;
+    end
+  end
+
   // A completion is kept only if its request has not been failed meanwhile
   always_comb begin
     ready_set = '0;
     if (write_valid_q && !failed_q[assemble_index_q]) begin
-      ready_set[assemble_index_q] = 1'b1;
+      ready_set[assemble_index_q] = !assemble_failed_q;
     end
   end
 
@@ -643,6 +661,7 @@ module fdl_msg_port #(
   `FDL_ASSERT(ReadyOrFailed, (ready_q & failed_q) == '0)
   `FDL_ASSERT(PickedDelivers, (picked_q & ~(ready_q | failed_q)) == '0)
   `FDL_ASSERT(OneCompletionPerTag, (ready_set & ready_q) == '0)
+  `FDL_ASSERT(ReadyOnlyWhenOutstanding, (ready_set & ~outstanding_q) == '0)
   `FDL_ASSERT(CompletionTagInRange,
               msg_cpl_valid_i && msg_cpl_i.sop |-> msg_cpl_i.hdr.tag >= MSG_TAG_BASE)
   `FDL_ASSERT_KNOWN(ControlKnown, {outstanding_q, ready_q, failed_q, picked_q, out_valid_q})
