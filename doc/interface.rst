@@ -1083,7 +1083,8 @@ runs on throughout. During the reset the receive buffer waits only for the
 function's TLPs still on their way from its input to its queues and for a
 configuration request of the function that the function manager has not yet
 taken, the DMA bridge waits only for the function's writes that had started
-to leave and its reads that had started to send their requests, and the AXI manager
+to leave and its reads that had started to send their requests, the message
+port waits as described under "Message port", and the AXI manager
 waits for nothing of the function, so a stalled memory or another function's
 translation never holds a reset: what they still hold of the function is finished as above after the
 reset if need be, in its turn, without slowing or reordering other functions.
@@ -1477,4 +1478,21 @@ On a link down, or a reset of the requester function, every open request is
 answered on ``msg_rx`` with a Cpl carrying UR status, the request's requester
 ID, tag, generation and VC, and byte count 0. A completion already buffered is
 delivered instead, and a completion that arrives later is dropped and logged
-as unexpected. A received request leaves in one beat with payload DWs 0 to 15.
+as unexpected. A completion whose first beat arrived before the request failed
+but whose last beat arrives after it is dropped too, without a log. A second
+completion for a tag whose completion is already buffered, even one that
+starts right after the last beat of the first, is dropped and logged as
+unexpected. A received request leaves in one beat with payload DWs 0 to 15.
+
+A function reset waits for the port while it holds a TLP of the function that
+``msg_tx`` has handed over and that has not reached the transmit queues, and
+while a completion of the function is buffered and has not left on
+``msg_rx``. The consumer on ``msg_rx`` must therefore never hold
+``msg_rx_ready_i`` low for more than two cycles in a row, or a function reset
+can outlast its bound. With that rule the port holds a function in reset for at
+most 315 cycles after the later of the start of the reset and the last TLP of
+the function taken on ``msg_tx``. TLPs of a function in reset are still taken
+on ``msg_tx`` and go to the transmit queues as usual (a non-posted request is
+answered UR at once), and each of them extends the port's hold on the reset, so
+the accelerator should stop sending a function's TLPs while ``FUNC_RESET0`` or
+``FUNC_RESET1`` shows it in reset.

@@ -3,10 +3,12 @@
 // Configuration requests, completion backpressure and flit boundaries are free. The
 // completion tracker's busy bit follows the bound of its own proof (cpl_busy), low once a
 // reset has lasted the function's completion timeout plus 9 cycles, and the AXI manager's
-// follows mgr_busy, never high for a function in reset. The busy bits of the units without
-// a proof of their own are assumed low 40 cycles after the latest start. We count each
-// reset's age from that start and check that it ends within the tracker's bound plus the
-// quiet window, and well inside the completion timeout plus 512.
+// follows mgr_busy, never high for a function in reset. The message port's follows
+// msg_busy, low 315 cycles after the later of the start and the latest TLP of the function
+// taken on msg_tx, and msg_tx takes none later than 40 cycles after the start. The busy
+// bits of the units without a proof of their own are assumed low 40 cycles after the latest
+// start. We count each reset's age from that start and check that it ends within the
+// tracker's bound plus the quiet window, and well inside the completion timeout plus 512.
 
 module fdl_func_reset_fv
   import fdl_pkg::*;
@@ -20,12 +22,16 @@ module fdl_func_reset_fv
     input logic     [3:0] busy_i,
     input logic     [3:0] cpl_busy_i,
     input logic     [3:0] mgr_busy_i,
+    input logic     [3:0] msg_busy_i,
+    input logic     [3:0] msg_tx_taken_i,
     input logic     [5:0] pf_bar_log2_i,
     input logic     [5:0] vf_bar_log2_i
 );
 
   localparam int unsigned NumFunctions = 4;
   localparam int unsigned BusyBound = 40;
+  localparam int unsigned MsgBound = 315;
+  localparam int unsigned MsgTxStop = 40;
   localparam int unsigned CtoBase = 10;
   localparam int unsigned TrackerSlack = 9;
   localparam int unsigned MinResetCycles = 16;
@@ -83,6 +89,23 @@ module fdl_func_reset_fv
     end
   end
 
+  // Cycles since the later of the start and the latest TLP of the function on msg_tx
+  age_t msg_quiet_q[NumFunctions];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      msg_quiet_q <= '{default: '0};
+    end else begin
+      for (int func = 0; func < NumFunctions; func++) begin
+        if (start[func] || msg_tx_taken_i[func]) begin
+          msg_quiet_q[func] <= '0;
+        end else if (in_reset[func] && msg_quiet_q[func] != '1) begin
+          msg_quiet_q[func] <= msg_quiet_q[func] + 1'b1;
+        end
+      end
+    end
+  end
+
   // The timeout code of a function holds still while it is in reset, because the receive
   // buffer answers configuration requests to such a function UR
   cto_code_t cto_prev_q[NumFunctions];
@@ -112,14 +135,22 @@ module fdl_func_reset_fv
       if (in_reset[func]) begin
         assume (!mgr_busy_i[func]);
       end
+      if (in_reset[func] && age_q[func] >= age_t'(MsgTxStop)) begin
+        assume (!msg_tx_taken_i[func]);
+      end
+      if (in_reset[func] && msg_quiet_q[func] >= age_t'(MsgBound)) begin
+        assume (!msg_busy_i[func]);
+      end
     end
   end
 
-  // Minimum time counter of each reset, for the induction step
+  // Minimum time counter and message port age of each reset, for the induction step
   always_comb begin
     if (!init_q) begin
       for (int func = 0; func < NumFunctions; func++) begin
         if (in_reset[func]) begin
+          assert (msg_quiet_q[func] <= age_q[func]);
+          assert ((AgeW + 1)'(msg_quiet_q[func]) + (AgeW + 1)'(MsgTxStop) >= (AgeW + 1)'(age_q[func]));
           assert (int'(u_dut.elapsed_q[func]) ==
                   ((age_q[func] >= age_t'(MinResetCycles)) ? MinResetCycles : int'(age_q[func])));
         end
@@ -161,7 +192,7 @@ module fdl_func_reset_fv
       .misc_line_o    (misc_line),
       .misc_ready_i   (misc_ready_i),
       .flit_boundary_i(flit_boundary_i),
-      .func_busy_i    (func_vec_t'(busy_i | cpl_busy_i | mgr_busy_i)),
+      .func_busy_i    (func_vec_t'(busy_i | cpl_busy_i | mgr_busy_i | msg_busy_i)),
       .pf_bar_log2_i  (pf_bar_log2_i),
       .vf_bar_log2_i  (vf_bar_log2_i),
       .bar_cfg_o      (bar_cfg),

@@ -3,10 +3,10 @@
 // The port holds a function busy for a TLP of it in the register stage or toward misc
 // port 2, and for each of its requests until the completion leaves msg_rx. A reset fails
 // the requests still waiting, but a completion already buffered must leave first, so the
-// bound rests on the consumers. We assume that msg_tx offers no TLP of a function in
-// reset, that misc port 2 and msg_rx are never stalled for more than MiscWait and
-// RxWait cycles in a row, and that no two completion starts arrive back to back.
-// Payloads are tied to zero.
+// bound rests on the consumers. We assume that misc port 2 and msg_rx are never stalled
+// for more than MiscWait and RxWait cycles in a row, and that no two completion starts
+// arrive back to back. msg_tx is free, so the bound counts from its latest TLP of the
+// function. Payloads are tied to zero.
 
 module fdl_msg_busy_fv
   import fdl_pkg::*;
@@ -48,6 +48,7 @@ module fdl_msg_busy_fv
   localparam int unsigned GapW = 5;
 
   typedef logic [AgeW-1:0] age_t;
+  typedef logic [AgeW+1:0] sum_t;
 
   logic init_q = 1'b1;
   always_ff @(posedge clk_i) init_q <= 1'b0;
@@ -149,9 +150,6 @@ module fdl_msg_busy_fv
   end
 
   always_comb begin
-    if (msg_tx_valid_i && int'(tx_function) < NumFunctions) begin
-      assume (!in_reset_i[tx_function[1:0]]);
-    end
     if (misc_stall_q >= 4'(MiscWait)) begin
       assume (misc_ready_i);
     end
@@ -163,9 +161,11 @@ module fdl_msg_busy_fv
     end
   end
 
-  // Age of each reset: one in its first cycle
+  // Age of each reset, counted again from one after every TLP of the function that msg_tx
+  // hands over during the reset, because msg_tx may go on sending them
   age_t age_q[NumFunctions];
   age_t age[NumFunctions];
+  logic [NumFunctions-1:0] tx_taken_q;
 
   always_comb begin
     for (int func = 0; func < NumFunctions; func++) begin
@@ -173,14 +173,21 @@ module fdl_msg_busy_fv
       if (in_reset_i[func] && age_q[func] == '1) begin
         age[func] = '1;
       end
+      if (in_reset_i[func] && tx_taken_q[func]) begin
+        age[func] = age_t'(1);
+      end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       age_q <= '{default: '0};
+      tx_taken_q <= '0;
     end else begin
       age_q <= age;
+      for (int func = 0; func < NumFunctions; func++) begin
+        tx_taken_q[func] <= msg_tx_valid_i && msg_tx_ready && int'(tx_function) == func;
+      end
     end
   end
 
@@ -208,16 +215,18 @@ module fdl_msg_busy_fv
     end
   end
 
-  // Picks of the completion arbiter. A waiting tag counts the picks that passed it over,
-  // and the gap counts the cycles since the latest pick or the latest cycle with no tag
-  // waiting or on its way out. We keep the arbiter's pointer as an index beside its mask.
+  // Picks of the completion arbiter. The gap counts the cycles since the latest pick or
+  // the latest cycle with no tag waiting or on its way out, and each waiting tag counts the
+  // cycles it has waited. We keep the arbiter's pointer as an index beside its mask. Every
+  // pick that passes a waiting tag over moves the pointer closer to it, so its distance
+  // from the pointer bounds the picks still ahead of it.
   localparam int unsigned TagW = $clog2(NumTags);
 
   logic [NumTags-1:0] waiting;
   logic [NumTags-1:0] mask;
   logic [TagW-1:0] pointer_q;
   gap_t pick_gap_q;
-  logic [5:0] passed_q[NumTags];
+  age_t waited_q[NumTags];
 
   assign waiting = u_dut.deliver_request;
   assign mask = u_dut.u_deliver_arb.mask_q;
@@ -226,7 +235,7 @@ module fdl_msg_busy_fv
     if (!rst_ni) begin
       pointer_q <= '0;
       pick_gap_q <= '0;
-      passed_q <= '{default: '0};
+      waited_q <= '{default: '0};
     end else begin
       if (u_dut.pick) begin
         pointer_q <= u_dut.deliver_index + 1'b1;
@@ -238,9 +247,9 @@ module fdl_msg_busy_fv
       end
       for (int tag = 0; tag < NumTags; tag++) begin
         if (!waiting[tag]) begin
-          passed_q[tag] <= '0;
-        end else if (u_dut.pick && !u_dut.deliver_grant[tag]) begin
-          passed_q[tag] <= passed_q[tag] + 1'b1;
+          waited_q[tag] <= '0;
+        end else if (waited_q[tag] != '1) begin
+          waited_q[tag] <= waited_q[tag] + 1'b1;
         end
       end
     end
@@ -248,6 +257,17 @@ module fdl_msg_busy_fv
 
   // Invariants for the induction step
   logic [NumTags-1:0] allocated_q;
+  logic [NumTags-1:0] tag_in_reset;
+  age_t tag_age[NumTags];
+
+  always_comb begin
+    for (int tag = 0; tag < NumTags; tag++) begin
+      logic [FUNC_W-1:0] func;
+      func = u_dut.tag_info_q[tag].func;
+      tag_in_reset[tag] = int'(func) < NumFunctions && in_reset_i[func[1:0]];
+      tag_age[tag] = age[func[1:0]];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -259,6 +279,28 @@ module fdl_msg_busy_fv
 
   always_comb begin
     if (!init_q) begin
+      assert (misc_stall_q <= 4'(MiscWait));
+      assert (rx_stall_q <= 4'(RxWait));
+      if (misc_stall_q != '0) begin
+        assert (u_dut.misc_valid_q);
+      end
+      if (rx_stall_q != '0) begin
+        assert (u_dut.out_valid_q);
+      end
+      assert (cpl_start_q == (u_dut.cpl_in_valid_q && u_dut.cpl_in_q.sop));
+      assert (((u_dut.ready_q | u_dut.failed_q | u_dut.picked_q) & ~u_dut.outstanding_q) == '0);
+      assert ((u_dut.ready_q & u_dut.failed_q) == '0);
+      assert ((u_dut.picked_q & ~(u_dut.ready_q | u_dut.failed_q)) == '0);
+      if (u_dut.read_pending_q) begin
+        assert (u_dut.picked_q[u_dut.read_index_q]);
+      end
+      if (u_dut.slot_valid_q) begin
+        assert (u_dut.picked_q[u_dut.slot_index_q]);
+      end
+      if ((u_dut.assembling_q || u_dut.write_valid_q) && !u_dut.assemble_failed_q) begin
+        assert (u_dut.outstanding_q[u_dut.assemble_index_q] &&
+                !u_dut.ready_q[u_dut.assemble_index_q] && !u_dut.picked_q[u_dut.assemble_index_q]);
+      end
       assert (mask == ('1 << pointer_q) || (pointer_q == '0 && mask == '0));
       if (waiting != '0) begin
         assert (pick_gap_q < gap_t'(PickGap));
@@ -266,16 +308,29 @@ module fdl_msg_busy_fv
       if (u_dut.read_pending_q || u_dut.slot_valid_q) begin
         assert (pick_gap_q < gap_t'(ReleaseGap));
       end
+      if (u_dut.read_pending_q) begin
+        assert (pick_gap_q == '0 && !u_dut.slot_valid_q);
+      end
+      if (u_dut.slot_valid_q) begin
+        assert (pick_gap_q != '0);
+        assert (pick_gap_q <= gap_t'(rx_stall_q) + gap_t'(RxWait + 2));
+        if (u_dut.prefer_request_q) begin
+          assert (pick_gap_q <= gap_t'(rx_stall_q) + 1'b1);
+        end
+      end
+      if (!u_dut.read_pending_q && !u_dut.slot_valid_q) begin
+        assert (pick_gap_q < gap_t'(ReleaseGap));
+      end
       if (u_dut.tx_valid_q) begin
         assert (tx_wait_q < gap_t'(StageGap));
+        assert (tx_wait_q <= gap_t'(misc_stall_q) + 1'b1);
+        if (u_dut.tx_refuse) begin
+          assert (tx_wait_q == '0 || (tx_wait_q == gap_t'(1) && !cpl_start_q));
+        end
       end
       if (u_dut.misc_valid_q) begin
         assert (misc_wait_q < gap_t'(2 * StageGap));
-      end
-      for (int tag = 0; tag < NumTags; tag++) begin
-        if (waiting[tag]) begin
-          assert (7'(passed_q[tag]) + 7'(TagW'(TagW'(tag) - pointer_q)) < 7'(NumTags));
-        end
+        assert (misc_wait_q <= gap_t'(StageGap) + gap_t'(misc_stall_q));
       end
       for (int func = 0; func < NumFunctions; func++) begin
         if (in_reset_i[func]) begin
@@ -285,20 +340,24 @@ module fdl_msg_busy_fv
           if (u_dut.misc_valid_q && int'(u_dut.misc_desc_q.func) == func) begin
             assert (age[func] <= age_t'(misc_wait_q) + 1'b1);
           end
-          for (int tag = 0; tag < NumTags; tag++) begin
-            if (u_dut.outstanding_q[tag] && !u_dut.failed_q[tag] &&
-                int'(u_dut.tag_info_q[tag].func) == func) begin
-              if (!u_dut.ready_q[tag]) begin
-                assert (age[func] <= age_t'(1) ||
-                        (allocated_q[tag] && age[func] <= age_t'(misc_wait_q) + 1'b1));
-              end else if (!u_dut.picked_q[tag]) begin
-                assert (age[func] <= age_t'(ReadyBy + PickGap * passed_q[tag]) +
-                                     age_t'(pick_gap_q));
-              end else begin
-                assert (age[func] <= age_t'(ReadyBy + PickGap * NumTags) + age_t'(pick_gap_q));
-              end
-            end
+        end
+      end
+      for (int tag = 0; tag < NumTags; tag++) begin
+        if (u_dut.outstanding_q[tag] && !u_dut.failed_q[tag] && tag_in_reset[tag]) begin
+          if (!u_dut.ready_q[tag]) begin
+            assert (tag_age[tag] <= age_t'(1) ||
+                    (allocated_q[tag] && tag_age[tag] <= age_t'(misc_wait_q) + 1'b1));
+          end else if (!u_dut.picked_q[tag]) begin
+            assert (sum_t'(tag_age[tag]) <= sum_t'(ReadyBy) + sum_t'(waited_q[tag]));
+          end else begin
+            assert (tag_age[tag] <= age_t'(ReadyBy + PickGap * NumTags) + age_t'(pick_gap_q));
           end
+        end
+      end
+      for (int tag = 0; tag < NumTags; tag++) begin
+        if (waiting[tag]) begin
+          assert (sum_t'(waited_q[tag]) + sum_t'(PickGap) * sum_t'(TagW'(TagW'(tag) - pointer_q))
+                  <= sum_t'(PickGap * (NumTags - 1)) + sum_t'(pick_gap_q));
         end
       end
       for (int tag = 0; tag < NumTags; tag++) begin
@@ -344,6 +403,7 @@ module fdl_msg_busy_fv
     if (!init_q) begin
       cover (busy[0] && age[0] >= age_t'(6) && u_dut.ready_q != '0);
       cover (busy_q[1] && !busy[1] && age[1] >= age_t'(3) && misc_held_q);
+      cover (busy[2] && tx_taken_q[2] && age_q[2] >= age_t'(4));
     end
   end
 

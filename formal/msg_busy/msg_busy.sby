@@ -4,13 +4,13 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 12
+prove: depth 2
 cover: mode cover
 cover: depth 24
 timeout 900
 
 [engines]
-prove: smtbmc yices
+prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
