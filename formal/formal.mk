@@ -3,7 +3,7 @@
 FORMAL_DIR ?= formal
 FORMAL_BUILD_DIR ?= build/formal
 SBY ?= sby
-FORMAL_PROOFS ?= credit cpl_tracker cpl_busy mgr_busy rxb_busy msg_busy func_reset atc_inval atc link
+FORMAL_PROOFS ?= credit cpl_tracker cpl_busy mgr_busy rxb_busy msg_busy atc_busy func_reset atc_inval atc link
 
 # Tasks of each proof, as named in its .sby file
 FORMAL_TASKS_credit := bmc cover
@@ -11,8 +11,8 @@ FORMAL_TASKS_cpl_tracker := bmc cover
 FORMAL_TASKS_cpl_busy := prove cover
 FORMAL_TASKS_mgr_busy := prove cover
 FORMAL_TASKS_rxb_busy := prove cover
-# The prove task of msg_busy has not closed (see README.rst), so only its cover runs here
-FORMAL_TASKS_msg_busy := cover
+FORMAL_TASKS_msg_busy := prove cover
+FORMAL_TASKS_atc_busy := prove cover
 FORMAL_TASKS_func_reset := prove cover
 FORMAL_TASKS_atc_inval := bmc cover bmc_link cover_link
 FORMAL_TASKS_atc := bmc cover bmc_link
