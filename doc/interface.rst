@@ -1479,9 +1479,9 @@ answered on ``msg_rx`` with a Cpl carrying UR status, the request's requester
 ID, tag, generation and VC, and byte count 0. A completion already buffered is
 delivered instead, and a completion that arrives later is dropped and logged
 as unexpected. A completion whose first beat arrived before the request failed
-but whose last beat arrives after it is dropped too, without a log. A second
-completion for a tag whose completion is already buffered, even one that
-starts right after the last beat of the first, is dropped and logged as
+and whose last beat arrives after the failure is dropped too, without a log. A
+second completion for a tag whose completion is already buffered, even one
+that starts right after the last beat of the first, is dropped and logged as
 unexpected. A received request leaves in one beat with payload DWs 0 to 15.
 
 A function reset waits for the port while it holds a TLP of the function that
@@ -1491,8 +1491,12 @@ while a completion of the function is buffered and has not left on
 ``msg_rx_ready_i`` low for more than two cycles in a row, or a function reset
 can outlast its bound. With that rule the port holds a function in reset for at
 most 315 cycles after the later of the start of the reset and the last TLP of
-the function taken on ``msg_tx``. TLPs of a function in reset are still taken
-on ``msg_tx`` and go to the transmit queues as usual (a non-posted request is
-answered UR at once), and each of them extends the port's hold on the reset, so
-the accelerator should stop sending a function's TLPs while ``FUNC_RESET0`` or
-``FUNC_RESET1`` shows it in reset.
+the function taken on ``msg_tx``, provided that the transmit queues take each
+TLP from the port within two cycles and that no two completions to message
+tags start in consecutive cycles. Neither of the two is guaranteed, because a
+link short of credits can fill the queues and one flit can carry several small
+completions. TLPs of a function in reset are still taken on ``msg_tx`` and go
+to the transmit queues as usual (a non-posted request is answered UR at once).
+Each of them extends the port's hold on the reset, so the accelerator should
+stop sending a function's TLPs while ``FUNC_RESET0`` or ``FUNC_RESET1`` shows
+it in reset.

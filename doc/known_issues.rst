@@ -35,19 +35,32 @@ Not built or not run
   receive buffer and a second link session are not reached. An unbounded
   ``abc pdr`` run did not close in 1,500 s.
 * The busy bounds of the completion tracker (the completion timeout plus 8
-  cycles) and the AXI manager (never busy for a function in reset) are proved
-  and taken by the function reset proof. It still assumes that the DMA bridge,
-  transmit queues, translation cache, receive buffer and message port drop a
-  function's busy bit within 40 cycles of the start of its reset. The receive
-  buffer's proved bound (``rxb_busy``) holds only from the function's last
-  arrival, with a configuration request on offer allowed, because the host may
-  send to a function in reset.
-* The message port proof (``msg_busy``) times out at 900 s with its induction
-  step undecided. Its prove task is therefore left out of ``make formal``,
-  which runs only its cover task, and the function reset proof keeps the
-  40-cycle assumption for the message port. Its bound of 315 cycles would
-  also rest on rules for ``msg_tx``, ``msg_rx`` and misc port 2 that the
-  specification does not state.
+  cycles), the AXI manager (never busy for a function in reset) and the
+  message port (315 cycles after the later of the start of the reset and the
+  last TLP of the function taken on ``msg_tx``) are proved and taken by the
+  function reset proof. It still assumes that the DMA bridge, transmit
+  queues, translation cache and receive buffer drop a function's busy bit
+  within 40 cycles of the start of its reset. The receive buffer's proved
+  bound (``rxb_busy``) holds only from the function's last arrival, with a
+  configuration request on offer allowed, because the host may send to a
+  function in reset.
+* The message port's bound rests on two rules that are not proved: misc
+  port 2 of the transmit queues never stalls for more than two cycles in a
+  row, and no two completion starts reach the port in consecutive cycles.
+  A link that holds its credits can fill the queues and stall misc port 2
+  for longer, and one flit can carry several small completions. The
+  function reset proof also assumes that ``msg_tx`` takes no TLP of a
+  function more than 40 cycles into its reset. Nothing at the ports tells
+  the accelerator in time that a reset has begun, so a user that keeps
+  sending TLPs of the function can hold its reset beyond the completion
+  timeout plus 512 cycles.
+* The translation cache's reset walk and invalidation queue release a
+  function in reset within 2 (sets + 1) + 4 cycles (``atc_busy``), which is
+  134 cycles at the package's 64 sets, so the 40-cycle assumption of the
+  function reset proof does not hold for the cache at full size. The open
+  lookups of a function in reset have no proved bound, because the
+  ``lookups`` task of ``atc_busy`` timed out with ``abc pdr`` after 2,400 s,
+  so that proof keeps the 40-cycle assumption for the cache.
 * ``fdl_dma_write_table`` holds about 700 lines of logic, above the split
   guide of about 600 lines. Its B-order and entry-freeing logic is the seam
   along which it would split.
@@ -421,10 +434,6 @@ Resets, errors and testbench
 * A message-port request offered in the first cycle after a core reset
   completes with UR status. The specification gives no status for a request
   made while the link is down, so the test only requires that it completes.
-* In ``fdl_msg_port``, a tag that fails and is released while a multi-beat
-  completion for it is still being assembled might be given out again and
-  then marked ready with that old completion. This was seen while reading the
-  unit for its busy proof and has not been checked by a test.
 * A run of the top-level testbench in four states in the simulator named in
   ``tools/`` flags an unknown head of the transmit queues' completion FIFO
   (``HeadKnown`` in ``u_tx_queues.u_stream.u_pc_fifo``). The regression runs

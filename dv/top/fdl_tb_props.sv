@@ -206,13 +206,17 @@ module fdl_tb_busy_props
     input logic                     misc_valid_i,
     input logic                     misc_ready_i,
     input logic                     msg_cpl_valid_i,
-    input logic                     msg_cpl_sop_i
+    input logic                     msg_cpl_sop_i,
+
+    // Reset walk and invalidation queue of the translation cache
+    input func_vec_t atc_walk_busy_i
 );
 
   localparam int unsigned ArrivalBound = 20;
   localparam int unsigned MsgBusyBound = 315;
   localparam int unsigned MiscWait = 2;
   localparam int unsigned RxWait = 2;
+  localparam int unsigned AtcWalkBound = 3 + 2 * (ATC_SETS + 1) + 1;
 
   function automatic logic names_function(tlp_hdr_t hdr, int func);
     info_cfg_t cfg;
@@ -273,6 +277,7 @@ module fdl_tb_busy_props
   for (genvar func = 0; func < NUM_FUNCTIONS; func++) begin : gen_func
     int unsigned arrival_age_q;
     int unsigned reset_age_q;
+    int unsigned msg_age_q;
     logic msg_checked_q;
     logic entered;
     logic cfg_offered;
@@ -287,20 +292,23 @@ module fdl_tb_busy_props
         int'(queue_function(tlp_hdr_t'(msg_tx_hdr_i))) == func;
 
     // A reset is checked against the message port's bound only while the consumers kept
-    // to their waits and msg_tx sent nothing of the function
+    // to their waits. Its age starts again after each TLP of the function taken on msg_tx.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         arrival_age_q <= 0;
         reset_age_q   <= 0;
+        msg_age_q     <= 0;
         msg_checked_q <= 1'b0;
       end else if (!func_in_reset_i[func]) begin
         arrival_age_q <= 0;
         reset_age_q   <= 0;
+        msg_age_q     <= 0;
         msg_checked_q <= 1'b1;
       end else begin
         arrival_age_q <= entered ? 0 : arrival_age_q + 1;
         reset_age_q   <= reset_age_q + 1;
-        if (msg_rules_broken || tx_of_func) begin
+        msg_age_q     <= tx_of_func ? 0 : msg_age_q + 1;
+        if (msg_rules_broken) begin
           msg_checked_q <= 1'b0;
         end
       end
@@ -313,8 +321,12 @@ module fdl_tb_busy_props
 
     MsgBusyWithinBound :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        func_in_reset_i[func] && msg_checked_q && reset_age_q >= MsgBusyBound
+        func_in_reset_i[func] && msg_checked_q && msg_age_q >= MsgBusyBound
         |-> !busy_msg_i[func]);
+
+    AtcWalkWithinBound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        func_in_reset_i[func] && reset_age_q >= AtcWalkBound |-> !atc_walk_busy_i[func]);
   end
 
 endmodule
@@ -341,5 +353,6 @@ bind fdl_tb_dut fdl_tb_busy_props u_busy_props (
     .misc_valid_i   (u_top.u_msg_port.misc_valid_o),
     .misc_ready_i   (u_top.u_msg_port.misc_ready_i),
     .msg_cpl_valid_i(u_top.u_msg_port.msg_cpl_valid_i),
-    .msg_cpl_sop_i  (u_top.u_msg_port.msg_cpl_i.sop)
+    .msg_cpl_sop_i  (u_top.u_msg_port.msg_cpl_i.sop),
+    .atc_walk_busy_i(u_top.u_atc.reset_busy | u_top.u_atc.inv_busy)
 );
