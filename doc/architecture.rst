@@ -75,8 +75,9 @@ another function that would hit always finds an id.
 
 A write is ready to leave when all its W beats are parked, its translation is
 back (or it needs none) and, without relaxed ordering, when every earlier
-write of its function and VC has left. The beats come first on every path, also
-for a write that will fail. Each entry keeps a pointer to the latest earlier
+write of its function and VC has left. The pick of ready writes for the
+parking reader sits in ``fdl_dma_write_pick``. The beats come first on every
+path, also for a write that will fail. Each entry keeps a pointer to the latest earlier
 entry of its function and VC, and an entry is "settled" once it has left and
 its pointed-to entry is settled. A strict write waits for its pointer to
 settle. A relaxed write goes at once but settles only behind its pointer, so a
@@ -94,9 +95,10 @@ lines and send one empty beat down the stages to be answered SLVERR:
 B responses keep AW order per ID in the same way. Each entry points to the
 latest earlier entry with its AWID, and its B response may go once the write
 is done in the stages and that entry has sent its own. An entry is freed once
-it has sent its B response and has settled. A relaxed write that left ahead of
-a miss therefore keeps its entry, but not its lines, until the writes before
-it of its function and VC have left.
+it has sent its B response and has settled. The B order, the freeing and the
+choice of the next free entry sit in ``fdl_dma_write_retire``. A relaxed
+write that left ahead of a miss therefore keeps its entry, but not its lines,
+until the writes before it of its function and VC have left.
 
 Freed entries are taken again in any order, so a pointer can name an entry
 that has since been freed and reused. Every wait on an entry ends in the cycle
@@ -130,9 +132,9 @@ front of it now:
      - registered request vector, arbiter, whose grant takes an id and starts
        the page RAM read, three-deep lookup FIFO, and the function's id count
        a cycle later
-     - two cycles more before the cache sees a lookup, and at most one lookup
-       of a function in three cycles, because a function granted in one cycle
-       is passed over in the next two until its count has caught up
+     - two cycles more before the cache sees a lookup, still one lookup a
+       cycle, also of one function, but a function's last id waits a cycle
+       after a grant that took a last id
    * - Pick
      - registered ready vector, arbiter, whose grant starts the request and
        translation RAM reads, three-deep pick FIFO, reader
@@ -145,7 +147,8 @@ front of it now:
      - one cycle more from done to BVALID, one B a cycle
    * - Freeing
      - registered choice of one entry to free a cycle, registered choice of
-       the next free entry
+       the next free entry, made both with and without the AW in hand taking
+       the current one
      - an entry is taken again at the earliest three cycles after its B
        response
 
@@ -154,7 +157,20 @@ next strict write of the same function and VC, or the next B of the same
 AWID, can be picked in the following cycle without waiting for the registered
 vector. A stream of strict one-line writes of one function and VC therefore
 still leaves one write a cycle, and B responses of one AWID still go one a
-cycle.
+cycle. The fields of a granted entry are taken from the arbiter's one-hot
+grant, not through its index.
+
+The lookup request vector is made while the grant of the same cycle is still
+unknown, because matching the granted entry's function against all 128
+entries in that cycle did not fit the clock. The vector therefore counts every
+grant up to the cycle before, and leaves room for one more. A function with
+two or more ids left asks every cycle. A function with one id left asks only
+if the grant of this cycle did not take the last id of any function, since
+that grant may have been its own. Its count is known by the next cycle, so it
+is held back only in a cycle after a grant that took a last id, and it never
+holds more than its 16 ids. Say VF 3 and VF 5 hold 15 ids each, and VF 5 is
+granted its last id in cycle 10. VF 3 then does not ask for cycle 11, and asks
+again for cycle 12.
 
 For example, VF 9 misses on a 512-byte write with AWID 4 while the PF streams
 64-byte writes with AWID 4 and VF 9 sends a relaxed write. The PF writes leave
@@ -288,6 +304,12 @@ times out. These are the fates of a read that fails:
      - The remaining pieces are cancelled. The sent ones keep their tags and
        the tracker answers them
 
+The splitter marks a read that waits in its queue of two when a reset of its
+function starts. The read fails at the head with one failed tag, also when the
+reset has ended by its turn, and it does not count as busy while it waits for
+that tag. An entry that is marked while it is still being split stops counting
+as busy too, and the splitter then leaves its head out of its own busy bits.
+
 A marked entry whose lookup is still out keeps its entry and id, without
 counting as busy, until the result has come back, so an id is never reused
 early. A translated read that ends without sending its last piece gives its
@@ -309,9 +331,15 @@ four). All four are ``fdl_ram_1r1w``.
 The splitter checks the limits from its head register and the counters, and
 the tracker offers its tag from a register, so a piece is cut every cycle. The
 lookup pick and the send pick are round robins over ready bits held in flops.
-The lookup page is read a cycle after its pick. A function's lookup count takes
-a pick a cycle after it, so a function stops one id short of its limit unless
-its last two picks come back to back. The send pick reads the entry's control
+Each entry keeps a copy of its function's id limit bit, and the lookup pick
+reads no per-function state. The pick gives only an entry number. The entry's
+function and lookup page are read in the next cycle, and the function's lookup
+count takes the pick then. The copies are written in that same cycle from the
+count with the pick in flight already added, so a pick sees every earlier pick
+but the one in the cycle before it. The bit is set at one id short of the
+limit, so a function reaches its 24 ids only when its last two picks come back
+to back, and never a 25th (the ``LookupsWithinLimit`` assertion). None of this
+costs a cycle, and a lookup can still be picked every cycle. The send pick reads the entry's control
 bits a cycle after the pick, beside its RAM words. The sender reads a chunk
 word a cycle and, in the next stage, builds the request and decides from the
 function state whether the piece is sent or cancelled.
@@ -435,7 +463,14 @@ chunk engine, then the non-posted lane, and a drop that finds both slots taken
 waits a cycle.
 
 ``fdl_flit_packer`` places chunks into the 59-DW TLP space at DW granularity
-and keeps up to two finished flits ahead. ``fdl_flit_framer`` chooses a
+and keeps up to two finished flits ahead. A non-posted TLP goes in at the first
+TLP boundary of the posted chunks placed in the same cycle, but never ahead of
+posted chunks that were already waiting in their lane register when it
+arrived. The queues count a posted TLP as sent once the packer takes its
+header, and may release a non-posted TLP of the same function and VC from then
+on. For example, when two complete flits wait and a posted write waits in the
+lane register behind them, a memory read of its function that arrives next is
+placed after the write, not before it. ``fdl_flit_framer`` chooses a
 replayed, new or NOP flit for each slot, stamps a fresh header (sequence, ack
 or nak, one credit update), runs the CRC over two stages
 (``fdl_crc64``) and interleaves the bytes into the three FEC groups.
@@ -830,7 +865,14 @@ Each flit header carries one update. The receiver sends the counter whose
 advertised limit is furthest ahead of the value it last sent, and every eighth
 header sends the next counter in turn, so an update lost with a bad flit is
 repeated within 80 headers even while other counters keep changing. The
-search over the ten counters takes a register stage of its own.
+search over the ten counters takes a register stage of its own. Right after a
+partition change the rotation takes ten headers in a row, so that no limit
+raised under the old partition lingers. Every session opens with such a turn
+too. The grow pass starts at posted VC0 in the first cycle of the session and
+raises one counter index every two cycles, and the turn waits at a counter
+until it has been raised, so the first value the peer gets for a counter is
+its allotment less what the old TLPs hold. The turn and the grow pass run in
+the same order, so the wait is short.
 
 The loop now takes about 223 cycles, but about 27 of them are TLPs queued
 ahead of a full link, which only happens while credits are not short. A class
@@ -895,10 +937,10 @@ set.
 A lookup runs through a four-stage pipeline. Stage 1 reads the set's tags,
 which sit in flops (``fdl_atc_tags``), stage 2 compares the eight ways, stage
 3 reads the hit way from the one-port data RAM (``fdl_ram_1p``, 512 words of
-54 bits), and stage 4 checks the permission and returns the result. A fill
-uses the same pipeline: it picks its way in stage 1, writes the tag a cycle
-later and the data RAM in stage 3, so the RAM never sees a read and a write in
-one cycle. The lookup right behind a fill reads the new tag through a bypass,
+54 bits), and stage 4 (``fdl_atc_result``) checks the permission and returns
+the result. A fill uses the same pipeline: it picks its way in stage 1, writes
+the tag a cycle later and the data RAM in stage 3, so the RAM never sees a read
+and a write in one cycle. The lookup right behind a fill reads the new tag through a bypass,
 so every lookup behind the fill sees the new entry. Function state and link
 down are registered where they enter the cache, so they take effect a cycle
 late. A lookup in stage 4 in the cycle that a function reset, a translation
@@ -952,10 +994,17 @@ packer or the queues release it. When the walk has cleared its last set the
 current epoch is closed and the next one starts. The invalidation completion
 leaves once no lookup stamped with the closed epoch is left in the pipeline
 and the epoch's count has drained to zero. Epochs close in order, so the
-completions leave in arrival order, and with two epoch bits at most three
+cache hands the completions to the transmit queues in arrival order, and with two epoch bits at most three
 closed epochs can wait for their releases. A fourth walk waits until the
 oldest has drained. The queue depth of 32 counts every invalidation not yet
 completed, including the one being walked and those waiting on their epoch.
+
+Each completion is a posted TLP in the transmit queue of its own function, so
+completions of one function cross the link in arrival order, while those of
+different functions may pass each other there. We do not hold one function's
+completion until another's has been sent, because that one may wait for the
+posted credits of its own function's writes, and a function would then wait
+for another function's traffic. The host matches completions by tag.
 
 For example, a DMA write hits a page of function 5 just before an
 invalidation of that page arrives, and another hits it 20 cycles later while

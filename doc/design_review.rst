@@ -286,7 +286,11 @@ ring, which the redesign below replaced with out-of-order freeing.
      - No RTL change. The figures are corrected (about 343 cycles, about 397
        with a saturated link, break-even about 2.7 lines a write) and the
        limit is listed as a weakness in the known issues.
-     - None runs that measures the stall behind a miss.
+     - ``top_ats_short_writes_behind_miss`` checks order, completion and
+       the other function's limits while 63 short writes wait behind a miss,
+       and prints the stall. The miss took 273 cycles from AW to B on an
+       idle link and 300 with host writes filling 84% of the TLP space in
+       the direction of the answer, and the short writes waited as long.
    * - P-7
      - Lookups that join an outstanding miss each hold one of the 32 lookup
        ids, so 32 writes to one missing page take every id and a hit of
@@ -294,7 +298,9 @@ ring, which the redesign below replaced with out-of-order freeing.
      - medium
      - No redesign now. The documents state it and the known issues list it
        as a weakness with its figure.
-     - None.
+     - ``top_ats_one_page_misses`` (one translation request for the 32
+       writes, another function's hits finish while the answer is held,
+       and the writes land in AW order).
 
 Receive path changes
 --------------------
@@ -417,7 +423,9 @@ Retrain and cut-off rules
 These rows come from a reading of the retrain after an overfull flit and the
 logging of TLPs cut off at a link down, by a reviewer who saw only the
 requirements, the architecture and the interface description. The RTL already
-behaved as the fixed documents describe, so only the documents changed.
+behaved as the fixed documents describe, so only the documents changed. The
+one exception is the first credit updates of a session in T-3, which its test
+found short and which were then fixed in the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -457,11 +465,17 @@ behaved as the fixed documents describe, so only the documents changed.
        start from their initial values, which lets a testbench expect 48
        headers and 24 lines instead of 40 and 16.
      - low
-     - Documents only. The overfull rule now refers to "Credits", which
-       subtracts what the old session's TLPs still hold.
-     - None holds writes in the receive buffer across the retrain.
-       ``top_rx_too_many_starts`` checks the whole partitions after a
-       retrain that found the receive buffer empty.
+     - The overfull rule now refers to "Credits", which subtracts what the
+       old session's TLPs still hold. A receive counter is sent in a new
+       session only after its first raise, so its first update already
+       carries that value.
+     - ``top_retrain_held_credits`` holds eight one-DW writes of an
+       overfull flit behind a stalled memory across the retrain. Posted VC0
+       comes short by as many headers as lines (5 of each in its run),
+       the host fills the new session's credits while the writes are still
+       held, and every write lands once. ``top_rx_too_many_starts``
+       checks the whole partitions after a retrain that found the receive
+       buffer empty.
    * - T-4
      - Software cannot tell an overfull flit from a cut TLP with a split
        header in ``GLOBAL_ERR_STATUS``, and id 12 counts both overfull flits
@@ -471,7 +485,8 @@ behaved as the fixed documents describe, so only the documents changed.
        unit, the register map and the header file for an event that only a
        broken peer causes. The interface description states the limit and
        the known issues list it.
-     - None.
+     - None, because nothing changed that a test could see. The limit is
+       stated in the interface description.
 
 DMA bridge redesign
 -------------------
@@ -542,7 +557,8 @@ description. Rows D-4 and D-8 were taken up in the translation cache.
      - None. The limits protect the other functions against one function's
        misses, which is what the requirements ask. Two or more such
        functions can still fill a pool, which the known issues list.
-     - None
+     - None, because the case is a stall that the design keeps by choice,
+       and a test of it could only show the stall.
    * - D-6
      - An invalidation of a page that a parked write holds waits for that
        write, which waits behind an earlier strict write of its function that
@@ -560,7 +576,10 @@ description. Rows D-4 and D-8 were taken up in the translation cache.
      - low
      - None in the RTL. The write fails when it is picked whatever its lookup
        returns. The known issues list the lookup it may still make.
-     - None
+     - ``top_ats_marked_lookup_link_down`` (every write of the function
+       fails with SLVERR and sends nothing). In its run the waiting write
+       made no translation request in either session, so the request into
+       the new session was not reached
    * - D-8
      - After a function reset, a new miss to a page whose request the reset
        orphaned joins that request.
@@ -574,4 +593,88 @@ description. Rows D-4 and D-8 were taken up in the translation cache.
      - low
      - Documents only. Both sides now give the round trip they were sized
        for, and the architecture gives both figures.
-     - None
+     - None, because only the documents changed. The limits themselves are
+       tested by ``top_dma_function_limits``.
+
+Credit start, malformed credits, invalidation order and lookup picks
+--------------------------------------------------------------------
+
+These rows come from a reading of later changes to the architecture and the
+interface description (the first credit updates of a session and after a
+partition change, the credits of a malformed TLP taken in Init, the order of
+invalidation completions of different functions, and the lookup picks of the
+DMA bridge) by a reviewer who had no part in them and saw only the
+requirements and the two documents. The RTL already did what rows V-1 and V-3
+ask, so only the documents changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - V-1
+     - A function holds 22 read lookup ids and its entries are picked in
+       three cycles running. If each entry's copy of the limit bit were taken
+       from the registered count, it would lag the picks by two cycles and the
+       function would hold 25 ids.
+     - medium
+     - Documents only. The copies are written from the count with the pick
+       in flight added, so only the pick of the cycle before is unseen, and
+       the bit is set one id short of 24.
+     - The ``LookupsWithinLimit`` assertion in every test with DMA reads,
+       ``dma_read_limits``, ``top_dma_function_limits``.
+   * - V-2
+     - VF 5's invalidation waits for a parked write behind a missing strict
+       write, and VF 7's invalidation, with no traffic of its own, is handed
+       over after it. The text said each completion waits only for its own
+       function's traffic.
+     - medium
+     - Documents only. The interface now says that the cache hands
+       completions over in arrival order once every use of their epoch or an
+       earlier one is released, whatever its function, and that only the
+       transmit queues let a later function's completion pass.
+     - ``top_ats_inv_traffic``, ``top_ats_four_state`` (completion order
+       checked per function).
+   * - V-3
+     - A link down of two cycles cuts six TLPs whose drop runs on into Init.
+       If their credits were returned, posted VC0 would be advertised six
+       headers and six lines over its allotment.
+     - medium
+     - Documents only. A cut drop returns no credits whatever the link state,
+       and the interface now says so next to the Init rule.
+     - ``top_malformed_in_init``, ``top_link_down_cut_off``,
+       ``top_rx_cut_link_down``.
+   * - V-4
+     - A partition that shrinks posted VC0 is committed while the link is
+       Down. Whether the next session starts from the old or the new one was
+       not stated.
+     - low
+     - Documents only. A partition committed in Down applies at once.
+     - None, because no test commits a partition while the link is down.
+   * - V-5
+     - The peer's reclaim request arrives during a turn that takes every
+       header, and the confirmation and the turn both want the header.
+     - low
+     - Documents only. The confirmation goes first and lengthens the turn
+       by a header.
+     - ``credit_partition`` (reclaim during a partition change), none for
+       the turn that opens a session.
+   * - V-6
+     - The cycles of the session's first turn count inside the block and
+       depend on where the slots fall, not on what is seen at the port.
+     - low
+     - Documents only. The interface says where the cycles are counted and
+       that a slot can move an update by a cycle.
+     - ``top_retrain_held_credits`` (first update of every counter).
+   * - V-7
+     - An invalidation completion already in the function's posted queue
+       meets a reset of that function, and whether it is sent was not stated.
+     - low
+     - Documents only. It is a posted TLP of the function and is dropped
+       with the others if it has not left.
+     - None, because no test resets a function while its invalidation
+       completion waits for posted credits.

@@ -535,7 +535,11 @@ Malformed TLPs
 
 The receiver drops a malformed TLP and logs it on its function when the
 requester ID names one. The unpacker drops a malformed TLP before it reaches
-the receive buffer and returns its credits at once while the link is up. A TLP
+the receive buffer and returns its credits at once while the link is in Init
+or Up. A peer that reaches Up first may send TLPs that arrive in our Init, and
+a malformed one among them has its credits returned like any other. A TLP cut
+off by a link down returns nothing, also when the drain that logs it runs on
+into Init. A TLP
 is malformed when its type is not in the table, a type with payload has
 ``len_dw`` 0, a memory write is longer than 512 bytes or crosses a 512-byte
 boundary, a read asks for more than 256 bytes or crosses a 256-byte boundary,
@@ -661,16 +665,26 @@ that class stalls.
 Every flit header carries one update. The receiver sends the counter whose
 advertised limit is furthest ahead of the value it last sent for it, and every
 eighth header sends the next counter in a fixed rotation instead, so every
-counter is sent at least once in 80 headers.
+counter is sent at least once in 80 headers. The first turn of a session
+differs (see below).
 
 The partition (dedicated sizes per class and VC, the shared pool and the
 borrow caps) is written into shadow registers and applied at the next flit
-boundary after software commits it. Credits already advertised are never
-withdrawn without the peer's consent. A shrinking allotment takes effect by
-holding back returns, and a growing one is raised only by space that a
-shrinking one has freed. When the shrinking class is idle, the receiver asks
-the peer through the reclaim exchange to give up its unused credits above the
-new limit, and advertises that space elsewhere only after the peer confirms.
+boundary after software commits it. The rotation then takes every header until
+it has gone once around all ten counters, so every counter is sent within 11
+headers of the flit boundary at which the partition applies, once every
+counter is ready (a standing reclaim request goes in place of its counter).
+A reclaim confirmation for the peer takes a header ahead of any update, so
+each confirmation sent during a turn adds one header to it. A partition
+committed while the link is Down applies at once, so the next session starts
+from it. A
+limit raised under the old partition thus never reaches the peer long after
+the change. Credits already advertised are never withdrawn without the peer's
+consent. A shrinking allotment takes effect by holding back returns, and a
+growing one is raised only by space that a shrinking one has freed. When the
+shrinking class is idle, the receiver asks the peer through the reclaim
+exchange to give up its unused credits above the new limit, and advertises
+that space elsewhere only after the peer confirms.
 
 .. list-table:: Reclaim exchange in the credit update field
    :header-rows: 1
@@ -700,12 +714,35 @@ nothing more.
 The receiver keeps, for every counter, what the TLPs in the receive buffer
 hold, from the cycle a TLP's first beat enters until the TLP leaves. While the
 link is down nothing is advertised and only this count is kept. A new link
-session starts when the link leaves Down, with each allotment minus what the
-old session's TLPs hold in that cycle. Every TLP of the old session has taken
-its credits by then, because the unpacker passes nothing on from the first
-cycle of the link down. A TLP still in the receive buffer's lane FIFOs, or
-cut off, counts with its whole length. The rest of each allotment is
-advertised as those TLPs leave.
+session starts when the link leaves Down. Every TLP of the old session has
+taken its credits by then, because the unpacker passes nothing on from the
+first cycle of the link down. A TLP still in the receive buffer's lane FIFOs,
+or cut off, counts with its whole length.
+
+At the start of a session every counter is at 0 and is not yet ready to be
+sent. The receiver visits one counter index (its header and data counters
+together) every two cycles, starting with posted VC0 in the first cycle out of
+Down, and at its first visit raises each counter to its allotment minus what
+the old TLPs hold at that moment. The raise never exceeds the space that no
+counter has committed, which can be smaller when old TLPs hold more than their
+counter's allotment, and the rest then follows as those TLPs leave. Counting
+the first cycle out of Down as cycle 0, counter index k (0 posted VC0 to 4
+shared) is ready from cycle 2k + 2. A counter is never sent before it is
+ready, so its first update of the session carries this value.
+
+A session opens with one whole turn of the rotation. The first ten headers
+that carry an update send the counters in ``cu_sel`` order, from posted VC0
+headers (0) to shared data (9), and the counter with ``cu_sel`` s can go into
+a header from cycle s + 3. A header carries no update (``cu_valid`` low) while
+the next counter of the turn is not ready. These cycles count inside the
+block, where a header is chosen a few cycles before its flit reaches
+``phy_tx_flit_o``. With a header chosen every two cycles from cycle 2 the turn
+ends at cycle 21, and a slot that falls the other way can move each update by
+a cycle. After it the counters are chosen as described above.
+The rest of each allotment is advertised as the old TLPs leave. For example,
+after a retrain with eight one-DW posted writes on VC0 still in the receive
+buffer, posted VC0 is first sent as its allotment less at most eight headers
+and eight lines, and every other counter at its full allotment.
 
 Link states
 -----------
@@ -1083,7 +1120,8 @@ runs on throughout. During the reset the receive buffer waits only for the
 function's TLPs still on their way from its input to its queues and for a
 configuration request of the function that the function manager has not yet
 taken, the DMA bridge waits only for the function's writes that had started
-to leave and its reads that had started to send their requests, and the AXI manager
+to leave and its reads that had started to send their requests, the message
+port waits as described under "Message port", and the AXI manager
 waits for nothing of the function, so a stalled memory or another function's
 translation never holds a reset: what they still hold of the function is finished as above after the
 reset if need be, in its turn, without slowing or reordering other functions.
@@ -1348,8 +1386,14 @@ translation the invalidation removes has placed the last byte of its last TLP
 in a flit, or has been dropped. A parked write whose translation came back
 before the invalidation keeps that translation. It leaves with it and the
 completion waits for it, so the completion can wait for an earlier strict
-write of the same function and VC that is still missing. Completions leave in the order the
-invalidations arrived. A translation completion whose request was sent before
+write of the same function and VC that is still missing. The cache hands the
+completions to the transmit queues in the order the invalidations arrived,
+each once every use stamped with its epoch or an earlier one has been
+released, whatever function made that use. A completion can therefore wait
+for another function's traffic there. In the transmit queues each completion
+is a posted TLP of its own function, so completions of one function leave in
+arrival order, while a completion of one function may pass another
+function's completion that waits for posted credits. A translation completion whose request was sent before
 an invalidation of the same function arrived is never installed and never
 used: the requests waiting on it send a new translation request. A miss
 arriving after such an invalidation never merges into the older request.
@@ -1366,7 +1410,9 @@ until then, so after a reset with 16 requests outstanding the function's first
 miss can wait up to its completion timeout for a slot, while the other
 functions keep theirs. Invalidations of the function that are queued when its
 reset begins, or that arrive during it, are discarded without a completion,
-because the reset removes every translation of the function. The reset does
+because the reset removes every translation of the function. A completion
+that the cache has already handed to the transmit queues is a posted TLP of
+the function and is dropped with its other posted TLPs if it has not left. The reset does
 not wait for orphaned slots.
 
 At link down every outstanding translation request fails (its waiting DMA
@@ -1477,4 +1523,25 @@ On a link down, or a reset of the requester function, every open request is
 answered on ``msg_rx`` with a Cpl carrying UR status, the request's requester
 ID, tag, generation and VC, and byte count 0. A completion already buffered is
 delivered instead, and a completion that arrives later is dropped and logged
-as unexpected. A received request leaves in one beat with payload DWs 0 to 15.
+as unexpected. A completion whose first beat arrived before the request failed
+and whose last beat arrives after the failure is dropped too, without a log. A
+second completion for a tag whose completion is already buffered, even one
+that starts right after the last beat of the first, is dropped and logged as
+unexpected. A received request leaves in one beat with payload DWs 0 to 15.
+
+A function reset waits for the port while it holds a TLP of the function that
+``msg_tx`` has handed over and that has not reached the transmit queues, and
+while a completion of the function is buffered and has not left on
+``msg_rx``. The consumer on ``msg_rx`` must therefore never hold
+``msg_rx_ready_i`` low for more than two cycles in a row, or a function reset
+can outlast its bound. With that rule the port holds a function in reset for at
+most 315 cycles after the later of the start of the reset and the last TLP of
+the function taken on ``msg_tx``, provided that the transmit queues take each
+TLP from the port within two cycles and that no two completions to message
+tags start in consecutive cycles. Neither of the two is guaranteed, because a
+link short of credits can fill the queues and one flit can carry several small
+completions. TLPs of a function in reset are still taken on ``msg_tx`` and go
+to the transmit queues as usual (a non-posted request is answered UR at once).
+Each of them extends the port's hold on the reset, so the accelerator should
+stop sending a function's TLPs while ``FUNC_RESET0`` or ``FUNC_RESET1`` shows
+it in reset.

@@ -18,6 +18,7 @@ rtl/fdl_atc_slots.sv
 rtl/fdl_atc_waiters.sv
 rtl/fdl_atc_inval.sv
 rtl/fdl_atc_errors.sv
+rtl/fdl_atc_result.sv
 rtl/fdl_atc.sv
 rtl/fdl_axi_mgr.sv
 rtl/fdl_axi_mgr_rd.sv
@@ -40,6 +41,8 @@ rtl/fdl_dma_read_split.sv
 rtl/fdl_dma_read_table.sv
 rtl/fdl_dma_read_send.sv
 rtl/fdl_dma_write_lookups.sv
+rtl/fdl_dma_write_retire.sv
+rtl/fdl_dma_write_pick.sv
 rtl/fdl_dma_write_table.sv
 rtl/fdl_dma_park_lines.sv
 rtl/fdl_dma_park.sv
