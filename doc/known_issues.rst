@@ -89,16 +89,17 @@ Not built or not run
   lookups of a function in reset have no proved bound, because the
   ``lookups`` task of ``atc_busy`` timed out with ``abc pdr`` after 2,400 s,
   so that proof keeps the 40-cycle assumption for the cache.
-* Place and route (``make pnr``) runs outside continuous integration, one
-  unit at a time, and the whole block has not been laid out as one. Every unit
-  has been laid out, but the equivalence checks of ``fdl_axi_mgr`` and
-  ``fdl_cpl_tracker`` did not finish, and the rows of ``fdl_msg_port``,
-  ``fdl_dma_bridge`` and ``fdl_axi_mgr`` in ``syn/README.rst`` describe the
-  RTL before the DMA write parking. The equivalence check of ``fdl_err_unit`` leaves its clock crossing
-  unchecked, because the guard for crossings is off with two clocks. Where the
-  RTL leaves a value open, as in a read that can pass the end of an array, the
-  equivalence checks let the netlist take any value, so the netlist can differ
-  there from what a simulation of the RTL shows as x.
+* Place and route (``make pnr``) runs outside continuous integration, one unit
+  at a time, and the whole block has not been laid out as one. Every unit has
+  been laid out, but the equivalence check of ``fdl_axi_mgr`` did not finish
+  (see Missed targets). The row of ``fdl_dma_bridge`` in ``syn/README.rst``
+  describes the RTL before the DMA write parking, and the row of
+  ``fdl_msg_port`` the RTL before its drop of a completion whose tag failed
+  while it arrived. The equivalence check of ``fdl_err_unit`` leaves its clock
+  crossing unchecked, because the guard for crossings is off with two clocks.
+  Where the RTL leaves a value open, as in a read that can pass the end of an
+  array, the equivalence checks let the netlist take any value, so the netlist
+  can differ there from what a simulation of the RTL shows as x.
 
 Failing tests
 -------------
@@ -227,18 +228,14 @@ Missed targets
        units alone
      - ``make synth SYN_THREADS=3 SYN_TIMEOUT=5400 SYN_EFFORT_fdl_top=medium``
        and ``make synth SYN_THREADS=3 SYN_TIMEOUT=4800``
-   * - Router DRC of ``fdl_cpl_tracker``
-     - no violation
-     - 2,368 violations in its first attempt, most on M4 beside its 24
-       ``fakeregfile_128x64`` macros, before the M5 blockage over their pins
-       (``syn/README.rst``)
-     - ``make pnr-fdl_cpl_tracker``
    * - Equivalence of the routed ``fdl_axi_mgr`` with its RTL
      - proved
-     - undecided in both attempts. The first was stopped after 15 minutes,
-       and the second ended at its wall budget of 3,600 s with 113,089
-       compare points open. Its layout routes with no DRC violation and meets
-       timing at both corners
+     - undecided in both attempts, each one job from the RTL to the routed
+       netlist in which the netlist had to agree with every value that an x
+       of the RTL could take. The first was stopped after 15 minutes, and the
+       second ended at its wall budget of 3,600 s with 113,089 compare points
+       open. Its layout routes with no DRC violation and meets timing at both
+       corners
      - ``make pnr-fdl_axi_mgr PNR_CORES=2``
    * - Cycles on which ``s_axi`` takes a 64-byte write offered every cycle
      - 97%
