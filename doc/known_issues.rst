@@ -482,6 +482,19 @@ Resets, errors and testbench
   simulator. Every other test, and every unit testbench, runs in two states
   from random values, so the X checks of the assertions fire only in those
   four.
+* A non-posted TLP placed ahead of posted chunks that wait in the packer's
+  lane register is found only during a replay, and only about once in 40
+  go-back-N replays (see the order tests in ``doc/verification.rst``).
+  ``top_order_write_read_replay`` found two such reads at its seed on a copy
+  of the tree without the packer's fix, but a timing change could make that
+  seed miss, and ``top_order_write_read`` and ``top_order_completions`` cannot
+  find it at all. The model's check at the far memory missed both reads in
+  that run, so only the check on the link caught them.
+* Of 21,254 pairs of a completion and a write that it had to follow in
+  ``top_order_completions`` (``make test``, the same figure in both
+  simulators), only 10 went out within three TLPs of each other, so the
+  completion rule is mostly checked on pairs that the queues never brought
+  close.
 
 Mutants
 -------

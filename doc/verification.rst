@@ -139,6 +139,60 @@ The VC of a request comes from the TC to VC map at its reset value (TCs 4 to
 7 on VC 1), and the monitor checks that every TLP travels on the VC that the
 map gives its TC.
 
+The ``top_order_`` tests also check the order on the link itself. The dev's
+link monitor keeps the header of every TLP that starts in a new flit, in link
+order, so a replayed flit adds nothing. After the drain the test matches each
+memory write, memory read and completion to the piece of a request that owes
+it: one memory write per 512-byte block of a DMA write, one read per 256-byte
+piece of a DMA read, and one completion per read request of the host, found by
+tag and generation. Each piece must appear exactly once and carry exactly its
+bytes, and each read piece must reach the far ``m_axi`` exactly once. The
+positions must then keep these rules, each within one function and VC:
+
+* Every TLP of a write comes before the first TLP of a later strict write (AW
+  order), and the TLPs of a strict write keep their address order.
+* Every TLP of a write whose B came before a read's AR comes before the read's
+  first request.
+* Every TLP of a write of the completer function whose B came before the first
+  R beat of the completer's memory read comes before the completion, on the
+  completion's VC.
+
+A write has its B only once it is queued, and a completion cannot be queued
+before its first data beat, which is why the third rule takes that beat. The
+specification lets no completion or read pass a relaxed write and has no
+ordering by ID, so relaxed writes count in the last two rules like strict
+ones. The test also counts the reads and completions that went out within
+three TLPs of a write they had to follow, which shows that the traffic really
+made them wait.
+
+We ran the three tests once in the simulator named in ``tools/`` on a copy of
+the tree whose packer placed a non-posted TLP ahead of posted chunks already
+waiting in its lane register, the fault that the packer's fix removed. Each
+ran with the seed of its line in ``dv/top/tests.list``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Packer without the fix
+   * - ``top_order_write_read``
+     - pass
+   * - ``top_order_write_read_replay``
+     - fails: two reads go out one TLP ahead of the last memory write of a
+       write of their function and VC that had its B before their AR. The
+       model's check at the far memory did not fire in this run
+   * - ``top_order_completions``
+     - pass
+
+A read can pass only while the packer holds its finished flits for longer
+than the read takes to follow its write in. In our runs that happened only
+during replays, so only the replay test finds the fault. Over the earlier
+forms of the test and four other seeds it found 12 such reads, about one for
+every 40 go-back-N replays, and in 11 of them the write was cut at a 512-byte
+boundary and the read went in just ahead of its last TLP. That is why the
+traffic leads its reads mostly with such writes and brings a go-back-N replay
+every 200 to 320 cycles.
+
 The DMA bridge tests ask the model what a DMA request may wait for, following
 the DMA section of the interface specification. A read waits for its own
 translation and nothing else, whatever reads of its ARID came before it. A
@@ -741,6 +795,28 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
        comes up. All 17 writes must end with SLVERR and send nothing, and
        the translation requests for the 17th write's page before and after
        link up are printed. A later write to that page must land
+   * - ``top_order_write_read``
+     - Eight functions each run a chain of requests on both VCs: one or two
+       writes of 4 bytes to 4 KB, the last mostly across a 512-byte boundary,
+       and as soon as the last has its B, one or two reads of the same
+       function and VC with the next writes. The host memory stops taking
+       writes for 150 to 600 cycles every 300 to 1,200 cycles. The link
+       checks above apply, the dev's posted credits must run low, and at
+       least 50 reads must go out within three TLPs of a write they had to
+       follow
+   * - ``top_order_write_read_replay``
+     - The same traffic while the host takes every write, so the dev keeps
+       its link full. The PHY model loses two to four dev flits every 200 to
+       320 cycles, and each loss brings a go-back-N replay that holds the
+       packer's finished flits for a round trip. It also makes 0.3% of the
+       dev flits uncorrectable, 0.2% miscorrected, a middle flit of a
+       three-flit TLP bad and 0.1% of the host flits uncorrectable. At least
+       40 go-back-N naks and no link down
+   * - ``top_order_completions``
+     - The traffic of ``top_order_write_read`` with host reads of 4 to 512
+       bytes into every dev function on any TC, up to 48 open. At least five
+       completions must go out within three TLPs of a write they had to
+       follow
    * - ``top_reset_dev_core_ats``
      - ``top_reset_dev_core`` with translation on for half of the functions
    * - ``top_func_reset_ats``, ``top_reset_host_core_ats``
