@@ -38,6 +38,10 @@ All pieces sit in ``dv/tb`` and the top and its tests in ``dv/top``.
        the next flit whose header carries a given nak type. It can also
        replace the TLP space of the next new flit with TLPs of the test's
        choice under a CRC of its own, which the receiver takes as good. It
+       can hold chosen credit counters of one direction: a good flit whose
+       update is for a held counter is delivered with the last limit that
+       went through before the hold, under a new CRC, so the receiver sees
+       its peer return nothing of that counter until the hold ends. It
        raises
        ``phy_link_up_i`` on both sides once both cores are out of reset and
        drops it for a retrain request, a core reset or a test request

@@ -58,6 +58,8 @@ module fdl_tb_phy
   bit link_request = 1'b1;
   int rate[2][3] = '{'{0, 0, 0}, '{0, 0, 0}};
   bit blackout[2] = '{1'b0, 1'b0};
+  // Credit counters whose updates the PHY holds at their last delivered limit, by sender
+  bit credit_hold[2][NUM_CU_SEL] = '{default: 1'b0};
 
   // Results
   int unsigned injected[2][5] = '{'{0, 0, 0, 0, 0}, '{0, 0, 0, 0, 0}};
@@ -69,6 +71,7 @@ module fdl_tb_phy
   int unsigned retrains = 0;
   int unsigned link_drops = 0;
   int gaps[2][$];
+  int unsigned held_updates[2] = '{0, 0};
 
   item_t in_flight[2][$];
   injection_t planned[2][$];
@@ -77,6 +80,8 @@ module fdl_tb_phy
   int up_count = 0;
   longint unsigned last_new_at[2] = '{0, 0};
   int retrain_hold = 0;
+  int held_limit[2][NUM_CU_SEL];
+  bit held_known[2][NUM_CU_SEL] = '{default: 1'b0};
 
   // TLP space of a forged flit, and what became of it
   logic [31:0] forged_dws[$];
@@ -169,7 +174,36 @@ module fdl_tb_phy
       in_flight[d].delete();
       bad_at[d].delete();
       link_mon[d].new_session();
+      for (int sel = 0; sel < NUM_CU_SEL; sel++) held_known[d][sel] = 0;
     end
+  endfunction
+
+  // A good flit whose update is for a held counter carries the last limit delivered before
+  // the hold instead, under a CRC made here. The limits are cumulative, so the receiver
+  // sees the sender return nothing of that counter until the hold ends.
+  function automatic void hold_credits(int from_side, ref item_t item);
+    logic [FLIT_W-1:0] logical;
+    flit_hdr_t hdr;
+    logic [CRC_W-1:0] crc;
+    int sel;
+    if (item.uncorrectable != 0) return;
+    logical = deinterleave(item.flit);
+    if (!flit_crc_ok(logical)) return;
+    hdr = flit_header(logical);
+    if (!hdr.cu_valid || int'(hdr.cu_sel) >= NUM_CU_SEL) return;
+    sel = int'(hdr.cu_sel);
+    if (!credit_hold[from_side][sel] || !held_known[from_side][sel]) begin
+      held_limit[from_side][sel] = int'(hdr.cu_value);
+      held_known[from_side][sel] = 1;
+      return;
+    end
+    if (int'(hdr.cu_value) == held_limit[from_side][sel]) return;
+    hdr.cu_value = CREDIT_W'(held_limit[from_side][sel]);
+    logical[FLIT_HDR_W-1:0] = hdr;
+    crc = flit_crc(logical);
+    for (int b = 0; b < CRC_BYTES; b++) logical[8*(CRC_OFFSET+b)+:8] = crc[63-8*b-:8];
+    item.flit = fill_parity(interleave(logical));
+    held_updates[from_side]++;
   endfunction
 
   // Flips 1 to 3 distinct bits in the data bytes of one group, which the CRC always detects
@@ -273,6 +307,7 @@ module fdl_tb_phy
       if (item.payload && !bad_at[from_side].exists(item.seq)) bad_at[from_side][item.seq] = cycle;
       return;
     end
+    hold_credits(from_side, item);
     rx_valid_o[to_side] <= 1'b1;
     rx_flit_o[to_side] <= item.flit;
     rx_corrected_o[to_side] <= item.corrected;
