@@ -745,6 +745,35 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
        comes up. All 17 writes must end with SLVERR and send nothing, and
        the translation requests for the 17th write's page before and after
        link up are printed. A later write to that page must land
+   * - ``top_iso_posted_hold``
+     - The PHY model holds the host's posted VC0 and shared updates for
+       12,000 cycles while VF 1 offers a one-line strict write on VC0 every
+       cycle, up to 48 open. The PF and VF 2 keep up DMA reads, VC1 writes
+       of at most 256 bytes (one open at a time), host reads on VC0 (whose
+       completions the dev sends) and host writes, each function on AXI IDs
+       of its own. VF 3 (code 0) is reset 3,000 cycles into the hold. Every
+       request of the PF and VF 2 must end OKAY within 1,024 cycles of being
+       offered, before, during and after the hold, and the reset must end
+       within 1,536 cycles
+   * - ``top_iso_silent_ats``
+     - Functions 0 to 5 translate and 6 and 7 do not. After 3,000 cycles VF
+       3 (code 2) starts writes and reads, up to 12 of each open, each on a
+       4 KB page whose translation the host never answers. Over the next
+       14,000 cycles the other functions' writes, reads and host requests
+       must end OKAY within 1,024 cycles of being offered, every request of
+       VF 3 must end with SLVERR and send nothing, and the host must see more
+       than 16 translation requests of VF 3, so its slots free on timeout
+   * - ``top_iso_shared_reset``
+     - The PHY model holds the host's posted VC0 and shared updates, and VF 6
+       offers one-line strict writes on VC0 until it holds the shared pool.
+       Its writes count as open until they land (320 at most), so its
+       backlog in the transmit queues stays small. VF 2 (code 0) is reset,
+       and 200 cycles later the VF count drops from 7 to 4, which resets VFs
+       5 to 7 (code 0) and with them VF 6. The PF and VFs 1, 3 and 4 run the
+       traffic of ``top_iso_posted_hold`` throughout. Each reset must end
+       within 1,536 cycles, every request of the four within 1,024 cycles,
+       and once the hold ends both partitions must be advertised whole. The
+       VFs then come back and serve requests
    * - ``top_reset_dev_core_ats``
      - ``top_reset_dev_core`` with translation on for half of the functions
    * - ``top_func_reset_ats``, ``top_reset_host_core_ats``

@@ -211,6 +211,7 @@ module tb_fdl_top;
   `include "tb_fdl_top_tag_tests.svh"
   `include "tb_fdl_top_read_tests.svh"
   `include "tb_fdl_top_review_tests.svh"
+  `include "tb_fdl_top_isolation_tests.svh"
 
   // Each test runs in a process of its own, picked by name. The C++ build of
   // the testbench inlines every task into the process that calls it, so a single
@@ -318,6 +319,9 @@ module tb_fdl_top;
   `FDL_TOP_TEST(malformed_in_init)
   `FDL_TOP_TEST(func_reset_held_inbound)
   `FDL_TOP_TEST(ats_marked_lookup_link_down)
+  `FDL_TOP_TEST(iso_posted_hold)
+  `FDL_TOP_TEST(iso_silent_ats)
+  `FDL_TOP_TEST(iso_shared_reset)
 
 `undef FDL_TOP_TEST
 
