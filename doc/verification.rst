@@ -749,9 +749,9 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
      - The PHY model holds the host's posted VC0 and shared updates for
        12,000 cycles while VF 1 offers a one-line strict write on VC0 every
        cycle, up to 48 open. The PF and VF 2 keep up DMA reads, VC1 writes
-       of at most 256 bytes (one open at a time), host reads on VC0 (whose
-       completions the dev sends) and host writes, each function on AXI IDs
-       of its own. VF 3 (code 0) is reset 3,000 cycles into the hold. Every
+       within one line (two open until they land, so that the dedicated VC1
+       credits carry them), host reads on VC0 (whose completions the dev
+       sends) and host writes, each function on AXI IDs of its own. VF 3 (code 0) is reset 3,000 cycles into the hold. Every
        request of the PF and VF 2 must end OKAY within 1,024 cycles of being
        offered, before, during and after the hold, and the reset must end
        within 1,536 cycles
@@ -766,8 +766,8 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
    * - ``top_iso_shared_reset``
      - The PHY model holds the host's posted VC0 and shared updates, and VF 6
        offers one-line strict writes on VC0 until it holds the shared pool.
-       Its writes count as open until they land (320 at most), so its
-       backlog in the transmit queues stays small. VF 2 (code 0) is reset,
+       It keeps at most 64 writes open until they land, so once the pool is
+       gone at most 64 wait in the transmit queues. VF 2 (code 0) is reset,
        and 200 cycles later the VF count drops from 7 to 4, which resets VFs
        5 to 7 (code 0) and with them VF 6. The PF and VFs 1, 3 and 4 run the
        traffic of ``top_iso_posted_hold`` throughout. Each reset must end

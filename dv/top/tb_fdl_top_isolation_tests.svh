@@ -149,12 +149,16 @@ task automatic iso_generate(int side);
   end
 endtask
 
-// Reads, VC1 writes and host requests to func, each stream on AXI IDs of its own. The
-// writes stay within what the dedicated posted VC1 credits carry in a round trip, because
-// with the shared pool gone they get nothing else. The host's reads use VC0, so their
-// completions never wait behind the function's own VC1 writes.
+// Reads, VC1 writes and host requests to func, each stream on AXI IDs of its own. A write
+// gets its B once it is queued, so the writes count as open until they land, which keeps
+// them within what the dedicated posted VC1 credits carry. With the shared pool gone they
+// get nothing else, and the function's later reads on VC1 would wait behind its queued
+// writes. The host's reads use VC0, so their completions never wait behind the function's
+// own writes.
 function automatic void iso_protected_streams(int func, int id_base);
-  void'(iso_add(DEV, 1, func, 4, 7, 64, 256, 4, 1, 12, id_base));
+  int writes;
+  writes = iso_add(DEV, 1, func, 4, 7, 4, 64, 64, 2, 12, id_base);
+  iso_streams[writes].until_landed = 1;
   void'(iso_add(DEV, 0, func, 0, 7, 64, 512, 4, 4, 12, id_base + 8));
   void'(iso_add(HOST, 0, func, 0, 3, 4, 256, 4, 3, 12, id_base));
   void'(iso_add(HOST, 1, func, 0, 7, 4, 256, 4, 2, 12, id_base + 8));
@@ -490,12 +494,13 @@ task automatic test_iso_silent_ats();
 endtask
 
 // VF 6 floods one-line strict writes on VC0 while the host's posted VC0 and shared updates
-// are held, until it holds the whole shared pool. Its writes count until they land, so its
-// backlog in the transmit queues stays small. With the pool used up, VF 2 is reset and the
-// VF count drops from 7 to 4, which resets VFs 5 to 7 and so VF 6 itself. The PF and VFs 1,
-// 3 and 4 run reads, VC1 writes and host requests throughout. Each reset must end within
-// its bound, every request of the others within ISO_BOUND, and once the hold ends both
-// pools must be advertised whole.
+// are held, until it holds the whole shared pool. It keeps at most 64 writes open until they
+// land, so once the pool is gone at most 64 of them wait in the transmit queues, an eighth of
+// their stores. With the pool used up, VF 2 is reset and the VF count drops from 7 to 4,
+// which resets VFs 5 to 7 and so VF 6 itself. The PF and VFs 1, 3 and 4 run reads, VC1
+// writes and host requests throughout. Each reset must end within its bound, every request
+// of the others within ISO_BOUND, and once the hold ends both pools must be advertised
+// whole.
 task automatic test_iso_shared_reset();
   localparam int HOG = 6;
   localparam int RESET_VF = 2;
@@ -532,7 +537,7 @@ task automatic test_iso_shared_reset();
       wait_cycles(2000);
       hold_start = longint'(cycle);
       iso_hold(1);
-      hog = iso_add(DEV, 1, HOG, 0, 0, 64, 128, 64, 320, 1, 8);
+      hog = iso_add(DEV, 1, HOG, 0, 0, 64, 128, 64, 64, 1, 8);
       iso_streams[hog].until_landed = 1;
       wait_cycles(3000);
       $display("MEASURED iso_shared_reset: the dev has %0d shared headers and %0d shared lines left, %0d posted VC0 lines, %0d updates held",
