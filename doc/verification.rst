@@ -747,8 +747,8 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
        link up are printed. A later write to that page must land
    * - ``top_iso_posted_hold``
      - The PHY model holds the host's posted VC0 and shared updates for
-       12,000 cycles while VF 1 offers a one-line strict write on VC0 every
-       cycle, up to 48 open. The PF and VF 2 keep up DMA reads, VC1 writes
+       12,000 cycles while VF 1 offers a strict write of 64 to 128 bytes on
+       VC0 every cycle, up to 48 open. The PF and VF 2 keep up DMA reads, VC1 writes
        within one line (two open until they land, so that the dedicated VC1
        credits carry them), host reads on VC0 (whose completions the dev
        sends) and host writes, each function on AXI IDs of its own. VF 3 (code 0) is reset 3,000 cycles into the hold. Every
@@ -765,7 +765,8 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
        than 16 translation requests of VF 3, so its slots free on timeout
    * - ``top_iso_shared_reset``
      - The PHY model holds the host's posted VC0 and shared updates, and VF 6
-       offers one-line strict writes on VC0 until it holds the shared pool.
+       offers strict writes of 64 to 128 bytes on VC0 until it holds the
+       shared pool.
        It keeps at most 64 writes open until they land, so once the pool is
        gone at most 64 wait in the transmit queues. VF 2 (code 0) is reset,
        and 200 cycles later the VF count drops from 7 to 4, which resets VFs

@@ -315,8 +315,8 @@ function automatic void iso_check_reset(string name, int func, longint start, lo
                          $sformatf("more than %0d", longint'(cycle) - start), ISO_RESET_BOUND));
 endfunction
 
-// VF 1 floods one-line strict writes on VC0 while the host's posted VC0 and shared updates
-// are held for 12,000 cycles, so its writes fill the transmit queues. The PF and VF 2 run
+// VF 1 floods strict writes of 64 to 128 bytes on VC0 while the host's posted VC0 and shared
+// updates are held for 12,000 cycles, so its writes fill the transmit queues. The PF and VF 2 run
 // reads, VC1 writes and host requests (whose completions the dev sends) throughout, and VF
 // 3 is reset 3,000 cycles into the hold. Completions are never held by credits and VF 1's
 // writes are not ordered against the others, so every request of the PF and VF 2 must end
@@ -372,13 +372,13 @@ task automatic test_iso_posted_hold();
       // Requests that are already past the bound are reported before the reset, whose
       // own assertion can end the run
       iso_check_latency("iso_posted_hold first 3000 cycles of the hold", protected_funcs,
-                        hold_start, longint'(cycle) - ISO_BOUND);
+                        hold_start, longint'(cycle) - longint'(ISO_BOUND));
       iso_stop_func(RESET_VF, HOST);
       finish.push_back(-2);
       func_reset_start(DEV, RESET_VF, 4'(ISO_RESET_CODE), start);
       iso_reset_poll(reset_funcs, start, read_time, 4 * ISO_RESET_BOUND, finish);
       iso_check_reset("iso_posted_hold", RESET_VF, start, finish[0]);
-      wait_cycles(int'(hold_start + HOLD_CYCLES - longint'(cycle)));
+      wait_cycles(int'(hold_start + longint'(HOLD_CYCLES) - longint'(cycle)));
 
       hold_end = longint'(cycle);
       iso_hold(0);
@@ -493,14 +493,14 @@ task automatic test_iso_silent_ats();
   ats_finish(20000);
 endtask
 
-// VF 6 floods one-line strict writes on VC0 while the host's posted VC0 and shared updates
-// are held, until it holds the whole shared pool. It keeps at most 64 writes open until they
-// land, so once the pool is gone at most 64 of them wait in the transmit queues, an eighth of
-// their stores. With the pool used up, VF 2 is reset and the VF count drops from 7 to 4,
-// which resets VFs 5 to 7 and so VF 6 itself. The PF and VFs 1, 3 and 4 run reads, VC1
-// writes and host requests throughout. Each reset must end within its bound, every request
-// of the others within ISO_BOUND, and once the hold ends both pools must be advertised
-// whole.
+// VF 6 floods strict writes of 64 to 128 bytes on VC0 while the host's posted VC0 and shared
+// updates are held, until it holds the whole shared pool. It keeps at most 64 writes open
+// until they land, so once the pool is gone at most 64 of them (128 of the 512 payload
+// lines) wait in the transmit queues. With the pool used up, VF 2 is reset and the VF count
+// drops from 7 to 4, which resets VFs 5 to 7 and so VF 6 itself. The PF and VFs 1, 3 and 4
+// run reads, VC1 writes and host requests throughout. Each reset must end within its bound,
+// every request of the others within ISO_BOUND, and once the hold ends both pools must be
+// advertised whole.
 task automatic test_iso_shared_reset();
   localparam int HOG = 6;
   localparam int RESET_VF = 2;
