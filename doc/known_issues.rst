@@ -199,6 +199,27 @@ Failing tests
   because completions of other functions can wait behind their own posted
   writes and use that room, so the fix is left open.
 
+* ``top_iso_posted_hold``: the top-level form of ``tx_queues_store_full``. The
+  PHY model holds the host's posted VC0 and shared credit updates, and VF 1
+  offers a strict write of 64 to 128 bytes on VC0 every cycle, keeping 48 open
+  on ``s_axi``. The PF and VF 2 run DMA reads, small VC1 writes and host
+  requests, and none of these waits for posted VC0 credits or for VF 1 under
+  the ordering rules, so we expect each to finish within 1,024 cycles. About
+  300 cycles into the hold the transmit queues stop taking DMA writes. At
+  3,000 cycles VF 1 has 331 writes answered and waiting in the queues, each on
+  one or two lines, and 48 more taken on ``s_axi``. The VC1 writes of the PF
+  and VF 2 get no B response and the host's reads of their BARs no completion,
+  so both streams stop at their limits (4 writes and 6 reads past the bound,
+  the oldest at 2,710 cycles), while their DMA reads still finish. Both
+  simulators give these figures and fail there, and Verilator stops at this
+  first error. In the simulator named in ``tools/`` VF 3 is then reset and
+  stays in reset past its bound of 1,536 cycles, and the function manager's
+  ``ResetWithinBound`` assertion ends the run. A run by hand without the error
+  limit showed the reset still open after 6,144 cycles and the oldest host
+  read answered 11,798 cycles after it was offered, once the hold had ended.
+  After the release every request finished within 311 cycles. Earlier forms of
+  the test with other traffic for the PF and VF 2 failed the same way.
+
 Missed targets
 --------------
 
