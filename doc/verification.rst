@@ -38,6 +38,10 @@ All pieces sit in ``dv/tb`` and the top and its tests in ``dv/top``.
        the next flit whose header carries a given nak type. It can also
        replace the TLP space of the next new flit with TLPs of the test's
        choice under a CRC of its own, which the receiver takes as good. It
+       can hold chosen credit counters of one direction: a good flit whose
+       update is for a held counter is delivered with the last limit that
+       went through before the hold, under a new CRC, so the receiver sees
+       its peer return nothing of that counter until the hold ends. It
        raises
        ``phy_link_up_i`` on both sides once both cores are out of reset and
        drops it for a retrain request, a core reset or a test request
@@ -817,6 +821,36 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
        bytes into every dev function on any TC, up to 48 open. At least five
        completions must go out within three TLPs of a write they had to
        follow
+   * - ``top_iso_posted_hold``
+     - The PHY model holds the host's posted VC0 and shared updates for
+       12,000 cycles while VF 1 offers a strict write of 64 to 128 bytes on
+       VC0 every cycle, up to 48 open. The PF and VF 2 keep up DMA reads, VC1 writes
+       within one line (two open until they land, so that the dedicated VC1
+       credits carry them), host reads on VC0 (whose completions the dev
+       sends) and host writes, each function on AXI IDs of its own. VF 3 (code 0) is reset 3,000 cycles into the hold. Every
+       request of the PF and VF 2 must end OKAY within 1,024 cycles of being
+       offered, before, during and after the hold, and the reset must end
+       within 1,536 cycles
+   * - ``top_iso_silent_ats``
+     - Functions 0 to 5 translate and 6 and 7 do not. After 3,000 cycles VF
+       3 (code 2) starts writes and reads, up to 12 of each open, each on a
+       4 KB page whose translation the host never answers. Over the next
+       14,000 cycles the other functions' writes, reads and host requests
+       must end OKAY within 1,024 cycles of being offered, every request of
+       VF 3 must end with SLVERR and send nothing, and the host must see more
+       than 16 translation requests of VF 3, so its slots free on timeout
+   * - ``top_iso_shared_reset``
+     - The PHY model holds the host's posted VC0 and shared updates, and VF 6
+       offers strict writes of 64 to 128 bytes on VC0 until it holds the
+       shared pool.
+       It keeps at most 64 writes open until they land, so once the pool is
+       gone at most 64 wait in the transmit queues. VF 2 (code 0) is reset,
+       and 200 cycles later the VF count drops from 7 to 4, which resets VFs
+       5 to 7 (code 0) and with them VF 6. The PF and VFs 1, 3 and 4 run the
+       traffic of ``top_iso_posted_hold`` throughout. Each reset must end
+       within 1,536 cycles, every request of the four within 1,024 cycles,
+       and once the hold ends both partitions must be advertised whole. The
+       VFs then come back and serve requests
    * - ``top_reset_dev_core_ats``
      - ``top_reset_dev_core`` with translation on for half of the functions
    * - ``top_func_reset_ats``, ``top_reset_host_core_ats``

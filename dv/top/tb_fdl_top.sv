@@ -212,6 +212,7 @@ module tb_fdl_top;
   `include "tb_fdl_top_read_tests.svh"
   `include "tb_fdl_top_review_tests.svh"
   `include "tb_fdl_top_order_tests.svh"
+  `include "tb_fdl_top_isolation_tests.svh"
 
   // Each test runs in a process of its own, picked by name. The C++ build of
   // the testbench inlines every task into the process that calls it, so a single
@@ -322,6 +323,9 @@ module tb_fdl_top;
   `FDL_TOP_TEST(order_write_read)
   `FDL_TOP_TEST(order_write_read_replay)
   `FDL_TOP_TEST(order_completions)
+  `FDL_TOP_TEST(iso_posted_hold)
+  `FDL_TOP_TEST(iso_silent_ats)
+  `FDL_TOP_TEST(iso_shared_reset)
 
 `undef FDL_TOP_TEST
 
