@@ -304,10 +304,13 @@ times out. These are the fates of a read that fails:
      - The remaining pieces are cancelled. The sent ones keep their tags and
        the tracker answers them
 
-The splitter marks a read that waits in its queue of two when a reset of its
-function starts. The read fails at the head with one failed tag, also when the
-reset has ended by its turn, and it does not count as busy while it waits for
-that tag. An entry that is marked while it is still being split stops counting
+The splitter marks a read that waits in its queue of two whenever its function
+is blocked (a reset, containment, a bus master clear or a link down). The read
+fails at the head with one failed tag, also when the block has ended by its
+turn, and it does not count as busy while it waits for that tag. This matters
+for a read whose head waits for a tag while R backpressure holds the tags. For
+example, a read of function 2 accepted just before a link down may reach the
+head only after the link is up again, and it must still fail. An entry that is marked while it is still being split stops counting
 as busy too, and the splitter then leaves its head out of its own busy bits.
 
 A marked entry whose lookup is still out keeps its entry and id, without
@@ -316,9 +319,21 @@ early. A translated read that ends without sending its last piece gives its
 epoch back on ``xlat_release_o`` before its entry is freed. The cancels take
 one cycle a piece through the sender and need no room in its output queue, so
 the transmit queues never hold them up, and the tracker's own answers at link
-down do not wait for them. The sender stamps each read it takes with a link
-session bit that flips at every link down, so a read that waited in its queue
-across a link down fails even when the link is up again by its turn.
+down do not wait for them. While the link is not up, and for one cycle after,
+the sender counts the reads in its queue of four together with the one that
+is loading, and that many reads fail as they reach its head. Its queue keeps
+its order, so the reads a link down met are always the oldest, and a read that
+waited across any number of link downs fails even when the link is up again by
+its turn. A one-bit session stamp is not enough, because two link downs while
+a read waits bring the bit back to the value it was stamped with.
+
+A piece that the sender has judged sent waits in its output queue of four until
+the transmit queues take it, and it keeps its function busy there. The read's
+entry is freed as soon as its last piece is judged, so without this a reset
+could end while the request still waits behind other functions' requests (for
+example under non-posted credit starvation), and the request would leave after
+the reset with a translation from before it. Once the transmit queues take it,
+their own input register keeps the function busy and their purge drops it.
 
 Each entry keeps only control bits in flops: its state, function, the fail
 mark, whether a lookup is wanted, out or back, the result's ok bit and its
@@ -461,6 +476,14 @@ reset purge or link down) returns its tag on ``xlat_release_o``, two a cycle
 at most. Chunks drained at link down go first, then the TLP dropped by the
 chunk engine, then the non-posted lane, and a drop that finds both slots taken
 waits a cycle.
+
+The chunk streamer treats a link down as lasting at least two cycles. In the
+first cycle its read stage still moves a pair into the output stage, and that
+pair may be the middle of a TLP whose header has already gone. A link down of
+a single cycle (``phy_link_up_i`` low for one cycle) would leave that pair
+offered to the packer, which would place it in the next session as if a TLP
+started there. The streamer therefore drains its output stage and drops its
+current TLP and its non-posted head in the cycle after the link down too.
 
 ``fdl_flit_packer`` places chunks into the 59-DW TLP space at DW granularity
 and keeps up to two finished flits ahead. A non-posted TLP goes in at the first
