@@ -145,8 +145,7 @@ package fdl_dma_pkg;
   } dma_read_ar_t;
 
   // A read handed from the table to the sender, its page already translated
-  // when translated is set. fail: every piece is cancelled. session: the link
-  // session the sender saw when the read reached it.
+  // when translated is set. fail: every piece is cancelled.
   typedef struct packed {
     logic [DMA_READ_ENTRY_W-1:0] entry;
     logic [FUNC_W-1:0]           func;
@@ -154,7 +153,6 @@ package fdl_dma_pkg;
     logic                        translated;
     logic [EPOCH_W-1:0]          epoch;
     logic                        fail;
-    logic                        session;
   } dma_read_send_t;
 
   // One 256-byte piece starting at byte cur, for a read that ends at last

@@ -98,7 +98,7 @@ module fdl_dma_read #(
   logic chunk_we, chunk_re;
   logic [WordAddrW-1:0] chunk_waddr, chunk_raddr;
   logic [WordW-1:0] chunk_wdata, chunk_rdata;
-  func_vec_t split_busy, table_busy;
+  func_vec_t split_busy, table_busy, send_busy;
 
   fdl_dma_read_split #(
       .NUM_FUNCTIONS(NUM_FUNCTIONS)
@@ -110,7 +110,6 @@ module fdl_dma_read #(
       .ar_i              (ar_in),
       .ats_enable_i      (ats_enable_i),
       .blocked_i         (blocked_funcs),
-      .func_in_reset_i   (func_in_reset_i),
       .entry_valid_i     (entry_valid),
       .entry_i           (entry),
       .entries_full_i    (entries_full),
@@ -224,12 +223,14 @@ module fdl_dma_read #(
       .chunk_done_func_o(chunk_done_func),
       .end_valid_o      (end_valid),
       .end_entry_o      (end_entry),
-      .end_marked_o     (end_marked)
+      .end_marked_o     (end_marked),
+      .func_busy_o      (send_busy)
   );
 
-  assign func_busy_o = split_busy | table_busy;
+  assign func_busy_o = split_busy | table_busy | send_busy;
 
   `FDL_ASSERT_KNOWN(ArReadyKnown, s_axi_arready_o)
   `FDL_ASSERT_KNOWN(TagAllocKnown, tag_alloc_o)
+  `FDL_ASSERT(RequestKeepsBusy, dma_rd_valid_o |-> func_busy_o[dma_rd_o.func])
 
 endmodule

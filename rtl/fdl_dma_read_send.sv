@@ -44,7 +44,9 @@ module fdl_dma_read_send #(
     output logic [fdl_pkg::FUNC_W-1:0] chunk_done_func_o,
     output logic                       end_valid_o,
     output logic [         EntryW-1:0] end_entry_o,
-    output logic                       end_marked_o
+    output logic                       end_marked_o,
+
+    output fdl_pkg::func_vec_t func_busy_o
 );
 
   import fdl_pkg::*;
@@ -53,36 +55,15 @@ module fdl_dma_read_send #(
   localparam int unsigned QueueDepth = 4;
   localparam int unsigned OutDepth = 4;
   localparam int unsigned TagBits = $bits(dma_chunk_tag_t);
+  localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
 
   //--------------------------------------------------------------------------
-  // Picked reads, stamped with the link session. A read that waits here across
-  // a link down fails even if the link is up again by its turn.
-
-  logic link_up_q;
-  logic session_q;
-  dma_read_send_t load_stamped;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      link_up_q <= 1'b0;
-      session_q <= 1'b0;
-    end else begin
-      link_up_q <= link_up_i;
-      if (link_up_q && !link_up_i) begin
-        session_q <= !session_q;
-      end
-    end
-  end
-
-  always_comb begin
-    load_stamped = load_i;
-    load_stamped.session = session_q;
-  end
+  // Picked reads
 
   logic queue_valid;
   dma_read_send_t head;
   logic head_pop;
-  logic [$clog2(QueueDepth+1)-1:0] queue_count;
+  logic [QueueCountW-1:0] queue_count;
   logic queue_ready_unused;
 
   fdl_fifo #(
@@ -94,12 +75,33 @@ module fdl_dma_read_send #(
       .flush_i    (1'b0),
       .in_valid_i (load_valid_i),
       .in_ready_o (queue_ready_unused),
-      .in_data_i  (load_stamped),
+      .in_data_i  (load_i),
       .out_valid_o(queue_valid),
       .out_ready_i(head_pop),
       .out_data_o (head),
       .count_o    (queue_count)
   );
+
+  // Reads that a link down met here fail even if the link is up by their turn.
+  // The queue keeps its order, so they are the oldest and a count is enough. The
+  // count is also taken a cycle after the link is back, for a read picked in the
+  // last cycle of a short link down, whose entry the table could not mark yet.
+  logic link_up_q;
+  logic [QueueCountW-1:0] doomed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_up_q <= 1'b0;
+      doomed_q  <= '0;
+    end else begin
+      link_up_q <= link_up_i;
+      if (!link_up_i || !link_up_q) begin
+        doomed_q <= queue_count - QueueCountW'(head_pop) + QueueCountW'(load_valid_i);
+      end else if (head_pop && doomed_q != '0) begin
+        doomed_q <= doomed_q - 1'b1;
+      end
+    end
+  end
 
   // The table's pick and its RAM read may both be on their way
   assign load_room_o = 32'(queue_count) + 2 <= QueueDepth;
@@ -144,7 +146,7 @@ module fdl_dma_read_send #(
   // transmit queues.
   logic will_fail;
 
-  assign will_fail = head.fail || head.session != session_q || blocked_i[head.func];
+  assign will_fail = head.fail || doomed_q != '0 || blocked_i[head.func];
   assign step = queue_valid && (will_fail || 32'(out_count) + 32'(piece_valid_q) < OutDepth);
   assign head_pop = step && chunk.last;
 
@@ -234,6 +236,50 @@ module fdl_dma_read_send #(
       .count_o    (out_count)
   );
 
+  // Functions of the requests waiting in the output queue, kept beside it. The
+  // read's entry is freed once its last piece is judged, so these keep a reset
+  // from ending before the transmit queues have taken the requests.
+  localparam int unsigned OutIdxW = $clog2(OutDepth);
+
+  logic [OutDepth-1:0] out_held_q;
+  logic [  FUNC_W-1:0] out_func_q [OutDepth];
+  logic [OutIdxW-1:0] out_write_q, out_read_q;
+  logic out_pop;
+
+  assign out_pop = dma_rd_valid_o && dma_rd_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_held_q  <= '0;
+      out_write_q <= '0;
+      out_read_q  <= '0;
+    end else begin
+      if (out_pop) begin
+        out_held_q[out_read_q] <= 1'b0;
+        out_read_q <= out_read_q + 1'b1;
+      end
+      if (send) begin
+        out_held_q[out_write_q] <= 1'b1;
+        out_write_q <= out_write_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (send) begin
+      out_func_q[out_write_q] <= piece_q.func;
+    end
+  end
+
+  always_comb begin
+    func_busy_o = '0;
+    for (int slot = 0; slot < OutDepth; slot++) begin
+      if (out_held_q[slot]) begin
+        func_busy_o[out_func_q[slot]] = 1'b1;
+      end
+    end
+  end
+
   // Tracker strobes and table updates leave from registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -270,6 +316,10 @@ module fdl_dma_read_send #(
 
   `FDL_ASSERT(LoadFits, load_valid_i |-> 32'(queue_count) < QueueDepth)
   `FDL_ASSERT(PieceFits, send |-> out_ready)
+  `FDL_ASSERT(DoomedQueued, 32'(doomed_q) <= 32'(queue_count))
+  `FDL_ASSERT(OutHeldCounted, $countones(out_held_q) == 32'(out_count))
+  `FDL_ASSERT(OutFuncAtHead,
+              dma_rd_valid_o |-> out_held_q[out_read_q] && out_func_q[out_read_q] == dma_rd_o.func)
   `FDL_ASSERT(RdHeld, dma_rd_valid_o && !dma_rd_ready_i |=> dma_rd_valid_o && $stable(dma_rd_o))
   `FDL_ASSERT(MarkOnLastOnly,
               dma_rd_valid_o && dma_rd_o.xlat.valid |-> dma_rd_o.hdr.info[1:0] == AT_TRANSLATED)
@@ -277,5 +327,6 @@ module fdl_dma_read_send #(
   `FDL_ASSERT_KNOWN(CancelKnown, cancel_valid_o)
   `FDL_COVER(FailMidRead, piece_valid_q && fail && !piece_q.first && !piece_q.fail)
   `FDL_COVER(TranslatedPiece, send && piece_q.translated)
+  `FDL_COVER(FailAfterLinkBack, step && link_up_i && link_up_q && doomed_q != '0)
 
 endmodule

@@ -24,7 +24,6 @@ module fdl_dma_read_split #(
     input  fdl_dma_pkg::dma_axi_req_t ar_i,
     input  fdl_pkg::func_vec_t        ats_enable_i,
     input  fdl_pkg::func_vec_t        blocked_i,
-    input  fdl_pkg::func_vec_t        func_in_reset_i,
 
     // Entry offered by the table, and the functions at their limits
     input  logic                                                             entry_valid_i,
@@ -84,15 +83,18 @@ module fdl_dma_read_split #(
   assign ar_ready_o = open_q && !queue_valid_q[1];
   assign push = ar_valid_i && ar_ready_o;
 
-  // A reset that meets a queued read marks it to fail, also when the reset has
-  // ended by its turn, because a marked read no longer holds the reset
-  func_vec_t in_reset_q;
+  // Any block that meets a queued read (reset, containment, bus master clear or
+  // link down) marks it to fail, also when the block has ended by its turn,
+  // because a marked read no longer holds a reset. The mark takes the function
+  // state a cycle late, and a head that moves on in between is failed by the
+  // same late state at its first piece, or marked by the table.
+  func_vec_t blocked_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_reset_q <= '0;
+      blocked_q <= '1;
     end else begin
-      in_reset_q <= func_in_reset_i;
+      blocked_q <= blocked_i;
     end
   end
 
@@ -100,7 +102,7 @@ module fdl_dma_read_split #(
     queue_valid_d = queue_valid_q;
     queue_d = queue_q;
     for (int q = 0; q < 2; q++) begin
-      if (in_reset_q[queue_q[q].req.user[FUNC_W-1:0]]) begin
+      if (blocked_q[queue_q[q].req.user[FUNC_W-1:0]]) begin
         queue_d[q].blocked = 1'b1;
       end
     end
@@ -152,9 +154,9 @@ module fdl_dma_read_split #(
   logic go_fail, go_chunk;
   logic err_pending_q;
 
-  assign head  = queue_q[0];
-  assign func  = head.req.user[FUNC_W-1:0];
-  assign cur   = active_q ? cur_q : head.req.addr[PAGE_SHIFT-1:0];
+  assign head = queue_q[0];
+  assign func = head.req.user[FUNC_W-1:0];
+  assign cur = active_q ? cur_q : head.req.addr[PAGE_SHIFT-1:0];
   assign index = active_q ? index_q : '0;
   assign entry = active_q ? entry_q : entry_i;
   assign chunk = dma_read_chunk(cur, head.last);
@@ -163,16 +165,6 @@ module fdl_dma_read_split #(
   // taken a cycle late here to keep the input ports off the tag handshake. The
   // state at acceptance is in the queue, and the table marks a read that is
   // blocked after its first piece.
-  func_vec_t blocked_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      blocked_q <= '1;
-    end else begin
-      blocked_q <= blocked_i;
-    end
-  end
-
   assign fail = head.bad_shape || head.blocked || blocked_q[func];
   assign admit = entry_valid_i && !entries_full_i[func] && !tags_full_i[func];
 
@@ -303,5 +295,9 @@ module fdl_dma_read_split #(
   `FDL_ASSERT_KNOWN(TagAllocKnown, tag_alloc_o)
   `FDL_COVER(LongSplit, go_chunk && index == 4'd15)
   `FDL_COVER(FailedAtAcceptance, go_fail && !head.bad_shape)
+  `FDL_COVER(MarkedWhileQueued, go_fail && !head.bad_shape && !blocked_q[func])
+  `FDL_ASSERT(
+      FailSkipsLimits,
+      queue_valid_q[0] && !active_q && fail && tag_valid_i && !head.bad_shape |-> tag_alloc_o && tag_req_o.failed)
 
 endmodule

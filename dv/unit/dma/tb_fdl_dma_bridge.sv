@@ -785,6 +785,7 @@ module tb_fdl_dma_bridge;
   task automatic set_reset(int unsigned func, bit value);
     @(posedge clk);
     in_reset[func] <= value;
+    if (value && !in_reset[func]) reset_start_cycle[func] = cycle;
     mark_may_fail(func);
     @(posedge clk);
     mark_may_fail(func);
@@ -1699,6 +1700,9 @@ module tb_fdl_dma_bridge;
       "read_link_down_waiting": test_read_reset_waiting(1'b1);
       "read_ats_enable": test_read_ats_enable();
       "read_link_blip": test_read_link_blip();
+      "read_link_queued": test_read_link_queued();
+      "read_link_twice": test_read_link_twice();
+      "read_reset_port": test_read_reset_port();
       default: check(0, $sformatf("unknown test %s", test));
     endcase
     final_checks();

@@ -6,6 +6,7 @@
   // until the piece is cancelled, or sent and its request seen.
 
   dma_req tag_read[int unsigned];
+  int unsigned reset_start_cycle[int unsigned];
   int unsigned tag_piece[int unsigned];
   logic link_seen_up = 1'b0;
   int unsigned link_down_cycle = 0;
@@ -138,6 +139,10 @@
               cycle <= link_down_cycle + 2, $sformatf(
           "read %0d, accepted before the link down at cycle %0d, sent a piece after it", r.seq,
           link_down_cycle));
+    check(!reset_start_cycle.exists(r.func) || r.accept_cycle >= reset_start_cycle[r.func] ||
+              cycle <= reset_start_cycle[r.func] + 2, $sformatf(
+          "read %0d, accepted before the reset of function %0d at cycle %0d, sent a piece after it",
+          r.seq, r.func, reset_start_cycle[r.func]));
     if (r.pieces_sent == 0) r.first_sent_cycle = cycle;
     r.pieces_sent++;
     r.piece_sent[k] = 1'b1;

@@ -237,3 +237,111 @@
     random_traffic(60, 30);
     drain(20000);
   endtask
+
+  // No tags are offered, so one read waits at the splitter head and one behind
+  // it in the queue of two while the link goes down and comes back. Both must
+  // fail when tags return, although the link is up by their turn. A read
+  // accepted after the link is back goes through.
+  task automatic test_read_link_queued();
+    dma_req queued[$], after;
+    int unsigned start;
+    ats_enable = 64'h00;
+    tag_percent = 0;
+    for (int n = 0; n < 2; n++) begin
+      dma_req r = new_read(2, 8'(n), page_of(2, n), 0, 4);
+      queued.push_back(r);
+      issue(r);
+    end
+    start = cycle;
+    while ((ar_queue.size() != 0 || arvalid) && cycle - start < 200) @(posedge clk);
+    wait_cycles(10);
+    check(split_order.size() == 2, "the two reads are not both waiting in the splitter");
+    set_link(1'b0);
+    wait_cycles(5);
+    set_link(1'b1);
+    wait_cycles(20);
+    after = new_read(2, 8'd3, page_of(2, 3), 0, 4);
+    issue(after);
+    wait_cycles(20);
+    tag_percent = 80;
+    drain(20000);
+    foreach (queued[i]) begin
+      check(queued[i].failed && queued[i].pieces_sent == 0, $sformatf(
+            "read %0d waited in the splitter queue across a link down and was not failed",
+            queued[i].seq));
+    end
+    check(!after.failed && after.pieces_sent != 0, "the read accepted after the link down failed");
+    random_traffic(60, 30);
+    drain(20000);
+  endtask
+
+  // The sender holds 4 KB reads while the transmit queues take nothing, and the
+  // link goes down twice within a few cycles. The reads still queued in the
+  // sender must fail, which a one-bit session stamp would miss after the
+  // second link down.
+  task automatic test_read_link_twice();
+    dma_req queued[$];
+    int unsigned failed = 0, met = 0, down_at;
+    ats_enable = 64'h00;
+    rd_ready_percent = 0;
+    for (int n = 0; n < 8; n++) begin
+      dma_req r = new_read(2, 8'(n % 4), page_of(2, n), 0, 32);
+      queued.push_back(r);
+      issue(r);
+    end
+    wait_cycles(150);
+    down_at = cycle;
+    set_link(1'b0);
+    set_link(1'b1);
+    set_link(1'b0);
+    set_link(1'b1);
+    rd_ready_percent = 80;
+    drain(20000);
+    foreach (queued[i]) begin
+      if (queued[i].accept_cycle > down_at) continue;
+      met++;
+      if (queued[i].failed) failed++;
+    end
+    $display("MEASURED read link twice: %0d of %0d reads met by the link downs failed", failed,
+             met);
+    check(met >= 4, $sformatf("only %0d reads were accepted before the link downs", met));
+    check(failed == met, $sformatf("only %0d of %0d reads failed across two link downs", failed,
+                                   met));
+    random_traffic(60, 30);
+    drain(20000);
+  endtask
+
+  // A request of function 3 has been judged sent and waits in the sender's
+  // output queue behind one of function 2 while the transmit queues take
+  // nothing. A reset of function 3 starts, and function 3 must stay busy until
+  // the request has left the bridge.
+  task automatic test_read_reset_port();
+    dma_req ahead, target;
+    int unsigned start;
+    bit busy_dropped = 1'b0;
+    ats_enable = 64'h00;
+    rd_ready_percent = 0;
+    ahead = new_read(2, 8'd1, page_of(2, 0), 0, 2);
+    target = new_read(3, 8'd1, page_of(3, 0), 0, 2);
+    issue(ahead);
+    issue(target);
+    start = cycle;
+    while (target.pieces_sent == 0 && cycle - start < 500) @(posedge clk);
+    check(target.pieces_sent != 0 && !target.failed,
+          "the read of function 3 was not judged sent before the reset");
+    wait_cycles(5);
+    set_reset(3, 1'b1);
+    for (int n = 0; n < 100; n++) begin
+      if (rd_valid && !busy[3]) busy_dropped = 1'b1;
+      @(posedge clk);
+    end
+    check(!busy_dropped, "function 3 went idle in its reset while its request waited at the port");
+    rd_ready_percent = 80;
+    start = cycle;
+    while (busy[3] && cycle - start < 200) @(posedge clk);
+    check(!busy[3] && !rd_valid, "function 3 still busy after its request left");
+    set_reset(3, 1'b0);
+    drain(20000);
+    random_traffic(60, 30);
+    drain(20000);
+  endtask
