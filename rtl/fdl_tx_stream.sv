@@ -182,8 +182,23 @@ module fdl_tx_stream
     return meta;
   endfunction
 
+  // A link down drains for one more cycle, because in its first cycle the read stage still
+  // moves a pair into the output stage. After a one-cycle link down that pair, possibly the
+  // middle of a TLP, would otherwise reach the packer in the next session.
+  logic link_down_q, drain;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_down_q <= 1'b0;
+    end else begin
+      link_down_q <= link_down_i;
+    end
+  end
+
+  assign drain = link_down_i || link_down_q;
+
   // Output stage: taken by the packer, or drained unseen during link down
-  assign accept = out_valid_q && (p_ready_i || link_down_i);
+  assign accept = out_valid_q && (p_ready_i || drain);
   assign capture = !out_valid_q || accept;
   assign issue = !pend_q.meta[0].valid || capture;
 
@@ -193,8 +208,8 @@ module fdl_tx_stream
   assign first_valid = cur_valid_q;
   assign first_pos = pos_q;
   assign first_total = total_q;
-  assign first_drop = first.purge || link_down_i;
-  assign second_ok = pc_out_valid && !pc_head.purge && !link_down_i;
+  assign first_drop = first.purge || drain;
+  assign second_ok = pc_out_valid && !pc_head.purge && !drain;
 
   // Banks that the reads of the next cycle may use, so that the store sets no write aside in
   // them. A pair that may still wait keeps its own banks, and otherwise the next pair comes
@@ -278,7 +293,7 @@ module fdl_tx_stream
         end
         p_done_valid_o[2] = (first_pos == '0) && tlp_class(first.entry.hdr.tlp_type) == CLASS_P;
         func_done_valid_o[2] = 1'b1;
-        drop_link_down_o = link_down_i;
+        drop_link_down_o = drain;
         load_next = 1'b1;
       end
     end else if (issue) begin
@@ -377,7 +392,7 @@ module fdl_tx_stream
     out_chunk_q <= out_chunk_d;
   end
 
-  assign p_valid_o = out_chunk_valid_q & {2{!link_down_i}};
+  assign p_valid_o = out_chunk_valid_q & {2{!drain}};
   assign p_chunk_o = out_chunk_q;
 
   // Starts and ends leaving the output stage
@@ -391,7 +406,7 @@ module fdl_tx_stream
 
   // Tag releases. Chunks drained at link down go first, since the output stage never
   // waits, then the TLP dropped by the chunk engine, then the non-posted lane.
-  assign out_drop = accept && link_down_i;
+  assign out_drop = accept && drain;
 
   always_comb begin
     out_release = '0;
@@ -424,9 +439,9 @@ module fdl_tx_stream
   end
 
   // Non-posted lane
-  assign np_valid_o = np_out_valid && !np_head.purge && !link_down_i;
+  assign np_valid_o = np_out_valid && !np_head.purge && !drain;
   assign np_tlp_o = np_head.tlp;
-  assign np_purge_valid_o = np_out_valid && (np_head.purge || link_down_i) && np_release_ok;
+  assign np_purge_valid_o = np_out_valid && (np_head.purge || drain) && np_release_ok;
   assign np_purge_tag_o = np_head.tlp.hdr.tag;
   assign np_pop = np_purge_valid_o || (np_valid_o && np_ready_i);
   assign func_done_valid_o[3] = np_pop;
@@ -455,5 +470,11 @@ module fdl_tx_stream
   `FDL_COVER(TwoReleases, xlat_release_o[0].valid && xlat_release_o[1].valid)
   `FDL_COVER(TwoStarts, p_valid_o == 2'b11 && p_chunk_o[0].sop && p_chunk_o[1].sop)
   `FDL_COVER(Straddle, p_valid_o == 2'b11 && p_chunk_o[0].eop && p_chunk_o[1].sop)
+  `FDL_COVER(CutPairDrained, link_down_q && !link_down_i && out_valid_q && !out_meta_q[0].sop)
+
+  // A function reset purge drops only TLPs that have not started. Once the header of a
+  // TLP has gone, only a link down may cut it off.
+  `FDL_ASSERT(PurgeOnlyUnstarted, first_valid && first.purge |-> first_pos == '0)
+  `FDL_ASSERT(StartedNeedsLinkDown, first_valid && first_drop && first_pos != '0 |-> drain)
 
 endmodule

@@ -149,6 +149,10 @@ module tb_tx_queues #(
   int releases_in_reset = 0;
   int releases_in_link_down = 0;
 
+  // One-cycle link downs so far
+  bit link_blips = 1'b0;
+  int blips = 0;
+
   // Picks of one queue on consecutive cycles
   int pc_again_picks = 0;
   int np_again_picks = 0;
@@ -630,7 +634,11 @@ module tb_tx_queues #(
     expected = recs[id].hdr;
     expected.sh = seen.sh;
     if (seen != expected) fail($sformatf("TLP id %0d header changed", id));
-    if (recs[id].queue != Q_CPL) begin
+    // Debits around a one-cycle link down are not modeled, because the credits start
+    // again with the next session
+    if (recs[id].queue == Q_CPL) begin
+      if (seen.sh) fail($sformatf("completion id %0d marked shared", id));
+    end else if (!link_blips) begin
       if (lane_np ? np_debits.size() == 0 : p_debits.size() == 0) begin
         fail($sformatf("TLP id %0d sent without a debit", id));
       end else begin
@@ -641,8 +649,6 @@ module tb_tx_queues #(
         end
         if (debit_seen.shared != seen.sh) fail($sformatf("TLP id %0d sh bit", id));
       end
-    end else if (seen.sh) begin
-      fail($sformatf("completion id %0d marked shared", id));
     end
     check_order(id);
     if (lane_np) np_tag_owner.delete(id % 1024);
@@ -718,12 +724,15 @@ module tb_tx_queues #(
 
   // Chunk stream
   int cur_id = 0;
+  logic link_down_before = 1'b0;
+  always @(posedge clk) link_down_before <= link_down;
   int cur_chunk = 0;
   always @(posedge clk) begin
     if (rst_n) begin
       if (p_valid == 2'b10) fail("chunk 1 valid without chunk 0");
+      // The streamer drains for one cycle after the link down ends
       if (stat[STAT_DROP_LINKDOWN]) begin
-        if (!link_down) fail("link-down drop counted while the link is up");
+        if (!link_down && !link_down_before) fail("link-down drop counted while the link is up");
         link_down_drops++;
       end
       if (p_ready && !link_down) begin
@@ -967,6 +976,22 @@ module tb_tx_queues #(
       @(negedge clk);
       func_in_reset[1] = 1'b0;
       p_ok_pct = 100;
+    end else if ($test$plusargs("link_blips")) begin
+      // One-cycle link downs in mid traffic. Nothing of a TLP cut off by one may reach the
+      // packer afterwards, so every TLP that comes out starts with its header.
+      link_blips = 1'b1;
+      run_phase(1000);
+      for (int n = 0; n < 40; n++) begin
+        run_phase($urandom_range(40, 160));
+        @(negedge clk);
+        link_down = 1'b1;
+        @(negedge clk);
+        link_down = 1'b0;
+        blips++;
+      end
+      run_phase(500);
+      $display("tx_queues: %0d one-cycle link downs, %0d link-down drops", blips, link_down_drops);
+      if (link_down_drops == 0) fail("no TLP was dropped by a one-cycle link down");
     end else begin
       // Saturating traffic, random credits and backpressure
       run_phase(3000);
@@ -1091,7 +1116,7 @@ module tb_tx_queues #(
            tags_released.sum()
            ));
     end
-    if (!line_rate && !store_full) begin
+    if (!line_rate && !store_full && !link_blips) begin
       if (releases_in_reset == 0) fail("no tag was released by a function reset");
       if (releases_in_link_down == 0) fail("no tag was released at link down");
       if (cpl_while_blocked == 0) fail("no completion passed while credits were blocked");
