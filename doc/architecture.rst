@@ -477,13 +477,16 @@ at most. Chunks drained at link down go first, then the TLP dropped by the
 chunk engine, then the non-posted lane, and a drop that finds both slots taken
 waits a cycle.
 
-The chunk streamer treats a link down as lasting at least two cycles. In the
-first cycle its read stage still moves a pair into the output stage, and that
-pair may be the middle of a TLP whose header has already gone. A link down of
-a single cycle (``phy_link_up_i`` low for one cycle) would leave that pair
-offered to the packer, which would place it in the next session as if a TLP
-started there. The streamer therefore drains its output stage and drops its
-current TLP and its non-posted head in the cycle after the link down too.
+The chunk streamer takes the link down from a register and drains for one
+cycle more than the link down lasts, so at least two cycles. The packer takes
+nothing while the link is down, so the late start loses nothing, and it keeps
+the port off the streamer's line frees. The extra cycle catches the pair that
+the read stage moves into the output stage meanwhile, which may be the middle
+of a TLP whose header has already gone. After a link down of a single cycle
+(``phy_link_up_i`` low for one cycle) that pair would otherwise be offered to
+the packer, which would place it in the next session as if a TLP started
+there. In the drain the streamer also drops its current TLP and its
+non-posted head.
 
 ``fdl_flit_packer`` places chunks into the 59-DW TLP space at DW granularity
 and keeps up to two finished flits ahead. A non-posted TLP goes in at the first
