@@ -182,20 +182,24 @@ module fdl_tx_stream
     return meta;
   endfunction
 
-  // A link down drains for one more cycle, because in its first cycle the read stage still
-  // moves a pair into the output stage. After a one-cycle link down that pair, possibly the
-  // middle of a TLP, would otherwise reach the packer in the next session.
-  logic link_down_q, drain;
+  // The link down is taken from a register, which keeps the port off the line frees, and
+  // the drain lasts a cycle longer than the link down. The packer takes nothing while the
+  // link is down, so the late start loses nothing. The extra cycle drains the pair that the
+  // read stage moved into the output stage meanwhile, which after a one-cycle link down
+  // could be the middle of a TLP and would otherwise reach the packer in the next session.
+  logic link_down_q, link_down_late_q, drain;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      link_down_q <= 1'b0;
+      link_down_q      <= 1'b0;
+      link_down_late_q <= 1'b0;
     end else begin
-      link_down_q <= link_down_i;
+      link_down_q      <= link_down_i;
+      link_down_late_q <= link_down_q;
     end
   end
 
-  assign drain = link_down_i || link_down_q;
+  assign drain = link_down_q || link_down_late_q;
 
   // Output stage: taken by the packer, or drained unseen during link down
   assign accept = out_valid_q && (p_ready_i || drain);
@@ -470,7 +474,9 @@ module fdl_tx_stream
   `FDL_COVER(TwoReleases, xlat_release_o[0].valid && xlat_release_o[1].valid)
   `FDL_COVER(TwoStarts, p_valid_o == 2'b11 && p_chunk_o[0].sop && p_chunk_o[1].sop)
   `FDL_COVER(Straddle, p_valid_o == 2'b11 && p_chunk_o[0].eop && p_chunk_o[1].sop)
-  `FDL_COVER(CutPairDrained, link_down_q && !link_down_i && out_valid_q && !out_meta_q[0].sop)
+  `FDL_COVER(CutPairDrained, link_down_late_q && !link_down_q && out_valid_q && !out_meta_q[0].sop)
+  `FDL_ASSERT(NothingTakenWhileDown,
+              link_down_i |-> !(p_valid_o[0] && p_ready_i) && !(np_valid_o && np_ready_i))
 
   // A function reset purge drops only TLPs that have not started. Once the header of a
   // TLP has gone, only a link down may cut it off.

@@ -74,10 +74,10 @@ module tb_tx_queues #(
       .misc_ready_o       (misc_ready),
       .p_valid_o          (p_valid),
       .p_chunk_o          (p_chunk),
-      .p_ready_i          (p_ready),
+      .p_ready_i          (p_ready && !link_down),
       .np_valid_o         (np_valid),
       .np_tlp_o           (np_tlp),
-      .np_ready_i         (np_ready),
+      .np_ready_i         (np_ready && !link_down),
       .func_in_reset_i    (func_in_reset),
       .link_down_i        (link_down),
       .np_purge_valid_o   (np_purge_valid),
@@ -722,17 +722,19 @@ module tb_tx_queues #(
     prev_np_fv <= dut.u_sched.np_pick_q.fv;
   end
 
-  // Chunk stream
+  // Chunk stream. The packer takes nothing while the link is down, and the streamer
+  // drains for two cycles after the link down starts.
   int cur_id = 0;
-  logic link_down_before = 1'b0;
-  always @(posedge clk) link_down_before <= link_down;
+  logic [1:0] link_down_before = '0;
+  always @(posedge clk) link_down_before <= {link_down_before[0], link_down};
   int cur_chunk = 0;
   always @(posedge clk) begin
     if (rst_n) begin
       if (p_valid == 2'b10) fail("chunk 1 valid without chunk 0");
-      // The streamer drains for one cycle after the link down ends
       if (stat[STAT_DROP_LINKDOWN]) begin
-        if (!link_down && !link_down_before) fail("link-down drop counted while the link is up");
+        if (!link_down && link_down_before == '0) begin
+          fail("link-down drop counted while the link is up");
+        end
         link_down_drops++;
       end
       if (p_ready && !link_down) begin
