@@ -310,8 +310,34 @@ fails at the head with one failed tag, also when the block has ended by its
 turn, and it does not count as busy while it waits for that tag. This matters
 for a read whose head waits for a tag while R backpressure holds the tags. For
 example, a read of function 2 accepted just before a link down may reach the
-head only after the link is up again, and it must still fail. An entry that is marked while it is still being split stops counting
-as busy too, and the splitter then leaves its head out of its own busy bits.
+head only after the link is up again, and it must still fail. An entry that is
+marked while it is still being split stops counting as busy too, and the
+splitter then leaves its head out of its own busy bits.
+
+The start of a block is caught whichever cycle it falls in. An AR handshake
+sees the function state of its own cycle. A read still queued a cycle later is
+marked from the state of the cycle before. A read that reaches the splitter
+head in between is failed at its first piece from the same delayed state, and
+one that took its first piece a cycle earlier has its entry marked by the
+table. The table hands the mark to the sender with the read, and the sender
+checks the function state again at every piece, so a read caught by any of
+these fails whatever the state at its turn.
+
+A marked entry is picked for sending only after its last piece is cut, because
+the send pick takes entries in the wait state alone (the table's
+``SendPickAfterSplit`` assertion). A read whose splitter stalls for a tag in
+mid-read therefore stays in the split state, and the sender never reads chunk
+words that are not written yet or cancels the tags of another read. A marked
+read at the splitter head takes its one failed tag without the per-function
+limit checks, which only admit new entries, so the read behind it does not
+wait for the function's tags to come back (``FailSkipsLimits``).
+
+A lookup that was picked before its entry was marked still goes to the cache.
+If it arrives after the cache has failed the function's waiting lookups, it
+finds the function either still in reset, and is failed, or with its
+translation enable cleared at the end of the reset, and is answered disabled.
+It never opens a slot (the cache's ``SlotOnlyForLiveFunction`` assertion), and
+the marked entry only waits for the answer to free its id.
 
 A marked entry whose lookup is still out keeps its entry and id, without
 counting as busy, until the result has come back, so an id is never reused
@@ -380,14 +406,59 @@ queue are in flops. Its parts are the input registers (``fdl_tx_input``), the
 header and payload stores (``fdl_tx_store`` with its allocator
 ``fdl_tx_bank_alloc``), the scheduler (``fdl_tx_sched``, which holds the lists
 in ``fdl_tx_lists`` and the eligibility and arbiters in ``fdl_tx_pick``) and
-the chunk streamer (``fdl_tx_stream``). Two round-robin arbiters pick up to one posted or
-completion TLP and one non-posted TLP a cycle. A non-posted head is eligible
-only when no earlier posted TLP of its function and VC is queued. A pop reads
-the head pointer in the cycle after the pick and the link RAM in the cycle
-after that. A queue picked in one cycle can be picked again in the next when
+the chunk streamer (``fdl_tx_stream``). Two round-robin arbiters pick up to
+one posted or completion TLP and one non-posted TLP a cycle. A pop reads the
+head pointer in the cycle after the pick and the link RAM in the cycle after
+that. A queue picked in one cycle can be picked again in the next when
 its count shows an entry behind the first, and that pick takes its pointer
 from the link read of the first. One function and VC streaming one-line TLPs
 therefore gets one TLP a cycle.
+
+Order between the queues of one function and VC comes from a posted sequence
+number. Every posted TLP takes the next number as it is enqueued, and a
+non-posted TLP or a completion keeps the number of the next posted TLP as its
+ticket. A head is eligible only when these hold:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Queue
+     - Eligible when
+   * - Strict posted
+     - The relaxed queue is empty or its head is later
+   * - Relaxed posted
+     - Always
+   * - Non-posted
+     - Neither posted head is earlier than its ticket, and no posted TLP of
+       its function and VC is between the pick and the packer
+   * - Completion
+     - Neither posted head is earlier than its ticket
+
+A completion needs no check of the posted TLPs between the pick and the
+packer, because it streams in the same lane behind them.
+
+Completions have unlimited credits, so they are the case to watch. For
+example, a strict write W3 of function 3 on VC0 waits for posted credits, and
+a completion C3 of the same function and VC is enqueued after it. C3's ticket
+is later than W3's number, so C3 waits until W3 is picked, although its own
+credit bit is set. The same holds for a strict write behind a relaxed one
+(separate queues, so the order must come from the numbers). TLPs enqueued in
+the same cycle share a number and are not ordered.
+
+The compare with a head's number is only valid once the head is known. In the
+two cycles of a pop, and for a queue picked again in the next cycle, the new
+head comes from the link read, so the eligibility then uses only whether the
+posted queues that could block it are empty (and, for non-posted TLPs, whether
+any posted TLP is still between the pick and the packer). This is stricter
+than the compare, never looser. For example, take reads Ra and Rb of function
+3 with a write W3 enqueued between them. When Ra is picked, W3 is either still
+queued or between the pick and the packer, so Rb is not picked in the next
+cycle and waits for the compare on its own ticket. Only a W3 that has already
+reached the packer lets Rb follow Ra at once. The scheduler's
+``StrictInOrder``, ``CplAfterPosted`` and ``NpAfterPosted`` assertions check
+each pick against the heads of that cycle, and the order check of
+``tx_queues_order`` checks every TLP leaving the queues against the enqueue
+order.
 
 The credit check is off the pick loop. ``fdl_credit_manager`` registers one
 eligible bit per class and VC, and the scheduler registers it again together
@@ -477,6 +548,14 @@ at most. Chunks drained at link down go first, then the TLP dropped by the
 chunk engine, then the non-posted lane, and a drop that finds both slots taken
 waits a cycle.
 
+A function reset purge is decided at the pick. The streamer drops a TLP picked
+with its purge bit whole, before any chunk of it leaves, and streams a TLP
+picked without it to its end, also when the reset starts meanwhile. The packer
+therefore never holds a TLP that a purge cut short, and only the lines of TLPs
+that have not started are freed early. Only a link down cuts a started TLP, and
+then the packer drops what it holds as well (the streamer's
+``PurgeOnlyUnstarted`` and ``StartedNeedsLinkDown`` assertions).
+
 The chunk streamer takes the link down from a register and drains for one
 cycle more than the link down lasts, so at least two cycles. The packer takes
 nothing while the link is down, so the late start loses nothing, and it keeps
@@ -496,7 +575,19 @@ arrived. The queues count a posted TLP as sent once the packer takes its
 header, and may release a non-posted TLP of the same function and VC from then
 on. For example, when two complete flits wait and a posted write waits in the
 lane register behind them, a memory read of its function that arrives next is
-placed after the write, not before it. ``fdl_flit_framer`` chooses a
+placed after the write, not before it. A cycle whose posted chunks hold no
+TLP boundary places no non-posted TLP at all. For example, when the chunks of a
+cycle are lines 2 and 3 of a four-line write, the read waits for the cycle that
+brings line 4, and goes in right after it (the packer's ``a_np_at_boundary``
+assertion).
+
+At link down the packer empties its lane registers and its ring, finished and
+partly filled flits alike, and the next session starts outside any TLP. The
+tags of TLPs still in the lane registers are given back then. A TLP in the ring
+gave its tag back when its last piece was placed, so the flits that are thrown
+away hold no tag that is still counted (``flit_packer`` checks every release).
+
+``fdl_flit_framer`` chooses a
 replayed, new or NOP flit for each slot, stamps a fresh header (sequence, ack
 or nak, one credit update), runs the CRC over two stages
 (``fdl_crc64``) and interleaves the bytes into the three FEC groups.

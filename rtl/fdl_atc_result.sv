@@ -210,4 +210,9 @@ module fdl_atc_result
   `FDL_ASSERT(OneResultPerCycle, !(result_valid_o[0] && result_valid_o[1]))
   `FDL_ASSERT(DisabledNotOk, disabled |-> result && !ok)
 
+  // A lookup that arrives late, after its function's waiting lookups were failed, finds the
+  // function in reset or, once the reset has ended, with its enable cleared
+  `FDL_ASSERT(SlotOnlyForLiveFunction,
+              alloc |-> !link_down_i && !func_in_reset_i[s4_i.func] && ats_enable_i[s4_i.func])
+
 endmodule

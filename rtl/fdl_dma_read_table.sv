@@ -647,12 +647,14 @@ module fdl_dma_read_table #(
   `FDL_ASSERT(ResultForOutEntry,
               result1_valid_q |-> !ids_free_q[result1_q.id] && out_q[result_entry])
   `FDL_ASSERT(EndOfSending, end_valid_i |-> state_q[end_entry_i] == READ_SEND)
+  `FDL_ASSERT(SendPickAfterSplit, send_pick |-> state_q[send_entry] == READ_WAIT)
   `FDL_ASSERT(LookupQueueRoom, lookup2_valid_q |-> lookup_queue_ready)
   `FDL_ASSERT(PickedEntryHeld, lookup1_valid_q |-> out_q[lookup1_entry_q] && !free[lookup1_entry_q])
   `FDL_ASSERT(OutOnlyWhileHeld, (out_q & free) == '0)
   `FDL_ASSERT_KNOWN(EntryValidKnown, entry_valid_o)
   `FDL_COVER(PassedAMiss, send_pick && (waiting & ats_q & ~done_q) != '0)
   `FDL_COVER(Orphaned, end_valid_i && end_state == READ_ORPHAN)
+  `FDL_COVER(MarkedWhileSplit, split_done_i && !alloc_i && doomed_q[split_done_entry_i])
   `FDL_COVER(FunctionAtEntryLimit, entries_full_q != '0)
   `FDL_COVER(FunctionAtLookupLimit, (waiting & want_q & ~doomed_q & lookup_limit_q) != '0)
 

@@ -713,6 +713,15 @@ module fdl_flit_packer
   `FDL_COVER(c_np_middle, accept_np && np_middle)
   `FDL_COVER(c_np_behind_older, accept_np && p_older_q)
   `FDL_ASSERT(a_older_stay_first, p_older_q |-> !accept_np || accept_p)
+  `FDL_ASSERT(
+      a_np_at_boundary,
+      accept_np && (p_mid_q || p_older_q) |-> accept_p && (np_middle ? chunk_ends[0] : (lane_p_valid_q[1] && chunk_ends[1])))
+  `FDL_COVER(
+      c_np_waits_mid_tlp,
+      lane_np_valid_q && p_mid_q && accept_p && !chunk_ends[0] && !(lane_p_valid_q[1] && chunk_ends[1]))
+  `FDL_ASSERT(
+      a_down_empties,
+      link_down |=> ring_valid_q == '0 && !p_mid_q && lane_p_valid_q == '0 && !lane_np_valid_q && delta_q == '0)
   `FDL_COVER(c_start_pad, accept_p && lane_chunk_q[0].sop && starts_q == starts_t'(MaxStarts))
   `FDL_COVER(c_partial_take, take_partial)
   `FDL_COVER(c_three_waiting, delta_q == 2'd3)

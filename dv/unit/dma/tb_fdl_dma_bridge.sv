@@ -1703,6 +1703,7 @@ module tb_fdl_dma_bridge;
       "read_link_queued": test_read_link_queued();
       "read_link_twice": test_read_link_twice();
       "read_reset_port": test_read_reset_port();
+      "read_marked_at_limit": test_read_marked_at_limit();
       default: check(0, $sformatf("unknown test %s", test));
     endcase
     final_checks();

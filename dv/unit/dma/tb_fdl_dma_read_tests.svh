@@ -345,3 +345,49 @@
     random_traffic(60, 30);
     drain(20000);
   endtask
+
+  // Function 1 holds all its 256 tags with held misses, and a further read of
+  // function 1 waits at the splitter head with a read of function 2 behind it.
+  // A reset of function 1 marks the head read, which takes its one failed tag
+  // at once instead of waiting for the cancels to bring the tag count down, so
+  // the read of function 2 is cut within a few cycles. Its request then waits
+  // behind the cancels of function 1's pieces in the sender.
+  task automatic test_read_marked_at_limit();
+    dma_req late, behind;
+    int unsigned start, cut;
+    ats_enable = 64'h02;
+    reset_answers_fail = 1'b0;
+    for (int n = 0; n < 16; n++) begin
+      held[key_of(1, page_of(1, 100 + n))] = 1'b1;
+      issue(new_read(1, 8'(n % 4), page_of(1, 100 + n), 0, 32));
+    end
+    start = cycle;
+    while (reads_waiting(1) < 16 && cycle - start < 2000) @(posedge clk);
+    wait_cycles(50);
+    check(split_order.size() == 0 && reads_waiting(1) == 16,
+          "16 reads of 4 KB of function 1 did not all take their tags");
+    late = new_read(1, 8'd9, page_of(1, 120), 0, 32);
+    held[key_of(1, page_of(1, 120))] = 1'b1;
+    issue(late);
+    behind = new_read(2, 8'd9, page_of(2, 0), 0, 2);
+    issue(behind);
+    wait_cycles(100);
+    check(!late.started && !behind.started, "the read of function 1 did not wait at its limit");
+    set_reset(1, 1'b1);
+    start = cycle;
+    while (!behind.started && cycle - start < 400) @(posedge clk);
+    cut = cycle - start;
+    while (behind.pieces_sent == 0 && cycle - start < 400) @(posedge clk);
+    $display("MEASURED marked read at the limit: the read behind it cut after %0d cycles, %s",
+             cut, $sformatf("sent after %0d", cycle - start));
+    check(late.failed && !late.started, "the marked read at the head did not fail whole");
+    check(behind.started && cut <= 10, $sformatf(
+          "the read behind the marked one waited %0d cycles for its first piece", cut));
+    check(behind.pieces_sent != 0, "the read behind the marked one was never sent");
+    held.delete();
+    wait_cycles(600);
+    set_reset(1, 1'b0);
+    drain(40000);
+    random_traffic(60, 30);
+    drain(20000);
+  endtask
