@@ -301,6 +301,15 @@ Transmit path
 * The credit unit test (``credit_partition``) starts from the partition that
   was the reset value before, because its repartition steps were written
   against it.
+* A link down shorter than the transmit pipeline can let whole TLPs leave in
+  the next session. The picks of the cycle before a link down and of its first
+  cycle are not purges, and the streamer drops only what reaches it during the
+  link down and the cycle after, one TLP a cycle from a descriptor queue of
+  eight. After a link down of a few cycles, TLPs picked before it are then
+  sent in the new session with debits taken in the old one. No TLP is cut
+  (``tx_queues_link_blips`` checks that), but the credit count of the new
+  session can miss them. Only a PHY that drops ``phy_link_up_i`` for a few
+  cycles reaches this. No test checks the credits of this case.
 
 Receive path
 
@@ -449,6 +458,12 @@ Translation
 
 Resets, errors and testbench
 
+* The read sender cancels the pieces of a reset function's reads one a cycle,
+  in the same pick and walk as the requests of other functions. When a
+  function holds its 256 tags at the reset, another function's read waits
+  behind those cancels. In ``dma_read_marked_at_limit`` the read of function 2
+  that followed took its first tag 5 cycles after the reset but sent its
+  request only after 151 cycles.
 * Each VF BAR holds 16 pages, and the random traffic gives every open request
   a page of its own. With 256 requests open a side the VF pages are soon all
   held, and new requests then go mostly to the PF, so the throughput tests do
