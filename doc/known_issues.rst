@@ -458,6 +458,12 @@ Translation
 
 Resets, errors and testbench
 
+* A read request that the sender has judged sent keeps its function busy until
+  the transmit queues take it. When non-posted credits stay closed and other
+  functions' requests fill the non-posted store, a reset of its function waits
+  for as long as they stay closed, as it already did for a request in the
+  transmit queues' input register. No test measures a reset under closed
+  non-posted credits.
 * The read sender cancels the pieces of a reset function's reads one a cycle,
   in the same pick and walk as the requests of other functions. When a
   function holds its 256 tags at the reset, another function's read waits
