@@ -182,8 +182,27 @@ module fdl_tx_stream
     return meta;
   endfunction
 
+  // The link down is taken from a register, which keeps the port off the line frees, and
+  // the drain lasts a cycle longer than the link down. The packer takes nothing while the
+  // link is down, so the late start loses nothing. The extra cycle drains the pair that the
+  // read stage moved into the output stage meanwhile, which after a one-cycle link down
+  // could be the middle of a TLP and would otherwise reach the packer in the next session.
+  logic link_down_q, link_down_late_q, drain;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_down_q      <= 1'b0;
+      link_down_late_q <= 1'b0;
+    end else begin
+      link_down_q      <= link_down_i;
+      link_down_late_q <= link_down_q;
+    end
+  end
+
+  assign drain = link_down_q || link_down_late_q;
+
   // Output stage: taken by the packer, or drained unseen during link down
-  assign accept = out_valid_q && (p_ready_i || link_down_i);
+  assign accept = out_valid_q && (p_ready_i || drain);
   assign capture = !out_valid_q || accept;
   assign issue = !pend_q.meta[0].valid || capture;
 
@@ -193,8 +212,8 @@ module fdl_tx_stream
   assign first_valid = cur_valid_q;
   assign first_pos = pos_q;
   assign first_total = total_q;
-  assign first_drop = first.purge || link_down_i;
-  assign second_ok = pc_out_valid && !pc_head.purge && !link_down_i;
+  assign first_drop = first.purge || drain;
+  assign second_ok = pc_out_valid && !pc_head.purge && !drain;
 
   // Banks that the reads of the next cycle may use, so that the store sets no write aside in
   // them. A pair that may still wait keeps its own banks, and otherwise the next pair comes
@@ -278,7 +297,7 @@ module fdl_tx_stream
         end
         p_done_valid_o[2] = (first_pos == '0) && tlp_class(first.entry.hdr.tlp_type) == CLASS_P;
         func_done_valid_o[2] = 1'b1;
-        drop_link_down_o = link_down_i;
+        drop_link_down_o = drain;
         load_next = 1'b1;
       end
     end else if (issue) begin
@@ -377,7 +396,7 @@ module fdl_tx_stream
     out_chunk_q <= out_chunk_d;
   end
 
-  assign p_valid_o = out_chunk_valid_q & {2{!link_down_i}};
+  assign p_valid_o = out_chunk_valid_q & {2{!drain}};
   assign p_chunk_o = out_chunk_q;
 
   // Starts and ends leaving the output stage
@@ -391,7 +410,7 @@ module fdl_tx_stream
 
   // Tag releases. Chunks drained at link down go first, since the output stage never
   // waits, then the TLP dropped by the chunk engine, then the non-posted lane.
-  assign out_drop = accept && link_down_i;
+  assign out_drop = accept && drain;
 
   always_comb begin
     out_release = '0;
@@ -424,9 +443,9 @@ module fdl_tx_stream
   end
 
   // Non-posted lane
-  assign np_valid_o = np_out_valid && !np_head.purge && !link_down_i;
+  assign np_valid_o = np_out_valid && !np_head.purge && !drain;
   assign np_tlp_o = np_head.tlp;
-  assign np_purge_valid_o = np_out_valid && (np_head.purge || link_down_i) && np_release_ok;
+  assign np_purge_valid_o = np_out_valid && (np_head.purge || drain) && np_release_ok;
   assign np_purge_tag_o = np_head.tlp.hdr.tag;
   assign np_pop = np_purge_valid_o || (np_valid_o && np_ready_i);
   assign func_done_valid_o[3] = np_pop;
@@ -455,5 +474,13 @@ module fdl_tx_stream
   `FDL_COVER(TwoReleases, xlat_release_o[0].valid && xlat_release_o[1].valid)
   `FDL_COVER(TwoStarts, p_valid_o == 2'b11 && p_chunk_o[0].sop && p_chunk_o[1].sop)
   `FDL_COVER(Straddle, p_valid_o == 2'b11 && p_chunk_o[0].eop && p_chunk_o[1].sop)
+  `FDL_COVER(CutPairDrained, link_down_late_q && !link_down_q && out_valid_q && !out_meta_q[0].sop)
+  `FDL_ASSERT(NothingTakenWhileDown,
+              link_down_i |-> !(p_valid_o[0] && p_ready_i) && !(np_valid_o && np_ready_i))
+
+  // A function reset purge drops only TLPs that have not started. Once the header of a
+  // TLP has gone, only a link down may cut it off.
+  `FDL_ASSERT(PurgeOnlyUnstarted, first_valid && first.purge |-> first_pos == '0)
+  `FDL_ASSERT(StartedNeedsLinkDown, first_valid && first_drop && first_pos != '0 |-> drain)
 
 endmodule
