@@ -678,3 +678,135 @@ ask, so only the documents changed.
        with the others if it has not left.
      - None, because no test resets a function while its invalidation
        completion waits for posted credits.
+
+Packer placement and the read splitter's reset mark
+----------------------------------------------------
+
+These rows come from a reading of the packer's rule for a non-posted TLP
+against posted chunks already waiting, and of the read splitter's reset mark,
+by a reviewer who had no part in them and saw only the requirements and the
+architecture. The reviewer worked cases cycle by cycle (a posted write whose
+header the packer takes while two flits wait, a read of its function and VC
+one or two cycles later, completions, relaxed writes, link down and replays
+around them, and resets and link downs around queued and half-split reads).
+Where the RTL already did what the row asks, only the architecture changed and
+the row names the assertion and test that show it. Rows P-7, P-8 and P-9 were
+faults in the RTL, fixed with a test that fails on the RTL before the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - P-1
+     - A strict write of function 3 VC0 waits on posted credits, and a
+       completion of function 3 commits behind it. Completions are never
+       held by credits, and the plan ordered only non-posted heads against
+       posted TLPs, so the completion could leave first.
+     - high
+     - Documents only. A completion head carries the posted sequence number
+       as a ticket, like a non-posted head, and is eligible only when no
+       earlier posted TLP of its function and VC is queued.
+     - ``CplAfterPosted`` assertion, ``tx_queues_order`` (an 800-cycle phase
+       with posted and non-posted credits closed), ``top_order_completions``
+   * - P-2
+     - A non-posted queue picked again in the next cycle takes its pointer
+       from the link read of the first pick, so its order check was computed
+       for the previous head, and a write committed between the two reads
+       could be passed.
+     - high
+     - Documents only. The pick in the next cycle is allowed only while both
+       posted queues of the function and VC are empty and no posted TLP is
+       between pick and packer. Otherwise the new head waits for its own
+       check.
+     - ``NpAfterPosted`` assertion, ``tx_queues_order``
+   * - P-3
+     - Strict and relaxed writes sit in separate queues, so a strict write
+       could leave before an earlier relaxed write of its function and VC.
+     - medium
+     - Documents only. The strict head waits for any earlier relaxed head.
+     - ``StrictInOrder`` assertion, ``tx_queues_order``,
+       ``top_order_write_read``
+   * - P-4
+     - A read arrives while lines 2 and 3 of a 4-line write are the posted
+       chunks of the cycle, which hold no TLP boundary.
+     - medium
+     - Documents only. A non-posted TLP goes in only after a chunk that ends
+       a TLP, so it waits for line 4.
+     - ``a_np_at_boundary`` assertion and ``c_np_waits_mid_tlp`` cover in
+       the packer, ``flit_packer``, ``flit_packer_seed5``
+   * - P-5
+     - A function reset purges the function while the packer holds the
+       header and first line of its write. If the rest were dropped, the flit
+       would claim lines that never come.
+     - high
+     - Documents only. The purge is decided at the pick, and the streamer
+       drops only TLPs that have not started.
+     - ``PurgeOnlyUnstarted`` and ``StartedNeedsLinkDown`` assertions,
+       ``tx_queues_order`` (reset phase)
+   * - P-6
+     - Finished and partly filled flits in the packer at link down could
+       carry TLPs of the old session into the new one.
+     - medium
+     - Documents only. Link down clears the lane registers and the ring,
+       and the translation uses in the ring were released when placed.
+     - ``a_down_empties`` assertion, ``flit_packer`` (link-down phase)
+   * - P-7
+     - A link down of one cycle left the rest of a cut TLP in the chunk
+       streamer's output stage, and it reached the packer in the next
+       session.
+     - high
+     - The streamer takes link down from a register and drains its output
+       stage a cycle longer.
+     - ``tx_queues_link_blips`` (fails on the RTL before the fix with a TLP
+       that does not start with a header chunk)
+   * - P-8
+     - Reads waiting in the splitter's queue of two were marked only by a
+       function reset, and the sender's one-bit session stamp repeats after
+       two link downs, so a read taken in one session could be sent two
+       sessions later.
+     - medium
+     - A link down, containment or a cleared bus master enable marks the
+       queued reads as a reset does, and the sender keeps a session count in
+       place of the bit.
+     - ``dma_read_link_queued``, ``dma_read_link_twice`` (each fails on the
+       RTL before the fix)
+   * - P-9
+     - A piece judged sent as its function's reset starts waits in the
+       sender's output queue behind other functions' pieces. Marked entries
+       stopped counting busy, so the reset could end first and the read then
+       leave with a translation from before it.
+     - medium
+     - Requests in the sender's output queue keep their function busy.
+     - ``RequestKeepsBusy`` assertion, ``dma_read_reset_port`` (fails on
+       the RTL before the fix)
+   * - P-10
+     - An entry marked while it is still being split could be picked for
+       sending before its last piece is cut.
+     - high
+     - Documents only. The send pick takes only entries whose last piece is
+       cut.
+     - ``SendPickAfterSplit`` assertion, ``dma_func_reset``
+   * - P-11
+     - A lookup of an entry marked before its lookup went out reaches the
+       cache after the function's waiting lookups were failed.
+     - low
+     - Documents only. The late lookup finds its function in reset, or
+       translation off once the reset ends, and opens no slot.
+     - ``SlotOnlyForLiveFunction`` assertion. No directed test, because the
+       cycle in which the lookup leaves cannot be chosen from the ports.
+   * - P-12
+     - An AR taken in the cycle a reset starts, or a read moving to the
+       splitter's head in that cycle, escapes both the check at acceptance
+       and the mark. A marked head read waits for the function's limits.
+     - low
+     - Documents only. Acceptance, the queue mark, the check at the head and
+       the table mark cover every cycle, the sender uses the entry's mark,
+       and a failed head takes its tag without the limit checks.
+     - ``FailSkipsLimits`` assertion, ``dma_read_marked_at_limit``, and the
+       DMA testbench's check that no piece of a read taken before a reset is
+       sent after it
