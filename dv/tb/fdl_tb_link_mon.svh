@@ -64,6 +64,11 @@ class fdl_tb_link_mon;
   fdl_tb_tlp_span spans[$];
   fdl_tb_tlp_span open_span;
 
+  // Flit headers as this side sent them, with their cycles, while a test keeps them
+  bit keep_headers;
+  flit_hdr_t sent_headers[$];
+  longint unsigned sent_header_cycles[$];
+
   // Read requests by tag, and the cycle of the last configuration write
   int tag_uses[int];
   int tag_of_addr[longint unsigned];
@@ -163,6 +168,10 @@ class fdl_tb_link_mon;
     logical = deinterleave(wire_flit);
     hdr = flit_header(logical);
     flits++;
+    if (keep_headers) begin
+      sent_headers.push_back(hdr);
+      sent_header_cycles.push_back(cycle);
+    end
     tb_check(parity_bytes_zero(wire_flit), $sformatf(
              "%s sent nonzero FEC parity bytes", side_name(side)));
     tb_check(logical[8*FEC_DATA_BYTES+:48] == '0 && wire_flit == interleave(logical), $sformatf(

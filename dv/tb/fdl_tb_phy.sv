@@ -78,6 +78,16 @@ module fdl_tb_phy
   longint unsigned last_new_at[2] = '{0, 0};
   int retrain_hold = 0;
 
+  // A credit update field put into the first NOP flit of a side delivered from a given
+  // cycle, and reclaim confirmations taken out of a side's flits on their way
+  bit update_planned[2] = '{1'b0, 1'b0};
+  credit_update_t planned_update[2];
+  longint unsigned update_from[2];
+  longint update_delivered_at[2] = '{-1, -1};
+  bit drop_confirmations[2] = '{1'b0, 1'b0};
+  int unsigned confirmations_dropped[2] = '{0, 0};
+  int unsigned confirmations_in_payload[2] = '{0, 0};
+
   // TLP space of a forged flit, and what became of it
   logic [31:0] forged_dws[$];
   longint forged_at = -1;
@@ -119,6 +129,31 @@ module fdl_tb_phy
     forged_dws = dws;
     forged_at  = -1;
     inject(from_side, INJ_FORGED, 0, 0);
+  endfunction
+
+  function automatic void send_update_at(int from_side, longint unsigned from_cycle,
+                                         credit_update_t update);
+    update_planned[from_side] = 1'b1;
+    planned_update[from_side] = update;
+    update_from[from_side] = from_cycle;
+    update_delivered_at[from_side] = -1;
+  endfunction
+
+  // Same flit with another credit update field and its CRC made again
+  function automatic logic [FLIT_W-1:0] with_update(logic [FLIT_W-1:0] wire_flit,
+                                                   credit_update_t update);
+    logic [FLIT_W-1:0] logical;
+    flit_hdr_t hdr;
+    logic [CRC_W-1:0] crc;
+    logical = deinterleave(wire_flit);
+    hdr = flit_header(logical);
+    hdr.cu_valid = update.cu_valid;
+    hdr.cu_sel = update.cu_sel;
+    hdr.cu_value = update.cu_value;
+    logical[FLIT_HDR_W-1:0] = hdr;
+    crc = flit_crc(logical);
+    for (int b = 0; b < CRC_BYTES; b++) logical[8*(CRC_OFFSET+b)+:8] = crc[63-8*b-:8];
+    return fill_parity(interleave(logical));
   endfunction
 
   function automatic logic [FLIT_W-1:0] forge(logic [FLIT_W-1:0] wire_flit);
@@ -272,6 +307,24 @@ module fdl_tb_phy
     if (item.lost) begin
       if (item.payload && !bad_at[from_side].exists(item.seq)) bad_at[from_side][item.seq] = cycle;
       return;
+    end
+    if ((update_planned[from_side] || drop_confirmations[from_side]) && item.uncorrectable == 0 &&
+        flit_crc_ok(deinterleave(item.flit))) begin
+      flit_hdr_t hdr;
+      credit_update_t none;
+      hdr = flit_header(deinterleave(item.flit));
+      if (update_planned[from_side] && cycle >= update_from[from_side] &&
+          hdr.flit_type == FLIT_NOP) begin
+        item.flit = with_update(item.flit, planned_update[from_side]);
+        update_planned[from_side] = 1'b0;
+        update_delivered_at[from_side] = longint'(cycle);
+      end else if (drop_confirmations[from_side] && hdr.cu_valid &&
+                   hdr.cu_sel >= CU_CONFIRM0_HDR) begin
+        none = '0;
+        item.flit = with_update(item.flit, none);
+        confirmations_dropped[from_side]++;
+        if (hdr.flit_type != FLIT_NOP) confirmations_in_payload[from_side]++;
+      end
     end
     rx_valid_o[to_side] <= 1'b1;
     rx_flit_o[to_side] <= item.flit;
