@@ -211,6 +211,7 @@ module tb_fdl_top;
   `include "tb_fdl_top_tag_tests.svh"
   `include "tb_fdl_top_read_tests.svh"
   `include "tb_fdl_top_review_tests.svh"
+  `include "tb_fdl_top_review2_tests.svh"
 
   // Each test runs in a process of its own, picked by name. The C++ build of
   // the testbench inlines every task into the process that calls it, so a single
@@ -318,6 +319,10 @@ module tb_fdl_top;
   `FDL_TOP_TEST(malformed_in_init)
   `FDL_TOP_TEST(func_reset_held_inbound)
   `FDL_TOP_TEST(ats_marked_lookup_link_down)
+  `FDL_TOP_TEST(partition_commit_down)
+  `FDL_TOP_TEST(reclaim_opening_turn)
+  `FDL_TOP_TEST(inv_cpl_func_reset)
+  `FDL_TOP_TEST(reclaim_in_init)
 
 `undef FDL_TOP_TEST
 
