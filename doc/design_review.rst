@@ -654,15 +654,23 @@ ask, so only the documents changed.
        not stated.
      - low
      - Documents only. A partition committed in Down applies at once.
-     - None, because no test commits a partition while the link is down.
+     - ``top_partition_commit_down`` (posted VC0 shrunk to 16 headers and
+       12 lines in Down, every counter first sent at the new partition in the
+       next session, and no limit above it while the dev memory holds every
+       host write).
    * - V-5
      - The peer's reclaim request arrives during a turn that takes every
        header, and the confirmation and the turn both want the header.
      - low
      - Documents only. The confirmation goes first and lengthens the turn
        by a header.
-     - ``credit_partition`` (reclaim during a partition change), none for
-       the turn that opens a session.
+     - ``credit_partition`` (reclaim during a partition change) and
+       ``top_reclaim_opening_turn`` (a request from the PHY model reaches the
+       dev 2, 8 and 15 cycles into its opening turn. In the first two rounds
+       the confirmation went inside the turn, which still sent the ten
+       counters in order at their allotments and took 13 headers instead of
+       12). The request cannot come from the host instance, because the block
+       asks only once it is Up (see the known issues).
    * - V-6
      - The cycles of the session's first turn count inside the block and
        depend on where the slots fall, not on what is seen at the port.
@@ -676,5 +684,8 @@ ask, so only the documents changed.
      - low
      - Documents only. It is a posted TLP of the function and is dropped
        with the others if it has not left.
-     - None, because no test resets a function while its invalidation
-       completion waits for posted credits.
+     - ``top_inv_cpl_func_reset`` (VF 2 reset while its completion and
+       those of functions 0 and 1 wait for posted VC0 credits that the host
+       holds back. The reset ends within its bound with the credits still
+       held, VF 2's completion is never sent, and the three others follow in
+       arrival order per function once the credits return).

@@ -199,6 +199,19 @@ Failing tests
   for a payload line. Keeping room for completions alone does not close this,
   because completions of other functions can wait behind their own posted
   writes and use that room, so the fix is left open.
+* ``top_reclaim_in_init``: a partition committed in Init starts no reclaim
+  exchange until the link is Up. The host comes up alone, with the dev's link
+  held down, and shrinks its idle posted VC1 headers from 48 to 24. The
+  interface description applies a partition at the next flit boundary in every
+  state but Down and has the receiver ask for an idle class's credits, with
+  the request in place of its counter during the turn. In the 400 cycles after
+  the commit the host sent counter 4 as a plain limit 21 times and no request,
+  in both simulators. Once the dev was let up and the host reached Up, it sent
+  the request and the exchange completed, so the partition does take effect.
+  The ports cannot show whether the partition waits for Up or only the request
+  does, and the specification has to say which is meant. Because of this an
+  instance of the block never sends a request into its peer's opening turn,
+  and ``top_reclaim_opening_turn`` takes its requests from the PHY model.
 
 Missed targets
 --------------

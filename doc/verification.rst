@@ -741,6 +741,45 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
        comes up. All 17 writes must end with SLVERR and send nothing, and
        the translation requests for the 17th write's page before and after
        link up are printed. A later write to that page must land
+   * - ``top_partition_commit_down``
+     - With the link down, the dev commits a partition that shrinks posted
+       VC0 to 16 headers and 12 lines and grows the shared pool to 224 and
+       204. The dev memory then stops taking writes and the link comes up.
+       Every counter's first update must carry the new partition, and while
+       the memory is stalled no cumulative limit of the session may pass it.
+       The host writes on VC0 until it has used its dedicated credits and
+       borrowed from the shared pool, and sends at most 16 headers and 12
+       lines of posted VC0. Throughout the session no counter may leave the
+       host more than its allotment. Once the memory takes writes again every
+       write lands, and the new partition is advertised whole once idle, also
+       after mixed traffic
+   * - ``top_reclaim_opening_turn``
+     - The dev's link is held down while the host comes up alone, and the
+       PHY model puts a reclaim request into the first host NOP flit that
+       reaches the dev from 2, 8 or 14 cycles into its session, in three
+       rounds on three counters and both exchange identifiers. It takes the dev's
+       confirmations out on their way back, because the host never asked.
+       The dev's opening turn must send the ten counters in order at their
+       allotments, every confirmation must name the request's counter, type
+       and identifier with a limit no higher than what may be kept, and at
+       least one confirmation must fall inside a turn. Both partitions are
+       then advertised whole and traffic on both VCs follows
+   * - ``top_inv_cpl_func_reset``
+     - Functions 0 to 2 translate and each has a cached page. The host
+       shrinks its posted VC0 and shared headers to two, below the three a
+       class needs, and invalidations of functions 1, 2, 1 and 0 are sent.
+       None may complete while the credits are held. A thousand cycles after
+       they arrive, VF 2 is reset (code 0) and must leave reset within 1,536
+       cycles with the credits still held. When the host restores its
+       partition, the three other completions must arrive in arrival order
+       per function and VF 2's never. After it is enabled again, a new
+       invalidation of VF 2 completes with its own tag and a translated write
+       of VF 2 lands
+   * - ``top_reclaim_in_init``
+     - The host comes up alone, with the dev's link held down, and shrinks
+       its idle posted VC1 headers from 48 to 24 in Init. A reclaim request
+       for them must follow within 400 cycles. Then the dev comes up, and the
+       new partition must be advertised whole and hold under traffic
    * - ``top_reset_dev_core_ats``
      - ``top_reset_dev_core`` with translation on for half of the functions
    * - ``top_func_reset_ats``, ``top_reset_host_core_ats``
