@@ -206,12 +206,14 @@ Failing tests
   state but Down and has the receiver ask for an idle class's credits, with
   the request in place of its counter during the turn. In the 400 cycles after
   the commit the host sent counter 4 as a plain limit 21 times and no request,
-  in both simulators. Once the dev was let up and the host reached Up, it sent
-  the request and the exchange completed, so the partition does take effect.
-  The ports cannot show whether the partition waits for Up or only the request
-  does, and the specification has to say which is meant. Because of this an
-  instance of the block never sends a request into its peer's opening turn,
-  and ``top_reclaim_opening_turn`` takes its requests from the PHY model.
+  in both simulators. Verilator stops at that error. The run in the other
+  simulator goes on, and there the host sent the request once the dev was let
+  up and the host reached Up, and the exchange completed, so the partition
+  does take effect. The ports cannot show whether the partition waits for Up
+  or only the request does, and the specification has to say which is meant.
+  Because of this an instance of the block never sends a request into its
+  peer's opening turn, and ``top_reclaim_opening_turn`` takes its requests
+  from the PHY model.
 
 Missed targets
 --------------
