@@ -654,15 +654,23 @@ ask, so only the documents changed.
        not stated.
      - low
      - Documents only. A partition committed in Down applies at once.
-     - None, because no test commits a partition while the link is down.
+     - ``top_partition_commit_down`` (posted VC0 shrunk to 16 headers and
+       12 lines in Down, every counter first sent at the new partition in the
+       next session, and no limit above it while the dev memory holds every
+       host write).
    * - V-5
      - The peer's reclaim request arrives during a turn that takes every
        header, and the confirmation and the turn both want the header.
      - low
      - Documents only. The confirmation goes first and lengthens the turn
        by a header.
-     - ``credit_partition`` (reclaim during a partition change), none for
-       the turn that opens a session.
+     - ``credit_partition`` (reclaim during a partition change) and
+       ``top_reclaim_opening_turn`` (a request from the PHY model reaches the
+       dev 2, 8 and 15 cycles into its opening turn. In the first two rounds
+       the confirmation went inside the turn, which still sent the ten
+       counters in order at their allotments and took 13 headers instead of
+       12). The request cannot come from the host instance, because the block
+       asks only once it is Up (see the known issues).
    * - V-6
      - The cycles of the session's first turn count inside the block and
        depend on where the slots fall, not on what is seen at the port.
@@ -676,8 +684,11 @@ ask, so only the documents changed.
      - low
      - Documents only. It is a posted TLP of the function and is dropped
        with the others if it has not left.
-     - None, because no test resets a function while its invalidation
-       completion waits for posted credits.
+     - ``top_inv_cpl_func_reset`` (VF 2 reset while its completion and
+       those of functions 0 and 1 wait for posted VC0 credits that the host
+       holds back. The reset ends within its bound with the credits still
+       held, VF 2's completion is never sent, and the three others follow in
+       arrival order per function once the credits return).
 
 Packer placement and the read splitter's reset mark
 ----------------------------------------------------
@@ -690,7 +701,7 @@ header the packer takes while two flits wait, a read of its function and VC
 one or two cycles later, completions, relaxed writes, link down and replays
 around them, and resets and link downs around queued and half-split reads).
 Where the RTL already did what the row asks, only the architecture changed and
-the row names the assertion and test that show it. Rows P-7, P-8 and P-9 were
+the row names the assertion and test that show it. Rows Q-7, Q-8 and Q-9 were
 faults in the RTL, fixed with a test that fails on the RTL before the fix.
 
 .. list-table::
@@ -702,7 +713,7 @@ faults in the RTL, fixed with a test that fails on the RTL before the fix.
      - Severity
      - Fix
      - Test or run
-   * - P-1
+   * - Q-1
      - A strict write of function 3 VC0 waits on posted credits, and a
        completion of function 3 commits behind it. Completions are never
        held by credits, and the plan ordered only non-posted heads against
@@ -713,7 +724,7 @@ faults in the RTL, fixed with a test that fails on the RTL before the fix.
        earlier posted TLP of its function and VC is queued.
      - ``CplAfterPosted`` assertion, ``tx_queues_order`` (an 800-cycle phase
        with posted and non-posted credits closed), ``top_order_completions``
-   * - P-2
+   * - Q-2
      - A non-posted queue picked again in the next cycle takes its pointer
        from the link read of the first pick, so its order check was computed
        for the previous head, and a write committed between the two reads
@@ -724,14 +735,14 @@ faults in the RTL, fixed with a test that fails on the RTL before the fix.
        between pick and packer. Otherwise the new head waits for its own
        check.
      - ``NpAfterPosted`` assertion, ``tx_queues_order``
-   * - P-3
+   * - Q-3
      - Strict and relaxed writes sit in separate queues, so a strict write
        could leave before an earlier relaxed write of its function and VC.
      - medium
      - Documents only. The strict head waits for any earlier relaxed head.
      - ``StrictInOrder`` assertion, ``tx_queues_order``,
        ``top_order_write_read``
-   * - P-4
+   * - Q-4
      - A read arrives while lines 2 and 3 of a 4-line write are the posted
        chunks of the cycle, which hold no TLP boundary.
      - medium
@@ -739,7 +750,7 @@ faults in the RTL, fixed with a test that fails on the RTL before the fix.
        a TLP, so it waits for line 4.
      - ``a_np_at_boundary`` assertion and ``c_np_waits_mid_tlp`` cover in
        the packer, ``flit_packer``, ``flit_packer_seed5``
-   * - P-5
+   * - Q-5
      - A function reset purges the function while the packer holds the
        header and first line of its write. If the rest were dropped, the flit
        would claim lines that never come.
@@ -748,14 +759,14 @@ faults in the RTL, fixed with a test that fails on the RTL before the fix.
        drops only TLPs that have not started.
      - ``PurgeOnlyUnstarted`` and ``StartedNeedsLinkDown`` assertions,
        ``tx_queues_order`` (reset phase)
-   * - P-6
+   * - Q-6
      - Finished and partly filled flits in the packer at link down could
        carry TLPs of the old session into the new one.
      - medium
      - Documents only. Link down clears the lane registers and the ring,
        and the translation uses in the ring were released when placed.
      - ``a_down_empties`` assertion, ``flit_packer`` (link-down phase)
-   * - P-7
+   * - Q-7
      - A link down of one cycle left the rest of a cut TLP in the chunk
        streamer's output stage, and it reached the packer in the next
        session.
@@ -764,7 +775,7 @@ faults in the RTL, fixed with a test that fails on the RTL before the fix.
        stage a cycle longer.
      - ``tx_queues_link_blips`` (fails on the RTL before the fix with a TLP
        that does not start with a header chunk)
-   * - P-8
+   * - Q-8
      - Reads waiting in the splitter's queue of two were marked only by a
        function reset, and the sender's one-bit session stamp repeats after
        two link downs, so a read taken in one session could be sent two
@@ -775,7 +786,7 @@ faults in the RTL, fixed with a test that fails on the RTL before the fix.
        place of the bit.
      - ``dma_read_link_queued``, ``dma_read_link_twice`` (each fails on the
        RTL before the fix)
-   * - P-9
+   * - Q-9
      - A piece judged sent as its function's reset starts waits in the
        sender's output queue behind other functions' pieces. Marked entries
        stopped counting busy, so the reset could end first and the read then
@@ -784,14 +795,14 @@ faults in the RTL, fixed with a test that fails on the RTL before the fix.
      - Requests in the sender's output queue keep their function busy.
      - ``RequestKeepsBusy`` assertion, ``dma_read_reset_port`` (fails on
        the RTL before the fix)
-   * - P-10
+   * - Q-10
      - An entry marked while it is still being split could be picked for
        sending before its last piece is cut.
      - high
      - Documents only. The send pick takes only entries whose last piece is
        cut.
      - ``SendPickAfterSplit`` assertion, ``dma_func_reset``
-   * - P-11
+   * - Q-11
      - A lookup of an entry marked before its lookup went out reaches the
        cache after the function's waiting lookups were failed.
      - low
@@ -799,7 +810,7 @@ faults in the RTL, fixed with a test that fails on the RTL before the fix.
        translation off once the reset ends, and opens no slot.
      - ``SlotOnlyForLiveFunction`` assertion. No directed test, because the
        cycle in which the lookup leaves cannot be chosen from the ports.
-   * - P-12
+   * - Q-12
      - An AR taken in the cycle a reset starts, or a read moving to the
        splitter's head in that cycle, escapes both the check at acceptance
        and the mark. A marked head read waits for the function's limits.

@@ -213,6 +213,7 @@ module tb_fdl_top;
   `include "tb_fdl_top_review_tests.svh"
   `include "tb_fdl_top_order_tests.svh"
   `include "tb_fdl_top_isolation_tests.svh"
+  `include "tb_fdl_top_review2_tests.svh"
 
   // Each test runs in a process of its own, picked by name. The C++ build of
   // the testbench inlines every task into the process that calls it, so a single
@@ -326,6 +327,10 @@ module tb_fdl_top;
   `FDL_TOP_TEST(iso_posted_hold)
   `FDL_TOP_TEST(iso_silent_ats)
   `FDL_TOP_TEST(iso_shared_reset)
+  `FDL_TOP_TEST(partition_commit_down)
+  `FDL_TOP_TEST(reclaim_opening_turn)
+  `FDL_TOP_TEST(inv_cpl_func_reset)
+  `FDL_TOP_TEST(reclaim_in_init)
 
 `undef FDL_TOP_TEST
 
