@@ -331,6 +331,12 @@ Transmit path
 * Borrow caps of the shared pool are enforced from an estimate that matches
   shared returns to the oldest borrows, so they are a fairness limit and not a
   safety limit.
+* The register description does not say whether a side's ``PART_CAP`` limits
+  what its peer borrows from its shared pool. With the host's ``PART_CAP`` at
+  0 the dev still sent invalidation completions on credits borrowed from the
+  host's shared pool. Whether that is intended was not settled, and the
+  description of ``top_ats_link_down_pending`` in ``doc/verification.rst``,
+  which says nothing is borrowed there, may be wrong.
 * The credit unit test (``credit_partition``) starts from the partition that
   was the reset value before, because its repartition steps were written
   against it.
