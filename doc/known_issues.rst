@@ -198,7 +198,15 @@ Failing tests
   memory stalls its posted writes. A completion with data waits the same way
   for a payload line. Keeping room for completions alone does not close this,
   because completions of other functions can wait behind their own posted
-  writes and use that room, so the fix is left open.
+  writes and use that room, so the fix is left open. A per-function allotment
+  of both stores (a reserve of 4 headers and 4 lines for every function, a cap
+  of 240 headers and 220 lines) was built and run but is not in the RTL. It
+  passed this test, but its plan review showed a function's own TLPs charged
+  out of order waiting on each other for good, misc slots that keep a stale
+  room, and a writer order that can starve a function's DMA writes.
+  ``top_func_reset_target`` also fell below its 90% floor with it, because a
+  DMA write at its function's cap holds the shared write port, and
+  ``top_iso_posted_hold`` still failed for that reason.
 * ``top_reclaim_in_init``: a partition committed in Init starts no reclaim
   exchange until the link is Up. The host comes up alone, with the dev's link
   held down, and shrinks its idle posted VC1 headers from 48 to 24. The
