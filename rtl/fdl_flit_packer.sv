@@ -137,11 +137,31 @@ module fdl_flit_packer
     assign chunk_ends[c] = lane_chunk_q[c].eop;
   end
 
+  // Posted chunks that already waited in their register when the NP TLP
+  // entered its own are older, so the NP goes after them. The queues count a
+  // posted TLP as sent once its header is taken here and may then release an
+  // NP TLP of the same function and VC, which must not pass it.
+  logic p_older_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p_older_q <= 1'b0;
+    end else if (link_down) begin
+      p_older_q <= 1'b0;
+    end else if (lane_np_free) begin
+      p_older_q <= np_ready_o && np_valid_i && lane_p_valid_q[0] && !accept_p;
+    end else if (accept_p) begin
+      p_older_q <= 1'b0;
+    end
+  end
+
   // An NP TLP goes in at the first TLP boundary of the posted stream in this
-  // cycle: before chunk 0, between the chunks, or after the last chunk.
+  // cycle: before chunk 0, between the chunks, or after the last chunk. Behind
+  // older chunks only the boundary after the last of them will do.
   always_comb begin
-    np_first = !p_mid_q;
-    np_middle = !np_first && lane_p_valid_q[0] && chunk_ends[0];
+    np_first = !p_mid_q && !p_older_q;
+    np_middle = !np_first && lane_p_valid_q[0] && chunk_ends[0] &&
+        !(p_older_q && lane_p_valid_q[1]);
     np_last = !np_first && !np_middle && lane_p_valid_q[1] && chunk_ends[1];
     np_boundary = np_first || np_middle || np_last;
   end
@@ -691,6 +711,8 @@ module fdl_flit_packer
   `FDL_ASSERT_KNOWN(a_lane_valid_known, {p_valid_i, np_valid_i, flit_take_i})
   `FDL_COVER(c_three_pieces, accept_np && p_accepted == 2'b11)
   `FDL_COVER(c_np_middle, accept_np && np_middle)
+  `FDL_COVER(c_np_behind_older, accept_np && p_older_q)
+  `FDL_ASSERT(a_older_stay_first, p_older_q |-> !accept_np || accept_p)
   `FDL_COVER(c_start_pad, accept_p && lane_chunk_q[0].sop && starts_q == starts_t'(MaxStarts))
   `FDL_COVER(c_partial_take, take_partial)
   `FDL_COVER(c_three_waiting, delta_q == 2'd3)
