@@ -435,7 +435,14 @@ chunk engine, then the non-posted lane, and a drop that finds both slots taken
 waits a cycle.
 
 ``fdl_flit_packer`` places chunks into the 59-DW TLP space at DW granularity
-and keeps up to two finished flits ahead. ``fdl_flit_framer`` chooses a
+and keeps up to two finished flits ahead. A non-posted TLP goes in at the first
+TLP boundary of the posted chunks placed in the same cycle, but never ahead of
+posted chunks that were already waiting in their lane register when it
+arrived. The queues count a posted TLP as sent once the packer takes its
+header, and may release a non-posted TLP of the same function and VC from then
+on. For example, when two complete flits wait and a posted write waits in the
+lane register behind them, a memory read of its function that arrives next is
+placed after the write, not before it. ``fdl_flit_framer`` chooses a
 replayed, new or NOP flit for each slot, stamps a fresh header (sequence, ack
 or nak, one credit update), runs the CRC over two stages
 (``fdl_crc64``) and interleaves the bytes into the three FEC groups.
