@@ -3,7 +3,7 @@
 FORMAL_DIR ?= formal
 FORMAL_BUILD_DIR ?= build/formal
 SBY ?= sby
-FORMAL_PROOFS ?= credit cpl_tracker cpl_busy mgr_busy rxb_busy msg_busy func_reset atc_inval atc link
+FORMAL_PROOFS ?= credit cpl_tracker cpl_busy mgr_busy rxb_busy msg_busy func_reset atc_inval atc link tlp_path
 
 # Tasks of each proof, as named in its .sby file
 FORMAL_TASKS_credit := bmc cover
@@ -17,20 +17,27 @@ FORMAL_TASKS_func_reset := prove cover
 FORMAL_TASKS_atc_inval := bmc cover bmc_link cover_link
 FORMAL_TASKS_atc := bmc cover bmc_link
 FORMAL_TASKS_link := bmc bmc_wrap cover_wrap
+# The bmc task of tlp_path has not closed and cover_long runs past ten minutes (see
+# README.rst), so they run only when named
+FORMAL_TASKS_tlp_path := cover
 
 FORMAL_RESULTS := $(foreach proof,$(FORMAL_PROOFS),\
   $(foreach task,$(FORMAL_TASKS_$(proof)),$(FORMAL_BUILD_DIR)/$(proof)/$(task).result))
 
 # Tasks run on a copy of the RTL with a deliberate fault, which they must find. Each
-# fault names its file and the exact line it replaces. The .sby file reads the copy from
-# build/formal, the default FORMAL_BUILD_DIR.
-FORMAL_FAULTS ?= credit/headroom mgr_busy/unmasked
+# fault names its file and the exact text of the one line it replaces, without the
+# indentation, which the copy keeps. The .sby file reads the copy from build/formal, the
+# default FORMAL_BUILD_DIR.
+FORMAL_FAULTS ?= credit/headroom mgr_busy/unmasked tlp_path/straddle
 FORMAL_FAULT_FILE_credit/headroom := rtl/fdl_credit_tx.sv
 FORMAL_FAULT_OLD_credit/headroom := localparam int unsigned UncountedPicks = 3;
 FORMAL_FAULT_NEW_credit/headroom := localparam int unsigned UncountedPicks = 0;
 FORMAL_FAULT_FILE_mgr_busy/unmasked := rtl/fdl_axi_mgr.sv
 FORMAL_FAULT_OLD_mgr_busy/unmasked := assign func_busy_o = (write_busy | read_busy) & ~func_in_reset_i;
 FORMAL_FAULT_NEW_mgr_busy/unmasked := assign func_busy_o = write_busy | read_busy;
+FORMAL_FAULT_FILE_tlp_path/straddle := rtl/fdl_tlp_plan.sv
+FORMAL_FAULT_OLD_tlp_path/straddle := offer[c].drop = (start.meta.dest == DEST_DROP) || cut_i;
+FORMAL_FAULT_NEW_tlp_path/straddle := offer[c].drop = (start.meta.dest == DEST_DROP) || cut_i || start.hdr_pos >= FULL_DECODE_DW;
 
 FORMAL_RESULTS += $(foreach fault,$(FORMAL_FAULTS),$(FORMAL_BUILD_DIR)/$(fault).fault)
 
@@ -68,9 +75,11 @@ $(FORMAL_BUILD_DIR)/%.fault: FORCE
 	work=$(CURDIR)/$(FORMAL_BUILD_DIR)/$$proof/$$proof; \
 	echo "formal $$proof $$task (fault)"; \
 	rm -rf $$copy && mkdir -p $$copy && \
-	grep -qxF '  $(FORMAL_FAULT_OLD_$*)' $$file && \
-	sed 's/^  $(FORMAL_FAULT_OLD_$*)$$/  $(FORMAL_FAULT_NEW_$*)/' $$file > $$copy/$$(basename $$file) && \
-	grep -qxF '  $(FORMAL_FAULT_NEW_$*)' $$copy/$$(basename $$file) || \
+	OLD="$(FORMAL_FAULT_OLD_$*)" NEW="$(FORMAL_FAULT_NEW_$*)" awk \
+	  '{ text = $$0; sub(/^ +/, "", text); \
+	     if (text == ENVIRON["OLD"]) { found++; match($$0, /^ */); \
+	       print substr($$0, 1, RLENGTH) ENVIRON["NEW"]; next } print } \
+	   END { exit found != 1 }' $$file > $$copy/$$(basename $$file) || \
 	  { echo "ERROR fault line not found" > $@; exit 0; }; \
 	start=$$(date +%s); \
 	( cd $(FORMAL_DIR)/$$proof && $(SBY) -f --prefix $$work $$proof.sby $$task ) \
