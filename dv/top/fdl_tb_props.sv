@@ -1,4 +1,4 @@
-// Link and credit properties of the formal proofs, bound once per direction of the link
+// Link, credit and TLP properties of the formal proofs, bound once per direction of the link
 module fdl_tb_props
   import fdl_pkg::*;
   import fdl_credit_pkg::*;
@@ -25,7 +25,29 @@ module fdl_tb_props
 
     // Credits the sender may still use and what the receiver's buffer holds
     input logic [CREDIT_W-1:0] tx_avail_i[NUM_CREDIT_TYPES][CreditSlots],
-    input logic [9:0]          rx_held_i [NUM_CREDIT_TYPES][CreditSlots]
+    input logic [9:0]          rx_held_i [NUM_CREDIT_TYPES][CreditSlots],
+
+    // Sender's packer lanes
+    input logic       [1:0] tx_p_valid_i,
+    input tx_chunk_t        tx_p_chunk_i [2],
+    input logic             tx_p_ready_i,
+    input logic             tx_np_valid_i,
+    input tx_np_tlp_t       tx_np_tlp_i,
+    input logic             tx_np_ready_i,
+
+    // Receiver's unpacker ports, and its posted count when a session starts
+    input logic                               rx_req_valid_i   [2],
+    input rx_beat_t                           rx_req_i         [2],
+    input logic                               rx_req_ready_i   [2],
+    input logic                               rx_cpl_valid_i,
+    input rx_cpl_beat_t                       rx_cpl_i,
+    input logic                               rx_cpl_bare_valid_i,
+    input tlp_hdr_t                           rx_cpl_bare_i,
+    input logic                               rx_ats_valid_i,
+    input rx_beat_t                           rx_ats_i,
+    input logic                               rx_msg_valid_i,
+    input rx_beat_t                           rx_msg_i,
+    input logic         [NUM_VCS-1:0][TICKET_W-1:0] rx_posted_count_i
 );
 
   localparam int unsigned SeqSpace = SEQ_MOD;
@@ -138,6 +160,281 @@ module fdl_tb_props
       committed[CREDIT_TYPE_DATA] <= BufferSize[CREDIT_TYPE_DATA])
   else $error("data credits over the buffer: %m");
 
+  // -------------------------------------------------------------------------
+  // TLPs from the sender's packer to the receiver's unpacker. Every TLP is recorded in
+  // the order the packer takes it, in its stream (posted, non-posted, or completions to
+  // DMA, translation or message tags), with a checksum of its payload. The first beat of
+  // each TLP must show the next header of its stream, and its last beat the same
+  // checksum. Request lanes count in the first cycle a beat is shown, lane 0 first.
+
+  localparam int unsigned TlpRecords = 4096;
+  localparam int unsigned NumStreams = 5;
+  localparam int unsigned StreamP = 0;
+  localparam int unsigned StreamCpl = 1;
+  localparam int unsigned StreamNp = 2;
+  localparam int unsigned NumRxLanes = 6;
+  localparam int unsigned NumFv = NUM_FUNCTIONS * NUM_VCS;
+
+  typedef logic [$clog2(TlpRecords)-1:0] record_t;
+
+  function automatic int unsigned stream_of(tlp_hdr_t hdr);
+    case (tlp_class(hdr.tlp_type))
+      CLASS_P: return StreamP;
+      CLASS_CPL: return (hdr.tag < ATS_TAG_BASE) ? StreamCpl : ((hdr.tag < MSG_TAG_BASE) ? 3 : 4);
+      default: return StreamNp;
+    endcase
+  endfunction
+
+  // Ordering applies within one function and VC
+  function automatic int unsigned fv_of(tlp_hdr_t hdr);
+    return int'(req_function(hdr.req_id)) * NUM_VCS + int'(hdr.vc);
+  endfunction
+
+  // Payload checksum: each DW rotated by its index in the TLP and added up
+  function automatic logic [31:0] mix(logic [31:0] sum, logic [31:0] data, int unsigned index);
+    logic [31:0] rotated;
+    rotated = (data << (index % 32)) | (data >> ((32 - index % 32) % 32));
+    return sum + (rotated ^ 32'(index));
+  endfunction
+
+  tlp_hdr_t tlp_hdr_rec[NumStreams][TlpRecords];
+  logic [31:0] tlp_sum_rec[NumStreams][TlpRecords];
+  int unsigned tlp_prior_rec[NumStreams][TlpRecords];
+  record_t tlp_sent[NumStreams];
+  record_t tlp_seen[NumStreams];
+  logic [TICKET_W-1:0] posted_sent[NUM_VCS];
+  int unsigned posted_fv_sent[NumFv];
+  int unsigned posted_fv_seen[NumFv];
+  logic [TICKET_W-1:0] ticket_base[NUM_VCS];
+  logic session_q;
+
+  // Sender: the open posted TLP's checksum, and the NP offer waiting
+  tlp_hdr_t p_open_hdr;
+  record_t p_open_record;
+  int unsigned p_open_stream;
+  int unsigned p_open_index;
+  logic [31:0] p_open_sum;
+  logic np_waiting_q;
+  int unsigned np_prior_q;
+
+  always_ff @(posedge clk_i) begin
+    session_q <= session;
+    if (!session) begin
+      for (int s = 0; s < NumStreams; s++) begin
+        tlp_sent[s] <= '0;
+      end
+      for (int vc = 0; vc < NUM_VCS; vc++) begin
+        posted_sent[vc] <= '0;
+      end
+      for (int fv = 0; fv < NumFv; fv++) begin
+        posted_fv_sent[fv] <= 0;
+      end
+      np_waiting_q <= 1'b0;
+    end else begin
+      automatic record_t sent[NumStreams] = tlp_sent;
+      automatic logic [TICKET_W-1:0] posted[NUM_VCS] = posted_sent;
+      automatic int unsigned posted_fv[NumFv] = posted_fv_sent;
+      automatic int unsigned np_fv = fv_of(tx_np_tlp_i.hdr);
+      automatic int unsigned posted_before = posted_fv_sent[np_fv];
+
+      if (!session_q) begin
+        for (int vc = 0; vc < NUM_VCS; vc++) begin
+          ticket_base[vc] <= rx_posted_count_i[vc];
+        end
+      end
+
+      if (tx_p_valid_i[0] && tx_p_ready_i) begin
+        for (int c = 0; c < 2; c++) begin
+          if (tx_p_valid_i[c]) begin
+            if (tx_p_chunk_i[c].sop) begin
+              p_open_hdr = tlp_hdr_t'(tx_p_chunk_i[c].data[TLP_HDR_W-1:0]);
+              p_open_stream = stream_of(p_open_hdr);
+              p_open_record = sent[p_open_stream];
+              p_open_index = 0;
+              p_open_sum = '0;
+              sent[p_open_stream] = sent[p_open_stream] + 1'b1;
+              tlp_hdr_rec[p_open_stream][p_open_record] <= p_open_hdr;
+              tlp_prior_rec[p_open_stream][p_open_record] <= int'(posted[p_open_hdr.vc]);
+              if (p_open_stream == StreamP) begin
+                posted[p_open_hdr.vc] = posted[p_open_hdr.vc] + 1'b1;
+                posted_fv[fv_of(p_open_hdr)]++;
+              end
+            end else begin
+              for (int d = 0; d < int'(LINE_DW); d++) begin
+                if (d >= int'(tx_p_chunk_i[c].start_dw) &&
+                    d < int'(tx_p_chunk_i[c].start_dw) + int'(tx_p_chunk_i[c].dw_count)) begin
+                  p_open_sum = mix(p_open_sum, tx_p_chunk_i[c].data[32*d+:32], p_open_index);
+                  p_open_index++;
+                end
+              end
+            end
+            if (tx_p_chunk_i[c].eop) begin
+              tlp_sum_rec[p_open_stream][p_open_record] <= p_open_sum;
+            end
+          end
+        end
+      end
+
+      // An NP TLP may not pass a posted TLP of its function and VC taken before it was
+  // first offered
+      if (tx_np_valid_i && !np_waiting_q) begin
+        np_prior_q <= posted_before;
+      end
+      np_waiting_q <= tx_np_valid_i && !tx_np_ready_i;
+      if (tx_np_valid_i && tx_np_ready_i) begin
+        tlp_hdr_rec[StreamNp][sent[StreamNp]] <= tx_np_tlp_i.hdr;
+        tlp_sum_rec[StreamNp][sent[StreamNp]] <= tlp_has_data(tx_np_tlp_i.hdr.tlp_type) ?
+            mix('0, tx_np_tlp_i.data, 0) : '0;
+        tlp_prior_rec[StreamNp][sent[StreamNp]] <= np_waiting_q ? np_prior_q : posted_before;
+        sent[StreamNp] = sent[StreamNp] + 1'b1;
+      end
+
+      tlp_sent <= sent;
+      posted_sent <= posted;
+      posted_fv_sent <= posted_fv;
+    end
+  end
+
+  // Receiver: beats in lane order, request lanes first in the cycle they are shown
+  logic [NumRxLanes-1:0] lane_shown;
+  rx_beat_t lane_beat[NumRxLanes];
+  logic [1:0] req_waiting_q;
+  logic [NumRxLanes-1:0] bad_order, bad_hdr, bad_ticket, bad_passed;
+  record_t seen_d[NumStreams];
+  record_t lane_record[NumRxLanes];
+  int unsigned posted_fv_seen_d[NumFv];
+
+  // Checksum of each lane's open TLP
+  logic [31:0] lane_sum_q[NumRxLanes];
+  int unsigned lane_index_q[NumRxLanes];
+  int unsigned lane_record_q[NumRxLanes];
+  int unsigned lane_stream_q[NumRxLanes];
+
+  always_comb begin
+    for (int r = 0; r < 2; r++) begin
+      lane_shown[r] = rx_req_valid_i[r] && !req_waiting_q[r];
+      lane_beat[r]  = rx_req_i[r];
+    end
+    lane_shown[2] = rx_cpl_valid_i;
+    lane_beat[2] = rx_cpl_i.beat;
+    lane_shown[3] = rx_cpl_bare_valid_i;
+    lane_beat[3] = '0;
+    lane_beat[3].hdr = rx_cpl_bare_i;
+    lane_beat[3].sop = 1'b1;
+    lane_beat[3].eop = 1'b1;
+    lane_shown[4] = rx_ats_valid_i;
+    lane_beat[4] = rx_ats_i;
+    lane_shown[5] = rx_msg_valid_i;
+    lane_beat[5] = rx_msg_i;
+  end
+
+  always_comb begin
+    seen_d = tlp_seen;
+    posted_fv_seen_d = posted_fv_seen;
+    bad_order = '0;
+    bad_hdr = '0;
+    bad_ticket = '0;
+    bad_passed = '0;
+    for (int l = 0; l < NumRxLanes; l++) begin
+      lane_record[l] = '0;
+      if (lane_shown[l] && lane_beat[l].sop) begin
+        automatic int unsigned stream = stream_of(lane_beat[l].hdr);
+        automatic record_t record = seen_d[stream];
+        lane_record[l] = record;
+        bad_order[l] = (record == tlp_sent[stream]);
+        bad_hdr[l] = lane_beat[l].hdr != tlp_hdr_rec[stream][record];
+        if (l == 2) begin
+          bad_ticket[l] = rx_cpl_i.p_ticket != ticket_base[lane_beat[l].hdr.vc] +
+              TICKET_W'(tlp_prior_rec[stream][record]);
+        end
+        if (stream == StreamNp) begin
+          bad_passed[l] = posted_fv_seen_d[fv_of(lane_beat[l].hdr)] < tlp_prior_rec[stream][record];
+        end
+        if (stream == StreamP) begin
+          posted_fv_seen_d[fv_of(lane_beat[l].hdr)]++;
+        end
+        seen_d[stream] = seen_d[stream] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!session) begin
+      req_waiting_q <= '0;
+      for (int s = 0; s < NumStreams; s++) begin
+        tlp_seen[s] <= '0;
+      end
+      for (int fv = 0; fv < NumFv; fv++) begin
+        posted_fv_seen[fv] <= 0;
+      end
+    end else begin
+      for (int r = 0; r < 2; r++) begin
+        req_waiting_q[r] <= rx_req_valid_i[r] && !rx_req_ready_i[r];
+      end
+      tlp_seen <= seen_d;
+      posted_fv_seen <= posted_fv_seen_d;
+    end
+  end
+
+  // Payload checksum of each lane, from the DWs that the header places in each line
+  always_ff @(posedge clk_i) begin
+    for (int l = 0; l < NumRxLanes; l++) begin
+      automatic logic [31:0] sum = lane_beat[l].sop ? '0 : lane_sum_q[l];
+      automatic int unsigned index = lane_beat[l].sop ? 0 : lane_index_q[l];
+      automatic tlp_hdr_t hdr = lane_beat[l].hdr;
+      automatic int unsigned first = lane_beat[l].sop ? int'(tlp_start_dw(hdr)) : 0;
+      if (lane_shown[l] && lane_beat[l].data_valid) begin
+        for (int d = first; d < int'(LINE_DW); d++) begin
+          if (index < int'(hdr.len_dw)) begin
+            sum = mix(sum, lane_beat[l].data[32*d+:32], index);
+            index++;
+          end
+        end
+      end
+      if (lane_shown[l]) begin
+        if (lane_beat[l].sop) begin
+          lane_stream_q[l] <= stream_of(hdr);
+          lane_record_q[l] <= int'(lane_record[l]);
+        end
+        lane_sum_q[l] <= sum;
+        lane_index_q[l] <= index;
+      end
+    end
+  end
+
+  // The checksum is compared a cycle after the last beat, against its record
+  logic [NumRxLanes-1:0] lane_end_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int l = 0; l < NumRxLanes; l++) begin
+      lane_end_q[l] <= session && lane_shown[l] && lane_beat[l].eop &&
+          tlp_has_data(lane_beat[l].hdr.tlp_type) && l != 3;
+    end
+  end
+
+  for (genvar l = 0; l < NumRxLanes; l++) begin : gen_tlp_lane
+    TlpInStreamOrder :
+    assert property (@(posedge clk_i) disable iff (!session || forged)
+        lane_shown[l] && lane_beat[l].sop |-> !bad_order[l] && !bad_hdr[l])
+    else $error("TLP header lost, repeated, reordered or changed on lane %0d: %m", l);
+
+    TlpPayloadWhole :
+    assert property (@(posedge clk_i) disable iff (!session || forged)
+        lane_end_q[l] |-> lane_sum_q[l] ==
+        tlp_sum_rec[lane_stream_q[l]][record_t'(lane_record_q[l])])
+    else $error("TLP payload changed on lane %0d: %m", l);
+
+    NonPostedNotPassing :
+    assert property (@(posedge clk_i) disable iff (!session || forged)
+        lane_shown[l] && lane_beat[l].sop |-> !bad_passed[l])
+    else $error("non-posted TLP passed an earlier posted TLP on lane %0d: %m", l);
+  end
+
+  CompletionTicket :
+  assert property (@(posedge clk_i) disable iff (!session || forged)
+      lane_shown[2] && lane_beat[2].sop |-> !bad_ticket[2])
+  else $error("completion ticket does not count the posted TLPs before it: %m");
+
 endmodule
 
 bind tb_fdl_top fdl_tb_props u_props_dev_to_host (
@@ -155,7 +452,25 @@ bind tb_fdl_top fdl_tb_props u_props_dev_to_host (
     .rx_ready_i      (host.u_top.rx_flit_ready),
     .rx_body_i       (host.u_top.rx_flit),
     .tx_avail_i      (dev.u_top.u_credit_manager.u_tx.avail),
-    .rx_held_i       (host.u_top.u_credit_manager.u_rx.held_q)
+    .rx_held_i       (host.u_top.u_credit_manager.u_rx.held_q),
+    .tx_p_valid_i       (dev.u_top.p_valid),
+    .tx_p_chunk_i       (dev.u_top.p_chunk),
+    .tx_p_ready_i       (dev.u_top.p_ready),
+    .tx_np_valid_i      (dev.u_top.np_valid),
+    .tx_np_tlp_i        (dev.u_top.np_tlp),
+    .tx_np_ready_i      (dev.u_top.np_ready),
+    .rx_req_valid_i     ('{host.u_top.req0_valid, host.u_top.req1_valid}),
+    .rx_req_i           ('{host.u_top.req0, host.u_top.req1}),
+    .rx_req_ready_i     ('{host.u_top.req0_ready, host.u_top.req1_ready}),
+    .rx_cpl_valid_i     (host.u_top.cpl_valid),
+    .rx_cpl_i           (host.u_top.cpl),
+    .rx_cpl_bare_valid_i(host.u_top.cpl_bare_valid),
+    .rx_cpl_bare_i      (host.u_top.cpl_bare),
+    .rx_ats_valid_i     (host.u_top.ats_cpl_valid),
+    .rx_ats_i           (host.u_top.ats_cpl),
+    .rx_msg_valid_i     (host.u_top.msg_cpl_valid),
+    .rx_msg_i           (host.u_top.msg_cpl),
+    .rx_posted_count_i  (host.u_top.u_tlp_unpacker.u_plan.posted_count_q)
 );
 
 bind tb_fdl_top fdl_tb_props u_props_host_to_dev (
@@ -173,7 +488,25 @@ bind tb_fdl_top fdl_tb_props u_props_host_to_dev (
     .rx_ready_i      (dev.u_top.rx_flit_ready),
     .rx_body_i       (dev.u_top.rx_flit),
     .tx_avail_i      (host.u_top.u_credit_manager.u_tx.avail),
-    .rx_held_i       (dev.u_top.u_credit_manager.u_rx.held_q)
+    .rx_held_i       (dev.u_top.u_credit_manager.u_rx.held_q),
+    .tx_p_valid_i       (host.u_top.p_valid),
+    .tx_p_chunk_i       (host.u_top.p_chunk),
+    .tx_p_ready_i       (host.u_top.p_ready),
+    .tx_np_valid_i      (host.u_top.np_valid),
+    .tx_np_tlp_i        (host.u_top.np_tlp),
+    .tx_np_ready_i      (host.u_top.np_ready),
+    .rx_req_valid_i     ('{dev.u_top.req0_valid, dev.u_top.req1_valid}),
+    .rx_req_i           ('{dev.u_top.req0, dev.u_top.req1}),
+    .rx_req_ready_i     ('{dev.u_top.req0_ready, dev.u_top.req1_ready}),
+    .rx_cpl_valid_i     (dev.u_top.cpl_valid),
+    .rx_cpl_i           (dev.u_top.cpl),
+    .rx_cpl_bare_valid_i(dev.u_top.cpl_bare_valid),
+    .rx_cpl_bare_i      (dev.u_top.cpl_bare),
+    .rx_ats_valid_i     (dev.u_top.ats_cpl_valid),
+    .rx_ats_i           (dev.u_top.ats_cpl),
+    .rx_msg_valid_i     (dev.u_top.msg_cpl_valid),
+    .rx_msg_i           (dev.u_top.msg_cpl),
+    .rx_posted_count_i  (dev.u_top.u_tlp_unpacker.u_plan.posted_count_q)
 );
 
 // Busy bounds of the receive buffer and the message port during a function reset, bound
