@@ -28,36 +28,77 @@ Not built or not run
   opening of 17 cycles that installs one translation, because from a free
   reset the solvers did not get past cycle 19 in useful time. Its depths are
   in ``formal/README.rst``.
-* The credit proof's ``bmc`` task is bounded at 26 cycles, and most of the
+* The credit proof's ``bmc`` task is bounded at 27 cycles, and most of the
   depth goes into link initialization. With two dedicated data lines per
   posted class the shared pool is borrowed and returned within the depth, but
-  it runs below one TLP only at cycle 32, and the reclaim exchange, a full
+  it runs below one TLP only at cycle 33, and the reclaim exchange, a full
   receive buffer and a second link session are not reached. An unbounded
   ``abc pdr`` run did not close in 1,500 s.
 * The busy bounds of the completion tracker (the completion timeout plus 8
-  cycles) and the AXI manager (never busy for a function in reset) are proved
-  and taken by the function reset proof. It still assumes that the DMA bridge,
-  transmit queues, translation cache, receive buffer and message port drop a
-  function's busy bit within 40 cycles of the start of its reset. The receive
-  buffer's proved bound (``rxb_busy``) holds only from the function's last
-  arrival, with a configuration request on offer allowed, because the host may
-  send to a function in reset.
-* The message port proof (``msg_busy``) times out at 900 s with its induction
-  step undecided. Its prove task is therefore left out of ``make formal``,
-  which runs only its cover task, and the function reset proof keeps the
-  40-cycle assumption for the message port. Its bound of 315 cycles would
-  also rest on rules for ``msg_tx``, ``msg_rx`` and misc port 2 that the
-  specification does not state.
-* ``fdl_dma_write_table`` holds about 700 lines of logic, above the split
-  guide of about 600 lines. Its B-order and entry-freeing logic is the seam
-  along which it would split.
+  cycles), the AXI manager (never busy for a function in reset) and the
+  message port (315 cycles after the later of the start of the reset and the
+  last TLP of the function taken on ``msg_tx``) are proved and taken by the
+  function reset proof. It still assumes that the DMA bridge, transmit
+  queues, translation cache and receive buffer drop a function's busy bit
+  within 40 cycles of the start of its reset. The receive buffer's proved
+  bound (``rxb_busy``) holds only from the function's last arrival, with a
+  configuration request on offer allowed, because the host may send to a
+  function in reset. The assumption is known to be wrong for the
+  transmit queues and the DMA bridge, whose proofs (``txq_busy``,
+  ``dma_busy``) found no bound. The queues' pick logic purges about one queued
+  TLP of the function a cycle, so by reading a backlog of 512 headers takes
+  about 512 cycles, and a completion can wait for store room without end
+  (``tx_queues_store_full`` below). The bridge counts writes that
+  have not started, as the next item describes. The queues' proof is bounded
+  at 11 cycles and only shows that a function holding no TLP there is not
+  busy.
+* The DMA bridge keeps a function in reset busy for an AW that has not
+  started, although the specification says that it waits only for writes that
+  had started to leave and reads that had started to send their requests. An
+  AW taken before the reset that waits in the write table's intake register
+  keeps counting as busy, because that register takes its reset mark only
+  when it accepts the AW. Both covers of the ``dma_busy`` proof's ``findings``
+  task reach this case, at reduced table sizes. In the second trace function 1
+  has five AWs taken and the accelerator offers one W beat. The fifth AW waits
+  in the intake register for an entry, because the function's four entries
+  wait for their W beats and so are never picked or freed. The function enters
+  reset and stays busy for the 13 cycles to the end of the trace with nothing
+  at all going to the transmit queues. In the first trace an AW of function 2
+  waits there in the same way while no tag is offered. By reading, entries and
+  parking room can also be held by other functions' writes waiting for B or a
+  translation. A fix that marks the AW while it waits was tried, but each form
+  of it moved the write table's next free entry or pick paths past the clock
+  in synthesis of ``fdl_dma_bridge`` (by 3.0 ps at best), so it is not in the
+  RTL. Reads no longer hold a reset this way. A read that a reset meets in the
+  splitter's queue, or while it is being split, is marked to fail and stops
+  counting as busy.
+* The message port's bound rests on two rules that are not proved: misc
+  port 2 of the transmit queues never stalls for more than two cycles in a
+  row, and no two completion starts reach the port in consecutive cycles.
+  A link that holds its credits can fill the queues and stall misc port 2
+  for longer, and one flit can carry several small completions. The
+  function reset proof also assumes that ``msg_tx`` takes no TLP of a
+  function more than 40 cycles into its reset. Nothing at the ports tells
+  the accelerator in time that a reset has begun, so a user that keeps
+  sending TLPs of the function can hold its reset beyond the completion
+  timeout plus 512 cycles.
+* The translation cache's reset walk and invalidation queue release a
+  function in reset within 2 (sets + 1) + 4 cycles (``atc_busy``), which is
+  134 cycles at the package's 64 sets, so the 40-cycle assumption of the
+  function reset proof does not hold for the cache at full size. The open
+  lookups of a function in reset have no proved bound, because the
+  ``lookups`` task of ``atc_busy`` timed out with ``abc pdr`` after 2,400 s,
+  so that proof keeps the 40-cycle assumption for the cache.
 * Place and route (``make pnr``) runs outside continuous integration, one
   unit at a time, and the whole block has not been laid out as one. Every unit
-  has been laid out, but the equivalence checks of ``fdl_tlp_unpacker``,
-  ``fdl_rx_buffer`` and ``fdl_cpl_tracker`` did not finish, and seven rows of
-  ``syn/README.rst`` describe the RTL before the DMA write parking. The equivalence check of
-  ``fdl_err_unit`` leaves its clock crossing unchecked, because the guard for
-  crossings is off with two clocks.
+  has been laid out, but the equivalence checks of ``fdl_axi_mgr`` and
+  ``fdl_cpl_tracker`` did not finish, and the rows of ``fdl_msg_port``,
+  ``fdl_dma_bridge`` and ``fdl_axi_mgr`` in ``syn/README.rst`` describe the
+  RTL before the DMA write parking. The equivalence check of ``fdl_err_unit`` leaves its clock crossing
+  unchecked, because the guard for crossings is off with two clocks. Where the
+  RTL leaves a value open, as in a read that can pass the end of an array, the
+  equivalence checks let the netlist take any value, so the netlist can differ
+  there from what a simulation of the RTL shows as x.
 
 Failing tests
 -------------
@@ -142,6 +183,21 @@ Failing tests
   94.24%, 92.53%, 99.90% and 99.88%, so either design fails the check on some
   seeds. Before the redesign the host's generator was the one held by its
   read budget on this seed.
+* ``tx_queues_store_full``: a function reset can wait on posted credits of
+  another function. Function 0 fills both stores of the transmit queues with
+  512 one-line strict writes while posted credits stay closed. Function 1 then
+  offers a completion without data on the completion port and enters reset.
+  Completions are never held by credits, so we expect function 1 to go quiet
+  in the queues well inside the 512 cycles that its reset may take beyond the
+  completion timeout. Instead the completion waits in the commit register of
+  the completion writer for a posted header entry, and the queues show
+  function 1 busy for the 1,000 cycles that the test waits, in both
+  simulators. The stores have no room kept for completions, so the reset
+  lasts as long as the credits stay closed, for example while the peer's
+  memory stalls its posted writes. A completion with data waits the same way
+  for a payload line. Keeping room for completions alone does not close this,
+  because completions of other functions can wait behind their own posted
+  writes and use that room, so the fix is left open.
 
 Missed targets
 --------------
@@ -155,24 +211,22 @@ Missed targets
      - Measured by
    * - Clock at the slow ASAP7 corner, whole block
      - 480 MHz
-     - -111.6 ps (14 failing endpoints) at the low effort of the whole block,
-       all in the DMA bridge's read table, from an entry's function field
-       through the lookup pick over the 128 entries into the registered
-       function of the pick. Every other instance meets, the transmit queues
-       by 99.0 ps and the credit manager by 8.2 ps (``syn/README.rst``). This
-       run was made on the RTL before the last fixes of the write side's
-       throughput and the read side; the two runs before the redesign missed
-       by 329.9 ps and 360.8 ps
-     - ``make synth`` (``SYN_THREADS=3 SYN_TIMEOUT=3600``)
-   * - Clock, units alone
-     - 0 ps slack
-     - every unit meets except ``fdl_dma_bridge`` (-52.4 ps, 108 failing
-       endpoints, all in the read table's dependency and state registers from
-       its request fields, none on the write side), measured with the write
-       side redesign and the read side before its redesign. The redesigned
-       read side alone (``fdl_dma_read``) meets by 45.6 ps, and the bridge has
-       not been synthesized whole since
-     - ``make synth-<unit>``
+     - -114.6 ps (763 failing endpoints) at medium effort on the final RTL
+       but the DMA read side's reset mark, and -132.6 ps (425) at the low
+       effort that the whole block used before, on the RTL before the credit
+       and DMA busy changes. The failing instances differ between the two runs
+       (medium: the receive buffer's queue links, the AXI manager's write
+       slots and four endpoints of the transmit queues' payload allocator from
+       the packer; low: the completion tracker's pick, the translation cache's
+       misc descriptor from the receive buffer, the unpacker's start planner
+       from the link state and seven of the DMA write pick), and every one of
+       these units meets alone at medium effort. The best figure of any
+       whole-block run is -100.8 ps, on older RTL. After the many attempts
+       listed in ``syn/README.rst`` the whole block still misses, and the
+       misses sit in paths that the flattened netlist times worse than the
+       units alone
+     - ``make synth SYN_THREADS=3 SYN_TIMEOUT=5400 SYN_EFFORT_fdl_top=medium``
+       and ``make synth SYN_THREADS=3 SYN_TIMEOUT=4800``
    * - Router DRC of ``fdl_msg_port``, ``fdl_axi_mgr`` and ``fdl_cpl_tracker``
      - no violation
      - ``fdl_msg_port``: 739 violations with pins on every track, 1,276 with
@@ -299,9 +353,11 @@ Receive path
   logged.
 * A reset function's TLPs that were queued before its reset are dropped or
   answered UR when they reach the head of their queue, also after the reset
-  has ended, and are not logged then. No test holds a write or read at the AXI
-  manager's input through a whole reset, and the drop of a queued write whose
-  AW was not yet presented is reached only a few times.
+  has ended, and are not logged then. ``top_func_reset_held_inbound`` holds
+  one write and one read at the AXI manager's input through a whole reset
+  behind a write whose AW the memory does not take. Other cases of the drop
+  of a queued write whose AW was not yet presented are reached only a few
+  times.
 * Credits are taken as a TLP enters the receive buffer, and that take now
   reaches the credit manager in the cycle the unpacker hands the TLP over.
 * An overfull flit is logged as ``MALFORMED`` without a function, like a cut
@@ -311,10 +367,12 @@ Receive path
 * A cut-off TLP is logged on the function that its requester ID names. With
   that function's containment mask bit set, a link down that cuts an inbound
   host request contains a function of ours that did nothing wrong.
-* The credits of a malformed TLP are returned only while the link is Up. A
-  peer that reaches Up first can send TLPs that arrive in our Init, and the
-  credits of a malformed one among them stay lost until the next link down.
-  This was found by reading the RTL, and no test sends such a TLP.
+* In ``top_func_reset_held_inbound``, a VC1 read of function 3 did not
+  finish while a VC0 write held AW on the host's ``m_axi`` and a VC0 read
+  waited behind it, and finished once the stall ended. The specification
+  orders an inbound read only behind the posted TLPs of its own VC, but does
+  not say whether reads of one VC may pass waiting reads of the other, so the
+  test only requires the read to finish. This has not been traced.
 
 Translation
 
@@ -356,19 +414,14 @@ Translation
   wait for a lookup id and make its lookup, so after link up it may send a
   translation request into the new session. The write fails when it is picked
   whatever the answer (design review row D-7).
+  ``top_ats_marked_lookup_link_down`` checks that such writes fail and send
+  nothing, but in its run the waiting write made no request in either
+  session.
 * Write lookups of one function are no longer made in AW order, so the DMA
   bridge testbench matches a write lookup with the earliest waiting write of
   the same function and page. Two such writes whose answers carry different
   epochs could be told apart only by their entries, which the testbench does
   not see.
-* Invalidation completions of different functions are posted TLPs in
-  different transmit queues, which the ordering rules let pass each other, so
-  nothing keeps them in arrival order once the translation cache has handed
-  them over. On one build of the DMA write parking, ``top_ats_inv_traffic``
-  saw the completions of function 0 (tag 26) and function 1 (tag 27), handed
-  over one cycle apart in order, cross the link two cycles apart in the other
-  order. The test fails or passes with the timing of the traffic around the
-  completions, and it passes on the final build of the DMA bridge redesign.
 * A parked write keeps the translation it got before an invalidation and
   holds that invalidation's completion until it leaves, which can be a
   translation round trip when an earlier strict write of its function and VC
@@ -421,20 +474,14 @@ Resets, errors and testbench
 * A message-port request offered in the first cycle after a core reset
   completes with UR status. The specification gives no status for a request
   made while the link is down, so the test only requires that it completes.
-* In ``fdl_msg_port``, a tag that fails and is released while a multi-beat
-  completion for it is still being assembled might be given out again and
-  then marked ready with that old completion. This was seen while reading the
-  unit for its busy proof and has not been checked by a test.
-* A run of the top-level testbench in four states in the simulator named in
-  ``tools/`` flags an unknown head of the transmit queues' completion FIFO
-  (``HeadKnown`` in ``u_tx_queues.u_stream.u_pc_fifo``). The regression runs
-  in two states, so this has not been traced.
 * Some fields of the testbench's transaction and configuration classes are
   left at their start values until set, which Verilator draws at random. A
   read's response was one of them and has been fixed. The others have not
   been checked for a read before they are set.
-* Simulation runs in two states from random values in both simulators, so the
-  X checks in the assertions never fire.
+* Only the four ``_four_state`` top-level tests start from X, in the event
+  simulator. Every other test, and every unit testbench, runs in two states
+  from random values, so the X checks of the assertions fire only in those
+  four.
 
 Mutants
 -------
