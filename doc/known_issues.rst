@@ -17,10 +17,34 @@ Not built or not run
   tests on the known-failure lists add no coverage data.
 * The link proof (``link``) covers the framer, replay buffer, receive flit
   checker and hold buffer, with the CRC replaced by a corrupt flag, and is
-  bounded at 22 cycles. The packer and the unpacker are not in any proof, so
-  TLPs that straddle flits rely on the unit and top-level tests. The sequence
-  wrap is reached by starting the sequence registers at 1,020, because the
-  sequence width is a package constant.
+  bounded at 22 cycles. The sequence wrap is reached by starting the sequence
+  registers at 1,020, because the sequence width is a package constant.
+* The TLP proof (``tlp_path``) fails: its ``bmc`` task has not closed at depth
+  16, the least depth at which a TLP reaches the unpacker's ports (the first
+  leaves at cycle 15). The best run passed steps 0 to 14 in about eight
+  minutes and left step 15 undecided after twelve more, and a run of step 15
+  alone was still undecided after 21 minutes. The task is left out of ``make
+  formal``. Both units are sized by package constants, so the model runs at
+  full size. No TLP that crosses flits is therefore checked by a proof, and
+  TLPs rest on the unit tests and on the same properties bound as assertions
+  in every top-level test.
+* The requirement's proof that no TLP is lost, duplicated or reordered from
+  the packer through the framer, checker and unpacker is not reached.
+  ``tlp_path`` joins the packer straight to the unpacker over a channel that
+  hands over every flit once and in order. No framer, replay buffer or receive
+  flit checker sits between them, and no flit is dropped or corrupted. The
+  link proof has the replay units and a channel that drops flits and flags
+  them uncorrectable, but carries no TLPs. The two proofs meet only at the
+  flit hand-over, and no model holds the packer, the replay units and the
+  unpacker together.
+* The ``straddle`` fault task of ``tlp_path`` (a copy of the unpacker that
+  drops every TLP whose header starts in the last three DWs of a flit) did not
+  find its fault in 15 minutes on step 15, nor in 18 minutes on step 16 alone,
+  so it is not part of ``make formal``. The fault is caught by
+  ``TlpInStreamOrder`` in ``top_dma``.
+* The ``tlp_path`` ``cover`` task, which ``make formal`` runs, passed once in
+  174 s but reached its 900 s limit twice at a load average of about 40, so it
+  fails on a heavily loaded machine.
 * The invalidation proof (``atc_inval``) covers the epoch bookkeeping of
   ``fdl_atc_inval`` alone and is bounded at 30 cycles (14 with link down
   free). The whole-cache proof (``atc``) runs ``fdl_atc`` at two sets of two

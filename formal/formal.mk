@@ -33,13 +33,18 @@ FORMAL_RESULTS := $(foreach proof,$(FORMAL_PROOFS),\
 # fault names its file and the exact text of the one line it replaces, without the
 # indentation, which the copy keeps. The .sby file reads the copy from build/formal, the
 # default FORMAL_BUILD_DIR.
-FORMAL_FAULTS ?= credit/headroom mgr_busy/unmasked tlp_path/straddle
+FORMAL_FAULTS ?= credit/headroom mgr_busy/unmasked tlp_path/posted
+# The straddle fault of tlp_path is not found in useful time (see README.rst), so it runs
+# only when named
 FORMAL_FAULT_FILE_credit/headroom := rtl/fdl_credit_tx.sv
 FORMAL_FAULT_OLD_credit/headroom := localparam int unsigned UncountedPicks = 3;
 FORMAL_FAULT_NEW_credit/headroom := localparam int unsigned UncountedPicks = 0;
 FORMAL_FAULT_FILE_mgr_busy/unmasked := rtl/fdl_axi_mgr.sv
 FORMAL_FAULT_OLD_mgr_busy/unmasked := assign func_busy_o = (write_busy | read_busy) & ~func_in_reset_i;
 FORMAL_FAULT_NEW_mgr_busy/unmasked := assign func_busy_o = write_busy | read_busy;
+FORMAL_FAULT_FILE_tlp_path/posted := rtl/fdl_tlp_plan.sv
+FORMAL_FAULT_OLD_tlp_path/posted := offer[c].drop = (start.meta.dest == DEST_DROP) || cut_i;
+FORMAL_FAULT_NEW_tlp_path/posted := offer[c].drop = (start.meta.dest == DEST_DROP) || cut_i || start.meta.posted;
 FORMAL_FAULT_FILE_tlp_path/straddle := rtl/fdl_tlp_plan.sv
 FORMAL_FAULT_OLD_tlp_path/straddle := offer[c].drop = (start.meta.dest == DEST_DROP) || cut_i;
 FORMAL_FAULT_NEW_tlp_path/straddle := offer[c].drop = (start.meta.dest == DEST_DROP) || cut_i || start.hdr_pos >= FULL_DECODE_DW;
