@@ -113,16 +113,17 @@ Not built or not run
   lookups of a function in reset have no proved bound, because the
   ``lookups`` task of ``atc_busy`` timed out with ``abc pdr`` after 2,400 s,
   so that proof keeps the 40-cycle assumption for the cache.
-* Place and route (``make pnr``) runs outside continuous integration, one
-  unit at a time, and the whole block has not been laid out as one. Every unit
-  has been laid out, but the equivalence checks of ``fdl_axi_mgr`` and
-  ``fdl_cpl_tracker`` did not finish, and the rows of ``fdl_msg_port``,
-  ``fdl_dma_bridge`` and ``fdl_axi_mgr`` in ``syn/README.rst`` describe the
-  RTL before the DMA write parking. The equivalence check of ``fdl_err_unit`` leaves its clock crossing
-  unchecked, because the guard for crossings is off with two clocks. Where the
-  RTL leaves a value open, as in a read that can pass the end of an array, the
-  equivalence checks let the netlist take any value, so the netlist can differ
-  there from what a simulation of the RTL shows as x.
+* Place and route (``make pnr``) runs outside continuous integration, one unit
+  at a time, and the whole block has not been laid out as one. Every unit has
+  been laid out, but the equivalence check of ``fdl_axi_mgr`` did not finish
+  (see Missed targets). The row of ``fdl_dma_bridge`` in ``syn/README.rst``
+  describes the RTL before the DMA write parking, and the row of
+  ``fdl_msg_port`` the RTL before its drop of a completion whose tag failed
+  while it arrived. The equivalence check of ``fdl_err_unit`` leaves its clock
+  crossing unchecked, because the guard for crossings is off with two clocks.
+  Where the RTL leaves a value open, as in a read that can pass the end of an
+  array, the equivalence checks let the netlist take any value, so the netlist
+  can differ there from what a simulation of the RTL shows as x.
 
 Failing tests
 -------------
@@ -222,6 +223,42 @@ Failing tests
   for a payload line. Keeping room for completions alone does not close this,
   because completions of other functions can wait behind their own posted
   writes and use that room, so the fix is left open.
+* ``top_reclaim_in_init``: a partition committed in Init starts no reclaim
+  exchange until the link is Up. The host comes up alone, with the dev's link
+  held down, and shrinks its idle posted VC1 headers from 48 to 24. The
+  interface description applies a partition at the next flit boundary in every
+  state but Down and has the receiver ask for an idle class's credits, with
+  the request in place of its counter during the turn. In the 400 cycles after
+  the commit the host sent counter 4 as a plain limit 21 times and no request,
+  in both simulators. Verilator stops at that error. The run in the other
+  simulator goes on, and there the host sent the request once the dev was let
+  up and the host reached Up, and the exchange completed, so the partition
+  does take effect. The ports cannot show whether the partition waits for Up
+  or only the request does, and the specification has to say which is meant.
+  Because of this an instance of the block never sends a request into its
+  peer's opening turn, and ``top_reclaim_opening_turn`` takes its requests
+  from the PHY model.
+
+* ``top_iso_posted_hold``: the top-level form of ``tx_queues_store_full``. The
+  PHY model holds the host's posted VC0 and shared credit updates, and VF 1
+  offers a strict write of 64 to 128 bytes on VC0 every cycle, keeping 48 open
+  on ``s_axi``. The PF and VF 2 run DMA reads, small VC1 writes and host
+  requests, and none of these waits for posted VC0 credits or for VF 1 under
+  the ordering rules, so we expect each to finish within 1,024 cycles. About
+  300 cycles into the hold the transmit queues stop taking DMA writes. At
+  3,000 cycles VF 1 has 331 writes answered and waiting in the queues, each on
+  one or two lines, and 48 more taken on ``s_axi``. The VC1 writes of the PF
+  and VF 2 get no B response and the host's reads of their BARs no completion,
+  so both streams stop at their limits (4 writes and 6 reads past the bound,
+  the oldest at 2,710 cycles), while their DMA reads still finish. Both
+  simulators give these figures and fail there, and Verilator stops at this
+  first error. In the simulator named in ``tools/`` VF 3 is then reset and
+  stays in reset past its bound of 1,536 cycles, and the function manager's
+  ``ResetWithinBound`` assertion ends the run. A run by hand without the error
+  limit showed the reset still open after 6,144 cycles and the oldest host
+  read answered 11,798 cycles after it was offered, once the hold had ended.
+  After the release every request finished within 311 cycles. Earlier forms of
+  the test with other traffic for the PF and VF 2 failed the same way.
 
 Missed targets
 --------------
@@ -251,19 +288,15 @@ Missed targets
        units alone
      - ``make synth SYN_THREADS=3 SYN_TIMEOUT=5400 SYN_EFFORT_fdl_top=medium``
        and ``make synth SYN_THREADS=3 SYN_TIMEOUT=4800``
-   * - Router DRC of ``fdl_msg_port``, ``fdl_axi_mgr`` and ``fdl_cpl_tracker``
-     - no violation
-     - ``fdl_msg_port``: 739 violations with pins on every track, 1,276 with
-       the floorplan of ``syn/pnr/config.mk``. ``fdl_axi_mgr``: 2,426 in its
-       one run, 2,417 of them within 0.5 um of a side edge of its 16
-       ``fakeregfile_128x64`` macros, most on M4. The macros' own VDD and VSS
-       stripes on M4 reach to within 0.05 um of their edge, and the wires
-       routed beside them break corner and end-of-line spacing. A routing
-       halo on M4 around these macros was considered and dropped before any run,
-  because their signal pins sit on M4 at the same side edge
-     - ``make pnr-fdl_msg_port``, ``make pnr-fdl_axi_mgr``. ``fdl_cpl_tracker``
-       had 2,368 on its first attempt, most on M4 beside its 24
-       register-file macros (``make pnr-fdl_cpl_tracker``)
+   * - Equivalence of the routed ``fdl_axi_mgr`` with its RTL
+     - proved
+     - undecided in both attempts, each one job from the RTL to the routed
+       netlist in which the netlist had to agree with every value that an x
+       of the RTL could take. The first was stopped after 15 minutes, and the
+       second ended at its wall budget of 3,600 s with 113,089 compare points
+       open. Its layout routes with no DRC violation and meets timing at both
+       corners
+     - ``make pnr-fdl_axi_mgr PNR_CORES=2``
    * - Cycles on which ``s_axi`` takes a 64-byte write offered every cycle
      - 97%
      - 90.80%
@@ -322,9 +355,24 @@ Transmit path
 * Borrow caps of the shared pool are enforced from an estimate that matches
   shared returns to the oldest borrows, so they are a fairness limit and not a
   safety limit.
+* The register description does not say whether a side's ``PART_CAP`` limits
+  what its peer borrows from its shared pool. With the host's ``PART_CAP`` at
+  0 the dev still sent invalidation completions on credits borrowed from the
+  host's shared pool. Whether that is intended was not settled, and the
+  description of ``top_ats_link_down_pending`` in ``doc/verification.rst``,
+  which says nothing is borrowed there, may be wrong.
 * The credit unit test (``credit_partition``) starts from the partition that
   was the reset value before, because its repartition steps were written
   against it.
+* A link down shorter than the transmit pipeline can let whole TLPs leave in
+  the next session. The picks of the cycle before a link down and of its first
+  cycle are not purges, and the streamer drops only what reaches it during the
+  link down and the cycle after, one TLP a cycle from a descriptor queue of
+  eight. After a link down of a few cycles, TLPs picked before it are then
+  sent in the new session with debits taken in the old one. No TLP is cut
+  (``tx_queues_link_blips`` checks that), but the credit count of the new
+  session can miss them. Only a PHY that drops ``phy_link_up_i`` for a few
+  cycles reaches this. No test checks the credits of this case.
 
 Receive path
 
@@ -473,6 +521,18 @@ Translation
 
 Resets, errors and testbench
 
+* A read request that the sender has judged sent keeps its function busy until
+  the transmit queues take it. When non-posted credits stay closed and other
+  functions' requests fill the non-posted store, a reset of its function waits
+  for as long as they stay closed, as it already did for a request in the
+  transmit queues' input register. No test measures a reset under closed
+  non-posted credits.
+* The read sender cancels the pieces of a reset function's reads one a cycle,
+  in the same pick and walk as the requests of other functions. When a
+  function holds its 256 tags at the reset, another function's read waits
+  behind those cancels. In ``dma_read_marked_at_limit`` the read of function 2
+  that followed took its first tag 5 cycles after the reset but sent its
+  request only after 151 cycles.
 * Each VF BAR holds 16 pages, and the random traffic gives every open request
   a page of its own. With 256 requests open a side the VF pages are soon all
   held, and new requests then go mostly to the PF, so the throughput tests do
@@ -506,6 +566,19 @@ Resets, errors and testbench
   simulator. Every other test, and every unit testbench, runs in two states
   from random values, so the X checks of the assertions fire only in those
   four.
+* A non-posted TLP placed ahead of posted chunks that wait in the packer's
+  lane register is found only during a replay, and only about once in 40
+  go-back-N replays (see the order tests in ``doc/verification.rst``).
+  ``top_order_write_read_replay`` found two such reads at its seed on a copy
+  of the tree without the packer's fix, but a timing change could make that
+  seed miss, and ``top_order_write_read`` and ``top_order_completions`` cannot
+  find it at all. The model's check at the far memory missed both reads in
+  that run, so only the check on the link caught them.
+* Of 21,254 pairs of a completion and a write that it had to follow in
+  ``top_order_completions`` (``make test``, the same figure in both
+  simulators), only 10 went out within three TLPs of each other, so the
+  completion rule is mostly checked on pairs that the queues never brought
+  close.
 
 Mutants
 -------

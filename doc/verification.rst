@@ -38,6 +38,10 @@ All pieces sit in ``dv/tb`` and the top and its tests in ``dv/top``.
        the next flit whose header carries a given nak type. It can also
        replace the TLP space of the next new flit with TLPs of the test's
        choice under a CRC of its own, which the receiver takes as good. It
+       can hold chosen credit counters of one direction: a good flit whose
+       update is for a held counter is delivered with the last limit that
+       went through before the hold, under a new CRC, so the receiver sees
+       its peer return nothing of that counter until the hold ends. It
        raises
        ``phy_link_up_i`` on both sides once both cores are out of reset and
        drops it for a retrain request, a core reset or a test request
@@ -138,6 +142,60 @@ interface specification:
 The VC of a request comes from the TC to VC map at its reset value (TCs 4 to
 7 on VC 1), and the monitor checks that every TLP travels on the VC that the
 map gives its TC.
+
+The ``top_order_`` tests also check the order on the link itself. The dev's
+link monitor keeps the header of every TLP that starts in a new flit, in link
+order, so a replayed flit adds nothing. After the drain the test matches each
+memory write, memory read and completion to the piece of a request that owes
+it: one memory write per 512-byte block of a DMA write, one read per 256-byte
+piece of a DMA read, and one completion per read request of the host, found by
+tag and generation. Each piece must appear exactly once and carry exactly its
+bytes, and each read piece must reach the far ``m_axi`` exactly once. The
+positions must then keep these rules, each within one function and VC:
+
+* Every TLP of a write comes before the first TLP of a later strict write (AW
+  order), and the TLPs of a strict write keep their address order.
+* Every TLP of a write whose B came before a read's AR comes before the read's
+  first request.
+* Every TLP of a write of the completer function whose B came before the first
+  R beat of the completer's memory read comes before the completion, on the
+  completion's VC.
+
+A write has its B only once it is queued, and a completion cannot be queued
+before its first data beat, which is why the third rule takes that beat. The
+specification lets no completion or read pass a relaxed write and has no
+ordering by ID, so relaxed writes count in the last two rules like strict
+ones. The test also counts the reads and completions that went out within
+three TLPs of a write they had to follow, which shows that the traffic really
+made them wait.
+
+We ran the three tests once in the simulator named in ``tools/`` on a copy of
+the tree whose packer placed a non-posted TLP ahead of posted chunks already
+waiting in its lane register, the fault that the packer's fix removed. Each
+ran with the seed of its line in ``dv/top/tests.list``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Packer without the fix
+   * - ``top_order_write_read``
+     - pass
+   * - ``top_order_write_read_replay``
+     - fails: two reads go out one TLP ahead of the last memory write of a
+       write of their function and VC that had its B before their AR. The
+       model's check at the far memory did not fire in this run
+   * - ``top_order_completions``
+     - pass
+
+A read can pass only while the packer holds its finished flits for longer
+than the read takes to follow its write in. In our runs that happened only
+during replays, so only the replay test finds the fault. Over the earlier
+forms of the test and four other seeds it found 12 such reads, about one for
+every 40 go-back-N replays, and in 11 of them the write was cut at a 512-byte
+boundary and the read went in just ahead of its last TLP. That is why the
+traffic leads its reads mostly with such writes and brings a go-back-N replay
+every 200 to 320 cycles.
 
 The DMA bridge tests ask the model what a DMA request may wait for, following
 the DMA section of the interface specification. A read waits for its own
@@ -741,6 +799,97 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
        comes up. All 17 writes must end with SLVERR and send nothing, and
        the translation requests for the 17th write's page before and after
        link up are printed. A later write to that page must land
+   * - ``top_order_write_read``
+     - Eight functions each run a chain of requests on both VCs: one or two
+       writes of 4 bytes to 4 KB, the last mostly across a 512-byte boundary,
+       and as soon as the last has its B, one or two reads of the same
+       function and VC with the next writes. The host memory stops taking
+       writes for 150 to 600 cycles every 300 to 1,200 cycles. The link
+       checks above apply, the dev's posted credits must run low, and at
+       least 50 reads must go out within three TLPs of a write they had to
+       follow
+   * - ``top_order_write_read_replay``
+     - The same traffic while the host takes every write, so the dev keeps
+       its link full. The PHY model loses two to four dev flits every 200 to
+       320 cycles, and each loss brings a go-back-N replay that holds the
+       packer's finished flits for a round trip. It also makes 0.3% of the
+       dev flits uncorrectable, 0.2% miscorrected, a middle flit of a
+       three-flit TLP bad and 0.1% of the host flits uncorrectable. At least
+       40 go-back-N naks and no link down
+   * - ``top_order_completions``
+     - The traffic of ``top_order_write_read`` with host reads of 4 to 512
+       bytes into every dev function on any TC, up to 48 open. At least five
+       completions must go out within three TLPs of a write they had to
+       follow
+   * - ``top_iso_posted_hold``
+     - The PHY model holds the host's posted VC0 and shared updates for
+       12,000 cycles while VF 1 offers a strict write of 64 to 128 bytes on
+       VC0 every cycle, up to 48 open. The PF and VF 2 keep up DMA reads, VC1 writes
+       within one line (two open until they land, so that the dedicated VC1
+       credits carry them), host reads on VC0 (whose completions the dev
+       sends) and host writes, each function on AXI IDs of its own. VF 3 (code 0) is reset 3,000 cycles into the hold. Every
+       request of the PF and VF 2 must end OKAY within 1,024 cycles of being
+       offered, before, during and after the hold, and the reset must end
+       within 1,536 cycles
+   * - ``top_iso_silent_ats``
+     - Functions 0 to 5 translate and 6 and 7 do not. After 3,000 cycles VF
+       3 (code 2) starts writes and reads, up to 12 of each open, each on a
+       4 KB page whose translation the host never answers. Over the next
+       14,000 cycles the other functions' writes, reads and host requests
+       must end OKAY within 1,024 cycles of being offered, every request of
+       VF 3 must end with SLVERR and send nothing, and the host must see more
+       than 16 translation requests of VF 3, so its slots free on timeout
+   * - ``top_iso_shared_reset``
+     - The PHY model holds the host's posted VC0 and shared updates, and VF 6
+       offers strict writes of 64 to 128 bytes on VC0 until it holds the
+       shared pool.
+       It keeps at most 64 writes open until they land, so once the pool is
+       gone at most 64 wait in the transmit queues. VF 2 (code 0) is reset,
+       and 200 cycles later the VF count drops from 7 to 4, which resets VFs
+       5 to 7 (code 0) and with them VF 6. The PF and VFs 1, 3 and 4 run the
+       traffic of ``top_iso_posted_hold`` throughout. Each reset must end
+       within 1,536 cycles, every request of the four within 1,024 cycles,
+       and once the hold ends both partitions must be advertised whole. The
+       VFs then come back and serve requests
+   * - ``top_partition_commit_down``
+     - With the link down, the dev commits a partition that shrinks posted
+       VC0 to 16 headers and 12 lines and grows the shared pool to 224 and
+       204. The dev memory then stops taking writes and the link comes up.
+       Every counter's first update must carry the new partition, and while
+       the memory is stalled no cumulative limit of the session may pass it.
+       The host writes on VC0 until it has used its dedicated credits and
+       borrowed from the shared pool, and sends at most 16 headers and 12
+       lines of posted VC0. Throughout the session no counter may leave the
+       host more than its allotment. Once the memory takes writes again every
+       write lands, and the new partition is advertised whole once idle, also
+       after mixed traffic
+   * - ``top_reclaim_opening_turn``
+     - The dev's link is held down while the host comes up alone, and the
+       PHY model puts a reclaim request into the first host NOP flit that
+       reaches the dev from 2, 8 or 14 cycles into its session, in three
+       rounds on three counters and both exchange identifiers. It takes the dev's
+       confirmations out on their way back, because the host never asked.
+       The dev's opening turn must send the ten counters in order at their
+       allotments, every confirmation must name the request's counter, type
+       and identifier with a limit no higher than what may be kept, and at
+       least one confirmation must fall inside a turn. Both partitions are
+       then advertised whole and traffic on both VCs follows
+   * - ``top_inv_cpl_func_reset``
+     - Functions 0 to 2 translate and each has a cached page. The host
+       shrinks its posted VC0 and shared headers to two, below the three a
+       class needs, and invalidations of functions 1, 2, 1 and 0 are sent.
+       None may complete while the credits are held. A thousand cycles after
+       they arrive, VF 2 is reset (code 0) and must leave reset within 1,536
+       cycles with the credits still held. When the host restores its
+       partition, the three other completions must arrive in arrival order
+       per function and VF 2's never. After it is enabled again, a new
+       invalidation of VF 2 completes with its own tag and a translated write
+       of VF 2 lands
+   * - ``top_reclaim_in_init``
+     - The host comes up alone, with the dev's link held down, and shrinks
+       its idle posted VC1 headers from 48 to 24 in Init. A reclaim request
+       for them must follow within 400 cycles. Then the dev comes up, and the
+       new partition must be advertised whole and hold under traffic
    * - ``top_reset_dev_core_ats``
      - ``top_reset_dev_core`` with translation on for half of the functions
    * - ``top_func_reset_ats``, ``top_reset_host_core_ats``
