@@ -42,9 +42,10 @@ Not built or not run
   find its fault in 15 minutes on step 15, nor in 18 minutes on step 16 alone,
   so it is not part of ``make formal``. The fault is caught by
   ``TlpInStreamOrder`` in ``top_dma``.
-* The ``tlp_path`` ``cover`` task, which ``make formal`` runs, passed once in
-  174 s but reached its 900 s limit twice at a load average of about 40, so it
-  fails on a heavily loaded machine.
+* The ``tlp_path`` ``cover`` task, which ``make formal`` runs, took 174 s
+  and 484 s in two runs but reached a 900 s limit twice at a load average of
+  about 40. Its limit is 1,800 s, and on a heavily loaded machine it can
+  still fail.
 * The invalidation proof (``atc_inval``) covers the epoch bookkeeping of
   ``fdl_atc_inval`` alone and is bounded at 30 cycles (14 with link down
   free). The whole-cache proof (``atc``) runs ``fdl_atc`` at two sets of two

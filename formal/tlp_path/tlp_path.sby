@@ -15,7 +15,7 @@ cover_long: depth 21
 straddle: mode bmc
 straddle: depth 17
 bmc: timeout 3600
-cover: timeout 900
+cover: timeout 1800
 cover_long: timeout 3600
 straddle: timeout 2400
 posted: mode bmc
