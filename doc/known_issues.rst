@@ -93,8 +93,14 @@ Not built or not run
   parking room can also be held by other functions' writes waiting for B or a
   translation. A fix that marks the AW while it waits was tried, but each form
   of it moved the write table's next free entry or pick paths past the clock
-  in synthesis of ``fdl_dma_bridge`` (by 3.0 ps at best), so it is not in the
-  RTL. Reads no longer hold a reset this way. A read that a reset meets in the
+  in synthesis of ``fdl_dma_bridge``. The last form, a flag beside the intake
+  register with a one-hot copy of the taken entry in the retire and the pick's
+  context loaded every cycle, passed the DMA unit tests and 14 related
+  top-level tests in both simulators and met by 26.3 ps on the write table of
+  that time. On the current read side the bridge with it missed by 238.8 ps,
+  from the pick's ready bits into its context register, where the bridge
+  without it meets by 22.4 ps (``make synth-fdl_dma_bridge``), so it is not in
+  the RTL. Reads no longer hold a reset this way. A read that a reset meets in the
   splitter's queue, or while it is being split, is marked to fail and stops
   counting as busy.
 * The message port's bound rests on two rules that are not proved: misc
