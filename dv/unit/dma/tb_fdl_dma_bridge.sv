@@ -16,6 +16,11 @@ module tb_fdl_dma_bridge;
   localparam int unsigned TableEntries = 128;
   localparam int unsigned ParkBlocks = 128;
 
+  // A function in reset with nothing started is quiet in the bridge within the 40
+  // cycles that the function reset proof allows every unit but the tracker and
+  // the message port
+  localparam int unsigned ResetQuietBound = 40;
+
   // One expected memory write or read request
   typedef struct {
     logic [61:0] addr_dw;
@@ -123,6 +128,7 @@ module tb_fdl_dma_bridge;
 
   logic link_up = 1'b1;
   func_vec_t in_reset = '0, contained = '0, ats_enable = '0;
+  func_vec_t edge_reset = '0;
   bar_cfg_t bar_cfg;
 
   logic line_valid, hdr_valid, rd_valid;
@@ -185,7 +191,7 @@ module tb_fdl_dma_bridge;
       .s_axi_arready_o    (arready),
       .tc_vc_map_i        (TcVcMap),
       .link_up_i          (link_up),
-      .func_in_reset_i    (in_reset),
+      .func_in_reset_i    (in_reset | edge_reset),
       .func_contained_i   (contained),
       .bar_cfg_i          (bar_cfg),
       .ats_enable_i       (ats_enable),
@@ -244,7 +250,8 @@ module tb_fdl_dma_bridge;
   endfunction
 
   function automatic bit func_blocked(int unsigned func);
-    return !link_up || in_reset[func] || contained[func] || !bar_cfg.bus_master[func];
+    return !link_up || in_reset[func] || edge_reset[func] || contained[func] ||
+        !bar_cfg.bus_master[func];
   endfunction
 
   function automatic longint unsigned key_of(int unsigned func, longint unsigned page);
@@ -396,9 +403,40 @@ module tb_fdl_dma_bridge;
   int unsigned w_beat = 0;
   dma_req aw_current, w_current, ar_current;
 
+  // Reset edge tied to one AW, on a reset vector of its own. Without edge_raise
+  // the reset of edge_func runs while edge_hold is set and ends with the AW's
+  // acceptance cycle. With it the reset starts edge_delay cycles after the AW is
+  // offered and lasts edge_cycles.
+  dma_req edge_aw;
+  bit edge_raise, edge_hold;
+  int unsigned edge_func, edge_delay, edge_cycles;
+  int unsigned edge_start = 0, edge_left = 0, edge_raised_cycle = 0;
+  bit edge_done;
+
   always @(posedge clk) begin
     if (rst_n) begin
+      if (edge_hold) edge_reset[edge_func] <= 1'b1;
+      if (edge_start > 0) begin
+        edge_start--;
+        if (edge_start == 0) begin
+          edge_reset[edge_func] <= 1'b1;
+          edge_left = edge_cycles;
+          edge_raised_cycle = cycle;
+        end
+      end else if (edge_left > 0) begin
+        edge_left--;
+        if (edge_left == 0) begin
+          edge_reset[edge_func] <= 1'b0;
+          edge_done = 1'b1;
+        end
+      end
+
       if (awvalid && awready) begin
+        if (aw_current == edge_aw && !edge_raise) begin
+          edge_hold = 1'b0;
+          edge_reset[edge_func] <= 1'b0;
+          edge_done = 1'b1;
+        end
         on_aw(aw_current);
         aw_current = null;
         awvalid <= 1'b0;
@@ -406,6 +444,15 @@ module tb_fdl_dma_bridge;
       if (!awvalid || awready) begin
         if (aw_queue.size() > 0 && !chance(aw_gap)) begin
           aw_current = aw_queue.pop_front();
+          if (aw_current == edge_aw && edge_raise) begin
+            if (edge_delay == 0) begin
+              edge_reset[edge_func] <= 1'b1;
+              edge_left = edge_cycles;
+              edge_raised_cycle = cycle;
+            end else begin
+              edge_start = edge_delay;
+            end
+          end
           awid <= aw_current.id;
           awaddr <= (aw_current.page << PAGE_SHIFT) | longint'(aw_current.start_off);
           awlen <= 8'(aw_current.beats - 1);
@@ -1331,6 +1378,332 @@ module tb_fdl_dma_bridge;
     check(victim.ended && victim.failed, "the write met by the reset did not fail");
   endtask
 
+  // An AW of function 1 taken before its reset waits in the intake register,
+  // held either by function 1's own 64 entries (misses not answered) or by the
+  // parking room that misses of functions 2 and 3 hold. Nothing of function 1 has
+  // started to leave, so its reset must not wait for the bridge. The intake AW
+  // fails when it gets its entry, also after the reset has ended, and the write
+  // of function 4 behind it on AW passes.
+  task automatic test_reset_intake(bit others);
+    dma_req parked[$], extra, behind;
+    int unsigned start;
+    string holder = others ? "room held by functions 2 and 3" : "own entry limit";
+    steady_handshakes();
+    if (others) begin
+      // 1 KB writes reserve two blocks each, and room runs out past 120 reserved
+      ats_enable = 64'h0C;
+      for (int n = 0; n < (ParkBlocks - 8) / 2 + 1; n++) begin
+        int unsigned func = 2 + n % 2;
+        held[key_of(func, page_of(func, n))] = 1'b1;
+        parked.push_back(write_of(func, n % 4, 0, 1'b0, page_of(func, n), 1024));
+        issue(parked[$]);
+      end
+    end else begin
+      ats_enable = 64'h02;
+      held[key_of(1, page_of(1, 0))] = 1'b1;
+      for (int n = 0; n < FuncEntryLimit; n++) begin
+        parked.push_back(write_of(1, n % 8, n % 8, n % 5 == 0, page_of(1, 0), 128));
+        issue(parked[$]);
+      end
+    end
+    wait_cycles(700);
+    check(all_beats_taken(), "W held by the parked writes");
+    foreach (parked[i]) check(!parked[i].ended, "a parked write ended before its translation");
+
+    extra = write_of(1, 9, 0, 1'b0, page_of(1, 40), 256);
+    behind = write_of(4, 9, 0, 1'b0, page_of(4, 1), 128);
+    issue(extra);
+    issue(behind);
+    wait_cycles(100);
+    check(extra.accept_cycle != 0 && !extra.ended && awvalid && aw_current == behind,
+          "the AW of function 1 is not waiting in the intake register");
+    check(busy[1], "function 1 not busy with its AW waiting");
+
+    set_reset(1, 1'b1);
+    start = cycle;
+    while (busy[1] && cycle - start < 4 * ResetQuietBound) @(posedge clk);
+    $display("MEASURED function 1 busy for %0d cycles into its reset with an AW in the intake (%s)",
+             cycle - start, holder);
+    check(!busy[1] && cycle - start <= ResetQuietBound, $sformatf(
+          "an AW waiting in the intake register kept function 1 busy for %0d cycles of its reset",
+          cycle - start));
+    check(!extra.ended && !behind.ended, "the AW in the intake register moved before room was freed");
+
+    set_reset(1, 1'b0);
+    wait_cycles(20);
+    check(!extra.ended, "the AW in the intake register moved before room was freed");
+    held.delete();
+    drain(40000);
+    check(extra.ended && extra.failed, "the AW met by the reset in the intake register did not fail");
+    check(behind.ended && !behind.failed, "the write behind the intake register failed");
+    foreach (parked[i]) begin
+      check(parked[i].ended && parked[i].failed == (parked[i].func == 1),
+            $sformatf("parked write %0d of function %0d: failed %0d", parked[i].seq,
+                      parked[i].func, parked[i].failed));
+    end
+  endtask
+
+  // Function 1 fills its 64 entries with writes held by a miss, so that its
+  // next AW waits in the intake register
+  task automatic fill_own_entries(ref dma_req parked[$], input int unsigned count);
+    ats_enable = 64'h02;
+    held[key_of(1, page_of(1, 0))] = 1'b1;
+    for (int n = 0; n < count; n++) begin
+      parked.push_back(write_of(1, n % 8, n % 8, n % 5 == 0, page_of(1, 0), 128));
+      issue(parked[$]);
+    end
+    wait_cycles(700);
+    check(all_beats_taken(), "W held by the parked writes");
+    foreach (parked[i]) check(!parked[i].ended, "a parked write ended before its translation");
+  endtask
+
+  // One AW of function 1 at a reset edge. With raise clear the reset runs first
+  // and its last cycle is the AW's acceptance cycle. With raise set the reset
+  // starts delay cycles after the AW is offered, so with delay 0 its first cycle
+  // is the acceptance cycle, and with delay 1 the AW was accepted the cycle
+  // before and takes its entry in the reset's first cycle. With waiting set the
+  // function holds its 64 entries and the AW gets its entry only after the reset.
+  // The write must fail with nothing queued in every case.
+  task automatic reset_edge_case(bit raise, int unsigned delay, int unsigned length, bit waiting);
+    dma_req parked[$], target, behind, after;
+    string name = $sformatf("%s reset of %0d cycles, delay %0d, %s", raise ? "short" : "ending",
+                            length, delay, waiting ? "at the entry limit" : "entry free");
+    if (waiting) fill_own_entries(parked, FuncEntryLimit);
+    else ats_enable = '0;
+    edge_func = 1;
+    if (!raise) begin
+      edge_hold = 1'b1;
+      wait_cycles(10);
+    end
+    while (awvalid || aw_queue.size() != 0) @(posedge clk);
+    wait_cycles(2);
+    check(awready, "the intake register is not empty");
+
+    target = write_of(1, 9, 0, 1'b0, page_of(1, 40), 256);
+    behind = write_of(4, 9, 0, 1'b0, page_of(4, 1), 128);
+    edge_raise = raise;
+    edge_delay = delay;
+    edge_cycles = length;
+    edge_done = 1'b0;
+    edge_aw = target;
+    issue(target);
+    issue(behind);
+    while (!edge_done || target.accept_cycle == 0) @(posedge clk);
+    edge_aw = null;
+    // The model leaves a write met after acceptance open either way, and the
+    // checks below hold it to failing
+    target.may_fail = 1'b1;
+    foreach (parked[i]) parked[i].may_fail = 1'b1;
+    if (raise) begin
+      check(target.accept_cycle + delay == edge_raised_cycle + 1, $sformatf(
+            "%s: AW taken in cycle %0d, reset from cycle %0d", name, target.accept_cycle,
+            edge_raised_cycle + 1));
+    end
+    check(target.blocked_at_accept == (delay == 0), $sformatf(
+          "%s: the AW was not accepted where the reset edge was placed", name));
+
+    if (waiting) begin
+      wait_cycles(30);
+      check(!edge_reset[1] && !target.ended && awvalid && aw_current == behind, $sformatf(
+            "%s: the AW is not waiting in the intake register after the reset", name));
+      held.delete();
+    end
+    drain(40000);
+    check(target.ended && target.failed && target.tlps_seen == 0, $sformatf(
+          "%s: the AW met by the reset left with %0d TLPs and BRESP OKAY", name, target.tlps_seen));
+    check(behind.ended && !behind.failed, $sformatf("%s: the write behind failed", name));
+    foreach (parked[i]) begin
+      check(parked[i].ended && parked[i].failed, $sformatf(
+            "%s: parked write %0d did not fail", name, parked[i].seq));
+    end
+
+    after = write_of(1, 9, 0, 1'b0, page_of(1, 41), 256);
+    issue(after);
+    drain(20000);
+    check(after.ended && !after.failed, $sformatf("%s: a write after the reset failed", name));
+  endtask
+
+  // AWs of function 1 accepted in the last cycle of its reset
+  task automatic test_reset_edge_last();
+    steady_handshakes();
+    reset_edge_case(1'b0, 0, 0, 1'b1);
+    reset_edge_case(1'b0, 0, 0, 1'b0);
+  endtask
+
+  // AWs of function 1 met by short resets at their acceptance or their entry take
+  task automatic test_reset_edge_first();
+    steady_handshakes();
+    reset_edge_case(1'b1, 0, 3, 1'b1);
+    for (int length = 1; length <= 4; length++) reset_edge_case(1'b1, 0, length, 1'b0);
+    for (int length = 1; length <= 2; length++) reset_edge_case(1'b1, 1, length, 1'b0);
+  endtask
+
+  // Function 1 is one write below its entry limit, or 8 blocks below its block
+  // limit, and two AWs of it come in consecutive cycles. The first takes the
+  // last room, so the second must wait in the intake register, holding AW, until
+  // a write of function 1 is freed.
+  task automatic test_limit_pair(bit blocks);
+    dma_req parked[$], first, second, behind;
+    int unsigned held_blocks = 0, first_end = '1;
+    string kind = blocks ? "block" : "entry";
+    ats_enable = 64'h02;
+    steady_handshakes();
+    held[key_of(1, page_of(1, 0))] = 1'b1;
+    if (blocks) begin
+      for (int n = 0; n < 8; n++) parked.push_back(write_of(1, n % 4, 0, 1'b0, page_of(1, 0), 4096));
+      parked.push_back(write_of(1, 4, 0, 1'b0, page_of(1, 0), 128));
+      first = write_of(1, 5, 0, 1'b0, page_of(1, 0), 4096);
+      second = write_of(1, 6, 0, 1'b0, page_of(1, 0), 4096);
+    end else begin
+      for (int n = 0; n < FuncEntryLimit - 1; n++) begin
+        parked.push_back(write_of(1, n % 8, n % 8, n % 5 == 0, page_of(1, 0), 128));
+      end
+      first = write_of(1, 5, 0, 1'b0, page_of(1, 0), 128);
+      second = write_of(1, 6, 0, 1'b0, page_of(1, 0), 128);
+    end
+    foreach (parked[i]) begin
+      issue(parked[i]);
+      held_blocks += (parked[i].beats + BlockBeats - 1) / BlockBeats;
+    end
+    wait_cycles(700);
+    check(all_beats_taken(), "W held by the parked writes");
+    foreach (parked[i]) check(!parked[i].ended, "a parked write ended before its translation");
+
+    // With the first AW in, the second goes over the limit
+    held_blocks += (first.beats + BlockBeats - 1) / BlockBeats;
+    if (blocks) begin
+      check(held_blocks + (second.beats + BlockBeats - 1) / BlockBeats > FuncBlockLimit &&
+                held_blocks <= FuncBlockLimit, "the setup does not reach the block limit");
+    end else begin
+      check(parked.size() + 1 == FuncEntryLimit, "the setup does not reach the entry limit");
+    end
+
+    behind = write_of(4, 7, 0, 1'b0, page_of(4, 1), 128);
+    issue(first);
+    issue(second);
+    issue(behind);
+    wait_cycles(100);
+    check(first.accept_cycle != 0 && second.accept_cycle == first.accept_cycle + 1, $sformatf(
+          "%s limit: AWs taken in cycles %0d and %0d, not consecutive", kind, first.accept_cycle,
+          second.accept_cycle));
+    check(awvalid && aw_current == behind && behind.accept_cycle == 0, $sformatf(
+          "%s limit: the second AW did not wait in the intake register", kind));
+    held.delete();
+    drain(40000);
+    // Entries come back after the B, and blocks as the parked lines are read out,
+    // which can only follow the first answer for function 1
+    foreach (parked[i]) begin
+      int unsigned freed = blocks ? parked[i].result_cycle : parked[i].end_cycle;
+      if (freed < first_end) first_end = freed;
+    end
+    check(behind.accept_cycle > first_end, $sformatf(
+          "%s limit: AW moved on in cycle %0d, before function 1 could free room in %0d",
+          kind, behind.accept_cycle, first_end));
+    foreach (parked[i]) check(parked[i].ended && !parked[i].failed, "a parked write failed");
+    check(first.ended && !first.failed && second.ended && !second.failed &&
+              behind.ended && !behind.failed, "writes held at the limit did not finish");
+  endtask
+
+  // Strict writes of one function to one address, mixed with writes of two other
+  // functions and unsupported bursts on the same AWIDs, while the write port and
+  // B are held. The pick FIFO fills and the arbiters grant with no room for
+  // hundreds of cycles. Every strict write must leave in AW order, which the data
+  // at the one address shows, and every AWID must get its B responses in AW order.
+  int unsigned grants_without_room = 0, b_grants_held = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_write.u_table.u_pick.pick_any && !u_dut.u_write.u_table.u_pick.pick_read)
+      grants_without_room++;
+    if (rst_n && u_dut.u_write.u_table.u_retire.b_any && u_dut.u_write.u_table.u_retire.b_valid_q &&
+        !bready)
+      b_grants_held++;
+  end
+
+  task automatic test_pick_full_order();
+    ats_enable = '0;
+    aw_gap = 0;
+    w_gap = 0;
+    line_ready_percent = 0;
+    hdr_ready_percent = 0;
+    b_stall = 100;
+    for (int round = 0; round < 4; round++) begin
+      for (int n = 0; n < 40; n++) begin
+        int unsigned func = n % 3 == 2 ? 3 + n % 2 : 1;
+        dma_req w = write_of(func, n % 4, 0, 1'b0, page_of(func, 0), 128);
+        if (n % 7 == 3) w.burst = 2'b00;
+        issue(w);
+      end
+      wait_cycles(300);
+      line_ready_percent = 30;
+      hdr_ready_percent = 30;
+      wait_cycles(400);
+      b_stall = 60;
+      wait_cycles(200);
+      line_ready_percent = 0;
+      hdr_ready_percent = 0;
+      b_stall = 100;
+    end
+    line_ready_percent = 80;
+    hdr_ready_percent = 80;
+    b_stall = 10;
+    drain(40000);
+    $display("MEASURED %0d pick grants without FIFO room, %0d B grants with the B register held",
+             grants_without_room, b_grants_held);
+    check(grants_without_room > 100 && b_grants_held > 100,
+          "the pick FIFO or the B register was not held full under grants");
+  endtask
+
+  // Function 1 holds 64 entries and function 4 the other 64, each behind a miss
+  // of its own with strict unsupported bursts after it, so the table is full.
+  // A strict AW of function 4 waits in the intake register while the link goes
+  // down and up. It gets its entry only in the new link session and must fail.
+  task automatic test_intake_link_full();
+    dma_req parked[$], waiting, behind, after;
+    ats_enable = 64'h12;
+    steady_handshakes();
+    for (int f = 1; f <= 4; f += 3) begin
+      held[key_of(f, page_of(f, 0))] = 1'b1;
+      parked.push_back(write_of(f, f, 0, 1'b0, page_of(f, 0), 128));
+      issue(parked[$]);
+      for (int n = 1; n < FuncEntryLimit; n++) begin
+        dma_req w = write_of(f, f, 0, 1'b0, page_of(f, 1), 128);
+        w.burst = 2'b00;
+        parked.push_back(w);
+        issue(w);
+      end
+    end
+    wait_cycles(700);
+    check(all_beats_taken(), "W held by the parked writes");
+    foreach (parked[i]) check(!parked[i].ended, "a write of the full table ended");
+    check(parked.size() == TableEntries, "the setup does not fill the table");
+
+    waiting = write_of(4, 4, 0, 1'b0, page_of(4, 2), 256);
+    behind = write_of(5, 9, 0, 1'b0, page_of(5, 1), 128);
+    issue(waiting);
+    issue(behind);
+    wait_cycles(100);
+    check(waiting.accept_cycle != 0 && !waiting.ended && awvalid && aw_current == behind,
+          "the AW of function 4 is not waiting in the intake register");
+
+    set_link(1'b0);
+    wait_cycles(10);
+    set_link(1'b1);
+    wait_cycles(20);
+    check(!waiting.ended && awvalid && aw_current == behind,
+          "the AW left the intake register before room was freed");
+    held.delete();
+    drain(40000);
+    check(waiting.ended && waiting.failed && waiting.tlps_seen == 0,
+          "the AW that waited in the intake register through the link down did not fail");
+    foreach (parked[i]) check(parked[i].ended && parked[i].failed, "a parked write did not fail");
+    check(behind.ended && !behind.failed, "the write accepted after link up failed");
+
+    after = write_of(4, 4, 0, 1'b0, page_of(4, 3), 256);
+    issue(after);
+    drain(20000);
+    check(after.ended && !after.failed, "a write issued after link up failed");
+  endtask
+
   // A write parked with a translation from before a link down, behind a strict
   // miss of its function and VC that is answered only after link up
   task automatic test_link_stale();
@@ -1687,6 +2060,14 @@ module tb_fdl_dma_bridge;
       "reset_write_behind": test_reset_write_behind();
       "link_stale": test_link_stale();
       "reset_write_behind_vf": test_reset_write_behind_vf();
+      "reset_intake": test_reset_intake(1'b0);
+      "reset_intake_others": test_reset_intake(1'b1);
+      "reset_edge_last": test_reset_edge_last();
+      "reset_edge_first": test_reset_edge_first();
+      "entry_limit_pair": test_limit_pair(1'b0);
+      "block_limit_pair": test_limit_pair(1'b1);
+      "pick_full_order": test_pick_full_order();
+      "intake_link_full": test_intake_link_full();
       "table_wrap": test_table_wrap();
       "faults": test_faults();
       "strobe_cut": test_strobe_cut();
