@@ -201,6 +201,37 @@ back keeps its epoch while parked. It marks its last TLP with the epoch, or
 gives the epoch back on ``xlat_release_o`` when it queues nothing, so an
 invalidation of its page waits until the write has left or failed.
 
+The intake register marks an AW as it accepts it. Its reset mark
+(``aw_in_reset_q``) is set when the function is in reset in the acceptance
+cycle, and its link mark (``aw_link_lost_q``) when the link is down in that
+cycle. The link mark is set again in every cycle that the AW waits while the
+link is down, so an AW that waits through a link down fails like a write that
+already has its entry. When the AW takes its entry, the second stage loads
+both marks with the AW and ORs in the function's in-reset bit and the link
+state of that cycle. It ORs them in once more in its own cycle as it writes
+the entry, and from then on the entry's own marks take over. An AW at either
+edge of a reset is therefore caught. Say VF 7's reset ends in cycle 100 and an
+AW of VF 7 is accepted in cycle 100 while VF 7 is at its entry limit. It
+carries the acceptance mark, gets its entry many cycles later and fails with
+SLVERR, and it writes nothing. A reset that starts while an AW already waits
+in the register does not mark it (``doc/known_issues.rst``).
+
+The limits count an AW in the cycle that it takes its entry. The retire's
+count of entries per function and the parking store's count of blocks per
+function both add the take in that cycle, and the registered room flags that
+the intake reads in the next cycle are formed from those sums. If VF 7 holds
+63 entries and two of its AWs arrive in consecutive cycles, the first takes
+the 64th entry and the second waits in the intake register until a write of
+VF 7 is freed. The block limit works the same way with the blocks that each
+AW reserves.
+
+The grant that is passed to the next strict write, or to the next B of the
+same AWID, is the pick itself. A pick grant counts only when the pick FIFO has
+room (``pick_read``), and a B grant only when the B register is loaded. A
+grant without room leaves the granted entry ready and its successor waiting,
+so the successor can never be picked ahead of it, and the ``StrictInOrder``
+assertion checks the pick order.
+
 DMA reads
 ~~~~~~~~~
 

@@ -821,3 +821,71 @@ faults in the RTL, fixed with a test that fails on the RTL before the fix.
      - ``FailSkipsLimits`` assertion, ``dma_read_marked_at_limit``, and the
        DMA testbench's check that no piece of a read taken before a reset is
        sent after it
+
+The DMA write table's intake
+----------------------------
+
+These rows come from a paper reading, against the requirements and the
+architecture text alone, of a change to the DMA write table: a flag that marks
+an AW which a reset meets while it waits in the intake register. The flag is
+not in the RTL, because the bridge with it missed the clock
+(``doc/known_issues.rst``). Four of the five cases concern marks, counts and
+grants that the RTL has without the flag, and none of them was a fault there.
+The architecture now describes them, and each row names a directed test that
+drives the case and passes in both simulators.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - W-1
+     - An AW accepted in the last cycle of its function's reset, or one that
+       takes its entry in the first cycle of a short reset, escapes every
+       mark and writes after the reset.
+     - high
+     - No fault. The AW is marked at acceptance (``aw_in_reset_q``), and the
+       second stage ORs that mark with the in-reset bit of the take's cycle
+       and of its own cycle. Plan text added.
+     - ``dma_reset_edge_last``, ``dma_reset_edge_first`` (resets of 1 to 4
+       cycles placed on the acceptance and on the take, with and without
+       the AW waiting for an entry)
+   * - W-2
+     - The register takes the next AW in the cycle that a flagged AW takes
+       its entry, which clears the flag before a second stage that samples
+       it a cycle later, or passes it to the next AW.
+     - low
+     - Concerns the flag, which is not in the RTL. An AW that a reset meets
+       while it waits is a known issue. ``dma_reset_intake`` and
+       ``dma_reset_intake_others`` drive that case and fail, as listed.
+     - none that passes, for the reason given
+   * - W-3
+     - Two AWs of one function in consecutive cycles, with the function one
+       entry or one burst below its limit, both read a count without the
+       first, so the function goes over its entry or block limit.
+     - medium
+     - No fault. The entry count and the block count add a take in its own
+       cycle, and the room flags are registered from those sums. Plan text
+       added.
+     - ``dma_entry_limit_pair``, ``dma_block_limit_pair``
+   * - W-4
+     - A grant while the pick FIFO is full is passed to the strict successor,
+       which is then picked first, and the same for a B grant while the B
+       register is full.
+     - high
+     - No fault. Only a pick (grant and room) or a B register load is
+       passed along. Plan text added.
+     - ``StrictInOrder`` assertion, ``dma_pick_full_order`` (one address per
+       function with the write port and B held)
+   * - W-5
+     - A link down does not mark an AW waiting in the intake register with
+       the table full, so it is written in the next link session.
+     - low
+     - No fault. ``aw_link_lost_q`` is set in every cycle that the AW waits
+       while the link is down, and the second stage carries it into the
+       entry. Plan text added.
+     - ``dma_intake_link_full``

@@ -135,6 +135,14 @@ Not built or not run
 Failing tests
 -------------
 
+* ``dma_reset_intake`` and ``dma_reset_intake_others``: an AW taken before
+  its function's reset waits in the write table's intake register, in the
+  first test behind the function's own 64 entries and in the second behind
+  parking room held by the writes of functions 2 and 3 waiting for their
+  translations. The function then enters reset. We expect it to stop counting
+  as busy once only that unstarted AW is left, as the specification says. It
+  stays busy for the 160 cycles that the tests allow, in both simulators.
+  This is the intake case of the DMA bridge's busy bits above.
 * ``top_single_read``: the completions of one function streaming reads fill
   96.98% of TLP space against 97% in the simulator named in ``tools/``. The
   host's ``m_axi`` R channel is now the limit. A counting monitor on the host's AXI manager
