@@ -831,8 +831,8 @@ an AW which a reset meets while it waits in the intake register. The flag is
 not in the RTL, because the bridge with it missed the clock
 (``doc/known_issues.rst``). Four of the five cases concern marks, counts and
 grants that the RTL has without the flag, and none of them was a fault there.
-The architecture now describes them, and each row names a directed test that
-drives the case and passes in both simulators.
+The architecture now describes them, and every row but W-2 names a directed
+test that drives the case and passes in both simulators.
 
 .. list-table::
    :header-rows: 1
