@@ -180,13 +180,16 @@ Failing tests
   both simulators on the final RTL of the DMA bridge redesign. The figure moves from
   build to build between 88% and 99% (98.85% with the read side redesign
   alone, 97.05%, 93.07% and 88.31% on builds of the write side redesign that
-  changed only the timing of write lookups), and has not been traced.
+  changed only the timing of write lookups), and has not been traced. It
+  passed in both simulators in the last two runs of ``.ci/run``, and it stays
+  on the list because of that spread.
 * ``cpl_tracker_rate_mixed``: R missed 1 of 18,588 cycles on which an ARID's
   oldest chunk had its data. A read loses its cycle when all four held
   completion writes wait and the oldest of them is in the bank of the read
   (see the weakness under Receive path). The test missed none on the
   completion tracker's own branch and misses this one cycle with the read
-  side's changes to the tracker's interface beside it.
+  side's changes to the tracker's interface beside it. In the last two runs
+  of ``.ci/run`` it failed in the event simulator and passed in Verilator.
 * ``top_ats_slow_vf``: one VF whose writes and reads all miss while the host
   answers after 300 to 400 cycles, with the other functions streaming. The
   lowest other function moved 77.2% of the bytes it moved without that VF, in
@@ -337,6 +340,13 @@ Missed targets
      - 90% of their throughput without it
      - 77.2% for the lowest
      - ``make test`` (``top_ats_slow_vf``)
+   * - Time of the test command on eight cores
+     - half an hour
+     - 43 min 3 s from a clean clone. The Verilator build of the top-level
+       testbench is the long pole: about 12 minutes to verilate and 21 more
+       to compile while the event-simulator tests share the cores, and its
+       110 tests take 10 minutes after it
+     - ``.ci/run``
 
 Targets that were met, in both simulators on the final RTL: random writes and
 reads filled 99.95% of TLP space both ways (``top_efficiency``), sustained
@@ -351,8 +361,6 @@ lost completion took 7,168 cycles against 8,704, and every other function
 kept at least 91.2% of its earlier bytes (``top_func_reset_target``). On one
 build of the completion buffer change one function kept only 89.7%, inside
 the test's own noise (see the weakness under Resets, errors and testbench).
-The test command (``.ci/run``) took 18 min 18 s from a clean clone on eight
-cores against the aim of half an hour.
 
 Weaknesses
 ----------
