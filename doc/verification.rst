@@ -1074,10 +1074,10 @@ counters and delayed copies for assertions. Each range must still open on its
 ``endfunction`` or ``endif``, so an edit that moves one makes the target fail
 until the range is updated.
 
-The last run, inside ``.ci/run`` on the RTL as it stands, counted 98.9% of
-the lines (1,295 of 1,309 coverage points) and 99.0% of the branches (2,098 of
-2,120), and reached all 22 cover points of the test plan. The six tests on the
-known-failure list added no data. The report of each module is left in
+The last run, inside ``.ci/run`` on the RTL as it stands, counted 99.0% of
+the lines (1,338 of 1,352 coverage points) and 99.0% of the branches (2,147 of
+2,168), and reached all 22 cover points of the test plan. The tests that
+failed in Verilator, all of them on the known-failure list, added no data. The report of each module is left in
 ``build/coverage``.
 
 Proofs
