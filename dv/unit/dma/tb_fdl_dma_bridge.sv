@@ -1398,17 +1398,12 @@ module tb_fdl_dma_bridge;
         parked.push_back(write_of(func, n % 4, 0, 1'b0, page_of(func, n), 1024));
         issue(parked[$]);
       end
+      wait_cycles(700);
+      check(all_beats_taken(), "W held by the parked writes");
+      foreach (parked[i]) check(!parked[i].ended, "a parked write ended before its translation");
     end else begin
-      ats_enable = 64'h02;
-      held[key_of(1, page_of(1, 0))] = 1'b1;
-      for (int n = 0; n < FuncEntryLimit; n++) begin
-        parked.push_back(write_of(1, n % 8, n % 8, n % 5 == 0, page_of(1, 0), 128));
-        issue(parked[$]);
-      end
+      fill_own_entries(parked, FuncEntryLimit);
     end
-    wait_cycles(700);
-    check(all_beats_taken(), "W held by the parked writes");
-    foreach (parked[i]) check(!parked[i].ended, "a parked write ended before its translation");
 
     extra = write_of(1, 9, 0, 1'b0, page_of(1, 40), 256);
     behind = write_of(4, 9, 0, 1'b0, page_of(4, 1), 128);
