@@ -332,6 +332,10 @@ module tb_fdl_top;
   `FDL_TOP_TEST(inv_cpl_func_reset)
   `FDL_TOP_TEST(reclaim_in_init)
 
+  // Tests that name their own processes
+  `include "tb_fdl_top_session_tests.svh"
+  `include "tb_fdl_top_store_tests.svh"
+
 `undef FDL_TOP_TEST
 
   // The dev block's own link state, sampled at each edge like the cover properties

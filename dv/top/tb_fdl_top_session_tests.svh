@@ -1,0 +1,1 @@
+// Link sessions, credit exchanges and non-posted progress under posted streams

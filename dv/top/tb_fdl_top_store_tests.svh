@@ -1,0 +1,1 @@
+// Transmit store isolation, flit placement and function status
