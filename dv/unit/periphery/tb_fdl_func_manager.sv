@@ -12,6 +12,7 @@ module tb_fdl_func_manager;
     localparam int INV_DEPTH = 32;
 
     bit ats_enable[NUM_FUNCTIONS];
+    bit pending[NUM_FUNCTIONS];
 
     function void reset_function(int func);
       ats_enable[func] = 0;
@@ -23,6 +24,7 @@ module tb_fdl_func_manager;
       if (!super.read_value(func, reg_num, value)) return 0;
       if (reg_num == REG_ATS_CTL) value = {31'd0, ats_enable[func]};
       if (reg_num == REG_ATS_CAP) value = INV_DEPTH;
+      if (reg_num == REG_DEVSTS) value[0] = pending[func];
       return 1;
     endfunction
 
@@ -53,6 +55,7 @@ module tb_fdl_func_manager;
   logic flit_boundary = 1'b0;
   func_vec_t func_busy = '0;
   func_vec_t busy_hold = '0;
+  func_vec_t own_busy = '0;
   func_vec_t busy;
   bar_cfg_t bar_cfg;
   cto_code_t cto_code[NUM_FUNCTIONS];
@@ -111,7 +114,7 @@ module tb_fdl_func_manager;
     if (rst_n && err.valid) err_events <= err_events + 1;
   end
 
-  assign busy = func_busy | busy_hold;
+  assign busy = func_busy | busy_hold | own_busy;
 
   // Reset timing: at least MinReset cycles, and the end within two cycles of Quiet cycles
   // without busy once that minimum has passed
@@ -189,7 +192,9 @@ module tb_fdl_func_manager;
     hdr.first_be = write ? be : 4'hF;
     hdr.info = 64'(info);
 
+    // The receive buffer shows the request busy until the cycle after it is taken
     @(negedge clk);
+    own_busy[target] = 1'b1;
     cfg_valid = 1'b1;
     cfg = '0;
     cfg.hdr = hdr;
@@ -200,10 +205,12 @@ module tb_fdl_func_manager;
     do @(posedge clk); while (!cfg_ready);
     @(negedge clk);
     cfg_valid = 1'b0;
+    @(negedge clk);
+    own_busy[target] = 1'b0;
 
     // Expected outcome, taken from the model before the write changes it
     vf_enable_before = model.vf_enable;
-    num_vfs_before = model.num_vfs;
+    num_vfs_before   = model.num_vfs;
     if (write) begin
       ok = model.write_value(target, reg_num, data, be, reset_started);
     end else begin
@@ -294,12 +301,49 @@ module tb_fdl_func_manager;
       'h3FF
   };
 
+  // Transactions pending of idle and busy functions
+  task automatic status_test();
+    request(0, 'h021, 1, 32'd2, 4'h1);
+    repeat (30) @(posedge clk);
+    request(0, 'h020, 1, 32'd1, 4'h1);
+    repeat (8) @(posedge clk);
+
+    for (int round = 0; round < 20; round++) begin
+      for (int func = 0; func < 3; func++) request(func, 'h011, 0, '0, 4'hF);
+
+      // Another unit holds a request of VF 2, as a DMA read outstanding would
+      busy_hold[2] = 1'b1;
+      model.pending[2] = 1;
+      repeat ($urandom_range(6)) @(posedge clk);
+      for (int func = 2; func >= 0; func--) request(func, 'h011, 0, '0, 4'hF);
+      request(2, 'h011, 0, '0, 4'hF);
+
+      busy_hold[2] = 1'b0;
+      model.pending[2] = 0;
+      request(2, 'h011, 0, '0, 4'hF);
+      request(1, 'h011, 0, '0, 4'hF);
+      repeat ($urandom_range(4)) @(posedge clk);
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("test_name=%s", test_name)) test_name = "fdl_func_manager_unit";
     model = new();
     repeat (3) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
+
+    if ($test$plusargs("status")) begin
+      status_test();
+      repeat (4) @(posedge clk);
+      $display("%0d checks", checks);
+      if (errors == 0 && checks == 2 + 20 * 9) begin
+        $display("TEST PASSED: %s", test_name);
+      end else begin
+        $fatal(1, "TEST FAILED: %s with %0d errors", test_name, errors);
+      end
+      $finish;
+    end
 
     // Set up the PF and a few VFs
     request(0, 'h004, 1, 32'hFFFF_FFFF, 4'hF);
