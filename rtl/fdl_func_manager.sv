@@ -1,10 +1,11 @@
 // Configuration space, BAR setup and function reset sequencer
 //
 // Configuration requests are served one at a time: the request is registered, the access
-// runs in the next cycle, and the completion waits in a register until the transmit queues
-// take it. A function reset that a write starts is marked only once its completion has been
-// taken, so the completion is never purged with the function's queues. Each function in
-// reset finishes on its own once every unit has been idle for it for a few cycles.
+// runs in the next cycle (two cycles later for a DEVSTS read), and the completion waits in
+// a register until the transmit queues take it. A function reset that a write starts is
+// marked only once its completion has been taken, so the completion is never purged with the
+// function's queues. Each function in reset finishes on its own once every unit has been idle
+// for it for a few cycles.
 
 `include "fdl_assert.svh"
 
@@ -73,9 +74,16 @@ module fdl_func_manager #(
   localparam int unsigned QuietWidth = $clog2(QuietCycles);
   localparam int unsigned ResetBound = 512;
 
-  typedef enum logic [1:0] {
+  // The receive buffer still counts a configuration request busy in the cycle after we take
+  // it, and busy_q adds a cycle. A DEVSTS read waits these two cycles before it runs, so the
+  // pending bit it returns no longer includes the read itself.
+  localparam int unsigned SettleCycles = 2;
+  localparam int unsigned SettleWidth = $clog2(SettleCycles + 1);
+
+  typedef enum logic [2:0] {
     CFG_START,
     CFG_IDLE,
+    CFG_SETTLE,
     CFG_EXEC,
     CFG_RESP
   } cfg_state_e;
@@ -102,6 +110,7 @@ module fdl_func_manager #(
 
   // Request and completion
   cfg_state_e state_d, state_q;
+  logic [SettleWidth-1:0] settle_q;
   tlp_hdr_t req_hdr_q;
   logic [31:0] req_data_q;
   txq_desc_t cpl_desc_q;
@@ -242,15 +251,37 @@ module fdl_func_manager #(
     cpl_hdr.info = 64'(cpl_info);
   end
 
+  // Status reads
+  info_cfg_t incoming_info;
+  logic incoming_status_read;
+
+  assign incoming_info = info_cfg_t'(cfg_i.hdr.info);
+  assign incoming_status_read = (cfg_i.hdr.tlp_type == TLP_CFGRD) &&
+      (incoming_info.reg_num == RegDevSts);
+
   // Request state machine
   always_comb begin
     state_d = state_q;
     unique case (state_q)
       CFG_START: state_d = CFG_IDLE;
-      CFG_IDLE:  if (cfg_valid_i) state_d = CFG_EXEC;
-      CFG_EXEC:  state_d = CFG_RESP;
-      CFG_RESP:  if (misc_ready_i) state_d = CFG_IDLE;
+      CFG_IDLE: begin
+        if (cfg_valid_i) state_d = incoming_status_read ? CFG_SETTLE : CFG_EXEC;
+      end
+      CFG_SETTLE: if (settle_q == SettleWidth'(SettleCycles - 1)) state_d = CFG_EXEC;
+      CFG_EXEC: state_d = CFG_RESP;
+      CFG_RESP: if (misc_ready_i) state_d = CFG_IDLE;
+      default: state_d = CFG_IDLE;
     endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_q <= '0;
+    end else if (state_q == CFG_SETTLE) begin
+      settle_q <= settle_q + 1'b1;
+    end else begin
+      settle_q <= '0;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -520,6 +551,8 @@ module fdl_func_manager #(
     cfg_i.data[LINE_W-1:32],
     cfg_i.data_valid,
     req_info.rsvd,
+    incoming_info.target,
+    incoming_info.rsvd,
     devctl_written[31:4],
     bar_lo_written[3:0],
     vf_bar_lo_written[3:0]
