@@ -30,11 +30,28 @@ if {[llength [get_ports -quiet clk_i]] > 0} {
 set has_apb_clock [expr {[llength [get_ports -quiet pclk_i]] > 0}]
 if {$has_apb_clock} {
   create_clock -name pclk_i -period $apb_period [get_ports pclk_i]
-  set_clock_groups -asynchronous -group [get_clocks clk_i] -group [get_clocks pclk_i]
 }
 
 set_clock_uncertainty -setup $setup_uncertainty [all_clocks]
 set_clock_uncertainty -hold $hold_uncertainty [all_clocks]
+
+# Clock crossings
+#
+# The two clocks are unrelated, and every path between them is in the APB bridge. Its held
+# command (cmd_*_q) and held response (rsp_rdata_q, rsp_error_q) cross without a synchronizer
+# and are sampled at least two cycles of the capturing clock after the request or acknowledge
+# level that goes with them reaches its synchronizer. We bound every crossing, those levels
+# into the first synchronizer stage included, by one period of the capturing clock, so a held
+# bit settles at least a cycle before it is sampled. Clock latency is left out because the
+# two trees are unrelated, and hold is not checked across.
+if {$has_apb_clock} {
+  set_max_delay -ignore_clock_latency -from [get_clocks pclk_i] -to [get_clocks clk_i] \
+    $core_period
+  set_max_delay -ignore_clock_latency -from [get_clocks clk_i] -to [get_clocks pclk_i] \
+    $apb_period
+  set_false_path -hold -from [get_clocks pclk_i] -to [get_clocks clk_i]
+  set_false_path -hold -from [get_clocks clk_i] -to [get_clocks pclk_i]
+}
 
 # Sort the ports by clock domain
 set apb_port_pattern {^(psel_i|penable_i|pwrite_i|paddr_i|pwdata_i|pstrb_i|pprot_i|prdata_o|pready_o|pslverr_o)(\[|$)}
