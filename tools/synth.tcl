@@ -101,6 +101,15 @@ report_checks -path_count 1000000 -format end -digits 1 > $out/endpoints.txt
 report_checks -from [all_registers -clock_pins] -to [all_registers -data_pins] \
   -path_count $opt(paths) -digits 1 > $out/register_paths.txt
 report_estimate -path_count 4 > $out/estimate.txt
+
+# Paths between the two clocks, each under its maximum delay
+if {[llength [get_clocks -quiet pclk_i]] > 0} {
+  report_checks -from [get_clocks pclk_i] -to [get_clocks clk_i] -path_count 1000000 \
+    -format end -digits 1 > $out/crossings_to_core.txt
+  report_checks -from [get_clocks clk_i] -to [get_clocks pclk_i] -path_count 1000000 \
+    -format end -digits 1 > $out/crossings_to_apb.txt
+}
+
 report_check_types -digits 1 > $out/design_rules.txt
 write_netlist $out/netlist.v
 
