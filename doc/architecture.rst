@@ -1194,14 +1194,61 @@ Control
 -------
 
 ``fdl_link_ctrl`` runs the link states, ``fdl_func_manager`` holds the
-configuration space and sequences function resets from the busy vectors of
-every unit, which it registers before use, and ``fdl_err_unit`` holds the registers, the error logs and the
-APB bridge. A reset that a configuration write asks for starts in the cycle
-after the write's completion was taken by the transmit queues, because their
-ready comes late in the cycle and only goes into a register. A reset therefore
-ends one cycle later than it would if it started with the take, which costs
-one cycle of the 512 that the reset bound allows beyond the completion
-timeout. No credit or eligibility loop gains a cycle from this.
+configuration space and sequences function resets, and ``fdl_err_unit`` holds
+the registers, the error logs and the APB bridge.
+
+Function manager
+~~~~~~~~~~~~~~~~
+
+The function manager takes one configuration request at a time from the
+receive buffer. It registers the request, runs the access in the next cycle
+and keeps the completion in a register until the transmit queues take it.
+
+The busy vectors of every unit are ORed at the top and registered here before
+any use. The reset sequencer waits on that register, and so does the
+transactions pending bit of ``DEVSTS``. The receive buffer still counts a
+configuration request as busy in the cycle after we take it, and our register
+adds one more cycle, so a ``DEVSTS`` read waits two cycles before it runs.
+Without that wait the read would see itself and bit 0 would read 1 on every
+idle function. Other reads and all writes run without the wait.
+
+The pending bit follows the units with some lag, because most of them count
+their requests and drop the count a cycle after the request leaves. The
+completion tracker lags the most. Its sweep visits one of the 512 tags a cycle
+and keeps the functions it saw over the last full round, so a function can stay
+busy there for two rounds after its last tag is freed, plus the three cycles
+by which a tag allocated at the end of a round is carried into the next. From
+the last cycle in which any unit holds a request or TLP of the function, bit 0
+can therefore stay set for up to 1,028 cycles (1,027 in the tracker and one in
+our register).
+
+A reset that a configuration write asks for starts in the cycle after the
+write's completion was taken by the transmit queues, because their ready comes
+late in the cycle and only goes into a register. A reset therefore ends one
+cycle later than it would if it started with the take, which costs one cycle
+of the 512 that the reset bound allows beyond the completion timeout. No credit
+or eligibility loop gains a cycle from this.
+
+APB bridge
+~~~~~~~~~~
+
+``fdl_apb_bridge`` carries one APB access at a time into the core clock with a
+four-phase handshake. The APB half holds the command in ``cmd_write_q``,
+``cmd_addr_q``, ``cmd_wdata_q`` and ``cmd_strb_q`` and raises ``request_q``.
+The core half sees the request through a two-flop synchronizer, samples the
+held command without one, runs the access on the register file and raises
+``ack_q`` with the response held in ``rsp_rdata_q`` and ``rsp_error_q``. The
+APB half samples the response, again without a synchronizer, once the
+acknowledge has crossed. After an APB reset the APB half runs an abort
+handshake (``abort_q`` and ``abort_ack_q``) before it takes another access.
+
+The held bits are safe only if they arrive within the synchronizer's depth of
+the level that goes with them. A held bit is sampled at least two cycles of
+the receiving clock after its level reaches the first synchronizer stage, so
+every path between the clocks, the levels into the first stages included, is
+bounded by one period of the receiving clock. The constraints give these
+bounds in both synthesis and layout (see "Constraints" in "Synthesis and
+timing"), and hold is not checked across the clocks.
 
 Memories
 --------
