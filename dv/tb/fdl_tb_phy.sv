@@ -93,6 +93,30 @@ module fdl_tb_phy
   int unsigned confirmations_dropped[2] = '{0, 0};
   int unsigned confirmations_in_payload[2] = '{0, 0};
 
+  // A reclaim request put into every other header of a side's flits, and into every header
+  // that carries the counter asked for, until the peer's matching confirmation comes back.
+  // The counter is then held at the confirmed limit, rebuilt from the low nine bits that the
+  // confirmation carries and what the peer had sent of the counter before it.
+  bit reclaim_active[2] = '{1'b0, 1'b0};
+  credit_update_t reclaim_request[2];
+  int reclaim_sel[2];
+  bit reclaim_toggle[2] = '{1'b0, 1'b0};
+  int unsigned reclaim_sent[2] = '{0, 0};
+  longint reclaim_first_at[2] = '{-1, -1};
+  longint reclaim_confirmed_at[2] = '{-1, -1};
+  longint reclaim_stop_at[2] = '{-1, -1};
+  int reclaim_limit_before[2];
+  int reclaim_value[2];
+  int reclaim_consumed[2];
+  int reclaim_limit[2];
+  int unsigned reclaim_held[2] = '{0, 0};
+
+  // A side whose session is cut by its own link-down bit while the PHY stays up. Its
+  // flits are still monitored but no longer delivered, and once it sends nothing in a
+  // slot (it is Down) its monitor starts a new session.
+  bit cut_pending[2] = '{1'b0, 1'b0};
+  longint cut_at[2] = '{-1, -1};
+
   // TLP space of a forged flit, and what became of it
   logic [31:0] forged_dws[$];
   longint forged_at = -1;
@@ -142,6 +166,73 @@ module fdl_tb_phy
     planned_update[from_side] = update;
     update_from[from_side] = from_cycle;
     update_delivered_at[from_side] = -1;
+  endfunction
+
+  // Reclaim request from_side's receiver sends for counter (0 posted VC0 to 4 shared), data
+  // or header, keeping keep credits
+  function automatic void start_reclaim(int from_side, int counter, bit data, bit id, int keep);
+    reclaim_request[from_side].cu_valid = 1'b1;
+    reclaim_request[from_side].cu_sel = data ? CU_RECLAIM_DATA : CU_RECLAIM_HDR;
+    reclaim_request[from_side].cu_value = {3'(counter), id, 8'(keep)};
+    reclaim_sel[from_side] = 2 * counter + int'(data);
+    reclaim_toggle[from_side] = 1'b0;
+    reclaim_sent[from_side] = 0;
+    reclaim_first_at[from_side] = -1;
+    reclaim_confirmed_at[from_side] = -1;
+    reclaim_stop_at[from_side] = -1;
+    reclaim_held[from_side] = 0;
+    reclaim_active[from_side] = 1'b1;
+  endfunction
+
+  // Confirmation of the request of requester in a header that its peer hands to the PHY
+  function automatic void catch_confirmation(int requester, flit_hdr_t hdr);
+    credit_update_t request;
+    logic [3:0] sel;
+    logic [3:0] asked;
+    int low;
+    int diff;
+    request = reclaim_request[requester];
+    sel = hdr.cu_sel;
+    asked = request.cu_sel;
+    if (!reclaim_active[requester] || reclaim_confirmed_at[requester] >= 0) return;
+    if (!hdr.cu_valid || sel < 4'(CU_CONFIRM0_HDR)) return;
+    if (sel[0] != asked[0] || sel[1] != request.cu_value[8] ||
+        hdr.cu_value[11:9] != request.cu_value[11:9])
+      return;
+    reclaim_confirmed_at[requester] = longint'(cycle);
+    reclaim_stop_at[requester] = longint'(cycle) + longint'(latency);
+    reclaim_value[requester] = int'(hdr.cu_value[8:0]);
+    reclaim_consumed[requester] = link_mon[1-requester].consumed[reclaim_sel[requester]];
+    low = reclaim_consumed[requester] & 511;
+    diff = (reclaim_value[requester] - low) & 511;
+    if (diff >= 256) diff -= 512;
+    reclaim_limit[requester] = (reclaim_consumed[requester] + diff) & 32'hFFF;
+  endfunction
+
+  function automatic void put_reclaim(int from_side, ref item_t item);
+    flit_hdr_t hdr;
+    credit_update_t update;
+    bit asked;
+    hdr = flit_header(deinterleave(item.flit));
+    asked = hdr.cu_valid && int'(hdr.cu_sel) == reclaim_sel[from_side];
+    if (reclaim_stop_at[from_side] >= 0 && cycle >= reclaim_stop_at[from_side]) begin
+      if (!asked || int'(hdr.cu_value) == reclaim_limit[from_side]) return;
+      update = '0;
+      update.cu_valid = 1'b1;
+      update.cu_sel = hdr.cu_sel;
+      update.cu_value = CREDIT_W'(reclaim_limit[from_side]);
+      item.flit = with_update(item.flit, update);
+      reclaim_held[from_side]++;
+      return;
+    end
+    reclaim_toggle[from_side] = !reclaim_toggle[from_side];
+    if (!reclaim_toggle[from_side] && !asked) return;
+    item.flit = with_update(item.flit, reclaim_request[from_side]);
+    reclaim_sent[from_side]++;
+    if (reclaim_first_at[from_side] < 0) begin
+      reclaim_first_at[from_side] = longint'(cycle);
+      reclaim_limit_before[from_side] = link_mon[1-from_side].limit[reclaim_sel[from_side]];
+    end
   endfunction
 
   // Same flit with another credit update field and its CRC made again
@@ -205,12 +296,16 @@ module fdl_tb_phy
   endfunction
 
   function automatic void drop_all();
-    for (int d = 0; d < 2; d++) begin
-      in_flight[d].delete();
-      bad_at[d].delete();
-      link_mon[d].new_session();
-      for (int sel = 0; sel < NUM_CU_SEL; sel++) held_known[d][sel] = 0;
-    end
+    for (int d = 0; d < 2; d++) drop_side(d);
+  endfunction
+
+  function automatic void drop_side(int d);
+    in_flight[d].delete();
+    bad_at[d].delete();
+    link_mon[d].new_session();
+    for (int sel = 0; sel < NUM_CU_SEL; sel++) held_known[d][sel] = 0;
+    reclaim_active[0] = 1'b0;
+    reclaim_active[1] = 1'b0;
   endfunction
 
   // A good flit whose update is for a held counter carries the last limit delivered before
@@ -283,6 +378,7 @@ module fdl_tb_phy
     item.payload = hdr.flit_type == FLIT_PAYLOAD;
     item.seq = int'(hdr.seq);
     is_new = item.payload && int'(hdr.seq) == link_mon[from_side].next_seq;
+    catch_confirmation(1 - from_side, hdr);
     link_mon[from_side].on_tx(tx_flit_i[from_side], is_up());
     item.flit = fill_parity(tx_flit_i[from_side]);
     item.corrected = '0;
@@ -325,7 +421,7 @@ module fdl_tb_phy
       end
     end
     if (is_new) last_new_at[from_side] = cycle;
-    in_flight[from_side].push_back(item);
+    if (!cut_pending[from_side]) in_flight[from_side].push_back(item);
   endtask
 
   task automatic deliver(int from_side);
@@ -360,6 +456,9 @@ module fdl_tb_phy
         if (hdr.flit_type != FLIT_NOP) confirmations_in_payload[from_side]++;
       end
     end
+    if (reclaim_active[from_side] && item.uncorrectable == 0 &&
+        flit_crc_ok(deinterleave(item.flit)))
+      put_reclaim(from_side, item);
     hold_credits(from_side, item);
     rx_valid_o[to_side] <= 1'b1;
     rx_flit_o[to_side] <= item.flit;
@@ -411,6 +510,10 @@ module fdl_tb_phy
       if (tx_ready_o[s] && link_mon[s] != null) link_mon[s].on_slot();
       if (tx_ready_o[s] && tx_valid_i[s] === 1'b1) begin
         if (link_up && link_up_o[s]) take(s);
+      end else if (tx_ready_o[s] && cut_pending[s]) begin
+        drop_side(s);
+        cut_pending[s] = 1'b0;
+        cut_at[s] = longint'(cycle);
       end
     end
     slot_phase += 25;
