@@ -44,7 +44,16 @@ All pieces sit in ``dv/tb`` and the top and its tests in ``dv/top``.
        its peer return nothing of that counter until the hold ends. It
        raises
        ``phy_link_up_i`` on both sides once both cores are out of reset and
-       drops it for a retrain request, a core reset or a test request
+       drops it for a retrain request, a core reset or a test request. It
+       can play a receiver that reclaims credits: a reclaim request goes into
+       every other good header of one side's flits, and into every header
+       that would carry the counter asked for, until the peer's matching
+       confirmation leaves. From then on the counter is held at the
+       confirmed limit, which the model rebuilds from the nine bits the
+       confirmation carries and the lines the peer had sent. When a test
+       pulses a side's link-down bit while the PHY stays up, the model stops
+       delivering that side's flits (the monitor still sees them), and once
+       the side leaves a slot empty it starts a new session for it
    * - ``fdl_tb_axi_manager``
      - Drives ``s_axi`` of one side from a queue of requests with random
        valid gaps and random ``bready`` and ``rready``, and hands every
@@ -895,6 +904,55 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
    * - ``top_func_reset_ats``, ``top_reset_host_core_ats``
      - ``top_func_reset`` and ``top_reset_host_core`` with translation on for
        half of the functions
+   * - ``top_session_phy_blip``
+     - Functions 0 and 1 send writes of one to four beats and reads on every
+       TC, one request every other cycle with up to 48 writes and 48 reads
+       open. After 500 cycles the PHY drops ``phy_link_up_i`` for 64, 32,
+       16, 12, 8, 6, 4, 3, 2 and finally 1 cycle, one length a round, and
+       both sides start again from their link-up values. At the link down
+       the test notes every dev read still open and every accepted write
+       none of whose MWrs has left. No MRd or MWr of these may appear on the
+       link afterwards, every such read must end with SLVERR within 1,024
+       cycles, and the design's credit assertions must hold in the new
+       session. Each round drains before the next, and the pages that the
+       link down left in doubt go back to their pools
+   * - ``top_session_software_pulse``
+     - The traffic of ``top_session_phy_blip`` with one request a cycle and
+       96 open per kind, and fourteen link downs made by two back-to-back
+       APB writes of ``CTRL`` (1, then 0) on both sides while the PHY stays
+       up. In odd rounds the host memory holds WREADY low for the last 250
+       cycles before the pulse, so the posted queues are full when it comes.
+       The checks are those of ``top_session_phy_blip``
+   * - ``top_session_read_behind_writes``
+     - Function 0 keeps AW and W busy with strict 512-byte writes on TC 0,
+       and sixteen 512-byte reads on TC 0 follow at 400-cycle intervals on
+       pages of their own. When a read's AR is taken, the test counts the
+       MWrs that writes accepted before it still have to send and turns them
+       into link cycles (59 DWs a flit, 25 slots in 48 cycles). The read's
+       first MRd must leave within twice that plus 500 cycles, which comes
+       to 1,200 to 1,900 cycles here
+   * - ``top_session_read_behind_relaxed``
+     - ``top_session_read_behind_writes`` with relaxed writes, which must
+       not hold a later read any longer than strict ones
+   * - ``top_session_reclaim_in_flight``
+     - The host's partition gives posted VC0 200 lines and the shared pool
+       28, applied during a link down, so the dev keeps unused posted VC0
+       data credits while function 0 streams strict 512-byte writes on TC 0.
+       In forty rounds, each starting one cycle later than the one before,
+       the PHY model asks for posted VC0 data credits keeping none, with the
+       identifier alternating, and holds the counter at the confirmed limit
+       for 400 cycles. The confirmed limit must lie between what the dev had
+       sent and its old limit, and no MWr may use a line beyond it
+   * - ``top_session_reclaim_link_down``
+     - With nothing in flight, the PHY model asks for one dev counter at a
+       time, in ten rounds over all five counters, header and data, both
+       identifiers and keep values of 0 to 18. The link drops 16 to 70
+       cycles after the first request reaches the dev, while the
+       confirmation is on its way or being repeated, and comes back 100
+       cycles later. The dev must hand no flit to the PHY from the third
+       cycle of a link down on, the design's credit assertions must hold,
+       and each new session must advertise both partitions whole before
+       mixed traffic runs both ways
 
 The reset tests present a request on every port of the reset instance in the
 first cycle after the reset ends. Each agent drives its request at the last
