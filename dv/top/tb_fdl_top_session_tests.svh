@@ -236,9 +236,14 @@ task automatic test_session_software_pulse();
             apb_write(HOST, REG_CTRL, 32'h0);
           end
           begin
+            int unsigned flits;
             while (u_phy.cut_pending[DEV]) @(posedge clk);
             session_mark_barred();
             gen_stop[DEV] = 1;
+            flits = link_mon[DEV].flits;
+            while (link_mon[DEV].flits == flits) @(posedge clk);
+            $display("round %0d: the dev left slots empty for %0d cycles", round,
+                     longint'(cycle) - u_phy.cut_at[DEV]);
           end
         join
       end
