@@ -333,10 +333,15 @@ task automatic session_reads_behind_writes(bit relaxed);
     while (session_writes_on) begin
       @(posedge clk);
       foreach (reads[i]) begin
+        longint waited;
         if (!reads[i].addr_done) continue;
         if (bound[i] < 0) bound[i] = 2 * session_posted_ahead(ahead[i]) + 500;
-        if (sent_after[i] < 0 && reads[i].tlps_on_wire > 0)
-          sent_after[i] = longint'(cycle) - reads[i].t_addr;
+        waited = longint'(cycle) - reads[i].t_addr;
+        if (sent_after[i] < 0 && reads[i].tlps_on_wire > 0) sent_after[i] = waited;
+        if (sent_after[i] >= 0 || waited != bound[i] + 1) continue;
+        tb_error($sformatf(
+                 "%s 512-byte writes from function 0 on TC 0: read %0d had %0d MWrs of its function and VC ahead at its AR, so its first MRd was expected within %0d cycles, none has left: %s",
+                 relaxed ? "relaxed" : "strict", i, ahead[i], bound[i], reads[i].describe()));
       end
     end
   join
@@ -347,19 +352,10 @@ task automatic session_reads_behind_writes(bit relaxed);
     $display(
         "MEASURED session read %0d: %0d MWrs ahead at AR, bound %0d cycles, first MRd after %0d cycles",
         i, ahead[i], bound[i], sent_after[i]);
-    if (sent_after[i] >= 0 && sent_after[i] <= bound[i]) continue;
-    late++;
-    if (late > 4) continue;
-    tb_error($sformatf(
-             "%s 512-byte writes from function 0 on TC 0: read %0d had %0d MWrs of its function and VC ahead at its AR, so its first MRd was expected within %0d cycles, seen %s: %s",
-             relaxed ? "relaxed" : "strict",
-             i,
-             ahead[i],
-             bound[i],
-             sent_after[i] < 0 ? "none while the writes ran" :
-                 $sformatf("its first MRd after %0d cycles", sent_after[i]),
-             reads[i].describe()
-             ));
+    if (sent_after[i] < 0 || sent_after[i] > bound[i]) late++;
+    if (sent_after[i] > bound[i])
+      tb_error($sformatf("read %0d sent its first MRd %0d cycles after its AR, bound %0d: %s", i,
+                         sent_after[i], bound[i], reads[i].describe()));
   end
   $display("MEASURED session reads behind writes: %0d of %0d reads late", late, reads.size());
 endtask
