@@ -195,6 +195,15 @@ task automatic test_session_phy_blip();
         @(posedge clk);
         #500;
         u_phy.link_request = 1;
+        begin
+          int unsigned flits;
+          longint down_at;
+          down_at = longint'(cycle);
+          flits = link_mon[DEV].flits;
+          while (link_mon[DEV].flits == flits) @(posedge clk);
+          $display("round %0d: the dev sent nothing for %0d cycles", round,
+                   longint'(cycle) - down_at);
+        end
       end
     join
     session_settle(how, round, total);
