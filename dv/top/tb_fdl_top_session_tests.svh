@@ -41,19 +41,23 @@ function automatic void session_mark_barred();
   end
 endfunction
 
-// Barred requests whose MWr or MRd has been sent since the link down, each reported once
+// Barred requests that have sent an MRd, or the first MWr, since the link down, each
+// reported once. The rest of a write may follow when its first MWr was in the flit that
+// the PHY dropped at the link down, because the dev took that flit as sent.
 function automatic int session_count_leaks(string how);
   int leaks;
   leaks = 0;
   foreach (session_barred[i]) begin
     fdl_tb_txn txn;
+    longint unsigned first;
     longint unsigned addr;
     txn = session_barred[i];
     if (session_leaked[i]) begin
       leaks++;
       continue;
     end
-    if (!session_sent_in(txn.addr & ~64'd3, txn.end_addr(), addr)) continue;
+    first = txn.addr & ~64'd3;
+    if (!session_sent_in(first, txn.is_write ? first + 4 : txn.end_addr(), addr)) continue;
     session_leaked[i] = 1;
     leaks++;
     tb_error($sformatf(
@@ -61,7 +65,7 @@ function automatic int session_count_leaks(string how);
              how,
              txn.is_write ? "MWr" : "MRd",
              addr,
-             txn.is_write ? "no MWr of it had left before" : "the read fails at the link down",
+             txn.is_write ? "no MWr of the write had left before" : "the read fails at the link down",
              txn.describe()
              ));
   end
