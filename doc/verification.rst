@@ -911,9 +911,10 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
        16, 12, 8, 6, 4, 3, 2 and finally 1 cycle, one length a round, and
        both sides start again from their link-up values. At the link down
        the test notes every dev read still open and every accepted write
-       none of whose MWrs has left. No MRd or MWr of these may appear on the
-       link afterwards, every such read must end with SLVERR within 1,024
-       cycles, and the design's credit assertions must hold in the new
+       none of whose MWrs has left. No MRd of these reads and no first MWr of
+       these writes may appear on the link afterwards (the rest of a write
+       may, when the flit that the PHY dropped at the link down held its
+       first MWr), every such read must end with SLVERR within 1,024 cycles, and the design's credit assertions must hold in the new
        session. Each round drains before the next, and the pages that the
        link down left in doubt go back to their pools
    * - ``top_session_software_pulse``
