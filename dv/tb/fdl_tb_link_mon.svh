@@ -64,6 +64,14 @@ class fdl_tb_link_mon;
   fdl_tb_tlp_span spans[$];
   fdl_tb_tlp_span open_span;
 
+  // Start of the TLP being parsed, and TLPs by the number of flits they touch
+  // (index 4 counts four or more)
+  int unsigned tlp_first_flit;
+  int tlp_start_dw;
+  int tlp_start_seq;
+  int unsigned tlps_by_flits[5];
+  int unsigned straddle_violations;
+
   // Flit headers as this side sent them, with their cycles, while a test keeps them
   bit keep_headers;
   flit_hdr_t sent_headers[$];
@@ -330,6 +338,9 @@ class fdl_tb_link_mon;
       end
       if (starts == 0) first_found = pos;
       starts++;
+      tlp_first_flit = new_flits;
+      tlp_start_dw = pos;
+      tlp_start_seq = int'(hdr.seq);
       if (keep_spans) begin
         open_span = new();
         open_span.first_flit = new_flits;
@@ -365,6 +376,7 @@ class fdl_tb_link_mon;
     partial_hdr.delete();
     cont_dw = tlp_has_data(tlp.tlp_type) ? int'(tlp.len_dw) : 0;
     tlps++;
+    check_straddle(tlp);
     if (open_span != null) begin
       open_span.hdr = tlp;
       open_span.header_seen = 1;
@@ -382,6 +394,43 @@ class fdl_tb_link_mon;
     check_tlp(tlp);
     take_credits(tlp);
     ref_model.on_wire_tlp(side, tlp);
+  endfunction
+
+  // The TLP's DWs run on from its start through the TLP space of the next new
+  // flits, so its start and length give the flits it touches
+  function void check_straddle(tlp_hdr_t tlp);
+    int touched;
+    touched = (tlp_start_dw + TLP_HDR_DW + cont_dw - 1) / TLP_SPACE_DW + 1;
+    tlps_by_flits[(touched < 4) ? touched : 4]++;
+    check_count++;
+    if (touched <= 3) return;
+    straddle_violations++;
+    if (straddle_violations <= 5) begin
+      tb_error($sformatf(
+               "%s TLP type %02h len %0d starts at DW %0d of seq %0d and ends %0d flits after it, but a TLP may straddle at most three flits",
+               side_name(
+                   side
+               ),
+               tlp.tlp_type,
+               tlp.len_dw,
+               tlp_start_dw,
+               tlp_start_seq,
+               touched - 1
+               ));
+    end
+  endfunction
+
+  function string straddle_summary();
+    return $sformatf(
+        "%s: TLPs over one flit %0d, two %0d, three %0d, four or more %0d",
+        side_name(
+            side
+        ),
+        tlps_by_flits[1],
+        tlps_by_flits[2],
+        tlps_by_flits[3],
+        tlps_by_flits[4]
+    );
   endfunction
 
   function void check_tlp(tlp_hdr_t tlp);
