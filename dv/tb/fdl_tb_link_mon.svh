@@ -42,6 +42,7 @@ class fdl_tb_link_mon;
   int unsigned filler_violations;
   int unsigned filler_short;
   int unsigned filler_flits;
+  int filler_start_dw;
 
   // Naks as first seen, replays per sequence number, starts of the last two new flits
   int nak_types[$];
@@ -192,6 +193,7 @@ class fdl_tb_link_mon;
     if (hdr.flit_type == FLIT_NOP) begin
       nop_flits++;
       has_filler = 1;
+      filler_start_dw = 0;
       // During a replay the next flit to go may be an old one, so a NOP flit
       // may carry any sequence number of the replay window
       tb_check(int'(hdr.seq) == next_seq || in_window(int'(hdr.seq)), $sformatf(
@@ -293,6 +295,10 @@ class fdl_tb_link_mon;
             vc * 4
         ) < 1 + PIPELINE_HEADERS)
       return;
+
+    // A write that would straddle a fourth flit may not start in the filler's place
+    if (filler_start_dw + TLP_HDR_DW + write.block_dw(write.tlps_on_wire) > 3 * TLP_SPACE_DW)
+      return;
     filler_violations++;
     if (filler_violations <= 5) begin
       tb_error($sformatf(
@@ -334,6 +340,7 @@ class fdl_tb_link_mon;
       if (partial_hdr.size() > 0) break;
       if (flit_dw(logical, pos) [7:0] == 8'h00) begin
         has_filler = 1;
+        filler_start_dw = pos;
         break;
       end
       if (starts == 0) first_found = pos;
@@ -405,7 +412,7 @@ class fdl_tb_link_mon;
     check_count++;
     if (touched <= 3) return;
     straddle_violations++;
-    if (straddle_violations <= 5) begin
+    if (straddle_violations <= 3) begin
       tb_error($sformatf(
                "%s TLP type %02h len %0d starts at DW %0d of seq %0d and ends %0d flits after it, but a TLP may straddle at most three flits",
                side_name(

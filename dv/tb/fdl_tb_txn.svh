@@ -129,6 +129,16 @@ class fdl_tb_txn;
     return lines_touched(first & ~64'd3, last | 64'd3);
   endfunction
 
+  function int block_dw(int block);
+    longint unsigned first;
+    longint unsigned last;
+    first = ((addr >> 9) + longint'(block)) << 9;
+    if (first < addr) first = addr;
+    last = (((addr >> 9) + longint'(block) + 1) << 9) - 1;
+    if (last > end_addr() - 1) last = end_addr() - 1;
+    return int'((((last | 64'd3) - (first & ~64'd3)) >> 2) + 1);
+  endfunction
+
   // Far address in the frame of addr, and which of the two pages it is on
   function longint unsigned norm(longint unsigned far_addr);
     if (alt_map != null && (far_addr >> 12) == (alt_addr >> 12))
