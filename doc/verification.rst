@@ -250,6 +250,10 @@ the flit format:
   replay window;
 * ``first_start`` points at the first TLP that starts in the flit, at most
   eight start in one flit, and filler runs to the end;
+* every TLP ends no later than the second new flit after the one it starts
+  in. A TLP's DWs run on through the TLP space of the following new flits,
+  so the 132 DWs of a 512-byte write fit only when they start at DW 45 or
+  earlier;
 * each TLP has a known type, zero reserved bits, the requester's function in
   ``req_id``, the relaxed bit of its AXI write, and lengths and boundaries
   within the rules;
@@ -261,7 +265,8 @@ the flit format:
   dedicated posted credits of its VC with 18 headers and 24 lines to spare.
   The spare covers the two largest TLPs that the transmitter keeps in hand
   and the TLPs it has picked but not yet sent, whose credits the monitor
-  cannot see.
+  cannot see. Filler is allowed where that write's next TLP would have to
+  reach a fourth flit.
 
 The monitor also counts naks by type and ``nak_id``, replayed flits, NOP
 flits and the TLP DWs of every flit for the efficiency figures. It logs the
@@ -890,6 +895,28 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
        its idle posted VC1 headers from 48 to 24 in Init. A reclaim request
        for them must follow within 400 cycles. Then the dev comes up, and the
        new partition must be advertised whole and hold under traffic
+   * - ``top_store_hold_completions``
+     - The host commits a partition without a shared pool (48 headers and 24
+       lines for each posted class, 48 and 8 for each non-posted class), and
+       VF 1 streams strict 128-byte writes on VC0, up to 48 open. The PF and
+       VF 2 run host reads of their BARs and DMA writes, both on VC1. After
+       2,000 cycles the PHY model holds the host's posted VC0 updates. Two
+       thousand cycles into the hold, with VF 1's writes stopped, the host
+       resets VF 3 (idle, code 0). Completions are never credit-checked, so
+       every host read of the PF and VF 2 must be answered within 1,024
+       cycles. Within 1,024 cycles of its arrival the CfgWr must be completed
+       or VF 3 seen in reset, and by 1,536 cycles the CfgWr must be completed
+       and the reset over. After the hold VF 3 must read back its reset values
+   * - ``top_straddle_write_512``
+     - Aligned 512-byte DMA writes at full rate for 6,000 cycles, one MWr of
+       132 DWs each. No TLP may reach a fourth flit, and at least 500 must
+       span three flits, so that the placement is exercised
+   * - ``top_devsts_pending``
+     - DMA and host traffic of 4 to 256 bytes ends, and after 2,048 quiet
+       cycles the host reads ``DEVSTS`` of the PF and VFs 1 and 2. Each must
+       read 0, because the configuration read itself does not count. Then
+       the host memory stalls reads while VF 1 has a DMA read outstanding,
+       and ``DEVSTS`` must read 1 for VF 1 and 0 for VF 2
    * - ``top_reset_dev_core_ats``
      - ``top_reset_dev_core`` with translation on for half of the functions
    * - ``top_func_reset_ats``, ``top_reset_host_core_ats``
