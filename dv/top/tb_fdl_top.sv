@@ -22,10 +22,13 @@ module tb_fdl_top;
     end
   end
 
+  // APB clock, about 100 MHz unless a test sets its half period in ps
   initial begin
+    int unsigned apb_half_period;
+    if (!$value$plusargs("apb_half_period=%d", apb_half_period)) apb_half_period = 4987;
     pclk = 1'b0;
     forever begin
-      #4987 pclk = ~pclk;
+      #(apb_half_period) pclk = ~pclk;
     end
   end
 
