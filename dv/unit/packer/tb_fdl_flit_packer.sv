@@ -148,6 +148,7 @@ module tb_fdl_flit_packer;
     string test_name;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test_name=%s", test_name)) test_name = "flit_packer";
+    dma512 = $test$plusargs("dma512");
     void'($urandom(seed));
 
     for (int n = 0; n < NumP; n++) make_posted();
@@ -172,8 +173,12 @@ module tb_fdl_flit_packer;
       $error("no TLP straddled three flits");
       errors++;
     end
-    if (pad_flits == 0) begin
+    if (pad_flits == 0 && !dma512) begin
       $error("the eight-start limit was never reached");
+      errors++;
+    end
+    if (waited_tlps == 0) begin
+      $error("no TLP waited for the next flit");
       errors++;
     end
     if (partial_flits == 0) begin
@@ -203,6 +208,7 @@ module tb_fdl_flit_packer;
     check_all_released();
     $display("flits %0d (partial %0d, start-limit %0d), TLPs %0d posted %0d NP, three-flit %0d",
              flits, partial_flits, pad_flits, got_p, got_np, three_flit_tlps);
+    $display("TLPs moved to the next flit to end within three flits: %0d", waited_tlps);
     $display("slots without a complete flit %0d, of them with TLPs offered %0d", empty_slots,
              starved_slots);
     $display("saturated lanes: %0d of %0d slots found no complete flit", saturated_starved,

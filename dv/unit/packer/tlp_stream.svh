@@ -1,6 +1,7 @@
 // TLP stream generator and unpacking model shared by the transmit testbenches
 
 localparam int unsigned MaxFlitStarts = 8;
+localparam int unsigned MaxTlpFlits = 3;
 
 typedef logic [31:0] dw_t;
 
@@ -26,6 +27,12 @@ int unsigned three_flit_tlps = 0;
 int unsigned got_p = 0;
 int unsigned got_np = 0;
 int unsigned max_starts_seen = 0;
+int unsigned waited_tlps = 0;
+logic dma512 = 1'b0;
+
+// Start of the filler that closed the last complete flit without eight starts,
+// or -1. The next flit must open with a TLP that would not have fit there.
+int filler_before = -1;
 
 // Translation tags: generated on about half the TLPs and carried on every
 // chunk, expected back from the packer once, when the lane's last chunk of the
@@ -144,8 +151,11 @@ task automatic make_posted();
   logic [LINE_W-1:0] line;
   tx_chunk_t chunk;
 
-  pick = $urandom_range(99);
-  if (pick < 60) begin
+  pick = dma512 ? 0 : $urandom_range(99);
+  if (dma512) begin
+    kind   = TLP_MWR;
+    len_dw = MAX_PAYLOAD_DW;
+  end else if (pick < 60) begin
     kind   = TLP_MWR;
     len_dw = ($urandom_range(9) == 0) ? 128 : $urandom_range(128);
   end else if (pick < 75) begin
@@ -260,6 +270,10 @@ task automatic finish_tlp();
     end
   end
   if (current_flits >= 3) three_flit_tlps++;
+  if (current_flits > MaxTlpFlits) begin
+    $error("TLP %h ends in the %0dth flit counted from its start", expected.hdr, current_flits);
+    errors++;
+  end
   if (expected.xlat.valid) begin
     int lane;
     lane = (kind == CLASS_NP) ? 0 : 1;
@@ -276,11 +290,30 @@ task automatic unpack_flit(input flit_body_t body, input logic partial, input lo
                            input logic check_closing);
   int unsigned position;
   int unsigned starts;
+  int unsigned filler_from;
   logic filler;
   dw_t dw;
   flits++;
   if (partial) partial_flits++;
   if (current_need != 0) current_flits++;
+
+  // A TLP moved to this flit must not have fit in three flits from the filler
+  if (filler_before >= 0) begin
+    tlp_hdr_t moved;
+    moved = tlp_hdr_t'({96'b0, body.tlp_space[31:0]});
+    if (body.first_start != 6'd0 || moved.tlp_type == TLP_NOP) begin
+      $error("filler from DW %0d of the previous flit, but no TLP opens this one",
+             filler_before);
+      errors++;
+    end else if (filler_before + int'(tlp_wire_dw(moved)) <= MaxTlpFlits * TLP_SPACE_DW) begin
+      $error("filler from DW %0d of the previous flit, but the %0d-DW TLP after it fits there",
+             filler_before, tlp_wire_dw(moved));
+      errors++;
+    end else begin
+      waited_tlps++;
+    end
+    filler_before = -1;
+  end
 
   // Continuation of the previous TLP
   position = 0;
@@ -301,10 +334,7 @@ task automatic unpack_flit(input flit_body_t body, input logic partial, input lo
     return;
   end
   if (body.first_start == FIRST_START_NONE) begin
-    if (check_closing && !partial) begin
-      $error("complete flit ends in filler with no TLP start");
-      errors++;
-    end
+    if (check_closing && !partial) filler_before = int'(position);
     for (int d = position; d < TLP_SPACE_DW; d++) begin
       if (body.tlp_space[32*d+:32] != '0) begin
         $error("nonzero DW %0d after the last TLP", d);
@@ -326,6 +356,7 @@ task automatic unpack_flit(input flit_body_t body, input logic partial, input lo
   // TLPs starting here
   starts = 0;
   filler = 1'b0;
+  filler_from = 0;
   while (position < TLP_SPACE_DW) begin
     dw = body.tlp_space[32*position+:32];
     if (filler) begin
@@ -336,6 +367,7 @@ task automatic unpack_flit(input flit_body_t body, input logic partial, input lo
       position++;
     end else if (tlp_type_e'(dw[7:0]) == TLP_NOP) begin
       filler = 1'b1;
+      filler_from = position;
     end else begin
       tlp_hdr_t first;
       first = tlp_hdr_t'({96'b0, dw});
@@ -362,13 +394,11 @@ task automatic unpack_flit(input flit_body_t body, input logic partial, input lo
   end
   if (starts > max_starts_seen) max_starts_seen = starts;
 
-  // Filler in a flit taken complete only follows an eighth start
+  // Filler in a flit taken complete follows an eighth start or comes before a
+  // TLP that would not fit
   if (check_closing && filler && !partial) begin
-    if (starts != MaxFlitStarts) begin
-      $error("filler in a complete flit with %0d starts", starts);
-      errors++;
-    end
-    pad_flits++;
+    if (starts == MaxFlitStarts) pad_flits++;
+    else filler_before = int'(filler_from);
   end
   if (partial && lanes_busy) begin
     $error("flit closed with filler while a TLP was offered");
