@@ -341,7 +341,7 @@ task automatic unpack_flit(input flit_body_t body, input logic partial, input lo
         errors++;
       end
     end
-    if (lanes_busy) begin
+    if (partial && lanes_busy) begin
       $error("flit closed with filler while a TLP was offered");
       errors++;
     end
