@@ -3,9 +3,9 @@
 // We pack the two posted lanes and the non-posted lane back to back at DW
 // granularity into a ring of four flit slots. Offers wait in lane registers,
 // the first stage gives every piece its ring position under the eight-start
-// rule, and the second shifts the pieces into the ring. Up to three complete
-// slots wait for the framer, which otherwise closes the slot being built when
-// nothing is offered.
+// and three-flit rules, and the second shifts the pieces into the ring. Up to
+// three complete slots wait for the framer, which otherwise closes the slot
+// being built when nothing is offered.
 
 `include "fdl_assert.svh"
 
@@ -40,14 +40,14 @@ module fdl_flit_packer
   localparam int unsigned FlitDw = TLP_SPACE_DW;
   localparam int unsigned RingDw = RingFlits * FlitDw;
   localparam int unsigned MaxStarts = 8;
+  localparam int unsigned MaxTlpFlits = 3;
   localparam int unsigned NpDw = TLP_HDR_DW + 1;
   localparam int unsigned PieceDw = LINE_DW;
   localparam int unsigned ShiftDw = RingDw + PieceDw - 1;
 
   // Largest offset of the partial slot, with two complete slots waiting, at
   // which a cycle of input cannot complete a fourth slot. Posted chunks bring
-  // at most 64 DWs, 69 with the NP TLP, and at most 41 follow a start-limit
-  // pad.
+  // at most 64 DWs, 69 with the NP TLP, and at most 41 follow a pad.
   localparam int unsigned PostedMaxOffset = 2 * FlitDw - 2 * LINE_DW - 1;
   localparam int unsigned AllMaxOffset = 2 * FlitDw - (2 * LINE_DW + NpDw) - 1;
 
@@ -57,6 +57,7 @@ module fdl_flit_packer
   typedef logic [$clog2(RingDw)-1:0] ring_index_t;
   typedef logic [$clog2(PieceDw+1)-1:0] count_t;
   typedef logic [7:0] position_t;
+  typedef logic signed [9:0] limit_t;
 
   // Positions of one cycle's pieces, from DW 0 of the partial slot
   typedef struct packed {
@@ -234,6 +235,8 @@ module fdl_flit_packer
     logic [1:0] delta_plus[4];
     position_t room;
     logic [1:0] order_index;
+    limit_t lane_limit[NumPieces];
+    limit_t limit[NumPieces];
 
     // Lane pieces, indexed by piece_e
     lane_valid[PIECE_NP] = lane_np_valid_q;
@@ -247,6 +250,15 @@ module fdl_flit_packer
     end
 
     room = position_t'(FlitDw) - position_t'(offset_q);
+
+    // Furthest a start may lie past the offset and still end within three
+    // flits. Only a start chunk needs it, and an NP TLP always fits.
+    lane_limit[PIECE_NP] = limit_t'(MaxTlpFlits * FlitDw) - limit_t'(offset_q) -
+        limit_t'(lane_count[PIECE_NP]);
+    for (int c = 0; c < 2; c++) begin
+      lane_limit[int'(PIECE_C0)+c] = limit_t'(MaxTlpFlits * FlitDw) - limit_t'(offset_q) -
+          limit_t'(tlp_wire_dw(tlp_hdr_t'(lane_chunk_q[c].data[TLP_HDR_W-1:0])));
+    end
 
     // Slot count after the take, for each number of slots the stream completes
     for (int rel = 0; rel < 4; rel++) begin
@@ -267,9 +279,10 @@ module fdl_flit_packer
               ((piece == PIECE_NP) ? outcome_index[1] : outcome_index[0]);
           size[k] = order_valid[k] ? lane_count[piece] : '0;
           is_start[k] = order_valid[k] && lane_start[piece];
+          limit[k] = lane_limit[piece];
         end
         outcome[order_option][outcome_index] =
-            walk_pieces(size, is_start, offset_q, room, starts_q);
+            walk_pieces(size, is_start, limit, offset_q, room, starts_q);
       end
     end
 
@@ -340,10 +353,12 @@ module fdl_flit_packer
   endfunction
 
   // Positions of the pieces in stream order. A start that would be the ninth
-  // in the partial slot moves to the next slot, and later slots begin with no
-  // starts, so at most one pad a cycle.
+  // in the partial slot, or whose TLP would end beyond three flits, moves to
+  // the next slot. Later slots begin with no starts and no start there lies
+  // past DW 37, so at most one pad a cycle.
   function automatic walk_t walk_pieces(count_t size[NumPieces], logic [NumPieces-1:0] is_start,
-                                        offset_t offset, position_t room, starts_t starts_now);
+                                        limit_t limit[NumPieces], offset_t offset, position_t room,
+                                        starts_t starts_now);
     walk_t result;
     position_t sum_01, sum_012, sum_12;
     position_t prefix[NumPieces];
@@ -375,7 +390,8 @@ module fdl_flit_packer
       starts_before[k+1] = starts_before[k] + starts_t'(is_start[k]);
     end
     for (int k = 0; k < NumPieces; k++) begin
-      pad[k] = is_start[k] && prefix_rel[k] == 2'd0 && starts_before[k] == starts_t'(MaxStarts);
+      pad[k] = is_start[k] && prefix_rel[k] == 2'd0 &&
+          (starts_before[k] == starts_t'(MaxStarts) || limit_t'(prefix[k]) > limit[k]);
     end
 
     // Positions and the end of the stream for every pad case, side by side
@@ -690,6 +706,67 @@ module fdl_flit_packer
 `ifndef SYNTHESIS
   tx_chunk_t offered_chunk;
   assign offered_chunk = p_chunk_i[0];
+
+  // Flits from the start of every TLP to the one its last DW lands in. The
+  // posted TLP in progress keeps the distance from its start slot to the
+  // partial slot across cycles.
+  logic [2:0] p_span_q, p_span_d;
+  logic [2:0] end_span[NumPieces];
+  logic [NumPieces-1:0] piece_ends;
+
+  always_comb begin
+    logic [2:0] start_slot;
+    logic [2:0] end_slot;
+    count_t count;
+    logic started;
+    started = 1'b0;
+    start_slot = '0;
+    p_span_d = p_span_q;
+    for (int k = 0; k < NumPieces; k++) begin
+      end_span[k] = '0;
+    end
+
+    count = tlp_has_data(lane_np_q.hdr.tlp_type) ? count_t'(NpDw) : count_t'(TLP_HDR_DW);
+    end_span[PIECE_NP] = slot_of(piece_pos_d[PIECE_NP] + position_t'(count) - 1'b1) -
+        slot_of(piece_pos_d[PIECE_NP]);
+    piece_ends[PIECE_NP] = piece_valid_d[PIECE_NP];
+
+    for (int c = 0; c < 2; c++) begin
+      count = lane_chunk_q[c].dw_count;
+      end_slot = slot_of(piece_pos_d[int'(PIECE_C0)+c] + position_t'(count) - 1'b1);
+      if (piece_start_d[int'(PIECE_C0)+c]) begin
+        started = 1'b1;
+        start_slot = slot_of(piece_pos_d[int'(PIECE_C0)+c]);
+      end
+      end_span[int'(PIECE_C0)+c]   = started ? end_slot - start_slot : p_span_q + end_slot;
+      piece_ends[int'(PIECE_C0)+c] = piece_valid_d[int'(PIECE_C0)+c] && lane_chunk_q[c].eop;
+    end
+
+    if (p_accepted != '0) begin
+      p_span_d = started ? 3'(walk_end_rel) - start_slot : p_span_q + 3'(walk_end_rel);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p_span_q <= '0;
+    end else if (link_down) begin
+      p_span_q <= '0;
+    end else begin
+      p_span_q <= p_span_d;
+    end
+  end
+
+  function automatic logic [2:0] slot_of(position_t position);
+    if (position >= position_t'(3 * FlitDw)) begin
+      return 3'd3;
+    end
+    return 3'(slots_passed(position));
+  endfunction
+
+  for (genvar k = 0; k < NumPieces; k++) begin : gen_tlp_end
+    `FDL_ASSERT(a_tlp_in_three_flits, piece_ends[k] |-> end_span[k] < 3'(MaxTlpFlits))
+  end
 `endif
 
   `FDL_ASSERT(a_p_offer_held,
