@@ -302,8 +302,7 @@ task automatic unpack_flit(input flit_body_t body, input logic partial, input lo
     tlp_hdr_t moved;
     moved = tlp_hdr_t'({96'b0, body.tlp_space[31:0]});
     if (body.first_start != 6'd0 || moved.tlp_type == TLP_NOP) begin
-      $error("filler from DW %0d of the previous flit, but no TLP opens this one",
-             filler_before);
+      $error("filler from DW %0d of the previous flit, but no TLP opens this one", filler_before);
       errors++;
     end else if (filler_before + int'(tlp_wire_dw(moved)) <= MaxTlpFlits * TLP_SPACE_DW) begin
       $error("filler from DW %0d of the previous flit, but the %0d-DW TLP after it fits there",
