@@ -617,17 +617,23 @@ flit is then filler. A ninth start in one flit moves, and so does a TLP that
 would end beyond the second flit after the one it starts in. A TLP of L DWs
 that starts at DW o of a flit ends within three flits when o + L <= 177. Only
 TLPs of 120 DWs or more can break this, so in practice it is a write or
-completion with close to 512 bytes of payload that starts late in a flit. For
+completion with 464 bytes or more of payload that starts late in a flit. For
 example, back-to-back 512-byte writes (132 DWs each) start at DWs 0, 14, 28
 and 42 of successive flits, and the fifth, which would start at DW 56, moves
 to DW 0 of the next flit behind three DWs of filler. That costs 3 DWs in 531,
-so a stream of such writes still fills 99.4% of the TLP space. A non-posted
-TLP that may go ahead of the moved TLP is placed in front of it in the same
-cycle, as it would be anyway, so the filler only covers what no waiting TLP
-can use. The packer checks the rule with ``a_tlp_in_three_flits``, which
-follows every TLP from the flit it starts in to the flit its last DW lands in.
-The receiver needs no change, because a flit that holds only the end of a TLP
-and filler looks like a partly filled flit that was closed early.
+so a stream of such writes still fills 99.4% of the TLP space.
+
+A non-posted TLP in its lane register that may go ahead of the moved TLP is
+placed in front of it in the same cycle, as it would be anyway, so the filler
+only covers space that nothing in the lane registers may take. Note that the
+non-posted TLP can also be what pushes the long TLP past the limit, and up to
+13 DWs of filler then follow where none would have been needed. The packer
+checks the rule with ``a_tlp_in_three_flits``, which follows every TLP from
+the flit it starts in to the flit its last DW lands in, and the packer
+testbench checks where every TLP ends (``flit_packer_dma512`` runs
+back-to-back 512-byte writes). The receiver needs no change, because a flit
+that holds only the end of a TLP and filler looks like a partly filled flit
+that was closed early.
 
 At link down the packer empties its lane registers and its ring, finished and
 partly filled flits alike, and the next session starts outside any TLP. The
