@@ -621,7 +621,10 @@ completion with 464 bytes or more of payload that starts late in a flit. For
 example, back-to-back 512-byte writes (132 DWs each) start at DWs 0, 14, 28
 and 42 of successive flits, and the fifth, which would start at DW 56, moves
 to DW 0 of the next flit behind three DWs of filler. That costs 3 DWs in 531,
-so a stream of such writes still fills 99.4% of the TLP space.
+so a stream of such writes still fills 99.4% of the TLP space. When other
+TLPs shift the start offsets at random, a 132-DW TLP moves in about one case
+in five (start offsets 46 to 58) and leaves 7 DWs of filler on average, which
+costs a stream of 512-byte writes about 1.2% of the TLP space.
 
 A non-posted TLP in its lane register that may go ahead of the moved TLP is
 placed in front of it in the same cycle, as it would be anyway, so the filler
