@@ -468,6 +468,19 @@ ticket. A head is eligible only when these hold:
 A completion needs no check of the posted TLPs between the pick and the
 packer, because it streams in the same lane behind them.
 
+The count of posted TLPs between the pick and the packer does not tell the
+ones taken before a non-posted TLP from those taken after it. A function that
+keeps streaming writes on one VC would keep that count above zero, and its
+reads would never leave. So when a non-posted head has its credits and waits
+only for the posted TLPs in flight, we hold back the posted picks of its
+function and VC until that head is picked. For example, function 0 streams
+512-byte writes on VC0 and a read R0 is enqueued behind the write W9. Once W9
+is picked, R0 waits only for the count, no write after W9 is picked, and R0
+goes a few cycles after W9 reaches the packer. Posted TLPs may pass a
+non-posted one, so the hold breaks no order rule, and it costs the writes only
+the cycles in which the posted lane drains. The hold is registered with the
+eligible bits and never applies to a purge.
+
 Completions have unlimited credits, so they are the case to watch. For
 example, a strict write W3 of function 3 on VC0 waits for posted credits, and
 a completion C3 of the same function and VC is enqueued after it. C3's ticket
@@ -587,16 +600,47 @@ that have not started are freed early. Only a link down cuts a started TLP, and
 then the packer drops what it holds as well (the streamer's
 ``PurgeOnlyUnstarted`` and ``StartedNeedsLinkDown`` assertions).
 
-The chunk streamer takes the link down from a register and drains for one
-cycle more than the link down lasts, so at least two cycles. The packer takes
-nothing while the link is down, so the late start loses nothing, and it keeps
-the port off the streamer's line frees. The extra cycle catches the pair that
-the read stage moves into the output stage meanwhile, which may be the middle
-of a TLP whose header has already gone. After a link down of a single cycle
+A link down drops every TLP that the transmit queues hold when it starts, and
+every TLP they take while it lasts, however short it is. A link down can last
+a single cycle, and a purge of one TLP a cycle per arbiter cannot empty the
+queues in that time, so the purge goes on in the new session. Every queue
+keeps a stale count beside its count of unpicked entries. In each cycle of the
+link down the stale count is loaded with the number of unpicked entries, and
+afterwards each pick of the queue takes one off while it is above zero. The
+stale entries are always the first ones of their queue, so a queue with a
+nonzero stale count has a stale head. That head is a purge candidate whatever
+its order and credits, and purges go ahead of other picks. New TLPs queue
+behind the stale ones. For example, if function 2 has 30 writes in its strict
+queue on VC0 when the link drops for one cycle, the first 30 picks of that
+queue in the new session are purges, and the write taken after the link down
+is the 31st pick.
+
+A TLP that is in an input register when the link goes down reaches its queue
+a few cycles later. The input stage enqueues each port's TLPs in the order it
+took them, so we count the TLPs that each port holds when the link goes down,
+and that many of its next enqueues join the stale count. Every enqueue during
+the link down is stale as well. The input registers of one function and VC
+enqueue in port order, so a stale enqueue never lands behind a new TLP.
+
+A pick made in the first cycle of a link down comes from eligible bits of the
+cycle before. It is made a purge all the same, and no pick sends a debit while
+the link is down. The pop and the two stages of the header read mark what
+passes them during the link down as purged. The streamer counts the
+descriptors in its two queues when the link goes down and drops that many at
+their heads afterwards, and it drops the TLP it is cutting once that TLP's tag
+has a release slot, also when the link is up again by then. A posted TLP or
+completion that any of these drop is counted as dropped by link down
+(statistics counter 13). A purge of a function reset alone is not counted.
+
+The chunk streamer also drains its output stage for one cycle more than the
+link down lasts, so at least two cycles. The packer takes nothing while the
+link is down, so the late start loses nothing, and it keeps the port off the
+streamer's line frees. The extra cycle catches the pair that the read stage
+moves into the output stage meanwhile, which may be the middle of a TLP whose
+header has already gone. After a link down of a single cycle
 (``phy_link_up_i`` low for one cycle) that pair would otherwise be offered to
 the packer, which would place it in the next session as if a TLP started
-there. In the drain the streamer also drops its current TLP and its
-non-posted head.
+there.
 
 ``fdl_flit_packer`` places chunks into the 59-DW TLP space at DW granularity
 and keeps up to two finished flits ahead. A non-posted TLP goes in at the first
