@@ -32,6 +32,10 @@ module fdl_tx_lists
     input  logic       [         FV_W-1:0]                        np_enq_fv_i    [NumNpEnq],
     input  logic       [     NP_PTR_W-1:0]                        np_enq_ptr_i   [NumNpEnq],
     input  logic       [              2:0]                        np_enq_lines_i [NumNpEnq],
+    // Enqueues of TLPs that a link down met before they reached the queues
+    input  logic                                                  pc_enq_stale_i [NumPcEnq],
+    input  logic                                                  np_enq_stale_i [NumNpEnq],
+    input  logic                                                  link_down_i,
     // Picks of last cycle, and the same picks as one bit per queue. The purge bits and
     // the class of a non-posted pick play no part here.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -45,6 +49,7 @@ module fdl_tx_lists
     output order_t     [  TXQ_CLASSES-1:0][NumFv-1:0]             head_seq_o,
     output logic       [  TXQ_CLASSES-1:0][NumFv-1:0][CountW-1:0] count_o,
     output logic       [  TXQ_CLASSES-1:0][NumFv-1:0]             unlinking_o,
+    output logic       [  TXQ_CLASSES-1:0][NumFv-1:0]             stale_o,
     output logic                                                  pc_last_o,
     output logic                                                  np_last_o,
     // Heads of the picked queues
@@ -84,6 +89,7 @@ module fdl_tx_lists
     txq_class_e        qclass;
     ptr_t              ptr;
     logic [2:0]        lines;
+    logic              stale;
   } enq_t;
 
   // Second cycle of a pop: the old head and whether it was the last entry
@@ -114,6 +120,11 @@ module fdl_tx_lists
   // cycle late, from its register, to keep the counter adders out of the pick path.
   logic [TXQ_CLASSES-1:0][NumFv-1:0][CountW-1:0] count_d, count_q;
   logic [TXQ_CLASSES-1:0][NumFv-1:0] count_one;
+
+  // Entries queued before the last link down, counted like the entries above. They are
+  // always the first ones of their queue.
+  logic [TXQ_CLASSES-1:0][NumFv-1:0][CountW-1:0] stale_d, stale_q;
+  logic [TXQ_CLASSES-1:0][NumFv-1:0] stale_added;
 
   // Links, one array per header bank; entry i holds the successor of entry i
   link_t pc_link_rd[PC_BANKS];
@@ -159,7 +170,8 @@ module fdl_tx_lists
             fv: fv_index(pc_enq_fv_i[port]),
             qclass: pc_enq_class_i[port],
             ptr: pc_enq_ptr_i[port],
-            lines: pc_enq_lines_i[port]
+            lines: pc_enq_lines_i[port],
+            stale: pc_enq_stale_i[port]
         };
       end
       for (int unsigned port = 0; port < NumNpEnq; port++) begin
@@ -168,7 +180,8 @@ module fdl_tx_lists
             fv: fv_index(np_enq_fv_i[port]),
             qclass: TXQ_NP,
             ptr: ptr_t'(np_enq_ptr_i[port]),
-            lines: np_enq_lines_i[port]
+            lines: np_enq_lines_i[port],
+            stale: np_enq_stale_i[port]
         };
       end
     end
@@ -406,6 +419,34 @@ module fdl_tx_lists
     end
   end
 
+  // Stale entries. In a link down every entry becomes stale, and afterwards the picks take
+  // them off first. A pick of a queue without stale entries leaves the count at zero.
+  always_comb begin
+    for (int unsigned qclass = 0; qclass < TXQ_CLASSES; qclass++) begin
+      for (int unsigned fv = 0; fv < NumFv; fv++) begin
+        logic taken;
+        stale_added[qclass][fv] = 1'b0;
+        for (int unsigned port = 0; port < NumPcEnq; port++) begin
+          stale_added[qclass][fv] |= pc_enq_q[port].valid && pc_enq_q[port].stale &&
+              pc_enq_q[port].fv == FvIdxW'(fv) && pc_enq_q[port].qclass == txq_class_e'(qclass);
+        end
+        for (int unsigned port = 0; port < NumNpEnq; port++) begin
+          stale_added[qclass][fv] |= np_enq_q[port].valid && np_enq_q[port].stale &&
+              np_enq_q[port].fv == FvIdxW'(fv) && qclass == 32'(TXQ_NP);
+        end
+        taken = recent_i[qclass][fv] && stale_q[qclass][fv] != '0;
+        if (link_down_i) begin
+          stale_d[qclass][fv] = count_d[qclass][fv];
+        end else begin
+          stale_d[qclass][fv] = stale_q[qclass][fv] - CountW'(taken) +
+              CountW'(stale_added[qclass][fv]);
+        end
+        stale_o[qclass][fv] = stale_q[qclass][fv][CountW-1:1] != '0 ||
+            (stale_q[qclass][fv][0] && !recent_i[qclass][fv]);
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       nonempty_q <= '0;
@@ -414,6 +455,7 @@ module fdl_tx_lists
       head_seq_q <= '0;
       head_lines_q <= '0;
       count_q <= '0;
+      stale_q <= '0;
       for (int unsigned fv = 0; fv < NumFv; fv++) begin
         p_seq_q[fv] <= '0;
       end
@@ -424,6 +466,7 @@ module fdl_tx_lists
       head_seq_q <= head_seq_d;
       head_lines_q <= head_lines_d;
       count_q <= count_d;
+      stale_q <= stale_d;
       p_seq_q <= p_seq_d;
     end
   end
@@ -541,6 +584,17 @@ module fdl_tx_lists
   `FDL_ASSERT(
       PcEnqNotNp,
       (!pc_enq_q[0].valid || pc_enq_q[0].qclass != TXQ_NP) && (!pc_enq_q[1].valid || pc_enq_q[1].qclass != TXQ_NP) && (!pc_enq_q[2].valid || pc_enq_q[2].qclass != TXQ_NP))
+  // A stale enqueue lands only behind stale entries, so the stale ones stay at the head
+  for (genvar qclass = 0; qclass < TXQ_CLASSES; qclass++) begin : gen_stale_check
+    for (genvar fv = 0; fv < NumFv; fv++) begin : gen_queue
+      `FDL_ASSERT(StaleWithinCount, stale_q[qclass][fv] <= count_q[qclass][fv])
+      `FDL_ASSERT(StaleAtHead,
+                  stale_added[qclass][fv] && !link_down_i |->
+                  count_q[qclass][fv] - CountW'(recent_i[qclass][fv]) ==
+                  stale_q[qclass][fv] - CountW'(recent_i[qclass][fv] && stale_q[qclass][fv] != '0))
+    end
+  end
+
   `FDL_COVER(PickedAgain, pc_again)
   `FDL_COVER(NpPickedAgain, np_again)
 

@@ -2,8 +2,8 @@
 //
 // Each queue gets a registered eligible bit that already holds the ordering rules and the
 // credit check. One round-robin arbiter picks a posted or completion queue and another a
-// non-posted queue, each at most once a cycle, and queues of a function in reset or of a
-// link that is down are purged ahead of everything else.
+// non-posted queue, each at most once a cycle. Queues of a function in reset, and the
+// entries that a link down left behind, are purged ahead of everything else.
 
 `include "fdl_assert.svh"
 
@@ -29,6 +29,7 @@ module fdl_tx_pick
     input  order_t        [TXQ_CLASSES-1:0][NumFv-1:0]             head_seq_i,
     input  logic          [TXQ_CLASSES-1:0][NumFv-1:0][CountW-1:0] count_i,
     input  logic          [TXQ_CLASSES-1:0][NumFv-1:0]             unlinking_i,
+    input  logic          [TXQ_CLASSES-1:0][NumFv-1:0]             stale_i,
     input  logic                                                   pc_last_i,
     input  logic                                                   np_last_i,
     input  logic          [            2:0]                        pc_head_lines_i,
@@ -41,6 +42,7 @@ module fdl_tx_pick
     // Picks, registered
     output txq_pick_t                                              pc_pick_o,
     output txq_pick_t                                              np_pick_o,
+    output logic                                                   pc_cut_o,
     output logic          [TXQ_CLASSES-1:0][NumFv-1:0]             recent_o
 );
 
@@ -60,7 +62,10 @@ module fdl_tx_pick
   txq_class_e pc_class;
   txq_class_e fv_class[NumFv];
   logic [1:0] pc_rotate;
-  logic pc_purge;
+  logic pc_purge, pc_cut;
+  logic pc_cut_q;
+  logic [NumFv-1:0] stale_pc, np_purge_of;
+  logic stale_pc_any_q, stale_np_any_q, pc_purging, np_purging;
   logic [TXQ_CLASSES-1:0][NumFv-1:0] recent_d, recent_q;
   logic [TXQ_CLASSES-1:0][NumFv-1:0] again_d, again_q;
   txq_pick_t pc_pick_d, pc_pick_q, np_pick_d, np_pick_q;
@@ -91,7 +96,7 @@ module fdl_tx_pick
       strict_before_cpl = order_precedes(head_seq_i[TXQ_P_STRICT][fv], head_seq_i[TXQ_CPL][fv]);
       relaxed_before_cpl = order_precedes(head_seq_i[TXQ_P_RELAXED][fv], head_seq_i[TXQ_CPL][fv]);
       no_inflight = !inflight_i[fv];
-      purge = func_in_reset_i[fv/2] || link_down_i;
+      purge = func_in_reset_i[fv/2];
 
       ordered[TXQ_P_STRICT] = !relaxed_ne || strict_before_relaxed;
       ordered[TXQ_P_RELAXED] = 1'b1;
@@ -113,7 +118,7 @@ module fdl_tx_pick
         end else begin
           left[qclass] = nonempty_next_i[qclass][fv];
         end
-        if (qclass == 32'(TXQ_CPL) ? link_down_i : purge) begin
+        if (qclass != 32'(TXQ_CPL) && purge) begin
           elig_d[qclass][fv] = left[qclass];
         end else if (popped[qclass] || unlinking_i[qclass][fv]) begin
           elig_d[qclass][fv] = left[qclass] && quick[qclass];
@@ -125,14 +130,14 @@ module fdl_tx_pick
         // manager's bits. Its headroom covers the extra cycle.
         case (txq_class_e'(qclass))
           TXQ_NP:  credit = purge || tx_ok_i.np_ok[fv[0]];
-          TXQ_CPL: credit = link_down_i || tx_ok_i.cpl_ok;
+          TXQ_CPL: credit = tx_ok_i.cpl_ok;
           default: credit = purge || tx_ok_i.p_ok[fv[0]];
         endcase
         elig_d[qclass][fv] = elig_d[qclass][fv] && credit;
 
         // Picked this cycle, the queue may go again next cycle if an entry stays behind
         again_d[qclass][fv] = (count_i[qclass][fv] > CountW'(1) + CountW'(recent_q[qclass][fv])) &&
-            ((qclass == 32'(TXQ_CPL) ? link_down_i : purge) || quick[qclass]);
+            ((qclass != 32'(TXQ_CPL) && purge) || quick[qclass]);
       end
       purge_d[fv] = purge;
     end
@@ -148,16 +153,25 @@ module fdl_tx_pick
     end
   end
 
+  // A stale head is purged whatever its order and credits. The stale bits are exact in every
+  // cycle, so they bypass the registered eligible bits.
+  assign stale_pc = stale_i[TXQ_P_STRICT] | stale_i[TXQ_P_RELAXED] | stale_i[TXQ_CPL];
+
   // Purges go first, so a function reset ends in about one pick per queued TLP however busy
   // the other functions are. Whether any purge waits is registered with the eligible bits, so
   // a cycle in which every purge candidate was just picked goes by without a pick.
   assign pc_purging_d = |((elig_d[TXQ_P_STRICT] | elig_d[TXQ_P_RELAXED]) & purge_d);
   assign np_purging_d = |(elig_d[TXQ_NP] & purge_d);
-  assign pc_purge_req = (cand[TXQ_P_STRICT] | cand[TXQ_P_RELAXED]) & purge_q;
-  assign np_purge_req = cand[TXQ_NP] & purge_q;
-  assign pc_req = pc_purging_q ? pc_purge_req :
-      (cand[TXQ_P_STRICT] | cand[TXQ_P_RELAXED] | cand[TXQ_CPL]);
-  assign np_req = np_purging_q ? np_purge_req : cand[TXQ_NP];
+  // The stale side of the choice comes from last cycle's bits, so the cycle after the last
+  // stale pick may go by without a pick.
+  assign pc_purging = pc_purging_q || stale_pc_any_q;
+  assign np_purging = np_purging_q || stale_np_any_q;
+  assign pc_purge_req = ((cand[TXQ_P_STRICT] | cand[TXQ_P_RELAXED]) & purge_q) | stale_pc;
+  assign np_purge_req = (cand[TXQ_NP] & purge_q) | stale_i[TXQ_NP];
+  assign pc_req = pc_purging ? pc_purge_req :
+      (cand[TXQ_P_STRICT] | cand[TXQ_P_RELAXED] | cand[TXQ_CPL] | stale_pc);
+  assign np_req = np_purging ? np_purge_req : (cand[TXQ_NP] | stale_i[TXQ_NP]);
+  assign np_purge_of = stale_i[TXQ_NP] | purge_q;
 
   // Room downstream only holds back the grant, so it stays out of the arbiters
   assign pc_take = pc_gnt_valid && pc_room_i;
@@ -191,16 +205,22 @@ module fdl_tx_pick
   // is made for every function and VC ahead of the grant, which then only selects it.
   always_comb begin
     logic [1:0] picked, rotate;
-    logic purge;
+    logic purge, cut;
     picked = '0;
     rotate = '0;
     purge  = 1'b0;
+    cut    = 1'b0;
     for (int unsigned fv = 0; fv < NumFv; fv++) begin
       logic [3:0] class_cand;
       logic found;
       logic [1:0] slot;
+      logic posted_ok;
+      posted_ok = !pc_purging || purge_q[fv];
       class_cand = {
-        1'b0, !pc_purging_q && cand[TXQ_CPL][fv], cand[TXQ_P_RELAXED][fv], cand[TXQ_P_STRICT][fv]
+        1'b0,
+        stale_i[TXQ_CPL][fv] || (!pc_purging && cand[TXQ_CPL][fv]),
+        stale_i[TXQ_P_RELAXED][fv] || (posted_ok && cand[TXQ_P_RELAXED][fv]),
+        stale_i[TXQ_P_STRICT][fv] || (posted_ok && cand[TXQ_P_STRICT][fv])
       };
       found = 1'b0;
       fv_class[fv] = TXQ_P_STRICT;
@@ -214,11 +234,17 @@ module fdl_tx_pick
       end
       picked |= {2{pc_gnt[fv]}} & 2'(fv_class[fv]);
       rotate |= {2{pc_gnt[fv]}} & ((fv_class[fv] == TXQ_CPL) ? 2'd0 : 2'(fv_class[fv]) + 2'd1);
-      purge |= pc_gnt[fv] && ((fv_class[fv] == TXQ_CPL) ? link_down_i : pc_purging_q);
+      purge |= pc_gnt[fv] && (stale_i[fv_class[fv]][fv] ||
+                              (fv_class[fv] != TXQ_CPL && purge_q[fv]));
+      cut |= pc_gnt[fv] && stale_i[fv_class[fv]][fv];
     end
     pc_class  = txq_class_e'(picked);
     pc_rotate = rotate;
-    pc_purge  = purge;
+
+    // A pick made while the link is down is dropped, although its eligible bit may come
+    // from the cycle before
+    pc_purge  = purge || link_down_i;
+    pc_cut    = cut || link_down_i;
   end
 
   // Queues picked this cycle, from the one-hot grants so that no index is decoded
@@ -245,17 +271,18 @@ module fdl_tx_pick
       np_pick_d.valid = 1'b1;
       np_pick_d.fv[FvIdxW-1:0] = np_gnt_idx;
       np_pick_d.qclass = TXQ_NP;
-      np_pick_d.purge = np_purging_q;
+      np_pick_d.purge = |(np_gnt & np_purge_of) || link_down_i;
     end
   end
 
   // Debits of the picks made last cycle
   always_comb begin
     debit_o = '0;
-    debit_o.p_valid = pc_pick_q.valid && !pc_pick_q.purge && pc_pick_q.qclass != TXQ_CPL;
+    debit_o.p_valid = pc_pick_q.valid && !pc_pick_q.purge && pc_pick_q.qclass != TXQ_CPL &&
+        !link_down_i;
     debit_o.p_vc = pc_pick_q.fv[0];
     debit_o.p_lines = pc_head_lines_i;
-    debit_o.np_valid = np_pick_q.valid && !np_pick_q.purge;
+    debit_o.np_valid = np_pick_q.valid && !np_pick_q.purge && !link_down_i;
     debit_o.np_vc = np_pick_q.fv[0];
     debit_o.np_lines = np_head_lines_i;
   end
@@ -268,9 +295,12 @@ module fdl_tx_pick
       pc_purging_q <= 1'b0;
       np_purging_q <= 1'b0;
       pc_pick_q <= '0;
+      pc_cut_q <= 1'b0;
       np_pick_q <= '0;
       rotate_q <= '0;
       recent_q <= '0;
+      stale_pc_any_q <= 1'b0;
+      stale_np_any_q <= 1'b0;
     end else begin
       again_q <= again_d;
       elig_q <= elig_d;
@@ -278,7 +308,10 @@ module fdl_tx_pick
       pc_purging_q <= pc_purging_d;
       np_purging_q <= np_purging_d;
       pc_pick_q <= pc_pick_d;
+      pc_cut_q <= pc_take && pc_cut;
       recent_q <= recent_d;
+      stale_pc_any_q <= |stale_pc;
+      stale_np_any_q <= |stale_i[TXQ_NP];
       np_pick_q <= np_pick_d;
       if (pc_take) begin
         rotate_q <= pc_rotate;
@@ -288,6 +321,7 @@ module fdl_tx_pick
 
   assign pc_pick_o = pc_pick_q;
   assign np_pick_o = np_pick_q;
+  assign pc_cut_o  = pc_cut_q;
   assign recent_o  = recent_q;
 
   `FDL_ASSERT(NpPickIsNp, !np_pick_q.valid || np_pick_q.qclass == TXQ_NP)
@@ -299,14 +333,18 @@ module fdl_tx_pick
       pc_pick_q.fv
       )))) | ((TXQ_CLASSES * NumFv)'(np_pick_q.valid) << (32'(TXQ_NP) * NumFv + 32'(fv_index(
       np_pick_q.fv))))))
-  `FDL_ASSERT(PcClassCandidate, pc_gnt_valid |-> cand[pc_class][pc_gnt_idx])
+  `FDL_ASSERT(PcClassCandidate,
+              pc_gnt_valid |-> cand[pc_class][pc_gnt_idx] || stale_i[pc_class][pc_gnt_idx])
 
-  // A purge request wins the arbiter whenever one exists, so the purge bit of a pick
-  // follows from the request set alone
-  `FDL_ASSERT(
-      PcPurgeOfGrant,
-      pc_take |-> pc_pick_d.purge == ((pc_class == TXQ_CPL) ? link_down_i : purge_q[pc_gnt_idx]))
-  `FDL_ASSERT(NpPurgeOfGrant, np_take |-> np_pick_d.purge == purge_q[np_gnt_idx])
+  // A function reset purge request wins the arbiter whenever one exists, so a posted pick
+  // of a function in reset is always a purge
+  `FDL_ASSERT(PcPurgeOfGrant,
+              pc_take |-> pc_pick_d.purge == (stale_i[pc_class][pc_gnt_idx] || link_down_i ||
+                                              (pc_class != TXQ_CPL && purge_q[pc_gnt_idx])))
+  `FDL_ASSERT(NpPurgeOfGrant,
+              np_take |-> np_pick_d.purge == (stale_i[TXQ_NP][np_gnt_idx] || link_down_i ||
+                                              purge_q[np_gnt_idx]))
+  `FDL_COVER(StalePurgeAfterLinkDown, pc_take && pc_cut && !link_down_i)
   `FDL_COVER(TwoPicks, pc_pick_q.valid && np_pick_q.valid)
 
 endmodule

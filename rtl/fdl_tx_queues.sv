@@ -115,9 +115,11 @@ module fdl_tx_queues
     logic [FV_W-1:0] fv;
     txq_class_e      qclass;
     logic            purge;
+    logic            cut;
   } read_done_t;
 
   pc_pop_t pc_pop, pc_read_q;
+  logic pc_pop_cut, pc_read_cut_q;
   np_pop_t np_pop, np_read_q;
   read_done_t pc_data_q, np_data_q;
   logic [ $clog2(PAY_LINES+1)-1:0] pay_free_count;
@@ -196,6 +198,50 @@ module fdl_tx_queues
   assign pc_enq_valid = pc_wr_grant;
   assign np_enq_valid = np_wr_grant;
   assign np_enq_ptr   = np_wr_ptr;
+
+  // TLPs taken at the ports and not yet enqueued, per input path (DMA write, completion,
+  // DMA read, single-line ports). Each path enqueues in the order it took its TLPs, so the
+  // number held when the link goes down tells how many of the next enqueues are stale.
+  localparam int unsigned NumPaths = 4;
+  localparam int unsigned TakenW = 3;
+  logic [NumPaths-1:0] path_take, path_enq;
+  logic [TakenW-1:0] taken_d[NumPaths], taken_q[NumPaths];
+  logic [TakenW-1:0] stale_taken_d[NumPaths], stale_taken_q[NumPaths];
+  logic [NumPaths-1:0] path_stale;
+  logic pc_enq_stale[PcWriters], np_enq_stale[NpWriters];
+
+  assign path_take = {
+    |(misc_valid_i & misc_ready_o),
+    dma_rd_valid_i && dma_rd_ready_o,
+    cpl_hdr_valid_i && cpl_hdr_ready_o,
+    dma_wr_hdr_valid_i && dma_wr_hdr_ready_o
+  };
+  assign path_enq = {pc_wr_grant[2] || np_wr_grant[1], np_wr_grant[0], pc_wr_grant[1], pc_wr_grant[0]};
+
+  always_comb begin
+    for (int unsigned path = 0; path < NumPaths; path++) begin
+      taken_d[path] = taken_q[path] + TakenW'(path_take[path]) - TakenW'(path_enq[path]);
+      path_stale[path] = link_down_i || stale_taken_q[path] != '0;
+      if (link_down_i) begin
+        stale_taken_d[path] = taken_d[path];
+      end else begin
+        stale_taken_d[path] = stale_taken_q[path] - TakenW'(path_enq[path] && stale_taken_q[path] != '0);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_q <= '{default: '0};
+      stale_taken_q <= '{default: '0};
+    end else begin
+      taken_q <= taken_d;
+      stale_taken_q <= stale_taken_d;
+    end
+  end
+
+  assign pc_enq_stale = '{path_stale[0], path_stale[1], path_stale[3]};
+  assign np_enq_stale = '{path_stale[2], path_stale[3]};
 
   // Stores
   fdl_tx_store #(
@@ -324,10 +370,13 @@ module fdl_tx_queues
       .np_enq_fv_i      (np_enq_fv),
       .np_enq_ptr_i     (np_enq_ptr),
       .np_enq_lines_i   (np_enq_lines),
+      .pc_enq_stale_i   (pc_enq_stale),
+      .np_enq_stale_i   (np_enq_stale),
       .pc_room_i        (pc_room),
       .np_room_i        (np_room),
       .pc_pop_o         (pc_pop),
       .np_pop_o         (np_pop),
+      .pc_pop_cut_o     (pc_pop_cut),
       .p_done_valid_i   (p_done_valid),
       .p_done_fv_i      (p_done_fv),
       .func_done_valid_i(func_done_valid),
@@ -337,27 +386,32 @@ module fdl_tx_queues
 
   assign func_busy_o = sched_busy | func_held;
 
-  // Header read: address one cycle after the pop, data and credit pool the cycle after
+  // Header read: address one cycle after the pop, data and credit pool the cycle after.
+  // Whatever passes a stage during a link down is dropped.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pc_read_q <= '0;
+      pc_read_cut_q <= 1'b0;
       pc_data_q <= '0;
       np_read_q <= '0;
       np_data_q <= '0;
     end else begin
       pc_read_q <= pc_pop;
+      pc_read_cut_q <= pc_pop_cut;
       pc_data_q <= '{
           valid: pc_read_q.valid,
           fv: pc_read_q.fv,
           qclass: pc_read_q.qclass,
-          purge: pc_read_q.purge
+          purge: pc_read_q.purge || link_down_i,
+          cut: pc_read_q.valid && (pc_read_cut_q || link_down_i)
       };
       np_read_q <= np_pop;
       np_data_q <= '{
           valid: np_read_q.valid,
           fv: np_read_q.fv,
           qclass: TXQ_NP,
-          purge: np_read_q.purge
+          purge: np_read_q.purge || link_down_i,
+          cut: 1'b0
       };
     end
   end
@@ -385,6 +439,7 @@ module fdl_tx_queues
       .link_down_i      (link_down_i),
       .pc_in_valid_i    (pc_data_q.valid),
       .pc_in_i          (pc_desc),
+      .pc_in_cut_i      (pc_data_q.cut),
       .pc_count_o       (pc_count),
       .np_in_valid_i    (np_data_q.valid),
       .np_in_i          (np_desc),
@@ -447,6 +502,12 @@ module fdl_tx_queues
               int'(np_free_count) + int'(np_queued_q) + int'(np_read_q.valid) == NP_ENTRIES)
   `FDL_ASSERT(NoLineLeak, idle |-> int'(pay_free_count) == PAY_LINES)
   `FDL_ASSERT(NpReadIsNp, np_data_q.valid |-> np_data_q.qclass == TXQ_NP)
+  `FDL_ASSERT(CutIsPurge, pc_data_q.cut |-> pc_data_q.purge)
+  `FDL_ASSERT(OneMiscEnqueue, !(pc_wr_grant[2] && np_wr_grant[1]))
+  for (genvar path = 0; path < NumPaths; path++) begin : gen_held_check
+    `FDL_ASSERT(TakenBounded, taken_q[path] <= TakenW'(4) && stale_taken_q[path] <= taken_q[path])
+    `FDL_ASSERT(EnqueueTaken, path_enq[path] |-> taken_q[path] != '0 || path_take[path])
+  end
 
   // TLPs of each function taken at the ports and not yet finished downstream. A function
   // that holds none is not busy, also while it is in reset.

@@ -39,12 +39,16 @@ module fdl_tx_sched
     input  logic          [    FV_W-1:0] np_enq_fv_i      [   NumNpEnq],
     input  logic          [NP_PTR_W-1:0] np_enq_ptr_i     [   NumNpEnq],
     input  logic          [         2:0] np_enq_lines_i   [   NumNpEnq],
+    // Enqueues of TLPs that a link down met on their way in
+    input  logic                         pc_enq_stale_i   [   NumPcEnq],
+    input  logic                         np_enq_stale_i   [   NumNpEnq],
     // Room downstream for one more pick
     input  logic                         pc_room_i,
     input  logic                         np_room_i,
     // Heads leaving, one cycle after the pick
     output pc_pop_t                      pc_pop_o,
     output np_pop_t                      np_pop_o,
+    output logic                         pc_pop_cut_o,
     // Posted TLPs whose start reached the packer or that were dropped
     input  logic                         p_done_valid_i   [   NumPDone],
     input  logic          [    FV_W-1:0] p_done_fv_i      [   NumPDone],
@@ -61,7 +65,7 @@ module fdl_tx_sched
   localparam int unsigned BusyFuncW = (NUM_FUNCTIONS > 1) ? $clog2(NUM_FUNCTIONS) : 1;
 
   // Between the lists and the picks
-  logic [TXQ_CLASSES-1:0][NumFv-1:0] nonempty_q, nonempty_next, unlinking, recent;
+  logic [TXQ_CLASSES-1:0][NumFv-1:0] nonempty_q, nonempty_next, unlinking, recent, stale;
   order_t [TXQ_CLASSES-1:0][NumFv-1:0] head_seq;
   logic [TXQ_CLASSES-1:0][NumFv-1:0][CountW-1:0] queue_count;
   logic pc_last, np_last;
@@ -71,6 +75,7 @@ module fdl_tx_sched
   logic [2:0] pc_head_lines, np_head_lines;
   logic [NUM_FUNCTIONS-1:0] queued;
   txq_pick_t pc_pick_q, np_pick_q;
+  logic pc_cut_q;
 
   // Work in flight below the queues
   logic [InflightW-1:0] inflight_q[NumFv];
@@ -98,6 +103,9 @@ module fdl_tx_sched
       .np_enq_fv_i    (np_enq_fv_i),
       .np_enq_ptr_i   (np_enq_ptr_i),
       .np_enq_lines_i (np_enq_lines_i),
+      .pc_enq_stale_i (pc_enq_stale_i),
+      .np_enq_stale_i (np_enq_stale_i),
+      .link_down_i    (link_down_i),
       .pc_pick_i      (pc_pick_q),
       .np_pick_i      (np_pick_q),
       .recent_i       (recent),
@@ -106,6 +114,7 @@ module fdl_tx_sched
       .head_seq_o     (head_seq),
       .count_o        (queue_count),
       .unlinking_o    (unlinking),
+      .stale_o        (stale),
       .pc_last_o      (pc_last),
       .np_last_o      (np_last),
       .pc_head_o      (pc_head),
@@ -131,6 +140,7 @@ module fdl_tx_sched
       .head_seq_i     (head_seq),
       .count_i        (queue_count),
       .unlinking_i    (unlinking),
+      .stale_i        (stale),
       .pc_last_i      (pc_last),
       .np_last_i      (np_last),
       .pc_head_lines_i(pc_head_lines),
@@ -140,23 +150,25 @@ module fdl_tx_sched
       .np_room_i      (np_room_i),
       .pc_pick_o      (pc_pick_q),
       .np_pick_o      (np_pick_q),
+      .pc_cut_o       (pc_cut_q),
       .recent_o       (recent)
   );
 
-  // Heads leaving
+  // Heads leaving. A pick made just before a link down is dropped as well.
   assign pc_pop_o = '{
           valid: pc_pick_q.valid,
           ptr: pc_head,
           fv: pc_pick_q.fv,
           qclass: pc_pick_q.qclass,
-          purge: pc_pick_q.purge
+          purge: pc_pick_q.purge || link_down_i
       };
   assign np_pop_o = '{
           valid: np_pick_q.valid,
           ptr: np_head,
           fv: np_pick_q.fv,
-          purge: np_pick_q.purge
+          purge: np_pick_q.purge || link_down_i
       };
+  assign pc_pop_cut_o = pc_pick_q.valid && (pc_cut_q || link_down_i);
 
   // Posted TLPs picked but not yet started at the packer, per function and VC
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -3,8 +3,8 @@
 // Picked posted and completion TLPs are cut into a header chunk and one chunk per payload
 // line and leave two chunks a cycle, so a pair may end one TLP and start the next. Both
 // lines of a pair are read in one cycle, which works because consecutive lines of a TLP
-// never share a bank. Purged TLPs, and all TLPs during link down, are dropped here with
-// their lines freed, and a dropped non-posted TLP is reported by its tag. The translation
+// never share a bank. Purged TLPs, and every TLP that a link down finds here, are dropped
+// with their lines freed, and a dropped non-posted TLP is reported by its tag. The translation
 // tag of a TLP rides on its last chunk, and a dropped TLP gives its tag back here, at most
 // two a cycle, so a drop that finds both release slots taken waits a cycle.
 
@@ -26,6 +26,7 @@ module fdl_tx_stream
     // Headers read from the stores
     input  logic                       pc_in_valid_i,
     input  pc_desc_t                   pc_in_i,
+    input  logic                       pc_in_cut_i,
     output logic       [   CountW-1:0] pc_count_o,
     input  logic                       np_in_valid_i,
     input  np_desc_t                   np_in_i,
@@ -76,13 +77,19 @@ module fdl_tx_stream
     xlat_tag_t   [1:0] xlat;
   } pend_t;
 
-  // Descriptor queues
+  // Descriptor queues. A TLP cut by the link down counts as dropped by it.
   logic pc_in_ready, pc_out_valid, pc_pop;
   pc_desc_t pc_head;
+  logic pc_head_cut;
   logic np_in_ready, np_out_valid, np_pop;
   np_desc_t np_head;
 
-  // Current TLP, when part of it has gone out
+  // Descriptors queued here when the link went down, still to be dropped
+  logic [CountW-1:0] pc_stale_d, pc_stale_q, np_stale_d, np_stale_q;
+  logic pc_head_stale, np_head_stale;
+
+  // Current TLP, when part of it has gone out, and whether a link down met it
+  logic cur_cut_d, cur_cut_q;
   logic cur_valid_d, cur_valid_q;
   pc_desc_t cur_d, cur_q;
   logic [PosW-1:0] pos_d, pos_q;
@@ -116,7 +123,7 @@ module fdl_tx_stream
   logic [1:0] out_release_count;
 
   fdl_fifo #(
-      .WIDTH($bits(pc_desc_t)),
+      .WIDTH($bits(pc_desc_t) + 1),
       .DEPTH(DescDepth)
   ) u_pc_fifo (
       .clk_i      (clk_i),
@@ -124,10 +131,10 @@ module fdl_tx_stream
       .flush_i    (1'b0),
       .in_valid_i (pc_in_valid_i),
       .in_ready_o (pc_in_ready),
-      .in_data_i  (pc_in_i),
+      .in_data_i  ({pc_in_cut_i, pc_in_i}),
       .out_valid_o(pc_out_valid),
       .out_ready_i(pc_pop),
-      .out_data_o (pc_head),
+      .out_data_o ({pc_head_cut, pc_head}),
       .count_o    (pc_count_o)
   );
 
@@ -146,6 +153,31 @@ module fdl_tx_stream
       .out_data_o (np_head),
       .count_o    (np_count_o)
   );
+
+  // Stale descriptors. In a link down every queued descriptor becomes stale, and afterwards
+  // the pops take them off first.
+  always_comb begin
+    if (link_down_i) begin
+      pc_stale_d = pc_count_o + CountW'(pc_in_valid_i) - CountW'(pc_pop);
+      np_stale_d = np_count_o + CountW'(np_in_valid_i) - CountW'(np_pop);
+    end else begin
+      pc_stale_d = pc_stale_q - CountW'(pc_pop && pc_stale_q != '0);
+      np_stale_d = np_stale_q - CountW'(np_pop && np_stale_q != '0);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pc_stale_q <= '0;
+      np_stale_q <= '0;
+    end else begin
+      pc_stale_q <= pc_stale_d;
+      np_stale_q <= np_stale_d;
+    end
+  end
+
+  assign pc_head_stale = pc_stale_q != '0;
+  assign np_head_stale = np_stale_q != '0;
 
   // Chunk k of a TLP: the header, then payload line k-1
   function automatic chunk_meta_t chunk_of(tlp_hdr_t hdr, logic [FV_W-1:0] fv,
@@ -212,8 +244,8 @@ module fdl_tx_stream
   assign first_valid = cur_valid_q;
   assign first_pos = pos_q;
   assign first_total = total_q;
-  assign first_drop = first.purge || drain;
-  assign second_ok = pc_out_valid && !pc_head.purge && !drain;
+  assign first_drop = first.purge || drain || cur_cut_q;
+  assign second_ok = pc_out_valid && !pc_head.purge && !pc_head_cut && !pc_head_stale && !drain;
 
   // Banks that the reads of the next cycle may use, so that the store sets no write aside in
   // them. A pair that may still wait keeps its own banks, and otherwise the next pair comes
@@ -245,7 +277,7 @@ module fdl_tx_stream
     after_banks_d = '0;
     for (int unsigned slot = 0; slot < 2; slot++) begin
       pos = pos_d + PosW'(slot);
-      read_en_d[slot] = cur_valid_d && !cur_d.purge && pos != '0 && pos < total_d;
+      read_en_d[slot] = cur_valid_d && !cur_d.purge && !cur_cut_d && pos != '0 && pos < total_d;
       read_ptr_d[slot] = cur_d.entry.line[LineIdxW'(pos-1'b1)];
       if (read_en_d[slot]) begin
         pair_banks_d[read_ptr_d[slot][PAY_PTR_W-1-:PayBankW]] = 1'b1;
@@ -266,6 +298,7 @@ module fdl_tx_stream
     load_next = 1'b0;
     cur_valid_d = cur_valid_q;
     cur_d = cur_q;
+    cur_cut_d = cur_cut_q || link_down_i;
     cur_from_head = 1'b0;
     pos_d = pos_q;
     pend_d = pend_q;
@@ -297,7 +330,7 @@ module fdl_tx_stream
         end
         p_done_valid_o[2] = (first_pos == '0) && tlp_class(first.entry.hdr.tlp_type) == CLASS_P;
         func_done_valid_o[2] = 1'b1;
-        drop_link_down_o = drain;
+        drop_link_down_o = drain || cur_cut_q;
         load_next = 1'b1;
       end
     end else if (issue) begin
@@ -323,6 +356,7 @@ module fdl_tx_stream
         pend_d.xlat[1] = (tlp_num_lines(pc_head.entry.hdr) == '0) ? pc_head.entry.xlat : '0;
         cur_valid_d = (head_total != 3'd1);
         cur_d = pc_head;
+        cur_cut_d = link_down_i;
         cur_from_head = 1'b1;
         pos_d = 3'd1;
         pc_pop = 1'b1;
@@ -334,6 +368,7 @@ module fdl_tx_stream
     if (load_next) begin
       cur_valid_d = pc_out_valid;
       cur_d = pc_head;
+      cur_cut_d = pc_head_cut || pc_head_stale || link_down_i;
       cur_from_head = 1'b1;
       pos_d = '0;
       pc_pop = pc_out_valid;
@@ -363,6 +398,7 @@ module fdl_tx_stream
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cur_valid_q <= 1'b0;
+      cur_cut_q <= 1'b0;
       pos_q <= '0;
       total_q <= '0;
       read_en_q <= '0;
@@ -375,6 +411,7 @@ module fdl_tx_stream
       out_meta_q <= '0;
     end else begin
       cur_valid_q <= cur_valid_d;
+      cur_cut_q <= cur_valid_d && cur_cut_d;
       pos_q <= pos_d;
       total_q <= total_d;
       read_en_q <= read_en_d;
@@ -443,9 +480,10 @@ module fdl_tx_stream
   end
 
   // Non-posted lane
-  assign np_valid_o = np_out_valid && !np_head.purge && !drain;
+  assign np_valid_o = np_out_valid && !np_head.purge && !np_head_stale && !drain;
   assign np_tlp_o = np_head.tlp;
-  assign np_purge_valid_o = np_out_valid && (np_head.purge || drain) && np_release_ok;
+  assign np_purge_valid_o = np_out_valid && (np_head.purge || np_head_stale || drain) &&
+      np_release_ok;
   assign np_purge_tag_o = np_head.tlp.hdr.tag;
   assign np_pop = np_purge_valid_o || (np_valid_o && np_ready_i);
   assign func_done_valid_o[3] = np_pop;
@@ -481,6 +519,9 @@ module fdl_tx_stream
   // A function reset purge drops only TLPs that have not started. Once the header of a
   // TLP has gone, only a link down may cut it off.
   `FDL_ASSERT(PurgeOnlyUnstarted, first_valid && first.purge |-> first_pos == '0)
-  `FDL_ASSERT(StartedNeedsLinkDown, first_valid && first_drop && first_pos != '0 |-> drain)
+  `FDL_ASSERT(StartedNeedsLinkDown,
+              first_valid && first_drop && first_pos != '0 |-> drain || cur_cut_q)
+  `FDL_ASSERT(StaleQueued, pc_stale_q <= pc_count_o && np_stale_q <= np_count_o)
+  `FDL_COVER(StaleDescDropped, pc_pop && pc_head_stale && !drain)
 
 endmodule
