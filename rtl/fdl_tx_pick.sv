@@ -66,6 +66,7 @@ module fdl_tx_pick
   logic pc_cut_q;
   logic [NumFv-1:0] stale_pc, np_purge_of;
   logic stale_pc_any_q, stale_np_any_q, pc_purging, np_purging;
+  logic [NumFv-1:0] hold_d, hold_q;
   logic [TXQ_CLASSES-1:0][NumFv-1:0] recent_d, recent_q;
   logic [TXQ_CLASSES-1:0][NumFv-1:0] again_d, again_q;
   txq_pick_t pc_pick_d, pc_pick_q, np_pick_d, np_pick_q;
@@ -107,6 +108,13 @@ module fdl_tx_pick
       quick[TXQ_P_RELAXED] = 1'b1;
       quick[TXQ_NP] = !strict_ne && !relaxed_ne && no_inflight;
       quick[TXQ_CPL] = !strict_ne && !relaxed_ne;
+
+      // A non-posted head that waits only for posted TLPs in flight holds back the posted
+      // picks of its function and VC until it is picked. Otherwise a stream of writes keeps
+      // the in-flight count above zero and the read never leaves.
+      hold_d[fv] = nonempty_i[TXQ_NP][fv] && (!strict_ne || !strict_before_np) &&
+          (!relaxed_ne || !relaxed_before_np) && tx_ok_i.np_ok[fv[0]] && !purge &&
+          !stale_i[TXQ_NP][fv] && (inflight_i[fv] || hold_q[fv]) && !recent_d[TXQ_NP][fv];
 
       for (int unsigned qclass = 0; qclass < TXQ_CLASSES; qclass++) begin
         popped[qclass] = (qclass == 32'(TXQ_NP)) ?
@@ -150,6 +158,8 @@ module fdl_tx_pick
       for (int unsigned qclass = 0; qclass < TXQ_CLASSES; qclass++) begin
         cand[qclass][fv] = elig_q[qclass][fv] && (!recent_q[qclass][fv] || again_q[qclass][fv]);
       end
+      cand[TXQ_P_STRICT][fv] &= !hold_q[fv];
+      cand[TXQ_P_RELAXED][fv] &= !hold_q[fv];
     end
   end
 
@@ -299,6 +309,7 @@ module fdl_tx_pick
       np_pick_q <= '0;
       rotate_q <= '0;
       recent_q <= '0;
+      hold_q <= '0;
       stale_pc_any_q <= 1'b0;
       stale_np_any_q <= 1'b0;
     end else begin
@@ -310,6 +321,7 @@ module fdl_tx_pick
       pc_pick_q <= pc_pick_d;
       pc_cut_q <= pc_take && pc_cut;
       recent_q <= recent_d;
+      hold_q <= hold_d;
       stale_pc_any_q <= |stale_pc;
       stale_np_any_q <= |stale_i[TXQ_NP];
       np_pick_q <= np_pick_d;
@@ -344,7 +356,10 @@ module fdl_tx_pick
   `FDL_ASSERT(NpPurgeOfGrant,
               np_take |-> np_pick_d.purge == (stale_i[TXQ_NP][np_gnt_idx] || link_down_i ||
                                               purge_q[np_gnt_idx]))
+  `FDL_ASSERT(HeldNotPicked,
+              pc_take && pc_class != TXQ_CPL && hold_q[pc_gnt_idx] |-> pc_pick_d.purge)
   `FDL_COVER(StalePurgeAfterLinkDown, pc_take && pc_cut && !link_down_i)
+  `FDL_COVER(PostedHeldForRead, |hold_q)
   `FDL_COVER(TwoPicks, pc_pick_q.valid && np_pick_q.valid)
 
 endmodule
