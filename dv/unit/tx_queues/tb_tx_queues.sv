@@ -153,6 +153,24 @@ module tb_tx_queues #(
   bit link_blips = 1'b0;
   int blips = 0;
 
+  // Link downs of any length. No TLP taken before one may leave after it.
+  bit short_link_downs = 1'b0;
+  longint last_down_cycle = -1;
+  longint down_cycles[$];
+
+  // Reads of one function and VC behind a stream of its writes
+  localparam int MaxPassing = 8;
+  localparam int MaxReadWait = 300;
+  bit reads_behind_writes = 1'b0;
+  bit writes_only = 1'b0;
+  bit rd_paced = 1'b0;
+  bit rd_request = 1'b0;
+  int passed_by[int];
+  int paced_reads = 0;
+  int paced_reads_out = 0;
+  int longest_read_wait = 0;
+  int most_passing = 0;
+
   // Picks of one queue on consecutive cycles
   int pc_again_picks = 0;
   int np_again_picks = 0;
@@ -414,7 +432,8 @@ module tb_tx_queues #(
       end
       return next;
     end
-    if (!src.busy && generating && (!short_dma_only || source == SrcDmaWr) && $urandom_range(
+    if (!src.busy && generating && (!(short_dma_only || writes_only) || source == SrcDmaWr) &&
+        $urandom_range(
             0, 99
         ) < load_pct) begin
       func = $urandom_range(0, NumFunc - 1);
@@ -479,7 +498,8 @@ module tb_tx_queues #(
         note_enqueue(id_of(dma_rd.hdr));
       end
       if ((!dma_rd_valid || dma_rd_ready) && generating && !store_full &&
-          $urandom_range(0, 99) < load_pct) begin
+          (rd_paced ? rd_request : $urandom_range(0, 99) < load_pct)) begin
+        rd_request = 1'b0;
         func = $urandom_range(0, NumFunc - 1);
         vc   = $urandom_range(0, 1);
         hdr  = make_hdr(SrcDmaRd, func, vc, id);
@@ -497,6 +517,7 @@ module tb_tx_queues #(
           note_enqueue(misc_id[port]);
         end
         if ((!misc_valid[port] || misc_ready[port]) && generating && !short_dma_only &&
+            !writes_only &&
             $urandom_range(
                 0, 99
             ) < load_pct / 4) begin
@@ -520,6 +541,21 @@ module tb_tx_queues #(
       debit_pool <= '{p_shared: 1'($urandom_range(0, 1)), np_shared: 1'($urandom_range(0, 1))};
       p_ready <= $urandom_range(0, 99) < ready_pct;
       np_ready <= $urandom_range(0, 99) < ready_pct;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && link_down) begin
+      last_down_cycle = cycle;
+      down_cycles.push_back(cycle);
+    end
+  end
+
+  // Reads to watch are noted as they are taken
+  always @(posedge clk) begin
+    if (rst_n && reads_behind_writes && dma_rd_valid && dma_rd_ready) begin
+      passed_by[id_of(dma_rd.hdr)] = 0;
+      paced_reads++;
     end
   end
 
@@ -571,12 +607,17 @@ module tb_tx_queues #(
       if (debit_pipe[1].np_valid) begin
         np_debits.push_back('{lines: int'(debit_pipe[1].np_lines), shared: debit_pool.np_shared});
       end
+      // A link down starts the credits again, so debits taken before it are forgotten
       if (link_down) begin
         p_debits.delete();
         np_debits.delete();
+        if (debit.p_valid || debit.np_valid) fail("debit taken while the link is down");
+        debit_pipe[1] <= '0;
+        debit_pipe[0] <= '0;
+      end else begin
+        debit_pipe[1] <= debit_pipe[0];
+        debit_pipe[0] <= debit;
       end
-      debit_pipe[1] <= debit_pipe[0];
-      debit_pipe[0] <= debit;
       tx_ok_prev <= tx_ok;
       tx_ok_before <= tx_ok_prev;
     end
@@ -634,11 +675,17 @@ module tb_tx_queues #(
     expected = recs[id].hdr;
     expected.sh = seen.sh;
     if (seen != expected) fail($sformatf("TLP id %0d header changed", id));
-    // Debits around a one-cycle link down are not modeled, because the credits start
-    // again with the next session
+    if (recs[id].enq_cycle <= last_down_cycle) begin
+      fail($sformatf(
+           "TLP id %0d taken in cycle %0d left after the link down of cycle %0d",
+           id,
+           recs[id].enq_cycle,
+           last_down_cycle
+           ));
+    end
     if (recs[id].queue == Q_CPL) begin
       if (seen.sh) fail($sformatf("completion id %0d marked shared", id));
-    end else if (!link_blips) begin
+    end else begin
       if (lane_np ? np_debits.size() == 0 : p_debits.size() == 0) begin
         fail($sformatf("TLP id %0d sent without a debit", id));
       end else begin
@@ -651,10 +698,36 @@ module tb_tx_queues #(
       end
     end
     check_order(id);
+    if (reads_behind_writes) note_passing(id);
     if (lane_np) np_tag_owner.delete(id % 1024);
     recs[id].started = 1'b1;
     recs[id].start_cycle = cycle;
     outputs++;
+  endfunction
+
+  // Posted TLPs of the read's function and VC taken after it and sent before it
+  function automatic void note_passing(int id);
+    int wait_cycles;
+    if (recs[id].queue == Q_NP) begin
+      wait_cycles = int'(cycle - recs[id].enq_cycle);
+      if (wait_cycles > longest_read_wait) longest_read_wait = wait_cycles;
+      if (wait_cycles > MaxReadWait) begin
+        fail($sformatf("read id %0d waited %0d cycles", id, wait_cycles));
+      end
+      passed_by.delete(id);
+      paced_reads_out++;
+      return;
+    end
+    foreach (passed_by[read]) begin
+      if (recs[read].func == recs[id].func && recs[read].vc == recs[id].vc &&
+          recs[read].enq_cycle < recs[id].enq_cycle) begin
+        passed_by[read]++;
+        if (passed_by[read] > most_passing) most_passing = passed_by[read];
+        if (passed_by[read] == MaxPassing + 1) begin
+          fail($sformatf("read id %0d passed by more than %0d later writes", read, MaxPassing));
+        end
+      end
+    end
   endfunction
 
   // The tag rides on the last chunk of its TLP only
@@ -732,9 +805,7 @@ module tb_tx_queues #(
     if (rst_n) begin
       if (p_valid == 2'b10) fail("chunk 1 valid without chunk 0");
       if (stat[STAT_DROP_LINKDOWN]) begin
-        if (!link_down && link_down_before == '0) begin
-          fail("link-down drop counted while the link is up");
-        end
+        if (down_cycles.size() == 0) fail("link-down drop counted before any link down");
         link_down_drops++;
       end
       if (p_ready && !link_down) begin
@@ -994,6 +1065,50 @@ module tb_tx_queues #(
       run_phase(500);
       $display("tx_queues: %0d one-cycle link downs, %0d link-down drops", blips, link_down_drops);
       if (link_down_drops == 0) fail("no TLP was dropped by a one-cycle link down");
+    end else if ($test$plusargs("short_link_downs")) begin
+      // A backlog under scarce credits, then link downs from one to 64 cycles long
+      automatic int lengths[] = '{1, 2, 3, 4, 6, 8, 12, 16, 32, 64};
+      short_link_downs = 1'b1;
+      p_ok_pct = 50;
+      np_ok_pct = 50;
+      run_phase(500);
+      foreach (lengths[n]) begin
+        int sent;
+        sent = outputs;
+        run_phase(500);
+        if (outputs == sent) fail($sformatf("nothing left before link down %0d", n));
+        @(negedge clk);
+        link_down = 1'b1;
+        repeat (lengths[n]) @(negedge clk);
+        link_down = 1'b0;
+      end
+      run_phase(500);
+      $display("tx_queues: %0d link downs, %0d link-down drops", lengths.size(), link_down_drops);
+      if (link_down_drops == 0) fail("no TLP was dropped by a link down");
+    end else if ($test$plusargs("reads_behind_writes")) begin
+      // One function and VC streams writes with full credits, and a read joins every 400
+      // cycles. Each read waits only for the writes taken before it.
+      reads_behind_writes = 1'b1;
+      writes_only = 1'b1;
+      one_queue = 1'b1;
+      rd_paced = 1'b1;
+      load_pct = 100;
+      p_ok_pct = 100;
+      np_ok_pct = 100;
+      ready_pct = 100;
+      for (int n = 0; n < 16; n++) begin
+        run_phase(400);
+        rd_request = 1'b1;
+      end
+      run_phase(400);
+      $display(
+          "tx_queues: %0d of %0d reads left during the writes, longest wait %0d cycles, at most %0d later writes before one",
+          paced_reads_out, paced_reads, longest_read_wait, most_passing);
+      if (paced_reads < 16) fail($sformatf("only %0d reads taken", paced_reads));
+      if (paced_reads_out != paced_reads) begin
+        fail($sformatf("%0d of %0d reads left while the writes went on", paced_reads_out,
+                       paced_reads));
+      end
     end else begin
       // Saturating traffic, random credits and backpressure
       run_phase(3000);
@@ -1118,7 +1233,7 @@ module tb_tx_queues #(
            tags_released.sum()
            ));
     end
-    if (!line_rate && !store_full && !link_blips) begin
+    if (!line_rate && !store_full && !link_blips && !short_link_downs && !reads_behind_writes) begin
       if (releases_in_reset == 0) fail("no tag was released by a function reset");
       if (releases_in_link_down == 0) fail("no tag was released at link down");
       if (cpl_while_blocked == 0) fail("no completion passed while credits were blocked");
