@@ -35,7 +35,6 @@ module fdl_tx_lists
     // Enqueues of TLPs that a link down met before they reached the queues
     input  logic                                                  pc_enq_stale_i [NumPcEnq],
     input  logic                                                  np_enq_stale_i [NumNpEnq],
-    input  logic                                                  link_down_i,
     // Picks of last cycle, and the same picks as one bit per queue. The purge bits and
     // the class of a non-posted pick play no part here.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -49,7 +48,9 @@ module fdl_tx_lists
     output order_t     [  TXQ_CLASSES-1:0][NumFv-1:0]             head_seq_o,
     output logic       [  TXQ_CLASSES-1:0][NumFv-1:0][CountW-1:0] count_o,
     output logic       [  TXQ_CLASSES-1:0][NumFv-1:0]             unlinking_o,
-    output logic       [  TXQ_CLASSES-1:0][NumFv-1:0]             stale_o,
+    // Entries that reach each queue this cycle, all of them and the stale ones
+    output logic       [  TXQ_CLASSES-1:0][NumFv-1:0]             added_o,
+    output logic       [  TXQ_CLASSES-1:0][NumFv-1:0]             stale_added_o,
     output logic                                                  pc_last_o,
     output logic                                                  np_last_o,
     // Heads of the picked queues
@@ -120,11 +121,7 @@ module fdl_tx_lists
   // cycle late, from its register, to keep the counter adders out of the pick path.
   logic [TXQ_CLASSES-1:0][NumFv-1:0][CountW-1:0] count_d, count_q;
   logic [TXQ_CLASSES-1:0][NumFv-1:0] count_one;
-
-  // Entries queued before the last link down, counted like the entries above. They are
-  // always the first ones of their queue.
-  logic [TXQ_CLASSES-1:0][NumFv-1:0][CountW-1:0] stale_d, stale_q;
-  logic [TXQ_CLASSES-1:0][NumFv-1:0] stale_added;
+  logic [TXQ_CLASSES-1:0][NumFv-1:0] added_any, stale_added;
 
   // Links, one array per header bank; entry i holds the successor of entry i
   link_t pc_link_rd[PC_BANKS];
@@ -413,18 +410,17 @@ module fdl_tx_lists
           added |= np_enq_q[port].valid && np_enq_q[port].fv == FvIdxW'(fv) &&
               qclass == 32'(TXQ_NP);
         end
+        added_any[qclass][fv] = added;
         count_d[qclass][fv] = count_q[qclass][fv] + CountW'(added) - CountW'(recent_i[qclass][fv]);
         count_one[qclass][fv] = (count_q[qclass][fv] == CountW'(1));
       end
     end
   end
 
-  // Stale entries. In a link down every entry becomes stale, and afterwards the picks take
-  // them off first. A pick of a queue without stale entries leaves the count at zero.
+  // Enqueues that a link down met on their way in
   always_comb begin
     for (int unsigned qclass = 0; qclass < TXQ_CLASSES; qclass++) begin
       for (int unsigned fv = 0; fv < NumFv; fv++) begin
-        logic taken;
         stale_added[qclass][fv] = 1'b0;
         for (int unsigned port = 0; port < NumPcEnq; port++) begin
           stale_added[qclass][fv] |= pc_enq_q[port].valid && pc_enq_q[port].stale &&
@@ -434,18 +430,12 @@ module fdl_tx_lists
           stale_added[qclass][fv] |= np_enq_q[port].valid && np_enq_q[port].stale &&
               np_enq_q[port].fv == FvIdxW'(fv) && qclass == 32'(TXQ_NP);
         end
-        taken = recent_i[qclass][fv] && stale_q[qclass][fv] != '0;
-        if (link_down_i) begin
-          stale_d[qclass][fv] = count_d[qclass][fv];
-        end else begin
-          stale_d[qclass][fv] = stale_q[qclass][fv] - CountW'(taken) +
-              CountW'(stale_added[qclass][fv]);
-        end
-        stale_o[qclass][fv] = stale_q[qclass][fv][CountW-1:1] != '0 ||
-            (stale_q[qclass][fv][0] && !recent_i[qclass][fv]);
       end
     end
   end
+
+  assign added_o = added_any;
+  assign stale_added_o = stale_added;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -455,7 +445,6 @@ module fdl_tx_lists
       head_seq_q <= '0;
       head_lines_q <= '0;
       count_q <= '0;
-      stale_q <= '0;
       for (int unsigned fv = 0; fv < NumFv; fv++) begin
         p_seq_q[fv] <= '0;
       end
@@ -466,7 +455,6 @@ module fdl_tx_lists
       head_seq_q <= head_seq_d;
       head_lines_q <= head_lines_d;
       count_q <= count_d;
-      stale_q <= stale_d;
       p_seq_q <= p_seq_d;
     end
   end
@@ -584,17 +572,6 @@ module fdl_tx_lists
   `FDL_ASSERT(
       PcEnqNotNp,
       (!pc_enq_q[0].valid || pc_enq_q[0].qclass != TXQ_NP) && (!pc_enq_q[1].valid || pc_enq_q[1].qclass != TXQ_NP) && (!pc_enq_q[2].valid || pc_enq_q[2].qclass != TXQ_NP))
-  // A stale enqueue lands only behind stale entries, so the stale ones stay at the head
-  for (genvar qclass = 0; qclass < TXQ_CLASSES; qclass++) begin : gen_stale_check
-    for (genvar fv = 0; fv < NumFv; fv++) begin : gen_queue
-      `FDL_ASSERT(StaleWithinCount, stale_q[qclass][fv] <= count_q[qclass][fv])
-      `FDL_ASSERT(StaleAtHead,
-                  stale_added[qclass][fv] && !link_down_i |->
-                  count_q[qclass][fv] - CountW'(recent_i[qclass][fv]) ==
-                  stale_q[qclass][fv] - CountW'(recent_i[qclass][fv] && stale_q[qclass][fv] != '0))
-    end
-  end
-
   `FDL_COVER(PickedAgain, pc_again)
   `FDL_COVER(NpPickedAgain, np_again)
 

@@ -29,7 +29,8 @@ module fdl_tx_pick
     input  order_t        [TXQ_CLASSES-1:0][NumFv-1:0]             head_seq_i,
     input  logic          [TXQ_CLASSES-1:0][NumFv-1:0][CountW-1:0] count_i,
     input  logic          [TXQ_CLASSES-1:0][NumFv-1:0]             unlinking_i,
-    input  logic          [TXQ_CLASSES-1:0][NumFv-1:0]             stale_i,
+    input  logic          [TXQ_CLASSES-1:0][NumFv-1:0]             added_i,
+    input  logic          [TXQ_CLASSES-1:0][NumFv-1:0]             stale_added_i,
     input  logic                                                   pc_last_i,
     input  logic                                                   np_last_i,
     input  logic          [            2:0]                        pc_head_lines_i,
@@ -67,6 +68,12 @@ module fdl_tx_pick
   logic [NumFv-1:0] stale_pc, np_purge_of;
   logic stale_pc_any_q, stale_np_any_q, pc_purging, np_purging;
   logic [NumFv-1:0] hold_d, hold_q;
+
+  // Entries that a link down left in each queue and that are not picked yet. They are the
+  // first ones of their queue, so a queue with any has a stale head.
+  logic [TXQ_CLASSES-1:0][NumFv-1:0][CountW-1:0] stale_d, stale_q;
+  logic [TXQ_CLASSES-1:0][NumFv-1:0] stale_head_d, stale_head_q;
+  logic link_down_q, stale_load;
   logic [TXQ_CLASSES-1:0][NumFv-1:0] recent_d, recent_q;
   logic [TXQ_CLASSES-1:0][NumFv-1:0] again_d, again_q;
   txq_pick_t pc_pick_d, pc_pick_q, np_pick_d, np_pick_q;
@@ -114,7 +121,7 @@ module fdl_tx_pick
       // the in-flight count above zero and the read never leaves.
       hold_d[fv] = nonempty_i[TXQ_NP][fv] && (!strict_ne || !strict_before_np) &&
           (!relaxed_ne || !relaxed_before_np) && tx_ok_i.np_ok[fv[0]] && !purge &&
-          !stale_i[TXQ_NP][fv] && (inflight_i[fv] || hold_q[fv]) && !recent_d[TXQ_NP][fv];
+          !stale_head_q[TXQ_NP][fv] && (inflight_i[fv] || hold_q[fv]) && !recent_d[TXQ_NP][fv];
 
       for (int unsigned qclass = 0; qclass < TXQ_CLASSES; qclass++) begin
         popped[qclass] = (qclass == 32'(TXQ_NP)) ?
@@ -163,9 +170,32 @@ module fdl_tx_pick
     end
   end
 
-  // A stale head is purged whatever its order and credits. The stale bits are exact in every
-  // cycle, so they bypass the registered eligible bits.
-  assign stale_pc = stale_i[TXQ_P_STRICT] | stale_i[TXQ_P_RELAXED] | stale_i[TXQ_CPL];
+  // Stale counts. The count of unpicked entries comes a cycle late, so the link down is
+  // stretched by a cycle to take in the entries that reached the queues in its last cycle.
+  // Afterwards only the enqueues that the input stage marks as stale add to the counts.
+  assign stale_load = link_down_i || link_down_q;
+
+  always_comb begin
+    for (int unsigned qclass = 0; qclass < TXQ_CLASSES; qclass++) begin
+      for (int unsigned fv = 0; fv < NumFv; fv++) begin
+        logic [CountW-1:0] base;
+        logic taken;
+        if (stale_load) begin
+          base = count_i[qclass][fv] - CountW'(recent_q[qclass][fv]) + CountW'(added_i[qclass][fv]);
+        end else begin
+          base = stale_q[qclass][fv] + CountW'(stale_added_i[qclass][fv]);
+        end
+        taken = recent_d[qclass][fv] && (stale_load || stale_head_q[qclass][fv]);
+        stale_d[qclass][fv] = taken ? base - 1'b1 : base;
+        stale_head_d[qclass][fv] = taken ? base > CountW'(1) : base != '0;
+      end
+    end
+  end
+
+  // A stale head is purged whatever its order and credits. The stale bits are exact in
+  // every cycle, so they bypass the registered eligible bits.
+  assign stale_pc = stale_head_q[TXQ_P_STRICT] | stale_head_q[TXQ_P_RELAXED] |
+      stale_head_q[TXQ_CPL];
 
   // Purges go first, so a function reset ends in about one pick per queued TLP however busy
   // the other functions are. Whether any purge waits is registered with the eligible bits, so
@@ -177,11 +207,11 @@ module fdl_tx_pick
   assign pc_purging = pc_purging_q || stale_pc_any_q;
   assign np_purging = np_purging_q || stale_np_any_q;
   assign pc_purge_req = ((cand[TXQ_P_STRICT] | cand[TXQ_P_RELAXED]) & purge_q) | stale_pc;
-  assign np_purge_req = (cand[TXQ_NP] & purge_q) | stale_i[TXQ_NP];
+  assign np_purge_req = (cand[TXQ_NP] & purge_q) | stale_head_q[TXQ_NP];
   assign pc_req = pc_purging ? pc_purge_req :
       (cand[TXQ_P_STRICT] | cand[TXQ_P_RELAXED] | cand[TXQ_CPL] | stale_pc);
-  assign np_req = np_purging ? np_purge_req : (cand[TXQ_NP] | stale_i[TXQ_NP]);
-  assign np_purge_of = stale_i[TXQ_NP] | purge_q;
+  assign np_req = np_purging ? np_purge_req : (cand[TXQ_NP] | stale_head_q[TXQ_NP]);
+  assign np_purge_of = stale_head_q[TXQ_NP] | purge_q;
 
   // Room downstream only holds back the grant, so it stays out of the arbiters
   assign pc_take = pc_gnt_valid && pc_room_i;
@@ -228,9 +258,9 @@ module fdl_tx_pick
       posted_ok = !pc_purging || purge_q[fv];
       class_cand = {
         1'b0,
-        stale_i[TXQ_CPL][fv] || (!pc_purging && cand[TXQ_CPL][fv]),
-        stale_i[TXQ_P_RELAXED][fv] || (posted_ok && cand[TXQ_P_RELAXED][fv]),
-        stale_i[TXQ_P_STRICT][fv] || (posted_ok && cand[TXQ_P_STRICT][fv])
+        stale_head_q[TXQ_CPL][fv] || (!pc_purging && cand[TXQ_CPL][fv]),
+        stale_head_q[TXQ_P_RELAXED][fv] || (posted_ok && cand[TXQ_P_RELAXED][fv]),
+        stale_head_q[TXQ_P_STRICT][fv] || (posted_ok && cand[TXQ_P_STRICT][fv])
       };
       found = 1'b0;
       fv_class[fv] = TXQ_P_STRICT;
@@ -244,9 +274,9 @@ module fdl_tx_pick
       end
       picked |= {2{pc_gnt[fv]}} & 2'(fv_class[fv]);
       rotate |= {2{pc_gnt[fv]}} & ((fv_class[fv] == TXQ_CPL) ? 2'd0 : 2'(fv_class[fv]) + 2'd1);
-      purge |= pc_gnt[fv] && (stale_i[fv_class[fv]][fv] ||
+      purge |= pc_gnt[fv] && (stale_head_q[fv_class[fv]][fv] ||
                               (fv_class[fv] != TXQ_CPL && purge_q[fv]));
-      cut |= pc_gnt[fv] && stale_i[fv_class[fv]][fv];
+      cut |= pc_gnt[fv] && stale_head_q[fv_class[fv]][fv];
     end
     pc_class  = txq_class_e'(picked);
     pc_rotate = rotate;
@@ -310,6 +340,9 @@ module fdl_tx_pick
       rotate_q <= '0;
       recent_q <= '0;
       hold_q <= '0;
+      stale_q <= '0;
+      stale_head_q <= '0;
+      link_down_q <= 1'b0;
       stale_pc_any_q <= 1'b0;
       stale_np_any_q <= 1'b0;
     end else begin
@@ -322,8 +355,11 @@ module fdl_tx_pick
       pc_cut_q <= pc_take && pc_cut;
       recent_q <= recent_d;
       hold_q <= hold_d;
+      stale_q <= stale_d;
+      stale_head_q <= stale_head_d;
+      link_down_q <= link_down_i;
       stale_pc_any_q <= |stale_pc;
-      stale_np_any_q <= |stale_i[TXQ_NP];
+      stale_np_any_q <= |stale_head_q[TXQ_NP];
       np_pick_q <= np_pick_d;
       if (pc_take) begin
         rotate_q <= pc_rotate;
@@ -346,18 +382,30 @@ module fdl_tx_pick
       )))) | ((TXQ_CLASSES * NumFv)'(np_pick_q.valid) << (32'(TXQ_NP) * NumFv + 32'(fv_index(
       np_pick_q.fv))))))
   `FDL_ASSERT(PcClassCandidate,
-              pc_gnt_valid |-> cand[pc_class][pc_gnt_idx] || stale_i[pc_class][pc_gnt_idx])
+              pc_gnt_valid |-> cand[pc_class][pc_gnt_idx] ||
+              stale_head_q[pc_class][pc_gnt_idx])
 
   // A function reset purge request wins the arbiter whenever one exists, so a posted pick
   // of a function in reset is always a purge
   `FDL_ASSERT(PcPurgeOfGrant,
-              pc_take |-> pc_pick_d.purge == (stale_i[pc_class][pc_gnt_idx] || link_down_i ||
+              pc_take |-> pc_pick_d.purge == (stale_head_q[pc_class][pc_gnt_idx] || link_down_i ||
                                               (pc_class != TXQ_CPL && purge_q[pc_gnt_idx])))
   `FDL_ASSERT(NpPurgeOfGrant,
-              np_take |-> np_pick_d.purge == (stale_i[TXQ_NP][np_gnt_idx] || link_down_i ||
+              np_take |-> np_pick_d.purge == (stale_head_q[TXQ_NP][np_gnt_idx] || link_down_i ||
                                               purge_q[np_gnt_idx]))
   `FDL_ASSERT(HeldNotPicked,
               pc_take && pc_class != TXQ_CPL && hold_q[pc_gnt_idx] |-> pc_pick_d.purge)
+  for (genvar qclass = 0; qclass < TXQ_CLASSES; qclass++) begin : gen_stale_check
+    for (genvar fv = 0; fv < NumFv; fv++) begin : gen_queue
+      `FDL_ASSERT(StaleFlag, stale_head_q[qclass][fv] == (stale_q[qclass][fv] != '0))
+      `FDL_ASSERT(StaleWithinCount,
+                  stale_q[qclass][fv] <= count_i[qclass][fv] - CountW'(recent_q[qclass][fv]))
+      // A stale_head_q enqueue lands only behind stale_head_q entries, so those stay at the head
+      `FDL_ASSERT(StaleAtHead,
+                  stale_added_i[qclass][fv] && !stale_load |->
+                  stale_q[qclass][fv] == count_i[qclass][fv] - CountW'(recent_q[qclass][fv]))
+    end
+  end
   `FDL_COVER(StalePurgeAfterLinkDown, pc_take && pc_cut && !link_down_i)
   `FDL_COVER(PostedHeldForRead, |hold_q)
   `FDL_COVER(TwoPicks, pc_pick_q.valid && np_pick_q.valid)

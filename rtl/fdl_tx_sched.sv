@@ -65,7 +65,8 @@ module fdl_tx_sched
   localparam int unsigned BusyFuncW = (NUM_FUNCTIONS > 1) ? $clog2(NUM_FUNCTIONS) : 1;
 
   // Between the lists and the picks
-  logic [TXQ_CLASSES-1:0][NumFv-1:0] nonempty_q, nonempty_next, unlinking, recent, stale;
+  logic [TXQ_CLASSES-1:0][NumFv-1:0] nonempty_q, nonempty_next, unlinking, recent;
+  logic [TXQ_CLASSES-1:0][NumFv-1:0] added, stale_added;
   order_t [TXQ_CLASSES-1:0][NumFv-1:0] head_seq;
   logic [TXQ_CLASSES-1:0][NumFv-1:0][CountW-1:0] queue_count;
   logic pc_last, np_last;
@@ -105,7 +106,6 @@ module fdl_tx_sched
       .np_enq_lines_i (np_enq_lines_i),
       .pc_enq_stale_i (pc_enq_stale_i),
       .np_enq_stale_i (np_enq_stale_i),
-      .link_down_i    (link_down_i),
       .pc_pick_i      (pc_pick_q),
       .np_pick_i      (np_pick_q),
       .recent_i       (recent),
@@ -114,7 +114,8 @@ module fdl_tx_sched
       .head_seq_o     (head_seq),
       .count_o        (queue_count),
       .unlinking_o    (unlinking),
-      .stale_o        (stale),
+      .added_o        (added),
+      .stale_added_o  (stale_added),
       .pc_last_o      (pc_last),
       .np_last_o      (np_last),
       .pc_head_o      (pc_head),
@@ -140,7 +141,8 @@ module fdl_tx_sched
       .head_seq_i     (head_seq),
       .count_i        (queue_count),
       .unlinking_i    (unlinking),
-      .stale_i        (stale),
+      .added_i        (added),
+      .stale_added_i  (stale_added),
       .pc_last_i      (pc_last),
       .np_last_i      (np_last),
       .pc_head_lines_i(pc_head_lines),
