@@ -471,15 +471,18 @@ packer, because it streams in the same lane behind them.
 The count of posted TLPs between the pick and the packer does not tell the
 ones taken before a non-posted TLP from those taken after it. A function that
 keeps streaming writes on one VC would keep that count above zero, and its
-reads would never leave. So when a non-posted head has its credits and waits
-only for the posted TLPs in flight, we hold back the posted picks of its
-function and VC until that head is picked. For example, function 0 streams
-512-byte writes on VC0 and a read R0 is enqueued behind the write W9. Once W9
-is picked, R0 waits only for the count, no write after W9 is picked, and R0
-goes a few cycles after W9 reaches the packer. Posted TLPs may pass a
-non-posted one, so the hold breaks no order rule, and it costs the writes only
-the cycles in which the posted lane drains. The hold is registered with the
-eligible bits and never applies to a purge.
+reads would never leave. So when a non-posted head with its credits has waited
+for 33 to 48 cycles with no earlier posted TLP queued, and posted TLPs are
+still in flight, we hold back the posted picks of its function and VC until
+that head is picked. The wait is counted in ticks of 16 cycles, and the hold
+starts at the third tick. For example, function 0 streams 512-byte writes on
+VC0 and a read R0 is enqueued behind the write W9. Once W9 is picked, R0 waits
+for the count. About 40 cycles later no further write is picked, and R0 goes a
+few cycles after the last write in flight reaches the packer. Posted TLPs may
+pass a non-posted one, so the hold breaks no order rule. The delay before the
+hold lets a read use the gaps of ordinary traffic, so that the hold costs a
+posted stream only the cycles in which the posted lane drains, once per read.
+The hold never applies to a purge.
 
 Completions have unlimited credits, so they are the case to watch. For
 example, a strict write W3 of function 3 on VC0 waits for posted credits, and
