@@ -15,7 +15,8 @@ module fdl_tx_pick
 #(
     parameter int unsigned NUM_FUNCTIONS = fdl_pkg::NUM_FUNCTIONS,
     localparam int unsigned NumFv = 2 * NUM_FUNCTIONS,
-    localparam int unsigned CountW = PC_PTR_W + 1
+    localparam int unsigned CountW = PC_PTR_W + 1,
+    localparam int unsigned WaitTickW = 4
 ) (
     input  logic                                                   clk_i,
     input  logic                                                   rst_ni,
@@ -68,6 +69,9 @@ module fdl_tx_pick
   logic [NumFv-1:0] stale_pc, np_purge_of;
   logic stale_pc_any_q, stale_np_any_q, pc_purging, np_purging;
   logic [NumFv-1:0] hold_d, hold_q;
+  logic [NumFv-1:0][1:0] wait_d, wait_q;
+  logic [WaitTickW-1:0] tick_q;
+  logic tick;
 
   // Entries that a link down left in each queue and that are not picked yet. They are the
   // first ones of their queue, so a queue with any has a stale head.
@@ -93,7 +97,7 @@ module fdl_tx_pick
       logic strict_ne, relaxed_ne;
       logic strict_before_relaxed, strict_before_np, relaxed_before_np;
       logic strict_before_cpl, relaxed_before_cpl;
-      logic no_inflight, purge, credit;
+      logic no_inflight, purge, credit, waiting;
       logic [TXQ_CLASSES-1:0] ordered, quick, left, popped;
       strict_ne = nonempty_i[TXQ_P_STRICT][fv];
       relaxed_ne = nonempty_i[TXQ_P_RELAXED][fv];
@@ -116,12 +120,20 @@ module fdl_tx_pick
       quick[TXQ_NP] = !strict_ne && !relaxed_ne && no_inflight;
       quick[TXQ_CPL] = !strict_ne && !relaxed_ne;
 
-      // A non-posted head that waits only for posted TLPs in flight holds back the posted
-      // picks of its function and VC until it is picked. Otherwise a stream of writes keeps
-      // the in-flight count above zero and the read never leaves.
-      hold_d[fv] = nonempty_i[TXQ_NP][fv] && (!strict_ne || !strict_before_np) &&
+      // A non-posted head that has waited three ticks for posted TLPs in flight holds back
+      // the posted picks of its function and VC until it is picked. Otherwise a stream of
+      // writes keeps the in-flight count above zero and the read never leaves.
+      waiting = nonempty_i[TXQ_NP][fv] && (!strict_ne || !strict_before_np) &&
           (!relaxed_ne || !relaxed_before_np) && tx_ok_i.np_ok[fv[0]] && !purge &&
-          !stale_head_q[TXQ_NP][fv] && (inflight_i[fv] || hold_q[fv]) && !recent_d[TXQ_NP][fv];
+          !stale_head_q[TXQ_NP][fv] && !recent_d[TXQ_NP][fv];
+      if (!waiting) begin
+        wait_d[fv] = '0;
+      end else if (tick && wait_q[fv] != 2'd3) begin
+        wait_d[fv] = wait_q[fv] + 1'b1;
+      end else begin
+        wait_d[fv] = wait_q[fv];
+      end
+      hold_d[fv] = waiting && wait_q[fv] == 2'd3 && (inflight_i[fv] || hold_q[fv]);
 
       for (int unsigned qclass = 0; qclass < TXQ_CLASSES; qclass++) begin
         popped[qclass] = (qclass == 32'(TXQ_NP)) ?
@@ -169,6 +181,8 @@ module fdl_tx_pick
       cand[TXQ_P_RELAXED][fv] &= !hold_q[fv];
     end
   end
+
+  assign tick = tick_q == '1;
 
   // Stale counts. The count of unpicked entries comes a cycle late, so the link down is
   // stretched by a cycle to take in the entries that reached the queues in its last cycle.
@@ -340,6 +354,8 @@ module fdl_tx_pick
       rotate_q <= '0;
       recent_q <= '0;
       hold_q <= '0;
+      wait_q <= '0;
+      tick_q <= '0;
       stale_q <= '0;
       stale_head_q <= '0;
       link_down_q <= 1'b0;
@@ -355,6 +371,8 @@ module fdl_tx_pick
       pc_cut_q <= pc_take && pc_cut;
       recent_q <= recent_d;
       hold_q <= hold_d;
+      wait_q <= wait_d;
+      tick_q <= tick_q + 1'b1;
       stale_q <= stale_d;
       stale_head_q <= stale_head_d;
       link_down_q <= link_down_i;
