@@ -606,14 +606,16 @@ then the packer drops what it holds as well (the streamer's
 A link down drops every TLP that the transmit queues hold when it starts, and
 every TLP they take while it lasts, however short it is. A link down can last
 a single cycle, and a purge of one TLP a cycle per arbiter cannot empty the
-queues in that time, so the purge goes on in the new session. Every queue
-keeps a stale count beside its count of unpicked entries. In each cycle of the
-link down the stale count is loaded with the number of unpicked entries, and
-afterwards each pick of the queue takes one off while it is above zero. The
-stale entries are always the first ones of their queue, so a queue with a
-nonzero stale count has a stale head. That head is a purge candidate whatever
-its order and credits, and purges go ahead of other picks. New TLPs queue
-behind the stale ones. For example, if function 2 has 30 writes in its strict
+queues in that time, so the purge goes on in the new session. For every queue
+``fdl_tx_pick`` keeps a stale count of entries that are not picked yet. In each
+cycle of the link down, and in the cycle after it, the stale count is loaded
+with the number of unpicked entries (the count from the lists lags a cycle, so
+the extra cycle takes in the last entries to arrive). Afterwards each pick of
+the queue takes one off while it is above zero. The stale entries are always
+the first ones of their queue, so a queue with a nonzero stale count has a
+stale head. A registered bit per queue tells the arbiters so, and that head is
+a purge candidate whatever its order and credits. Purges go ahead of other
+picks, and new TLPs queue behind the stale ones. For example, if function 2 has 30 writes in its strict
 queue on VC0 when the link drops for one cycle, the first 30 picks of that
 queue in the new session are purges, and the write taken after the link down
 is the 31st pick.
