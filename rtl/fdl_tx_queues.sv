@@ -115,11 +115,10 @@ module fdl_tx_queues
     logic [FV_W-1:0] fv;
     txq_class_e      qclass;
     logic            purge;
-    logic            cut;
   } read_done_t;
 
   pc_pop_t pc_pop, pc_read_q;
-  logic pc_pop_cut, pc_read_cut_q;
+  logic pc_pop_cut, pc_read_cut_q, pc_data_cut_q;
   np_pop_t np_pop, np_read_q;
   read_done_t pc_data_q, np_data_q;
   logic [ $clog2(PAY_LINES+1)-1:0] pay_free_count;
@@ -393,6 +392,7 @@ module fdl_tx_queues
       pc_read_q <= '0;
       pc_read_cut_q <= 1'b0;
       pc_data_q <= '0;
+      pc_data_cut_q <= 1'b0;
       np_read_q <= '0;
       np_data_q <= '0;
     end else begin
@@ -402,16 +402,15 @@ module fdl_tx_queues
           valid: pc_read_q.valid,
           fv: pc_read_q.fv,
           qclass: pc_read_q.qclass,
-          purge: pc_read_q.purge || link_down_i,
-          cut: pc_read_q.valid && (pc_read_cut_q || link_down_i)
+          purge: pc_read_q.purge || link_down_i
       };
+      pc_data_cut_q <= pc_read_q.valid && (pc_read_cut_q || link_down_i);
       np_read_q <= np_pop;
       np_data_q <= '{
           valid: np_read_q.valid,
           fv: np_read_q.fv,
           qclass: TXQ_NP,
-          purge: np_read_q.purge || link_down_i,
-          cut: 1'b0
+          purge: np_read_q.purge || link_down_i
       };
     end
   end
@@ -439,7 +438,7 @@ module fdl_tx_queues
       .link_down_i      (link_down_i),
       .pc_in_valid_i    (pc_data_q.valid),
       .pc_in_i          (pc_desc),
-      .pc_in_cut_i      (pc_data_q.cut),
+      .pc_in_cut_i      (pc_data_cut_q),
       .pc_count_o       (pc_count),
       .np_in_valid_i    (np_data_q.valid),
       .np_in_i          (np_desc),
@@ -502,7 +501,7 @@ module fdl_tx_queues
               int'(np_free_count) + int'(np_queued_q) + int'(np_read_q.valid) == NP_ENTRIES)
   `FDL_ASSERT(NoLineLeak, idle |-> int'(pay_free_count) == PAY_LINES)
   `FDL_ASSERT(NpReadIsNp, np_data_q.valid |-> np_data_q.qclass == TXQ_NP)
-  `FDL_ASSERT(CutIsPurge, pc_data_q.cut |-> pc_data_q.purge)
+  `FDL_ASSERT(CutIsPurge, pc_data_cut_q |-> pc_data_q.purge)
   `FDL_ASSERT(OneMiscEnqueue, !(pc_wr_grant[2] && np_wr_grant[1]))
   for (genvar path = 0; path < NumPaths; path++) begin : gen_held_check
     `FDL_ASSERT(TakenBounded, taken_q[path] <= TakenW'(4) && stale_taken_q[path] <= taken_q[path])
