@@ -1241,6 +1241,22 @@ module tb_tx_queues #(
         fail($sformatf("non-posted id %0d dropped without a purge report", id));
       end
     end
+    // A drop counted by link down belongs to a posted TLP or completion taken before one
+    begin
+      int stale_unfinished;
+      stale_unfinished = 0;
+      foreach (recs[id]) begin
+        if (recs[id].enqueued && recs[id].queue != Q_NP && !recs[id].finished &&
+            recs[id].enq_cycle <= last_down_cycle) begin
+          stale_unfinished++;
+        end
+      end
+      if (link_down_drops > stale_unfinished) begin
+        fail($sformatf("%0d drops counted by link down, only %0d TLPs were left to drop",
+                       link_down_drops, stale_unfinished));
+      end
+    end
+
     // Every tag either reached the packer or came back exactly once
     for (int epoch = 0; epoch < 4; epoch++) begin
       target = unfinished_tags(epoch, 1'b0);
