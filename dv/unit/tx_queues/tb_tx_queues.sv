@@ -1132,7 +1132,7 @@ module tb_tx_queues #(
                        paced_reads));
       end
       foreach (passed_by[read]) begin
-        if (earlier_left[read] == 0 && cycle - ready_cycle[read] > MaxReadWait) begin
+        if (earlier_left[read] == 0 && cycle - ready_cycle[read] > longint'(MaxReadWait)) begin
           fail($sformatf("read id %0d still waits %0d cycles after the writes before it", read,
                          cycle - ready_cycle[read]));
         end
