@@ -400,17 +400,16 @@ module fdl_tx_pick
       )))) | ((TXQ_CLASSES * NumFv)'(np_pick_q.valid) << (32'(TXQ_NP) * NumFv + 32'(fv_index(
       np_pick_q.fv))))))
   `FDL_ASSERT(PcClassCandidate,
-              pc_gnt_valid |-> cand[pc_class][pc_gnt_idx] ||
-              stale_head_q[pc_class][pc_gnt_idx])
+              pc_gnt_valid |-> cand[pc_class][pc_gnt_idx] || stale_head_q[pc_class][pc_gnt_idx])
 
   // A function reset purge request wins the arbiter whenever one exists, so a posted pick
   // of a function in reset is always a purge
-  `FDL_ASSERT(PcPurgeOfGrant,
-              pc_take |-> pc_pick_d.purge == (stale_head_q[pc_class][pc_gnt_idx] || link_down_i ||
-                                              (pc_class != TXQ_CPL && purge_q[pc_gnt_idx])))
-  `FDL_ASSERT(NpPurgeOfGrant,
-              np_take |-> np_pick_d.purge == (stale_head_q[TXQ_NP][np_gnt_idx] || link_down_i ||
-                                              purge_q[np_gnt_idx]))
+  `FDL_ASSERT(
+      PcPurgeOfGrant,
+      pc_take |-> pc_pick_d.purge == (stale_head_q[pc_class][pc_gnt_idx] || link_down_i || (pc_class != TXQ_CPL && purge_q[pc_gnt_idx])))
+  `FDL_ASSERT(
+      NpPurgeOfGrant,
+      np_take |-> np_pick_d.purge == (stale_head_q[TXQ_NP][np_gnt_idx] || link_down_i || purge_q[np_gnt_idx]))
   `FDL_ASSERT(HeldNotPicked,
               pc_take && pc_class != TXQ_CPL && hold_q[pc_gnt_idx] |-> pc_pick_d.purge)
   for (genvar qclass = 0; qclass < TXQ_CLASSES; qclass++) begin : gen_stale_check

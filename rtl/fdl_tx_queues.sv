@@ -215,7 +215,9 @@ module fdl_tx_queues
     cpl_hdr_valid_i && cpl_hdr_ready_o,
     dma_wr_hdr_valid_i && dma_wr_hdr_ready_o
   };
-  assign path_enq = {pc_wr_grant[2] || np_wr_grant[1], np_wr_grant[0], pc_wr_grant[1], pc_wr_grant[0]};
+  assign path_enq = {
+    pc_wr_grant[2] || np_wr_grant[1], np_wr_grant[0], pc_wr_grant[1], pc_wr_grant[0]
+  };
 
   always_comb begin
     for (int unsigned path = 0; path < NumPaths; path++) begin
