@@ -32,6 +32,9 @@ module fdl_tx_lists
     input  logic       [         FV_W-1:0]                        np_enq_fv_i    [NumNpEnq],
     input  logic       [     NP_PTR_W-1:0]                        np_enq_ptr_i   [NumNpEnq],
     input  logic       [              2:0]                        np_enq_lines_i [NumNpEnq],
+    // Enqueues of TLPs that a link down met before they reached the queues
+    input  logic                                                  pc_enq_stale_i [NumPcEnq],
+    input  logic                                                  np_enq_stale_i [NumNpEnq],
     // Picks of last cycle, and the same picks as one bit per queue. The purge bits and
     // the class of a non-posted pick play no part here.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -45,6 +48,9 @@ module fdl_tx_lists
     output order_t     [  TXQ_CLASSES-1:0][NumFv-1:0]             head_seq_o,
     output logic       [  TXQ_CLASSES-1:0][NumFv-1:0][CountW-1:0] count_o,
     output logic       [  TXQ_CLASSES-1:0][NumFv-1:0]             unlinking_o,
+    // Entries that reach each queue this cycle, all of them and the stale ones
+    output logic       [  TXQ_CLASSES-1:0][NumFv-1:0]             added_o,
+    output logic       [  TXQ_CLASSES-1:0][NumFv-1:0]             stale_added_o,
     output logic                                                  pc_last_o,
     output logic                                                  np_last_o,
     // Heads of the picked queues
@@ -84,6 +90,7 @@ module fdl_tx_lists
     txq_class_e        qclass;
     ptr_t              ptr;
     logic [2:0]        lines;
+    logic              stale;
   } enq_t;
 
   // Second cycle of a pop: the old head and whether it was the last entry
@@ -114,6 +121,7 @@ module fdl_tx_lists
   // cycle late, from its register, to keep the counter adders out of the pick path.
   logic [TXQ_CLASSES-1:0][NumFv-1:0][CountW-1:0] count_d, count_q;
   logic [TXQ_CLASSES-1:0][NumFv-1:0] count_one;
+  logic [TXQ_CLASSES-1:0][NumFv-1:0] added_any, stale_added;
 
   // Links, one array per header bank; entry i holds the successor of entry i
   link_t pc_link_rd[PC_BANKS];
@@ -159,7 +167,8 @@ module fdl_tx_lists
             fv: fv_index(pc_enq_fv_i[port]),
             qclass: pc_enq_class_i[port],
             ptr: pc_enq_ptr_i[port],
-            lines: pc_enq_lines_i[port]
+            lines: pc_enq_lines_i[port],
+            stale: pc_enq_stale_i[port]
         };
       end
       for (int unsigned port = 0; port < NumNpEnq; port++) begin
@@ -168,7 +177,8 @@ module fdl_tx_lists
             fv: fv_index(np_enq_fv_i[port]),
             qclass: TXQ_NP,
             ptr: ptr_t'(np_enq_ptr_i[port]),
-            lines: np_enq_lines_i[port]
+            lines: np_enq_lines_i[port],
+            stale: np_enq_stale_i[port]
         };
       end
     end
@@ -400,11 +410,32 @@ module fdl_tx_lists
           added |= np_enq_q[port].valid && np_enq_q[port].fv == FvIdxW'(fv) &&
               qclass == 32'(TXQ_NP);
         end
+        added_any[qclass][fv] = added;
         count_d[qclass][fv] = count_q[qclass][fv] + CountW'(added) - CountW'(recent_i[qclass][fv]);
         count_one[qclass][fv] = (count_q[qclass][fv] == CountW'(1));
       end
     end
   end
+
+  // Enqueues that a link down met on their way in
+  always_comb begin
+    for (int unsigned qclass = 0; qclass < TXQ_CLASSES; qclass++) begin
+      for (int unsigned fv = 0; fv < NumFv; fv++) begin
+        stale_added[qclass][fv] = 1'b0;
+        for (int unsigned port = 0; port < NumPcEnq; port++) begin
+          stale_added[qclass][fv] |= pc_enq_q[port].valid && pc_enq_q[port].stale &&
+              pc_enq_q[port].fv == FvIdxW'(fv) && pc_enq_q[port].qclass == txq_class_e'(qclass);
+        end
+        for (int unsigned port = 0; port < NumNpEnq; port++) begin
+          stale_added[qclass][fv] |= np_enq_q[port].valid && np_enq_q[port].stale &&
+              np_enq_q[port].fv == FvIdxW'(fv) && qclass == 32'(TXQ_NP);
+        end
+      end
+    end
+  end
+
+  assign added_o = added_any;
+  assign stale_added_o = stale_added;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

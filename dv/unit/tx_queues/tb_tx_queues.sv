@@ -153,6 +153,26 @@ module tb_tx_queues #(
   bit link_blips = 1'b0;
   int blips = 0;
 
+  // Link downs of any length. No TLP taken before one may leave after it.
+  bit short_link_downs = 1'b0;
+  longint last_down_cycle = -1;
+  longint down_cycles[$];
+
+  // Reads of one function and VC behind a stream of its writes
+  localparam int MaxPassing = 64;
+  localparam int MaxReadWait = 128;
+  bit reads_behind_writes = 1'b0;
+  bit writes_only = 1'b0;
+  bit rd_paced = 1'b0;
+  bit rd_request = 1'b0;
+  int passed_by[int];
+  int earlier_left[int];
+  longint ready_cycle[int];
+  int paced_reads = 0;
+  int paced_reads_out = 0;
+  int longest_read_wait = 0;
+  int most_passing = 0;
+
   // Picks of one queue on consecutive cycles
   int pc_again_picks = 0;
   int np_again_picks = 0;
@@ -257,7 +277,7 @@ module tb_tx_queues #(
         mem = '0;
         mem.addr_dw = 62'($urandom_range(0, 1000) * 128 + offset);
         hdr.info = 64'(mem);
-        hdr.ro = short_dma_only ? 1'b0 : 1'($urandom_range(0, 2) == 0);
+        hdr.ro = (short_dma_only && !reads_behind_writes) ? 1'b0 : 1'($urandom_range(0, 2) == 0);
       end
       SrcDmaRd: begin
         offset = $urandom_range(0, 63);
@@ -397,7 +417,7 @@ module tb_tx_queues #(
       next.line_valid = 1'b0;
     end
     // Line-rate test: a new one-line write with its header beside its line on every cycle
-    if (line_rate && source == SrcDmaWr) begin
+    if ((line_rate || reads_behind_writes) && source == SrcDmaWr) begin
       if (!src.busy && generating) begin
         func = $urandom_range(0, NumFunc - 1);
         vc   = $urandom_range(0, 1);
@@ -414,7 +434,8 @@ module tb_tx_queues #(
       end
       return next;
     end
-    if (!src.busy && generating && (!short_dma_only || source == SrcDmaWr) && $urandom_range(
+    if (!src.busy && generating && (!(short_dma_only || writes_only) || source == SrcDmaWr) &&
+        $urandom_range(
             0, 99
         ) < load_pct) begin
       func = $urandom_range(0, NumFunc - 1);
@@ -479,7 +500,8 @@ module tb_tx_queues #(
         note_enqueue(id_of(dma_rd.hdr));
       end
       if ((!dma_rd_valid || dma_rd_ready) && generating && !store_full &&
-          $urandom_range(0, 99) < load_pct) begin
+          (rd_paced ? rd_request : $urandom_range(0, 99) < load_pct)) begin
+        rd_request = 1'b0;
         func = $urandom_range(0, NumFunc - 1);
         vc   = $urandom_range(0, 1);
         hdr  = make_hdr(SrcDmaRd, func, vc, id);
@@ -497,6 +519,7 @@ module tb_tx_queues #(
           note_enqueue(misc_id[port]);
         end
         if ((!misc_valid[port] || misc_ready[port]) && generating && !short_dma_only &&
+            !writes_only &&
             $urandom_range(
                 0, 99
             ) < load_pct / 4) begin
@@ -520,6 +543,33 @@ module tb_tx_queues #(
       debit_pool <= '{p_shared: 1'($urandom_range(0, 1)), np_shared: 1'($urandom_range(0, 1))};
       p_ready <= $urandom_range(0, 99) < ready_pct;
       np_ready <= $urandom_range(0, 99) < ready_pct;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && link_down) begin
+      last_down_cycle = cycle;
+      down_cycles.push_back(cycle);
+    end
+  end
+
+  // Reads to watch are noted as they are taken
+  always @(posedge clk) begin
+    if (rst_n && reads_behind_writes && dma_rd_valid && dma_rd_ready) begin
+      int read, earlier;
+      read = id_of(dma_rd.hdr);
+      earlier = 0;
+      foreach (recs[other]) begin
+        if (recs[other].enqueued && !recs[other].started && recs[other].enq_cycle < cycle &&
+            recs[other].queue inside {Q_STRICT, Q_RELAXED} && recs[other].func == 0 &&
+            recs[other].vc == 0) begin
+          earlier++;
+        end
+      end
+      passed_by[read] = 0;
+      earlier_left[read] = earlier;
+      ready_cycle[read] = cycle;
+      paced_reads++;
     end
   end
 
@@ -571,12 +621,17 @@ module tb_tx_queues #(
       if (debit_pipe[1].np_valid) begin
         np_debits.push_back('{lines: int'(debit_pipe[1].np_lines), shared: debit_pool.np_shared});
       end
+      // A link down starts the credits again, so debits taken before it are forgotten
       if (link_down) begin
         p_debits.delete();
         np_debits.delete();
+        if (debit.p_valid || debit.np_valid) fail("debit taken while the link is down");
+        debit_pipe[1] <= '0;
+        debit_pipe[0] <= '0;
+      end else begin
+        debit_pipe[1] <= debit_pipe[0];
+        debit_pipe[0] <= debit;
       end
-      debit_pipe[1] <= debit_pipe[0];
-      debit_pipe[0] <= debit;
       tx_ok_prev <= tx_ok;
       tx_ok_before <= tx_ok_prev;
     end
@@ -634,11 +689,17 @@ module tb_tx_queues #(
     expected = recs[id].hdr;
     expected.sh = seen.sh;
     if (seen != expected) fail($sformatf("TLP id %0d header changed", id));
-    // Debits around a one-cycle link down are not modeled, because the credits start
-    // again with the next session
+    if (recs[id].enq_cycle <= last_down_cycle) begin
+      fail($sformatf(
+           "TLP id %0d taken in cycle %0d left after the link down of cycle %0d",
+           id,
+           recs[id].enq_cycle,
+           last_down_cycle
+           ));
+    end
     if (recs[id].queue == Q_CPL) begin
       if (seen.sh) fail($sformatf("completion id %0d marked shared", id));
-    end else if (!link_blips) begin
+    end else begin
       if (lane_np ? np_debits.size() == 0 : p_debits.size() == 0) begin
         fail($sformatf("TLP id %0d sent without a debit", id));
       end else begin
@@ -651,10 +712,43 @@ module tb_tx_queues #(
       end
     end
     check_order(id);
+    if (reads_behind_writes) note_passing(id);
     if (lane_np) np_tag_owner.delete(id % 1024);
     recs[id].started = 1'b1;
     recs[id].start_cycle = cycle;
     outputs++;
+  endfunction
+
+  // A read waits for the posted TLPs of its function and VC taken before it. Once these have
+  // started, count the later ones that start before it and the cycles it still waits.
+  function automatic void note_passing(int id);
+    int wait_cycles;
+    if (recs[id].queue == Q_NP) begin
+      if (earlier_left[id] == 0) begin
+        wait_cycles = int'(cycle - ready_cycle[id]);
+        if (wait_cycles > longest_read_wait) longest_read_wait = wait_cycles;
+        if (wait_cycles > MaxReadWait) begin
+          fail($sformatf("read id %0d waited %0d cycles after the writes before it", id,
+                         wait_cycles));
+        end
+      end
+      passed_by.delete(id);
+      paced_reads_out++;
+      return;
+    end
+    foreach (passed_by[read]) begin
+      if (recs[read].func != recs[id].func || recs[read].vc != recs[id].vc) continue;
+      if (recs[id].enq_cycle < recs[read].enq_cycle) begin
+        earlier_left[read]--;
+        if (earlier_left[read] == 0) ready_cycle[read] = cycle;
+      end else if (earlier_left[read] == 0 && recs[id].enq_cycle > recs[read].enq_cycle) begin
+        passed_by[read]++;
+        if (passed_by[read] > most_passing) most_passing = passed_by[read];
+        if (passed_by[read] == MaxPassing + 1) begin
+          fail($sformatf("read id %0d passed by more than %0d later writes", read, MaxPassing));
+        end
+      end
+    end
   endfunction
 
   // The tag rides on the last chunk of its TLP only
@@ -732,9 +826,7 @@ module tb_tx_queues #(
     if (rst_n) begin
       if (p_valid == 2'b10) fail("chunk 1 valid without chunk 0");
       if (stat[STAT_DROP_LINKDOWN]) begin
-        if (!link_down && link_down_before == '0) begin
-          fail("link-down drop counted while the link is up");
-        end
+        if (down_cycles.size() == 0) fail("link-down drop counted before any link down");
         link_down_drops++;
       end
       if (p_ready && !link_down) begin
@@ -994,6 +1086,57 @@ module tb_tx_queues #(
       run_phase(500);
       $display("tx_queues: %0d one-cycle link downs, %0d link-down drops", blips, link_down_drops);
       if (link_down_drops == 0) fail("no TLP was dropped by a one-cycle link down");
+    end else if ($test$plusargs("short_link_downs")) begin
+      // A backlog under scarce credits, then link downs from one to 64 cycles long
+      automatic int lengths[] = '{1, 2, 3, 4, 6, 8, 12, 16, 32, 64};
+      short_link_downs = 1'b1;
+      p_ok_pct = 50;
+      np_ok_pct = 50;
+      run_phase(500);
+      foreach (lengths[n]) begin
+        int sent;
+        sent = outputs;
+        run_phase(500);
+        if (outputs == sent) fail($sformatf("nothing left before link down %0d", n));
+        @(negedge clk);
+        link_down = 1'b1;
+        repeat (lengths[n]) @(negedge clk);
+        link_down = 1'b0;
+      end
+      run_phase(500);
+      $display("tx_queues: %0d link downs, %0d link-down drops", lengths.size(), link_down_drops);
+      if (link_down_drops == 0) fail("no TLP was dropped by a link down");
+    end else if ($test$plusargs("reads_behind_writes")) begin
+      // One function and VC streams one-line writes at one a cycle with full credits, so a
+      // posted TLP is always in flight, and a read joins every 400 cycles
+      reads_behind_writes = 1'b1;
+      writes_only = 1'b1;
+      short_dma_only = 1'b1;
+      one_queue = 1'b1;
+      rd_paced = 1'b1;
+      load_pct = 100;
+      p_ok_pct = 100;
+      np_ok_pct = 100;
+      ready_pct = 100;
+      for (int n = 0; n < 16; n++) begin
+        run_phase(400);
+        rd_request = 1'b1;
+      end
+      run_phase(400);
+      $display(
+          "tx_queues: %0d of %0d reads left during the writes, longest wait %0d cycles and at most %0d later writes after the earlier ones",
+          paced_reads_out, paced_reads, longest_read_wait, most_passing);
+      if (paced_reads < 16) fail($sformatf("only %0d reads taken", paced_reads));
+      if (paced_reads_out < paced_reads / 2) begin
+        fail($sformatf("%0d of %0d reads left while the writes went on", paced_reads_out,
+                       paced_reads));
+      end
+      foreach (passed_by[read]) begin
+        if (earlier_left[read] == 0 && cycle - ready_cycle[read] > longint'(MaxReadWait)) begin
+          fail($sformatf("read id %0d still waits %0d cycles after the writes before it", read,
+                         cycle - ready_cycle[read]));
+        end
+      end
     end else begin
       // Saturating traffic, random credits and backpressure
       run_phase(3000);
@@ -1098,6 +1241,22 @@ module tb_tx_queues #(
         fail($sformatf("non-posted id %0d dropped without a purge report", id));
       end
     end
+    // A drop counted by link down belongs to a posted TLP or completion taken before one
+    begin
+      int stale_unfinished;
+      stale_unfinished = 0;
+      foreach (recs[id]) begin
+        if (recs[id].enqueued && recs[id].queue != Q_NP && !recs[id].finished &&
+            recs[id].enq_cycle <= last_down_cycle) begin
+          stale_unfinished++;
+        end
+      end
+      if (link_down_drops > stale_unfinished) begin
+        fail($sformatf("%0d drops counted by link down, only %0d TLPs were left to drop",
+                       link_down_drops, stale_unfinished));
+      end
+    end
+
     // Every tag either reached the packer or came back exactly once
     for (int epoch = 0; epoch < 4; epoch++) begin
       target = unfinished_tags(epoch, 1'b0);
@@ -1118,7 +1277,7 @@ module tb_tx_queues #(
            tags_released.sum()
            ));
     end
-    if (!line_rate && !store_full && !link_blips) begin
+    if (!line_rate && !store_full && !link_blips && !short_link_downs && !reads_behind_writes) begin
       if (releases_in_reset == 0) fail("no tag was released by a function reset");
       if (releases_in_link_down == 0) fail("no tag was released at link down");
       if (cpl_while_blocked == 0) fail("no completion passed while credits were blocked");
