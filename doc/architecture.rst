@@ -1066,6 +1066,30 @@ line each, and the transmit queues stream at most one of them a cycle, which
 needs about 190 headers over the loop. The 256-line, 384-header receive
 buffer is therefore big enough for the measured loop and was not resized.
 
+Reclaim
+~~~~~~~
+
+When a reclaim request arrives, ``fdl_credit_tx`` clears the eligible bit of
+the class and waits for the picks that the bit had already allowed before it
+lowers the limit. The wait has to cover the whole way from the eligible bit to
+the debit. Take a request that reaches the manager in cycle t. The first
+cleared bit is registered at t+2, so the scheduler may still pick the class at
+t+2 on the bit of t+1, and that pick sits in ``debit_q`` at t+4. We therefore
+count four drain cycles (``DrainCycles``) and lower the limit at the first flit
+boundary from t+5 on, when ``consumed_q`` holds every debit of the class. The
+new limit is ``consumed_q`` plus the kept amount, or the old limit if fewer
+credits than that are left. A lowering one cycle earlier would leave out the
+debit of t+4, which is still charged to the dedicated counter against the old
+limit and so lands beyond the confirmed one. The same wait applies to a
+reclaim of the shared pool.
+
+The confirmation waits in ``conf_q`` until a flit header takes it, and it
+goes ahead of the receive side's updates in ``cu_o``. It is offered only
+during a session (Init or Up). The register clears a cycle after the session
+ends, and the gate keeps the confirmation out of the first Down cycle, in
+which nothing may be sent. A confirmation dropped at a link down is not
+missed, because the next session starts every counter and exchange afresh.
+
 Translation
 -----------
 
