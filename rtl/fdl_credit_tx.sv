@@ -36,7 +36,10 @@ module fdl_credit_tx
 );
 
   localparam int unsigned BorrowPtrW = $clog2(BORROW_DEPTH);
-  localparam int unsigned DrainCycles = 3;
+  // A pick made on the last eligible bit before a reclaim request reaches debit_q four
+  // cycles after the request, and the limit may only be lowered once it has been counted
+  localparam int unsigned DrainCycles = 4;
+  localparam int unsigned DrainW = $clog2(DrainCycles + 1);
   // Picks that no debit has reached when an eligible bit is computed, and the shared
   // borrows they and the two debits in flight may push
   localparam int unsigned UncountedPicks = 3;
@@ -78,7 +81,7 @@ module fdl_credit_tx
   logic [CREDIT_IDX_W-1:0] rq_idx_d, rq_idx_q;
   logic rq_id_d, rq_id_q;
   logic [RECLAIM_KEEP_W-1:0] rq_keep_d, rq_keep_q;
-  logic [1:0] drain_d, drain_q;
+  logic [DrainW-1:0] drain_d, drain_q;
   logic conf_pending_d, conf_pending_q;
   credit_update_t conf_d, conf_q;
 
@@ -287,7 +290,7 @@ module fdl_credit_tx
       rq_idx_d = rx_cu_i.cu_value[11:9];
       rq_id_d = rx_cu_i.cu_value[8];
       rq_keep_d = rx_cu_i.cu_value[RECLAIM_KEEP_W-1:0];
-      drain_d = 2'(DrainCycles);
+      drain_d = DrainW'(DrainCycles);
     end else if (rq_active_q && drain_q != '0) begin
       drain_d = drain_q - 1'b1;
     end
@@ -401,7 +404,9 @@ module fdl_credit_tx
 
   assign tx_ok_o = ok_q;
   assign debit_pool_o = pool_q;
-  assign conf_valid_o = conf_pending_q;
+  // Offered only during a session, because the pending flag clears a cycle after the
+  // session ends and nothing may go out in the first Down cycle
+  assign conf_valid_o = conf_pending_q && session_i;
   assign conf_o = conf_q;
   assign credits_ready_o = session_i && (seen_q == '1);
 
