@@ -135,8 +135,9 @@ module fdl_credit_fv
     end
   end
 
-  // Picks follow the registered eligibility and reach the manager a cycle later
-  tx_credit_ok_t tx_ok_a;
+  // Picks follow the eligibility a cycle after the manager registers it, because the
+  // scheduler registers it once more, and reach the manager a cycle after the pick
+  tx_credit_ok_t tx_ok_a, tx_ok_seen_q;
   tx_debit_t pick, debit_q;
   tx_debit_pool_t pool_a;
 
@@ -151,8 +152,8 @@ module fdl_credit_fv
   end
 
   always_comb begin
-    assume (!pick_p_i || tx_ok_a.p_ok[pick_p_vc_i]);
-    assume (!pick_np_i || tx_ok_a.np_ok[pick_np_vc_i]);
+    assume (!pick_p_i || tx_ok_seen_q.p_ok[pick_p_vc_i]);
+    assume (!pick_np_i || tx_ok_seen_q.np_ok[pick_np_vc_i]);
     assume (pick_p_lines_i <= 3'(P_MAX_LINES));
     assume (pick_np_lines_i <= 3'(NP_MAX_LINES));
   end
@@ -162,10 +163,12 @@ module fdl_credit_fv
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      tx_ok_seen_q <= '0;
       debit_q <= '0;
       debit_stage2_q <= '0;
       debit_stage3_q <= '0;
     end else begin
+      tx_ok_seen_q <= tx_ok_a;
       debit_q <= pick;
       debit_stage2_q <= session ? debit_q : '0;
       debit_stage3_q <= debit_stage2_q;
