@@ -10,8 +10,17 @@ module tb_credit_reclaim;
   localparam int StreamLines = 4;
 
   // Limits the peer gives at the start of a session, headers then data, per counter index.
-  // The shared pool is empty, so posted VC0 runs on its dedicated credits alone.
-  localparam int Allotment[2][NUM_CREDIT_IDX] = '{'{64, 16, 16, 16, 0}, '{240, 8, 16, 8, 0}};
+  // With the first set the shared pool is empty, so posted VC0 runs on its dedicated credits
+  // alone. The second leaves it too few dedicated lines for a pick, so it borrows every time.
+  localparam int DedicatedAllotment[2][NUM_CREDIT_IDX] = '{
+      '{64, 16, 16, 16, 0},
+      '{240, 8, 16, 8, 0}
+  };
+  localparam int SharedAllotment[2][NUM_CREDIT_IDX] = '{
+      '{4, 16, 16, 16, 64},
+      '{2, 8, 16, 8, 240}
+  };
+  int allotment[2][NUM_CREDIT_IDX] = DedicatedAllotment;
 
   typedef logic [CREDIT_W-1:0] credit_t;
 
@@ -110,7 +119,7 @@ module tb_credit_reclaim;
     arriving.delete();
     for (int ctype = 0; ctype < 2; ctype++) begin
       for (int idx = 0; idx < NUM_CREDIT_IDX; idx++) begin
-        advertised[ctype][idx] = credit_t'(Allotment[ctype][idx]);
+        advertised[ctype][idx] = credit_t'(allotment[ctype][idx]);
         last_sent[ctype][idx] = '0;
         held[ctype][idx] = 1'b0;
         delivered[ctype][idx] = '0;
@@ -227,7 +236,7 @@ module tb_credit_reclaim;
              ));
       end
     end
-    if (request_arrived && !met_picks && !shared) begin
+    if (request_arrived && !met_picks && idx == request_idx) begin
       met_picks = 1'b1;
       trials_met_picks++;
     end
@@ -335,15 +344,15 @@ module tb_credit_reclaim;
     request_on = 1'b1;
   endtask
 
-  // Posted VC0 data is reclaimed at every offset against a stream of 512-byte writes,
-  // so that the request meets picks at each point of their way to the debit
-  task automatic reclaim_in_flight();
+  // The counter that feeds a stream of 512-byte writes on posted VC0 is reclaimed at every
+  // offset, so that the request meets picks at each point of their way to the debit
+  task automatic reclaim_in_flight(int idx);
     for (int trial = 0; trial < 40; trial++) begin
       skew = trial % 2;
       link_up();
       stream_on = 1'b1;
       repeat (80 + trial) @(posedge clk);
-      request(CREDIT_TYPE_DATA, 0, 0, 1'(trial));
+      request(CREDIT_TYPE_DATA, idx, 0, 1'(trial));
       for (int wait_cycles = 0; !confirm_arrived; wait_cycles++) begin
         @(posedge clk);
         if (wait_cycles > 400) begin
@@ -356,12 +365,13 @@ module tb_credit_reclaim;
       repeat (8) @(posedge clk);
       if (confirmed) begin
         credit_t left;
-        left = confirmed_limit - consumed[CREDIT_TYPE_DATA][0];
+        left = confirmed_limit - consumed[CREDIT_TYPE_DATA][idx];
         if (left[CREDIT_W-1]) begin
           fail($sformatf(
-               "trial %0d: posted VC0 consumed %0d data credits, confirmed limit %0d",
+               "trial %0d: counter %0d consumed %0d data credits, confirmed limit %0d",
                trial,
-               consumed[CREDIT_TYPE_DATA][0],
+               idx,
+               consumed[CREDIT_TYPE_DATA][idx],
                confirmed_limit
                ));
         end
@@ -399,8 +409,9 @@ module tb_credit_reclaim;
     debit = '0;
     tx_ok_last = '0;
     debit_hist = '{default: '0};
-    start_session();
     if (!$value$plusargs("test_name=%s", test_name)) test_name = "credit_reclaim_in_flight";
+    if (test_name == "credit_reclaim_shared_in_flight") allotment = SharedAllotment;
+    start_session();
 
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -409,10 +420,10 @@ module tb_credit_reclaim;
     if (test_name == "credit_conf_link_down") begin
       confirmation_at_link_down();
     end else begin
-      reclaim_in_flight();
+      reclaim_in_flight((test_name == "credit_reclaim_shared_in_flight") ?
+                            int'(CREDIT_IDX_SHARED) : 0);
       if (tlps_sent < 2000) fail($sformatf("only %0d TLPs sent", tlps_sent));
-      $display("%0d of 40 requests met posted VC0 picks on their way to the debit",
-               trials_met_picks);
+      $display("%0d of 40 requests met picks on their way to the debit", trials_met_picks);
       if (trials_met_picks < 20) fail("too few requests met picks in flight");
     end
 
