@@ -16,10 +16,7 @@ module tb_credit_reclaim;
       '{64, 16, 16, 16, 0},
       '{240, 8, 16, 8, 0}
   };
-  localparam int SharedAllotment[2][NUM_CREDIT_IDX] = '{
-      '{4, 16, 16, 16, 64},
-      '{2, 8, 16, 8, 240}
-  };
+  localparam int SharedAllotment[2][NUM_CREDIT_IDX] = '{'{4, 16, 16, 16, 64}, '{2, 8, 16, 8, 240}};
   int allotment[2][NUM_CREDIT_IDX] = DedicatedAllotment;
 
   typedef logic [CREDIT_W-1:0] credit_t;
@@ -139,7 +136,7 @@ module tb_credit_reclaim;
   function automatic bit skipped(int sel);
     int ctype, idx;
     ctype = sel % 2;
-    idx = sel / 2;
+    idx   = sel / 2;
     return held[ctype][idx] || (request_on && ctype == request_type && idx == request_idx);
   endfunction
 
@@ -190,7 +187,7 @@ module tb_credit_reclaim;
     int ctype, idx;
     credit_t limit_before, given_up, left;
     ctype = int'(update.cu_sel[0]);
-    idx = int'(update.cu_value[11:9]);
+    idx   = int'(update.cu_value[11:9]);
     if (!request_sent) begin
       fail($sformatf("confirmation %0h sent with no request this session", update));
       return;
@@ -338,10 +335,10 @@ module tb_credit_reclaim;
 
   task automatic request(int ctype, int idx, int keep, bit id);
     request_type = ctype;
-    request_idx = idx;
+    request_idx  = idx;
     request_keep = keep;
-    request_id = id;
-    request_on = 1'b1;
+    request_id   = id;
+    request_on   = 1'b1;
   endtask
 
   // The counter that feeds a stream of 512-byte writes on posted VC0 is reclaimed at every
@@ -420,8 +417,8 @@ module tb_credit_reclaim;
     if (test_name == "credit_conf_link_down") begin
       confirmation_at_link_down();
     end else begin
-      reclaim_in_flight((test_name == "credit_reclaim_shared_in_flight") ?
-                            int'(CREDIT_IDX_SHARED) : 0);
+      reclaim_in_flight(
+          (test_name == "credit_reclaim_shared_in_flight") ? int'(CREDIT_IDX_SHARED) : 0);
       if (tlps_sent < 2000) fail($sformatf("only %0d TLPs sent", tlps_sent));
       $display("%0d of 40 requests met picks on their way to the debit", trials_met_picks);
       if (trials_met_picks < 20) fail("too few requests met picks in flight");
