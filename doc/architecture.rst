@@ -1090,6 +1090,21 @@ ends, and the gate keeps the confirmation out of the first Down cycle, in
 which nothing may be sent. A confirmation dropped at a link down is not
 missed, because the next session starts every counter and exchange afresh.
 
+A link down also cancels a reclaim in progress. The first Down cycle clears
+the blocked class, the drain count and the pending confirmation, and the
+receive path passes no update on from that cycle, so a session only ever
+confirms a request that it received itself. For example, with a request at t
+and a one-cycle link down at t+3, no limit is lowered and nothing is
+confirmed, and the peer asks again in the new session if it still needs the
+space.
+
+Debits across a link down follow the same rule. A pick made in the first two
+cycles after the link goes down (the second can already be in Init) can still
+come from an eligible bit of the old session, and the transmit queues drop its
+TLP. We therefore take a debit into ``debit_q`` only once the session has
+lasted two cycles. No pick of the new session can come earlier, because every
+eligible bit stays low in Init.
+
 Translation
 -----------
 
