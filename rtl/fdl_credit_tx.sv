@@ -64,6 +64,7 @@ module fdl_credit_tx
   logic [NUM_CU_SEL-1:0] seen_d, seen_q;
 
   tx_debit_t debit_q;
+  logic [1:0] session_hist_q;
   tx_debit_pool_t pool_d, pool_q;
   tx_credit_ok_t ok_d, ok_q;
 
@@ -326,6 +327,7 @@ module fdl_credit_tx
       returns_d = '0;
       borrow_count_d = '0;
       rq_active_d = 1'b0;
+      drain_d = '0;
       conf_pending_d = 1'b0;
     end
   end
@@ -344,6 +346,7 @@ module fdl_credit_tx
       end
       seen_q <= '0;
       debit_q <= '0;
+      session_hist_q <= '0;
       pool_q <= '0;
       ok_q <= '0;
       returns_q <= '0;
@@ -364,7 +367,11 @@ module fdl_credit_tx
       borrow_hdr_q <= borrow_hdr_d;
       borrow_data_q <= borrow_data_d;
       seen_q <= seen_d;
-      debit_q <= session_i ? debit_i : '0;
+      // Take a debit only once the session has lasted two cycles. A pick in the two cycles
+      // after the link goes down can still follow an eligible bit of the old session, and
+      // after a one-cycle Down its debit would land on the counters of the new one.
+      debit_q <= (session_i && session_hist_q == '1) ? debit_i : '0;
+      session_hist_q <= {session_hist_q[0], session_i};
       pool_q <= pool_d;
       ok_q <= ok_d;
       returns_q <= returns_d;
