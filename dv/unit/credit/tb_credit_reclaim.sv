@@ -17,6 +17,8 @@ module tb_credit_reclaim;
       '{240, 8, 16, 8, 0}
   };
   localparam int SharedAllotment[2][NUM_CREDIT_IDX] = '{'{4, 16, 16, 16, 64}, '{2, 8, 16, 8, 240}};
+  // Smallest dedicated share on which posted VC0 can still send, with no shared pool
+  localparam int MinimalAllotment[2][NUM_CREDIT_IDX] = '{'{3, 16, 16, 16, 0}, '{12, 8, 16, 8, 0}};
   int allotment[2][NUM_CREDIT_IDX] = DedicatedAllotment;
 
   typedef logic [CREDIT_W-1:0] credit_t;
@@ -110,6 +112,15 @@ module tb_credit_reclaim;
   tx_debit_t debit_hist[2];
   int tlps_sent = 0;
 
+  // With stale picks on, the stream model goes on picking on the registered eligible bit
+  // whatever the link state, as a scheduler may in the cycles after a link down. A TLP
+  // picked outside Up is dropped by the queues and never reaches the peer.
+  bit stale_picks = 1'b0;
+  bit pick_live = 1'b0;
+  bit live_hist[2];
+  int session_tlps = 0;
+  int init_debits = 0;
+
   function automatic void start_session();
     to_dut.delete();
     from_dut.delete();
@@ -125,6 +136,7 @@ module tb_credit_reclaim;
     end
     headers = 0;
     rotation = 0;
+    session_tlps = 0;
     request_on = 1'b0;
     request_sent = 1'b0;
     confirmed = 1'b0;
@@ -239,6 +251,7 @@ module tb_credit_reclaim;
     end
     arriving.push_back('{idx: idx, lines: lines, due: cycle + LinkLatency});
     tlps_sent++;
+    session_tlps++;
   endfunction
 
   always @(posedge clk) begin
@@ -273,7 +286,8 @@ module tb_credit_reclaim;
       if (flit_boundary && link_state != LINK_DOWN) begin
         to_dut.push_back('{cu: peer_header(), due: cycle + LinkLatency + longint'(skew)});
       end
-      if (to_dut.size() != 0 && to_dut[0].due <= cycle) begin
+      // The receive path passes nothing on from the first cycle of a link down
+      if (to_dut.size() != 0 && to_dut[0].due <= cycle && link_state != LINK_DOWN) begin
         credit_update_t update;
         update = to_dut.pop_front().cu;
         rx_cu_valid <= 1'b1;
@@ -298,16 +312,20 @@ module tb_credit_reclaim;
       begin
         tx_debit_t next;
         next = '0;
-        if (stream_on && link_state == LINK_UP) begin
+        if (stream_on && (link_state == LINK_UP || stale_picks)) begin
           next.p_valid = tx_ok_last.p_ok[0];
           next.p_lines = 3'(StreamLines);
         end
+        if (debit.p_valid && link_state == LINK_INIT) init_debits++;
         debit <= next;
-        if (debit_hist[1].p_valid) begin
+        pick_live <= (link_state == LINK_UP);
+        if (debit_hist[1].p_valid && live_hist[1] && link_state == LINK_UP) begin
           debit_landed(debit_pool.p_shared, int'(debit_hist[1].p_lines));
         end
         debit_hist[1] = debit_hist[0];
         debit_hist[0] = debit;
+        live_hist[1]  = live_hist[0];
+        live_hist[0]  = pick_live;
         tx_ok_last <= tx_ok;
       end
 
@@ -398,6 +416,85 @@ module tb_credit_reclaim;
     end
   endtask
 
+  // Waits until posted VC0 is eligible, which it must be soon after Up with nothing
+  // consumed in the session
+  task automatic expect_posted_ok(string what);
+    for (int wait_cycles = 0; !tx_ok.p_ok[0]; wait_cycles++) begin
+      @(posedge clk);
+      if (wait_cycles > 8) begin
+        fail($sformatf("%s: posted VC0 not eligible %0d cycles after Up", what, wait_cycles));
+        break;
+      end
+    end
+  endtask
+
+  // A stream that picks on stale eligible bits meets link downs of one to three cycles.
+  // The next session gives posted VC0 only the smallest share it can send on, so a debit
+  // of the old session charged to the new one would stall it for good.
+  task automatic picks_at_link_down();
+    int trials_met = 0;
+    stale_picks = 1'b1;
+    for (int trial = 0; trial < 30; trial++) begin
+      int debits_before;
+      allotment = DedicatedAllotment;
+      link_up();
+      stream_on = 1'b1;
+      repeat (60 + trial) @(posedge clk);
+      allotment = MinimalAllotment;
+      debits_before = init_debits;
+      link_down(1 + trial % 3);
+      link_up();
+      if (init_debits != debits_before) trials_met++;
+      expect_posted_ok($sformatf("trial %0d", trial));
+      repeat (300) @(posedge clk);
+      if (session_tlps < 6) begin
+        fail($sformatf("trial %0d: only %0d TLPs sent on the smallest share", trial, session_tlps));
+      end
+      stream_on = 1'b0;
+      repeat (8) @(posedge clk);
+      link_down(4);
+    end
+    $display("%0d of 30 link downs had a stale debit reach the manager in Init", trials_met);
+    if (trials_met < 10) fail("too few stale debits met the next session");
+  endtask
+
+  // The link drops zero to eight cycles after a reclaim request reaches the manager, for
+  // one to three cycles. The next session must neither confirm the old request nor lose
+  // the credits of the counter.
+  task automatic reclaim_at_link_down();
+    for (int trial = 0; trial < 27; trial++) begin
+      allotment = DedicatedAllotment;
+      skew = trial % 2;
+      link_up();
+      stream_on = 1'b1;
+      repeat (40) @(posedge clk);
+      request(CREDIT_TYPE_DATA, 0, 0, 1'(trial));
+      for (
+          int wait_cycles = 0;
+          !(rx_cu_valid && rx_cu.cu_valid && rx_cu.cu_sel[3:1] == CU_RECLAIM_REQ[3:1]);
+          wait_cycles++
+      ) begin
+        @(posedge clk);
+        if (wait_cycles > 200) begin
+          fail($sformatf("trial %0d: request never reached the manager", trial));
+          break;
+        end
+      end
+      repeat (trial % 9) @(posedge clk);
+      allotment = MinimalAllotment;
+      link_down(1 + trial / 9);
+      link_up();
+      expect_posted_ok($sformatf("trial %0d", trial));
+      repeat (300) @(posedge clk);
+      if (session_tlps < 6) begin
+        fail($sformatf("trial %0d: only %0d TLPs sent after the link down", trial, session_tlps));
+      end
+      stream_on = 1'b0;
+      repeat (8) @(posedge clk);
+      link_down(4);
+    end
+  endtask
+
   initial begin
     link_state = LINK_DOWN;
     flit_boundary = 1'b0;
@@ -406,6 +503,7 @@ module tb_credit_reclaim;
     debit = '0;
     tx_ok_last = '0;
     debit_hist = '{default: '0};
+    live_hist = '{default: 1'b0};
     if (!$value$plusargs("test_name=%s", test_name)) test_name = "credit_reclaim_in_flight";
     if (test_name == "credit_reclaim_shared_in_flight") allotment = SharedAllotment;
     start_session();
@@ -416,6 +514,10 @@ module tb_credit_reclaim;
 
     if (test_name == "credit_conf_link_down") begin
       confirmation_at_link_down();
+    end else if (test_name == "credit_debit_link_down") begin
+      picks_at_link_down();
+    end else if (test_name == "credit_reclaim_link_down") begin
+      reclaim_at_link_down();
     end else begin
       reclaim_in_flight(
           (test_name == "credit_reclaim_shared_in_flight") ? int'(CREDIT_IDX_SHARED) : 0);
