@@ -36,7 +36,10 @@ module fdl_credit_tx
 );
 
   localparam int unsigned BorrowPtrW = $clog2(BORROW_DEPTH);
-  localparam int unsigned DrainCycles = 3;
+  // A pick made on the last eligible bit before a reclaim request reaches debit_q four
+  // cycles after the request, and the limit may only be lowered once it has been counted
+  localparam int unsigned DrainCycles = 4;
+  localparam int unsigned DrainW = $clog2(DrainCycles + 1);
   // Picks that no debit has reached when an eligible bit is computed, and the shared
   // borrows they and the two debits in flight may push
   localparam int unsigned UncountedPicks = 3;
@@ -61,6 +64,7 @@ module fdl_credit_tx
   logic [NUM_CU_SEL-1:0] seen_d, seen_q;
 
   tx_debit_t debit_q;
+  logic [1:0] session_hist_q;
   tx_debit_pool_t pool_d, pool_q;
   tx_credit_ok_t ok_d, ok_q;
 
@@ -78,7 +82,7 @@ module fdl_credit_tx
   logic [CREDIT_IDX_W-1:0] rq_idx_d, rq_idx_q;
   logic rq_id_d, rq_id_q;
   logic [RECLAIM_KEEP_W-1:0] rq_keep_d, rq_keep_q;
-  logic [1:0] drain_d, drain_q;
+  logic [DrainW-1:0] drain_d, drain_q;
   logic conf_pending_d, conf_pending_q;
   credit_update_t conf_d, conf_q;
 
@@ -287,7 +291,7 @@ module fdl_credit_tx
       rq_idx_d = rx_cu_i.cu_value[11:9];
       rq_id_d = rx_cu_i.cu_value[8];
       rq_keep_d = rx_cu_i.cu_value[RECLAIM_KEEP_W-1:0];
-      drain_d = 2'(DrainCycles);
+      drain_d = DrainW'(DrainCycles);
     end else if (rq_active_q && drain_q != '0) begin
       drain_d = drain_q - 1'b1;
     end
@@ -323,6 +327,7 @@ module fdl_credit_tx
       returns_d = '0;
       borrow_count_d = '0;
       rq_active_d = 1'b0;
+      drain_d = '0;
       conf_pending_d = 1'b0;
     end
   end
@@ -341,6 +346,7 @@ module fdl_credit_tx
       end
       seen_q <= '0;
       debit_q <= '0;
+      session_hist_q <= '0;
       pool_q <= '0;
       ok_q <= '0;
       returns_q <= '0;
@@ -361,7 +367,11 @@ module fdl_credit_tx
       borrow_hdr_q <= borrow_hdr_d;
       borrow_data_q <= borrow_data_d;
       seen_q <= seen_d;
-      debit_q <= session_i ? debit_i : '0;
+      // Take a debit only once the session has lasted two cycles. A pick in the two cycles
+      // after the link goes down can still follow an eligible bit of the old session, and
+      // after a one-cycle Down its debit would land on the counters of the new one.
+      debit_q <= (session_i && session_hist_q == '1) ? debit_i : '0;
+      session_hist_q <= {session_hist_q[0], session_i};
       pool_q <= pool_d;
       ok_q <= ok_d;
       returns_q <= returns_d;
@@ -401,7 +411,9 @@ module fdl_credit_tx
 
   assign tx_ok_o = ok_q;
   assign debit_pool_o = pool_q;
-  assign conf_valid_o = conf_pending_q;
+  // Offered only during a session, because the pending flag clears a cycle after the
+  // session ends and nothing may go out in the first Down cycle
+  assign conf_valid_o = conf_pending_q && session_i;
   assign conf_o = conf_q;
   assign credits_ready_o = session_i && (seen_q == '1);
 
