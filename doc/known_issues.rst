@@ -142,7 +142,10 @@ Failing tests
   translations. The function then enters reset. We expect it to stop counting
   as busy once only that unstarted AW is left, as the specification says. It
   stays busy for the 160 cycles that the tests allow, in both simulators.
-  This is the intake case of the DMA bridge's busy bits above.
+  This is the intake case of the DMA bridge's busy bits above. When the AW
+  later gets its entry it is not failed, although the reset met it, so in the
+  event simulator, which runs on past the first error, the tests also report
+  that it did not fail.
 * ``top_single_read``: the completions of one function streaming reads fill
   96.98% of TLP space against 97% in the simulator named in ``tools/``. The
   host's ``m_axi`` R channel is now the limit. A counting monitor on the host's AXI manager
@@ -593,6 +596,10 @@ Resets, errors and testbench
   left at their start values until set, which Verilator draws at random. A
   read's response was one of them and has been fixed. The others have not
   been checked for a read before they are set.
+* A failing test runs only to its first error in Verilator and to its tenth
+  in the event simulator. The checks after that point, such as the reference
+  model's drain at the end of a test, do not run, so a test on the
+  known-failure list can hide a later failure there.
 * Only the four ``_four_state`` top-level tests start from X, in the event
   simulator. Every other test, and every unit testbench, runs in two states
   from random values, so the X checks of the assertions fire only in those

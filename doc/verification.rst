@@ -909,6 +909,60 @@ requests never reach ``m_axi``. The first inbound requests that reach it come
 with the traffic after link up. After an APB reset the core has kept running,
 so every request must succeed as in normal operation.
 
+Results and known failures
+--------------------------
+
+Each run of a test leaves its log, a one-line result
+(``build/test/<test>.<simulator>.result``, PASS or FAIL with the first error)
+and every error line of the log (``<test>.<simulator>.errors``). An error
+line is one that the simulator marks as an error or fatal message, or the
+testbench's ``TEST FAILED`` line. A run passes when it exits with status 0,
+has no error line and prints ``TEST PASSED: <test>``.
+
+A test that fails today stays in the suite and is entered in
+``dv/known_fail.list``, or in a ``known_fail.list`` beside the ``tests.list``
+that holds it, with the failure it expects and the reason. An entry is one
+line of three columns: the test name, an extended regular expression between
+slashes, and the reason. For example::
+
+    top_rx_dense  /(dev|host) dense mix TLP-space efficiency [0-9.]+% below 97%$|TEST FAILED: top_rx_dense with [0-9]+ errors$/  The side whose ...
+
+The summary of ``make test`` counts a failed run of a listed test as its known
+failure only when all of these hold:
+
+* The run ended on the testbench's own failure, with exit status 0 or 1, and
+  not by a time-out, a crash or a failed build.
+* No error line comes from a watchdog.
+* Every error line, the ``TEST FAILED`` line included, matches the
+  expression.
+
+The expression may match anywhere in the line, so one entry serves the
+prefixes of both simulators (``%Error: ...`` in Verilator, ``ERROR: ...`` in
+the event simulator). Verilator stops at the first error and reports the stop
+as one more error (``Verilog $stop``), which the summary skips. A listed test
+may fail in one simulator and pass in the other. Every other failure of a
+listed test counts as failed, with the line that did not match.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Summary line
+     - Meaning
+   * - ``FAILED <test>``
+     - A failure that is not listed, or not the listed one. The run fails
+   * - ``KNOWN FAILURE <test> (in <simulators>): <reason>``
+     - Every failed run is the listed failure. The simulators in which the
+       test passed follow ``passes in``
+   * - ``NOW PASSES <test>``
+     - A listed test passed in every simulator, so its entry can go
+   * - ``NOT LISTED <test>``
+     - An entry names a test that no test list holds
+   * - ``BAD ENTRY <test or line>``
+     - An entry that cannot be read, or a test listed twice. The run fails
+
+The last line gives the number of tests that passed, the known failures and
+the failures, and ``make test`` fails when the last number is not 0.
+
 Targets
 -------
 
