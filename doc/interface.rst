@@ -140,8 +140,7 @@ fields carry our own information.
      - 1
      - Relaxed ordering for this write. ``ARUSER[9]`` is ignored
 
-``AxLOCK``, ``AxCACHE`` (except as noted), ``AxPROT`` and ``AxQOS`` are
-accepted and ignored.
+``AxLOCK``, ``AxCACHE``, ``AxPROT`` and ``AxQOS`` are accepted and ignored.
 
 AXI manager (``m_axi_*``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -149,6 +148,7 @@ AXI manager (``m_axi_*``)
 The same signal set as a manager. ``AxUSER[5:0]`` is the target function and
 ``AxUSER[8:6]`` the BAR number, which is always 0 because each function has one
 BAR. ``AxUSER[9]`` is 0. Bursts are INCR with ``AxSIZE`` 7 (128 bytes).
+``AxLOCK``, ``AxCACHE``, ``AxPROT`` and ``AxQOS`` are 0 on every AW and AR.
 
 Message port
 ~~~~~~~~~~~~
@@ -450,6 +450,14 @@ header.
      - 7:0, 13:8, 63:14
      - message code, target function, message-specific
 
+The byte count of a completion is the number of bytes its request asked for,
+from ``len_dw`` and the byte enables. That is ``4 * len_dw`` less the bytes
+before the first enabled byte of ``first_be`` and after the last enabled byte
+of ``last_be``, and for a one-DW request the bytes from the first to the last
+enabled byte of ``first_be`` (1 when ``first_be`` is 0). For example, a
+three-DW read with ``first_be`` 0xC and ``last_be`` 0x3 asks for 2 + 4 + 2 = 8
+bytes. A configuration completion carries byte count 4 and lower address 0.
+
 Payload DW ``k`` of a memory write is the DW at address ``(addr & ~3) + 4k``.
 A completion with data carries exactly the DWs the read asked for, in address
 order. A memory write never crosses a 512-byte address boundary and a memory
@@ -536,8 +544,9 @@ Malformed TLPs
 The receiver drops a malformed TLP and logs it on its function when the
 requester ID names one. The unpacker drops a malformed TLP before it reaches
 the receive buffer and returns its credits at once while the link is in Init
-or Up. A peer that reaches Up first may send TLPs that arrive in our Init, and
-a malformed one among them has its credits returned like any other. A TLP cut
+or Up. A TLP of a type that is not in the table returns no credits. A peer
+that reaches Up first may send TLPs that arrive in our Init, and a malformed
+one among them has its credits returned like any other. A TLP cut
 off by a link down returns nothing, also when the drain that logs it runs on
 into Init. A TLP
 is malformed when its type is not in the table, a type with payload has
@@ -855,11 +864,10 @@ also within a function, and a lookup that shares a miss already outstanding in
 the cache holds its own id. A write of a function at its id limit waits, and
 writes of other functions pass it.
 
-The limits are sized so that one function missing every translation against a
-slow host leaves every other function its rate. With a round trip of about
-400 cycles such a function keeps up to 64 writes or 320 beats in flight, while
-a write that hits or does not translate frees its blocks about 20 cycles and
-its entry about 30 cycles after its AW.
+With a translation round trip of about 400 cycles, a function that misses
+every translation keeps up to 64 writes or 320 beats in flight, while a write
+that hits or does not translate frees its blocks about 20 cycles and its entry
+about 30 cycles after its AW.
 
 A write leaves the store (its TLPs are queued for the link) when all its W
 beats have been taken, its translation is back and these rules allow it:
@@ -935,9 +943,12 @@ piece carry SLVERR and keep their place in ARID order.
    * - FIXED or WRAP burst, a burst crossing 4 KB, or a multi-beat burst with
        ``AxSIZE`` below 7
      - SLVERR, logged. The write's data is accepted and dropped
-   * - Write strobes that are not one contiguous run over the burst
-     - SLVERR, logged. The lines before the broken beat are still sent, as one
-       memory write per 512-byte block, and the rest of the data is dropped
+   * - Write strobes that are not one contiguous run over the burst, or a
+       beat with no strobe set
+     - SLVERR, logged. The lines before the broken beat, the first beat that
+       is empty or in which the run is interrupted (at its end included), are
+       still sent, as one memory write per 512-byte block, and the rest of the
+       data is dropped
    * - Function in reset or contained, bus master enable clear, or link not up
      - SLVERR
    * - Translation failure or missing permission (see "Translation")
@@ -967,8 +978,12 @@ read in flight. ``AxADDR`` is the TLP address rounded down to 128 bytes, and
 the strobes select the bytes. At most 64 posted TLPs of each VC and 32 reads
 are in flight on the manager. A read is issued only after every posted TLP of its VC that
 arrived before it has finished (a memory write finishes with its B response).
-Each read gets exactly one completion. An AXI SLVERR becomes a CA completion
-and a DECERR an UR completion.
+Configuration requests are carried out at once and are not ordered behind
+earlier host memory writes. Each read gets exactly one completion. An AXI
+SLVERR becomes a CA completion and a DECERR an UR completion. When the R beats
+of one read carry both SLVERR and DECERR, the first error beat decides the
+completion status. The ep bit of a request from the host is ignored. The
+request is carried out as usual and nothing is logged.
 
 The manager is sized for a read latency of 24 cycles (50 ns): the memory
 behind ``m_axi`` returns the first R beat of a read at most 24 cycles after it
@@ -980,9 +995,11 @@ of read data, so the read data RAM holds 64 lines of 128 bytes (8 KB). With a
 slower memory every read is still answered, but reads wait for a free slot
 and the R channel is not kept busy.
 
-A request that hits no BAR or targets a function that is in reset, contained
-or absent is answered with an UR completion when it is non-posted and dropped
-when it is posted. Both are logged.
+A memory or configuration request that hits no BAR or targets a function
+that is in reset, contained or absent is answered with an UR completion when
+it is non-posted and dropped when it is posted. Both are logged. Msg and MsgD
+go to ``msg_rx`` whatever the state of their target function, with nothing
+logged.
 
 A request that arrived before or during a reset of its function is handled the
 same way whenever it reaches the head of its queue, also after the reset has
@@ -1069,6 +1086,10 @@ bytes.
      - RO
      - bits 5:0 invalidation queue depth, 32
 
+DEVSTS bit 0 is set while any unit holds a request or TLP of the function,
+other than the configuration request that reads it. It clears at most N cycles
+after the last one ends.
+
 Other registers read 0 and ignore writes. A configuration request to a
 function that does not exist or is in reset is answered UR. A function's
 registers return to their reset values when its reset ends. A PF reset also
@@ -1083,7 +1104,8 @@ cleared (every VF) or when the VF count is reduced (the VFs above the new
 count). From that cycle the function is in reset:
 
 * New AXI requests of the function are answered SLVERR.
-* Inbound posted requests to it are dropped and non-posted ones answered UR.
+* Inbound memory and configuration requests to it are dropped (posted) or
+  answered UR (non-posted). Msg and MsgD still go to ``msg_rx``.
 * Its queued posted and non-posted TLPs are dropped from the transmit queues.
   Its completions, including the one for the configuration write that
   started the reset and UR completions made during the reset, are still
@@ -1103,10 +1125,10 @@ count). From that cycle the function is in reset:
   read then returns its data with OKAY if its R beats start before the sweep
   reaches its tag. Their tags stay allocated until the completion arrives (see
   "Tags") or the completion timeout that the read was sent with expires.
-* Its TLPs in the receive buffer, those that were there when the reset began
-  and those that arrive during it, are dropped (posted) or answered UR (memory
-  reads and configuration requests) when they reach the head of their queue,
-  even if that is after the reset has ended. Each TLP's credits, shared
+* Its memory and configuration requests in the receive buffer, those that
+  were there when the reset began and those that arrive during it, are dropped
+  (writes) or answered UR (reads and configuration requests) when they reach
+  the head of their queue, even if that is after the reset has ended. Each TLP's credits, shared
   credits to the shared pool, are returned once, when it leaves the buffer.
 * Its inbound reads in the AXI manager are completed with UR, after their read
   data if the AR was already issued. Its inbound writes are dropped unless
@@ -1115,8 +1137,9 @@ count). From that cycle the function is in reset:
   the accelerator").
 
 The reset ends when every unit holds nothing of the function, and at the latest
-its completion timeout plus 512 cycles after it began. Every other function
-runs on throughout. During the reset the receive buffer waits only for the
+its completion timeout plus 512 cycles after it began. The bound uses the
+timeout code that DEVCTL holds after the write that starts the reset. Every
+other function runs on throughout. During the reset the receive buffer waits only for the
 function's TLPs still on their way from its input to its queues and for a
 configuration request of the function that the function manager has not yet
 taken, the DMA bridge waits only for the function's writes that had started
@@ -1133,7 +1156,9 @@ Link down
 
 The link goes down when ``phy_link_up_i`` falls or software sets the
 link-down bit. A retrain, whatever asked for it, ends in a link down, because
-the PHY drops ``phy_link_up_i`` for it.
+the PHY drops ``phy_link_up_i`` for it. ``phy_link_up_i`` may stay low for as
+little as one cycle, and every rule of this section holds for any length of
+link down.
 
 When the link goes down the replay buffer is flushed and sequence numbers
 restart at 0 in the next session. Credits are initialized again as described
@@ -1144,6 +1169,8 @@ port fails (DMA reads with SLVERR). Every DMA write that has been accepted but
 has not started to leave is dropped with its data and answered SLVERR in AW
 order per ID, also when the link is up again by the time its turn comes.
 Posted TLPs and completions in the transmit queues are dropped and counted.
+After a short link down the rest of a DMA write that had started to leave is
+sent in the new session, like a completion that has begun.
 A completion that arrives for a request made before the link went down is
 never used (see "Tags" for DMA reads). A completion to a translation tag is
 logged as unexpected, because link down frees every translation request slot
@@ -1217,8 +1244,8 @@ Errors
    * - Flit with more than eight TLP starts
      - TLPs after the eighth dropped without credit return, flit logged once
        without a function, link retrained
-   * - Request that hits no enabled BAR, or to a function in reset, contained
-       or absent
+   * - Memory or configuration request that hits no enabled BAR, or to a
+       function in reset, contained or absent
      - UR for non-posted, dropped for posted, logged
    * - Unexpected completion
      - Dropped, logged
@@ -1294,7 +1321,9 @@ to 32 requests are outstanding, and one function holds at most 16 of them, so
 a function that misses on every page against a slow host leaves 16 slots to
 the others. A request orphaned by a function reset, or sent before an
 invalidation of its function arrived, is never shared: a later miss of the
-same page sends a request of its own, with another tag.
+same page sends a request of its own, with another tag. A miss shares no
+request of its function while an invalidation of that function is queued or
+in progress.
 
 A miss that finds no free slot, or whose function already holds 16, leaves
 the lookup pipeline and waits in the cache's table of waiting lookups, which
@@ -1528,6 +1557,10 @@ and whose last beat arrives after the failure is dropped too, without a log. A
 second completion for a tag whose completion is already buffered, even one
 that starts right after the last beat of the first, is dropped and logged as
 unexpected. A received request leaves in one beat with payload DWs 0 to 15.
+
+While the link is not up, a non-posted request offered on ``msg_tx`` is
+answered at once with a UR completion on ``msg_rx``, and a posted TLP is
+dropped without a log.
 
 A function reset waits for the port while it holds a TLP of the function that
 ``msg_tx`` has handed over and that has not reached the transmit queues, and

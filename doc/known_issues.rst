@@ -193,13 +193,21 @@ Failing tests
   completion tracker's own branch and misses this one cycle with the read
   side's changes to the tracker's interface beside it. In the last two runs
   of ``.ci/run`` it failed in the event simulator and passed in Verilator.
-* ``top_ats_slow_vf``: one VF whose writes and reads all miss while the host
-  answers after 300 to 400 cycles, with the other functions streaming. The
-  lowest other function moved 77.2% of the bytes it moved without that VF, in
-  both simulators on the final RTL, where the cache serves at most 16 requests
-  of one function. On the write side's own branch, before that cap, the
+* ``top_ats_slow_vf``: VF 5 offers a 256-byte write or read every 8 cycles,
+  in turn, each on a page it has not used before, so every one misses. The
+  seven other functions stream 256-byte writes and reads both ways, and the
+  host answers each translation after 300 to 400 cycles. Each function's bytes
+  over 8,000 cycles with the VF are compared with an 8,000-cycle window before
+  it started. The lowest other function moved 77.2% of the bytes it moved
+  without that VF, in both simulators on the final RTL, where the cache serves
+  at most 16 requests of one function. A VF offered at the other functions'
+  rate leaves them less. In a run outside the project's tests, with four
+  functions streaming 512-byte writes and reads at full rate, the VF's writes
+  and reads offered in turn with theirs and every translation answered after
+  400 cycles, the lowest other function kept about 58% of its throughput over
+  4,000-cycle windows, and less over longer ones. On the write side's own branch, before the cap of 16, the
   lowest was the PF at 89.8% and the other six stayed at 98.6% or more, and
-  the monitor figures below come from that branch. The VF offers a request every 8 cycles, but the cache's 32
+  the monitor figures below come from that branch. The cache's 32
   translation slots serve one miss in about 18 cycles over a round trip of
   about 570 cycles, so its writes pile up until they reach the limit of 64
   write entries of one function. Its next AW then waits in the input register
@@ -341,7 +349,8 @@ Missed targets
    * - Throughput of the other functions while one VF misses every
        translation against a slow host
      - 90% of their throughput without it
-     - 77.2% for the lowest
+     - 77.2% for the lowest, with the traffic of ``top_ats_slow_vf`` under
+       Failing tests
      - ``make test`` (``top_ats_slow_vf``)
    * - Time of the test command on eight cores
      - half an hour
@@ -389,12 +398,6 @@ Transmit path
 * Borrow caps of the shared pool are enforced from an estimate that matches
   shared returns to the oldest borrows, so they are a fairness limit and not a
   safety limit.
-* The register description does not say whether a side's ``PART_CAP`` limits
-  what its peer borrows from its shared pool. With the host's ``PART_CAP`` at
-  0 the dev still sent invalidation completions on credits borrowed from the
-  host's shared pool. Whether that is intended was not settled, and the
-  description of ``top_ats_link_down_pending`` in ``doc/verification.rst``,
-  which says nothing is borrowed there, may be wrong.
 * The credit unit test (``credit_partition``) starts from the partition that
   was the reset value before, because its repartition steps were written
   against it.
@@ -497,10 +500,9 @@ Translation
   the read table's entries, lookup ids and tags for the other functions, but
   they cannot keep the AR channel moving for a manager that offers reads of a
   function at its limit.
-* In ``top_ats_slow_vf`` the VF offers a request every 8 cycles, each on a page
-  that misses, while the 32 translation slots serve about one miss every 19
-  cycles against a host that answers in 300 to 400 cycles. Its reads therefore
-  reach their 48 entries, and its next AR then holds the channel. In the
+* In ``top_ats_slow_vf`` the 32 translation slots serve about one miss every
+  19 cycles, fewer than the VF offers. Its reads therefore reach their 48
+  entries, and its next AR then holds the channel. In the
   8,000-cycle window with the VF, AR was held in about 5,000 cycles and a VF
   read waited for room at the head of the queue in about 3,000 (counted by a
   monitor that is not kept in the project, with the write side as it stood
@@ -590,8 +592,8 @@ Resets, errors and testbench
   which header the first-error log holds for an event that belongs to no TLP
   (a burst error, a completion or translation timeout, a translation fault).
 * A message-port request offered in the first cycle after a core reset
-  completes with UR status. The specification gives no status for a request
-  made while the link is down, so the test only requires that it completes.
+  completes with UR status, as the specification requires while the link is
+  not up, but the test only requires that it completes.
 * Some fields of the testbench's transaction and configuration classes are
   left at their start values until set, which Verilator draws at random. A
   read's response was one of them and has been fixed. The others have not

@@ -109,7 +109,7 @@ W1P (write 1 to pulse, reads 0) and WC (any write clears).
      - ``PART_CAP``
      - RW
      - 0x00C0_00C0
-     - Borrow caps on the shared pool per class and VC
+     - Borrow caps on the peer's shared pool per class and VC
    * - 0x0038
      - ``PART_COMMIT``
      - W1P
@@ -282,9 +282,9 @@ changes nothing.
 
 The dedicated and shared header counts must add up to at most 384, and the
 data line counts to at most 256, the size of the receive buffer. The defaults
-use exactly that. ``PART_CAP`` is the most that one class and VC may borrow
-from the shared pool, and its reset value lets one class borrow the whole
-pool.
+use exactly that. ``PART_CAP`` limits what this block's transmitter borrows
+from the peer's shared pool, per class and VC. It does not limit the peer. Its
+reset value lets one class borrow the whole of a pool of the reset size.
 
 Errors and interrupts
 ---------------------
@@ -340,11 +340,11 @@ the function is not known.
      - no
    * - 10
      - ``LINK_DOWN``
-     - Request failed by a link down
+     - Not used, never set
      - no
    * - 11
      - ``FUNC_RESET``
-     - Request failed by a function reset
+     - Not used, never set
      - no
 
 Bit 0 of the status words is never set. Writing 1 to a status bit clears it.

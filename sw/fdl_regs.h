@@ -83,8 +83,8 @@
 #define FDL_ERR_TRANS_FAULT         7u
 #define FDL_ERR_AXI_MGR_RESP        8u
 #define FDL_ERR_AXI_SUB_BURST       9u
-#define FDL_ERR_LINK_DOWN           10u
-#define FDL_ERR_FUNC_RESET          11u
+#define FDL_ERR_LINK_DOWN           10u  /* not used, never set */
+#define FDL_ERR_FUNC_RESET          11u  /* not used, never set */
 #define FDL_ERR_BIT(code)           (1u << (code))
 
 #define FDL_GLOBAL_ERR_STATUS       0x0048u  /* W1C */
