@@ -91,7 +91,8 @@ sim_build_verilator = { $(VERILATOR) $(VERILATOR_SIM_FLAGS) $(wildcard $(basenam
   $(call verilator_cxx,$(1),$(3)) V$(3)__pch.h.fast.gch V$(3)__pch.h.slow.gch && \
   $(call verilator_cxx,$(1),$(3)) && \
   $(call verilator_runtime_leave,$(1)) ; }
-sim_run_verilator = $(1)/sim +verilator+rand+reset+2 +verilator+seed+$(4) +test_name=$(5) $(6)
+# Both simulators stop at the tenth error, so a listed failure shows what follows its first
+sim_run_verilator = $(1)/sim +verilator+rand+reset+2 +verilator+seed+$(4) +verilator+error+limit+10 +test_name=$(5) $(6)
 sim_fail_pattern_verilator := ^(\[[0-9]+\] )?%(Error|Fatal)|Assertion failed
 
 include tools/tools.mk
