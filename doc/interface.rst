@@ -1087,8 +1087,9 @@ bytes.
      - bits 5:0 invalidation queue depth, 32
 
 DEVSTS bit 0 is set while any unit holds a request or TLP of the function,
-other than the configuration request that reads it. It clears at most N cycles
-after the last one ends.
+other than the configuration request that reads it. It clears at most 1,028
+core cycles after the last one ends, because the completion tracker's sweep
+visits one of its 512 tags a cycle and needs two rounds to see a function idle.
 
 Other registers read 0 and ignore writes. A configuration request to a
 function that does not exist or is in reset is answered UR. A function's
