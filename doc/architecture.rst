@@ -625,6 +625,126 @@ or nak, one credit update), runs the CRC over two stages
 ``fdl_replay_buffer`` keeps every sent payload flit until it is acknowledged
 and runs the selective and go-back-N replay of ``replay_protocol.rst``.
 
+Room in the transmit stores
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The header store (512 entries) and the payload store (512 lines) are shared by
+every function, VC and class, and entries are taken and given back out of
+order. What matters is which TLPs can stay in them for ever. A posted TLP
+waits for posted credits of its VC, and a peer whose memory stalls may hold
+those as long as it likes. A completion or a non-posted TLP waits only behind
+posted TLPs of its own function and VC. Everything else leaves in bounded time,
+because the packer always drains the streamer and completions need no credit.
+We therefore bound the room that posted TLPs of each VC can hold, and leave the
+rest to completions, so a completion that can leave always finds an entry
+once the ones ahead of it have gone.
+
+Posted TLPs are counted per VC in lines, and a posted TLP without data counts
+as one line. Every DMA write TLP has at least one line and every misc posted
+TLP has one header and at most one line, so the count bounds headers as well as
+lines. A TLP is counted from the moment it is committed (DMA writes) or loaded
+into a misc slot (messages) until its header is read back at the pop. The lines
+of a popped TLP stay in the store until the streamer sends them, but they no
+longer wait for credits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Writer
+     - Counted in
+     - Check and place
+     - Most a VC can hold
+   * - DMA writes
+     - ``dma_lines``, per VC
+     - The DMA bridge's write pick takes a write of VC v only while its own
+       lines picked but not yet started, plus ``dma_lines`` of v, are below 80
+     - 224 lines (a backstop at the commit register holds a DMA header that
+       would pass 224)
+   * - Misc posted (messages)
+     - ``misc_posted``, per VC
+     - The misc arbiter masks a port that offers a posted TLP of VC v while
+       ``misc_posted`` of v has reached 8
+     - 8
+   * - Completions (completion port and misc slots)
+     - not counted
+     - A completion takes any free entry
+     - the rest
+   * - Non-posted TLPs
+     - not counted
+     - Their own store of 256 headers
+     - 256 headers
+
+The 224 lines come from the pick's delays. The pick adds a write's lines to its
+count one cycle after the grant, and the ready vector is registered, so a
+grant does not see the two grants before it. That is three writes of up to
+32 lines on top of the 79 that the check lets through. Another 48 lines can sit
+between the pick FIFO and the commit register (the rest of the write being
+read, the parking reader's output FIFO, the stages and the DMA writer's input,
+gathering and commit registers), where neither count sees them. The backstop at
+224 therefore never holds a write in the full block, but it keeps the bound
+when the DMA write port is driven without the pick, as in the unit testbench.
+A DMA header that the backstop holds keeps the DMA write port waiting, which is
+why the pick has to stop first.
+
+At most 2 x (224 + 8) = 464 header entries and 472 payload lines (464 plus the
+8 lines in the DMA writer's gathering and commit registers) are held by posted
+TLPs. At least 48 headers and 40 lines are therefore never held by a posted TLP
+that waits for credits, which is room for ten of the largest completions (one
+header and four lines each).
+
+Why no writer waits for ever
+''''''''''''''''''''''''''''
+
+The writers that share a port in order are the DMA write port (every
+function's writes on both VCs), the completion port (every function's
+completions), the DMA read port and the two misc slots behind the misc arbiter.
+Each in-order point must only ever hold a TLP that will be taken:
+
+* A DMA write reaches the DMA write port only after the pick counted it, so its
+  commit never meets the backstop. It may wait for a free entry, but posted
+  TLPs hold at most 464 headers and 472 lines, and the rest drains.
+* A completion at the completion port or in a misc slot waits for a free entry
+  in the same way.
+* A posted misc TLP is taken into a slot only while its VC's count is below 8,
+  and the count is read from a register that the load itself updates, so a
+  slot never holds a message that its VC has no room for. No room is set aside
+  at the load, so a slot keeps nothing that can go stale.
+* The input registers wait for earlier registers of their function and VC only
+  (see above). The earliest register of each function and VC waits for room
+  alone, so the order never closes a loop.
+
+A DMA write of VC 0 that the pick skips waits in the write table, where other
+functions and VC 1 go past it, so a VC whose credits are held stops only its own
+posted writes. Within one VC the pick's round robin shares the room between
+functions, and a function reset purges its posted TLPs at the pick without
+credits, which gives their lines back to the count.
+
+The counts are per VC and not per function. Posted TLPs only ever wait for the
+credits of their VC, which every function shares, so a function never holds
+posted room that another function's TLPs of the same VC could have used to
+leave. We tried a per-function reserve and cap before, and it failed in ways
+that this plan avoids by construction. TLPs of one function were charged in a
+different order than the input registers release them and waited on each other.
+The misc slots kept a room decided at the load. The store's writer order could
+starve a function's DMA writes. A DMA write at its function's cap held the DMA
+write port, which cut the other functions' write throughput below the 90% of
+the function reset target. Here a TLP is counted only where it already is in
+order, the misc check is made before the slot, the store's writers are not
+touched, and the DMA write port never holds a write that has no room.
+
+Limits
+''''''
+
+The plan still lets completions that wait behind their own function's posted
+TLPs take room. For example, if the host keeps reading a BAR of VF 1 on VC 0
+while the peer holds VC 0 posted credits and VF 1's writes wait in the queues,
+those completions stay queued and can fill the 48 headers and 40 lines. The
+number of such completions is set by the host's outstanding reads to that
+function, not by the queues. Closing it needs the AXI manager to stop taking
+host requests of a function that holds too many queued completions. The
+non-posted store has the same weakness for DMA reads held by non-posted
+credits.
+
 Receive path
 ------------
 
