@@ -6,6 +6,11 @@
 // gather its lines meanwhile. Single-line TLPs of the other units pass through two slots. A
 // registered TLP waits while another register holds an earlier TLP of its function and VC,
 // so the queues see each function's TLPs in the order of the ports.
+//
+// Posted TLPs are counted per VC until their headers are read back. A DMA write header that
+// would pass its VC's cap waits at the commit register, and a misc port offering a posted
+// TLP of a full VC is not taken, so TLPs that wait for posted credits never take the whole
+// store.
 
 `include "fdl_assert.svh"
 
@@ -25,57 +30,63 @@ module fdl_tx_input
     localparam int unsigned PcEntryW = $bits(pc_entry_t),
     localparam int unsigned NpEntryW = $bits(tx_np_tlp_t)
 ) (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
     // DMA writes: lines first, then the header that commits them
-    input  logic                       dma_wr_line_valid_i,
-    input  logic       [   LINE_W-1:0] dma_wr_line_i,
-    output logic                       dma_wr_line_ready_o,
-    input  logic                       dma_wr_hdr_valid_i,
-    input  txq_desc_t                  dma_wr_hdr_i,
-    output logic                       dma_wr_hdr_ready_o,
+    input  logic                            dma_wr_line_valid_i,
+    input  logic       [        LINE_W-1:0] dma_wr_line_i,
+    output logic                            dma_wr_line_ready_o,
+    input  logic                            dma_wr_hdr_valid_i,
+    input  txq_desc_t                       dma_wr_hdr_i,
+    output logic                            dma_wr_hdr_ready_o,
     // DMA read requests
-    input  logic                       dma_rd_valid_i,
-    input  txq_desc_t                  dma_rd_i,
-    output logic                       dma_rd_ready_o,
+    input  logic                            dma_rd_valid_i,
+    input  txq_desc_t                       dma_rd_i,
+    output logic                            dma_rd_ready_o,
     // Completions from the AXI manager
-    input  logic                       cpl_line_valid_i,
-    input  logic       [   LINE_W-1:0] cpl_line_i,
-    output logic                       cpl_line_ready_o,
-    input  logic                       cpl_hdr_valid_i,
-    input  txq_desc_t                  cpl_hdr_i,
-    output logic                       cpl_hdr_ready_o,
+    input  logic                            cpl_line_valid_i,
+    input  logic       [        LINE_W-1:0] cpl_line_i,
+    output logic                            cpl_line_ready_o,
+    input  logic                            cpl_hdr_valid_i,
+    input  txq_desc_t                       cpl_hdr_i,
+    output logic                            cpl_hdr_ready_o,
     // Single-line TLPs from the other units
-    input  logic       [  NumMisc-1:0] misc_valid_i,
-    input  txq_desc_t                  misc_desc_i        [   NumMisc],
-    input  logic       [   LINE_W-1:0] misc_line_i        [   NumMisc],
-    output logic       [  NumMisc-1:0] misc_ready_o,
+    input  logic       [       NumMisc-1:0] misc_valid_i,
+    input  txq_desc_t                       misc_desc_i        [   NumMisc],
+    input  logic       [        LINE_W-1:0] misc_line_i        [   NumMisc],
+    output logic       [       NumMisc-1:0] misc_ready_o,
     // Payload store writes
-    output logic                       pay_wr_valid_o     [PayWriters],
-    output logic       [PAY_BANKS-1:0] pay_wr_avoid_o     [PayWriters],
-    output logic       [   LINE_W-1:0] pay_wr_data_o      [PayWriters],
-    input  logic                       pay_wr_ready_i     [PayWriters],
-    input  logic                       pay_wr_grant_i     [PayWriters],
-    input  pay_ptr_t                   pay_wr_ptr_i       [PayWriters],
+    output logic                            pay_wr_valid_o     [PayWriters],
+    output logic       [     PAY_BANKS-1:0] pay_wr_avoid_o     [PayWriters],
+    output logic       [        LINE_W-1:0] pay_wr_data_o      [PayWriters],
+    input  logic                            pay_wr_ready_i     [PayWriters],
+    input  logic                            pay_wr_grant_i     [PayWriters],
+    input  pay_ptr_t                        pay_wr_ptr_i       [PayWriters],
     // Header store writes, which are also the enqueues
-    output logic                       pc_wr_valid_o      [ PcWriters],
-    output logic       [ PC_BANKS-1:0] pc_wr_avoid_o      [ PcWriters],
-    output logic       [ PcEntryW-1:0] pc_wr_data_o       [ PcWriters],
-    input  logic                       pc_wr_ready_i      [ PcWriters],
-    input  logic                       pc_wr_grant_i      [ PcWriters],
-    output logic       [     FV_W-1:0] pc_enq_fv_o        [ PcWriters],
-    output txq_class_e                 pc_enq_class_o     [ PcWriters],
-    output logic       [          2:0] pc_enq_lines_o     [ PcWriters],
-    output logic                       np_wr_valid_o      [ NpWriters],
-    output logic       [ NP_BANKS-1:0] np_wr_avoid_o      [ NpWriters],
-    output logic       [ NpEntryW-1:0] np_wr_data_o       [ NpWriters],
-    input  logic                       np_wr_ready_i      [ NpWriters],
-    input  logic                       np_wr_grant_i      [ NpWriters],
-    output logic       [     FV_W-1:0] np_enq_fv_o        [ NpWriters],
-    output logic       [          2:0] np_enq_lines_o     [ NpWriters],
+    output logic                            pc_wr_valid_o      [ PcWriters],
+    output logic       [      PC_BANKS-1:0] pc_wr_avoid_o      [ PcWriters],
+    output logic       [      PcEntryW-1:0] pc_wr_data_o       [ PcWriters],
+    input  logic                            pc_wr_ready_i      [ PcWriters],
+    input  logic                            pc_wr_grant_i      [ PcWriters],
+    output logic       [          FV_W-1:0] pc_enq_fv_o        [ PcWriters],
+    output txq_class_e                      pc_enq_class_o     [ PcWriters],
+    output logic       [               2:0] pc_enq_lines_o     [ PcWriters],
+    output logic                            np_wr_valid_o      [ NpWriters],
+    output logic       [      NP_BANKS-1:0] np_wr_avoid_o      [ NpWriters],
+    output logic       [      NpEntryW-1:0] np_wr_data_o       [ NpWriters],
+    input  logic                            np_wr_ready_i      [ NpWriters],
+    input  logic                            np_wr_grant_i      [ NpWriters],
+    output logic       [          FV_W-1:0] np_enq_fv_o        [ NpWriters],
+    output logic       [               2:0] np_enq_lines_o     [ NpWriters],
+    // Posted TLPs read back from the header store, and the DMA write lines held per VC
+    input  logic                            posted_done_valid_i,
+    input  logic                            posted_done_vc_i,
+    input  logic                            posted_done_dma_i,
+    input  logic       [               2:0] posted_done_lines_i,
+    output logic       [POSTED_COUNT_W-1:0] dma_lines_o        [         2],
     // Functions with a TLP in an input register, and lines gathered for a header
-    output func_vec_t                  func_held_o,
-    output logic                       gathering_o
+    output func_vec_t                       func_held_o,
+    output logic                            gathering_o
 );
 
   localparam int unsigned WrDma = 0;
@@ -138,6 +149,12 @@ module fdl_tx_input
   txq_desc_t misc_desc;
   tlp_class_e misc_class;
   logic misc_needs_line, misc_pc_ok, misc_np_ok, misc_accept;
+  logic [NumMisc-1:0] misc_request;
+
+  // Posted room per VC
+  logic [POSTED_COUNT_W-1:0] dma_lines_q[2];
+  logic [$clog2(MISC_POSTED_CAP+1)-1:0] misc_posted_q[2];
+  logic commit_room[2];
 
   // The translation tag plays no part in the key
   /* verilator lint_off UNUSEDSIGNAL */
@@ -244,7 +261,8 @@ module fdl_tx_input
 
     // Commit register
     assign hdr_commit[writer] = pc_wr_grant_i[writer];
-    assign pc_wr_valid_o[writer] = commit_valid_q[writer] && older_q[HoldCommit+writer] == '0;
+    assign pc_wr_valid_o[writer] = commit_valid_q[writer] && older_q[HoldCommit+writer] == '0 &&
+        commit_room[writer];
     assign pc_wr_data_o[writer] = pc_entry_t'{
             xlat: commit_desc_q[writer].xlat,
             line: commit_ptr_q[writer],
@@ -309,6 +327,16 @@ module fdl_tx_input
     end
   end
 
+  // A port offering a posted TLP of a VC whose misc posted count is full is not taken, so
+  // no slot ever holds a TLP that can wait for credits without room
+  always_comb begin
+    for (int unsigned port = 0; port < NumMisc; port++) begin
+      misc_request[port] = misc_valid_i[port] &&
+          !(tlp_class(misc_desc_i[port].hdr.tlp_type) == CLASS_P &&
+            32'(misc_posted_q[misc_desc_i[port].hdr.vc]) >= MISC_POSTED_CAP);
+    end
+  end
+
   // Misc ports: one TLP a cycle into two slots. A port is taken only while a slot is free at
   // the start of the cycle, so its ready comes from registers alone and never waits for the
   // store choices of the slot being written out. The second slot keeps one TLP a cycle
@@ -318,7 +346,7 @@ module fdl_tx_input
   ) u_misc_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (misc_valid_i),
+      .req_i      (misc_request),
       .advance_i  (misc_load),
       .gnt_o      (misc_gnt),
       .gnt_idx_o  (misc_idx),
@@ -543,6 +571,45 @@ module fdl_tx_input
   assign np_enq_fv_o = '{fv_of(rd_q), fv_of(misc_desc)};
   assign np_enq_lines_o = '{tlp_num_lines(rd_q.hdr), tlp_num_lines(misc_desc.hdr)};
 
+  // Posted room per VC. DMA write lines count from the commit and misc posted TLPs from
+  // the slot load, both until the header is read back.
+  assign commit_room[WrCpl] = 1'b1;
+  assign commit_room[WrDma] = 32'(dma_lines_q[commit_desc_q[WrDma].hdr.vc]) +
+      32'(commit_lines_q[WrDma]) <= DMA_POSTED_CAP;
+
+  for (genvar vc = 0; vc < 2; vc++) begin : gen_posted_room
+    logic dma_in, dma_out, misc_in, misc_out;
+
+    assign dma_in = pc_wr_grant_i[WrDma] && commit_desc_q[WrDma].hdr.vc == 1'(vc);
+    assign dma_out = posted_done_valid_i && posted_done_dma_i && posted_done_vc_i == 1'(vc);
+    assign misc_in = misc_load && tlp_class(
+        misc_desc_i[misc_idx].hdr.tlp_type
+    ) == CLASS_P && misc_desc_i[misc_idx].hdr.vc == 1'(vc);
+    assign misc_out = posted_done_valid_i && !posted_done_dma_i && posted_done_vc_i == 1'(vc);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        dma_lines_q[vc]   <= '0;
+        misc_posted_q[vc] <= '0;
+      end else begin
+        dma_lines_q[vc] <= dma_lines_q[vc] +
+            (dma_in ? POSTED_COUNT_W'(commit_lines_q[WrDma]) : '0) -
+            (dma_out ? POSTED_COUNT_W'(posted_done_lines_i) : '0);
+        misc_posted_q[vc] <= misc_posted_q[vc] + misc_in - misc_out;
+      end
+    end
+
+    assign dma_lines_o[vc] = dma_lines_q[vc];
+
+    `FDL_ASSERT(DmaLinesCapped, 32'(dma_lines_q[vc]) <= DMA_POSTED_CAP)
+    `FDL_ASSERT(DmaLinesReturned,
+                dma_out |-> dma_lines_q[vc] >= POSTED_COUNT_W'(posted_done_lines_i))
+    `FDL_ASSERT(MiscPostedCapped, 32'(misc_posted_q[vc]) <= MISC_POSTED_CAP)
+    `FDL_ASSERT(MiscPostedReturned, misc_out |-> misc_posted_q[vc] != '0)
+  end
+
+  `FDL_COVER(DmaCommitAtCap, commit_valid_q[WrDma] && !commit_room[WrDma])
+
   // A TLP waiting in an input register belongs to its function
   always_comb begin
     func_held_o = '0;
@@ -562,6 +629,10 @@ module fdl_tx_input
   `FDL_ASSERT(CplIsCompletion, cpl_hdr_valid_i |-> tlp_class(cpl_hdr_i.hdr.tlp_type) == CLASS_CPL)
   `FDL_ASSERT(MiscHasClass, misc_q_valid |-> misc_class != fdl_pkg::CLASS_NONE)
   `FDL_ASSERT(MiscOneLine, misc_q_valid |-> tlp_num_lines(misc_desc.hdr) <= 3'd1)
+  `FDL_ASSERT(DmaWriteIsMemWrite,
+              dma_wr_hdr_valid_i |-> dma_wr_hdr_i.hdr.tlp_type == fdl_pkg::TLP_MWR)
+  `FDL_ASSERT(MiscPostedIsMessage,
+              misc_q_valid && misc_class == CLASS_P |-> misc_desc.hdr.tlp_type != fdl_pkg::TLP_MWR)
   `FDL_ASSERT(DmaReadNoData, dma_rd_valid_i |-> !tlp_has_data(dma_rd_i.hdr.tlp_type))
   `FDL_ASSERT(LinesOfHeader, dma_wr_hdr_valid_i |-> tlp_num_lines(dma_wr_hdr_i.hdr) != '0)
 

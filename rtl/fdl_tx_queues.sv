@@ -20,50 +20,51 @@ module fdl_tx_queues
     parameter int unsigned NUM_FUNCTIONS = fdl_pkg::NUM_FUNCTIONS,
     localparam int unsigned NumMisc = 4
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
     // DMA writes: lines first, then the header that commits them
-    input  logic                         dma_wr_line_valid_i,
-    input  logic           [ LINE_W-1:0] dma_wr_line_i,
-    output logic                         dma_wr_line_ready_o,
-    input  logic                         dma_wr_hdr_valid_i,
-    input  txq_desc_t                    dma_wr_hdr_i,
-    output logic                         dma_wr_hdr_ready_o,
+    input  logic                                dma_wr_line_valid_i,
+    input  logic           [        LINE_W-1:0] dma_wr_line_i,
+    output logic                                dma_wr_line_ready_o,
+    input  logic                                dma_wr_hdr_valid_i,
+    input  txq_desc_t                           dma_wr_hdr_i,
+    output logic                                dma_wr_hdr_ready_o,
+    output logic           [POSTED_COUNT_W-1:0] dma_wr_queued_o    [      2],
     // DMA read requests
-    input  logic                         dma_rd_valid_i,
-    input  txq_desc_t                    dma_rd_i,
-    output logic                         dma_rd_ready_o,
+    input  logic                                dma_rd_valid_i,
+    input  txq_desc_t                           dma_rd_i,
+    output logic                                dma_rd_ready_o,
     // Completions from the AXI manager
-    input  logic                         cpl_line_valid_i,
-    input  logic           [ LINE_W-1:0] cpl_line_i,
-    output logic                         cpl_line_ready_o,
-    input  logic                         cpl_hdr_valid_i,
-    input  txq_desc_t                    cpl_hdr_i,
-    output logic                         cpl_hdr_ready_o,
+    input  logic                                cpl_line_valid_i,
+    input  logic           [        LINE_W-1:0] cpl_line_i,
+    output logic                                cpl_line_ready_o,
+    input  logic                                cpl_hdr_valid_i,
+    input  txq_desc_t                           cpl_hdr_i,
+    output logic                                cpl_hdr_ready_o,
     // Single-line TLPs from the other units
-    input  logic           [NumMisc-1:0] misc_valid_i,
-    input  txq_desc_t                    misc_desc_i        [NumMisc],
-    input  logic           [ LINE_W-1:0] misc_line_i        [NumMisc],
-    output logic           [NumMisc-1:0] misc_ready_o,
+    input  logic           [       NumMisc-1:0] misc_valid_i,
+    input  txq_desc_t                           misc_desc_i        [NumMisc],
+    input  logic           [        LINE_W-1:0] misc_line_i        [NumMisc],
+    output logic           [       NumMisc-1:0] misc_ready_o,
     // Packer
-    output logic           [        1:0] p_valid_o,
-    output tx_chunk_t                    p_chunk_o          [      2],
-    input  logic                         p_ready_i,
-    output logic                         np_valid_o,
-    output tx_np_tlp_t                   np_tlp_o,
-    input  logic                         np_ready_i,
+    output logic           [               1:0] p_valid_o,
+    output tx_chunk_t                           p_chunk_o          [      2],
+    input  logic                                p_ready_i,
+    output logic                                np_valid_o,
+    output tx_np_tlp_t                          np_tlp_o,
+    input  logic                                np_ready_i,
     // Function reset and link down
-    input  func_vec_t                    func_in_reset_i,
-    input  logic                         link_down_i,
-    output logic                         np_purge_valid_o,
-    output logic           [  TAG_W-1:0] np_purge_tag_o,
-    output xlat_tag_t                    xlat_release_o     [      2],
+    input  func_vec_t                           func_in_reset_i,
+    input  logic                                link_down_i,
+    output logic                                np_purge_valid_o,
+    output logic           [         TAG_W-1:0] np_purge_tag_o,
+    output xlat_tag_t                           xlat_release_o     [      2],
     // Credit manager
-    input  tx_credit_ok_t                tx_ok_i,
-    output tx_debit_t                    debit_o,
-    input  tx_debit_pool_t               debit_pool_i,
-    output func_vec_t                    func_busy_o,
-    output stat_vec_t                    stat_o
+    input  tx_credit_ok_t                       tx_ok_i,
+    output tx_debit_t                           debit_o,
+    input  tx_debit_pool_t                      debit_pool_i,
+    output func_vec_t                           func_busy_o,
+    output stat_vec_t                           stat_o
 );
 
   localparam int unsigned PayWriters = 3;
@@ -145,6 +146,10 @@ module fdl_tx_queues
   func_vec_t sched_busy, func_held;
   logic gathering;
 
+  // Posted TLPs whose headers were read back, for the posted room counts
+  logic posted_done_valid_q, posted_done_vc_q, posted_done_dma_q;
+  logic [2:0] posted_done_lines_q;
+
   fdl_tx_input u_input (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
@@ -188,6 +193,11 @@ module fdl_tx_queues
       .np_wr_grant_i      (np_wr_grant),
       .np_enq_fv_o        (np_enq_fv),
       .np_enq_lines_o     (np_enq_lines),
+      .posted_done_valid_i(posted_done_valid_q),
+      .posted_done_vc_i   (posted_done_vc_q),
+      .posted_done_dma_i  (posted_done_dma_q),
+      .posted_done_lines_i(posted_done_lines_q),
+      .dma_lines_o        (dma_wr_queued_o),
       .func_held_o        (func_held),
       .gathering_o        (gathering)
   );
@@ -377,6 +387,22 @@ module fdl_tx_queues
     np_desc.tlp.hdr.sh = !np_data_q.purge && debit_pool_i.np_shared;
     np_desc.fv = np_data_q.fv;
     np_desc.purge = np_data_q.purge;
+  end
+
+  // A posted TLP gives its room back once its header is read, purged or not. Its lines
+  // leave without waiting for credits from here on.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      posted_done_valid_q <= 1'b0;
+      posted_done_vc_q    <= 1'b0;
+      posted_done_dma_q   <= 1'b0;
+      posted_done_lines_q <= '0;
+    end else begin
+      posted_done_valid_q <= pc_data_q.valid && pc_data_q.qclass != TXQ_CPL;
+      posted_done_vc_q    <= pc_desc.entry.hdr.vc;
+      posted_done_dma_q   <= pc_desc.entry.hdr.tlp_type == fdl_pkg::TLP_MWR;
+      posted_done_lines_q <= tlp_num_lines(pc_desc.entry.hdr);
+    end
   end
 
   fdl_tx_stream u_stream (

@@ -18,6 +18,13 @@ package fdl_txq_pkg;
   parameter int unsigned PAY_BANKS = 8;
   parameter int unsigned PAY_PTR_W = $clog2(PAY_LINES);
 
+  // Posted room per VC, in lines, where a posted TLP without data counts one. DMA writes
+  // are stopped at the DMA bridge's pick well before their cap, and misc ports are masked
+  // at theirs.
+  parameter int unsigned DMA_POSTED_CAP = 224;
+  parameter int unsigned MISC_POSTED_CAP = 8;
+  parameter int unsigned POSTED_COUNT_W = $clog2(PAY_LINES + 1);
+
   // Headers read back and waiting for the streamer
   parameter int unsigned DESC_DEPTH = 8;
 
