@@ -10,7 +10,8 @@
 `include "fdl_assert.svh"
 
 module fdl_dma_bridge #(
-    parameter int unsigned NUM_FUNCTIONS = fdl_pkg::NUM_FUNCTIONS
+    parameter int unsigned NUM_FUNCTIONS = fdl_pkg::NUM_FUNCTIONS,
+    localparam int unsigned QueuedW = 10
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -74,6 +75,7 @@ module fdl_dma_bridge #(
     output logic                                     dma_wr_hdr_valid_o,
     output fdl_pkg::txq_desc_t                       dma_wr_hdr_o,
     input  logic                                     dma_wr_hdr_ready_i,
+    input  logic               [        QueuedW-1:0] dma_wr_queued_i[2],
     output logic                                     dma_rd_valid_o,
     output fdl_pkg::txq_desc_t                       dma_rd_o,
     input  logic                                     dma_rd_ready_i,
@@ -157,6 +159,7 @@ module fdl_dma_bridge #(
       .dma_wr_hdr_valid_o (dma_wr_hdr_valid_o),
       .dma_wr_hdr_o       (dma_wr_hdr_o),
       .dma_wr_hdr_ready_i (dma_wr_hdr_ready_i),
+      .dma_wr_queued_i    (dma_wr_queued_i),
       .err_o              (write_err),
       .err_ready_i        (write_err_ready),
       .func_busy_o        (write_busy)

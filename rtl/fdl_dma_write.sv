@@ -11,7 +11,8 @@
 `include "fdl_assert.svh"
 
 module fdl_dma_write #(
-    parameter int unsigned NUM_FUNCTIONS = fdl_pkg::NUM_FUNCTIONS
+    parameter int unsigned NUM_FUNCTIONS = fdl_pkg::NUM_FUNCTIONS,
+    localparam int unsigned QueuedW = 10
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -55,6 +56,7 @@ module fdl_dma_write #(
     output logic                                     dma_wr_hdr_valid_o,
     output fdl_pkg::txq_desc_t                       dma_wr_hdr_o,
     input  logic                                     dma_wr_hdr_ready_i,
+    input  logic               [        QueuedW-1:0] dma_wr_queued_i[2],
 
     output fdl_pkg::err_event_t err_o,
     input  logic                err_ready_i,
@@ -170,6 +172,7 @@ module fdl_dma_write #(
   ) u_table (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .queued_lines_i (dma_wr_queued_i),
       .aw_valid_i     (s_axi_awvalid_i),
       .aw_ready_o     (s_axi_awready_o),
       .aw_i           (aw_in),

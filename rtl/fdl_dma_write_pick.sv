@@ -3,16 +3,22 @@
 // A write is ready once its beats are parked, its translation is back and, unless
 // relaxed, the entry it points to has settled. The ready vector is registered in
 // front of an arbiter whose grant starts the table's request and translation RAM
-// reads, and the picked write waits in a three-word FIFO for the reader.
+// reads, and the picked write waits in a three-word FIFO for the reader. A write of a
+// VC whose posted lines in the transmit queues and in this FIFO have reached the open
+// limit is not ready, so the reader never takes a write that the queues have no room for.
 
 `include "fdl_assert.svh"
 
 module fdl_dma_write_pick #(
+    parameter int unsigned QUEUED_W = 10,
     localparam int unsigned Entries = fdl_dma_pkg::DMA_WRITE_ENTRIES,
     localparam int unsigned EntryW  = fdl_dma_pkg::DMA_ENTRY_W
 ) (
     input logic clk_i,
     input logic rst_ni,
+
+    // DMA write lines per VC held in the transmit queues
+    input logic [QUEUED_W-1:0] queued_lines_i[2],
 
     // Entry state
     input logic [        Entries-1:0] valid_i,
@@ -50,6 +56,12 @@ module fdl_dma_write_pick #(
   // Three words let a RAM read start every cycle while one word waits
   localparam int unsigned OutDepth = 3;
 
+  // The transmit queues give the posted lines of one VC at most 224 lines. A grant does
+  // not see the two grants before it, and up to 48 lines sit between this FIFO and the
+  // queues' count, so 79 + 3 * 32 + 48 stays within that.
+  localparam int unsigned OpenLines = 80;
+  localparam int unsigned PickedW = 8;
+
   logic [Entries-1:0] ready_d;
   logic [Entries-1:0] ready_q;
   logic [Entries-1:0] pick_request;
@@ -64,6 +76,8 @@ module fdl_dma_write_pick #(
   logic pick_push_ready;
   logic [$bits(dma_write_pick_t)-1:0] pick_out;
   logic [Entries-1:0] pred_strict;
+  logic [PickedW-1:0] picked_lines_q[2];
+  logic [1:0] vc_open;
 
   typedef struct packed {
     logic [FUNC_W-1:0] func;
@@ -91,7 +105,7 @@ module fdl_dma_write_pick #(
       pred_strict[e] = !ro_i[order_pred_i[e]];
     end
     for (int e = 0; e < Entries; e++) begin
-      ready_d[e] = valid_i[e] && !picked_i[e] && filled_i[e] &&
+      ready_d[e] = valid_i[e] && !picked_i[e] && filled_i[e] && vc_open[vc_i[e]] &&
           (!xlat_needed_i[e] || xlat_done_i[e]) &&
           (ro_i[e] || order_clear_i[e] ||
            (pick_read && pred_strict[e] && order_pred_i[e] == pick_entry)) &&
@@ -100,6 +114,28 @@ module fdl_dma_write_pick #(
   end
 
   assign pick_request = ready_q;
+
+  // Lines picked and not yet taken by the reader, per VC
+  for (genvar vc = 0; vc < 2; vc++) begin : gen_vc_room
+    logic charge, discharge;
+
+    assign charge = pick_read_q && pick_ctx_q.vc == 1'(vc);
+    assign discharge = pick_valid_o && pick_ready_i && pick_o.vc == 1'(vc);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        picked_lines_q[vc] <= '0;
+      end else begin
+        picked_lines_q[vc] <= picked_lines_q[vc] +
+            (charge ? PickedW'(len_i) + PickedW'(1) : PickedW'(0)) -
+            (discharge ? PickedW'(pick_o.len) + PickedW'(1) : PickedW'(0));
+      end
+    end
+
+    assign vc_open[vc] = 32'(picked_lines_q[vc]) + 32'(queued_lines_i[vc]) < OpenLines;
+
+    `FDL_ASSERT(PickedLinesBounded, 32'(picked_lines_q[vc]) <= (OutDepth + 1) * 32)
+  end
 
   fdl_rr_arb #(
       .N(Entries)

@@ -13,7 +13,8 @@ module fdl_dma_write_table #(
     parameter int unsigned NUM_FUNCTIONS = fdl_pkg::NUM_FUNCTIONS,
     localparam int unsigned EntryW = fdl_dma_pkg::DMA_ENTRY_W,
     localparam int unsigned BlockW = fdl_dma_pkg::DMA_BLOCK_W,
-    localparam int unsigned ReserveW = $clog2(fdl_dma_pkg::DMA_PARK_BURST_BLOCKS + 1)
+    localparam int unsigned ReserveW = $clog2(fdl_dma_pkg::DMA_PARK_BURST_BLOCKS + 1),
+    localparam int unsigned QueuedW = 10
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -47,9 +48,10 @@ module fdl_dma_write_table #(
     input  logic              result_valid_i,
     input  fdl_pkg::atc_rsp_t result_i,
 
-    output logic                         pick_valid_o,
-    output fdl_dma_pkg::dma_write_pick_t pick_o,
-    input  logic                         pick_ready_i,
+    output logic                                       pick_valid_o,
+    output fdl_dma_pkg::dma_write_pick_t               pick_o,
+    input  logic                                       pick_ready_i,
+    input  logic                         [QueuedW-1:0] queued_lines_i[2],
 
     // End of a write in the stages, its TLPs queued or dropped
     input logic              done_valid_i,
@@ -385,33 +387,36 @@ module fdl_dma_write_table #(
   //--------------------------------------------------------------------------
   // Pick for the parking reader
 
-  fdl_dma_write_pick u_pick (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .valid_i      (valid),
-      .picked_i     (picked_q),
-      .filled_i     (filled_q),
-      .xlat_needed_i(xlat_needed_q),
-      .xlat_done_i  (xlat_done_q),
-      .xlat_ok_i    (xlat_ok_q),
-      .ro_i         (ro_q),
-      .order_clear_i(order_clear),
-      .order_pred_i (order_pred_q),
-      .func_i       (func_q),
-      .vc_i         (vc_q),
-      .in_reset_i   (in_reset_q),
-      .link_lost_i  (link_lost_q),
-      .bad_i        (bad_q),
-      .read_o       (pick_read),
-      .entry_o      (pick_entry),
-      .line_i       (request_word.line),
-      .len_i        (request_word.len),
-      .page_i       (xlat_word.page),
-      .epoch_i      (xlat_word.epoch),
-      .first_block_i(first_block_i),
-      .pick_valid_o (pick_valid_o),
-      .pick_o       (pick_o),
-      .pick_ready_i (pick_ready_i)
+  fdl_dma_write_pick #(
+      .QUEUED_W(QueuedW)
+  ) u_pick (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .queued_lines_i(queued_lines_i),
+      .valid_i       (valid),
+      .picked_i      (picked_q),
+      .filled_i      (filled_q),
+      .xlat_needed_i (xlat_needed_q),
+      .xlat_done_i   (xlat_done_q),
+      .xlat_ok_i     (xlat_ok_q),
+      .ro_i          (ro_q),
+      .order_clear_i (order_clear),
+      .order_pred_i  (order_pred_q),
+      .func_i        (func_q),
+      .vc_i          (vc_q),
+      .in_reset_i    (in_reset_q),
+      .link_lost_i   (link_lost_q),
+      .bad_i         (bad_q),
+      .read_o        (pick_read),
+      .entry_o       (pick_entry),
+      .line_i        (request_word.line),
+      .len_i         (request_word.len),
+      .page_i        (xlat_word.page),
+      .epoch_i       (xlat_word.epoch),
+      .first_block_i (first_block_i),
+      .pick_valid_o  (pick_valid_o),
+      .pick_o        (pick_o),
+      .pick_ready_i  (pick_ready_i)
   );
 
   assign first_entry_o = pick_entry;

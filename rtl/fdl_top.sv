@@ -200,6 +200,7 @@ module fdl_top #(
   logic                                   dma_wr_hdr_valid;
   txq_desc_t                              dma_wr_hdr;
   logic                                   dma_wr_hdr_ready;
+  logic [fdl_txq_pkg::POSTED_COUNT_W-1:0] dma_wr_queued    [2];
   logic                                   dma_rd_valid;
   txq_desc_t                              dma_rd;
   logic                                   dma_rd_ready;
@@ -412,6 +413,7 @@ module fdl_top #(
       .dma_wr_hdr_valid_o (dma_wr_hdr_valid),
       .dma_wr_hdr_o       (dma_wr_hdr),
       .dma_wr_hdr_ready_i (dma_wr_hdr_ready),
+      .dma_wr_queued_i    (dma_wr_queued),
       .dma_rd_valid_o     (dma_rd_valid),
       .dma_rd_o           (dma_rd),
       .dma_rd_ready_i     (dma_rd_ready),
@@ -472,6 +474,7 @@ module fdl_top #(
       .dma_wr_hdr_valid_i (dma_wr_hdr_valid),
       .dma_wr_hdr_i       (dma_wr_hdr),
       .dma_wr_hdr_ready_o (dma_wr_hdr_ready),
+      .dma_wr_queued_o    (dma_wr_queued),
       .dma_rd_valid_i     (dma_rd_valid),
       .dma_rd_i           (dma_rd),
       .dma_rd_ready_o     (dma_rd_ready),

@@ -162,6 +162,7 @@ module fdl_dma_busy_fv
       .dma_wr_hdr_valid_o (wr_hdr_valid),
       .dma_wr_hdr_o       (wr_hdr),
       .dma_wr_hdr_ready_i (wr_hdr_ready_i),
+      .dma_wr_queued_i    ('{default: '0}),
       .dma_rd_valid_o     (rd_valid),
       .dma_rd_o           (rd),
       .dma_rd_ready_i     (rd_ready_i),

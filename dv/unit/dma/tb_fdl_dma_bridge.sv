@@ -207,6 +207,7 @@ module tb_fdl_dma_bridge;
       .dma_wr_hdr_valid_o (hdr_valid),
       .dma_wr_hdr_o       (hdr),
       .dma_wr_hdr_ready_i (hdr_ready),
+      .dma_wr_queued_i    ('{default: '0}),
       .dma_rd_valid_o     (rd_valid),
       .dma_rd_o           (rd),
       .dma_rd_ready_i     (rd_ready),
