@@ -134,6 +134,11 @@ module tb_tx_queues #(
   bit generating = 1'b1;
   bit one_queue = 1'b0;
   bit short_dma_only = 1'b0;
+  bit full_line_writes = 1'b0;
+
+  // Posted room of one VC: DMA write lines and misc posted TLPs
+  localparam int PostedCapLines = 224;
+  localparam int MiscPostedCap = 8;
   int reset_focus = -1;
   bit line_rate = 1'b0;
   bit store_full = 1'b0;
@@ -253,6 +258,10 @@ module tb_tx_queues #(
         if (short_dma_only) begin
           offset = $urandom_range(0, 31);
           hdr.len_dw = LEN_W'($urandom_range(1, 32 - offset));
+        end
+        if (full_line_writes) begin
+          offset = 0;
+          hdr.len_dw = LEN_W'(128);
         end
         mem = '0;
         mem.addr_dw = 62'($urandom_range(0, 1000) * 128 + offset);
@@ -921,32 +930,102 @@ module tb_tx_queues #(
       end
       if (outputs < rate_taken) fail($sformatf("only %0d TLPs went out", outputs));
     end else if ($test$plusargs("store_full")) begin
-      int id, waited;
+      int id, waited, taken, last_taken, held_headers, held_lines;
       tlp_hdr_t hdr;
-      // Function 0 fills both stores with one-line strict writes while posted credits stay
-      // closed, then function 1 offers a completion without data and enters reset
+      // Function 0 offers strict writes on VC 0 while posted credits stay closed, until the
+      // DMA write port stops taking them. Function 1 then offers a completion and enters
+      // reset. With +cpl_data the writes are four lines long, the completion carries four
+      // lines, and the misc ports add messages of VC 0 and a configuration completion.
       store_full = 1'b1;
       one_queue = 1'b1;
       short_dma_only = 1'b1;
+      full_line_writes = $test$plusargs("cpl_data");
       p_ok_pct = 0;
       np_ok_pct = 100;
       ready_pct = 100;
       load_pct = 100;
       waited = 0;
-      while (dut.pc_free_count != 0 && waited < 20000) begin
-        run_phase(100);
-        waited += 100;
+      taken = 0;
+      last_taken = -1;
+      while (taken != last_taken && waited < 20000) begin
+        last_taken = taken;
+        run_phase(200);
+        waited += 200;
+        taken = filled_writes;
       end
       generating = 0;
       run_phase(20);
-      $display("tx_queues: %0d header and %0d payload entries free with posted credits closed",
-               dut.pc_free_count, dut.pay_free_count);
-      if (dut.pc_free_count != 0) fail("the posted header store did not fill");
+      held_headers = fdl_txq_pkg::PC_ENTRIES - int'(dut.pc_free_count);
+      held_lines = fdl_txq_pkg::PAY_LINES - int'(dut.pay_free_count);
+      $display("tx_queues: %0d writes queued, %0d headers and %0d lines held, credits closed",
+               filled_writes, held_headers, held_lines);
+      if (taken != last_taken) fail("the DMA write port kept taking writes behind closed credits");
+      if (held_lines < PostedCapLines - 4) begin
+        fail($sformatf("the writes held only %0d lines", held_lines));
+      end
+      if (held_lines > PostedCapLines + 8) begin
+        fail($sformatf("the writes of one VC held %0d lines", held_lines));
+      end
+
+      // Messages of VC 0 on misc port 1 until the port stops taking them
+      if ($test$plusargs("cpl_data")) begin
+        int messages;
+        messages = 0;
+        waited = 0;
+        while (waited < 50) begin
+          @(negedge clk);
+          if (!misc_valid[1]) begin
+            id = next_id++;
+            hdr = '0;
+            hdr.tlp_type = TLP_MSG;
+            hdr.req_id = 16'd3;
+            hdr = with_id(hdr, id);
+            record(id, hdr, 3);
+            misc_id[1] = id;
+            misc_desc[1] = '{xlat: '0, func: FUNC_W'(3), hdr: hdr};
+            misc_line[1] = line_data(id, 0);
+            misc_valid[1] = 1'b1;
+            messages++;
+            waited = 0;
+          end else begin
+            waited++;
+          end
+        end
+        $display("tx_queues: misc port 1 took %0d messages of VC 0", messages - 1);
+        if (messages - 1 != MiscPostedCap) begin
+          fail($sformatf("misc port 1 took %0d messages of VC 0 behind closed credits",
+                         messages - 1));
+        end
+
+        // A configuration completion on another misc port goes past the waiting message
+        @(negedge clk);
+        id = next_id++;
+        hdr = '0;
+        hdr.tlp_type = TLP_CPL;
+        hdr.req_id = 16'd2;
+        hdr = with_id(hdr, id);
+        record(id, hdr, 2);
+        misc_id[0] = id;
+        misc_desc[0] = '{xlat: '0, func: FUNC_W'(2), hdr: hdr};
+        misc_line[0] = line_data(id, 0);
+        misc_valid[0] = 1'b1;
+        waited = 0;
+        while (misc_valid[0] && waited < 20) begin
+          @(negedge clk);
+          waited++;
+        end
+        if (misc_valid[0]) fail("the configuration completion was not taken");
+        if (!recs[id].enqueued) fail("the configuration completion was not queued");
+      end
 
       @(negedge clk);
       id = next_id++;
       hdr = '0;
       hdr.tlp_type = TLP_CPL;
+      if ($test$plusargs("cpl_data")) begin
+        hdr.tlp_type = TLP_CPLD;
+        hdr.len_dw   = LEN_W'(128);
+      end
       hdr.req_id = 16'd1;
       hdr = with_id(hdr, id);
       record(id, hdr, 1);
