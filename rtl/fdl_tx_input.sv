@@ -575,7 +575,9 @@ module fdl_tx_input
   // the slot load, both until the header is read back.
   assign commit_room[WrCpl] = 1'b1;
   assign commit_room[WrDma] = 32'(dma_lines_q[commit_desc_q[WrDma].hdr.vc]) +
-      32'(commit_lines_q[WrDma]) <= DMA_POSTED_CAP;
+      32'(commit_lines_q[WrDma]) <= DMA_POSTED_CAP &&
+      32'(dma_lines_q[0]) + 32'(dma_lines_q[1]) + 32'(commit_lines_q[WrDma]) <=
+      DMA_POSTED_TOTAL_CAP;
 
   for (genvar vc = 0; vc < 2; vc++) begin : gen_posted_room
     logic dma_in, dma_out, misc_in, misc_out;
@@ -608,6 +610,8 @@ module fdl_tx_input
     `FDL_ASSERT(MiscPostedReturned, misc_out |-> misc_posted_q[vc] != '0)
   end
 
+  `FDL_ASSERT(DmaLinesTotalCapped,
+              32'(dma_lines_q[0]) + 32'(dma_lines_q[1]) <= DMA_POSTED_TOTAL_CAP)
   `FDL_COVER(DmaCommitAtCap, commit_valid_q[WrDma] && !commit_room[WrDma])
 
   // A TLP waiting in an input register belongs to its function

@@ -18,10 +18,11 @@ package fdl_txq_pkg;
   parameter int unsigned PAY_BANKS = 8;
   parameter int unsigned PAY_PTR_W = $clog2(PAY_LINES);
 
-  // Posted room per VC, in lines, where a posted TLP without data counts one. DMA writes
-  // are stopped at the DMA bridge's pick well before their cap, and misc ports are masked
-  // at theirs.
-  parameter int unsigned DMA_POSTED_CAP = 224;
+  // Posted room in lines, where a posted TLP without data counts one. DMA writes are
+  // stopped at the DMA bridge's pick before their caps (one VC, both VCs), and misc ports
+  // are masked at theirs (each VC).
+  parameter int unsigned DMA_POSTED_CAP = 352;
+  parameter int unsigned DMA_POSTED_TOTAL_CAP = 456;
   parameter int unsigned MISC_POSTED_CAP = 8;
   parameter int unsigned POSTED_COUNT_W = $clog2(PAY_LINES + 1);
 
