@@ -3,9 +3,10 @@
 // A write is ready once its beats are parked, its translation is back and, unless
 // relaxed, the entry it points to has settled. The ready vector is registered in
 // front of an arbiter whose grant starts the table's request and translation RAM
-// reads, and the picked write waits in a three-word FIFO for the reader. A write of a
-// VC whose posted lines in the transmit queues and in this FIFO have reached the open
-// limit is not ready, so the reader never takes a write that the queues have no room for.
+// reads, and the picked write waits in a three-word FIFO for the reader. A write is not
+// ready while the lines of its VC picked here and held in the transmit queues, or those of
+// both VCs together, have reached their open limits, so the reader never takes a write
+// that the queues have no room for.
 
 `include "fdl_assert.svh"
 
@@ -56,10 +57,14 @@ module fdl_dma_write_pick #(
   // Three words let a RAM read start every cycle while one word waits
   localparam int unsigned OutDepth = 3;
 
-  // The transmit queues give the posted lines of one VC at most 224 lines. A grant does
-  // not see the two grants before it, and up to 48 lines sit between this FIFO and the
-  // queues' count, so 79 + 3 * 32 + 48 stays within that.
-  localparam int unsigned OpenLines = 80;
+  // The transmit queues hold DMA write lines up to 352 for one VC and 456 for both. A
+  // grant misses only the grant of the cycle before, and up to 48 lines sit between this
+  // FIFO and the queues' count, so 239 + 2 * 32 + 48 and 343 + 2 * 32 + 48 stay within
+  // those. A write granted in the cycle before counts as a full 32 lines until its length
+  // is read.
+  localparam int unsigned VcOpenLines = 240;
+  localparam int unsigned OpenLines = 344;
+  localparam int unsigned FullWriteLines = 32;
   localparam int unsigned PickedW = 8;
 
   logic [Entries-1:0] ready_d;
@@ -77,6 +82,7 @@ module fdl_dma_write_pick #(
   logic [$bits(dma_write_pick_t)-1:0] pick_out;
   logic [Entries-1:0] pred_strict;
   logic [PickedW-1:0] picked_lines_q[2];
+  logic [31:0] seen_lines[2];
   logic [1:0] vc_open;
 
   typedef struct packed {
@@ -132,9 +138,12 @@ module fdl_dma_write_pick #(
       end
     end
 
-    assign vc_open[vc] = 32'(picked_lines_q[vc]) + 32'(queued_lines_i[vc]) < OpenLines;
+    assign seen_lines[vc] = 32'(picked_lines_q[vc]) + 32'(queued_lines_i[vc]) +
+        (charge ? FullWriteLines : 0);
+    assign vc_open[vc] = seen_lines[vc] < VcOpenLines &&
+        seen_lines[0] + seen_lines[1] < OpenLines;
 
-    `FDL_ASSERT(PickedLinesBounded, 32'(picked_lines_q[vc]) <= (OutDepth + 1) * 32)
+    `FDL_ASSERT(PickedLinesBounded, 32'(picked_lines_q[vc]) <= OutDepth * FullWriteLines)
   end
 
   fdl_rr_arb #(
