@@ -137,7 +137,7 @@ module tb_tx_queues #(
   bit full_line_writes = 1'b0;
 
   // Posted room of one VC: DMA write lines and misc posted TLPs
-  localparam int PostedCapLines = 224;
+  localparam int PostedCapLines = 352;
   localparam int MiscPostedCap = 8;
   int reset_focus = -1;
   bit line_rate = 1'b0;
