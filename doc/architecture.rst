@@ -657,14 +657,15 @@ longer wait for credits.
    * - DMA writes
      - ``dma_lines``, per VC
      - The DMA bridge's write pick takes a write of VC v only while its own
-       lines picked but not yet started, plus ``dma_lines`` of v, are below 80
-     - 224 lines (a backstop at the commit register holds a DMA header that
-       would pass 224)
+       lines of v picked but not yet started, plus ``dma_lines`` of v, are
+       below 240, and the same sum over both VCs is below 344
+     - 352 lines, and 456 for both VCs (a backstop at the commit register
+       holds a DMA header that would pass either)
    * - Misc posted (messages)
      - ``misc_posted``, per VC
      - The misc arbiter masks a port that offers a posted TLP of VC v while
        ``misc_posted`` of v has reached 8
-     - 8
+     - 8 TLPs
    * - Completions (completion port and misc slots)
      - not counted
      - A completion takes any free entry
@@ -674,23 +675,32 @@ longer wait for credits.
      - Their own store of 256 headers
      - 256 headers
 
-The 224 lines come from the pick's delays. The pick adds a write's lines to its
-count one cycle after the grant, and the ready vector is registered, so a
-grant does not see the two grants before it. That is three writes of up to
-32 lines on top of the 79 that the check lets through. Another 48 lines can sit
-between the pick FIFO and the commit register (the rest of the write being
-read, the parking reader's output FIFO, the stages and the DMA writer's input,
-gathering and commit registers), where neither count sees them. The backstop at
-224 therefore never holds a write in the full block, but it keeps the bound
-when the DMA write port is driven without the pick, as in the unit testbench.
-A DMA header that the backstop holds keeps the DMA write port waiting, which is
-why the pick has to stop first.
+The backstops come from the pick's delays. The pick adds a write's lines to its
+count one cycle after the grant, and in that cycle it counts the write as a
+full 32 lines. The ready vector is registered, so a grant misses only the grant
+of the cycle before, which is two writes of up to 32 lines on top of the 239
+(or 343) that the check lets through. Another 48 lines can sit between the pick
+FIFO and the commit register (the rest of the write being read, the parking
+reader's output FIFO, the stages and the DMA writer's input, gathering and
+commit registers), where neither count sees them. One VC therefore holds at
+most 351 lines and both at most 455, so the backstops never hold a write in the
+full block. They keep the bound when the DMA write port is driven without the
+pick, as in the unit testbench. A DMA header that a backstop holds keeps the
+DMA write port waiting, which is why the pick has to stop first.
 
-At most 2 x (224 + 8) = 464 header entries and 472 payload lines (464 plus the
-8 lines in the DMA writer's gathering and commit registers) are held by posted
-TLPs. At least 48 headers and 40 lines are therefore never held by a posted TLP
-that waits for credits, which is room for ten of the largest completions (one
-header and four lines each).
+Posted TLPs hold at most 456 + 16 = 472 header entries and 455 + 16 = 471
+payload lines. At least 40 headers and 41 lines are therefore never held by a
+posted TLP that waits for credits, which is room for ten of the largest
+completions (one header and four lines each). When VC 0 is held, its lines seen
+by the pick stay below 240 + 64, so VC 1 can still pick while its own are below
+41, which always lets one more write of up to 32 lines through.
+
+The limits are high because fairness between functions comes from the queues'
+round robin over function and VC, which works only while every busy function
+has TLPs queued. For example, 63 functions writing 256 bytes each need about
+250 lines queued to keep two writes of each in the queues. The pick's round
+robin is over write table entries, so a function with more entries ready would
+get more of the link if the pick made that choice instead.
 
 Why no writer waits for ever
 ''''''''''''''''''''''''''''
@@ -701,8 +711,8 @@ completions), the DMA read port and the two misc slots behind the misc arbiter.
 Each in-order point must only ever hold a TLP that will be taken:
 
 * A DMA write reaches the DMA write port only after the pick counted it, so its
-  commit never meets the backstop. It may wait for a free entry, but posted
-  TLPs hold at most 464 headers and 472 lines, and the rest drains.
+  commit never meets the backstops. It may wait for a free entry, but posted
+  TLPs hold at most 472 headers and 471 lines, and the rest drains.
 * A completion at the completion port or in a misc slot waits for a free entry
   in the same way.
 * A posted misc TLP is taken into a slot only while its VC's count is below 8,
@@ -715,30 +725,34 @@ Each in-order point must only ever hold a TLP that will be taken:
 
 A DMA write of VC 0 that the pick skips waits in the write table, where other
 functions and VC 1 go past it, so a VC whose credits are held stops only its own
-posted writes. Within one VC the pick's round robin shares the room between
-functions, and a function reset purges its posted TLPs at the pick without
-credits, which gives their lines back to the count.
+posted writes. Once a VC has reached its limit, the pick's round robin shares
+the room that frees up between functions. A function reset purges its posted
+TLPs at the pick without credits, which gives their lines back to the count.
 
 The counts are per VC and not per function. Posted TLPs only ever wait for the
 credits of their VC, which every function shares, so a function never holds
 posted room that another function's TLPs of the same VC could have used to
-leave. We tried a per-function reserve and cap before, and it failed in ways
-that this plan avoids by construction. TLPs of one function were charged in a
-different order than the input registers release them and waited on each other.
-The misc slots kept a room decided at the load. The store's writer order could
-starve a function's DMA writes. A DMA write at its function's cap held the DMA
-write port, which cut the other functions' write throughput below the 90% of
-the function reset target. Here a TLP is counted only where it already is in
-order, the misc check is made before the slot, the store's writers are not
-touched, and the DMA write port never holds a write that has no room.
+leave. A per-function reserve and cap in the stores runs into four problems
+that the per-VC counts avoid:
+
+* TLPs of one function charged in another order than the input registers
+  release them can wait on each other for good. Here a TLP is counted only at
+  the commit or the slot load, which are already in that order.
+* A misc slot that sets room aside at the load keeps it after the room has
+  changed. Here the check is made before the slot and nothing is set aside.
+* The store's writer order can starve one function's DMA writes. Here the
+  store's writers are unchanged.
+* A DMA write at its function's cap holds the DMA write port and so every other
+  function's writes, which cuts their throughput below the 90% of the function
+  reset target. Here the DMA write port never holds a write that has no room.
 
 Limits
 ''''''
 
-The plan still lets completions that wait behind their own function's posted
+The design still lets completions that wait behind their own function's posted
 TLPs take room. For example, if the host keeps reading a BAR of VF 1 on VC 0
 while the peer holds VC 0 posted credits and VF 1's writes wait in the queues,
-those completions stay queued and can fill the 48 headers and 40 lines. The
+those completions stay queued and can fill the 40 headers and 41 lines. The
 number of such completions is set by the host's outstanding reads to that
 function, not by the queues. Closing it needs the AXI manager to stop taking
 host requests of a function that holds too many queued completions. The
