@@ -58,12 +58,13 @@ module fdl_dma_write_pick #(
   localparam int unsigned OutDepth = 3;
 
   // The transmit queues hold DMA write lines up to 352 for one VC and 456 for both. A
-  // grant misses only the grant of the cycle before, and up to 48 lines sit between this
-  // FIFO and the queues' count, so 239 + 2 * 32 + 48 and 343 + 2 * 32 + 48 stay within
-  // those. A write granted in the cycle before counts as a full 32 lines until its length
-  // is read.
-  localparam int unsigned VcOpenLines = 240;
-  localparam int unsigned OpenLines = 344;
+  // grant misses only the grant of the cycle before, and up to 52 lines sit between this
+  // FIFO and the registered copy of the queues' count, so 235 + 2 * 32 + 52 and
+  // 339 + 2 * 32 + 52 stay within those. The open bits are registered, so a write counts
+  // as a full 32 lines of both VCs in the cycle of its grant and of its own VC in the
+  // cycle after, until its length is read.
+  localparam int unsigned VcOpenLines = 236;
+  localparam int unsigned OpenLines = 340;
   localparam int unsigned FullWriteLines = 32;
   localparam int unsigned PickedW = 8;
 
@@ -82,8 +83,9 @@ module fdl_dma_write_pick #(
   logic [$bits(dma_write_pick_t)-1:0] pick_out;
   logic [Entries-1:0] pred_strict;
   logic [PickedW-1:0] picked_lines_q[2];
+  logic [QUEUED_W-1:0] queued_lines_q[2];
   logic [31:0] seen_lines[2];
-  logic [1:0] vc_open;
+  logic [1:0] vc_open_q;
 
   typedef struct packed {
     logic [FUNC_W-1:0] func;
@@ -111,7 +113,7 @@ module fdl_dma_write_pick #(
       pred_strict[e] = !ro_i[order_pred_i[e]];
     end
     for (int e = 0; e < Entries; e++) begin
-      ready_d[e] = valid_i[e] && !picked_i[e] && filled_i[e] && vc_open[vc_i[e]] &&
+      ready_d[e] = valid_i[e] && !picked_i[e] && filled_i[e] && vc_open_q[vc_i[e]] &&
           (!xlat_needed_i[e] || xlat_done_i[e]) &&
           (ro_i[e] || order_clear_i[e] ||
            (pick_read && pred_strict[e] && order_pred_i[e] == pick_entry)) &&
@@ -131,17 +133,26 @@ module fdl_dma_write_pick #(
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         picked_lines_q[vc] <= '0;
+        queued_lines_q[vc] <= '0;
       end else begin
+        queued_lines_q[vc] <= queued_lines_i[vc];
         picked_lines_q[vc] <= picked_lines_q[vc] +
             (charge ? PickedW'(len_i) + PickedW'(1) : PickedW'(0)) -
             (discharge ? PickedW'(pick_o.len) + PickedW'(1) : PickedW'(0));
       end
     end
 
-    assign seen_lines[vc] = 32'(picked_lines_q[vc]) + 32'(queued_lines_i[vc]) +
+    assign seen_lines[vc] = 32'(picked_lines_q[vc]) + 32'(queued_lines_q[vc]) +
         (charge ? FullWriteLines : 0);
-    assign vc_open[vc] = seen_lines[vc] < VcOpenLines &&
-        seen_lines[0] + seen_lines[1] < OpenLines;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        vc_open_q[vc] <= 1'b0;
+      end else begin
+        vc_open_q[vc] <= seen_lines[vc] + (pick_read ? FullWriteLines : 0) < VcOpenLines &&
+            seen_lines[0] + seen_lines[1] + (pick_read ? FullWriteLines : 0) < OpenLines;
+      end
+    end
 
     `FDL_ASSERT(PickedLinesBounded, 32'(picked_lines_q[vc]) <= OutDepth * FullWriteLines)
   end
