@@ -658,7 +658,7 @@ longer wait for credits.
      - ``dma_lines``, per VC
      - The DMA bridge's write pick takes a write of VC v only while its own
        lines of v picked but not yet started, plus ``dma_lines`` of v, are
-       below 240, and the same sum over both VCs is below 344
+       below 236, and the same sum over both VCs is below 340
      - 352 lines, and 456 for both VCs (a backstop at the commit register
        holds a DMA header that would pass either)
    * - Misc posted (messages)
@@ -675,24 +675,25 @@ longer wait for credits.
      - Their own store of 256 headers
      - 256 headers
 
-The backstops come from the pick's delays. The pick adds a write's lines to its
-count one cycle after the grant, and in that cycle it counts the write as a
-full 32 lines. The ready vector is registered, so a grant misses only the grant
-of the cycle before, which is two writes of up to 32 lines on top of the 239
-(or 343) that the check lets through. Another 48 lines can sit between the pick
-FIFO and the commit register (the rest of the write being read, the parking
-reader's output FIFO, the stages and the DMA writer's input, gathering and
-commit registers), where neither count sees them. One VC therefore holds at
-most 351 lines and both at most 455, so the backstops never hold a write in the
-full block. They keep the bound when the DMA write port is driven without the
-pick, as in the unit testbench. A DMA header that a backstop holds keeps the
-DMA write port waiting, which is why the pick has to stop first.
+The backstops come from the pick's delays. The pick's open bits and its ready
+vector are registered. A write counts as 32 lines of both VCs in the cycle of
+its grant, as 32 lines of its own VC in the next cycle, and by its length from
+then on, so a grant misses only the grant of the cycle before. That is two
+writes of up to 32 lines on top of the 235 (or 339) that the check lets
+through. Another 52 lines can be missed by both counts: the rest of the write
+being read, the parking reader's output FIFO, the stages, the DMA writer's
+input, gathering and commit registers, and the last TLP committed, because the
+pick registers ``dma_lines`` on entry. One VC therefore holds at most 351 lines
+and both at most 455, so the backstops never hold a write in the full block.
+They keep the bound when the DMA write port is driven without the pick, as in
+the unit testbench. A DMA header that a backstop holds keeps the DMA write port
+waiting, which is why the pick has to stop first.
 
 Posted TLPs hold at most 456 + 16 = 472 header entries and 455 + 16 = 471
 payload lines. At least 40 headers and 41 lines are therefore never held by a
 posted TLP that waits for credits, which is room for ten of the largest
 completions (one header and four lines each). When VC 0 is held, its lines seen
-by the pick stay below 240 + 64, so VC 1 can still pick while its own are below
+by the pick stay below 236 + 64, so VC 1 can still pick while its own are below
 41, which always lets one more write of up to 32 lines through.
 
 The limits are high because fairness between functions comes from the queues'
