@@ -22,6 +22,7 @@ module tb_tx_queues #(
 
   // DUT ports
   logic dma_wr_line_valid, dma_wr_line_ready, dma_wr_hdr_valid, dma_wr_hdr_ready;
+  logic [fdl_txq_pkg::POSTED_COUNT_W-1:0] dma_wr_queued[2];
   logic [LINE_W-1:0] dma_wr_line;
   txq_desc_t dma_wr_hdr;
   logic dma_rd_valid, dma_rd_ready;
@@ -59,6 +60,7 @@ module tb_tx_queues #(
       .dma_wr_hdr_valid_i (dma_wr_hdr_valid),
       .dma_wr_hdr_i       (dma_wr_hdr),
       .dma_wr_hdr_ready_o (dma_wr_hdr_ready),
+      .dma_wr_queued_o    (dma_wr_queued),
       .dma_rd_valid_i     (dma_rd_valid),
       .dma_rd_i           (dma_rd),
       .dma_rd_ready_o     (dma_rd_ready),
@@ -139,6 +141,7 @@ module tb_tx_queues #(
   // Posted room of one VC: DMA write lines and misc posted TLPs
   localparam int PostedCapLines = 352;
   localparam int MiscPostedCap = 8;
+  localparam int PostedTotalCapLines = 456;
   int reset_focus = -1;
   bit line_rate = 1'b0;
   bit store_full = 1'b0;
@@ -166,6 +169,16 @@ module tb_tx_queues #(
     errors++;
     $error("%0d: %s", cycle, msg);
   endfunction
+
+  // DMA write lines held per VC, as the queues report them to the DMA bridge
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (int'(dma_wr_queued[0]) > PostedCapLines || int'(dma_wr_queued[1]) > PostedCapLines ||
+          int'(dma_wr_queued[0]) + int'(dma_wr_queued[1]) > PostedTotalCapLines) begin
+        fail($sformatf("DMA write lines held %0d and %0d", dma_wr_queued[0], dma_wr_queued[1]));
+      end
+    end
+  end
 
   function automatic logic [31:0] line_dw(int id, int line, int dw);
     return 32'(id) * 32'h9E37_79B1 ^ (32'(line) << 24) ^ (32'(dw) * 32'h0101_0101);
