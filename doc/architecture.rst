@@ -700,6 +700,141 @@ or nak, one credit update), runs the CRC over two stages
 ``fdl_replay_buffer`` keeps every sent payload flit until it is acknowledged
 and runs the selective and go-back-N replay of ``replay_protocol.rst``.
 
+Room in the transmit stores
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The header store (512 entries) and the payload store (512 lines) are shared by
+every function, VC and class, and entries are taken and given back out of
+order. What matters is which TLPs can stay in them for ever. A posted TLP
+waits for posted credits of its VC, and a peer whose memory stalls may hold
+those as long as it likes. A completion or a non-posted TLP waits only behind
+posted TLPs of its own function and VC. Everything else leaves in bounded time,
+because the packer always drains the streamer and completions need no credit.
+We therefore bound the room that posted TLPs of each VC can hold, and leave the
+rest to completions, so a completion that can leave always finds an entry
+once the ones ahead of it have gone.
+
+Posted TLPs are counted per VC in lines, and a posted TLP without data counts
+as one line. Every DMA write TLP has at least one line and every misc posted
+TLP has one header and at most one line, so the count bounds headers as well as
+lines. A TLP is counted from the moment it is committed (DMA writes) or loaded
+into a misc slot (messages) until its header is read back at the pop. The lines
+of a popped TLP stay in the store until the streamer sends them, but they no
+longer wait for credits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Writer
+     - Counted in
+     - Check and place
+     - Most a VC can hold
+   * - DMA writes
+     - ``dma_lines``, per VC
+     - The DMA bridge's write pick takes a write of VC v only while its own
+       lines of v picked but not yet started, plus ``dma_lines`` of v, are
+       below 236, and the same sum over both VCs is below 340
+     - 352 lines, and 456 for both VCs (a backstop at the commit register
+       holds a DMA header that would pass either)
+   * - Misc posted (messages)
+     - ``misc_posted``, per VC
+     - The misc arbiter masks a port that offers a posted TLP of VC v while
+       ``misc_posted`` of v has reached 8
+     - 8 TLPs
+   * - Completions (completion port and misc slots)
+     - not counted
+     - A completion takes any free entry
+     - the rest
+   * - Non-posted TLPs
+     - not counted
+     - Their own store of 256 headers
+     - 256 headers
+
+The backstops come from the pick's delays. The pick's open bits and its ready
+vector are registered. A write counts as 32 lines of both VCs in the cycle of
+its grant, as 32 lines of its own VC in the next cycle, and by its length from
+then on, so a grant misses only the grant of the cycle before. That is two
+writes of up to 32 lines on top of the 235 (or 339) that the check lets
+through. Another 52 lines can be missed by both counts: the rest of the write
+being read, the parking reader's output FIFO, the stages, the DMA writer's
+input, gathering and commit registers, and the last TLP committed, because the
+pick registers ``dma_lines`` on entry. One VC therefore holds at most 351 lines
+and both at most 455, so the backstops never hold a write in the full block.
+They keep the bound when the DMA write port is driven without the pick, as in
+the unit testbench. A DMA header that a backstop holds keeps the DMA write port
+waiting, which is why the pick has to stop first.
+
+Posted TLPs hold at most 456 + 16 = 472 header entries and 455 + 16 = 471
+payload lines. At least 40 headers and 41 lines are therefore never held by a
+posted TLP that waits for credits, which is room for ten of the largest
+completions (one header and four lines each). When VC 0 is held, its lines seen
+by the pick stay below 236 + 64, so VC 1 can still pick while its own are below
+41, which always lets one more write of up to 32 lines through.
+
+The limits are high because fairness between functions comes from the queues'
+round robin over function and VC, which works only while every busy function
+has TLPs queued. For example, 63 functions writing 256 bytes each need about
+250 lines queued to keep two writes of each in the queues. The pick's round
+robin is over write table entries, so a function with more entries ready would
+get more of the link if the pick made that choice instead.
+
+Why no writer waits for ever
+''''''''''''''''''''''''''''
+
+The writers that share a port in order are the DMA write port (every
+function's writes on both VCs), the completion port (every function's
+completions), the DMA read port and the two misc slots behind the misc arbiter.
+Each in-order point must only ever hold a TLP that will be taken:
+
+* A DMA write reaches the DMA write port only after the pick counted it, so its
+  commit never meets the backstops. It may wait for a free entry, but posted
+  TLPs hold at most 472 headers and 471 lines, and the rest drains.
+* A completion at the completion port or in a misc slot waits for a free entry
+  in the same way.
+* A posted misc TLP is taken into a slot only while its VC's count is below 8,
+  and the count is read from a register that the load itself updates, so a
+  slot never holds a message that its VC has no room for. No room is set aside
+  at the load, so a slot keeps nothing that can go stale.
+* The input registers wait for earlier registers of their function and VC only
+  (see above). The earliest register of each function and VC waits for room
+  alone, so the order never closes a loop.
+
+A DMA write of VC 0 that the pick skips waits in the write table, where other
+functions and VC 1 go past it, so a VC whose credits are held stops only its own
+posted writes. Once a VC has reached its limit, the pick's round robin shares
+the room that frees up between functions. A function reset purges its posted
+TLPs at the pick without credits, which gives their lines back to the count.
+
+The counts are per VC and not per function. Posted TLPs only ever wait for the
+credits of their VC, which every function shares, so a function never holds
+posted room that another function's TLPs of the same VC could have used to
+leave. A per-function reserve and cap in the stores runs into four problems
+that the per-VC counts avoid:
+
+* TLPs of one function charged in another order than the input registers
+  release them can wait on each other for good. Here a TLP is counted only at
+  the commit or the slot load, which are already in that order.
+* A misc slot that sets room aside at the load keeps it after the room has
+  changed. Here the check is made before the slot and nothing is set aside.
+* The store's writer order can starve one function's DMA writes. Here the
+  store's writers are unchanged.
+* A DMA write at its function's cap holds the DMA write port and so every other
+  function's writes, which cuts their throughput below the 90% of the function
+  reset target. Here the DMA write port never holds a write that has no room.
+
+Limits
+''''''
+
+The design still lets completions that wait behind their own function's posted
+TLPs take room. For example, if the host keeps reading a BAR of VF 1 on VC 0
+while the peer holds VC 0 posted credits and VF 1's writes wait in the queues,
+those completions stay queued and can fill the 40 headers and 41 lines. The
+number of such completions is set by the host's outstanding reads to that
+function, not by the queues. Closing it needs the AXI manager to stop taking
+host requests of a function that holds too many queued completions. The
+non-posted store has the same weakness for DMA reads held by non-posted
+credits.
+
 Receive path
 ------------
 
