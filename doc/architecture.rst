@@ -471,18 +471,25 @@ packer, because it streams in the same lane behind them.
 The count of posted TLPs between the pick and the packer does not tell the
 ones taken before a non-posted TLP from those taken after it. A function that
 keeps streaming writes on one VC would keep that count above zero, and its
-reads would never leave. So when a non-posted head with its credits has waited
-for 33 to 48 cycles with no earlier posted TLP queued, and posted TLPs are
-still in flight, we hold back the posted picks of its function and VC until
-that head is picked. The wait is counted in ticks of 16 cycles, and the hold
-starts at the third tick. For example, function 0 streams 512-byte writes on
-VC0 and a read R0 is enqueued behind the write W9. Once W9 is picked, R0 waits
-for the count. About 40 cycles later no further write is picked, and R0 goes a
-few cycles after the last write in flight reaches the packer. Posted TLPs may
-pass a non-posted one, so the hold breaks no order rule. The delay before the
-hold lets a read use the gaps of ordinary traffic, so that the hold costs a
-posted stream only the cycles in which the posted lane drains, once per read.
-The hold never applies to a purge.
+reads would never leave. So when a non-posted head has waited for 33 to 48
+cycles with no earlier posted TLP queued, and posted TLPs are still in flight,
+we hold back the posted picks of its function and VC while its non-posted
+credit bit is set. The wait is counted in ticks of 16 cycles, and the hold
+starts at the third tick. A clear credit bit lifts the hold but does not
+restart the wait, because the peer may need those posted TLPs before it
+returns non-posted credits. A head that has waited three ticks also goes first
+in the non-posted arbiter, so it is picked in the first cycle in which it is
+eligible, ahead of the reads of other functions that would otherwise use up the
+credits it waits for. For example, function 0 streams 512-byte writes on VC0
+and a read R0 is enqueued behind the write W9. Once W9 is picked, R0 waits for
+the count. About 40 cycles later no further write is picked, and R0 goes a few
+cycles after the last write in flight reaches the packer, even when functions
+1 to 3 offer reads on VC0 in every cycle. Posted TLPs may pass a non-posted
+one, so the hold breaks no order rule. The delay before the hold lets a read
+use the gaps of ordinary traffic, so that the hold costs a posted stream only
+the cycles in which the posted lane drains, once per read. The hold never
+applies to a purge (``tx_queues_reads_behind_rivals`` and the pick's
+``HeldReadWins`` assertion).
 
 Completions have unlimited credits, so they are the case to watch. For
 example, a strict write W3 of function 3 on VC0 waits for posted credits, and
@@ -609,9 +616,16 @@ a single cycle, and a purge of one TLP a cycle per arbiter cannot empty the
 queues in that time, so the purge goes on in the new session. For every queue
 ``fdl_tx_pick`` keeps a stale count of entries that are not picked yet. In each
 cycle of the link down, and in the cycle after it, the stale count is loaded
-with the number of unpicked entries (the count from the lists lags a cycle, so
-the extra cycle takes in the last entries to arrive). Afterwards each pick of
-the queue takes one off while it is above zero. The stale entries are always
+with the number of entries left unpicked at the end of that cycle: the count
+from the lists, less the picks of that cycle and the one before, plus the
+entries enqueued in it. The count from the lists lags a cycle, so the extra
+cycle takes in the last entries to arrive. Afterwards each pick of the queue
+takes one off while it is above zero. For example, if the strict queue of
+function 2 on VC0 holds one write and the link goes down for one cycle in
+which that write is picked, the count is loaded with zero, and the next write
+of that queue is sent. The ``StaleWithinCount`` assertion checks that a stale
+count never exceeds the unpicked entries, and ``StaleLoadExact`` that it
+equals them after a load. The stale entries are always
 the first ones of their queue, so a queue with a nonzero stale count has a
 stale head. A registered bit per queue tells the arbiters so, and that head is
 a purge candidate whatever its order and credits. Purges go ahead of other
@@ -623,16 +637,31 @@ is the 31st pick.
 A TLP that is in an input register when the link goes down reaches its queue
 a few cycles later. The input stage enqueues each port's TLPs in the order it
 took them, so we count the TLPs that each port holds when the link goes down,
-and that many of its next enqueues join the stale count. Every enqueue during
-the link down is stale as well. The input registers of one function and VC
-enqueue in port order, so a stale enqueue never lands behind a new TLP.
+and that many of its next enqueues join the stale count. The port count is
+loaded in every cycle of the link down after that cycle's takes and enqueues,
+so a TLP taken in the last cycle of the link down is counted. Every enqueue
+during the link down is stale as well, and it does not use up the count. The input registers of one
+function and VC enqueue in port order, so a stale enqueue never lands behind a
+new TLP. A TLP is taken with its header, and lines written without their header
+do not count. A completion that has begun, with lines taken before the link
+down and its header taken after it, is therefore sent in the new session, as
+the specification's link-down table says. One whose header was taken before
+the link down ended is dropped, also while it still waits in its input
+register.
 
 A pick made in the first cycle of a link down comes from eligible bits of the
 cycle before. It is made a purge all the same, and no pick sends a debit while
-the link is down. The pop and the two stages of the header read mark what
-passes them during the link down as purged. The streamer counts the
-descriptors in its two queues when the link goes down and drops that many at
-their heads afterwards, and it drops the TLP it is cutting once that TLP's tag
+the link is down. The picks of the first two cycles after a link down still
+use eligible and credit bits from the link down or before it. Every entry that
+can be picked then is counted as stale, so such a pick is a purge and sends no
+debit. A TLP enqueued after the link down queues behind the stale ones and is
+first picked once the stale count of its queue is zero. The pop and the two
+stages of the header read mark what passes them during the link down as
+purged. The streamer counts the descriptors in its two queues when the link
+goes down, together with one that the header read moves in during that cycle,
+and drops that many at their heads afterwards. A descriptor that moves in
+during the next cycle was in the read stage while the link was down and
+carries the purge bit. The streamer also drops the TLP it is cutting once that TLP's tag
 has a release slot, also when the link is up again by then. A posted TLP or
 completion that any of these drop is counted as dropped by link down
 (statistics counter 13). A purge of a function reset alone is not counted.
