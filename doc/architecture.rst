@@ -479,8 +479,10 @@ starts at the third tick. A clear credit bit lifts the hold but does not
 restart the wait, because the peer may need those posted TLPs before it
 returns non-posted credits. A head that has waited three ticks also goes first
 in the non-posted arbiter, so it is picked in the first cycle in which it is
-eligible, ahead of the reads of other functions that would otherwise use up the
-credits it waits for. For example, function 0 streams 512-byte writes on VC0
+eligible. While the hold is on, the other reads of that VC wait too, which
+costs them the few cycles in which the posted lane drains. Otherwise reads of
+other functions could use up the credits each time before the held read
+becomes eligible. For example, function 0 streams 512-byte writes on VC0
 and a read R0 is enqueued behind the write W9. Once W9 is picked, R0 waits for
 the count. About 40 cycles later no further write is picked, and R0 goes a few
 cycles after the last write in flight reaches the packer, even when functions
