@@ -70,6 +70,9 @@ module fdl_tx_pick
   logic stale_pc_any_q, stale_np_any_q, pc_purging, np_purging;
   logic [NumFv-1:0] hold_d, hold_q;
   logic [NumFv-1:0][1:0] wait_d, wait_q;
+  logic [NumFv-1:0] long_wait, np_cand_first, np_reserved;
+  logic np_long_any;
+  logic [1:0] reserve_d, reserve_q;
   logic [WaitTickW-1:0] tick_q;
   logic tick;
 
@@ -77,7 +80,7 @@ module fdl_tx_pick
   // first ones of their queue, so a queue with any has a stale head.
   logic [TXQ_CLASSES-1:0][NumFv-1:0][CountW-1:0] stale_d, stale_q;
   logic [TXQ_CLASSES-1:0][NumFv-1:0] stale_head_d, stale_head_q;
-  logic link_down_q, stale_load;
+  logic link_down_q, stale_load, stale_load_q;
   logic [TXQ_CLASSES-1:0][NumFv-1:0] recent_d, recent_q;
   logic [TXQ_CLASSES-1:0][NumFv-1:0] again_d, again_q;
   txq_pick_t pc_pick_d, pc_pick_q, np_pick_d, np_pick_q;
@@ -93,6 +96,7 @@ module fdl_tx_pick
   // the emptiness of the queues that can block it, since its new head tag is not known
   // yet. In the first cycle it stays marked nonempty, so its own last-entry check decides.
   always_comb begin
+    reserve_d = '0;
     for (int unsigned fv = 0; fv < NumFv; fv++) begin
       logic strict_ne, relaxed_ne;
       logic strict_before_relaxed, strict_before_np, relaxed_before_np;
@@ -122,10 +126,12 @@ module fdl_tx_pick
 
       // A non-posted head that has waited three ticks for posted TLPs in flight holds back
       // the posted picks of its function and VC until it is picked. Otherwise a stream of
-      // writes keeps the in-flight count above zero and the read never leaves.
+      // writes keeps the in-flight count above zero and the read never leaves. The hold
+      // lapses while the credit bit is clear, since the peer may need the posted TLPs first,
+      // but the wait goes on so that the hold comes back with the credits.
       waiting = nonempty_i[TXQ_NP][fv] && (!strict_ne || !strict_before_np) &&
-          (!relaxed_ne || !relaxed_before_np) && tx_ok_i.np_ok[fv[0]] && !purge &&
-          !stale_head_q[TXQ_NP][fv] && !recent_d[TXQ_NP][fv];
+          (!relaxed_ne || !relaxed_before_np) && !purge && !stale_head_q[TXQ_NP][fv] &&
+          !recent_d[TXQ_NP][fv];
       if (!waiting) begin
         wait_d[fv] = '0;
       end else if (tick && wait_q[fv] != 2'd3) begin
@@ -133,7 +139,9 @@ module fdl_tx_pick
       end else begin
         wait_d[fv] = wait_q[fv];
       end
-      hold_d[fv] = waiting && wait_q[fv] == 2'd3 && (inflight_i[fv] || hold_q[fv]);
+      hold_d[fv] = waiting && tx_ok_i.np_ok[fv[0]] && wait_q[fv] == 2'd3 &&
+          (inflight_i[fv] || hold_q[fv]);
+      reserve_d[fv[0]] |= hold_d[fv];
 
       for (int unsigned qclass = 0; qclass < TXQ_CLASSES; qclass++) begin
         popped[qclass] = (qclass == 32'(TXQ_NP)) ?
@@ -224,7 +232,20 @@ module fdl_tx_pick
   assign np_purge_req = (cand[TXQ_NP] & purge_q) | stale_head_q[TXQ_NP];
   assign pc_req = pc_purging ? pc_purge_req :
       (cand[TXQ_P_STRICT] | cand[TXQ_P_RELAXED] | cand[TXQ_CPL] | stale_pc);
-  assign np_req = np_purging ? np_purge_req : (cand[TXQ_NP] | stale_head_q[TXQ_NP]);
+
+  // Reads that waited three ticks go ahead of the others. While one holds back posted picks,
+  // the other reads of its VC wait too, so that they cannot use up the credits before the
+  // posted lane has drained.
+  always_comb begin
+    for (int unsigned fv = 0; fv < NumFv; fv++) begin
+      long_wait[fv] = wait_q[fv] == 2'd3;
+      np_reserved[fv] = reserve_q[fv%2] && !long_wait[fv];
+    end
+  end
+  assign np_cand_first = cand[TXQ_NP] & long_wait;
+  assign np_long_any = |np_cand_first;
+  assign np_req = np_purging ? np_purge_req :
+      np_long_any ? np_cand_first : ((cand[TXQ_NP] & ~np_reserved) | stale_head_q[TXQ_NP]);
   assign np_purge_of = stale_head_q[TXQ_NP] | purge_q;
 
   // Room downstream only holds back the grant, so it stays out of the arbiters
@@ -354,11 +375,13 @@ module fdl_tx_pick
       rotate_q <= '0;
       recent_q <= '0;
       hold_q <= '0;
+      reserve_q <= '0;
       wait_q <= '0;
       tick_q <= '0;
       stale_q <= '0;
       stale_head_q <= '0;
       link_down_q <= 1'b0;
+      stale_load_q <= 1'b0;
       stale_pc_any_q <= 1'b0;
       stale_np_any_q <= 1'b0;
     end else begin
@@ -371,11 +394,13 @@ module fdl_tx_pick
       pc_cut_q <= pc_take && pc_cut;
       recent_q <= recent_d;
       hold_q <= hold_d;
+      reserve_q <= reserve_d;
       wait_q <= wait_d;
       tick_q <= tick_q + 1'b1;
       stale_q <= stale_d;
       stale_head_q <= stale_head_d;
       link_down_q <= link_down_i;
+      stale_load_q <= stale_load;
       stale_pc_any_q <= |stale_pc;
       stale_np_any_q <= |stale_head_q[TXQ_NP];
       np_pick_q <= np_pick_d;
@@ -417,6 +442,10 @@ module fdl_tx_pick
       `FDL_ASSERT(StaleFlag, stale_head_q[qclass][fv] == (stale_q[qclass][fv] != '0))
       `FDL_ASSERT(StaleWithinCount,
                   stale_q[qclass][fv] <= count_i[qclass][fv] - CountW'(recent_q[qclass][fv]))
+      // After a load every unpicked entry is stale, none more and none fewer
+      `FDL_ASSERT(StaleLoadExact,
+                  stale_load_q |->
+                  stale_q[qclass][fv] == count_i[qclass][fv] - CountW'(recent_q[qclass][fv]))
       // A stale_head_q enqueue lands only behind stale_head_q entries, so those stay at the head
       `FDL_ASSERT(StaleAtHead,
                   stale_added_i[qclass][fv] && !stale_load |->
@@ -424,7 +453,13 @@ module fdl_tx_pick
     end
   end
   `FDL_COVER(StalePurgeAfterLinkDown, pc_take && pc_cut && !link_down_i)
+  `FDL_ASSERT(HeldReadWins, np_take && !np_purging && np_long_any |-> |(np_gnt & long_wait))
+  for (genvar fv = 0; fv < NumFv; fv++) begin : gen_hold_check
+    // Posted TLPs may pass a read that has no credits, so the hold needs the credit bit
+    `FDL_ASSERT(HoldNeedsCredit, hold_q[fv] |-> $past(tx_ok_i.np_ok[fv%2]))
+  end
   `FDL_COVER(PostedHeldForRead, |hold_q)
+  `FDL_COVER(HeldReadBeatsRival, np_take && np_long_any && (cand[TXQ_NP] & ~long_wait) != '0)
   `FDL_COVER(TwoPicks, pc_pick_q.valid && np_pick_q.valid)
 
 endmodule
