@@ -112,6 +112,8 @@ module tb_tx_queues #(
     bit finished;
     bit droppable;
     bit purge_reported;
+    int after_down;
+    int down_length;
   } tlp_rec_t;
 
   tlp_rec_t recs[int];
@@ -158,6 +160,15 @@ module tb_tx_queues #(
   longint last_down_cycle = -1;
   longint down_cycles[$];
 
+  // Link downs of 1 to 8 cycles with TLPs taken in every cycle around their end. A TLP
+  // taken after the last cycle of a link down must leave, whatever its queue holds.
+  bit link_down_edges = 1'b0;
+  int down_length = 0;
+  int last_down_length = 0;
+  localparam int EdgeOffsets = 4;
+  int sent_after_down[4][EdgeOffsets];
+  int dropped_at_end[4];
+
   // Reads of one function and VC behind a stream of its writes
   localparam int MaxPassing = 64;
   localparam int MaxReadWait = 128;
@@ -165,6 +176,15 @@ module tb_tx_queues #(
   bit writes_only = 1'b0;
   bit rd_paced = 1'b0;
   bit rd_request = 1'b0;
+  bit rival_reads = 1'b0;
+
+  // Non-posted credits of each VC, each debit returned 40 cycles later. The bit is set while
+  // four remain, like the credit manager's headroom.
+  localparam int NpCredits = 8;
+  localparam int NpReturnCycles = 40;
+  bit np_credit_model = 1'b0;
+  int np_credits[2] = '{NpCredits, NpCredits};
+  longint np_returns[2][$];
   int passed_by[int];
   int earlier_left[int];
   longint ready_cycle[int];
@@ -236,6 +256,10 @@ module tb_tx_queues #(
     if (short_dma_only && recs[id].queue == Q_NP) filled_reads++;
     recs[id].enqueued  = 1'b1;
     recs[id].enq_cycle = cycle;
+    if (!link_down && last_down_cycle >= 0) begin
+      recs[id].after_down  = int'(cycle - last_down_cycle - 1);
+      recs[id].down_length = last_down_length;
+    end
     waiting[2*recs[id].func+recs[id].vc].push_back(id);
   endfunction
 
@@ -244,6 +268,12 @@ module tb_tx_queues #(
 
   function automatic bit np_tag_busy(int id);
     return np_tag_owner.exists(id % 1024);
+  endfunction
+
+  // Taken before the end of the last link down and not finished, or marked by a reset
+  function automatic bit may_drop(int id);
+    return recs[id].droppable ||
+        (recs[id].enqueued && recs[id].enq_cycle <= last_down_cycle && !recs[id].finished);
   endfunction
 
   // Random headers per source
@@ -331,6 +361,15 @@ module tb_tx_queues #(
         hdr.ro = 1'($urandom_range(0, 3) == 0);
       end
     endcase
+    // Reads of other functions on the VC of the watched read, through the misc ports
+    if (rival_reads && source == SrcMisc) begin
+      func = $urandom_range(1, NumFunc - 1);
+      hdr.vc = 1'b0;
+      hdr.req_id = 16'(func);
+      hdr.tlp_type = TLP_CFGRD;
+      hdr.len_dw = 1;
+      hdr.info = '0;
+    end
     // Non-posted tags come back in purge reports, so no two waiting ones share a tag
     if (hdr.tlp_type inside {TLP_MRD, TLP_CFGRD, TLP_CFGWR}) begin
       while (np_tag_busy(id)) id = next_id++;
@@ -372,6 +411,8 @@ module tb_tx_queues #(
     rec.finished = 0;
     rec.droppable = 0;
     rec.purge_reported = 0;
+    rec.after_down = -1;
+    rec.down_length = 0;
     rec.hdr = hdr;
     rec.xlat = '0;
     rec.func = func;
@@ -518,8 +559,8 @@ module tb_tx_queues #(
         if (misc_valid[port] && misc_ready[port]) begin
           note_enqueue(misc_id[port]);
         end
-        if ((!misc_valid[port] || misc_ready[port]) && generating && !short_dma_only &&
-            !writes_only &&
+        if ((!misc_valid[port] || misc_ready[port]) && generating &&
+            ((!short_dma_only && !writes_only) || rival_reads) &&
             $urandom_range(
                 0, 99
             ) < load_pct / 4) begin
@@ -538,7 +579,22 @@ module tb_tx_queues #(
 
       // Credits, packer readiness and the credit pool answer
       tx_ok.p_ok <= {1'($urandom_range(0, 99) < p_ok_pct), 1'($urandom_range(0, 99) < p_ok_pct)};
-      tx_ok.np_ok <= {1'($urandom_range(0, 99) < np_ok_pct), 1'($urandom_range(0, 99) < np_ok_pct)};
+      if (np_credit_model) begin
+        for (int vc = 0; vc < 2; vc++) begin
+          while (np_returns[vc].size() != 0 && np_returns[vc][0] <= cycle) begin
+            void'(np_returns[vc].pop_front());
+            np_credits[vc]++;
+          end
+        end
+        if (debit.np_valid) begin
+          np_credits[debit.np_vc]--;
+          np_returns[debit.np_vc].push_back(cycle + NpReturnCycles);
+        end
+        tx_ok.np_ok <= {1'(np_credits[1] >= 4), 1'(np_credits[0] >= 4)};
+      end else begin
+        tx_ok.np_ok <= {1'($urandom_range(0, 99) < np_ok_pct),
+                        1'($urandom_range(0, 99) < np_ok_pct)};
+      end
       tx_ok.cpl_ok <= !link_down;
       debit_pool <= '{p_shared: 1'($urandom_range(0, 1)), np_shared: 1'($urandom_range(0, 1))};
       p_ready <= $urandom_range(0, 99) < ready_pct;
@@ -550,6 +606,10 @@ module tb_tx_queues #(
     if (rst_n && link_down) begin
       last_down_cycle = cycle;
       down_cycles.push_back(cycle);
+      down_length++;
+    end else if (down_length != 0) begin
+      last_down_length = down_length;
+      down_length = 0;
     end
   end
 
@@ -588,7 +648,13 @@ module tb_tx_queues #(
       if (func_in_reset[func]) reset_hold[func] = 4;
       else if (reset_hold[func] > 0) reset_hold[func]--;
     end
-    if (link_down || link_hold > 0) begin
+    if (link_down_edges) begin
+      if (link_down) begin
+        foreach (recs[id]) begin
+          if (recs[id].enqueued && !recs[id].finished) recs[id].droppable = 1'b1;
+        end
+      end
+    end else if (link_down || link_hold > 0) begin
       foreach (recs[id]) begin
         if (!recs[id].started || !recs[id].finished) recs[id].droppable = 1'b1;
       end
@@ -650,7 +716,7 @@ module tb_tx_queues #(
       int other;
       other   = list[n];
       earlier = recs[other];
-      if (earlier.droppable || earlier.purge_reported ||
+      if (may_drop(other) || earlier.purge_reported ||
           (earlier.started && earlier.start_cycle < cycle)) begin
         continue;
       end
@@ -723,7 +789,11 @@ module tb_tx_queues #(
   // started, count the later ones that start before it and the cycles it still waits.
   function automatic void note_passing(int id);
     int wait_cycles;
+    int max_passing;
+    // Writes may pass a read that waits for returned credits, one a cycle at most
+    max_passing = np_credit_model ? MaxReadWait : MaxPassing;
     if (recs[id].queue == Q_NP) begin
+      if (!ready_cycle.exists(id)) return;
       if (earlier_left[id] == 0) begin
         wait_cycles = int'(cycle - ready_cycle[id]);
         if (wait_cycles > longest_read_wait) longest_read_wait = wait_cycles;
@@ -744,8 +814,8 @@ module tb_tx_queues #(
       end else if (earlier_left[read] == 0 && recs[id].enq_cycle > recs[read].enq_cycle) begin
         passed_by[read]++;
         if (passed_by[read] > most_passing) most_passing = passed_by[read];
-        if (passed_by[read] == MaxPassing + 1) begin
-          fail($sformatf("read id %0d passed by more than %0d later writes", read, MaxPassing));
+        if (passed_by[read] == max_passing + 1) begin
+          fail($sformatf("read id %0d passed by more than %0d later writes", read, max_passing));
         end
       end
     end
@@ -769,7 +839,7 @@ module tb_tx_queues #(
     count = 0;
     foreach (recs[id]) begin
       if (recs[id].enqueued && recs[id].xlat.valid && int'(recs[id].xlat.epoch) == epoch &&
-          !recs[id].finished && (recs[id].droppable || !droppable_only)) begin
+          !recs[id].finished && (may_drop(id) || !droppable_only)) begin
         count++;
       end
     end
@@ -919,7 +989,9 @@ module tb_tx_queues #(
         end else begin
           found = np_tag_owner[int'(np_purge_tag)];
           if (!recs[found].enqueued) fail($sformatf("TLP id %0d purged before enqueue", found));
-          if (!recs[found].droppable) fail($sformatf("TLP id %0d purged while live", found));
+          if (!may_drop(found) && !(link_down && recs[found].enq_cycle <= cycle)) begin
+            fail($sformatf("TLP id %0d purged while live", found));
+          end
           recs[found].purge_reported = 1'b1;
           np_tag_owner.delete(int'(np_purge_tag));
           purges++;
@@ -1106,6 +1178,52 @@ module tb_tx_queues #(
       run_phase(500);
       $display("tx_queues: %0d link downs, %0d link-down drops", lengths.size(), link_down_drops);
       if (link_down_drops == 0) fail("no TLP was dropped by a link down");
+    end else if ($test$plusargs("link_down_edges")) begin
+      automatic int lengths[] = '{1, 2, 3, 4, 5, 8};
+      link_down_edges = 1'b1;
+      load_pct = 100;
+      run_phase(500);
+      for (int round = 0; round < 30; round++) begin
+        foreach (lengths[n]) begin
+          run_phase($urandom_range(100, 300));
+          @(negedge clk);
+          link_down = 1'b1;
+          repeat (lengths[n]) @(negedge clk);
+          link_down = 1'b0;
+        end
+      end
+      run_phase(500);
+    end else if ($test$plusargs("reads_behind_rivals")) begin
+      // As below, and functions 1 to 3 offer reads on the same VC through the misc ports,
+      // so the non-posted credit bit comes and goes with their debits
+      reads_behind_writes = 1'b1;
+      rival_reads = 1'b1;
+      np_credit_model = 1'b1;
+      writes_only = 1'b1;
+      short_dma_only = 1'b1;
+      one_queue = 1'b1;
+      rd_paced = 1'b1;
+      load_pct = 100;
+      p_ok_pct = 100;
+      ready_pct = 100;
+      for (int n = 0; n < 16; n++) begin
+        run_phase(400);
+        rd_request = 1'b1;
+      end
+      run_phase(400);
+      $display("tx_queues: %0d of %0d reads left beside rival reads, longest wait %0d cycles",
+               paced_reads_out, paced_reads, longest_read_wait);
+      if (paced_reads < 16) fail($sformatf("only %0d reads taken", paced_reads));
+      if (paced_reads_out < paced_reads / 2) begin
+        fail($sformatf("%0d of %0d reads left while the writes went on", paced_reads_out,
+                       paced_reads));
+      end
+      foreach (passed_by[read]) begin
+        if (earlier_left[read] == 0 && cycle - ready_cycle[read] > longint'(MaxReadWait)) begin
+          fail($sformatf("read id %0d still waits %0d cycles after the writes before it", read,
+                         cycle - ready_cycle[read]));
+        end
+      end
     end else if ($test$plusargs("reads_behind_writes")) begin
       // One function and VC streams one-line writes at one a cycle with full credits, so a
       // posted TLP is always in flight, and a read joins every 400 cycles
@@ -1233,7 +1351,7 @@ module tb_tx_queues #(
     // Every TLP accounted for exactly once
     foreach (recs[id]) begin
       if (!recs[id].enqueued) continue;
-      if (!recs[id].started && !recs[id].droppable) begin
+      if (!recs[id].started && !may_drop(id)) begin
         fail($sformatf(
              "TLP id %0d (queue %0d, function %0d) lost", id, recs[id].queue, recs[id].func));
       end
@@ -1257,6 +1375,49 @@ module tb_tx_queues #(
       end
     end
 
+    // TLPs taken after each length of link down left, and those taken in its last cycle did not
+    if (link_down_edges) begin
+      bit last_of_down[longint];
+      foreach (down_cycles[n]) last_of_down[down_cycles[n]] = 1'b1;
+      foreach (down_cycles[n]) begin
+        if (last_of_down.exists(down_cycles[n] + 1)) last_of_down.delete(down_cycles[n]);
+      end
+      foreach (recs[id]) begin
+        int bucket;
+        if (!recs[id].enqueued) continue;
+        if (recs[id].started && recs[id].after_down >= 0 && recs[id].after_down < EdgeOffsets) begin
+          bucket = (recs[id].down_length > 4 ? 4 : recs[id].down_length) - 1;
+          sent_after_down[bucket][recs[id].after_down]++;
+        end
+        if (!recs[id].started && last_of_down.exists(recs[id].enq_cycle)) begin
+          foreach (down_cycles[n]) begin
+            if (down_cycles[n] == recs[id].enq_cycle) begin
+              int length;
+              length = 1;
+              while (n >= length && down_cycles[n-length] == recs[id].enq_cycle - length) length++;
+              dropped_at_end[(length > 4 ? 4 : length) - 1]++;
+            end
+          end
+        end
+      end
+      for (int bucket = 0; bucket < 4; bucket++) begin
+        $display("tx_queues: link downs of %0d%s cycles, %0d dropped from the last cycle, sent from the next cycles %0d %0d %0d %0d",
+                 bucket + 1, bucket == 3 ? " or more" : "", dropped_at_end[bucket],
+                 sent_after_down[bucket][0], sent_after_down[bucket][1],
+                 sent_after_down[bucket][2], sent_after_down[bucket][3]);
+        if (dropped_at_end[bucket] == 0) begin
+          fail($sformatf("no TLP taken in the last cycle of a link down of length class %0d",
+                         bucket + 1));
+        end
+        for (int offset = 0; offset < EdgeOffsets; offset++) begin
+          if (sent_after_down[bucket][offset] == 0) begin
+            fail($sformatf("no TLP taken %0d cycles after a link down of length class %0d was sent",
+                           offset, bucket + 1));
+          end
+        end
+      end
+    end
+
     // Every tag either reached the packer or came back exactly once
     for (int epoch = 0; epoch < 4; epoch++) begin
       target = unfinished_tags(epoch, 1'b0);
@@ -1277,7 +1438,8 @@ module tb_tx_queues #(
            tags_released.sum()
            ));
     end
-    if (!line_rate && !store_full && !link_blips && !short_link_downs && !reads_behind_writes) begin
+    if (!line_rate && !store_full && !link_blips && !short_link_downs && !reads_behind_writes &&
+        !link_down_edges) begin
       if (releases_in_reset == 0) fail("no tag was released by a function reset");
       if (releases_in_link_down == 0) fail("no tag was released at link down");
       if (cpl_while_blocked == 0) fail("no completion passed while credits were blocked");
