@@ -114,6 +114,7 @@ module tb_tx_queues #(
     bit purge_reported;
     int after_down;
     int down_length;
+    longint first_line_cycle;
   } tlp_rec_t;
 
   tlp_rec_t recs[int];
@@ -168,6 +169,7 @@ module tb_tx_queues #(
   localparam int EdgeOffsets = 4;
   int sent_after_down[4][EdgeOffsets];
   int dropped_at_end[4];
+  int begun_across = 0;
 
   // Reads of one function and VC behind a stream of its writes
   localparam int MaxPassing = 64;
@@ -258,7 +260,7 @@ module tb_tx_queues #(
     recs[id].enq_cycle = cycle;
     if (!link_down && last_down_cycle >= 0) begin
       recs[id].after_down  = int'(cycle - last_down_cycle - 1);
-      recs[id].down_length = last_down_length;
+      recs[id].down_length = (down_length != 0) ? down_length : last_down_length;
     end
     waiting[2*recs[id].func+recs[id].vc].push_back(id);
   endfunction
@@ -412,6 +414,7 @@ module tb_tx_queues #(
     rec.droppable = 0;
     rec.purge_reported = 0;
     rec.after_down = -1;
+    rec.first_line_cycle = -1;
     rec.down_length = 0;
     rec.hdr = hdr;
     rec.xlat = '0;
@@ -454,6 +457,7 @@ module tb_tx_queues #(
       src.busy = 1'b0;
     end
     if (now.line_valid && line_ready) begin
+      if (src.lines_sent == 0) recs[src.id].first_line_cycle = cycle;
       src.lines_sent++;
       next.line_valid = 1'b0;
     end
@@ -1181,7 +1185,8 @@ module tb_tx_queues #(
     end else if ($test$plusargs("link_down_edges")) begin
       automatic int lengths[] = '{1, 2, 3, 4, 5, 8};
       link_down_edges = 1'b1;
-      load_pct = 100;
+      p_ok_pct = 90;
+      np_ok_pct = 90;
       run_phase(500);
       for (int round = 0; round < 30; round++) begin
         foreach (lengths[n]) begin
@@ -1385,6 +1390,12 @@ module tb_tx_queues #(
       foreach (recs[id]) begin
         int bucket;
         if (!recs[id].enqueued) continue;
+        // Lines taken before a link down and the header after it
+        if (recs[id].started && recs[id].after_down >= 0 && recs[id].first_line_cycle >= 0 &&
+            recs[id].first_line_cycle <=
+            recs[id].enq_cycle - recs[id].after_down - 1 - recs[id].down_length) begin
+          begun_across++;
+        end
         if (recs[id].started && recs[id].after_down >= 0 && recs[id].after_down < EdgeOffsets) begin
           bucket = (recs[id].down_length > 4 ? 4 : recs[id].down_length) - 1;
           sent_after_down[bucket][recs[id].after_down]++;
@@ -1400,6 +1411,9 @@ module tb_tx_queues #(
           end
         end
       end
+      $display("tx_queues: %0d TLPs with lines taken before a link down and the header after it sent",
+               begun_across);
+      if (begun_across == 0) fail("no TLP begun before a link down was taken after it");
       for (int bucket = 0; bucket < 4; bucket++) begin
         $display("tx_queues: link downs of %0d%s cycles, %0d dropped from the last cycle, sent from the next cycles %0d %0d %0d %0d",
                  bucket + 1, bucket == 3 ? " or more" : "", dropped_at_end[bucket],
