@@ -71,14 +71,15 @@ module fdl_tx_pick
   logic [NumFv-1:0] hold_d, hold_q;
   logic [NumFv-1:0][1:0] wait_d, wait_q;
   logic [NumFv-1:0] long_wait, np_cand_first, np_reserved;
-  logic np_long_any;
+  logic np_long_any_d, np_long_any_q;
   logic [1:0] reserve_d, reserve_q;
   logic [WaitTickW-1:0] tick_q;
   logic tick;
 
   // Entries that a link down left in each queue and that are not picked yet. They are the
   // first ones of their queue, so a queue with any has a stale head.
-  logic [TXQ_CLASSES-1:0][NumFv-1:0][CountW-1:0] stale_d, stale_q;
+  logic [TXQ_CLASSES-1:0][NumFv-1:0][CountW-1:0] stale_d, stale_q, stale_now;
+  logic [TXQ_CLASSES-1:0][NumFv-1:0] taken_d, taken_q;
   logic [TXQ_CLASSES-1:0][NumFv-1:0] stale_head_d, stale_head_q;
   logic link_down_q, stale_load, stale_load_q;
   logic [TXQ_CLASSES-1:0][NumFv-1:0] recent_d, recent_q;
@@ -101,7 +102,7 @@ module fdl_tx_pick
       logic strict_ne, relaxed_ne;
       logic strict_before_relaxed, strict_before_np, relaxed_before_np;
       logic strict_before_cpl, relaxed_before_cpl;
-      logic no_inflight, purge, credit, waiting;
+      logic no_inflight, purge, credit, queued_first, waiting;
       logic [TXQ_CLASSES-1:0] ordered, quick, left, popped;
       strict_ne = nonempty_i[TXQ_P_STRICT][fv];
       relaxed_ne = nonempty_i[TXQ_P_RELAXED][fv];
@@ -129,9 +130,9 @@ module fdl_tx_pick
       // writes keeps the in-flight count above zero and the read never leaves. The hold
       // lapses while the credit bit is clear, since the peer may need the posted TLPs first,
       // but the wait goes on so that the hold comes back with the credits.
-      waiting = nonempty_i[TXQ_NP][fv] && (!strict_ne || !strict_before_np) &&
-          (!relaxed_ne || !relaxed_before_np) && !purge && !stale_head_q[TXQ_NP][fv] &&
-          !recent_d[TXQ_NP][fv];
+      queued_first = nonempty_i[TXQ_NP][fv] && (!strict_ne || !strict_before_np) &&
+          (!relaxed_ne || !relaxed_before_np) && !purge && !stale_head_q[TXQ_NP][fv];
+      waiting = queued_first && !recent_d[TXQ_NP][fv];
       if (!waiting) begin
         wait_d[fv] = '0;
       end else if (tick && wait_q[fv] != 2'd3) begin
@@ -141,7 +142,10 @@ module fdl_tx_pick
       end
       hold_d[fv] = waiting && tx_ok_i.np_ok[fv[0]] && wait_q[fv] == 2'd3 &&
           (inflight_i[fv] || hold_q[fv]);
-      reserve_d[fv[0]] |= hold_d[fv];
+      // The reservation leaves out this cycle's grant to keep it off the pick path, so it
+      // may outlast a held read by a cycle
+      reserve_d[fv[0]] |= queued_first && tx_ok_i.np_ok[fv[0]] && wait_q[fv] == 2'd3 &&
+          (inflight_i[fv] || hold_q[fv]);
 
       for (int unsigned qclass = 0; qclass < TXQ_CLASSES; qclass++) begin
         popped[qclass] = (qclass == 32'(TXQ_NP)) ?
@@ -197,19 +201,21 @@ module fdl_tx_pick
   // Afterwards only the enqueues that the input stage marks as stale add to the counts.
   assign stale_load = link_down_i || link_down_q;
 
+  // The register holds the count before last cycle's stale pick, which comes off a cycle
+  // late. The grant then only selects between two compares, and no subtract follows it.
   always_comb begin
     for (int unsigned qclass = 0; qclass < TXQ_CLASSES; qclass++) begin
       for (int unsigned fv = 0; fv < NumFv; fv++) begin
         logic [CountW-1:0] base;
-        logic taken;
+        stale_now[qclass][fv] = stale_q[qclass][fv] - CountW'(taken_q[qclass][fv]);
         if (stale_load) begin
           base = count_i[qclass][fv] - CountW'(recent_q[qclass][fv]) + CountW'(added_i[qclass][fv]);
         end else begin
-          base = stale_q[qclass][fv] + CountW'(stale_added_i[qclass][fv]);
+          base = stale_now[qclass][fv] + CountW'(stale_added_i[qclass][fv]);
         end
-        taken = recent_d[qclass][fv] && (stale_load || stale_head_q[qclass][fv]);
-        stale_d[qclass][fv] = taken ? base - 1'b1 : base;
-        stale_head_d[qclass][fv] = taken ? base > CountW'(1) : base != '0;
+        taken_d[qclass][fv] = recent_d[qclass][fv] && (stale_load || stale_head_q[qclass][fv]);
+        stale_d[qclass][fv] = base;
+        stale_head_d[qclass][fv] = taken_d[qclass][fv] ? base > CountW'(1) : base != '0;
       end
     end
   end
@@ -242,10 +248,16 @@ module fdl_tx_pick
       np_reserved[fv] = reserve_q[fv%2] && !long_wait[fv];
     end
   end
-  assign np_cand_first = cand[TXQ_NP] & long_wait;
-  assign np_long_any = |np_cand_first;
+  // A read picked last cycle has restarted its wait, so its recent bit needs no check here
+  assign np_cand_first = elig_q[TXQ_NP] & long_wait;
+  always_comb begin
+    np_long_any_d = 1'b0;
+    for (int unsigned fv = 0; fv < NumFv; fv++) begin
+      np_long_any_d |= elig_d[TXQ_NP][fv] && wait_d[fv] == 2'd3;
+    end
+  end
   assign np_req = np_purging ? np_purge_req :
-      np_long_any ? np_cand_first : ((cand[TXQ_NP] & ~np_reserved) | stale_head_q[TXQ_NP]);
+      np_long_any_q ? np_cand_first : ((cand[TXQ_NP] & ~np_reserved) | stale_head_q[TXQ_NP]);
   assign np_purge_of = stale_head_q[TXQ_NP] | purge_q;
 
   // Room downstream only holds back the grant, so it stays out of the arbiters
@@ -376,9 +388,11 @@ module fdl_tx_pick
       recent_q <= '0;
       hold_q <= '0;
       reserve_q <= '0;
+      np_long_any_q <= 1'b0;
       wait_q <= '0;
       tick_q <= '0;
       stale_q <= '0;
+      taken_q <= '0;
       stale_head_q <= '0;
       link_down_q <= 1'b0;
       stale_load_q <= 1'b0;
@@ -395,9 +409,11 @@ module fdl_tx_pick
       recent_q <= recent_d;
       hold_q <= hold_d;
       reserve_q <= reserve_d;
+      np_long_any_q <= np_long_any_d;
       wait_q <= wait_d;
       tick_q <= tick_q + 1'b1;
       stale_q <= stale_d;
+      taken_q <= taken_d;
       stale_head_q <= stale_head_d;
       link_down_q <= link_down_i;
       stale_load_q <= stale_load;
@@ -439,27 +455,29 @@ module fdl_tx_pick
               pc_take && pc_class != TXQ_CPL && hold_q[pc_gnt_idx] |-> pc_pick_d.purge)
   for (genvar qclass = 0; qclass < TXQ_CLASSES; qclass++) begin : gen_stale_check
     for (genvar fv = 0; fv < NumFv; fv++) begin : gen_queue
-      `FDL_ASSERT(StaleFlag, stale_head_q[qclass][fv] == (stale_q[qclass][fv] != '0))
+      `FDL_ASSERT(StaleFlag, stale_head_q[qclass][fv] == (stale_now[qclass][fv] != '0))
       `FDL_ASSERT(StaleWithinCount,
-                  stale_q[qclass][fv] <= count_i[qclass][fv] - CountW'(recent_q[qclass][fv]))
+                  stale_now[qclass][fv] <= count_i[qclass][fv] - CountW'(recent_q[qclass][fv]))
       // After a load every unpicked entry is stale, none more and none fewer
       `FDL_ASSERT(StaleLoadExact,
                   stale_load_q |->
-                  stale_q[qclass][fv] == count_i[qclass][fv] - CountW'(recent_q[qclass][fv]))
+                  stale_now[qclass][fv] == count_i[qclass][fv] - CountW'(recent_q[qclass][fv]))
       // A stale_head_q enqueue lands only behind stale_head_q entries, so those stay at the head
       `FDL_ASSERT(StaleAtHead,
                   stale_added_i[qclass][fv] && !stale_load |->
-                  stale_q[qclass][fv] == count_i[qclass][fv] - CountW'(recent_q[qclass][fv]))
+                  stale_now[qclass][fv] == count_i[qclass][fv] - CountW'(recent_q[qclass][fv]))
     end
   end
   `FDL_COVER(StalePurgeAfterLinkDown, pc_take && pc_cut && !link_down_i)
-  `FDL_ASSERT(HeldReadWins, np_take && !np_purging && np_long_any |-> |(np_gnt & long_wait))
+  `FDL_ASSERT(LongWaitNotRecent, (long_wait & recent_q[TXQ_NP]) == '0)
+  `FDL_ASSERT(LongAnyMatches, np_long_any_q == (np_cand_first != '0))
+  `FDL_ASSERT(HeldReadWins, np_take && !np_purging && np_long_any_q |-> |(np_gnt & long_wait))
   for (genvar fv = 0; fv < NumFv; fv++) begin : gen_hold_check
     // Posted TLPs may pass a read that has no credits, so the hold needs the credit bit
     `FDL_ASSERT(HoldNeedsCredit, hold_q[fv] |-> $past(tx_ok_i.np_ok[fv%2]))
   end
   `FDL_COVER(PostedHeldForRead, |hold_q)
-  `FDL_COVER(HeldReadBeatsRival, np_take && np_long_any && (cand[TXQ_NP] & ~long_wait) != '0)
+  `FDL_COVER(HeldReadBeatsRival, np_take && np_long_any_q && (cand[TXQ_NP] & ~long_wait) != '0)
   `FDL_COVER(TwoPicks, pc_pick_q.valid && np_pick_q.valid)
 
 endmodule
