@@ -22,13 +22,14 @@ module tb_fdl_top;
     end
   end
 
-  // APB clock, about 100 MHz unless a test sets its half period in ps
+  // APB clock of about 100 MHz, or of 1.5 ns with +apb_fast
   initial begin
-    int unsigned apb_half_period;
-    if (!$value$plusargs("apb_half_period=%d", apb_half_period)) apb_half_period = 4987;
+    bit apb_fast;
+    apb_fast = $test$plusargs("apb_fast");
     pclk = 1'b0;
     forever begin
-      #(apb_half_period) pclk = ~pclk;
+      if (apb_fast) #750 pclk = ~pclk;
+      else #4987 pclk = ~pclk;
     end
   end
 

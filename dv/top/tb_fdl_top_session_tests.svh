@@ -15,7 +15,7 @@ function automatic bit session_sent_in(longint unsigned low, longint unsigned hi
     found = key;
     return 1;
   end
-  if (!ref_model.req_hdr[DEV].next(key)) return 0;
+  if (ref_model.req_hdr[DEV].next(key) == 0) return 0;
   found = key;
   return key < high;
 endfunction
@@ -232,7 +232,7 @@ task automatic test_session_software_pulse();
       session_dev_traffic();
       begin
         wait_cycles(250);
-        u_host_mem.stall_w = round % 2;
+        u_host_mem.stall_w = (round % 2) != 0;
         wait_cycles(250);
         ref_model.disrupt();
         ref_model.link_up[DEV] = 0;
@@ -291,6 +291,7 @@ endtask
 // Link cycles for the MWrs of writes of function 0 on VC 0 accepted up to now and not sent
 function automatic longint session_posted_ahead(output int tlps);
   int dws;
+  int flits;
   dws  = 0;
   tlps = 0;
   foreach (ref_model.all_txns[i]) begin
@@ -303,7 +304,8 @@ function automatic longint session_posted_ahead(output int tlps);
       tlps++;
     end
   end
-  return (longint'((dws + TLP_SPACE_DW - 1) / TLP_SPACE_DW) * 48 + 24) / 25;
+  flits = (dws + TLP_SPACE_DW - 1) / TLP_SPACE_DW;
+  return (longint'(flits) * 48 + 24) / 25;
 endfunction
 
 task automatic session_reads_behind_writes(bit relaxed);

@@ -198,7 +198,7 @@ task automatic test_store_hold_completions();
                ISO_BOUND));
 
       // The reset and its CfgWr, by the reset bound and two APB reads
-      store_poll_reset(RESET_VF, start + longint'(ISO_RESET_BOUND + 2 * read_time), read_time,
+      store_poll_reset(RESET_VF, start + longint'(ISO_RESET_BOUND) + 2 * longint'(read_time), read_time,
                        seen_at, finish);
       $display("MEASURED store_hold_completions: CfgWr %s, VF 3 %s", reset_req.done ?
                    $sformatf("completed %0d cycles after it arrived", reset_req.t_done - start) :
