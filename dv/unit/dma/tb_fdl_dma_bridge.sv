@@ -1958,6 +1958,41 @@ module tb_fdl_dma_bridge;
     drain(40000);
   endtask
 
+  // Link downs of one to eight cycles in a stream of writes. A write that had
+  // queued no TLP when the link went down must fail and queue nothing, wherever
+  // it was in the bridge, even though the link is up again long before its turn.
+  task automatic test_write_link_blip();
+    ats_enable = 64'hAA;
+    hdr_ready_percent = 100;
+    line_ready_percent = 100;
+    for (int round = 0; round < 16; round++) begin
+      dma_req barred[$];
+      fork
+        random_traffic(40, 100);
+      join_none
+      wait_cycles(30 + 3 * round);
+
+      // Writes taken before the down edge without a header queued
+      @(posedge clk);
+      link_up <= 1'b0;
+      #1;
+      foreach (writes[i]) begin
+        if (!writes[i].ended && writes[i].tlps_seen == 0) barred.push_back(writes[i]);
+      end
+      mark_may_fail(-1);
+      repeat (1 + round % 8) @(posedge clk);
+      link_up <= 1'b1;
+
+      wait fork;
+      drain(40000);
+      foreach (barred[i]) begin
+        check(barred[i].ended && barred[i].failed && barred[i].tlps_seen == 0, $sformatf(
+              "round %0d: write %0d of function %0d had queued nothing at the link down and queued %0d TLPs, failed %0d",
+              round, barred[i].seq, barred[i].func, barred[i].tlps_seen, barred[i].failed));
+      end
+    end
+  endtask
+
   // W acceptance with sinks always ready, untranslated and translated with hits
   task automatic measure_writes(int unsigned func, int unsigned bytes, int unsigned count);
     dma_req first;
@@ -2076,6 +2111,7 @@ module tb_fdl_dma_bridge;
       "read_link_down_waiting": test_read_reset_waiting(1'b1);
       "read_ats_enable": test_read_ats_enable();
       "read_link_blip": test_read_link_blip();
+      "write_link_blip": test_write_link_blip();
       "read_link_queued": test_read_link_queued();
       "read_link_twice": test_read_link_twice();
       "read_reset_port": test_read_reset_port();
