@@ -768,8 +768,11 @@ module tb_fdl_dma_bridge;
     return null;
   endfunction
 
+  dma_req header_writes[$];
+
   function automatic void on_header(txq_desc_t desc);
     dma_req w = next_write_for(desc);
+    header_writes.push_back(w);
     tlp_exp_t t;
     int unsigned lines = int'(tlp_num_lines(desc.hdr));
     if (w == null || w.tlps.size() == 0) begin
@@ -1958,36 +1961,51 @@ module tb_fdl_dma_bridge;
     drain(40000);
   endtask
 
-  // Link downs of one to eight cycles in a stream of writes. A write that had
-  // queued no TLP when the link went down must fail and queue nothing, wherever
-  // it was in the bridge, even though the link is up again long before its turn.
+  // Link downs of one to eight cycles in a stream of writes. A write whose first
+  // line had not been taken by the queues when the link went down must fail and
+  // queue nothing, wherever it was in the bridge, even though the link is up
+  // again long before its turn. The lines taken in the first cycle of the link
+  // down were cut before it, so their write has started and is finished.
   task automatic test_write_link_blip();
     ats_enable = 64'hAA;
     hdr_ready_percent = 100;
     line_ready_percent = 100;
     for (int round = 0; round < 16; round++) begin
       dma_req barred[$];
+      dma_req started[$];
+      int unsigned headers_at_down;
+      int unsigned headers_after;
+      bit lines_open;
       fork
         random_traffic(40, 100);
       join_none
       wait_cycles(30 + 3 * round);
 
-      // Writes taken before the down edge without a header queued
       @(posedge clk);
       link_up <= 1'b0;
       #1;
       foreach (writes[i]) begin
         if (!writes[i].ended && writes[i].tlps_seen == 0) barred.push_back(writes[i]);
       end
+      headers_at_down = header_writes.size();
       mark_may_fail(-1);
-      repeat (1 + round % 8) @(posedge clk);
+      @(posedge clk);
+      #1;
+      headers_after = header_writes.size();
+      lines_open = lines_seen.size() > 0;
+      repeat (round % 8) @(posedge clk);
       link_up <= 1'b1;
 
       wait fork;
       drain(40000);
+      for (int h = headers_at_down; h < headers_after; h++) started.push_back(header_writes[h]);
+      if (lines_open && header_writes.size() > headers_after) begin
+        started.push_back(header_writes[headers_after]);
+      end
       foreach (barred[i]) begin
+        if (barred[i] inside {started}) continue;
         check(barred[i].ended && barred[i].failed && barred[i].tlps_seen == 0, $sformatf(
-              "round %0d: write %0d of function %0d had queued nothing at the link down and queued %0d TLPs, failed %0d",
+              "round %0d: write %0d of function %0d had no line taken at the link down and queued %0d TLPs, failed %0d",
               round, barred[i].seq, barred[i].func, barred[i].tlps_seen, barred[i].failed));
       end
     end
