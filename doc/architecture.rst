@@ -201,6 +201,24 @@ back keeps its epoch while parked. It marks its last TLP with the epoch, or
 gives the epoch back on ``xlat_release_o`` when it queues nothing, so an
 invalidation of its page waits until the write has left or failed.
 
+A write has started to leave once its first line has passed the TLP cut into
+the output register toward the transmit queues. A link down fails every write
+that has not started by then, wherever it is, and a write that has started is
+finished. A picked write is out of the table's reach, so each step behind the
+pick marks what it holds during the link down. The table counts the picks on
+their way to the reader, and that many picks fail as they arrive there, since
+the pick FIFO keeps order. The reader marks the first beat of the write it
+holds, the parking store counts the beats in its output FIFO and marks the
+first beats among that many as they leave, and stages 1 and 2 mark a first
+beat that they hold. The TLP cut drops a first beat that reaches it while the
+link is down. A marked first beat is dropped like a blocked one, so the rest
+of its write is dropped behind it and the write is answered SLVERR. Later
+beats are never marked, because a write whose first line has passed the cut
+must be finished. Say the link is down for one cycle while a one-beat write
+sits in stage 2 and the first of four beats of an earlier write is already in
+the output register. The one-beat write fails and sends nothing, and the
+earlier write is finished.
+
 The intake register marks an AW as it accepts it. Its reset mark
 (``aw_in_reset_q``) is set when the function is in reset in the acceptance
 cycle, and its link mark (``aw_link_lost_q``) when the link is down in that

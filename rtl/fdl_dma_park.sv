@@ -41,6 +41,7 @@ module fdl_dma_park #(
 
     output logic                   beat_valid_o,
     output fdl_dma_pkg::dma_beat_t beat_o,
+    output logic                   beat_lost_o,
     input  logic                   beat_ready_i
 );
 
@@ -131,6 +132,19 @@ module fdl_dma_park #(
   assign load = pick_valid_i && (!cur_valid_q || (issue && cur_last));
   assign pick_ready_o = load;
 
+  // A link down marks the write being read, whose first beat may not have left
+  logic cur_lost_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_lost_q <= 1'b0;
+    end else if (load) begin
+      cur_lost_q <= 1'b0;
+    end else if (!link_up_i && cur_valid_q) begin
+      cur_lost_q <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cur_valid_q   <= 1'b0;
@@ -174,7 +188,7 @@ module fdl_dma_park #(
     ctx_d.line = {cur_page, cur_q.line[PageLineW-1:0] + beat_q};
     ctx_d.first = beat_q == '0 || cur_walk;
     ctx_d.last = cur_last;
-    ctx_d.blocked = cur_blocked_q;
+    ctx_d.blocked = cur_blocked_q || ((cur_lost_q || !link_up_i) && beat_q == '0);
     ctx_d.bad_shape = cur_q.bad_shape;
     ctx_d.xlat = '{valid: cur_q.xlat.needed && cur_q.xlat.ok, epoch: cur_q.xlat.epoch};
   end
@@ -217,6 +231,30 @@ module fdl_dma_park #(
       .count_o    (out_count)
   );
 
+  // Beats in the output FIFO at a link down. The first beats among them are
+  // marked as they leave, and the stages behind drop their writes.
+  localparam int unsigned OutCountW = $clog2(OutDepth + 1);
+
+  logic beat_pop;
+  logic [OutCountW-1:0] out_after;
+  logic [OutCountW-1:0] lost_beats_q;
+
+  assign beat_pop  = beat_valid_o && beat_ready_i;
+  assign out_after = out_count + OutCountW'(ctx_valid_q) - OutCountW'(beat_pop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_beats_q <= '0;
+    end else if (!link_up_i) begin
+      lost_beats_q <= out_after;
+    end else if (beat_pop && lost_beats_q != '0) begin
+      lost_beats_q <= lost_beats_q - 1'b1;
+    end
+  end
+
+  assign beat_lost_o = beat_o.first && (lost_beats_q != '0 || !link_up_i);
+
+  `FDL_ASSERT(LostBeatsQueued, 32'(lost_beats_q) <= 32'(out_count))
   `FDL_ASSERT(OutRoom, ctx_valid_q |-> out_ready_unused)
   `FDL_ASSERT(BeatHeld, beat_valid_o && !beat_ready_i |=> beat_valid_o && $stable(beat_o))
   `FDL_ASSERT(LinkLostFails, load && pick_i.link_lost |=> cur_blocked_q)

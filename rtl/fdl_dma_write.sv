@@ -131,6 +131,7 @@ module fdl_dma_write #(
   logic pick_valid, pick_ready;
   dma_write_pick_t pick;
   logic beat_valid;
+  logic beat_lost;
   dma_beat_t beat;
   logic stage1_load;
   logic done_valid;
@@ -253,6 +254,7 @@ module fdl_dma_write #(
       .bus_master_i    (bus_master_i),
       .beat_valid_o    (beat_valid),
       .beat_o          (beat),
+      .beat_lost_o     (beat_lost),
       .beat_ready_i    (stage1_load)
   );
 
@@ -275,7 +277,10 @@ module fdl_dma_write #(
       stage1_valid_q <= beat_valid;
       if (beat_valid) begin
         stage1_q <= beat;
+        stage1_q.blocked <= beat.blocked || beat_lost;
       end
+    end else if (!link_up_i && stage1_q.first) begin
+      stage1_q.blocked <= 1'b1;
     end
   end
 
@@ -307,10 +312,13 @@ module fdl_dma_write #(
       stage2_valid_q <= stage1_valid_q;
       if (stage1_valid_q) begin
         stage2_q <= stage1_q;
+        stage2_q.blocked <= stage1_q.blocked || (!link_up_i && stage1_q.first);
         low_q    <= lowest_dw(stage1_q.strb);
         high_q   <= highest_dw(stage1_q.strb);
         run_ok_q <= run_ok;
       end
+    end else if (!link_up_i && stage2_q.first) begin
+      stage2_q.blocked <= 1'b1;
     end
   end
 
@@ -370,7 +378,9 @@ module fdl_dma_write #(
 
   assign shape_error = stage2_q.first && stage2_q.bad_shape;
   assign strobe_break = !run_ok_q && !stage2_q.blocked && !stage2_q.bad_shape && !burst_failed_q;
-  assign beat_dropped = stage2_q.blocked || stage2_q.bad_shape || burst_failed_q || !run_ok_q;
+  // A write whose first beat reaches the cut while the link is down fails whole
+  assign beat_dropped = stage2_q.blocked || stage2_q.bad_shape || burst_failed_q || !run_ok_q ||
+      (stage2_q.first && !link_up_i);
   assign err_event = stage2_valid_q && (shape_error || strobe_break);
 
   assign tlp_starts = stage2_q.first || stage2_q.line[1:0] == 2'd0;

@@ -257,6 +257,7 @@ module fdl_dma_write_table #(
 
   logic pick_read;
   logic [EntryW-1:0] pick_entry;
+  dma_write_pick_t pick_word;
   request_word_t request_word;
   xlat_word_t xlat_word;
   logic lookup_read;
@@ -410,11 +411,43 @@ module fdl_dma_write_table #(
       .epoch_i      (xlat_word.epoch),
       .first_block_i(first_block_i),
       .pick_valid_o (pick_valid_o),
-      .pick_o       (pick_o),
+      .pick_o       (pick_word),
       .pick_ready_i (pick_ready_i)
   );
 
   assign first_entry_o = pick_entry;
+
+  // Picks on their way to the reader at a link down fail like the entries still
+  // waiting. The pick FIFO keeps order, so they are the oldest and a count is
+  // enough.
+  localparam int unsigned PickCountW = 3;
+
+  logic [PickCountW-1:0] picks_q;
+  logic [PickCountW-1:0] picks_d;
+  logic [PickCountW-1:0] lost_picks_q;
+  logic pick_pop;
+
+  assign pick_pop = pick_valid_o && pick_ready_i;
+  assign picks_d = picks_q + PickCountW'(pick_read) - PickCountW'(pick_pop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      picks_q      <= '0;
+      lost_picks_q <= '0;
+    end else begin
+      picks_q <= picks_d;
+      if (!link_up_i) begin
+        lost_picks_q <= picks_d;
+      end else if (pick_pop && lost_picks_q != '0) begin
+        lost_picks_q <= lost_picks_q - 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    pick_o = pick_word;
+    pick_o.link_lost = pick_word.link_lost || lost_picks_q != '0;
+  end
 
   //--------------------------------------------------------------------------
   // B responses and freeing
@@ -635,6 +668,8 @@ module fdl_dma_write_table #(
   `FDL_ASSERT(NoWaitOnFreed, !wait_on_freed)
   // A strict write never leaves before an earlier one of its function and VC
   `FDL_ASSERT(StrictInOrder, !strict_behind_unpicked)
+  `FDL_ASSERT(PicksCounted, 32'(picks_q) <= 4 && lost_picks_q <= picks_q)
+  `FDL_COVER(PickLostOnTheWay, pick_pop && link_up_i && lost_picks_q != '0)
   // Every write waiting through a link down stays marked to fail
   `FDL_ASSERT(LinkLossMarked, !link_up_i |=> ($past(valid & ~picked_q)
                               & valid & ~picked_q & ~link_lost_q) == '0)
