@@ -137,7 +137,8 @@ front of it now:
        after a grant that took a last id
    * - Pick
      - registered ready vector, arbiter, whose grant starts the request and
-       translation RAM reads, three-deep pick FIFO, reader
+       translation RAM reads, three-deep pick FIFO, lookup of the write's
+       first block at the FIFO's output, reader
      - two cycles more from ready to the first line read, one pick a cycle
    * - Settle
      - settled bits registered, one step along a chain a cycle
@@ -146,10 +147,11 @@ front of it now:
      - registered B-ready vector, arbiter, B register
      - one cycle more from done to BVALID, one B a cycle
    * - Freeing
-     - registered choice of one entry to free a cycle, registered choice of
-       the next free entry, made both with and without the AW in hand taking
-       the current one
-     - an entry is taken again at the earliest three cycles after its B
+     - registered free candidates, arbiter, registered choice of one entry to
+       free a cycle, and a registered choice of the lowest free entry through
+       a balanced tree, made both with and without the AW in hand taking the
+       current one
+     - an entry is taken again at the earliest four cycles after its B
        response
 
 The arbiter's grant is passed straight to the entry that points to it, so the

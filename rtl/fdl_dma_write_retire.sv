@@ -69,6 +69,7 @@ module fdl_dma_write_retire #(
   logic b_load;
   logic b_valid_q;
   logic [EntryW-1:0] b_entry_q;
+  logic [Entries-1:0] b_held_q;
   logic [AXI_ID_W-1:0] b_id_q;
   logic [1:0] b_resp_q;
 
@@ -110,6 +111,7 @@ module fdl_dma_write_retire #(
     if (!rst_ni) begin
       b_ready_q <= '0;
       b_valid_q <= 1'b0;
+      b_held_q  <= '0;
       b_entry_q <= '0;
       b_id_q    <= '0;
       b_resp_q  <= '0;
@@ -117,11 +119,13 @@ module fdl_dma_write_retire #(
       b_ready_q <= b_ready_d;
       if (b_load) begin
         b_valid_q <= 1'b1;
+        b_held_q  <= b_gnt;
         b_entry_q <= b_entry;
         b_id_q    <= b_id;
         b_resp_q  <= b_resp;
       end else if (b_ready_i) begin
         b_valid_q <= 1'b0;
+        b_held_q  <= '0;
       end
     end
   end
@@ -136,14 +140,13 @@ module fdl_dma_write_retire #(
   // Freeing, one entry a cycle in any order
 
   logic [Entries-1:0] free_candidates;
+  logic [Entries-1:0] freeing_q;
   logic free_valid_q;
   logic [EntryW-1:0] free_entry_q;
   logic [Entries-1:0] valid_d;
   logic [Entries-1:0] available;
   logic [Entries-1:0] available_after;
-  logic [Entries-1:0] free_gnt_unused;
-  logic [Entries-1:0] take_gnt_unused;
-  logic [Entries-1:0] after_gnt_unused;
+  logic [Entries-1:0] free_gnt;
   logic [EntryW-1:0] free_choice;
   logic [EntryW-1:0] take_choice;
   logic [EntryW-1:0] after_choice;
@@ -159,52 +162,74 @@ module fdl_dma_write_retire #(
   // An entry goes once its B has been taken and it has settled, so no wait on it
   // is left by then
   always_comb begin
-    free_candidates = valid_q & b_sent_i & settled_i;
-    if (b_valid_q) free_candidates[b_entry_q] = 1'b0;
-    if (free_valid_q) free_candidates[free_entry_q] = 1'b0;
+    free_candidates = valid_q & b_sent_i & settled_i & ~b_held_q & ~freeing_q;
   end
 
-  // Both choices use the arbiter's prefix tree rather than a 128-deep priority chain
+  // Candidates are registered in front of the arbiter, less the entry granted
+  // in the cycle. A candidate stays one until it is freed.
+  logic [Entries-1:0] free_request_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_request_q <= '0;
+    end else begin
+      free_request_q <= free_candidates & ~(free_any ? free_gnt : '0);
+    end
+  end
+
   fdl_rr_arb #(
       .N(Entries)
   ) u_free_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (free_candidates),
+      .req_i      (free_request_q),
       .advance_i  (1'b1),
-      .gnt_o      (free_gnt_unused),
+      .gnt_o      (free_gnt),
       .gnt_idx_o  (free_choice),
       .gnt_valid_o(free_any)
   );
 
-  fdl_rr_arb #(
-      .N(Entries)
-  ) u_take_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (available),
-      .advance_i  (1'b0),
-      .gnt_o      (take_gnt_unused),
-      .gnt_idx_o  (take_choice),
-      .gnt_valid_o(take_any)
-  );
+  // Any free entry will do for the intake, so the two next-free choices take the
+  // lowest one through a balanced tree. The round-robin arbiter here was mapped
+  // to a long chain that missed the clock.
+  function automatic logic [EntryW:0] lowest_free(input logic [Entries-1:0] bits);
+    logic [Entries-1:0] any;
+    logic [EntryW-1:0] index[Entries];
+    for (int e = 0; e < Entries; e++) begin
+      any[e] = bits[e];
+      index[e] = '0;
+    end
+    for (int level = 0; level < EntryW; level++) begin
+      for (int node = 0; node < (Entries >> (level + 1)); node++) begin
+        index[node] = any[2*node] ? index[2*node] : (index[2*node+1] | (EntryW'(1) << level));
+        any[node] = any[2*node] || any[2*node+1];
+      end
+    end
+    return {any[0], index[0]};
+  endfunction
 
-  fdl_rr_arb #(
-      .N(Entries)
-  ) u_after_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (available_after),
-      .advance_i  (1'b0),
-      .gnt_o      (after_gnt_unused),
-      .gnt_idx_o  (after_choice),
-      .gnt_valid_o(after_any)
-  );
+  assign {take_any, take_choice} = lowest_free(available);
+  assign {after_any, after_choice} = lowest_free(available_after);
+
+  // The entries taken and freed in a cycle are kept one-hot as well, from the
+  // hand-out a cycle earlier and from the free arbiter's grant. Decoding
+  // take_entry_i and free_entry_q put 128-way decoders in front of both
+  // choices.
+  logic [Entries-1:0] taking_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taking_q  <= '0;
+      freeing_q <= '0;
+    end else begin
+      taking_q <= '0;
+      if (alloc_i) taking_q[next_free_q] <= 1'b1;
+      freeing_q <= free_any ? free_gnt : '0;
+    end
+  end
 
   always_comb begin
-    valid_d = valid_q;
-    if (free_valid_q) valid_d[free_entry_q] = 1'b0;
-    if (take_i) valid_d[take_entry_i] = 1'b1;
+    valid_d = (valid_q | taking_q) & ~freeing_q;
     available = ~valid_d;
     available_after = available;
     available_after[next_free_q] = 1'b0;
@@ -260,6 +285,9 @@ module fdl_dma_write_retire #(
   `FDL_ASSERT(BHeld, b_valid_o && !b_ready_i |=> b_valid_o && $stable({b_id_o, b_resp_o}))
   `FDL_ASSERT(BReady, b_load |-> valid_q[b_entry] && done_i[b_entry] && !b_sent_i[b_entry])
   `FDL_ASSERT(TakeFree, take_i |-> !valid_q[take_entry_i])
+  `FDL_ASSERT(BHeldAsLoaded, b_held_q == (b_valid_q ? Entries'(1) << b_entry_q : '0))
+  `FDL_ASSERT(FreeAsGranted, freeing_q == (free_valid_q ? Entries'(1) << free_entry_q : '0))
+  `FDL_ASSERT(TakeAsHandedOut, taking_q == (take_i ? Entries'(1) << take_entry_i : '0))
   `FDL_ASSERT_KNOWN(BValidKnown, b_valid_o)
   `FDL_COVER(BHeldById, (valid_q & done_i & ~b_sent_i & ~b_clear_i) != '0)
 

@@ -409,13 +409,17 @@ module fdl_dma_write_table #(
       .len_i        (request_word.len),
       .page_i       (xlat_word.page),
       .epoch_i      (xlat_word.epoch),
-      .first_block_i(first_block_i),
+      .first_block_i('0),
       .pick_valid_o (pick_valid_o),
       .pick_o       (pick_word),
       .pick_ready_i (pick_ready_i)
   );
 
-  assign first_entry_o = pick_entry;
+  // The first block is looked up at the pick FIFO's output, from a registered
+  // entry, and not behind the arbiter's grant, where the lookup missed the clock.
+  // It stays put until the write is done, because only the entry's next write
+  // fills it again.
+  assign first_entry_o = pick_word.entry;
 
   // Picks on their way to the reader at a link down fail like the entries still
   // waiting. The pick FIFO keeps order, so they are the oldest and a count is
@@ -447,6 +451,7 @@ module fdl_dma_write_table #(
   always_comb begin
     pick_o = pick_word;
     pick_o.link_lost = pick_word.link_lost || lost_picks_q != '0;
+    pick_o.first_block = first_block_i;
   end
 
   //--------------------------------------------------------------------------
