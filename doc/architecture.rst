@@ -423,6 +423,8 @@ four). All four are ``fdl_ram_1r1w``.
 The splitter checks the limits from its head register and the counters, and
 the tracker offers its tag from a register, so a piece is cut every cycle. The
 lookup pick and the send pick are round robins over ready bits held in flops.
+The send pick's ready bits are registered from the entries' state, less the
+entry just picked, which costs a read one cycle.
 Each entry keeps a copy of its function's id limit bit, and the lookup pick
 reads no per-function state. The pick gives only an entry number. The entry's
 function and lookup page are read in the next cycle, and the function's lookup

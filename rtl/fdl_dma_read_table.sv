@@ -66,14 +66,22 @@ module fdl_dma_read_table #(
   localparam int unsigned TagCountW = $clog2(DMA_READ_FUNC_TAGS + 1);
   localparam int unsigned LookupDepth = 4;
 
-  // Lowest set bit, as {found, index}
+  // Lowest set bit, as {found, index}, through a balanced tree. Written as a
+  // priority loop it was mapped to a chain that missed the clock.
   function automatic logic [EntryW:0] first_entry(logic [Entries-1:0] bits);
-    logic [EntryW:0] result;
-    result = '0;
-    for (int e = Entries - 1; e >= 0; e--) begin
-      if (bits[e]) result = {1'b1, EntryW'(e)};
+    logic [Entries-1:0] any;
+    logic [EntryW-1:0] index[Entries];
+    for (int e = 0; e < Entries; e++) begin
+      any[e] = bits[e];
+      index[e] = '0;
     end
-    return result;
+    for (int level = 0; level < EntryW; level++) begin
+      for (int node = 0; node < (Entries >> (level + 1)); node++) begin
+        index[node] = any[2*node] ? index[2*node] : (index[2*node+1] | (EntryW'(1) << level));
+        any[node] = any[2*node] || any[2*node+1];
+      end
+    end
+    return {any[0], index[0]};
   endfunction
 
   function automatic logic [IdW:0] first_id(logic [Ids-1:0] bits);
@@ -209,7 +217,24 @@ module fdl_dma_read_table #(
       .rdata_o(lookup2_page)
   );
 
-  assign lookup1_func = func_q[lookup1_entry_q];
+  // The picked entry's function comes from the registered one-hot grant, which
+  // keeps a decoder of the entry number off the limit bits
+  logic [Entries-1:0] lookup1_gnt_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookup1_gnt_q <= '0;
+    end else begin
+      lookup1_gnt_q <= lookup_pick ? lookup_gnt : '0;
+    end
+  end
+
+  always_comb begin
+    lookup1_func = '0;
+    for (int e = 0; e < Entries; e++) begin
+      lookup1_func |= {FUNC_W{lookup1_gnt_q[e]}} & func_q[e];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -300,12 +325,25 @@ module fdl_dma_read_table #(
   dma_read_fields_t send1_fields;
   logic [PAGE_W-1:0] send1_page;
 
+  // The ready bits are registered in front of the arbiter, and the entry just
+  // picked is cleared from them on the way in. An entry leaves the wait state
+  // only through this pick, so a registered bit is never stale.
+  logic [Entries-1:0] send_req_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      send_req_q <= '0;
+    end else begin
+      send_req_q <= send_req & ~(send_pick ? send_gnt : '0);
+    end
+  end
+
   fdl_rr_arb #(
       .N(Entries)
   ) u_send_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (send_req),
+      .req_i      (send_req_q),
       .advance_i  (send_pick),
       .gnt_o      (send_gnt),
       .gnt_idx_o  (send_entry),
@@ -649,6 +687,8 @@ module fdl_dma_read_table #(
   `FDL_ASSERT(EndOfSending, end_valid_i |-> state_q[end_entry_i] == READ_SEND)
   `FDL_ASSERT(SendPickAfterSplit, send_pick |-> state_q[send_entry] == READ_WAIT)
   `FDL_ASSERT(LookupQueueRoom, lookup2_valid_q |-> lookup_queue_ready)
+  `FDL_ASSERT(LookupGrantHeld,
+              lookup1_gnt_q == (lookup1_valid_q ? Entries'(1) << lookup1_entry_q : '0))
   `FDL_ASSERT(PickedEntryHeld, lookup1_valid_q |-> out_q[lookup1_entry_q] && !free[lookup1_entry_q])
   `FDL_ASSERT(OutOnlyWhileHeld, (out_q & free) == '0)
   `FDL_ASSERT_KNOWN(EntryValidKnown, entry_valid_o)
