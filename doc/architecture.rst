@@ -137,7 +137,8 @@ front of it now:
        after a grant that took a last id
    * - Pick
      - registered ready vector, arbiter, whose grant starts the request and
-       translation RAM reads, three-deep pick FIFO, reader
+       translation RAM reads, three-deep pick FIFO, lookup of the write's
+       first block at the FIFO's output, reader
      - two cycles more from ready to the first line read, one pick a cycle
    * - Settle
      - settled bits registered, one step along a chain a cycle
@@ -146,10 +147,11 @@ front of it now:
      - registered B-ready vector, arbiter, B register
      - one cycle more from done to BVALID, one B a cycle
    * - Freeing
-     - registered choice of one entry to free a cycle, registered choice of
-       the next free entry, made both with and without the AW in hand taking
-       the current one
-     - an entry is taken again at the earliest three cycles after its B
+     - registered free candidates, arbiter, registered choice of one entry to
+       free a cycle, and a registered choice of the lowest free entry through
+       a balanced tree, made both with and without the AW in hand taking the
+       current one
+     - an entry is taken again at the earliest four cycles after its B
        response
 
 The arbiter's grant is passed straight to the entry that points to it, so the
@@ -200,6 +202,24 @@ its function and VC that looked up after link up. A write whose translation is
 back keeps its epoch while parked. It marks its last TLP with the epoch, or
 gives the epoch back on ``xlat_release_o`` when it queues nothing, so an
 invalidation of its page waits until the write has left or failed.
+
+A write has started to leave once its first line has passed the TLP cut into
+the output register toward the transmit queues. A link down fails every write
+that has not started by then, wherever it is, and a write that has started is
+finished. A picked write is out of the table's reach, so each step behind the
+pick marks what it holds during the link down. The table counts the picks on
+their way to the reader, and that many picks fail as they arrive there, since
+the pick FIFO keeps order. The reader marks the first beat of the write it
+holds, the parking store counts the beats in its output FIFO and marks the
+first beats among that many as they leave, and stages 1 and 2 mark a first
+beat that they hold. The TLP cut drops a first beat that reaches it while the
+link is down. A marked first beat is dropped like a blocked one, so the rest
+of its write is dropped behind it and the write is answered SLVERR. Later
+beats are never marked, because a write whose first line has passed the cut
+must be finished. Say the link is down for one cycle while a one-beat write
+sits in stage 2 and the first of four beats of an earlier write is already in
+the output register. The one-beat write fails and sends nothing, and the
+earlier write is finished.
 
 The intake register marks an AW as it accepts it. Its reset mark
 (``aw_in_reset_q``) is set when the function is in reset in the acceptance
@@ -403,6 +423,8 @@ four). All four are ``fdl_ram_1r1w``.
 The splitter checks the limits from its head register and the counters, and
 the tracker offers its tag from a register, so a piece is cut every cycle. The
 lookup pick and the send pick are round robins over ready bits held in flops.
+The send pick's ready bits are registered from the entries' state, less the
+entry just picked, which costs a read one cycle.
 Each entry keeps a copy of its function's id limit bit, and the lookup pick
 reads no per-function state. The pick gives only an entry number. The entry's
 function and lookup page are read in the next cycle, and the function's lookup
