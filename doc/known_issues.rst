@@ -56,8 +56,11 @@ Not built or not run
 * The credit proof's ``bmc`` task is bounded at 27 cycles, and most of the
   depth goes into link initialization. With two dedicated data lines per
   posted class the shared pool is borrowed and returned within the depth, but
-  it runs below one TLP only at cycle 33, and the reclaim exchange, a full
-  receive buffer and a second link session are not reached. An unbounded
+  it runs below one TLP at cycle 26, inside the depth. The lowering of a
+  reclaimed limit, a full receive buffer and a second link session are not
+  reached, so the reclaim race with a pick in flight and the debits that a
+  link down cuts are checked only by the credit unit tests
+  (``credit_reclaim_in_flight``, ``credit_debit_link_down``). An unbounded
   ``abc pdr`` run did not close in 1,500 s.
 * The busy bounds of the completion tracker (the completion timeout plus 8
   cycles), the AXI manager (never busy for a function in reset) and the
@@ -72,8 +75,9 @@ Not built or not run
   transmit queues and the DMA bridge, whose proofs (``txq_busy``,
   ``dma_busy``) found no bound. The queues' pick logic purges about one queued
   TLP of the function a cycle, so by reading a backlog of 512 headers takes
-  about 512 cycles, and a completion can wait for store room without end
-  (``tx_queues_store_full`` below). The bridge counts writes that
+  about 512 cycles, and a completion of a function whose own posted TLPs are
+  held by credits waits with them (see Transmit path under Weaknesses). The
+  bridge counts writes that
   have not started, as the next item describes. The queues' proof is bounded
   at 11 cycles and only shows that a function holding no TLP there is not
   busy.
@@ -237,29 +241,19 @@ Failing tests
   94.24%, 92.53%, 99.90% and 99.88%, so either design fails the check on some
   seeds. Before the redesign the host's generator was the one held by its
   read budget on this seed.
-* ``tx_queues_store_full``: a function reset can wait on posted credits of
-  another function. Function 0 fills both stores of the transmit queues with
-  512 one-line strict writes while posted credits stay closed. Function 1 then
-  offers a completion without data on the completion port and enters reset.
-  Completions are never held by credits, so we expect function 1 to go quiet
-  in the queues well inside the 512 cycles that its reset may take beyond the
-  completion timeout. Instead the completion waits in the commit register of
-  the completion writer for a posted header entry, and the queues show
-  function 1 busy for the 1,000 cycles that the test waits, in both
-  simulators. The stores have no room kept for completions, so the reset
-  lasts as long as the credits stay closed, for example while the peer's
-  memory stalls its posted writes. A completion with data waits the same way
-  for a payload line. Keeping room for completions alone does not close this,
-  because completions of other functions can wait behind their own posted
-  writes and use that room, so the fix is left open. A per-function allotment
-  of both stores (a reserve of 4 headers and 4 lines for every function, a cap
-  of 240 headers and 220 lines) was built and run but is not in the RTL. It
-  passed this test, but its plan review showed a function's own TLPs charged
-  out of order waiting on each other for good, misc slots that keep a stale
-  room, and a writer order that can starve a function's DMA writes.
-  ``top_func_reset_target`` also fell below its 90% floor with it, because a
-  DMA write at its function's cap holds the shared write port, and
-  ``top_iso_posted_hold`` still failed for that reason.
+* ``top_session_software_pulse``: reads whose requests had not been sent when
+  software pulsed ``CTRL.LINK_DOWN`` (two APB writes at a 1.5 ns APB clock)
+  get no response within 1,024 cycles, in the event simulator at cycles
+  14,176, 78,519 and 86,442 of the run. The splitter marks such a read to
+  fail, but failing it takes a completion tracker tag, and none is free. The
+  reads whose MRds had left when a link down came end with SLVERR at once, but
+  their tags stay held until a completion or their timeout, as the
+  specification's tag rules say, because a completion of the old session may
+  still arrive. About 100 tags stay held for each link down, so by the fifth
+  pulse within one completion timeout all 512 are held, and every function's
+  reads wait for the timeouts, about 50,000 cycles here. Freeing such tags at
+  the link down with their generation reserved, as a timed-out read already
+  does, would close it, and needs a change of the tag rules.
 * ``top_reclaim_in_init``: a partition committed in Init starts no reclaim
   exchange until the link is Up. The host comes up alone, with the dev's link
   held down, and shrinks its idle posted VC1 headers from 48 to 24. The
@@ -267,35 +261,14 @@ Failing tests
   state but Down and has the receiver ask for an idle class's credits, with
   the request in place of its counter during the turn. In the 400 cycles after
   the commit the host sent counter 4 as a plain limit 21 times and no request,
-  in both simulators. Verilator stops at that error. The run in the other
-  simulator goes on, and there the host sent the request once the dev was let
+  in both simulators. In the event simulator the run goes on after that
+  error, and there the host sent the request once the dev was let
   up and the host reached Up, and the exchange completed, so the partition
   does take effect. The ports cannot show whether the partition waits for Up
   or only the request does, and the specification has to say which is meant.
   Because of this an instance of the block never sends a request into its
   peer's opening turn, and ``top_reclaim_opening_turn`` takes its requests
   from the PHY model.
-
-* ``top_iso_posted_hold``: the top-level form of ``tx_queues_store_full``. The
-  PHY model holds the host's posted VC0 and shared credit updates, and VF 1
-  offers a strict write of 64 to 128 bytes on VC0 every cycle, keeping 48 open
-  on ``s_axi``. The PF and VF 2 run DMA reads, small VC1 writes and host
-  requests, and none of these waits for posted VC0 credits or for VF 1 under
-  the ordering rules, so we expect each to finish within 1,024 cycles. About
-  300 cycles into the hold the transmit queues stop taking DMA writes. At
-  3,000 cycles VF 1 has 331 writes answered and waiting in the queues, each on
-  one or two lines, and 48 more taken on ``s_axi``. The VC1 writes of the PF
-  and VF 2 get no B response and the host's reads of their BARs no completion,
-  so both streams stop at their limits (4 writes and 6 reads past the bound,
-  the oldest at 2,710 cycles), while their DMA reads still finish. Both
-  simulators give these figures and fail there, and Verilator stops at this
-  first error. In the simulator named in ``tools/`` VF 3 is then reset and
-  stays in reset past its bound of 1,536 cycles, and the function manager's
-  ``ResetWithinBound`` assertion ends the run. A run by hand without the error
-  limit showed the reset still open after 6,144 cycles and the oldest host
-  read answered 11,798 cycles after it was offered, once the hold had ended.
-  After the release every request finished within 311 cycles. Earlier forms of
-  the test with other traffic for the PF and VF 2 failed the same way.
 
 Missed targets
 --------------
@@ -401,15 +374,48 @@ Transmit path
 * The credit unit test (``credit_partition``) starts from the partition that
   was the reset value before, because its repartition steps were written
   against it.
-* A link down shorter than the transmit pipeline can let whole TLPs leave in
-  the next session. The picks of the cycle before a link down and of its first
-  cycle are not purges, and the streamer drops only what reaches it during the
-  link down and the cycle after, one TLP a cycle from a descriptor queue of
-  eight. After a link down of a few cycles, TLPs picked before it are then
-  sent in the new session with debits taken in the old one. No TLP is cut
-  (``tx_queues_link_blips`` checks that), but the credit count of the new
-  session can miss them. Only a PHY that drops ``phy_link_up_i`` for a few
-  cycles reaches this. No test checks the credits of this case.
+* A DMA write counts as started once its first line has passed the write
+  side's TLP cut, and a link down finishes a started write. The transmit
+  queues drop every TLP whose header they took before the link down ended.
+  A write of several TLPs whose first TLP was queued but not yet picked at a
+  short link down therefore loses that TLP, while the rest of the write is
+  sent in the new session and its B carries OKAY. This is a torn write with
+  a good response. No test builds the case. Closing it needs the write side
+  to learn which of its TLPs the queues dropped, or the queues to keep the
+  TLPs of a started write.
+* While a non-posted head of a function and VC holds back that function's
+  posted picks, the other functions' non-posted heads of the same VC wait too,
+  so the held read wins its arbiter once the posted TLPs in flight have
+  drained. For that time, at most some hundred cycles of link time, one
+  function's posted stream delays another function's reads.
+* The drops of a link down are counted one TLP a cycle, so a TLP whose whole
+  remainder drains from the chunk streamer's output stage in the same cycle
+  as another drop is not counted. ``tx_queues_short_link_downs`` checks only
+  an upper bound of the count.
+* The transmit stores bound the posted TLPs of each VC, and completions and
+  non-posted TLPs use the rest. A completion or non-posted TLP waits only
+  behind posted TLPs of its own function and VC, but while those are held by
+  credits it holds its store room too. Completions of host reads to such a
+  function can fill the 40 headers and 41 lines left to completions, and then
+  the completion port waits for every function. The non-posted store (256
+  headers) has no per-function bound, so DMA reads of one function behind its
+  held writes can fill it and stop every function's DMA reads and the
+  translation requests of the misc ports. A configuration completion loaded
+  into a misc slot behind a non-posted TLP that waits for a header then waits
+  as well, so configuration requests of every function stop and a reset
+  begun by a CfgWr can outlast its bound. Bounding completions needs the AXI
+  manager to stop taking a function's host requests while too many of its
+  completions are queued, and the non-posted room needs a per-function cap at
+  the read sender and a header kept for each misc port. No test builds these
+  cases.
+* The message port's ``msg_tx`` is taken in order. A posted TLP that it
+  offers on a VC whose misc posted room is full waits, and every later TLP of
+  ``msg_tx`` waits behind it, whatever its function and VC.
+* The DMA write pick holds the writes of a VC whose posted TLPs fill their
+  room in the write table. While posted credits of that VC stay closed, these
+  writes can fill the table's 128 entries, or a function can reach its limit
+  of 64, and the next AW then holds AW for every function, VC1 writes
+  included.
 
 Receive path
 
