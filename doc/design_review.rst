@@ -889,3 +889,130 @@ test that drives the case and passes in both simulators.
        while the link is down, and the second stage carries it into the
        entry. Plan text added.
      - ``dma_intake_link_full``
+
+Link sessions, store room, flit placement and status reads
+----------------------------------------------------------
+
+These rows come from a reading of five changes to the architecture by a
+reviewer who had no part in them and saw only the requirements, the
+architecture and the interface description: the transmit queues' drop of
+everything a link down finds in them and the read hold of posted picks, the
+posted room of the transmit stores and the DMA write pick's gate, the credit
+transmitter's reclaim drain and confirmation, the packer's three-flit rule, and
+the DEVSTS read and clock crossing bounds. Rows marked open are in
+``doc/known_issues.rst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - S-1
+     - A queue holds one unpicked write, the link goes down for one cycle and
+       that cycle's pick takes it. If the stale count loads the unpicked
+       entries before the pick, it stays at 1 after the link down and the
+       first write of the new session is purged. An enqueue in the last link
+       down cycle that the load misses is sent in the new session.
+     - high
+     - No fault. The count loads the value after the cycle's picks and
+       enqueues, in every link down cycle and the cycle after. Plan text
+       added, and ``StaleLoadExact`` and ``StaleWithinCount`` assert it.
+     - ``tx_queues_link_down_edges`` (180 link downs of 1 to 8 cycles, every
+       TLP taken after the last link down cycle must leave and none before),
+       ``tx_queues_short_link_downs``, ``top_session_phy_blip``
+   * - S-2
+     - A read whose function streams posted writes on its VC holds back those
+       writes. If the hold stays on while the VC's non-posted credits are
+       closed, posted writes wait behind a non-posted TLP. If it drops, round
+       robin lets other functions' reads take the credits each time and the
+       read starves.
+     - high
+     - The hold applies only while the non-posted credit bit is set
+       (``HoldNeedsCredit``), its wait keeps counting through credit gaps, a
+       read that has waited three ticks goes first in the non-posted arbiter
+       (``HeldReadWins``), and the other reads of the VC wait while it is
+       held.
+     - ``tx_queues_reads_behind_rivals``, ``tx_queues_reads_behind_writes``,
+       ``top_session_read_behind_writes``,
+       ``top_session_read_behind_relaxed``
+   * - S-3
+     - With posted VC0 credits held, the host keeps reads of the held
+       function's BAR outstanding. Their completions wait behind its writes
+       and fill the room left to completions, so every function's completions
+       and a reset begun by a CfgWr wait.
+     - high
+     - Open. Bounding completions in the store needs the AXI manager to stop
+       taking a function's host requests while many of its completions are
+       queued.
+     - none
+   * - S-4
+     - With posted credits held, one function's DMA reads behind its writes
+       fill the 256-header non-posted store, and every function's DMA reads
+       stop at the in-order read port.
+     - medium
+     - Open. Needs a per-function cap of non-posted headers at the read
+       sender.
+     - none
+   * - S-5
+     - With the non-posted store full, a translation request in misc slot 1
+       waits for a header, a configuration completion in slot 2 waits behind
+       it, and configuration requests of every function stop.
+     - high
+     - Open. Needs a header kept for each misc port, or misc slots that leave
+       out of order across classes.
+     - none
+   * - S-6
+     - ``msg_tx`` is in order, so a posted TLP at a VC's misc posted limit
+       holds every later TLP of the port.
+     - medium
+     - Open, listed.
+     - none
+   * - S-7
+     - Gated DMA writes of a VC whose credits are held fill the write table,
+       and AW stops for every function, VC1 writes included.
+     - medium
+     - Open, listed. AXI has one AW channel.
+     - none
+   * - S-8
+     - A function is reset while its VC sits at the write pick's open limit.
+       Its writes, marked to fail, are never picked, so their SLVERR
+       responses never come and the function stays busy.
+     - medium
+     - FIX_S8
+     - TEST_S8
+   * - S-9
+     - A link down three cycles after a reclaim request reaches the credit
+       transmitter lowers the limit in the next session and sends the old
+       confirmation in its Init.
+     - medium
+     - No fault. The session clear drops the exchange and the pending
+       confirmation in every Down cycle, so neither the lowering nor the
+       confirmation can follow. The drain counter is now cleared too. A debit
+       of a pick made before a link down could land in the next session's
+       counters, and debits are now taken only once the session has lasted
+       two cycles.
+     - ``credit_reclaim_link_down``, ``credit_debit_link_down``,
+       ``credit_conf_link_down``, ``top_session_reclaim_link_down``
+   * - S-10
+     - The three-flit rule places filler while a TLP is offered, which the
+       specification's packing rule did not allow, and a completion held in a
+       port register at a short link down was described as both sent and
+       dropped.
+     - low
+     - The interface now states the three-flit and eight-start exceptions to
+       the filler rule, and that a TLP counts as taken when its header is
+       taken.
+     - ``flit_packer_dma512``, ``top_straddle_write_512``, the link
+       monitor's three-flit check in every top-level test,
+       ``tx_queues_link_down_edges``
+   * - S-11
+     - An asynchronous APB reset changes the bridge's held command while the
+       core samples it, and a core reset its held response.
+     - medium
+     - Open, listed. The held registers would have to keep their value
+       through a reset of their own side.
+     - none

@@ -306,7 +306,12 @@ never stored for replay.
 
 The transmitter fills a flit as long as any TLP is eligible to send. It closes
 a partly filled flit with filler only when a transmit slot comes, no finished
-flit is waiting, and no TLP is offered. When nothing at all is waiting, the
+flit is waiting, and no TLP is offered. Two placement rules also leave filler
+while a TLP is offered. A TLP that would start after the eighth start of a
+flit starts at DW 0 of the next flit, and so does a TLP that would end beyond
+the second flit after the one it starts in. A 512-byte write (132 DWs), for
+example, starts no later than DW 45 of a flit, and a non-posted TLP that fits
+may be placed in front of it. When nothing at all is waiting, the
 slot carries a NOP flit. Every flit, NOP flits included, carries the current
 ack or nak and one credit update.
 
@@ -1171,7 +1176,11 @@ has not started to leave is dropped with its data and answered SLVERR in AW
 order per ID, also when the link is up again by the time its turn comes.
 Posted TLPs and completions in the transmit queues are dropped and counted.
 After a short link down the rest of a DMA write that had started to leave is
-sent in the new session, like a completion that has begun.
+sent in the new session, like a completion that has begun. A DMA write has
+started to leave once the first line of its first TLP has been handed to the
+transmit queues, and a TLP counts as queued there once its header has been
+taken, so a TLP whose header the queues take after the link down has ended is
+sent in the new session.
 A completion that arrives for a request made before the link went down is
 never used (see "Tags" for DMA reads). A completion to a translation tag is
 logged as unexpected, because link down frees every translation request slot
