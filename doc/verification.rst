@@ -950,9 +950,9 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
        APB writes of ``CTRL`` (1, then 0) on both sides while the PHY stays
        up. In odd rounds the host memory holds WREADY low for the last 250
        cycles before the pulse, so the posted queues are full when it comes.
-       The checks are those of ``top_session_phy_blip``. With the
-       testbench's APB clock of about 10 ns the dev leaves its slots empty
-       for 32 to 38 cycles a pulse
+       The checks are those of ``top_session_phy_blip``. The test runs the
+       APB clock at 1.5 ns (``+apb_fast``), so a pulse takes the link down
+       for about ten core cycles
    * - ``top_session_read_behind_writes``
      - Function 0 keeps AW and W busy with strict 512-byte writes on TC 0,
        and sixteen 512-byte reads on TC 0 follow at 400-cycle intervals on
