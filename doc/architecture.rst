@@ -817,6 +817,14 @@ They keep the bound when the DMA write port is driven without the pick, as in
 the unit testbench. A DMA header that a backstop holds keeps the DMA write port
 waiting, which is why the pick has to stop first.
 
+A write that will fail at pick (its function's reset or a link down met it, or
+its burst is of unsupported shape) is picked whether its VC is open or not,
+because it sends no line to the queues. If we held it, a peer that keeps VC 0's
+posted credits would also keep the failed writes of a VF in reset, with their
+entries and their SLVERR responses, and the reset would miss its bound. The
+pick still counts such a write by its length until the reader takes it, which
+only makes the count more cautious.
+
 Posted TLPs hold at most 456 + 16 = 472 header entries and 455 + 16 = 471
 payload lines. At least 40 headers and 41 lines are therefore never held by a
 posted TLP that waits for credits, which is room for ten of the largest
