@@ -6,7 +6,8 @@
 // reads, and the picked write waits in a three-word FIFO for the reader. A write is not
 // ready while the lines of its VC picked here and held in the transmit queues, or those of
 // both VCs together, have reached their open limits, so the reader never takes a write
-// that the queues have no room for.
+// that the queues have no room for. A write that will fail sends no lines, so it
+// is picked whether its VC is open or not.
 
 `include "fdl_assert.svh"
 
@@ -113,7 +114,8 @@ module fdl_dma_write_pick #(
       pred_strict[e] = !ro_i[order_pred_i[e]];
     end
     for (int e = 0; e < Entries; e++) begin
-      ready_d[e] = valid_i[e] && !picked_i[e] && filled_i[e] && vc_open_q[vc_i[e]] &&
+      ready_d[e] = valid_i[e] && !picked_i[e] && filled_i[e] &&
+          (vc_open_q[vc_i[e]] || in_reset_i[e] || link_lost_i[e] || bad_i[e]) &&
           (!xlat_needed_i[e] || xlat_done_i[e]) &&
           (ro_i[e] || order_clear_i[e] ||
            (pick_read && pred_strict[e] && order_pred_i[e] == pick_entry)) &&
