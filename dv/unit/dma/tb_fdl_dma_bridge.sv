@@ -21,6 +21,14 @@ module tb_fdl_dma_bridge;
   // the message port
   localparam int unsigned ResetQuietBound = 40;
 
+  // A function reset ends within the completion timeout plus 512 cycles, and
+  // the timeout is 2^(10+6) cycles with DEVCTL at its reset value
+  localparam int unsigned ResetEndBound = (1 << 16) + 512;
+
+  // The write pick stops a VC whose DMA lines in the transmit queues and in the
+  // pick reach 236
+  localparam int unsigned VcLineLimit = 236;
+
   // One expected memory write or read request
   typedef struct {
     logic [61:0] addr_dw;
@@ -145,6 +153,7 @@ module tb_fdl_dma_bridge;
   logic [FUNC_W-1:0] tag_sent_func;
   err_event_t err;
   func_vec_t busy;
+  logic [9:0] wr_queued[2] = '{10'd0, 10'd0};
 
   logic lookup_valid[2];
   atc_req_t lookup[2];
@@ -207,7 +216,7 @@ module tb_fdl_dma_bridge;
       .dma_wr_hdr_valid_o (hdr_valid),
       .dma_wr_hdr_o       (hdr),
       .dma_wr_hdr_ready_i (hdr_ready),
-      .dma_wr_queued_i    ('{default: '0}),
+      .dma_wr_queued_i    (wr_queued),
       .dma_rd_valid_o     (rd_valid),
       .dma_rd_o           (rd),
       .dma_rd_ready_i     (rd_ready),
@@ -773,9 +782,9 @@ module tb_fdl_dma_bridge;
 
   function automatic void on_header(txq_desc_t desc);
     dma_req w = next_write_for(desc);
-    header_writes.push_back(w);
     tlp_exp_t t;
     int unsigned lines = int'(tlp_num_lines(desc.hdr));
+    header_writes.push_back(w);
     if (w == null || w.tlps.size() == 0) begin
       check(0, $sformatf("unexpected write header %p", desc));
       return;
@@ -1907,6 +1916,69 @@ module tb_fdl_dma_bridge;
     drain(40000);
   endtask
 
+  // VC 0 sits at its line limit, as when the peer holds its posted credits. VF 4
+  // resets with parked writes of VC 0 that can no longer leave, and each must get
+  // SLVERR within the reset's bound while writes of function 2 on VC 0 stay
+  // parked and VC 1 keeps moving.
+  task automatic test_reset_closed_vc();
+    dma_req victims[$], held_others[$], open_vc[$];
+    int unsigned start, worst = 0;
+    bit all_answered;
+    ats_enable = '0;
+    wr_queued[0] = 10'(VcLineLimit);
+
+    for (int n = 0; n < 32; n++) begin
+      int unsigned bytes = n % 4 == 3 ? 2048 : 128 << (n % 4);
+      victims.push_back(write_of(4, n % 8, n % 4, n % 5 == 0, page_of(4, n), bytes));
+      issue(victims[$]);
+    end
+    for (int n = 0; n < 4; n++) begin
+      held_others.push_back(write_of(2, 10 + n % 2, n % 4, 1'b0, page_of(2, n), 512));
+      issue(held_others[$]);
+      open_vc.push_back(write_of(5, 12 + n % 2, 4 + n % 4, 1'b0, page_of(5, n), 512));
+      issue(open_vc[$]);
+    end
+
+    start = cycle;
+    while (!all_beats_taken() && cycle - start < 2000) @(posedge clk);
+    wait_cycles(100);
+    check(all_beats_taken(), "W held with VC 0 closed");
+    foreach (victims[i]) check(!victims[i].ended, "a write of VF 4 left through a closed VC");
+    foreach (held_others[i]) check(!held_others[i].ended, "a write of function 2 left through a closed VC");
+    foreach (open_vc[i]) check(open_vc[i].ended && !open_vc[i].failed, "a write of VC 1 waited on VC 0");
+    check(busy[4], "VF 4 not busy with its writes parked");
+
+    set_reset(4, 1'b1);
+    start = cycle;
+    while (busy[4] && cycle - start < 4 * ResetQuietBound) @(posedge clk);
+    $display("MEASURED VF 4 busy for %0d cycles into its reset with VC 0 closed", cycle - start);
+    check(!busy[4] && cycle - start <= ResetQuietBound, $sformatf(
+          "VF 4 busy for %0d cycles of its reset with VC 0 closed", cycle - start));
+
+    do begin
+      @(posedge clk);
+      all_answered = 1'b1;
+      foreach (victims[i]) if (!victims[i].ended) all_answered = 1'b0;
+      check(!busy[4], "VF 4 busy again during its reset");
+    end while (!all_answered && cycle - start < ResetEndBound);
+    foreach (victims[i]) begin
+      check(victims[i].ended && victims[i].failed, $sformatf(
+            "write %0d of VF 4 on closed VC 0 not answered SLVERR within %0d cycles of the reset",
+            victims[i].seq, ResetEndBound));
+      if (victims[i].ended && victims[i].end_cycle - start > worst) worst = victims[i].end_cycle - start;
+    end
+    $display("MEASURED SLVERR for %0d writes of VF 4 on closed VC 0 within %0d cycles of its reset",
+             victims.size(), worst);
+    foreach (held_others[i]) check(!held_others[i].ended, "a write of function 2 left through a closed VC");
+
+    set_reset(4, 1'b0);
+    wr_queued[0] = '0;
+    drain(40000);
+    foreach (held_others[i]) check(!held_others[i].failed, "a write of function 2 failed");
+    random_traffic(100, 50);
+    drain(40000);
+  endtask
+
   // Writes that arrive during a reset fail even when the reset ends before their
   // first beat, and they do not keep the function busy meanwhile
   task automatic test_reset_arrivals();
@@ -2121,6 +2193,7 @@ module tb_fdl_dma_bridge;
       "faults": test_faults();
       "strobe_cut": test_strobe_cut();
       "func_reset": test_func_reset();
+      "reset_closed_vc": test_reset_closed_vc();
       "reset_arrivals": test_reset_arrivals();
       "link_down": test_link_down();
       "line_rate": test_line_rate();
