@@ -982,8 +982,12 @@ the DEVSTS read and clock crossing bounds. Rows marked open are in
        Its writes, marked to fail, are never picked, so their SLVERR
        responses never come and the function stays busy.
      - medium
-     - FIX_S8
-     - TEST_S8
+     - Writes whose function is in reset, met by a link down or bad pass the
+       gate, because they send no lines. Writes that fail at the pick for
+       other reasons (a failed translation, a contained function, bus
+       mastering off) still wait for the VC to open, and are listed.
+     - ``dma_reset_closed_vc`` (fails on the RTL before the fix),
+       ``top_iso_posted_hold``
    * - S-9
      - A link down three cycles after a reclaim request reaches the credit
        transmitter lowers the limit in the next session and sends the old

@@ -415,7 +415,10 @@ Transmit path
   room in the write table. While posted credits of that VC stay closed, these
   writes can fill the table's 128 entries, or a function can reach its limit
   of 64, and the next AW then holds AW for every function, VC1 writes
-  included.
+  included. Writes that fail at the pick because of a failed translation, a
+  contained function or bus mastering off also wait for the VC to open before
+  their SLVERR responses. Writes of a function in reset or met by a link down
+  pass the gate.
 
 Receive path
 
