@@ -154,6 +154,7 @@ module fdl_tx_input
   // Posted room per VC
   logic [POSTED_COUNT_W-1:0] dma_lines_q[2];
   logic [$clog2(MISC_POSTED_CAP+1)-1:0] misc_posted_q[2];
+  logic [1:0] misc_port_posted[NumMisc], misc_load_posted, misc_loaded_q, misc_full;
   logic commit_room[2];
 
   // The translation tag plays no part in the key
@@ -328,12 +329,19 @@ module fdl_tx_input
   end
 
   // A port offering a posted TLP of a VC whose misc posted count is full is not taken, so
-  // no slot ever holds a TLP that can wait for credits without room
+  // no slot ever holds a TLP that can wait for credits without room. A load reaches the
+  // count a cycle late to keep the arbiter off the counter's input path, so the check adds
+  // the load of the last cycle.
   always_comb begin
+    for (int unsigned vc = 0; vc < 2; vc++) begin
+      misc_full[vc] = 32'(misc_posted_q[vc]) + 32'(misc_loaded_q[vc]) >= MISC_POSTED_CAP;
+    end
     for (int unsigned port = 0; port < NumMisc; port++) begin
-      misc_request[port] = misc_valid_i[port] &&
-          !(tlp_class(misc_desc_i[port].hdr.tlp_type) == CLASS_P &&
-            32'(misc_posted_q[misc_desc_i[port].hdr.vc]) >= MISC_POSTED_CAP);
+      misc_port_posted[port] = '0;
+      if (tlp_class(misc_desc_i[port].hdr.tlp_type) == CLASS_P) begin
+        misc_port_posted[port][misc_desc_i[port].hdr.vc] = 1'b1;
+      end
+      misc_request[port] = misc_valid_i[port] && (misc_port_posted[port] & misc_full) == '0;
     end
   end
 
@@ -572,28 +580,36 @@ module fdl_tx_input
   assign np_enq_lines_o = '{tlp_num_lines(rd_q.hdr), tlp_num_lines(misc_desc.hdr)};
 
   // Posted room per VC. DMA write lines count from the commit and misc posted TLPs from
-  // the slot load, both until the header is read back.
+  // the cycle after their slot load, both until the header is read back.
   assign commit_room[WrCpl] = 1'b1;
   assign commit_room[WrDma] = 32'(dma_lines_q[commit_desc_q[WrDma].hdr.vc]) +
       32'(commit_lines_q[WrDma]) <= DMA_POSTED_CAP &&
       32'(dma_lines_q[0]) + 32'(dma_lines_q[1]) + 32'(commit_lines_q[WrDma]) <=
       DMA_POSTED_TOTAL_CAP;
 
+  // Posted misc load by VC
+  always_comb begin
+    misc_load_posted = '0;
+    for (int unsigned port = 0; port < NumMisc; port++) begin
+      misc_load_posted |= {2{misc_load && misc_gnt[port]}} & misc_port_posted[port];
+    end
+  end
+
   for (genvar vc = 0; vc < 2; vc++) begin : gen_posted_room
     logic dma_in, dma_out, misc_in, misc_out;
 
-    assign dma_in = pc_wr_grant_i[WrDma] && commit_desc_q[WrDma].hdr.vc == 1'(vc);
-    assign dma_out = posted_done_valid_i && posted_done_dma_i && posted_done_vc_i == 1'(vc);
-    assign misc_in = misc_load && tlp_class(
-        misc_desc_i[misc_idx].hdr.tlp_type
-    ) == CLASS_P && misc_desc_i[misc_idx].hdr.vc == 1'(vc);
+    assign dma_in   = pc_wr_grant_i[WrDma] && commit_desc_q[WrDma].hdr.vc == 1'(vc);
+    assign dma_out  = posted_done_valid_i && posted_done_dma_i && posted_done_vc_i == 1'(vc);
+    assign misc_in  = misc_loaded_q[vc];
     assign misc_out = posted_done_valid_i && !posted_done_dma_i && posted_done_vc_i == 1'(vc);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         dma_lines_q[vc]   <= '0;
         misc_posted_q[vc] <= '0;
+        misc_loaded_q[vc] <= 1'b0;
       end else begin
+        misc_loaded_q[vc] <= misc_load_posted[vc];
         dma_lines_q[vc] <= dma_lines_q[vc] +
             (dma_in ? POSTED_COUNT_W'(commit_lines_q[WrDma]) : '0) -
             (dma_out ? POSTED_COUNT_W'(posted_done_lines_i) : '0);
@@ -606,7 +622,8 @@ module fdl_tx_input
     `FDL_ASSERT(DmaLinesCapped, 32'(dma_lines_q[vc]) <= DMA_POSTED_CAP)
     `FDL_ASSERT(DmaLinesReturned,
                 dma_out |-> dma_lines_q[vc] >= POSTED_COUNT_W'(posted_done_lines_i))
-    `FDL_ASSERT(MiscPostedCapped, 32'(misc_posted_q[vc]) <= MISC_POSTED_CAP)
+    `FDL_ASSERT(MiscPostedCapped,
+                32'(misc_posted_q[vc]) + 32'(misc_loaded_q[vc]) <= MISC_POSTED_CAP)
     `FDL_ASSERT(MiscPostedReturned, misc_out |-> misc_posted_q[vc] != '0)
   end
 
