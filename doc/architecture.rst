@@ -775,6 +775,14 @@ into a misc slot (messages) until its header is read back at the pop. The lines
 of a popped TLP stay in the store until the streamer sends them, but they no
 longer wait for credits.
 
+A message reaches ``misc_posted`` in the cycle after its slot load. The load is
+first kept in ``misc_loaded``, one bit per VC, because the misc arbiter and the
+counter's adder do not both fit in what is left of the cycle after the misc
+ports' input delay. The misc check therefore adds that bit to the count. For
+example, with ``misc_posted`` of VC 0 at 7 and a message of VC 0 loaded in
+cycle n, a second message of VC 0 is refused in cycle n + 1, when the count
+still reads 7.
+
 .. list-table::
    :header-rows: 1
 
@@ -792,7 +800,7 @@ longer wait for credits.
    * - Misc posted (messages)
      - ``misc_posted``, per VC
      - The misc arbiter masks a port that offers a posted TLP of VC v while
-       ``misc_posted`` of v has reached 8
+       ``misc_posted`` plus ``misc_loaded`` of v has reached 8
      - 8 TLPs
    * - Completions (completion port and misc slots)
      - not counted
@@ -844,10 +852,11 @@ Each in-order point must only ever hold a TLP that will be taken:
   TLPs hold at most 472 headers and 471 lines, and the rest drains.
 * A completion at the completion port or in a misc slot waits for a free entry
   in the same way.
-* A posted misc TLP is taken into a slot only while its VC's count is below 8,
-  and the count is read from a register that the load itself updates, so a
-  slot never holds a message that its VC has no room for. No room is set aside
-  at the load, so a slot keeps nothing that can go stale.
+* A posted misc TLP is taken into a slot only while its VC's count, with the
+  load of the cycle before added, is below 8. Both terms are registers that
+  every load updates, so a slot never holds a message that its VC has no room
+  for. No room is set aside at the load, so a slot keeps nothing that can go
+  stale.
 * The input registers wait for earlier registers of their function and VC only
   (see above). The earliest register of each function and VC waits for room
   alone, so the order never closes a loop.
