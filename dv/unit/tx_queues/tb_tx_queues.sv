@@ -614,7 +614,7 @@ module tb_tx_queues #(
         end
         if (debit.np_valid) begin
           np_credits[debit.np_vc]--;
-          np_returns[debit.np_vc].push_back(cycle + NpReturnCycles);
+          np_returns[debit.np_vc].push_back(cycle + longint'(NpReturnCycles));
         end
         tx_ok.np_ok <= {1'(np_credits[1] >= 4), 1'(np_credits[0] >= 4)};
       end else begin
@@ -1485,7 +1485,8 @@ module tb_tx_queues #(
         // Lines taken before a link down and the header after it
         if (recs[id].started && recs[id].after_down >= 0 && recs[id].first_line_cycle >= 0 &&
             recs[id].first_line_cycle <=
-            recs[id].enq_cycle - recs[id].after_down - 1 - recs[id].down_length) begin
+            recs[id].enq_cycle - longint'(recs[id].after_down) - 1 -
+            longint'(recs[id].down_length)) begin
           begun_across++;
         end
         if (recs[id].started && recs[id].after_down >= 0 && recs[id].after_down < EdgeOffsets) begin
@@ -1497,7 +1498,10 @@ module tb_tx_queues #(
             if (down_cycles[n] == recs[id].enq_cycle) begin
               int length;
               length = 1;
-              while (n >= length && down_cycles[n-length] == recs[id].enq_cycle - length) length++;
+              while (n >= length &&
+                     down_cycles[n-length] == recs[id].enq_cycle - longint'(length)) begin
+                length++;
+              end
               dropped_at_end[(length > 4 ? 4 : length) - 1]++;
             end
           end
