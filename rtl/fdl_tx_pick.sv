@@ -250,12 +250,11 @@ module fdl_tx_pick
   end
   // A read picked last cycle has restarted its wait, so its recent bit needs no check here
   assign np_cand_first = elig_q[TXQ_NP] & long_wait;
-  always_comb begin
-    np_long_any_d = 1'b0;
-    for (int unsigned fv = 0; fv < NumFv; fv++) begin
-      np_long_any_d |= elig_d[TXQ_NP][fv] && wait_d[fv] == 2'd3;
-    end
-  end
+
+  // The flag is last cycle's OR of the long candidates, to keep the grant out of its cone. A
+  // new long candidate therefore goes first a cycle late, and the cycle after the last one is
+  // picked may go by without a non-posted pick.
+  assign np_long_any_d = |np_cand_first;
   assign np_req = np_purging ? np_purge_req :
       np_long_any_q ? np_cand_first : ((cand[TXQ_NP] & ~np_reserved) | stale_head_q[TXQ_NP]);
   assign np_purge_of = stale_head_q[TXQ_NP] | purge_q;
@@ -470,7 +469,7 @@ module fdl_tx_pick
   end
   `FDL_COVER(StalePurgeAfterLinkDown, pc_take && pc_cut && !link_down_i)
   `FDL_ASSERT(LongWaitNotRecent, (long_wait & recent_q[TXQ_NP]) == '0)
-  `FDL_ASSERT(LongAnyMatches, np_long_any_q == (np_cand_first != '0))
+  `FDL_ASSERT(LongAnyMatches, np_long_any_q == $past(np_cand_first != '0))
   `FDL_ASSERT(HeldReadWins, np_take && !np_purging && np_long_any_q |-> |(np_gnt & long_wait))
   for (genvar fv = 0; fv < NumFv; fv++) begin : gen_hold_check
     // Posted TLPs may pass a read that has no credits, so the hold needs the credit bit
