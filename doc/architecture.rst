@@ -500,15 +500,18 @@ credit bit is set. The wait is counted in ticks of 16 cycles, and the hold
 starts at the third tick. A clear credit bit lifts the hold but does not
 restart the wait, because the peer may need those posted TLPs before it
 returns non-posted credits. A head that has waited three ticks also goes first
-in the non-posted arbiter, so it is picked in the first cycle in which it is
-eligible. While the hold is on, the other reads of that VC wait too, which
-costs them the few cycles in which the posted lane drains. Otherwise reads of
-other functions could use up the credits each time before the held read
-becomes eligible. For example, function 0 streams 512-byte writes on VC0
-and a read R0 is enqueued behind the write W9. Once W9 is picked, R0 waits for
-the count. About 40 cycles later no further write is picked, and R0 goes a few
-cycles after the last write in flight reaches the packer, even when functions
-1 to 3 offer reads on VC0 in every cycle. Posted TLPs may pass a non-posted
+in the non-posted arbiter from the cycle after it becomes eligible, so a lone
+such head is picked in the first or second cycle in which it is eligible. The
+arbiter learns of these heads a cycle late to keep the grant out of the timing
+path of that flag. Because the flag lags, the cycle after the last of them is
+picked can go by without a non-posted pick. While the hold is on, the other
+reads of that VC wait too, which costs them the few cycles in which the posted
+lane drains. Otherwise reads of other functions could use up the credits each
+time before the held read becomes eligible. For example, function 0 streams
+512-byte writes on VC0 and a read R0 is enqueued behind the write W9. Once W9
+is picked, R0 waits for the count. About 40 cycles later no further write is
+picked, and R0 goes a few cycles after the last write in flight reaches the
+packer, even when functions 1 to 3 offer reads on VC0 in every cycle. Posted TLPs may pass a non-posted
 one, so the hold breaks no order rule. The delay before the hold lets a read
 use the gaps of ordinary traffic, so that the hold costs a posted stream only
 the cycles in which the posted lane drains, once per read. The hold never
