@@ -203,19 +203,26 @@ module fdl_tx_pick
 
   // The register holds the count before last cycle's stale pick, which comes off a cycle
   // late. The grant then only selects between two compares, and no subtract follows it.
+  // The enqueue bits come late from the lists, so the compares are made on the count without
+  // the enqueue and those bits only select between them as well.
   always_comb begin
     for (int unsigned qclass = 0; qclass < TXQ_CLASSES; qclass++) begin
       for (int unsigned fv = 0; fv < NumFv; fv++) begin
-        logic [CountW-1:0] base;
+        logic [CountW-1:0] queued;
+        logic added, nonzero, above_one;
         stale_now[qclass][fv] = stale_q[qclass][fv] - CountW'(taken_q[qclass][fv]);
         if (stale_load) begin
-          base = count_i[qclass][fv] - CountW'(recent_q[qclass][fv]) + CountW'(added_i[qclass][fv]);
+          queued = count_i[qclass][fv] - CountW'(recent_q[qclass][fv]);
+          added = added_i[qclass][fv];
         end else begin
-          base = stale_now[qclass][fv] + CountW'(stale_added_i[qclass][fv]);
+          queued = stale_now[qclass][fv];
+          added = stale_added_i[qclass][fv];
         end
+        nonzero = added || queued != '0;
+        above_one = added ? queued != '0 : queued > CountW'(1);
         taken_d[qclass][fv] = recent_d[qclass][fv] && (stale_load || stale_head_q[qclass][fv]);
-        stale_d[qclass][fv] = base;
-        stale_head_d[qclass][fv] = taken_d[qclass][fv] ? base > CountW'(1) : base != '0;
+        stale_d[qclass][fv] = queued + CountW'(added);
+        stale_head_d[qclass][fv] = taken_d[qclass][fv] ? above_one : nonzero;
       end
     end
   end
