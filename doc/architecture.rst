@@ -641,40 +641,40 @@ A link down drops every TLP that the transmit queues hold when it starts, and
 every TLP they take while it lasts, however short it is. A link down can last
 a single cycle, and a purge of one TLP a cycle per arbiter cannot empty the
 queues in that time, so the purge goes on in the new session. For every queue
-``fdl_tx_pick`` keeps a stale count of entries that are not picked yet. In each
-cycle of the link down, and in the cycle after it, the stale count is loaded
-with the number of entries left unpicked at the end of that cycle: the count
-from the lists, less the picks of that cycle and the one before, plus the
-entries enqueued in it. The count from the lists lags a cycle, so the extra
-cycle takes in the last entries to arrive. Afterwards each pick of the queue
-takes one off while it is above zero. For example, if the strict queue of
-function 2 on VC0 holds one write and the link goes down for one cycle in
+``fdl_tx_pick`` keeps a stale count of entries that are not picked yet. In
+each cycle of the link down, and in the cycle after it, the stale count is
+loaded with the number of entries left unpicked at the end of that cycle: the
+count from the lists, less the picks of that cycle and the one before, plus
+the entries enqueued in it. The count from the lists lags a cycle, so the
+extra cycle takes in the last entries to arrive. Afterwards each pick of the
+queue takes one off while it is above zero. For example, if the strict queue
+of function 2 on VC0 holds one write and the link goes down for one cycle in
 which that write is picked, the count is loaded with zero, and the next write
 of that queue is sent. The ``StaleWithinCount`` assertion checks that a stale
 count never exceeds the unpicked entries, and ``StaleLoadExact`` that it
-equals them after a load. The stale entries are always
-the first ones of their queue, so a queue with a nonzero stale count has a
-stale head. A registered bit per queue tells the arbiters so, and that head is
-a purge candidate whatever its order and credits. Purges go ahead of other
-picks, and new TLPs queue behind the stale ones. For example, if function 2 has 30 writes in its strict
-queue on VC0 when the link drops for one cycle, the first 30 picks of that
-queue in the new session are purges, and the write taken after the link down
-is the 31st pick.
+equals them after a load. The stale entries are always the first ones of their
+queue, so a queue with a nonzero stale count has a stale head. A registered
+bit per queue tells the arbiters so, and that head is a purge candidate
+whatever its order and credits. Purges go ahead of other picks, and new TLPs
+queue behind the stale ones. For example, if function 2 has 30 writes in its
+strict queue on VC0 when the link drops for one cycle, the first 30 picks of
+that queue in the new session are purges, and the write taken after the link
+down is the 31st pick.
 
-A TLP that is in an input register when the link goes down reaches its queue
-a few cycles later. The input stage enqueues each port's TLPs in the order it
+A TLP that is in an input register when the link goes down reaches its queue a
+few cycles later. The input stage enqueues each port's TLPs in the order it
 took them, so we count the TLPs that each port holds when the link goes down,
 and that many of its next enqueues join the stale count. The port count is
 loaded in every cycle of the link down after that cycle's takes and enqueues,
 so a TLP taken in the last cycle of the link down is counted. Every enqueue
-during the link down is stale as well, and it does not use up the count. The input registers of one
-function and VC enqueue in port order, so a stale enqueue never lands behind a
-new TLP. A TLP is taken with its header, and lines written without their header
-do not count. A completion that has begun, with lines taken before the link
-down and its header taken after it, is therefore sent in the new session, as
-the specification's link-down table says. One whose header was taken before
-the link down ended is dropped, also while it still waits in its input
-register.
+during the link down is stale as well, and it does not use up the count. The
+input registers of one function and VC enqueue in port order, so a stale
+enqueue never lands behind a new TLP. A TLP is taken with its header, and
+lines written without their header do not count. A completion that has begun,
+with lines taken before the link down and its header taken after it, is
+therefore sent in the new session, as the specification's link-down table
+says. One whose header was taken before the link down ended is dropped, also
+while it still waits in its input register.
 
 A pick made in the first cycle of a link down comes from eligible bits of the
 cycle before. It is made a purge all the same, and no pick sends a debit while
