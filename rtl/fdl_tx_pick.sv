@@ -67,7 +67,6 @@ module fdl_tx_pick
   logic pc_purge, pc_cut;
   logic pc_cut_q;
   logic [NumFv-1:0] stale_pc, np_purge_of;
-  logic stale_pc_any_q, stale_np_any_q, pc_purging, np_purging;
   logic [NumFv-1:0] hold_d, hold_q;
   logic [NumFv-1:0][1:0] wait_d, wait_q;
   logic [NumFv-1:0] long_wait, np_cand_first, np_reserved;
@@ -234,16 +233,14 @@ module fdl_tx_pick
 
   // Purges go first, so a function reset ends in about one pick per queued TLP however busy
   // the other functions are. Whether any purge waits is registered with the eligible bits, so
-  // a cycle in which every purge candidate was just picked goes by without a pick.
-  assign pc_purging_d = |((elig_d[TXQ_P_STRICT] | elig_d[TXQ_P_RELAXED]) & purge_d);
-  assign np_purging_d = |(elig_d[TXQ_NP] & purge_d);
-  // The stale side of the choice comes from last cycle's bits, so the cycle after the last
-  // stale pick may go by without a pick.
-  assign pc_purging = pc_purging_q || stale_pc_any_q;
-  assign np_purging = np_purging_q || stale_np_any_q;
+  // a cycle in which every purge candidate was just picked goes by without a pick. The stale
+  // heads go into the same register, which keeps a single flop ahead of the request select,
+  // and the cycle after the last stale pick may go by without a pick as well.
+  assign pc_purging_d = |((elig_d[TXQ_P_STRICT] | elig_d[TXQ_P_RELAXED]) & purge_d) || |stale_pc;
+  assign np_purging_d = |(elig_d[TXQ_NP] & purge_d) || |stale_head_q[TXQ_NP];
   assign pc_purge_req = ((cand[TXQ_P_STRICT] | cand[TXQ_P_RELAXED]) & purge_q) | stale_pc;
   assign np_purge_req = (cand[TXQ_NP] & purge_q) | stale_head_q[TXQ_NP];
-  assign pc_req = pc_purging ? pc_purge_req :
+  assign pc_req = pc_purging_q ? pc_purge_req :
       (cand[TXQ_P_STRICT] | cand[TXQ_P_RELAXED] | cand[TXQ_CPL] | stale_pc);
 
   // Reads that waited three ticks go ahead of the others. While one holds back posted picks,
@@ -262,7 +259,7 @@ module fdl_tx_pick
   // new long candidate therefore goes first a cycle late, and the cycle after the last one is
   // picked may go by without a non-posted pick.
   assign np_long_any_d = |np_cand_first;
-  assign np_req = np_purging ? np_purge_req :
+  assign np_req = np_purging_q ? np_purge_req :
       np_long_any_q ? np_cand_first : ((cand[TXQ_NP] & ~np_reserved) | stale_head_q[TXQ_NP]);
   assign np_purge_of = stale_head_q[TXQ_NP] | purge_q;
 
@@ -308,10 +305,10 @@ module fdl_tx_pick
       logic found;
       logic [1:0] slot;
       logic posted_ok;
-      posted_ok = !pc_purging || purge_q[fv];
+      posted_ok = !pc_purging_q || purge_q[fv];
       class_cand = {
         1'b0,
-        stale_head_q[TXQ_CPL][fv] || (!pc_purging && cand[TXQ_CPL][fv]),
+        stale_head_q[TXQ_CPL][fv] || (!pc_purging_q && cand[TXQ_CPL][fv]),
         stale_head_q[TXQ_P_RELAXED][fv] || (posted_ok && cand[TXQ_P_RELAXED][fv]),
         stale_head_q[TXQ_P_STRICT][fv] || (posted_ok && cand[TXQ_P_STRICT][fv])
       };
@@ -402,8 +399,6 @@ module fdl_tx_pick
       stale_head_q <= '0;
       link_down_q <= 1'b0;
       stale_load_q <= 1'b0;
-      stale_pc_any_q <= 1'b0;
-      stale_np_any_q <= 1'b0;
     end else begin
       again_q <= again_d;
       elig_q <= elig_d;
@@ -423,8 +418,6 @@ module fdl_tx_pick
       stale_head_q <= stale_head_d;
       link_down_q <= link_down_i;
       stale_load_q <= stale_load;
-      stale_pc_any_q <= |stale_pc;
-      stale_np_any_q <= |stale_head_q[TXQ_NP];
       np_pick_q <= np_pick_d;
       if (pc_take) begin
         rotate_q <= pc_rotate;
@@ -477,7 +470,7 @@ module fdl_tx_pick
   `FDL_COVER(StalePurgeAfterLinkDown, pc_take && pc_cut && !link_down_i)
   `FDL_ASSERT(LongWaitNotRecent, (long_wait & recent_q[TXQ_NP]) == '0)
   `FDL_ASSERT(LongAnyMatches, np_long_any_q == $past(np_cand_first != '0))
-  `FDL_ASSERT(HeldReadWins, np_take && !np_purging && np_long_any_q |-> |(np_gnt & long_wait))
+  `FDL_ASSERT(HeldReadWins, np_take && !np_purging_q && np_long_any_q |-> |(np_gnt & long_wait))
   for (genvar fv = 0; fv < NumFv; fv++) begin : gen_hold_check
     // Posted TLPs may pass a read that has no credits, so the hold needs the credit bit
     `FDL_ASSERT(HoldNeedsCredit, hold_q[fv] |-> $past(tx_ok_i.np_ok[fv%2]))
