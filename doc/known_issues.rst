@@ -408,6 +408,14 @@ Transmit path
   completions are queued, and the non-posted room needs a per-function cap at
   the read sender and a header kept for each misc port. No test builds these
   cases.
+* Two units meet the clock alone by margins that synthesis noise can take
+  away. In ``fdl_tx_queues`` the path from ``p_ready_i`` into the payload
+  allocator's ``two_free_q`` gave -142.9 ps and +41.4 ps in runs of nearly
+  the same RTL, where single small gates drove 32 and 41 loads. In
+  ``fdl_dma_bridge`` the write pick's ready loop gave -10.9 ps and +31.1 ps
+  before and after a change that did not touch it, and a rework of that loop
+  with the grant compared one-hot met there by 34.2 ps but left the write
+  retire's lowest-free search at -10.2 ps, so it is not in the RTL.
 * The message port's ``msg_tx`` is taken in order. A posted TLP that it
   offers on a VC whose misc posted room is full waits, and every later TLP of
   ``msg_tx`` waits behind it, whatever its function and VC.
