@@ -21,9 +21,9 @@ coverage_off -file "rtl/fdl_atc_inval.sv" -lines 354-385
 // Pick fairness counters for an assertion
 coverage_off -file "rtl/fdl_cpl_pick.sv" -lines 215-232
 // Delayed eligibility bits for the pick assertions
-coverage_off -file "rtl/fdl_credit_tx.sv" -lines 424-432
+coverage_off -file "rtl/fdl_credit_tx.sv" -lines 436-444
 // Reset age counters for the reset bound assertions
-coverage_off -file "rtl/fdl_func_manager.sv" -lines 529-549
+coverage_off -file "rtl/fdl_func_manager.sv" -lines 562-582
 // Containment mask for an assertion
 coverage_off -file "rtl/fdl_err_log.sv" -lines 185-193
 // Free bank count for an assertion

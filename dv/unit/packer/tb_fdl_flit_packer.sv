@@ -196,6 +196,9 @@ module tb_fdl_flit_packer;
     offer_percent = 100;
     saturated = 1'b1;
     dma512 = 1'b0;
+
+    // Every TLP of this phase carries a tag, so the lanes hold tags at the link down
+    all_tagged = 1'b1;
     for (int n = 0; n < 60; n++) make_posted();
     for (int n = 0; n < 20; n++) make_non_posted();
     wait (p_valid[0] && !p_ready && np_valid && !np_ready);

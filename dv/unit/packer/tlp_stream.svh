@@ -42,12 +42,13 @@ int unsigned tags_made[2] = '{0, 0};
 int unsigned tags_released[2] = '{0, 0};
 xlat_tag_t release_due[2][$];
 int unsigned tlps_placed = 0;
+bit all_tagged = 1'b0;
 
 function automatic xlat_tag_t random_tag(output int tag_index, input int lane);
   xlat_tag_t tag;
   tag = '0;
   tag_index = -1;
-  if ($urandom_range(1) == 0) begin
+  if (all_tagged || $urandom_range(1) == 0) begin
     tag.valid = 1'b1;
     tag.epoch = EPOCH_W'($urandom());
     tag_index = int'(tags_made[lane]);
