@@ -165,9 +165,9 @@ Failing tests
   as the one before it commits, so one-line completions stalled the emit,
   R carried 0.975 beats a cycle, 25 of the 32 read slots waited in the done
   FIFO and the completions filled 94.65%.
-* ``top_single_write``: the AXI subordinate takes a 64-byte write on 90.80% of
-  cycles against 97% (59.17% of TLP space) in both simulators, and 89.54% on
-  the transmit queues' own branch, whose monitor figures follow. The transmit queues take one such write a cycle
+* ``top_single_write``: the AXI subordinate takes a 64-byte write on 89.78% of
+  cycles against 97% (58.43% of TLP space) in both simulators. The monitor
+  figures that follow come from an earlier build that gave 89.54%. The transmit queues take one such write a cycle
   (``tx_queues_line_rate``), and every write that the testbench offered was
   taken, but it offered one on only 7,163 of the 8,000 cycles. The posted
   credits of VC0 are the limit. A monitor of the credit manager, the queues
@@ -182,14 +182,13 @@ Failing tests
   pages of the PF BAR in the testbench for that time, which is what slowed the
   offers. At 97% the class would need about 214 lines in flight plus its
   reserve, against 216.
-* ``top_efficiency_ats`` fills 94.85% of TLP space from host to dev against
-  97% with translation on for half of the functions (98.35% dev to host), in
-  both simulators on the final RTL of the DMA bridge redesign. The figure moves from
-  build to build between 88% and 99% (98.85% with the read side redesign
-  alone, 97.05%, 93.07% and 88.31% on builds of the write side redesign that
-  changed only the timing of write lookups), and has not been traced. It
-  passed in both simulators in the last two runs of ``.ci/run``, and it stays
-  on the list because of that spread.
+* ``top_efficiency_ats`` fills 96.61% of TLP space from host to dev against
+  97% with translation on for half of the functions (99.95% dev to host), in
+  both simulators. The figure moves from build to build between 88% and 99%
+  (98.85% with the read side redesign alone, 97.05%, 93.07% and 88.31% on
+  builds of the write side redesign that changed only the timing of write
+  lookups, 94.85% on the RTL before the link-session and store-room changes),
+  and has not been traced. Some builds pass.
 * ``cpl_tracker_rate_mixed``: R missed 1 of 18,588 cycles on which an ARID's
   oldest chunk had its data. A read loses its cycle when all four held
   completion writes wait and the oldest of them is in the bank of the read
@@ -202,9 +201,10 @@ Failing tests
   seven other functions stream 256-byte writes and reads both ways, and the
   host answers each translation after 300 to 400 cycles. Each function's bytes
   over 8,000 cycles with the VF are compared with an 8,000-cycle window before
-  it started. The lowest other function moved 77.2% of the bytes it moved
-  without that VF, in both simulators on the final RTL, where the cache serves
-  at most 16 requests of one function. A VF offered at the other functions'
+  it started. The lowest other function moved 69.6% of the bytes it moved
+  without that VF, in both simulators (77.2% on the RTL before the
+  link-session and store-room changes), where the cache serves at most 16
+  requests of one function. A VF offered at the other functions'
   rate leaves them less. In a run outside the project's tests, with four
   functions streaming 512-byte writes and reads at full rate, the VF's writes
   and reads offered in turn with theirs and every translation answered after
@@ -222,8 +222,11 @@ Failing tests
   offered more than its translations can serve, because AXI has one AW
   channel. The test passes only when the VF's manager keeps its own writes
   within the limits of the specification.
-* ``top_rx_dense`` fills 93.26% of TLP space from dev to host against 97%
-  (99.76% from host to dev) in the simulator named in ``tools/``. The dev's DMA
+* ``top_rx_dense`` passed in the last run, with 97.68% of TLP space from host
+  to dev and 99.85% from dev to host in both simulators, and it stays listed
+  because the figure moves with the build and the seed. An earlier build
+  filled 93.26% from dev to host (99.76% from host to dev) in the simulator
+  named in ``tools/``, and the rest of this item describes that run. The dev's DMA
   write side is not the limit. Counting monitors (kept out of the project) saw
   no cycle of AWREADY low on the dev between cycles 6,000 and 11,000, and
   AWVALID low on 4,191 of those 5,000 cycles. The testbench offered so few
@@ -309,7 +312,7 @@ Missed targets
      - ``make pnr-fdl_axi_mgr PNR_CORES=2``
    * - Cycles on which ``s_axi`` takes a 64-byte write offered every cycle
      - 97%
-     - 90.80%
+     - 89.78%
      - ``make test`` (``top_single_write``)
    * - TLP-space efficiency of the completions, one function streaming reads
      - 97%
@@ -317,33 +320,26 @@ Missed targets
      - ``make test`` (``top_single_read``)
    * - TLP-space efficiency with translation on for half of the functions
      - 97%
-     - 98.35% dev to host, 94.85% host to dev
+     - 99.95% dev to host, 96.61% host to dev
      - ``make test`` (``top_efficiency_ats``)
    * - Throughput of the other functions while one VF misses every
        translation against a slow host
      - 90% of their throughput without it
-     - 77.2% for the lowest, with the traffic of ``top_ats_slow_vf`` under
+     - 69.6% for the lowest, with the traffic of ``top_ats_slow_vf`` under
        Failing tests
      - ``make test`` (``top_ats_slow_vf``)
-   * - Time of the test command on eight cores
-     - half an hour
-     - 43 min 3 s from a clean clone. The Verilator build of the top-level
-       testbench is the long pole: about 12 minutes to verilate and 21 more
-       to compile while the event-simulator tests share the cores, and its
-       110 tests take 10 minutes after it
-     - ``.ci/run``
 
-Targets that were met, in both simulators on the final RTL: random writes and
-reads filled 99.95% of TLP space both ways (``top_efficiency``), sustained
-512-byte writes 100.00% (``top_sustained_write``), and 96.47% with translation
-on for half of the functions (``top_sustained_write_ats``, 99.75% before the
-write side redesign). 32 translation requests were outstanding from live DMA
+Targets that were met, in both simulators: random writes and reads filled
+99.97% and 99.93% of TLP space (``top_efficiency``), sustained 512-byte writes
+99.44% (``top_sustained_write``), and 97.04% with translation on for half of
+the functions (``top_sustained_write_ats``). The three-flit rule costs these
+writes the filler in front of each one that would end in a fourth flit. 32 translation requests were outstanding from live DMA
 traffic (``top_ats_live_outstanding``). The receive gap after one
 uncorrectable flit was 148 cycles against 168 (``top_replay_gap``). A VF reset
 under traffic took 427 cycles (``top_func_reset``). With all 64 functions
 enabled and the other 63 at full traffic both ways, a reset of VF 37 with a
-lost completion took 7,168 cycles against 8,704, and every other function
-kept at least 91.2% of its earlier bytes (``top_func_reset_target``). On one
+lost completion took 6,656 cycles against 8,704, and every other function
+kept at least 91.1% of its earlier bytes (``top_func_reset_target``). On one
 build of the completion buffer change one function kept only 89.7%, inside
 the test's own noise (see the weakness under Resets, errors and testbench).
 
