@@ -715,7 +715,8 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
        checked traffic both ways goes on
    * - ``top_ats_link_down_pending``
      - The host shrinks its posted and non-posted VC0 allotments to two
-       headers with no borrowing and stalls its memory, so a translation
+       headers and sets its ``PART_CAP`` to 0, which keeps its own transmitter
+       from borrowing, and stalls its memory, so a translation
        request and an invalidation completion of the dev wait for credits.
        Neither may reach the host after the next link up. A dev read whose AR
        the host presented on ``m_axi`` before the link down must be accepted
@@ -1329,8 +1330,8 @@ Not covered yet
 The TC to VC map keeps its reset value in every test, so traffic classes
 other than the default VC mapping are not exercised. The message-port request
 offered in the first cycle after a core reset is only required to complete,
-because the specification gives no status for a request made while the link
-is down. Counterexamples 3 and 5 of the replay protocol depend on when the
+although the specification now says that such a request is answered at once
+with UR. Counterexamples 3 and 5 of the replay protocol depend on when the
 receiving end stamps a header relative to its checker decision, which the PHY
 model cannot steer, so they run only in the checker's own testbench. The
 translation tests leave out a link down with translations or invalidations
