@@ -570,12 +570,6 @@ Translation
 
 Resets, errors and testbench
 
-* The APB bridge's held command (``cmd_*_q``) and held response
-  (``rsp_rdata_q``, ``rsp_error_q``) are reset flops. An APB reset asserted
-  while the core samples a held command, or a core reset while the APB side
-  samples a held response, can change those bits inside the sampling window,
-  which no maximum-delay bound covers, so the core may carry out a write made
-  of old and reset bits. No test builds the case.
 * A read request that the sender has judged sent keeps its function busy until
   the transmit queues take it. When non-posted credits stay closed and other
   functions' requests fill the non-posted store, a reset of its function waits
