@@ -1017,6 +1017,8 @@ the DEVSTS read and clock crossing bounds. Rows marked open are in
      - An asynchronous APB reset changes the bridge's held command while the
        core samples it, and a core reset its held response.
      - medium
-     - Open, listed. The held registers would have to keep their value
-       through a reset of their own side.
-     - none
+     - No fault. The held command (``cmd_*_q``) and the held response
+       (``rsp_rdata_q``, ``rsp_error_q``) are flops without a reset, so a
+       reset of their own side leaves them as they are while the other side
+       samples them.
+     - none, by reading ``fdl_apb_bridge``
