@@ -1040,6 +1040,36 @@ module tb_tx_queues #(
     repeat (cycles) @(posedge clk);
   endtask
 
+  task automatic pulse_link_down(int cycles);
+    @(negedge clk);
+    link_down = 1'b1;
+    repeat (cycles) @(negedge clk);
+    link_down = 1'b0;
+  endtask
+
+  // Sixteen paced reads, one every 400 cycles, while the writes stream
+  task automatic run_paced_reads();
+    for (int n = 0; n < 16; n++) begin
+      run_phase(400);
+      rd_request = 1'b1;
+    end
+    run_phase(400);
+  endtask
+
+  task automatic check_paced_reads();
+    if (paced_reads < 16) fail($sformatf("only %0d reads taken", paced_reads));
+    if (paced_reads_out < paced_reads / 2) begin
+      fail($sformatf("%0d of %0d reads left while the writes went on", paced_reads_out,
+                     paced_reads));
+    end
+    foreach (passed_by[read]) begin
+      if (earlier_left[read] == 0 && cycle - ready_cycle[read] > longint'(MaxReadWait)) begin
+        fail($sformatf("read id %0d still waits %0d cycles after the writes before it", read,
+                       cycle - ready_cycle[read]));
+      end
+    end
+  endtask
+
   task automatic wait_drained(int limit);
     int waited;
     waited = 0;
@@ -1245,10 +1275,7 @@ module tb_tx_queues #(
       run_phase(1000);
       for (int n = 0; n < 40; n++) begin
         run_phase($urandom_range(40, 160));
-        @(negedge clk);
-        link_down = 1'b1;
-        @(negedge clk);
-        link_down = 1'b0;
+        pulse_link_down(1);
         blips++;
       end
       run_phase(500);
@@ -1266,10 +1293,7 @@ module tb_tx_queues #(
         sent = outputs;
         run_phase(500);
         if (outputs == sent) fail($sformatf("nothing left before link down %0d", n));
-        @(negedge clk);
-        link_down = 1'b1;
-        repeat (lengths[n]) @(negedge clk);
-        link_down = 1'b0;
+        pulse_link_down(lengths[n]);
       end
       run_phase(500);
       $display("tx_queues: %0d link downs, %0d link-down drops", lengths.size(), link_down_drops);
@@ -1283,10 +1307,7 @@ module tb_tx_queues #(
       for (int round = 0; round < 30; round++) begin
         foreach (lengths[n]) begin
           run_phase($urandom_range(100, 300));
-          @(negedge clk);
-          link_down = 1'b1;
-          repeat (lengths[n]) @(negedge clk);
-          link_down = 1'b0;
+          pulse_link_down(lengths[n]);
         end
       end
       run_phase(500);
@@ -1303,24 +1324,10 @@ module tb_tx_queues #(
       load_pct = 100;
       p_ok_pct = 100;
       ready_pct = 100;
-      for (int n = 0; n < 16; n++) begin
-        run_phase(400);
-        rd_request = 1'b1;
-      end
-      run_phase(400);
+      run_paced_reads();
       $display("tx_queues: %0d of %0d reads left beside rival reads, longest wait %0d cycles",
                paced_reads_out, paced_reads, longest_read_wait);
-      if (paced_reads < 16) fail($sformatf("only %0d reads taken", paced_reads));
-      if (paced_reads_out < paced_reads / 2) begin
-        fail($sformatf("%0d of %0d reads left while the writes went on", paced_reads_out,
-                       paced_reads));
-      end
-      foreach (passed_by[read]) begin
-        if (earlier_left[read] == 0 && cycle - ready_cycle[read] > longint'(MaxReadWait)) begin
-          fail($sformatf("read id %0d still waits %0d cycles after the writes before it", read,
-                         cycle - ready_cycle[read]));
-        end
-      end
+      check_paced_reads();
     end else if ($test$plusargs("reads_behind_writes")) begin
       // One function and VC streams one-line writes at one a cycle with full credits, so a
       // posted TLP is always in flight, and a read joins every 400 cycles
@@ -1333,25 +1340,11 @@ module tb_tx_queues #(
       p_ok_pct = 100;
       np_ok_pct = 100;
       ready_pct = 100;
-      for (int n = 0; n < 16; n++) begin
-        run_phase(400);
-        rd_request = 1'b1;
-      end
-      run_phase(400);
+      run_paced_reads();
       $display(
           "tx_queues: %0d of %0d reads left during the writes, longest wait %0d cycles and at most %0d later writes after the earlier ones",
           paced_reads_out, paced_reads, longest_read_wait, most_passing);
-      if (paced_reads < 16) fail($sformatf("only %0d reads taken", paced_reads));
-      if (paced_reads_out < paced_reads / 2) begin
-        fail($sformatf("%0d of %0d reads left while the writes went on", paced_reads_out,
-                       paced_reads));
-      end
-      foreach (passed_by[read]) begin
-        if (earlier_left[read] == 0 && cycle - ready_cycle[read] > longint'(MaxReadWait)) begin
-          fail($sformatf("read id %0d still waits %0d cycles after the writes before it", read,
-                         cycle - ready_cycle[read]));
-        end
-      end
+      check_paced_reads();
     end else begin
       // Saturating traffic, random credits and backpressure
       run_phase(3000);
