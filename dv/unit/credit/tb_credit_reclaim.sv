@@ -428,6 +428,18 @@ module tb_credit_reclaim;
     end
   endtask
 
+  // The new session must send on the smallest share, then the trial ends with the link down
+  task automatic finish_trial(int trial, string when);
+    expect_posted_ok($sformatf("trial %0d", trial));
+    repeat (300) @(posedge clk);
+    if (session_tlps < 6) begin
+      fail($sformatf("trial %0d: only %0d TLPs sent %s", trial, session_tlps, when));
+    end
+    stream_on = 1'b0;
+    repeat (8) @(posedge clk);
+    link_down(4);
+  endtask
+
   // A stream that picks on stale eligible bits meets link downs of one to three cycles.
   // The next session gives posted VC0 only the smallest share it can send on, so a debit
   // of the old session charged to the new one would stall it for good.
@@ -445,14 +457,7 @@ module tb_credit_reclaim;
       link_down(1 + trial % 3);
       link_up();
       if (init_debits != debits_before) trials_met++;
-      expect_posted_ok($sformatf("trial %0d", trial));
-      repeat (300) @(posedge clk);
-      if (session_tlps < 6) begin
-        fail($sformatf("trial %0d: only %0d TLPs sent on the smallest share", trial, session_tlps));
-      end
-      stream_on = 1'b0;
-      repeat (8) @(posedge clk);
-      link_down(4);
+      finish_trial(trial, "on the smallest share");
     end
     $display("%0d of 30 link downs had a stale debit reach the manager in Init", trials_met);
     if (trials_met < 10) fail("too few stale debits met the next session");
@@ -484,14 +489,7 @@ module tb_credit_reclaim;
       allotment = MinimalAllotment;
       link_down(1 + trial / 9);
       link_up();
-      expect_posted_ok($sformatf("trial %0d", trial));
-      repeat (300) @(posedge clk);
-      if (session_tlps < 6) begin
-        fail($sformatf("trial %0d: only %0d TLPs sent after the link down", trial, session_tlps));
-      end
-      stream_on = 1'b0;
-      repeat (8) @(posedge clk);
-      link_down(4);
+      finish_trial(trial, "after the link down");
     end
   endtask
 
