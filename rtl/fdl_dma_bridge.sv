@@ -11,7 +11,7 @@
 
 module fdl_dma_bridge #(
     parameter int unsigned NUM_FUNCTIONS = fdl_pkg::NUM_FUNCTIONS,
-    localparam int unsigned QueuedW = 10
+    localparam int unsigned QueuedW = fdl_dma_pkg::DMA_QUEUED_W
 ) (
     input logic clk_i,
     input logic rst_ni,

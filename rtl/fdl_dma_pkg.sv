@@ -21,6 +21,10 @@ package fdl_dma_pkg;
   parameter int unsigned DMA_WRITE_FUNC_BLOCKS = 80;
   parameter int unsigned DMA_WRITE_FUNC_LOOKUPS = 16;
 
+  // Width of the transmit queues' count of posted lines of a VC, which the write pick
+  // reads. fdl_top joins the two ports, so a mismatch shows in lint.
+  parameter int unsigned DMA_QUEUED_W = 10;
+
   parameter int unsigned DMA_ENTRY_W = $clog2(DMA_WRITE_ENTRIES);
   parameter int unsigned DMA_BLOCK_W = $clog2(DMA_PARK_BLOCKS);
   parameter int unsigned DMA_LINE_ADDR_W = AXI_ADDR_W - $clog2(LINE_BYTES);

@@ -12,7 +12,7 @@
 `include "fdl_assert.svh"
 
 module fdl_dma_write_pick #(
-    parameter int unsigned QUEUED_W = 10,
+    parameter int unsigned QUEUED_W = fdl_dma_pkg::DMA_QUEUED_W,
     localparam int unsigned Entries = fdl_dma_pkg::DMA_WRITE_ENTRIES,
     localparam int unsigned EntryW  = fdl_dma_pkg::DMA_ENTRY_W
 ) (

@@ -14,7 +14,7 @@ module fdl_dma_write_table #(
     localparam int unsigned EntryW = fdl_dma_pkg::DMA_ENTRY_W,
     localparam int unsigned BlockW = fdl_dma_pkg::DMA_BLOCK_W,
     localparam int unsigned ReserveW = $clog2(fdl_dma_pkg::DMA_PARK_BURST_BLOCKS + 1),
-    localparam int unsigned QueuedW = 10
+    localparam int unsigned QueuedW = fdl_dma_pkg::DMA_QUEUED_W
 ) (
     input logic clk_i,
     input logic rst_ni,
