@@ -343,6 +343,7 @@ module tb_fdl_top;
 `undef FDL_TOP_TEST
 
   // The dev block's own link state, sampled at each edge like the cover properties
+`ifndef FDL_GATE_LEVEL
   always @(posedge clk) begin
     if (dev.u_top.u_link_ctrl.link_state_o == LINK_UP) begin
       if (!dev_was_up && (s_axi_dev.awvalid || s_axi_dev.arvalid)) dev_offer_at_up = 1;
@@ -350,6 +351,7 @@ module tb_fdl_top;
     end
     dev_was_up = dev.u_top.u_link_ctrl.link_state_o == LINK_UP;
   end
+`endif
 
   // Cycle watchdog
   initial begin

@@ -135,7 +135,9 @@ task automatic test_retrain_held_credits();
 
   drops = u_phy.link_drops;
   u_phy.forge_next(HOST, dws);
+`ifndef FDL_GATE_LEVEL
   u_props_host_to_dev.forged = 1'b1;
+`endif
   trigger = make_txn(HOST, 1, 0, 0, 0, 0, 4, 4);
   issue(trigger);
   wait_forged(5000);
@@ -463,7 +465,9 @@ task automatic test_malformed_in_init();
   foreach (bad_data[i]) bad_data[i] = 8'(traffic_rng[HOST].next32());
   bad_hdr = forged_block(base + 508, bad_data, dws);
   u_phy.forge_next(HOST, dws);
+`ifndef FDL_GATE_LEVEL
   u_props_host_to_dev.forged = 1'b1;
+`endif
   ref_model.link_up[HOST] = 1;
   issue(trigger);
 
