@@ -173,8 +173,10 @@ GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELL_MODELS = $(wildcard $(GATE_CELL_DIR)/*_RVT_*.v) $(GATE_CELL_DIR)/empty.v
 GATE_POPPY_FLAGS := --threads 1 --stop-after-errors 10 --status-ended -nospecify
 
-# Packages and the macro models under the netlist. The testbench's own cover
-# module is left out, because it binds to signals inside the units.
+# Packages and the macro models under the netlist. The testbench's cover module and
+# properties are left out, because they bind to signals inside the units, which the
+# flat netlist does not keep. FDL_GATE_LEVEL drops the testbench's other references
+# into the units.
 define gate_file_list
 	@mkdir -p $(GATE_DIR)
 	@test -s $(GATE_NETLIST) || { echo "gates: $(GATE_NETLIST) is missing, run make synth" >&2; exit 2; }
@@ -186,8 +188,8 @@ endef
 
 gates-test:
 	$(gate_file_list)
-	@{ echo "-f $(GATE_DIR)/design.f"; \
-	   grep -v -E '^-f rtl/fdl_top\.f$$|fdl_tb_cover\.sv$$' dv/top/tb_fdl_top.f; } > $(GATE_DIR)/tb_fdl_top.f
+	@{ echo "-f $(GATE_DIR)/design.f"; echo "+define+FDL_GATE_LEVEL"; \
+	   grep -v -E '^-f rtl/fdl_top\.f$$|fdl_tb_(cover|props)\.sv$$' dv/top/tb_fdl_top.f; } > $(GATE_DIR)/tb_fdl_top.f
 	@line=$$(awk -v name=$(GATE_TEST) '$$1 == name' $(TEST_LISTS)); \
 	test -n "$$line" || { echo "gates: no test $(GATE_TEST)" >&2; exit 2; }; \
 	set -- $$line; shift 3; \
