@@ -125,13 +125,8 @@ Not built or not run
   ``lookups`` task of ``atc_busy`` timed out with ``abc pdr`` after 2,400 s,
   so that proof keeps the 40-cycle assumption for the cache.
 * Place and route (``make pnr``) runs outside continuous integration, one unit
-  at a time, and the whole block has not been laid out as one. Every unit has
-  been laid out, but the equivalence check of ``fdl_axi_mgr`` did not finish
-  (see Missed targets). The row of ``fdl_dma_bridge`` in ``syn/README.rst``
-  describes the RTL before the DMA write parking, and the row of
-  ``fdl_msg_port`` the RTL before its drop of a completion whose tag failed
-  while it arrived. The equivalence check of ``fdl_err_unit`` leaves its clock
-  crossing unchecked, because the guard for crossings is off with two clocks.
+  at a time, and the whole block has not been laid out as one. The
+  equivalence check of ``fdl_err_unit`` leaves its clock crossing unchecked, because the guard for crossings is off with two clocks.
   Where the RTL leaves a value open, as in a read that can pass the end of an
   array, the equivalence checks let the netlist take any value, so the netlist
   can differ there from what a simulation of the RTL shows as x.
@@ -285,31 +280,13 @@ Missed targets
      - Measured by
    * - Clock at the slow ASAP7 corner, whole block
      - 480 MHz
-     - -114.6 ps (763 failing endpoints) at medium effort on the final RTL
-       but the DMA read side's reset mark, and -132.6 ps (425) at the low
-       effort that the whole block used before, on the RTL before the credit
-       and DMA busy changes. The failing instances differ between the two runs
-       (medium: the receive buffer's queue links, the AXI manager's write
-       slots and four endpoints of the transmit queues' payload allocator from
-       the packer; low: the completion tracker's pick, the translation cache's
-       misc descriptor from the receive buffer, the unpacker's start planner
-       from the link state and seven of the DMA write pick), and every one of
-       these units meets alone at medium effort. The best figure of any
-       whole-block run is -100.8 ps, on older RTL. After the many attempts
-       listed in ``syn/README.rst`` the whole block still misses, and the
-       misses sit in paths that the flattened netlist times worse than the
-       units alone
+     - -44.4 ps with 3 failing endpoints, all in the credit manager: two in
+       ``fdl_credit_tx`` (``borrow_count_q`` from a limit register, through
+       the dedicated credit compare and the borrow count's adder) and one in
+       ``fdl_credit_rx`` (``behind_valid_q`` from ``grown_q``). Every other
+       instance meets, the layout estimate meets by 43.5 ps, and the credit
+       manager meets alone
      - ``make synth SYN_THREADS=3 SYN_TIMEOUT=5400 SYN_EFFORT_fdl_top=medium``
-       and ``make synth SYN_THREADS=3 SYN_TIMEOUT=4800``
-   * - Equivalence of the routed ``fdl_axi_mgr`` with its RTL
-     - proved
-     - undecided in both attempts, each one job from the RTL to the routed
-       netlist in which the netlist had to agree with every value that an x
-       of the RTL could take. The first was stopped after 15 minutes, and the
-       second ended at its wall budget of 3,600 s with 113,089 compare points
-       open. Its layout routes with no DRC violation and meets timing at both
-       corners
-     - ``make pnr-fdl_axi_mgr PNR_CORES=2``
    * - Cycles on which ``s_axi`` takes a 64-byte write offered every cycle
      - 97%
      - 89.78%
