@@ -203,10 +203,7 @@ task automatic test_rx_too_many_starts();
   end
 
   // The next host payload flit, which carries the trigger write alone, is replaced
-  u_phy.forge_next(HOST, dws);
-`ifndef FDL_GATE_LEVEL
-  u_props_host_to_dev.forged = 1'b1;
-`endif
+  forge_host_flit(dws);
   trigger = make_txn(HOST, 1, 0, 0, 0, 0, 4, 4);
   issue(trigger);
   waited = 0;

@@ -64,6 +64,14 @@ function automatic bit in_dev_memory(longint unsigned addr, byte unsigned data[]
   return 1;
 endfunction
 
+// The next host payload flit is replaced, and the link properties skip its session
+task automatic forge_host_flit(logic [31:0] dws[$]);
+  u_phy.forge_next(HOST, dws);
+`ifndef FDL_GATE_LEVEL
+  u_props_host_to_dev.forged = 1'b1;
+`endif
+endtask
+
 task automatic wait_forged(int timeout);
   int waited;
   waited = 0;
@@ -134,10 +142,7 @@ task automatic test_retrain_held_credits();
   tb_check(dws.size() <= TLP_SPACE_DW, "the eleven writes do not fit one flit");
 
   drops = u_phy.link_drops;
-  u_phy.forge_next(HOST, dws);
-`ifndef FDL_GATE_LEVEL
-  u_props_host_to_dev.forged = 1'b1;
-`endif
+  forge_host_flit(dws);
   trigger = make_txn(HOST, 1, 0, 0, 0, 0, 4, 4);
   issue(trigger);
   wait_forged(5000);
@@ -464,10 +469,7 @@ task automatic test_malformed_in_init();
   bad_data = new[8];
   foreach (bad_data[i]) bad_data[i] = 8'(traffic_rng[HOST].next32());
   bad_hdr = forged_block(base + 508, bad_data, dws);
-  u_phy.forge_next(HOST, dws);
-`ifndef FDL_GATE_LEVEL
-  u_props_host_to_dev.forged = 1'b1;
-`endif
+  forge_host_flit(dws);
   ref_model.link_up[HOST] = 1;
   issue(trigger);
 

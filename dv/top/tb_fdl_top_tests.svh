@@ -580,7 +580,7 @@ task automatic test_link_up_first_cycle();
 `ifndef FDL_GATE_LEVEL
   while (dev.u_top.u_link_ctrl.link_state_o != LINK_INIT) @(posedge clk);
 `else
-  tb_error("link_up_first_cycle reads the link state inside the block, which the netlist does not keep");
+  fail_now("link_up_first_cycle reads the link state inside the block, which the netlist does not keep");
 `endif
   dev_offer_at_up = 0;
   dev_up_cycles = 0;
