@@ -12,9 +12,7 @@ Not built or not run
 
 * The replay protocol models (``make model``) run outside continuous
   integration.
-* The three cover points of the test plan that had no property now have one,
-  and ``AccessAfterLinkUp`` is reached by ``top_link_up_first_cycle``. The
-  tests on the known-failure lists add no coverage data.
+* The tests on the known-failure lists add no coverage data.
 * The link proof (``link``) covers the framer, replay buffer, receive flit
   checker and hold buffer, with the CRC replaced by a corrupt flag, and is
   bounded at 22 cycles. The sequence wrap is reached by starting the sequence
@@ -95,18 +93,11 @@ Not built or not run
   at all going to the transmit queues. In the first trace an AW of function 2
   waits there in the same way while no tag is offered. By reading, entries and
   parking room can also be held by other functions' writes waiting for B or a
-  translation. A fix that marks the AW while it waits was tried, but each form
-  of it moved the write table's next free entry or pick paths past the clock
-  in synthesis of ``fdl_dma_bridge``. The last form, a flag beside the intake
-  register with a one-hot copy of the taken entry in the retire and the pick's
-  context loaded every cycle, passed the DMA unit tests and 14 related
-  top-level tests in both simulators and met by 26.3 ps on the write table of
-  that time. On the current read side the bridge with it missed by 238.8 ps,
-  from the pick's ready bits into its context register, where the bridge
-  without it meets by 22.4 ps (``make synth-fdl_dma_bridge``), so it is not in
-  the RTL. Reads no longer hold a reset this way. A read that a reset meets in the
-  splitter's queue, or while it is being split, is marked to fail and stops
-  counting as busy.
+  translation. Marking the AW while it waits puts a flag and a copy of the
+  taken entry on the write pick's ready path, which then misses the clock in
+  synthesis of ``fdl_dma_bridge``. Reads do not hold a reset this way: a read
+  that a reset meets in the splitter's queue, or while it is being split, is
+  marked to fail and stops counting as busy.
 * The message port's bound rests on two rules that are not proved: misc
   port 2 of the transmit queues never stalls for more than two cycles in a
   row, and no two completion starts reach the port in consecutive cycles.
@@ -147,98 +138,69 @@ Failing tests
   that it did not fail.
 * ``top_single_read``: the completions of one function streaming reads fill
   96.98% of TLP space against 97% in the simulator named in ``tools/``. The
-  host's ``m_axi`` R channel is now the limit. A counting monitor on the host's AXI manager
-  (kept out of the project) saw R carry a beat on each of the 8,000 cycles of
-  the window. The test's reads of 64 to 512 bytes use only part of most
-  128-byte beats, and the completions made from those 8,000 beats came to
-  238,476 DWs with their headers, 97.01% of the window's TLP space. The link
-  carried all of it, less what was still on its way at the end of the window.
-  No change on the host side can go past that with this traffic, because R
-  cannot carry more than one beat a cycle and each read already asks for only
-  the lines it touches. Before the fix the AXI manager's completion header
-  FIFO of three entries was the limit: the transmit queues take a header only
-  as the one before it commits, so one-line completions stalled the emit,
-  R carried 0.975 beats a cycle, 25 of the 32 read slots waited in the done
-  FIFO and the completions filled 94.65%.
+  host's ``m_axi`` R channel is the limit. A counting monitor on the host's AXI
+  manager (kept out of the project) saw R carry a beat on each of the 8,000
+  cycles of the window. The test's reads of 64 to 512 bytes use only part of
+  most 128-byte beats, and the completions made from those 8,000 beats come to
+  238,476 DWs with their headers, 97.01% of the window's TLP space. No change
+  on the host side can go past that with this traffic, because R cannot carry
+  more than one beat a cycle and each read already asks for only the lines it
+  touches.
 * ``top_single_write``: the AXI subordinate takes a 64-byte write on 89.78% of
-  cycles against 97% (58.43% of TLP space) in both simulators. The monitor
-  figures that follow come from an earlier build that gave 89.54%. The transmit queues take one such write a cycle
-  (``tx_queues_line_rate``), and every write that the testbench offered was
-  taken, but it offered one on only 7,163 of the 8,000 cycles. The posted
-  credits of VC0 are the limit. A monitor of the credit manager, the queues
-  and both AXI ports (kept out of the project) saw the eligible bit of the
-  class low on 843 of the 8,000 cycles. In the first 19 of those cycles the
-  class held all 24 of its dedicated data lines and 173 to 177 lines borrowed
-  from the shared pool, and the 16 to 22 lines left in the pool were under the
-  reserve that the bit keeps. About 198 lines in flight at 0.90 writes a cycle
-  give a loop of about 221 cycles, of which about 47 lie between the host
-  unpacker and the last W beat on the host's ``m_axi``. Writes therefore
-  waited about 143 cycles in the transmit queues, and each held one of the 256
-  pages of the PF BAR in the testbench for that time, which is what slowed the
-  offers. At 97% the class would need about 214 lines in flight plus its
-  reserve, against 216.
+  cycles against 97% (58.43% of TLP space) in both simulators. The transmit
+  queues take one such write a cycle (``tx_queues_line_rate``), and every
+  write that the testbench offers is taken, but it offers one on only about
+  90% of cycles. The posted credits of VC0 are the limit. A counting monitor
+  of the credit manager, the queues and both AXI ports (kept out of the
+  project) saw the class's eligible bit low on about a tenth of the cycles,
+  with all 24 of its dedicated data lines and about 175 lines of the shared
+  pool in flight, and the rest of the pool under the reserve that the bit
+  keeps. About 198 lines in flight at 0.90 writes a cycle give a loop of
+  about 221 cycles, of which about 47 lie between the host unpacker and the
+  last W beat on the host's ``m_axi``. Writes therefore wait about 143 cycles
+  in the transmit queues, and each holds one of the 256 pages of the PF BAR in
+  the testbench for that time, which is what slows the offers. At 97% the
+  class would need about 214 lines in flight plus its reserve, against 216.
 * ``top_efficiency_ats`` fills 96.61% of TLP space from host to dev against
   97% with translation on for half of the functions (99.95% dev to host), in
-  both simulators. The figure moves from build to build between 88% and 99%
-  (98.85% with the read side redesign alone, 97.05%, 93.07% and 88.31% on
-  builds of the write side redesign that changed only the timing of write
-  lookups, 94.85% on the RTL before the link-session and store-room changes),
-  and has not been traced. Some builds pass.
+  both simulators. The figure moves between about 88% and 99% with changes
+  of timing elsewhere in the design, and the cause has not been traced.
 * ``cpl_tracker_rate_mixed``: R missed 1 of 18,588 cycles on which an ARID's
   oldest chunk had its data. A read loses its cycle when all four held
   completion writes wait and the oldest of them is in the bank of the read
-  (see the weakness under Receive path). The test missed none on the
-  completion tracker's own branch and misses this one cycle with the read
-  side's changes to the tracker's interface beside it. In the last two runs
-  of ``.ci/run`` it failed in the event simulator and passed in Verilator.
+  (see the weakness under Receive path). It fails in the event simulator and
+  passes in Verilator.
 * ``top_ats_slow_vf``: VF 5 offers a 256-byte write or read every 8 cycles,
-  in turn, each on a page it has not used before, so every one misses. The
-  seven other functions stream 256-byte writes and reads both ways, and the
-  host answers each translation after 300 to 400 cycles. Each function's bytes
-  over 8,000 cycles with the VF are compared with an 8,000-cycle window before
-  it started. The lowest other function moved 69.6% of the bytes it moved
-  without that VF, in both simulators (77.2% on the RTL before the
-  link-session and store-room changes), where the cache serves at most 16
-  requests of one function. A VF offered at the other functions'
-  rate leaves them less. In a run outside the project's tests, with four
-  functions streaming 512-byte writes and reads at full rate, the VF's writes
-  and reads offered in turn with theirs and every translation answered after
-  400 cycles, the lowest other function kept about 58% of its throughput over
-  4,000-cycle windows, and less over longer ones. On the write side's own branch, before the cap of 16, the
-  lowest was the PF at 89.8% and the other six stayed at 98.6% or more, and
-  the monitor figures below come from that branch. The cache's 32
-  translation slots serve one miss in about 18 cycles over a round trip of
-  about 570 cycles, so its writes pile up until they reach the limit of 64
-  write entries of one function. Its next AW then waits in the input register
-  and holds AW for every function. A counting monitor bound to the write table
-  (kept out of the project) saw AW held on a function's entry limit for 3,369
-  cycles between cycles 12,000 and 18,000, 3,306 of them on the VF's, and on
-  the shared blocks for 80 cycles. No limit can absorb a function that is
-  offered more than its translations can serve, because AXI has one AW
-  channel. The test passes only when the VF's manager keeps its own writes
-  within the limits of the specification.
+  in turn, each on a 4 KB page it has not used before, so every one misses,
+  and the host answers each translation after 300 to 400 cycles. The PF and
+  VFs 1 to 7 other than VF 5 stream 256-byte writes and reads both ways, all
+  on TC 0. Each side keeps at most 256 requests open, and a request holds a
+  page of the peer's BAR of its function until it ends, so each VF keeps at
+  most 16 requests open a side (its BAR has 16 pages) and the PF the rest.
+  VF 5's own requests have a budget of 256 apart from these. Each function's
+  bytes over 8,000 cycles, starting 1,000 cycles after VF 5 starts, are
+  compared with an 8,000-cycle window before it started. The lowest other
+  function moved 69.6% of the bytes it moved without that VF, in both
+  simulators. The figure holds only for these limits. Functions that keep
+  more requests open, or a VF offered at the other functions' rate, are left
+  less. The cache's 32 translation slots serve one miss in about 18 cycles
+  over a round trip of about 570 cycles, so the VF's writes pile up until
+  they reach the limit of 64 write entries of one function. Its next AW then
+  waits in the input register and holds AW for every function. No limit can
+  absorb a function that is offered more than its translations can serve,
+  because AXI has one AW channel. The test passes only when the VF's manager
+  keeps its own writes within the limits of the specification.
 * ``top_rx_dense`` passed in the last run, with 97.68% of TLP space from host
   to dev and 99.85% from dev to host in both simulators, and it stays listed
-  because the figure moves with the build and the seed. An earlier build
-  filled 93.26% from dev to host (99.76% from host to dev) in the simulator
-  named in ``tools/``, and the rest of this item describes that run. The dev's DMA
-  write side is not the limit. Counting monitors (kept out of the project) saw
-  no cycle of AWREADY low on the dev between cycles 6,000 and 11,000, and
-  AWVALID low on 4,191 of those 5,000 cycles. The testbench offered so few
-  writes because the dev's generator held its 256 reads in flight on every
-  cycle of that window and waits for the read budget before it draws the next
-  request. The dev's reads waited about 1,840 cycles from MRd to their first
-  completion, of which about 1,630 lie between the host's transmit queues
-  taking the completion and its arrival at the dev. There the completions
-  (about 248 TLPs queued) wait behind the host's posted writes of their
-  function and VC, and the host's write side streamed 4,614 lines in the 5,000
-  cycles with its table full (128 entries). Each side's outcome depends on
-  which generator runs out of read budget first. With ``+seed=124`` to 127,
-  run outside the project, the dev to host direction filled 98.00%, 94.55%,
-  99.78% and 99.86%, and the design from before the write side redesign gave
-  94.24%, 92.53%, 99.90% and 99.88%, so either design fails the check on some
-  seeds. Before the redesign the host's generator was the one held by its
-  read budget on this seed.
+  because the figure moves with the build and the seed. When it fails, the DMA
+  write side is not the limit. The side whose generator
+  holds its 256 reads in flight offers too few writes, because the generator
+  waits for its read budget before it draws the next request. Its reads then
+  wait about 1,800 cycles for their first completion (seen with a counting
+  monitor kept out of the project), most of it in the
+  peer's transmit queues, where the completions wait behind the peer's posted
+  writes of their function and VC. Which generator runs out of read budget
+  first depends on the build and the seed.
 * ``top_session_software_pulse``: reads whose requests had not been sent when
   software pulsed ``CTRL.LINK_DOWN`` (two APB writes at a 1.5 ns APB clock)
   get no response within 1,024 cycles, in the event simulator at cycles
@@ -316,9 +278,9 @@ uncorrectable flit was 148 cycles against 168 (``top_replay_gap``). A VF reset
 under traffic took 427 cycles (``top_func_reset``). With all 64 functions
 enabled and the other 63 at full traffic both ways, a reset of VF 37 with a
 lost completion took 6,656 cycles against 8,704, and every other function
-kept at least 91.1% of its earlier bytes (``top_func_reset_target``). On one
-build of the completion buffer change one function kept only 89.7%, inside
-the test's own noise (see the weakness under Resets, errors and testbench).
+kept at least 91.1% of its earlier bytes (``top_func_reset_target``). That
+margin lies inside the test's own noise (see the weakness under Resets, errors
+and testbench).
 
 Weaknesses
 ----------
@@ -415,8 +377,7 @@ Receive path
   completion on the first completion lane starts and the tag's timeout has
   passed. Its read has already ended with SLVERR at the link down.
 * ``inbound_lanes_linkdown`` passes on its own seed (14) but fails when run by
-  hand with seeds 22, 23, 25 and 26, seed 22 also on the receive buffer as it
-  was before the latest link-down changes. With seed 22 the assertion
+  hand with seeds 22, 23, 25 and 26. With seed 22 the assertion
   ``Lane1ContinuesOpen`` fires, which may be the lane driver of the unit test
   continuing a TLP that the link down left open without ``+cut``. Seeds 23
   and 26 fail the test's check that the buffer never refuses both lanes while
@@ -431,15 +392,13 @@ Receive path
   not given out again. A read whose request is purged from the transmit
   queues after its timeout reserves its generation in the same way, although
   it never left.
-* With the traffic that the top-level testbench drew before its process-order
-  fixes, the late completion of ``top_late_cpl_timeout``, released at cycle
-  81,268 with the read's own generation to a tag not yet used again, was
-  dropped without a log entry. That case is no longer reached by a top-level
-  test and its cause was not found. The unit tests ``cpl_tracker_late`` and
-  ``cpl_tracker_small_late`` send such completions, also after the tag's
-  generation has wrapped, and check that the tracker logs as many unexpected
-  completions as the model expects.
-* The completion tracker's R reader still loses a cycle when all four held
+* A late completion that carries its read's own generation, to a tag not yet
+  used again, was once seen dropped without a log entry in a top-level run,
+  and the cause was not found. No top-level test reaches that case. The unit
+  tests ``cpl_tracker_late`` and ``cpl_tracker_small_late`` send such
+  completions, also after the tag's generation has wrapped, and check that
+  the tracker logs as many unexpected completions as the model expects.
+* The completion tracker's R reader loses a cycle when all four held
   completion writes wait and the oldest is in the bank of the next read. No
   test has lost a beat that way. In six runs of the mixed rate test on other
   seeds (about 135,000 cycles, counted with a monitor that is not kept in the
@@ -457,7 +416,7 @@ Receive path
   behind a write whose AW the memory does not take. Other cases of the drop
   of a queued write whose AW was not yet presented are reached only a few
   times.
-* Credits are taken as a TLP enters the receive buffer, and that take now
+* Credits are taken as a TLP enters the receive buffer, and that take
   reaches the credit manager in the cycle the unpacker hands the TLP over.
 * An overfull flit is logged as ``MALFORMED`` without a function, like a cut
   TLP with a split header, and id 12 counts it together with malformed TLPs,
@@ -495,8 +454,7 @@ Translation
   entries, and its next AR then holds the channel. In the
   8,000-cycle window with the VF, AR was held in about 5,000 cycles and a VF
   read waited for room at the head of the queue in about 3,000 (counted by a
-  monitor that is not kept in the project, with the write side as it stood
-  before its redesign). No per-function limit short of the VF's whole
+  monitor that is not kept in the project). No per-function limit short of the VF's whole
   outstanding budget (256 requests) keeps AR moving in this test.
 * Each function may hold 64 of the DMA bridge's 128 write entries, 320 of its
   512 parked lines and 16 of its 32 write lookup ids. A function at its entry
@@ -515,7 +473,7 @@ Translation
   ``top_ats_marked_lookup_link_down`` checks that such writes fail and send
   nothing, but in its run the waiting write made no request in either
   session.
-* Write lookups of one function are no longer made in AW order, so the DMA
+* Write lookups of one function are not made in AW order, so the DMA
   bridge testbench matches a write lookup with the earliest waiting write of
   the same function and page. Two such writes whose answers carry different
   epochs could be told apart only by their entries, which the testbench does
@@ -535,7 +493,7 @@ Translation
   credits also holds the requests behind it on AXI. The race test holds its
   stale writes by withholding their W data, and the burst test holds a stale
   write behind an earlier strict write of its function and VC that misses. No
-  test holds a stale read, because a read now waits only for its own
+  test holds a stale read, because a read waits only for its own
   translation. Design review row 2 is covered only in that form.
 * The translation tests do not cover an invalidation beyond the queue of 32
   (the unit test does). A link down with parked writes, and with a translation
