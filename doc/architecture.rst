@@ -66,7 +66,7 @@ round trip by the cache's slots, about one every 18 cycles with a 570-cycle
 round trip, so a manager that offers it more will bring it to its limit
 sooner or later.
 
-Lookups no longer go in AW order (``fdl_dma_write_lookups``). A write that
+Lookups do not go in AW order (``fdl_dma_write_lookups``). A write that
 needs one sets a waiting bit, and a round-robin arbiter over the waiting bits of functions below their id
 limit picks one a cycle while an id is free. A lookup that joins a miss already
 outstanding in the cache (same function and page) still holds its id until the
@@ -116,8 +116,8 @@ address and length sit in a request RAM and the translated page and epoch in a
 translation RAM, both read at pick, and the page to look up in a third RAM read
 when the lookup is picked. Each is an ``fdl_ram_1r1w`` of 128 words.
 
-Every step that used to look at all 128 entries in one cycle has a register in
-front of it now:
+Every step that would look at all 128 entries in one cycle has a register in
+front of it:
 
 .. list-table::
    :header-rows: 1
@@ -1092,7 +1092,7 @@ cycle to the credit loop and the headroom figures below are unchanged.
 
 Each queue keeps the slot behind its head in a register as well as the head.
 A dequeue moves that register into the head, and the lookup of the following
-link starts from a register, so the link lookup no longer follows the header
+link starts from a register, so the link lookup does not follow the header
 read choice in the same cycle.
 
 An invalidation goes to the translation
@@ -1240,55 +1240,41 @@ the average time of each step for the posted TLPs of ``top_sustained_write``
 (``make test``), taken in the simulator with a monitor of the credit, queue and
 link signals that was written for the measurement and is not kept in the
 project. Rows marked fixed are register stages counted from the RTL. The PHY
-model adds 64 cycles each way. The first column is the block before the
-receive buffer, packer and credit changes, the second the block as it stands.
+model adds 64 cycles each way.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
-     - Before (cycles)
-     - Now (cycles)
+     - Cycles
    * - Eligible bit to pick and debit (two registers and the pick)
      - 3 (fixed)
-     - 3 (fixed)
    * - Transmit queues, packer ring and unpacker
-     - 28
      - 54
    * - Framer, from the flit taken to the PHY
      - 3.8
-     - 3.8
    * - PHY and the checker's CRC stages, up to the hold buffer
-     - 69.0
      - 69.0
    * - Hold buffer, to the unpacker
      - 3.0
-     - 3.0
    * - Receive buffer and AXI manager write, to the credit return
-     - 104.6
      - 10.0
    * - Return to the advertised limit (two registers)
      - 2.0
-     - 2.0
    * - Advertised limit to the flit header that carries it
-     - 3.2
      - 2.9
    * - Header to the transmitter's credit manager (framer, PHY, checker)
      - 72.8
-     - 72.8
    * - New limit to the eligible bit (two registers)
      - 2 (fixed)
-     - 2 (fixed)
    * - Loop
-     - 291
      - 223
 
-Before the change most of the loop was spent in the receive buffer. Arriving
-lines won the line banks, so the posted engine lost its bank on 29% of the
-cycles, sent only 0.71 lines a cycle against the link's 0.93, and TLPs queued
-for about 100 cycles. Reads now win the banks (see "Receive path"). The rest of
-the loop is the PHY model, the queues on both sides of it that keep the link
-busy, and the register stages of the pipelines. The header choice takes only a
+The receive buffer takes little of the loop because reads win its line banks
+(see "Receive path"). If arriving lines won them, the posted engine would lose
+its bank on about a third of the cycles and TLPs would queue there for about
+100 cycles. The rest of the loop is the PHY model, the queues on both sides of
+it that keep the link busy, and the register stages of the pipelines. The header choice takes only a
 few cycles, because a flit leaves every 1.92 cycles and only a handful of
 counters change at a time.
 
