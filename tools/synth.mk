@@ -20,9 +20,7 @@ SYN_REPORT := tools/synth_report.sh
 SYN_UNIT_RESETS_fdl_err_unit := rst_ni preset_ni
 SYN_UNIT_RESETS_fdl_top := rst_ni preset_ni
 
-# The whole block does not finish within the time limit at medium effort on four threads
 SYN_EFFORT ?= medium
-SYN_EFFORT_fdl_top := low
 
 # Arguments: output folder, top, file list
 syn_run = $(GATESYN) $(SYN_SCRIPT) top $(2) out $(1) sources $(3) sdc $(SYN_SDC) \
