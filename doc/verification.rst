@@ -31,29 +31,25 @@ All pieces sit in ``dv/tb`` and the top and its tests in ``dv/top``.
      - Pulses ``phy_tx_ready_i`` 25 times in every 48 cycles on both sides,
        delays each flit by a one-way latency (64 cycles by default), fills the
        six parity bytes with an XOR and a sum of each group's data bytes, and
-       injects corrected, uncorrectable and silently miscorrected groups. It
-       can also lose a flit outright or every flit of one direction. A test
-       picks the flit by count of new payload flits, by sequence number, as
-       the middle flit of a three-flit TLP, as the next replayed flit, or as
-       the next flit whose header carries a given nak type. It can also
-       replace the TLP space of the next new flit with TLPs of the test's
-       choice under a CRC of its own, which the receiver takes as good. It
-       can hold chosen credit counters of one direction: a good flit whose
-       update is for a held counter is delivered with the last limit that
-       went through before the hold, under a new CRC, so the receiver sees
-       its peer return nothing of that counter until the hold ends. It
-       raises
-       ``phy_link_up_i`` on both sides once both cores are out of reset and
-       drops it for a retrain request, a core reset or a test request. It
-       can play a receiver that reclaims credits: a reclaim request goes into
-       every other good header of one side's flits, and into every header
-       that would carry the counter asked for, until the peer's matching
-       confirmation leaves. From then on the counter is held at the
-       confirmed limit, which the model rebuilds from the nine bits the
-       confirmation carries and the lines the peer had sent. When a test
-       pulses a side's link-down bit while the PHY stays up, the model stops
-       delivering that side's flits (the monitor still sees them), and once
-       the side leaves a slot empty it starts a new session for it
+       injects corrected, uncorrectable and silently miscorrected groups, or
+       loses a flit or every flit of one direction. A test picks the flit by
+       count of new payload flits, by sequence number, as the middle flit of a
+       three-flit TLP, as the next replayed flit, or as the next flit whose
+       header carries a given nak type. The model can replace the TLP space of
+       the next new flit with TLPs of the test's choice under a good CRC of its
+       own. It can hold chosen credit counters of one direction, so that a
+       good flit updating a held counter carries the last limit that went
+       through before the hold, under a new CRC. It raises ``phy_link_up_i`` on
+       both sides once both cores are out of reset and drops it for a retrain
+       request, a core reset or a test request. Playing a receiver that
+       reclaims credits, it puts a reclaim request into every other good header
+       of one side's flits, and into every header that would carry the counter
+       asked for, until the peer's matching confirmation leaves. It then holds
+       the counter at the confirmed limit, rebuilt from the nine bits of the
+       confirmation and the lines the peer had sent. When a test pulses a
+       side's link-down bit while the PHY stays up, the model stops delivering
+       that side's flits (the monitor still sees them), and starts a new
+       session for it once the side leaves a slot empty
    * - ``fdl_tb_axi_manager``
      - Drives ``s_axi`` of one side from a queue of requests with random
        valid gaps and random ``bready`` and ``rready``, and hands every
@@ -80,28 +76,31 @@ PF BAR at ``0x80_0000_0000``. Host MMIO targets the dev PF BAR at
 ``0xA0_0000_0000`` and the VF aperture at ``0xB0_0000_0000``.
 
 Every random choice comes from a xorshift generator seeded by ``+seed``, so
-both simulators draw the same traffic. The agents, the PHY model and the host
-translation model make no generator of their own. The testbench's start-up
-block creates each of them from the seed before the first clock edge, so the
-order in which a simulator runs the initial blocks does not matter. Where
-several processes meet at one clock edge, the outcome must not depend on the
-order they run in either. The AXI agent drives a request from the edge after
-the one it was queued at, its two clocked blocks draw from generators of their
-own, and its count of answered requests moves by a nonblocking update. A page
-freed at an edge joins its pool in page order only after that time step.
+both simulators draw the same traffic. The testbench's start-up block creates
+the generators of the agents, the PHY model and the host translation model
+from the seed before the first clock edge, so the order of the initial blocks
+does not matter. The outcome must not depend on the order of processes that
+meet at one clock edge either. The AXI agent drives a request from the edge
+after the one it was queued at, its two clocked blocks draw from generators of
+their own, and its count of answered requests moves by a nonblocking update.
+A page freed at an edge joins its pool in page order only after that time
+step.
 
 The random traffic keeps up to ``max_outstanding`` requests open on each side
 (32 unless a test raises it). A throughput test can split this budget, so
 that reads count apart from writes, or requests of functions without
 translation apart from those of translated ones, each against a budget of
 the same size. With one shared budget the requests that wait longest hold
-most of it. In ``top_rx_dense``, for example, reads that wait a round trip
-for their completions took most of the 256 open requests, the write queue of
-the port ran dry and the link sent NOP flits that the design had no part in.
-A request that the generator built but drops, because a test stopped the
-traffic while it waited for room, gives its page back. The simulators start the design from
-random register values (the Makefile passes the options), and every variable
-of the testbench has a declared start value. Four tests whose names end in
+most of it. In ``top_rx_dense``, for example, reads that wait a round trip for
+their completions would take most of the 256 open requests, the port's write
+queue would run dry, and the link would send NOP flits for lack of traffic
+rather than because of the design. A request that the generator built but
+drops, because a test stopped the traffic while it waited for room, gives its
+page back.
+
+The simulators start the design from random register values (the Makefile
+passes the options), and every variable of the testbench has a declared start
+value. Four tests whose names end in
 ``_four_state`` (DMA traffic, a link down, translation with invalidations, and
 two replays) start from X in the event simulator instead, so that an unknown
 value that reaches a FIFO head or an output fails the ``KNOWN`` assertions.
@@ -178,33 +177,31 @@ ones. The test also counts the reads and completions that went out within
 three TLPs of a write they had to follow, which shows that the traffic really
 made them wait.
 
-We ran the three tests once in the simulator named in ``tools/`` on a copy of
-the tree whose packer placed a non-posted TLP ahead of posted chunks already
-waiting in its lane register, the fault that the packer's fix removed. Each
-ran with the seed of its line in ``dv/top/tests.list``.
+The last run of the three tests against a copy of the RTL whose packer places
+a non-posted TLP ahead of posted chunks already waiting in its lane register,
+each in the simulator with the seed of its line in ``dv/top/tests.list``,
+gave these results:
 
 .. list-table::
    :header-rows: 1
 
    * - Test
-     - Packer without the fix
+     - Packer with that fault
    * - ``top_order_write_read``
      - pass
    * - ``top_order_write_read_replay``
      - fails: two reads go out one TLP ahead of the last memory write of a
        write of their function and VC that had its B before their AR. The
-       model's check at the far memory did not fire in this run
+       model's check at the far memory did not fire in that run
    * - ``top_order_completions``
      - pass
 
-A read can pass only while the packer holds its finished flits for longer
-than the read takes to follow its write in. In our runs that happened only
-during replays, so only the replay test finds the fault. Over the earlier
-forms of the test and four other seeds it found 12 such reads, about one for
-every 40 go-back-N replays, and in 11 of them the write was cut at a 512-byte
-boundary and the read went in just ahead of its last TLP. That is why the
-traffic leads its reads mostly with such writes and brings a go-back-N replay
-every 200 to 320 cycles.
+Such a read can pass only while the packer holds its finished flits for longer
+than the read takes to follow its write in, which in these tests happens only
+during replays, about once in 40 go-back-N replays. The write is then mostly
+one cut at a 512-byte boundary, with the read just ahead of its last TLP. The
+traffic therefore leads its reads mostly with such writes and brings a
+go-back-N replay every 200 to 320 cycles.
 
 The DMA bridge tests ask the model what a DMA request may wait for, following
 the DMA section of the interface specification. A read waits for its own
@@ -225,7 +222,7 @@ request sent ahead of the miss shows up there.
 
 Around a core reset or a link down, requests in flight may fail. The model
 then accepts OKAY or SLVERR for them, still checks the data of OKAY
-responses, and no longer requires their writes to arrive. Pages they touched
+responses, and does not require their writes to arrive. Pages they touched
 are not used again. A read that ended this way keeps its page, so the far
 AR that the memory accepts after the link down is still matched to it. The
 model then records the read's request headers, and a completion that the far
@@ -322,10 +319,10 @@ Each translated function gets a page table that reaches the host's PF BAR
 (``0x80_0000_0000``, 1 MB) through pages of every size from 4 KB to 1 GB. Each
 size has its own untranslated region, ``0x4000_0000_0000 + (function << 40) +
 ((size_log2 - 12) << 35)``, with the pages placed at random inside it. A page
-of 1 MB or more maps the whole BAR, so every BAR page can be reached through
-19 mappings. A random request picks its host page first, as before, and then
-a mapping that reaches it, with the page size drawn as 4 KB (20%), 8 KB to
-512 KB (20%), 2 MB (40%), 1 GB (10%) and the other sizes (10%).
+of 1 MB or more maps the whole BAR, so every BAR page can be reached through 19
+mappings. A random request picks its host page first, as an untranslated one
+does, and then a mapping that reaches it, with the page size drawn as 4 KB
+(20%), 8 KB to 512 KB (20%), 2 MB (40%), 1 GB (10%) and the other sizes (10%).
 
 The reference model follows these rules:
 
@@ -447,12 +444,12 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
        write of ``CONTAIN_EN1`` or a read is in flight, cut 0, 1, 2 and the
        read time less 2 APB cycles after it started. During each reset a
        manager outside that reset offers a write, which must not be taken,
-       ``irq_o`` must not move, and payload flits must cross both ways. Requests on every port in the first cycle
-       after it, the APB one reading the abandoned write's register (the old
-       value or the written one) or writing it. Afterwards the error and
-       enable registers against the model, a shadow partition value, the
-       link state, no replay, nak or link drop, and the event counters
-       against the link monitors
+       ``irq_o`` must not move, and payload flits must cross both ways.
+       Requests on every port in the first cycle after it, the APB one reading
+       the abandoned write's register (the old value or the written one) or
+       writing it. Afterwards the error and enable registers against the model,
+       a shadow partition value, the link state, no replay, nak or link drop,
+       and the event counters against the link monitors
    * - ``top_link_up_first_cycle``
      - Link down, then 64-byte dev writes offered back to back from the
        start of credit initialization, so that ``s_axi`` holds a request in
@@ -658,19 +655,19 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
        and completion are checked against the model, and the lowest ratio is
        printed, not checked
    * - ``top_dma_function_limits``
-     - Function 2 is brought to each of its DMA bridge limits in turn, with
-       its translations held by the host: 64 write entries (one strict miss
-       and 63 relaxed writes that leave but keep their entries), 256 parked
-       lines (eight 32-beat misses), 16 write lookup ids (20 missing writes,
-       of which exactly 16 reach the host) and 48 read entries with 24 read
-       lookup ids (48 missing reads, of which exactly 24 reach the host) and
-       256 unsent tags (sixteen missing 4 KB reads). Meanwhile function 1 offers 24 writes and 24 reads that hit, one every
-       four cycles on IDs of its own. Every AW, AR and W beat of it must be
-       taken within 2 cycles of being offered, because AWREADY and ARREADY
-       fall only in the limit cases, and every request must finish while
-       function 2 still waits. One more AW of function 2 at a write limit is
-       then taken and must hold the AW channel, and one more read at a read
-       limit must hold the reads behind it
+     - Function 2 is brought to each of its DMA bridge limits in turn, with its
+       translations held by the host: 64 write entries (one strict miss and 63
+       relaxed writes that leave but keep their entries), 256 parked lines
+       (eight 32-beat misses), 16 write lookup ids (20 missing writes, of which
+       exactly 16 reach the host) and 48 read entries with 24 read lookup ids
+       (48 missing reads, of which exactly 24 reach the host) and 256 unsent
+       tags (sixteen missing 4 KB reads). Meanwhile function 1 offers 24 writes
+       and 24 reads that hit, one every four cycles on IDs of its own. Every
+       AW, AR and W beat of it must be taken within 2 cycles of being offered,
+       because AWREADY and ARREADY fall only in the limit cases, and every
+       request must finish while function 2 still waits. One more AW of
+       function 2 at a write limit is then taken and must hold the AW channel,
+       and one more read at a read limit must hold the reads behind it
    * - ``top_ats_strict_behind_miss``
      - A strict write of function 1 on VC 0 misses with its answer held.
        Behind it come a strict write, a relaxed write, a write on VC 1 and a
@@ -837,15 +834,15 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
        completions must go out within three TLPs of a write they had to
        follow
    * - ``top_iso_posted_hold``
-     - The PHY model holds the host's posted VC0 and shared updates for
-       12,000 cycles while VF 1 offers a strict write of 64 to 128 bytes on
-       VC0 every cycle, up to 48 open. The PF and VF 2 keep up DMA reads, VC1 writes
+     - The PHY model holds the host's posted VC0 and shared updates for 12,000
+       cycles while VF 1 offers a strict write of 64 to 128 bytes on VC0 every
+       cycle, up to 48 open. The PF and VF 2 keep up DMA reads, VC1 writes
        within one line (two open until they land, so that the dedicated VC1
-       credits carry them), host reads on VC0 (whose completions the dev
-       sends) and host writes, each function on AXI IDs of its own. VF 3 (code 0) is reset 3,000 cycles into the hold. Every
-       request of the PF and VF 2 must end OKAY within 1,024 cycles of being
-       offered, before, during and after the hold, and the reset must end
-       within 1,536 cycles
+       credits carry them), host reads on VC0 (whose completions the dev sends)
+       and host writes, each function on AXI IDs of its own. VF 3 (code 0) is
+       reset 3,000 cycles into the hold. Every request of the PF and VF 2 must
+       end OKAY within 1,024 cycles of being offered, before, during and after
+       the hold, and the reset must end within 1,536 cycles
    * - ``top_iso_silent_ats``
      - Functions 0 to 5 translate and 6 and 7 do not. After 3,000 cycles VF
        3 (code 2) starts writes and reads, up to 12 of each open, each on a
@@ -935,16 +932,17 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
    * - ``top_session_phy_blip``
      - Functions 0 and 1 send writes of one to four beats and reads on every
        TC, one request every other cycle with up to 48 writes and 48 reads
-       open. After 500 cycles the PHY drops ``phy_link_up_i`` for 64, 32,
-       16, 12, 8, 6, 4, 3, 2 and finally 1 cycle, one length a round, and
-       both sides start again from their link-up values. At the link down
-       the test notes every dev read still open and every accepted write
-       none of whose MWrs has left. No MRd of these reads and no first MWr of
-       these writes may appear on the link afterwards (the rest of a write
-       may, when the flit that the PHY dropped at the link down held its
-       first MWr), every such read must end with SLVERR within 1,024 cycles, and the design's credit assertions must hold in the new
-       session. Each round drains before the next, and the pages that the
-       link down left in doubt go back to their pools
+       open. After 500 cycles the PHY drops ``phy_link_up_i`` for 64, 32, 16,
+       12, 8, 6, 4, 3, 2 and finally 1 cycle, one length a round, and both
+       sides start again from their link-up values. At the link down the test
+       notes every dev read still open and every accepted write none of whose
+       MWrs has left. No MRd of these reads and no first MWr of these writes
+       may appear on the link afterwards (the rest of a write may, when the
+       flit that the PHY dropped at the link down held its first MWr), every
+       such read must end with SLVERR within 1,024 cycles, and the design's
+       credit assertions must hold in the new session. Each round drains before
+       the next, and the pages that the link down left in doubt go back to
+       their pools
    * - ``top_session_software_pulse``
      - The traffic of ``top_session_phy_blip`` with one request a cycle and
        96 open per kind, and fourteen link downs made by two back-to-back
@@ -987,16 +985,16 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
 
 The reset tests present a request on every port of the reset instance in the
 first cycle after the reset ends. Each agent drives its request at the last
-clock edge before the reset ends, with no random gap and even while its port
-is held in reset, so that the first edge with the reset released samples it,
-and the test checks at that edge that it is there. The requests are a DMA write (AW and W)
-and a DMA read on ``s_axi``, a write and a read from the peer's ``s_axi``
-toward the ``m_axi`` port of the reset instance, a configuration read on the
-message port, and an APB access in the first APB cycle. After a core reset the
-link is still down, so every AXI request must end with SLVERR and the peer's
-requests never reach ``m_axi``. The first inbound requests that reach it come
-with the traffic after link up. After an APB reset the core has kept running,
-so every request must succeed as in normal operation.
+clock edge before the reset ends, with no random gap and even while its port is
+held in reset, so that the first edge with the reset released samples it, and
+the test checks at that edge that it is there. The requests are a DMA write (AW
+and W) and a DMA read on ``s_axi``, a write and a read from the peer's
+``s_axi`` toward the ``m_axi`` port of the reset instance, a configuration read
+on the message port, and an APB access in the first APB cycle. After a core
+reset the link is still down, so every AXI request must end with SLVERR and the
+peer's requests never reach ``m_axi``. The first inbound requests that reach it
+come with the traffic after link up. After an APB reset the core has kept
+running, so every request must succeed as in normal operation.
 
 Results and known failures
 --------------------------
@@ -1193,26 +1191,26 @@ Line and branch coverage
 Every Verilator build of the test lists counts line, branch and user
 coverage, and every Verilator run of a test leaves its data beside its result
 (``build/test/<test>.verilator.dat``), so ``make test`` and ``make coverage``
-share one build and one run of each test. ``make coverage`` then merges the
-data of the passing tests and reads the summary that ``verilator_coverage``
-prints itself (``scripts/coverage_report``, with the merged data and the
-annotated sources in ``build/coverage/``). The rules are in
-``dv/coverage.mk``. Only ``rtl/`` is measured, because ``dv/coverage.vlt``
-turns coverage off in the testbench and leaves the cover module on. Before the
-merge the instance names are taken out of the data, so a block or branch arm
-counts once, as covered when it ran in any instance of any test. The places
-that were never reached are marked with ``%`` in the annotated sources.
+share one build and one run of each test. ``make coverage`` (rules in
+``dv/coverage.mk``) merges the data of the passing tests and reads the summary
+that ``verilator_coverage`` prints (``scripts/coverage_report``). The merged
+data and the annotated sources, with ``%`` on every place never reached, are
+left in ``build/coverage/``. Only ``rtl/`` is measured, because
+``dv/coverage.vlt`` turns coverage off in the testbench and leaves the cover
+module on. The instance names are taken out of the data before the merge, so
+a block or branch arm counts as covered when it ran in any instance of any
+test.
 
 The target fails when lines or branches of the whole RTL are below 90%, when a
 test fails that is not on a known-failure list, when a passing test leaves no
 data, when a cover point of the test plan is never reached, or when an
-exclusion no longer spans the code it names. The tests on the known-failure
+exclusion does not span the code it names. The tests on the known-failure
 lists add no data, also where they pass in one simulator.
 
 Exclusions are ``coverage_off`` line ranges in ``dv/coverage.vlt``, each with
 its reason. They are the constant functions of the RAM wrapper and the CRC,
 which run only at elaboration, and the ``ifndef SYNTHESIS`` blocks that keep
-counters and delayed copies for assertions. Each range must still open on its
+counters and delayed copies for assertions. Each range must open on its
 ``function automatic`` or ``ifndef SYNTHESIS`` line and close on its
 ``endfunction`` or ``endif``, so an edit that moves one makes the target fail
 until the range is updated.
@@ -1220,8 +1218,7 @@ until the range is updated.
 The last run, inside ``.ci/run`` on the RTL as it stands, counted 99.0% of
 the lines (1,338 of 1,352 coverage points) and 99.0% of the branches (2,147 of
 2,168), and reached all 22 cover points of the test plan. The tests that
-failed in Verilator, all of them on the known-failure list, added no data. The report of each module is left in
-``build/coverage``.
+failed in Verilator, all of them on the known-failure list, added no data.
 
 Proofs
 ------
@@ -1296,8 +1293,8 @@ cover statement within its depth. A time-out is a failure.
      - pass (47 s)
 
 The run above was the formal target of one ``.ci/run``, under the job server
-of the whole check on eight cores, and all 19 tasks passed. Depths, sizes and
-abstractions are given in ``formal/README.rst``.
+of the whole check on eight cores. Depths, sizes and abstractions are given in
+``formal/README.rst``.
 
 Assumptions
 -----------
@@ -1327,16 +1324,15 @@ following. A disagreement is settled against the specification.
 Not covered yet
 ---------------
 
-The TC to VC map keeps its reset value in every test, so traffic classes
-other than the default VC mapping are not exercised. The message-port request
-offered in the first cycle after a core reset is only required to complete,
-although the specification now says that such a request is answered at once
-with UR. Counterexamples 3 and 5 of the replay protocol depend on when the
-receiving end stamps a header relative to its checker decision, which the PHY
-model cannot steer, so they run only in the checker's own testbench. The
-translation tests leave out a link down with translations or invalidations
-open and an invalidation beyond the queue of 32 (the unit test
-``atc_inval_burst`` has it).
+The TC to VC map keeps its reset value in every test, so traffic classes other
+than the default VC mapping are not exercised. The message-port request offered
+in the first cycle after a core reset is only required to complete, although
+the specification answers such a request at once with UR. Counterexamples 3 and
+5 of the replay protocol depend on when the receiving end stamps a header
+relative to its checker decision, which the PHY model cannot steer, so they run
+only in the checker's own testbench. The translation tests leave out a link
+down with translations or invalidations open and an invalidation beyond the
+queue of 32 (the unit test ``atc_inval_burst`` has it).
 
 The error status registers are checked in ``top_dma_errors``,
 ``top_error_irq``, ``top_containment``, ``top_reset_dev_apb``,
