@@ -17,6 +17,12 @@ module fdl_tb_msg_agent
   tlp_hdr_t raw_hdrs[$];
   logic [MSG_DATA_W-1:0] raw_datas[$];
   int unsigned raw_sent = 0;
+  // TLPs of the test that are followed to their end: memory reads wait here for their
+  // completion, and the far agent expects the messages
+  fdl_tb_msg_tlp tlp_queue[$];
+  fdl_tb_msg_tlp raw_item;
+  fdl_tb_msg_tlp read_waiting[int];
+  fdl_tb_msg_tlp expected_rx[$];
   int free_tags[$];
   int rx_stall = 10;
   int unsigned completions = 0;
@@ -36,18 +42,30 @@ module fdl_tb_msg_agent
   endfunction
 
   function automatic int pending();
-    return send_queue.size() + waiting.num() + ((current != null) ? 1 : 0);
+    return send_queue.size() + waiting.num() + ((current != null) ? 1 : 0) + tlp_queue.size() +
+        read_waiting.num() + ((raw_item != null) ? 1 : 0) + expected_rx.size();
   endfunction
 
   function automatic bit idle();
     return send_queue.size() == 0 && current == null && !raw_sending && !msg.tx_valid &&
-        raw_hdrs.size() == 0;
+        raw_hdrs.size() == 0 && tlp_queue.size() == 0;
   endfunction
 
   // A TLP of the test's own making, sent as it is with no completion awaited
   function automatic void push_raw(tlp_hdr_t hdr, logic [MSG_DATA_W-1:0] data);
     raw_hdrs.push_back(hdr);
     raw_datas.push_back(data);
+  endfunction
+
+  // A TLP followed to its end. A memory read takes a free message tag when it is offered.
+  function automatic void push_tlp(fdl_tb_msg_tlp item);
+    item.t_queued = longint'(cycle);
+    tlp_queue.push_back(item);
+  endfunction
+
+  // A message that the far agent sends, to be delivered on this port
+  function automatic void expect_rx(fdl_tb_msg_tlp item);
+    expected_rx.push_back(item);
   endfunction
 
   // Drives a request at the next clock edge, ahead of anything else and even
@@ -76,6 +94,10 @@ module fdl_tb_msg_agent
     raw_sending = 0;
     raw_hdrs.delete();
     raw_datas.delete();
+    tlp_queue.delete();
+    raw_item = null;
+    read_waiting.delete();
+    expected_rx.delete();
     free_tags.delete();
     for (int t = 0; t < NUM_MSG_TAGS; t++) free_tags.push_back(int'(MSG_TAG_BASE) + t);
   endfunction
@@ -86,6 +108,7 @@ module fdl_tb_msg_agent
     hdr = '0;
     hdr.tlp_type = req.is_write ? TLP_CFGWR : TLP_CFGRD;
     hdr.len_dw = LEN_W'(1);
+    hdr.vc = req.vc;
     hdr.req_id = 16'd0;
     hdr.tag = req.tag;
     hdr.first_be = req.is_write ? req.be : 4'hF;
@@ -107,6 +130,13 @@ module fdl_tb_msg_agent
         if (raw_sending) begin
           raw_sending = 0;
           raw_sent++;
+          if (raw_item != null) begin
+            raw_item.taken   = 1;
+            raw_item.t_taken = longint'(cycle);
+            if (raw_item.hdr.tlp_type == TLP_MRD) read_waiting[int'(raw_item.hdr.tag)] = raw_item;
+            if (raw_item.txn != null) ref_model.on_msg_taken(raw_item.txn);
+            raw_item = null;
+          end
         end else begin
           current.t_issue = longint'(cycle);
           waiting[int'(current.tag)] = current;
@@ -135,6 +165,14 @@ module fdl_tb_msg_agent
       end else if (current == null && !raw_sending && send_queue.size() > 0 &&
                    free_tags.size() > 0) begin
         send_next();
+      end else if (current == null && !raw_sending && tlp_queue.size() > 0 &&
+                   (tlp_queue[0].hdr.tlp_type != TLP_MRD || free_tags.size() > 0)) begin
+        raw_item = tlp_queue.pop_front();
+        if (raw_item.hdr.tlp_type == TLP_MRD) raw_item.hdr.tag = TAG_W'(free_tags.pop_front());
+        raw_sending = 1;
+        msg.tx_hdr   <= raw_item.hdr;
+        msg.tx_data  <= raw_item.data;
+        msg.tx_valid <= 1'b1;
       end
       offer_due = 0;
 
@@ -149,6 +187,26 @@ module fdl_tb_msg_agent
     info = info_cpl_t'(hdr.info);
     if (hdr.tlp_type == TLP_TRANS_REQ || hdr.tlp_type == TLP_INV_CPL) begin
       ats_host.on_msg_rx(SIDE, hdr, data);
+      return;
+    end
+    if (hdr.tlp_type == TLP_MSG || hdr.tlp_type == TLP_MSGD) begin
+      foreach (expected_rx[i]) begin
+        if (!expected_rx[i].delivered_as(hdr, data)) continue;
+        expected_rx[i].done   = 1;
+        expected_rx[i].t_done = longint'(cycle);
+        expected_rx.delete(i);
+        return;
+      end
+    end
+    if ((hdr.tlp_type == TLP_CPL || hdr.tlp_type == TLP_CPLD) &&
+        read_waiting.exists(int'(hdr.tag))) begin
+      fdl_tb_msg_tlp item;
+      item = read_waiting[int'(hdr.tag)];
+      read_waiting.delete(int'(hdr.tag));
+      free_tags.push_back(int'(hdr.tag));
+      item.done   = 1;
+      item.t_done = longint'(cycle);
+      ref_model.on_msg_read_cpl(item.txn, item.hdr, hdr, data);
       return;
     end
     if ((hdr.tlp_type != TLP_CPL && hdr.tlp_type != TLP_CPLD) || !waiting.exists(

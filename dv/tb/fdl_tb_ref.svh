@@ -457,6 +457,55 @@ class fdl_tb_ref;
     try_land(txn);
   endfunction
 
+  // A memory request taken on msg_tx. A write has no response, so it counts as answered
+  // here and must land in full. A read takes the data that its completion must carry.
+  function void on_msg_taken(fdl_tb_txn txn);
+    if (txn.is_write) begin
+      txn.t_addr = longint'(cycle);
+      txn.addr_done = 1;
+      on_b(txn, AXI_RESP_OKAY);
+    end else begin
+      on_ar(txn);
+    end
+  endfunction
+
+  // The completion of a memory read sent through the message port, as msg_rx shows it.
+  // It carries the DWs the read asked for, from its first DW on, and ends the read.
+  function void on_msg_read_cpl(fdl_tb_txn txn, tlp_hdr_t req, tlp_hdr_t hdr,
+                                logic [MSG_DATA_W-1:0] data);
+    info_cpl_t cpl;
+    int offset;
+    int bad_dw;
+    cpl = info_cpl_t'(hdr.info);
+    check_count++;
+    if (hdr.tlp_type != TLP_CPLD || cpl.status != CPL_SC || hdr.len_dw != req.len_dw ||
+        hdr.req_id != req.req_id || hdr.gen != req.gen || int'(cpl.completer) != txn.target_func ||
+        int'(cpl.byte_count) != 4 * txn.msg_len_dw || cpl.lower_addr != 7'(txn.addr)) begin
+      tb_error($sformatf(
+               "completion type %02h status %0d len %0d requester %0h completer %0d byte count %0d lower address %0h for %s",
+               hdr.tlp_type, cpl.status, hdr.len_dw, hdr.req_id, cpl.completer, cpl.byte_count,
+               cpl.lower_addr, txn.describe()));
+    end else begin
+      offset = int'(txn.addr - txn.line_base());
+      bad_dw = -1;
+      for (int b = 0; b < 4 * txn.msg_len_dw; b++) begin
+        if (!txn.exp_known[offset+b]) continue;
+        bytes_checked++;
+        if (data[8*b+:8] != txn.exp_data[offset+b] && bad_dw < 0) bad_dw = b / 4;
+      end
+      if (bad_dw >= 0) begin
+        tb_error($sformatf(
+                 "DW %0d of the completion on msg_rx is %08h, expected %02h%02h%02h%02h: %s",
+                 bad_dw, data[32*bad_dw+:32], txn.exp_data[offset+4*bad_dw+3],
+                 txn.exp_data[offset+4*bad_dw+2], txn.exp_data[offset+4*bad_dw+1],
+                 txn.exp_data[offset+4*bad_dw], txn.describe()));
+      end
+    end
+    if (txn.t_first_r < 0) check_completion_order(txn);
+    txn.t_first_r = longint'(cycle);
+    read_done(txn);
+  endfunction
+
   // A write that failed on the way may still have sent some TLPs
   function void write_failed(fdl_tb_txn txn);
     txn.landing_optional = 1;
@@ -697,7 +746,10 @@ class fdl_tb_ref;
     tb_check(int'(user[5:0]) == write.target_func && user[9:6] == 0, $sformatf(
              "far AWUSER %0h, function %0d expected: %s", user, write.target_func, write.describe()
              ));
-    if (!write.relaxed && !write.landing_optional) check_write_order(write, block);
+    // The ports do not show where a message-port write falls among the DMA writes of
+    // its function and VC, so only DMA writes are held to their order
+    if (!write.relaxed && !write.landing_optional && !write.from_msg_port)
+      check_write_order(write, block);
     write.block_aw[block]++;
   endfunction
 

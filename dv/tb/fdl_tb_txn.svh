@@ -78,6 +78,10 @@ class fdl_tb_txn;
   bit link_cut;
   bit released;
 
+  // A memory request offered on msg_tx, and the DWs that a read asks for
+  bit from_msg_port;
+  int msg_len_dw;
+
   function new(int side, bit is_write);
     uid = next_uid++;
     this.side = side;
@@ -185,6 +189,7 @@ endclass
 // Requests made through the message port
 class fdl_tb_cfg_req;
   bit is_write;
+  bit vc;
   int target;
   int reg_num;
   logic [31:0] wdata;
@@ -210,5 +215,43 @@ class fdl_tb_cfg_req;
 
   function string describe();
     return $sformatf("cfg %s func=%0d reg=%03h", is_write ? "write" : "read", target, reg_num);
+  endfunction
+endclass
+
+// A TLP of the test's making offered on msg_tx. A memory write or read carries the
+// request that the reference model follows to the far memory.
+class fdl_tb_msg_tlp;
+  tlp_hdr_t hdr;
+  logic [MSG_DATA_W-1:0] data;
+  fdl_tb_txn txn;
+  longint t_queued;
+  longint t_taken = -1;
+  longint t_done = -1;
+  bit taken;
+  bit done;
+
+  function new(tlp_hdr_t hdr, logic [MSG_DATA_W-1:0] data);
+    this.hdr  = hdr;
+    this.data = data;
+  endfunction
+
+  // A message arrives on the far msg_rx as it was sent, except for the shared-credit bit
+  // that the transmitter sets, and only its payload DWs count
+  function bit delivered_as(tlp_hdr_t got, logic [MSG_DATA_W-1:0] got_data);
+    tlp_hdr_t sent;
+    sent = hdr;
+    sent.sh = got.sh;
+    if (got != sent) return 0;
+    if (hdr.tlp_type != TLP_MSGD) return 1;
+    for (int dw = 0; dw < int'(hdr.len_dw); dw++) begin
+      if (got_data[32*dw+:32] != data[32*dw+:32]) return 0;
+    end
+    return 1;
+  endfunction
+
+  function string describe();
+    return $sformatf("msg_tx TLP type %02h len %0d vc %0d of function %0d%s",
+                     hdr.tlp_type, hdr.len_dw, hdr.vc, req_function(hdr.req_id),
+                     txn == null ? "" : $sformatf(" at %0h", txn.addr));
   endfunction
 endclass

@@ -79,10 +79,13 @@ task automatic cfg_wait(int timeout);
   end
 endtask
 
+// Base of the host's PF BAR, which a test may move before the bring-up
+longint unsigned host_pf_base = HOST_PF_BASE;
+
 task automatic configure(int target, int funcs);
   longint unsigned pf_base;
   longint unsigned vf_base;
-  pf_base = (target == DEV) ? DEV_PF_BASE : HOST_PF_BASE;
+  pf_base = (target == DEV) ? DEV_PF_BASE : host_pf_base;
   vf_base = (target == DEV) ? DEV_VF_BASE : HOST_VF_BASE;
   cfg_write(target, 0, fdl_tb_cfg_model::REG_BAR0_LO, pf_base[31:0]);
   cfg_write(target, 0, fdl_tb_cfg_model::REG_BAR0_HI, pf_base[63:32]);
