@@ -927,6 +927,50 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
        read 0, because the configuration read itself does not count. Then
        the host memory stalls reads while VF 1 has a DMA read outstanding,
        and ``DEVSTS`` must read 1 for VF 1 and 0 for VF 2
+   * - ``top_msg_mwr_dma_writes_vc0``, ``top_msg_mwr_dma_writes_vc1``
+     - The host's PF BAR sits at 0x1_3000_0000. The PF sends an MWr of four
+       DWs to 0x1_3000_0100 on ``msg_tx`` (VC 0 in the first test, VC 1 in
+       the second), and 100 cycles later 16 DMA writes of one to four lines,
+       4 KB-aligned, on TC 0 or TC 4. Each DMA write must end OKAY within
+       1,024 cycles of being offered and land within 1,024 cycles of its B.
+       Then 15 MWrs and five messages of the PF on the same VC follow one at
+       a time. Each must be taken within 1,024 cycles and reach the host
+       (memory or ``msg_rx``, with its data) within 1,024 cycles after that
+   * - ``top_msg_mixed_traffic``
+     - For 6,000 cycles functions 0 to 2 send messages, MsgDs, MWrs and MRds
+       of 1 to 16 DWs on both VCs through ``msg_tx``, one at a time, while
+       each keeps two DMA writes and two DMA reads of 64 to 512 bytes open
+       on any TC. Every DMA request must end OKAY within 1,024 cycles of
+       being offered, every ``msg_tx`` TLP must be taken and reach the host
+       within the bounds above, and every MRd's completion on ``msg_rx``
+       must carry the host memory's data
+   * - ``top_store_completion_room``
+     - The partition of ``top_store_hold_completions``, with the host's
+       posted VC0 updates held from cycle 1,000 while VF 1 streams strict
+       128-byte writes on VC 0. From 800 cycles into the hold the host keeps
+       up to 256 reads of 256 bytes of VF 1's BAR (1 MB here) open on VC 0
+       for 1,500 cycles. Then the host resets VF 3 (idle, code 0) by a CfgWr
+       on VC 1 and reads the BARs of the PF and VF 2 on VC 1, 16 reads of
+       128 bytes. The reads must end OKAY within 1,024 cycles and the CfgWr
+       must be completed and the reset over within 1,536 cycles. After the
+       hold every request of VF 1 must end OKAY and every write land
+   * - ``top_store_nonposted_room``
+     - The same partition and hold. VF 1 and VF 2 stream strict 128-byte
+       writes on VC 0 until the credits stop them, and then each issues 28
+       reads of 2 KB on TC 0 (224 requests each), which wait behind their
+       writes. The PF then issues 16 reads of 512 bytes, half on TC 0 and
+       half on TC 4, which must send their requests and end OKAY within
+       1,024 cycles. After the hold every request of VF 1 and VF 2 must end
+       OKAY
+   * - ``top_store_cfg_behind_read``
+     - The same partition and hold with 16 functions. Fourteen VFs stream
+       strict 128-byte writes on VC 0, six open each, until the credits stop
+       them, and then each issues four reads of 2 KB on TC 0, 448 requests in
+       all. The dev's ``msg_tx`` sends a CfgRd of the PF to the host, and 100
+       cycles later the host resets VF 3 (idle, code 0). The CfgRd must be
+       completed within 1,024 cycles of being taken, and the CfgWr completed
+       and the reset over within 1,536 cycles. After the hold every request
+       of the fourteen VFs must end OKAY
    * - ``top_reset_dev_core_ats``
      - ``top_reset_dev_core`` with translation on for half of the functions
    * - ``top_func_reset_ats``, ``top_reset_host_core_ats``

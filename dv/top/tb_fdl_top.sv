@@ -339,6 +339,8 @@ module tb_fdl_top;
   // Tests that name their own processes
   `include "tb_fdl_top_session_tests.svh"
   `include "tb_fdl_top_store_tests.svh"
+  `include "tb_fdl_top_msg_tests.svh"
+  `include "tb_fdl_top_room_tests.svh"
 
 `undef FDL_TOP_TEST
 
