@@ -172,9 +172,9 @@ $(foreach sim,$(SIMULATORS),$(foreach test,$(TESTS),$(eval $(call test_rules,$(s
 # Make starts jobs in the order of the prerequisites, so the testbench with the most tests
 # is built first and its longest tests start next. LONG_TESTS lists the tests that took
 # longest in a full run (build/test/*.time), longest first.
-LONG_TESTS := top_func_reset_target top_efficiency top_sustained_write top_single_read \
-  top_ats_hits top_fec_miscorrect top_fec_uncorrectable top_dma top_single_write \
-  top_efficiency_ats top_replay_two_errors top_replay_seq_wrap top_vf_count
+LONG_TESTS := top_func_reset_share top_func_reset_target top_efficiency top_sustained_write \
+  top_single_read top_ats_hits top_fec_miscorrect top_fec_uncorrectable top_dma \
+  top_single_write top_efficiency_ats top_replay_two_errors top_replay_seq_wrap top_vf_count
 FIRST_BUILD := $(firstword $(BUILDS_BY_SIZE))
 ORDERED_TESTS := $(filter $(TESTS),$(LONG_TESTS)) \
   $(filter-out $(LONG_TESTS),$(foreach build,$(BUILDS_BY_SIZE),$(BUILD_TESTS_$(build))))

@@ -78,6 +78,11 @@ class fdl_tb_link_mon;
   flit_hdr_t sent_headers[$];
   longint unsigned sent_header_cycles[$];
 
+  // MWr headers and the cycles they were sent in, while keep_writes is set
+  bit keep_writes;
+  tlp_hdr_t write_headers[$];
+  longint unsigned write_cycles[$];
+
   // Read requests by tag, and the cycle of the last configuration write
   int tag_uses[int];
   int tag_of_addr[longint unsigned];
@@ -392,6 +397,10 @@ class fdl_tb_link_mon;
       open_span = null;
     end
     if (tlp.tlp_type == TLP_CFGWR) last_cfg_write = cycle;
+    if (keep_writes && tlp.tlp_type == TLP_MWR) begin
+      write_headers.push_back(tlp);
+      write_cycles.push_back(cycle);
+    end
     if (tlp.tlp_type == TLP_MRD) begin
       info_mem_t mem;
       mem = info_mem_t'(tlp.info);

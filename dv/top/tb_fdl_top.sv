@@ -218,6 +218,7 @@ module tb_fdl_top;
   `include "tb_fdl_top_order_tests.svh"
   `include "tb_fdl_top_isolation_tests.svh"
   `include "tb_fdl_top_review2_tests.svh"
+  `include "tb_fdl_top_share_tests.svh"
 
   // Each test runs in a process of its own, picked by name. The C++ build of
   // the testbench inlines every task into the process that calls it, so a single
@@ -335,6 +336,7 @@ module tb_fdl_top;
   `FDL_TOP_TEST(reclaim_opening_turn)
   `FDL_TOP_TEST(inv_cpl_func_reset)
   `FDL_TOP_TEST(reclaim_in_init)
+  `FDL_TOP_TEST(func_reset_share)
 
   // Tests that name their own processes
   `include "tb_fdl_top_session_tests.svh"
