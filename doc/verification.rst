@@ -509,6 +509,19 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
        timeout code 3) is held in host memory and the VF is reset. The reset
        time is checked against its bound, and every other function's bytes
        moved during the reset against those of an equal window before it
+   * - ``top_func_reset_share``
+     - All 64 functions enabled, each in turn offering 512-byte writes on
+       TC 0 (AWID the function modulo 16) with AWVALID and WVALID held high.
+       VF 33 (completion timeout code 2) has a read held in host memory and
+       is reset twelve times. Before each reset the MWr bytes of every
+       function on the link are counted over 3,000 cycles, and again over
+       the 3,000 cycles from the reset's first cycle, when VF 33 leaves the
+       rotation. After each reset VF 33 gets ``COMMAND`` = 6,
+       ``DEVCTL`` = 2 and a new held read, and the next pair of windows
+       starts 1,000 cycles later. Each reset must end within 4,608 cycles,
+       and every other function must move at least 90% of its summed bytes
+       before the resets during them. The seed draws the PHY latency (56 to
+       72 cycles each way)
    * - ``top_func_reset_shared``
      - VF 3 fills both shared pools with posted writes while both memories
        stall writes, and is reset. Reset time within its bound, then the
@@ -1092,6 +1105,13 @@ so an empty slot counts against it.
    * - Bytes moved by each of the other 63 functions during that reset
      - at least 90% of an equal window just before it
      - ``top_func_reset_target``
+   * - Bytes each of the other 63 functions sends on the link in the
+       3,000 cycles from the start of each of twelve resets of VF 33 (code
+       2), summed, with every function offering 512-byte writes in turn, and
+       each reset's time as above
+     - at least 90% of the sum of the 3,000 cycles before each reset, and
+       completion timeout (4,096 cycles at code 2) plus 512
+     - ``top_func_reset_share``
    * - The same reset time with a held completion (code 0), or with borrowed
        shared credits and stalled memories (code 0)
      - 1,536 cycles
