@@ -68,10 +68,15 @@ module fdl_dma_write_pick #(
   localparam int unsigned OpenLines = 340;
   localparam int unsigned FullWriteLines = 32;
   localparam int unsigned PickedW = 8;
+  localparam int unsigned HeldGrants = 16;
+  localparam int unsigned HeldGrantsW = $clog2(HeldGrants);
 
   logic [Entries-1:0] ready_d;
   logic [Entries-1:0] ready_q;
   logic [Entries-1:0] pick_request;
+  logic sending_request;
+  logic pick_advance;
+  logic [HeldGrantsW-1:0] held_grants_q;
   logic [Entries-1:0] pick_gnt;
   logic pick_any;
   logic pick_read;
@@ -159,13 +164,30 @@ module fdl_dma_write_pick #(
     `FDL_ASSERT(PickedLinesBounded, 32'(picked_lines_q[vc]) <= OutDepth * FullWriteLines)
   end
 
+  // The pointer stays put while every request is a write that will fail. Such writes
+  // pass the VC gate, so while it is closed they are the only requests, and moving the
+  // pointer past them would skip the gated writes in the entries between. Every
+  // HeldGrants-th such grant in a row moves it anyway, so that failing writes that keep
+  // taking the entries ahead of an older one cannot hold that one back for ever.
+  assign sending_request = (pick_request & ~(in_reset_i | link_lost_i | bad_i)) != '0;
+  assign pick_advance = pick_read &&
+      (sending_request || held_grants_q == HeldGrantsW'(HeldGrants - 1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_grants_q <= '0;
+    end else if (pick_read) begin
+      held_grants_q <= pick_advance ? '0 : held_grants_q + 1'b1;
+    end
+  end
+
   fdl_rr_arb #(
       .N(Entries)
   ) u_pick_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_i      (pick_request),
-      .advance_i  (pick_read),
+      .advance_i  (pick_advance),
       .gnt_o      (pick_gnt),
       .gnt_idx_o  (pick_entry),
       .gnt_valid_o(pick_any)
@@ -261,6 +283,11 @@ module fdl_dma_write_pick #(
 
   `FDL_ASSERT(PickRoom, pick_read_q |-> pick_push_ready)
   `FDL_ASSERT(PickHeld, pick_valid_o && !pick_ready_i |=> pick_valid_o && $stable(pick_o))
+  `FDL_ASSERT(
+      HeldForFailing,
+      pick_read && !pick_advance |-> pick_bits.in_reset || pick_bits.link_lost || pick_bits.bad)
+  `FDL_COVER(PointerHeld, pick_read && !pick_advance)
+  `FDL_COVER(HeldGrantsRunOut, pick_read && !sending_request && pick_advance)
   `FDL_ASSERT(
       PickReady,
       pick_read |-> valid_i[pick_entry] && !picked_i[pick_entry] && filled_i[pick_entry] && (!xlat_needed_i[pick_entry] || xlat_done_i[pick_entry]))

@@ -1979,6 +1979,131 @@ module tb_fdl_dma_bridge;
     drain(40000);
   endtask
 
+  // Queue model for the pick's VC gate. Each header adds its lines to the count of
+  // its VC, and the count drains at drain_percent lines a cycle, VC 0 first.
+  bit queue_model = 1'b0;
+  int unsigned drain_percent = 40;
+  int unsigned model_queued[2] = '{0, 0};
+  bit counting = 1'b0;
+  int unsigned lines_by_func[int unsigned];
+  int unsigned lines_counted = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && queue_model) begin
+      if (hdr_valid && hdr_ready) begin
+        model_queued[hdr.hdr.vc] += int'(tlp_num_lines(hdr.hdr));
+        if (counting) begin
+          if (!lines_by_func.exists(32'(hdr.func))) lines_by_func[32'(hdr.func)] = 0;
+          lines_by_func[32'(hdr.func)] += int'(tlp_num_lines(hdr.hdr));
+          lines_counted += int'(tlp_num_lines(hdr.hdr));
+        end
+      end
+      if (chance(drain_percent)) begin
+        if (model_queued[0] > 0) model_queued[0]--;
+        else if (model_queued[1] > 0) model_queued[1]--;
+      end
+      for (int vc = 0; vc < 2; vc++) begin
+        wr_queued[vc] <= 10'(model_queued[vc] > 1023 ? 1023 : model_queued[vc]);
+      end
+    end
+  end
+
+  // One-beat writes of one function, offered one at a time while offering is set
+  bit offering = 1'b0;
+  dma_req offered[$];
+
+  task automatic offer_writes(int unsigned func);
+    for (int unsigned n = 0; offering; n++) begin
+      dma_req w = write_of(func, func, 0, 1'b0, page_of(func, n % 8), 128);
+      offered.push_back(w);
+      issue(w);
+      while (!w.ended) @(posedge clk);
+      // Room for the entry to be freed before the next AW
+      wait_cycles(4);
+    end
+  endtask
+
+  // Functions 1 to 8 each park twelve strict 512-byte writes on VC 0 while VC 0 is
+  // closed, one AW of each in turn, and VF 9 parks one write among their first ones. VF 9
+  // is then reset, so that write fails at the pick and frees its entry, and VF 9 goes on
+  // offering one-beat writes, one at a time, which take the lowest free entry and fail
+  // too. The queue model then lets VC 0 drain at the link's pace. All eight functions
+  // have writes waiting throughout, so in the first 64 writes each must queue its share
+  // of the lines, less one write for where the count stops.
+  task automatic test_reset_pick_share();
+    localparam int unsigned Funcs = 8;
+    localparam int unsigned Depth = 12;
+    localparam int unsigned Target = 9;
+    localparam int unsigned WriteLines = 4;
+    localparam int unsigned CountedLines = 64 * WriteLines;
+    dma_req parked;
+    int unsigned start;
+    int unsigned share;
+    ats_enable = '0;
+    steady_handshakes();
+    wr_queued[0] = 10'(VcLineLimit);
+    model_queued[0] = VcLineLimit;
+
+    for (int unsigned n = 0; n < Depth; n++) begin
+      for (int unsigned f = 1; f <= Funcs; f++) begin
+        if (n == 0 && f == 5) begin
+          parked = write_of(Target, Target, 0, 1'b0, page_of(Target, 8), 512);
+          issue(parked);
+        end
+        issue(write_of(f, f, 0, 1'b0, page_of(f, n), 512));
+      end
+    end
+    start = cycle;
+    while (!all_beats_taken() && cycle - start < 2000) @(posedge clk);
+    wait_cycles(20);
+    foreach (writes[i]) check(!writes[i].ended, "a write left through closed VC 0");
+
+    set_reset(Target, 1'b1);
+    offering = 1'b1;
+    fork
+      offer_writes(Target);
+    join_none
+    wait_cycles(40);
+
+    lines_by_func.delete();
+    lines_counted = 0;
+    counting = 1'b1;
+    queue_model = 1'b1;
+    start = cycle;
+    while (lines_counted < CountedLines && cycle - start < 20000) @(posedge clk);
+    counting = 1'b0;
+    offering = 1'b0;
+
+    share = lines_counted / Funcs;
+    for (int unsigned f = 1; f <= Funcs; f++) begin
+      int unsigned lines = lines_by_func.exists(f) ? lines_by_func[f] : 0;
+      $display("function %0d: %0d lines of the first %0d queued during the reset of VF %0d", f,
+               lines, lines_counted, Target);
+      check(lines + WriteLines >= share, $sformatf(
+            "function %0d queued %0d lines of %0d during the reset of VF %0d, share %0d", f, lines,
+            lines_counted, Target, share));
+    end
+    $display("MEASURED %0d writes of VF %0d offered in its reset while %0d lines were counted",
+             offered.size(), Target, lines_counted);
+    check(lines_counted >= CountedLines && offered.size() >= 16, $sformatf(
+          "%0d lines counted with %0d writes of VF %0d offered", lines_counted, offered.size(),
+          Target));
+
+    wait fork;
+    // An update of the model may still land at this edge
+    queue_model = 1'b0;
+    @(posedge clk);
+    wr_queued = '{10'd0, 10'd0};
+    drain(40000);
+    check(parked.failed, "the parked write of VF 9 succeeded after its reset");
+    foreach (offered[i]) begin
+      check(offered[i].failed, "a write of VF 9 offered during its reset succeeded");
+    end
+    set_reset(Target, 1'b0);
+    random_traffic(100, 50);
+    drain(40000);
+  endtask
+
   // Writes that arrive during a reset fail even when the reset ends before their
   // first beat, and they do not keep the function busy meanwhile
   task automatic test_reset_arrivals();
@@ -2194,6 +2319,7 @@ module tb_fdl_dma_bridge;
       "strobe_cut": test_strobe_cut();
       "func_reset": test_func_reset();
       "reset_closed_vc": test_reset_closed_vc();
+      "reset_pick_share": test_reset_pick_share();
       "reset_arrivals": test_reset_arrivals();
       "link_down": test_link_down();
       "line_rate": test_line_rate();
