@@ -836,6 +836,19 @@ entries and their SLVERR responses, and the reset would miss its bound. The
 pick still counts such a write by its length until the reader takes it, which
 only makes the count more cautious.
 
+Such a write is granted without moving the round-robin pointer while every
+request is a write that will fail. With VC 0 closed, the failed writes of a VF
+in reset are the only requests, and a pointer moved to just past each of them
+would skip the gated writes in the entries between, which the next grants
+after the VC opens would then pass over. For example, with the pointer at entry
+10, gated writes in entries 12 to 40 and a failed write in entry 41, the next
+grants would go to entries 42 and up, and the functions with writes in 12 to 40
+would lose a turn for every failed write. Every 16th such grant in a row moves
+the pointer anyway, so failed writes that keep taking the entries ahead of an
+older write cannot hold that one back for ever. A failed write granted beside
+other requests moves the pointer as any grant does, since no request lies
+between the pointer and the grant.
+
 Posted TLPs hold at most 456 + 16 = 472 header entries and 455 + 16 = 471
 payload lines. At least 40 headers and 41 lines are therefore never held by a
 posted TLP that waits for credits, which is room for ten of the largest

@@ -400,6 +400,17 @@ Transmit path
   contained function or bus mastering off also wait for the VC to open before
   their SLVERR responses. Writes of a function in reset or met by a link down
   pass the gate.
+* The DMA write pick's round robin runs over write table entries, not over
+  functions or age. A function whose next strict write sits in an entry that
+  the pointer has not yet reached is picked again in the same pass, so the
+  shares depend on how the functions' writes lie in the table. When a VF in
+  reset keeps offering writes while its VC is closed, each of them fails at
+  the pick and frees its entry at once, so later AWs take entries out of AW
+  order. In unit runs of that kind (32 functions with strict 512-byte writes on
+  VC 0, a one-beat write of the VF in every four AWs, VC 0 draining 0.4 lines a
+  cycle) the lowest function queued 80% to 90% of the mean over 8,000 cycles in
+  four seeds, against 95% to 100% in three seeds with the VF's writes not
+  failing. No test in the suite builds this case.
 
 Receive path
 
