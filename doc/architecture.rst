@@ -774,9 +774,18 @@ Posted TLPs are counted per VC in lines, and a posted TLP without data counts
 as one line. Every DMA write TLP has at least one line and every misc posted
 TLP has one header and at most one line, so the count bounds headers as well as
 lines. A TLP is counted from the moment it is committed (DMA writes) or loaded
-into a misc slot (messages) until its header is read back at the pop. The lines
-of a popped TLP stay in the store until the streamer sends them, but they no
-longer wait for credits.
+into a misc slot (messages, and memory writes offered on ``msg_tx``) until its
+header is read back at the pop. The lines of a popped TLP stay in the store
+until the streamer sends them, but they no longer wait for credits.
+
+A misc port may send a memory write, so the type of a TLP does not tell which
+count holds it. Every header store entry therefore carries a ``dma_room`` bit,
+set only by the DMA write port, and the header read gives the room back to
+``dma_lines`` or to ``misc_posted`` as that bit says. The bit costs no memory,
+because the entry's 168 bits still fit in the 192 columns of the three macros
+that make up each header bank. For example, a 4-DW memory write of VC 0 from
+``msg_tx`` counts one TLP in ``misc_posted`` of VC 0 and takes nothing from
+``dma_lines``, and when it is popped it gives that TLP back.
 
 A message reaches ``misc_posted`` in the cycle after its slot load. The load is
 first kept in ``misc_loaded``, one bit per VC, because the misc arbiter and the
@@ -800,7 +809,7 @@ still reads 7.
        below 236, and the same sum over both VCs is below 340
      - 352 lines, and 456 for both VCs (a backstop at the commit register
        holds a DMA header that would pass either)
-   * - Misc posted (messages)
+   * - Misc posted (messages and ``msg_tx`` memory writes)
      - ``misc_posted``, per VC
      - The misc arbiter masks a port that offers a posted TLP of VC v while
        ``misc_posted`` plus ``misc_loaded`` of v has reached 8

@@ -265,6 +265,7 @@ module fdl_tx_input
     assign pc_wr_valid_o[writer] = commit_valid_q[writer] && older_q[HoldCommit+writer] == '0 &&
         commit_room[writer];
     assign pc_wr_data_o[writer] = pc_entry_t'{
+            dma_room: writer == WrDma,
             xlat: commit_desc_q[writer].xlat,
             line: commit_ptr_q[writer],
             hdr: commit_desc_q[writer].hdr
@@ -409,6 +410,7 @@ module fdl_tx_input
   assign pc_wr_valid_o[WrMisc] = misc_pc_ok;
   assign pc_wr_avoid_o[WrMisc] = '0;
   assign pc_wr_data_o[WrMisc] = {
+    1'b0,
     misc_desc.xlat,
     {(MAX_TLP_LINES - 1) {PAY_PTR_W'(0)}},
     misc_needs_line ? pay_wr_ptr_i[WrMisc] : PAY_PTR_W'(0),
@@ -652,8 +654,6 @@ module fdl_tx_input
   `FDL_ASSERT(MiscOneLine, misc_q_valid |-> tlp_num_lines(misc_desc.hdr) <= 3'd1)
   `FDL_ASSERT(DmaWriteIsMemWrite,
               dma_wr_hdr_valid_i |-> dma_wr_hdr_i.hdr.tlp_type == fdl_pkg::TLP_MWR)
-  `FDL_ASSERT(MiscPostedIsMessage,
-              misc_q_valid && misc_class == CLASS_P |-> misc_desc.hdr.tlp_type != fdl_pkg::TLP_MWR)
   `FDL_ASSERT(DmaReadNoData, dma_rd_valid_i |-> !tlp_has_data(dma_rd_i.hdr.tlp_type))
   `FDL_ASSERT(LinesOfHeader, dma_wr_hdr_valid_i |-> tlp_num_lines(dma_wr_hdr_i.hdr) != '0)
 

@@ -455,7 +455,7 @@ module fdl_tx_queues
     end else begin
       posted_done_valid_q <= pc_data_q.valid && pc_data_q.qclass != TXQ_CPL;
       posted_done_vc_q    <= pc_desc.entry.hdr.vc;
-      posted_done_dma_q   <= pc_desc.entry.hdr.tlp_type == fdl_pkg::TLP_MWR;
+      posted_done_dma_q   <= pc_desc.entry.dma_room;
       posted_done_lines_q <= tlp_num_lines(pc_desc.entry.hdr);
     end
   end

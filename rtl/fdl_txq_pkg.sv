@@ -57,7 +57,11 @@ package fdl_txq_pkg;
     return diff[ORDER_W-1];
   endfunction
 
+  // Header store entry. dma_room marks a TLP whose room is counted for the DMA writer, so the
+  // room goes back to the count that took it whatever the TLP's type. The bit fits in the
+  // columns that the macros of the header store already have.
   typedef struct packed {
+    logic                         dma_room;
     xlat_tag_t                    xlat;
     pay_ptr_t [MAX_TLP_LINES-1:0] line;
     tlp_hdr_t                     hdr;

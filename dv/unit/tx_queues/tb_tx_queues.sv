@@ -117,6 +117,7 @@ module tb_tx_queues #(
     int after_down;
     int down_length;
     longint first_line_cycle;
+    bit dma_port;
   } tlp_rec_t;
 
   tlp_rec_t recs[int];
@@ -140,6 +141,8 @@ module tb_tx_queues #(
   bit one_queue = 1'b0;
   bit short_dma_only = 1'b0;
   bit full_line_writes = 1'b0;
+  bit misc_writes = 1'b0;
+  int misc_writes_taken[2] = '{0, 0};
 
   // Posted room of one VC: DMA write lines and misc posted TLPs
   localparam int PostedCapLines = 352;
@@ -212,9 +215,21 @@ module tb_tx_queues #(
     $error("%0d: %s", cycle, msg);
   endfunction
 
+  // DMA write lines per VC that the model has taken at the DMA write port and not yet seen
+  // start. The queues count a write from its commit until its header is read back, so what
+  // they report never exceeds this, also when a misc port sends memory writes. Dropped writes
+  // stay in the model, which only loosens the bound.
+  int dma_lines_model[2] = '{0, 0};
+
   // DMA write lines held per VC, as the queues report them to the DMA bridge
   always @(posedge clk) begin
     if (rst_n) begin
+      for (int vc = 0; vc < 2; vc++) begin
+        if (int'(dma_wr_queued[vc]) > dma_lines_model[vc]) begin
+          fail($sformatf("VC %0d reports %0d DMA write lines held, the model has at most %0d", vc,
+                         dma_wr_queued[vc], dma_lines_model[vc]));
+        end
+      end
       if (int'(dma_wr_queued[0]) > PostedCapLines || int'(dma_wr_queued[1]) > PostedCapLines ||
           int'(dma_wr_queued[0]) + int'(dma_wr_queued[1]) > PostedTotalCapLines) begin
         fail($sformatf("DMA write lines held %0d and %0d", dma_wr_queued[0], dma_wr_queued[1]));
@@ -276,6 +291,7 @@ module tb_tx_queues #(
     if (short_dma_only && recs[id].queue == Q_NP) filled_reads++;
     recs[id].enqueued  = 1'b1;
     recs[id].enq_cycle = cycle;
+    if (recs[id].dma_port) dma_lines_model[recs[id].vc] += recs[id].lines;
     if (!link_down && last_down_cycle >= 0) begin
       recs[id].after_down  = int'(cycle - last_down_cycle - 1);
       recs[id].down_length = (down_length != 0) ? down_length : last_down_length;
@@ -355,7 +371,7 @@ module tb_tx_queues #(
         hdr.info = 64'(cpl);
       end
       default: begin
-        kind = $urandom_range(0, 5);
+        kind = misc_writes ? 6 : $urandom_range(0, 6);
         cpl  = '0;
         cfg  = '0;
         unique case (kind)
@@ -373,11 +389,20 @@ module tb_tx_queues #(
             hdr.len_dw   = 1;
           end
           4: hdr.tlp_type = TLP_CPL;
-          default: begin
+          5: begin
             offset = $urandom_range(0, 31);
             hdr.tlp_type = TLP_CPLD;
             hdr.len_dw = 1;
             cpl.lower_addr = 7'(offset * 4);
+          end
+          default: begin
+            // A memory write of 1 to 16 DWs inside one line, which the message port may offer
+            offset = $urandom_range(0, 31);
+            hdr.tlp_type = TLP_MWR;
+            hdr.len_dw = LEN_W'($urandom_range(1, (32 - offset < 16) ? 32 - offset : 16));
+            mem = '0;
+            mem.addr_dw = 62'($urandom_range(0, 1000) * 32 + offset);
+            hdr.info = 64'(mem);
           end
         endcase
         if (hdr.tlp_type inside {TLP_CPL, TLP_CPLD}) hdr.info = 64'(cpl);
@@ -438,6 +463,7 @@ module tb_tx_queues #(
     rec.after_down = -1;
     rec.first_line_cycle = -1;
     rec.down_length = 0;
+    rec.dma_port = 1'b0;
     rec.hdr = hdr;
     rec.xlat = '0;
     rec.func = func;
@@ -474,6 +500,7 @@ module tb_tx_queues #(
     tlp_hdr_t hdr;
     next = now;
     if (now.hdr_valid && hdr_ready) begin
+      recs[src.id].dma_port = source == SrcDmaWr;
       note_enqueue(src.id);
       next.hdr_valid = 1'b0;
       src.busy = 1'b0;
@@ -584,6 +611,7 @@ module tb_tx_queues #(
       for (int port = 0; port < NumMisc; port++) begin
         if (misc_valid[port] && misc_ready[port]) begin
           note_enqueue(misc_id[port]);
+          if (misc_desc[port].hdr.tlp_type == TLP_MWR) misc_writes_taken[misc_desc[port].hdr.vc]++;
         end
         if ((!misc_valid[port] || misc_ready[port]) && generating &&
             ((!short_dma_only && !writes_only) || rival_reads) &&
@@ -808,6 +836,7 @@ module tb_tx_queues #(
     if (lane_np) np_tag_owner.delete(id % 1024);
     recs[id].started = 1'b1;
     recs[id].start_cycle = cycle;
+    if (recs[id].dma_port) dma_lines_model[recs[id].vc] -= recs[id].lines;
     outputs++;
   endfunction
 
@@ -1311,6 +1340,22 @@ module tb_tx_queues #(
         end
       end
       run_phase(500);
+    end else if ($test$plusargs("misc_writes")) begin
+      // Every misc port offers memory writes, beside DMA writes and the other ports, with
+      // posted credits coming and going. Each VC's misc posted room holds 8 TLPs, so the
+      // ports must keep taking them as they leave.
+      misc_writes = 1'b1;
+      run_phase(4000);
+      p_ok_pct = 100;
+      run_phase(1000);
+      $display("tx_queues: misc ports took %0d and %0d memory writes on VC 0 and 1",
+               misc_writes_taken[0], misc_writes_taken[1]);
+      for (int vc = 0; vc < 2; vc++) begin
+        if (misc_writes_taken[vc] < 8 * MiscPostedCap) begin
+          fail($sformatf("misc ports took only %0d memory writes on VC %0d", misc_writes_taken[vc],
+                         vc));
+        end
+      end
     end else if ($test$plusargs("reads_behind_rivals")) begin
       // As below, and functions 1 to 3 offer reads on the same VC through the misc ports,
       // so the non-posted credit bit comes and goes with their debits
@@ -1438,6 +1483,18 @@ module tb_tx_queues #(
     wait_drained(20000);
     run_phase(20);
 
+    // Nothing is queued, so no posted room may still be counted
+    for (int vc = 0; vc < 2; vc++) begin
+      if (dma_wr_queued[vc] != '0) begin
+        fail($sformatf("VC %0d still counts %0d DMA write lines with the queues empty", vc,
+                       dma_wr_queued[vc]));
+      end
+      if (dut.u_input.misc_posted_q[vc] != '0) begin
+        fail($sformatf("VC %0d still counts %0d misc posted TLPs with the queues empty", vc,
+                       dut.u_input.misc_posted_q[vc]));
+      end
+    end
+
     // Every TLP accounted for exactly once
     foreach (recs[id]) begin
       if (!recs[id].enqueued) continue;
@@ -1542,7 +1599,7 @@ module tb_tx_queues #(
            ));
     end
     if (!line_rate && !store_full && !link_blips && !short_link_downs && !reads_behind_writes &&
-        !link_down_edges) begin
+        !link_down_edges && !misc_writes) begin
       if (releases_in_reset == 0) fail("no tag was released by a function reset");
       if (releases_in_link_down == 0) fail("no tag was released at link down");
       if (cpl_while_blocked == 0) fail("no completion passed while credits were blocked");
