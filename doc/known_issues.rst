@@ -230,6 +230,31 @@ Failing tests
   peer's opening turn, and ``top_reclaim_opening_turn`` takes its requests
   from the PHY model.
 
+* ``top_store_completion_room``, ``top_store_nonposted_room`` and
+  ``top_store_cfg_behind_read``: the transmit stores bound the posted TLPs of
+  each VC, and completions and non-posted TLPs use the rest with no bound per
+  function. A completion or non-posted TLP waits only behind posted TLPs of
+  its own function and VC, but while those are held by credits it holds its
+  store room too. In the first test the peer holds its posted VC0 credits,
+  VF 1's writes wait, and the host keeps 256 reads of VF 1 open. Their
+  completions fill the 40 headers and 41 lines left to completions, so the
+  host's 16 reads of the PF and VF 2 on VC 1 get no completion within 1,024
+  cycles, and neither does VF 3's configuration write, whose reset therefore
+  does not start. In the second, VF 1 and VF 2 each keep 224 DMA read requests
+  behind their held writes, which fill the 256-header non-posted store, and
+  none of the PF's 16 reads sends its requests. In the third, a configuration
+  completion loaded into a misc slot behind a non-posted TLP that waits for a
+  header waits as well, and a reset begun by a CfgWr outlasts its bound. The
+  mend needs per-function shares of the completion room (taken before the AXI
+  manager takes a host read) and of the non-posted store (at the DMA read
+  table's send pick), and room kept for the misc ports. A first form of these
+  shares misses the clock in synthesis of four units and is not in the RTL.
+  An independent review of that form also showed that a function held at its
+  completion share keeps its next read at the head of its VC's non-posted
+  queue in the receive buffer, so that configuration requests of every
+  function on that VC wait behind it. The tests send VF 3's configuration
+  write on VC 1.
+
 Missed targets
 --------------
 
@@ -280,7 +305,9 @@ enabled and the other 63 at full traffic both ways, a reset of VF 37 with a
 lost completion took 6,656 cycles against 8,704, and every other function
 kept at least 91.1% of its earlier bytes (``top_func_reset_target``). That
 margin lies inside the test's own noise (see the weakness under Resets, errors
-and testbench).
+and testbench). Summed over twelve resets of VF 33 with the other 63 functions
+streaming 512-byte writes, the lowest function kept 94.8% and the longest
+reset took 1,548 cycles against 4,608 (``top_func_reset_share``).
 
 Weaknesses
 ----------
@@ -327,22 +354,6 @@ Transmit path
   remainder drains from the chunk streamer's output stage in the same cycle
   as another drop is not counted. ``tx_queues_short_link_downs`` checks only
   an upper bound of the count.
-* The transmit stores bound the posted TLPs of each VC, and completions and
-  non-posted TLPs use the rest. A completion or non-posted TLP waits only
-  behind posted TLPs of its own function and VC, but while those are held by
-  credits it holds its store room too. Completions of host reads to such a
-  function can fill the 40 headers and 41 lines left to completions, and then
-  the completion port waits for every function. The non-posted store (256
-  headers) has no per-function bound, so DMA reads of one function behind its
-  held writes can fill it and stop every function's DMA reads and the
-  translation requests of the misc ports. A configuration completion loaded
-  into a misc slot behind a non-posted TLP that waits for a header then waits
-  as well, so configuration requests of every function stop and a reset
-  begun by a CfgWr can outlast its bound. Bounding completions needs the AXI
-  manager to stop taking a function's host requests while too many of its
-  completions are queued, and the non-posted room needs a per-function cap at
-  the read sender and a header kept for each misc port. No test builds these
-  cases.
 * Two units meet the clock alone by margins that synthesis noise can take
   away. In ``fdl_tx_queues`` the path from ``p_ready_i`` into the payload
   allocator's ``two_free_q`` gave -142.9 ps and +41.4 ps in runs of nearly
