@@ -116,7 +116,11 @@ Not built or not run
   ``lookups`` task of ``atc_busy`` timed out with ``abc pdr`` after 2,400 s,
   so that proof keeps the 40-cycle assumption for the cache.
 * Place and route (``make pnr``) runs outside continuous integration, one unit
-  at a time, and the whole block has not been laid out as one. The
+  at a time, and the whole block has not been laid out as one. ``fdl_tx_queues``
+  and ``fdl_dma_bridge`` have not been laid out on the RTL as it stands. Their
+  layouts passed on the RTL before the owner bit of each header store entry
+  and the write pick's pointer rule, and ``fdl_tx_queues`` has not been
+  synthesized alone since either. The
   equivalence check of ``fdl_err_unit`` leaves its clock crossing unchecked, because the guard for crossings is off with two clocks.
   Where the RTL leaves a value open, as in a read that can pass the end of an
   array, the equivalence checks let the netlist take any value, so the netlist
@@ -267,13 +271,15 @@ Missed targets
      - Measured by
    * - Clock at the slow ASAP7 corner, whole block
      - 480 MHz
-     - -44.4 ps with 3 failing endpoints, all in the credit manager: two in
-       ``fdl_credit_tx`` (``borrow_count_q`` from a limit register, through
-       the dedicated credit compare and the borrow count's adder) and one in
-       ``fdl_credit_rx`` (``behind_valid_q`` from ``grown_q``). Every other
-       instance meets, the layout estimate meets by 43.5 ps, and the credit
-       manager meets alone
-     - ``make synth SYN_THREADS=3 SYN_TIMEOUT=5400 SYN_EFFORT_fdl_top=medium``
+     - -107.0 ps with 529 failing endpoints in the AXI manager's write slot
+       table (375), the translation cache's misc descriptor register (68),
+       the DMA bridge's write retire (47), the receive buffer's retire (32)
+       and the credit manager (7). Each of these units meets alone, and the
+       layout estimate meets by 43.2 ps. Paths inside the flattened block
+       move by 100 ps and more between runs of nearly the same RTL (-44.4 ps
+       with 3 endpoints, all in the credit manager, on the RTL before the
+       latest changes to the transmit queues and the DMA bridge's write pick)
+     - ``make synth SYN_THREADS=3 SYN_TIMEOUT=5400``
    * - Cycles on which ``s_axi`` takes a 64-byte write offered every cycle
      - 97%
      - 89.78%
@@ -358,10 +364,9 @@ Transmit path
   away. In ``fdl_tx_queues`` the path from ``p_ready_i`` into the payload
   allocator's ``two_free_q`` gave -142.9 ps and +41.4 ps in runs of nearly
   the same RTL, where single small gates drove 32 and 41 loads. In
-  ``fdl_dma_bridge`` the write pick's ready loop gave -10.9 ps and +31.1 ps
-  before and after a change that did not touch it, and a rework of that loop
-  with the grant compared one-hot met there by 34.2 ps but left the write
-  retire's lowest-free search at -10.2 ps, so it is not in the RTL.
+  ``fdl_dma_bridge`` the write retire's B-response loop meets by 24.7 ps and
+  the write pick's ready loop by 85.3 ps, and edits elsewhere in the bridge
+  move these slacks by some tens of ps.
 * The message port's ``msg_tx`` is taken in order. A posted TLP that it
   offers on a VC whose misc posted room is full waits, and every later TLP of
   ``msg_tx`` waits behind it, whatever its function and VC.
