@@ -509,6 +509,13 @@ Translation
   holds that invalidation's completion until it leaves, which can be a
   translation round trip when an earlier strict write of its function and VC
   still misses.
+* Invalidation epochs count translated TLPs of every function together. A
+  translated write of VF 1 that waits in the transmit queues behind posted
+  credits that the peer holds keeps its epoch open, so an invalidation of
+  VF 2 completes only once that write has left, and after three closed epochs
+  the walks stop and the invalidation queue of 32 fills. Counting releases
+  per function and epoch would close this. Found by reading, and no test
+  builds the case.
 * The 512 tags (32,768 bits) sit in flops, so that a lookup and the
   invalidation walker can read different sets in the same cycle. Only the data
   RAM is a macro.
