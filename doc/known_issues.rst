@@ -251,13 +251,11 @@ Failing tests
   header waits as well, and a reset begun by a CfgWr outlasts its bound. The
   mend needs per-function shares of the completion room (taken before the AXI
   manager takes a host read) and of the non-posted store (at the DMA read
-  table's send pick), and room kept for the misc ports. A first form of these
-  shares misses the clock in synthesis of four units and is not in the RTL.
-  An independent review of that form also showed that a function held at its
-  completion share keeps its next read at the head of its VC's non-posted
-  queue in the receive buffer, so that configuration requests of every
-  function on that VC wait behind it. The tests send VF 3's configuration
-  write on VC 1.
+  table's send pick), and room kept for the misc ports. A read held for its
+  function's completion share at the head of its VC's non-posted queue in the
+  receive buffer would also hold the configuration requests of every function
+  on that VC, so the receive buffer must let those pass a held read. The tests
+  send VF 3's configuration write on VC 1.
 
 Missed targets
 --------------
