@@ -278,6 +278,13 @@ Missed targets
        with 3 endpoints, all in the credit manager, on the RTL before the
        latest changes to the transmit queues and the DMA bridge's write pick)
      - ``make synth SYN_THREADS=3 SYN_TIMEOUT=5400``
+   * - Time of the test command on eight cores
+     - half an hour
+     - 56 min 50 s from a clean clone with an empty HOME, for 302 tests in
+       two simulators, coverage, proofs and mutants. The longest test
+       (``top_func_reset_share``) takes about 6 minutes in each simulator.
+       Where the rest of the time goes has not been traced
+     - ``.ci/run``
    * - Cycles on which ``s_axi`` takes a 64-byte write offered every cycle
      - 97%
      - 89.78%
