@@ -71,6 +71,7 @@ module fdl_dma_write_pick #(
   localparam int unsigned HeldGrants = 16;
   localparam int unsigned HeldGrantsW = $clog2(HeldGrants);
 
+  logic [Entries-1:0] failing;
   logic [Entries-1:0] ready_d;
   logic [Entries-1:0] ready_q;
   logic [Entries-1:0] pick_request;
@@ -114,13 +115,16 @@ module fdl_dma_write_pick #(
   // picked is cleared from it on the way in. The grant is passed straight to the
   // write that points to it when that one is strict, which keeps a stream of
   // strict writes of one function and VC at one a cycle.
+  // Writes that a reset, a link down or an unsupported shape will fail
+  assign failing = in_reset_i | link_lost_i | bad_i;
+
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
       pred_strict[e] = !ro_i[order_pred_i[e]];
     end
     for (int e = 0; e < Entries; e++) begin
       ready_d[e] = valid_i[e] && !picked_i[e] && filled_i[e] &&
-          (vc_open_q[vc_i[e]] || in_reset_i[e] || link_lost_i[e] || bad_i[e]) &&
+          (vc_open_q[vc_i[e]] || failing[e]) &&
           (!xlat_needed_i[e] || xlat_done_i[e]) &&
           (ro_i[e] || order_clear_i[e] ||
            (pick_read && pred_strict[e] && order_pred_i[e] == pick_entry)) &&
@@ -169,7 +173,7 @@ module fdl_dma_write_pick #(
   // pointer past them would skip the gated writes in the entries between. Every
   // HeldGrants-th such grant in a row moves it anyway, so that failing writes that keep
   // taking the entries ahead of an older one cannot hold that one back for ever.
-  assign sending_request = (pick_request & ~(in_reset_i | link_lost_i | bad_i)) != '0;
+  assign sending_request = (pick_request & ~failing) != '0;
   assign pick_advance = pick_read &&
       (sending_request || held_grants_q == HeldGrantsW'(HeldGrants - 1));
 

@@ -409,13 +409,15 @@ module fdl_tx_input
   assign pay_wr_data_o[WrMisc] = misc_q_line;
   assign pc_wr_valid_o[WrMisc] = misc_pc_ok;
   assign pc_wr_avoid_o[WrMisc] = '0;
-  assign pc_wr_data_o[WrMisc] = {
-    1'b0,
-    misc_desc.xlat,
-    {(MAX_TLP_LINES - 1) {PAY_PTR_W'(0)}},
-    misc_needs_line ? pay_wr_ptr_i[WrMisc] : PAY_PTR_W'(0),
-    misc_desc.hdr
-  };
+  assign pc_wr_data_o[WrMisc] = pc_entry_t'{
+          dma_room: 1'b0,
+          xlat: misc_desc.xlat,
+          line: {
+            {(MAX_TLP_LINES - 1) {PAY_PTR_W'(0)}},
+            misc_needs_line ? pay_wr_ptr_i[WrMisc] : PAY_PTR_W'(0)
+          },
+          hdr: misc_desc.hdr
+      };
 
   // Non-posted headers: DMA reads and misc requests
   assign np_wr_valid_o = '{rd_valid_q && older_q[HoldRead] == '0, misc_np_ok};
