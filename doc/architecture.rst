@@ -266,7 +266,9 @@ translation, because a translated page keeps the address bits below 4 KB. The
 tags go into the chunk RAM, four to a word, under the entry's number.
 
 An entry then waits for its translation, if its function translates, and for
-nothing else. A ready entry is picked by a round robin over the 128 entries. Its
+room in its function's non-posted share (see "Non-posted shares" under the
+transmit stores), and for nothing else. A ready entry is picked by a round
+robin over the 128 entries. Its
 fields and translation are read from RAM, and the sender
 (``fdl_dma_read_send``) walks its pieces one a cycle, each with the tag it took
 at acceptance. A miss therefore holds back only its own requests. For example,
@@ -300,6 +302,10 @@ counters of their own, so no search over the entries is needed:
    * - Tags of reads not yet sent
      - 512 (the tracker's)
      - 256
+   * - Requests picked and not yet read back from the transmit queues'
+       non-posted store
+     - 192
+     - 64
 
 The limits were sized from the translation round trip. It is about 343 cycles
 with a host that answers within 120 cycles, and about 620 with a host that
@@ -806,33 +812,48 @@ still reads 7.
      - ``dma_lines``, per VC
      - The DMA bridge's write pick takes a write of VC v only while its own
        lines of v picked but not yet started, plus ``dma_lines`` of v, are
-       below 236, and the same sum over both VCs is below 340
-     - 352 lines, and 456 for both VCs (a backstop at the commit register
+       below 172, and the same sum over both VCs is below 276
+     - 288 lines, and 392 for both VCs (a backstop at the commit register
        holds a DMA header that would pass either)
    * - Misc posted (messages and ``msg_tx`` memory writes)
      - ``misc_posted``, per VC
      - The misc arbiter masks a port that offers a posted TLP of VC v while
        ``misc_posted`` plus ``misc_loaded`` of v has reached 8
      - 8 TLPs
-   * - Completions (completion port and misc slots)
-     - not counted
-     - A completion takes any free entry
-     - the rest
-   * - Non-posted TLPs
-     - not counted
-     - Their own store of 256 headers
-     - 256 headers
+   * - Completions of requests that the receive buffer dispatched (AXI
+       manager, function manager and UR)
+     - Completion shares of the receive buffer, per function
+     - The receive buffer dispatches a request only while its function's
+       share and the total have room for its completion (see "Completion
+       shares" below)
+     - 96 units (headers and lines), 48 of one function
+   * - Completions from ``msg_tx``
+     - ``misc_cpl``
+     - The misc arbiter masks the message port while it offers a completion
+       and ``misc_cpl`` plus its load of the cycle before has reached 8
+     - 8 TLPs
+   * - DMA reads
+     - Shares of the DMA read table, per function
+     - The read table's send pick takes a read only while its function's
+       share and the total have room for it (see "Non-posted shares" below)
+     - 192 headers of the non-posted store, 64 of one function
+   * - Misc non-posted TLPs (translation and ``msg_tx`` requests)
+     - ``misc_np``, per port
+     - The misc arbiter masks the translation cache's port or the message
+       port while it offers a non-posted TLP and that port's ``misc_np`` plus
+       its load of the cycle before has reached 32
+     - 64 headers of the non-posted store
 
 The backstops come from the pick's delays. The pick's open bits and its ready
 vector are registered. A write counts as 32 lines of both VCs in the cycle of
 its grant, as 32 lines of its own VC in the next cycle, and by its length from
 then on, so a grant misses only the grant of the cycle before. That is two
-writes of up to 32 lines on top of the 235 (or 339) that the check lets
+writes of up to 32 lines on top of the 171 (or 275) that the check lets
 through. Another 52 lines can be missed by both counts: the rest of the write
 being read, the parking reader's output FIFO, the stages, the DMA writer's
 input, gathering and commit registers, and the last TLP committed, because the
-pick registers ``dma_lines`` on entry. One VC therefore holds at most 351 lines
-and both at most 455, so the backstops never hold a write in the full block.
+pick registers ``dma_lines`` on entry. One VC therefore holds at most 287 lines
+and both at most 391, so the backstops never hold a write in the full block.
 They keep the bound when the DMA write port is driven without the pick, as in
 the unit testbench. A DMA header that a backstop holds keeps the DMA write port
 waiting, which is why the pick has to stop first.
@@ -858,12 +879,16 @@ older write cannot hold that one back for ever. A failed write granted beside
 other requests moves the pointer as any grant does, since no request lies
 between the pointer and the grant.
 
-Posted TLPs hold at most 456 + 16 = 472 header entries and 455 + 16 = 471
-payload lines. At least 40 headers and 41 lines are therefore never held by a
-posted TLP that waits for credits, which is room for ten of the largest
-completions (one header and four lines each). When VC 0 is held, its lines seen
-by the pick stay below 236 + 64, so VC 1 can still pick while its own are below
-41, which always lets one more write of up to 32 lines through.
+Posted TLPs hold at most 392 + 16 = 408 header entries and 391 + 16 = 407
+payload lines. The other 104 headers and 105 lines are kept for completions,
+which the completion shares and ``misc_cpl`` bound to 96 + 8 = 104 units, so a
+completion that reaches the completion port or a misc slot always finds an
+entry and its lines. When VC 0 is held, its lines seen by the pick stay below
+172 + 64, so VC 1 can still pick while its own are below 276 - 236 = 40,
+which always lets one more write of up to 32 lines through. The per-VC limit
+of 172 lines seen by the pick still covers the posted credit loop of one VC
+(about 198 lines in flight against the peer's credits, most of them already
+popped from the stores).
 
 The limits are high because fairness between functions comes from the queues'
 round robin over function and VC, which works only while every busy function
@@ -883,8 +908,14 @@ Each in-order point must only ever hold a TLP that will be taken:
 * A DMA write reaches the DMA write port only after the pick counted it, so its
   commit never meets the backstops. It may wait for a free entry, but posted
   TLPs hold at most 472 headers and 471 lines, and the rest drains.
-* A completion at the completion port or in a misc slot waits for a free entry
-  in the same way.
+* A completion at the completion port or in a misc slot was counted in a
+  completion share, or in ``misc_cpl``, before it was made, and the counted
+  completions never need more than the 104 headers and 105 lines that posted
+  TLPs leave, so it never waits for room.
+* A DMA read at the DMA read port was counted in its function's non-posted
+  share before the read table picked it, and a misc slot takes a non-posted
+  TLP only while its port's ``misc_np`` is below 32, so the non-posted store
+  always has a header for either.
 * A posted misc TLP is taken into a slot only while its VC's count, with the
   load of the cycle before added, is below 8. Both terms are registers that
   every load updates, so a slot never holds a message that its VC has no room
@@ -917,18 +948,90 @@ that the per-VC counts avoid:
   function's writes, which cuts their throughput below the 90% of the function
   reset target. Here the DMA write port never holds a write that has no room.
 
-Limits
-''''''
+Completion shares
+'''''''''''''''''
 
-The design still lets completions that wait behind their own function's posted
-TLPs take room. For example, if the host keeps reading a BAR of VF 1 on VC 0
-while the peer holds VC 0 posted credits and VF 1's writes wait in the queues,
-those completions stay queued and can fill the 40 headers and 41 lines. The
-number of such completions is set by the host's outstanding reads to that
-function, not by the queues. Closing it needs the AXI manager to stop taking
-host requests of a function that holds too many queued completions. The
-non-posted store has the same weakness for DMA reads held by non-posted
-credits.
+A completion waits in the stores behind the posted TLPs of its function and
+VC. If the peer holds VC 0 posted credits and VF 1's writes wait, every
+completion of VF 1 on VC 0 waits too, and their number is set by the host's
+outstanding reads to VF 1, not by the queues. We therefore bound per function
+what its completions can hold, at the one place that decides how many there
+will be: the receive buffer's dispatch of non-posted requests.
+
+A completion share is counted in units. A unit is one header with one line,
+and a completion takes as many units as the lines its data spans, at least
+one. The count is ``cpl_units`` of ``fdl_pkg``, taken from the lower address
+and byte count of the completion header, so a memory read of 256 bytes at a
+line boundary takes 2, one at byte 64 takes 3, and a configuration or UR
+completion takes 1. The dispatch takes a request's units from its function's
+share when it hands the request to the AXI manager or the function manager, or
+answers it UR itself, and works them out from the request with the same
+function. The units come back when the transmit queues read the completion's
+header back at its pop, or drop it at a link down. The header store entry of
+a counted completion carries a ``cpl_share`` bit for that, set by the
+completion port and by the function manager's and the receive buffer's misc
+ports, like ``dma_room``. A request that ends without a completion (a read
+that a link down meets in the AXI manager, a configuration request that the
+function manager drops at a link down) gives its units back where it ends.
+
+A request whose function would pass its share (48 units) or the total (96
+units) is not dispatched. It is held (see "Held requests" under the receive
+path), and requests of other functions go past it. For example, with VC 0
+posted credits held, the host reads 256 bytes of VF 1's BAR on VC 0, 256
+reads at a time. After 24 reads VF 1 holds 48 units, the following reads of
+VF 1 wait in the receive buffer, and a read of the PF or a configuration write
+to VF 3 arriving behind them on either VC is dispatched at once. Once VF 1's
+writes leave, its completions leave after them and its held reads follow.
+
+The check reads a registered room bit per function, computed from the count
+after the updates of the cycle, and the dispatch takes at most one request a
+cycle, so the count never passes 48 or 96. 48 units cover 24 reads of 256
+bytes, which keeps one function's reads at the link rate: a unit is held for
+the memory's read latency (24 cycles), the AXI manager's six, and some ten
+cycles in the queues. One function at its share leaves 48 units to the others.
+Two functions whose completions wait behind held posted TLPs can hold all 96,
+and a third function's requests then wait until one of them moves. The
+specification's isolation is against one function, and the store has no room
+for a reserve per function (64 functions at three units each would need 192).
+
+Non-posted shares
+'''''''''''''''''
+
+The non-posted store (256 headers) is split between the DMA reads (192) and
+the misc ports (64). The misc ports that send non-posted TLPs are the
+translation cache and the message port, and each has at most 32 non-posted TLPs
+in the store, counted in ``misc_np`` per port and checked at the misc arbiter
+like ``misc_posted``. A translation request or a configuration request from
+``msg_tx`` therefore always finds a header, and a misc slot never holds one
+that waits for room. When 32 requests of one port wait behind their functions'
+held posted TLPs, that port's next non-posted TLP, and everything behind it on
+the port, waits until one of them leaves.
+
+The DMA read table counts, for every function, the pieces of the reads that
+its send pick took and that have not yet been read back from the non-posted
+store or cancelled. Each entry keeps its piece count (1 to 16). The count takes
+a picked read two cycles after the pick, once the table has read its control
+bits and registered the take, so a pick does not see the picks of the two
+cycles before. The send pick therefore masks an entry while its function's
+count plus 48 passes 64, or the total plus 48 passes 192, and three reads of up
+to 16 pieces always fit. A function takes a new read while it holds 16 pieces
+or fewer. The mask is a registered bit per entry, so the pick reads no
+per-function state. A masked read waits in the table, and reads of other
+functions pass it. A read that will fail is never masked and adds nothing to
+the count, so a reset does not wait for the share. A piece gives its place
+back when the sender cancels it, or when the transmit queues read its request
+back at the pop (``np_done``), because the non-posted store marks requests of
+the DMA read port with a bit of their own, as the header store does for DMA
+writes.
+
+Taking reads while it holds 16 pieces keeps one function at the link rate,
+because a piece spends only some ten cycles between the pick and the header
+read while credits allow. For example, VF 1 and VF 2 each have 224 requests of
+2 KB reads waiting behind their held writes. Each holds at most 64 in the
+non-posted store, the rest wait in the read table, and the PF's reads on
+either VC take their pieces from the 64 or more that are left. Three functions
+that each hold 64 requests behind their own held writes fill what DMA reads
+may hold, and a fourth function's reads then wait.
 
 Receive path
 ------------
@@ -1152,6 +1255,61 @@ manager counts no function in reset as busy. For example, in
 through the whole reset with AWVALID high, the receive buffer drops the 31
 writes queued behind it after the reset, once the memory takes the first one,
 and the reset takes 206 cycles against its bound of 1,536.
+
+Held requests
+'''''''''''''
+
+A non-posted request whose completion would pass its function's completion
+share, or the total, leaves its VC queue and waits in a list of its own
+function, so the requests behind it go on. The lists are kept in
+``fdl_rx_held``: a head, a tail and a length per function in flops, and a link
+per header slot beside the queues' links. Order among a function's non-posted
+requests is free, so a held request may come back behind later ones.
+
+The non-posted engine makes the choice at the head, before it reads any line,
+because a configuration write's line must stay in the store while it is held.
+A memory read, a configuration request or a request that would be answered
+UR is held when its function's room bit is clear. A request whose function is
+not known is answered UR as the PF's, so it is counted and held as the PF's. A
+memory read is held only once the posted TLPs ahead of it have finished (its
+ticket is reached), so a held read never needs its ticket again. Until then it
+waits at the head, as it would in the AXI manager's issue queue. The engine
+sends a held request to the dispatch as one beat with the route ``HOLD`` and
+no data. The dispatch appends its slot to its function's list, frees nothing,
+returns no credit and counts it out of its VC's live requests, as if it had
+left.
+
+Each cycle a round robin over the functions takes the head of one list whose
+function has room again, or whose head is marked ``down``, and links that slot
+back in at the tail of its VC's non-posted queue, as a third enqueue beside
+the two lanes. It counts as an arrival of its VC again. The slot carries three
+bits in flops beside its link, which the header store reads out with the
+record:
+
+* ``held``: the request was held. Its ticket counts as reached, and the
+  dispatch takes its staleness from the two bits below and not from the
+  record's number or the VC's link-down count.
+* ``down``: a link down came while it was held. It is dropped, as every
+  request of the old session is.
+* ``reset``: a reset of its function began while it was held. It is answered
+  UR, as a request queued before the reset is.
+
+Each list keeps a count of the entries at its head that are stale. A link down
+sets every list's count to its length, and a cycle of a function's reset sets
+that function's count to its length, because the list only grows behind the
+entries that are already there. A request that is stale when it reaches the
+engine is never held: the dispatch drops it or answers it UR as before. For
+example, VF 1 holds 48 units and has 20 reads held when the link goes down.
+Its 20 slots are marked ``down``, come back one a cycle whatever the room, and
+are dropped with their credits returned, so the new session's advertisement
+grows by them as they leave.
+
+A held request keeps its header slot and lines, so the credits still cover
+it, and it keeps its function busy like any queued TLP. A request of a
+function in reset waits for room like any other, because its UR completion
+takes a unit. The reset purges the function's posted TLPs in the transmit
+queues, so its completions leave without credits and its units come back
+within the reset.
 
 The AXI manager issues a read only
 after the posted TLPs of its VC that arrived before it have finished, and it

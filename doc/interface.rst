@@ -911,7 +911,15 @@ their translation. One function may have at most 48 of them, hold at most 24
 of the 32 read lookups, and hold at most 256 tags with pieces not yet sent. A
 read that would pass a limit, or finds the table full, waits in the queue of
 two behind ARREADY, and AXI then holds every later AR as well. A read waits for
-nothing but its own translation. Its requests may reach the link before those
+its own translation and for room in the transmit queues, and for nothing else.
+The requests of one function that the bridge has picked to send and that have
+not yet left the transmit queues' non-posted store are at most 64, and those of
+all functions at most 192. A function that holds more than 16 of them takes no
+new read. A read that would pass either limit waits in the bridge, and reads
+of other functions go past it. For example, when two functions each have 224
+requests waiting behind their own posted writes, which the link's posted
+credits hold, each has at most 64 in the transmit queues, and the requests of
+a third function on either VC are sent. Its requests may reach the link before those
 of any earlier read, also one of its own function and ARID, and R still
 returns in ARID order. For example, a read of function 5 with ARID 3 misses in
 the translation cache. A later read of function 6 with ARID 3 and a later read
@@ -999,6 +1007,25 @@ even with one-line reads offered one a cycle. Each slot holds up to two lines
 of read data, so the read data RAM holds 64 lines of 128 bytes (8 KB). With a
 slower memory every read is still answered, but reads wait for a free slot
 and the R channel is not kept busy.
+
+The completions of one function wait on the link behind its posted TLPs of
+the same VC, and the block bounds what they hold. A non-posted request (memory
+read, configuration request, or any request that is answered UR) is carried out
+only while the completions of its function that are not yet on the link, or
+whose request has been taken and not yet answered, hold at most 48 units, and
+those of every function at most 96. A unit is one header with one 128-byte line,
+and a completion takes as many units as the lines its data spans, at least one.
+A request that would pass either limit waits in the receive buffer until its
+function's completions move, and later requests of other functions, on either
+VC, are carried out before it. The order between non-posted requests is free,
+so a request that waited may also be carried out after later requests of its
+own function. For example, the peer holds VC 0 posted credits, VF 1's DMA
+writes wait, and the host keeps 256 reads of 256 bytes of VF 1's BAR open on VC
+0. The 25th and later reads of VF 1 wait in the receive buffer, and a read of the
+PF or a configuration write to VF 3 that arrives after them is answered at once.
+Note that the waiting reads hold the receive buffer's non-posted credits of
+their VC, so the host cannot send more non-posted requests on that VC once
+they fill them.
 
 A memory or configuration request that hits no BAR or targets a function
 that is in reset, contained or absent is answered with an UR completion when
@@ -1557,6 +1584,12 @@ unsupported on the requester function. The port keeps room for the completion
 of every outstanding request, so completions are always accepted. A completion
 leaves on ``msg_rx`` with its received header and with its first returned DW
 in bits 31:0. A tag is free again once its completion has left ``msg_rx``.
+
+``msg_tx`` takes a completion only while fewer than 8 completions that it took
+earlier wait in the transmit queues, and a non-posted request only while fewer
+than 32 of its requests do. A completion or request waits there behind the
+posted TLPs of its function and VC. ``msg_tx`` is taken in order, so a TLP that
+waits for this holds every later TLP on ``msg_tx``.
 
 On a link down, or a reset of the requester function, every open request is
 answered on ``msg_rx`` with a Cpl carrying UR status, the request's requester
