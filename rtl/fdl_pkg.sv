@@ -282,6 +282,26 @@ package fdl_pkg;
     return 3'(last_dw[LEN_W:DW_IDX_W]) + 3'd1;
   endfunction
 
+  // Completion share units: 128-byte lines that the completion's bytes span, at
+  // least one. A completion that the block counts spans at most three.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [1:0] cpl_units(tlp_hdr_t h);
+    info_cpl_t cpl;
+    logic [13:0] last_byte;
+    cpl = info_cpl_t'(h.info);
+    if (cpl.byte_count == '0) return 2'd1;
+    last_byte = 14'(cpl.lower_addr) + 14'(cpl.byte_count) - 14'd1;
+    if (last_byte[13:7] >= 7'd3) return 2'd3;
+    return 2'(last_byte[8:7]) + 2'd1;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Misc ports of the transmit queues
+  parameter int unsigned MISC_CFG = 0;
+  parameter int unsigned MISC_UR = 1;
+  parameter int unsigned MISC_MSG = 2;
+  parameter int unsigned MISC_ATC = 3;
+
   function automatic logic [FUNC_W-1:0] req_function(logic [15:0] req_id);
     return req_id[FUNC_W-1:0];
   endfunction

@@ -226,10 +226,6 @@ module fdl_top #(
   logic                                   cpl_hdr_ready;
 
   // Other TLP sources: configuration, UR, message port, translation
-  localparam int unsigned MISC_CFG = 0;
-  localparam int unsigned MISC_UR = 1;
-  localparam int unsigned MISC_MSG = 2;
-  localparam int unsigned MISC_ATC = 3;
   logic                           [        3:0]               misc_valid;
   txq_desc_t                                                  misc_desc          [4];
   logic                           [ LINE_W-1:0]               misc_line          [4];
