@@ -812,8 +812,8 @@ still reads 7.
      - ``dma_lines``, per VC
      - The DMA bridge's write pick takes a write of VC v only while its own
        lines of v picked but not yet started, plus ``dma_lines`` of v, are
-       below 172, and the same sum over both VCs is below 276
-     - 288 lines, and 392 for both VCs (a backstop at the commit register
+       below 164, and the same sum over both VCs is below 268
+     - 280 lines, and 384 for both VCs (a backstop at the commit register
        holds a DMA header that would pass either)
    * - Misc posted (messages and ``msg_tx`` memory writes)
      - ``misc_posted``, per VC
@@ -826,7 +826,8 @@ still reads 7.
      - The receive buffer dispatches a request only while its function's
        share and the total have room for its completion (see "Completion
        shares" below)
-     - 96 units (headers and lines), 48 of one function
+     - 104 units (headers and lines), 48 of one function, and the last 8
+       only for function resets
    * - Completions from ``msg_tx``
      - ``misc_cpl``
      - The misc arbiter masks the message port while it offers a completion
@@ -848,12 +849,12 @@ The backstops come from the pick's delays. The pick's open bits and its ready
 vector are registered. A write counts as 32 lines of both VCs in the cycle of
 its grant, as 32 lines of its own VC in the next cycle, and by its length from
 then on, so a grant misses only the grant of the cycle before. That is two
-writes of up to 32 lines on top of the 171 (or 275) that the check lets
+writes of up to 32 lines on top of the 163 (or 267) that the check lets
 through. Another 52 lines can be missed by both counts: the rest of the write
 being read, the parking reader's output FIFO, the stages, the DMA writer's
 input, gathering and commit registers, and the last TLP committed, because the
-pick registers ``dma_lines`` on entry. One VC therefore holds at most 287 lines
-and both at most 391, so the backstops never hold a write in the full block.
+pick registers ``dma_lines`` on entry. One VC therefore holds at most 279 lines
+and both at most 383, so the backstops never hold a write in the full block.
 They keep the bound when the DMA write port is driven without the pick, as in
 the unit testbench. A DMA header that a backstop holds keeps the DMA write port
 waiting, which is why the pick has to stop first.
@@ -879,14 +880,14 @@ older write cannot hold that one back for ever. A failed write granted beside
 other requests moves the pointer as any grant does, since no request lies
 between the pointer and the grant.
 
-Posted TLPs hold at most 392 + 16 = 408 header entries and 391 + 16 = 407
-payload lines. The other 104 headers and 105 lines are kept for completions,
-which the completion shares and ``misc_cpl`` bound to 96 + 8 = 104 units, so a
-completion that reaches the completion port or a misc slot always finds an
+Posted TLPs hold at most 384 + 16 = 400 header entries and 383 + 16 = 399
+payload lines. The other 112 headers and 113 lines are kept for completions,
+which the completion shares and ``misc_cpl`` bound to 104 + 8 = 112 units, so
+a completion that reaches the completion port or a misc slot always finds an
 entry and its lines. When VC 0 is held, its lines seen by the pick stay below
-172 + 64, so VC 1 can still pick while its own are below 276 - 236 = 40,
+164 + 64, so VC 1 can still pick while its own are below 268 - 228 = 40,
 which always lets one more write of up to 32 lines through. The per-VC limit
-of 172 lines seen by the pick still covers the posted credit loop of one VC
+of 164 lines seen by the pick still covers the posted credit loop of one VC
 (about 198 lines in flight against the peer's credits, most of them already
 popped from the stores).
 
@@ -910,7 +911,7 @@ Each in-order point must only ever hold a TLP that will be taken:
   TLPs hold at most 472 headers and 471 lines, and the rest drains.
 * A completion at the completion port or in a misc slot was counted in a
   completion share, or in ``misc_cpl``, before it was made, and the counted
-  completions never need more than the 104 headers and 105 lines that posted
+  completions never need more than the 112 headers and 113 lines that posted
   TLPs leave, so it never waits for room.
 * A DMA read at the DMA read port was counted in its function's non-posted
   share before the read table picked it, and a misc slot takes a non-posted
@@ -975,7 +976,14 @@ that a link down meets in the AXI manager, a configuration request that the
 function manager drops at a link down) gives its units back where it ends.
 
 A request whose function would pass its share (48 units) or the total (96
-units) is not dispatched. It is held (see "Held requests" under the receive
+units) is not dispatched, with one exception. A configuration write that sets
+the function-reset bit of ``DEVCTL`` is marked when it enters the buffer
+(``flr`` in its record) and is checked against a total of 104 alone, so the
+last 8 units serve only such writes. Without it a function whose completions
+fill its share behind posted TLPs that the peer holds could not be reset,
+because the reset is what purges those posted TLPs and lets the completions
+go. A function reset leaves its function's completions free to go within the
+reset, so at most a few such writes wait in the stores at once. It is held (see "Held requests" under the receive
 path), and requests of other functions go past it. For example, with VC 0
 posted credits held, the host reads 256 bytes of VF 1's BAR on VC 0, 256
 reads at a time. After 24 reads VF 1 holds 48 units, the following reads of
@@ -985,7 +993,7 @@ writes leave, its completions leave after them and its held reads follow.
 
 The check reads a registered room bit per function, computed from the count
 after the updates of the cycle, and the dispatch takes at most one request a
-cycle, so the count never passes 48 or 96. 48 units cover 24 reads of 256
+cycle, so the count never passes 48, 96 or 104. 48 units cover 24 reads of 256
 bytes, which keeps one function's reads at the link rate: a unit is held for
 the memory's read latency (24 cycles), the AXI manager's six, and some ten
 cycles in the queues. One function at its share leaves 48 units to the others.
@@ -993,6 +1001,17 @@ Two functions whose completions wait behind held posted TLPs can hold all 96,
 and a third function's requests then wait until one of them moves. The
 specification's isolation is against one function, and the store has no room
 for a reserve per function (64 functions at three units each would need 192).
+
+Held requests keep their header slots and the credits that cover them. The
+credits are per class and VC, so when a function's held requests fill its
+VC's non-posted allotment (and the shared pool it may borrow), the peer can
+send no more non-posted requests on that VC, for any function, until some of
+them leave. For example, with 48 non-posted VC 0 headers and no shared pool,
+the host that keeps 256 reads of VF 1 open on VC 0 fills them after 24
+dispatched and 48 held reads, and a configuration write on VC 0 then waits in
+the host. Handing the credits of held requests back early needs header room
+that the partition does not advertise, which the partition registers do not
+keep today.
 
 Non-posted shares
 '''''''''''''''''
@@ -1018,9 +1037,10 @@ to 16 pieces always fit. A function takes a new read while it holds 16 pieces
 or fewer. The mask is a registered bit per entry, so the pick reads no
 per-function state. A masked read waits in the table, and reads of other
 functions pass it. A read that will fail is never masked and adds nothing to
-the count, so a reset does not wait for the share. A piece gives its place
-back when the sender cancels it, or when the transmit queues read its request
-back at the pop (``np_done``), because the non-posted store marks requests of
+the count, so a reset does not wait for the share. Each picked read carries a
+``counted`` bit to the sender, and only a piece of a counted read gives its
+place back, when the sender cancels it, or when the transmit queues read its
+request back at the pop (``np_done``), because the non-posted store marks requests of
 the DMA read port with a bit of their own, as the header store does for DMA
 writes.
 
@@ -1269,26 +1289,32 @@ requests is free, so a held request may come back behind later ones.
 The non-posted engine makes the choice at the head, before it reads any line,
 because a configuration write's line must stay in the store while it is held.
 A memory read, a configuration request or a request that would be answered
-UR is held when its function's room bit is clear. A request whose function is
-not known is answered UR as the PF's, so it is counted and held as the PF's. A
-memory read is held only once the posted TLPs ahead of it have finished (its
-ticket is reached), so a held read never needs its ticket again. Until then it
-waits at the head, as it would in the AXI manager's issue queue. The engine
-sends a held request to the dispatch as one beat with the route ``HOLD`` and
-no data. The dispatch appends its slot to its function's list, frees nothing,
+UR is held when its function's room bit is clear, whether or not it is stale,
+except a configuration write marked ``flr``, which waits for the total alone.
+A request whose function is not known is answered UR as the PF's, so it is
+counted and held as the PF's. A memory read is held only once the posted TLPs
+ahead of it have finished (its ticket is reached), so a held read never needs
+its ticket again. Until then it waits at the head, as it would in the AXI
+manager's issue queue. The engine sends a held request to the dispatch as one
+beat with the route ``HOLD`` and no data. The dispatch works out its
+staleness as for any request, appends its slot to its function's list with
+the ``down`` or ``reset`` bit already set if it is stale, frees nothing,
 returns no credit and counts it out of its VC's live requests, as if it had
 left.
 
 Each cycle a round robin over the functions takes the head of one list whose
 function has room again, or whose head is marked ``down``, and links that slot
 back in at the tail of its VC's non-posted queue, as a third enqueue beside
-the two lanes. It counts as an arrival of its VC again. The slot carries three
-bits in flops beside its link, which the header store reads out with the
-record:
+the two lanes. It counts as an arrival of its VC again, and it takes a new
+number from the reset marks, as a TLP written in that cycle would. From then
+on the usual rules judge it: a reset of its function or a link down that
+comes after the release makes it stale by its new number or by its VC's
+link-down count. The slot carries the new number and three bits in flops
+beside its link, which the header store reads out with the record in place of
+the record's own number:
 
-* ``held``: the request was held. Its ticket counts as reached, and the
-  dispatch takes its staleness from the two bits below and not from the
-  record's number or the VC's link-down count.
+* ``held``: the request was held. Its ticket counts as reached, so the AXI
+  manager gets one that it has already passed.
 * ``down``: a link down came while it was held. It is dropped, as every
   request of the old session is.
 * ``reset``: a reset of its function began while it was held. It is answered
@@ -1297,9 +1323,8 @@ record:
 Each list keeps a count of the entries at its head that are stale. A link down
 sets every list's count to its length, and a cycle of a function's reset sets
 that function's count to its length, because the list only grows behind the
-entries that are already there. A request that is stale when it reaches the
-engine is never held: the dispatch drops it or answers it UR as before. For
-example, VF 1 holds 48 units and has 20 reads held when the link goes down.
+entries that are already there. The dispatch drops a request marked ``down``
+and answers one marked ``reset`` UR. For example, VF 1 holds 48 units and has 20 reads held when the link goes down.
 Its 20 slots are marked ``down``, come back one a cycle whatever the room, and
 are dropped with their credits returned, so the new session's advertisement
 grows by them as they leave.

@@ -1015,8 +1015,11 @@ only while the completions of its function that are not yet on the link, or
 whose request has been taken and not yet answered, hold at most 48 units, and
 those of every function at most 96. A unit is one header with one 128-byte line,
 and a completion takes as many units as the lines its data spans, at least one.
-A request that would pass either limit waits in the receive buffer until its
-function's completions move, and later requests of other functions, on either
+A configuration write that sets the function-reset bit of ``DEVCTL`` is the
+exception: it waits only while every function's completions hold 104 units, so
+a function whose completions wait can still be reset. A request that would
+pass either limit waits in the receive buffer until its function's
+completions move, and later requests of other functions, on either
 VC, are carried out before it. The order between non-posted requests is free,
 so a request that waited may also be carried out after later requests of its
 own function. For example, the peer holds VC 0 posted credits, VF 1's DMA
