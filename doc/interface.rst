@@ -1588,9 +1588,9 @@ of every outstanding request, so completions are always accepted. A completion
 leaves on ``msg_rx`` with its received header and with its first returned DW
 in bits 31:0. A tag is free again once its completion has left ``msg_rx``.
 
-``msg_tx`` takes a completion only while fewer than 8 completions that it took
-earlier wait in the transmit queues, and a non-posted request only while fewer
-than 32 of its requests do. A completion or request waits there behind the
+``msg_tx`` takes a completion whenever fewer than 8 completions that it took
+earlier wait in the transmit queues, and only then, and a non-posted request
+whenever fewer than 32 of its requests wait there, and only then. A completion or request waits there behind the
 posted TLPs of its function and VC. ``msg_tx`` is taken in order, so a TLP that
 waits for this holds every later TLP on ``msg_tx``.
 
