@@ -9,8 +9,9 @@
 //
 // Posted TLPs are counted per VC until their headers are read back. A DMA write header that
 // would pass its VC's cap waits at the commit register, and a misc port offering a posted
-// TLP of a full VC is not taken, so TLPs that wait for posted credits never take the whole
-// store.
+// TLP of a full VC is not taken, so TLPs that wait for posted credits never take the room
+// kept for completions. The message port's completions and the non-posted TLPs of the
+// message port and the translation cache are masked at their own counts in the same way.
 
 `include "fdl_assert.svh"
 
@@ -21,6 +22,7 @@ module fdl_tx_input
   import fdl_pkg::CLASS_P, fdl_pkg::CLASS_NP, fdl_pkg::CLASS_CPL;
   import fdl_pkg::TXQ_P_STRICT, fdl_pkg::TXQ_P_RELAXED, fdl_pkg::TXQ_NP, fdl_pkg::TXQ_CPL;
   import fdl_pkg::tlp_num_lines, fdl_pkg::tlp_has_data, fdl_pkg::tlp_class;
+  import fdl_pkg::MISC_CFG, fdl_pkg::MISC_UR, fdl_pkg::MISC_MSG, fdl_pkg::MISC_ATC;
   import fdl_txq_pkg::*;
 #(
     localparam int unsigned NumMisc = 4,
@@ -28,7 +30,7 @@ module fdl_tx_input
     localparam int unsigned PcWriters = 3,
     localparam int unsigned NpWriters = 2,
     localparam int unsigned PcEntryW = $bits(pc_entry_t),
-    localparam int unsigned NpEntryW = $bits(tx_np_tlp_t)
+    localparam int unsigned NpEntryW = $bits(np_entry_t)
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
@@ -84,6 +86,10 @@ module fdl_tx_input
     input  logic                            posted_done_dma_i,
     input  logic       [               2:0] posted_done_lines_i,
     output logic       [POSTED_COUNT_W-1:0] dma_lines_o        [         2],
+    // Misc completions and non-posted TLPs read back, the latter by count (message port,
+    // translation cache)
+    input  logic                            misc_cpl_done_i,
+    input  logic       [               1:0] misc_np_done_i,
     // Functions with a TLP in an input register, and lines gathered for a header
     output func_vec_t                       func_held_o,
     output logic                            gathering_o
@@ -100,6 +106,8 @@ module fdl_tx_input
   localparam int unsigned MiscSlots = 2;
   localparam int unsigned HoldCommit = HoldMisc + MiscSlots;
   localparam int unsigned NumHolders = HoldCommit + 2;
+  localparam int unsigned NpMsg = 0;
+  localparam int unsigned NpAtc = 1;
 
   // Input registers of the line writers
   logic line_in_valid[2], line_in_ready[2];
@@ -141,10 +149,12 @@ module fdl_tx_input
   logic misc_sel_valid, misc_load;
   logic [MiscSlots-1:0] misc_slot_valid_q;
   txq_desc_t misc_slot_desc_q[MiscSlots];
+  logic [MiscIdxW-1:0] misc_slot_port_q[MiscSlots];
   logic [LINE_W-1:0] misc_slot_line_q[MiscSlots];
   logic misc_head_q, misc_tail, misc_older_clear;
   logic misc_q_valid;
   txq_desc_t misc_q_desc;
+  logic [MiscIdxW-1:0] misc_q_port;
   logic [LINE_W-1:0] misc_q_line;
   txq_desc_t misc_desc;
   tlp_class_e misc_class;
@@ -156,6 +166,13 @@ module fdl_tx_input
   logic [$clog2(MISC_POSTED_CAP+1)-1:0] misc_posted_q[2];
   logic [1:0] misc_port_posted[NumMisc], misc_load_posted, misc_loaded_q, misc_full;
   logic commit_room[2];
+
+  // Misc completion and non-posted room
+  logic [$clog2(MISC_CPL_CAP+1)-1:0] misc_cpl_q;
+  logic [$clog2(MISC_NP_CAP+1)-1:0] misc_np_q[2];
+  logic [NumMisc-1:0] misc_port_cpl, misc_port_np;
+  logic misc_cpl_loaded_q, misc_cpl_full;
+  logic [1:0] misc_np_loaded_q, misc_np_full, misc_load_np;
 
   // The translation tag plays no part in the key
   /* verilator lint_off UNUSEDSIGNAL */
@@ -172,6 +189,11 @@ module fdl_tx_input
       CLASS_CPL: return TXQ_CPL;
       default:   return relaxed ? TXQ_P_RELAXED : TXQ_P_STRICT;
     endcase
+  endfunction
+
+  // Completions of the configuration and UR ports are counted in the receive buffer's shares
+  function automatic logic share_port(int unsigned port);
+    return port == MISC_CFG || port == MISC_UR;
   endfunction
 
   // Line writers: DMA writes and completions
@@ -266,6 +288,7 @@ module fdl_tx_input
         commit_room[writer];
     assign pc_wr_data_o[writer] = pc_entry_t'{
             dma_room: writer == WrDma,
+            cpl_share: writer == WrCpl,
             xlat: commit_desc_q[writer].xlat,
             line: commit_ptr_q[writer],
             hdr: commit_desc_q[writer].hdr
@@ -332,17 +355,63 @@ module fdl_tx_input
   // A port offering a posted TLP of a VC whose misc posted count is full is not taken, so
   // no slot ever holds a TLP that can wait for credits without room. A load reaches the
   // count a cycle late to keep the arbiter off the counter's input path, so the check adds
-  // the load of the last cycle.
+  // the load of the last cycle. Completions without a share and non-posted TLPs are masked
+  // the same way, each port's non-posted TLPs at a count of their own.
   always_comb begin
     for (int unsigned vc = 0; vc < 2; vc++) begin
       misc_full[vc] = 32'(misc_posted_q[vc]) + 32'(misc_loaded_q[vc]) >= MISC_POSTED_CAP;
+    end
+    misc_cpl_full = 32'(misc_cpl_q) + 32'(misc_cpl_loaded_q) >= MISC_CPL_CAP;
+    for (int unsigned count = 0; count < 2; count++) begin
+      misc_np_full[count] = 32'(misc_np_q[count]) + 32'(misc_np_loaded_q[count]) >= MISC_NP_CAP;
     end
     for (int unsigned port = 0; port < NumMisc; port++) begin
       misc_port_posted[port] = '0;
       if (tlp_class(misc_desc_i[port].hdr.tlp_type) == CLASS_P) begin
         misc_port_posted[port][misc_desc_i[port].hdr.vc] = 1'b1;
       end
-      misc_request[port] = misc_valid_i[port] && (misc_port_posted[port] & misc_full) == '0;
+      misc_port_cpl[port] = tlp_class(misc_desc_i[port].hdr.tlp_type) == CLASS_CPL &&
+          !share_port(port);
+      misc_port_np[port] = tlp_class(misc_desc_i[port].hdr.tlp_type) == CLASS_NP;
+      misc_request[port] = misc_valid_i[port] && (misc_port_posted[port] & misc_full) == '0 &&
+          !(misc_port_cpl[port] && misc_cpl_full);
+    end
+    misc_request[MISC_MSG] &= !(misc_port_np[MISC_MSG] && misc_np_full[NpMsg]);
+    misc_request[MISC_ATC] &= !(misc_port_np[MISC_ATC] && misc_np_full[NpAtc]);
+  end
+
+  assign misc_load_np = {
+    misc_load && misc_gnt[MISC_ATC] && misc_port_np[MISC_ATC],
+    misc_load && misc_gnt[MISC_MSG] && misc_port_np[MISC_MSG]
+  };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      misc_cpl_q        <= '0;
+      misc_cpl_loaded_q <= 1'b0;
+      misc_np_q         <= '{default: '0};
+      misc_np_loaded_q  <= '0;
+    end else begin
+      misc_cpl_loaded_q <= misc_load && (misc_gnt & misc_port_cpl) != '0;
+      misc_cpl_q <= misc_cpl_q + misc_cpl_loaded_q - misc_cpl_done_i;
+      misc_np_loaded_q <= misc_load_np;
+      for (int unsigned count = 0; count < 2; count++) begin
+        misc_np_q[count] <= misc_np_q[count] + misc_np_loaded_q[count] - misc_np_done_i[count];
+      end
+    end
+  end
+
+  `FDL_ASSERT(MiscCplCapped, 32'(misc_cpl_q) + 32'(misc_cpl_loaded_q) <= MISC_CPL_CAP)
+  `FDL_ASSERT(MiscCplReturned, misc_cpl_done_i |-> misc_cpl_q != '0)
+  for (genvar count = 0; count < 2; count++) begin : gen_np_room
+    `FDL_ASSERT(MiscNpCapped, 32'(misc_np_q[count]) + 32'(misc_np_loaded_q[count]) <= MISC_NP_CAP)
+    `FDL_ASSERT(MiscNpReturned, misc_np_done_i[count] |-> misc_np_q[count] != '0)
+  end
+
+  // Only the message port and the translation cache send non-posted TLPs
+  for (genvar port = 0; port < NumMisc; port++) begin : gen_np_ports
+    if (port != MISC_MSG && port != MISC_ATC) begin : gen_no_np
+      `FDL_ASSERT(MiscNpPort, misc_valid_i[port] |-> !misc_port_np[port])
     end
   end
 
@@ -384,12 +453,14 @@ module fdl_tx_input
     if (misc_load) begin
       misc_slot_desc_q[misc_tail] <= misc_desc_i[misc_idx];
       misc_slot_line_q[misc_tail] <= misc_line_i[misc_idx];
+      misc_slot_port_q[misc_tail] <= misc_idx;
     end
   end
 
   assign misc_q_valid = misc_slot_valid_q[misc_head_q];
   assign misc_q_desc = misc_slot_desc_q[misc_head_q];
   assign misc_q_line = misc_slot_line_q[misc_head_q];
+  assign misc_q_port = misc_slot_port_q[misc_head_q];
   assign misc_older_clear = older_q[HoldMisc+int'(misc_head_q)] == '0;
 
   `FDL_ASSERT(MiscHeadHeld, misc_slot_valid_q != '0 |-> misc_q_valid)
@@ -411,6 +482,7 @@ module fdl_tx_input
   assign pc_wr_avoid_o[WrMisc] = '0;
   assign pc_wr_data_o[WrMisc] = pc_entry_t'{
           dma_room: 1'b0,
+          cpl_share: misc_class == CLASS_CPL && share_port(32'(misc_q_port)),
           xlat: misc_desc.xlat,
           line: {
             {(MAX_TLP_LINES - 1) {PAY_PTR_W'(0)}},
@@ -422,8 +494,16 @@ module fdl_tx_input
   // Non-posted headers: DMA reads and misc requests
   assign np_wr_valid_o = '{rd_valid_q && older_q[HoldRead] == '0, misc_np_ok};
   assign np_wr_avoid_o = '{default: '0};
-  assign np_wr_data_o[0] = {rd_q.xlat, 32'h0, rd_q.hdr};
-  assign np_wr_data_o[1] = {misc_desc.xlat, misc_q_line[31:0], misc_desc.hdr};
+  assign np_wr_data_o[0] = np_entry_t'{
+          dma_room: 1'b1,
+          atc_room: 1'b0,
+          tlp: tx_np_tlp_t'{xlat: rd_q.xlat, data: 32'h0, hdr: rd_q.hdr}
+      };
+  assign np_wr_data_o[1] = np_entry_t'{
+          dma_room: 1'b0,
+          atc_room: 32'(misc_q_port) == MISC_ATC,
+          tlp: tx_np_tlp_t'{xlat: misc_desc.xlat, data: misc_q_line[31:0], hdr: misc_desc.hdr}
+      };
 
   // Order between the registers. A registered TLP waits while another register holds an
   // earlier TLP of its function and VC, so the queues take them in the order in which the
@@ -633,6 +713,15 @@ module fdl_tx_input
 
   `FDL_ASSERT(DmaLinesTotalCapped,
               32'(dma_lines_q[0]) + 32'(dma_lines_q[1]) <= DMA_POSTED_TOTAL_CAP)
+
+  // Posted TLPs leave the completions their room
+  logic [31:0] posted_held;
+
+  assign posted_held = 32'(dma_lines_q[0]) + 32'(dma_lines_q[1]) + 32'(misc_posted_q[0]) +
+      32'(misc_posted_q[1]) + 32'(misc_loaded_q[0]) + 32'(misc_loaded_q[1]);
+
+  `FDL_ASSERT(PostedLeavesCplHeaders, posted_held + CPL_SHARE_UNITS + MISC_CPL_CAP <= PC_ENTRIES)
+  `FDL_ASSERT(PostedLeavesCplLines, posted_held + CPL_SHARE_UNITS + MISC_CPL_CAP <= PAY_LINES)
   `FDL_COVER(DmaCommitAtCap, commit_valid_q[WrDma] && !commit_room[WrDma])
 
   // A TLP waiting in an input register belongs to its function

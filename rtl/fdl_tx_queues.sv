@@ -5,7 +5,9 @@
 // scheduler picks up to one posted or completion TLP and one non-posted TLP a cycle, the
 // headers are read back two cycles later together with the credit pool the credit manager
 // charged, and the streamer hands them to the packer. Completions of a function in reset
-// still go out.
+// still go out. Every header read gives the TLP's room back to the count that took it, and
+// is reported to the DMA bridge for its reads and to the receive buffer for the completions
+// it counts.
 
 `include "fdl_assert.svh"
 
@@ -13,58 +15,65 @@ module fdl_tx_queues
   import fdl_pkg::txq_desc_t, fdl_pkg::tx_chunk_t, fdl_pkg::tx_np_tlp_t, fdl_pkg::func_vec_t;
   import fdl_pkg::xlat_tag_t, fdl_pkg::stat_vec_t, fdl_pkg::txq_class_e;
   import fdl_pkg::LINE_W, fdl_pkg::TAG_W, fdl_pkg::MAX_TLP_LINES, fdl_pkg::STAT_DROP_LINKDOWN;
-  import fdl_pkg::TXQ_NP, fdl_pkg::TXQ_CPL, fdl_pkg::tlp_num_lines;
+  import fdl_pkg::TXQ_NP, fdl_pkg::TXQ_CPL, fdl_pkg::tlp_num_lines, fdl_pkg::cpl_units;
   import fdl_credit_pkg::*;
   import fdl_txq_pkg::*;
 #(
     parameter int unsigned NUM_FUNCTIONS = fdl_pkg::NUM_FUNCTIONS,
     localparam int unsigned NumMisc = 4
 ) (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
     // DMA writes: lines first, then the header that commits them
-    input  logic                                dma_wr_line_valid_i,
-    input  logic           [        LINE_W-1:0] dma_wr_line_i,
-    output logic                                dma_wr_line_ready_o,
-    input  logic                                dma_wr_hdr_valid_i,
-    input  txq_desc_t                           dma_wr_hdr_i,
-    output logic                                dma_wr_hdr_ready_o,
-    output logic           [POSTED_COUNT_W-1:0] dma_wr_queued_o    [      2],
+    input  logic                                 dma_wr_line_valid_i,
+    input  logic           [         LINE_W-1:0] dma_wr_line_i,
+    output logic                                 dma_wr_line_ready_o,
+    input  logic                                 dma_wr_hdr_valid_i,
+    input  txq_desc_t                            dma_wr_hdr_i,
+    output logic                                 dma_wr_hdr_ready_o,
+    output logic           [ POSTED_COUNT_W-1:0] dma_wr_queued_o       [      2],
+    // Requests of the DMA read port read back from the non-posted store
+    output logic                                 np_done_o,
+    output logic           [fdl_pkg::FUNC_W-1:0] np_done_func_o,
     // DMA read requests
-    input  logic                                dma_rd_valid_i,
-    input  txq_desc_t                           dma_rd_i,
-    output logic                                dma_rd_ready_o,
+    input  logic                                 dma_rd_valid_i,
+    input  txq_desc_t                            dma_rd_i,
+    output logic                                 dma_rd_ready_o,
     // Completions from the AXI manager
-    input  logic                                cpl_line_valid_i,
-    input  logic           [        LINE_W-1:0] cpl_line_i,
-    output logic                                cpl_line_ready_o,
-    input  logic                                cpl_hdr_valid_i,
-    input  txq_desc_t                           cpl_hdr_i,
-    output logic                                cpl_hdr_ready_o,
+    input  logic                                 cpl_line_valid_i,
+    input  logic           [         LINE_W-1:0] cpl_line_i,
+    output logic                                 cpl_line_ready_o,
+    input  logic                                 cpl_hdr_valid_i,
+    input  txq_desc_t                            cpl_hdr_i,
+    output logic                                 cpl_hdr_ready_o,
+    // Completions of a share read back from the header store, with their units
+    output logic                                 cpl_share_done_o,
+    output logic           [fdl_pkg::FUNC_W-1:0] cpl_share_done_func_o,
+    output logic           [                1:0] cpl_share_done_units_o,
     // Single-line TLPs from the other units
-    input  logic           [       NumMisc-1:0] misc_valid_i,
-    input  txq_desc_t                           misc_desc_i        [NumMisc],
-    input  logic           [        LINE_W-1:0] misc_line_i        [NumMisc],
-    output logic           [       NumMisc-1:0] misc_ready_o,
+    input  logic           [        NumMisc-1:0] misc_valid_i,
+    input  txq_desc_t                            misc_desc_i           [NumMisc],
+    input  logic           [         LINE_W-1:0] misc_line_i           [NumMisc],
+    output logic           [        NumMisc-1:0] misc_ready_o,
     // Packer
-    output logic           [               1:0] p_valid_o,
-    output tx_chunk_t                           p_chunk_o          [      2],
-    input  logic                                p_ready_i,
-    output logic                                np_valid_o,
-    output tx_np_tlp_t                          np_tlp_o,
-    input  logic                                np_ready_i,
+    output logic           [                1:0] p_valid_o,
+    output tx_chunk_t                            p_chunk_o             [      2],
+    input  logic                                 p_ready_i,
+    output logic                                 np_valid_o,
+    output tx_np_tlp_t                           np_tlp_o,
+    input  logic                                 np_ready_i,
     // Function reset and link down
-    input  func_vec_t                           func_in_reset_i,
-    input  logic                                link_down_i,
-    output logic                                np_purge_valid_o,
-    output logic           [         TAG_W-1:0] np_purge_tag_o,
-    output xlat_tag_t                           xlat_release_o     [      2],
+    input  func_vec_t                            func_in_reset_i,
+    input  logic                                 link_down_i,
+    output logic                                 np_purge_valid_o,
+    output logic           [          TAG_W-1:0] np_purge_tag_o,
+    output xlat_tag_t                            xlat_release_o        [      2],
     // Credit manager
-    input  tx_credit_ok_t                       tx_ok_i,
-    output tx_debit_t                           debit_o,
-    input  tx_debit_pool_t                      debit_pool_i,
-    output func_vec_t                           func_busy_o,
-    output stat_vec_t                           stat_o
+    input  tx_credit_ok_t                        tx_ok_i,
+    output tx_debit_t                            debit_o,
+    input  tx_debit_pool_t                       debit_pool_i,
+    output func_vec_t                            func_busy_o,
+    output stat_vec_t                            stat_o
 );
 
   localparam int unsigned PayWriters = 3;
@@ -96,9 +105,9 @@ module fdl_tx_queues
   logic [$bits(pc_entry_t)-1:0] pc_rd_data[1];
   logic np_wr_valid[NpWriters], np_wr_ready[NpWriters], np_wr_grant[NpWriters];
   logic [NP_BANKS-1:0] np_wr_avoid[NpWriters];
-  logic [$bits(tx_np_tlp_t)-1:0] np_wr_data[NpWriters];
+  logic [$bits(np_entry_t)-1:0] np_wr_data[NpWriters];
   logic [NP_PTR_W-1:0] np_wr_ptr[NpWriters];
-  logic [$bits(tx_np_tlp_t)-1:0] np_rd_data[1];
+  logic [$bits(np_entry_t)-1:0] np_rd_data[1];
 
   // Enqueue into the queues
   logic pc_enq_valid[PcWriters];
@@ -127,8 +136,9 @@ module fdl_tx_queues
   logic [$clog2(NP_ENTRIES+1)-1:0] np_free_count;
   logic [DescCountW-1:0] pc_count, np_count;
   logic pc_room, np_room;
-  pc_desc_t pc_desc;
-  np_desc_t np_desc;
+  pc_desc_t  pc_desc;
+  np_desc_t  np_desc;
+  np_entry_t np_rd_entry;
   logic pc_free_valid[1], np_free_valid[1];
   logic [PC_PTR_W-1:0] pc_free_ptr[1];
   logic [NP_PTR_W-1:0] np_free_ptr[1];
@@ -147,9 +157,11 @@ module fdl_tx_queues
   func_vec_t sched_busy, func_held;
   logic gathering;
 
-  // Posted TLPs whose headers were read back, for the posted room counts
+  // TLPs whose headers were read back, for the room counts
   logic posted_done_valid_q, posted_done_vc_q, posted_done_dma_q;
   logic [2:0] posted_done_lines_q;
+  logic misc_cpl_done_q;
+  logic [1:0] misc_np_done_q;
 
   fdl_tx_input u_input (
       .clk_i              (clk_i),
@@ -199,6 +211,8 @@ module fdl_tx_queues
       .posted_done_dma_i  (posted_done_dma_q),
       .posted_done_lines_i(posted_done_lines_q),
       .dma_lines_o        (dma_wr_queued_o),
+      .misc_cpl_done_i    (misc_cpl_done_q),
+      .misc_np_done_i     (misc_np_done_q),
       .func_held_o        (func_held),
       .gathering_o        (gathering)
   );
@@ -325,7 +339,7 @@ module fdl_tx_queues
   assign np_free_ptr[0] = np_read_q.ptr;
 
   fdl_tx_store #(
-      .WIDTH  ($bits(tx_np_tlp_t)),
+      .WIDTH  ($bits(np_entry_t)),
       .ENTRIES(NP_ENTRIES),
       .BANKS  (NP_BANKS),
       .WRITERS(NpWriters),
@@ -427,6 +441,8 @@ module fdl_tx_queues
     end
   end
 
+  assign np_rd_entry = np_entry_t'(np_rd_data[0]);
+
   always_comb begin
     pc_desc.entry = pc_entry_t'(pc_rd_data[0]);
     pc_desc.entry.hdr.sh = !pc_data_q.purge && pc_data_q.qclass != TXQ_CPL && debit_pool_i.p_shared;
@@ -438,27 +454,56 @@ module fdl_tx_queues
         pc_desc.first_banks[pc_desc.entry.line[line][PAY_PTR_W-1-:PayBankW]] = 1'b1;
       end
     end
-    np_desc.tlp = tx_np_tlp_t'(np_rd_data[0]);
+    np_desc.tlp = np_rd_entry.tlp;
     np_desc.tlp.hdr.sh = !np_data_q.purge && debit_pool_i.np_shared;
     np_desc.fv = np_data_q.fv;
     np_desc.purge = np_data_q.purge;
   end
 
-  // A posted TLP gives its room back once its header is read, purged or not. Its lines
-  // leave without waiting for credits from here on.
+  // A TLP gives its room back once its header is read, purged or not. Its lines leave
+  // without waiting for credits from here on. A completion goes back to the share of its
+  // function in the receive buffer or to the misc count, and a non-posted request to the DMA
+  // bridge's share or to the count of its misc port.
+  logic pc_data_cpl;
+
+  assign pc_data_cpl = pc_data_q.valid && pc_data_q.qclass == TXQ_CPL;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      posted_done_valid_q <= 1'b0;
-      posted_done_vc_q    <= 1'b0;
-      posted_done_dma_q   <= 1'b0;
-      posted_done_lines_q <= '0;
+      posted_done_valid_q    <= 1'b0;
+      posted_done_vc_q       <= 1'b0;
+      posted_done_dma_q      <= 1'b0;
+      posted_done_lines_q    <= '0;
+      misc_cpl_done_q        <= 1'b0;
+      cpl_share_done_o       <= 1'b0;
+      cpl_share_done_func_o  <= '0;
+      cpl_share_done_units_o <= '0;
+      misc_np_done_q         <= '0;
+      np_done_o              <= 1'b0;
+      np_done_func_o         <= '0;
     end else begin
       posted_done_valid_q <= pc_data_q.valid && pc_data_q.qclass != TXQ_CPL;
-      posted_done_vc_q    <= pc_desc.entry.hdr.vc;
-      posted_done_dma_q   <= pc_desc.entry.dma_room;
+      posted_done_vc_q <= pc_desc.entry.hdr.vc;
+      posted_done_dma_q <= pc_desc.entry.dma_room;
       posted_done_lines_q <= tlp_num_lines(pc_desc.entry.hdr);
+      misc_cpl_done_q <= pc_data_cpl && !pc_desc.entry.cpl_share;
+      cpl_share_done_o <= pc_data_q.valid && pc_desc.entry.cpl_share;
+      cpl_share_done_func_o <= pc_data_q.fv[FV_W-1:1];
+      cpl_share_done_units_o <= cpl_units(pc_desc.entry.hdr);
+      misc_np_done_q <= {
+        np_data_q.valid && !np_rd_entry.dma_room && np_rd_entry.atc_room,
+        np_data_q.valid && !np_rd_entry.dma_room && !np_rd_entry.atc_room
+      };
+      np_done_o <= np_data_q.valid && np_rd_entry.dma_room;
+      np_done_func_o <= np_data_q.fv[FV_W-1:1];
     end
   end
+
+  `FDL_ASSERT(ShareIsCompletion, pc_data_q.valid && pc_desc.entry.cpl_share |-> pc_data_cpl)
+  `FDL_ASSERT(DmaRoomIsPosted,
+              pc_data_q.valid && pc_desc.entry.dma_room |-> pc_data_q.qclass != TXQ_CPL)
+  `FDL_ASSERT(ShareUnitsInRange, cpl_share_done_o |-> cpl_share_done_units_o != '0)
+  `FDL_ASSERT(NpRoomOneOwner, np_data_q.valid |-> !(np_rd_entry.dma_room && np_rd_entry.atc_room))
 
   fdl_tx_stream u_stream (
       .clk_i            (clk_i),

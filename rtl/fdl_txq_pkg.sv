@@ -19,12 +19,20 @@ package fdl_txq_pkg;
   parameter int unsigned PAY_PTR_W = $clog2(PAY_LINES);
 
   // Posted room in lines, where a posted TLP without data counts one. DMA writes are
-  // stopped at the DMA bridge's pick before their caps (one VC, both VCs), and misc ports
-  // are masked at theirs (each VC).
-  parameter int unsigned DMA_POSTED_CAP = 352;
-  parameter int unsigned DMA_POSTED_TOTAL_CAP = 456;
+  // stopped at the DMA bridge's pick (172 lines of one VC, 276 of both) before these
+  // backstops, and misc ports are masked at theirs (each VC).
+  parameter int unsigned DMA_POSTED_CAP = 288;
+  parameter int unsigned DMA_POSTED_TOTAL_CAP = 392;
   parameter int unsigned MISC_POSTED_CAP = 8;
   parameter int unsigned POSTED_COUNT_W = $clog2(PAY_LINES + 1);
+
+  // Completions of the message port, and non-posted TLPs of the message port and of the
+  // translation cache, each counted on its own. Completions of the completion port and of
+  // the configuration and UR ports are counted in the receive buffer's shares, 96 units at
+  // most, where a unit is one header entry with one line.
+  parameter int unsigned MISC_CPL_CAP = 8;
+  parameter int unsigned MISC_NP_CAP = 32;
+  parameter int unsigned CPL_SHARE_UNITS = 96;
 
   // Headers read back and waiting for the streamer
   parameter int unsigned DESC_DEPTH = 8;
@@ -58,14 +66,26 @@ package fdl_txq_pkg;
   endfunction
 
   // Header store entry. dma_room marks a TLP whose room is counted for the DMA writer, so the
-  // room goes back to the count that took it whatever the TLP's type. The bit fits in the
-  // columns that the macros of the header store already have.
+  // room goes back to the count that took it whatever the TLP's type. cpl_share marks a
+  // completion counted in a share of the receive buffer, which gets its units back at the
+  // header read. The 169 bits fit in the 192 columns of each bank's three macros.
   typedef struct packed {
     logic                         dma_room;
+    logic                         cpl_share;
     xlat_tag_t                    xlat;
     pay_ptr_t [MAX_TLP_LINES-1:0] line;
     tlp_hdr_t                     hdr;
   } pc_entry_t;
+
+  // Non-posted store entry. dma_room marks a request of the DMA read port, whose place goes
+  // back to the DMA bridge's share when it is read back. Any other request came from a misc
+  // port, and atc_room tells the translation cache's count from the message port's. The
+  // 165 bits fit in the 192 columns of each bank's three macros.
+  typedef struct packed {
+    logic       dma_room;
+    logic       atc_room;
+    tx_np_tlp_t tlp;
+  } np_entry_t;
 
   // Queue popped by a pick, one cycle after the pick
   typedef struct packed {

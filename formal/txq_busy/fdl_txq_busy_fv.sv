@@ -126,6 +126,9 @@ module fdl_txq_busy_fv
   func_vec_t in_reset;
   func_vec_t busy;
   stat_vec_t stat;
+  logic np_done, cpl_share_done;
+  logic [FUNC_W-1:0] np_done_func, cpl_share_done_func;
+  logic [1:0] cpl_share_done_units;
 
   assign tx_ok.p_ok = p_ok_i;
   assign tx_ok.np_ok = np_ok_i;
@@ -143,6 +146,8 @@ module fdl_txq_busy_fv
       .dma_wr_hdr_valid_i (wr_hdr_valid_i),
       .dma_wr_hdr_i       (wr_desc),
       .dma_wr_hdr_ready_o (wr_hdr_ready),
+      .np_done_o          (np_done),
+      .np_done_func_o     (np_done_func),
       .dma_rd_valid_i     (rd_valid_i),
       .dma_rd_i           (rd_desc),
       .dma_rd_ready_o     (rd_ready),
@@ -152,6 +157,9 @@ module fdl_txq_busy_fv
       .cpl_hdr_valid_i    (cpl_hdr_valid_i),
       .cpl_hdr_i          (cpl_desc),
       .cpl_hdr_ready_o    (cpl_hdr_ready),
+      .cpl_share_done_o   (cpl_share_done),
+      .cpl_share_done_func_o(cpl_share_done_func),
+      .cpl_share_done_units_o(cpl_share_done_units),
       .misc_valid_i       (misc_valid_i),
       .misc_desc_i        (misc_descs),
       .misc_line_i        (misc_lines),
@@ -215,6 +223,13 @@ module fdl_txq_busy_fv
       if (misc_wait_q[port]) begin
         assume (misc_valid_i[port] && misc_descs[port] == misc_desc_q[port]);
       end
+    end
+  end
+
+  // Only the message port and the translation cache send requests
+  always_comb begin
+    for (int port = 0; port < NumMisc; port++) begin
+      if (port != MISC_MSG && port != MISC_ATC) assume (!(misc_kind_i[port] inside {3'd2, 3'd3}));
     end
   end
 

@@ -1,4 +1,4 @@
-// Ordering, integrity and credit checks of the transmit queues under random traffic
+// Ordering, integrity, credit and room checks of the transmit queues under random traffic
 
 module tb_tx_queues #(
     parameter int NumFunc = 4
@@ -48,6 +48,9 @@ module tb_tx_queues #(
   tx_debit_pool_t debit_pool;
   func_vec_t func_busy;
   stat_vec_t stat;
+  logic np_done, cpl_share_done;
+  logic [FUNC_W-1:0] np_done_func, cpl_share_done_func;
+  logic [1:0] cpl_share_done_units;
 
   fdl_tx_queues #(
       .NUM_FUNCTIONS(NumFunc)
@@ -61,6 +64,8 @@ module tb_tx_queues #(
       .dma_wr_hdr_i       (dma_wr_hdr),
       .dma_wr_hdr_ready_o (dma_wr_hdr_ready),
       .dma_wr_queued_o    (dma_wr_queued),
+      .np_done_o          (np_done),
+      .np_done_func_o     (np_done_func),
       .dma_rd_valid_i     (dma_rd_valid),
       .dma_rd_i           (dma_rd),
       .dma_rd_ready_o     (dma_rd_ready),
@@ -70,6 +75,9 @@ module tb_tx_queues #(
       .cpl_hdr_valid_i    (cpl_hdr_valid),
       .cpl_hdr_i          (cpl_hdr),
       .cpl_hdr_ready_o    (cpl_hdr_ready),
+      .cpl_share_done_o   (cpl_share_done),
+      .cpl_share_done_func_o(cpl_share_done_func),
+      .cpl_share_done_units_o(cpl_share_done_units),
       .misc_valid_i       (misc_valid),
       .misc_desc_i        (misc_desc),
       .misc_line_i        (misc_line),
@@ -118,6 +126,8 @@ module tb_tx_queues #(
     int down_length;
     longint first_line_cycle;
     bit dma_port;
+    bit share;
+    int source;
   } tlp_rec_t;
 
   tlp_rec_t recs[int];
@@ -142,12 +152,17 @@ module tb_tx_queues #(
   bit short_dma_only = 1'b0;
   bit full_line_writes = 1'b0;
   bit misc_writes = 1'b0;
+  bit directed_room = 1'b0;
   int misc_writes_taken[2] = '{0, 0};
 
-  // Posted room of one VC: DMA write lines and misc posted TLPs
-  localparam int PostedCapLines = 352;
+  // Posted room of one VC: DMA write lines and misc posted TLPs. The message port's
+  // completions and each of its own and the translation cache's non-posted TLPs have rooms of
+  // their own.
+  localparam int PostedCapLines = 288;
   localparam int MiscPostedCap = 8;
-  localparam int PostedTotalCapLines = 456;
+  localparam int PostedTotalCapLines = 392;
+  localparam int MiscCplCap = 8;
+  localparam int MiscNpCap = 32;
   int reset_focus = -1;
   bit line_rate = 1'b0;
   bit store_full = 1'b0;
@@ -221,6 +236,68 @@ module tb_tx_queues #(
   // stay in the model, which only loosens the bound.
   int dma_lines_model[2] = '{0, 0};
 
+  // Requests of the DMA read port that the model has seen taken, per function, less those the
+  // queues report read back. Every report must have a request of its function behind it, and
+  // none may be left once the queues are empty.
+  int np_port_held[NumFunc];
+  int np_done_seen[NumFunc];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dma_rd_valid && dma_rd_ready) np_port_held[int'(dma_rd.func)]++;
+      if (np_done) begin
+        np_done_seen[int'(np_done_func)]++;
+        if (np_port_held[int'(np_done_func)] == 0) begin
+          fail($sformatf("read request of function %0d reported done with none queued",
+                         np_done_func));
+        end else begin
+          np_port_held[int'(np_done_func)]--;
+        end
+      end
+    end
+  end
+
+  // Completion units: the 128-byte lines from the lower address to the last byte of the byte
+  // count, at least one and at most three
+  function automatic int units_of(tlp_hdr_t hdr);
+    info_cpl_t cpl;
+    int last_line;
+    cpl = info_cpl_t'(hdr.info);
+    if (cpl.byte_count == 0) return 1;
+    last_line = (int'(cpl.lower_addr) + int'(cpl.byte_count) - 1) / 128;
+    return (last_line > 2) ? 3 : last_line + 1;
+  endfunction
+
+  // Completions of the completion port and of the configuration and UR ports count in a
+  // share. The model keeps those taken and not yet reported, per function and units, and
+  // every report must match one of them.
+  int share_held[NumFunc][4];
+  int share_reports[NumFunc][4];
+  int share_taken = 0;
+  int share_reported = 0;
+
+  function automatic void note_share(int id);
+    if (!recs[id].share) return;
+    share_held[recs[id].func][units_of(recs[id].hdr)]++;
+    share_taken++;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && cpl_share_done) begin
+      int func, units;
+      func  = int'(cpl_share_done_func);
+      units = int'(cpl_share_done_units);
+      share_reported++;
+      share_reports[func][units]++;
+      if (units == 0 || share_held[func][units] == 0) begin
+        fail($sformatf("completion of function %0d reported with %0d units, none held", func,
+                       units));
+      end else begin
+        share_held[func][units]--;
+      end
+    end
+  end
+
   // DMA write lines held per VC, as the queues report them to the DMA bridge
   always @(posedge clk) begin
     if (rst_n) begin
@@ -291,6 +368,7 @@ module tb_tx_queues #(
     if (short_dma_only && recs[id].queue == Q_NP) filled_reads++;
     recs[id].enqueued  = 1'b1;
     recs[id].enq_cycle = cycle;
+    note_share(id);
     if (recs[id].dma_port) dma_lines_model[recs[id].vc] += recs[id].lines;
     if (!link_down && last_down_cycle >= 0) begin
       recs[id].after_down  = int'(cycle - last_down_cycle - 1);
@@ -312,8 +390,18 @@ module tb_tx_queues #(
         (recs[id].enqueued && recs[id].enq_cycle <= last_down_cycle && !recs[id].finished);
   endfunction
 
-  // Random headers per source
-  function automatic tlp_hdr_t make_hdr(int source, inout int func, inout int vc, output int id);
+  // Byte count of a completion with data: its own bytes, less up to three at the end, or
+  // more that later completions bring, but never past the third line from the lower address
+  function automatic int random_byte_count(int len_dw, int lower_addr);
+    int least;
+    least = (len_dw * 4 > 3) ? len_dw * 4 - 3 : 1;
+    if ($urandom_range(0, 1) == 0) return $urandom_range(least, len_dw * 4);
+    return $urandom_range(least, 384 - lower_addr);
+  endfunction
+
+  // Random headers per source. Each misc port offers the kinds that its unit sends.
+  function automatic tlp_hdr_t make_hdr(int source, int port, inout int func, inout int vc,
+                                        output int id);
     tlp_hdr_t  hdr;
     info_mem_t mem;
     info_cpl_t cpl;
@@ -367,11 +455,18 @@ module tb_tx_queues #(
           hdr.tlp_type = TLP_CPLD;
           hdr.len_dw = LEN_W'($urandom_range(1, 64 - offset));
           cpl.lower_addr = 7'(offset * 4);
+          cpl.byte_count = 13'(random_byte_count(int'(hdr.len_dw), offset * 4));
         end
         hdr.info = 64'(cpl);
       end
       default: begin
-        kind = misc_writes ? 6 : $urandom_range(0, 6);
+        unique case (port)
+          MISC_CFG: kind = $urandom_range(4, 5);
+          MISC_UR:  kind = 4;
+          MISC_ATC: kind = ($urandom_range(0, 1) == 0) ? 0 : 7;
+          default:  kind = $urandom_range(0, 6);
+        endcase
+        if (misc_writes) kind = 6;
         cpl  = '0;
         cfg  = '0;
         unique case (kind)
@@ -388,12 +483,22 @@ module tb_tx_queues #(
             hdr.tlp_type = TLP_CFGWR;
             hdr.len_dw   = 1;
           end
-          4: hdr.tlp_type = TLP_CPL;
+          4: begin
+            hdr.tlp_type = TLP_CPL;
+            if ($urandom_range(0, 1) == 0) cpl.byte_count = 13'($urandom_range(1, 384));
+          end
           5: begin
             offset = $urandom_range(0, 31);
             hdr.tlp_type = TLP_CPLD;
             hdr.len_dw = 1;
             cpl.lower_addr = 7'(offset * 4);
+            cpl.byte_count = 13'(random_byte_count(1, offset * 4));
+          end
+          7: begin
+            hdr.tlp_type = TLP_TRANS_REQ;
+            mem = '0;
+            mem.addr_dw = 62'($urandom_range(0, 1000) * 1024);
+            hdr.info = 64'(mem);
           end
           default: begin
             // A memory write of 1 to 16 DWs inside one line, which the message port may offer
@@ -410,7 +515,8 @@ module tb_tx_queues #(
         hdr.ro = 1'($urandom_range(0, 3) == 0);
       end
     endcase
-    // Reads of other functions on the VC of the watched read, through the misc ports
+    // Reads of other functions on the VC of the watched read, through the misc ports that
+    // send requests
     if (rival_reads && source == SrcMisc) begin
       func = $urandom_range(1, NumFunc - 1);
       hdr.vc = 1'b0;
@@ -420,7 +526,7 @@ module tb_tx_queues #(
       hdr.info = '0;
     end
     // Non-posted tags come back in purge reports, so no two waiting ones share a tag
-    if (hdr.tlp_type inside {TLP_MRD, TLP_CFGRD, TLP_CFGWR}) begin
+    if (hdr.tlp_type inside {TLP_MRD, TLP_CFGRD, TLP_CFGWR, TLP_TRANS_REQ}) begin
       while (np_tag_busy(id)) id = next_id++;
     end
     // Like the DMA bridge, send no new requests for a function in reset
@@ -451,7 +557,7 @@ module tb_tx_queues #(
     return tag;
   endfunction
 
-  function automatic void record(int id, tlp_hdr_t hdr, int func);
+  function automatic void record(int id, tlp_hdr_t hdr, int func, int source);
     tlp_rec_t rec;
     rec.enq_cycle = 0;
     rec.start_cycle = 0;
@@ -464,12 +570,15 @@ module tb_tx_queues #(
     rec.first_line_cycle = -1;
     rec.down_length = 0;
     rec.dma_port = 1'b0;
+    rec.source = source;
     rec.hdr = hdr;
     rec.xlat = '0;
     rec.func = func;
     rec.vc = int'(hdr.vc);
     rec.queue = queue_of(hdr);
     rec.lines = lines_of(hdr);
+    rec.share = rec.queue == Q_CPL &&
+        source inside {SrcCpl, SrcMisc + MISC_CFG, SrcMisc + MISC_UR};
     recs[id] = rec;
     if (rec.queue == Q_NP) np_tag_owner[id%1024] = id;
   endfunction
@@ -515,8 +624,8 @@ module tb_tx_queues #(
       if (!src.busy && generating) begin
         func = $urandom_range(0, NumFunc - 1);
         vc   = $urandom_range(0, 1);
-        hdr  = make_hdr(source, func, vc, id);
-        record(id, hdr, func);
+        hdr  = make_hdr(source, 0, func, vc, id);
+        record(id, hdr, func, source);
         recs[id].xlat = random_tag(source);
         src.busy = 1'b1;
         src.id = id;
@@ -534,8 +643,8 @@ module tb_tx_queues #(
         ) < load_pct) begin
       func = $urandom_range(0, NumFunc - 1);
       vc   = $urandom_range(0, 1);
-      hdr  = make_hdr(source, func, vc, id);
-      record(id, hdr, func);
+      hdr  = make_hdr(source, 0, func, vc, id);
+      record(id, hdr, func, source);
       recs[id].xlat = random_tag(source);
       src.busy = 1'b1;
       src.id = id;
@@ -566,24 +675,31 @@ module tb_tx_queues #(
       int id, func, vc;
       tlp_hdr_t hdr;
       line_drive_t wr_next, cpl_next;
+      line_src_t wr_state, cpl_state;
+      // The source state goes through locals because Verilator lost the write-back of an
+      // inout argument that names the module's own variable in some builds
+      wr_state = wr_src;
       wr_next = line_source_step(
         SrcDmaWr,
-        wr_src,
+        wr_state,
         '{dma_wr_line_valid, dma_wr_line, dma_wr_hdr_valid, dma_wr_hdr},
         dma_wr_line_ready,
         dma_wr_hdr_ready
       );
+      wr_src = wr_state;
       dma_wr_line_valid <= wr_next.line_valid;
       dma_wr_line <= wr_next.line;
       dma_wr_hdr_valid <= wr_next.hdr_valid;
       dma_wr_hdr <= wr_next.hdr;
+      cpl_state = cpl_src;
       cpl_next = line_source_step(
         SrcCpl,
-        cpl_src,
+        cpl_state,
         '{cpl_line_valid, cpl_line, cpl_hdr_valid, cpl_hdr},
         cpl_line_ready,
         cpl_hdr_ready
       );
+      cpl_src = cpl_state;
       cpl_line_valid <= cpl_next.line_valid;
       cpl_line <= cpl_next.line;
       cpl_hdr_valid <= cpl_next.hdr_valid;
@@ -598,8 +714,8 @@ module tb_tx_queues #(
         rd_request = 1'b0;
         func = $urandom_range(0, NumFunc - 1);
         vc   = $urandom_range(0, 1);
-        hdr  = make_hdr(SrcDmaRd, func, vc, id);
-        record(id, hdr, func);
+        hdr  = make_hdr(SrcDmaRd, 0, func, vc, id);
+        record(id, hdr, func, SrcDmaRd);
         recs[id].xlat = random_tag(SrcDmaRd);
         dma_rd_valid <= 1'b1;
         dma_rd <= '{xlat: recs[id].xlat, func: FUNC_W'(func), hdr: hdr};
@@ -614,14 +730,15 @@ module tb_tx_queues #(
           if (misc_desc[port].hdr.tlp_type == TLP_MWR) misc_writes_taken[misc_desc[port].hdr.vc]++;
         end
         if ((!misc_valid[port] || misc_ready[port]) && generating &&
-            ((!short_dma_only && !writes_only) || rival_reads) &&
+            ((!short_dma_only && !writes_only) ||
+             (rival_reads && (port == MISC_MSG || port == MISC_ATC))) &&
             $urandom_range(
                 0, 99
             ) < load_pct / 4) begin
           func = $urandom_range(0, NumFunc - 1);
           vc   = $urandom_range(0, 1);
-          hdr  = make_hdr(SrcMisc, func, vc, id);
-          record(id, hdr, func);
+          hdr  = make_hdr(SrcMisc, port, func, vc, id);
+          record(id, hdr, func, SrcMisc + port);
           misc_id[port] = id;
           misc_valid[port] <= 1'b1;
           misc_desc[port]  <= '{xlat: '0, func: FUNC_W'(func), hdr: hdr};
@@ -1099,6 +1216,115 @@ module tb_tx_queues #(
     end
   endtask
 
+  // Directed offers, made between clock edges while the random sources are off
+  typedef struct {
+    int port;
+    int func;
+    int dws;
+    int lower_addr;
+    int byte_count;
+  } cpl_case_t;
+
+  function automatic tlp_hdr_t directed_hdr(tlp_type_e tlp_type, int func, int vc);
+    tlp_hdr_t hdr;
+    int id;
+    hdr = '0;
+    id  = next_id++;
+    if (tlp_type inside {TLP_MRD, TLP_CFGRD, TLP_CFGWR, TLP_TRANS_REQ}) begin
+      while (np_tag_busy(id)) id = next_id++;
+    end
+    hdr.tlp_type = tlp_type;
+    hdr.vc = 1'(vc);
+    hdr.req_id = 16'(func);
+    if (tlp_type inside {TLP_MRD, TLP_CFGRD}) hdr.len_dw = 1;
+    return with_id(hdr, id);
+  endfunction
+
+  // A completion with data from lower_addr when dws is not zero, and without otherwise
+  function automatic tlp_hdr_t directed_cpl(int func, int vc, int dws, int lower_addr,
+                                            int byte_count);
+    tlp_hdr_t  hdr;
+    info_cpl_t cpl;
+    hdr = directed_hdr((dws == 0) ? TLP_CPL : TLP_CPLD, func, vc);
+    cpl = '0;
+    cpl.lower_addr = 7'(lower_addr);
+    cpl.byte_count = 13'(byte_count);
+    hdr.len_dw = LEN_W'(dws);
+    hdr.info = 64'(cpl);
+    return hdr;
+  endfunction
+
+  task automatic offer_misc(int port, tlp_hdr_t hdr, int func);
+    record(id_of(hdr), hdr, func, SrcMisc + port);
+    misc_id[port] = id_of(hdr);
+    misc_desc[port] = '{xlat: '0, func: FUNC_W'(func), hdr: hdr};
+    misc_line[port] = line_data(id_of(hdr), 0);
+    misc_valid[port] = 1'b1;
+  endtask
+
+  task automatic offer_cpl(tlp_hdr_t hdr, int func);
+    record(id_of(hdr), hdr, func, SrcCpl);
+    cpl_src.busy = 1'b1;
+    cpl_src.id = id_of(hdr);
+    cpl_src.lines_sent = 0;
+    cpl_hdr = '{xlat: '0, func: FUNC_W'(func), hdr: hdr};
+  endtask
+
+  task automatic offer_read(int func, int vc);
+    tlp_hdr_t hdr;
+    hdr = directed_hdr(TLP_MRD, func, vc);
+    record(id_of(hdr), hdr, func, SrcDmaRd);
+    dma_rd = '{xlat: '0, func: FUNC_W'(func), hdr: hdr};
+    dma_rd_valid = 1'b1;
+  endtask
+
+  // Wait until every directed offer is taken
+  task automatic wait_taken(string what);
+    int waited;
+    waited = 0;
+    while ((misc_valid != '0 || cpl_src.busy || dma_rd_valid) && waited < 100) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (misc_valid != '0 || cpl_src.busy || dma_rd_valid) fail($sformatf("%s not taken", what));
+  endtask
+
+  // Offer TLPs of one type on a misc port, each once the one before is taken, until one
+  // waits 50 cycles. That one stays on offer.
+  task automatic fill_misc(int port, tlp_type_e tlp_type, int func, int vc, output int taken);
+    int waited;
+    taken  = 0;
+    waited = 0;
+    @(negedge clk);
+    offer_misc(port, directed_hdr(tlp_type, func, vc), func);
+    while (waited < 50) begin
+      @(negedge clk);
+      if (!misc_valid[port]) begin
+        taken++;
+        waited = 0;
+        offer_misc(port, directed_hdr(tlp_type, func, vc), func);
+      end else begin
+        waited++;
+      end
+    end
+  endtask
+
+  // Reports of completions of one function with a number of units, and reports in all, over
+  // a number of cycles
+  task automatic expect_share_reports(int func, int units, int expected, int cycles,
+                                      string what);
+    int first, first_total;
+    first = share_reports[func][units];
+    first_total = share_reported;
+    run_phase(cycles);
+    if (share_reports[func][units] - first != expected ||
+        share_reported - first_total != expected) begin
+      fail($sformatf("%s: %0d reports of function %0d with %0d units and %0d in all, expected %0d",
+                     what, share_reports[func][units] - first, func, units,
+                     share_reported - first_total, expected));
+    end
+  endtask
+
   task automatic wait_drained(int limit);
     int waited;
     waited = 0;
@@ -1142,6 +1368,10 @@ module tb_tx_queues #(
     tx_ok_before = '0;
     wr_src = '{default: 0};
     tags_released = '{default: 0};
+    np_port_held = '{default: 0};
+    np_done_seen = '{default: 0};
+    share_held = '{default: '{default: 0}};
+    share_reports = '{default: '{default: 0}};
     cpl_src = '{default: 0};
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -1220,7 +1450,7 @@ module tb_tx_queues #(
             hdr.tlp_type = TLP_MSG;
             hdr.req_id = 16'd3;
             hdr = with_id(hdr, id);
-            record(id, hdr, 3);
+            record(id, hdr, 3, SrcMisc + 1);
             misc_id[1] = id;
             misc_desc[1] = '{xlat: '0, func: FUNC_W'(3), hdr: hdr};
             misc_line[1] = line_data(id, 0);
@@ -1244,7 +1474,7 @@ module tb_tx_queues #(
         hdr.tlp_type = TLP_CPL;
         hdr.req_id = 16'd2;
         hdr = with_id(hdr, id);
-        record(id, hdr, 2);
+        record(id, hdr, 2, SrcMisc + 0);
         misc_id[0] = id;
         misc_desc[0] = '{xlat: '0, func: FUNC_W'(2), hdr: hdr};
         misc_line[0] = line_data(id, 0);
@@ -1268,7 +1498,7 @@ module tb_tx_queues #(
       end
       hdr.req_id = 16'd1;
       hdr = with_id(hdr, id);
-      record(id, hdr, 1);
+      record(id, hdr, 1, SrcCpl);
       cpl_src.busy = 1'b1;
       cpl_src.id = id;
       cpl_src.lines_sent = 0;
@@ -1297,6 +1527,203 @@ module tb_tx_queues #(
       @(negedge clk);
       func_in_reset[1] = 1'b0;
       p_ok_pct = 100;
+    end else if ($test$plusargs("cpl_shares")) begin
+      // One TLP at a time with full credits: a completion of the completion port, the
+      // configuration port or the UR port is reported with its units once its header is read,
+      // and one of the message port is not. A read of the DMA read port is reported as well.
+      automatic cpl_case_t cases[] = '{
+          '{-1, 0, 8, 0, 32},
+          '{-1, 1, 32, 64, 128},
+          '{-1, 2, 33, 124, 260},
+          '{-1, 3, 0, 0, 0},
+          '{MISC_CFG, 1, 1, 8, 4},
+          '{MISC_CFG, 2, 0, 100, 200},
+          '{MISC_UR, 3, 0, 0, 4},
+          '{MISC_UR, 0, 0, 0, 130},
+          '{MISC_MSG, 0, 0, 0, 4},
+          '{MISC_MSG, 1, 1, 64, 300}
+      };
+      automatic int dropped_share[int];
+      automatic int dropped_msg = 0;
+      automatic int held_port[4] = '{-1, MISC_CFG, MISC_UR, MISC_MSG};
+      automatic int expected[4] = '{0, 0, 0, 0};
+      int done_first, reports_first[4];
+      tlp_hdr_t hdr;
+      tlp_hdr_t held_hdr[4];
+      directed_room = 1'b1;
+      generating = 0;
+      p_ok_pct = 100;
+      np_ok_pct = 100;
+      ready_pct = 100;
+      run_phase(20);
+      foreach (cases[n]) begin
+        hdr = directed_cpl(cases[n].func, n % 2, cases[n].dws, cases[n].lower_addr,
+                           cases[n].byte_count);
+        @(negedge clk);
+        if (cases[n].port < 0) offer_cpl(hdr, cases[n].func);
+        else offer_misc(cases[n].port, hdr, cases[n].func);
+        expect_share_reports(cases[n].func, units_of(hdr), (cases[n].port == MISC_MSG) ? 0 : 1,
+                             60, $sformatf("completion %0d at its pop", n));
+        if (!recs[id_of(hdr)].started) fail($sformatf("completion %0d was not sent", n));
+      end
+      done_first = np_done_seen[2];
+      @(negedge clk);
+      offer_read(2, 1);
+      @(negedge clk);
+      offer_misc(MISC_MSG, directed_hdr(TLP_CFGRD, 2, 1), 2);
+      run_phase(60);
+      if (np_done_seen[2] - done_first != 1) begin
+        fail($sformatf("%0d read-back reports for one DMA read and one misc request",
+                       np_done_seen[2] - done_first));
+      end
+
+      // Function 2's completions and read on VC 0 wait behind its message while posted
+      // credits are closed, so nothing is reported until a link down drops them all
+      p_ok_pct = 0;
+      run_phase(5);
+      @(negedge clk);
+      offer_misc(MISC_MSG, directed_hdr(TLP_MSG, 2, 0), 2);
+      wait_taken("message of function 2");
+      held_hdr = '{
+          directed_cpl(2, 0, 32, 64, 128),
+          directed_cpl(2, 0, 1, 0, 4),
+          directed_cpl(2, 0, 0, 120, 200),
+          directed_cpl(2, 0, 0, 0, 4)
+      };
+      @(negedge clk);
+      foreach (held_hdr[n]) begin
+        if (held_port[n] < 0) offer_cpl(held_hdr[n], 2);
+        else offer_misc(held_port[n], held_hdr[n], 2);
+        if (held_port[n] != MISC_MSG) expected[units_of(held_hdr[n])]++;
+      end
+      offer_read(2, 0);
+      wait_taken("completions and read of function 2");
+      done_first = np_done_seen[2];
+      reports_first = share_reports[2];
+      run_phase(60);
+      if (share_reported != share_taken - 3) begin
+        fail("a completion behind a held message was reported");
+      end
+      if (np_done_seen[2] != done_first) fail("a read behind a held message was reported");
+      pulse_link_down(3);
+      run_phase(60);
+      for (int units = 1; units < 4; units++) begin
+        if (share_reports[2][units] - reports_first[units] != expected[units]) begin
+          fail($sformatf("link down: function 2 reported %0d completions of %0d units, not %0d",
+                         share_reports[2][units] - reports_first[units], units, expected[units]));
+        end
+      end
+      foreach (held_hdr[n]) begin
+        if (recs[id_of(held_hdr[n])].started) fail($sformatf("held completion %0d was sent", n));
+      end
+      if (np_done_seen[2] - done_first != 1) begin
+        fail($sformatf("%0d read-back reports for the read dropped at link down",
+                       np_done_seen[2] - done_first));
+      end
+
+      // Random traffic with link downs, then the count of share completions that a link down
+      // dropped, by source
+      generating = 1;
+      p_ok_pct = 70;
+      np_ok_pct = 70;
+      ready_pct = 80;
+      for (int n = 0; n < 6; n++) begin
+        run_phase(600);
+        p_ok_pct = 0;
+        run_phase(200);
+        pulse_link_down($urandom_range(1, 8));
+        p_ok_pct = 70;
+      end
+      generating = 0;
+      wait_drained(20000);
+      run_phase(20);
+      foreach (recs[id]) begin
+        if (!recs[id].enqueued || recs[id].started || recs[id].queue != Q_CPL) continue;
+        if (recs[id].share) dropped_share[recs[id].source]++;
+        else dropped_msg++;
+      end
+      $display("tx_queues: completions dropped at link down, %0d %0d %0d with a share, %0d without",
+               dropped_share[SrcCpl], dropped_share[SrcMisc+MISC_CFG],
+               dropped_share[SrcMisc+MISC_UR], dropped_msg);
+      if (!dropped_share.exists(SrcCpl) || !dropped_share.exists(SrcMisc + MISC_CFG) ||
+          !dropped_share.exists(SrcMisc + MISC_UR) || dropped_msg == 0) begin
+        fail("a source had no completion dropped at link down");
+      end
+    end else if ($test$plusargs("misc_cpl_room")) begin
+      // Function 3's message holds its completions on VC 0 while posted credits are closed.
+      // The message port takes 8 completions and is then masked, while the configuration and
+      // UR ports still send theirs.
+      int taken, pending;
+      directed_room = 1'b1;
+      generating = 0;
+      p_ok_pct = 0;
+      np_ok_pct = 100;
+      ready_pct = 100;
+      run_phase(20);
+      @(negedge clk);
+      offer_misc(MISC_MSG, directed_hdr(TLP_MSG, 3, 0), 3);
+      wait_taken("message of function 3");
+      fill_misc(MISC_MSG, TLP_CPL, 3, 0, taken);
+      pending = misc_id[MISC_MSG];
+      $display("tx_queues: the message port took %0d completions behind a held message", taken);
+      if (taken != MiscCplCap) begin
+        fail($sformatf("the message port took %0d completions, expected %0d", taken,
+                       MiscCplCap));
+      end
+      @(negedge clk);
+      offer_misc(MISC_CFG, directed_cpl(3, 0, 1, 4, 4), 3);
+      offer_misc(MISC_UR, directed_cpl(3, 1, 0, 0, 4), 3);
+      offer_misc(MISC_ATC, directed_hdr(TLP_MSG, 1, 1), 1);
+      run_phase(40);
+      for (int port = 0; port < NumMisc; port++) begin
+        if (port != MISC_MSG && misc_valid[port]) begin
+          fail($sformatf("misc port %0d was held with the message port", port));
+        end
+      end
+      if (recs[pending].enqueued) fail("the message port's ninth completion was taken");
+      p_ok_pct = 100;
+      run_phase(100);
+      if (!recs[pending].enqueued) fail("the message port's ninth completion stayed masked");
+    end else if ($test$plusargs("misc_np_room")) begin
+      // With non-posted credits closed, one misc port at a time offers requests until it is
+      // masked at 32, and the other still sends its 32. Then both go on once the requests
+      // leave. The two rounds swap which port fills first.
+      int taken[2], pending[2];
+      automatic int ports[2] = '{MISC_MSG, MISC_ATC};
+      automatic tlp_type_e types[2] = '{TLP_CFGRD, TLP_TRANS_REQ};
+      directed_room = 1'b1;
+      generating = 0;
+      p_ok_pct = 100;
+      ready_pct = 100;
+      for (int round = 0; round < 2; round++) begin
+        np_ok_pct = 0;
+        run_phase(20);
+        for (int n = 0; n < 2; n++) begin
+          int slot;
+          slot = (round == 0) ? n : 1 - n;
+          fill_misc(ports[slot], types[slot], slot + 1, slot, taken[slot]);
+          pending[slot] = misc_id[ports[slot]];
+          $display("tx_queues: misc port %0d took %0d requests%s", ports[slot], taken[slot],
+                   (n == 1) ? " with the other port masked" : "");
+          if (taken[slot] != MiscNpCap) begin
+            fail($sformatf("misc port %0d took %0d requests, expected %0d", ports[slot],
+                           taken[slot], MiscNpCap));
+          end
+        end
+        @(negedge clk);
+        offer_misc(MISC_CFG, directed_cpl(0, 0, 0, 0, 4), 0);
+        run_phase(40);
+        if (misc_valid[MISC_CFG]) fail("the configuration port was held by masked requests");
+        if (recs[pending[0]].enqueued || recs[pending[1]].enqueued) begin
+          fail("a request past the 32 of its port was taken");
+        end
+        np_ok_pct = 100;
+        run_phase(300);
+        if (!recs[pending[0]].enqueued || !recs[pending[1]].enqueued) begin
+          fail("a masked request was not taken once the requests left");
+        end
+        wait_drained(5000);
+      end
     end else if ($test$plusargs("link_blips")) begin
       // One-cycle link downs in mid traffic. Nothing of a TLP cut off by one may reach the
       // packer afterwards, so every TLP that comes out starts with its header.
@@ -1483,7 +1910,33 @@ module tb_tx_queues #(
     wait_drained(20000);
     run_phase(20);
 
-    // Nothing is queued, so no posted room may still be counted
+    // Nothing is queued, so no room may still be counted, and every completion of a share
+    // was reported
+    for (int func = 0; func < NumFunc; func++) begin
+      if (np_port_held[func] != 0) begin
+        fail($sformatf("function %0d: %0d read requests never reported done", func,
+                       np_port_held[func]));
+      end
+      for (int units = 1; units < 4; units++) begin
+        if (share_held[func][units] != 0) begin
+          fail($sformatf("function %0d: %0d completions of %0d units never reported", func,
+                         share_held[func][units], units));
+        end
+      end
+    end
+    if (share_reported != share_taken) begin
+      fail($sformatf("%0d completions of a share taken, %0d reported", share_taken,
+                     share_reported));
+    end
+    if (dut.u_input.misc_cpl_q != '0) begin
+      fail($sformatf("%0d misc completions still counted", dut.u_input.misc_cpl_q));
+    end
+    for (int count = 0; count < 2; count++) begin
+      if (dut.u_input.misc_np_q[count] != '0) begin
+        fail($sformatf("%0d misc non-posted TLPs of count %0d still counted",
+                       dut.u_input.misc_np_q[count], count));
+      end
+    end
     for (int vc = 0; vc < 2; vc++) begin
       if (dma_wr_queued[vc] != '0) begin
         fail($sformatf("VC %0d still counts %0d DMA write lines with the queues empty", vc,
@@ -1599,7 +2052,7 @@ module tb_tx_queues #(
            ));
     end
     if (!line_rate && !store_full && !link_blips && !short_link_downs && !reads_behind_writes &&
-        !link_down_edges && !misc_writes) begin
+        !link_down_edges && !misc_writes && !directed_room) begin
       if (releases_in_reset == 0) fail("no tag was released by a function reset");
       if (releases_in_link_down == 0) fail("no tag was released at link down");
       if (cpl_while_blocked == 0) fail("no completion passed while credits were blocked");
@@ -1611,6 +2064,7 @@ module tb_tx_queues #(
 
     $display("tx_queues: %0d TLPs out, %0d purged non-posted, %0d order checks, %0d errors",
              outputs, purges, checks, errors);
+    $display("tx_queues: %0d completions of a share reported", share_reported);
     $display(
         "tx_queues: %0d tags given, %0d delivered, %0d released (%0d in resets, %0d at link down)",
         tags_given, tags_delivered, tags_released.sum(), releases_in_reset, releases_in_link_down);
