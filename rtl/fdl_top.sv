@@ -205,6 +205,16 @@ module fdl_top #(
   txq_desc_t                              dma_rd;
   logic                                   dma_rd_ready;
 
+  // Requests and completions of a share read back in the transmit queues. The DMA bridge
+  // and the receive buffer do not take them yet, so they are not read here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                   np_done;
+  logic                      [FUNC_W-1:0] np_done_func;
+  logic                                   cpl_share_done;
+  logic                      [FUNC_W-1:0] cpl_share_done_func;
+  logic                      [       1:0] cpl_share_done_units;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Tag allocation
   logic                                   tag_valid;
   logic                      [ TAG_W-1:0] tag;
@@ -471,6 +481,8 @@ module fdl_top #(
       .dma_wr_hdr_i       (dma_wr_hdr),
       .dma_wr_hdr_ready_o (dma_wr_hdr_ready),
       .dma_wr_queued_o    (dma_wr_queued),
+      .np_done_o          (np_done),
+      .np_done_func_o     (np_done_func),
       .dma_rd_valid_i     (dma_rd_valid),
       .dma_rd_i           (dma_rd),
       .dma_rd_ready_o     (dma_rd_ready),
@@ -480,6 +492,9 @@ module fdl_top #(
       .cpl_hdr_valid_i    (cpl_hdr_valid),
       .cpl_hdr_i          (cpl_hdr),
       .cpl_hdr_ready_o    (cpl_hdr_ready),
+      .cpl_share_done_o   (cpl_share_done),
+      .cpl_share_done_func_o(cpl_share_done_func),
+      .cpl_share_done_units_o(cpl_share_done_units),
       .misc_valid_i       (misc_valid),
       .misc_desc_i        (misc_desc),
       .misc_line_i        (misc_line),
