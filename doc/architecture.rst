@@ -788,10 +788,11 @@ A misc port may send a memory write, so the type of a TLP does not tell which
 count holds it. Every header store entry therefore carries a ``dma_room`` bit,
 set only by the DMA write port, and the header read gives the room back to
 ``dma_lines`` or to ``misc_posted`` as that bit says. The bit costs no memory,
-because the entry's 168 bits still fit in the 192 columns of the three macros
-that make up each header bank. For example, a 4-DW memory write of VC 0 from
-``msg_tx`` counts one TLP in ``misc_posted`` of VC 0 and takes nothing from
-``dma_lines``, and when it is popped it gives that TLP back.
+because the entry's 169 bits (with the ``cpl_share`` bit below) still fit in
+the 192 columns of the three macros that make up each header bank. For
+example, a 4-DW memory write of VC 0 from ``msg_tx`` counts one TLP in
+``misc_posted`` of VC 0 and takes nothing from ``dma_lines``, and when it is
+popped it gives that TLP back.
 
 A message reaches ``misc_posted`` in the cycle after its slot load. The load is
 first kept in ``misc_loaded``, one bit per VC, because the misc arbiter and the
@@ -883,12 +884,14 @@ Posted TLPs hold at most 392 + 16 = 408 header entries and 391 + 16 = 407
 payload lines. The other 104 headers and 105 lines are kept for completions,
 which the completion shares and ``misc_cpl`` bound to 96 + 8 = 104 units, so a
 completion that reaches the completion port or a misc slot always finds an
-entry and its lines. When VC 0 is held, its lines seen by the pick stay below
-172 + 64, so VC 1 can still pick while its own are below 276 - 236 = 40,
-which always lets one more write of up to 32 lines through. The per-VC limit
-of 172 lines seen by the pick still covers the posted credit loop of one VC
-(about 198 lines in flight against the peer's credits, most of them already
-popped from the stores).
+entry and its lines. Without the pick, as in the unit testbench, the backstops
+let posted TLPs reach 392 + 16 = 408 lines, which still leaves the 104 that
+completions need, and the transmit queues assert this bound on their counts.
+When VC 0 is held, its lines seen by the pick stay below 172 + 64, so VC 1 can
+still pick while its own are below 276 - 236 = 40, which always lets one more
+write of up to 32 lines through. The per-VC limit of 172 lines seen by the
+pick still covers the posted credit loop of one VC (about 198 lines in flight
+against the peer's credits, most of them already popped from the stores).
 
 The limits are high because fairness between functions comes from the queues'
 round robin over function and VC, which works only while every busy function
@@ -907,7 +910,7 @@ Each in-order point must only ever hold a TLP that will be taken:
 
 * A DMA write reaches the DMA write port only after the pick counted it, so its
   commit never meets the backstops. It may wait for a free entry, but posted
-  TLPs hold at most 472 headers and 471 lines, and the rest drains.
+  TLPs hold at most 408 headers and 407 lines, and the rest drains.
 * A completion at the completion port or in a misc slot was counted in a
   completion share, or in ``misc_cpl``, before it was made, and the counted
   completions never need more than the 104 headers and 105 lines that posted
@@ -967,12 +970,14 @@ completion takes 1. The dispatch takes a request's units from its function's
 share when it hands the request to the AXI manager or the function manager, or
 answers it UR itself, and works them out from the request with the same
 function. The units come back when the transmit queues read the completion's
-header back at its pop, or drop it at a link down. The header store entry of
-a counted completion carries a ``cpl_share`` bit for that, set by the
-completion port and by the function manager's and the receive buffer's misc
-ports, like ``dma_room``. A request that ends without a completion (a read
-that a link down meets in the AXI manager, a configuration request that the
-function manager drops at a link down) gives its units back where it ends.
+header back at its pop, or drop it at a link down. The header store entry of a
+counted completion carries a ``cpl_share`` bit for that, set by the completion
+port and by the function manager's and the receive buffer's misc ports, like
+``dma_room``. The transmit queues report each such header read to the receive
+buffer (``cpl_share_done``, with the function and the units), at most one a
+cycle and a cycle after the read. A request that ends without a completion (a
+read that a link down meets in the AXI manager, a configuration request that
+the function manager drops at a link down) gives its units back where it ends.
 
 A request whose function would pass its share (48 units) or the total (96
 units) is not dispatched. It is held (see "Held requests" under the receive
@@ -999,13 +1004,15 @@ Non-posted shares
 
 The non-posted store (256 headers) is split between the DMA reads (192) and
 the misc ports (64). The misc ports that send non-posted TLPs are the
-translation cache and the message port, and each has at most 32 non-posted TLPs
-in the store, counted in ``misc_np`` per port and checked at the misc arbiter
-like ``misc_posted``. A translation request or a configuration request from
-``msg_tx`` therefore always finds a header, and a misc slot never holds one
-that waits for room. When 32 requests of one port wait behind their functions'
-held posted TLPs, that port's next non-posted TLP, and everything behind it on
-the port, waits until one of them leaves.
+translation cache and the message port, and each has at most 32 non-posted
+TLPs in the store, counted in ``misc_np`` per port and checked at the misc
+arbiter like ``misc_posted``. A bit in each non-posted store entry tells the
+translation cache's requests from the message port's, so the header read gives
+the place back to the right count. A translation request or a configuration
+request from ``msg_tx`` therefore always finds a header, and a misc slot never
+holds one that waits for room. When 32 requests of one port wait behind their
+functions' held posted TLPs, that port's next non-posted TLP, and everything
+behind it on the port, waits until one of them leaves.
 
 The DMA read table counts, for every function, the pieces of the reads that
 its send pick took and that have not yet been read back from the non-posted

@@ -119,8 +119,9 @@ Not built or not run
   at a time, and the whole block has not been laid out as one. ``fdl_tx_queues``
   and ``fdl_dma_bridge`` have not been laid out on the RTL as it stands. Their
   layouts passed on the RTL before the owner bit of each header store entry
-  and the write pick's pointer rule, and ``fdl_tx_queues`` has not been
-  synthesized alone since either. The
+  and the write pick's pointer rule. ``fdl_tx_queues`` has since been
+  synthesized alone on the RTL as it stands, and met the clock by 75.0 ps
+  before placement. The
   equivalence check of ``fdl_err_unit`` leaves its clock crossing unchecked, because the guard for crossings is off with two clocks.
   Where the RTL leaves a value open, as in a read that can pass the end of an
   array, the equivalence checks let the netlist take any value, so the netlist
@@ -236,22 +237,25 @@ Failing tests
 
 * ``top_store_completion_room``, ``top_store_nonposted_room`` and
   ``top_store_cfg_behind_read``: the transmit stores bound the posted TLPs of
-  each VC, and completions and non-posted TLPs use the rest with no bound per
-  function. A completion or non-posted TLP waits only behind posted TLPs of
-  its own function and VC, but while those are held by credits it holds its
-  store room too. In the first test the peer holds its posted VC0 credits,
-  VF 1's writes wait, and the host keeps 256 reads of VF 1 open. Their
-  completions fill the 40 headers and 41 lines left to completions, so the
-  host's 16 reads of the PF and VF 2 on VC 1 get no completion within 1,024
-  cycles, and neither does VF 3's configuration write, whose reset therefore
-  does not start. In the second, VF 1 and VF 2 each keep 224 DMA read requests
-  behind their held writes, which fill the 256-header non-posted store, and
-  none of the PF's 16 reads sends its requests. In the third, a configuration
-  completion loaded into a misc slot behind a non-posted TLP that waits for a
-  header waits as well, and a reset begun by a CfgWr outlasts its bound. The
-  mend needs per-function shares of the completion room (taken before the AXI
-  manager takes a host read) and of the non-posted store (at the DMA read
-  table's send pick), and room kept for the misc ports. A read held for its
+  each VC and the misc ports' completions and requests, and the completions of
+  host requests and the DMA reads use the rest with no bound per function. A
+  completion or non-posted TLP waits only behind posted TLPs of its own
+  function and VC, but while those are held by credits it holds its store
+  room too. In the first test the peer holds its posted VC0 credits, VF 1's
+  writes wait, and the host keeps 256 reads of VF 1 open. Their completions
+  fill the room left to completions, so the host's 16 reads of the PF and VF 2
+  on VC 1 get no completion within 1,024 cycles, and neither does VF 3's
+  configuration write, whose reset therefore does not start. In the second,
+  VF 1 and VF 2 each keep 224 DMA read requests behind their held writes,
+  which fill the 256-header non-posted store, and none of the PF's 16 reads
+  sends its requests. In the third, a configuration completion loaded into a
+  misc slot behind a non-posted TLP that waits for a header waits as well, and
+  a reset begun by a CfgWr outlasts its bound. The transmit
+  queues now report the header reads of counted completions and DMA reads
+  (``cpl_share_done``, ``np_done``), and the mend still needs the shares that
+  take them, per function at the receive buffer's dispatch and at the DMA read
+  table's send pick. The three tests fail as listed in the event simulator on
+  the RTL as it stands. A read held for its
   function's completion share at the head of its VC's non-posted queue in the
   receive buffer would also hold the configuration requests of every function
   on that VC, so the receive buffer must let those pass a held read. The tests
@@ -368,13 +372,18 @@ Transmit path
 * Two units meet the clock alone by margins that synthesis noise can take
   away. In ``fdl_tx_queues`` the path from ``p_ready_i`` into the payload
   allocator's ``two_free_q`` gave -142.9 ps and +41.4 ps in runs of nearly
-  the same RTL, where single small gates drove 32 and 41 loads. In
+  the same RTL, where single small gates drove 32 and 41 loads. The latest
+  run, on the RTL with the completion shares' bits, met the clock by 75.0 ps
+  from ``p_ready_i`` into the chunk streamer's ``after_banks_q``, and by
+  153.1 ps into ``two_free_q``. In
   ``fdl_dma_bridge`` the write retire's B-response loop meets by 24.7 ps and
   the write pick's ready loop by 85.3 ps, and edits elsewhere in the bridge
   move these slacks by some tens of ps.
 * The message port's ``msg_tx`` is taken in order. A posted TLP that it
-  offers on a VC whose misc posted room is full waits, and every later TLP of
-  ``msg_tx`` waits behind it, whatever its function and VC.
+  offers on a VC whose misc posted room is full waits, and so does a completion
+  while 8 of its completions, or a request while 32 of its requests, wait in
+  the transmit queues. Every later TLP of ``msg_tx`` waits behind it, whatever
+  its function and VC.
 * The DMA write pick holds the writes of a VC whose posted TLPs fill their
   room in the write table. While posted credits of that VC stay closed, these
   writes can fill the table's 128 entries, or a function can reach its limit
