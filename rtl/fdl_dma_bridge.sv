@@ -79,6 +79,8 @@ module fdl_dma_bridge #(
     output logic                                     dma_rd_valid_o,
     output fdl_pkg::txq_desc_t                       dma_rd_o,
     input  logic                                     dma_rd_ready_i,
+    input  logic                                     np_done_i,
+    input  logic               [  fdl_pkg::FUNC_W-1:0] np_done_func_i,
 
     // Completion tracker tags
     input  logic                                           tag_valid_i,
@@ -195,6 +197,8 @@ module fdl_dma_bridge #(
       .dma_rd_valid_o  (dma_rd_valid_o),
       .dma_rd_o        (dma_rd_o),
       .dma_rd_ready_i  (dma_rd_ready_i),
+      .np_done_i       (np_done_i),
+      .np_done_func_i  (np_done_func_i),
       .tag_valid_i     (tag_valid_i),
       .tag_i           (tag_i),
       .tag_gen_i       (tag_gen_i),

@@ -103,6 +103,10 @@ package fdl_dma_pkg;
   parameter int unsigned DMA_READ_FUNC_ENTRIES = 48;
   parameter int unsigned DMA_READ_FUNC_LOOKUPS = 24;
   parameter int unsigned DMA_READ_FUNC_TAGS = 256;
+  // Requests picked to send and not yet out of the transmit queues' non-posted store, per
+  // function and in all. The rest of the store's 256 headers is kept for the misc ports.
+  parameter int unsigned DMA_READ_NP_SHARE = 64;
+  parameter int unsigned DMA_READ_NP_TOTAL = 192;
 
   // Pieces of one read (4 KB in 256-byte pieces), kept four to a chunk RAM word
   parameter int unsigned DMA_READ_CHUNKS = 16;

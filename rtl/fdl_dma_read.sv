@@ -2,8 +2,9 @@
 //
 // A read is split as it is accepted, and each piece takes its tracker tag then,
 // so R comes back in ARID order whatever order the requests leave in. The read
-// then waits in the read table for its own translation only, and the sender
-// queues its requests, or cancels their tags when the read fails.
+// then waits in the read table for its own translation and for room in its
+// function's share of the transmit queues, and the sender queues its requests,
+// or cancels their tags when the read fails.
 
 `include "fdl_assert.svh"
 
@@ -38,9 +39,11 @@ module fdl_dma_read #(
     output fdl_pkg::xlat_tag_t release_o,
     input  logic               release_ready_i,
 
-    output logic               dma_rd_valid_o,
-    output fdl_pkg::txq_desc_t dma_rd_o,
-    input  logic               dma_rd_ready_i,
+    output logic                                     dma_rd_valid_o,
+    output fdl_pkg::txq_desc_t                       dma_rd_o,
+    input  logic                                     dma_rd_ready_i,
+    input  logic                                     np_done_i,
+    input  logic               [fdl_pkg::FUNC_W-1:0] np_done_func_i,
 
     input  logic                                            tag_valid_i,
     input  logic                      [ fdl_pkg::TAG_W-1:0] tag_i,
@@ -158,6 +161,8 @@ module fdl_dma_read #(
   logic [FUNC_W-1:0] chunk_done_func;
   logic end_valid, end_marked;
   logic [EntryW-1:0] end_entry;
+  logic uncount;
+  logic [FUNC_W-1:0] uncount_func;
 
   fdl_dma_read_table #(
       .NUM_FUNCTIONS(NUM_FUNCTIONS)
@@ -190,6 +195,10 @@ module fdl_dma_read #(
       .end_valid_i       (end_valid),
       .end_entry_i       (end_entry),
       .end_marked_i      (end_marked),
+      .np_done_i         (np_done_i),
+      .np_done_func_i    (np_done_func_i),
+      .uncount_i         (uncount),
+      .uncount_func_i    (uncount_func),
       .release_valid_o   (release_valid_o),
       .release_o         (release_o),
       .release_ready_i   (release_ready_i),
@@ -219,6 +228,8 @@ module fdl_dma_read #(
       .sent_func_o      (tag_sent_func_o),
       .cancel_valid_o   (tag_cancel_valid_o),
       .cancel_tag_o     (tag_cancel_o),
+      .uncount_o        (uncount),
+      .uncount_func_o   (uncount_func),
       .chunk_done_o     (chunk_done),
       .chunk_done_func_o(chunk_done_func),
       .end_valid_o      (end_valid),

@@ -40,6 +40,8 @@ module fdl_dma_read_send #(
     output logic                       cancel_valid_o,
     output logic [ fdl_pkg::TAG_W-1:0] cancel_tag_o,
 
+    output logic                       uncount_o,
+    output logic [fdl_pkg::FUNC_W-1:0] uncount_func_o,
     output logic                       chunk_done_o,
     output logic [fdl_pkg::FUNC_W-1:0] chunk_done_func_o,
     output logic                       end_valid_o,
@@ -128,6 +130,7 @@ module fdl_dma_read_send #(
     logic                  translated;
     logic [EPOCH_W-1:0]    epoch;
     logic                  fail;
+    logic                  counted;
     logic                  first;
     logic [1:0]            slot;
     dma_read_chunk_t       chunk;
@@ -175,6 +178,7 @@ module fdl_dma_read_send #(
             translated: head.translated,
             epoch: head.epoch,
             fail: will_fail,
+            counted: !head.fail,
             first: !active_q,
             slot: index[1:0],
             chunk: chunk
@@ -289,6 +293,8 @@ module fdl_dma_read_send #(
       sent_func_o       <= '0;
       cancel_valid_o    <= 1'b0;
       cancel_tag_o      <= '0;
+      uncount_o         <= 1'b0;
+      uncount_func_o    <= '0;
       chunk_done_o      <= 1'b0;
       chunk_done_func_o <= '0;
       end_valid_o       <= 1'b0;
@@ -303,6 +309,8 @@ module fdl_dma_read_send #(
       sent_func_o       <= piece_q.func;
       cancel_valid_o    <= piece_valid_q && fail;
       cancel_tag_o      <= piece_tag.tag;
+      uncount_o         <= piece_valid_q && fail && piece_q.counted;
+      uncount_func_o    <= piece_q.func;
       chunk_done_o      <= piece_valid_q;
       chunk_done_func_o <= piece_q.func;
       end_valid_o       <= piece_valid_q && piece_q.chunk.last;

@@ -5,7 +5,7 @@
 // sender once its result is back, or at once when it needs none or must fail.
 // Only control bits sit in flops, and the request fields and pages are in RAMs
 // read at the two picks. Per-function counters keep each function within its
-// share of entries, lookup ids and tags.
+// share of entries, lookup ids, tags and requests in the transmit queues.
 
 `include "fdl_assert.svh"
 
@@ -47,6 +47,11 @@ module fdl_dma_read_table #(
     input  logic                                              end_valid_i,
     input  logic                        [         EntryW-1:0] end_entry_i,
     input  logic                                              end_marked_i,
+    // Requests out of the non-posted store, and pieces of counted reads cancelled
+    input  logic                                              np_done_i,
+    input  logic                        [fdl_pkg::FUNC_W-1:0] np_done_func_i,
+    input  logic                                              uncount_i,
+    input  logic                        [fdl_pkg::FUNC_W-1:0] uncount_func_i,
 
     output logic               release_valid_o,
     output fdl_pkg::xlat_tag_t release_o,
@@ -64,6 +69,8 @@ module fdl_dma_read_table #(
   localparam int unsigned EntryCountW = $clog2(Entries + 1);
   localparam int unsigned IdCountW = $clog2(Ids + 1);
   localparam int unsigned TagCountW = $clog2(DMA_READ_FUNC_TAGS + 1);
+  localparam int unsigned NpCountW = $clog2(DMA_READ_NP_SHARE + 1);
+  localparam int unsigned NpTotalW = $clog2(DMA_READ_NP_TOTAL + 1);
   localparam int unsigned LookupDepth = 4;
 
   // Lowest set bit, as {found, index}, through a balanced tree. Written as a
@@ -98,6 +105,8 @@ module fdl_dma_read_table #(
   logic [EPOCH_W-1:0] epoch_q[Entries];
   logic [Entries-1:0] doomed_q, ats_q, want_q, out_q, done_q, ok_q;
   logic [Entries-1:0] lookup_limit_q;
+  logic [DMA_CHUNK_IDX_W-1:0] chunks_m1_q[Entries];
+  logic [Entries-1:0] np_limit_d;
   func_vec_t blocked_q;
 
   logic [Entries-1:0] free, waiting, sending, releasing, counted;
@@ -334,7 +343,7 @@ module fdl_dma_read_table #(
     if (!rst_ni) begin
       send_req_q <= '0;
     end else begin
-      send_req_q <= send_req & ~(send_pick ? send_gnt : '0);
+      send_req_q <= send_req & ~(send_pick ? send_gnt : '0) & ~np_limit_d;
     end
   end
 
@@ -480,17 +489,18 @@ module fdl_dma_read_table #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q    <= '{default: READ_FREE};
-      func_q     <= '{default: '0};
-      epoch_q    <= '{default: '0};
-      doomed_q   <= '0;
-      ats_q      <= '0;
-      want_q     <= '0;
-      out_q      <= '0;
-      done_q     <= '0;
-      ok_q       <= '0;
-      blocked_q  <= '0;
-      ids_free_q <= '1;
+      state_q     <= '{default: READ_FREE};
+      func_q      <= '{default: '0};
+      chunks_m1_q <= '{default: '0};
+      epoch_q     <= '{default: '0};
+      doomed_q    <= '0;
+      ats_q       <= '0;
+      want_q      <= '0;
+      out_q       <= '0;
+      done_q      <= '0;
+      ok_q        <= '0;
+      blocked_q   <= '0;
+      ids_free_q  <= '1;
     end else begin
       blocked_q <= blocked_i;
 
@@ -502,13 +512,14 @@ module fdl_dma_read_table #(
       end
 
       if (alloc_i) begin
-        state_q[alloc_entry_i]  <= split_done_i ? READ_WAIT : READ_SPLIT;
-        func_q[alloc_entry_i]   <= alloc_func_i;
-        doomed_q[alloc_entry_i] <= 1'b0;
-        ats_q[alloc_entry_i]    <= alloc_ats_i;
-        want_q[alloc_entry_i]   <= alloc_ats_i;
-        done_q[alloc_entry_i]   <= 1'b0;
-        ok_q[alloc_entry_i]     <= 1'b0;
+        state_q[alloc_entry_i]     <= split_done_i ? READ_WAIT : READ_SPLIT;
+        func_q[alloc_entry_i]      <= alloc_func_i;
+        chunks_m1_q[alloc_entry_i] <= alloc_chunks_m1_i;
+        doomed_q[alloc_entry_i]    <= 1'b0;
+        ats_q[alloc_entry_i]       <= alloc_ats_i;
+        want_q[alloc_entry_i]      <= alloc_ats_i;
+        done_q[alloc_entry_i]      <= 1'b0;
+        ok_q[alloc_entry_i]        <= 1'b0;
       end else if (split_done_i) begin
         state_q[split_done_entry_i] <= READ_WAIT;
       end
@@ -668,6 +679,71 @@ module fdl_dma_read_table #(
       lookup_limit_q  <= lookup_limit_d;
     end
   end
+
+  //--------------------------------------------------------------------------
+  // Non-posted shares
+  //
+  // The count takes a read two cycles after its pick and the mask reaches the arbiter a
+  // cycle later, so a pick never sees the two picks before it. We therefore mask 48 short
+  // of the share and of the total, room for three reads of 16 pieces. A read that will fail
+  // is never masked and takes nothing, so a reset never waits for the store.
+
+  logic [NpCountW-1:0] np_count_q[NUM_FUNCTIONS], np_count_d[NUM_FUNCTIONS];
+  logic [NpTotalW-1:0] np_total_q, np_total_d;
+  func_vec_t np_full_d;
+  logic np_total_full_d;
+  logic np_take_q;
+  logic [FUNC_W-1:0] np_take_func_q;
+  logic [DMA_CHUNK_IDX_W:0] np_take_pieces_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      np_take_q        <= 1'b0;
+      np_take_func_q   <= '0;
+      np_take_pieces_q <= '0;
+    end else begin
+      np_take_q        <= send1_valid_q && !send_o.fail;
+      np_take_func_q   <= send_o.func;
+      np_take_pieces_q <= (DMA_CHUNK_IDX_W + 1)'(chunks_m1_q[send1_entry_q]) + 1'b1;
+    end
+  end
+
+  always_comb begin
+    np_total_d = np_total_q + (np_take_q ? NpTotalW'(np_take_pieces_q) : '0) -
+        NpTotalW'(np_done_i) - NpTotalW'(uncount_i);
+    np_total_full_d = np_total_d > NpTotalW'(DMA_READ_NP_TOTAL - 3 * DMA_READ_CHUNKS);
+    for (int f = 0; f < NUM_FUNCTIONS; f++) begin
+      np_count_d[f] = np_count_q[f] +
+          (np_take_q && int'(np_take_func_q) == f ? NpCountW'(np_take_pieces_q) : '0) -
+          NpCountW'(np_done_i && int'(np_done_func_i) == f) -
+          NpCountW'(uncount_i && int'(uncount_func_i) == f);
+      np_full_d[f] = np_count_d[f] > NpCountW'(DMA_READ_NP_SHARE - 3 * DMA_READ_CHUNKS);
+    end
+    for (int e = 0; e < Entries; e++) begin
+      np_limit_d[e] = (np_full_d[func_q[e]] || np_total_full_d) && !doomed_q[e] &&
+          !(ats_q[e] && done_q[e] && !ok_q[e]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      np_count_q <= '{default: '0};
+      np_total_q <= '0;
+    end else begin
+      np_count_q <= np_count_d;
+      np_total_q <= np_total_d;
+    end
+  end
+
+  for (genvar f = 0; f < NUM_FUNCTIONS; f++) begin : gen_np_check
+    `FDL_ASSERT(NpSharesBounded, np_count_q[f] <= NpCountW'(DMA_READ_NP_SHARE))
+    `FDL_ASSERT(NpShareReturned,
+                np_count_q[f] >= NpCountW'(np_done_i && int'(np_done_func_i) == f) +
+                    NpCountW'(uncount_i && int'(uncount_func_i) == f))
+  end
+  `FDL_ASSERT(NpTotalBounded, np_total_q <= NpTotalW'(DMA_READ_NP_TOTAL))
+  `FDL_ASSERT(NpTotalReturned, np_total_q >= NpTotalW'(np_done_i) + NpTotalW'(uncount_i))
+  `FDL_COVER(FunctionAtNpShare, (send_req & np_limit_d) != '0)
 
   //--------------------------------------------------------------------------
   // Checks

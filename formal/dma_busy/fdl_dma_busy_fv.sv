@@ -102,6 +102,21 @@ module fdl_dma_busy_fv
   err_event_t err;
   func_vec_t busy;
 
+  // The transmit queues send every request they take at once, so its place in the
+  // non-posted share comes back in the next cycle
+  logic np_done_q;
+  logic [FUNC_W-1:0] np_done_func_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      np_done_q <= 1'b0;
+      np_done_func_q <= '0;
+    end else begin
+      np_done_q <= rd_valid && rd_ready_i;
+      np_done_func_q <= rd.func;
+    end
+  end
+
   assign lookup_ready = '{default: 1'b0};
   assign result_valid = '{default: 1'b0};
   assign result = '{default: '0};
@@ -166,6 +181,8 @@ module fdl_dma_busy_fv
       .dma_rd_valid_o     (rd_valid),
       .dma_rd_o           (rd),
       .dma_rd_ready_i     (rd_ready_i),
+      .np_done_i          (np_done_q),
+      .np_done_func_i     (np_done_func_q),
       .tag_valid_i        (tag_valid_i),
       .tag_i              (tag_i),
       .tag_gen_i          (tag_gen_i),

@@ -220,6 +220,8 @@ module tb_fdl_dma_bridge;
       .dma_rd_valid_o     (rd_valid),
       .dma_rd_o           (rd),
       .dma_rd_ready_i     (rd_ready),
+      .np_done_i          (np_done),
+      .np_done_func_i     (np_done_func),
       .tag_valid_i        (tag_valid),
       .tag_i              (tag),
       .tag_gen_i          (tag_gen),
@@ -658,6 +660,46 @@ module tb_fdl_dma_bridge;
   // or after its last line
 
   int unsigned hdr_lines;
+
+  // Requests taken by the transmit queues leave their non-posted store one a cycle, oldest
+  // first, except those of the functions that a test holds there. The bridge may have at
+  // most its share of them in the store for one function, and its total for all.
+  int np_stored[$];
+  int np_in_store[int];
+  bit np_hold[int];
+  logic np_done = 1'b0;
+  logic [FUNC_W-1:0] np_done_func = '0;
+
+  always @(posedge clk) begin
+    int total;
+    int found;
+    np_done <= 1'b0;
+    if (rst_n) begin
+      if (rd_valid && rd_ready) begin
+        np_stored.push_back(int'(rd.func));
+        if (!np_in_store.exists(int'(rd.func))) np_in_store[int'(rd.func)] = 0;
+        np_in_store[int'(rd.func)]++;
+      end
+      found = -1;
+      for (int i = 0; i < np_stored.size() && found < 0; i++) begin
+        if (!np_hold.exists(np_stored[i])) found = i;
+      end
+      if (found >= 0) begin
+        np_done <= 1'b1;
+        np_done_func <= FUNC_W'(np_stored[found]);
+        np_in_store[np_stored[found]]--;
+        np_stored.delete(found);
+      end
+      total = 0;
+      foreach (np_in_store[func]) begin
+        total += np_in_store[func];
+        check(np_in_store[func] <= int'(DMA_READ_NP_SHARE), $sformatf(
+              "function %0d has %0d requests in the non-posted store", func, np_in_store[func]));
+      end
+      check(total <= int'(DMA_READ_NP_TOTAL), $sformatf(
+            "%0d requests in the non-posted store", total));
+    end
+  end
 
   always_comb begin
     hdr_lines = hdr_valid ? int'(tlp_num_lines(hdr.hdr)) : MAX_TLP_LINES;
@@ -2334,6 +2376,7 @@ module tb_fdl_dma_bridge;
       "read_link_twice": test_read_link_twice();
       "read_reset_port": test_read_reset_port();
       "read_marked_at_limit": test_read_marked_at_limit();
+      "read_np_share": test_read_np_share();
       default: check(0, $sformatf("unknown test %s", test));
     endcase
     final_checks();

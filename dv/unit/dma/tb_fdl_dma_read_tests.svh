@@ -391,3 +391,38 @@
     random_traffic(60, 30);
     drain(20000);
   endtask
+
+  // Functions 1 and 2 each offer 14 reads of 2 KB, whose requests stay in the transmit
+  // queues' non-posted store as behind held posted writes. Each may hold 64 of them there
+  // and takes a read while it holds 16 or fewer, and function 3's reads, with nothing in the
+  // store, go through at once. Once the store lets the held requests go, every read ends.
+  task automatic test_read_np_share();
+    dma_req reads[$];
+    np_hold[1] = 1'b1;
+    np_hold[2] = 1'b1;
+    for (int n = 0; n < 14; n++) begin
+      for (int func = 1; func <= 2; func++) begin
+        dma_req r = new_read(func, 8'(n % 4), page_of(func, n), 0, 16);
+        reads.push_back(r);
+        issue(r);
+      end
+    end
+    wait_cycles(600);
+    for (int func = 1; func <= 2; func++) begin
+      check(np_in_store.exists(func) && np_in_store[func] > 16, $sformatf(
+            "function %0d has only %0d requests in the store, more than 16 expected", func,
+            np_in_store.exists(func) ? np_in_store[func] : 0));
+    end
+    for (int n = 0; n < 8; n++) begin
+      read_goes_through(new_read(3, 8'(4 + n % 4), page_of(3, n), 0, 4), 40,
+                        "functions 1 and 2 at their non-posted shares");
+    end
+    np_hold.delete();
+    drain(40000);
+    foreach (reads[i]) begin
+      check(reads[i].ended && !reads[i].failed && reads[i].pieces_sent == 8, $sformatf(
+            "read %0d of function %0d did not send its 8 requests", reads[i].seq,
+            reads[i].func));
+    end
+  endtask
+
