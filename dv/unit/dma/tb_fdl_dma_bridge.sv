@@ -2377,6 +2377,9 @@ module tb_fdl_dma_bridge;
       "read_reset_port": test_read_reset_port();
       "read_marked_at_limit": test_read_marked_at_limit();
       "read_np_share": test_read_np_share();
+      "read_np_reset_held": test_read_np_reset(0);
+      "read_np_reset_other": test_read_np_reset(1);
+      "read_np_link_down": test_read_np_reset(2);
       default: check(0, $sformatf("unknown test %s", test));
     endcase
     final_checks();

@@ -426,3 +426,121 @@
     end
   endtask
 
+  // Functions 1, 2 and 3 each fill their non-posted share with four 4 KB reads whose
+  // translations come back together, and the store holds all 192 requests. Further reads of
+  // function 2 and of function 4 then wait in the table for the share. A reset of function 2
+  // (held), of function 4, or a link down must fail the waiting reads of the functions it
+  // meets without waiting for the store, and the others keep waiting.
+  task automatic test_read_np_reset(int unsigned mode);
+    dma_req fill[$], waiting[$];
+    int unsigned start, stored, worst = 0;
+    bit all_ended;
+    string what = mode == 0 ? "reset of held function 2" :
+        mode == 1 ? "reset of function 4" : "link down";
+    ats_enable = 64'h0E;
+    reset_answers_fail = 1'b0;
+
+    // Fill
+    for (int func = 1; func <= 3; func++) begin
+      for (int n = 0; n < 4; n++) begin
+        held[key_of(func, page_of(func, n))] = 1'b1;
+        fill.push_back(new_read(func, 8'(n), page_of(func, n), 0, 32));
+        issue(fill[$]);
+      end
+    end
+    start = cycle;
+    while (!(lookups_out(1) == 4 && lookups_out(2) == 4 && lookups_out(3) == 4) &&
+           cycle - start < 2000) begin
+      @(posedge clk);
+    end
+    wait_cycles(miss_max + 20);
+    for (int func = 1; func <= 3; func++) begin
+      np_hold[func] = 1'b1;
+      for (int n = 0; n < 4; n++) held.delete(key_of(func, page_of(func, n)));
+      wait_cycles(200);
+    end
+    foreach (fill[i]) begin
+      check(fill[i].ended && !fill[i].failed && fill[i].pieces_sent == 16, $sformatf(
+            "read %0d of function %0d did not send its 16 requests into the store", fill[i].seq,
+            fill[i].func));
+    end
+    stored = 0;
+    foreach (np_in_store[func]) stored += np_in_store[func];
+    $display("MEASURED non-posted store after the fill: %0d, %0d and %0d requests of functions 1 to 3",
+             np_in_store[1], np_in_store[2], np_in_store[3]);
+    check(stored + 3 * DMA_READ_CHUNKS > DMA_READ_NP_TOTAL, $sformatf(
+          "%0d requests in the non-posted store, too few to close the total", stored));
+
+    // Reads that wait for the share
+    for (int n = 0; n < 4; n++) begin
+      cached[key_of(2, page_of(2, 8 + n))] = 1'b1;
+      waiting.push_back(new_read(2, 8'(4 + n), page_of(2, 8 + n), 0, 8));
+      issue(waiting[$]);
+      waiting.push_back(new_read(4, 8'(4 + n), page_of(4, n), 0, 8));
+      issue(waiting[$]);
+    end
+    wait_cycles(200);
+    foreach (waiting[i]) begin
+      check(waiting[i].started && waiting[i].pieces_sent == 0 && !waiting[i].ended, $sformatf(
+            "read %0d of function %0d did not wait for the share", waiting[i].seq,
+            waiting[i].func));
+    end
+    check(busy[2] && busy[4], "functions 2 and 4 not busy with reads waiting");
+
+    case (mode)
+      0: set_reset(2, 1'b1);
+      1: set_reset(4, 1'b1);
+      default: set_link(1'b0);
+    endcase
+    start = cycle;
+    while ((mode != 1 && busy[2] || mode != 0 && busy[4]) && cycle - start < 4 * ResetQuietBound) begin
+      @(posedge clk);
+    end
+    $display("MEASURED %s with the non-posted total closed: busy for %0d cycles", what,
+             cycle - start);
+    check(cycle - start <= ResetQuietBound, $sformatf(
+          "the %s kept its functions busy for %0d cycles with the non-posted total closed", what,
+          cycle - start));
+    do begin
+      @(posedge clk);
+      all_ended = 1'b1;
+      foreach (waiting[i]) begin
+        if (mode == 2 || (mode == 0) == (waiting[i].func == 2)) begin
+          if (!waiting[i].ended) all_ended = 1'b0;
+        end
+      end
+    end while (!all_ended && cycle - start < ResetEndBound);
+    foreach (waiting[i]) begin
+      if (mode == 2 || (mode == 0) == (waiting[i].func == 2)) begin
+        check(waiting[i].ended && waiting[i].failed && waiting[i].pieces_sent == 0, $sformatf(
+              "read %0d of function %0d waiting for the share did not fail at the %s",
+              waiting[i].seq, waiting[i].func, what));
+        if (waiting[i].ended && waiting[i].end_cycle - start > worst) begin
+          worst = waiting[i].end_cycle - start;
+        end
+      end else begin
+        check(!waiting[i].ended && waiting[i].pieces_sent == 0, $sformatf(
+              "read %0d of function %0d left the table with the non-posted total closed",
+              waiting[i].seq, waiting[i].func));
+      end
+    end
+    $display("MEASURED %s with the non-posted total closed: waiting reads failed within %0d cycles",
+             what, worst);
+
+    case (mode)
+      0: set_reset(2, 1'b0);
+      1: set_reset(4, 1'b0);
+      default: set_link(1'b1);
+    endcase
+    np_hold.delete();
+    drain(40000);
+    foreach (waiting[i]) begin
+      if (!(mode == 2 || (mode == 0) == (waiting[i].func == 2))) begin
+        check(!waiting[i].failed && waiting[i].pieces_sent == 4, $sformatf(
+              "read %0d of function %0d did not send its 4 requests", waiting[i].seq,
+              waiting[i].func));
+      end
+    end
+    random_traffic(60, 30);
+    drain(20000);
+  endtask
