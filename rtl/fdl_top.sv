@@ -204,6 +204,8 @@ module fdl_top #(
   logic                                   dma_rd_valid;
   txq_desc_t                              dma_rd;
   logic                                   dma_rd_ready;
+  logic                                   np_done;
+  logic                      [FUNC_W-1:0] np_done_func;
 
   // Tag allocation
   logic                                   tag_valid;
@@ -413,6 +415,8 @@ module fdl_top #(
       .dma_rd_valid_o     (dma_rd_valid),
       .dma_rd_o           (dma_rd),
       .dma_rd_ready_i     (dma_rd_ready),
+      .np_done_i          (np_done),
+      .np_done_func_i     (np_done_func),
       .tag_valid_i        (tag_valid),
       .tag_i              (tag),
       .tag_gen_i          (tag_gen),
