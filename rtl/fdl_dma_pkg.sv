@@ -204,6 +204,64 @@ package fdl_dma_pkg;
     return (size == AXI_SIZE_FULL) ? {end_line, 7'h7F} : {first[11:7], first[6:0] | narrow_mask};
   endfunction
 
+  // Write table entry searches. The lowest set bit comes as {found, index} from a
+  // balanced tree, which is about half as deep as a one-hot grant and its encoder.
+  function automatic logic [DMA_ENTRY_W:0] dma_first_entry(logic [DMA_WRITE_ENTRIES-1:0] bits);
+    logic [DMA_WRITE_ENTRIES-1:0] any;
+    logic [DMA_ENTRY_W-1:0] index[DMA_WRITE_ENTRIES];
+    for (int e = 0; e < DMA_WRITE_ENTRIES; e++) begin
+      any[e]   = bits[e];
+      index[e] = '0;
+    end
+    for (int level = 0; level < DMA_ENTRY_W; level++) begin
+      for (int node = 0; node < (DMA_WRITE_ENTRIES >> (level + 1)); node++) begin
+        index[node] = any[2*node] ? index[2*node] :
+            (index[2*node+1] | (DMA_ENTRY_W'(1) << level));
+        any[node] = any[2*node] || any[2*node+1];
+      end
+    end
+    return {any[0], index[0]};
+  endfunction
+
+  // Bit i is the OR of bits 0 to i
+  function automatic logic [DMA_WRITE_ENTRIES-1:0] dma_prefix_or(
+      logic [DMA_WRITE_ENTRIES-1:0] bits);
+    logic [DMA_WRITE_ENTRIES-1:0] result;
+    result = bits;
+    for (int level = 0; level < DMA_ENTRY_W; level++) begin
+      result = result | (result << (1 << level));
+    end
+    return result;
+  endfunction
+
+  // Round robin over write table entries, as fdl_rr_arb does it, with the pointer kept as
+  // the mask of entries after the last grant. The one-hot grant comes from prefix ORs and
+  // the index from trees of its own, so neither waits for the other.
+  typedef struct packed {
+    logic                         found;
+    logic [DMA_ENTRY_W-1:0]       entry;
+    logic [DMA_WRITE_ENTRIES-1:0] grant;
+    logic [DMA_WRITE_ENTRIES-1:0] after;
+  } dma_rr_t;
+
+  function automatic dma_rr_t dma_rr_pick(logic [DMA_WRITE_ENTRIES-1:0] requests,
+                                          logic [DMA_WRITE_ENTRIES-1:0] after);
+    dma_rr_t pick;
+    logic [DMA_WRITE_ENTRIES-1:0] after_prefix, all_prefix, chosen;
+    logic [DMA_ENTRY_W:0] after_first, all_first;
+    after_prefix = dma_prefix_or(requests & after);
+    all_prefix = dma_prefix_or(requests);
+    chosen = after_prefix[DMA_WRITE_ENTRIES-1] ? after_prefix : all_prefix;
+    after_first = dma_first_entry(requests & after);
+    all_first = dma_first_entry(requests);
+    pick.found = all_first[DMA_ENTRY_W];
+    pick.entry = after_first[DMA_ENTRY_W] ? after_first[DMA_ENTRY_W-1:0] :
+        all_first[DMA_ENTRY_W-1:0];
+    pick.grant = chosen & ~(chosen << 1);
+    pick.after = chosen << 1;
+    return pick;
+  endfunction
+
   // Bursts we answer with SLVERR: FIXED or WRAP, narrow multi-beat, or crossing 4 KB
   function automatic logic dma_bad_shape(logic [4:0] line, logic [7:0] len, logic [2:0] size,
                                          logic [1:0] burst);

@@ -185,17 +185,22 @@ module fdl_dma_write_pick #(
     end
   end
 
-  fdl_rr_arb #(
-      .N(Entries)
-  ) u_pick_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (pick_request),
-      .advance_i  (pick_advance),
-      .gnt_o      (pick_gnt),
-      .gnt_idx_o  (pick_entry),
-      .gnt_valid_o(pick_any)
-  );
+  // The index for the successors' compares comes from its own tree, not from the grant
+  dma_rr_t pick;
+  logic [Entries-1:0] pick_after_q;
+
+  assign pick = dma_rr_pick(pick_request, pick_after_q);
+  assign pick_any = pick.found;
+  assign pick_gnt = pick.grant;
+  assign pick_entry = pick.entry;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_after_q <= '1;
+    end else if (pick_advance) begin
+      pick_after_q <= pick.after;
+    end
+  end
 
   assign pick_read = pick_any && (32'(pick_count) + 32'(pick_read_q) < OutDepth);
   assign read_o = pick_read;
@@ -290,6 +295,7 @@ module fdl_dma_write_pick #(
   `FDL_ASSERT(
       HeldForFailing,
       pick_read && !pick_advance |-> pick_bits.in_reset || pick_bits.link_lost || pick_bits.bad)
+  `FDL_ASSERT(PickGrantIndex, pick_any |-> pick_gnt == Entries'(1) << pick_entry)
   `FDL_COVER(PointerHeld, pick_read && !pick_advance)
   `FDL_COVER(HeldGrantsRunOut, pick_read && !sending_request && pick_advance)
   `FDL_ASSERT(

@@ -84,17 +84,22 @@ module fdl_dma_write_retire #(
   assign b_request = b_ready_q;
   assign b_load = b_any && (!b_valid_q || b_ready_i);
 
-  fdl_rr_arb #(
-      .N(Entries)
-  ) u_b_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (b_request),
-      .advance_i  (b_load),
-      .gnt_o      (b_gnt),
-      .gnt_idx_o  (b_entry),
-      .gnt_valid_o(b_any)
-  );
+  // The index for the successors' compares comes from its own tree, not from the grant
+  dma_rr_t b_pick;
+  logic [Entries-1:0] b_after_q;
+
+  assign b_pick  = dma_rr_pick(b_request, b_after_q);
+  assign b_any   = b_pick.found;
+  assign b_gnt   = b_pick.grant;
+  assign b_entry = b_pick.entry;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_after_q <= '1;
+    end else if (b_load) begin
+      b_after_q <= b_pick.after;
+    end
+  end
 
   // The response is taken from the one-hot grant, which keeps the index encoder
   // out of the path into the B register
@@ -148,6 +153,8 @@ module fdl_dma_write_retire #(
   logic [Entries-1:0] available_after;
   logic [Entries-1:0] free_gnt;
   logic [EntryW-1:0] free_choice;
+  dma_rr_t free_pick;
+  logic [Entries-1:0] free_after_q;
   logic [EntryW-1:0] take_choice;
   logic [EntryW-1:0] after_choice;
   logic free_any;
@@ -165,51 +172,42 @@ module fdl_dma_write_retire #(
     free_candidates = valid_q & b_sent_i & settled_i & ~b_held_q & ~freeing_q;
   end
 
-  // Candidates are registered in front of the arbiter, less the entry granted
-  // in the cycle. A candidate stays one until it is freed.
+  // Candidates are registered in front of the arbiter, so the entry granted in one
+  // cycle can be granted again in the next. That second grant is dropped at the end
+  // of the path rather than masked in front of the arbiter, which would close a loop
+  // through it. It can only happen while the entry is the one request, so no free is
+  // lost. A candidate stays one until it is freed.
   logic [Entries-1:0] free_request_q;
+  logic free_again;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_request_q <= '0;
     end else begin
-      free_request_q <= free_candidates & ~(free_any ? free_gnt : '0);
+      free_request_q <= free_candidates;
     end
   end
 
-  fdl_rr_arb #(
-      .N(Entries)
-  ) u_free_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (free_request_q),
-      .advance_i  (1'b1),
-      .gnt_o      (free_gnt),
-      .gnt_idx_o  (free_choice),
-      .gnt_valid_o(free_any)
-  );
+  // The freed entry's number goes straight from its tree into free_entry_q. Taken from
+  // the one-hot grant through an encoder, it missed the clock.
+  assign free_pick = dma_rr_pick(free_request_q, free_after_q);
+  assign free_again = free_valid_q && free_pick.entry == free_entry_q;
+  assign free_any = free_pick.found && !free_again;
+  assign free_gnt = free_pick.grant & ~freeing_q;
+  assign free_choice = free_pick.entry;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_after_q <= '1;
+    end else if (free_pick.found) begin
+      free_after_q <= free_pick.after;
+    end
+  end
 
   // Any free entry will do for the intake, so the two next-free choices take the
-  // lowest one through a balanced tree. The round-robin arbiter here was mapped
-  // to a long chain that missed the clock.
-  function automatic logic [EntryW:0] lowest_free(input logic [Entries-1:0] bits);
-    logic [Entries-1:0] any;
-    logic [EntryW-1:0] index[Entries];
-    for (int e = 0; e < Entries; e++) begin
-      any[e] = bits[e];
-      index[e] = '0;
-    end
-    for (int level = 0; level < EntryW; level++) begin
-      for (int node = 0; node < (Entries >> (level + 1)); node++) begin
-        index[node] = any[2*node] ? index[2*node] : (index[2*node+1] | (EntryW'(1) << level));
-        any[node] = any[2*node] || any[2*node+1];
-      end
-    end
-    return {any[0], index[0]};
-  endfunction
-
-  assign {take_any, take_choice} = lowest_free(available);
-  assign {after_any, after_choice} = lowest_free(available_after);
+  // lowest one
+  assign {take_any, take_choice}   = dma_first_entry(available);
+  assign {after_any, after_choice} = dma_first_entry(available_after);
 
   // The entries taken and freed in a cycle are kept one-hot as well, from the
   // hand-out a cycle earlier and from the free arbiter's grant. Decoding
@@ -224,7 +222,7 @@ module fdl_dma_write_retire #(
     end else begin
       taking_q <= '0;
       if (alloc_i) taking_q[next_free_q] <= 1'b1;
-      freeing_q <= free_any ? free_gnt : '0;
+      freeing_q <= free_gnt;
     end
   end
 
@@ -235,15 +233,27 @@ module fdl_dma_write_retire #(
     available_after[next_free_q] = 1'b0;
   end
 
+  // The AW comes late in the cycle, so each count and room bit is worked out with and
+  // without it, and it only selects. The freed entry's function is read through its
+  // one-hot bit.
+  logic [FUNC_W-1:0] freed_func;
+  logic [Funcs-1:0] func_room_kept, func_room_added;
+
+  always_comb begin
+    freed_func = '0;
+    for (int e = 0; e < Entries; e++) begin
+      freed_func |= {FUNC_W{freeing_q[e]}} & func_i[e];
+    end
+  end
+
   always_comb begin
     for (int f = 0; f < Funcs; f++) begin
-      func_entries_d[f] = func_entries_q[f];
-      if (alloc_i && alloc_func_i == FUNC_W'(f)) begin
-        func_entries_d[f] = func_entries_d[f] + 1'b1;
-      end
-      if (free_valid_q && func_i[free_entry_q] == FUNC_W'(f)) begin
-        func_entries_d[f] = func_entries_d[f] - 1'b1;
-      end
+      logic [FuncEntryW-1:0] kept, added;
+      kept = func_entries_q[f] - FuncEntryW'(free_valid_q && freed_func == FUNC_W'(f));
+      added = kept + 1'b1;
+      func_entries_d[f] = alloc_i && alloc_func_i == FUNC_W'(f) ? added : kept;
+      func_room_kept[f] = kept < FuncEntryW'(DMA_WRITE_FUNC_ENTRIES);
+      func_room_added[f] = added < FuncEntryW'(DMA_WRITE_FUNC_ENTRIES);
     end
   end
 
@@ -265,7 +275,8 @@ module fdl_dma_write_retire #(
       next_free_valid_q <= alloc_i ? after_any : take_any;
       func_entries_q    <= func_entries_d;
       for (int f = 0; f < Funcs; f++) begin
-        func_entry_room_q[f] <= func_entries_d[f] < FuncEntryW'(DMA_WRITE_FUNC_ENTRIES);
+        func_entry_room_q[f] <= alloc_i && alloc_func_i == FUNC_W'(f) ? func_room_added[f] :
+            func_room_kept[f];
       end
     end
   end
@@ -288,6 +299,8 @@ module fdl_dma_write_retire #(
   `FDL_ASSERT(BHeldAsLoaded, b_held_q == (b_valid_q ? Entries'(1) << b_entry_q : '0))
   `FDL_ASSERT(FreeAsGranted, freeing_q == (free_valid_q ? Entries'(1) << free_entry_q : '0))
   `FDL_ASSERT(TakeAsHandedOut, taking_q == (take_i ? Entries'(1) << take_entry_i : '0))
+  `FDL_ASSERT(BGrantIndex, b_any |-> b_gnt == Entries'(1) << b_entry)
+  `FDL_ASSERT(FreeGrantIndex, free_gnt == (free_any ? Entries'(1) << free_choice : '0))
   `FDL_ASSERT_KNOWN(BValidKnown, b_valid_o)
   `FDL_COVER(BHeldById, (valid_q & done_i & ~b_sent_i & ~b_clear_i) != '0)
 
