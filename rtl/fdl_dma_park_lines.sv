@@ -58,18 +58,25 @@ module fdl_dma_park_lines (
   logic [FuncCountW-1:0] func_blocks_d[Funcs];
   logic room_q;
   logic [Funcs-1:0] func_room_q;
+  logic [CountW-1:0] reserved_kept, reserved_added;
+  logic room_kept, room_added;
+  logic [Funcs-1:0] func_room_kept, func_room_added;
 
-  assign reserved_d = reserved_q + CountW'(reserve_i ? reserve_blocks_i : '0) - CountW'(release_i);
-
+  // The reservation comes late in the cycle, so each count and room bit is worked out
+  // with and without it, and it only selects
   always_comb begin
+    reserved_kept = reserved_q - CountW'(release_i);
+    reserved_added = reserved_kept + CountW'(reserve_blocks_i);
+    reserved_d = reserve_i ? reserved_added : reserved_kept;
+    room_kept = reserved_kept <= CountW'(Blocks - DMA_PARK_BURST_BLOCKS);
+    room_added = reserved_added <= CountW'(Blocks - DMA_PARK_BURST_BLOCKS);
     for (int f = 0; f < Funcs; f++) begin
-      func_blocks_d[f] = func_blocks_q[f];
-      if (reserve_i && reserve_func_i == FUNC_W'(f)) begin
-        func_blocks_d[f] = func_blocks_d[f] + FuncCountW'(reserve_blocks_i);
-      end
-      if (release_i && release_func_i == FUNC_W'(f)) begin
-        func_blocks_d[f] = func_blocks_d[f] - 1'b1;
-      end
+      logic [FuncCountW-1:0] kept, added;
+      kept = func_blocks_q[f] - FuncCountW'(release_i && release_func_i == FUNC_W'(f));
+      added = kept + FuncCountW'(reserve_blocks_i);
+      func_blocks_d[f] = reserve_i && reserve_func_i == FUNC_W'(f) ? added : kept;
+      func_room_kept[f] = kept <= FuncCountW'(DMA_WRITE_FUNC_BLOCKS - DMA_PARK_BURST_BLOCKS);
+      func_room_added[f] = added <= FuncCountW'(DMA_WRITE_FUNC_BLOCKS - DMA_PARK_BURST_BLOCKS);
     end
   end
 
@@ -82,10 +89,10 @@ module fdl_dma_park_lines (
     end else begin
       reserved_q    <= reserved_d;
       func_blocks_q <= func_blocks_d;
-      room_q        <= reserved_d <= CountW'(Blocks - DMA_PARK_BURST_BLOCKS);
+      room_q        <= reserve_i ? room_added : room_kept;
       for (int f = 0; f < Funcs; f++) begin
-        func_room_q[f] <= func_blocks_d[f] <=
-            FuncCountW'(DMA_WRITE_FUNC_BLOCKS - DMA_PARK_BURST_BLOCKS);
+        func_room_q[f] <= reserve_i && reserve_func_i == FUNC_W'(f) ? func_room_added[f] :
+            func_room_kept[f];
       end
     end
   end

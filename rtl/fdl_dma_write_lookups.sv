@@ -21,11 +21,10 @@ module fdl_dma_write_lookups #(
     input logic [         EntryW-1:0] new_entry_i,
     input logic [fdl_pkg::PAGE_W-1:0] new_page_i,
 
-    // Entries waiting for a lookup, and the entry picked this cycle
+    // Entries waiting for a lookup, and the entry picked this cycle as a one-hot vector
     input  logic [        Entries-1:0] wait_i,
-    input  logic [fdl_pkg::FUNC_W-1:0] func_i       [Entries],
-    output logic                       grant_o,
-    output logic [         EntryW-1:0] grant_entry_o,
+    input  logic [fdl_pkg::FUNC_W-1:0] func_i [Entries],
+    output logic [        Entries-1:0] grant_o,
 
     output logic                                      lookup_valid_o,
     output fdl_pkg::atc_req_t                         lookup_o,
@@ -125,9 +124,8 @@ module fdl_dma_write_lookups #(
       .gnt_valid_o(any)
   );
 
-  assign grant = any && !(&id_busy_q) && (32'(out_count) + 32'(read_q) < OutDepth);
-  assign grant_o = grant;
-  assign grant_entry_o = entry;
+  assign grant   = any && !(&id_busy_q) && (32'(out_count) + 32'(read_q) < OutDepth);
+  assign grant_o = grant ? gnt : '0;
 
   // Function of the grant from the one-hot vector, to keep the index encoder out
   // of its path

@@ -262,8 +262,7 @@ module fdl_dma_write_table #(
   dma_write_pick_t pick_word;
   request_word_t request_word;
   xlat_word_t xlat_word;
-  logic lookup_read;
-  logic [EntryW-1:0] lookup_entry;
+  logic [Entries-1:0] lookup_granted;
   logic [EntryW-1:0] result_entry;
 
   fdl_ram_1r1w #(
@@ -357,8 +356,7 @@ module fdl_dma_write_table #(
       .new_page_i    (i2_req_q.addr[AXI_ADDR_W-1:PAGE_SHIFT]),
       .wait_i        (lookup_wait_q),
       .func_i        (func_q),
-      .grant_o       (lookup_read),
-      .grant_entry_o (lookup_entry),
+      .grant_o       (lookup_granted),
       .lookup_valid_o(lookup_valid_o),
       .lookup_o      (lookup_o),
       .lookup_ready_i(lookup_ready_i),
@@ -539,9 +537,7 @@ module fdl_dma_write_table #(
       if (fill_done_q) begin
         filled_q[fill_done_entry_q] <= 1'b1;
       end
-      if (lookup_read) begin
-        lookup_wait_q[lookup_entry] <= 1'b0;
-      end
+      lookup_wait_q <= lookup_wait_q & ~lookup_granted;
       if (result_valid_i) begin
         xlat_done_q[result_entry] <= 1'b1;
         xlat_ok_q[result_entry]   <= result_i.ok;
