@@ -303,25 +303,26 @@ module fdl_dma_read_table #(
   );
 
   //--------------------------------------------------------------------------
-  // Results, registered on their way in
+  // Results, registered on their way in with their entries. An id is held until
+  // its result has been registered, so its entry cannot change in between.
 
   logic result1_valid_q;
   atc_rsp_t result1_q;
-  logic [EntryW-1:0] result_entry;
+  logic [EntryW-1:0] result_entry_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       result1_valid_q <= 1'b0;
       result1_q       <= '0;
+      result_entry_q  <= '0;
     end else begin
       result1_valid_q <= result_valid_i;
       if (result_valid_i) begin
-        result1_q <= result_i;
+        result1_q      <= result_i;
+        result_entry_q <= id_entry_q[result_i.id];
       end
     end
   end
-
-  assign result_entry = id_entry_q[result1_q.id];
 
   //--------------------------------------------------------------------------
   // Send pick, then the field and translation reads
@@ -380,7 +381,7 @@ module fdl_dma_read_table #(
   ) u_xlat_page (
       .clk_i  (clk_i),
       .we_i   (result1_valid_q),
-      .waddr_i(result_entry),
+      .waddr_i(result_entry_q),
       .wdata_i(result1_q.page),
       .re_i   (send_pick),
       .raddr_i(send_entry),
@@ -470,7 +471,7 @@ module fdl_dma_read_table #(
   logic end_to_free, result_to_free;
   dma_read_state_e end_state;
 
-  assign result_now_for_end = result1_valid_q && result_entry == end_entry_i;
+  assign result_now_for_end = result1_valid_q && result_entry_q == end_entry_i;
   assign end_xlat_ok = result_now_for_end ? result1_q.ok :
       (ats_q[end_entry_i] && done_q[end_entry_i] && ok_q[end_entry_i]);
 
@@ -485,7 +486,7 @@ module fdl_dma_read_table #(
   end
 
   assign end_to_free = end_valid_i && end_state == READ_FREE;
-  assign result_to_free = result1_valid_q && state_q[result_entry] == READ_ORPHAN && !result1_q.ok;
+  assign result_to_free = result1_valid_q && state_q[result_entry_q] == READ_ORPHAN && !result1_q.ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -535,13 +536,13 @@ module fdl_dma_read_table #(
       end
 
       if (result1_valid_q) begin
-        out_q[result_entry]      <= 1'b0;
-        done_q[result_entry]     <= 1'b1;
-        ok_q[result_entry]       <= result1_q.ok;
-        epoch_q[result_entry]    <= result1_q.epoch;
+        out_q[result_entry_q]    <= 1'b0;
+        done_q[result_entry_q]   <= 1'b1;
+        ok_q[result_entry_q]     <= result1_q.ok;
+        epoch_q[result_entry_q]  <= result1_q.epoch;
         ids_free_q[result1_q.id] <= 1'b1;
-        if (state_q[result_entry] == READ_ORPHAN) begin
-          state_q[result_entry] <= result1_q.ok ? READ_RELEASE : READ_FREE;
+        if (state_q[result_entry_q] == READ_ORPHAN) begin
+          state_q[result_entry_q] <= result1_q.ok ? READ_RELEASE : READ_FREE;
         end
       end
 
@@ -603,9 +604,9 @@ module fdl_dma_read_table #(
       freed_release_q      <= release_take;
       answered_q           <= result1_valid_q;
       freed_end_func_q     <= func_q[end_entry_i];
-      freed_result_func_q  <= func_q[result_entry];
+      freed_result_func_q  <= func_q[result_entry_q];
       freed_release_func_q <= release_func;
-      answered_func_q      <= func_q[result_entry];
+      answered_func_q      <= func_q[result_entry_q];
     end
   end
 
@@ -686,7 +687,9 @@ module fdl_dma_read_table #(
   // The count takes a read two cycles after its pick and the mask reaches the arbiter a
   // cycle later, so a pick never sees the two picks before it. We therefore mask 48 short
   // of the share and of the total, room for three reads of 16 pieces. A read that will fail
-  // is never masked and takes nothing, so a reset never waits for the store.
+  // is never masked and takes nothing, so a reset never waits for the store. The mask
+  // leaves out the requests given back in the cycle, to keep their subtraction off its
+  // path, which only holds a read a cycle longer.
 
   logic [NpCountW-1:0] np_count_q[NUM_FUNCTIONS], np_count_d[NUM_FUNCTIONS];
   logic [NpTotalW-1:0] np_total_q, np_total_d;
@@ -695,29 +698,38 @@ module fdl_dma_read_table #(
   logic np_take_q;
   logic [FUNC_W-1:0] np_take_func_q;
   logic [DMA_CHUNK_IDX_W:0] np_take_pieces_q;
+  logic np_done_q;
+  logic [FUNC_W-1:0] np_done_func_q;
 
+  // The requests read back are registered at the port before they are counted
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       np_take_q        <= 1'b0;
       np_take_func_q   <= '0;
       np_take_pieces_q <= '0;
+      np_done_q        <= 1'b0;
+      np_done_func_q   <= '0;
     end else begin
       np_take_q        <= send1_valid_q && !send_o.fail;
       np_take_func_q   <= send_o.func;
       np_take_pieces_q <= (DMA_CHUNK_IDX_W + 1)'(chunks_m1_q[send1_entry_q]) + 1'b1;
+      np_done_q        <= np_done_i;
+      np_done_func_q   <= np_done_func_i;
     end
   end
 
   always_comb begin
-    np_total_d = np_total_q + (np_take_q ? NpTotalW'(np_take_pieces_q) : '0) -
-        NpTotalW'(np_done_i) - NpTotalW'(uncount_i);
-    np_total_full_d = np_total_d > NpTotalW'(DMA_READ_NP_TOTAL - 3 * DMA_READ_CHUNKS);
+    logic [NpTotalW-1:0] total_taken;
+    total_taken = np_total_q + (np_take_q ? NpTotalW'(np_take_pieces_q) : '0);
+    np_total_d = total_taken - NpTotalW'(np_done_q) - NpTotalW'(uncount_i);
+    np_total_full_d = total_taken > NpTotalW'(DMA_READ_NP_TOTAL - 3 * DMA_READ_CHUNKS);
     for (int f = 0; f < NUM_FUNCTIONS; f++) begin
-      np_count_d[f] = np_count_q[f] +
-          (np_take_q && int'(np_take_func_q) == f ? NpCountW'(np_take_pieces_q) : '0) -
-          NpCountW'(np_done_i && int'(np_done_func_i) == f) -
+      logic [NpCountW-1:0] taken;
+      taken = np_count_q[f] +
+          (np_take_q && int'(np_take_func_q) == f ? NpCountW'(np_take_pieces_q) : '0);
+      np_count_d[f] = taken - NpCountW'(np_done_q && int'(np_done_func_q) == f) -
           NpCountW'(uncount_i && int'(uncount_func_i) == f);
-      np_full_d[f] = np_count_d[f] > NpCountW'(DMA_READ_NP_SHARE - 3 * DMA_READ_CHUNKS);
+      np_full_d[f] = taken > NpCountW'(DMA_READ_NP_SHARE - 3 * DMA_READ_CHUNKS);
     end
     for (int e = 0; e < Entries; e++) begin
       np_limit_d[e] = (np_full_d[func_q[e]] || np_total_full_d) && !doomed_q[e] &&
@@ -738,11 +750,11 @@ module fdl_dma_read_table #(
   for (genvar f = 0; f < NUM_FUNCTIONS; f++) begin : gen_np_check
     `FDL_ASSERT(NpSharesBounded, np_count_q[f] <= NpCountW'(DMA_READ_NP_SHARE))
     `FDL_ASSERT(NpShareReturned,
-                np_count_q[f] >= NpCountW'(np_done_i && int'(np_done_func_i) == f) +
+                np_count_q[f] >= NpCountW'(np_done_q && int'(np_done_func_q) == f) +
                     NpCountW'(uncount_i && int'(uncount_func_i) == f))
   end
   `FDL_ASSERT(NpTotalBounded, np_total_q <= NpTotalW'(DMA_READ_NP_TOTAL))
-  `FDL_ASSERT(NpTotalReturned, np_total_q >= NpTotalW'(np_done_i) + NpTotalW'(uncount_i))
+  `FDL_ASSERT(NpTotalReturned, np_total_q >= NpTotalW'(np_done_q) + NpTotalW'(uncount_i))
   `FDL_COVER(FunctionAtNpShare, (send_req & np_limit_d) != '0)
 
   //--------------------------------------------------------------------------
@@ -759,7 +771,7 @@ module fdl_dma_read_table #(
   `FDL_ASSERT(SplitDoneOfSplit,
               split_done_i && !alloc_i |-> state_q[split_done_entry_i] == READ_SPLIT)
   `FDL_ASSERT(ResultForOutEntry,
-              result1_valid_q |-> !ids_free_q[result1_q.id] && out_q[result_entry])
+              result1_valid_q |-> !ids_free_q[result1_q.id] && out_q[result_entry_q])
   `FDL_ASSERT(EndOfSending, end_valid_i |-> state_q[end_entry_i] == READ_SEND)
   `FDL_ASSERT(SendPickAfterSplit, send_pick |-> state_q[send_entry] == READ_WAIT)
   `FDL_ASSERT(LookupQueueRoom, lookup2_valid_q |-> lookup_queue_ready)
