@@ -160,7 +160,16 @@ AWID, can be picked in the following cycle without waiting for the registered
 vector. A stream of strict one-line writes of one function and VC therefore
 still leaves one write a cycle, and B responses of one AWID still go one a
 cycle. The fields of a granted entry are taken from the arbiter's one-hot
-grant, not through its index.
+grant, not through its index. The pick, B and free arbiters work out the
+granted entry's number from lowest-set trees of their own, beside the one-hot
+grant, so the successors' pointer compares and the freed entry's register do
+not wait for an encoder.
+
+The free candidates are registered without the grant of their own cycle, so
+the free arbiter can grant the entry it freed in the cycle before once more.
+That second grant is dropped at the end of the path. It costs no free, because
+the pointer has just moved past that entry, so it is granted again only while
+it is the one candidate.
 
 The lookup request vector is made while the grant of the same cycle is still
 unknown, because matching the granted entry's function against all 128
@@ -1022,7 +1031,11 @@ the count, so a reset does not wait for the share. A piece gives its place
 back when the sender cancels it, or when the transmit queues read its request
 back at the pop (``np_done``), because the non-posted store marks requests of
 the DMA read port with a bit of their own, as the header store does for DMA
-writes.
+writes. The table registers ``np_done`` before it counts it, and the mask is
+formed from the count before the returns of its own cycle, which keeps both
+off the mask's path. A place given back on ``np_done`` in cycle n can
+therefore be taken by a pick in cycle n + 3, and one given back by a cancel
+in cycle n + 2.
 
 Taking reads while it holds 16 pieces keeps one function at the link rate,
 because a piece spends only some ten cycles between the pick and the header

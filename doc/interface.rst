@@ -916,12 +916,16 @@ The requests of one function that the bridge has picked to send and that have
 not yet left the transmit queues' non-posted store are at most 64, and those of
 all functions at most 192. A function that holds more than 16 of them takes no
 new read. A read that would pass either limit waits in the bridge, and reads
-of other functions go past it. For example, when two functions each have 224
-requests waiting behind their own posted writes, which the link's posted
-credits hold, each has at most 64 in the transmit queues, and the requests of
-a third function on either VC are sent. Its requests may reach the link before those
-of any earlier read, also one of its own function and ARID, and R still
-returns in ARID order. For example, a read of function 5 with ARID 3 misses in
+of other functions go past it. A read that will fail (a reset, containment, a
+bus master clear or a link down met it, or its translation failed) never waits
+for this room, so its SLVERR does not depend on the transmit queues. For
+example, when two functions each have 224 requests waiting behind their own
+posted writes, which the link's posted credits hold, each has at most 64 in
+the transmit queues, and the requests of a third function on either VC are
+sent.
+
+A read's requests may reach the link before those of any earlier read, also
+one of its own function and ARID, and R still returns in ARID order. For example, a read of function 5 with ARID 3 misses in
 the translation cache. A later read of function 6 with ARID 3 and a later read
 of function 5 with ARID 4 both send their requests as soon as they hit. The R
 beats of function 6 follow those of function 5, and those of ARID 4 are not

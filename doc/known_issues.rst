@@ -368,10 +368,12 @@ Transmit path
 * Two units meet the clock alone by margins that synthesis noise can take
   away. In ``fdl_tx_queues`` the path from ``p_ready_i`` into the payload
   allocator's ``two_free_q`` gave -142.9 ps and +41.4 ps in runs of nearly
-  the same RTL, where single small gates drove 32 and 41 loads. In
-  ``fdl_dma_bridge`` the write retire's B-response loop meets by 24.7 ps and
-  the write pick's ready loop by 85.3 ps, and edits elsewhere in the bridge
-  move these slacks by some tens of ps.
+  the same RTL, where single small gates drove 32 and 41 loads.
+  ``fdl_dma_bridge`` meets by 91.1 ps (``make synth-fdl_dma_bridge
+  SYN_THREADS=2``), on the read table's copies of the lookup limit bit, and
+  the write retire's B-response loop by 394.1 ps. In runs on the way there a
+  path that the edits did not touch (the write pick's context register) moved
+  by some 190 ps while another path of the bridge missed by 72.6 ps.
 * The message port's ``msg_tx`` is taken in order. A posted TLP that it
   offers on a VC whose misc posted room is full waits, and every later TLP of
   ``msg_tx`` waits behind it, whatever its function and VC.
