@@ -375,10 +375,12 @@ Transmit path
   the same RTL, where single small gates drove 32 and 41 loads. The latest
   run, on the RTL with the completion shares' bits, met the clock by 75.0 ps
   from ``p_ready_i`` into the chunk streamer's ``after_banks_q``, and by
-  153.1 ps into ``two_free_q``. In
-  ``fdl_dma_bridge`` the write retire's B-response loop meets by 24.7 ps and
-  the write pick's ready loop by 85.3 ps, and edits elsewhere in the bridge
-  move these slacks by some tens of ps.
+  153.1 ps into ``two_free_q``. ``fdl_dma_bridge`` meets by 91.1 ps (``make
+  synth-fdl_dma_bridge SYN_THREADS=2``), on the read table's copies of the
+  lookup limit bit, and the write retire's B-response loop by 394.1 ps. In
+  runs on the way there a path that the edits did not touch (the write pick's
+  context register) moved by some 190 ps while another path of the bridge
+  missed by 72.6 ps.
 * The message port's ``msg_tx`` is taken in order. A posted TLP that it
   offers on a VC whose misc posted room is full waits, and so does a completion
   while 8 of its completions, or a request while 32 of its requests, wait in
