@@ -207,11 +207,9 @@ module fdl_top #(
   logic                                   np_done;
   logic                      [FUNC_W-1:0] np_done_func;
 
-  // Requests and completions of a share read back in the transmit queues. The DMA bridge
-  // and the receive buffer do not take them yet, so they are not read here.
+  // Completions of a share read back in the transmit queues. The receive buffer does not
+  // take them yet, so they are not read here.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                   np_done;
-  logic                      [FUNC_W-1:0] np_done_func;
   logic                                   cpl_share_done;
   logic                      [FUNC_W-1:0] cpl_share_done_func;
   logic                      [       1:0] cpl_share_done_units;
