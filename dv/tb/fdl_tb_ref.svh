@@ -63,6 +63,9 @@ class fdl_tb_ref;
   tlp_hdr_t abandoned[2][$];
   int unsigned late_ars;
   tlp_hdr_t last_cpl[2][int];
+  // Completions seen on the wire, by sending side and by the requester, tag and generation
+  // that they echo
+  int unsigned cpl_count[2][longint unsigned];
 
   // TC to VC as seen on the wire, learned and then held to
   int tc_vc[2][8];
@@ -971,6 +974,35 @@ class fdl_tb_ref;
     end
   endfunction
 
+  // A request and its completions share the requester, tag and generation
+  static function longint unsigned request_key(tlp_hdr_t hdr);
+    return {34'd0, hdr.req_id, hdr.tag, hdr.gen};
+  endfunction
+
+  // Completions that side sent for the request whose header is hdr
+  function int unsigned completions_for(int side, tlp_hdr_t hdr);
+    longint unsigned key;
+    key = request_key(hdr);
+    return cpl_count[side].exists(key) ? cpl_count[side][key] : 0;
+  endfunction
+
+  // DEVSTS of a function as the open requests show it. Bit 0 may stay set for up to 1,028
+  // cycles after the last request ends, so a test may rely on it only while one is open.
+  function logic [31:0] devsts(int side, int func);
+    bit pending;
+    pending = 0;
+    foreach (all_txns[i]) begin
+      fdl_tb_txn txn;
+      txn = all_txns[i];
+      if (txn.aborted) continue;
+      if (!((txn.side == side && txn.func == func) ||
+            (txn.target_side == side && txn.target_func == func)))
+        continue;
+      if (!txn.resp_done) pending = 1;
+    end
+    return {30'd0, cfg[side].in_reset[func], pending};
+  endfunction
+
   // Wire monitor
   function void on_wire_tlp(int from_side, tlp_hdr_t hdr);
     info_mem_t mem;
@@ -986,6 +1018,7 @@ class fdl_tb_ref;
       cpl = info_cpl_t'(hdr.info);
       if (cpl.status != CPL_SC) bad_cpl_hdr[from_side].push_back(hdr);
       last_cpl[from_side][int'(hdr.tag)] = hdr;
+      cpl_count[from_side][request_key(hdr)] = completions_for(from_side, hdr) + 1;
     end
     check_abandoned(from_side, hdr);
     if (from_side == HOST) ats.on_host_wire(hdr);
