@@ -1012,11 +1012,11 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
    * - ``top_held_reset``
      - VF 1 at its share as above, while the PF and VF 2 run DMA writes on
        VC 1 and host reads on VC 0. The host writes DEVCTL 0x8000 to VF 1 on
-       VC 0, which must wait, so VF 1 must not enter reset before the hold
-       is released 400 cycles later. The reset must then be over within
-       1,536 cycles of the first sign that it began (``FUNC_RESET0`` or the
-       CfgWr's completion), every read of VF 1 must get exactly one
-       completion on the link, good with the right data or UR, and every
+       VC 0. A write that sets the reset bit passes the share, so the reset
+       must be over within 1,536 cycles of the CfgWr's arrival with the
+       credits still held, and the CfgWr must be completed. The hold is
+       released once the reset is over. Every read of VF 1 must get exactly
+       one completion on the link, good with the right data or UR, and every
        request of the PF and VF 2 must end OKAY within 1,024 cycles
    * - ``top_reset_dev_core_ats``
      - ``top_reset_dev_core`` with translation on for half of the functions

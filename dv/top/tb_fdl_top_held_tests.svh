@@ -132,6 +132,13 @@ task automatic held_fill(string name, ref fdl_tb_txn reads[$]);
   held_check_credits(name, reads.size() - fit);
 endtask
 
+function automatic int held_okay(fdl_tb_txn reads[$]);
+  int okay;
+  okay = 0;
+  foreach (reads[i]) if (reads[i].resp_done && reads[i].slverr_beats == 0) okay++;
+  return okay;
+endfunction
+
 // A DMA read of VF 1 on VC1 whose data the host memory keeps back, so that VF 1 has a
 // request open until the test lets it go
 task automatic held_open_read(output fdl_tb_txn read);
@@ -461,14 +468,14 @@ task automatic test_held_link_down();
 endtask
 
 // VF 1 at its share with reads held, and the host resets VF 1 by a CfgWr of DEVCTL 0x8000
-// on VC0, which needs a unit too and so must wait. The hold is released RELEASE_AFTER
-// cycles later. The reset cannot begin before the CfgWr is carried out, so its bound
-// (code 0) runs from the first sign that it has begun: FUNC_RESET0 showing it, or the
-// CfgWr's completion at the host, whichever comes first. Every read of VF 1 must get
-// exactly one completion, good or UR. The PF and VF 2 run DMA writes on VC1 throughout
-// and host reads on VC0 from the fill on, and each must end within ISO_BOUND.
+// on VC0. A write that sets the reset bit passes the share, so the reset must begin at once
+// and end within its bound (code 0) of the CfgWr's arrival while the posted VC0 credits
+// are still held, because it purges the writes that VF 1's completions wait behind. The
+// hold is released once the reset is over or its bound has passed. Every read of VF 1
+// must get exactly one completion on the link, good or UR. The PF and VF 2 run DMA writes
+// on VC1 throughout and host reads on VC0 from the fill on, and each must end within
+// ISO_BOUND.
 task automatic test_held_reset();
-  localparam int RELEASE_AFTER = 400;
   int watched[$];
   fdl_tb_txn vf_reads[$];
   fdl_tb_cfg_req reset_req;
@@ -477,12 +484,8 @@ task automatic test_held_reset();
   longint released;
   longint seen_at;
   longint finish;
-  longint begun;
   longint window_end;
   int read_time;
-  int early;
-  bit done_early;
-  logic [31:0] value;
   watched = '{0, 2};
   held_bring_up(read_time);
   foreach (watched[i]) begin
@@ -505,55 +508,32 @@ task automatic test_held_reset();
       foreach (watched[i]) void'(iso_add(HOST, 0, watched[i], 0, 3, 4, 256, 4, 3, 12, 16 * i + 16));
       room_reset_start(HELD_FUNC, 0, reset_req, start);
 
-      // FUNC_RESET0 polled from the CfgWr's arrival, with the release on the way
-      released = -1;
+      // The reset under the hold
       seen_at = -1;
-      finish = -1;
-      early = 0;
-      done_early = 0;
-      while ((finish < 0 || released < 0) &&
-             (released < 0 || longint'(cycle) < released + longint'(HELD_WATCHDOG))) begin
-        if (released < 0 && longint'(cycle) >= start + longint'(RELEASE_AFTER)) begin
-          done_early = reset_req.done;
-          room_hold(0);
-          released = longint'(cycle);
-        end
-        if (finish >= 0) begin
-          @(posedge clk);
-          continue;
-        end
-        apb_read(DEV, REG_FUNC_RESET0, value);
-        if (value[HELD_FUNC]) begin
-          if (released < 0) early++;
-          if (seen_at < 0) seen_at = longint'(cycle);
-        end else if (seen_at >= 0) begin
-          finish = longint'(cycle) - longint'(read_time);
-        end
-      end
-      tb_check(early == 0 && !done_early, $sformatf(
-               "held_reset: VF %0d was reset while its share was full (%0d reads showed it in reset before the release at %0d, CfgWr %0s)",
-               HELD_FUNC, early, released, done_early ? "completed" : "not completed"));
+      finish  = -1;
+      store_poll_reset(HELD_FUNC, start + longint'(ISO_RESET_BOUND) + 2 * longint'(read_time),
+                       read_time, seen_at, finish);
+      released = longint'(cycle);
+      $display("MEASURED held_reset: VF %0d %s with its completions held, CfgWr %s", HELD_FUNC,
+               seen_at < 0 ? "never seen in reset" : finish < 0 ? "still in reset" : $sformatf(
+               "out of reset %0d cycles after the CfgWr", finish - start), reset_req.done ?
+               $sformatf("completed %0d cycles after it arrived", reset_req.t_done - start) :
+               "not completed");
+      if (seen_at < 0 && reset_req.done) finish = start;
+      tb_check(finish >= 0 && finish - start <= longint'(ISO_RESET_BOUND), $sformatf(
+               "held_reset: reset of VF %0d (code %0d) with its share full took %0s cycles from the arrival of its CfgWr, bound %0d",
+               HELD_FUNC, ISO_RESET_CODE, finish >= 0 ? $sformatf("%0d", finish - start) :
+                                          $sformatf("more than %0d", released - start),
+               ISO_RESET_BOUND));
+      room_hold(0);
 
-      // The reset begins no later than the read that first showed it, or than its CfgWr's
-      // completion. One shorter than two reads is never seen.
-      begun = seen_at;
-      while (!reset_req.done && (begun < 0 || longint'(cycle) < begun + longint'(ISO_RESET_BOUND) +
-                                 2 * longint'(read_time)) &&
-             longint'(cycle) < released + longint'(HELD_WATCHDOG))
+      // The CfgWr's completion leaves the dev within the reset and then needs the link
+      while (!reset_req.done &&
+             longint'(cycle) <= start + longint'(ISO_RESET_BOUND) + longint'(ISO_BOUND))
         @(posedge clk);
-      if (reset_req.done && (begun < 0 || reset_req.t_done < begun)) begun = reset_req.t_done;
-      if (seen_at < 0 && reset_req.done) finish = begun;
-      $display("MEASURED held_reset: hold released at %0d, %0d cycles after the CfgWr arrived; reset seen at %0d, CfgWr %s, reset over at %0d",
-               released, released - start, seen_at, reset_req.done ? $sformatf(
-               "completed at %0d", reset_req.t_done) : "not completed", finish);
       tb_check(reset_req.done, $sformatf(
-               "held_reset: the CfgWr of DEVCTL 0x8000 to VF %0d had no completion by cycle %0d",
-               HELD_FUNC, cycle));
-      tb_check(begun >= 0 && finish >= 0 && finish - begun <= longint'(ISO_RESET_BOUND),
-               $sformatf(
-               "held_reset: reset of VF %0d (code %0d) took %0s cycles from its start, bound %0d",
-               HELD_FUNC, ISO_RESET_CODE, (begun >= 0 && finish >= 0) ? $sformatf(
-               "%0d", finish - begun) : "an unknown number of", ISO_RESET_BOUND));
+               "held_reset: the CfgWr of DEVCTL 0x8000 to VF %0d that arrived at cycle %0d had no completion by cycle %0d",
+               HELD_FUNC, start, cycle));
 
       // The PF and VF 2 meanwhile
       window_end = longint'(cycle);
@@ -580,6 +560,8 @@ task automatic test_held_reset();
                  (vf_reads[i].slverr_beats > 0 ? "SLVERR" : "OKAY") : "open",
              vf_reads[i].describe()));
   end
+  $display("MEASURED held_reset: of %0d host reads of VF %0d, %0d ended OKAY", vf_reads.size(),
+           HELD_FUNC, held_okay(vf_reads));
 endtask
 
 `FDL_TOP_TEST(held_vc0_cfg)
