@@ -343,6 +343,7 @@ module tb_fdl_top;
   `include "tb_fdl_top_store_tests.svh"
   `include "tb_fdl_top_msg_tests.svh"
   `include "tb_fdl_top_room_tests.svh"
+  `include "tb_fdl_top_share_np_tests.svh"
 
 `undef FDL_TOP_TEST
 
