@@ -981,6 +981,38 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
        completed within 1,024 cycles of being taken, and the CfgWr completed
        and the reset over within 1,536 cycles. After the hold every request
        of the fourteen VFs must end OKAY
+   * - ``top_np_share_reset``
+     - The same partition and hold. VFs 1, 2 and 3 stream strict 128-byte
+       writes on VC 0, 32 open each, until the credits stop them, and then
+       each issues 16 reads of 2 KB on TC 0 (128 requests each, twice what
+       one function may keep in the transmit queues). None of these requests
+       may reach the link. The host resets VF 2 by a CfgWr of DEVCTL 0x8000
+       on VC 1. Every R beat of VF 2's reads must carry SLVERR within 1,536
+       cycles, and the CfgWr must be completed and the reset over within
+       that bound. The PF then issues 16 reads of 512 bytes, half on TC 0 and
+       half on TC 4, which must end OKAY within 1,024 cycles. After the hold
+       every request of VFs 1 and 3 must end OKAY
+   * - ``top_msg_tx_cpl_held``
+     - The dev commits the partition without a shared pool, and the PHY
+       model holds its posted VC0 updates while the host PF streams strict
+       128-byte writes on VC 0 to the dev's VFs 4 and 5 until they stop. VFs
+       1 and 2 of the dev translate, and each reads eight fresh 4 KB pages,
+       so the host's ``msg_tx`` is offered 16 translation completions, each a
+       completion of the host PF on VC 0 behind its held writes, and then a
+       message of host function 1 on VC 1. The port must take exactly eight
+       completions and keep the ninth offered for 1,024 cycles after the
+       last answer, and no read request may reach the host. Within 1,024
+       cycles of the release every completion must be taken and the message
+       delivered, and every read must end OKAY
+   * - ``top_dma_vc1_under_vc0_hold``
+     - The host gives posted VC 0 16 lines and posted VC 1 224 lines, with no
+       shared pool, and holds its posted VC 0 updates. VFs 1 to 12 stream
+       strict 128-byte writes on VC 0, six open each, until the credits stop
+       them. The PF and VFs 13 to 15 then stream 512-byte writes on TC 4 to
+       7, eight open each. Over 20,000 cycles no VC 0 write may land, and
+       the VC 1 writes must fill at least 95% of the TLP space, the target
+       for sustained 512-byte writes. After the hold every write of VFs 1 to
+       12 must land
    * - ``top_reset_dev_core_ats``
      - ``top_reset_dev_core`` with translation on for half of the functions
    * - ``top_func_reset_ats``, ``top_reset_host_core_ats``
