@@ -1135,9 +1135,10 @@ registers, with reset values of 20 (1 MB) and 16 (64 KB).
 Function reset
 ~~~~~~~~~~~~~~
 
-A function reset starts when the host writes DEVCTL bit 15, when VF enable is
-cleared (every VF) or when the VF count is reduced (the VFs above the new
-count). From that cycle the function is in reset:
+A function reset starts when a configuration write that sets DEVCTL bit 15 is
+carried out, when VF enable is cleared (every VF) or when the VF count is
+reduced (the VFs above the new count). From that cycle the function is in
+reset:
 
 * New AXI requests of the function are answered SLVERR.
 * Inbound memory and configuration requests to it are dropped (posted) or
