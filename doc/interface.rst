@@ -1591,7 +1591,10 @@ in bits 31:0. A tag is free again once its completion has left ``msg_rx``.
 
 ``msg_tx`` takes a completion whenever fewer than 8 completions that it took
 earlier wait in the transmit queues, and only then, and a non-posted request
-whenever fewer than 32 of its requests wait there, and only then. A completion or request waits there behind the
+whenever fewer than 32 of its requests wait there, and only then. The port
+itself holds up to two TLPs on their way to the queues, an input register and
+an output register, so while 8 of its completions wait in the queues
+``msg_tx`` has taken exactly two more. A completion or request waits there behind the
 posted TLPs of its function and VC. ``msg_tx`` is taken in order, so a TLP that
 waits for this holds every later TLP on ``msg_tx``.
 
