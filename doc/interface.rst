@@ -1139,9 +1139,10 @@ registers, with reset values of 20 (1 MB) and 16 (64 KB).
 Function reset
 ~~~~~~~~~~~~~~
 
-A function reset starts when the host writes DEVCTL bit 15, when VF enable is
-cleared (every VF) or when the VF count is reduced (the VFs above the new
-count). From that cycle the function is in reset:
+A function reset starts when a configuration write that sets DEVCTL bit 15 is
+carried out, when VF enable is cleared (every VF) or when the VF count is
+reduced (the VFs above the new count). From that cycle the function is in
+reset:
 
 * New AXI requests of the function are answered SLVERR.
 * Inbound memory and configuration requests to it are dropped (posted) or
@@ -1594,7 +1595,10 @@ in bits 31:0. A tag is free again once its completion has left ``msg_rx``.
 
 ``msg_tx`` takes a completion whenever fewer than 8 completions that it took
 earlier wait in the transmit queues, and only then, and a non-posted request
-whenever fewer than 32 of its requests wait there, and only then. A completion or request waits there behind the
+whenever fewer than 32 of its requests wait there, and only then. The port
+itself holds up to two TLPs on their way to the queues, an input register and
+an output register, so while 8 of its completions wait in the queues
+``msg_tx`` has taken exactly two more. A completion or request waits there behind the
 posted TLPs of its function and VC. ``msg_tx`` is taken in order, so a TLP that
 waits for this holds every later TLP on ``msg_tx``.
 
