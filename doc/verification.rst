@@ -1033,14 +1033,24 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
      - The dev commits the partition without a shared pool, and the PHY
        model holds its posted VC0 updates while the host PF streams strict
        128-byte writes on VC 0 to the dev's VFs 4 and 5 until they stop. VFs
-       1 and 2 of the dev translate, and each reads eight fresh 4 KB pages,
-       so the host's ``msg_tx`` is offered 16 translation completions, each a
-       completion of the host PF on VC 0 behind its held writes, and then a
-       message of host function 1 on VC 1. The port must take exactly eight
-       completions and keep the ninth offered for 1,024 cycles after the
-       last answer, and no read request may reach the host. Within 1,024
-       cycles of the release every completion must be taken and the message
-       delivered, and every read must end OKAY
+       1 and 2 of the dev translate, and each reads eight fresh 4 KB pages.
+       The host model holds its answers until all 16 requests are in and
+       then releases one every 64 cycles, so the host's ``msg_tx`` is
+       offered 16 translation completions, each a completion of the host PF
+       on VC 0 behind its held writes, and each offered well after the one
+       before has reached the transmit queues. A message of host function 1
+       on VC 1 is queued in the agent after the last answer, which places it
+       behind all 16 on ``msg_tx``. The port must take exactly eight
+       completions, keep the ninth offered for 1,024 cycles after the last
+       answer and not take the message, and no read request may reach the
+       host. After the release the completions still wait for the host PF's
+       writes, which drain only as fast as the dev's 24 posted VC 0 lines
+       come back. A class keeps three of its largest TLPs' worth (12 lines)
+       in hand, so the queued one-line writes need a credit round trip for
+       every 12 of them. Every such write must land within 80,000 cycles, and
+       within 1,024 cycles of the later of the release and the last landing
+       every completion must be taken and the message delivered. Every read
+       must end OKAY
    * - ``top_dma_vc1_under_vc0_hold``
      - The host gives posted VC 0 16 lines and posted VC 1 224 lines, with no
        shared pool, and holds its posted VC 0 updates. VFs 1 to 12 stream

@@ -3,6 +3,7 @@
 localparam int NP_READS_PER_FUNC = 16;
 localparam int NP_XLAT_READS = 8;
 localparam int NP_MSG_CPL_ROOM = 8;
+localparam int NP_ANSWER_GAP = 64;
 localparam int NP_VC1_WINDOW = 20000;
 
 // The receiver takes away its shared pool and keeps the dedicated allotments at their
@@ -198,25 +199,59 @@ task automatic test_np_share_reset();
   room_check_held("np_share_reset", kept);
 endtask
 
+// Cycles of takes from index first on, for the log
+function automatic string np_cycle_list(longint cycles[$], int first);
+  string text;
+  text = "";
+  for (int i = first; i < cycles.size(); i++)
+    text = {text, (i == first) ? "" : " ", $sformatf("%0d", cycles[i])};
+  return text;
+endfunction
+
+// The host PF's writes that have not landed at the dev
+function automatic int np_host_unlanded(output longint last_landed);
+  int open;
+  open = 0;
+  last_landed = -1;
+  foreach (iso_txns[i]) begin
+    fdl_tb_txn txn;
+    txn = iso_txns[i];
+    if (txn.side != HOST || txn.func != 0 || !txn.is_write) continue;
+    if (!txn.landed) open++;
+    else if (txn.t_landed > last_landed) last_landed = txn.t_landed;
+  end
+  return open;
+endfunction
+
 // The host's translation completions leave its msg_tx as completions of the host PF on
 // VC0. The dev holds its posted VC0 updates, with no shared pool, and the host PF streams
 // strict 128-byte writes on VC0 to dev VFs 4 and 5 until they stop. VF 1 and VF 2 of the
 // dev translate, and each reads 8 fresh 4 KB pages, so the host answers 16 translation
-// requests. Every answer waits in the host behind the PF's writes, so msg_tx must take 8
-// of them and hold the 9th, with a message of the host behind it, as long as the credits
-// are held. Once they are back, all of them must be taken within ISO_BOUND and every
-// read must end OKAY.
+// requests, one every NP_ANSWER_GAP cycles. Every answer waits in the host behind the
+// PF's writes, so msg_tx must take 8 of them and hold the 9th as long as the credits are
+// held. A message of host function 1 on VC1, queued once all 16 are answered, sits behind
+// them on msg_tx and must wait too. After the release the completions still wait for the
+// PF's writes, which drain at the pace of the dev's 24 posted VC0 lines, so the ISO_BOUND
+// for the completions and the message runs from the later of the release and the last
+// landing of those writes.
 task automatic test_msg_tx_cpl_held();
+  localparam int WRITE_DRAIN_LIMIT = 80000;
   int xlat_funcs[$];
   int targets[$];
   int watched[$];
   fdl_tb_txn reads[$];
   fdl_tb_msg_tlp later;
+  longint take_cycles[$];
+  int held_takes;
+  bit watching;
   int unsigned taken_before;
   int unsigned answered_before;
+  int unsigned requested_before;
   int taken;
   int answered;
   longint release_at;
+  longint landed_at;
+  longint settled_at;
   xlat_funcs = '{1, 2};
   targets = '{4, 5};
   watched = '{1, 2, 4, 5};
@@ -238,19 +273,56 @@ task automatic test_msg_tx_cpl_held();
       foreach (targets[i]) iso_stop_func(targets[i], HOST);
       @(posedge clk);
 
-      // Reads that miss on pages of their own
+      // Cycle of every TLP the host's msg_tx takes from here on
       taken_before = u_host_msg.raw_sent;
       answered_before = ats_host.completions;
+      watching = 1;
+      fork
+        begin
+          int unsigned seen;
+          seen = taken_before;
+          while (watching) begin
+            @(posedge clk);
+            if (u_host_msg.raw_sent != seen) begin
+              take_cycles.push_back(longint'(cycle));
+              seen = u_host_msg.raw_sent;
+            end
+          end
+        end
+      join_none
+
+      // Reads that miss on pages of their own, with every answer held at first
+      requested_before = ats_host.requests;
       foreach (xlat_funcs[i]) begin
         for (int k = 0; k < NP_XLAT_READS; k++) begin
           fdl_tb_txn txn;
           txn = xlat_txn(0, xlat_funcs[i], 256, 12);
           if (txn == null) fail_now("no free host page for a read");
+          ats_host.hold_page[page_key(txn)] = 1;
           room_issue(txn, 32 + 8 * i + k, reads);
         end
       end
+      from = longint'(cycle);
+      while (int'(ats_host.requests - requested_before) < reads.size() &&
+             longint'(cycle) < from + 4 * longint'(ISO_BOUND))
+        @(posedge clk);
+      tb_check(int'(ats_host.requests - requested_before) == reads.size(), $sformatf(
+               "msg_tx_cpl_held: %0d of %0d translation requests reached the host within %0d cycles",
+               ats_host.requests - requested_before, reads.size(), 4 * ISO_BOUND));
 
-      // A message of host function 1 on VC1, offered after the completions
+      // Answers one at a time, so that each completion reaches the transmit queues long
+      // before the next one is offered
+      foreach (reads[i]) begin
+        ats_host.hold_page.delete(page_key(reads[i]));
+        wait_cycles(NP_ANSWER_GAP);
+      end
+      answered = int'(ats_host.completions - answered_before);
+      tb_check(answered == 2 * NP_XLAT_READS, $sformatf(
+               "msg_tx_cpl_held: the host answered %0d of the %0d translation requests",
+               answered, 2 * NP_XLAT_READS));
+
+      // The agent offers its translation completions ahead of queued TLPs, so a message
+      // pushed once every answer is queued reaches msg_tx behind all of them
       begin
         tlp_hdr_t hdr;
         info_msg_t info;
@@ -268,39 +340,42 @@ task automatic test_msg_tx_cpl_held();
         u_host_msg.push_tlp(later);
       end
 
-      // Answers, and ISO_BOUND more cycles for msg_tx to take what it will
-      from = longint'(cycle);
-      while (int'(ats_host.completions - answered_before) < 2 * NP_XLAT_READS &&
-             longint'(cycle) < from + 4 * longint'(ISO_BOUND))
-        @(posedge clk);
-      answered = int'(ats_host.completions - answered_before);
       wait_cycles(ISO_BOUND);
       taken = np_cpl_taken(taken_before, later);
-      $display("MEASURED msg_tx_cpl_held: the host answered %0d translation requests, its msg_tx took %0d of the completions while posted VC0 credits were held, %0d read requests sent, message %s",
-               answered, taken, np_sent(reads), later.taken ? "taken" : "not taken");
-      tb_check(answered == 2 * NP_XLAT_READS, $sformatf(
-               "msg_tx_cpl_held: the host answered %0d of the %0d translation requests within %0d cycles",
-               answered, 2 * NP_XLAT_READS, 4 * ISO_BOUND));
+      held_takes = take_cycles.size();
+      $display("MEASURED msg_tx_cpl_held: the host answered %0d translation requests, its msg_tx took %0d of the completions while posted VC0 credits were held (at cycles %s), %0d read requests sent, message %s",
+               answered, taken, np_cycle_list(take_cycles, 0), np_sent(reads),
+               later.taken ? "taken" : "not taken");
       tb_check(taken == NP_MSG_CPL_ROOM && msg_host.tx_valid, $sformatf(
                "msg_tx_cpl_held: with completions of the host PF waiting behind its posted VC0 writes, msg_tx took %0d of %0d completions offered, expected %0d",
                taken, answered, NP_MSG_CPL_ROOM));
       tb_check(np_sent(reads) == 0, $sformatf(
                "msg_tx_cpl_held: %0d read requests were sent, so translation completions passed the host PF's held posted writes",
                np_sent(reads)));
-      tb_check(!later.taken, "msg_tx_cpl_held: the message offered after the completions was taken while the 9th completion waited");
+      tb_check(!later.taken && !later.done,
+               "msg_tx_cpl_held: the message offered behind the completions was taken while a completion ahead of it waited");
 
       // Release
       release_at = longint'(cycle);
       np_dev_hold(0);
-      while ((np_cpl_taken(taken_before, later) < answered || !later.done) &&
-             longint'(cycle) <= release_at + longint'(ISO_BOUND))
+      while (np_host_unlanded(landed_at) != 0 &&
+             longint'(cycle) <= release_at + longint'(WRITE_DRAIN_LIMIT))
         @(posedge clk);
+      tb_check(np_host_unlanded(landed_at) == 0, $sformatf(
+               "msg_tx_cpl_held: %0d writes of the host PF had not landed %0d cycles after the release",
+               np_host_unlanded(landed_at), WRITE_DRAIN_LIMIT));
+      settled_at = (landed_at > release_at) ? landed_at : release_at;
+      while ((np_cpl_taken(taken_before, later) < answered || !later.done) &&
+             longint'(cycle) <= settled_at + longint'(ISO_BOUND))
+        @(posedge clk);
+      watching = 0;
       taken = np_cpl_taken(taken_before, later);
-      $display("MEASURED msg_tx_cpl_held: %0d cycles after the release msg_tx had taken %0d of %0d completions, and the message %s",
-               longint'(cycle) - release_at, taken, answered,
+      $display("MEASURED msg_tx_cpl_held: released at %0d, msg_tx took TLPs at cycles %s, the host PF's last write landed %0d cycles after the release, and %0d cycles later msg_tx had taken %0d of %0d completions, and the message %s",
+               release_at, np_cycle_list(take_cycles, held_takes), landed_at - release_at,
+               longint'(cycle) - settled_at, taken, answered,
                later.done ? $sformatf("arrived at %0d", later.t_done) : "had not arrived");
       tb_check(taken == answered && later.done, $sformatf(
-               "msg_tx_cpl_held: %0d cycles after the posted VC0 credits came back msg_tx had taken %0d of %0d completions and the message %s",
+               "msg_tx_cpl_held: %0d cycles after the host PF's last held write landed msg_tx had taken %0d of %0d completions and the message %s",
                ISO_BOUND, taken, answered, later.done ? "had arrived" : "had not arrived"));
       wait_cycles(1000);
       gen_stop[HOST] = 1;
