@@ -1040,8 +1040,9 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
        on VC 0 behind its held writes, and each offered well after the one
        before has reached the transmit queues. A message of host function 1
        on VC 1 is queued in the agent after the last answer, which places it
-       behind all 16 on ``msg_tx``. The port must take exactly eight
-       completions, keep the ninth offered for 1,024 cycles after the last
+       behind all 16 on ``msg_tx``. The port must take exactly ten
+       completions (eight waiting in the transmit queues and two in its own
+       registers), keep the eleventh offered for 1,024 cycles after the last
        answer and not take the message, and no read request may reach the
        host. After the release the completions still wait for the host PF's
        writes, which drain only as fast as the dev's 24 posted VC 0 lines

@@ -3,6 +3,8 @@
 localparam int NP_READS_PER_FUNC = 16;
 localparam int NP_XLAT_READS = 8;
 localparam int NP_MSG_CPL_ROOM = 8;
+// TLPs that the message port holds on their way to the transmit queues
+localparam int NP_MSG_PORT_REGS = 2;
 localparam int NP_ANSWER_GAP = 64;
 localparam int NP_VC1_WINDOW = 20000;
 
@@ -346,9 +348,9 @@ task automatic test_msg_tx_cpl_held();
       $display("MEASURED msg_tx_cpl_held: the host answered %0d translation requests, its msg_tx took %0d of the completions while posted VC0 credits were held (at cycles %s), %0d read requests sent, message %s",
                answered, taken, np_cycle_list(take_cycles, 0), np_sent(reads),
                later.taken ? "taken" : "not taken");
-      tb_check(taken == NP_MSG_CPL_ROOM && msg_host.tx_valid, $sformatf(
+      tb_check(taken == NP_MSG_CPL_ROOM + NP_MSG_PORT_REGS && msg_host.tx_valid, $sformatf(
                "msg_tx_cpl_held: with completions of the host PF waiting behind its posted VC0 writes, msg_tx took %0d of %0d completions offered, expected %0d",
-               taken, answered, NP_MSG_CPL_ROOM));
+               taken, answered, NP_MSG_CPL_ROOM + NP_MSG_PORT_REGS));
       tb_check(np_sent(reads) == 0, $sformatf(
                "msg_tx_cpl_held: %0d read requests were sent, so translation completions passed the host PF's held posted writes",
                np_sent(reads)));
