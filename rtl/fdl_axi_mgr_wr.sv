@@ -363,8 +363,10 @@ module fdl_axi_mgr_wr #(
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         id_count_q[i] <= '0;
-      end else begin
-        id_count_q[i] <= id_count_q[i] + IdCountW'(aw_here) - IdCountW'(b_here);
+      end else if (aw_here && !b_here) begin
+        id_count_q[i] <= id_count_q[i] + 1'b1;
+      end else if (b_here && !aw_here) begin
+        id_count_q[i] <= id_count_q[i] - 1'b1;
       end
     end
 
