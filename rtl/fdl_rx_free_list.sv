@@ -59,7 +59,22 @@ module fdl_rx_free_list #(
     if (pop_i) begin
       read_ptr_d = ptr_step(read_ptr_q);
     end
-    count_d = count_q + COUNT_W'(pushes) - COUNT_W'(pop_i);
+  end
+
+  // The pop comes late, so with one push it only steps the count
+  if (PUSHES == 1) begin : gen_one_push
+    always_comb begin
+      count_d = count_q;
+      if (push_i[0] && !pop_i) begin
+        count_d = count_q + 1'b1;
+      end else if (pop_i && !push_i[0]) begin
+        count_d = count_q - 1'b1;
+      end
+    end
+  end else begin : gen_pushes
+    always_comb begin
+      count_d = count_q + COUNT_W'(pushes) - COUNT_W'(pop_i);
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
