@@ -319,6 +319,11 @@ module fdl_axi_mgr_wr #(
   logic [RETIRE_W-1:0] head_slot_q[NumWriteIds];
   logic [RETIRE_W-1:0] tail_slot_q[NumWriteIds];
   logic [RETIRE_W-1:0] next_slot_q[NumWriteIds];
+  logic link_valid_q;
+  logic [RETIRE_W:0] link_addr_q;
+  logic [RETIRE_W-1:0] link_data_q;
+  logic [RETIRE_W:0] b_link_addr;
+  logic [RETIRE_W-1:0] b_link;
   logic [IdCountW-1:0] id_count_q[NumWriteIds];
   logic [RETIRE_W-1:0] b_slot;
   logic [RETIRE_W-1:0] b_next_slot;
@@ -351,7 +356,7 @@ module fdl_axi_mgr_wr #(
 
   // The list's only entry leaves as the new one joins, so the new one is next.
   assign b_next_slot = (aw_fire && aw_wid == b_wid && id_count_q[b_wid] == IdCountW'(1)) ?
-      aw_head.slot : next_slot_q[{b_wid[WriteIdW-1], b_slot}];
+      aw_head.slot : b_link;
   assign aw_joins_empty = (id_count_q[aw_wid] == IdCountW'(b_fire && b_wid == aw_wid));
 
   for (genvar i = 0; i < NumWriteIds; i++) begin : gen_write_id
@@ -385,9 +390,26 @@ module fdl_axi_mgr_wr #(
     `FDL_ASSERT(ResponseExpected, b_here |-> id_count_q[i] != '0)
   end
 
+  // A link reaches the table a cycle after its AW, from registers, which
+  // keeps the AW handshake off the table's write decoders. A lookup in that
+  // cycle takes the registered link.
+  assign b_link_addr = {b_wid[WriteIdW-1], b_slot};
+  assign b_link = (link_valid_q && link_addr_q == b_link_addr) ? link_data_q
+      : next_slot_q[b_link_addr];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_valid_q <= 1'b0;
+    end else begin
+      link_valid_q <= aw_fire && !aw_joins_empty;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    if (aw_fire && !aw_joins_empty) begin
-      next_slot_q[{aw_head.vc, tail_slot_q[aw_wid]}] <= aw_head.slot;
+    link_addr_q <= {aw_head.vc, tail_slot_q[aw_wid]};
+    link_data_q <= aw_head.slot;
+    if (link_valid_q) begin
+      next_slot_q[link_addr_q] <= link_data_q;
     end
   end
 
