@@ -71,6 +71,11 @@ module fdl_axi_mgr #(
     output fdl_pkg::txq_desc_t                       cpl_hdr_o,
     input  logic                                     cpl_hdr_ready_i,
 
+    // Completion share units of a read that ends without a completion
+    output logic                       rd_units_back_o,
+    output logic [fdl_pkg::FUNC_W-1:0] rd_units_back_func_o,
+    output logic [                1:0] rd_units_back_units_o,
+
     output fdl_pkg::err_event_t                     err_o,
     output logic                [NUM_FUNCTIONS-1:0] func_busy_o
 );
@@ -169,6 +174,9 @@ module fdl_axi_mgr #(
       .cpl_hdr_valid_o(cpl_hdr_valid_o),
       .cpl_hdr_o(cpl_hdr_o),
       .cpl_hdr_ready_i(cpl_hdr_ready_i),
+      .rd_units_back_o(rd_units_back_o),
+      .rd_units_back_func_o(rd_units_back_func_o),
+      .rd_units_back_units_o(rd_units_back_units_o),
       .func_busy_o(read_busy)
   );
 

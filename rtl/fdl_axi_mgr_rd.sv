@@ -48,6 +48,11 @@ module fdl_axi_mgr_rd #(
     output fdl_pkg::txq_desc_t                       cpl_hdr_o,
     input  logic                                     cpl_hdr_ready_i,
 
+    // Completion share units of a read that ends without a completion
+    output logic                       rd_units_back_o,
+    output logic [fdl_pkg::FUNC_W-1:0] rd_units_back_func_o,
+    output logic [                1:0] rd_units_back_units_o,
+
     output logic [NUM_FUNCTIONS-1:0] func_busy_o
 );
 
@@ -170,6 +175,7 @@ module fdl_axi_mgr_rd #(
   assign issue_in.func = rd_i.func;
 
   slot_req_t slot_req_q[READ_SLOTS];
+  logic [1:0] slot_units_q[READ_SLOTS];
 
   // A read offered while its function is in reset, and still waiting for a
   // slot when the reset ends, is answered UR all the same. Likewise a read
@@ -197,7 +203,8 @@ module fdl_axi_mgr_rd #(
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
-      slot_req_q[free_slot] <= req_in;
+      slot_req_q[free_slot]   <= req_in;
+      slot_units_q[free_slot] <= rd_i.unit_count;
     end
   end
 
@@ -461,6 +468,22 @@ module fdl_axi_mgr_rd #(
     end
   end
 
+  // A stale read leaves without its completion, so its share units go back
+  // to the receive buffer. They are the units of the completion it would
+  // have made.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_units_back_o <= 1'b0;
+    end else begin
+      rd_units_back_o <= done_pop && cur_stale;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    rd_units_back_func_o  <= cur_req.func;
+    rd_units_back_units_o <= slot_units_q[done_slot];
+  end
+
   always_ff @(posedge clk_i) begin
     if (emit_hdr) begin
       emit_desc_q <= '{
@@ -624,5 +647,8 @@ module fdl_axi_mgr_rd #(
   `FDL_COVER(OfferWaitsThroughLinkDown, offer_down_q && accept && !link_down_i)
   `FDL_COVER(ArHeldAtLinkDown, m_axi_arvalid_o && !m_axi_arready_i && link_down_i)
   `FDL_COVER(LineAndHeaderTogether, emit_line && emit_hdr && cur_last)
+  `FDL_ASSERT(UnitsOfTheRead, accept |-> rd_i.unit_count == cpl_units(
+                              cpl_header(rd_i.hdr, rd_i.func, CPL_SC, 1'b1)))
+  `FDL_COVER(UnitsBackForStaleRead, rd_units_back_o)
 
 endmodule

@@ -6,11 +6,14 @@
 // which frees them and returns its credits. Two engines
 // (posted, non-posted) dispatch each queue in order to the AXI manager, the
 // function manager, the message port, the ATC or a UR completion, and every
-// departure returns its credits. This module only wires its parts: the input
-// lanes (fdl_rx_input), allocation (fdl_rx_alloc), queues (fdl_rx_queues),
-// header and line stores (fdl_rx_hdr_store, fdl_rx_line_store), the marks of
-// TLPs queued before a reset of their function (fdl_rx_stale), engines
-// (fdl_rx_engine) and dispatch (fdl_rx_dispatch).
+// departure returns its credits. A non-posted request whose completion would
+// pass its function's completion share waits in a held list until the share
+// has room. This module only wires its parts: the input lanes (fdl_rx_input),
+// allocation (fdl_rx_alloc), queues (fdl_rx_queues), header and line stores
+// (fdl_rx_hdr_store, fdl_rx_line_store), the marks of TLPs queued before a
+// reset of their function (fdl_rx_stale), engines (fdl_rx_engine), dispatch
+// (fdl_rx_dispatch), completion shares (fdl_rx_shares) and held lists
+// (fdl_rx_held).
 
 `include "fdl_assert.svh"
 
@@ -68,6 +71,14 @@ module fdl_rx_buffer #(
     input  logic                     mgr_rd_ready_i,
     input  fdl_rx_pkg::mgr_retire_t  mgr_retire_i,
 
+    // Completion share units given back by the transmit queues and the AXI manager
+    input logic                       cpl_share_done_i,
+    input logic [fdl_pkg::FUNC_W-1:0] cpl_share_done_func_i,
+    input logic [                1:0] cpl_share_done_units_i,
+    input logic                       rd_units_back_i,
+    input logic [fdl_pkg::FUNC_W-1:0] rd_units_back_func_i,
+    input logic [                1:0] rd_units_back_units_i,
+
     output logic [fdl_pkg::NUM_VCS-1:0][fdl_pkg::TICKET_W-1:0] p_retired_o,
 
     output fdl_pkg::err_event_t                     err_o,
@@ -78,6 +89,7 @@ module fdl_rx_buffer #(
   import fdl_rx_pkg::*;
 
   localparam int unsigned QueueCountW = $clog2(RX_HDR_CREDITS + 1);
+  localparam int unsigned SidePosted = 0;
   localparam int unsigned SideNonPosted = 1;
 
   // ---------------------------------------------------------------------------
@@ -205,16 +217,30 @@ module fdl_rx_buffer #(
   always_comb begin
     for (int unsigned lane = 0; lane < 2; lane++) begin
       write_known[lane] = hdr_write[lane].rec.func_known;
-      write_func[lane] = hdr_write[lane].rec.func;
+      write_func[lane]  = hdr_write[lane].rec.func;
+    end
+  end
+
+  // The share units go into the record with its number
+  always_comb begin
+    for (int unsigned lane = 0; lane < 2; lane++) begin
       hdr_write_numbered[lane] = hdr_write[lane];
       hdr_write_numbered[lane].rec.seq = write_seq[lane];
+      hdr_write_numbered[lane].rec.unit_count = share_units(hdr_write[lane].rec.hdr);
     end
+  end
+
+  always_comb begin
     for (int unsigned s = 0; s < 2; s++) begin
       query_known[s] = item_valid[s] && item[s].rec.func_known;
       query_func[s]  = item[s].rec.func;
       query_seq[s]   = item[s].rec.seq;
     end
   end
+
+  logic renumber;
+  logic [FUNC_W-1:0] renumber_func;
+  logic [RX_SEQ_W-1:0] renumber_seq;
 
   fdl_rx_stale #(
       .NUM_FUNCTIONS(NUM_FUNCTIONS)
@@ -226,6 +252,9 @@ module fdl_rx_buffer #(
       .write_known_i  (write_known),
       .write_func_i   (write_func),
       .write_seq_o    (write_seq),
+      .renumber_i     (renumber),
+      .renumber_func_i(renumber_func),
+      .renumber_seq_o (renumber_seq),
       .query_known_i  (query_known),
       .query_func_i   (query_func),
       .query_seq_i    (query_seq),
@@ -240,7 +269,17 @@ module fdl_rx_buffer #(
   logic [RX_NUM_QUEUES-1:0] dequeue;
   logic [RX_NUM_QUEUES-1:0] rec_valid;
   rx_rec_t [RX_NUM_QUEUES-1:0] rec_head;
+  logic [RX_NUM_QUEUES-1:0][RX_SLOT_W-1:0] rec_slot;
+  rx_marks_t [RX_NUM_QUEUES-1:0] rec_marks;
   logic [RX_NUM_QUEUES-1:0] rec_pop;
+  logic back;
+  logic back_vc;
+  logic [RX_SLOT_W-1:0] back_slot;
+  logic [RX_SLOT_W-1:0] held_read_slot;
+  rx_marks_t held_read_marks;
+  logic [RX_SEQ_W-1:0] held_read_seq;
+  logic [1:0] free;
+  logic [1:0][RX_SLOT_W-1:0] free_slot;
 
   fdl_rx_queues u_queues (
       .clk_i        (clk_i),
@@ -251,6 +290,9 @@ module fdl_rx_buffer #(
       .enq1_i       (enq1),
       .enq1_queue_i (enq1_queue),
       .slot1_i      (slot1),
+      .back_i       (back),
+      .back_vc_i    (back_vc),
+      .back_slot_i  (back_slot),
       .dequeue_i    (dequeue),
       .queue_head_o (queue_head),
       .queue_count_o(queue_count)
@@ -275,7 +317,14 @@ module fdl_rx_buffer #(
       .dequeue_o         (dequeue),
       .rec_valid_o       (rec_valid),
       .rec_head_o        (rec_head),
-      .rec_pop_i         (rec_pop)
+      .rec_slot_o        (rec_slot),
+      .rec_marks_o       (rec_marks),
+      .rec_pop_i         (rec_pop),
+      .held_slot_o       (held_read_slot),
+      .held_marks_i      (held_read_marks),
+      .held_seq_i        (held_read_seq),
+      .np_free_i         (free[SideNonPosted]),
+      .np_free_slot_i    (free_slot[SideNonPosted])
   );
 
   // ---------------------------------------------------------------------------
@@ -287,6 +336,17 @@ module fdl_rx_buffer #(
   logic [1:0][RX_LINE_IDX_W-1:0] line_next;
   logic [RX_LINE_BANKS-1:0][LINE_W-1:0] line_rdata;
   logic [1:0] item_pop;
+  logic [1:0] item_early_pop;
+  logic [NUM_FUNCTIONS-1:0][5:0] fits;
+  logic [5:0] total_fits;
+  logic pending;
+  logic [FUNC_W-1:0] pending_func;
+  logic [1:0] pending_units;
+  logic [1:0] take;
+  logic [1:0][FUNC_W-1:0] take_func;
+  logic [1:0][1:0] take_units;
+  logic [1:0] arrived;
+  logic [1:0][FUNC_W-1:0] arrived_func;
 
   fdl_rx_line_store u_line_store (
       .clk_i            (clk_i),
@@ -317,9 +377,24 @@ module fdl_rx_buffer #(
         .rst_ni          (rst_ni),
         .rec_valid_i     ({rec_valid[2+s], rec_valid[s]}),
         .rec_i           ({rec_head[2+s], rec_head[s]}),
+        .rec_slot_i      ({rec_slot[2+s], rec_slot[s]}),
+        .rec_marks_i     ({rec_marks[2+s], rec_marks[s]}),
         .rec_pop_o       ({rec_pop[2+s], rec_pop[s]}),
         .func_in_reset_i (func_in_reset_i),
         .func_contained_i(func_contained_i),
+        .fits_i          (fits),
+        .total_fits_i    (total_fits),
+        .pending_i       (pending),
+        .pending_func_i  (pending_func),
+        .pending_units_i (pending_units),
+        .p_retired_i     (p_retired_o),
+        .take_o          (take[s]),
+        .take_func_o     (take_func[s]),
+        .take_units_o    (take_units[s]),
+        .free_o          (free[s]),
+        .free_slot_o     (free_slot[s]),
+        .arrived_o       (arrived[s]),
+        .arrived_func_o  (arrived_func[s]),
         .line_req_o      (line_req[s]),
         .line_idx_o      (line_idx[s]),
         .line_gnt_i      (line_gnt[s]),
@@ -327,52 +402,146 @@ module fdl_rx_buffer #(
         .line_rdata_i    (line_rdata),
         .out_valid_o     (item_valid[s]),
         .out_ready_i     (item_pop[s]),
+        .out_early_pop_i (item_early_pop[s]),
         .out_item_o      (item[s])
     );
   end
 
+  // The posted engine never takes units or holds a slot
+  logic unused_posted_engine;
+  assign unused_posted_engine = ^{take[SidePosted], take_func[SidePosted], take_units[SidePosted],
+                                  free[SidePosted], free_slot[SidePosted], arrived[SidePosted],
+                                  arrived_func[SidePosted]};
+
   // ---------------------------------------------------------------------------
   // Consumers, credits and retirement
+
+  logic append;
+  logic append_down;
+  logic append_reset;
+  logic [RX_SLOT_W-1:0] append_slot;
+  logic [FUNC_W-1:0] append_func;
+  logic append_vc;
+  logic drop_back;
+  logic [FUNC_W-1:0] drop_back_func;
+  logic [1:0] drop_back_units;
 
   fdl_rx_dispatch #(
       .NUM_FUNCTIONS(NUM_FUNCTIONS)
   ) u_dispatch (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .item_valid_i     (item_valid),
+      .item_i           (item),
+      .item_pop_o       (item_pop),
+      .item_early_pop_o (item_early_pop),
+      .item_stale_i     (item_stale),
+      .np_arrive_i      (np_arrive),
+      .np_arrive_vc_i   (np_arrive_vc),
+      .inv_arrive_i     (inv_arrive),
+      .arrive_known_i   (arrive_known),
+      .arrive_func_i    (arrive_func),
+      .queued_known_i   (hdr_write_valid & write_known),
+      .queued_func_i    (write_func),
+      .back_i           (back),
+      .back_vc_i        (back_vc),
+      .append_o         (append),
+      .append_down_o    (append_down),
+      .append_reset_o   (append_reset),
+      .append_slot_o    (append_slot),
+      .append_func_o    (append_func),
+      .append_vc_o      (append_vc),
+      .drop_back_o      (drop_back),
+      .drop_back_func_o (drop_back_func),
+      .drop_back_units_o(drop_back_units),
+      .func_in_reset_i  (func_in_reset_i),
+      .link_down_i      (link_down_i),
+      .credit_free_o    (credit_free_o),
+      .cfg_valid_o      (cfg_valid_o),
+      .cfg_o            (cfg_o),
+      .cfg_ready_i      (cfg_ready_i),
+      .msg_valid_o      (msg_valid_o),
+      .msg_o            (msg_o),
+      .msg_ready_i      (msg_ready_i),
+      .misc_valid_o     (misc_valid_o),
+      .misc_desc_o      (misc_desc_o),
+      .misc_line_o      (misc_line_o),
+      .misc_ready_i     (misc_ready_i),
+      .mgr_wr_valid_o   (mgr_wr_valid_o),
+      .mgr_wr_o         (mgr_wr_o),
+      .mgr_wr_ready_i   (mgr_wr_ready_i),
+      .mgr_rd_valid_o   (mgr_rd_valid_o),
+      .mgr_rd_o         (mgr_rd_o),
+      .mgr_rd_ready_i   (mgr_rd_ready_i),
+      .mgr_retire_i     (mgr_retire_i),
+      .p_retired_o      (p_retired_o),
+      .err_o            (err_o),
+      .func_busy_o      (func_busy_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Completion shares and held requests
+
+  logic [NUM_FUNCTIONS-1:0] release_room;
+  logic coming;
+  logic [FUNC_W-1:0] coming_func;
+
+  fdl_rx_shares #(
+      .NUM_FUNCTIONS(NUM_FUNCTIONS)
+  ) u_shares (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .take_i           (take[SideNonPosted]),
+      .take_func_i      (take_func[SideNonPosted]),
+      .take_units_i     (take_units[SideNonPosted]),
+      .cpl_done_i       (cpl_share_done_i),
+      .cpl_done_func_i  (cpl_share_done_func_i),
+      .cpl_done_units_i (cpl_share_done_units_i),
+      .rd_back_i        (rd_units_back_i),
+      .rd_back_func_i   (rd_units_back_func_i),
+      .rd_back_units_i  (rd_units_back_units_i),
+      .drop_back_i      (drop_back),
+      .drop_back_func_i (drop_back_func),
+      .drop_back_units_i(drop_back_units),
+      .coming_i         (coming),
+      .coming_func_i    (coming_func),
+      .arrived_i        (arrived[SideNonPosted]),
+      .arrived_func_i   (arrived_func[SideNonPosted]),
+      .fits_o           (fits),
+      .total_fits_o     (total_fits),
+      .pending_o        (pending),
+      .pending_func_o   (pending_func),
+      .pending_units_o  (pending_units),
+      .release_room_o   (release_room)
+  );
+
+  fdl_rx_held #(
+      .NUM_FUNCTIONS(NUM_FUNCTIONS)
+  ) u_held (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .item_valid_i   (item_valid),
-      .item_i         (item),
-      .item_pop_o     (item_pop),
-      .item_stale_i   (item_stale),
-      .np_arrive_i    (np_arrive),
-      .np_arrive_vc_i (np_arrive_vc),
-      .inv_arrive_i   (inv_arrive),
-      .arrive_known_i (arrive_known),
-      .arrive_func_i  (arrive_func),
-      .queued_known_i (hdr_write_valid & write_known),
-      .queued_func_i  (write_func),
-      .func_in_reset_i(func_in_reset_i),
       .link_down_i    (link_down_i),
-      .credit_free_o  (credit_free_o),
-      .cfg_valid_o    (cfg_valid_o),
-      .cfg_o          (cfg_o),
-      .cfg_ready_i    (cfg_ready_i),
-      .msg_valid_o    (msg_valid_o),
-      .msg_o          (msg_o),
-      .msg_ready_i    (msg_ready_i),
-      .misc_valid_o   (misc_valid_o),
-      .misc_desc_o    (misc_desc_o),
-      .misc_line_o    (misc_line_o),
-      .misc_ready_i   (misc_ready_i),
-      .mgr_wr_valid_o (mgr_wr_valid_o),
-      .mgr_wr_o       (mgr_wr_o),
-      .mgr_wr_ready_i (mgr_wr_ready_i),
-      .mgr_rd_valid_o (mgr_rd_valid_o),
-      .mgr_rd_o       (mgr_rd_o),
-      .mgr_rd_ready_i (mgr_rd_ready_i),
-      .mgr_retire_i   (mgr_retire_i),
-      .p_retired_o    (p_retired_o),
-      .err_o          (err_o),
-      .func_busy_o    (func_busy_o)
+      .func_in_reset_i(func_in_reset_i),
+      .append_i       (append),
+      .append_down_i  (append_down),
+      .append_reset_i (append_reset),
+      .append_slot_i  (append_slot),
+      .append_func_i  (append_func),
+      .append_vc_i    (append_vc),
+      .release_room_i (release_room),
+      .renumber_o     (renumber),
+      .renumber_func_o(renumber_func),
+      .renumber_seq_i (renumber_seq),
+      .coming_o       (coming),
+      .coming_func_o  (coming_func),
+      .back_o         (back),
+      .back_vc_o      (back_vc),
+      .back_slot_o    (back_slot),
+      .read_slot_i    (held_read_slot),
+      .read_marks_o   (held_read_marks),
+      .read_seq_o     (held_read_seq),
+      .free_i         (free[SideNonPosted]),
+      .free_slot_i    (free_slot[SideNonPosted])
   );
 
 endmodule

@@ -2,7 +2,9 @@
 // their consumers. It assigns retirement slots to posted TLPs, drops
 // non-posted requests that were held across a link down, shares the message
 // port between both sides, and reports credits, function counts and errors as
-// each TLP leaves.
+// each TLP leaves. A non-posted request that the engine held for its
+// completion share goes to the held lists with the staleness found here, and
+// leaves nothing.
 //
 // A TLP queued before a reset of its function began is handled as the reset
 // requires whenever it reaches the head, even after the reset has ended: a
@@ -24,6 +26,10 @@ module fdl_rx_dispatch #(
     input  fdl_rx_pkg::rx_item_t [1:0] item_i,
     output logic                 [1:0] item_pop_o,
 
+    // Pops known before the reset and link-down checks, never more than
+    // item_pop_o, for the engines' room
+    output logic [1:0] item_early_pop_o,
+
     // Whether each head TLP was queued before a reset of its function began
     input logic [1:0] item_stale_i,
 
@@ -37,6 +43,23 @@ module fdl_rx_dispatch #(
     // Records written into the header store, one per lane
     input logic [1:0]                      queued_known_i,
     input logic [1:0][fdl_pkg::FUNC_W-1:0] queued_func_i,
+
+    // Held request back in its VC's non-posted queue, as an arrival
+    input logic back_i,
+    input logic back_vc_i,
+
+    // Held request to the held lists
+    output logic                             append_o,
+    output logic                             append_down_o,
+    output logic                             append_reset_o,
+    output logic [fdl_rx_pkg::RX_SLOT_W-1:0] append_slot_o,
+    output logic [      fdl_pkg::FUNC_W-1:0] append_func_o,
+    output logic                             append_vc_o,
+
+    // Share units of a request dropped here
+    output logic                       drop_back_o,
+    output logic [fdl_pkg::FUNC_W-1:0] drop_back_func_o,
+    output logic [                1:0] drop_back_units_o,
 
     input logic [NUM_FUNCTIONS-1:0] func_in_reset_i,
     input logic                     link_down_i,
@@ -137,6 +160,10 @@ module fdl_rx_dispatch #(
   rx_route_e p_route;
 
   assign p_item = item[SidePosted];
+
+  // A posted TLP is never held or counted in a share
+  logic unused_posted_fields;
+  assign unused_posted_fields = ^{p_item.slot, p_item.marks, p_item.counted};
   assign p_vc = p_item.rec.hdr.vc;
   assign p_valid = item_valid[SidePosted] && (!p_item.sop || !retire_full[p_vc]);
 
@@ -154,8 +181,9 @@ module fdl_rx_dispatch #(
   // An invalidation request or completion that was in the buffer at link down
   // belongs to the old session, so it is dropped without a log. A message
   // already offered to the message port stays offered.
-  assign p_inv_stale = p_item.sop && is_inv_msg(p_item.rec.hdr.tlp_type) && !p_msg_held_q
-      && (link_down_i || inv_stale_q[p_vc] != '0);
+  assign p_inv_stale = p_item.sop && is_inv_msg(
+      p_item.rec.hdr.tlp_type
+  ) && !p_msg_held_q && (link_down_i || inv_stale_q[p_vc] != '0);
 
   always_comb begin
     inv_live_d  = inv_live_q;
@@ -196,7 +224,9 @@ module fdl_rx_dispatch #(
   assign mgr_wr_o.sop = p_item.sop;
   assign mgr_wr_o.eop = p_item.eop;
 
-  assign p_msg_req = p_valid && p_item.sop && p_route == ROUTE_MSG;
+  // Only an invalidation message is dropped on the posted side's message path,
+  // so the reset lookup of a write stays off the message grant
+  assign p_msg_req = p_valid && p_item.sop && p_item.route == ROUTE_MSG && !p_inv_stale;
 
   logic msg_from_np;
   logic np_msg_req;
@@ -241,6 +271,8 @@ module fdl_rx_dispatch #(
 
   rx_item_t np_item;
   logic np_vc;
+  logic np_hold;
+  logic np_held_down;
   logic np_stale;
   logic np_presented_q;
   rx_route_e np_route;
@@ -261,24 +293,33 @@ module fdl_rx_dispatch #(
 
   // A request that was in the buffer at link down is never answered. Once an
   // item is offered to a consumer it stays offered, so the check is skipped.
-  assign np_stale = !np_presented_q && (link_down_i || np_stale_q[np_vc] != '0);
+  // A request that came back from the held lists carries its own mark of a
+  // link down that met it there, and is counted in its VC again from then on.
+  assign np_hold = np_item.route == ROUTE_HOLD;
+  assign np_held_down = np_item.marks.held && np_item.marks.down;
+  assign np_stale = !np_presented_q && (link_down_i || np_stale_q[np_vc] != '0 || np_held_down);
 
   // A read of a reset, or a configuration request of a reset that has ended,
   // is answered UR here. During the reset the function manager answers
   // configuration requests itself. Both decisions are kept while offered.
-  assign np_reset_stale = item_stale_i[SideNonPosted];
+  // The record number of a request that came back was given anew, so a reset
+  // that began while it was held is in its mark instead.
+  assign np_reset_stale = item_stale_i[SideNonPosted]
+      || (np_item.marks.held && np_item.marks.reset);
   assign np_in_reset = np_item.rec.func_known && func_in_reset_i[np_item.rec.func];
   assign np_cut = np_presented_q ? np_cut_q : np_item.sop && np_reset_stale
       && (np_item.route == ROUTE_AXI_RD || (np_item.route == ROUTE_CFG && !np_in_reset));
   assign np_log = np_presented_q ? np_log_q
       : (np_item.log_err || np_cut) && (!np_reset_stale || np_in_reset);
-  assign np_route = (np_stale && np_item.sop) ? ROUTE_DROP : (np_cut ? ROUTE_UR : np_item.route);
+  assign np_route = (np_stale && np_item.sop && !np_hold) ? ROUTE_DROP
+      : (np_cut ? ROUTE_UR : np_item.route);
   assign np_valid = item_valid[SideNonPosted] && (!np_log || np_err_room);
 
   assign mgr_rd_valid_o = np_valid && np_item.sop && np_route == ROUTE_AXI_RD;
   assign mgr_rd_o.hdr = np_item.rec.hdr;
   assign mgr_rd_o.func = np_item.rec.func;
   assign mgr_rd_o.ticket = np_item.rec.ticket;
+  assign mgr_rd_o.unit_count = np_item.rec.unit_count;
 
   assign cfg_valid_o = np_valid && np_item.sop && np_route == ROUTE_CFG;
   assign cfg_o.hdr = np_item.rec.hdr;
@@ -290,11 +331,18 @@ module fdl_rx_dispatch #(
   assign misc_valid_o = np_valid && np_item.sop && np_route == ROUTE_UR;
   assign misc_desc_o.xlat = '0;
   assign misc_desc_o.func = np_item.rec.func_known ? np_item.rec.func : '0;
-  assign misc_desc_o.hdr = (np_item.route == ROUTE_CFG) ? cfg_ur_header(np_item.rec.hdr)
-      : cpl_header(np_item.rec.hdr, np_item.rec.func_known ? np_item.rec.func : '0, CPL_UR, 1'b0);
+  assign misc_desc_o.hdr = (np_item.route == ROUTE_CFG) ? cfg_ur_header(
+      np_item.rec.hdr
+  ) : cpl_header(
+      np_item.rec.hdr, np_item.rec.func_known ? np_item.rec.func : '0, CPL_UR, 1'b0
+  );
   assign misc_line_o = '0;
 
-  assign np_msg_req = np_valid && np_item.sop && np_route == ROUTE_MSG;
+  // A non-posted message is never logged or answered UR, so its request is
+  // written without the log and reset decisions, which keeps the reset
+  // lookups off the posted side's message grant
+  assign np_msg_req = item_valid[SideNonPosted] && np_item.sop && np_item.route == ROUTE_MSG
+      && !np_stale;
 
   always_comb begin
     np_consumed = 1'b1;
@@ -311,6 +359,36 @@ module fdl_rx_dispatch #(
 
   assign item_pop[SideNonPosted] = np_valid && np_consumed;
 
+  // Early pops. A beat of the engines' output queues that leaves in this
+  // cycle frees its place for the engine at once, but the whole pop decision,
+  // with its reset and link-down lookups, is too late for that. These take
+  // the consumer's ready for every route that the checks may still choose, so
+  // they never claim a pop that does not happen, and only miss one when a
+  // ready of another route is low.
+  logic p_early;
+  logic np_early;
+
+  always_comb begin
+    unique case (p_item.route)
+      ROUTE_AXI_WR: p_early = mgr_wr_ready_i;
+      ROUTE_MSG: p_early = !p_item.sop || (msg_ready_i && !msg_from_np);
+      default: p_early = 1'b1;
+    endcase
+    np_early = 1'b1;
+    if (np_item.sop) begin
+      unique case (np_item.route)
+        ROUTE_AXI_RD: np_early = mgr_rd_ready_i && misc_ready_i;
+        ROUTE_CFG: np_early = cfg_ready_i && misc_ready_i;
+        ROUTE_UR: np_early = misc_ready_i;
+        ROUTE_MSG: np_early = msg_ready_i && msg_from_np;
+        default: np_early = 1'b1;
+      endcase
+    end
+  end
+
+  assign item_early_pop_o[SidePosted] = p_valid && p_early;
+  assign item_early_pop_o[SideNonPosted] = item_valid[SideNonPosted] && np_err_room && np_early;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       np_presented_q <= 1'b0;
@@ -319,12 +397,29 @@ module fdl_rx_dispatch #(
     end else begin
       np_presented_q <= np_valid && np_item.sop && np_route != ROUTE_DROP
           && !item_pop[SideNonPosted];
-      np_cut_q       <= np_cut;
-      np_log_q       <= np_log;
+      np_cut_q <= np_cut;
+      np_log_q <= np_log;
     end
   end
 
-  // Non-posted requests held in the unit, and the oldest of them that are stale
+  // Held requests go to their lists, and one that a link down met there or
+  // on its way comes straight back to be dropped. It frees nothing.
+  assign append_o = item_pop[SideNonPosted] && np_hold;
+  assign append_down_o = np_stale;
+  assign append_reset_o = np_reset_stale;
+  assign append_slot_o = np_item.slot;
+  assign append_func_o = share_func(np_item.rec);
+  assign append_vc_o = np_vc;
+
+  // A counted request dropped here never gets its completion
+  assign drop_back_o = item_pop[SideNonPosted] && np_item.sop && np_item.counted
+      && np_route == ROUTE_DROP;
+  assign drop_back_func_o = share_func(np_item.rec);
+  assign drop_back_units_o = np_item.rec.unit_count;
+
+  // Non-posted requests queued in the unit, and the oldest of them that are
+  // stale. A held request leaves its VC's count and joins it again when it
+  // comes back.
   always_comb begin
     np_live_d  = np_live_q;
     np_stale_d = np_stale_q;
@@ -332,6 +427,9 @@ module fdl_rx_dispatch #(
       if (np_arrive_i[lane]) begin
         np_live_d[np_arrive_vc_i[lane]] = np_live_d[np_arrive_vc_i[lane]] + 1'b1;
       end
+    end
+    if (back_i) begin
+      np_live_d[back_vc_i] = np_live_d[back_vc_i] + 1'b1;
     end
     if (item_pop[SideNonPosted] && np_item.sop) begin
       np_live_d[np_vc] = np_live_d[np_vc] - 1'b1;
@@ -404,11 +502,14 @@ module fdl_rx_dispatch #(
   logic np_err_valid;
   logic np_err_push;
   logic np_err_pop;
-  logic [1:0] unused_np_err_count;
+  logic [1:0] np_err_count;
+  logic np_err_push_q;
+  err_event_t np_err_q;
+  logic np_err_in_ready;
   logic p_logs;
 
   assign leave[SidePosted] = item_pop[SidePosted] && p_item.eop;
-  assign leave[SideNonPosted] = item_pop[SideNonPosted] && np_item.eop;
+  assign leave[SideNonPosted] = item_pop[SideNonPosted] && np_item.eop && !np_hold;
   assign leave_known[SidePosted] = p_item.rec.func_known;
   assign leave_known[SideNonPosted] = np_item.rec.func_known;
   assign leave_func[SidePosted] = p_item.rec.func;
@@ -536,21 +637,42 @@ module fdl_rx_dispatch #(
   assign np_err_push = leave[SideNonPosted] && np_log && np_route != ROUTE_DROP;
   assign np_err_pop = np_err_valid && !p_logs;
 
+  // A non-posted event is registered before its FIFO, which keeps the reset
+  // checks behind the push off the FIFO's write enables. The room counts the
+  // registered event, and a third entry keeps one event a cycle moving.
+  localparam int unsigned NpErrDepth = 3;
+
+  assign np_err_room = 32'(np_err_count) + 32'(np_err_push_q) < NpErrDepth;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      np_err_push_q <= 1'b0;
+    end else begin
+      np_err_push_q <= np_err_push;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    np_err_q <= np_err;
+  end
+
   fdl_fifo #(
       .WIDTH($bits(err_event_t)),
-      .DEPTH(2)
+      .DEPTH(NpErrDepth)
   ) u_np_err_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (np_err_push),
-      .in_ready_o (np_err_room),
-      .in_data_i  (np_err),
+      .in_valid_i (np_err_push_q),
+      .in_ready_o (np_err_in_ready),
+      .in_data_i  (np_err_q),
       .out_valid_o(np_err_valid),
       .out_ready_i(np_err_pop),
       .out_data_o (np_err_head),
-      .count_o    (unused_np_err_count)
+      .count_o    (np_err_count)
   );
+
+  `FDL_ASSERT(NpErrHasRoom, np_err_push_q |-> np_err_in_ready)
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -579,13 +701,30 @@ module fdl_rx_dispatch #(
   `FDL_ASSERT(NoReadOfResetOffered, mgr_rd_valid_o && !np_presented_q |-> !np_reset_stale)
   `FDL_ASSERT(QueuedNotBusyInReset,
               (func_busy_o & func_in_reset_i & ~(arriving_busy | queuing_busy | cfg_busy)) == '0)
+  `FDL_ASSERT(MessageNotLogged,
+              item_valid[SideNonPosted] && np_item.route == ROUTE_MSG |-> !np_item.log_err)
+  `FDL_ASSERT(MessageRequestSame, np_msg_req == (np_valid && np_item.sop && np_route == ROUTE_MSG))
+  `FDL_ASSERT(PostedMessageRequestSame,
+              p_msg_req == (p_valid && p_item.sop && p_route == ROUTE_MSG))
+  `FDL_ASSERT(EarlyPopPops, (item_early_pop_o & ~item_pop) == '0)
+  `FDL_ASSERT(HoldIsOneBeat, item_valid[SideNonPosted] && np_hold |-> np_item.sop && np_item.eop)
+  `FDL_ASSERT(HoldNotCounted, item_valid[SideNonPosted] && np_hold |-> !np_item.counted)
+  `FDL_ASSERT(
+      CountedAnswered,
+      item_pop[SideNonPosted] && np_item.counted |-> np_route inside {ROUTE_AXI_RD, ROUTE_CFG, ROUTE_UR, ROUTE_DROP})
   `FDL_COVER(StaleDrop, item_pop[SideNonPosted] && np_stale && np_item.sop)
+  `FDL_COVER(HeldRequestAppended, append_o && !append_down_o)
+  `FDL_COVER(HeldRequestBounced, append_o && append_down_o)
+  `FDL_COVER(CountedDropBack, drop_back_o)
   `FDL_COVER(StaleInvDrop, item_pop[SidePosted] && p_inv_stale)
-  `FDL_ASSERT(InvStaleWithinLive, inv_stale_q[0] <= inv_live_q[0] && inv_stale_q[1] <= inv_live_q[1])
+  `FDL_ASSERT(InvStaleWithinLive,
+              inv_stale_q[0] <= inv_live_q[0] && inv_stale_q[1] <= inv_live_q[1])
   `FDL_COVER(WriteOfResetDropped, item_pop[SidePosted] && p_cut)
   `FDL_COVER(WriteDroppedAfterReset, item_pop[SidePosted] && p_cut && !p_in_reset)
-  `FDL_COVER(ReadOfResetAnswered, item_pop[SideNonPosted] && np_cut && np_item.route == ROUTE_AXI_RD)
-  `FDL_COVER(ConfigAfterResetAnswered, item_pop[SideNonPosted] && np_cut && np_item.route == ROUTE_CFG)
+  `FDL_COVER(ReadOfResetAnswered,
+             item_pop[SideNonPosted] && np_cut && np_item.route == ROUTE_AXI_RD)
+  `FDL_COVER(ConfigAfterResetAnswered,
+             item_pop[SideNonPosted] && np_cut && np_item.route == ROUTE_CFG)
   `FDL_COVER(MessageContention, p_msg_req && np_msg_req)
 
 endmodule

@@ -3,7 +3,9 @@
 // goes, and emits one beat per payload line (one beat for a TLP without
 // payload), freeing each line as it is read. The store registers the read
 // address, so a beat lands in the small output queue two cycles after it is
-// emitted, when its line data returns.
+// emitted, when its line data returns. The non-posted engine takes the
+// completion share units of a request that it sends on, and holds a request
+// whose function has no room: it sends one HOLD beat and reads no line.
 
 `include "fdl_assert.svh"
 
@@ -18,10 +20,30 @@ module fdl_rx_engine #(
     // Head records of the two VC queues
     input  logic    [fdl_pkg::NUM_VCS-1:0] rec_valid_i,
     input  fdl_rx_pkg::rx_rec_t [fdl_pkg::NUM_VCS-1:0] rec_i,
+    input  logic [fdl_pkg::NUM_VCS-1:0][fdl_rx_pkg::RX_SLOT_W-1:0] rec_slot_i,
+    input  fdl_rx_pkg::rx_marks_t [fdl_pkg::NUM_VCS-1:0] rec_marks_i,
     output logic    [fdl_pkg::NUM_VCS-1:0] rec_pop_o,
 
     input logic [NUM_FUNCTIONS-1:0] func_in_reset_i,
     input logic [NUM_FUNCTIONS-1:0] func_contained_i,
+
+    // Completion shares: which numbers of units fit, and the take not yet
+    // counted in them. Also the posted progress that reads wait for.
+    input  logic [   NUM_FUNCTIONS-1:0][                  5:0] fits_i,
+    input  logic [                 5:0]                        total_fits_i,
+    input  logic                                               pending_i,
+    input  logic [ fdl_pkg::FUNC_W-1:0]                        pending_func_i,
+    input  logic [                 1:0]                        pending_units_i,
+    input  logic [fdl_pkg::NUM_VCS-1:0][fdl_pkg::TICKET_W-1:0] p_retired_i,
+    output logic                                               take_o,
+    output logic [ fdl_pkg::FUNC_W-1:0]                        take_func_o,
+    output logic [                 1:0]                        take_units_o,
+
+    // Non-posted slot done with, and a held request back at the engine
+    output logic                             free_o,
+    output logic [fdl_rx_pkg::RX_SLOT_W-1:0] free_slot_o,
+    output logic                             arrived_o,
+    output logic [      fdl_pkg::FUNC_W-1:0] arrived_func_o,
 
     // Line store access
     output logic                                                      line_req_o,
@@ -33,6 +55,7 @@ module fdl_rx_engine #(
     // Dispatched beats
     output logic                 out_valid_o,
     input  logic                 out_ready_i,
+    input  logic                 out_early_pop_i,
     output fdl_rx_pkg::rx_item_t out_item_o
 );
 
@@ -52,6 +75,21 @@ module fdl_rx_engine #(
   logic cur_vc;
   logic cur_valid;
   rx_rec_t cur_rec;
+  rx_rec_t out_rec;
+  rx_marks_t cur_marks;
+  logic [NUM_VCS-1:0] head_counted;
+  logic [NUM_VCS-1:0] head_hold;
+  logic [NUM_VCS-1:0] head_blocked;
+  logic [NUM_VCS-1:0] head_with_line;
+  logic [NUM_VCS-1:0] checked_q, checked_d;
+  logic [NUM_VCS-1:0] checked_hold_q, checked_hold_d;
+  logic [NUM_VCS-1:0] blocked_q;
+  logic [NUM_VCS-1:0] line_held;
+  logic checking;
+  logic [NUM_VCS-1:0][2:0] head_lines;
+  rx_route_e [NUM_VCS-1:0] head_routes;
+  logic [NUM_VCS-1:0] head_log_errs;
+  logic cur_hold;
   logic [2:0] num_lines;
   logic has_line;
   logic last_beat;
@@ -72,64 +110,131 @@ module fdl_rx_engine #(
   logic fifo_in_ready;
   logic [CountW-1:0] fifo_count;
 
-  // VC choice, held for the beats of one TLP
+  // Hold decision at each head. A request is counted in its function's share
+  // unless a link down met it while held, since it is dropped. A counted
+  // request without room is held, and a memory read only once the posted TLPs
+  // ahead of it have finished, so that it never needs its ticket again. Until
+  // then it waits, and the other VC's head may go first.
+  // The room looks up the function's fit bits first and adds the take not
+  // yet counted afterwards, to keep the take's register off the long path.
   always_comb begin
+    for (int unsigned v = 0; v < NUM_VCS; v++) begin
+      logic [TICKET_W-1:0] ticket_gap;
+      logic ticket_reached;
+      logic [FUNC_W-1:0] func;
+      logic [5:0] fits;
+      logic [2:0] own_step;
+      logic [2:0] total_step;
+      logic room;
+      func = share_func(rec_i[v]);
+      fits = fits_i[func];
+      total_step = 3'(rec_i[v].unit_count) - 3'd1 + (pending_i ? 3'(pending_units_i) : 3'd0);
+      own_step = 3'(rec_i[v].unit_count) - 3'd1
+          + ((pending_i && pending_func_i == func) ? 3'(pending_units_i) : 3'd0);
+      room = fits[own_step] && total_fits_i[total_step];
+      ticket_gap = p_retired_i[rec_i[v].hdr.vc] - rec_i[v].ticket;
+      ticket_reached = rec_marks_i[v].held || !ticket_gap[TICKET_W-1];
+      head_counted[v] = NON_POSTED && !rec_i[v].cut_off && rec_i[v].unit_count != 2'd0
+          && !(rec_marks_i[v].held && rec_marks_i[v].down);
+      head_hold[v] = head_counted[v] && !room;
+      head_blocked[v] = head_hold[v] && rec_i[v].hdr.tlp_type == TLP_MRD && !ticket_reached;
+    end
+  end
+
+  // A counted request with a line (a configuration write) must not have its
+  // line read when it is held, and the room lookup is too slow to gate the
+  // line request. Its decision is therefore taken in a cycle of its own, in
+  // which nothing is sent, and it goes first in the next cycle, before any
+  // other take can change the room. A take of the other VC's head clears a
+  // decision that has not been used.
+  always_comb begin
+    head_with_line = '0;
+    for (int unsigned v = 0; v < NUM_VCS; v++) begin
+      head_with_line[v] = rec_valid_i[v] && head_counted[v] && tlp_has_data(rec_i[v].hdr.tlp_type);
+    end
+  end
+
+  assign checking  = !active_q && (head_with_line & ~checked_q) != '0;
+  assign line_held = head_with_line & checked_hold_q;
+
+  // Lines and route of each head, worked out before the VC choice
+  always_comb begin
+    for (int unsigned v = 0; v < NUM_VCS; v++) begin
+      logic usable;
+      head_lines[v] = rec_i[v].cut_off ? rec_i[v].cut_lines : tlp_num_lines(rec_i[v].hdr);
+      usable = rec_i[v].func_known && !func_in_reset_i[rec_i[v].func]
+          && !func_contained_i[rec_i[v].func];
+      head_routes[v] = ROUTE_MSG;
+      head_log_errs[v] = 1'b0;
+      if (NON_POSTED) begin
+        unique case (rec_i[v].hdr.tlp_type)
+          TLP_MRD: begin
+            head_routes[v]   = usable ? ROUTE_AXI_RD : ROUTE_UR;
+            head_log_errs[v] = !usable;
+          end
+          TLP_CFGRD, TLP_CFGWR: head_routes[v] = ROUTE_CFG;
+          default: head_routes[v] = ROUTE_MSG;
+        endcase
+      end else begin
+        unique case (rec_i[v].hdr.tlp_type)
+          TLP_MWR: begin
+            head_routes[v]   = usable ? ROUTE_AXI_WR : ROUTE_DROP;
+            head_log_errs[v] = !usable;
+          end
+          TLP_INV_REQ: head_routes[v] = ROUTE_INV;
+          default: head_routes[v] = ROUTE_MSG;
+        endcase
+      end
+      if (rec_i[v].cut_off) begin
+        head_routes[v]   = ROUTE_DROP;
+        head_log_errs[v] = 1'b0;
+      end
+    end
+  end
+
+  // VC choice, held for the beats of one TLP. A checked configuration write
+  // goes first. A read that waits for its ticket is seen from the cycle
+  // after, so the choice does not wait for the room lookup.
+  always_comb begin
+    logic [NUM_VCS-1:0] candidate;
+    logic [NUM_VCS-1:0] checked_here;
+    candidate = rec_valid_i & ~blocked_q;
+    checked_here = head_with_line & checked_q;
     if (active_q) begin
       cur_vc = vc_q;
-    end else if (rec_valid_i[0] && rec_valid_i[1]) begin
+    end else if (checked_here != '0) begin
+      cur_vc = (checked_here == 2'b11) ? rr_q : checked_here[1];
+    end else if (candidate == 2'b11) begin
       cur_vc = rr_q;
     end else begin
-      cur_vc = rec_valid_i[1];
+      cur_vc = candidate[1];
     end
   end
 
-  assign cur_valid = rec_valid_i[cur_vc];
+  assign cur_valid = active_q ? rec_valid_i[cur_vc]
+      : rec_valid_i[cur_vc] && !checking && !head_blocked[cur_vc];
   assign cur_rec = rec_i[cur_vc];
-  assign num_lines = cur_rec.cut_off ? cur_rec.cut_lines : tlp_num_lines(cur_rec.hdr);
+  assign cur_marks = rec_marks_i[cur_vc];
   assign first_beat = !active_q;
+  assign cur_hold = first_beat
+      && (head_with_line[cur_vc] ? checked_hold_q[cur_vc] : head_hold[cur_vc]);
+  assign num_lines = (first_beat && line_held[cur_vc]) ? 3'd0 : head_lines[cur_vc];
   assign has_line = (num_lines != 3'd0);
   assign last_beat = !has_line || (beat_q == num_lines - 3'd1);
-
-  // Routing of the head TLP
-  always_comb begin
-    logic usable;
-    usable = cur_rec.func_known && !func_in_reset_i[cur_rec.func]
-        && !func_contained_i[cur_rec.func];
-    head_route = ROUTE_MSG;
-    head_log_err = 1'b0;
-    if (NON_POSTED) begin
-      unique case (cur_rec.hdr.tlp_type)
-        TLP_MRD: begin
-          head_route   = usable ? ROUTE_AXI_RD : ROUTE_UR;
-          head_log_err = !usable;
-        end
-        TLP_CFGRD, TLP_CFGWR: head_route = ROUTE_CFG;
-        default: head_route = ROUTE_MSG;
-      endcase
-    end else begin
-      unique case (cur_rec.hdr.tlp_type)
-        TLP_MWR: begin
-          head_route   = usable ? ROUTE_AXI_WR : ROUTE_DROP;
-          head_log_err = !usable;
-        end
-        TLP_INV_REQ: head_route = ROUTE_INV;
-        default: head_route = ROUTE_MSG;
-      endcase
-    end
-    if (cur_rec.cut_off) begin
-      head_route   = ROUTE_DROP;
-      head_log_err = 1'b0;
-    end
-  end
+  assign head_route = cur_hold ? ROUTE_HOLD : head_routes[cur_vc];
+  assign head_log_err = !cur_hold && head_log_errs[cur_vc];
 
   assign cur_route = first_beat ? head_route : route_q;
 
   // Beat emission
   // A beat leaving the FIFO this cycle makes room, so three entries cover the
-  // two beats in flight at one beat a cycle
-  assign out_space = (32'(fifo_count) + 32'(emit_q) + 32'(data_q) - 32'(out_valid_o && out_ready_i))
+  // two beats in flight at one beat a cycle. The consumer reports the pops
+  // that it knows early, to keep its checks off the emit.
+  assign out_space = (32'(fifo_count) + 32'(emit_q) + 32'(data_q) - 32'(out_early_pop_i))
       < OUT_DEPTH;
-  assign line_req_o = cur_valid && has_line && out_space;
+  // A read that waits for its ticket has no line, so the line request leaves
+  // that check out
+  assign line_req_o = (active_q || !checking) && rec_valid_i[cur_vc] && has_line && out_space;
   assign line_idx_o = first_beat ? cur_rec.first_line : line_q;
   assign emit = cur_valid && out_space && (!has_line || line_gnt_i);
 
@@ -158,6 +263,49 @@ module fdl_rx_engine #(
           log_err_d = head_log_err;
         end
       end
+    end
+  end
+
+  // Shares, the slot and the held request's arrival
+  assign take_o = emit && first_beat && head_counted[cur_vc] && !cur_hold;
+  assign take_func_o = share_func(cur_rec);
+  assign take_units_o = cur_rec.unit_count;
+  assign free_o = NON_POSTED && emit && last_beat && !cur_hold;
+  assign free_slot_o = rec_slot_i[cur_vc];
+  assign arrived_o = NON_POSTED && emit && last_beat && cur_marks.held && !cur_marks.down;
+  assign arrived_func_o = share_func(cur_rec);
+
+  // A held request that came back has reached its ticket, so the AXI manager
+  // gets the posted progress of now, which is never ahead of its own count
+  always_comb begin
+    out_rec = cur_rec;
+    if (cur_marks.held) begin
+      out_rec.ticket = p_retired_i[cur_rec.hdr.vc];
+    end
+  end
+
+  always_comb begin
+    checked_d = checked_q;
+    checked_hold_d = checked_hold_q;
+    for (int unsigned v = 0; v < NUM_VCS; v++) begin
+      if (rec_pop_o[v] || (take_o && cur_vc != 1'(v))) begin
+        checked_d[v] = 1'b0;
+      end else if (checking && head_with_line[v] && !checked_q[v]) begin
+        checked_d[v] = 1'b1;
+        checked_hold_d[v] = head_hold[v];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      checked_q      <= '0;
+      checked_hold_q <= '0;
+      blocked_q      <= '0;
+    end else begin
+      checked_q      <= checked_d;
+      checked_hold_q <= checked_hold_d;
+      blocked_q      <= rec_valid_i & head_blocked & ~rec_pop_o;
     end
   end
 
@@ -196,7 +344,10 @@ module fdl_rx_engine #(
   always_ff @(posedge clk_i) begin
     emit_item_q.route      <= cur_route;
     emit_item_q.log_err    <= first_beat ? head_log_err : log_err_q;
-    emit_item_q.rec        <= cur_rec;
+    emit_item_q.rec        <= out_rec;
+    emit_item_q.slot       <= rec_slot_i[cur_vc];
+    emit_item_q.marks      <= cur_marks;
+    emit_item_q.counted    <= head_counted[cur_vc] && !cur_hold;
     emit_item_q.data       <= '0;
     emit_item_q.data_valid <= has_line;
     emit_item_q.sop        <= first_beat;
@@ -300,13 +451,23 @@ module fdl_rx_engine #(
   `FDL_ASSERT(StoredWithinDepth,
               32'(reg_valid_q[0]) + 32'(reg_valid_q[1]) + 32'(spill_count) <= OUT_DEPTH)
   `FDL_ASSERT(RegistersInTurn, reg_valid_q[!read_sel_q] |-> reg_valid_q[read_sel_q])
+  `FDL_ASSERT(EarlyPopIsPop, out_early_pop_i |-> out_valid_o && out_ready_i)
   `FDL_ASSERT(OutputHeld, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_item_o))
   `FDL_ASSERT(HeldVcStaysValid, active_q |-> rec_valid_i[vc_q])
   `FDL_ASSERT(BeatInRange, active_q |-> beat_q < tlp_num_lines(rec_i[vc_q].hdr))
   `FDL_ASSERT(GrantOnlyOnRequest, line_gnt_i |-> line_req_o)
   `FDL_ASSERT(CutShort, cur_valid && cur_rec.cut_off |-> num_lines < tlp_num_lines(cur_rec.hdr))
   `FDL_ASSERT_KNOWN(RouteKnown, !cur_valid || !$isunknown(cur_route))
+  `FDL_ASSERT(HoldSingleBeat, emit && cur_hold |-> last_beat)
+  `FDL_ASSERT(BlockedHasNoLine, rec_valid_i[0] && head_blocked[0] |-> head_lines[0] == 3'd0)
+  `FDL_ASSERT(
+      CheckedStillRight,
+      emit && first_beat && head_with_line[cur_vc] |-> checked_q[cur_vc] && (checked_hold_q[cur_vc] || !head_hold[cur_vc]))
   `FDL_COVER(BothVcsWaiting, !active_q && rec_valid_i == 2'b11)
+  `FDL_COVER(RequestHeld, emit && cur_hold)
+  `FDL_COVER(ReadWaitsForTicket, !active_q && rec_valid_i[0] && head_blocked[0])
+  `FDL_COVER(ConfigWriteHeld, emit && cur_hold && head_with_line[cur_vc])
+  `FDL_COVER(HeldRequestBack, emit && cur_marks.held && !cur_hold)
   `FDL_COVER(MultiLineTlp, emit && !first_beat && last_beat)
   `FDL_COVER(CutOffDropped, emit && first_beat && cur_rec.cut_off)
 

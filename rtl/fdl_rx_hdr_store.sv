@@ -3,7 +3,9 @@
 // side and the non-posted side may each read the head record of one queue,
 // from different banks and never from a bank being written, into a small
 // record FIFO per queue that the dispatch engines take from. The record of a
-// TLP that link down cut off is written again with its cut mark.
+// TLP that link down cut off is written again with its cut mark. A posted slot
+// is free once its record is read, and a non-posted one once the engine is
+// done with it, since a request held for its completion share keeps its slot.
 
 `include "fdl_assert.svh"
 
@@ -40,10 +42,22 @@ module fdl_rx_hdr_store
     input  logic [RX_NUM_QUEUES-1:0][QueueCountW-1:0] queue_count_i,
     output logic [RX_NUM_QUEUES-1:0]                  dequeue_o,
 
-    // Head records of each queue, to the dispatch engines
-    output logic    [RX_NUM_QUEUES-1:0] rec_valid_o,
-    output rx_rec_t [RX_NUM_QUEUES-1:0] rec_head_o,
-    input  logic    [RX_NUM_QUEUES-1:0] rec_pop_i
+    // Head records of each queue, to the dispatch engines, with the slot and
+    // the held marks of a non-posted one
+    output logic      [RX_NUM_QUEUES-1:0]                rec_valid_o,
+    output rx_rec_t   [RX_NUM_QUEUES-1:0]                rec_head_o,
+    output logic      [RX_NUM_QUEUES-1:0][RX_SLOT_W-1:0] rec_slot_o,
+    output rx_marks_t [RX_NUM_QUEUES-1:0]                rec_marks_o,
+    input  logic      [RX_NUM_QUEUES-1:0]                rec_pop_i,
+
+    // Marks and number of a non-posted slot read in the cycle before
+    output logic      [RX_SLOT_W-1:0] held_slot_o,
+    input  rx_marks_t                 held_marks_i,
+    input  logic      [ RX_SEQ_W-1:0] held_seq_i,
+
+    // Non-posted slot that the engine is done with
+    input logic                 np_free_i,
+    input logic [RX_SLOT_W-1:0] np_free_slot_i
 );
 
   localparam int unsigned HdrFifoDepth = 3;
@@ -55,8 +69,11 @@ module fdl_rx_hdr_store
   logic [RX_HDR_BANKS-1:0] hdr_free_empty;
   logic [RX_HDR_BANKS-1:0][RX_HDR_ADDR_W-1:0] hdr_free_index;
   logic [RX_HDR_BANKS-1:0] hdr_free_pop;
-  logic [RX_HDR_BANKS-1:0] hdr_free_push;
-  logic [RX_HDR_BANKS-1:0][RX_HDR_ADDR_W-1:0] hdr_free_push_index;
+  logic posted_free_q;
+  logic [RX_SLOT_W-1:0] posted_free_slot_q;
+  logic np_free_q;
+  logic [RX_SLOT_W-1:0] np_free_slot_q;
+  logic [RX_SLOT_W-1:0] np_read_slot_q;
   logic [RX_HDR_BANKS-1:0][HdrFreeCountW-1:0] unused_hdr_free_count;
   logic [1:0] hdr_write_valid_q;
   rx_hdr_write_t [1:0] hdr_write_q;
@@ -153,20 +170,27 @@ module fdl_rx_hdr_store
     end
   end
 
-  // A slot goes back to its free list the cycle after its record is read, to
-  // keep the read choice off the list counters. Its credit returns only once
-  // the TLP has left, which is always later.
+  // A posted slot goes back to its free list the cycle after its record is
+  // read, and a non-posted one the cycle after the engine pops it without
+  // holding it, to keep the read choice and the pop off the list counters.
+  // Its credit returns only once the TLP has left, which is always later.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hdr_free_push <= '0;
+      posted_free_q <= 1'b0;
+      np_free_q     <= 1'b0;
     end else begin
-      hdr_free_push <= hdr_bank_read;
+      posted_free_q <= side_read[SidePosted];
+      np_free_q     <= np_free_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    hdr_free_push_index <= hdr_read_addr;
+    posted_free_slot_q <= queue_head_q[side_queue[SidePosted]];
+    np_free_slot_q     <= np_free_slot_i;
+    np_read_slot_q     <= queue_head_q[side_queue[SideNonPosted]];
   end
+
+  assign held_slot_o = np_read_slot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -212,6 +236,8 @@ module fdl_rx_hdr_store
     logic write_patch;
     logic [RX_HDR_ADDR_W-1:0] write_addr;
     rx_rec_t write_rec;
+    logic [1:0] free_push;
+    logic [1:0][RX_HDR_ADDR_W-1:0] free_push_index;
     assign write_lane = hdr_write_valid_q[1] && hdr_write_q[1].bank == RX_HDR_BANK_W'(b);
     assign write_patch = cut_valid_i && patch.bank == RX_HDR_BANK_W'(b);
     assign write_sel = write_lane || write_patch
@@ -219,13 +245,20 @@ module fdl_rx_hdr_store
     assign write_addr = write_patch ? patch.addr : hdr_write_q[write_lane].addr;
     assign write_rec = write_patch ? patch.rec : hdr_write_q[write_lane].rec;
 
+    assign free_push[0] = posted_free_q
+        && posted_free_slot_q[RX_HDR_BANK_W-1:0] == RX_HDR_BANK_W'(b);
+    assign free_push[1] = np_free_q && np_free_slot_q[RX_HDR_BANK_W-1:0] == RX_HDR_BANK_W'(b);
+    assign free_push_index[0] = posted_free_slot_q[RX_SLOT_W-1:RX_HDR_BANK_W];
+    assign free_push_index[1] = np_free_slot_q[RX_SLOT_W-1:RX_HDR_BANK_W];
+
     fdl_rx_free_list #(
-        .DEPTH(RX_HDR_BANK_DEPTH)
+        .DEPTH (RX_HDR_BANK_DEPTH),
+        .PUSHES(2)
     ) u_hdr_free (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
-        .push_i      (hdr_free_push[b]),
-        .push_index_i(hdr_free_push_index[b]),
+        .push_i      (free_push),
+        .push_index_i(free_push_index),
         .pop_i       (hdr_free_pop[b]),
         .pop_index_o (hdr_free_index[b]),
         .empty_o     (hdr_free_empty[b]),
@@ -250,25 +283,74 @@ module fdl_rx_hdr_store
                   && hdr_write_q[0].bank == hdr_write_q[1].bank))
   end
 
+  // A held request that came back is numbered again as it comes back, so its
+  // record's number gives way to the one kept with its marks
+  typedef struct packed {
+    rx_marks_t            marks;
+    logic [RX_SLOT_W-1:0] slot;
+    rx_rec_t              rec;
+  } np_head_t;
+
   for (genvar q = 0; q < RX_NUM_QUEUES; q++) begin : gen_rec_fifo
-    fdl_fifo #(
-        .WIDTH($bits(rx_rec_t)),
-        .DEPTH(HdrFifoDepth)
-    ) u_rec_fifo (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .flush_i    (1'b0),
-        .in_valid_i (hdr_read_q[q]),
-        .in_ready_o (rec_in_ready[q]),
-        .in_data_i  (hdr_rdata[hdr_read_bank_q[q]]),
-        .out_valid_o(rec_valid[q]),
-        .out_ready_i(rec_pop[q]),
-        .out_data_o (rec_head[q]),
-        .count_o    (rec_count[q])
-    );
+    if (q % 2 == SideNonPosted) begin : gen_non_posted
+      np_head_t in_head;
+      np_head_t out_head;
+
+      always_comb begin
+        in_head.marks = held_marks_i;
+        in_head.slot  = np_read_slot_q;
+        in_head.rec   = hdr_rdata[hdr_read_bank_q[q]];
+        if (held_marks_i.held) begin
+          in_head.rec.seq = held_seq_i;
+        end
+      end
+
+      fdl_fifo #(
+          .WIDTH($bits(np_head_t)),
+          .DEPTH(HdrFifoDepth)
+      ) u_rec_fifo (
+          .clk_i      (clk_i),
+          .rst_ni     (rst_ni),
+          .flush_i    (1'b0),
+          .in_valid_i (hdr_read_q[q]),
+          .in_ready_o (rec_in_ready[q]),
+          .in_data_i  (in_head),
+          .out_valid_o(rec_valid[q]),
+          .out_ready_i(rec_pop[q]),
+          .out_data_o (out_head),
+          .count_o    (rec_count[q])
+      );
+
+      assign rec_head[q] = out_head.rec;
+      assign rec_slot_o[q] = out_head.slot;
+      assign rec_marks_o[q] = out_head.marks;
+    end else begin : gen_posted
+      fdl_fifo #(
+          .WIDTH($bits(rx_rec_t)),
+          .DEPTH(HdrFifoDepth)
+      ) u_rec_fifo (
+          .clk_i      (clk_i),
+          .rst_ni     (rst_ni),
+          .flush_i    (1'b0),
+          .in_valid_i (hdr_read_q[q]),
+          .in_ready_o (rec_in_ready[q]),
+          .in_data_i  (hdr_rdata[hdr_read_bank_q[q]]),
+          .out_valid_o(rec_valid[q]),
+          .out_ready_i(rec_pop[q]),
+          .out_data_o (rec_head[q]),
+          .count_o    (rec_count[q])
+      );
+
+      assign rec_slot_o[q]  = '0;
+      assign rec_marks_o[q] = '0;
+    end
 
     `FDL_ASSERT(RecordHasRoom, hdr_read_q[q] |-> rec_in_ready[q])
   end
+
+  `FDL_ASSERT(
+      NonPostedFreeNotRead,
+      np_free_q |-> !(side_read[SideNonPosted] && queue_head_q[side_queue[SideNonPosted]] == np_free_slot_q))
 
   `FDL_COVER(BothSidesRead, side_read == 2'b11)
 

@@ -40,7 +40,17 @@ package fdl_rx_pkg;
     // Link down cut the TLP off after this many of its lines
     logic                     cut_off;
     logic [2:0]               cut_lines;
+    // Completion share units of a request that the dispatch answers
+    logic [1:0]               unit_count;
   } rx_rec_t;
+
+  // Marks of a non-posted request that was held for its completion share and
+  // came back: held, and a link down or a reset of its function met it there
+  typedef struct packed {
+    logic held;
+    logic down;
+    logic reset;
+  } rx_marks_t;
 
   // One lane of the input pair, with the target function of a first beat
   typedef struct packed {
@@ -63,18 +73,23 @@ package fdl_rx_pkg;
     ROUTE_CFG    = 3'd3,
     ROUTE_MSG    = 3'd4,
     ROUTE_INV    = 3'd5,
-    ROUTE_UR     = 3'd6
+    ROUTE_UR     = 3'd6,
+    ROUTE_HOLD   = 3'd7
   } rx_route_e;
 
-  // One beat leaving a dispatch engine
+  // One beat leaving a dispatch engine. A non-posted request carries its
+  // header slot, its marks, and whether its share units were taken.
   typedef struct packed {
-    rx_route_e         route;
-    logic              log_err;
-    rx_rec_t           rec;
-    logic [LINE_W-1:0] data;
-    logic              data_valid;
-    logic              sop;
-    logic              eop;
+    rx_route_e            route;
+    logic                 log_err;
+    rx_rec_t              rec;
+    logic [RX_SLOT_W-1:0] slot;
+    rx_marks_t            marks;
+    logic                 counted;
+    logic [LINE_W-1:0]    data;
+    logic                 data_valid;
+    logic                 sop;
+    logic                 eop;
   } rx_item_t;
 
   // Receive buffer to AXI manager
@@ -87,10 +102,13 @@ package fdl_rx_pkg;
     logic                eop;
   } mgr_wr_beat_t;
 
+  // The read carries the share units of its completion, to give back if it
+  // ends without one
   typedef struct packed {
     tlp_hdr_t            hdr;
     logic [FUNC_W-1:0]   func;
     logic [TICKET_W-1:0] ticket;
+    logic [1:0]          unit_count;
   } mgr_rd_req_t;
 
   // Write response seen, by VC and retirement slot
@@ -173,6 +191,22 @@ package fdl_rx_pkg;
     cpl.tag         = req.tag;
     cpl.info        = info;
     return cpl;
+  endfunction
+
+  // Units of the completion that a non-posted request will get: those of its
+  // completion header for a memory read (also when answered UR), one for a
+  // configuration request, none for what the dispatch does not answer
+  function automatic logic [1:0] share_units(tlp_hdr_t req);
+    case (req.tlp_type)
+      TLP_MRD: return cpl_units(cpl_header(req, '0, CPL_SC, 1'b1));
+      TLP_CFGRD, TLP_CFGWR: return 2'd1;
+      default: return 2'd0;
+    endcase
+  endfunction
+
+  // Function whose share a request uses: its own, or the PF's when it is not known
+  function automatic logic [FUNC_W-1:0] share_func(rx_rec_t rec);
+    return rec.func_known ? rec.func : '0;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

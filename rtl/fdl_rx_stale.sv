@@ -3,7 +3,8 @@
 // and each function keeps a boundary that follows its next number while it is
 // in reset, so a TLP behind the boundary stays stale after the reset has ended.
 // A function never holds more than 384 TLPs, so ten-bit numbers order any two
-// of them, and the boundary is kept at most 512 numbers behind.
+// of them, and the boundary is kept at most 512 numbers behind. A request that
+// comes back from the held lists takes a new number, as a new record would.
 
 `include "fdl_assert.svh"
 
@@ -16,16 +17,21 @@ module fdl_rx_stale #(
     input logic [NUM_FUNCTIONS-1:0] func_in_reset_i,
 
     // Records written, lane 0 first, and the numbers they get
-    input  logic [1:0]                                      write_valid_i,
-    input  logic [1:0]                                      write_known_i,
-    input  logic [1:0][                fdl_pkg::FUNC_W-1:0] write_func_i,
-    output logic [1:0][            fdl_rx_pkg::RX_SEQ_W-1:0] write_seq_o,
+    input  logic [1:0]                           write_valid_i,
+    input  logic [1:0]                           write_known_i,
+    input  logic [1:0][     fdl_pkg::FUNC_W-1:0] write_func_i,
+    output logic [1:0][fdl_rx_pkg::RX_SEQ_W-1:0] write_seq_o,
+
+    // Held request numbered again as it comes back
+    input  logic                            renumber_i,
+    input  logic [     fdl_pkg::FUNC_W-1:0] renumber_func_i,
+    output logic [fdl_rx_pkg::RX_SEQ_W-1:0] renumber_seq_o,
 
     // The TLP at the head of each side, and whether it is behind its boundary
-    input  logic [1:0]                                      query_known_i,
-    input  logic [1:0][                fdl_pkg::FUNC_W-1:0] query_func_i,
-    input  logic [1:0][            fdl_rx_pkg::RX_SEQ_W-1:0] query_seq_i,
-    output logic [1:0]                                      stale_o
+    input  logic [1:0]                           query_known_i,
+    input  logic [1:0][     fdl_pkg::FUNC_W-1:0] query_func_i,
+    input  logic [1:0][fdl_rx_pkg::RX_SEQ_W-1:0] query_seq_i,
+    output logic [1:0]                           stale_o
 );
 
   import fdl_pkg::*;
@@ -44,6 +50,7 @@ module fdl_rx_stale #(
   assign write_seq_o[0] = next_q[write_func_i[0]];
   assign write_seq_o[1] = next_q[write_func_i[1]]
       + RX_SEQ_W'(write[0] && write_func_i[0] == write_func_i[1]);
+  assign renumber_seq_o = next_q[renumber_func_i];
 
   for (genvar f = 0; f < NUM_FUNCTIONS; f++) begin : gen_func
     logic [1:0] adds;
@@ -51,7 +58,8 @@ module fdl_rx_stale #(
     logic [RX_SEQ_W-1:0] lag;
 
     assign adds = 2'(write[0] && write_func_i[0] == FUNC_W'(f))
-        + 2'(write[1] && write_func_i[1] == FUNC_W'(f));
+        + 2'(write[1] && write_func_i[1] == FUNC_W'(f))
+        + 2'(renumber_i && renumber_func_i == FUNC_W'(f));
     assign next_d = next_q[f] + RX_SEQ_W'(adds);
     assign lag = next_d - fresh_q[f];
 

@@ -62,6 +62,8 @@ rtl/fdl_rx_queues.sv
 rtl/fdl_rx_hdr_store.sv
 rtl/fdl_rx_line_store.sv
 rtl/fdl_rx_stale.sv
+rtl/fdl_rx_shares.sv
+rtl/fdl_rx_held.sv
 rtl/fdl_rx_buffer.sv
 rtl/fdl_rx_dispatch.sv
 rtl/fdl_rx_engine.sv

@@ -319,6 +319,20 @@ module fdl_top #(
   fdl_rx_pkg::mgr_retire_t                                    mgr_retire;
   logic                           [NUM_VCS-1:0][TICKET_W-1:0] p_retired;
 
+  // Completion share units given back to the receive buffer
+  logic                                                       cpl_share_done;
+  logic                           [ FUNC_W-1:0]               cpl_share_done_func;
+  logic                           [        1:0]               cpl_share_done_units;
+  logic                                                       rd_units_back;
+  logic                           [ FUNC_W-1:0]               rd_units_back_func;
+  logic                           [        1:0]               rd_units_back_units;
+
+  // The transmit queues' report of popped completions is not wired in yet, so
+  // nothing comes back from them
+  assign cpl_share_done       = 1'b0;
+  assign cpl_share_done_func  = '0;
+  assign cpl_share_done_units = '0;
+
   // Busy vectors
   func_vec_t                                                  busy_dma;
   func_vec_t                                                  busy_tracker;
@@ -749,6 +763,12 @@ module fdl_top #(
       .mgr_rd_o        (mgr_rd),
       .mgr_rd_ready_i  (mgr_rd_ready),
       .mgr_retire_i    (mgr_retire),
+      .cpl_share_done_i(cpl_share_done),
+      .cpl_share_done_func_i(cpl_share_done_func),
+      .cpl_share_done_units_i(cpl_share_done_units),
+      .rd_units_back_i (rd_units_back),
+      .rd_units_back_func_i(rd_units_back_func),
+      .rd_units_back_units_i(rd_units_back_units),
       .p_retired_o     (p_retired),
       .err_o           (err_event[3]),
       .func_busy_o     (busy_rxb)
@@ -814,6 +834,9 @@ module fdl_top #(
       .cpl_hdr_valid_o (cpl_hdr_valid),
       .cpl_hdr_o       (cpl_hdr),
       .cpl_hdr_ready_i (cpl_hdr_ready),
+      .rd_units_back_o (rd_units_back),
+      .rd_units_back_func_o(rd_units_back_func),
+      .rd_units_back_units_o(rd_units_back_units),
       .err_o           (err_event[4]),
       .func_busy_o     (busy_mgr)
   );

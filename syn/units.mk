@@ -26,7 +26,8 @@ SYN_UNIT_SOURCES_fdl_tlp_unpacker := rtl/fdl_unpacker_pkg.sv rtl/fdl_tlp_hdr_dec
   rtl/fdl_tlp_extract.sv rtl/fdl_tlp_unpacker.sv
 SYN_UNIT_SOURCES_fdl_rx_buffer := rtl/fdl_rx_pkg.sv rtl/fdl_rx_free_list.sv \
   rtl/fdl_rx_input.sv rtl/fdl_rx_alloc.sv rtl/fdl_rx_queues.sv rtl/fdl_rx_hdr_store.sv \
-  rtl/fdl_rx_line_store.sv rtl/fdl_rx_stale.sv rtl/fdl_rx_retire.sv rtl/fdl_rx_engine.sv \
+  rtl/fdl_rx_line_store.sv rtl/fdl_rx_stale.sv rtl/fdl_rx_shares.sv rtl/fdl_rx_held.sv \
+  rtl/fdl_rx_retire.sv rtl/fdl_rx_engine.sv \
   rtl/fdl_rx_dispatch.sv rtl/fdl_rx_buffer.sv
 SYN_UNIT_SOURCES_fdl_axi_mgr := rtl/fdl_rx_pkg.sv rtl/fdl_rx_free_list.sv \
   rtl/fdl_axi_mgr_rd.sv rtl/fdl_axi_mgr_wr.sv rtl/fdl_axi_mgr.sv

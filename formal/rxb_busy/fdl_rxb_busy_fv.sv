@@ -38,7 +38,9 @@ module fdl_rxb_busy_fv
     input logic                              misc_ready_i,
     input logic                              mgr_wr_ready_i,
     input logic                              mgr_rd_ready_i,
-    input mgr_retire_t                       mgr_retire_i
+    input mgr_retire_t                       mgr_retire_i,
+    input logic                              back_i,
+    input logic                              back_vc_i
 );
 
   localparam int unsigned BuiltFunctions = NUM_FUNCTIONS;
@@ -170,6 +172,7 @@ module fdl_rxb_busy_fv
   end
 
   logic [1:0] item_pop;
+  logic [1:0] item_early_pop;
   credit_free_t credit_free[2];
   logic cfg_valid;
   rx_beat_t cfg;
@@ -185,6 +188,15 @@ module fdl_rxb_busy_fv
   logic [NUM_VCS-1:0][TICKET_W-1:0] p_retired;
   err_event_t err;
   logic [BuiltFunctions-1:0] busy;
+  logic append;
+  logic append_down;
+  logic append_reset;
+  logic [RX_SLOT_W-1:0] append_slot;
+  logic [FUNC_W-1:0] append_func;
+  logic append_vc;
+  logic drop_back;
+  logic [FUNC_W-1:0] drop_back_func;
+  logic [1:0] drop_back_units;
 
   fdl_rx_dispatch #(
       .NUM_FUNCTIONS(BuiltFunctions)
@@ -194,6 +206,7 @@ module fdl_rxb_busy_fv
       .item_valid_i   (item_valid_i),
       .item_i         (item_i),
       .item_pop_o     (item_pop),
+      .item_early_pop_o(item_early_pop),
       .item_stale_i   (item_stale_i),
       .np_arrive_i    (np_arrive),
       .np_arrive_vc_i (np_arrive_vc),
@@ -202,6 +215,17 @@ module fdl_rxb_busy_fv
       .arrive_func_i  (arrive_func),
       .queued_known_i (queued_known),
       .queued_func_i  (queued_func),
+      .back_i         (back_i),
+      .back_vc_i      (back_vc_i),
+      .append_o       (append),
+      .append_down_o  (append_down),
+      .append_reset_o (append_reset),
+      .append_slot_o  (append_slot),
+      .append_func_o  (append_func),
+      .append_vc_o    (append_vc),
+      .drop_back_o    (drop_back),
+      .drop_back_func_o(drop_back_func),
+      .drop_back_units_o(drop_back_units),
       .func_in_reset_i(in_reset),
       .link_down_i    (link_down_i),
       .credit_free_o  (credit_free),
