@@ -32,6 +32,7 @@ module tb_fdl_inbound;
   logic rst_n;
   int unsigned seed;
   int unsigned num_tlps;
+  int unsigned stream_tlps;
   int unsigned errors;
   longint unsigned cycle;
 
@@ -47,6 +48,8 @@ module tb_fdl_inbound;
   // With +cut the lanes behave as the unpacker's do: nothing is offered while
   // the link is down, and a TLP open at link down never gets its other beats
   logic cut_mode;
+  // The lanes start no TLP while this is set
+  logic hold_starts;
   logic req_gate;
   rx_beat_t req0, req1;
   bar_cfg_t bar_cfg;
@@ -67,6 +70,12 @@ module tb_fdl_inbound;
   logic [NUM_VCS-1:0][TICKET_W-1:0] p_retired;
   err_event_t buf_err, mgr_err;
   func_vec_t buf_busy, mgr_busy;
+  logic share_done;
+  logic [FUNC_W-1:0] share_done_func;
+  logic [1:0] share_done_units;
+  logic rd_back;
+  logic [FUNC_W-1:0] rd_back_func;
+  logic [1:0] rd_back_units;
 
   logic [AXI_ID_W-1:0] awid, bid, arid, rid;
   logic [AXI_ADDR_W-1:0] awaddr, araddr;
@@ -119,6 +128,12 @@ module tb_fdl_inbound;
       .mgr_rd_o        (mgr_rd),
       .mgr_rd_ready_i  (mgr_rd_ready),
       .mgr_retire_i    (mgr_retire),
+      .cpl_share_done_i(share_done),
+      .cpl_share_done_func_i(share_done_func),
+      .cpl_share_done_units_i(share_done_units),
+      .rd_units_back_i (rd_back),
+      .rd_units_back_func_i(rd_back_func),
+      .rd_units_back_units_i(rd_back_units),
       .p_retired_o     (p_retired),
       .err_o           (buf_err),
       .func_busy_o     (buf_busy)
@@ -182,6 +197,9 @@ module tb_fdl_inbound;
       .cpl_hdr_valid_o (cpl_hdr_valid),
       .cpl_hdr_o       (cpl_hdr),
       .cpl_hdr_ready_i (cpl_hdr_ready),
+      .rd_units_back_o (rd_back),
+      .rd_units_back_func_o(rd_back_func),
+      .rd_units_back_units_o(rd_back_units),
       .err_o           (mgr_err),
       .func_busy_o     (mgr_busy)
   );
@@ -223,6 +241,8 @@ module tb_fdl_inbound;
   expect_cpl_t expect_cpl[int unsigned];
   expect_cpl_t expect_ur[int unsigned];
   tlp_hdr_t expect_cfg[NUM_VCS][$];
+  logic [31:0] expect_cfg_data[int unsigned];
+  longint unsigned cfg_seen[int unsigned];
   tlp_hdr_t expect_msg[NUM_VCS][$];
   tlp_hdr_t expect_inv[$];
   logic inv_hold;
@@ -311,6 +331,9 @@ module tb_fdl_inbound;
   endfunction
 
   // Reset and link-down windows, in cycles
+  localparam int unsigned ShareFunc = 1;
+  localparam int unsigned OtherFunc = 0;
+  localparam int unsigned CfgFunc = 3;
   string mode;
   logic all_ready;
   localparam int unsigned ResetFunc = 2;
@@ -325,6 +348,19 @@ module tb_fdl_inbound;
     return mode == "reset" || mode == "reset_stall";
   endfunction
 
+  // With +mode=share the test takes one function to its completion share, and
+  // +share names what happens to its held requests
+  string share_case;
+
+  function automatic logic linkdown_mode();
+    return mode == "linkdown" || (mode == "share" && share_case == "linkdown");
+  endfunction
+
+  // Configuration requests of this function may be answered UR by the buffer
+  function automatic logic ur_func(int unsigned func);
+    return mode == "share" && share_case == "reset" && func == ShareFunc;
+  endfunction
+
   function automatic logic flexible_func(int unsigned func);
     return reset_mode() && func == ResetFunc;
   endfunction
@@ -332,7 +368,7 @@ module tb_fdl_inbound;
   // A request accepted before the link came back may be dropped unanswered.
   // The cycles of the link down are those in which the buffer saw it high.
   function automatic logic may_be_dropped(int unsigned key);
-    return mode == "linkdown" && accept_cycle.exists(key) && down_seen &&
+    return linkdown_mode() && accept_cycle.exists(key) && down_seen &&
         accept_cycle[key] <= down_last_cycle && event_done;
   endfunction
 
@@ -395,6 +431,7 @@ module tb_fdl_inbound;
     end
     posted_sent[vc]++;
     stream.push_back(tlp);
+    stream_tlps++;
   endfunction
 
   // Memory read; the completion carries the memory after every earlier write
@@ -425,6 +462,7 @@ module tb_fdl_inbound;
       expect_cpl[request_key(tlp.hdr)] = exp;
     end
     stream.push_back(tlp);
+    stream_tlps++;
   endfunction
 
   function automatic void add_header_only(tlp_type_e tlp_type, logic vc, int unsigned target);
@@ -451,7 +489,15 @@ module tb_fdl_inbound;
       expect_cfg[vc].push_back(tlp.hdr);
     end
     for (int unsigned l = 0; l < 4; l++) tlp.lines[l] = '0;
+    if (tlp_type == TLP_CFGWR) begin
+      tlp.hdr.len_dw = LEN_W'(1);
+      tlp.hdr.first_be = 4'hF;
+      tlp.lines[0][31:0] = $urandom();
+      expect_cfg[vc][expect_cfg[vc].size()-1] = tlp.hdr;
+      expect_cfg_data[request_key(tlp.hdr)] = tlp.lines[0][31:0];
+    end
     stream.push_back(tlp);
+    stream_tlps++;
   endfunction
 
   // Random traffic over the PF and the VFs, with a few unsupported requests.
@@ -498,6 +544,198 @@ module tb_fdl_inbound;
         add_header_only(TLP_INV_REQ, vc, func);
       end
     end
+  endtask
+
+  // Share stream. ShareFunc's completions stay in the transmit queues, so its
+  // 256-byte reads (two units each) fill its share of 48 and the rest are
+  // held. Requests of other functions follow on both VCs and must go through.
+  localparam int unsigned ShareReads = 36;
+  localparam int unsigned ShareBase = 8192;
+  localparam longint unsigned TicketOffset = 16384;
+  int unsigned share_keys[$];
+  int unsigned other_keys[$];
+  int unsigned held_cfg_key;
+  int unsigned ticket_key;
+  logic stream_open;
+
+  function automatic int unsigned last_key();
+    return request_key(stream[stream.size()-1].hdr);
+  endfunction
+
+  task automatic build_share_stream();
+    for (int unsigned n = 0; n < ShareReads; n++) begin
+      add_read(bar_addr(ShareFunc, ShareBase + n * 256), 64, 1'b0, ShareFunc, 1'b0);
+      share_keys.push_back(last_key());
+    end
+    if (share_case == "cfg") begin
+      add_header_only(TLP_CFGWR, 1'b0, ShareFunc);
+      held_cfg_key = last_key();
+    end else if (share_case == "reset") begin
+      add_header_only(TLP_CFGRD, 1'b0, ShareFunc);
+      held_cfg_key = last_key();
+    end else if (share_case == "ticket" || share_case == "ticket_wait") begin
+      // The read waits at its queue's head until the write ahead of it, which
+      // the memory does not take yet, has finished
+      add_write(bar_addr(ShareFunc, TicketOffset), 32, 1'b0, 1'b1);
+      add_read(bar_addr(ShareFunc, TicketOffset), 32, 1'b0, ShareFunc, 1'b0);
+      ticket_key = last_key();
+      share_keys.push_back(ticket_key);
+    end
+    for (int unsigned n = 0; n < 8; n++) begin
+      logic vc;
+      vc = 1'(n % 2);
+      // In the ticket cases VC 0 is held at the waiting read
+      if (share_case == "ticket" || share_case == "ticket_wait") vc = 1'b1;
+      add_read(bar_addr(OtherFunc, int'(vc) * 4096 + n * 256), $urandom_range(1, 64), vc,
+               OtherFunc, 1'b0);
+      other_keys.push_back(last_key());
+    end
+    add_header_only(TLP_CFGWR, 1'b1, CfgFunc);
+    other_keys.push_back(last_key());
+    add_header_only(TLP_CFGRD, 1'b1, CfgFunc);
+    other_keys.push_back(last_key());
+  endtask
+
+  // Traffic of the next session, once the link is back
+  task automatic add_new_session();
+    for (int unsigned n = 0; n < 8; n++) begin
+      add_read(bar_addr(ShareFunc, 32768 + n * 256), 64, 1'(n % 2), ShareFunc, 1'b0);
+      add_read(bar_addr(OtherFunc, 8192 + n * 256), 64, 1'(n % 2), OtherFunc, 1'b0);
+    end
+    add_header_only(TLP_CFGWR, 1'b0, ShareFunc);
+  endtask
+
+  function automatic logic others_answered();
+    foreach (other_keys[i]) begin
+      if (expect_cpl.exists(other_keys[i])) return 1'b0;
+      if (cfg_index(0, other_keys[i]) >= 0 || cfg_index(1, other_keys[i]) >= 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Reads of a function carried out on the AXI manager, by key
+  longint unsigned read_taken[int unsigned];
+  int unsigned share_reads_taken;
+
+  always @(posedge clk) begin
+    if (rst_n && mgr_rd_valid && mgr_rd_ready) begin
+      logic [TICKET_W-1:0] gap;
+      read_taken[request_key(mgr_rd.hdr)] = cycle;
+      if (int'(mgr_rd.func) == ShareFunc) share_reads_taken++;
+      // The read of the ticket case was held once its write was done, so it
+      // comes with a ticket already reached
+      gap = p_retired[mgr_rd.hdr.vc] - mgr_rd.ticket;
+      if (mode == "share" && share_case == "ticket" && request_key(mgr_rd.hdr) == ticket_key
+          && gap[TICKET_W-1]) begin
+        $error("held read offered with a ticket not yet reached");
+        errors++;
+      end
+    end
+  end
+
+  task automatic share_events();
+    longint unsigned give_up;
+    if (share_case == "ticket" || share_case == "ticket_wait") w_stall = 1'b1;
+    give_up = cycle + 4000;
+    while (!others_answered() && cycle < give_up) @(posedge clk);
+    if (!others_answered()) begin
+      $error("requests of other functions not answered while function %0d is at its share",
+             ShareFunc);
+      errors++;
+    end
+    repeat (50) @(posedge clk);
+
+    // The function holds so much of its share that its next read of two units
+    // would pass it, and nothing more goes out
+    $display("share: function %0d holds %0d units with %0d of its %0d reads carried out",
+             ShareFunc, outstanding[ShareFunc], share_reads_taken, share_keys.size());
+    if (outstanding[ShareFunc] + 2 <= int'(FuncShare) || share_reads_taken >= share_keys.size())
+    begin
+      $error("function %0d is not held at its share", ShareFunc);
+      errors++;
+    end
+    if ((share_case == "cfg" || share_case == "reset") && cfg_seen.exists(held_cfg_key)) begin
+      $error("configuration request of function %0d carried out beyond its share", ShareFunc);
+      errors++;
+    end
+
+    if (share_case == "ticket") begin
+      if (read_taken.exists(ticket_key)) begin
+        $error("read behind a write carried out beyond its share");
+        errors++;
+      end
+      w_stall = 1'b0;
+      repeat (200) @(posedge clk);
+      if (read_taken.exists(ticket_key)) begin
+        $error("read carried out beyond its share once its ticket was reached");
+        errors++;
+      end
+      release_withheld();
+    end else if (share_case == "ticket_wait") begin
+      // Room comes back while the write still waits, so the read goes on with
+      // its own ticket and the AXI manager holds it until the write is done
+      if (read_taken.exists(ticket_key)) begin
+        $error("read behind a write carried out beyond its share");
+        errors++;
+      end
+      release_withheld();
+      repeat (200) @(posedge clk);
+      w_stall = 1'b0;
+    end else if (share_case == "linkdown") begin
+      int unsigned down_cycles;
+      if (!$value$plusargs("down=%d", down_cycles)) down_cycles = 8;
+      link_down <= 1'b1;
+      event_start = cycle;
+      // The transmit queues drop the old session's completions
+      release_withheld();
+      repeat (down_cycles) @(posedge clk);
+      link_down <= 1'b0;
+      event_end  = cycle;
+      event_done = 1'b1;
+      repeat (20) @(posedge clk);
+      add_new_session();
+      stream_open = 1'b0;
+    end else if (share_case == "reset") begin
+      longint unsigned idle_at;
+      int unsigned quiet;
+      func_in_reset[ShareFunc] <= 1'b1;
+      event_start = cycle;
+      // Reads not yet carried out were queued before the reset, so they are
+      // answered UR. Any still in the AXI manager may be either.
+      foreach (share_keys[i]) begin
+        int unsigned key;
+        key = share_keys[i];
+        if (!expect_cpl.exists(key)) continue;
+        if (read_taken.exists(key)) begin
+          expect_cpl[key].flexible = 1'b1;
+        end else begin
+          expect_ur[key] = expect_cpl[key];
+          expect_ur[key].status = CPL_UR;
+          expect_cpl.delete(key);
+        end
+      end
+      idle_at = 0;
+      quiet = 0;
+      repeat (StallResetCycles) begin
+        @(posedge clk);
+        quiet = (buf_busy[ShareFunc] || mgr_busy[ShareFunc]) ? 0 : quiet + 1;
+        if (quiet == QuietCycles && idle_at == 0) idle_at = cycle;
+      end
+      $display("share: function %0d idle %0d cycles after its reset began, %0d units held",
+               ShareFunc, idle_at - event_start, outstanding[ShareFunc]);
+      if (idle_at == 0 || idle_at > event_start + StallIdleBound) begin
+        $error("function %0d with held requests was first idle at cycle %0d, its reset began at %0d",
+               ShareFunc, idle_at, event_start);
+        errors++;
+      end
+      func_in_reset[ShareFunc] <= 1'b0;
+      event_end = cycle;
+      repeat (20) @(posedge clk);
+      release_withheld();
+    end else begin
+      release_withheld();
+    end
+    event_done = 1'b1;
   endtask
 
   // Rate stream: one-line and two-line writes and reads, nothing unsupported.
@@ -643,7 +881,7 @@ module tb_fdl_inbound;
     logic lane0_busy;
     lane0_busy = 1'b0;
     beat = 0;
-    while (stream.size() != 0 || lane0_busy) begin
+    while (stream.size() != 0 || lane0_busy || stream_open) begin
       rx_beat_t beat0;
       rx_beat_t beat1;
       tlp_t second;
@@ -654,7 +892,7 @@ module tb_fdl_inbound;
       beat1 = '0;
       use0  = 1'b0;
       use1  = 1'b0;
-      if (!lane0_busy && stream.size() != 0 && (all_ready || $urandom_range(
+      if (!lane0_busy && stream.size() != 0 && !hold_starts && (all_ready || $urandom_range(
               0, 3
           ) != 0) && credits_left(
               stream[0].hdr
@@ -673,7 +911,7 @@ module tb_fdl_inbound;
         beat0.data = cur.lines[beat];
         beat0.eop = (lines == 0) || (beat == lines - 1);
       end
-      if (stream.size() != 0 && !tlp_has_data(
+      if (stream.size() != 0 && !hold_starts && !tlp_has_data(
               stream[0].hdr.tlp_type
           ) && (all_ready || $urandom_range(
               0, 1
@@ -757,8 +995,8 @@ module tb_fdl_inbound;
       int signed lines_before;
       lines_before = lines_used;
       for (int lane = 0; lane < 2; lane++) begin
-        if (!busy[lane] && stream.size() != 0 && (all_ready || $urandom_range(0, 3) != 0)
-            && credits_left(stream[0].hdr)) begin
+        if (!busy[lane] && stream.size() != 0 && !hold_starts
+            && (all_ready || $urandom_range(0, 3) != 0) && credits_left(stream[0].hdr)) begin
           cur[lane] = stream.pop_front();
           take_credits(cur[lane].hdr);
           busy[lane] = 1'b1;
@@ -1123,23 +1361,36 @@ module tb_fdl_inbound;
     lines.delete();
   endtask
 
-  // A configuration request of the reset function that the buffer answers UR
-  // after the reset: the next expected request of its VC
+  // Expected configuration request of a VC with the completion's key. Non-posted
+  // requests may be carried out in any order.
+  function automatic int cfg_index(logic vc, int unsigned key);
+    foreach (expect_cfg[vc][i]) begin
+      if (request_key(expect_cfg[vc][i]) == key) return i;
+    end
+    return -1;
+  endfunction
+
+  // A configuration request of a reset function that the buffer answers UR
+  // after the reset
   function automatic logic cfg_of_reset(tlp_hdr_t cpl);
     info_cfg_t cfg;
-    if (!reset_mode() || expect_cfg[cpl.vc].size() == 0) return 1'b0;
-    cfg = info_cfg_t'(expect_cfg[cpl.vc][0].info);
-    return request_key(expect_cfg[cpl.vc][0]) == request_key(cpl) && int'(cfg.target) == ResetFunc;
+    int index;
+    index = cfg_index(cpl.vc, request_key(cpl));
+    if (index < 0) return 1'b0;
+    cfg = info_cfg_t'(expect_cfg[cpl.vc][index].info);
+    return (reset_mode() && int'(cfg.target) == ResetFunc) || ur_func(int'(cfg.target));
   endfunction
 
   // As the function manager answers a function in reset
   task automatic check_cfg_ur(txq_desc_t desc);
     info_cpl_t info;
+    info_cfg_t cfg;
     tlp_hdr_t req;
-    req  = expect_cfg[desc.hdr.vc][0];
+    req  = expect_cfg[desc.hdr.vc][cfg_index(desc.hdr.vc, request_key(desc.hdr))];
+    cfg  = info_cfg_t'(req.info);
     info = info_cpl_t'(desc.hdr.info);
-    if (desc.hdr.tlp_type != TLP_CPL || info.status != CPL_UR || int'(info.completer) != ResetFunc
-        || int'(desc.func) != ResetFunc || info.byte_count != 13'd4 || info.lower_addr != '0
+    if (desc.hdr.tlp_type != TLP_CPL || info.status != CPL_UR || info.completer != cfg.target
+        || desc.func != cfg.target || info.byte_count != 13'd4 || info.lower_addr != '0
         || desc.hdr.req_id != req.req_id || desc.hdr.len_dw != '0) begin
       $error("UR for configuration request tag %0d: type %h status %0d completer %0d count %0d",
              desc.hdr.tag, desc.hdr.tlp_type, info.status, info.completer, info.byte_count);
@@ -1197,7 +1448,7 @@ module tb_fdl_inbound;
           expect_cpl.delete(tag);
         end else if (!expect_ur.exists(tag) && cfg_of_reset(misc_desc.hdr)) begin
           check_cfg_ur(misc_desc);
-          void'(expect_cfg[misc_desc.hdr.vc].pop_front());
+          expect_cfg[misc_desc.hdr.vc].delete(cfg_index(misc_desc.hdr.vc, tag));
         end else if (!expect_ur.exists(tag)) begin
           $error("unexpected UR completion tag %0d", tag);
           errors++;
@@ -1211,24 +1462,26 @@ module tb_fdl_inbound;
         ur_seen++;
       end
       if (cfg_valid && cfg_ready) begin
-        while (expect_cfg[cfg_beat.hdr.vc].size() != 0
-               && cfg_beat.hdr != expect_cfg[cfg_beat.hdr.vc][0]
-               && may_be_dropped(
-            request_key(expect_cfg[cfg_beat.hdr.vc][0])
-        )) begin
-          void'(expect_cfg[cfg_beat.hdr.vc].pop_front());
-        end
-        if (may_be_dropped(request_key(cfg_beat.hdr)) && cycle > down_last_cycle
-            && !link_down) begin
+        int index;
+        int unsigned key;
+        key = request_key(cfg_beat.hdr);
+        index = cfg_index(cfg_beat.hdr.vc, key);
+        if (may_be_dropped(key) && cycle > down_last_cycle && !link_down) begin
           $error("configuration request from before the link down delivered after it");
           errors++;
         end
-        if (expect_cfg[cfg_beat.hdr.vc].size() == 0
-            || cfg_beat.hdr != expect_cfg[cfg_beat.hdr.vc][0]) begin
-          $error("configuration request out of order");
+        if (index < 0 || cfg_beat.hdr != expect_cfg[cfg_beat.hdr.vc][index]) begin
+          $error("unexpected configuration request tag %0d", key);
           errors++;
         end else begin
-          void'(expect_cfg[cfg_beat.hdr.vc].pop_front());
+          if (cfg_beat.hdr.tlp_type == TLP_CFGWR
+              && (!cfg_beat.data_valid || cfg_beat.data[31:0] != expect_cfg_data[key])) begin
+            $error("configuration write tag %0d carries %h, expected %h", key,
+                   cfg_beat.data[31:0], expect_cfg_data[key]);
+            errors++;
+          end
+          expect_cfg[cfg_beat.hdr.vc].delete(index);
+          cfg_seen[key] = cycle;
         end
       end
       if (msg_valid && msg_ready) begin
@@ -1288,6 +1541,135 @@ module tb_fdl_inbound;
       cfg_ready      <= all_ready || ($urandom_range(0, 2) != 0);
       msg_ready      <= all_ready || ($urandom_range(0, 2) != 0);
       inv_ready      <= all_ready || ($urandom_range(0, 2) != 0);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Completion shares. The testbench plays the transmit queues, which give a
+  // completion's units back when they pop it, one report a cycle. The units of
+  // the function named by withhold_func stay back, as a completion waiting
+  // behind its function's posted TLPs would, until release_withheld().
+
+  localparam int unsigned FuncShare = 48;
+  localparam int unsigned TotalShare = 96;
+
+  typedef struct {
+    int unsigned func;
+    int unsigned count;
+  } give_t;
+
+  give_t gives[$];
+  give_t withheld[$];
+  int withhold_func;
+  int signed outstanding[NUM_FUNCTIONS];
+  int signed peak_outstanding[NUM_FUNCTIONS];
+  int signed peak_total;
+  int unsigned units_given;
+  int unsigned units_back_from_reads;
+
+  // Lines that the bytes of a completion span, from its lower address and
+  // byte count, at least one and at most three
+  function automatic int unsigned span_units(int unsigned lower_addr, int unsigned byte_count);
+    int unsigned lines;
+    if (byte_count == 0) return 1;
+    lines = (lower_addr + byte_count - 1) / LINE_BYTES + 1;
+    return (lines > 3) ? 3 : lines;
+  endfunction
+
+  function automatic int unsigned request_units(tlp_hdr_t req);
+    if (req.tlp_type != TLP_MRD) return 1;
+    return span_units(ref_lower_addr(req), ref_byte_count(req));
+  endfunction
+
+  function automatic void completion_taken(int unsigned func, tlp_hdr_t cpl);
+    info_cpl_t info;
+    give_t give;
+    info = info_cpl_t'(cpl.info);
+    give.func = func;
+    give.count = span_units(int'(info.lower_addr), int'(info.byte_count));
+    if (int'(func) == withhold_func) withheld.push_back(give);
+    else gives.push_back(give);
+  endfunction
+
+  function automatic void release_withheld();
+    withhold_func = -1;
+    while (withheld.size() != 0) gives.push_back(withheld.pop_front());
+  endfunction
+
+  function automatic int signed total_outstanding();
+    int signed total;
+    total = 0;
+    foreach (outstanding[f]) total += outstanding[f];
+    return total;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      share_done <= 1'b0;
+      share_done_func <= '0;
+      share_done_units <= '0;
+    end else begin
+      // Requests carried out, counted by the testbench's own units
+      if (mgr_rd_valid && mgr_rd_ready) outstanding[mgr_rd.func] += request_units(mgr_rd.hdr);
+      if (cfg_valid && cfg_ready) begin
+        info_cfg_t cfg;
+        tlp_hdr_t cpl;
+        info_cpl_t info;
+        cfg = info_cfg_t'(cfg_beat.hdr.info);
+        outstanding[cfg.target] += 1;
+        info = '0;
+        info.byte_count = 13'd4;
+        cpl = '0;
+        cpl.info = 64'(info);
+        completion_taken(cfg.target, cpl);
+      end
+      if (misc_valid && misc_ready) begin
+        info_cpl_t info;
+        info = info_cpl_t'(misc_desc.hdr.info);
+        outstanding[misc_desc.func] += int'(span_units(int'(info.lower_addr),
+                                                       int'(info.byte_count)));
+        completion_taken(misc_desc.func, misc_desc.hdr);
+      end
+      if (cpl_hdr_valid && cpl_hdr_ready) completion_taken(cpl_hdr.func, cpl_hdr.hdr);
+
+      // Units given back
+      if (share_done) begin
+        outstanding[share_done_func] -= int'(share_done_units);
+        units_given += share_done_units;
+      end
+      if (rd_back) begin
+        outstanding[rd_back_func] -= int'(rd_back_units);
+        units_back_from_reads += rd_back_units;
+      end
+      foreach (outstanding[f]) begin
+        if (outstanding[f] < 0) begin
+          $error("function %0d got back %0d units more than it took", f, -outstanding[f]);
+          errors++;
+          outstanding[f] = 0;
+        end
+        if (outstanding[f] > int'(FuncShare)) begin
+          $error("function %0d holds %0d completion units", f, outstanding[f]);
+          errors++;
+        end
+        if (outstanding[f] > peak_outstanding[f]) peak_outstanding[f] = outstanding[f];
+      end
+      if (total_outstanding() > int'(TotalShare)) begin
+        $error("%0d completion units held in all", total_outstanding());
+        errors++;
+      end
+      if (total_outstanding() > peak_total) peak_total = total_outstanding();
+
+      // One report a cycle, with a gap every fourth cycle as the queues' pops
+      // leave. The gaps follow the cycle count, which keeps the random traffic
+      // of the other tests as it was.
+      share_done <= 1'b0;
+      if (gives.size() != 0 && (all_ready || cycle % 4 != 3)) begin
+        give_t give;
+        give = gives.pop_front();
+        share_done <= 1'b1;
+        share_done_func <= FUNC_W'(give.func);
+        share_done_units <= 2'(give.count);
+      end
     end
   end
 
@@ -1433,14 +1815,16 @@ module tb_fdl_inbound;
     // Reset may start at either value, so look only after the first edge
     @(posedge clk);
     wait (rst_n);
-    if (mode == "rate") begin
+    if (mode == "share") begin
+      share_events();
+    end else if (mode == "rate") begin
       event_done = 1'b1;
     end else begin
       repeat (250) @(posedge clk);
     end
 
     // Reads pile up in the buffer ahead of the event
-    if (mode != "rate" && !inv_hold_mode) ar_stall = 1'b1;
+    if (mode != "rate" && mode != "share" && !inv_hold_mode) ar_stall = 1'b1;
     repeat (150) @(posedge clk);
     if (mode == "rate") begin
       ar_stall = 1'b0;
@@ -1506,6 +1890,14 @@ module tb_fdl_inbound;
         end
         while (lane_open == '0) @(posedge clk);
       end
+      // Without +cut the lanes would go on with an open TLP after the link is
+      // back, which the unpacker never does, so the link goes down between
+      // TLPs: the lanes start no TLP until the open ones have ended
+      if (!cut_mode) begin
+        hold_starts = 1'b1;
+        @(posedge clk);
+        while (lane_open != '0) @(posedge clk);
+      end
       // With +inv_hold the link goes down while an invalidation waits on its
       // port, and the port stays busy until two cycles after the link is back
       if (inv_hold_mode) begin
@@ -1514,7 +1906,9 @@ module tb_fdl_inbound;
       end
       link_down <= 1'b1;
       event_start = cycle;
-      repeat (down_cycles) @(posedge clk);
+      @(posedge clk);
+      hold_starts = 1'b0;
+      repeat (down_cycles - 1) @(posedge clk);
       ar_stall = 1'b0;
       link_down <= 1'b0;
       if (inv_hold_mode) begin
@@ -1537,6 +1931,7 @@ module tb_fdl_inbound;
   initial begin
     if (!$value$plusargs("mode=%s", mode)) mode = "normal";
     cut_mode = $test$plusargs("cut");
+    hold_starts = 1'b0;
     inv_hold_mode = $test$plusargs("inv_hold");
     inv_hold = 1'b0;
     down_seen = 1'b0;
@@ -1592,8 +1987,21 @@ module tb_fdl_inbound;
     offer_cycles = 0;
     half_full_refusals = 0;
     last_accept_cycle = 0;
+    stream_tlps = 0;
+    if (!$value$plusargs("share=%s", share_case)) share_case = "hold";
+    withhold_func = (mode == "share") ? ShareFunc : -1;
+    stream_open = (mode == "share" && share_case == "linkdown");
+    foreach (outstanding[f]) begin
+      outstanding[f] = 0;
+      peak_outstanding[f] = 0;
+    end
+    peak_total = 0;
+    units_given = 0;
+    units_back_from_reads = 0;
+    share_reads_taken = 0;
     if (mode == "rate" && $test$plusargs("dense")) build_dense_stream();
     else if (mode == "rate") build_rate_stream();
+    else if (mode == "share") build_share_stream();
     else build_stream();
     lane_cycles = (num_lanes == 2) ? two_lane_cycles() : lane0_beats;
     stream_lines = 0;
@@ -1605,8 +2013,9 @@ module tb_fdl_inbound;
     else drive_requests();
 
     // Drain; requests lost to the link down stay expected
-    while ((mode != "linkdown" && (expect_cpl.size() != 0 || expect_ur.size() != 0
+    while ((!linkdown_mode() && (expect_cpl.size() != 0 || expect_ur.size() != 0
             || expect_cfg[0].size() != 0 || expect_cfg[1].size() != 0))
+           || gives.size() != 0 || withheld.size() != 0 || stream_open
            || expect_msg[0].size() != 0 || expect_msg[1].size() != 0
            || inv_waiting() != 0 || hdr_used != 0 || !event_done
            || (buf_busy | mgr_busy) != '0) begin
@@ -1655,9 +2064,23 @@ module tb_fdl_inbound;
         errors++;
       end
     end
-    if (taken_count != num_tlps || freed_count != num_tlps || lines_used != 0) begin
+    // Every unit taken came back, in the testbench's count and the buffer's own
+    $display("shares: peak %0d units of one function, %0d in all, %0d given back, %0d by dropped reads",
+             peak_outstanding.max()[0], peak_total, units_given, units_back_from_reads);
+    foreach (outstanding[f]) begin
+      if (outstanding[f] != 0) begin
+        $error("function %0d still holds %0d completion units", f, outstanding[f]);
+        errors++;
+      end
+    end
+    if (u_buffer.u_shares.total_q != '0) begin
+      $error("the receive buffer counts %0d completion units at the end",
+             u_buffer.u_shares.total_q);
+      errors++;
+    end
+    if (taken_count != stream_tlps || freed_count != stream_tlps || lines_used != 0) begin
       $error("credits taken %0d freed %0d for %0d TLPs, %0d lines held", taken_count, freed_count,
-             num_tlps, lines_used);
+             stream_tlps, lines_used);
       errors++;
     end
     if (cut_mode) begin
