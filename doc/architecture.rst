@@ -963,16 +963,21 @@ and a completion takes as many units as the lines its data spans, at least
 one. The count is ``cpl_units`` of ``fdl_pkg``, taken from the lower address
 and byte count of the completion header, so a memory read of 256 bytes at a
 line boundary takes 2, one at byte 64 takes 3, and a configuration or UR
-completion takes 1. The dispatch takes a request's units from its function's
-share when it hands the request to the AXI manager or the function manager, or
-answers it UR itself, and works them out from the request with the same
-function. The units come back when the transmit queues read the completion's
-header back at its pop, or drop it at a link down. The header store entry of
-a counted completion carries a ``cpl_share`` bit for that, set by the
-completion port and by the function manager's and the receive buffer's misc
-ports, like ``dma_room``. A request that ends without a completion (a read
-that a link down meets in the AXI manager, a configuration request that the
-function manager drops at a link down) gives its units back where it ends.
+completion takes 1. The units of a memory read are those of its completion
+header, with data or UR alike, so they are worked out once, from the request
+with the same function, as its record is written (``share_units`` of
+``fdl_rx_pkg``, kept in the record). The non-posted engine takes a request's
+units from its function's share when it sends the request on to the dispatch,
+which hands it to the AXI manager or the function manager or answers it UR.
+The units come back when the transmit queues read the completion's header back
+at its pop, or drop it at a link down. The header store entry of a counted
+completion carries a ``cpl_share`` bit for that, set by the completion port
+and by the function manager's and the receive buffer's misc ports, like
+``dma_room``. A request that ends without a completion gives its units back
+where it ends: the dispatch gives back a request that it drops after a link
+down, and the AXI manager a read that a link down meets there
+(``rd_units_back``). The function manager answers every request it takes, so
+it gives nothing back itself.
 
 A request whose function would pass its share (48 units) or the total (96
 units) is not dispatched. It is held (see "Held requests" under the receive
@@ -983,16 +988,20 @@ VF 1 wait in the receive buffer, and a read of the PF or a configuration write
 to VF 3 arriving behind them on either VC is dispatched at once. Once VF 1's
 writes leave, its completions leave after them and its held reads follow.
 
-The check reads a registered room bit per function, computed from the count
-after the updates of the cycle, and the dispatch takes at most one request a
-cycle, so the count never passes 48 or 96. 48 units cover 24 reads of 256
-bytes, which keeps one function's reads at the link rate: a unit is held for
-the memory's read latency (24 cycles), the AXI manager's six, and some ten
-cycles in the queues. One function at its share leaves 48 units to the others.
-Two functions whose completions wait behind held posted TLPs can hold all 96,
-and a third function's requests then wait until one of them moves. The
-specification's isolation is against one function, and the store has no room
-for a reserve per function (64 functions at three units each would need 192).
+The engine takes at most one request a cycle, and its take is counted in the
+cycle after. The check reads registered bits per function that say which
+numbers of units, one to six, still fit in the share and in the total after
+the updates of the cycle, and adds the units of the take not yet counted
+before it looks up the request's own. The count therefore never passes 48 or
+96, and a request is held only when its own units would pass. 48 units cover
+24 reads of 256 bytes, which keeps one function's reads at the link rate: a
+unit is held for the memory's read latency (24 cycles), the AXI manager's six,
+and some ten cycles in the queues. One function at its share leaves 48 units
+to the others. Two functions whose completions wait behind held posted TLPs
+can hold all 96, and a third function's requests then wait until one of them
+moves. The specification's isolation is against one function, and the store
+has no room for a reserve per function (64 functions at three units each would
+need 192).
 
 Non-posted shares
 '''''''''''''''''
@@ -1203,7 +1212,11 @@ with free lines is being read, which happens when few lines are left. For
 example, with reads in banks 0 and 2, the lines of lanes 0 and 1 go to banks
 1 and 3. A line is freed in the cycle its registered read reaches the bank.
 The extra cycle of read latency is covered by the engines' three-entry output
-queues, which count a beat leaving in the same cycle as room. Each queue ends
+queues, which count a beat leaving in the same cycle as room. The dispatch
+reports that pop to the engine before its reset and link-down checks, so it
+counts a beat as leaving only when the consumer of every route that the checks
+may still choose is ready (for a read, the AXI manager and the UR port). A beat
+that leaves otherwise frees its place a cycle later. Each queue ends
 in two output registers that take turns, behind one 2:1 select, so the
 dispatch and the consumers behind it (AXI manager, function manager, message
 port, transmit queues) see flops and not a FIFO's read multiplexer. The
@@ -1263,49 +1276,94 @@ A non-posted request whose completion would pass its function's completion
 share, or the total, leaves its VC queue and waits in a list of its own
 function, so the requests behind it go on. The lists are kept in
 ``fdl_rx_held``: a head, a tail and a length per function in flops, and a link
-per header slot beside the queues' links. Order among a function's non-posted
-requests is free, so a held request may come back behind later ones.
+and the VC per header slot. Order among a function's non-posted requests is
+free, so a held request may come back behind later ones.
 
 The non-posted engine makes the choice at the head, before it reads any line,
 because a configuration write's line must stay in the store while it is held.
-A memory read, a configuration request or a request that would be answered
-UR is held when its function's room bit is clear. A request whose function is
-not known is answered UR as the PF's, so it is counted and held as the PF's. A
-memory read is held only once the posted TLPs ahead of it have finished (its
-ticket is reached), so a held read never needs its ticket again. Until then it
-waits at the head, as it would in the AXI manager's issue queue. The engine
-sends a held request to the dispatch as one beat with the route ``HOLD`` and
-no data. The dispatch appends its slot to its function's list, frees nothing,
-returns no credit and counts it out of its VC's live requests, as if it had
-left.
+A memory read or a configuration request, also one that will be answered UR,
+is held when its own units do not fit. A request whose function is not known
+is answered UR as the PF's, so it is counted and held as the PF's. A memory
+read is held only once the posted TLPs ahead of it have finished (its ticket
+is reached), so a held read never needs its ticket again. Until then it waits
+at the head, as it would in the AXI manager's issue queue, and the head of the
+other VC may go first. The engine sends a held request to the dispatch as one
+beat with the route ``HOLD`` and no data, and keeps its header slot. The
+header store frees a posted slot as soon as its record is read, but a
+non-posted slot only when the engine is done with the request. The dispatch
+appends the slot to its function's list, returns no credit and counts it out
+of its VC's live requests, as if it had left.
 
-Each cycle a round robin over the functions takes the head of one list whose
-function has room again, or whose head is marked ``down``, and links that slot
-back in at the tail of its VC's non-posted queue, as a third enqueue beside
-the two lanes. It counts as an arrival of its VC again. The slot carries three
-bits in flops beside its link, which the header store reads out with the
+The room lookup is too slow to gate a line request, so a configuration write
+that is counted takes its decision in a cycle of its own, in which the engine
+sends nothing, and goes first in the next cycle, before another take can
+change the room. The VC choice likewise sees a read that waits for its ticket
+only from the cycle after, so a read that starts to wait costs its VC a cycle.
+
+The engine cannot tell whether a request is stale, because the link-down
+counts and the reset numbers are checked at the dispatch, so it holds by room
+alone and the dispatch appends the request with what it finds. A request that
+a link down met goes straight back to its queue marked ``down``, without
+waiting for room, and is dropped when it reaches the dispatch again. Its line
+stays in the store until then. A request queued before a reset of its
+function is appended marked ``reset``, comes back with room like any other
+and is answered UR.
+
+Each cycle a round robin over the functions picks one list whose function has
+room for one more request to come back, or whose head is marked ``down``, and
+links its head slot back in at the tail of its VC's non-posted queue, as a
+third enqueue beside the two lanes. It counts as an arrival of its VC again. A
+function has that room while three units for the request, and three for each
+of its requests that came back and have not yet reached the engine, fit in its
+share and in the total. Without this, every unit given back would bring back
+the whole list, and all but one request would be held again. The slot carries
+three bits in flops beside its link, which the header store reads out with the
 record:
 
-* ``held``: the request was held. Its ticket counts as reached, and the
-  dispatch takes its staleness from the two bits below and not from the
-  record's number or the VC's link-down count.
-* ``down``: a link down came while it was held. It is dropped, as every
-  request of the old session is.
-* ``reset``: a reset of its function began while it was held. It is answered
-  UR, as a request queued before the reset is.
+* ``held``: the request came back. Its ticket counts as reached, so the AXI
+  manager gets the posted count of its VC at the time the request leaves the
+  engine.
+* ``down``: a link down met it while it was held or on its way there. It is
+  dropped, as every request of the old session is.
+* ``reset``: a reset of its function began while it was held or before it was
+  appended. It is answered UR, as a request queued before the reset is.
 
-Each list keeps a count of the entries at its head that are stale. A link down
-sets every list's count to its length, and a cycle of a function's reset sets
-that function's count to its length, because the list only grows behind the
-entries that are already there. A request that is stale when it reaches the
-engine is never held: the dispatch drops it or answers it UR as before. For
-example, VF 1 holds 48 units and has 20 reads held when the link goes down.
-Its 20 slots are marked ``down``, come back one a cycle whatever the room, and
-are dropped with their credits returned, so the new session's advertisement
-grows by them as they leave.
+A request that comes back also takes a new record number from
+``fdl_rx_stale``, which is kept in its slot's link word, no longer needed, and
+which the header store puts into the record as it reads it. After a long hold
+the old number can be more than 512 behind the function's later TLPs and no
+longer tells where it stands. From then on the request is treated like one
+that has just arrived: a link down is counted in its VC's link-down count and
+a reset shows in its number. For example, a read comes back and waits in its
+VC queue behind a read that the memory does not take, while a reset of its
+function begins and ends. Its new number is behind the function's mark, so it
+is answered UR.
+
+Each list keeps a count of the entries at its head that a link down met, and
+one of those that a reset met. A link down sets every list's first count to
+its length, and a cycle of a function's reset sets that function's second
+count to its length, because the list only grows behind the entries that are
+already there. For example, VF 1 holds 48 units and has 20 reads held when the
+link goes down. Its 20 slots come back marked ``down`` one every other cycle
+whatever the room, and are dropped with their credits returned, so the new session's
+advertisement grows by them as they leave.
+
+The round robin reads a registered vector of the lists that may be picked,
+which each pick updates for the next cycle, and the picked list's head slot is
+registered with the pick. The cycle after the pick looks up the slot behind
+it, moves the list's head on and sets the slot's bits and number, and the
+enqueue follows in the cycle after that from registers. A request is
+therefore back in its VC queue three cycles after its list is picked, and a
+list is not picked in the cycle after its pick, because its head has not
+moved on yet. So one list gives back at most a request every other cycle, and
+the round robin still takes one list a cycle. The share counts take a request
+on its way back at the enqueue, from the same registers, which keeps the
+link-down input off their sums, so a list picked again two cycles after its
+pick may bring back a request that is held once more.
 
 A held request keeps its header slot and lines, so the credits still cover
-it, and it keeps its function busy like any queued TLP. A request of a
+it, and it keeps its function busy like any queued TLP. During a reset of its
+function that is not at all, so a reset never waits for room. A request of a
 function in reset waits for room like any other, because its UR completion
 takes a unit. The reset purges the function's posted TLPs in the transmit
 queues, so its completions leave without credits and its units come back
@@ -1336,8 +1394,10 @@ the host writes that preceded it on the link.
 A link down leaves the write side alone, so every host write that reached the
 receive buffer goes out as usual. On the read side every live slot is marked
 stale. A stale read that has not issued its AR skips it, one whose AR is out
-waits for its R beats and drops them, and neither makes a completion. The AR
-register is never withdrawn, because AXI does not let ARVALID fall. A read
+waits for its R beats and drops them, and neither makes a completion. Either
+gives the units of its completion back to the receive buffer's share
+(``rd_units_back``) as it leaves. The AR register is never withdrawn, because
+AXI does not let ARVALID fall. A read
 that the receive buffer is offering while the link is down keeps a mark until
 it gets a slot, so it is stale even when a stalled memory holds every slot
 until after the link is up again (``inbound_linkdown_held_reads``). For
