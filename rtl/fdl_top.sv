@@ -207,14 +207,6 @@ module fdl_top #(
   logic                                   np_done;
   logic                      [FUNC_W-1:0] np_done_func;
 
-  // Completions of a share read back in the transmit queues. The receive buffer does not
-  // take them yet, so they are not read here.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                                   cpl_share_done;
-  logic                      [FUNC_W-1:0] cpl_share_done_func;
-  logic                      [       1:0] cpl_share_done_units;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // Tag allocation
   logic                                   tag_valid;
   logic                      [ TAG_W-1:0] tag;
@@ -336,12 +328,6 @@ module fdl_top #(
   logic                                                       rd_units_back;
   logic                           [ FUNC_W-1:0]               rd_units_back_func;
   logic                           [        1:0]               rd_units_back_units;
-
-  // The transmit queues' report of popped completions is not wired in yet, so
-  // nothing comes back from them
-  assign cpl_share_done       = 1'b0;
-  assign cpl_share_done_func  = '0;
-  assign cpl_share_done_units = '0;
 
   // Busy vectors
   func_vec_t                                                  busy_dma;
