@@ -331,10 +331,12 @@ module fdl_rx_held #(
     end
   end
 
+  // The marks of a slot that never came back are not written, so they count only with its
+  // held bit
   assign read_marks_o = '{
           held: held_q[read_slot_i],
-          down: down_q[read_slot_i],
-          reset: reset_q[read_slot_i]
+          down: held_q[read_slot_i] && down_q[read_slot_i],
+          reset: held_q[read_slot_i] && reset_q[read_slot_i]
       };
   assign read_seq_o = word_q[read_slot_i];
 
