@@ -309,6 +309,7 @@ module fdl_rx_alloc
     rec0.func_known = target0[FUNC_W];
     rec0.func = target0[FUNC_W-1:0];
     rec0.first_line = new_line0;
+    rec0.flr = is_flr_write(head[0].beat);
     rec0.ticket = p_arrived_d[head[0].beat.hdr.vc];
     if (enq0 && !is_non_posted(head[0].beat.hdr.tlp_type)) begin
       p_arrived_d[head[0].beat.hdr.vc] = p_arrived_d[head[0].beat.hdr.vc] + 1'b1;
@@ -318,6 +319,7 @@ module fdl_rx_alloc
     rec1.func_known = target1[FUNC_W];
     rec1.func = target1[FUNC_W-1:0];
     rec1.first_line = new_line1;
+    rec1.flr = is_flr_write(head[1].beat);
     rec1.ticket = p_arrived_d[head[1].beat.hdr.vc];
     if (enq1 && !is_non_posted(head[1].beat.hdr.tlp_type)) begin
       p_arrived_d[head[1].beat.hdr.vc] = p_arrived_d[head[1].beat.hdr.vc] + 1'b1;

@@ -339,12 +339,14 @@ module fdl_rx_buffer #(
   logic [1:0] item_early_pop;
   logic [NUM_FUNCTIONS-1:0][5:0] fits;
   logic [5:0] total_fits;
+  logic [5:0] flr_fits;
   logic pending;
   logic [FUNC_W-1:0] pending_func;
   logic [1:0] pending_units;
   logic [1:0] take;
   logic [1:0][FUNC_W-1:0] take_func;
   logic [1:0][1:0] take_units;
+  logic [1:0] take_flr;
   logic [1:0] arrived;
   logic [1:0][FUNC_W-1:0] arrived_func;
 
@@ -384,6 +386,7 @@ module fdl_rx_buffer #(
         .func_contained_i(func_contained_i),
         .fits_i          (fits),
         .total_fits_i    (total_fits),
+        .flr_fits_i      (flr_fits),
         .pending_i       (pending),
         .pending_func_i  (pending_func),
         .pending_units_i (pending_units),
@@ -391,6 +394,7 @@ module fdl_rx_buffer #(
         .take_o          (take[s]),
         .take_func_o     (take_func[s]),
         .take_units_o    (take_units[s]),
+        .take_flr_o      (take_flr[s]),
         .free_o          (free[s]),
         .free_slot_o     (free_slot[s]),
         .arrived_o       (arrived[s]),
@@ -410,8 +414,8 @@ module fdl_rx_buffer #(
   // The posted engine never takes units or holds a slot
   logic unused_posted_engine;
   assign unused_posted_engine = ^{take[SidePosted], take_func[SidePosted], take_units[SidePosted],
-                                  free[SidePosted], free_slot[SidePosted], arrived[SidePosted],
-                                  arrived_func[SidePosted]};
+                                  take_flr[SidePosted], free[SidePosted], free_slot[SidePosted],
+                                  arrived[SidePosted], arrived_func[SidePosted]};
 
   // ---------------------------------------------------------------------------
   // Consumers, credits and retirement
@@ -494,6 +498,7 @@ module fdl_rx_buffer #(
       .take_i           (take[SideNonPosted]),
       .take_func_i      (take_func[SideNonPosted]),
       .take_units_i     (take_units[SideNonPosted]),
+      .take_flr_i       (take_flr[SideNonPosted]),
       .cpl_done_i       (cpl_share_done_i),
       .cpl_done_func_i  (cpl_share_done_func_i),
       .cpl_done_units_i (cpl_share_done_units_i),
@@ -509,6 +514,7 @@ module fdl_rx_buffer #(
       .arrived_func_i   (arrived_func[SideNonPosted]),
       .fits_o           (fits),
       .total_fits_o     (total_fits),
+      .flr_fits_o       (flr_fits),
       .pending_o        (pending),
       .pending_func_o   (pending_func),
       .pending_units_o  (pending_units),

@@ -5,7 +5,9 @@
 // address, so a beat lands in the small output queue two cycles after it is
 // emitted, when its line data returns. The non-posted engine takes the
 // completion share units of a request that it sends on, and holds a request
-// whose function has no room: it sends one HOLD beat and reads no line.
+// whose function has no room: it sends one HOLD beat and reads no line. A
+// write that starts a function reset is never held. It needs room in the
+// total of 104 alone and waits at its queue head while that is full.
 
 `include "fdl_assert.svh"
 
@@ -31,6 +33,7 @@ module fdl_rx_engine #(
     // counted in them. Also the posted progress that reads wait for.
     input  logic [   NUM_FUNCTIONS-1:0][                  5:0] fits_i,
     input  logic [                 5:0]                        total_fits_i,
+    input  logic [                 5:0]                        flr_fits_i,
     input  logic                                               pending_i,
     input  logic [ fdl_pkg::FUNC_W-1:0]                        pending_func_i,
     input  logic [                 1:0]                        pending_units_i,
@@ -38,6 +41,7 @@ module fdl_rx_engine #(
     output logic                                               take_o,
     output logic [ fdl_pkg::FUNC_W-1:0]                        take_func_o,
     output logic [                 1:0]                        take_units_o,
+    output logic                                               take_flr_o,
 
     // Non-posted slot done with, and a held request back at the engine
     output logic                             free_o,
@@ -78,9 +82,11 @@ module fdl_rx_engine #(
   rx_rec_t out_rec;
   rx_marks_t cur_marks;
   logic [NUM_VCS-1:0] head_counted;
+  logic [NUM_VCS-1:0] head_full;
   logic [NUM_VCS-1:0] head_hold;
   logic [NUM_VCS-1:0] head_blocked;
   logic [NUM_VCS-1:0] head_with_line;
+  logic [NUM_VCS-1:0] unchecked;
   logic [NUM_VCS-1:0] checked_q, checked_d;
   logic [NUM_VCS-1:0] checked_hold_q, checked_hold_d;
   logic [NUM_VCS-1:0] blocked_q;
@@ -114,7 +120,9 @@ module fdl_rx_engine #(
   // unless a link down met it while held, since it is dropped. A counted
   // request without room is held, and a memory read only once the posted TLPs
   // ahead of it have finished, so that it never needs its ticket again. Until
-  // then it waits, and the other VC's head may go first.
+  // then it waits, and the other VC's head may go first. A function-reset
+  // write waits in the same way while the total of 104 is full, because its
+  // function's held list would give it back only with room in the share.
   // The room looks up the function's fit bits first and adds the take not
   // yet counted afterwards, to keep the take's register off the long path.
   always_comb begin
@@ -131,13 +139,15 @@ module fdl_rx_engine #(
       total_step = 3'(rec_i[v].unit_count) - 3'd1 + (pending_i ? 3'(pending_units_i) : 3'd0);
       own_step = 3'(rec_i[v].unit_count) - 3'd1
           + ((pending_i && pending_func_i == func) ? 3'(pending_units_i) : 3'd0);
-      room = fits[own_step] && total_fits_i[total_step];
+      room = rec_i[v].flr ? flr_fits_i[total_step] : fits[own_step] && total_fits_i[total_step];
       ticket_gap = p_retired_i[rec_i[v].hdr.vc] - rec_i[v].ticket;
       ticket_reached = rec_marks_i[v].held || !ticket_gap[TICKET_W-1];
       head_counted[v] = NON_POSTED && !rec_i[v].cut_off && rec_i[v].unit_count != 2'd0
           && !(rec_marks_i[v].held && rec_marks_i[v].down);
-      head_hold[v] = head_counted[v] && !room;
-      head_blocked[v] = head_hold[v] && rec_i[v].hdr.tlp_type == TLP_MRD && !ticket_reached;
+      head_full[v] = head_counted[v] && !room;
+      head_hold[v] = head_full[v] && !rec_i[v].flr;
+      head_blocked[v] = head_full[v]
+          && (rec_i[v].flr || (rec_i[v].hdr.tlp_type == TLP_MRD && !ticket_reached));
     end
   end
 
@@ -146,7 +156,9 @@ module fdl_rx_engine #(
   // line request. Its decision is therefore taken in a cycle of its own, in
   // which nothing is sent, and it goes first in the next cycle, before any
   // other take can change the room. A take of the other VC's head clears a
-  // decision that has not been used.
+  // decision that has not been used. A function-reset write is checked only
+  // once it fits, and while it waits its VC is passed over as a blocked read
+  // is, without a check cycle.
   always_comb begin
     head_with_line = '0;
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
@@ -154,7 +166,8 @@ module fdl_rx_engine #(
     end
   end
 
-  assign checking  = !active_q && (head_with_line & ~checked_q) != '0;
+  assign unchecked = head_with_line & ~checked_q;
+  assign checking  = !active_q && (unchecked & ~blocked_q) != '0;
   assign line_held = head_with_line & checked_hold_q;
 
   // Lines and route of each head, worked out before the VC choice
@@ -212,7 +225,7 @@ module fdl_rx_engine #(
   end
 
   assign cur_valid = active_q ? rec_valid_i[cur_vc]
-      : rec_valid_i[cur_vc] && !checking && !head_blocked[cur_vc];
+      : rec_valid_i[cur_vc] && !checking && !unchecked[cur_vc] && !head_blocked[cur_vc];
   assign cur_rec = rec_i[cur_vc];
   assign cur_marks = rec_marks_i[cur_vc];
   assign first_beat = !active_q;
@@ -232,9 +245,11 @@ module fdl_rx_engine #(
   // that it knows early, to keep its checks off the emit.
   assign out_space = (32'(fifo_count) + 32'(emit_q) + 32'(data_q) - 32'(out_early_pop_i))
       < OUT_DEPTH;
-  // A read that waits for its ticket has no line, so the line request leaves
-  // that check out
-  assign line_req_o = (active_q || !checking) && rec_valid_i[cur_vc] && has_line && out_space;
+  // A read that waits for its ticket has no line, and a function-reset write
+  // asks for its line only once its decision is taken, so the line request
+  // leaves the room out
+  assign line_req_o = (active_q || (!checking && !unchecked[cur_vc])) && rec_valid_i[cur_vc]
+      && has_line && out_space;
   assign line_idx_o = first_beat ? cur_rec.first_line : line_q;
   assign emit = cur_valid && out_space && (!has_line || line_gnt_i);
 
@@ -270,6 +285,7 @@ module fdl_rx_engine #(
   assign take_o = emit && first_beat && head_counted[cur_vc] && !cur_hold;
   assign take_func_o = share_func(cur_rec);
   assign take_units_o = cur_rec.unit_count;
+  assign take_flr_o = cur_rec.flr;
   assign free_o = NON_POSTED && emit && last_beat && !cur_hold;
   assign free_slot_o = rec_slot_i[cur_vc];
   assign arrived_o = NON_POSTED && emit && last_beat && cur_marks.held && !cur_marks.down;
@@ -290,7 +306,7 @@ module fdl_rx_engine #(
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
       if (rec_pop_o[v] || (take_o && cur_vc != 1'(v))) begin
         checked_d[v] = 1'b0;
-      end else if (checking && head_with_line[v] && !checked_q[v]) begin
+      end else if (checking && unchecked[v] && !head_blocked[v]) begin
         checked_d[v] = 1'b1;
         checked_hold_d[v] = head_hold[v];
       end
@@ -459,7 +475,11 @@ module fdl_rx_engine #(
   `FDL_ASSERT(CutShort, cur_valid && cur_rec.cut_off |-> num_lines < tlp_num_lines(cur_rec.hdr))
   `FDL_ASSERT_KNOWN(RouteKnown, !cur_valid || !$isunknown(cur_route))
   `FDL_ASSERT(HoldSingleBeat, emit && cur_hold |-> last_beat)
-  `FDL_ASSERT(BlockedHasNoLine, rec_valid_i[0] && head_blocked[0] |-> head_lines[0] == 3'd0)
+  `FDL_ASSERT(BlockedHasNoLine,
+              rec_valid_i[0] && head_blocked[0] && !rec_i[0].flr |-> head_lines[0] == 3'd0)
+  // A line read frees the line, so a granted line must leave with its beat
+  `FDL_ASSERT(GrantedLineSent, line_gnt_i |-> emit)
+  `FDL_ASSERT(FlrNeverHeld, emit && cur_hold |-> !cur_rec.flr)
   `FDL_ASSERT(
       CheckedStillRight,
       emit && first_beat && head_with_line[cur_vc] |-> checked_q[cur_vc] && (checked_hold_q[cur_vc] || !head_hold[cur_vc]))
@@ -467,6 +487,8 @@ module fdl_rx_engine #(
   `FDL_COVER(RequestHeld, emit && cur_hold)
   `FDL_COVER(ReadWaitsForTicket, !active_q && rec_valid_i[0] && head_blocked[0])
   `FDL_COVER(ConfigWriteHeld, emit && cur_hold && head_with_line[cur_vc])
+  `FDL_COVER(FlrWaitsForTotal, rec_valid_i[0] && rec_i[0].flr && head_blocked[0])
+  `FDL_COVER(FlrPastShare, take_o && take_flr_o && !fits_i[take_func_o][0])
   `FDL_COVER(HeldRequestBack, emit && cur_marks.held && !cur_hold)
   `FDL_COVER(MultiLineTlp, emit && !first_beat && last_beat)
   `FDL_COVER(CutOffDropped, emit && first_beat && cur_rec.cut_off)

@@ -40,8 +40,10 @@ package fdl_rx_pkg;
     // Link down cut the TLP off after this many of its lines
     logic                     cut_off;
     logic [2:0]               cut_lines;
-    // Completion share units of a request that the dispatch answers
+    // Completion share units of a request that the dispatch answers, and a
+    // configuration write that starts a function reset
     logic [1:0]               unit_count;
+    logic                     flr;
   } rx_rec_t;
 
   // Marks of a non-posted request that was held for its completion share and
@@ -202,6 +204,18 @@ package fdl_rx_pkg;
       TLP_CFGRD, TLP_CFGWR: return 2'd1;
       default: return 2'd0;
     endcase
+  endfunction
+
+  // A configuration write that sets the function-reset bit of DEVCTL, decoded
+  // as the function manager does
+  parameter logic [9:0] CFG_REG_DEVCTL = 10'h010;
+  parameter int unsigned DEVCTL_FLR_BIT = 15;
+
+  function automatic logic is_flr_write(rx_beat_t beat);
+    info_cfg_t cfg;
+    cfg = info_cfg_t'(beat.hdr.info);
+    return beat.hdr.tlp_type == TLP_CFGWR && cfg.reg_num == CFG_REG_DEVCTL
+        && beat.hdr.first_be[DEVCTL_FLR_BIT/8] && beat.data_valid && beat.data[DEVCTL_FLR_BIT];
   endfunction
 
   // Function whose share a request uses: its own, or the PF's when it is not known

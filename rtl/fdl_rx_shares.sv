@@ -1,23 +1,28 @@
 // Completion shares of the receive buffer. We count per function the units of
 // the completions that its dispatched non-posted requests will make, up to 48
 // a function and 96 in all, and give them back as the transmit queues pop the
-// completions or a request ends without one. The non-posted engine's take is
-// counted a cycle late, so the room it sees allows for the take before it.
+// completions or a request ends without one. A configuration write that starts
+// a function reset is checked against a total of 104 alone, so its function's
+// count may pass 48 and the total 96. The non-posted engine's take is counted
+// a cycle late, so the room it sees allows for the take before it.
 
 `include "fdl_assert.svh"
 
 module fdl_rx_shares #(
     parameter int unsigned NUM_FUNCTIONS = fdl_pkg::NUM_FUNCTIONS,
     parameter int unsigned FUNC_SHARE    = 48,
-    parameter int unsigned TOTAL_SHARE   = 96
+    parameter int unsigned TOTAL_SHARE   = 96,
+    parameter int unsigned FLR_TOTAL     = 104
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    // Units taken by the non-posted engine
+    // Units taken by the non-posted engine, and whether the take is a
+    // function-reset write
     input logic                       take_i,
     input logic [fdl_pkg::FUNC_W-1:0] take_func_i,
     input logic [                1:0] take_units_i,
+    input logic                       take_flr_i,
 
     // Units given back: completions popped by the transmit queues, reads that
     // end in the AXI manager without a completion, requests that the dispatch
@@ -38,10 +43,12 @@ module fdl_rx_shares #(
     input logic                       arrived_i,
     input logic [fdl_pkg::FUNC_W-1:0] arrived_func_i,
 
-    // Which numbers of units, one to six, fit in each function's share and in
-    // the total, and the take that is not counted in them yet
+    // Which numbers of units, one to six, fit in each function's share, in
+    // the total and in the total of function-reset writes, and the take that
+    // is not counted in them yet
     output logic [  NUM_FUNCTIONS-1:0][5:0] fits_o,
     output logic [                5:0]      total_fits_o,
+    output logic [                5:0]      flr_fits_o,
     output logic                            pending_o,
     output logic [fdl_pkg::FUNC_W-1:0]      pending_func_o,
     output logic [                1:0]      pending_units_o,
@@ -53,8 +60,9 @@ module fdl_rx_shares #(
   import fdl_pkg::*;
 
   localparam int unsigned MaxUnits = 3;
-  localparam int unsigned CountW = $clog2(FUNC_SHARE + 1);
-  localparam int unsigned TotalW = $clog2(TOTAL_SHARE + 1);
+  // Function-reset writes can bring one function's count up to the total
+  localparam int unsigned CountW = $clog2(FLR_TOTAL + 1);
+  localparam int unsigned TotalW = $clog2(FLR_TOTAL + 1);
   localparam int unsigned ComingW = $clog2(FUNC_SHARE / MaxUnits + 1);
   // Wide enough for a count plus the units of every request on its way back
   localparam int unsigned SumW = TotalW + 2;
@@ -77,6 +85,7 @@ module fdl_rx_shares #(
 
   logic [NUM_FUNCTIONS-1:0][FitSteps-1:0] fits_q, fits_d;
   logic [FitSteps-1:0] total_fits_q, total_fits_d;
+  logic [FitSteps-1:0] flr_fits_q, flr_fits_d;
   logic [NUM_FUNCTIONS-1:0] release_room_d;
   logic arrived_q;
   logic [FUNC_W-1:0] arrived_func_q;
@@ -137,6 +146,7 @@ module fdl_rx_shares #(
   always_comb begin
     for (int unsigned k = 0; k < FitSteps; k++) begin
       total_fits_d[k] = 32'(total_d) + k + 1 <= TOTAL_SHARE;
+      flr_fits_d[k]   = 32'(total_d) + k + 1 <= FLR_TOTAL;
       for (int unsigned f = 0; f < NUM_FUNCTIONS; f++) begin
         fits_d[f][k] = 32'(count_d[f]) + k + 1 <= FUNC_SHARE;
       end
@@ -162,17 +172,20 @@ module fdl_rx_shares #(
       total_q      <= '0;
       fits_q       <= '1;
       total_fits_q <= '1;
+      flr_fits_q   <= '1;
     end else begin
       count_q      <= count_d;
       coming_q     <= coming_d;
       total_q      <= total_d;
       fits_q       <= fits_d;
       total_fits_q <= total_fits_d;
+      flr_fits_q   <= flr_fits_d;
     end
   end
 
   assign fits_o = fits_q;
   assign total_fits_o = total_fits_q;
+  assign flr_fits_o = flr_fits_q;
   assign pending_o = take_q;
   assign pending_func_o = take_func_q;
   assign pending_units_o = take_units_q;
@@ -187,11 +200,25 @@ module fdl_rx_shares #(
     take_total_step = 3'(take_units_i) - 3'd1 + (take_q ? 3'(take_units_q) : 3'd0);
     take_own_step = 3'(take_units_i) - 3'd1
         + ((take_q && take_func_q == take_func_i) ? 3'(take_units_q) : 3'd0);
-    take_room = fits_q[take_func_i][take_own_step] && total_fits_q[take_total_step];
+    take_room = take_flr_i ? flr_fits_q[take_total_step]
+        : fits_q[take_func_i][take_own_step] && total_fits_q[take_total_step];
   end
 
+  // Units that a take brings its function's count and the total to, with the
+  // take before it
+  logic [CountW+1:0] take_own_after;
+  logic [TotalW+1:0] take_total_after;
+
+  assign take_own_after = (CountW + 2)'(count_q[take_func_i]) + (CountW + 2)'(take_units_i)
+      + ((take_q && take_func_q == take_func_i) ? (CountW + 2)'(take_units_q) : '0);
+  assign take_total_after = (TotalW + 2)'(total_q) + (TotalW + 2)'(take_units_i)
+      + (take_q ? (TotalW + 2)'(take_units_q) : '0);
+
   // Checks: within the shares, every unit given back was taken, and the total
-  // is the sum of the functions' counts
+  // is the sum of the functions' counts. Only function-reset writes pass 48 or
+  // 96. The counts cannot tell which units given back were theirs, so the
+  // bound on the others is checked at each of their takes: the total never
+  // falls below the units of other requests, and those grow only there.
   logic [TotalW+6:0] count_sum;
 
   always_comb begin
@@ -216,19 +243,25 @@ module fdl_rx_shares #(
           + (CountW + 2)'((take_q && take_func_q == FUNC_W'(f)) ? take_units_q : 2'd0);
     end
 
-    `FDL_ASSERT(WithinShare, 32'(count_q[f]) <= FUNC_SHARE)
+    `FDL_ASSERT(CountWithinTotal, 32'(count_q[f]) <= FLR_TOTAL)
     `FDL_ASSERT(GivenBackWasTaken, gives_here <= takes_here)
     `FDL_ASSERT(ComingNoUnderflow,
                 arrived_q && arrived_func_q == FUNC_W'(f) |-> coming_q[f] != '0
                 || (coming_i && coming_func_i == FUNC_W'(f)))
   end
 
-  `FDL_ASSERT(WithinTotal, 32'(total_q) <= TOTAL_SHARE)
+  `FDL_ASSERT(WithinTotal, 32'(total_q) <= FLR_TOTAL)
+  `FDL_ASSERT(OthersWithinShare, take_i && !take_flr_i |-> 32'(take_own_after) <= FUNC_SHARE)
+  `FDL_ASSERT(OthersWithinTotal, take_i && !take_flr_i |-> 32'(take_total_after) <= TOTAL_SHARE)
+  `FDL_ASSERT(FlrWithinTotal, take_i && take_flr_i |-> 32'(take_total_after) <= FLR_TOTAL)
+  `FDL_ASSERT(FlrOneUnit, take_i && take_flr_i |-> take_units_i == 2'd1)
   `FDL_ASSERT(TotalIsSum, 32'(count_sum) == 32'(total_q))
   `FDL_ASSERT(TakeOfUnits, take_i |-> take_units_i != 2'd0)
   `FDL_ASSERT(TakeWithRoom, take_i |-> take_room)
-  `FDL_ASSERT_KNOWN(FitsKnown, {fits_q[0], total_fits_q})
+  `FDL_ASSERT_KNOWN(FitsKnown, {fits_q[0], total_fits_q, flr_fits_q})
   `FDL_COVER(FunctionAtShare, !fits_q[0][MaxUnits-1] && total_fits_q[FitSteps-1])
   `FDL_COVER(TotalAtShare, !total_fits_q[MaxUnits-1])
+  `FDL_COVER(FlrPastTotal, 32'(total_q) > TOTAL_SHARE)
+  `FDL_COVER(FlrTotalFull, !flr_fits_q[0])
 
 endmodule
