@@ -98,9 +98,10 @@ module fdl_rx_queues
       logic add1;
       logic add2;
       logic was_empty;
-      logic [QueueCountW-1:0] kept;
       logic [RX_SLOT_W-1:0] first_new;
       logic [RX_SLOT_W-1:0] second_new;
+      logic [RX_SLOT_W-1:0] head_stay, next_stay;
+      logic [RX_SLOT_W-1:0] head_go, next_go;
       add0 = enq0 && enq0_queue == RX_QUEUE_W'(q);
       add1 = enq1 && enq1_queue == RX_QUEUE_W'(q);
       add2 = back_i && back_queue == RX_QUEUE_W'(q);
@@ -108,20 +109,27 @@ module fdl_rx_queues
       first_new = add0 ? slot0 : (add1 ? slot1 : back_slot_i);
       second_new = (add0 && add1) ? slot1 : back_slot_i;
 
-      // Old entries left after the dequeue, then the new ones behind them
-      kept = queue_count_q[q] - QueueCountW'(dequeue[q]);
-      if (dequeue[q]) begin
-        queue_head_d[q] = queue_next_q[q];
-        queue_next_d[q] = link_of(queue_next_q[q]);
-      end
+      // Old entries left with and without the dequeue, then the new ones
+      // behind them. The header read choice comes late, so it only steers the
+      // last select.
+      head_stay = queue_head_q[q];
+      next_stay = queue_next_q[q];
+      head_go = queue_next_q[q];
+      next_go = link_of(queue_next_q[q]);
       if (add0 || add1 || add2) begin
-        if (kept == '0) begin
-          queue_head_d[q] = first_new;
-          queue_next_d[q] = second_new;
-        end else if (kept == QueueCountW'(1)) begin
-          queue_next_d[q] = first_new;
+        if (was_empty) begin
+          head_stay = first_new;
+          next_stay = second_new;
+        end else if (queue_count_q[q] == QueueCountW'(1)) begin
+          next_stay = first_new;
+          head_go   = first_new;
+          next_go   = second_new;
+        end else if (queue_count_q[q] == QueueCountW'(2)) begin
+          next_go = first_new;
         end
       end
+      queue_head_d[q] = dequeue[q] ? head_go : head_stay;
+      queue_next_d[q] = dequeue[q] ? next_go : next_stay;
 
       // A new tail is linked behind the old one even when the old one leaves in
       // the same cycle. That link is never read, and leaving it keeps the
