@@ -242,6 +242,8 @@ module tb_fdl_inbound;
   expect_cpl_t expect_ur[int unsigned];
   tlp_hdr_t expect_cfg[NUM_VCS][$];
   logic [31:0] expect_cfg_data[int unsigned];
+  // Configuration writes that set the function-reset bit of DEVCTL, by key
+  logic flr_keys[int unsigned];
   longint unsigned cfg_seen[int unsigned];
   tlp_hdr_t expect_msg[NUM_VCS][$];
   tlp_hdr_t expect_inv[$];
@@ -334,6 +336,12 @@ module tb_fdl_inbound;
   localparam int unsigned ShareFunc = 1;
   localparam int unsigned OtherFunc = 0;
   localparam int unsigned CfgFunc = 3;
+  localparam int unsigned FullFunc = 2;
+  localparam int unsigned FuncShare = 48;
+  localparam int unsigned TotalShare = 96;
+  localparam int unsigned FlrTotal = 104;
+  localparam int unsigned RegDevCtl = 'h010;
+  localparam int unsigned DevCtlResetBit = 15;
   string mode;
   logic all_ready;
   localparam int unsigned ResetFunc = 2;
@@ -353,7 +361,8 @@ module tb_fdl_inbound;
   string share_case;
 
   function automatic logic linkdown_mode();
-    return mode == "linkdown" || (mode == "share" && share_case == "linkdown");
+    return mode == "linkdown"
+        || (mode == "share" && share_case inside {"linkdown", "restamp_down"});
   endfunction
 
   // Configuration requests of this function may be answered UR by the buffer
@@ -490,12 +499,37 @@ module tb_fdl_inbound;
     end
     for (int unsigned l = 0; l < 4; l++) tlp.lines[l] = '0;
     if (tlp_type == TLP_CFGWR) begin
+      info_cfg_t cfg;
       tlp.hdr.len_dw = LEN_W'(1);
       tlp.hdr.first_be = 4'hF;
       tlp.lines[0][31:0] = $urandom();
+      // Random writes never start a function reset, which add_flr_write does
+      cfg = info_cfg_t'(tlp.hdr.info);
+      if (int'(cfg.reg_num) == RegDevCtl) tlp.lines[0][DevCtlResetBit] = 1'b0;
       expect_cfg[vc][expect_cfg[vc].size()-1] = tlp.hdr;
       expect_cfg_data[request_key(tlp.hdr)] = tlp.lines[0][31:0];
     end
+    stream.push_back(tlp);
+    stream_tlps++;
+  endfunction
+
+  // Configuration write of DEVCTL with the function-reset bit set
+  function automatic void add_flr_write(logic vc, int unsigned target);
+    tlp_t tlp;
+    info_cfg_t cfg;
+    tlp.hdr = base_hdr(TLP_CFGWR, vc);
+    cfg = '0;
+    cfg.target = FUNC_W'(target);
+    cfg.reg_num = 10'(RegDevCtl);
+    tlp.hdr.info = cfg;
+    tlp.hdr.len_dw = LEN_W'(1);
+    tlp.hdr.first_be = 4'hF;
+    for (int unsigned l = 0; l < 4; l++) tlp.lines[l] = '0;
+    tlp.lines[0][31:0] = $urandom();
+    tlp.lines[0][DevCtlResetBit] = 1'b1;
+    expect_cfg[vc].push_back(tlp.hdr);
+    expect_cfg_data[request_key(tlp.hdr)] = tlp.lines[0][31:0];
+    flr_keys[request_key(tlp.hdr)] = 1'b1;
     stream.push_back(tlp);
     stream_tlps++;
   endfunction
@@ -550,6 +584,7 @@ module tb_fdl_inbound;
   // 256-byte reads (two units each) fill its share of 48 and the rest are
   // held. Requests of other functions follow on both VCs and must go through.
   localparam int unsigned ShareReads = 36;
+  localparam int unsigned FullReads = 30;
   localparam int unsigned ShareBase = 8192;
   localparam longint unsigned TicketOffset = 16384;
   int unsigned share_keys[$];
@@ -566,6 +601,14 @@ module tb_fdl_inbound;
     for (int unsigned n = 0; n < ShareReads; n++) begin
       add_read(bar_addr(ShareFunc, ShareBase + n * 256), 64, 1'b0, ShareFunc, 1'b0);
       share_keys.push_back(last_key());
+    end
+    // With +share=flr a second function fills its share on VC 1, which takes
+    // the total to 96, and the rest of the stream comes later
+    if (share_case == "flr") begin
+      for (int unsigned n = 0; n < FullReads; n++) begin
+        add_read(bar_addr(FullFunc, ShareBase + n * 256), 64, 1'b1, FullFunc, 1'b0);
+      end
+      return;
     end
     if (share_case == "cfg") begin
       add_header_only(TLP_CFGWR, 1'b0, ShareFunc);
@@ -635,6 +678,11 @@ module tb_fdl_inbound;
 
   task automatic share_events();
     longint unsigned give_up;
+    if (share_case == "flr") begin
+      flr_events();
+      event_done = 1'b1;
+      return;
+    end
     if (share_case == "ticket" || share_case == "ticket_wait") w_stall = 1'b1;
     give_up = cycle + 4000;
     while (!others_answered() && cycle < give_up) @(posedge clk);
@@ -696,46 +744,203 @@ module tb_fdl_inbound;
       add_new_session();
       stream_open = 1'b0;
     end else if (share_case == "reset") begin
-      longint unsigned idle_at;
-      int unsigned quiet;
-      func_in_reset[ShareFunc] <= 1'b1;
-      event_start = cycle;
-      // Reads not yet carried out were queued before the reset, so they are
-      // answered UR. Any still in the AXI manager may be either.
-      foreach (share_keys[i]) begin
-        int unsigned key;
-        key = share_keys[i];
-        if (!expect_cpl.exists(key)) continue;
-        if (read_taken.exists(key)) begin
-          expect_cpl[key].flexible = 1'b1;
-        end else begin
-          expect_ur[key] = expect_cpl[key];
-          expect_ur[key].status = CPL_UR;
-          expect_cpl.delete(key);
-        end
-      end
-      idle_at = 0;
-      quiet = 0;
-      repeat (StallResetCycles) begin
-        @(posedge clk);
-        quiet = (buf_busy[ShareFunc] || mgr_busy[ShareFunc]) ? 0 : quiet + 1;
-        if (quiet == QuietCycles && idle_at == 0) idle_at = cycle;
-      end
-      $display("share: function %0d idle %0d cycles after its reset began, %0d units held",
-               ShareFunc, idle_at - event_start, outstanding[ShareFunc]);
-      if (idle_at == 0 || idle_at > event_start + StallIdleBound) begin
-        $error("function %0d with held requests was first idle at cycle %0d, its reset began at %0d",
-               ShareFunc, idle_at, event_start);
-        errors++;
-      end
-      func_in_reset[ShareFunc] <= 1'b0;
-      event_end = cycle;
+      reset_share_func();
       repeat (20) @(posedge clk);
       release_withheld();
+    end else if (share_case == "restamp_reset" || share_case == "restamp_down") begin
+      restamp_events();
     end else begin
       release_withheld();
     end
     event_done = 1'b1;
+  endtask
+
+  // A reset of the share function that lasts StallResetCycles. Its reads not
+  // yet carried out were queued before the reset, so they are answered UR, and
+  // any still in the AXI manager may be either. The function must read idle
+  // within StallIdleBound cycles.
+  task automatic reset_share_func();
+    longint unsigned idle_at;
+    int unsigned quiet;
+    func_in_reset[ShareFunc] <= 1'b1;
+    event_start = cycle;
+    foreach (share_keys[i]) begin
+      int unsigned key;
+      key = share_keys[i];
+      if (!expect_cpl.exists(key)) continue;
+      if (read_taken.exists(key)) begin
+        expect_cpl[key].flexible = 1'b1;
+      end else begin
+        expect_ur[key] = expect_cpl[key];
+        expect_ur[key].status = CPL_UR;
+        expect_cpl.delete(key);
+      end
+    end
+    idle_at = 0;
+    quiet = 0;
+    repeat (StallResetCycles) begin
+      @(posedge clk);
+      quiet = (buf_busy[ShareFunc] || mgr_busy[ShareFunc]) ? 0 : quiet + 1;
+      if (quiet == QuietCycles && idle_at == 0) idle_at = cycle;
+    end
+    $display("share: function %0d idle %0d cycles after its reset began, %0d units held",
+             ShareFunc, idle_at - event_start, outstanding[ShareFunc]);
+    if (idle_at == 0 || idle_at > event_start + StallIdleBound) begin
+      $error("function %0d with held requests was first idle at cycle %0d, its reset began at %0d",
+             ShareFunc, idle_at, event_start);
+      errors++;
+    end
+    func_in_reset[ShareFunc] <= 1'b0;
+    event_end = cycle;
+  endtask
+
+  // Held requests that come back while the VC 0 queue cannot move. First the
+  // share function writes more TLPs than half the range of the buffer's record
+  // numbers, so the held reads' first numbers no longer order them against the
+  // function's reset. Then the memory holds R, so reads of the PF fill the AXI
+  // manager's slots and wait in front of the queue. The share function's units
+  // come back, and its held reads are linked in again behind the waiting
+  // reads. A reset of the function begins and ends (+share=restamp_reset), or
+  // the link goes down (+share=restamp_down), before the memory goes on, so
+  // these reads must be answered UR or dropped.
+  localparam int unsigned RestampWrites = 600;
+  localparam int unsigned RestampWriteBase = 49152;
+  localparam int unsigned StallReads = 44;
+  localparam int unsigned StallBase = 12288;
+  localparam int unsigned ShareReadUnits = 2;
+  int unsigned backs;
+
+  always @(posedge clk) begin
+    if (rst_n && u_buffer.back) backs++;
+  end
+
+  task automatic restamp_events();
+    longint unsigned give_up;
+    int unsigned last_stall_key;
+    int unsigned taken_before;
+    int unsigned backs_before;
+    int unsigned held_reads;
+    for (int unsigned n = 0; n < RestampWrites; n++) begin
+      add_write(bar_addr(ShareFunc, RestampWriteBase + (n % 256) * 4), 1, 1'b1, 1'b1);
+    end
+    give_up = cycle + 8000;
+    while (p_retired[1] != TICKET_W'(posted_sent[1]) && cycle < give_up) @(posedge clk);
+    if (cycle >= give_up) begin
+      $error("the writes of function %0d did not finish", ShareFunc);
+      errors++;
+    end
+
+    r_stall = 1'b1;
+    for (int unsigned n = 0; n < StallReads; n++) begin
+      add_read(bar_addr(OtherFunc, StallBase + n * 128), 32, 1'b0, OtherFunc, 1'b0);
+    end
+    last_stall_key = last_key();
+    give_up = cycle + 4000;
+    while (!(accept_cycle.exists(last_stall_key) && arvalid && !arready && mgr_rd_valid
+             && !mgr_rd_ready) && cycle < give_up) begin
+      @(posedge clk);
+    end
+    if (cycle >= give_up) begin
+      $error("the read slots could not be filled");
+      errors++;
+    end
+    repeat (20) @(posedge clk);
+
+    held_reads = share_keys.size() - FuncShare / ShareReadUnits;
+    taken_before = share_reads_taken;
+    backs_before = backs;
+    release_withheld();
+    give_up = cycle + 2000;
+    while (backs - backs_before < held_reads && cycle < give_up) @(posedge clk);
+    repeat (20) @(posedge clk);
+    $display("restamp: %0d held reads came back behind the waiting reads of the PF",
+             backs - backs_before);
+    if (backs - backs_before != held_reads || share_reads_taken != taken_before) begin
+      $error("%0d of %0d held reads came back and %0d went on before the %s",
+             backs - backs_before, held_reads, share_reads_taken - taken_before,
+             (share_case == "restamp_reset") ? "reset" : "link down");
+      errors++;
+    end
+
+    if (share_case == "restamp_reset") begin
+      reset_share_func();
+      repeat (20) @(posedge clk);
+      r_stall = 1'b0;
+    end else begin
+      link_down <= 1'b1;
+      event_start = cycle;
+      repeat (8) @(posedge clk);
+      link_down <= 1'b0;
+      event_end  = cycle;
+      event_done = 1'b1;
+      repeat (20) @(posedge clk);
+      r_stall = 1'b0;
+      add_new_session();
+    end
+    stream_open = 1'b0;
+  endtask
+
+  // Function-reset writes to the share function while it and FullFunc hold
+  // their shares, 96 units in all. The first eight are carried out at once and
+  // take the total to 104, the last two wait for room, and a configuration
+  // write to CfgFunc sent before them is held at the total of 96 throughout.
+  localparam int unsigned FlrWrites = 10;
+  localparam int unsigned FlrBound = 100;
+  localparam int unsigned FlrWait = 400;
+
+  task automatic flr_events();
+    longint unsigned give_up;
+    int unsigned flr_sent[$];
+    int unsigned carried;
+    give_up = cycle + 4000;
+    while (!(outstanding[ShareFunc] == FuncShare && outstanding[FullFunc] == FuncShare)
+           && cycle < give_up) begin
+      @(posedge clk);
+    end
+    repeat (50) @(posedge clk);
+    $display("flr: functions %0d and %0d hold %0d and %0d units, %0d in all", ShareFunc,
+             FullFunc, outstanding[ShareFunc], outstanding[FullFunc], total_outstanding());
+    if (total_outstanding() != int'(TotalShare)) begin
+      $error("functions %0d and %0d did not fill the total of %0d", ShareFunc, FullFunc,
+             TotalShare);
+      errors++;
+    end
+
+    add_header_only(TLP_CFGWR, 1'b0, CfgFunc);
+    held_cfg_key = last_key();
+    for (int unsigned k = 0; k < FlrWrites; k++) begin
+      add_flr_write(1'(k % 2), ShareFunc);
+      flr_sent.push_back(last_key());
+    end
+    stream_open = 1'b0;
+    while (!accept_cycle.exists(flr_sent[FlrWrites-1])) @(posedge clk);
+    repeat (FlrWait) @(posedge clk);
+
+    carried = 0;
+    foreach (flr_sent[i]) begin
+      int unsigned key;
+      key = flr_sent[i];
+      if (!cfg_seen.exists(key)) continue;
+      carried++;
+      if (cfg_seen[key] - accept_cycle[key] > FlrBound) begin
+        $error("function-reset write tag %0d carried out %0d cycles after it arrived", key,
+               cfg_seen[key] - accept_cycle[key]);
+        errors++;
+      end
+    end
+    $display("flr: %0d of %0d function-reset writes carried out, %0d units held in all",
+             carried, FlrWrites, total_outstanding());
+    if (carried != FlrTotal - TotalShare || total_outstanding() != int'(FlrTotal)) begin
+      $error("%0d function-reset writes carried out at the total, expected %0d", carried,
+             FlrTotal - TotalShare);
+      errors++;
+    end
+    if (cfg_seen.exists(held_cfg_key)) begin
+      $error("configuration write of function %0d carried out at the total of %0d", CfgFunc,
+             TotalShare);
+      errors++;
+    end
+    release_withheld();
   endtask
 
   // Rate stream: one-line and two-line writes and reads, nothing unsupported.
@@ -1547,21 +1752,23 @@ module tb_fdl_inbound;
   // ---------------------------------------------------------------------------
   // Completion shares. The testbench plays the transmit queues, which give a
   // completion's units back when they pop it, one report a cycle. The units of
-  // the function named by withhold_func stay back, as a completion waiting
-  // behind its function's posted TLPs would, until release_withheld().
-
-  localparam int unsigned FuncShare = 48;
-  localparam int unsigned TotalShare = 96;
+  // the functions marked in withhold_funcs stay back, as a completion waiting
+  // behind its function's posted TLPs would, until release_withheld(). The
+  // completions of function-reset writes are counted apart as well, since only
+  // they may pass a function's share or the total of 96, up to 104.
 
   typedef struct {
     int unsigned func;
     int unsigned count;
+    logic flr;
   } give_t;
 
   give_t gives[$];
   give_t withheld[$];
-  int withhold_func;
+  func_vec_t withhold_funcs;
+  logic share_done_flr;
   int signed outstanding[NUM_FUNCTIONS];
+  int signed outstanding_flr[NUM_FUNCTIONS];
   int signed peak_outstanding[NUM_FUNCTIONS];
   int signed peak_total;
   int unsigned units_given;
@@ -1581,18 +1788,20 @@ module tb_fdl_inbound;
     return span_units(ref_lower_addr(req), ref_byte_count(req));
   endfunction
 
-  function automatic void completion_taken(int unsigned func, tlp_hdr_t cpl);
+  function automatic void completion_taken(int unsigned func, tlp_hdr_t cpl, logic flr);
     info_cpl_t info;
     give_t give;
     info = info_cpl_t'(cpl.info);
     give.func = func;
     give.count = span_units(int'(info.lower_addr), int'(info.byte_count));
-    if (int'(func) == withhold_func) withheld.push_back(give);
+    give.flr = flr;
+    if (flr) outstanding_flr[func] += 1;
+    if (withhold_funcs[func]) withheld.push_back(give);
     else gives.push_back(give);
   endfunction
 
   function automatic void release_withheld();
-    withhold_func = -1;
+    withhold_funcs = '0;
     while (withheld.size() != 0) gives.push_back(withheld.pop_front());
   endfunction
 
@@ -1603,11 +1812,19 @@ module tb_fdl_inbound;
     return total;
   endfunction
 
+  function automatic int signed total_flr();
+    int signed total;
+    total = 0;
+    foreach (outstanding_flr[f]) total += outstanding_flr[f];
+    return total;
+  endfunction
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       share_done <= 1'b0;
       share_done_func <= '0;
       share_done_units <= '0;
+      share_done_flr <= 1'b0;
     end else begin
       // Requests carried out, counted by the testbench's own units
       if (mgr_rd_valid && mgr_rd_ready) outstanding[mgr_rd.func] += request_units(mgr_rd.hdr);
@@ -1621,20 +1838,22 @@ module tb_fdl_inbound;
         info.byte_count = 13'd4;
         cpl = '0;
         cpl.info = 64'(info);
-        completion_taken(cfg.target, cpl);
+        completion_taken(cfg.target, cpl, flr_keys.exists(request_key(cfg_beat.hdr)));
       end
       if (misc_valid && misc_ready) begin
         info_cpl_t info;
         info = info_cpl_t'(misc_desc.hdr.info);
         outstanding[misc_desc.func] += int'(span_units(int'(info.lower_addr),
                                                        int'(info.byte_count)));
-        completion_taken(misc_desc.func, misc_desc.hdr);
+        completion_taken(misc_desc.func, misc_desc.hdr,
+                         flr_keys.exists(request_key(misc_desc.hdr)));
       end
-      if (cpl_hdr_valid && cpl_hdr_ready) completion_taken(cpl_hdr.func, cpl_hdr.hdr);
+      if (cpl_hdr_valid && cpl_hdr_ready) completion_taken(cpl_hdr.func, cpl_hdr.hdr, 1'b0);
 
       // Units given back
       if (share_done) begin
         outstanding[share_done_func] -= int'(share_done_units);
+        if (share_done_flr) outstanding_flr[share_done_func] -= 1;
         units_given += share_done_units;
       end
       if (rd_back) begin
@@ -1647,13 +1866,19 @@ module tb_fdl_inbound;
           errors++;
           outstanding[f] = 0;
         end
-        if (outstanding[f] > int'(FuncShare)) begin
-          $error("function %0d holds %0d completion units", f, outstanding[f]);
+        if (outstanding[f] - outstanding_flr[f] > int'(FuncShare)) begin
+          $error("function %0d holds %0d completion units besides %0d of function-reset writes",
+                 f, outstanding[f] - outstanding_flr[f], outstanding_flr[f]);
           errors++;
         end
         if (outstanding[f] > peak_outstanding[f]) peak_outstanding[f] = outstanding[f];
       end
-      if (total_outstanding() > int'(TotalShare)) begin
+      if (total_outstanding() - total_flr() > int'(TotalShare)) begin
+        $error("%0d completion units held in all besides %0d of function-reset writes",
+               total_outstanding() - total_flr(), total_flr());
+        errors++;
+      end
+      if (total_outstanding() > int'(FlrTotal)) begin
         $error("%0d completion units held in all", total_outstanding());
         errors++;
       end
@@ -1669,6 +1894,7 @@ module tb_fdl_inbound;
         share_done <= 1'b1;
         share_done_func <= FUNC_W'(give.func);
         share_done_units <= 2'(give.count);
+        share_done_flr <= give.flr;
       end
     end
   end
@@ -1989,10 +2215,15 @@ module tb_fdl_inbound;
     last_accept_cycle = 0;
     stream_tlps = 0;
     if (!$value$plusargs("share=%s", share_case)) share_case = "hold";
-    withhold_func = (mode == "share") ? ShareFunc : -1;
-    stream_open = (mode == "share" && share_case == "linkdown");
+    withhold_funcs = '0;
+    if (mode == "share") withhold_funcs[ShareFunc] = 1'b1;
+    if (mode == "share" && share_case == "flr") withhold_funcs[FullFunc] = 1'b1;
+    stream_open = (mode == "share" && share_case inside {"linkdown", "flr", "restamp_reset",
+                                                        "restamp_down"});
+    backs = 0;
     foreach (outstanding[f]) begin
       outstanding[f] = 0;
+      outstanding_flr[f] = 0;
       peak_outstanding[f] = 0;
     end
     peak_total = 0;
