@@ -1002,19 +1002,49 @@ fill its share behind posted TLPs that the peer holds could not be reset,
 because the reset is what purges those posted TLPs and lets the completions
 go. A function reset leaves its function's completions free to go within the
 reset, so at most a few such writes wait in the stores at once. A request that
-does not fit is held (see "Held requests" under the receive path), and requests of other functions go past it. For example, with VC 0
-posted credits held, the host reads 256 bytes of VF 1's BAR on VC 0, 256
-reads at a time. After 24 reads VF 1 holds 48 units, the following reads of
-VF 1 wait in the receive buffer, and a read of the PF or a configuration write
-to VF 3 arriving behind them on either VC is dispatched at once. Once VF 1's
-writes leave, its completions leave after them and its held reads follow.
+does not fit is held (see "Held requests" under the receive path), and
+requests of other functions go past it. For example, with VC 0 posted credits
+held, the host reads 256 bytes of VF 1's BAR on VC 0, 256 reads at a time.
+After 24 reads VF 1 holds 48 units, the following reads of VF 1 wait in the
+receive buffer, and a read of the PF or a configuration write to VF 3 arriving
+behind them on either VC is dispatched at once. Once VF 1's writes leave, its
+completions leave after them and its held reads follow.
+
+Allocation sets the ``flr`` mark as it builds the record, from the header and
+the first line, with the function manager's decode: a CfgWr of register 0x010
+whose byte enable 1 is set and whose payload DW 0 has bit 15 set. The line goes
+into the line store at that point, so this is the last place where the data is
+at hand without a read. The mark costs no memory, because the record's 172
+bits still fit in the 192 columns of the three macros that make up each header
+bank. An ``flr`` write's unit counts in its function's share and in the total
+like any other, so a function's count can pass 48 and the total 96, but only
+by such writes, and the total never passes 104. A function's count is
+therefore seven bits wide.
+
+An ``flr`` write is never held. It waits at the head of its queue while the
+total of 104 is full, the way a read waits for its ticket, and the head of the
+other VC may go first. Its function's held list brings a request back only
+while the function's share has room, so an ``flr`` write held there would wait
+for the completions that its own reset is meant to free. The requests behind
+it on its VC wait too, but with the total above 96 none of them could be
+carried out anyway. For example, with VF 1 and VF 2 at 48 units each, eight
+``flr`` writes to VF 1 are carried out at once and take the total to 104, and
+a ninth waits at its head until a unit comes back. A configuration write to
+VF 3 that arrived before them is held throughout (``inbound_share_flr``).
 
 The engine takes at most one request a cycle, and its take is counted in the
 cycle after. The check reads registered bits per function that say which
 numbers of units, one to six, still fit in the share and in the total after
-the updates of the cycle, and adds the units of the take not yet counted
-before it looks up the request's own. The count therefore never passes 48, 96
-or 104, and a request is held only when its own units would pass. 48 units cover
+the updates of the cycle, and a third set for the total of 104, and adds the
+units of the take not yet counted before it looks up the request's own. A
+request other than an ``flr`` write therefore never takes its function past 48
+or the total past 96, an ``flr`` write never takes the total past 104, and a
+request is held only when its own units would pass. The shares assert these
+bounds at every take, and that the total never passes 104. They cannot tell
+which units given back were those of an ``flr`` write, so the bound of 96 on
+the other requests is checked at their takes, the only place where it can
+grow. The inbound testbench, which plays the transmit queues, keeps the
+``flr`` units apart and checks the bounds on both counts. 48 units cover
 24 reads of 256 bytes, which keeps one function's reads at the link rate: a
 unit is held for the memory's read latency (24 cycles), the AXI manager's six,
 and some ten cycles in the queues. One function at its share leaves 48 units
@@ -1270,7 +1300,8 @@ cycle to the credit loop and the headroom figures below are unchanged.
 Each queue keeps the slot behind its head in a register as well as the head.
 A dequeue moves that register into the head, and the lookup of the following
 link starts from a register, so the link lookup does not follow the header
-read choice in the same cycle.
+read choice in the same cycle. The head and the slot behind it are formed for
+both outcomes of the choice, which only steers the last select.
 
 An invalidation goes to the translation
 cache's port as soon as it is allocated and leaves a placeholder in the posted
@@ -1322,7 +1353,8 @@ The non-posted engine makes the choice at the head, before it reads any line,
 because a configuration write's line must stay in the store while it is held.
 A memory read or a configuration request, also one that will be answered UR,
 is held when its own units do not fit, except a configuration write marked
-``flr``, whose unit is checked against the total of 104 alone. A request whose function is not known
+``flr``, whose unit is checked against the total of 104 alone and which waits
+at the head instead (see "Completion shares" above). A request whose function is not known
 is answered UR as the PF's, so it is counted and held as the PF's. A memory
 read is held only once the posted TLPs ahead of it have finished (its ticket
 is reached), so a held read never needs its ticket again. Until then it waits
@@ -1339,6 +1371,11 @@ that is counted takes its decision in a cycle of its own, in which the engine
 sends nothing, and goes first in the next cycle, before another take can
 change the room. The VC choice likewise sees a read that waits for its ticket
 only from the cycle after, so a read that starts to wait costs its VC a cycle.
+An ``flr`` write that does not fit in its decision cycle takes no decision.
+Its VC is passed over from the next cycle like that of a waiting read, and in
+the cycle after the total has room again its decision cycle follows. A line
+that the line store grants is freed by the read, so the engine asserts that
+every granted line leaves with its beat.
 
 The engine cannot tell whether a request is stale, because the link-down
 counts and the reset numbers are checked at the dispatch, so it holds by room
@@ -1377,7 +1414,10 @@ that has just arrived: a link down is counted in its VC's link-down count and
 a reset shows in its number. For example, a read comes back and waits in its
 VC queue behind a read that the memory does not take, while a reset of its
 function begins and ends. Its new number is behind the function's mark, so it
-is answered UR.
+is answered UR. In ``inbound_share_restamp_reset`` the function first writes
+600 TLPs, so the held reads' first numbers are too far behind to show the
+reset, and in ``inbound_share_restamp_down`` a link down comes instead and the
+reads are dropped.
 
 Each list keeps a count of the entries at its head that a link down met, and
 one of those that a reset met. A link down sets every list's first count to
