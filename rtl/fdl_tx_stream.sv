@@ -122,9 +122,12 @@ module fdl_tx_stream
   xlat_tag_t first_release, np_release;
   logic [1:0] out_release_count;
 
+  // The head of the posted and completion queue is registered, because its fields start the
+  // bank choice for the next cycle's reads, which runs on through the payload allocator.
   fdl_fifo #(
-      .WIDTH($bits(pc_desc_t) + 1),
-      .DEPTH(DescDepth)
+      .WIDTH          ($bits(pc_desc_t) + 1),
+      .DEPTH          (DescDepth),
+      .REGISTERED_HEAD(1'b1)
   ) u_pc_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),

@@ -1,10 +1,12 @@
-// Unit test of fdl_fifo against a queue model at several depths
+// Unit test of fdl_fifo against a queue model at several depths, with and without a
+// registered head
 
 module tb_fdl_fifo;
 
   localparam int unsigned Width = 16;
-  localparam int unsigned NumConfigs = 5;
-  localparam int unsigned Depths[NumConfigs] = '{1, 2, 3, 5, 8};
+  localparam int unsigned NumConfigs = 8;
+  localparam int unsigned Depths[NumConfigs] = '{1, 2, 3, 5, 8, 2, 3, 8};
+  localparam bit RegisteredHeads[NumConfigs] = '{0, 0, 0, 0, 0, 1, 1, 1};
   localparam int unsigned Cycles = 40000;
   localparam int unsigned ResetCycle = Cycles / 2;
   localparam int unsigned PhaseCycles = 400;
@@ -42,6 +44,7 @@ module tb_fdl_fifo;
 
   for (genvar config_index = 0; config_index < NumConfigs; config_index++) begin : gen_config
     localparam int unsigned Depth = Depths[config_index];
+    localparam bit RegisteredHead = RegisteredHeads[config_index];
 
     logic flush;
     logic in_valid;
@@ -58,8 +61,9 @@ module tb_fdl_fifo;
     int unsigned pop_percent = 50;
 
     fdl_fifo #(
-        .WIDTH(Width),
-        .DEPTH(Depth)
+        .WIDTH          (Width),
+        .DEPTH          (Depth),
+        .REGISTERED_HEAD(RegisteredHead)
     ) dut (
         .clk_i(clk),
         .rst_ni(rst_n),
@@ -146,8 +150,9 @@ module tb_fdl_fifo;
     wait (cycle == Cycles);
     total_errors = 0;
     for (int index = 0; index < NumConfigs; index++) begin
-      $display("depth %0d: %0d transfers, %0d cycles full, %0d flushes", Depths[index],
-               transfers[index], full_seen[index], flushes[index]);
+      $display("depth %0d, registered head %0b: %0d transfers, %0d cycles full, %0d flushes",
+               Depths[index], RegisteredHeads[index], transfers[index], full_seen[index],
+               flushes[index]);
       if (transfers[index] < MinTransfers || full_seen[index] == 0 || flushes[index] == 0) begin
         $error("depth %0d: too little traffic to judge", Depths[index]);
         total_errors++;
