@@ -3,7 +3,8 @@
 // Every writer gets an entry in a bank of its own that no read of the cycle uses. The banks
 // are set aside a cycle ahead in registers, from the banks the caller may read next and the
 // banks each writer must avoid next, so a write request only drives the enables. Each bank
-// keeps a free bitmap and a registered candidate entry, which is the entry it hands out.
+// keeps a registered candidate entry, which is the entry it hands out, and a bitmap of its
+// other free entries.
 
 `include "fdl_assert.svh"
 
@@ -35,13 +36,20 @@ module fdl_tx_bank_alloc #(
     output logic [CountW-1:0] free_count_o
 );
 
-  logic [DEPTH-1:0] free_d[BANKS], free_q[BANKS];
-  logic [DEPTH-1:0] avail[BANKS], lowest[BANKS];
-  logic [IndexW-1:0] avail_first[BANKS];
+  // Free entries other than the candidate
+  logic [DEPTH-1:0] rest_d[BANKS], rest_q[BANKS];
+  logic [DEPTH-1:0] lowest[BANKS];
+  logic [IndexW-1:0] rest_first[BANKS];
   logic [IndexW-1:0] cand_d[BANKS], cand_q[BANKS];
   logic [BANKS-1:0] cand_valid_d, cand_valid_q, bank_taken, bank_freed, more_free;
-  logic [BANKS-1:0] two_free_d, two_free_q;
+  logic [BANKS-1:0] two_rest, two_freed, kept, two_free;
+  logic [BANKS-1:0] two_rest_q, any_rest_q, kept_q, freed_q, two_freed_q;
+`ifndef SYNTHESIS
+  logic [DEPTH-1:0] free_q[BANKS];
+`endif
   logic [IndexW-1:0] freed_index[BANKS];
+  logic [FREES-1:0] last_free;
+  logic [BANKS-1:0] freed_to_candidate;
   logic [CountW-1:0] count_d, count_q;
   logic [$clog2(WRITERS+1)-1:0] taken_d, taken_q;
 
@@ -101,21 +109,21 @@ module fdl_tx_bank_alloc #(
     return index;
   endfunction
 
-  // Next candidate of every bank: the lowest free entry other than the current candidate,
-  // isolated by a parallel prefix and then encoded, so the search is a tree rather than a
-  // chain through every entry. The candidate moves on only when it is taken or invalid. A
-  // bank that finds nothing takes an entry freed in the same cycle, so a freed entry is
-  // never handed out later than the bitmap shows it.
+  // Next candidate of every bank: the lowest entry of the rest, isolated by a parallel prefix
+  // and then encoded, so the search is a tree rather than a chain through every entry. The
+  // rest leaves out the candidate itself, so the search starts at flops and needs no mask
+  // from the candidate register, whose decode would load every entry. The candidate moves on
+  // only when it is taken or invalid. A bank that finds nothing takes an entry freed in the
+  // same cycle, so a freed entry is never handed out later than the bitmap shows it.
   for (genvar bank = 0; bank < BANKS; bank++) begin : gen_first
-    assign avail[bank] = free_q[bank] &
-        ~({DEPTH{cand_valid_q[bank]}} & (DEPTH'(1) << cand_q[bank]));
-    assign lowest[bank] = avail[bank] & ~(prefix_or(avail[bank]) << 1);
-    assign more_free[bank] = avail[bank] != '0;
+    assign lowest[bank] = rest_q[bank] & ~(prefix_or(rest_q[bank]) << 1);
+    assign more_free[bank] = rest_q[bank] != '0;
+    assign two_rest[bank] = two_or_more(rest_q[bank]);
 
     always_comb begin
-      avail_first[bank] = '0;
+      rest_first[bank] = '0;
       for (int unsigned entry = 0; entry < DEPTH; entry++) begin
-        avail_first[bank] |= {IndexW{lowest[bank][entry]}} & IndexW'(entry);
+        rest_first[bank] |= {IndexW{lowest[bank][entry]}} & IndexW'(entry);
       end
     end
 
@@ -123,7 +131,7 @@ module fdl_tx_bank_alloc #(
       cand_d[bank] = cand_q[bank];
       cand_valid_d[bank] = cand_valid_q[bank];
       if (bank_taken[bank] || !cand_valid_q[bank]) begin
-        cand_d[bank] = avail_first[bank];
+        cand_d[bank] = rest_first[bank];
         cand_valid_d[bank] = more_free[bank];
         if (!more_free[bank] && bank_freed[bank]) begin
           cand_d[bank] = freed_index[bank];
@@ -143,12 +151,12 @@ module fdl_tx_bank_alloc #(
     end
 
     `FDL_ASSERT(LowestOneHot, $onehot0(lowest[bank]))
-    `FDL_ASSERT(CandidateFree, cand_valid_q[bank] |-> free_q[bank][cand_q[bank]])
+    `FDL_ASSERT(CandidateNotInRest, cand_valid_q[bank] |-> !rest_q[bank][cand_q[bank]])
     `FDL_ASSERT(FreeEntrySeen, !cand_valid_q[bank] && free_q[bank] != '0 |=> cand_valid_q[bank])
   end
 
   // A bank keeps a candidate into the next cycle when no writer can take it now, or when it
-  // has a second free entry. Whether it has is registered from the next bitmap, so the long
+  // has a second free entry. Whether it has is worked out from registers, so the long
   // reduction over the entries stays off the bank choice. Entries freed in this cycle
   // therefore count only a cycle later.
   always_comb begin
@@ -158,7 +166,7 @@ module fdl_tx_bank_alloc #(
     end
   end
 
-  assign open_next = cand_valid_q & (~aside_any | two_free_q) & ~read_next_i;
+  assign open_next = cand_valid_q & (~aside_any | two_free) & ~read_next_i;
 
   // Bank choice for the next cycle, writer 0 first, each writer starting from its own bank.
   // A writer keeps its bank whether it writes or not, which costs a write only when fewer
@@ -205,53 +213,97 @@ module fdl_tx_bank_alloc #(
     assign index_o[writer] = cand_q[bank_o[writer]];
   end
 
-  // Bitmaps and occupancy
+  // Takes of each bank
   always_comb begin
-    int unsigned taken, returned;
-    free_d = free_q;
+    int unsigned taken;
     taken = 0;
-    returned = 0;
     bank_taken = '0;
-    bank_freed = '0;
-    freed_index = '{default: '0};
     for (int unsigned writer = 0; writer < WRITERS; writer++) begin
       if (grant_o[writer]) begin
         bank_taken |= aside_q[writer];
         taken++;
       end
     end
+    taken_d = ($clog2(WRITERS + 1))'(taken);
+  end
+
+  // Frees of each bank
+  always_comb begin
+    bank_freed  = '0;
+    two_freed   = '0;
+    freed_index = '{default: '0};
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
-      if (bank_taken[bank]) begin
-        free_d[bank][cand_q[bank]] = 1'b0;
+      for (int unsigned port = 0; port < FREES; port++) begin
+        if (free_valid_i[port] && free_bank_i[port] == BankW'(bank)) begin
+          two_freed[bank] |= bank_freed[bank];
+          bank_freed[bank]  = 1'b1;
+          freed_index[bank] = free_index_i[port];
+        end
+      end
+    end
+  end
+
+  // The last free of a bank is the one that an empty bank takes as its candidate
+  always_comb begin
+    for (int unsigned port = 0; port < FREES; port++) begin
+      last_free[port] = free_valid_i[port];
+      for (int unsigned later = port + 1; later < FREES; later++) begin
+        if (free_valid_i[later] && free_bank_i[later] == free_bank_i[port]) begin
+          last_free[port] = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign freed_to_candidate = (bank_taken | ~cand_valid_q) & ~more_free;
+
+  // Bitmaps and occupancy. A new candidate leaves the rest.
+  always_comb begin
+    int unsigned returned;
+    rest_d   = rest_q;
+    returned = 0;
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      if ((bank_taken[bank] || !cand_valid_q[bank]) && more_free[bank]) begin
+        rest_d[bank] &= ~lowest[bank];
       end
     end
     for (int unsigned port = 0; port < FREES; port++) begin
       if (free_valid_i[port]) begin
-        free_d[free_bank_i[port]][free_index_i[port]] = 1'b1;
-        bank_freed[free_bank_i[port]] = 1'b1;
-        freed_index[free_bank_i[port]] = free_index_i[port];
+        if (!(last_free[port] && freed_to_candidate[free_bank_i[port]])) begin
+          rest_d[free_bank_i[port]][free_index_i[port]] = 1'b1;
+        end
         returned++;
       end
     end
-    taken_d = ($clog2(WRITERS + 1))'(taken);
     count_d = count_q + CountW'(returned) - CountW'(taken_q);
   end
 
-  for (genvar bank = 0; bank < BANKS; bank++) begin : gen_two_free
-    assign two_free_d[bank] = two_or_more(free_d[bank]);
-  end
+  // Whether a bank has two free entries is counted from parts registered in the cycle before:
+  // the rest, the candidate if it stayed, and the frees, which never hit a free entry. The
+  // reduction over the entries and the late takes and frees then meet only behind the flops.
+  assign kept = cand_valid_q & ~bank_taken;
+  assign two_free = two_rest_q | two_freed_q | (any_rest_q & (kept_q | freed_q)) |
+      (kept_q & freed_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned bank = 0; bank < BANKS; bank++) begin
-        free_q[bank] <= '1;
+        rest_q[bank] <= {{(DEPTH - 1) {1'b1}}, 1'b0};
       end
-      two_free_q <= '1;
+      two_rest_q <= '1;
+      any_rest_q <= '0;
+      kept_q <= '0;
+      freed_q <= '0;
+      two_freed_q <= '0;
       count_q <= CountW'(BANKS * DEPTH);
       taken_q <= '0;
     end else begin
-      free_q <= free_d;
-      two_free_q <= two_free_d;
+      rest_q <= rest_d;
+      two_rest_q <= two_rest;
+      any_rest_q <= more_free;
+      kept_q <= kept;
+      freed_q <= bank_freed;
+      two_freed_q <= two_freed;
       count_q <= count_d;
       taken_q <= taken_d;
     end
@@ -264,6 +316,12 @@ module fdl_tx_bank_alloc #(
   // Allocation and release stay consistent
 `ifndef SYNTHESIS
   int unsigned bitmap_count;
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : gen_free_bitmap
+    assign free_q[bank] = rest_q[bank] |
+        ({DEPTH{cand_valid_q[bank]}} & (DEPTH'(1) << cand_q[bank]));
+  end
+
   always_comb begin
     bitmap_count = 0;
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
@@ -287,7 +345,7 @@ module fdl_tx_bank_alloc #(
   end
   `FDL_ASSERT(CountMatches, bitmap_count == int'(free_count_o))
   for (genvar bank = 0; bank < BANKS; bank++) begin : gen_two_check
-    `FDL_ASSERT(TwoFreeMatches, two_free_q[bank] == ($countones(free_q[bank]) >= 2))
+    `FDL_ASSERT(TwoFreeMatches, two_free[bank] == ($countones(free_q[bank]) >= 2))
   end
 
 endmodule
