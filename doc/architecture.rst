@@ -584,8 +584,23 @@ follows, taken from the rest of the current TLP or from the first two lines of
 the TLP at the head of its queue. The streamer works these banks out with the
 reads of its pair, a cycle ahead, and every TLP notes the banks of its first two
 lines as it enters the streamer's queue, so no pointer or line count is decoded
-on the way to the choice. The header stores are read from the register that the
-pop loads, so the pop names the bank of the next header read.
+on the way to the choice. That queue keeps its oldest TLP in a register of its
+own, apart from the other seven, so the choice starts at flops and not behind
+the queue's read multiplexer, whose select would otherwise drive some 180 loads
+first. A TLP that enters the empty queue goes straight into that register, and
+at its ports the queue behaves as a plain FIFO of eight entries. The header
+stores are read from the register that the pop loads, so the pop names the bank
+of the next header read.
+
+Each bank hands out one registered candidate entry and keeps a bitmap of its
+other free entries. When the candidate is taken, the lowest entry of that
+bitmap becomes the next candidate and leaves the bitmap, so the search over the
+entries starts at flops. The flag that a bank has a second free entry is formed
+from parts registered a cycle before: whether the bitmap held one or two
+entries, whether the candidate stayed, and how many of the bank's entries were
+freed. The line frees depend on the packer's ready in the same cycle, so they
+pass only a few gates before a register, and the reduction over the entries
+never waits for them.
 
 The choice a cycle ahead is a little more cautious than a choice in the cycle
 itself. A bank that was set aside in this cycle is set aside again only if it

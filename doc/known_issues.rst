@@ -120,7 +120,7 @@ Not built or not run
   and ``fdl_dma_bridge`` have not been laid out on the RTL as it stands. Their
   layouts passed on the RTL before the owner bit of each header store entry
   and the write pick's pointer rule. ``fdl_tx_queues`` has since been
-  synthesized alone on the RTL as it stands, and met the clock by 75.0 ps
+  synthesized alone on the RTL as it stands, and met the clock by 22.9 ps
   before placement. The
   equivalence check of ``fdl_err_unit`` leaves its clock crossing unchecked, because the guard for crossings is off with two clocks.
   Where the RTL leaves a value open, as in a read that can pass the end of an
@@ -370,17 +370,32 @@ Transmit path
   as another drop is not counted. ``tx_queues_short_link_downs`` checks only
   an upper bound of the count.
 * Two units meet the clock alone by margins that synthesis noise can take
-  away. In ``fdl_tx_queues`` the path from ``p_ready_i`` into the payload
-  allocator's ``two_free_q`` gave -142.9 ps and +41.4 ps in runs of nearly
-  the same RTL, where single small gates drove 32 and 41 loads. The latest
-  run, on the RTL with the completion shares' bits, met the clock by 75.0 ps
-  from ``p_ready_i`` into the chunk streamer's ``after_banks_q``, and by
-  153.1 ps into ``two_free_q``. ``fdl_dma_bridge`` meets by 91.1 ps (``make
-  synth-fdl_dma_bridge SYN_THREADS=2``), on the read table's copies of the
-  lookup limit bit, and the write retire's B-response loop by 394.1 ps. In
-  runs on the way there a path that the edits did not touch (the write pick's
-  context register) moved by some 190 ps while another path of the bridge
-  missed by 72.6 ps.
+  away. Synthesis trades spare time for area until its own estimate of the
+  layout is just met, and any change of the text changes which paths it slows.
+  ``fdl_tx_queues`` meets by 22.9 ps (``make synth-fdl_tx_queues SYN_THREADS=3
+  SYN_TIMEOUT=2400``, twice with the same result), from the scheduler's
+  ``pc_purging_q`` into the posted pick's ``rotate_q``, a path that no edit
+  touched, which is short of the 60 ps margin we aim for. The paths that
+  missed by 42.9 ps ran from the chunk streamer's queue read pointer, through
+  the read multiplexer, into the payload allocator's ``aside_q`` and the
+  streamer's ``after_banks_q``. With the queue head in a register they now
+  keep 153.7 ps and 174.5 ps. On the way there, the header allocator's search
+  for its next candidate over 128 entries came out at -120.6 ps, where
+  synthesis had made it a chain of 38 small gates, and at +327.1 ps in the
+  next run, after an edit to how the allocator takes back freed entries.
+  ``fdl_dma_bridge`` meets by 91.1 ps (``make synth-fdl_dma_bridge
+  SYN_THREADS=2``), on the read table's copies of the lookup limit bit, and
+  the write retire's B-response loop by 394.1 ps. In runs on the way there a
+  path that the edits did not touch (the write pick's context register) moved
+  by some 190 ps while another path of the bridge missed by 72.6 ps.
+* ``fdl_tx_stream`` alone misses the clock by 35.8 ps (``make
+  synth-fdl_tx_stream``), from ``p_ready_i`` through the pop of the posted and
+  completion queue into the write enables of its ring, because a push into a
+  queue whose head leaves with the ring empty goes to the head register
+  instead. Inside ``fdl_tx_queues`` the same enables keep 521.9 ps. Writing
+  such pushes to the ring as well took that path away, but the stream alone
+  then missed by 150.3 ps into ``pair_banks_q`` and ``fdl_tx_queues`` by 18.4
+  ps into the payload allocator's bitmap, so we kept the first form.
 * The message port's ``msg_tx`` is taken in order. A posted TLP that it
   offers on a VC whose misc posted room is full waits, and so does a completion
   while 8 of its completions, or a request while 32 of its requests, wait in
