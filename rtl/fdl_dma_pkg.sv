@@ -223,20 +223,32 @@ package fdl_dma_pkg;
     return {any[0], index[0]};
   endfunction
 
-  // Bit i is the OR of bits 0 to i
-  function automatic logic [DMA_WRITE_ENTRIES-1:0] dma_prefix_or(
-      logic [DMA_WRITE_ENTRIES-1:0] bits);
-    logic [DMA_WRITE_ENTRIES-1:0] result;
+  // The round robins over the 128 entries of the write and read tables search in two
+  // levels, over 16 groups of 8 entries. Each level is a search of at most 16 bits, so the
+  // depth stays small however synthesis builds the levels. One prefix over all 128 entries
+  // came out as a chain of some 25 AND4 gates, and that missed the clock.
+  parameter int unsigned DMA_GROUP_ENTRIES = 8;
+  parameter int unsigned DMA_GROUPS = DMA_WRITE_ENTRIES / DMA_GROUP_ENTRIES;
+  parameter int unsigned DMA_SEARCH_W =
+      DMA_GROUPS > DMA_GROUP_ENTRIES ? DMA_GROUPS : DMA_GROUP_ENTRIES;
+
+  // Bit i is the OR of bits 0 to i, for either level zero-extended
+  function automatic logic [DMA_SEARCH_W-1:0] dma_search_prefix(logic [DMA_SEARCH_W-1:0] bits);
+    logic [DMA_SEARCH_W-1:0] result;
     result = bits;
-    for (int level = 0; level < DMA_ENTRY_W; level++) begin
+    for (int level = 0; level < $clog2(DMA_SEARCH_W); level++) begin
       result = result | (result << (1 << level));
     end
     return result;
   endfunction
 
   // Round robin over write table entries, as fdl_rr_arb does it, with the pointer kept as
-  // the mask of entries after the last grant. The one-hot grant comes from prefix ORs and
-  // the index from trees of its own, so neither waits for the other.
+  // the mask of entries after the last grant. The first group with a request after the
+  // pointer, or else with any request, is found from the groups' ORs while every group
+  // finds its own first request, and the grant is the AND of the two. The index comes
+  // from lowest-set trees over all entries beside the grant. Those are shallower than
+  // taking the group's number first and then the entry's within it, and the successors'
+  // compares and the picked bits wait for the index.
   typedef struct packed {
     logic                         found;
     logic [DMA_ENTRY_W-1:0]       entry;
@@ -247,18 +259,48 @@ package fdl_dma_pkg;
   function automatic dma_rr_t dma_rr_pick(logic [DMA_WRITE_ENTRIES-1:0] requests,
                                           logic [DMA_WRITE_ENTRIES-1:0] after);
     dma_rr_t pick;
-    logic [DMA_WRITE_ENTRIES-1:0] after_prefix, all_prefix, chosen;
-    logic [DMA_ENTRY_W:0] after_first, all_first;
-    after_prefix = dma_prefix_or(requests & after);
-    all_prefix = dma_prefix_or(requests);
-    chosen = after_prefix[DMA_WRITE_ENTRIES-1] ? after_prefix : all_prefix;
-    after_first = dma_first_entry(requests & after);
+    logic [DMA_WRITE_ENTRIES-1:0] masked;
+    logic [DMA_ENTRY_W:0] masked_first, all_first;
+    logic use_masked;
+    logic [DMA_SEARCH_W-1:0] masked_any, all_any, group_prefix, group_grant, group_after;
+    logic [DMA_SEARCH_W-1:0] masked_prefix, all_prefix;
+    logic [DMA_GROUP_ENTRIES-1:0] local_prefix, local_grant, local_after;
+
+    // Index
+    masked = requests & after;
+    masked_first = dma_first_entry(masked);
     all_first = dma_first_entry(requests);
+    use_masked = masked_first[DMA_ENTRY_W];
     pick.found = all_first[DMA_ENTRY_W];
-    pick.entry = after_first[DMA_ENTRY_W] ? after_first[DMA_ENTRY_W-1:0] :
-        all_first[DMA_ENTRY_W-1:0];
-    pick.grant = chosen & ~(chosen << 1);
-    pick.after = chosen << 1;
+    pick.entry = use_masked ? masked_first[DMA_ENTRY_W-1:0] : all_first[DMA_ENTRY_W-1:0];
+
+    // Group
+    masked_any = '0;
+    all_any = '0;
+    for (int g = 0; g < DMA_GROUPS; g++) begin
+      masked_any[g] = |masked[g*DMA_GROUP_ENTRIES+:DMA_GROUP_ENTRIES];
+      all_any[g] = |requests[g*DMA_GROUP_ENTRIES+:DMA_GROUP_ENTRIES];
+    end
+    group_prefix = use_masked ? dma_search_prefix(masked_any) : dma_search_prefix(all_any);
+    group_grant  = group_prefix & ~(group_prefix << 1);
+    group_after  = group_prefix << 1;
+
+    // Entry within each group. A group with a request after the pointer can only be
+    // granted from those requests, and the others only while there is none, so each
+    // group picks its own search.
+    for (int g = 0; g < DMA_GROUPS; g++) begin
+      masked_prefix =
+          dma_search_prefix(DMA_SEARCH_W'(masked[g*DMA_GROUP_ENTRIES+:DMA_GROUP_ENTRIES]));
+      all_prefix =
+          dma_search_prefix(DMA_SEARCH_W'(requests[g*DMA_GROUP_ENTRIES+:DMA_GROUP_ENTRIES]));
+      local_prefix = DMA_GROUP_ENTRIES'(masked_any[g] ? masked_prefix : all_prefix);
+      local_grant = local_prefix & ~(local_prefix << 1);
+      local_after = local_prefix << 1;
+      for (int i = 0; i < DMA_GROUP_ENTRIES; i++) begin
+        pick.grant[g*DMA_GROUP_ENTRIES+i] = group_grant[g] && local_grant[i];
+        pick.after[g*DMA_GROUP_ENTRIES+i] = group_after[g] || (group_grant[g] && local_after[i]);
+      end
+    end
     return pick;
   endfunction
 
