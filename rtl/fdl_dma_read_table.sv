@@ -195,7 +195,8 @@ module fdl_dma_read_table #(
   assign id_next = first_id(ids_free_q & ~id_offer_mask_q);
 
   fdl_rr_arb #(
-      .N(Entries)
+      .N    (Entries),
+      .GROUP(DMA_GROUP_ENTRIES)
   ) u_lookup_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -349,7 +350,8 @@ module fdl_dma_read_table #(
   end
 
   fdl_rr_arb #(
-      .N(Entries)
+      .N    (Entries),
+      .GROUP(DMA_GROUP_ENTRIES)
   ) u_send_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -434,7 +436,8 @@ module fdl_dma_read_table #(
   logic [EPOCH_W-1:0] release_epoch;
 
   fdl_rr_arb #(
-      .N(Entries)
+      .N    (Entries),
+      .GROUP(DMA_GROUP_ENTRIES)
   ) u_release_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),

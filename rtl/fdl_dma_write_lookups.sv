@@ -113,7 +113,8 @@ module fdl_dma_write_lookups #(
   end
 
   fdl_rr_arb #(
-      .N(Entries)
+      .N    (Entries),
+      .GROUP(DMA_GROUP_ENTRIES)
   ) u_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),

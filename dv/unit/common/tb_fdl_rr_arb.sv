@@ -2,8 +2,10 @@
 
 module tb_fdl_rr_arb;
 
-  localparam int unsigned NumConfigs = 5;
-  localparam int unsigned Sizes[NumConfigs] = '{2, 3, 7, 16, 128};
+  localparam int unsigned NumConfigs = 8;
+  localparam int unsigned Sizes[NumConfigs] = '{2, 3, 7, 16, 128, 128, 16, 12};
+  // Requesters per group of the two-level search, 0 for one search
+  localparam int unsigned GroupSizes[NumConfigs] = '{0, 0, 0, 0, 0, 8, 4, 3};
   localparam int unsigned Cycles = 30000;
   localparam int unsigned ResetCycle = Cycles / 2;
   localparam int unsigned PhaseCycles = 300;
@@ -40,6 +42,7 @@ module tb_fdl_rr_arb;
 
   for (genvar config_index = 0; config_index < NumConfigs; config_index++) begin : gen_config
     localparam int unsigned Size = Sizes[config_index];
+    localparam int unsigned Group = GroupSizes[config_index];
 
     logic [Size-1:0] req;
     logic advance;
@@ -51,7 +54,8 @@ module tb_fdl_rr_arb;
     int unsigned advance_percent = 50;
 
     fdl_rr_arb #(
-        .N(Size)
+        .N    (Size),
+        .GROUP(Group)
     ) dut (
         .clk_i(clk),
         .rst_ni(rst_n),
@@ -90,12 +94,13 @@ module tb_fdl_rr_arb;
         end
 
         if (gnt_valid != (expected >= 0)) begin
-          $error("N=%0d: gnt_valid %0b, expected %0b", Size, gnt_valid, expected >= 0);
+          $error("N=%0d GROUP=%0d: gnt_valid %0b, expected %0b", Size, Group, gnt_valid,
+                 expected >= 0);
           errors[config_index]++;
         end else if (expected >= 0) begin
           if (gnt != Size'(1) << expected || int'(gnt_idx) != expected) begin
-            $error("N=%0d: granted %0d (%h), expected %0d, pointer %0d, req %h", Size, gnt_idx,
-                   gnt, expected, pointer, req);
+            $error("N=%0d GROUP=%0d: granted %0d (%h), expected %0d, pointer %0d, req %h", Size,
+                   Group, gnt_idx, gnt, expected, pointer, req);
             errors[config_index]++;
           end
           if (advance) begin
@@ -106,7 +111,7 @@ module tb_fdl_rr_arb;
             pointer = (int'(expected) + 1) % Size;
           end
         end else if (gnt != '0) begin
-          $error("N=%0d: grant %h without requests", Size, gnt);
+          $error("N=%0d GROUP=%0d: grant %h without requests", Size, Group, gnt);
           errors[config_index]++;
         end
       end
@@ -122,10 +127,10 @@ module tb_fdl_rr_arb;
     wait (cycle == Cycles);
     total_errors = 0;
     for (int index = 0; index < NumConfigs; index++) begin
-      $display("N=%0d: %0d grants, %0d past the last requester", Sizes[index], grants[index],
-               wrapped_grants[index]);
+      $display("N=%0d GROUP=%0d: %0d grants, %0d past the last requester", Sizes[index],
+               GroupSizes[index], grants[index], wrapped_grants[index]);
       if (grants[index] < MinGrants || wrapped_grants[index] == 0) begin
-        $error("N=%0d: too few grants to judge", Sizes[index]);
+        $error("N=%0d GROUP=%0d: too few grants to judge", Sizes[index], GroupSizes[index]);
         total_errors++;
       end
       total_errors += errors[index];
