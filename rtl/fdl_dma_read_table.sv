@@ -71,6 +71,8 @@ module fdl_dma_read_table #(
   localparam int unsigned TagCountW = $clog2(DMA_READ_FUNC_TAGS + 1);
   localparam int unsigned NpCountW = $clog2(DMA_READ_NP_SHARE + 1);
   localparam int unsigned NpTotalW = $clog2(DMA_READ_NP_TOTAL + 1);
+  localparam int unsigned NpShareOpen = DMA_READ_NP_SHARE - 3 * DMA_READ_CHUNKS;
+  localparam int unsigned NpTotalOpen = DMA_READ_NP_TOTAL - 3 * DMA_READ_CHUNKS;
   localparam int unsigned LookupDepth = 4;
 
   // Lowest set bit, as {found, index}, through a balanced tree. Written as a
@@ -700,9 +702,13 @@ module fdl_dma_read_table #(
   logic np_total_full_d;
   logic np_take_q;
   logic [FUNC_W-1:0] np_take_func_q;
-  logic [DMA_CHUNK_IDX_W:0] np_take_pieces_q;
+  logic [DMA_CHUNK_IDX_W:0] np_take_pieces, np_take_pieces_q;
+  logic [NpCountW-1:0] np_share_open_q;
+  logic [NpTotalW-1:0] np_total_open_q;
   logic np_done_q;
   logic [FUNC_W-1:0] np_done_func_q;
+
+  assign np_take_pieces = (DMA_CHUNK_IDX_W + 1)'(chunks_m1_q[send1_entry_q]) + 1'b1;
 
   // The requests read back are registered at the port before they are counted
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -710,29 +716,41 @@ module fdl_dma_read_table #(
       np_take_q        <= 1'b0;
       np_take_func_q   <= '0;
       np_take_pieces_q <= '0;
+      np_share_open_q  <= NpCountW'(NpShareOpen);
+      np_total_open_q  <= NpTotalW'(NpTotalOpen);
       np_done_q        <= 1'b0;
       np_done_func_q   <= '0;
     end else begin
       np_take_q        <= send1_valid_q && !send_o.fail;
       np_take_func_q   <= send_o.func;
-      np_take_pieces_q <= (DMA_CHUNK_IDX_W + 1)'(chunks_m1_q[send1_entry_q]) + 1'b1;
+      np_take_pieces_q <= np_take_pieces;
+      np_share_open_q  <= NpCountW'(NpShareOpen) - NpCountW'(np_take_pieces);
+      np_total_open_q  <= NpTotalW'(NpTotalOpen) - NpTotalW'(np_take_pieces);
       np_done_q        <= np_done_i;
       np_done_func_q   <= np_done_func_i;
     end
   end
 
+  // The full bits compare the counts with the open limit less the pieces of the read
+  // taken in the cycle, which is registered a cycle ahead, so no add sits between np_take_q
+  // and the send ready bits. Within the bounds checked below, count + pieces > limit is the
+  // same as count > limit - pieces. A select between the sums with and without the take
+  // was folded back into the add by synthesis.
   always_comb begin
     logic [NpTotalW-1:0] total_taken;
     total_taken = np_total_q + (np_take_q ? NpTotalW'(np_take_pieces_q) : '0);
     np_total_d = total_taken - NpTotalW'(np_done_q) - NpTotalW'(uncount_i);
-    np_total_full_d = total_taken > NpTotalW'(DMA_READ_NP_TOTAL - 3 * DMA_READ_CHUNKS);
+    np_total_full_d = np_take_q ? np_total_q > np_total_open_q :
+        np_total_q > NpTotalW'(NpTotalOpen);
     for (int f = 0; f < NUM_FUNCTIONS; f++) begin
       logic [NpCountW-1:0] taken;
-      taken = np_count_q[f] +
-          (np_take_q && int'(np_take_func_q) == f ? NpCountW'(np_take_pieces_q) : '0);
+      logic take;
+      take = np_take_q && int'(np_take_func_q) == f;
+      taken = np_count_q[f] + (take ? NpCountW'(np_take_pieces_q) : '0);
       np_count_d[f] = taken - NpCountW'(np_done_q && int'(np_done_func_q) == f) -
           NpCountW'(uncount_i && int'(uncount_func_i) == f);
-      np_full_d[f] = taken > NpCountW'(DMA_READ_NP_SHARE - 3 * DMA_READ_CHUNKS);
+      np_full_d[f] = take ? np_count_q[f] > np_share_open_q :
+          np_count_q[f] > NpCountW'(NpShareOpen);
     end
     for (int e = 0; e < Entries; e++) begin
       np_limit_d[e] = (np_full_d[func_q[e]] || np_total_full_d) && !doomed_q[e] &&
@@ -751,12 +769,18 @@ module fdl_dma_read_table #(
   end
 
   for (genvar f = 0; f < NUM_FUNCTIONS; f++) begin : gen_np_check
+    `FDL_ASSERT(NpFullAsSum,
+                np_full_d[f] == (32'(np_count_q[f]) +
+                (np_take_q && int'(np_take_func_q) == f ? 32'(np_take_pieces_q) : 0) > NpShareOpen))
     `FDL_ASSERT(NpSharesBounded, np_count_q[f] <= NpCountW'(DMA_READ_NP_SHARE))
     `FDL_ASSERT(NpShareReturned,
                 np_count_q[f] >= NpCountW'(np_done_q && int'(np_done_func_q) == f) +
                     NpCountW'(uncount_i && int'(uncount_func_i) == f))
   end
   `FDL_ASSERT(NpTotalBounded, np_total_q <= NpTotalW'(DMA_READ_NP_TOTAL))
+  `FDL_ASSERT(
+      NpTotalFullAsSum,
+      np_total_full_d == (32'(np_total_q) + (np_take_q ? 32'(np_take_pieces_q) : 0) > NpTotalOpen))
   `FDL_ASSERT(NpTotalReturned, np_total_q >= NpTotalW'(np_done_q) + NpTotalW'(uncount_i))
   `FDL_COVER(FunctionAtNpShare, (send_req & np_limit_d) != '0)
 
