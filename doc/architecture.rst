@@ -165,6 +165,19 @@ granted entry's number from lowest-set trees of their own, beside the one-hot
 grant, so the successors' pointer compares and the freed entry's register do
 not wait for an encoder.
 
+Every round robin over the 128 entries of the write and read tables searches
+in two levels, 16 groups of 8 entries. The first group with a request after
+the pointer, or else the first group with any request, is found from the ORs
+of the groups, while each group finds its own first request at the same time.
+The grant is the AND of the two. A group that has a request after the pointer
+searches only those, and a group without one searches all of its requests. No
+level looks at more than 16 bits, so the depth does not depend on how
+synthesis builds the prefixes. One prefix over all 128 entries came out as a
+chain of about 25 AND4 gates and missed the clock. Say the pointer stands after
+entry 37 and entries 12, 35, 39 and 90 request. Group 4 (entries 32 to 39)
+has entry 39 after the pointer, so it is the chosen group, and it grants 39,
+not 35. The pointer then moves past 39, and the next grant is 90.
+
 The free candidates are registered without the grant of their own cycle, so
 the free arbiter can grant the entry it freed in the cycle before once more.
 That second grant is dropped at the end of the path. It costs no free, because
@@ -437,7 +450,8 @@ four). All four are ``fdl_ram_1r1w``.
 
 The splitter checks the limits from its head register and the counters, and
 the tracker offers its tag from a register, so a piece is cut every cycle. The
-lookup pick and the send pick are round robins over ready bits held in flops.
+lookup pick and the send pick are round robins over ready bits held in flops,
+searched in two levels like those of the write table.
 The send pick's ready bits are registered from the entries' state, less the
 entry just picked, which costs a read one cycle.
 Each entry keeps a copy of its function's id limit bit, and the lookup pick
@@ -1052,9 +1066,12 @@ cycles before. The send pick therefore masks an entry while its function's
 count plus 48 passes 64, or the total plus 48 passes 192, and three reads of up
 to 16 pieces always fit. A function takes a new read while it holds 16 pieces
 or fewer. The mask is a registered bit per entry, so the pick reads no
-per-function state. A masked read waits in the table, and reads of other
-functions pass it. A read that will fail is never masked and adds nothing to
-the count, so a reset does not wait for the share. Each picked read carries a
+per-function state. The count of the function whose read is taken in that
+cycle is compared with 16 (144 for the total) less the read's pieces, a
+difference registered a cycle ahead, so no adder stands in front of the mask.
+A masked read waits in the table, and reads of other functions pass it. A
+read that will fail is never masked and adds nothing to the count, so a reset
+does not wait for the share. Each picked read carries a
 ``counted`` bit to the sender, and only a piece of a counted read gives its
 place back, when the sender cancels it, or when the transmit queues read its
 request back at the pop (``np_done``), because the non-posted store marks requests of

@@ -369,18 +369,25 @@ Transmit path
   remainder drains from the chunk streamer's output stage in the same cycle
   as another drop is not counted. ``tx_queues_short_link_downs`` checks only
   an upper bound of the count.
-* Two units meet the clock alone by margins that synthesis noise can take
-  away. In ``fdl_tx_queues`` the path from ``p_ready_i`` into the payload
-  allocator's ``two_free_q`` gave -142.9 ps and +41.4 ps in runs of nearly
-  the same RTL, where single small gates drove 32 and 41 loads. The latest
-  run, on the RTL with the completion shares' bits, met the clock by 75.0 ps
-  from ``p_ready_i`` into the chunk streamer's ``after_banks_q``, and by
-  153.1 ps into ``two_free_q``. ``fdl_dma_bridge`` meets by 91.1 ps (``make
-  synth-fdl_dma_bridge SYN_THREADS=2``), on the read table's copies of the
-  lookup limit bit, and the write retire's B-response loop by 394.1 ps. In
-  runs on the way there a path that the edits did not touch (the write pick's
-  context register) moved by some 190 ps while another path of the bridge
-  missed by 72.6 ps.
+* ``fdl_tx_queues`` meets the clock alone by a margin that synthesis noise can
+  take away. The path from ``p_ready_i`` into the payload allocator's
+  ``two_free_q`` gave -142.9 ps and +41.4 ps in runs of nearly the same RTL,
+  where single small gates drove 32 and 41 loads. The latest run, on the RTL
+  with the completion shares' bits, met the clock by 75.0 ps from
+  ``p_ready_i`` into the chunk streamer's ``after_banks_q``, and by 153.1 ps
+  into ``two_free_q``. With ``SYN_THREADS=3`` the current RTL misses by
+  42.9 ps with 8 failing endpoints, from the chunk streamer's FIFO read
+  pointer (``u_pc_fifo.read_ptr_q``) into the payload allocator's
+  ``aside_q``, and the RTL before the two-level option of ``fdl_rr_arb`` gave
+  the same netlist.
+* ``fdl_dma_bridge`` alone now meets the clock by 112.0 ps with two and with
+  three synthesis threads, which gave the same netlist, on the read table's
+  copies of the lookup limit bit. It had missed by 55.0 ps with three
+  threads, where synthesis built the write retire's free pick as a chain of
+  about 25 AND4 gates, and its round robins over 128 entries now search in two
+  levels (the free pick has 527.1 ps to spare). The whole block (``make
+  synth``) has not been synthesized on this RTL, so its figure under Missed
+  targets is from before the change.
 * The message port's ``msg_tx`` is taken in order. A posted TLP that it
   offers on a VC whose misc posted room is full waits, and so does a completion
   while 8 of its completions, or a request while 32 of its requests, wait in
