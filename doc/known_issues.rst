@@ -235,32 +235,6 @@ Failing tests
   peer's opening turn, and ``top_reclaim_opening_turn`` takes its requests
   from the PHY model.
 
-* ``top_store_completion_room``, ``top_store_nonposted_room`` and
-  ``top_store_cfg_behind_read``: the transmit stores bound the posted TLPs of
-  each VC and the misc ports' completions and requests, and the completions of
-  host requests and the DMA reads use the rest with no bound per function. A
-  completion or non-posted TLP waits only behind posted TLPs of its own
-  function and VC, but while those are held by credits it holds its store
-  room too. In the first test the peer holds its posted VC0 credits, VF 1's
-  writes wait, and the host keeps 256 reads of VF 1 open. Their completions
-  fill the room left to completions, so the host's 16 reads of the PF and VF 2
-  on VC 1 get no completion within 1,024 cycles, and neither does VF 3's
-  configuration write, whose reset therefore does not start. In the second,
-  VF 1 and VF 2 each keep 224 DMA read requests behind their held writes,
-  which fill the 256-header non-posted store, and none of the PF's 16 reads
-  sends its requests. In the third, a configuration completion loaded into a
-  misc slot behind a non-posted TLP that waits for a header waits as well, and
-  a reset begun by a CfgWr outlasts its bound. The transmit
-  queues now report the header reads of counted completions and DMA reads
-  (``cpl_share_done``, ``np_done``), and the mend still needs the shares that
-  take them, per function at the receive buffer's dispatch and at the DMA read
-  table's send pick. The three tests fail as listed in the event simulator on
-  the RTL as it stands. A read held for its
-  function's completion share at the head of its VC's non-posted queue in the
-  receive buffer would also hold the configuration requests of every function
-  on that VC, so the receive buffer must let those pass a held read. The tests
-  send VF 3's configuration write on VC 1.
-
 Missed targets
 --------------
 
@@ -328,6 +302,20 @@ Weaknesses
 ----------
 
 Transmit path
+
+* The non-posted shares bound one function's DMA read requests in the
+  transmit queues to 64 of 192, so three functions whose reads wait behind
+  their own held posted TLPs fill what DMA reads may hold, and a fourth
+  function's reads then wait in the DMA bridge. ``top_np_share_reset`` and
+  ``top_store_nonposted_room`` build one and two such functions.
+* The translation cache's port takes at most 32 non-posted TLPs into the
+  transmit queues. A translation slot is freed at its timeout while its
+  request can still wait in the queues behind its function's held posted
+  TLPs, so one function that keeps missing while its writes wait can reach
+  those 32 alone. The port then holds its next request, and every
+  translation request and invalidation completion behind it, until one
+  leaves. Keeping the slot until its request has left the queues would bound
+  it by the 32 slots. No test builds the case.
 
 * A queue's input register waits for every earlier TLP of its function and VC
   in the other input registers, also where the ordering rules would let it
@@ -410,6 +398,28 @@ Transmit path
   failing. No test in the suite builds this case.
 
 Receive path
+
+* Requests held at their function's completion share keep their header slots
+  and the non-posted credits that cover them. The credits are per class and
+  VC, so once one function's held requests use up its VC's non-posted
+  allotment and the shared pool, the peer can send no more non-posted requests
+  on that VC for any function until some of them leave (design review row
+  H-1). For example, with 48 non-posted VC 0 headers and no shared pool, a host
+  that keeps 256 reads of VF 1 open on VC 0 while VF 1's completions wait
+  behind its held writes has 24 reads carried out and 48 held, and a
+  configuration write on VC 0 then waits in the host. ``top_held_vc0_cfg``
+  keeps 40 reads open, which leaves the host credits. Handing the credits of
+  held requests back early needs header room that the partition does not
+  advertise.
+* The completion shares bound one function to 48 of the 96 units, so two
+  functions whose completions wait behind posted TLPs that the peer holds can
+  take all 96, and the requests of every other function are then held until
+  one of them moves. No test builds the case.
+* A configuration write that sets the function-reset bit waits at the head of
+  its VC's non-posted queue, and is not held, while the units of every
+  function reach 104, so the requests behind it on that VC wait with it. It is
+  never held behind its own function's held requests, which would wait for the
+  completions that only its reset frees.
 
 * The first cycle of a link down empties the hold buffer and the unpacker, so
   complete TLPs in flits that were already acked are lost without a log or a
@@ -558,12 +568,6 @@ Translation
 
 Resets, errors and testbench
 
-* A read request that the sender has judged sent keeps its function busy until
-  the transmit queues take it. When non-posted credits stay closed and other
-  functions' requests fill the non-posted store, a reset of its function waits
-  for as long as they stay closed, as it already did for a request in the
-  transmit queues' input register. No test measures a reset under closed
-  non-posted credits.
 * The read sender cancels the pieces of a reset function's reads one a cycle,
   in the same pick and walk as the requests of other functions. When a
   function holds its 256 tags at the reset, another function's read waits
