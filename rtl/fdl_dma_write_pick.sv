@@ -58,14 +58,14 @@ module fdl_dma_write_pick #(
   // Three words let a RAM read start every cycle while one word waits
   localparam int unsigned OutDepth = 3;
 
-  // The transmit queues hold DMA write lines up to 280 for one VC and 384 for both. A
+  // The transmit queues hold DMA write lines up to 248 for one VC and 352 for both. A
   // grant misses only the grant of the cycle before, and up to 52 lines sit between this
-  // FIFO and the registered copy of the queues' count, so 163 + 2 * 32 + 52 and
-  // 267 + 2 * 32 + 52 stay within those. The open bits are registered, so a write counts
+  // FIFO and the registered copy of the queues' count, so 131 + 2 * 32 + 52 and
+  // 235 + 2 * 32 + 52 stay within those. The open bits are registered, so a write counts
   // as a full 32 lines of both VCs in the cycle of its grant and of its own VC in the
   // cycle after, until its length is read.
-  localparam int unsigned VcOpenLines = 164;
-  localparam int unsigned OpenLines = 268;
+  localparam int unsigned VcOpenLines = 132;
+  localparam int unsigned OpenLines = 236;
   localparam int unsigned FullWriteLines = 32;
   localparam int unsigned PickedW = 8;
   localparam int unsigned HeldGrants = 16;

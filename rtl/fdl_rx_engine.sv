@@ -7,7 +7,7 @@
 // completion share units of a request that it sends on, and holds a request
 // whose function has no room: it sends one HOLD beat and reads no line. A
 // write that starts a function reset is never held. It needs room in the
-// total of 104 alone and waits at its queue head while that is full.
+// total of 136 alone and waits at its queue head while that is full.
 
 `include "fdl_assert.svh"
 
@@ -121,7 +121,7 @@ module fdl_rx_engine #(
   // request without room is held, and a memory read only once the posted TLPs
   // ahead of it have finished, so that it never needs its ticket again. Until
   // then it waits, and the other VC's head may go first. A function-reset
-  // write waits in the same way while the total of 104 is full, because its
+  // write waits in the same way while the total of 136 is full, because its
   // function's held list would give it back only with room in the share.
   // The room looks up the function's fit bits first and adds the take not
   // yet counted afterwards, to keep the take's register off the long path.

@@ -1,18 +1,18 @@
 // Completion shares of the receive buffer. We count per function the units of
-// the completions that its dispatched non-posted requests will make, up to 48
-// a function and 96 in all, and give them back as the transmit queues pop the
+// the completions that its dispatched non-posted requests will make, up to 96
+// a function and 128 in all, and give them back as the transmit queues pop the
 // completions or a request ends without one. A configuration write that starts
-// a function reset is checked against a total of 104 alone, so its function's
-// count may pass 48 and the total 96. The non-posted engine's take is counted
+// a function reset is checked against a total of 136 alone, so its function's
+// count may pass 96 and the total 128. The non-posted engine's take is counted
 // a cycle late, so the room it sees allows for the take before it.
 
 `include "fdl_assert.svh"
 
 module fdl_rx_shares #(
     parameter int unsigned NUM_FUNCTIONS = fdl_pkg::NUM_FUNCTIONS,
-    parameter int unsigned FUNC_SHARE    = 48,
-    parameter int unsigned TOTAL_SHARE   = 96,
-    parameter int unsigned FLR_TOTAL     = 104
+    parameter int unsigned FUNC_SHARE    = 96,
+    parameter int unsigned TOTAL_SHARE   = 128,
+    parameter int unsigned FLR_TOTAL     = 136
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -215,8 +215,8 @@ module fdl_rx_shares #(
       + (take_q ? (TotalW + 2)'(take_units_q) : '0);
 
   // Checks: within the shares, every unit given back was taken, and the total
-  // is the sum of the functions' counts. Only function-reset writes pass 48 or
-  // 96. The counts cannot tell which units given back were theirs, so the
+  // is the sum of the functions' counts. Only function-reset writes pass 96 or
+  // 128. The counts cannot tell which units given back were theirs, so the
   // bound on the others is checked at each of their takes: the total never
   // falls below the units of other requests, and those grow only there.
   logic [TotalW+6:0] count_sum;

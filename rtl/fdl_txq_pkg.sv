@@ -19,20 +19,20 @@ package fdl_txq_pkg;
   parameter int unsigned PAY_PTR_W = $clog2(PAY_LINES);
 
   // Posted room in lines, where a posted TLP without data counts one. DMA writes are
-  // stopped at the DMA bridge's pick (164 lines of one VC, 268 of both) before these
+  // stopped at the DMA bridge's pick (132 lines of one VC, 236 of both) before these
   // backstops, and misc ports are masked at theirs (each VC).
-  parameter int unsigned DMA_POSTED_CAP = 280;
-  parameter int unsigned DMA_POSTED_TOTAL_CAP = 384;
+  parameter int unsigned DMA_POSTED_CAP = 248;
+  parameter int unsigned DMA_POSTED_TOTAL_CAP = 352;
   parameter int unsigned MISC_POSTED_CAP = 8;
   parameter int unsigned POSTED_COUNT_W = $clog2(PAY_LINES + 1);
 
   // Completions of the message port, and non-posted TLPs of the message port and of the
   // translation cache, each counted on its own. Completions of the completion port and of
-  // the configuration and UR ports are counted in the receive buffer's shares, 104 units at
+  // the configuration and UR ports are counted in the receive buffer's shares, 136 units at
   // most, where a unit is one header entry with one line.
   parameter int unsigned MISC_CPL_CAP = 8;
   parameter int unsigned MISC_NP_CAP = 32;
-  parameter int unsigned CPL_SHARE_UNITS = 104;
+  parameter int unsigned CPL_SHARE_UNITS = 136;
 
   // Headers read back and waiting for the streamer
   parameter int unsigned DESC_DEPTH = 8;

@@ -26,8 +26,8 @@ module tb_fdl_dma_bridge;
   localparam int unsigned ResetEndBound = (1 << 16) + 512;
 
   // The write pick stops a VC whose DMA lines in the transmit queues and in the
-  // pick reach 164
-  localparam int unsigned VcLineLimit = 164;
+  // pick reach 132
+  localparam int unsigned VcLineLimit = 132;
 
   // One expected memory write or read request
   typedef struct {

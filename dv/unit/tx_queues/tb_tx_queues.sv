@@ -158,9 +158,9 @@ module tb_tx_queues #(
   // Posted room of one VC: DMA write lines and misc posted TLPs. The message port's
   // completions and each of its own and the translation cache's non-posted TLPs have rooms of
   // their own.
-  localparam int PostedCapLines = 280;
+  localparam int PostedCapLines = 248;
   localparam int MiscPostedCap = 8;
-  localparam int PostedTotalCapLines = 384;
+  localparam int PostedTotalCapLines = 352;
   localparam int MiscCplCap = 8;
   localparam int MiscNpCap = 32;
   int reset_focus = -1;
