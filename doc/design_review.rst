@@ -1022,3 +1022,93 @@ the DEVSTS read and clock crossing bounds. Rows marked open are in
        reset of their own side leaves them as they are while the other side
        samples them.
      - none, by reading ``fdl_apb_bridge``
+
+Completion shares and held requests
+-----------------------------------
+
+These rows come from a reading of the completion shares, the held requests of
+the receive buffer, the non-posted shares of DMA reads, the misc ports' counts
+and the lower DMA write limits, by a reviewer who had no part in them and saw
+only the requirements and the architecture. The reviewer worked the three
+faults that the change was made for through the text. The host's reads of the
+PF and VF 2 and its configuration write to VF 3 on VC 1 go through while VF 1's
+completions wait, the PF's DMA reads go through while VF 1's and VF 2's wait,
+and a configuration completion never waits in a misc slot behind a non-posted
+TLP. The configuration write on VC 0 fails as H-1 shows. Rows marked open are
+in ``doc/known_issues.rst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - H-1
+     - Held requests keep their non-posted credits. With 48 non-posted VC 0
+       headers and no shared pool, the host that keeps 256 reads of VF 1 open
+       has 24 dispatched and 48 held once its credits are gone, and a
+       configuration write or a read of another function on VC 0 then waits
+       in the host.
+     - high
+     - Open. Handing a held request's credit back early needs header room
+       that the partition does not advertise, and the partition registers
+       keep none. Requests that reach the block on either VC go past the held
+       ones.
+     - ``top_held_vc0_cfg`` (40 reads open, the host's credits short by
+       exactly the 16 held)
+   * - H-2
+     - A function whose completions fill its share behind posted TLPs that
+       the peer holds cannot be reset, because its function-reset write is
+       held for the share and only the reset would purge those posted TLPs.
+     - high
+     - A configuration write that sets the function-reset bit of ``DEVCTL``
+       is marked ``flr`` on entry and checked against a total of 104 alone.
+       The stores keep 104 + 8 units for completions, so the DMA write
+       limits are 164 and 268 lines at the pick.
+     - ``top_held_reset``
+   * - H-3
+     - A request that comes back from its list waits in its VC queue behind
+       a read that the memory does not take. A reset of its function, or a
+       link down, meets it there, and with the held bits alone it would be
+       carried out after the reset or answered in the new session.
+     - high
+     - A request that comes back takes a new record number and counts in
+       its VC's link-down count again, so the usual rules judge it from then
+       on.
+     - ``inbound_share_reset``
+   * - H-4
+     - A stale request bound for UR either skips the share, and 240 UR
+       completions then need more store room than is left, or waits at the
+       head for room and stops every function's non-posted requests of its
+       VC.
+     - high
+     - The engine holds by room alone. The dispatch appends a stale request
+       with its ``down`` or ``reset`` bit set, a ``down`` one comes back at
+       once and is dropped, and a ``reset`` one waits for room and is
+       answered UR.
+     - ``inbound_share_linkdown``, ``inbound_share_reset``,
+       ``top_held_link_down``
+   * - H-5
+     - A DMA read that will fail adds nothing to its function's non-posted
+       count, but the sender's cancels of its pieces give places back, so the
+       count falls below the truth and the total can pass 192.
+     - high
+     - Only a read picked without its fail mark is counted, and the sender
+       gives back the cancelled pieces of counted reads alone
+       (``NpShareReturned`` asserts that no count goes below zero).
+     - ``dma_read_np_reset_held``, ``dma_read_np_reset_other``,
+       ``dma_read_np_link_down``
+   * - H-6
+     - The units that a request takes are worked out from the request, and
+       those given back from the completion header, so a rule that differs
+       between the two leaves a function's count off for good.
+     - medium
+     - Both sides use ``cpl_units`` of the completion header. The receive
+       buffer works the units out once, as the record is written, from the
+       header the completion will carry, with data or UR alike, and the
+       counts assert that they never go below zero.
+     - ``tx_queues_cpl_shares`` (each report against the testbench's own
+       units), every ``inbound_share_*`` test (all counts zero at the end)
