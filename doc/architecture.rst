@@ -851,8 +851,8 @@ still reads 7.
      - ``dma_lines``, per VC
      - The DMA bridge's write pick takes a write of VC v only while its own
        lines of v picked but not yet started, plus ``dma_lines`` of v, are
-       below 164, and the same sum over both VCs is below 268
-     - 280 lines, and 384 for both VCs (a backstop at the commit register
+       below 132, and the same sum over both VCs is below 236
+     - 248 lines, and 352 for both VCs (a backstop at the commit register
        holds a DMA header that would pass either)
    * - Misc posted (messages and ``msg_tx`` memory writes)
      - ``misc_posted``, per VC
@@ -865,7 +865,7 @@ still reads 7.
      - The receive buffer dispatches a request only while its function's
        share and the total have room for its completion (see "Completion
        shares" below)
-     - 104 units (headers and lines), 48 of one function, and the last 8
+     - 136 units (headers and lines), 96 of one function, and the last 8
        only for function resets
    * - Completions from ``msg_tx``
      - ``misc_cpl``
@@ -888,12 +888,12 @@ The backstops come from the pick's delays. The pick's open bits and its ready
 vector are registered. A write counts as 32 lines of both VCs in the cycle of
 its grant, as 32 lines of its own VC in the next cycle, and by its length from
 then on, so a grant misses only the grant of the cycle before. That is two
-writes of up to 32 lines on top of the 163 (or 267) that the check lets
+writes of up to 32 lines on top of the 131 (or 235) that the check lets
 through. Another 52 lines can be missed by both counts: the rest of the write
 being read, the parking reader's output FIFO, the stages, the DMA writer's
 input, gathering and commit registers, and the last TLP committed, because the
-pick registers ``dma_lines`` on entry. One VC therefore holds at most 279 lines
-and both at most 383, so the backstops never hold a write in the full block.
+pick registers ``dma_lines`` on entry. One VC therefore holds at most 247 lines
+and both at most 351, so the backstops never hold a write in the full block.
 They keep the bound when the DMA write port is driven without the pick, as in
 the unit testbench. A DMA header that a backstop holds keeps the DMA write port
 waiting, which is why the pick has to stop first.
@@ -919,17 +919,17 @@ older write cannot hold that one back for ever. A failed write granted beside
 other requests moves the pointer as any grant does, since no request lies
 between the pointer and the grant.
 
-Posted TLPs hold at most 384 + 16 = 400 header entries and 383 + 16 = 399
-payload lines. The other 112 headers and 113 lines are kept for completions,
-which the completion shares and ``misc_cpl`` bound to 104 + 8 = 112 units, so
+Posted TLPs hold at most 352 + 16 = 368 header entries and 351 + 16 = 367
+payload lines. The other 144 headers and 145 lines are kept for completions,
+which the completion shares and ``misc_cpl`` bound to 136 + 8 = 144 units, so
 a completion that reaches the completion port or a misc slot always finds an
 entry and its lines. Without the pick, as in the unit testbench, the backstops
-let posted TLPs reach 384 + 16 = 400 lines, which still leaves the 112 that
+let posted TLPs reach 352 + 16 = 368 lines, which still leaves the 144 that
 completions need, and the transmit queues assert this bound on their counts.
 When VC 0 is held, its lines seen by the pick stay below
-164 + 64, so VC 1 can still pick while its own are below 268 - 228 = 40,
+132 + 64, so VC 1 can still pick while its own are below 236 - 196 = 40,
 which always lets one more write of up to 32 lines through. The per-VC limit
-of 164 lines seen by the pick still covers the posted credit loop of one VC
+of 132 lines seen by the pick still covers the posted credit loop of one VC
 (about 198 lines in flight against the peer's credits, most of them already
 popped from the stores).
 
@@ -950,10 +950,10 @@ Each in-order point must only ever hold a TLP that will be taken:
 
 * A DMA write reaches the DMA write port only after the pick counted it, so its
   commit never meets the backstops. It may wait for a free entry, but posted
-  TLPs hold at most 400 headers and 399 lines, and the rest drains.
+  TLPs hold at most 368 headers and 367 lines, and the rest drains.
 * A completion at the completion port or in a misc slot was counted in a
   completion share, or in ``misc_cpl``, before it was made, and the counted
-  completions never need more than the 112 headers and 113 lines that posted
+  completions never need more than the 144 headers and 145 lines that posted
   TLPs leave, so it never waits for room.
 * A DMA read at the DMA read port was counted in its function's non-posted
   share before the read table picked it, and a misc slot takes a non-posted
@@ -1022,10 +1022,10 @@ down, and the AXI manager a read that a link down meets there
 (``rd_units_back``). The function manager answers every request it takes, so
 it gives nothing back itself.
 
-A request whose function would pass its share (48 units) or the total (96
+A request whose function would pass its share (96 units) or the total (128
 units) is not dispatched, with one exception. A configuration write that sets
 the function-reset bit of ``DEVCTL`` is marked when it enters the buffer
-(``flr`` in its record) and is checked against a total of 104 alone, so the
+(``flr`` in its record) and is checked against a total of 136 alone, so the
 last 8 units serve only such writes. Without it a function whose completions
 fill its share behind posted TLPs that the peer holds could not be reset,
 because the reset is what purges those posted TLPs and lets the completions
@@ -1034,7 +1034,7 @@ reset, so at most a few such writes wait in the stores at once. A request that
 does not fit is held (see "Held requests" under the receive path), and
 requests of other functions go past it. For example, with VC 0 posted credits
 held, the host reads 256 bytes of VF 1's BAR on VC 0, 256 reads at a time.
-After 24 reads VF 1 holds 48 units, the following reads of VF 1 wait in the
+After 48 reads VF 1 holds 96 units, the following reads of VF 1 wait in the
 receive buffer, and a read of the PF or a configuration write to VF 3 arriving
 behind them on either VC is dispatched at once. Once VF 1's writes leave, its
 completions leave after them and its held reads follow.
@@ -1046,49 +1046,57 @@ into the line store at that point, so this is the last place where the data is
 at hand without a read. The mark costs no memory, because the record's 172
 bits still fit in the 192 columns of the three macros that make up each header
 bank. An ``flr`` write's unit counts in its function's share and in the total
-like any other, so a function's count can pass 48 and the total 96, but only
-by such writes, and the total never passes 104. A function's count is
+like any other, so a function's count can pass 96 and the total 128, but only
+by such writes, and the total never passes 136. A function's count is
 therefore seven bits wide.
 
 An ``flr`` write is never held. It waits at the head of its queue while the
-total of 104 is full, the way a read waits for its ticket, and the head of the
+total of 136 is full, the way a read waits for its ticket, and the head of the
 other VC may go first. Its function's held list brings a request back only
 while the function's share has room, so an ``flr`` write held there would wait
 for the completions that its own reset is meant to free. The requests behind
-it on its VC wait too, but with the total above 96 none of them could be
-carried out anyway. For example, with VF 1 and VF 2 at 48 units each, eight
-``flr`` writes to VF 1 are carried out at once and take the total to 104, and
+it on its VC wait too, but with the total above 128 none of them could be
+carried out anyway. For example, with VF 1 at 96 units and VF 2 at 32, eight
+``flr`` writes to VF 1 are carried out at once and take the total to 136, and
 a ninth waits at its head until a unit comes back. A configuration write to
 VF 3 that arrived before them is held throughout (``inbound_share_flr``).
 
 The engine takes at most one request a cycle, and its take is counted in the
 cycle after. The check reads registered bits per function that say which
 numbers of units, one to six, still fit in the share and in the total after
-the updates of the cycle, and a third set for the total of 104, and adds the
+the updates of the cycle, and a third set for the total of 136, and adds the
 units of the take not yet counted before it looks up the request's own. A
-request other than an ``flr`` write therefore never takes its function past 48
-or the total past 96, an ``flr`` write never takes the total past 104, and a
+request other than an ``flr`` write therefore never takes its function past 96
+or the total past 128, an ``flr`` write never takes the total past 136, and a
 request is held only when its own units would pass. The shares assert these
-bounds at every take, and that the total never passes 104. They cannot tell
-which units given back were those of an ``flr`` write, so the bound of 96 on
+bounds at every take, and that the total never passes 136. They cannot tell
+which units given back were those of an ``flr`` write, so the bound of 128 on
 the other requests is checked at their takes, the only place where it can
 grow. The inbound testbench, which plays the transmit queues, keeps the
-``flr`` units apart and checks the bounds on both counts. 48 units cover
-24 reads of 256 bytes, which keeps one function's reads at the link rate: a
-unit is held for the memory's read latency (24 cycles), the AXI manager's six,
-and some ten cycles in the queues. One function at its share leaves 48 units
-to the others. Two functions whose completions wait behind held posted TLPs
-can hold all 96, and a third function's requests then wait until one of them
-moves. The specification's isolation is against one function, and the store
-has no room for a reserve per function (64 functions at three units each would
-need 192).
+``flr`` units apart and checks the bounds on both counts.
+
+A unit is held for the memory's read latency (24 cycles), the AXI manager's
+six, and the completion's wait in the transmit queues. On an idle link that
+wait is some ten cycles, but when the link is full a function's completions
+wait for its turn among the busy functions and VCs, behind its own posted
+writes, for some hundreds of cycles. In ``top_rx_dense`` the PF answers most
+of the host's reads, and its completions waited about 390 cycles in the
+queues, so with a share of 48 units its count stayed at 46 of 48 and the
+host's reads, and with them the host's whole stream, slowed down. With 96
+units ``top_rx_too_many_starts`` and ``top_single_read`` reach the figures
+they had before the shares. One function at its share leaves 32 units to the
+others. Two functions whose completions wait behind held posted TLPs can hold
+all 128, and a third function's requests then wait until one of them moves.
+The specification's isolation is against one function, and the store has no
+room for a reserve per function (64 functions at three units each would need
+192).
 
 Held requests keep their header slots and the credits that cover them. The
 credits are per class and VC, so when a function's held requests fill its
 VC's non-posted allotment (and the shared pool it may borrow), the peer can
 send no more non-posted requests on that VC, for any function, until some of
 them leave. For example, with 48 non-posted VC 0 headers and no shared pool,
-the host that keeps 256 reads of VF 1 open on VC 0 fills them after 24
+the host that keeps 256 reads of VF 1 open on VC 0 fills them after 48
 dispatched and 48 held reads, and a configuration write on VC 0 then waits in
 the host. Handing the credits of held requests back early needs header room
 that the partition does not advertise, which the partition registers do not
@@ -1385,7 +1393,7 @@ The non-posted engine makes the choice at the head, before it reads any line,
 because a configuration write's line must stay in the store while it is held.
 A memory read or a configuration request, also one that will be answered UR,
 is held when its own units do not fit, except a configuration write marked
-``flr``, whose unit is checked against the total of 104 alone and which waits
+``flr``, whose unit is checked against the total of 136 alone and which waits
 at the head instead (see "Completion shares" above). A request whose function is not known
 is answered UR as the PF's, so it is counted and held as the PF's. A memory
 read is held only once the posted TLPs ahead of it have finished (its ticket
@@ -1455,7 +1463,7 @@ Each list keeps a count of the entries at its head that a link down met, and
 one of those that a reset met. A link down sets every list's first count to
 its length, and a cycle of a function's reset sets that function's second
 count to its length, because the list only grows behind the entries that are
-already there. For example, VF 1 holds 48 units and has 20 reads held when the
+already there. For example, VF 1 holds 96 units and has 20 reads held when the
 link goes down. Its 20 slots come back marked ``down`` one every other cycle
 whatever the room, and are dropped with their credits returned, so the new session's
 advertisement grows by them as they leave.

@@ -1049,7 +1049,7 @@ in ``doc/known_issues.rst``.
    * - H-1
      - Held requests keep their non-posted credits. With 48 non-posted VC 0
        headers and no shared pool, the host that keeps 256 reads of VF 1 open
-       has 24 dispatched and 48 held once its credits are gone, and a
+       has 48 dispatched and 48 held once its credits are gone, and a
        configuration write or a read of another function on VC 0 then waits
        in the host.
      - high
@@ -1057,17 +1057,17 @@ in ``doc/known_issues.rst``.
        that the partition does not advertise, and the partition registers
        keep none. Requests that reach the block on either VC go past the held
        ones.
-     - ``top_held_vc0_cfg`` (40 reads open, the host's credits short by
-       exactly the 16 held)
+     - ``top_held_vc0_cfg`` (the host's credits short by exactly the reads
+       held)
    * - H-2
      - A function whose completions fill its share behind posted TLPs that
        the peer holds cannot be reset, because its function-reset write is
        held for the share and only the reset would purge those posted TLPs.
      - high
      - A configuration write that sets the function-reset bit of ``DEVCTL``
-       is marked ``flr`` on entry and checked against a total of 104 alone.
-       The stores keep 104 + 8 units for completions, so the DMA write
-       limits are 164 and 268 lines at the pick.
+       is marked ``flr`` on entry and checked against a total of 136 alone.
+       The stores keep 136 + 8 units for completions, so the DMA write
+       limits are 132 and 236 lines at the pick.
      - ``top_held_reset``
    * - H-3
      - A request that comes back from its list waits in its VC queue behind

@@ -1016,11 +1016,11 @@ The completions of one function wait on the link behind its posted TLPs of
 the same VC, and the block bounds what they hold. A non-posted request (memory
 read, configuration request, or any request that is answered UR) is carried out
 only while the completions of its function that are not yet on the link, or
-whose request has been taken and not yet answered, hold at most 48 units, and
-those of every function at most 96. A unit is one header with one 128-byte line,
+whose request has been taken and not yet answered, hold at most 96 units, and
+those of every function at most 128. A unit is one header with one 128-byte line,
 and a completion takes as many units as the lines its data spans, at least one.
 A configuration write that sets the function-reset bit of ``DEVCTL`` is the
-exception: it waits only while every function's completions hold 104 units, so
+exception: it waits only while every function's completions hold 136 units, so
 a function whose completions wait can still be reset. A request that would
 pass either limit waits in the receive buffer until its function's
 completions move, and later requests of other functions, on either
@@ -1028,7 +1028,7 @@ VC, are carried out before it. The order between non-posted requests is free,
 so a request that waited may also be carried out after later requests of its
 own function. For example, the peer holds VC 0 posted credits, VF 1's DMA
 writes wait, and the host keeps 256 reads of 256 bytes of VF 1's BAR open on VC
-0. The 25th and later reads of VF 1 wait in the receive buffer, and a read of the
+0. The 49th and later reads of VF 1 wait in the receive buffer, and a read of the
 PF or a configuration write to VF 3 that arrives after them is answered at once.
 Note that the waiting reads hold the receive buffer's non-posted credits of
 their VC, so the host cannot send more non-posted requests on that VC once

@@ -150,11 +150,7 @@ Failing tests
   238,476 DWs with their headers, 97.01% of the window's TLP space. No change
   on the host side can go past that with this traffic, because R cannot carry
   more than one beat a cycle and each read already asks for only the lines it
-  touches. With the completion shares the event simulator gives 96.87%. The
-  host's receive buffer then finds no room for three units of the function in
-  343 of the 8,000 cycles, holds 113 reads and dispatches 5,198 against 5,204. With
-  the share raised to 400 in a copy of the design, the function kept 62.7
-  units in use on average and the figure was 96.98% again.
+  touches.
 * ``top_single_write``: the AXI subordinate takes a 64-byte write on 89.78% of
   cycles against 97% (58.43% of TLP space) in both simulators. The transmit
   queues take one such write a cycle (``tx_queues_line_rate``), and every
@@ -199,49 +195,20 @@ Failing tests
   absorb a function that is offered more than its translations can serve,
   because AXI has one AW channel. The test passes only when the VF's manager
   keeps its own writes within the limits of the specification.
-* ``top_rx_dense`` fills 83.00% of TLP space from host to dev and 99.83%
-  from dev to host in the event simulator, against 99.92% and 96.48% before
-  the completion shares. The side whose generator holds its 256 reads in
-  flight offers too few writes, because the generator waits for its read
-  budget before it draws the next request. With the shares it is the host,
-  and the limit is the PF's share of 48 units. A counting monitor (kept out
-  of the project) saw the following in the 8,000-cycle window:
-
-  .. list-table::
-     :header-rows: 1
-
-     * - Figure
-       - Value
-     * - Host reads dispatched, of them to the PF
-       - 904, 579
-     * - PF units in use, average
-       - 46.4 of 48
-     * - Cycles without room for three PF units
-       - 6,210
-     * - PF reads held, average
-       - 122
-     * - Total units in use, average
-       - 50.8 of 96
-     * - PF completions in the dev's transmit queues, average
-       - 28.4
-     * - PF completions sent
-       - 578
-
-  The PF takes most host reads because the VF BARs of the testbench have few
-  pages. Its completions wait about 390 cycles in the dev's transmit queues,
-  where its function and VC gets one turn in each round of the round robin
-  over the 16 busy functions and VCs, shared with its own posted writes,
-  against the ten cycles in the queues that the share of 48 allows for. The engine takes no decision cycle in the window,
-  reads wait 816 cycles for their tickets at the head, and the engine's
-  output queue is full in 99 cycles, so none of these is the limit. With
-  the share and the total raised to 400 in a copy of the design, the PF kept
-  238 units in use on average and the figures came to 99.69% from host to dev
-  and 93.43% from dev to host, so the dev side is then the one that runs out
-  of read budget. Which generator runs out first depends on the build and the
-  seed. ``top_rx_too_many_starts`` runs the same traffic after its retrain
-  and fills 94.99% from host to dev against its 97%, with the PF at its share
-  in 3,395 of 6,000 cycles. With the shares raised to 400 it fills 99.96%
-  and 99.90%, with 326 PF units in use on average.
+* ``top_rx_dense`` fills 74.71% of TLP space from host to dev and 99.58%
+  from dev to host in the event simulator. The side whose generator holds its
+  256 reads in flight offers too few writes, because the generator waits for
+  its read budget before it draws the next request. With the completion shares
+  that side is the host. The PF answers most of the host's reads, because the
+  VF BARs of the testbench have few pages (579 of 904 in one window of 8,000
+  cycles), and its completions wait some 390 cycles in the dev's transmit
+  queues, where its function and VC gets one turn in each round of the round
+  robin over the busy functions and VCs, shared with its own posted writes. Its
+  share of 96 units then holds its later reads in the receive buffer. With the
+  shares raised to 400 in a copy of the design the figures were 99.69% from
+  host to dev and 93.43% from dev to host, so the dev is then the side that
+  runs out of read budget. Which generator runs out first depends on the
+  build, the seed and the shares.
 * ``top_session_software_pulse``: reads whose requests had not been sent when
   software pulsed ``CTRL.LINK_DOWN`` (two APB writes at a 1.5 ns APB clock)
   get no response within 1,024 cycles, in the event simulator at cycles
@@ -442,18 +409,18 @@ Receive path
   on that VC for any function until some of them leave (design review row
   H-1). For example, with 48 non-posted VC 0 headers and no shared pool, a host
   that keeps 256 reads of VF 1 open on VC 0 while VF 1's completions wait
-  behind its held writes has 24 reads carried out and 48 held, and a
+  behind its held writes has 48 reads carried out and 48 held, and a
   configuration write on VC 0 then waits in the host. ``top_held_vc0_cfg``
-  keeps 40 reads open, which leaves the host credits. Handing the credits of
+  keeps fewer reads open, which leaves the host credits. Handing the credits of
   held requests back early needs header room that the partition does not
   advertise.
-* The completion shares bound one function to 48 of the 96 units, so two
+* The completion shares bound one function to 96 of the 128 units, so two
   functions whose completions wait behind posted TLPs that the peer holds can
-  take all 96, and the requests of every other function are then held until
+  take all 128, and the requests of every other function are then held until
   one of them moves. No test builds the case.
 * A configuration write that sets the function-reset bit waits at the head of
   its VC's non-posted queue, and is not held, while the units of every
-  function reach 104, so the requests behind it on that VC wait with it. It is
+  function reach 136, so the requests behind it on that VC wait with it. It is
   never held behind its own function's held requests, which would wait for the
   completions that only its reset frees.
 
