@@ -337,9 +337,9 @@ module tb_fdl_inbound;
   localparam int unsigned OtherFunc = 0;
   localparam int unsigned CfgFunc = 3;
   localparam int unsigned FullFunc = 2;
-  localparam int unsigned FuncShare = 48;
-  localparam int unsigned TotalShare = 96;
-  localparam int unsigned FlrTotal = 104;
+  localparam int unsigned FuncShare = 96;
+  localparam int unsigned TotalShare = 128;
+  localparam int unsigned FlrTotal = 136;
   localparam int unsigned RegDevCtl = 'h010;
   localparam int unsigned DevCtlResetBit = 15;
   string mode;
@@ -581,10 +581,15 @@ module tb_fdl_inbound;
   endtask
 
   // Share stream. ShareFunc's completions stay in the transmit queues, so its
-  // 256-byte reads (two units each) fill its share of 48 and the rest are
+  // 256-byte reads (two units each) fill its share of 96 and the rest are
   // held. Requests of other functions follow on both VCs and must go through.
-  localparam int unsigned ShareReads = 36;
-  localparam int unsigned FullReads = 30;
+  localparam int unsigned ShareReads = 60;
+  localparam int unsigned FullReads = 16;
+  // In the restamp cases one of the reads that fit is a one-line read, so the
+  // function stops at 95 units and the total keeps room for the PF to fill the
+  // 32 read slots with one more read waiting.
+  localparam int unsigned ShareReadUnits = 2;
+  localparam int unsigned RestampShortRead = FuncShare / ShareReadUnits - 1;
   localparam int unsigned ShareBase = 8192;
   localparam longint unsigned TicketOffset = 16384;
   int unsigned share_keys[$];
@@ -597,13 +602,20 @@ module tb_fdl_inbound;
     return request_key(stream[stream.size()-1].hdr);
   endfunction
 
+  function automatic logic restamp_case();
+    return share_case inside {"restamp_reset", "restamp_down"};
+  endfunction
+
   task automatic build_share_stream();
     for (int unsigned n = 0; n < ShareReads; n++) begin
-      add_read(bar_addr(ShareFunc, ShareBase + n * 256), 64, 1'b0, ShareFunc, 1'b0);
+      int unsigned len;
+      len = (restamp_case() && n == RestampShortRead) ? 32 : 64;
+      add_read(bar_addr(ShareFunc, ShareBase + n * 256), len, 1'b0, ShareFunc, 1'b0);
       share_keys.push_back(last_key());
     end
-    // With +share=flr a second function fills its share on VC 1, which takes
-    // the total to 96, and the rest of the stream comes later
+    // With +share=flr a second function takes the rest of the total on VC 1,
+    // 32 units, in whichever order the two functions are served. The rest of
+    // the stream comes later.
     if (share_case == "flr") begin
       for (int unsigned n = 0; n < FullReads; n++) begin
         add_read(bar_addr(FullFunc, ShareBase + n * 256), 64, 1'b1, FullFunc, 1'b0);
@@ -747,7 +759,7 @@ module tb_fdl_inbound;
       reset_share_func();
       repeat (20) @(posedge clk);
       release_withheld();
-    end else if (share_case == "restamp_reset" || share_case == "restamp_down") begin
+    end else if (restamp_case()) begin
       restamp_events();
     end else begin
       release_withheld();
@@ -807,7 +819,6 @@ module tb_fdl_inbound;
   localparam int unsigned RestampWriteBase = 49152;
   localparam int unsigned StallReads = 44;
   localparam int unsigned StallBase = 12288;
-  localparam int unsigned ShareReadUnits = 2;
   int unsigned backs;
 
   always @(posedge clk) begin
@@ -880,10 +891,11 @@ module tb_fdl_inbound;
     stream_open = 1'b0;
   endtask
 
-  // Function-reset writes to the share function while it and FullFunc hold
-  // their shares, 96 units in all. The first eight are carried out at once and
-  // take the total to 104, the last two wait for room, and a configuration
-  // write to CfgFunc sent before them is held at the total of 96 throughout.
+  // Function-reset writes to the share function while it holds its share and
+  // FullFunc the rest of the total, 128 units in all. The first eight are
+  // carried out at once and take the total to 136, the last two wait for room,
+  // and a configuration write to CfgFunc sent before them is held at the total
+  // of 128 throughout.
   localparam int unsigned FlrWrites = 10;
   localparam int unsigned FlrBound = 100;
   localparam int unsigned FlrWait = 400;
@@ -893,8 +905,8 @@ module tb_fdl_inbound;
     int unsigned flr_sent[$];
     int unsigned carried;
     give_up = cycle + 4000;
-    while (!(outstanding[ShareFunc] == FuncShare && outstanding[FullFunc] == FuncShare)
-           && cycle < give_up) begin
+    while (!(outstanding[ShareFunc] == FuncShare
+             && outstanding[FullFunc] == TotalShare - FuncShare) && cycle < give_up) begin
       @(posedge clk);
     end
     repeat (50) @(posedge clk);
@@ -1755,7 +1767,7 @@ module tb_fdl_inbound;
   // the functions marked in withhold_funcs stay back, as a completion waiting
   // behind its function's posted TLPs would, until release_withheld(). The
   // completions of function-reset writes are counted apart as well, since only
-  // they may pass a function's share or the total of 96, up to 104.
+  // they may pass a function's share or the total of 128, up to 136.
 
   typedef struct {
     int unsigned func;
