@@ -983,22 +983,21 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
        of the fourteen VFs must end OKAY
    * - ``top_held_vc0_cfg``
      - The partition and hold of ``top_store_completion_room``. Once VF 1's
-       writes have stopped, the host opens 40 reads of 256 bytes of VF 1's
-       BAR on VC 0. Each completion takes two units, so exactly 24 reads may
-       reach the dev's memory, and the host must see the dev's non-posted VC
-       0 and shared headers short by the 16 that wait. Then the host sends
-       16 reads of 128 bytes of the PF's and VF 2's BARs and a CfgWr of
-       DEVCTL 0x8000 to VF 3 (idle, code 0), all on VC 0. They are carried
-       out at once, so each read must end OKAY and the CfgWr be completed
-       within 1,024 cycles, the completion timeout at code 0, and the reset
-       must be over within 1,536 cycles. After the hold every request of
-       VF 1 must end OKAY
+       writes have stopped, the host opens 60 reads of 256 bytes of VF 1's BAR
+       on VC 0. Each completion takes two of the 96 units, so exactly 48 reads
+       may reach the dev's memory, and the host must see the dev's non-posted
+       VC 0 and shared headers short by the 12 that wait. Then the host sends
+       16 reads of 128 bytes of the PF's and VF 2's BARs and a CfgWr of DEVCTL
+       0x8000 to VF 3 (idle, code 0), all on VC 0. They are carried out at
+       once, so each read must end OKAY and the CfgWr be completed within 1,024
+       cycles, the completion timeout at code 0, and the reset must be over
+       within 1,536 cycles. After the hold every request of VF 1 must end OKAY
    * - ``top_held_cfg_polls``
      - VF 1 at its share as above, with a DMA read of VF 1 kept open in the
        host memory. The host reads VF 1's ``DEVSTS`` eight times on VC 0 and
        then resets VF 3 by a CfgWr on VC 0. The CfgWr must be completed and
        the reset over within the bounds above while no ``DEVSTS`` read is
-       answered, and the host must see 24 header credits held. After the
+       answered, and the host must see 20 header credits held. After the
        release every ``DEVSTS`` read must return 1, the model's value while
        the DMA read is open
    * - ``top_held_link_down``
@@ -1008,7 +1007,7 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
        the host must see the dev's whole partition once the session is up.
        Four functions then run requests in both directions for 3,000 cycles,
        which must all end OKAY, and VF 1 must fill its share again with
-       exactly 24 reads
+       exactly 48 reads
    * - ``top_held_reset``
      - VF 1 at its share as above, while the PF and VF 2 run DMA writes on
        VC 1 and host reads on VC 0. The host writes DEVCTL 0x8000 to VF 1 on

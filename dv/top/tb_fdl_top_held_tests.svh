@@ -1,10 +1,10 @@
 // Non-posted requests held in the receive buffer at their function's completion share
 
 // Completion share of one function in units of one header and one line
-localparam int HELD_SHARE = 48;
+localparam int HELD_SHARE = 96;
 localparam int HELD_FUNC = 1;
 localparam int HELD_RESET_VF = 3;
-localparam int HELD_READS = 40;
+localparam int HELD_READS = 60;
 localparam int HELD_READ_BYTES = 256;
 
 // Liveness limits for steps whose time the specification leaves open. They are many
@@ -191,7 +191,7 @@ task automatic held_check_partition(string name);
   expect_partition(DEV, 6000);
 endtask
 
-// VF 1 at its share with 16 reads held on VC0. A CfgWr of DEVCTL 0x8000 to VF 3 and 16
+// VF 1 at its share with 12 reads held on VC0. A CfgWr of DEVCTL 0x8000 to VF 3 and 16
 // reads of the PF and VF 2, all on VC0, arrive behind them and must be carried out at
 // once. A read carried out at once must end within ISO_BOUND, the completion timeout at
 // code 0, or a requester at that code would time it out. The reset of VF 3 (code 0) must
@@ -360,7 +360,7 @@ function automatic void held_mixed_streams(int funcs[$], ref int streams[$]);
   end
 endfunction
 
-// VF 1 at its share with 16 reads held in the dev's receive buffer when the PHY drops the
+// VF 1 at its share with 12 reads held in the dev's receive buffer when the PHY drops the
 // link for 200 cycles. Every host read of the old session must end with SLVERR on every
 // beat, and the dev must send no completion for any of them in the new session. Once the
 // held reads have been dropped, the host must see the dev's whole partition. Then four
