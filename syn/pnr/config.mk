@@ -24,6 +24,13 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# The DMA bridge's parking RAM takes its write data straight from flops, and the
+# hold repair left one such pin 6 ps short at the BC corner when it aimed at a
+# slack of zero, so the repair of this unit aims at 20 ps.
+ifeq ($(FDL_UNIT),fdl_dma_bridge)
+export HOLD_SLACK_MARGIN = 20
+endif
+
 # Resets stay cut until the clock tree is built, then this hook times them
 export POST_CTS_TCL = $(FDL_PNR_DIR)/time_resets.tcl
 
