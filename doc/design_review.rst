@@ -1068,7 +1068,7 @@ in ``doc/known_issues.rst``.
        is marked ``flr`` on entry and checked against a total of 136 alone.
        The stores keep 136 + 8 units for completions, so the DMA write
        limits are 132 and 236 lines at the pick.
-     - ``top_held_reset``
+     - ``top_held_reset``, ``inbound_share_flr``
    * - H-3
      - A request that comes back from its list waits in its VC queue behind
        a read that the memory does not take. A reset of its function, or a
@@ -1078,7 +1078,7 @@ in ``doc/known_issues.rst``.
      - A request that comes back takes a new record number and counts in
        its VC's link-down count again, so the usual rules judge it from then
        on.
-     - ``inbound_share_reset``
+     - ``inbound_share_restamp_reset``, ``inbound_share_restamp_down``
    * - H-4
      - A stale request bound for UR either skips the share, and 240 UR
        completions then need more store room than is left, or waits at the

@@ -166,8 +166,8 @@ Failing tests
   in the transmit queues, and each holds one of the 256 pages of the PF BAR in
   the testbench for that time, which is what slows the offers. At 97% the
   class would need about 214 lines in flight plus its reserve, against 216.
-* ``top_efficiency_ats`` fills 96.61% of TLP space from host to dev against
-  97% with translation on for half of the functions (99.95% dev to host), in
+* ``top_efficiency_ats`` fills 93.40% of TLP space from host to dev against
+  97% with translation on for half of the functions (97.85% dev to host), in
   both simulators. The figure moves between about 88% and 99% with changes
   of timing elsewhere in the design, and the cause has not been traced.
 * ``cpl_tracker_rate_mixed``: R missed 1 of 18,588 cycles on which an ARID's
@@ -185,8 +185,9 @@ Failing tests
   VF 5's own requests have a budget of 256 apart from these. Each function's
   bytes over 8,000 cycles, starting 1,000 cycles after VF 5 starts, are
   compared with an 8,000-cycle window before it started. The lowest other
-  function moved 69.6% of the bytes it moved without that VF, in both
-  simulators. The figure holds only for these limits. Functions that keep
+  function moved 45.2% of the bytes it moved without that VF, in both
+  simulators, against 69.6% before the completion and non-posted shares. The
+  cause of that drop has not been traced. The figure holds only for these limits. Functions that keep
   more requests open, or a VF offered at the other functions' rate, are left
   less. The cache's 32 translation slots serve one miss in about 18 cycles
   over a round trip of about 570 cycles, so the VF's writes pile up until
@@ -250,15 +251,27 @@ Missed targets
      - Measured by
    * - Clock at the slow ASAP7 corner, whole block
      - 480 MHz
-     - -107.0 ps with 529 failing endpoints in the AXI manager's write slot
-       table (375), the translation cache's misc descriptor register (68),
-       the DMA bridge's write retire (47), the receive buffer's retire (32)
-       and the credit manager (7). Each of these units meets alone, and the
-       layout estimate meets by 43.2 ps. Paths inside the flattened block
-       move by 100 ps and more between runs of nearly the same RTL (-44.4 ps
-       with 3 endpoints, all in the credit manager, on the RTL before the
-       latest changes to the transmit queues and the DMA bridge's write pick)
-     - ``make synth SYN_THREADS=3 SYN_TIMEOUT=5400``
+     - -75.7 ps with 26 failing endpoints in the unpacker's planner (22), the
+       credit manager (3) and the AXI manager's completion header register
+       (1). The layout estimate meets by 8.1 ps. Paths inside the flattened
+       block move by 100 ps and more between runs of nearly the same RTL
+     - ``make synth SYN_THREADS=2 SYN_TIMEOUT=5400``
+   * - Clock at the slow ASAP7 corner, units alone
+     - 480 MHz
+     - ``fdl_tlp_unpacker`` -188.5 ps (215 endpoints, from ``link_down_i``
+       into the planner's ``cur_starts_q``), ``fdl_cpl_tracker`` -6.8 ps (1
+       endpoint, from the sweep into ``pick_req_q``) and ``fdl_tx_stream``
+       -35.8 ps (see Transmit path). The unpacker and the tracker give the
+       same figures on the RTL before the completion shares. Both are laid
+       out with positive slack (``syn/README.rst``)
+     - ``make synth-<unit> SYN_THREADS=2 SYN_TIMEOUT=2400``
+   * - Layout of ``fdl_dma_bridge`` at the BC corner
+     - no negative hold slack
+     - -2.19 ps on one write-data pin of a parking RAM macro, whose clock
+       arrives some 30 ps after that of the flop that drives it, with the
+       unit's hold repair aimed at 20 ps (-6.13 ps when aimed at zero).
+       Setup, routing, DRC and equivalence pass
+     - ``make pnr-fdl_dma_bridge``
    * - Time of the test command on eight cores
      - half an hour
      - 56 min 50 s from a clean clone with an empty HOME, for 302 tests in
@@ -268,38 +281,46 @@ Missed targets
      - ``.ci/run``
    * - Cycles on which ``s_axi`` takes a 64-byte write offered every cycle
      - 97%
-     - 89.78%
+     - 89.42%
      - ``make test`` (``top_single_write``)
    * - TLP-space efficiency of the completions, one function streaming reads
      - 97%
      - 96.98%, with ``m_axi`` R busy on every cycle
      - ``make test`` (``top_single_read``)
+   * - TLP-space efficiency of the dense unaligned mix, both ways at full rate
+     - 97%
+     - 74.71% host to dev and 99.58% dev to host (see ``top_rx_dense`` under
+       Failing tests)
+     - ``make test`` (``top_rx_dense``)
    * - TLP-space efficiency with translation on for half of the functions
      - 97%
-     - 99.95% dev to host, 96.61% host to dev
+     - 97.85% dev to host, 93.40% host to dev (96.61% host to dev before the
+       completion and non-posted shares; the cause of the drop has not been
+       traced)
      - ``make test`` (``top_efficiency_ats``)
    * - Throughput of the other functions while one VF misses every
        translation against a slow host
      - 90% of their throughput without it
-     - 69.6% for the lowest, with the traffic of ``top_ats_slow_vf`` under
-       Failing tests
+     - 45.2% for the lowest, with the traffic of ``top_ats_slow_vf`` under
+       Failing tests (69.6% before the completion and non-posted shares; the
+       cause of the drop has not been traced)
      - ``make test`` (``top_ats_slow_vf``)
 
 Targets that were met, in both simulators: random writes and reads filled
-99.97% and 99.93% of TLP space (``top_efficiency``), sustained 512-byte writes
-99.44% (``top_sustained_write``), and 97.04% with translation on for half of
+99.80% and 99.93% of TLP space (``top_efficiency``), sustained 512-byte writes
+99.44% (``top_sustained_write``), and 96.53% with translation on for half of
 the functions (``top_sustained_write_ats``). The three-flit rule costs these
-writes the filler in front of each one that would end in a fourth flit. 32 translation requests were outstanding from live DMA
-traffic (``top_ats_live_outstanding``). The receive gap after one
-uncorrectable flit was 148 cycles against 168 (``top_replay_gap``). A VF reset
-under traffic took 427 cycles (``top_func_reset``). With all 64 functions
-enabled and the other 63 at full traffic both ways, a reset of VF 37 with a
-lost completion took 6,656 cycles against 8,704, and every other function
-kept at least 91.1% of its earlier bytes (``top_func_reset_target``). That
-margin lies inside the test's own noise (see the weakness under Resets, errors
-and testbench). Summed over twelve resets of VF 33 with the other 63 functions
-streaming 512-byte writes, the lowest function kept 94.8% and the longest
-reset took 1,548 cycles against 4,608 (``top_func_reset_share``).
+writes the filler in front of each one that would end in a fourth flit. 32
+translation requests were outstanding from live DMA traffic
+(``top_ats_live_outstanding``). The receive gap after one uncorrectable flit
+was 148 cycles against 168 (``top_replay_gap``). A VF reset under traffic took
+429 cycles (``top_func_reset``). With all 64 functions enabled and the other
+63 at full traffic both ways, a reset of VF 37 with a lost completion took
+8,044 cycles against 8,704, and every other function kept at least 99.5% of
+its earlier bytes (``top_func_reset_target``). Summed over twelve resets of
+VF 33 with the other 63 functions streaming 512-byte writes, the lowest
+function kept 94.7% and the longest reset took 1,575 cycles against 4,608
+(``top_func_reset_share``).
 
 Weaknesses
 ----------
