@@ -27,4 +27,4 @@ coverage_off -file "rtl/fdl_func_manager.sv" -lines 562-582
 // Containment mask for an assertion
 coverage_off -file "rtl/fdl_err_log.sv" -lines 185-193
 // Free bank count for an assertion
-coverage_off -file "rtl/fdl_tx_bank_alloc.sv" -lines 265-273
+coverage_off -file "rtl/fdl_tx_bank_alloc.sv" -lines 317-331
