@@ -24,9 +24,10 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# The DMA bridge's parking RAM takes its write data straight from flops, and the
-# hold repair left one such pin 6 ps short at the BC corner when it aimed at a
-# slack of zero, so the repair of this unit aims at 20 ps.
+# The DMA bridge's parking RAM takes its write data straight from flops, whose
+# clock arrives ahead of the macro's. Aimed at zero, the hold repair left one
+# such pin 6.13 ps short at the BC corner, so this unit's repair aims at 20 ps.
+# One pin is still 2.19 ps short with it (listed in doc/known_issues.rst).
 ifeq ($(FDL_UNIT),fdl_dma_bridge)
 export HOLD_SLACK_MARGIN = 20
 endif
