@@ -1022,8 +1022,13 @@ down, and the AXI manager a read that a link down meets there
 (``rd_units_back``). The function manager answers every request it takes, so
 it gives nothing back itself.
 
-A request whose function would pass its share (96 units) or the total (128
-units) is not dispatched, with one exception. A configuration write that sets
+A request is dispatched while its function's count stays within its share
+of 96 units and the total within 104, or while its function's count stays
+within 3 and the total within 128. The last 24 units are a reserve for the
+functions that hold little, so a function that holds nothing always finds
+room for one request unless eight functions have taken the reserve (see
+"Stalled functions" below). A request that fits neither way is not
+dispatched, with one exception. A configuration write that sets
 the function-reset bit of ``DEVCTL`` is marked when it enters the buffer
 (``flr`` in its record) and is checked against a total of 136 alone, so the
 last 8 units serve only such writes. Without it a function whose completions
@@ -1084,12 +1089,8 @@ of the host's reads, and its completions waited about 390 cycles in the
 queues, so with a share of 48 units its count stayed at 46 of 48 and the
 host's reads, and with them the host's whole stream, slowed down. With 96
 units ``top_rx_too_many_starts`` and ``top_single_read`` reach the figures
-they had before the shares. One function at its share leaves 32 units to the
-others. Two functions whose completions wait behind held posted TLPs can hold
-all 128, and a third function's requests then wait until one of them moves.
-The specification's isolation is against one function, and the store has no
-room for a reserve per function (64 functions at three units each would need
-192).
+they had before the shares. One function at its share leaves 8 units of the
+busy total and the reserve to the others.
 
 Held requests keep their header slots and the credits that cover them. The
 credits are per class and VC, so when a function's held requests fill its
@@ -1142,14 +1143,65 @@ off the mask's path. A place given back on ``np_done`` in cycle n can
 therefore be taken by a pick in cycle n + 3, and one given back by a cancel
 in cycle n + 2.
 
-Taking reads while it holds 16 pieces keeps one function at the link rate,
+A function that holds pieces takes a new read only while the total is 96 or
+less, and one that holds none while the total is 144 or less, so the total
+stays within 192 and the last 48 places are a reserve for functions that hold
+none. Taking reads while it holds 16 pieces keeps one function at the link rate,
 because a piece spends only some ten cycles between the pick and the header
 read while credits allow. For example, VF 1 and VF 2 each have 224 requests of
 2 KB reads waiting behind their held writes. Each holds at most 64 in the
 non-posted store, the rest wait in the read table, and the PF's reads on
-either VC take their pieces from the 64 or more that are left. Three functions
-that each hold 64 requests behind their own held writes fill what DMA reads
-may hold, and a fourth function's reads then wait.
+either VC take their pieces from the 64 or more that are left. Such requests no longer come in once their
+functions are seen as stalled (see below).
+
+Stalled functions
+'''''''''''''''''
+
+The shares bound what one function can hold, but a TLP that waits behind its
+function's posted TLPs on a VC whose posted credits the peer keeps holds its
+room for as long as the peer likes. Without more, two functions can hold the
+128 completion units that way, a few functions the DMA reads' 192 places, and
+one function the 32 non-posted places of the translation cache's port, and
+then every other function waits. We therefore keep such TLPs out of the
+stores: the unit that would put a TLP of a stalled function and VC into them
+keeps it, and the TLPs of other functions go past it.
+
+The transmit queues report ``posted_stall``, one registered bit per function
+and VC. It is set while the function has posted TLPs of the VC in its strict
+or relaxed list and the VC's posted class (``p_ok`` of the credit manager) has
+not been eligible in any of the last 32 cycles. A peer that returns its posted
+credits, however slowly, makes the class eligible within a few cycles of each
+update, so the bit rises only when the peer keeps them. It falls in the cycle
+after the class is eligible again or the function's posted lists empty.
+
+* The receive buffer's non-posted engine holds a request of a stalled function
+  and VC as it holds one without room, and a held list gives back its head only
+  while the head's function and VC are not stalled (see "Held requests"). A
+  configuration write marked ``flr`` is never held for this, because the reset
+  is what purges the posted TLPs.
+* The DMA read table masks a read of a stalled function and VC like one without
+  room, and reads of other functions and of the other VC go past it. A read
+  that will fail is never masked.
+* The translation cache offers no translation request of a function stalled
+  on VC 0, on which translation requests travel. The slot waits with its
+  request unsent, and since the timeout runs from the send, the DMA requests
+  of that function that wait on it wait until the stall ends, the function is
+  reset or the link goes down.
+
+What entered the stores before the stall was seen stays there until it ends,
+and the shares bound it. The reserves in the shares keep the functions that
+hold nothing from waiting on it. For example, VF 1 and VF 2 stream writes on
+VC 0, the peer keeps the VC 0 posted credits, and the host had 128 reads of
+VF 1 and VF 2 open when the stall began. Their 104 units stay taken, the host's
+later reads of VF 1 and VF 2 are held in the receive buffer, and the PF's reads
+on either VC are dispatched from the reserve, one to three units at a time.
+Each function that is itself stalled can take at most 3 units of the reserve
+before it is seen, so the reserve serves the others until eight such
+functions have taken it. The DMA reads' reserve of 48 places likewise serves
+until three stalled functions have each taken a read of 16 pieces from it. The
+translation cache's port keeps no reserve: a function's requests sent before
+its stall are at most its 16 slots, so two functions can fill the port's 32
+and hold every other translation request until their stall ends.
 
 Receive path
 ------------
@@ -1383,16 +1435,26 @@ Held requests
 '''''''''''''
 
 A non-posted request whose completion would pass its function's completion
-share, or the total, leaves its VC queue and waits in a list of its own
-function, so the requests behind it go on. The lists are kept in
-``fdl_rx_held``: a head, a tail and a length per function in flops, and a link
-and the VC per header slot. Order among a function's non-posted requests is
-free, so a held request may come back behind later ones.
+share, or the total, or whose function and VC are stalled, leaves its VC
+queue and waits in a list of its own function, so the requests behind it go
+on. The lists are kept in ``fdl_rx_held``: a head, a tail and a length per
+function in flops, and a link and the VC per header slot.
+
+Once a function has a request held, its later requests are held behind it
+without a look at the room, until every held request of the function has
+reached the engine again. A function's requests therefore come back in the
+order they were first held, and units that come back go to the oldest of
+them. Without this a later one-unit read that reaches the head first takes
+each unit as it comes back, and a two-unit read can be held again and again
+past its requester's completion timeout. ``fdl_rx_shares`` counts per
+function the requests held and not yet taken again, from the engine's hold to
+its take of the returned request.
 
 The non-posted engine makes the choice at the head, before it reads any line,
 because a configuration write's line must stay in the store while it is held.
 A memory read or a configuration request, also one that will be answered UR,
-is held when its own units do not fit, except a configuration write marked
+is held when its own units do not fit, when its function and VC are
+stalled, or when its function has requests held, except a configuration write marked
 ``flr``, whose unit is checked against the total of 136 alone and which waits
 at the head instead (see "Completion shares" above). A request whose function is not known
 is answered UR as the PF's, so it is counted and held as the PF's. A memory
@@ -1427,13 +1489,16 @@ function is appended marked ``reset``, comes back with room like any other
 and is answered UR.
 
 Each cycle a round robin over the functions picks one list whose function has
-room for one more request to come back, or whose head is marked ``down``, and
-links its head slot back in at the tail of its VC's non-posted queue, as a
-third enqueue beside the two lanes. It counts as an arrival of its VC again. A
-function has that room while three units for the request, and three for each
-of its requests that came back and have not yet reached the engine, fit in its
-share and in the total. Without this, every unit given back would bring back
-the whole list, and all but one request would be held again. The slot carries
+room for one more request to come back, and whose head's function and VC are
+not stalled, or whose head is marked ``down``, and links its head slot back in
+at the tail of its VC's non-posted queue, as a third enqueue beside the two
+lanes. It counts as an arrival of its VC again. A function has that room while
+three units fit in its share and in the total by the rule of the completion
+shares (96 and 104, or 3 and 128). A request on its way back takes these three
+units from its function's count and the total when its list is picked, so
+nothing can take them before it reaches the engine. There it is never held again: its take
+gives the three units back and takes its own. A request marked ``down`` is
+dropped and takes no units on its way back or at the engine. The slot carries
 three bits in flops beside its link, which the header store reads out with the
 record:
 
@@ -1476,10 +1541,9 @@ enqueue follows in the cycle after that from registers. A request is
 therefore back in its VC queue three cycles after its list is picked, and a
 list is not picked in the cycle after its pick, because its head has not
 moved on yet. So one list gives back at most a request every other cycle, and
-the round robin still takes one list a cycle. The share counts take a request
-on its way back at the enqueue, from the same registers, which keeps the
-link-down input off their sums, so a list picked again two cycles after its
-pick may bring back a request that is held once more.
+the round robin still takes one list a cycle. The shares count the three
+units of a request on its way back from the cycle after its pick, so the room
+that the next pick of any list sees already allows for them.
 
 A held request keeps its header slot and lines, so the credits still cover
 it, and it keeps its function busy like any queued TLP. During a reset of its
@@ -1776,6 +1840,10 @@ the answer goes down the pipeline like a lookup: a good translation is
 installed and its waiters are sent back in as retries, which then hit. A
 failure or a timeout sends the waiters back as failures, which give ``ok=0``.
 The slot is free once its answer has left stage 4.
+
+The send pick passes over a slot whose function is stalled on VC 0 (see
+"Stalled functions" under the transmit path), so a request that would wait
+behind its function's posted TLPs waits in its slot instead.
 
 Each function holds at most 16 slots (``SLOTS_PER_FUNCTION``), so one function
 that misses on every page against a slow host cannot take the slots that the

@@ -50,6 +50,7 @@ module fdl_atc #(
     // Function state
     input  fdl_pkg::func_vec_t                        ats_enable_i,
     input  fdl_pkg::func_vec_t                        func_in_reset_i,
+    input  fdl_pkg::func_vec_t  [fdl_pkg::NUM_VCS-1:0] posted_stall_i,
     input  fdl_pkg::cto_code_t  [  NUM_FUNCTIONS-1:0] cto_code_i,
     input  logic                                      link_down_i,
     output fdl_pkg::err_event_t                       err_o          [fdl_atc_pkg::ATC_ERR_SOURCES],

@@ -56,6 +56,7 @@ module fdl_dma_bridge #(
     input logic               [7:0] tc_vc_map_i,
     input logic                     link_up_i,
     input fdl_pkg::func_vec_t       func_in_reset_i,
+    input fdl_pkg::func_vec_t [fdl_pkg::NUM_VCS-1:0] posted_stall_i,
     input fdl_pkg::func_vec_t       func_contained_i,
     input fdl_pkg::bar_cfg_t        bar_cfg_i,
 

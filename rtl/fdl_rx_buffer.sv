@@ -34,6 +34,7 @@ module fdl_rx_buffer #(
     // Function state
     input fdl_pkg::bar_cfg_t                     bar_cfg_i,
     input logic              [NUM_FUNCTIONS-1:0] func_in_reset_i,
+    input fdl_pkg::func_vec_t [fdl_pkg::NUM_VCS-1:0] posted_stall_i,
     input logic              [NUM_FUNCTIONS-1:0] func_contained_i,
     input logic                                  link_down_i,
 

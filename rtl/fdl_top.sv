@@ -333,6 +333,7 @@ module fdl_top #(
   func_vec_t                                                  busy_dma;
   func_vec_t                                                  busy_tracker;
   func_vec_t                                                  busy_txq;
+  func_vec_t                 [                    NUM_VCS-1:0] posted_stall;
   func_vec_t                                                  busy_rxb;
   func_vec_t                                                  busy_mgr;
   func_vec_t                                                  busy_msg;
@@ -404,6 +405,7 @@ module fdl_top #(
       .tc_vc_map_i        (tc_vc_map),
       .link_up_i          (link_up),
       .func_in_reset_i    (func_in_reset),
+      .posted_stall_i     (posted_stall),
       .func_contained_i   (func_contained),
       .bar_cfg_i          (bar_cfg),
       .ats_enable_i       (ats_enable),
@@ -461,6 +463,7 @@ module fdl_top #(
       .inv_ready_o    (inv_ready),
       .ats_enable_i   (ats_enable),
       .func_in_reset_i(func_in_reset),
+      .posted_stall_i (posted_stall),
       .cto_code_i     (cto_code),
       .link_down_i    (link_down),
       .err_o          (atc_err),
@@ -516,6 +519,7 @@ module fdl_top #(
       .debit_o            (debit),
       .debit_pool_i       (debit_pool),
       .func_busy_o        (busy_txq),
+      .posted_stall_o     (posted_stall),
       .stat_o             (stat_txq)
   );
 
@@ -742,6 +746,7 @@ module fdl_top #(
       .req1_ready_o    (req1_ready),
       .bar_cfg_i       (bar_cfg),
       .func_in_reset_i (func_in_reset),
+      .posted_stall_i  (posted_stall),
       .func_contained_i(func_contained),
       .link_down_i     (link_down),
       .credit_take_o   (credit_take),

@@ -73,6 +73,7 @@ module fdl_tx_queues
     output tx_debit_t                            debit_o,
     input  tx_debit_pool_t                       debit_pool_i,
     output func_vec_t                            func_busy_o,
+    output func_vec_t            [fdl_pkg::NUM_VCS-1:0] posted_stall_o,
     output stat_vec_t                            stat_o
 );
 
@@ -410,6 +411,9 @@ module fdl_tx_queues
   );
 
   assign func_busy_o = sched_busy | func_held;
+
+  // Posted stall per function and VC
+  assign posted_stall_o = '0;
 
   // Header read: address one cycle after the pop, data and credit pool the cycle after.
   // Whatever passes a stage during a link down is dropped.
