@@ -407,13 +407,11 @@ module fdl_tx_queues
       .p_done_fv_i      (p_done_fv),
       .func_done_valid_i(func_done_valid),
       .func_done_i      (func_done),
-      .func_busy_o      (sched_busy)
+      .func_busy_o      (sched_busy),
+      .posted_stall_o   (posted_stall_o)
   );
 
   assign func_busy_o = sched_busy | func_held;
-
-  // Posted stall per function and VC
-  assign posted_stall_o = '0;
 
   // Header read: address one cycle after the pop, data and credit pool the cycle after.
   // Whatever passes a stage during a link down is dropped.

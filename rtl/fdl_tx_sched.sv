@@ -5,12 +5,13 @@
 // bits. A posted TLP takes the next posted sequence number of its function and VC, and a
 // non-posted or completion TLP keeps that number as a ticket, so it leaves only once both
 // posted heads have passed it. Here we also count the posted TLPs between pick and packer
-// and the TLPs of each function not yet finished downstream.
+// and the TLPs of each function not yet finished downstream, and flag the functions whose
+// posted TLPs wait on a VC that has been closed for 32 cycles.
 
 `include "fdl_assert.svh"
 
 module fdl_tx_sched
-  import fdl_pkg::func_vec_t, fdl_pkg::FUNC_W, fdl_pkg::txq_class_e;
+  import fdl_pkg::func_vec_t, fdl_pkg::FUNC_W, fdl_pkg::NUM_VCS, fdl_pkg::txq_class_e;
   import fdl_pkg::TXQ_P_STRICT, fdl_pkg::TXQ_P_RELAXED, fdl_pkg::TXQ_NP, fdl_pkg::TXQ_CPL;
   import fdl_credit_pkg::*;
   import fdl_txq_pkg::*;
@@ -55,7 +56,8 @@ module fdl_tx_sched
     // TLPs finished downstream, by function
     input  logic                         func_done_valid_i[NumFuncDone],
     input  logic          [  FUNC_W-1:0] func_done_i      [NumFuncDone],
-    output func_vec_t                    func_busy_o
+    output func_vec_t                    func_busy_o,
+    output func_vec_t     [ NUM_VCS-1:0] posted_stall_o
 );
 
   localparam int unsigned FvIdxW = $clog2(NumFv);
@@ -63,6 +65,8 @@ module fdl_tx_sched
   localparam int unsigned BusyW = 5;
   localparam int unsigned CountW = PC_PTR_W + 1;
   localparam int unsigned BusyFuncW = (NUM_FUNCTIONS > 1) ? $clog2(NUM_FUNCTIONS) : 1;
+  localparam int unsigned StallCycles = 32;
+  localparam int unsigned ClosedW = $clog2(StallCycles);
 
   // Between the lists and the picks
   logic [TXQ_CLASSES-1:0][NumFv-1:0] nonempty_q, nonempty_next, unlinking, recent;
@@ -234,6 +238,43 @@ module fdl_tx_sched
     func_busy_o = '0;
     for (int unsigned func = 0; func < NUM_FUNCTIONS; func++) begin
       func_busy_o[func] = queued[func] || busy_count[func];
+    end
+  end
+
+  // Posted stall. closed_q counts the cycles in a row before this one in which the VC's
+  // posted class was not eligible, up to 31. A link down clears the bits and the count.
+  logic [NUM_VCS-1:0][ClosedW-1:0] closed_q;
+  logic [NUM_VCS-1:0] stall_now;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      closed_q <= '0;
+    end else begin
+      for (int unsigned vc = 0; vc < NUM_VCS; vc++) begin
+        if (link_down_i || tx_ok_i.p_ok[vc]) begin
+          closed_q[vc] <= '0;
+        end else if (closed_q[vc] != '1) begin
+          closed_q[vc] <= closed_q[vc] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar vc = 0; vc < NUM_VCS; vc++) begin : gen_stall_now
+    assign stall_now[vc] = !link_down_i && !tx_ok_i.p_ok[vc] && closed_q[vc] == '1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      posted_stall_o <= '0;
+    end else begin
+      posted_stall_o <= '0;
+      for (int unsigned vc = 0; vc < NUM_VCS; vc++) begin
+        for (int unsigned func = 0; func < NUM_FUNCTIONS; func++) begin
+          posted_stall_o[vc][func] <= stall_now[vc] &&
+              (nonempty_q[TXQ_P_STRICT][2*func+vc] || nonempty_q[TXQ_P_RELAXED][2*func+vc]);
+        end
+      end
     end
   end
 
