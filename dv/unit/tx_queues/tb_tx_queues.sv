@@ -48,6 +48,7 @@ module tb_tx_queues #(
   tx_debit_pool_t debit_pool;
   func_vec_t func_busy;
   stat_vec_t stat;
+  func_vec_t [1:0] posted_stall;
   logic np_done, cpl_share_done;
   logic [FUNC_W-1:0] np_done_func, cpl_share_done_func;
   logic [1:0] cpl_share_done_units;
@@ -97,6 +98,7 @@ module tb_tx_queues #(
       .debit_o            (debit),
       .debit_pool_i       (debit_pool),
       .func_busy_o        (func_busy),
+      .posted_stall_o     (posted_stall),
       .stat_o             (stat)
   );
 
@@ -153,6 +155,10 @@ module tb_tx_queues #(
   bit full_line_writes = 1'b0;
   bit misc_writes = 1'b0;
   bit directed_room = 1'b0;
+  bit stall_test = 1'b0;
+  // Posted credits of each VC set by hand instead of at random, bit 0 for VC 0
+  bit p_ok_forced = 1'b0;
+  logic [1:0] p_ok_force = 2'b11;
   int misc_writes_taken[2] = '{0, 0};
 
   // Posted room of one VC: DMA write lines and misc posted TLPs. The message port's
@@ -314,6 +320,190 @@ module tb_tx_queues #(
     end
   end
 
+  // Posted stall model. A VC's run counts the cycles in a row in which its posted class was
+  // closed, and a link down starts it again. A posted TLP counts from its take at a port until
+  // its header reaches the packer. One that a link down or its function's reset met counts
+  // for DropCycles after the link down or of the reset, longer than any purge takes. A
+  // function and VC with nothing counted has no list entry, so its bit must be clear, as
+  // every bit must while the run is short. Only the directed test expects the bit set, for a
+  // TLP taken ListCycles ago and not yet sent, since there nothing keeps a TLP from its list
+  // that long and the packer never waits.
+  localparam int StallRun = 32;
+  localparam int ListCycles = 16;
+  localparam int DropCycles = 1024;
+  localparam int StallWrites = 40;
+
+  typedef struct {
+    int func;
+    int vc;
+    longint taken;
+    int reset_cycles;
+  } stall_tlp_t;
+
+  typedef enum int {
+    STALL_ANY,
+    STALL_ZERO,
+    STALL_ONE
+  } stall_expect_e;
+
+  // Cases checked, counted once the bit matched
+  typedef enum int {
+    CASE_NONE,
+    CASE_SET,
+    CASE_FIRST,
+    CASE_SHORT,
+    CASE_REOPENED,
+    CASE_LINK_DOWN,
+    CASE_LEFT,
+    CASE_BESIDE,
+    CASE_COUNT
+  } stall_case_e;
+
+  stall_tlp_t stall_tlps[int];
+  int stall_counted[2][NumFunc];
+  longint stall_dropped_until[2][NumFunc];
+  int closed_run[2] = '{0, 0};
+  bit stall_queued_check = 1'b0;
+  stall_expect_e stall_expect[2][NumFunc];
+  stall_case_e stall_case[2][NumFunc];
+  bit stall_was_set[2][NumFunc];
+  int stall_ones[2][NumFunc];
+  int stall_cases[CASE_COUNT];
+
+  initial begin
+    stall_counted = '{default: '{default: 0}};
+    stall_dropped_until = '{default: '{default: -1}};
+    stall_expect = '{default: '{default: STALL_ZERO}};
+    stall_case = '{default: '{default: CASE_NONE}};
+    stall_was_set = '{default: '{default: 1'b0}};
+    stall_ones = '{default: '{default: 0}};
+    stall_cases = '{default: 0};
+  end
+
+  function automatic void stall_take(int id);
+    if (!(recs[id].queue inside {Q_STRICT, Q_RELAXED})) return;
+    // A TLP taken while the link is down is dropped like those before it
+    if (link_down) begin
+      stall_dropped_until[recs[id].vc][recs[id].func] = cycle + longint'(DropCycles);
+      return;
+    end
+    stall_tlps[id] = '{func: recs[id].func, vc: recs[id].vc, taken: cycle, reset_cycles: 0};
+    stall_counted[recs[id].vc][recs[id].func]++;
+  endfunction
+
+  function automatic void stall_leave(int id);
+    if (!stall_tlps.exists(id)) return;
+    stall_counted[stall_tlps[id].vc][stall_tlps[id].func]--;
+    stall_tlps.delete(id);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      bit queued[2][NumFunc];
+      bit counted[2][NumFunc];
+      bit any_set[2];
+      int run_before[2];
+      int gone[$];
+
+      // The bits shown now were worked out from the cycle before
+      for (int vc = 0; vc < 2; vc++) begin
+        for (int func = 0; func < NumFunc; func++) begin
+          if (stall_expect[vc][func] != STALL_ANY &&
+              posted_stall[vc][func] != (stall_expect[vc][func] == STALL_ONE)) begin
+            fail($sformatf("posted stall of function %0d on VC %0d is %0d, expected %0d", func,
+                           vc, posted_stall[vc][func], stall_expect[vc][func] == STALL_ONE));
+          end else begin
+            stall_cases[stall_case[vc][func]]++;
+            if (stall_expect[vc][func] == STALL_ONE) stall_ones[vc][func]++;
+          end
+        end
+        if ((posted_stall[vc] >> NumFunc) != '0) begin
+          fail($sformatf("posted stall of VC %0d set beyond the functions", vc));
+        end
+      end
+
+      // Runs and counted TLPs after the cycle that just ended
+      for (int vc = 0; vc < 2; vc++) begin
+        run_before[vc] = closed_run[vc];
+        if (link_down || tx_ok.p_ok[vc]) closed_run[vc] = 0;
+        else if (closed_run[vc] < StallRun) closed_run[vc]++;
+      end
+      if (func_in_reset != '0) begin
+        foreach (stall_tlps[id]) begin
+          if (func_in_reset[stall_tlps[id].func]) begin
+            stall_tlps[id].reset_cycles++;
+            if (stall_tlps[id].reset_cycles >= DropCycles) gone.push_back(id);
+          end
+        end
+        foreach (gone[n]) stall_leave(gone[n]);
+      end
+      // A TLP that the link down of this cycle met was still listed in it
+      queued = '{default: '{default: 1'b0}};
+      if (stall_queued_check) begin
+        foreach (stall_tlps[id]) begin
+          if (stall_tlps[id].reset_cycles == 0 &&
+              stall_tlps[id].taken <= cycle - longint'(ListCycles)) begin
+            queued[stall_tlps[id].vc][stall_tlps[id].func] = 1'b1;
+          end
+        end
+      end
+      if (link_down) begin
+        for (int vc = 0; vc < 2; vc++) begin
+          for (int func = 0; func < NumFunc; func++) begin
+            if (stall_counted[vc][func] != 0) begin
+              stall_dropped_until[vc][func] = cycle + longint'(DropCycles);
+            end
+            stall_counted[vc][func] = 0;
+          end
+        end
+        stall_tlps.delete();
+      end
+      for (int vc = 0; vc < 2; vc++) begin
+        for (int func = 0; func < NumFunc; func++) begin
+          counted[vc][func] = stall_counted[vc][func] != 0 || cycle < stall_dropped_until[vc][func];
+        end
+      end
+
+      // Bits for the next cycle
+      any_set = '{1'b0, 1'b0};
+      for (int vc = 0; vc < 2; vc++) begin
+        for (int func = 0; func < NumFunc; func++) begin
+          stall_case[vc][func] = CASE_NONE;
+          if (closed_run[vc] < StallRun) begin
+            stall_expect[vc][func] = STALL_ZERO;
+            if (queued[vc][func]) begin
+              if (link_down && run_before[vc] >= StallRun) begin
+                stall_case[vc][func] = CASE_LINK_DOWN;
+              end else if (tx_ok.p_ok[vc] && run_before[vc] >= StallRun) begin
+                stall_case[vc][func] = CASE_REOPENED;
+              end else if (closed_run[vc] > 0) begin
+                stall_case[vc][func] = CASE_SHORT;
+              end
+            end
+          end else if (!counted[vc][func]) begin
+            stall_expect[vc][func] = STALL_ZERO;
+          end else if (queued[vc][func]) begin
+            stall_expect[vc][func] = STALL_ONE;
+            stall_case[vc][func] = (run_before[vc] < StallRun) ? CASE_FIRST : CASE_SET;
+            any_set[vc] = 1'b1;
+          end else begin
+            stall_expect[vc][func] = STALL_ANY;
+          end
+        end
+      end
+      for (int vc = 0; vc < 2; vc++) begin
+        for (int func = 0; func < NumFunc; func++) begin
+          if (closed_run[vc] < StallRun) stall_was_set[vc][func] = 1'b0;
+          if (closed_run[vc] >= StallRun && !counted[vc][func]) begin
+            if (stall_was_set[vc][func]) stall_case[vc][func] = CASE_LEFT;
+            else if (any_set[vc]) stall_case[vc][func] = CASE_BESIDE;
+          end
+          if (stall_expect[vc][func] == STALL_ONE) stall_was_set[vc][func] = 1'b1;
+        end
+      end
+    end
+  end
+
   function automatic logic [31:0] line_dw(int id, int line, int dw);
     return 32'(id) * 32'h9E37_79B1 ^ (32'(line) << 24) ^ (32'(dw) * 32'h0101_0101);
   endfunction
@@ -370,6 +560,7 @@ module tb_tx_queues #(
     recs[id].enq_cycle = cycle;
     note_share(id);
     if (recs[id].dma_port) dma_lines_model[recs[id].vc] += recs[id].lines;
+    stall_take(id);
     if (!link_down && last_down_cycle >= 0) begin
       recs[id].after_down  = int'(cycle - last_down_cycle - 1);
       recs[id].down_length = (down_length != 0) ? down_length : last_down_length;
@@ -674,6 +865,7 @@ module tb_tx_queues #(
     if (rst_n) begin
       int id, func, vc;
       tlp_hdr_t hdr;
+      logic [1:0] p_ok_random;
       line_drive_t wr_next, cpl_next;
       line_src_t wr_state, cpl_state;
       // The source state goes through locals because Verilator lost the write-back of an
@@ -749,7 +941,8 @@ module tb_tx_queues #(
       end
 
       // Credits, packer readiness and the credit pool answer
-      tx_ok.p_ok <= {1'($urandom_range(0, 99) < p_ok_pct), 1'($urandom_range(0, 99) < p_ok_pct)};
+      p_ok_random = {1'($urandom_range(0, 99) < p_ok_pct), 1'($urandom_range(0, 99) < p_ok_pct)};
+      tx_ok.p_ok <= p_ok_forced ? p_ok_force : p_ok_random;
       if (np_credit_model) begin
         for (int vc = 0; vc < 2; vc++) begin
           while (np_returns[vc].size() != 0 && np_returns[vc][0] <= cycle) begin
@@ -949,6 +1142,7 @@ module tb_tx_queues #(
       end
     end
     check_order(id);
+    stall_leave(id);
     if (reads_behind_writes) note_passing(id);
     if (lane_np) np_tag_owner.delete(id % 1024);
     recs[id].started = 1'b1;
@@ -1278,6 +1472,31 @@ module tb_tx_queues #(
     dma_rd_valid = 1'b1;
   endtask
 
+  // A one-line memory write on the DMA write port, once the write before it is taken
+  task automatic offer_write(int func, int vc, bit relaxed);
+    tlp_hdr_t  hdr;
+    info_mem_t mem;
+    while (wr_src.busy) @(negedge clk);
+    hdr = directed_hdr(TLP_MWR, func, vc);
+    mem = '0;
+    mem.addr_dw = 62'(func * 1024);
+    hdr.info = 64'(mem);
+    hdr.len_dw = LEN_W'(8);
+    hdr.ro = relaxed;
+    record(id_of(hdr), hdr, func, SrcDmaWr);
+    wr_src.busy = 1'b1;
+    wr_src.id = id_of(hdr);
+    wr_src.lines_sent = 0;
+    dma_wr_hdr = '{xlat: '0, func: FUNC_W'(func), hdr: hdr};
+  endtask
+
+  task automatic expect_stall(int vc, int func, bit expected, string when);
+    if (posted_stall[vc][func] != expected) begin
+      fail($sformatf("%s: posted stall of function %0d on VC %0d is %0d, expected %0d", when,
+                     func, vc, posted_stall[vc][func], expected));
+    end
+  endtask
+
   // Wait until every directed offer is taken
   task automatic wait_taken(string what);
     int waited;
@@ -1527,6 +1746,110 @@ module tb_tx_queues #(
       @(negedge clk);
       func_in_reset[1] = 1'b0;
       p_ok_pct = 100;
+    end else if ($test$plusargs("posted_stall")) begin
+      // Posted credits of each VC are opened and closed by hand, and the model checks every
+      // bit in every cycle. Functions 1 and 2 stall on VC 0, function 1 with relaxed writes
+      // only and function 2 with strict ones. Functions 2 and 3 stall on VC 1, and function
+      // 3's completion and read on VC 0 never count.
+      stall_test = 1'b1;
+      stall_queued_check = 1'b1;
+      generating = 0;
+      np_ok_pct = 100;
+      ready_pct = 100;
+      p_ok_forced = 1'b1;
+      p_ok_force = 2'b11;
+      run_phase(20);
+
+      // VC 0 closes while VC 1 stays open
+      @(negedge clk);
+      p_ok_force = 2'b10;
+      offer_misc(MISC_MSG, directed_hdr(TLP_MSG, 2, 0), 2);
+      offer_cpl(directed_cpl(3, 0, 0, 0, 4), 3);
+      offer_read(3, 0);
+      offer_write(1, 0, 1'b1);
+      offer_write(1, 0, 1'b1);
+      offer_write(0, 1, 1'b0);
+      offer_write(1, 1, 1'b0);
+      for (int n = 0; n < StallWrites; n++) offer_write(2, 0, 1'b0);
+      run_phase(60);
+      for (int func = 0; func < 4; func++) begin
+        expect_stall(0, func, func == 1 || func == 2, "VC 0 closed");
+        expect_stall(1, func, 1'b0, "VC 0 closed");
+      end
+      if (!recs[misc_id[MISC_MSG]].enqueued) fail("the message of function 2 was not taken");
+
+      // VC 1 closes as well, with writes of functions 2 and 3 behind it
+      @(negedge clk);
+      p_ok_force = 2'b00;
+      offer_write(2, 1, 1'b0);
+      offer_write(3, 1, 1'b0);
+      offer_write(3, 1, 1'b1);
+      run_phase(60);
+      for (int func = 0; func < 4; func++) begin
+        expect_stall(1, func, func == 2 || func == 3, "both VCs closed");
+      end
+
+      // VC 0 opens for one cycle
+      @(negedge clk);
+      p_ok_force = 2'b01;
+      @(negedge clk);
+      p_ok_force = 2'b00;
+      run_phase(2);
+      expect_stall(0, 1, 1'b0, "VC 0 open for a cycle");
+      expect_stall(0, 2, 1'b0, "VC 0 open for a cycle");
+      expect_stall(1, 2, 1'b1, "VC 0 open for a cycle");
+      run_phase(60);
+      expect_stall(0, 2, 1'b1, "VC 0 closed again");
+
+      // VC 0 opens long enough for function 1's writes to leave, but not all of function 2's
+      @(negedge clk);
+      p_ok_force = 2'b01;
+      run_phase(24);
+      @(negedge clk);
+      p_ok_force = 2'b00;
+      run_phase(60);
+      expect_stall(0, 1, 1'b0, "function 1's writes left");
+      expect_stall(0, 2, 1'b1, "function 1's writes left");
+
+      // Function 2's reset purges its posted TLPs on both VCs while they stay closed, and
+      // function 3 stays stalled on VC 1
+      @(negedge clk);
+      func_in_reset[2] = 1'b1;
+      run_phase(100);
+      expect_stall(0, 2, 1'b0, "function 2 in reset");
+      expect_stall(1, 2, 1'b0, "function 2 in reset");
+      expect_stall(1, 3, 1'b1, "function 2 in reset");
+      run_phase(DropCycles);
+      @(negedge clk);
+      func_in_reset[2] = 1'b0;
+
+      // A link down clears function 3's stall, and writes taken after it stall again once
+      // VC 1 has been closed for 32 cycles after the link down
+      pulse_link_down(3);
+      expect_stall(1, 3, 1'b0, "link down");
+      offer_write(3, 1, 1'b1);
+      offer_write(3, 1, 1'b1);
+      run_phase(60);
+      expect_stall(1, 3, 1'b1, "VC 1 closed after the link down");
+
+      @(negedge clk);
+      p_ok_force = 2'b11;
+      run_phase(100);
+      $display("tx_queues: posted stall set for %0d, %0d, %0d and %0d cycles, first cycles %0d",
+               stall_ones[0][1], stall_ones[0][2], stall_ones[1][2], stall_ones[1][3],
+               stall_cases[CASE_FIRST]);
+      $display("tx_queues: posted stall clear in %0d short runs, %0d reopened, %0d link down, %0d left and %0d beside",
+               stall_cases[CASE_SHORT], stall_cases[CASE_REOPENED], stall_cases[CASE_LINK_DOWN],
+               stall_cases[CASE_LEFT], stall_cases[CASE_BESIDE]);
+      if (stall_ones[0][1] == 0 || stall_ones[0][2] == 0 || stall_ones[1][2] == 0 ||
+          stall_ones[1][3] == 0) begin
+        fail("a posted stall was never checked set");
+      end
+      for (int kind = CASE_FIRST; kind < CASE_COUNT; kind++) begin
+        stall_case_e name;
+        name = stall_case_e'(kind);
+        if (stall_cases[kind] == 0) fail($sformatf("posted stall case %s never checked", name.name()));
+      end
     end else if ($test$plusargs("cpl_shares")) begin
       // One TLP at a time with full credits: a completion of the completion port, the
       // configuration port or the UR port is reported with its units once its header is read,
@@ -2052,7 +2375,7 @@ module tb_tx_queues #(
            ));
     end
     if (!line_rate && !store_full && !link_blips && !short_link_downs && !reads_behind_writes &&
-        !link_down_edges && !misc_writes && !directed_room) begin
+        !link_down_edges && !misc_writes && !directed_room && !stall_test) begin
       if (releases_in_reset == 0) fail("no tag was released by a function reset");
       if (releases_in_link_down == 0) fail("no tag was released at link down");
       if (cpl_while_blocked == 0) fail("no completion passed while credits were blocked");
