@@ -1174,6 +1174,12 @@ credits, however slowly, makes the class eligible within a few cycles of each
 update, so the bit rises only when the peer keeps them. It falls in the cycle
 after the class is eligible again or the function's posted lists empty.
 
+For example, with ``p_ok`` of VC 0 low from cycle n on, the bit of a function
+with posted TLPs listed on VC 0 rises in cycle n + 32. A link down clears every
+bit and starts the count of closed cycles again, so after a link down whose
+last cycle is m the bit rises in cycle m + 33 at the earliest, whatever
+``p_ok`` was before.
+
 * The receive buffer's non-posted engine holds a request of a stalled function
   and VC as it holds one without room, and a held list gives back its head only
   while the head's function and VC are not stalled (see "Held requests"). A
