@@ -1022,13 +1022,8 @@ down, and the AXI manager a read that a link down meets there
 (``rd_units_back``). The function manager answers every request it takes, so
 it gives nothing back itself.
 
-A request is dispatched while its function's count stays within its share
-of 96 units and the total within 104, or while its function's count stays
-within 3 and the total within 128. The last 24 units are a reserve for the
-functions that hold little, so a function that holds nothing always finds
-room for one request unless eight functions have taken the reserve (see
-"Stalled functions" below). A request that fits neither way is not
-dispatched, with one exception. A configuration write that sets
+A request whose function would pass its share (96 units) or the total (128
+units) is not dispatched, with one exception. A configuration write that sets
 the function-reset bit of ``DEVCTL`` is marked when it enters the buffer
 (``flr`` in its record) and is checked against a total of 136 alone, so the
 last 8 units serve only such writes. Without it a function whose completions
@@ -1089,8 +1084,8 @@ of the host's reads, and its completions waited about 390 cycles in the
 queues, so with a share of 48 units its count stayed at 46 of 48 and the
 host's reads, and with them the host's whole stream, slowed down. With 96
 units ``top_rx_too_many_starts`` and ``top_single_read`` reach the figures
-they had before the shares. One function at its share leaves 8 units of the
-busy total and the reserve to the others.
+they had before the shares. One function at its share leaves 32 units to the
+others.
 
 Held requests keep their header slots and the credits that cover them. The
 credits are per class and VC, so when a function's held requests fill its
@@ -1143,10 +1138,7 @@ off the mask's path. A place given back on ``np_done`` in cycle n can
 therefore be taken by a pick in cycle n + 3, and one given back by a cancel
 in cycle n + 2.
 
-A function that holds pieces takes a new read only while the total is 96 or
-less, and one that holds none while the total is 144 or less, so the total
-stays within 192 and the last 48 places are a reserve for functions that hold
-none. Taking reads while it holds 16 pieces keeps one function at the link rate,
+Taking reads while it holds 16 pieces keeps one function at the link rate,
 because a piece spends only some ten cycles between the pick and the header
 read while credits allow. For example, VF 1 and VF 2 each have 224 requests of
 2 KB reads waiting behind their held writes. Each holds at most 64 in the
@@ -1167,41 +1159,45 @@ stores: the unit that would put a TLP of a stalled function and VC into them
 keeps it, and the TLPs of other functions go past it.
 
 The transmit queues report ``posted_stall``, one registered bit per function
-and VC. It is set while the function has posted TLPs of the VC in its strict
-or relaxed list and the VC's posted class (``p_ok`` of the credit manager) has
-not been eligible in any of the last 32 cycles. A peer that returns its posted
-credits, however slowly, makes the class eligible within a few cycles of each
-update, so the bit rises only when the peer keeps them. It falls in the cycle
-after the class is eligible again or the function's posted lists empty.
+and VC. A VC is stalled while it has posted TLPs queued and none of its posted
+TLPs has been picked in the last 256 cycles, and a function is stalled on it
+while the VC is stalled and the function has posted TLPs of that VC in its
+strict or relaxed list. Any posted pick of the VC, or a link down, ends the
+stall. We look at picks rather than at the credit manager's eligible bit,
+because that bit needs room for three of the largest TLPs and stays low most
+of the time when the peer returns its credits slowly (one 512-byte write in
+40 cycles leaves it high on about one cycle in 120), while such a peer still
+lets a posted TLP through every few dozen cycles. Under a full link every
+busy queue gets a posted turn well within 256 cycles, so the window only
+delays the report of a real stall.
 
 * The receive buffer's non-posted engine holds a request of a stalled function
   and VC as it holds one without room, and a held list gives back its head only
-  while the head's function and VC are not stalled (see "Held requests"). A
+  while the list's function and VC are not stalled (see "Held requests"). A
   configuration write marked ``flr`` is never held for this, because the reset
   is what purges the posted TLPs.
 * The DMA read table masks a read of a stalled function and VC like one without
-  room, and reads of other functions and of the other VC go past it. A read
-  that will fail is never masked.
+  room, and reads of other functions go past it. A read that will fail is
+  never masked. The function's own reads on its other VC still count against
+  its 16 pieces, so they wait too once its stalled reads hold them.
 * The translation cache offers no translation request of a function stalled
   on VC 0, on which translation requests travel. The slot waits with its
-  request unsent, and since the timeout runs from the send, the DMA requests
-  of that function that wait on it wait until the stall ends, the function is
-  reset or the link goes down.
+  request unsent. Its timeout runs from the miss that took it, so the DMA
+  requests waiting on it end with SLVERR at the function's completion
+  timeout, as they would have if the request had waited in the transmit
+  queues, and the slot and its lookup ids are freed.
 
 What entered the stores before the stall was seen stays there until it ends,
-and the shares bound it. The reserves in the shares keep the functions that
-hold nothing from waiting on it. For example, VF 1 and VF 2 stream writes on
-VC 0, the peer keeps the VC 0 posted credits, and the host had 128 reads of
-VF 1 and VF 2 open when the stall began. Their 104 units stay taken, the host's
-later reads of VF 1 and VF 2 are held in the receive buffer, and the PF's reads
-on either VC are dispatched from the reserve, one to three units at a time.
-Each function that is itself stalled can take at most 3 units of the reserve
-before it is seen, so the reserve serves the others until eight such
-functions have taken it. The DMA reads' reserve of 48 places likewise serves
-until three stalled functions have each taken a read of 16 pieces from it. The
-translation cache's port keeps no reserve: a function's requests sent before
-its stall are at most its 16 slots, so two functions can fill the port's 32
-and hold every other translation request until their stall ends.
+and the shares bound it. A request dispatched or a read picked in the 256
+cycles before the report, or still outstanding when the stall began, keeps its
+units or places. For example, when the host has 128 units of reads to VF 1
+and VF 2 open as the peer starts to keep the VC 0 posted credits, and VF 1 and
+VF 2 have writes queued on VC 0, their completions fill the total until the
+stall ends, and every function's requests wait meanwhile. Only the requests
+that arrive after the report are kept out of the stores. A stall that begins
+while few requests of the stalled functions are outstanding, which the peer
+usually cannot arrange, costs the others nothing.
+
 
 Receive path
 ------------
@@ -1436,25 +1432,35 @@ Held requests
 
 A non-posted request whose completion would pass its function's completion
 share, or the total, or whose function and VC are stalled, leaves its VC
-queue and waits in a list of its own function, so the requests behind it go
-on. The lists are kept in ``fdl_rx_held``: a head, a tail and a length per
-function in flops, and a link and the VC per header slot.
+queue and waits in a list of its own
+function and VC, so the requests behind it go on. The lists are kept in
+``fdl_rx_held``: a head, a tail and a length per function and VC in flops,
+and a link per header slot.
 
-Once a function has a request held, its later requests are held behind it
-without a look at the room, until every held request of the function has
-reached the engine again. A function's requests therefore come back in the
+Once a function and VC has a request held, its later requests are held behind
+it without a look at the room, until every held request of that function and
+VC has reached the engine again. Its requests therefore come back in the
 order they were first held, and units that come back go to the oldest of
 them. Without this a later one-unit read that reaches the head first takes
 each unit as it comes back, and a two-unit read can be held again and again
-past its requester's completion timeout. ``fdl_rx_shares`` counts per
-function the requests held and not yet taken again, from the engine's hold to
-its take of the returned request.
+past its requester's completion timeout. The lists and this rule are per VC
+because a stall is, so that a function's requests on one VC never wait for
+its stall on the other, nor hold that VC's non-posted credits meanwhile.
+``fdl_rx_shares`` counts per function and VC the requests held and not yet
+taken again, from the engine's hold to its take of the returned request.
+
+Units that come back also go to the lists before new requests of other
+functions. While some list whose function and VC are not stalled waits only
+for room in the total, the engine holds every new request that needs units,
+of any function, so the lists come back in the order of their round robin.
+Without this a stream of one-unit requests of many functions takes each unit
+of the total as it comes back, and a list that needs three never gets them.
 
 The non-posted engine makes the choice at the head, before it reads any line,
 because a configuration write's line must stay in the store while it is held.
 A memory read or a configuration request, also one that will be answered UR,
 is held when its own units do not fit, when its function and VC are
-stalled, or when its function has requests held, except a configuration write marked
+stalled or have requests held, or while a list waits for the total, except a configuration write marked
 ``flr``, whose unit is checked against the total of 136 alone and which waits
 at the head instead (see "Completion shares" above). A request whose function is not known
 is answered UR as the PF's, so it is counted and held as the PF's. A memory
@@ -1488,17 +1494,18 @@ stays in the store until then. A request queued before a reset of its
 function is appended marked ``reset``, comes back with room like any other
 and is answered UR.
 
-Each cycle a round robin over the functions picks one list whose function has
-room for one more request to come back, and whose head's function and VC are
+Each cycle a round robin over the lists picks one whose function has
+room for one more request to come back, and whose function and VC are
 not stalled, or whose head is marked ``down``, and links its head slot back in
 at the tail of its VC's non-posted queue, as a third enqueue beside the two
 lanes. It counts as an arrival of its VC again. A function has that room while
-three units fit in its share and in the total by the rule of the completion
-shares (96 and 104, or 3 and 128). A request on its way back takes these three
+three units fit in its share and in the total. A request on its way back takes these three
 units from its function's count and the total when its list is picked, so
-nothing can take them before it reaches the engine. There it is never held again: its take
-gives the three units back and takes its own. A request marked ``down`` is
-dropped and takes no units on its way back or at the engine. The slot carries
+nothing can take them before it reaches the engine, and the check allows for
+an engine take in the same cycle. There it is never held again: its take
+gives the three units back and takes its own. The slot keeps a ``reserved``
+bit from the pick, so the three units are given back exactly once, also when
+a link down marks the request ``down`` on its way and it is dropped. The slot carries
 three bits in flops beside its link, which the header store reads out with the
 record:
 
@@ -1843,7 +1850,8 @@ The slot is free once its answer has left stage 4.
 
 The send pick passes over a slot whose function is stalled on VC 0 (see
 "Stalled functions" under the transmit path), so a request that would wait
-behind its function's posted TLPs waits in its slot instead.
+behind its function's posted TLPs waits in its slot instead. A slot's timeout
+runs from the miss that took it, whether its request has been sent or not.
 
 Each function holds at most 16 slots (``SLOTS_PER_FUNCTION``), so one function
 that misses on every page against a slow host cannot take the slots that the

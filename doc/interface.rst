@@ -915,10 +915,9 @@ its own translation and for room in the transmit queues, and for nothing else.
 The requests of one function that the bridge has picked to send and that have
 not yet left the transmit queues' non-posted store are at most 64, and those of
 all functions at most 192. A function that holds more than 16 of them takes no
-new read, a function that holds any takes a new read only while all functions
-hold 96 or fewer, and a function that holds none takes one while all hold 144
-or fewer. A read of a function that is stalled on the read's VC (see "Host
-requests into the accelerator") is not picked until the stall ends. A read
+new read, and no function takes one while all functions hold more than 144.
+A read of a function that is stalled on the read's VC (see "Host requests into
+the accelerator") is not picked until the stall ends. A read
 that would pass a limit or is stalled waits in the bridge, and reads of other
 functions go past it. A read that will fail (a reset, containment, a
 bus master clear or a link down met it, or its translation failed) never waits
@@ -1022,23 +1021,24 @@ that have been taken and not yet answered. A unit is one header with one
 128-byte line, and a completion takes as many units as the lines its data
 spans, at least one. A non-posted request (memory read, configuration request,
 or any request that is answered UR) is carried out only while its own units
-leave its function at most 96 units and every function together at most 104,
-or leave its function at most 3 units and every function together at most
-128. A function that holds nothing can thus always have a request carried out
-while every function together holds 125 units or fewer.
+leave its function at most 96 units and every function together at most
+128.
 A configuration write that sets the function-reset bit of ``DEVCTL`` is the
 exception: it waits only while every function's completions hold 136 units, so
 a function whose completions wait can still be reset. A request that would
 pass these limits waits in the receive buffer until its function's
 completions move, and later requests of other functions, on either
-VC, are carried out before it. Once a request of a function waits, the later
-requests of that function wait behind it, and the function's waiting requests
-are carried out in the order in which they arrived, so room that its
-completions give back goes to the oldest of them.
+VC, are carried out before it. Once a request of a function on a VC waits, the later
+requests of that function on that VC wait behind it, and they are carried out
+in the order in which they arrived, so room that its completions give back
+goes to the oldest of them. While a request waits only for room in the total
+of 128, later requests of every function wait too, and the waiting requests
+of the functions are carried out in turn.
 
-A function is stalled on a VC while it has posted TLPs of that VC waiting to be
-sent and the peer has left the VC's posted credits short of the largest TLP
-(one header and four lines) for 32 cycles in a row. A non-posted request of a
+A VC is stalled while it has posted TLPs waiting to be sent and none of them
+has been sent for 256 cycles, as when the peer keeps its posted credits, and a
+function is stalled on the VC while the VC is stalled and the function has
+posted TLPs of that VC waiting. A non-posted request of a
 stalled function and VC also waits in the receive buffer, whatever its room,
 until the stall ends, so the completions of a stalled function do not take the
 room that other functions need. A configuration write that sets the
@@ -1047,7 +1047,9 @@ function-reset bit never waits for a stall. For example, the host keeps 256 read
 the receive buffer and are carried out in order as VF 1's completions leave,
 and a read of the PF or a configuration write to VF 3 that arrives after them is
 answered at once. If the peer then keeps VC 0 posted credits, VF 1's later
-reads wait until it returns them, and the PF's reads are still answered.
+reads wait until it returns them, and the PF's reads are still answered. The
+reads of VF 1 that were carried out before the stall was seen keep their
+units until it ends.
 Note that the waiting reads hold the receive buffer's non-posted credits of
 their VC, so the host cannot send more non-posted requests on that VC once
 they fill them.
@@ -1369,10 +1371,10 @@ permission, or a read whose page lacks read permission, ends with SLVERR too.
 Both are logged on the function as a translation fault. A translation request
 that gets no completion within the function's completion timeout ends its
 waiting requests with SLVERR and is logged as a completion timeout. The
-timeout runs from the cycle the request is sent. A translation request of a
-function that is stalled on VC 0 (see "Host requests into the accelerator")
-is not sent until the stall ends, so the DMA requests waiting on it wait too,
-and the requests of other functions are sent.
+timeout runs from the cycle of the miss that made the request. A translation
+request of a function that is stalled on VC 0 (see "Host requests into the
+accelerator") is not sent while the stall lasts, and the requests of other
+functions are sent.
 
 A completion to a translation tag whose lower address is not 0 is malformed.
 It is dropped and logged once, as malformed, on its requester function, and
