@@ -6,7 +6,7 @@
 // non-posted or completion TLP keeps that number as a ticket, so it leaves only once both
 // posted heads have passed it. Here we also count the posted TLPs between pick and packer
 // and the TLPs of each function not yet finished downstream, and flag the functions whose
-// posted TLPs wait on a VC that has been closed for 32 cycles.
+// posted TLPs wait on a VC that has picked no posted TLP for 256 cycles.
 
 `include "fdl_assert.svh"
 
@@ -65,8 +65,8 @@ module fdl_tx_sched
   localparam int unsigned BusyW = 5;
   localparam int unsigned CountW = PC_PTR_W + 1;
   localparam int unsigned BusyFuncW = (NUM_FUNCTIONS > 1) ? $clog2(NUM_FUNCTIONS) : 1;
-  localparam int unsigned StallCycles = 32;
-  localparam int unsigned ClosedW = $clog2(StallCycles);
+  localparam int unsigned StallCycles = 256;
+  localparam int unsigned WaitW = $clog2(StallCycles);
 
   // Between the lists and the picks
   logic [TXQ_CLASSES-1:0][NumFv-1:0] nonempty_q, nonempty_next, unlinking, recent;
@@ -241,27 +241,41 @@ module fdl_tx_sched
     end
   end
 
-  // Posted stall. closed_q counts the cycles in a row before this one in which the VC's
-  // posted class was not eligible, up to 31. A link down clears the bits and the count.
-  logic [NUM_VCS-1:0][ClosedW-1:0] closed_q;
-  logic [NUM_VCS-1:0] stall_now;
+  // Posted stall. wait_q counts the cycles in a row before this one in which the VC had
+  // posted TLPs listed and none was picked, up to 255. The count starts again on an empty VC
+  // as well as on a pick, so a write that arrives after a quiet spell is not reported while it
+  // waits for the peer's next credit update.
+  logic [NUM_VCS-1:0][WaitW-1:0] wait_q;
+  logic [NUM_VCS-1:0] posted_listed, posted_picked, stall_now;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      closed_q <= '0;
-    end else begin
-      for (int unsigned vc = 0; vc < NUM_VCS; vc++) begin
-        if (link_down_i || tx_ok_i.p_ok[vc]) begin
-          closed_q[vc] <= '0;
-        end else if (closed_q[vc] != '1) begin
-          closed_q[vc] <= closed_q[vc] + 1'b1;
-        end
-      end
+  always_comb begin
+    posted_listed = '0;
+    posted_picked = '0;
+    for (int unsigned fv = 0; fv < NumFv; fv++) begin
+      posted_listed[fv%2] |= nonempty_q[TXQ_P_STRICT][fv] || nonempty_q[TXQ_P_RELAXED][fv];
+    end
+    if (pc_pick_q.valid && !pc_pick_q.purge && pc_pick_q.qclass != TXQ_CPL) begin
+      posted_picked[pc_pick_q.fv[0]] = 1'b1;
     end
   end
 
   for (genvar vc = 0; vc < NUM_VCS; vc++) begin : gen_stall_now
-    assign stall_now[vc] = !link_down_i && !tx_ok_i.p_ok[vc] && closed_q[vc] == '1;
+    assign stall_now[vc] = posted_listed[vc] && !posted_picked[vc] && !link_down_i &&
+        wait_q[vc] == '1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+    end else begin
+      for (int unsigned vc = 0; vc < NUM_VCS; vc++) begin
+        if (link_down_i || posted_picked[vc] || !posted_listed[vc]) begin
+          wait_q[vc] <= '0;
+        end else if (wait_q[vc] != '1) begin
+          wait_q[vc] <= wait_q[vc] + 1'b1;
+        end
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
