@@ -320,18 +320,26 @@ module tb_tx_queues #(
     end
   end
 
-  // Posted stall model. A VC's run counts the cycles in a row in which its posted class was
-  // closed, and a link down starts it again. A posted TLP counts from its take at a port until
-  // its header reaches the packer. One that a link down or its function's reset met counts
-  // for DropCycles after the link down or of the reset, longer than any purge takes. A
-  // function and VC with nothing counted has no list entry, so its bit must be clear, as
-  // every bit must while the run is short. Only the directed test expects the bit set, for a
-  // TLP taken ListCycles ago and not yet sent, since there nothing keeps a TLP from its list
-  // that long and the packer never waits.
-  localparam int StallRun = 32;
+  // Posted stall model. A VC's quiet run counts the cycles in a row without a posted debit of
+  // the VC or a link down. A posted TLP counts from its take at a port until its header
+  // reaches the packer, so a function and VC with nothing counted has nothing listed, and a
+  // VC with nothing counted restarts the design's count. One that a link down or its
+  // function's reset met counts for DropCycles after the link down or of the reset, longer
+  // than any purge takes. Only the directed test knows a TLP to be listed: there every TLP is
+  // in its list ListCycles after its take unless picked, and the posted debits of its VC
+  // whose TLPs have not reached the packer yet bound the picked ones.
+  localparam int StallCycles = 256;
   localparam int ListCycles = 16;
   localparam int DropCycles = 1024;
   localparam int StallWrites = 40;
+
+  // Slow peer: posted credits for one 512-byte write come back every SlowReturnCycles, and
+  // the class is eligible with room for three such writes
+  localparam int SlowReturnCycles = 40;
+  localparam int SlowWriteLines = 4;
+  localparam int SlowOkLines = 3 * SlowWriteLines;
+  localparam int SlowWrites = 56;
+  localparam int SlowCycles = 1200;
 
   typedef struct {
     int func;
@@ -352,23 +360,39 @@ module tb_tx_queues #(
     CASE_SET,
     CASE_FIRST,
     CASE_SHORT,
-    CASE_REOPENED,
+    CASE_FRESH,
+    CASE_PICKED,
     CASE_LINK_DOWN,
     CASE_LEFT,
     CASE_BESIDE,
+    CASE_SLOW,
     CASE_COUNT
   } stall_case_e;
 
   stall_tlp_t stall_tlps[int];
   int stall_counted[2][NumFunc];
   longint stall_dropped_until[2][NumFunc];
-  int closed_run[2] = '{0, 0};
+  int quiet_run[2] = '{0, 0};
+  int listed_run[2] = '{0, 0};
+  int counted_run[2] = '{0, 0};
+  int picks_pending[2] = '{0, 0};
   bit stall_queued_check = 1'b0;
   stall_expect_e stall_expect[2][NumFunc];
   stall_case_e stall_case[2][NumFunc];
   bit stall_was_set[2][NumFunc];
   int stall_ones[2][NumFunc];
   int stall_cases[CASE_COUNT];
+
+  // Slow peer per VC, and what it saw
+  bit [1:0] p_slow = 2'b00;
+  int slow_credit_lines[2] = '{0, 0};
+  int slow_cycles = 0;
+  int slow_ok_cycles = 0;
+  int slow_picks = 0;
+  int slow_longest_quiet = 0;
+  int slow_longest_closed = 0;
+  int slow_closed = 0;
+  int slow_stall_cycles = 0;
 
   initial begin
     stall_counted = '{default: '{default: 0}};
@@ -397,12 +421,25 @@ module tb_tx_queues #(
     stall_tlps.delete(id);
   endfunction
 
+  // Header at the packer: its debit is no longer pending
+  function automatic void stall_start(int id);
+    if (!stall_tlps.exists(id)) return;
+    if (picks_pending[stall_tlps[id].vc] == 0) begin
+      fail($sformatf("posted TLP id %0d reached the packer with no debit pending", id));
+    end else begin
+      picks_pending[stall_tlps[id].vc]--;
+    end
+    stall_leave(id);
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n) begin
-      bit queued[2][NumFunc];
+      int old[2][NumFunc];
+      bit listed[2][NumFunc];
       bit counted[2][NumFunc];
+      bit picked[2];
       bit any_set[2];
-      int run_before[2];
+      stall_expect_e expect_before[2][NumFunc];
       int gone[$];
 
       // The bits shown now were worked out from the cycle before
@@ -416,18 +453,23 @@ module tb_tx_queues #(
             stall_cases[stall_case[vc][func]]++;
             if (stall_expect[vc][func] == STALL_ONE) stall_ones[vc][func]++;
           end
+          expect_before[vc][func] = stall_expect[vc][func];
         end
         if ((posted_stall[vc] >> NumFunc) != '0) begin
           fail($sformatf("posted stall of VC %0d set beyond the functions", vc));
         end
       end
 
-      // Runs and counted TLPs after the cycle that just ended
+      // Quiet runs and pending debits after the cycle that just ended
       for (int vc = 0; vc < 2; vc++) begin
-        run_before[vc] = closed_run[vc];
-        if (link_down || tx_ok.p_ok[vc]) closed_run[vc] = 0;
-        else if (closed_run[vc] < StallRun) closed_run[vc]++;
+        picked[vc] = debit.p_valid && int'(debit.p_vc) == vc;
+        if (link_down || picked[vc]) quiet_run[vc] = 0;
+        else if (quiet_run[vc] < StallCycles) quiet_run[vc]++;
+        if (link_down) picks_pending[vc] = 0;
+        else if (picked[vc]) picks_pending[vc]++;
       end
+
+      // Counted TLPs. A reset drops its function's TLPs, a link down every one.
       if (func_in_reset != '0) begin
         foreach (stall_tlps[id]) begin
           if (func_in_reset[stall_tlps[id].func]) begin
@@ -436,16 +478,6 @@ module tb_tx_queues #(
           end
         end
         foreach (gone[n]) stall_leave(gone[n]);
-      end
-      // A TLP that the link down of this cycle met was still listed in it
-      queued = '{default: '{default: 1'b0}};
-      if (stall_queued_check) begin
-        foreach (stall_tlps[id]) begin
-          if (stall_tlps[id].reset_cycles == 0 &&
-              stall_tlps[id].taken <= cycle - longint'(ListCycles)) begin
-            queued[stall_tlps[id].vc][stall_tlps[id].func] = 1'b1;
-          end
-        end
       end
       if (link_down) begin
         for (int vc = 0; vc < 2; vc++) begin
@@ -458,10 +490,29 @@ module tb_tx_queues #(
         end
         stall_tlps.delete();
       end
+      old = '{default: '{default: 0}};
+      if (stall_queued_check) begin
+        foreach (stall_tlps[id]) begin
+          if (stall_tlps[id].reset_cycles == 0 &&
+              stall_tlps[id].taken <= cycle - longint'(ListCycles)) begin
+            old[stall_tlps[id].vc][stall_tlps[id].func]++;
+          end
+        end
+      end
       for (int vc = 0; vc < 2; vc++) begin
+        bit any_listed, any_counted;
+        any_listed  = 1'b0;
+        any_counted = 1'b0;
         for (int func = 0; func < NumFunc; func++) begin
           counted[vc][func] = stall_counted[vc][func] != 0 || cycle < stall_dropped_until[vc][func];
+          listed[vc][func]  = old[vc][func] > picks_pending[vc];
+          any_listed |= listed[vc][func];
+          any_counted |= counted[vc][func];
         end
+        if (!any_listed) listed_run[vc] = 0;
+        else if (listed_run[vc] < StallCycles) listed_run[vc]++;
+        if (!any_counted) counted_run[vc] = 0;
+        else if (counted_run[vc] < StallCycles) counted_run[vc]++;
       end
 
       // Bits for the next cycle
@@ -469,37 +520,54 @@ module tb_tx_queues #(
       for (int vc = 0; vc < 2; vc++) begin
         for (int func = 0; func < NumFunc; func++) begin
           stall_case[vc][func] = CASE_NONE;
-          if (closed_run[vc] < StallRun) begin
+          if (quiet_run[vc] < StallCycles || counted_run[vc] < StallCycles ||
+              !counted[vc][func]) begin
             stall_expect[vc][func] = STALL_ZERO;
-            if (queued[vc][func]) begin
-              if (link_down && run_before[vc] >= StallRun) begin
-                stall_case[vc][func] = CASE_LINK_DOWN;
-              end else if (tx_ok.p_ok[vc] && run_before[vc] >= StallRun) begin
-                stall_case[vc][func] = CASE_REOPENED;
-              end else if (closed_run[vc] > 0) begin
-                stall_case[vc][func] = CASE_SHORT;
-              end
+            if (link_down && expect_before[vc][func] == STALL_ONE) begin
+              stall_case[vc][func] = CASE_LINK_DOWN;
+            end else if (picked[vc] && expect_before[vc][func] == STALL_ONE) begin
+              stall_case[vc][func] = CASE_PICKED;
+            end else if (listed[vc][func] && p_slow[vc] && listed_run[vc] >= StallCycles) begin
+              stall_case[vc][func] = CASE_SLOW;
+            end else if (listed[vc][func] && quiet_run[vc] > 0 && quiet_run[vc] < StallCycles) begin
+              stall_case[vc][func] = CASE_SHORT;
+            end else if (listed[vc][func] && quiet_run[vc] >= StallCycles) begin
+              stall_case[vc][func] = CASE_FRESH;
             end
-          end else if (!counted[vc][func]) begin
-            stall_expect[vc][func] = STALL_ZERO;
-          end else if (queued[vc][func]) begin
+          end else if (listed[vc][func] && listed_run[vc] >= StallCycles) begin
             stall_expect[vc][func] = STALL_ONE;
-            stall_case[vc][func] = (run_before[vc] < StallRun) ? CASE_FIRST : CASE_SET;
+            stall_case[vc][func] = (expect_before[vc][func] == STALL_ZERO) ? CASE_FIRST : CASE_SET;
             any_set[vc] = 1'b1;
           end else begin
             stall_expect[vc][func] = STALL_ANY;
           end
         end
       end
+
+      // Functions with nothing counted beside a stalled one, or after their own stall
       for (int vc = 0; vc < 2; vc++) begin
         for (int func = 0; func < NumFunc; func++) begin
-          if (closed_run[vc] < StallRun) stall_was_set[vc][func] = 1'b0;
-          if (closed_run[vc] >= StallRun && !counted[vc][func]) begin
+          if (quiet_run[vc] < StallCycles) stall_was_set[vc][func] = 1'b0;
+          if (!counted[vc][func] && stall_case[vc][func] == CASE_NONE &&
+              quiet_run[vc] >= StallCycles) begin
             if (stall_was_set[vc][func]) stall_case[vc][func] = CASE_LEFT;
             else if (any_set[vc]) stall_case[vc][func] = CASE_BESIDE;
           end
           if (stall_expect[vc][func] == STALL_ONE) stall_was_set[vc][func] = 1'b1;
         end
+      end
+
+      // What the slow peer saw
+      if (p_slow[0]) begin
+        slow_cycles++;
+        if (tx_ok.p_ok[0]) slow_ok_cycles++;
+        if (picked[0]) slow_picks++;
+        if (slow_picks != 0 && quiet_run[0] > slow_longest_quiet) begin
+          slow_longest_quiet = quiet_run[0];
+        end
+        slow_closed = tx_ok.p_ok[0] ? 0 : slow_closed + 1;
+        if (slow_closed > slow_longest_closed) slow_longest_closed = slow_closed;
+        if (posted_stall[0] != '0) slow_stall_cycles++;
       end
     end
   end
@@ -865,7 +933,7 @@ module tb_tx_queues #(
     if (rst_n) begin
       int id, func, vc;
       tlp_hdr_t hdr;
-      logic [1:0] p_ok_random;
+      logic [1:0] p_ok_random, p_ok_next;
       line_drive_t wr_next, cpl_next;
       line_src_t wr_state, cpl_state;
       // The source state goes through locals because Verilator lost the write-back of an
@@ -942,7 +1010,14 @@ module tb_tx_queues #(
 
       // Credits, packer readiness and the credit pool answer
       p_ok_random = {1'($urandom_range(0, 99) < p_ok_pct), 1'($urandom_range(0, 99) < p_ok_pct)};
-      tx_ok.p_ok <= p_ok_forced ? p_ok_force : p_ok_random;
+      p_ok_next = p_ok_forced ? p_ok_force : p_ok_random;
+      for (int vc = 0; vc < 2; vc++) begin
+        if (!p_slow[vc]) continue;
+        if (debit.p_valid && int'(debit.p_vc) == vc) slow_credit_lines[vc] -= int'(debit.p_lines);
+        if (cycle % longint'(SlowReturnCycles) == 0) slow_credit_lines[vc] += SlowWriteLines;
+        p_ok_next[vc] = slow_credit_lines[vc] >= SlowOkLines;
+      end
+      tx_ok.p_ok <= p_ok_next;
       if (np_credit_model) begin
         for (int vc = 0; vc < 2; vc++) begin
           while (np_returns[vc].size() != 0 && np_returns[vc][0] <= cycle) begin
@@ -1142,7 +1217,7 @@ module tb_tx_queues #(
       end
     end
     check_order(id);
-    stall_leave(id);
+    stall_start(id);
     if (reads_behind_writes) note_passing(id);
     if (lane_np) np_tag_owner.delete(id % 1024);
     recs[id].started = 1'b1;
@@ -1472,8 +1547,8 @@ module tb_tx_queues #(
     dma_rd_valid = 1'b1;
   endtask
 
-  // A one-line memory write on the DMA write port, once the write before it is taken
-  task automatic offer_write(int func, int vc, bit relaxed);
+  // A memory write on the DMA write port, once the write before it is taken
+  task automatic offer_write(int func, int vc, bit relaxed, int len_dw = 8);
     tlp_hdr_t  hdr;
     info_mem_t mem;
     while (wr_src.busy) @(negedge clk);
@@ -1481,7 +1556,7 @@ module tb_tx_queues #(
     mem = '0;
     mem.addr_dw = 62'(func * 1024);
     hdr.info = 64'(mem);
-    hdr.len_dw = LEN_W'(8);
+    hdr.len_dw = LEN_W'(len_dw);
     hdr.ro = relaxed;
     record(id_of(hdr), hdr, func, SrcDmaWr);
     wr_src.busy = 1'b1;
@@ -1749,8 +1824,8 @@ module tb_tx_queues #(
     end else if ($test$plusargs("posted_stall")) begin
       // Posted credits of each VC are opened and closed by hand, and the model checks every
       // bit in every cycle. Functions 1 and 2 stall on VC 0, function 1 with relaxed writes
-      // only and function 2 with strict ones. Functions 2 and 3 stall on VC 1, and function
-      // 3's completion and read on VC 0 never count.
+      // only and function 2 with strict ones. Functions 2 and 3 stall on VC 1. Function 3's
+      // completion and read on VC 0 are picked while VC 0 stalls, which does not end the stall.
       stall_test = 1'b1;
       stall_queued_check = 1'b1;
       generating = 0;
@@ -1760,44 +1835,50 @@ module tb_tx_queues #(
       p_ok_force = 2'b11;
       run_phase(20);
 
-      // VC 0 closes while VC 1 stays open
+      // VC 0 closes while VC 1 stays open. VC 0 has picked nothing yet, and its bits stay
+      // clear until its first TLP has waited 256 cycles.
       @(negedge clk);
       p_ok_force = 2'b10;
       offer_misc(MISC_MSG, directed_hdr(TLP_MSG, 2, 0), 2);
-      offer_cpl(directed_cpl(3, 0, 0, 0, 4), 3);
-      offer_read(3, 0);
       offer_write(1, 0, 1'b1);
       offer_write(1, 0, 1'b1);
       offer_write(0, 1, 1'b0);
       offer_write(1, 1, 1'b0);
       for (int n = 0; n < StallWrites; n++) offer_write(2, 0, 1'b0);
-      run_phase(60);
+      run_phase(StallCycles + 40);
       for (int func = 0; func < 4; func++) begin
         expect_stall(0, func, func == 1 || func == 2, "VC 0 closed");
         expect_stall(1, func, 1'b0, "VC 0 closed");
       end
       if (!recs[misc_id[MISC_MSG]].enqueued) fail("the message of function 2 was not taken");
 
-      // VC 1 closes as well, with writes of functions 2 and 3 behind it
+      // VC 1 closes as well, with writes of functions 2 and 3 behind it, while function 3's
+      // completion and read leave on VC 0
       @(negedge clk);
       p_ok_force = 2'b00;
+      offer_cpl(directed_cpl(3, 0, 0, 0, 4), 3);
+      offer_read(3, 0);
       offer_write(2, 1, 1'b0);
       offer_write(3, 1, 1'b0);
       offer_write(3, 1, 1'b1);
-      run_phase(60);
+      run_phase(StallCycles + 40);
       for (int func = 0; func < 4; func++) begin
         expect_stall(1, func, func == 2 || func == 3, "both VCs closed");
       end
+      if (!recs[id_of(cpl_hdr.hdr)].started) fail("the completion of function 3 was not sent");
+      if (!recs[id_of(dma_rd.hdr)].started) fail("the read of function 3 was not sent");
 
-      // VC 0 opens for one cycle
+      // VC 0 opens for one cycle, enough for one posted pick
       @(negedge clk);
       p_ok_force = 2'b01;
       @(negedge clk);
       p_ok_force = 2'b00;
-      run_phase(2);
+      run_phase(6);
       expect_stall(0, 1, 1'b0, "VC 0 open for a cycle");
       expect_stall(0, 2, 1'b0, "VC 0 open for a cycle");
       expect_stall(1, 2, 1'b1, "VC 0 open for a cycle");
+      run_phase(StallCycles - 40);
+      expect_stall(0, 2, 1'b0, "VC 0 closed again for fewer than 256 cycles");
       run_phase(60);
       expect_stall(0, 2, 1'b1, "VC 0 closed again");
 
@@ -1807,12 +1888,12 @@ module tb_tx_queues #(
       run_phase(24);
       @(negedge clk);
       p_ok_force = 2'b00;
-      run_phase(60);
+      run_phase(StallCycles + 40);
       expect_stall(0, 1, 1'b0, "function 1's writes left");
       expect_stall(0, 2, 1'b1, "function 1's writes left");
 
-      // Function 2's reset purges its posted TLPs on both VCs while they stay closed, and
-      // function 3 stays stalled on VC 1
+      // Function 2's reset purges its posted TLPs on both VCs while they stay closed. A purge
+      // is not a posted pick, so function 3 stays stalled on VC 1.
       @(negedge clk);
       func_in_reset[2] = 1'b1;
       run_phase(100);
@@ -1824,23 +1905,54 @@ module tb_tx_queues #(
       func_in_reset[2] = 1'b0;
 
       // A link down clears function 3's stall, and writes taken after it stall again once
-      // VC 1 has been closed for 32 cycles after the link down
+      // they have waited 256 cycles
       pulse_link_down(3);
       expect_stall(1, 3, 1'b0, "link down");
       offer_write(3, 1, 1'b1);
       offer_write(3, 1, 1'b1);
-      run_phase(60);
+      run_phase(StallCycles + 40);
       expect_stall(1, 3, 1'b1, "VC 1 closed after the link down");
+
+      // A slow peer on VC 0 keeps the class ineligible on most cycles, but a write still
+      // leaves every few dozen cycles, so functions 0 and 1 never stall there. Function 3 stays
+      // stalled on VC 1 meanwhile.
+      @(negedge clk);
+      p_slow = 2'b01;
+      for (int n = 0; n < SlowWrites; n++) begin
+        offer_write(n % 2, 0, n % 4 == 3, SlowWriteLines * LINE_DW);
+      end
+      run_phase(SlowCycles);
+      for (int func = 0; func < 4; func++) expect_stall(0, func, 1'b0, "slow peer on VC 0");
+      expect_stall(1, 3, 1'b1, "slow peer on VC 0");
+      if (stall_counted[0][0] == 0 || stall_counted[0][1] == 0) begin
+        fail("the slow peer's writes ran out before the end of its phase");
+      end
+      @(negedge clk);
+      p_slow = 2'b00;
+      $display("tx_queues: slow peer for %0d cycles, class eligible on %0d, %0d posted picks",
+               slow_cycles, slow_ok_cycles, slow_picks);
+      $display("tx_queues: slow peer's longest run between picks %0d, longest closed run %0d",
+               slow_longest_quiet, slow_longest_closed);
+      if (slow_stall_cycles != 0) begin
+        fail($sformatf("a posted stall of VC 0 was set on %0d cycles of the slow peer",
+                       slow_stall_cycles));
+      end
+      if (slow_ok_cycles * 10 > slow_cycles || slow_longest_quiet >= StallCycles ||
+          slow_picks < slow_cycles / (3 * SlowReturnCycles)) begin
+        fail("the slow peer did not keep the class closed on most cycles while writes left");
+      end
 
       @(negedge clk);
       p_ok_force = 2'b11;
-      run_phase(100);
+      run_phase(300);
       $display("tx_queues: posted stall set for %0d, %0d, %0d and %0d cycles, first cycles %0d",
                stall_ones[0][1], stall_ones[0][2], stall_ones[1][2], stall_ones[1][3],
                stall_cases[CASE_FIRST]);
-      $display("tx_queues: posted stall clear in %0d short runs, %0d reopened, %0d link down, %0d left and %0d beside",
-               stall_cases[CASE_SHORT], stall_cases[CASE_REOPENED], stall_cases[CASE_LINK_DOWN],
-               stall_cases[CASE_LEFT], stall_cases[CASE_BESIDE]);
+      $display("tx_queues: posted stall clear in %0d short runs, %0d fresh, %0d picked",
+               stall_cases[CASE_SHORT], stall_cases[CASE_FRESH], stall_cases[CASE_PICKED]);
+      $display("tx_queues: posted stall clear in %0d link down, %0d left, %0d beside, %0d slow",
+               stall_cases[CASE_LINK_DOWN], stall_cases[CASE_LEFT], stall_cases[CASE_BESIDE],
+               stall_cases[CASE_SLOW]);
       if (stall_ones[0][1] == 0 || stall_ones[0][2] == 0 || stall_ones[1][2] == 0 ||
           stall_ones[1][3] == 0) begin
         fail("a posted stall was never checked set");
