@@ -1171,11 +1171,15 @@ lets a posted TLP through every few dozen cycles. Under a full link every
 busy queue gets a posted turn well within 256 cycles, so the window only
 delays the report of a real stall.
 
-For example, with ``p_ok`` of VC 0 low from cycle n on, the bit of a function
-with posted TLPs listed on VC 0 rises in cycle n + 32. A link down clears every
-bit and starts the count of closed cycles again, so after a link down whose
-last cycle is m the bit rises in cycle m + 33 at the earliest, whatever
-``p_ok`` was before.
+The 256 cycles count only while the VC has posted TLPs listed, and neither a
+picked completion nor the purge of a function reset counts as a posted pick.
+For example, when the peer keeps the VC 0 posted credits and the last posted
+debit of VC 0 is in cycle n, the bit of every function with posted TLPs listed
+on VC 0 rises in cycle n + 257. A write listed from cycle m on a VC that had
+nothing listed is reported in cycle m + 256 at the earliest, so a write that
+arrives after a quiet spell is not reported while it waits for the next credit
+update. After a link down whose last cycle is k, the bit rises in cycle k + 257
+at the earliest.
 
 * The receive buffer's non-posted engine holds a request of a stalled function
   and VC as it holds one without room, and a held list gives back its head only
