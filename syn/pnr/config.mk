@@ -24,12 +24,15 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# The DMA bridge's parking RAM takes its write data straight from flops, whose
-# clock arrives ahead of the macro's. Aimed at zero, the hold repair left one
-# such pin 6.13 ps short at the BC corner, so this unit's repair aims at 20 ps.
-# One pin is still 2.19 ps short with it (listed in doc/known_issues.rst).
+# Hold into the DMA bridge's parking RAM rests on the wire delay of the long
+# write-data nets, because the macro's clock arrives after that of the flops
+# that drive them. Routing takes up to half of the estimated delay (about 20 ps)
+# off these nets, so hold is repaired once more on the extracted wires after
+# detailed routing. The earlier repairs aim at 20 ps to keep that last one small.
 ifeq ($(FDL_UNIT),fdl_dma_bridge)
 export HOLD_SLACK_MARGIN = 20
+export POST_DETAIL_ROUTE_TCL = $(FDL_PNR_DIR)/routed_hold.tcl
+export FDL_ROUTED_HOLD_MARGIN = 10
 endif
 
 # Resets stay cut until the clock tree is built, then this hook times them
