@@ -107,6 +107,24 @@ task automatic stall_issue_reads(int funcs[$], ref fdl_tb_txn reads[$]);
   end
 endtask
 
+// Writes of func queued for the link before the first of reads was accepted and still
+// not on it
+function automatic int stall_writes_ahead(int func, fdl_tb_txn reads[$]);
+  longint first;
+  int ahead;
+  first = -1;
+  foreach (reads[i]) if (first < 0 || reads[i].t_addr < first) first = reads[i].t_addr;
+  ahead = 0;
+  foreach (iso_txns[i]) begin
+    fdl_tb_txn txn;
+    txn = iso_txns[i];
+    if (txn.side != DEV || txn.func != func || !txn.is_write) continue;
+    if (txn.resp_done && txn.resp == AXI_RESP_OKAY && txn.t_resp < first && txn.tlps_on_wire == 0)
+      ahead++;
+  end
+  return ahead;
+endfunction
+
 function automatic int stall_requests_at_host(fdl_tb_txn list[$]);
   int count;
   count = 0;
@@ -299,19 +317,22 @@ task automatic stall_reads_case(string name, int early[$]);
                "%s: %0d read requests of the VFs passed their function's held posted writes on VC0",
                name, np_sent(vf_reads)));
 
-      // The early reads must still have requests waiting, or the case does not hold
+      // Each early VF must still have a write off the link that was queued before its
+      // reads were accepted, so that whatever the bridge picked of them waits in the
+      // transmit queues through the stall. None of their requests may have passed it.
       foreach (early[i]) begin
-        int waiting;
-        waiting = 0;
-        foreach (early_reads[r]) begin
-          if (early_reads[r].func == early[i])
-            waiting += stall_pieces(early_reads[r]) - early_reads[r].tlps_on_wire;
-        end
-        $display("MEASURED %s: VF %0d has %0d requests of its early reads not sent", name,
-                 early[i], waiting);
-        tb_check(waiting > 0, $sformatf(
-                 "%s: every request of the early reads of VF %0d was sent, so none waited through the stall",
+        fdl_tb_txn own[$];
+        int ahead;
+        foreach (early_reads[r]) if (early_reads[r].func == early[i]) own.push_back(early_reads[r]);
+        ahead = stall_writes_ahead(early[i], own);
+        $display("MEASURED %s: VF %0d has %0d writes queued ahead of its early reads and off the link, %0d of the reads' %0d requests sent",
+                 name, early[i], ahead, np_sent(own), 8 * own.size());
+        tb_check(ahead > 0, $sformatf(
+                 "%s: no write queued ahead of the early reads of VF %0d was still off the link, so the case cannot show what it picked before the stall",
                  name, early[i]));
+        tb_check(np_sent(own) == 0, $sformatf(
+                 "%s: %0d requests of the early reads of VF %0d passed its held posted writes on VC0",
+                 name, np_sent(own), early[i]));
       end
 
       // Reads of the PF on both VCs
