@@ -100,6 +100,8 @@ endclass
 class fdl_tb_ats_host;
   localparam int MIN_LOG2 = 12;
   localparam int MAX_LOG2 = 30;
+  // Completion timeout at code 0, the shortest
+  localparam int MIN_TIMEOUT = 1024;
 
   // Page tables of the dev functions
   fdl_tb_xlat_map entries[longint unsigned];
@@ -113,6 +115,8 @@ class fdl_tb_ats_host;
   fdl_tb_xlat_req tag_owner[int];
   int requests_per_page[longint unsigned];
   int last_gen[int];
+  // Dev DMA requests by function and 4 KB page, as s_axi accepted them
+  fdl_tb_txn dma_by_page[longint unsigned][$];
 
   // Invalidations in the order they were handed to the message port
   fdl_tb_inv inv_open[$];
@@ -383,6 +387,27 @@ class fdl_tb_ats_host;
     return 0;
   endfunction
 
+  function void note_dma(fdl_tb_txn txn);
+    dma_by_page[key(txn.func, 12, txn.axi_addr)].push_back(txn);
+  endfunction
+
+  // The block may give up a request once its timeout has run out, and that timeout runs
+  // from the miss that made it, however late the request was sent. The miss came after
+  // s_axi accepted a DMA of the same function and page that is still open or has failed,
+  // so at least one such DMA must have been accepted a full timeout ago.
+  function bit may_have_timed_out(fdl_tb_xlat_req req, longint now);
+    longint unsigned page_key;
+    page_key = key(req.func, 12, req.page);
+    if (!dma_by_page.exists(page_key)) return 0;
+    for (int i = 0; i < dma_by_page[page_key].size(); i++) begin
+      fdl_tb_txn txn;
+      txn = dma_by_page[page_key][i];
+      if (txn.t_addr >= req.t_arrive || now - txn.t_addr < longint'(MIN_TIMEOUT)) continue;
+      if (!txn.resp_done || txn.resp != AXI_RESP_OKAY || txn.slverr_beats != 0) return 1;
+    end
+    return 0;
+  endfunction
+
   function int held_count();
     int count;
     count = 0;
@@ -440,12 +465,13 @@ class fdl_tb_ats_host;
              $sformatf("translation request from function %0d, which has translation off",
                        req.func));
 
-    // A slot is reused only after its completion or its timeout
+    // A slot is reused only after its completion or its timeout. The host still holds a
+    // request that timed out, and its late answer carries the old generation.
     if (tag_owner.exists(tag)) begin
       fdl_tb_xlat_req owner;
       owner = tag_owner[tag];
-      tb_check(owner.dropped && now - owner.t_arrive > 1024, $sformatf(
-               "translation tag %0d reused while the host still holds its request (func %0d page %0h)",
+      tb_check(may_have_timed_out(owner, now), $sformatf(
+               "translation tag %0d reused while the host still holds its request (func %0d page %0h), which cannot have timed out",
                tag,
                owner.func,
                owner.page
@@ -463,8 +489,9 @@ class fdl_tb_ats_host;
       other = open_reqs[i];
       if (other.sent || other.dropped || other.func != req.func || other.page != req.page) continue;
       // An invalidation sent up to a round trip before the request arrived may
-      // still have crossed it at the dev side
-      tb_check(t_last_inv[req.func] > other.t_arrive - 400, $sformatf(
+      // still have crossed it at the dev side, and the first may have timed out
+      tb_check(t_last_inv[req.func] > other.t_arrive - 400 || may_have_timed_out(other, now),
+               $sformatf(
                "second translation request for func %0d page %0h while the first is unanswered",
                req.func,
                req.page

@@ -428,6 +428,7 @@ class fdl_tb_ref;
     txn.t_addr = longint'(cycle);
     txn.addr_done = 1;
     if (txn.translated) ats.translated_dma++;
+    if (txn.side == DEV) ats.note_dma(txn);
     if (!txn.expect_slverr && txn.target_func >= 0 && !txn.landing_optional &&
         !txn.target_dropped) begin
       list = get_list(order_list, order_key(txn.side, txn.func, txn.tc));
@@ -527,6 +528,7 @@ class fdl_tb_ref;
     txn.t_addr = longint'(cycle);
     txn.addr_done = 1;
     if (txn.translated) ats.translated_dma++;
+    if (txn.side == DEV) ats.note_dma(txn);
     base = txn.line_base();
     span = txn.beats * 128;
     txn.exp_data = new[span];
