@@ -7,6 +7,14 @@
 // data leaving.
 localparam int STALL_BOUND = 3000;
 localparam int STALL_XLAT_DELAY = 40;
+// A VC is stalled once none of its posted TLPs has gone out for 256 cycles, and we give
+// the report 64 more
+localparam int STALL_SEEN = 320;
+// Completion timeout at code 0, and the span after it in which the timeout is detected
+localparam int STALL_TIMEOUT = 1024;
+localparam int STALL_DETECT = 1025;
+// AW to miss and timeout to B response each take a few pipeline cycles
+localparam int STALL_SLACK = 64;
 localparam int STALL_VFS = 8;
 localparam int STALL_VF_READS = 4;
 localparam int STALL_VF_READ_BYTES = 2048;
@@ -132,41 +140,134 @@ function automatic int stall_requests_at_host(fdl_tb_txn list[$]);
   return count;
 endfunction
 
+// Waits until no TLP of list has gone on the link for quiet cycles
+task automatic stall_wait_quiet(string name, fdl_tb_txn list[$], int quiet);
+  longint start;
+  longint changed;
+  int sent;
+  start = longint'(cycle);
+  changed = start;
+  sent = np_sent(list);
+  while (longint'(cycle) - changed < longint'(quiet) &&
+         longint'(cycle) < start + longint'(STALL_BOUND)) begin
+    @(posedge clk);
+    if (np_sent(list) != sent) begin
+      sent = np_sent(list);
+      changed = longint'(cycle);
+    end
+  end
+  if (longint'(cycle) - changed < longint'(quiet))
+    fail_now($sformatf("%s: the writes kept going out for %0d cycles after the hold", name,
+                       STALL_BOUND));
+endtask
+
+function automatic longint stall_last_accept(fdl_tb_txn list[$]);
+  longint last;
+  last = -1;
+  foreach (list[i]) if (list[i].addr_done && list[i].t_addr > last) last = list[i].t_addr;
+  return last;
+endfunction
+
+// Every write of list must have ended SLVERR at its translation's timeout. The timeout
+// runs from the miss, a few cycles after the AW, and is detected within STALL_DETECT
+// cycles of expiring.
+function automatic void stall_check_timeouts(string name, fdl_tb_txn list[$]);
+  longint earliest;
+  longint latest;
+  int bad;
+  earliest = -1;
+  latest = -1;
+  bad = 0;
+  foreach (list[i]) begin
+    fdl_tb_txn txn;
+    longint waited;
+    txn = list[i];
+    waited = (txn.addr_done && txn.resp_done) ? txn.t_resp - txn.t_addr : -1;
+    if (waited >= 0 && (earliest < 0 || waited < earliest)) earliest = waited;
+    if (waited > latest) latest = waited;
+    if (waited < longint'(STALL_TIMEOUT) || txn.resp != AXI_RESP_SLVERR ||
+        waited > longint'(STALL_TIMEOUT + STALL_DETECT + STALL_SLACK)) begin
+      bad++;
+      if (bad <= 4)
+        $display("  %s: accepted %0d, %s", txn.describe(), txn.addr_done ? txn.t_addr : -1,
+                 txn.resp_done ? $sformatf("ended %s at %0d", txn.resp == AXI_RESP_OKAY ?
+                                           "OKAY" : "SLVERR", txn.t_resp) : "open");
+    end
+  end
+  $display("MEASURED %s: %0d of %0d writes ended SLVERR in the window, from %0d to %0d cycles after their AW (window %0d to %0d)",
+           name, list.size() - bad, list.size(), earliest, latest, STALL_TIMEOUT,
+           STALL_TIMEOUT + STALL_DETECT + STALL_SLACK);
+  tb_check(list.size() > 0, {name, ": no request was issued"});
+  tb_check(bad == 0, $sformatf(
+           "%s: %0d of %0d writes did not end SLVERR between %0d and %0d cycles after their AW",
+           name, bad, list.size(), STALL_TIMEOUT, STALL_TIMEOUT + STALL_DETECT + STALL_SLACK));
+endfunction
+
+// Every request of list must have ended OKAY, and a write must have landed
+function automatic void stall_check_landed(string name, fdl_tb_txn list[$]);
+  int failed;
+  failed = 0;
+  foreach (list[i]) begin
+    fdl_tb_txn txn;
+    txn = list[i];
+    if (!txn.resp_done || txn.resp != AXI_RESP_OKAY || txn.slverr_beats != 0 ||
+        (txn.is_write && !txn.landed)) begin
+      failed++;
+      if (failed <= 4) $display("  did not end well: %s", txn.describe());
+    end
+  end
+  $display("MEASURED %s: %0d requests, %0d did not end OKAY or land", name, list.size(), failed);
+  tb_check(failed == 0, $sformatf("%s: %0d of %0d requests did not end OKAY or land", name,
+                                  failed, list.size()));
+endfunction
+
+// Each request of list must have had its translation request answered by the host
+function automatic void stall_check_requested(string name, fdl_tb_txn list[$]);
+  int requested;
+  requested = 0;
+  foreach (list[i]) if (page_requests(list[i]) > 0) requested++;
+  $display("MEASURED %s: %0d of %0d pages had a translation request at the host", name,
+           requested, list.size());
+  tb_check(requested == list.size(), $sformatf(
+           "%s: only %0d of %0d translation requests reached the host", name, requested,
+           list.size()));
+endfunction
+
 // VF 1 and VF 2 translate, VF 1 at timeout code 0, and the host answers each translation
 // 40 cycles after it arrives. VF 1 fills the posted VC0 credits with writes to one page it
-// has translated, so it is stalled on VC0, and then misses on 48 pages over 2,820 cycles.
-// A stalled function's translation requests are not sent, so they take no room from other
-// functions and their timeout does not run. VF 2, with nothing queued, then misses on 8
-// pages with writes on VC1. Its translation requests must be sent and answered and its
-// writes end OKAY within STALL_BOUND. Each of VF 1's requests is sent only after the
-// release, so it is answered within a few hundred cycles, no timeout applies, and every
-// write of VF 1 must land and end OKAY.
+// has translated, and once they have stopped for long enough to stall it, it misses on 16
+// pages, one every 60 cycles. That keeps it within its 16 lookup ids and 16 slots, so each
+// miss comes a few cycles after its AW. None of those requests may reach the host during
+// the stall, and each write must end SLVERR at the timeout counted from its miss, with a
+// completion timeout logged on VF 1. Meanwhile VF 2 misses on 8 pages with writes on VC1,
+// and its requests must be answered and its writes end OKAY within STALL_BOUND. After the
+// release VF 1's queued writes land, and 8 new misses of VF 1 must be answered, end OKAY
+// and land.
 task automatic test_stall_atc_port();
   localparam int HELD_VF = 1;
   localparam int OTHER_VF = 2;
   localparam int PAGE_WRITES = 40;
   localparam int PAGE_GAP = 4;
-  localparam int MISS_DELAY = 400;
-  localparam int MISS_WRITES = 48;
+  localparam int MISS_WRITES = 16;
   localparam int MISS_GAP = 60;
-  localparam int OTHER_DELAY = 1500;
   localparam int OTHER_WRITES = 8;
   localparam int OTHER_GAP = 20;
+  localparam int AFTER_WRITES = 8;
+  localparam int AFTER_GAP = 20;
   int held[$];
-  int both[$];
   fdl_tb_txn first;
   fdl_tb_txn warm[$];
   fdl_tb_txn page_writes[$];
   fdl_tb_txn miss_writes[$];
   fdl_tb_txn other_writes[$];
+  fdl_tb_txn after_writes[$];
+  fdl_tb_txn kept[$];
   longint hold_start;
   longint issued_at;
   longint last_issue;
   longint released;
-  int requested;
-  int failed;
+  logic [31:0] status;
   held = '{HELD_VF};
-  both = '{HELD_VF, OTHER_VF};
   room_bring_up(8);
   ats_enable(HELD_VF);
   ats_enable(OTHER_VF);
@@ -198,31 +299,21 @@ task automatic test_stall_atc_port();
     room_issue(txn, 8 + k % 8, page_writes);
     wait_cycles(PAGE_GAP);
   end
+  stall_wait_quiet("stall_atc_port", page_writes, STALL_SEEN);
+  $display("MEASURED stall_atc_port: VF %0d stalled %0d cycles into the hold, %0d of its %0d writes sent",
+           HELD_VF, longint'(cycle) - hold_start, np_sent(page_writes), page_writes.size());
 
-  // Misses of VF 1, whose requests must not be sent while it is stalled. SLVERR is
-  // counted at the end rather than flagged at once, so that a design that times them out
-  // still reaches the checks of VF 2.
-  wait_cycles(MISS_DELAY);
+  // Misses of VF 1 on AXI IDs of their own, so that no B response waits for another
   for (int k = 0; k < MISS_WRITES; k++) begin
     fdl_tb_txn txn;
     stall_xlat_write(HELD_VF, 0, txn);
     txn.slverr_ok = 1;
-    room_issue(txn, 16 + k % 8, miss_writes);
+    room_issue(txn, 16 + k, miss_writes);
     if (k < MISS_WRITES - 1) wait_cycles(MISS_GAP);
   end
-  wait_cycles(OTHER_DELAY);
   room_check_stopped("stall_atc_port", held);
-  $display("MEASURED stall_atc_port: %0d cycles into the hold, %0d translation requests of VF %0d's %0d misses reached the host, %0d of the misses ended",
-           longint'(cycle) - hold_start, stall_requests_at_host(miss_writes), HELD_VF,
-           miss_writes.size(), miss_writes.size() - stall_open_count(miss_writes));
-  tb_check(stall_requests_at_host(miss_writes) == 0, $sformatf(
-           "stall_atc_port: %0d translation requests of VF %0d passed its held posted writes on VC0",
-           stall_requests_at_host(miss_writes), HELD_VF));
-  tb_check(stall_open_count(miss_writes) == miss_writes.size(), $sformatf(
-           "stall_atc_port: %0d of VF %0d's misses ended while it was stalled, although none may send its translation request",
-           miss_writes.size() - stall_open_count(miss_writes), HELD_VF));
 
-  // Misses of VF 2 on VC1
+  // Misses of VF 2 on VC1 while VF 1 holds its slots
   for (int k = 0; k < OTHER_WRITES; k++) begin
     fdl_tb_txn txn;
     stall_xlat_write(OTHER_VF, 4, txn);
@@ -231,31 +322,57 @@ task automatic test_stall_atc_port();
     if (k < OTHER_WRITES - 1) wait_cycles(OTHER_GAP);
   end
   stall_wait_ended(other_writes, last_issue + longint'(STALL_BOUND));
-  requested = 0;
-  foreach (other_writes[i]) if (page_requests(other_writes[i]) > 0) requested++;
-  $display("MEASURED stall_atc_port: %0d of %0d pages of VF %0d had a translation request at the host, %0d answered in all",
-           requested, other_writes.size(), OTHER_VF, ats_host.completions);
-  tb_check(requested == other_writes.size(), $sformatf(
-           "stall_atc_port: only %0d of %0d translation requests of VF %0d reached the host while VF %0d was stalled",
-           requested, other_writes.size(), OTHER_VF, HELD_VF));
+  stall_check_requested("stall_atc_port writes of VF 2", other_writes);
   stall_check_bound("stall_atc_port writes of VF 2", other_writes, STALL_BOUND);
 
-  // Release, then every write of both functions ends OKAY and lands
+  // VF 1's misses time out while it is still stalled
+  stall_wait_ended(miss_writes, stall_last_accept(miss_writes) +
+                   longint'(STALL_TIMEOUT + STALL_DETECT + STALL_SLACK));
+  room_check_stopped("stall_atc_port", held);
+  $display("MEASURED stall_atc_port: %0d cycles into the hold, %0d translation requests of VF %0d's %0d misses reached the host",
+           longint'(cycle) - hold_start, stall_requests_at_host(miss_writes), HELD_VF,
+           miss_writes.size());
+  tb_check(stall_requests_at_host(miss_writes) == 0, $sformatf(
+           "stall_atc_port: %0d translation requests of VF %0d were sent while it was stalled on VC0",
+           stall_requests_at_host(miss_writes), HELD_VF));
+  stall_check_timeouts("stall_atc_port misses of VF 1", miss_writes);
+  apb_read(DEV, REG_FUNC_ERR + 16'(4 * HELD_VF), status);
+  ref_model.err[DEV].log_event(HELD_VF, ERR_CPL_TIMEOUT, '0, 0);
+  tb_check(status[5'(ERR_CPL_TIMEOUT)], $sformatf(
+           "stall_atc_port: no completion timeout logged on VF %0d (status %08h)", HELD_VF, status));
+
+  // Release, then VF 1's queued writes go out and its new misses are answered
   released = longint'(cycle);
   room_hold(0);
+  while (room_queued(HELD_VF) > 0 && longint'(cycle) < released + longint'(STALL_BOUND))
+    @(posedge clk);
+  $display("MEASURED stall_atc_port: VF %0d's queued writes landed %0d cycles after the release, %0d left",
+           HELD_VF, longint'(cycle) - released, room_queued(HELD_VF));
+  tb_check(room_queued(HELD_VF) == 0, $sformatf(
+           "stall_atc_port: %0d writes of VF %0d still queued %0d cycles after the release",
+           room_queued(HELD_VF), HELD_VF, STALL_BOUND));
+  for (int k = 0; k < AFTER_WRITES; k++) begin
+    fdl_tb_txn txn;
+    stall_xlat_write(HELD_VF, 0, txn);
+    room_issue(txn, 48 + k, after_writes);
+    last_issue = longint'(cycle);
+    if (k < AFTER_WRITES - 1) wait_cycles(AFTER_GAP);
+  end
+  stall_wait_ended(after_writes, last_issue + longint'(STALL_BOUND));
+  stall_check_requested("stall_atc_port misses of VF 1 after the release", after_writes);
+  stall_check_bound("stall_atc_port misses of VF 1 after the release", after_writes,
+                    STALL_BOUND);
+
   drain(80000);
-  failed = 0;
-  foreach (miss_writes[i]) if (miss_writes[i].resp != AXI_RESP_OKAY) failed++;
-  $display("MEASURED stall_atc_port: %0d of VF %0d's %0d misses ended SLVERR, the last write ended %0d cycles after the release",
-           failed, HELD_VF, miss_writes.size(), stall_last_end(miss_writes) - released);
-  room_check_held("stall_atc_port", both);
+  kept = {warm, page_writes, other_writes, after_writes};
+  stall_check_landed("stall_atc_port", kept);
 endtask
 
 // VFs 1 to 8 stream strict 128-byte writes on VC0 until the held posted VC0 credits stop
 // them. Each VF issues four reads of 2 KB, before the hold when it is in early and 800
-// cycles into the hold otherwise. Each VF is stalled on VC0 by then, so reads that its bridge has not
-// picked stay there, and whatever it picked before the stall stays within the limits of
-// the read side. The PF, with nothing queued, then issues 16 reads of 512 bytes on TC 0
+// cycles into the hold otherwise. Each VF is stalled on VC0 by then, so its bridge picks
+// none of the later reads, and what it picked before the stall was seen keeps its place
+// until the release. The PF, with nothing queued, then issues 16 reads of 512 bytes on TC 0
 // and TC 4, and each must send both pieces and end OKAY with the reference model's data
 // within STALL_BOUND. After the release every request of the VFs must end OKAY.
 task automatic stall_reads_case(string name, int early[$]);
@@ -284,8 +401,8 @@ task automatic stall_reads_case(string name, int early[$]);
       // Early reads wait behind their function's queued writes, which drain only as the
       // host returns posted credits. The host's memory answers writes slowly, so the
       // credits come back slowly, and the reads' requests are still queued when the hold
-      // begins. It still answers every write within 32 cycles, so that the posted class
-      // keeps becoming eligible and the VFs are not yet stalled when the reads arrive.
+      // begins. It still answers every write within 32 cycles, so that posted TLPs keep
+      // going out and the VFs are not yet stalled when the reads arrive.
       if (early.size() > 0) begin
         u_host_mem.b_delay_max = 32;
         wait_cycles(200);
@@ -363,25 +480,28 @@ task automatic test_stall_dma_reads();
 endtask
 
 // The reads of VFs 1 to 3 come before the hold, so what the bridge picks of them then
-// waits in the transmit queues behind their writes for the whole hold. The read side lets
-// each function pick at most 16 + 8 pieces of 2 KB reads, so the three hold 72 at most,
-// which stays within the 96 that a function holding pieces may pick under.
-task automatic test_stall_dma_reserve();
+// waits in the transmit queues behind their writes for the whole hold. A function that
+// holds more than 16 pieces takes no new read, so each picks at most 16 + 8 pieces of its
+// 2 KB reads and the three hold 72 at most. That is well under the 144 past which no
+// function takes a read, so the PF's reads must be sent.
+task automatic test_stall_dma_early();
   int early[$];
   early = '{1, 2, 3};
-  stall_reads_case("stall_dma_reserve", early);
+  stall_reads_case("stall_dma_early", early);
 endtask
 
-// Every VF reads before the hold. Functions holding pieces stop picking at a total of 96,
-// or 104 with the read that passes it, so once the VFs have picked their reads the PF,
-// holding none, picks its reads from the reserve of places up to 144.
-task automatic test_stall_dma_reserve_all();
+// Every VF reads before the hold, so the eight may hold 192 picked pieces through the
+// stall, past the 144 at which no function takes a new read. The PF has nothing queued,
+// and its reads must still be sent within STALL_BOUND, because a stall of other functions
+// must leave every other function running untouched. The read limits alone do not give
+// that here, so this case checks the isolation rule itself.
+task automatic test_stall_dma_early_all();
   int early[$];
   for (int f = 1; f <= STALL_VFS; f++) early.push_back(f);
-  stall_reads_case("stall_dma_reserve_all", early);
+  stall_reads_case("stall_dma_early_all", early);
 endtask
 
 `FDL_TOP_TEST(stall_atc_port)
 `FDL_TOP_TEST(stall_dma_reads)
-`FDL_TOP_TEST(stall_dma_reserve)
-`FDL_TOP_TEST(stall_dma_reserve_all)
+`FDL_TOP_TEST(stall_dma_early)
+`FDL_TOP_TEST(stall_dma_early_all)
