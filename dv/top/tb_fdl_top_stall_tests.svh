@@ -15,6 +15,7 @@ localparam int STALL_TIMEOUT = 1024;
 localparam int STALL_DETECT = 1025;
 // AW to miss and timeout to B response each take a few pipeline cycles
 localparam int STALL_SLACK = 64;
+localparam int STALL_LATEST = STALL_TIMEOUT + STALL_DETECT + STALL_SLACK;
 localparam int STALL_VFS = 8;
 localparam int STALL_VF_READS = 4;
 localparam int STALL_VF_READ_BYTES = 2048;
@@ -186,7 +187,7 @@ function automatic void stall_check_timeouts(string name, fdl_tb_txn list[$]);
     if (waited >= 0 && (earliest < 0 || waited < earliest)) earliest = waited;
     if (waited > latest) latest = waited;
     if (waited < longint'(STALL_TIMEOUT) || txn.resp != AXI_RESP_SLVERR ||
-        waited > longint'(STALL_TIMEOUT + STALL_DETECT + STALL_SLACK)) begin
+        waited > longint'(STALL_LATEST)) begin
       bad++;
       if (bad <= 4)
         $display("  %s: accepted %0d, %s", txn.describe(), txn.addr_done ? txn.t_addr : -1,
@@ -196,11 +197,11 @@ function automatic void stall_check_timeouts(string name, fdl_tb_txn list[$]);
   end
   $display("MEASURED %s: %0d of %0d writes ended SLVERR in the window, from %0d to %0d cycles after their AW (window %0d to %0d)",
            name, list.size() - bad, list.size(), earliest, latest, STALL_TIMEOUT,
-           STALL_TIMEOUT + STALL_DETECT + STALL_SLACK);
+           STALL_LATEST);
   tb_check(list.size() > 0, {name, ": no request was issued"});
   tb_check(bad == 0, $sformatf(
            "%s: %0d of %0d writes did not end SLVERR between %0d and %0d cycles after their AW",
-           name, bad, list.size(), STALL_TIMEOUT, STALL_TIMEOUT + STALL_DETECT + STALL_SLACK));
+           name, bad, list.size(), STALL_TIMEOUT, STALL_LATEST));
 endfunction
 
 // Every request of list must have ended OKAY, and a write must have landed
@@ -327,7 +328,7 @@ task automatic test_stall_atc_port();
 
   // VF 1's misses time out while it is still stalled
   stall_wait_ended(miss_writes, stall_last_accept(miss_writes) +
-                   longint'(STALL_TIMEOUT + STALL_DETECT + STALL_SLACK));
+                   longint'(STALL_LATEST));
   room_check_stopped("stall_atc_port", held);
   $display("MEASURED stall_atc_port: %0d cycles into the hold, %0d translation requests of VF %0d's %0d misses reached the host",
            longint'(cycle) - hold_start, stall_requests_at_host(miss_writes), HELD_VF,
