@@ -369,6 +369,225 @@ task automatic test_stall_atc_port();
   stall_check_landed("stall_atc_port", kept);
 endtask
 
+// A translation request of a miss made once its function was stalled must not reach the
+// host before the release
+function automatic int stall_requests_after(fdl_tb_txn list[$],
+                                            longint first_request[int unsigned],
+                                            longint stalled, longint released);
+  int count;
+  count = 0;
+  foreach (list[i]) begin
+    fdl_tb_txn txn;
+    txn = list[i];
+    if (!first_request.exists(txn.uid) || first_request[txn.uid] >= released) continue;
+    if (first_request[txn.uid] >= stalled && txn.addr_done && txn.t_addr >= stalled) begin
+      count++;
+      if (count <= 4)
+        $display("  %s: accepted %0d, translation requested at %0d", txn.describe(), txn.t_addr,
+                 first_request[txn.uid]);
+    end
+  end
+  return count;
+endfunction
+
+// Each write of list must have ended SLVERR no earlier than the timeout after its AW, or
+// OKAY and landed when its translation was requested after the release or its AW came
+// before the stall
+function automatic void stall_check_miss_outcomes(string name, fdl_tb_txn list[$],
+                                                  longint first_request[int unsigned],
+                                                  longint stalled, longint released);
+  int timed_out;
+  int answered;
+  int bad;
+  longint earliest;
+  timed_out = 0;
+  answered = 0;
+  bad = 0;
+  earliest = -1;
+  foreach (list[i]) begin
+    fdl_tb_txn txn;
+    bit ok;
+    txn = list[i];
+    ok = 0;
+    if (txn.addr_done && txn.resp_done && txn.resp == AXI_RESP_SLVERR) begin
+      if (earliest < 0 || txn.t_resp - txn.t_addr < earliest) earliest = txn.t_resp - txn.t_addr;
+      ok = txn.t_resp - txn.t_addr >= longint'(STALL_TIMEOUT);
+      if (ok) timed_out++;
+    end else if (txn.resp_done && txn.resp == AXI_RESP_OKAY) begin
+      ok = txn.landed && (txn.t_addr < stalled ||
+                          (first_request.exists(txn.uid) && first_request[txn.uid] >= released));
+      if (ok) answered++;
+    end
+    if (!ok) begin
+      bad++;
+      if (bad <= 4)
+        $display("  %s: accepted %0d, translation requested at %0d, %s", txn.describe(),
+                 txn.addr_done ? txn.t_addr : -1,
+                 first_request.exists(txn.uid) ? first_request[txn.uid] : -1,
+                 txn.resp_done ? $sformatf("ended %s at %0d", txn.resp == AXI_RESP_OKAY ?
+                                           "OKAY" : "SLVERR", txn.t_resp) : "open");
+    end
+  end
+  $display("MEASURED %s: %0d of %0d writes ended SLVERR at least %0d cycles after their AW (earliest %0d), %0d ended OKAY with their translation requested after the release at %0d, %0d neither",
+           name, timed_out, list.size(), STALL_TIMEOUT, earliest, answered, released, bad);
+  tb_check(list.size() > 0, {name, ": no request was issued"});
+  tb_check(bad == 0, $sformatf(
+           "%s: %0d of %0d writes ended neither SLVERR at the timeout nor OKAY after a translation requested after the release",
+           name, bad, list.size()));
+endfunction
+
+// A 128-byte write of func on a host page that no later request draws
+task automatic stall_new_page_write(int func, int tc, output fdl_tb_txn txn);
+  stall_xlat_write(func, tc, txn);
+  ref_model.retire_page(txn.addr >> 12);
+endtask
+
+// The port case with three times the slots of VF 1 in misses. VF 1 and VF 2 translate, VF
+// 1 at timeout code 0, and the host answers each translation 40 cycles after it arrives.
+// VF 1 writes one page, which is translated, then the peer keeps its posted VC0 credits
+// and VF 1's 40 writes to that page use them up and wait. 400 cycles after the last of
+// them VF 1 misses on 48 new pages, one every 60 cycles, and 1,500 cycles after the last
+// miss VF 2, with nothing queued, misses on 8 pages with writes on VC1. VF 2's requests
+// must be answered and its writes end OKAY within STALL_BOUND, and no request of a miss
+// that VF 1 made once it was stalled may reach the host during the hold. After the
+// release each miss of VF 1 has ended SLVERR no earlier than the timeout after its AW, or
+// OKAY when its request went out after the release, and the writes to the translated page
+// have landed.
+task automatic test_stall_atc_misses();
+  localparam int HELD_VF = 1;
+  localparam int OTHER_VF = 2;
+  localparam int PAGE_WRITES = 40;
+  localparam int PAGE_GAP = 4;
+  localparam int MISS_AFTER = 400;
+  localparam int MISS_WRITES = 48;
+  localparam int MISS_GAP = 60;
+  localparam int OTHER_AFTER = 1500;
+  localparam int OTHER_WRITES = 8;
+  localparam int OTHER_GAP = 20;
+  localparam int STALL_WINDOW = 256;
+  fdl_tb_txn first;
+  fdl_tb_txn warm[$];
+  fdl_tb_txn page_writes[$];
+  fdl_tb_txn miss_writes[$];
+  fdl_tb_txn other_writes[$];
+  fdl_tb_txn watched[$];
+  fdl_tb_txn kept[$];
+  longint first_request[int unsigned];
+  longint hold_start;
+  longint issued_at;
+  longint last_issue;
+  longint last_sent;
+  longint stalled;
+  longint released;
+  int unsigned requests_before;
+  int late_requests;
+  bit watch_done;
+  room_bring_up(8);
+  ats_enable(HELD_VF);
+  ats_enable(OTHER_VF);
+  cfg_write(DEV, HELD_VF, fdl_tb_cfg_model::REG_DEVCTL, 32'd0);
+  cfg_wait(20000);
+  store_no_shared_pool();
+  set_backpressure(0, 2);
+  ats_host.delay_low  = STALL_XLAT_DELAY;
+  ats_host.delay_high = STALL_XLAT_DELAY;
+
+  // One translated page
+  stall_xlat_write(HELD_VF, 0, first);
+  place(first, 0, 128);
+  room_issue(first, 8, warm);
+  ref_model.retire_page(first.addr >> 12);
+  issued_at = longint'(cycle);
+  while (!(first.landed && first.resp_done) && longint'(cycle) < issued_at + longint'(STALL_BOUND))
+    @(posedge clk);
+  if (!(first.landed && first.resp_done && first.resp == AXI_RESP_OKAY))
+    fail_now({"stall_atc_misses: the write that translates the page did not land: ",
+              first.describe()});
+
+  // Hold, and note when each watched page's first translation request reaches the host
+  // and when VF 1 last put a posted TLP on the link
+  hold_start = longint'(cycle);
+  requests_before = ats_host.requests;
+  last_sent = hold_start;
+  watch_done = 0;
+  room_hold(1);
+  fork
+    begin
+      int count;
+      count = np_sent(page_writes);
+      while (!watch_done) begin
+        @(posedge clk);
+        if (np_sent(page_writes) != count) begin
+          count = np_sent(page_writes);
+          last_sent = longint'(cycle);
+        end
+        foreach (watched[i])
+          if (!first_request.exists(watched[i].uid) && page_requests(watched[i]) > 0)
+            first_request[watched[i].uid] = longint'(cycle);
+      end
+    end
+  join_none
+
+  // Hits on the translated page use up the posted VC0 credits
+  for (int k = 1; k <= PAGE_WRITES; k++) begin
+    fdl_tb_txn txn;
+    txn = page_txn(first, 1, (128 * k) % 4096, 128);
+    room_issue(txn, 8 + k % 8, page_writes);
+    if (k < PAGE_WRITES) wait_cycles(PAGE_GAP);
+  end
+  wait_cycles(MISS_AFTER);
+  $display("MEASURED stall_atc_misses: %0d cycles into the hold %0d of VF %0d's %0d writes sent, %0d queued, the last sent at %0d",
+           longint'(cycle) - hold_start, np_sent(page_writes), HELD_VF, page_writes.size(),
+           room_queued(HELD_VF), last_sent);
+  if (room_queued(HELD_VF) == 0)
+    fail_now("stall_atc_misses: the held posted VC0 credits did not stop the writes of VF 1");
+
+  // Misses of VF 1 on new pages, on AXI IDs of their own
+  for (int k = 0; k < MISS_WRITES; k++) begin
+    fdl_tb_txn txn;
+    stall_new_page_write(HELD_VF, 0, txn);
+    txn.slverr_ok = 1;
+    room_issue(txn, 16 + k, miss_writes);
+    watched.push_back(txn);
+    last_issue = longint'(cycle);
+    if (k < MISS_WRITES - 1) wait_cycles(MISS_GAP);
+  end
+
+  // Misses of VF 2 on VC1
+  wait_cycles(OTHER_AFTER);
+  for (int k = 0; k < OTHER_WRITES; k++) begin
+    fdl_tb_txn txn;
+    stall_new_page_write(OTHER_VF, 4, txn);
+    room_issue(txn, 64 + k, other_writes);
+    watched.push_back(txn);
+    last_issue = longint'(cycle);
+    if (k < OTHER_WRITES - 1) wait_cycles(OTHER_GAP);
+  end
+  stall_wait_ended(other_writes, last_issue + longint'(STALL_BOUND));
+  stall_check_requested("stall_atc_misses writes of VF 2", other_writes);
+  stall_check_bound("stall_atc_misses writes of VF 2", other_writes, STALL_BOUND);
+
+  // No request of a miss made after the stall reaches the host during the hold
+  released = longint'(cycle);
+  stalled = last_sent + longint'(STALL_WINDOW);
+  late_requests = stall_requests_after(miss_writes, first_request, stalled, released);
+  $display("MEASURED stall_atc_misses: VF %0d stalled from %0d (%0d cycles into the hold), %0d translation requests reached the host in the %0d cycles of the hold, %0d of them for misses of VF %0d made once it was stalled",
+           HELD_VF, stalled, stalled - hold_start, ats_host.requests - requests_before,
+           released - hold_start, late_requests, HELD_VF);
+  tb_check(late_requests == 0, $sformatf(
+           "stall_atc_misses: %0d translation requests of misses of VF %0d made while it was stalled on VC0 reached the host before the release",
+           late_requests, HELD_VF));
+
+  // Release
+  room_hold(0);
+  drain(80000);
+  watch_done = 1;
+  stall_check_miss_outcomes("stall_atc_misses misses of VF 1", miss_writes, first_request,
+                            stalled, released);
+  kept = {warm, page_writes};
+  stall_check_landed("stall_atc_misses writes to the translated page", kept);
+endtask
+
 // VFs 1 to 8 stream strict 128-byte writes on VC0 until the held posted VC0 credits stop
 // them. Each VF issues four reads of 2 KB, before the hold when it is in early and 800
 // cycles into the hold otherwise. Each VF is stalled on VC0 by then, so its bridge picks
@@ -503,6 +722,7 @@ task automatic test_stall_dma_early_all();
 endtask
 
 `FDL_TOP_TEST(stall_atc_port)
+`FDL_TOP_TEST(stall_atc_misses)
 `FDL_TOP_TEST(stall_dma_reads)
 `FDL_TOP_TEST(stall_dma_early)
 `FDL_TOP_TEST(stall_dma_early_all)
