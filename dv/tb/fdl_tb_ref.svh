@@ -66,6 +66,7 @@ class fdl_tb_ref;
   // Completions seen on the wire, by sending side and by the requester, tag and generation
   // that they echo
   int unsigned cpl_count[2][longint unsigned];
+  int unsigned cpl_total[2];
 
   // TC to VC as seen on the wire, learned and then held to
   int tc_vc[2][8];
@@ -1019,6 +1020,7 @@ class fdl_tb_ref;
       if (cpl.status != CPL_SC) bad_cpl_hdr[from_side].push_back(hdr);
       last_cpl[from_side][int'(hdr.tag)] = hdr;
       cpl_count[from_side][request_key(hdr)] = completions_for(from_side, hdr) + 1;
+      cpl_total[from_side]++;
     end
     check_abandoned(from_side, hdr);
     if (from_side == HOST) ats.on_host_wire(hdr);
