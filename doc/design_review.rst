@@ -1112,3 +1112,95 @@ in ``doc/known_issues.rst``.
        counts assert that they never go below zero.
      - ``tx_queues_cpl_shares`` (each report against the testbench's own
        units), every ``inbound_share_*`` test (all counts zero at the end)
+
+Stalled functions
+-----------------
+
+These rows come from a reading of the posted stall report, the held lists in
+arrival order and the first form of the shares' reserves, by a reviewer who
+had no part in them and saw only the requirements and the architecture. The
+first form judged a stall from the credit manager's eligible bit after 32
+cycles, kept one held list per function, and kept reserves of 24 completion
+units and 48 DMA read places for functions that held little. Rows marked open
+are in ``doc/known_issues.rst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - S-1
+     - VF 1 is stalled on VC 0 and one of its VC 0 reads is held. Its later
+       VC 1 requests are held behind it in the function's one list, which
+       gives back nothing until the stall ends, and they fill the VC 1
+       non-posted credits, so the host can send no VC 1 request to any
+       function, the function-reset write included.
+     - high
+     - One held list and one count of held requests per function and VC, so
+       a function's requests on one VC never wait for its stall on the other.
+     - ``inbound_share_vc_lists``
+   * - S-2
+     - A slot whose function is stalled is not sent, and its timeout ran
+       from the send, so it never timed out. Two stalled functions took all
+       32 slots and, through their waiting lookups, the lookup ids, and the
+       PF's hits waited until the stall ended.
+     - high
+     - A slot's timeout runs from the miss that took it, sent or not.
+     - ``atc_stall_timeout``, ``top_stall_atc_port``
+   * - S-3
+     - The eligible bit needs room for three of the largest TLPs. A peer that
+       takes one 512-byte write in 40 cycles leaves it high on about one cycle
+       in 120, so the stall was reported although the peer returns its
+       credits.
+     - medium
+     - A VC is stalled when it has posted TLPs listed and none of them has
+       been picked for 256 cycles. Any posted pick ends the stall.
+     - ``tx_queues_posted_stall`` (slow peer phase)
+   * - S-4
+     - Every function with posted TLPs on the held VC is stalled at once. Eight
+       of them each take 3 units of the completion reserve before their
+       stall is seen, and one function whose stall is not seen yet takes the
+       DMA reserve of 48 with three picks in the two cycles of the count's
+       lag.
+     - medium
+     - The reserves are gone (96 and 128 units, 144 places for every
+       function). What was admitted before a stall is seen keeps its room
+       until the stall ends. Open.
+     - ``top_stall_cpl_reserve``, ``top_stall_dma_early_all`` (listed)
+   * - S-5
+     - With 128 stalled DMA read places the limit of 96 for functions that
+       hold any cut an unstalled PF's 64-byte reads to about three in 13
+       cycles.
+     - medium
+     - No reserve, so the PF's reads are limited by 144 alone.
+     - ``top_stall_dma_reads``
+   * - S-6
+     - 43 functions stream 64-byte reads and keep the total at 128. A
+       two-unit read of VF 1 is held, every later one joins it, and each unit
+       that comes back is taken at once by a one-unit request of another
+       function, so VF 1's list never finds three units.
+     - medium
+     - While a list that is not stalled waits for room in the total, the
+       engine holds every new request that needs units, so the lists come
+       back in turn.
+     - ``inbound_share_lists_first``
+   * - S-7
+     - A list is picked in cycle n and the link goes down in cycle n. Its
+       head is marked ``down``, takes no units at the engine, and the three
+       units reserved at the pick are never given back.
+     - medium
+     - A ``reserved`` bit in the slot from the pick, so the three units are
+       given back exactly once, also when the request is dropped.
+     - ``inbound_share_down_reserved``
+   * - S-8
+     - With the total at 125, the engine takes three units in the cycle that
+       the round robin picks a list from the vector of the cycle before, and
+       the total reaches 131 without a function-reset write.
+     - low
+     - The list check allows for an engine take in the same cycle, and the
+       bounds are asserted on the counts themselves.
+     - ``fdl_rx_shares`` assertions in every inbound test
