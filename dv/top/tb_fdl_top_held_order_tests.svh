@@ -432,9 +432,9 @@ endtask
 // As stall_cpl_room, but the host keeps up to 128 reads of VF 1 and VF 2 open before the
 // hold and stops at its start, so their completions already wait when the stall begins.
 // Fewer than the 240 non-posted VC 0 headers that the dev advertises can wait in its
-// receive buffer, so the PF's reads on VC 0 reach it too. The PF holds nothing, so under
-// the reserve its reads on both VCs must be answered.
-task automatic test_stall_cpl_reserve();
+// receive buffer, so the PF's reads on VC 0 reach it too. The PF holds nothing, and the
+// requirements let no function stall another, so its reads on both VCs must be answered.
+task automatic test_stall_cpl_early();
   int holders[$];
   int checked[$];
   bit vcs[$];
@@ -464,25 +464,25 @@ task automatic test_stall_cpl_reserve();
         end
       join
       wait_cycles(800);
-      room_check_stopped("stall_cpl_reserve", holders);
+      room_check_stopped("stall_cpl_early", holders);
       arrival_vf_held(vf_reads, held_reads, held_units);
-      $display("MEASURED stall_cpl_reserve: %0d host reads of VF 1 and VF 2 issued, %0d at the memory and unanswered with %0d units",
+      $display("MEASURED stall_cpl_early: %0d host reads of VF 1 and VF 2 issued, %0d at the memory and unanswered with %0d units",
                vf_reads.size(), held_reads, held_units);
       tb_check(held_reads > 0, {
-               "stall_cpl_reserve: no completion of VF 1 or VF 2 waited behind the held writes, ",
+               "stall_cpl_early: no completion of VF 1 or VF 2 waited behind the held writes, ",
                "so the case was not set up"});
 
-      arrival_pf_reads("stall_cpl_reserve", vcs, pf_reads);
+      arrival_pf_reads("stall_cpl_early", vcs, pf_reads);
       room_hold(0);
       wait_cycles(1000);
       arrival_writes_on = 0;
     end
   join
   drain(80000);
-  room_check_held("stall_cpl_reserve", checked);
+  room_check_held("stall_cpl_early", checked);
 endtask
 
 `FDL_TOP_TEST(held_read_order)
 `FDL_TOP_TEST(held_read_idle)
 `FDL_TOP_TEST(stall_cpl_room)
-`FDL_TOP_TEST(stall_cpl_reserve)
+`FDL_TOP_TEST(stall_cpl_early)
