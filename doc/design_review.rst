@@ -1170,7 +1170,7 @@ are in ``doc/known_issues.rst``.
      - The reserves are gone (96 and 128 units, 144 places for every
        function). What was admitted before a stall is seen keeps its room
        until the stall ends. Open.
-     - ``top_stall_cpl_reserve``, ``top_stall_dma_early_all`` (listed)
+     - ``top_stall_cpl_early``, ``top_stall_dma_early_all`` (listed)
    * - S-5
      - With 128 stalled DMA read places the limit of 96 for functions that
        hold any cut an unstalled PF's 64-byte reads to about three in 13
