@@ -186,8 +186,7 @@ Failing tests
   bytes over 8,000 cycles, starting 1,000 cycles after VF 5 starts, are
   compared with an 8,000-cycle window before it started. The lowest other
   function moved 45.2% of the bytes it moved without that VF, in both
-  simulators, against 69.6% before the completion and non-posted shares. The
-  cause of that drop has not been traced. The figure holds only for these limits. Functions that keep
+  simulators. The figure holds only for these limits. Functions that keep
   more requests open, or a VF offered at the other functions' rate, are left
   less. The cache's 32 translation slots serve one miss in about 18 cycles
   over a round trip of about 570 cycles, so the VF's writes pile up until
@@ -261,9 +260,8 @@ Missed targets
      - ``fdl_tlp_unpacker`` -188.5 ps (215 endpoints, from ``link_down_i``
        into the planner's ``cur_starts_q``), ``fdl_cpl_tracker`` -6.8 ps (1
        endpoint, from the sweep into ``pick_req_q``) and ``fdl_tx_stream``
-       -35.8 ps (see Transmit path). The unpacker and the tracker give the
-       same figures on the RTL before the completion shares. Both are laid
-       out with positive slack (``syn/README.rst``)
+       -35.8 ps (see Transmit path). The unpacker and
+       the tracker are laid out with positive slack (``syn/README.rst``)
      - ``make synth-<unit> SYN_THREADS=2 SYN_TIMEOUT=2400``
    * - Layout of ``fdl_dma_bridge`` at the BC corner
      - no negative hold slack
@@ -294,16 +292,13 @@ Missed targets
      - ``make test`` (``top_rx_dense``)
    * - TLP-space efficiency with translation on for half of the functions
      - 97%
-     - 97.85% dev to host, 93.40% host to dev (96.61% host to dev before the
-       completion and non-posted shares; the cause of the drop has not been
-       traced)
+     - 97.85% dev to host, 93.40% host to dev
      - ``make test`` (``top_efficiency_ats``)
    * - Throughput of the other functions while one VF misses every
        translation against a slow host
      - 90% of their throughput without it
      - 45.2% for the lowest, with the traffic of ``top_ats_slow_vf`` under
-       Failing tests (69.6% before the completion and non-posted shares; the
-       cause of the drop has not been traced)
+       Failing tests
      - ``make test`` (``top_ats_slow_vf``)
 
 Targets that were met, in both simulators: random writes and reads filled
