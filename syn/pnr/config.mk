@@ -56,3 +56,9 @@ FDL_DIE_SIDE := $(shell awk -v side=$(FDL_CORE_SIDE) 'BEGIN { printf "%.1f", sid
 export DIE_AREA = 0 0 $(FDL_DIE_SIDE) $(FDL_DIE_SIDE)
 export CORE_AREA = 2 2 $(shell awk -v side=$(FDL_CORE_SIDE) 'BEGIN { printf "%.1f %.1f", side + 2, side + 2 }')
 export PLACE_DENSITY = 0.60
+
+# The transmit queues' payload macros stand in columns whose edges carry some
+# 6,500 nets, and with a halo of 2 um global routing overflowed beside them
+ifeq ($(FDL_UNIT),fdl_tx_queues)
+export MACRO_PLACE_HALO = 4 4
+endif
