@@ -187,6 +187,7 @@ module fdl_dma_bridge #(
       .func_contained_i(func_contained_i),
       .bus_master_i    (bar_cfg_i.bus_master),
       .ats_enable_i    (ats_enable_i),
+      .posted_stall_i  (posted_stall_i),
       .lookup_valid_o  (lookup_valid_o[1]),
       .lookup_o        (lookup_o[1]),
       .lookup_ready_i  (lookup_ready_i[1]),

@@ -5,7 +5,9 @@
 // sender once its result is back, or at once when it needs none or must fail.
 // Only control bits sit in flops, and the request fields and pages are in RAMs
 // read at the two picks. Per-function counters keep each function within its
-// share of entries, lookup ids, tags and requests in the transmit queues.
+// share of entries, lookup ids, tags and requests in the transmit queues, and the
+// send pick passes over the reads of a function whose posted TLPs are stalled on the
+// read's VC.
 
 `include "fdl_assert.svh"
 
@@ -16,7 +18,9 @@ module fdl_dma_read_table #(
     input logic clk_i,
     input logic rst_ni,
 
-    input fdl_pkg::func_vec_t blocked_i,
+    input fdl_pkg::func_vec_t                        blocked_i,
+    input logic               [                 7:0] tc_vc_map_i,
+    input fdl_pkg::func_vec_t [fdl_pkg::NUM_VCS-1:0] posted_stall_i,
 
     // Allocation by the splitter
     output logic                                                             entry_valid_o,
@@ -73,6 +77,7 @@ module fdl_dma_read_table #(
   localparam int unsigned NpTotalW = $clog2(DMA_READ_NP_TOTAL + 1);
   localparam int unsigned NpShareOpen = DMA_READ_NP_SHARE - 3 * DMA_READ_CHUNKS;
   localparam int unsigned NpTotalOpen = DMA_READ_NP_TOTAL - 3 * DMA_READ_CHUNKS;
+  localparam int unsigned NpTotalBusy = NpTotalOpen - DMA_READ_NP_RESERVE;
   localparam int unsigned LookupDepth = 4;
 
   // Lowest set bit, as {found, index}, through a balanced tree. Written as a
@@ -105,7 +110,7 @@ module fdl_dma_read_table #(
   dma_read_state_e state_q[Entries];
   logic [FUNC_W-1:0] func_q[Entries];
   logic [EPOCH_W-1:0] epoch_q[Entries];
-  logic [Entries-1:0] doomed_q, ats_q, want_q, out_q, done_q, ok_q;
+  logic [Entries-1:0] doomed_q, ats_q, want_q, out_q, done_q, ok_q, vc_q;
   logic [Entries-1:0] lookup_limit_q;
   logic [DMA_CHUNK_IDX_W-1:0] chunks_m1_q[Entries];
   logic [Entries-1:0] np_limit_d;
@@ -505,6 +510,7 @@ module fdl_dma_read_table #(
       out_q       <= '0;
       done_q      <= '0;
       ok_q        <= '0;
+      vc_q        <= '0;
       blocked_q   <= '0;
       ids_free_q  <= '1;
     end else begin
@@ -526,6 +532,7 @@ module fdl_dma_read_table #(
         want_q[alloc_entry_i]      <= alloc_ats_i;
         done_q[alloc_entry_i]      <= 1'b0;
         ok_q[alloc_entry_i]        <= 1'b0;
+        vc_q[alloc_entry_i]        <= tc_vc_map_i[alloc_fields_i.tc];
       end else if (split_done_i) begin
         state_q[split_done_entry_i] <= READ_WAIT;
       end
@@ -691,26 +698,33 @@ module fdl_dma_read_table #(
   //
   // The count takes a read two cycles after its pick and the mask reaches the arbiter a
   // cycle later, so a pick never sees the two picks before it. We therefore mask 48 short
-  // of the share and of the total, room for three reads of 16 pieces. A read that will fail
-  // is never masked and takes nothing, so a reset never waits for the store. The mask
-  // leaves out the requests given back in the cycle, to keep their subtraction off its
-  // path, which only holds a read a cycle longer.
+  // of the share and of the total, room for three reads of 16 pieces. A function that holds
+  // pieces is masked 48 earlier still on the total, which keeps that much for the functions
+  // that hold none. A read that will fail is never masked and takes nothing, so a reset
+  // never waits for the store. The mask leaves out the requests given back in the cycle, to
+  // keep their subtraction off its path, which only holds a read a cycle longer.
+  //
+  // The stall mask takes an entry's VC from the TC to VC map at its acceptance, while the
+  // sender maps the TC again at each piece. A map changed while a read waits therefore only
+  // makes the mask look at the VC that the read had.
 
   logic [NpCountW-1:0] np_count_q[NUM_FUNCTIONS], np_count_d[NUM_FUNCTIONS];
   logic [NpTotalW-1:0] np_total_q, np_total_d;
-  func_vec_t np_full_d;
-  logic np_total_full_d;
+  func_vec_t np_full_d, np_holds_d, np_closed;
+  logic np_total_full_d, np_total_busy_d;
   logic np_take_q;
   logic [FUNC_W-1:0] np_take_func_q;
   logic [DMA_CHUNK_IDX_W:0] np_take_pieces, np_take_pieces_q;
   logic [NpCountW-1:0] np_share_open_q;
-  logic [NpTotalW-1:0] np_total_open_q;
+  logic [NpTotalW-1:0] np_total_open_q, np_total_busy_q;
   logic np_done_q;
   logic [FUNC_W-1:0] np_done_func_q;
+  func_vec_t [NUM_VCS-1:0] stall_q, closed;
 
   assign np_take_pieces = (DMA_CHUNK_IDX_W + 1)'(chunks_m1_q[send1_entry_q]) + 1'b1;
 
-  // The requests read back are registered at the port before they are counted
+  // The requests read back are registered at the port before they are counted, and the
+  // stalls where they enter, since they come from the far side of the transmit queues
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       np_take_q        <= 1'b0;
@@ -718,16 +732,20 @@ module fdl_dma_read_table #(
       np_take_pieces_q <= '0;
       np_share_open_q  <= NpCountW'(NpShareOpen);
       np_total_open_q  <= NpTotalW'(NpTotalOpen);
+      np_total_busy_q  <= NpTotalW'(NpTotalBusy);
       np_done_q        <= 1'b0;
       np_done_func_q   <= '0;
+      stall_q          <= '0;
     end else begin
       np_take_q        <= send1_valid_q && !send_o.fail;
       np_take_func_q   <= send_o.func;
       np_take_pieces_q <= np_take_pieces;
       np_share_open_q  <= NpCountW'(NpShareOpen) - NpCountW'(np_take_pieces);
       np_total_open_q  <= NpTotalW'(NpTotalOpen) - NpTotalW'(np_take_pieces);
+      np_total_busy_q  <= NpTotalW'(NpTotalBusy) - NpTotalW'(np_take_pieces);
       np_done_q        <= np_done_i;
       np_done_func_q   <= np_done_func_i;
+      stall_q          <= posted_stall_i;
     end
   end
 
@@ -742,6 +760,11 @@ module fdl_dma_read_table #(
     np_total_d = total_taken - NpTotalW'(np_done_q) - NpTotalW'(uncount_i);
     np_total_full_d = np_take_q ? np_total_q > np_total_open_q :
         np_total_q > NpTotalW'(NpTotalOpen);
+    np_total_busy_d = np_take_q ? np_total_q > np_total_busy_q :
+        np_total_q > NpTotalW'(NpTotalBusy);
+    np_full_d = '0;
+    np_holds_d = '0;
+    np_closed = '0;
     for (int f = 0; f < NUM_FUNCTIONS; f++) begin
       logic [NpCountW-1:0] taken;
       logic take;
@@ -751,9 +774,14 @@ module fdl_dma_read_table #(
           NpCountW'(uncount_i && int'(uncount_func_i) == f);
       np_full_d[f] = take ? np_count_q[f] > np_share_open_q :
           np_count_q[f] > NpCountW'(NpShareOpen);
+      np_holds_d[f] = take || np_count_q[f] != '0;
+      np_closed[f] = np_full_d[f] || (np_holds_d[f] ? np_total_busy_d : np_total_full_d);
+    end
+    for (int vc = 0; vc < NUM_VCS; vc++) begin
+      closed[vc] = np_closed | stall_q[vc];
     end
     for (int e = 0; e < Entries; e++) begin
-      np_limit_d[e] = (np_full_d[func_q[e]] || np_total_full_d) && !doomed_q[e] &&
+      np_limit_d[e] = closed[vc_q[e]][func_q[e]] && !doomed_q[e] &&
           !(ats_q[e] && done_q[e] && !ok_q[e]);
     end
   end
@@ -781,8 +809,36 @@ module fdl_dma_read_table #(
   `FDL_ASSERT(
       NpTotalFullAsSum,
       np_total_full_d == (32'(np_total_q) + (np_take_q ? 32'(np_take_pieces_q) : 0) > NpTotalOpen))
+  `FDL_ASSERT(
+      NpTotalBusyAsSum,
+      np_total_busy_d == (32'(np_total_q) + (np_take_q ? 32'(np_take_pieces_q) : 0) > NpTotalBusy))
   `FDL_ASSERT(NpTotalReturned, np_total_q >= NpTotalW'(np_done_q) + NpTotalW'(uncount_i))
   `FDL_COVER(FunctionAtNpShare, (send_req & np_limit_d) != '0)
+  `FDL_COVER(HolderAtNpReserve,
+             np_total_busy_d && !np_total_full_d && (np_holds_d & ~np_full_d) != '0)
+
+`ifndef SYNTHESIS
+  // A read of a stalled function and VC that is not failing is never picked a cycle later
+  logic [Entries-1:0] stalled_entry, stalled_entry_q;
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      stalled_entry[e] = stall_q[vc_q[e]][func_q[e]] && !doomed_q[e] &&
+          !(ats_q[e] && done_q[e] && !ok_q[e]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stalled_entry_q <= '0;
+    end else begin
+      stalled_entry_q <= stalled_entry;
+    end
+  end
+
+  `FDL_ASSERT(StalledReadNotPicked, send_pick |-> !stalled_entry_q[send_entry])
+  `FDL_COVER(StalledReadWaits, (send_req & stalled_entry) != '0)
+`endif
 
   //--------------------------------------------------------------------------
   // Checks

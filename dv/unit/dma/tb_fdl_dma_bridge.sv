@@ -29,6 +29,13 @@ module tb_fdl_dma_bridge;
   // pick reach 132
   localparam int unsigned VcLineLimit = 132;
 
+  // A function takes a new read while it holds at most NpOpenShare requests in the
+  // non-posted store and all functions hold at most NpBusyTotal, or while it holds none
+  // and all functions hold at most NpOpenTotal
+  localparam int unsigned NpOpenShare = 16;
+  localparam int unsigned NpBusyTotal = 96;
+  localparam int unsigned NpOpenTotal = 144;
+
   // One expected memory write or read request
   typedef struct {
     logic [61:0] addr_dw;
@@ -137,6 +144,7 @@ module tb_fdl_dma_bridge;
   logic link_up = 1'b1;
   func_vec_t in_reset = '0, contained = '0, ats_enable = '0;
   func_vec_t edge_reset = '0;
+  func_vec_t [NUM_VCS-1:0] posted_stall = '0;
   bar_cfg_t bar_cfg;
 
   logic line_valid, hdr_valid, rd_valid;
@@ -201,6 +209,7 @@ module tb_fdl_dma_bridge;
       .tc_vc_map_i        (TcVcMap),
       .link_up_i          (link_up),
       .func_in_reset_i    (in_reset | edge_reset),
+      .posted_stall_i     (posted_stall),
       .func_contained_i   (contained),
       .bar_cfg_i          (bar_cfg),
       .ats_enable_i       (ats_enable),
@@ -667,6 +676,7 @@ module tb_fdl_dma_bridge;
   int np_stored[$];
   int np_in_store[int];
   bit np_hold[int];
+  int np_total_most = 0, np_share_most = 0;
   logic np_done = 1'b0;
   logic [FUNC_W-1:0] np_done_func = '0;
 
@@ -693,9 +703,11 @@ module tb_fdl_dma_bridge;
       total = 0;
       foreach (np_in_store[func]) begin
         total += np_in_store[func];
+        if (np_in_store[func] > np_share_most) np_share_most = np_in_store[func];
         check(np_in_store[func] <= int'(DMA_READ_NP_SHARE), $sformatf(
               "function %0d has %0d requests in the non-posted store", func, np_in_store[func]));
       end
+      if (total > np_total_most) np_total_most = total;
       check(total <= int'(DMA_READ_NP_TOTAL), $sformatf(
             "%0d requests in the non-posted store", total));
     end
@@ -2380,6 +2392,8 @@ module tb_fdl_dma_bridge;
       "read_np_reset_held": test_read_np_reset(0);
       "read_np_reset_other": test_read_np_reset(1);
       "read_np_link_down": test_read_np_reset(2);
+      "read_np_stall": test_read_np_stall();
+      "read_np_reserve": test_read_np_reserve();
       default: check(0, $sformatf("unknown test %s", test));
     endcase
     final_checks();

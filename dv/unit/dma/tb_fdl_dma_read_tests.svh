@@ -394,8 +394,9 @@
 
   // Functions 1 and 2 each offer 14 reads of 2 KB, whose requests stay in the transmit
   // queues' non-posted store as behind held posted writes. Each may hold 64 of them there
-  // and takes a read while it holds 16 or fewer, and function 3's reads, with nothing in the
-  // store, go through at once. Once the store lets the held requests go, every read ends.
+  // and takes a read while it holds 16 or fewer and the two hold 96 or fewer, and function
+  // 3's reads, with nothing in the store, go through at once. Once the store lets the held
+  // requests go, every read ends.
   task automatic test_read_np_share();
     dma_req reads[$];
     np_hold[1] = 1'b1;
@@ -426,37 +427,38 @@
     end
   endtask
 
-  // Functions 1, 2 and 3 each fill their non-posted share with four 4 KB reads whose
-  // translations come back together, and the store holds all 192 requests. Further reads of
-  // function 2 and of function 4 then wait in the table for the share. A reset of function 2
-  // (held), of function 4, or a link down must fail the waiting reads of the functions it
-  // meets without waiting for the store, and the others keep waiting.
+  // Functions 1 and 2 each put two translated 4 KB reads into the transmit queues'
+  // non-posted store, which keeps them, and hold more than their 16. Functions that hold
+  // none then add one 4 KB read each until the store holds more than 144. Further reads of
+  // function 2 then wait in the table for its share, and those of function 4, which holds
+  // none, for the total. A reset of function 2 (held), of function 4, or a link down must
+  // fail the waiting reads of the functions it meets without waiting for the store, and the
+  // others keep waiting.
   task automatic test_read_np_reset(int unsigned mode);
     dma_req fill[$], waiting[$];
-    int unsigned start, stored, worst = 0;
+    int unsigned start, worst = 0;
+    int unsigned fillers[$] = '{3, 5, 6, 7, 8, 9, 10, 11};
     bit all_ended;
     string what = mode == 0 ? "reset of held function 2" :
         mode == 1 ? "reset of function 4" : "link down";
-    ats_enable = 64'h0E;
+    ats_enable = 64'h06;
     reset_answers_fail = 1'b0;
 
     // Fill
-    for (int func = 1; func <= 3; func++) begin
-      for (int n = 0; n < 4; n++) begin
-        held[key_of(func, page_of(func, n))] = 1'b1;
+    for (int func = 1; func <= 2; func++) begin
+      np_hold[func] = 1'b1;
+      for (int n = 0; n < 2; n++) begin
+        cached[key_of(func, page_of(func, n))] = 1'b1;
         fill.push_back(new_read(func, 8'(n), page_of(func, n), 0, 32));
         issue(fill[$]);
+        wait_cycles(200);
       end
     end
-    start = cycle;
-    while (!(lookups_out(1) == 4 && lookups_out(2) == 4 && lookups_out(3) == 4) &&
-           cycle - start < 2000) begin
-      @(posedge clk);
-    end
-    wait_cycles(miss_max + 20);
-    for (int func = 1; func <= 3; func++) begin
-      np_hold[func] = 1'b1;
-      for (int n = 0; n < 4; n++) held.delete(key_of(func, page_of(func, n)));
+    foreach (fillers[i]) begin
+      if (np_held_total() > NpOpenTotal) break;
+      np_hold[fillers[i]] = 1'b1;
+      fill.push_back(new_read(fillers[i], 8'd0, page_of(fillers[i], 0), 0, 32));
+      issue(fill[$]);
       wait_cycles(200);
     end
     foreach (fill[i]) begin
@@ -464,12 +466,11 @@
             "read %0d of function %0d did not send its 16 requests into the store", fill[i].seq,
             fill[i].func));
     end
-    stored = 0;
-    foreach (np_in_store[func]) stored += np_in_store[func];
-    $display("MEASURED non-posted store after the fill: %0d, %0d and %0d requests of functions 1 to 3",
-             np_in_store[1], np_in_store[2], np_in_store[3]);
-    check(stored + 3 * DMA_READ_CHUNKS > DMA_READ_NP_TOTAL, $sformatf(
-          "%0d requests in the non-posted store, too few to close the total", stored));
+    $display("MEASURED non-posted store after the fill: %0d and %0d requests of functions 1 and 2, %0d in all",
+             np_held(1), np_held(2), np_held_total());
+    check(np_held(1) > NpOpenShare && np_held(2) > NpOpenShare &&
+              np_held_total() > NpOpenTotal, $sformatf(
+          "%0d requests in the non-posted store, too few to close the shares", np_held_total()));
 
     // Reads that wait for the share
     for (int n = 0; n < 4; n++) begin
@@ -543,4 +544,209 @@
     end
     random_traffic(60, 30);
     drain(20000);
+  endtask
+
+  // Requests of the bridge in the non-posted store, as the store counts them
+  function automatic int unsigned np_held(int unsigned func);
+    return np_in_store.exists(func) ? np_in_store[func] : 0;
+  endfunction
+
+  function automatic int unsigned np_held_total();
+    int unsigned total = 0;
+    foreach (np_in_store[func]) total += np_in_store[func];
+    return total;
+  endfunction
+
+  // Whether the shares let a new read of func be sent, once every earlier pick is counted
+  function automatic bit np_read_fits(int unsigned func);
+    if (np_held(func) == 0) return np_held_total() <= NpOpenTotal;
+    return np_held(func) <= NpOpenShare && np_held_total() <= NpBusyTotal;
+  endfunction
+
+  // Functions 1 and 2 are stalled, 1 on VC 0 and 2 on VC 1, while they and function 3 offer
+  // reads on both VCs. Only the reads of a stalled function and VC wait in the table. Those
+  // of function 1 go once its stall ends, and a reset of function 2 fails its stalled reads
+  // without waiting for the stall.
+  task automatic test_read_np_stall();
+    dma_req stalled[2][$], others[$];
+    int unsigned start;
+    bit all_ended;
+    ats_enable = 64'h00;
+    @(posedge clk);
+    posted_stall[0][1] <= 1'b1;
+    posted_stall[1][2] <= 1'b1;
+    wait_cycles(4);
+    for (int n = 0; n < 6; n++) begin
+      for (int func = 1; func <= 3; func++) begin
+        for (int vc = 0; vc < 2; vc++) begin
+          dma_req r = new_read(func, 8'(n % 4), page_of(func, 2 * n + vc), 0, 4);
+          r.tc = 4 * vc + $urandom % 4;
+          check(int'(TcVcMap[r.tc]) == vc, "the TC to VC map of the testbench changed");
+          if (func == 1 && vc == 0) stalled[0].push_back(r);
+          else if (func == 2 && vc == 1) stalled[1].push_back(r);
+          else others.push_back(r);
+          issue(r);
+        end
+      end
+    end
+    wait_cycles(400);
+    foreach (others[i]) begin
+      check(others[i].ended && !others[i].failed && others[i].pieces_sent == 2, $sformatf(
+            "read %0d of function %0d on VC %0d waited beside the stalls", others[i].seq,
+            others[i].func, TcVcMap[others[i].tc]));
+    end
+    for (int func = 1; func <= 2; func++) begin
+      foreach (stalled[func-1][i]) begin
+        dma_req r = stalled[func-1][i];
+        check(r.started && r.pieces_sent == 0 && !r.ended, $sformatf(
+              "read %0d of function %0d on its stalled VC %0d was sent", r.seq, func,
+              TcVcMap[r.tc]));
+      end
+    end
+
+    // The stall of function 1 ends
+    @(posedge clk);
+    posted_stall[0][1] <= 1'b0;
+    start = cycle;
+    do begin
+      @(posedge clk);
+      all_ended = 1'b1;
+      foreach (stalled[0][i]) if (!stalled[0][i].ended) all_ended = 1'b0;
+    end while (!all_ended && cycle - start < 200);
+    $display("MEASURED stall end: the stalled reads of function 1 ended %0d cycles after it",
+             cycle - start);
+    foreach (stalled[0][i]) begin
+      check(stalled[0][i].ended && !stalled[0][i].failed && stalled[0][i].pieces_sent == 2,
+            $sformatf("read %0d of function 1 not sent within 200 cycles of its stall end",
+                      stalled[0][i].seq));
+    end
+    foreach (stalled[1][i]) begin
+      check(stalled[1][i].pieces_sent == 0, $sformatf(
+            "read %0d of function 2 on VC 1 was sent at the stall end of function 1",
+            stalled[1][i].seq));
+    end
+
+    // A reset of function 2 fails its stalled reads while the stall lasts
+    set_reset(2, 1'b1);
+    start = cycle;
+    while (busy[2] && cycle - start < 4 * ResetQuietBound) @(posedge clk);
+    $display("MEASURED reset of a stalled function: busy for %0d cycles", cycle - start);
+    check(!busy[2] && cycle - start <= ResetQuietBound, $sformatf(
+          "function 2 busy for %0d cycles into its reset with its reads stalled", cycle - start));
+    do begin
+      @(posedge clk);
+      all_ended = 1'b1;
+      foreach (stalled[1][i]) if (!stalled[1][i].ended) all_ended = 1'b0;
+    end while (!all_ended && cycle - start < 200);
+    $display("MEASURED reset of a stalled function: its reads ended within %0d cycles",
+             cycle - start);
+    foreach (stalled[1][i]) begin
+      check(stalled[1][i].ended && stalled[1][i].failed && stalled[1][i].pieces_sent == 0,
+            $sformatf("stalled read %0d of function 2 did not fail at its reset",
+                      stalled[1][i].seq));
+    end
+    set_reset(2, 1'b0);
+    @(posedge clk);
+    posted_stall[1][2] <= 1'b0;
+    drain(20000);
+    random_traffic(60, 30);
+    drain(20000);
+  endtask
+
+  // Offers one read of func with the given pieces while every request stays in the store,
+  // and checks that it is sent or waits as np_read_fits says
+  task automatic reserve_step(int unsigned func, int unsigned pieces, ref dma_req waiting[$]);
+    bit fits = np_read_fits(func);
+    int unsigned own = np_held(func), total = np_held_total();
+    dma_req r = new_read(func, 8'(func % 4), page_of(func, 32 + reads.size() % 200), 0,
+                         2 * pieces);
+    issue(r);
+    wait_until_sent(r, 150);
+    wait_cycles(60);
+    if (fits) begin
+      check(r.pieces_sent == pieces && np_held_total() == total + pieces, $sformatf(
+            "a read of %0d pieces of function %0d, holding %0d of %0d, was not sent", pieces,
+            func, own, total));
+    end else begin
+      check(r.started && r.pieces_sent == 0, $sformatf(
+            "a read of %0d pieces of function %0d, holding %0d of %0d, was sent", pieces, func,
+            own, total));
+      waiting.push_back(r);
+    end
+  endtask
+
+  // Functions take reads one at a time while the store keeps every request. A function
+  // that holds requests takes a read at a total of 96 and waits at 97 although it holds
+  // 16 or fewer, and one that holds none takes a read at 144 and waits at 145. Then
+  // twelve functions offer 4 KB reads back to back while the store lets one function's
+  // requests go now and then, so that picks meet the changes of the counts, and 64 and 192
+  // are never passed.
+  task automatic test_read_np_reserve();
+    dma_req waiting[$], stress[$];
+    ats_enable = 64'h00;
+    for (int func = 1; func <= 12; func++) np_hold[func] = 1'b1;
+
+    reserve_step(1, 1, waiting);
+    reserve_step(2, 16, waiting);
+    reserve_step(2, 16, waiting);
+    reserve_step(2, 1, waiting);
+    reserve_step(3, 16, waiting);
+    reserve_step(3, 16, waiting);
+    reserve_step(4, 16, waiting);
+    reserve_step(4, 15, waiting);
+    check(np_held_total() == NpBusyTotal && np_held(1) == 1, $sformatf(
+          "%0d requests in the store, function 1 holding %0d, before the step at %0d",
+          np_held_total(), np_held(1), NpBusyTotal));
+    reserve_step(1, 1, waiting);
+    reserve_step(1, 1, waiting);
+    reserve_step(5, 16, waiting);
+    reserve_step(5, 1, waiting);
+    reserve_step(6, 16, waiting);
+    reserve_step(7, 15, waiting);
+    check(np_held_total() == NpOpenTotal, $sformatf(
+          "%0d requests in the store before the step at %0d", np_held_total(), NpOpenTotal));
+    reserve_step(8, 1, waiting);
+    reserve_step(9, 1, waiting);
+    check(waiting.size() == 4, $sformatf("%0d reads wait, 4 expected", waiting.size()));
+    $display("MEASURED reserve: %0d requests in the store, %0d reads waiting", np_held_total(),
+             waiting.size());
+    np_hold.delete();
+    drain(40000);
+    foreach (waiting[i]) begin
+      check(!waiting[i].failed && waiting[i].pieces_sent == (waiting[i].beats + 1) / 2,
+            $sformatf("waiting read %0d of function %0d did not send its requests",
+                      waiting[i].seq, waiting[i].func));
+    end
+
+    // Back to back
+    ar_gap = 0;
+    tag_percent = 100;
+    rd_ready_percent = 100;
+    np_total_most = 0;
+    np_share_most = 0;
+    for (int func = 1; func <= 12; func++) np_hold[func] = 1'b1;
+    for (int n = 0; n < 4; n++) begin
+      for (int func = 1; func <= 12; func++) begin
+        stress.push_back(new_read(func, 8'(n), page_of(func, 64 + n), 0, 32));
+        issue(stress[$]);
+      end
+    end
+    for (int round = 0; round < 80; round++) begin
+      int unsigned func = 1 + $urandom % 12;
+      wait_cycles(20 + $urandom % 20);
+      np_hold.delete(func);
+      wait_cycles(1 + $urandom % 6);
+      np_hold[func] = 1'b1;
+    end
+    $display("MEASURED reserve back to back: at most %0d requests in the store, %0d of one function",
+             np_total_most, np_share_most);
+    check(np_total_most > NpOpenTotal, $sformatf(
+          "at most %0d requests in the store, the total was never tried", np_total_most));
+    np_hold.delete();
+    drain(40000);
+    foreach (stress[i]) begin
+      check(!stress[i].failed && stress[i].pieces_sent == 16, $sformatf(
+            "read %0d of function %0d did not send its 16 requests", stress[i].seq,
+            stress[i].func));
+    end
   endtask
