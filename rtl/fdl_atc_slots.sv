@@ -5,7 +5,8 @@
 // answered state until the lookup pipeline has installed or dropped the answer and woken
 // its waiters. A slot of a function in reset is orphaned and keeps its tag until its late
 // completion or its timeout, so that no other request can be matched to that answer. A
-// function holds at most SLOTS_PER_FUNCTION slots, its orphans included.
+// function holds at most SLOTS_PER_FUNCTION slots, its orphans included. A slot of a
+// function whose posted TLPs are stalled on VC 0 is not offered until the stall ends.
 
 `include "fdl_assert.svh"
 
@@ -62,6 +63,7 @@ module fdl_atc_slots
     input logic [fdl_pkg::FUNC_W-1:0] cross_func_i,
 
     input  fdl_pkg::func_vec_t                      func_in_reset_i,
+    input  fdl_pkg::func_vec_t                      stall_i,
     input  fdl_pkg::cto_code_t  [NUM_FUNCTIONS-1:0] cto_code_i,
     input  logic                                    link_down_i,
     output fdl_pkg::err_event_t                     err_o
@@ -144,14 +146,15 @@ module fdl_atc_slots
     end
   end
 
-  // Request pick: the lowest pending slot not yet sent
+  // Request pick: the lowest pending slot not yet offered whose function is not stalled.
+  // The timeout starts only at the send, so a slot waits here as long as the stall lasts.
   logic [SLOTS-1:0] to_send;
   logic [SlotW-1:0] send_slot;
 
   always_comb begin
     send_slot = '0;
     for (int slot = 0; slot < SLOTS; slot++) begin
-      to_send[slot] = (state_q[slot] == SLOT_PENDING) && !loaded_q[slot];
+      to_send[slot] = (state_q[slot] == SLOT_PENDING) && !loaded_q[slot] && !stall_i[func_q[slot]];
     end
     for (int slot = SLOTS - 1; slot >= 0; slot--) begin
       if (to_send[slot]) send_slot = SLOT_W'(slot);
@@ -403,12 +406,24 @@ module fdl_atc_slots
   `FDL_ASSERT(TakeRequest, req_take_i |-> req_valid_o)
   `FDL_ASSERT(SentOnlyWhenHeld, sent_q[0] |-> state_q[0] != SLOT_FREE)
   `FDL_ASSERT(SentAfterLoad, req_sent_i |-> loaded_q[req_sent_slot_i] || link_down_i)
+  `FDL_ASSERT(StalledNotTaken, req_take_i |-> !stall_i[func_q[send_slot]])
   for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_slot_check
     `FDL_ASSERT(TimerStopsAtLimit, timer_q[slot] != '1)
   end
   `FDL_ASSERT_KNOWN(CompletionKnown, cpl_valid_q)
 
 `ifndef SYNTHESIS
+  logic [SLOTS-1:0] stalled_unsent;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      stalled_unsent[slot] = (state_q[slot] == SLOT_PENDING) && !loaded_q[slot] &&
+          stall_i[func_q[slot]];
+    end
+  end
+
+  `FDL_COVER(StalledSlotPassed, stalled_unsent != '0 && req_take_i)
+
   // Each counter equals the slots counted against its function
   logic [HeldW-1:0] counted_slots[NUM_FUNCTIONS];
 

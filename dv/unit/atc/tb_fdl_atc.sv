@@ -98,6 +98,7 @@ module tb_fdl_atc;
   logic inv_ready;
   func_vec_t ats_enable = '0;
   func_vec_t func_in_reset = '0;
+  func_vec_t [NUM_VCS-1:0] posted_stall = '0;
   cto_code_t [NUM_FUNCTIONS-1:0] cto_code;
   logic link_down = 1'b0;
   err_event_t err[fdl_atc_pkg::ATC_ERR_SOURCES];
@@ -123,6 +124,7 @@ module tb_fdl_atc;
       .inv_ready_o    (inv_ready),
       .ats_enable_i   (ats_enable),
       .func_in_reset_i(func_in_reset),
+      .posted_stall_i (posted_stall),
       .cto_code_i     (cto_code),
       .link_down_i    (link_down),
       .err_o          (err),
@@ -1918,6 +1920,97 @@ module tb_fdl_atc;
     lost_percent = 0;
   endtask
 
+  // Misses of function 10, stalled on VC 0, keep their slots unsent while the requests of
+  // function 11, stalled on VC 1 only, go. Once the stall ends the requests are sent, their
+  // answers are lost, and they time out a timeout after the send, not after the miss. A
+  // reset of function 13, stalled on VC 0, frees its unsent slot.
+  task automatic test_stall_send();
+    longint start;
+    longint first_send;
+    bit offered_stalled;
+    int unsigned requests_before;
+    enable(10);
+    enable(11);
+    enable(13);
+    void'(add_region(10, 64'hA000, 12, 1, 1, 0));
+    void'(add_region(10, 64'hA001, 12, 1, 1, 0));
+    void'(add_region(11, 64'hB000, 12, 1, 1, 0));
+    void'(add_region(13, 64'hD000, 12, 1, 1, 0));
+    @(negedge clk);
+    posted_stall[0][10] = 1'b1;
+    posted_stall[1][11] = 1'b1;
+    posted_stall[0][13] = 1'b1;
+    wait_cycles(4);
+    push_lookup(1, 10, 64'hA000);
+    push_lookup(0, 10, 64'hA001);
+    push_lookup(1, 11, 64'hB000);
+    push_lookup(1, 13, 64'hD000);
+
+    // Twice the timeout with the stalls on
+    offered_stalled = 0;
+    start = cycle;
+    while (cycle - start < 2048) begin
+      @(posedge clk);
+      if (misc_valid && misc_desc.hdr.tlp_type == TLP_TRANS_REQ &&
+          (int'(misc_desc.func) == 10 || int'(misc_desc.func) == 13)) begin
+        offered_stalled = 1;
+      end
+    end
+    if (offered_stalled) fail("a translation request of a function stalled on VC 0 was offered");
+    if (requests_seen != 1 || results_ok != 1) begin
+      fail($sformatf("%0d requests and %0d ok results, expected the one of function 11",
+                     requests_seen, results_ok));
+    end
+    if (results_fail != 0 || open_lookups() != 3) begin
+      fail($sformatf("%0d lookups failed and %0d still open during the stalls, expected 0 and 3",
+                     results_fail, open_lookups()));
+    end
+
+    // The stall of function 10 ends and its answers are lost
+    lost_percent = 100;
+    @(negedge clk);
+    posted_stall[0][10] = 1'b0;
+    start = cycle;
+    while (requests_seen < 3 && cycle - start < 100) @(posedge clk);
+    if (requests_seen != 3) fail($sformatf("%0d requests after the stall ended, expected 3",
+                                           requests_seen));
+    $display("requests of function 10 sent %0d cycles after its stall ended", cycle - start);
+    first_send = Never;
+    foreach (request_func[slot]) begin
+      if (request_func[slot] == 10 && request_sent[slot] >= start &&
+          request_sent[slot] < first_send) begin
+        first_send = request_sent[slot];
+      end
+    end
+    while (results_fail == 0 && cycle - start < 4000) @(posedge clk);
+    $display("first timeout of function 10 %0d cycles after its send", cycle - first_send);
+    if (cycle - first_send < 1024 || cycle - first_send > 1024 + 64) begin
+      fail($sformatf("timed out %0d cycles after the send", cycle - first_send));
+    end
+    while (results_fail < 2 && cycle - start < 4000) @(posedge clk);
+    wait_cycles(8);
+    if (results_fail != 2 || err_count[ERR_CPL_TIMEOUT] != 2) begin
+      fail($sformatf("%0d failed and %0d timeouts logged, expected 2 and 2", results_fail,
+                     err_count[ERR_CPL_TIMEOUT]));
+    end
+    lost_percent = 0;
+
+    // A reset frees the unsent slot of function 13 at once
+    requests_before = requests_seen;
+    function_reset(13);
+    wait_cycles(4);
+    if (results_fail != 3) fail("the stalled lookup of function 13 did not fail at its reset");
+    if (u_dut.u_slots.free_o != '1) fail("the unsent slot of function 13 was not freed");
+    if (requests_seen != requests_before) fail("the reset sent the stalled request");
+    @(negedge clk);
+    posted_stall[0][13] = 1'b0;
+    push_lookup(1, 13, 64'hD000);
+    drain(300);
+    if (results_ok != 2 || requests_seen != requests_before + 1) begin
+      fail("function 13 was not translated after its stall ended");
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -1953,6 +2046,7 @@ module tb_fdl_atc;
       "atc_slot_cap": test_slot_cap();
       "atc_reset_rejoin": test_reset_rejoin();
       "atc_enable_toggle": test_enable_toggle();
+      "atc_stall_send": test_stall_send();
       default: $fatal(1, "unknown test %s", test_kind);
     endcase
 
