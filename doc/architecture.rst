@@ -1126,10 +1126,13 @@ bits and registered the take, so a pick does not see the picks of the two
 cycles before. The send pick therefore masks an entry while its function's
 count plus 48 passes 64, or the total plus 48 passes 192, and three reads of up
 to 16 pieces always fit. A function takes a new read while it holds 16 pieces
-or fewer. The mask is a registered bit per entry, so the pick reads no
-per-function state. The count of the function whose read is taken in that
-cycle is compared with 16 (144 for the total) less the read's pieces, a
-difference registered a cycle ahead, so no adder stands in front of the mask.
+or fewer. The mask also closes the entries of every function that holds pieces
+while the total passes 96 (see below). The mask is a registered bit per entry,
+so the pick reads no per-function state. The count of the function whose read
+is taken in that cycle is compared with 16 (96 and 144 for the total) less the
+read's pieces, a difference registered a cycle ahead, so no adder stands in
+front of the mask. A function counts as holding pieces when its count is not
+zero or its read is taken in that cycle.
 A masked read waits in the table, and reads of other functions pass it. A
 read that will fail is never masked and adds nothing to the count, so a reset
 does not wait for the share. Each picked read carries a
@@ -1146,13 +1149,23 @@ in cycle n + 2.
 A function that holds pieces takes a new read only while the total is 96 or
 less, and one that holds none while the total is 144 or less, so the total
 stays within 192 and the last 48 places are a reserve for functions that hold
-none. Taking reads while it holds 16 pieces keeps one function at the link rate,
-because a piece spends only some ten cycles between the pick and the header
-read while credits allow. For example, VF 1 and VF 2 each have 224 requests of
+none. Both limits apply to the counts as the mask sees them, so a function
+whose reads were picked only in the two cycles before still counts as holding
+none, and its next read may take the total up to 192. Taking reads while it
+holds 16 pieces keeps one function at the link rate, because a piece spends
+only some ten cycles between the pick and the header read while credits allow.
+For example, VF 1 and VF 2 each have 224 requests of
 2 KB reads waiting behind their held writes. Each holds at most 64 in the
 non-posted store, the rest wait in the read table, and the PF's reads on
 either VC take their pieces from the 64 or more that are left. Such requests no longer come in once their
 functions are seen as stalled (see below).
+
+The table registers ``posted_stall`` where it enters and closes the same mask
+bit with it, so a stall that rises in cycle n holds the picks from cycle n + 2,
+and one that falls in cycle n frees them from cycle n + 2. Each entry keeps one
+bit for its VC, taken from the TC to VC map when its read is accepted, while
+the sender maps the TC again at each piece. A map changed while a read waits
+therefore only makes the mask look at the VC that the read had.
 
 Stalled functions
 '''''''''''''''''
@@ -1843,7 +1856,10 @@ The slot is free once its answer has left stage 4.
 
 The send pick passes over a slot whose function is stalled on VC 0 (see
 "Stalled functions" under the transmit path), so a request that would wait
-behind its function's posted TLPs waits in its slot instead.
+behind its function's posted TLPs waits in its slot instead. The stall bits are
+registered with the function state where they enter the cache, so a request
+can still be taken into the output register in the cycle in which its bit
+rises, and one already there is sent.
 
 Each function holds at most 16 slots (``SLOTS_PER_FUNCTION``), so one function
 that misses on every page against a slow host cannot take the slots that the
