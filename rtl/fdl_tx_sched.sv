@@ -5,12 +5,13 @@
 // bits. A posted TLP takes the next posted sequence number of its function and VC, and a
 // non-posted or completion TLP keeps that number as a ticket, so it leaves only once both
 // posted heads have passed it. Here we also count the posted TLPs between pick and packer
-// and the TLPs of each function not yet finished downstream.
+// and the TLPs of each function not yet finished downstream, and flag the functions whose
+// posted TLPs wait on a VC that has picked no posted TLP for 256 cycles.
 
 `include "fdl_assert.svh"
 
 module fdl_tx_sched
-  import fdl_pkg::func_vec_t, fdl_pkg::FUNC_W, fdl_pkg::txq_class_e;
+  import fdl_pkg::func_vec_t, fdl_pkg::FUNC_W, fdl_pkg::NUM_VCS, fdl_pkg::txq_class_e;
   import fdl_pkg::TXQ_P_STRICT, fdl_pkg::TXQ_P_RELAXED, fdl_pkg::TXQ_NP, fdl_pkg::TXQ_CPL;
   import fdl_credit_pkg::*;
   import fdl_txq_pkg::*;
@@ -55,7 +56,8 @@ module fdl_tx_sched
     // TLPs finished downstream, by function
     input  logic                         func_done_valid_i[NumFuncDone],
     input  logic          [  FUNC_W-1:0] func_done_i      [NumFuncDone],
-    output func_vec_t                    func_busy_o
+    output func_vec_t                    func_busy_o,
+    output func_vec_t     [ NUM_VCS-1:0] posted_stall_o
 );
 
   localparam int unsigned FvIdxW = $clog2(NumFv);
@@ -63,6 +65,8 @@ module fdl_tx_sched
   localparam int unsigned BusyW = 5;
   localparam int unsigned CountW = PC_PTR_W + 1;
   localparam int unsigned BusyFuncW = (NUM_FUNCTIONS > 1) ? $clog2(NUM_FUNCTIONS) : 1;
+  localparam int unsigned StallCycles = 256;
+  localparam int unsigned WaitW = $clog2(StallCycles);
 
   // Between the lists and the picks
   logic [TXQ_CLASSES-1:0][NumFv-1:0] nonempty_q, nonempty_next, unlinking, recent;
@@ -234,6 +238,57 @@ module fdl_tx_sched
     func_busy_o = '0;
     for (int unsigned func = 0; func < NUM_FUNCTIONS; func++) begin
       func_busy_o[func] = queued[func] || busy_count[func];
+    end
+  end
+
+  // Posted stall. wait_q counts the cycles in a row before this one in which the VC had
+  // posted TLPs listed and none was picked, up to 255. The count starts again on an empty VC
+  // as well as on a pick, so a write that arrives after a quiet spell is not reported while it
+  // waits for the peer's next credit update.
+  logic [NUM_VCS-1:0][WaitW-1:0] wait_q;
+  logic [NUM_VCS-1:0] posted_listed, posted_picked, stall_now;
+
+  always_comb begin
+    posted_listed = '0;
+    posted_picked = '0;
+    for (int unsigned fv = 0; fv < NumFv; fv++) begin
+      posted_listed[fv%2] |= nonempty_q[TXQ_P_STRICT][fv] || nonempty_q[TXQ_P_RELAXED][fv];
+    end
+    if (pc_pick_q.valid && !pc_pick_q.purge && pc_pick_q.qclass != TXQ_CPL) begin
+      posted_picked[pc_pick_q.fv[0]] = 1'b1;
+    end
+  end
+
+  for (genvar vc = 0; vc < NUM_VCS; vc++) begin : gen_stall_now
+    assign stall_now[vc] = posted_listed[vc] && !posted_picked[vc] && !link_down_i &&
+        wait_q[vc] == '1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+    end else begin
+      for (int unsigned vc = 0; vc < NUM_VCS; vc++) begin
+        if (link_down_i || posted_picked[vc] || !posted_listed[vc]) begin
+          wait_q[vc] <= '0;
+        end else if (wait_q[vc] != '1) begin
+          wait_q[vc] <= wait_q[vc] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      posted_stall_o <= '0;
+    end else begin
+      posted_stall_o <= '0;
+      for (int unsigned vc = 0; vc < NUM_VCS; vc++) begin
+        for (int unsigned func = 0; func < NUM_FUNCTIONS; func++) begin
+          posted_stall_o[vc][func] <= stall_now[vc] &&
+              (nonempty_q[TXQ_P_STRICT][2*func+vc] || nonempty_q[TXQ_P_RELAXED][2*func+vc]);
+        end
+      end
     end
   end
 

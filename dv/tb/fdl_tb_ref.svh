@@ -66,6 +66,7 @@ class fdl_tb_ref;
   // Completions seen on the wire, by sending side and by the requester, tag and generation
   // that they echo
   int unsigned cpl_count[2][longint unsigned];
+  int unsigned cpl_total[2];
 
   // TC to VC as seen on the wire, learned and then held to
   int tc_vc[2][8];
@@ -428,6 +429,7 @@ class fdl_tb_ref;
     txn.t_addr = longint'(cycle);
     txn.addr_done = 1;
     if (txn.translated) ats.translated_dma++;
+    if (txn.side == DEV) ats.note_dma(txn);
     if (!txn.expect_slverr && txn.target_func >= 0 && !txn.landing_optional &&
         !txn.target_dropped) begin
       list = get_list(order_list, order_key(txn.side, txn.func, txn.tc));
@@ -527,6 +529,7 @@ class fdl_tb_ref;
     txn.t_addr = longint'(cycle);
     txn.addr_done = 1;
     if (txn.translated) ats.translated_dma++;
+    if (txn.side == DEV) ats.note_dma(txn);
     base = txn.line_base();
     span = txn.beats * 128;
     txn.exp_data = new[span];
@@ -1019,6 +1022,7 @@ class fdl_tb_ref;
       if (cpl.status != CPL_SC) bad_cpl_hdr[from_side].push_back(hdr);
       last_cpl[from_side][int'(hdr.tag)] = hdr;
       cpl_count[from_side][request_key(hdr)] = completions_for(from_side, hdr) + 1;
+      cpl_total[from_side]++;
     end
     check_abandoned(from_side, hdr);
     if (from_side == HOST) ats.on_host_wire(hdr);
