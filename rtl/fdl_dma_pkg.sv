@@ -105,11 +105,8 @@ package fdl_dma_pkg;
   parameter int unsigned DMA_READ_FUNC_TAGS = 256;
   // Requests picked to send and not yet out of the transmit queues' non-posted store, per
   // function and in all. The rest of the store's 256 headers is kept for the misc ports.
-  // The last DMA_READ_NP_RESERVE places that the picks can see are kept for the functions
-  // that hold none.
   parameter int unsigned DMA_READ_NP_SHARE = 64;
   parameter int unsigned DMA_READ_NP_TOTAL = 192;
-  parameter int unsigned DMA_READ_NP_RESERVE = 48;
 
   // Pieces of one read (4 KB in 256-byte pieces), kept four to a chunk RAM word
   parameter int unsigned DMA_READ_CHUNKS = 16;

@@ -77,7 +77,6 @@ module fdl_dma_read_table #(
   localparam int unsigned NpTotalW = $clog2(DMA_READ_NP_TOTAL + 1);
   localparam int unsigned NpShareOpen = DMA_READ_NP_SHARE - 3 * DMA_READ_CHUNKS;
   localparam int unsigned NpTotalOpen = DMA_READ_NP_TOTAL - 3 * DMA_READ_CHUNKS;
-  localparam int unsigned NpTotalBusy = NpTotalOpen - DMA_READ_NP_RESERVE;
   localparam int unsigned LookupDepth = 4;
 
   // Lowest set bit, as {found, index}, through a balanced tree. Written as a
@@ -698,11 +697,10 @@ module fdl_dma_read_table #(
   //
   // The count takes a read two cycles after its pick and the mask reaches the arbiter a
   // cycle later, so a pick never sees the two picks before it. We therefore mask 48 short
-  // of the share and of the total, room for three reads of 16 pieces. A function that holds
-  // pieces is masked 48 earlier still on the total, which keeps that much for the functions
-  // that hold none. A read that will fail is never masked and takes nothing, so a reset
-  // never waits for the store. The mask leaves out the requests given back in the cycle, to
-  // keep their subtraction off its path, which only holds a read a cycle longer.
+  // of the share and of the total, room for three reads of 16 pieces. A read that will fail
+  // is never masked and takes nothing, so a reset never waits for the store. The mask
+  // leaves out the requests given back in the cycle, to keep their subtraction off its
+  // path, which only holds a read a cycle longer.
   //
   // The stall mask takes an entry's VC from the TC to VC map at its acceptance, while the
   // sender maps the TC again at each piece. A map changed while a read waits therefore only
@@ -710,13 +708,13 @@ module fdl_dma_read_table #(
 
   logic [NpCountW-1:0] np_count_q[NUM_FUNCTIONS], np_count_d[NUM_FUNCTIONS];
   logic [NpTotalW-1:0] np_total_q, np_total_d;
-  func_vec_t np_full_d, np_holds_d, np_closed;
-  logic np_total_full_d, np_total_busy_d;
+  func_vec_t np_full_d;
+  logic np_total_full_d;
   logic np_take_q;
   logic [FUNC_W-1:0] np_take_func_q;
   logic [DMA_CHUNK_IDX_W:0] np_take_pieces, np_take_pieces_q;
   logic [NpCountW-1:0] np_share_open_q;
-  logic [NpTotalW-1:0] np_total_open_q, np_total_busy_q;
+  logic [NpTotalW-1:0] np_total_open_q;
   logic np_done_q;
   logic [FUNC_W-1:0] np_done_func_q;
   func_vec_t [NUM_VCS-1:0] stall_q, closed;
@@ -732,7 +730,6 @@ module fdl_dma_read_table #(
       np_take_pieces_q <= '0;
       np_share_open_q  <= NpCountW'(NpShareOpen);
       np_total_open_q  <= NpTotalW'(NpTotalOpen);
-      np_total_busy_q  <= NpTotalW'(NpTotalBusy);
       np_done_q        <= 1'b0;
       np_done_func_q   <= '0;
       stall_q          <= '0;
@@ -742,7 +739,6 @@ module fdl_dma_read_table #(
       np_take_pieces_q <= np_take_pieces;
       np_share_open_q  <= NpCountW'(NpShareOpen) - NpCountW'(np_take_pieces);
       np_total_open_q  <= NpTotalW'(NpTotalOpen) - NpTotalW'(np_take_pieces);
-      np_total_busy_q  <= NpTotalW'(NpTotalBusy) - NpTotalW'(np_take_pieces);
       np_done_q        <= np_done_i;
       np_done_func_q   <= np_done_func_i;
       stall_q          <= posted_stall_i;
@@ -760,11 +756,7 @@ module fdl_dma_read_table #(
     np_total_d = total_taken - NpTotalW'(np_done_q) - NpTotalW'(uncount_i);
     np_total_full_d = np_take_q ? np_total_q > np_total_open_q :
         np_total_q > NpTotalW'(NpTotalOpen);
-    np_total_busy_d = np_take_q ? np_total_q > np_total_busy_q :
-        np_total_q > NpTotalW'(NpTotalBusy);
     np_full_d = '0;
-    np_holds_d = '0;
-    np_closed = '0;
     for (int f = 0; f < NUM_FUNCTIONS; f++) begin
       logic [NpCountW-1:0] taken;
       logic take;
@@ -774,14 +766,12 @@ module fdl_dma_read_table #(
           NpCountW'(uncount_i && int'(uncount_func_i) == f);
       np_full_d[f] = take ? np_count_q[f] > np_share_open_q :
           np_count_q[f] > NpCountW'(NpShareOpen);
-      np_holds_d[f] = take || np_count_q[f] != '0;
-      np_closed[f] = np_full_d[f] || (np_holds_d[f] ? np_total_busy_d : np_total_full_d);
     end
     for (int vc = 0; vc < NUM_VCS; vc++) begin
-      closed[vc] = np_closed | stall_q[vc];
+      closed[vc] = np_full_d | stall_q[vc];
     end
     for (int e = 0; e < Entries; e++) begin
-      np_limit_d[e] = closed[vc_q[e]][func_q[e]] && !doomed_q[e] &&
+      np_limit_d[e] = (closed[vc_q[e]][func_q[e]] || np_total_full_d) && !doomed_q[e] &&
           !(ats_q[e] && done_q[e] && !ok_q[e]);
     end
   end
@@ -809,13 +799,8 @@ module fdl_dma_read_table #(
   `FDL_ASSERT(
       NpTotalFullAsSum,
       np_total_full_d == (32'(np_total_q) + (np_take_q ? 32'(np_take_pieces_q) : 0) > NpTotalOpen))
-  `FDL_ASSERT(
-      NpTotalBusyAsSum,
-      np_total_busy_d == (32'(np_total_q) + (np_take_q ? 32'(np_take_pieces_q) : 0) > NpTotalBusy))
   `FDL_ASSERT(NpTotalReturned, np_total_q >= NpTotalW'(np_done_q) + NpTotalW'(uncount_i))
   `FDL_COVER(FunctionAtNpShare, (send_req & np_limit_d) != '0)
-  `FDL_COVER(HolderAtNpReserve,
-             np_total_busy_d && !np_total_full_d && (np_holds_d & ~np_full_d) != '0)
 
 `ifndef SYNTHESIS
   // A read of a stalled function and VC that is not failing is never picked a cycle later

@@ -30,10 +30,8 @@ module tb_fdl_dma_bridge;
   localparam int unsigned VcLineLimit = 132;
 
   // A function takes a new read while it holds at most NpOpenShare requests in the
-  // non-posted store and all functions hold at most NpBusyTotal, or while it holds none
-  // and all functions hold at most NpOpenTotal
+  // non-posted store and all functions hold at most NpOpenTotal
   localparam int unsigned NpOpenShare = 16;
-  localparam int unsigned NpBusyTotal = 96;
   localparam int unsigned NpOpenTotal = 144;
 
   // One expected memory write or read request
@@ -2393,7 +2391,7 @@ module tb_fdl_dma_bridge;
       "read_np_reset_other": test_read_np_reset(1);
       "read_np_link_down": test_read_np_reset(2);
       "read_np_stall": test_read_np_stall();
-      "read_np_reserve": test_read_np_reserve();
+      "read_np_total": test_read_np_total();
       default: check(0, $sformatf("unknown test %s", test));
     endcase
     final_checks();

@@ -394,9 +394,8 @@
 
   // Functions 1 and 2 each offer 14 reads of 2 KB, whose requests stay in the transmit
   // queues' non-posted store as behind held posted writes. Each may hold 64 of them there
-  // and takes a read while it holds 16 or fewer and the two hold 96 or fewer, and function
-  // 3's reads, with nothing in the store, go through at once. Once the store lets the held
-  // requests go, every read ends.
+  // and takes a read while it holds 16 or fewer, and function 3's reads, with nothing in the
+  // store, go through at once. Once the store lets the held requests go, every read ends.
   task automatic test_read_np_share();
     dma_req reads[$];
     np_hold[1] = 1'b1;
@@ -427,38 +426,37 @@
     end
   endtask
 
-  // Functions 1 and 2 each put two translated 4 KB reads into the transmit queues'
-  // non-posted store, which keeps them, and hold more than their 16. Functions that hold
-  // none then add one 4 KB read each until the store holds more than 144. Further reads of
-  // function 2 then wait in the table for its share, and those of function 4, which holds
-  // none, for the total. A reset of function 2 (held), of function 4, or a link down must
-  // fail the waiting reads of the functions it meets without waiting for the store, and the
-  // others keep waiting.
+  // Functions 1, 2 and 3 each fill their non-posted share with four 4 KB reads whose
+  // translations come back together, and the store holds all 192 requests. Further reads of
+  // function 2 and of function 4 then wait in the table for the share. A reset of function 2
+  // (held), of function 4, or a link down must fail the waiting reads of the functions it
+  // meets without waiting for the store, and the others keep waiting.
   task automatic test_read_np_reset(int unsigned mode);
     dma_req fill[$], waiting[$];
-    int unsigned start, worst = 0;
-    int unsigned fillers[$] = '{3, 5, 6, 7, 8, 9, 10, 11};
+    int unsigned start, stored, worst = 0;
     bit all_ended;
     string what = mode == 0 ? "reset of held function 2" :
         mode == 1 ? "reset of function 4" : "link down";
-    ats_enable = 64'h06;
+    ats_enable = 64'h0E;
     reset_answers_fail = 1'b0;
 
     // Fill
-    for (int func = 1; func <= 2; func++) begin
-      np_hold[func] = 1'b1;
-      for (int n = 0; n < 2; n++) begin
-        cached[key_of(func, page_of(func, n))] = 1'b1;
+    for (int func = 1; func <= 3; func++) begin
+      for (int n = 0; n < 4; n++) begin
+        held[key_of(func, page_of(func, n))] = 1'b1;
         fill.push_back(new_read(func, 8'(n), page_of(func, n), 0, 32));
         issue(fill[$]);
-        wait_cycles(200);
       end
     end
-    foreach (fillers[i]) begin
-      if (np_held_total() > NpOpenTotal) break;
-      np_hold[fillers[i]] = 1'b1;
-      fill.push_back(new_read(fillers[i], 8'd0, page_of(fillers[i], 0), 0, 32));
-      issue(fill[$]);
+    start = cycle;
+    while (!(lookups_out(1) == 4 && lookups_out(2) == 4 && lookups_out(3) == 4) &&
+           cycle - start < 2000) begin
+      @(posedge clk);
+    end
+    wait_cycles(miss_max + 20);
+    for (int func = 1; func <= 3; func++) begin
+      np_hold[func] = 1'b1;
+      for (int n = 0; n < 4; n++) held.delete(key_of(func, page_of(func, n)));
       wait_cycles(200);
     end
     foreach (fill[i]) begin
@@ -466,11 +464,12 @@
             "read %0d of function %0d did not send its 16 requests into the store", fill[i].seq,
             fill[i].func));
     end
-    $display("MEASURED non-posted store after the fill: %0d and %0d requests of functions 1 and 2, %0d in all",
-             np_held(1), np_held(2), np_held_total());
-    check(np_held(1) > NpOpenShare && np_held(2) > NpOpenShare &&
-              np_held_total() > NpOpenTotal, $sformatf(
-          "%0d requests in the non-posted store, too few to close the shares", np_held_total()));
+    stored = 0;
+    foreach (np_in_store[func]) stored += np_in_store[func];
+    $display("MEASURED non-posted store after the fill: %0d, %0d and %0d requests of functions 1 to 3",
+             np_in_store[1], np_in_store[2], np_in_store[3]);
+    check(stored + 3 * DMA_READ_CHUNKS > DMA_READ_NP_TOTAL, $sformatf(
+          "%0d requests in the non-posted store, too few to close the total", stored));
 
     // Reads that wait for the share
     for (int n = 0; n < 4; n++) begin
@@ -559,8 +558,7 @@
 
   // Whether the shares let a new read of func be sent, once every earlier pick is counted
   function automatic bit np_read_fits(int unsigned func);
-    if (np_held(func) == 0) return np_held_total() <= NpOpenTotal;
-    return np_held(func) <= NpOpenShare && np_held_total() <= NpBusyTotal;
+    return np_held(func) <= NpOpenShare && np_held_total() <= NpOpenTotal;
   endfunction
 
   // Functions 1 and 2 are stalled, 1 on VC 0 and 2 on VC 1, while they and function 3 offer
@@ -655,7 +653,7 @@
 
   // Offers one read of func with the given pieces while every request stays in the store,
   // and checks that it is sent or waits as np_read_fits says
-  task automatic reserve_step(int unsigned func, int unsigned pieces, ref dma_req waiting[$]);
+  task automatic np_step(int unsigned func, int unsigned pieces, ref dma_req waiting[$]);
     bit fits = np_read_fits(func);
     int unsigned own = np_held(func), total = np_held_total();
     dma_req r = new_read(func, 8'(func % 4), page_of(func, 32 + reads.size() % 200), 0,
@@ -675,40 +673,44 @@
     end
   endtask
 
-  // Functions take reads one at a time while the store keeps every request. A function
-  // that holds requests takes a read at a total of 96 and waits at 97 although it holds
-  // 16 or fewer, and one that holds none takes a read at 144 and waits at 145. Then
-  // twelve functions offer 4 KB reads back to back while the store lets one function's
-  // requests go now and then, so that picks meet the changes of the counts, and 64 and 192
-  // are never passed.
-  task automatic test_read_np_reserve();
+  // Functions take reads one at a time while the store keeps every request. Function 1,
+  // which holds requests, takes a read at a total of 97 and at 144, and one that holds none
+  // takes a read at 143 and waits at 145, as does function 1. Function 2 waits for its
+  // share at 32. Then twelve functions offer 4 KB reads back to back while the store lets
+  // one function's requests go now and then, so that picks meet the changes of the counts,
+  // and 64 and 192 are never passed.
+  task automatic test_read_np_total();
     dma_req waiting[$], stress[$];
     ats_enable = 64'h00;
     for (int func = 1; func <= 12; func++) np_hold[func] = 1'b1;
 
-    reserve_step(1, 1, waiting);
-    reserve_step(2, 16, waiting);
-    reserve_step(2, 16, waiting);
-    reserve_step(2, 1, waiting);
-    reserve_step(3, 16, waiting);
-    reserve_step(3, 16, waiting);
-    reserve_step(4, 16, waiting);
-    reserve_step(4, 15, waiting);
-    check(np_held_total() == NpBusyTotal && np_held(1) == 1, $sformatf(
-          "%0d requests in the store, function 1 holding %0d, before the step at %0d",
-          np_held_total(), np_held(1), NpBusyTotal));
-    reserve_step(1, 1, waiting);
-    reserve_step(1, 1, waiting);
-    reserve_step(5, 16, waiting);
-    reserve_step(5, 1, waiting);
-    reserve_step(6, 16, waiting);
-    reserve_step(7, 15, waiting);
-    check(np_held_total() == NpOpenTotal, $sformatf(
-          "%0d requests in the store before the step at %0d", np_held_total(), NpOpenTotal));
-    reserve_step(8, 1, waiting);
-    reserve_step(9, 1, waiting);
-    check(waiting.size() == 4, $sformatf("%0d reads wait, 4 expected", waiting.size()));
-    $display("MEASURED reserve: %0d requests in the store, %0d reads waiting", np_held_total(),
+    np_step(1, 1, waiting);
+    np_step(2, 16, waiting);
+    np_step(2, 16, waiting);
+    np_step(2, 1, waiting);
+    np_step(3, 16, waiting);
+    np_step(3, 16, waiting);
+    np_step(4, 16, waiting);
+    np_step(4, 16, waiting);
+    check(np_held_total() == 97 && np_held(1) == 1, $sformatf(
+          "%0d requests in the store, function 1 holding %0d, before its step at 97",
+          np_held_total(), np_held(1)));
+    np_step(1, 1, waiting);
+    np_step(5, 16, waiting);
+    np_step(5, 16, waiting);
+    np_step(6, 13, waiting);
+    check(np_held_total() == NpOpenTotal - 1, $sformatf(
+          "%0d requests in the store before the step at %0d", np_held_total(),
+          NpOpenTotal - 1));
+    np_step(7, 1, waiting);
+    np_step(1, 1, waiting);
+    check(np_held_total() == NpOpenTotal + 1 && np_held(1) == 3, $sformatf(
+          "%0d requests in the store, function 1 holding %0d, after its step at %0d",
+          np_held_total(), np_held(1), NpOpenTotal));
+    np_step(8, 1, waiting);
+    np_step(1, 1, waiting);
+    check(waiting.size() == 3, $sformatf("%0d reads wait, 3 expected", waiting.size()));
+    $display("MEASURED total: %0d requests in the store, %0d reads waiting", np_held_total(),
              waiting.size());
     np_hold.delete();
     drain(40000);
@@ -738,7 +740,7 @@
       wait_cycles(1 + $urandom % 6);
       np_hold[func] = 1'b1;
     end
-    $display("MEASURED reserve back to back: at most %0d requests in the store, %0d of one function",
+    $display("MEASURED total back to back: at most %0d requests in the store, %0d of one function",
              np_total_most, np_share_most);
     check(np_total_most > NpOpenTotal, $sformatf(
           "at most %0d requests in the store, the total was never tried", np_total_most));
