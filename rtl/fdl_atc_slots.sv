@@ -6,7 +6,8 @@
 // its waiters. A slot of a function in reset is orphaned and keeps its tag until its late
 // completion or its timeout, so that no other request can be matched to that answer. A
 // function holds at most SLOTS_PER_FUNCTION slots, its orphans included. A slot of a
-// function whose posted TLPs are stalled on VC 0 is not offered until the stall ends.
+// function whose posted TLPs are stalled on VC 0 is not offered until the stall ends, and
+// its timeout runs from the miss all the same.
 
 `include "fdl_assert.svh"
 
@@ -76,6 +77,7 @@ module fdl_atc_slots
   logic [SLOTS-1:0] loaded_q;
   logic [SLOTS-1:0] sent_q;
   logic [SLOTS-1:0] sent_now;
+  logic [SLOTS-1:0] queued_q;
   logic [SLOTS-1:0] crossed_q;
   logic [SLOTS-1:0] issued_q;
   logic [GEN_W-1:0] gen_q[SLOTS];
@@ -84,6 +86,7 @@ module fdl_atc_slots
   logic [SIZE_W-1:0] size_q[SLOTS];
   atc_data_t data_q[SLOTS];
   logic [TIMER_W-1:0] timer_q[SLOTS];
+  cto_code_t code_q[SLOTS];
 
   // Completion, registered on arrival
   logic cpl_valid_q;
@@ -134,20 +137,20 @@ module fdl_atc_slots
     cpl_hit[cpl_slot] = cpl_match;
   end
 
-  // Timeouts: bit 10+code of the timer is set once 2^(10+code) cycles have passed
+  // Timeouts: bit 10+code of the timer is set once 2^(10+code) cycles have passed since
+  // the miss, with the code that the function had when the miss took the slot
   logic [SLOTS-1:0] expired;
 
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       logic [4:0] limit_bit;
-      limit_bit = 5'd10 + 5'(cto_code_i[func_q[slot]]);
-      expired[slot] = sent_q[slot] && timer_q[slot][limit_bit] &&
+      limit_bit = 5'd10 + 5'(code_q[slot]);
+      expired[slot] = timer_q[slot][limit_bit] &&
           (state_q[slot] == SLOT_PENDING || state_q[slot] == SLOT_ORPHAN);
     end
   end
 
-  // Request pick: the lowest pending slot not yet offered whose function is not stalled.
-  // The timeout starts only at the send, so a slot waits here as long as the stall lasts.
+  // Request pick: the lowest pending slot not yet offered whose function is not stalled
   logic [SLOTS-1:0] to_send;
   logic [SlotW-1:0] send_slot;
 
@@ -220,6 +223,7 @@ module fdl_atc_slots
       end
       loaded_q <= '0;
       sent_q <= '0;
+      queued_q <= '0;
       crossed_q <= '0;
       issued_q <= '0;
     end else begin
@@ -227,7 +231,17 @@ module fdl_atc_slots
         logic in_reset;
         in_reset = func_in_reset_i[func_q[slot]];
 
-        timer_q[slot] <= sent_q[slot] ? timer_q[slot] + 1'b1 : '0;
+        timer_q[slot] <= (state_q[slot] == SLOT_PENDING || state_q[slot] == SLOT_ORPHAN) ?
+            timer_q[slot] + 1'b1 : '0;
+
+        // A slot can time out while its request still waits in the transmit queue register.
+        // It is then freed but not taken again until the request has left, because the send
+        // marks whichever slot the register names.
+        if (link_down_i || sent_now[slot]) begin
+          queued_q[slot] <= 1'b0;
+        end else if (req_take_i && send_slot == SlotW'(slot)) begin
+          queued_q[slot] <= 1'b1;
+        end
 
         if (link_down_i) begin
           state_q[slot]  <= SLOT_FREE;
@@ -277,7 +291,7 @@ module fdl_atc_slots
             end
             SLOT_ORPHAN: begin
               // A request orphaned while it waited in the transmit queue register still
-              // leaves, and only then can its answer or its timeout free the slot
+              // leaves, and only then can its answer match
               if (sent_now[slot]) begin
                 sent_q[slot] <= 1'b1;
               end
@@ -306,6 +320,7 @@ module fdl_atc_slots
       if (alloc_i && alloc_slot_i == SlotW'(slot) && state_q[slot] == SLOT_FREE) begin
         func_q[slot] <= alloc_func_i;
         page_q[slot] <= alloc_page_i;
+        code_q[slot] <= cto_code_i[alloc_func_i];
       end
       if (cpl_hit[slot] && state_q[slot] == SLOT_PENDING) begin
         size_q[slot] <= SIZE_W'(cpl_result_q.size_log2 - 6'(MIN_PAGE_LOG2));
@@ -370,7 +385,7 @@ module fdl_atc_slots
   // Outputs for the pipeline
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
-      free_o[slot] = (state_q[slot] == SLOT_FREE) && !counted_q[slot];
+      free_o[slot] = (state_q[slot] == SLOT_FREE) && !counted_q[slot] && !queued_q[slot];
       mergeable_o[slot] = (state_q[slot] == SLOT_PENDING || state_q[slot] == SLOT_ANSWERED) &&
           !crossed_q[slot];
       slot_func_o[slot] = func_q[slot];
@@ -406,6 +421,7 @@ module fdl_atc_slots
   `FDL_ASSERT(TakeRequest, req_take_i |-> req_valid_o)
   `FDL_ASSERT(SentOnlyWhenHeld, sent_q[0] |-> state_q[0] != SLOT_FREE)
   `FDL_ASSERT(SentAfterLoad, req_sent_i |-> loaded_q[req_sent_slot_i] || link_down_i)
+  `FDL_ASSERT(SentFromRegister, req_sent_i |-> queued_q[req_sent_slot_i] || link_down_i)
   `FDL_ASSERT(StalledNotTaken, req_take_i |-> !stall_i[func_q[send_slot]])
   for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_slot_check
     `FDL_ASSERT(TimerStopsAtLimit, timer_q[slot] != '1)
@@ -423,6 +439,8 @@ module fdl_atc_slots
   end
 
   `FDL_COVER(StalledSlotPassed, stalled_unsent != '0 && req_take_i)
+  `FDL_COVER(StalledSlotExpired, (stalled_unsent & expired) != '0)
+  `FDL_COVER(QueuedSlotExpired, (queued_q & expired) != '0)
 
   // Each counter equals the slots counted against its function
   logic [HeldW-1:0] counted_slots[NUM_FUNCTIONS];

@@ -151,9 +151,12 @@ module tb_fdl_atc;
   longint request_page[NumSlots];
   longint request_sent[NumSlots];
   bit request_crossed[NumSlots];
+  bit held_timeout[NumSlots];
   longint blocked_last[NUM_FUNCTIONS];
   longint failed_answer_last[NUM_FUNCTIONS];
   longint lost_sent_last[NUM_FUNCTIONS];
+  longint stalled_last[NUM_FUNCTIONS];
+  longint refused_last[NUM_FUNCTIONS];
   longint inv_arrival_last[NUM_FUNCTIONS];
   bit stale_pending = 0;
   int stale_count = 0;
@@ -323,6 +326,8 @@ module tb_fdl_atc;
       blocked_last[func] = -1;
       failed_answer_last[func] = -Never;
       lost_sent_last[func] = -Never;
+      stalled_last[func] = -Never;
+      refused_last[func] = -Never;
       inv_arrival_last[func] = -Never;
     end
     for (int slot = 0; slot < NumSlots; slot++) last_gen[slot] = -1;
@@ -345,10 +350,16 @@ module tb_fdl_atc;
     end
   end
 
-  // A function counts as blocked while it is in reset, disabled or the link is down
+  // A function counts as blocked while it is in reset, disabled or the link is down. Its
+  // requests are not sent while it is stalled on VC 0 or the transmit queues refuse them,
+  // so they can time out.
   always @(posedge clk) begin
     for (int func = 0; func < NUM_FUNCTIONS; func++) begin
       if (func_in_reset[func] || !ats_enable[func] || link_down) blocked_last[func] = cycle;
+      if (posted_stall[0][func]) stalled_last[func] = cycle;
+    end
+    if (misc_valid && !misc_ready && misc_desc.hdr.tlp_type == TLP_TRANS_REQ) begin
+      refused_last[int'(misc_desc.func)] = cycle;
     end
   end
 
@@ -439,6 +450,8 @@ module tb_fdl_atc;
     cause = (blocked_last[request.func] >= request.accept);
     cause |= (failed_answer_last[request.func] >= request.accept - 8);
     cause |= (lost_sent_last[request.func] >= request.accept - (longint'(1) << 10) - 64);
+    cause |= (stalled_last[request.func] >= request.accept - (longint'(1) << 10) - 64);
+    cause |= (refused_last[request.func] >= request.accept - (longint'(1) << 10) - 64);
     for (int index = 0; index < regions.size(); index++) begin
       if (covers(regions[index], request.func, request.page) &&
           regions[index].created <= cycle && usable(index, request.accept) &&
@@ -524,6 +537,24 @@ module tb_fdl_atc;
     if (request_open[slot]) fail($sformatf("tag %0d reused while its answer is due", hdr.tag));
     if (last_gen[slot] == int'(hdr.gen)) fail($sformatf("tag %0d reused with its generation", hdr.tag));
     last_gen[slot] = int'(hdr.gen);
+
+    // A request that timed out while the transmit queues refused it is answered, and the
+    // block must drop that answer as unexpected
+    if (held_timeout[slot]) begin
+      held_timeout[slot] = 0;
+      answer.tag = int'(hdr.tag);
+      answer.gen = int'(hdr.gen);
+      answer.func = func;
+      answer.page = page;
+      answer.sent = cycle;
+      answer.due = cycle + $urandom_range(answer_delay_max, answer_delay_min);
+      answer.payload = host_payload(func, page);
+      answer.crossed = 0;
+      answer.stale = 1;
+      answer.kind = ANSWER_GOOD;
+      answers.push_back(answer);
+      return;
+    end
 
     // Misses to one page share a request unless an invalidation or reset crossed it
     foreach (request_open[other]) begin
@@ -862,8 +893,15 @@ module tb_fdl_atc;
                                        ERR_UNSUPPORTED, ERR_MALFORMED})) begin
           fail($sformatf("error event with code %0d", err[source].code));
         end
-        if (err[source].code == ERR_CPL_TIMEOUT && lost_sent_last[err[source].func] == -Never) begin
-          fail($sformatf("timeout logged on function %0d that lost no answer", err[source].func));
+        if (err[source].code == ERR_CPL_TIMEOUT && misc_valid &&
+            misc_desc.hdr.tlp_type == TLP_TRANS_REQ && misc_desc.hdr.tag == err[source].hdr.tag) begin
+          held_timeout[int'(err[source].hdr.tag) - 512] = 1;
+        end
+        if (err[source].code == ERR_CPL_TIMEOUT && lost_sent_last[err[source].func] == -Never &&
+            stalled_last[err[source].func] == -Never &&
+            refused_last[err[source].func] == -Never) begin
+          fail($sformatf("timeout logged on function %0d whose requests all left and were answered",
+                         err[source].func));
         end
       end
     end
@@ -1920,13 +1958,14 @@ module tb_fdl_atc;
     lost_percent = 0;
   endtask
 
-  // Misses of function 10, stalled on VC 0, keep their slots unsent while the requests of
-  // function 11, stalled on VC 1 only, go. Once the stall ends the requests are sent, their
-  // answers are lost, and they time out a timeout after the send, not after the miss. A
-  // reset of function 13, stalled on VC 0, frees its unsent slot.
+  // Misses of function 10, stalled on VC 0, keep their slots unsent while the request of
+  // function 11, stalled on VC 1 only, goes. Once the stall ends the requests are sent,
+  // their answers are lost, and they time out a timeout after the miss, not after the send.
+  // A reset of function 13, stalled on VC 0, frees its unsent slot.
   task automatic test_stall_send();
     longint start;
     longint first_send;
+    longint first_fail;
     bit offered_stalled;
     int unsigned requests_before;
     enable(10);
@@ -1944,15 +1983,13 @@ module tb_fdl_atc;
     push_lookup(1, 10, 64'hA000);
     push_lookup(0, 10, 64'hA001);
     push_lookup(1, 11, 64'hB000);
-    push_lookup(1, 13, 64'hD000);
 
-    // Twice the timeout with the stalls on
+    // Half the timeout with the stalls on
     offered_stalled = 0;
     start = cycle;
-    while (cycle - start < 2048) begin
+    while (cycle - start < 512) begin
       @(posedge clk);
-      if (misc_valid && misc_desc.hdr.tlp_type == TLP_TRANS_REQ &&
-          (int'(misc_desc.func) == 10 || int'(misc_desc.func) == 13)) begin
+      if (misc_valid && misc_desc.hdr.tlp_type == TLP_TRANS_REQ && int'(misc_desc.func) == 10) begin
         offered_stalled = 1;
       end
     end
@@ -1961,8 +1998,8 @@ module tb_fdl_atc;
       fail($sformatf("%0d requests and %0d ok results, expected the one of function 11",
                      requests_seen, results_ok));
     end
-    if (results_fail != 0 || open_lookups() != 3) begin
-      fail($sformatf("%0d lookups failed and %0d still open during the stalls, expected 0 and 3",
+    if (results_fail != 0 || open_lookups() != 2) begin
+      fail($sformatf("%0d lookups failed and %0d still open during the stalls, expected 0 and 2",
                      results_fail, open_lookups()));
     end
 
@@ -1970,11 +2007,10 @@ module tb_fdl_atc;
     lost_percent = 100;
     @(negedge clk);
     posted_stall[0][10] = 1'b0;
-    start = cycle;
-    while (requests_seen < 3 && cycle - start < 100) @(posedge clk);
+    while (requests_seen < 3 && cycle - start < 612) @(posedge clk);
     if (requests_seen != 3) fail($sformatf("%0d requests after the stall ended, expected 3",
                                            requests_seen));
-    $display("requests of function 10 sent %0d cycles after its stall ended", cycle - start);
+    $display("requests of function 10 sent %0d cycles after its stall ended", cycle - start - 512);
     first_send = Never;
     foreach (request_func[slot]) begin
       if (request_func[slot] == 10 && request_sent[slot] >= start &&
@@ -1983,9 +2019,11 @@ module tb_fdl_atc;
       end
     end
     while (results_fail == 0 && cycle - start < 4000) @(posedge clk);
-    $display("first timeout of function 10 %0d cycles after its send", cycle - first_send);
-    if (cycle - first_send < 1024 || cycle - first_send > 1024 + 64) begin
-      fail($sformatf("timed out %0d cycles after the send", cycle - first_send));
+    first_fail = cycle;
+    $display("first timeout of function 10 %0d cycles after its miss, %0d after its send",
+             first_fail - start, first_fail - first_send);
+    if (first_fail - start < 1024 || first_fail - start > 1024 + 64) begin
+      fail($sformatf("timed out %0d cycles after the miss", first_fail - start));
     end
     while (results_fail < 2 && cycle - start < 4000) @(posedge clk);
     wait_cycles(8);
@@ -1997,6 +2035,16 @@ module tb_fdl_atc;
 
     // A reset frees the unsent slot of function 13 at once
     requests_before = requests_seen;
+    push_lookup(1, 13, 64'hD000);
+    start = cycle;
+    while (cycle - start < 200) begin
+      @(posedge clk);
+      if (misc_valid && misc_desc.hdr.tlp_type == TLP_TRANS_REQ && int'(misc_desc.func) == 13) begin
+        offered_stalled = 1;
+      end
+    end
+    if (offered_stalled) fail("the translation request of function 13, stalled on VC 0, was offered");
+    if (open_lookups() != 1) fail("the lookup of function 13 did not wait for its stall");
     function_reset(13);
     wait_cycles(4);
     if (results_fail != 3) fail("the stalled lookup of function 13 did not fail at its reset");
@@ -2008,6 +2056,146 @@ module tb_fdl_atc;
     drain(300);
     if (results_ok != 2 || requests_seen != requests_before + 1) begin
       fail("function 13 was not translated after its stall ended");
+    end
+  endtask
+
+  // Function 10, stalled on VC 0, misses on three pages, one of them from both ports, and
+  // function 11 on a page of its own. The request of function 11 is offered and answered.
+  // Those of function 10 are never offered, and each of its slots times out after the
+  // timeout that its function had at the miss, counted from the miss. Its four lookups
+  // fail, one timeout is logged for each slot, and the slots are freed while the stall
+  // lasts. A later miss of function 10 takes a slot of its own and is translated once the
+  // stall ends.
+  task automatic test_stall_timeout();
+    longint start;
+    longint first_fail;
+    longint last_fail;
+    bit offered_stalled;
+    enable(10);
+    enable(11);
+    void'(add_region(10, 64'hA000, 12, 1, 1, 0));
+    void'(add_region(10, 64'hA001, 12, 1, 1, 0));
+    void'(add_region(10, 64'hA002, 12, 1, 1, 0));
+    void'(add_region(11, 64'hB000, 12, 1, 1, 0));
+    @(negedge clk);
+    posted_stall[0][10] = 1'b1;
+    cto_code[10] = 4'd1;
+    wait_cycles(4);
+    push_lookup(1, 10, 64'hA000);
+    push_lookup(0, 10, 64'hA000);
+    push_lookup(1, 10, 64'hA001);
+    push_lookup(0, 10, 64'hA002);
+    push_lookup(1, 11, 64'hB000);
+    start = cycle;
+
+    // The code drops once the misses hold their slots, and must not shorten their timeout
+    wait_cycles(40);
+    if (u_dut.u_slots.held_q[10] != 3) begin
+      fail($sformatf("function 10 holds %0d slots, expected 3", u_dut.u_slots.held_q[10]));
+    end
+    @(negedge clk);
+    cto_code[10] = 4'd0;
+
+    offered_stalled = 0;
+    first_fail = Never;
+    while (results_fail < 4 && cycle - start < 4000) begin
+      @(posedge clk);
+      if (misc_valid && misc_desc.hdr.tlp_type == TLP_TRANS_REQ && int'(misc_desc.func) == 10) begin
+        offered_stalled = 1;
+      end
+      if (results_fail != 0 && first_fail == Never) first_fail = cycle;
+    end
+    last_fail = cycle;
+    $display("lookups of function 10 failed %0d to %0d cycles after their misses",
+             first_fail - start, last_fail - start);
+    if (offered_stalled) fail("a translation request of function 10, stalled on VC 0, was offered");
+    if (requests_seen != 1 || results_ok != 1) begin
+      fail($sformatf("%0d requests and %0d ok results, expected the one of function 11",
+                     requests_seen, results_ok));
+    end
+    if (results_fail != 4) fail($sformatf("%0d lookups of function 10 failed, expected 4",
+                                          results_fail));
+    if (first_fail - start < 2048 || last_fail - start > 2048 + 64) begin
+      fail($sformatf("timed out %0d to %0d cycles after the misses, expected %0d to %0d",
+                     first_fail - start, last_fail - start, 2048, 2048 + 64));
+    end
+    wait_cycles(8);
+    if (err_count[ERR_CPL_TIMEOUT] != 3) begin
+      fail($sformatf("%0d timeouts logged, expected one for each of the 3 slots",
+                     err_count[ERR_CPL_TIMEOUT]));
+    end
+    if (u_dut.u_slots.free_o != '1) fail("the timed-out slots of function 10 were not freed");
+
+    // A new miss during the stall waits, and is answered after it
+    push_lookup(1, 10, 64'hA000);
+    start = cycle;
+    while (cycle - start < 200) begin
+      @(posedge clk);
+      if (misc_valid && misc_desc.hdr.tlp_type == TLP_TRANS_REQ && int'(misc_desc.func) == 10) begin
+        offered_stalled = 1;
+      end
+    end
+    if (offered_stalled || open_lookups() != 1) begin
+      fail("the new miss of function 10 did not wait for its stall");
+    end
+    @(negedge clk);
+    posted_stall[0][10] = 1'b0;
+    drain(300);
+    if (results_ok != 2 || requests_seen != 2) begin
+      fail("function 10 was not translated after its stall ended");
+    end
+  endtask
+
+  // The transmit queues refuse every translation request, so the request of function 12
+  // waits in the register and its slot times out there, a timeout after the miss. The slot
+  // is not taken again while the request waits, so a second miss of the page takes another
+  // slot. Once the queues take requests again the first one leaves with its own tag, its
+  // answer is dropped as unexpected, and the second one is answered.
+  task automatic test_timeout_offer_held();
+    longint start;
+    int first_tag;
+    enable(12);
+    void'(add_region(12, 64'h9000, 12, 1, 1, 0));
+    misc_ready_percent = 0;
+    push_lookup(1, 12, 64'h9000);
+    start = cycle;
+    while (!(misc_valid && misc_desc.hdr.tlp_type == TLP_TRANS_REQ) && cycle - start < 100) begin
+      @(posedge clk);
+    end
+    first_tag = int'(misc_desc.hdr.tag);
+    while (results_fail == 0 && cycle - start < 4000) @(posedge clk);
+    $display("the lookup failed %0d cycles after its miss, with its request held", cycle - start);
+    if (cycle - start < 1024 || cycle - start > 1024 + 64) begin
+      fail($sformatf("timed out %0d cycles after the miss", cycle - start));
+    end
+    wait_cycles(8);
+    if (err_count[ERR_CPL_TIMEOUT] != 1) fail("timeout not logged");
+    if (!misc_valid || int'(misc_desc.hdr.tag) != first_tag) begin
+      fail("the held request was withdrawn");
+    end
+    if (u_dut.u_slots.free_o[first_tag-512]) fail("the slot is offered again while its request waits");
+
+    push_lookup(1, 12, 64'h9000);
+    wait_cycles(40);
+    if (u_dut.u_slots.held_q[12] != 1 || u_dut.u_slots.free_o[first_tag-512]) begin
+      fail("the second miss did not take a slot of its own");
+    end
+
+    @(negedge clk);
+    misc_ready_percent = 100;
+    start = cycle;
+    while (requests_seen == 0 && cycle - start < 100) @(posedge clk);
+    if (last_request_tag != first_tag) fail("the held request did not leave first");
+    drain(300);
+    wait_cycles(100);
+    if (requests_seen != 2 || results_ok != 1 || results_fail != 1) begin
+      fail($sformatf("%0d requests, %0d ok and %0d failed, expected 2, 1 and 1", requests_seen,
+                     results_ok, results_fail));
+    end
+    if (last_request_tag == first_tag) fail("the second miss reused the held request's tag");
+    if (unexpected_injected != 1 || err_count[ERR_UNEXPECTED_CPL] != 1) begin
+      fail($sformatf("%0d answers to the timed-out request, %0d logged as unexpected, expected 1",
+                     unexpected_injected, err_count[ERR_UNEXPECTED_CPL]));
     end
   endtask
 
@@ -2047,6 +2235,8 @@ module tb_fdl_atc;
       "atc_reset_rejoin": test_reset_rejoin();
       "atc_enable_toggle": test_enable_toggle();
       "atc_stall_send": test_stall_send();
+      "atc_stall_timeout": test_stall_timeout();
+      "atc_timeout_offer_held": test_timeout_offer_held();
       default: $fatal(1, "unknown test %s", test_kind);
     endcase
 
