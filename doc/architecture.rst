@@ -1146,6 +1146,13 @@ non-posted store, the rest wait in the read table, and the PF's reads on
 either VC take their pieces from the 64 or more that are left. Such requests no longer come in once their
 functions are seen as stalled (see below).
 
+The table registers ``posted_stall`` where it enters and closes the same mask
+bit with it, so a stall that rises in cycle n holds the picks from cycle n + 2,
+and one that falls in cycle n frees them from cycle n + 2. Each entry keeps one
+bit for its VC, taken from the TC to VC map when its read is accepted, while
+the sender maps the TC again at each piece. A map changed while a read waits
+therefore only makes the mask look at the VC that the read had.
+
 Stalled functions
 '''''''''''''''''
 
@@ -1860,8 +1867,18 @@ The slot is free once its answer has left stage 4.
 
 The send pick passes over a slot whose function is stalled on VC 0 (see
 "Stalled functions" under the transmit path), so a request that would wait
-behind its function's posted TLPs waits in its slot instead. A slot's timeout
-runs from the miss that took it, whether its request has been sent or not.
+behind its function's posted TLPs waits in its slot instead. The stall bits are
+registered with the function state where they enter the cache, so a request
+can still be taken into the output register in the cycle in which its bit
+rises, and one already there is sent.
+
+A slot's timeout runs from the miss that took it, whether its request has been
+sent or not, and uses the timeout code that its function had in that cycle. A
+slot can therefore time out while its request still waits in the output
+register for the transmit queues. Its waiters end at once, but the slot is not
+taken by another miss until the request has left, because the send marks the
+slot that the register names. The host's answer to that request then arrives
+for a free slot and is logged as unexpected.
 
 Each function holds at most 16 slots (``SLOTS_PER_FUNCTION``), so one function
 that misses on every page against a slow host cannot take the slots that the
