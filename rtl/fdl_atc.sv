@@ -61,10 +61,10 @@ module fdl_atc #(
   import fdl_atc_pkg::*;
 
   // Function state and link down are registered on the way in, so they act a cycle late.
-  // Translation requests travel on VC 0, so only its stalls matter.
+  // Translation requests travel on VC 0, so only its stalls matter, and the slots register
+  // those per slot.
   func_vec_t ats_enable_q;
   func_vec_t in_reset_q;
-  func_vec_t stall_q;
   cto_code_t [NUM_FUNCTIONS-1:0] cto_code_q;
   logic link_down_q;
   func_vec_t unused_vc1_stall;
@@ -75,13 +75,11 @@ module fdl_atc #(
     if (!rst_ni) begin
       ats_enable_q <= '0;
       in_reset_q   <= '0;
-      stall_q      <= '0;
       cto_code_q   <= '0;
       link_down_q  <= 1'b0;
     end else begin
       ats_enable_q <= ats_enable_i;
       in_reset_q   <= func_in_reset_i;
-      stall_q      <= posted_stall_i[0];
       cto_code_q   <= cto_code_i;
       link_down_q  <= link_down_i;
     end
@@ -521,7 +519,7 @@ module fdl_atc #(
       .cross_i         (arrive),
       .cross_func_i    (arrive_func),
       .func_in_reset_i (in_reset_q),
-      .stall_i         (stall_q),
+      .stall_i         (posted_stall_i[0]),
       .cto_code_i      (cto_code_q),
       .link_down_i     (link_down_q),
       .err_o           (error_event[1])

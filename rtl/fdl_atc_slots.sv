@@ -78,6 +78,7 @@ module fdl_atc_slots
   logic [SLOTS-1:0] sent_q;
   logic [SLOTS-1:0] sent_now;
   logic [SLOTS-1:0] queued_q;
+  logic [SLOTS-1:0] stalled_q;
   logic [SLOTS-1:0] crossed_q;
   logic [SLOTS-1:0] issued_q;
   logic [GEN_W-1:0] gen_q[SLOTS];
@@ -150,6 +151,20 @@ module fdl_atc_slots
     end
   end
 
+  // Stall of each slot's function, registered here rather than per function so that the
+  // function select stays off the path from the pick to the transmit queue register. A new
+  // slot takes the bit of the function that the miss brings.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stalled_q <= '0;
+    end else begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        stalled_q[slot] <= (alloc_i && alloc_slot_i == SlotW'(slot)) ? stall_i[alloc_func_i] :
+            stall_i[func_q[slot]];
+      end
+    end
+  end
+
   // Request pick: the lowest pending slot not yet offered whose function is not stalled
   logic [SLOTS-1:0] to_send;
   logic [SlotW-1:0] send_slot;
@@ -157,7 +172,7 @@ module fdl_atc_slots
   always_comb begin
     send_slot = '0;
     for (int slot = 0; slot < SLOTS; slot++) begin
-      to_send[slot] = (state_q[slot] == SLOT_PENDING) && !loaded_q[slot] && !stall_i[func_q[slot]];
+      to_send[slot] = (state_q[slot] == SLOT_PENDING) && !loaded_q[slot] && !stalled_q[slot];
     end
     for (int slot = SLOTS - 1; slot >= 0; slot--) begin
       if (to_send[slot]) send_slot = SLOT_W'(slot);
@@ -422,19 +437,30 @@ module fdl_atc_slots
   `FDL_ASSERT(SentOnlyWhenHeld, sent_q[0] |-> state_q[0] != SLOT_FREE)
   `FDL_ASSERT(SentAfterLoad, req_sent_i |-> loaded_q[req_sent_slot_i] || link_down_i)
   `FDL_ASSERT(SentFromRegister, req_sent_i |-> queued_q[req_sent_slot_i] || link_down_i)
-  `FDL_ASSERT(StalledNotTaken, req_take_i |-> !stall_i[func_q[send_slot]])
   for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_slot_check
     `FDL_ASSERT(TimerStopsAtLimit, timer_q[slot] != '1)
   end
   `FDL_ASSERT_KNOWN(CompletionKnown, cpl_valid_q)
 
 `ifndef SYNTHESIS
+  // A request is never taken while its function's stall bit of the cycle before is set
+  fdl_pkg::func_vec_t stall_seen_q;
   logic [SLOTS-1:0] stalled_unsent;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stall_seen_q <= '0;
+    end else begin
+      stall_seen_q <= stall_i;
+    end
+  end
+
+  `FDL_ASSERT(StalledNotTaken, req_take_i |-> !stall_seen_q[func_q[send_slot]])
 
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       stalled_unsent[slot] = (state_q[slot] == SLOT_PENDING) && !loaded_q[slot] &&
-          stall_i[func_q[slot]];
+          stalled_q[slot];
     end
   end
 
