@@ -1867,10 +1867,10 @@ The slot is free once its answer has left stage 4.
 
 The send pick passes over a slot whose function is stalled on VC 0 (see
 "Stalled functions" under the transmit path), so a request that would wait
-behind its function's posted TLPs waits in its slot instead. The stall bits are
-registered with the function state where they enter the cache, so a request
-can still be taken into the output register in the cycle in which its bit
-rises, and one already there is sent.
+behind its function's posted TLPs waits in its slot instead. Each slot registers
+the stall bit of its function as it enters the cache, so a request can still be
+taken into the output register in the cycle in which its bit rises, and one
+already there is sent.
 
 A slot's timeout runs from the miss that took it, whether its request has been
 sent or not, and uses the timeout code that its function had in that cycle. A
