@@ -60,11 +60,16 @@ module fdl_atc #(
   import fdl_pkg::*;
   import fdl_atc_pkg::*;
 
-  // Function state and link down are registered on the way in, so they act a cycle late
+  // Function state and link down are registered on the way in, so they act a cycle late.
+  // Translation requests travel on VC 0, so only its stalls matter, and the slots register
+  // those per slot.
   func_vec_t ats_enable_q;
   func_vec_t in_reset_q;
   cto_code_t [NUM_FUNCTIONS-1:0] cto_code_q;
   logic link_down_q;
+  func_vec_t unused_vc1_stall;
+
+  assign unused_vc1_stall = posted_stall_i[1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -514,6 +519,7 @@ module fdl_atc #(
       .cross_i         (arrive),
       .cross_func_i    (arrive_func),
       .func_in_reset_i (in_reset_q),
+      .stall_i         (posted_stall_i[0]),
       .cto_code_i      (cto_code_q),
       .link_down_i     (link_down_q),
       .err_o           (error_event[1])
