@@ -7,8 +7,9 @@
 // (posted, non-posted) dispatch each queue in order to the AXI manager, the
 // function manager, the message port, the ATC or a UR completion, and every
 // departure returns its credits. A non-posted request whose completion would
-// pass its function's completion share waits in a held list until the share
-// has room. This module only wires its parts: the input lanes (fdl_rx_input),
+// pass its function's completion share, or whose function is stalled or has
+// requests held, waits in a held list until the share has room. This module
+// only wires its parts: the input lanes (fdl_rx_input),
 // allocation (fdl_rx_alloc), queues (fdl_rx_queues), header and line stores
 // (fdl_rx_hdr_store, fdl_rx_line_store), the marks of TLPs queued before a
 // reset of their function (fdl_rx_stale), engines (fdl_rx_engine), dispatch
@@ -339,17 +340,27 @@ module fdl_rx_buffer #(
   logic [1:0] item_pop;
   logic [1:0] item_early_pop;
   logic [NUM_FUNCTIONS-1:0][5:0] fits;
-  logic [5:0] total_fits;
-  logic [5:0] flr_fits;
-  logic pending;
+  logic [NUM_FUNCTIONS-1:0][2:0] small_fits;
+  logic [8:0] busy_fits;
+  logic [8:0] total_fits;
+  logic [8:0] flr_fits;
+  logic [NUM_FUNCTIONS-1:0] held_any;
+  logic [NUM_FUNCTIONS-1:0] held_one;
+  func_vec_t [NUM_VCS-1:0] posted_stall;
+  logic pending_take;
+  logic pending_hold;
+  logic pending_arrived;
   logic [FUNC_W-1:0] pending_func;
   logic [1:0] pending_units;
+  logic pick;
   logic [1:0] take;
-  logic [1:0][FUNC_W-1:0] take_func;
+  logic [1:0] take_back;
   logic [1:0][1:0] take_units;
   logic [1:0] take_flr;
+  logic [1:0] hold;
   logic [1:0] arrived;
-  logic [1:0][FUNC_W-1:0] arrived_func;
+  logic [1:0][FUNC_W-1:0] engine_func;
+  logic [1:0] block_pick;
 
   fdl_rx_line_store u_line_store (
       .clk_i            (clk_i),
@@ -385,21 +396,31 @@ module fdl_rx_buffer #(
         .rec_pop_o       ({rec_pop[2+s], rec_pop[s]}),
         .func_in_reset_i (func_in_reset_i),
         .func_contained_i(func_contained_i),
-        .fits_i          (fits),
-        .total_fits_i    (total_fits),
-        .flr_fits_i      (flr_fits),
-        .pending_i       (pending),
-        .pending_func_i  (pending_func),
-        .pending_units_i (pending_units),
-        .p_retired_i     (p_retired_o),
-        .take_o          (take[s]),
-        .take_func_o     (take_func[s]),
-        .take_units_o    (take_units[s]),
-        .take_flr_o      (take_flr[s]),
-        .free_o          (free[s]),
-        .free_slot_o     (free_slot[s]),
-        .arrived_o       (arrived[s]),
-        .arrived_func_o  (arrived_func[s]),
+        .fits_i           (fits),
+        .small_fits_i     (small_fits),
+        .busy_fits_i      (busy_fits),
+        .total_fits_i     (total_fits),
+        .flr_fits_i       (flr_fits),
+        .held_any_i       (held_any),
+        .held_one_i       (held_one),
+        .posted_stall_i   (posted_stall),
+        .pending_take_i   (pending_take),
+        .pending_hold_i   (pending_hold),
+        .pending_arrived_i(pending_arrived),
+        .pending_func_i   (pending_func),
+        .pending_units_i  (pending_units),
+        .pick_i           (pick),
+        .p_retired_i      (p_retired_o),
+        .take_o           (take[s]),
+        .take_back_o      (take_back[s]),
+        .take_units_o     (take_units[s]),
+        .take_flr_o       (take_flr[s]),
+        .hold_o           (hold[s]),
+        .arrived_o        (arrived[s]),
+        .share_func_o     (engine_func[s]),
+        .block_pick_o     (block_pick[s]),
+        .free_o           (free[s]),
+        .free_slot_o      (free_slot[s]),
         .line_req_o      (line_req[s]),
         .line_idx_o      (line_idx[s]),
         .line_gnt_i      (line_gnt[s]),
@@ -414,9 +435,10 @@ module fdl_rx_buffer #(
 
   // The posted engine never takes units or holds a slot
   logic unused_posted_engine;
-  assign unused_posted_engine = ^{take[SidePosted], take_func[SidePosted], take_units[SidePosted],
-                                  take_flr[SidePosted], free[SidePosted], free_slot[SidePosted],
-                                  arrived[SidePosted], arrived_func[SidePosted]};
+  assign unused_posted_engine = ^{take[SidePosted], take_back[SidePosted],
+                                  take_units[SidePosted], take_flr[SidePosted], hold[SidePosted],
+                                  arrived[SidePosted], engine_func[SidePosted],
+                                  block_pick[SidePosted], free[SidePosted], free_slot[SidePosted]};
 
   // ---------------------------------------------------------------------------
   // Consumers, credits and retirement
@@ -487,9 +509,13 @@ module fdl_rx_buffer #(
   // ---------------------------------------------------------------------------
   // Completion shares and held requests
 
-  logic [NUM_FUNCTIONS-1:0] release_room;
-  logic coming;
-  logic [FUNC_W-1:0] coming_func;
+  logic [NUM_FUNCTIONS-1:0] release_busy;
+  logic [NUM_FUNCTIONS-1:0] release_idle;
+  logic [3:0] release_busy_total;
+  logic [3:0] release_total;
+  logic reserve;
+  logic [FUNC_W-1:0] reserve_func;
+  logic cancel;
 
   fdl_rx_shares #(
       .NUM_FUNCTIONS(NUM_FUNCTIONS)
@@ -497,9 +523,12 @@ module fdl_rx_buffer #(
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .take_i           (take[SideNonPosted]),
-      .take_func_i      (take_func[SideNonPosted]),
+      .take_back_i      (take_back[SideNonPosted]),
       .take_units_i     (take_units[SideNonPosted]),
       .take_flr_i       (take_flr[SideNonPosted]),
+      .hold_i           (hold[SideNonPosted]),
+      .arrived_i        (arrived[SideNonPosted]),
+      .engine_func_i    (engine_func[SideNonPosted]),
       .cpl_done_i       (cpl_share_done_i),
       .cpl_done_func_i  (cpl_share_done_func_i),
       .cpl_done_units_i (cpl_share_done_units_i),
@@ -509,17 +538,29 @@ module fdl_rx_buffer #(
       .drop_back_i      (drop_back),
       .drop_back_func_i (drop_back_func),
       .drop_back_units_i(drop_back_units),
-      .coming_i         (coming),
-      .coming_func_i    (coming_func),
-      .arrived_i        (arrived[SideNonPosted]),
-      .arrived_func_i   (arrived_func[SideNonPosted]),
-      .fits_o           (fits),
-      .total_fits_o     (total_fits),
-      .flr_fits_o       (flr_fits),
-      .pending_o        (pending),
-      .pending_func_o   (pending_func),
-      .pending_units_o  (pending_units),
-      .release_room_o   (release_room)
+      .pick_i              (pick),
+      .reserve_i           (reserve),
+      .reserve_func_i      (reserve_func),
+      .cancel_i            (cancel),
+      .cancel_func_i       (reserve_func),
+      .posted_stall_i      (posted_stall_i),
+      .posted_stall_o      (posted_stall),
+      .fits_o              (fits),
+      .small_fits_o        (small_fits),
+      .busy_fits_o         (busy_fits),
+      .total_fits_o        (total_fits),
+      .flr_fits_o          (flr_fits),
+      .held_any_o          (held_any),
+      .held_one_o          (held_one),
+      .pending_take_o      (pending_take),
+      .pending_hold_o      (pending_hold),
+      .pending_arrived_o   (pending_arrived),
+      .pending_func_o      (pending_func),
+      .pending_units_o     (pending_units),
+      .release_busy_o      (release_busy),
+      .release_idle_o      (release_idle),
+      .release_busy_total_o(release_busy_total),
+      .release_total_o     (release_total)
   );
 
   fdl_rx_held #(
@@ -535,12 +576,20 @@ module fdl_rx_buffer #(
       .append_slot_i  (append_slot),
       .append_func_i  (append_func),
       .append_vc_i    (append_vc),
-      .release_room_i (release_room),
+      .release_busy_i      (release_busy),
+      .release_idle_i      (release_idle),
+      .release_busy_total_i(release_busy_total),
+      .release_total_i     (release_total),
+      .pending_units_i     (pending_units),
+      .posted_stall_i      (posted_stall),
+      .block_i             (block_pick[SideNonPosted]),
+      .pick_o              (pick),
+      .reserve_o           (reserve),
+      .reserve_func_o      (reserve_func),
+      .cancel_o            (cancel),
       .renumber_o     (renumber),
       .renumber_func_o(renumber_func),
       .renumber_seq_i (renumber_seq),
-      .coming_o       (coming),
-      .coming_func_o  (coming_func),
       .back_o         (back),
       .back_vc_o      (back_vc),
       .back_slot_o    (back_slot),

@@ -5,9 +5,10 @@
 // address, so a beat lands in the small output queue two cycles after it is
 // emitted, when its line data returns. The non-posted engine takes the
 // completion share units of a request that it sends on, and holds a request
-// whose function has no room: it sends one HOLD beat and reads no line. A
-// write that starts a function reset is never held. It needs room in the
-// total of 136 alone and waits at its queue head while that is full.
+// whose function has no room, is stalled on its VC or has requests held: it
+// sends one HOLD beat and reads no line. A request that comes back from the
+// held lists is never held again, and a write that starts a function reset is
+// never held but waits at its queue head while the total of 136 is full.
 
 `include "fdl_assert.svh"
 
@@ -29,25 +30,41 @@ module fdl_rx_engine #(
     input logic [NUM_FUNCTIONS-1:0] func_in_reset_i,
     input logic [NUM_FUNCTIONS-1:0] func_contained_i,
 
-    // Completion shares: which numbers of units fit, and the take not yet
-    // counted in them. Also the posted progress that reads wait for.
-    input  logic [   NUM_FUNCTIONS-1:0][                  5:0] fits_i,
-    input  logic [                 5:0]                        total_fits_i,
-    input  logic [                 5:0]                        flr_fits_i,
-    input  logic                                               pending_i,
-    input  logic [ fdl_pkg::FUNC_W-1:0]                        pending_func_i,
-    input  logic [                 1:0]                        pending_units_i,
-    input  logic [fdl_pkg::NUM_VCS-1:0][fdl_pkg::TICKET_W-1:0] p_retired_i,
-    output logic                                               take_o,
-    output logic [ fdl_pkg::FUNC_W-1:0]                        take_func_o,
-    output logic [                 1:0]                        take_units_o,
-    output logic                                               take_flr_o,
+    // Completion shares: which numbers of units fit, the functions with
+    // requests held or stalled, the request of the cycle before that is not
+    // counted in them yet, and a held list picked in this cycle. Also the
+    // posted progress that reads wait for.
+    input  logic               [   NUM_FUNCTIONS-1:0][                  5:0] fits_i,
+    input  logic               [   NUM_FUNCTIONS-1:0][                  2:0] small_fits_i,
+    input  logic               [                 8:0]                        busy_fits_i,
+    input  logic               [                 8:0]                        total_fits_i,
+    input  logic               [                 8:0]                        flr_fits_i,
+    input  logic               [   NUM_FUNCTIONS-1:0]                        held_any_i,
+    input  logic               [   NUM_FUNCTIONS-1:0]                        held_one_i,
+    input  fdl_pkg::func_vec_t [fdl_pkg::NUM_VCS-1:0]                        posted_stall_i,
+    input  logic                                                             pending_take_i,
+    input  logic                                                             pending_hold_i,
+    input  logic                                                             pending_arrived_i,
+    input  logic               [ fdl_pkg::FUNC_W-1:0]                        pending_func_i,
+    input  logic               [                 1:0]                        pending_units_i,
+    input  logic                                                             pick_i,
+    input  logic               [fdl_pkg::NUM_VCS-1:0][fdl_pkg::TICKET_W-1:0] p_retired_i,
 
-    // Non-posted slot done with, and a held request back at the engine
+    // Units taken, of a request that came back or not, a request held, a
+    // request that came back reaching the engine, and their function. While a
+    // checked take waits to go, no held list may be picked.
+    output logic                       take_o,
+    output logic                       take_back_o,
+    output logic [                1:0] take_units_o,
+    output logic                       take_flr_o,
+    output logic                       hold_o,
+    output logic                       arrived_o,
+    output logic [fdl_pkg::FUNC_W-1:0] share_func_o,
+    output logic                       block_pick_o,
+
+    // Non-posted slot done with
     output logic                             free_o,
     output logic [fdl_rx_pkg::RX_SLOT_W-1:0] free_slot_o,
-    output logic                             arrived_o,
-    output logic [      fdl_pkg::FUNC_W-1:0] arrived_func_o,
 
     // Line store access
     output logic                                                      line_req_o,
@@ -82,8 +99,11 @@ module fdl_rx_engine #(
   rx_rec_t out_rec;
   rx_marks_t cur_marks;
   logic [NUM_VCS-1:0] head_counted;
+  logic [NUM_VCS-1:0] head_back;
   logic [NUM_VCS-1:0] head_full;
   logic [NUM_VCS-1:0] head_hold;
+  logic [NUM_VCS-1:0] head_short;
+  logic [NUM_VCS-1:0] head_behind;
   logic [NUM_VCS-1:0] head_blocked;
   logic [NUM_VCS-1:0] head_with_line;
   logic [NUM_VCS-1:0] unchecked;
@@ -117,34 +137,49 @@ module fdl_rx_engine #(
   logic [CountW-1:0] fifo_count;
 
   // Hold decision at each head. A request is counted in its function's share
-  // unless a link down met it while held, since it is dropped. A counted
-  // request without room is held, and a memory read only once the posted TLPs
-  // ahead of it have finished, so that it never needs its ticket again. Until
-  // then it waits, and the other VC's head may go first. A function-reset
-  // write waits in the same way while the total of 136 is full, because its
-  // function's held list would give it back only with room in the share.
-  // The room looks up the function's fit bits first and adds the take not
-  // yet counted afterwards, to keep the take's register off the long path.
+  // unless a link down met it while held, since it is dropped. A request that
+  // came back is never held, because its units were reserved when its list
+  // was picked. Any other counted request is held when it has no room, its
+  // function and VC are stalled, or its function has requests held, but a
+  // memory read only once the posted TLPs ahead of it have finished, so that
+  // it never needs its ticket again. Until then it waits, and the other VC's
+  // head may go first. A function-reset write waits in the same way while the
+  // total of 136 is full, because its function's held list would give it back
+  // only with room in the share. The room looks up the function's fit bits
+  // first and adds the request not yet counted and a pick in this cycle
+  // afterwards, to keep their registers off the long path.
   always_comb begin
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
       logic [TICKET_W-1:0] ticket_gap;
       logic ticket_reached;
       logic [FUNC_W-1:0] func;
       logic [5:0] fits;
+      logic [2:0] small_fits;
+      logic pending_here;
       logic [2:0] own_step;
-      logic [2:0] total_step;
+      logic [3:0] total_step;
       logic room;
+      logic behind;
       func = share_func(rec_i[v]);
       fits = fits_i[func];
-      total_step = 3'(rec_i[v].unit_count) - 3'd1 + (pending_i ? 3'(pending_units_i) : 3'd0);
+      small_fits = small_fits_i[func];
+      pending_here = pending_func_i == func;
+      total_step = 4'(rec_i[v].unit_count) - 4'd1 + 4'(pending_units_i) + (pick_i ? 4'd3 : 4'd0);
       own_step = 3'(rec_i[v].unit_count) - 3'd1
-          + ((pending_i && pending_func_i == func) ? 3'(pending_units_i) : 3'd0);
-      room = rec_i[v].flr ? flr_fits_i[total_step] : fits[own_step] && total_fits_i[total_step];
+          + ((pending_take_i && pending_here) ? 3'(pending_units_i) : 3'd0);
+      room = (fits[own_step] && busy_fits_i[total_step])
+          || (own_step < 3'd3 && small_fits[own_step[1:0]] && total_fits_i[total_step]);
+      behind = (held_any_i[func] && !(pending_arrived_i && pending_here && held_one_i[func]))
+          || (pending_hold_i && pending_here);
       ticket_gap = p_retired_i[rec_i[v].hdr.vc] - rec_i[v].ticket;
       ticket_reached = rec_marks_i[v].held || !ticket_gap[TICKET_W-1];
       head_counted[v] = NON_POSTED && !rec_i[v].cut_off && rec_i[v].unit_count != 2'd0
           && !(rec_marks_i[v].held && rec_marks_i[v].down);
-      head_full[v] = head_counted[v] && !room;
+      head_back[v] = rec_marks_i[v].held;
+      head_behind[v] = behind;
+      head_short[v] = head_counted[v] && !head_back[v] && !rec_i[v].flr && (!room || behind);
+      head_full[v] = head_counted[v] && !head_back[v] && (rec_i[v].flr ? !flr_fits_i[total_step]
+          : !room || behind || posted_stall_i[rec_i[v].hdr.vc][func]);
       head_hold[v] = head_full[v] && !rec_i[v].flr;
       head_blocked[v] = head_full[v]
           && (rec_i[v].flr || (rec_i[v].hdr.tlp_type == TLP_MRD && !ticket_reached));
@@ -155,14 +190,16 @@ module fdl_rx_engine #(
   // line read when it is held, and the room lookup is too slow to gate the
   // line request. Its decision is therefore taken in a cycle of its own, in
   // which nothing is sent, and it goes first in the next cycle, before any
-  // other take can change the room. A take of the other VC's head clears a
+  // other take can change the room. No held list is picked while a decision
+  // to take waits, and a take or hold of the other VC's head clears a
   // decision that has not been used. A function-reset write is checked only
   // once it fits, and while it waits its VC is passed over as a blocked read
-  // is, without a check cycle.
+  // is, without a check cycle. A request that came back needs no decision.
   always_comb begin
     head_with_line = '0;
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
-      head_with_line[v] = rec_valid_i[v] && head_counted[v] && tlp_has_data(rec_i[v].hdr.tlp_type);
+      head_with_line[v] = rec_valid_i[v] && head_counted[v] && !head_back[v]
+          && tlp_has_data(rec_i[v].hdr.tlp_type);
     end
   end
 
@@ -281,15 +318,17 @@ module fdl_rx_engine #(
     end
   end
 
-  // Shares, the slot and the held request's arrival
+  // Shares, the slot and the held request's arrival. A request that came back
+  // arrives also when a link down met it, and then takes nothing.
   assign take_o = emit && first_beat && head_counted[cur_vc] && !cur_hold;
-  assign take_func_o = share_func(cur_rec);
+  assign take_back_o = cur_marks.held;
   assign take_units_o = cur_rec.unit_count;
   assign take_flr_o = cur_rec.flr;
+  assign hold_o = emit && first_beat && cur_hold;
+  assign arrived_o = NON_POSTED && emit && first_beat && cur_marks.held;
+  assign share_func_o = share_func(cur_rec);
   assign free_o = NON_POSTED && emit && last_beat && !cur_hold;
   assign free_slot_o = rec_slot_i[cur_vc];
-  assign arrived_o = NON_POSTED && emit && last_beat && cur_marks.held && !cur_marks.down;
-  assign arrived_func_o = share_func(cur_rec);
 
   // A held request that came back has reached its ticket, so the AXI manager
   // gets the posted progress of now, which is never ahead of its own count
@@ -304,7 +343,7 @@ module fdl_rx_engine #(
     checked_d = checked_q;
     checked_hold_d = checked_hold_q;
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
-      if (rec_pop_o[v] || (take_o && cur_vc != 1'(v))) begin
+      if (rec_pop_o[v] || ((take_o || hold_o) && cur_vc != 1'(v))) begin
         checked_d[v] = 1'b0;
       end else if (checking && unchecked[v] && !head_blocked[v]) begin
         checked_d[v] = 1'b1;
@@ -313,17 +352,23 @@ module fdl_rx_engine #(
     end
   end
 
+  logic block_pick_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       checked_q      <= '0;
       checked_hold_q <= '0;
       blocked_q      <= '0;
+      block_pick_q   <= 1'b0;
     end else begin
       checked_q      <= checked_d;
       checked_hold_q <= checked_hold_d;
       blocked_q      <= rec_valid_i & head_blocked & ~rec_pop_o;
+      block_pick_q   <= NON_POSTED && (checked_d & ~checked_hold_d) != '0;
     end
   end
+
+  assign block_pick_o = block_pick_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -480,16 +525,23 @@ module fdl_rx_engine #(
   // A line read frees the line, so a granted line must leave with its beat
   `FDL_ASSERT(GrantedLineSent, line_gnt_i |-> emit)
   `FDL_ASSERT(FlrNeverHeld, emit && cur_hold |-> !cur_rec.flr)
+  `FDL_ASSERT(BackNeverHeld, emit && cur_hold |-> !cur_marks.held)
+  // A stall may begin after the decision, which then stands
   `FDL_ASSERT(
       CheckedStillRight,
-      emit && first_beat && head_with_line[cur_vc] |-> checked_q[cur_vc] && (checked_hold_q[cur_vc] || !head_hold[cur_vc]))
+      emit && first_beat && head_with_line[cur_vc] |-> checked_q[cur_vc] && (checked_hold_q[cur_vc] || !head_short[cur_vc]))
+  `FDL_ASSERT(NoPickBesideCheckedTake,
+              emit && first_beat && head_with_line[cur_vc] && !checked_hold_q[cur_vc] |-> !pick_i)
   `FDL_COVER(BothVcsWaiting, !active_q && rec_valid_i == 2'b11)
   `FDL_COVER(RequestHeld, emit && cur_hold)
   `FDL_COVER(ReadWaitsForTicket, !active_q && rec_valid_i[0] && head_blocked[0])
   `FDL_COVER(ConfigWriteHeld, emit && cur_hold && head_with_line[cur_vc])
   `FDL_COVER(FlrWaitsForTotal, rec_valid_i[0] && rec_i[0].flr && head_blocked[0])
-  `FDL_COVER(FlrPastShare, take_o && take_flr_o && !fits_i[take_func_o][0])
+  `FDL_COVER(FlrPastShare, take_o && take_flr_o && !fits_i[share_func_o][0])
   `FDL_COVER(HeldRequestBack, emit && cur_marks.held && !cur_hold)
+  `FDL_COVER(HeldBehindHeld, emit && cur_hold && head_behind[cur_vc])
+  `FDL_COVER(HeldForStall, emit && cur_hold && !head_short[cur_vc])
+  `FDL_COVER(TakeBesidePick, take_o && pick_i)
   `FDL_COVER(MultiLineTlp, emit && !first_beat && last_beat)
   `FDL_COVER(CutOffDropped, emit && first_beat && cur_rec.cut_off)
 

@@ -1,10 +1,11 @@
-// Held non-posted requests of the receive buffer. A request whose function has
-// no room in its completion share waits here, in a linked list of header slots
-// per function, and comes back to the tail of its VC's non-posted queue once
-// its function has room again. A round robin over the functions picks one
-// list a cycle, the next cycle looks up its head slot, and the cycle after
-// that links the slot back into the queue. Entries that a link down met come
-// back whatever the room and are dropped there.
+// Held non-posted requests of the receive buffer. A held request waits here,
+// in a linked list of header slots per function, and comes back to the tail
+// of its VC's non-posted queue once three units fit in its function's share
+// and its head's function and VC are not stalled. A round robin over the
+// functions picks one list a cycle, the next cycle looks up its head slot and
+// reserves its units, and the cycle after that links the slot back into the
+// queue. Entries that a link down met come back whatever the room and are
+// dropped there.
 
 `include "fdl_assert.svh"
 
@@ -26,17 +27,31 @@ module fdl_rx_held #(
     input logic [      fdl_pkg::FUNC_W-1:0] append_func_i,
     input logic                             append_vc_i,
 
-    // Functions with room for one more request to come back, in the next cycle
-    input logic [NUM_FUNCTIONS-1:0] release_room_i,
+    // Room after this cycle's updates: functions with three units in the share
+    // or in the reserve part, and whether three units and a take still to be
+    // counted fit in the busy total or in the total
+    input logic [NUM_FUNCTIONS-1:0] release_busy_i,
+    input logic [NUM_FUNCTIONS-1:0] release_idle_i,
+    input logic [              3:0] release_busy_total_i,
+    input logic [              3:0] release_total_i,
+
+    // Units of the engine's take of the cycle before, not yet counted, stalled
+    // functions, and a checked take that keeps every list back
+    input logic               [                 1:0] pending_units_i,
+    input fdl_pkg::func_vec_t [fdl_pkg::NUM_VCS-1:0] posted_stall_i,
+    input logic                                      block_i,
+
+    // A list picked in this cycle, the reservation of the request picked in
+    // the cycle before, and a reservation given up because a link down met it
+    output logic                       pick_o,
+    output logic                       reserve_o,
+    output logic [fdl_pkg::FUNC_W-1:0] reserve_func_o,
+    output logic                       cancel_o,
 
     // A request coming back takes a new record number
     output logic                            renumber_o,
     output logic [     fdl_pkg::FUNC_W-1:0] renumber_func_o,
     input  logic [fdl_rx_pkg::RX_SEQ_W-1:0] renumber_seq_i,
-
-    // A request coming back that will need room, for the share counts
-    output logic                       coming_o,
-    output logic [fdl_pkg::FUNC_W-1:0] coming_func_o,
 
     // Slot going back to the tail of its VC's non-posted queue
     output logic                             back_o,
@@ -59,8 +74,13 @@ module fdl_rx_held #(
 
   localparam int unsigned LenW = $clog2(RX_HDR_CREDITS + 1);
 
-  // Per slot. The word is the link to the next slot of the list while the slot
-  // is held, and the slot's new record number once it has come back.
+  if (RX_SEQ_W != RX_SLOT_W + 1) begin : gen_word_check
+    $error("fdl_rx_held: a slot's word must be a link and the next slot's VC");
+  end
+
+  // Per slot. The word is the link to the next slot of the list, with that
+  // slot's VC on top, while the slot is held, and the slot's new record number
+  // once it has come back.
   logic [RX_SEQ_W-1:0] word_q[RX_HDR_CREDITS];
   logic [RX_HDR_CREDITS-1:0] vc_q;
   logic [RX_HDR_CREDITS-1:0] held_q;
@@ -70,6 +90,8 @@ module fdl_rx_held #(
   // Per list, with the number of entries at its head that a link down or a
   // reset of the function met
   logic [RX_SLOT_W-1:0] head_q[NUM_FUNCTIONS];
+  logic [NUM_FUNCTIONS-1:0] head_vc_q;
+  logic [NUM_FUNCTIONS-1:0] head_vc_d;
   logic [RX_SLOT_W-1:0] tail_q[NUM_FUNCTIONS];
   logic [LenW-1:0] len_q[NUM_FUNCTIONS];
   logic [LenW-1:0] len_d[NUM_FUNCTIONS];
@@ -108,9 +130,12 @@ module fdl_rx_held #(
   assign join_list = append_q && !append_down_q;
 
   // ---------------------------------------------------------------------------
-  // Pick. A list with down entries at its head comes back whatever the room.
-  // Which lists may be picked is registered, so the round robin starts from
-  // flops, and the picked list's head slot is registered with the pick.
+  // Pick. A list with down entries at its head comes back whatever the room
+  // and the stall. Which lists may be picked by each rule is registered, and
+  // so are the total's bits for each number of units of the engine's take of
+  // the cycle before, which the counts do not hold yet. The round robin thus
+  // starts from flops behind a few gates. The picked list's head slot is
+  // registered with the pick.
 
   logic [NUM_FUNCTIONS-1:0] in_reset_q;
   logic look_q;
@@ -121,8 +146,14 @@ module fdl_rx_held #(
   logic look_down_q;
   logic look_reset_q;
 
-  logic [NUM_FUNCTIONS-1:0] eligible_q;
-  logic [NUM_FUNCTIONS-1:0] eligible_d;
+  logic [NUM_FUNCTIONS-1:0] down_ready_q, down_ready_d;
+  logic [NUM_FUNCTIONS-1:0] busy_ready_q, busy_ready_d;
+  logic [NUM_FUNCTIONS-1:0] idle_ready_q, idle_ready_d;
+  logic [3:0] busy_total_q;
+  logic [3:0] total_q;
+  logic busy_open;
+  logic idle_open;
+  logic [NUM_FUNCTIONS-1:0] eligible;
   logic [LenW-1:0] down_count_d[NUM_FUNCTIONS];
   logic [LenW-1:0] reset_count_d[NUM_FUNCTIONS];
   logic [NUM_FUNCTIONS-1:0] grant;
@@ -131,21 +162,29 @@ module fdl_rx_held #(
   logic [NUM_FUNCTIONS-1:0] pick;
   logic pick_valid;
 
+  assign busy_open = busy_total_q[pending_units_i];
+  assign idle_open = total_q[pending_units_i];
+  assign eligible = block_i ? '0 : down_ready_q | (busy_ready_q & {NUM_FUNCTIONS{busy_open}})
+      | (idle_ready_q & {NUM_FUNCTIONS{idle_open}});
+
   fdl_rr_arb #(
       .N(NUM_FUNCTIONS)
   ) u_pick (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (eligible_q),
+      .req_i      (eligible),
       .advance_i  (!bounce),
       .gnt_o      (grant),
       .gnt_idx_o  (grant_func),
       .gnt_valid_o(grant_valid)
   );
 
-  // A bounced request takes the lookup stage instead of a pick
+  // A bounced request takes the lookup stage instead of a pick. Whether a list
+  // is picked is formed beside the arbiter, for the share counts.
   assign pick = bounce ? '0 : grant;
   assign pick_valid = grant_valid && !bounce;
+  assign pick_o = !bounce && !block_i && (down_ready_q != '0 || (busy_open && busy_ready_q != '0)
+      || (idle_open && idle_ready_q != '0));
 
   // Whether the head of each list was marked when it was picked is kept for a
   // cycle and looked up with the list's number, which keeps it off the grant
@@ -161,6 +200,9 @@ module fdl_rx_held #(
   end
 
   for (genvar f = 0; f < NUM_FUNCTIONS; f++) begin : gen_list
+    logic listed_next;
+    logic ready_next;
+
     always_comb begin
       down_count_d[f] = down_count_q[f];
       if (link_down_i) begin
@@ -175,10 +217,14 @@ module fdl_rx_held #(
         reset_count_d[f] = reset_count_q[f] - 1'b1;
       end
       // A list is not picked in the cycle after its pick, when its head has
-      // not moved on yet. A link down makes every entry down, so it joins the
-      // eligibility on its own, late.
-      eligible_d[f] = len_d[f] != '0 && !pick[f]
-          && (link_down_i || down_count_q[f] != '0 || release_room_i[f]);
+      // not moved on yet, so the pick only gates the result and its length
+      // need not wait for the pick. A link down makes every entry down, so it
+      // joins the eligibility on its own, late.
+      listed_next = len_q[f] != '0 || (join_list && append_func_q == FUNC_W'(f));
+      ready_next = listed_next && !pick[f];
+      down_ready_d[f] = ready_next && (link_down_i || down_count_q[f] != '0);
+      busy_ready_d[f] = ready_next && !posted_stall_i[head_vc_d[f]][f] && release_busy_i[f];
+      idle_ready_d[f] = ready_next && !posted_stall_i[head_vc_d[f]][f] && release_idle_i[f];
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -186,12 +232,16 @@ module fdl_rx_held #(
         len_q[f]         <= '0;
         down_count_q[f]  <= '0;
         reset_count_q[f] <= '0;
-        eligible_q[f]    <= 1'b0;
+        down_ready_q[f]  <= 1'b0;
+        busy_ready_q[f]  <= 1'b0;
+        idle_ready_q[f]  <= 1'b0;
       end else begin
         len_q[f]         <= len_d[f];
         down_count_q[f]  <= down_count_d[f];
         reset_count_q[f] <= reset_count_d[f];
-        eligible_q[f]    <= eligible_d[f];
+        down_ready_q[f]  <= down_ready_d[f];
+        busy_ready_q[f]  <= busy_ready_d[f];
+        idle_ready_q[f]  <= idle_ready_d[f];
       end
     end
 
@@ -200,9 +250,13 @@ module fdl_rx_held #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      look_q <= 1'b0;
+      look_q       <= 1'b0;
+      busy_total_q <= '0;
+      total_q      <= '0;
     end else begin
-      look_q <= pick_valid || bounce;
+      look_q       <= pick_valid || bounce;
+      busy_total_q <= release_busy_total_i;
+      total_q      <= release_total_i;
     end
   end
 
@@ -234,6 +288,7 @@ module fdl_rx_held #(
 
   logic [RX_SLOT_W-1:0] look_slot;
   logic [RX_SLOT_W-1:0] look_next;
+  logic look_next_vc;
   logic look_vc;
   logic look_down;
   logic look_reset;
@@ -242,6 +297,7 @@ module fdl_rx_held #(
   assign look_list = look_q && !look_bounce_q;
   assign look_slot = look_slot_q;
   assign look_next = word_q[look_slot][RX_SLOT_W-1:0];
+  assign look_next_vc = word_q[look_slot][RX_SLOT_W];
   assign look_vc = look_bounce_q ? look_vc_q : vc_q[look_slot];
   assign look_down = look_down_q || link_down_i || (look_list && head_down_q[look_func_q]);
   // A reset in the cycle of the pick is taken from a register here as well
@@ -251,20 +307,43 @@ module fdl_rx_held #(
   assign renumber_o = look_q;
   assign renumber_func_o = look_func_q;
 
+  // A request that its pick did not find down reserves its three units now,
+  // which the counts hold from the next cycle. A link down that marks it here
+  // gives them up again, from a register, to keep the link-down input off the
+  // counts' sums.
+  assign reserve_o = look_list && !look_down_q && !head_down_q[look_func_q];
+  assign reserve_func_o = look_func_q;
+  assign cancel_o = reserve_o && link_down_i;
+
   // An append to an empty list sets its head. A list that still has entries
   // after the pick moves its head on, and an append to it only links the tail.
   for (genvar f = 0; f < NUM_FUNCTIONS; f++) begin : gen_ends
     logic join_here;
+    logic head_set;
+    logic head_moves;
     assign join_here = join_list && append_func_q == FUNC_W'(f);
+    assign head_set = join_here && len_q[f] == '0;
+    assign head_moves = look_list && look_func_q == FUNC_W'(f) && len_q[f] != '0;
+
+    always_comb begin
+      head_vc_d[f] = head_vc_q[f];
+      if (head_set) begin
+        head_vc_d[f] = append_vc_q;
+      end else if (head_moves) begin
+        head_vc_d[f] = look_next_vc;
+      end
+    end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        head_q[f] <= '0;
-        tail_q[f] <= '0;
+        head_q[f]    <= '0;
+        head_vc_q[f] <= 1'b0;
+        tail_q[f]    <= '0;
       end else begin
-        if (join_here && len_q[f] == '0) begin
+        head_vc_q[f] <= head_vc_d[f];
+        if (head_set) begin
           head_q[f] <= append_slot_q;
-        end else if (look_list && look_func_q == FUNC_W'(f) && len_q[f] != '0) begin
+        end else if (head_moves) begin
           head_q[f] <= look_next;
         end
         if (join_here) begin
@@ -272,6 +351,9 @@ module fdl_rx_held #(
         end
       end
     end
+
+    `FDL_ASSERT(HeadVcIsHeadSlot, len_q[f] != '0 && !(look_list && look_func_q == FUNC_W'(f))
+                                  |-> head_vc_q[f] == vc_q[head_q[f]])
   end
 
   // ---------------------------------------------------------------------------
@@ -321,7 +403,7 @@ module fdl_rx_held #(
         reset_q[s] <= look_reset;
       end else begin
         if (link_valid && link_slot == RX_SLOT_W'(s)) begin
-          word_q[s] <= RX_SEQ_W'(append_slot_q);
+          word_q[s] <= {append_vc_q, append_slot_q};
         end
         if (join_here) begin
           vc_q[s]    <= append_vc_q;
@@ -343,24 +425,17 @@ module fdl_rx_held #(
   // ---------------------------------------------------------------------------
   // Back into the queue
 
-  // The share counts learn of a request that needs room as it is enqueued,
-  // from registers, which keeps the link-down input off their sums. The
-  // counts then lag the pick by two cycles, and a list picked in the cycle
-  // after may bring back one request that is held again.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      back_o   <= 1'b0;
-      coming_o <= 1'b0;
+      back_o <= 1'b0;
     end else begin
-      back_o   <= look_q;
-      coming_o <= look_q && !look_down;
+      back_o <= look_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    back_vc_o     <= look_vc;
-    back_slot_o   <= look_slot;
-    coming_func_o <= look_func_q;
+    back_vc_o   <= look_vc;
+    back_slot_o <= look_slot;
   end
 
   // ---------------------------------------------------------------------------
@@ -395,11 +470,36 @@ module fdl_rx_held #(
 `endif
 
   `FDL_ASSERT(PickHasEntry, pick_valid |-> len_q[grant_func] != '0)
+  `FDL_ASSERT(PickSeen, pick_o == pick_valid)
+  `FDL_ASSERT(NoPickWhileBlocked, block_i |-> !pick_valid)
+  // A request that came back is never held again, so never appended again
+  `FDL_ASSERT(AppendNotBack, append_q |-> !held_q[append_slot_q])
+
+`ifndef SYNTHESIS
+  // The pick's bits were formed from the stall bits of the cycle before
+  fdl_pkg::func_vec_t [NUM_VCS-1:0] stall_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stall_seen_q <= '0;
+    end else begin
+      stall_seen_q <= posted_stall_i;
+    end
+  end
+
+  `FDL_ASSERT(StalledHeadNotPicked,
+              pick_valid && !down_ready_q[grant_func]
+              |-> !stall_seen_q[head_vc_q[grant_func]][grant_func])
+`endif
+
   `FDL_ASSERT(JoinKnown, join_list |-> !$isunknown({append_slot_q, append_func_q}))
   `FDL_ASSERT_KNOWN(BackKnown, back_o)
   `FDL_COVER(BackForRoom, look_list && !look_down)
   `FDL_COVER(BackForLinkDown, look_list && look_down)
   `FDL_COVER(Bounced, bounce)
   `FDL_COVER(BackAfterReset, look_list && look_reset && !func_in_reset_i[look_func_q])
+  `FDL_COVER(BackFromReserve, pick_valid && !down_ready_q[grant_func] && !busy_ready_q[grant_func])
+  `FDL_COVER(ReserveCancelled, cancel_o)
+  `FDL_COVER(HeadStalled, len_q[0] != '0 && posted_stall_i[head_vc_q[0]][0])
 
 endmodule
