@@ -54,6 +54,8 @@ module tb_fdl_inbound;
   rx_beat_t req0, req1;
   bar_cfg_t bar_cfg;
   func_vec_t func_in_reset, func_contained;
+  // The testbench plays the transmit queues' posted stall bits
+  func_vec_t [NUM_VCS-1:0] posted_stall;
   logic link_down;
   credit_free_t credit_take[2];
   credit_free_t credit_free[2];
@@ -104,6 +106,7 @@ module tb_fdl_inbound;
       .req1_ready_o    (req1_ready),
       .bar_cfg_i       (bar_cfg),
       .func_in_reset_i (func_in_reset),
+      .posted_stall_i  (posted_stall),
       .func_contained_i(func_contained),
       .link_down_i     (link_down),
       .credit_take_o   (credit_take),
@@ -338,8 +341,15 @@ module tb_fdl_inbound;
   localparam int unsigned CfgFunc = 3;
   localparam int unsigned FullFunc = 2;
   localparam int unsigned FuncShare = 96;
+  localparam int unsigned BusyTotal = 104;
   localparam int unsigned TotalShare = 128;
   localparam int unsigned FlrTotal = 136;
+  // A function that would hold at most this many units may use the last 24
+  localparam int unsigned FuncReserve = 3;
+  // Units of the largest completion
+  localparam int unsigned MaxUnits = 3;
+  // Share tests enable VFs up to this number, for functions that take the reserve
+  localparam int unsigned ShareVfs = 11;
   localparam int unsigned RegDevCtl = 'h010;
   localparam int unsigned DevCtlResetBit = 15;
   string mode;
@@ -582,14 +592,11 @@ module tb_fdl_inbound;
 
   // Share stream. ShareFunc's completions stay in the transmit queues, so its
   // 256-byte reads (two units each) fill its share of 96 and the rest are
-  // held. Requests of other functions follow on both VCs and must go through.
+  // held. Requests of other functions follow on both VCs once it holds its
+  // share and must go through.
   localparam int unsigned ShareReads = 60;
   localparam int unsigned FullReads = 16;
-  // In the restamp cases one of the reads that fit is a one-line read, so the
-  // function stops at 95 units and the total keeps room for the PF to fill the
-  // 32 read slots with one more read waiting.
   localparam int unsigned ShareReadUnits = 2;
-  localparam int unsigned RestampShortRead = FuncShare / ShareReadUnits - 1;
   localparam int unsigned ShareBase = 8192;
   localparam longint unsigned TicketOffset = 16384;
   int unsigned share_keys[$];
@@ -597,6 +604,15 @@ module tb_fdl_inbound;
   int unsigned held_cfg_key;
   int unsigned ticket_key;
   logic stream_open;
+  // The held read whose order +share=held_order checks, while it is open, and
+  // the units its function got back since it arrived
+  int unsigned order_key;
+  logic order_open;
+  int signed order_units_back;
+  int signed order_units_bound;
+  // Windows of +share=stall and +share=reserve
+  logic stall_window;
+  logic reserve_window;
 
   function automatic int unsigned last_key();
     return request_key(stream[stream.size()-1].hdr);
@@ -607,21 +623,22 @@ module tb_fdl_inbound;
   endfunction
 
   task automatic build_share_stream();
-    for (int unsigned n = 0; n < ShareReads; n++) begin
-      int unsigned len;
-      len = (restamp_case() && n == RestampShortRead) ? 32 : 64;
-      add_read(bar_addr(ShareFunc, ShareBase + n * 256), len, 1'b0, ShareFunc, 1'b0);
-      share_keys.push_back(last_key());
-    end
-    // With +share=flr a second function takes the rest of the total on VC 1,
-    // 32 units, in whichever order the two functions are served. The rest of
-    // the stream comes later.
-    if (share_case == "flr") begin
-      for (int unsigned n = 0; n < FullReads; n++) begin
-        add_read(bar_addr(FullFunc, ShareBase + n * 256), 64, 1'b1, FullFunc, 1'b0);
+    // With +share=held_order the function fills its share with one-line reads
+    // and the rest of the stream comes later
+    if (share_case == "held_order") begin
+      for (int unsigned n = 0; n < FuncShare; n++) begin
+        add_read(bar_addr(ShareFunc, ShareBase + n * LINE_BYTES), LINE_DW, 1'b0, ShareFunc,
+                 1'b0);
+        share_keys.push_back(last_key());
       end
       return;
     end
+    for (int unsigned n = 0; n < ShareReads; n++) begin
+      add_read(bar_addr(ShareFunc, ShareBase + n * 256), 64, 1'b0, ShareFunc, 1'b0);
+      share_keys.push_back(last_key());
+    end
+    // The other cases send the rest of the stream later
+    if (share_case inside {"flr", "reserve", "stall"}) return;
     if (share_case == "cfg") begin
       add_header_only(TLP_CFGWR, 1'b0, ShareFunc);
       held_cfg_key = last_key();
@@ -636,6 +653,11 @@ module tb_fdl_inbound;
       ticket_key = last_key();
       share_keys.push_back(ticket_key);
     end
+  endtask
+
+  // Requests of other functions, sent once the share function holds its
+  // share, so that they never take the last units of the busy total from it
+  task automatic add_other_requests();
     for (int unsigned n = 0; n < 8; n++) begin
       logic vc;
       vc = 1'(n % 2);
@@ -675,6 +697,23 @@ module tb_fdl_inbound;
   always @(posedge clk) begin
     if (rst_n && mgr_rd_valid && mgr_rd_ready) begin
       logic [TICKET_W-1:0] gap;
+      if (order_open && int'(mgr_rd.func) == ShareFunc && request_key(mgr_rd.hdr) > order_key)
+      begin
+        $error("read tag %0d of function %0d carried out before the held read tag %0d ahead of it",
+               request_key(mgr_rd.hdr), ShareFunc, order_key);
+        errors++;
+      end
+      if (order_open && request_key(mgr_rd.hdr) == order_key) begin
+        $display("held_order: read tag %0d carried out after %0d units came back, bound %0d",
+                 order_key, order_units_back, order_units_bound);
+        order_open = 1'b0;
+      end
+      if (stall_window && mgr_rd.hdr.vc == 1'b0
+          && (int'(mgr_rd.func) == ShareFunc || int'(mgr_rd.func) == FullFunc)) begin
+        $error("read tag %0d of function %0d carried out on VC 0 while the function is stalled",
+               request_key(mgr_rd.hdr), mgr_rd.func);
+        errors++;
+      end
       read_taken[request_key(mgr_rd.hdr)] = cycle;
       if (int'(mgr_rd.func) == ShareFunc) share_reads_taken++;
       // The read of the ticket case was held once its write was done, so it
@@ -690,12 +729,21 @@ module tb_fdl_inbound;
 
   task automatic share_events();
     longint unsigned give_up;
-    if (share_case == "flr") begin
-      flr_events();
+    if (share_case inside {"flr", "held_order", "stall", "reserve"}) begin
+      unique case (share_case)
+        "flr": flr_events();
+        "held_order": held_order_events();
+        "stall": stall_events();
+        default: reserve_events();
+      endcase
       event_done = 1'b1;
       return;
     end
     if (share_case == "ticket" || share_case == "ticket_wait") w_stall = 1'b1;
+    give_up = cycle + 4000;
+    while (outstanding[ShareFunc] != int'(FuncShare) && cycle < give_up) @(posedge clk);
+    add_other_requests();
+    if (!(share_case inside {"linkdown", "restamp_reset", "restamp_down"})) stream_open = 1'b0;
     give_up = cycle + 4000;
     while (!others_answered() && cycle < give_up) @(posedge clk);
     if (!others_answered()) begin
@@ -732,8 +780,9 @@ module tb_fdl_inbound;
       end
       release_withheld();
     end else if (share_case == "ticket_wait") begin
-      // Room comes back while the write still waits, so the read goes on with
-      // its own ticket and the AXI manager holds it until the write is done
+      // Room comes back while the write still waits. The function's held reads
+      // are still ahead of the read, so it waits at its queue's head until the
+      // write is done and is then held behind them.
       if (read_taken.exists(ticket_key)) begin
         $error("read behind a write carried out beyond its share");
         errors++;
@@ -809,16 +858,20 @@ module tb_fdl_inbound;
   // Held requests that come back while the VC 0 queue cannot move. First the
   // share function writes more TLPs than half the range of the buffer's record
   // numbers, so the held reads' first numbers no longer order them against the
-  // function's reset. Then the memory holds R, so reads of the PF fill the AXI
-  // manager's slots and wait in front of the queue. The share function's units
-  // come back, and its held reads are linked in again behind the waiting
-  // reads. A reset of the function begins and ends (+share=restamp_reset), or
+  // function's reset. The function is then stalled on VC 0 while its units
+  // come back, so its reads stay held and the PF has the room to fill the AXI
+  // manager's slots while the memory holds R, with more reads waiting in front
+  // of the queue. Once the stall ends the held reads are linked in again
+  // behind the waiting reads. A reset of the function begins and ends
+  // (+share=restamp_reset), or
   // the link goes down (+share=restamp_down), before the memory goes on, so
   // these reads must be answered UR or dropped.
   localparam int unsigned RestampWrites = 600;
   localparam int unsigned RestampWriteBase = 49152;
   localparam int unsigned StallReads = 44;
   localparam int unsigned StallBase = 12288;
+  // Cycles from a change of the stall bits to the buffer's decisions, with margin
+  localparam int unsigned StallLatency = 4;
   int unsigned backs;
 
   always @(posedge clk) begin
@@ -841,6 +894,19 @@ module tb_fdl_inbound;
       errors++;
     end
 
+    posted_stall[0][ShareFunc] <= 1'b1;
+    repeat (StallLatency) @(posedge clk);
+    taken_before = share_reads_taken;
+    release_withheld();
+    give_up = cycle + 2000;
+    while (outstanding[ShareFunc] != 0 && cycle < give_up) @(posedge clk);
+    repeat (50) @(posedge clk);
+    if (outstanding[ShareFunc] != 0 || share_reads_taken != taken_before) begin
+      $error("function %0d stalled with %0d units held, %0d held reads carried out", ShareFunc,
+             outstanding[ShareFunc], share_reads_taken - taken_before);
+      errors++;
+    end
+
     r_stall = 1'b1;
     for (int unsigned n = 0; n < StallReads; n++) begin
       add_read(bar_addr(OtherFunc, StallBase + n * 128), 32, 1'b0, OtherFunc, 1'b0);
@@ -860,7 +926,7 @@ module tb_fdl_inbound;
     held_reads = share_keys.size() - FuncShare / ShareReadUnits;
     taken_before = share_reads_taken;
     backs_before = backs;
-    release_withheld();
+    posted_stall[0][ShareFunc] <= 1'b0;
     give_up = cycle + 2000;
     while (backs - backs_before < held_reads && cycle < give_up) @(posedge clk);
     repeat (20) @(posedge clk);
@@ -891,30 +957,66 @@ module tb_fdl_inbound;
     stream_open = 1'b0;
   endtask
 
-  // Function-reset writes to the share function while it holds its share and
-  // FullFunc the rest of the total, 128 units in all. The first eight are
-  // carried out at once and take the total to 136, the last two wait for room,
-  // and a configuration write to CfgFunc sent before them is held at the total
-  // of 128 throughout.
+  // Function-reset writes to the share function while it holds its share,
+  // FullFunc the rest of the busy total and eight functions that held nothing
+  // three units each of the reserve, 128 units in all. The first eight writes
+  // are carried out at once and take the total to 136, the last two wait for
+  // room, and a configuration write to CfgFunc sent before them is held at the
+  // total of 128 throughout.
   localparam int unsigned FlrWrites = 10;
   localparam int unsigned FlrBound = 100;
   localparam int unsigned FlrWait = 400;
+  localparam int unsigned ReserveFirst = CfgFunc + 1;
+  localparam int unsigned ReserveFuncs = (TotalShare - BusyTotal) / FuncReserve;
+
+  // Once the share function holds its share, FullFunc takes the rest of the
+  // busy total with reads on VC 1, 8 units, and the rest of its reads are held
+  task automatic wait_busy_total(string name);
+    longint unsigned give_up;
+    give_up = cycle + 4000;
+    while (outstanding[ShareFunc] != int'(FuncShare) && cycle < give_up) @(posedge clk);
+    for (int unsigned n = 0; n < FullReads; n++) begin
+      add_read(bar_addr(FullFunc, ShareBase + n * 256), 64, 1'b1, FullFunc, 1'b0);
+    end
+    give_up = cycle + 4000;
+    while (!(outstanding[ShareFunc] == FuncShare
+             && outstanding[FullFunc] == BusyTotal - FuncShare) && cycle < give_up) begin
+      @(posedge clk);
+    end
+    repeat (50) @(posedge clk);
+    $display("%s: functions %0d and %0d hold %0d and %0d units, %0d in all", name, ShareFunc,
+             FullFunc, outstanding[ShareFunc], outstanding[FullFunc], total_outstanding());
+    if (outstanding[ShareFunc] != int'(FuncShare) || total_outstanding() != int'(BusyTotal))
+    begin
+      $error("functions %0d and %0d did not fill the busy total of %0d", ShareFunc, FullFunc,
+             BusyTotal);
+      errors++;
+    end
+  endtask
 
   task automatic flr_events();
     longint unsigned give_up;
     int unsigned flr_sent[$];
     int unsigned carried;
-    give_up = cycle + 4000;
-    while (!(outstanding[ShareFunc] == FuncShare
-             && outstanding[FullFunc] == TotalShare - FuncShare) && cycle < give_up) begin
-      @(posedge clk);
+    wait_busy_total("flr");
+    for (int unsigned f = ReserveFirst; f < ReserveFirst + ReserveFuncs; f++) begin
+      withhold_funcs[f] = 1'b1;
+      for (int unsigned n = 0; n < FuncReserve + 1; n++) begin
+        add_read(bar_addr(f, ShareBase + n * LINE_BYTES), LINE_DW, 1'b1, f, 1'b0);
+      end
     end
+    give_up = cycle + 4000;
+    while (total_outstanding() != int'(TotalShare) && cycle < give_up) @(posedge clk);
     repeat (50) @(posedge clk);
-    $display("flr: functions %0d and %0d hold %0d and %0d units, %0d in all", ShareFunc,
-             FullFunc, outstanding[ShareFunc], outstanding[FullFunc], total_outstanding());
+    $display("flr: %0d units held in all", total_outstanding());
+    for (int unsigned f = ReserveFirst; f < ReserveFirst + ReserveFuncs; f++) begin
+      if (outstanding[f] != int'(FuncReserve)) begin
+        $error("function %0d took %0d units of the reserve", f, outstanding[f]);
+        errors++;
+      end
+    end
     if (total_outstanding() != int'(TotalShare)) begin
-      $error("functions %0d and %0d did not fill the total of %0d", ShareFunc, FullFunc,
-             TotalShare);
+      $error("the functions did not fill the total of %0d", TotalShare);
       errors++;
     end
 
@@ -953,6 +1055,160 @@ module tb_fdl_inbound;
       errors++;
     end
     release_withheld();
+  endtask
+
+  // Held requests in arrival order. The share function holds its share in
+  // one-line reads when a two-line read arrives, and one-line reads follow it
+  // while the testbench gives the function's units back one at a time, more
+  // slowly than the reads arrive. The two-line read must be carried out before
+  // every read of its function that arrived after it. Nothing of the function
+  // waits ahead of it, so it must also be carried out once the units given
+  // back leave room for three units in the share, which a held request needs
+  // to come back, and before the next unit comes back.
+  localparam int unsigned OrderLaterReads = 24;
+  localparam int unsigned OrderArrivalGap = 40;
+  localparam int unsigned OrderGiveGap = 150;
+  localparam int unsigned OrderReadLine = 128;
+  int unsigned trickle_gap;
+
+  // With trickle_gap set, one completion of a function kept back leaves every
+  // trickle_gap cycles
+  always @(posedge clk) begin
+    if (rst_n && trickle_gap != 0 && cycle % trickle_gap == 0 && withheld.size() != 0) begin
+      gives.push_back(withheld.pop_front());
+    end
+  end
+
+  task automatic held_order_events();
+    longint unsigned give_up;
+    int unsigned last_later_key;
+    give_up = cycle + 4000;
+    while (outstanding[ShareFunc] != int'(FuncShare) && cycle < give_up) @(posedge clk);
+    repeat (50) @(posedge clk);
+    if (outstanding[ShareFunc] != int'(FuncShare)) begin
+      $error("function %0d holds %0d units, not its share", ShareFunc, outstanding[ShareFunc]);
+      errors++;
+    end
+
+    add_read(bar_addr(ShareFunc, ShareBase + OrderReadLine * LINE_BYTES), 2 * LINE_DW, 1'b0,
+             ShareFunc, 1'b0);
+    order_key = last_key();
+    while (!accept_cycle.exists(order_key)) @(posedge clk);
+    order_units_bound = outstanding[ShareFunc] - int'(FuncShare - MaxUnits);
+    order_units_back = 0;
+    order_open = 1'b1;
+    trickle_gap = OrderGiveGap;
+    for (int unsigned k = 0; k < OrderLaterReads; k++) begin
+      repeat (OrderArrivalGap) @(posedge clk);
+      add_read(bar_addr(ShareFunc, ShareBase + (OrderReadLine + 2 + k) * LINE_BYTES), LINE_DW,
+               1'b0, ShareFunc, 1'b0);
+    end
+    last_later_key = last_key();
+    while (!accept_cycle.exists(last_later_key)) @(posedge clk);
+    repeat (OrderArrivalGap) @(posedge clk);
+    trickle_gap = 0;
+    if (order_open) begin
+      $error("held read tag %0d not carried out after %0d units came back", order_key,
+             order_units_back);
+      errors++;
+      order_open = 1'b0;
+    end
+    release_withheld();
+    stream_open = 1'b0;
+  endtask
+
+  // Stalled functions. The share function holds its share with reads held
+  // when the transmit queues report it stalled on VC 0, and its units come
+  // back during the stall. FullFunc is stalled on VC 0 as well and sends reads
+  // and a function-reset write on VC 0. No read of either function on VC 0
+  // may be carried out while the stall lasts, the function-reset write and the
+  // requests of the PF and CfgFunc must be, and the held reads follow once the
+  // stall ends.
+  localparam int unsigned StallCycles = 1500;
+
+  task automatic stall_events();
+    longint unsigned give_up;
+    int unsigned flr_key;
+    give_up = cycle + 4000;
+    while (outstanding[ShareFunc] != int'(FuncShare) && cycle < give_up) @(posedge clk);
+    repeat (50) @(posedge clk);
+    if (outstanding[ShareFunc] != int'(FuncShare)) begin
+      $error("function %0d holds %0d units, not its share", ShareFunc, outstanding[ShareFunc]);
+      errors++;
+    end
+
+    posted_stall[0][ShareFunc] <= 1'b1;
+    posted_stall[0][FullFunc]  <= 1'b1;
+    repeat (StallLatency) @(posedge clk);
+    stall_window = 1'b1;
+    for (int unsigned n = 0; n < 4; n++) begin
+      add_read(bar_addr(FullFunc, ShareBase + n * 256), 64, 1'b0, FullFunc, 1'b0);
+    end
+    add_flr_write(1'b0, FullFunc);
+    flr_key = last_key();
+    for (int unsigned n = 0; n < 8; n++) begin
+      logic vc;
+      vc = 1'(n % 2);
+      add_read(bar_addr(OtherFunc, int'(vc) * 4096 + n * 256), $urandom_range(1, 64), vc,
+               OtherFunc, 1'b0);
+      other_keys.push_back(last_key());
+    end
+    add_header_only(TLP_CFGWR, 1'b0, CfgFunc);
+    other_keys.push_back(last_key());
+    add_header_only(TLP_CFGRD, 1'b1, CfgFunc);
+    other_keys.push_back(last_key());
+    release_withheld();
+    repeat (StallCycles) @(posedge clk);
+
+    if (!others_answered()) begin
+      $error("requests of other functions not answered while functions %0d and %0d are stalled",
+             ShareFunc, FullFunc);
+      errors++;
+    end
+    if (!cfg_seen.exists(flr_key) || cfg_seen[flr_key] - accept_cycle[flr_key] > FlrBound) begin
+      $error("function-reset write tag %0d of a stalled function not carried out within %0d cycles",
+             flr_key, FlrBound);
+      errors++;
+    end
+    $display("stall: %0d of %0d reads of function %0d carried out during the stall", share_reads_taken,
+             share_keys.size(), ShareFunc);
+    stall_window = 1'b0;
+    posted_stall <= '0;
+    stream_open = 1'b0;
+  endtask
+
+  // The reserve. The share function holds its share and FullFunc the rest of
+  // the busy total, and neither gives anything back. The PF's reads and
+  // CfgFunc's configuration requests must then be carried out from the
+  // reserve, with at most three units of either function at a time.
+  localparam int unsigned ReserveBound = 4000;
+
+  task automatic reserve_events();
+    longint unsigned give_up;
+    wait_busy_total("reserve");
+    reserve_window = 1'b1;
+    for (int unsigned n = 0; n < 8; n++) begin
+      logic vc;
+      vc = 1'(n % 2);
+      add_read(bar_addr(OtherFunc, int'(vc) * 4096 + n * 256), (n % 3 == 0) ? 32 : 64, vc,
+               OtherFunc, 1'b0);
+      other_keys.push_back(last_key());
+    end
+    add_header_only(TLP_CFGWR, 1'b0, CfgFunc);
+    other_keys.push_back(last_key());
+    add_header_only(TLP_CFGRD, 1'b1, CfgFunc);
+    other_keys.push_back(last_key());
+    give_up = cycle + ReserveBound;
+    while (!others_answered() && cycle < give_up) @(posedge clk);
+    if (!others_answered()) begin
+      $error("requests of functions that hold nothing not answered at the busy total");
+      errors++;
+    end
+    reserve_window = 1'b0;
+    $display("reserve: peak of function %0d %0d units, of function %0d %0d", OtherFunc,
+             peak_outstanding[OtherFunc], CfgFunc, peak_outstanding[CfgFunc]);
+    release_withheld();
+    stream_open = 1'b0;
   endtask
 
   // Rate stream: one-line and two-line writes and reads, nothing unsupported.
@@ -1864,6 +2120,15 @@ module tb_fdl_inbound;
 
       // Units given back
       if (share_done) begin
+        if (order_open && int'(share_done_func) == ShareFunc) begin
+          order_units_back += int'(share_done_units);
+          if (order_units_back > order_units_bound) begin
+            $error("%0d units of function %0d came back and its held read tag %0d is not carried out",
+                   order_units_back, ShareFunc, order_key);
+            errors++;
+            order_open = 1'b0;
+          end
+        end
         outstanding[share_done_func] -= int'(share_done_units);
         if (share_done_flr) outstanding_flr[share_done_func] -= 1;
         units_given += share_done_units;
@@ -1895,6 +2160,15 @@ module tb_fdl_inbound;
         errors++;
       end
       if (total_outstanding() > peak_total) peak_total = total_outstanding();
+      if (reserve_window
+          && (outstanding[OtherFunc] > int'(FuncReserve) || outstanding[CfgFunc] > int'(FuncReserve)))
+      begin
+        $error("functions %0d and %0d hold %0d and %0d units with %0d held in all",
+               OtherFunc, CfgFunc, outstanding[OtherFunc], outstanding[CfgFunc],
+               total_outstanding());
+        errors++;
+        reserve_window = 1'b0;
+      end
 
       // One report a cycle, with a gap every fourth cycle as the queues' pops
       // leave. The gaps follow the cycle count, which keeps the random traffic
@@ -2201,13 +2475,14 @@ module tb_fdl_inbound;
     req1 = '0;
     link_down = 1'b0;
     func_in_reset = '0;
+    posted_stall = '0;
     func_contained = '0;
     bar_cfg = '0;
     bar_cfg.pf_bar_base = PfBase;
     bar_cfg.pf_bar_log2 = 6'(PfLog2);
     bar_cfg.vf_bar_base = VfBase;
     bar_cfg.vf_bar_log2 = 6'(VfLog2);
-    bar_cfg.num_vfs = FUNC_W'(NumVfs);
+    bar_cfg.num_vfs = FUNC_W'((mode == "share") ? ShareVfs : NumVfs);
     bar_cfg.vf_enable = 1'b1;
     bar_cfg.mem_enable = '1;
     bar_cfg.bus_master = '1;
@@ -2229,9 +2504,12 @@ module tb_fdl_inbound;
     if (!$value$plusargs("share=%s", share_case)) share_case = "hold";
     withhold_funcs = '0;
     if (mode == "share") withhold_funcs[ShareFunc] = 1'b1;
-    if (mode == "share" && share_case == "flr") withhold_funcs[FullFunc] = 1'b1;
-    stream_open = (mode == "share" && share_case inside {"linkdown", "flr", "restamp_reset",
-                                                        "restamp_down"});
+    if (mode == "share" && share_case inside {"flr", "reserve"}) withhold_funcs[FullFunc] = 1'b1;
+    order_open = 1'b0;
+    trickle_gap = 0;
+    stall_window = 1'b0;
+    reserve_window = 1'b0;
+    stream_open = (mode == "share");
     backs = 0;
     foreach (outstanding[f]) begin
       outstanding[f] = 0;
