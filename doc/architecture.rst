@@ -1067,18 +1067,24 @@ a ninth waits at its head until a unit comes back. A configuration write to
 VF 3 that arrived before them is held throughout (``inbound_share_flr``).
 
 The engine takes at most one request a cycle, and its take is counted in the
-cycle after. The check reads registered bits per function that say which
-numbers of units, one to six, still fit in the share and in the total after
-the updates of the cycle, and a third set for the total of 136, and adds the
-units of the take not yet counted before it looks up the request's own. A
-request other than an ``flr`` write therefore never takes its function past 96
-or the total past 128, an ``flr`` write never takes the total past 136, and a
-request is held only when its own units would pass. The shares assert these
-bounds at every take, and that the total never passes 136. They cannot tell
-which units given back were those of an ``flr`` write, so the bound of 128 on
-the other requests is checked at their takes, the only place where it can
-grow. The inbound testbench, which plays the transmit queues, keeps the
-``flr`` units apart and checks the bounds on both counts.
+cycle after. The check reads registered bits that say which numbers of units
+still fit after the updates of the cycle: one to six in each function's share
+and one to three in its part of the reserve, and one to nine in the busy total
+of 104, in the total of 128 and in the total of 136. It adds the units of the
+take not yet counted, and three units when a held list is picked in the same
+cycle, before it looks up the request's own. The pick goes first because its
+room was settled from registers a cycle earlier. A request other than an
+``flr`` write therefore never takes its function past 96 or the total past
+128, nor the total past 104 unless its function stays within 3, and an
+``flr`` write never takes the total past 136. Requests held are looked up the
+same way: registered bits say which functions have any held and which exactly
+one, and the engine adds the hold or the return of the cycle before. The
+shares assert the bounds at every take and every reservation, against the
+counts that the decision looked up, and that the total never passes 136. They
+cannot tell which units given back were those of an ``flr`` write, so the
+bounds on the other requests are checked where the counts grow by them. The
+inbound testbench, which plays the transmit queues, keeps the ``flr`` units
+apart and checks the bounds on both counts.
 
 A unit is held for the memory's read latency (24 cycles), the AXI manager's
 six, and the completion's wait in the transmit queues. On an idle link that
@@ -1448,7 +1454,8 @@ them. Without this a later one-unit read that reaches the head first takes
 each unit as it comes back, and a two-unit read can be held again and again
 past its requester's completion timeout. ``fdl_rx_shares`` counts per
 function the requests held and not yet taken again, from the engine's hold to
-its take of the returned request.
+the returned request's arrival at the engine, also when a link down met it
+and it takes nothing.
 
 The non-posted engine makes the choice at the head, before it reads any line,
 because a configuration write's line must stay in the store while it is held.
@@ -1471,7 +1478,9 @@ of its VC's live requests, as if it had left.
 The room lookup is too slow to gate a line request, so a configuration write
 that is counted takes its decision in a cycle of its own, in which the engine
 sends nothing, and goes first in the next cycle, before another take can
-change the room. The VC choice likewise sees a read that waits for its ticket
+change the room. No held list is picked while a decision to take waits, and a
+take or hold of the other VC's head clears a decision that has not been used.
+A configuration write that came back needs no decision cycle. The VC choice likewise sees a read that waits for its ticket
 only from the cycle after, so a read that starts to wait costs its VC a cycle.
 An ``flr`` write that does not fit in its decision cycle takes no decision.
 Its VC is passed over from the next cycle like that of a waiting read, and in
@@ -1480,8 +1489,8 @@ that the line store grants is freed by the read, so the engine asserts that
 every granted line leaves with its beat.
 
 The engine cannot tell whether a request is stale, because the link-down
-counts and the reset numbers are checked at the dispatch, so it holds by room
-alone and the dispatch appends the request with what it finds. A request that
+counts and the reset numbers are checked at the dispatch, so it holds by room,
+stall and held requests alone and the dispatch appends the request with what it finds. A request that
 a link down met goes straight back to its queue marked ``down``, without
 waiting for room, and is dropped when it reaches the dispatch again. Its line
 stays in the store until then. A request queued before a reset of its
@@ -1533,17 +1542,33 @@ link goes down. Its 20 slots come back marked ``down`` one every other cycle
 whatever the room, and are dropped with their credits returned, so the new session's
 advertisement grows by them as they leave.
 
-The round robin reads a registered vector of the lists that may be picked,
-which each pick updates for the next cycle, and the picked list's head slot is
+The round robin reads three registered vectors of the lists that may be
+picked: those whose head is marked ``down``, those with three units in the
+share, and those with three units in the reserve part, the last two only while
+the head's function and VC are not stalled. Beside them, registered bits say
+whether three units fit in the busy total and in the total for each number of
+units, none to three, of the engine's take of the cycle before, which the
+counts do not hold yet, and that take selects them at the pick. Each pick
+updates the vectors for the next cycle, and the picked list's head slot is
 registered with the pick. The cycle after the pick looks up the slot behind
 it, moves the list's head on and sets the slot's bits and number, and the
 enqueue follows in the cycle after that from registers. A request is
 therefore back in its VC queue three cycles after its list is picked, and a
 list is not picked in the cycle after its pick, because its head has not
 moved on yet. So one list gives back at most a request every other cycle, and
-the round robin still takes one list a cycle. The shares count the three
-units of a request on its way back from the cycle after its pick, so the room
-that the next pick of any list sees already allows for them.
+the round robin still takes one list a cycle.
+
+The lookup cycle enters the three units of the request in the counts, unless
+its pick found it marked ``down``. In the cycle of the pick itself, the room
+bits for the next cycle and the engine's check allow three units for any
+pick, so the room that the next pick of any list sees already allows for
+them. A link down in the lookup cycle marks the request ``down`` and gives its
+units back a cycle later, from a register, which keeps the link-down input
+off the counts' sums. Each list keeps its head's VC in flops for the stall,
+and a slot's link word carries the VC of the slot behind it in its spare bit,
+so the VC of a new head comes with the lookup. The ``posted_stall`` bits are
+registered as they enter the buffer, so the buffer sees a stall one cycle
+after the transmit queues report it.
 
 A held request keeps its header slot and lines, so the credits still cover
 it, and it keeps its function busy like any queued TLP. During a reset of its
