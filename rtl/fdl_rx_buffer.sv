@@ -511,8 +511,8 @@ module fdl_rx_buffer #(
 
   logic [NUM_FUNCTIONS-1:0] release_busy;
   logic [NUM_FUNCTIONS-1:0] release_idle;
-  logic [3:0] release_busy_total;
-  logic [3:0] release_total;
+  logic release_busy_total;
+  logic release_total;
   logic reserve;
   logic [FUNC_W-1:0] reserve_func;
   logic cancel;
@@ -580,7 +580,6 @@ module fdl_rx_buffer #(
       .release_idle_i      (release_idle),
       .release_busy_total_i(release_busy_total),
       .release_total_i     (release_total),
-      .pending_units_i     (pending_units),
       .posted_stall_i      (posted_stall),
       .block_i             (block_pick[SideNonPosted]),
       .pick_o              (pick),

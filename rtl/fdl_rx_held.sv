@@ -28,16 +28,14 @@ module fdl_rx_held #(
     input logic                             append_vc_i,
 
     // Room after this cycle's updates: functions with three units in the share
-    // or in the reserve part, and whether three units and a take still to be
-    // counted fit in the busy total or in the total
+    // or in the reserve part, and whether three units fit in the busy total or
+    // in the total besides the engine's take of this cycle
     input logic [NUM_FUNCTIONS-1:0] release_busy_i,
     input logic [NUM_FUNCTIONS-1:0] release_idle_i,
-    input logic [              3:0] release_busy_total_i,
-    input logic [              3:0] release_total_i,
+    input logic                     release_busy_total_i,
+    input logic                     release_total_i,
 
-    // Units of the engine's take of the cycle before, not yet counted, stalled
-    // functions, and a checked take that keeps every list back
-    input logic               [                 1:0] pending_units_i,
+    // Stalled functions, and a checked take that keeps every list back
     input fdl_pkg::func_vec_t [fdl_pkg::NUM_VCS-1:0] posted_stall_i,
     input logic                                      block_i,
 
@@ -132,10 +130,9 @@ module fdl_rx_held #(
   // ---------------------------------------------------------------------------
   // Pick. A list with down entries at its head comes back whatever the room
   // and the stall. Which lists may be picked by each rule is registered, and
-  // so are the total's bits for each number of units of the engine's take of
-  // the cycle before, which the counts do not hold yet. The round robin thus
-  // starts from flops behind a few gates. The picked list's head slot is
-  // registered with the pick.
+  // so is whether the rule's total has room, with the engine's take that the
+  // counts do not hold yet. The round robin thus starts from flops behind a
+  // gate or two. The picked list's head slot is registered with the pick.
 
   logic [NUM_FUNCTIONS-1:0] in_reset_q;
   logic look_q;
@@ -149,8 +146,9 @@ module fdl_rx_held #(
   logic [NUM_FUNCTIONS-1:0] down_ready_q, down_ready_d;
   logic [NUM_FUNCTIONS-1:0] busy_ready_q, busy_ready_d;
   logic [NUM_FUNCTIONS-1:0] idle_ready_q, idle_ready_d;
-  logic [3:0] busy_total_q;
-  logic [3:0] total_q;
+  logic busy_total_q;
+  logic total_q;
+  logic down_open;
   logic busy_open;
   logic idle_open;
   logic [NUM_FUNCTIONS-1:0] eligible;
@@ -162,10 +160,11 @@ module fdl_rx_held #(
   logic [NUM_FUNCTIONS-1:0] pick;
   logic pick_valid;
 
-  assign busy_open = busy_total_q[pending_units_i];
-  assign idle_open = total_q[pending_units_i];
-  assign eligible = block_i ? '0 : down_ready_q | (busy_ready_q & {NUM_FUNCTIONS{busy_open}})
-      | (idle_ready_q & {NUM_FUNCTIONS{idle_open}});
+  assign down_open = !block_i;
+  assign busy_open = busy_total_q && !block_i;
+  assign idle_open = total_q && !block_i;
+  assign eligible = (down_ready_q & {NUM_FUNCTIONS{down_open}})
+      | (busy_ready_q & {NUM_FUNCTIONS{busy_open}}) | (idle_ready_q & {NUM_FUNCTIONS{idle_open}});
 
   fdl_rr_arb #(
       .N(NUM_FUNCTIONS)
@@ -179,43 +178,57 @@ module fdl_rx_held #(
       .gnt_valid_o(grant_valid)
   );
 
+  // The picked list's head slot is selected by the grant bits themselves,
+  // which keeps the grant's encoder off the path into the lookup register
+  logic [RX_SLOT_W-1:0] pick_head;
+
+  always_comb begin
+    pick_head = '0;
+    for (int unsigned f = 0; f < NUM_FUNCTIONS; f++) begin
+      pick_head |= {RX_SLOT_W{grant[f]}} & head_q[f];
+    end
+  end
+
   // A bounced request takes the lookup stage instead of a pick. Whether a list
   // is picked is formed beside the arbiter, for the share counts.
   assign pick = bounce ? '0 : grant;
   assign pick_valid = grant_valid && !bounce;
-  assign pick_o = !bounce && !block_i && (down_ready_q != '0 || (busy_open && busy_ready_q != '0)
+  assign pick_o = !bounce && ((down_open && down_ready_q != '0) || (busy_open && busy_ready_q != '0)
       || (idle_open && idle_ready_q != '0));
 
   // Whether the head of each list was marked when it was picked is kept for a
-  // cycle and looked up with the list's number, which keeps it off the grant
-  logic [NUM_FUNCTIONS-1:0] head_down_q;
+  // cycle. The reset mark is looked up with the list's number, which keeps it
+  // off the grant. A list that may be picked has a head marked down exactly
+  // when it is ready for that reason, so that mark comes with the grant, which
+  // keeps a lookup off the reservation.
+  logic look_head_down_q;
   logic [NUM_FUNCTIONS-1:0] head_reset_q;
 
   // List lengths and stale counts. The list only grows at its tail, so a link
-  // down or a cycle of a reset marks the entries that are in it now.
-  always_comb begin
-    for (int unsigned f = 0; f < NUM_FUNCTIONS; f++) begin
-      len_d[f] = len_q[f] - LenW'(pick[f]) + LenW'(join_list && append_func_q == FUNC_W'(f));
-    end
-  end
-
+  // down or a cycle of a reset marks the entries that are in it now. Each is
+  // formed with and without a pick, and the pick selects last.
   for (genvar f = 0; f < NUM_FUNCTIONS; f++) begin : gen_list
+    logic [LenW-1:0] len_kept;
+    logic [LenW-1:0] len_picked;
+    logic [LenW-1:0] down_kept;
+    logic [LenW-1:0] down_picked;
+    logic [LenW-1:0] reset_kept;
+    logic [LenW-1:0] reset_picked;
     logic listed_next;
     logic ready_next;
 
     always_comb begin
-      down_count_d[f] = down_count_q[f];
-      if (link_down_i) begin
-        down_count_d[f] = len_d[f];
-      end else if (pick[f] && down_count_q[f] != '0) begin
-        down_count_d[f] = down_count_q[f] - 1'b1;
-      end
-      reset_count_d[f] = reset_count_q[f];
-      if (func_in_reset_i[f]) begin
-        reset_count_d[f] = len_d[f];
-      end else if (pick[f] && reset_count_q[f] != '0) begin
-        reset_count_d[f] = reset_count_q[f] - 1'b1;
-      end
+      len_kept = len_q[f] + LenW'(join_list && append_func_q == FUNC_W'(f));
+      len_picked = len_kept - LenW'(1);
+      len_d[f] = pick[f] ? len_picked : len_kept;
+      down_kept = link_down_i ? len_kept : down_count_q[f];
+      down_picked = link_down_i ? len_picked
+          : (down_count_q[f] != '0) ? down_count_q[f] - LenW'(1) : '0;
+      down_count_d[f] = pick[f] ? down_picked : down_kept;
+      reset_kept = func_in_reset_i[f] ? len_kept : reset_count_q[f];
+      reset_picked = func_in_reset_i[f] ? len_picked
+          : (reset_count_q[f] != '0) ? reset_count_q[f] - LenW'(1) : '0;
+      reset_count_d[f] = pick[f] ? reset_picked : reset_kept;
       // A list is not picked in the cycle after its pick, when its head has
       // not moved on yet, so the pick only gates the result and its length
       // need not wait for the pick. A link down makes every entry down, so it
@@ -251,8 +264,8 @@ module fdl_rx_held #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       look_q       <= 1'b0;
-      busy_total_q <= '0;
-      total_q      <= '0;
+      busy_total_q <= 1'b0;
+      total_q      <= 1'b0;
     end else begin
       look_q       <= pick_valid || bounce;
       busy_total_q <= release_busy_total_i;
@@ -262,13 +275,13 @@ module fdl_rx_held #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_reset_q   <= '0;
-      head_down_q  <= '0;
-      head_reset_q <= '0;
+      in_reset_q       <= '0;
+      look_head_down_q <= 1'b0;
+      head_reset_q     <= '0;
     end else begin
-      in_reset_q <= func_in_reset_i;
+      in_reset_q       <= func_in_reset_i;
+      look_head_down_q <= (pick & down_ready_q) != '0;
       for (int unsigned f = 0; f < NUM_FUNCTIONS; f++) begin
-        head_down_q[f]  <= down_count_q[f] != '0;
         head_reset_q[f] <= reset_count_q[f] != '0;
       end
     end
@@ -277,7 +290,7 @@ module fdl_rx_held #(
   always_ff @(posedge clk_i) begin
     look_bounce_q <= bounce;
     look_func_q   <= bounce ? append_func_q : grant_func;
-    look_slot_q   <= bounce ? append_slot_q : head_q[grant_func];
+    look_slot_q   <= bounce ? append_slot_q : pick_head;
     look_vc_q     <= append_vc_q;
     look_down_q   <= bounce || link_down_i;
     look_reset_q  <= bounce && append_reset_q;
@@ -299,7 +312,7 @@ module fdl_rx_held #(
   assign look_next = word_q[look_slot][RX_SLOT_W-1:0];
   assign look_next_vc = word_q[look_slot][RX_SLOT_W];
   assign look_vc = look_bounce_q ? look_vc_q : vc_q[look_slot];
-  assign look_down = look_down_q || link_down_i || (look_list && head_down_q[look_func_q]);
+  assign look_down = look_down_q || link_down_i || (look_list && look_head_down_q);
   // A reset in the cycle of the pick is taken from a register here as well
   assign look_reset = look_reset_q || reset_q[look_slot] || func_in_reset_i[look_func_q]
       || in_reset_q[look_func_q] || (look_list && head_reset_q[look_func_q]);
@@ -311,7 +324,7 @@ module fdl_rx_held #(
   // which the counts hold from the next cycle. A link down that marks it here
   // gives them up again, from a register, to keep the link-down input off the
   // counts' sums.
-  assign reserve_o = look_list && !look_down_q && !head_down_q[look_func_q];
+  assign reserve_o = look_list && !look_down_q && !look_head_down_q;
   assign reserve_func_o = look_func_q;
   assign cancel_o = reserve_o && link_down_i;
 
@@ -471,6 +484,9 @@ module fdl_rx_held #(
 
   `FDL_ASSERT(PickHasEntry, pick_valid |-> len_q[grant_func] != '0)
   `FDL_ASSERT(PickSeen, pick_o == pick_valid)
+  `FDL_ASSERT(PickHeadSlot, pick_valid |-> pick_head == head_q[grant_func])
+  `FDL_ASSERT(PickDownIsHeadDown,
+              pick_valid |-> down_ready_q[grant_func] == (down_count_q[grant_func] != '0))
   `FDL_ASSERT(NoPickWhileBlocked, block_i |-> !pick_valid)
   // A request that came back is never held again, so never appended again
   `FDL_ASSERT(AppendNotBack, append_q |-> !held_q[append_slot_q])

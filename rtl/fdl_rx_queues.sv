@@ -98,6 +98,7 @@ module fdl_rx_queues
       logic add1;
       logic add2;
       logic was_empty;
+      logic [QueueCountW-1:0] count_in;
       logic [RX_SLOT_W-1:0] first_new;
       logic [RX_SLOT_W-1:0] second_new;
       logic [RX_SLOT_W-1:0] head_stay, next_stay;
@@ -166,8 +167,9 @@ module fdl_rx_queues
         end
         queue_tail_d[q] = back_slot_i;
       end
-      queue_count_d[q] = queue_count_q[q] - QueueCountW'(dequeue[q]) + QueueCountW'(add0)
-          + QueueCountW'(add1) + QueueCountW'(add2);
+      // The count too is formed for both outcomes of the read choice
+      count_in = queue_count_q[q] + QueueCountW'(add0) + QueueCountW'(add1) + QueueCountW'(add2);
+      queue_count_d[q] = dequeue[q] ? count_in - QueueCountW'(1) : count_in;
     end
   end
 

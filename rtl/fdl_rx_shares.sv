@@ -74,12 +74,12 @@ module fdl_rx_shares #(
 
     // For the held lists, after this cycle's updates: functions with room for
     // three more units in the share or in the reserve part, and whether three
-    // more units, plus zero to three of a take still to be counted, fit in the
-    // busy total and in the total
+    // more units fit in the busy total and in the total besides this cycle's
+    // take, which the counts hold only a cycle later
     output logic [NUM_FUNCTIONS-1:0] release_busy_o,
     output logic [NUM_FUNCTIONS-1:0] release_idle_o,
-    output logic [              3:0] release_busy_total_o,
-    output logic [              3:0] release_total_o
+    output logic                     release_busy_total_o,
+    output logic                     release_total_o
 );
 
   import fdl_pkg::*;
@@ -96,7 +96,6 @@ module fdl_rx_shares #(
   localparam int unsigned SmallSteps = FUNC_RESERVE;
   localparam int unsigned TotalSteps = 3 * MaxUnits;
   localparam int unsigned PlainSteps = TotalSteps + MaxUnits;
-  localparam int unsigned ReleaseSteps = MaxUnits + 1;
 
   logic take_q;
   logic take_back_q;
@@ -228,16 +227,20 @@ module fdl_rx_shares #(
 
   // A held request comes back while three units fit by either rule. A list is
   // never picked in the cycle after its own pick, so its function's count
-  // needs no allowance for a pick.
+  // needs no allowance for a pick. The engine's take of this cycle selects
+  // the total's bits last, so the pick in the next cycle reads one register
+  // for each rule.
+  logic [1:0] take_new_units;
+
+  assign take_new_units = (take_i && !take_back_i) ? take_units_i : 2'd0;
+
   always_comb begin
     for (int unsigned f = 0; f < NUM_FUNCTIONS; f++) begin
       release_busy_o[f] = fits_d[f][MaxUnits-1];
       release_idle_o[f] = small_d[f][MaxUnits-1];
     end
-    for (int unsigned k = 0; k < ReleaseSteps; k++) begin
-      release_busy_total_o[k] = busy_next[MaxUnits+k];
-      release_total_o[k] = total_next[MaxUnits+k];
-    end
+    release_busy_total_o = busy_next[MaxUnits+32'(take_new_units)];
+    release_total_o = total_next[MaxUnits+32'(take_new_units)];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
