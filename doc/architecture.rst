@@ -1545,12 +1545,13 @@ advertisement grows by them as they leave.
 The round robin reads three registered vectors of the lists that may be
 picked: those whose head is marked ``down``, those with three units in the
 share, and those with three units in the reserve part, the last two only while
-the head's function and VC are not stalled. Beside them, registered bits say
-whether three units fit in the busy total and in the total for each number of
-units, none to three, of the engine's take of the cycle before, which the
-counts do not hold yet, and that take selects them at the pick. Each pick
-updates the vectors for the next cycle, and the picked list's head slot is
-registered with the pick. The cycle after the pick looks up the slot behind
+the head's function and VC are not stalled. Beside them, two registered bits
+say whether three units fit in the busy total and in the total. The engine's
+take of the cycle in which they are registered is allowed for in them,
+because the counts hold it only a cycle later, so the round robin starts from
+flops behind a gate. Each pick updates the vectors for the next cycle, and the
+picked list's head slot and its down mark are registered with the pick, from
+the grant. The cycle after the pick looks up the slot behind
 it, moves the list's head on and sets the slot's bits and number, and the
 enqueue follows in the cycle after that from registers. A request is
 therefore back in its VC queue three cycles after its list is picked, and a
