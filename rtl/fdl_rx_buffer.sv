@@ -7,9 +7,10 @@
 // (posted, non-posted) dispatch each queue in order to the AXI manager, the
 // function manager, the message port, the ATC or a UR completion, and every
 // departure returns its credits. A non-posted request whose completion would
-// pass its function's completion share, or whose function is stalled or has
-// requests held, waits in a held list until the share has room. This module
-// only wires its parts: the input lanes (fdl_rx_input),
+// pass its function's completion share or the total, or whose function and VC
+// are stalled or have requests held, waits in a held list of its function and
+// VC until there is room. This module only wires its parts: the input lanes
+// (fdl_rx_input),
 // allocation (fdl_rx_alloc), queues (fdl_rx_queues), header and line stores
 // (fdl_rx_hdr_store, fdl_rx_line_store), the marks of TLPs queued before a
 // reset of their function (fdl_rx_stale), engines (fdl_rx_engine), dispatch
@@ -339,27 +340,32 @@ module fdl_rx_buffer #(
   logic [RX_LINE_BANKS-1:0][LINE_W-1:0] line_rdata;
   logic [1:0] item_pop;
   logic [1:0] item_early_pop;
-  logic [NUM_FUNCTIONS-1:0][5:0] fits;
-  logic [NUM_FUNCTIONS-1:0][2:0] small_fits;
-  logic [8:0] busy_fits;
+  logic [NUM_FUNCTIONS-1:0][8:0] fits;
   logic [8:0] total_fits;
   logic [8:0] flr_fits;
-  logic [NUM_FUNCTIONS-1:0] held_any;
-  logic [NUM_FUNCTIONS-1:0] held_one;
+  func_vec_t [NUM_VCS-1:0] held_any;
+  func_vec_t [NUM_VCS-1:0] held_one;
   func_vec_t [NUM_VCS-1:0] posted_stall;
   logic pending_take;
   logic pending_hold;
   logic pending_arrived;
   logic [FUNC_W-1:0] pending_func;
+  logic pending_vc;
   logic [1:0] pending_units;
   logic pick;
+  logic reserve;
+  logic [FUNC_W-1:0] reserve_func;
+  logic [NUM_FUNCTIONS-1:0] func_ready;
+  logic lists_ahead;
   logic [1:0] take;
   logic [1:0] take_back;
   logic [1:0][1:0] take_units;
   logic [1:0] take_flr;
+  logic [1:0] release_units;
   logic [1:0] hold;
   logic [1:0] arrived;
   logic [1:0][FUNC_W-1:0] engine_func;
+  logic [1:0] engine_vc;
   logic [1:0] block_pick;
 
   fdl_rx_line_store u_line_store (
@@ -397,8 +403,6 @@ module fdl_rx_buffer #(
         .func_in_reset_i (func_in_reset_i),
         .func_contained_i(func_contained_i),
         .fits_i           (fits),
-        .small_fits_i     (small_fits),
-        .busy_fits_i      (busy_fits),
         .total_fits_i     (total_fits),
         .flr_fits_i       (flr_fits),
         .held_any_i       (held_any),
@@ -408,16 +412,22 @@ module fdl_rx_buffer #(
         .pending_hold_i   (pending_hold),
         .pending_arrived_i(pending_arrived),
         .pending_func_i   (pending_func),
+        .pending_vc_i     (pending_vc),
         .pending_units_i  (pending_units),
-        .pick_i           (pick),
+        .reserve_i        (reserve),
+        .reserve_func_i   (reserve_func),
+        .func_ready_i     (func_ready),
+        .lists_ahead_i    (lists_ahead),
         .p_retired_i      (p_retired_o),
         .take_o           (take[s]),
         .take_back_o      (take_back[s]),
         .take_units_o     (take_units[s]),
         .take_flr_o       (take_flr[s]),
+        .release_o        (release_units[s]),
         .hold_o           (hold[s]),
         .arrived_o        (arrived[s]),
         .share_func_o     (engine_func[s]),
+        .share_vc_o       (engine_vc[s]),
         .block_pick_o     (block_pick[s]),
         .free_o           (free[s]),
         .free_slot_o      (free_slot[s]),
@@ -436,8 +446,10 @@ module fdl_rx_buffer #(
   // The posted engine never takes units or holds a slot
   logic unused_posted_engine;
   assign unused_posted_engine = ^{take[SidePosted], take_back[SidePosted],
-                                  take_units[SidePosted], take_flr[SidePosted], hold[SidePosted],
+                                  take_units[SidePosted], take_flr[SidePosted],
+                                  release_units[SidePosted], hold[SidePosted],
                                   arrived[SidePosted], engine_func[SidePosted],
+                                  engine_vc[SidePosted],
                                   block_pick[SidePosted], free[SidePosted], free_slot[SidePosted]};
 
   // ---------------------------------------------------------------------------
@@ -509,13 +521,9 @@ module fdl_rx_buffer #(
   // ---------------------------------------------------------------------------
   // Completion shares and held requests
 
-  logic [NUM_FUNCTIONS-1:0] release_busy;
-  logic [NUM_FUNCTIONS-1:0] release_idle;
-  logic release_busy_total;
+  logic [NUM_FUNCTIONS-1:0] release_share;
+  logic [NUM_FUNCTIONS-1:0] share_room;
   logic release_total;
-  logic reserve;
-  logic [FUNC_W-1:0] reserve_func;
-  logic cancel;
 
   fdl_rx_shares #(
       .NUM_FUNCTIONS(NUM_FUNCTIONS)
@@ -526,9 +534,11 @@ module fdl_rx_buffer #(
       .take_back_i      (take_back[SideNonPosted]),
       .take_units_i     (take_units[SideNonPosted]),
       .take_flr_i       (take_flr[SideNonPosted]),
+      .release_i        (release_units[SideNonPosted]),
       .hold_i           (hold[SideNonPosted]),
       .arrived_i        (arrived[SideNonPosted]),
       .engine_func_i    (engine_func[SideNonPosted]),
+      .engine_vc_i      (engine_vc[SideNonPosted]),
       .cpl_done_i       (cpl_share_done_i),
       .cpl_done_func_i  (cpl_share_done_func_i),
       .cpl_done_units_i (cpl_share_done_units_i),
@@ -538,29 +548,25 @@ module fdl_rx_buffer #(
       .drop_back_i      (drop_back),
       .drop_back_func_i (drop_back_func),
       .drop_back_units_i(drop_back_units),
-      .pick_i              (pick),
-      .reserve_i           (reserve),
-      .reserve_func_i      (reserve_func),
-      .cancel_i            (cancel),
-      .cancel_func_i       (reserve_func),
-      .posted_stall_i      (posted_stall_i),
-      .posted_stall_o      (posted_stall),
-      .fits_o              (fits),
-      .small_fits_o        (small_fits),
-      .busy_fits_o         (busy_fits),
-      .total_fits_o        (total_fits),
-      .flr_fits_o          (flr_fits),
-      .held_any_o          (held_any),
-      .held_one_o          (held_one),
-      .pending_take_o      (pending_take),
-      .pending_hold_o      (pending_hold),
-      .pending_arrived_o   (pending_arrived),
-      .pending_func_o      (pending_func),
-      .pending_units_o     (pending_units),
-      .release_busy_o      (release_busy),
-      .release_idle_o      (release_idle),
-      .release_busy_total_o(release_busy_total),
-      .release_total_o     (release_total)
+      .pick_i           (pick),
+      .reserve_i        (reserve),
+      .reserve_func_i   (reserve_func),
+      .posted_stall_i   (posted_stall_i),
+      .posted_stall_o   (posted_stall),
+      .fits_o           (fits),
+      .total_fits_o     (total_fits),
+      .flr_fits_o       (flr_fits),
+      .held_any_o       (held_any),
+      .held_one_o       (held_one),
+      .pending_take_o   (pending_take),
+      .pending_hold_o   (pending_hold),
+      .pending_arrived_o(pending_arrived),
+      .pending_func_o   (pending_func),
+      .pending_vc_o     (pending_vc),
+      .pending_units_o  (pending_units),
+      .release_share_o  (release_share),
+      .share_room_o     (share_room),
+      .release_total_o  (release_total)
   );
 
   fdl_rx_held #(
@@ -576,16 +582,16 @@ module fdl_rx_buffer #(
       .append_slot_i  (append_slot),
       .append_func_i  (append_func),
       .append_vc_i    (append_vc),
-      .release_busy_i      (release_busy),
-      .release_idle_i      (release_idle),
-      .release_busy_total_i(release_busy_total),
-      .release_total_i     (release_total),
-      .posted_stall_i      (posted_stall),
-      .block_i             (block_pick[SideNonPosted]),
-      .pick_o              (pick),
-      .reserve_o           (reserve),
-      .reserve_func_o      (reserve_func),
-      .cancel_o            (cancel),
+      .release_share_i(release_share),
+      .share_room_i   (share_room),
+      .release_total_i(release_total),
+      .posted_stall_i (posted_stall),
+      .block_i        (block_pick[SideNonPosted]),
+      .pick_o         (pick),
+      .reserve_o      (reserve),
+      .reserve_func_o (reserve_func),
+      .func_ready_o   (func_ready),
+      .lists_ahead_o  (lists_ahead),
       .renumber_o     (renumber),
       .renumber_func_o(renumber_func),
       .renumber_seq_i (renumber_seq),

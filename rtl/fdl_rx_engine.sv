@@ -5,10 +5,11 @@
 // address, so a beat lands in the small output queue two cycles after it is
 // emitted, when its line data returns. The non-posted engine takes the
 // completion share units of a request that it sends on, and holds a request
-// whose function has no room, is stalled on its VC or has requests held: it
-// sends one HOLD beat and reads no line. A request that comes back from the
-// held lists is never held again, and a write that starts a function reset is
-// never held but waits at its queue head while the total of 136 is full.
+// that has no room, whose function and VC are stalled or have requests held,
+// or that arrives while a held list waits for room in the total: it sends one
+// HOLD beat and reads no line. A request that comes back from the held lists
+// is never held again, and a write that starts a function reset is never held
+// but waits at its queue head while the total of 136 is full.
 
 `include "fdl_assert.svh"
 
@@ -30,36 +31,42 @@ module fdl_rx_engine #(
     input logic [NUM_FUNCTIONS-1:0] func_in_reset_i,
     input logic [NUM_FUNCTIONS-1:0] func_contained_i,
 
-    // Completion shares: which numbers of units fit, the functions with
-    // requests held or stalled, the request of the cycle before that is not
-    // counted in them yet, and a held list picked in this cycle. Also the
-    // posted progress that reads wait for.
-    input  logic               [   NUM_FUNCTIONS-1:0][                  5:0] fits_i,
-    input  logic               [   NUM_FUNCTIONS-1:0][                  2:0] small_fits_i,
-    input  logic               [                 8:0]                        busy_fits_i,
+    // Completion shares: which numbers of units fit, the functions and VCs
+    // with requests held or stalled, the request of the cycle before and the
+    // reservation of this cycle that are not counted in them yet, the
+    // functions that may have a list picked in this cycle, and a list that
+    // waits for the total. Also the posted progress that reads wait for.
+    input  logic               [   NUM_FUNCTIONS-1:0][                  8:0] fits_i,
     input  logic               [                 8:0]                        total_fits_i,
     input  logic               [                 8:0]                        flr_fits_i,
-    input  logic               [   NUM_FUNCTIONS-1:0]                        held_any_i,
-    input  logic               [   NUM_FUNCTIONS-1:0]                        held_one_i,
+    input  fdl_pkg::func_vec_t [fdl_pkg::NUM_VCS-1:0]                        held_any_i,
+    input  fdl_pkg::func_vec_t [fdl_pkg::NUM_VCS-1:0]                        held_one_i,
     input  fdl_pkg::func_vec_t [fdl_pkg::NUM_VCS-1:0]                        posted_stall_i,
     input  logic                                                             pending_take_i,
     input  logic                                                             pending_hold_i,
     input  logic                                                             pending_arrived_i,
     input  logic               [ fdl_pkg::FUNC_W-1:0]                        pending_func_i,
+    input  logic                                                             pending_vc_i,
     input  logic               [                 1:0]                        pending_units_i,
-    input  logic                                                             pick_i,
+    input  logic                                                             reserve_i,
+    input  logic               [ fdl_pkg::FUNC_W-1:0]                        reserve_func_i,
+    input  logic               [   NUM_FUNCTIONS-1:0]                        func_ready_i,
+    input  logic                                                             lists_ahead_i,
     input  logic               [fdl_pkg::NUM_VCS-1:0][fdl_pkg::TICKET_W-1:0] p_retired_i,
 
-    // Units taken, of a request that came back or not, a request held, a
-    // request that came back reaching the engine, and their function. While a
-    // checked take waits to go, no held list may be picked.
+    // Units taken, of a request that came back or not, the reservation of a
+    // request that came back given up, a request held, a request that came
+    // back reaching the engine, and their function and VC. While a checked
+    // take waits to go, no held list may be picked.
     output logic                       take_o,
     output logic                       take_back_o,
     output logic [                1:0] take_units_o,
     output logic                       take_flr_o,
+    output logic                       release_o,
     output logic                       hold_o,
     output logic                       arrived_o,
     output logic [fdl_pkg::FUNC_W-1:0] share_func_o,
+    output logic                       share_vc_o,
     output logic                       block_pick_o,
 
     // Non-posted slot done with
@@ -104,6 +111,7 @@ module fdl_rx_engine #(
   logic [NUM_VCS-1:0] head_hold;
   logic [NUM_VCS-1:0] head_short;
   logic [NUM_VCS-1:0] head_behind;
+  logic [NUM_VCS-1:0][3:0] head_own_step;
   logic [NUM_VCS-1:0] head_blocked;
   logic [NUM_VCS-1:0] head_with_line;
   logic [NUM_VCS-1:0] unchecked;
@@ -140,46 +148,52 @@ module fdl_rx_engine #(
   // unless a link down met it while held, since it is dropped. A request that
   // came back is never held, because its units were reserved when its list
   // was picked. Any other counted request is held when it has no room, its
-  // function and VC are stalled, or its function has requests held, but a
-  // memory read only once the posted TLPs ahead of it have finished, so that
-  // it never needs its ticket again. Until then it waits, and the other VC's
-  // head may go first. A function-reset write waits in the same way while the
-  // total of 136 is full, because its function's held list would give it back
-  // only with room in the share. The room looks up the function's fit bits
-  // first and adds the request not yet counted and a pick in this cycle
-  // afterwards, to keep their registers off the long path.
+  // function and VC are stalled or have requests held, or a held list waits
+  // for room in the total alone, but a memory read only once the posted TLPs
+  // ahead of it have finished, so that it never needs its ticket again. Until
+  // then it waits, and the other VC's head may go first. A function-reset
+  // write waits in the same way while the total of 136 is full, because its
+  // function's held list would give it back only with room in the share. The
+  // room looks up the fit bits first and adds afterwards the request not yet
+  // counted, the reservation of this cycle and, in the function's share, a
+  // pick of the function's lists in this cycle, which are all registered. A
+  // pick of another function's list allows for this take in the total itself.
   always_comb begin
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
       logic [TICKET_W-1:0] ticket_gap;
       logic ticket_reached;
       logic [FUNC_W-1:0] func;
-      logic [5:0] fits;
-      logic [2:0] small_fits;
+      logic [8:0] fits;
       logic pending_here;
-      logic [2:0] own_step;
+      logic [3:0] own_step;
       logic [3:0] total_step;
       logic room;
       logic behind;
       func = share_func(rec_i[v]);
       fits = fits_i[func];
-      small_fits = small_fits_i[func];
       pending_here = pending_func_i == func;
-      total_step = 4'(rec_i[v].unit_count) - 4'd1 + 4'(pending_units_i) + (pick_i ? 4'd3 : 4'd0);
-      own_step = 3'(rec_i[v].unit_count) - 3'd1
-          + ((pending_take_i && pending_here) ? 3'(pending_units_i) : 3'd0);
-      room = (fits[own_step] && busy_fits_i[total_step])
-          || (own_step < 3'd3 && small_fits[own_step[1:0]] && total_fits_i[total_step]);
-      behind = (held_any_i[func] && !(pending_arrived_i && pending_here && held_one_i[func]))
-          || (pending_hold_i && pending_here);
-      ticket_gap = p_retired_i[rec_i[v].hdr.vc] - rec_i[v].ticket;
+      total_step = 4'(rec_i[v].unit_count) - 4'd1 + 4'(pending_units_i) + (reserve_i ? 4'd3 : 4'd0);
+      own_step = 4'(rec_i[v].unit_count) - 4'd1
+          + ((pending_take_i && pending_here) ? 4'(pending_units_i) : 4'd0)
+          + ((reserve_i && reserve_func_i == func) ? 4'd3 : 4'd0);
+      head_own_step[v] = own_step;
+      if (func_ready_i[func]) begin
+        own_step = own_step + 4'd3;
+      end
+      room = own_step < 4'd9 && fits[own_step] && total_fits_i[total_step];
+      behind = (held_any_i[v][func]
+                && !(pending_arrived_i && pending_here && pending_vc_i == 1'(v) && held_one_i[v][func]))
+          || (pending_hold_i && pending_here && pending_vc_i == 1'(v));
+      ticket_gap = p_retired_i[v] - rec_i[v].ticket;
       ticket_reached = rec_marks_i[v].held || !ticket_gap[TICKET_W-1];
       head_counted[v] = NON_POSTED && !rec_i[v].cut_off && rec_i[v].unit_count != 2'd0
           && !(rec_marks_i[v].held && rec_marks_i[v].down);
       head_back[v] = rec_marks_i[v].held;
       head_behind[v] = behind;
-      head_short[v] = head_counted[v] && !head_back[v] && !rec_i[v].flr && (!room || behind);
+      head_short[v] = head_counted[v] && !head_back[v] && !rec_i[v].flr
+          && !(fits[head_own_step[v]] && total_fits_i[total_step]);
       head_full[v] = head_counted[v] && !head_back[v] && (rec_i[v].flr ? !flr_fits_i[total_step]
-          : !room || behind || posted_stall_i[rec_i[v].hdr.vc][func]);
+          : !room || behind || lists_ahead_i || posted_stall_i[v][func]);
       head_hold[v] = head_full[v] && !rec_i[v].flr;
       head_blocked[v] = head_full[v]
           && (rec_i[v].flr || (rec_i[v].hdr.tlp_type == TLP_MRD && !ticket_reached));
@@ -319,14 +333,17 @@ module fdl_rx_engine #(
   end
 
   // Shares, the slot and the held request's arrival. A request that came back
-  // arrives also when a link down met it, and then takes nothing.
+  // arrives also when a link down met it, and then takes nothing, but gives
+  // its reservation back all the same.
   assign take_o = emit && first_beat && head_counted[cur_vc] && !cur_hold;
   assign take_back_o = cur_marks.held;
   assign take_units_o = cur_rec.unit_count;
   assign take_flr_o = cur_rec.flr;
+  assign release_o = NON_POSTED && emit && first_beat && cur_marks.held && cur_marks.reserved;
   assign hold_o = emit && first_beat && cur_hold;
   assign arrived_o = NON_POSTED && emit && first_beat && cur_marks.held;
   assign share_func_o = share_func(cur_rec);
+  assign share_vc_o = cur_vc;
   assign free_o = NON_POSTED && emit && last_beat && !cur_hold;
   assign free_slot_o = rec_slot_i[cur_vc];
 
@@ -526,12 +543,17 @@ module fdl_rx_engine #(
   `FDL_ASSERT(GrantedLineSent, line_gnt_i |-> emit)
   `FDL_ASSERT(FlrNeverHeld, emit && cur_hold |-> !cur_rec.flr)
   `FDL_ASSERT(BackNeverHeld, emit && cur_hold |-> !cur_marks.held)
-  // A stall may begin after the decision, which then stands
+  // A stall, requests held or a list waiting for the total may begin after
+  // the decision, which then stands. No list is picked beside the take, so
+  // its room holds without the allowance for a pick.
   `FDL_ASSERT(
       CheckedStillRight,
       emit && first_beat && head_with_line[cur_vc] |-> checked_q[cur_vc] && (checked_hold_q[cur_vc] || !head_short[cur_vc]))
-  `FDL_ASSERT(NoPickBesideCheckedTake,
-              emit && first_beat && head_with_line[cur_vc] && !checked_hold_q[cur_vc] |-> !pick_i)
+  `FDL_ASSERT(BackWasReserved,
+              emit && first_beat && cur_marks.held && !cur_marks.down
+              |-> cur_marks.reserved)
+  `FDL_ASSERT(QueuesOfTheirVcs,
+              (!rec_valid_i[0] || rec_i[0].hdr.vc == 1'b0) && (!rec_valid_i[1] || rec_i[1].hdr.vc == 1'b1))
   `FDL_COVER(BothVcsWaiting, !active_q && rec_valid_i == 2'b11)
   `FDL_COVER(RequestHeld, emit && cur_hold)
   `FDL_COVER(ReadWaitsForTicket, !active_q && rec_valid_i[0] && head_blocked[0])
@@ -540,8 +562,11 @@ module fdl_rx_engine #(
   `FDL_COVER(FlrPastShare, take_o && take_flr_o && !fits_i[share_func_o][0])
   `FDL_COVER(HeldRequestBack, emit && cur_marks.held && !cur_hold)
   `FDL_COVER(HeldBehindHeld, emit && cur_hold && head_behind[cur_vc])
-  `FDL_COVER(HeldForStall, emit && cur_hold && !head_short[cur_vc])
-  `FDL_COVER(TakeBesidePick, take_o && pick_i)
+  `FDL_COVER(HeldWithRoom, emit && cur_hold && !head_short[cur_vc])
+  `FDL_COVER(HeldForLists,
+             emit && cur_hold && lists_ahead_i && !head_short[cur_vc] && !head_behind[cur_vc])
+  `FDL_COVER(TakeBesideReserve, take_o && !take_back_o && reserve_i)
+  `FDL_COVER(ReleaseOfDown, release_o && !take_o)
   `FDL_COVER(MultiLineTlp, emit && !first_beat && last_beat)
   `FDL_COVER(CutOffDropped, emit && first_beat && cur_rec.cut_off)
 

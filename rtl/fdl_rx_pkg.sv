@@ -47,11 +47,13 @@ package fdl_rx_pkg;
   } rx_rec_t;
 
   // Marks of a non-posted request that was held for its completion share and
-  // came back: held, and a link down or a reset of its function met it there
+  // came back: held, a link down or a reset of its function met it there, and
+  // it reserved three units of its share on its way back
   typedef struct packed {
     logic held;
     logic down;
     logic reset;
+    logic reserved;
   } rx_marks_t;
 
   // One lane of the input pair, with the target function of a first beat

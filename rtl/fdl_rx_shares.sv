@@ -2,33 +2,33 @@
 // the completions that its dispatched non-posted requests will make, and give
 // them back as the transmit queues pop the completions or a request ends
 // without one. A held request on its way back reserves three units from the
-// cycle after its list is picked, and its take at the engine swaps them for
-// its own. We also count per function the requests held and not yet back at
-// the engine, because the function's new requests are held behind them.
+// cycle after its list is picked until it leaves the engine. We also count per
+// function and VC the requests held and not yet back at the engine, because
+// the new requests of that function and VC are held behind them.
 
 `include "fdl_assert.svh"
 
 module fdl_rx_shares #(
     parameter int unsigned NUM_FUNCTIONS = fdl_pkg::NUM_FUNCTIONS,
     parameter int unsigned FUNC_SHARE    = 96,
-    parameter int unsigned BUSY_TOTAL    = 104,
-    parameter int unsigned FUNC_RESERVE  = 3,
     parameter int unsigned TOTAL_SHARE   = 128,
     parameter int unsigned FLR_TOTAL     = 136
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    // Non-posted engine, one request a cycle: units taken (of a request that
-    // came back, in place of its reservation), a request held, and a held
-    // request back at the engine
+    // Non-posted engine, one request a cycle: units taken (also by a request
+    // that came back), the reservation of a request that came back given up
+    // as it leaves, a request held, and a held request back at the engine
     input logic                       take_i,
     input logic                       take_back_i,
     input logic [                1:0] take_units_i,
     input logic                       take_flr_i,
+    input logic                       release_i,
     input logic                       hold_i,
     input logic                       arrived_i,
     input logic [fdl_pkg::FUNC_W-1:0] engine_func_i,
+    input logic                       engine_vc_i,
 
     // Units given back: completions popped by the transmit queues, reads that
     // end in the AXI manager without a completion, requests that the dispatch
@@ -43,42 +43,37 @@ module fdl_rx_shares #(
     input logic [fdl_pkg::FUNC_W-1:0] drop_back_func_i,
     input logic [                1:0] drop_back_units_i,
 
-    // Held lists: a list picked in this cycle, a reservation for the request
-    // picked in the cycle before, and one given up because a link down met it
+    // Held lists: a list picked in this cycle, and the reservation of the
+    // request picked in the cycle before
     input logic                       pick_i,
     input logic                       reserve_i,
     input logic [fdl_pkg::FUNC_W-1:0] reserve_func_i,
-    input logic                       cancel_i,
-    input logic [fdl_pkg::FUNC_W-1:0] cancel_func_i,
 
     input  fdl_pkg::func_vec_t [fdl_pkg::NUM_VCS-1:0] posted_stall_i,
     output fdl_pkg::func_vec_t [fdl_pkg::NUM_VCS-1:0] posted_stall_o,
 
-    // For the engine: which numbers of units, one to six, fit in each
-    // function's share and one to three in its reserve part, which numbers,
-    // one to nine, fit in the busy total, the total and the total of
-    // function-reset writes, the functions with requests held, and the
-    // engine's request of the cycle before, not yet counted in them
-    output logic [  NUM_FUNCTIONS-1:0][5:0] fits_o,
-    output logic [  NUM_FUNCTIONS-1:0][2:0] small_fits_o,
-    output logic [                8:0]      busy_fits_o,
-    output logic [                8:0]      total_fits_o,
-    output logic [                8:0]      flr_fits_o,
-    output logic [  NUM_FUNCTIONS-1:0]      held_any_o,
-    output logic [  NUM_FUNCTIONS-1:0]      held_one_o,
-    output logic                            pending_take_o,
-    output logic                            pending_hold_o,
-    output logic                            pending_arrived_o,
-    output logic [fdl_pkg::FUNC_W-1:0]      pending_func_o,
-    output logic [                1:0]      pending_units_o,
+    // For the engine: which numbers of units, one to nine, fit in each
+    // function's share, in the total and in the total of function-reset
+    // writes, the functions and VCs with requests held, and the engine's
+    // request of the cycle before, not yet counted in them
+    output logic               [NUM_FUNCTIONS-1:0][8:0] fits_o,
+    output logic               [              8:0]      total_fits_o,
+    output logic               [              8:0]      flr_fits_o,
+    output fdl_pkg::func_vec_t [fdl_pkg::NUM_VCS-1:0]   held_any_o,
+    output fdl_pkg::func_vec_t [fdl_pkg::NUM_VCS-1:0]   held_one_o,
+    output logic                                        pending_take_o,
+    output logic                                        pending_hold_o,
+    output logic                                        pending_arrived_o,
+    output logic               [fdl_pkg::FUNC_W-1:0]    pending_func_o,
+    output logic                                        pending_vc_o,
+    output logic               [              1:0]      pending_units_o,
 
     // For the held lists, after this cycle's updates: functions with room for
-    // three more units in the share or in the reserve part, and whether three
-    // more units fit in the busy total and in the total besides this cycle's
-    // take, which the counts hold only a cycle later
-    output logic [NUM_FUNCTIONS-1:0] release_busy_o,
-    output logic [NUM_FUNCTIONS-1:0] release_idle_o,
-    output logic                     release_busy_total_o,
+    // three more units besides this cycle's take, the same without the take,
+    // and whether three more units fit in the total besides this cycle's take
+    // and pick and any take in the next cycle
+    output logic [NUM_FUNCTIONS-1:0] release_share_o,
+    output logic [NUM_FUNCTIONS-1:0] share_room_o,
     output logic                     release_total_o
 );
 
@@ -89,21 +84,23 @@ module fdl_rx_shares #(
   localparam int unsigned CountW = $clog2(FLR_TOTAL + 1);
   localparam int unsigned TotalW = $clog2(FLR_TOTAL + 1);
   localparam int unsigned HeldW = $clog2(fdl_pkg::RX_HDR_CREDITS + 1);
-  localparam int unsigned NumGives = 4;
-  // A request, the take before it and a pick beside it need at most nine
-  // units of the total, and twelve with a pick of the cycle before
-  localparam int unsigned OwnSteps = 2 * MaxUnits;
-  localparam int unsigned SmallSteps = FUNC_RESERVE;
-  localparam int unsigned TotalSteps = 3 * MaxUnits;
-  localparam int unsigned PlainSteps = TotalSteps + MaxUnits;
+  localparam int unsigned NumGives = 3;
+  // A request, the take before it and a reservation or a pick beside it need
+  // at most nine units
+  localparam int unsigned FitSteps = 3 * MaxUnits;
+  // A pick needs its own three units on top of this cycle's take and pick and
+  // the next cycle's take
+  localparam int unsigned ReleaseSteps = 4 * MaxUnits;
 
   logic take_q;
   logic take_back_q;
   logic [1:0] take_units_q;
   logic take_flr_q;
+  logic release_q;
   logic hold_q;
   logic arrived_q;
   logic [FUNC_W-1:0] engine_func_q;
+  logic engine_vc_q;
   logic [NumGives-1:0] give_q;
   logic [FUNC_W-1:0] give_func_q[NumGives];
   logic [1:0] give_units_q[NumGives];
@@ -111,31 +108,31 @@ module fdl_rx_shares #(
   logic [CountW-1:0] count_q[NUM_FUNCTIONS];
   logic [CountW-1:0] count_d[NUM_FUNCTIONS];
   logic [TotalW-1:0] total_q, total_d;
-  logic [HeldW-1:0] held_q[NUM_FUNCTIONS];
-  logic [HeldW-1:0] held_d[NUM_FUNCTIONS];
+  logic [HeldW-1:0] held_q[NUM_VCS][NUM_FUNCTIONS];
+  logic [HeldW-1:0] held_d[NUM_VCS][NUM_FUNCTIONS];
 
-  logic [NUM_FUNCTIONS-1:0][OwnSteps-1:0] fits_q, fits_d;
-  logic [NUM_FUNCTIONS-1:0][SmallSteps-1:0] small_q, small_d;
-  logic [TotalSteps-1:0] busy_q, busy_d;
-  logic [TotalSteps-1:0] total_fits_q, total_fits_d;
-  logic [TotalSteps-1:0] flr_fits_q, flr_fits_d;
-  logic [NUM_FUNCTIONS-1:0] held_any_q, held_any_d;
-  logic [NUM_FUNCTIONS-1:0] held_one_q, held_one_d;
-  fdl_pkg::func_vec_t [NUM_VCS-1:0] posted_stall_q;
+  logic [NUM_FUNCTIONS-1:0][FitSteps-1:0] fits_q, fits_d;
+  logic [FitSteps-1:0] total_fits_q, total_fits_d;
+  logic [FitSteps-1:0] flr_fits_q, flr_fits_d;
+  func_vec_t [NUM_VCS-1:0] held_any_q, held_any_d;
+  func_vec_t [NUM_VCS-1:0] held_one_q, held_one_d;
+  func_vec_t [NUM_VCS-1:0] posted_stall_q;
 
   // Engine requests and gives are registered on entry
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       take_q         <= 1'b0;
+      release_q      <= 1'b0;
       hold_q         <= 1'b0;
       arrived_q      <= 1'b0;
       give_q         <= '0;
       posted_stall_q <= '0;
     end else begin
       take_q         <= take_i;
+      release_q      <= release_i;
       hold_q         <= hold_i;
       arrived_q      <= arrived_i;
-      give_q         <= {cancel_i, drop_back_i, rd_back_i, cpl_done_i};
+      give_q         <= {drop_back_i, rd_back_i, cpl_done_i};
       posted_stall_q <= posted_stall_i;
     end
   end
@@ -145,24 +142,22 @@ module fdl_rx_shares #(
     take_units_q    <= take_units_i;
     take_flr_q      <= take_flr_i;
     engine_func_q   <= engine_func_i;
+    engine_vc_q     <= engine_vc_i;
     give_func_q[0]  <= cpl_done_func_i;
     give_func_q[1]  <= rd_back_func_i;
     give_func_q[2]  <= drop_back_func_i;
-    give_func_q[3]  <= cancel_func_i;
     give_units_q[0] <= cpl_done_units_i;
     give_units_q[1] <= rd_back_units_i;
     give_units_q[2] <= drop_back_units_i;
-    give_units_q[3] <= 2'(MaxUnits);
   end
 
-  // Counts after this cycle's take, gives and reservation. A take of a request
-  // that came back gives its reservation back.
+  // Counts after this cycle's take, release, gives and reservation
   always_comb begin
     logic [TotalW+2:0] total_adds;
     logic [TotalW+2:0] total_subs;
     total_adds = (TotalW + 3)'(take_q ? take_units_q : 2'd0)
         + (TotalW + 3)'(reserve_i ? MaxUnits : 0);
-    total_subs = (TotalW + 3)'((take_q && take_back_q) ? MaxUnits : 0);
+    total_subs = (TotalW + 3)'(release_q ? MaxUnits : 0);
     for (int unsigned g = 0; g < NumGives; g++) begin
       if (give_q[g]) begin
         total_subs += (TotalW + 3)'(give_units_q[g]);
@@ -176,81 +171,72 @@ module fdl_rx_shares #(
       engine_here = engine_func_q == FUNC_W'(f);
       adds = (CountW + 3)'((take_q && engine_here) ? take_units_q : 2'd0)
           + (CountW + 3)'((reserve_i && reserve_func_i == FUNC_W'(f)) ? MaxUnits : 0);
-      subs = (CountW + 3)'((take_q && take_back_q && engine_here) ? MaxUnits : 0);
+      subs = (CountW + 3)'((release_q && engine_here) ? MaxUnits : 0);
       for (int unsigned g = 0; g < NumGives; g++) begin
         if (give_q[g] && give_func_q[g] == FUNC_W'(f)) begin
           subs += (CountW + 3)'(give_units_q[g]);
         end
       end
       count_d[f] = CountW'((CountW + 3)'(count_q[f]) + adds - subs);
-      held_d[f] = held_q[f] + HeldW'(hold_q && engine_here) - HeldW'(arrived_q && engine_here);
-      held_any_d[f] = held_d[f] != '0;
-      held_one_d[f] = held_d[f] == HeldW'(1);
+      for (int unsigned v = 0; v < NUM_VCS; v++) begin
+        logic list_here;
+        list_here = engine_here && engine_vc_q == 1'(v);
+        held_d[v][f] = held_q[v][f] + HeldW'(hold_q && list_here)
+            - HeldW'(arrived_q && list_here);
+        held_any_d[v][f] = held_d[v][f] != '0;
+        held_one_d[v][f] = held_d[v][f] == HeldW'(1);
+      end
     end
   end
 
-  // Which numbers of units still fit after this cycle's updates. The counts
-  // do not hold this cycle's pick yet, so the total's bits are worked out
-  // with and without its three units, and the pick selects at the end.
-  logic [PlainSteps:1] busy_plain;
-  logic [PlainSteps:1] total_plain;
-  logic [PlainSteps:1] flr_plain;
-  logic [TotalSteps:1] busy_next;
-  logic [TotalSteps:1] total_next;
-  logic [TotalSteps:1] flr_next;
+  // Which numbers of units still fit after this cycle's updates
+  logic [ReleaseSteps:1] total_plain;
 
   always_comb begin
-    for (int unsigned j = 1; j <= PlainSteps; j++) begin
-      busy_plain[j]  = 32'(total_d) + j <= BUSY_TOTAL;
+    for (int unsigned j = 1; j <= ReleaseSteps; j++) begin
       total_plain[j] = 32'(total_d) + j <= TOTAL_SHARE;
-      flr_plain[j]   = 32'(total_d) + j <= FLR_TOTAL;
     end
-    for (int unsigned j = 1; j <= TotalSteps; j++) begin
-      busy_next[j]  = pick_i ? busy_plain[j+MaxUnits] : busy_plain[j];
-      total_next[j] = pick_i ? total_plain[j+MaxUnits] : total_plain[j];
-      flr_next[j]   = pick_i ? flr_plain[j+MaxUnits] : flr_plain[j];
-    end
-    for (int unsigned k = 0; k < TotalSteps; k++) begin
-      busy_d[k]       = busy_next[k+1];
-      total_fits_d[k] = total_next[k+1];
-      flr_fits_d[k]   = flr_next[k+1];
-    end
-    for (int unsigned f = 0; f < NUM_FUNCTIONS; f++) begin
-      for (int unsigned k = 0; k < OwnSteps; k++) begin
+    for (int unsigned k = 0; k < FitSteps; k++) begin
+      total_fits_d[k] = total_plain[k+1];
+      flr_fits_d[k]   = 32'(total_d) + k + 1 <= FLR_TOTAL;
+      for (int unsigned f = 0; f < NUM_FUNCTIONS; f++) begin
         fits_d[f][k] = 32'(count_d[f]) + k + 1 <= FUNC_SHARE;
-      end
-      for (int unsigned k = 0; k < SmallSteps; k++) begin
-        small_d[f][k] = 32'(count_d[f]) + k + 1 <= FUNC_RESERVE;
       end
     end
   end
 
-  // A held request comes back while three units fit by either rule. A list is
-  // never picked in the cycle after its own pick, so its function's count
-  // needs no allowance for a pick. The engine's take of this cycle selects
-  // the total's bits last, so the pick in the next cycle reads one register
-  // for each rule.
+  // A held request comes back while three units fit. The counts hold this
+  // cycle's take and the reservation of this cycle's pick only from the next
+  // cycle, so both are added here, the take last because it is the latest
+  // input. A function's lists are never picked in the cycle after a pick of
+  // either, and the engine allows for a pick of its own function in the cycle
+  // of its take, so the share needs nothing more. The total allows for a take
+  // of three units in the cycle of the pick, because the engine's check of the
+  // total does not look at the pick.
   logic [1:0] take_new_units;
+  logic [MaxUnits:0] total_after_pick;
 
   assign take_new_units = (take_i && !take_back_i) ? take_units_i : 2'd0;
 
   always_comb begin
-    for (int unsigned f = 0; f < NUM_FUNCTIONS; f++) begin
-      release_busy_o[f] = fits_d[f][MaxUnits-1];
-      release_idle_o[f] = small_d[f][MaxUnits-1];
+    for (int unsigned t = 0; t <= MaxUnits; t++) begin
+      total_after_pick[t] = pick_i ? total_plain[3*MaxUnits+t] : total_plain[2*MaxUnits+t];
     end
-    release_busy_total_o = busy_next[MaxUnits+32'(take_new_units)];
-    release_total_o = total_next[MaxUnits+32'(take_new_units)];
+    release_total_o = total_after_pick[take_new_units];
+    for (int unsigned f = 0; f < NUM_FUNCTIONS; f++) begin
+      logic take_here;
+      take_here = engine_func_i == FUNC_W'(f);
+      share_room_o[f] = fits_d[f][MaxUnits-1];
+      release_share_o[f] = fits_d[f][MaxUnits-1+(take_here ? 32'(take_new_units) : 0)];
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q      <= '{default: '0};
-      held_q       <= '{default: '0};
+      held_q       <= '{default: '{default: '0}};
       total_q      <= '0;
       fits_q       <= '1;
-      small_q      <= '1;
-      busy_q       <= '1;
       total_fits_q <= '1;
       flr_fits_q   <= '1;
       held_any_q   <= '0;
@@ -260,8 +246,6 @@ module fdl_rx_shares #(
       held_q       <= held_d;
       total_q      <= total_d;
       fits_q       <= fits_d;
-      small_q      <= small_d;
-      busy_q       <= busy_d;
       total_fits_q <= total_fits_d;
       flr_fits_q   <= flr_fits_d;
       held_any_q   <= held_any_d;
@@ -270,8 +254,6 @@ module fdl_rx_shares #(
   end
 
   assign fits_o = fits_q;
-  assign small_fits_o = small_q;
-  assign busy_fits_o = busy_q;
   assign total_fits_o = total_fits_q;
   assign flr_fits_o = flr_fits_q;
   assign held_any_o = held_any_q;
@@ -281,50 +263,19 @@ module fdl_rx_shares #(
   assign pending_hold_o = hold_q;
   assign pending_arrived_o = arrived_q;
   assign pending_func_o = engine_func_q;
-  // A take of a request that came back adds nothing to the total
+  assign pending_vc_o = engine_vc_q;
+  // A take of a request that came back adds no more than its reservation
   assign pending_units_o = (take_q && !take_back_q) ? take_units_q : 2'd0;
 
   // ---------------------------------------------------------------------------
   // Checks
 
-  // Room for a new request's units on top of the take before it and a pick
-  // beside it, as the engine looks it up
-  logic [2:0] take_own_step;
-  logic [3:0] take_total_step;
-  logic take_room;
-
-  always_comb begin
-    take_total_step = 4'(take_units_i) - 4'd1 + 4'(pending_units_o) + (pick_i ? 4'd3 : 4'd0);
-    take_own_step = 3'(take_units_i) - 3'd1
-        + ((engine_func_q == engine_func_i) ? 3'(pending_units_o) : 3'd0);
-    take_room = take_flr_i ? flr_fits_q[take_total_step]
-        : (fits_q[engine_func_i][take_own_step] && busy_q[take_total_step])
-        || (take_own_step < 3'(SmallSteps) && small_q[engine_func_i][take_own_step[1:0]]
-            && total_fits_q[take_total_step]);
-  end
-
-  // Units that a new request brings its function's count and the total to,
-  // with the take before it, the reservation of the pick before it and a pick
-  // beside it. The gives of the last two cycles are left out.
-  logic [CountW+2:0] take_own_after;
-  logic [TotalW+2:0] take_total_after;
-
-  assign take_own_after = (CountW + 3)'(count_q[engine_func_i]) + (CountW + 3)'(take_units_i)
-      + ((engine_func_q == engine_func_i) ? (CountW + 3)'(pending_units_o) : '0)
-      + ((reserve_i && reserve_func_i == engine_func_i) ? (CountW + 3)'(MaxUnits) : '0);
-  assign take_total_after = (TotalW + 3)'(total_q) + (TotalW + 3)'(take_units_i)
-      + (TotalW + 3)'(pending_units_o) + (reserve_i ? (TotalW + 3)'(MaxUnits) : '0)
-      + (pick_i ? (TotalW + 3)'(MaxUnits) : '0);
-
-  logic new_take;
-  assign new_take = take_i && !take_back_i && !take_flr_i;
-
   // Within the shares, every unit given back was taken, and the total is the
   // sum of the functions' counts. Only function-reset writes pass 96 or 128.
-  // The counts cannot tell which units given back were theirs, so the bounds
-  // on the others are checked where the counts grow by them: at the take of a
-  // new request, and at a reservation, against the counts that its pick
-  // looked up. A take of a request that came back only swaps its reservation.
+  // The counts cannot tell which units given back were theirs, so each
+  // function keeps a bound on its units of such writes: the writes taken, but
+  // never more than its count. The bounds of 96 and 128 are checked on the
+  // counts less these bounds, every cycle, reservations included.
   logic [TotalW+6:0] count_sum;
 
   always_comb begin
@@ -335,52 +286,39 @@ module fdl_rx_shares #(
   end
 
 `ifndef SYNTHESIS
-  // The engine's request of two cycles before, which the pick behind a
-  // reservation did not see in the function's count, and the reservations
-  // not yet swapped or given up
-  logic take_before_q;
-  logic take_flr_before_q;
-  logic [FUNC_W-1:0] func_before_q;
-  logic [HeldW-1:0] reserved_q[NUM_FUNCTIONS];
-  int signed reserve_own;
-  int signed reserve_total;
+  int unsigned flr_bound_q[NUM_FUNCTIONS];
+  int unsigned flr_bound_sum;
+  int unsigned reserved_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      take_before_q <= 1'b0;
-      reserved_q    <= '{default: '0};
+      flr_bound_q <= '{default: 0};
+      reserved_q  <= 0;
     end else begin
-      take_before_q <= take_q;
       for (int unsigned f = 0; f < NUM_FUNCTIONS; f++) begin
-        reserved_q[f] <= reserved_q[f]
-            + HeldW'(reserve_i && reserve_func_i == FUNC_W'(f))
-            - HeldW'(give_q[3] && give_func_q[3] == FUNC_W'(f))
-            - HeldW'(take_q && take_back_q && engine_func_q == FUNC_W'(f));
+        int unsigned bound;
+        bound = flr_bound_q[f]
+            + int'(take_q && take_flr_q && engine_func_q == FUNC_W'(f));
+        flr_bound_q[f] <= (bound > int'(count_d[f])) ? int'(count_d[f]) : bound;
       end
+      reserved_q <= reserved_q + (reserve_i ? MaxUnits : 0) - (release_q ? MaxUnits : 0);
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    take_flr_before_q <= take_flr_q;
-    func_before_q     <= engine_func_q;
+  always_comb begin
+    flr_bound_sum = 0;
+    for (int unsigned f = 0; f < NUM_FUNCTIONS; f++) begin
+      flr_bound_sum += flr_bound_q[f];
+    end
   end
 
-  assign reserve_own = int'(count_q[reserve_func_i])
-      - int'(take_before_q && take_flr_before_q && func_before_q == reserve_func_i);
-  assign reserve_total = int'(total_q);
-
-  for (genvar f = 0; f < NUM_FUNCTIONS; f++) begin : gen_reserved
-    logic [1:0] swapped;
-    assign swapped = 2'(give_q[3] && give_func_q[3] == FUNC_W'(f))
-        + 2'(take_q && take_back_q && engine_func_q == FUNC_W'(f));
-    `FDL_ASSERT(ReservedNotNegative, 32'(reserved_q[f]) >= 32'(swapped))
+  for (genvar f = 0; f < NUM_FUNCTIONS; f++) begin : gen_bound
+    `FDL_ASSERT(OthersWithinShare, int'(count_q[f]) - int'(flr_bound_q[f]) <= int'(FUNC_SHARE))
   end
 
-  `FDL_ASSERT(ReserveWithinShare,
-              reserve_i |-> (reserve_own + int'(MaxUnits) <= int'(FUNC_SHARE)
-                             && reserve_total + int'(MaxUnits) <= int'(BUSY_TOTAL))
-              || (reserve_own + int'(MaxUnits) <= int'(FUNC_RESERVE)
-                  && reserve_total + int'(MaxUnits) <= int'(TOTAL_SHARE)))
+  `FDL_ASSERT(OthersWithinTotal, int'(total_q) - int'(flr_bound_sum) <= int'(TOTAL_SHARE))
+  `FDL_ASSERT(ReservedWithinTotal, reserved_q <= 32'(total_q))
+  `FDL_ASSERT(ReleaseWasReserved, release_q |-> reserved_q >= MaxUnits)
 `endif
 
   for (genvar f = 0; f < NUM_FUNCTIONS; f++) begin : gen_check
@@ -388,8 +326,7 @@ module fdl_rx_shares #(
     logic [CountW+2:0] takes_here;
 
     always_comb begin
-      gives_here = (take_q && take_back_q && engine_func_q == FUNC_W'(f)) ? (CountW + 3)'(MaxUnits)
-          : '0;
+      gives_here = (release_q && engine_func_q == FUNC_W'(f)) ? (CountW + 3)'(MaxUnits) : '0;
       for (int unsigned g = 0; g < NumGives; g++) begin
         if (give_q[g] && give_func_q[g] == FUNC_W'(f)) begin
           gives_here += (CountW + 3)'(give_units_q[g]);
@@ -401,30 +338,27 @@ module fdl_rx_shares #(
 
     `FDL_ASSERT(CountWithinTotal, 32'(count_q[f]) <= FLR_TOTAL)
     `FDL_ASSERT(GivenBackWasTaken, gives_here <= takes_here)
-    `FDL_ASSERT(HeldNotNegative,
-                arrived_q && engine_func_q == FUNC_W'(f) |-> held_q[f] != '0)
+    for (genvar v = 0; v < NUM_VCS; v++) begin : gen_vc
+      `FDL_ASSERT(HeldNotNegative,
+                  arrived_q && engine_func_q == FUNC_W'(f) && engine_vc_q == 1'(v)
+                  |-> held_q[v][f] != '0)
+    end
   end
 
   `FDL_ASSERT(WithinTotal, 32'(total_q) <= FLR_TOTAL)
-  `FDL_ASSERT(OthersWithinShare, new_take |-> 32'(take_own_after) <= FUNC_SHARE)
-  `FDL_ASSERT(OthersWithinTotal,
-              new_take |-> 32'(take_total_after) <= BUSY_TOTAL
-              || (32'(take_own_after) <= FUNC_RESERVE && 32'(take_total_after) <= TOTAL_SHARE))
-  `FDL_ASSERT(FlrWithinTotal, take_i && take_flr_i |-> 32'(take_total_after) <= FLR_TOTAL)
+  `FDL_ASSERT(TotalIsSum, 32'(count_sum) == 32'(total_q))
   `FDL_ASSERT(FlrOneUnit, take_i && take_flr_i |-> take_units_i == 2'd1)
   `FDL_ASSERT(FlrNotBack, take_i && take_flr_i |-> !take_back_i)
-  `FDL_ASSERT(TotalIsSum, 32'(count_sum) == 32'(total_q))
   `FDL_ASSERT(TakeOfUnits, take_i |-> take_units_i != 2'd0)
-  `FDL_ASSERT(TakeWithRoom, take_i && !take_back_i |-> take_room)
   `FDL_ASSERT(TakeNotHold, !(take_i && hold_i))
-  `FDL_ASSERT(HeldWhileBack, take_i && take_back_i |-> arrived_i)
-  `FDL_ASSERT_KNOWN(FitsKnown, {fits_q[0], small_q[0], busy_q, total_fits_q, flr_fits_q})
-  `FDL_COVER(FunctionAtShare, !fits_q[0][MaxUnits-1] && busy_q[TotalSteps-1])
-  `FDL_COVER(BusyTotalFull, !busy_q[0] && total_fits_q[MaxUnits-1])
-  `FDL_COVER(TakeFromReserve, new_take && !busy_q[0])
+  `FDL_ASSERT(BackTakeReleases, take_i && take_back_i |-> release_i)
+  `FDL_ASSERT(ReleaseOnArrival, release_i |-> arrived_i)
+  `FDL_ASSERT_KNOWN(FitsKnown, {fits_q[0], total_fits_q, flr_fits_q})
+  `FDL_COVER(FunctionAtShare, !fits_q[0][MaxUnits-1] && total_fits_q[2*MaxUnits-1])
   `FDL_COVER(TotalAtShare, !total_fits_q[MaxUnits-1])
   `FDL_COVER(FlrPastTotal, 32'(total_q) > TOTAL_SHARE)
   `FDL_COVER(FlrTotalFull, !flr_fits_q[0])
   `FDL_COVER(PickBesideTake, pick_i && take_i)
+  `FDL_COVER(ReleaseWithoutTake, release_i && !take_i)
 
 endmodule
