@@ -341,15 +341,12 @@ module tb_fdl_inbound;
   localparam int unsigned CfgFunc = 3;
   localparam int unsigned FullFunc = 2;
   localparam int unsigned FuncShare = 96;
-  localparam int unsigned BusyTotal = 104;
   localparam int unsigned TotalShare = 128;
   localparam int unsigned FlrTotal = 136;
-  // A function that would hold at most this many units may use the last 24
-  localparam int unsigned FuncReserve = 3;
-  // Units of the largest completion
+  // Units of the largest completion, which a held request needs to come back
   localparam int unsigned MaxUnits = 3;
-  // Share tests enable VFs up to this number, for functions that take the reserve
-  localparam int unsigned ShareVfs = 11;
+  // Share tests enable every VF, for the many functions of +share=lists_first
+  localparam int unsigned ShareVfs = NUM_FUNCTIONS - 1;
   localparam int unsigned RegDevCtl = 'h010;
   localparam int unsigned DevCtlResetBit = 15;
   string mode;
@@ -372,7 +369,7 @@ module tb_fdl_inbound;
 
   function automatic logic linkdown_mode();
     return mode == "linkdown"
-        || (mode == "share" && share_case inside {"linkdown", "restamp_down"});
+        || (mode == "share" && share_case inside {"linkdown", "restamp_down", "down_reserved"});
   endfunction
 
   // Configuration requests of this function may be answered UR by the buffer
@@ -592,8 +589,7 @@ module tb_fdl_inbound;
 
   // Share stream. ShareFunc's completions stay in the transmit queues, so its
   // 256-byte reads (two units each) fill its share of 96 and the rest are
-  // held. Requests of other functions follow on both VCs once it holds its
-  // share and must go through.
+  // held. Requests of other functions follow on both VCs and must go through.
   localparam int unsigned ShareReads = 60;
   localparam int unsigned FullReads = 16;
   localparam int unsigned ShareReadUnits = 2;
@@ -610,9 +606,8 @@ module tb_fdl_inbound;
   logic order_open;
   int signed order_units_back;
   int signed order_units_bound;
-  // Windows of +share=stall and +share=reserve
+  // Window of +share=stall and +share=vc_lists
   logic stall_window;
-  logic reserve_window;
 
   function automatic int unsigned last_key();
     return request_key(stream[stream.size()-1].hdr);
@@ -633,12 +628,22 @@ module tb_fdl_inbound;
       end
       return;
     end
+    // These cases send their whole stream later
+    if (share_case inside {"vc_lists", "lists_first"}) return;
     for (int unsigned n = 0; n < ShareReads; n++) begin
       add_read(bar_addr(ShareFunc, ShareBase + n * 256), 64, 1'b0, ShareFunc, 1'b0);
       share_keys.push_back(last_key());
     end
-    // The other cases send the rest of the stream later
-    if (share_case inside {"flr", "reserve", "stall"}) return;
+    // With +share=flr a second function takes the rest of the total on VC 1,
+    // 32 units, in whichever order the two functions are served. The rest of
+    // the stream comes later, as it does in the other cases that return here.
+    if (share_case == "flr") begin
+      for (int unsigned n = 0; n < FullReads; n++) begin
+        add_read(bar_addr(FullFunc, ShareBase + n * 256), 64, 1'b1, FullFunc, 1'b0);
+      end
+      return;
+    end
+    if (share_case inside {"stall", "down_reserved"}) return;
     if (share_case == "cfg") begin
       add_header_only(TLP_CFGWR, 1'b0, ShareFunc);
       held_cfg_key = last_key();
@@ -653,10 +658,10 @@ module tb_fdl_inbound;
       ticket_key = last_key();
       share_keys.push_back(ticket_key);
     end
+    add_other_requests();
   endtask
 
-  // Requests of other functions, sent once the share function holds its
-  // share, so that they never take the last units of the busy total from it
+  // Requests of other functions on both VCs
   task automatic add_other_requests();
     for (int unsigned n = 0; n < 8; n++) begin
       logic vc;
@@ -729,21 +734,21 @@ module tb_fdl_inbound;
 
   task automatic share_events();
     longint unsigned give_up;
-    if (share_case inside {"flr", "held_order", "stall", "reserve"}) begin
+    if (share_case inside {"flr", "held_order", "stall", "vc_lists", "lists_first",
+                           "down_reserved"}) begin
       unique case (share_case)
         "flr": flr_events();
         "held_order": held_order_events();
         "stall": stall_events();
-        default: reserve_events();
+        "vc_lists": vc_lists_events();
+        "lists_first": lists_first_events();
+        default: down_reserved_events();
       endcase
       event_done = 1'b1;
       return;
     end
-    if (share_case == "ticket" || share_case == "ticket_wait") w_stall = 1'b1;
-    give_up = cycle + 4000;
-    while (outstanding[ShareFunc] != int'(FuncShare) && cycle < give_up) @(posedge clk);
-    add_other_requests();
     if (!(share_case inside {"linkdown", "restamp_reset", "restamp_down"})) stream_open = 1'b0;
+    if (share_case == "ticket" || share_case == "ticket_wait") w_stall = 1'b1;
     give_up = cycle + 4000;
     while (!others_answered() && cycle < give_up) @(posedge clk);
     if (!others_answered()) begin
@@ -957,66 +962,30 @@ module tb_fdl_inbound;
     stream_open = 1'b0;
   endtask
 
-  // Function-reset writes to the share function while it holds its share,
-  // FullFunc the rest of the busy total and eight functions that held nothing
-  // three units each of the reserve, 128 units in all. The first eight writes
-  // are carried out at once and take the total to 136, the last two wait for
-  // room, and a configuration write to CfgFunc sent before them is held at the
-  // total of 128 throughout.
+  // Function-reset writes to the share function while it holds its share and
+  // FullFunc the rest of the total, 128 units in all. The first eight are
+  // carried out at once and take the total to 136, the last two wait for room,
+  // and a configuration write to CfgFunc sent before them is held at the total
+  // of 128 throughout.
   localparam int unsigned FlrWrites = 10;
   localparam int unsigned FlrBound = 100;
   localparam int unsigned FlrWait = 400;
-  localparam int unsigned ReserveFirst = CfgFunc + 1;
-  localparam int unsigned ReserveFuncs = (TotalShare - BusyTotal) / FuncReserve;
-
-  // Once the share function holds its share, FullFunc takes the rest of the
-  // busy total with reads on VC 1, 8 units, and the rest of its reads are held
-  task automatic wait_busy_total(string name);
-    longint unsigned give_up;
-    give_up = cycle + 4000;
-    while (outstanding[ShareFunc] != int'(FuncShare) && cycle < give_up) @(posedge clk);
-    for (int unsigned n = 0; n < FullReads; n++) begin
-      add_read(bar_addr(FullFunc, ShareBase + n * 256), 64, 1'b1, FullFunc, 1'b0);
-    end
-    give_up = cycle + 4000;
-    while (!(outstanding[ShareFunc] == FuncShare
-             && outstanding[FullFunc] == BusyTotal - FuncShare) && cycle < give_up) begin
-      @(posedge clk);
-    end
-    repeat (50) @(posedge clk);
-    $display("%s: functions %0d and %0d hold %0d and %0d units, %0d in all", name, ShareFunc,
-             FullFunc, outstanding[ShareFunc], outstanding[FullFunc], total_outstanding());
-    if (outstanding[ShareFunc] != int'(FuncShare) || total_outstanding() != int'(BusyTotal))
-    begin
-      $error("functions %0d and %0d did not fill the busy total of %0d", ShareFunc, FullFunc,
-             BusyTotal);
-      errors++;
-    end
-  endtask
 
   task automatic flr_events();
     longint unsigned give_up;
     int unsigned flr_sent[$];
     int unsigned carried;
-    wait_busy_total("flr");
-    for (int unsigned f = ReserveFirst; f < ReserveFirst + ReserveFuncs; f++) begin
-      withhold_funcs[f] = 1'b1;
-      for (int unsigned n = 0; n < FuncReserve + 1; n++) begin
-        add_read(bar_addr(f, ShareBase + n * LINE_BYTES), LINE_DW, 1'b1, f, 1'b0);
-      end
-    end
     give_up = cycle + 4000;
-    while (total_outstanding() != int'(TotalShare) && cycle < give_up) @(posedge clk);
-    repeat (50) @(posedge clk);
-    $display("flr: %0d units held in all", total_outstanding());
-    for (int unsigned f = ReserveFirst; f < ReserveFirst + ReserveFuncs; f++) begin
-      if (outstanding[f] != int'(FuncReserve)) begin
-        $error("function %0d took %0d units of the reserve", f, outstanding[f]);
-        errors++;
-      end
+    while (!(outstanding[ShareFunc] == FuncShare
+             && outstanding[FullFunc] == TotalShare - FuncShare) && cycle < give_up) begin
+      @(posedge clk);
     end
+    repeat (50) @(posedge clk);
+    $display("flr: functions %0d and %0d hold %0d and %0d units, %0d in all", ShareFunc,
+             FullFunc, outstanding[ShareFunc], outstanding[FullFunc], total_outstanding());
     if (total_outstanding() != int'(TotalShare)) begin
-      $error("the functions did not fill the total of %0d", TotalShare);
+      $error("functions %0d and %0d did not fill the total of %0d", ShareFunc, FullFunc,
+             TotalShare);
       errors++;
     end
 
@@ -1177,36 +1146,207 @@ module tb_fdl_inbound;
     stream_open = 1'b0;
   endtask
 
-  // The reserve. The share function holds its share and FullFunc the rest of
-  // the busy total, and neither gives anything back. The PF's reads and
-  // CfgFunc's configuration requests must then be carried out from the
-  // reserve, with at most three units of either function at a time.
-  localparam int unsigned ReserveBound = 4000;
+  // Lists per function and VC. The share function is stalled on VC 0 and its
+  // reads of VC 0 are held. Its reads and a configuration read on VC 1 must
+  // then be carried out within VcListsBound cycles of their arrival, while
+  // no read of VC 0 is, and the VC 0 reads follow once the stall ends.
+  localparam int unsigned VcListsHeld = 4;
+  localparam int unsigned VcListsReads = 8;
+  localparam int unsigned VcListsBound = 200;
+  localparam int unsigned VcListsAfter = 500;
 
-  task automatic reserve_events();
+  task automatic vc_lists_events();
     longint unsigned give_up;
-    wait_busy_total("reserve");
-    reserve_window = 1'b1;
-    for (int unsigned n = 0; n < 8; n++) begin
-      logic vc;
-      vc = 1'(n % 2);
-      add_read(bar_addr(OtherFunc, int'(vc) * 4096 + n * 256), (n % 3 == 0) ? 32 : 64, vc,
-               OtherFunc, 1'b0);
-      other_keys.push_back(last_key());
+    int unsigned held_keys[$];
+    int unsigned vc1_keys[$];
+    int unsigned late;
+    posted_stall[0][ShareFunc] <= 1'b1;
+    repeat (StallLatency) @(posedge clk);
+    stall_window = 1'b1;
+    for (int unsigned n = 0; n < VcListsHeld; n++) begin
+      add_read(bar_addr(ShareFunc, ShareBase + n * 256), 64, 1'b0, ShareFunc, 1'b0);
+      held_keys.push_back(last_key());
     end
-    add_header_only(TLP_CFGWR, 1'b0, CfgFunc);
-    other_keys.push_back(last_key());
-    add_header_only(TLP_CFGRD, 1'b1, CfgFunc);
-    other_keys.push_back(last_key());
-    give_up = cycle + ReserveBound;
-    while (!others_answered() && cycle < give_up) @(posedge clk);
-    if (!others_answered()) begin
-      $error("requests of functions that hold nothing not answered at the busy total");
+    while (!accept_cycle.exists(held_keys[VcListsHeld-1])) @(posedge clk);
+    repeat (50) @(posedge clk);
+
+    for (int unsigned n = 0; n < VcListsReads; n++) begin
+      add_read(bar_addr(ShareFunc, 4096 + n * 256), 64, 1'b1, ShareFunc, 1'b0);
+      vc1_keys.push_back(last_key());
+    end
+    add_header_only(TLP_CFGRD, 1'b1, ShareFunc);
+    vc1_keys.push_back(last_key());
+    while (!accept_cycle.exists(vc1_keys[vc1_keys.size()-1])) @(posedge clk);
+    repeat (VcListsBound) @(posedge clk);
+    late = 0;
+    foreach (vc1_keys[i]) begin
+      int unsigned key;
+      longint unsigned done_at;
+      key = vc1_keys[i];
+      done_at = read_taken.exists(key) ? read_taken[key] : (cfg_seen.exists(key) ? cfg_seen[key] : 0);
+      if (done_at == 0 || done_at - accept_cycle[key] > VcListsBound) late++;
+    end
+    $display("vc_lists: %0d of %0d VC 1 requests of function %0d not carried out within %0d cycles",
+             late, vc1_keys.size(), ShareFunc, VcListsBound);
+    if (late != 0) begin
+      $error("VC 1 requests of function %0d wait while its VC 0 is stalled", ShareFunc);
       errors++;
     end
-    reserve_window = 1'b0;
-    $display("reserve: peak of function %0d %0d units, of function %0d %0d", OtherFunc,
-             peak_outstanding[OtherFunc], CfgFunc, peak_outstanding[CfgFunc]);
+
+    stall_window = 1'b0;
+    posted_stall <= '0;
+    give_up = cycle + VcListsAfter;
+    while (held_keys.size() != 0 && cycle < give_up) begin
+      if (read_taken.exists(held_keys[0])) void'(held_keys.pop_front());
+      else @(posedge clk);
+    end
+    if (held_keys.size() != 0) begin
+      $error("%0d held VC 0 reads of function %0d not carried out after the stall",
+             held_keys.size(), ShareFunc);
+      errors++;
+    end
+    release_withheld();
+    stream_open = 1'b0;
+  endtask
+
+  // Held lists ahead of new requests. ListsFuncs functions send one-unit reads
+  // on both VCs, and their completions come back one every ListsGiveGap
+  // cycles, so the total stays at 128 and their reads wait in the buffer. A
+  // two-unit read of the share function that arrives then is held for the
+  // total, although each unit that comes back could go to a one-unit read at
+  // once. It must be carried out within ListsBound cycles: the engine holds
+  // the reads ahead of it in its queue, at most one for each header slot, and
+  // a round of the round robin over the other functions' lists then takes a
+  // list for each unit that comes back.
+  localparam int unsigned ListsFirstFunc = 2;
+  localparam int unsigned ListsFuncs = 43;
+  localparam int unsigned ListsReadsBefore = 8;
+  localparam int unsigned ListsReadsAfter = 20;
+  localparam int unsigned ListsGiveGap = 4;
+  localparam int unsigned ListsBound = RX_HDR_CREDITS + NUM_VCS * ListsFuncs * ListsGiveGap;
+
+  task automatic add_list_reads(int unsigned first, int unsigned count);
+    for (int unsigned n = first; n < first + count; n++) begin
+      for (int unsigned f = ListsFirstFunc; f < ListsFirstFunc + ListsFuncs; f++) begin
+        add_read(bar_addr(f, ShareBase + n * LINE_BYTES), LINE_DW / 2, 1'((f + n) % 2), f, 1'b0);
+      end
+    end
+  endtask
+
+  task automatic lists_first_events();
+    longint unsigned give_up;
+    longint unsigned waited;
+    int unsigned key;
+    for (int unsigned f = ListsFirstFunc; f < ListsFirstFunc + ListsFuncs; f++) begin
+      withhold_funcs[f] = 1'b1;
+    end
+    trickle_gap = ListsGiveGap;
+    add_list_reads(0, ListsReadsBefore);
+    give_up = cycle + 4000;
+    while (total_outstanding() + int'(MaxUnits) <= int'(TotalShare) && cycle < give_up) begin
+      @(posedge clk);
+    end
+    if (total_outstanding() + int'(MaxUnits) <= int'(TotalShare)) begin
+      $error("the one-unit reads hold %0d units, short of the total", total_outstanding());
+      errors++;
+    end
+
+    add_read(bar_addr(ShareFunc, ShareBase), 64, 1'b0, ShareFunc, 1'b0);
+    key = last_key();
+    add_list_reads(ListsReadsBefore, ListsReadsAfter);
+    while (!accept_cycle.exists(key)) @(posedge clk);
+    give_up = cycle + 4 * ListsBound;
+    while (!read_taken.exists(key) && cycle < give_up) @(posedge clk);
+    waited = cycle - accept_cycle[key];
+    $display("lists_first: two-unit read of function %0d carried out %0d cycles after it arrived, %0d one-unit reads still to send",
+             ShareFunc, waited, stream.size());
+    if (!read_taken.exists(key) || waited > ListsBound) begin
+      $error("two-unit read of function %0d waited %0d cycles for the total, bound %0d",
+             ShareFunc, waited, ListsBound);
+      errors++;
+    end
+    while (stream.size() != 0) @(posedge clk);
+    trickle_gap = 0;
+    release_withheld();
+    stream_open = 1'b0;
+  endtask
+
+  // Reservations that a link down meets. The share function holds its share
+  // with reads held, and its units come back one every DownGiveGap cycles, so
+  // its list is picked now and then. A link down begins in the cycle of such a
+  // pick, or one, two or three cycles after it, and each next session does
+  // the same again. A held request that was picked must give its three units
+  // back however the link down meets it, so each session fills the share
+  // again, and the buffer counts no unit at the end.
+  localparam int unsigned DownEvents = 8;
+  localparam int unsigned DownGiveGap = 40;
+  localparam int unsigned DownCycles = 8;
+  int signed down_offset;
+  int signed down_count;
+
+  // Armed with the offset, the link down starts mid-cycle, so the buffer sees
+  // it in the cycle of the pick or the given number of cycles later
+  always @(negedge clk) begin
+    if (rst_n && down_offset >= 0) begin
+      if (down_count < 0 && u_buffer.u_held.pick_o) down_count = 0;
+      if (down_count >= 0) begin
+        if (down_count == down_offset) begin
+          link_down = 1'b1;
+          down_offset = -1;
+          down_count = -1;
+        end else begin
+          down_count++;
+        end
+      end
+    end
+  end
+
+  task automatic down_reserved_events();
+    longint unsigned give_up;
+    down_count = -1;
+    for (int unsigned event_index = 0; event_index < DownEvents; event_index++) begin
+      give_up = cycle + 4000;
+      while (outstanding[ShareFunc] != int'(FuncShare) && cycle < give_up) @(posedge clk);
+      repeat (50) @(posedge clk);
+      if (outstanding[ShareFunc] != int'(FuncShare)) begin
+        $error("function %0d holds %0d units in session %0d, not its share", ShareFunc,
+               outstanding[ShareFunc], event_index);
+        errors++;
+      end
+
+      down_offset = int'(event_index % 4);
+      trickle_gap = DownGiveGap;
+      give_up = cycle + 4000;
+      while (!link_down && cycle < give_up) @(posedge clk);
+      if (!link_down) begin
+        $error("no held read of function %0d picked in session %0d", ShareFunc, event_index);
+        errors++;
+      end
+      $display("down_reserved: session %0d, link down at cycle %0d, %0d cycles after a pick",
+               event_index, cycle, event_index % 4);
+      down_offset = -1;
+      event_start = cycle;
+      trickle_gap = 0;
+      // The transmit queues drop the old session's completions
+      release_withheld();
+      repeat (DownCycles) @(posedge clk);
+      link_down <= 1'b0;
+      event_end = cycle;
+      repeat (20) @(posedge clk);
+
+      withhold_funcs[ShareFunc] = 1'b1;
+      for (int unsigned n = 0; n < ShareReads; n++) begin
+        add_read(bar_addr(ShareFunc, ShareBase + n * 256), 64, 1'(event_index % 2), ShareFunc,
+                 1'b0);
+      end
+    end
+    give_up = cycle + 4000;
+    while (outstanding[ShareFunc] != int'(FuncShare) && cycle < give_up) @(posedge clk);
+    if (outstanding[ShareFunc] != int'(FuncShare)) begin
+      $error("function %0d holds %0d units after %0d link downs, not its share", ShareFunc,
+             outstanding[ShareFunc], DownEvents);
+      errors++;
+    end
     release_withheld();
     stream_open = 1'b0;
   endtask
@@ -2160,15 +2300,6 @@ module tb_fdl_inbound;
         errors++;
       end
       if (total_outstanding() > peak_total) peak_total = total_outstanding();
-      if (reserve_window
-          && (outstanding[OtherFunc] > int'(FuncReserve) || outstanding[CfgFunc] > int'(FuncReserve)))
-      begin
-        $error("functions %0d and %0d hold %0d and %0d units with %0d held in all",
-               OtherFunc, CfgFunc, outstanding[OtherFunc], outstanding[CfgFunc],
-               total_outstanding());
-        errors++;
-        reserve_window = 1'b0;
-      end
 
       // One report a cycle, with a gap every fourth cycle as the queues' pops
       // leave. The gaps follow the cycle count, which keeps the random traffic
@@ -2504,11 +2635,12 @@ module tb_fdl_inbound;
     if (!$value$plusargs("share=%s", share_case)) share_case = "hold";
     withhold_funcs = '0;
     if (mode == "share") withhold_funcs[ShareFunc] = 1'b1;
-    if (mode == "share" && share_case inside {"flr", "reserve"}) withhold_funcs[FullFunc] = 1'b1;
+    if (mode == "share" && share_case == "flr") withhold_funcs[FullFunc] = 1'b1;
     order_open = 1'b0;
     trickle_gap = 0;
     stall_window = 1'b0;
-    reserve_window = 1'b0;
+    down_offset = -1;
+    down_count = -1;
     stream_open = (mode == "share");
     backs = 0;
     foreach (outstanding[f]) begin
