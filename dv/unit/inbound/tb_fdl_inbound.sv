@@ -1209,29 +1209,40 @@ module tb_fdl_inbound;
     stream_open = 1'b0;
   endtask
 
-  // Held lists ahead of new requests. ListsFuncs functions send one-unit reads
-  // on both VCs, and their completions come back one every ListsGiveGap
-  // cycles, so the total stays at 128 and their reads wait in the buffer. A
-  // two-unit read of the share function that arrives then is held for the
-  // total, although each unit that comes back could go to a one-unit read at
-  // once. It must be carried out within ListsBound cycles: the engine holds
-  // the reads ahead of it in its queue, at most one for each header slot, and
-  // a round of the round robin over the other functions' lists then takes a
-  // list for each unit that comes back.
+  // Held lists ahead of new requests. ListsFuncs functions fill the total
+  // with one-unit reads on both VCs, their completions come back one every
+  // ListsGiveGap cycles, and each unit that comes back brings a new one-unit
+  // read, so the total stays at 128. A two-unit read of the share function
+  // that arrives then is held for the total, and each unit that comes back
+  // could go to a one-unit read at once. It must be carried out within
+  // ListsBound cycles, a round of the round robin over the other functions'
+  // lists at a list for each unit that comes back, and the pipeline's fill.
   localparam int unsigned ListsFirstFunc = 2;
   localparam int unsigned ListsFuncs = 43;
-  localparam int unsigned ListsReadsBefore = 8;
-  localparam int unsigned ListsReadsAfter = 20;
+  localparam int unsigned ListsFill = 3;
+  localparam int unsigned ListsReads = 800;
   localparam int unsigned ListsGiveGap = 4;
-  localparam int unsigned ListsBound = RX_HDR_CREDITS + NUM_VCS * ListsFuncs * ListsGiveGap;
+  localparam int unsigned ListsFillCycles = 100;
+  localparam int unsigned ListsBound = NUM_VCS * ListsFuncs * ListsGiveGap + ListsFillCycles;
+  int unsigned lists_sent;
+  logic lists_refill;
 
-  task automatic add_list_reads(int unsigned first, int unsigned count);
-    for (int unsigned n = first; n < first + count; n++) begin
-      for (int unsigned f = ListsFirstFunc; f < ListsFirstFunc + ListsFuncs; f++) begin
-        add_read(bar_addr(f, ShareBase + n * LINE_BYTES), LINE_DW / 2, 1'((f + n) % 2), f, 1'b0);
-      end
+  function automatic void add_list_read();
+    int unsigned func;
+    int unsigned line;
+    func = ListsFirstFunc + lists_sent % ListsFuncs;
+    line = lists_sent / ListsFuncs;
+    add_read(bar_addr(func, ShareBase + line * LINE_BYTES), LINE_DW / 2, 1'((func + line) % 2),
+             func, 1'b0);
+    lists_sent++;
+  endfunction
+
+  always @(posedge clk) begin
+    if (lists_refill && share_done && int'(share_done_func) != ShareFunc
+        && lists_sent < ListsReads) begin
+      add_list_read();
     end
-  endtask
+  end
 
   task automatic lists_first_events();
     longint unsigned give_up;
@@ -1241,7 +1252,9 @@ module tb_fdl_inbound;
       withhold_funcs[f] = 1'b1;
     end
     trickle_gap = ListsGiveGap;
-    add_list_reads(0, ListsReadsBefore);
+    lists_sent = 0;
+    for (int unsigned n = 0; n < ListsFuncs * ListsFill; n++) add_list_read();
+    lists_refill = 1'b1;
     give_up = cycle + 4000;
     while (total_outstanding() + int'(MaxUnits) <= int'(TotalShare) && cycle < give_up) begin
       @(posedge clk);
@@ -1253,19 +1266,19 @@ module tb_fdl_inbound;
 
     add_read(bar_addr(ShareFunc, ShareBase), 64, 1'b0, ShareFunc, 1'b0);
     key = last_key();
-    add_list_reads(ListsReadsBefore, ListsReadsAfter);
     while (!accept_cycle.exists(key)) @(posedge clk);
     give_up = cycle + 4 * ListsBound;
     while (!read_taken.exists(key) && cycle < give_up) @(posedge clk);
     waited = cycle - accept_cycle[key];
-    $display("lists_first: two-unit read of function %0d carried out %0d cycles after it arrived, %0d one-unit reads still to send",
-             ShareFunc, waited, stream.size());
+    $display("lists_first: two-unit read of function %0d carried out %0d cycles after it arrived, %0d of %0d one-unit reads sent",
+             ShareFunc, waited, lists_sent, ListsReads);
     if (!read_taken.exists(key) || waited > ListsBound) begin
       $error("two-unit read of function %0d waited %0d cycles for the total, bound %0d",
              ShareFunc, waited, ListsBound);
       errors++;
     end
-    while (stream.size() != 0) @(posedge clk);
+    while (lists_sent < ListsReads || stream.size() != 0) @(posedge clk);
+    lists_refill = 1'b0;
     trickle_gap = 0;
     release_withheld();
     stream_open = 1'b0;
@@ -2641,6 +2654,7 @@ module tb_fdl_inbound;
     stall_window = 1'b0;
     down_offset = -1;
     down_count = -1;
+    lists_refill = 1'b0;
     stream_open = (mode == "share");
     backs = 0;
     foreach (outstanding[f]) begin
