@@ -38,9 +38,13 @@ module fdl_rx_stale #(
   import fdl_rx_pkg::*;
 
   localparam logic [RX_SEQ_W-1:0] MaxLag = RX_SEQ_W'(1 << (RX_SEQ_W - 1));
+  localparam int unsigned MaxAdds = 3;
 
   logic [RX_SEQ_W-1:0] next_q[NUM_FUNCTIONS];
   logic [RX_SEQ_W-1:0] fresh_q[NUM_FUNCTIONS];
+  // How far the boundary is behind, next_q less fresh_q, kept apart so that
+  // the boundary's update waits on no subtraction
+  logic [RX_SEQ_W-1:0] lag_q[NUM_FUNCTIONS];
   logic [1:0] write;
 
   assign write[0] = write_valid_i[0] && write_known_i[0];
@@ -55,29 +59,44 @@ module fdl_rx_stale #(
   for (genvar f = 0; f < NUM_FUNCTIONS; f++) begin : gen_func
     logic [1:0] adds;
     logic [RX_SEQ_W-1:0] next_d;
-    logic [RX_SEQ_W-1:0] lag;
+    logic [MaxAdds:0] past_after;
+    logic past;
 
     assign adds = 2'(write[0] && write_func_i[0] == FUNC_W'(f))
         + 2'(write[1] && write_func_i[1] == FUNC_W'(f))
         + 2'(renumber_i && renumber_func_i == FUNC_W'(f));
     assign next_d = next_q[f] + RX_SEQ_W'(adds);
-    assign lag = next_d - fresh_q[f];
+
+    // The lag passes MaxLag with this cycle's numbers. The lag is at most
+    // MaxLag, so it is compared with constants and the numbers select last.
+    always_comb begin
+      for (int unsigned k = 0; k <= MaxAdds; k++) begin
+        past_after[k] = 32'(lag_q[f]) + k > 32'(MaxLag);
+      end
+    end
+    assign past = past_after[adds];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         next_q[f]  <= '0;
         fresh_q[f] <= '0;
+        lag_q[f]   <= '0;
       end else begin
         next_q[f] <= next_d;
         if (func_in_reset_i[f]) begin
           fresh_q[f] <= next_d;
-        end else if (lag > MaxLag) begin
+          lag_q[f]   <= '0;
+        end else if (past) begin
           fresh_q[f] <= next_d - MaxLag;
+          lag_q[f]   <= MaxLag;
+        end else begin
+          lag_q[f] <= lag_q[f] + RX_SEQ_W'(adds);
         end
       end
     end
 
-    `FDL_ASSERT(LagInRange, next_q[f] - fresh_q[f] <= MaxLag)
+    `FDL_ASSERT(LagInRange, lag_q[f] <= MaxLag)
+    `FDL_ASSERT(LagKept, lag_q[f] == next_q[f] - fresh_q[f])
   end
 
   // Behind the boundary when the distance from it, taken modulo the number
