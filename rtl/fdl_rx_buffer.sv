@@ -358,6 +358,7 @@ module fdl_rx_buffer #(
   logic [NUM_FUNCTIONS-1:0] func_ready;
   logic lists_ahead;
   logic [1:0] take;
+  logic [1:0] claim;
   logic [1:0] take_back;
   logic [1:0][1:0] take_units;
   logic [1:0] take_flr;
@@ -420,6 +421,7 @@ module fdl_rx_buffer #(
         .lists_ahead_i    (lists_ahead),
         .p_retired_i      (p_retired_o),
         .take_o           (take[s]),
+        .claim_o          (claim[s]),
         .take_back_o      (take_back[s]),
         .take_units_o     (take_units[s]),
         .take_flr_o       (take_flr[s]),
@@ -445,7 +447,7 @@ module fdl_rx_buffer #(
 
   // The posted engine never takes units or holds a slot
   logic unused_posted_engine;
-  assign unused_posted_engine = ^{take[SidePosted], take_back[SidePosted],
+  assign unused_posted_engine = ^{take[SidePosted], claim[SidePosted], take_back[SidePosted],
                                   take_units[SidePosted], take_flr[SidePosted],
                                   release_units[SidePosted], hold[SidePosted],
                                   arrived[SidePosted], engine_func[SidePosted],
@@ -531,6 +533,7 @@ module fdl_rx_buffer #(
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .take_i           (take[SideNonPosted]),
+      .claim_i          (claim[SideNonPosted]),
       .take_back_i      (take_back[SideNonPosted]),
       .take_units_i     (take_units[SideNonPosted]),
       .take_flr_i       (take_flr[SideNonPosted]),

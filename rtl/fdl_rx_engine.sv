@@ -54,11 +54,13 @@ module fdl_rx_engine #(
     input  logic                                                             lists_ahead_i,
     input  logic               [fdl_pkg::NUM_VCS-1:0][fdl_pkg::TICKET_W-1:0] p_retired_i,
 
-    // Units taken, of a request that came back or not, the reservation of a
-    // request that came back given up, a request held, a request that came
-    // back reaching the engine, and their function and VC. While a checked
-    // take waits to go, no held list may be picked.
+    // Units taken, of a request that came back or not, a new request at the
+    // head that may be taken in this cycle, known ahead of the take, the
+    // reservation of a request that came back given up, a request held, a
+    // request that came back reaching the engine, and their function and VC.
+    // While a checked take waits to go, no held list may be picked.
     output logic                       take_o,
+    output logic                       claim_o,
     output logic                       take_back_o,
     output logic [                1:0] take_units_o,
     output logic                       take_flr_o,
@@ -336,6 +338,7 @@ module fdl_rx_engine #(
   // arrives also when a link down met it, and then takes nothing, but gives
   // its reservation back all the same.
   assign take_o = emit && first_beat && head_counted[cur_vc] && !cur_hold;
+  assign claim_o = first_beat && rec_valid_i[cur_vc] && head_counted[cur_vc] && !head_back[cur_vc];
   assign take_back_o = cur_marks.held;
   assign take_units_o = cur_rec.unit_count;
   assign take_flr_o = cur_rec.flr;
@@ -549,6 +552,7 @@ module fdl_rx_engine #(
   `FDL_ASSERT(
       CheckedStillRight,
       emit && first_beat && head_with_line[cur_vc] |-> checked_q[cur_vc] && (checked_hold_q[cur_vc] || !head_short[cur_vc]))
+  `FDL_ASSERT(TakeClaimed, take_o && !take_back_o |-> claim_o)
   `FDL_ASSERT(BackWasReserved,
               emit && first_beat && cur_marks.held && !cur_marks.down
               |-> cur_marks.reserved)

@@ -113,14 +113,21 @@ module fdl_rx_held #(
   logic [FUNC_W-1:0] append_func_q;
   logic append_vc_q;
   logic [ListW-1:0] append_list;
+  logic [NumLists-1:0] join_lists_q;
   logic bounce;
   logic join_list;
 
+  // The list that an append joins is decoded before its register, which
+  // keeps the decode off the paths into the lists' ready bits
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      append_q <= 1'b0;
+      append_q     <= 1'b0;
+      join_lists_q <= '0;
     end else begin
       append_q <= append_i;
+      for (int unsigned l = 0; l < NumLists; l++) begin
+        join_lists_q[l] <= append_i && !append_down_i && {append_vc_i, append_func_i} == ListW'(l);
+      end
     end
   end
 
@@ -234,7 +241,7 @@ module fdl_rx_held #(
     logic listed_next;
     logic ready_next;
 
-    assign join_here = join_list && append_list == ListW'(l);
+    assign join_here = join_lists_q[l];
 
     always_comb begin
       len_kept = len_q[l] + LenW'(join_here);
@@ -359,7 +366,7 @@ module fdl_rx_held #(
     logic join_here;
     logic head_set;
     logic head_moves;
-    assign join_here = join_list && append_list == ListW'(l);
+    assign join_here = join_lists_q[l];
     assign head_set = join_here && len_q[l] == '0;
     assign head_moves = look_list && look_list_q == ListW'(l) && len_q[l] != '0;
 
@@ -492,6 +499,7 @@ module fdl_rx_held #(
   end
 
   `FDL_ASSERT(JoinNotListed, join_list |-> !listed_q[append_slot_q])
+  `FDL_ASSERT(JoinOneList, join_lists_q == (join_list ? NumLists'(1) << append_list : '0))
   `FDL_ASSERT(LookListed, look_list |-> listed_q[look_slot])
   `FDL_ASSERT(LookOwnList, look_list |-> slot_list_q[look_slot] == look_list_q)
   `FDL_ASSERT(BounceNotListed, bounce |-> !listed_q[append_slot_q])

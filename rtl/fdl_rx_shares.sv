@@ -18,9 +18,11 @@ module fdl_rx_shares #(
     input logic rst_ni,
 
     // Non-posted engine, one request a cycle: units taken (also by a request
-    // that came back), the reservation of a request that came back given up
-    // as it leaves, a request held, and a held request back at the engine
+    // that came back), a new request that it may take, the reservation of a
+    // request that came back given up as it leaves, a request held, and a
+    // held request back at the engine
     input logic                       take_i,
+    input logic                       claim_i,
     input logic                       take_back_i,
     input logic [                1:0] take_units_i,
     input logic                       take_flr_i,
@@ -207,8 +209,9 @@ module fdl_rx_shares #(
 
   // A held request comes back while three units fit. The counts hold this
   // cycle's take and the reservation of this cycle's pick only from the next
-  // cycle, so both are added here, the take last because it is the latest
-  // input. A function's lists are never picked in the cycle after a pick of
+  // cycle, so both are added here. The engine's take is too late for this
+  // path, so the units of the new request at its head are added whether it
+  // is taken or not. A function's lists are never picked in the cycle after a pick of
   // either, and the engine allows for a pick of its own function in the cycle
   // of its take, so the share needs nothing more. The total allows for a take
   // of three units in the cycle of the pick, because the engine's check of the
@@ -216,7 +219,7 @@ module fdl_rx_shares #(
   logic [1:0] take_new_units;
   logic [MaxUnits:0] total_after_pick;
 
-  assign take_new_units = (take_i && !take_back_i) ? take_units_i : 2'd0;
+  assign take_new_units = claim_i ? take_units_i : 2'd0;
 
   always_comb begin
     for (int unsigned t = 0; t <= MaxUnits; t++) begin
@@ -351,6 +354,7 @@ module fdl_rx_shares #(
   `FDL_ASSERT(FlrNotBack, take_i && take_flr_i |-> !take_back_i)
   `FDL_ASSERT(TakeOfUnits, take_i |-> take_units_i != 2'd0)
   `FDL_ASSERT(TakeNotHold, !(take_i && hold_i))
+  `FDL_ASSERT(NewTakeClaimed, take_i && !take_back_i |-> claim_i)
   `FDL_ASSERT(BackTakeReleases, take_i && take_back_i |-> release_i)
   `FDL_ASSERT(ReleaseOnArrival, release_i |-> arrived_i)
   `FDL_ASSERT_KNOWN(FitsKnown, {fits_q[0], total_fits_q, flr_fits_q})
