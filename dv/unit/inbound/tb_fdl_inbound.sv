@@ -1040,11 +1040,44 @@ module tb_fdl_inbound;
   localparam int unsigned OrderReadLine = 128;
   int unsigned trickle_gap;
 
+  // Held lists ahead of new requests. ListsFuncs functions fill the total
+  // with one-unit reads on both VCs, their completions come back one every
+  // ListsGiveGap cycles, and each unit that comes back brings a new one-unit
+  // read, so the total stays at 128. A two-unit read of the share function
+  // that arrives then is held for the total, and each unit that comes back
+  // could go to a one-unit read at once. It must be carried out within
+  // ListsBound cycles, a round of the round robin over the other functions'
+  // lists at a list for each unit that comes back, and the pipeline's fill.
+  localparam int unsigned ListsFirstFunc = 2;
+  localparam int unsigned ListsFuncs = 43;
+  localparam int unsigned ListsFill = 3;
+  localparam int unsigned ListsReads = 800;
+  localparam int unsigned ListsGiveGap = 4;
+  localparam int unsigned ListsFillCycles = 100;
+  localparam int unsigned ListsBound = NUM_VCS * ListsFuncs * ListsGiveGap + ListsFillCycles;
+  int unsigned lists_sent;
+  logic lists_refill;
+
+  function automatic void add_list_read();
+    int unsigned func;
+    int unsigned line;
+    func = ListsFirstFunc + lists_sent % ListsFuncs;
+    line = lists_sent / ListsFuncs;
+    add_read(bar_addr(func, ShareBase + line * LINE_BYTES), LINE_DW / 2, 1'((func + line) % 2),
+             func, 1'b0);
+    lists_sent++;
+  endfunction
+
   // With trickle_gap set, one completion of a function kept back leaves every
-  // trickle_gap cycles
+  // trickle_gap cycles. With lists_refill set, each unit of the one-unit
+  // reads of +share=lists_first that comes back brings a new read.
   always @(posedge clk) begin
     if (rst_n && trickle_gap != 0 && cycle % trickle_gap == 0 && withheld.size() != 0) begin
       gives.push_back(withheld.pop_front());
+    end
+    if (lists_refill && share_done && int'(share_done_func) != ShareFunc
+        && lists_sent < ListsReads) begin
+      add_list_read();
     end
   end
 
@@ -1208,41 +1241,6 @@ module tb_fdl_inbound;
     release_withheld();
     stream_open = 1'b0;
   endtask
-
-  // Held lists ahead of new requests. ListsFuncs functions fill the total
-  // with one-unit reads on both VCs, their completions come back one every
-  // ListsGiveGap cycles, and each unit that comes back brings a new one-unit
-  // read, so the total stays at 128. A two-unit read of the share function
-  // that arrives then is held for the total, and each unit that comes back
-  // could go to a one-unit read at once. It must be carried out within
-  // ListsBound cycles, a round of the round robin over the other functions'
-  // lists at a list for each unit that comes back, and the pipeline's fill.
-  localparam int unsigned ListsFirstFunc = 2;
-  localparam int unsigned ListsFuncs = 43;
-  localparam int unsigned ListsFill = 3;
-  localparam int unsigned ListsReads = 800;
-  localparam int unsigned ListsGiveGap = 4;
-  localparam int unsigned ListsFillCycles = 100;
-  localparam int unsigned ListsBound = NUM_VCS * ListsFuncs * ListsGiveGap + ListsFillCycles;
-  int unsigned lists_sent;
-  logic lists_refill;
-
-  function automatic void add_list_read();
-    int unsigned func;
-    int unsigned line;
-    func = ListsFirstFunc + lists_sent % ListsFuncs;
-    line = lists_sent / ListsFuncs;
-    add_read(bar_addr(func, ShareBase + line * LINE_BYTES), LINE_DW / 2, 1'((func + line) % 2),
-             func, 1'b0);
-    lists_sent++;
-  endfunction
-
-  always @(posedge clk) begin
-    if (lists_refill && share_done && int'(share_done_func) != ShareFunc
-        && lists_sent < ListsReads) begin
-      add_list_read();
-    end
-  end
 
   task automatic lists_first_events();
     longint unsigned give_up;
