@@ -1062,24 +1062,29 @@ a ninth waits at its head until a unit comes back. A configuration write to
 VF 3 that arrived before them is held throughout (``inbound_share_flr``).
 
 The engine takes at most one request a cycle, and its take is counted in the
-cycle after. The check reads registered bits that say which numbers of units
-still fit after the updates of the cycle: one to six in each function's share
-and one to three in its part of the reserve, and one to nine in the busy total
-of 104, in the total of 128 and in the total of 136. It adds the units of the
-take not yet counted, and three units when a held list is picked in the same
-cycle, before it looks up the request's own. The pick goes first because its
-room was settled from registers a cycle earlier. A request other than an
-``flr`` write therefore never takes its function past 96 or the total past
-128, nor the total past 104 unless its function stays within 3, and an
-``flr`` write never takes the total past 136. Requests held are looked up the
-same way: registered bits say which functions have any held and which exactly
-one, and the engine adds the hold or the return of the cycle before. The
-shares assert the bounds at every take and every reservation, against the
-counts that the decision looked up, and that the total never passes 136. They
-cannot tell which units given back were those of an ``flr`` write, so the
-bounds on the other requests are checked where the counts grow by them. The
-inbound testbench, which plays the transmit queues, keeps the ``flr`` units
-apart and checks the bounds on both counts.
+cycle after. The check reads registered bits that say which numbers of units,
+one to nine, still fit after the updates of the cycle in each function's
+share, in the total and in the total of 136. Before it looks up the request's
+own units it adds the units of the take not yet counted, three units for a
+held request whose reservation enters the counts in this cycle, and, in the
+function's share, three units when a held list of the same function may be
+picked in this cycle. All of these are registered, so the check does not wait
+for the round robin. A pick in turn allows for a take of up to three units of
+any function in its own cycle (see "Held requests" under the receive path). A
+request other than an ``flr`` write therefore never takes its function past 96
+or the total past 128, and an ``flr`` write never takes the total past 136.
+Requests held are looked up the same way: registered bits say which functions
+and VCs have any held and which exactly one, and the engine adds the hold or
+the return of the cycle before.
+
+The shares assert the bounds on the counts themselves, every cycle, with the
+reservations of held requests on their way back included. They cannot tell
+which units given back were those of an ``flr`` write, so each function keeps
+a bound on its units of such writes, the writes taken but never more than its
+count, and the checks of 96 and 128 leave these bounds out. Without ``flr``
+writes the bounds are zero and the checks are exact. The inbound testbench,
+which plays the transmit queues, keeps the ``flr`` units apart and checks the
+bounds on both counts.
 
 A unit is held for the memory's read latency (24 cycles), the AXI manager's
 six, and the completion's wait in the transmit queues. On an idle link that
@@ -1463,7 +1468,8 @@ past its requester's completion timeout. The lists and this rule are per VC
 because a stall is, so that a function's requests on one VC never wait for
 its stall on the other, nor hold that VC's non-posted credits meanwhile.
 ``fdl_rx_shares`` counts per function and VC the requests held and not yet
-taken again, from the engine's hold to its take of the returned request.
+back, from the engine's hold to the returned request's arrival at the engine,
+also when a link down met it and it takes nothing.
 
 Units that come back also go to the lists before new requests of other
 functions. While some list whose function and VC are not stalled waits only
@@ -1495,8 +1501,9 @@ that is counted takes its decision in a cycle of its own, in which the engine
 sends nothing, and goes first in the next cycle, before another take can
 change the room. No held list is picked while a decision to take waits, and a
 take or hold of the other VC's head clears a decision that has not been used.
-A configuration write that came back needs no decision cycle. The VC choice likewise sees a read that waits for its ticket
-only from the cycle after, so a read that starts to wait costs its VC a cycle.
+A configuration write that came back needs no decision cycle. The VC choice
+likewise sees a read that waits for its ticket only from the cycle after, so
+a read that starts to wait costs its VC a cycle.
 An ``flr`` write that does not fit in its decision cycle takes no decision.
 Its VC is passed over from the next cycle like that of a waiting read, and in
 the cycle after the total has room again its decision cycle follows. A line
@@ -1505,7 +1512,8 @@ every granted line leaves with its beat.
 
 The engine cannot tell whether a request is stale, because the link-down
 counts and the reset numbers are checked at the dispatch, so it holds by room,
-stall and held requests alone and the dispatch appends the request with what it finds. A request that
+stall, held requests and waiting lists alone, and the dispatch appends the
+request with what it finds. A request that
 a link down met goes straight back to its queue marked ``down``, without
 waiting for room, and is dropped when it reaches the dispatch again. Its line
 stays in the store until then. A request queued before a reset of its
@@ -1558,34 +1566,57 @@ link goes down. Its 20 slots come back marked ``down`` one every other cycle
 whatever the room, and are dropped with their credits returned, so the new session's
 advertisement grows by them as they leave.
 
-The round robin reads three registered vectors of the lists that may be
-picked: those whose head is marked ``down``, those with three units in the
-share, and those with three units in the reserve part, the last two only while
-the head's function and VC are not stalled. Beside them, two registered bits
-say whether three units fit in the busy total and in the total. The engine's
-take of the cycle in which they are registered is allowed for in them,
-because the counts hold it only a cycle later, so the round robin starts from
-flops behind a gate. Each pick updates the vectors for the next cycle, and the
-picked list's head slot and its down mark are registered with the pick, from
-the grant. The cycle after the pick looks up the slot behind
+The round robin reads two registered vectors of the lists that may be picked,
+those whose head is marked ``down`` and those whose function has room for
+three units in its share while the list's function and VC are not stalled,
+and a registered bit that says whether three units fit in the total. It thus
+starts from flops behind a gate. Each pick updates the vectors for the next
+cycle, and the picked list's head slot and its down mark are registered with
+the pick, from the grant. The cycle after the pick looks up the slot behind
 it, moves the list's head on and sets the slot's bits and number, and the
 enqueue follows in the cycle after that from registers. A request is
-therefore back in its VC queue three cycles after its list is picked, and a
-list is not picked in the cycle after its pick, because its head has not
-moved on yet. So one list gives back at most a request every other cycle, and
-the round robin still takes one list a cycle.
+therefore back in its VC queue three cycles after its list is picked. A list
+is not picked in the cycle after its pick, because its head has not moved on
+yet, and neither is the other list of its function, because the function's
+share bits do not hold the pick's three units yet. So one function gives back
+at most a request every other cycle, and the round robin still takes one list
+a cycle.
 
-The lookup cycle enters the three units of the request in the counts, unless
-its pick found it marked ``down``. In the cycle of the pick itself, the room
-bits for the next cycle and the engine's check allow three units for any
-pick, so the room that the next pick of any list sees already allows for
-them. A link down in the lookup cycle marks the request ``down`` and gives its
-units back a cycle later, from a register, which keeps the link-down input
-off the counts' sums. Each list keeps its head's VC in flops for the stall,
-and a slot's link word carries the VC of the slot behind it in its spare bit,
-so the VC of a new head comes with the lookup. The ``posted_stall`` bits are
-registered as they enter the buffer, so the buffer sees a stall one cycle
-after the transmit queues report it.
+The lookup cycle enters the three units of the request in the counts and
+sets the slot's ``reserved`` bit, unless its pick found the head marked
+``down``. A link down in the cycle of the pick or of the lookup marks the
+request ``down`` all the same, and the engine gives the three units back as
+the request leaves it, as it does at the take of a request that was not
+marked. For example, a list is picked in cycle n and the link goes down in
+cycle n. The lookup in cycle n + 1 reserves the units and marks the slot
+``down``. The request reaches the engine a few cycles later, takes nothing,
+gives its three units back and is dropped at the dispatch
+(``inbound_share_down_reserved``).
+
+The room bits for the next pick are formed after the updates of the cycle,
+and the counts do not yet hold a reservation of this cycle's pick or this
+cycle's take. The total's bit therefore adds three units for a pick in this
+cycle, the units of the new request at the engine's head, whether it is taken
+or not, because the take itself comes too late for this path, and three units
+for a take in the cycle of the next pick, since the engine's check of the
+total does not look at the pick. With nothing else on its way, a list is thus
+picked while the total is 122 or less. For example, when the total is 125
+after cycle n - 1, no list is picked in cycle n, and a take of three units of
+VF 3 in cycle n brings the total to 128 and no further. A function's share
+bit adds the new request at the head when it is of that function. The engine
+allows for a pick of its request's own function, so the share needs no
+allowance for a take in the cycle of the pick.
+
+A registered bit tells the engine that the lists wait for the total. It is set
+while some list whose function and VC are not stalled has entries and its
+function has room for three units, and the total has none. The engine holds
+every new request that needs units from the cycle after. This bit leaves the
+pick out, so a list that was just picked may keep new requests back for a
+cycle more. The ready bits of a function's two lists, registered together,
+tell the engine whether the function may have a list picked in the cycle of
+its check. The list that an append joins is decoded before its register. The
+``posted_stall`` bits are registered as they enter the buffer, so the buffer
+sees a stall one cycle after the transmit queues report it.
 
 A held request keeps its header slot and lines, so the credits still cover
 it, and it keeps its function busy like any queued TLP. During a reset of its
