@@ -1,10 +1,10 @@
 // Completion shares of the receive buffer. We count per function the units of
-// the completions that its dispatched non-posted requests will make, up to 96
-// a function and 128 in all, and give them back as the transmit queues pop the
-// completions or a request ends without one. A configuration write that starts
-// a function reset is checked against a total of 136 alone, so its function's
-// count may pass 96 and the total 128. The non-posted engine's take is counted
-// a cycle late, so the room it sees allows for the take before it.
+// the completions that its dispatched non-posted requests will make, and give
+// them back as the transmit queues pop the completions or a request ends
+// without one. A held request on its way back reserves three units from the
+// cycle after its list is picked until it leaves the engine. We also count per
+// function and VC the requests held and not yet back at the engine, because
+// the new requests of that function and VC are held behind them.
 
 `include "fdl_assert.svh"
 
@@ -17,12 +17,20 @@ module fdl_rx_shares #(
     input logic clk_i,
     input logic rst_ni,
 
-    // Units taken by the non-posted engine, and whether the take is a
-    // function-reset write
+    // Non-posted engine, one request a cycle: units taken (also by a request
+    // that came back), a new request that it may take, the reservation of a
+    // request that came back given up as it leaves, a request held, and a
+    // held request back at the engine
     input logic                       take_i,
-    input logic [fdl_pkg::FUNC_W-1:0] take_func_i,
+    input logic                       claim_i,
+    input logic                       take_back_i,
     input logic [                1:0] take_units_i,
     input logic                       take_flr_i,
+    input logic                       release_i,
+    input logic                       hold_i,
+    input logic                       arrived_i,
+    input logic [fdl_pkg::FUNC_W-1:0] engine_func_i,
+    input logic                       engine_vc_i,
 
     // Units given back: completions popped by the transmit queues, reads that
     // end in the AXI manager without a completion, requests that the dispatch
@@ -37,24 +45,38 @@ module fdl_rx_shares #(
     input logic [fdl_pkg::FUNC_W-1:0] drop_back_func_i,
     input logic [                1:0] drop_back_units_i,
 
-    // Held requests on their way back to the engine, and their arrival there
-    input logic                       coming_i,
-    input logic [fdl_pkg::FUNC_W-1:0] coming_func_i,
-    input logic                       arrived_i,
-    input logic [fdl_pkg::FUNC_W-1:0] arrived_func_i,
+    // Held lists: a list picked in this cycle, and the reservation of the
+    // request picked in the cycle before
+    input logic                       pick_i,
+    input logic                       reserve_i,
+    input logic [fdl_pkg::FUNC_W-1:0] reserve_func_i,
 
-    // Which numbers of units, one to six, fit in each function's share, in
-    // the total and in the total of function-reset writes, and the take that
-    // is not counted in them yet
-    output logic [  NUM_FUNCTIONS-1:0][5:0] fits_o,
-    output logic [                5:0]      total_fits_o,
-    output logic [                5:0]      flr_fits_o,
-    output logic                            pending_o,
-    output logic [fdl_pkg::FUNC_W-1:0]      pending_func_o,
-    output logic [                1:0]      pending_units_o,
+    input  fdl_pkg::func_vec_t [fdl_pkg::NUM_VCS-1:0] posted_stall_i,
+    output fdl_pkg::func_vec_t [fdl_pkg::NUM_VCS-1:0] posted_stall_o,
 
-    // Room to let one more held request come back in the next cycle
-    output logic [NUM_FUNCTIONS-1:0] release_room_o
+    // For the engine: which numbers of units, one to nine, fit in each
+    // function's share, in the total and in the total of function-reset
+    // writes, the functions and VCs with requests held, and the engine's
+    // request of the cycle before, not yet counted in them
+    output logic               [NUM_FUNCTIONS-1:0][8:0] fits_o,
+    output logic               [              8:0]      total_fits_o,
+    output logic               [              8:0]      flr_fits_o,
+    output fdl_pkg::func_vec_t [fdl_pkg::NUM_VCS-1:0]   held_any_o,
+    output fdl_pkg::func_vec_t [fdl_pkg::NUM_VCS-1:0]   held_one_o,
+    output logic                                        pending_take_o,
+    output logic                                        pending_hold_o,
+    output logic                                        pending_arrived_o,
+    output logic               [fdl_pkg::FUNC_W-1:0]    pending_func_o,
+    output logic                                        pending_vc_o,
+    output logic               [              1:0]      pending_units_o,
+
+    // For the held lists, after this cycle's updates: functions with room for
+    // three more units besides this cycle's take, the same without the take,
+    // and whether three more units fit in the total besides this cycle's take
+    // and pick and any take in the next cycle
+    output logic [NUM_FUNCTIONS-1:0] release_share_o,
+    output logic [NUM_FUNCTIONS-1:0] share_room_o,
+    output logic                     release_total_o
 );
 
   import fdl_pkg::*;
@@ -63,16 +85,24 @@ module fdl_rx_shares #(
   // Function-reset writes can bring one function's count up to the total
   localparam int unsigned CountW = $clog2(FLR_TOTAL + 1);
   localparam int unsigned TotalW = $clog2(FLR_TOTAL + 1);
-  localparam int unsigned ComingW = $clog2(FUNC_SHARE / MaxUnits + 1);
-  // Wide enough for a count plus the units of every request on its way back
-  localparam int unsigned SumW = TotalW + 2;
+  localparam int unsigned HeldW = $clog2(fdl_pkg::RX_HDR_CREDITS + 1);
   localparam int unsigned NumGives = 3;
-  // A request and the take before it need at most six units
-  localparam int unsigned FitSteps = 2 * MaxUnits;
+  // A request, the take before it and a reservation or a pick beside it need
+  // at most nine units
+  localparam int unsigned FitSteps = 3 * MaxUnits;
+  // A pick needs its own three units on top of this cycle's take and pick and
+  // the next cycle's take
+  localparam int unsigned ReleaseSteps = 4 * MaxUnits;
 
   logic take_q;
-  logic [FUNC_W-1:0] take_func_q;
+  logic take_back_q;
   logic [1:0] take_units_q;
+  logic take_flr_q;
+  logic release_q;
+  logic hold_q;
+  logic arrived_q;
+  logic [FUNC_W-1:0] engine_func_q;
+  logic engine_vc_q;
   logic [NumGives-1:0] give_q;
   logic [FUNC_W-1:0] give_func_q[NumGives];
   logic [1:0] give_units_q[NumGives];
@@ -80,72 +110,96 @@ module fdl_rx_shares #(
   logic [CountW-1:0] count_q[NUM_FUNCTIONS];
   logic [CountW-1:0] count_d[NUM_FUNCTIONS];
   logic [TotalW-1:0] total_q, total_d;
-  logic [ComingW-1:0] coming_q[NUM_FUNCTIONS];
-  logic [ComingW-1:0] coming_d[NUM_FUNCTIONS];
+  logic [HeldW-1:0] held_q[NUM_VCS][NUM_FUNCTIONS];
+  logic [HeldW-1:0] held_d[NUM_VCS][NUM_FUNCTIONS];
 
   logic [NUM_FUNCTIONS-1:0][FitSteps-1:0] fits_q, fits_d;
   logic [FitSteps-1:0] total_fits_q, total_fits_d;
   logic [FitSteps-1:0] flr_fits_q, flr_fits_d;
-  logic [NUM_FUNCTIONS-1:0] release_room_d;
-  logic arrived_q;
-  logic [FUNC_W-1:0] arrived_func_q;
+  func_vec_t [NUM_VCS-1:0] held_any_q, held_any_d;
+  func_vec_t [NUM_VCS-1:0] held_one_q, held_one_d;
+  func_vec_t [NUM_VCS-1:0] posted_stall_q;
 
-  // Takes and gives are registered on entry
+  // Engine requests and gives are registered on entry
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      take_q    <= 1'b0;
-      give_q    <= '0;
-      arrived_q <= 1'b0;
+      take_q         <= 1'b0;
+      release_q      <= 1'b0;
+      hold_q         <= 1'b0;
+      arrived_q      <= 1'b0;
+      give_q         <= '0;
+      posted_stall_q <= '0;
     end else begin
-      take_q    <= take_i;
-      give_q    <= {drop_back_i, rd_back_i, cpl_done_i};
-      arrived_q <= arrived_i;
+      take_q         <= take_i;
+      release_q      <= release_i;
+      hold_q         <= hold_i;
+      arrived_q      <= arrived_i;
+      give_q         <= {drop_back_i, rd_back_i, cpl_done_i};
+      posted_stall_q <= posted_stall_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    take_func_q    <= take_func_i;
-    take_units_q   <= take_units_i;
-    give_func_q[0] <= cpl_done_func_i;
-    give_func_q[1] <= rd_back_func_i;
-    give_func_q[2] <= drop_back_func_i;
+    take_back_q     <= take_back_i;
+    take_units_q    <= take_units_i;
+    take_flr_q      <= take_flr_i;
+    engine_func_q   <= engine_func_i;
+    engine_vc_q     <= engine_vc_i;
+    give_func_q[0]  <= cpl_done_func_i;
+    give_func_q[1]  <= rd_back_func_i;
+    give_func_q[2]  <= drop_back_func_i;
     give_units_q[0] <= cpl_done_units_i;
     give_units_q[1] <= rd_back_units_i;
     give_units_q[2] <= drop_back_units_i;
-    arrived_func_q <= arrived_func_i;
   end
 
-  // Counts after this cycle's take and gives
+  // Counts after this cycle's take, release, gives and reservation
   always_comb begin
-    logic [TotalW+1:0] total_gives;
-    total_gives = '0;
+    logic [TotalW+2:0] total_adds;
+    logic [TotalW+2:0] total_subs;
+    total_adds = (TotalW + 3)'(take_q ? take_units_q : 2'd0)
+        + (TotalW + 3)'(reserve_i ? MaxUnits : 0);
+    total_subs = (TotalW + 3)'(release_q ? MaxUnits : 0);
     for (int unsigned g = 0; g < NumGives; g++) begin
       if (give_q[g]) begin
-        total_gives += (TotalW + 2)'(give_units_q[g]);
+        total_subs += (TotalW + 3)'(give_units_q[g]);
       end
     end
-    total_d = TotalW'((TotalW + 2)'(total_q) + (TotalW + 2)'(take_q ? take_units_q : 2'd0)
-        - total_gives);
+    total_d = TotalW'((TotalW + 3)'(total_q) + total_adds - total_subs);
     for (int unsigned f = 0; f < NUM_FUNCTIONS; f++) begin
-      logic [CountW+1:0] gives;
-      gives = '0;
+      logic [CountW+2:0] adds;
+      logic [CountW+2:0] subs;
+      logic engine_here;
+      engine_here = engine_func_q == FUNC_W'(f);
+      adds = (CountW + 3)'((take_q && engine_here) ? take_units_q : 2'd0)
+          + (CountW + 3)'((reserve_i && reserve_func_i == FUNC_W'(f)) ? MaxUnits : 0);
+      subs = (CountW + 3)'((release_q && engine_here) ? MaxUnits : 0);
       for (int unsigned g = 0; g < NumGives; g++) begin
         if (give_q[g] && give_func_q[g] == FUNC_W'(f)) begin
-          gives += (CountW + 2)'(give_units_q[g]);
+          subs += (CountW + 3)'(give_units_q[g]);
         end
       end
-      count_d[f] = CountW'((CountW + 2)'(count_q[f])
-          + (CountW + 2)'((take_q && take_func_q == FUNC_W'(f)) ? take_units_q : 2'd0) - gives);
-      coming_d[f] = coming_q[f] + ComingW'(coming_i && coming_func_i == FUNC_W'(f))
-          - ComingW'(arrived_q && arrived_func_q == FUNC_W'(f));
+      count_d[f] = CountW'((CountW + 3)'(count_q[f]) + adds - subs);
+      for (int unsigned v = 0; v < NUM_VCS; v++) begin
+        logic list_here;
+        list_here = engine_here && engine_vc_q == 1'(v);
+        held_d[v][f] = held_q[v][f] + HeldW'(hold_q && list_here)
+            - HeldW'(arrived_q && list_here);
+        held_any_d[v][f] = held_d[v][f] != '0;
+        held_one_d[v][f] = held_d[v][f] == HeldW'(1);
+      end
     end
   end
 
-  // Which numbers of units still fit after this cycle's updates, up to a
-  // request on top of the take that is still on its way in next cycle
+  // Which numbers of units still fit after this cycle's updates
+  logic [ReleaseSteps:1] total_plain;
+
   always_comb begin
+    for (int unsigned j = 1; j <= ReleaseSteps; j++) begin
+      total_plain[j] = 32'(total_d) + j <= TOTAL_SHARE;
+    end
     for (int unsigned k = 0; k < FitSteps; k++) begin
-      total_fits_d[k] = 32'(total_d) + k + 1 <= TOTAL_SHARE;
+      total_fits_d[k] = total_plain[k+1];
       flr_fits_d[k]   = 32'(total_d) + k + 1 <= FLR_TOTAL;
       for (int unsigned f = 0; f < NUM_FUNCTIONS; f++) begin
         fits_d[f][k] = 32'(count_d[f]) + k + 1 <= FUNC_SHARE;
@@ -153,72 +207,78 @@ module fdl_rx_shares #(
     end
   end
 
-  // A held request comes back while three units for it, and for each one
-  // already on its way back, fit. This only keeps requests from coming back
-  // to be held again, so the room of the engine's take is left out.
+  // A held request comes back while three units fit. The counts hold this
+  // cycle's take and the reservation of this cycle's pick only from the next
+  // cycle, so both are added here. The engine's take is too late for this
+  // path, so the units of the new request at its head are added whether it
+  // is taken or not. A function's lists are never picked in the cycle after a pick of
+  // either, and the engine allows for a pick of its own function in the cycle
+  // of its take, so the share needs nothing more. The total allows for a take
+  // of three units in the cycle of the pick, because the engine's check of the
+  // total does not look at the pick.
+  logic [1:0] take_new_units;
+  logic [MaxUnits:0] total_after_pick;
+
+  assign take_new_units = claim_i ? take_units_i : 2'd0;
+
   always_comb begin
+    for (int unsigned t = 0; t <= MaxUnits; t++) begin
+      total_after_pick[t] = pick_i ? total_plain[3*MaxUnits+t] : total_plain[2*MaxUnits+t];
+    end
+    release_total_o = total_after_pick[take_new_units];
     for (int unsigned f = 0; f < NUM_FUNCTIONS; f++) begin
-      logic [SumW-1:0] coming_units;
-      coming_units = SumW'(coming_d[f]) * SumW'(MaxUnits) + SumW'(MaxUnits);
-      release_room_d[f] = SumW'(count_d[f]) + coming_units <= SumW'(FUNC_SHARE)
-          && SumW'(total_d) + coming_units <= SumW'(TOTAL_SHARE);
+      logic take_here;
+      take_here = engine_func_i == FUNC_W'(f);
+      share_room_o[f] = fits_d[f][MaxUnits-1];
+      release_share_o[f] = fits_d[f][MaxUnits-1+(take_here ? 32'(take_new_units) : 0)];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q      <= '{default: '0};
-      coming_q     <= '{default: '0};
+      held_q       <= '{default: '{default: '0}};
       total_q      <= '0;
       fits_q       <= '1;
       total_fits_q <= '1;
       flr_fits_q   <= '1;
+      held_any_q   <= '0;
+      held_one_q   <= '0;
     end else begin
       count_q      <= count_d;
-      coming_q     <= coming_d;
+      held_q       <= held_d;
       total_q      <= total_d;
       fits_q       <= fits_d;
       total_fits_q <= total_fits_d;
       flr_fits_q   <= flr_fits_d;
+      held_any_q   <= held_any_d;
+      held_one_q   <= held_one_d;
     end
   end
 
   assign fits_o = fits_q;
   assign total_fits_o = total_fits_q;
   assign flr_fits_o = flr_fits_q;
-  assign pending_o = take_q;
-  assign pending_func_o = take_func_q;
-  assign pending_units_o = take_units_q;
-  assign release_room_o = release_room_d;
+  assign held_any_o = held_any_q;
+  assign held_one_o = held_one_q;
+  assign posted_stall_o = posted_stall_q;
+  assign pending_take_o = take_q;
+  assign pending_hold_o = hold_q;
+  assign pending_arrived_o = arrived_q;
+  assign pending_func_o = engine_func_q;
+  assign pending_vc_o = engine_vc_q;
+  // A take of a request that came back adds no more than its reservation
+  assign pending_units_o = (take_q && !take_back_q) ? take_units_q : 2'd0;
 
-  // Room for a take's units on top of the take before it
-  logic [2:0] take_own_step;
-  logic [2:0] take_total_step;
-  logic take_room;
+  // ---------------------------------------------------------------------------
+  // Checks
 
-  always_comb begin
-    take_total_step = 3'(take_units_i) - 3'd1 + (take_q ? 3'(take_units_q) : 3'd0);
-    take_own_step = 3'(take_units_i) - 3'd1
-        + ((take_q && take_func_q == take_func_i) ? 3'(take_units_q) : 3'd0);
-    take_room = take_flr_i ? flr_fits_q[take_total_step]
-        : fits_q[take_func_i][take_own_step] && total_fits_q[take_total_step];
-  end
-
-  // Units that a take brings its function's count and the total to, with the
-  // take before it
-  logic [CountW+1:0] take_own_after;
-  logic [TotalW+1:0] take_total_after;
-
-  assign take_own_after = (CountW + 2)'(count_q[take_func_i]) + (CountW + 2)'(take_units_i)
-      + ((take_q && take_func_q == take_func_i) ? (CountW + 2)'(take_units_q) : '0);
-  assign take_total_after = (TotalW + 2)'(total_q) + (TotalW + 2)'(take_units_i)
-      + (take_q ? (TotalW + 2)'(take_units_q) : '0);
-
-  // Checks: within the shares, every unit given back was taken, and the total
-  // is the sum of the functions' counts. Only function-reset writes pass 96 or
-  // 128. The counts cannot tell which units given back were theirs, so the
-  // bound on the others is checked at each of their takes: the total never
-  // falls below the units of other requests, and those grow only there.
+  // Within the shares, every unit given back was taken, and the total is the
+  // sum of the functions' counts. Only function-reset writes pass 96 or 128.
+  // The counts cannot tell which units given back were theirs, so each
+  // function keeps a bound on its units of such writes: the writes taken, but
+  // never more than its count. The bounds of 96 and 128 are checked on the
+  // counts less these bounds, every cycle, reservations included.
   logic [TotalW+6:0] count_sum;
 
   always_comb begin
@@ -228,40 +288,81 @@ module fdl_rx_shares #(
     end
   end
 
+`ifndef SYNTHESIS
+  int unsigned flr_bound_q[NUM_FUNCTIONS];
+  int unsigned flr_bound_sum;
+  int unsigned reserved_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flr_bound_q <= '{default: 0};
+      reserved_q  <= 0;
+    end else begin
+      for (int unsigned f = 0; f < NUM_FUNCTIONS; f++) begin
+        int unsigned bound;
+        bound = flr_bound_q[f]
+            + int'(take_q && take_flr_q && engine_func_q == FUNC_W'(f));
+        flr_bound_q[f] <= (bound > int'(count_d[f])) ? int'(count_d[f]) : bound;
+      end
+      reserved_q <= reserved_q + (reserve_i ? MaxUnits : 0) - (release_q ? MaxUnits : 0);
+    end
+  end
+
+  always_comb begin
+    flr_bound_sum = 0;
+    for (int unsigned f = 0; f < NUM_FUNCTIONS; f++) begin
+      flr_bound_sum += flr_bound_q[f];
+    end
+  end
+
+  for (genvar f = 0; f < NUM_FUNCTIONS; f++) begin : gen_bound
+    `FDL_ASSERT(OthersWithinShare, int'(count_q[f]) - int'(flr_bound_q[f]) <= int'(FUNC_SHARE))
+  end
+
+  `FDL_ASSERT(OthersWithinTotal, int'(total_q) - int'(flr_bound_sum) <= int'(TOTAL_SHARE))
+  `FDL_ASSERT(ReservedWithinTotal, reserved_q <= 32'(total_q))
+  `FDL_ASSERT(ReleaseWasReserved, release_q |-> reserved_q >= MaxUnits)
+`endif
+
   for (genvar f = 0; f < NUM_FUNCTIONS; f++) begin : gen_check
-    logic [CountW+1:0] gives_here;
-    logic [CountW+1:0] takes_here;
+    logic [CountW+2:0] gives_here;
+    logic [CountW+2:0] takes_here;
 
     always_comb begin
-      gives_here = '0;
+      gives_here = (release_q && engine_func_q == FUNC_W'(f)) ? (CountW + 3)'(MaxUnits) : '0;
       for (int unsigned g = 0; g < NumGives; g++) begin
         if (give_q[g] && give_func_q[g] == FUNC_W'(f)) begin
-          gives_here += (CountW + 2)'(give_units_q[g]);
+          gives_here += (CountW + 3)'(give_units_q[g]);
         end
       end
-      takes_here = (CountW + 2)'(count_q[f])
-          + (CountW + 2)'((take_q && take_func_q == FUNC_W'(f)) ? take_units_q : 2'd0);
+      takes_here = (CountW + 3)'(count_q[f])
+          + (CountW + 3)'((take_q && engine_func_q == FUNC_W'(f)) ? take_units_q : 2'd0);
     end
 
     `FDL_ASSERT(CountWithinTotal, 32'(count_q[f]) <= FLR_TOTAL)
     `FDL_ASSERT(GivenBackWasTaken, gives_here <= takes_here)
-    `FDL_ASSERT(ComingNoUnderflow,
-                arrived_q && arrived_func_q == FUNC_W'(f) |-> coming_q[f] != '0
-                || (coming_i && coming_func_i == FUNC_W'(f)))
+    for (genvar v = 0; v < NUM_VCS; v++) begin : gen_vc
+      `FDL_ASSERT(HeldNotNegative,
+                  arrived_q && engine_func_q == FUNC_W'(f) && engine_vc_q == 1'(v)
+                  |-> held_q[v][f] != '0)
+    end
   end
 
   `FDL_ASSERT(WithinTotal, 32'(total_q) <= FLR_TOTAL)
-  `FDL_ASSERT(OthersWithinShare, take_i && !take_flr_i |-> 32'(take_own_after) <= FUNC_SHARE)
-  `FDL_ASSERT(OthersWithinTotal, take_i && !take_flr_i |-> 32'(take_total_after) <= TOTAL_SHARE)
-  `FDL_ASSERT(FlrWithinTotal, take_i && take_flr_i |-> 32'(take_total_after) <= FLR_TOTAL)
-  `FDL_ASSERT(FlrOneUnit, take_i && take_flr_i |-> take_units_i == 2'd1)
   `FDL_ASSERT(TotalIsSum, 32'(count_sum) == 32'(total_q))
+  `FDL_ASSERT(FlrOneUnit, take_i && take_flr_i |-> take_units_i == 2'd1)
+  `FDL_ASSERT(FlrNotBack, take_i && take_flr_i |-> !take_back_i)
   `FDL_ASSERT(TakeOfUnits, take_i |-> take_units_i != 2'd0)
-  `FDL_ASSERT(TakeWithRoom, take_i |-> take_room)
+  `FDL_ASSERT(TakeNotHold, !(take_i && hold_i))
+  `FDL_ASSERT(NewTakeClaimed, take_i && !take_back_i |-> claim_i)
+  `FDL_ASSERT(BackTakeReleases, take_i && take_back_i |-> release_i)
+  `FDL_ASSERT(ReleaseOnArrival, release_i |-> arrived_i)
   `FDL_ASSERT_KNOWN(FitsKnown, {fits_q[0], total_fits_q, flr_fits_q})
-  `FDL_COVER(FunctionAtShare, !fits_q[0][MaxUnits-1] && total_fits_q[FitSteps-1])
+  `FDL_COVER(FunctionAtShare, !fits_q[0][MaxUnits-1] && total_fits_q[2*MaxUnits-1])
   `FDL_COVER(TotalAtShare, !total_fits_q[MaxUnits-1])
   `FDL_COVER(FlrPastTotal, 32'(total_q) > TOTAL_SHARE)
   `FDL_COVER(FlrTotalFull, !flr_fits_q[0])
+  `FDL_COVER(PickBesideTake, pick_i && take_i)
+  `FDL_COVER(ReleaseWithoutTake, release_i && !take_i)
 
 endmodule

@@ -54,6 +54,8 @@ module tb_fdl_inbound;
   rx_beat_t req0, req1;
   bar_cfg_t bar_cfg;
   func_vec_t func_in_reset, func_contained;
+  // The testbench plays the transmit queues' posted stall bits
+  func_vec_t [NUM_VCS-1:0] posted_stall;
   logic link_down;
   credit_free_t credit_take[2];
   credit_free_t credit_free[2];
@@ -104,6 +106,7 @@ module tb_fdl_inbound;
       .req1_ready_o    (req1_ready),
       .bar_cfg_i       (bar_cfg),
       .func_in_reset_i (func_in_reset),
+      .posted_stall_i  (posted_stall),
       .func_contained_i(func_contained),
       .link_down_i     (link_down),
       .credit_take_o   (credit_take),
@@ -340,6 +343,10 @@ module tb_fdl_inbound;
   localparam int unsigned FuncShare = 96;
   localparam int unsigned TotalShare = 128;
   localparam int unsigned FlrTotal = 136;
+  // Units of the largest completion, which a held request needs to come back
+  localparam int unsigned MaxUnits = 3;
+  // Share tests enable every VF, for the many functions of +share=lists_first
+  localparam int unsigned ShareVfs = NUM_FUNCTIONS - 1;
   localparam int unsigned RegDevCtl = 'h010;
   localparam int unsigned DevCtlResetBit = 15;
   string mode;
@@ -362,7 +369,7 @@ module tb_fdl_inbound;
 
   function automatic logic linkdown_mode();
     return mode == "linkdown"
-        || (mode == "share" && share_case inside {"linkdown", "restamp_down"});
+        || (mode == "share" && share_case inside {"linkdown", "restamp_down", "down_reserved"});
   endfunction
 
   // Configuration requests of this function may be answered UR by the buffer
@@ -585,11 +592,7 @@ module tb_fdl_inbound;
   // held. Requests of other functions follow on both VCs and must go through.
   localparam int unsigned ShareReads = 60;
   localparam int unsigned FullReads = 16;
-  // In the restamp cases one of the reads that fit is a one-line read, so the
-  // function stops at 95 units and the total keeps room for the PF to fill the
-  // 32 read slots with one more read waiting.
   localparam int unsigned ShareReadUnits = 2;
-  localparam int unsigned RestampShortRead = FuncShare / ShareReadUnits - 1;
   localparam int unsigned ShareBase = 8192;
   localparam longint unsigned TicketOffset = 16384;
   int unsigned share_keys[$];
@@ -597,6 +600,14 @@ module tb_fdl_inbound;
   int unsigned held_cfg_key;
   int unsigned ticket_key;
   logic stream_open;
+  // The held read whose order +share=held_order checks, while it is open, and
+  // the units its function got back since it arrived
+  int unsigned order_key;
+  logic order_open;
+  int signed order_units_back;
+  int signed order_units_bound;
+  // Window of +share=stall and +share=vc_lists
+  logic stall_window;
 
   function automatic int unsigned last_key();
     return request_key(stream[stream.size()-1].hdr);
@@ -607,21 +618,32 @@ module tb_fdl_inbound;
   endfunction
 
   task automatic build_share_stream();
+    // With +share=held_order the function fills its share with one-line reads
+    // and the rest of the stream comes later
+    if (share_case == "held_order") begin
+      for (int unsigned n = 0; n < FuncShare; n++) begin
+        add_read(bar_addr(ShareFunc, ShareBase + n * LINE_BYTES), LINE_DW, 1'b0, ShareFunc,
+                 1'b0);
+        share_keys.push_back(last_key());
+      end
+      return;
+    end
+    // These cases send their whole stream later
+    if (share_case inside {"vc_lists", "lists_first"}) return;
     for (int unsigned n = 0; n < ShareReads; n++) begin
-      int unsigned len;
-      len = (restamp_case() && n == RestampShortRead) ? 32 : 64;
-      add_read(bar_addr(ShareFunc, ShareBase + n * 256), len, 1'b0, ShareFunc, 1'b0);
+      add_read(bar_addr(ShareFunc, ShareBase + n * 256), 64, 1'b0, ShareFunc, 1'b0);
       share_keys.push_back(last_key());
     end
     // With +share=flr a second function takes the rest of the total on VC 1,
     // 32 units, in whichever order the two functions are served. The rest of
-    // the stream comes later.
+    // the stream comes later, as it does in the other cases that return here.
     if (share_case == "flr") begin
       for (int unsigned n = 0; n < FullReads; n++) begin
         add_read(bar_addr(FullFunc, ShareBase + n * 256), 64, 1'b1, FullFunc, 1'b0);
       end
       return;
     end
+    if (share_case inside {"stall", "down_reserved"}) return;
     if (share_case == "cfg") begin
       add_header_only(TLP_CFGWR, 1'b0, ShareFunc);
       held_cfg_key = last_key();
@@ -636,6 +658,11 @@ module tb_fdl_inbound;
       ticket_key = last_key();
       share_keys.push_back(ticket_key);
     end
+    add_other_requests();
+  endtask
+
+  // Requests of other functions on both VCs
+  task automatic add_other_requests();
     for (int unsigned n = 0; n < 8; n++) begin
       logic vc;
       vc = 1'(n % 2);
@@ -675,6 +702,23 @@ module tb_fdl_inbound;
   always @(posedge clk) begin
     if (rst_n && mgr_rd_valid && mgr_rd_ready) begin
       logic [TICKET_W-1:0] gap;
+      if (order_open && int'(mgr_rd.func) == ShareFunc && request_key(mgr_rd.hdr) > order_key)
+      begin
+        $error("read tag %0d of function %0d carried out before the held read tag %0d ahead of it",
+               request_key(mgr_rd.hdr), ShareFunc, order_key);
+        errors++;
+      end
+      if (order_open && request_key(mgr_rd.hdr) == order_key) begin
+        $display("held_order: read tag %0d carried out after %0d units came back, bound %0d",
+                 order_key, order_units_back, order_units_bound);
+        order_open = 1'b0;
+      end
+      if (stall_window && mgr_rd.hdr.vc == 1'b0
+          && (int'(mgr_rd.func) == ShareFunc || int'(mgr_rd.func) == FullFunc)) begin
+        $error("read tag %0d of function %0d carried out on VC 0 while the function is stalled",
+               request_key(mgr_rd.hdr), mgr_rd.func);
+        errors++;
+      end
       read_taken[request_key(mgr_rd.hdr)] = cycle;
       if (int'(mgr_rd.func) == ShareFunc) share_reads_taken++;
       // The read of the ticket case was held once its write was done, so it
@@ -690,11 +734,20 @@ module tb_fdl_inbound;
 
   task automatic share_events();
     longint unsigned give_up;
-    if (share_case == "flr") begin
-      flr_events();
+    if (share_case inside {"flr", "held_order", "stall", "vc_lists", "lists_first",
+                           "down_reserved"}) begin
+      unique case (share_case)
+        "flr": flr_events();
+        "held_order": held_order_events();
+        "stall": stall_events();
+        "vc_lists": vc_lists_events();
+        "lists_first": lists_first_events();
+        default: down_reserved_events();
+      endcase
       event_done = 1'b1;
       return;
     end
+    if (!(share_case inside {"linkdown", "restamp_reset", "restamp_down"})) stream_open = 1'b0;
     if (share_case == "ticket" || share_case == "ticket_wait") w_stall = 1'b1;
     give_up = cycle + 4000;
     while (!others_answered() && cycle < give_up) @(posedge clk);
@@ -732,8 +785,9 @@ module tb_fdl_inbound;
       end
       release_withheld();
     end else if (share_case == "ticket_wait") begin
-      // Room comes back while the write still waits, so the read goes on with
-      // its own ticket and the AXI manager holds it until the write is done
+      // Room comes back while the write still waits. The function's held reads
+      // are still ahead of the read, so it waits at its queue's head until the
+      // write is done and is then held behind them.
       if (read_taken.exists(ticket_key)) begin
         $error("read behind a write carried out beyond its share");
         errors++;
@@ -809,16 +863,20 @@ module tb_fdl_inbound;
   // Held requests that come back while the VC 0 queue cannot move. First the
   // share function writes more TLPs than half the range of the buffer's record
   // numbers, so the held reads' first numbers no longer order them against the
-  // function's reset. Then the memory holds R, so reads of the PF fill the AXI
-  // manager's slots and wait in front of the queue. The share function's units
-  // come back, and its held reads are linked in again behind the waiting
-  // reads. A reset of the function begins and ends (+share=restamp_reset), or
+  // function's reset. The function is then stalled on VC 0 while its units
+  // come back, so its reads stay held and the PF has the room to fill the AXI
+  // manager's slots while the memory holds R, with more reads waiting in front
+  // of the queue. Once the stall ends the held reads are linked in again
+  // behind the waiting reads. A reset of the function begins and ends
+  // (+share=restamp_reset), or
   // the link goes down (+share=restamp_down), before the memory goes on, so
   // these reads must be answered UR or dropped.
   localparam int unsigned RestampWrites = 600;
   localparam int unsigned RestampWriteBase = 49152;
   localparam int unsigned StallReads = 44;
   localparam int unsigned StallBase = 12288;
+  // Cycles from a change of the stall bits to the buffer's decisions, with margin
+  localparam int unsigned StallLatency = 4;
   int unsigned backs;
 
   always @(posedge clk) begin
@@ -841,6 +899,19 @@ module tb_fdl_inbound;
       errors++;
     end
 
+    posted_stall[0][ShareFunc] <= 1'b1;
+    repeat (StallLatency) @(posedge clk);
+    taken_before = share_reads_taken;
+    release_withheld();
+    give_up = cycle + 2000;
+    while (outstanding[ShareFunc] != 0 && cycle < give_up) @(posedge clk);
+    repeat (50) @(posedge clk);
+    if (outstanding[ShareFunc] != 0 || share_reads_taken != taken_before) begin
+      $error("function %0d stalled with %0d units held, %0d held reads carried out", ShareFunc,
+             outstanding[ShareFunc], share_reads_taken - taken_before);
+      errors++;
+    end
+
     r_stall = 1'b1;
     for (int unsigned n = 0; n < StallReads; n++) begin
       add_read(bar_addr(OtherFunc, StallBase + n * 128), 32, 1'b0, OtherFunc, 1'b0);
@@ -860,7 +931,7 @@ module tb_fdl_inbound;
     held_reads = share_keys.size() - FuncShare / ShareReadUnits;
     taken_before = share_reads_taken;
     backs_before = backs;
-    release_withheld();
+    posted_stall[0][ShareFunc] <= 1'b0;
     give_up = cycle + 2000;
     while (backs - backs_before < held_reads && cycle < give_up) @(posedge clk);
     repeat (20) @(posedge clk);
@@ -953,6 +1024,342 @@ module tb_fdl_inbound;
       errors++;
     end
     release_withheld();
+  endtask
+
+  // Held requests in arrival order. The share function holds its share in
+  // one-line reads when a two-line read arrives, and one-line reads follow it
+  // while the testbench gives the function's units back one at a time, more
+  // slowly than the reads arrive. The two-line read must be carried out before
+  // every read of its function that arrived after it. Nothing of the function
+  // waits ahead of it, so it must also be carried out once the units given
+  // back leave room for three units in the share, which a held request needs
+  // to come back, and before the next unit comes back.
+  localparam int unsigned OrderLaterReads = 24;
+  localparam int unsigned OrderArrivalGap = 40;
+  localparam int unsigned OrderGiveGap = 150;
+  localparam int unsigned OrderReadLine = 128;
+  int unsigned trickle_gap;
+
+  // Held lists ahead of new requests. ListsFuncs functions fill the total
+  // with one-unit reads on both VCs, their completions come back one every
+  // ListsGiveGap cycles, and each unit that comes back brings a new one-unit
+  // read, so the total stays at 128. A two-unit read of the share function
+  // that arrives then is held for the total, and each unit that comes back
+  // could go to a one-unit read at once. It must be carried out within
+  // ListsBound cycles, a round of the round robin over the other functions'
+  // lists at a list for each unit that comes back, and the pipeline's fill.
+  localparam int unsigned ListsFirstFunc = 2;
+  localparam int unsigned ListsFuncs = 43;
+  localparam int unsigned ListsFill = 3;
+  localparam int unsigned ListsReads = 800;
+  localparam int unsigned ListsGiveGap = 4;
+  localparam int unsigned ListsFillCycles = 100;
+  localparam int unsigned ListsBound = NUM_VCS * ListsFuncs * ListsGiveGap + ListsFillCycles;
+  int unsigned lists_sent;
+  logic lists_refill;
+
+  function automatic void add_list_read();
+    int unsigned func;
+    int unsigned line;
+    func = ListsFirstFunc + lists_sent % ListsFuncs;
+    line = lists_sent / ListsFuncs;
+    add_read(bar_addr(func, ShareBase + line * LINE_BYTES), LINE_DW / 2, 1'((func + line) % 2),
+             func, 1'b0);
+    lists_sent++;
+  endfunction
+
+  // With trickle_gap set, one completion of a function kept back leaves every
+  // trickle_gap cycles. With lists_refill set, each unit of the one-unit
+  // reads of +share=lists_first that comes back brings a new read.
+  always @(posedge clk) begin
+    if (rst_n && trickle_gap != 0 && cycle % trickle_gap == 0 && withheld.size() != 0) begin
+      gives.push_back(withheld.pop_front());
+    end
+    if (lists_refill && share_done && int'(share_done_func) != ShareFunc
+        && lists_sent < ListsReads) begin
+      add_list_read();
+    end
+  end
+
+  task automatic held_order_events();
+    longint unsigned give_up;
+    int unsigned last_later_key;
+    give_up = cycle + 4000;
+    while (outstanding[ShareFunc] != int'(FuncShare) && cycle < give_up) @(posedge clk);
+    repeat (50) @(posedge clk);
+    if (outstanding[ShareFunc] != int'(FuncShare)) begin
+      $error("function %0d holds %0d units, not its share", ShareFunc, outstanding[ShareFunc]);
+      errors++;
+    end
+
+    add_read(bar_addr(ShareFunc, ShareBase + OrderReadLine * LINE_BYTES), 2 * LINE_DW, 1'b0,
+             ShareFunc, 1'b0);
+    order_key = last_key();
+    while (!accept_cycle.exists(order_key)) @(posedge clk);
+    order_units_bound = outstanding[ShareFunc] - int'(FuncShare - MaxUnits);
+    order_units_back = 0;
+    order_open = 1'b1;
+    trickle_gap = OrderGiveGap;
+    for (int unsigned k = 0; k < OrderLaterReads; k++) begin
+      repeat (OrderArrivalGap) @(posedge clk);
+      add_read(bar_addr(ShareFunc, ShareBase + (OrderReadLine + 2 + k) * LINE_BYTES), LINE_DW,
+               1'b0, ShareFunc, 1'b0);
+    end
+    last_later_key = last_key();
+    while (!accept_cycle.exists(last_later_key)) @(posedge clk);
+    repeat (OrderArrivalGap) @(posedge clk);
+    trickle_gap = 0;
+    if (order_open) begin
+      $error("held read tag %0d not carried out after %0d units came back", order_key,
+             order_units_back);
+      errors++;
+      order_open = 1'b0;
+    end
+    release_withheld();
+    stream_open = 1'b0;
+  endtask
+
+  // Stalled functions. The share function holds its share with reads held
+  // when the transmit queues report it stalled on VC 0, and its units come
+  // back during the stall. FullFunc is stalled on VC 0 as well and sends reads
+  // and a function-reset write on VC 0. No read of either function on VC 0
+  // may be carried out while the stall lasts, the function-reset write and the
+  // requests of the PF and CfgFunc must be, and the held reads follow once the
+  // stall ends.
+  localparam int unsigned StallCycles = 1500;
+
+  task automatic stall_events();
+    longint unsigned give_up;
+    int unsigned flr_key;
+    give_up = cycle + 4000;
+    while (outstanding[ShareFunc] != int'(FuncShare) && cycle < give_up) @(posedge clk);
+    repeat (50) @(posedge clk);
+    if (outstanding[ShareFunc] != int'(FuncShare)) begin
+      $error("function %0d holds %0d units, not its share", ShareFunc, outstanding[ShareFunc]);
+      errors++;
+    end
+
+    posted_stall[0][ShareFunc] <= 1'b1;
+    posted_stall[0][FullFunc]  <= 1'b1;
+    repeat (StallLatency) @(posedge clk);
+    stall_window = 1'b1;
+    for (int unsigned n = 0; n < 4; n++) begin
+      add_read(bar_addr(FullFunc, ShareBase + n * 256), 64, 1'b0, FullFunc, 1'b0);
+    end
+    add_flr_write(1'b0, FullFunc);
+    flr_key = last_key();
+    for (int unsigned n = 0; n < 8; n++) begin
+      logic vc;
+      vc = 1'(n % 2);
+      add_read(bar_addr(OtherFunc, int'(vc) * 4096 + n * 256), $urandom_range(1, 64), vc,
+               OtherFunc, 1'b0);
+      other_keys.push_back(last_key());
+    end
+    add_header_only(TLP_CFGWR, 1'b0, CfgFunc);
+    other_keys.push_back(last_key());
+    add_header_only(TLP_CFGRD, 1'b1, CfgFunc);
+    other_keys.push_back(last_key());
+    release_withheld();
+    repeat (StallCycles) @(posedge clk);
+
+    if (!others_answered()) begin
+      $error("requests of other functions not answered while functions %0d and %0d are stalled",
+             ShareFunc, FullFunc);
+      errors++;
+    end
+    if (!cfg_seen.exists(flr_key) || cfg_seen[flr_key] - accept_cycle[flr_key] > FlrBound) begin
+      $error("function-reset write tag %0d of a stalled function not carried out within %0d cycles",
+             flr_key, FlrBound);
+      errors++;
+    end
+    $display("stall: %0d of %0d reads of function %0d carried out during the stall", share_reads_taken,
+             share_keys.size(), ShareFunc);
+    stall_window = 1'b0;
+    posted_stall <= '0;
+    stream_open = 1'b0;
+  endtask
+
+  // Lists per function and VC. The share function is stalled on VC 0 and its
+  // reads of VC 0 are held. Its reads and a configuration read on VC 1 must
+  // then be carried out within VcListsBound cycles of their arrival, while
+  // no read of VC 0 is, and the VC 0 reads follow once the stall ends.
+  localparam int unsigned VcListsHeld = 4;
+  localparam int unsigned VcListsReads = 8;
+  localparam int unsigned VcListsBound = 200;
+  localparam int unsigned VcListsAfter = 500;
+
+  task automatic vc_lists_events();
+    longint unsigned give_up;
+    int unsigned held_keys[$];
+    int unsigned vc1_keys[$];
+    int unsigned late;
+    posted_stall[0][ShareFunc] <= 1'b1;
+    repeat (StallLatency) @(posedge clk);
+    stall_window = 1'b1;
+    for (int unsigned n = 0; n < VcListsHeld; n++) begin
+      add_read(bar_addr(ShareFunc, ShareBase + n * 256), 64, 1'b0, ShareFunc, 1'b0);
+      held_keys.push_back(last_key());
+    end
+    while (!accept_cycle.exists(held_keys[VcListsHeld-1])) @(posedge clk);
+    repeat (50) @(posedge clk);
+
+    for (int unsigned n = 0; n < VcListsReads; n++) begin
+      add_read(bar_addr(ShareFunc, 4096 + n * 256), 64, 1'b1, ShareFunc, 1'b0);
+      vc1_keys.push_back(last_key());
+    end
+    add_header_only(TLP_CFGRD, 1'b1, ShareFunc);
+    vc1_keys.push_back(last_key());
+    while (!accept_cycle.exists(vc1_keys[vc1_keys.size()-1])) @(posedge clk);
+    repeat (VcListsBound) @(posedge clk);
+    late = 0;
+    foreach (vc1_keys[i]) begin
+      int unsigned key;
+      longint unsigned done_at;
+      key = vc1_keys[i];
+      done_at = read_taken.exists(key) ? read_taken[key] : (cfg_seen.exists(key) ? cfg_seen[key] : 0);
+      if (done_at == 0 || done_at - accept_cycle[key] > VcListsBound) late++;
+    end
+    $display("vc_lists: %0d of %0d VC 1 requests of function %0d not carried out within %0d cycles",
+             late, vc1_keys.size(), ShareFunc, VcListsBound);
+    if (late != 0) begin
+      $error("VC 1 requests of function %0d wait while its VC 0 is stalled", ShareFunc);
+      errors++;
+    end
+
+    stall_window = 1'b0;
+    posted_stall <= '0;
+    give_up = cycle + VcListsAfter;
+    while (held_keys.size() != 0 && cycle < give_up) begin
+      if (read_taken.exists(held_keys[0])) void'(held_keys.pop_front());
+      else @(posedge clk);
+    end
+    if (held_keys.size() != 0) begin
+      $error("%0d held VC 0 reads of function %0d not carried out after the stall",
+             held_keys.size(), ShareFunc);
+      errors++;
+    end
+    release_withheld();
+    stream_open = 1'b0;
+  endtask
+
+  task automatic lists_first_events();
+    longint unsigned give_up;
+    longint unsigned waited;
+    int unsigned key;
+    for (int unsigned f = ListsFirstFunc; f < ListsFirstFunc + ListsFuncs; f++) begin
+      withhold_funcs[f] = 1'b1;
+    end
+    trickle_gap = ListsGiveGap;
+    lists_sent = 0;
+    for (int unsigned n = 0; n < ListsFuncs * ListsFill; n++) add_list_read();
+    lists_refill = 1'b1;
+    give_up = cycle + 4000;
+    while (total_outstanding() + int'(MaxUnits) <= int'(TotalShare) && cycle < give_up) begin
+      @(posedge clk);
+    end
+    if (total_outstanding() + int'(MaxUnits) <= int'(TotalShare)) begin
+      $error("the one-unit reads hold %0d units, short of the total", total_outstanding());
+      errors++;
+    end
+
+    add_read(bar_addr(ShareFunc, ShareBase), 64, 1'b0, ShareFunc, 1'b0);
+    key = last_key();
+    while (!accept_cycle.exists(key)) @(posedge clk);
+    give_up = cycle + 4 * ListsBound;
+    while (!read_taken.exists(key) && cycle < give_up) @(posedge clk);
+    waited = cycle - accept_cycle[key];
+    $display("lists_first: two-unit read of function %0d carried out %0d cycles after it arrived, %0d of %0d one-unit reads sent",
+             ShareFunc, waited, lists_sent, ListsReads);
+    if (!read_taken.exists(key) || waited > ListsBound) begin
+      $error("two-unit read of function %0d waited %0d cycles for the total, bound %0d",
+             ShareFunc, waited, ListsBound);
+      errors++;
+    end
+    while (lists_sent < ListsReads || stream.size() != 0) @(posedge clk);
+    lists_refill = 1'b0;
+    trickle_gap = 0;
+    release_withheld();
+    stream_open = 1'b0;
+  endtask
+
+  // Reservations that a link down meets. The share function holds its share
+  // with reads held, and its units come back one every DownGiveGap cycles, so
+  // its list is picked now and then. A link down begins in the cycle of such a
+  // pick, or one, two or three cycles after it, and each next session does
+  // the same again. A held request that was picked must give its three units
+  // back however the link down meets it, so each session fills the share
+  // again, and the buffer counts no unit at the end.
+  localparam int unsigned DownEvents = 8;
+  localparam int unsigned DownGiveGap = 40;
+  localparam int unsigned DownCycles = 8;
+  int signed down_offset;
+  int signed down_count;
+
+  // Armed with the offset, the link down starts mid-cycle, so the buffer sees
+  // it in the cycle of the pick or the given number of cycles later
+  always @(negedge clk) begin
+    if (rst_n && down_offset >= 0) begin
+      if (down_count < 0 && u_buffer.u_held.pick_o) down_count = 0;
+      if (down_count >= 0) begin
+        if (down_count == down_offset) begin
+          link_down = 1'b1;
+          down_offset = -1;
+          down_count = -1;
+        end else begin
+          down_count++;
+        end
+      end
+    end
+  end
+
+  task automatic down_reserved_events();
+    longint unsigned give_up;
+    down_count = -1;
+    for (int unsigned event_index = 0; event_index < DownEvents; event_index++) begin
+      give_up = cycle + 4000;
+      while (outstanding[ShareFunc] != int'(FuncShare) && cycle < give_up) @(posedge clk);
+      repeat (50) @(posedge clk);
+      if (outstanding[ShareFunc] != int'(FuncShare)) begin
+        $error("function %0d holds %0d units in session %0d, not its share", ShareFunc,
+               outstanding[ShareFunc], event_index);
+        errors++;
+      end
+
+      down_offset = int'(event_index % 4);
+      trickle_gap = DownGiveGap;
+      give_up = cycle + 4000;
+      while (!link_down && cycle < give_up) @(posedge clk);
+      if (!link_down) begin
+        $error("no held read of function %0d picked in session %0d", ShareFunc, event_index);
+        errors++;
+      end
+      $display("down_reserved: session %0d, link down at cycle %0d, %0d cycles after a pick",
+               event_index, cycle, event_index % 4);
+      down_offset = -1;
+      event_start = cycle;
+      trickle_gap = 0;
+      // The transmit queues drop the old session's completions
+      release_withheld();
+      repeat (DownCycles) @(posedge clk);
+      link_down <= 1'b0;
+      event_end = cycle;
+      repeat (20) @(posedge clk);
+
+      withhold_funcs[ShareFunc] = 1'b1;
+      for (int unsigned n = 0; n < ShareReads; n++) begin
+        add_read(bar_addr(ShareFunc, ShareBase + n * 256), 64, 1'(event_index % 2), ShareFunc,
+                 1'b0);
+      end
+    end
+    give_up = cycle + 4000;
+    while (outstanding[ShareFunc] != int'(FuncShare) && cycle < give_up) @(posedge clk);
+    if (outstanding[ShareFunc] != int'(FuncShare)) begin
+      $error("function %0d holds %0d units after %0d link downs, not its share", ShareFunc,
+             outstanding[ShareFunc], DownEvents);
+      errors++;
+    end
+    release_withheld();
+    stream_open = 1'b0;
   endtask
 
   // Rate stream: one-line and two-line writes and reads, nothing unsupported.
@@ -1864,6 +2271,15 @@ module tb_fdl_inbound;
 
       // Units given back
       if (share_done) begin
+        if (order_open && int'(share_done_func) == ShareFunc) begin
+          order_units_back += int'(share_done_units);
+          if (order_units_back > order_units_bound) begin
+            $error("%0d units of function %0d came back and its held read tag %0d is not carried out",
+                   order_units_back, ShareFunc, order_key);
+            errors++;
+            order_open = 1'b0;
+          end
+        end
         outstanding[share_done_func] -= int'(share_done_units);
         if (share_done_flr) outstanding_flr[share_done_func] -= 1;
         units_given += share_done_units;
@@ -2201,13 +2617,14 @@ module tb_fdl_inbound;
     req1 = '0;
     link_down = 1'b0;
     func_in_reset = '0;
+    posted_stall = '0;
     func_contained = '0;
     bar_cfg = '0;
     bar_cfg.pf_bar_base = PfBase;
     bar_cfg.pf_bar_log2 = 6'(PfLog2);
     bar_cfg.vf_bar_base = VfBase;
     bar_cfg.vf_bar_log2 = 6'(VfLog2);
-    bar_cfg.num_vfs = FUNC_W'(NumVfs);
+    bar_cfg.num_vfs = FUNC_W'((mode == "share") ? ShareVfs : NumVfs);
     bar_cfg.vf_enable = 1'b1;
     bar_cfg.mem_enable = '1;
     bar_cfg.bus_master = '1;
@@ -2230,8 +2647,13 @@ module tb_fdl_inbound;
     withhold_funcs = '0;
     if (mode == "share") withhold_funcs[ShareFunc] = 1'b1;
     if (mode == "share" && share_case == "flr") withhold_funcs[FullFunc] = 1'b1;
-    stream_open = (mode == "share" && share_case inside {"linkdown", "flr", "restamp_reset",
-                                                        "restamp_down"});
+    order_open = 1'b0;
+    trickle_gap = 0;
+    stall_window = 1'b0;
+    down_offset = -1;
+    down_count = -1;
+    lists_refill = 1'b0;
+    stream_open = (mode == "share");
     backs = 0;
     foreach (outstanding[f]) begin
       outstanding[f] = 0;
