@@ -62,3 +62,9 @@ export PLACE_DENSITY = 0.60
 ifeq ($(FDL_UNIT),fdl_tx_queues)
 export MACRO_PLACE_HALO = 4 4
 endif
+
+# The same holds for the DMA bridge's parking RAMs, over which the detailed
+# router left some 700 violations with a halo of 2 um
+ifeq ($(FDL_UNIT),fdl_dma_bridge)
+export MACRO_PLACE_HALO = 4 4
+endif
