@@ -1039,9 +1039,10 @@ A VC is stalled while it has posted TLPs waiting to be sent and none of them
 has been sent for 256 cycles, as when the peer keeps its posted credits, and a
 function is stalled on the VC while the VC is stalled and the function has
 posted TLPs of that VC waiting. A non-posted request of a
-stalled function and VC also waits in the receive buffer, whatever its room,
-until the stall ends, so the completions of a stalled function do not take the
-room that other functions need. A configuration write that sets the
+stalled function and VC is carried out only while the completions of every
+function together hold at most 64 units with its own, and otherwise waits in
+the receive buffer until the stall ends, so the completions of stalled
+functions leave at least 64 units to the others. A configuration write that sets the
 function-reset bit never waits for a stall. For example, the host keeps 256 reads of 256 bytes of VF 1's BAR open on VC
 0 while VF 1's DMA writes on VC 0 flow. The 49th and later reads of VF 1 wait in
 the receive buffer and are carried out in order as VF 1's completions leave,

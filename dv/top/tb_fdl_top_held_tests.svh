@@ -1,7 +1,9 @@
-// Non-posted requests held in the receive buffer at their function's completion share
+// Non-posted requests of a stalled function held in the receive buffer
 
 // Completion share of one function in units of one header and one line
 localparam int HELD_SHARE = 96;
+// Completion units that stalled functions may take together
+localparam int HELD_STALL_TOTAL = 64;
 localparam int HELD_FUNC = 1;
 localparam int HELD_RESET_VF = 3;
 localparam int HELD_READS = 60;
@@ -14,6 +16,12 @@ localparam int HELD_WATCHDOG = 20000;
 // The lines that a read's completion spans, at least one
 function automatic int held_units(fdl_tb_txn read);
   return lines_touched(read.addr, read.end_addr() - 1);
+endfunction
+
+// Reads of VF 1 carried out while its writes wait. VF 1 is stalled on VC0 by then, so it
+// stops at the stalled functions' 64 units, below its own share.
+function automatic int held_fit(fdl_tb_txn read);
+  return (HELD_STALL_TOTAL < HELD_SHARE ? HELD_STALL_TOTAL : HELD_SHARE) / held_units(read);
 endfunction
 
 task automatic held_bring_up(output int read_time);
@@ -87,7 +95,8 @@ endtask
 
 // Holds the posted VC0 credits until VF 1's writes stop, then opens HELD_READS host reads of
 // 256 bytes of VF 1's BAR on VC0. Their completions wait behind VF 1's writes, so VF 1
-// reaches its share after HELD_SHARE / units reads, and every later read must stay in the
+// reaches the stalled functions' 64 units after held_fit reads, and every later read must
+// stay in the
 // dev's receive buffer and never reach the memory.
 task automatic held_fill(string name, ref fdl_tb_txn reads[$]);
   longint issued_at;
@@ -110,7 +119,7 @@ task automatic held_fill(string name, ref fdl_tb_txn reads[$]);
              "%s: host reads of VF %0d of unequal units: %s", name, HELD_FUNC,
              reads[i].describe()));
   end
-  fit = HELD_SHARE / held_units(reads[0]);
+  fit = held_fit(reads[0]);
   issued_at = longint'(cycle);
 
   // Every read on the link, and time for any that should wait to reach the memory anyway
@@ -127,8 +136,8 @@ task automatic held_fill(string name, ref fdl_tb_txn reads[$]);
            "%s: only %0d of %0d host reads of VF %0d were sent within %0d cycles", name, sent,
            reads.size(), HELD_FUNC, ISO_BOUND));
   tb_check(at_memory == fit, $sformatf(
-           "%s: %0d host reads of VF %0d reached its memory while their completions waited behind its writes, expected %0d (%0d units each, share %0d)",
-           name, at_memory, HELD_FUNC, fit, held_units(reads[0]), HELD_SHARE));
+           "%s: %0d host reads of VF %0d reached its memory while their completions waited behind its writes, expected %0d (%0d units each, stalled total %0d)",
+           name, at_memory, HELD_FUNC, fit, held_units(reads[0]), HELD_STALL_TOTAL));
   held_check_credits(name, reads.size() - fit);
 endtask
 
@@ -191,7 +200,7 @@ task automatic held_check_partition(string name);
   expect_partition(DEV, 6000);
 endtask
 
-// VF 1 at its share with 12 reads held on VC0. A CfgWr of DEVCTL 0x8000 to VF 3 and 16
+// VF 1 at the stalled functions' 64 units with 28 reads held on VC0. A CfgWr of DEVCTL 0x8000 to VF 3 and 16
 // reads of the PF and VF 2, all on VC0, arrive behind them and must be carried out at
 // once. A read carried out at once must end within ISO_BOUND, the completion timeout at
 // code 0, or a requester at that code would time it out. The reset of VF 3 (code 0) must
@@ -242,9 +251,9 @@ task automatic test_held_vc0_cfg();
       held_check_reset("held_vc0_cfg", HELD_RESET_VF, reset_req, start, read_time, seen_at,
                        finish);
 
-      // VF 1 still at its share
+      // VF 1 still at the stalled functions' 64 units
       held_count(vf_reads, sent, at_memory, answered);
-      tb_check(at_memory == HELD_SHARE / held_units(vf_reads[0]) && answered == 0, $sformatf(
+      tb_check(at_memory == held_fit(vf_reads[0]) && answered == 0, $sformatf(
                "held_vc0_cfg: before the release %0d reads of VF %0d reached its memory and %0d were answered",
                at_memory, HELD_FUNC, answered));
 
@@ -258,7 +267,7 @@ task automatic test_held_vc0_cfg();
   room_check_held("held_vc0_cfg", held);
 endtask
 
-// VF 1 at its share with reads held. The host reads VF 1's DEVSTS eight times on VC0, and
+// VF 1 at the stalled functions' 64 units with reads held. The host reads VF 1's DEVSTS eight times on VC0, and
 // then resets VF 3 (code 0) by a CfgWr on VC0. Each CfgRd needs a unit, so all eight must
 // wait while VF 3's CfgWr passes them and its reset ends within its bound. After the
 // release they are answered with the DEVSTS that the model gives, bit 0 set because a
@@ -310,8 +319,7 @@ task automatic test_held_cfg_polls();
       finish  = -1;
       held_check_reset("held_cfg_polls", HELD_RESET_VF, reset_req, start, read_time, seen_at,
                        finish);
-      held_check_credits("held_cfg_polls", vf_reads.size() - HELD_SHARE /
-                         held_units(vf_reads[0]) + POLLS);
+      held_check_credits("held_cfg_polls", vf_reads.size() - held_fit(vf_reads[0]) + POLLS);
       answered = 0;
       foreach (polls[p]) if (polls[p].done) answered++;
       $display("MEASURED held_cfg_polls: %0d of %0d DEVSTS polls of VF %0d answered while its share was full",
@@ -360,7 +368,7 @@ function automatic void held_mixed_streams(int funcs[$], ref int streams[$]);
   end
 endfunction
 
-// VF 1 at its share with 12 reads held in the dev's receive buffer when the PHY drops the
+// VF 1 at the stalled functions' 64 units with 28 reads held in the dev's receive buffer when the PHY drops the
 // link for 200 cycles. Every host read of the old session must end with SLVERR on every
 // beat, and the dev must send no completion for any of them in the new session. Once the
 // held reads have been dropped, the host must see the dev's whole partition. Then four
@@ -467,7 +475,7 @@ task automatic test_held_link_down();
   held_check_partition("held_link_down at the end");
 endtask
 
-// VF 1 at its share with reads held, and the host resets VF 1 by a CfgWr of DEVCTL 0x8000
+// VF 1 at the stalled functions' 64 units with reads held, and the host resets VF 1 by a CfgWr of DEVCTL 0x8000
 // on VC0. A write that sets the reset bit passes the share, so the reset must begin at once
 // and end within its bound (code 0) of the CfgWr's arrival while the posted VC0 credits
 // are still held, because it purges the writes that VF 1's completions wait behind. The
