@@ -322,17 +322,18 @@ Weaknesses
 
 Transmit path
 
-* The non-posted shares bound one function's DMA read requests in the
-  transmit queues to 64 of 192, so three functions whose reads wait behind
-  their own held posted TLPs fill what DMA reads may hold, and a fourth
-  function's reads then wait in the DMA bridge. ``top_np_share_reset`` and
-  ``top_store_nonposted_room`` build one and two such functions.
+* DMA reads that the bridge picked before their function's stall was seen
+  keep their places in the transmit queues until the stall ends. Reads of
+  eight VFs picked just before the peer holds the posted VC 0 credits fill
+  the 144 places that the pick allows, and the reads of every other function
+  wait until the stall ends (``top_stall_dma_early_all``, listed under
+  Failing tests).
 * The translation cache's port takes at most 32 non-posted TLPs into the
-  transmit queues. A translation slot is freed at its timeout while its
-  request can still wait in the queues behind its function's held posted
-  TLPs, so one function that keeps missing while its writes wait can reach
-  those 32 alone. The port then holds its next request, and every
-  translation request and invalidation completion behind it, until one
+  transmit queues. A slot whose function is stalled sends nothing, but
+  requests sent before the stall was seen still wait in the queues after
+  their slots time out, so two functions that each had 16 misses in flight
+  when the stall began can fill the 32, and the port then holds every
+  translation request and invalidation completion behind it until one
   leaves. Keeping the slot until its request has left the queues would bound
   it by the 32 slots. No test builds the case.
 
@@ -424,16 +425,24 @@ Receive path
   allotment and the shared pool, the peer can send no more non-posted requests
   on that VC for any function until some of them leave (design review row
   H-1). For example, with 48 non-posted VC 0 headers and no shared pool, a host
-  that keeps 256 reads of VF 1 open on VC 0 while VF 1's completions wait
-  behind its held writes has 48 reads carried out and 48 held, and a
-  configuration write on VC 0 then waits in the host. ``top_held_vc0_cfg``
-  keeps fewer reads open, which leaves the host credits. Handing the credits of
-  held requests back early needs header room that the partition does not
-  advertise.
-* The completion shares bound one function to 96 of the 128 units, so two
-  functions whose completions wait behind posted TLPs that the peer holds can
-  take all 128, and the requests of every other function are then held until
-  one of them moves. No test builds the case.
+  that keeps 256 reads of VF 1 open on VC 0 while VF 1 is stalled on VC 0 has
+  32 reads carried out and 48 held, and a configuration write on VC 0 then
+  waits in the host. ``top_held_vc0_cfg`` keeps fewer reads open, which leaves
+  the host credits. Handing the credits of held requests back early needs
+  header room that the partition does not advertise.
+* Requests carried out before their function's stall is seen keep their
+  completion units until the stall ends. When the host has 128 units of reads
+  of stalled functions open as the peer starts to keep the posted credits,
+  they fill the total, and every other function's requests wait until the
+  stall ends (``top_stall_cpl_early``, listed under Failing tests).
+* Once a function and VC has a request held, every later request of it goes
+  through the held list, and while a list waits for room in the total so do
+  the new requests of every function. A list gives back one request every
+  other cycle and sets three units aside for each, so a function that sits at
+  its share gets fewer requests carried out than its completions would allow.
+  This is why ``top_rx_too_many_starts`` and ``top_efficiency_ats`` fall
+  short of 97% (see Failing tests). Setting aside each request's own units and
+  giving back one request a cycle would close most of it.
 * A configuration write that sets the function-reset bit waits at the head of
   its VC's non-posted queue, and is not held, while the units of every
   function reach 136, so the requests behind it on that VC wait with it. It is
