@@ -1199,8 +1199,11 @@ arrives after a quiet spell is not reported while it waits for the next credit
 update. After a link down whose last cycle is k, the bit rises in cycle k + 257
 at the earliest.
 
-* The receive buffer's non-posted engine holds a request of a stalled function
-  and VC as it holds one without room, and a held list gives back its head only
+* The receive buffer's non-posted engine holds a new request of a stalled
+  function and VC only when its units would take the total of all functions
+  past 64, and otherwise treats it like any other request, so stalled
+  functions never take more than 64 units after their stall is seen and at
+  least 64 stay for the others. A held list gives back its head only
   while the list's function and VC are not stalled (see "Held requests"). A
   configuration write marked ``flr`` is never held for this, because the reset
   is what purges the posted TLPs.
@@ -1459,8 +1462,8 @@ Held requests
 '''''''''''''
 
 A non-posted request whose completion would pass its function's completion
-share, or the total, or whose function and VC are stalled, leaves its VC
-queue and waits in a list of its own
+share, or the total, or 64 in the total while its function and VC are
+stalled, leaves its VC queue and waits in a list of its own
 function and VC, so the requests behind it go on. The lists are kept in
 ``fdl_rx_held``: a head, a tail and a length per function and VC in flops,
 and a link per header slot.
@@ -1488,8 +1491,10 @@ of the total as it comes back, and a list that needs three never gets them.
 The non-posted engine makes the choice at the head, before it reads any line,
 because a configuration write's line must stay in the store while it is held.
 A memory read or a configuration request, also one that will be answered UR,
-is held when its own units do not fit, when its function and VC are
-stalled or have requests held, or while a list waits for the total, except a configuration write marked
+is held when its own units do not fit, when its function and VC have
+requests held, or are stalled and its units would take the total past 64
+(past 61 for a configuration write, because a pick in its decision cycle
+lands before its take), or while a list waits for the total, except a configuration write marked
 ``flr``, whose unit is checked against the total of 136 alone and which waits
 at the head instead (see "Completion shares" above). A request whose function is not known
 is answered UR as the PF's, so it is counted and held as the PF's. A memory

@@ -7,9 +7,9 @@
 // (posted, non-posted) dispatch each queue in order to the AXI manager, the
 // function manager, the message port, the ATC or a UR completion, and every
 // departure returns its credits. A non-posted request whose completion would
-// pass its function's completion share or the total, or whose function and VC
-// are stalled or have requests held, waits in a held list of its function and
-// VC until there is room. This module only wires its parts: the input lanes
+// pass its function's completion share or the total, whose function and VC
+// have requests held, or are stalled while the total would pass 64 with it,
+// waits in a held list of its function and VC until there is room. This module only wires its parts: the input lanes
 // (fdl_rx_input),
 // allocation (fdl_rx_alloc), queues (fdl_rx_queues), header and line stores
 // (fdl_rx_hdr_store, fdl_rx_line_store), the marks of TLPs queued before a
@@ -343,6 +343,7 @@ module fdl_rx_buffer #(
   logic [NUM_FUNCTIONS-1:0][8:0] fits;
   logic [8:0] total_fits;
   logic [8:0] flr_fits;
+  logic [11:0] stall_fits;
   func_vec_t [NUM_VCS-1:0] held_any;
   func_vec_t [NUM_VCS-1:0] held_one;
   func_vec_t [NUM_VCS-1:0] posted_stall;
@@ -362,6 +363,7 @@ module fdl_rx_buffer #(
   logic [1:0] take_back;
   logic [1:0][1:0] take_units;
   logic [1:0] take_flr;
+  logic [1:0] take_stalled;
   logic [1:0] release_units;
   logic [1:0] hold;
   logic [1:0] arrived;
@@ -406,6 +408,7 @@ module fdl_rx_buffer #(
         .fits_i           (fits),
         .total_fits_i     (total_fits),
         .flr_fits_i       (flr_fits),
+        .stall_fits_i     (stall_fits),
         .held_any_i       (held_any),
         .held_one_i       (held_one),
         .posted_stall_i   (posted_stall),
@@ -425,6 +428,7 @@ module fdl_rx_buffer #(
         .take_back_o      (take_back[s]),
         .take_units_o     (take_units[s]),
         .take_flr_o       (take_flr[s]),
+        .take_stalled_o   (take_stalled[s]),
         .release_o        (release_units[s]),
         .hold_o           (hold[s]),
         .arrived_o        (arrived[s]),
@@ -537,6 +541,7 @@ module fdl_rx_buffer #(
       .take_back_i      (take_back[SideNonPosted]),
       .take_units_i     (take_units[SideNonPosted]),
       .take_flr_i       (take_flr[SideNonPosted]),
+      .take_stalled_i   (take_stalled[SideNonPosted]),
       .release_i        (release_units[SideNonPosted]),
       .hold_i           (hold[SideNonPosted]),
       .arrived_i        (arrived[SideNonPosted]),
@@ -559,6 +564,7 @@ module fdl_rx_buffer #(
       .fits_o           (fits),
       .total_fits_o     (total_fits),
       .flr_fits_o       (flr_fits),
+      .stall_fits_o     (stall_fits),
       .held_any_o       (held_any),
       .held_one_o       (held_one),
       .pending_take_o   (pending_take),

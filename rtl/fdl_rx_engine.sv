@@ -5,11 +5,12 @@
 // address, so a beat lands in the small output queue two cycles after it is
 // emitted, when its line data returns. The non-posted engine takes the
 // completion share units of a request that it sends on, and holds a request
-// that has no room, whose function and VC are stalled or have requests held,
-// or that arrives while a held list waits for room in the total: it sends one
-// HOLD beat and reads no line. A request that comes back from the held lists
-// is never held again, and a write that starts a function reset is never held
-// but waits at its queue head while the total of 136 is full.
+// that has no room, whose function and VC have requests held, or are stalled
+// while the total would pass 64 with it, or that arrives while a held list
+// waits for room in the total: it sends one HOLD beat and reads no line. A
+// request that comes back from the held lists is never held again, and a
+// write that starts a function reset is never held but waits at its queue
+// head while the total of 136 is full.
 
 `include "fdl_assert.svh"
 
@@ -31,14 +32,16 @@ module fdl_rx_engine #(
     input logic [NUM_FUNCTIONS-1:0] func_in_reset_i,
     input logic [NUM_FUNCTIONS-1:0] func_contained_i,
 
-    // Completion shares: which numbers of units fit, the functions and VCs
-    // with requests held or stalled, the request of the cycle before and the
+    // Completion shares: which numbers of units fit, also in the total that
+    // stalled functions may take, the functions and VCs with requests held or
+    // stalled, the request of the cycle before and the
     // reservation of this cycle that are not counted in them yet, the
     // functions that may have a list picked in this cycle, and a list that
     // waits for the total. Also the posted progress that reads wait for.
     input  logic               [   NUM_FUNCTIONS-1:0][                  8:0] fits_i,
     input  logic               [                 8:0]                        total_fits_i,
     input  logic               [                 8:0]                        flr_fits_i,
+    input  logic               [                11:0]                        stall_fits_i,
     input  fdl_pkg::func_vec_t [fdl_pkg::NUM_VCS-1:0]                        held_any_i,
     input  fdl_pkg::func_vec_t [fdl_pkg::NUM_VCS-1:0]                        held_one_i,
     input  fdl_pkg::func_vec_t [fdl_pkg::NUM_VCS-1:0]                        posted_stall_i,
@@ -55,7 +58,8 @@ module fdl_rx_engine #(
     input  logic               [fdl_pkg::NUM_VCS-1:0][fdl_pkg::TICKET_W-1:0] p_retired_i,
 
     // Units taken, of a request that came back or not, a new request at the
-    // head that may be taken in this cycle, known ahead of the take, the
+    // head that may be taken in this cycle, known ahead of the take, whether
+    // the take's decision saw its function and VC stalled, the
     // reservation of a request that came back given up, a request held, a
     // request that came back reaching the engine, and their function and VC.
     // While a checked take waits to go, no held list may be picked.
@@ -64,6 +68,7 @@ module fdl_rx_engine #(
     output logic                       take_back_o,
     output logic [                1:0] take_units_o,
     output logic                       take_flr_o,
+    output logic                       take_stalled_o,
     output logic                       release_o,
     output logic                       hold_o,
     output logic                       arrived_o,
@@ -119,6 +124,8 @@ module fdl_rx_engine #(
   logic [NUM_VCS-1:0] unchecked;
   logic [NUM_VCS-1:0] checked_q, checked_d;
   logic [NUM_VCS-1:0] checked_hold_q, checked_hold_d;
+  logic [NUM_VCS-1:0] checked_stall_q, checked_stall_d;
+  logic [NUM_VCS-1:0] head_stalled;
   logic [NUM_VCS-1:0] blocked_q;
   logic [NUM_VCS-1:0] line_held;
   logic checking;
@@ -148,18 +155,21 @@ module fdl_rx_engine #(
 
   // Hold decision at each head. A request is counted in its function's share
   // unless a link down met it while held, since it is dropped. A request that
-  // came back is never held, because its units were reserved when its list
-  // was picked. Any other counted request is held when it has no room, its
-  // function and VC are stalled or have requests held, or a held list waits
-  // for room in the total alone, but a memory read only once the posted TLPs
-  // ahead of it have finished, so that it never needs its ticket again. Until
-  // then it waits, and the other VC's head may go first. A function-reset
-  // write waits in the same way while the total of 136 is full, because its
-  // function's held list would give it back only with room in the share. The
-  // room looks up the fit bits first and adds afterwards the request not yet
-  // counted, the reservation of this cycle and, in the function's share, a
-  // pick of the function's lists in this cycle, which are all registered. A
-  // pick of another function's list allows for this take in the total itself.
+  // came back is never held, because its units were reserved when its list was
+  // picked. Any other counted request is held when it has no room, its function
+  // and VC have requests held, or are stalled and the total would pass 64 with
+  // it, or a held list waits for room in the total alone, but a memory read only
+  // once the posted TLPs ahead of it have finished, so that it never needs its
+  // ticket again. Until then it waits, and the other VC's head may go first. A
+  // function-reset write waits in the same way while the total of 136 is full,
+  // because its function's held list would give it back only with room in the
+  // share. The room looks up the fit bits first and adds afterwards the request
+  // not yet counted, the reservation of this cycle and, in the function's share,
+  // a pick of the function's lists in this cycle, which are all registered. A
+  // pick of another function's list allows for this take in the total itself. The
+  // pick does not allow for the limit of stalled functions, and a pick in the
+  // decision cycle of a request with a line lands before its take, so that
+  // request leaves room for three more units.
   always_comb begin
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
       logic [TICKET_W-1:0] ticket_gap;
@@ -171,6 +181,7 @@ module fdl_rx_engine #(
       logic [3:0] total_step;
       logic room;
       logic behind;
+      logic stall_room;
       func = share_func(rec_i[v]);
       fits = fits_i[func];
       pending_here = pending_func_i == func;
@@ -183,6 +194,9 @@ module fdl_rx_engine #(
         own_step = own_step + 4'd3;
       end
       room = own_step < 4'd9 && fits[own_step] && total_fits_i[total_step];
+      stall_room = tlp_has_data(rec_i[v].hdr.tlp_type) ? stall_fits_i[total_step + 4'd3]
+          : stall_fits_i[total_step];
+      head_stalled[v] = posted_stall_i[v][func];
       behind = (held_any_i[v][func]
                 && !(pending_arrived_i && pending_here && pending_vc_i == 1'(v) && held_one_i[v][func]))
           || (pending_hold_i && pending_here && pending_vc_i == 1'(v));
@@ -195,7 +209,7 @@ module fdl_rx_engine #(
       head_short[v] = head_counted[v] && !head_back[v] && !rec_i[v].flr
           && !(fits[head_own_step[v]] && total_fits_i[total_step]);
       head_full[v] = head_counted[v] && !head_back[v] && (rec_i[v].flr ? !flr_fits_i[total_step]
-          : !room || behind || lists_ahead_i || posted_stall_i[v][func]);
+          : !room || behind || lists_ahead_i || (head_stalled[v] && !stall_room));
       head_hold[v] = head_full[v] && !rec_i[v].flr;
       head_blocked[v] = head_full[v]
           && (rec_i[v].flr || (rec_i[v].hdr.tlp_type == TLP_MRD && !ticket_reached));
@@ -342,6 +356,8 @@ module fdl_rx_engine #(
   assign take_back_o = cur_marks.held;
   assign take_units_o = cur_rec.unit_count;
   assign take_flr_o = cur_rec.flr;
+  assign take_stalled_o = !cur_rec.flr
+      && (head_with_line[cur_vc] ? checked_stall_q[cur_vc] : head_stalled[cur_vc]);
   assign release_o = NON_POSTED && emit && first_beat && cur_marks.held && cur_marks.reserved;
   assign hold_o = emit && first_beat && cur_hold;
   assign arrived_o = NON_POSTED && emit && first_beat && cur_marks.held;
@@ -362,12 +378,14 @@ module fdl_rx_engine #(
   always_comb begin
     checked_d = checked_q;
     checked_hold_d = checked_hold_q;
+    checked_stall_d = checked_stall_q;
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
       if (rec_pop_o[v] || ((take_o || hold_o) && cur_vc != 1'(v))) begin
         checked_d[v] = 1'b0;
       end else if (checking && unchecked[v] && !head_blocked[v]) begin
         checked_d[v] = 1'b1;
         checked_hold_d[v] = head_hold[v];
+        checked_stall_d[v] = head_stalled[v];
       end
     end
   end
@@ -376,15 +394,17 @@ module fdl_rx_engine #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      checked_q      <= '0;
-      checked_hold_q <= '0;
-      blocked_q      <= '0;
-      block_pick_q   <= 1'b0;
+      checked_q       <= '0;
+      checked_hold_q  <= '0;
+      checked_stall_q <= '0;
+      blocked_q       <= '0;
+      block_pick_q    <= 1'b0;
     end else begin
-      checked_q      <= checked_d;
-      checked_hold_q <= checked_hold_d;
-      blocked_q      <= rec_valid_i & head_blocked & ~rec_pop_o;
-      block_pick_q   <= NON_POSTED && (checked_d & ~checked_hold_d) != '0;
+      checked_q       <= checked_d;
+      checked_hold_q  <= checked_hold_d;
+      checked_stall_q <= checked_stall_d;
+      blocked_q       <= rec_valid_i & head_blocked & ~rec_pop_o;
+      block_pick_q    <= NON_POSTED && (checked_d & ~checked_hold_d) != '0;
     end
   end
 
@@ -567,6 +587,9 @@ module fdl_rx_engine #(
   `FDL_COVER(HeldRequestBack, emit && cur_marks.held && !cur_hold)
   `FDL_COVER(HeldBehindHeld, emit && cur_hold && head_behind[cur_vc])
   `FDL_COVER(HeldWithRoom, emit && cur_hold && !head_short[cur_vc])
+  `FDL_COVER(StalledTaken, take_o && !take_back_o && take_stalled_o)
+  `FDL_COVER(StalledHeldAtHalf, emit && cur_hold && head_stalled[cur_vc] && !head_short[cur_vc]
+             && !head_behind[cur_vc])
   `FDL_COVER(HeldForLists,
              emit && cur_hold && lists_ahead_i && !head_short[cur_vc] && !head_behind[cur_vc])
   `FDL_COVER(TakeBesideReserve, take_o && !take_back_o && reserve_i)

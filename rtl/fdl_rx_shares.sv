@@ -12,20 +12,23 @@ module fdl_rx_shares #(
     parameter int unsigned NUM_FUNCTIONS = fdl_pkg::NUM_FUNCTIONS,
     parameter int unsigned FUNC_SHARE    = 96,
     parameter int unsigned TOTAL_SHARE   = 128,
+    parameter int unsigned STALL_TOTAL   = 64,
     parameter int unsigned FLR_TOTAL     = 136
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     // Non-posted engine, one request a cycle: units taken (also by a request
-    // that came back), a new request that it may take, the reservation of a
-    // request that came back given up as it leaves, a request held, and a
-    // held request back at the engine
+    // that came back), a new request that it may take, whether the take's
+    // decision saw its function and VC stalled, the reservation of a request
+    // that came back given up as it leaves, a request held, and a held
+    // request back at the engine
     input logic                       take_i,
     input logic                       claim_i,
     input logic                       take_back_i,
     input logic [                1:0] take_units_i,
     input logic                       take_flr_i,
+    input logic                       take_stalled_i,
     input logic                       release_i,
     input logic                       hold_i,
     input logic                       arrived_i,
@@ -56,11 +59,13 @@ module fdl_rx_shares #(
 
     // For the engine: which numbers of units, one to nine, fit in each
     // function's share, in the total and in the total of function-reset
-    // writes, the functions and VCs with requests held, and the engine's
-    // request of the cycle before, not yet counted in them
+    // writes, which numbers, one to twelve, fit in the total that stalled
+    // functions may take, the functions and VCs with requests held, and the
+    // engine's request of the cycle before, not yet counted in them
     output logic               [NUM_FUNCTIONS-1:0][8:0] fits_o,
     output logic               [              8:0]      total_fits_o,
     output logic               [              8:0]      flr_fits_o,
+    output logic               [             11:0]      stall_fits_o,
     output fdl_pkg::func_vec_t [fdl_pkg::NUM_VCS-1:0]   held_any_o,
     output fdl_pkg::func_vec_t [fdl_pkg::NUM_VCS-1:0]   held_one_o,
     output logic                                        pending_take_o,
@@ -116,6 +121,7 @@ module fdl_rx_shares #(
   logic [NUM_FUNCTIONS-1:0][FitSteps-1:0] fits_q, fits_d;
   logic [FitSteps-1:0] total_fits_q, total_fits_d;
   logic [FitSteps-1:0] flr_fits_q, flr_fits_d;
+  logic [ReleaseSteps-1:0] stall_fits_q, stall_fits_d;
   func_vec_t [NUM_VCS-1:0] held_any_q, held_any_d;
   func_vec_t [NUM_VCS-1:0] held_one_q, held_one_d;
   func_vec_t [NUM_VCS-1:0] posted_stall_q;
@@ -197,6 +203,7 @@ module fdl_rx_shares #(
   always_comb begin
     for (int unsigned j = 1; j <= ReleaseSteps; j++) begin
       total_plain[j] = 32'(total_d) + j <= TOTAL_SHARE;
+      stall_fits_d[j-1] = 32'(total_d) + j <= STALL_TOTAL;
     end
     for (int unsigned k = 0; k < FitSteps; k++) begin
       total_fits_d[k] = total_plain[k+1];
@@ -242,6 +249,7 @@ module fdl_rx_shares #(
       fits_q       <= '1;
       total_fits_q <= '1;
       flr_fits_q   <= '1;
+      stall_fits_q <= '1;
       held_any_q   <= '0;
       held_one_q   <= '0;
     end else begin
@@ -251,6 +259,7 @@ module fdl_rx_shares #(
       fits_q       <= fits_d;
       total_fits_q <= total_fits_d;
       flr_fits_q   <= flr_fits_d;
+      stall_fits_q <= stall_fits_d;
       held_any_q   <= held_any_d;
       held_one_q   <= held_one_d;
     end
@@ -259,6 +268,7 @@ module fdl_rx_shares #(
   assign fits_o = fits_q;
   assign total_fits_o = total_fits_q;
   assign flr_fits_o = flr_fits_q;
+  assign stall_fits_o = stall_fits_q;
   assign held_any_o = held_any_q;
   assign held_one_o = held_one_q;
   assign posted_stall_o = posted_stall_q;
@@ -348,6 +358,17 @@ module fdl_rx_shares #(
     end
   end
 
+  // A new request of a stalled function and VC is taken only while the total
+  // stays within STALL_TOTAL with it
+  logic take_stalled_q;
+
+  always_ff @(posedge clk_i) begin
+    take_stalled_q <= take_stalled_i;
+  end
+
+  `FDL_ASSERT(StalledTakeWithinHalf,
+              take_q && !take_back_q && take_stalled_q
+              |-> 32'(total_q) + 32'(take_units_q) <= STALL_TOTAL)
   `FDL_ASSERT(WithinTotal, 32'(total_q) <= FLR_TOTAL)
   `FDL_ASSERT(TotalIsSum, 32'(count_sum) == 32'(total_q))
   `FDL_ASSERT(FlrOneUnit, take_i && take_flr_i |-> take_units_i == 2'd1)
@@ -362,6 +383,7 @@ module fdl_rx_shares #(
   `FDL_COVER(TotalAtShare, !total_fits_q[MaxUnits-1])
   `FDL_COVER(FlrPastTotal, 32'(total_q) > TOTAL_SHARE)
   `FDL_COVER(FlrTotalFull, !flr_fits_q[0])
+  `FDL_COVER(StalledAtHalf, take_q && take_stalled_q && !stall_fits_q[MaxUnits-1])
   `FDL_COVER(PickBesideTake, pick_i && take_i)
   `FDL_COVER(ReleaseWithoutTake, release_i && !take_i)
 

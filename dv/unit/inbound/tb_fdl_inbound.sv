@@ -629,7 +629,7 @@ module tb_fdl_inbound;
       return;
     end
     // These cases send their whole stream later
-    if (share_case inside {"vc_lists", "lists_first"}) return;
+    if (share_case inside {"vc_lists", "lists_first", "stall_half"}) return;
     for (int unsigned n = 0; n < ShareReads; n++) begin
       add_read(bar_addr(ShareFunc, ShareBase + n * 256), 64, 1'b0, ShareFunc, 1'b0);
       share_keys.push_back(last_key());
@@ -734,12 +734,13 @@ module tb_fdl_inbound;
 
   task automatic share_events();
     longint unsigned give_up;
-    if (share_case inside {"flr", "held_order", "stall", "vc_lists", "lists_first",
-                           "down_reserved"}) begin
+    if (share_case inside {"flr", "held_order", "stall", "stall_half", "vc_lists",
+                           "lists_first", "down_reserved"}) begin
       unique case (share_case)
         "flr": flr_events();
         "held_order": held_order_events();
         "stall": stall_events();
+        "stall_half": stall_half_events();
         "vc_lists": vc_lists_events();
         "lists_first": lists_first_events();
         default: down_reserved_events();
@@ -1179,10 +1180,127 @@ module tb_fdl_inbound;
     stream_open = 1'b0;
   endtask
 
-  // Lists per function and VC. The share function is stalled on VC 0 and its
-  // reads of VC 0 are held. Its reads and a configuration read on VC 1 must
-  // then be carried out within VcListsBound cycles of their arrival, while
-  // no read of VC 0 is, and the VC 0 reads follow once the stall ends.
+  // Half of the total for stalled functions. The share function is stalled on
+  // VC 0 and sends reads of one or two units there, which are carried out
+  // while the total stays within StallTotal and held from the first that
+  // would pass it, with the rest behind it. FullFunc, not stalled, then sends
+  // reads on VC 0 that are carried out while the total stays within 128. No
+  // unit comes back until the stall ends, so which reads go follows from the
+  // testbench's own units of each read.
+  localparam int unsigned StallTotal = 64;
+  localparam int unsigned HalfReads = 40;
+  localparam int unsigned HalfOtherReads = 60;
+  localparam int unsigned HalfSettle = 300;
+  localparam int unsigned HalfAfter = 1000;
+
+  // Reads of the list carried out, and the units of its longest prefix that
+  // stays within the limit on top of the units already held
+  function automatic int unsigned prefix_units(tlp_hdr_t hdrs[$], int unsigned base,
+                                               int unsigned limit, output int unsigned count);
+    int unsigned sum;
+    sum = base;
+    count = 0;
+    foreach (hdrs[i]) begin
+      if (sum + request_units(hdrs[i]) > limit) break;
+      sum += request_units(hdrs[i]);
+      count++;
+    end
+    return sum - base;
+  endfunction
+
+  task automatic check_half_reads(string who, tlp_hdr_t hdrs[$], int unsigned expect_count);
+    int unsigned wrong;
+    wrong = 0;
+    foreach (hdrs[i]) begin
+      if (read_taken.exists(request_key(hdrs[i])) != (i < expect_count)) wrong++;
+    end
+    if (wrong != 0) begin
+      $error("%0d reads of %s carried out or held against the first %0d of %0d expected to go",
+             wrong, who, expect_count, hdrs.size());
+      errors++;
+    end
+  endtask
+
+  task automatic stall_half_events();
+    tlp_hdr_t stalled_hdrs[$];
+    tlp_hdr_t other_hdrs[$];
+    int unsigned stalled_count;
+    int unsigned stalled_units;
+    int unsigned other_count;
+    int unsigned other_units;
+    int unsigned offset;
+    longint unsigned give_up;
+    withhold_funcs[FullFunc] = 1'b1;
+    posted_stall[0][ShareFunc] <= 1'b1;
+    repeat (StallLatency) @(posedge clk);
+
+    for (int unsigned n = 0; n < HalfReads; n++) begin
+      offset = $urandom_range(0, LINE_DW - 1);
+      add_read(bar_addr(ShareFunc, ShareBase + n * 512 + offset * 4),
+               $urandom_range(1, 2 * LINE_DW - offset), 1'b0, ShareFunc, 1'b0);
+      stalled_hdrs.push_back(stream[stream.size()-1].hdr);
+    end
+    stalled_units = prefix_units(stalled_hdrs, 0, StallTotal, stalled_count);
+    while (!accept_cycle.exists(request_key(stalled_hdrs[HalfReads-1]))) @(posedge clk);
+    repeat (HalfSettle) @(posedge clk);
+    $display("stall_half: %0d of %0d reads of stalled function %0d carried out, %0d units held, %0d expected from %0d reads",
+             share_reads_taken, HalfReads, ShareFunc, outstanding[ShareFunc], stalled_units,
+             stalled_count);
+    check_half_reads("the stalled function", stalled_hdrs, stalled_count);
+    if (outstanding[ShareFunc] != int'(stalled_units)) begin
+      $error("stalled function %0d holds %0d units, expected %0d", ShareFunc,
+             outstanding[ShareFunc], stalled_units);
+      errors++;
+    end
+
+    for (int unsigned n = 0; n < HalfOtherReads; n++) begin
+      offset = $urandom_range(0, LINE_DW - 1);
+      add_read(bar_addr(FullFunc, ShareBase + n * 512 + offset * 4),
+               $urandom_range(1, 2 * LINE_DW - offset), 1'b0, FullFunc, 1'b0);
+      other_hdrs.push_back(stream[stream.size()-1].hdr);
+    end
+    other_units = prefix_units(other_hdrs, stalled_units, TotalShare, other_count);
+    while (!accept_cycle.exists(request_key(other_hdrs[HalfOtherReads-1]))) @(posedge clk);
+    repeat (HalfSettle) @(posedge clk);
+    $display("stall_half: function %0d holds %0d units, %0d in all, %0d expected from %0d of %0d reads",
+             FullFunc, outstanding[FullFunc], total_outstanding(), other_units, other_count,
+             HalfOtherReads);
+    check_half_reads("the function not stalled", other_hdrs, other_count);
+    if (outstanding[FullFunc] != int'(other_units)
+        || total_outstanding() != int'(stalled_units + other_units)) begin
+      $error("function %0d holds %0d units and all %0d, expected %0d and %0d", FullFunc,
+             outstanding[FullFunc], total_outstanding(), other_units,
+             stalled_units + other_units);
+      errors++;
+    end
+
+    // The held reads follow once the stall ends and the units come back
+    posted_stall <= '0;
+    release_withheld();
+    give_up = cycle + HalfAfter;
+    while ((stalled_hdrs.size() != 0 || other_hdrs.size() != 0) && cycle < give_up) begin
+      if (stalled_hdrs.size() != 0 && read_taken.exists(request_key(stalled_hdrs[0]))) begin
+        void'(stalled_hdrs.pop_front());
+      end else if (other_hdrs.size() != 0 && read_taken.exists(request_key(other_hdrs[0]))) begin
+        void'(other_hdrs.pop_front());
+      end else begin
+        @(posedge clk);
+      end
+    end
+    if (stalled_hdrs.size() + other_hdrs.size() != 0) begin
+      $error("%0d held reads not carried out within %0d cycles of the stall's end",
+             stalled_hdrs.size() + other_hdrs.size(), HalfAfter);
+      errors++;
+    end
+    stream_open = 1'b0;
+  endtask
+
+  // Lists per function and VC. The PF first holds StallTotal units on VC 1,
+  // so the share function, stalled on VC 0, has its reads of VC 0 held. Its
+  // reads and a configuration read on VC 1 must then be carried out within
+  // VcListsBound cycles of their arrival, while no read of VC 0 is, and the
+  // VC 0 reads follow once the stall ends.
+  localparam int unsigned VcListsFill = StallTotal / ShareReadUnits;
   localparam int unsigned VcListsHeld = 4;
   localparam int unsigned VcListsReads = 8;
   localparam int unsigned VcListsBound = 200;
@@ -1193,6 +1311,18 @@ module tb_fdl_inbound;
     int unsigned held_keys[$];
     int unsigned vc1_keys[$];
     int unsigned late;
+    withhold_funcs[OtherFunc] = 1'b1;
+    for (int unsigned n = 0; n < VcListsFill; n++) begin
+      add_read(bar_addr(OtherFunc, ShareBase + n * 256), 64, 1'b1, OtherFunc, 1'b0);
+    end
+    give_up = cycle + 4000;
+    while (outstanding[OtherFunc] != int'(StallTotal) && cycle < give_up) @(posedge clk);
+    if (outstanding[OtherFunc] != int'(StallTotal)) begin
+      $error("function %0d holds %0d units, not %0d", OtherFunc, outstanding[OtherFunc],
+             StallTotal);
+      errors++;
+    end
+
     posted_stall[0][ShareFunc] <= 1'b1;
     repeat (StallLatency) @(posedge clk);
     stall_window = 1'b1;
