@@ -984,32 +984,33 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
    * - ``top_held_vc0_cfg``
      - The partition and hold of ``top_store_completion_room``. Once VF 1's
        writes have stopped, the host opens 60 reads of 256 bytes of VF 1's BAR
-       on VC 0. Each completion takes two of the 96 units, so exactly 48 reads
-       may reach the dev's memory, and the host must see the dev's non-posted
-       VC 0 and shared headers short by the 12 that wait. Then the host sends
+       on VC 0. VF 1 is stalled on VC 0 by then and each completion takes two
+       units, so exactly 32 reads may reach the dev's memory (the stalled
+       functions' 64 units), and the host must see the dev's non-posted VC 0
+       and shared headers short by the 28 that wait. Then the host sends
        16 reads of 128 bytes of the PF's and VF 2's BARs and a CfgWr of DEVCTL
        0x8000 to VF 3 (idle, code 0), all on VC 0. They are carried out at
        once, so each read must end OKAY and the CfgWr be completed within 1,024
        cycles, the completion timeout at code 0, and the reset must be over
        within 1,536 cycles. After the hold every request of VF 1 must end OKAY
    * - ``top_held_cfg_polls``
-     - VF 1 at its share as above, with a DMA read of VF 1 kept open in the
+     - VF 1 at the stalled functions' 64 units as above, with a DMA read of VF 1 kept open in the
        host memory. The host reads VF 1's ``DEVSTS`` eight times on VC 0 and
        then resets VF 3 by a CfgWr on VC 0. The CfgWr must be completed and
        the reset over within the bounds above while no ``DEVSTS`` read is
-       answered, and the host must see 20 header credits held. After the
+       answered, and the host must see 36 header credits held. After the
        release every ``DEVSTS`` read must return 1, the model's value while
        the DMA read is open
    * - ``top_held_link_down``
-     - VF 1 at its share as above when the PHY drops the link for 200 cycles.
+     - VF 1 at the stalled functions' 64 units as above when the PHY drops the link for 200 cycles.
        Every host read of the old session must end with SLVERR on every
        beat, the dev must send no completion for any of them afterwards, and
        the host must see the dev's whole partition once the session is up.
        Four functions then run requests in both directions for 3,000 cycles,
-       which must all end OKAY, and VF 1 must fill its share again with
-       exactly 48 reads
+       which must all end OKAY, and VF 1 must again have exactly 32 reads
+       carried out
    * - ``top_held_reset``
-     - VF 1 at its share as above, while the PF and VF 2 run DMA writes on
+     - VF 1 at the stalled functions' 64 units as above, while the PF and VF 2 run DMA writes on
        VC 1 and host reads on VC 0. The host writes DEVCTL 0x8000 to VF 1 on
        VC 0. A write that sets the reset bit passes the share, so the reset
        must be over within 1,536 cycles of the CfgWr's arrival with the
@@ -1060,6 +1061,42 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
        the VC 1 writes must fill at least 95% of the TLP space, the target
        for sustained 512-byte writes. After the hold every write of VFs 1 to
        12 must land
+   * - ``top_held_read_order``
+     - VFs 1 to 3 stream 512-byte writes on TC 0 while the host reads the
+       PF's BAR on VC 0 for 100,000 cycles with up to 400 reads open, every
+       tenth of 256 bytes at a 256-byte boundary and the rest of one line.
+       Every read must be answered with the model's data within 65,536
+       cycles, and each completion must leave within 1,024 cycles of the
+       later of its read's arrival and the completion of the last read of the
+       PF that arrived before it
+   * - ``top_held_read_idle``
+     - The PF alone streams 256-byte reads with 256 open for 20,000 cycles.
+       Each must be answered within 1,852 cycles of its issue (six turns of
+       the 96-unit share and one round trip)
+   * - ``top_stall_cpl_room``
+     - The partition without a shared pool and the host's posted VC 0
+       updates held. VF 1 and VF 2 stream strict 128-byte writes on VC 0;
+       800 cycles into the hold the host keeps up to 256 reads of VF 1's and
+       VF 2's BARs open on VC 0 for 1,500 cycles, and then reads the PF's BAR
+       16 times on VC 1. The PF's reads must end OKAY within 3,000 cycles of
+       the last, and after the hold every request must end OKAY
+   * - ``top_stall_cpl_early``
+     - As ``top_stall_cpl_room``, with 128 reads of VF 1 and VF 2 opened
+       before the hold, and the PF's reads on both VCs (listed as failing)
+   * - ``top_stall_atc_port``, ``top_stall_atc_misses``
+     - VF 1 (code 0) and VF 2 translate, the host answers after 40 cycles,
+       VF 1's writes wait behind the held posted VC 0 credits and VF 1 then
+       misses on 16 (or 48) new pages. No translation request of VF 1 may
+       reach the host during the stall, its new-page writes end SLVERR no
+       earlier than the timeout after their AW, and VF 2's eight writes on
+       TC 4 to new pages must be translated and end OKAY within 3,000 cycles
+   * - ``top_stall_dma_reads``, ``top_stall_dma_early``,
+       ``top_stall_dma_early_all``
+     - VFs 1 to 8 stream strict 128-byte writes on VC 0 behind the held
+       credits and issue 4 reads of 2 KB each on TC 0, during the hold, or
+       before it for VFs 1 to 3, or for all eight. The PF then issues 16
+       reads of 512 bytes on TC 0 and TC 4, which must send their requests
+       and end OKAY within 3,000 cycles (the last test is listed as failing)
    * - ``top_reset_dev_core_ats``
      - ``top_reset_dev_core`` with translation on for half of the functions
    * - ``top_func_reset_ats``, ``top_reset_host_core_ats``
