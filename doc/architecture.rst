@@ -1091,12 +1091,10 @@ six, and the completion's wait in the transmit queues. On an idle link that
 wait is some ten cycles, but when the link is full a function's completions
 wait for its turn among the busy functions and VCs, behind its own posted
 writes, for some hundreds of cycles. In ``top_rx_dense`` the PF answers most
-of the host's reads, and its completions waited about 390 cycles in the
-queues, so with a share of 48 units its count stayed at 46 of 48 and the
-host's reads, and with them the host's whole stream, slowed down. With 96
-units ``top_rx_too_many_starts`` and ``top_single_read`` reach the figures
-they had before the shares. One function at its share leaves 32 units to the
-others.
+of the host's reads, and its completions wait about 390 cycles in the
+queues, so a share of 48 units would stay nearly full and hold back the
+host's reads, and with them the host's whole stream. The share is therefore
+96 units, and one function at its share leaves 32 units to the others.
 
 Held requests keep their header slots and the credits that cover them. The
 credits are per class and VC, so when a function's held requests fill its

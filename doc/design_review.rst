@@ -1121,8 +1121,9 @@ arrival order and the first form of the shares' reserves, by a reviewer who
 had no part in them and saw only the requirements and the architecture. The
 first form judged a stall from the credit manager's eligible bit after 32
 cycles, kept one held list per function, and kept reserves of 24 completion
-units and 48 DMA read places for functions that held little. Rows marked open
-are in ``doc/known_issues.rst``.
+units and 48 DMA read places for functions that held little. Row S-9 was
+found by ``top_held_vc0_cfg`` on the design after these fixes. Rows marked
+open are in ``doc/known_issues.rst``.
 
 .. list-table::
    :header-rows: 1
@@ -1204,3 +1205,13 @@ are in ``doc/known_issues.rst``.
      - The list check allows for an engine take in the same cycle, and the
        bounds are asserted on the counts themselves.
      - ``fdl_rx_shares`` assertions in every inbound test
+   * - S-9
+     - With every new request of a stalled function held, VF 1 stalled on
+       VC 0 and 60 host reads of VF 1 open, all 48 non-posted VC 0 headers
+       (no shared pool) are held, and the host can send no VC 0 request of the
+       PF or VF 2. Before the stall rule 48 were carried out and 12 held.
+     - high
+     - A request of a stalled function and VC is carried out while the
+       total stays within 64 units with it, so stalled functions leave at
+       least 64 units to the others and most of their credits come back.
+     - ``inbound_share_stall_half``, ``top_held_vc0_cfg``
