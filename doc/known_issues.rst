@@ -166,10 +166,28 @@ Failing tests
   in the transmit queues, and each holds one of the 256 pages of the PF BAR in
   the testbench for that time, which is what slows the offers. At 97% the
   class would need about 214 lines in flight plus its reserve, against 216.
-* ``top_efficiency_ats`` fills 93.40% of TLP space from host to dev against
-  97% with translation on for half of the functions (97.85% dev to host), in
-  both simulators. The figure moves between about 88% and 99% with changes
-  of timing elsewhere in the design, and the cause has not been traced.
+* ``top_efficiency_ats`` fills 86.26% of TLP space from dev to host and
+  84.00% from host to dev against 97%, with translation on for half of the
+  functions, in the event simulator. The same run with the posted stall report
+  tied off in a copy of the design gives the same figures, so the stalls are
+  not the cause. The host's reads of functions at their completion share go
+  through the held lists (see Receive path under Weaknesses).
+* ``top_rx_too_many_starts`` fills 95.31% of TLP space from dev to host after
+  the retrain, against 97% (97.81% host to dev), in the event simulator. The
+  PF's completion share is full in the dense traffic after the retrain, and
+  its requests then go through the held list (see Receive path under
+  Weaknesses).
+* ``top_stall_cpl_early``: the host opens 128 reads of VF 1 and VF 2 on VC 0
+  before the peer holds the posted VC 0 credits, and their completions fill
+  the total of 128 once both functions are stalled. None of the PF's 16 reads
+  on VC 0 and VC 1 is answered within 3,000 cycles, in the event simulator.
+  The requirement that every other function runs on untouched is not met
+  here (see Receive path under Weaknesses).
+* ``top_stall_dma_early_all``: VFs 1 to 8 pick their 2 KB DMA reads before
+  the peer holds the posted VC 0 credits, and the requests that wait behind
+  their writes fill the 144 places that the pick allows. None of the PF's 16
+  reads sends a request within 3,000 cycles, in the event simulator (see
+  Transmit path under Weaknesses).
 * ``cpl_tracker_rate_mixed``: R missed 1 of 18,588 cycles on which an ARID's
   oldest chunk had its data. A read loses its cycle when all four held
   completion writes wait and the oldest of them is in the bank of the read
@@ -185,8 +203,8 @@ Failing tests
   VF 5's own requests have a budget of 256 apart from these. Each function's
   bytes over 8,000 cycles, starting 1,000 cycles after VF 5 starts, are
   compared with an 8,000-cycle window before it started. The lowest other
-  function moved 45.2% of the bytes it moved without that VF, in both
-  simulators. The figure holds only for these limits. Functions that keep
+  function moved 73.1% of the bytes it moved without that VF, in the event
+  simulator. The figure holds only for these limits. Functions that keep
   more requests open, or a VF offered at the other functions' rate, are left
   less. The cache's 32 translation slots serve one miss in about 18 cycles
   over a round trip of about 570 cycles, so the VF's writes pile up until
@@ -195,20 +213,18 @@ Failing tests
   absorb a function that is offered more than its translations can serve,
   because AXI has one AW channel. The test passes only when the VF's manager
   keeps its own writes within the limits of the specification.
-* ``top_rx_dense`` fills 74.71% of TLP space from host to dev and 99.58%
+* ``top_rx_dense`` fills 92.52% of TLP space from host to dev and 74.59%
   from dev to host in the event simulator. The side whose generator holds its
   256 reads in flight offers too few writes, because the generator waits for
-  its read budget before it draws the next request. With the completion shares
-  that side is the host. The PF answers most of the host's reads, because the
+  its read budget before it draws the next request. In this run that side is
+  the dev, and the host side falls short for the reason that follows. The PF answers most of the host's reads, because the
   VF BARs of the testbench have few pages (579 of 904 in one window of 8,000
   cycles), and its completions wait some 390 cycles in the dev's transmit
   queues, where its function and VC gets one turn in each round of the round
   robin over the busy functions and VCs, shared with its own posted writes. Its
-  share of 96 units then holds its later reads in the receive buffer. With the
-  shares raised to 400 in a copy of the design the figures were 99.69% from
-  host to dev and 93.43% from dev to host, so the dev is then the side that
-  runs out of read budget. Which generator runs out first depends on the
-  build, the seed and the shares.
+  share of 96 units then holds its later reads in the receive buffer, where
+  they go through the held lists. Which generator runs out first depends on
+  the build, the seed and the shares.
 * ``top_session_software_pulse``: reads whose requests had not been sent when
   software pulsed ``CTRL.LINK_DOWN`` (two APB writes at a 1.5 ns APB clock)
   get no response within 1,024 cycles, in the event simulator at cycles
@@ -260,16 +276,11 @@ Missed targets
      - ``fdl_tlp_unpacker`` -188.5 ps (215 endpoints, from ``link_down_i``
        into the planner's ``cur_starts_q``), ``fdl_cpl_tracker`` -6.8 ps (1
        endpoint, from the sweep into ``pick_req_q``) and ``fdl_tx_stream``
-       -35.8 ps (see Transmit path). The unpacker and
-       the tracker are laid out with positive slack (``syn/README.rst``)
+       -35.8 ps (see Transmit path), and ``fdl_rx_buffer`` -95.8 ps (44
+       endpoints in the held lists' counts, from the engine's
+       ``block_pick_q``). The unpacker, the tracker and the receive buffer
+       are laid out with positive slack (``syn/README.rst``)
      - ``make synth-<unit> SYN_THREADS=2 SYN_TIMEOUT=2400``
-   * - Layout of ``fdl_dma_bridge`` at the BC corner
-     - no negative hold slack
-     - -2.19 ps on one write-data pin of a parking RAM macro, whose clock
-       arrives some 30 ps after that of the flop that drives it, with the
-       unit's hold repair aimed at 20 ps (-6.13 ps when aimed at zero).
-       Setup, routing, DRC and equivalence pass
-     - ``make pnr-fdl_dma_bridge``
    * - Time of the test command on eight cores
      - half an hour
      - 56 min 50 s from a clean clone with an empty HOME, for 302 tests in
@@ -287,17 +298,27 @@ Missed targets
      - ``make test`` (``top_single_read``)
    * - TLP-space efficiency of the dense unaligned mix, both ways at full rate
      - 97%
-     - 74.71% host to dev and 99.58% dev to host (see ``top_rx_dense`` under
+     - 92.52% host to dev and 74.59% dev to host (see ``top_rx_dense`` under
        Failing tests)
      - ``make test`` (``top_rx_dense``)
    * - TLP-space efficiency with translation on for half of the functions
      - 97%
-     - 97.85% dev to host, 93.40% host to dev
+     - 86.26% dev to host, 84.00% host to dev
      - ``make test`` (``top_efficiency_ats``)
+   * - TLP-space efficiency of dense small TLPs after a retrain
+     - 97%
+     - 95.31% dev to host, 97.81% host to dev
+     - ``make test`` (``top_rx_too_many_starts``)
+   * - Other functions run on untouched beside functions stalled on VC 0
+     - every other function served
+     - not met when the stalled functions' requests were carried out before
+       the stall was seen (``top_stall_cpl_early``,
+       ``top_stall_dma_early_all``)
+     - ``make test``
    * - Throughput of the other functions while one VF misses every
        translation against a slow host
      - 90% of their throughput without it
-     - 45.2% for the lowest, with the traffic of ``top_ats_slow_vf`` under
+     - 73.1% for the lowest, with the traffic of ``top_ats_slow_vf`` under
        Failing tests
      - ``make test`` (``top_ats_slow_vf``)
 
