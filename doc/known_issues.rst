@@ -116,12 +116,11 @@ Not built or not run
   ``lookups`` task of ``atc_busy`` timed out with ``abc pdr`` after 2,400 s,
   so that proof keeps the 40-cycle assumption for the cache.
 * Place and route (``make pnr``) runs outside continuous integration, one unit
-  at a time, and the whole block has not been laid out as one. ``fdl_tx_queues``
-  and ``fdl_dma_bridge`` have not been laid out on the RTL as it stands. Their
-  layouts passed on the RTL before the owner bit of each header store entry
-  and the write pick's pointer rule. ``fdl_tx_queues`` has since been
-  synthesized alone on the RTL as it stands, and met the clock by 22.9 ps
-  before placement. The
+  at a time, and the whole block has not been laid out as one.
+  ``fdl_tx_queues``, ``fdl_dma_bridge``, ``fdl_rx_buffer`` and ``fdl_atc``
+  were laid out on the RTL as it stands. The other twelve units were laid out
+  on RTL that differs from today's only by options of ``fdl_fifo`` and
+  ``fdl_rr_arb`` that they leave off, and were not laid out again. The
   equivalence check of ``fdl_err_unit`` leaves its clock crossing unchecked, because the guard for crossings is off with two clocks.
   Where the RTL leaves a value open, as in a read that can pass the end of an
   array, the equivalence checks let the netlist take any value, so the netlist
@@ -398,13 +397,6 @@ Transmit path
   remainder drains from the chunk streamer's output stage in the same cycle
   as another drop is not counted. ``tx_queues_short_link_downs`` checks only
   an upper bound of the count.
-* ``fdl_tx_queues`` meets the clock alone by 22.9 ps (``make
-  synth-fdl_tx_queues SYN_THREADS=3 SYN_TIMEOUT=2400``), from the scheduler's
-  ``pc_purging_q`` into the posted pick's ``rotate_q``, which is short of the
-  60 ps margin we aim for. Synthesis trades spare time for area until its own
-  estimate of the layout is just met, and an edit anywhere in the unit moves
-  the paths that it slows by up to some 200 ps, so an unrelated edit can take
-  this margin away.
 * ``fdl_tx_stream`` alone misses the clock by 35.8 ps (``make
   synth-fdl_tx_stream``), from ``p_ready_i`` through the pop of the posted and
   completion queue into the write enables of its ring, because a push into a
