@@ -456,6 +456,14 @@ Receive path
   This is why ``top_rx_too_many_starts`` and ``top_efficiency_ats`` fall
   short of 97% (see Failing tests). Setting aside each request's own units and
   giving back one request a cycle would close most of it.
+* In an inbound unit run, host reads whose data spans three 128-byte lines (256
+  bytes starting inside a line) fired the AXI manager's ``AtMostTwoLines`` and
+  ``BeatWithinRead`` assertions, whose slots hold two lines of read data. No
+  top-level test sends such a read, and the cause has not been traced.
+* With its random streams shifted by an added testbench process,
+  ``inbound_linkdown_inv`` answered a read accepted before a link down after
+  it, with a completion of three lines, on the RTL before the held lists as
+  well. The suite's seed does not reach it, and the cause has not been traced.
 * A configuration write that sets the function-reset bit waits at the head of
   its VC's non-posted queue, and is not held, while the units of every
   function reach 136, so the requests behind it on that VC wait with it. It is
