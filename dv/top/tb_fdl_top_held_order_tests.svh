@@ -71,7 +71,7 @@ task automatic arrival_write_stream(int funcs[$], int size, int limit, int id_ba
       fdl_tb_txn txn;
       txn = make_txn(DEV, 1, funcs[turn%funcs.size()], 0, 0, 0, size, size);
       if (txn != null) begin
-        room_issue(txn, id_base + turn % 16, list);
+        `ROOM_ISSUE(txn, id_base + turn % 16, list);
         unanswered.push_back(txn);
         turn++;
       end
@@ -98,7 +98,7 @@ task automatic arrival_read_stream(int targets[$], int limit, int big_every,
       size = (big_every == 0 || turn % big_every == big_every - 1) ? 256 : 128;
       txn = make_txn(HOST, 0, 0, 0, 0, targets[turn%targets.size()], size, size);
       if (txn != null) begin
-        room_issue(txn, turn % ARRIVAL_STREAM_IDS, list);
+        `ROOM_ISSUE(txn, turn % ARRIVAL_STREAM_IDS, list);
         unanswered.push_back(txn);
         arrival_unsent.push_back(txn);
         turn++;
@@ -352,7 +352,7 @@ task automatic arrival_pf_reads(string name, bit vcs[$], ref fdl_tb_txn list[$])
     fdl_tb_txn txn;
     txn = make_txn(HOST, 0, 1, vcs[k%vcs.size()] ? 4 : 0, 0, 0, 128, 128);
     if (txn == null) fail_now("no free page of the PF for a host read");
-    room_issue(txn, ARRIVAL_PF_ID_BASE + k, list);
+    `ROOM_ISSUE(txn, ARRIVAL_PF_ID_BASE + k, list);
     if (k < 15) wait_cycles(20);
   end
   last = longint'(cycle);

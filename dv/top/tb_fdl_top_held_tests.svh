@@ -112,7 +112,7 @@ task automatic held_fill(string name, ref fdl_tb_txn reads[$]);
     fdl_tb_txn txn;
     txn = make_txn(HOST, 0, 0, k % 4, 0, HELD_FUNC, HELD_READ_BYTES, HELD_READ_BYTES);
     if (txn == null) fail_now($sformatf("no free page of VF %0d for a host read", HELD_FUNC));
-    room_issue(txn, k % 8, reads);
+    `ROOM_ISSUE(txn, k % 8, reads);
   end
   foreach (reads[i]) begin
     tb_check(held_units(reads[i]) == held_units(reads[0]), $sformatf(
@@ -157,7 +157,7 @@ task automatic held_open_read(output fdl_tb_txn read);
   if (read == null) fail_now("no free host page for the open read");
   u_host_mem.held_reads.push_back('{read.addr & ~64'hFFF, (read.addr & ~64'hFFF) + 4096,
                                     AXI_RESP_OKAY});
-  room_issue(read, 120, list);
+  `ROOM_ISSUE(read, 120, list);
   issued_at = longint'(cycle);
   while (!read.far_ar_seen) begin
     @(posedge clk);
@@ -235,7 +235,7 @@ task automatic test_held_vc0_cfg();
         fdl_tb_txn txn;
         txn = make_txn(HOST, 0, 1, k % 4, 0, watched[k%2], 128, 128);
         if (txn == null) fail_now("no free page for a host read of the PF or VF 2");
-        room_issue(txn, 64 + k, reads);
+        `ROOM_ISSUE(txn, 64 + k, reads);
       end
       room_reset_start(HELD_RESET_VF, 0, reset_req, start);
       $display("cycle %0d: reads issued at %0d, CfgWr reached the dev at %0d", cycle, issued_at,

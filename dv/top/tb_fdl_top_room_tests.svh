@@ -54,16 +54,19 @@ task automatic room_check_stopped(string name, int funcs[$]);
   end
 endtask
 
-// A request of the test's own, followed like those of the streams
-function automatic void room_issue(fdl_tb_txn txn, int axi_id, ref fdl_tb_txn list[$]);
-  txn.axi_id = AXI_ID_W'(axi_id);
-  iso_issued[txn.uid] = longint'(cycle);
-  iso_txns.push_back(txn);
-  list.push_back(txn);
-  ref_model.register(txn);
-  if (txn.side == DEV) u_dev_dma.push(txn);
-  else u_host_mmio.push(txn);
-endfunction
+// A request of the test's own, followed like those of the streams. It is a macro because
+// with many callers a function would not be inlined, and the simulator refuses a function
+// that is not inlined and touches the testbench's own variables.
+`define ROOM_ISSUE(TXN, AXI_ID, LIST) \
+  begin \
+    (TXN).axi_id = AXI_ID_W'(AXI_ID); \
+    iso_issued[(TXN).uid] = longint'(cycle); \
+    iso_txns.push_back(TXN); \
+    LIST.push_back(TXN); \
+    ref_model.register(TXN); \
+    if ((TXN).side == DEV) u_dev_dma.push(TXN); \
+    else u_host_mmio.push(TXN); \
+  end
 
 function automatic bit room_all_ended(fdl_tb_txn list[$]);
   foreach (list[i]) if (!list[i].resp_done) return 0;
@@ -251,7 +254,7 @@ task automatic test_store_completion_room();
         fdl_tb_txn txn;
         txn = make_txn(HOST, 0, 1, 4 + k % 4, 0, watched[k%2], 128, 128);
         if (txn == null) fail_now("no free page for a host read of the PF or VF 2");
-        room_issue(txn, 64 + k, reads);
+        `ROOM_ISSUE(txn, 64 + k, reads);
       end
       room_reset_start(RESET_VF, 1, reset_req, start);
       $display("cycle %0d: hold since %0d, reads issued at %0d, CfgWr reached the dev at %0d",
@@ -314,7 +317,7 @@ task automatic test_store_nonposted_room();
           fdl_tb_txn txn;
           txn = make_txn(DEV, 0, holders[i], 0, 0, 0, 2048, 2048);
           if (txn == null) fail_now("no free host page for a read");
-          room_issue(txn, 32 + 8 * i + k % 8, held_reads);
+          `ROOM_ISSUE(txn, 32 + 8 * i + k % 8, held_reads);
         end
       end
       issued_at = longint'(cycle);
@@ -334,7 +337,7 @@ task automatic test_store_nonposted_room();
         fdl_tb_txn txn;
         txn = make_txn(DEV, 0, 0, (k < 8) ? 0 : 4, 0, 0, 512, 512);
         if (txn == null) fail_now("no free host page for a read of the PF");
-        room_issue(txn, 64 + k, pf_reads);
+        `ROOM_ISSUE(txn, 64 + k, pf_reads);
       end
       issued_at = longint'(cycle);
       do begin
@@ -415,7 +418,7 @@ task automatic test_store_cfg_behind_read();
           fdl_tb_txn txn;
           txn = make_txn(DEV, 0, holders[i], 0, 0, 0, 2048, 2048);
           if (txn == null) fail_now("no free host page for a read");
-          room_issue(txn, 128 + 8 * i + k, held_reads);
+          `ROOM_ISSUE(txn, 128 + 8 * i + k, held_reads);
         end
       end
       issued_at = longint'(cycle);

@@ -134,7 +134,7 @@ task automatic test_np_share_reset();
           fdl_tb_txn txn;
           txn = make_txn(DEV, 0, holders[i], 0, 0, 0, 2048, 2048);
           if (txn == null) fail_now("no free host page for a read");
-          room_issue(txn, 32 + 8 * i + k % 8, held_reads);
+          `ROOM_ISSUE(txn, 32 + 8 * i + k % 8, held_reads);
           if (holders[i] == RESET_VF) reset_reads.push_back(txn);
         end
       end
@@ -179,7 +179,7 @@ task automatic test_np_share_reset();
         fdl_tb_txn txn;
         txn = make_txn(DEV, 0, 0, (k < 8) ? 0 : 4, 0, 0, 512, 512);
         if (txn == null) fail_now("no free host page for a read of the PF");
-        room_issue(txn, 64 + k, pf_reads);
+        `ROOM_ISSUE(txn, 64 + k, pf_reads);
       end
       begin
         longint issued_at;
@@ -301,7 +301,7 @@ task automatic test_msg_tx_cpl_held();
           txn = xlat_txn(0, xlat_funcs[i], 256, 12);
           if (txn == null) fail_now("no free host page for a read");
           ats_host.hold_page[page_key(txn)] = 1;
-          room_issue(txn, 32 + 8 * i + k, reads);
+          `ROOM_ISSUE(txn, 32 + 8 * i + k, reads);
         end
       end
       from = longint'(cycle);

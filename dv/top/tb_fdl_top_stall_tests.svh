@@ -110,7 +110,7 @@ task automatic stall_issue_reads(int funcs[$], ref fdl_tb_txn reads[$]);
       @(negedge clk);
       txn = make_txn(DEV, 0, funcs[i], 0, 0, 0, STALL_VF_READ_BYTES, STALL_VF_READ_BYTES);
       if (txn == null) fail_now($sformatf("no free host page for a read of VF %0d", funcs[i]));
-      room_issue(txn, 128 + STALL_VF_READS * (funcs[i] - 1) + k, reads);
+      `ROOM_ISSUE(txn, 128 + STALL_VF_READS * (funcs[i] - 1) + k, reads);
       wait_cycles(STALL_READ_GAP - 1);
     end
   end
@@ -282,7 +282,7 @@ task automatic test_stall_atc_port();
   // One translated page, kept out of the pool so that no later miss lands on it
   stall_xlat_write(HELD_VF, 0, first);
   place(first, 0, 128);
-  room_issue(first, 8, warm);
+  `ROOM_ISSUE(first, 8, warm);
   ref_model.retire_page(first.addr >> 12);
   issued_at = longint'(cycle);
   while (!(first.landed && first.resp_done) && longint'(cycle) < issued_at + longint'(STALL_BOUND))
@@ -297,7 +297,7 @@ task automatic test_stall_atc_port();
   for (int k = 1; k <= PAGE_WRITES; k++) begin
     fdl_tb_txn txn;
     txn = page_txn(first, 1, (128 * k) % 4096, 128);
-    room_issue(txn, 8 + k % 8, page_writes);
+    `ROOM_ISSUE(txn, 8 + k % 8, page_writes);
     wait_cycles(PAGE_GAP);
   end
   stall_wait_quiet("stall_atc_port", page_writes, STALL_SEEN);
@@ -309,7 +309,7 @@ task automatic test_stall_atc_port();
     fdl_tb_txn txn;
     stall_xlat_write(HELD_VF, 0, txn);
     txn.slverr_ok = 1;
-    room_issue(txn, 16 + k, miss_writes);
+    `ROOM_ISSUE(txn, 16 + k, miss_writes);
     if (k < MISS_WRITES - 1) wait_cycles(MISS_GAP);
   end
   room_check_stopped("stall_atc_port", held);
@@ -318,7 +318,7 @@ task automatic test_stall_atc_port();
   for (int k = 0; k < OTHER_WRITES; k++) begin
     fdl_tb_txn txn;
     stall_xlat_write(OTHER_VF, 4, txn);
-    room_issue(txn, 32 + k, other_writes);
+    `ROOM_ISSUE(txn, 32 + k, other_writes);
     last_issue = longint'(cycle);
     if (k < OTHER_WRITES - 1) wait_cycles(OTHER_GAP);
   end
@@ -355,7 +355,7 @@ task automatic test_stall_atc_port();
   for (int k = 0; k < AFTER_WRITES; k++) begin
     fdl_tb_txn txn;
     stall_xlat_write(HELD_VF, 0, txn);
-    room_issue(txn, 48 + k, after_writes);
+    `ROOM_ISSUE(txn, 48 + k, after_writes);
     last_issue = longint'(cycle);
     if (k < AFTER_WRITES - 1) wait_cycles(AFTER_GAP);
   end
@@ -495,7 +495,7 @@ task automatic test_stall_atc_misses();
   // One translated page
   stall_xlat_write(HELD_VF, 0, first);
   place(first, 0, 128);
-  room_issue(first, 8, warm);
+  `ROOM_ISSUE(first, 8, warm);
   ref_model.retire_page(first.addr >> 12);
   issued_at = longint'(cycle);
   while (!(first.landed && first.resp_done) && longint'(cycle) < issued_at + longint'(STALL_BOUND))
@@ -532,7 +532,7 @@ task automatic test_stall_atc_misses();
   for (int k = 1; k <= PAGE_WRITES; k++) begin
     fdl_tb_txn txn;
     txn = page_txn(first, 1, (128 * k) % 4096, 128);
-    room_issue(txn, 8 + k % 8, page_writes);
+    `ROOM_ISSUE(txn, 8 + k % 8, page_writes);
     if (k < PAGE_WRITES) wait_cycles(PAGE_GAP);
   end
   wait_cycles(MISS_AFTER);
@@ -547,7 +547,7 @@ task automatic test_stall_atc_misses();
     fdl_tb_txn txn;
     stall_new_page_write(HELD_VF, 0, txn);
     txn.slverr_ok = 1;
-    room_issue(txn, 16 + k, miss_writes);
+    `ROOM_ISSUE(txn, 16 + k, miss_writes);
     watched.push_back(txn);
     last_issue = longint'(cycle);
     if (k < MISS_WRITES - 1) wait_cycles(MISS_GAP);
@@ -558,7 +558,7 @@ task automatic test_stall_atc_misses();
   for (int k = 0; k < OTHER_WRITES; k++) begin
     fdl_tb_txn txn;
     stall_new_page_write(OTHER_VF, 4, txn);
-    room_issue(txn, 64 + k, other_writes);
+    `ROOM_ISSUE(txn, 64 + k, other_writes);
     watched.push_back(txn);
     last_issue = longint'(cycle);
     if (k < OTHER_WRITES - 1) wait_cycles(OTHER_GAP);
@@ -678,7 +678,7 @@ task automatic stall_reads_case(string name, int early[$]);
         txn = make_txn(DEV, 0, 0, (k < STALL_PF_READS / 2) ? 0 : 4, 0, 0, STALL_PF_READ_BYTES,
                        STALL_PF_READ_BYTES);
         if (txn == null) fail_now("no free host page for a read of the PF");
-        room_issue(txn, 192 + k, pf_reads);
+        `ROOM_ISSUE(txn, 192 + k, pf_reads);
         last_issue = longint'(cycle);
         if (k < STALL_PF_READS - 1) wait_cycles(STALL_PF_GAP);
       end
