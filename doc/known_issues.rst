@@ -265,9 +265,8 @@ Missed targets
      - Measured by
    * - Clock at the slow ASAP7 corner, whole block
      - 480 MHz
-     - -75.7 ps with 26 failing endpoints in the unpacker's planner (22), the
-       credit manager (3) and the AXI manager's completion header register
-       (1). The layout estimate meets by 8.1 ps. Paths inside the flattened
+     - -18.8 ps on one endpoint, the receive buffer queues' ``queue_next_q``.
+       The layout estimate meets by 4.1 ps. Paths inside the flattened
        block move by 100 ps and more between runs of nearly the same RTL
      - ``make synth SYN_THREADS=2 SYN_TIMEOUT=5400``
    * - Clock at the slow ASAP7 corner, units alone
