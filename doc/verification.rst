@@ -1063,7 +1063,7 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
        12 must land
    * - ``top_held_read_order``
      - VFs 1 to 3 stream 512-byte writes on TC 0 while the host reads the
-       PF's BAR on VC 0 for 100,000 cycles with up to 400 reads open, every
+       PF's BAR on VC 0 for 60,000 cycles with up to 400 reads open, every
        tenth of 256 bytes at a 256-byte boundary and the rest of one line.
        Every read must be answered with the model's data within 65,536
        cycles, and each completion must leave within 1,024 cycles of the

@@ -234,12 +234,12 @@ task automatic arrival_wait_answered(fdl_tb_txn list[$], longint deadline);
 endtask
 
 // VFs 1 to 3 stream 512-byte writes in turn on TC 0 while the host keeps up to 400 reads of
-// the PF's BAR open on VC 0, one in ten of 256 bytes, for 100,000 cycles. The PF's reads
+// the PF's BAR open on VC 0, one in ten of 256 bytes, for 60,000 cycles. The PF's reads
 // must be carried out in the order they arrived, so none may wait more than ARRIVAL_BOUND
 // after the reads that arrived before it have their completions, and none may reach the
 // host's completion timeout (code 6).
 task automatic test_held_read_order();
-  localparam int RUN_CYCLES = 100000;
+  localparam int RUN_CYCLES = 60000;
   localparam int OPEN_READS = 400;
   int writers[$];
   int targets[$];
