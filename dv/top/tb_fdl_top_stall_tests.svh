@@ -472,7 +472,9 @@ task automatic test_stall_atc_misses();
   fdl_tb_txn other_writes[$];
   fdl_tb_txn watched[$];
   fdl_tb_txn kept[$];
-  longint first_request[int unsigned];
+  // Static, because the simulator builds no write into a captured associative array
+  // inside the watcher's fork
+  static longint first_request[int unsigned];
   longint hold_start;
   longint issued_at;
   longint last_issue;
