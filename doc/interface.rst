@@ -915,7 +915,9 @@ its own translation and for room in the transmit queues, and for nothing else.
 The requests of one function that the bridge has picked to send and that have
 not yet left the transmit queues' non-posted store are at most 64, and those of
 all functions at most 192. A function that holds more than 16 of them takes no
-new read, and no function takes one while all functions hold more than 144.
+new read, no function takes one while all functions hold more than 144, and a
+function that holds any of them takes none while all functions hold more than
+96. The last 48 places thus serve only functions that hold none.
 A read of a function that is stalled on the read's VC (see "Host requests into
 the accelerator") is not picked until the stall ends. A read
 that would pass a limit or is stalled waits in the bridge, and reads of other
@@ -1022,7 +1024,10 @@ that have been taken and not yet answered. A unit is one header with one
 spans, at least one. A non-posted request (memory read, configuration request,
 or any request that is answered UR) is carried out only while its own units
 leave its function at most 96 units and every function together at most
-128.
+128, and, when its function already holds any units, every function together
+at most 112. The last 16 units thus serve only functions that hold none, and
+functions whose completions wait behind held posted TLPs cannot take them
+from the others once they hold any.
 A configuration write that sets the function-reset bit of ``DEVCTL`` is the
 exception: it waits only while every function's completions hold 136 units, so
 a function whose completions wait can still be reset. A request that would
