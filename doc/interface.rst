@@ -1380,7 +1380,12 @@ waiting requests with SLVERR and is logged as a completion timeout. The
 timeout runs from the cycle of the miss that made the request. A translation
 request of a function that is stalled on VC 0 (see "Host requests into the
 accelerator") is not sent while the stall lasts, and the requests of other
-functions are sent.
+functions are sent. At most 32 translation requests wait in the transmit
+queues at once, also those whose own timeout has passed, and a function that
+has any of them waiting there sends no new one while 24 or more wait. The
+last 8 places thus serve only functions that have none waiting, so requests
+that were sent before their function's stall was seen cannot keep the others'
+requests from the link.
 
 A completion to a translation tag whose lower address is not 0 is malformed.
 It is dropped and logged once, as malformed, on its requester function, and
