@@ -1037,8 +1037,10 @@ VC, are carried out before it. Once a request of a function on a VC waits, the l
 requests of that function on that VC wait behind it, and they are carried out
 in the order in which they arrived, so room that its completions give back
 goes to the oldest of them. While a request waits only for room in the total
-of 128, later requests of every function wait too, and the waiting requests
-of the functions are carried out in turn.
+of 128, later requests of every function wait too, and while one waits only
+for room in the 112, later requests of every function that holds units wait
+too. The waiting requests of the functions are carried out in turn, and a
+function that holds no units is still carried out within the last 16.
 
 A VC is stalled while it has posted TLPs waiting to be sent and none of them
 has been sent for 256 cycles, as when the peer keeps its posted credits, and a
