@@ -1083,6 +1083,21 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
    * - ``top_stall_cpl_early``
      - As ``top_stall_cpl_room``, with 128 reads of VF 1 and VF 2 opened
        before the hold, and the PF's reads on both VCs (listed as failing)
+   * - ``top_reserve_cpl_three``
+     - As ``top_stall_cpl_early`` with VFs 1 to 3 and 192 reads of 256 bytes
+       open. Their units stop at 112, so each of the PF's 16 reads of 128
+       bytes on VC 0 and VC 1 must end OKAY within 3,000 cycles of its issue
+   * - ``top_reserve_cpl_light``
+     - No hold. The host keeps up to 200 reads of 256 bytes of each of the PF
+       and VF 1 open on VC 0, and reads 128 bytes of VF 9 every 200 cycles
+       on VC 0 and VC 1 in turn. Each read of VF 9 must end OKAY within
+       3,978 cycles, a sum of what may wait ahead of it, and the two streams'
+       throughput is measured
+   * - Units monitor of both tests
+     - A read counts from its AR on the dev's ``m_axi`` until 32 cycles
+       before its completion's header leaves the dev. The reads so counted
+       may never hold more than 128 units, 96 of one function, or 112 of the
+       functions with two or more such reads
    * - ``top_stall_atc_port``, ``top_stall_atc_misses``
      - VF 1 (code 0) and VF 2 translate, the host answers after 40 cycles,
        VF 1's writes wait behind the held posted VC 0 credits and VF 1 then
