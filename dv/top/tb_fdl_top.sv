@@ -347,6 +347,7 @@ module tb_fdl_top;
   `include "tb_fdl_top_share_np_tests.svh"
   `include "tb_fdl_top_stall_tests.svh"
   `include "tb_fdl_top_held_order_tests.svh"
+  `include "tb_fdl_top_reserve_atc_tests.svh"
 
 `undef FDL_TOP_TEST
 
