@@ -546,6 +546,14 @@ module tb_fdl_inbound;
   logic inv_hold_mode;
   int unsigned inv_share;
 
+  // Offset moved back so that len DWs from it end inside its aligned block. It
+  // draws nothing, so the streams of the seeds stay as they were.
+  function automatic int unsigned within_block(int unsigned offset, int unsigned len,
+                                               int unsigned block);
+    if (offset % block + 4 * len <= block) return offset;
+    return offset - (offset % block + 4 * len - block);
+  endfunction
+
   task automatic build_stream();
     for (int unsigned n = 0; n < num_tlps; n++) begin
       int unsigned kind;
@@ -569,13 +577,13 @@ module tb_fdl_inbound;
         len = $urandom_range(1, 64 - (offset / 4) % 64);
         add_read(bar_addr(func, offset), len, vc, func, 1'b0);
       end else if (kind < 88) begin
-        add_read(SlverrBase + offset, 4, vc, 0, 1'b0);
+        add_read(SlverrBase + within_block(offset, 4, 256), 4, vc, 0, 1'b0);
       end else if (kind < 90) begin
-        add_read(DecerrBase + offset, 2, vc, 0, 1'b0);
+        add_read(DecerrBase + within_block(offset, 2, 256), 2, vc, 0, 1'b0);
       end else if (kind < 92) begin
         add_read(NoBarAddr + offset, 1, vc, 0, 1'b1);
       end else if (kind < 93) begin
-        add_write(NoBarAddr + offset, 8, vc, 1'b0);
+        add_write(NoBarAddr + within_block(offset, 8, 512), 8, vc, 1'b0);
         expect_ur_errors++;
       end else if (kind < 96) begin
         add_header_only(TLP_MSG, vc, func);
@@ -586,6 +594,20 @@ module tb_fdl_inbound;
       end
     end
   endtask
+
+  // The unpacker drops a read of more than 256 bytes or across a 256-byte
+  // boundary, and a write of more than 512 bytes or across a 512-byte
+  // boundary, so no such request may reach the receive buffer here either.
+  // The lanes check it where they record invalidations.
+  function automatic logic request_fits(tlp_hdr_t hdr);
+    info_mem_t mem;
+    int unsigned first_byte;
+    mem = info_mem_t'(hdr.info);
+    first_byte = int'(mem.addr_dw[6:0]) * 4;
+    if (hdr.tlp_type == TLP_MRD) return first_byte % 256 + 4 * int'(hdr.len_dw) <= 256;
+    if (hdr.tlp_type == TLP_MWR) return first_byte + 4 * int'(hdr.len_dw) <= 512;
+    return 1'b1;
+  endfunction
 
   // Share stream. ShareFunc's completions stay in the transmit queues, so its
   // 256-byte reads (two units each) fill its share of 96 and the rest are
@@ -2496,6 +2518,18 @@ module tb_fdl_inbound;
       if (req1_valid && req_gate && req1_ready && req1.sop
           && req1.hdr.tlp_type == TLP_INV_REQ) begin
         inv_accept[request_key(req1.hdr)] = cycle;
+      end
+
+      // Malformed requests, which the unpacker would drop
+      if (req0_valid && req_gate && req0_ready && req0.sop && !request_fits(req0.hdr)) begin
+        $error("lane 0 offered tag %0d, which the unpacker drops as malformed",
+               request_key(req0.hdr));
+        errors++;
+      end
+      if (req1_valid && req_gate && req1_ready && req1.sop && !request_fits(req1.hdr)) begin
+        $error("lane 1 offered tag %0d, which the unpacker drops as malformed",
+               request_key(req1.hdr));
+        errors++;
       end
     end
   end
