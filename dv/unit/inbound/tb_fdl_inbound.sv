@@ -2178,12 +2178,13 @@ module tb_fdl_inbound;
   // header on offer still lacks some, and the header together with its last line
   logic cpl_line_offer;
   logic cpl_hdr_offer;
+  logic cpl_stall;
   logic [2:0] cpl_gathered;
   logic [2:0] cpl_needed;
 
   assign cpl_needed = cpl_hdr_valid ? tlp_num_lines(cpl_hdr.hdr) : 3'(MAX_TLP_LINES);
-  assign cpl_line_ready = cpl_line_offer && (cpl_gathered < cpl_needed);
-  assign cpl_hdr_ready = cpl_hdr_offer
+  assign cpl_line_ready = cpl_line_offer && !cpl_stall && (cpl_gathered < cpl_needed);
+  assign cpl_hdr_ready = cpl_hdr_offer && !cpl_stall
       && (cpl_gathered + 3'(cpl_line_valid && cpl_line_ready) == cpl_needed);
 
   always @(posedge clk) begin
@@ -2202,13 +2203,17 @@ module tb_fdl_inbound;
       if (cpl_hdr_valid && cpl_hdr_ready) begin
         int unsigned tag;
         tag = request_key(cpl_hdr.hdr);
+        // The lines of a completion that fails here leave with it, so that they
+        // are not counted to the next one
         if (!expect_cpl.exists(tag)) begin
           $error("unexpected completion tag %0d", tag);
           errors++;
+          cpl_lines.delete();
         end else if (may_be_dropped(tag) && cycle > down_last_cycle && !link_down) begin
           $error("completion tag %0d answered at cycle %0d, accepted at %0d before the link down",
                  tag, cycle, accept_cycle[tag]);
           errors++;
+          cpl_lines.delete();
         end else begin
           check_cpl(cpl_hdr.hdr, cpl_hdr.func, expect_cpl[tag], cpl_lines);
           expect_cpl.delete(tag);
@@ -2543,6 +2548,7 @@ module tb_fdl_inbound;
   int unsigned down_unsent_aw;
   int unsigned down_ar_held;
   int unsigned down_read_waiting;
+  int unsigned down_cpl_waiting;
   int unsigned late_buffer_writes;
   int unsigned late_read_offers;
 
@@ -2556,6 +2562,7 @@ module tb_fdl_inbound;
         down_unsent_aw = mgr_writes - aw_sent - int'(awvalid);
         down_ar_held = int'(arvalid && !arready);
         down_read_waiting = int'(mgr_rd_valid && !mgr_rd_ready);
+        down_cpl_waiting = int'(cpl_hdr_valid && cpl_gathered == '0);
       end
       if (mgr_wr_valid && mgr_wr_ready && mgr_wr.sop) begin
         mgr_writes++;
@@ -2589,6 +2596,24 @@ module tb_fdl_inbound;
       @(posedge clk);
     end
     $error("the write channels could not be held as +held=%s asks", held_mode);
+    errors++;
+  endtask
+
+  // Lets the reads go and stops the completion port until a completion is on
+  // offer with none of its lines taken, so that the AXI manager holds
+  // completions that have not begun
+  task automatic hold_completions();
+    longint unsigned give_up;
+    give_up = cycle + 4000;
+    ar_stall = 1'b0;
+    while (cycle < give_up) begin
+      cpl_stall <= 1'b1;
+      repeat (20) @(posedge clk);
+      if (cpl_hdr_valid && cpl_gathered == '0) return;
+      cpl_stall <= 1'b0;
+      @(posedge clk);
+    end
+    $error("the completion port could not be held as +held=cpl asks");
     errors++;
   endtask
 
@@ -2695,6 +2720,7 @@ module tb_fdl_inbound;
       int unsigned down_cycles;
       if (!$value$plusargs("down=%d", down_cycles)) down_cycles = 4;
       if (held_mode == "reads") hold_reads();
+      else if (held_mode == "cpl") hold_completions();
       else if (held_mode == "partial") hold_writes(1'b1);
       else if (held_mode == "queued") hold_writes(1'b0);
       // Link down while TLPs are open, on both lanes where the traffic allows.
@@ -2739,6 +2765,7 @@ module tb_fdl_inbound;
         repeat (20) @(posedge clk);
         r_stall = 1'b0;
         w_stall = 1'b0;
+        cpl_stall <= 1'b0;
       end
     end else begin
       ar_stall   = 1'b0;
@@ -2758,10 +2785,12 @@ module tb_fdl_inbound;
     if (!$value$plusargs("inv=%d", inv_share)) inv_share = 0;
     if (!$value$plusargs("held=%s", held_mode)) held_mode = "";
     r_stall = 1'b0;
+    cpl_stall = 1'b0;
     down_partial_write = 0;
     down_unsent_aw = 0;
     down_ar_held = 0;
     down_read_waiting = 0;
+    down_cpl_waiting = 0;
     late_buffer_writes = 0;
     late_read_offers = 0;
     cut_count = 0;
@@ -2921,8 +2950,9 @@ module tb_fdl_inbound;
     end
     if (held_mode != "") begin
       logic met;
-      $display("held: at link down %0d W beats of a write sent, %0d writes without AW, AR held %0d, read waiting for a slot %0d",
-               down_partial_write, down_unsent_aw, down_ar_held, down_read_waiting);
+      $display("held: at link down %0d W beats of a write sent, %0d writes without AW, AR held %0d, read waiting for a slot %0d, completion not begun %0d",
+               down_partial_write, down_unsent_aw, down_ar_held, down_read_waiting,
+               down_cpl_waiting);
       $display("held: %0d writes left the buffer after the link down, %0d reads of the old session taken after it",
                late_buffer_writes, late_read_offers);
       unique case (held_mode)
@@ -2930,6 +2960,7 @@ module tb_fdl_inbound;
         met = down_ar_held != 0 && down_read_waiting != 0 && late_read_offers != 0;
         "partial": met = down_partial_write != 0 && late_buffer_writes != 0;
         "queued": met = down_unsent_aw != 0 && late_buffer_writes != 0;
+        "cpl": met = down_cpl_waiting != 0;
         default: met = 1'b0;
       endcase
       if (!met) begin
