@@ -252,6 +252,14 @@ Failing tests
   Because of this an instance of the block never sends a request into its
   peer's opening turn, and ``top_reclaim_opening_turn`` takes its requests
   from the PHY model.
+* ``inbound_linkdown_held_cpl``: the testbench stops the completion port until
+  the AXI manager offers a completion with none of its lines taken, holds the
+  link down for four cycles and keeps the port stopped for 20 cycles after
+  it. The specification gives these reads no completion. Their completions,
+  already in the manager's output stage, are handed over after the link down,
+  four in the event simulator and two in Verilator. Either the specification
+  counts a completion as begun once it is in that stage, or the stage drops
+  what it holds at a link down (see Receive path under Weaknesses).
 
 Missed targets
 --------------
@@ -455,14 +463,44 @@ Receive path
   This is why ``top_rx_too_many_starts`` and ``top_efficiency_ats`` fall
   short of 97% (see Failing tests). Setting aside each request's own units and
   giving back one request a cycle would close most of it.
-* In an inbound unit run, host reads whose data spans three 128-byte lines (256
-  bytes starting inside a line) fired the AXI manager's ``AtMostTwoLines`` and
-  ``BeatWithinRead`` assertions, whose slots hold two lines of read data. No
-  top-level test sends such a read, and the cause has not been traced.
-* With its random streams shifted by an added testbench process,
-  ``inbound_linkdown_inv`` answered a read accepted before a link down after
-  it, with a completion of three lines, on the RTL before the held lists as
-  well. The suite's seed does not reach it, and the cause has not been traced.
+* The receive buffer and the AXI manager rely on the unpacker to drop a
+  memory read that asks for more than 256 bytes or crosses a 256-byte
+  boundary, so every read that reaches them spans at most two lines. Neither
+  checks a read as it arrives. The AXI manager's slots hold two lines, and its
+  ``BeatWithinRead`` and ``AtMostTwoLines`` assertions fire only later, at the
+  R beats and at the completion of a longer read. A read of 256 bytes
+  that starts inside a line spans three lines, and it is malformed because it
+  crosses a 256-byte boundary. Reads of this kind fired both assertions in an
+  inbound unit run, because that testbench drives the receive buffer below
+  the unpacker. We traced them to its stimulus and reproduced them in the
+  event simulator by letting the random reads of ``inbound_normal`` ask for
+  64 DWs from any DW. The generators as they stand never make a read of three
+  lines. Their reads of the completer-abort and unsupported regions (4 and 2
+  DWs) did cross 256-byte boundaries, and their writes outside every BAR (8
+  DWs) crossed 512-byte boundaries, in every test of the random stream
+  (``inbound_normal`` had 12 such reads and 2 such writes). Some of these
+  reads also sent an AR across a 4 KB boundary. Such requests now stay inside
+  their blocks, and the testbench flags any request on its lanes that the
+  unpacker would drop as malformed.
+* A completion that the AXI manager has moved into its output stage (three
+  lines and four headers) before a link down is handed to the transmit queues
+  whole, also after the link is up again, whether or not any of its lines had
+  been taken. The specification's link-down table gives a read whose
+  completion has not begun no completion, and the architecture counts a
+  completion as begun once the transmit queues have taken a line of it. After
+  a link down of a few cycles such completions are sent in the new session,
+  and the peer drops them as completions for requests made before the link
+  down (``inbound_linkdown_held_cpl``, under Failing tests). This is what
+  ``inbound_linkdown_inv`` met with its random streams shifted by an added
+  testbench process. We reproduced it in the event simulator with stream
+  seeds 1 to 60 and 40 other simulator seeds of that test, of which 9 runs
+  failed this way. In the six that we traced cycle by cycle, the completion
+  had moved into the output stage 1 to 4 cycles before the four-cycle link
+  down and was taken 2 to 4 cycles after it, because the testbench's
+  completion port takes lines and headers on about three cycles of four. No
+  read of three lines was involved. The testbench had kept the lines of the
+  completion it rejected and counted them to the next completion, which it no
+  longer does.
 * A configuration write that sets the function-reset bit waits at the head of
   its VC's non-posted queue, and is not held, while the units of every
   function reach 136, so the requests behind it on that VC wait with it. It is
