@@ -1024,10 +1024,14 @@ that have been taken and not yet answered. A unit is one header with one
 spans, at least one. A non-posted request (memory read, configuration request,
 or any request that is answered UR) is carried out only while its own units
 leave its function at most 96 units and every function together at most
-128, and, when its function already holds any units, every function together
-at most 112. The last 16 units thus serve only functions that hold none, and
-functions whose completions wait behind held posted TLPs cannot take them
-from the others once they hold any.
+128, and, when its function has posted TLPs of the request's VC waiting to be
+sent, every function together at most 112. The last 16 units thus serve only
+requests of functions with no posted TLPs waiting on that VC, whose
+completions do not wait behind posted TLPs of their own, so functions whose
+completions wait behind held posted TLPs cannot take them from the others.
+Whether posted TLPs wait is judged when the request is carried out, so the
+completion of a request carried out just before its function's posted TLPs
+arrive can still wait behind them.
 A configuration write that sets the function-reset bit of ``DEVCTL`` is the
 exception: it waits only while every function's completions hold 136 units, so
 a function whose completions wait can still be reset. A request that would
@@ -1038,9 +1042,10 @@ requests of that function on that VC wait behind it, and they are carried out
 in the order in which they arrived, so room that its completions give back
 goes to the oldest of them. While a request waits only for room in the total
 of 128, later requests of every function wait too, and while one waits only
-for room in the 112, later requests of every function that holds units wait
-too. The waiting requests of the functions are carried out in turn, and a
-function that holds no units is still carried out within the last 16.
+for room in the 112, later requests of every function with posted TLPs
+waiting on their VC wait too. The waiting requests of the functions are
+carried out in turn, and requests of functions with no posted TLPs waiting on
+their VC are still carried out within the last 16.
 
 A VC is stalled while it has posted TLPs waiting to be sent and none of them
 has been sent for 256 cycles, as when the peer keeps its posted credits, and a
