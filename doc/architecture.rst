@@ -1671,6 +1671,39 @@ until after the link is up again (``inbound_linkdown_held_reads``). For
 example, with R held and all 32 slots waiting, the read on offer gets its slot
 only after link up, once R resumes, and leaves without an AR.
 
+A completion in the output stage counts as begun once the transmit queues have
+taken one of its lines or its header. At a link down the stage hands over the
+begun completions as usual and drops the others with their lines. The queues
+take lines in order, and the lines of a completion only after the header of the
+one before, so only the completion whose header is at the head of the header
+FIFO can have begun, besides the lines of a header that the queues took first.
+A small signed count of lines taken less the lines of the headers taken tells
+which. Above zero the head has begun, and below zero that many lines at the
+head of the line FIFO belong to a header already taken. Every line carries a
+bit that marks the first line of its completion.
+
+The stage registers ``link_down_i`` as it enters, so it decides a cycle after
+the link went down, from its state after that cycle's takes. Whatever the
+queues take in the first cycle of the link down counts as begun, and the
+queues drop it because they see the link down in that cycle. In the cycle of
+the decision the stage offers only the begun head, and only lines that are not
+the first of their completion or whose header has gone. It then loads two
+counts for each FIFO, the entries to hand over and the entries to drop behind
+them. The lines to drop include the second line of a completion that the done
+register has not yet moved in. A dropped completion leaves one header a cycle
+and gives its units back on ``rd_units_back``. Its read slot and its busy
+count were freed as it moved into the stage, so the units are all it holds. In
+a cycle that drops a header, a stale read in the done register waits, because
+``rd_units_back`` carries one read a cycle. A header or line on offer that is
+dropped is withdrawn, so in the cycle after a cycle of link down the port's
+valid may fall without a take.
+
+For example, with the port stopped, a two-line completion whose first line was
+taken waits with a one-line completion behind it, and the link goes down for
+one cycle. The first completion is handed over whole, in the new session, and
+the peer drops it. The second is dropped and its units go back to its
+function's share.
+
 The tracker's parts are the completion intake of both ports
 (``fdl_cpl_intake``), the pick of ready list heads and the ARID list handoff
 (``fdl_cpl_pick``), the completion buffer (``fdl_cpl_buffer``), the R reader
