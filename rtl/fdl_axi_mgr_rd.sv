@@ -3,7 +3,9 @@
 // waits until every earlier posted TLP of its VC has retired, and goes out on
 // AR with the slot as its ARID. Read data is stored by slot and beat. Once the
 // last beat is in, the completion goes to the transmit queues one line a cycle,
-// with its header offered from the first line on.
+// with its header offered from the first line on. At a link down the output
+// stage drops every completion none of whose lines or header the queues have
+// taken, and gives its share units back.
 
 `include "fdl_assert.svh"
 
@@ -90,6 +92,13 @@ module fdl_axi_mgr_rd #(
     logic [DW_IDX_W-1:0] start_dw;
     logic [FUNC_W-1:0]   func;
   } slot_req_t;
+
+  // Header FIFO entry, with what a drop at link down needs
+  typedef struct packed {
+    txq_desc_t  desc;
+    logic [1:0] lines;
+    logic [1:0] share_units;
+  } stage_hdr_t;
 
   typedef struct packed {
     logic [SlotW-1:0]      slot;
@@ -400,19 +409,24 @@ module fdl_axi_mgr_rd #(
   logic emit_hdr;
   logic emit_line_q;
   logic emit_hdr_q;
-  txq_desc_t emit_desc_q;
+  logic emit_first_q;
+  stage_hdr_t emit_hdr_word_q;
+  stage_hdr_t stage_hdr;
   logic [LINE_W-1:0] read_line;
   logic line_room;
   logic hdr_room;
   logic [OutCountW-1:0] line_count;
   logic [HdrCountW-1:0] hdr_count;
+  logic stale_pop;
+  logic hdr_discard;
 
   assign cur_req = slot_req_q[done_slot];
   assign cur_request = request_of(cur_req);
   assign cur_first = !line_q;
 
-  // No completion starts from the first cycle of a link down. One whose lines
-  // have started goes out whole, and the transmit queues drop it.
+  // No completion starts from the first cycle of a link down. One whose first
+  // line has moved into the output stage moves in whole, and the stage decides
+  // whether it goes out.
   assign cur_stale = (done_stale_q || link_down_i) && cur_first;
 
   assign with_data_now = !done_reset_q && done_status_q == READ_OK;
@@ -448,18 +462,21 @@ module fdl_axi_mgr_rd #(
       && (!cur_first || hdr_space);
   assign emit_line = emit && cur_with_data;
   assign emit_hdr = emit && cur_first;
-  assign done_pop = done_valid && (cur_stale || (emit && cur_last));
+  assign stale_pop = done_valid && cur_stale && !hdr_discard;
+  assign done_pop = stale_pop || (emit && cur_last);
   assign free_push = done_pop;
   assign free_push_slot = done_slot;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      line_q      <= 1'b0;
-      emit_line_q <= 1'b0;
-      emit_hdr_q  <= 1'b0;
+      line_q       <= 1'b0;
+      emit_line_q  <= 1'b0;
+      emit_hdr_q   <= 1'b0;
+      emit_first_q <= 1'b0;
     end else begin
-      emit_line_q <= emit_line;
-      emit_hdr_q  <= emit_hdr;
+      emit_line_q  <= emit_line;
+      emit_hdr_q   <= emit_hdr;
+      emit_first_q <= cur_first;
       if (done_pop) begin
         line_q <= 1'b0;
       end else if (emit) begin
@@ -468,28 +485,37 @@ module fdl_axi_mgr_rd #(
     end
   end
 
-  // A stale read leaves without its completion, so its share units go back
-  // to the receive buffer. They are the units of the completion it would
-  // have made.
+  // A stale read, or a completion that the output stage drops, leaves without
+  // its completion, so its share units go back to the receive buffer. They are
+  // the units of the completion it would have made.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_units_back_o <= 1'b0;
     end else begin
-      rd_units_back_o <= done_pop && cur_stale;
+      rd_units_back_o <= stale_pop || hdr_discard;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    rd_units_back_func_o  <= cur_req.func;
-    rd_units_back_units_o <= slot_units_q[done_slot];
+    if (hdr_discard) begin
+      rd_units_back_func_o  <= stage_hdr.desc.func;
+      rd_units_back_units_o <= stage_hdr.share_units;
+    end else begin
+      rd_units_back_func_o  <= cur_req.func;
+      rd_units_back_units_o <= slot_units_q[done_slot];
+    end
   end
 
   always_ff @(posedge clk_i) begin
     if (emit_hdr) begin
-      emit_desc_q <= '{
-          xlat: '0,
-          func: cur_req.func,
-          hdr: cpl_header(cur_request, cur_req.func, cur_status, cur_with_data)
+      emit_hdr_word_q <= '{
+          desc: '{
+              xlat: '0,
+              func: cur_req.func,
+              hdr: cpl_header(cur_request, cur_req.func, cur_status, cur_with_data)
+          },
+          lines: cur_with_data ? 2'(done_lines) : 2'd0,
+          share_units: slot_units_q[done_slot]
       };
     end
   end
@@ -509,6 +535,34 @@ module fdl_axi_mgr_rd #(
       .rdata_o(read_line)
   );
 
+  // ---------------------------------------------------------------------------
+  // Output stage
+
+  logic line_valid;
+  logic line_first;
+  logic hdr_valid;
+  logic down_q;
+  logic signed [2:0] lead_q;
+  logic signed [2:0] lead_d;
+  logic head_begun;
+  logic line_offer;
+  logic hdr_offer;
+  logic line_take;
+  logic hdr_take;
+  logic line_discard;
+  logic line_pop;
+  logic hdr_pop;
+  logic [2:0] begun_lines;
+  logic [2:0] stage_lines;
+  logic [2:0] stage_hdrs;
+  logic [2:0] line_keep_q;
+  logic [2:0] line_drop_q;
+  logic hdr_keep_q;
+  logic [2:0] hdr_drop_q;
+  logic unused_first_ready;
+  logic unused_first_valid;
+  logic [1:0] unused_first_count;
+
   fdl_fifo #(
       .WIDTH(LINE_W),
       .DEPTH(OutDepth)
@@ -519,14 +573,32 @@ module fdl_axi_mgr_rd #(
       .in_valid_i (emit_line_q),
       .in_ready_o (line_room),
       .in_data_i  (read_line),
-      .out_valid_o(cpl_line_valid_o),
-      .out_ready_i(cpl_line_ready_i),
+      .out_valid_o(line_valid),
+      .out_ready_i(line_pop),
       .out_data_o (cpl_line_o),
       .count_o    (line_count)
   );
 
+  // First-line marks beside the lines, with a registered head for the offer
   fdl_fifo #(
-      .WIDTH($bits(txq_desc_t)),
+      .WIDTH(1),
+      .DEPTH(OutDepth),
+      .REGISTERED_HEAD(1'b1)
+  ) u_first_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (emit_line_q),
+      .in_ready_o (unused_first_ready),
+      .in_data_i  (emit_first_q),
+      .out_valid_o(unused_first_valid),
+      .out_ready_i(line_pop),
+      .out_data_o (line_first),
+      .count_o    (unused_first_count)
+  );
+
+  fdl_fifo #(
+      .WIDTH($bits(stage_hdr_t)),
       .DEPTH(HdrDepth)
   ) u_hdr_fifo (
       .clk_i      (clk_i),
@@ -534,12 +606,102 @@ module fdl_axi_mgr_rd #(
       .flush_i    (1'b0),
       .in_valid_i (emit_hdr_q),
       .in_ready_o (hdr_room),
-      .in_data_i  (emit_desc_q),
-      .out_valid_o(cpl_hdr_valid_o),
-      .out_ready_i(cpl_hdr_ready_i),
-      .out_data_o (cpl_hdr_o),
+      .in_data_i  (emit_hdr_word_q),
+      .out_valid_o(hdr_valid),
+      .out_ready_i(hdr_pop),
+      .out_data_o (stage_hdr),
       .count_o    (hdr_count)
   );
+
+  assign cpl_hdr_o = stage_hdr.desc;
+
+  // The stage decides from a registered link down, so that link_down_i stays off
+  // the offer. Whatever the queues take in the first cycle of a link down counts
+  // as begun, and they drop it themselves.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      down_q <= 1'b0;
+    end else begin
+      down_q <= link_down_i;
+    end
+  end
+
+  // Lines taken less the lines of the headers taken. Above zero the head has
+  // begun, and below zero that many lines belong to a header already taken.
+  always_comb begin
+    lead_d = lead_q;
+    if (line_take) begin
+      lead_d = lead_d + 3'sd1;
+    end
+    if (hdr_take) begin
+      lead_d = lead_d - signed'({1'b0, stage_hdr.lines});
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lead_q <= '0;
+    end else begin
+      lead_q <= lead_d;
+    end
+  end
+
+  assign head_begun = !lead_q[2] && lead_q != '0;
+
+  // Offer and discard. After a link down the begun entries go first, the
+  // dropped ones leave behind them, and new ones follow as usual.
+  assign hdr_offer = hdr_keep_q || (hdr_drop_q == '0 && (!down_q || head_begun));
+  assign line_offer = line_keep_q != '0
+      || (line_drop_q == '0 && (!down_q || !line_first || lead_q[2]));
+  assign cpl_hdr_valid_o = hdr_valid && hdr_offer;
+  assign cpl_line_valid_o = line_valid && line_offer;
+  assign hdr_take = cpl_hdr_valid_o && cpl_hdr_ready_i;
+  assign line_take = cpl_line_valid_o && cpl_line_ready_i;
+  assign hdr_discard = hdr_valid && !hdr_keep_q && hdr_drop_q != '0;
+  assign line_discard = line_valid && line_keep_q == '0 && line_drop_q != '0;
+  assign hdr_pop = hdr_take || hdr_discard;
+  assign line_pop = line_take || line_discard;
+
+  // What the stage holds after this cycle, with the second line that the done
+  // register still has to move in
+  always_comb begin
+    begun_lines = '0;
+    if (lead_q[2]) begin
+      begun_lines = unsigned'(-lead_q);
+    end else if (head_begun) begin
+      begun_lines = 3'(stage_hdr.lines) - unsigned'(lead_q);
+    end
+  end
+
+  assign stage_lines = 3'(line_count) + 3'(emit_line_q) + 3'(line_q) - 3'(line_pop);
+  assign stage_hdrs  = hdr_count + 3'(emit_hdr_q) - 3'(hdr_pop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hdr_keep_q  <= 1'b0;
+      hdr_drop_q  <= '0;
+      line_keep_q <= '0;
+      line_drop_q <= '0;
+    end else if (down_q) begin
+      hdr_keep_q  <= head_begun && !hdr_take;
+      hdr_drop_q  <= stage_hdrs - 3'(head_begun && !hdr_take);
+      line_keep_q <= begun_lines - 3'(line_take);
+      line_drop_q <= stage_lines - (begun_lines - 3'(line_take));
+    end else begin
+      if (hdr_take) begin
+        hdr_keep_q <= 1'b0;
+      end
+      if (hdr_discard) begin
+        hdr_drop_q <= hdr_drop_q - 3'd1;
+      end
+      if (line_take && line_keep_q != '0) begin
+        line_keep_q <= line_keep_q - 3'd1;
+      end
+      if (line_discard) begin
+        line_drop_q <= line_drop_q - 3'd1;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Slot state
@@ -633,10 +795,31 @@ module fdl_axi_mgr_rd #(
   `FDL_ASSERT(AtMostTwoLines, done_valid |-> done_lines inside {3'd1, 3'd2})
   `FDL_ASSERT(ArHeld, m_axi_arvalid_o && !m_axi_arready_i |=> m_axi_arvalid_o && $stable
                       ({m_axi_arid_o, m_axi_araddr_o, m_axi_arlen_o, m_axi_aruser_o}))
-  `FDL_ASSERT(LineHeld, cpl_line_valid_o && !cpl_line_ready_i |=> cpl_line_valid_o && $stable
-                        (cpl_line_o))
-  `FDL_ASSERT(HdrHeld, cpl_hdr_valid_o && !cpl_hdr_ready_i |=> cpl_hdr_valid_o && $stable(cpl_hdr_o
-                                                                                             ))
+  // An offer that a link down meets may be withdrawn in the next cycle
+  `FDL_ASSERT(LineHeld,
+              cpl_line_valid_o && !cpl_line_ready_i && !link_down_i |=> cpl_line_valid_o && $stable
+              (cpl_line_o))
+  `FDL_ASSERT(HdrHeld,
+              cpl_hdr_valid_o && !cpl_hdr_ready_i && !link_down_i |=> cpl_hdr_valid_o && $stable
+              (cpl_hdr_o))
+
+  // After a link down the stage hands over only completions that had begun: a
+  // header once one of its lines was taken, and a line that is not the first of
+  // its completion unless its header was taken
+  `FDL_ASSERT(OnlyBegunHeaderAfterDown, cpl_hdr_valid_o && (down_q || hdr_keep_q) |-> head_begun)
+  `FDL_ASSERT(OnlyBegunLineAfterDown,
+              cpl_line_valid_o && (down_q || line_keep_q != '0) |-> !line_first || lead_q[2])
+  `FDL_ASSERT(FirstMarkBesideLine, unused_first_valid == line_valid)
+  `FDL_ASSERT(NoStartAtDecision, down_q |-> !(emit && cur_first) && !emit_hdr_q)
+  `FDL_ASSERT(LeadInRange, lead_q >= -3'sd2 && lead_q <= 3'sd2)
+  `FDL_ASSERT(BegunHeadWaits,
+              head_begun |-> hdr_valid && lead_q <= signed'({1'b0, stage_hdr.lines}))
+  `FDL_ASSERT(
+      KeepWithinStage,
+      down_q |-> 32'(begun_lines) >= 32'(line_take) && stage_lines >= begun_lines - 3'(line_take))
+  `FDL_ASSERT(
+      DropsWithinStage,
+      32'(hdr_drop_q) + 32'(hdr_keep_q) <= 32'(hdr_count) + 32'(emit_hdr_q) && 32'(line_drop_q) + 32'(line_keep_q) <= 32'(line_count) + 32'(emit_line_q) + 32'(line_q))
   `FDL_ASSERT(RidInRange, m_axi_rvalid_i |-> 32'(m_axi_rid_i) < READ_SLOTS)
   `FDL_ASSERT(BeatWithinRead, r_valid_q |-> !slot_beat_q[r_slot_q] || r_last_q)
   `FDL_ASSERT_KNOWN(ArValidKnown, m_axi_arvalid_o)
@@ -650,5 +833,9 @@ module fdl_axi_mgr_rd #(
   `FDL_ASSERT(UnitsOfTheRead, accept |-> rd_i.unit_count == cpl_units(
                               cpl_header(rd_i.hdr, rd_i.func, CPL_SC, 1'b1)))
   `FDL_COVER(UnitsBackForStaleRead, rd_units_back_o)
+  `FDL_COVER(UnbegunDropped, hdr_discard)
+  `FDL_COVER(BegunKeptAtDown, down_q && head_begun)
+  `FDL_COVER(StaleReadWaitsForDrop, done_valid && cur_stale && hdr_discard)
+  `FDL_COVER(SecondLineDropped, line_discard && !line_first)
 
 endmodule

@@ -753,8 +753,6 @@ module fdl_tx_input
               dma_wr_hdr_valid_i && !dma_wr_hdr_ready_o |=> dma_wr_hdr_valid_i && $stable
               (dma_wr_hdr_i))
   `FDL_ASSERT(DmaRdHeld, dma_rd_valid_i && !dma_rd_ready_o |=> dma_rd_valid_i && $stable(dma_rd_i))
-  `FDL_ASSERT(CplHdrHeld, cpl_hdr_valid_i && !cpl_hdr_ready_o |=> cpl_hdr_valid_i && $stable
-                          (cpl_hdr_i))
   `FDL_ASSERT(MiscOneReady, $onehot0(misc_ready_o))
   `FDL_COVER(AllWritersAtOnce,
              pay_wr_grant_i[WrDma] && pay_wr_grant_i[WrCpl] && pay_wr_grant_i[WrMisc])

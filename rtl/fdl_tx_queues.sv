@@ -507,6 +507,12 @@ module fdl_tx_queues
   `FDL_ASSERT(ShareUnitsInRange, cpl_share_done_o |-> cpl_share_done_units_o != '0)
   `FDL_ASSERT(NpRoomOneOwner, np_data_q.valid |-> !(np_rd_entry.dma_room && np_rd_entry.atc_room))
 
+  // The AXI manager withdraws a completion header on offer that a link down
+  // meets before any of its lines were taken
+  `FDL_ASSERT(CplHdrHeld,
+              cpl_hdr_valid_i && !cpl_hdr_ready_o && !link_down_i |=> cpl_hdr_valid_i && $stable
+              (cpl_hdr_i))
+
   fdl_tx_stream u_stream (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
