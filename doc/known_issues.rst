@@ -252,14 +252,6 @@ Failing tests
   Because of this an instance of the block never sends a request into its
   peer's opening turn, and ``top_reclaim_opening_turn`` takes its requests
   from the PHY model.
-* ``inbound_linkdown_held_cpl``: the testbench stops the completion port until
-  the AXI manager offers a completion with none of its lines taken, holds the
-  link down for four cycles and keeps the port stopped for 20 cycles after
-  it. The specification gives these reads no completion. Their completions,
-  already in the manager's output stage, are handed over after the link down,
-  four in the event simulator and two in Verilator. Either the specification
-  counts a completion as begun once it is in that stage, or the stage drops
-  what it holds at a link down (see Receive path under Weaknesses).
 
 Missed targets
 --------------
@@ -482,25 +474,6 @@ Receive path
   reads also sent an AR across a 4 KB boundary. Such requests now stay inside
   their blocks, and the testbench flags any request on its lanes that the
   unpacker would drop as malformed.
-* A completion that the AXI manager has moved into its output stage (three
-  lines and four headers) before a link down is handed to the transmit queues
-  whole, also after the link is up again, whether or not any of its lines had
-  been taken. The specification's link-down table gives a read whose
-  completion has not begun no completion, and the architecture counts a
-  completion as begun once the transmit queues have taken a line of it. After
-  a link down of a few cycles such completions are sent in the new session,
-  and the peer drops them as completions for requests made before the link
-  down (``inbound_linkdown_held_cpl``, under Failing tests). This is what
-  ``inbound_linkdown_inv`` met with its random streams shifted by an added
-  testbench process. We reproduced it in the event simulator with stream
-  seeds 1 to 60 and 40 other simulator seeds of that test, of which 9 runs
-  failed this way. In the six that we traced cycle by cycle, the completion
-  had moved into the output stage 1 to 4 cycles before the four-cycle link
-  down and was taken 2 to 4 cycles after it, because the testbench's
-  completion port takes lines and headers on about three cycles of four. No
-  read of three lines was involved. The testbench had kept the lines of the
-  completion it rejected and counted them to the next completion, which it no
-  longer does.
 * A configuration write that sets the function-reset bit waits at the head of
   its VC's non-posted queue, and is not held, while the units of every
   function reach 136, so the requests behind it on that VC wait with it. It is
