@@ -120,7 +120,10 @@ Not built or not run
   ``fdl_tx_queues``, ``fdl_dma_bridge``, ``fdl_rx_buffer`` and ``fdl_atc``
   were laid out on the RTL as it stands. The other twelve units were laid out
   on RTL that differs from today's only by options of ``fdl_fifo`` and
-  ``fdl_rr_arb`` that they leave off, and were not laid out again. The
+  ``fdl_rr_arb`` that they leave off, and were not laid out again.
+  ``fdl_axi_mgr`` was laid out before its output stage dropped completions
+  that have not begun at a link down, and the whole block was synthesized
+  before that change too. The
   equivalence check of ``fdl_err_unit`` leaves its clock crossing unchecked, because the guard for crossings is off with two clocks.
   Where the RTL leaves a value open, as in a read that can pass the end of an
   array, the equivalence checks let the netlist take any value, so the netlist
