@@ -1931,6 +1931,43 @@ the stall bit of its function as it enters the cache, so a request can still be
 taken into the output register in the cycle in which its bit rises, and one
 already there is sent.
 
+The transmit queues take at most 32 translation requests (``misc_np`` of the
+cache's port), and a request that waits there behind its function's posted
+TLPs keeps its place after its slot has timed out. Requests sent before their
+function's stall was seen could therefore fill the 32 and hold the port, with
+every request and invalidation completion behind it. We count, per function
+and in total, the requests that have entered the output register and not yet
+been read back from the non-posted store, and the send pick passes over a slot
+while its function has any counted and the total is 24 or more
+(``QUEUED_LIMIT``). The last 8 places thus go to functions with none waiting,
+one request each.
+
+The transmit queues report each translation request whose header they read
+back (``atc_np_done``, with its function on ``np_done_func``), also one that
+they purge at a function reset or a link down, so the counts drain after a link
+down as the queues drop their requests and are never cleared by it. The cache
+registers the report where it enters. A request counts from the cycle in which
+it enters the output register until the cycle after its report, and the request
+in the register counts because it can only go to the queues, and nothing else
+is sent before it. In cycle n a slot is passed over while its function's count
+is not 0 and the total is at least 24, both as they stand in cycle n. The pick
+reads a registered bit per slot (``crowded_q``), like the stall bit. The bit is
+formed in the cycle before from the counts, the request in the register, the
+registered report and the take of that cycle, so no adder stands in front of
+the pick and the bit is exact in the cycle it is read. A place reported in cycle
+n can be taken by a pick in cycle n + 2. The counts never read fewer requests
+than wait in the queues, so no request is sent against the rule, and the cache
+asserts the rule at every send.
+
+For example, VF 1 and VF 2 each have 12 requests in the queues behind their
+held posted writes, so the total is 24 and their slots wait. A miss of VF 3 is
+sent, which makes 25, and the next miss of VF 3 waits in its slot until its
+first request has been read back or the total has dropped below 24. Misses of
+VF 4 to VF 10 are sent in the same way and fill the 32. A request of VF 11 is
+then taken into the register and waits there until one of the requests of VF 3
+to VF 10, which do not wait for a stall, has left. The slots of VF 1 and VF 2
+time out meanwhile, as a stalled function's do.
+
 A slot's timeout runs from the miss that took it, whether its request has been
 sent or not, and uses the timeout code that its function had in that cycle. A
 slot can therefore time out while its request still waits in the output
@@ -2016,8 +2053,8 @@ still counts under it, and a late release of an old parked write cannot
 drain an epoch of the new session.
 
 The set and way counts, the number of slots, the slots per function, the
-lookup ids per port and the invalidation queue depth are parameters of
-``fdl_atc``. The block uses the package sizes, and the whole-cache proof runs
+limit of requests in the transmit queues, the lookup ids per port and the
+invalidation queue depth are parameters of ``fdl_atc``. The block uses the package sizes, and the whole-cache proof runs
 it with two sets of two ways and two slots, one of them per function.
 
 Control
