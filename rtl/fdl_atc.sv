@@ -16,6 +16,7 @@ module fdl_atc #(
     parameter  int unsigned WAYS               = fdl_pkg::ATC_WAYS,
     parameter  int unsigned SLOTS              = fdl_atc_pkg::NUM_SLOTS,
     parameter  int unsigned SLOTS_PER_FUNCTION = fdl_atc_pkg::FUNCTION_SLOT_CAP,
+    parameter  int unsigned QUEUED_LIMIT       = fdl_atc_pkg::QUEUED_REQUEST_LIMIT,
     parameter  int unsigned IDS                = 1 << fdl_pkg::ATC_ID_W,
     parameter  int unsigned INV_DEPTH          = fdl_pkg::INV_QUEUE_DEPTH,
     localparam int unsigned SetW               = $clog2(SETS),
@@ -40,6 +41,9 @@ module fdl_atc #(
     output fdl_pkg::txq_desc_t                        misc_desc_o,
     output logic                [fdl_pkg::LINE_W-1:0] misc_line_o,
     input  logic                                      misc_ready_i,
+    // Translation requests read back from the transmit queues' non-posted store
+    input  logic                                      req_done_i,
+    input  logic                [ fdl_pkg::FUNC_W-1:0] req_done_func_i,
     // Translation completions from the unpacker, tags 512 to 543, no backpressure
     input  logic                                      ats_cpl_valid_i,
     input  fdl_pkg::rx_beat_t                         ats_cpl_i,
@@ -67,6 +71,8 @@ module fdl_atc #(
   func_vec_t in_reset_q;
   cto_code_t [NUM_FUNCTIONS-1:0] cto_code_q;
   logic link_down_q;
+  logic req_done_q;
+  logic [FUNC_W-1:0] req_done_func_q;
   func_vec_t unused_vc1_stall;
 
   assign unused_vc1_stall = posted_stall_i[1];
@@ -77,12 +83,18 @@ module fdl_atc #(
       in_reset_q   <= '0;
       cto_code_q   <= '0;
       link_down_q  <= 1'b0;
+      req_done_q   <= 1'b0;
     end else begin
       ats_enable_q <= ats_enable_i;
       in_reset_q   <= func_in_reset_i;
       cto_code_q   <= cto_code_i;
       link_down_q  <= link_down_i;
+      req_done_q   <= req_done_i;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    req_done_func_q <= req_done_func_i;
   end
 
   // ---------------------------------------------------------------------------
@@ -152,6 +164,7 @@ module fdl_atc #(
   logic [SlotW-1:0] misc_slot_q;
   logic misc_turn_q;
   logic request_sent;
+  logic request_held;
 
   // Errors: the pipeline, completions and invalidation overflow
   err_event_t error_event[ATC_ERR_SOURCES];
@@ -486,7 +499,8 @@ module fdl_atc #(
   fdl_atc_slots #(
       .NUM_FUNCTIONS     (NUM_FUNCTIONS),
       .SLOTS             (SLOTS),
-      .SLOTS_PER_FUNCTION(SLOTS_PER_FUNCTION)
+      .SLOTS_PER_FUNCTION(SLOTS_PER_FUNCTION),
+      .QUEUED_LIMIT      (QUEUED_LIMIT)
   ) u_slots (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -514,6 +528,10 @@ module fdl_atc #(
       .req_take_i      (request_take),
       .req_sent_i      (request_sent),
       .req_sent_slot_i (misc_slot_q),
+      .req_held_i      (request_held),
+      .req_held_func_i (misc_desc_q.func),
+      .req_done_i      (req_done_q),
+      .req_done_func_i (req_done_func_q),
       .cpl_valid_i     (ats_cpl_valid_i),
       .cpl_i           (ats_cpl_i),
       .cross_i         (arrive),
@@ -600,6 +618,7 @@ module fdl_atc #(
   // invalidation discarded at link down, so neither may reach the next session.
   assign misc_block = link_down_i || link_down_q;
   assign request_sent = misc_valid_o && misc_ready_i && misc_request_q;
+  assign request_held = misc_valid_q && misc_request_q;
 
   assign misc_load = !misc_valid_q || misc_ready_i || misc_block;
   assign inv_cpl_take = misc_load && !misc_block && inv_cpl_valid &&

@@ -14,6 +14,11 @@ package fdl_atc_pkg;
 
   // Half the slots, so one function missing against a slow host leaves 16 to the others
   parameter int unsigned FUNCTION_SLOT_CAP = NUM_SLOTS / 2;
+
+  // Requests in the transmit queues: the last 8 of their 32 places go to functions that have
+  // none there. The count reaches 33 with one report still on its way in.
+  parameter int unsigned QUEUED_REQUEST_LIMIT = 24;
+  parameter int unsigned QUEUED_W = 6;
   parameter int unsigned NUM_PORTS = 2;
   parameter int unsigned NUM_WAITERS = NUM_PORTS << ATC_ID_W;
   parameter int unsigned WAITER_W = $clog2(NUM_WAITERS);

@@ -7,7 +7,8 @@
 // completion or its timeout, so that no other request can be matched to that answer. A
 // function holds at most SLOTS_PER_FUNCTION slots, its orphans included. A slot of a
 // function whose posted TLPs are stalled on VC 0 is not offered until the stall ends, and
-// its timeout runs from the miss all the same.
+// its timeout runs from the miss all the same. Nor is a slot offered while its function has
+// requests in the transmit queues and QUEUED_LIMIT or more of the cache's requests wait there.
 
 `include "fdl_assert.svh"
 
@@ -17,6 +18,7 @@ module fdl_atc_slots
     parameter  int unsigned NUM_FUNCTIONS      = fdl_pkg::NUM_FUNCTIONS,
     parameter  int unsigned SLOTS              = NUM_SLOTS,
     parameter  int unsigned SLOTS_PER_FUNCTION = fdl_atc_pkg::FUNCTION_SLOT_CAP,
+    parameter  int unsigned QUEUED_LIMIT       = fdl_atc_pkg::QUEUED_REQUEST_LIMIT,
     localparam int unsigned SlotW              = $clog2(SLOTS),
     localparam int unsigned HeldW              = $clog2(SLOTS + 1)
 ) (
@@ -54,6 +56,12 @@ module fdl_atc_slots
     input  logic                           req_take_i,
     input  logic                           req_sent_i,
     input  logic               [SlotW-1:0] req_sent_slot_i,
+
+    // Request in the output register, and requests read back by the transmit queues
+    input logic                       req_held_i,
+    input logic [fdl_pkg::FUNC_W-1:0] req_held_func_i,
+    input logic                       req_done_i,
+    input logic [fdl_pkg::FUNC_W-1:0] req_done_func_i,
 
     // Translation completions
     input logic              cpl_valid_i,
@@ -165,14 +173,84 @@ module fdl_atc_slots
     end
   end
 
-  // Request pick: the lowest pending slot not yet offered whose function is not stalled
+  // Requests taken by the transmit queues and not yet reported back. Link down does not
+  // clear the counts, because the queues report the requests that they drop.
+  logic [QUEUED_W-1:0] waiting_q[NUM_FUNCTIONS];
+  logic [QUEUED_W-1:0] waiting_total_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiting_total_q <= '0;
+      for (int func = 0; func < NUM_FUNCTIONS; func++) begin
+        waiting_q[func] <= '0;
+      end
+    end else begin
+      waiting_total_q <= waiting_total_q + QUEUED_W'(req_sent_i) - QUEUED_W'(req_done_i);
+      for (int func = 0; func < NUM_FUNCTIONS; func++) begin
+        waiting_q[func] <= waiting_q[func] +
+            QUEUED_W'(req_sent_i && req_held_func_i == FUNC_W'(func)) -
+            QUEUED_W'(req_done_i && req_done_func_i == FUNC_W'(func));
+      end
+    end
+  end
+
+  func_vec_t waiting_some;
+
+  always_comb begin
+    waiting_some = '0;
+    for (int func = 0; func < NUM_FUNCTIONS; func++) begin
+      waiting_some[func] = waiting_q[func] != '0;
+    end
+  end
+
+  // Crowded slots for the next pick, from the counts as they stand in the next cycle with
+  // the request in the register added. A take in this cycle fills the register, so it adds
+  // one to the total and to its own function, and it is added last to keep the pick's
+  // path short.
+  func_vec_t waiting_next;
+  logic [QUEUED_W:0] total_next;
+  logic total_full;
+  logic total_near;
+  logic [SLOTS-1:0] crowded_q;
+
+  always_comb begin
+    waiting_next = '0;
+    for (int func = 0; func < NUM_FUNCTIONS; func++) begin
+      waiting_next[func] = (int'(waiting_q[func]) > 1) ||
+          (waiting_q[func] == QUEUED_W'(1) && !(req_done_i && req_done_func_i == FUNC_W'(func))) ||
+          (req_held_i && req_held_func_i == FUNC_W'(func));
+    end
+  end
+
+  assign total_next = (QUEUED_W + 1)'(waiting_total_q) + (QUEUED_W + 1)'(req_held_i) -
+      (QUEUED_W + 1)'(req_done_i);
+  assign total_full = int'(total_next) >= QUEUED_LIMIT;
+  assign total_near = int'(total_next) >= QUEUED_LIMIT - 1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      crowded_q <= '0;
+    end else begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        logic [FUNC_W-1:0] next_func;
+        next_func = (alloc_i && alloc_slot_i == SlotW'(slot)) ? alloc_func_i : func_q[slot];
+        crowded_q[slot] <= (waiting_next[next_func] ||
+                            (req_take_i && req_desc_o.func == next_func)) &&
+            (req_take_i ? total_near : total_full);
+      end
+    end
+  end
+
+  // Request pick: the lowest pending slot not yet offered whose function is neither stalled
+  // nor crowded
   logic [SLOTS-1:0] to_send;
   logic [SlotW-1:0] send_slot;
 
   always_comb begin
     send_slot = '0;
     for (int slot = 0; slot < SLOTS; slot++) begin
-      to_send[slot] = (state_q[slot] == SLOT_PENDING) && !loaded_q[slot] && !stalled_q[slot];
+      to_send[slot] = (state_q[slot] == SLOT_PENDING) && !loaded_q[slot] && !stalled_q[slot] &&
+          !crowded_q[slot];
     end
     for (int slot = SLOTS - 1; slot >= 0; slot--) begin
       if (to_send[slot]) send_slot = SLOT_W'(slot);
@@ -437,6 +515,11 @@ module fdl_atc_slots
   `FDL_ASSERT(SentOnlyWhenHeld, sent_q[0] |-> state_q[0] != SLOT_FREE)
   `FDL_ASSERT(SentAfterLoad, req_sent_i |-> loaded_q[req_sent_slot_i] || link_down_i)
   `FDL_ASSERT(SentFromRegister, req_sent_i |-> queued_q[req_sent_slot_i] || link_down_i)
+  `FDL_ASSERT(SentHeld, req_sent_i |-> req_held_i)
+  `FDL_ASSERT(SentUnderLimit,
+              req_sent_i |-> !waiting_some[req_held_func_i] || int'(waiting_total_q) < QUEUED_LIMIT)
+  `FDL_ASSERT(DoneCounted, req_done_i |-> waiting_some[req_done_func_i] && waiting_total_q != '0)
+  `FDL_ASSERT(WaitingNoWrap, req_sent_i |-> waiting_total_q != '1)
   for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_slot_check
     `FDL_ASSERT(TimerStopsAtLimit, timer_q[slot] != '1)
   end
@@ -467,6 +550,29 @@ module fdl_atc_slots
   `FDL_COVER(StalledSlotPassed, stalled_unsent != '0 && req_take_i)
   `FDL_COVER(StalledSlotExpired, (stalled_unsent & expired) != '0)
   `FDL_COVER(QueuedSlotExpired, (queued_q & expired) != '0)
+
+  // The crowded bits equal the rule on the counts of their own cycle, except in the cycle
+  // after a link down withdrew the request in the register, when they keep counting it
+  logic [SLOTS-1:0] unsent;
+  logic [SLOTS-1:0] crowded_now;
+  int waiting_sum;
+
+  always_comb begin
+    waiting_sum = 0;
+    for (int func = 0; func < NUM_FUNCTIONS; func++) begin
+      waiting_sum += int'(waiting_q[func]);
+    end
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      unsent[slot] = (state_q[slot] == SLOT_PENDING) && !loaded_q[slot];
+      crowded_now[slot] = (waiting_some[func_q[slot]] ||
+                           (req_held_i && req_held_func_i == func_q[slot])) &&
+          int'(waiting_total_q) + int'(req_held_i) >= QUEUED_LIMIT;
+    end
+  end
+
+  `FDL_ASSERT(WaitingTotal, waiting_sum == int'(waiting_total_q))
+  `FDL_ASSERT(CrowdedExact, !link_down_i |-> (crowded_q & unsent) == (crowded_now & unsent))
+  `FDL_COVER(CrowdedSlotPassed, (crowded_q & unsent & ~stalled_q) != '0 && req_take_i)
 
   // Each counter equals the slots counted against its function
   logic [HeldW-1:0] counted_slots[NUM_FUNCTIONS];

@@ -206,6 +206,7 @@ module fdl_top #(
   logic                                   dma_rd_ready;
   logic                                   np_done;
   logic                      [FUNC_W-1:0] np_done_func;
+  logic                                   atc_np_done;
 
   // Tag allocation
   logic                                   tag_valid;
@@ -456,6 +457,8 @@ module fdl_top #(
       .misc_desc_o    (misc_desc[MISC_ATC]),
       .misc_line_o    (misc_line[MISC_ATC]),
       .misc_ready_i   (misc_ready[MISC_ATC]),
+      .req_done_i     (atc_np_done),
+      .req_done_func_i(np_done_func),
       .ats_cpl_valid_i(ats_cpl_valid),
       .ats_cpl_i      (ats_cpl),
       .inv_valid_i    (inv_valid),
@@ -488,6 +491,7 @@ module fdl_top #(
       .dma_wr_queued_o    (dma_wr_queued),
       .np_done_o          (np_done),
       .np_done_func_o     (np_done_func),
+      .atc_np_done_o      (atc_np_done),
       .dma_rd_valid_i     (dma_rd_valid),
       .dma_rd_i           (dma_rd),
       .dma_rd_ready_o     (dma_rd_ready),

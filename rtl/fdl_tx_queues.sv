@@ -35,6 +35,8 @@ module fdl_tx_queues
     // Requests of the DMA read port read back from the non-posted store
     output logic                                 np_done_o,
     output logic           [fdl_pkg::FUNC_W-1:0] np_done_func_o,
+    // Translation requests read back, with their function on np_done_func_o
+    output logic                                 atc_np_done_o,
     // DMA read requests
     input  logic                                 dma_rd_valid_i,
     input  txq_desc_t                            dma_rd_i,
@@ -500,6 +502,8 @@ module fdl_tx_queues
       np_done_func_o <= np_data_q.fv[FV_W-1:1];
     end
   end
+
+  assign atc_np_done_o = misc_np_done_q[1];
 
   `FDL_ASSERT(ShareIsCompletion, pc_data_q.valid && pc_desc.entry.cpl_share |-> pc_data_cpl)
   `FDL_ASSERT(DmaRoomIsPosted,

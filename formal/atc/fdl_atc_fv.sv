@@ -134,6 +134,8 @@ module fdl_atc_fv
       .misc_desc_o    (misc_desc),
       .misc_line_o    (misc_line),
       .misc_ready_i   (misc_ready_i),
+      .req_done_i     (1'b0),
+      .req_done_func_i('0),
       .ats_cpl_valid_i(cpl_valid),
       .ats_cpl_i      (cpl_beat),
       .inv_valid_i    (inv_valid),
