@@ -15,7 +15,7 @@ coverage_off -file "rtl/fdl_crc64.sv" -lines 26-53
 // Arms the RAM model's checks two cycles after start
 coverage_off -file "rtl/common/fdl_ram_1p.sv" -lines 203-211
 // Open lookup ids for the result assertions
-coverage_off -file "rtl/fdl_atc.sv" -lines 699-719
+coverage_off -file "rtl/fdl_atc.sv" -lines 718-738
 // Arrival numbers for the completion order assertion
 coverage_off -file "rtl/fdl_atc_inval.sv" -lines 354-385
 // Pick fairness counters for an assertion

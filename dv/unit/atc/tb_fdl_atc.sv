@@ -91,6 +91,8 @@ module tb_fdl_atc;
   txq_desc_t misc_desc;
   logic [LINE_W-1:0] misc_line;
   logic misc_ready = 1'b0;
+  logic req_done = 1'b0;
+  logic [FUNC_W-1:0] req_done_func = '0;
   logic ats_cpl_valid = 1'b0;
   rx_beat_t ats_cpl = '0;
   logic inv_valid = 1'b0;
@@ -117,6 +119,8 @@ module tb_fdl_atc;
       .misc_desc_o    (misc_desc),
       .misc_line_o    (misc_line),
       .misc_ready_i   (misc_ready),
+      .req_done_i     (req_done),
+      .req_done_func_i(req_done_func),
       .ats_cpl_valid_i(ats_cpl_valid),
       .ats_cpl_i      (ats_cpl),
       .inv_valid_i    (inv_valid),
@@ -487,8 +491,78 @@ module tb_fdl_atc;
   // Host: translation requests, completions, invalidations
   // ---------------------------------------------------------------------------
 
+  // Transmit queues: a translation request that they take waits there until its header is
+  // read back, which they report with its function, one a cycle. They take at most 32. No
+  // request of a function with any waiting may be taken while 24 or more wait.
+  localparam int unsigned QueueCap = 32;
+  localparam int unsigned QueueLimit = 24;
+
+  typedef struct {
+    int func;
+    longint due;
+  } queued_t;
+
+  queued_t queued[$];
+  int waiting_of[NUM_FUNCTIONS];
+  int waiting_total = 0;
+  int most_waiting = 0;
+  bit hold_reports = 0;
+  int report_delay_max = 12;
+  int forced_reports[$];
+  longint report_seen = -Never;
+  int last_request_func = -1;
+  longint last_request_at = -Never;
+
   always @(negedge clk) begin
-    misc_ready <= ($urandom_range(99) < misc_ready_percent);
+    int index;
+    index = -1;
+    req_done <= 1'b0;
+    if (rst_n && forced_reports.size() != 0) begin
+      foreach (queued[entry]) if (index < 0 && queued[entry].func == forced_reports[0]) index = entry;
+      if (index >= 0) void'(forced_reports.pop_front());
+    end else if (rst_n && !hold_reports) begin
+      foreach (queued[entry]) if (index < 0 && queued[entry].due <= cycle) index = entry;
+    end
+    if (index >= 0) begin
+      req_done <= 1'b1;
+      req_done_func <= FUNC_W'(queued[index].func);
+      queued.delete(index);
+    end
+  end
+
+  always @(negedge clk) begin
+    misc_ready <= ($urandom_range(99) < misc_ready_percent) &&
+        !(misc_valid && misc_desc.hdr.tlp_type == TLP_TRANS_REQ && queued.size() >= QueueCap);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      queued.delete();
+      forced_reports.delete();
+      waiting_total = 0;
+      foreach (waiting_of[func]) waiting_of[func] = 0;
+    end else begin
+      if (req_done) begin
+        waiting_of[int'(req_done_func)]--;
+        waiting_total--;
+        report_seen = cycle;
+      end
+      if (misc_valid && misc_ready && misc_desc.hdr.tlp_type == TLP_TRANS_REQ) begin
+        queued_t entry;
+        entry.func = int'(misc_desc.func);
+        entry.due = cycle + $urandom_range(report_delay_max, 1);
+        last_request_func = entry.func;
+        last_request_at = cycle;
+        if (waiting_of[entry.func] != 0 && waiting_total >= QueueLimit) begin
+          fail($sformatf("request of function %0d taken with %0d of its own and %0d in all waiting",
+                         entry.func, waiting_of[entry.func], waiting_total));
+        end
+        queued.push_back(entry);
+        waiting_of[entry.func]++;
+        waiting_total++;
+        if (waiting_total > most_waiting) most_waiting = waiting_total;
+      end
+    end
   end
 
   always @(posedge clk) begin
@@ -1049,6 +1123,8 @@ module tb_fdl_atc;
     lost_percent = 2;
     release_delay_max = 60;
     for (int round = 0; round < 40; round++) begin
+      // A quarter of the rounds hold the requests in the transmit queues for a while
+      report_delay_max = ($urandom_range(3) == 0) ? 400 : 12;
       wait_cycles(600);
 
       // Requests held back by the transmit queues while an invalidation arrives are sent
@@ -2199,6 +2275,87 @@ module tb_fdl_atc;
     end
   endtask
 
+  task automatic wait_requests(int count, int limit);
+    longint start;
+    start = cycle;
+    while (requests_seen < count && cycle - start < limit) @(posedge clk);
+  endtask
+
+  // Functions 20 and 21 each have 12 requests in the transmit queues, which hold their
+  // reports, against a host that holds its answers. Function 22 has none there, so its miss
+  // is sent with 24 waiting, and so is one of function 23, while the next misses of 20 and
+  // 22 wait in their slots. Three reports of function 21 take the total to 23 and one of
+  // the two goes, three cycles after the last report, and a fourth report lets the other
+  // go.
+  task automatic test_queue_share();
+    int first_func;
+    enable(20);
+    enable(21);
+    enable(22);
+    enable(23);
+    hold_reports = 1;
+    hold_answers = 1;
+    for (int page = 0; page < 12; page++) begin
+      void'(add_region(20, 64'h20000 + page, 12, 1, 1, 0));
+      void'(add_region(21, 64'h21000 + page, 12, 1, 1, 0));
+      push_lookup(0, 20, 64'h20000 + page);
+      push_lookup(1, 21, 64'h21000 + page);
+    end
+    void'(add_region(20, 64'h2000C, 12, 1, 1, 0));
+    void'(add_region(22, 64'h22000, 12, 1, 1, 0));
+    void'(add_region(22, 64'h22001, 12, 1, 1, 0));
+    void'(add_region(23, 64'h23000, 12, 1, 1, 0));
+    wait_requests(24, 400);
+    if (requests_seen != 24 || waiting_of[20] != 12 || waiting_of[21] != 12) begin
+      fail($sformatf("%0d requests sent, %0d of function 20 and %0d of function 21 waiting",
+                     requests_seen, waiting_of[20], waiting_of[21]));
+    end
+
+    // Function 22 has none waiting
+    push_lookup(1, 22, 64'h22000);
+    wait_requests(25, 100);
+    if (requests_seen != 25 || last_request_func != 22) begin
+      fail("the miss of function 22 was not sent with 24 requests of others waiting");
+    end
+
+    // Only function 23 has none waiting now
+    push_lookup(0, 20, 64'h2000C);
+    push_lookup(1, 22, 64'h22001);
+    wait_cycles(20);
+    push_lookup(1, 23, 64'h23000);
+    wait_cycles(100);
+    if (requests_seen != 26 || last_request_func != 23) begin
+      fail($sformatf("%0d requests sent, the last of function %0d, expected 26 and function 23",
+                     requests_seen, last_request_func));
+    end
+
+    // Reports bring the total below 24, one place at a time
+    repeat (3) forced_reports.push_back(21);
+    wait_requests(27, 100);
+    $display("request of function %0d sent %0d cycles after the third report", last_request_func,
+             last_request_at - report_seen);
+    if (requests_seen != 27 || !(last_request_func inside {20, 22})) begin
+      fail("no waiting request was sent with 23 in the queues");
+    end else if (last_request_at - report_seen > 3) begin
+      fail($sformatf("the request left %0d cycles after the report, expected 3",
+                     last_request_at - report_seen));
+    end
+    first_func = last_request_func;
+    wait_cycles(100);
+    if (requests_seen != 27) fail("a second request was sent with 24 in the queues");
+    forced_reports.push_back(21);
+    wait_requests(28, 100);
+    if (requests_seen != 28 || last_request_func != (first_func == 20 ? 22 : 20)) begin
+      fail("the other waiting request was not sent after the fourth report");
+    end
+    if (most_waiting != 26) fail($sformatf("at most %0d requests waited, expected 26", most_waiting));
+
+    hold_reports = 0;
+    hold_answers = 0;
+    drain(2000);
+    if (results_ok != 28) fail($sformatf("%0d ok results, expected 28", results_ok));
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -2237,6 +2394,7 @@ module tb_fdl_atc;
       "atc_stall_send": test_stall_send();
       "atc_stall_timeout": test_stall_timeout();
       "atc_timeout_offer_held": test_timeout_offer_held();
+      "atc_queue_share": test_queue_share();
       default: $fatal(1, "unknown test %s", test_kind);
     endcase
 
@@ -2247,6 +2405,7 @@ module tb_fdl_atc;
     $display("  fault %0d, timeout %0d, unexpected %0d, unsupported %0d",
              err_count[ERR_TRANS_FAULT], err_count[ERR_CPL_TIMEOUT],
              err_count[ERR_UNEXPECTED_CPL], err_count[ERR_UNSUPPORTED]);
+    $display("at most %0d translation requests waited in the transmit queues", most_waiting);
     if (results_ok + results_fail == 0) fail("no lookup was checked");
     if (err_count[ERR_MALFORMED] != malformed_sent) begin
       fail($sformatf("%0d malformed completions logged, %0d sent", err_count[ERR_MALFORMED],

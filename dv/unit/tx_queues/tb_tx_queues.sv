@@ -49,7 +49,7 @@ module tb_tx_queues #(
   func_vec_t func_busy;
   stat_vec_t stat;
   func_vec_t [1:0] posted_stall;
-  logic np_done, cpl_share_done;
+  logic np_done, cpl_share_done, atc_np_done;
   logic [FUNC_W-1:0] np_done_func, cpl_share_done_func;
   logic [1:0] cpl_share_done_units;
 
@@ -67,6 +67,7 @@ module tb_tx_queues #(
       .dma_wr_queued_o    (dma_wr_queued),
       .np_done_o          (np_done),
       .np_done_func_o     (np_done_func),
+      .atc_np_done_o      (atc_np_done),
       .dma_rd_valid_i     (dma_rd_valid),
       .dma_rd_i           (dma_rd),
       .dma_rd_ready_o     (dma_rd_ready),
@@ -247,6 +248,27 @@ module tb_tx_queues #(
   // none may be left once the queues are empty.
   int np_port_held[NumFunc];
   int np_done_seen[NumFunc];
+
+  // Non-posted TLPs of the translation cache's port, held and reported the same way
+  int atc_port_held[NumFunc];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (misc_valid[MISC_ATC] && misc_ready[MISC_ATC] &&
+          tlp_class(misc_desc[MISC_ATC].hdr.tlp_type) == CLASS_NP) begin
+        atc_port_held[int'(misc_desc[MISC_ATC].func)]++;
+      end
+      if (atc_np_done) begin
+        if (np_done) fail("a read and a translation request reported done in one cycle");
+        if (atc_port_held[int'(np_done_func)] == 0) begin
+          fail($sformatf("translation request of function %0d reported done with none queued",
+                         np_done_func));
+        end else begin
+          atc_port_held[int'(np_done_func)]--;
+        end
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -1664,6 +1686,7 @@ module tb_tx_queues #(
     tags_released = '{default: 0};
     np_port_held = '{default: 0};
     np_done_seen = '{default: 0};
+    atc_port_held = '{default: 0};
     share_held = '{default: '{default: 0}};
     share_reports = '{default: '{default: 0}};
     cpl_src = '{default: 0};
@@ -2351,6 +2374,10 @@ module tb_tx_queues #(
       if (np_port_held[func] != 0) begin
         fail($sformatf("function %0d: %0d read requests never reported done", func,
                        np_port_held[func]));
+      end
+      if (atc_port_held[func] != 0) begin
+        fail($sformatf("function %0d: %0d translation requests never reported done", func,
+                       atc_port_held[func]));
       end
       for (int units = 1; units < 4; units++) begin
         if (share_held[func][units] != 0) begin
