@@ -347,14 +347,14 @@ Transmit path
   the 144 places that the pick allows, and the reads of every other function
   wait until the stall ends (``top_stall_dma_early_all``, listed under
   Failing tests).
-* The translation cache's port takes at most 32 non-posted TLPs into the
-  transmit queues. A slot whose function is stalled sends nothing, but
-  requests sent before the stall was seen still wait in the queues after
-  their slots time out, so two functions that each had 16 misses in flight
-  when the stall began can fill the 32, and the port then holds every
-  translation request and invalidation completion behind it until one
-  leaves. Keeping the slot until its request has left the queues would bound
-  it by the 32 slots. No test builds the case.
+* The translation cache sends no new request of a function that has any in
+  the transmit queues while 24 or more wait there, so the last 8 of the
+  port's 32 places go to functions with none waiting, one request each.
+  Requests of stalled functions can still fill the 32 if 24 of them were
+  sent before their stalls were seen and eight more functions, each with one
+  request there, stall as well. The port then holds every translation request
+  and invalidation completion behind it until one leaves. No test builds the
+  case.
 
 * A queue's input register waits for every earlier TLP of its function and VC
   in the other input registers, also where the ordering rules would let it
