@@ -1954,8 +1954,9 @@ is not 0 and the total is at least 24, both as they stand in cycle n. The pick
 reads a registered bit per slot (``crowded_q``), like the stall bit. The bit is
 formed in the cycle before from the counts, the request in the register, the
 registered report and the take of that cycle, so no adder stands in front of
-the pick and the bit is exact in the cycle it is read. A place reported in cycle
-n can be taken by a pick in cycle n + 2. The counts never read fewer requests
+the pick. The bit is exact in the cycle it is read, except in the cycle after a
+link down has withdrawn the request in the register, when nothing is picked
+anyway. A place reported in cycle n can be taken by a pick in cycle n + 2. The counts never read fewer requests
 than wait in the queues, so no request is sent against the rule, and the cache
 asserts the rule at every send.
 
