@@ -15,10 +15,12 @@ package fdl_atc_pkg;
   // Half the slots, so one function missing against a slow host leaves 16 to the others
   parameter int unsigned FUNCTION_SLOT_CAP = NUM_SLOTS / 2;
 
-  // Requests in the transmit queues: the last 8 of their 32 places go to functions that have
-  // none there. The count reaches 33 with one report still on its way in.
+  // Requests in the transmit queues. The queues take at most 32 of the cache's port
+  // (MISC_NP_CAP of the transmit queues), and the last 8 go to functions that have none there.
+  parameter int unsigned QUEUED_REQUEST_CAP = 32;
   parameter int unsigned QUEUED_REQUEST_LIMIT = 24;
   parameter int unsigned QUEUED_W = 6;
+
   parameter int unsigned NUM_PORTS = 2;
   parameter int unsigned NUM_WAITERS = NUM_PORTS << ATC_ID_W;
   parameter int unsigned WAITER_W = $clog2(NUM_WAITERS);

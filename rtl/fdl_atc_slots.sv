@@ -8,7 +8,8 @@
 // function holds at most SLOTS_PER_FUNCTION slots, its orphans included. A slot of a
 // function whose posted TLPs are stalled on VC 0 is not offered until the stall ends, and
 // its timeout runs from the miss all the same. Nor is a slot offered while its function has
-// requests in the transmit queues and QUEUED_LIMIT or more of the cache's requests wait there.
+// requests in the transmit queues and QUEUED_LIMIT or more of the cache's requests wait there,
+// and no slot is offered while the queues' 32 places are all counted.
 
 `include "fdl_assert.svh"
 
@@ -206,11 +207,14 @@ module fdl_atc_slots
   // Crowded slots for the next pick, from the counts as they stand in the next cycle with
   // the request in the register added. A take in this cycle fills the register, so it adds
   // one to the total and to its own function, and it is added last to keep the pick's
-  // path short.
+  // path short. Every slot is crowded once the total reaches the queues' cap, so the
+  // register never holds a request that the queues have no place for.
   func_vec_t waiting_next;
   logic [QUEUED_W:0] total_next;
   logic total_full;
   logic total_near;
+  logic port_full;
+  logic port_near;
   logic [SLOTS-1:0] crowded_q;
 
   always_comb begin
@@ -226,6 +230,8 @@ module fdl_atc_slots
       (QUEUED_W + 1)'(req_done_i);
   assign total_full = int'(total_next) >= QUEUED_LIMIT;
   assign total_near = int'(total_next) >= QUEUED_LIMIT - 1;
+  assign port_full = int'(total_next) >= QUEUED_REQUEST_CAP;
+  assign port_near = int'(total_next) >= QUEUED_REQUEST_CAP - 1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -234,15 +240,15 @@ module fdl_atc_slots
       for (int slot = 0; slot < SLOTS; slot++) begin
         logic [FUNC_W-1:0] next_func;
         next_func = (alloc_i && alloc_slot_i == SlotW'(slot)) ? alloc_func_i : func_q[slot];
-        crowded_q[slot] <= (waiting_next[next_func] ||
-                            (req_take_i && req_desc_o.func == next_func)) &&
-            (req_take_i ? total_near : total_full);
+        crowded_q[slot] <= ((waiting_next[next_func] ||
+                             (req_take_i && req_desc_o.func == next_func)) &&
+                            (req_take_i ? total_near : total_full)) ||
+            (req_take_i ? port_near : port_full);
       end
     end
   end
 
-  // Request pick: the lowest pending slot not yet offered whose function is neither stalled
-  // nor crowded
+  // Request pick: the lowest pending slot not yet offered that is neither stalled nor crowded
   logic [SLOTS-1:0] to_send;
   logic [SlotW-1:0] send_slot;
 
@@ -519,7 +525,9 @@ module fdl_atc_slots
   `FDL_ASSERT(SentUnderLimit,
               req_sent_i |-> !waiting_some[req_held_func_i] || int'(waiting_total_q) < QUEUED_LIMIT)
   `FDL_ASSERT(DoneCounted, req_done_i |-> waiting_some[req_done_func_i] && waiting_total_q != '0)
-  `FDL_ASSERT(WaitingNoWrap, req_sent_i |-> waiting_total_q != '1)
+  `FDL_ASSERT(LimitBelowCap, QUEUED_LIMIT < QUEUED_REQUEST_CAP)
+  `FDL_ASSERT(WaitingWithinCap, int'(waiting_total_q) + int'(req_held_i) <= QUEUED_REQUEST_CAP)
+  `FDL_ASSERT(HeldHasRoom, req_held_i |-> int'(waiting_total_q) < QUEUED_REQUEST_CAP)
   for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_slot_check
     `FDL_ASSERT(TimerStopsAtLimit, timer_q[slot] != '1)
   end
@@ -564,15 +572,19 @@ module fdl_atc_slots
     end
     for (int slot = 0; slot < SLOTS; slot++) begin
       unsent[slot] = (state_q[slot] == SLOT_PENDING) && !loaded_q[slot];
-      crowded_now[slot] = (waiting_some[func_q[slot]] ||
-                           (req_held_i && req_held_func_i == func_q[slot])) &&
-          int'(waiting_total_q) + int'(req_held_i) >= QUEUED_LIMIT;
+      crowded_now[slot] = ((waiting_some[func_q[slot]] ||
+                            (req_held_i && req_held_func_i == func_q[slot])) &&
+                           int'(waiting_total_q) + int'(req_held_i) >= QUEUED_LIMIT) ||
+          int'(waiting_total_q) + int'(req_held_i) >= QUEUED_REQUEST_CAP;
     end
   end
 
   `FDL_ASSERT(WaitingTotal, waiting_sum == int'(waiting_total_q))
   `FDL_ASSERT(CrowdedExact, !link_down_i |-> (crowded_q & unsent) == (crowded_now & unsent))
   `FDL_COVER(CrowdedSlotPassed, (crowded_q & unsent & ~stalled_q) != '0 && req_take_i)
+  `FDL_COVER(
+      PortFullPassed,
+      (unsent & ~stalled_q) != '0 && int'(waiting_total_q) + int'(req_held_i) >= QUEUED_REQUEST_CAP)
 
   // Each counter equals the slots counted against its function
   logic [HeldW-1:0] counted_slots[NUM_FUNCTIONS];
