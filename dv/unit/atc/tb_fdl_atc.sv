@@ -90,7 +90,8 @@ module tb_fdl_atc;
   logic misc_valid;
   txq_desc_t misc_desc;
   logic [LINE_W-1:0] misc_line;
-  logic misc_ready = 1'b0;
+  logic misc_ready_drawn = 1'b0;
+  logic misc_ready;
   logic req_done = 1'b0;
   logic [FUNC_W-1:0] req_done_func = '0;
   logic ats_cpl_valid = 1'b0;
@@ -492,8 +493,9 @@ module tb_fdl_atc;
   // ---------------------------------------------------------------------------
 
   // Transmit queues: a translation request that they take waits there until its header is
-  // read back, which they report with its function, one a cycle. They take at most 32. No
-  // request of a function with any waiting may be taken while 24 or more wait.
+  // read back, which they report with its function, one a cycle. They take at most 32, and
+  // the cache must never offer one while 32 wait. No request of a function with any waiting
+  // may be taken while 24 or more wait.
   localparam int unsigned QueueCap = 32;
   localparam int unsigned QueueLimit = 24;
 
@@ -531,8 +533,28 @@ module tb_fdl_atc;
   end
 
   always @(negedge clk) begin
-    misc_ready <= ($urandom_range(99) < misc_ready_percent) &&
+    misc_ready_drawn <= ($urandom_range(99) < misc_ready_percent) &&
         !(misc_valid && misc_desc.hdr.tlp_type == TLP_TRANS_REQ && queued.size() >= QueueCap);
+    if (rst_n && misc_valid && misc_desc.hdr.tlp_type == TLP_TRANS_REQ &&
+        queued.size() >= QueueCap) begin
+      fail($sformatf("translation request of function %0d offered with %0d in the transmit queues",
+                     misc_desc.func, queued.size()));
+    end
+  end
+
+  // The queues stay ready while the link is down, so an offer that a link down withdraws
+  // meets a ready port
+  assign misc_ready = misc_ready_drawn || link_down;
+
+  // The cache counts exactly the requests that the queues took and have not reported, the
+  // report registered on its way in included. A request withdrawn at a link down was never
+  // taken and must not count.
+  always @(negedge clk) begin
+    if (rst_n &&
+        int'(u_dut.u_slots.waiting_total_q) != waiting_total + int'(u_dut.req_done_q)) begin
+      fail($sformatf("the cache counts %0d requests in the transmit queues, which hold %0d",
+                     u_dut.u_slots.waiting_total_q, waiting_total + int'(u_dut.req_done_q)));
+    end
   end
 
   always @(posedge clk) begin
@@ -1483,6 +1505,7 @@ module tb_fdl_atc;
 
   // Link down with requests pending
   task automatic test_link_down();
+    longint fresh;
     enable(60);
     enable(61);
     active_funcs.delete();
@@ -1494,6 +1517,12 @@ module tb_fdl_atc;
     answer_delay_max = 300;
     wait_cycles(400);
     remap(60, page_pool[60][0], 0);
+
+    // A miss on a page of its own, so a request waits in the offer at the link down
+    fresh = 64'h0000_0012_3456_7000;
+    while (current_region(61, fresh) >= 0) fresh += 64'h0000_0001_0000_0000;
+    void'(add_region(61, fresh, 12, 1, 1, 0));
+    push_lookup(1, 61, fresh);
     misc_ready_percent = 0;
     wait_cycles(20);
     @(negedge clk);
@@ -2356,6 +2385,67 @@ module tb_fdl_atc;
     if (results_ok != 28) fail($sformatf("%0d ok results, expected 28", results_ok));
   endtask
 
+  // Functions 24 to 55 each have one request in the transmit queues, which hold their
+  // reports, and the host answers them. They miss on one page, which their functions
+  // spread over 32 sets. A miss of function 60 then waits in its slot
+  // instead of in the output register, and an invalidation completion of function 24 still
+  // goes out. One report frees a place, and the miss is sent three cycles later.
+  task automatic test_queue_full();
+    longint start;
+    bit offered;
+    hold_reports = 1;
+    for (int func = 24; func < 24 + QueueCap; func++) begin
+      enable(func);
+      void'(add_region(func, 64'h30000, 12, 1, 1, 0));
+      push_lookup(func % 2, func, 64'h30000);
+    end
+    enable(60);
+    void'(add_region(60, 64'h3C000, 12, 1, 1, 0));
+    wait_requests(QueueCap, 400);
+    drain(400);
+    if (requests_seen != QueueCap || waiting_total != QueueCap || results_ok != QueueCap) begin
+      fail($sformatf("%0d requests sent, %0d waiting and %0d ok results, expected 32 each",
+                     requests_seen, waiting_total, results_ok));
+    end
+
+    // The miss holds its slot, and the register stays free for the completion
+    push_lookup(1, 60, 64'h3C000);
+    send_inv(24, 64'h30000, 12);
+    offered = 0;
+    start = cycle;
+    while (cycle - start < 300) begin
+      @(posedge clk);
+      if (misc_valid && misc_desc.hdr.tlp_type == TLP_TRANS_REQ) offered = 1;
+    end
+    if (offered || requests_seen != QueueCap) begin
+      fail("a translation request was offered with 32 in the transmit queues");
+    end
+    if (open_lookups() != 1) fail($sformatf("%0d lookups open, expected 1", open_lookups()));
+    if (inv_completions != 1) begin
+      fail("the invalidation completion did not go out with 32 requests in the transmit queues");
+    end
+
+    forced_reports.push_back(30);
+    wait_requests(QueueCap + 1, 100);
+    if (requests_seen != QueueCap + 1 || last_request_func != 60) begin
+      fail("the miss of function 60 was not sent after a report");
+    end else if (last_request_at - report_seen > 3) begin
+      fail($sformatf("the request left %0d cycles after the report, expected 3",
+                     last_request_at - report_seen));
+    end
+
+    hold_reports = 0;
+    drain(400);
+    if (results_ok != QueueCap + 1) fail($sformatf("%0d ok results, expected 33", results_ok));
+    start = cycle;
+    while (waiting_total != 0 && cycle - start < 100) @(posedge clk);
+    wait_cycles(2);
+    if (u_dut.u_slots.waiting_total_q != '0) begin
+      fail($sformatf("%0d requests still counted after every report",
+                     u_dut.u_slots.waiting_total_q));
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -2395,6 +2485,7 @@ module tb_fdl_atc;
       "atc_stall_timeout": test_stall_timeout();
       "atc_timeout_offer_held": test_timeout_offer_held();
       "atc_queue_share": test_queue_share();
+      "atc_queue_full": test_queue_full();
       default: $fatal(1, "unknown test %s", test_kind);
     endcase
 
