@@ -1118,9 +1118,14 @@ arbiter like ``misc_posted``. A bit in each non-posted store entry tells the
 translation cache's requests from the message port's, so the header read gives
 the place back to the right count. A translation request or a configuration
 request from ``msg_tx`` therefore always finds a header, and a misc slot never
-holds one that waits for room. When 32 requests of one port wait behind their
-functions' held posted TLPs, that port's next non-posted TLP, and everything
-behind it on the port, waits until one of them leaves.
+holds one that waits for room. When 32 requests of the message port wait
+behind their functions' held posted TLPs, its next non-posted TLP, and
+everything behind it on the port, waits until one of them leaves. The
+translation cache counts its own requests in the store and offers none while
+32 are counted, so nothing on its port waits for a non-posted place. One
+function holds at most 24 of them, and a stall holds all 32 only when requests
+of at least nine functions were sent before their stalls were seen (see
+"Translation").
 
 The DMA read table counts, for every function, the pieces of the reads that
 its send pick took and that have not yet been read back from the non-posted
@@ -1168,11 +1173,13 @@ Stalled functions
 The shares bound what one function can hold, but a TLP that waits behind its
 function's posted TLPs on a VC whose posted credits the peer keeps holds its
 room for as long as the peer likes. Without more, two functions can hold the
-128 completion units that way, a few functions the DMA reads' 192 places, and
-one function the 32 non-posted places of the translation cache's port, and
-then every other function waits. We therefore keep such TLPs out of the
-stores: the unit that would put a TLP of a stalled function and VC into them
-keeps it, and the TLPs of other functions go past it.
+128 completion units that way and a few functions the DMA reads' 192 places,
+and then every other function waits. Of the 32 non-posted places of the
+translation cache's port one function takes at most 24, and filling all 32
+takes requests of at least nine functions (see "Translation"). We therefore
+keep such TLPs out of the stores: the unit that would put a TLP of a stalled
+function and VC into them keeps it, and the TLPs of other functions go past
+it.
 
 The transmit queues report ``posted_stall``, one registered bit per function
 and VC. A VC is stalled while it has posted TLPs queued and none of its posted
@@ -1934,40 +1941,52 @@ already there is sent.
 The transmit queues take at most 32 translation requests (``misc_np`` of the
 cache's port), and a request that waits there behind its function's posted
 TLPs keeps its place after its slot has timed out. Requests sent before their
-function's stall was seen could therefore fill the 32 and hold the port, with
-every request and invalidation completion behind it. We count, per function
-and in total, the requests that have entered the output register and not yet
-been read back from the non-posted store, and the send pick passes over a slot
-while its function has any counted and the total is 24 or more
-(``QUEUED_LIMIT``). The last 8 places thus go to functions with none waiting,
-one request each.
+function's stall was seen could therefore fill the 32, and a request in the
+output register would then wait for a place with every request and
+invalidation completion behind it. We count, per function and in total, the
+requests that the queues have taken and not yet reported as read back from the
+non-posted store. The send pick passes over a slot while its function has any
+counted and the total is 24 or more (``QUEUED_LIMIT``), so the last 8 places
+go to functions with none waiting, one request each. It also passes over every
+slot while the total has reached 32, the queues' cap of the port
+(``MISC_NP_CAP``). The output register therefore never holds a translation
+request that the queues cannot take, and an invalidation completion never
+waits behind one.
 
-The transmit queues report each translation request whose header they read
-back (``atc_np_done``, with its function on ``np_done_func``), also one that
-they purge at a function reset or a link down, so the counts drain after a link
-down as the queues drop their requests and are never cleared by it. The cache
-registers the report where it enters. A request counts from the cycle in which
-it enters the output register until the cycle after its report, and the request
-in the register counts because it can only go to the queues, and nothing else
+The counts rise only when the queues take a request. A request that a link
+down withdraws from the output register was never taken and never counted, so
+a link down leaves nothing counted behind it. The transmit queues report every
+translation request whose header they read back (``atc_np_done``, with its
+function on ``np_done_func``), and also every one that they drop at a
+function reset or a link down. The counts therefore drain after a link down as
+the queues drop their requests, and nothing clears them. The cache registers
+the report where it enters, and a request counts until the cycle after its
+report. Both rules add the request in the output register to its function and
+to the total, because that request can only go to the queues and nothing else
 is sent before it. In cycle n a slot is passed over while its function's count
-is not 0 and the total is at least 24, both as they stand in cycle n. The pick
-reads a registered bit per slot (``crowded_q``), like the stall bit. The bit is
-formed in the cycle before from the counts, the request in the register, the
-registered report and the take of that cycle, so no adder stands in front of
-the pick. The bit is exact in the cycle it is read, except in the cycle after a
-link down has withdrawn the request in the register, when nothing is picked
-anyway. A place reported in cycle n can be taken by a pick in cycle n + 2. The counts never read fewer requests
-than wait in the queues, so no request is sent against the rule, and the cache
-asserts the rule at every send.
+is not 0 and the total is at least 24, or while the total is at least 32, all
+as they stand in cycle n. The pick reads a registered bit per slot
+(``crowded_q``), like the stall bit. The bit is formed in the cycle before from
+the counts, the request in the register, the registered report and the take of
+that cycle, so no adder stands in front of the pick. The bit is exact in the
+cycle it is read, except in the cycle after a link down has withdrawn the
+request in the register, when nothing is picked anyway. A place reported in
+cycle n can be taken by a pick in cycle n + 2. The counts never read fewer
+requests than wait in the queues, so no request is sent against either rule.
+The cache asserts the rule of 24 at every send, and that fewer than 32 are
+counted while a request waits in the output register. The unit testbench
+plays the queues and checks in every cycle that the counted total equals the
+requests it holds plus a report on its way in, through link downs and resets.
 
 For example, VF 1 and VF 2 each have 12 requests in the queues behind their
 held posted writes, so the total is 24 and their slots wait. A miss of VF 3 is
 sent, which makes 25, and the next miss of VF 3 waits in its slot until its
 first request has been read back or the total has dropped below 24. Misses of
-VF 4 to VF 10 are sent in the same way and fill the 32. A request of VF 11 is
-then taken into the register and waits there until one of the requests of VF 3
-to VF 10, which do not wait for a stall, has left. The slots of VF 1 and VF 2
-time out meanwhile, as a stalled function's do.
+VF 4 to VF 10 are sent in the same way and fill the 32. A miss of VF 11 then
+waits in its slot, like every other miss, until one of the 32 has been read
+back, and invalidation completions go out meanwhile. If VF 3 to VF 10 stall as
+well, the 32 stay until the peer returns the posted VC 0 credits, and every
+slot that waits times out as a stalled function's does.
 
 A slot's timeout runs from the miss that took it, whether its request has been
 sent or not, and uses the timeout code that its function had in that cycle. A
@@ -2053,10 +2072,15 @@ sent one does. An epoch number is therefore never reused while an old use
 still counts under it, and a late release of an old parked write cannot
 drain an epoch of the new session.
 
-The set and way counts, the number of slots, the slots per function, the
-limit of requests in the transmit queues, the lookup ids per port and the
-invalidation queue depth are parameters of ``fdl_atc``. The block uses the package sizes, and the whole-cache proof runs
-it with two sets of two ways and two slots, one of them per function.
+The set and way counts, the number of slots, the slots per function
+(``SLOTS_PER_FUNCTION``), the limit of requests in the transmit queues
+(``QUEUED_LIMIT``), the lookup ids per port and the invalidation queue depth
+are parameters of ``fdl_atc``. ``QUEUED_LIMIT`` must be below the port's cap
+of 32, which an assertion checks. The block uses the package sizes, with a
+limit of 24. The whole-cache proofs run it with four functions, two sets of
+two ways, two slots (one of them per function), two lookup ids per port, an
+invalidation queue of 4 and the limit of 24. Their harnesses tie the report
+inputs to 0, so the proofs do not cover the counts.
 
 Control
 -------

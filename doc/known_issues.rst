@@ -355,14 +355,16 @@ Transmit path
   the 144 places that the pick allows, and the reads of every other function
   wait until the stall ends (``top_stall_dma_early_all``, listed under
   Failing tests).
-* The translation cache sends no new request of a function that has any in
-  the transmit queues while 24 or more wait there, so the last 8 of the
-  port's 32 places go to functions with none waiting, one request each.
-  Requests of stalled functions can still fill the 32 if 24 of them were
-  sent before their stalls were seen and eight more functions, each with one
-  request there, stall as well. The port then holds every translation request
-  and invalidation completion behind it until one leaves. No test builds the
-  case.
+* The translation cache's port is taken in order, and its invalidation
+  completions are posted TLPs of VC 0, counted in ``misc_posted`` of VC 0
+  with the messages. Eight posted misc TLPs of VC 0 that wait for the posted
+  VC 0 credits fill that count, and the next invalidation completion then
+  waits in the cache's output register with the translation requests of
+  every function behind it. For example, the peer keeps the posted VC 0
+  credits while the host sends nine invalidations. Eight completions fill
+  ``misc_posted`` of VC 0 and the ninth holds the port, so a miss of a
+  function with no posted TLPs queued waits in its slot and times out until
+  the peer returns the credits. No test builds the case.
 
 * A queue's input register waits for every earlier TLP of its function and VC
   in the other input registers, also where the ordering rules would let it
