@@ -350,14 +350,16 @@ Transmit path
   the 144 places that the pick allows, and the reads of every other function
   wait until the stall ends (``top_stall_dma_early_all``, listed under
   Failing tests).
-* The translation cache's port takes at most 32 non-posted TLPs into the
-  transmit queues. A slot whose function is stalled sends nothing, but
-  requests sent before the stall was seen still wait in the queues after
-  their slots time out, so two functions that each had 16 misses in flight
-  when the stall began can fill the 32, and the port then holds every
-  translation request and invalidation completion behind it until one
-  leaves. Keeping the slot until its request has left the queues would bound
-  it by the 32 slots. No test builds the case.
+* The translation cache's port is taken in order, and its invalidation
+  completions are posted TLPs of VC 0, counted in ``misc_posted`` of VC 0
+  with the messages. Eight posted misc TLPs of VC 0 that wait for the posted
+  VC 0 credits fill that count, and the next invalidation completion then
+  waits in the cache's output register with the translation requests of
+  every function behind it. For example, the peer keeps the posted VC 0
+  credits while the host sends nine invalidations. Eight completions fill
+  ``misc_posted`` of VC 0 and the ninth holds the port, so a miss of a
+  function with no posted TLPs queued waits in its slot and times out until
+  the peer returns the credits. No test builds the case.
 
 * A queue's input register waits for every earlier TLP of its function and VC
   in the other input registers, also where the ordering rules would let it
