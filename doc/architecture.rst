@@ -1005,8 +1005,10 @@ A completion share is counted in units. A unit is one header with one line,
 and a completion takes as many units as the lines its data spans, at least
 one. The count is ``cpl_units`` of ``fdl_pkg``, taken from the lower address
 and byte count of the completion header, so a memory read of 256 bytes at a
-line boundary takes 2, one at byte 64 takes 3, and a configuration or UR
-completion takes 1. The units of a memory read are those of its completion
+line boundary takes 2, one of 64 bytes at byte 96 takes 2 as well, and a
+configuration or UR completion takes 1. A memory read never takes more than
+2, because one that crosses a 256-byte boundary is malformed and the unpacker
+drops it. The units of a memory read are those of its completion
 header, with data or UR alike, so they are worked out once, from the request
 with the same function, as its record is written (``share_units`` of
 ``fdl_rx_pkg``, kept in the record). The non-posted engine takes a request's
@@ -1065,8 +1067,8 @@ The engine takes at most one request a cycle, and its take is counted in the
 cycle after. The check reads registered bits that say which numbers of units,
 one to nine, still fit after the updates of the cycle in each function's
 share, in the total and in the total of 136. Before it looks up the request's
-own units it adds the units of the take not yet counted, three units for a
-held request whose reservation enters the counts in this cycle, and, in the
+own units it adds the units of the take not yet counted, the units of a held
+request whose reservation enters the counts in this cycle, and, in the
 function's share, three units when a held list of the same function may be
 picked in this cycle. All of these are registered, so the check does not wait
 for the round robin. A pick in turn allows for a take of up to three units of
@@ -1480,11 +1482,18 @@ back, from the engine's hold to the returned request's arrival at the engine,
 also when a link down met it and it takes nothing.
 
 Units that come back also go to the lists before new requests of other
-functions. While some list whose function and VC are not stalled waits only
-for room in the total, the engine holds every new request that needs units,
-of any function, so the lists come back in the order of their round robin.
-Without this a stream of one-unit requests of many functions takes each unit
-of the total as it comes back, and a list that needs three never gets them.
+functions, and to the lists in the order of their round robin. A list wants
+room in the total while its function and VC are not stalled and its head's
+units fit in its function's share. While the largest head among such lists
+does not fit in the total, no list is picked, and the engine holds every new
+request that needs units, of any function. Without this a stream of one-unit
+requests of many functions takes each unit of the total as it comes back,
+first as new requests and then as the heads of their own lists, and a list
+whose head needs two never gets them. For example, 43 functions keep the
+total full with one-unit reads, and VF 1's list has a two-unit read at its
+head. Room for one unit picks no list. Room for two lets every list be
+picked, the round robin takes the next list in its turn, and VF 1's read
+comes back within one round of the lists (``inbound_share_lists_first``).
 
 The non-posted engine makes the choice at the head, before it reads any line,
 because a configuration write's line must stay in the store while it is held.
@@ -1534,16 +1543,20 @@ Each cycle a round robin over the lists picks one whose function has
 room for one more request to come back, and whose function and VC are
 not stalled, or whose head is marked ``down``, and links its head slot back in
 at the tail of its VC's non-posted queue, as a third enqueue beside the two
-lanes. It counts as an arrival of its VC again. A function has that room while
-three units fit in its share and in the total. A request on its way back takes these three
-units from its function's count and the total when its list is picked, so
-nothing can take them before it reaches the engine, and the check allows for
-an engine take in the same cycle. There it is never held again: its take
-gives the three units back and takes its own. The slot keeps a ``reserved``
-bit from the pick, so the three units are given back exactly once, also when
-a link down marks the request ``down`` on its way and it is dropped. The slot carries
-three bits in flops beside its link, which the header store reads out with the
-record:
+lanes. It counts as an arrival of its VC again. A list has that room while
+the units of its head fit in its function's share and in the total, and the
+largest head of the lists that want room in the total fits as well (see
+above). The units are those of the request's record, one or two, and each
+slot keeps the units of the slot that its link names, so a list knows the
+units of its head in flops. A request on its way back takes its own units
+from its function's count and the total when its list is picked, so nothing
+can take them before it reaches the engine, and the check allows for an
+engine take in the same cycle. There it is never held again: its take gives
+the reserved units back and takes the same units anew. The slot keeps the
+units that it reserved from the pick, so they are given back exactly once,
+also when a link down marks the request ``down`` on its way and it is
+dropped. The slot carries these marks in flops beside its link, which the
+header store reads out with the record:
 
 * ``held``: the request came back. Its ticket counts as reached, so the AXI
   manager gets the posted count of its VC at the time the request leaves the
@@ -1552,6 +1565,8 @@ record:
   dropped, as every request of the old session is.
 * ``reset``: a reset of its function began while it was held or before it was
   appended. It is answered UR, as a request queued before the reset is.
+* ``reserved``: the units that it reserved on its way back, none when its
+  pick found it marked ``down``.
 
 A request that comes back also takes a new record number from
 ``fdl_rx_stale``, which is kept in its slot's link word, no longer needed, and
@@ -1577,52 +1592,60 @@ whatever the room, and are dropped with their credits returned, so the new sessi
 advertisement grows by them as they leave.
 
 The round robin reads two registered vectors of the lists that may be picked,
-those whose head is marked ``down`` and those whose function has room for
-three units in its share while the list's function and VC are not stalled,
-and a registered bit that says whether three units fit in the total. It thus
-starts from flops behind a gate. Each pick updates the vectors for the next
-cycle, and the picked list's head slot and its down mark are registered with
-the pick, from the grant. The cycle after the pick looks up the slot behind
-it, moves the list's head on and sets the slot's bits and number, and the
-enqueue follows in the cycle after that from registers. A request is
+those whose head is marked ``down`` and those whose head's units have room
+in the share and the total while the list's function and VC are not
+stalled. It thus starts from flops behind one gate. A decision to take that
+waits in the engine (``block_pick_q``) and a request that comes straight back
+to be dropped keep the pick back only at the grant, and the round robin does
+not move on then. Each pick updates the vectors for the next cycle, and the
+picked list's head slot, its units and its down mark are registered with the
+pick, from the grant. The cycle after the pick looks up the slot behind it,
+moves the list's head and its units on and sets the slot's marks and number,
+and the enqueue follows in the cycle after that from registers. The vectors
+for the cycle after the lookup are formed with the new head's units, which
+the lookup reads beside the link. A request is
 therefore back in its VC queue three cycles after its list is picked. A list
 is not picked in the cycle after its pick, because its head has not moved on
 yet, and neither is the other list of its function, because the function's
-share bits do not hold the pick's three units yet. So one function gives back
+share bits do not hold the pick's units yet. So one function gives back
 at most a request every other cycle, and the round robin still takes one list
 a cycle.
 
-The lookup cycle enters the three units of the request in the counts and
-sets the slot's ``reserved`` bit, unless its pick found the head marked
+The lookup cycle enters the units of the request in the counts and keeps
+them in the slot's ``reserved`` mark, unless its pick found the head marked
 ``down``. A link down in the cycle of the pick or of the lookup marks the
-request ``down`` all the same, and the engine gives the three units back as
-the request leaves it, as it does at the take of a request that was not
+request ``down`` all the same, and the engine gives the reserved units back
+as the request leaves it, as it does at the take of a request that was not
 marked. For example, a list is picked in cycle n and the link goes down in
-cycle n. The lookup in cycle n + 1 reserves the units and marks the slot
-``down``. The request reaches the engine a few cycles later, takes nothing,
-gives its three units back and is dropped at the dispatch
+cycle n. The lookup in cycle n + 1 reserves the request's two units and marks
+the slot ``down``. The request reaches the engine a few cycles later, takes
+nothing, gives its two units back and is dropped at the dispatch
 (``inbound_share_down_reserved``).
 
 The room bits for the next pick are formed after the updates of the cycle,
 and the counts do not yet hold a reservation of this cycle's pick or this
-cycle's take. The total's bit therefore adds three units for a pick in this
-cycle, the units of the new request at the engine's head, whether it is taken
-or not, because the take itself comes too late for this path, and three units
-for a take in the cycle of the next pick, since the engine's check of the
-total does not look at the pick. With nothing else on its way, a list is thus
-picked while the total is 122 or less. For example, when the total is 125
-after cycle n - 1, no list is picked in cycle n, and a take of three units of
-VF 3 in cycle n brings the total to 128 and no further. A function's share
-bit adds the new request at the head when it is of that function. The engine
-allows for a pick of its request's own function, so the share needs no
-allowance for a take in the cycle of the pick.
+cycle's take. The total's bits therefore add three units for a pick in this
+cycle, whose units are not known there, the units of the new request at the
+engine's head, whether it is taken or not, because the take itself comes too
+late for this path, and three units for a take in the cycle of the next pick,
+since the engine's check of the total does not look at the pick. With nothing
+else on its way, a list whose head needs u units is thus picked while the
+total is 125 - u or less. For example, when the total is 123 after cycle
+n - 1 and the only list's head needs two units, the list is picked in cycle
+n, and a take of two units of VF 3 in the same cycle brings the total to 127
+with the list's units. At 124 the list is not picked. A function's share
+bits add the new
+request at the head when it is of that function. The engine allows for a
+pick of its request's own function, so the share needs no allowance for a
+take in the cycle of the pick.
 
-A registered bit tells the engine that the lists wait for the total. It is set
-while some list whose function and VC are not stalled has entries and its
-function has room for three units, and the total has none. The engine holds
-every new request that needs units from the cycle after. This bit leaves the
-pick out, so a list that was just picked may keep new requests back for a
-cycle more. The ready bits of a function's two lists, registered together,
+The largest head of the lists that want room in the total is registered as
+the lists are updated, so it lags their contents by a cycle but is compared
+with the total of the cycle. A registered bit tells the engine that the lists
+wait for the total. It is set while that largest head does not fit in the
+total, and the engine holds every new request that needs units from the
+cycle after. This bit leaves the pick out, so a list that was just picked
+may keep new requests back for a cycle more. The ready bits of a function's two lists, registered together,
 tell the engine whether the function may have a list picked in the cycle of
 its check. The list that an append joins is decoded before its register. The
 ``posted_stall`` bits are registered as they enter the buffer, so the buffer

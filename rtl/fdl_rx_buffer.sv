@@ -356,6 +356,7 @@ module fdl_rx_buffer #(
   logic pick;
   logic reserve;
   logic [FUNC_W-1:0] reserve_func;
+  logic [1:0] reserve_units;
   logic [NUM_FUNCTIONS-1:0] func_ready;
   logic lists_ahead;
   logic [1:0] take;
@@ -364,7 +365,8 @@ module fdl_rx_buffer #(
   logic [1:0][1:0] take_units;
   logic [1:0] take_flr;
   logic [1:0] take_stalled;
-  logic [1:0] release_units;
+  logic [1:0] release_back;
+  logic [1:0][1:0] release_units;
   logic [1:0] hold;
   logic [1:0] arrived;
   logic [1:0][FUNC_W-1:0] engine_func;
@@ -420,6 +422,7 @@ module fdl_rx_buffer #(
         .pending_units_i  (pending_units),
         .reserve_i        (reserve),
         .reserve_func_i   (reserve_func),
+        .reserve_units_i  (reserve_units),
         .func_ready_i     (func_ready),
         .lists_ahead_i    (lists_ahead),
         .p_retired_i      (p_retired_o),
@@ -429,7 +432,8 @@ module fdl_rx_buffer #(
         .take_units_o     (take_units[s]),
         .take_flr_o       (take_flr[s]),
         .take_stalled_o   (take_stalled[s]),
-        .release_o        (release_units[s]),
+        .release_o        (release_back[s]),
+        .release_units_o  (release_units[s]),
         .hold_o           (hold[s]),
         .arrived_o        (arrived[s]),
         .share_func_o     (engine_func[s]),
@@ -453,7 +457,8 @@ module fdl_rx_buffer #(
   logic unused_posted_engine;
   assign unused_posted_engine = ^{take[SidePosted], claim[SidePosted], take_back[SidePosted],
                                   take_units[SidePosted], take_flr[SidePosted],
-                                  release_units[SidePosted], hold[SidePosted],
+                                  release_back[SidePosted], release_units[SidePosted],
+                                  hold[SidePosted],
                                   arrived[SidePosted], engine_func[SidePosted],
                                   engine_vc[SidePosted],
                                   block_pick[SidePosted], free[SidePosted], free_slot[SidePosted]};
@@ -467,6 +472,7 @@ module fdl_rx_buffer #(
   logic [RX_SLOT_W-1:0] append_slot;
   logic [FUNC_W-1:0] append_func;
   logic append_vc;
+  logic [1:0] append_units;
   logic drop_back;
   logic [FUNC_W-1:0] drop_back_func;
   logic [1:0] drop_back_units;
@@ -496,6 +502,7 @@ module fdl_rx_buffer #(
       .append_slot_o    (append_slot),
       .append_func_o    (append_func),
       .append_vc_o      (append_vc),
+      .append_units_o   (append_units),
       .drop_back_o      (drop_back),
       .drop_back_func_o (drop_back_func),
       .drop_back_units_o(drop_back_units),
@@ -527,9 +534,10 @@ module fdl_rx_buffer #(
   // ---------------------------------------------------------------------------
   // Completion shares and held requests
 
-  logic [NUM_FUNCTIONS-1:0] release_share;
-  logic [NUM_FUNCTIONS-1:0] share_room;
-  logic release_total;
+  logic [NUM_FUNCTIONS-1:0][2:0] list_release;
+  logic [NUM_FUNCTIONS-1:0][2:0] list_share_room;
+  logic list_total_wait;
+  logic [1:0] list_largest;
 
   fdl_rx_shares #(
       .NUM_FUNCTIONS(NUM_FUNCTIONS)
@@ -542,7 +550,8 @@ module fdl_rx_buffer #(
       .take_units_i     (take_units[SideNonPosted]),
       .take_flr_i       (take_flr[SideNonPosted]),
       .take_stalled_i   (take_stalled[SideNonPosted]),
-      .release_i        (release_units[SideNonPosted]),
+      .release_i        (release_back[SideNonPosted]),
+      .release_units_i  (release_units[SideNonPosted]),
       .hold_i           (hold[SideNonPosted]),
       .arrived_i        (arrived[SideNonPosted]),
       .engine_func_i    (engine_func[SideNonPosted]),
@@ -559,6 +568,7 @@ module fdl_rx_buffer #(
       .pick_i           (pick),
       .reserve_i        (reserve),
       .reserve_func_i   (reserve_func),
+      .reserve_units_i  (reserve_units),
       .posted_stall_i   (posted_stall_i),
       .posted_stall_o   (posted_stall),
       .fits_o           (fits),
@@ -573,9 +583,10 @@ module fdl_rx_buffer #(
       .pending_func_o   (pending_func),
       .pending_vc_o     (pending_vc),
       .pending_units_o  (pending_units),
-      .release_share_o  (release_share),
-      .share_room_o     (share_room),
-      .release_total_o  (release_total)
+      .largest_i        (list_largest),
+      .release_o        (list_release),
+      .share_room_o     (list_share_room),
+      .total_wait_o     (list_total_wait)
   );
 
   fdl_rx_held #(
@@ -591,14 +602,17 @@ module fdl_rx_buffer #(
       .append_slot_i  (append_slot),
       .append_func_i  (append_func),
       .append_vc_i    (append_vc),
-      .release_share_i(release_share),
-      .share_room_i   (share_room),
-      .release_total_i(release_total),
+      .append_units_i (append_units),
+      .release_i      (list_release),
+      .share_room_i   (list_share_room),
+      .total_wait_i   (list_total_wait),
+      .largest_o      (list_largest),
       .posted_stall_i (posted_stall),
       .block_i        (block_pick[SideNonPosted]),
       .pick_o         (pick),
       .reserve_o      (reserve),
       .reserve_func_o (reserve_func),
+      .reserve_units_o(reserve_units),
       .func_ready_o   (func_ready),
       .lists_ahead_o  (lists_ahead),
       .renumber_o     (renumber),

@@ -48,13 +48,14 @@ module fdl_rx_dispatch #(
     input logic back_i,
     input logic back_vc_i,
 
-    // Held request to the held lists
+    // Held request to the held lists, with the units that it needs to come back
     output logic                             append_o,
     output logic                             append_down_o,
     output logic                             append_reset_o,
     output logic [fdl_rx_pkg::RX_SLOT_W-1:0] append_slot_o,
     output logic [      fdl_pkg::FUNC_W-1:0] append_func_o,
     output logic                             append_vc_o,
+    output logic [                      1:0] append_units_o,
 
     // Share units of a request dropped here
     output logic                       drop_back_o,
@@ -410,6 +411,7 @@ module fdl_rx_dispatch #(
   assign append_slot_o = np_item.slot;
   assign append_func_o = share_func(np_item.rec);
   assign append_vc_o = np_vc;
+  assign append_units_o = np_item.rec.unit_count;
 
   // A counted request dropped here never gets its completion
   assign drop_back_o = item_pop[SideNonPosted] && np_item.sop && np_item.counted

@@ -53,6 +53,7 @@ module fdl_rx_engine #(
     input  logic               [                 1:0]                        pending_units_i,
     input  logic                                                             reserve_i,
     input  logic               [ fdl_pkg::FUNC_W-1:0]                        reserve_func_i,
+    input  logic               [                 1:0]                        reserve_units_i,
     input  logic               [   NUM_FUNCTIONS-1:0]                        func_ready_i,
     input  logic                                                             lists_ahead_i,
     input  logic               [fdl_pkg::NUM_VCS-1:0][fdl_pkg::TICKET_W-1:0] p_retired_i,
@@ -70,6 +71,7 @@ module fdl_rx_engine #(
     output logic                       take_flr_o,
     output logic                       take_stalled_o,
     output logic                       release_o,
+    output logic [                1:0] release_units_o,
     output logic                       hold_o,
     output logic                       arrived_o,
     output logic [fdl_pkg::FUNC_W-1:0] share_func_o,
@@ -185,10 +187,11 @@ module fdl_rx_engine #(
       func = share_func(rec_i[v]);
       fits = fits_i[func];
       pending_here = pending_func_i == func;
-      total_step = 4'(rec_i[v].unit_count) - 4'd1 + 4'(pending_units_i) + (reserve_i ? 4'd3 : 4'd0);
+      total_step = 4'(rec_i[v].unit_count) - 4'd1 + 4'(pending_units_i)
+          + (reserve_i ? 4'(reserve_units_i) : 4'd0);
       own_step = 4'(rec_i[v].unit_count) - 4'd1
           + ((pending_take_i && pending_here) ? 4'(pending_units_i) : 4'd0)
-          + ((reserve_i && reserve_func_i == func) ? 4'd3 : 4'd0);
+          + ((reserve_i && reserve_func_i == func) ? 4'(reserve_units_i) : 4'd0);
       head_own_step[v] = own_step;
       if (func_ready_i[func]) begin
         own_step = own_step + 4'd3;
@@ -358,7 +361,9 @@ module fdl_rx_engine #(
   assign take_flr_o = cur_rec.flr;
   assign take_stalled_o = !cur_rec.flr
       && (head_with_line[cur_vc] ? checked_stall_q[cur_vc] : head_stalled[cur_vc]);
-  assign release_o = NON_POSTED && emit && first_beat && cur_marks.held && cur_marks.reserved;
+  assign release_o = NON_POSTED && emit && first_beat && cur_marks.held
+      && cur_marks.reserved != 2'd0;
+  assign release_units_o = cur_marks.reserved;
   assign hold_o = emit && first_beat && cur_hold;
   assign arrived_o = NON_POSTED && emit && first_beat && cur_marks.held;
   assign share_func_o = share_func(cur_rec);
@@ -575,7 +580,11 @@ module fdl_rx_engine #(
   `FDL_ASSERT(TakeClaimed, take_o && !take_back_o |-> claim_o)
   `FDL_ASSERT(BackWasReserved,
               emit && first_beat && cur_marks.held && !cur_marks.down
-              |-> cur_marks.reserved)
+              |-> cur_marks.reserved != 2'd0)
+  // The units reserved on the way back are the request's own
+  `FDL_ASSERT(ReservedOwnUnits,
+              emit && first_beat && cur_marks.held && cur_marks.reserved != 2'd0
+              |-> cur_marks.reserved == cur_rec.unit_count)
   `FDL_ASSERT(QueuesOfTheirVcs,
               (!rec_valid_i[0] || rec_i[0].hdr.vc == 1'b0) && (!rec_valid_i[1] || rec_i[1].hdr.vc == 1'b1))
   `FDL_COVER(BothVcsWaiting, !active_q && rec_valid_i == 2'b11)

@@ -1,6 +1,6 @@
 // Held non-posted requests of the receive buffer. A held request waits here,
 // in a linked list of header slots per function and VC, and comes back to the
-// tail of its VC's non-posted queue once three units fit in its function's
+// tail of its VC's non-posted queue once its own units fit in its function's
 // share and in the total and the list's function and VC are not stalled. A
 // round robin over the lists picks one a cycle, the next cycle looks up its
 // head slot and reserves its units, and the cycle after that links the slot
@@ -26,13 +26,18 @@ module fdl_rx_held #(
     input logic [fdl_rx_pkg::RX_SLOT_W-1:0] append_slot_i,
     input logic [      fdl_pkg::FUNC_W-1:0] append_func_i,
     input logic                             append_vc_i,
+    input logic [                      1:0] append_units_i,
 
-    // Room after this cycle's updates: functions with three units in the
-    // share besides the engine's take of this cycle, the same without the
-    // take, and whether three units fit in the total
-    input logic [NUM_FUNCTIONS-1:0] release_share_i,
-    input logic [NUM_FUNCTIONS-1:0] share_room_i,
-    input logic                     release_total_i,
+    // Room after this cycle's updates, per function for one, two and three
+    // units: room for a pick in the next cycle, in the share and the total
+    // with the largest head below, and room in the share alone. Also whether
+    // the largest head does not fit in the total.
+    input  logic [NUM_FUNCTIONS-1:0][2:0] release_i,
+    input  logic [NUM_FUNCTIONS-1:0][2:0] share_room_i,
+    input  logic                          total_wait_i,
+    // The units of the largest head among the lists that have room in their
+    // function's share and are not stalled, none if zero
+    output logic [                 1:0] largest_o,
 
     // Stalled functions, and a checked take that keeps every list back
     input fdl_pkg::func_vec_t [fdl_pkg::NUM_VCS-1:0] posted_stall_i,
@@ -43,6 +48,7 @@ module fdl_rx_held #(
     output logic                       pick_o,
     output logic                       reserve_o,
     output logic [fdl_pkg::FUNC_W-1:0] reserve_func_o,
+    output logic [                1:0] reserve_units_o,
 
     // For the engine: functions that may have a list picked in this cycle,
     // and a list that waits for room in the total alone
@@ -92,11 +98,15 @@ module fdl_rx_held #(
   logic [RX_HDR_CREDITS-1:0] held_q;
   logic [RX_HDR_CREDITS-1:0] down_q;
   logic [RX_HDR_CREDITS-1:0] reset_q;
-  logic [RX_HDR_CREDITS-1:0] reserved_q;
+  logic [1:0] reserved_q[RX_HDR_CREDITS];
+  // Units of the slot that the link names, kept beside the link
+  logic [1:0] next_units_q[RX_HDR_CREDITS];
 
   // Per list, with the number of entries at its head that a link down or a
   // reset of the function met
   logic [RX_SLOT_W-1:0] head_q[NumLists];
+  logic [1:0] head_units_q[NumLists];
+  logic [1:0] head_units_d[NumLists];
   logic [RX_SLOT_W-1:0] tail_q[NumLists];
   logic [LenW-1:0] len_q[NumLists];
   logic [LenW-1:0] len_d[NumLists];
@@ -112,6 +122,7 @@ module fdl_rx_held #(
   logic [RX_SLOT_W-1:0] append_slot_q;
   logic [FUNC_W-1:0] append_func_q;
   logic append_vc_q;
+  logic [1:0] append_units_q;
   logic [ListW-1:0] append_list;
   logic [NumLists-1:0] join_lists_q;
   logic bounce;
@@ -137,6 +148,7 @@ module fdl_rx_held #(
     append_slot_q  <= append_slot_i;
     append_func_q  <= append_func_i;
     append_vc_q    <= append_vc_i;
+    append_units_q <= append_units_i;
   end
 
   assign append_list = {append_vc_q, append_func_q};
@@ -145,28 +157,35 @@ module fdl_rx_held #(
 
   // ---------------------------------------------------------------------------
   // Pick. A list with down entries at its head comes back whatever the room
-  // and the stall. Which lists may be picked by each rule is registered, and
-  // so is whether the total has room, so the round robin starts from flops
-  // behind a gate or two. The picked list's head slot is registered with the
-  // pick.
+  // and the stall. Which lists may be picked by each rule is registered, with
+  // the room of the head's own units in the share and the total, so the round
+  // robin starts from flops behind one gate. A checked take of the engine or
+  // a bounce keeps the pick back only at the grant, which keeps the engine's
+  // block_pick_q off the arbiter. The picked list's head slot and units are
+  // registered with the pick.
 
   logic [NUM_FUNCTIONS-1:0] in_reset_q;
   logic look_q;
   logic look_bounce_q;
   logic [ListW-1:0] look_list_q;
   logic [RX_SLOT_W-1:0] look_slot_q;
+  logic [1:0] look_units_q;
   logic look_vc_q;
   logic look_down_q;
   logic look_reset_q;
+  logic look_list;
+  logic [RX_SLOT_W-1:0] look_slot;
+  logic [RX_SLOT_W-1:0] look_next;
+  logic [1:0] look_next_units;
 
   logic [NumLists-1:0] down_ready_q, down_ready_d;
   logic [NumLists-1:0] share_ready_q, share_ready_d;
-  logic [NumLists-1:0] waiting;
+  logic [NumLists-1:0][2:0] wanting;
+  logic [2:0] wanting_any;
+  logic [1:0] largest_q;
   logic [NUM_FUNCTIONS-1:0] func_ready_q, func_ready_d;
-  logic total_q;
   logic ahead_q;
-  logic down_open;
-  logic share_open;
+  logic pick_open;
   logic [NumLists-1:0] eligible;
   logic [LenW-1:0] down_count_d[NumLists];
   logic [LenW-1:0] reset_count_d[NumLists];
@@ -177,10 +196,13 @@ module fdl_rx_held #(
   logic [NUM_FUNCTIONS-1:0] pick_func;
   logic pick_valid;
 
-  assign down_open = !block_i;
-  assign share_open = total_q && !block_i;
-  assign eligible = (down_ready_q & {NumLists{down_open}})
-      | (share_ready_q & {NumLists{share_open}});
+  assign look_list = look_q && !look_bounce_q;
+  assign look_slot = look_slot_q;
+  assign look_next = word_q[look_slot][RX_SLOT_W-1:0];
+  assign look_next_units = next_units_q[look_slot];
+
+  assign pick_open = !bounce && !block_i;
+  assign eligible = down_ready_q | share_ready_q;
 
   fdl_rr_arb #(
       .N    (NumLists),
@@ -189,29 +211,32 @@ module fdl_rx_held #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_i      (eligible),
-      .advance_i  (!bounce),
+      .advance_i  (pick_open),
       .gnt_o      (grant),
       .gnt_idx_o  (grant_list),
       .gnt_valid_o(grant_valid)
   );
 
-  // The picked list's head slot is selected by the grant bits themselves,
-  // which keeps the grant's encoder off the path into the lookup register
+  // The picked list's head slot and units are selected by the grant bits
+  // themselves, which keeps the grant's encoder off the path into the lookup
+  // registers
   logic [RX_SLOT_W-1:0] pick_head;
+  logic [1:0] pick_units;
 
   always_comb begin
-    pick_head = '0;
+    pick_head  = '0;
+    pick_units = '0;
     for (int unsigned l = 0; l < NumLists; l++) begin
-      pick_head |= {RX_SLOT_W{grant[l]}} & head_q[l];
+      pick_head  |= {RX_SLOT_W{grant[l]}} & head_q[l];
+      pick_units |= {2{grant[l]}} & head_units_q[l];
     end
   end
 
   // A bounced request takes the lookup stage instead of a pick. Whether a list
   // is picked is formed beside the arbiter, for the share counts.
-  assign pick = bounce ? '0 : grant;
-  assign pick_valid = grant_valid && !bounce;
-  assign pick_o = !bounce && ((down_open && down_ready_q != '0)
-      || (share_open && share_ready_q != '0));
+  assign pick = grant & {NumLists{pick_open}};
+  assign pick_valid = grant_valid && pick_open;
+  assign pick_o = pick_open && eligible != '0;
 
   for (genvar f = 0; f < NUM_FUNCTIONS; f++) begin : gen_pick_func
     assign pick_func[f] = pick[f] || pick[NUM_FUNCTIONS+f];
@@ -225,6 +250,16 @@ module fdl_rx_held #(
   logic look_head_down_q;
   logic [NumLists-1:0] head_reset_q;
 
+  // Room bits for one, two or three units, by the units of a list's head
+  function automatic logic units_fit(logic [2:0] fits, logic [1:0] units);
+    unique case (units)
+      2'd1: return fits[0];
+      2'd2: return fits[1];
+      2'd3: return fits[2];
+      default: return 1'b0;
+    endcase
+  endfunction
+
   // List lengths and stale counts. The list only grows at its tail, so a link
   // down or a cycle of a reset marks the entries that are in it now. Each is
   // formed with and without a pick, and the pick selects last.
@@ -232,6 +267,8 @@ module fdl_rx_held #(
     localparam int unsigned Func = l % NUM_FUNCTIONS;
     localparam int unsigned Vc = l / NUM_FUNCTIONS;
     logic join_here;
+    logic head_set;
+    logic head_moves;
     logic [LenW-1:0] len_kept;
     logic [LenW-1:0] len_picked;
     logic [LenW-1:0] down_kept;
@@ -241,7 +278,12 @@ module fdl_rx_held #(
     logic listed_next;
     logic ready_next;
 
+    // An append to an empty list sets its head. A list that still has
+    // entries after its pick moves its head on at the lookup, and an append
+    // to it only links the tail.
     assign join_here = join_lists_q[l];
+    assign head_set = join_here && len_q[l] == '0;
+    assign head_moves = look_list && look_list_q == ListW'(l) && len_q[l] != '0;
 
     always_comb begin
       len_kept = len_q[l] + LenW'(join_here);
@@ -255,6 +297,8 @@ module fdl_rx_held #(
       reset_picked = func_in_reset_i[Func] ? len_picked
           : (reset_count_q[l] != '0) ? reset_count_q[l] - LenW'(1) : '0;
       reset_count_d[l] = pick[l] ? reset_picked : reset_kept;
+      head_units_d[l] = head_set ? append_units_q
+          : head_moves ? look_next_units : head_units_q[l];
       // Neither list of a function is picked in the cycle after a pick of
       // either. The picked list's head has not moved on yet, and the share
       // bits of the function do not hold the pick's reservation yet. The pick
@@ -263,8 +307,12 @@ module fdl_rx_held #(
       listed_next = len_q[l] != '0 || join_here;
       ready_next = listed_next && !pick_func[Func];
       down_ready_d[l] = ready_next && (link_down_i || down_count_q[l] != '0);
-      share_ready_d[l] = ready_next && !posted_stall_i[Vc][Func] && release_share_i[Func];
-      waiting[l] = listed_next && !posted_stall_i[Vc][Func] && share_room_i[Func];
+      share_ready_d[l] = ready_next && !posted_stall_i[Vc][Func]
+          && units_fit(release_i[Func], head_units_d[l]);
+      for (int unsigned k = 0; k < 3; k++) begin
+        wanting[l][k] = listed_next && !posted_stall_i[Vc][Func] && head_units_d[l] == 2'(k + 1)
+            && share_room_i[Func][k];
+      end
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -275,6 +323,9 @@ module fdl_rx_held #(
         down_ready_q[l]  <= 1'b0;
         share_ready_q[l] <= 1'b0;
         head_reset_q[l]  <= 1'b0;
+        head_q[l]        <= '0;
+        head_units_q[l]  <= '0;
+        tail_q[l]        <= '0;
       end else begin
         len_q[l]         <= len_d[l];
         down_count_q[l]  <= down_count_d[l];
@@ -282,35 +333,57 @@ module fdl_rx_held #(
         down_ready_q[l]  <= down_ready_d[l];
         share_ready_q[l] <= share_ready_d[l];
         head_reset_q[l]  <= reset_count_q[l] != '0;
+        head_units_q[l]  <= head_units_d[l];
+        if (head_set) begin
+          head_q[l] <= append_slot_q;
+        end else if (head_moves) begin
+          head_q[l] <= look_next;
+        end
+        if (join_here) begin
+          tail_q[l] <= append_slot_q;
+        end
       end
     end
 
     `FDL_ASSERT(StaleWithinLength, down_count_q[l] <= len_q[l] && reset_count_q[l] <= len_q[l])
+    `FDL_ASSERT(ListedHasUnits, len_q[l] != '0 |-> head_units_q[l] != '0)
   end
 
   // The engine allows for a pick of its request's function in the cycle of
-  // its take. A list waits for the total alone while its function has room
-  // for three units, whatever the engine takes in this cycle.
+  // its take
   for (genvar f = 0; f < NUM_FUNCTIONS; f++) begin : gen_func_ready
     assign func_ready_d[f] = share_ready_d[f] || share_ready_d[NUM_FUNCTIONS+f];
+  end
+
+  // The largest head among the lists that want only room in the total, with
+  // room in the share whatever the engine takes in this cycle. While it does
+  // not fit, no list is picked and the lists wait for the total in their
+  // round robin's turn, since smaller heads would otherwise take every unit
+  // that comes back.
+  always_comb begin
+    wanting_any = '0;
+    for (int unsigned l = 0; l < NumLists; l++) begin
+      wanting_any |= wanting[l];
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       look_q       <= 1'b0;
-      total_q      <= 1'b0;
       ahead_q      <= 1'b0;
+      largest_q    <= '0;
       func_ready_q <= '0;
     end else begin
       look_q       <= pick_valid || bounce;
-      total_q      <= release_total_i;
-      ahead_q      <= waiting != '0 && !release_total_i;
+      ahead_q      <= total_wait_i;
+      largest_q    <= wanting_any[2] ? 2'd3 : wanting_any[1] ? 2'd2 : wanting_any[0] ? 2'd1 : 2'd0;
       func_ready_q <= func_ready_d;
     end
   end
 
   assign func_ready_o  = func_ready_q;
   assign lists_ahead_o = ahead_q;
+  assign largest_o     = largest_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -326,25 +399,20 @@ module fdl_rx_held #(
     look_bounce_q <= bounce;
     look_list_q   <= bounce ? append_list : grant_list;
     look_slot_q   <= bounce ? append_slot_q : pick_head;
+    look_units_q  <= pick_units;
     look_vc_q     <= bounce ? append_vc_q : grant_list[ListW-1];
     look_down_q   <= bounce || link_down_i;
     look_reset_q  <= bounce && append_reset_q;
   end
 
   // ---------------------------------------------------------------------------
-  // Lookup of the picked list's head, and the list's new head
+  // Lookup of the picked list's head
 
   logic [FUNC_W-1:0] look_func;
-  logic [RX_SLOT_W-1:0] look_slot;
-  logic [RX_SLOT_W-1:0] look_next;
   logic look_down;
   logic look_reset;
-  logic look_list;
 
-  assign look_list = look_q && !look_bounce_q;
   assign look_func = look_list_q[FUNC_W-1:0];
-  assign look_slot = look_slot_q;
-  assign look_next = word_q[look_slot][RX_SLOT_W-1:0];
   assign look_down = look_down_q || link_down_i || (look_list && look_head_down_q);
   // A reset in the cycle of the pick is taken from a register here as well
   assign look_reset = look_reset_q || reset_q[look_slot] || func_in_reset_i[look_func]
@@ -353,39 +421,13 @@ module fdl_rx_held #(
   assign renumber_o = look_q;
   assign renumber_func_o = look_func;
 
-  // A request whose pick did not find it down reserves its three units now,
-  // which the counts hold from the next cycle. The slot keeps a reserved bit,
-  // and the engine gives the units back as the request leaves it, also when a
-  // link down in the cycle of the pick or of this lookup marks it down.
+  // A request whose pick did not find it down reserves its own units now,
+  // which the counts hold from the next cycle. The slot keeps them, and the
+  // engine gives them back as the request leaves it, also when a link down in
+  // the cycle of the pick or of this lookup marks it down.
   assign reserve_o = look_list && !look_head_down_q;
   assign reserve_func_o = look_func;
-
-  // An append to an empty list sets its head. A list that still has entries
-  // after the pick moves its head on, and an append to it only links the tail.
-  for (genvar l = 0; l < NumLists; l++) begin : gen_ends
-    logic join_here;
-    logic head_set;
-    logic head_moves;
-    assign join_here = join_lists_q[l];
-    assign head_set = join_here && len_q[l] == '0;
-    assign head_moves = look_list && look_list_q == ListW'(l) && len_q[l] != '0;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        head_q[l] <= '0;
-        tail_q[l] <= '0;
-      end else begin
-        if (head_set) begin
-          head_q[l] <= append_slot_q;
-        end else if (head_moves) begin
-          head_q[l] <= look_next;
-        end
-        if (join_here) begin
-          tail_q[l] <= append_slot_q;
-        end
-      end
-    end
-  end
+  assign reserve_units_o = look_units_q;
 
   // ---------------------------------------------------------------------------
   // Slot state
@@ -432,10 +474,11 @@ module fdl_rx_held #(
         word_q[s]     <= renumber_seq_i;
         down_q[s]     <= look_down;
         reset_q[s]    <= look_reset;
-        reserved_q[s] <= reserve_o;
+        reserved_q[s] <= reserve_o ? look_units_q : 2'd0;
       end else begin
         if (link_valid && link_slot == RX_SLOT_W'(s)) begin
-          word_q[s] <= RX_SEQ_W'(append_slot_q);
+          word_q[s]       <= RX_SEQ_W'(append_slot_q);
+          next_units_q[s] <= append_units_q;
         end
         if (join_here) begin
           reset_q[s] <= append_reset_q;
@@ -450,7 +493,7 @@ module fdl_rx_held #(
           held: held_q[read_slot_i],
           down: held_q[read_slot_i] && down_q[read_slot_i],
           reset: held_q[read_slot_i] && reset_q[read_slot_i],
-          reserved: held_q[read_slot_i] && reserved_q[read_slot_i]
+          reserved: held_q[read_slot_i] ? reserved_q[read_slot_i] : 2'd0
       };
   assign read_seq_o = word_q[read_slot_i];
 
@@ -476,6 +519,7 @@ module fdl_rx_held #(
 `ifndef SYNTHESIS
   logic [RX_HDR_CREDITS-1:0] listed_q;
   logic [ListW-1:0] slot_list_q[RX_HDR_CREDITS];
+  logic [1:0] slot_units_q[RX_HDR_CREDITS];
   int unsigned listed_total;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -488,7 +532,10 @@ module fdl_rx_held #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (join_list) slot_list_q[append_slot_q] <= append_list;
+    if (join_list) begin
+      slot_list_q[append_slot_q]  <= append_list;
+      slot_units_q[append_slot_q] <= append_units_q;
+    end
   end
 
   always_comb begin
@@ -502,6 +549,7 @@ module fdl_rx_held #(
   `FDL_ASSERT(JoinOneList, join_lists_q == (join_list ? NumLists'(1) << append_list : '0))
   `FDL_ASSERT(LookListed, look_list |-> listed_q[look_slot])
   `FDL_ASSERT(LookOwnList, look_list |-> slot_list_q[look_slot] == look_list_q)
+  `FDL_ASSERT(ReserveOwnUnits, reserve_o |-> look_units_q == slot_units_q[look_slot])
   `FDL_ASSERT(BounceNotListed, bounce |-> !listed_q[append_slot_q])
   // A length drops at the pick, a cycle before its head is looked up
   `FDL_ASSERT(LengthsMatchListed, listed_total + int'(look_list) == $countones(listed_q))
@@ -539,10 +587,12 @@ module fdl_rx_held #(
   `FDL_ASSERT(AppendNotBack, append_q |-> !held_q[append_slot_q])
 
   `FDL_ASSERT(JoinKnown, join_list |-> !$isunknown({append_slot_q, append_func_q}))
+  `FDL_ASSERT(JoinOfUnits, join_list |-> append_units_q != 2'd0)
   `FDL_ASSERT_KNOWN(BackKnown, back_o)
   `FDL_COVER(BackForRoom, look_list && !look_down)
   `FDL_COVER(BackForLinkDown, look_list && look_down)
   `FDL_COVER(ReservedAndDown, reserve_o && look_down)
+  `FDL_COVER(OneUnitReserved, reserve_o && reserve_units_o == 2'd1)
   `FDL_COVER(Bounced, bounce)
   `FDL_COVER(BackAfterReset, look_list && look_reset && !func_in_reset_i[look_func])
   `FDL_COVER(ListStalled, len_q[0] != '0 && posted_stall_i[0][0])

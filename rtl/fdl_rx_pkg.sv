@@ -48,12 +48,12 @@ package fdl_rx_pkg;
 
   // Marks of a non-posted request that was held for its completion share and
   // came back: held, a link down or a reset of its function met it there, and
-  // it reserved three units of its share on its way back
+  // the units of its share that it reserved on its way back (none if zero)
   typedef struct packed {
-    logic held;
-    logic down;
-    logic reset;
-    logic reserved;
+    logic       held;
+    logic       down;
+    logic       reset;
+    logic [1:0] reserved;
   } rx_marks_t;
 
   // One lane of the input pair, with the target function of a first beat

@@ -1,7 +1,7 @@
 // Completion shares of the receive buffer. We count per function the units of
 // the completions that its dispatched non-posted requests will make, and give
 // them back as the transmit queues pop the completions or a request ends
-// without one. A held request on its way back reserves three units from the
+// without one. A held request on its way back reserves its own units from the
 // cycle after its list is picked until it leaves the engine. We also count per
 // function and VC the requests held and not yet back at the engine, because
 // the new requests of that function and VC are held behind them.
@@ -30,6 +30,7 @@ module fdl_rx_shares #(
     input logic                       take_flr_i,
     input logic                       take_stalled_i,
     input logic                       release_i,
+    input logic [                1:0] release_units_i,
     input logic                       hold_i,
     input logic                       arrived_i,
     input logic [fdl_pkg::FUNC_W-1:0] engine_func_i,
@@ -53,6 +54,7 @@ module fdl_rx_shares #(
     input logic                       pick_i,
     input logic                       reserve_i,
     input logic [fdl_pkg::FUNC_W-1:0] reserve_func_i,
+    input logic [                1:0] reserve_units_i,
 
     input  fdl_pkg::func_vec_t [fdl_pkg::NUM_VCS-1:0] posted_stall_i,
     output fdl_pkg::func_vec_t [fdl_pkg::NUM_VCS-1:0] posted_stall_o,
@@ -75,13 +77,16 @@ module fdl_rx_shares #(
     output logic                                        pending_vc_o,
     output logic               [              1:0]      pending_units_o,
 
-    // For the held lists, after this cycle's updates: functions with room for
-    // three more units besides this cycle's take, the same without the take,
-    // and whether three more units fit in the total besides this cycle's take
-    // and pick and any take in the next cycle
-    output logic [NUM_FUNCTIONS-1:0] release_share_o,
-    output logic [NUM_FUNCTIONS-1:0] share_room_o,
-    output logic                     release_total_o
+    // For the held lists, after this cycle's updates, per function for one,
+    // two and three more units: room in the share besides this cycle's take
+    // and in the total besides this cycle's take and pick and any take in the
+    // next cycle, for the units and for the largest head of the lists that
+    // want room, and room in the share without the take. Also whether that
+    // largest head does not fit in the total.
+    input  logic [                 1:0] largest_i,
+    output logic [NUM_FUNCTIONS-1:0][2:0] release_o,
+    output logic [NUM_FUNCTIONS-1:0][2:0] share_room_o,
+    output logic                          total_wait_o
 );
 
   import fdl_pkg::*;
@@ -104,6 +109,7 @@ module fdl_rx_shares #(
   logic [1:0] take_units_q;
   logic take_flr_q;
   logic release_q;
+  logic [1:0] release_units_q;
   logic hold_q;
   logic arrived_q;
   logic [FUNC_W-1:0] engine_func_q;
@@ -149,6 +155,7 @@ module fdl_rx_shares #(
     take_back_q     <= take_back_i;
     take_units_q    <= take_units_i;
     take_flr_q      <= take_flr_i;
+    release_units_q <= release_units_i;
     engine_func_q   <= engine_func_i;
     engine_vc_q     <= engine_vc_i;
     give_func_q[0]  <= cpl_done_func_i;
@@ -164,8 +171,8 @@ module fdl_rx_shares #(
     logic [TotalW+2:0] total_adds;
     logic [TotalW+2:0] total_subs;
     total_adds = (TotalW + 3)'(take_q ? take_units_q : 2'd0)
-        + (TotalW + 3)'(reserve_i ? MaxUnits : 0);
-    total_subs = (TotalW + 3)'(release_q ? MaxUnits : 0);
+        + (TotalW + 3)'(reserve_i ? reserve_units_i : 2'd0);
+    total_subs = (TotalW + 3)'(release_q ? release_units_q : 2'd0);
     for (int unsigned g = 0; g < NumGives; g++) begin
       if (give_q[g]) begin
         total_subs += (TotalW + 3)'(give_units_q[g]);
@@ -178,8 +185,8 @@ module fdl_rx_shares #(
       logic engine_here;
       engine_here = engine_func_q == FUNC_W'(f);
       adds = (CountW + 3)'((take_q && engine_here) ? take_units_q : 2'd0)
-          + (CountW + 3)'((reserve_i && reserve_func_i == FUNC_W'(f)) ? MaxUnits : 0);
-      subs = (CountW + 3)'((release_q && engine_here) ? MaxUnits : 0);
+          + (CountW + 3)'((reserve_i && reserve_func_i == FUNC_W'(f)) ? reserve_units_i : 2'd0);
+      subs = (CountW + 3)'((release_q && engine_here) ? release_units_q : 2'd0);
       for (int unsigned g = 0; g < NumGives; g++) begin
         if (give_q[g] && give_func_q[g] == FUNC_W'(f)) begin
           subs += (CountW + 3)'(give_units_q[g]);
@@ -214,30 +221,42 @@ module fdl_rx_shares #(
     end
   end
 
-  // A held request comes back while three units fit. The counts hold this
+  // A held request comes back while its own units fit. The counts hold this
   // cycle's take and the reservation of this cycle's pick only from the next
   // cycle, so both are added here. The engine's take is too late for this
   // path, so the units of the new request at its head are added whether it
-  // is taken or not. A function's lists are never picked in the cycle after a pick of
-  // either, and the engine allows for a pick of its own function in the cycle
-  // of its take, so the share needs nothing more. The total allows for a take
-  // of three units in the cycle of the pick, because the engine's check of the
-  // total does not look at the pick.
+  // is taken or not. A function's lists are never picked in the cycle after a
+  // pick of either, and the engine allows for a pick of its own function in
+  // the cycle of its take, so the share needs nothing more. The total allows
+  // for a take of three units in the cycle of the pick, and for three units
+  // of this cycle's pick, because the engine's check of the total does not
+  // look at the pick and the pick's own units are not known here.
   logic [1:0] take_new_units;
-  logic [MaxUnits:0] total_after_pick;
+  logic [2:0] total_ok;
+  logic largest_ok;
 
   assign take_new_units = claim_i ? take_units_i : 2'd0;
 
   always_comb begin
-    for (int unsigned t = 0; t <= MaxUnits; t++) begin
-      total_after_pick[t] = pick_i ? total_plain[3*MaxUnits+t] : total_plain[2*MaxUnits+t];
+    for (int unsigned k = 0; k < MaxUnits; k++) begin
+      total_ok[k] = pick_i ? total_plain[2*MaxUnits+32'(take_new_units)+k+1]
+          : total_plain[MaxUnits+32'(take_new_units)+k+1];
     end
-    release_total_o = total_after_pick[take_new_units];
+    unique case (largest_i)
+      2'd1: largest_ok = total_ok[0];
+      2'd2: largest_ok = total_ok[1];
+      2'd3: largest_ok = total_ok[2];
+      default: largest_ok = 1'b1;
+    endcase
+    total_wait_o = !largest_ok;
     for (int unsigned f = 0; f < NUM_FUNCTIONS; f++) begin
       logic take_here;
       take_here = engine_func_i == FUNC_W'(f);
-      share_room_o[f] = fits_d[f][MaxUnits-1];
-      release_share_o[f] = fits_d[f][MaxUnits-1+(take_here ? 32'(take_new_units) : 0)];
+      for (int unsigned k = 0; k < MaxUnits; k++) begin
+        release_o[f][k] = total_ok[k] && largest_ok
+            && fits_d[f][k+(take_here ? 32'(take_new_units) : 0)];
+        share_room_o[f][k] = fits_d[f][k];
+      end
     end
   end
 
@@ -314,7 +333,8 @@ module fdl_rx_shares #(
             + int'(take_q && take_flr_q && engine_func_q == FUNC_W'(f));
         flr_bound_q[f] <= (bound > int'(count_d[f])) ? int'(count_d[f]) : bound;
       end
-      reserved_q <= reserved_q + (reserve_i ? MaxUnits : 0) - (release_q ? MaxUnits : 0);
+      reserved_q <= reserved_q + (reserve_i ? 32'(reserve_units_i) : 0)
+          - (release_q ? 32'(release_units_q) : 0);
     end
   end
 
@@ -331,7 +351,7 @@ module fdl_rx_shares #(
 
   `FDL_ASSERT(OthersWithinTotal, int'(total_q) - int'(flr_bound_sum) <= int'(TOTAL_SHARE))
   `FDL_ASSERT(ReservedWithinTotal, reserved_q <= 32'(total_q))
-  `FDL_ASSERT(ReleaseWasReserved, release_q |-> reserved_q >= MaxUnits)
+  `FDL_ASSERT(ReleaseWasReserved, release_q |-> reserved_q >= 32'(release_units_q))
 `endif
 
   for (genvar f = 0; f < NUM_FUNCTIONS; f++) begin : gen_check
@@ -339,7 +359,7 @@ module fdl_rx_shares #(
     logic [CountW+2:0] takes_here;
 
     always_comb begin
-      gives_here = (release_q && engine_func_q == FUNC_W'(f)) ? (CountW + 3)'(MaxUnits) : '0;
+      gives_here = (release_q && engine_func_q == FUNC_W'(f)) ? (CountW + 3)'(release_units_q) : '0;
       for (int unsigned g = 0; g < NumGives; g++) begin
         if (give_q[g] && give_func_q[g] == FUNC_W'(f)) begin
           gives_here += (CountW + 3)'(give_units_q[g]);
@@ -378,6 +398,8 @@ module fdl_rx_shares #(
   `FDL_ASSERT(NewTakeClaimed, take_i && !take_back_i |-> claim_i)
   `FDL_ASSERT(BackTakeReleases, take_i && take_back_i |-> release_i)
   `FDL_ASSERT(ReleaseOnArrival, release_i |-> arrived_i)
+  `FDL_ASSERT(ReserveOfUnits, reserve_i |-> reserve_units_i != 2'd0)
+  `FDL_ASSERT(ReleaseOfUnits, release_i |-> release_units_i != 2'd0)
   `FDL_ASSERT_KNOWN(FitsKnown, {fits_q[0], total_fits_q, flr_fits_q})
   `FDL_COVER(FunctionAtShare, !fits_q[0][MaxUnits-1] && total_fits_q[2*MaxUnits-1])
   `FDL_COVER(TotalAtShare, !total_fits_q[MaxUnits-1])

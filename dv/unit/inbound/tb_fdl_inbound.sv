@@ -618,9 +618,9 @@ module tb_fdl_inbound;
   endfunction
 
   task automatic build_share_stream();
-    // With +share=held_order the function fills its share with one-line reads
-    // and the rest of the stream comes later
-    if (share_case == "held_order") begin
+    // With +share=held_order or held_units the function fills its share with
+    // one-line reads and the rest of the stream comes later
+    if (share_case inside {"held_order", "held_units"}) begin
       for (int unsigned n = 0; n < FuncShare; n++) begin
         add_read(bar_addr(ShareFunc, ShareBase + n * LINE_BYTES), LINE_DW, 1'b0, ShareFunc,
                  1'b0);
@@ -709,7 +709,7 @@ module tb_fdl_inbound;
         errors++;
       end
       if (order_open && request_key(mgr_rd.hdr) == order_key) begin
-        $display("held_order: read tag %0d carried out after %0d units came back, bound %0d",
+        $display("%s: read tag %0d carried out after %0d units came back, bound %0d", share_case,
                  order_key, order_units_back, order_units_bound);
         order_open = 1'b0;
       end
@@ -734,11 +734,12 @@ module tb_fdl_inbound;
 
   task automatic share_events();
     longint unsigned give_up;
-    if (share_case inside {"flr", "held_order", "stall", "stall_half", "vc_lists",
+    if (share_case inside {"flr", "held_order", "held_units", "stall", "stall_half", "vc_lists",
                            "lists_first", "down_reserved"}) begin
       unique case (share_case)
         "flr": flr_events();
         "held_order": held_order_events();
+        "held_units": held_units_events();
         "stall": stall_events();
         "stall_half": stall_half_events();
         "vc_lists": vc_lists_events();
@@ -1033,8 +1034,8 @@ module tb_fdl_inbound;
   // slowly than the reads arrive. The two-line read must be carried out before
   // every read of its function that arrived after it. Nothing of the function
   // waits ahead of it, so it must also be carried out once the units given
-  // back leave room for three units in the share, which a held request needs
-  // to come back, and before the next unit comes back.
+  // back leave room for its own two units in the share, and before the next
+  // unit comes back.
   localparam int unsigned OrderLaterReads = 24;
   localparam int unsigned OrderArrivalGap = 40;
   localparam int unsigned OrderGiveGap = 150;
@@ -1097,7 +1098,7 @@ module tb_fdl_inbound;
              ShareFunc, 1'b0);
     order_key = last_key();
     while (!accept_cycle.exists(order_key)) @(posedge clk);
-    order_units_bound = outstanding[ShareFunc] - int'(FuncShare - MaxUnits);
+    order_units_bound = outstanding[ShareFunc] - int'(FuncShare - ShareReadUnits);
     order_units_back = 0;
     order_open = 1'b1;
     trickle_gap = OrderGiveGap;
@@ -1115,6 +1116,56 @@ module tb_fdl_inbound;
              order_units_back);
       errors++;
       order_open = 1'b0;
+    end
+    release_withheld();
+    stream_open = 1'b0;
+  endtask
+
+  // Held requests of one and two units. The share function holds its share in
+  // one-line reads, and each read of HeldUnitsSizes arrives alone and is held.
+  // The testbench gives the function's units back one at a time, and each
+  // read must be carried out once the units given back leave room for its own
+  // units in the share, and before the next unit comes back.
+  localparam int unsigned HeldUnitsSizes[5] = '{1, 2, 1, 1, 2};
+  localparam int unsigned HeldUnitsLine = 160;
+
+  task automatic held_units_events();
+    longint unsigned give_up;
+    for (int unsigned n = 0; n < $size(HeldUnitsSizes); n++) begin
+      int unsigned units;
+      units = HeldUnitsSizes[n];
+      give_up = cycle + 4000;
+      while (outstanding[ShareFunc] != int'(FuncShare) && cycle < give_up) @(posedge clk);
+      repeat (50) @(posedge clk);
+      if (outstanding[ShareFunc] != int'(FuncShare)) begin
+        $error("function %0d holds %0d units, not its share", ShareFunc, outstanding[ShareFunc]);
+        errors++;
+      end
+
+      // A one-unit read asks for half a line, a two-unit read for two lines
+      add_read(bar_addr(ShareFunc, ShareBase + (HeldUnitsLine + 2 * n) * LINE_BYTES),
+               (units == 1) ? LINE_DW / 2 : 2 * LINE_DW, 1'b0, ShareFunc, 1'b0);
+      order_key = last_key();
+      while (!accept_cycle.exists(order_key)) @(posedge clk);
+      repeat (OrderArrivalGap) @(posedge clk);
+      if (read_taken.exists(order_key)) begin
+        $error("read tag %0d of %0d units carried out beyond its function's share", order_key,
+               units);
+        errors++;
+      end
+      order_units_bound = outstanding[ShareFunc] - int'(FuncShare - units);
+      order_units_back = 0;
+      order_open = 1'b1;
+      trickle_gap = OrderGiveGap;
+      give_up = cycle + OrderGiveGap * (MaxUnits + 2);
+      while (order_open && cycle < give_up) @(posedge clk);
+      trickle_gap = 0;
+      if (order_open) begin
+        $error("held read tag %0d of %0d units not carried out after %0d units came back",
+               order_key, units, order_units_back);
+        errors++;
+        order_open = 1'b0;
+      end
     end
     release_withheld();
     stream_open = 1'b0;
