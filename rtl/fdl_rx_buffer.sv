@@ -7,9 +7,10 @@
 // (posted, non-posted) dispatch each queue in order to the AXI manager, the
 // function manager, the message port, the ATC or a UR completion, and every
 // departure returns its credits. A non-posted request whose completion would
-// pass its function's completion share or the total, whose function and VC
-// have requests held, or are stalled while the total would pass 64 with it,
-// waits in a held list of its function and VC until there is room. This module only wires its parts: the input lanes
+// pass its function's completion share or the total (112 while its function
+// holds units), whose function and VC have requests held, or are stalled
+// while the total would pass 64 with it, waits in a held list of its function
+// and VC until there is room. This module only wires its parts: the input lanes
 // (fdl_rx_input),
 // allocation (fdl_rx_alloc), queues (fdl_rx_queues), header and line stores
 // (fdl_rx_hdr_store, fdl_rx_line_store), the marks of TLPs queued before a
@@ -344,6 +345,8 @@ module fdl_rx_buffer #(
   logic [8:0] total_fits;
   logic [8:0] flr_fits;
   logic [11:0] stall_fits;
+  logic [11:0] held_fits;
+  logic [NUM_FUNCTIONS-1:0] holds;
   func_vec_t [NUM_VCS-1:0] held_any;
   func_vec_t [NUM_VCS-1:0] held_one;
   func_vec_t [NUM_VCS-1:0] posted_stall;
@@ -358,6 +361,7 @@ module fdl_rx_buffer #(
   logic [FUNC_W-1:0] reserve_func;
   logic [1:0] reserve_units;
   logic [NUM_FUNCTIONS-1:0] func_ready;
+  logic lists_ready;
   logic lists_ahead;
   logic [1:0] take;
   logic [1:0] claim;
@@ -411,6 +415,8 @@ module fdl_rx_buffer #(
         .total_fits_i     (total_fits),
         .flr_fits_i       (flr_fits),
         .stall_fits_i     (stall_fits),
+        .held_fits_i      (held_fits),
+        .holds_i          (holds),
         .held_any_i       (held_any),
         .held_one_i       (held_one),
         .posted_stall_i   (posted_stall),
@@ -424,6 +430,7 @@ module fdl_rx_buffer #(
         .reserve_func_i   (reserve_func),
         .reserve_units_i  (reserve_units),
         .func_ready_i     (func_ready),
+        .lists_ready_i    (lists_ready),
         .lists_ahead_i    (lists_ahead),
         .p_retired_i      (p_retired_o),
         .take_o           (take[s]),
@@ -536,8 +543,9 @@ module fdl_rx_buffer #(
 
   logic [NUM_FUNCTIONS-1:0][2:0] list_release;
   logic [NUM_FUNCTIONS-1:0][2:0] list_share_room;
+  logic [NUM_FUNCTIONS-1:0] list_holder;
   logic list_total_wait;
-  logic [1:0] list_largest;
+  logic [1:0][1:0] list_largest;
 
   fdl_rx_shares #(
       .NUM_FUNCTIONS(NUM_FUNCTIONS)
@@ -575,6 +583,8 @@ module fdl_rx_buffer #(
       .total_fits_o     (total_fits),
       .flr_fits_o       (flr_fits),
       .stall_fits_o     (stall_fits),
+      .held_fits_o      (held_fits),
+      .holds_o          (holds),
       .held_any_o       (held_any),
       .held_one_o       (held_one),
       .pending_take_o   (pending_take),
@@ -586,6 +596,7 @@ module fdl_rx_buffer #(
       .largest_i        (list_largest),
       .release_o        (list_release),
       .share_room_o     (list_share_room),
+      .holder_o         (list_holder),
       .total_wait_o     (list_total_wait)
   );
 
@@ -605,6 +616,7 @@ module fdl_rx_buffer #(
       .append_units_i (append_units),
       .release_i      (list_release),
       .share_room_i   (list_share_room),
+      .holder_i       (list_holder),
       .total_wait_i   (list_total_wait),
       .largest_o      (list_largest),
       .posted_stall_i (posted_stall),
@@ -614,6 +626,7 @@ module fdl_rx_buffer #(
       .reserve_func_o (reserve_func),
       .reserve_units_o(reserve_units),
       .func_ready_o   (func_ready),
+      .lists_ready_o  (lists_ready),
       .lists_ahead_o  (lists_ahead),
       .renumber_o     (renumber),
       .renumber_func_o(renumber_func),

@@ -33,15 +33,18 @@ module fdl_rx_engine #(
     input logic [NUM_FUNCTIONS-1:0] func_contained_i,
 
     // Completion shares: which numbers of units fit, also in the total that
-    // stalled functions may take, the functions and VCs with requests held or
-    // stalled, the request of the cycle before and the
-    // reservation of this cycle that are not counted in them yet, the
-    // functions that may have a list picked in this cycle, and a list that
-    // waits for the total. Also the posted progress that reads wait for.
+    // stalled functions may take and in that of functions that hold units,
+    // the functions that hold units, the functions and VCs with requests held
+    // or stalled, the request of the cycle before and the reservation of this
+    // cycle that are not counted in them yet, the functions that may have a
+    // list picked in this cycle, any list that may, and a list that waits for
+    // the total. Also the posted progress that reads wait for.
     input  logic               [   NUM_FUNCTIONS-1:0][                  8:0] fits_i,
     input  logic               [                 8:0]                        total_fits_i,
     input  logic               [                 8:0]                        flr_fits_i,
     input  logic               [                11:0]                        stall_fits_i,
+    input  logic               [                11:0]                        held_fits_i,
+    input  logic               [   NUM_FUNCTIONS-1:0]                        holds_i,
     input  fdl_pkg::func_vec_t [fdl_pkg::NUM_VCS-1:0]                        held_any_i,
     input  fdl_pkg::func_vec_t [fdl_pkg::NUM_VCS-1:0]                        held_one_i,
     input  fdl_pkg::func_vec_t [fdl_pkg::NUM_VCS-1:0]                        posted_stall_i,
@@ -55,6 +58,7 @@ module fdl_rx_engine #(
     input  logic               [ fdl_pkg::FUNC_W-1:0]                        reserve_func_i,
     input  logic               [                 1:0]                        reserve_units_i,
     input  logic               [   NUM_FUNCTIONS-1:0]                        func_ready_i,
+    input  logic                                                             lists_ready_i,
     input  logic                                                             lists_ahead_i,
     input  logic               [fdl_pkg::NUM_VCS-1:0][fdl_pkg::TICKET_W-1:0] p_retired_i,
 
@@ -171,7 +175,10 @@ module fdl_rx_engine #(
   // pick of another function's list allows for this take in the total itself. The
   // pick does not allow for the limit of stalled functions, and a pick in the
   // decision cycle of a request with a line lands before its take, so that
-  // request leaves room for three more units.
+  // request leaves room for three more units. A request of a function that
+  // holds units, counting those not yet in the registered bit, must also keep
+  // the total within 112, with room for a pick of any list in this cycle,
+  // because a pick of a function that holds none checks against 128 only.
   always_comb begin
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
       logic [TICKET_W-1:0] ticket_gap;
@@ -184,6 +191,10 @@ module fdl_rx_engine #(
       logic room;
       logic behind;
       logic stall_room;
+      logic holds_plain;
+      logic holds;
+      logic held_room;
+      logic held_room_plain;
       func = share_func(rec_i[v]);
       fits = fits_i[func];
       pending_here = pending_func_i == func;
@@ -196,7 +207,13 @@ module fdl_rx_engine #(
       if (func_ready_i[func]) begin
         own_step = own_step + 4'd3;
       end
-      room = own_step < 4'd9 && fits[own_step] && total_fits_i[total_step];
+      holds_plain = holds_i[func] || (pending_take_i && pending_here)
+          || (reserve_i && reserve_func_i == func);
+      holds = holds_plain || func_ready_i[func];
+      held_room_plain = held_fits_i[total_step];
+      held_room = lists_ready_i ? held_fits_i[total_step+4'd3] : held_room_plain;
+      room = own_step < 4'd9 && fits[own_step] && total_fits_i[total_step]
+          && (!holds || held_room);
       stall_room = tlp_has_data(rec_i[v].hdr.tlp_type) ? stall_fits_i[total_step + 4'd3]
           : stall_fits_i[total_step];
       head_stalled[v] = posted_stall_i[v][func];
@@ -210,7 +227,8 @@ module fdl_rx_engine #(
       head_back[v] = rec_marks_i[v].held;
       head_behind[v] = behind;
       head_short[v] = head_counted[v] && !head_back[v] && !rec_i[v].flr
-          && !(fits[head_own_step[v]] && total_fits_i[total_step]);
+          && !(fits[head_own_step[v]] && total_fits_i[total_step]
+               && (!holds_plain || held_room_plain));
       head_full[v] = head_counted[v] && !head_back[v] && (rec_i[v].flr ? !flr_fits_i[total_step]
           : !room || behind || lists_ahead_i || (head_stalled[v] && !stall_room));
       head_hold[v] = head_full[v] && !rec_i[v].flr;

@@ -30,14 +30,17 @@ module fdl_rx_held #(
 
     // Room after this cycle's updates, per function for one, two and three
     // units: room for a pick in the next cycle, in the share and the total
-    // with the largest head below, and room in the share alone. Also whether
-    // the largest head does not fit in the total.
+    // with the largest head of its kind below, and room in the share alone.
+    // Also the functions that hold units, and whether the largest head of
+    // either kind does not fit in its total.
     input  logic [NUM_FUNCTIONS-1:0][2:0] release_i,
     input  logic [NUM_FUNCTIONS-1:0][2:0] share_room_i,
+    input  logic [NUM_FUNCTIONS-1:0]      holder_i,
     input  logic                          total_wait_i,
     // The units of the largest head among the lists that have room in their
-    // function's share and are not stalled, none if zero
-    output logic [                 1:0] largest_o,
+    // function's share and are not stalled, none if zero, for functions that
+    // hold none and for those that hold units
+    output logic [                 1:0][1:0] largest_o,
 
     // Stalled functions, and a checked take that keeps every list back
     input fdl_pkg::func_vec_t [fdl_pkg::NUM_VCS-1:0] posted_stall_i,
@@ -51,8 +54,9 @@ module fdl_rx_held #(
     output logic [                1:0] reserve_units_o,
 
     // For the engine: functions that may have a list picked in this cycle,
-    // and a list that waits for room in the total alone
+    // any list that may, and a list that waits for room in the total alone
     output logic [NUM_FUNCTIONS-1:0] func_ready_o,
+    output logic                     lists_ready_o,
     output logic                     lists_ahead_o,
 
     // A request coming back takes a new record number
@@ -180,9 +184,9 @@ module fdl_rx_held #(
 
   logic [NumLists-1:0] down_ready_q, down_ready_d;
   logic [NumLists-1:0] share_ready_q, share_ready_d;
-  logic [NumLists-1:0][2:0] wanting;
-  logic [2:0] wanting_any;
-  logic [1:0] largest_q;
+  logic [NumLists-1:0][1:0][2:0] wanting;
+  logic [1:0][2:0] wanting_any;
+  logic [1:0][1:0] largest_q;
   logic [NUM_FUNCTIONS-1:0] func_ready_q, func_ready_d;
   logic ahead_q;
   logic pick_open;
@@ -309,9 +313,11 @@ module fdl_rx_held #(
       down_ready_d[l] = ready_next && (link_down_i || down_count_q[l] != '0);
       share_ready_d[l] = ready_next && !posted_stall_i[Vc][Func]
           && units_fit(release_i[Func], head_units_d[l]);
-      for (int unsigned k = 0; k < 3; k++) begin
-        wanting[l][k] = listed_next && !posted_stall_i[Vc][Func] && head_units_d[l] == 2'(k + 1)
-            && share_room_i[Func][k];
+      for (int unsigned c = 0; c < 2; c++) begin
+        for (int unsigned k = 0; k < 3; k++) begin
+          wanting[l][c][k] = listed_next && !posted_stall_i[Vc][Func]
+              && holder_i[Func] == 1'(c) && head_units_d[l] == 2'(k + 1) && share_room_i[Func][k];
+        end
       end
     end
 
@@ -356,10 +362,11 @@ module fdl_rx_held #(
   end
 
   // The largest head among the lists that want only room in the total, with
-  // room in the share whatever the engine takes in this cycle. While it does
-  // not fit, no list is picked and the lists wait for the total in their
-  // round robin's turn, since smaller heads would otherwise take every unit
-  // that comes back.
+  // room in the share whatever the engine takes in this cycle, for each kind
+  // of function. While it does not fit in the total of its kind, no list of
+  // that kind is picked and the lists wait for the total in their round
+  // robin's turn, since smaller heads would otherwise take every unit that
+  // comes back.
   always_comb begin
     wanting_any = '0;
     for (int unsigned l = 0; l < NumLists; l++) begin
@@ -376,12 +383,16 @@ module fdl_rx_held #(
     end else begin
       look_q       <= pick_valid || bounce;
       ahead_q      <= total_wait_i;
-      largest_q    <= wanting_any[2] ? 2'd3 : wanting_any[1] ? 2'd2 : wanting_any[0] ? 2'd1 : 2'd0;
+      for (int unsigned c = 0; c < 2; c++) begin
+        largest_q[c] <= wanting_any[c][2] ? 2'd3
+            : wanting_any[c][1] ? 2'd2 : wanting_any[c][0] ? 2'd1 : 2'd0;
+      end
       func_ready_q <= func_ready_d;
     end
   end
 
   assign func_ready_o  = func_ready_q;
+  assign lists_ready_o = share_ready_q != '0;
   assign lists_ahead_o = ahead_q;
   assign largest_o     = largest_q;
 

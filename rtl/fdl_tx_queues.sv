@@ -76,6 +76,7 @@ module fdl_tx_queues
     input  tx_debit_pool_t                       debit_pool_i,
     output func_vec_t                            func_busy_o,
     output func_vec_t            [fdl_pkg::NUM_VCS-1:0] posted_stall_o,
+    output func_vec_t            [fdl_pkg::NUM_VCS-1:0] posted_listed_o,
     output stat_vec_t                            stat_o
 );
 
@@ -410,7 +411,8 @@ module fdl_tx_queues
       .func_done_valid_i(func_done_valid),
       .func_done_i      (func_done),
       .func_busy_o      (sched_busy),
-      .posted_stall_o   (posted_stall_o)
+      .posted_stall_o   (posted_stall_o),
+      .posted_listed_o  (posted_listed_o)
   );
 
   assign func_busy_o = sched_busy | func_held;

@@ -57,7 +57,8 @@ module fdl_tx_sched
     input  logic                         func_done_valid_i[NumFuncDone],
     input  logic          [  FUNC_W-1:0] func_done_i      [NumFuncDone],
     output func_vec_t                    func_busy_o,
-    output func_vec_t     [ NUM_VCS-1:0] posted_stall_o
+    output func_vec_t     [ NUM_VCS-1:0] posted_stall_o,
+    output func_vec_t     [ NUM_VCS-1:0] posted_listed_o
 );
 
   localparam int unsigned FvIdxW = $clog2(NumFv);
@@ -278,16 +279,26 @@ module fdl_tx_sched
     end
   end
 
+  // Posted TLPs listed per function and VC, and the stalled ones among them
+  func_vec_t [NUM_VCS-1:0] fv_listed;
+
+  always_comb begin
+    for (int unsigned vc = 0; vc < NUM_VCS; vc++) begin
+      for (int unsigned func = 0; func < NUM_FUNCTIONS; func++) begin
+        fv_listed[vc][func] = nonempty_q[TXQ_P_STRICT][2*func+vc]
+            || nonempty_q[TXQ_P_RELAXED][2*func+vc];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      posted_stall_o <= '0;
+      posted_stall_o  <= '0;
+      posted_listed_o <= '0;
     end else begin
-      posted_stall_o <= '0;
+      posted_listed_o <= fv_listed;
       for (int unsigned vc = 0; vc < NUM_VCS; vc++) begin
-        for (int unsigned func = 0; func < NUM_FUNCTIONS; func++) begin
-          posted_stall_o[vc][func] <= stall_now[vc] &&
-              (nonempty_q[TXQ_P_STRICT][2*func+vc] || nonempty_q[TXQ_P_RELAXED][2*func+vc]);
-        end
+        posted_stall_o[vc] <= stall_now[vc] ? fv_listed[vc] : '0;
       end
     end
   end

@@ -49,6 +49,7 @@ module tb_tx_queues #(
   func_vec_t func_busy;
   stat_vec_t stat;
   func_vec_t [1:0] posted_stall;
+  func_vec_t [1:0] posted_listed;
   logic np_done, cpl_share_done, atc_np_done;
   logic [FUNC_W-1:0] np_done_func, cpl_share_done_func;
   logic [1:0] cpl_share_done_units;
@@ -100,6 +101,7 @@ module tb_tx_queues #(
       .debit_pool_i       (debit_pool),
       .func_busy_o        (func_busy),
       .posted_stall_o     (posted_stall),
+      .posted_listed_o    (posted_listed),
       .stat_o             (stat)
   );
 
