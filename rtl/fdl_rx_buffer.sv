@@ -7,10 +7,11 @@
 // (posted, non-posted) dispatch each queue in order to the AXI manager, the
 // function manager, the message port, the ATC or a UR completion, and every
 // departure returns its credits. A non-posted request whose completion would
-// pass its function's completion share or the total (112 while its function
-// holds units), whose function and VC have requests held, or are stalled
-// while the total would pass 64 with it, waits in a held list of its function
-// and VC until there is room. This module only wires its parts: the input lanes
+// pass its function's completion share or the total (128 less CPL_RESERVE
+// while its function has posted TLPs listed on its VC in the transmit
+// queues), whose function and VC have requests held, or are stalled while the
+// total would pass 64 with it, waits in a held list of its function and VC
+// until there is room. This module only wires its parts: the input lanes
 // (fdl_rx_input),
 // allocation (fdl_rx_alloc), queues (fdl_rx_queues), header and line stores
 // (fdl_rx_hdr_store, fdl_rx_line_store), the marks of TLPs queued before a
@@ -21,7 +22,10 @@
 `include "fdl_assert.svh"
 
 module fdl_rx_buffer #(
-    parameter int unsigned NUM_FUNCTIONS = fdl_pkg::NUM_FUNCTIONS
+    parameter int unsigned NUM_FUNCTIONS = fdl_pkg::NUM_FUNCTIONS,
+    // Completion units of the total that only requests of functions without
+    // posted TLPs listed on their VC may take
+    parameter int unsigned CPL_RESERVE   = 8
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -38,6 +42,7 @@ module fdl_rx_buffer #(
     input fdl_pkg::bar_cfg_t                     bar_cfg_i,
     input logic              [NUM_FUNCTIONS-1:0] func_in_reset_i,
     input fdl_pkg::func_vec_t [fdl_pkg::NUM_VCS-1:0] posted_stall_i,
+    input fdl_pkg::func_vec_t [fdl_pkg::NUM_VCS-1:0] posted_listed_i,
     input logic              [NUM_FUNCTIONS-1:0] func_contained_i,
     input logic                                  link_down_i,
 
@@ -345,11 +350,11 @@ module fdl_rx_buffer #(
   logic [8:0] total_fits;
   logic [8:0] flr_fits;
   logic [11:0] stall_fits;
-  logic [11:0] held_fits;
-  logic [NUM_FUNCTIONS-1:0] holds;
+  logic [11:0] listed_fits;
   func_vec_t [NUM_VCS-1:0] held_any;
   func_vec_t [NUM_VCS-1:0] held_one;
   func_vec_t [NUM_VCS-1:0] posted_stall;
+  func_vec_t [NUM_VCS-1:0] posted_listed;
   logic pending_take;
   logic pending_hold;
   logic pending_arrived;
@@ -362,13 +367,15 @@ module fdl_rx_buffer #(
   logic [1:0] reserve_units;
   logic [NUM_FUNCTIONS-1:0] func_ready;
   logic lists_ready;
-  logic lists_ahead;
+  logic [1:0] lists_ahead;
+  logic [NUM_FUNCTIONS-1:0] share_wait;
   logic [1:0] take;
   logic [1:0] claim;
   logic [1:0] take_back;
   logic [1:0][1:0] take_units;
   logic [1:0] take_flr;
   logic [1:0] take_stalled;
+  logic [1:0] take_listed;
   logic [1:0] release_back;
   logic [1:0][1:0] release_units;
   logic [1:0] hold;
@@ -415,11 +422,11 @@ module fdl_rx_buffer #(
         .total_fits_i     (total_fits),
         .flr_fits_i       (flr_fits),
         .stall_fits_i     (stall_fits),
-        .held_fits_i      (held_fits),
-        .holds_i          (holds),
+        .listed_fits_i    (listed_fits),
         .held_any_i       (held_any),
         .held_one_i       (held_one),
         .posted_stall_i   (posted_stall),
+        .posted_listed_i  (posted_listed),
         .pending_take_i   (pending_take),
         .pending_hold_i   (pending_hold),
         .pending_arrived_i(pending_arrived),
@@ -432,6 +439,7 @@ module fdl_rx_buffer #(
         .func_ready_i     (func_ready),
         .lists_ready_i    (lists_ready),
         .lists_ahead_i    (lists_ahead),
+        .share_wait_i     (share_wait),
         .p_retired_i      (p_retired_o),
         .take_o           (take[s]),
         .claim_o          (claim[s]),
@@ -439,6 +447,7 @@ module fdl_rx_buffer #(
         .take_units_o     (take_units[s]),
         .take_flr_o       (take_flr[s]),
         .take_stalled_o   (take_stalled[s]),
+        .take_listed_o    (take_listed[s]),
         .release_o        (release_back[s]),
         .release_units_o  (release_units[s]),
         .hold_o           (hold[s]),
@@ -464,6 +473,7 @@ module fdl_rx_buffer #(
   logic unused_posted_engine;
   assign unused_posted_engine = ^{take[SidePosted], claim[SidePosted], take_back[SidePosted],
                                   take_units[SidePosted], take_flr[SidePosted],
+                                  take_stalled[SidePosted], take_listed[SidePosted],
                                   release_back[SidePosted], release_units[SidePosted],
                                   hold[SidePosted],
                                   arrived[SidePosted], engine_func[SidePosted],
@@ -543,12 +553,13 @@ module fdl_rx_buffer #(
 
   logic [NUM_FUNCTIONS-1:0][2:0] list_release;
   logic [NUM_FUNCTIONS-1:0][2:0] list_share_room;
-  logic [NUM_FUNCTIONS-1:0] list_holder;
-  logic list_total_wait;
+  logic [NUM_FUNCTIONS-1:0][2:0] list_release_listed;
+  logic [1:0] list_total_wait;
   logic [1:0][1:0] list_largest;
 
   fdl_rx_shares #(
-      .NUM_FUNCTIONS(NUM_FUNCTIONS)
+      .NUM_FUNCTIONS(NUM_FUNCTIONS),
+      .CPL_RESERVE  (CPL_RESERVE)
   ) u_shares (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -558,6 +569,7 @@ module fdl_rx_buffer #(
       .take_units_i     (take_units[SideNonPosted]),
       .take_flr_i       (take_flr[SideNonPosted]),
       .take_stalled_i   (take_stalled[SideNonPosted]),
+      .take_listed_i    (take_listed[SideNonPosted]),
       .release_i        (release_back[SideNonPosted]),
       .release_units_i  (release_units[SideNonPosted]),
       .hold_i           (hold[SideNonPosted]),
@@ -579,12 +591,13 @@ module fdl_rx_buffer #(
       .reserve_units_i  (reserve_units),
       .posted_stall_i   (posted_stall_i),
       .posted_stall_o   (posted_stall),
+      .posted_listed_i  (posted_listed_i),
+      .posted_listed_o  (posted_listed),
       .fits_o           (fits),
       .total_fits_o     (total_fits),
       .flr_fits_o       (flr_fits),
       .stall_fits_o     (stall_fits),
-      .held_fits_o      (held_fits),
-      .holds_o          (holds),
+      .listed_fits_o    (listed_fits),
       .held_any_o       (held_any),
       .held_one_o       (held_one),
       .pending_take_o   (pending_take),
@@ -595,8 +608,8 @@ module fdl_rx_buffer #(
       .pending_units_o  (pending_units),
       .largest_i        (list_largest),
       .release_o        (list_release),
+      .release_listed_o (list_release_listed),
       .share_room_o     (list_share_room),
-      .holder_o         (list_holder),
       .total_wait_o     (list_total_wait)
   );
 
@@ -614,12 +627,13 @@ module fdl_rx_buffer #(
       .append_func_i  (append_func),
       .append_vc_i    (append_vc),
       .append_units_i (append_units),
-      .release_i      (list_release),
+      .release_i       (list_release),
+      .release_listed_i(list_release_listed),
       .share_room_i   (list_share_room),
-      .holder_i       (list_holder),
       .total_wait_i   (list_total_wait),
       .largest_o      (list_largest),
       .posted_stall_i (posted_stall),
+      .posted_listed_i(posted_listed),
       .block_i        (block_pick[SideNonPosted]),
       .pick_o         (pick),
       .reserve_o      (reserve),
@@ -628,6 +642,7 @@ module fdl_rx_buffer #(
       .func_ready_o   (func_ready),
       .lists_ready_o  (lists_ready),
       .lists_ahead_o  (lists_ahead),
+      .share_wait_o   (share_wait),
       .renumber_o     (renumber),
       .renumber_func_o(renumber_func),
       .renumber_seq_i (renumber_seq),

@@ -7,7 +7,8 @@
 // completion share units of a request that it sends on, and holds a request
 // that has no room, whose function and VC have requests held, or are stalled
 // while the total would pass 64 with it, or that arrives while a held list
-// waits for room in the total: it sends one HOLD beat and reads no line. A
+// waits for room in a total that applies to it or its function's other list
+// waits for room in the share: it sends one HOLD beat and reads no line. A
 // request that comes back from the held lists is never held again, and a
 // write that starts a function reset is never held but waits at its queue
 // head while the total of 136 is full.
@@ -33,21 +34,22 @@ module fdl_rx_engine #(
     input logic [NUM_FUNCTIONS-1:0] func_contained_i,
 
     // Completion shares: which numbers of units fit, also in the total that
-    // stalled functions may take and in that of functions that hold units,
-    // the functions that hold units, the functions and VCs with requests held
-    // or stalled, the request of the cycle before and the reservation of this
-    // cycle that are not counted in them yet, the functions that may have a
-    // list picked in this cycle, any list that may, and a list that waits for
-    // the total. Also the posted progress that reads wait for.
+    // stalled functions may take and in that of functions with posted TLPs
+    // listed, the functions and VCs with requests held, stalled or with
+    // posted TLPs listed, the request of the cycle before and the reservation
+    // of this cycle that are not counted in them yet, the functions that may
+    // have a list picked in this cycle, any list that may, the lists that
+    // wait for either total, and the functions with a list that waits for its
+    // share. Also the posted progress that reads wait for.
     input  logic               [   NUM_FUNCTIONS-1:0][                  8:0] fits_i,
     input  logic               [                 8:0]                        total_fits_i,
     input  logic               [                 8:0]                        flr_fits_i,
     input  logic               [                11:0]                        stall_fits_i,
-    input  logic               [                11:0]                        held_fits_i,
-    input  logic               [   NUM_FUNCTIONS-1:0]                        holds_i,
+    input  logic               [                11:0]                        listed_fits_i,
     input  fdl_pkg::func_vec_t [fdl_pkg::NUM_VCS-1:0]                        held_any_i,
     input  fdl_pkg::func_vec_t [fdl_pkg::NUM_VCS-1:0]                        held_one_i,
     input  fdl_pkg::func_vec_t [fdl_pkg::NUM_VCS-1:0]                        posted_stall_i,
+    input  fdl_pkg::func_vec_t [fdl_pkg::NUM_VCS-1:0]                        posted_listed_i,
     input  logic                                                             pending_take_i,
     input  logic                                                             pending_hold_i,
     input  logic                                                             pending_arrived_i,
@@ -59,12 +61,14 @@ module fdl_rx_engine #(
     input  logic               [                 1:0]                        reserve_units_i,
     input  logic               [   NUM_FUNCTIONS-1:0]                        func_ready_i,
     input  logic                                                             lists_ready_i,
-    input  logic                                                             lists_ahead_i,
+    input  logic               [                 1:0]                        lists_ahead_i,
+    input  logic               [   NUM_FUNCTIONS-1:0]                        share_wait_i,
     input  logic               [fdl_pkg::NUM_VCS-1:0][fdl_pkg::TICKET_W-1:0] p_retired_i,
 
     // Units taken, of a request that came back or not, a new request at the
     // head that may be taken in this cycle, known ahead of the take, whether
-    // the take's decision saw its function and VC stalled, the
+    // the take's decision saw its function and VC stalled or with posted TLPs
+    // listed, the
     // reservation of a request that came back given up, a request held, a
     // request that came back reaching the engine, and their function and VC.
     // While a checked take waits to go, no held list may be picked.
@@ -74,6 +78,7 @@ module fdl_rx_engine #(
     output logic [                1:0] take_units_o,
     output logic                       take_flr_o,
     output logic                       take_stalled_o,
+    output logic                       take_listed_o,
     output logic                       release_o,
     output logic [                1:0] release_units_o,
     output logic                       hold_o,
@@ -131,6 +136,8 @@ module fdl_rx_engine #(
   logic [NUM_VCS-1:0] checked_q, checked_d;
   logic [NUM_VCS-1:0] checked_hold_q, checked_hold_d;
   logic [NUM_VCS-1:0] checked_stall_q, checked_stall_d;
+  logic [NUM_VCS-1:0] checked_listed_q, checked_listed_d;
+  logic [NUM_VCS-1:0] head_listed;
   logic [NUM_VCS-1:0] head_stalled;
   logic [NUM_VCS-1:0] blocked_q;
   logic [NUM_VCS-1:0] line_held;
@@ -164,7 +171,8 @@ module fdl_rx_engine #(
   // came back is never held, because its units were reserved when its list was
   // picked. Any other counted request is held when it has no room, its function
   // and VC have requests held, or are stalled and the total would pass 64 with
-  // it, or a held list waits for room in the total alone, but a memory read only
+  // it, or a held list waits for room in a total alone that applies to it, or
+  // a list of its function waits for room in the share, but a memory read only
   // once the posted TLPs ahead of it have finished, so that it never needs its
   // ticket again. Until then it waits, and the other VC's head may go first. A
   // function-reset write waits in the same way while the total of 136 is full,
@@ -175,10 +183,10 @@ module fdl_rx_engine #(
   // pick of another function's list allows for this take in the total itself. The
   // pick does not allow for the limit of stalled functions, and a pick in the
   // decision cycle of a request with a line lands before its take, so that
-  // request leaves room for three more units. A request of a function that
-  // holds units, counting those not yet in the registered bit, must also keep
-  // the total within 112, with room for a pick of any list in this cycle,
-  // because a pick of a function that holds none checks against 128 only.
+  // request leaves room for three more units. A request whose function has
+  // posted TLPs listed on its VC must also keep the total within the smaller
+  // total, with room for a pick of any list in this cycle, because a pick of
+  // a list without posted TLPs listed checks against 128 only.
   always_comb begin
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
       logic [TICKET_W-1:0] ticket_gap;
@@ -191,10 +199,9 @@ module fdl_rx_engine #(
       logic room;
       logic behind;
       logic stall_room;
-      logic holds_plain;
-      logic holds;
-      logic held_room;
-      logic held_room_plain;
+      logic listed_seen;
+      logic listed_room;
+      logic listed_room_plain;
       func = share_func(rec_i[v]);
       fits = fits_i[func];
       pending_here = pending_func_i == func;
@@ -207,13 +214,11 @@ module fdl_rx_engine #(
       if (func_ready_i[func]) begin
         own_step = own_step + 4'd3;
       end
-      holds_plain = holds_i[func] || (pending_take_i && pending_here)
-          || (reserve_i && reserve_func_i == func);
-      holds = holds_plain || func_ready_i[func];
-      held_room_plain = held_fits_i[total_step];
-      held_room = lists_ready_i ? held_fits_i[total_step+4'd3] : held_room_plain;
+      head_listed[v] = posted_listed_i[v][func];
+      listed_room_plain = listed_fits_i[total_step];
+      listed_room = lists_ready_i ? listed_fits_i[total_step+4'd3] : listed_room_plain;
       room = own_step < 4'd9 && fits[own_step] && total_fits_i[total_step]
-          && (!holds || held_room);
+          && (!head_listed[v] || listed_room);
       stall_room = tlp_has_data(rec_i[v].hdr.tlp_type) ? stall_fits_i[total_step + 4'd3]
           : stall_fits_i[total_step];
       head_stalled[v] = posted_stall_i[v][func];
@@ -226,11 +231,14 @@ module fdl_rx_engine #(
           && !(rec_marks_i[v].held && rec_marks_i[v].down);
       head_back[v] = rec_marks_i[v].held;
       head_behind[v] = behind;
+      listed_seen = (tlp_has_data(rec_i[v].hdr.tlp_type) && checked_q[v]) ? checked_listed_q[v]
+          : head_listed[v];
       head_short[v] = head_counted[v] && !head_back[v] && !rec_i[v].flr
           && !(fits[head_own_step[v]] && total_fits_i[total_step]
-               && (!holds_plain || held_room_plain));
+               && (!listed_seen || listed_room_plain));
       head_full[v] = head_counted[v] && !head_back[v] && (rec_i[v].flr ? !flr_fits_i[total_step]
-          : !room || behind || lists_ahead_i || (head_stalled[v] && !stall_room));
+          : !room || behind || lists_ahead_i[0] || (lists_ahead_i[1] && head_listed[v])
+            || share_wait_i[func] || (head_stalled[v] && !stall_room));
       head_hold[v] = head_full[v] && !rec_i[v].flr;
       head_blocked[v] = head_full[v]
           && (rec_i[v].flr || (rec_i[v].hdr.tlp_type == TLP_MRD && !ticket_reached));
@@ -379,6 +387,8 @@ module fdl_rx_engine #(
   assign take_flr_o = cur_rec.flr;
   assign take_stalled_o = !cur_rec.flr
       && (head_with_line[cur_vc] ? checked_stall_q[cur_vc] : head_stalled[cur_vc]);
+  assign take_listed_o = !cur_rec.flr
+      && (head_with_line[cur_vc] ? checked_listed_q[cur_vc] : head_listed[cur_vc]);
   assign release_o = NON_POSTED && emit && first_beat && cur_marks.held
       && cur_marks.reserved != 2'd0;
   assign release_units_o = cur_marks.reserved;
@@ -402,6 +412,7 @@ module fdl_rx_engine #(
     checked_d = checked_q;
     checked_hold_d = checked_hold_q;
     checked_stall_d = checked_stall_q;
+    checked_listed_d = checked_listed_q;
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
       if (rec_pop_o[v] || ((take_o || hold_o) && cur_vc != 1'(v))) begin
         checked_d[v] = 1'b0;
@@ -409,6 +420,7 @@ module fdl_rx_engine #(
         checked_d[v] = 1'b1;
         checked_hold_d[v] = head_hold[v];
         checked_stall_d[v] = head_stalled[v];
+        checked_listed_d[v] = head_listed[v];
       end
     end
   end
@@ -420,12 +432,14 @@ module fdl_rx_engine #(
       checked_q       <= '0;
       checked_hold_q  <= '0;
       checked_stall_q <= '0;
+      checked_listed_q <= '0;
       blocked_q       <= '0;
       block_pick_q    <= 1'b0;
     end else begin
       checked_q       <= checked_d;
       checked_hold_q  <= checked_hold_d;
       checked_stall_q <= checked_stall_d;
+      checked_listed_q <= checked_listed_d;
       blocked_q       <= rec_valid_i & head_blocked & ~rec_pop_o;
       block_pick_q    <= NON_POSTED && (checked_d & ~checked_hold_d) != '0;
     end
@@ -618,7 +632,13 @@ module fdl_rx_engine #(
   `FDL_COVER(StalledHeldAtHalf, emit && cur_hold && head_stalled[cur_vc] && !head_short[cur_vc]
              && !head_behind[cur_vc])
   `FDL_COVER(HeldForLists,
-             emit && cur_hold && lists_ahead_i && !head_short[cur_vc] && !head_behind[cur_vc])
+             emit && cur_hold && lists_ahead_i[0] && !head_short[cur_vc] && !head_behind[cur_vc])
+  `FDL_COVER(HeldForListedLists,
+             emit && cur_hold && !lists_ahead_i[0] && lists_ahead_i[1] && head_listed[cur_vc]
+             && !head_short[cur_vc] && !head_behind[cur_vc])
+  `FDL_COVER(HeldForShareWait,
+             emit && cur_hold && share_wait_i[share_func_o] && !head_short[cur_vc]
+             && !head_behind[cur_vc])
   `FDL_COVER(TakeBesideReserve, take_o && !take_back_o && reserve_i)
   `FDL_COVER(ReleaseOfDown, release_o && !take_o)
   `FDL_COVER(MultiLineTlp, emit && !first_beat && last_beat)

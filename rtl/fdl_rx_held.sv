@@ -2,6 +2,8 @@
 // in a linked list of header slots per function and VC, and comes back to the
 // tail of its VC's non-posted queue once its own units fit in its function's
 // share and in the total and the list's function and VC are not stalled. A
+// list with posted TLPs listed on its function and VC needs room in the
+// smaller total, and both lists of a function wait for the larger head. A
 // round robin over the lists picks one a cycle, the next cycle looks up its
 // head slot and reserves its units, and the cycle after that links the slot
 // back into the queue. Entries that a link down met come back whatever the
@@ -10,7 +12,8 @@
 `include "fdl_assert.svh"
 
 module fdl_rx_held #(
-    parameter int unsigned NUM_FUNCTIONS = fdl_pkg::NUM_FUNCTIONS
+    parameter int unsigned NUM_FUNCTIONS = fdl_pkg::NUM_FUNCTIONS,
+    parameter bit          FUNC_LARGEST  = 1'b1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -30,20 +33,21 @@ module fdl_rx_held #(
 
     // Room after this cycle's updates, per function for one, two and three
     // units: room for a pick in the next cycle, in the share and the total
-    // with the largest head of its kind below, and room in the share alone.
-    // Also the functions that hold units, and whether the largest head of
-    // either kind does not fit in its total.
+    // with the largest head of its kind below, for lists without and with
+    // posted TLPs listed, and room in the share alone. Also whether the
+    // largest head of each kind does not fit in its total.
     input  logic [NUM_FUNCTIONS-1:0][2:0] release_i,
+    input  logic [NUM_FUNCTIONS-1:0][2:0] release_listed_i,
     input  logic [NUM_FUNCTIONS-1:0][2:0] share_room_i,
-    input  logic [NUM_FUNCTIONS-1:0]      holder_i,
-    input  logic                          total_wait_i,
+    input  logic [                 1:0] total_wait_i,
     // The units of the largest head among the lists that have room in their
-    // function's share and are not stalled, none if zero, for functions that
-    // hold none and for those that hold units
+    // function's share and are not stalled, none if zero, for each kind
     output logic [                 1:0][1:0] largest_o,
 
-    // Stalled functions, and a checked take that keeps every list back
+    // Stalled functions, those with posted TLPs listed, and a checked take
+    // that keeps every list back
     input fdl_pkg::func_vec_t [fdl_pkg::NUM_VCS-1:0] posted_stall_i,
+    input fdl_pkg::func_vec_t [fdl_pkg::NUM_VCS-1:0] posted_listed_i,
     input logic                                      block_i,
 
     // A list picked in this cycle, and the reservation of the request picked
@@ -54,10 +58,12 @@ module fdl_rx_held #(
     output logic [                1:0] reserve_units_o,
 
     // For the engine: functions that may have a list picked in this cycle,
-    // any list that may, and a list that waits for room in the total alone
+    // any list that may, a list of each kind that waits for room in its total
+    // alone, and the functions with a list that waits for room in the share
     output logic [NUM_FUNCTIONS-1:0] func_ready_o,
     output logic                     lists_ready_o,
-    output logic                     lists_ahead_o,
+    output logic [              1:0] lists_ahead_o,
+    output logic [NUM_FUNCTIONS-1:0] share_wait_o,
 
     // A request coming back takes a new record number
     output logic                            renumber_o,
@@ -188,7 +194,11 @@ module fdl_rx_held #(
   logic [1:0][2:0] wanting_any;
   logic [1:0][1:0] largest_q;
   logic [NUM_FUNCTIONS-1:0] func_ready_q, func_ready_d;
-  logic ahead_q;
+  logic [1:0] ahead_q;
+  logic [NumLists-1:0] ready_d;
+  logic [NumLists-1:0] open_d;
+  logic [NumLists-1:0] share_short;
+  logic [NUM_FUNCTIONS-1:0] share_wait_q, share_wait_d;
   logic pick_open;
   logic [NumLists-1:0] eligible;
   logic [LenW-1:0] down_count_d[NumLists];
@@ -280,7 +290,6 @@ module fdl_rx_held #(
     logic [LenW-1:0] reset_kept;
     logic [LenW-1:0] reset_picked;
     logic listed_next;
-    logic ready_next;
 
     // An append to an empty list sets its head. A list that still has
     // entries after its pick moves its head on at the lookup, and an append
@@ -309,16 +318,9 @@ module fdl_rx_held #(
       // thus only gates the result. A link down makes every entry down, so it
       // joins the eligibility on its own, late.
       listed_next = len_q[l] != '0 || join_here;
-      ready_next = listed_next && !pick_func[Func];
-      down_ready_d[l] = ready_next && (link_down_i || down_count_q[l] != '0);
-      share_ready_d[l] = ready_next && !posted_stall_i[Vc][Func]
-          && units_fit(release_i[Func], head_units_d[l]);
-      for (int unsigned c = 0; c < 2; c++) begin
-        for (int unsigned k = 0; k < 3; k++) begin
-          wanting[l][c][k] = listed_next && !posted_stall_i[Vc][Func]
-              && holder_i[Func] == 1'(c) && head_units_d[l] == 2'(k + 1) && share_room_i[Func][k];
-        end
-      end
+      ready_d[l] = listed_next && !pick_func[Func];
+      open_d[l] = listed_next && !posted_stall_i[Vc][Func];
+      down_ready_d[l] = ready_d[l] && (link_down_i || down_count_q[l] != '0);
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -355,10 +357,40 @@ module fdl_rx_held #(
     `FDL_ASSERT(ListedHasUnits, len_q[l] != '0 |-> head_units_q[l] != '0)
   end
 
+  // Room of each list's head, for lists that are not stalled. Both lists of a
+  // function are checked with the larger of their heads, so that one-unit
+  // requests of one VC cannot take every unit that comes back to the function
+  // while a larger head of the other VC waits for its share.
+  for (genvar l = 0; l < NumLists; l++) begin : gen_fit
+    localparam int unsigned Func = l % NUM_FUNCTIONS;
+    localparam int unsigned Vc = l / NUM_FUNCTIONS;
+    localparam int unsigned Other = l ^ NUM_FUNCTIONS;
+    logic kind;
+    logic [1:0] fit_units;
+
+    always_comb begin
+      kind = posted_listed_i[Vc][Func];
+      fit_units = head_units_d[l];
+      if (FUNC_LARGEST && open_d[Other] && head_units_d[Other] > fit_units) begin
+        fit_units = head_units_d[Other];
+      end
+      share_short[l] = open_d[l] && !units_fit(share_room_i[Func], head_units_d[l]);
+      share_ready_d[l] = ready_d[l] && open_d[l]
+          && units_fit(kind ? release_listed_i[Func] : release_i[Func], fit_units);
+      for (int unsigned c = 0; c < 2; c++) begin
+        for (int unsigned k = 0; k < 3; k++) begin
+          wanting[l][c][k] = open_d[l] && kind == 1'(c) && fit_units == 2'(k + 1)
+              && share_room_i[Func][k];
+        end
+      end
+    end
+  end
+
   // The engine allows for a pick of its request's function in the cycle of
   // its take
   for (genvar f = 0; f < NUM_FUNCTIONS; f++) begin : gen_func_ready
     assign func_ready_d[f] = share_ready_d[f] || share_ready_d[NUM_FUNCTIONS+f];
+    assign share_wait_d[f] = FUNC_LARGEST && (share_short[f] || share_short[NUM_FUNCTIONS+f]);
   end
 
   // The largest head among the lists that want only room in the total, with
@@ -377,9 +409,10 @@ module fdl_rx_held #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       look_q       <= 1'b0;
-      ahead_q      <= 1'b0;
+      ahead_q      <= '0;
       largest_q    <= '0;
       func_ready_q <= '0;
+      share_wait_q <= '0;
     end else begin
       look_q       <= pick_valid || bounce;
       ahead_q      <= total_wait_i;
@@ -388,12 +421,14 @@ module fdl_rx_held #(
             : wanting_any[c][1] ? 2'd2 : wanting_any[c][0] ? 2'd1 : 2'd0;
       end
       func_ready_q <= func_ready_d;
+      share_wait_q <= share_wait_d;
     end
   end
 
   assign func_ready_o  = func_ready_q;
   assign lists_ready_o = share_ready_q != '0;
   assign lists_ahead_o = ahead_q;
+  assign share_wait_o  = share_wait_q;
   assign largest_o     = largest_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

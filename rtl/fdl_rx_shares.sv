@@ -2,9 +2,10 @@
 // the completions that its dispatched non-posted requests will make, and give
 // them back as the transmit queues pop the completions or a request ends
 // without one. A held request on its way back reserves its own units from the
-// cycle after its list is picked until it leaves the engine. A function that
-// holds units takes the total up to HELD_TOTAL only, so the last units serve
-// functions that hold none. We also count per
+// cycle after its list is picked until it leaves the engine. A request of a
+// function with posted TLPs listed on its VC in the transmit queues takes the
+// total up to TOTAL_SHARE - CPL_RESERVE only, so the last units serve requests
+// whose completions cannot wait behind posted TLPs of their own. We also count per
 // function and VC the requests held and not yet back at the engine, because
 // the new requests of that function and VC are held behind them.
 
@@ -14,7 +15,7 @@ module fdl_rx_shares #(
     parameter int unsigned NUM_FUNCTIONS = fdl_pkg::NUM_FUNCTIONS,
     parameter int unsigned FUNC_SHARE    = 96,
     parameter int unsigned TOTAL_SHARE   = 128,
-    parameter int unsigned HELD_TOTAL    = 112,
+    parameter int unsigned CPL_RESERVE   = 8,
     parameter int unsigned STALL_TOTAL   = 64,
     parameter int unsigned FLR_TOTAL     = 136
 ) (
@@ -59,21 +60,25 @@ module fdl_rx_shares #(
     input logic [fdl_pkg::FUNC_W-1:0] reserve_func_i,
     input logic [                1:0] reserve_units_i,
 
+    input  logic                       take_listed_i,
+
+    // Posted TLPs stalled and listed in the transmit queues, registered here
     input  fdl_pkg::func_vec_t [fdl_pkg::NUM_VCS-1:0] posted_stall_i,
     output fdl_pkg::func_vec_t [fdl_pkg::NUM_VCS-1:0] posted_stall_o,
+    input  fdl_pkg::func_vec_t [fdl_pkg::NUM_VCS-1:0] posted_listed_i,
+    output fdl_pkg::func_vec_t [fdl_pkg::NUM_VCS-1:0] posted_listed_o,
 
     // For the engine: which numbers of units, one to nine, fit in each
     // function's share, in the total and in the total of function-reset
     // writes, which numbers, one to twelve, fit in the total that stalled
-    // functions may take and in the total of functions that hold units, the
-    // functions that hold units, the functions and VCs with requests held,
-    // and the engine's request of the cycle before, not yet counted in them
+    // functions may take and in the total of functions with posted TLPs
+    // listed, the functions and VCs with requests held, and the engine's
+    // request of the cycle before, not yet counted in them
     output logic               [NUM_FUNCTIONS-1:0][8:0] fits_o,
     output logic               [              8:0]      total_fits_o,
     output logic               [              8:0]      flr_fits_o,
     output logic               [             11:0]      stall_fits_o,
-    output logic               [             11:0]      held_fits_o,
-    output logic               [NUM_FUNCTIONS-1:0]      holds_o,
+    output logic               [             11:0]      listed_fits_o,
     output fdl_pkg::func_vec_t [fdl_pkg::NUM_VCS-1:0]   held_any_o,
     output fdl_pkg::func_vec_t [fdl_pkg::NUM_VCS-1:0]   held_one_o,
     output logic                                        pending_take_o,
@@ -87,14 +92,15 @@ module fdl_rx_shares #(
     // two and three more units: room in the share besides this cycle's take
     // and in the total besides this cycle's take and pick and any take in the
     // next cycle, for the units and for the largest head of the lists of its
-    // kind that want room, and room in the share without the take. Also the
-    // functions that hold units, which is the kind, and whether the largest
-    // head of either kind does not fit in its total.
+    // kind that want room, and room in the share without the take. The kinds
+    // are lists without and with posted TLPs listed on their function and VC,
+    // checked against TOTAL_SHARE and the smaller total. Also whether the
+    // largest head of each kind does not fit in its total.
     input  logic [                 1:0][1:0] largest_i,
     output logic [NUM_FUNCTIONS-1:0][2:0] release_o,
+    output logic [NUM_FUNCTIONS-1:0][2:0] release_listed_o,
     output logic [NUM_FUNCTIONS-1:0][2:0] share_room_o,
-    output logic [NUM_FUNCTIONS-1:0]      holder_o,
-    output logic                          total_wait_o
+    output logic [                 1:0] total_wait_o
 );
 
   import fdl_pkg::*;
@@ -111,6 +117,11 @@ module fdl_rx_shares #(
   // A pick needs its own three units on top of this cycle's take and pick and
   // the next cycle's take
   localparam int unsigned ReleaseSteps = 4 * MaxUnits;
+  localparam int unsigned ListedTotal = TOTAL_SHARE - CPL_RESERVE;
+
+  if (CPL_RESERVE >= TOTAL_SHARE) begin : gen_reserve_check
+    $error("fdl_rx_shares: the completion reserve must leave part of the total");
+  end
 
   logic take_q;
   logic take_back_q;
@@ -136,11 +147,11 @@ module fdl_rx_shares #(
   logic [FitSteps-1:0] total_fits_q, total_fits_d;
   logic [FitSteps-1:0] flr_fits_q, flr_fits_d;
   logic [ReleaseSteps-1:0] stall_fits_q, stall_fits_d;
-  logic [ReleaseSteps-1:0] held_fits_q, held_fits_d;
-  logic [NUM_FUNCTIONS-1:0] holds_q, holds_d;
+  logic [ReleaseSteps-1:0] listed_fits_q, listed_fits_d;
   func_vec_t [NUM_VCS-1:0] held_any_q, held_any_d;
   func_vec_t [NUM_VCS-1:0] held_one_q, held_one_d;
   func_vec_t [NUM_VCS-1:0] posted_stall_q;
+  func_vec_t [NUM_VCS-1:0] posted_listed_q;
 
   // Engine requests and gives are registered on entry
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -151,6 +162,7 @@ module fdl_rx_shares #(
       arrived_q      <= 1'b0;
       give_q         <= '0;
       posted_stall_q <= '0;
+      posted_listed_q <= '0;
     end else begin
       take_q         <= take_i;
       release_q      <= release_i;
@@ -158,6 +170,7 @@ module fdl_rx_shares #(
       arrived_q      <= arrived_i;
       give_q         <= {drop_back_i, rd_back_i, cpl_done_i};
       posted_stall_q <= posted_stall_i;
+      posted_listed_q <= posted_listed_i;
     end
   end
 
@@ -216,14 +229,14 @@ module fdl_rx_shares #(
 
   // Which numbers of units still fit after this cycle's updates
   logic [ReleaseSteps:1] total_plain;
-  logic [ReleaseSteps:1] held_plain;
+  logic [ReleaseSteps:1] listed_plain;
 
   always_comb begin
     for (int unsigned j = 1; j <= ReleaseSteps; j++) begin
       total_plain[j] = 32'(total_d) + j <= TOTAL_SHARE;
-      held_plain[j] = 32'(total_d) + j <= HELD_TOTAL;
+      listed_plain[j] = 32'(total_d) + j <= ListedTotal;
       stall_fits_d[j-1] = 32'(total_d) + j <= STALL_TOTAL;
-      held_fits_d[j-1] = held_plain[j];
+      listed_fits_d[j-1] = listed_plain[j];
     end
     for (int unsigned k = 0; k < FitSteps; k++) begin
       total_fits_d[k] = total_plain[k+1];
@@ -231,9 +244,6 @@ module fdl_rx_shares #(
       for (int unsigned f = 0; f < NUM_FUNCTIONS; f++) begin
         fits_d[f][k] = 32'(count_d[f]) + k + 1 <= FUNC_SHARE;
       end
-    end
-    for (int unsigned f = 0; f < NUM_FUNCTIONS; f++) begin
-      holds_d[f] = count_d[f] != '0;
     end
   end
 
@@ -247,9 +257,8 @@ module fdl_rx_shares #(
   // for a take of three units in the cycle of the pick, and for three units
   // of this cycle's pick, because the engine's check of the total does not
   // look at the pick and the pick's own units are not known here. A list
-  // whose function holds units, or has a new request at the engine's head,
-  // is checked against HELD_TOTAL with the same allowances, and one whose
-  // function holds none against TOTAL_SHARE.
+  // with posted TLPs listed on its function and VC is checked against the
+  // smaller total with the same allowances.
   logic [1:0] take_new_units;
   logic [1:0][2:0] total_ok;
   logic [1:0] largest_ok;
@@ -260,8 +269,8 @@ module fdl_rx_shares #(
     for (int unsigned k = 0; k < MaxUnits; k++) begin
       total_ok[0][k] = pick_i ? total_plain[2*MaxUnits+32'(take_new_units)+k+1]
           : total_plain[MaxUnits+32'(take_new_units)+k+1];
-      total_ok[1][k] = pick_i ? held_plain[2*MaxUnits+32'(take_new_units)+k+1]
-          : held_plain[MaxUnits+32'(take_new_units)+k+1];
+      total_ok[1][k] = pick_i ? listed_plain[2*MaxUnits+32'(take_new_units)+k+1]
+          : listed_plain[MaxUnits+32'(take_new_units)+k+1];
     end
     for (int unsigned c = 0; c < 2; c++) begin
       unique case (largest_i[c])
@@ -271,21 +280,17 @@ module fdl_rx_shares #(
         default: largest_ok[c] = 1'b1;
       endcase
     end
-    total_wait_o = largest_ok != 2'b11;
+    total_wait_o = ~largest_ok;
     for (int unsigned f = 0; f < NUM_FUNCTIONS; f++) begin
       logic take_here;
-      logic [2:0] room_kept;
-      logic [2:0] room_held;
       take_here = engine_func_i == FUNC_W'(f);
-      holder_o[f] = holds_d[f] || (claim_i && take_here);
       for (int unsigned k = 0; k < MaxUnits; k++) begin
         logic share_fit;
         share_fit = fits_d[f][k+(take_here ? 32'(take_new_units) : 0)];
-        room_kept[k] = share_fit && total_ok[0][k] && largest_ok[0];
-        room_held[k] = share_fit && total_ok[1][k] && largest_ok[1];
+        release_o[f][k] = share_fit && total_ok[0][k] && largest_ok[0];
+        release_listed_o[f][k] = share_fit && total_ok[1][k] && largest_ok[1];
         share_room_o[f][k] = fits_d[f][k];
       end
-      release_o[f] = holder_o[f] ? room_held : room_kept;
     end
   end
 
@@ -298,8 +303,7 @@ module fdl_rx_shares #(
       total_fits_q <= '1;
       flr_fits_q   <= '1;
       stall_fits_q <= '1;
-      held_fits_q  <= '1;
-      holds_q      <= '0;
+      listed_fits_q <= '1;
       held_any_q   <= '0;
       held_one_q   <= '0;
     end else begin
@@ -310,8 +314,7 @@ module fdl_rx_shares #(
       total_fits_q <= total_fits_d;
       flr_fits_q   <= flr_fits_d;
       stall_fits_q <= stall_fits_d;
-      held_fits_q  <= held_fits_d;
-      holds_q      <= holds_d;
+      listed_fits_q <= listed_fits_d;
       held_any_q   <= held_any_d;
       held_one_q   <= held_one_d;
     end
@@ -321,11 +324,11 @@ module fdl_rx_shares #(
   assign total_fits_o = total_fits_q;
   assign flr_fits_o = flr_fits_q;
   assign stall_fits_o = stall_fits_q;
-  assign held_fits_o = held_fits_q;
-  assign holds_o = holds_q;
+  assign listed_fits_o = listed_fits_q;
   assign held_any_o = held_any_q;
   assign held_one_o = held_one_q;
   assign posted_stall_o = posted_stall_q;
+  assign posted_listed_o = posted_listed_q;
   assign pending_take_o = take_q;
   assign pending_hold_o = hold_q;
   assign pending_arrived_o = arrived_q;
@@ -424,24 +427,23 @@ module fdl_rx_shares #(
   `FDL_ASSERT(StalledTakeWithinHalf,
               take_q && !take_back_q && take_stalled_q
               |-> 32'(total_q) + 32'(take_units_q) <= STALL_TOTAL)
-  // A function that holds units never takes the total past HELD_TOTAL, with
-  // the take or reservation of this cycle that enters the counts beside it
-  // counted too, since the two are not ordered. Function-reset writes are
-  // checked against FLR_TOTAL alone.
-  logic [TotalW+2:0] total_new;
+  // A new request whose decision saw posted TLPs listed on its function and
+  // VC never takes the total past the smaller total, with a reservation of
+  // this cycle counted too, since the two are not ordered
+  logic take_listed_q;
   logic take_new;
-  logic take_holds;
-  logic reserve_holds;
+  logic [TotalW+2:0] total_new;
+
+  always_ff @(posedge clk_i) begin
+    take_listed_q <= take_listed_i;
+  end
 
   assign take_new = take_q && !take_back_q;
   assign total_new = (TotalW + 3)'(total_q) + (TotalW + 3)'(take_new ? take_units_q : 2'd0)
       + (TotalW + 3)'(reserve_i ? reserve_units_i : 2'd0);
-  assign take_holds = take_new && !take_flr_q && (count_q[engine_func_q] != '0
-      || (reserve_i && reserve_func_i == engine_func_q));
-  assign reserve_holds = reserve_i && (count_q[reserve_func_i] != '0
-      || (take_new && engine_func_q == reserve_func_i));
 
-  `FDL_ASSERT(HolderWithinHeldTotal, take_holds || reserve_holds |-> 32'(total_new) <= HELD_TOTAL)
+  `FDL_ASSERT(ListedWithinTotal,
+              take_new && !take_flr_q && take_listed_q |-> 32'(total_new) <= ListedTotal)
   `FDL_ASSERT(WithinTotal, 32'(total_q) <= FLR_TOTAL)
   `FDL_ASSERT(TotalIsSum, 32'(count_sum) == 32'(total_q))
   `FDL_ASSERT(FlrOneUnit, take_i && take_flr_i |-> take_units_i == 2'd1)
@@ -458,8 +460,9 @@ module fdl_rx_shares #(
   `FDL_COVER(TotalAtShare, !total_fits_q[MaxUnits-1])
   `FDL_COVER(FlrPastTotal, 32'(total_q) > TOTAL_SHARE)
   `FDL_COVER(FlrTotalFull, !flr_fits_q[0])
-  `FDL_COVER(HolderAtHeldTotal, take_holds && 32'(total_new) == HELD_TOTAL)
-  `FDL_COVER(OtherPastHeldTotal, take_new && !take_holds && 32'(total_new) > HELD_TOTAL)
+  `FDL_COVER(ListedAtTotal, take_new && take_listed_q && 32'(total_new) == ListedTotal)
+  `FDL_COVER(UnlistedPastListedTotal,
+             take_new && !take_listed_q && 32'(total_q) + 32'(take_units_q) > ListedTotal)
   `FDL_COVER(StalledAtHalf, take_q && take_stalled_q && !stall_fits_q[MaxUnits-1])
   `FDL_COVER(PickBesideTake, pick_i && take_i)
   `FDL_COVER(ReleaseWithoutTake, release_i && !take_i)

@@ -335,6 +335,7 @@ module fdl_top #(
   func_vec_t                                                  busy_tracker;
   func_vec_t                                                  busy_txq;
   func_vec_t                 [                    NUM_VCS-1:0] posted_stall;
+  func_vec_t                 [                    NUM_VCS-1:0] posted_listed;
   func_vec_t                                                  busy_rxb;
   func_vec_t                                                  busy_mgr;
   func_vec_t                                                  busy_msg;
@@ -524,6 +525,7 @@ module fdl_top #(
       .debit_pool_i       (debit_pool),
       .func_busy_o        (busy_txq),
       .posted_stall_o     (posted_stall),
+      .posted_listed_o    (posted_listed),
       .stat_o             (stat_txq)
   );
 
@@ -751,6 +753,7 @@ module fdl_top #(
       .bar_cfg_i       (bar_cfg),
       .func_in_reset_i (func_in_reset),
       .posted_stall_i  (posted_stall),
+      .posted_listed_i (posted_listed),
       .func_contained_i(func_contained),
       .link_down_i     (link_down),
       .credit_take_o   (credit_take),

@@ -56,6 +56,7 @@ module tb_fdl_inbound;
   func_vec_t func_in_reset, func_contained;
   // The testbench plays the transmit queues' posted stall bits
   func_vec_t [NUM_VCS-1:0] posted_stall;
+  func_vec_t [NUM_VCS-1:0] posted_listed;
   logic link_down;
   credit_free_t credit_take[2];
   credit_free_t credit_free[2];
@@ -107,6 +108,7 @@ module tb_fdl_inbound;
       .bar_cfg_i       (bar_cfg),
       .func_in_reset_i (func_in_reset),
       .posted_stall_i  (posted_stall),
+      .posted_listed_i (posted_listed),
       .func_contained_i(func_contained),
       .link_down_i     (link_down),
       .credit_take_o   (credit_take),
@@ -342,6 +344,9 @@ module tb_fdl_inbound;
   localparam int unsigned FullFunc = 2;
   localparam int unsigned FuncShare = 96;
   localparam int unsigned TotalShare = 128;
+  // The total that requests of a function with posted TLPs listed on their VC
+  // may take, 128 less the completion reserve of 8
+  localparam int unsigned ListedTotal = 120;
   localparam int unsigned FlrTotal = 136;
   // Units of the largest completion, which a held request needs to come back
   localparam int unsigned MaxUnits = 3;
@@ -642,7 +647,7 @@ module tb_fdl_inbound;
   task automatic build_share_stream();
     // With +share=held_order or held_units the function fills its share with
     // one-line reads and the rest of the stream comes later
-    if (share_case inside {"held_order", "held_units"}) begin
+    if (share_case inside {"held_order", "held_units", "larger_head"}) begin
       for (int unsigned n = 0; n < FuncShare; n++) begin
         add_read(bar_addr(ShareFunc, ShareBase + n * LINE_BYTES), LINE_DW, 1'b0, ShareFunc,
                  1'b0);
@@ -651,7 +656,7 @@ module tb_fdl_inbound;
       return;
     end
     // These cases send their whole stream later
-    if (share_case inside {"vc_lists", "lists_first", "stall_half"}) return;
+    if (share_case inside {"vc_lists", "lists_first", "stall_half", "listed_vc"}) return;
     for (int unsigned n = 0; n < ShareReads; n++) begin
       add_read(bar_addr(ShareFunc, ShareBase + n * 256), 64, 1'b0, ShareFunc, 1'b0);
       share_keys.push_back(last_key());
@@ -757,8 +762,10 @@ module tb_fdl_inbound;
   task automatic share_events();
     longint unsigned give_up;
     if (share_case inside {"flr", "held_order", "held_units", "stall", "stall_half", "vc_lists",
-                           "lists_first", "down_reserved"}) begin
+                           "lists_first", "down_reserved", "listed_vc", "larger_head"}) begin
       unique case (share_case)
+        "listed_vc": listed_vc_events();
+        "larger_head": larger_head_events();
         "flr": flr_events();
         "held_order": held_order_events();
         "held_units": held_units_events();
@@ -1367,6 +1374,173 @@ module tb_fdl_inbound;
     end
     stream_open = 1'b0;
   endtask
+
+  // Posted TLPs listed per VC. FullFunc has posted TLPs listed on VC 0 and
+  // none on VC 1. The share function takes its share of 96 units, and FullFunc
+  // then sends ListedReads two-unit reads on VC 0, of which those that keep
+  // the total within 120 are carried out and the rest held. As many two-unit
+  // reads on VC 1 follow and are carried out while the total stays within
+  // 128, while its VC 0 list still waits. No unit comes back until the end, so
+  // which reads go follows from the testbench's own units of each read.
+  localparam int unsigned ListedReads = (TotalShare - FuncShare) / ShareReadUnits;
+  localparam int unsigned ListedSettle = 300;
+  localparam int unsigned ListedAfter = 1000;
+
+  task automatic listed_vc_events();
+    tlp_hdr_t vc0_hdrs[$];
+    tlp_hdr_t vc1_hdrs[$];
+    int unsigned vc0_count;
+    int unsigned vc0_units;
+    int unsigned vc1_count;
+    int unsigned vc1_units;
+    longint unsigned give_up;
+    withhold_funcs[FullFunc] = 1'b1;
+    posted_listed[0][FullFunc] <= 1'b1;
+    for (int unsigned n = 0; n < FuncShare / ShareReadUnits; n++) begin
+      add_read(bar_addr(ShareFunc, ShareBase + n * 256), 64, 1'b0, ShareFunc, 1'b0);
+    end
+    give_up = cycle + 4000;
+    while (outstanding[ShareFunc] != int'(FuncShare) && cycle < give_up) @(posedge clk);
+    if (outstanding[ShareFunc] != int'(FuncShare)) begin
+      $error("function %0d holds %0d units, not its share", ShareFunc, outstanding[ShareFunc]);
+      errors++;
+    end
+
+    for (int unsigned n = 0; n < ListedReads; n++) begin
+      add_read(bar_addr(FullFunc, ShareBase + n * 256), 64, 1'b0, FullFunc, 1'b0);
+      vc0_hdrs.push_back(stream[stream.size()-1].hdr);
+    end
+    vc0_units = prefix_units(vc0_hdrs, FuncShare, ListedTotal, vc0_count);
+    while (!accept_cycle.exists(request_key(vc0_hdrs[ListedReads-1]))) @(posedge clk);
+    repeat (ListedSettle) @(posedge clk);
+    check_half_reads("a function on its VC with posted TLPs listed", vc0_hdrs, vc0_count);
+
+    for (int unsigned n = 0; n < ListedReads; n++) begin
+      add_read(bar_addr(FullFunc, 4096 + n * 256), 64, 1'b1, FullFunc, 1'b0);
+      vc1_hdrs.push_back(stream[stream.size()-1].hdr);
+    end
+    vc1_units = prefix_units(vc1_hdrs, FuncShare + vc0_units, TotalShare, vc1_count);
+    while (!accept_cycle.exists(request_key(vc1_hdrs[ListedReads-1]))) @(posedge clk);
+    repeat (ListedSettle) @(posedge clk);
+    $display("listed_vc: function %0d holds %0d units, %0d in all, %0d expected on VC 0 and %0d on VC 1",
+             FullFunc, outstanding[FullFunc], total_outstanding(), vc0_units, vc1_units);
+    check_half_reads("a function on its VC without posted TLPs listed", vc1_hdrs, vc1_count);
+    check_half_reads("a function on its VC with posted TLPs listed", vc0_hdrs, vc0_count);
+    if (outstanding[FullFunc] != int'(vc0_units + vc1_units)) begin
+      $error("function %0d holds %0d units, expected %0d", FullFunc, outstanding[FullFunc],
+             vc0_units + vc1_units);
+      errors++;
+    end
+
+    // The held reads follow once the units come back
+    posted_listed <= '0;
+    release_withheld();
+    give_up = cycle + ListedAfter;
+    while (cycle < give_up && !(read_taken.exists(request_key(vc0_hdrs[ListedReads-1]))
+                                && read_taken.exists(request_key(vc1_hdrs[ListedReads-1])))) begin
+      @(posedge clk);
+    end
+    check_half_reads("a function on VC 0 after the units came back", vc0_hdrs, ListedReads);
+    check_half_reads("a function on VC 1 after the units came back", vc1_hdrs, ListedReads);
+    stream_open = 1'b0;
+  endtask
+
+  // The larger head of a function. The share function holds its share in
+  // one-line reads, a two-unit read of it on VC 0 is held, and then
+  // LargerReads one-unit reads of it on VC 1 are held too. Its units come
+  // back one at a time. Once two units are back both lists fit, and the round
+  // robin may send one one-unit read ahead, so the two-unit read must be
+  // carried out within three units back, and the one-unit reads after it.
+  localparam int unsigned LargerReads = 16;
+  localparam int unsigned LargerArrivalGap = 10;
+  localparam int unsigned LargerBound = ShareReadUnits + 1;
+  localparam int unsigned LargerAfter = 8000;
+  int unsigned larger_key;
+  logic larger_open;
+  int unsigned larger_units_back;
+  int unsigned larger_passed;
+
+  task automatic larger_head_events();
+    longint unsigned give_up;
+    int unsigned vc1_keys[$];
+    give_up = cycle + 4000;
+    while (outstanding[ShareFunc] != int'(FuncShare) && cycle < give_up) @(posedge clk);
+    repeat (50) @(posedge clk);
+    if (outstanding[ShareFunc] != int'(FuncShare)) begin
+      $error("function %0d holds %0d units, not its share", ShareFunc, outstanding[ShareFunc]);
+      errors++;
+    end
+
+    add_read(bar_addr(ShareFunc, ShareBase + HeldUnitsLine * LINE_BYTES), 2 * LINE_DW, 1'b0,
+             ShareFunc, 1'b0);
+    larger_key = last_key();
+    while (!accept_cycle.exists(larger_key)) @(posedge clk);
+    for (int unsigned n = 0; n < LargerReads; n++) begin
+      repeat (LargerArrivalGap) @(posedge clk);
+      add_read(bar_addr(ShareFunc, 4096 + n * LINE_BYTES), LINE_DW / 2, 1'b1, ShareFunc, 1'b0);
+      vc1_keys.push_back(last_key());
+    end
+    while (!accept_cycle.exists(vc1_keys[LargerReads-1])) @(posedge clk);
+    repeat (OrderArrivalGap) @(posedge clk);
+    if (read_taken.exists(larger_key) || share_reads_taken != FuncShare) begin
+      $error("function %0d took reads beyond its share", ShareFunc);
+      errors++;
+    end
+
+    larger_units_back = 0;
+    larger_passed = 0;
+    larger_open = 1'b1;
+    trickle_gap = OrderGiveGap;
+    give_up = cycle + OrderGiveGap * (LargerBound + 2);
+    while (larger_open && cycle < give_up) @(posedge clk);
+    if (larger_open) begin
+      $error("two-unit read tag %0d of function %0d not carried out after %0d units came back",
+             larger_key, ShareFunc, larger_units_back);
+      errors++;
+      larger_open = 1'b0;
+    end
+    give_up = cycle + LargerAfter;
+    while (vc1_keys.size() != 0 && cycle < give_up) begin
+      if (read_taken.exists(vc1_keys[0])) void'(vc1_keys.pop_front());
+      else @(posedge clk);
+    end
+    trickle_gap = 0;
+    if (vc1_keys.size() != 0) begin
+      $error("%0d one-unit reads of function %0d on VC 1 not carried out", vc1_keys.size(),
+             ShareFunc);
+      errors++;
+    end
+    release_withheld();
+    stream_open = 1'b0;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && larger_open) begin
+      if (share_done && int'(share_done_func) == ShareFunc) begin
+        larger_units_back += int'(share_done_units);
+      end
+      if (mgr_rd_valid && mgr_rd_ready && int'(mgr_rd.func) == ShareFunc) begin
+        if (request_key(mgr_rd.hdr) == larger_key) begin
+          $display("larger_head: read tag %0d carried out after %0d units came back, %0d one-unit reads before it",
+                   larger_key, larger_units_back, larger_passed);
+          larger_open = 1'b0;
+          if (larger_passed > 1) begin
+            $error("%0d one-unit reads of function %0d went ahead of its two-unit read",
+                   larger_passed, ShareFunc);
+            errors++;
+          end
+        end else begin
+          larger_passed++;
+        end
+      end
+      if (larger_open && larger_units_back > LargerBound) begin
+        $error("%0d units of function %0d came back and its two-unit read tag %0d is not carried out",
+               larger_units_back, ShareFunc, larger_key);
+        errors++;
+        larger_open = 1'b0;
+      end
+    end
+  end
 
   // Lists per function and VC. The PF first holds StallTotal units on VC 1,
   // so the share function, stalled on VC 0, has its reads of VC 0 held. Its
@@ -2862,6 +3036,7 @@ module tb_fdl_inbound;
     link_down = 1'b0;
     func_in_reset = '0;
     posted_stall = '0;
+    posted_listed = '0;
     func_contained = '0;
     bar_cfg = '0;
     bar_cfg.pf_bar_base = PfBase;
@@ -2892,6 +3067,7 @@ module tb_fdl_inbound;
     if (mode == "share") withhold_funcs[ShareFunc] = 1'b1;
     if (mode == "share" && share_case == "flr") withhold_funcs[FullFunc] = 1'b1;
     order_open = 1'b0;
+    larger_open = 1'b0;
     trickle_gap = 0;
     stall_window = 1'b0;
     down_offset = -1;
