@@ -1054,6 +1054,7 @@ class fdl_tb_ref;
         block = write.block_of(norm_addr < write.addr ? write.addr : norm_addr);
         if (block != write.tlps_on_wire) continue;
         write.tlps_on_wire++;
+        note_wire(write);
         tb_check(mem.at == (write.translated ? AT_TRANSLATED : AT_UNTRANSLATED), $sformatf(
                  "MWr address type %0d for %s", mem.at, write.describe()));
         learn_vc(write, hdr.vc);
@@ -1065,12 +1066,18 @@ class fdl_tb_ref;
     end else if (page.reader != null && page.reader.side == from_side) begin
       page.reader.tlps_on_wire++;
       page.reader.mrd_hdrs.push_back(hdr);
+      note_wire(page.reader);
       tb_check(mem.at == (page.reader.translated ? AT_TRANSLATED : AT_UNTRANSLATED), $sformatf(
                "MRd address type %0d for %s", mem.at, page.reader.describe()));
       learn_vc(page.reader, hdr.vc);
       tb_check(int'(hdr.req_id) == page.reader.func, $sformatf(
                "MRd requester %0h for %s", hdr.req_id, page.reader.describe()));
     end
+  endfunction
+
+  function void note_wire(fdl_tb_txn txn);
+    if (txn.t_wire_first < 0) txn.t_wire_first = longint'(cycle);
+    txn.t_wire_last = longint'(cycle);
   endfunction
 
   function void learn_vc(fdl_tb_txn txn, logic vc);

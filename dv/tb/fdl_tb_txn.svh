@@ -74,6 +74,9 @@ class fdl_tb_txn;
   bit far_ar_seen;
   int tlps_on_wire;
   tlp_hdr_t mrd_hdrs[$];
+  // Cycles of its first and latest TLP on its own side's transmit flits
+  longint t_wire_first = -1;
+  longint t_wire_last = -1;
   // In flight at a link down or core reset
   bit link_cut;
   bit released;
