@@ -1085,19 +1085,39 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
        before the hold, and the PF's reads on both VCs (listed as failing)
    * - ``top_reserve_cpl_three``
      - As ``top_stall_cpl_early`` with VFs 1 to 3 and 192 reads of 256 bytes
-       open. Their units stop at 112, so each of the PF's 16 reads of 128
-       bytes on VC 0 and VC 1 must end OKAY within 3,000 cycles of its issue
+       open. The VFs have posted TLPs of VC 0 waiting, so their units stop at
+       112, and each of the PF's 16 reads of 128 bytes on VC 0 and VC 1 must
+       end OKAY within 3,000 cycles of its issue
    * - ``top_reserve_cpl_light``
-     - No hold. The host keeps up to 200 reads of 256 bytes of each of the PF
-       and VF 1 open on VC 0, and reads 128 bytes of VF 9 every 200 cycles
-       on VC 0 and VC 1 in turn. Each read of VF 9 must end OKAY within
-       3,978 cycles, a sum of what may wait ahead of it, and the two streams'
-       throughput is measured
-   * - Units monitor of both tests
+     - No hold and no writes. The host keeps up to 200 reads of 256 bytes of
+       each of the PF and VF 1 open on VC 0, which may fill all 128 units,
+       and reads 128 bytes of VF 9 every 200 cycles on VC 0 and VC 1 in turn.
+       Each read of VF 9 must end OKAY within 3,978 cycles, a sum of what may
+       wait ahead of it with the waiting lists taken in turn, and the two
+       streams' throughput is measured
+   * - ``top_reserve_cpl_listed``
+     - As ``top_reserve_cpl_light`` with 96 reads of each stream open, while
+       the PF and VF 1 also stream strict 128-byte writes on VC 0. Their
+       units stop at 112, so each read of VF 9 must end OKAY within 1,024
+       cycles
+   * - ``top_reserve_cpl_other_vc``
+     - The partition without a shared pool. The PF, VF 1 and VF 2 stream
+       strict 128-byte writes on VC 0, and as the host holds its posted VC 0
+       updates it reads the PF twice (128 bytes) and VF 1 and VF 2 55 times
+       (256 bytes) on VC 0, 112 units that wait behind the writes. The PF has
+       no posted TLPs on VC 1, so each of its 16 reads of 128 bytes on VC 1
+       must end OKAY within 3,000 cycles of its issue
+   * - Units monitor of the four tests
      - A read counts from its AR on the dev's ``m_axi`` until 32 cycles
        before its completion's header leaves the dev. The reads so counted
-       may never hold more than 128 units, 96 of one function, or 112 of the
-       functions with two or more such reads
+       may never hold more than 128 units, or 96 of one function. A function
+       surely has posted TLPs of a VC waiting from a write's B response until
+       32 cycles before its last TLP leaves the dev. A read is listed when
+       that holds for its function and VC over every cycle in which it can
+       have been taken, from its MRd's arrival to its AR. The latest take
+       among the open listed reads must not have found more than 112 units
+       held, which counts the listed reads and every open read whose AR came
+       before the latest of their arrivals
    * - ``top_stall_atc_port``, ``top_stall_atc_misses``
      - VF 1 (code 0) and VF 2 translate, the host answers after 40 cycles,
        VF 1's writes wait behind the held posted VC 0 credits and VF 1 then
