@@ -1126,26 +1126,46 @@ The DMA read table counts, for every function, the pieces of the reads that
 its send pick took and that have not yet been read back from the non-posted
 store or cancelled. Each entry keeps its piece count (1 to 16). The count takes
 a picked read two cycles after the pick, once the table has read its control
-bits and registered the take, so a pick does not see the picks of the two
-cycles before. The send pick therefore masks an entry while its function's
-count plus 48 passes 64, or the total plus 48 passes 192, and three reads of up
-to 16 pieces always fit. A function takes a new read while it holds 16 pieces
-or fewer. The mask is a registered bit per entry, so the pick reads no
-per-function state. The count of the function whose read is taken in that
-cycle is compared with 16 (144 for the total) less the read's pieces, a
-difference registered a cycle ahead, so no adder stands in front of the mask.
-A masked read waits in the table, and reads of other functions pass it. A
-read that will fail is never masked and adds nothing to the count, so a reset
-does not wait for the share. Each picked read carries a
-``counted`` bit to the sender, and only a piece of a counted read gives its
-place back, when the sender cancels it, or when the transmit queues read its
-request back at the pop (``np_done``), because the non-posted store marks requests of
-the DMA read port with a bit of their own, as the header store does for DMA
-writes. The table registers ``np_done`` before it counts it, and the mask is
-formed from the count before the returns of its own cycle, which keeps both
-off the mask's path. A place given back on ``np_done`` in cycle n can
-therefore be taken by a pick in cycle n + 3, and one given back by a cancel
-in cycle n + 2.
+bits and registered the take, so a pick sees neither its own read nor the
+picks of the two cycles before. Three reads of up to 16 pieces are therefore
+unseen at any pick, and the send pick masks an entry while any of these holds:
+
+* Its function's count passes 16, so the function holds at most 64.
+* The total passes 144, so all functions hold at most 192.
+* Its function's count is not zero and the total passes 96.
+
+The last rule keeps the last 48 places for functions that hold none. A read of
+a function that holds pieces is picked only while the total is 96 or less, so
+with the two unseen picks before it and its own the total is at most 144 once
+the read is counted. The table asserts this bound at every such pick. Whether
+a function holds pieces is judged from its count and the take of the cycle,
+the read picked two cycles before. A function that held none can thus take
+three reads in a row before its count shows them.
+
+For example, VFs 1 to 6 hold 16 pieces each behind their held writes, 96 in
+all, and the PF holds none. A read of VF 1 is picked in cycle n, and reads of
+VF 2 and VF 3 in cycles n + 1 and n + 2, since those picks still see 96. The
+pick of cycle n + 3 sees VF 1's read at a total of 112, and from then on no
+read of a VF is picked, so the VFs hold at most 144. The PF's reads are picked
+in cycles n + 3 to n + 5, up to 192 in all, and the pick of cycle n + 6 sees
+that the PF holds pieces. Its pieces leave the store at the link rate, and once
+its count is back at zero it takes reads again.
+
+The mask is a registered bit per entry, so the pick reads no per-function
+state. The count of the function whose read is taken in that cycle is compared
+with 16 (144 and 96 for the total) less the read's pieces, a difference
+registered a cycle ahead, so no adder stands in front of the mask. A masked
+read waits in the table, and reads of other functions pass it. A read that
+will fail is never masked and adds nothing to the count, so a reset does not
+wait for the share. Each picked read carries a ``counted`` bit to the sender,
+and only a piece of a counted read gives its place back, when the sender
+cancels it, or when the transmit queues read its request back at the pop
+(``np_done``), because the non-posted store marks requests of the DMA read
+port with a bit of their own, as the header store does for DMA writes. The
+table registers ``np_done`` before it counts it, and the mask is formed from
+the count before the returns of its own cycle, which keeps both off the mask's
+path. A place given back on ``np_done`` in cycle n can therefore be taken by a
+pick in cycle n + 3, and one given back by a cancel in cycle n + 2.
 
 Taking reads while it holds 16 pieces keeps one function at the link rate,
 because a piece spends only some ten cycles between the pick and the header
