@@ -75,8 +75,10 @@ module fdl_dma_read_table #(
   localparam int unsigned TagCountW = $clog2(DMA_READ_FUNC_TAGS + 1);
   localparam int unsigned NpCountW = $clog2(DMA_READ_NP_SHARE + 1);
   localparam int unsigned NpTotalW = $clog2(DMA_READ_NP_TOTAL + 1);
-  localparam int unsigned NpShareOpen = DMA_READ_NP_SHARE - 3 * DMA_READ_CHUNKS;
-  localparam int unsigned NpTotalOpen = DMA_READ_NP_TOTAL - 3 * DMA_READ_CHUNKS;
+  localparam int unsigned NpUnseen = 3 * DMA_READ_CHUNKS;
+  localparam int unsigned NpShareOpen = DMA_READ_NP_SHARE - NpUnseen;
+  localparam int unsigned NpTotalOpen = DMA_READ_NP_TOTAL - NpUnseen;
+  localparam int unsigned NpReserveOpen = NpTotalOpen - NpUnseen;
   localparam int unsigned LookupDepth = 4;
 
   // Lowest set bit, as {found, index}, through a balanced tree. Written as a
@@ -696,11 +698,12 @@ module fdl_dma_read_table #(
   // Non-posted shares
   //
   // The count takes a read two cycles after its pick and the mask reaches the arbiter a
-  // cycle later, so a pick never sees the two picks before it. We therefore mask 48 short
-  // of the share and of the total, room for three reads of 16 pieces. A read that will fail
-  // is never masked and takes nothing, so a reset never waits for the store. The mask
-  // leaves out the requests given back in the cycle, to keep their subtraction off its
-  // path, which only holds a read a cycle longer.
+  // cycle later, so a pick sees neither itself nor the two picks before it. We therefore
+  // mask 48 short of the share and of the total, room for three reads of 16 pieces, and
+  // mask a function that holds pieces 48 short of that again, so it never reaches the last
+  // 48 places. A read that will fail is never masked and takes nothing, so a reset never
+  // waits for the store. The mask leaves out the requests given back in the cycle, to keep
+  // their subtraction off its path, which only holds a read a cycle longer.
   //
   // The stall mask takes an entry's VC from the TC to VC map at its acceptance, while the
   // sender maps the TC again at each piece. A map changed while a read waits therefore only
@@ -708,16 +711,17 @@ module fdl_dma_read_table #(
 
   logic [NpCountW-1:0] np_count_q[NUM_FUNCTIONS], np_count_d[NUM_FUNCTIONS];
   logic [NpTotalW-1:0] np_total_q, np_total_d;
-  func_vec_t np_full_d;
-  logic np_total_full_d;
+  func_vec_t np_full_d, np_holds_d;
+  logic np_total_full_d, np_reserve_d;
   logic np_take_q;
   logic [FUNC_W-1:0] np_take_func_q;
   logic [DMA_CHUNK_IDX_W:0] np_take_pieces, np_take_pieces_q;
   logic [NpCountW-1:0] np_share_open_q;
-  logic [NpTotalW-1:0] np_total_open_q;
+  logic [NpTotalW-1:0] np_total_open_q, np_reserve_open_q;
   logic np_done_q;
   logic [FUNC_W-1:0] np_done_func_q;
   func_vec_t [NUM_VCS-1:0] stall_q, closed;
+  logic [Entries-1:0] will_fail;
 
   assign np_take_pieces = (DMA_CHUNK_IDX_W + 1)'(chunks_m1_q[send1_entry_q]) + 1'b1;
 
@@ -725,23 +729,25 @@ module fdl_dma_read_table #(
   // stalls where they enter, since they come from the far side of the transmit queues
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      np_take_q        <= 1'b0;
-      np_take_func_q   <= '0;
-      np_take_pieces_q <= '0;
-      np_share_open_q  <= NpCountW'(NpShareOpen);
-      np_total_open_q  <= NpTotalW'(NpTotalOpen);
-      np_done_q        <= 1'b0;
-      np_done_func_q   <= '0;
-      stall_q          <= '0;
+      np_take_q         <= 1'b0;
+      np_take_func_q    <= '0;
+      np_take_pieces_q  <= '0;
+      np_share_open_q   <= NpCountW'(NpShareOpen);
+      np_total_open_q   <= NpTotalW'(NpTotalOpen);
+      np_reserve_open_q <= NpTotalW'(NpReserveOpen);
+      np_done_q         <= 1'b0;
+      np_done_func_q    <= '0;
+      stall_q           <= '0;
     end else begin
-      np_take_q        <= send1_valid_q && !send_o.fail;
-      np_take_func_q   <= send_o.func;
-      np_take_pieces_q <= np_take_pieces;
-      np_share_open_q  <= NpCountW'(NpShareOpen) - NpCountW'(np_take_pieces);
-      np_total_open_q  <= NpTotalW'(NpTotalOpen) - NpTotalW'(np_take_pieces);
-      np_done_q        <= np_done_i;
-      np_done_func_q   <= np_done_func_i;
-      stall_q          <= posted_stall_i;
+      np_take_q         <= send1_valid_q && !send_o.fail;
+      np_take_func_q    <= send_o.func;
+      np_take_pieces_q  <= np_take_pieces;
+      np_share_open_q   <= NpCountW'(NpShareOpen) - NpCountW'(np_take_pieces);
+      np_total_open_q   <= NpTotalW'(NpTotalOpen) - NpTotalW'(np_take_pieces);
+      np_reserve_open_q <= NpTotalW'(NpReserveOpen) - NpTotalW'(np_take_pieces);
+      np_done_q         <= np_done_i;
+      np_done_func_q    <= np_done_func_i;
+      stall_q           <= posted_stall_i;
     end
   end
 
@@ -756,7 +762,8 @@ module fdl_dma_read_table #(
     np_total_d = total_taken - NpTotalW'(np_done_q) - NpTotalW'(uncount_i);
     np_total_full_d = np_take_q ? np_total_q > np_total_open_q :
         np_total_q > NpTotalW'(NpTotalOpen);
-    np_full_d = '0;
+    np_reserve_d = np_take_q ? np_total_q > np_reserve_open_q :
+        np_total_q > NpTotalW'(NpReserveOpen);
     for (int f = 0; f < NUM_FUNCTIONS; f++) begin
       logic [NpCountW-1:0] taken;
       logic take;
@@ -766,13 +773,14 @@ module fdl_dma_read_table #(
           NpCountW'(uncount_i && int'(uncount_func_i) == f);
       np_full_d[f] = take ? np_count_q[f] > np_share_open_q :
           np_count_q[f] > NpCountW'(NpShareOpen);
+      np_holds_d[f] = take || np_count_q[f] != '0;
     end
     for (int vc = 0; vc < NUM_VCS; vc++) begin
-      closed[vc] = np_full_d | stall_q[vc];
+      closed[vc] = np_full_d | (np_reserve_d ? np_holds_d : '0) | stall_q[vc];
     end
     for (int e = 0; e < Entries; e++) begin
-      np_limit_d[e] = (closed[vc_q[e]][func_q[e]] || np_total_full_d) && !doomed_q[e] &&
-          !(ats_q[e] && done_q[e] && !ok_q[e]);
+      will_fail[e]  = doomed_q[e] || (ats_q[e] && done_q[e] && !ok_q[e]);
+      np_limit_d[e] = (closed[vc_q[e]][func_q[e]] || np_total_full_d) && !will_fail[e];
     end
   end
 
@@ -800,7 +808,11 @@ module fdl_dma_read_table #(
       NpTotalFullAsSum,
       np_total_full_d == (32'(np_total_q) + (np_take_q ? 32'(np_take_pieces_q) : 0) > NpTotalOpen))
   `FDL_ASSERT(NpTotalReturned, np_total_q >= NpTotalW'(np_done_q) + NpTotalW'(uncount_i))
+  `FDL_ASSERT(
+      NpReserveAsSum,
+      np_reserve_d == (32'(np_total_q) + (np_take_q ? 32'(np_take_pieces_q) : 0) > NpReserveOpen))
   `FDL_COVER(FunctionAtNpShare, (send_req & np_limit_d) != '0)
+  `FDL_COVER(NpReserveClosed, np_reserve_d && !np_total_full_d && (np_holds_d & ~np_full_d) != '0)
 
 `ifndef SYNTHESIS
   // A read of a stalled function and VC that is not failing is never picked a cycle later
@@ -808,8 +820,7 @@ module fdl_dma_read_table #(
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
-      stalled_entry[e] = stall_q[vc_q[e]][func_q[e]] && !doomed_q[e] &&
-          !(ats_q[e] && done_q[e] && !ok_q[e]);
+      stalled_entry[e] = stall_q[vc_q[e]][func_q[e]] && !will_fail[e];
     end
   end
 
@@ -823,6 +834,42 @@ module fdl_dma_read_table #(
 
   `FDL_ASSERT(StalledReadNotPicked, send_pick |-> !stalled_entry_q[send_entry])
   `FDL_COVER(StalledReadWaits, (send_req & stalled_entry) != '0)
+
+  // A counted read of a function that held pieces when its mask bit was formed, two cycles
+  // before it reaches the sender, leaves the total at 144 at most once it is counted. The
+  // two reads picked just before it are already in the count or the take by then.
+  func_vec_t holds_as_sum, holds_as_sum_q, holds_at_pick_q;
+  logic [31:0] total_once_counted;
+
+  always_comb begin
+    for (int f = 0; f < NUM_FUNCTIONS; f++) begin
+      holds_as_sum[f] = 32'(np_count_q[f]) +
+          (np_take_q && int'(np_take_func_q) == f ? 32'(np_take_pieces_q) : 0) != 0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      holds_as_sum_q  <= '0;
+      holds_at_pick_q <= '0;
+    end else begin
+      holds_as_sum_q  <= holds_as_sum;
+      holds_at_pick_q <= holds_as_sum_q;
+    end
+  end
+
+  assign total_once_counted = 32'(np_total_q) + (np_take_q ? 32'(np_take_pieces_q) : 0) +
+      32'(np_take_pieces);
+
+  `FDL_ASSERT(HeldPickWithinReserve,
+              send1_valid_q && !send_o.fail && holds_at_pick_q[send_o.func] |->
+                  total_once_counted <= NpTotalOpen)
+  `FDL_COVER(HeldPickAtReserve,
+             send1_valid_q && !send_o.fail && holds_at_pick_q[send_o.func] &&
+                 total_once_counted > NpReserveOpen + 2 * DMA_READ_CHUNKS)
+  `FDL_COVER(ReserveTakenByIdle,
+             send1_valid_q && !send_o.fail && !holds_at_pick_q[send_o.func] &&
+                 total_once_counted > NpTotalOpen)
 `endif
 
   //--------------------------------------------------------------------------
