@@ -30,9 +30,11 @@ module tb_fdl_dma_bridge;
   localparam int unsigned VcLineLimit = 132;
 
   // A function takes a new read while it holds at most NpOpenShare requests in the
-  // non-posted store and all functions hold at most NpOpenTotal
+  // non-posted store and all functions hold at most NpOpenTotal, and a function that holds
+  // any only while all hold at most NpOpenReserve
   localparam int unsigned NpOpenShare = 16;
   localparam int unsigned NpOpenTotal = 144;
+  localparam int unsigned NpOpenReserve = 96;
 
   // One expected memory write or read request
   typedef struct {
@@ -2392,6 +2394,7 @@ module tb_fdl_dma_bridge;
       "read_np_link_down": test_read_np_reset(2);
       "read_np_stall": test_read_np_stall();
       "read_np_total": test_read_np_total();
+      "read_np_reserve": test_read_np_reserve();
       default: check(0, $sformatf("unknown test %s", test));
     endcase
     final_checks();

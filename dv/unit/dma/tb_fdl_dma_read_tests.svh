@@ -426,14 +426,16 @@
     end
   endtask
 
-  // Functions 1, 2 and 3 each fill their non-posted share with four 4 KB reads whose
-  // translations come back together, and the store holds all 192 requests. Further reads of
-  // function 2 and of function 4 then wait in the table for the share. A reset of function 2
-  // (held), of function 4, or a link down must fail the waiting reads of the functions it
-  // meets without waiting for the store, and the others keep waiting.
+  // Functions 1 and 2 each fill their non-posted share with four 4 KB reads whose
+  // translations come back together, and function 3, which holds none when its translations
+  // come back, takes three, so the store holds 176 requests. Further reads of function 2 and
+  // of function 4 then wait in the table for the share. A reset of function 2 (held), of
+  // function 4, or a link down must fail the waiting reads of the functions it meets without
+  // waiting for the store, and the others keep waiting.
   task automatic test_read_np_reset(int unsigned mode);
     dma_req fill[$], waiting[$];
     int unsigned start, stored, worst = 0;
+    int unsigned fill_reads[4] = '{0, 4, 4, 3};
     bit all_ended;
     string what = mode == 0 ? "reset of held function 2" :
         mode == 1 ? "reset of function 4" : "link down";
@@ -442,21 +444,21 @@
 
     // Fill
     for (int func = 1; func <= 3; func++) begin
-      for (int n = 0; n < 4; n++) begin
+      for (int n = 0; n < fill_reads[func]; n++) begin
         held[key_of(func, page_of(func, n))] = 1'b1;
         fill.push_back(new_read(func, 8'(n), page_of(func, n), 0, 32));
         issue(fill[$]);
       end
     end
     start = cycle;
-    while (!(lookups_out(1) == 4 && lookups_out(2) == 4 && lookups_out(3) == 4) &&
+    while (!(lookups_out(1) == 4 && lookups_out(2) == 4 && lookups_out(3) == 3) &&
            cycle - start < 2000) begin
       @(posedge clk);
     end
     wait_cycles(miss_max + 20);
     for (int func = 1; func <= 3; func++) begin
       np_hold[func] = 1'b1;
-      for (int n = 0; n < 4; n++) held.delete(key_of(func, page_of(func, n)));
+      for (int n = 0; n < fill_reads[func]; n++) held.delete(key_of(func, page_of(func, n)));
       wait_cycles(200);
     end
     foreach (fill[i]) begin
@@ -558,7 +560,8 @@
 
   // Whether the shares let a new read of func be sent, once every earlier pick is counted
   function automatic bit np_read_fits(int unsigned func);
-    return np_held(func) <= NpOpenShare && np_held_total() <= NpOpenTotal;
+    return np_held(func) <= NpOpenShare && np_held_total() <= NpOpenTotal &&
+        (np_held(func) == 0 || np_held_total() <= NpOpenReserve);
   endfunction
 
   // Functions 1 and 2 are stalled, 1 on VC 0 and 2 on VC 1, while they and function 3 offer
@@ -673,10 +676,10 @@
     end
   endtask
 
-  // Functions take reads one at a time while the store keeps every request. Function 1,
-  // which holds requests, takes a read at a total of 97 and at 144, and one that holds none
-  // takes a read at 143 and waits at 145, as does function 1. Function 2 waits for its
-  // share at 32. Then twelve functions offer 4 KB reads back to back while the store lets
+  // Functions take reads one at a time while the store keeps every request. Function 2
+  // waits for its share at 32. Function 1, which holds requests, takes a read at a total of
+  // 96, and functions that hold none take reads at 143 and 144 and wait at 145, as does
+  // function 1. Then twelve functions offer 4 KB reads back to back while the store lets
   // one function's requests go now and then, so that picks meet the changes of the counts,
   // and 64 and 192 are never passed.
   task automatic test_read_np_total();
@@ -691,23 +694,23 @@
     np_step(3, 16, waiting);
     np_step(3, 16, waiting);
     np_step(4, 16, waiting);
-    np_step(4, 16, waiting);
-    check(np_held_total() == 97 && np_held(1) == 1, $sformatf(
-          "%0d requests in the store, function 1 holding %0d, before its step at 97",
-          np_held_total(), np_held(1)));
+    np_step(4, 15, waiting);
+    check(np_held_total() == NpOpenReserve && np_held(1) == 1, $sformatf(
+          "%0d requests in the store, function 1 holding %0d, before its step at %0d",
+          np_held_total(), np_held(1), NpOpenReserve));
     np_step(1, 1, waiting);
     np_step(5, 16, waiting);
-    np_step(5, 16, waiting);
-    np_step(6, 13, waiting);
+    np_step(6, 16, waiting);
+    np_step(7, 14, waiting);
     check(np_held_total() == NpOpenTotal - 1, $sformatf(
           "%0d requests in the store before the step at %0d", np_held_total(),
           NpOpenTotal - 1));
-    np_step(7, 1, waiting);
-    np_step(1, 1, waiting);
-    check(np_held_total() == NpOpenTotal + 1 && np_held(1) == 3, $sformatf(
-          "%0d requests in the store, function 1 holding %0d, after its step at %0d",
-          np_held_total(), np_held(1), NpOpenTotal));
     np_step(8, 1, waiting);
+    np_step(9, 1, waiting);
+    check(np_held_total() == NpOpenTotal + 1 && np_held(1) == 2 && np_held(9) == 1, $sformatf(
+          "%0d requests in the store, functions 1 and 9 holding %0d and %0d, after the step at %0d",
+          np_held_total(), np_held(1), np_held(9), NpOpenTotal));
+    np_step(10, 1, waiting);
     np_step(1, 1, waiting);
     check(waiting.size() == 3, $sformatf("%0d reads wait, 3 expected", waiting.size()));
     $display("MEASURED total: %0d requests in the store, %0d reads waiting", np_held_total(),
@@ -750,5 +753,97 @@
       check(!stress[i].failed && stress[i].pieces_sent == 16, $sformatf(
             "read %0d of function %0d did not send its 16 requests", stress[i].seq,
             stress[i].func));
+    end
+  endtask
+
+  // Functions 1 to 6 take 16 requests each into the store, which keeps every request. At a
+  // total of 96 function 1 takes one more read, and at 97 function 2 waits, while function
+  // 7, which holds none, takes a read and then waits for its second, as functions 8 to 10
+  // take the total to 145, where function 11 waits. Once functions 7 to 10 are let go, the
+  // reads of 7 and 11 are sent and that of function 2 still waits, until function 1 is let
+  // go too. Then functions 1 to 8 each offer four 2 KB reads that stay in the store, and
+  // the 2-piece reads of function 9 must still go through one after another.
+  task automatic test_read_np_reserve();
+    dma_req waiting[$], flood[$];
+    int unsigned vf_most = 0, start;
+    bit sampling;
+    ats_enable = 64'h00;
+    for (int func = 1; func <= 12; func++) np_hold[func] = 1'b1;
+
+    // Steps
+    for (int func = 1; func <= 6; func++) np_step(func, 16, waiting);
+    np_step(1, 1, waiting);
+    np_step(2, 1, waiting);
+    np_step(7, 16, waiting);
+    np_step(7, 1, waiting);
+    np_step(8, 16, waiting);
+    np_step(9, 15, waiting);
+    np_step(10, 1, waiting);
+    np_step(11, 1, waiting);
+    check(np_held_total() == NpOpenTotal + 1 && waiting.size() == 3, $sformatf(
+          "%0d requests in the store and %0d reads waiting, %0d and 3 expected",
+          np_held_total(), waiting.size(), NpOpenTotal + 1));
+    $display("MEASURED reserve: %0d requests in the store, %0d of functions 1 to 6, %0d reads waiting",
+             np_held_total(), np_held_total() - np_held(7) - np_held(8) - np_held(9) -
+             np_held(10), waiting.size());
+
+    // Functions 7 to 10 let go
+    for (int func = 7; func <= 10; func++) np_hold.delete(func);
+    start = cycle;
+    while (!(waiting[1].pieces_sent == 1 && waiting[2].pieces_sent == 1) && cycle - start < 400) begin
+      @(posedge clk);
+    end
+    wait_cycles(60);
+    check(waiting[1].pieces_sent == 1 && waiting[2].pieces_sent == 1, $sformatf(
+          "the waiting reads of functions 7 and 11 sent %0d and %0d requests once 7 to 10 held none",
+          waiting[1].pieces_sent, waiting[2].pieces_sent));
+    check(waiting[0].pieces_sent == 0 && np_held_total() == NpOpenReserve + 2, $sformatf(
+          "function 2 sent %0d requests with %0d in the store, %0d of them its own",
+          waiting[0].pieces_sent, np_held_total(), np_held(2)));
+    np_hold.delete(1);
+    wait_until_sent(waiting[0], 200);
+    check(waiting[0].pieces_sent == 1, "the read of function 2 was not sent once function 1 held none");
+    np_hold.delete();
+    drain(40000);
+    foreach (waiting[i]) begin
+      check(waiting[i].ended && !waiting[i].failed && waiting[i].pieces_sent == 1, $sformatf(
+            "waiting read %0d of function %0d did not send its request", waiting[i].seq,
+            waiting[i].func));
+    end
+
+    // Eight functions fill the store, and the reserve serves another one
+    for (int func = 1; func <= 8; func++) np_hold[func] = 1'b1;
+    for (int n = 0; n < 4; n++) begin
+      for (int func = 1; func <= 8; func++) begin
+        flood.push_back(new_read(func, 8'(n), page_of(func, 96 + n), 0, 16));
+        issue(flood[$]);
+      end
+    end
+    wait_cycles(600);
+    sampling = 1'b1;
+    fork
+      while (sampling) begin
+        int unsigned held = 0;
+        for (int func = 1; func <= 8; func++) held += np_held(func);
+        if (held > vf_most) vf_most = held;
+        @(posedge clk);
+      end
+    join_none
+    for (int n = 0; n < 16; n++) begin
+      read_goes_through(new_read(9, 8'(n % 4), page_of(9, 128 + n), 0, 4), 40,
+                        "functions 1 to 8 holding their reads in the store");
+    end
+    sampling = 1'b0;
+    $display("MEASURED reserve: functions 1 to 8 held at most %0d requests in the store",
+             vf_most);
+    check(vf_most > NpOpenReserve && vf_most <= NpOpenTotal, $sformatf(
+          "functions 1 to 8 held %0d requests in the store, more than %0d and at most %0d expected",
+          vf_most, NpOpenReserve, NpOpenTotal));
+    np_hold.delete();
+    drain(40000);
+    foreach (flood[i]) begin
+      check(!flood[i].failed && flood[i].pieces_sent == 8, $sformatf(
+            "read %0d of function %0d did not send its 8 requests", flood[i].seq,
+            flood[i].func));
     end
   endtask
