@@ -182,11 +182,6 @@ Failing tests
   on VC 0 and VC 1 is answered within 3,000 cycles, in the event simulator.
   The requirement that every other function runs on untouched is not met
   here (see Receive path under Weaknesses).
-* ``top_stall_dma_early_all``: VFs 1 to 8 pick their 2 KB DMA reads before
-  the peer holds the posted VC 0 credits, and the requests that wait behind
-  their writes fill the 144 places that the pick allows. None of the PF's 16
-  reads sends a request within 3,000 cycles, in the event simulator (see
-  Transmit path under Weaknesses).
 * ``cpl_tracker_rate_mixed``: R missed 1 of 18,588 cycles on which an ARID's
   oldest chunk had its data. A read loses its cycle when all four held
   completion writes wait and the oldest of them is in the bank of the read
@@ -310,8 +305,7 @@ Missed targets
    * - Other functions run on untouched beside functions stalled on VC 0
      - every other function served
      - not met when the stalled functions' requests were carried out before
-       the stall was seen (``top_stall_cpl_early``,
-       ``top_stall_dma_early_all``)
+       the stall was seen (``top_stall_cpl_early``)
      - ``make test``
    * - Throughput of the other functions while one VF misses every
        translation against a slow host
@@ -342,11 +336,16 @@ Weaknesses
 Transmit path
 
 * DMA reads that the bridge picked before their function's stall was seen
-  keep their places in the transmit queues until the stall ends. Reads of
-  eight VFs picked just before the peer holds the posted VC 0 credits fill
-  the 144 places that the pick allows, and the reads of every other function
-  wait until the stall ends (``top_stall_dma_early_all``, listed under
-  Failing tests).
+  keep their places in the transmit queues until the stall ends. A read of a
+  function that holds places is picked only while the total is 96 or less,
+  but a function that holds none can take up to 48 places with three reads
+  picked before its count shows them. Functions whose stall begins just
+  after such picks can therefore fill the last 48 places, and the reads of
+  every other function then wait until the stall ends. No test builds the
+  case. While stalled functions hold more than 96, another function takes up
+  to three reads and then waits until all of its requests have left the
+  store, so its reads go out in bursts. No test measures the rate this
+  leaves it.
 * The translation cache's port takes at most 32 non-posted TLPs into the
   transmit queues. A slot whose function is stalled sends nothing, but
   requests sent before the stall was seen still wait in the queues after
