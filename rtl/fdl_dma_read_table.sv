@@ -755,7 +755,9 @@ module fdl_dma_read_table #(
   // taken in the cycle, which is registered a cycle ahead, so no add sits between np_take_q
   // and the send ready bits. Within the bounds checked below, count + pieces > limit is the
   // same as count > limit - pieces. A select between the sums with and without the take
-  // was folded back into the add by synthesis.
+  // was folded back into the add by synthesis. The two total bits join each entry's bit
+  // after its function's bits are selected, because ANDed into those the reserve bit
+  // took some 400 ps of the mask's slack.
   always_comb begin
     logic [NpTotalW-1:0] total_taken;
     total_taken = np_total_q + (np_take_q ? NpTotalW'(np_take_pieces_q) : '0);
@@ -776,11 +778,12 @@ module fdl_dma_read_table #(
       np_holds_d[f] = take || np_count_q[f] != '0;
     end
     for (int vc = 0; vc < NUM_VCS; vc++) begin
-      closed[vc] = np_full_d | (np_reserve_d ? np_holds_d : '0) | stall_q[vc];
+      closed[vc] = np_full_d | stall_q[vc];
     end
     for (int e = 0; e < Entries; e++) begin
-      will_fail[e]  = doomed_q[e] || (ats_q[e] && done_q[e] && !ok_q[e]);
-      np_limit_d[e] = (closed[vc_q[e]][func_q[e]] || np_total_full_d) && !will_fail[e];
+      will_fail[e] = doomed_q[e] || (ats_q[e] && done_q[e] && !ok_q[e]);
+      np_limit_d[e] = (closed[vc_q[e]][func_q[e]] || np_total_full_d ||
+                       (np_reserve_d && np_holds_d[func_q[e]])) && !will_fail[e];
     end
   end
 
