@@ -1037,8 +1037,10 @@ VC, are carried out before it. Once a request of a function on a VC waits, the l
 requests of that function on that VC wait behind it, and they are carried out
 in the order in which they arrived, so room that its completions give back
 goes to the oldest of them. While a request waits only for room in the total
-of 128, later requests of every function wait too, and the waiting requests
-of the functions are carried out in turn.
+of 128, later requests of every function wait too, and while one waits only
+for room in the 112, later requests of every function that holds units wait
+too. The waiting requests of the functions are carried out in turn, and a
+function that holds no units is still carried out within the last 16.
 
 A VC is stalled while it has posted TLPs waiting to be sent and none of them
 has been sent for 256 cycles, as when the peer keeps its posted credits, and a
@@ -1380,7 +1382,12 @@ waiting requests with SLVERR and is logged as a completion timeout. The
 timeout runs from the cycle of the miss that made the request. A translation
 request of a function that is stalled on VC 0 (see "Host requests into the
 accelerator") is not sent while the stall lasts, and the requests of other
-functions are sent.
+functions are sent. At most 32 translation requests wait in the transmit
+queues at once, also those whose own timeout has passed, and a function that
+has any of them waiting there sends no new one while 24 or more wait. The
+last 8 places thus serve only functions that have none waiting, so requests
+that were sent before their function's stall was seen cannot keep the others'
+requests from the link.
 
 A completion to a translation tag whose lower address is not 0 is malformed.
 It is dropped and logged once, as malformed, on its requester function, and
