@@ -9,7 +9,6 @@ localparam int RESERVE_STREAM_GAP = 2;
 // The writes count as stopped once none has reached the host for this long, far less
 // than the 256 cycles that make a stall
 localparam int RESERVE_QUIET = 16;
-localparam int RESERVE_STALL_WINDOW = 256;
 localparam int RESERVE_HOLD_WINDOW = 100;
 localparam int RESERVE_EARLY_MISSES = 16;
 localparam int RESERVE_LATE_MISSES = 8;
