@@ -107,6 +107,8 @@ package fdl_dma_pkg;
   // function and in all. The rest of the store's 256 headers is kept for the misc ports.
   parameter int unsigned DMA_READ_NP_SHARE = 64;
   parameter int unsigned DMA_READ_NP_TOTAL = 192;
+  // A function that already holds requests takes a new read only while all hold at most this
+  parameter int unsigned DMA_READ_NP_HOLDER_OPEN = 112;
 
   // Pieces of one read (4 KB in 256-byte pieces), kept four to a chunk RAM word
   parameter int unsigned DMA_READ_CHUNKS = 16;

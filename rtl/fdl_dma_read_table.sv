@@ -78,7 +78,7 @@ module fdl_dma_read_table #(
   localparam int unsigned NpUnseen = 3 * DMA_READ_CHUNKS;
   localparam int unsigned NpShareOpen = DMA_READ_NP_SHARE - NpUnseen;
   localparam int unsigned NpTotalOpen = DMA_READ_NP_TOTAL - NpUnseen;
-  localparam int unsigned NpReserveOpen = NpTotalOpen - NpUnseen;
+  localparam int unsigned NpReserveOpen = DMA_READ_NP_HOLDER_OPEN;
   localparam int unsigned LookupDepth = 4;
 
   // Lowest set bit, as {found, index}, through a balanced tree. Written as a
@@ -699,11 +699,14 @@ module fdl_dma_read_table #(
   //
   // The count takes a read two cycles after its pick and the mask reaches the arbiter a
   // cycle later, so a pick sees neither itself nor the two picks before it. We therefore
-  // mask 48 short of the share and of the total, room for three reads of 16 pieces, and
-  // mask a function that holds pieces 48 short of that again, so it never reaches the last
-  // 48 places. A read that will fail is never masked and takes nothing, so a reset never
-  // waits for the store. The mask leaves out the requests given back in the cycle, to keep
-  // their subtraction off its path, which only holds a read a cycle longer.
+  // mask 48 short of the share and of the total, room for three reads of 16 pieces. A
+  // function that holds pieces is also masked past a total of DMA_READ_NP_HOLDER_OPEN, so
+  // such functions hold at most 48 more than that. The limit is 112 and not the 96 that
+  // would keep them within the 144 open to the others, because at 96 the reads that wait
+  // behind their own function's writes masked every function in plain traffic. A read
+  // that will fail is never masked and takes nothing, so a reset never waits for the
+  // store. The mask leaves out the requests given back in the cycle, to keep their
+  // subtraction off its path, which only holds a read a cycle longer.
   //
   // The stall mask takes an entry's VC from the TC to VC map at its acceptance, while the
   // sender maps the TC again at each piece. A map changed while a read waits therefore only
@@ -839,8 +842,9 @@ module fdl_dma_read_table #(
   `FDL_COVER(StalledReadWaits, (send_req & stalled_entry) != '0)
 
   // A counted read of a function that held pieces when its mask bit was formed, two cycles
-  // before it reaches the sender, leaves the total at 144 at most once it is counted. The
-  // two reads picked just before it are already in the count or the take by then.
+  // before it reaches the sender, leaves the total at most 48 above the holders' limit once
+  // it is counted. The two reads picked just before it are already in the count or the take
+  // by then.
   func_vec_t holds_as_sum, holds_as_sum_q, holds_at_pick_q;
   logic [31:0] total_once_counted;
 
@@ -866,10 +870,13 @@ module fdl_dma_read_table #(
 
   `FDL_ASSERT(HeldPickWithinReserve,
               send1_valid_q && !send_o.fail && holds_at_pick_q[send_o.func] |->
-                  total_once_counted <= NpTotalOpen)
+                  total_once_counted <= NpReserveOpen + NpUnseen)
   `FDL_COVER(HeldPickAtReserve,
              send1_valid_q && !send_o.fail && holds_at_pick_q[send_o.func] &&
                  total_once_counted > NpReserveOpen + 2 * DMA_READ_CHUNKS)
+  `FDL_COVER(HeldPickPastTotalOpen,
+             send1_valid_q && !send_o.fail && holds_at_pick_q[send_o.func] &&
+                 total_once_counted > NpTotalOpen)
   `FDL_COVER(ReserveTakenByIdle,
              send1_valid_q && !send_o.fail && !holds_at_pick_q[send_o.func] &&
                  total_once_counted > NpTotalOpen)
