@@ -676,43 +676,50 @@
     end
   endtask
 
+  // Functions from func on, which hold none, take one read each of up to 16 pieces until
+  // the store holds total requests
+  task automatic np_fill(ref int unsigned func, input int unsigned total, ref dma_req waiting[$]);
+    while (np_held_total() < total && func <= NpStepFunctions) begin
+      int unsigned pieces = total - np_held_total();
+      np_step(func, pieces < 16 ? pieces : 16, waiting);
+      func++;
+    end
+    check(np_held_total() == total, $sformatf(
+          "%0d requests in the store after the fill to %0d", np_held_total(), total));
+  endtask
+
   // Functions take reads one at a time while the store keeps every request. Function 2
-  // waits for its share at 32. Function 1, which holds requests, takes a read at a total of
-  // 96, and functions that hold none take reads at 143 and 144 and wait at 145, as does
-  // function 1. Then twelve functions offer 4 KB reads back to back while the store lets
-  // one function's requests go now and then, so that picks meet the changes of the counts,
-  // and 64 and 192 are never passed.
+  // waits for its share at 32. Functions that hold none bring the total to NpOpenReserve,
+  // where function 1, which holds one request, takes a read, and at one more function 3
+  // waits. Functions that hold none then take reads at 143 and 144 and one waits at 145, as
+  // does function 1. Then twelve functions offer 4 KB reads back to back while the store
+  // lets one function's requests go now and then, so that picks meet the changes of the
+  // counts, and 64 and 192 are never passed.
   task automatic test_read_np_total();
     dma_req waiting[$], stress[$];
+    int unsigned next = 3;
     ats_enable = 64'h00;
-    for (int func = 1; func <= 12; func++) np_hold[func] = 1'b1;
+    for (int func = 1; func <= NpStepFunctions; func++) np_hold[func] = 1'b1;
 
     np_step(1, 1, waiting);
     np_step(2, 16, waiting);
     np_step(2, 16, waiting);
     np_step(2, 1, waiting);
-    np_step(3, 16, waiting);
-    np_step(3, 16, waiting);
-    np_step(4, 16, waiting);
-    np_step(4, 15, waiting);
-    check(np_held_total() == NpOpenReserve && np_held(1) == 1, $sformatf(
-          "%0d requests in the store, function 1 holding %0d, before its step at %0d",
-          np_held_total(), np_held(1), NpOpenReserve));
+    np_fill(next, NpOpenReserve, waiting);
+    check(np_held(1) == 1 && np_held(3) == 16, $sformatf(
+          "functions 1 and 3 holding %0d and %0d before their steps at %0d", np_held(1),
+          np_held(3), NpOpenReserve));
     np_step(1, 1, waiting);
-    np_step(5, 16, waiting);
-    np_step(6, 16, waiting);
-    np_step(7, 14, waiting);
-    check(np_held_total() == NpOpenTotal - 1, $sformatf(
-          "%0d requests in the store before the step at %0d", np_held_total(),
-          NpOpenTotal - 1));
-    np_step(8, 1, waiting);
-    np_step(9, 1, waiting);
-    check(np_held_total() == NpOpenTotal + 1 && np_held(1) == 2 && np_held(9) == 1, $sformatf(
-          "%0d requests in the store, functions 1 and 9 holding %0d and %0d, after the step at %0d",
-          np_held_total(), np_held(1), np_held(9), NpOpenTotal));
-    np_step(10, 1, waiting);
+    np_step(3, 1, waiting);
+    np_fill(next, NpOpenTotal - 1, waiting);
+    np_step(next++, 1, waiting);
+    np_step(next++, 1, waiting);
+    check(np_held_total() == NpOpenTotal + 1 && np_held(1) == 2 && np_held(next - 1) == 1,
+          $sformatf("%0d requests in the store, functions 1 and %0d holding %0d and %0d, after the step at %0d",
+                    np_held_total(), next - 1, np_held(1), np_held(next - 1), NpOpenTotal));
+    np_step(next, 1, waiting);
     np_step(1, 1, waiting);
-    check(waiting.size() == 3, $sformatf("%0d reads wait, 3 expected", waiting.size()));
+    check(waiting.size() == 4, $sformatf("%0d reads wait, 4 expected", waiting.size()));
     $display("MEASURED total: %0d requests in the store, %0d reads waiting", np_held_total(),
              waiting.size());
     np_hold.delete();
@@ -756,47 +763,54 @@
     end
   endtask
 
-  // Functions 1 to 6 take 16 requests each into the store, which keeps every request. At a
-  // total of 96 function 1 takes one more read, and at 97 function 2 waits, while function
-  // 7, which holds none, takes a read and then waits for its second, as functions 8 to 10
-  // take the total to 145, where function 11 waits. Once functions 7 to 10 are let go, the
-  // reads of 7 and 11 are sent and that of function 2 still waits, until function 1 is let
-  // go too. Then functions 1 to 8 each offer four 2 KB reads that stay in the store, and
-  // the 2-piece reads of function 9 must still go through one after another.
+  // Functions that hold none take 16 requests each into the store, which keeps every
+  // request, up to NpOpenReserve. There function 1 takes one more read, and one above it
+  // function 2 waits, while the next function, which holds none, takes a read and then
+  // waits for its second, as further functions take the total to 145, where the next one
+  // waits. Once the functions from the one that held none are let go, the two waiting
+  // reads of functions that now hold none are sent and that of function 2 still waits,
+  // until function 1 is let go too. Then functions 1 to 8 each offer four 2 KB reads that
+  // stay in the store, and the 2-piece reads of function 9 must still go through one after
+  // another, because three 8-piece picks above NpOpenReserve leave the total within
+  // NpOpenTotal.
   task automatic test_read_np_reserve();
     dma_req waiting[$], flood[$];
-    int unsigned vf_most = 0, start;
+    int unsigned vf_most = 0, start, next = 1, fresh, last;
     bit sampling;
     ats_enable = 64'h00;
-    for (int func = 1; func <= 12; func++) np_hold[func] = 1'b1;
+    for (int func = 1; func <= NpStepFunctions; func++) np_hold[func] = 1'b1;
 
     // Steps
-    for (int func = 1; func <= 6; func++) np_step(func, 16, waiting);
+    np_fill(next, NpOpenReserve, waiting);
     np_step(1, 1, waiting);
     np_step(2, 1, waiting);
-    np_step(7, 16, waiting);
-    np_step(7, 1, waiting);
-    np_step(8, 16, waiting);
-    np_step(9, 15, waiting);
-    np_step(10, 1, waiting);
-    np_step(11, 1, waiting);
+    fresh = next++;
+    np_step(fresh, 16, waiting);
+    np_step(fresh, 1, waiting);
+    np_fill(next, NpOpenTotal, waiting);
+    np_step(next++, 1, waiting);
+    last = next;
+    np_step(last, 1, waiting);
     check(np_held_total() == NpOpenTotal + 1 && waiting.size() == 3, $sformatf(
           "%0d requests in the store and %0d reads waiting, %0d and 3 expected",
           np_held_total(), waiting.size(), NpOpenTotal + 1));
-    $display("MEASURED reserve: %0d requests in the store, %0d of functions 1 to 6, %0d reads waiting",
-             np_held_total(), np_held_total() - np_held(7) - np_held(8) - np_held(9) -
-             np_held(10), waiting.size());
+    begin
+      int unsigned below = 0;
+      for (int func = 1; func < fresh; func++) below += np_held(func);
+      $display("MEASURED reserve: %0d requests in the store, %0d of functions 1 to %0d, %0d reads waiting",
+               np_held_total(), below, fresh - 1, waiting.size());
+    end
 
-    // Functions 7 to 10 let go
-    for (int func = 7; func <= 10; func++) np_hold.delete(func);
+    // Functions from the one that held none let go
+    for (int func = fresh; func < last; func++) np_hold.delete(func);
     start = cycle;
     while (!(waiting[1].pieces_sent == 1 && waiting[2].pieces_sent == 1) && cycle - start < 400) begin
       @(posedge clk);
     end
     wait_cycles(60);
     check(waiting[1].pieces_sent == 1 && waiting[2].pieces_sent == 1, $sformatf(
-          "the waiting reads of functions 7 and 11 sent %0d and %0d requests once 7 to 10 held none",
-          waiting[1].pieces_sent, waiting[2].pieces_sent));
+          "the waiting reads of functions %0d and %0d sent %0d and %0d requests once %0d to %0d held none",
+          fresh, last, waiting[1].pieces_sent, waiting[2].pieces_sent, fresh, last - 1));
     check(waiting[0].pieces_sent == 0 && np_held_total() == NpOpenReserve + 2, $sformatf(
           "function 2 sent %0d requests with %0d in the store, %0d of them its own",
           waiting[0].pieces_sent, np_held_total(), np_held(2)));
@@ -812,6 +826,9 @@
     end
 
     // Eight functions fill the store, and the reserve serves another one
+    check(NpOpenReserve + 3 * 8 <= NpOpenTotal, $sformatf(
+          "three 8-piece picks above %0d pass %0d, so the case does not apply", NpOpenReserve,
+          NpOpenTotal));
     for (int func = 1; func <= 8; func++) np_hold[func] = 1'b1;
     for (int n = 0; n < 4; n++) begin
       for (int func = 1; func <= 8; func++) begin
@@ -836,9 +853,9 @@
     sampling = 1'b0;
     $display("MEASURED reserve: functions 1 to 8 held at most %0d requests in the store",
              vf_most);
-    check(vf_most > NpOpenReserve && vf_most <= NpOpenTotal, $sformatf(
+    check(vf_most > NpOpenReserve && vf_most <= NpOpenReserve + 3 * 8, $sformatf(
           "functions 1 to 8 held %0d requests in the store, more than %0d and at most %0d expected",
-          vf_most, NpOpenReserve, NpOpenTotal));
+          vf_most, NpOpenReserve, NpOpenReserve + 3 * 8));
     np_hold.delete();
     drain(40000);
     foreach (flood[i]) begin
