@@ -1126,34 +1126,55 @@ The DMA read table counts, for every function, the pieces of the reads that
 its send pick took and that have not yet been read back from the non-posted
 store or cancelled. Each entry keeps its piece count (1 to 16). The count takes
 a picked read two cycles after the pick, once the table has read its control
-bits and registered the take, so a pick sees neither its own read nor the
-picks of the two cycles before. Three reads of up to 16 pieces are therefore
-unseen at any pick, and the send pick masks an entry while any of these holds:
+bits and registered the take. The mask used by a pick in cycle n is formed in
+cycle n - 1 from the counts and the take of that cycle, which hold every read
+picked up to cycle n - 3. The picks of cycles n - 2 to n, three reads of up to
+16 pieces, are therefore unseen, and the send pick masks an entry while any of
+these holds:
 
 * Its function's count passes 16, so the function holds at most 64.
 * The total passes 144, so all functions hold at most 192.
-* Its function's count is not zero and the total passes 96.
+* Its function holds pieces and the total passes 112
+  (``DMA_READ_NP_HOLDER_OPEN``).
 
-The last rule keeps the last 48 places for functions that hold none. A read of
-a function that holds pieces is picked only while the total is 96 or less, so
-with the two unseen picks before it and its own the total is at most 144 once
-the read is counted. The table asserts this bound at every such pick. Whether
-a function holds pieces is judged from its count and the take of the cycle,
-the read picked two cycles before. A function that held none can thus take
-three reads in a row before its count shows them.
+A function holds pieces when its count plus the take of the cycle is not zero.
+A read of such a function is picked only while the total is 112 or less, so
+once the picks of cycles n - 2 to n are counted the functions that hold pieces
+hold at most 160 between them. The table asserts at every pick of a function
+that holds pieces that the total, with the picks of cycles n - 2 to n, is at
+most 160. A function that holds none is picked while the total is 144 or less,
+and it can take three reads in a row before its count shows them.
+
+The last rule leaves places to the functions that hold none, and the guarantee
+is narrower than it looks. Functions that hold pieces and then stall leave
+every other function its reads only if they stop at 144 or less. That is
+certain when no three reads picked in a row carry more than 32 pieces, for
+example with reads of 2 KB or less. With 4 KB reads it is not, because three
+of them picked back to back at a total of 97 to 112 take the total past 144,
+and then no function takes a read until the total falls back to 144. The rule
+does nothing against functions that held none when they picked. Twelve
+functions with one 4 KB read each fill the 192 places, and if they stall
+before their requests leave, every other function waits. We keep the limit at
+112 and not at 96, which would bound the functions that hold pieces by 144 in
+every case, because at 96 the reads that wait behind their own function's
+posted writes in ordinary traffic pass the limit often enough to mask every
+function, and the TLP-space efficiency falls below the 97% target.
 
 For example, VFs 1 to 6 hold 16 pieces each behind their held writes, 96 in
-all, and the PF holds none. A read of VF 1 is picked in cycle n, and reads of
-VF 2 and VF 3 in cycles n + 1 and n + 2, since those picks still see 96. The
-pick of cycle n + 3 sees VF 1's read at a total of 112, and from then on no
-read of a VF is picked, so the VFs hold at most 144. The PF's reads are picked
-in cycles n + 3 to n + 5, up to 192 in all, and the pick of cycle n + 6 sees
-that the PF holds pieces. Its pieces leave the store at the link rate, and once
-its count is back at zero it takes reads again.
+all, and the PF holds none. 4 KB reads of VFs 1 to 4 are picked in cycles n to
+n + 3, since the picks of n to n + 2 see 96 and that of n + 3 sees 112. The
+pick of cycle n + 4 sees 128, and from then on no read of VFs 1 to 6 is picked,
+so the VFs hold 160. The PF's reads are picked in cycles n + 4 and n + 5, which
+see 128 and 144, and the store then holds 192. The PF's 32 pieces leave at the
+link rate, but the total stays at 160 until the VFs' stall ends, so the PF
+takes no more reads. Had the VFs' reads been 2 KB, five of them would have been
+picked (in cycles n to n + 4, seeing 96 to 112) and the VFs would hold 136. The
+PF would then take three reads in cycles n + 5 to n + 7, and three again each
+time its count is back at zero.
 
 The mask is a registered bit per entry, so the pick reads no per-function
 state. The count of the function whose read is taken in that cycle is compared
-with 16 (144 and 96 for the total) less the read's pieces, a difference
+with 16 (144 and 112 for the total) less the read's pieces, a difference
 registered a cycle ahead, so no adder stands in front of the mask. A masked
 read waits in the table, and reads of other functions pass it. A read that
 will fail is never masked and adds nothing to the count, so a reset does not
@@ -1167,13 +1188,19 @@ the count before the returns of its own cycle, which keeps both off the mask's
 path. A place given back on ``np_done`` in cycle n can therefore be taken by a
 pick in cycle n + 3, and one given back by a cancel in cycle n + 2.
 
-Taking reads while it holds 16 pieces keeps one function at the link rate,
-because a piece spends only some ten cycles between the pick and the header
-read while credits allow. For example, VF 1 and VF 2 each have 224 requests of
-2 KB reads waiting behind their held writes. Each holds at most 64 in the
-non-posted store, the rest wait in the read table, and the PF's reads on
-either VC take their pieces from the 64 or more that are left. Such requests no longer come in once their
-functions are seen as stalled (see below).
+Taking reads while it holds 16 pieces keeps one function at the link rate
+while the total stays at 112 or less, because a piece spends only some ten
+cycles between the pick and the header read while credits allow. For example,
+VF 1 and VF 2 each have 224 requests of 2 KB reads waiting behind their held
+writes. Each holds at most 40 in the non-posted store (16 and three unseen
+reads), the rest wait in the read table, and the PF keeps the link rate on
+either VC, because with its own 16 the total it sees is at most 96. Above 112
+a function that is not stalled is slowed. While stalled functions keep the
+total above 112, it takes up to three reads each time its count is back at
+zero and then waits until its own requests have all left the store, so it
+gets about three reads per trip through the store. Requests that wait behind
+held writes no longer come in once their functions are seen as stalled (see
+below).
 
 The table registers ``posted_stall`` where it enters and closes the same mask
 bit with it, so a stall that rises in cycle n holds the picks from cycle n + 2,
