@@ -344,16 +344,23 @@ Weaknesses
 Transmit path
 
 * DMA reads that the bridge picked before their function's stall was seen
-  keep their places in the transmit queues until the stall ends. A read of a
-  function that holds places is picked only while the total is 96 or less,
-  but a function that holds none can take up to 48 places with three reads
-  picked before its count shows them. Functions whose stall begins just
-  after such picks can therefore fill the last 48 places, and the reads of
-  every other function then wait until the stall ends. No test builds the
-  case. While stalled functions hold more than 96, another function takes up
-  to three reads and then waits until all of its requests have left the
-  store, so its reads go out in bursts. No test measures the rate this
-  leaves it.
+  keep their places in the transmit queues until the stall ends. A function
+  that holds places takes a read only while the total is 112 or less, so such
+  functions hold at most 160, and a function that holds none is picked only
+  while the total is 144 or less. The other functions are therefore sure of
+  their reads only when the stalled functions stop at 144, and three 4 KB
+  reads picked back to back at a total above 96 take them past it. A function
+  that holds none can also take 48 places with three reads picked before its
+  count shows them, so twelve such functions can fill the 192 places. In both
+  cases the reads of every other function wait until the stall ends. No test
+  stalls functions right after such picks. A limit of 96 would bound the
+  functions that hold places by 144, but ``top_efficiency`` then measured
+  96.99% and 93.75% of TLP space against the 97% target, because reads that
+  wait behind their own function's posted writes pass 96 in ordinary traffic.
+* While stalled functions hold more than 112, another function takes up to
+  three reads and then waits until all of its requests have left the store,
+  so its reads go out in bursts rather than at the link rate. No test
+  measures the rate this leaves it.
 * The translation cache's port takes at most 32 non-posted TLPs into the
   transmit queues. A slot whose function is stalled sends nothing, but
   requests sent before the stall was seen still wait in the queues after
