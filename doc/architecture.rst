@@ -1005,8 +1005,10 @@ A completion share is counted in units. A unit is one header with one line,
 and a completion takes as many units as the lines its data spans, at least
 one. The count is ``cpl_units`` of ``fdl_pkg``, taken from the lower address
 and byte count of the completion header, so a memory read of 256 bytes at a
-line boundary takes 2, one at byte 64 takes 3, and a configuration or UR
-completion takes 1. The units of a memory read are those of its completion
+line boundary takes 2, one of 64 bytes at byte 96 takes 2 as well, and a
+configuration or UR completion takes 1. A memory read never takes more than
+2, because one that crosses a 256-byte boundary is malformed and the unpacker
+drops it. The units of a memory read are those of its completion
 header, with data or UR alike, so they are worked out once, from the request
 with the same function, as its record is written (``share_units`` of
 ``fdl_rx_pkg``, kept in the record). The non-posted engine takes a request's
@@ -1065,8 +1067,8 @@ The engine takes at most one request a cycle, and its take is counted in the
 cycle after. The check reads registered bits that say which numbers of units,
 one to nine, still fit after the updates of the cycle in each function's
 share, in the total and in the total of 136. Before it looks up the request's
-own units it adds the units of the take not yet counted, three units for a
-held request whose reservation enters the counts in this cycle, and, in the
+own units it adds the units of the take not yet counted, the units of a held
+request whose reservation enters the counts in this cycle, and, in the
 function's share, three units when a held list of the same function may be
 picked in this cycle. All of these are registered, so the check does not wait
 for the round robin. A pick in turn allows for a take of up to three units of
@@ -1118,9 +1120,14 @@ arbiter like ``misc_posted``. A bit in each non-posted store entry tells the
 translation cache's requests from the message port's, so the header read gives
 the place back to the right count. A translation request or a configuration
 request from ``msg_tx`` therefore always finds a header, and a misc slot never
-holds one that waits for room. When 32 requests of one port wait behind their
-functions' held posted TLPs, that port's next non-posted TLP, and everything
-behind it on the port, waits until one of them leaves.
+holds one that waits for room. When 32 requests of the message port wait
+behind their functions' held posted TLPs, its next non-posted TLP, and
+everything behind it on the port, waits until one of them leaves. The
+translation cache counts its own requests in the store and offers none while
+32 are counted, so nothing on its port waits for a non-posted place. One
+function holds at most 24 of them, and a stall holds all 32 only when requests
+of at least nine functions were sent before their stalls were seen (see
+"Translation").
 
 The DMA read table counts, for every function, the pieces of the reads that
 its send pick took and that have not yet been read back from the non-posted
@@ -1215,11 +1222,13 @@ Stalled functions
 The shares bound what one function can hold, but a TLP that waits behind its
 function's posted TLPs on a VC whose posted credits the peer keeps holds its
 room for as long as the peer likes. Without more, two functions can hold the
-128 completion units that way, a few functions the DMA reads' 192 places, and
-one function the 32 non-posted places of the translation cache's port, and
-then every other function waits. We therefore keep such TLPs out of the
-stores: the unit that would put a TLP of a stalled function and VC into them
-keeps it, and the TLPs of other functions go past it.
+128 completion units that way and a few functions the DMA reads' 192 places,
+and then every other function waits. Of the 32 non-posted places of the
+translation cache's port one function takes at most 24, and filling all 32
+takes requests of at least nine functions (see "Translation"). We therefore
+keep such TLPs out of the stores: the unit that would put a TLP of a stalled
+function and VC into them keeps it, and the TLPs of other functions go past
+it.
 
 The transmit queues report ``posted_stall``, one registered bit per function
 and VC. A VC is stalled while it has posted TLPs queued and none of its posted
@@ -1527,11 +1536,18 @@ back, from the engine's hold to the returned request's arrival at the engine,
 also when a link down met it and it takes nothing.
 
 Units that come back also go to the lists before new requests of other
-functions. While some list whose function and VC are not stalled waits only
-for room in the total, the engine holds every new request that needs units,
-of any function, so the lists come back in the order of their round robin.
-Without this a stream of one-unit requests of many functions takes each unit
-of the total as it comes back, and a list that needs three never gets them.
+functions, and to the lists in the order of their round robin. A list wants
+room in the total while its function and VC are not stalled and its head's
+units fit in its function's share. While the largest head among such lists
+does not fit in the total, no list is picked, and the engine holds every new
+request that needs units, of any function. Without this a stream of one-unit
+requests of many functions takes each unit of the total as it comes back,
+first as new requests and then as the heads of their own lists, and a list
+whose head needs two never gets them. For example, 43 functions keep the
+total full with one-unit reads, and VF 1's list has a two-unit read at its
+head. Room for one unit picks no list. Room for two lets every list be
+picked, the round robin takes the next list in its turn, and VF 1's read
+comes back within one round of the lists (``inbound_share_lists_first``).
 
 The non-posted engine makes the choice at the head, before it reads any line,
 because a configuration write's line must stay in the store while it is held.
@@ -1581,16 +1597,20 @@ Each cycle a round robin over the lists picks one whose function has
 room for one more request to come back, and whose function and VC are
 not stalled, or whose head is marked ``down``, and links its head slot back in
 at the tail of its VC's non-posted queue, as a third enqueue beside the two
-lanes. It counts as an arrival of its VC again. A function has that room while
-three units fit in its share and in the total. A request on its way back takes these three
-units from its function's count and the total when its list is picked, so
-nothing can take them before it reaches the engine, and the check allows for
-an engine take in the same cycle. There it is never held again: its take
-gives the three units back and takes its own. The slot keeps a ``reserved``
-bit from the pick, so the three units are given back exactly once, also when
-a link down marks the request ``down`` on its way and it is dropped. The slot carries
-three bits in flops beside its link, which the header store reads out with the
-record:
+lanes. It counts as an arrival of its VC again. A list has that room while
+the units of its head fit in its function's share and in the total, and the
+largest head of the lists that want room in the total fits as well (see
+above). The units are those of the request's record, one or two, and each
+slot keeps the units of the slot that its link names, so a list knows the
+units of its head in flops. A request on its way back takes its own units
+from its function's count and the total when its list is picked, so nothing
+can take them before it reaches the engine, and the check allows for an
+engine take in the same cycle. There it is never held again: its take gives
+the reserved units back and takes the same units anew. The slot keeps the
+units that it reserved from the pick, so they are given back exactly once,
+also when a link down marks the request ``down`` on its way and it is
+dropped. The slot carries these marks in flops beside its link, which the
+header store reads out with the record:
 
 * ``held``: the request came back. Its ticket counts as reached, so the AXI
   manager gets the posted count of its VC at the time the request leaves the
@@ -1599,6 +1619,8 @@ record:
   dropped, as every request of the old session is.
 * ``reset``: a reset of its function began while it was held or before it was
   appended. It is answered UR, as a request queued before the reset is.
+* ``reserved``: the units that it reserved on its way back, none when its
+  pick found it marked ``down``.
 
 A request that comes back also takes a new record number from
 ``fdl_rx_stale``, which is kept in its slot's link word, no longer needed, and
@@ -1624,52 +1646,60 @@ whatever the room, and are dropped with their credits returned, so the new sessi
 advertisement grows by them as they leave.
 
 The round robin reads two registered vectors of the lists that may be picked,
-those whose head is marked ``down`` and those whose function has room for
-three units in its share while the list's function and VC are not stalled,
-and a registered bit that says whether three units fit in the total. It thus
-starts from flops behind a gate. Each pick updates the vectors for the next
-cycle, and the picked list's head slot and its down mark are registered with
-the pick, from the grant. The cycle after the pick looks up the slot behind
-it, moves the list's head on and sets the slot's bits and number, and the
-enqueue follows in the cycle after that from registers. A request is
+those whose head is marked ``down`` and those whose head's units have room
+in the share and the total while the list's function and VC are not
+stalled. It thus starts from flops behind one gate. A decision to take that
+waits in the engine (``block_pick_q``) and a request that comes straight back
+to be dropped keep the pick back only at the grant, and the round robin does
+not move on then. Each pick updates the vectors for the next cycle, and the
+picked list's head slot, its units and its down mark are registered with the
+pick, from the grant. The cycle after the pick looks up the slot behind it,
+moves the list's head and its units on and sets the slot's marks and number,
+and the enqueue follows in the cycle after that from registers. The vectors
+for the cycle after the lookup are formed with the new head's units, which
+the lookup reads beside the link. A request is
 therefore back in its VC queue three cycles after its list is picked. A list
 is not picked in the cycle after its pick, because its head has not moved on
 yet, and neither is the other list of its function, because the function's
-share bits do not hold the pick's three units yet. So one function gives back
+share bits do not hold the pick's units yet. So one function gives back
 at most a request every other cycle, and the round robin still takes one list
 a cycle.
 
-The lookup cycle enters the three units of the request in the counts and
-sets the slot's ``reserved`` bit, unless its pick found the head marked
+The lookup cycle enters the units of the request in the counts and keeps
+them in the slot's ``reserved`` mark, unless its pick found the head marked
 ``down``. A link down in the cycle of the pick or of the lookup marks the
-request ``down`` all the same, and the engine gives the three units back as
-the request leaves it, as it does at the take of a request that was not
+request ``down`` all the same, and the engine gives the reserved units back
+as the request leaves it, as it does at the take of a request that was not
 marked. For example, a list is picked in cycle n and the link goes down in
-cycle n. The lookup in cycle n + 1 reserves the units and marks the slot
-``down``. The request reaches the engine a few cycles later, takes nothing,
-gives its three units back and is dropped at the dispatch
+cycle n. The lookup in cycle n + 1 reserves the request's two units and marks
+the slot ``down``. The request reaches the engine a few cycles later, takes
+nothing, gives its two units back and is dropped at the dispatch
 (``inbound_share_down_reserved``).
 
 The room bits for the next pick are formed after the updates of the cycle,
 and the counts do not yet hold a reservation of this cycle's pick or this
-cycle's take. The total's bit therefore adds three units for a pick in this
-cycle, the units of the new request at the engine's head, whether it is taken
-or not, because the take itself comes too late for this path, and three units
-for a take in the cycle of the next pick, since the engine's check of the
-total does not look at the pick. With nothing else on its way, a list is thus
-picked while the total is 122 or less. For example, when the total is 125
-after cycle n - 1, no list is picked in cycle n, and a take of three units of
-VF 3 in cycle n brings the total to 128 and no further. A function's share
-bit adds the new request at the head when it is of that function. The engine
-allows for a pick of its request's own function, so the share needs no
-allowance for a take in the cycle of the pick.
+cycle's take. The total's bits therefore add three units for a pick in this
+cycle, whose units are not known there, the units of the new request at the
+engine's head, whether it is taken or not, because the take itself comes too
+late for this path, and three units for a take in the cycle of the next pick,
+since the engine's check of the total does not look at the pick. With nothing
+else on its way, a list whose head needs u units is thus picked while the
+total is 125 - u or less. For example, when the total is 123 after cycle
+n - 1 and the only list's head needs two units, the list is picked in cycle
+n, and a take of two units of VF 3 in the same cycle brings the total to 127
+with the list's units. At 124 the list is not picked. A function's share
+bits add the new
+request at the head when it is of that function. The engine allows for a
+pick of its request's own function, so the share needs no allowance for a
+take in the cycle of the pick.
 
-A registered bit tells the engine that the lists wait for the total. It is set
-while some list whose function and VC are not stalled has entries and its
-function has room for three units, and the total has none. The engine holds
-every new request that needs units from the cycle after. This bit leaves the
-pick out, so a list that was just picked may keep new requests back for a
-cycle more. The ready bits of a function's two lists, registered together,
+The largest head of the lists that want room in the total is registered as
+the lists are updated, so it lags their contents by a cycle but is compared
+with the total of the cycle. A registered bit tells the engine that the lists
+wait for the total. It is set while that largest head does not fit in the
+total, and the engine holds every new request that needs units from the
+cycle after. This bit leaves the pick out, so a list that was just picked
+may keep new requests back for a cycle more. The ready bits of a function's two lists, registered together,
 tell the engine whether the function may have a list picked in the cycle of
 its check. The list that an append joins is decoded before its register. The
 ``posted_stall`` bits are registered as they enter the buffer, so the buffer
@@ -1717,6 +1747,39 @@ it gets a slot, so it is stale even when a stalled memory holds every slot
 until after the link is up again (``inbound_linkdown_held_reads``). For
 example, with R held and all 32 slots waiting, the read on offer gets its slot
 only after link up, once R resumes, and leaves without an AR.
+
+A completion in the output stage counts as begun once the transmit queues have
+taken one of its lines or its header. At a link down the stage hands over the
+begun completions as usual and drops the others with their lines. The queues
+take lines in order, and the lines of a completion only after the header of the
+one before, so only the completion whose header is at the head of the header
+FIFO can have begun, besides the lines of a header that the queues took first.
+A small signed count of lines taken less the lines of the headers taken tells
+which. Above zero the head has begun, and below zero that many lines at the
+head of the line FIFO belong to a header already taken. Every line carries a
+bit that marks the first line of its completion.
+
+The stage registers ``link_down_i`` as it enters, so it decides a cycle after
+the link went down, from its state after that cycle's takes. Whatever the
+queues take in the first cycle of the link down counts as begun, and the
+queues drop it because they see the link down in that cycle. In the cycle of
+the decision the stage offers only the begun head, and only lines that are not
+the first of their completion or whose header has gone. It then loads two
+counts for each FIFO, the entries to hand over and the entries to drop behind
+them. The lines to drop include the second line of a completion that the done
+register has not yet moved in. A dropped completion leaves one header a cycle
+and gives its units back on ``rd_units_back``. Its read slot and its busy
+count were freed as it moved into the stage, so the units are all it holds. In
+a cycle that drops a header, a stale read in the done register waits, because
+``rd_units_back`` carries one read a cycle. A header or line on offer that is
+dropped is withdrawn, so in the cycle after a cycle of link down the port's
+valid may fall without a take.
+
+For example, with the port stopped, a two-line completion whose first line was
+taken waits with a one-line completion behind it, and the link goes down for
+one cycle. The first completion is handed over whole, in the new session, and
+the peer drops it. The second is dropped and its units go back to its
+function's share.
 
 The tracker's parts are the completion intake of both ports
 (``fdl_cpl_intake``), the pick of ready list heads and the ARID list handoff
@@ -1978,6 +2041,56 @@ the stall bit of its function as it enters the cache, so a request can still be
 taken into the output register in the cycle in which its bit rises, and one
 already there is sent.
 
+The transmit queues take at most 32 translation requests (``misc_np`` of the
+cache's port), and a request that waits there behind its function's posted
+TLPs keeps its place after its slot has timed out. Requests sent before their
+function's stall was seen could therefore fill the 32, and a request in the
+output register would then wait for a place with every request and
+invalidation completion behind it. We count, per function and in total, the
+requests that the queues have taken and not yet reported as read back from the
+non-posted store. The send pick passes over a slot while its function has any
+counted and the total is 24 or more (``QUEUED_LIMIT``), so the last 8 places
+go to functions with none waiting, one request each. It also passes over every
+slot while the total has reached 32, the queues' cap of the port
+(``MISC_NP_CAP``). The output register therefore never holds a translation
+request that the queues cannot take, and an invalidation completion never
+waits behind one.
+
+The counts rise only when the queues take a request. A request that a link
+down withdraws from the output register was never taken and never counted, so
+a link down leaves nothing counted behind it. The transmit queues report every
+translation request whose header they read back (``atc_np_done``, with its
+function on ``np_done_func``), and also every one that they drop at a
+function reset or a link down. The counts therefore drain after a link down as
+the queues drop their requests, and nothing clears them. The cache registers
+the report where it enters, and a request counts until the cycle after its
+report. Both rules add the request in the output register to its function and
+to the total, because that request can only go to the queues and nothing else
+is sent before it. In cycle n a slot is passed over while its function's count
+is not 0 and the total is at least 24, or while the total is at least 32, all
+as they stand in cycle n. The pick reads a registered bit per slot
+(``crowded_q``), like the stall bit. The bit is formed in the cycle before from
+the counts, the request in the register, the registered report and the take of
+that cycle, so no adder stands in front of the pick. The bit is exact in the
+cycle it is read, except in the cycle after a link down has withdrawn the
+request in the register, when nothing is picked anyway. A place reported in
+cycle n can be taken by a pick in cycle n + 2. The counts never read fewer
+requests than wait in the queues, so no request is sent against either rule.
+The cache asserts the rule of 24 at every send, and that fewer than 32 are
+counted while a request waits in the output register. The unit testbench
+plays the queues and checks in every cycle that the counted total equals the
+requests it holds plus a report on its way in, through link downs and resets.
+
+For example, VF 1 and VF 2 each have 12 requests in the queues behind their
+held posted writes, so the total is 24 and their slots wait. A miss of VF 3 is
+sent, which makes 25, and the next miss of VF 3 waits in its slot until its
+first request has been read back or the total has dropped below 24. Misses of
+VF 4 to VF 10 are sent in the same way and fill the 32. A miss of VF 11 then
+waits in its slot, like every other miss, until one of the 32 has been read
+back, and invalidation completions go out meanwhile. If VF 3 to VF 10 stall as
+well, the 32 stay until the peer returns the posted VC 0 credits, and every
+slot that waits times out as a stalled function's does.
+
 A slot's timeout runs from the miss that took it, whether its request has been
 sent or not, and uses the timeout code that its function had in that cycle. A
 slot can therefore time out while its request still waits in the output
@@ -2062,10 +2175,15 @@ sent one does. An epoch number is therefore never reused while an old use
 still counts under it, and a late release of an old parked write cannot
 drain an epoch of the new session.
 
-The set and way counts, the number of slots, the slots per function, the
-lookup ids per port and the invalidation queue depth are parameters of
-``fdl_atc``. The block uses the package sizes, and the whole-cache proof runs
-it with two sets of two ways and two slots, one of them per function.
+The set and way counts, the number of slots, the slots per function
+(``SLOTS_PER_FUNCTION``), the limit of requests in the transmit queues
+(``QUEUED_LIMIT``), the lookup ids per port and the invalidation queue depth
+are parameters of ``fdl_atc``. ``QUEUED_LIMIT`` must be below the port's cap
+of 32, which an assertion checks. The block uses the package sizes, with a
+limit of 24. The whole-cache proofs run it with four functions, two sets of
+two ways, two slots (one of them per function), two lookup ids per port, an
+invalidation queue of 4 and the limit of 24. Their harnesses tie the report
+inputs to 0, so the proofs do not cover the counts.
 
 Control
 -------

@@ -35,6 +35,8 @@ module fdl_tx_queues
     // Requests of the DMA read port read back from the non-posted store
     output logic                                 np_done_o,
     output logic           [fdl_pkg::FUNC_W-1:0] np_done_func_o,
+    // Translation requests read back, with their function on np_done_func_o
+    output logic                                 atc_np_done_o,
     // DMA read requests
     input  logic                                 dma_rd_valid_i,
     input  txq_desc_t                            dma_rd_i,
@@ -501,11 +503,19 @@ module fdl_tx_queues
     end
   end
 
+  assign atc_np_done_o = misc_np_done_q[1];
+
   `FDL_ASSERT(ShareIsCompletion, pc_data_q.valid && pc_desc.entry.cpl_share |-> pc_data_cpl)
   `FDL_ASSERT(DmaRoomIsPosted,
               pc_data_q.valid && pc_desc.entry.dma_room |-> pc_data_q.qclass != TXQ_CPL)
   `FDL_ASSERT(ShareUnitsInRange, cpl_share_done_o |-> cpl_share_done_units_o != '0)
   `FDL_ASSERT(NpRoomOneOwner, np_data_q.valid |-> !(np_rd_entry.dma_room && np_rd_entry.atc_room))
+
+  // The AXI manager withdraws a completion header on offer that a link down
+  // meets before any of its lines were taken
+  `FDL_ASSERT(CplHdrHeld,
+              cpl_hdr_valid_i && !cpl_hdr_ready_o && !link_down_i |=> cpl_hdr_valid_i && $stable
+              (cpl_hdr_i))
 
   fdl_tx_stream u_stream (
       .clk_i            (clk_i),
