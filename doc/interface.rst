@@ -917,7 +917,10 @@ not yet left the transmit queues' non-posted store are at most 64, and those of
 all functions at most 192. A function that holds more than 16 of them takes no
 new read, no function takes one while all functions hold more than 144, and a
 function that holds any of them takes none while all functions hold more than
-96. The last 48 places thus serve only functions that hold none.
+112. Functions whose requests wait behind held posted TLPs therefore stop
+taking reads at 112, while a function that holds none still takes reads up to
+144. Each of these limits is judged without the reads taken in the two cycles
+before, so a function can pass it by up to three reads.
 A read of a function that is stalled on the read's VC (see "Host requests into
 the accelerator") is not picked until the stall ends. A read
 that would pass a limit or is stalled waits in the bridge, and reads of other
