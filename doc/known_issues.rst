@@ -185,11 +185,6 @@ Failing tests
   on VC 0 and VC 1 is answered within 3,000 cycles, in the event simulator.
   The requirement that every other function runs on untouched is not met
   here (see Receive path under Weaknesses).
-* ``top_stall_dma_early_all``: VFs 1 to 8 pick their 2 KB DMA reads before
-  the peer holds the posted VC 0 credits, and the requests that wait behind
-  their writes fill the 144 places that the pick allows. None of the PF's 16
-  reads sends a request within 3,000 cycles, in the event simulator (see
-  Transmit path under Weaknesses).
 * ``cpl_tracker_rate_mixed``: R missed 1 of 18,588 cycles on which an ARID's
   oldest chunk had its data. A read loses its cycle when all four held
   completion writes wait and the oldest of them is in the bank of the read
@@ -313,8 +308,7 @@ Missed targets
    * - Other functions run on untouched beside functions stalled on VC 0
      - every other function served
      - not met when the stalled functions' requests were carried out before
-       the stall was seen (``top_stall_cpl_early``,
-       ``top_stall_dma_early_all``)
+       the stall was seen (``top_stall_cpl_early``)
      - ``make test``
    * - Throughput of the other functions while one VF misses every
        translation against a slow host
@@ -345,11 +339,23 @@ Weaknesses
 Transmit path
 
 * DMA reads that the bridge picked before their function's stall was seen
-  keep their places in the transmit queues until the stall ends. Reads of
-  eight VFs picked just before the peer holds the posted VC 0 credits fill
-  the 144 places that the pick allows, and the reads of every other function
-  wait until the stall ends (``top_stall_dma_early_all``, listed under
-  Failing tests).
+  keep their places in the transmit queues until the stall ends. A function
+  that holds places takes a read only while the total is 112 or less, so such
+  functions hold at most 160, and a function that holds none is picked only
+  while the total is 144 or less. The other functions are therefore sure of
+  their reads only when the stalled functions stop at 144, and three 4 KB
+  reads picked back to back at a total above 96 take them past it. A function
+  that holds none can also take 48 places with three reads picked before its
+  count shows them, so twelve such functions can fill the 192 places. In both
+  cases the reads of every other function wait until the stall ends. No test
+  stalls functions right after such picks. A limit of 96 would bound the
+  functions that hold places by 144, but ``top_efficiency`` then measured
+  96.99% and 93.75% of TLP space against the 97% target, because reads that
+  wait behind their own function's posted writes pass 96 in ordinary traffic.
+* While stalled functions hold more than 112, another function takes up to
+  three reads and then waits until all of its requests have left the store,
+  so its reads go out in bursts rather than at the link rate. No test
+  measures the rate this leaves it.
 * The translation cache's port is taken in order, and its invalidation
   completions are posted TLPs of VC 0, counted in ``misc_posted`` of VC 0
   with the messages. Eight posted misc TLPs of VC 0 that wait for the posted
