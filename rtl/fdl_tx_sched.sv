@@ -283,6 +283,7 @@ module fdl_tx_sched
   func_vec_t [NUM_VCS-1:0] fv_listed;
 
   always_comb begin
+    fv_listed = '0;
     for (int unsigned vc = 0; vc < NUM_VCS; vc++) begin
       for (int unsigned func = 0; func < NUM_FUNCTIONS; func++) begin
         fv_listed[vc][func] = nonempty_q[TXQ_P_STRICT][2*func+vc]
