@@ -25,7 +25,7 @@ module fdl_rx_buffer #(
     parameter int unsigned NUM_FUNCTIONS = fdl_pkg::NUM_FUNCTIONS,
     // Completion units of the total that only requests of functions without
     // posted TLPs listed on their VC may take
-    parameter int unsigned CPL_RESERVE   = 8
+    parameter int unsigned CPL_RESERVE   = 16
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -239,6 +239,13 @@ module fdl_rx_buffer #(
     end
   end
 
+  // The unpacker drops a read that crosses a 256-byte boundary as malformed,
+  // so no request takes more than two units
+  for (genvar lane = 0; lane < 2; lane++) begin : gen_units_check
+    `FDL_ASSERT(RecordOfTwoUnits,
+                hdr_write_valid[lane] |-> hdr_write_numbered[lane].rec.unit_count <= 2'd2)
+  end
+
   always_comb begin
     for (int unsigned s = 0; s < 2; s++) begin
       query_known[s] = item_valid[s] && item[s].rec.func_known;
@@ -368,7 +375,6 @@ module fdl_rx_buffer #(
   logic [NUM_FUNCTIONS-1:0] func_ready;
   logic lists_ready;
   logic [1:0] lists_ahead;
-  logic [NUM_FUNCTIONS-1:0] share_wait;
   logic [1:0] take;
   logic [1:0] claim;
   logic [1:0] take_back;
@@ -439,7 +445,6 @@ module fdl_rx_buffer #(
         .func_ready_i     (func_ready),
         .lists_ready_i    (lists_ready),
         .lists_ahead_i    (lists_ahead),
-        .share_wait_i     (share_wait),
         .p_retired_i      (p_retired_o),
         .take_o           (take[s]),
         .claim_o          (claim[s]),
@@ -642,7 +647,6 @@ module fdl_rx_buffer #(
       .func_ready_o   (func_ready),
       .lists_ready_o  (lists_ready),
       .lists_ahead_o  (lists_ahead),
-      .share_wait_o   (share_wait),
       .renumber_o     (renumber),
       .renumber_func_o(renumber_func),
       .renumber_seq_i (renumber_seq),

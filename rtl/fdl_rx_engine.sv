@@ -7,8 +7,8 @@
 // completion share units of a request that it sends on, and holds a request
 // that has no room, whose function and VC have requests held, or are stalled
 // while the total would pass 64 with it, or that arrives while a held list
-// waits for room in a total that applies to it or its function's other list
-// waits for room in the share: it sends one HOLD beat and reads no line. A
+// waits for room in a total that applies to it: it sends one HOLD beat and
+// reads no line. A
 // request that comes back from the held lists is never held again, and a
 // write that starts a function reset is never held but waits at its queue
 // head while the total of 136 is full.
@@ -38,9 +38,8 @@ module fdl_rx_engine #(
     // listed, the functions and VCs with requests held, stalled or with
     // posted TLPs listed, the request of the cycle before and the reservation
     // of this cycle that are not counted in them yet, the functions that may
-    // have a list picked in this cycle, any list that may, the lists that
-    // wait for either total, and the functions with a list that waits for its
-    // share. Also the posted progress that reads wait for.
+    // have a list picked in this cycle, any list that may, and the lists that
+    // wait for either total. Also the posted progress that reads wait for.
     input  logic               [   NUM_FUNCTIONS-1:0][                  8:0] fits_i,
     input  logic               [                 8:0]                        total_fits_i,
     input  logic               [                 8:0]                        flr_fits_i,
@@ -62,7 +61,6 @@ module fdl_rx_engine #(
     input  logic               [   NUM_FUNCTIONS-1:0]                        func_ready_i,
     input  logic                                                             lists_ready_i,
     input  logic               [                 1:0]                        lists_ahead_i,
-    input  logic               [   NUM_FUNCTIONS-1:0]                        share_wait_i,
     input  logic               [fdl_pkg::NUM_VCS-1:0][fdl_pkg::TICKET_W-1:0] p_retired_i,
 
     // Units taken, of a request that came back or not, a new request at the
@@ -171,10 +169,9 @@ module fdl_rx_engine #(
   // came back is never held, because its units were reserved when its list was
   // picked. Any other counted request is held when it has no room, its function
   // and VC have requests held, or are stalled and the total would pass 64 with
-  // it, or a held list waits for room in a total alone that applies to it, or
-  // a list of its function waits for room in the share, but a memory read only
-  // once the posted TLPs ahead of it have finished, so that it never needs its
-  // ticket again. Until then it waits, and the other VC's head may go first. A
+  // it, or a held list waits for room in a total alone that applies to it,
+  // but a memory read only once the posted TLPs ahead of it have finished, so
+  // that it never needs its ticket again. Until then it waits, and the other VC's head may go first. A
   // function-reset write waits in the same way while the total of 136 is full,
   // because its function's held list would give it back only with room in the
   // share. The room looks up the fit bits first and adds afterwards the request
@@ -238,7 +235,7 @@ module fdl_rx_engine #(
                && (!listed_seen || listed_room_plain));
       head_full[v] = head_counted[v] && !head_back[v] && (rec_i[v].flr ? !flr_fits_i[total_step]
           : !room || behind || lists_ahead_i[0] || (lists_ahead_i[1] && head_listed[v])
-            || share_wait_i[func] || (head_stalled[v] && !stall_room));
+            || (head_stalled[v] && !stall_room));
       head_hold[v] = head_full[v] && !rec_i[v].flr;
       head_blocked[v] = head_full[v]
           && (rec_i[v].flr || (rec_i[v].hdr.tlp_type == TLP_MRD && !ticket_reached));
@@ -636,9 +633,6 @@ module fdl_rx_engine #(
   `FDL_COVER(HeldForListedLists,
              emit && cur_hold && !lists_ahead_i[0] && lists_ahead_i[1] && head_listed[cur_vc]
              && !head_short[cur_vc] && !head_behind[cur_vc])
-  `FDL_COVER(HeldForShareWait,
-             emit && cur_hold && share_wait_i[share_func_o] && !head_short[cur_vc]
-             && !head_behind[cur_vc])
   `FDL_COVER(TakeBesideReserve, take_o && !take_back_o && reserve_i)
   `FDL_COVER(ReleaseOfDown, release_o && !take_o)
   `FDL_COVER(MultiLineTlp, emit && !first_beat && last_beat)

@@ -3,7 +3,7 @@
 // tail of its VC's non-posted queue once its own units fit in its function's
 // share and in the total and the list's function and VC are not stalled. A
 // list with posted TLPs listed on its function and VC needs room in the
-// smaller total, and both lists of a function wait for the larger head. A
+// smaller total. A
 // round robin over the lists picks one a cycle, the next cycle looks up its
 // head slot and reserves its units, and the cycle after that links the slot
 // back into the queue. Entries that a link down met come back whatever the
@@ -12,8 +12,7 @@
 `include "fdl_assert.svh"
 
 module fdl_rx_held #(
-    parameter int unsigned NUM_FUNCTIONS = fdl_pkg::NUM_FUNCTIONS,
-    parameter bit          FUNC_LARGEST  = 1'b1
+    parameter int unsigned NUM_FUNCTIONS = fdl_pkg::NUM_FUNCTIONS
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -58,12 +57,11 @@ module fdl_rx_held #(
     output logic [                1:0] reserve_units_o,
 
     // For the engine: functions that may have a list picked in this cycle,
-    // any list that may, a list of each kind that waits for room in its total
-    // alone, and the functions with a list that waits for room in the share
+    // any list that may, and a list of each kind that waits for room in its
+    // total alone
     output logic [NUM_FUNCTIONS-1:0] func_ready_o,
     output logic                     lists_ready_o,
     output logic [              1:0] lists_ahead_o,
-    output logic [NUM_FUNCTIONS-1:0] share_wait_o,
 
     // A request coming back takes a new record number
     output logic                            renumber_o,
@@ -197,8 +195,6 @@ module fdl_rx_held #(
   logic [1:0] ahead_q;
   logic [NumLists-1:0] ready_d;
   logic [NumLists-1:0] open_d;
-  logic [NumLists-1:0] share_short;
-  logic [NUM_FUNCTIONS-1:0] share_wait_q, share_wait_d;
   logic pick_open;
   logic [NumLists-1:0] eligible;
   logic [LenW-1:0] down_count_d[NumLists];
@@ -357,29 +353,21 @@ module fdl_rx_held #(
     `FDL_ASSERT(ListedHasUnits, len_q[l] != '0 |-> head_units_q[l] != '0)
   end
 
-  // Room of each list's head, for lists that are not stalled. Both lists of a
-  // function are checked with the larger of their heads, so that one-unit
-  // requests of one VC cannot take every unit that comes back to the function
-  // while a larger head of the other VC waits for its share.
+  // Room of each list's head, for lists that are not stalled. A list with
+  // posted TLPs listed on its function and VC is checked against the smaller
+  // total, and its head counts among the largest heads of that kind.
   for (genvar l = 0; l < NumLists; l++) begin : gen_fit
     localparam int unsigned Func = l % NUM_FUNCTIONS;
     localparam int unsigned Vc = l / NUM_FUNCTIONS;
-    localparam int unsigned Other = l ^ NUM_FUNCTIONS;
     logic kind;
-    logic [1:0] fit_units;
 
     always_comb begin
       kind = posted_listed_i[Vc][Func];
-      fit_units = head_units_d[l];
-      if (FUNC_LARGEST && open_d[Other] && head_units_d[Other] > fit_units) begin
-        fit_units = head_units_d[Other];
-      end
-      share_short[l] = open_d[l] && !units_fit(share_room_i[Func], head_units_d[l]);
       share_ready_d[l] = ready_d[l] && open_d[l]
-          && units_fit(kind ? release_listed_i[Func] : release_i[Func], fit_units);
+          && units_fit(kind ? release_listed_i[Func] : release_i[Func], head_units_d[l]);
       for (int unsigned c = 0; c < 2; c++) begin
         for (int unsigned k = 0; k < 3; k++) begin
-          wanting[l][c][k] = open_d[l] && kind == 1'(c) && fit_units == 2'(k + 1)
+          wanting[l][c][k] = open_d[l] && kind == 1'(c) && head_units_d[l] == 2'(k + 1)
               && share_room_i[Func][k];
         end
       end
@@ -390,7 +378,6 @@ module fdl_rx_held #(
   // its take
   for (genvar f = 0; f < NUM_FUNCTIONS; f++) begin : gen_func_ready
     assign func_ready_d[f] = share_ready_d[f] || share_ready_d[NUM_FUNCTIONS+f];
-    assign share_wait_d[f] = FUNC_LARGEST && (share_short[f] || share_short[NUM_FUNCTIONS+f]);
   end
 
   // The largest head among the lists that want only room in the total, with
@@ -412,7 +399,6 @@ module fdl_rx_held #(
       ahead_q      <= '0;
       largest_q    <= '0;
       func_ready_q <= '0;
-      share_wait_q <= '0;
     end else begin
       look_q       <= pick_valid || bounce;
       ahead_q      <= total_wait_i;
@@ -421,14 +407,12 @@ module fdl_rx_held #(
             : wanting_any[c][1] ? 2'd2 : wanting_any[c][0] ? 2'd1 : 2'd0;
       end
       func_ready_q <= func_ready_d;
-      share_wait_q <= share_wait_d;
     end
   end
 
   assign func_ready_o  = func_ready_q;
   assign lists_ready_o = share_ready_q != '0;
   assign lists_ahead_o = ahead_q;
-  assign share_wait_o  = share_wait_q;
   assign largest_o     = largest_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -15,7 +15,7 @@ module fdl_rx_shares #(
     parameter int unsigned NUM_FUNCTIONS = fdl_pkg::NUM_FUNCTIONS,
     parameter int unsigned FUNC_SHARE    = 96,
     parameter int unsigned TOTAL_SHARE   = 128,
-    parameter int unsigned CPL_RESERVE   = 8,
+    parameter int unsigned CPL_RESERVE   = 16,
     parameter int unsigned STALL_TOTAL   = 64,
     parameter int unsigned FLR_TOTAL     = 136
 ) (

@@ -345,8 +345,8 @@ module tb_fdl_inbound;
   localparam int unsigned FuncShare = 96;
   localparam int unsigned TotalShare = 128;
   // The total that requests of a function with posted TLPs listed on their VC
-  // may take, 128 less the completion reserve of 8
-  localparam int unsigned ListedTotal = 120;
+  // may take, 128 less the completion reserve of 16
+  localparam int unsigned ListedTotal = 112;
   localparam int unsigned FlrTotal = 136;
   // Units of the largest completion, which a held request needs to come back
   localparam int unsigned MaxUnits = 3;
@@ -1378,7 +1378,7 @@ module tb_fdl_inbound;
   // Posted TLPs listed per VC. FullFunc has posted TLPs listed on VC 0 and
   // none on VC 1. The share function takes its share of 96 units, and FullFunc
   // then sends ListedReads two-unit reads on VC 0, of which those that keep
-  // the total within 120 are carried out and the rest held. As many two-unit
+  // the total within 112 are carried out and the rest held. As many two-unit
   // reads on VC 1 follow and are carried out while the total stays within
   // 128, while its VC 0 list still waits. No unit comes back until the end, so
   // which reads go follows from the testbench's own units of each read.
