@@ -1024,8 +1024,13 @@ down, and the AXI manager a read that a link down meets there
 (``rd_units_back``). The function manager answers every request it takes, so
 it gives nothing back itself.
 
-A request whose function would pass its share (96 units) or the total (128
-units) is not dispatched, with one exception. A configuration write that sets
+A request whose own units would take its function past its share (96 units)
+or all functions past the total (128 units) is not dispatched. A request
+whose function has posted TLPs of the request's VC listed in the transmit
+queues is not dispatched either while it would take the total past 112. The
+last 16 units (``CPL_RESERVE`` of ``fdl_rx_buffer``) thus serve only requests
+whose completions cannot wait behind posted TLPs of their own (see "Last units
+of the total" below). There is one exception. A configuration write that sets
 the function-reset bit of ``DEVCTL`` is marked when it enters the buffer
 (``flr`` in its record) and is checked against a total of 136 alone, so the
 last 8 units serve only such writes. Without it a function whose completions
@@ -1066,15 +1071,26 @@ VF 3 that arrived before them is held throughout (``inbound_share_flr``).
 The engine takes at most one request a cycle, and its take is counted in the
 cycle after. The check reads registered bits that say which numbers of units,
 one to nine, still fit after the updates of the cycle in each function's
-share, in the total and in the total of 136. Before it looks up the request's
+share, in the total and in the total of 136, and which numbers, one to
+twelve, fit in the total of 112. Before it looks up the request's
 own units it adds the units of the take not yet counted, the units of a held
 request whose reservation enters the counts in this cycle, and, in the
 function's share, three units when a held list of the same function may be
 picked in this cycle. All of these are registered, so the check does not wait
 for the round robin. A pick in turn allows for a take of up to three units of
-any function in its own cycle (see "Held requests" under the receive path). A
-request other than an ``flr`` write therefore never takes its function past 96
-or the total past 128, and an ``flr`` write never takes the total past 136.
+any function in its own cycle (see "Held requests" under the receive path).
+A request whose function has posted TLPs listed on its VC is checked against
+112 as well, with three more units when any list may be picked in this cycle.
+A list without posted TLPs listed checks itself against 128 only, and without
+the three units its pick could land in the same cycle as the take and leave
+the total past 112. For example, with the total at 109, a one-unit read of
+VF 2, which has writes listed on the read's VC, is taken when no list may be
+picked in its cycle (110), and held when one may (113). A request other than
+an ``flr`` write therefore never takes its function past 96 or the total past
+128, one whose function has posted TLPs listed on its VC never takes the total
+past 112, and an ``flr`` write never takes the total past 136. The shares
+assert the 112 at every such take (``ListedWithinTotal``), with the
+reservation of its cycle counted.
 Requests held are looked up the same way: registered bits say which functions
 and VCs have any held and which exactly one, and the engine adds the hold or
 the return of the cycle before.
@@ -1096,7 +1112,65 @@ writes, for some hundreds of cycles. In ``top_rx_dense`` the PF answers most
 of the host's reads, and its completions wait about 390 cycles in the
 queues, so a share of 48 units would stay nearly full and hold back the
 host's reads, and with them the host's whole stream. The share is therefore
-96 units, and one function at its share leaves 32 units to the others.
+96 units. One function at its share leaves 32 units of the total to the
+others, of which requests of functions with posted TLPs listed on their VC
+may take 16.
+
+Last units of the total
+'''''''''''''''''''''''
+
+A completion waits only behind posted TLPs of its own function and VC, so the
+limit of 112 looks at the request's function and VC, not at what the function
+holds. The transmit scheduler registers one bit per function and VC that is
+set while the function has posted TLPs of that VC in its strict or relaxed
+list (``posted_listed``), next to ``posted_stall``, and the shares register
+the bits again as they enter the receive buffer. A function with writes
+listed on VC 0 and none on VC 1 is thus held to 112 with its reads on VC 0,
+and its reads on VC 1, whose completions pass nothing of its own, may take
+the last units. For example, VF 1 holds its 96 units, and VF 2, with writes
+listed on VC 0 only, sends sixteen two-unit reads on VC 0 and then sixteen on
+VC 1. Eight of the reads on VC 0 are carried out, which takes the total to
+112, and the others are held. Eight of the reads on VC 1 are then carried out
+while VF 2's list on VC 0 still waits, which takes the total to 128
+(``inbound_share_listed_vc``).
+
+The bits are judged when a request is carried out, two cycles after the
+scheduler's lists change. A read carried out just before its function's
+writes are listed can still take one of the last units and then wait behind
+them. Functions that have writes listed are held to 112 from the moment
+their writes are listed, not from the stall report, so functions whose writes
+wait cannot take the last units in the 256 cycles before their stall is seen
+(``top_reserve_cpl_three``), and a function whose writes wait on VC 0 still
+reads on VC 1 (``top_reserve_cpl_other_vc``).
+
+The reserve of 16 was chosen by measurement of ``top_efficiency``. In its
+traffic most busy functions have writes listed most of the time, so their
+reads work against the 112 less the allowances for picks, and more of them go
+through the held lists. The table gives the TLP-space efficiency that the
+test measured in the event simulator, dev to host and host to dev, with the
+test's seed and the range over three other seeds. Runs with other seeds
+spread by several points at every value, so the differences between the
+values are within the noise of a single run, and we keep the largest value
+that passes the test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reserve
+     - ``top_efficiency``
+     - Three other seeds
+   * - None (128 for every request)
+     - 99.08% and 97.94%
+     - 97.60% to 98.43% and 95.08% to 99.03%
+   * - 16
+     - 99.01% and 97.56%
+     - 95.55% to 98.13% and 94.89% to 97.87%
+   * - 8
+     - 96.99% and 97.01%
+     - 93.18% to 98.41% and 94.50% to 96.90%
+   * - 4
+     - 99.61% and 96.16%
+     - 95.71% to 99.72% and 97.02% to 98.35%
 
 Held requests keep their header slots and the credits that cover them. The
 credits are per class and VC, so when a function's held requests fill its
@@ -1221,8 +1295,8 @@ Stalled functions
 
 The shares bound what one function can hold, but a TLP that waits behind its
 function's posted TLPs on a VC whose posted credits the peer keeps holds its
-room for as long as the peer likes. Without more, two functions can hold the
-128 completion units that way and a few functions the DMA reads' 192 places,
+room for as long as the peer likes. Without more, two functions can hold 112
+of the 128 completion units that way and a few functions the DMA reads' 192 places,
 and then every other function waits. Of the 32 non-posted places of the
 translation cache's port one function takes at most 24, and filling all 32
 takes requests of at least nine functions (see "Translation"). We therefore
@@ -1277,8 +1351,10 @@ and the shares bound it. A request dispatched or a read picked in the 256
 cycles before the report, or still outstanding when the stall began, keeps its
 units or places. For example, when the host has 128 units of reads to VF 1
 and VF 2 open as the peer starts to keep the VC 0 posted credits, and VF 1 and
-VF 2 have writes queued on VC 0, their completions fill the total until the
-stall ends, and every function's requests wait meanwhile. Only the requests
+VF 2 have writes queued on VC 0, their reads were carried out against 112,
+and their completions hold at most 112 units until the stall ends. The last
+16 units serve the requests of the other functions meanwhile, more slowly
+(``top_stall_cpl_early``). Only the requests
 that arrive after the report are kept out of the stores. A stall that begins
 while few requests of the stalled functions are outstanding, which the peer
 usually cannot arrange, costs the others nothing.
@@ -1516,8 +1592,9 @@ Held requests
 '''''''''''''
 
 A non-posted request whose completion would pass its function's completion
-share, or the total, or 64 in the total while its function and VC are
-stalled, leaves its VC queue and waits in a list of its own
+share, or the total (112 while its function has posted TLPs listed on the
+request's VC), or 64 in the total while its function and VC are stalled,
+leaves its VC queue and waits in a list of its own
 function and VC, so the requests behind it go on. The lists are kept in
 ``fdl_rx_held``: a head, a tail and a length per function and VC in flops,
 and a link per header slot.
@@ -1531,6 +1608,9 @@ each unit as it comes back, and a two-unit read can be held again and again
 past its requester's completion timeout. The lists and this rule are per VC
 because a stall is, so that a function's requests on one VC never wait for
 its stall on the other, nor hold that VC's non-posted credits meanwhile.
+The order is kept per VC only. While a function is at its share, one-unit
+requests of it on one VC can take each unit that comes back to it while a
+two-unit head of its other VC waits (see known issues).
 ``fdl_rx_shares`` counts per function and VC the requests held and not yet
 back, from the engine's hold to the returned request's arrival at the engine,
 also when a link down met it and it takes nothing.
@@ -1538,9 +1618,15 @@ also when a link down met it and it takes nothing.
 Units that come back also go to the lists before new requests of other
 functions, and to the lists in the order of their round robin. A list wants
 room in the total while its function and VC are not stalled and its head's
-units fit in its function's share. While the largest head among such lists
-does not fit in the total, no list is picked, and the engine holds every new
-request that needs units, of any function. Without this a stream of one-unit
+units fit in its function's share. The total is 112 for a list whose function
+has posted TLPs listed on the list's VC and 128 for the others, and the
+largest head is kept for each of the two kinds. While the largest head of the
+lists without posted TLPs listed does not fit in 128, with the allowances
+given below, no list is picked, and the engine holds every new request that
+needs units, of any function. While the largest head of the lists with posted
+TLPs listed does not fit in 112, no such list is picked, and the engine holds
+the new requests of functions with posted TLPs listed on their VC, while the
+others still go against 128. Without this a stream of one-unit
 requests of many functions takes each unit of the total as it comes back,
 first as new requests and then as the heads of their own lists, and a list
 whose head needs two never gets them. For example, 43 functions keep the
@@ -1548,6 +1634,11 @@ total full with one-unit reads, and VF 1's list has a two-unit read at its
 head. Room for one unit picks no list. Room for two lets every list be
 picked, the round robin takes the next list in its turn, and VF 1's read
 comes back within one round of the lists (``inbound_share_lists_first``).
+Say instead that the total is 112 and VF 2, with writes listed on VC 0, has a
+one-unit read at the head of its VC 0 list. A new read of VF 4, which has
+nothing listed, is carried out while the total stays within 128, and a new
+read of VF 3, which has writes listed on its VC, is held behind VF 2's list.
+VF 2's read comes back once the total is 108 or less.
 
 The non-posted engine makes the choice at the head, before it reads any line,
 because a configuration write's line must stay in the store while it is held.
@@ -1555,7 +1646,9 @@ A memory read or a configuration request, also one that will be answered UR,
 is held when its own units do not fit, when its function and VC have
 requests held, or are stalled and its units would take the total past 64
 (past 61 for a configuration write, because a pick in its decision cycle
-lands before its take), or while a list waits for the total, except a configuration write marked
+lands before its take), or while a list of either kind waits for its total
+and the request's function is of that kind or the list waits for 128,
+except a configuration write marked
 ``flr``, whose unit is checked against the total of 136 alone and which waits
 at the head instead (see "Completion shares" above). A request whose function is not known
 is answered UR as the PF's, so it is counted and held as the PF's. A memory
@@ -1687,23 +1780,26 @@ else on its way, a list whose head needs u units is thus picked while the
 total is 125 - u or less. For example, when the total is 123 after cycle
 n - 1 and the only list's head needs two units, the list is picked in cycle
 n, and a take of two units of VF 3 in the same cycle brings the total to 127
-with the list's units. At 124 the list is not picked. A function's share
-bits add the new
-request at the head when it is of that function. The engine allows for a
-pick of its request's own function, so the share needs no allowance for a
-take in the cycle of the pick.
+with the list's units. At 124 the list is not picked. A list with posted TLPs
+listed on its function and VC is checked against 112 with the same
+allowances, so it is picked while the total is 109 - u or less. A function's
+share bits add the new request at the head when it is of that function. The
+engine allows for a pick of its request's own function, so the share needs
+no allowance for a take in the cycle of the pick.
 
 The largest head of the lists that want room in the total is registered as
 the lists are updated, so it lags their contents by a cycle but is compared
-with the total of the cycle. A registered bit tells the engine that the lists
-wait for the total. It is set while that largest head does not fit in the
-total, and the engine holds every new request that needs units from the
-cycle after. This bit leaves the pick out, so a list that was just picked
+with the total of the cycle. Two registered bits, one per kind, tell the
+engine that the lists wait for their total. Each is set while the largest
+head of its kind does not fit in its total, and the engine holds the new
+requests that the bit applies to from the cycle after. This bit leaves the pick out, so a list that was just picked
 may keep new requests back for a cycle more. The ready bits of a function's two lists, registered together,
 tell the engine whether the function may have a list picked in the cycle of
-its check. The list that an append joins is decoded before its register. The
-``posted_stall`` bits are registered as they enter the buffer, so the buffer
-sees a stall one cycle after the transmit queues report it.
+its check, and their OR whether any list may. The list that an append joins
+is decoded before its register. The ``posted_stall`` and ``posted_listed``
+bits are registered as they enter the buffer, so the buffer sees a stall one
+cycle after the transmit queues report it, and a change of the scheduler's
+lists two cycles after it.
 
 A held request keeps its header slot and lines, so the credits still cover
 it, and it keeps its function busy like any queued TLP. During a reset of its
