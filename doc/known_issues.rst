@@ -168,23 +168,24 @@ Failing tests
   in the transmit queues, and each holds one of the 256 pages of the PF BAR in
   the testbench for that time, which is what slows the offers. At 97% the
   class would need about 214 lines in flight plus its reserve, against 216.
-* ``top_efficiency_ats`` fills 86.26% of TLP space from dev to host and
-  84.00% from host to dev against 97%, with translation on for half of the
+* ``top_efficiency_ats`` fills 87.51% of TLP space from dev to host and
+  83.77% from host to dev against 97%, with translation on for half of the
   functions, in the event simulator. The same run with the posted stall report
   tied off in a copy of the design gives the same figures, so the stalls are
   not the cause. The host's reads of functions at their completion share go
   through the held lists (see Receive path under Weaknesses).
-* ``top_rx_too_many_starts`` fills 95.31% of TLP space from dev to host after
-  the retrain, against 97% (97.81% host to dev), in the event simulator. The
+* ``top_rx_too_many_starts`` fills 91.74% of TLP space from host to dev after
+  the retrain, against 97% (98.82% dev to host), in the event simulator. The
   PF's completion share is full in the dense traffic after the retrain, and
   its requests then go through the held list (see Receive path under
-  Weaknesses).
-* ``top_stall_cpl_early``: the host opens 128 reads of VF 1 and VF 2 on VC 0
-  before the peer holds the posted VC 0 credits, and their completions fill
-  the total of 128 once both functions are stalled. None of the PF's 16 reads
-  on VC 0 and VC 1 is answered within 3,000 cycles, in the event simulator.
-  The requirement that every other function runs on untouched is not met
-  here (see Receive path under Weaknesses).
+  Weaknesses). Which direction falls short, and by how much, changes from
+  build to build.
+* ``inbound_share_larger_head``: the share function holds its share, a
+  two-unit read of it on VC 0 is held, and sixteen one-unit reads of it on
+  VC 1 are held behind it. As its units come back one at a time, each goes to
+  a one-unit read of VC 1, and the two-unit read is still not carried out
+  after four units came back, against a bound of three (see Receive path
+  under Weaknesses).
 * ``cpl_tracker_rate_mixed``: R missed 1 of 18,588 cycles on which an ARID's
   oldest chunk had its data. A read loses its cycle when all four held
   completion writes wait and the oldest of them is in the bank of the read
@@ -210,11 +211,11 @@ Failing tests
   absorb a function that is offered more than its translations can serve,
   because AXI has one AW channel. The test passes only when the VF's manager
   keeps its own writes within the limits of the specification.
-* ``top_rx_dense`` fills 92.52% of TLP space from host to dev and 74.59%
+* ``top_rx_dense`` fills 73.12% of TLP space from host to dev and 96.40%
   from dev to host in the event simulator. The side whose generator holds its
   256 reads in flight offers too few writes, because the generator waits for
   its read budget before it draws the next request. In this run that side is
-  the dev, and the host side falls short for the reason that follows. The PF answers most of the host's reads, because the
+  the host, and the dev side falls short for the reason that follows. The PF answers most of the host's reads, because the
   VF BARs of the testbench have few pages (579 of 904 in one window of 8,000
   cycles), and its completions wait some 390 cycles in the dev's transmit
   queues, where its function and VC gets one turn in each round of the round
@@ -294,21 +295,23 @@ Missed targets
      - ``make test`` (``top_single_read``)
    * - TLP-space efficiency of the dense unaligned mix, both ways at full rate
      - 97%
-     - 92.52% host to dev and 74.59% dev to host (see ``top_rx_dense`` under
+     - 73.12% host to dev and 96.40% dev to host (see ``top_rx_dense`` under
        Failing tests)
      - ``make test`` (``top_rx_dense``)
    * - TLP-space efficiency with translation on for half of the functions
      - 97%
-     - 86.26% dev to host, 84.00% host to dev
+     - 87.51% dev to host, 83.77% host to dev
      - ``make test`` (``top_efficiency_ats``)
    * - TLP-space efficiency of dense small TLPs after a retrain
      - 97%
-     - 95.31% dev to host, 97.81% host to dev
+     - 98.82% dev to host, 91.74% host to dev
      - ``make test`` (``top_rx_too_many_starts``)
    * - Other functions run on untouched beside functions stalled on VC 0
      - every other function served
-     - not met when the stalled functions' requests were carried out before
-       the stall was seen (``top_stall_cpl_early``)
+     - met through the last 16 completion units when the stalled functions'
+       writes were listed as their reads were carried out
+       (``top_stall_cpl_early``), not when the reads came first, which no test
+       builds
      - ``make test``
    * - Throughput of the other functions while one VF misses every
        translation against a slow host
@@ -454,10 +457,30 @@ Receive path
   the host credits. Handing the credits of held requests back early needs
   header room that the partition does not advertise.
 * Requests carried out before their function's stall is seen keep their
-  completion units until the stall ends. When the host has 128 units of reads
-  of stalled functions open as the peer starts to keep the posted credits,
-  they fill the total, and every other function's requests wait until the
-  stall ends (``top_stall_cpl_early``, listed under Failing tests).
+  completion units until the stall ends. A request whose function had posted
+  TLPs of its VC listed when it was carried out took the total to 112 at most,
+  so the last 16 units still serve the other functions, one request at a time
+  at worst (``top_stall_cpl_early``, ``top_reserve_cpl_three``). Requests
+  carried out before their function's writes were listed were checked against
+  128. When such requests of functions whose writes arrive later hold the
+  last 16 units as the peer starts to keep the posted credits, every other
+  function's requests wait until the stall ends. No test builds this case.
+* The limit of 112 costs TLP-space efficiency in dense traffic, because most
+  busy functions have writes listed most of the time. With it
+  ``top_efficiency`` measured 99.01% and 97.56% in the event simulator,
+  against 99.08% and 97.94% without it, and over three other seeds the lower
+  direction ranged from 94.89% to 97.87% against 95.08% to 99.03% without
+  it. The reserve of 8 gave 96.99% and 97.01%, and 4 gave 99.61% and
+  96.16%, so a smaller reserve does not help within the noise of a run.
+* The order of held requests is kept per function and VC only. While a
+  function is at its share with a two-unit read held on one VC, one-unit
+  requests of it on the other VC take each unit that comes back to it, and
+  the two-unit read can wait until that VC's list is empty
+  (``inbound_share_larger_head``, listed under Failing tests). Holding a
+  function's new requests on both VCs while either of its lists waits for its
+  share, and picking its lists only when the larger head fits, closes it in
+  the unit test, but ``top_efficiency`` then measured 97.82% and 96.86%
+  against the 97% target.
 * Once a function and VC has a request held, every later request of it goes
   through the held list, and while a list waits for room in the total so do
   the new requests of every function. A list gives back one request every
