@@ -556,9 +556,9 @@ module fdl_rx_buffer #(
   // ---------------------------------------------------------------------------
   // Completion shares and held requests
 
-  logic [NUM_FUNCTIONS-1:0][2:0] list_release;
+  logic [NUM_FUNCTIONS-1:0][2:0] list_share_fit;
   logic [NUM_FUNCTIONS-1:0][2:0] list_share_room;
-  logic [NUM_FUNCTIONS-1:0][2:0] list_release_listed;
+  logic [1:0][1:0][2:0] list_total_room;
   logic [1:0] list_total_wait;
   logic [1:0][1:0] list_largest;
 
@@ -612,9 +612,9 @@ module fdl_rx_buffer #(
       .pending_vc_o     (pending_vc),
       .pending_units_o  (pending_units),
       .largest_i        (list_largest),
-      .release_o        (list_release),
-      .release_listed_o (list_release_listed),
+      .share_fit_o      (list_share_fit),
       .share_room_o     (list_share_room),
+      .total_room_o     (list_total_room),
       .total_wait_o     (list_total_wait)
   );
 
@@ -632,9 +632,9 @@ module fdl_rx_buffer #(
       .append_func_i  (append_func),
       .append_vc_i    (append_vc),
       .append_units_i (append_units),
-      .release_i       (list_release),
-      .release_listed_i(list_release_listed),
+      .share_fit_i    (list_share_fit),
       .share_room_i   (list_share_room),
+      .total_room_i   (list_total_room),
       .total_wait_i   (list_total_wait),
       .largest_o      (list_largest),
       .posted_stall_i (posted_stall),

@@ -30,14 +30,15 @@ module fdl_rx_held #(
     input logic                             append_vc_i,
     input logic [                      1:0] append_units_i,
 
-    // Room after this cycle's updates, per function for one, two and three
-    // units: room for a pick in the next cycle, in the share and the total
-    // with the largest head of its kind below, for lists without and with
-    // posted TLPs listed, and room in the share alone. Also whether the
-    // largest head of each kind does not fit in its total.
-    input  logic [NUM_FUNCTIONS-1:0][2:0] release_i,
-    input  logic [NUM_FUNCTIONS-1:0][2:0] release_listed_i,
+    // Room after this cycle's updates for one, two and three units, for a
+    // pick in the next cycle: in each function's share with and without this
+    // cycle's take, and in the total with the largest head of its kind
+    // below, for lists without and with posted TLPs listed, without and with
+    // a pick in this cycle. Also whether the largest head of each kind does
+    // not fit in its total.
+    input  logic [NUM_FUNCTIONS-1:0][2:0] share_fit_i,
     input  logic [NUM_FUNCTIONS-1:0][2:0] share_room_i,
+    input  logic [1:0][1:0][2:0]          total_room_i,
     input  logic [                 1:0] total_wait_i,
     // The units of the largest head among the lists that have room in their
     // function's share and are not stalled, none if zero, for each kind
@@ -355,16 +356,21 @@ module fdl_rx_held #(
 
   // Room of each list's head, for lists that are not stalled. A list with
   // posted TLPs listed on its function and VC is checked against the smaller
-  // total, and its head counts among the largest heads of that kind.
+  // total, and its head counts among the largest heads of that kind. The
+  // pick of this cycle selects the room in the total last.
   for (genvar l = 0; l < NumLists; l++) begin : gen_fit
     localparam int unsigned Func = l % NUM_FUNCTIONS;
     localparam int unsigned Vc = l / NUM_FUNCTIONS;
     logic kind;
+    logic room_plain;
+    logic room_picked;
 
     always_comb begin
       kind = posted_listed_i[Vc][Func];
-      share_ready_d[l] = ready_d[l] && open_d[l]
-          && units_fit(kind ? release_listed_i[Func] : release_i[Func], head_units_d[l]);
+      room_plain = units_fit(total_room_i[0][kind], head_units_d[l]);
+      room_picked = units_fit(total_room_i[1][kind], head_units_d[l]);
+      share_ready_d[l] = ready_d[l] && open_d[l] && units_fit(share_fit_i[Func], head_units_d[l])
+          && (pick_o ? room_picked : room_plain);
       for (int unsigned c = 0; c < 2; c++) begin
         for (int unsigned k = 0; k < 3; k++) begin
           wanting[l][c][k] = open_d[l] && kind == 1'(c) && head_units_d[l] == 2'(k + 1)

@@ -88,18 +88,18 @@ module fdl_rx_shares #(
     output logic                                        pending_vc_o,
     output logic               [              1:0]      pending_units_o,
 
-    // For the held lists, after this cycle's updates, per function for one,
-    // two and three more units: room in the share besides this cycle's take
-    // and in the total besides this cycle's take and pick and any take in the
-    // next cycle, for the units and for the largest head of the lists of its
-    // kind that want room, and room in the share without the take. The kinds
-    // are lists without and with posted TLPs listed on their function and VC,
-    // checked against TOTAL_SHARE and the smaller total. Also whether the
-    // largest head of each kind does not fit in its total.
+    // For the held lists, after this cycle's updates, for one, two and three
+    // more units: room in each function's share besides this cycle's take,
+    // and without it, and room in the total besides this cycle's take and
+    // any take in the next cycle, for the units and for the largest head of
+    // the lists of its kind that want room, without and with a pick in this
+    // cycle. The kinds are lists without and with posted TLPs listed on their
+    // function and VC, checked against TOTAL_SHARE and the smaller total. Also
+    // whether the largest head of each kind does not fit in its total.
     input  logic [                 1:0][1:0] largest_i,
-    output logic [NUM_FUNCTIONS-1:0][2:0] release_o,
-    output logic [NUM_FUNCTIONS-1:0][2:0] release_listed_o,
+    output logic [NUM_FUNCTIONS-1:0][2:0] share_fit_o,
     output logic [NUM_FUNCTIONS-1:0][2:0] share_room_o,
+    output logic [1:0][1:0][2:0]          total_room_o,
     output logic [                 1:0] total_wait_o
 );
 
@@ -258,37 +258,39 @@ module fdl_rx_shares #(
   // of this cycle's pick, because the engine's check of the total does not
   // look at the pick and the pick's own units are not known here. A list
   // with posted TLPs listed on its function and VC is checked against the
-  // smaller total with the same allowances.
+  // smaller total with the same allowances. The room in the total is formed
+  // for both values of the pick, which the lists select last, since the pick
+  // comes from the round robin late in the cycle.
   logic [1:0] take_new_units;
-  logic [1:0][2:0] total_ok;
-  logic [1:0] largest_ok;
+  logic [1:0][1:0][2:0] total_ok;
+  logic [1:0][1:0] largest_ok;
 
   assign take_new_units = claim_i ? take_units_i : 2'd0;
 
   always_comb begin
-    for (int unsigned k = 0; k < MaxUnits; k++) begin
-      total_ok[0][k] = pick_i ? total_plain[2*MaxUnits+32'(take_new_units)+k+1]
-          : total_plain[MaxUnits+32'(take_new_units)+k+1];
-      total_ok[1][k] = pick_i ? listed_plain[2*MaxUnits+32'(take_new_units)+k+1]
-          : listed_plain[MaxUnits+32'(take_new_units)+k+1];
+    for (int unsigned p = 0; p < 2; p++) begin
+      for (int unsigned k = 0; k < MaxUnits; k++) begin
+        total_ok[p][0][k] = total_plain[(p+1)*MaxUnits+32'(take_new_units)+k+1];
+        total_ok[p][1][k] = listed_plain[(p+1)*MaxUnits+32'(take_new_units)+k+1];
+      end
+      for (int unsigned c = 0; c < 2; c++) begin
+        unique case (largest_i[c])
+          2'd1: largest_ok[p][c] = total_ok[p][c][0];
+          2'd2: largest_ok[p][c] = total_ok[p][c][1];
+          2'd3: largest_ok[p][c] = total_ok[p][c][2];
+          default: largest_ok[p][c] = 1'b1;
+        endcase
+        for (int unsigned k = 0; k < MaxUnits; k++) begin
+          total_room_o[p][c][k] = total_ok[p][c][k] && largest_ok[p][c];
+        end
+      end
     end
-    for (int unsigned c = 0; c < 2; c++) begin
-      unique case (largest_i[c])
-        2'd1: largest_ok[c] = total_ok[c][0];
-        2'd2: largest_ok[c] = total_ok[c][1];
-        2'd3: largest_ok[c] = total_ok[c][2];
-        default: largest_ok[c] = 1'b1;
-      endcase
-    end
-    total_wait_o = ~largest_ok;
+    total_wait_o = pick_i ? ~largest_ok[1] : ~largest_ok[0];
     for (int unsigned f = 0; f < NUM_FUNCTIONS; f++) begin
       logic take_here;
       take_here = engine_func_i == FUNC_W'(f);
       for (int unsigned k = 0; k < MaxUnits; k++) begin
-        logic share_fit;
-        share_fit = fits_d[f][k+(take_here ? 32'(take_new_units) : 0)];
-        release_o[f][k] = share_fit && total_ok[0][k] && largest_ok[0];
-        release_listed_o[f][k] = share_fit && total_ok[1][k] && largest_ok[1];
+        share_fit_o[f][k] = fits_d[f][k+(take_here ? 32'(take_new_units) : 0)];
         share_room_o[f][k] = fits_d[f][k];
       end
     end
