@@ -1775,8 +1775,10 @@ cycle's take. The total's bits therefore add three units for a pick in this
 cycle, whose units are not known there, the units of the new request at the
 engine's head, whether it is taken or not, because the take itself comes too
 late for this path, and three units for a take in the cycle of the next pick,
-since the engine's check of the total does not look at the pick. With nothing
-else on its way, a list whose head needs u units is thus picked while the
+since the engine's check of the total does not look at the pick. The shares
+form the total's bits with and without a pick in this cycle, and each list
+selects between them last with the pick itself, which keeps the round robin
+off the comparisons. With nothing else on its way, a list whose head needs u units is thus picked while the
 total is 125 - u or less. For example, when the total is 123 after cycle
 n - 1 and the only list's head needs two units, the list is picked in cycle
 n, and a take of two units of VF 3 in the same cycle brings the total to 127

@@ -273,10 +273,9 @@ Missed targets
      - ``fdl_tlp_unpacker`` -188.5 ps (215 endpoints, from ``link_down_i``
        into the planner's ``cur_starts_q``), ``fdl_cpl_tracker`` -6.8 ps (1
        endpoint, from the sweep into ``pick_req_q``) and ``fdl_tx_stream``
-       -35.8 ps (see Transmit path), and ``fdl_rx_buffer`` -95.8 ps (44
-       endpoints in the held lists' counts, from the engine's
-       ``block_pick_q``). The unpacker, the tracker and the receive buffer
-       are laid out with positive slack (``syn/README.rst``)
+       -35.8 ps (see Transmit path), and ``fdl_tx_queues`` -6.0 ps (1
+       endpoint, the ``debit_o`` output from ``pc_read_q``). The unpacker and
+       the tracker are laid out with positive slack (``syn/README.rst``)
      - ``make synth-<unit> SYN_THREADS=2 SYN_TIMEOUT=2400``
    * - Time of the test command on eight cores
      - half an hour
