@@ -632,7 +632,8 @@ module fdl_rx_held #(
   `FDL_COVER(Bounced, bounce)
   `FDL_COVER(BackAfterReset, look_list && look_reset && !func_in_reset_i[look_func])
   `FDL_COVER(ListStalled, len_q[0] != '0 && posted_stall_i[0][0])
-  `FDL_COVER(ListsAhead, ahead_q)
+  `FDL_COVER(ListsAhead, ahead_q[0])
+  `FDL_COVER(ListedListsAhead, !ahead_q[0] && ahead_q[1])
   `FDL_COVER(BothListsHeld, len_q[1] != '0 && len_q[NUM_FUNCTIONS+1] != '0)
 
 endmodule
