@@ -1610,7 +1610,7 @@ because a stall is, so that a function's requests on one VC never wait for
 its stall on the other, nor hold that VC's non-posted credits meanwhile.
 The order is kept per VC only. While a function is at its share, one-unit
 requests of it on one VC can take each unit that comes back to it while a
-two-unit head of its other VC waits (see known issues).
+two-unit head of its other VC waits (see "Known issues").
 ``fdl_rx_shares`` counts per function and VC the requests held and not yet
 back, from the engine's hold to the returned request's arrival at the engine,
 also when a link down met it and it takes nothing.
@@ -1637,8 +1637,9 @@ comes back within one round of the lists (``inbound_share_lists_first``).
 Say instead that the total is 112 and VF 2, with writes listed on VC 0, has a
 one-unit read at the head of its VC 0 list. A new read of VF 4, which has
 nothing listed, is carried out while the total stays within 128, and a new
-read of VF 3, which has writes listed on its VC, is held behind VF 2's list.
-VF 2's read comes back once the total is 108 or less.
+read of VF 3, which has writes listed on its VC, is held too. VF 2's read
+comes back once the total is 108 or less, and VF 3's list follows in its
+turn.
 
 The non-posted engine makes the choice at the head, before it reads any line,
 because a configuration write's line must stay in the store while it is held.
@@ -1778,9 +1779,9 @@ late for this path, and three units for a take in the cycle of the next pick,
 since the engine's check of the total does not look at the pick. The shares
 form the total's bits with and without a pick in this cycle, and each list
 selects between them last with the pick itself, which keeps the round robin
-off the comparisons. With nothing else on its way, a list whose head needs u units is thus picked while the
-total is 125 - u or less. For example, when the total is 123 after cycle
-n - 1 and the only list's head needs two units, the list is picked in cycle
+off the comparisons. With nothing else on its way, a list whose head needs u
+units is thus picked while the total is 125 - u or less. For example, when
+the total is 123 after cycle n - 1 and the only list's head needs two units, the list is picked in cycle
 n, and a take of two units of VF 3 in the same cycle brings the total to 127
 with the list's units. At 124 the list is not picked. A list with posted TLPs
 listed on its function and VC is checked against 112 with the same
