@@ -1215,3 +1215,144 @@ open are in ``doc/known_issues.rst``.
        total stays within 64 units with it, so stalled functions leave at
        least 64 units to the others and most of their credits come back.
      - ``inbound_share_stall_half``, ``top_held_vc0_cfg``
+
+Reserves for functions that hold none
+-------------------------------------
+
+These rows come from two readings, by reviewers who had no part in the
+changes and saw only the requirements and the architecture: one of the DMA
+read table's limit for functions that hold places and of the translation
+cache's limit of requests in the transmit queues, and one of the receive
+buffer's own-unit reservations and its completion reserve. The first form of
+the DMA limit was 96 and of the completion reserve 112 for every function
+that held units. Both cost ``top_efficiency`` its 97% (96.99%/93.75% and
+90.97%/92.04%), because in that traffic every busy function holds some, and
+were changed as the rows say. Rows marked open are in
+``doc/known_issues.rst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - P-1
+     - Twelve VFs with writes held on VC 0 each have a 4 KB read picked in
+       twelve cycles, each while its function holds none, and the total
+       reaches 192 before any stall is reported. The PF's reads wait until
+       the stall ends.
+     - medium
+     - Open. The holders' limit cannot see functions that hold none, and
+       three picks are unseen at any pick. The architecture and the known
+       issues state what the limit leaves and what it does not.
+     - ``top_stall_dma_early_all``, ``top_reserve_dma_early`` (cases the
+       limit does cover)
+   * - P-2
+     - While stuck pieces of other functions keep the total above the
+       holders' limit, a function that is not stalled takes a read only once
+       its own pieces have left, a few reads a round trip.
+     - medium
+     - The limit is 112 rather than 96, which ``top_efficiency`` passes with
+       (99.08%/97.94%). Above it the slowdown stands, and the architecture
+       says so.
+     - ``top_efficiency``, ``top_reserve_dma_light``
+   * - P-3
+     - Ten functions each with requests in the transmit queues when their
+       stalls begin fill the cache port's 32, and an eleventh function's
+       request waits in the cache's output register for room, with every
+       translation request and invalidation completion behind it.
+     - medium
+     - The send pick also passes over every slot while 32 are counted, so
+       the register never holds a request that the queues cannot take.
+     - ``atc_queue_full``, ``top_reserve_atc_early``
+   * - P-4
+     - Eight posted misc TLPs of VC 0 that wait for posted credits fill
+       ``misc_posted`` of VC 0, and the cache's port, which is in order, holds
+       its translation requests behind an invalidation completion it cannot
+       place.
+     - medium
+     - Open, listed as a weakness.
+     - none
+   * - P-5
+     - A request in the cache's output register at a link down is withdrawn.
+       If it were counted, the counts would leak for good.
+     - medium
+     - No fault. The counts rise only when the queues take a request, and the
+       queues report every request that they drop. The architecture says so
+       and the cache's testbench checks the counts against the requests it
+       holds every cycle.
+     - ``atc_link_down_withdraw``
+   * - P-6
+     - The introduction of "Stalled functions" still said one function can
+       hold the cache port's 32 places, and the parameter list did not name
+       the limit of 24.
+     - low
+     - Text corrected. ``QUEUED_LIMIT`` is named, with its relation to the
+       port's cap and the proof's sizes.
+     - none
+   * - P-7
+     - The DMA table's assertion of the holders' bound did not say what
+       "holds" means, and the example's VFs 7 and up were not covered by its
+       claim.
+     - low
+     - Text corrected: a function holds pieces when its count with the take
+       of the cycle is not zero, and the bound is the seen total plus the
+       picks of the two cycles before and its own.
+     - ``dma_read_np_reserve``
+   * - P-8
+     - The PF holds two units of VC 0 completions behind its own VC 0 writes
+       during a VC 0 stall of VF 1 and VF 2, which hold 110. Judged per
+       function, the PF holds units, so its VC 1 reads wait for the 112 that
+       never comes, and its held VC 1 list holds every function's requests.
+     - high
+     - Whether a request may use the last 16 units is judged per function and
+       VC, from the transmit queues' registered ``posted_listed`` bit of the
+       request's VC, which is the condition under which its completion can
+       wait behind posted TLPs of its own.
+     - ``inbound_share_listed_vc``, ``top_reserve_cpl_other_vc``
+   * - P-9
+     - Eight functions that hold none and have VC 0 writes queued each get
+       one read into the last 16 units in the 256 cycles before their stall
+       is reported, and the total reaches 128.
+     - medium
+     - Fixed by P-8: functions with posted TLPs listed on the VC never take
+       the last 16. A read carried out just before its function's writes
+       arrive can still take them, as the interface says.
+     - ``top_stall_cpl_early``, ``top_reserve_cpl_three``,
+       ``top_reserve_cpl_listed``
+   * - P-10
+     - A held request of a function that must stay within 112 loses each
+       returned unit to requests of functions that may use the last 16.
+     - medium
+     - While a list waits for the 112, new requests of every function with
+       posted TLPs listed on their VC are held, so the lists of that kind come
+       back in turn. Requests of the other kind use only the last 16 beyond
+       it, so the wait is bounded by the completions of the listed functions.
+     - ``inbound_share_last_units``
+   * - P-11
+     - One-unit requests of a function on its other VC take each unit that
+       comes back while a two-unit head of the same function waits at its
+       share.
+     - medium
+     - Open. A rule that makes a function's lists wait for the larger of
+       their two heads closed it, but ``top_efficiency`` then missed 97% at
+       every reserve tried, so it was taken out.
+     - ``inbound_share_larger_head`` (listed)
+   * - P-12
+     - The text assumed that a read takes at most two units without saying
+       why, and a three-unit read would be reserved short.
+     - medium
+     - The architecture states that the unpacker drops a read that crosses a
+       256-byte boundary as malformed, and the record write asserts at most
+       two units.
+     - assertion in every inbound and top-level test
+   * - P-13
+     - The worked examples of the lists (the 43 functions, the PF's first
+       read, the 123/124 case) contradicted the pick arithmetic or the hold
+       rule, and "fits" was not defined with the pick's allowances.
+     - low
+     - Examples and definitions corrected.
+     - none
