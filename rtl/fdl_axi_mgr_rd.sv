@@ -410,6 +410,8 @@ module fdl_axi_mgr_rd #(
   logic emit_line_q;
   logic emit_hdr_q;
   logic emit_first_q;
+  logic emit_after_empty_q;
+  logic empty_since_q;
   stage_hdr_t emit_hdr_word_q;
   stage_hdr_t stage_hdr;
   logic [LINE_W-1:0] read_line;
@@ -453,8 +455,8 @@ module fdl_axi_mgr_rd #(
   end
 
   // One line a cycle, and the header goes out beside the first line. The
-  // transmit queues take lines only while the header at their port still lacks
-  // some, and they take the header with its last line.
+  // output stage holds back the first line of a completion that follows one
+  // without data (see there).
   assign cur_last = !cur_with_data || (3'(line_q) + 3'd1 == done_lines);
   assign line_space = (32'(line_count) + 32'(emit_line_q)) < OutDepth;
   assign hdr_space = (32'(hdr_count) + 32'(emit_hdr_q)) < HdrDepth;
@@ -469,14 +471,20 @@ module fdl_axi_mgr_rd #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      line_q       <= 1'b0;
-      emit_line_q  <= 1'b0;
-      emit_hdr_q   <= 1'b0;
-      emit_first_q <= 1'b0;
+      line_q             <= 1'b0;
+      emit_line_q        <= 1'b0;
+      emit_hdr_q         <= 1'b0;
+      emit_first_q       <= 1'b0;
+      emit_after_empty_q <= 1'b0;
+      empty_since_q      <= 1'b0;
     end else begin
-      emit_line_q  <= emit_line;
-      emit_hdr_q   <= emit_hdr;
+      emit_line_q <= emit_line;
+      emit_hdr_q <= emit_hdr;
       emit_first_q <= cur_first;
+      emit_after_empty_q <= empty_since_q;
+      if (emit_hdr) begin
+        empty_since_q <= !cur_with_data;
+      end
       if (done_pop) begin
         line_q <= 1'b0;
       end else if (emit) begin
@@ -540,12 +548,14 @@ module fdl_axi_mgr_rd #(
 
   logic line_valid;
   logic line_first;
+  logic line_after_empty;
   logic hdr_valid;
   logic down_q;
   logic signed [2:0] lead_q;
   logic signed [2:0] lead_d;
   logic head_begun;
   logic line_offer;
+  logic line_owned;
   logic hdr_offer;
   logic line_take;
   logic hdr_take;
@@ -579,9 +589,11 @@ module fdl_axi_mgr_rd #(
       .count_o    (line_count)
   );
 
-  // First-line marks beside the lines, with a registered head for the offer
+  // First-line marks beside the lines, with a registered head for the offer. A
+  // first line also notes whether a completion without data went out since the
+  // last one with data.
   fdl_fifo #(
-      .WIDTH(1),
+      .WIDTH(2),
       .DEPTH(OutDepth),
       .REGISTERED_HEAD(1'b1)
   ) u_first_fifo (
@@ -590,10 +602,10 @@ module fdl_axi_mgr_rd #(
       .flush_i    (1'b0),
       .in_valid_i (emit_line_q),
       .in_ready_o (unused_first_ready),
-      .in_data_i  (emit_first_q),
+      .in_data_i  ({emit_after_empty_q, emit_first_q}),
       .out_valid_o(unused_first_valid),
       .out_ready_i(line_pop),
-      .out_data_o (line_first),
+      .out_data_o ({line_after_empty, line_first}),
       .count_o    (unused_first_count)
   );
 
@@ -653,8 +665,14 @@ module fdl_axi_mgr_rd #(
   assign hdr_offer = hdr_keep_q || (hdr_drop_q == '0 && (!down_q || head_begun));
   assign line_offer = line_keep_q != '0
       || (line_drop_q == '0 && (!down_q || !line_first || lead_q[2]));
+  // A first line that follows a completion without data (a UR or CA answer)
+  // waits until every header ahead of its own has been taken. The transmit
+  // queues count a line taken while their header register holds a complete
+  // header to the next header they take, which would be the one without data.
+  assign line_owned = !line_first || !line_after_empty || lead_q[2]
+      || (lead_q == '0 && hdr_valid && stage_hdr.lines != '0);
   assign cpl_hdr_valid_o = hdr_valid && hdr_offer;
-  assign cpl_line_valid_o = line_valid && line_offer;
+  assign cpl_line_valid_o = line_valid && line_offer && line_owned;
   assign hdr_take = cpl_hdr_valid_o && cpl_hdr_ready_i;
   assign line_take = cpl_line_valid_o && cpl_line_ready_i;
   assign hdr_discard = hdr_valid && !hdr_keep_q && hdr_drop_q != '0;
