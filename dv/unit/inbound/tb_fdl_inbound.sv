@@ -2174,48 +2174,60 @@ module tb_fdl_inbound;
     end
   endtask
 
-  // The completion port takes lines as the transmit queues do: only while the
-  // header on offer still lacks some, and the header together with its last line
+  // The completion port takes lines as the transmit queues do: while the header
+  // on offer still lacks some, and one line into the empty line register while
+  // that header has none, and the header once its lines are in. The queues
+  // count a line taken ahead of a header without data to the next header they
+  // take, so the AXI manager must not offer it.
   logic cpl_line_offer;
   logic cpl_hdr_offer;
   logic cpl_stall;
   logic [2:0] cpl_gathered;
   logic [2:0] cpl_needed;
+  logic [2:0] cpl_lines_in;
 
   assign cpl_needed = cpl_hdr_valid ? tlp_num_lines(cpl_hdr.hdr) : 3'(MAX_TLP_LINES);
-  assign cpl_line_ready = cpl_line_offer && !cpl_stall && (cpl_gathered < cpl_needed);
-  assign cpl_hdr_ready = cpl_hdr_offer && !cpl_stall
-      && (cpl_gathered + 3'(cpl_line_valid && cpl_line_ready) == cpl_needed);
+  assign cpl_line_ready = cpl_line_offer && !cpl_stall
+      && (cpl_gathered < cpl_needed || cpl_gathered == '0);
+  assign cpl_lines_in = cpl_gathered + 3'(cpl_line_valid && cpl_line_ready);
+  assign cpl_hdr_ready = cpl_hdr_offer && !cpl_stall && cpl_lines_in >= cpl_needed;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       cpl_gathered <= '0;
     end else if (cpl_hdr_valid && cpl_hdr_ready) begin
-      cpl_gathered <= '0;
-    end else if (cpl_line_valid && cpl_line_ready) begin
-      cpl_gathered <= cpl_gathered + 3'd1;
+      cpl_gathered <= cpl_lines_in - cpl_needed;
+    end else begin
+      cpl_gathered <= cpl_lines_in;
     end
   end
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (cpl_line_valid && cpl_line_ready) cpl_lines.push_back(cpl_line);
+      if (cpl_hdr_valid && cpl_hdr_ready && cpl_needed == '0 && cpl_lines_in != '0) begin
+        $error("%0d lines taken ahead of the header without data of tag %0d", cpl_lines_in,
+               cpl_hdr.hdr.tag);
+        errors++;
+      end
       if (cpl_hdr_valid && cpl_hdr_ready) begin
         int unsigned tag;
+        logic [LINE_W-1:0] own_lines[$];
         tag = request_key(cpl_hdr.hdr);
-        // The lines of a completion that fails here leave with it, so that they
-        // are not counted to the next one
+        // Lines taken ahead of this header stay for the next ones
+        own_lines.delete();
+        for (int line = 0; line < int'(cpl_needed); line++) begin
+          own_lines.push_back(cpl_lines.pop_front());
+        end
         if (!expect_cpl.exists(tag)) begin
           $error("unexpected completion tag %0d", tag);
           errors++;
-          cpl_lines.delete();
         end else if (may_be_dropped(tag) && cycle > down_last_cycle && !link_down) begin
           $error("completion tag %0d answered at cycle %0d, accepted at %0d before the link down",
                  tag, cycle, accept_cycle[tag]);
           errors++;
-          cpl_lines.delete();
         end else begin
-          check_cpl(cpl_hdr.hdr, cpl_hdr.func, expect_cpl[tag], cpl_lines);
+          check_cpl(cpl_hdr.hdr, cpl_hdr.func, expect_cpl[tag], own_lines);
           expect_cpl.delete(tag);
         end
         cpl_seen++;
