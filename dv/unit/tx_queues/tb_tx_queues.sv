@@ -852,6 +852,26 @@ module tb_tx_queues #(
   line_src_t wr_src, cpl_src;
   int misc_id[NumMisc];
 
+  // Completion port driven like the AXI manager's output stage: a header FIFO of four and a
+  // line FIFO of three. A completion enters with its header beside its first line and adds
+  // one line a cycle. Lines are offered on their own, except that the first line of a
+  // completion waits while a header without data ahead of its own is not taken.
+  localparam int StreamHdrDepth = 4;
+  localparam int StreamLineDepth = 3;
+  bit cpl_stream = 1'b0;
+  bit cpl_held = 1'b0;
+  int nodata_behind_held = 0;
+  int held_id = 0;
+  longint held_commit_cycle = -1;
+  int stream_nodata_pct = 35;
+  int stream_gap_pct = 20;
+  int stream_plan[$];
+  int stream_hdrs[$];
+  int stream_lines[$];
+  int stream_line_index[$];
+  int stream_cur = 0;
+  int stream_sent = 0;
+
   // Drive a line source: lines first, header with or after the last line
   typedef struct {
     logic line_valid;
@@ -928,6 +948,90 @@ module tb_tx_queues #(
     return next;
   endfunction
 
+  // One cycle of the streamed completion port: takes, then at most one new line or header
+  // into the FIFOs, which the port offers from the next cycle
+  function automatic void cpl_stream_step();
+    int id, func, vc;
+    tlp_hdr_t hdr;
+    info_cpl_t cpl;
+    if (cpl_hdr_valid && cpl_hdr_ready) begin
+      note_enqueue(stream_hdrs.pop_front());
+    end
+    if (cpl_line_valid && cpl_line_ready) begin
+      id = stream_lines.pop_front();
+      if (stream_line_index.pop_front() == 0) recs[id].first_line_cycle = cycle;
+    end
+
+    // Random completions, some of them without data like a UR or CA answer
+    if (generating && !(short_dma_only || writes_only) && stream_plan.size() < 2 &&
+        $urandom_range(0, 99) < load_pct) begin
+      func = $urandom_range(0, NumFunc - 1);
+      vc   = $urandom_range(0, 1);
+      hdr  = make_hdr(SrcCpl, 0, func, vc, id);
+      if ($urandom_range(0, 99) < stream_nodata_pct) begin
+        cpl = '0;
+        cpl.status = ($urandom_range(0, 1) == 0) ? CPL_UR : CPL_CA;
+        cpl.byte_count = 13'($urandom_range(1, 384));
+        hdr.tlp_type = TLP_CPL;
+        hdr.len_dw = '0;
+        hdr.info = 64'(cpl);
+      end
+      record(id, hdr, func, SrcCpl);
+      stream_plan.push_back(id);
+    end
+
+    if (stream_cur == 0 && stream_plan.size() != 0 && stream_hdrs.size() < StreamHdrDepth &&
+        (recs[stream_plan[0]].lines == 0 || stream_lines.size() < StreamLineDepth) &&
+        $urandom_range(0, 99) >= stream_gap_pct) begin
+      stream_cur  = stream_plan.pop_front();
+      stream_sent = 0;
+      stream_hdrs.push_back(stream_cur);
+      if (recs[stream_cur].lines == 0) stream_cur = 0;
+      else begin
+        stream_lines.push_back(stream_cur);
+        stream_line_index.push_back(0);
+        stream_sent = 1;
+      end
+    end else if (stream_cur != 0 && stream_lines.size() < StreamLineDepth) begin
+      stream_lines.push_back(stream_cur);
+      stream_line_index.push_back(stream_sent);
+      stream_sent++;
+    end
+    if (stream_cur != 0 && stream_sent == recs[stream_cur].lines) stream_cur = 0;
+  endfunction
+
+  // The corner: a header without data on offer with a later line waiting behind it, while
+  // the completion header register holds all the lines of its header and its commit
+  // register stays full
+  always @(posedge clk) begin
+    if (rst_n && cpl_stream && cpl_hdr_valid && lines_of(cpl_hdr.hdr) == 0 &&
+        stream_lines.size() != 0 &&
+        dut.u_input.hdr_valid_q[1] && dut.u_input.gathered_q[1] == dut.u_input.hdr_lines_q[1] &&
+        dut.u_input.commit_valid_q[1] && !dut.u_input.hdr_commit[1]) begin
+      nodata_behind_held++;
+    end
+    if (rst_n && held_id != 0 && dut.u_input.hdr_commit[1] &&
+        id_of(dut.u_input.commit_desc_q[1].hdr) == held_id) begin
+      held_commit_cycle = cycle;
+    end
+  end
+
+
+  function automatic bit stream_line_owned();
+    if (stream_lines.size() == 0) return 1'b0;
+    if (stream_line_index[0] != 0 || recs[stream_lines[0]].enqueued) return 1'b1;
+    foreach (stream_hdrs[n]) begin
+      if (stream_hdrs[n] == stream_lines[0]) break;
+      if (recs[stream_hdrs[n]].lines == 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit stream_busy();
+    return stream_plan.size() != 0 || stream_hdrs.size() != 0 || stream_lines.size() != 0 ||
+        stream_cur != 0;
+  endfunction
+
   // Stimulus
   always @(posedge clk) begin
     if (rst_n) begin
@@ -951,19 +1055,35 @@ module tb_tx_queues #(
       dma_wr_line <= wr_next.line;
       dma_wr_hdr_valid <= wr_next.hdr_valid;
       dma_wr_hdr <= wr_next.hdr;
-      cpl_state = cpl_src;
-      cpl_next = line_source_step(
-        SrcCpl,
-        cpl_state,
-        '{cpl_line_valid, cpl_line, cpl_hdr_valid, cpl_hdr},
-        cpl_line_ready,
-        cpl_hdr_ready
-      );
-      cpl_src = cpl_state;
-      cpl_line_valid <= cpl_next.line_valid;
-      cpl_line <= cpl_next.line;
-      cpl_hdr_valid <= cpl_next.hdr_valid;
-      cpl_hdr <= cpl_next.hdr;
+      if (cpl_stream) begin
+        cpl_stream_step();
+        cpl_hdr_valid <= stream_hdrs.size() != 0;
+        if (stream_hdrs.size() != 0) begin
+          cpl_hdr <= '{
+              xlat: '0,
+              func: FUNC_W'(recs[stream_hdrs[0]].func),
+              hdr: recs[stream_hdrs[0]].hdr
+          };
+        end
+        cpl_line_valid <= stream_line_owned();
+        if (stream_lines.size() != 0) begin
+          cpl_line <= line_data(stream_lines[0], stream_line_index[0]);
+        end
+      end else begin
+        cpl_state = cpl_src;
+        cpl_next = line_source_step(
+          SrcCpl,
+          cpl_state,
+          '{cpl_line_valid, cpl_line, cpl_hdr_valid, cpl_hdr},
+          cpl_line_ready,
+          cpl_hdr_ready
+        );
+        cpl_src = cpl_state;
+        cpl_line_valid <= cpl_next.line_valid;
+        cpl_line <= cpl_next.line;
+        cpl_hdr_valid <= cpl_next.hdr_valid;
+        cpl_hdr <= cpl_next.hdr;
+      end
 
       // Reads
       if (dma_rd_valid && dma_rd_ready) begin
@@ -1539,6 +1659,22 @@ module tb_tx_queues #(
     cpl_hdr = '{xlat: '0, func: FUNC_W'(func), hdr: hdr};
   endtask
 
+  // A completion for the streamed port: lines of data from lower address 0, or none with
+  // CA status
+  function automatic int stream_cpl(int func, int vc, int lines);
+    tlp_hdr_t  hdr;
+    info_cpl_t cpl;
+    hdr = directed_cpl(func, vc, 32 * lines, 0, 128 * lines);
+    if (lines == 0) begin
+      cpl = info_cpl_t'(hdr.info);
+      cpl.status = CPL_CA;
+      hdr.info = 64'(cpl);
+    end
+    record(id_of(hdr), hdr, func, SrcCpl);
+    stream_plan.push_back(id_of(hdr));
+    return id_of(hdr);
+  endfunction
+
   task automatic offer_read(int func, int vc);
     tlp_hdr_t hdr;
     hdr = directed_hdr(TLP_MRD, func, vc);
@@ -1623,7 +1759,7 @@ module tb_tx_queues #(
     int waited;
     waited = 0;
     while (func_busy != '0 || dma_wr_hdr_valid || cpl_hdr_valid || dma_rd_valid ||
-           misc_valid != '0) begin
+           misc_valid != '0 || stream_busy()) begin
       @(posedge clk);
       waited++;
       if (waited > limit) begin
@@ -1669,6 +1805,7 @@ module tb_tx_queues #(
     cpl_src = '{default: 0};
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
+    cpl_stream = $test$plusargs("cpl_stream");
 
     if ($test$plusargs("line_rate")) begin
       // One-line DMA writes offered on every cycle, full credits and a ready packer
@@ -2084,6 +2221,115 @@ module tb_tx_queues #(
           !dropped_share.exists(SrcMisc + MISC_UR) || dropped_msg == 0) begin
         fail("a source had no completion dropped at link down");
       end
+    end else if ($test$plusargs("cpl_nodata_held")) begin
+      // The completion commit register waits behind a DMA write of function 0 on VC 0 that
+      // is held at the posted cap, and the completions of a pattern stream in behind it, one
+      // without data between two with data. Opening the credits at offsets around the start
+      // of the stream frees the commit register at every point of the sequence, and the
+      // sweep is repeated until it has freed in each of the first CommitSpan cycles from the
+      // pattern's first take. Each pattern gives the lines of its completions, and -1 ends
+      // it.
+      localparam int CommitSpan = 9;
+      localparam int Sweeps = 4;
+      automatic int patterns[4][4] = '{
+          '{1, 0, 1, -1},
+          '{2, 0, 1, -1},
+          '{0, 0, 2, -1},
+          '{1, 0, 0, 1}
+      };
+      int ids[$];
+      int waited;
+      bit commit_offsets[longint];
+      cpl_held = 1'b1;
+      stream_gap_pct = 0;
+      cpl_stream = 1'b1;
+      generating = 0;
+      np_ok_pct = 100;
+      ready_pct = 100;
+      foreach (patterns[pattern]) begin
+        for (int sweep = 0; sweep < Sweeps * 15 && errors == 0; sweep++) begin
+          automatic int offset = sweep % 15 - 10;
+          automatic bit all_seen = 1'b1;
+          if (offset == -10) begin
+            for (int commit = 0; commit < CommitSpan; commit++) begin
+              all_seen &= commit_offsets.exists(longint'(commit));
+            end
+            if (all_seen && sweep != 0) break;
+          end
+
+          // Writes of function 0 on VC 0 behind closed credits until the port stops taking
+          one_queue = 1'b1;
+          writes_only = 1'b1;
+          rd_paced = 1'b1;
+          load_pct = 100;
+          p_ok_pct = 0;
+          generating = 1;
+          waited = 0;
+          while (waited < 30) begin
+            @(posedge clk);
+            waited = ((dma_wr_hdr_valid && dma_wr_hdr_ready) ||
+                      (dma_wr_line_valid && dma_wr_line_ready)) ? 0 : waited + 1;
+          end
+          generating = 0;
+          one_queue = 1'b0;
+          writes_only = 1'b0;
+
+          // A completion of function 0 on VC 0 waits in the commit register
+          @(negedge clk);
+          held_id = stream_cpl(0, 0, 1);
+          waited = 0;
+          while (!(dut.u_input.commit_valid_q[1] && recs[held_id].enqueued) && waited < 50) begin
+            @(negedge clk);
+            waited++;
+          end
+          if (!dut.u_input.commit_valid_q[1]) begin
+            fail($sformatf("pattern %0d offset %0d: the completion commit register is empty",
+                           pattern, offset));
+          end
+
+          // The pattern, with the credits opened before or after its start
+          if (offset < 0) begin
+            p_ok_pct = 100;
+            repeat (-offset) @(negedge clk);
+          end
+          ids.delete();
+          for (int n = 0; n < 4 && patterns[pattern][n] >= 0; n++) begin
+            ids.push_back(stream_cpl(1 + n % 3, n % 2, patterns[pattern][n]));
+          end
+          repeat (offset) @(negedge clk);
+          p_ok_pct = 100;
+          wait_drained(2000);
+          commit_offsets[held_commit_cycle - recs[ids[0]].enq_cycle] = 1'b1;
+          foreach (ids[n]) begin
+            if (!recs[ids[n]].finished) begin
+              fail($sformatf("pattern %0d offset %0d: completion %0d of the pattern not sent",
+                             pattern, offset, n));
+            end
+          end
+        end
+        $display("tx_queues: pattern %0d, %0d cycles with a header without data on offer behind a held header",
+                 pattern, nodata_behind_held);
+        begin
+          string seen;
+          seen = "";
+          foreach (commit_offsets[offset]) seen = {seen, $sformatf(" %0d", offset)};
+          $display("tx_queues: pattern %0d, the held completion committed at%s cycles from the pattern's first take",
+                   pattern, seen);
+        end
+        for (int commit = 0; commit < CommitSpan; commit++) begin
+          if (!commit_offsets.exists(longint'(commit))) begin
+            fail($sformatf("pattern %0d: the held completion never committed %0d cycles after the first take",
+                           pattern, commit));
+          end
+        end
+        commit_offsets.delete();
+        if (nodata_behind_held == 0) begin
+          fail($sformatf("pattern %0d never offered a header without data behind a held header",
+                         pattern));
+        end
+        nodata_behind_held = 0;
+        if (errors != 0) break;
+      end
     end else if ($test$plusargs("misc_cpl_room")) begin
       // Function 3's message holds its completions on VC 0 while posted credits are closed.
       // The message port takes 8 completions and is then masked, while the configuration and
@@ -2487,7 +2733,7 @@ module tb_tx_queues #(
            ));
     end
     if (!line_rate && !store_full && !link_blips && !short_link_downs && !reads_behind_writes &&
-        !link_down_edges && !misc_writes && !directed_room && !stall_test) begin
+        !link_down_edges && !misc_writes && !directed_room && !stall_test && !cpl_held) begin
       if (releases_in_reset == 0) fail("no tag was released by a function reset");
       if (releases_in_link_down == 0) fail("no tag was released at link down");
       if (cpl_while_blocked == 0) fail("no completion passed while credits were blocked");
