@@ -645,9 +645,10 @@ before moves on, so a stream of one-line DMA writes, each header offered
 beside its line, is taken at one TLP a cycle. For example, a write taken in
 cycle 0 has its line written in cycle 1, moves to the commit register at the
 end of that cycle and commits in cycle 2, while the next write is taken in
-cycle 1 and commits in cycle 3. A line written while a complete header moves
-on already belongs to the next TLP, because a writer hands over the lines of a
-TLP only after the header of the one before. A header is taken only with or
+cycle 1 and commits in cycle 3. The queues count lines to headers in order,
+so a line taken while the header register holds a complete header belongs to
+the next header they take, and a writer must hand over the lines of a TLP only
+after the header of the one before. A header is taken only with or
 after its last line, since the DMA bridge counts a write as queued once its
 last header is taken. A TLP waiting in a register already counts as queued for
 its function, so a function reset also waits for it.
@@ -1819,7 +1820,13 @@ in a RAM with separate write and read ports and sends each completion to the
 transmit queues one line a cycle, with the header offered beside the first
 line. The queues take the header together with its last line, so a two-line
 completion takes two cycles and completions keep up with an R channel that
-delivers a beat every cycle. The queues take a header only as the one before
+delivers a beat every cycle. A completion without data has no line to carry
+its header, and the queues would count the first line of the completion after
+it to it while it waits. The first line of a completion that follows one
+without data is therefore marked in the line FIFO and offered only once every
+header ahead of it has been taken or its own header is at the head of the
+header FIFO (``tx_queues_cpl_nodata_held``). Other first lines are offered as
+soon as they are written. The queues take a header only as the one before
 it commits, two cycles after that one's last line, so a run of one-line
 completions keeps four headers waiting against three lines. The header FIFO
 therefore has four entries and the line FIFO three. With three header entries
