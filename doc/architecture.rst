@@ -1144,34 +1144,12 @@ wait cannot take the last units in the 256 cycles before their stall is seen
 (``top_reserve_cpl_three``), and a function whose writes wait on VC 0 still
 reads on VC 1 (``top_reserve_cpl_other_vc``).
 
-The reserve of 16 was chosen by measurement of ``top_efficiency``. In its
-traffic most busy functions have writes listed most of the time, so their
-reads work against the 112 less the allowances for picks, and more of them go
-through the held lists. The table gives the TLP-space efficiency that the
-test measured in the event simulator, dev to host and host to dev, with the
-test's seed and the range over three other seeds. Runs with other seeds
-spread by several points at every value, so the differences between the
-values are within the noise of a single run, and we keep the largest value
-that passes the test.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Reserve
-     - ``top_efficiency``
-     - Three other seeds
-   * - None (128 for every request)
-     - 99.08% and 97.94%
-     - 97.60% to 98.43% and 95.08% to 99.03%
-   * - 16
-     - 99.01% and 97.56%
-     - 95.55% to 98.13% and 94.89% to 97.87%
-   * - 8
-     - 96.99% and 97.01%
-     - 93.18% to 98.41% and 94.50% to 96.90%
-   * - 4
-     - 99.61% and 96.16%
-     - 95.71% to 99.72% and 97.02% to 98.35%
+The reserve is 16 units. In the traffic of ``top_efficiency`` most busy
+functions have writes listed most of the time, so their reads work against
+the 112 less the allowances for picks, and more of them go through the held
+lists. The test passes with its own seed at this reserve. Its figures move by
+several points between seeds, with or without the reserve, so one run does
+not tell nearby values apart.
 
 Held requests keep their header slots and the credits that cover them. The
 credits are per class and VC, so when a function's held requests fill its

@@ -1225,9 +1225,8 @@ read table's limit for functions that hold places and of the translation
 cache's limit of requests in the transmit queues, and one of the receive
 buffer's own-unit reservations and its completion reserve. The first form of
 the DMA limit was 96 and of the completion reserve 112 for every function
-that held units. Both cost ``top_efficiency`` its 97% (96.99%/93.75% and
-90.97%/92.04%), because in that traffic every busy function holds some, and
-were changed as the rows say. Rows marked open are in
+that held units. Both cost ``top_efficiency`` its 97% target, because in that traffic
+every busy function holds some, and were changed as the rows say. Rows marked open are in
 ``doc/known_issues.rst``.
 
 .. list-table::

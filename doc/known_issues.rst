@@ -351,9 +351,9 @@ Transmit path
   count shows them, so twelve such functions can fill the 192 places. In both
   cases the reads of every other function wait until the stall ends. No test
   stalls functions right after such picks. A limit of 96 would bound the
-  functions that hold places by 144, but ``top_efficiency`` then measured
-  96.99% and 93.75% of TLP space against the 97% target, because reads that
-  wait behind their own function's posted writes pass 96 in ordinary traffic.
+  functions that hold places by 144, but costs ``top_efficiency`` its 97%
+  target, because reads that wait behind their own function's posted writes
+  pass 96 in ordinary traffic.
 * While stalled functions hold more than 112, another function takes up to
   three reads and then waits until all of its requests have left the store,
   so its reads go out in bursts rather than at the link rate. No test
