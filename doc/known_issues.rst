@@ -464,30 +464,32 @@ Receive path
   128. When such requests of functions whose writes arrive later hold the
   last 16 units as the peer starts to keep the posted credits, every other
   function's requests wait until the stall ends. No test builds this case.
-* The limit of 112 costs TLP-space efficiency in dense traffic, because most
-  busy functions have writes listed most of the time. With it
-  ``top_efficiency`` measured 99.01% and 97.56% in the event simulator,
-  against 99.08% and 97.94% without it, and over three other seeds the lower
-  direction ranged from 94.89% to 97.87% against 95.08% to 99.03% without
-  it. The reserve of 8 gave 96.99% and 97.01%, and 4 gave 99.61% and
-  96.16%, so a smaller reserve does not help within the noise of a run.
+* The limit of 112 can cost TLP-space efficiency in dense traffic, because
+  most busy functions have writes listed most of the time, and their reads
+  then go through the held lists sooner. ``top_efficiency`` passes with its
+  own seed, but its lower direction falls below 97% with some other seeds
+  (94.89% at worst over three).
 * The order of held requests is kept per function and VC only. While a
   function is at its share with a two-unit read held on one VC, one-unit
   requests of it on the other VC take each unit that comes back to it, and
   the two-unit read can wait until that VC's list is empty
   (``inbound_share_larger_head``, listed under Failing tests). Holding a
   function's new requests on both VCs while either of its lists waits for its
-  share, and picking its lists only when the larger head fits, closes it in
-  the unit test, but ``top_efficiency`` then measured 97.82% and 96.86%
-  against the 97% target.
+  share, and picking its lists only when the larger head fits, would close
+  it, but costs ``top_efficiency`` its 97% target.
 * Once a function and VC has a request held, every later request of it goes
   through the held list, and while a list waits for room in the total so do
-  the new requests of every function. A list gives back one request every
-  other cycle and sets three units aside for each, so a function that sits at
-  its share gets fewer requests carried out than its completions would allow.
-  This is why ``top_rx_too_many_starts`` and ``top_efficiency_ats`` fall
-  short of 97% (see Failing tests). Setting aside each request's own units and
-  giving back one request a cycle would close most of it.
+  the new requests of every function. A request on its way back holds its own
+  units from the pick until it reaches the engine again, behind the other
+  requests of its VC queue, and a function gives back at most one request
+  every other cycle. A function that sits at its share therefore gets fewer
+  requests carried out than its completions would allow. In
+  ``top_rx_too_many_starts`` the PF's list had entries throughout a window of
+  6,000 cycles and the PF held 94 units or more on 4,083 of them, so its share
+  rather than the pick rate is what limits it there. ``top_rx_too_many_starts``,
+  ``top_efficiency_ats`` and ``top_rx_dense`` fall short of 97% with such
+  traffic (see Failing tests). How much each of these causes costs has not
+  been traced.
 * The receive buffer and the AXI manager rely on the unpacker to drop a
   memory read that asks for more than 256 bytes or crosses a 256-byte
   boundary, so every read that reaches them spans at most two lines. Neither
