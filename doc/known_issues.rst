@@ -467,8 +467,11 @@ Receive path
 * The limit of 112 can cost TLP-space efficiency in dense traffic, because
   most busy functions have writes listed most of the time, and their reads
   then go through the held lists sooner. ``top_efficiency`` passes with its
-  own seed, but its lower direction falls below 97% with some other seeds
-  (94.89% at worst over three).
+  own seed, but not with every seed. The same test with seeds 113, 114 and
+  115 (kept out of the suite) gave 98.13%/97.87%, 95.55%/94.89% and
+  97.28%/96.42% dev to host and host to dev in the event simulator, so the
+  efficiency target is met for the suite's traffic and missed for some other
+  random traffic of the same kind.
 * The order of held requests is kept per function and VC only. While a
   function is at its share with a two-unit read held on one VC, one-unit
   requests of it on the other VC take each unit that comes back to it, and
