@@ -1082,7 +1082,7 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
        the last, and after the hold every request must end OKAY
    * - ``top_stall_cpl_early``
      - As ``top_stall_cpl_room``, with 128 reads of VF 1 and VF 2 opened
-       before the hold, and the PF's reads on both VCs (listed as failing)
+       before the hold, and the PF's reads on both VCs
    * - ``top_reserve_cpl_three``
      - As ``top_stall_cpl_early`` with VFs 1 to 3 and 192 reads of 256 bytes
        open. The VFs have posted TLPs of VC 0 waiting, so their units stop at
@@ -1125,13 +1125,46 @@ checks. A cycle watchdog (``+max_cycles``) fails any test that hangs.
        reach the host during the stall, its new-page writes end SLVERR no
        earlier than the timeout after their AW, and VF 2's eight writes on
        TC 4 to new pages must be translated and end OKAY within 3,000 cycles
+   * - ``top_reserve_atc_early``
+     - The partition without a shared pool. VF 1 and VF 2 translate (code 0)
+       and stream strict 128-byte writes on VC 0 to translated pages while
+       the host's posted VC 0 updates are held. Within 100 cycles of the
+       hold, before a stall can be seen, each misses on 16 new pages whose
+       answers the host keeps, so their translation requests wait behind the
+       writes, and each of these misses must end SLVERR at its timeout with a
+       completion timeout logged. Once stalled, both miss on 8 more pages.
+       VF 3, with nothing queued, then writes 128 bytes on TC 4 to 8 new
+       pages, and each write must be translated and end OKAY within 3,000
+       cycles, which takes one of the last 8 places for translation requests
+       in the transmit queues. No translation request of VF 1 or VF 2 may
+       reach the host before the release
    * - ``top_stall_dma_reads``, ``top_stall_dma_early``,
        ``top_stall_dma_early_all``
      - VFs 1 to 8 stream strict 128-byte writes on VC 0 behind the held
        credits and issue 4 reads of 2 KB each on TC 0, during the hold, or
        before it for VFs 1 to 3, or for all eight. The PF then issues 16
        reads of 512 bytes on TC 0 and TC 4, which must send their requests
-       and end OKAY within 3,000 cycles (the last test is listed as failing)
+       and end OKAY within 3,000 cycles
+   * - ``top_reserve_dma_early``
+     - The partition without a shared pool and the host's posted VC 0
+       updates held. VFs 1 to 6 stream strict 128-byte writes on VC 0, and
+       within the first 100 cycles of the hold each issues four 4 KB reads on
+       TC 0, one every four cycles in turn. The first two of each VF must be
+       accepted before a stall can be seen, and no request of the VFs may
+       reach the link during the hold. Taken in issue order, VF 1 and VF 2
+       get a second read and the VFs hold 128 requests in the transmit
+       queues, so the PF, which holds none, still takes reads up to 144. Its
+       16 reads of 512 bytes on TC 0 and TC 4 must send both requests and end
+       OKAY within 3,000 cycles of their issue, and after the hold every
+       request of the VFs must end OKAY
+   * - ``top_reserve_dma_light``
+     - The partition without a shared pool and no writes. The PF and VF 1
+       stream 4 KB reads on TC 0, 12 open each, while the PHY model holds the
+       host's non-posted VC 0 header updates 256 of every 512 cycles, so
+       their requests wait in the transmit queues. VF 9 reads 256 bytes every
+       200 cycles, 60 times, and each read must end OKAY within 1,440 cycles
+       of its issue. The streams' read rate and the requests they had waiting
+       at VF 9's reads are printed
    * - ``top_reset_dev_core_ats``
      - ``top_reset_dev_core`` with translation on for half of the functions
    * - ``top_func_reset_ats``, ``top_reset_host_core_ats``
@@ -1203,6 +1236,89 @@ reset the link is still down, so every AXI request must end with SLVERR and the
 peer's requests never reach ``m_axi``. The first inbound requests that reach it
 come with the traffic after link up. After an APB reset the core has kept
 running, so every request must succeed as in normal operation.
+
+Unit tests
+----------
+
+The units with the hardest rules also have testbenches of their own in
+``dv/unit``, with a ``tests.list`` beside each. A unit testbench drives the
+unit's ports and plays its neighbours, so it can set up counts and cycle
+offsets that the top level reaches only by chance. These are the unit tests of
+the reserves, the held lists and the completion port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+   * - ``atc_queue_share``
+     - Functions 20 and 21 have 12 translation requests each waiting in the
+       transmit queues, whose reports are held, and the host holds every
+       answer. A miss of function 22, which has none waiting, must be sent
+       with 24 waiting. With 25 waiting a miss of function 23 must be sent
+       while new misses of functions 20 and 22 wait in their slots. Reports
+       that bring the count to 23 must let exactly one of the two go within
+       three cycles, and the next report the other. At most 26 may wait
+   * - ``atc_queue_full``
+     - Functions 24 to 55 each have one translation request waiting in the
+       transmit queues, 32 in all. A miss of function 60 must then wait in
+       its slot without being offered, an invalidation completion of function
+       24 must still go out, and the miss must be sent within three cycles of
+       one report. The count of waiting requests must be 0 once every report
+       is in
+   * - ``dma_read_np_reserve``
+     - Every request stays in the non-posted store. Functions 1 to 7 take 16
+       each, to 112. Function 1 must then take a read of one piece and
+       function 2 wait at 113, and function 8, which holds none, must take
+       16 and wait with its next read. Function 10 must take one at 144 and
+       function 11 wait at 145. Once functions 8 to 10 are let go, the reads
+       of functions 8 and 11 must be sent, and that of function 2 only once
+       function 1 is let go too. Then functions 1 to 8 offer four 2 KB reads
+       each, which stay in the store, and each of 16 reads of 512 bytes of
+       function 9 must be sent within 40 cycles while functions 1 to 8 hold
+       more than 112 requests and at most 136
+   * - ``inbound_share_listed_vc``
+     - Function 1 holds its share of 96 units. Function 2, with posted TLPs
+       listed on VC 0 and none on VC 1, sends 16 two-unit reads on VC 0 and
+       then 16 on VC 1, and no unit comes back. Exactly the first eight on
+       VC 0 (to 112) and then the first eight on VC 1 (to 128) must be
+       carried out, the latter while the VC 0 list waits. The held reads
+       follow once the units come back
+   * - ``inbound_share_held_units``
+     - Function 1 holds its share of 96 units in one-unit reads, and reads of
+       1, 2, 1, 1 and 2 units of it arrive one at a time and are held. Its
+       units come back one at a time, and each read must be carried out once
+       they leave room for its own units in the share, before the next unit
+       comes back
+   * - ``inbound_share_larger_head``
+     - Function 1 holds its share of 96 units in one-unit reads. A two-unit
+       read of it on VC 0 is held, then 16 one-unit reads on VC 1, and its
+       units come back one at a time. The two-unit read must be carried out
+       within three units back, with at most one one-unit read ahead of it,
+       and the others after it. Listed as a known failure
+   * - ``inbound_linkdown_held_cpl``
+     - Random traffic with a link down of four cycles that cuts open TLPs,
+       taken while the completion port is stopped with a completion on offer
+       none of whose lines the transmit queues have taken. No completion of a
+       request that arrived before the link down ended may be taken after it,
+       and every credit and unit must come back by the end
+   * - ``tx_queues_cpl_stream``
+     - The random traffic of ``tx_queues_order`` (closed credits, a function
+       reset, a link down and one backlogged queue) with the completion port
+       driven like the AXI manager's output stage: four headers and three
+       lines buffered, 35% of the completions without data, and the first
+       line behind a completion without data offered only once the headers
+       ahead of it are taken. No TLP may be sent twice or changed, pass
+       another against the ordering rules or go without its credits
+   * - ``tx_queues_cpl_nodata_held``
+     - The completion commit register waits behind a write of function 0 on
+       VC 0 at closed posted credits, while completions of 1, 0 and 1 lines
+       (and three other patterns with one or two completions without data)
+       stream in behind it. The credits open at offsets around the pattern's
+       start until the held completion has committed in each of the first
+       nine cycles after the pattern's first take. Each pattern must offer a
+       header without data behind the held one, and every completion must be
+       sent with its own lines
 
 Results and known failures
 --------------------------

@@ -77,11 +77,16 @@ endfunction
 // and within the first 100 cycles of the hold each VF issues four reads of 4 KB on TC 0,
 // which wait behind its writes. A function takes no new read once it holds more than 16
 // places, so in issue order the first read of each VF is taken (96 places). After that a
-// VF that holds any places takes a read only while all hold at most 96, so one more read
-// is taken and the VFs hold 112 places through the stall. In any order they hold at most
-// 144, which leaves the PF, holding none, its reads. Without the 96 rule the VFs would
-// take 160 places and the PF none. The PF's 16 reads of 512 bytes, on TC 0 and TC 4,
-// must each send both requests and end OKAY within STALL_BOUND of their issue.
+// VF that holds any places takes a read only while all hold at most 112, so VF 1 and VF 2
+// get a second read and the VFs hold 128 places through the stall. The PF, holding none,
+// takes a read while all hold at most 144, so it still gets its reads. Without the 112
+// rule the VFs would take 160 places and the PF none.
+// The rule alone does not keep the VFs at 144 in every order. Both reads of VFs 1 to 4
+// taken before the first reads of VFs 5 and 6 would also make 160. Each 4 KB read is
+// split one piece a cycle before the bridge can pick it, so here the reads are picked in
+// issue order, 16 cycles apart, and every pick sees the ones before it.
+// The PF's 16 reads of 512 bytes, on TC 0 and TC 4, must each send both requests and end
+// OKAY within STALL_BOUND of their issue.
 task automatic test_reserve_dma_early();
   string name;
   int vfs[$];
@@ -141,7 +146,7 @@ task automatic test_reserve_dma_early();
       watch_done = 1;
 
       // Not every read need be accepted before a stall can be seen, only the first two of
-      // each VF, which are all that either rule lets the VFs take
+      // each VF, because a VF that holds two reads' 32 places takes no third
       taken_by = -1;
       foreach (vf_reads[i]) begin
         if (i < 2 * RESERVE_VFS && vf_reads[i].t_addr > taken_by) taken_by = vf_reads[i].t_addr;
@@ -207,7 +212,7 @@ localparam int RESERVE_NP_OPEN = 256;
 localparam int RESERVE_UPDATE = 160;
 // A read of VF 9 must end within this many cycles of its issue. The PF and VF 1 each take
 // a 4 KB read (16 requests) only while they hold at most 16 places, so they hold at most
-// 32 each and all functions at most 64 plus VF 9's own few, below the 96 at which a
+// 32 each and all functions at most 64 plus VF 9's own few, below the 112 at which a
 // function that holds places stops taking reads. VF 9's read is therefore taken at
 // once, and its request then waits only for non-posted VC0 credits and its turn among the
 // functions. The held updates add at most one hold plus one update turn, and the rest is
