@@ -1330,7 +1330,7 @@ every busy function holds some, and were changed as the rows say. Rows marked op
        posted TLPs listed on their VC are held, so the lists of that kind come
        back in turn. Requests of the other kind use only the last 16 beyond
        it, so the wait is bounded by the completions of the listed functions.
-     - ``inbound_share_last_units``
+     - none
    * - P-11
      - One-unit requests of a function on its other VC take each unit that
        comes back while a two-unit head of the same function waits at its

@@ -34,7 +34,7 @@ module tb_fdl_dma_bridge;
   // any only while all hold at most NpOpenReserve
   localparam int unsigned NpOpenShare = 16;
   localparam int unsigned NpOpenTotal = 144;
-  localparam int unsigned NpOpenReserve = DMA_READ_NP_HOLDER_OPEN;
+  localparam int unsigned NpOpenReserve = 112;
   // Functions whose requests the share tests keep in the store
   localparam int unsigned NpStepFunctions = 16;
 
