@@ -712,8 +712,9 @@ task automatic test_stall_dma_early();
   stall_reads_case("stall_dma_early", early);
 endtask
 
-// Every VF reads before the hold, so the eight may hold 192 picked pieces through the
-// stall, past the 144 at which no function takes a new read. The PF has nothing queued,
+// Every VF reads before the hold, so the eight hold picked pieces through the stall,
+// up to the limit for functions that hold some and past it by the picks in flight. The
+// PF has nothing queued,
 // and its reads must still be sent within STALL_BOUND, because a stall of other functions
 // must leave every other function running untouched. The read limits alone do not give
 // that here, so this case checks the isolation rule itself.
