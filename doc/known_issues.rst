@@ -264,9 +264,11 @@ Missed targets
      - Measured by
    * - Clock at the slow ASAP7 corner, whole block
      - 480 MHz
-     - -18.8 ps on one endpoint, the receive buffer queues' ``queue_next_q``.
-       The layout estimate meets by 4.1 ps. Paths inside the flattened
-       block move by 100 ps and more between runs of nearly the same RTL
+     - -85.9 ps on 45 endpoints: the credit transmitter's
+       ``borrow_count_q`` (-85.9 ps) and the receive buffer's held lists'
+       ready bits from the reservation's units (-42.1 ps), which meet in
+       their unit runs and layouts. Paths inside the flattened block move by
+       100 ps and more between runs of nearly the same RTL
      - ``make synth SYN_THREADS=2 SYN_TIMEOUT=5400``
    * - Clock at the slow ASAP7 corner, units alone
      - 480 MHz
