@@ -201,7 +201,7 @@ Failing tests
   VF 5's own requests have a budget of 256 apart from these. Each function's
   bytes over 8,000 cycles, starting 1,000 cycles after VF 5 starts, are
   compared with an 8,000-cycle window before it started. The lowest other
-  function moved 73.1% of the bytes it moved without that VF, in the event
+  function moved 59.2% of the bytes it moved without that VF, in the event
   simulator. The figure holds only for these limits. Functions that keep
   more requests open, or a VF offered at the other functions' rate, are left
   less. The cache's 32 translation slots serve one miss in about 18 cycles
@@ -281,11 +281,19 @@ Missed targets
      - ``make synth-<unit> SYN_THREADS=2 SYN_TIMEOUT=2400``
    * - Time of the test command on eight cores
      - half an hour
-     - 56 min 50 s from a clean clone with an empty HOME, for 302 tests in
+     - 38 min 7 s from a clean clone with an empty HOME, for 362 tests in
        two simulators, coverage, proofs and mutants. The longest test
-       (``top_func_reset_share``) takes about 6 minutes in each simulator.
+       (``top_session_software_pulse`` in Verilator, a listed failure) took
+       6 minutes.
        Where the rest of the time goes has not been traced
      - ``.ci/run``
+   * - TLP-space efficiency under saturating random writes and reads of 64
+       to 512 bytes, other seeds of the traffic of ``top_efficiency``
+     - 97%
+     - 95.55% dev to host and 94.89% host to dev with seed 114, 97.28% and
+       96.42% with seed 115 (seed 113 and the suite's seed meet it)
+     - the test with its seed changed, in the event simulator, outside the
+       suite
    * - Cycles on which ``s_axi`` takes a 64-byte write offered every cycle
      - 97%
      - 89.42%
@@ -317,12 +325,12 @@ Missed targets
    * - Throughput of the other functions while one VF misses every
        translation against a slow host
      - 90% of their throughput without it
-     - 73.1% for the lowest, with the traffic of ``top_ats_slow_vf`` under
+     - 59.2% for the lowest, with the traffic of ``top_ats_slow_vf`` under
        Failing tests
      - ``make test`` (``top_ats_slow_vf``)
 
 Targets that were met, in both simulators: random writes and reads filled
-99.80% and 99.93% of TLP space (``top_efficiency``), sustained 512-byte writes
+99.01% and 97.56% of TLP space (``top_efficiency``, with its own seed), sustained 512-byte writes
 99.44% (``top_sustained_write``), and 96.53% with translation on for half of
 the functions (``top_sustained_write_ats``). The three-flit rule costs these
 writes the filler in front of each one that would end in a fourth flit. 32
@@ -331,7 +339,7 @@ translation requests were outstanding from live DMA traffic
 was 148 cycles against 168 (``top_replay_gap``). A VF reset under traffic took
 429 cycles (``top_func_reset``). With all 64 functions enabled and the other
 63 at full traffic both ways, a reset of VF 37 with a lost completion took
-8,044 cycles against 8,704, and every other function kept at least 99.5% of
+7,414 cycles against 8,704, and every other function kept at least 94.9% of
 its earlier bytes (``top_func_reset_target``). Summed over twelve resets of
 VF 33 with the other 63 functions streaming 512-byte writes, the lowest
 function kept 94.7% and the longest reset took 1,575 cycles against 4,608

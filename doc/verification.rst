@@ -1546,9 +1546,9 @@ counters and delayed copies for assertions. Each range must open on its
 ``endfunction`` or ``endif``, so an edit that moves one makes the target fail
 until the range is updated.
 
-The last run, inside ``.ci/run`` on the RTL as it stands, counted 99.0% of
-the lines (1,338 of 1,352 coverage points) and 99.0% of the branches (2,147 of
-2,168), and reached all 22 cover points of the test plan. The tests that
+The last run, inside ``.ci/run`` on the RTL as it stands, counted 98.8% of
+the lines (1,592 of 1,611 coverage points) and 99.0% of the branches (2,445 of
+2,470), and reached all 22 cover points of the test plan. The tests that
 failed in Verilator, all of them on the known-failure list, added no data.
 
 Proofs
