@@ -281,7 +281,7 @@ Missed targets
      - ``make synth-<unit> SYN_THREADS=2 SYN_TIMEOUT=2400``
    * - Time of the test command on eight cores
      - half an hour
-     - 38 min 7 s from a clean clone with an empty HOME, for 362 tests in
+     - 40 min 17 s from a clean clone with an empty HOME, for 362 tests in
        two simulators, coverage, proofs and mutants. The longest test
        (``top_session_software_pulse`` in Verilator, a listed failure) took
        6 minutes.
