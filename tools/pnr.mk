@@ -154,13 +154,23 @@ pnr-equiv-%:
 	$(call pnr_equivalence,$(PNR_BUILD_DIR)/$*,$*)
 	@$(PNR_CHECK) $(PNR_BUILD_DIR)/$* $*
 
-# A unit that misses does not stop the others, and the table shows them all
+# Every unit is laid out, then the netlist of make synth runs the reset check and one
+# top-level test. A miss does not stop the other steps, and the target fails on any of them.
 pnr:
 	@-for unit in $(PNR_UNITS); do \
 	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) pnr-$$unit; \
 	done
+	@-$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) gates-reset
+	@-$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) gates-test
 	@echo
-	@$(PNR_CHECK) --table $(PNR_BUILD_DIR) $(PNR_UNITS) | tee $(PNR_BUILD_DIR)/units.txt
+	@set -o pipefail; status=0; \
+	$(PNR_CHECK) --table $(PNR_BUILD_DIR) $(PNR_UNITS) | tee $(PNR_BUILD_DIR)/units.txt || status=1; \
+	for run in gate_reset $(GATE_TEST); do \
+	  result=$$(cat $(GATE_DIR)/$$run.result 2> /dev/null || echo "not run"); \
+	  printf '%-22s %s\n' "gates $$run" "$$result" | tee -a $(PNR_BUILD_DIR)/units.txt; \
+	  [[ $$result == PASS ]] || status=1; \
+	done; \
+	[[ $$status -eq 0 ]] || { echo "pnr: a layout or gate-level check failed, see above" >&2; exit 1; }
 
 # Gate-level runs of the synthesized fdl_top in Poppy, four states from X, cells
 # from the platform's models without their specify blocks
@@ -179,7 +189,10 @@ GATE_POPPY_FLAGS := --threads 1 --stop-after-errors 10 --status-ended -nospecify
 # into the units.
 define gate_file_list
 	@mkdir -p $(GATE_DIR)
+	@rm -f $(GATE_DIR)/$(1).result
 	@test -s $(GATE_NETLIST) || { echo "gates: $(GATE_NETLIST) is missing, run make synth" >&2; exit 2; }
+	@newer=$$(find rtl -newer $(GATE_NETLIST) -type f | head -n 1); \
+	test -z "$$newer" || { echo "gates: $$newer is newer than $(GATE_NETLIST), run make synth" >&2; exit 2; }
 	@{ grep -E '^\+incdir\+|_pkg\.sv$$' rtl/fdl_top.f; \
 	   printf '%s\n' $(wildcard dv/models/*.sv) $(GATE_CELL_MODELS) $(GATE_NETLIST); } > $(GATE_DIR)/design.f
 endef
@@ -187,7 +200,7 @@ endef
 .PHONY: gates-test gates-reset
 
 gates-test:
-	$(gate_file_list)
+	$(call gate_file_list,$(GATE_TEST))
 	@{ echo "-f $(GATE_DIR)/design.f"; echo "+define+FDL_GATE_LEVEL"; \
 	   grep -v -E '^-f rtl/fdl_top\.f$$|fdl_tb_(cover|props)\.sv$$' dv/top/tb_fdl_top.f; } > $(GATE_DIR)/tb_fdl_top.f
 	@line=$$(awk -v name=$(GATE_TEST) '$$1 == name' $(TEST_LISTS)); \
@@ -207,7 +220,7 @@ gates-test:
 	@echo "gates $(GATE_TEST): PASS"
 
 gates-reset:
-	$(gate_file_list)
+	$(call gate_file_list,gate_reset)
 	@echo "gates reset"
 	@timeout $(GATE_TIMEOUT) $(POPPY) sim $(GATE_POPPY_FLAGS) --status $(GATE_DIR)/gate_reset.status \
 	  -f $(GATE_DIR)/design.f syn/pnr/tb_gate_reset.sv --top tb_gate_reset --seed 1 \

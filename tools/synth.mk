@@ -12,6 +12,10 @@ SYN_BUILD_DIR := $(BUILD_DIR)/synth
 SYN_SDC := syn/fdl.sdc
 SYN_THREADS ?= 4
 SYN_TIMEOUT ?= 600
+# The whole block and the transmit queues take longer than the other units
+SYN_TIMEOUT_fdl_top ?= 3600
+SYN_TIMEOUT_fdl_tx_queues ?= 3600
+syn_timeout = $(if $(filter command line,$(origin SYN_TIMEOUT)),$(SYN_TIMEOUT),$(or $(SYN_TIMEOUT_$(1)),$(SYN_TIMEOUT)))
 SYN_PATHS ?= 20
 SYN_DEFINES := FDL_MACROS SYNTHESIS
 SYN_SCRIPT := tools/synth.tcl
@@ -37,7 +41,7 @@ define syn_unit_recipe
 	@rm -rf $(1)
 	@mkdir -p $(1)
 	@echo "synth $(2)"
-	@timeout $(SYN_TIMEOUT) $(call syn_run,$(1),$(2),$(3)) > $(1)/synth.log 2>&1 || \
+	@timeout $(call syn_timeout,$(2)) $(call syn_run,$(1),$(2),$(3)) > $(1)/synth.log 2>&1 || \
 	  { status=$$?; tail -n 20 $(1)/synth.log; \
 	    echo "synth: $(2) failed with status $$status (124 is the time limit)" >&2; exit 1; }
 	@grep -E '^(Warning|Note): \[(FLOW-04[0-2]|PROOF-001)\]' $(1)/synth.log || true
