@@ -181,18 +181,23 @@ module fdl_credit_rx
     end
   end
 
+  // Every counter's grow is worked out and the pointer only picks one, which keeps the
+  // pointer's decode off the subtractions
   always_comb begin
     for (int unsigned ctype = 0; ctype < NUM_CREDIT_TYPES; ctype++) begin
-      amount_t room;
-      logic frozen;
-      frozen = rc_active_q && rc_type_q == ctype[0] && rc_idx_q == grow_ptr_q;
-      room = (alloc[ctype][grow_ptr_q] > commit_q[ctype][grow_ptr_q]) ?
-          alloc[ctype][grow_ptr_q] - commit_q[ctype][grow_ptr_q] : '0;
       grow_d[ctype].idx = grow_ptr_q;
-      grow_d[ctype].amount = (room < uncommitted[ctype]) ? room : uncommitted[ctype];
       grow_d[ctype].valid = !grow_phase_q && session_i;
-      if (frozen) begin
-        grow_d[ctype].amount = '0;
+      grow_d[ctype].amount = '0;
+      for (int unsigned idx = 0; idx < NUM_CREDIT_IDX; idx++) begin
+        amount_t room, amount;
+        logic frozen;
+        frozen = rc_active_q && rc_type_q == ctype[0] && rc_idx_q == CREDIT_IDX_W'(idx);
+        room = (alloc[ctype][idx] > commit_q[ctype][idx]) ?
+            alloc[ctype][idx] - commit_q[ctype][idx] : '0;
+        amount = (room < uncommitted[ctype]) ? room : uncommitted[ctype];
+        if (grow_ptr_q == CREDIT_IDX_W'(idx) && !frozen) begin
+          grow_d[ctype].amount = amount;
+        end
       end
     end
   end
@@ -216,20 +221,22 @@ module fdl_credit_rx
 
   // Returns that go straight back. Below its allotment a counter returns every freed credit,
   // and above it only what the free takes it below. This is the smaller of the free and
-  // the room left after it, written so that no subtraction waits for another.
+  // the room left after it, and the room is one signed sum, so no subtraction waits for
+  // another.
   always_comb begin
     for (int unsigned ctype = 0; ctype < NUM_CREDIT_TYPES; ctype++) begin
       for (int unsigned idx = 0; idx < CreditSlots; idx++) begin
-        amount_t excess;
+        logic [AmountW+1:0] room_after;
         logic frozen;
         frozen = rc_active_q && rc_type_q == ctype[0] && rc_idx_q == CREDIT_IDX_W'(idx);
-        excess = commit_q[ctype][idx] - alloc[ctype][idx];
+        room_after = (AmountW + 2)'(alloc[ctype][idx]) + (AmountW + 2)'(freed[ctype][idx]) -
+            (AmountW + 2)'(commit_q[ctype][idx]);
         if (!session_i || frozen) begin
           give_back[ctype][idx] = '0;
         end else if (alloc[ctype][idx] >= commit_q[ctype][idx]) begin
           give_back[ctype][idx] = freed[ctype][idx];
-        end else if (freed[ctype][idx] > excess) begin
-          give_back[ctype][idx] = freed[ctype][idx] - excess;
+        end else if (!room_after[AmountW+1]) begin
+          give_back[ctype][idx] = room_after[AmountW-1:0];
         end else begin
           give_back[ctype][idx] = '0;
         end
@@ -238,6 +245,9 @@ module fdl_credit_rx
   end
 
   // Counters
+  // A frozen counter gives nothing back, so a counter either takes a return or gives up
+  // the reclaimed credits. The rest of each sum comes from registers, and the late return
+  // or release is added last.
   always_comb begin
     commit_d = commit_q;
     held_d = held_q;
@@ -245,20 +255,45 @@ module fdl_credit_rx
     adv_d = adv_q;
     for (int unsigned ctype = 0; ctype < NUM_CREDIT_TYPES; ctype++) begin
       for (int unsigned idx = 0; idx < NUM_CREDIT_IDX; idx++) begin
-        amount_t after_free, back, grow, reclaimed;
-        logic frozen;
-        frozen = rc_active_q && rc_type_q == ctype[0] && rc_idx_q == CREDIT_IDX_W'(idx);
-        after_free = commit_q[ctype][idx] - freed[ctype][idx];
+        amount_t back, grow, commit_base, unused_base;
+        credit_t adv_base, adv_released;
+        logic [CREDIT_W-RECLAIM_LIMIT_W-1:0] adv_high;
+        logic [RECLAIM_LIMIT_W-1:0] adv_low, conf_low;
+        logic reclaiming, wraps;
+        reclaiming = conf_match && rc_active_q && rc_type_q == ctype[0] &&
+            rc_idx_q == CREDIT_IDX_W'(idx);
         back = give_back[ctype][idx];
         grow = (grow_q[ctype].valid && grow_q[ctype].idx == CREDIT_IDX_W'(idx)) ?
             grow_q[ctype].amount : '0;
-        reclaimed = (conf_match && frozen) ? released : '0;
+        commit_base = commit_q[ctype][idx] - freed[ctype][idx] + grow;
+        unused_base = unused_q[ctype][idx] - taken[ctype][idx] + grow;
+        adv_base = adv_q[ctype][idx] + credit_t'(grow);
+
+        // A confirmed counter is the one released_low was taken from, so the release is
+        // its own low bits less the confirmed ones, plus 512 where that wraps. Its low bits
+        // become the confirmed limit, and the other sums take the release in two parts so
+        // that only one adder follows the update.
+        adv_low = adv_q[ctype][idx][RECLAIM_LIMIT_W-1:0];
+        conf_low = rx_cu_i.cu_value[RECLAIM_LIMIT_W-1:0];
+        wraps = adv_low < conf_low;
+        adv_high = adv_q[ctype][idx][CREDIT_W-1:RECLAIM_LIMIT_W];
+        if (wraps) begin
+          adv_high = adv_high - 1'b1;
+        end
+        adv_released = {adv_high, conf_low} + credit_t'(grow);
 
         held_d[ctype][idx] = held_q[ctype][idx] + taken[ctype][idx] - freed[ctype][idx];
-        commit_d[ctype][idx] = after_free + back + grow - reclaimed;
-        unused_d[ctype][idx] = unused_q[ctype][idx] - taken[ctype][idx] + back + grow - reclaimed;
-        adv_d[ctype][idx] = adv_q[ctype][idx] + credit_t'(back) + credit_t'(grow) -
-            credit_t'(reclaimed);
+        if (reclaiming) begin
+          commit_d[ctype][idx] = (commit_base - amount_t'(adv_low) + amount_t'(conf_low)) ^
+              {wraps, RECLAIM_LIMIT_W'(0)};
+          unused_d[ctype][idx] = (unused_base - amount_t'(adv_low) + amount_t'(conf_low)) ^
+              {wraps, RECLAIM_LIMIT_W'(0)};
+          adv_d[ctype][idx] = adv_released;
+        end else begin
+          commit_d[ctype][idx] = commit_base + back;
+          unused_d[ctype][idx] = unused_base + back;
+          adv_d[ctype][idx] = adv_base + credit_t'(back);
+        end
 
         // Between sessions only the old TLPs remain committed
         if (!session_i) begin

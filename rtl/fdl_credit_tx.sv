@@ -59,11 +59,13 @@ module fdl_credit_tx
   credit_t limit_d[NUM_CREDIT_TYPES][CreditSlots], limit_q[NUM_CREDIT_TYPES][CreditSlots];
   credit_t consumed_d[NUM_CREDIT_TYPES][CreditSlots];
   credit_t consumed_q[NUM_CREDIT_TYPES][CreditSlots];
+  credit_t outstanding[NUM_CREDIT_TYPES][CreditSlots];
   credit_t avail[NUM_CREDIT_TYPES][CreditSlots];
-  credit_t kept_limit;
+  logic gives_up[NUM_CREDIT_TYPES][CreditSlots];
+  credit_t lowered[NUM_CREDIT_TYPES][CreditSlots];
   logic [NUM_CU_SEL-1:0] seen_d, seen_q;
 
-  tx_debit_t debit_q;
+  tx_debit_t debit_next, debit_q;
   logic [1:0] session_hist_q;
   tx_debit_pool_t pool_d, pool_q;
   tx_credit_ok_t ok_d, ok_q;
@@ -90,21 +92,35 @@ module fdl_credit_tx
   logic [CREDIT_IDX_W-1:0] cu_idx;
   logic cu_type;
   logic p_shared, np_shared;
+  logic p_fits_d, p_fits_q, np_fits_d, np_fits_q;
   logic [CREDIT_IDX_W-1:0] p_idx, np_idx;
 
-  function automatic credit_t available(credit_t limit, credit_t consumed);
-    credit_t diff;
-    diff = limit - consumed;
-    return diff[CREDIT_W-1] ? '0 : diff;
+  // Whether a difference less a debit, saturated at zero like avail, still covers a need.
+  // Debit and need stay below eight, so we test the ranges on the bits instead of
+  // subtracting. A difference at or below the debit covers only a zero need.
+  function automatic logic covers(credit_t diff, logic [2:0] debit, logic [2:0] need);
+    logic reaches, positive;
+    reaches  = (diff[CREDIT_W-1:4] != '0) || (diff[3:0] >= {1'b0, debit} + {1'b0, need});
+    positive = !diff[CREDIT_W-1] || ((diff[CREDIT_W-2:3] == '0) && (diff[2:0] < debit));
+    return (need == '0) || (reaches && positive);
   endfunction
 
   for (genvar ctype = 0; ctype < NUM_CREDIT_TYPES; ctype++) begin : gen_avail_type
     for (genvar idx = 0; idx < CreditSlots; idx++) begin : gen_avail_idx
-      assign avail[ctype][idx] = available(limit_q[ctype][idx], consumed_q[ctype][idx]);
+      assign outstanding[ctype][idx] = limit_q[ctype][idx] - consumed_q[ctype][idx];
+      assign avail[ctype][idx] = outstanding[ctype][idx][CREDIT_W-1] ? '0 : outstanding[ctype][idx];
     end
   end
 
-  assign kept_limit = consumed_q[rq_type_q][rq_idx_q] + credit_t'(rq_keep_q);
+  // Limit of each counter if a reclaim gives it up now. Every counter has its own compare
+  // and sum, so the request's index only picks a result.
+  for (genvar ctype = 0; ctype < NUM_CREDIT_TYPES; ctype++) begin : gen_lower_type
+    for (genvar idx = 0; idx < CreditSlots; idx++) begin : gen_lower_idx
+      assign gives_up[ctype][idx] = avail[ctype][idx] > credit_t'(rq_keep_q);
+      assign lowered[ctype][idx] = gives_up[ctype][idx] ?
+          consumed_q[ctype][idx] + credit_t'(rq_keep_q) : limit_q[ctype][idx];
+    end
+  end
 
   // Incoming update decode
   assign cu_idx = rx_cu_i.cu_sel[3:1];
@@ -176,15 +192,67 @@ module fdl_credit_tx
     end
   end
 
+  // Take a debit only once the session has lasted two cycles. A pick in the two cycles
+  // after the link goes down can still follow an eligible bit of the old session, and
+  // after a one-cycle Down its debit would land on the counters of the new one.
+  assign debit_next = (session_i && session_hist_q == '1) ? debit_i : '0;
+
+  // Dedicated fit of the next debits
+  // We test the counters as they will stand next cycle, after this cycle's limit change
+  // and dedicated debit, so the pool choice of a debit comes from a register. The fit
+  // matters only for a debit that is taken, so it skips the session gate.
+  always_comb begin
+    logic [ClassCount-1:0] fits;
+    for (int unsigned idx = 0; idx < ClassCount; idx++) begin
+      logic [NUM_CREDIT_TYPES-1:0] type_fits;
+      logic [2:0] debit_lines, need_lines;
+      logic is_np, vc, dedicated;
+      is_np = idx[0];
+      vc = idx[1];
+      if (is_np) begin
+        dedicated   = debit_q.np_valid && !np_shared && debit_q.np_vc == vc;
+        debit_lines = debit_q.np_lines;
+        need_lines  = debit_i.np_lines;
+      end else begin
+        dedicated   = debit_q.p_valid && !p_shared && debit_q.p_vc == vc;
+        debit_lines = debit_q.p_lines;
+        need_lines  = debit_i.p_lines;
+      end
+      for (int unsigned ctype = 0; ctype < NUM_CREDIT_TYPES; ctype++) begin
+        logic [2:0] debit, need;
+        credit_t kept_diff, updated;
+        if (ctype == CREDIT_TYPE_HDR) begin
+          debit = {2'b00, dedicated};
+          need  = 3'd1;
+        end else begin
+          debit = dedicated ? debit_lines : 3'd0;
+          need  = need_lines;
+        end
+
+        // A lowered limit is the consumption plus the kept amount
+        kept_diff = gives_up[ctype][idx] ? credit_t'(rq_keep_q) : outstanding[ctype][idx];
+        updated   = rx_cu_i.cu_value - (consumed_q[ctype][idx] + credit_t'(debit));
+
+        if (rq_active_q && drain_q == '0 && flit_boundary_i && rq_type_q == ctype[0] &&
+            rq_idx_q == CREDIT_IDX_W'(idx)) begin
+          type_fits[ctype] = covers(kept_diff, debit, need);
+        end else if (cu_limit && cu_type == ctype[0] && cu_idx == CREDIT_IDX_W'(idx)) begin
+          type_fits[ctype] = (need == '0) || (!updated[CREDIT_W-1] && updated >= credit_t'(need));
+        end else begin
+          type_fits[ctype] = covers(outstanding[ctype][idx], debit, need);
+        end
+      end
+      fits[idx] = &type_fits;
+    end
+    p_fits_d  = fits[{debit_i.p_vc, 1'b0}];
+    np_fits_d = fits[{debit_i.np_vc, 1'b1}];
+  end
+
   // Debit, two cycles after the pick
   assign p_idx = {1'b0, debit_q.p_vc, 1'b0};
   assign np_idx = {1'b0, debit_q.np_vc, 1'b1};
-  assign p_shared = debit_q.p_valid &&
-      !((avail[CREDIT_TYPE_HDR][p_idx] != '0) &&
-        (avail[CREDIT_TYPE_DATA][p_idx] >= credit_t'(debit_q.p_lines)));
-  assign np_shared = debit_q.np_valid &&
-      !((avail[CREDIT_TYPE_HDR][np_idx] != '0) &&
-        (avail[CREDIT_TYPE_DATA][np_idx] >= credit_t'(debit_q.np_lines)));
+  assign p_shared = debit_q.p_valid && !p_fits_q;
+  assign np_shared = debit_q.np_valid && !np_fits_q;
   assign pool_d = '{p_shared: p_shared, np_shared: np_shared};
 
   always_comb begin
@@ -193,10 +261,8 @@ module fdl_credit_tx
     amount_t hdr_added[ClassCount];
     amount_t data_added[ClassCount];
     credit_t delta;
-    credit_t available_now;
 
     delta = '0;
-    available_now = '0;
     limit_d = limit_q;
     consumed_d = consumed_q;
     seen_d = seen_q;
@@ -233,9 +299,6 @@ module fdl_credit_tx
     end
 
     // Returns of shared headers, matched to the oldest borrow
-    // The pop and both possible borrows are summed from registers first, and
-    // the late shared decision only selects a sum, because it arrives after
-    // the subtract and compare of the dedicated credits.
     pop = (returns_q != '0) && (borrow_count_q != '0);
     if (pop) begin
       returns_d = returns_q - 1'b1;
@@ -296,11 +359,9 @@ module fdl_credit_tx
       drain_d = drain_q - 1'b1;
     end
     if (rq_active_q && drain_q == '0 && flit_boundary_i) begin
-      available_now = avail[rq_type_q][rq_idx_q];
       // Giving up all but the kept amount leaves the consumption plus the kept amount as
       // the limit, which keeps the subtractions off the path into the limit registers
-      limit_d[rq_type_q][rq_idx_q] = (available_now > credit_t'(rq_keep_q)) ?
-          kept_limit : limit_q[rq_type_q][rq_idx_q];
+      limit_d[rq_type_q][rq_idx_q] = lowered[rq_type_q][rq_idx_q];
       rq_active_d = 1'b0;
       conf_pending_d = 1'b1;
       conf_d.cu_valid = 1'b1;
@@ -346,6 +407,8 @@ module fdl_credit_tx
       end
       seen_q <= '0;
       debit_q <= '0;
+      p_fits_q <= 1'b0;
+      np_fits_q <= 1'b0;
       session_hist_q <= '0;
       pool_q <= '0;
       ok_q <= '0;
@@ -367,10 +430,9 @@ module fdl_credit_tx
       borrow_hdr_q <= borrow_hdr_d;
       borrow_data_q <= borrow_data_d;
       seen_q <= seen_d;
-      // Take a debit only once the session has lasted two cycles. A pick in the two cycles
-      // after the link goes down can still follow an eligible bit of the old session, and
-      // after a one-cycle Down its debit would land on the counters of the new one.
-      debit_q <= (session_i && session_hist_q == '1) ? debit_i : '0;
+      debit_q <= debit_next;
+      p_fits_q <= p_fits_d;
+      np_fits_q <= np_fits_d;
       session_hist_q <= {session_hist_q[0], session_i};
       pool_q <= pool_d;
       ok_q <= ok_d;
@@ -420,11 +482,17 @@ module fdl_credit_tx
   // Never consume past a limit
   for (genvar ctype = 0; ctype < NUM_CREDIT_TYPES; ctype++) begin : gen_check_type
     for (genvar idx = 0; idx < NUM_CREDIT_IDX; idx++) begin : gen_check_idx
-      credit_t outstanding;
-      assign outstanding = limit_q[ctype][idx] - consumed_q[ctype][idx];
-      `FDL_ASSERT(WithinLimit, !outstanding[CREDIT_W-1])
+      `FDL_ASSERT(WithinLimit, !outstanding[ctype][idx][CREDIT_W-1])
     end
   end
+
+  // The registered fit matches the counters of the debit's own cycle
+  `FDL_ASSERT(
+      FitsNow,
+      debit_q.p_valid |-> p_fits_q == ((avail[CREDIT_TYPE_HDR][p_idx] != '0) && (avail[CREDIT_TYPE_DATA][p_idx] >= credit_t'(debit_q.p_lines))))
+  `FDL_ASSERT(
+      NpFitsNow,
+      debit_q.np_valid |-> np_fits_q == ((avail[CREDIT_TYPE_HDR][np_idx] != '0) && (avail[CREDIT_TYPE_DATA][np_idx] >= credit_t'(debit_q.np_lines))))
 
   `FDL_ASSERT(
       SharedCovers,
