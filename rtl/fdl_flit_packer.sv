@@ -54,7 +54,6 @@ module fdl_flit_packer
   typedef logic [1:0] slot_t;
   typedef logic [$clog2(FlitDw)-1:0] offset_t;
   typedef logic [$clog2(MaxStarts+1)-1:0] starts_t;
-  typedef logic [$clog2(RingDw)-1:0] ring_index_t;
   typedef logic [$clog2(PieceDw+1)-1:0] count_t;
   typedef logic [7:0] position_t;
   typedef logic signed [9:0] limit_t;
@@ -66,6 +65,24 @@ module fdl_flit_packer
     logic [1:0]      end_rel;
     starts_t         end_starts;
   } walk_t;
+
+  // Sizes and sums of one cycle's pieces, in stream order
+  typedef struct packed {
+    position_t [2:0] size;
+    position_t       sum_01;
+    position_t       sum_12;
+    position_t       sum_012;
+  } stream_sums_t;
+
+  // Posted lane sums, alone and with an NP TLP of each size (index: NP has data)
+  typedef struct packed {
+    position_t       c0;
+    position_t       c1;
+    position_t       c01;
+    position_t [1:0] c0_np;
+    position_t [1:0] c1_np;
+    position_t [1:0] c01_np;
+  } lane_sums_t;
 
   typedef enum logic [1:0] {
     PIECE_NP = 2'd0,
@@ -102,8 +119,7 @@ module fdl_flit_packer
   logic [NumPieces-1:0] piece_valid_d, piece_valid_q;
   position_t piece_pos_d[NumPieces];
   position_t piece_pos_q[NumPieces];
-  ring_index_t write_base_d, write_base_q;
-  ring_index_t piece_base[NumPieces];
+  slot_t write_slot_d, write_slot_q;
   logic [PieceDw*32-1:0] piece_data_d[NumPieces];
   logic [PieceDw*32-1:0] piece_data_q[NumPieces];
   logic [PieceDw-1:0] piece_mask_d[NumPieces];
@@ -116,6 +132,9 @@ module fdl_flit_packer
   logic lane_np_valid_q;
   tx_np_tlp_t lane_np_q;
   logic lane_p_free, lane_np_free;
+  lane_sums_t lane_sums_d, lane_sums_q;
+  limit_t lane_limit_base_d[2];
+  limit_t lane_limit_base_q[2];
 
   logic link_up, link_down;
   logic space_ok, space_np;
@@ -199,10 +218,33 @@ module fdl_flit_packer
     end
   end
 
+  // Sums and TLP limits of the offered chunks, registered with them so that
+  // the walk starts from finished sums. Chunk 1 counts zero when it is not
+  // offered, which matches its lane valid bit whenever chunk 0 is held.
+  always_comb begin
+    position_t chunk_count[2];
+    chunk_count[0]  = position_t'(p_chunk_i[0].dw_count);
+    chunk_count[1]  = p_valid_i[1] ? position_t'(p_chunk_i[1].dw_count) : '0;
+    lane_sums_d.c0  = chunk_count[0];
+    lane_sums_d.c1  = chunk_count[1];
+    lane_sums_d.c01 = chunk_count[0] + chunk_count[1];
+    for (int d = 0; d < 2; d++) begin
+      lane_sums_d.c0_np[d]  = chunk_count[0] + position_t'(TLP_HDR_DW + d);
+      lane_sums_d.c1_np[d]  = chunk_count[1] + position_t'(TLP_HDR_DW + d);
+      lane_sums_d.c01_np[d] = chunk_count[0] + chunk_count[1] + position_t'(TLP_HDR_DW + d);
+    end
+    for (int c = 0; c < 2; c++) begin
+      lane_limit_base_d[c] = limit_t'(MaxTlpFlits * FlitDw) -
+          limit_t'(tlp_wire_dw(tlp_hdr_t'(p_chunk_i[c].data[TLP_HDR_W-1:0])));
+    end
+  end
+
   // Lane data is qualified by the valid bits
   always_ff @(posedge clk_i) begin
     if (p_ready_o && p_valid_i[0]) begin
       lane_chunk_q <= p_chunk_i;
+      lane_sums_q <= lane_sums_d;
+      lane_limit_base_q <= lane_limit_base_d;
     end
     if (np_ready_o && np_valid_i) begin
       lane_np_q <= np_tlp_i;
@@ -229,7 +271,9 @@ module fdl_flit_packer
     logic [NumPieces-1:0] order_start;
     logic [NumPieces-1:0] order_valid;
     logic [NumPieces-1:0] is_start;
-    count_t size[NumPieces];
+    logic [NumPieces-1:0] piece_set[NumPieces];
+    logic np_data;
+    stream_sums_t sums;
     walk_t outcome[NumOrders][4];
     walk_t walk;
     logic [1:0] delta_plus[4];
@@ -241,8 +285,8 @@ module fdl_flit_packer
     // Lane pieces, indexed by piece_e
     lane_valid[PIECE_NP] = lane_np_valid_q;
     lane_start[PIECE_NP] = 1'b1;
-    lane_count[PIECE_NP] = tlp_has_data(lane_np_q.hdr.tlp_type) ? count_t'(NpDw) :
-        count_t'(TLP_HDR_DW);
+    np_data = tlp_has_data(lane_np_q.hdr.tlp_type);
+    lane_count[PIECE_NP] = np_data ? count_t'(NpDw) : count_t'(TLP_HDR_DW);
     for (int c = 0; c < 2; c++) begin
       lane_valid[int'(PIECE_C0)+c] = lane_p_valid_q[c];
       lane_start[int'(PIECE_C0)+c] = lane_chunk_q[c].sop;
@@ -256,8 +300,7 @@ module fdl_flit_packer
     lane_limit[PIECE_NP] = limit_t'(MaxTlpFlits * FlitDw) - limit_t'(offset_q) -
         limit_t'(lane_count[PIECE_NP]);
     for (int c = 0; c < 2; c++) begin
-      lane_limit[int'(PIECE_C0)+c] = limit_t'(MaxTlpFlits * FlitDw) - limit_t'(offset_q) -
-          limit_t'(tlp_wire_dw(tlp_hdr_t'(lane_chunk_q[c].data[TLP_HDR_W-1:0])));
+      lane_limit[int'(PIECE_C0)+c] = lane_limit_base_q[c] - limit_t'(offset_q);
     end
 
     // Slot count after the take, for each number of slots the stream completes
@@ -267,9 +310,8 @@ module fdl_flit_packer
 
     // Outcome index: bit 0 the posted lane, bit 1 the NP lane. An outcome that
     // takes a lane is only chosen when its register holds a piece, so only
-    // chunk 1 needs its valid bit here, which keeps the lane valid bits off
-    // the adders.
-    write_base_d = ring_base(slot_add(read_slot_q, delta_q), '0);
+    // chunk 1 needs its valid bit here, and the lane sums already hold it.
+    write_slot_d = slot_add(read_slot_q, delta_q);
     for (int order_option = 0; order_option < NumOrders; order_option++) begin
       for (int outcome_index = 0; outcome_index < 4; outcome_index++) begin
         for (int k = 0; k < NumPieces; k++) begin
@@ -277,12 +319,19 @@ module fdl_flit_packer
           piece = stream_piece(2'(order_option), 2'(k));
           order_valid[k] = (piece == PIECE_C1) ? lane_valid[piece] && outcome_index[0] :
               ((piece == PIECE_NP) ? outcome_index[1] : outcome_index[0]);
-          size[k] = order_valid[k] ? lane_count[piece] : '0;
+          piece_set[k] = '0;
+          piece_set[k][piece] = (piece == PIECE_NP) ? outcome_index[1] : outcome_index[0];
           is_start[k] = order_valid[k] && lane_start[piece];
           limit[k] = lane_limit[piece];
         end
+        for (int k = 0; k < NumPieces; k++) begin
+          sums.size[k] = piece_sum(lane_sums_q, np_data, piece_set[k]);
+        end
+        sums.sum_01 = piece_sum(lane_sums_q, np_data, piece_set[0] | piece_set[1]);
+        sums.sum_12 = piece_sum(lane_sums_q, np_data, piece_set[1] | piece_set[2]);
+        sums.sum_012 = piece_sum(lane_sums_q, np_data, piece_set[0] | piece_set[1] | piece_set[2]);
         outcome[order_option][outcome_index] =
-            walk_pieces(size, is_start, limit, offset_q, room, starts_q);
+            walk_pieces(sums, is_start, limit, offset_q, room, starts_q);
       end
     end
 
@@ -352,11 +401,24 @@ module fdl_flit_packer
     endcase
   endfunction
 
+  // Sum of a set of lane pieces, picked from the lane sums
+  function automatic position_t piece_sum(lane_sums_t lane_sums, logic np_data,
+                                          logic [NumPieces-1:0] pieces);
+    logic [1:0] chunks;
+    chunks = {pieces[PIECE_C1], pieces[PIECE_C0]};
+    case (chunks)
+      2'b00:   return pieces[PIECE_NP] ? position_t'(TLP_HDR_DW) + position_t'(np_data) : '0;
+      2'b01:   return pieces[PIECE_NP] ? lane_sums.c0_np[np_data] : lane_sums.c0;
+      2'b10:   return pieces[PIECE_NP] ? lane_sums.c1_np[np_data] : lane_sums.c1;
+      default: return pieces[PIECE_NP] ? lane_sums.c01_np[np_data] : lane_sums.c01;
+    endcase
+  endfunction
+
   // Positions of the pieces in stream order. A start that would be the ninth
   // in the partial slot, or whose TLP would end beyond three flits, moves to
   // the next slot. Later slots begin with no starts and no start there lies
   // past DW 37, so at most one pad a cycle.
-  function automatic walk_t walk_pieces(count_t size[NumPieces], logic [NumPieces-1:0] is_start,
+  function automatic walk_t walk_pieces(stream_sums_t sums, logic [NumPieces-1:0] is_start,
                                         limit_t limit[NumPieces], offset_t offset, position_t room,
                                         starts_t starts_now);
     walk_t result;
@@ -375,11 +437,11 @@ module fdl_flit_packer
     // end of the next slot is taken from the offset directly, beside the
     // room, to keep one adder off the compares.
     room_far = position_t'(2 * FlitDw) - position_t'(offset);
-    sum_01 = position_t'(size[0]) + position_t'(size[1]);
-    sum_12 = position_t'(size[1]) + position_t'(size[2]);
-    sum_012 = sum_01 + position_t'(size[2]);
+    sum_01 = sums.sum_01;
+    sum_12 = sums.sum_12;
+    sum_012 = sums.sum_012;
     prefix[0] = '0;
-    prefix[1] = position_t'(size[0]);
+    prefix[1] = sums.size[0];
     prefix[2] = sum_01;
     for (int k = 0; k < NumPieces; k++) begin
       prefix_rel[k] = (prefix[k] >= room_far) ? 2'd2 : ((prefix[k] >= room) ? 2'd1 : 2'd0);
@@ -412,7 +474,7 @@ module fdl_flit_packer
     end else if (pad[1]) begin
       result.pos[0] = position_t'(offset);
       result.pos[1] = position_t'(FlitDw);
-      result.pos[2] = position_t'(FlitDw) + position_t'(size[1]);
+      result.pos[2] = position_t'(FlitDw) + sums.size[1];
       result.end_rel = (sum_12 >= position_t'(FlitDw)) ? 2'd2 : 2'd1;
       result.end_offset = offset_t'((sum_12 >= position_t'(FlitDw)) ?
                                     sum_12 - position_t'(FlitDw) : sum_12);
@@ -421,7 +483,7 @@ module fdl_flit_packer
       result.pos[1] = position_t'(offset) + prefix[1];
       result.pos[2] = position_t'(FlitDw);
       result.end_rel = 2'd1;
-      result.end_offset = offset_t'(size[2]);
+      result.end_offset = offset_t'(sums.size[2]);
     end else begin
       for (int k = 0; k < NumPieces; k++) begin
         result.pos[k] = position_t'(offset) + prefix[k];
@@ -476,31 +538,40 @@ module fdl_flit_packer
     piece_mask_d[PIECE_NP][TLP_HDR_DW] = tlp_has_data(lane_np_q.hdr.tlp_type);
   end
 
-  // Placement into the ring, at the pieces' positions from the partial slot
-  always_comb begin
-    for (int k = 0; k < NumPieces; k++) begin
-      piece_base[k] = ring_wrap(write_base_q, piece_pos_q[k]);
-    end
-  end
-
+  // Placement into the ring. The pieces are shifted to their positions from
+  // the partial slot, and the result is rotated to that slot in the ring,
+  // which takes one of four fixed rotations and needs no adder.
   always_comb begin
     logic [ShiftDw*32-1:0] shifted_data;
     logic [ShiftDw-1:0] shifted_mask;
-    ring_write_data = '0;
-    ring_write = '0;
+    logic [RingDw-1:0][31:0] stream_data;
+    logic [RingDw-1:0] stream_write;
+    stream_data  = '0;
+    stream_write = '0;
     for (int k = 0; k < NumPieces; k++) begin
-      shifted_data = (ShiftDw * 32)'(piece_data_q[k]) << (32 * piece_base[k]);
-      shifted_mask = piece_valid_q[k] ? ShiftDw'(piece_mask_q[k]) << piece_base[k] : '0;
+      shifted_data = (ShiftDw * 32)'(piece_data_q[k]) << (32 * piece_pos_q[k]);
+      shifted_mask = piece_valid_q[k] ? ShiftDw'(piece_mask_q[k]) << piece_pos_q[k] : '0;
       for (int j = 0; j < RingDw; j++) begin
         if (shifted_mask[j]) begin
-          ring_write[j] = 1'b1;
-          ring_write_data[j] |= shifted_data[32*j+:32];
+          stream_write[j] = 1'b1;
+          stream_data[j] |= shifted_data[32*j+:32];
         end
       end
       for (int j = RingDw; j < ShiftDw; j++) begin
         if (shifted_mask[j]) begin
-          ring_write[j-RingDw] = 1'b1;
-          ring_write_data[j-RingDw] |= shifted_data[32*j+:32];
+          stream_write[j-RingDw] = 1'b1;
+          stream_data[j-RingDw] |= shifted_data[32*j+:32];
+        end
+      end
+    end
+
+    ring_write_data = '0;
+    ring_write = '0;
+    for (int slot = 0; slot < RingFlits; slot++) begin
+      if (write_slot_q == slot_t'(slot)) begin
+        for (int j = 0; j < RingDw; j++) begin
+          ring_write[(j+slot*FlitDw)%RingDw] = stream_write[j];
+          ring_write_data[(j+slot*FlitDw)%RingDw] = stream_data[j];
         end
       end
     end
@@ -598,20 +669,23 @@ module fdl_flit_packer
     end
   end
 
-  // Piece and ring data need no reset: valid bits qualify them
+  // Piece and ring data need no reset: valid bits qualify them. A ring DW
+  // takes the write data whenever it is not valid and a piece is placed, so
+  // the late write mask only sets valid bits. Data written where the mask is
+  // clear is never read out.
   always_ff @(posedge clk_i) begin
     if (piece_valid_d != '0) begin
-      write_base_q <= write_base_d;
+      write_slot_q <= write_slot_d;
     end
     for (int k = 0; k < NumPieces; k++) begin
       if (piece_valid_d[k]) begin
         piece_data_q[k] <= piece_data_d[k];
         piece_mask_q[k] <= piece_mask_d[k];
-        piece_pos_q[k]  <= piece_pos_d[k];
       end
     end
+    piece_pos_q <= piece_pos_d;
     for (int j = 0; j < RingDw; j++) begin
-      if (ring_write[j]) begin
+      if (!ring_valid_q[j] && piece_valid_q != '0) begin
         ring_q[j] <= ring_write_data[j];
       end
     end
@@ -673,10 +747,6 @@ module fdl_flit_packer
     return value;
   endfunction
 
-  function automatic ring_index_t ring_base(slot_t slot, offset_t offset);
-    return ring_index_t'(slot) * ring_index_t'(FlitDw) + ring_index_t'(offset);
-  endfunction
-
   // Slot boundaries crossed by a position counted from the partial slot
   function automatic logic [1:0] slots_passed(position_t position);
     if (position >= position_t'(2 * FlitDw)) begin
@@ -691,18 +761,15 @@ module fdl_flit_packer
     return position - position_t'(passed) * position_t'(FlitDw);
   endfunction
 
-  function automatic ring_index_t ring_wrap(position_t base, position_t position);
-    logic [8:0] sum;
-    sum = 9'(base) + 9'(position);
-    return (sum >= 9'(RingDw)) ? ring_index_t'(sum - 9'(RingDw)) : ring_index_t'(sum);
-  endfunction
-
   // Handshakes and invariants
   `FDL_ASSERT(a_take_has_flit, flit_take_i |-> flit_full_o || flit_partial_o)
   `FDL_ASSERT(a_ring_room, int'(delta_q) + int'(walk_end_rel) < RingFlits)
   `FDL_ASSERT(a_offset_in_flit, offset_q < offset_t'(FlitDw))
   `FDL_ASSERT(a_start_limit, starts_q <= starts_t'(MaxStarts))
   `FDL_ASSERT(a_no_overwrite, (ring_write & ring_valid_q) == '0)
+  `FDL_ASSERT(
+      a_lane_sums,
+      lane_p_valid_q[0] |-> lane_sums_q.c01 == position_t'(lane_chunk_q[0].dw_count) + (lane_p_valid_q[1] ? position_t'(lane_chunk_q[1].dw_count) : '0))
 `ifndef SYNTHESIS
   tx_chunk_t offered_chunk;
   assign offered_chunk = p_chunk_i[0];
