@@ -77,6 +77,32 @@ module fdl_tx_stream
     xlat_tag_t   [1:0] xlat;
   } pend_t;
 
+  // TLP being cut, and the reads planned from it
+  typedef struct packed {
+    logic            valid;
+    logic            cut;
+    logic [PosW-1:0] pos;
+    logic [PosW-1:0] total;
+    pc_desc_t        desc;
+  } cur_state_t;
+
+  typedef struct packed {
+    logic [1:0]           read_en;
+    pay_ptr_t [1:0]       read_ptr;
+    logic [PAY_BANKS-1:0] pair_banks;
+    logic [PAY_BANKS-1:0] after_banks;
+    logic                 more_pairs;
+  } read_plan_t;
+
+  // Moves of the chunk engine: keep the TLP as it is, advance by a pair, or load the TLP at
+  // the queue head after its header went out with this pair or from its start
+  typedef enum logic [1:0] {
+    MOVE_KEEP,
+    MOVE_ADVANCE,
+    MOVE_SECOND,
+    MOVE_LOAD
+  } move_e;
+
   // Descriptor queues. A TLP cut by the link down counts as dropped by it.
   logic pc_in_ready, pc_out_valid, pc_pop;
   pc_desc_t pc_head;
@@ -101,7 +127,7 @@ module fdl_tx_stream
   tx_chunk_t [1:0] out_chunk_d, out_chunk_q;
   chunk_meta_t [1:0] out_meta_q;
 
-  logic capture, accept, issue;
+  logic capture, accept, issue, issue_free;
   // The first-line banks matter only while a TLP waits at the queue head
   /* verilator lint_off UNUSEDSIGNAL */
   pc_desc_t first;
@@ -111,7 +137,10 @@ module fdl_tx_stream
 
   // Chunk count and the payload reads of the next pair, worked out as the TLP is loaded
   logic [PosW-1:0] total_d, total_q, head_total;
-  logic cur_from_head;
+  cur_state_t keep_state, advance_state, second_state, load_state, next_state;
+  read_plan_t keep_plan, advance_plan, second_plan, load_plan, next_plan;
+  move_e step, move;
+  logic pair_waits, hold;
   logic [1:0] read_en_d, read_en_q;
   pay_ptr_t [1:0] read_ptr_d, read_ptr_q;
   logic second_ok;
@@ -239,7 +268,8 @@ module fdl_tx_stream
   // Output stage: taken by the packer, or drained unseen during link down
   assign accept = out_valid_q && (p_ready_i || drain);
   assign capture = !out_valid_q || accept;
-  assign issue = !pend_q.meta[0].valid || capture;
+  assign issue = issue_free || p_ready_i;
+  assign issue_free = !pend_q.meta[0].valid || !out_valid_q || drain;
 
   // The TLP being cut comes from a register, so the banks it reads are known a cycle early.
   // The next TLP may only add its header to a pair.
@@ -273,39 +303,105 @@ module fdl_tx_stream
 
   assign head_total = tlp_num_lines(pc_head.entry.hdr) + 1'b1;
 
-  always_comb begin
+  // Reads of the next pair and the banks ahead, from the state the engine moves to
+  function automatic read_plan_t plan_reads(cur_state_t state);
+    read_plan_t plan;
     logic [PosW-1:0] pos;
-    total_d = cur_from_head ? head_total : total_q;
-    pair_banks_d = '0;
-    after_banks_d = '0;
+    plan = '0;
     for (int unsigned slot = 0; slot < 2; slot++) begin
-      pos = pos_d + PosW'(slot);
-      read_en_d[slot] = cur_valid_d && !cur_d.purge && !cur_cut_d && pos != '0 && pos < total_d;
-      read_ptr_d[slot] = cur_d.entry.line[LineIdxW'(pos-1'b1)];
-      if (read_en_d[slot]) begin
-        pair_banks_d[read_ptr_d[slot][PAY_PTR_W-1-:PayBankW]] = 1'b1;
+      pos = state.pos + PosW'(slot);
+      plan.read_en[slot] = state.valid && !state.desc.purge && !state.cut && pos != '0 &&
+          pos < state.total;
+      plan.read_ptr[slot] = state.desc.entry.line[LineIdxW'(pos-1'b1)];
+      if (plan.read_en[slot]) begin
+        plan.pair_banks[plan.read_ptr[slot][PAY_PTR_W-1-:PayBankW]] = 1'b1;
       end
-      pos = pos_d + PosW'(slot + 2);
-      if (cur_valid_d && pos < total_d) begin
-        after_banks_d[cur_d.entry.line[LineIdxW'(pos-1'b1)][PAY_PTR_W-1-:PayBankW]] = 1'b1;
+      pos = state.pos + PosW'(slot + 2);
+      if (state.valid && pos < state.total) begin
+        plan.after_banks[state.desc.entry.line[LineIdxW'(pos-1'b1)][PAY_PTR_W-1-:PayBankW]] = 1'b1;
       end
     end
-    more_pairs_d = cur_valid_d && (total_d - pos_d > 3'd2);
+    plan.more_pairs = state.valid && (state.total - state.pos > 3'd2);
+    return plan;
+  endfunction
+
+  // Every move is planned from registers and the move selects a plan last, because the
+  // chunk count compare and p_ready_i would otherwise steer the whole descriptor into the
+  // bank decode
+  assign keep_state = '{
+          valid: cur_valid_q,
+          cut: cur_cut_q || link_down_i,
+          pos: pos_q,
+          total: total_q,
+          desc: cur_q
+      };
+  assign advance_state = '{
+          valid: cur_valid_q,
+          cut: cur_cut_q || link_down_i,
+          pos: pos_q + 3'd2,
+          total: total_q,
+          desc: cur_q
+      };
+  assign second_state = '{
+          valid: head_total != 3'd1,
+          cut: link_down_i,
+          pos: 3'd1,
+          total: head_total,
+          desc: pc_head
+      };
+  assign load_state = '{
+          valid: pc_out_valid,
+          cut: pc_head_cut || pc_head_stale || link_down_i,
+          pos: '0,
+          total: head_total,
+          desc: pc_head
+      };
+  assign keep_plan = plan_reads(keep_state);
+  assign advance_plan = plan_reads(advance_state);
+  assign second_plan = plan_reads(second_state);
+  assign load_plan = plan_reads(load_state);
+
+  always_comb begin
+    unique case (move)
+      MOVE_ADVANCE: begin
+        next_state = advance_state;
+        next_plan  = advance_plan;
+      end
+      MOVE_SECOND: begin
+        next_state = second_state;
+        next_plan  = second_plan;
+      end
+      MOVE_LOAD: begin
+        next_state = load_state;
+        next_plan  = load_plan;
+      end
+      default: begin
+        next_state = keep_state;
+        next_plan  = keep_plan;
+      end
+    endcase
   end
 
-  // Chunk engine
+  assign cur_valid_d = next_state.valid;
+  assign cur_cut_d = next_state.cut;
+  assign pos_d = next_state.pos;
+  assign total_d = next_state.total;
+  assign cur_d = next_state.desc;
+  assign read_en_d = next_plan.read_en;
+  assign read_ptr_d = next_plan.read_ptr;
+  assign pair_banks_d = next_plan.pair_banks;
+  assign after_banks_d = next_plan.after_banks;
+  assign more_pairs_d = next_plan.more_pairs;
+
+  // Chunk engine. Its move is worked out as if the pair issues, and hold keeps the TLP
+  // instead.
   always_comb begin
     logic [PosW-1:0] pos;
     logic load_next;
     pos = '0;
     load_next = 1'b0;
-    cur_valid_d = cur_valid_q;
-    cur_d = cur_q;
-    cur_cut_d = cur_cut_q || link_down_i;
-    cur_from_head = 1'b0;
-    pos_d = pos_q;
+    step = MOVE_KEEP;
     pend_d = pend_q;
-    pc_pop = 1'b0;
     rd_valid_o = '{default: 1'b0};
     rd_ptr_o = '{default: '0};
     free_valid_o = '{default: 1'b0};
@@ -336,47 +432,56 @@ module fdl_tx_stream
         drop_link_down_o = drain || cur_cut_q;
         load_next = 1'b1;
       end
-    end else if (issue) begin
-      for (int unsigned slot = 0; slot < 2; slot++) begin
-        pos = first_pos + PosW'(slot);
-        if (pos < first_total) begin
-          pend_d.meta[slot] = chunk_of(first.entry.hdr, first.fv, pos);
-          pend_d.hdr[slot]  = first.entry.hdr;
-          pend_d.xlat[slot] = (pos == first_total - 1'b1) ? first.entry.xlat : '0;
-          if (read_en_q[slot]) begin
-            rd_valid_o[slot] = 1'b1;
-            rd_ptr_o[slot] = read_ptr_q[slot];
-            free_valid_o[slot] = 1'b1;
-            free_ptr_o[slot] = read_ptr_q[slot];
+    end else begin
+      if (issue) begin
+        for (int unsigned slot = 0; slot < 2; slot++) begin
+          pos = first_pos + PosW'(slot);
+          if (pos < first_total) begin
+            pend_d.meta[slot] = chunk_of(first.entry.hdr, first.fv, pos);
+            pend_d.hdr[slot]  = first.entry.hdr;
+            pend_d.xlat[slot] = (pos == first_total - 1'b1) ? first.entry.xlat : '0;
+            if (read_en_q[slot]) begin
+              rd_valid_o[slot] = 1'b1;
+              rd_ptr_o[slot] = read_ptr_q[slot];
+              free_valid_o[slot] = 1'b1;
+              free_ptr_o[slot] = read_ptr_q[slot];
+            end
           end
         end
       end
       if (first_total - first_pos > 3'd2) begin
-        pos_d = first_pos + 3'd2;
+        step = MOVE_ADVANCE;
       end else if (first_total - first_pos == 3'd1 && second_ok) begin
-        pend_d.meta[1] = chunk_of(pc_head.entry.hdr, pc_head.fv, '0);
-        pend_d.hdr[1] = pc_head.entry.hdr;
-        pend_d.xlat[1] = (tlp_num_lines(pc_head.entry.hdr) == '0) ? pc_head.entry.xlat : '0;
-        cur_valid_d = (head_total != 3'd1);
-        cur_d = pc_head;
-        cur_cut_d = link_down_i;
-        cur_from_head = 1'b1;
-        pos_d = 3'd1;
-        pc_pop = 1'b1;
+        if (issue) begin
+          pend_d.meta[1] = chunk_of(pc_head.entry.hdr, pc_head.fv, '0);
+          pend_d.hdr[1]  = pc_head.entry.hdr;
+          pend_d.xlat[1] = (tlp_num_lines(pc_head.entry.hdr) == '0) ? pc_head.entry.xlat : '0;
+        end
+        step = MOVE_SECOND;
       end else begin
         load_next = 1'b1;
       end
     end
 
     if (load_next) begin
-      cur_valid_d = pc_out_valid;
-      cur_d = pc_head;
-      cur_cut_d = pc_head_cut || pc_head_stale || link_down_i;
-      cur_from_head = 1'b1;
-      pos_d = '0;
-      pc_pop = pc_out_valid;
+      step = MOVE_LOAD;
     end
   end
+
+  // A pair that is ready to go waits only for the packer
+  assign pair_waits = first_valid && !first_drop && !issue_free;
+  assign hold = pair_waits && !p_ready_i;
+  assign move = hold ? MOVE_KEEP : step;
+
+  // Queue pop, the same as a load from the head. It is formed from registers with p_ready_i
+  // last, because the pop steers every write of the queue's ring and head.
+  logic pop_free, pop_on_ready;
+
+  assign pop_on_ready = pc_out_valid && first_valid && !first_drop &&
+      !(first_total - first_pos > 3'd2);
+  assign pop_free = pc_out_valid && (!first_valid || (first_drop && first_release_ok) ||
+      (pop_on_ready && issue_free));
+  assign pc_pop = pop_free || (pop_on_ready && p_ready_i);
 
   // Output stage fill
   always_comb begin
@@ -450,7 +555,7 @@ module fdl_tx_stream
 
   // Tag releases. Chunks drained at link down go first, since the output stage never
   // waits, then the TLP dropped by the chunk engine, then the non-posted lane.
-  assign out_drop = accept && drain;
+  assign out_drop = out_valid_q && drain;
 
   always_comb begin
     out_release = '0;
@@ -525,6 +630,7 @@ module fdl_tx_stream
   `FDL_ASSERT(StartedNeedsLinkDown,
               first_valid && first_drop && first_pos != '0 |-> drain || cur_cut_q)
   `FDL_ASSERT(StaleQueued, pc_stale_q <= pc_count_o && np_stale_q <= np_count_o)
+  `FDL_ASSERT(PopLoadsHead, pc_pop == ((move == MOVE_SECOND || move == MOVE_LOAD) && pc_out_valid))
   `FDL_COVER(StaleDescDropped, pc_pop && pc_head_stale && !drain)
 
 endmodule
