@@ -75,7 +75,7 @@ module fdl_tlp_extract
   assign plan_q = plan_i;
   assign list_dws = list_dws_i;
   assign pair_count_o = pair_count;
-  assign forwarded_o = forwarded_d;
+  assign forwarded_o = forwarded_q;
 
 
   logic shift_q, load_cur_q, load_nxt_q;
@@ -243,7 +243,9 @@ module fdl_tlp_extract
     end
   end
 
-  // Posted TLPs whose first beat the receive buffer has taken
+  // Posted TLPs whose first beat the receive buffer has taken. The planner
+  // reads the count only at a link down, when no beat is taken, so it gets
+  // the register.
   logic req0_posted, req1_posted;
 
   assign req0_posted = req0_take && req0_o.sop && (tlp_class(req0_o.hdr.tlp_type) == CLASS_P);
@@ -350,6 +352,7 @@ module fdl_tlp_extract
               req1_valid_o && !req1_ready_i |=> cut_i || (req1_valid_o && $stable(req1_o)))
   `FDL_ASSERT(Req1NotBeforeReq0, req1_take && req0_valid_o && req0_o.sop |-> req0_take)
   `FDL_ASSERT(PairQueueNeverOverflows, pair_push |-> pair_ready)
+  `FDL_ASSERT(ForwardedHeldInCut, cut_i |-> forwarded_d == forwarded_q)
   `FDL_ASSERT(LaneQueuesInStep, unused_l1_valid == pair_valid && unused_l1_count == pair_count)
   `FDL_ASSERT(DataWindowLoaded, plan_q[0].valid |-> !$isunknown(cur_dws_q[0]))
   `FDL_ASSERT_KNOWN(Req0ValidKnown, req0_valid_o)

@@ -115,7 +115,7 @@ module fdl_tlp_unpacker
       .list_pop_o      (list_pop),
       .pair_count_i    (pair_count),
       .forwarded_i     (forwarded),
-      .cut_i           (cut),
+      .cutting_i       (cutting_q),
       .cut_hold_i      (cut_hold),
       .upstream_empty_i(!dec_busy && !find_busy),
       .load_hold_i     (overfull_wait_q),
