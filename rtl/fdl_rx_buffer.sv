@@ -556,9 +556,8 @@ module fdl_rx_buffer #(
   // ---------------------------------------------------------------------------
   // Completion shares and held requests
 
-  logic [NUM_FUNCTIONS-1:0][2:0] list_share_fit;
-  logic [NUM_FUNCTIONS-1:0][2:0] list_share_room;
-  logic [1:0][1:0][2:0] list_total_room;
+  logic [NUM_FUNCTIONS-1:0][5:0] list_share_fit;
+  logic [3:0][1:0][1:0][2:0] list_total_room;
   logic [1:0] list_total_wait;
   logic [1:0][1:0] list_largest;
 
@@ -613,7 +612,6 @@ module fdl_rx_buffer #(
       .pending_units_o  (pending_units),
       .largest_i        (list_largest),
       .share_fit_o      (list_share_fit),
-      .share_room_o     (list_share_room),
       .total_room_o     (list_total_room),
       .total_wait_o     (list_total_wait)
   );
@@ -633,9 +631,11 @@ module fdl_rx_buffer #(
       .append_vc_i    (append_vc),
       .append_units_i (append_units),
       .share_fit_i    (list_share_fit),
-      .share_room_i   (list_share_room),
       .total_room_i   (list_total_room),
       .total_wait_i   (list_total_wait),
+      .claim_i        (claim[SideNonPosted]),
+      .claim_units_i  (take_units[SideNonPosted]),
+      .claim_func_i   (engine_func[SideNonPosted]),
       .largest_o      (list_largest),
       .posted_stall_i (posted_stall),
       .posted_listed_i(posted_listed),

@@ -30,16 +30,20 @@ module fdl_rx_held #(
     input logic                             append_vc_i,
     input logic [                      1:0] append_units_i,
 
-    // Room after this cycle's updates for one, two and three units, for a
-    // pick in the next cycle: in each function's share with and without this
-    // cycle's take, and in the total with the largest head of its kind
-    // below, for lists without and with posted TLPs listed, without and with
-    // a pick in this cycle. Also whether the largest head of each kind does
-    // not fit in its total.
-    input  logic [NUM_FUNCTIONS-1:0][2:0] share_fit_i,
-    input  logic [NUM_FUNCTIONS-1:0][2:0] share_room_i,
-    input  logic [1:0][1:0][2:0]          total_room_i,
+    // Room after this cycle's updates, for a pick in the next cycle: in
+    // each function's share for one to six units, and in the total for one,
+    // two and three units with the largest head of its kind below, for each
+    // number of units of the engine's new request, for lists without and with
+    // posted TLPs listed, without and with a pick in this cycle. Also whether
+    // the largest head of each kind does not fit in its total.
+    input  logic [NUM_FUNCTIONS-1:0][5:0] share_fit_i,
+    input  logic [3:0][1:0][1:0][2:0]     total_room_i,
     input  logic [                 1:0] total_wait_i,
+    // The engine's new request at its head, whose units the room allows for
+    // whether it is taken or not
+    input  logic                       claim_i,
+    input  logic [                1:0] claim_units_i,
+    input  logic [fdl_pkg::FUNC_W-1:0] claim_func_i,
     // The units of the largest head among the lists that have room in their
     // function's share and are not stalled, none if zero, for each kind
     output logic [                 1:0][1:0] largest_o,
@@ -357,24 +361,40 @@ module fdl_rx_held #(
   // Room of each list's head, for lists that are not stalled. A list with
   // posted TLPs listed on its function and VC is checked against the smaller
   // total, and its head counts among the largest heads of that kind. The
-  // pick of this cycle selects the room in the total last.
+  // room is formed for every number of units of the engine's new request,
+  // with the request of this list's function or of another, and the request
+  // selects last because it comes from the header store's read late in the
+  // cycle. The pick of this cycle selects the room in the total before it.
+  logic [1:0] claim_units;
+  logic [NumLists-1:0][3:0] ready_own;
+  logic [NumLists-1:0][3:0] ready_other;
+
+  assign claim_units = claim_i ? claim_units_i : 2'd0;
+
   for (genvar l = 0; l < NumLists; l++) begin : gen_fit
     localparam int unsigned Func = l % NUM_FUNCTIONS;
     localparam int unsigned Vc = l / NUM_FUNCTIONS;
     logic kind;
-    logic room_plain;
-    logic room_picked;
+    logic open_ready;
 
     always_comb begin
       kind = posted_listed_i[Vc][Func];
-      room_plain = units_fit(total_room_i[0][kind], head_units_d[l]);
-      room_picked = units_fit(total_room_i[1][kind], head_units_d[l]);
-      share_ready_d[l] = ready_d[l] && open_d[l] && units_fit(share_fit_i[Func], head_units_d[l])
-          && (pick_o ? room_picked : room_plain);
+      open_ready = ready_d[l] && open_d[l];
+      for (int unsigned t = 0; t < 4; t++) begin
+        logic room;
+        room = pick_o ? units_fit(total_room_i[t][1][kind], head_units_d[l])
+            : units_fit(total_room_i[t][0][kind], head_units_d[l]);
+        ready_own[l][t] = open_ready && units_fit(share_fit_i[Func][t+:3], head_units_d[l])
+            && room;
+        ready_other[l][t] = open_ready && units_fit(share_fit_i[Func][2:0], head_units_d[l])
+            && room;
+      end
+      share_ready_d[l] = (claim_func_i == FUNC_W'(Func)) ? ready_own[l][claim_units]
+          : ready_other[l][claim_units];
       for (int unsigned c = 0; c < 2; c++) begin
         for (int unsigned k = 0; k < 3; k++) begin
           wanting[l][c][k] = open_d[l] && kind == 1'(c) && head_units_d[l] == 2'(k + 1)
-              && share_room_i[Func][k];
+              && share_fit_i[Func][k];
         end
       end
     end
@@ -383,7 +403,12 @@ module fdl_rx_held #(
   // The engine allows for a pick of its request's function in the cycle of
   // its take
   for (genvar f = 0; f < NUM_FUNCTIONS; f++) begin : gen_func_ready
-    assign func_ready_d[f] = share_ready_d[f] || share_ready_d[NUM_FUNCTIONS+f];
+    logic [3:0] own;
+    logic [3:0] other;
+
+    assign own = ready_own[f] | ready_own[NUM_FUNCTIONS+f];
+    assign other = ready_other[f] | ready_other[NUM_FUNCTIONS+f];
+    assign func_ready_d[f] = (claim_func_i == FUNC_W'(f)) ? own[claim_units] : other[claim_units];
   end
 
   // The largest head among the lists that want only room in the total, with

@@ -88,18 +88,18 @@ module fdl_rx_shares #(
     output logic                                        pending_vc_o,
     output logic               [              1:0]      pending_units_o,
 
-    // For the held lists, after this cycle's updates, for one, two and three
-    // more units: room in each function's share besides this cycle's take,
-    // and without it, and room in the total besides this cycle's take and
-    // any take in the next cycle, for the units and for the largest head of
-    // the lists of its kind that want room, without and with a pick in this
-    // cycle. The kinds are lists without and with posted TLPs listed on their
-    // function and VC, checked against TOTAL_SHARE and the smaller total. Also
-    // whether the largest head of each kind does not fit in its total.
+    // For the held lists, after this cycle's updates: room in each
+    // function's share for one to six more units, and room in the total for
+    // one, two and three more units besides any take in the next cycle, for
+    // the units and for the largest head of the lists of its kind that want
+    // room, for each number of units of the engine's new request (none to
+    // three) and without and with a pick in this cycle. The kinds are lists
+    // without and with posted TLPs listed on their function and VC, checked
+    // against TOTAL_SHARE and the smaller total. Also whether the largest
+    // head of each kind does not fit in its total.
     input  logic [                 1:0][1:0] largest_i,
-    output logic [NUM_FUNCTIONS-1:0][2:0] share_fit_o,
-    output logic [NUM_FUNCTIONS-1:0][2:0] share_room_o,
-    output logic [1:0][1:0][2:0]          total_room_o,
+    output logic [NUM_FUNCTIONS-1:0][5:0] share_fit_o,
+    output logic [3:0][1:0][1:0][2:0]     total_room_o,
     output logic [                 1:0] total_wait_o
 );
 
@@ -118,6 +118,12 @@ module fdl_rx_shares #(
   // the next cycle's take
   localparam int unsigned ReleaseSteps = 4 * MaxUnits;
   localparam int unsigned ListedTotal = TOTAL_SHARE - CPL_RESERVE;
+  // A cycle takes and reserves at most two requests' units and gives back at
+  // most four
+  localparam int unsigned RoomBias = (NumGives + 1) * MaxUnits;
+  localparam int unsigned FuncSpan = FitSteps + 2 * MaxUnits + RoomBias;
+  localparam int unsigned TotalSpan = ReleaseSteps + 2 * MaxUnits + RoomBias;
+  localparam int unsigned ShiftW = $clog2(2 * MaxUnits + RoomBias + 1);
 
   if (CPL_RESERVE >= TOTAL_SHARE) begin : gen_reserve_check
     $error("fdl_rx_shares: the completion reserve must leave part of the total");
@@ -189,7 +195,11 @@ module fdl_rx_shares #(
     give_units_q[2] <= drop_back_units_i;
   end
 
-  // Counts after this cycle's take, release, gives and reservation
+  // Counts after this cycle's take, release, gives and reservation, and how
+  // far each moves, biased by RoomBias
+  logic [ShiftW-1:0] count_shift[NUM_FUNCTIONS];
+  logic [ShiftW-1:0] total_shift;
+
   always_comb begin
     logic [TotalW+2:0] total_adds;
     logic [TotalW+2:0] total_subs;
@@ -202,6 +212,7 @@ module fdl_rx_shares #(
       end
     end
     total_d = TotalW'((TotalW + 3)'(total_q) + total_adds - total_subs);
+    total_shift = ShiftW'((TotalW + 3)'(RoomBias) + total_adds - total_subs);
     for (int unsigned f = 0; f < NUM_FUNCTIONS; f++) begin
       logic [CountW+2:0] adds;
       logic [CountW+2:0] subs;
@@ -216,6 +227,7 @@ module fdl_rx_shares #(
         end
       end
       count_d[f] = CountW'((CountW + 3)'(count_q[f]) + adds - subs);
+      count_shift[f] = ShiftW'((CountW + 3)'(RoomBias) + adds - subs);
       for (int unsigned v = 0; v < NUM_VCS; v++) begin
         logic list_here;
         list_here = engine_here && engine_vc_q == 1'(v);
@@ -227,14 +239,31 @@ module fdl_rx_shares #(
     end
   end
 
-  // Which numbers of units still fit after this cycle's updates
+  // Which numbers of units still fit after this cycle's updates. The adders
+  // of the counts are too slow for the held lists' ready bits, so we keep
+  // the room of the registered counts for every change that a cycle can
+  // make, and select by the change. Bit b of count_under_q holds whether
+  // count_q + b - RoomBias is within the share.
+  logic [NUM_FUNCTIONS-1:0][FuncSpan:1] count_under_q, count_under_d;
+  logic [TotalSpan:1] total_under_q, total_under_d;
+  logic [TotalSpan:1] listed_under_q, listed_under_d;
   logic [ReleaseSteps:1] total_plain;
   logic [ReleaseSteps:1] listed_plain;
 
   always_comb begin
+    for (int unsigned b = 1; b <= TotalSpan; b++) begin
+      total_under_d[b]  = 32'(total_d) + b <= TOTAL_SHARE + RoomBias;
+      listed_under_d[b] = 32'(total_d) + b <= ListedTotal + RoomBias;
+    end
+    for (int unsigned f = 0; f < NUM_FUNCTIONS; f++) begin
+      for (int unsigned b = 1; b <= FuncSpan; b++) begin
+        count_under_d[f][b] = 32'(count_d[f]) + b <= FUNC_SHARE + RoomBias;
+      end
+    end
+
     for (int unsigned j = 1; j <= ReleaseSteps; j++) begin
-      total_plain[j] = 32'(total_d) + j <= TOTAL_SHARE;
-      listed_plain[j] = 32'(total_d) + j <= ListedTotal;
+      total_plain[j] = total_under_q[j+32'(total_shift)];
+      listed_plain[j] = listed_under_q[j+32'(total_shift)];
       stall_fits_d[j-1] = 32'(total_d) + j <= STALL_TOTAL;
       listed_fits_d[j-1] = listed_plain[j];
     end
@@ -242,8 +271,26 @@ module fdl_rx_shares #(
       total_fits_d[k] = total_plain[k+1];
       flr_fits_d[k]   = 32'(total_d) + k + 1 <= FLR_TOTAL;
       for (int unsigned f = 0; f < NUM_FUNCTIONS; f++) begin
-        fits_d[f][k] = 32'(count_d[f]) + k + 1 <= FUNC_SHARE;
+        fits_d[f][k] = count_under_q[f][k+1+32'(count_shift[f])];
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned b = 1; b <= TotalSpan; b++) begin
+        total_under_q[b]  <= (b <= TOTAL_SHARE + RoomBias);
+        listed_under_q[b] <= (b <= ListedTotal + RoomBias);
+      end
+      for (int unsigned f = 0; f < NUM_FUNCTIONS; f++) begin
+        for (int unsigned b = 1; b <= FuncSpan; b++) begin
+          count_under_q[f][b] <= (b <= FUNC_SHARE + RoomBias);
+        end
+      end
+    end else begin
+      total_under_q  <= total_under_d;
+      listed_under_q <= listed_under_d;
+      count_under_q  <= count_under_d;
     end
   end
 
@@ -258,41 +305,41 @@ module fdl_rx_shares #(
   // of this cycle's pick, because the engine's check of the total does not
   // look at the pick and the pick's own units are not known here. A list
   // with posted TLPs listed on its function and VC is checked against the
-  // smaller total with the same allowances. The room in the total is formed
-  // for both values of the pick, which the lists select last, since the pick
-  // comes from the round robin late in the cycle.
+  // smaller total with the same allowances. The room is formed for every
+  // number of units of the engine's new request and for both values of the
+  // pick, and the lists select among them, since both arrive late in the
+  // cycle.
   logic [1:0] take_new_units;
-  logic [1:0][1:0][2:0] total_ok;
-  logic [1:0][1:0] largest_ok;
+  logic [MaxUnits:0][1:0][1:0][2:0] total_ok;
+  logic [MaxUnits:0][1:0][1:0] largest_ok;
+  logic [MaxUnits:0][1:0] wait_for;
 
   assign take_new_units = claim_i ? take_units_i : 2'd0;
 
   always_comb begin
-    for (int unsigned p = 0; p < 2; p++) begin
-      for (int unsigned k = 0; k < MaxUnits; k++) begin
-        total_ok[p][0][k] = total_plain[(p+1)*MaxUnits+32'(take_new_units)+k+1];
-        total_ok[p][1][k] = listed_plain[(p+1)*MaxUnits+32'(take_new_units)+k+1];
-      end
-      for (int unsigned c = 0; c < 2; c++) begin
-        unique case (largest_i[c])
-          2'd1: largest_ok[p][c] = total_ok[p][c][0];
-          2'd2: largest_ok[p][c] = total_ok[p][c][1];
-          2'd3: largest_ok[p][c] = total_ok[p][c][2];
-          default: largest_ok[p][c] = 1'b1;
-        endcase
+    for (int unsigned t = 0; t <= MaxUnits; t++) begin
+      for (int unsigned p = 0; p < 2; p++) begin
         for (int unsigned k = 0; k < MaxUnits; k++) begin
-          total_room_o[p][c][k] = total_ok[p][c][k] && largest_ok[p][c];
+          total_ok[t][p][0][k] = total_plain[(p+1)*MaxUnits+t+k+1];
+          total_ok[t][p][1][k] = listed_plain[(p+1)*MaxUnits+t+k+1];
+        end
+        for (int unsigned c = 0; c < 2; c++) begin
+          unique case (largest_i[c])
+            2'd1: largest_ok[t][p][c] = total_ok[t][p][c][0];
+            2'd2: largest_ok[t][p][c] = total_ok[t][p][c][1];
+            2'd3: largest_ok[t][p][c] = total_ok[t][p][c][2];
+            default: largest_ok[t][p][c] = 1'b1;
+          endcase
+          for (int unsigned k = 0; k < MaxUnits; k++) begin
+            total_room_o[t][p][c][k] = total_ok[t][p][c][k] && largest_ok[t][p][c];
+          end
         end
       end
+      wait_for[t] = pick_i ? ~largest_ok[t][1] : ~largest_ok[t][0];
     end
-    total_wait_o = pick_i ? ~largest_ok[1] : ~largest_ok[0];
+    total_wait_o = wait_for[take_new_units];
     for (int unsigned f = 0; f < NUM_FUNCTIONS; f++) begin
-      logic take_here;
-      take_here = engine_func_i == FUNC_W'(f);
-      for (int unsigned k = 0; k < MaxUnits; k++) begin
-        share_fit_o[f][k] = fits_d[f][k+(take_here ? 32'(take_new_units) : 0)];
-        share_room_o[f][k] = fits_d[f][k];
-      end
+      share_fit_o[f] = fits_d[f][2*MaxUnits-1:0];
     end
   end
 
@@ -392,6 +439,26 @@ module fdl_rx_shares #(
   `FDL_ASSERT(OthersWithinTotal, int'(total_q) - int'(flr_bound_sum) <= int'(TOTAL_SHARE))
   `FDL_ASSERT(ReservedWithinTotal, reserved_q <= 32'(total_q))
   `FDL_ASSERT(ReleaseWasReserved, release_q |-> reserved_q >= 32'(release_units_q))
+
+  // The room selected by the reservation's units is that of the counts with it
+  logic [NUM_FUNCTIONS-1:0][FitSteps-1:0] fits_with;
+  logic [ReleaseSteps:1] total_with;
+  logic [ReleaseSteps:1] listed_with;
+
+  always_comb begin
+    for (int unsigned j = 1; j <= ReleaseSteps; j++) begin
+      total_with[j]  = 32'(total_d) + j <= TOTAL_SHARE;
+      listed_with[j] = 32'(total_d) + j <= ListedTotal;
+    end
+    for (int unsigned f = 0; f < NUM_FUNCTIONS; f++) begin
+      for (int unsigned k = 0; k < FitSteps; k++) begin
+        fits_with[f][k] = 32'(count_d[f]) + k + 1 <= FUNC_SHARE;
+      end
+    end
+  end
+
+  `FDL_ASSERT(RoomWithReservation,
+              fits_d == fits_with && total_plain == total_with && listed_plain == listed_with)
 `endif
 
   for (genvar f = 0; f < NUM_FUNCTIONS; f++) begin : gen_check
