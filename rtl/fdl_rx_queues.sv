@@ -98,7 +98,9 @@ module fdl_rx_queues
       logic add1;
       logic add2;
       logic was_empty;
-      logic [QueueCountW-1:0] count_in;
+      logic [3:0][QueueCountW-1:0] count_in;
+      logic [3:0][QueueCountW-1:0] count_out;
+      logic [1:0] adds;
       logic [RX_SLOT_W-1:0] first_new;
       logic [RX_SLOT_W-1:0] second_new;
       logic [RX_SLOT_W-1:0] head_stay, next_stay;
@@ -167,9 +169,15 @@ module fdl_rx_queues
         end
         queue_tail_d[q] = back_slot_i;
       end
-      // The count too is formed for both outcomes of the read choice
-      count_in = queue_count_q[q] + QueueCountW'(add0) + QueueCountW'(add1) + QueueCountW'(add2);
-      queue_count_d[q] = dequeue[q] ? count_in - QueueCountW'(1) : count_in;
+      // The count too is formed for both outcomes of the read choice. Every
+      // count that the cycle can reach is formed from the register, and the
+      // number of new entries and the read choice select.
+      for (int unsigned k = 0; k <= 3; k++) begin
+        count_in[k] = queue_count_q[q] + QueueCountW'(k);
+        count_out[k] = queue_count_q[q] + QueueCountW'(k) - QueueCountW'(1);
+      end
+      adds = 2'(add0) + 2'(add1) + 2'(add2);
+      queue_count_d[q] = dequeue[q] ? count_out[adds] : count_in[adds];
     end
   end
 
