@@ -349,7 +349,10 @@ module fdl_rx_buffer #(
   logic [1:0] line_req;
   logic [1:0][RX_LINE_IDX_W-1:0] line_idx;
   logic [1:0] line_gnt;
-  logic [1:0][RX_LINE_IDX_W-1:0] line_next;
+  logic [1:0][RX_LINE_IDX_W-1:0] follow_idx;
+  logic [1:0][RX_LINE_IDX_W-1:0] follow_next;
+  logic [1:0][NUM_VCS-1:0][RX_LINE_IDX_W-1:0] first_idx;
+  logic [1:0][NUM_VCS-1:0][RX_LINE_IDX_W-1:0] first_next;
   logic [RX_LINE_BANKS-1:0][LINE_W-1:0] line_rdata;
   logic [1:0] item_pop;
   logic [1:0] item_early_pop;
@@ -371,6 +374,7 @@ module fdl_rx_buffer #(
   logic pick;
   logic reserve;
   logic [FUNC_W-1:0] reserve_func;
+  logic [NUM_FUNCTIONS-1:0] reserve_funcs;
   logic [1:0] reserve_units;
   logic [NUM_FUNCTIONS-1:0] func_ready;
   logic lists_ready;
@@ -406,8 +410,11 @@ module fdl_rx_buffer #(
       .line_req_i       (line_req),
       .line_idx_i       (line_idx),
       .line_gnt_o       (line_gnt),
-      .line_next_o      (line_next),
-      .line_rdata_o     (line_rdata)
+      .line_rdata_o     (line_rdata),
+      .follow_idx_i     (follow_idx),
+      .follow_next_o    (follow_next),
+      .first_idx_i      (first_idx),
+      .first_next_o     (first_next)
   );
 
   for (genvar s = 0; s < 2; s++) begin : gen_engine
@@ -465,7 +472,10 @@ module fdl_rx_buffer #(
         .line_req_o      (line_req[s]),
         .line_idx_o      (line_idx[s]),
         .line_gnt_i      (line_gnt[s]),
-        .line_next_i     (line_next[s]),
+        .follow_idx_o    (follow_idx[s]),
+        .follow_next_i   (follow_next[s]),
+        .first_idx_o     (first_idx[s]),
+        .first_next_i    (first_next[s]),
         .line_rdata_i    (line_rdata),
         .out_valid_o     (item_valid[s]),
         .out_ready_i     (item_pop[s]),
@@ -592,6 +602,7 @@ module fdl_rx_buffer #(
       .pick_i           (pick),
       .reserve_i        (reserve),
       .reserve_func_i   (reserve_func),
+      .reserve_funcs_i  (reserve_funcs),
       .reserve_units_i  (reserve_units),
       .posted_stall_i   (posted_stall_i),
       .posted_stall_o   (posted_stall),
@@ -643,6 +654,7 @@ module fdl_rx_buffer #(
       .pick_o         (pick),
       .reserve_o      (reserve),
       .reserve_func_o (reserve_func),
+      .reserve_funcs_o(reserve_funcs),
       .reserve_units_o(reserve_units),
       .func_ready_o   (func_ready),
       .lists_ready_o  (lists_ready),

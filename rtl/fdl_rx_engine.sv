@@ -93,7 +93,10 @@ module fdl_rx_engine #(
     output logic                                                      line_req_o,
     output logic [fdl_rx_pkg::RX_LINE_IDX_W-1:0]                      line_idx_o,
     input  logic                                                      line_gnt_i,
-    input  logic [fdl_rx_pkg::RX_LINE_IDX_W-1:0]                      line_next_i,
+    output logic [fdl_rx_pkg::RX_LINE_IDX_W-1:0]                      follow_idx_o,
+    input  logic [fdl_rx_pkg::RX_LINE_IDX_W-1:0]                      follow_next_i,
+    output logic [fdl_pkg::NUM_VCS-1:0][fdl_rx_pkg::RX_LINE_IDX_W-1:0] first_idx_o,
+    input  logic [fdl_pkg::NUM_VCS-1:0][fdl_rx_pkg::RX_LINE_IDX_W-1:0] first_next_i,
     input  logic [fdl_rx_pkg::RX_LINE_BANKS-1:0][fdl_pkg::LINE_W-1:0] line_rdata_i,
 
     // Dispatched beats
@@ -300,12 +303,15 @@ module fdl_rx_engine #(
 
   // VC choice, held for the beats of one TLP. A checked configuration write
   // goes first. A read that waits for its ticket is seen from the cycle
-  // after, so the choice does not wait for the room lookup.
+  // after, so the choice does not wait for the room lookup. A checked head
+  // stays at its queue's head until it is popped, which clears the check, so
+  // the check alone says that a head with a line was checked, and the choice
+  // needs no field of the records.
   always_comb begin
     logic [NUM_VCS-1:0] candidate;
     logic [NUM_VCS-1:0] checked_here;
     candidate = rec_valid_i & ~blocked_q;
-    checked_here = head_with_line & checked_q;
+    checked_here = checked_q;
     if (active_q) begin
       cur_vc = vc_q;
     end else if (checked_here != '0) begin
@@ -344,6 +350,13 @@ module fdl_rx_engine #(
   assign line_req_o = (active_q || (!checking && !unchecked[cur_vc])) && rec_valid_i[cur_vc]
       && has_line && out_space;
   assign line_idx_o = first_beat ? cur_rec.first_line : line_q;
+
+  // The link of a TLP's first line is looked up at both heads and selected
+  // by the VC choice, which keeps the choice off the 256 links
+  assign follow_idx_o = line_q;
+  for (genvar v = 0; v < NUM_VCS; v++) begin : gen_first_idx
+    assign first_idx_o[v] = rec_i[v].first_line;
+  end
   assign emit = cur_valid && out_space && (!has_line || line_gnt_i);
 
   always_comb begin
@@ -365,7 +378,7 @@ module fdl_rx_engine #(
         active_d = 1'b1;
         vc_d = cur_vc;
         beat_d = beat_q + 3'd1;
-        line_d = line_next_i;
+        line_d = first_beat ? first_next_i[cur_vc] : follow_next_i;
         if (first_beat) begin
           route_d   = head_route;
           log_err_d = head_log_err;
@@ -410,14 +423,19 @@ module fdl_rx_engine #(
     checked_hold_d = checked_hold_q;
     checked_stall_d = checked_stall_q;
     checked_listed_d = checked_listed_q;
+    // Nothing is sent in a check cycle, so the check and the clear by a
+    // take, a hold or a pop are selected by checking alone, which keeps the
+    // room lookup and the emit apart
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
-      if (rec_pop_o[v] || ((take_o || hold_o) && cur_vc != 1'(v))) begin
+      if (checking) begin
+        if (unchecked[v] && !head_blocked[v]) begin
+          checked_d[v] = 1'b1;
+          checked_hold_d[v] = head_hold[v];
+          checked_stall_d[v] = head_stalled[v];
+          checked_listed_d[v] = head_listed[v];
+        end
+      end else if (rec_pop_o[v] || ((take_o || hold_o) && cur_vc != 1'(v))) begin
         checked_d[v] = 1'b0;
-      end else if (checking && unchecked[v] && !head_blocked[v]) begin
-        checked_d[v] = 1'b1;
-        checked_hold_d[v] = head_hold[v];
-        checked_stall_d[v] = head_stalled[v];
-        checked_listed_d[v] = head_listed[v];
       end
     end
   end
@@ -594,6 +612,8 @@ module fdl_rx_engine #(
   `FDL_ASSERT(CutShort, cur_valid && cur_rec.cut_off |-> num_lines < tlp_num_lines(cur_rec.hdr))
   `FDL_ASSERT_KNOWN(RouteKnown, !cur_valid || !$isunknown(cur_route))
   `FDL_ASSERT(HoldSingleBeat, emit && cur_hold |-> last_beat)
+  `FDL_ASSERT(NothingSentInCheck, checking |-> !emit)
+  `FDL_ASSERT(CheckedHeadHasLine, (checked_q & ~head_with_line) == '0)
   `FDL_ASSERT(BlockedHasNoLine,
               rec_valid_i[0] && head_blocked[0] && !rec_i[0].flr |-> head_lines[0] == 3'd0)
   // A line read frees the line, so a granted line must leave with its beat

@@ -55,10 +55,11 @@ module fdl_rx_held #(
     input logic                                      block_i,
 
     // A list picked in this cycle, and the reservation of the request picked
-    // in the cycle before
+    // in the cycle before, with its function also as one bit per function
     output logic                       pick_o,
     output logic                       reserve_o,
     output logic [fdl_pkg::FUNC_W-1:0] reserve_func_o,
+    output logic [  NUM_FUNCTIONS-1:0] reserve_funcs_o,
     output logic [                1:0] reserve_units_o,
 
     // For the engine: functions that may have a list picked in this cycle,
@@ -181,6 +182,7 @@ module fdl_rx_held #(
   logic look_q;
   logic look_bounce_q;
   logic [ListW-1:0] look_list_q;
+  logic [NumLists-1:0] look_lists_q;
   logic [RX_SLOT_W-1:0] look_slot_q;
   logic [1:0] look_units_q;
   logic look_vc_q;
@@ -297,7 +299,7 @@ module fdl_rx_held #(
     // to it only links the tail.
     assign join_here = join_lists_q[l];
     assign head_set = join_here && len_q[l] == '0;
-    assign head_moves = look_list && look_list_q == ListW'(l) && len_q[l] != '0;
+    assign head_moves = look_lists_q[l] && len_q[l] != '0;
 
     always_comb begin
       len_kept = len_q[l] + LenW'(join_here);
@@ -375,22 +377,22 @@ module fdl_rx_held #(
     localparam int unsigned Func = l % NUM_FUNCTIONS;
     localparam int unsigned Vc = l / NUM_FUNCTIONS;
     logic kind;
-    logic open_ready;
 
+    // A pick of the function in this cycle gates last, since it comes from
+    // the round robin
     always_comb begin
       kind = posted_listed_i[Vc][Func];
-      open_ready = ready_d[l] && open_d[l];
       for (int unsigned t = 0; t < 4; t++) begin
         logic room;
         room = pick_o ? units_fit(total_room_i[t][1][kind], head_units_d[l])
             : units_fit(total_room_i[t][0][kind], head_units_d[l]);
-        ready_own[l][t] = open_ready && units_fit(share_fit_i[Func][t+:3], head_units_d[l])
+        ready_own[l][t] = open_d[l] && units_fit(share_fit_i[Func][t+:3], head_units_d[l])
             && room;
-        ready_other[l][t] = open_ready && units_fit(share_fit_i[Func][2:0], head_units_d[l])
+        ready_other[l][t] = open_d[l] && units_fit(share_fit_i[Func][2:0], head_units_d[l])
             && room;
       end
-      share_ready_d[l] = (claim_func_i == FUNC_W'(Func)) ? ready_own[l][claim_units]
-          : ready_other[l][claim_units];
+      share_ready_d[l] = !pick_func[Func] && ((claim_func_i == FUNC_W'(Func))
+          ? ready_own[l][claim_units] : ready_other[l][claim_units]);
       for (int unsigned c = 0; c < 2; c++) begin
         for (int unsigned k = 0; k < 3; k++) begin
           wanting[l][c][k] = open_d[l] && kind == 1'(c) && head_units_d[l] == 2'(k + 1)
@@ -408,7 +410,8 @@ module fdl_rx_held #(
 
     assign own = ready_own[f] | ready_own[NUM_FUNCTIONS+f];
     assign other = ready_other[f] | ready_other[NUM_FUNCTIONS+f];
-    assign func_ready_d[f] = (claim_func_i == FUNC_W'(f)) ? own[claim_units] : other[claim_units];
+    assign func_ready_d[f] = !pick_func[f]
+        && ((claim_func_i == FUNC_W'(f)) ? own[claim_units] : other[claim_units]);
   end
 
   // The largest head among the lists that want only room in the total, with
@@ -424,14 +427,18 @@ module fdl_rx_held #(
     end
   end
 
+  // The looked-up list is also kept as one bit per list, which keeps the
+  // decode of its number off the heads and the reservation
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       look_q       <= 1'b0;
+      look_lists_q <= '0;
       ahead_q      <= '0;
       largest_q    <= '0;
       func_ready_q <= '0;
     end else begin
       look_q       <= pick_valid || bounce;
+      look_lists_q <= pick;
       ahead_q      <= total_wait_i;
       for (int unsigned c = 0; c < 2; c++) begin
         largest_q[c] <= wanting_any[c][2] ? 2'd3
@@ -489,6 +496,10 @@ module fdl_rx_held #(
   assign reserve_o = look_list && !look_head_down_q;
   assign reserve_func_o = look_func;
   assign reserve_units_o = look_units_q;
+
+  for (genvar f = 0; f < NUM_FUNCTIONS; f++) begin : gen_reserve_func
+    assign reserve_funcs_o[f] = look_lists_q[f] || look_lists_q[NUM_FUNCTIONS+f];
+  end
 
   // ---------------------------------------------------------------------------
   // Slot state
@@ -610,6 +621,7 @@ module fdl_rx_held #(
   `FDL_ASSERT(JoinOneList, join_lists_q == (join_list ? NumLists'(1) << append_list : '0))
   `FDL_ASSERT(LookListed, look_list |-> listed_q[look_slot])
   `FDL_ASSERT(LookOwnList, look_list |-> slot_list_q[look_slot] == look_list_q)
+  `FDL_ASSERT(LookListsDecoded, look_lists_q == (look_list ? NumLists'(1) << look_list_q : '0))
   `FDL_ASSERT(ReserveOwnUnits, reserve_o |-> look_units_q == slot_units_q[look_slot])
   `FDL_ASSERT(BounceNotListed, bounce |-> !listed_q[append_slot_q])
   // A length drops at the pick, a cycle before its head is looked up

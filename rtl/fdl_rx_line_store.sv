@@ -34,8 +34,14 @@ module fdl_rx_line_store
     input  logic [             1:0]                    line_req_i,
     input  logic [             1:0][RX_LINE_IDX_W-1:0] line_idx_i,
     output logic [             1:0]                    line_gnt_o,
-    output logic [             1:0][RX_LINE_IDX_W-1:0] line_next_o,
-    output logic [RX_LINE_BANKS-1:0][        LINE_W-1:0] line_rdata_o
+    output logic [RX_LINE_BANKS-1:0][        LINE_W-1:0] line_rdata_o,
+
+    // Links of the line each engine is on and of the first lines at its
+    // queue heads
+    input  logic [1:0][RX_LINE_IDX_W-1:0]              follow_idx_i,
+    output logic [1:0][RX_LINE_IDX_W-1:0]              follow_next_o,
+    input  logic [1:0][NUM_VCS-1:0][RX_LINE_IDX_W-1:0] first_idx_i,
+    output logic [1:0][NUM_VCS-1:0][RX_LINE_IDX_W-1:0] first_next_o
 );
 
   localparam int unsigned LineFreeCountW = $clog2(RX_LINE_BANK_DEPTH + 1);
@@ -104,7 +110,10 @@ module fdl_rx_line_store
   end
 
   for (genvar s = 0; s < 2; s++) begin : gen_next
-    assign line_next_o[s] = next_line_q[line_idx[s]];
+    assign follow_next_o[s] = next_line_q[follow_idx_i[s]];
+    for (genvar v = 0; v < NUM_VCS; v++) begin : gen_vc
+      assign first_next_o[s][v] = next_line_q[first_idx_i[s][v]];
+    end
   end
 
   // ---------------------------------------------------------------------------

@@ -54,10 +54,12 @@ module fdl_rx_shares #(
     input logic [                1:0] drop_back_units_i,
 
     // Held lists: a list picked in this cycle, and the reservation of the
-    // request picked in the cycle before
+    // request picked in the cycle before, with its function also as one bit
+    // per function
     input logic                       pick_i,
     input logic                       reserve_i,
     input logic [fdl_pkg::FUNC_W-1:0] reserve_func_i,
+    input logic [  NUM_FUNCTIONS-1:0] reserve_funcs_i,
     input logic [                1:0] reserve_units_i,
 
     input  logic                       take_listed_i,
@@ -118,12 +120,13 @@ module fdl_rx_shares #(
   // the next cycle's take
   localparam int unsigned ReleaseSteps = 4 * MaxUnits;
   localparam int unsigned ListedTotal = TOTAL_SHARE - CPL_RESERVE;
-  // A cycle takes and reserves at most two requests' units and gives back at
-  // most four
-  localparam int unsigned RoomBias = (NumGives + 1) * MaxUnits;
-  localparam int unsigned FuncSpan = FitSteps + 2 * MaxUnits + RoomBias;
-  localparam int unsigned TotalSpan = ReleaseSteps + 2 * MaxUnits + RoomBias;
-  localparam int unsigned ShiftW = $clog2(2 * MaxUnits + RoomBias + 1);
+  // A cycle gives back up to nine units, and its take, release and
+  // reservation move a count by -3 to +6, kept biased by MaxUnits
+  localparam int unsigned GiveMax = NumGives * MaxUnits;
+  localparam int unsigned GiveW = $clog2(GiveMax + 1);
+  localparam int unsigned StepW = $clog2(3 * MaxUnits + 1);
+  localparam int unsigned FuncSpan = FitSteps + 3 * MaxUnits;
+  localparam int unsigned TotalSpan = ReleaseSteps + 3 * MaxUnits;
 
   if (CPL_RESERVE >= TOTAL_SHARE) begin : gen_reserve_check
     $error("fdl_rx_shares: the completion reserve must leave part of the total");
@@ -138,10 +141,18 @@ module fdl_rx_shares #(
   logic hold_q;
   logic arrived_q;
   logic [FUNC_W-1:0] engine_func_q;
+  logic [NUM_FUNCTIONS-1:0] engine_funcs_q;
   logic engine_vc_q;
-  logic [NumGives-1:0] give_q;
-  logic [FUNC_W-1:0] give_func_q[NumGives];
-  logic [1:0] give_units_q[NumGives];
+  logic [GiveW-1:0] give_q[NUM_FUNCTIONS];
+  logic [GiveW-1:0] give_d[NUM_FUNCTIONS];
+  logic [GiveW-1:0] give_drop_q[NUM_FUNCTIONS];
+  logic [GiveW-1:0] give_drop_d[NUM_FUNCTIONS];
+  logic [GiveW-1:0] give_total_q, give_total_d;
+  logic [GiveMax:0] total_onehot_q, total_onehot_d;
+  logic [GiveMax:0] total_drop_onehot_q, total_drop_onehot_d;
+  logic drop_q;
+  logic [NUM_FUNCTIONS-1:0] drop_funcs_q;
+  logic [1:0] drop_units_q;
 
   logic [CountW-1:0] count_q[NUM_FUNCTIONS];
   logic [CountW-1:0] count_d[NUM_FUNCTIONS];
@@ -159,14 +170,21 @@ module fdl_rx_shares #(
   func_vec_t [NUM_VCS-1:0] posted_stall_q;
   func_vec_t [NUM_VCS-1:0] posted_listed_q;
 
-  // Engine requests and gives are registered on entry
+  // Engine requests are registered on entry
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       take_q         <= 1'b0;
       release_q      <= 1'b0;
       hold_q         <= 1'b0;
       arrived_q      <= 1'b0;
-      give_q         <= '0;
+      give_q         <= '{default: '0};
+      give_drop_q    <= '{default: '0};
+      give_total_q   <= '0;
+      total_onehot_q <= (GiveMax + 1)'(1);
+      total_drop_onehot_q <= (GiveMax + 1)'(1);
+      drop_q         <= 1'b0;
+      drop_funcs_q   <= '0;
+      drop_units_q   <= '0;
       posted_stall_q <= '0;
       posted_listed_q <= '0;
     end else begin
@@ -174,7 +192,16 @@ module fdl_rx_shares #(
       release_q      <= release_i;
       hold_q         <= hold_i;
       arrived_q      <= arrived_i;
-      give_q         <= {drop_back_i, rd_back_i, cpl_done_i};
+      give_q         <= give_d;
+      give_drop_q    <= give_drop_d;
+      give_total_q   <= give_total_d;
+      total_onehot_q <= total_onehot_d;
+      total_drop_onehot_q <= total_drop_onehot_d;
+      drop_q         <= drop_back_i;
+      for (int unsigned f = 0; f < NUM_FUNCTIONS; f++) begin
+        drop_funcs_q[f] <= drop_back_i && drop_back_func_i == FUNC_W'(f);
+      end
+      drop_units_q   <= drop_back_units_i;
       posted_stall_q <= posted_stall_i;
       posted_listed_q <= posted_listed_i;
     end
@@ -187,32 +214,49 @@ module fdl_rx_shares #(
     release_units_q <= release_units_i;
     engine_func_q   <= engine_func_i;
     engine_vc_q     <= engine_vc_i;
-    give_func_q[0]  <= cpl_done_func_i;
-    give_func_q[1]  <= rd_back_func_i;
-    give_func_q[2]  <= drop_back_func_i;
-    give_units_q[0] <= cpl_done_units_i;
-    give_units_q[1] <= rd_back_units_i;
-    give_units_q[2] <= drop_back_units_i;
   end
 
-  // Counts after this cycle's take, release, gives and reservation, and how
-  // far each moves, biased by RoomBias
-  logic [ShiftW-1:0] count_shift[NUM_FUNCTIONS];
-  logic [ShiftW-1:0] total_shift;
+  // The engine's function is decoded before its register, for the steps
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      engine_funcs_q <= '0;
+    end else begin
+      for (int unsigned f = 0; f < NUM_FUNCTIONS; f++) begin
+        engine_funcs_q[f] <= engine_func_i == FUNC_W'(f);
+      end
+    end
+  end
 
+  // Gives are summed per function before their registers, so a count moves
+  // by one registered number for them. The drop comes late from the
+  // dispatch, so the sums are kept without it and with it as if it were
+  // valid, and its own registers select. The total's sums are also kept one
+  // hot, for the room in the total.
+  logic [GiveW-1:0] total_drop;
+
+  always_comb begin
+    give_total_d = GiveW'(cpl_done_i ? cpl_done_units_i : 2'd0)
+        + GiveW'(rd_back_i ? rd_back_units_i : 2'd0);
+    total_drop = give_total_d + GiveW'(drop_back_units_i);
+    total_onehot_d = (GiveMax + 1)'(1) << give_total_d;
+    total_drop_onehot_d = (GiveMax + 1)'(1) << total_drop;
+    for (int unsigned f = 0; f < NUM_FUNCTIONS; f++) begin
+      give_d[f] = GiveW'((cpl_done_i && cpl_done_func_i == FUNC_W'(f)) ? cpl_done_units_i : 2'd0)
+          + GiveW'((rd_back_i && rd_back_func_i == FUNC_W'(f)) ? rd_back_units_i : 2'd0);
+      give_drop_d[f] = give_d[f]
+          + GiveW'((drop_back_func_i == FUNC_W'(f)) ? drop_back_units_i : 2'd0);
+    end
+  end
+
+  // Counts after this cycle's take, release, gives and reservation
   always_comb begin
     logic [TotalW+2:0] total_adds;
     logic [TotalW+2:0] total_subs;
     total_adds = (TotalW + 3)'(take_q ? take_units_q : 2'd0)
         + (TotalW + 3)'(reserve_i ? reserve_units_i : 2'd0);
-    total_subs = (TotalW + 3)'(release_q ? release_units_q : 2'd0);
-    for (int unsigned g = 0; g < NumGives; g++) begin
-      if (give_q[g]) begin
-        total_subs += (TotalW + 3)'(give_units_q[g]);
-      end
-    end
+    total_subs = (TotalW + 3)'(release_q ? release_units_q : 2'd0) + (TotalW + 3)'(give_total_q)
+        + (TotalW + 3)'(drop_q ? drop_units_q : 2'd0);
     total_d = TotalW'((TotalW + 3)'(total_q) + total_adds - total_subs);
-    total_shift = ShiftW'((TotalW + 3)'(RoomBias) + total_adds - total_subs);
     for (int unsigned f = 0; f < NUM_FUNCTIONS; f++) begin
       logic [CountW+2:0] adds;
       logic [CountW+2:0] subs;
@@ -220,14 +264,9 @@ module fdl_rx_shares #(
       engine_here = engine_func_q == FUNC_W'(f);
       adds = (CountW + 3)'((take_q && engine_here) ? take_units_q : 2'd0)
           + (CountW + 3)'((reserve_i && reserve_func_i == FUNC_W'(f)) ? reserve_units_i : 2'd0);
-      subs = (CountW + 3)'((release_q && engine_here) ? release_units_q : 2'd0);
-      for (int unsigned g = 0; g < NumGives; g++) begin
-        if (give_q[g] && give_func_q[g] == FUNC_W'(f)) begin
-          subs += (CountW + 3)'(give_units_q[g]);
-        end
-      end
+      subs = (CountW + 3)'((release_q && engine_here) ? release_units_q : 2'd0)
+          + (CountW + 3)'(drop_funcs_q[f] ? give_drop_q[f] : give_q[f]);
       count_d[f] = CountW'((CountW + 3)'(count_q[f]) + adds - subs);
-      count_shift[f] = ShiftW'((CountW + 3)'(RoomBias) + adds - subs);
       for (int unsigned v = 0; v < NUM_VCS; v++) begin
         logic list_here;
         list_here = engine_here && engine_vc_q == 1'(v);
@@ -240,30 +279,85 @@ module fdl_rx_shares #(
   end
 
   // Which numbers of units still fit after this cycle's updates. The adders
-  // of the counts are too slow for the held lists' ready bits, so we keep
-  // the room of the registered counts for every change that a cycle can
-  // make, and select by the change. Bit b of count_under_q holds whether
-  // count_q + b - RoomBias is within the share.
-  logic [NUM_FUNCTIONS-1:0][FuncSpan:1] count_under_q, count_under_d;
-  logic [TotalSpan:1] total_under_q, total_under_d;
-  logic [TotalSpan:1] listed_under_q, listed_under_d;
+  // of the counts are too slow for the held lists' ready bits, so we compare
+  // the registered counts less the registered gives with every number of
+  // units that a cycle's step can add, and select by the step last. Bit b of
+  // count_room holds whether the count less its gives, plus b - MaxUnits, is
+  // within the share, and likewise for the total.
+  logic [StepW-1:0] engine_step;
+  logic [StepW-1:0] both_step;
+  logic [StepW-1:0] reserve_step;
+  logic [StepW-1:0] count_step[NUM_FUNCTIONS];
+  logic [NUM_FUNCTIONS-1:0][FuncSpan:1] count_room;
+  logic [TotalSpan:1] total_room;
+  logic [TotalSpan:1] listed_room;
   logic [ReleaseSteps:1] total_plain;
   logic [ReleaseSteps:1] listed_plain;
 
+  assign engine_step = StepW'(MaxUnits) + StepW'(take_q ? take_units_q : 2'd0)
+      - StepW'(release_q ? release_units_q : 2'd0);
+  assign reserve_step = StepW'(MaxUnits) + StepW'(reserve_i ? reserve_units_i : 2'd0);
+  assign both_step = engine_step + StepW'(reserve_i ? reserve_units_i : 2'd0);
+
+  // The total's compares with every bound that its gives and steps can
+  // reach are registered, and the one-hot gives select among them. Bit n of
+  // total_below_q holds whether the total is at most
+  // TOTAL_SHARE + MaxUnits - TotalSpan + n.
+  localparam int unsigned BelowSpan = TotalSpan + GiveMax;
+
+  logic [BelowSpan-1:0] total_below_q, total_below_d;
+  logic [BelowSpan-1:0] listed_below_q, listed_below_d;
+
   always_comb begin
-    for (int unsigned b = 1; b <= TotalSpan; b++) begin
-      total_under_d[b]  = 32'(total_d) + b <= TOTAL_SHARE + RoomBias;
-      listed_under_d[b] = 32'(total_d) + b <= ListedTotal + RoomBias;
+    for (int unsigned n = 0; n < BelowSpan; n++) begin
+      total_below_d[n]  = 32'(total_d) <= TOTAL_SHARE + MaxUnits - TotalSpan + n;
+      listed_below_d[n] = 32'(total_d) <= ListedTotal + MaxUnits - TotalSpan + n;
     end
-    for (int unsigned f = 0; f < NUM_FUNCTIONS; f++) begin
-      for (int unsigned b = 1; b <= FuncSpan; b++) begin
-        count_under_d[f][b] = 32'(count_d[f]) + b <= FUNC_SHARE + RoomBias;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      total_below_q  <= '1;
+      listed_below_q <= '1;
+    end else begin
+      total_below_q  <= total_below_d;
+      listed_below_q <= listed_below_d;
+    end
+  end
+
+  always_comb begin
+    logic [GiveMax:0] total_gives;
+    total_gives = drop_q ? total_drop_onehot_q : total_onehot_q;
+    for (int unsigned b = 1; b <= TotalSpan; b++) begin
+      total_room[b]  = 1'b0;
+      listed_room[b] = 1'b0;
+      for (int unsigned g = 0; g <= GiveMax; g++) begin
+        total_room[b] |= total_gives[g] && total_below_q[g+TotalSpan-b];
+        listed_room[b] |= total_gives[g] && listed_below_q[g+TotalSpan-b];
       end
+    end
+    // A count is compared with and without the drop, which selects after
+    // the compares
+    for (int unsigned f = 0; f < NUM_FUNCTIONS; f++) begin
+      logic [CountW-1:0] given;
+      logic [CountW-1:0] given_drop;
+      given = count_q[f] + CountW'(GiveMax) - CountW'(give_q[f]);
+      given_drop = count_q[f] + CountW'(GiveMax) - CountW'(give_drop_q[f]);
+      for (int unsigned b = 1; b <= FuncSpan; b++) begin
+        count_room[f][b] = drop_funcs_q[f] ? 32'(given_drop) <= FUNC_SHARE + GiveMax + MaxUnits - b
+            : 32'(given) <= FUNC_SHARE + GiveMax + MaxUnits - b;
+      end
+      unique case ({engine_funcs_q[f], reserve_funcs_i[f]})
+        2'b11: count_step[f] = both_step;
+        2'b10: count_step[f] = engine_step;
+        2'b01: count_step[f] = reserve_step;
+        default: count_step[f] = StepW'(MaxUnits);
+      endcase
     end
 
     for (int unsigned j = 1; j <= ReleaseSteps; j++) begin
-      total_plain[j] = total_under_q[j+32'(total_shift)];
-      listed_plain[j] = listed_under_q[j+32'(total_shift)];
+      total_plain[j] = total_room[j+32'(both_step)];
+      listed_plain[j] = listed_room[j+32'(both_step)];
       stall_fits_d[j-1] = 32'(total_d) + j <= STALL_TOTAL;
       listed_fits_d[j-1] = listed_plain[j];
     end
@@ -271,26 +365,8 @@ module fdl_rx_shares #(
       total_fits_d[k] = total_plain[k+1];
       flr_fits_d[k]   = 32'(total_d) + k + 1 <= FLR_TOTAL;
       for (int unsigned f = 0; f < NUM_FUNCTIONS; f++) begin
-        fits_d[f][k] = count_under_q[f][k+1+32'(count_shift[f])];
+        fits_d[f][k] = count_room[f][k+1+32'(count_step[f])];
       end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned b = 1; b <= TotalSpan; b++) begin
-        total_under_q[b]  <= (b <= TOTAL_SHARE + RoomBias);
-        listed_under_q[b] <= (b <= ListedTotal + RoomBias);
-      end
-      for (int unsigned f = 0; f < NUM_FUNCTIONS; f++) begin
-        for (int unsigned b = 1; b <= FuncSpan; b++) begin
-          count_under_q[f][b] <= (b <= FUNC_SHARE + RoomBias);
-        end
-      end
-    end else begin
-      total_under_q  <= total_under_d;
-      listed_under_q <= listed_under_d;
-      count_under_q  <= count_under_d;
     end
   end
 
@@ -457,6 +533,11 @@ module fdl_rx_shares #(
     end
   end
 
+  `FDL_ASSERT(EngineFuncsDecoded,
+              take_q || release_q |-> engine_funcs_q == NUM_FUNCTIONS'(1) << engine_func_q)
+  `FDL_ASSERT(DropFuncsDecoded, $onehot0(drop_funcs_q) && (drop_funcs_q != '0) == drop_q)
+  `FDL_ASSERT(ReserveFuncsDecoded,
+              reserve_i |-> reserve_funcs_i == NUM_FUNCTIONS'(1) << reserve_func_i)
   `FDL_ASSERT(RoomWithReservation,
               fits_d == fits_with && total_plain == total_with && listed_plain == listed_with)
 `endif
@@ -467,11 +548,7 @@ module fdl_rx_shares #(
 
     always_comb begin
       gives_here = (release_q && engine_func_q == FUNC_W'(f)) ? (CountW + 3)'(release_units_q) : '0;
-      for (int unsigned g = 0; g < NumGives; g++) begin
-        if (give_q[g] && give_func_q[g] == FUNC_W'(f)) begin
-          gives_here += (CountW + 3)'(give_units_q[g]);
-        end
-      end
+      gives_here += (CountW + 3)'(drop_funcs_q[f] ? give_drop_q[f] : give_q[f]);
       takes_here = (CountW + 3)'(count_q[f])
           + (CountW + 3)'((take_q && engine_func_q == FUNC_W'(f)) ? take_units_q : 2'd0);
     end
