@@ -30,16 +30,20 @@ module fdl_rx_held #(
     input logic                             append_vc_i,
     input logic [                      1:0] append_units_i,
 
-    // Room after this cycle's updates for one, two and three units, for a
-    // pick in the next cycle: in each function's share with and without this
-    // cycle's take, and in the total with the largest head of its kind
-    // below, for lists without and with posted TLPs listed, without and with
-    // a pick in this cycle. Also whether the largest head of each kind does
-    // not fit in its total.
-    input  logic [NUM_FUNCTIONS-1:0][2:0] share_fit_i,
-    input  logic [NUM_FUNCTIONS-1:0][2:0] share_room_i,
-    input  logic [1:0][1:0][2:0]          total_room_i,
+    // Room after this cycle's updates, for a pick in the next cycle: in
+    // each function's share for one to six units, and in the total for one,
+    // two and three units with the largest head of its kind below, for each
+    // number of units of the engine's new request, for lists without and with
+    // posted TLPs listed, without and with a pick in this cycle. Also whether
+    // the largest head of each kind does not fit in its total.
+    input  logic [NUM_FUNCTIONS-1:0][5:0] share_fit_i,
+    input  logic [3:0][1:0][1:0][2:0]     total_room_i,
     input  logic [                 1:0] total_wait_i,
+    // The engine's new request at its head, whose units the room allows for
+    // whether it is taken or not
+    input  logic                       claim_i,
+    input  logic [                1:0] claim_units_i,
+    input  logic [fdl_pkg::FUNC_W-1:0] claim_func_i,
     // The units of the largest head among the lists that have room in their
     // function's share and are not stalled, none if zero, for each kind
     output logic [                 1:0][1:0] largest_o,
@@ -51,10 +55,11 @@ module fdl_rx_held #(
     input logic                                      block_i,
 
     // A list picked in this cycle, and the reservation of the request picked
-    // in the cycle before
+    // in the cycle before, with its function also as one bit per function
     output logic                       pick_o,
     output logic                       reserve_o,
     output logic [fdl_pkg::FUNC_W-1:0] reserve_func_o,
+    output logic [  NUM_FUNCTIONS-1:0] reserve_funcs_o,
     output logic [                1:0] reserve_units_o,
 
     // For the engine: functions that may have a list picked in this cycle,
@@ -177,6 +182,7 @@ module fdl_rx_held #(
   logic look_q;
   logic look_bounce_q;
   logic [ListW-1:0] look_list_q;
+  logic [NumLists-1:0] look_lists_q;
   logic [RX_SLOT_W-1:0] look_slot_q;
   logic [1:0] look_units_q;
   logic look_vc_q;
@@ -293,7 +299,7 @@ module fdl_rx_held #(
     // to it only links the tail.
     assign join_here = join_lists_q[l];
     assign head_set = join_here && len_q[l] == '0;
-    assign head_moves = look_list && look_list_q == ListW'(l) && len_q[l] != '0;
+    assign head_moves = look_lists_q[l] && len_q[l] != '0;
 
     always_comb begin
       len_kept = len_q[l] + LenW'(join_here);
@@ -357,24 +363,40 @@ module fdl_rx_held #(
   // Room of each list's head, for lists that are not stalled. A list with
   // posted TLPs listed on its function and VC is checked against the smaller
   // total, and its head counts among the largest heads of that kind. The
-  // pick of this cycle selects the room in the total last.
+  // room is formed for every number of units of the engine's new request,
+  // with the request of this list's function or of another, and the request
+  // selects last because it comes from the header store's read late in the
+  // cycle. The pick of this cycle selects the room in the total before it.
+  logic [1:0] claim_units;
+  logic [NumLists-1:0][3:0] ready_own;
+  logic [NumLists-1:0][3:0] ready_other;
+
+  assign claim_units = claim_i ? claim_units_i : 2'd0;
+
   for (genvar l = 0; l < NumLists; l++) begin : gen_fit
     localparam int unsigned Func = l % NUM_FUNCTIONS;
     localparam int unsigned Vc = l / NUM_FUNCTIONS;
     logic kind;
-    logic room_plain;
-    logic room_picked;
 
+    // A pick of the function in this cycle gates last, since it comes from
+    // the round robin
     always_comb begin
       kind = posted_listed_i[Vc][Func];
-      room_plain = units_fit(total_room_i[0][kind], head_units_d[l]);
-      room_picked = units_fit(total_room_i[1][kind], head_units_d[l]);
-      share_ready_d[l] = ready_d[l] && open_d[l] && units_fit(share_fit_i[Func], head_units_d[l])
-          && (pick_o ? room_picked : room_plain);
+      for (int unsigned t = 0; t < 4; t++) begin
+        logic room;
+        room = pick_o ? units_fit(total_room_i[t][1][kind], head_units_d[l])
+            : units_fit(total_room_i[t][0][kind], head_units_d[l]);
+        ready_own[l][t] = open_d[l] && units_fit(share_fit_i[Func][t+:3], head_units_d[l])
+            && room;
+        ready_other[l][t] = open_d[l] && units_fit(share_fit_i[Func][2:0], head_units_d[l])
+            && room;
+      end
+      share_ready_d[l] = !pick_func[Func] && ((claim_func_i == FUNC_W'(Func))
+          ? ready_own[l][claim_units] : ready_other[l][claim_units]);
       for (int unsigned c = 0; c < 2; c++) begin
         for (int unsigned k = 0; k < 3; k++) begin
           wanting[l][c][k] = open_d[l] && kind == 1'(c) && head_units_d[l] == 2'(k + 1)
-              && share_room_i[Func][k];
+              && share_fit_i[Func][k];
         end
       end
     end
@@ -383,7 +405,13 @@ module fdl_rx_held #(
   // The engine allows for a pick of its request's function in the cycle of
   // its take
   for (genvar f = 0; f < NUM_FUNCTIONS; f++) begin : gen_func_ready
-    assign func_ready_d[f] = share_ready_d[f] || share_ready_d[NUM_FUNCTIONS+f];
+    logic [3:0] own;
+    logic [3:0] other;
+
+    assign own = ready_own[f] | ready_own[NUM_FUNCTIONS+f];
+    assign other = ready_other[f] | ready_other[NUM_FUNCTIONS+f];
+    assign func_ready_d[f] = !pick_func[f]
+        && ((claim_func_i == FUNC_W'(f)) ? own[claim_units] : other[claim_units]);
   end
 
   // The largest head among the lists that want only room in the total, with
@@ -399,14 +427,18 @@ module fdl_rx_held #(
     end
   end
 
+  // The looked-up list is also kept as one bit per list, which keeps the
+  // decode of its number off the heads and the reservation
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       look_q       <= 1'b0;
+      look_lists_q <= '0;
       ahead_q      <= '0;
       largest_q    <= '0;
       func_ready_q <= '0;
     end else begin
       look_q       <= pick_valid || bounce;
+      look_lists_q <= pick;
       ahead_q      <= total_wait_i;
       for (int unsigned c = 0; c < 2; c++) begin
         largest_q[c] <= wanting_any[c][2] ? 2'd3
@@ -464,6 +496,10 @@ module fdl_rx_held #(
   assign reserve_o = look_list && !look_head_down_q;
   assign reserve_func_o = look_func;
   assign reserve_units_o = look_units_q;
+
+  for (genvar f = 0; f < NUM_FUNCTIONS; f++) begin : gen_reserve_func
+    assign reserve_funcs_o[f] = look_lists_q[f] || look_lists_q[NUM_FUNCTIONS+f];
+  end
 
   // ---------------------------------------------------------------------------
   // Slot state
@@ -585,6 +621,7 @@ module fdl_rx_held #(
   `FDL_ASSERT(JoinOneList, join_lists_q == (join_list ? NumLists'(1) << append_list : '0))
   `FDL_ASSERT(LookListed, look_list |-> listed_q[look_slot])
   `FDL_ASSERT(LookOwnList, look_list |-> slot_list_q[look_slot] == look_list_q)
+  `FDL_ASSERT(LookListsDecoded, look_lists_q == (look_list ? NumLists'(1) << look_list_q : '0))
   `FDL_ASSERT(ReserveOwnUnits, reserve_o |-> look_units_q == slot_units_q[look_slot])
   `FDL_ASSERT(BounceNotListed, bounce |-> !listed_q[append_slot_q])
   // A length drops at the pick, a cycle before its head is looked up
