@@ -142,6 +142,7 @@ module fdl_tx_stream
   move_e step, move;
   logic pair_waits, hold;
   logic [1:0] read_en_d, read_en_q;
+  logic [NumFrees-1:0] drop_lines_d, drop_lines_q;
   pay_ptr_t [1:0] read_ptr_d, read_ptr_q;
   logic second_ok;
 
@@ -288,6 +289,7 @@ module fdl_tx_stream
   // link may come back up before it goes and the pair is then read.
   logic [PAY_BANKS-1:0] pair_banks_d, pair_banks_q, after_banks_d, after_banks_q;
   logic more_pairs_d, more_pairs_q, pair_may_wait, continuing;
+  logic last_chunk_d, last_chunk_q;
 
   assign pair_may_wait = (pend_q.meta[0].valid && out_valid_q) || first_drop;
   assign continuing = more_pairs_q && !first_drop;
@@ -392,6 +394,14 @@ module fdl_tx_stream
   assign pair_banks_d = next_plan.pair_banks;
   assign after_banks_d = next_plan.after_banks;
   assign more_pairs_d = next_plan.more_pairs;
+  assign last_chunk_d = total_d - pos_d == 3'd1;
+
+  // Lines that a drop of the next TLP state frees, those from its position to its end
+  always_comb begin
+    for (int unsigned line = 0; line < NumFrees; line++) begin
+      drop_lines_d[line] = PosW'(line + 1) >= pos_d && PosW'(line + 1) < total_d;
+    end
+  end
 
   // Chunk engine. Its move is worked out as if the pair issues, and hold keeps the TLP
   // instead.
@@ -422,7 +432,7 @@ module fdl_tx_stream
       // Drop the rest of the TLP at once, once its tag has a release slot
       if (first_release_ok) begin
         for (int unsigned line = 0; line < MAX_TLP_LINES; line++) begin
-          if (PosW'(line + 1) >= first_pos && PosW'(line + 1) < first_total) begin
+          if (drop_lines_q[line]) begin
             free_valid_o[line] = 1'b1;
             free_ptr_o[line]   = first.entry.line[line];
           end
@@ -440,18 +450,20 @@ module fdl_tx_stream
             pend_d.meta[slot] = chunk_of(first.entry.hdr, first.fv, pos);
             pend_d.hdr[slot]  = first.entry.hdr;
             pend_d.xlat[slot] = (pos == first_total - 1'b1) ? first.entry.xlat : '0;
-            if (read_en_q[slot]) begin
-              rd_valid_o[slot] = 1'b1;
-              rd_ptr_o[slot] = read_ptr_q[slot];
-              free_valid_o[slot] = 1'b1;
-              free_ptr_o[slot] = read_ptr_q[slot];
-            end
+          end
+          // A planned read lies within the TLP, so the chunk count compare stays off the
+          // reads and the line frees
+          if (read_en_q[slot]) begin
+            rd_valid_o[slot] = 1'b1;
+            rd_ptr_o[slot] = read_ptr_q[slot];
+            free_valid_o[slot] = 1'b1;
+            free_ptr_o[slot] = read_ptr_q[slot];
           end
         end
       end
-      if (first_total - first_pos > 3'd2) begin
+      if (more_pairs_q) begin
         step = MOVE_ADVANCE;
-      end else if (first_total - first_pos == 3'd1 && second_ok) begin
+      end else if (last_chunk_q && second_ok) begin
         if (issue) begin
           pend_d.meta[1] = chunk_of(pc_head.entry.hdr, pc_head.fv, '0);
           pend_d.hdr[1]  = pc_head.entry.hdr;
@@ -477,8 +489,7 @@ module fdl_tx_stream
   // last, because the pop steers every write of the queue's ring and head.
   logic pop_free, pop_on_ready;
 
-  assign pop_on_ready = pc_out_valid && first_valid && !first_drop &&
-      !(first_total - first_pos > 3'd2);
+  assign pop_on_ready = pc_out_valid && first_valid && !first_drop && !more_pairs_q;
   assign pop_free = pc_out_valid && (!first_valid || (first_drop && first_release_ok) ||
       (pop_on_ready && issue_free));
   assign pc_pop = pop_free || (pop_on_ready && p_ready_i);
@@ -510,9 +521,11 @@ module fdl_tx_stream
       pos_q <= '0;
       total_q <= '0;
       read_en_q <= '0;
+      drop_lines_q <= '0;
       pair_banks_q <= '0;
       after_banks_q <= '0;
       more_pairs_q <= 1'b0;
+      last_chunk_q <= 1'b0;
       pend_q <= '0;
       out_valid_q <= 1'b0;
       out_chunk_valid_q <= '0;
@@ -523,9 +536,11 @@ module fdl_tx_stream
       pos_q <= pos_d;
       total_q <= total_d;
       read_en_q <= read_en_d;
+      drop_lines_q <= drop_lines_d;
       pair_banks_q <= pair_banks_d;
       after_banks_q <= after_banks_d;
       more_pairs_q <= more_pairs_d;
+      last_chunk_q <= last_chunk_d;
       pend_q <= pend_d;
       out_valid_q <= out_valid_d;
       out_chunk_valid_q <= out_chunk_valid_d;
@@ -613,6 +628,19 @@ module fdl_tx_stream
   `FDL_ASSERT(FirstRead, first_valid && !first_drop |-> read_en_q[0] == (first_pos != '0))
   `FDL_ASSERT(SecondRead,
               first_valid && !first_drop |-> read_en_q[1] == (first_pos + 1'b1 < first_total))
+  `FDL_ASSERT(MorePairsCurrent,
+              more_pairs_q == (first_valid && first_total - first_pos > 3'd2))
+  `FDL_ASSERT(LastChunkCurrent, last_chunk_q == (first_total - first_pos == 3'd1))
+  for (genvar slot = 0; slot < 2; slot++) begin : gen_read_check
+    `FDL_ASSERT(ReadWithinTlp,
+                read_en_q[slot] |-> first_valid && !first.purge && !cur_cut_q &&
+                first_pos + PosW'(slot) < first_total)
+  end
+  for (genvar line = 0; line < NumFrees; line++) begin : gen_drop_check
+    `FDL_ASSERT(DropLinesCurrent,
+                drop_lines_q[line] == (PosW'(line + 1) >= first_pos &&
+                PosW'(line + 1) < first_total))
+  end
   `FDL_ASSERT(TagOnLastChunk, p_valid_o[0] && p_chunk_o[0].xlat.valid |-> p_chunk_o[0].eop)
   `FDL_ASSERT(TagOnLastChunk1, p_valid_o[1] && p_chunk_o[1].xlat.valid |-> p_chunk_o[1].eop)
   `FDL_ASSERT(ReleasesFit,
