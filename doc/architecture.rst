@@ -1523,7 +1523,13 @@ on the head beat's own fields, off the load enables of the wide beats. With a
 single head register that path missed the clock at medium effort. Beats that
 find no empty register wait in a two-entry FIFO. A beat goes straight into an
 empty register, in the cycle it would have entered the FIFO, so this adds no
-cycle to the credit loop and the headroom figures below are unchanged.
+cycle to the credit loop and the headroom figures below are unchanged. The
+read side's valid and every field of its beat but the line data are kept once
+more in a head register, loaded with the read side of the next cycle, where
+the pop selects last between the two registers' next values. The dispatch's
+decisions and the consumers' valids therefore start at flops, and only the
+line data passes the 2:1 select, whose select drives more than a thousand
+bits.
 
 Each queue keeps the slot behind its head in a register as well as the head.
 A dequeue moves that register into the head, and the lookup of the following
@@ -1551,6 +1557,11 @@ its first record queued after its latest reset, which follows the next number
 while the reset lasts. The dispatch compares the head TLP's number with it: a
 TLP queued before or during a reset of its function is dropped, or answered
 UR, whenever it reaches the head, and is logged only while the reset lasts.
+The number lookup is made a cycle ahead, for the beat that the next pop would
+bring to the engine's output (or that loads into an empty output). A TLP once
+queued before a reset stays so while it is queued, so the head keeps that
+mark, adds each cycle whether its function is in reset, and needs no lookup
+of its own at the dispatch.
 The numbers are ten bits: a function never holds more TLPs than the 384 header
 credits, fewer than half of 1,024 numbers, and the mark lags at most 512
 behind. While a function is in reset the buffer shows it busy

@@ -246,13 +246,9 @@ module fdl_rx_buffer #(
                 hdr_write_valid[lane] |-> hdr_write_numbered[lane].rec.unit_count <= 2'd2)
   end
 
-  always_comb begin
-    for (int unsigned s = 0; s < 2; s++) begin
-      query_known[s] = item_valid[s] && item[s].rec.func_known;
-      query_func[s]  = item[s].rec.func;
-      query_seq[s]   = item[s].rec.seq;
-    end
-  end
+  // Each engine asks for the beat next in line at its output and keeps the
+  // mark of its head
+  logic [1:0] next_stale;
 
   logic renumber;
   logic [FUNC_W-1:0] renumber_func;
@@ -274,8 +270,42 @@ module fdl_rx_buffer #(
       .query_known_i  (query_known),
       .query_func_i   (query_func),
       .query_seq_i    (query_seq),
-      .stale_o        (item_stale)
+      .stale_o        (next_stale)
   );
+
+`ifndef SYNTHESIS
+  // Reference lookup of the heads themselves, for the checks only
+  logic [1:0] head_stale;
+  logic [1:0][RX_SEQ_W-1:0] check_write_seq;
+  logic [RX_SEQ_W-1:0] check_renumber_seq;
+  logic unused_check_seq;
+
+  assign unused_check_seq = ^{check_write_seq, check_renumber_seq};
+
+  fdl_rx_stale #(
+      .NUM_FUNCTIONS(NUM_FUNCTIONS)
+  ) u_stale_check (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .func_in_reset_i(func_in_reset_i),
+      .write_valid_i  (hdr_write_valid),
+      .write_known_i  (write_known),
+      .write_func_i   (write_func),
+      .write_seq_o    (check_write_seq),
+      .renumber_i     (renumber),
+      .renumber_func_i(renumber_func),
+      .renumber_seq_o (check_renumber_seq),
+      .query_known_i  ({item_valid[1] && item[1].rec.func_known,
+                        item_valid[0] && item[0].rec.func_known}),
+      .query_func_i   ({item[1].rec.func, item[0].rec.func}),
+      .query_seq_i    ({item[1].rec.seq, item[0].rec.seq}),
+      .stale_o        (head_stale)
+  );
+
+  for (genvar s = 0; s < 2; s++) begin : gen_stale_check
+    `FDL_ASSERT(HeadStaleSame, item_valid[s] |-> item_stale[s] == head_stale[s])
+  end
+`endif
 
   // ---------------------------------------------------------------------------
   // Queues and the header store
@@ -470,7 +500,12 @@ module fdl_rx_buffer #(
         .out_valid_o     (item_valid[s]),
         .out_ready_i     (item_pop[s]),
         .out_early_pop_i (item_early_pop[s]),
-        .out_item_o      (item[s])
+        .out_item_o      (item[s]),
+        .next_known_o    (query_known[s]),
+        .next_func_o     (query_func[s]),
+        .next_seq_o      (query_seq[s]),
+        .next_stale_i    (next_stale[s]),
+        .out_stale_o     (item_stale[s])
     );
   end
 

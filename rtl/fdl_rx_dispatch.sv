@@ -156,6 +156,7 @@ module fdl_rx_dispatch #(
   logic p_msg_held_q;
   logic [NUM_VCS-1:0][LiveCountW-1:0] inv_live_q, inv_live_d;
   logic [NUM_VCS-1:0][LiveCountW-1:0] inv_stale_q, inv_stale_d;
+  logic [NUM_VCS-1:0] inv_stale_any_q;
   logic p_dropped;
   logic p_log;
   rx_route_e p_route;
@@ -184,7 +185,7 @@ module fdl_rx_dispatch #(
   // already offered to the message port stays offered.
   assign p_inv_stale = p_item.sop && is_inv_msg(
       p_item.rec.hdr.tlp_type
-  ) && !p_msg_held_q && (link_down_i || inv_stale_q[p_vc] != '0);
+  ) && !p_msg_held_q && (link_down_i || inv_stale_any_q[p_vc]);
 
   always_comb begin
     inv_live_d  = inv_live_q;
@@ -196,7 +197,7 @@ module fdl_rx_dispatch #(
     end
     if (item_pop[SidePosted] && p_item.sop && is_inv_msg(p_item.rec.hdr.tlp_type)) begin
       inv_live_d[p_vc] = inv_live_d[p_vc] - 1'b1;
-      if (inv_stale_q[p_vc] != '0) begin
+      if (inv_stale_any_q[p_vc]) begin
         inv_stale_d[p_vc] = inv_stale_q[p_vc] - 1'b1;
       end
     end
@@ -207,17 +208,24 @@ module fdl_rx_dispatch #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      inv_live_q   <= '0;
-      inv_stale_q  <= '0;
-      p_msg_held_q <= 1'b0;
+      inv_live_q      <= '0;
+      inv_stale_q     <= '0;
+      inv_stale_any_q <= '0;
+      p_msg_held_q    <= 1'b0;
     end else begin
       inv_live_q   <= inv_live_d;
       inv_stale_q  <= inv_stale_d;
+      for (int unsigned v = 0; v < NUM_VCS; v++) begin
+        inv_stale_any_q[v] <= inv_stale_d[v] != '0;
+      end
       p_msg_held_q <= p_msg_req && !item_pop[SidePosted];
     end
   end
 
-  assign mgr_wr_valid_o = p_valid && p_route == ROUTE_AXI_WR;
+  // The same as p_route == ROUTE_AXI_WR, with the reset lookup last
+  assign mgr_wr_valid_o = p_valid && p_item.route == ROUTE_AXI_WR
+      && (p_item.sop ? !p_inv_stale : !p_drop_q)
+      && !(p_item.sop && !p_presented_q && p_stale);
   assign mgr_wr_o.hdr = p_item.rec.hdr;
   assign mgr_wr_o.func = p_item.rec.func;
   assign mgr_wr_o.retire_slot = retire_tail[p_vc];
@@ -288,6 +296,11 @@ module fdl_rx_dispatch #(
   logic np_log_q;
   logic [NUM_VCS-1:0][LiveCountW-1:0] np_live_q, np_live_d;
   logic [NUM_VCS-1:0][LiveCountW-1:0] np_stale_q, np_stale_d;
+  logic [NUM_VCS-1:0] np_stale_any_q;
+  logic np_drop;
+  logic [3:0] np_cut_by;
+  logic [3:0] np_log_by;
+  logic [3:0] np_valid_by;
 
   assign np_item = item[SideNonPosted];
   assign np_vc = np_item.rec.hdr.vc;
@@ -298,7 +311,8 @@ module fdl_rx_dispatch #(
   // link down that met it there, and is counted in its VC again from then on.
   assign np_hold = np_item.route == ROUTE_HOLD;
   assign np_held_down = np_item.marks.held && np_item.marks.down;
-  assign np_stale = !np_presented_q && (link_down_i || np_stale_q[np_vc] != '0 || np_held_down);
+  assign np_stale = !np_presented_q && (link_down_i || np_stale_any_q[np_vc] || np_held_down);
+  assign np_drop = np_stale && np_item.sop && !np_hold;
 
   // A read of a reset, or a configuration request of a reset that has ended,
   // is answered UR here. During the reset the function manager answers
@@ -308,28 +322,58 @@ module fdl_rx_dispatch #(
   assign np_reset_stale = item_stale_i[SideNonPosted]
       || (np_item.marks.held && np_item.marks.reset);
   assign np_in_reset = np_item.rec.func_known && func_in_reset_i[np_item.rec.func];
-  assign np_cut = np_presented_q ? np_cut_q : np_item.sop && np_reset_stale
-      && (np_item.route == ROUTE_AXI_RD || (np_item.route == ROUTE_CFG && !np_in_reset));
-  assign np_log = np_presented_q ? np_log_q
-      : (np_item.log_err || np_cut) && (!np_reset_stale || np_in_reset);
-  assign np_route = (np_stale && np_item.sop && !np_hold) ? ROUTE_DROP
-      : (np_cut ? ROUTE_UR : np_item.route);
-  assign np_valid = item_valid[SideNonPosted] && (!np_log || np_err_room);
 
-  assign mgr_rd_valid_o = np_valid && np_item.sop && np_route == ROUTE_AXI_RD;
+  // The two reset lookups are the latest inputs, so each decision is worked
+  // out for all four of their values and the lookups only select
+  always_comb begin
+    for (int unsigned k = 0; k < 4; k++) begin
+      logic reset_stale;
+      logic in_reset;
+      reset_stale = 1'(k >> 1);
+      in_reset = 1'(k);
+      np_cut_by[k] = np_presented_q ? np_cut_q : np_item.sop && reset_stale
+          && (np_item.route == ROUTE_AXI_RD || (np_item.route == ROUTE_CFG && !in_reset));
+      np_log_by[k] = np_presented_q ? np_log_q
+          : (np_item.log_err || np_cut_by[k]) && (!reset_stale || in_reset);
+      np_valid_by[k] = item_valid[SideNonPosted] && (!np_log_by[k] || np_err_room);
+    end
+  end
+
+  assign np_cut = np_cut_by[{np_reset_stale, np_in_reset}];
+  assign np_log = np_log_by[{np_reset_stale, np_in_reset}];
+  assign np_valid = np_valid_by[{np_reset_stale, np_in_reset}];
+  assign np_route = np_drop ? ROUTE_DROP : (np_cut ? ROUTE_UR : np_item.route);
+
+  // Consumer valids, each selected by the lookups from its own four values
+  logic [3:0] rd_valid_by;
+  logic [3:0] cfg_valid_by;
+  logic [3:0] ur_valid_by;
+
+  always_comb begin
+    for (int unsigned k = 0; k < 4; k++) begin
+      rd_valid_by[k] = np_valid_by[k] && np_item.sop && !np_cut_by[k]
+          && np_item.route == ROUTE_AXI_RD;
+      cfg_valid_by[k] = np_valid_by[k] && np_item.sop && !np_cut_by[k]
+          && np_item.route == ROUTE_CFG;
+      ur_valid_by[k] = np_valid_by[k] && np_item.sop
+          && (np_cut_by[k] || np_item.route == ROUTE_UR);
+    end
+  end
+
+  assign mgr_rd_valid_o = rd_valid_by[{np_reset_stale, np_in_reset}] && !np_drop;
   assign mgr_rd_o.hdr = np_item.rec.hdr;
   assign mgr_rd_o.func = np_item.rec.func;
   assign mgr_rd_o.ticket = np_item.rec.ticket;
   assign mgr_rd_o.unit_count = np_item.rec.unit_count;
 
-  assign cfg_valid_o = np_valid && np_item.sop && np_route == ROUTE_CFG;
+  assign cfg_valid_o = cfg_valid_by[{np_reset_stale, np_in_reset}] && !np_drop;
   assign cfg_o.hdr = np_item.rec.hdr;
   assign cfg_o.data = np_item.data;
   assign cfg_o.data_valid = np_item.data_valid;
   assign cfg_o.sop = 1'b1;
   assign cfg_o.eop = 1'b1;
 
-  assign misc_valid_o = np_valid && np_item.sop && np_route == ROUTE_UR;
+  assign misc_valid_o = ur_valid_by[{np_reset_stale, np_in_reset}] && !np_drop;
   assign misc_desc_o.xlat = '0;
   assign misc_desc_o.func = np_item.rec.func_known ? np_item.rec.func : '0;
   assign misc_desc_o.hdr = (np_item.route == ROUTE_CFG) ? cfg_ur_header(
@@ -435,7 +479,7 @@ module fdl_rx_dispatch #(
     end
     if (item_pop[SideNonPosted] && np_item.sop) begin
       np_live_d[np_vc] = np_live_d[np_vc] - 1'b1;
-      if (np_stale_q[np_vc] != '0) begin
+      if (np_stale_any_q[np_vc]) begin
         np_stale_d[np_vc] = np_stale_q[np_vc] - 1'b1;
       end
     end
@@ -446,11 +490,15 @@ module fdl_rx_dispatch #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      np_live_q  <= '0;
-      np_stale_q <= '0;
+      np_live_q      <= '0;
+      np_stale_q     <= '0;
+      np_stale_any_q <= '0;
     end else begin
       np_live_q  <= np_live_d;
       np_stale_q <= np_stale_d;
+      for (int unsigned v = 0; v < NUM_VCS; v++) begin
+        np_stale_any_q[v] <= np_stale_d[v] != '0;
+      end
     end
   end
 
@@ -719,6 +767,15 @@ module fdl_rx_dispatch #(
   `FDL_COVER(HeldRequestBounced, append_o && append_down_o)
   `FDL_COVER(CountedDropBack, drop_back_o)
   `FDL_COVER(StaleInvDrop, item_pop[SidePosted] && p_inv_stale)
+  `FDL_ASSERT(StaleFlagsSame, np_stale_any_q[0] == (np_stale_q[0] != '0)
+              && np_stale_any_q[1] == (np_stale_q[1] != '0)
+              && inv_stale_any_q[0] == (inv_stale_q[0] != '0)
+              && inv_stale_any_q[1] == (inv_stale_q[1] != '0))
+  `FDL_ASSERT(ValidsByRoute,
+              mgr_rd_valid_o == (np_valid && np_item.sop && np_route == ROUTE_AXI_RD)
+              && cfg_valid_o == (np_valid && np_item.sop && np_route == ROUTE_CFG)
+              && misc_valid_o == (np_valid && np_item.sop && np_route == ROUTE_UR)
+              && mgr_wr_valid_o == (p_valid && p_route == ROUTE_AXI_WR))
   `FDL_ASSERT(InvStaleWithinLive,
               inv_stale_q[0] <= inv_live_q[0] && inv_stale_q[1] <= inv_live_q[1])
   `FDL_COVER(WriteOfResetDropped, item_pop[SidePosted] && p_cut)

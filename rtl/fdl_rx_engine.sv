@@ -100,7 +100,15 @@ module fdl_rx_engine #(
     output logic                 out_valid_o,
     input  logic                 out_ready_i,
     input  logic                 out_early_pop_i,
-    output fdl_rx_pkg::rx_item_t out_item_o
+    output fdl_rx_pkg::rx_item_t out_item_o,
+
+    // Reset mark of the beat at the output. The beat that is next in line is
+    // looked up a cycle ahead, and a reset that begins meanwhile is added.
+    output logic                            next_known_o,
+    output logic [     fdl_pkg::FUNC_W-1:0] next_func_o,
+    output logic [fdl_rx_pkg::RX_SEQ_W-1:0] next_seq_o,
+    input  logic                            next_stale_i,
+    output logic                            out_stale_o
 );
 
   import fdl_pkg::*;
@@ -502,16 +510,25 @@ module fdl_rx_engine #(
     end
   end
 
-  // Output queue. Two output registers take turns, so the consumers' paths
-  // start at flops behind one 2:1 select. The consumer's pop only moves the
-  // read side, and a register is refilled at the earliest in the cycle after
-  // it was popped, which keeps the pop off the load enables of the wide item.
-  // Beats that find no empty register wait in a FIFO, which needs two entries
-  // because a register popped in the cycle a beat arrives is not yet empty.
+  // Output queue. Two output registers take turns, and the consumer's pop
+  // only moves the read side. A register is refilled at the earliest in the
+  // cycle after it was popped, which keeps the pop off the load enables of the
+  // wide item. Beats that find no empty register wait in a FIFO, which needs
+  // two entries because a register popped in the cycle a beat arrives is not
+  // yet empty. The valid and every field but the data of the read side are
+  // also kept in a head register, loaded with the read side of the next cycle,
+  // so the consumers decode flops and only the line data passes the select.
   localparam int unsigned SpillDepth = OUT_DEPTH - 1;
 
   logic [1:0] reg_valid_q, reg_valid_d;
   rx_item_t reg_item_q[2];
+  rx_item_t reg_item_d[2];
+  rx_item_t load_item;
+  logic head_valid_q;
+  rx_item_t head_q, head_d;
+  logic [1:0] reg_filled;
+  logic next_side;
+  logic stale_seen_q;
   logic read_sel_q;
   logic write_sel_q;
   logic out_pop;
@@ -523,9 +540,13 @@ module fdl_rx_engine #(
   rx_item_t spill_item;
   logic [$clog2(SpillDepth+1)-1:0] spill_count;
 
-  assign out_valid_o = reg_valid_q[read_sel_q];
-  assign out_item_o = reg_item_q[read_sel_q];
+  assign out_valid_o = head_valid_q;
   assign out_pop = out_valid_o && out_ready_i;
+
+  always_comb begin
+    out_item_o = head_q;
+    out_item_o.data = reg_item_q[read_sel_q].data;
+  end
 
   // Older beats in the FIFO go first
   assign reg_free = !reg_valid_q[write_sel_q];
@@ -571,11 +592,66 @@ module fdl_rx_engine #(
     end
   end
 
+  assign load_item = spill_valid ? spill_item : push_item;
+
   for (genvar r = 0; r < 2; r++) begin : gen_out_reg
+    always_comb begin
+      reg_item_d[r] = reg_item_q[r];
+      if (load && write_sel_q == 1'(r)) begin
+        reg_item_d[r] = load_item;
+      end
+    end
+
     always_ff @(posedge clk_i) begin
       if (load && write_sel_q == 1'(r)) begin
-        reg_item_q[r] <= spill_valid ? spill_item : push_item;
+        reg_item_q[r] <= load_item;
       end
+    end
+  end
+
+  // Head register. The pop selects last, between the two registers' next
+  // values, and the data bits stay zero.
+  always_comb begin
+    head_d = out_pop ? reg_item_d[!read_sel_q] : reg_item_d[read_sel_q];
+    head_d.data = '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= 1'b0;
+    end else begin
+      head_valid_q <= out_pop ? reg_valid_d[!read_sel_q] : reg_valid_d[read_sel_q];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    head_q <= head_d;
+  end
+
+  // Reset mark. A TLP once queued before a reset of its function stays so
+  // while it is queued, so the head keeps its own mark with the resets of the
+  // cycle added, and a new head takes the lookup of the cycle before with the
+  // same. The lookup is of the beat that a pop would bring, or of the one that
+  // loads while the output is empty, so the pop only selects.
+  always_comb begin
+    for (int unsigned r = 0; r < 2; r++) begin
+      reg_filled[r] = reg_valid_q[r] || (load && write_sel_q == 1'(r));
+    end
+  end
+
+  assign next_side = read_sel_q ^ head_valid_q;
+  assign next_known_o = reg_filled[next_side] && reg_item_d[next_side].rec.func_known;
+  assign next_func_o = reg_item_d[next_side].rec.func;
+  assign next_seq_o = reg_item_d[next_side].rec.seq;
+
+  assign out_stale_o = head_q.rec.func_known
+      && (func_in_reset_i[head_q.rec.func] || stale_seen_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_seen_q <= 1'b0;
+    end else begin
+      stale_seen_q <= (head_valid_q && !out_pop) ? out_stale_o : next_stale_i;
     end
   end
 
@@ -586,6 +662,8 @@ module fdl_rx_engine #(
   `FDL_ASSERT(StoredWithinDepth,
               32'(reg_valid_q[0]) + 32'(reg_valid_q[1]) + 32'(spill_count) <= OUT_DEPTH)
   `FDL_ASSERT(RegistersInTurn, reg_valid_q[!read_sel_q] |-> reg_valid_q[read_sel_q])
+  `FDL_ASSERT(HeadValidSame, head_valid_q == reg_valid_q[read_sel_q])
+  `FDL_ASSERT(HeadItemSame, head_valid_q |-> out_item_o === reg_item_q[read_sel_q])
   `FDL_ASSERT(EarlyPopIsPop, out_early_pop_i |-> out_valid_o && out_ready_i)
   `FDL_ASSERT(OutputHeld, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_item_o))
   `FDL_ASSERT(HeldVcStaysValid, active_q |-> rec_valid_i[vc_q])
