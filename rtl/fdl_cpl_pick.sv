@@ -34,8 +34,6 @@ module fdl_cpl_pick #(
     output logic                pick_chain_o,
     output logic [ TagIdxW-1:0] pick_tag_o,
     output logic [NUM_TAGS-1:0] pick_mask_o,
-    output logic [NUM_TAGS-1:0] tree_mask_o,
-    output logic [NUM_TAGS-1:0] chain_mask_o,
     output logic [NUM_TAGS-1:0] head_set_mask_o,
 
     // The tag picked a cycle earlier, with its route
@@ -143,9 +141,9 @@ module fdl_cpl_pick #(
   // and makes the new tag head itself.
 
   logic [NUM_TAGS-1:0] pick_mask;
-  logic [NUM_TAGS-1:0] tree_mask;
-  logic [NUM_TAGS-1:0] chain_mask;
+  logic tree_ready;
   logic tree_valid;
+  logic [TagIdxW-1:0] tree_tag;
   logic chain;
   logic chain_q;
   logic pick_room_d;
@@ -155,6 +153,7 @@ module fdl_cpl_pick #(
   logic [TagIdxW-1:0] next_waddr_q;
   logic [TagIdxW-1:0] s1_bypass_tag_q;
   logic [TagIdxW-1:0] s1_next;
+  logic s1_next_ok;
   logic s1_is_tail;
   logic [AXI_ID_W-1:0] s1_id;
   logic [NUM_TAGS-1:0] head_set_mask;
@@ -163,9 +162,15 @@ module fdl_cpl_pick #(
 
   // Room for the work queue is registered and counts every pick still on its
   // way in, so it is never optimistic. A read taken off the queue frees room a
-  // cycle later than it could, which the eight entries absorb.
-  assign pick_room_d = (work_count + WorkCountW'(s1_valid_q) + WorkCountW'(pick_valid)) <
+  // cycle later than it could, which the eight entries absorb. Both sums are
+  // formed ahead of the pick, which selects between them.
+  logic room_if_picked;
+  logic room_if_idle;
+
+  assign room_if_picked = (work_count + WorkCountW'(s1_valid_q) + WorkCountW'(1)) <
       WorkCountW'(WorkDepth);
+  assign room_if_idle = (work_count + WorkCountW'(s1_valid_q)) < WorkCountW'(WorkDepth);
+  assign pick_room_d = pick_valid ? room_if_picked : room_if_idle;
 
   logic [TagIdxW-1:0] last_pick_q;
   logic last_pick_new_q;
@@ -186,13 +191,14 @@ module fdl_cpl_pick #(
 
   // The room gates the pick, not the requests, to keep it off the tree. A
   // chained pick takes the cycle from the tree, but never twice in a row while
-  // the tree has a request, so every other ARID keeps its turn.
-  assign tree_valid = pick_any && pick_room_q && !chain;
-  assign tree_mask = tree_valid ? tag_bit(upper_found ? upper_tag : lowest_tag) : '0;
-  assign chain_mask = chain ? tag_bit(s1_next) : '0;
-  assign pick_valid = tree_valid || chain;
-  assign pick_tag = chain ? s1_next : (upper_found ? upper_tag : lowest_tag);
-  assign pick_mask = tree_mask | chain_mask;
+  // the tree has a request, so every other ARID keeps its turn. The chain
+  // decision comes last, so it only selects between finished results.
+  assign tree_tag = upper_found ? upper_tag : lowest_tag;
+  assign tree_ready = pick_any && pick_room_q;
+  assign tree_valid = tree_ready && !chain;
+  assign pick_valid = tree_ready || chain;
+  assign pick_tag = chain ? s1_next : tree_tag;
+  assign pick_mask = chain ? tag_bit(s1_next) : (tree_ready ? tag_bit(tree_tag) : '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -267,8 +273,12 @@ module fdl_cpl_pick #(
 
   assign s1_is_tail  = is_tail_q[s1_tag_q];
 
-  // Chained pick of the successor of the tag picked a cycle earlier
-  assign chain = s1_valid_q && !s1_is_tail && chain_ok_i[s1_next] && pick_room_q &&
+  // Chained pick of the successor of the tag picked a cycle earlier. The
+  // successor's chain_ok bit is selected by the RAM word and by the bypass tag
+  // side by side, and the bypass chooses after both selects, because the RAM
+  // word and the bypass compare both arrive late.
+  assign s1_next_ok = s1_bypass_valid ? chain_ok_i[s1_bypass_tag_q] : chain_ok_i[next_rdata];
+  assign chain = s1_valid_q && !s1_is_tail && s1_next_ok && pick_room_q &&
       !(chain_q && |pick_req_q);
 
   // Append the tag allocated last cycle to its ARID list
@@ -317,8 +327,6 @@ module fdl_cpl_pick #(
 
   assign pick_valid_o = pick_valid;
   assign pick_chain_o = chain;
-  assign tree_mask_o = tree_mask;
-  assign chain_mask_o = chain_mask;
   assign pick_tag_o = pick_tag;
   assign pick_mask_o = pick_mask;
   assign head_set_mask_o = head_set_mask;

@@ -46,6 +46,8 @@ module fdl_cpl_sweep #(
     output logic                                     timeout_o,
     output logic                                     timeout_logged_o,
     output logic                                     answer_o,
+    output logic               [       NUM_TAGS-1:0] timeout_mask_o,
+    output logic               [       NUM_TAGS-1:0] answer_mask_o,
     output fdl_pkg::func_vec_t                       func_busy_o
 );
 
@@ -284,13 +286,29 @@ module fdl_cpl_sweep #(
     end
   end
 
+  logic timeout_due;
+  logic answer_due;
+  logic [NUM_TAGS-1:0] visit_bit;
+
+  assign timeout_due = stage2_valid_q && !stale && !cpl_busy && stage2_expired_q;
+  assign answer_due = stage2_valid_q && !stale && stage2_abort_q;
+
   assign visit_tag_o = stage2_idx_q;
   assign visit_func_o = stage2_func_q;
-  assign timeout_o = stage2_valid_q && !stale && !cpl_busy && stage2_expired_q &&
-      held_i[stage2_idx_q] && outstanding_i[stage2_idx_q];
+  assign timeout_o = timeout_due && held_i[stage2_idx_q] && outstanding_i[stage2_idx_q];
   assign timeout_logged_o = timeout_o && listed_i[stage2_idx_q] && !ready_i[stage2_idx_q];
-  assign answer_o = stage2_valid_q && !stale && stage2_abort_q && held_i[stage2_idx_q] &&
-      listed_i[stage2_idx_q] && !picked_i[stage2_idx_q];
+  assign answer_o = answer_due && held_i[stage2_idx_q] && listed_i[stage2_idx_q] &&
+      !picked_i[stage2_idx_q];
+
+  // Per-tag results
+  //
+  // The tracker's tag state takes the timeout and the answer as masks. Each
+  // tag's bit is formed from its own state and the decoded visit index, so
+  // the indexed selects above stay off the paths into the tag state.
+  assign visit_bit = NUM_TAGS'(1) << stage2_idx_q;
+  assign timeout_mask_o = timeout_due ? (visit_bit & held_i & outstanding_i) : '0;
+  assign answer_mask_o = (answer_due ? (visit_bit & held_i & listed_i & ~picked_i) : '0) |
+      (timeout_mask_o & listed_i & ~ready_i);
 
   //--------------------------------------------------------------------------
   // Function busy

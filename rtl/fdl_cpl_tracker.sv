@@ -263,8 +263,6 @@ module fdl_cpl_tracker #(
   logic pick_valid;
   logic [TagIdxW-1:0] pick_tag;
   logic [NUM_TAGS-1:0] pick_mask;
-  logic [NUM_TAGS-1:0] tree_mask;
-  logic [NUM_TAGS-1:0] chain_mask;
   logic [NUM_TAGS-1:0] chain_ok;
   logic pick_chain;
   logic [NUM_TAGS-1:0] head_set_mask;
@@ -293,8 +291,6 @@ module fdl_cpl_tracker #(
       .pick_chain_o     (pick_chain),
       .pick_tag_o       (pick_tag),
       .pick_mask_o      (pick_mask),
-      .tree_mask_o      (tree_mask),
-      .chain_mask_o     (chain_mask),
       .head_set_mask_o  (head_set_mask),
       .s1_valid_o       (s1_valid_q),
       .s1_tag_o         (s1_tag_q),
@@ -432,7 +428,7 @@ module fdl_cpl_tracker #(
   logic [FUNC_W-1:0] sweep_func;
   logic sweep_timeout;
   logic sweep_timeout_logged;
-  logic sweep_answer;
+  logic unused_sweep_answer;
   logic [NUM_TAGS-1:0] timeout_mask;
   logic [NUM_TAGS-1:0] answer_mask;
 
@@ -465,12 +461,11 @@ module fdl_cpl_tracker #(
       .visit_func_o    (sweep_func),
       .timeout_o       (sweep_timeout),
       .timeout_logged_o(sweep_timeout_logged),
-      .answer_o        (sweep_answer),
+      .answer_o        (unused_sweep_answer),
+      .timeout_mask_o  (timeout_mask),
+      .answer_mask_o   (answer_mask),
       .func_busy_o     (func_busy_o)
   );
-
-  assign timeout_mask = sweep_timeout ? tag_bit(sweep_tag) : '0;
-  assign answer_mask  = (sweep_answer || sweep_timeout_logged) ? tag_bit(sweep_tag) : '0;
 
   assign visit_timeout = sweep_timeout;
   assign visit_tag = sweep_tag;
@@ -577,7 +572,7 @@ module fdl_cpl_tracker #(
       listed_q <= listed_d;
       head_q <= head_d;
       picked_q <= picked_d;
-      pick_req_q <= pick_req_early & ~chain_mask & (head_q | head_set_mask) & ~tree_mask;
+      pick_req_q <= pick_req_early & (head_q | head_set_mask) & ~pick_mask;
       ticket_wait_q <= (ticket_wait_q & ~ticket_pop_mask) | cpl_wait_mask;
       sent_q <= (sent_q | sent_mask) & ~alloc_mask;
       ready_q <= ready_d;
