@@ -429,9 +429,9 @@ module fdl_tx_input
   end
 
   // Misc ports: one TLP a cycle into two slots. A port is taken only while a slot is free at
-  // the start of the cycle, so its ready comes from registers alone and never waits for the
-  // store choices of the slot being written out. The second slot keeps one TLP a cycle
-  // flowing through.
+  // the start of the cycle, so its ready never waits for the store choices of the slot being
+  // written out. It does follow the other ports' requests through the round robin. The
+  // second slot keeps one TLP a cycle flowing through.
   fdl_rr_arb #(
       .N(NumMisc)
   ) u_misc_arb (
