@@ -490,11 +490,10 @@ header and payload stores (``fdl_tx_store`` with its allocator
 in ``fdl_tx_lists`` and the eligibility and arbiters in ``fdl_tx_pick``) and
 the chunk streamer (``fdl_tx_stream``). Two round-robin arbiters pick up to
 one posted or completion TLP and one non-posted TLP a cycle. A pop reads the
-head pointer in the cycle after the pick and, in the same cycle, the link RAM
-at that head into a register, which also takes any link written to that entry
-in that cycle or the next. A queue picked in one cycle can be picked again in
-the next when its count shows an entry behind the first, and that pick takes
-its pointer from that register. One function and VC streaming one-line TLPs
+head pointer in the cycle after the pick and the link RAM in the cycle after
+that. A queue picked in one cycle can be picked again in the next when
+its count shows an entry behind the first, and that pick takes its pointer
+from the link read of the first. One function and VC streaming one-line TLPs
 therefore gets one TLP a cycle.
 
 Order between the queues of one function and VC comes from a posted sequence

@@ -151,7 +151,6 @@ module fdl_tx_input
   txq_desc_t misc_slot_desc_q[MiscSlots];
   logic [MiscIdxW-1:0] misc_slot_port_q[MiscSlots];
   logic [LINE_W-1:0] misc_slot_line_q[MiscSlots];
-  logic [MiscSlots-1:0] misc_slot_np_q, misc_slot_needs_line_q;
   logic misc_head_q, misc_tail, misc_older_clear;
   logic misc_q_valid;
   txq_desc_t misc_q_desc;
@@ -166,14 +165,12 @@ module fdl_tx_input
   logic [POSTED_COUNT_W-1:0] dma_lines_q[2];
   logic [$clog2(MISC_POSTED_CAP+1)-1:0] misc_posted_q[2];
   logic [1:0] misc_port_posted[NumMisc], misc_load_posted, misc_loaded_q, misc_full;
-  logic [POSTED_COUNT_W-1:0] dma_lines_d[2];
   logic commit_room[2];
-  logic commit_room_q, room_after_move, room_after_stay;
 
   // Misc completion and non-posted room
   logic [$clog2(MISC_CPL_CAP+1)-1:0] misc_cpl_q;
   logic [$clog2(MISC_NP_CAP+1)-1:0] misc_np_q[2];
-  logic [NumMisc-1:0] misc_port_cpl, misc_port_np, misc_port_needs_line;
+  logic [NumMisc-1:0] misc_port_cpl, misc_port_np;
   logic misc_cpl_loaded_q, misc_cpl_full;
   logic [1:0] misc_np_loaded_q, misc_np_full, misc_load_np;
 
@@ -192,14 +189,6 @@ module fdl_tx_input
       CLASS_CPL: return TXQ_CPL;
       default:   return relaxed ? TXQ_P_RELAXED : TXQ_P_STRICT;
     endcase
-  endfunction
-
-  // A DMA write of lines fits its VC's cap and the cap of both VCs
-  function automatic logic dma_room(logic [POSTED_COUNT_W-1:0] vc0_lines,
-                                    logic [POSTED_COUNT_W-1:0] vc1_lines, logic vc,
-                                    logic [2:0] lines);
-    return 32'(vc ? vc1_lines : vc0_lines) + 32'(lines) <= DMA_POSTED_CAP &&
-        32'(vc0_lines) + 32'(vc1_lines) + 32'(lines) <= DMA_POSTED_TOTAL_CAP;
   endfunction
 
   // Completions of the configuration and UR ports are counted in the receive buffer's shares
@@ -384,8 +373,6 @@ module fdl_tx_input
       misc_port_cpl[port] = tlp_class(misc_desc_i[port].hdr.tlp_type) == CLASS_CPL &&
           !share_port(port);
       misc_port_np[port] = tlp_class(misc_desc_i[port].hdr.tlp_type) == CLASS_NP;
-      misc_port_needs_line[port] = tlp_has_data(misc_desc_i[port].hdr.tlp_type) &&
-          !misc_port_np[port];
       misc_request[port] = misc_valid_i[port] && (misc_port_posted[port] & misc_full) == '0 &&
           !(misc_port_cpl[port] && misc_cpl_full);
     end
@@ -467,8 +454,6 @@ module fdl_tx_input
       misc_slot_desc_q[misc_tail] <= misc_desc_i[misc_idx];
       misc_slot_line_q[misc_tail] <= misc_line_i[misc_idx];
       misc_slot_port_q[misc_tail] <= misc_idx;
-      misc_slot_np_q[misc_tail] <= misc_port_np[misc_idx];
-      misc_slot_needs_line_q[misc_tail] <= misc_port_needs_line[misc_idx];
     end
   end
 
@@ -479,19 +464,13 @@ module fdl_tx_input
   assign misc_older_clear = older_q[HoldMisc+int'(misc_head_q)] == '0;
 
   `FDL_ASSERT(MiscHeadHeld, misc_slot_valid_q != '0 |-> misc_q_valid)
-  `FDL_ASSERT(MiscHeadDecoded,
-              misc_q_valid |-> misc_slot_np_q[misc_head_q] == (misc_class == CLASS_NP) &&
-              misc_needs_line == (tlp_has_data(misc_desc.hdr.tlp_type) && misc_class != CLASS_NP))
 
   assign misc_desc = misc_q_desc;
-
-  // The store requests of the head slot take its class from bits decoded at the slot load,
-  // because they run on into the payload allocator
   assign misc_class = tlp_class(misc_desc.hdr.tlp_type);
-  assign misc_needs_line = misc_slot_needs_line_q[misc_head_q];
-  assign misc_pc_ok = misc_q_valid && misc_older_clear && !misc_slot_np_q[misc_head_q] &&
+  assign misc_needs_line = tlp_has_data(misc_desc.hdr.tlp_type) && misc_class != CLASS_NP;
+  assign misc_pc_ok = misc_q_valid && misc_older_clear && misc_class != CLASS_NP &&
       pc_wr_ready_i[WrMisc] && (!misc_needs_line || pay_wr_ready_i[WrMisc]);
-  assign misc_np_ok = misc_q_valid && misc_older_clear && misc_slot_np_q[misc_head_q] &&
+  assign misc_np_ok = misc_q_valid && misc_older_clear && misc_class == CLASS_NP &&
       np_wr_ready_i[1];
   assign misc_accept = misc_pc_ok || misc_np_ok;
   assign misc_ready_o = misc_gnt & {NumMisc{misc_load}};
@@ -687,29 +666,10 @@ module fdl_tx_input
   // Posted room per VC. DMA write lines count from the commit and misc posted TLPs from
   // the cycle after their slot load, both until the header is read back.
   assign commit_room[WrCpl] = 1'b1;
-  assign commit_room[WrDma] = commit_room_q;
-
-  // The room of the DMA commit register is worked out a cycle ahead from the next counts,
-  // once for a header moving in and once for the header held, and the move picks one. The
-  // compare then stays off the header store request, which runs on into the payload
-  // allocator.
-  assign room_after_move = dma_room(dma_lines_d[0], dma_lines_d[1], hdr_q[WrDma].hdr.vc,
-                                    hdr_lines_q[WrDma]);
-  assign room_after_stay = dma_room(dma_lines_d[0], dma_lines_d[1],
-                                    commit_desc_q[WrDma].hdr.vc, commit_lines_q[WrDma]);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      commit_room_q <= 1'b1;
-    end else begin
-      commit_room_q <= hdr_move[WrDma] ? room_after_move : room_after_stay;
-    end
-  end
-
-  `FDL_ASSERT(CommitRoomCurrent,
-              commit_valid_q[WrDma] |-> commit_room_q == dma_room(
-                  dma_lines_q[0], dma_lines_q[1], commit_desc_q[WrDma].hdr.vc,
-                  commit_lines_q[WrDma]))
+  assign commit_room[WrDma] = 32'(dma_lines_q[commit_desc_q[WrDma].hdr.vc]) +
+      32'(commit_lines_q[WrDma]) <= DMA_POSTED_CAP &&
+      32'(dma_lines_q[0]) + 32'(dma_lines_q[1]) + 32'(commit_lines_q[WrDma]) <=
+      DMA_POSTED_TOTAL_CAP;
 
   // Posted misc load by VC
   always_comb begin
@@ -726,9 +686,6 @@ module fdl_tx_input
     assign dma_out  = posted_done_valid_i && posted_done_dma_i && posted_done_vc_i == 1'(vc);
     assign misc_in  = misc_loaded_q[vc];
     assign misc_out = posted_done_valid_i && !posted_done_dma_i && posted_done_vc_i == 1'(vc);
-    assign dma_lines_d[vc] = dma_lines_q[vc] +
-        (dma_in ? POSTED_COUNT_W'(commit_lines_q[WrDma]) : '0) -
-        (dma_out ? POSTED_COUNT_W'(posted_done_lines_i) : '0);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -737,7 +694,9 @@ module fdl_tx_input
         misc_loaded_q[vc] <= 1'b0;
       end else begin
         misc_loaded_q[vc] <= misc_load_posted[vc];
-        dma_lines_q[vc] <= dma_lines_d[vc];
+        dma_lines_q[vc] <= dma_lines_q[vc] +
+            (dma_in ? POSTED_COUNT_W'(commit_lines_q[WrDma]) : '0) -
+            (dma_out ? POSTED_COUNT_W'(posted_done_lines_i) : '0);
         misc_posted_q[vc] <= misc_posted_q[vc] + misc_in - misc_out;
       end
     end

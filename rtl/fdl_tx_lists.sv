@@ -2,10 +2,9 @@
 //
 // The four queues of every function and VC are linked lists whose heads, tails, head order
 // tags and counts sit in flops, and whose links sit in one small memory per header bank.
-// Enqueues are registered on entry. A pop reads the head in the cycle after its pick, and
-// the link behind that head into a register in the same cycle. The unlink in the cycle
-// after that moves the head along from the register, and a queue picked again meanwhile
-// takes its head from there too, so one queue can be popped on every cycle.
+// Enqueues are registered on entry. A pop reads the head in the cycle after its pick and
+// the link memory in the cycle after that, and a queue picked again in the next cycle takes
+// its head from that link read, so one queue can be popped on every cycle.
 
 `include "fdl_assert.svh"
 
@@ -134,12 +133,10 @@ module fdl_tx_lists
   ptr_t np_link_addr[NumNpEnq];
   link_t np_link_data[NumNpEnq];
 
-  // Link writes land a cycle late. The link of a popped head is read in its pop cycle, with
-  // the writes still on their way bypassed, and registered for the unlink.
+  // Link writes land a cycle late, and the unlink reads them through a bypass meanwhile
   link_wr_t pc_link_wr_q[NumPcEnq];
   link_wr_t np_link_wr_q[NumNpEnq];
-  link_t pc_link_next_d, np_link_next_d;
-  link_t pc_link_next_q, np_link_next_q;
+  link_t pc_link_next, np_link_next;
 
   // Registered enqueues and the pop pipeline
   enq_t pc_enq_q[NumPcEnq];
@@ -188,9 +185,8 @@ module fdl_tx_lists
   end
 
   // Heads of the queues picked last cycle. A queue picked twice in a row has its old head
-  // in the unlink stage, so the new head is the link registered for it. The popped entry
-  // is the last one when no unpicked entry is counted and no enqueue links behind it this
-  // cycle.
+  // in the unlink stage, so the new head is the link read there. The popped entry is the
+  // last one when no unpicked entry is counted and no enqueue links behind it this cycle.
   assign pc_again = pc_pick_i.valid && pc_unlink_q.valid && pc_unlink_q.fv == fv_index(
       pc_pick_i.fv
   ) && pc_unlink_q.qclass == pc_pick_i.qclass;
@@ -205,7 +201,7 @@ module fdl_tx_lists
         lines: head_lines_q[pc_pick_i.qclass][fv_index(pc_pick_i.fv)]
     };
     if (pc_again) begin
-      pc_pick_entry = pc_link_next_q;
+      pc_pick_entry = pc_link_next;
     end
     np_pick_entry = '{
         ptr: head_q[TXQ_NP][fv_index(np_pick_i.fv)],
@@ -213,7 +209,7 @@ module fdl_tx_lists
         lines: head_lines_q[TXQ_NP][fv_index(np_pick_i.fv)]
     };
     if (np_again) begin
-      np_pick_entry = np_link_next_q;
+      np_pick_entry = np_link_next;
     end
   end
 
@@ -301,9 +297,9 @@ module fdl_tx_lists
       if (pc_unlink_q.last) begin
         nonempty_d[pc_unlink_q.qclass][pc_unlink_q.fv] = 1'b0;
       end else begin
-        head_d[pc_unlink_q.qclass][pc_unlink_q.fv] = pc_link_next_q.ptr;
-        head_seq_d[pc_unlink_q.qclass][pc_unlink_q.fv] = pc_link_next_q.seq;
-        head_lines_d[pc_unlink_q.qclass][pc_unlink_q.fv] = pc_link_next_q.lines;
+        head_d[pc_unlink_q.qclass][pc_unlink_q.fv] = pc_link_next.ptr;
+        head_seq_d[pc_unlink_q.qclass][pc_unlink_q.fv] = pc_link_next.seq;
+        head_lines_d[pc_unlink_q.qclass][pc_unlink_q.fv] = pc_link_next.lines;
       end
     end
 
@@ -311,9 +307,9 @@ module fdl_tx_lists
       if (np_unlink_q.last) begin
         nonempty_d[TXQ_NP][np_unlink_q.fv] = 1'b0;
       end else begin
-        head_d[TXQ_NP][np_unlink_q.fv] = np_link_next_q.ptr;
-        head_seq_d[TXQ_NP][np_unlink_q.fv] = np_link_next_q.seq;
-        head_lines_d[TXQ_NP][np_unlink_q.fv] = np_link_next_q.lines;
+        head_d[TXQ_NP][np_unlink_q.fv] = np_link_next.ptr;
+        head_seq_d[TXQ_NP][np_unlink_q.fv] = np_link_next.seq;
+        head_lines_d[TXQ_NP][np_unlink_q.fv] = np_link_next.lines;
       end
     end
 
@@ -491,37 +487,19 @@ module fdl_tx_lists
     end
   end
 
-  // Link of each head popped this cycle. A write that lands at the end of this cycle and
-  // one that lands at the end of the next both come after the memory read, newest last, so
-  // the register holds the link as the memory will have it in the unlink cycle.
   always_comb begin
-    pc_link_next_d = pc_link_rd[pc_unlink_d.head[PC_PTR_W-1-:PcBankW]];
+    pc_link_next = pc_link_rd[pc_unlink_q.head[PC_PTR_W-1-:PcBankW]];
     for (int unsigned port = 0; port < NumPcEnq; port++) begin
-      if (pc_link_wr_q[port].we && pc_link_wr_q[port].addr == pc_unlink_d.head) begin
-        pc_link_next_d = pc_link_wr_q[port].data;
+      if (pc_link_wr_q[port].we && pc_link_wr_q[port].addr == pc_unlink_q.head) begin
+        pc_link_next = pc_link_wr_q[port].data;
       end
     end
-    for (int unsigned port = 0; port < NumPcEnq; port++) begin
-      if (pc_link_we[port] && pc_link_addr[port] == pc_unlink_d.head) begin
-        pc_link_next_d = pc_link_data[port];
-      end
-    end
-    np_link_next_d = np_link_rd[np_unlink_d.head[NP_PTR_W-1-:NpBankW]];
+    np_link_next = np_link_rd[np_unlink_q.head[NP_PTR_W-1-:NpBankW]];
     for (int unsigned port = 0; port < NumNpEnq; port++) begin
-      if (np_link_wr_q[port].we && np_link_wr_q[port].addr == np_unlink_d.head) begin
-        np_link_next_d = np_link_wr_q[port].data;
+      if (np_link_wr_q[port].we && np_link_wr_q[port].addr == np_unlink_q.head) begin
+        np_link_next = np_link_wr_q[port].data;
       end
     end
-    for (int unsigned port = 0; port < NumNpEnq; port++) begin
-      if (np_link_we[port] && np_link_addr[port] == np_unlink_d.head) begin
-        np_link_next_d = np_link_data[port];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    pc_link_next_q <= pc_link_next_d;
-    np_link_next_q <= np_link_next_d;
   end
 
   // Link memories, one per header bank, data only
@@ -537,18 +515,7 @@ module fdl_tx_lists
       end
     end
 
-    assign pc_link_rd[bank] = link_q[pc_unlink_d.head[PC_PTR_W-PcBankW-1:0]];
-
-    // The registered link is the memory's entry once the unlink cycle's writes have landed
-    `FDL_ASSERT(LinkFetched,
-                $past(
-                    pc_unlink_q.valid && !pc_unlink_q.last &&
-                    pc_unlink_q.head[PC_PTR_W-1-:PcBankW] == PcBankW'(bank)
-                ) |-> link_q[$past(
-                    pc_unlink_q.head[PC_PTR_W-PcBankW-1:0]
-                )] == $past(
-                    pc_link_next_q
-                ))
+    assign pc_link_rd[bank] = link_q[pc_unlink_q.head[PC_PTR_W-PcBankW-1:0]];
   end
 
   for (genvar bank = 0; bank < NP_BANKS; bank++) begin : gen_np_link
@@ -563,17 +530,7 @@ module fdl_tx_lists
       end
     end
 
-    assign np_link_rd[bank] = link_q[np_unlink_d.head[NP_PTR_W-NpBankW-1:0]];
-
-    `FDL_ASSERT(NpLinkFetched,
-                $past(
-                    np_unlink_q.valid && !np_unlink_q.last &&
-                    np_unlink_q.head[NP_PTR_W-1-:NpBankW] == NpBankW'(bank)
-                ) |-> link_q[$past(
-                    np_unlink_q.head[NP_PTR_W-NpBankW-1:0]
-                )] == $past(
-                    np_link_next_q
-                ))
+    assign np_link_rd[bank] = link_q[np_unlink_q.head[NP_PTR_W-NpBankW-1:0]];
   end
 
   // Functions with a TLP in a queue or an enqueue register

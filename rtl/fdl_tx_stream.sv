@@ -77,32 +77,6 @@ module fdl_tx_stream
     xlat_tag_t   [1:0] xlat;
   } pend_t;
 
-  // TLP being cut, and the reads planned from it
-  typedef struct packed {
-    logic            valid;
-    logic            cut;
-    logic [PosW-1:0] pos;
-    logic [PosW-1:0] total;
-    pc_desc_t        desc;
-  } cur_state_t;
-
-  typedef struct packed {
-    logic [1:0]           read_en;
-    pay_ptr_t [1:0]       read_ptr;
-    logic [PAY_BANKS-1:0] pair_banks;
-    logic [PAY_BANKS-1:0] after_banks;
-    logic                 more_pairs;
-  } read_plan_t;
-
-  // Moves of the chunk engine: keep the TLP as it is, advance by a pair, or load the TLP at
-  // the queue head after its header went out with this pair or from its start
-  typedef enum logic [1:0] {
-    MOVE_KEEP,
-    MOVE_ADVANCE,
-    MOVE_SECOND,
-    MOVE_LOAD
-  } move_e;
-
   // Descriptor queues. A TLP cut by the link down counts as dropped by it.
   logic pc_in_ready, pc_out_valid, pc_pop;
   pc_desc_t pc_head;
@@ -127,7 +101,7 @@ module fdl_tx_stream
   tx_chunk_t [1:0] out_chunk_d, out_chunk_q;
   chunk_meta_t [1:0] out_meta_q;
 
-  logic capture, accept, issue, issue_free;
+  logic capture, accept, issue;
   // The first-line banks matter only while a TLP waits at the queue head
   /* verilator lint_off UNUSEDSIGNAL */
   pc_desc_t first;
@@ -137,12 +111,8 @@ module fdl_tx_stream
 
   // Chunk count and the payload reads of the next pair, worked out as the TLP is loaded
   logic [PosW-1:0] total_d, total_q, head_total;
-  cur_state_t keep_state, advance_state, second_state, load_state, next_state;
-  read_plan_t keep_plan, advance_plan, second_plan, load_plan, next_plan;
-  move_e step, move;
-  logic pair_waits, hold;
+  logic cur_from_head;
   logic [1:0] read_en_d, read_en_q;
-  logic [NumFrees-1:0] drop_lines_d, drop_lines_q;
   pay_ptr_t [1:0] read_ptr_d, read_ptr_q;
   logic second_ok;
 
@@ -269,8 +239,7 @@ module fdl_tx_stream
   // Output stage: taken by the packer, or drained unseen during link down
   assign accept = out_valid_q && (p_ready_i || drain);
   assign capture = !out_valid_q || accept;
-  assign issue = issue_free || p_ready_i;
-  assign issue_free = !pend_q.meta[0].valid || !out_valid_q || drain;
+  assign issue = !pend_q.meta[0].valid || capture;
 
   // The TLP being cut comes from a register, so the banks it reads are known a cycle early.
   // The next TLP may only add its header to a pair.
@@ -289,7 +258,6 @@ module fdl_tx_stream
   // link may come back up before it goes and the pair is then read.
   logic [PAY_BANKS-1:0] pair_banks_d, pair_banks_q, after_banks_d, after_banks_q;
   logic more_pairs_d, more_pairs_q, pair_may_wait, continuing;
-  logic last_chunk_d, last_chunk_q;
 
   assign pair_may_wait = (pend_q.meta[0].valid && out_valid_q) || first_drop;
   assign continuing = more_pairs_q && !first_drop;
@@ -305,113 +273,39 @@ module fdl_tx_stream
 
   assign head_total = tlp_num_lines(pc_head.entry.hdr) + 1'b1;
 
-  // Reads of the next pair and the banks ahead, from the state the engine moves to
-  function automatic read_plan_t plan_reads(cur_state_t state);
-    read_plan_t plan;
+  always_comb begin
     logic [PosW-1:0] pos;
-    plan = '0;
+    total_d = cur_from_head ? head_total : total_q;
+    pair_banks_d = '0;
+    after_banks_d = '0;
     for (int unsigned slot = 0; slot < 2; slot++) begin
-      pos = state.pos + PosW'(slot);
-      plan.read_en[slot] = state.valid && !state.desc.purge && !state.cut && pos != '0 &&
-          pos < state.total;
-      plan.read_ptr[slot] = state.desc.entry.line[LineIdxW'(pos-1'b1)];
-      if (plan.read_en[slot]) begin
-        plan.pair_banks[plan.read_ptr[slot][PAY_PTR_W-1-:PayBankW]] = 1'b1;
+      pos = pos_d + PosW'(slot);
+      read_en_d[slot] = cur_valid_d && !cur_d.purge && !cur_cut_d && pos != '0 && pos < total_d;
+      read_ptr_d[slot] = cur_d.entry.line[LineIdxW'(pos-1'b1)];
+      if (read_en_d[slot]) begin
+        pair_banks_d[read_ptr_d[slot][PAY_PTR_W-1-:PayBankW]] = 1'b1;
       end
-      pos = state.pos + PosW'(slot + 2);
-      if (state.valid && pos < state.total) begin
-        plan.after_banks[state.desc.entry.line[LineIdxW'(pos-1'b1)][PAY_PTR_W-1-:PayBankW]] = 1'b1;
+      pos = pos_d + PosW'(slot + 2);
+      if (cur_valid_d && pos < total_d) begin
+        after_banks_d[cur_d.entry.line[LineIdxW'(pos-1'b1)][PAY_PTR_W-1-:PayBankW]] = 1'b1;
       end
     end
-    plan.more_pairs = state.valid && (state.total - state.pos > 3'd2);
-    return plan;
-  endfunction
-
-  // Every move is planned from registers and the move selects a plan last, because the
-  // chunk count compare and p_ready_i would otherwise steer the whole descriptor into the
-  // bank decode
-  assign keep_state = '{
-          valid: cur_valid_q,
-          cut: cur_cut_q || link_down_i,
-          pos: pos_q,
-          total: total_q,
-          desc: cur_q
-      };
-  assign advance_state = '{
-          valid: cur_valid_q,
-          cut: cur_cut_q || link_down_i,
-          pos: pos_q + 3'd2,
-          total: total_q,
-          desc: cur_q
-      };
-  assign second_state = '{
-          valid: head_total != 3'd1,
-          cut: link_down_i,
-          pos: 3'd1,
-          total: head_total,
-          desc: pc_head
-      };
-  assign load_state = '{
-          valid: pc_out_valid,
-          cut: pc_head_cut || pc_head_stale || link_down_i,
-          pos: '0,
-          total: head_total,
-          desc: pc_head
-      };
-  assign keep_plan = plan_reads(keep_state);
-  assign advance_plan = plan_reads(advance_state);
-  assign second_plan = plan_reads(second_state);
-  assign load_plan = plan_reads(load_state);
-
-  always_comb begin
-    unique case (move)
-      MOVE_ADVANCE: begin
-        next_state = advance_state;
-        next_plan  = advance_plan;
-      end
-      MOVE_SECOND: begin
-        next_state = second_state;
-        next_plan  = second_plan;
-      end
-      MOVE_LOAD: begin
-        next_state = load_state;
-        next_plan  = load_plan;
-      end
-      default: begin
-        next_state = keep_state;
-        next_plan  = keep_plan;
-      end
-    endcase
+    more_pairs_d = cur_valid_d && (total_d - pos_d > 3'd2);
   end
 
-  assign cur_valid_d = next_state.valid;
-  assign cur_cut_d = next_state.cut;
-  assign pos_d = next_state.pos;
-  assign total_d = next_state.total;
-  assign cur_d = next_state.desc;
-  assign read_en_d = next_plan.read_en;
-  assign read_ptr_d = next_plan.read_ptr;
-  assign pair_banks_d = next_plan.pair_banks;
-  assign after_banks_d = next_plan.after_banks;
-  assign more_pairs_d = next_plan.more_pairs;
-  assign last_chunk_d = total_d - pos_d == 3'd1;
-
-  // Lines that a drop of the next TLP state frees, those from its position to its end
-  always_comb begin
-    for (int unsigned line = 0; line < NumFrees; line++) begin
-      drop_lines_d[line] = PosW'(line + 1) >= pos_d && PosW'(line + 1) < total_d;
-    end
-  end
-
-  // Chunk engine. Its move is worked out as if the pair issues, and hold keeps the TLP
-  // instead.
+  // Chunk engine
   always_comb begin
     logic [PosW-1:0] pos;
     logic load_next;
     pos = '0;
     load_next = 1'b0;
-    step = MOVE_KEEP;
+    cur_valid_d = cur_valid_q;
+    cur_d = cur_q;
+    cur_cut_d = cur_cut_q || link_down_i;
+    cur_from_head = 1'b0;
+    pos_d = pos_q;
     pend_d = pend_q;
+    pc_pop = 1'b0;
     rd_valid_o = '{default: 1'b0};
     rd_ptr_o = '{default: '0};
     free_valid_o = '{default: 1'b0};
@@ -432,7 +326,7 @@ module fdl_tx_stream
       // Drop the rest of the TLP at once, once its tag has a release slot
       if (first_release_ok) begin
         for (int unsigned line = 0; line < MAX_TLP_LINES; line++) begin
-          if (drop_lines_q[line]) begin
+          if (PosW'(line + 1) >= first_pos && PosW'(line + 1) < first_total) begin
             free_valid_o[line] = 1'b1;
             free_ptr_o[line]   = first.entry.line[line];
           end
@@ -442,17 +336,13 @@ module fdl_tx_stream
         drop_link_down_o = drain || cur_cut_q;
         load_next = 1'b1;
       end
-    end else begin
-      if (issue) begin
-        for (int unsigned slot = 0; slot < 2; slot++) begin
-          pos = first_pos + PosW'(slot);
-          if (pos < first_total) begin
-            pend_d.meta[slot] = chunk_of(first.entry.hdr, first.fv, pos);
-            pend_d.hdr[slot]  = first.entry.hdr;
-            pend_d.xlat[slot] = (pos == first_total - 1'b1) ? first.entry.xlat : '0;
-          end
-          // A planned read lies within the TLP, so the chunk count compare stays off the
-          // reads and the line frees
+    end else if (issue) begin
+      for (int unsigned slot = 0; slot < 2; slot++) begin
+        pos = first_pos + PosW'(slot);
+        if (pos < first_total) begin
+          pend_d.meta[slot] = chunk_of(first.entry.hdr, first.fv, pos);
+          pend_d.hdr[slot]  = first.entry.hdr;
+          pend_d.xlat[slot] = (pos == first_total - 1'b1) ? first.entry.xlat : '0;
           if (read_en_q[slot]) begin
             rd_valid_o[slot] = 1'b1;
             rd_ptr_o[slot] = read_ptr_q[slot];
@@ -461,38 +351,32 @@ module fdl_tx_stream
           end
         end
       end
-      if (more_pairs_q) begin
-        step = MOVE_ADVANCE;
-      end else if (last_chunk_q && second_ok) begin
-        if (issue) begin
-          pend_d.meta[1] = chunk_of(pc_head.entry.hdr, pc_head.fv, '0);
-          pend_d.hdr[1]  = pc_head.entry.hdr;
-          pend_d.xlat[1] = (tlp_num_lines(pc_head.entry.hdr) == '0) ? pc_head.entry.xlat : '0;
-        end
-        step = MOVE_SECOND;
+      if (first_total - first_pos > 3'd2) begin
+        pos_d = first_pos + 3'd2;
+      end else if (first_total - first_pos == 3'd1 && second_ok) begin
+        pend_d.meta[1] = chunk_of(pc_head.entry.hdr, pc_head.fv, '0);
+        pend_d.hdr[1] = pc_head.entry.hdr;
+        pend_d.xlat[1] = (tlp_num_lines(pc_head.entry.hdr) == '0) ? pc_head.entry.xlat : '0;
+        cur_valid_d = (head_total != 3'd1);
+        cur_d = pc_head;
+        cur_cut_d = link_down_i;
+        cur_from_head = 1'b1;
+        pos_d = 3'd1;
+        pc_pop = 1'b1;
       end else begin
         load_next = 1'b1;
       end
     end
 
     if (load_next) begin
-      step = MOVE_LOAD;
+      cur_valid_d = pc_out_valid;
+      cur_d = pc_head;
+      cur_cut_d = pc_head_cut || pc_head_stale || link_down_i;
+      cur_from_head = 1'b1;
+      pos_d = '0;
+      pc_pop = pc_out_valid;
     end
   end
-
-  // A pair that is ready to go waits only for the packer
-  assign pair_waits = first_valid && !first_drop && !issue_free;
-  assign hold = pair_waits && !p_ready_i;
-  assign move = hold ? MOVE_KEEP : step;
-
-  // Queue pop, the same as a load from the head. It is formed from registers with p_ready_i
-  // last, because the pop steers every write of the queue's ring and head.
-  logic pop_free, pop_on_ready;
-
-  assign pop_on_ready = pc_out_valid && first_valid && !first_drop && !more_pairs_q;
-  assign pop_free = pc_out_valid && (!first_valid || (first_drop && first_release_ok) ||
-      (pop_on_ready && issue_free));
-  assign pc_pop = pop_free || (pop_on_ready && p_ready_i);
 
   // Output stage fill
   always_comb begin
@@ -521,11 +405,9 @@ module fdl_tx_stream
       pos_q <= '0;
       total_q <= '0;
       read_en_q <= '0;
-      drop_lines_q <= '0;
       pair_banks_q <= '0;
       after_banks_q <= '0;
       more_pairs_q <= 1'b0;
-      last_chunk_q <= 1'b0;
       pend_q <= '0;
       out_valid_q <= 1'b0;
       out_chunk_valid_q <= '0;
@@ -536,11 +418,9 @@ module fdl_tx_stream
       pos_q <= pos_d;
       total_q <= total_d;
       read_en_q <= read_en_d;
-      drop_lines_q <= drop_lines_d;
       pair_banks_q <= pair_banks_d;
       after_banks_q <= after_banks_d;
       more_pairs_q <= more_pairs_d;
-      last_chunk_q <= last_chunk_d;
       pend_q <= pend_d;
       out_valid_q <= out_valid_d;
       out_chunk_valid_q <= out_chunk_valid_d;
@@ -570,7 +450,7 @@ module fdl_tx_stream
 
   // Tag releases. Chunks drained at link down go first, since the output stage never
   // waits, then the TLP dropped by the chunk engine, then the non-posted lane.
-  assign out_drop = out_valid_q && drain;
+  assign out_drop = accept && drain;
 
   always_comb begin
     out_release = '0;
@@ -628,19 +508,6 @@ module fdl_tx_stream
   `FDL_ASSERT(FirstRead, first_valid && !first_drop |-> read_en_q[0] == (first_pos != '0))
   `FDL_ASSERT(SecondRead,
               first_valid && !first_drop |-> read_en_q[1] == (first_pos + 1'b1 < first_total))
-  `FDL_ASSERT(MorePairsCurrent,
-              more_pairs_q == (first_valid && first_total - first_pos > 3'd2))
-  `FDL_ASSERT(LastChunkCurrent, last_chunk_q == (first_total - first_pos == 3'd1))
-  for (genvar slot = 0; slot < 2; slot++) begin : gen_read_check
-    `FDL_ASSERT(ReadWithinTlp,
-                read_en_q[slot] |-> first_valid && !first.purge && !cur_cut_q &&
-                first_pos + PosW'(slot) < first_total)
-  end
-  for (genvar line = 0; line < NumFrees; line++) begin : gen_drop_check
-    `FDL_ASSERT(DropLinesCurrent,
-                drop_lines_q[line] == (PosW'(line + 1) >= first_pos &&
-                PosW'(line + 1) < first_total))
-  end
   `FDL_ASSERT(TagOnLastChunk, p_valid_o[0] && p_chunk_o[0].xlat.valid |-> p_chunk_o[0].eop)
   `FDL_ASSERT(TagOnLastChunk1, p_valid_o[1] && p_chunk_o[1].xlat.valid |-> p_chunk_o[1].eop)
   `FDL_ASSERT(ReleasesFit,
@@ -658,7 +525,6 @@ module fdl_tx_stream
   `FDL_ASSERT(StartedNeedsLinkDown,
               first_valid && first_drop && first_pos != '0 |-> drain || cur_cut_q)
   `FDL_ASSERT(StaleQueued, pc_stale_q <= pc_count_o && np_stale_q <= np_count_o)
-  `FDL_ASSERT(PopLoadsHead, pc_pop == ((move == MOVE_SECOND || move == MOVE_LOAD) && pc_out_valid))
   `FDL_COVER(StaleDescDropped, pc_pop && pc_head_stale && !drain)
 
 endmodule
