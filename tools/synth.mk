@@ -15,6 +15,8 @@ SYN_TIMEOUT ?= 600
 # The whole block and the transmit queues take longer than the other units
 SYN_TIMEOUT_fdl_top ?= 3600
 SYN_TIMEOUT_fdl_tx_queues ?= 3600
+# The whole block is built for a shorter period than its clock (see synth.tcl)
+SYN_AIM_PERIOD_fdl_top ?= 1850
 syn_timeout = $(if $(filter command line,$(origin SYN_TIMEOUT)),$(SYN_TIMEOUT),$(or $(SYN_TIMEOUT_$(1)),$(SYN_TIMEOUT)))
 SYN_PATHS ?= 20
 SYN_DEFINES := FDL_MACROS SYNTHESIS
@@ -30,7 +32,8 @@ SYN_EFFORT ?= medium
 syn_run = $(GATESYN) $(SYN_SCRIPT) top $(2) out $(1) sources $(3) sdc $(SYN_SDC) \
   libs '$(SYN_CELL_LIBS)' macro_libs '$(SYN_MACRO_LIBS)' dont_use '$(SYN_DONT_USE)' \
   defines '$(SYN_DEFINES)' resets '$(or $(SYN_UNIT_RESETS_$(2)),rst_ni)' \
-  threads $(SYN_THREADS) paths $(SYN_PATHS) effort $(or $(SYN_EFFORT_$(2)),$(SYN_EFFORT))
+  threads $(SYN_THREADS) paths $(SYN_PATHS) effort $(or $(SYN_EFFORT_$(2)),$(SYN_EFFORT)) \
+  $(if $(SYN_AIM_PERIOD_$(2)),aim_period $(SYN_AIM_PERIOD_$(2)))
 
 # Arguments: output folder, top, file list. Older results are removed first so that
 # a run that fails leaves nothing to be read as its result.

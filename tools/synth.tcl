@@ -2,6 +2,7 @@
 #
 # Words: top NAME out DIR sources FILE.f sdc FILE libs {..} macro_libs {..}
 #        dont_use {..} defines {..} resets {..} threads N paths N effort E
+#        [aim_period PS]
 
 array set opt {
   defines {}
@@ -11,6 +12,7 @@ array set opt {
   paths 20
   effort medium
   resets {rst_ni}
+  aim_period {}
 }
 array set opt $argv
 
@@ -88,7 +90,17 @@ read_sdc $opt(sdc)
 # Left to layout, such nets stay unbuffered in the netlist, and the timing
 # reports below would show a single cell driving a whole row of RAM macros.
 set_layout_estimate -figures {pin_trees 8}
-synthesize -effort $opt(effort)
+
+# gatesyn builds until its own estimate of the layout meets the clock and then
+# trades the spare time for area, while the reports below time the netlist
+# with ideal clocks and wires by fan-out, which has come out some 120 ps worse
+# on the whole block. An aim period shorter than the constraints' clock keeps
+# that room. The reports still time against the constraints.
+set synth_words [list -effort $opt(effort)]
+if {$opt(aim_period) ne ""} {
+  lappend synth_words -period $opt(aim_period)
+}
+synthesize {*}$synth_words
 
 # Reports
 set out $opt(out)
