@@ -35,6 +35,11 @@ if {$has_apb_clock} {
 set_clock_uncertainty -setup $setup_uncertainty [all_clocks]
 set_clock_uncertainty -hold $hold_uncertainty [all_clocks]
 
+# The cells' own slew limit, set on the design so that synthesis buffers wide
+# nets itself instead of leaving them to layout
+set max_slew 320
+set_max_transition $max_slew [current_design]
+
 # Clock crossings
 #
 # The two clocks are unrelated, and every path between them is in the APB bridge. Its held
