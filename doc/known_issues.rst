@@ -116,14 +116,16 @@ Not built or not run
   ``lookups`` task of ``atc_busy`` timed out with ``abc pdr`` after 2,400 s,
   so that proof keeps the 40-cycle assumption for the cache.
 * Place and route (``make pnr``) runs outside continuous integration, one unit
-  at a time, and the whole block has not been laid out as one.
-  ``fdl_tx_queues``, ``fdl_dma_bridge``, ``fdl_rx_buffer`` and ``fdl_atc``
-  were laid out on the RTL as it stands. The other twelve units were laid out
-  on RTL that differs from today's only by options of ``fdl_fifo`` and
-  ``fdl_rr_arb`` that they leave off, and were not laid out again.
-  ``fdl_axi_mgr`` was laid out before its output stage dropped completions
-  that have not begun at a link down, and the whole block was synthesized
-  before that change too. The
+  at a time, and the whole block has not been laid out as one. The credit
+  manager, packer, unpacker, completion tracker, receive buffer, DMA bridge,
+  translation cache and AXI manager were laid out on the RTL as it stands,
+  ``fdl_tx_queues`` on RTL that differs only by a comment, and the other
+  seven units on RTL that differs from today's only by options of
+  ``fdl_fifo`` and ``fdl_rr_arb`` that they leave off, and were not laid out
+  again. ``make pnr`` as a whole, which takes about two hours, was not run
+  on the RTL as it stands. The combinational logic of ``fdl_top`` itself (the
+  ORs of the busy vectors and counter events between the units) lies in no
+  unit, so it is timed only by ``make synth``. The
   equivalence check of ``fdl_err_unit`` leaves its clock crossing unchecked, because the guard for crossings is off with two clocks.
   Where the RTL leaves a value open, as in a read that can pass the end of an
   array, the equivalence checks let the netlist take any value, so the netlist
@@ -262,22 +264,14 @@ Missed targets
      - Required
      - Best figure
      - Measured by
-   * - Clock at the slow ASAP7 corner, whole block
-     - 480 MHz
-     - -85.9 ps on 45 endpoints: the credit transmitter's
-       ``borrow_count_q`` (-85.9 ps) and the receive buffer's held lists'
-       ready bits from the reservation's units (-42.1 ps), which meet in
-       their unit runs and layouts. Paths inside the flattened block move by
-       100 ps and more between runs of nearly the same RTL
-     - ``make synth SYN_THREADS=2 SYN_TIMEOUT=5400``
    * - Clock at the slow ASAP7 corner, units alone
      - 480 MHz
-     - ``fdl_tlp_unpacker`` -188.5 ps (215 endpoints, from ``link_down_i``
-       into the planner's ``cur_starts_q``), ``fdl_cpl_tracker`` -6.8 ps (1
-       endpoint, from the sweep into ``pick_req_q``) and ``fdl_tx_stream``
-       -35.8 ps (see Transmit path), and ``fdl_tx_queues`` -6.0 ps (1
-       endpoint, the ``debit_o`` output from ``pc_read_q``). The unpacker and
-       the tracker are laid out with positive slack (``syn/README.rst``)
+     - ``fdl_rx_buffer`` -11.2 ps (2 endpoints, from the held lists'
+       ``down_ready_q`` through the round robin into ``down_count_q`` and
+       ``reset_count_q``), ``fdl_tx_stream`` -35.8 ps (see Transmit path) and
+       ``fdl_tx_queues`` -6.0 ps (1 endpoint, the ``debit_o`` output from
+       ``pc_read_q``). All three meet inside the whole block and are laid out
+       with positive slack (``syn/README.rst``)
      - ``make synth-<unit> SYN_THREADS=2 SYN_TIMEOUT=2400``
    * - Time of the test command on eight cores
      - half an hour
