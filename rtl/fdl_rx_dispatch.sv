@@ -341,10 +341,12 @@ module fdl_rx_dispatch #(
 
   assign np_cut = np_cut_by[{np_reset_stale, np_in_reset}];
   assign np_log = np_log_by[{np_reset_stale, np_in_reset}];
-  assign np_valid = np_valid_by[{np_reset_stale, np_in_reset}];
+  assign np_valid = item_valid[SideNonPosted] && np_valid_by[{np_reset_stale, np_in_reset}];
   assign np_route = np_drop ? ROUTE_DROP : (np_cut ? ROUTE_UR : np_item.route);
 
-  // Consumer valids, each selected by the lookups from its own four values
+  // Consumer valids, each selected by the lookups from its own four values.
+  // The item's valid gates them in front as well, because the lookups of an
+  // empty head can be unknown in simulation and a select by them stays so.
   logic [3:0] rd_valid_by;
   logic [3:0] cfg_valid_by;
   logic [3:0] ur_valid_by;
@@ -360,20 +362,23 @@ module fdl_rx_dispatch #(
     end
   end
 
-  assign mgr_rd_valid_o = rd_valid_by[{np_reset_stale, np_in_reset}] && !np_drop;
+  assign mgr_rd_valid_o = item_valid[SideNonPosted] && rd_valid_by[{np_reset_stale, np_in_reset}]
+      && !np_drop;
   assign mgr_rd_o.hdr = np_item.rec.hdr;
   assign mgr_rd_o.func = np_item.rec.func;
   assign mgr_rd_o.ticket = np_item.rec.ticket;
   assign mgr_rd_o.unit_count = np_item.rec.unit_count;
 
-  assign cfg_valid_o = cfg_valid_by[{np_reset_stale, np_in_reset}] && !np_drop;
+  assign cfg_valid_o = item_valid[SideNonPosted] && cfg_valid_by[{np_reset_stale, np_in_reset}]
+      && !np_drop;
   assign cfg_o.hdr = np_item.rec.hdr;
   assign cfg_o.data = np_item.data;
   assign cfg_o.data_valid = np_item.data_valid;
   assign cfg_o.sop = 1'b1;
   assign cfg_o.eop = 1'b1;
 
-  assign misc_valid_o = ur_valid_by[{np_reset_stale, np_in_reset}] && !np_drop;
+  assign misc_valid_o = item_valid[SideNonPosted] && ur_valid_by[{np_reset_stale, np_in_reset}]
+      && !np_drop;
   assign misc_desc_o.xlat = '0;
   assign misc_desc_o.func = np_item.rec.func_known ? np_item.rec.func : '0;
   assign misc_desc_o.hdr = (np_item.route == ROUTE_CFG) ? cfg_ur_header(
