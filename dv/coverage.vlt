@@ -19,9 +19,9 @@ coverage_off -file "rtl/fdl_atc.sv" -lines 718-738
 // Arrival numbers for the completion order assertion
 coverage_off -file "rtl/fdl_atc_inval.sv" -lines 354-385
 // Pick fairness counters for an assertion
-coverage_off -file "rtl/fdl_cpl_pick.sv" -lines 215-232
+coverage_off -file "rtl/fdl_cpl_pick.sv" -lines 221-238
 // Delayed eligibility bits for the pick assertions
-coverage_off -file "rtl/fdl_credit_tx.sv" -lines 436-444
+coverage_off -file "rtl/fdl_credit_tx.sv" -lines 504-512
 // Reset age counters for the reset bound assertions
 coverage_off -file "rtl/fdl_func_manager.sv" -lines 562-582
 // Containment mask for an assertion
