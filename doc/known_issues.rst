@@ -266,9 +266,10 @@ Missed targets
      - Measured by
    * - Clock at the slow ASAP7 corner, units alone
      - 480 MHz
-     - ``fdl_rx_buffer`` -11.2 ps (2 endpoints, from the held lists'
-       ``down_ready_q`` through the round robin into ``down_count_q`` and
-       ``reset_count_q``), ``fdl_tx_stream`` -35.8 ps (see Transmit path) and
+     - ``fdl_rx_buffer`` -54.1 ps (4 endpoints, from the
+       ``func_in_reset_i`` input into the dispatch's ``np_stale_any_q``, and
+       -12.2 ps between registers, from a record FIFO's read pointer into an
+       engine's ``block_pick_q``), ``fdl_tx_stream`` -35.8 ps (see Transmit path) and
        ``fdl_tx_queues`` -6.0 ps (1 endpoint, the ``debit_o`` output from
        ``pc_read_q``). All three meet inside the whole block and are laid out
        with positive slack (``syn/README.rst``)
