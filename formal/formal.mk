@@ -43,11 +43,11 @@ FORMAL_FAULT_FILE_mgr_busy/unmasked := rtl/fdl_axi_mgr.sv
 FORMAL_FAULT_OLD_mgr_busy/unmasked := assign func_busy_o = (write_busy | read_busy) & ~func_in_reset_i;
 FORMAL_FAULT_NEW_mgr_busy/unmasked := assign func_busy_o = write_busy | read_busy;
 FORMAL_FAULT_FILE_tlp_path/posted := rtl/fdl_tlp_plan.sv
-FORMAL_FAULT_OLD_tlp_path/posted := offer[c].drop = (start.meta.dest == DEST_DROP) || cut_i;
-FORMAL_FAULT_NEW_tlp_path/posted := offer[c].drop = (start.meta.dest == DEST_DROP) || cut_i || start.meta.posted;
+FORMAL_FAULT_OLD_tlp_path/posted := offer[c].drop = (start.meta.dest == DEST_DROP) || cutting_i;
+FORMAL_FAULT_NEW_tlp_path/posted := offer[c].drop = (start.meta.dest == DEST_DROP) || cutting_i || start.meta.posted;
 FORMAL_FAULT_FILE_tlp_path/straddle := rtl/fdl_tlp_plan.sv
-FORMAL_FAULT_OLD_tlp_path/straddle := offer[c].drop = (start.meta.dest == DEST_DROP) || cut_i;
-FORMAL_FAULT_NEW_tlp_path/straddle := offer[c].drop = (start.meta.dest == DEST_DROP) || cut_i || start.hdr_pos >= FULL_DECODE_DW;
+FORMAL_FAULT_OLD_tlp_path/straddle := offer[c].drop = (start.meta.dest == DEST_DROP) || cutting_i;
+FORMAL_FAULT_NEW_tlp_path/straddle := offer[c].drop = (start.meta.dest == DEST_DROP) || cutting_i || start.hdr_pos >= FULL_DECODE_DW;
 
 FORMAL_RESULTS += $(foreach fault,$(FORMAL_FAULTS),$(FORMAL_BUILD_DIR)/$(fault).fault)
 
