@@ -93,7 +93,7 @@ set_layout_estimate -figures {pin_trees 8}
 
 # gatesyn builds until its own estimate of the layout meets the clock and then
 # trades the spare time for area, while the reports below time the netlist
-# with ideal clocks and wires by fan-out, which has come out some 120 ps worse
+# with ideal clocks and wires by fan-out, which has come out 100 to 340 ps worse
 # on the whole block. An aim period shorter than the constraints' clock keeps
 # that room. The reports still time against the constraints.
 set synth_words [list -effort $opt(effort)]
